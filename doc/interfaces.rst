@@ -1,0 +1,368 @@
+Interfaces and shared definitions
+=================================
+
+This chapter is the contract between the units of Idaho-NFC. The configuration struct is
+``idn_cfg_pkg::idn_cfg_t``; the fixed encodings are in ``idn_enc_pkg``; every inter-unit
+struct is built from one configuration by the macro ``IDN_TYPEDEF_ALL(CFG)`` of
+``rtl/include/idn_typedef.svh``. A unit's port list below is the port list of its RTL, in
+order, with the same names.
+
+Conventions
+-----------
+
+* Clocks ``clk_i`` (core, 400 MHz) and ``hclk_i`` (host AXI and APB, 500 MHz). Resets
+  ``rst_ni`` and ``hrst_ni`` are active low, asserted asynchronously, released
+  synchronously to their clock (the reset synchronizers of ``rtl/common`` do this at the top).
+* Handshakes are valid/ready: a transfer happens on a rising edge with both high; valid
+  never depends on ready; once valid is high, the payload is stable and valid stays high
+  until the transfer. A port named ``*_valid_o`` without a ready is a one-cycle event the
+  receiver always accepts.
+* Every module takes ``parameter idn_cfg_pkg::idn_cfg_t CFG`` and its struct types as type
+  parameters defaulting to ``logic``; it checks ``idn_cfg_pkg::cfg_valid(CFG)`` and that each
+  type parameter was overridden (``$bits(t) > 1``) at elaboration.
+* Port suffixes ``_i``, ``_o``, ``_ni``; arrays of per-channel or per-port signals are unpacked
+  arrays ``[N]``.
+
+Bit and byte order
+------------------
+
+* A sector codeword is the byte string ``data | metadata | CRC | parity``: ``sector_bytes``
+  data bytes, ``meta_bytes`` (12) metadata bytes, 4 CRC bytes (most significant first) and
+  ``ceil(P(t)/8)`` parity bytes. ``P(t)`` is the sum of the degrees of the distinct minimal
+  polynomials M1, M3, ..., M(2t-1): 14 t in GF(2^14) for t up to 64 and 14 t - 7 from 65
+  (alpha^129 lies in a subfield, its minimal polynomial has degree 7); 13 t in GF(2^13).
+  At t = 40 datacenter: 560 parity bits, 70 bytes; at t = 72: 1,001 bits, 126 bytes with 7
+  pad bits.
+* Bits are sent byte 0 first, each byte bit 7 first. Codeword bit index ``i`` (0 first) is
+  byte ``i/8``, bit ``7 - i%8``, and the coefficient of degree ``n - 1 - i`` of the codeword
+  polynomial, ``n = msg_bits + P(t)`` (the shortened length). Message bits
+  ``msg_bits = 8 (sector_bytes + meta_bytes + 4)``: 8,320 datacenter, 4,224 boot, both whole
+  lane words, so the parity starts on a lane-word boundary.
+* Pad bits of the last parity byte are written as zero and ignored on read.
+* Words (buffer words, lane words, AXI data) are little-endian: byte ``k`` of a word sits in
+  bits ``[8k+7:8k]``. Within a lane word the bit order is therefore: byte 0 bit 7 first.
+* The four DQ beats of a core cycle carry consecutive bytes, beat 0 first.
+* The CRC is CRC-32 with polynomial 0x04C11DB7, not reflected, initial value 0xFFFFFFFF,
+  final XOR 0xFFFFFFFF (the CRC-32/BZIP2 parameters; check value of "123456789" is
+  0xFC891918), over data and metadata bytes in order.
+* Decoder padding: the syndrome lanes consume whole lane words. The codeword is decoded as
+  ``r(x) x^z`` with ``z = W ceil(n / W) - n`` (W = lane_bits): the bits past the codeword in
+  the final word are forced to zero by the lane controller. The Chien search evaluates
+  degrees ``j = 0 .. N-1`` with ``N = n + z``; a root at ``j < z`` is a decoding failure; a root
+  at ``j`` is the error at codeword bit index ``i = N - 1 - j``.
+
+Sector layout, buffer and flash
+-------------------------------
+
+* A buffer slot and a flash sector stride are ``slot_bytes`` = the largest codeword rounded
+  up to 64 bytes: 1,216 bytes (19 words of 64 bytes) datacenter, 576 bytes (72 words of
+  8 bytes) boot. The buffer word is ``axi_data_bits`` wide.
+* Sector ``s`` of a page sits at column ``s * slot_bytes`` on flash. A flash page holds
+  ``page_sectors * slot_bytes`` bytes (19,456 datacenter, 2,304 boot) including spare.
+  An ECC transfer moves ``codeword_bytes(t)`` bytes of the stride; a raw transfer moves the
+  whole stride (``slot_bytes``), unscrambled and uncoded.
+* The buffer has ``buf_sectors`` slots grouped in frames of ``page_sectors`` slots. The frame
+  is the unit of allocation: a page is reserved whole before any data transfer.
+  Slot number = ``{frame, sector}``. Two-plane operations hold two frames.
+* Metadata written by a program (12 bytes): bytes 0-3 the descriptor's user metadata word
+  (little-endian), byte 4 the die, byte 5 the sector index, bytes 6-7 the block, bytes 8-9
+  the page (little-endian), bytes 10-11 zero. Built by the front end into
+  ``codec_job_t.meta`` with byte k in bits ``[8k+7:8k]``.
+* The scrambler (``idn_enc_pkg::scramble_seed``) runs on every byte of an ECC transfer, seeded
+  with the row address ``{block, page}``, the sector index and the key register; raw
+  transfers bypass it. Erased detection counts zero bits before descrambling.
+
+Descriptor and completion
+-------------------------
+
+Formats are ``idn_enc_pkg::desc_t`` (64 bytes) and ``idn_enc_pkg::cpl_t`` (16 bytes); see
+the comments there. Scatter segments are 64-byte aligned, at most 4 KiB, never cross a 4 KiB
+boundary, and their lengths (the first ``seg_count``) sum to the command's data:
+``popcount(mask) * sector_bytes`` (ECC) or ``popcount(mask) * slot_bytes`` (raw), in
+64-byte granules. Sector data is laid out in the scatter space in mask order, lowest
+sector first. Erase and reset carry no data and ignore the scatter list.
+
+Validation order, first failure wins: opcode (BAD_OPCODE), tag in flight (TAG_BUSY), die,
+block and page range (BAD_ADDRESS; reset checks only the die), t in
+``[t_min, t_max]`` for non-raw reads and programs (BAD_T), mask non-empty and within
+``page_sectors``, and a program's mask full (BAD_MASK), scatter list (BAD_SGL). A failed
+descriptor completes at once with its code and reaches no other unit.
+
+Global die index ``d``: channel ``d / dies_per_channel``, die on the channel
+``d % dies_per_channel``. Block bit 0 is the plane. The NAND row address is
+``{block, page}`` (page in the low ``page_bits``) in three address cycles, least significant
+byte first; the column address is two cycles, least significant byte first.
+
+Units and port lists
+--------------------
+
+All per-unit ports below come after ``clk_i`` and ``rst_ni`` unless noted.
+
+Buffer manager ``idn_bufmgr``
+  ``#(CFG, NUM_PORTS, NUM_ALLOC, buf_req_t, buf_rsp_t)``
+
+  ============================ ===== ===================================================
+  port                         dir   meaning
+  ============================ ===== ===================================================
+  req_valid_i [NUM_PORTS]      in    word request
+  req_ready_o [NUM_PORTS]      out   request accepted
+  req_i [NUM_PORTS]            in    buf_req_t
+  rsp_valid_o [NUM_PORTS]      out   read data, in request order per port, no ready
+  rsp_o [NUM_PORTS]            out   buf_rsp_t
+  alloc_req_i [NUM_ALLOC]      in    level: wants one frame
+  alloc_gnt_o [NUM_ALLOC]      out   one-cycle grant, one port per cycle
+  alloc_frame_o                out   frame id, valid with the grant
+  free_valid_i [NUM_ALLOC]     in    return a frame
+  free_ready_o [NUM_ALLOC]     out
+  free_frame_i [NUM_ALLOC]     in
+  free_frames_o                out   count of free frames
+  ============================ ===== ===================================================
+
+  Port map at the top: ports 0..C-1 the PHY adapters, C..C+L-1 the codec lanes, C+L the
+  correction unit, C+L+1 the DMA buffer writer (host to buffer), C+L+2 the DMA buffer
+  reader. Alloc/free port 0 the front end, 1..C the channel sequencers. A requester keeps
+  its outstanding reads within its own receive space: responses cannot be stalled.
+  Read latency is at least 2 cycles and bounded by the arbitration.
+
+PHY adapter ``idn_phy_adapter``
+  ``#(CFG, phy_op_t, phy_evt_t, phy_tx_t, phy_rx_t, buf_req_t, buf_rsp_t, codec_job_t)``,
+  one per channel.
+
+  ============================ ===== ===================================================
+  regs_i                       in    idn_regs_t (scramble enable, key)
+  pop_valid_i/ready_o, pop_i   in    phy_op_t from the sequencer, executed in order
+  pevt_valid_o, pevt_o         out   phy_evt_t events, always accepted
+  job_valid_o/ready_i, job_o   out   codec_job_t: a decode (or raw) job per finished
+                                     POP_DOUT that has a tag (sector ready in its slot)
+  buf_req_valid_o/ready_i      out   buffer port (writes for DOUT, reads for DIN)
+  buf_req_o                    out
+  buf_rsp_valid_i, buf_rsp_i   in
+  phy_tx_valid_o, phy_tx_o     out   one phy_tx_t per cycle when valid
+  phy_tx_credit_i              in    PHY consumed one transmit entry
+  phy_rx_i                     in    phy_rx_t read beats returned by the PHY
+  rb_n_i [dies_per_channel]    in    R/B from the dies, asynchronous
+  rb_n_sync_o [dies_per_ch]    out   R/B synchronized to clk_i (two-flop common cell)
+  ============================ ===== ===================================================
+
+  The adapter starts with ``phy_tx_credits`` credits. It issues read strobes (``re``) only for
+  bytes it has receive space for. Command and address cycles use beat 0 only, one per core
+  cycle, spaced ``t_wc`` cycles apart; ``POP_WAIT`` idles the bus. CE of the operation's die is
+  low from its first cycle until ``POP_CE_OFF``. ``dqs_gate`` is high while read data of a
+  ``POP_DOUT`` or ``POP_STATUS`` is expected. ``POP_DOUT`` and ``POP_DIN`` move ``len`` bytes
+  from or to slot byte 0 onward; the last buffer word of a DOUT is written whole (bytes
+  past ``len`` are don't-care). ``zero_count`` of the job is the number of zero bits in the
+  first ``len`` received bytes before descrambling.
+
+Channel sequencer ``idn_chan_seq``
+  ``#(CFG, CHANNEL, nand_op_t, nand_done_t, phy_op_t, phy_evt_t)``, one per channel.
+
+  ============================ ===== ===================================================
+  regs_i                       in    idn_regs_t (opcode table, timings, time-outs, retry)
+  op_valid_i/ready_o, op_i     in    nand_op_t from the die scheduler
+  done_valid_o/ready_i         out   nand_done_t, one per tag (two for two-plane)
+  done_o                       out
+  pop_valid_o/ready_i, pop_o   out   phy_op_t to the adapter
+  pevt_valid_i, pevt_i         in    phy_evt_t from the adapter
+  rb_n_i [dies_per_channel]    in    synchronized R/B
+  alloc_req_o                  out   frame allocation (reads, before data out)
+  alloc_gnt_i, alloc_frame_i   in
+  free_valid_o/ready_i         out   frame release (programs, after data in)
+  free_frame_o                 out
+  ============================ ===== ===================================================
+
+  Keeps one operation per die in flight (two when a read preempts a program or erase by
+  suspend), interleaves dies on the bus, polls status every ``poll_interval`` cycles (or
+  waits on R/B when ``poll_rb``), and times out each operation.
+
+Die scheduler ``idn_die_sched``
+  ``#(CFG, sched_cmd_t, nand_op_t, nand_done_t)``
+
+  ============================ ===== ===================================================
+  regs_i                       in    idn_regs_t (suspend enable)
+  cmd_valid_i/ready_o, cmd_i   in    sched_cmd_t from the front end
+  abort_valid_i, abort_tag_i   in    drop a queued command by tag (done with ABORTED)
+  op_valid_o/ready_i [C]       out   nand_op_t per channel
+  op_o [C]                     out
+  seq_done_valid_i/ready_o [C] in    nand_done_t from the sequencers
+  seq_done_i [C]               in
+  done_valid_o/ready_i         out   nand_done_t to the front end (all channels merged)
+  done_o                       out
+  ============================ ===== ===================================================
+
+Codec ``idn_codec``
+  ``#(CFG, codec_job_t, codec_rsp_t, buf_req_t, buf_rsp_t, syn_t, loc_t, chien_out_t)``
+
+  ============================ ===== ===================================================
+  regs_i                       in    idn_regs_t (erased threshold)
+  dec_job_valid_i/ready_o [C]  in    decode or raw jobs from the PHY adapters
+  dec_job_i [C]                in
+  enc_job_valid_i/ready_o      in    encode jobs from the front end
+  enc_job_i                    in
+  rsp_valid_o/ready_i, rsp_o   out   codec_rsp_t, one per job, any order
+  lane_buf_req_valid_o [L]     out   buffer port per lane, then the correction port
+  lane_buf_req_ready_i [L]     in
+  lane_buf_req_o [L]           out
+  lane_buf_rsp_valid_i [L]     in
+  lane_buf_rsp_i [L]           in
+  corr_buf_req_valid_o         out
+  corr_buf_req_ready_i         in
+  corr_buf_req_o               out
+  corr_buf_rsp_valid_i         in
+  corr_buf_rsp_i               in
+  ============================ ===== ===================================================
+
+  Codec lane controller ``idn_codec_lane_ctrl #(CFG, codec_job_t, syn_t, lane_chk_t,
+  buf_req_t, buf_rsp_t)``, one per lane, wraps one ``idn_bch_encsyn``:
+
+  ============================ ===== ===================================================
+  job_valid_i/ready_o          in    codec_job_t (ENC or DEC only) with its context
+  job_i, job_ctx_i             in
+  buf_req_valid_o/ready_i      out   the lane's buffer port
+  buf_req_o                    out
+  buf_rsp_valid_i, buf_rsp_i   in
+  syn_valid_o/ready_i, syn_o   out   DEC: syn_t to the solver pool
+  chk_valid_o/ready_i, chk_o   out   DEC: lane_chk_t (CRC computed over the received data
+                                     and metadata, CRC field as received) to idn_corr
+  enc_done_valid_o/ready_i     out   ENC: metadata, CRC and parity written to the slot
+  enc_done_ctx_o               out
+  ============================ ===== ===================================================
+
+  ENC reads the data words of the slot, inserts the job's metadata, computes the CRC, feeds
+  data, metadata and CRC to the lane and writes the buffer words from byte ``sector_bytes``
+  on (metadata, CRC, parity, zero pad to the slot end of the codeword). DEC reads
+  ``codeword_bytes(t)`` of the slot, zeroes the bits past the codeword in the final lane word,
+  computes the CRC of data and metadata and captures the received CRC field.
+
+  Internal stages (each its own module): ``idn_bch_encsyn`` (combined encoder and syndrome
+  lane), ``idn_codec_lane_ctrl`` (buffer reads and writes, CRC, metadata insertion, masking of
+  the final word), ``idn_kes_pool`` with ``idn_kes_ibm`` solvers, ``idn_chien_pool`` with
+  ``idn_chien`` engines, ``idn_corr`` (correction and check).
+
+Combined encoder and syndrome lane ``idn_bch_encsyn``
+  ``#(CFG, syn_t)``
+
+  ============================ ===== ===================================================
+  start_valid_i/ready_o        in    begin a sector
+  start_enc_i                  in    1 encode, 0 syndromes
+  start_t_i                    in    t of the sector
+  start_ctx_i                  in    codec context (returned in syn_t)
+  in_valid_i/ready_o           in    lane words of the message (encode) or codeword
+  in_data_i [lane_bits]        in    (decode, final word zero past n)
+  in_last_i                    in
+  par_valid_o/ready_i          out   encode: parity words, first parity bit in bit 7 of
+  par_data_o [lane_bits]       out   byte 0; the final word zero past P(t)
+  par_last_o                   out
+  syn_valid_o/ready_i, syn_o   out   decode: syn_t, syn[i] = S(i+1), i = 0..2 t_max-1,
+                                     entries above 2t zero; zero = all 2t are zero
+  ============================ ===== ===================================================
+
+  A sector's start is accepted before its first word; words stream one per cycle with no
+  bubble inside a sector or between sectors.
+
+Key equation solver pool ``idn_kes_pool``
+  ``#(CFG, syn_t, loc_t)``: ``syn_valid_i/ready_o, syn_i``; ``loc_valid_o/ready_i, loc_o``.
+  Zero-syndrome sectors bypass the solvers (``loc_t.degree = 0``). ``sigma[k]`` is the
+  coefficient of ``x^k`` of the reversed error locator
+  ``sigma~(x) = x^v Lambda(1/x)``, v = ``degree``; its roots ``alpha^j`` are the error degrees
+  ``j``. ``fail`` is set when the degree exceeds t. Results leave in any order, matched by
+  ``ctx``.
+
+Chien search pool ``idn_chien_pool``
+  ``#(CFG, loc_t, chien_out_t)``: ``loc_valid_i/ready_o, loc_i``;
+  ``out_valid_o/ready_i, out_o``. For each locator: zero or more entries with ``done = 0``
+  and ``pos`` = codeword bit index of an error, then one entry with ``done = 1``, ``count`` =
+  roots found, ``fail`` = locator failed, root count differs from the degree, or a root lies
+  in the pad. Entries of different contexts may interleave; a context's done entry comes
+  after all its positions.
+
+Correction and check ``idn_corr``
+  Receives the lane controller's per-sector check data (computed CRC, stored CRC, zero
+  flag), the Chien stream, and the job; flips error bits in the buffer by read-modify-write,
+  updates the computed CRC linearly for each corrected data or metadata bit and the stored
+  CRC for each corrected CRC bit, and produces ``codec_rsp_t``. A sector whose zero count
+  (from the job) is at most ``erased_thresh`` is reported ERASED before any decoding result.
+
+AXI DMA master ``idn_dma``
+  ``#(CFG, axi_req_t, axi_rsp_t, dma_rd_req_t, dma_rd_rsp_t, dma_wr_req_t, dma_wr_rsp_t,
+  buf_req_t, buf_rsp_t)``
+
+  ============================ ===== ===================================================
+  rd_req_valid_i/ready_o       in    dma_rd_req_t: DESC_RD (addr, count) or H2B
+  rd_req_i                     in
+  rd_rsp_valid_o/ready_i       out   dma_rd_rsp_t: one per descriptor (DESC_RD, last on
+  rd_rsp_o                     out   the final one) or one per H2B job (after its data is
+                                     written to the buffer); resp = worst AXI response
+  wr_req_valid_i/ready_o       in    dma_wr_req_t: B2H or CPL_WR
+  wr_req_i                     in
+  wr_rsp_valid_o/ready_i       out   dma_wr_rsp_t: after every B response of the job
+  wr_rsp_o                     out
+  bufw_req_valid_o/ready_i     out   buffer writes (H2B)
+  bufw_req_o                   out
+  bufr_req_valid_o/ready_i     out   buffer reads (B2H)
+  bufr_req_o                   out
+  bufr_rsp_valid_i, bufr_rsp_i in
+  axi_req_o, axi_rsp_i         out   AXI4 master in the core domain (to idn_axi_cdc)
+  ============================ ===== ===================================================
+
+  H2B and B2H move ``len`` granules between slot byte 0 onward and scatter offset
+  ``sg_off`` granules onward. Bursts are INCR, full width, never cross 4 KiB, at most 256
+  beats; read IDs below ``axi_max_reads`` and write IDs below ``axi_max_writes``, each ID
+  used by one burst at a time.
+
+Front end ``idn_frontend``
+  ``#(CFG, dma_rd_req_t, dma_rd_rsp_t, dma_wr_req_t, dma_wr_rsp_t, sched_cmd_t,
+  nand_done_t, codec_job_t, codec_rsp_t)``
+
+  ============================ ===== ===================================================
+  regs_i, reg_cmd_i            in    idn_regs_t, idn_reg_cmd_t (doorbells, abort)
+  status_o                     out   idn_fe_status_t
+  dma_rd_req_*/dma_rd_rsp_*    out   DMA read jobs (descriptor fetch, program data)
+  dma_wr_req_*/dma_wr_rsp_*    out   DMA write jobs (read data, completions)
+  sched_cmd_valid_o/ready_i    out   sched_cmd_t to the die scheduler
+  sched_cmd_o                  out
+  sched_abort_valid_o          out   abort by tag into the scheduler
+  sched_abort_tag_o            out
+  nand_done_valid_i/ready_o    in    nand_done_t from the scheduler
+  nand_done_i                  in
+  enc_job_valid_o/ready_i      out   codec_job_t encode jobs
+  enc_job_o                    out
+  codec_rsp_valid_i/ready_o    in    codec_rsp_t
+  codec_rsp_i                  in
+  alloc_req_o                  out   frame allocation (programs)
+  alloc_gnt_i, alloc_frame_i   in
+  free_valid_o/ready_i         out   frame release (reads, after the host copy)
+  free_frame_o                 out
+  ============================ ===== ===================================================
+
+  Sub-units: ``idn_fe_fetch`` (weighted round-robin ring fetch with prefetch),
+  ``idn_fe_tagtab`` (tag table), ``idn_fe_ctrl`` (validation and per-command flow),
+  ``idn_recovery`` (retry, status failure, time-out and AXI error decisions),
+  ``idn_fe_cpl`` (completion writer with phase bit).
+
+Register file ``idn_regfile``
+  ``#(CFG, apb_req_t, apb_rsp_t)``: ``apb_req_i, apb_rsp_o`` (core domain, after
+  ``idn_apb_cdc``), ``regs_o``, ``reg_cmd_o``, ``fe_status_i``, ``irq_cpl_o``, ``irq_err_o``.
+
+Clock-domain bridges
+  ``idn_apb_cdc #(apb_req_t, apb_rsp_t)``: ``s_clk_i, s_rst_ni, s_req_i, s_rsp_o`` (host),
+  ``m_clk_i, m_rst_ni, m_req_o, m_rsp_i`` (core). ``idn_axi_cdc #(CFG, axi_req_t, axi_rsp_t,
+  axi_ax_t, axi_w_t, axi_b_t, axi_r_t)``: ``s_clk_i, s_rst_ni, s_req_i, s_rsp_o`` (core),
+  ``m_clk_i, m_rst_ni, m_req_o, m_rsp_i`` (host), one asynchronous FIFO per channel.
+
+Top ``idn_top``
+  ``#(CFG, axi_req_t, axi_rsp_t, apb_req_t, apb_rsp_t, phy_tx_t, phy_rx_t)``
+
+  ============================ ===== ===================================================
+  clk_i, rst_ni                in    core clock and reset
+  hclk_i, hrst_ni              in    host clock and reset
+  axi_req_o, axi_rsp_i         out   AXI4 master (host domain)
+  apb_req_i, apb_rsp_o         in    APB4 slave (host domain)
+  irq_cpl_o, irq_err_o         out   interrupts (host domain, level)
+  phy_tx_valid_o [C]           out   per channel PHY interface (core domain)
+  phy_tx_o [C]                 out
+  phy_tx_credit_i [C]          in
+  phy_rx_i [C]                 in
+  phy_rb_n_i [C]               in    [dies_per_channel] R/B, asynchronous
+  ============================ ===== ===================================================
+
+  ``idn_top_datacenter`` and ``idn_top_boot`` bind the two shipped configurations.

@@ -1,0 +1,257 @@
+// idn_typedef.svh: every inter-unit request and response struct of Idaho-NFC, built from
+// one configuration. A scope that has a `CFG` parameter of type idn_cfg_pkg::idn_cfg_t
+// writes `IDN_TYPEDEF_ALL(CFG) once and passes the resulting types to the units as type
+// parameters. Field meanings are in doc/interfaces.rst; the layout here is the contract.
+`ifndef IDN_TYPEDEF_SVH
+`define IDN_TYPEDEF_SVH
+
+// Width helpers (constant expressions of the configuration).
+`define IDN_TAG_W(C)    idn_cfg_pkg::tag_bits(C)
+`define IDN_DIE_W(C)    idn_cfg_pkg::die_bits(C)
+`define IDN_LDIE_W(C)   idn_cfg_pkg::ldie_bits(C)
+`define IDN_BLK_W(C)    idn_cfg_pkg::block_bits(C)
+`define IDN_PG_W(C)     idn_cfg_pkg::page_bits(C)
+`define IDN_SEC_W(C)    idn_cfg_pkg::sector_bits(C)
+`define IDN_FRAME_W(C)  idn_cfg_pkg::frame_bits(C)
+`define IDN_SLOT_W(C)   idn_cfg_pkg::slot_bits(C)
+`define IDN_WORD_W(C)   idn_cfg_pkg::word_bits(C)
+`define IDN_SGOFF_W(C)  idn_cfg_pkg::sg_off_bits(C)
+`define IDN_CTX_W       idn_cfg_pkg::CODEC_CTX_BITS
+
+// AXI4 channels and the bundled request/response, pulp-style.
+`define IDN_TYPEDEF_AXI(C)                                                              \
+  typedef struct packed {                                                               \
+    logic [C.axi_id_bits-1:0]   id;                                                     \
+    logic [C.axi_addr_bits-1:0] addr;                                                   \
+    logic [7:0]                 len;                                                    \
+    logic [2:0]                 size;                                                   \
+    logic [1:0]                 burst;                                                  \
+    logic [3:0]                 cache;                                                  \
+    logic [2:0]                 prot;                                                   \
+  } axi_ax_t;                                                                           \
+  typedef struct packed {                                                               \
+    logic [C.axi_data_bits-1:0]   data;                                                 \
+    logic [C.axi_data_bits/8-1:0] strb;                                                 \
+    logic                         last;                                                 \
+  } axi_w_t;                                                                            \
+  typedef struct packed {                                                               \
+    logic [C.axi_id_bits-1:0] id;                                                       \
+    logic [1:0]               resp;                                                     \
+  } axi_b_t;                                                                            \
+  typedef struct packed {                                                               \
+    logic [C.axi_id_bits-1:0]   id;                                                     \
+    logic [C.axi_data_bits-1:0] data;                                                   \
+    logic [1:0]                 resp;                                                   \
+    logic                       last;                                                   \
+  } axi_r_t;                                                                            \
+  typedef struct packed {                                                               \
+    axi_ax_t aw;                                                                        \
+    logic    aw_valid;                                                                  \
+    axi_w_t  w;                                                                         \
+    logic    w_valid;                                                                   \
+    logic    b_ready;                                                                   \
+    axi_ax_t ar;                                                                        \
+    logic    ar_valid;                                                                  \
+    logic    r_ready;                                                                   \
+  } axi_req_t;                                                                          \
+  typedef struct packed {                                                               \
+    logic   aw_ready;                                                                   \
+    logic   w_ready;                                                                    \
+    axi_b_t b;                                                                          \
+    logic   b_valid;                                                                    \
+    logic   ar_ready;                                                                   \
+    axi_r_t r;                                                                          \
+    logic   r_valid;                                                                    \
+  } axi_rsp_t;
+
+// APB4 (register port).
+`define IDN_TYPEDEF_APB                                                                 \
+  typedef struct packed {                                                               \
+    logic [idn_cfg_pkg::REG_ADDR_BITS-1:0] paddr;                                       \
+    logic [2:0]                            pprot;                                       \
+    logic                                  psel;                                        \
+    logic                                  penable;                                     \
+    logic                                  pwrite;                                      \
+    logic [31:0]                           pwdata;                                      \
+    logic [3:0]                            pstrb;                                       \
+  } apb_req_t;                                                                          \
+  typedef struct packed {                                                               \
+    logic [31:0] prdata;                                                                \
+    logic        pready;                                                                \
+    logic        pslverr;                                                               \
+  } apb_rsp_t;
+
+// Buffer ports: one request per accepted word; reads answer in order per port.
+`define IDN_TYPEDEF_BUF(C)                                                              \
+  typedef struct packed {                                                               \
+    logic                        we;                                                    \
+    logic [`IDN_SLOT_W(C)-1:0]   slot;                                                  \
+    logic [`IDN_WORD_W(C)-1:0]   word;                                                  \
+    logic [C.axi_data_bits-1:0]  wdata;                                                 \
+  } buf_req_t;                                                                          \
+  typedef struct packed {                                                               \
+    logic [C.axi_data_bits-1:0]  rdata;                                                 \
+  } buf_rsp_t;
+
+// Commands between front end, die scheduler and channel sequencers.
+`define IDN_TYPEDEF_NAND(C)                                                             \
+  typedef struct packed {                                                               \
+    logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
+    idn_enc_pkg::nand_op_e       op;                                                    \
+    logic [`IDN_DIE_W(C)-1:0]    die;                                                   \
+    logic [`IDN_BLK_W(C)-1:0]    block;                                                 \
+    logic [`IDN_PG_W(C)-1:0]     page;                                                  \
+    logic [C.page_sectors-1:0]   mask;                                                  \
+    logic [idn_cfg_pkg::T_BITS-1:0] t;                                                  \
+    logic                        raw;                                                   \
+    logic [`IDN_FRAME_W(C)-1:0]  frame;                                                 \
+    logic [4:0]                  retry_idx;                                             \
+  } sched_cmd_t;                                                                        \
+  typedef struct packed {                                                               \
+    logic                        two_plane;                                             \
+    logic                        preempt;                                               \
+    logic                        cache_next;                                            \
+    sched_cmd_t [1:0]            plane;                                                 \
+  } nand_op_t;                                                                          \
+  typedef struct packed {                                                               \
+    logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
+    logic [`IDN_DIE_W(C)-1:0]    die;                                                   \
+    idn_enc_pkg::nand_op_e       op;                                                    \
+    idn_enc_pkg::nand_status_e   status;                                                \
+    logic [7:0]                  sr;                                                    \
+    logic [4:0]                  retry_idx;                                             \
+  } nand_done_t;
+
+// Sequencer to PHY adapter operations, adapter events, and the PHY interface itself.
+`define IDN_TYPEDEF_PHY(C)                                                              \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::phy_op_e        kind;                                                  \
+    logic [`IDN_LDIE_W(C)-1:0]   die;                                                   \
+    logic [7:0]                  byte_val;                                              \
+    logic [15:0]                 len;                                                   \
+    logic [15:0]                 wait_cycles;                                           \
+    logic [`IDN_SLOT_W(C)-1:0]   slot;                                                  \
+    logic                        scramble;                                              \
+    logic [15:0]                 seed;                                                  \
+    logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
+    logic [`IDN_SEC_W(C)-1:0]    sector;                                                \
+    logic [idn_cfg_pkg::T_BITS-1:0] t;                                                  \
+    logic                        raw;                                                   \
+    logic [31:0]                 feat_data;                                             \
+  } phy_op_t;                                                                           \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::phy_evt_e       kind;                                                  \
+    logic [`IDN_LDIE_W(C)-1:0]   die;                                                   \
+    logic [7:0]                  data;                                                  \
+    logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
+    logic [`IDN_SEC_W(C)-1:0]    sector;                                                \
+  } phy_evt_t;                                                                          \
+  typedef struct packed {                                                               \
+    logic [C.dies_per_channel-1:0] ce_n;                                                \
+    logic                          cle;                                                 \
+    logic                          ale;                                                 \
+    logic [C.dq_beats-1:0]         we;                                                  \
+    logic [C.dq_beats-1:0]         re;                                                  \
+    logic [C.dq_beats-1:0][7:0]    dq;                                                  \
+    logic                          dq_oe;                                               \
+    logic                          dqs_gate;                                            \
+  } phy_tx_t;                                                                           \
+  typedef struct packed {                                                               \
+    logic [C.dq_beats-1:0]         valid;                                               \
+    logic [C.dq_beats-1:0][7:0]    dq;                                                  \
+  } phy_rx_t;
+
+// Codec jobs and results, and the codec's internal stage interfaces.
+`define IDN_TYPEDEF_CODEC(C)                                                            \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::codec_mode_e    mode;                                                  \
+    logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
+    logic [`IDN_SLOT_W(C)-1:0]   slot;                                                  \
+    logic [`IDN_SEC_W(C)-1:0]    sector;                                                \
+    logic [idn_cfg_pkg::T_BITS-1:0] t;                                                  \
+    logic [15:0]                 zero_count;                                            \
+    logic [8*C.meta_bytes-1:0]   meta;                                                  \
+  } codec_job_t;                                                                        \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::codec_mode_e    mode;                                                  \
+    logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
+    logic [`IDN_SLOT_W(C)-1:0]   slot;                                                  \
+    logic [`IDN_SEC_W(C)-1:0]    sector;                                                \
+    idn_enc_pkg::sec_status_e    status;                                                \
+    logic [7:0]                  corrected;                                             \
+  } codec_rsp_t;                                                                        \
+  typedef struct packed {                                                               \
+    logic [`IDN_CTX_W-1:0]              ctx;                                            \
+    logic [idn_cfg_pkg::T_BITS-1:0]     t;                                              \
+    logic                               zero;                                           \
+    logic [2*C.t_max-1:0][C.gf_m-1:0]   syn;                                            \
+  } syn_t;                                                                              \
+  typedef struct packed {                                                               \
+    logic [`IDN_CTX_W-1:0]              ctx;                                            \
+    logic [idn_cfg_pkg::T_BITS-1:0]     t;                                              \
+    logic                               fail;                                           \
+    logic [7:0]                         degree;                                         \
+    logic [C.t_max:0][C.gf_m-1:0]       sigma;                                          \
+  } loc_t;                                                                              \
+  typedef struct packed {                                                               \
+    logic [`IDN_CTX_W-1:0]              ctx;                                            \
+    logic [31:0]                        crc_calc;                                       \
+    logic [31:0]                        crc_stored;                                     \
+  } lane_chk_t;                                                                         \
+  typedef struct packed {                                                               \
+    logic [`IDN_CTX_W-1:0]              ctx;                                            \
+    logic                               done;                                           \
+    logic                               fail;                                           \
+    logic [7:0]                         count;                                          \
+    logic [15:0]                        pos;                                            \
+  } chien_out_t;
+
+// DMA jobs from the front end and their results.
+`define IDN_TYPEDEF_DMA(C)                                                              \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::dma_kind_e                        kind;                                \
+    logic [`IDN_TAG_W(C)-1:0]                      tag;                                 \
+    logic [1:0]                                    ring;                                \
+    logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
+    logic [2:0]                                    count;                               \
+    logic [idn_cfg_pkg::HOST_ADDR_BITS-1:0]        addr;                                \
+    idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \
+    logic [`IDN_SGOFF_W(C)-1:0]                    sg_off;                              \
+    logic [`IDN_SGOFF_W(C)-1:0]                    len;                                 \
+  } dma_rd_req_t;                                                                       \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::dma_kind_e                        kind;                                \
+    logic [`IDN_TAG_W(C)-1:0]                      tag;                                 \
+    logic [1:0]                                    ring;                                \
+    logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
+    logic [1:0]                                    resp;                                \
+    logic                                          last;                                \
+    logic [8*idn_cfg_pkg::DESC_BYTES-1:0]          data;                                \
+  } dma_rd_rsp_t;                                                                       \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::dma_kind_e                        kind;                                \
+    logic [`IDN_TAG_W(C)-1:0]                      tag;                                 \
+    logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
+    logic [idn_cfg_pkg::HOST_ADDR_BITS-1:0]        addr;                                \
+    idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \
+    logic [`IDN_SGOFF_W(C)-1:0]                    sg_off;                              \
+    logic [`IDN_SGOFF_W(C)-1:0]                    len;                                 \
+    logic [8*idn_cfg_pkg::CPL_BYTES-1:0]           data;                                \
+  } dma_wr_req_t;                                                                       \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::dma_kind_e                        kind;                                \
+    logic [`IDN_TAG_W(C)-1:0]                      tag;                                 \
+    logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
+    logic [1:0]                                    resp;                                \
+  } dma_wr_rsp_t;
+
+`define IDN_TYPEDEF_ALL(C)                                                              \
+  `IDN_TYPEDEF_AXI(C)                                                                   \
+  `IDN_TYPEDEF_APB                                                                      \
+  `IDN_TYPEDEF_BUF(C)                                                                   \
+  `IDN_TYPEDEF_NAND(C)                                                                  \
+  `IDN_TYPEDEF_PHY(C)                                                                   \
+  `IDN_TYPEDEF_CODEC(C)                                                                 \
+  `IDN_TYPEDEF_DMA(C)
+
+`endif

@@ -1,0 +1,364 @@
+// idn_enc_pkg: field encodings of Idaho-NFC that do not depend on the configuration:
+// descriptor and completion layouts, status codes, the NAND opcode table with its ONFI
+// reset values, NAND status-register bits, the register map and the register struct that
+// the register file drives into the core units. Only types, constants and functions.
+package idn_enc_pkg;
+
+  import idn_cfg_pkg::*;
+
+  // ---------------------------------------------------------------------------------------
+  // Submission descriptor, 64 bytes, little-endian dwords.
+  //   dw0 [3:0] opcode  [4] raw  [11:5] t  [15:12] retry_max  [23:16] tag  [31:24] die
+  //   dw1 [15:0] block (plane in bit 0)  [31:16] page
+  //   dw2 [15:0] sector mask  [19:16] segment count  [31:20] reserved
+  //   dw3 user metadata word
+  //   bytes 16..63: eight 48-bit scatter segments, segment i at byte 16 + 6 i
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    DESC_OP_READ    = 4'h1,
+    DESC_OP_PROGRAM = 4'h2,
+    DESC_OP_ERASE   = 4'h3,
+    DESC_OP_RESET   = 4'h4
+  } desc_op_e;
+
+  typedef struct packed {
+    logic [5:0]  len_gran;   // length in 64-byte granules, 0 means 64 (4 KiB)
+    logic [41:0] addr_gran;  // host address bits [47:6]
+  } sg_seg_t;
+
+  localparam int unsigned SEG_BITS = $bits(sg_seg_t);
+
+  typedef struct packed {
+    sg_seg_t [SG_SEGMENTS-1:0] seg;        // bytes 16..63, segment 0 lowest
+    logic [31:0]               user_meta;  // dw3
+    logic [11:0]               rsvd2;
+    logic [3:0]                seg_count;
+    logic [15:0]               sector_mask;
+    logic [15:0]               page;
+    logic [15:0]               block;
+    logic [7:0]                die;
+    logic [7:0]                tag;
+    logic [3:0]                retry_max;
+    logic [6:0]                t;
+    logic                      raw;
+    logic [3:0]                opcode;
+  } desc_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Completion entry, 16 bytes.
+  //   dw0 [7:0] tag  [15:8] status  [17:16] ring  [21:18] retries used  [31] phase
+  //   dw1 [15:0] failed sector mask  [31:16] erased sector mask
+  //   dw2 [7:0] largest corrected bit count of a sector  [23:8] total corrected bits
+  //   dw3 [15:0] descriptor index in its ring
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [7:0] {
+    ST_SUCCESS       = 8'h00,  // every selected sector delivered
+    ST_UNCORRECTABLE = 8'h01,  // a sector failed decoding after all retries
+    ST_ERASED        = 8'h02,  // every selected sector read as erased
+    ST_CRC_ERROR     = 8'h03,  // a sector decoded but failed its CRC check
+    ST_PROGRAM_FAIL  = 8'h04,  // status register FAIL after program
+    ST_ERASE_FAIL    = 8'h05,  // status register FAIL after erase
+    ST_TIMEOUT       = 8'h06,  // die did not become ready in time; die was reset
+    ST_AXI_ERROR     = 8'h07,  // SLVERR or DECERR on a data transfer
+    ST_ABORTED       = 8'h08,  // aborted by tag
+    ST_BAD_OPCODE    = 8'h10,
+    ST_BAD_ADDRESS   = 8'h11,  // die, block or page out of range
+    ST_BAD_T         = 8'h12,  // t outside [t_min, t_max] on an ECC operation
+    ST_BAD_MASK      = 8'h13,  // empty mask, bits past the page, or partial program
+    ST_BAD_SGL       = 8'h14,  // segment count, length sum or 4 KiB crossing
+    ST_TAG_BUSY      = 8'h15   // the tag is already in flight
+  } cpl_status_e;
+
+  typedef struct packed {
+    logic [15:0] rsvd3;
+    logic [15:0] desc_index;
+    logic [7:0]  rsvd2;
+    logic [15:0] total_corrected;
+    logic [7:0]  max_corrected;
+    logic [15:0] erased_mask;
+    logic [15:0] failed_mask;
+    logic        phase;
+    logic [8:0]  rsvd0;
+    logic [3:0]  retries;
+    logic [1:0]  ring;
+    logic [7:0]  status;
+    logic [7:0]  tag;
+  } cpl_t;
+
+  // ---------------------------------------------------------------------------------------
+  // NAND operations inside the block (scheduler, sequencer).
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    NOP_READ    = 2'd0,
+    NOP_PROGRAM = 2'd1,
+    NOP_ERASE   = 2'd2,
+    NOP_RESET   = 2'd3
+  } nand_op_e;
+
+  typedef enum logic [2:0] {
+    NST_OK      = 3'd0,
+    NST_FAIL    = 3'd1,  // status register FAIL bit set
+    NST_TIMEOUT = 3'd2,  // busy past the operation's time-out; die reset issued
+    NST_ABORTED = 3'd3   // dropped from a queue by abort
+  } nand_status_e;
+
+  // ONFI status register bits.
+  localparam int unsigned SR_FAIL  = 0;
+  localparam int unsigned SR_FAILC = 1;
+  localparam int unsigned SR_ARDY  = 5;
+  localparam int unsigned SR_RDY   = 6;
+  localparam int unsigned SR_WP_N  = 7;
+
+  // ---------------------------------------------------------------------------------------
+  // Opcode table: index, reset value, and whether the entry has a default.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [4:0] {
+    OPC_RESET          = 5'd0,   // FFh
+    OPC_READ_ID        = 5'd1,   // 90h
+    OPC_READ_STATUS    = 5'd2,   // 70h
+    OPC_READ_1         = 5'd3,   // 00h  page read, first cycle
+    OPC_READ_2         = 5'd4,   // 30h  page read, confirm
+    OPC_READ_CACHE_SEQ = 5'd5,   // 31h  cache read, next page
+    OPC_READ_CACHE_END = 5'd6,   // 3Fh  cache read, last page
+    OPC_READ_2PLANE    = 5'd7,   // 32h  two-plane read, first plane confirm
+    OPC_CHG_RCOL_1     = 5'd8,   // 05h  change read column
+    OPC_CHG_RCOL_ENH   = 5'd9,   // 06h  change read column enhanced (plane select)
+    OPC_CHG_RCOL_2     = 5'd10,  // E0h  change read column, confirm
+    OPC_PROG_1         = 5'd11,  // 80h  page program, first cycle
+    OPC_PROG_2         = 5'd12,  // 10h  page program, confirm
+    OPC_PROG_2PLANE    = 5'd13,  // 11h  two-plane program, first plane confirm
+    OPC_PROG_CACHE     = 5'd14,  // 15h  cache program confirm
+    OPC_CHG_WCOL       = 5'd15,  // 85h  change write column
+    OPC_ERASE_1        = 5'd16,  // 60h  block erase, first cycle
+    OPC_ERASE_2        = 5'd17,  // D0h  block erase, confirm
+    OPC_ERASE_2PLANE   = 5'd18,  // D1h  two-plane erase, first plane confirm
+    OPC_SET_FEAT       = 5'd19,  // EFh
+    OPC_GET_FEAT       = 5'd20,  // EEh
+    OPC_SUSPEND        = 5'd21,  // vendor specific, no default
+    OPC_RESUME         = 5'd22   // vendor specific, no default
+  } opc_idx_e;
+
+  localparam int unsigned NUM_OPC_USED = 23;
+
+  function automatic logic [7:0] opcode_reset_value(input logic [4:0] idx);
+    case (idx)
+      OPC_RESET:          return 8'hFF;
+      OPC_READ_ID:        return 8'h90;
+      OPC_READ_STATUS:    return 8'h70;
+      OPC_READ_1:         return 8'h00;
+      OPC_READ_2:         return 8'h30;
+      OPC_READ_CACHE_SEQ: return 8'h31;
+      OPC_READ_CACHE_END: return 8'h3F;
+      OPC_READ_2PLANE:    return 8'h32;
+      OPC_CHG_RCOL_1:     return 8'h05;
+      OPC_CHG_RCOL_ENH:   return 8'h06;
+      OPC_CHG_RCOL_2:     return 8'hE0;
+      OPC_PROG_1:         return 8'h80;
+      OPC_PROG_2:         return 8'h10;
+      OPC_PROG_2PLANE:    return 8'h11;
+      OPC_PROG_CACHE:     return 8'h15;
+      OPC_CHG_WCOL:       return 8'h85;
+      OPC_ERASE_1:        return 8'h60;
+      OPC_ERASE_2:        return 8'hD0;
+      OPC_ERASE_2PLANE:   return 8'hD1;
+      OPC_SET_FEAT:       return 8'hEF;
+      OPC_GET_FEAT:       return 8'hEE;
+      default:            return 8'h00;
+    endcase
+  endfunction
+
+  function automatic logic opcode_reset_valid(input logic [4:0] idx);
+    return (32'(idx) < NUM_OPC_USED) && (idx != OPC_SUSPEND) && (idx != OPC_RESUME);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Register map (APB byte offsets, 32-bit registers). See doc/registers.rst.
+  // ---------------------------------------------------------------------------------------
+  localparam logic [11:0] REG_ID             = 12'h000;  // RO "IDNF"
+  localparam logic [11:0] REG_CFG_INFO       = 12'h004;  // RO configuration summary
+  localparam logic [11:0] REG_CTRL           = 12'h008;
+  localparam logic [11:0] REG_STATUS         = 12'h00C;  // RO
+  localparam logic [11:0] REG_ERR_CAUSE      = 12'h010;  // W1C
+  localparam logic [11:0] REG_IRQ_STATUS     = 12'h014;  // W1C
+  localparam logic [11:0] REG_IRQ_ENABLE     = 12'h018;
+  localparam logic [11:0] REG_IRQ_COAL       = 12'h01C;
+  localparam logic [11:0] REG_ABORT          = 12'h020;  // WO, write starts an abort
+  localparam logic [11:0] REG_ERASED_THRESH  = 12'h024;
+  localparam logic [11:0] REG_SCRAMBLE_KEY   = 12'h028;
+  localparam logic [11:0] REG_POLL_INTERVAL  = 12'h02C;
+  localparam logic [11:0] REG_TIMEOUT_READ   = 12'h030;
+  localparam logic [11:0] REG_TIMEOUT_PROG   = 12'h034;
+  localparam logic [11:0] REG_TIMEOUT_ERASE  = 12'h038;
+  localparam logic [11:0] REG_TIMEOUT_MISC   = 12'h03C;
+  localparam logic [11:0] REG_T_WC           = 12'h040;
+  localparam logic [11:0] REG_T_ADL          = 12'h044;
+  localparam logic [11:0] REG_T_WHR          = 12'h048;
+  localparam logic [11:0] REG_T_RHW          = 12'h04C;
+  localparam logic [11:0] REG_T_WB           = 12'h050;
+  localparam logic [11:0] REG_T_CCS          = 12'h054;
+  localparam logic [11:0] REG_T_RR           = 12'h058;
+  localparam logic [11:0] REG_T_FEAT         = 12'h05C;
+  localparam logic [11:0] REG_T_DBSY         = 12'h060;
+  localparam logic [11:0] REG_RING_BASE      = 12'h080;  // + 16 r: BASE_LO, +4 BASE_HI
+  localparam logic [11:0] REG_RING_SIZE      = 12'h088;  // + 16 r: [3:0] log2 size [15:8] weight
+  localparam logic [11:0] REG_RING_DOORBELL  = 12'h08C;  // + 16 r: new tail index
+  localparam logic [11:0] REG_CPL_BASE_LO    = 12'h0C0;
+  localparam logic [11:0] REG_CPL_BASE_HI    = 12'h0C4;
+  localparam logic [11:0] REG_CPL_SIZE       = 12'h0C8;  // [3:0] log2 size
+  localparam logic [11:0] REG_CPL_HEAD       = 12'h0CC;  // firmware's consumed index
+  localparam logic [11:0] REG_CPL_TAIL       = 12'h0D0;  // RO
+  localparam logic [11:0] REG_RING_HEAD      = 12'h0E0;  // + 4 r, RO
+  localparam logic [11:0] REG_OPCODE         = 12'h100;  // + 4 i: [7:0] opcode [8] valid
+  localparam logic [11:0] REG_RETRY_FEAT     = 12'h180;  // [7:0] feature address [8] valid
+  localparam logic [11:0] REG_RETRY_DEFAULT  = 12'h184;  // P1..P4 written after a retry
+  localparam logic [11:0] REG_RETRY_TABLE    = 12'h1C0;  // + 4 i: P1..P4 of entry i
+  localparam logic [11:0] REG_STAT_CPL       = 12'h200;  // RO completions written
+  localparam logic [11:0] REG_STAT_CORR      = 12'h204;  // RO corrected bits, total
+
+  localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
+
+  // CTRL bits.
+  localparam int unsigned CTRL_ENABLE      = 0;
+  localparam int unsigned CTRL_SCRAMBLE    = 1;
+  localparam int unsigned CTRL_SUSPEND     = 2;
+  localparam int unsigned CTRL_POLL_RB     = 3;  // 1: wait on R/B, 0: poll status
+
+  // ERR_CAUSE bits.
+  localparam int unsigned ERR_DOORBELL     = 0;  // doorbell index past the ring size
+  localparam int unsigned ERR_DESC_AXI     = 1;  // AXI error on a descriptor fetch
+  localparam int unsigned ERR_CPL_AXI      = 2;  // AXI error on a completion write
+  localparam int unsigned ERR_BITS         = 8;
+
+  // IRQ bits.
+  localparam int unsigned IRQ_CPL          = 0;
+  localparam int unsigned IRQ_ERR          = 1;
+
+  // ---------------------------------------------------------------------------------------
+  // Register struct: what the register file drives into the core units. Static while the
+  // block is enabled; firmware changes timings and tables only while idle.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                                 enable;
+    logic                                 scramble_en;
+    logic                                 suspend_en;
+    logic                                 poll_rb;
+    logic [15:0]                          erased_thresh;
+    logic [15:0]                          scramble_key;
+    logic [15:0]                          poll_interval;
+    logic [31:0]                          timeout_read;
+    logic [31:0]                          timeout_prog;
+    logic [31:0]                          timeout_erase;
+    logic [31:0]                          timeout_misc;
+    logic [15:0]                          t_wc;
+    logic [15:0]                          t_adl;
+    logic [15:0]                          t_whr;
+    logic [15:0]                          t_rhw;
+    logic [15:0]                          t_wb;
+    logic [15:0]                          t_ccs;
+    logic [15:0]                          t_rr;
+    logic [15:0]                          t_feat;
+    logic [15:0]                          t_dbsy;
+    logic [3:0][HOST_ADDR_BITS-1:0]       ring_base;
+    logic [3:0][3:0]                      ring_size_log2;
+    logic [3:0][7:0]                      ring_weight;
+    logic [HOST_ADDR_BITS-1:0]            cpl_base;
+    logic [3:0]                           cpl_size_log2;
+    logic [RING_IDX_BITS-1:0]             cpl_head;
+    logic [7:0]                           irq_coal_count;
+    logic [23:0]                          irq_coal_timeout;
+    logic [NUM_OPCODES-1:0][7:0]          opcode;
+    logic [NUM_OPCODES-1:0]               opcode_valid;
+    logic [7:0]                           retry_feat_addr;
+    logic                                 retry_feat_valid;
+    logic [31:0]                          retry_default;
+    logic [15:0][31:0]                    retry_table;
+  } idn_regs_t;
+
+  // Pulses from the register file into the front end.
+  typedef struct packed {
+    logic [3:0]                           doorbell;      // ring r tail written (valid)
+    logic [3:0][RING_IDX_BITS-1:0]        ring_tail;     // accepted tail per ring
+    logic                                 abort_req;     // abort requested (pulse)
+    logic [7:0]                           abort_tag;
+  } idn_reg_cmd_t;
+
+  // Status from the front end into the register file.
+  typedef struct packed {
+    logic [3:0][RING_IDX_BITS-1:0]        ring_head;     // next descriptor to fetch
+    logic [RING_IDX_BITS-1:0]             cpl_tail;      // next completion slot
+    logic                                 cpl_written;   // one completion written (pulse)
+    logic [15:0]                          corrected_bits;  // added this cycle
+    logic [ERR_BITS-1:0]                  err_set;       // error causes (pulses)
+    logic                                 idle;          // nothing in flight
+  } idn_fe_status_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Codec job modes and sector results.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CODEC_ENC = 2'd0,  // compute CRC and parity, write metadata, CRC and parity to slot
+    CODEC_DEC = 2'd1,  // syndromes, solve, search, correct in place, check CRC
+    CODEC_RAW = 2'd2   // no coding; result returned at once
+  } codec_mode_e;
+
+  typedef enum logic [2:0] {
+    SEC_CLEAN     = 3'd0,  // zero syndromes, CRC good
+    SEC_CORRECTED = 3'd1,  // errors corrected in the buffer, CRC good
+    SEC_UNCORR    = 3'd2,  // locator degree above t or root count mismatch
+    SEC_ERASED    = 3'd3,  // zero bits at or below the erased threshold
+    SEC_CRC_ERR   = 3'd4,  // decoded, CRC mismatch (miscorrection caught)
+    SEC_DONE      = 3'd5   // encode or raw job finished
+  } sec_status_e;
+
+  // ---------------------------------------------------------------------------------------
+  // PHY adapter operations (sequencer to adapter) and events (adapter to sequencer).
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    POP_CMD    = 3'd0,  // one command cycle: CLE with byte
+    POP_ADDR   = 3'd1,  // one address cycle: ALE with byte
+    POP_DIN    = 3'd2,  // data into the die: len bytes from slot (program)
+    POP_DOUT   = 3'd3,  // data out of the die: len bytes into slot (read)
+    POP_STATUS = 3'd4,  // read one byte (status or feature data) back to the sequencer
+    POP_FEAT   = 3'd5,  // four data bytes into the die (set features), from op.feat_data
+    POP_WAIT   = 3'd6,  // hold the bus idle for wait_cycles
+    POP_CE_OFF = 3'd7   // deassert CE of the die: end of a bus phase
+  } phy_op_e;
+
+  typedef enum logic [1:0] {
+    PEV_STATUS   = 2'd0,  // status or feature byte returned
+    PEV_DOUT_END = 2'd1,  // a POP_DOUT finished (sector in slot)
+    PEV_DIN_END  = 2'd2   // a POP_DIN finished (sector sent)
+  } phy_evt_e;
+
+  // ---------------------------------------------------------------------------------------
+  // DMA job kinds.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DMA_DESC_RD = 2'd0,  // read descriptors: addr, count
+    DMA_H2B     = 2'd1,  // host memory to buffer slot through the scatter list
+    DMA_B2H     = 2'd2,  // buffer slot to host memory through the scatter list
+    DMA_CPL_WR  = 2'd3   // write one 16-byte completion at addr
+  } dma_kind_e;
+
+  // AXI response codes.
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+
+  // ---------------------------------------------------------------------------------------
+  // Page-seeded scrambler: 16-bit Fibonacci LFSR x^16 + x^15 + x^13 + x^4 + 1, re-seeded at
+  // the start of every sector transfer. One step: out = s[15];
+  // s = {s[14:0], s[15] ^ s[14] ^ s[12] ^ s[3]}. A byte takes eight steps, the first output
+  // bit is the byte's bit 7. Data byte XOR keystream byte, every byte of the transfer.
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [15:0] scramble_seed(input logic [23:0] row,
+                                                input logic [3:0]  sector,
+                                                input logic [15:0] key);
+    logic [15:0] seed;
+    seed = row[15:0] ^ {sector, row[23:16], 4'h0} ^ key;
+    return (seed == 16'h0) ? 16'h0001 : seed;
+  endfunction
+
+endpackage
