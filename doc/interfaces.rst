@@ -366,3 +366,37 @@ Top ``idn_top``
   ============================ ===== ===================================================
 
   ``idn_top_datacenter`` and ``idn_top_boot`` bind the two shipped configurations.
+
+PHY interface protocol
+----------------------
+
+The digital NAND PHY interface of each channel, between ``idn_phy_adapter`` and the PHY
+(a testbench model here):
+
+* Transmit entries. Each core cycle the adapter may push one ``phy_tx_t`` entry
+  (``phy_tx_valid_o``). The PHY keeps a transmit FIFO of ``phy_tx_credits`` entries, plays
+  exactly one entry per core cycle on the NAND bus in order, and returns one credit
+  (``phy_tx_credit_i`` high for one cycle) per entry played. The adapter starts with
+  ``phy_tx_credits`` credits and never pushes without one. One entry is one bus cycle of
+  four beats; idle time is sent as entries with no strobes, so every gap the sequencer or
+  the adapter times (``t_wc``, ``POP_WAIT``) is an exact number of played entries. With its
+  FIFO empty the PHY keeps the bus idle with the last ``ce_n``.
+* In an entry: ``ce_n[d]`` low selects die ``d`` for the whole entry; ``cle = 1``: each beat
+  with ``we`` set is a command byte; ``ale = 1``: each beat with ``we`` set is an address byte;
+  ``cle = ale = 0`` with ``we`` set: data bytes into the die (program data, feature
+  parameters); ``re`` set: one byte read from the die per set beat. ``we`` and ``re`` are never
+  both non-zero in an entry, and ``cle`` and ``ale`` are never both set. Beats play in order
+  0, 1, 2, 3. ``dq_oe`` is high when ``dq`` drives bytes to the die. ``dqs_gate`` is high in
+  every entry of a read window (from the first ``re`` entry to the last).
+* Receive. Each byte requested by an ``re`` beat comes back on ``phy_rx_i`` a fixed number of
+  cycles after its entry is played (the PHY's receive latency, at least one cycle), in
+  request order, with ``valid[b]`` set for the beats that carry a byte (beat 0 first). The
+  adapter cannot stall this stream: it requests only bytes it has room for.
+* ``rb_n`` is the die's ready/busy pin, asynchronous to ``clk_i`` (low while busy).
+* Timing registers are in core cycles (played entries): ``t_wc`` is the minimum spacing from
+  one command or address cycle to the next; ``t_adl`` from the last address cycle to the first
+  data-in byte; ``t_whr`` from a command cycle to the first ``re`` of its status or data;
+  ``t_rhw`` from the last ``re`` to the next command cycle; ``t_wb`` from a confirm command to
+  the first status poll; ``t_ccs`` from a change-column confirm to its first data byte;
+  ``t_rr`` from ready to the first ``re``; ``t_feat`` from the last feature parameter to the
+  next command; ``t_dbsy`` the dummy busy after a two-plane first-plane confirm.
