@@ -1,0 +1,338 @@
+AXI DMA master
+==============
+
+``idn_dma`` (``rtl/dma``) moves all data between host memory and the block: descriptor
+fetches and program data from the host (AXI reads), read data and completions to the host
+(AXI writes). It is an AXI4 master in the core clock domain; ``idn_axi_cdc`` carries the bus
+into the host clock domain. Its port list is the one of doc/interfaces.rst ("AXI DMA
+master"); job and response formats are ``dma_rd_req_t``, ``dma_rd_rsp_t``, ``dma_wr_req_t``
+and ``dma_wr_rsp_t`` of ``rtl/include/idn_typedef.svh``.
+
+Sub-modules, one file each:
+
+=========================== ===============================================================
+module                      function
+=========================== ===============================================================
+``idn_dma``                 the two engines side by side; merges their AXI request fields
+``idn_dma_rd``              read engine: DESC_RD and H2B jobs on AR and R
+``idn_dma_wr``              write engine: B2H and CPL_WR jobs on AW, W and B
+``idn_dma_walk``            scatter-list walker and burst splitter (one per engine)
+``idn_dma_id_alloc``        AXI ID allocator (one per engine)
+``idn_dma_desc_rob``        descriptor reorder buffer of the read engine
+``idn_axi_cdc``             AXI4 clock-domain bridge, one ``idn_fifo_async`` per channel
+``idn_apb_cdc``             APB4 clock-domain bridge (``rtl/regs``), two ``idn_hs_sync``
+=========================== ===============================================================
+
+The read and write engines share nothing but the bus: each drives only its own channels of
+``axi_req_t`` and leaves the other fields zero, and ``idn_dma`` ORs the two requests (an
+assertion checks that each engine leaves the other's channels zero).
+
+Sizes
+-----
+
+================================== ===================== =====================
+item                               datacenter            boot
+================================== ===================== =====================
+bus word (``axi_data_bits``)       64 bytes              8 bytes
+beats per 64-byte granule          1                     8
+read IDs / write IDs               32 / 16               8 / 4
+H2B jobs in flight (read engine)   8                     2
+B2H and CPL_WR jobs in flight      8                     2
+descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
+W FIFO (write engine)              8 beats               8 beats
+largest burst                      64 beats (4 KiB)      256 beats (2 KiB)
+slot (one H2B or B2H job at most)  19 words, 19 granules 72 words, 9 granules
+================================== ===================== =====================
+
+The numbers of jobs in flight are ``axi_max_reads / 4`` and ``axi_max_writes / 2`` (at least
+2); the reorder buffer holds ``num_rings * desc_prefetch`` descriptors rounded up to a power
+of two, at least 8 (the largest ``count``).
+
+Jobs
+----
+
+DESC_RD
+  Reads ``count`` descriptors (64 bytes each, ``count`` 1 to 7) from ``addr`` (64-byte
+  aligned). Returns one ``dma_rd_rsp_t`` per descriptor, in address order, with the
+  descriptor in ``data`` (byte k in bits ``[8k+7:8k]``), ``tag``, ``ring`` and ``slot`` of the
+  job, and ``last`` on the final one.
+H2B
+  Reads ``len`` granules of the scatter space from granule ``sg_off`` on and writes them into
+  words 0, 1, ... of ``slot`` through the buffer write port. One ``dma_rd_rsp_t`` (``last``
+  set, ``data`` zero) once the job's last buffer word has been accepted by the port.
+B2H
+  Reads words 0, 1, ... of ``slot`` through the buffer read port and writes them to ``len``
+  granules of the scatter space from granule ``sg_off`` on. One ``dma_wr_rsp_t`` after the
+  B responses of all the job's bursts.
+CPL_WR
+  Writes the 16 bytes of ``data`` at ``addr`` (16-byte aligned). Datacenter: one beat whose
+  strobes select the 16 bytes at ``addr[5:4]`` within the 64-byte word (the data is
+  replicated in all four 16-byte lanes); boot: two full 8-byte beats. One ``dma_wr_rsp_t``
+  after its B response.
+
+``resp`` of every response is the worst AXI response seen (DECERR above SLVERR above
+EXOKAY above OKAY): for H2B and B2H over all beats or B responses of the job, for a
+descriptor over the job's descriptors up to and including it, so the last one carries the
+job's worst. An error response does not stop the engine: the job's remaining bursts are
+issued and completed, and the job reports the error once all of them have finished; the
+data of an errored read is written to the buffer like any other.
+
+Assumptions on the jobs (each checked by an assertion, not handled): ``len`` is 1 to the
+slot size in granules, so a job lies in one slot; ``count`` is not zero; ``sg_off + len``
+lies within the first ``seg_count`` segments, which the front end passes with zeros after
+them; a job is held with a stable payload until accepted.
+
+Scatter walk and burst splitting (``idn_dma_walk``)
+----------------------------------------------------
+
+A scatter list has up to eight segments, each ``len_gran`` granules of 64 bytes (0 meaning
+64, a 4 KiB page) at granule address ``addr_gran`` (host address ``addr_gran << 6``). The
+scatter space is the segments laid end to end; its byte offset advances continuously across
+segments. A DESC_RD job is walked as one segment of ``count`` granules at ``addr``.
+
+The walker takes one job at a time and needs four cycles from the job handshake to its
+first burst:
+
+1. capture the segments, ``sg_off`` and ``len`` (IDLE);
+2. prefix sums ``P[i] = len[0] + ... + len[i]`` of the eight lengths, once per job
+   (PREFIX);
+3. the start segment ``s`` is the first with ``sg_off < P[s]``, found by eight comparisons in
+   parallel (the sums increase, so the hits form a thermometer), with the offset
+   ``sg_off - P[s-1]`` inside it (LOCATE);
+4. the first granule address ``addr_gran[s] + offset`` and the granules left in the segment
+   (LOAD);
+5. one burst per cycle (WALK).
+
+Each burst takes ``n = min(job_left, seg_left, to_page, max_grans)`` granules from the current
+address ``g``, where ``to_page = 64 - (g mod 64)`` granules are left in the 4 KiB page and
+``max_grans = 256 / beats_per_granule`` (64 datacenter, 32 boot). With ``B`` bytes per beat
+the burst is ``n * 64 / B`` beats at byte address ``g * 64``, so
+``(addr mod 4096) + beats * B <= 4096`` and beats ``<= 256`` always hold. After the burst the
+walk continues in the same segment (``g + n``: since ``n <= to_page`` only the low six bits
+add, and the page number is incremented in parallel when the burst ends on the page end) or
+at the next segment's address. There is no per-byte or per-beat loop: the walk costs one
+cycle per burst. Segments from a valid descriptor never cross a 4 KiB boundary (the front end
+rejects such lists with BAD_SGL), so a burst normally covers the rest of a segment or of the
+job; the page split still applies to any list (a throwaway run with segments crossing pages
+checked it) and to descriptor fetches, which may cross a page. The buffer side needs no
+splitting: segment boundaries are 64-byte multiples and a buffer word is at most 64 bytes,
+so no buffer word straddles two segments, and the slot word index simply advances by the
+beats of each burst.
+
+ID allocation and outstanding limits (``idn_dma_id_alloc``)
+-----------------------------------------------------------
+
+Each engine has a busy bit per ID: read bursts use IDs ``0 .. axi_max_reads - 1``, write
+bursts IDs ``0 .. axi_max_writes - 1``. A burst is issued only with a free ID, the lowest one
+(a priority encoder over at most 32 bits); the ID stays busy until the burst's last R beat
+(read) or its B response (write) and can be taken again one cycle after the last beat's
+handshake (two after the B handshake, which is registered first). So each ID is held by one
+outstanding burst at a time, and at most 32 reads and 16 writes (8 and 4 in boot) are
+outstanding. Because an ID is never shared, responses need no ordering between IDs: R beats
+of different bursts may interleave and B responses may come in any order; the data of one ID
+arrives in order.
+
+Per ID the engine keeps the context written when the burst is issued: the job index, and for
+reads the kind (descriptor or H2B), the slot and the next destination word (slot word for
+H2B, reorder-buffer word for DESC_RD), advanced per R beat. The context is a flop array (32
+entries of about 20 bits in datacenter) because it is written at issue and read-modified-
+written by the R beat of another ID in the same cycle; a RAM would need forwarding.
+
+Per job the engine keeps a job-table entry: tag, ring, slot, kind, the count of outstanding
+bursts (issued minus finished), an all-issued flag set with the job's last burst, and the
+worst response. A job is done when one of its bursts finishes while it is the only one
+outstanding and all were issued. Only one burst finishes per cycle (one R beat or one B per
+cycle), so at most one job finishes per cycle; finished jobs queue in a FIFO as deep as the
+job table (it can never overflow) and leave as responses in finishing order. The entry is
+freed when its response is taken.
+
+Read engine (``idn_dma_rd``)
+----------------------------
+
+Flow: job handshake (a free job-table entry for H2B, reorder space for DESC_RD, and the
+walker idle) -> walker -> AR register (a burst is taken when an ID is free and the AR
+register is empty or draining) -> bus. The AR is valid five cycles after the job handshake;
+the next job is taken in the cycle after the previous job's last burst leaves the walker, so
+several jobs are in flight at once, limited by the job table and the IDs.
+
+R path: a register slice (``idn_stream_reg``) on the R channel, then the per-ID context of
+the beat's ID selects the destination. H2B beats go to the buffer write port (``we`` set,
+``slot``, ``word``, ``wdata``) and wait for its ready, which back-pressures R (the slice's
+ready is ``r_ready``); descriptor beats are always accepted into the reorder buffer. A beat
+reaches the buffer port one cycle after its R handshake; one beat per cycle.
+
+Descriptor reorder buffer (``idn_dma_desc_rob``): a DESC_RD job reserves ``count``
+consecutive descriptor entries at acceptance, in job order, and records its tag, ring, slot
+and count in a FIFO. R beats are written at their word address (entry times the bus words
+per descriptor, plus the beat index) into an ``idn_ram_2p`` together with their response
+code. An entry is complete when its final word is written (a descriptor lies in one burst,
+as bursts split on 64-byte multiples, and the beats of one ID arrive in order). Complete
+entries are read out in order, one descriptor at a time, into the output register (one RAM
+read per bus word: one cycle in datacenter, eight in boot) and leave as responses; an entry
+is released when read. So descriptors leave in address order and jobs in acceptance order,
+whatever order the bursts return in. Rate: one descriptor per two cycles in datacenter.
+
+Responses: the descriptor responses and the H2B completions share ``rd_rsp``; when both
+wait they alternate; a response once offered stays selected until taken, so ``rd_rsp_o`` is
+stable while valid. H2B responses leave in completion order, not in job order.
+
+Write engine (``idn_dma_wr``)
+-----------------------------
+
+The write engine issues one job at a time through a small sequence:
+
+* B2H: the walker offers a burst; with a free ID and the AW register empty or draining the
+  AW register is loaded (AW valid five cycles after the job handshake) and the burst's
+  buffer reads are issued, one word per cycle, from the slot's next word; then the next
+  burst, then the next job. Earlier jobs wait for their B responses in the job table
+  meanwhile, so several jobs and up to ``axi_max_writes`` bursts are outstanding.
+* CPL_WR: the AW register is loaded with ``addr``, one or two beats, and the completion
+  beats are pushed into the W FIFO once no buffer read is in flight (AW valid two cycles
+  after the job handshake).
+
+Buffer reads are issued only while the W FIFO has room for every read in flight (W FIFO
+entries plus reads in flight below its depth of 8), since buffer read responses cannot be
+stalled; a FIFO of one bit per read in flight carries the W ``last`` flag to the response.
+With 8 places one beat per cycle is sustained for a buffer read latency up to 8 cycles.
+
+W ordering: AXI4 has no write interleaving, so the W FIFO holds beats in AW order (buffer
+data in read order, completion beats only behind all reads in flight). A W beat is offered
+only for a burst whose AW is already accepted or is in the AW register at that moment
+(offered): the engine counts accepted AWs minus finished W bursts; W is allowed when the
+count is positive, or zero with the AW register valid (the next W burst is then the one in
+the AW register). So W never precedes its AW on the bus, and W does not wait for AWREADY,
+which avoids a deadlock with a slave that waits for W before accepting AW. With the issue
+order above (a burst's buffer reads start only when its AW enters the register, and buffer
+data arrives at least two cycles later) this gate never closes in practice: a throwaway run
+with it removed passed as well. It is kept so that the rule holds whatever the buffer
+latency. ``b_ready`` is
+always high; B responses are registered and matched to their job through the per-ID job
+index.
+
+B responses and the job response: ``wr_rsp`` of a job is produced only after the B responses
+of all its bursts have arrived (the job's outstanding count reached zero with all bursts
+issued), at least one cycle after the last of them, and carries the worst of them. The engine
+keeps no order between jobs: a CPL_WR issued after a B2H may complete first. A completion
+therefore reaches host memory after the command's data only if the front end issues the
+CPL_WR after it has received the ``wr_rsp`` of every B2H of the command. Likewise an H2B
+response means the buffer port accepted every word; that the words are readable by other
+buffer ports from then on is the buffer manager's ordering.
+
+Bandwidth
+---------
+
+The acceptance figures are at datacenter with 100-cycle AXI latency: at least 26 bytes per
+core cycle of read data to the host (B2H, AXI writes) and 24 bytes per core cycle of program
+data from the host (H2B, AXI reads). At 400 MHz these are 10.4 and 9.6 GB/s, that is 20.8 and
+19.2 bytes per 500 MHz host cycle, against 64 bytes per host cycle on the bus.
+
+Reads (H2B). By Little's law the bytes outstanding must cover rate times round trip. A
+1 KiB sector burst of 16 beats takes about 4 host cycles for AR through the bridge, 100
+cycles of latency, 16 data beats and about 5 host cycles for R through the bridge back:
+about 125 host cycles. 19.2 bytes per cycle x 125 cycles = 2.4 KB, under three sector bursts
+in flight. The engine allows 32 bursts (IDs) and 8 H2B jobs: with one-sector jobs that is
+8 KiB outstanding, 8,192 / 125 = 65 bytes per host cycle, above the bus rate, so the bus and
+the one-beat-per-core-cycle R path (64 bytes per core cycle) are the limits. The ID limit
+matters for small bursts only: 32 bursts of one 64-byte beat are 2 KiB per about 110 cycles
+(18.6 bytes per host cycle, 23 per core cycle, below the target); bursts of two or more
+beats (128 bytes) reach it with 32 IDs. Segments shorter than 128 bytes are not expected
+for sector data.
+
+Writes (B2H). The W data is pushed by the engine, so the latency matters for the B
+responses only: an ID is held from AW to B, about 16 host cycles of data plus 100 cycles of
+latency plus about 8 cycles for the bridges, about 125 host cycles. At 20.8 bytes per host
+cycle that is 2.6 KB in flight, three sector bursts; 16 IDs and 8 jobs allow 16 KiB. The
+limit is the engine's issue rate: per one-segment 1 KiB job, 4 cycles of walker set-up, one
+cycle to load the AW and 16 cycles of buffer reads, 21 core cycles per 1,024 bytes =
+48.8 bytes per core cycle; split over more segments each further burst costs one cycle more.
+The buffer read latency must stay below 8 cycles for one word per cycle (0.41 word per cycle
+is needed for 26 bytes per cycle, so up to about 19 cycles of latency still meet it).
+
+Measured in a throwaway Verilator bench (not committed) with the DMA behind
+``idn_axi_cdc``, core clock 400 MHz, host clock 500 MHz, a memory model with a fixed latency
+of 100 host cycles, always-ready buffer ports (read latency 2), 300 one-sector (1,024-byte)
+jobs back to back: H2B 62.8 bytes per core cycle (31 read IDs in use at most with 1 to 8
+segments per sector; 8 with one segment per sector), B2H 48.1 bytes per core cycle with one
+segment per sector and 41.6 with 1 to 8 segments per sector (16 write IDs in use at most).
+These are unit figures: the top-level acceptance runs (codec, buffer arbitration, NAND
+timing) are not run here.
+
+Clock-domain bridges
+--------------------
+
+``idn_axi_cdc #(CFG, axi_req_t, axi_rsp_t, axi_ax_t, axi_w_t, axi_b_t, axi_r_t)``: the slave
+side (``s_*``) in the core domain faces ``idn_dma``, the master side (``m_*``) drives the host
+AXI. One ``idn_fifo_async`` per channel: AW, W and AR from core to host, B and R from host to
+core; 8 entries on W and R (one beat per cycle across the pointer round trip), 4 on AW, AR
+and B. Each channel keeps its order; three to four edges of the receiving clock per channel.
+AW and W cross in separate FIFOs, so a W beat may reach the host side before its AW, which
+AXI4 permits.
+
+``idn_apb_cdc #(apb_req_t, apb_rsp_t)``: the host-domain APB4 slave (``s_*``) and the
+core-domain APB4 master (``m_*``) to the register file. One transfer at a time: a selected
+host transfer (setup or access phase) is sent once through an ``idn_hs_sync`` carrying the
+whole ``apb_req_t``; the core side runs a setup phase and an access phase until
+``m_rsp_i.pready``, registers the response and sends it back through a second
+``idn_hs_sync``; the host side holds ``pready`` low until then and raises it (with
+``prdata``, ``pslverr``) for one access-phase cycle. The host access phase lasts about 10
+host cycles plus the core-side wait states (10 to 15 seen with 0 to 3 wait states).
+
+The crossing cells are described in doc/units/common.rst ("Clock-domain crossing cells").
+
+Timing
+------
+
+Not synthesized yet. The paths expected to be longest at 400 MHz: in the walker, the
+minimum of four 7- to 10-bit values followed by the 6-bit address add (the 36-bit page
+increment runs in parallel); the 32-bit lowest-free-ID priority encoder feeding the AR
+register and the context write; the R path from the register slice through the 32-to-1
+context multiplexer to the buffer port and to the job-table decrement; the LOCATE
+comparison and the 42-bit LOAD add each have their own cycle.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions: job, response, buffer-port, AR and AW
+handshakes held and stable until ready; AR and AW inside a 4 KiB page, at most 256 beats,
+IDs below the limit; R and B only for busy IDs; no ID allocated twice or freed while free;
+W FIFO, done FIFOs and the read-in-flight FIFO never overflow; a buffer response only for a
+read in flight; completion beats never pushed beside buffer data; W never ahead of its AW;
+reorder entries written once and within their size; walker bursts inside the page and the
+segment list; the two engines leave each other's channels zero.
+
+What was run
+------------
+
+* ``verilator --lint-only -Wall`` with ``lint/verilator.vlt``, ``slang`` with the project's
+  lint options, and Yosys ``read_slang -D SYNTHESIS --keep-hierarchy``, ``hierarchy``,
+  ``proc``, ``check -assert`` on a wrapper holding ``idn_dma``, ``idn_axi_cdc``,
+  ``idn_apb_cdc`` and ``idn_pulse_sync``, in both configurations: no warning in these files,
+  no problem found by ``check``.
+* Throwaway Verilator benches (not committed), assertions on, in both configurations, with
+  the AXI model in the core domain and behind ``idn_axi_cdc`` (400/500 MHz): random H2B,
+  B2H, DESC_RD and CPL_WR jobs (400 of each engine per run, seven seeds per configuration
+  and bus, two of them with segments crossing 4 KiB pages), random latencies of 5 to 40
+  cycles, random ready on every channel and port, R beats interleaved across IDs, B in
+  random order, SLVERR on reads and DECERR on writes in an address region. Checked against
+  the bench's own byte map of the scatter list: buffer and host memory contents, responses
+  and their error codes, descriptor order and ``last``, strobes of completions, burst type,
+  size, cache and protection fields, 4 KiB and 256-beat limits, IDs below the limit and
+  never reused while outstanding, W ``last`` and W never before its AW. All runs passed.
+* The bandwidth runs above; 300 random APB transfers through ``idn_apb_cdc`` and 50 pulses
+  through ``idn_pulse_sync``, without error.
+
+Not built or not done
+---------------------
+
+* No committed test; no formal proof; no synthesis or timing run.
+* The write engine issues one job at a time and the walker's four set-up cycles are not
+  overlapped with the previous job's buffer reads (48.8 bytes per core cycle at most for
+  one-segment 1 KiB jobs, above the 26 required).
+* No abort or flush of jobs in flight: a job runs to completion (an aborted command's DMA
+  jobs finish and the front end discards their results). No reset under traffic was tried.
+* Jobs longer than one slot, zero-length jobs and ``count = 0`` are not supported
+  (assertions).
+* Scatter lists of 64-byte segments cannot reach the read target with 32 IDs (see
+  Bandwidth).
+* The W FIFO (8 x 577 bits in datacenter) and the bridge FIFOs are flop arrays through
+  ``idn_fifo_sync`` and ``idn_fifo_async``.

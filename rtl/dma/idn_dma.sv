@@ -1,0 +1,145 @@
+// idn_dma: AXI4 DMA master of Idaho-NFC in the core clock domain (idn_axi_cdc carries it
+// to the host domain). Two independent engines share the bus: idn_dma_rd (DESC_RD and
+// H2B jobs on AR/R, up to axi_max_reads bursts outstanding on IDs 0..axi_max_reads-1)
+// and idn_dma_wr (B2H and CPL_WR jobs on AW/W/B, up to axi_max_writes bursts on IDs
+// 0..axi_max_writes-1). Bursts are INCR, full width, at most 256 beats and never cross a
+// 4 KiB boundary. An AXI error response does not stop an engine: the job completes with
+// the worst response after all its bursts.
+// Latency: AR or AW valid five cycles after the job handshake (CPL_WR: two cycles).
+// Handshakes: valid/ready on every job, response and buffer port; AXI4 on the bus.
+module idn_dma #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   axi_req_t    = logic,
+    parameter type                   axi_rsp_t    = logic,
+    parameter type                   dma_rd_req_t = logic,
+    parameter type                   dma_rd_rsp_t = logic,
+    parameter type                   dma_wr_req_t = logic,
+    parameter type                   dma_wr_rsp_t = logic,
+    parameter type                   buf_req_t    = logic,
+    parameter type                   buf_rsp_t    = logic
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    // Read jobs (DESC_RD, H2B) and their responses
+    input  logic        rd_req_valid_i,
+    output logic        rd_req_ready_o,
+    input  dma_rd_req_t rd_req_i,
+    output logic        rd_rsp_valid_o,
+    input  logic        rd_rsp_ready_i,
+    output dma_rd_rsp_t rd_rsp_o,
+    // Write jobs (B2H, CPL_WR) and their responses
+    input  logic        wr_req_valid_i,
+    output logic        wr_req_ready_o,
+    input  dma_wr_req_t wr_req_i,
+    output logic        wr_rsp_valid_o,
+    input  logic        wr_rsp_ready_i,
+    output dma_wr_rsp_t wr_rsp_o,
+    // Buffer write port (H2B)
+    output logic        bufw_req_valid_o,
+    input  logic        bufw_req_ready_i,
+    output buf_req_t    bufw_req_o,
+    // Buffer read port (B2H)
+    output logic        bufr_req_valid_o,
+    input  logic        bufr_req_ready_i,
+    output buf_req_t    bufr_req_o,
+    input  logic        bufr_rsp_valid_i,
+    input  buf_rsp_t    bufr_rsp_i,
+    // AXI4 master, core domain
+    output axi_req_t    axi_req_o,
+    input  axi_rsp_t    axi_rsp_i
+);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_dma: invalid configuration");
+  end
+  if ($bits(
+          axi_req_t
+      ) <= 1 || $bits(
+          axi_rsp_t
+      ) <= 1 || $bits(
+          dma_rd_req_t
+      ) <= 1 || $bits(
+          dma_rd_rsp_t
+      ) <= 1 || $bits(
+          dma_wr_req_t
+      ) <= 1 || $bits(
+          dma_wr_rsp_t
+      ) <= 1 || $bits(
+          buf_req_t
+      ) <= 1 || $bits(
+          buf_rsp_t
+      ) <= 1) begin : gen_type_check
+    $error("idn_dma: every struct type parameter must be overridden");
+  end
+
+  axi_req_t rd_axi_req;
+  axi_req_t wr_axi_req;
+
+  idn_dma_rd #(
+      .CFG         (CFG),
+      .axi_req_t   (axi_req_t),
+      .dma_rd_req_t(dma_rd_req_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t),
+      .buf_req_t   (buf_req_t)
+  ) u_rd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (rd_req_valid_i),
+      .req_ready_o     (rd_req_ready_o),
+      .req_i           (rd_req_i),
+      .rsp_valid_o     (rd_rsp_valid_o),
+      .rsp_ready_i     (rd_rsp_ready_i),
+      .rsp_o           (rd_rsp_o),
+      .bufw_req_valid_o(bufw_req_valid_o),
+      .bufw_req_ready_i(bufw_req_ready_i),
+      .bufw_req_o      (bufw_req_o),
+      .axi_req_o       (rd_axi_req),
+      .ar_ready_i      (axi_rsp_i.ar_ready),
+      .r_valid_i       (axi_rsp_i.r_valid),
+      .r_id_i          (axi_rsp_i.r.id),
+      .r_data_i        (axi_rsp_i.r.data),
+      .r_resp_i        (axi_rsp_i.r.resp),
+      .r_last_i        (axi_rsp_i.r.last)
+  );
+
+  idn_dma_wr #(
+      .CFG         (CFG),
+      .axi_req_t   (axi_req_t),
+      .dma_wr_req_t(dma_wr_req_t),
+      .dma_wr_rsp_t(dma_wr_rsp_t),
+      .buf_req_t   (buf_req_t),
+      .buf_rsp_t   (buf_rsp_t)
+  ) u_wr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (wr_req_valid_i),
+      .req_ready_o     (wr_req_ready_o),
+      .req_i           (wr_req_i),
+      .rsp_valid_o     (wr_rsp_valid_o),
+      .rsp_ready_i     (wr_rsp_ready_i),
+      .rsp_o           (wr_rsp_o),
+      .bufr_req_valid_o(bufr_req_valid_o),
+      .bufr_req_ready_i(bufr_req_ready_i),
+      .bufr_req_o      (bufr_req_o),
+      .bufr_rsp_valid_i(bufr_rsp_valid_i),
+      .bufr_rsp_i      (bufr_rsp_i),
+      .axi_req_o       (wr_axi_req),
+      .aw_ready_i      (axi_rsp_i.aw_ready),
+      .w_ready_i       (axi_rsp_i.w_ready),
+      .b_valid_i       (axi_rsp_i.b_valid),
+      .b_id_i          (axi_rsp_i.b.id),
+      .b_resp_i        (axi_rsp_i.b.resp)
+  );
+
+  // Each engine drives only its own channels and leaves the other fields zero.
+  assign axi_req_o = rd_axi_req | wr_axi_req;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni); assert_read_engine_leaves_write_channels_zero :
+  assert property (@(posedge clk_i)
+    !rd_axi_req.aw_valid && !rd_axi_req.w_valid && !rd_axi_req.b_ready);
+  assert_write_engine_leaves_read_channels_zero :
+  assert property (@(posedge clk_i) !wr_axi_req.ar_valid && !wr_axi_req.r_ready);
+`endif
+
+endmodule

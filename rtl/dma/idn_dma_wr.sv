@@ -1,0 +1,644 @@
+// idn_dma_wr: write engine of the AXI DMA master. B2H jobs read slot words 0.. of the slot
+// through the buffer read port and write them to the scatter list from sg_off for len
+// granules; CPL_WR jobs write one 16-byte completion at addr (strobes select the 16 bytes
+// within the bus word; a bus narrower than 16 bytes takes several beats). One
+// dma_wr_rsp_t per job after every B response of the job, resp = worst response.
+// Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc ->
+// buffer reads for the burst's words, kept within the W FIFO's free space (buffer
+// responses cannot be stalled) -> W FIFO -> W channel, in AW order. B responses (any
+// order across IDs) are matched to jobs through the per-ID job index.
+// Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W
+// data follows the buffer read latency. Throughput: one W beat per cycle; the next
+// burst's AW is loaded once the previous burst's buffer reads are issued.
+// Ordering: W beats of a burst are offered only once its AW is offered or accepted (AXI4
+// has no write interleaving). The job response follows all of the job's B responses; no
+// order is kept between jobs.
+// Handshakes: valid/ready everywhere; b_ready is always high.
+module idn_dma_wr #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   axi_req_t    = logic,
+    parameter  type                   dma_wr_req_t = logic,
+    parameter  type                   dma_wr_rsp_t = logic,
+    parameter  type                   buf_req_t    = logic,
+    parameter  type                   buf_rsp_t    = logic,
+    localparam int unsigned           ID_BITS      = CFG.axi_id_bits
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Jobs from the front end
+    input  logic                      req_valid_i,
+    output logic                      req_ready_o,
+    input  dma_wr_req_t               req_i,
+    // Job responses
+    output logic                      rsp_valid_o,
+    input  logic                      rsp_ready_i,
+    output dma_wr_rsp_t               rsp_o,
+    // Buffer read port (B2H data)
+    output logic                      bufr_req_valid_o,
+    input  logic                      bufr_req_ready_i,
+    output buf_req_t                  bufr_req_o,
+    input  logic                      bufr_rsp_valid_i,
+    input  buf_rsp_t                  bufr_rsp_i,
+    // AXI4 write channels: AW, W and b_ready in axi_req_o (its read-channel fields are
+    // zero), AW and W ready and B from the bus
+    output axi_req_t                  axi_req_o,
+    input  logic                      aw_ready_i,
+    input  logic                      w_ready_i,
+    input  logic                      b_valid_i,
+    input  logic        [ID_BITS-1:0] b_id_i,
+    input  logic        [        1:0] b_resp_i
+);
+
+  import idn_cfg_pkg::*;
+  import idn_enc_pkg::*;
+
+  if (!cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_dma_wr: invalid configuration");
+  end
+  if ($bits(
+          axi_req_t
+      ) <= 1 || $bits(
+          dma_wr_req_t
+      ) <= 1 || $bits(
+          dma_wr_rsp_t
+      ) <= 1 || $bits(
+          buf_req_t
+      ) <= 1 || $bits(
+          buf_rsp_t
+      ) <= 1) begin : gen_type_check
+    $error("idn_dma_wr: every struct type parameter must be overridden");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned DATA_BITS = CFG.axi_data_bits;
+  localparam int unsigned STRB_BITS = DATA_BITS / 8;
+  localparam int unsigned ADDR_BITS = CFG.axi_addr_bits;
+  localparam int unsigned BEAT_BYTES = DATA_BITS / 8;
+  localparam int unsigned BEAT_SIZE = $clog2(BEAT_BYTES);
+  localparam int unsigned PAGE_BYTES = 4096;  // AXI bursts never cross this boundary
+  localparam int unsigned GRAN_SHIFT = $clog2(GRANULE_BYTES);
+  localparam int unsigned NUM_IDS = CFG.axi_max_writes;
+  localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS);
+  localparam int unsigned CNT_BITS = $clog2(NUM_IDS + 1);
+  // B2H and CPL_WR jobs in flight: each holds a job-table entry until its response leaves.
+  localparam int unsigned NUM_JOBS = (NUM_IDS / 2 < 2) ? 2 : NUM_IDS / 2;
+  localparam int unsigned JOB_BITS = $clog2(NUM_JOBS);
+  localparam int unsigned SLOT_BITS = slot_bits(CFG);
+  localparam int unsigned WORD_BITS = word_bits(CFG);
+  localparam int unsigned SLOT_GRANS = slot_bytes(CFG) / GRANULE_BYTES;
+  // W FIFO: buffer reads in flight plus W beats waiting never exceed its depth.
+  localparam int unsigned WF_DEPTH = 8;
+  localparam int unsigned WF_CNT_BITS = $clog2(WF_DEPTH + 1);
+  // Completion write: 16 bytes, at a 16-byte aligned address.
+  localparam int unsigned CPL_BITS = 8 * CPL_BYTES;
+  localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
+  localparam int unsigned CPL_BEATS = (BEAT_BYTES >= CPL_BYTES) ? 1 : CPL_BYTES / BEAT_BYTES;
+  localparam int unsigned CPL_LANES = (BEAT_BYTES >= CPL_BYTES) ? BEAT_BYTES / CPL_BYTES : 1;
+  localparam int unsigned CPL_IDX = (CPL_BEATS <= 2) ? 1 : $clog2(CPL_BEATS);
+  // AW-ahead-of-W counter: -1 .. NUM_IDS.
+  localparam int unsigned DIFF_BITS = $clog2(NUM_IDS + 2) + 1;
+  // Walker output widths.
+  localparam int unsigned GADDR_BITS = HOST_ADDR_BITS - GRAN_SHIFT;
+  localparam int unsigned BEAT_BITS = 9;
+  localparam int unsigned LEN_BITS = 8;
+  localparam logic [3:0] AXI_CACHE = 4'b0011;  // normal, non-cacheable, bufferable
+  localparam logic [2:0] AXI_PROT = 3'b000;
+
+  typedef enum logic [2:0] {
+    E_IDLE   = 3'd0,  // take a job
+    E_WALK   = 3'd1,  // B2H: take the next burst from the walker, load AW
+    E_READ   = 3'd2,  // B2H: issue the burst's buffer reads
+    E_CPL_AW = 3'd3,  // CPL_WR: load AW
+    E_CPL_W  = 3'd4   // CPL_WR: push the completion beats behind all earlier W data
+  } eng_state_e;
+
+  typedef struct packed {
+    logic [DATA_BITS-1:0] data;
+    logic [STRB_BITS-1:0] strb;
+    logic                 last;
+  } w_beat_t;
+
+  function automatic logic [1:0] worst(input logic [1:0] a, input logic [1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  eng_state_e                           state_q;
+  eng_state_e                           state_d;
+
+  // Job acceptance and walker.
+  logic                                 req_is_cpl;
+  logic                                 req_fire;
+  logic                                 walk_job_valid;
+  logic                                 walk_job_ready;
+  logic                                 burst_valid;
+  logic                                 burst_ready;
+  logic        [        GADDR_BITS-1:0] burst_gaddr;
+  logic        [         BEAT_BITS-1:0] burst_beats;
+  logic                                 burst_first;
+  logic                                 burst_last;
+  logic                                 burst_fire;
+  logic                                 cpl_aw_fire;
+  logic                                 aw_load;
+  logic                                 aw_free;
+
+  // Job table.
+  logic        [          NUM_JOBS-1:0] job_busy_q;
+  logic        [          NUM_JOBS-1:0] job_free;
+  logic        [          NUM_JOBS-1:0] job_lowest;
+  logic        [          JOB_BITS-1:0] job_new;
+  logic        [          CNT_BITS-1:0] job_cnt_q      [NUM_JOBS];
+  logic        [          NUM_JOBS-1:0] job_issued_q;
+  logic        [          NUM_JOBS-1:0] job_alloc;
+  logic        [          NUM_JOBS-1:0] job_inc;
+  logic        [          NUM_JOBS-1:0] job_dec;
+  logic        [                   1:0] job_resp_q     [NUM_JOBS];
+  dma_kind_e                            job_kind_q     [NUM_JOBS];
+  logic        [  $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
+  logic        [         SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
+
+  // Job being issued.
+  logic        [          JOB_BITS-1:0] cur_job_q;
+  logic        [         SLOT_BITS-1:0] cur_slot_q;
+  logic        [    HOST_ADDR_BITS-1:0] cur_addr_q;
+  logic        [          CPL_BITS-1:0] cur_data_q;
+  logic        [         WORD_BITS-1:0] word_q;
+  logic        [         BEAT_BITS-1:0] rd_left_q;
+  logic                                 last_burst_q;
+  logic        [           CPL_IDX-1:0] cpl_beat_q;
+
+  // AW register and IDs.
+  logic                                 aw_valid_q;
+  logic        [           ID_BITS-1:0] aw_id_q;
+  logic        [         ADDR_BITS-1:0] aw_addr_q;
+  logic        [          LEN_BITS-1:0] aw_len_q;
+  logic                                 aw_fire;
+  logic                                 id_avail;
+  logic        [          IDX_BITS-1:0] id_new;
+  logic        [           NUM_IDS-1:0] id_busy;
+  logic        [          JOB_BITS-1:0] ctx_job_q      [ NUM_IDS];
+
+  // Buffer reads, W FIFO and W channel.
+  logic                                 bufr_fire;
+  logic                                 credit_ok;
+  logic                                 meta_in_ready;
+  logic                                 meta_valid;
+  logic                                 meta_last;
+  logic        [       WF_CNT_BITS-1:0] meta_count;
+  logic                                 wf_in_valid;
+  logic                                 wf_in_ready;
+  w_beat_t                              wf_in;
+  logic                                 wf_valid;
+  w_beat_t                              wf_out;
+  logic        [       WF_CNT_BITS-1:0] wf_count;
+  w_beat_t                              cpl_beat;
+  logic                                 cpl_push;
+  logic                                 cpl_beat_last;
+  logic signed [         DIFF_BITS-1:0] aw_ahead_q;
+  logic                                 w_allow;
+  logic                                 w_valid;
+  logic                                 w_fire;
+  logic                                 wlast_fire;
+
+  // B path and responses.
+  logic                                 b_valid_q;
+  logic        [           ID_BITS-1:0] b_id_q;
+  logic        [                   1:0] b_resp_q;
+  logic        [          IDX_BITS-1:0] bid;
+  logic        [          JOB_BITS-1:0] b_job;
+  logic                                 job_done;
+  logic                                 done_in_ready;
+  logic                                 done_valid;
+  logic        [          JOB_BITS-1:0] done_job;
+  logic        [$clog2(NUM_JOBS+1)-1:0] done_count;
+  logic                                 rsp_fire;
+
+  assign req_is_cpl = (req_i.kind == DMA_CPL_WR);
+  assign job_free   = ~job_busy_q;
+  assign job_lowest = job_free & (~job_free + 1'b1);
+
+  always_comb begin
+    job_new = '0;
+    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+      if (job_lowest[j]) begin
+        job_new = JOB_BITS'(j);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Job acceptance: one job issued at a time; earlier jobs wait for their B responses in
+  // the job table meanwhile.
+  // ---------------------------------------------------------------------------------------
+  assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && (job_free != '0) && !req_is_cpl;
+  assign req_ready_o    = (state_q == E_IDLE) && (job_free != '0) && (req_is_cpl || walk_job_ready);
+  assign req_fire       = req_valid_i && req_ready_o;
+
+  idn_dma_walk #(
+      .CFG(CFG)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_valid_i  (walk_job_valid),
+      .job_ready_o  (walk_job_ready),
+      .job_sg_i     (req_i.sg),
+      .job_off_i    (req_i.sg_off),
+      .job_len_i    (req_i.len),
+      .burst_valid_o(burst_valid),
+      .burst_ready_i(burst_ready),
+      .burst_gaddr_o(burst_gaddr),
+      .burst_beats_o(burst_beats),
+      .burst_first_o(burst_first),
+      .burst_last_o (burst_last)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Issue sequence.
+  // ---------------------------------------------------------------------------------------
+  assign aw_fire       = aw_valid_q && aw_ready_i;
+  assign aw_free       = !aw_valid_q || aw_ready_i;
+  assign burst_ready   = (state_q == E_WALK) && id_avail && aw_free;
+  assign burst_fire    = burst_valid && burst_ready;
+  assign cpl_aw_fire   = (state_q == E_CPL_AW) && id_avail && aw_free;
+  assign aw_load       = burst_fire || cpl_aw_fire;
+  assign bufr_fire     = bufr_req_valid_o && bufr_req_ready_i;
+  // The completion beats enter the W FIFO only behind every buffer read in flight, so
+  // the W FIFO stays in AW order.
+  assign cpl_push      = (state_q == E_CPL_W) && (meta_count == '0) && wf_in_ready;
+  assign cpl_beat_last = (cpl_beat_q == CPL_IDX'(CPL_BEATS - 1));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      E_IDLE: begin
+        if (req_fire) begin
+          state_d = req_is_cpl ? E_CPL_AW : E_WALK;
+        end
+      end
+      E_WALK: begin
+        if (burst_fire) begin
+          state_d = E_READ;
+        end
+      end
+      E_READ: begin
+        if (bufr_fire && (rd_left_q == BEAT_BITS'(1))) begin
+          state_d = last_burst_q ? E_IDLE : E_WALK;
+        end
+      end
+      E_CPL_AW: begin
+        if (cpl_aw_fire) begin
+          state_d = E_CPL_W;
+        end
+      end
+      E_CPL_W: begin
+        if (cpl_push && cpl_beat_last) begin
+          state_d = E_IDLE;
+        end
+      end
+      default: state_d = E_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= E_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Current-job and burst datapath registers.
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      cur_job_q  <= job_new;
+      cur_slot_q <= req_i.slot;
+      cur_addr_q <= req_i.addr;
+      cur_data_q <= req_i.data;
+      cpl_beat_q <= '0;
+    end else if (cpl_push) begin
+      cpl_beat_q <= cpl_beat_q + 1'b1;
+    end
+    if (burst_fire) begin
+      rd_left_q    <= burst_beats;
+      last_burst_q <= burst_last;
+      if (burst_first) begin
+        word_q <= '0;
+      end
+    end else if (bufr_fire) begin
+      rd_left_q <= rd_left_q - 1'b1;
+      word_q    <= word_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // AW register and IDs.
+  // ---------------------------------------------------------------------------------------
+  idn_dma_id_alloc #(
+      .NUM_IDS(NUM_IDS)
+  ) u_ids (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_o(id_avail),
+      .alloc_id_o   (id_new),
+      .alloc_i      (aw_load),
+      .free_i       (b_valid_q),
+      .free_id_i    (bid),
+      .busy_o       (id_busy)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_fire) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (burst_fire) begin
+      aw_id_q   <= ID_BITS'(id_new);
+      aw_addr_q <= ADDR_BITS'({burst_gaddr, GRAN_SHIFT'(0)});
+      aw_len_q  <= LEN_BITS'(burst_beats - 1'b1);
+    end else if (cpl_aw_fire) begin
+      aw_id_q   <= ID_BITS'(id_new);
+      aw_addr_q <= ADDR_BITS'(cur_addr_q);
+      aw_len_q  <= LEN_BITS'(CPL_BEATS - 1);
+    end
+    if (aw_load) begin
+      ctx_job_q[id_new] <= cur_job_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Buffer reads: issued while the W FIFO has room for every read in flight.
+  // ---------------------------------------------------------------------------------------
+  assign credit_ok        = (WF_CNT_BITS + 1)'(wf_count) + (WF_CNT_BITS + 1)'(meta_count) <
+                            (WF_CNT_BITS + 1)'(WF_DEPTH);
+  assign bufr_req_valid_o = (state_q == E_READ) && credit_ok;
+
+  always_comb begin
+    bufr_req_o      = '0;
+    bufr_req_o.we   = 1'b0;
+    bufr_req_o.slot = cur_slot_q;
+    bufr_req_o.word = word_q;
+  end
+
+  // Last-beat flag of each read in flight; buffer responses return in request order.
+  idn_fifo_sync #(
+      .T    (logic),
+      .DEPTH(WF_DEPTH)
+  ) u_meta_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (bufr_fire),
+      .in_ready_o (meta_in_ready),
+      .in_data_i  (rd_left_q == BEAT_BITS'(1)),
+      .out_valid_o(meta_valid),
+      .out_ready_i(bufr_rsp_valid_i),
+      .out_data_o (meta_last),
+      .count_o    (meta_count)
+  );
+
+  // Completion beats: a 16-byte entry split over narrow beats, or placed in its lane of a
+  // wide beat with the matching strobes.
+  if (CPL_BEATS > 1) begin : gen_cpl_split
+    assign cpl_beat.data = cur_data_q[cpl_beat_q*DATA_BITS+:DATA_BITS];
+    assign cpl_beat.strb = '1;
+  end else if (CPL_LANES > 1) begin : gen_cpl_lane
+    logic [BEAT_SIZE-CPL_SHIFT-1:0] lane;
+    assign lane          = cur_addr_q[BEAT_SIZE-1:CPL_SHIFT];
+    assign cpl_beat.data = {CPL_LANES{cur_data_q}};
+    assign cpl_beat.strb = STRB_BITS'({CPL_BYTES{1'b1}}) << (CPL_BYTES * lane);
+  end else begin : gen_cpl_whole
+    assign cpl_beat.data = cur_data_q;
+    assign cpl_beat.strb = '1;
+  end
+  assign cpl_beat.last = cpl_beat_last;
+
+  always_comb begin
+    wf_in_valid = bufr_rsp_valid_i || cpl_push;
+    if (bufr_rsp_valid_i) begin
+      wf_in.data = bufr_rsp_i.rdata;
+      wf_in.strb = '1;
+      wf_in.last = meta_last;
+    end else begin
+      wf_in = cpl_beat;
+    end
+  end
+
+  idn_fifo_sync #(
+      .T    (w_beat_t),
+      .DEPTH(WF_DEPTH)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wf_in_valid),
+      .in_ready_o (wf_in_ready),
+      .in_data_i  (wf_in),
+      .out_valid_o(wf_valid),
+      .out_ready_i(w_fire),
+      .out_data_o (wf_out),
+      .count_o    (wf_count)
+  );
+
+  // W order: the next W burst is the (issued AW count - finished W bursts)-th after the
+  // oldest unfinished one; it may start once its AW is offered (in the AW register) or
+  // accepted. aw_ahead_q is -1 when the W burst of the AW still in the register finished.
+  assign w_allow    = (aw_ahead_q > 0) || ((aw_ahead_q == 0) && aw_valid_q);
+  assign w_valid    = wf_valid && w_allow;
+  assign w_fire     = w_valid && w_ready_i;
+  assign wlast_fire = w_fire && wf_out.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_ahead_q <= '0;
+    end else if (aw_fire && !wlast_fire) begin
+      aw_ahead_q <= aw_ahead_q + 1'b1;
+    end else if (wlast_fire && !aw_fire) begin
+      aw_ahead_q <= aw_ahead_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // B path: registered (b_ready is always high: the done FIFO holds every job).
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i) begin
+      b_id_q   <= b_id_i;
+      b_resp_q <= b_resp_i;
+    end
+  end
+
+  assign bid      = IDX_BITS'(b_id_q);
+  assign b_job    = ctx_job_q[bid];
+  assign job_done = b_valid_q && job_issued_q[b_job] && (job_cnt_q[b_job] == CNT_BITS'(1));
+
+  // Job table: outstanding bursts (AW issued minus B received), all-issued flag, worst
+  // response. One B per cycle, so one job finishes per cycle at most.
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+      job_alloc[j] = req_fire && (job_new == JOB_BITS'(j));
+      job_inc[j]   = aw_load && (cur_job_q == JOB_BITS'(j));
+      job_dec[j]   = b_valid_q && (b_job == JOB_BITS'(j));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_busy_q   <= '0;
+      job_issued_q <= '0;
+      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+        job_cnt_q[j]  <= '0;
+        job_resp_q[j] <= AXI_RESP_OKAY;
+      end
+    end else begin
+      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+        if (job_alloc[j]) begin
+          job_busy_q[j]   <= 1'b1;
+          job_issued_q[j] <= 1'b0;
+          job_cnt_q[j]    <= '0;
+          job_resp_q[j]   <= AXI_RESP_OKAY;
+        end else begin
+          if (rsp_fire && (done_job == JOB_BITS'(j))) begin
+            job_busy_q[j] <= 1'b0;
+          end
+          if (job_inc[j] && (cpl_aw_fire || burst_last)) begin
+            job_issued_q[j] <= 1'b1;
+          end
+          if (job_inc[j] && !job_dec[j]) begin
+            job_cnt_q[j] <= job_cnt_q[j] + 1'b1;
+          end else if (job_dec[j] && !job_inc[j]) begin
+            job_cnt_q[j] <= job_cnt_q[j] - 1'b1;
+          end
+          if (job_dec[j]) begin
+            job_resp_q[j] <= worst(job_resp_q[j], b_resp_q);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      job_kind_q[job_new] <= req_i.kind;
+      job_tag_q[job_new]  <= req_i.tag;
+      job_slot_q[job_new] <= req_i.slot;
+    end
+  end
+
+  idn_fifo_sync #(
+      .T    (logic [JOB_BITS-1:0]),
+      .DEPTH(NUM_JOBS)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_done),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (b_job),
+      .out_valid_o(done_valid),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (done_job),
+      .count_o    (done_count)
+  );
+
+  assign rsp_valid_o = done_valid;
+  assign rsp_fire    = done_valid && rsp_ready_i;
+
+  always_comb begin
+    rsp_o      = '0;
+    rsp_o.kind = job_kind_q[done_job];
+    rsp_o.tag  = job_tag_q[done_job];
+    rsp_o.slot = job_slot_q[done_job];
+    rsp_o.resp = job_resp_q[done_job];
+  end
+
+  // The read-channel fields stay zero; idn_dma merges the two engines' requests by OR.
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.aw.id    = aw_id_q;
+    axi_req_o.aw.addr  = aw_addr_q;
+    axi_req_o.aw.len   = aw_len_q;
+    axi_req_o.aw.size  = 3'(BEAT_SIZE);
+    axi_req_o.aw.burst = AXI_BURST_INCR;
+    axi_req_o.aw.cache = AXI_CACHE;
+    axi_req_o.aw.prot  = AXI_PROT;
+    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.w.data   = wf_out.data;
+    axi_req_o.w.strb   = wf_out.strb;
+    axi_req_o.w.last   = wf_out.last;
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.b_ready  = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni); assert_req_valid_held_until_ready :
+  assert property (@(posedge clk_i) (req_valid_i && !req_ready_o) |=> req_valid_i);
+  assert_req_stable_until_ready :
+  assert property (@(posedge clk_i) (req_valid_i && !req_ready_o) |=> $stable(req_i));
+  assert_req_kind_is_write :
+  assert property (@(posedge clk_i)
+    req_valid_i |-> (req_i.kind == DMA_B2H || req_i.kind == DMA_CPL_WR));
+  assert_b2h_fits_one_slot :
+  assert property (@(posedge clk_i)
+    (req_valid_i && !req_is_cpl) |-> (32'(req_i.len) <= SLOT_GRANS && req_i.len != '0));
+  assert_cpl_addr_aligned :
+  assert property (@(posedge clk_i)
+    (req_valid_i && req_is_cpl) |-> (req_i.addr[CPL_SHIFT-1:0] == '0));
+  assert_aw_held_until_ready :
+  assert property (@(posedge clk_i) (aw_valid_q && !aw_ready_i) |=> (aw_valid_q && $stable(
+      aw_id_q
+  ) && $stable(
+      aw_addr_q
+  ) && $stable(
+      aw_len_q
+  )));
+  assert_aw_id_below_limit :
+  assert property (@(posedge clk_i) aw_valid_q |-> (32'(aw_id_q) < NUM_IDS));
+  assert_aw_inside_4k_page :
+  assert property (@(posedge clk_i)
+    aw_valid_q |-> (((32'(aw_addr_q) % PAGE_BYTES) & ~32'(BEAT_BYTES - 1)) +
+                    (32'(aw_len_q) + 1) * BEAT_BYTES <= PAGE_BYTES));
+  assert_w_held_until_ready :
+  assert property (@(posedge clk_i) (w_valid && !w_ready_i) |=> (w_valid && $stable(wf_out)));
+  assert_w_never_ahead_of_aw :
+  assert property (@(posedge clk_i) aw_ahead_q >= -1);
+  assert_bufr_held_until_ready :
+  assert property (@(posedge clk_i)
+    (bufr_req_valid_o && !bufr_req_ready_i) |=> (bufr_req_valid_o && $stable(
+      bufr_req_o
+  )));
+  assert_buffer_response_expected :
+  assert property (@(posedge clk_i) bufr_rsp_valid_i |-> meta_valid);
+  assert_w_fifo_no_overflow :
+  assert property (@(posedge clk_i) wf_in_valid |-> wf_in_ready);
+  assert_meta_fifo_no_overflow :
+  assert property (@(posedge clk_i) bufr_fire |-> meta_in_ready);
+  assert_cpl_behind_buffer_data :
+  assert property (@(posedge clk_i) cpl_push |-> !bufr_rsp_valid_i);
+  assert_b_id_outstanding :
+  assert property (@(posedge clk_i) b_valid_q |-> ((32'(b_id_q) < NUM_IDS) && id_busy[bid]));
+  assert_completions_within_busy_jobs :
+  assert property (@(posedge clk_i) 32'(done_count) <= 32'($countones(job_busy_q)));
+  assert_done_fifo_no_overflow :
+  assert property (@(posedge clk_i) job_done |-> done_in_ready);
+  assert_rsp_held_until_ready :
+  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> (rsp_valid_o && $stable(
+      rsp_o
+  )));
+`endif
+
+endmodule
