@@ -1,0 +1,303 @@
+Front end
+=========
+
+``idn_frontend`` (``rtl/frontend``) fetches descriptors from the four submission rings in
+host memory, validates them, tracks every command in a tag table of ``num_tags`` entries,
+runs the per-command flows (read, program, erase, reset, abort) and writes completions.
+Its port list is the one of doc/interfaces.rst ("Front end"). The recovery decisions are
+in ``idn_recovery`` (doc/units/recovery.rst).
+
+Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
+``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
+``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``; included by
+``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
+``rtl/recovery/idn_recovery.sv``, ``idn_fe_fetch.sv``, ``idn_fe_ctrl.sv``,
+``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``, ``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common
+cells used: ``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``,
+``idn_fifo_sync``, ``idn_ram_2p``.
+
+Block diagram
+-------------
+
+::
+
+   regs/doorbells --> idn_fe_fetch --DESC_RD--+                      +--> dma_rd_req (reg slice)
+                       (WRR, jobs,            +--> rd arbiter -------+
+                        staging RAM)   H2B ---+
+                           | staged descriptor
+                           v
+                      idn_fe_ctrl --static, busy set--> idn_fe_tagtab
+                   (validate, program      EVT_INIT/ISSUED   (source queues, priority
+                    alloc + H2B issue)  ----------------->    + RR arbiter, static RAM,
+                           | failed descriptors               progress RAM, stage 1)
+                           v                                       | stage 1  ^ write-back
+                        cpl arbiter <------- completions ----- idn_fe_flow -+
+                           |                 (queues: sched, B2H, enc, free, cpl)
+                           v                      |  uses idn_recovery
+                      idn_fe_cpl --CPL_WR--+      +--> sched_cmd, enc_job, free_frame
+                                           +--> wr arbiter (B2H, CPL_WR) --> dma_wr_req
+   codec_rsp, nand_done, H2B responses, B2H responses --> source queues of idn_fe_tagtab
+
+Descriptor fetch (``idn_fe_fetch``)
+-----------------------------------
+
+* Per ring: tail (taken from ``reg_cmd_i.ring_tail`` on ``doorbell``; the register file has
+  range-checked it), fetch pointer, reported head. Ring size ``1 << ring_size_log2``,
+  weight ``ring_weight`` (a weight of 0 counts as 1 in ``idn_wrr_arb``).
+* A ring requests when descriptors are posted, a fetch job id is free, the staging FIFO has
+  room and the job register is empty. ``idn_wrr_arb`` picks a ring; a ring keeps the grant
+  for up to ``weight`` consecutive jobs while it keeps requesting.
+* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room)``
+  descriptors from the fetch pointer; it never crosses the ring wrap. The per-ring job size
+  and address (``ring_base + 64 * pointer``) are registered one cycle ahead; the job
+  register holds a request for at least one cycle, so a ring is never granted on stale
+  values. One job can be issued every second cycle.
+* Up to ``FETCH_JOBS`` (4) jobs are in flight. The job id is sent in
+  ``dma_rd_req_t.slot`` and read back from ``dma_rd_rsp_t.slot`` (``idn_dma_rd`` returns
+  the job's tag, ring and slot with every descriptor, in order within the job).
+* Staging FIFO: ``FETCH_JOBS * desc_prefetch`` entries (16 datacenter, 8 boot) in an
+  ``idn_ram_2p`` of ``fe_stage_t`` (descriptor, ring, index; 530 bits). A job reserves
+  consecutive positions at issue; each response fills the next position of its job. The
+  reader takes positions strictly in reservation order and waits for the position at its
+  pointer to be filled, so descriptors leave in issue order (ring order is kept, whatever
+  the response order between jobs). The RAM read register is the output register: one
+  descriptor per cycle, offered two cycles after its response.
+* A response with SLVERR or DECERR marks its position dropped and pulses
+  ``err_set[ERR_DESC_AXI]``; the reader skips it. ``idn_dma_rd`` reports the worst response
+  of the job so far, so the descriptors after a failed one in the same job are dropped too.
+* Reported head (``status_o.ring_head``): the entry after the last descriptor that left the
+  staging FIFO or was dropped. It trails the fetch pointer, so firmware never overwrites a
+  ring entry the block has not finished reading (the DMA reads host memory after the job
+  is issued, with any latency).
+
+Validation and dispatch (``idn_fe_ctrl``)
+-----------------------------------------
+
+A staged descriptor is registered, checked in two cycles and decided in a fourth, so
+``idn_fe_ctrl`` takes one descriptor every four cycles (programs longer, see below). The
+checks follow doc/interfaces.rst ("Descriptor and completion"), first failure wins:
+
+================ ============================================================================
+status           condition
+================ ============================================================================
+ST_BAD_OPCODE    opcode not READ, PROGRAM, ERASE or RESET
+ST_TAG_BUSY      tag in flight (live busy vector in the deciding cycle), or tag >= num_tags
+ST_BAD_ADDRESS   die >= dies; for read, program, erase also block or page out of range
+ST_BAD_T         read or program without raw, t outside [t_min, t_max]
+ST_BAD_MASK      read or program: mask zero, bits at or above page_sectors, program not full
+ST_BAD_SGL       read or program: seg_count 0 or above 8, a used segment crossing 4 KiB
+                 (``addr_gran[5:0] + len > 64``, len 0 meaning 64), or the used lengths not
+                 summing to ``popcount(mask) * sector_bytes/64`` (``slot_bytes/64`` raw)
+================ ============================================================================
+
+Erase and reset do not check mask, t or the scatter list. A failed descriptor leaves at
+once as a completion (tag, status, ring, descriptor index, all other fields zero) and
+reaches no other unit; ST_TAG_BUSY does not touch the busy tag's state.
+
+An accepted descriptor writes its static fields (``fe_static_t``: scatter list, user
+metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor index;
+489 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
+AXI-error bits) and posts ``EVT_INIT`` with the sector count. For a program it then:
+
+1. waits until ``EVT_INIT`` has entered the tag table's queue, then raises ``alloc_req_o``
+   until ``alloc_gnt_i`` and keeps ``alloc_frame_i``;
+2. issues one ``DMA_H2B`` job per sector ``k`` (slot ``{frame, k}``, ``sg_off = k *
+   sector granules``, ``len`` = sector granules, slot granules for raw), one per cycle while
+   the DMA accepts, and stops early when the tag's stop bit (abort or AXI error) is set;
+3. posts ``EVT_ISSUED`` with the number of jobs issued and the frame.
+
+The unit is busy for the whole program issue (frame wait plus one cycle per job): the
+descriptors behind a program wait, including while the buffer has no free frame.
+
+Tag table (``idn_fe_tagtab``)
+-----------------------------
+
+Storage:
+
+================= ========================= ======================= ======================
+item              contents                  datacenter              boot
+================= ========================= ======================= ======================
+static RAM        ``fe_static_t`` per tag   256 x 489 (idn_ram_2p)  16 x 470
+progress RAM      ``fe_prog_t`` per tag     256 x 92 (idn_ram_2p)   16 x 59
+busy, abort,      one bit each per tag      3 x 256 flops           3 x 16 flops
+AXI-error bits
+source queues     ``fe_evt_t``, 2 entries   5 x idn_stream_reg      5 x idn_stream_reg
+================= ========================= ======================= ======================
+
+Progress (``fe_prog_t``): issue phase open, scheduler command sent, NAND completion seen and
+its status, frame and frame valid, sector results still expected, data jobs outstanding
+(signed), failed-sector count, failed and erased masks, uncorrectable and CRC flags, AXI
+error, largest and total corrected bits, retries used.
+
+Events (``fe_evt_t``, ``idn_fe_pkg::fe_evt_e``): ``EVT_INIT`` and ``EVT_ISSUED`` from the
+control unit, ``EVT_CODEC`` (``codec_rsp_t``), ``EVT_H2B`` (``dma_rd_rsp_t`` of an H2B job),
+``EVT_B2H`` (``dma_wr_rsp_t`` of a B2H job), ``EVT_DONE`` (``nand_done_t``). Each source has
+its own two-entry queue (``idn_stream_reg``), so a source is back-pressured, never lost.
+
+Pipeline, one event per cycle:
+
+* Stage 0: the control unit's queue has strict priority, the four response queues follow
+  in round-robin order (``idn_stream_arb``). The event is taken when ``room_i`` of its kind
+  is high; both RAMs are read at the event's tag.
+* Stage 1: the event, the static fields and the progress go to ``idn_fe_flow``, whose
+  result is written back into the progress RAM in the same cycle; the actions go into the
+  action queues.
+
+Hazards and how they are closed:
+
+* Read after write of one tag: the RAM returns old data for a read in the cycle of a write
+  to the same address. An event in stage 1 was read in the cycle its predecessor wrote
+  back, so the write-back is also kept in a register for one cycle and replaces the RAM
+  data when the tags match. Two stages deep, one forwarding register covers every case.
+* ``EVT_INIT`` before any response of its command: reads, erases and resets are scheduled
+  by the tag table itself from ``EVT_INIT``. A program's first data job starts only after
+  its ``EVT_INIT`` has entered the control unit's queue, and that queue has strict
+  priority, so no response of the command can be taken first.
+* ``EVT_ISSUED`` after H2B responses: the outstanding-job count may go below zero until
+  ``EVT_ISSUED`` adds the jobs issued; the drain test requires the issue phase closed.
+* Static fields: written by the control unit at least two cycles before its ``EVT_INIT``
+  reaches stage 0 (output register, then source queue), and never again while the tag is
+  busy.
+* Events of a tag not in flight (busy bit clear; e.g. a sector result after a time-out
+  completion) are dropped without state change or action.
+* Busy bit: set at acceptance, cleared in the cycle the completion is queued. The control
+  unit checks it in its deciding cycle, so a tag is never accepted and released in one
+  cycle. Firmware reuses a tag only after reading its completion.
+* Abort bit: set directly from ``reg_cmd_i`` (one cycle later), not through the pipeline,
+  so an abort is never lost behind a full queue. Set wins over the clear of an acceptance
+  in the same cycle (the abort then applies to the new command). An abort of a tag not in
+  flight is forwarded to the scheduler and otherwise has no effect until the next
+  acceptance of that tag clears the bit.
+* Queue space: an event is taken only while every action queue it may push has room for
+  it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
+  registered signal): the scheduler, frame and completion queues need two free entries
+  for any event, the B2H queue one more than a stage-1 sector result may take for a
+  sector result, the encode queue likewise for an H2B response. A push never finds a
+  queue full (asserted).
+
+Per-command flows (``idn_fe_flow``)
+-----------------------------------
+
+Read (ECC or raw)
+  ``EVT_INIT`` queues the ``sched_cmd_t`` (frame 0, retry_idx 0). Each sector result
+  records the frame (``slot >> sector_bits``). CLEAN, CORRECTED and DONE (raw) queue one
+  ``DMA_B2H`` job: slot of the result, the command's scatter list, ``sg_off = k *
+  sector granules`` with ``k`` the sector's rank in the descriptor mask (slot granules for
+  raw), ``len`` one sector (one slot raw); corrected bits update the largest and total
+  counts and ``status_o.corrected_bits``. ERASED sets the erased-mask bit; UNCORR and
+  CRC_ERR set the failed-mask bit (and the uncorrectable or CRC flag); none of them is
+  copied. ``EVT_DONE`` with NST_TIMEOUT or NST_ABORTED means no (further) sector results.
+  When the NAND completion, every expected result and every copy response are in, the
+  frame is released (``free_valid_o``) if a result named one, then ``idn_recovery``
+  decides: a retry queues a new ``sched_cmd_t`` with the failed mask and
+  ``retry_idx = retries + 1`` and clears the failed state; otherwise the completion is
+  queued.
+
+Program
+  After ``EVT_ISSUED``, each H2B response queues one ``CODEC_ENC`` job (slot of the
+  response, t, metadata: user word, die, sector, block, page little-endian, two zero
+  bytes); raw programs skip the encode. When every issued job is encoded (or copied, raw),
+  the ``sched_cmd_t`` leaves with the frame; the channel sequencer releases the frame
+  after the data transfer. ``EVT_DONE`` completes it (FAIL gives ST_PROGRAM_FAIL). A
+  program dropped from a scheduler queue (NST_ABORTED) never reached the sequencer: the
+  front end releases its frame. A program stopped before the scheduler (abort or AXI
+  error) releases its frame and completes once its jobs drain.
+
+Erase, reset
+  ``EVT_INIT`` queues the ``sched_cmd_t``; ``EVT_DONE`` completes (FAIL gives
+  ST_ERASE_FAIL, also for reset, which has no code of its own).
+
+Abort and AXI errors
+  ``reg_cmd_i.abort_req`` (tag below ``num_tags``) gives a one-cycle
+  ``sched_abort_valid_o`` and sets the tag's abort bit. A SLVERR/DECERR response to an H2B
+  or B2H job sets the command's AXI-error flag and bit. Either one stops the command: no
+  further B2H, H2B or encode job starts; results still arrive and are counted; the command
+  completes once its outstanding jobs and results drain (a read aborted during data out
+  waits for its NAND completion and sector results, releases the frame, completes).
+
+Action queues (``idn_fifo_sync``): scheduler commands 4, B2H jobs 2, encode jobs 2, frame
+releases 4, completions 4 entries. Completion status and the retry decision: see
+doc/units/recovery.rst.
+
+Completion writer (``idn_fe_cpl``)
+----------------------------------
+
+* Completions of failed descriptors and of finished commands are merged round-robin.
+* Entry ``tail`` is written at ``cpl_base + 16 * tail`` by one ``DMA_CPL_WR`` job whose
+  data is the ``cpl_t`` with the phase bit of the current pass: 1 after reset, toggled each
+  time the tail wraps to 0 (queue size ``1 << cpl_size_log2``).
+* An entry is taken only while ``tail + 1 != cpl_head`` (one slot stays empty), so an entry
+  firmware has not consumed is never overwritten; at most 8 writes wait for responses.
+* ``status_o.cpl_written`` pulses for each OKAY write response; an error response pulses
+  ``err_set[ERR_CPL_AXI]`` instead and the entry is lost. ``status_o.cpl_tail`` is the next
+  slot to be written; entries below it may still be in flight to memory: firmware detects
+  new entries by their phase bit.
+
+Status
+------
+
+``ring_head`` (see fetch), ``cpl_tail``, ``cpl_written``, ``corrected_bits`` (bits
+corrected in a sector result of the previous cycle), ``err_set`` (ERR_DESC_AXI,
+ERR_CPL_AXI), ``idle`` (registered: no tag busy, nothing fetched or staged, no action or
+completion queued or waiting for its write response).
+
+Latency and throughput
+----------------------
+
+* Descriptor response to staged: 2 cycles; staged to decision: 4 cycles; decision to
+  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 2 more cycles.
+* Tag table: one event per cycle from any source. Two sector results in consecutive
+  cycles (or two H2B responses) take two cycles apart when the B2H (encode) queue is not
+  empty. Measured in the throwaway random bench (random DMA and scheduler back-pressure):
+  11,690 events taken with 21 cycles in which an event waited for queue space
+  (datacenter), 3,994 with 41 (boot).
+* Completions: one per cycle into the writer.
+
+Interface assumptions on other units
+------------------------------------
+
+* ``idn_dma``: a DESC_RD response carries the job's ring and slot; descriptors of a job
+  come in order, ``last`` on the final one; an H2B or B2H response carries the job's tag
+  and slot.
+* Die scheduler and channel sequencer: a read's sector results come with ``mode`` DEC or
+  RAW and slot ``{frame, sector}``; a read that times out or is dropped from a queue returns
+  no sector results and its frame (if any) is released by the sequencer; a program's frame
+  is released by the sequencer after its data transfer.
+
+What is not built, and known weak points
+----------------------------------------
+
+* Timing is not closed or measured. A Yosys ``abc`` depth estimate (two-input gates) puts
+  the longest register-to-register paths in the 48-bit address adders of the fetch and
+  completion units (about 59 levels in that generic mapping); the tag-table update path
+  (forwarding multiplexer, ``idn_fe_flow``, ``idn_recovery``, queue and busy-bit write) is
+  the deepest random logic. If it fails at 400 MHz the next step is a third stage with a
+  same-tag stall.
+* The control unit is one descriptor at a time and holds during a program's frame
+  allocation and H2B issue.
+* The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
+* Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
+  block runs is not handled.
+* The abort of a tag that is being accepted in the same cycle applies to the new command;
+  an abort that arrives before its descriptor is accepted is forgotten.
+* No check that a ring's tail moves only forward; posted counts come from ``tail - head``.
+
+What was run
+------------
+
+Run by the designer (not committed): ``verilator --lint-only -Wall`` with
+``lint/verilator.vlt`` (no other waiver), ``slang`` with ``-Werror``, and Yosys
+``read_slang``, ``proc``, ``check -assert`` on wrapper tops of both configurations: clean.
+``verible-verilog-format --verify``: clean. Throwaway Verilator simulations with
+assertions on: a directed bench (boot) with 21 descriptors covering a clean read, a read
+retried then good, a program, erase FAIL, reset, bad opcode, all-erased read, B2H DECERR,
+bad t, bad scatter list, abort of a queued read, partial-program mask, raw read, CRC error
+after a retry, H2B SLVERR in a program, read time-out, a second completion pass (phase 0),
+abort mid data-out, tag busy and SLVERR on the copy of a retried sector; and a random
+bench (600 commands, reads with random sector results and retry limits, programs,
+erases, random back-pressure) in both configurations, 5 seeds boot and 3 seeds
+datacenter, checking every completion status and retry count, phase bits, B2H offsets
+and frame releases against the bench's own model, also from random initial state
+(``--x-initial unique``, 3 seeds boot, 2 datacenter). Not run: any bench with the real DMA,
+scheduler, sequencer or codec; throughput measurement; reset under traffic.
+These benches are not the committed tests; the committed tests come from doc/.

@@ -1,0 +1,507 @@
+// idn_fe_ctrl: descriptor validation and command dispatch. A staged descriptor is
+// registered (cycle 1), checked (cycles 2 and 3: opcode, die/block/page range, t range,
+// mask, scatter list) and decided (cycle 4) in the specified order, first failure wins,
+// with the tag-busy check made in the deciding cycle against the live busy vector. A failed
+// descriptor leaves as a completion at once and reaches no other unit. An accepted one
+// writes its static fields into the tag table, marks the tag busy and posts EVT_INIT
+// (the tag table schedules reads, erases and resets from there). A program then allocates
+// a frame (alloc_req_o until alloc_gnt_i), issues one DMA_H2B job per sector into slot
+// {frame, sector} while the command is not stopped (abort or AXI error), and posts
+// EVT_ISSUED with the count issued and the frame.
+// Throughput: one descriptor every four cycles; a program holds the unit for its frame
+// allocation and one cycle per host-to-buffer job accepted by the DMA.
+// Handshakes: valid/ready on every output register; alloc_req_o is a level.
+module idn_fe_ctrl #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   dma_rd_req_t = logic,
+    parameter  type                   fe_stage_t   = logic,
+    parameter  type                   fe_evt_t     = logic,
+    parameter  type                   fe_static_t  = logic,
+    localparam int unsigned           TAG_W        = idn_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned           FRAME_W      = idn_cfg_pkg::frame_bits(CFG)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Staged descriptors from the fetch unit
+    input  logic                                 stage_valid_i,
+    output logic                                 stage_ready_o,
+    input  fe_stage_t                            stage_i,
+    // Tag state
+    input  logic              [CFG.num_tags-1:0] busy_i,
+    input  logic              [CFG.num_tags-1:0] stop_i,
+    output logic                                 accept_o,
+    output logic              [       TAG_W-1:0] accept_tag_o,
+    output fe_static_t                           accept_static_o,
+    // Events into the tag table (EVT_INIT, EVT_ISSUED)
+    output logic                                 evt_valid_o,
+    input  logic                                 evt_ready_i,
+    output fe_evt_t                              evt_o,
+    // Completions of failed descriptors
+    output logic                                 cpl_valid_o,
+    input  logic                                 cpl_ready_i,
+    output idn_enc_pkg::cpl_t                    cpl_o,
+    // Host-to-buffer jobs of programs
+    output logic                                 h2b_valid_o,
+    input  logic                                 h2b_ready_i,
+    output dma_rd_req_t                          h2b_o,
+    // Frame allocation
+    output logic                                 alloc_req_o,
+    input  logic                                 alloc_gnt_i,
+    input  logic              [     FRAME_W-1:0] alloc_frame_i,
+    // Status
+    output logic                                 idle_o
+);
+
+  import idn_enc_pkg::*;
+  import idn_fe_pkg::*;
+
+  localparam int unsigned NT = CFG.num_tags;
+  localparam int unsigned ND = idn_cfg_pkg::num_dies(CFG);
+  localparam int unsigned NB = CFG.blocks_per_die;
+  localparam int unsigned NP = CFG.pages_per_block;
+  localparam int unsigned PS = CFG.page_sectors;
+  localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
+  localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
+  localparam int unsigned SGOFF_W = idn_cfg_pkg::sg_off_bits(CFG);
+  localparam int unsigned DIE_W = idn_cfg_pkg::die_bits(CFG);
+  localparam int unsigned BLK_W = idn_cfg_pkg::block_bits(CFG);
+  localparam int unsigned PG_W = idn_cfg_pkg::page_bits(CFG);
+  localparam int unsigned CNT_W = idn_cfg_pkg::clog2_min1(PS + 1);
+  localparam int unsigned T_MIN = CFG.t_min;
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned NSEG = idn_cfg_pkg::SG_SEGMENTS;
+  localparam int unsigned SEG_MAX = idn_cfg_pkg::SEG_MAX_GRAN;
+  localparam int unsigned SEC_GRAN = CFG.sector_bytes / idn_cfg_pkg::GRANULE_BYTES;
+  localparam int unsigned SLOT_GRAN = idn_cfg_pkg::slot_bytes(CFG) / idn_cfg_pkg::GRANULE_BYTES;
+  localparam int unsigned SUM_W = 10;  // eight segments of at most 64 granules
+  localparam int unsigned SEGLEN_W = 7;  // 1 .. 64 granules
+  localparam int unsigned MASK_BITS = 16;  // descriptor mask field
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_fe_ctrl: invalid configuration");
+  end
+  if (NSEG != 8) begin : gen_seg_check
+    $error("idn_fe_ctrl: the scatter length tree adds eight segments");
+  end
+  if ($bits(dma_rd_req_t) <= 1) begin : gen_req_check
+    $error("idn_fe_ctrl: dma_rd_req_t not overridden");
+  end
+  if ($bits(fe_stage_t) <= 1) begin : gen_stage_check
+    $error("idn_fe_ctrl: fe_stage_t not overridden");
+  end
+  if ($bits(fe_evt_t) <= 1) begin : gen_evt_check
+    $error("idn_fe_ctrl: fe_evt_t not overridden");
+  end
+  if ($bits(fe_static_t) <= 1) begin : gen_static_check
+    $error("idn_fe_ctrl: fe_static_t not overridden");
+  end
+
+  typedef enum logic [2:0] {
+    S_IDLE,    // waiting for a staged descriptor
+    S_CHECK,   // range, t, mask and scatter segment checks
+    S_SUM,     // scatter length sum
+    S_DECIDE,  // tag busy check, completion or acceptance
+    S_ALLOC,   // program: waiting for a frame
+    S_ISSUE,   // program: host-to-buffer jobs
+    S_POST     // program: EVT_ISSUED
+  } state_e;
+
+  state_e                     state_q;
+  state_e                     state_d;
+  fe_stage_t                  d_q;
+  desc_t                      desc;
+
+  // Check results, registered in S_CHECK
+  logic                       op_bad_q;
+  logic                       tag_oor_q;
+  logic                       addr_bad_q;
+  logic                       t_bad_q;
+  logic                       mask_bad_q;
+  logic                       sgl_bad_q;
+  logic        [   CNT_W-1:0] nsec_q;
+  logic                       op_bad;
+  logic                       tag_oor;
+  logic                       addr_bad;
+  logic                       t_bad;
+  logic                       mask_bad;
+  logic                       sgl_bad;
+  logic        [   CNT_W-1:0] nsec;
+  logic                       has_data;
+  logic                       has_data_q;
+  logic        [SEGLEN_W-1:0] seg_len       [NSEG];
+  logic        [SEGLEN_W-1:0] seg_len_q     [NSEG];
+  logic                       seg_cross;
+  logic                       seg_cross_q;
+  logic                       seg_cnt_bad;
+  logic                       seg_cnt_bad_q;
+  logic        [   SUM_W-1:0] need;
+  logic        [   SUM_W-1:0] need_q;
+  logic        [   SUM_W-1:0] seg_sum;
+  nand_op_e                   nop;
+
+  // Decision
+  logic        [         7:0] dec_status;
+  logic                       tag_busy;
+  logic                       dec_fire;
+  logic                       dec_ok;
+
+  // Program issue
+  logic        [ FRAME_W-1:0] frame_q;
+  logic        [     SEC_W:0] sec_q;
+  logic        [   CNT_W-1:0] issued_q;
+  logic                       issue_fire;
+  logic                       issue_end;
+  logic                       cmd_stop;
+
+  // Output registers
+  logic                       evt_valid_q;
+  fe_evt_t                    evt_q;
+  logic                       cpl_valid_q;
+  cpl_t                       cpl_q;
+  logic                       h2b_valid_q;
+  dma_rd_req_t                h2b_q;
+  logic                       evt_free;
+  logic                       cpl_free;
+  logic                       h2b_free;
+
+  assign desc = d_q.desc;
+
+  // ---------------------------------------------------------------------------------------
+  // Checks (S_CHECK)
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_op
+    op_bad = 1'b0;
+    nop    = NOP_READ;
+    unique case (desc.opcode)
+      DESC_OP_READ:    nop = NOP_READ;
+      DESC_OP_PROGRAM: nop = NOP_PROGRAM;
+      DESC_OP_ERASE:   nop = NOP_ERASE;
+      DESC_OP_RESET:   nop = NOP_RESET;
+      default:         op_bad = 1'b1;
+    endcase
+  end
+
+  assign has_data = (nop == NOP_READ) || (nop == NOP_PROGRAM);
+  assign tag_oor  = (32'(desc.tag) >= NT);
+
+  always_comb begin : proc_addr
+    addr_bad = (32'(desc.die) >= ND);
+    if (nop != NOP_RESET) begin
+      addr_bad = addr_bad || (32'(desc.block) >= NB) || (32'(desc.page) >= NP);
+    end
+  end
+
+  assign t_bad = has_data && !desc.raw && ((32'(desc.t) < T_MIN) || (32'(desc.t) > T_MAX));
+
+  always_comb begin : proc_mask
+    logic [MASK_BITS-1:0] outside;
+    outside = desc.sector_mask & ~MASK_BITS'((1 << PS) - 1);
+    mask_bad = has_data && ((desc.sector_mask == '0) || (outside != '0) ||
+                            ((nop == NOP_PROGRAM) && (desc.sector_mask[PS-1:0] != '1)));
+  end
+
+  always_comb begin : proc_nsec
+    nsec = '0;
+    for (int unsigned s = 0; s < PS; s++) begin
+      nsec = nsec + CNT_W'(desc.sector_mask[s]);
+    end
+  end
+
+  // Scatter list: 1..8 segments, none crossing 4 KiB, lengths summing to the data size.
+  // S_CHECK registers the used segment lengths and the per-segment checks; S_SUM adds
+  // the lengths in a balanced tree and compares them with the command's data size.
+  always_comb begin : proc_sgl_seg
+    logic [SEGLEN_W-1:0] len;
+    seg_cross = 1'b0;
+    for (int unsigned i = 0; i < NSEG; i++) begin
+      len = (desc.seg[i].len_gran == '0) ? SEGLEN_W'(SEG_MAX) : SEGLEN_W'(desc.seg[i].len_gran);
+      seg_len[i] = '0;
+      if (32'(desc.seg_count) > i) begin
+        seg_len[i] = len;
+        if ((SEGLEN_W'(desc.seg[i].addr_gran[5:0]) + len) > SEGLEN_W'(SEG_MAX)) begin
+          seg_cross = 1'b1;
+        end
+      end
+    end
+    seg_cnt_bad = (desc.seg_count == '0) || (32'(desc.seg_count) > NSEG);
+    need = desc.raw ? SUM_W'(nsec * SLOT_GRAN) : SUM_W'(nsec * SEC_GRAN);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_CHECK) begin
+      seg_len_q     <= seg_len;
+      seg_cross_q   <= seg_cross;
+      seg_cnt_bad_q <= seg_cnt_bad;
+      need_q        <= need;
+      has_data_q    <= has_data;
+    end
+  end
+
+  always_comb begin : proc_sgl_sum
+    logic [SUM_W-1:0] pair[NSEG/2];
+    logic [SUM_W-1:0] quad[NSEG/4];
+    for (int unsigned i = 0; i < NSEG / 2; i++) begin
+      pair[i] = SUM_W'(seg_len_q[2*i]) + SUM_W'(seg_len_q[2*i+1]);
+    end
+    for (int unsigned i = 0; i < NSEG / 4; i++) begin
+      quad[i] = pair[2*i] + pair[2*i+1];
+    end
+    seg_sum = quad[0] + quad[1];
+    sgl_bad = has_data_q && (seg_cnt_bad_q || seg_cross_q || (seg_sum != need_q));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_SUM) begin
+      sgl_bad_q <= sgl_bad;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_CHECK) begin
+      op_bad_q   <= op_bad;
+      tag_oor_q  <= tag_oor;
+      addr_bad_q <= addr_bad;
+      t_bad_q    <= t_bad;
+      mask_bad_q <= mask_bad;
+      nsec_q     <= nsec;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Decision (S_DECIDE): first failure wins, tag busy from the live vector.
+  // ---------------------------------------------------------------------------------------
+  assign tag_busy = tag_oor_q || busy_i[TAG_W'(desc.tag)];
+
+  always_comb begin : proc_status
+    dec_status = ST_SUCCESS;
+    if (op_bad_q) begin
+      dec_status = ST_BAD_OPCODE;
+    end else if (tag_busy) begin
+      dec_status = ST_TAG_BUSY;
+    end else if (addr_bad_q) begin
+      dec_status = ST_BAD_ADDRESS;
+    end else if (t_bad_q) begin
+      dec_status = ST_BAD_T;
+    end else if (mask_bad_q) begin
+      dec_status = ST_BAD_MASK;
+    end else if (sgl_bad_q) begin
+      dec_status = ST_BAD_SGL;
+    end
+  end
+
+  assign dec_ok       = (dec_status == ST_SUCCESS);
+  assign evt_free     = !evt_valid_q || evt_ready_i;
+  assign cpl_free     = !cpl_valid_q || cpl_ready_i;
+  assign h2b_free     = !h2b_valid_q || h2b_ready_i;
+  assign dec_fire     = (state_q == S_DECIDE) && (dec_ok ? evt_free : cpl_free);
+
+  assign accept_o     = dec_fire && dec_ok;
+  assign accept_tag_o = TAG_W'(desc.tag);
+
+  always_comb begin : proc_static
+    accept_static_o            = '0;
+    accept_static_o.sg         = desc.seg;
+    accept_static_o.user_meta  = desc.user_meta;
+    accept_static_o.die        = DIE_W'(desc.die);
+    accept_static_o.block      = BLK_W'(desc.block);
+    accept_static_o.page       = PG_W'(desc.page);
+    accept_static_o.mask       = desc.sector_mask[PS-1:0];
+    accept_static_o.t          = desc.t;
+    accept_static_o.raw        = desc.raw;
+    accept_static_o.op         = nop;
+    accept_static_o.retry_max  = desc.retry_max;
+    accept_static_o.ring       = d_q.ring;
+    accept_static_o.desc_index = d_q.index;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Program issue (S_ALLOC, S_ISSUE)
+  // ---------------------------------------------------------------------------------------
+  assign cmd_stop = stop_i[TAG_W'(desc.tag)];
+  assign issue_end = (sec_q == (SEC_W + 1)'(PS)) || cmd_stop;
+  assign issue_fire = (state_q == S_ISSUE) && h2b_free && !issue_end;
+  // EVT_INIT must have entered the tag table's queue before any data job starts.
+  assign alloc_req_o = (state_q == S_ALLOC) && !evt_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_req_o && alloc_gnt_i) begin
+      frame_q <= alloc_frame_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_q    <= '0;
+      issued_q <= '0;
+    end else if (state_q == S_ALLOC) begin
+      sec_q    <= '0;
+      issued_q <= '0;
+    end else if (issue_fire) begin
+      sec_q    <= sec_q + 1'b1;
+      issued_q <= issued_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // State machine
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_state
+    state_d = state_q;
+    unique case (state_q)
+      S_IDLE: begin
+        if (stage_valid_i) begin
+          state_d = S_CHECK;
+        end
+      end
+      S_CHECK: begin
+        state_d = S_SUM;
+      end
+      S_SUM: begin
+        state_d = S_DECIDE;
+      end
+      S_DECIDE: begin
+        if (dec_fire) begin
+          state_d = (dec_ok && (nop == NOP_PROGRAM)) ? S_ALLOC : S_IDLE;
+        end
+      end
+      S_ALLOC: begin
+        if (alloc_gnt_i && alloc_req_o) begin
+          state_d = S_ISSUE;
+        end
+      end
+      S_ISSUE: begin
+        if (issue_end) begin
+          state_d = S_POST;
+        end
+      end
+      S_POST: begin
+        if (evt_free) begin
+          state_d = S_IDLE;
+        end
+      end
+      default: begin
+        state_d = S_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  assign stage_ready_o = (state_q == S_IDLE);
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i && stage_ready_o) begin
+      d_q <= stage_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Output registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      h2b_valid_q <= 1'b0;
+    end else begin
+      if ((dec_fire && dec_ok) || ((state_q == S_POST) && evt_free)) begin
+        evt_valid_q <= 1'b1;
+      end else if (evt_ready_i) begin
+        evt_valid_q <= 1'b0;
+      end
+      if (dec_fire && !dec_ok) begin
+        cpl_valid_q <= 1'b1;
+      end else if (cpl_ready_i) begin
+        cpl_valid_q <= 1'b0;
+      end
+      if (issue_fire) begin
+        h2b_valid_q <= 1'b1;
+      end else if (h2b_ready_i) begin
+        h2b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_fire && dec_ok) begin
+      evt_q       <= '0;
+      evt_q.kind  <= EVT_INIT;
+      evt_q.tag   <= TAG_W'(desc.tag);
+      evt_q.count <= (nop == NOP_PROGRAM) ? CNT_W'(PS) : nsec_q;
+    end else if ((state_q == S_POST) && evt_free) begin
+      evt_q       <= '0;
+      evt_q.kind  <= EVT_ISSUED;
+      evt_q.tag   <= TAG_W'(desc.tag);
+      evt_q.count <= issued_q;
+      evt_q.frame <= frame_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_fire && !dec_ok) begin
+      cpl_q            <= '0;
+      cpl_q.tag        <= desc.tag;
+      cpl_q.status     <= dec_status;
+      cpl_q.ring       <= d_q.ring;
+      cpl_q.desc_index <= d_q.index;
+    end
+  end
+
+  // Sector k of a program sits at scatter offset k * sector granules (mask is full).
+  always_ff @(posedge clk_i) begin
+    if (issue_fire) begin
+      h2b_q <= '0;
+      h2b_q.kind <= DMA_H2B;
+      h2b_q.tag <= TAG_W'(desc.tag);
+      h2b_q.ring <= d_q.ring;
+      h2b_q.slot <= SLOT_W'({frame_q, SEC_W'(sec_q)});
+      h2b_q.sg <= desc.seg;
+      h2b_q.sg_off <= desc.raw ? SGOFF_W'(SEC_W'(sec_q) * SLOT_GRAN) :
+                                 SGOFF_W'(SEC_W'(sec_q) * SEC_GRAN);
+      h2b_q.len <= desc.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o       = evt_q;
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o       = cpl_q;
+  assign h2b_valid_o = h2b_valid_q;
+  assign h2b_o       = h2b_q;
+  assign idle_o      = (state_q == S_IDLE) && !evt_valid_q && !cpl_valid_q && !h2b_valid_q;
+
+  // Reserved descriptor bits.
+  logic unused_rsvd;
+  assign unused_rsvd = ^desc.rsvd2;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+
+  // Handshakes, queue bounds and invariants
+  assert_evt_valid_held :
+  assert property (@(posedge clk_i) (evt_valid_o && !evt_ready_i) |=> (evt_valid_o && $stable(
+      evt_o
+  )));
+  assert_cpl_valid_held :
+  assert property (@(posedge clk_i) (cpl_valid_o && !cpl_ready_i) |=> (cpl_valid_o && $stable(
+      cpl_o
+  )));
+  assert_h2b_valid_held :
+  assert property (@(posedge clk_i) (h2b_valid_o && !h2b_ready_i) |=> (h2b_valid_o && $stable(
+      h2b_o
+  )));
+  assert_accepted_tag_was_free :
+  assert property (@(posedge clk_i) accept_o |-> !busy_i[accept_tag_o]);
+  assert_alloc_grant_only_when_requested :
+  assert property (@(posedge clk_i) alloc_gnt_i |-> alloc_req_o);
+  assert_program_issues_at_most_a_page :
+  assert property (@(posedge clk_i) issue_fire |-> (sec_q < (SEC_W + 1)'(PS)));
+`endif
+
+endmodule

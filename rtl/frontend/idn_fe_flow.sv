@@ -1,0 +1,537 @@
+// idn_fe_flow: the per-command flows, evaluated in stage 1 of the tag table for one event
+// per cycle: the next progress of the tag and the actions the event causes, pushed into
+// one queue per action (scheduler commands, buffer-to-host jobs, encode jobs, frame
+// releases, completions). Read: each good sector result queues its host copy, erased and
+// failed sectors set their mask bits; when the NAND completion, every sector result and
+// every copy are in, the frame is released and idn_recovery decides retry or completion.
+// Program: each finished host-to-buffer job queues its encode job; when all are encoded,
+// the scheduler command leaves with the frame; the NAND completion ends it. Erase and
+// reset: the completion ends it. A stopped command (abort or AXI error) starts no data
+// job and completes when its outstanding jobs drain. Events for a tag not in flight are
+// dropped. room_o[kind] says an event of that kind may be taken in stage 0: every queue
+// it may push has space for it and for what the event in stage 1 may push.
+// Latency: zero from stage 1 into the queues; queue outputs one cycle later.
+// Handshakes: valid/ready on every queue output.
+module idn_fe_flow #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   sched_cmd_t  = logic,
+    parameter  type                   dma_wr_req_t = logic,
+    parameter  type                   codec_job_t  = logic,
+    parameter  type                   fe_evt_t     = logic,
+    parameter  type                   fe_static_t  = logic,
+    parameter  type                   fe_prog_t    = logic,
+    localparam int unsigned           FRAME_W      = idn_cfg_pkg::frame_bits(CFG)
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    // Configuration
+    input  idn_enc_pkg::idn_regs_t                                 regs_i,
+    // Update stage of the tag table
+    input  logic                                                   upd_valid_i,
+    input  fe_evt_t                                                upd_evt_i,
+    input  fe_static_t                                             upd_static_i,
+    input  fe_prog_t                                               upd_prog_i,
+    input  logic                                                   upd_busy_i,
+    input  logic                                                   upd_abort_i,
+    output fe_prog_t                                               upd_prog_o,
+    output logic                                                   upd_release_o,
+    output logic                                                   upd_axi_err_o,
+    output logic                   [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_o,
+    // Scheduler commands
+    output logic                                                   sched_valid_o,
+    input  logic                                                   sched_ready_i,
+    output sched_cmd_t                                             sched_o,
+    // Buffer-to-host jobs
+    output logic                                                   b2h_valid_o,
+    input  logic                                                   b2h_ready_i,
+    output dma_wr_req_t                                            b2h_o,
+    // Encode jobs
+    output logic                                                   enc_valid_o,
+    input  logic                                                   enc_ready_i,
+    output codec_job_t                                             enc_o,
+    // Frame releases
+    output logic                                                   free_valid_o,
+    input  logic                                                   free_ready_i,
+    output logic                   [                  FRAME_W-1:0] free_frame_o,
+    // Completions
+    output logic                                                   cpl_valid_o,
+    input  logic                                                   cpl_ready_i,
+    output idn_enc_pkg::cpl_t                                      cpl_o,
+    // Status
+    output logic                   [                         15:0] corrected_bits_o,
+    output logic                                                   idle_o
+);
+
+  import idn_enc_pkg::*;
+  import idn_fe_pkg::*;
+
+  localparam int unsigned PS = CFG.page_sectors;
+  localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
+  localparam int unsigned SGOFF_W = idn_cfg_pkg::sg_off_bits(CFG);
+  localparam int unsigned CNT_W = idn_cfg_pkg::clog2_min1(PS + 1);
+  localparam int unsigned SEC_GRAN = CFG.sector_bytes / idn_cfg_pkg::GRANULE_BYTES;
+  localparam int unsigned SLOT_GRAN = idn_cfg_pkg::slot_bytes(CFG) / idn_cfg_pkg::GRANULE_BYTES;
+  localparam int unsigned MASK_BITS = 16;  // completion mask fields
+  localparam int unsigned META_BITS = 8 * CFG.meta_bytes;
+  localparam int unsigned Q_SMALL = 4;  // scheduler commands, frames, completions
+  localparam int unsigned Q_WIDE = 2;  // B2H jobs (scatter list) and encode jobs
+  localparam int unsigned Q_SMALL_W = $clog2(Q_SMALL + 1);
+  localparam int unsigned Q_WIDE_W = $clog2(Q_WIDE + 1);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_fe_flow: invalid configuration");
+  end
+  if ($bits(sched_cmd_t) <= 1) begin : gen_sched_check
+    $error("idn_fe_flow: sched_cmd_t not overridden");
+  end
+  if ($bits(dma_wr_req_t) <= 1) begin : gen_wr_check
+    $error("idn_fe_flow: dma_wr_req_t not overridden");
+  end
+  if ($bits(codec_job_t) <= 1) begin : gen_job_check
+    $error("idn_fe_flow: codec_job_t not overridden");
+  end
+  if ($bits(fe_evt_t) <= 1) begin : gen_evt_check
+    $error("idn_fe_flow: fe_evt_t not overridden");
+  end
+  if ($bits(fe_static_t) <= 1) begin : gen_static_check
+    $error("idn_fe_flow: fe_static_t not overridden");
+  end
+  if ($bits(fe_prog_t) <= 1) begin : gen_prog_check
+    $error("idn_fe_flow: fe_prog_t not overridden");
+  end
+  if (META_BITS != 96) begin : gen_meta_check
+    $error("idn_fe_flow: metadata layout needs 12 bytes");
+  end
+
+  fe_evt_t                     evt;
+  fe_static_t                  st;
+  fe_prog_t                    pr;
+  fe_prog_t                    np;
+  fe_prog_t                    np_ev;
+
+  logic        [    SEC_W-1:0] sector;
+  logic        [       PS-1:0] sec_bit;
+  logic        [    CNT_W-1:0] rank;
+  logic                        live;
+  logic                        stop;
+  logic                        resp_err;
+  logic                        is_read;
+  logic                        is_prog;
+  logic                        data_drained;
+
+  // Actions of the current event
+  logic                        push_b2h;
+  logic                        push_enc;
+  logic                        push_sched;
+  logic                        push_free;
+  logic                        push_cpl;
+  logic                        sched_retry;
+  logic                        release_tag;
+  logic                        decide;
+
+  // Recovery decisions
+  logic                        rec_stop;
+  logic                        rec_retry;
+  logic        [          4:0] rec_retry_idx;
+  logic        [       PS-1:0] rec_retry_mask;
+  logic        [          7:0] rec_status;
+
+  // Queue payloads and levels
+  sched_cmd_t                  sched_d;
+  dma_wr_req_t                 b2h_d;
+  codec_job_t                  enc_d;
+  cpl_t                        cpl_d;
+  logic        [  FRAME_W-1:0] free_d;
+  logic        [Q_SMALL_W-1:0] sched_cnt;
+  logic        [ Q_WIDE_W-1:0] b2h_cnt;
+  logic        [ Q_WIDE_W-1:0] enc_cnt;
+  logic        [Q_SMALL_W-1:0] free_cnt;
+  logic        [Q_SMALL_W-1:0] cpl_cnt;
+  logic                        s1_codec;
+  logic                        s1_h2b;
+  logic                        common_room;
+  logic                        b2h_room;
+  logic                        enc_room;
+  logic        [         15:0] corrected_q;
+  logic                        sched_in_ready;
+  logic                        b2h_in_ready;
+  logic                        enc_in_ready;
+  logic                        free_in_ready;
+  logic                        cpl_in_ready;
+
+  assign evt      = upd_evt_i;
+  assign st       = upd_static_i;
+  assign pr       = upd_prog_i;
+  assign sector   = SEC_W'(evt.slot);
+  assign sec_bit  = PS'(1) << sector;
+  assign live     = upd_valid_i && (upd_busy_i || (evt.kind == EVT_INIT));
+  assign stop     = upd_abort_i || pr.axi_err;
+  assign resp_err = (evt.resp == AXI_RESP_SLVERR) || (evt.resp == AXI_RESP_DECERR);
+  assign is_read  = (st.op == NOP_READ);
+  assign is_prog  = (st.op == NOP_PROGRAM);
+
+  // Rank of the sector in the descriptor mask: its position in the scatter space.
+  always_comb begin : proc_rank
+    rank = '0;
+    for (int unsigned s = 0; s < PS; s++) begin
+      if (32'(s) < 32'(sector)) begin
+        rank = rank + CNT_W'(st.mask[s]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Event update: progress after the event, and the data job it starts.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_event
+    np_ev    = pr;
+    push_b2h = 1'b0;
+    push_enc = 1'b0;
+    unique case (evt.kind)
+      EVT_INIT: begin
+        np_ev            = '0;
+        np_ev.sec_left   = evt.count;
+        np_ev.issue_open = is_prog;
+        np_ev.sched_sent = !is_prog;
+        np_ev.nst        = NST_OK;
+      end
+      EVT_ISSUED: begin
+        np_ev.copy_out    = pr.copy_out + (CNT_W + 1)'(evt.count);
+        np_ev.sec_left    = pr.sec_left - (CNT_W'(PS) - evt.count);
+        np_ev.issue_open  = 1'b0;
+        np_ev.frame       = evt.frame;
+        np_ev.frame_valid = 1'b1;
+      end
+      EVT_H2B: begin
+        // The copy count may go below zero until EVT_ISSUED adds the jobs issued.
+        np_ev.copy_out = pr.copy_out - 1'b1;
+        if (resp_err) begin
+          np_ev.axi_err = 1'b1;
+        end
+        if (resp_err || stop || st.raw) begin
+          np_ev.sec_left = pr.sec_left - 1'b1;
+        end else begin
+          push_enc = 1'b1;
+        end
+      end
+      EVT_CODEC: begin
+        if (pr.sec_left != '0) begin
+          np_ev.sec_left = pr.sec_left - 1'b1;
+        end
+        if (evt.mode != CODEC_ENC) begin
+          np_ev.frame       = FRAME_W'(evt.slot >> SEC_W);
+          np_ev.frame_valid = 1'b1;
+          unique case (sec_status_e'(evt.code))
+            SEC_CLEAN, SEC_CORRECTED, SEC_DONE: begin
+              if (!stop) begin
+                push_b2h       = 1'b1;
+                np_ev.copy_out = pr.copy_out + 1'b1;
+              end
+              if (evt.corrected > pr.max_corr) begin
+                np_ev.max_corr = evt.corrected;
+              end
+              np_ev.total_corr = pr.total_corr + 16'(evt.corrected);
+            end
+            SEC_ERASED: begin
+              np_ev.erased = pr.erased | sec_bit;
+            end
+            SEC_CRC_ERR: begin
+              np_ev.failed   = pr.failed | sec_bit;
+              np_ev.fail_cnt = pr.fail_cnt + 1'b1;
+              np_ev.crc_err  = 1'b1;
+            end
+            default: begin
+              np_ev.failed   = pr.failed | sec_bit;
+              np_ev.fail_cnt = pr.fail_cnt + 1'b1;
+              np_ev.uncorr   = 1'b1;
+            end
+          endcase
+        end
+      end
+      EVT_B2H: begin
+        np_ev.copy_out = pr.copy_out - 1'b1;
+        if (resp_err) begin
+          np_ev.axi_err = 1'b1;
+        end
+      end
+      EVT_DONE: begin
+        np_ev.done_seen = 1'b1;
+        np_ev.nst       = nand_status_e'(evt.code);
+        // A read that timed out or was dropped from a queue returns no sector results.
+        if (is_read && ((evt.code == 3'(NST_TIMEOUT)) || (evt.code == 3'(NST_ABORTED)))) begin
+          np_ev.sec_left = '0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Drain: the command has nothing outstanding; schedule, retry or complete.
+  // ---------------------------------------------------------------------------------------
+  assign data_drained = !np_ev.issue_open && (np_ev.sec_left == '0) && (np_ev.copy_out == '0);
+
+  idn_recovery #(
+      .CFG        (CFG),
+      .fe_static_t(fe_static_t),
+      .fe_prog_t  (fe_prog_t)
+  ) u_recovery (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .regs_i      (regs_i),
+      .decide_i    (decide),
+      .abort_i     (upd_abort_i),
+      .stat_i      (st),
+      .prog_i      (np_ev),
+      .stop_o      (rec_stop),
+      .retry_o     (rec_retry),
+      .retry_idx_o (rec_retry_idx),
+      .retry_mask_o(rec_retry_mask),
+      .status_o    (rec_status)
+  );
+
+  always_comb begin : proc_drain
+    np          = np_ev;
+    push_sched  = 1'b0;
+    push_free   = 1'b0;
+    push_cpl    = 1'b0;
+    sched_retry = 1'b0;
+    decide      = 1'b0;
+    if (evt.kind == EVT_INIT) begin
+      push_sched = !is_prog;
+    end else if (is_prog && !np_ev.sched_sent) begin
+      // Program before the scheduler: all sectors encoded, or stopped and drained.
+      if (data_drained && (evt.kind != EVT_DONE)) begin
+        if (rec_stop) begin
+          push_free = np_ev.frame_valid;
+          decide    = 1'b1;
+        end else begin
+          push_sched    = 1'b1;
+          np.sched_sent = 1'b1;
+        end
+      end
+    end else if (np_ev.done_seen && data_drained) begin
+      decide = 1'b1;
+      if (is_read) begin
+        push_free = np_ev.frame_valid;
+      end else if (is_prog) begin
+        // Dropped from a scheduler queue: the sequencer never took the frame.
+        push_free = np_ev.frame_valid && (np_ev.nst == NST_ABORTED);
+      end
+    end
+    if (decide && rec_retry) begin
+      push_sched     = 1'b1;
+      sched_retry    = 1'b1;
+      np.retries     = pr.retries + 1'b1;
+      np.sec_left    = np_ev.fail_cnt;
+      np.fail_cnt    = '0;
+      np.failed      = '0;
+      np.uncorr      = 1'b0;
+      np.crc_err     = 1'b0;
+      np.done_seen   = 1'b0;
+      np.frame_valid = 1'b0;
+      np.nst         = NST_OK;
+    end else if (decide) begin
+      push_cpl = 1'b1;
+    end
+  end
+
+  assign release_tag   = live && push_cpl;
+  assign upd_release_o = release_tag;
+  assign upd_axi_err_o = live && np_ev.axi_err && !pr.axi_err;
+  assign upd_prog_o    = live ? np : pr;
+
+  // ---------------------------------------------------------------------------------------
+  // Action payloads
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_sched_payload
+    sched_d           = '0;
+    sched_d.tag       = evt.tag;
+    sched_d.op        = st.op;
+    sched_d.die       = st.die;
+    sched_d.block     = st.block;
+    sched_d.page      = st.page;
+    sched_d.mask      = sched_retry ? rec_retry_mask : st.mask;
+    sched_d.t         = st.t;
+    sched_d.raw       = st.raw;
+    sched_d.frame     = np_ev.frame;
+    sched_d.retry_idx = sched_retry ? rec_retry_idx : '0;
+  end
+
+  always_comb begin : proc_b2h_payload
+    b2h_d        = '0;
+    b2h_d.kind   = DMA_B2H;
+    b2h_d.tag    = evt.tag;
+    b2h_d.slot   = evt.slot;
+    b2h_d.sg     = st.sg;
+    b2h_d.sg_off = st.raw ? SGOFF_W'(rank * SLOT_GRAN) : SGOFF_W'(rank * SEC_GRAN);
+    b2h_d.len    = st.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
+  end
+
+  // Metadata: user word, die, sector, block, page (little-endian), two zero bytes.
+  always_comb begin : proc_enc_payload
+    enc_d = '0;
+    enc_d.mode = CODEC_ENC;
+    enc_d.tag = evt.tag;
+    enc_d.slot = evt.slot;
+    enc_d.sector = sector;
+    enc_d.t = st.t;
+    enc_d.zero_count = '0;
+    enc_d.meta = {16'h0000, 16'(st.page), 16'(st.block), 8'(sector), 8'(st.die), st.user_meta};
+  end
+
+  always_comb begin : proc_cpl_payload
+    cpl_d                 = '0;
+    cpl_d.tag             = 8'(evt.tag);
+    cpl_d.status          = rec_status;
+    cpl_d.ring            = st.ring;
+    cpl_d.retries         = np_ev.retries;
+    cpl_d.failed_mask     = MASK_BITS'(np_ev.failed);
+    cpl_d.erased_mask     = MASK_BITS'(np_ev.erased);
+    cpl_d.max_corrected   = np_ev.max_corr;
+    cpl_d.total_corrected = np_ev.total_corr;
+    cpl_d.desc_index      = st.desc_index;
+  end
+
+  assign free_d = np_ev.frame;
+
+  // ---------------------------------------------------------------------------------------
+  // Action queues
+  // ---------------------------------------------------------------------------------------
+  idn_fifo_sync #(
+      .T    (sched_cmd_t),
+      .DEPTH(Q_SMALL)
+  ) u_sched_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (live && push_sched),
+      .in_ready_o (sched_in_ready),
+      .in_data_i  (sched_d),
+      .out_valid_o(sched_valid_o),
+      .out_ready_i(sched_ready_i),
+      .out_data_o (sched_o),
+      .count_o    (sched_cnt)
+  );
+
+  idn_fifo_sync #(
+      .T    (dma_wr_req_t),
+      .DEPTH(Q_WIDE)
+  ) u_b2h_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (live && push_b2h),
+      .in_ready_o (b2h_in_ready),
+      .in_data_i  (b2h_d),
+      .out_valid_o(b2h_valid_o),
+      .out_ready_i(b2h_ready_i),
+      .out_data_o (b2h_o),
+      .count_o    (b2h_cnt)
+  );
+
+  idn_fifo_sync #(
+      .T    (codec_job_t),
+      .DEPTH(Q_WIDE)
+  ) u_enc_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (live && push_enc),
+      .in_ready_o (enc_in_ready),
+      .in_data_i  (enc_d),
+      .out_valid_o(enc_valid_o),
+      .out_ready_i(enc_ready_i),
+      .out_data_o (enc_o),
+      .count_o    (enc_cnt)
+  );
+
+  idn_fifo_sync #(
+      .T    (logic [FRAME_W-1:0]),
+      .DEPTH(Q_SMALL)
+  ) u_free_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (live && push_free),
+      .in_ready_o (free_in_ready),
+      .in_data_i  (free_d),
+      .out_valid_o(free_valid_o),
+      .out_ready_i(free_ready_i),
+      .out_data_o (free_frame_o),
+      .count_o    (free_cnt)
+  );
+
+  idn_fifo_sync #(
+      .T    (cpl_t),
+      .DEPTH(Q_SMALL)
+  ) u_cpl_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (live && push_cpl),
+      .in_ready_o (cpl_in_ready),
+      .in_data_i  (cpl_d),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o),
+      .count_o    (cpl_cnt)
+  );
+
+  // Space for the event in stage 0: the scheduler, frame and completion queues may be
+  // pushed by any event, the B2H queue only by sector results, the encode queue only by
+  // host-to-buffer responses. The event in stage 1 counts by its kind (a registered
+  // signal), not by its actual pushes, to keep this path short.
+  assign s1_codec = upd_valid_i && (evt.kind == EVT_CODEC);
+  assign s1_h2b = upd_valid_i && (evt.kind == EVT_H2B);
+  assign common_room = (32'(sched_cnt) + 2 <= Q_SMALL) && (32'(free_cnt) + 2 <= Q_SMALL) &&
+                       (32'(cpl_cnt) + 2 <= Q_SMALL);
+  assign b2h_room = (32'(b2h_cnt) + 32'(s1_codec) + 1 <= Q_WIDE);
+  assign enc_room = (32'(enc_cnt) + 32'(s1_h2b) + 1 <= Q_WIDE);
+
+  always_comb begin : proc_room
+    for (int unsigned k = 0; k < NUM_EVT_KINDS; k++) begin
+      room_o[k] = common_room;
+    end
+    room_o[EVT_CODEC] = common_room && b2h_room;
+    room_o[EVT_H2B]   = common_room && enc_room;
+  end
+
+  // Corrected bits of this cycle's sector result, registered for the status port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q <= '0;
+    end else if (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) begin
+      corrected_q <= 16'(evt.corrected);
+    end else begin
+      corrected_q <= '0;
+    end
+  end
+
+  assign corrected_bits_o = corrected_q;
+  assign idle_o = !sched_valid_o && !b2h_valid_o && !enc_valid_o && !free_valid_o && !cpl_valid_o;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+
+  // Handshakes, queue bounds and invariants
+  assert_sched_queue_no_overflow :
+  assert property (@(posedge clk_i) (live && push_sched) |-> sched_in_ready);
+  assert_b2h_queue_no_overflow :
+  assert property (@(posedge clk_i) (live && push_b2h) |-> b2h_in_ready);
+  assert_enc_queue_no_overflow :
+  assert property (@(posedge clk_i) (live && push_enc) |-> enc_in_ready);
+  assert_free_queue_no_overflow :
+  assert property (@(posedge clk_i) (live && push_free) |-> free_in_ready);
+  assert_cpl_queue_no_overflow :
+  assert property (@(posedge clk_i) (live && push_cpl) |-> cpl_in_ready);
+  assert_no_data_job_after_stop :
+  assert property (@(posedge clk_i) (live && stop) |-> !(push_b2h || push_enc));
+  assert_sector_result_within_mask :
+  assert property (@(posedge clk_i)
+    (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) |->
+    ((sec_bit & ~st.mask) == '0));
+`endif
+
+endmodule

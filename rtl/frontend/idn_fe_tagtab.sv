@@ -1,0 +1,254 @@
+// idn_fe_tagtab: the tag table. Static fields of each tag (scatter list, address, mask, t,
+// user metadata, ring and descriptor index) sit in one idn_ram_2p written at acceptance;
+// per-tag progress sits in a second idn_ram_2p updated by a two-stage read-modify-write:
+// stage 0 takes one event per cycle from the source queues (control unit first, then
+// round-robin) and reads both RAMs by tag; stage 1 presents the event, the static fields
+// and the progress (forwarded from the write of the previous cycle when it was the same
+// tag, since the RAM returns old data on a same-cycle read) to the update logic
+// (idn_fe_flow) and writes its result back.
+// Busy, abort and AXI-error bits per tag are flops (set and cleared by index, never
+// searched). An event is taken only when room_i for its kind says every action queue it
+// may push has space for it and for the event in stage 1.
+// Latency: two cycles from a source queue to the write-back. Throughput: one event per
+// cycle. Handshakes: valid/ready per source; the stage-1 write-back has no handshake.
+module idn_fe_tagtab #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type fe_evt_t    = logic,
+    parameter type fe_static_t = logic,
+    parameter type fe_prog_t   = logic,
+    localparam int unsigned NSRC  = idn_fe_pkg::NUM_SRC,
+    localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG)
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Event sources
+    input  logic       [                     NSRC-1:0] src_valid_i,
+    output logic       [                     NSRC-1:0] src_ready_o,
+    input  fe_evt_t                                    src_evt_i      [NSRC],
+    // Space behind the update stage
+    input  logic       [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_i,
+    // Acceptance of a command (static write, busy set, stop bits cleared)
+    input  logic                                       accept_i,
+    input  logic       [                    TAG_W-1:0] accept_tag_i,
+    input  fe_static_t                                 accept_static_i,
+    // Abort by tag from the register file
+    input  logic                                       abort_i,
+    input  logic       [                    TAG_W-1:0] abort_tag_i,
+    // Update stage (stage 1)
+    output logic                                       upd_valid_o,
+    output fe_evt_t                                    upd_evt_o,
+    output fe_static_t                                 upd_static_o,
+    output fe_prog_t                                   upd_prog_o,
+    output logic                                       upd_busy_o,
+    output logic                                       upd_abort_o,
+    input  fe_prog_t                                   upd_prog_i,
+    input  logic                                       upd_release_i,
+    input  logic                                       upd_axi_err_i,
+    // Tag state vectors
+    output logic       [             CFG.num_tags-1:0] busy_o,
+    output logic       [             CFG.num_tags-1:0] stop_o
+);
+
+  import idn_fe_pkg::*;
+
+  localparam int unsigned NT = CFG.num_tags;
+  localparam int unsigned NRSP = NSRC - 1;  // sources after the control unit
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_fe_tagtab: invalid configuration");
+  end
+  if (SRC_CTRL != 0) begin : gen_src_check
+    $error("idn_fe_tagtab: the control unit must be event source 0");
+  end
+  if ($bits(fe_evt_t) <= 1) begin : gen_evt_check
+    $error("idn_fe_tagtab: fe_evt_t not overridden");
+  end
+  if ($bits(fe_static_t) <= 1) begin : gen_static_check
+    $error("idn_fe_tagtab: fe_static_t not overridden");
+  end
+  if ($bits(fe_prog_t) <= 1) begin : gen_prog_check
+    $error("idn_fe_tagtab: fe_prog_t not overridden");
+  end
+
+  logic     [                         NSRC-1:0] q_valid;
+  logic     [                         NSRC-1:0] q_ready;
+  fe_evt_t                                      q_evt         [NSRC];
+  logic                                         arb_valid;
+  fe_evt_t                                      arb_evt;
+  logic                                         take;
+  logic     [                         NRSP-1:0] rsp_valid;
+  logic     [                         NRSP-1:0] rsp_ready;
+  fe_evt_t                                      rsp_evt       [NRSP];
+  logic                                         rsp_arb_valid;
+  logic                                         rsp_arb_ready;
+  fe_evt_t                                      rsp_arb_evt;
+  logic     [idn_cfg_pkg::clog2_min1(NRSP)-1:0] arb_idx;
+
+  logic                                         s1_valid_q;
+  fe_evt_t                                      s1_evt_q;
+  fe_prog_t                                     prog_rd;
+  logic                                         wb_valid_q;
+  logic     [                        TAG_W-1:0] wb_tag_q;
+  fe_prog_t                                     wb_prog_q;
+
+  logic     [                           NT-1:0] busy_q;
+  logic     [                           NT-1:0] abort_q;
+  logic     [                           NT-1:0] axi_err_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Source queues and the event arbiter (stage 0)
+  // ---------------------------------------------------------------------------------------
+  for (genvar s = 0; s < NSRC; s++) begin : gen_src
+    idn_stream_reg #(
+        .T(fe_evt_t)
+    ) u_src_q (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (src_valid_i[s]),
+        .in_ready_o (src_ready_o[s]),
+        .in_data_i  (src_evt_i[s]),
+        .out_valid_o(q_valid[s]),
+        .out_ready_i(q_ready[s]),
+        .out_data_o (q_evt[s])
+    );
+  end
+
+  // The control unit's events (EVT_INIT, EVT_ISSUED) have strict priority: the control
+  // unit starts a program's data jobs only after its EVT_INIT has entered its queue, so
+  // no response of the command can reach stage 0 before the command's EVT_INIT.
+  for (genvar s = 0; s < NRSP; s++) begin : gen_rsp_src
+    assign rsp_valid[s] = q_valid[s+1];
+    assign rsp_evt[s]   = q_evt[s+1];
+    assign q_ready[s+1] = rsp_ready[s];
+  end
+
+  idn_stream_arb #(
+      .T(fe_evt_t),
+      .N(NRSP)
+  ) u_evt_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_valid),
+      .in_ready_o (rsp_ready),
+      .in_data_i  (rsp_evt),
+      .out_valid_o(rsp_arb_valid),
+      .out_ready_i(rsp_arb_ready),
+      .out_data_o (rsp_arb_evt),
+      .out_idx_o  (arb_idx)
+  );
+
+  assign q_ready[SRC_CTRL] = room_i[q_evt[SRC_CTRL].kind];
+  assign rsp_arb_ready     = room_i[rsp_arb_evt.kind] && !q_valid[SRC_CTRL];
+  assign arb_valid         = q_valid[SRC_CTRL] || rsp_arb_valid;
+  assign arb_evt           = q_valid[SRC_CTRL] ? q_evt[SRC_CTRL] : rsp_arb_evt;
+  assign take              = arb_valid && room_i[arb_evt.kind];
+
+  // ---------------------------------------------------------------------------------------
+  // RAMs: static fields (written at acceptance) and progress (read-modify-write)
+  // ---------------------------------------------------------------------------------------
+  idn_ram_2p #(
+      .DEPTH(NT),
+      .WIDTH($bits(fe_static_t))
+  ) u_static_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (accept_i),
+      .wr_addr_i(accept_tag_i),
+      .wr_data_i(accept_static_i),
+      .rd_en_i  (take),
+      .rd_addr_i(arb_evt.tag),
+      .rd_data_o(upd_static_o)
+  );
+
+  idn_ram_2p #(
+      .DEPTH(NT),
+      .WIDTH($bits(fe_prog_t))
+  ) u_prog_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (s1_valid_q),
+      .wr_addr_i(s1_evt_q.tag),
+      .wr_data_i(upd_prog_i),
+      .rd_en_i  (take),
+      .rd_addr_i(arb_evt.tag),
+      .rd_data_o(prog_rd)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 1 and forwarding. The event in stage 1 was read in the cycle its predecessor
+  // wrote back; a same-tag predecessor's result is taken from the write-back register.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      wb_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= take;
+      wb_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      s1_evt_q <= arb_evt;
+    end
+    if (s1_valid_q) begin
+      wb_tag_q  <= s1_evt_q.tag;
+      wb_prog_q <= upd_prog_i;
+    end
+  end
+
+  assign upd_valid_o = s1_valid_q;
+  assign upd_evt_o   = s1_evt_q;
+  assign upd_prog_o  = (wb_valid_q && (wb_tag_q == s1_evt_q.tag)) ? wb_prog_q : prog_rd;
+  assign upd_busy_o  = busy_q[s1_evt_q.tag];
+  assign upd_abort_o = abort_q[s1_evt_q.tag];
+
+  // ---------------------------------------------------------------------------------------
+  // Tag state bits. Acceptance sets busy and clears the stop bits of the new command; an
+  // abort arriving in the same cycle still applies to it. Release clears busy.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= '0;
+      abort_q   <= '0;
+      axi_err_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NT; i++) begin
+        if (accept_i && (accept_tag_i == TAG_W'(i))) begin
+          busy_q[i] <= 1'b1;
+        end else if (upd_valid_o && upd_release_i && (s1_evt_q.tag == TAG_W'(i))) begin
+          busy_q[i] <= 1'b0;
+        end
+        if (abort_i && (abort_tag_i == TAG_W'(i))) begin
+          abort_q[i] <= 1'b1;
+        end else if (accept_i && (accept_tag_i == TAG_W'(i))) begin
+          abort_q[i] <= 1'b0;
+        end
+        if (upd_valid_o && upd_axi_err_i && (s1_evt_q.tag == TAG_W'(i))) begin
+          axi_err_q[i] <= 1'b1;
+        end else if (accept_i && (accept_tag_i == TAG_W'(i))) begin
+          axi_err_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign stop_o = abort_q | axi_err_q;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+
+  // Handshakes, queue bounds and invariants
+  assert_event_from_valid_source :
+  assert property (@(posedge clk_i) rsp_arb_valid |-> rsp_valid[arb_idx]);
+  assert_accept_only_free_tag :
+  assert property (@(posedge clk_i) accept_i |-> !busy_q[accept_tag_i]);
+  assert_release_only_busy_tag :
+  assert property (@(posedge clk_i) (upd_valid_o && upd_release_i) |-> busy_q[s1_evt_q.tag]);
+  assert_no_release_and_accept_same_tag :
+  assert property (@(posedge clk_i)
+    (upd_valid_o && upd_release_i && accept_i) |-> (accept_tag_i != s1_evt_q.tag));
+`endif
+
+endmodule

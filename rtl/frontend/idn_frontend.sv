@@ -1,0 +1,610 @@
+// idn_frontend: the front end of Idaho-NFC. Fetches descriptors from the four submission
+// rings (idn_fe_fetch), validates and dispatches them (idn_fe_ctrl), tracks every command
+// in the tag table (idn_fe_tagtab, updated by idn_fe_flow with the decisions of
+// idn_recovery) and writes completions with a phase bit (idn_fe_cpl).
+// Here: the routing of the shared ports. DMA read jobs (descriptor fetch, program data)
+// and DMA write jobs (read data, completions) are merged by round-robin arbiters, each
+// followed by a register slice so the payload holds while valid. Responses are split by
+// kind: descriptor and completion responses are always accepted; data responses, codec
+// results and NAND completions enter the tag table through their own queues.
+// Latency: a descriptor response to its scheduler command takes about eight cycles.
+// Handshakes: valid/ready as in doc/interfaces.rst; sched_abort_valid_o is a one-cycle
+// event, alloc_req_o a level.
+`include "idn_typedef.svh"
+`include "idn_fe_typedef.svh"
+
+module idn_frontend #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type dma_rd_req_t = logic,
+    parameter type dma_rd_rsp_t = logic,
+    parameter type dma_wr_req_t = logic,
+    parameter type dma_wr_rsp_t = logic,
+    parameter type sched_cmd_t = logic,
+    parameter type nand_done_t = logic,
+    parameter type codec_job_t = logic,
+    parameter type codec_rsp_t = logic,
+    localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned FRAME_W = idn_cfg_pkg::frame_bits(CFG)
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // Registers
+    input  idn_enc_pkg::idn_regs_t                    regs_i,
+    input  idn_enc_pkg::idn_reg_cmd_t                 reg_cmd_i,
+    output idn_enc_pkg::idn_fe_status_t               status_o,
+    // DMA read jobs (descriptor fetch, program data) and their responses
+    output logic                                      dma_rd_req_valid_o,
+    input  logic                                      dma_rd_req_ready_i,
+    output dma_rd_req_t                               dma_rd_req_o,
+    input  logic                                      dma_rd_rsp_valid_i,
+    output logic                                      dma_rd_rsp_ready_o,
+    input  dma_rd_rsp_t                               dma_rd_rsp_i,
+    // DMA write jobs (read data, completions) and their responses
+    output logic                                      dma_wr_req_valid_o,
+    input  logic                                      dma_wr_req_ready_i,
+    output dma_wr_req_t                               dma_wr_req_o,
+    input  logic                                      dma_wr_rsp_valid_i,
+    output logic                                      dma_wr_rsp_ready_o,
+    input  dma_wr_rsp_t                               dma_wr_rsp_i,
+    // Die scheduler commands and abort by tag
+    output logic                                      sched_cmd_valid_o,
+    input  logic                                      sched_cmd_ready_i,
+    output sched_cmd_t                                sched_cmd_o,
+    output logic                                      sched_abort_valid_o,
+    output logic                        [  TAG_W-1:0] sched_abort_tag_o,
+    // NAND completions from the die scheduler
+    input  logic                                      nand_done_valid_i,
+    output logic                                      nand_done_ready_o,
+    input  nand_done_t                                nand_done_i,
+    // Codec encode jobs and results
+    output logic                                      enc_job_valid_o,
+    input  logic                                      enc_job_ready_i,
+    output codec_job_t                                enc_job_o,
+    input  logic                                      codec_rsp_valid_i,
+    output logic                                      codec_rsp_ready_o,
+    input  codec_rsp_t                                codec_rsp_i,
+    // Buffer frames: allocation (programs) and release (reads)
+    output logic                                      alloc_req_o,
+    input  logic                                      alloc_gnt_i,
+    input  logic                        [FRAME_W-1:0] alloc_frame_i,
+    output logic                                      free_valid_o,
+    input  logic                                      free_ready_i,
+    output logic                        [FRAME_W-1:0] free_frame_o
+);
+
+  import idn_enc_pkg::*;
+  import idn_fe_pkg::*;
+
+  localparam int unsigned NT = CFG.num_tags;
+  localparam int unsigned NSRC = NUM_SRC;
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_frontend: invalid configuration");
+  end
+  if ($bits(dma_rd_req_t) <= 1) begin : gen_rd_req_check
+    $error("idn_frontend: dma_rd_req_t not overridden");
+  end
+  if ($bits(dma_rd_rsp_t) <= 1) begin : gen_rd_rsp_check
+    $error("idn_frontend: dma_rd_rsp_t not overridden");
+  end
+  if ($bits(dma_wr_req_t) <= 1) begin : gen_wr_req_check
+    $error("idn_frontend: dma_wr_req_t not overridden");
+  end
+  if ($bits(dma_wr_rsp_t) <= 1) begin : gen_wr_rsp_check
+    $error("idn_frontend: dma_wr_rsp_t not overridden");
+  end
+  if ($bits(sched_cmd_t) <= 1) begin : gen_sched_check
+    $error("idn_frontend: sched_cmd_t not overridden");
+  end
+  if ($bits(nand_done_t) <= 1) begin : gen_done_check
+    $error("idn_frontend: nand_done_t not overridden");
+  end
+  if ($bits(codec_job_t) <= 1) begin : gen_job_check
+    $error("idn_frontend: codec_job_t not overridden");
+  end
+  if ($bits(codec_rsp_t) <= 1) begin : gen_rsp_check
+    $error("idn_frontend: codec_rsp_t not overridden");
+  end
+
+  `IDN_FE_TYPEDEF(CFG)
+
+  // Fetch
+  logic                                         fetch_req_valid;
+  logic                                         fetch_req_ready;
+  dma_rd_req_t                                  fetch_req;
+  logic                                         stage_valid;
+  logic                                         stage_ready;
+  fe_stage_t                                    stage;
+  logic                                         fetch_err;
+  logic                                         fetch_idle;
+
+  // Control
+  logic                                         accept;
+  logic        [                     TAG_W-1:0] accept_tag;
+  fe_static_t                                   accept_static;
+  logic                                         ctrl_evt_valid;
+  logic                                         ctrl_evt_ready;
+  fe_evt_t                                      ctrl_evt;
+  logic                                         bad_cpl_valid;
+  logic                                         bad_cpl_ready;
+  cpl_t                                         bad_cpl;
+  logic                                         h2b_valid;
+  logic                                         h2b_ready;
+  dma_rd_req_t                                  h2b_req;
+  logic                                         ctrl_idle;
+
+  // Tag table
+  logic        [                      NSRC-1:0] src_valid;
+  logic        [                      NSRC-1:0] src_ready;
+  fe_evt_t                                      src_evt         [NSRC];
+  logic        [             NUM_EVT_KINDS-1:0] room;
+  logic                                         upd_valid;
+  fe_evt_t                                      upd_evt;
+  fe_static_t                                   upd_static;
+  fe_prog_t                                     upd_prog_rd;
+  fe_prog_t                                     upd_prog_wr;
+  logic                                         upd_busy;
+  logic                                         upd_abort;
+  logic                                         upd_release;
+  logic                                         upd_axi_err;
+  logic        [                        NT-1:0] busy;
+  logic        [                        NT-1:0] stop;
+  logic                                         abort_valid;
+  logic        [                     TAG_W-1:0] abort_tag;
+
+  // Flow
+  logic                                         b2h_valid;
+  logic                                         b2h_ready;
+  dma_wr_req_t                                  b2h_req;
+  logic                                         flow_cpl_valid;
+  logic                                         flow_cpl_ready;
+  cpl_t                                         flow_cpl;
+  logic        [                          15:0] corrected_bits;
+  logic                                         flow_idle;
+
+  // Completion writer
+  logic                                         cpl_in_valid;
+  logic                                         cpl_in_ready;
+  cpl_t                                         cpl_in;
+  logic                                         cpl_wr_valid;
+  logic                                         cpl_wr_ready;
+  dma_wr_req_t                                  cpl_wr;
+  logic        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_tail;
+  logic                                         cpl_written;
+  logic                                         cpl_err;
+  logic                                         cpl_idle;
+
+  // Merged DMA jobs
+  logic                                         rd_arb_valid;
+  logic                                         rd_arb_ready;
+  dma_rd_req_t                                  rd_arb;
+  logic                                         wr_arb_valid;
+  logic                                         wr_arb_ready;
+  dma_wr_req_t                                  wr_arb;
+
+  logic                                         cpl_arb_idx;
+  logic                                         rd_arb_idx;
+  logic                                         wr_arb_idx;
+
+  // Response routing
+  logic                                         rd_rsp_is_desc;
+  logic                                         wr_rsp_is_cpl;
+
+  // ---------------------------------------------------------------------------------------
+  // Descriptor fetch
+  // ---------------------------------------------------------------------------------------
+  assign rd_rsp_is_desc = (dma_rd_rsp_i.kind == DMA_DESC_RD);
+
+  idn_fe_fetch #(
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t),
+      .fe_stage_t  (fe_stage_t)
+  ) u_fetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .regs_i       (regs_i),
+      .reg_cmd_i    (reg_cmd_i),
+      .req_valid_o  (fetch_req_valid),
+      .req_ready_i  (fetch_req_ready),
+      .req_o        (fetch_req),
+      .rsp_valid_i  (dma_rd_rsp_valid_i && rd_rsp_is_desc),
+      .rsp_i        (dma_rd_rsp_i),
+      .stage_valid_o(stage_valid),
+      .stage_ready_i(stage_ready),
+      .stage_o      (stage),
+      .ring_head_o  (status_o.ring_head),
+      .err_desc_o   (fetch_err),
+      .idle_o       (fetch_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Validation and dispatch
+  // ---------------------------------------------------------------------------------------
+  idn_fe_ctrl #(
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .fe_stage_t  (fe_stage_t),
+      .fe_evt_t    (fe_evt_t),
+      .fe_static_t (fe_static_t)
+  ) u_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stage_valid_i  (stage_valid),
+      .stage_ready_o  (stage_ready),
+      .stage_i        (stage),
+      .busy_i         (busy),
+      .stop_i         (stop),
+      .accept_o       (accept),
+      .accept_tag_o   (accept_tag),
+      .accept_static_o(accept_static),
+      .evt_valid_o    (ctrl_evt_valid),
+      .evt_ready_i    (ctrl_evt_ready),
+      .evt_o          (ctrl_evt),
+      .cpl_valid_o    (bad_cpl_valid),
+      .cpl_ready_i    (bad_cpl_ready),
+      .cpl_o          (bad_cpl),
+      .h2b_valid_o    (h2b_valid),
+      .h2b_ready_i    (h2b_ready),
+      .h2b_o          (h2b_req),
+      .alloc_req_o    (alloc_req_o),
+      .alloc_gnt_i    (alloc_gnt_i),
+      .alloc_frame_i  (alloc_frame_i),
+      .idle_o         (ctrl_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Events into the tag table, one source queue each
+  // ---------------------------------------------------------------------------------------
+  assign wr_rsp_is_cpl = (dma_wr_rsp_i.kind == DMA_CPL_WR);
+
+  always_comb begin : proc_src_evt
+    for (int unsigned s = 0; s < NSRC; s++) begin
+      src_evt[s] = '0;
+    end
+    src_evt[SRC_CTRL]            = ctrl_evt;
+    src_evt[SRC_CODEC].kind      = EVT_CODEC;
+    src_evt[SRC_CODEC].tag       = codec_rsp_i.tag;
+    src_evt[SRC_CODEC].slot      = codec_rsp_i.slot;
+    src_evt[SRC_CODEC].mode      = codec_rsp_i.mode;
+    src_evt[SRC_CODEC].code      = 3'(codec_rsp_i.status);
+    src_evt[SRC_CODEC].corrected = codec_rsp_i.corrected;
+    src_evt[SRC_H2B].kind        = EVT_H2B;
+    src_evt[SRC_H2B].tag         = dma_rd_rsp_i.tag;
+    src_evt[SRC_H2B].slot        = dma_rd_rsp_i.slot;
+    src_evt[SRC_H2B].resp        = dma_rd_rsp_i.resp;
+    src_evt[SRC_B2H].kind        = EVT_B2H;
+    src_evt[SRC_B2H].tag         = dma_wr_rsp_i.tag;
+    src_evt[SRC_B2H].slot        = dma_wr_rsp_i.slot;
+    src_evt[SRC_B2H].resp        = dma_wr_rsp_i.resp;
+    src_evt[SRC_DONE].kind       = EVT_DONE;
+    src_evt[SRC_DONE].tag        = nand_done_i.tag;
+    src_evt[SRC_DONE].code       = 3'(nand_done_i.status);
+  end
+
+  assign src_valid[SRC_CTRL]  = ctrl_evt_valid;
+  assign src_valid[SRC_CODEC] = codec_rsp_valid_i;
+  assign src_valid[SRC_H2B]   = dma_rd_rsp_valid_i && !rd_rsp_is_desc;
+  assign src_valid[SRC_B2H]   = dma_wr_rsp_valid_i && !wr_rsp_is_cpl;
+  assign src_valid[SRC_DONE]  = nand_done_valid_i;
+
+  assign ctrl_evt_ready       = src_ready[SRC_CTRL];
+  assign codec_rsp_ready_o    = src_ready[SRC_CODEC];
+  assign dma_rd_rsp_ready_o   = rd_rsp_is_desc || src_ready[SRC_H2B];
+  assign dma_wr_rsp_ready_o   = wr_rsp_is_cpl || src_ready[SRC_B2H];
+  assign nand_done_ready_o    = src_ready[SRC_DONE];
+
+  // Abort by tag: into the scheduler and the tag table one cycle after the request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid <= 1'b0;
+      abort_tag   <= '0;
+    end else begin
+      abort_valid <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) < NT);
+      abort_tag   <= TAG_W'(reg_cmd_i.abort_tag);
+    end
+  end
+
+  assign sched_abort_valid_o = abort_valid;
+  assign sched_abort_tag_o   = abort_tag;
+
+  idn_fe_tagtab #(
+      .CFG        (CFG),
+      .fe_evt_t   (fe_evt_t),
+      .fe_static_t(fe_static_t),
+      .fe_prog_t  (fe_prog_t)
+  ) u_tagtab (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .src_valid_i    (src_valid),
+      .src_ready_o    (src_ready),
+      .src_evt_i      (src_evt),
+      .room_i         (room),
+      .accept_i       (accept),
+      .accept_tag_i   (accept_tag),
+      .accept_static_i(accept_static),
+      .abort_i        (abort_valid),
+      .abort_tag_i    (abort_tag),
+      .upd_valid_o    (upd_valid),
+      .upd_evt_o      (upd_evt),
+      .upd_static_o   (upd_static),
+      .upd_prog_o     (upd_prog_rd),
+      .upd_busy_o     (upd_busy),
+      .upd_abort_o    (upd_abort),
+      .upd_prog_i     (upd_prog_wr),
+      .upd_release_i  (upd_release),
+      .upd_axi_err_i  (upd_axi_err),
+      .busy_o         (busy),
+      .stop_o         (stop)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Per-command flows and action queues
+  // ---------------------------------------------------------------------------------------
+  idn_fe_flow #(
+      .CFG         (CFG),
+      .sched_cmd_t (sched_cmd_t),
+      .dma_wr_req_t(dma_wr_req_t),
+      .codec_job_t (codec_job_t),
+      .fe_evt_t    (fe_evt_t),
+      .fe_static_t (fe_static_t),
+      .fe_prog_t   (fe_prog_t)
+  ) u_flow (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .regs_i          (regs_i),
+      .upd_valid_i     (upd_valid),
+      .upd_evt_i       (upd_evt),
+      .upd_static_i    (upd_static),
+      .upd_prog_i      (upd_prog_rd),
+      .upd_busy_i      (upd_busy),
+      .upd_abort_i     (upd_abort),
+      .upd_prog_o      (upd_prog_wr),
+      .upd_release_o   (upd_release),
+      .upd_axi_err_o   (upd_axi_err),
+      .room_o          (room),
+      .sched_valid_o   (sched_cmd_valid_o),
+      .sched_ready_i   (sched_cmd_ready_i),
+      .sched_o         (sched_cmd_o),
+      .b2h_valid_o     (b2h_valid),
+      .b2h_ready_i     (b2h_ready),
+      .b2h_o           (b2h_req),
+      .enc_valid_o     (enc_job_valid_o),
+      .enc_ready_i     (enc_job_ready_i),
+      .enc_o           (enc_job_o),
+      .free_valid_o    (free_valid_o),
+      .free_ready_i    (free_ready_i),
+      .free_frame_o    (free_frame_o),
+      .cpl_valid_o     (flow_cpl_valid),
+      .cpl_ready_i     (flow_cpl_ready),
+      .cpl_o           (flow_cpl),
+      .corrected_bits_o(corrected_bits),
+      .idle_o          (flow_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Completions: failed descriptors and finished commands into the writer
+  // ---------------------------------------------------------------------------------------
+  logic [1:0] cpl_src_valid;
+  logic [1:0] cpl_src_ready;
+  cpl_t       cpl_src       [2];
+
+  assign cpl_src_valid  = {flow_cpl_valid, bad_cpl_valid};
+  assign cpl_src[0]     = bad_cpl;
+  assign cpl_src[1]     = flow_cpl;
+  assign bad_cpl_ready  = cpl_src_ready[0];
+  assign flow_cpl_ready = cpl_src_ready[1];
+
+  idn_stream_arb #(
+      .T(cpl_t),
+      .N(2)
+  ) u_cpl_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cpl_src_valid),
+      .in_ready_o (cpl_src_ready),
+      .in_data_i  (cpl_src),
+      .out_valid_o(cpl_in_valid),
+      .out_ready_i(cpl_in_ready),
+      .out_data_o (cpl_in),
+      .out_idx_o  (cpl_arb_idx)
+  );
+
+  idn_fe_cpl #(
+      .CFG         (CFG),
+      .dma_wr_req_t(dma_wr_req_t),
+      .dma_wr_rsp_t(dma_wr_rsp_t)
+  ) u_cpl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .regs_i       (regs_i),
+      .in_valid_i   (cpl_in_valid),
+      .in_ready_o   (cpl_in_ready),
+      .in_i         (cpl_in),
+      .wr_valid_o   (cpl_wr_valid),
+      .wr_ready_i   (cpl_wr_ready),
+      .wr_o         (cpl_wr),
+      .rsp_valid_i  (dma_wr_rsp_valid_i && wr_rsp_is_cpl),
+      .rsp_i        (dma_wr_rsp_i),
+      .cpl_tail_o   (cpl_tail),
+      .cpl_written_o(cpl_written),
+      .err_cpl_o    (cpl_err),
+      .idle_o       (cpl_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // DMA job merging
+  // ---------------------------------------------------------------------------------------
+  logic [1:0] rd_src_valid;
+  logic [1:0] rd_src_ready;
+  dma_rd_req_t rd_src[2];
+  logic [1:0] wr_src_valid;
+  logic [1:0] wr_src_ready;
+  dma_wr_req_t wr_src[2];
+
+  assign rd_src_valid    = {h2b_valid, fetch_req_valid};
+  assign rd_src[0]       = fetch_req;
+  assign rd_src[1]       = h2b_req;
+  assign fetch_req_ready = rd_src_ready[0];
+  assign h2b_ready       = rd_src_ready[1];
+
+  idn_stream_arb #(
+      .T(dma_rd_req_t),
+      .N(2)
+  ) u_rd_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_src_valid),
+      .in_ready_o (rd_src_ready),
+      .in_data_i  (rd_src),
+      .out_valid_o(rd_arb_valid),
+      .out_ready_i(rd_arb_ready),
+      .out_data_o (rd_arb),
+      .out_idx_o  (rd_arb_idx)
+  );
+
+  idn_stream_reg #(
+      .T(dma_rd_req_t)
+  ) u_rd_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_arb_valid),
+      .in_ready_o (rd_arb_ready),
+      .in_data_i  (rd_arb),
+      .out_valid_o(dma_rd_req_valid_o),
+      .out_ready_i(dma_rd_req_ready_i),
+      .out_data_o (dma_rd_req_o)
+  );
+
+  assign wr_src_valid = {cpl_wr_valid, b2h_valid};
+  assign wr_src[0]    = b2h_req;
+  assign wr_src[1]    = cpl_wr;
+  assign b2h_ready    = wr_src_ready[0];
+  assign cpl_wr_ready = wr_src_ready[1];
+
+  idn_stream_arb #(
+      .T(dma_wr_req_t),
+      .N(2)
+  ) u_wr_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wr_src_valid),
+      .in_ready_o (wr_src_ready),
+      .in_data_i  (wr_src),
+      .out_valid_o(wr_arb_valid),
+      .out_ready_i(wr_arb_ready),
+      .out_data_o (wr_arb),
+      .out_idx_o  (wr_arb_idx)
+  );
+
+  idn_stream_reg #(
+      .T(dma_wr_req_t)
+  ) u_wr_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_arb_valid),
+      .in_ready_o (wr_arb_ready),
+      .in_data_i  (wr_arb),
+      .out_valid_o(dma_wr_req_valid_o),
+      .out_ready_i(dma_wr_req_ready_i),
+      .out_data_o (dma_wr_req_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------------------
+  logic idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= (busy == '0) && fetch_idle && ctrl_idle && flow_idle && cpl_idle &&
+                !dma_rd_req_valid_o && !dma_wr_req_valid_o;
+    end
+  end
+
+  always_comb begin : proc_status
+    status_o.cpl_tail              = cpl_tail;
+    status_o.cpl_written           = cpl_written;
+    status_o.corrected_bits        = corrected_bits;
+    status_o.err_set               = '0;
+    status_o.err_set[ERR_DESC_AXI] = fetch_err;
+    status_o.err_set[ERR_CPL_AXI]  = cpl_err;
+    status_o.idle                  = idle_q;
+  end
+
+  // NAND completion and codec result fields the front end does not need (the tag table
+  // holds die and operation; the sector is the low part of the slot).
+  logic unused_inputs;
+  assign unused_inputs = ^{nand_done_i.die, nand_done_i.op, nand_done_i.sr,
+                           nand_done_i.retry_idx, codec_rsp_i.sector};
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+
+  // Handshakes, queue bounds and invariants
+  assert_rd_req_valid_held :
+  assert property (@(posedge clk_i)
+    (dma_rd_req_valid_o && !dma_rd_req_ready_i) |=> dma_rd_req_valid_o);
+  assert_rd_req_stable :
+  assert property (@(posedge clk_i) (dma_rd_req_valid_o && !dma_rd_req_ready_i) |=> $stable(
+      dma_rd_req_o
+  ));
+  assert_wr_req_valid_held :
+  assert property (@(posedge clk_i)
+    (dma_wr_req_valid_o && !dma_wr_req_ready_i) |=> dma_wr_req_valid_o);
+  assert_wr_req_stable :
+  assert property (@(posedge clk_i) (dma_wr_req_valid_o && !dma_wr_req_ready_i) |=> $stable(
+      dma_wr_req_o
+  ));
+  assert_sched_cmd_held :
+  assert property (@(posedge clk_i)
+    (sched_cmd_valid_o && !sched_cmd_ready_i) |=> (sched_cmd_valid_o && $stable(
+      sched_cmd_o
+  )));
+  assert_enc_job_held :
+  assert property (@(posedge clk_i)
+    (enc_job_valid_o && !enc_job_ready_i) |=> (enc_job_valid_o && $stable(
+      enc_job_o
+  )));
+  assert_free_held :
+  assert property (@(posedge clk_i) (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(
+      free_frame_o
+  )));
+  assert_cpl_merge_from_valid_source :
+  assert property (@(posedge clk_i) cpl_in_valid |-> cpl_src_valid[cpl_arb_idx]);
+  assert_rd_merge_from_valid_source :
+  assert property (@(posedge clk_i) rd_arb_valid |-> rd_src_valid[rd_arb_idx]);
+  assert_wr_merge_from_valid_source :
+  assert property (@(posedge clk_i) wr_arb_valid |-> wr_src_valid[wr_arb_idx]);
+  // Inputs from the other units keep the valid/ready rules.
+  assert_nand_done_held :
+  assert property (@(posedge clk_i)
+    (nand_done_valid_i && !nand_done_ready_o) |=> (nand_done_valid_i && $stable(
+      nand_done_i
+  )));
+  assert_codec_rsp_held :
+  assert property (@(posedge clk_i)
+    (codec_rsp_valid_i && !codec_rsp_ready_o) |=> (codec_rsp_valid_i && $stable(
+      codec_rsp_i
+  )));
+  assert_dma_rd_rsp_held :
+  assert property (@(posedge clk_i)
+    (dma_rd_rsp_valid_i && !dma_rd_rsp_ready_o) |=>
+    (dma_rd_rsp_valid_i && $stable(
+      dma_rd_rsp_i
+  )));
+  assert_dma_wr_rsp_held :
+  assert property (@(posedge clk_i)
+    (dma_wr_rsp_valid_i && !dma_wr_rsp_ready_o) |=>
+    (dma_wr_rsp_valid_i && $stable(
+      dma_wr_rsp_i
+  )));
+  assert_descriptor_responses_accepted :
+  assert property (@(posedge clk_i) (dma_rd_rsp_valid_i && rd_rsp_is_desc) |-> dma_rd_rsp_ready_o);
+`endif
+
+endmodule
