@@ -1,0 +1,572 @@
+// idn_bch_encsyn: combined BCH encoder and syndrome lane. One sub-LFSR per distinct minimal
+// polynomial M1, M3, .., M(2 t_max - 1); the p-step update is one flattened XOR matrix per
+// mode (idn_bch_tables_pkg). Stages at or beyond the sector's t are held at zero (t-select),
+// so the cascade feedback is that of g_t(x) and the logic depth does not depend on t.
+// Encode: message words in; the parity of x^P m(x) mod g_t(x) out in PAR_WORDS(t) words,
+// first parity bit in bit 7 of byte 0, final word zero past P(t). Syndrome mode: codeword
+// words in; residues r(x) mod M_i(x), basis transformers and squaring give syn_t.
+// Latency: syndromes valid 2 cycles after the cycle that accepts the last word; the first
+// parity word 2 cycles after the last message word, then one word per cycle, so the last
+// parity word is valid PAR_WORDS(t) + 1 cycles after it (t = 72 datacenter: 17).
+// Throughput: one lane word per cycle; decode sectors follow each other with no bubble; an
+// encode sector holds the input for PAR_WORDS(t) cycles after its last word (parity phase).
+// Handshakes: valid/ready on start, in, par and syn; a sector's start is accepted before
+// its first word (two starts are queued).
+module idn_bch_encsyn #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG   = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   syn_t = logic
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // Sector start
+    input  logic                                   start_valid_i,
+    output logic                                   start_ready_o,
+    input  logic                                   start_enc_i,
+    input  logic [        idn_cfg_pkg::T_BITS-1:0] start_t_i,
+    input  logic [idn_cfg_pkg::CODEC_CTX_BITS-1:0] start_ctx_i,
+    // Message or codeword words
+    input  logic                                   in_valid_i,
+    output logic                                   in_ready_o,
+    input  logic [              CFG.lane_bits-1:0] in_data_i,
+    input  logic                                   in_last_i,
+    // Parity words (encode)
+    output logic                                   par_valid_o,
+    input  logic                                   par_ready_i,
+    output logic [              CFG.lane_bits-1:0] par_data_o,
+    output logic                                   par_last_o,
+    // Syndromes (decode)
+    output logic                                   syn_valid_o,
+    input  logic                                   syn_ready_i,
+    output syn_t                                   syn_o
+);
+
+  import idn_bch_tables_pkg::*;
+
+  localparam int unsigned GF_M = CFG.gf_m;
+  localparam int unsigned LANE = CFG.lane_bits;
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
+  localparam int unsigned CTX_BITS = idn_cfg_pkg::CODEC_CTX_BITS;
+  localparam int unsigned NUM_SYN = 2 * T_MAX;
+  localparam int unsigned P_MAX = idn_cfg_pkg::parity_bits(T_MAX, GF_M);
+  localparam int unsigned IN_W = P_MAX + LANE;
+  localparam int unsigned SYN_W = GF_M + LANE;
+  // Table set of the field: GF(2^14) or GF(2^13).
+  localparam bit IS_M14 = (GF_M == GF_M_M14);
+  localparam int unsigned TAB_P = IS_M14 ? P_MAX_M14 : P_MAX_M13;
+  localparam int unsigned TAB_LANE = IS_M14 ? LANE_M14 : LANE_M13;
+  localparam int unsigned TAB_TMAX = IS_M14 ? T_MAX_M14 : T_MAX_M13;
+  localparam int unsigned TAB_POLY = IS_M14 ? GF_POLY_M14 : GF_POLY_M13;
+  localparam int unsigned TAB_W = IS_M14 ? ENC_IN_W_M14 : ENC_IN_W_M13;
+  localparam int unsigned WCNT_W = $clog2(P_MAX / LANE + 2);  // parity word count
+  localparam int unsigned LBIT_W = $clog2(LANE + 1);  // bits of the final word
+
+  // ---------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_bch_encsyn: invalid configuration");
+  end
+  if ($bits(syn_t) <= 1) begin : gen_syn_t_check
+    $error("idn_bch_encsyn: syn_t must be overridden");
+  end
+  if (LANE != TAB_LANE || CFG.gf_poly != TAB_POLY || T_MAX > TAB_TMAX) begin : gen_tab_check
+    $error("idn_bch_encsyn: no table set in idn_bch_tables_pkg for this field and lane");
+  end
+  // The table set matches the field: M1 is the primitive polynomial, the syndrome rows and
+  // the squaring table cover this lane and 2 t_max.
+  if ((IS_M14 ? 32'(MINPOLY_M14[0]) : 32'(MINPOLY_M13[0])) != CFG.gf_poly ||
+      (IS_M14 ? GF_M_M14 : GF_M_M13) != GF_M ||
+      (IS_M14 ? SYN_IN_W_M14 : SYN_IN_W_M13) != SYN_W ||
+      (IS_M14 ? FROB_N_M14 : FROB_N_M13) < $clog2(
+          NUM_SYN + 1
+      )) begin : gen_tab_field_check
+    $error("idn_bch_encsyn: table set of idn_bch_tables_pkg does not match the field");
+  end
+  if (P_MAX != (IS_M14 ? PAR_BITS_M14[T_MAX] : PAR_BITS_M13[T_MAX])) begin : gen_p_check
+    $error("idn_bch_encsyn: parity length differs from idn_cfg_pkg::parity_bits");
+  end
+
+  // Serial position (0 = first, highest degree) of lane-word bit b: byte b/8, bit 7 - b%8.
+  function automatic int unsigned serial_pos(input int unsigned b);
+    return 8 * (b / 8) + 7 - (b % 8);
+  endfunction
+
+  // Offset and degree of stage j in the lane state (generated tables).
+  function automatic int unsigned stage_off(input int unsigned j);
+    return IS_M14 ? STAGE_OFF_M14[j] : STAGE_OFF_M13[(j<T_MAX_M13)?j : 0];
+  endfunction
+
+  function automatic int unsigned stage_deg(input int unsigned j);
+    return IS_M14 ? STAGE_DEG_M14[j] : STAGE_DEG_M13[(j<T_MAX_M13)?j : 0];
+  endfunction
+
+  // Parity word count and bits used in the final word, per t (constant tables).
+  function automatic logic [T_MAX:0][WCNT_W-1:0] words_table();
+    logic [T_MAX:0][WCNT_W-1:0] tab;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      tab[t] = WCNT_W'(IS_M14 ? PAR_WORDS_M14[t] : PAR_WORDS_M13[(t<=T_MAX_M13)?t : 0]);
+    end
+    return tab;
+  endfunction
+
+  function automatic logic [T_MAX:0][LBIT_W-1:0] last_table();
+    logic [T_MAX:0][LBIT_W-1:0] tab;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      tab[t] = LBIT_W'(IS_M14 ? PAR_LAST_M14[t] : PAR_LAST_M13[(t<=T_MAX_M13)?t : 0]);
+    end
+    return tab;
+  endfunction
+
+  localparam logic [T_MAX:0][WCNT_W-1:0] WORDS_TAB = words_table();
+  localparam logic [T_MAX:0][LBIT_W-1:0] LAST_TAB = last_table();
+
+  // ---------------------------------------------------------------------------------------
+  // Sector queue: the head is the sector whose words are in flight.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                enc;
+    logic [T_BITS-1:0]   t;
+    logic [CTX_BITS-1:0] ctx;
+  } sector_t;
+
+  typedef enum logic [1:0] {
+    PH_MSG  = 2'd0,  // accepting words of the head sector
+    PH_PAR0 = 2'd1,  // first parity word from the state after the message
+    PH_PAR  = 2'd2   // further parity words, one matrix step each
+  } phase_e;
+
+  sector_t              sec_in;
+  sector_t              sec;
+  logic                 sec_valid;
+  logic                 sec_pop;
+  logic    [       1:0] sec_count;
+  phase_e               phase_q;
+  phase_e               phase_d;
+  logic                 first_q;
+  logic                 first_d;
+  logic    [WCNT_W-1:0] pcnt_q;
+  logic    [WCNT_W-1:0] pcnt_d;
+  logic    [WCNT_W-1:0] sec_words;
+  logic    [LBIT_W-1:0] sec_last_bits;
+  logic                 in_fire;
+  logic                 par_step;
+  logic                 par_final;
+
+  assign sec_in.enc = start_enc_i;
+  assign sec_in.t   = start_t_i;
+  assign sec_in.ctx = start_ctx_i;
+
+  idn_fifo_sync #(
+      .T    (sector_t),
+      .DEPTH(2)
+  ) u_sector_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (start_valid_i),
+      .in_ready_o (start_ready_o),
+      .in_data_i  (sec_in),
+      .out_valid_o(sec_valid),
+      .out_ready_i(sec_pop),
+      .out_data_o (sec),
+      .count_o    (sec_count)
+  );
+
+  // Parity word count and bits used in the final word of the head sector (table lookup).
+  always_comb begin
+    sec_words     = '0;
+    sec_last_bits = '0;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      if (sec.t == T_BITS'(t)) begin
+        sec_words     = WORDS_TAB[t];
+        sec_last_bits = LAST_TAB[t];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // t-select: stage j runs only when j < t; the others are held at zero.
+  // ---------------------------------------------------------------------------------------
+  logic [P_MAX-1:0] state_mask;
+
+  for (genvar j = 0; j < T_MAX; j++) begin : gen_stage_mask
+    assign state_mask[stage_off(j)+:stage_deg(j)] = {stage_deg(j) {sec.t > T_BITS'(j)}};
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p-step matrices. The state input is zero on the first word of a sector; in the parity
+  // phase the lane input is the previous parity word (the cascade driven by its own output).
+  // ---------------------------------------------------------------------------------------
+  logic [P_MAX-1:0] state_q;
+  logic [P_MAX-1:0] vec_state;
+  logic [ LANE-1:0] vec_lane;
+  logic [ IN_W-1:0] enc_vec;
+  logic [P_MAX-1:0] step_enc;
+  logic [P_MAX-1:0] step_syn;
+  logic [P_MAX-1:0] state_next;
+  logic [ LANE-1:0] par_q;
+  logic [ LANE-1:0] par_from_step;
+  logic [ LANE-1:0] par_from_state;
+  logic [ LANE-1:0] par_word;
+  logic [ LANE-1:0] final_mask;
+
+  assign vec_state = first_q ? '0 : state_q;
+  assign vec_lane  = (phase_q == PH_PAR) ? par_q : in_data_i;
+  assign enc_vec   = {vec_lane, vec_state};
+
+  typedef int unsigned off_tab_t[T_MAX];
+
+  function automatic off_tab_t off_table();
+    off_tab_t tab;
+    for (int unsigned j = 0; j < T_MAX; j++) begin
+      tab[j] = stage_off(j);
+    end
+    return tab;
+  endfunction
+
+
+  function automatic off_tab_t deg_table();
+    off_tab_t tab;
+    for (int unsigned j = 0; j < T_MAX; j++) begin
+      tab[j] = stage_deg(j);
+    end
+    return tab;
+  endfunction
+
+  localparam off_tab_t STAGE_OFF = off_table();
+  localparam off_tab_t STAGE_DEG = deg_table();
+
+  // Matrix rows over {lane word, state}, taken from the table set of the field. The
+  // syndrome rows place each stage's block at its state offset (block diagonal).
+  typedef logic [IN_W-1:0] in_row_t;
+  typedef logic [P_MAX-1:0] st_row_t;
+  typedef in_row_t state_rows_t[P_MAX];
+  typedef in_row_t lane_rows_t[LANE];
+  typedef st_row_t par0_rows_t[LANE];
+
+  function automatic in_row_t enc_row(input logic [TAB_W-1:0] full);
+    return {full[TAB_P+:LANE], full[P_MAX-1:0]};
+  endfunction
+
+  function automatic state_rows_t enc_step_rows();
+    state_rows_t rows;
+    for (int unsigned r = 0; r < P_MAX; r++) begin
+      rows[r] =
+          enc_row(IS_M14 ? TAB_W'(ENC_STEP_M14[r]) : TAB_W'(ENC_STEP_M13[(r<P_MAX_M13)?r : 0]));
+    end
+    return rows;
+  endfunction
+
+  function automatic state_rows_t syn_step_rows();
+    state_rows_t             rows;
+    logic        [SYN_W-1:0] row;
+    int unsigned             r;
+    r = 0;
+    for (int unsigned j = 0; j < T_MAX; j++) begin
+      for (int unsigned k = 0; k < STAGE_DEG[j]; k++) begin
+        row = IS_M14 ? SYN_W'(SYN_STEP_M14[r]) : SYN_W'(SYN_STEP_M13[(r<P_MAX_M13)?r : 0]);
+        rows[r] = (in_row_t'(row[GF_M+:LANE]) << P_MAX) |
+                  (in_row_t'(row[GF_M-1:0]) << STAGE_OFF[j]);
+        r++;
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic lane_rows_t enc_par_rows();
+    lane_rows_t rows;
+    for (int unsigned b = 0; b < LANE; b++) begin
+      rows[b] = enc_row(IS_M14 ? TAB_W'(ENC_PAR_M14[b]) : TAB_W'(ENC_PAR_M13[(b<LANE_M13)?b : 0]));
+    end
+    return rows;
+  endfunction
+
+  function automatic par0_rows_t enc_par0_rows();
+    par0_rows_t rows;
+    for (int unsigned b = 0; b < LANE; b++) begin
+      rows[b] = IS_M14 ? st_row_t'(ENC_PAR0_M14[b]) : st_row_t'(ENC_PAR0_M13[(b<LANE_M13)?b : 0]);
+    end
+    return rows;
+  endfunction
+
+  localparam state_rows_t ENC_STEP_ROWS = enc_step_rows();
+  localparam state_rows_t SYN_STEP_ROWS = syn_step_rows();
+  localparam lane_rows_t ENC_PAR_ROWS = enc_par_rows();
+  localparam par0_rows_t ENC_PAR0_ROWS = enc_par0_rows();
+
+  // One XOR tree per row (^(vector & ROW)); the loops unroll to the flattened matrices.
+  always_comb begin
+    for (int unsigned r = 0; r < P_MAX; r++) begin
+      step_enc[r] = ^(enc_vec & ENC_STEP_ROWS[r]);
+      step_syn[r] = ^(enc_vec & SYN_STEP_ROWS[r]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANE; b++) begin
+      par_from_step[b]  = ^(enc_vec & ENC_PAR_ROWS[b]);
+      par_from_state[b] = ^(state_q & ENC_PAR0_ROWS[b]);
+    end
+  end
+
+  for (genvar b = 0; b < LANE; b++) begin : gen_final_mask
+    assign final_mask[b] = !par_final || (sec_last_bits > LBIT_W'(serial_pos(b)));
+  end
+
+  assign state_next = state_mask & (sec.enc ? step_enc : step_syn);
+  assign par_word   = final_mask & ((phase_q == PH_PAR0) ? par_from_state : par_from_step);
+
+  // ---------------------------------------------------------------------------------------
+  // Sector control
+  // ---------------------------------------------------------------------------------------
+  logic par_valid_q;
+  logic par_last_q;
+  logic par_free;
+  logic res_valid_q;
+  logic res_free;
+  logic res_adv;
+  logic syn_valid_q;
+  logic syn_free;
+
+  assign par_free  = !par_valid_q || par_ready_i;
+  assign syn_free  = !syn_valid_q || syn_ready_i;
+  assign res_adv   = res_valid_q && syn_free;
+  assign res_free  = !res_valid_q || syn_free;
+  assign par_step  = (phase_q != PH_MSG) && par_free;
+  assign par_final = (pcnt_q == sec_words - 1'b1);
+
+  assign in_ready_o = sec_valid && (phase_q == PH_MSG) && (!in_last_i || sec.enc || res_free);
+  assign in_fire    = in_valid_i && in_ready_o;
+  assign sec_pop    = (in_fire && in_last_i && !sec.enc) || (par_step && par_final);
+
+  always_comb begin
+    phase_d = phase_q;
+    pcnt_d  = pcnt_q;
+    if (in_fire && in_last_i && sec.enc) begin
+      phase_d = PH_PAR0;
+      pcnt_d  = '0;
+    end else if (par_step) begin
+      pcnt_d = pcnt_q + 1'b1;
+      if (par_final) begin
+        phase_d = PH_MSG;
+      end else begin
+        phase_d = PH_PAR;
+      end
+    end
+  end
+
+  always_comb begin
+    first_d = first_q;
+    if (in_fire) begin
+      first_d = in_last_i && !sec.enc;
+    end else if (par_step && par_final) begin
+      first_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PH_MSG;
+      pcnt_q  <= '0;
+      first_q <= 1'b1;
+    end else begin
+      phase_q <= phase_d;
+      pcnt_q  <= pcnt_d;
+      first_q <= first_d;
+    end
+  end
+
+  // State register: message and codeword words, and each parity step after PH_PAR0.
+  always_ff @(posedge clk_i) begin
+    if (in_fire || (par_step && phase_q == PH_PAR)) begin
+      state_q <= state_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Parity output register
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_valid_q <= 1'b0;
+      par_last_q  <= 1'b0;
+    end else if (par_step) begin
+      par_valid_q <= 1'b1;
+      par_last_q  <= par_final;
+    end else if (par_ready_i) begin
+      par_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (par_step) begin
+      par_q <= par_word;
+    end
+  end
+
+  assign par_valid_o = par_valid_q;
+  assign par_data_o  = par_q;
+  assign par_last_o  = par_last_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Residue register, basis transformers and squaring
+  // ---------------------------------------------------------------------------------------
+  logic                          res_load;
+  logic [   P_MAX-1:0]           res_q;
+  logic [  T_BITS-1:0]           res_t_q;
+  logic [CTX_BITS-1:0]           res_ctx_q;
+  logic [   T_MAX-1:0][GF_M-1:0] odd_syn;
+  logic [ NUM_SYN-1:0][GF_M-1:0] all_syn;
+  syn_t                          syn_d;
+  syn_t                          syn_q;
+
+  assign res_load = in_fire && in_last_i && !sec.enc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else if (res_load) begin
+      res_valid_q <= 1'b1;
+    end else if (res_adv) begin
+      res_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_load) begin
+      res_q     <= state_next;
+      res_t_q   <= sec.t;
+      res_ctx_q <= sec.ctx;
+    end
+  end
+
+  // Basis transformer and squaring tables of the field, and the source of each syndrome.
+  typedef logic [GF_M*GF_M-1:0] gf_mat_t;
+  typedef gf_mat_t bt_tab_t[T_MAX];
+  typedef gf_mat_t frob_tab_t[NUM_SYN];
+
+  function automatic bt_tab_t bt_table();
+    bt_tab_t tab;
+    for (int unsigned j = 0; j < T_MAX; j++) begin
+      tab[j] = IS_M14 ? gf_mat_t'(BT_M14[j]) : gf_mat_t'(BT_M13[(j<T_MAX_M13)?j : 0]);
+    end
+    return tab;
+  endfunction
+
+  // Odd part o = 2 j + 1 and power a of e = o 2^a; FROB_BY_SYN[e - 1] is x -> x^(2^a).
+  function automatic int unsigned pow2_of(input int unsigned e);
+    int unsigned a;
+    a = 0;
+    while (((e >> a) & 1) == 0) begin
+      a++;
+    end
+    return a;
+  endfunction
+
+  function automatic frob_tab_t frob_table();
+    frob_tab_t   tab;
+    int unsigned a;
+    for (int unsigned e = 1; e <= NUM_SYN; e++) begin
+      a = pow2_of(e);
+      tab[e-1] = IS_M14 ? gf_mat_t'(FROB_M14[a]) : gf_mat_t'(FROB_M13[(a<FROB_N_M13)?a : 0]);
+    end
+    return tab;
+  endfunction
+
+  typedef int unsigned idx_tab_t[NUM_SYN];
+
+  function automatic idx_tab_t src_table();
+    idx_tab_t tab;
+    for (int unsigned e = 1; e <= NUM_SYN; e++) begin
+      tab[e-1] = ((e >> pow2_of(e)) - 1) / 2;
+    end
+    return tab;
+  endfunction
+
+  localparam bt_tab_t BT_TAB = bt_table();
+  localparam frob_tab_t FROB_BY_SYN = frob_table();
+  localparam idx_tab_t SRC_STAGE = src_table();  // stage of the odd part of e
+
+  // S(2j+1) = b_j(alpha^(2j+1)): basis transformer of stage j over its residue bits (the
+  // table has zero columns at and above the stage degree).
+  always_comb begin
+    for (int unsigned j = 0; j < T_MAX; j++) begin
+      for (int unsigned r = 0; r < GF_M; r++) begin
+        odd_syn[j][r] = ^(GF_M'(res_q >> STAGE_OFF[j]) & BT_TAB[j][r*GF_M+:GF_M]);
+      end
+    end
+  end
+
+  // S(e) = S(o)^(2^a) for e = o 2^a: squaring applied a times as one constant matrix.
+  // Entries above 2t are zero.
+  always_comb begin
+    for (int unsigned e = 1; e <= NUM_SYN; e++) begin
+      for (int unsigned r = 0; r < GF_M; r++) begin
+        all_syn[e-1][r] = ^(odd_syn[SRC_STAGE[e-1]] & FROB_BY_SYN[e-1][r*GF_M+:GF_M]);
+      end
+      if (res_t_q < T_BITS'((e + 1) / 2)) begin
+        all_syn[e-1] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    syn_d      = '0;
+    syn_d.ctx  = res_ctx_q;
+    syn_d.t    = res_t_q;
+    syn_d.zero = ~|res_q;  // residues of stages at or beyond t are zero by the t-select
+    syn_d.syn  = all_syn;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syn_valid_q <= 1'b0;
+    end else if (res_adv) begin
+      syn_valid_q <= 1'b1;
+    end else if (syn_ready_i) begin
+      syn_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_adv) begin
+      syn_q <= syn_d;
+    end
+  end
+
+  assign syn_valid_o = syn_valid_q;
+  assign syn_o       = syn_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Handshakes and sector control
+  assert_par_held_until_ready :
+  assert property (par_valid_o && !par_ready_i |=> par_valid_o && $stable(
+      par_data_o
+  ) && $stable(
+      par_last_o
+  ));
+  assert_syn_held_until_ready :
+  assert property (syn_valid_o && !syn_ready_i |=> syn_valid_o && $stable(syn_o));
+  assert_sector_queue_bounded :
+  assert property (sec_count <= 2'd2);
+  assert_words_only_with_a_start :
+  assert property (in_valid_i && in_ready_o |-> sec_valid);
+  assert_t_in_range :
+  assert property (sec_valid |-> sec.t >= T_BITS'(CFG.t_min) && sec.t <= T_BITS'(T_MAX));
+  assert_parity_phase_only_for_encode :
+  assert property (phase_q != PH_MSG |-> sec.enc);
+  assert_parity_count_in_range :
+  assert property (phase_q != PH_MSG |-> pcnt_q < sec_words);
+  assert_residue_not_overwritten :
+  assert property (res_load |-> !res_valid_q || res_adv);
+`endif
+
+endmodule

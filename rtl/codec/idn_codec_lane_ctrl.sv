@@ -1,0 +1,674 @@
+// idn_codec_lane_ctrl: controller of one codec lane around idn_bch_encsyn. ENC reads the
+// data words of the slot, appends the job's metadata and the CRC-32 of data and metadata,
+// feeds the message to the lane and writes metadata, CRC, parity and zero pad from byte
+// sector_bytes to the slot end. DEC reads codeword_bytes(t) of the slot (whole buffer words),
+// zeroes the bits past the codeword in the final lane word, feeds the lane, and sends the
+// CRC computed over the received data and metadata with the received CRC field (chk_o).
+// Buffer words (axi_data_bits) are split into lane words (lane_bits) by a gearbox, byte 0 of
+// a lane word at byte k * lane_bytes of the buffer word. Reads in flight plus words in the
+// receive FIFO never exceed RX_WORDS (buffer responses cannot be stalled); writes have
+// priority on the port, and the port request is a register (payload stable until ready).
+// Latency: first buffer request valid 2 cycles after the job; a lane word reaches the lane
+// one cycle after its buffer word is at the receive FIFO head; chk_o 2 cycles after the last
+// metadata and CRC word; syn_o as idn_bch_encsyn; enc_done when the last write is accepted.
+// Throughput: one lane word per cycle within and between sectors (ENC: the lane holds the
+// input for PAR_WORDS(t) cycles per sector for its parity phase).
+// Handshakes: valid/ready on job, buffer request, syn, chk and enc_done; rsp has no ready.
+module idn_codec_lane_ctrl #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   codec_job_t = logic,
+    parameter type                   syn_t       = logic,
+    parameter type                   lane_chk_t  = logic,
+    parameter type                   buf_req_t   = logic,
+    parameter type                   buf_rsp_t   = logic
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // Jobs (ENC or DEC) with their codec context
+    input  logic                                         job_valid_i,
+    output logic                                         job_ready_o,
+    input  codec_job_t                                   job_i,
+    input  logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] job_ctx_i,
+    // Buffer port
+    output logic                                         buf_req_valid_o,
+    input  logic                                         buf_req_ready_i,
+    output buf_req_t                                     buf_req_o,
+    input  logic                                         buf_rsp_valid_i,
+    input  buf_rsp_t                                     buf_rsp_i,
+    // Syndromes to the solver pool (DEC)
+    output logic                                         syn_valid_o,
+    input  logic                                         syn_ready_i,
+    output syn_t                                         syn_o,
+    // CRC check data to the correction unit (DEC)
+    output logic                                         chk_valid_o,
+    input  logic                                         chk_ready_i,
+    output lane_chk_t                                    chk_o,
+    // Encode finished: metadata, CRC and parity written to the slot
+    output logic                                         enc_done_valid_o,
+    input  logic                                         enc_done_ready_i,
+    output logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] enc_done_ctx_o
+);
+
+  import idn_bch_tables_pkg::*;
+
+  localparam int unsigned GF_M = CFG.gf_m;
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
+  localparam int unsigned CTX_BITS = idn_cfg_pkg::CODEC_CTX_BITS;
+  localparam int unsigned CRC_BITS = 8 * idn_cfg_pkg::CRC_BYTES;
+  localparam int unsigned LANE = CFG.lane_bits;
+  localparam int unsigned LANE_B = LANE / 8;
+  localparam int unsigned BUF_W = CFG.axi_data_bits;
+  localparam int unsigned BUF_B = BUF_W / 8;
+  localparam int unsigned RATIO = BUF_W / LANE;  // lane words per buffer word
+  localparam int unsigned RATIO_LOG = $clog2(RATIO);
+  localparam int unsigned K_W = idn_cfg_pkg::clog2_min1(RATIO);
+  localparam int unsigned META_W = 8 * CFG.meta_bytes;
+  localparam int unsigned TAIL_W = META_W + CRC_BITS;  // metadata and CRC field
+  localparam int unsigned DATA_BW = CFG.sector_bytes / BUF_B;  // data buffer words
+  localparam int unsigned DATA_LW = CFG.sector_bytes / LANE_B;  // data lane words
+  localparam int unsigned TAIL_LW = TAIL_W / LANE;
+  localparam int unsigned MSG_LW = DATA_LW + TAIL_LW;
+  localparam int unsigned PW_MAX = (idn_cfg_pkg::parity_bits(T_MAX, GF_M) + LANE - 1) / LANE;
+  localparam int unsigned LW_W = $clog2(MSG_LW + PW_MAX + 1);
+  localparam int unsigned PW_W = $clog2(PW_MAX + 1);
+  localparam int unsigned LBIT_W = $clog2(LANE + 1);
+  localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
+  localparam int unsigned WORD_W = idn_cfg_pkg::word_bits(CFG);
+  localparam int unsigned TI_W = idn_cfg_pkg::clog2_min1(TAIL_LW);
+  // Receive FIFO depth in buffer words: read-ahead for a read latency of about
+  // RX_LAT_COVER cycles at one lane word per cycle, and no more, because words queued ahead
+  // add to the decode latency measured from the last buffer answer.
+  localparam int unsigned RX_LAT_COVER = 12;
+  localparam int unsigned RX_WORDS = 1 + (RX_LAT_COVER + RATIO - 1) / RATIO;
+  localparam int unsigned RXC_W = $clog2(RX_WORDS + 1);
+  localparam bit IS_M14 = (GF_M == GF_M_M14);
+  localparam logic [CRC_BITS-1:0] CRC_INIT = '1;
+
+  // ---------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_codec_lane_ctrl: invalid configuration");
+  end
+  if ($bits(
+          codec_job_t
+      ) <= 1 || $bits(
+          syn_t
+      ) <= 1 || $bits(
+          lane_chk_t
+      ) <= 1 || $bits(
+          buf_req_t
+      ) <= 1 || $bits(
+          buf_rsp_t
+      ) <= 1) begin : gen_type_check
+    $error("idn_codec_lane_ctrl: every struct type parameter must be overridden");
+  end
+  // The first metadata lane word carries no CRC byte, so the CRC register has settled over
+  // the data before the lane word that carries the CRC field is built.
+  if ((BUF_W % LANE) != 0 || (TAIL_W % LANE) != 0 || META_W < LANE ||
+      (CFG.sector_bytes % BUF_B) != 0) begin : gen_layout_check
+    $error("idn_codec_lane_ctrl: sector layout does not fit the lane and buffer words");
+  end
+
+  // Parity word count and bits used in the final word, per t (constant tables).
+  function automatic logic [T_MAX:0][PW_W-1:0] words_table();
+    logic [T_MAX:0][PW_W-1:0] tab;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      tab[t] = PW_W'(IS_M14 ? PAR_WORDS_M14[t] : PAR_WORDS_M13[(t<=T_MAX_M13)?t : 0]);
+    end
+    return tab;
+  endfunction
+
+  function automatic logic [T_MAX:0][LBIT_W-1:0] last_table();
+    logic [T_MAX:0][LBIT_W-1:0] tab;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      tab[t] = LBIT_W'(IS_M14 ? PAR_LAST_M14[t] : PAR_LAST_M13[(t<=T_MAX_M13)?t : 0]);
+    end
+    return tab;
+  endfunction
+
+  localparam logic [T_MAX:0][PW_W-1:0] WORDS_TAB = words_table();
+  localparam logic [T_MAX:0][LBIT_W-1:0] LAST_TAB = last_table();
+
+  // Serial position (0 = first) of lane-word bit b: byte b/8, bit 7 - b%8.
+  function automatic int unsigned serial_pos(input int unsigned b);
+    return 8 * (b / 8) + 7 - (b % 8);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Job intake. A job enters when the read issuer is idle and the lane, stream and write
+  // queues have room; the three queues keep sector order.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                enc;
+    logic [CTX_BITS-1:0] ctx;
+    logic [META_W-1:0]   meta;
+    logic [LW_W-1:0]     num_lw;     // lane words fed to the lane
+    logic [LBIT_W-1:0]   last_bits;  // DEC: bits of the final lane word inside the codeword
+  } stream_info_t;
+
+
+  logic                      job_fire;
+  logic                      is_enc;
+  logic         [  PW_W-1:0] job_pw;
+  logic         [LBIT_W-1:0] job_last_bits;
+  logic         [  LW_W-1:0] job_num_lw;
+  logic         [WORD_W-1:0] job_last_word;
+  logic                      lane_start_valid;
+  logic                      lane_start_ready;
+  logic                      sinfo_ready;
+  logic                      winfo_ready;
+  stream_info_t              sinfo_in;
+  logic                      rd_active_q;
+
+  logic                      unused_job_fields;
+
+  assign is_enc = (job_i.mode == idn_enc_pkg::CODEC_ENC);
+  // Tag, sector and zero count belong to other stages of the codec.
+  assign unused_job_fields = ^{job_i.tag, job_i.sector, job_i.zero_count};
+
+  always_comb begin
+    job_pw        = '0;
+    job_last_bits = '0;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      if (job_i.t == T_BITS'(t)) begin
+        job_pw        = WORDS_TAB[t];
+        job_last_bits = LAST_TAB[t];
+      end
+    end
+  end
+
+  always_comb begin
+    if (is_enc) begin
+      job_num_lw    = LW_W'(MSG_LW);
+      job_last_word = WORD_W'(DATA_BW - 1);
+    end else begin
+      job_num_lw    = LW_W'(MSG_LW) + LW_W'(job_pw);
+      job_last_word = WORD_W'((job_num_lw + LW_W'(RATIO - 1)) >> RATIO_LOG) - 1'b1;
+    end
+  end
+
+  assign lane_start_valid   = job_valid_i && !rd_active_q && sinfo_ready && winfo_ready;
+  assign job_ready_o        = !rd_active_q && sinfo_ready && winfo_ready && lane_start_ready;
+  assign job_fire           = job_valid_i && job_ready_o;
+
+  assign sinfo_in.enc       = is_enc;
+  assign sinfo_in.ctx       = job_ctx_i;
+  assign sinfo_in.meta      = job_i.meta;
+  assign sinfo_in.num_lw    = job_num_lw;
+  assign sinfo_in.last_bits = job_last_bits;
+
+  // ---------------------------------------------------------------------------------------
+  // Read issuer and buffer port. The request register is loaded only when empty or taken.
+  // ---------------------------------------------------------------------------------------
+  logic     [  SLOT_W-1:0] rd_slot_q;
+  logic     [  WORD_W-1:0] rd_word_q;
+  logic     [  WORD_W-1:0] rd_last_q;
+  logic     [   RXC_W-1:0] rx_used_q;
+  logic                    rx_pop;
+  logic                    port_load;
+  logic                    pick_wr;
+  logic                    pick_rd;
+  logic                    req_valid_q;
+  logic                    req_final_q;
+  buf_req_t                req_q;
+  buf_req_t                req_d;
+  logic                    wr_valid;
+  logic                    wr_final;
+  logic     [CTX_BITS-1:0] wr_ctx;
+  logic     [CTX_BITS-1:0] req_ctx_q;
+  logic     [  WORD_W-1:0] wr_word;
+  logic     [  SLOT_W-1:0] wr_slot;
+  logic     [   BUF_W-1:0] wr_data;
+  logic                    done_push;
+  logic                    done_ready;
+  logic     [         1:0] done_count;
+
+  assign port_load = !req_valid_q || buf_req_ready_i;
+  assign pick_wr   = wr_valid && (!wr_final || done_ready);
+  // A word leaving the receive FIFO in this cycle frees its space for this cycle's read.
+  assign pick_rd   = !pick_wr && rd_active_q && ((rx_used_q < RXC_W'(RX_WORDS)) || rx_pop);
+
+  always_comb begin
+    req_d       = '0;
+    req_d.we    = pick_wr;
+    req_d.slot  = pick_wr ? wr_slot : rd_slot_q;
+    req_d.word  = pick_wr ? wr_word : rd_word_q;
+    req_d.wdata = pick_wr ? wr_data : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_active_q <= 1'b0;
+      rd_slot_q   <= '0;
+      rd_word_q   <= '0;
+      rd_last_q   <= '0;
+    end else if (job_fire) begin
+      rd_active_q <= 1'b1;
+      rd_slot_q   <= job_i.slot;
+      rd_word_q   <= '0;
+      rd_last_q   <= job_last_word;
+    end else if (port_load && pick_rd) begin
+      rd_word_q <= rd_word_q + 1'b1;
+      if (rd_word_q == rd_last_q) begin
+        rd_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Reads in flight plus words held in the receive FIFO.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_used_q <= '0;
+    end else if ((port_load && pick_rd) && !rx_pop) begin
+      rx_used_q <= rx_used_q + 1'b1;
+    end else if (rx_pop && !(port_load && pick_rd)) begin
+      rx_used_q <= rx_used_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_final_q <= 1'b0;
+    end else if (port_load) begin
+      req_valid_q <= pick_wr || pick_rd;
+      req_final_q <= pick_wr && wr_final;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_load) begin
+      req_q <= req_d;
+    end
+  end
+
+  assign buf_req_valid_o = req_valid_q;
+  assign buf_req_o       = req_q;
+  assign done_push       = req_valid_q && buf_req_ready_i && req_final_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Receive FIFO and gearbox
+  // ---------------------------------------------------------------------------------------
+  logic             rx_in_ready;
+  logic             rx_valid;
+  logic [BUF_W-1:0] rx_word;
+  logic [RXC_W-1:0] rx_count;
+  logic [  K_W-1:0] lane_k_q;
+  logic [ LANE-1:0] gear_word;
+
+  idn_fifo_sync #(
+      .T    (logic [BUF_W-1:0]),
+      .DEPTH(RX_WORDS)
+  ) u_rx_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (buf_rsp_valid_i),
+      .in_ready_o (rx_in_ready),
+      .in_data_i  (buf_rsp_i.rdata),
+      .out_valid_o(rx_valid),
+      .out_ready_i(rx_pop),
+      .out_data_o (rx_word),
+      .count_o    (rx_count)
+  );
+
+  assign gear_word = rx_word[lane_k_q*LANE+:LANE];
+
+  // ---------------------------------------------------------------------------------------
+  // Lane-word stream: data from the gearbox, then (ENC) metadata and CRC from the job, or
+  // (DEC) the whole codeword from the gearbox with the final word masked.
+  // ---------------------------------------------------------------------------------------
+  stream_info_t                sinfo;
+  logic                        sinfo_valid;
+  logic                        sinfo_pop;
+  logic         [    LW_W-1:0] lw_idx_q;
+  logic                        lw_valid_q;
+  logic         [    LANE-1:0] lw_data_q;
+  logic                        lw_last_q;
+  logic                        lw_is_data_q;
+  logic                        lw_enc_tail_q;
+  logic                        lw_dec_tail_q;
+  logic                        lw_first_q;
+  logic         [    LW_W-1:0] lw_pos_q;
+  logic                        lw_fire;
+  logic                        lw_load;
+  logic                        src_is_tail;
+  logic         [    TI_W-1:0] tail_idx;
+  logic         [    TI_W-1:0] lw_tail_idx_q;
+  logic                        src_avail;
+  logic                        src_last;
+  logic         [    LANE-1:0] src_word;
+  logic         [    LANE-1:0] dec_mask;
+  logic         [CRC_BITS-1:0] crc_q;
+  logic         [CRC_BITS-1:0] crc_data_next;
+  logic         [CRC_BITS-1:0] crc_meta_next;
+  logic         [CRC_BITS-1:0] enc_crc;
+  logic         [  TAIL_W-1:0] enc_tail;
+  logic                        lane_in_valid;
+  logic                        lane_in_ready;
+  logic                        acc_tail_ready;
+  logic                        chk_pend_q;
+  logic         [  TAIL_W-1:0] dec_tail_q;
+  logic         [  META_W-1:0] dec_meta;
+  logic         [CTX_BITS-1:0] lw_ctx_q;
+
+  assign tail_idx    = TI_W'(lw_idx_q - LW_W'(DATA_LW));
+  assign src_is_tail = sinfo.enc && (lw_idx_q >= LW_W'(DATA_LW));
+  assign src_last    = (lw_idx_q == sinfo.num_lw - 1'b1);
+  assign src_avail   = sinfo_valid && (src_is_tail || rx_valid);
+  assign lw_load     = (!lw_valid_q || lw_fire) && src_avail;
+  assign sinfo_pop   = lw_load && src_last;
+  // The buffer word is released after its last lane word, or early after the last lane
+  // word of a DEC sector (the rest of that word lies past the codeword).
+  assign rx_pop      = lw_load && !src_is_tail && ((lane_k_q == K_W'(RATIO - 1)) || src_last);
+
+  // ENC: metadata bytes 0.., then the CRC of data and metadata, most significant byte first.
+  idn_crc32_par #(
+      .DATA_BITS(META_W)
+  ) u_crc_meta (
+      .data_i(sinfo.meta),
+      .crc_i (crc_q),
+      .crc_o (crc_meta_next)
+  );
+
+  assign enc_crc  = ~crc_meta_next;
+  assign enc_tail = {enc_crc[7:0], enc_crc[15:8], enc_crc[23:16], enc_crc[31:24], sinfo.meta};
+
+  for (genvar b = 0; b < LANE; b++) begin : gen_dec_mask
+    assign dec_mask[b] = sinfo.enc || !src_last || (sinfo.last_bits > LBIT_W'(serial_pos(b)));
+  end
+
+  always_comb begin
+    if (src_is_tail) begin
+      src_word = enc_tail[tail_idx*LANE+:LANE];
+    end else begin
+      src_word = gear_word & dec_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lw_idx_q   <= '0;
+      lane_k_q   <= '0;
+      lw_valid_q <= 1'b0;
+    end else begin
+      if (lw_load) begin
+        lw_idx_q <= src_last ? '0 : lw_idx_q + 1'b1;
+        if (rx_pop) begin
+          lane_k_q <= '0;
+        end else if (!src_is_tail) begin
+          lane_k_q <= lane_k_q + 1'b1;
+        end
+      end
+      if (lw_load) begin
+        lw_valid_q <= 1'b1;
+      end else if (lw_fire) begin
+        lw_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lw_load) begin
+      lw_data_q     <= src_word;
+      lw_last_q     <= src_last;
+      lw_first_q    <= (lw_idx_q == '0);
+      lw_pos_q      <= lw_idx_q;
+      lw_tail_idx_q <= tail_idx;
+      lw_ctx_q      <= sinfo.ctx;
+      lw_is_data_q  <= (lw_idx_q < LW_W'(DATA_LW));
+      lw_enc_tail_q <= src_is_tail;
+      lw_dec_tail_q <= !sinfo.enc && (lw_idx_q >= LW_W'(DATA_LW)) && (lw_idx_q < LW_W'(MSG_LW));
+    end
+  end
+
+  // A data word waits while the previous sector's check data is pending, because it
+  // restarts the CRC register.
+  assign lane_in_valid = lw_valid_q && (!lw_enc_tail_q || acc_tail_ready) &&
+                         !(lw_is_data_q && chk_pend_q);
+  assign lw_fire = lane_in_valid && lane_in_ready;
+
+  // CRC register over the data words, as they enter the lane.
+  idn_crc32_par #(
+      .DATA_BITS(LANE)
+  ) u_crc_data (
+      .data_i(lw_data_q),
+      .crc_i (lw_first_q ? CRC_INIT : crc_q),
+      .crc_o (crc_data_next)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (lw_fire && lw_is_data_q) begin
+      crc_q <= crc_data_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // DEC: capture the received metadata and CRC field, then send the check data.
+  // ---------------------------------------------------------------------------------------
+  logic      [CTX_BITS-1:0] chk_ctx_q;
+  logic      [CRC_BITS-1:0] crc_chk_next;
+  logic                     chk_push;
+  logic                     chk_in_ready;
+  logic      [         1:0] chk_count;
+  lane_chk_t                chk_in;
+
+  assign dec_meta = dec_tail_q[META_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (lw_fire && lw_dec_tail_q) begin
+      dec_tail_q[lw_tail_idx_q*LANE+:LANE] <= lw_data_q;
+      chk_ctx_q <= lw_ctx_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_pend_q <= 1'b0;
+    end else if (lw_fire && lw_dec_tail_q && (lw_pos_q == LW_W'(MSG_LW - 1))) begin
+      chk_pend_q <= 1'b1;
+    end else if (chk_push) begin
+      chk_pend_q <= 1'b0;
+    end
+  end
+
+  // The CRC register is stable while chk_pend_q is set (data words wait, see above).
+  idn_crc32_par #(
+      .DATA_BITS(META_W)
+  ) u_crc_chk (
+      .data_i(dec_meta),
+      .crc_i (crc_q),
+      .crc_o (crc_chk_next)
+  );
+
+  assign chk_push = chk_pend_q && chk_in_ready;
+
+  always_comb begin
+    chk_in = '0;
+    chk_in.ctx = chk_ctx_q;
+    chk_in.crc_calc = ~crc_chk_next;
+    chk_in.crc_stored = {
+      dec_tail_q[META_W+:8],
+      dec_tail_q[META_W+8+:8],
+      dec_tail_q[META_W+16+:8],
+      dec_tail_q[META_W+24+:8]
+    };
+  end
+
+  idn_fifo_sync #(
+      .T    (lane_chk_t),
+      .DEPTH(2)
+  ) u_chk_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (chk_push),
+      .in_ready_o (chk_in_ready),
+      .in_data_i  (chk_in),
+      .out_valid_o(chk_valid_o),
+      .out_ready_i(chk_ready_i),
+      .out_data_o (chk_o),
+      .count_o    (chk_count)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Sector queues
+  // ---------------------------------------------------------------------------------------
+  logic [1:0] sinfo_count;
+
+  idn_fifo_sync #(
+      .T    (stream_info_t),
+      .DEPTH(2)
+  ) u_sinfo_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_fire),
+      .in_ready_o (sinfo_ready),
+      .in_data_i  (sinfo_in),
+      .out_valid_o(sinfo_valid),
+      .out_ready_i(sinfo_pop),
+      .out_data_o (sinfo),
+      .count_o    (sinfo_count)
+  );
+
+
+  // ---------------------------------------------------------------------------------------
+  // Lane
+  // ---------------------------------------------------------------------------------------
+  logic            par_valid;
+  logic            par_ready;
+  logic [LANE-1:0] par_data;
+  logic            par_last;
+
+  idn_bch_encsyn #(
+      .CFG  (CFG),
+      .syn_t(syn_t)
+  ) u_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(lane_start_valid),
+      .start_ready_o(lane_start_ready),
+      .start_enc_i  (is_enc),
+      .start_t_i    (job_i.t),
+      .start_ctx_i  (job_ctx_i),
+      .in_valid_i   (lane_in_valid),
+      .in_ready_o   (lane_in_ready),
+      .in_data_i    (lw_data_q),
+      .in_last_i    (lw_last_q),
+      .par_valid_o  (par_valid),
+      .par_ready_i  (par_ready),
+      .par_data_o   (par_data),
+      .par_last_o   (par_last),
+      .syn_valid_o  (syn_valid_o),
+      .syn_ready_i  (syn_ready_i),
+      .syn_o        (syn_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // ENC write assembly (metadata, CRC, parity, zero pad to the slot end)
+  // ---------------------------------------------------------------------------------------
+  logic winfo_push;
+  logic wr_ready;
+  logic tail_take;
+
+  assign winfo_push = job_fire && is_enc;
+  assign tail_take  = lw_fire && lw_enc_tail_q;
+  assign wr_ready   = port_load && (!wr_final || done_ready);
+
+  idn_codec_enc_wr #(
+      .CFG(CFG)
+  ) u_enc_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sec_valid_i    (winfo_push),
+      .sec_ready_o    (winfo_ready),
+      .sec_slot_i     (job_i.slot),
+      .sec_ctx_i      (job_ctx_i),
+      .sec_par_words_i(job_pw),
+      .tail_ready_o   (acc_tail_ready),
+      .tail_take_i    (tail_take),
+      .tail_data_i    (lw_data_q),
+      .par_valid_i    (par_valid),
+      .par_ready_o    (par_ready),
+      .par_data_i     (par_data),
+      .par_last_i     (par_last),
+      .wr_valid_o     (wr_valid),
+      .wr_ready_i     (wr_ready),
+      .wr_slot_o      (wr_slot),
+      .wr_word_o      (wr_word),
+      .wr_data_o      (wr_data),
+      .wr_final_o     (wr_final),
+      .wr_ctx_o       (wr_ctx)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Encode completion
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (port_load && pick_wr) begin
+      req_ctx_q <= wr_ctx;
+    end
+  end
+
+  idn_fifo_sync #(
+      .T    (logic [CTX_BITS-1:0]),
+      .DEPTH(2)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (done_push),
+      .in_ready_o (done_ready),
+      .in_data_i  (req_ctx_q),
+      .out_valid_o(enc_done_valid_o),
+      .out_ready_i(enc_done_ready_i),
+      .out_data_o (enc_done_ctx_o),
+      .count_o    (done_count)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Jobs, buffer port and receive space
+  assert_job_is_enc_or_dec :
+  assert property (
+    job_valid_i |-> job_i.mode inside {idn_enc_pkg::CODEC_ENC, idn_enc_pkg::CODEC_DEC});
+  assert_job_t_in_range :
+  assert property (job_valid_i |-> job_i.t >= T_BITS'(CFG.t_min) && job_i.t <= T_BITS'(T_MAX));
+  assert_buf_req_held_until_ready :
+  assert property (buf_req_valid_o && !buf_req_ready_i |=> buf_req_valid_o && $stable(buf_req_o));
+  assert_rx_fifo_never_overflows :
+  assert property (buf_rsp_valid_i |-> rx_in_ready);
+  assert_rx_space_accounted :
+  assert property (rx_count <= rx_used_q);
+  assert_no_read_beyond_rx_space :
+  assert property (port_load && pick_rd && !rx_pop |-> rx_used_q < RXC_W'(RX_WORDS));
+  assert_lane_start_taken_with_job :
+  assert property (lane_start_valid && lane_start_ready |-> job_fire);
+  assert_chk_push_has_room :
+  assert property (chk_push |-> chk_in_ready);
+  assert_chk_queue_bounded :
+  assert property (chk_count <= 2'd2);
+  assert_done_push_has_room :
+  assert property (done_push |-> done_ready);
+  assert_done_queue_bounded :
+  assert property (done_count <= 2'd2);
+  assert_stream_queue_bounded :
+  assert property (sinfo_count <= 2'd2);
+  assert_enc_done_held_until_ready :
+  assert property (enc_done_valid_o && !enc_done_ready_i |=> enc_done_valid_o && $stable(
+      enc_done_ctx_o
+  ));
+  assert_chk_held_until_ready :
+  assert property (chk_valid_o && !chk_ready_i |=> chk_valid_o && $stable(chk_o));
+`endif
+
+endmodule
