@@ -1,0 +1,110 @@
+Chien search pool
+=================
+
+Files: ``rtl/codec/idn_chien_pool.sv`` (dispatcher, bypass, output merge) and
+``rtl/codec/idn_chien.sv`` (one engine).
+
+Function
+--------
+
+For each ``loc_t`` the pool evaluates the reversed error locator ``sigma~(alpha^j)`` for
+``j = 0 .. N-1`` only, ``N = n + z`` the shortened length padded to whole lane words
+(``n = msg_bits + P(t)``, ``z = W ceil(n/W) - n``); the positions cut off by shortening are
+never visited. A root ``alpha^j`` is the error at codeword bit index ``i = N - 1 - j``; a
+root at ``j < z`` (the zero pad the lane appends) is a failure. The stream
+(``chien_out_t``) carries, per locator, one entry per root with ``done = 0`` and
+``pos = i`` (descending ``i``), then one entry with ``done = 1``, ``count`` = roots found,
+``fail`` = solver fail, count different from the degree, or a pad root.
+
+Locators of degree 0 (zero syndromes) or marked failed by the solver take no search time:
+their done entry (``count = 0``, ``fail`` as given) goes through a two-entry bypass FIFO.
+
+Per-t constants (``N - 1``, ``N/P - 1``, ``z``) come from a table of ``t_max + 1`` entries
+built at elaboration from ``idn_cfg_pkg::parity_bits``: datacenter t = 72: n = 9,321,
+N = 9,344, z = 23, 146 cycles; t = 40: n = 8,880, N = 8,896, z = 16, 139 cycles.
+
+MPCN-based evaluation with a grouped basis transformer
+------------------------------------------------------
+
+Following "An MPCN-Based BCH Codec Architecture With Arbitrary Error Correcting
+Capability", Section V (equations (27) to (33), Fig. 13):
+
+* Each coefficient ``sigma~_j`` (j = 1 .. t_max) is held as ``T_j(x)``: its coordinates in
+  the basis ``{1, alpha^j, ..., alpha^(j(m-1))}``, loaded through the inverse basis
+  transformer ``IBT_j`` (a constant m x m matrix). Because ``T_j(alpha^j) = sigma~_j``,
+  ``sigma~_j alpha^(i j) = (x^i T_j(x) mod M_j(x))`` evaluated at ``alpha^j``, with ``M_j`` the
+  minimal polynomial of ``alpha^j``.
+* The state of coefficient j is ``D_j = x^i T_j mod M_j`` (m bits). Per cycle it advances by
+  ``x^P mod M_j``: the P-fold MPCN step, written as a flattened constant XOR matrix, not a
+  ripple of P single steps.
+* Position ``q`` of a cycle needs ``sum_j D_j^(q)(alpha^j) + sigma~_0``. The x^q shift of
+  every ``D_j`` and the basis transform back to the standard basis are merged into one
+  grouped basis transformer per position: an ``m x (t_max m)`` constant XOR matrix over all
+  state bits, so the sum over j is done before, not after, the transform (equation (33)).
+  Each output bit is one XOR of masked state bits (about ``t_max m / 2`` inputs, a
+  balanced tree of about 10 levels), then a 14-bit zero detect.
+* Every ``alpha^j`` for ``j <= t_max`` must span the field (no subfield element); the engine
+  checks this at elaboration (it holds for both configurations: in GF(2^14) the first
+  subfield power is ``alpha^129``).
+
+Constants are built by constant functions of the engine at elaboration (no generated file).
+Each position's masks come from one constant-function call (one call per position keeps
+every evaluation within slang's default constant-evaluation step limit). The ``P m`` masks
+drive an array of constant nets that a single loop reads; synthesis unrolls the loop, and
+the Verilator model keeps it as a loop (written as ``P m`` separate assignments it produced
+ten times the C++ and four times the build time).
+
+Engine pipeline
+---------------
+
+::
+
+  load (IBT) -> staging register -> search state D, sigma~_0, group g
+             -> root register (P root flags) -> pad mask, push if roots or last group
+             -> root FIFO (4 entries) -> extractor (lowest set flag first) -> output reg
+
+* The staging register holds the next locator while the current one is searched, so the
+  next search starts in the cycle after the last group: an engine is busy ``N / P``
+  cycles per locator with no gap.
+* The search advances only while the root FIFO has room for the root register and the
+  group evaluated now; the extractor emits one entry per cycle. With sparse roots the
+  search never waits; a group with many roots stalls it by at most the extraction time.
+* Position: ``i = N - 1 - gP - q``; since ``P`` divides the lane width, ``N - 1 - gP`` has its
+  low ``log2 P`` bits all ones and ``i = {top[15:log2 P], ~q}`` (no subtractor).
+* The root count is counted at the extractor (at most ``degree <= t`` roots: ``sigma~`` is
+  nonzero of degree ``L`` because ``Lambda_0 != 0``).
+
+Pool
+----
+
+Input ``idn_stream_reg``; a locator to search goes to the lowest-numbered engine whose
+staging register is free; outputs of the engines and the bypass merge round-robin
+(``idn_stream_arb``) into an ``idn_stream_reg``. An engine emits a context's positions and
+then its done entry before the next context, so at most ``chien_engines`` contexts are
+open at once in the merged stream (``idn_corr`` relies on this).
+
+Latency and throughput (core cycles)
+------------------------------------
+
+============================================== ======================================
+locator in to done entry, bypass               3
+locator in to first group, idle engine         3
+locator in to done entry, searched             N/P + 8 + roots in the last groups
+engine occupancy per locator                   N/P (t = 40: 139; t = 72: 146)
+four engines, t = 40                           one sector per 34.75 cycles
+============================================== ======================================
+
+Area (not synthesized yet): the per-position matrices dominate, about P x m x t_max m / 2
+two-input XORs per engine before sharing (about 450 k at datacenter), four engines.
+
+What was run
+------------
+
+* Throwaway bench with galois-computed syndromes through the solver and Chien pools (see
+  the KES chapter): exact positions and counts in every correctable case, both
+  configurations; datacenter t = 72 with 72 errors: 301 cycles from the solver pool input
+  to the done entry.
+* Lint (Verilator ``-Wall``, slang, Yosys ``read_slang; proc; check``) in both
+  configurations. Elaboration of the datacenter engine constants takes about 20 s in
+  Verilator; the solver and Chien pools of the datacenter build in 81 s (``-j 4``).
+* Not run: the committed testbench, synthesis timing of the 1,008-input XOR trees.

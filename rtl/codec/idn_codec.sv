@@ -1,0 +1,605 @@
+// idn_codec: BCH codec top. Merges the decode (and raw) jobs of the PHY adapters and the
+// encode jobs of the front end round-robin into a job register. RAW jobs answer at once
+// with SEC_DONE. ENC and DEC jobs get a codec context (the lowest free of
+// 2^CODEC_CTX_BITS) and go to a lane through a per-lane holding register: first choice an
+// empty lane, else a lane with one sector in work. Each lane's idn_codec_lane_ctrl drives
+// its buffer port; decode syndromes merge into idn_kes_pool, locators go to
+// idn_chien_pool, positions and the lanes' check data to idn_corr. Encode completions read
+// the context's record and answer. Responses of idn_corr, encodes and raw jobs merge into
+// an output register in any order; a context is free again when its response leaves the
+// merge.
+// Latency (core cycles, no contention): RAW job to rsp_valid_o 3; job to lane job port 2;
+// syndromes into the solver pool to rsp_valid_o 12 for a clean sector, 2 t + N/P + ~20
+// with errors (t = 72: about 313); see doc/units/codec.rst.
+// Handshakes: valid/ready everywhere; buffer read data has no ready.
+module idn_codec #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   codec_job_t = logic,
+    parameter type                   codec_rsp_t = logic,
+    parameter type                   buf_req_t   = logic,
+    parameter type                   buf_rsp_t   = logic,
+    parameter type                   syn_t       = logic,
+    parameter type                   loc_t       = logic,
+    parameter type                   chien_out_t = logic
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Registers (erased threshold)
+    input  idn_enc_pkg::idn_regs_t regs_i,
+    // Decode or raw jobs from the PHY adapters
+    input  logic                   dec_job_valid_i     [CFG.num_channels],
+    output logic                   dec_job_ready_o     [CFG.num_channels],
+    input  codec_job_t             dec_job_i           [CFG.num_channels],
+    // Encode jobs from the front end
+    input  logic                   enc_job_valid_i,
+    output logic                   enc_job_ready_o,
+    input  codec_job_t             enc_job_i,
+    // Sector results
+    output logic                   rsp_valid_o,
+    input  logic                   rsp_ready_i,
+    output codec_rsp_t             rsp_o,
+    // Buffer ports of the lanes
+    output logic                   lane_buf_req_valid_o[ CFG.codec_lanes],
+    input  logic                   lane_buf_req_ready_i[ CFG.codec_lanes],
+    output buf_req_t               lane_buf_req_o      [ CFG.codec_lanes],
+    input  logic                   lane_buf_rsp_valid_i[ CFG.codec_lanes],
+    input  buf_rsp_t               lane_buf_rsp_i      [ CFG.codec_lanes],
+    // Buffer port of the correction unit
+    output logic                   corr_buf_req_valid_o,
+    input  logic                   corr_buf_req_ready_i,
+    output buf_req_t               corr_buf_req_o,
+    input  logic                   corr_buf_rsp_valid_i,
+    input  buf_rsp_t               corr_buf_rsp_i
+);
+
+  localparam int unsigned NCH = CFG.num_channels;
+  localparam int unsigned NLANE = CFG.codec_lanes;
+  localparam int unsigned NJSRC = NCH + 1;  // adapters, then the front end
+  localparam int unsigned JSRC_W = idn_cfg_pkg::clog2_min1(NJSRC);
+  localparam int unsigned LANE_W = idn_cfg_pkg::clog2_min1(NLANE);
+  localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
+  localparam int unsigned NCTX = 1 << CTX_W;
+  localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
+  localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
+  localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
+  localparam int unsigned LANE_Q = 2;  // sectors in work per lane at most
+  localparam int unsigned LQ_W = $clog2(LANE_Q + 1);
+  localparam int unsigned RAW_DEP = 2;
+  localparam int unsigned NRSRC = 3;  // response sources
+  localparam int unsigned RS_CORR = 0;
+  localparam int unsigned RS_ENC = 1;
+  localparam int unsigned RS_RAW = 2;
+  localparam int unsigned RSRC_W = idn_cfg_pkg::clog2_min1(NRSRC);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_codec: invalid configuration");
+  end
+  if ($bits(
+          codec_job_t
+      ) <= 1 || $bits(
+          codec_rsp_t
+      ) <= 1 || $bits(
+          buf_req_t
+      ) <= 1 || $bits(
+          buf_rsp_t
+      ) <= 1 || $bits(
+          syn_t
+      ) <= 1 || $bits(
+          loc_t
+      ) <= 1 || $bits(
+          chien_out_t
+      ) <= 1) begin : gen_type_check
+    $error("idn_codec: every type parameter must be overridden");
+  end
+
+  // Lane check data: the layout of lane_chk_t in rtl/include/idn_typedef.svh.
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [31:0]      crc_calc;
+    logic [31:0]      crc_stored;
+  } lane_chk_t;
+
+  // A response with the context it frees.
+  typedef struct packed {
+    codec_rsp_t       rsp;
+    logic             has_ctx;
+    logic [CTX_W-1:0] ctx;
+  } rsp_src_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Job merge and job register.
+  // ---------------------------------------------------------------------------------------
+  logic       [ NJSRC-1:0] jsrc_valid;
+  logic       [ NJSRC-1:0] jsrc_ready;
+  codec_job_t              jsrc_job   [NJSRC];
+  logic                    jarb_valid;
+  logic                    jarb_ready;
+  codec_job_t              jarb_job;
+  logic       [JSRC_W-1:0] jarb_idx;
+  logic                    job_valid;
+  logic                    job_ready;
+  codec_job_t              job;
+
+  for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
+    assign jsrc_valid[c]      = dec_job_valid_i[c];
+    assign jsrc_job[c]        = dec_job_i[c];
+    assign dec_job_ready_o[c] = jsrc_ready[c];
+  end
+  assign jsrc_valid[NCH] = enc_job_valid_i;
+  assign jsrc_job[NCH]   = enc_job_i;
+  assign enc_job_ready_o = jsrc_ready[NCH];
+
+  idn_stream_arb #(
+      .T(codec_job_t),
+      .N(NJSRC)
+  ) u_job_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (jsrc_valid),
+      .in_ready_o (jsrc_ready),
+      .in_data_i  (jsrc_job),
+      .out_valid_o(jarb_valid),
+      .out_ready_i(jarb_ready),
+      .out_data_o (jarb_job),
+      .out_idx_o  (jarb_idx)
+  );
+
+  idn_stream_reg #(
+      .T(codec_job_t)
+  ) u_job_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (jarb_valid),
+      .in_ready_o (jarb_ready),
+      .in_data_i  (jarb_job),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_ready),
+      .out_data_o (job)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Dispatch: context allocation and lane choice.
+  // ---------------------------------------------------------------------------------------
+  logic       [ NCTX-1:0] ctx_free_q;
+  logic       [ NCTX-1:0] ctx_pick;
+  logic       [CTX_W-1:0] ctx_idx;
+  logic                   ctx_release;
+  logic       [CTX_W-1:0] ctx_release_idx;
+  logic       [NLANE-1:0] hold_valid_q;
+  codec_job_t             hold_job_q      [NLANE];
+  logic       [CTX_W-1:0] hold_ctx_q      [NLANE];
+  logic       [ LQ_W-1:0] lane_work_q     [NLANE];
+  logic       [NLANE-1:0] lane_empty;
+  logic       [NLANE-1:0] lane_ok;
+  logic       [NLANE-1:0] lane_cand;
+  logic       [NLANE-1:0] lane_pick;
+  logic       [NLANE-1:0] lane_take;
+  logic       [NLANE-1:0] lane_done;
+  logic                   job_raw;
+  logic                   job_dec;
+  logic                   dispatch;
+  logic                   raw_push;
+  logic                   raw_in_ready;
+
+  assign ctx_pick = ctx_free_q & (~ctx_free_q + 1'b1);
+
+  // One-hot to index as an OR per index bit.
+  always_comb begin
+    ctx_idx = '0;
+    for (int unsigned c = 0; c < NCTX; c++) begin
+      for (int unsigned b = 0; b < CTX_W; b++) begin
+        if (c[b]) begin
+          ctx_idx[b] = ctx_idx[b] | ctx_pick[c];
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NLANE; l++) begin : gen_lane_sel
+    assign lane_empty[l] = !hold_valid_q[l] && (lane_work_q[l] == '0);
+    assign lane_ok[l]    = !hold_valid_q[l] && (32'(lane_work_q[l]) < LANE_Q);
+  end
+  assign lane_cand = (lane_empty != '0) ? lane_empty : lane_ok;
+  assign lane_pick = lane_cand & (~lane_cand + 1'b1);
+
+  assign job_raw   = (job.mode == idn_enc_pkg::CODEC_RAW);
+  assign job_dec   = (job.mode == idn_enc_pkg::CODEC_DEC);
+  assign dispatch  = job_valid && !job_raw && (ctx_free_q != '0) && (lane_pick != '0);
+  assign raw_push  = job_valid && job_raw && raw_in_ready;
+  assign job_ready = job_raw ? raw_in_ready : dispatch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_free_q <= '1;
+    end else begin
+      for (int unsigned c = 0; c < NCTX; c++) begin
+        if (dispatch && ctx_pick[c]) begin
+          ctx_free_q[c] <= 1'b0;
+        end else if (ctx_release && (32'(ctx_release_idx) == c)) begin
+          ctx_free_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Lanes.
+  // ---------------------------------------------------------------------------------------
+  logic      [NLANE-1:0] lane_job_ready;
+  logic      [NLANE-1:0] syn_valid;
+  logic      [NLANE-1:0] syn_ready;
+  syn_t                  syn            [NLANE];
+  logic      [NLANE-1:0] chk_valid;
+  logic      [NLANE-1:0] chk_ready;
+  lane_chk_t             chk            [NLANE];
+  logic      [NLANE-1:0] encd_valid;
+  logic      [NLANE-1:0] encd_ready;
+  logic      [CTX_W-1:0] encd_ctx       [NLANE];
+
+  for (genvar l = 0; l < NLANE; l++) begin : gen_lane
+    assign lane_take[l] = hold_valid_q[l] && lane_job_ready[l];
+    assign lane_done[l] = (syn_valid[l] && syn_ready[l]) || (encd_valid[l] && encd_ready[l]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[l] <= 1'b0;
+        lane_work_q[l]  <= '0;
+      end else begin
+        if (dispatch && lane_pick[l]) begin
+          hold_valid_q[l] <= 1'b1;
+        end else if (lane_take[l]) begin
+          hold_valid_q[l] <= 1'b0;
+        end
+        if (dispatch && lane_pick[l] && !lane_done[l]) begin
+          lane_work_q[l] <= lane_work_q[l] + 1'b1;
+        end else if (lane_done[l] && !(dispatch && lane_pick[l])) begin
+          lane_work_q[l] <= lane_work_q[l] - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (dispatch && lane_pick[l]) begin
+        hold_job_q[l] <= job;
+        hold_ctx_q[l] <= ctx_idx;
+      end
+    end
+
+    idn_codec_lane_ctrl #(
+        .CFG        (CFG),
+        .codec_job_t(codec_job_t),
+        .syn_t      (syn_t),
+        .lane_chk_t (lane_chk_t),
+        .buf_req_t  (buf_req_t),
+        .buf_rsp_t  (buf_rsp_t)
+    ) u_lane_ctrl (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .job_valid_i     (hold_valid_q[l]),
+        .job_ready_o     (lane_job_ready[l]),
+        .job_i           (hold_job_q[l]),
+        .job_ctx_i       (hold_ctx_q[l]),
+        .buf_req_valid_o (lane_buf_req_valid_o[l]),
+        .buf_req_ready_i (lane_buf_req_ready_i[l]),
+        .buf_req_o       (lane_buf_req_o[l]),
+        .buf_rsp_valid_i (lane_buf_rsp_valid_i[l]),
+        .buf_rsp_i       (lane_buf_rsp_i[l]),
+        .syn_valid_o     (syn_valid[l]),
+        .syn_ready_i     (syn_ready[l]),
+        .syn_o           (syn[l]),
+        .chk_valid_o     (chk_valid[l]),
+        .chk_ready_i     (chk_ready[l]),
+        .chk_o           (chk[l]),
+        .enc_done_valid_o(encd_valid[l]),
+        .enc_done_ready_i(encd_ready[l]),
+        .enc_done_ctx_o  (encd_ctx[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Decoder back half: solver pool, Chien pool, correction and check.
+  // ---------------------------------------------------------------------------------------
+  logic                    sarb_valid;
+  logic                    sarb_ready;
+  syn_t                    sarb_syn;
+  logic       [LANE_W-1:0] sarb_idx;
+  logic                    loc_valid;
+  logic                    loc_ready;
+  loc_t                    loc;
+  logic                    cs_valid;
+  logic                    cs_ready;
+  chien_out_t              cs;
+  logic                    carb_valid;
+  logic                    carb_ready;
+  lane_chk_t               carb_chk;
+  logic       [LANE_W-1:0] carb_idx;
+  logic                    corr_rsp_valid;
+  logic                    corr_rsp_ready;
+  codec_rsp_t              corr_rsp;
+  logic       [ CTX_W-1:0] corr_rsp_ctx;
+
+  idn_stream_arb #(
+      .T(syn_t),
+      .N(NLANE)
+  ) u_syn_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (syn_valid),
+      .in_ready_o (syn_ready),
+      .in_data_i  (syn),
+      .out_valid_o(sarb_valid),
+      .out_ready_i(sarb_ready),
+      .out_data_o (sarb_syn),
+      .out_idx_o  (sarb_idx)
+  );
+
+  idn_kes_pool #(
+      .CFG  (CFG),
+      .syn_t(syn_t),
+      .loc_t(loc_t)
+  ) u_kes_pool (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .syn_valid_i(sarb_valid),
+      .syn_ready_o(sarb_ready),
+      .syn_i      (sarb_syn),
+      .loc_valid_o(loc_valid),
+      .loc_ready_i(loc_ready),
+      .loc_o      (loc)
+  );
+
+  idn_chien_pool #(
+      .CFG        (CFG),
+      .loc_t      (loc_t),
+      .chien_out_t(chien_out_t)
+  ) u_chien_pool (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .loc_valid_i(loc_valid),
+      .loc_ready_o(loc_ready),
+      .loc_i      (loc),
+      .out_valid_o(cs_valid),
+      .out_ready_i(cs_ready),
+      .out_o      (cs)
+  );
+
+  idn_stream_arb #(
+      .T(lane_chk_t),
+      .N(NLANE)
+  ) u_chk_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (chk_valid),
+      .in_ready_o (chk_ready),
+      .in_data_i  (chk),
+      .out_valid_o(carb_valid),
+      .out_ready_i(carb_ready),
+      .out_data_o (carb_chk),
+      .out_idx_o  (carb_idx)
+  );
+
+  idn_corr #(
+      .CFG        (CFG),
+      .codec_job_t(codec_job_t),
+      .codec_rsp_t(codec_rsp_t),
+      .buf_req_t  (buf_req_t),
+      .buf_rsp_t  (buf_rsp_t),
+      .lane_chk_t (lane_chk_t),
+      .chien_out_t(chien_out_t)
+  ) u_corr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .regs_i         (regs_i),
+      .job_valid_i    (dispatch && job_dec),
+      .job_ctx_i      (ctx_idx),
+      .job_i          (job),
+      .chk_valid_i    (carb_valid),
+      .chk_ready_o    (carb_ready),
+      .chk_i          (carb_chk),
+      .cs_valid_i     (cs_valid),
+      .cs_ready_o     (cs_ready),
+      .cs_i           (cs),
+      .buf_req_valid_o(corr_buf_req_valid_o),
+      .buf_req_ready_i(corr_buf_req_ready_i),
+      .buf_req_o      (corr_buf_req_o),
+      .buf_rsp_valid_i(corr_buf_rsp_valid_i),
+      .buf_rsp_i      (corr_buf_rsp_i),
+      .rsp_valid_o    (corr_rsp_valid),
+      .rsp_ready_i    (corr_rsp_ready),
+      .rsp_o          (corr_rsp),
+      .rsp_ctx_o      (corr_rsp_ctx)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Encode completions: the context record gives tag, slot and sector.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [SLOT_W-1:0] slot;
+    logic [SEC_W-1:0]  sector;
+  } enc_rec_t;
+
+  logic                    earb_valid;
+  logic                    earb_ready;
+  logic       [ CTX_W-1:0] earb_ctx;
+  logic       [LANE_W-1:0] earb_idx;
+  logic                    enc_rsp_valid_q;
+  logic       [ CTX_W-1:0] enc_rsp_ctx_q;
+  logic                    enc_rsp_ready;
+  enc_rec_t                enc_wr;
+  enc_rec_t                enc_rd;
+  codec_rsp_t              enc_rsp;
+
+  idn_stream_arb #(
+      .T(logic [CTX_W-1:0]),
+      .N(NLANE)
+  ) u_encd_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (encd_valid),
+      .in_ready_o (encd_ready),
+      .in_data_i  (encd_ctx),
+      .out_valid_o(earb_valid),
+      .out_ready_i(earb_ready),
+      .out_data_o (earb_ctx),
+      .out_idx_o  (earb_idx)
+  );
+
+  assign enc_wr     = '{tag: job.tag, slot: job.slot, sector: job.sector};
+  assign earb_ready = !enc_rsp_valid_q || enc_rsp_ready;
+
+  // The record is read when the completion is taken; the read data holds until the next
+  // completion is taken, which is not before this response has left.
+  idn_ram_2p #(
+      .DEPTH(NCTX),
+      .WIDTH($bits(enc_rec_t))
+  ) u_enc_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (dispatch && !job_dec),
+      .wr_addr_i(ctx_idx),
+      .wr_data_i(enc_wr),
+      .rd_en_i  (earb_valid && earb_ready),
+      .rd_addr_i(earb_ctx),
+      .rd_data_o(enc_rd)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_rsp_valid_q <= 1'b0;
+    end else if (earb_ready) begin
+      enc_rsp_valid_q <= earb_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (earb_valid && earb_ready) begin
+      enc_rsp_ctx_q <= earb_ctx;
+    end
+  end
+
+  always_comb begin
+    enc_rsp           = '0;
+    enc_rsp.mode      = idn_enc_pkg::CODEC_ENC;
+    enc_rsp.tag       = enc_rd.tag;
+    enc_rsp.slot      = enc_rd.slot;
+    enc_rsp.sector    = enc_rd.sector;
+    enc_rsp.status    = idn_enc_pkg::SEC_DONE;
+    enc_rsp.corrected = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Raw jobs answer at once.
+  // ---------------------------------------------------------------------------------------
+  codec_rsp_t                         raw_rsp_in;
+  logic                               raw_valid;
+  logic                               raw_ready;
+  codec_rsp_t                         raw_rsp;
+  logic       [$clog2(RAW_DEP+1)-1:0] raw_count;
+
+  always_comb begin
+    raw_rsp_in           = '0;
+    raw_rsp_in.mode      = idn_enc_pkg::CODEC_RAW;
+    raw_rsp_in.tag       = job.tag;
+    raw_rsp_in.slot      = job.slot;
+    raw_rsp_in.sector    = job.sector;
+    raw_rsp_in.status    = idn_enc_pkg::SEC_DONE;
+    raw_rsp_in.corrected = '0;
+  end
+
+  idn_fifo_sync #(
+      .T    (codec_rsp_t),
+      .DEPTH(RAW_DEP)
+  ) u_raw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (raw_push),
+      .in_ready_o (raw_in_ready),
+      .in_data_i  (raw_rsp_in),
+      .out_valid_o(raw_valid),
+      .out_ready_i(raw_ready),
+      .out_data_o (raw_rsp),
+      .count_o    (raw_count)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Response merge and output register.
+  // ---------------------------------------------------------------------------------------
+  logic     [ NRSRC-1:0] rsrc_valid;
+  logic     [ NRSRC-1:0] rsrc_ready;
+  rsp_src_t              rsrc       [NRSRC];
+  logic                  rarb_valid;
+  logic                  rarb_ready;
+  rsp_src_t              rarb;
+  logic     [RSRC_W-1:0] rarb_idx;
+  rsp_src_t              rsp_out;
+
+  assign rsrc_valid[RS_CORR] = corr_rsp_valid;
+  assign rsrc[RS_CORR]       = '{rsp: corr_rsp, has_ctx: 1'b1, ctx: corr_rsp_ctx};
+  assign corr_rsp_ready      = rsrc_ready[RS_CORR];
+  assign rsrc_valid[RS_ENC]  = enc_rsp_valid_q;
+  assign rsrc[RS_ENC]        = '{rsp: enc_rsp, has_ctx: 1'b1, ctx: enc_rsp_ctx_q};
+  assign enc_rsp_ready       = rsrc_ready[RS_ENC];
+  assign rsrc_valid[RS_RAW]  = raw_valid;
+  assign rsrc[RS_RAW]        = '{rsp: raw_rsp, has_ctx: 1'b0, ctx: '0};
+  assign raw_ready           = rsrc_ready[RS_RAW];
+
+  idn_stream_arb #(
+      .T(rsp_src_t),
+      .N(NRSRC)
+  ) u_rsp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsrc_valid),
+      .in_ready_o (rsrc_ready),
+      .in_data_i  (rsrc),
+      .out_valid_o(rarb_valid),
+      .out_ready_i(rarb_ready),
+      .out_data_o (rarb),
+      .out_idx_o  (rarb_idx)
+  );
+
+  // A context is released when its response enters the output register: every unit has
+  // finished with it by then.
+  assign ctx_release     = rarb_valid && rarb_ready && rarb.has_ctx;
+  assign ctx_release_idx = rarb.ctx;
+
+  idn_stream_reg #(
+      .T(rsp_src_t)
+  ) u_rsp_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rarb_valid),
+      .in_ready_o (rarb_ready),
+      .in_data_i  (rarb),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_out)
+  );
+
+  assign rsp_o = rsp_out.rsp;
+
+  logic unused_signals;
+  assign unused_signals = ^{jarb_idx, sarb_idx, carb_idx, earb_idx, rarb_idx, raw_count,
+                            rsp_out.has_ctx, rsp_out.ctx};
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni); assert_lane_pick_onehot :
+  assert property (@(posedge clk_i) $onehot0(lane_pick));
+  assert_ctx_allocated_was_free :
+  assert property (@(posedge clk_i) dispatch |-> (ctx_pick != '0));
+  assert_released_ctx_was_in_use :
+  assert property (@(posedge clk_i) ctx_release |-> !ctx_free_q[ctx_release_idx]);
+  assert_job_valid_held_until_ready :
+  assert property (@(posedge clk_i) (enc_job_valid_i && !enc_job_ready_o) |=> enc_job_valid_i);
+  assert_rsp_valid_held_until_ready :
+  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
+  assert_rsp_payload_stable :
+  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
+  assert_lane_work_bounded :
+  assert property (@(posedge clk_i) 32'(lane_work_q[0]) <= LANE_Q);
+`endif
+
+endmodule
