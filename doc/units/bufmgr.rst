@@ -1,0 +1,192 @@
+Buffer manager
+==============
+
+``idn_bufmgr`` (``rtl/bufmgr``) holds the sector buffer of the block: a banked SRAM of
+``buf_sectors`` slots of ``slot_words`` words of ``axi_data_bits`` bits, shared by all word
+ports, and the free list of frames. Its port list is the one of doc/interfaces.rst ("Buffer
+manager"). Sub-modules: ``idn_buf_bank`` (one bank: arbiter, request register, RAM) and
+``idn_buf_freelist`` (frame allocation and release).
+
+Sizes
+-----
+
+================================== ===================== =====================
+item                               datacenter            boot
+================================== ===================== =====================
+word                               512 bits (64 B)       64 bits (8 B)
+slot                               19 words (1,216 B)    72 words (576 B)
+slots, frames                      384, 24 of 16 slots   16, 4 of 4 slots
+words in the buffer                7,296                 1,152
+banks (``buf_banks``)              4                     2
+rows per bank                      1,824                 576
+bits per bank                      933,888               36,864
+ASAP7 macros per bank (see below)  16 fakeram7_256x256   5 fakeram7_128x64
+                                   (8 deep, 2 wide)      (5 deep)
+ports at the top (C + L + 3)       15                    6
+alloc/free ports (1 + C)           9                     3
+================================== ===================== =====================
+
+The macro choice is made at elaboration by ``idn_ram_1p`` (doc/units/common.rst); the
+figures above are what it picks for these bank sizes (macro area 64 x 2,752 um^2 in
+datacenter, 10 x 344 um^2 in boot, from the platform's liberty files).
+
+Address mapping
+---------------
+
+The global word address is ``g = slot * slot_words + word`` (a multiply by a constant, done
+before the request queue). The bank is ``g mod buf_banks`` (the low bits of ``g``) and the
+row in the bank is ``g / buf_banks`` (the remaining bits). Consecutive words of a slot, and
+the last word of a slot and the first of the next, fall in consecutive banks, so a port that
+streams a slot visits the banks in turn whatever ``slot_words`` is.
+
+Microarchitecture
+-----------------
+
+::
+
+   req_i[p] --> addr map --> queue p (2 entries) --head--+--> bank 0: RR arbiter -> reg -> RAM
+                 (slot*SW+word)                          +--> bank 1  ...
+                                                         +--> bank B-1
+   rsp_o[p] <-- OR of the banks whose read of this cycle belongs to port p
+
+* Per-port request queue: an ``idn_fifo_sync`` of 2 entries holding ``{bank, we, row,
+  wdata}``. ``req_ready_o`` is its space, a registered signal; two entries let a port stream
+  one word per cycle.
+* Per-bank arbitration: each bank has an ``idn_rr_arb`` over the ports whose queue head
+  targets the bank. The granted head is selected by a one-hot AND-OR multiplexer into the
+  bank's request register, and the port's queue pops. A bank takes at most one request per
+  cycle and never stalls, so every bank has the same fixed latency after a grant.
+* Bank: ``idn_ram_1p`` of ``rows`` words, driven from the request register; read data
+  appears one cycle later together with the registered port number of the read.
+* Read return: port ``p`` takes the read data of the bank whose read of this cycle belongs
+  to ``p``. Only the head of a queue is issued, so a port has at most one request granted
+  per cycle and at most one bank answers it per cycle (an assertion checks it).
+
+Ordering
+--------
+
+A port issues its requests in request order (only the queue head competes), and every bank
+returns read data a fixed two cycles after its grant, so a port's read data come back in
+request order without a reorder buffer, even when consecutive reads hit different banks
+with different waits.
+
+Writes are ordered only with the reads and writes of the same port. A unit that writes a
+slot and then hands the slot to another unit must make sure its writes are in the RAM
+first: it reads one word through its own port after its last write and hands over after
+that read returns (a write fence; the read is issued after the writes, so the writes were
+granted before it). ``idn_phy_adapter`` does this after every sector it receives. The same
+rule applies to the DMA buffer writer before an encode job and to the codec lane before it
+reports an encode as done, and to the correction unit before it reports a sector.
+
+Latency and throughput
+----------------------
+
+* Read latency: a read accepted at a rising edge returns with ``rsp_valid_o`` three cycles
+  later at the earliest (queue, grant into the bank register, RAM). A head waits at most
+  ``NUM_PORTS - 1`` grants of its bank, so the latency is bounded by ``3 + NUM_PORTS - 1``
+  cycles plus the wait of the previous entry of the same queue. Measured maximum in a
+  throwaway bench with every port streaming: 13 cycles (datacenter), 7 (boot).
+* ``rsp_valid_o`` has no ready: a requester issues reads only for receive space it holds.
+* Per port: one word per cycle at most (one head). Per bank: one word per cycle.
+* Fairness: a port that keeps requesting a bank gets at least one of every ``NUM_PORTS``
+  grants of that bank (round robin). A port streaming sequential words therefore gets at
+  least ``1/NUM_PORTS`` of each bank.
+
+Bandwidth budget (datacenter)
+-----------------------------
+
+Words of 64 bytes per core cycle, for the read figure of the requirements (26 bytes of
+corrected data per cycle at t = 40, codeword 1,110 bytes per 1,024 data bytes, so the
+codeword rate is 28.2 bytes per cycle and one sector every 39.4 cycles) and 20 errors per
+sector:
+
+=================================== ============ ===============================
+traffic                             words/cycle  note
+=================================== ============ ===============================
+PHY adapters, writes (8 channels)   0.44         28.2 B/cycle of codewords
+codec lanes, reads (4 lanes)        0.44         the same codewords
+DMA buffer reader (B2H)             0.41         26 B/cycle of data
+PHY fence reads                     0.03         one per sector
+correction, read-modify-write       0.61         20 errors in the ~17.3 words of
+                                                 a codeword hit about 12.1
+                                                 distinct words; one read and one
+                                                 write each, 24 accesses per 39.4
+                                                 cycles (1.02 if the flips of one
+                                                 word are not merged)
+total                               1.93         (1.32 without correction)
+capacity (4 banks)                  4.00
+bank utilisation                    48 %         33 % without correction
+=================================== ============ ===============================
+
+The program path (24 bytes per cycle from AXI) needs about 0.38 (DMA writes) + 0.38 (lane
+reads of the data) + 0.03 (lane writes of metadata, CRC and parity) + 0.41 (PHY reads of
+the codewords) = 1.2 words per cycle. A single port issues at most one word per cycle: the
+correction port at 20 errors per sector needs 0.61 words per cycle if it merges the flips of
+a word into one read-modify-write, and 1.02 (more than one port can take) if it does not.
+
+Measured in a throwaway bench (not committed; the committed tests are written from this
+document by another engineer): every port streaming sequential reads, writes or a mix at
+one request per cycle reached 4.0 words per cycle (datacenter, all four banks busy every
+cycle) and 2.0 (boot), each port receiving 0.267 (datacenter, 4/15) and 0.334 (boot, 2/6)
+words per cycle; with the per-port rates of the table above (channels 1/16, lanes 1/8,
+correction 0.05, the two DMA ports 0.41 each, random arrival) every request was served:
+1.56 words per cycle offered and delivered. Read data of written words were compared with a
+reference memory in both configurations, with the behavioural RAM and with the ASAP7 macro
+mapping and its macro models, and with random initial state.
+
+Free list
+---------
+
+``idn_buf_freelist`` keeps the ids of the free frames in an ``idn_fifo_sync`` of
+``num_frames`` entries (24 datacenter, 4 boot).
+
+* Reset: the FIFO starts empty; a counter pushes ids 0 .. ``num_frames - 1``, one per cycle,
+  in the ``num_frames`` cycles after reset. No grant and no release happen during the fill;
+  ``free_frames_o`` counts up while it runs. Nothing relies on initial values.
+* Allocation: ``alloc_req_i[a]`` is a level. One ``idn_rr_arb`` grant per cycle among the
+  requesting ports while a frame is free; the grant and the frame id are registered:
+  ``alloc_gnt_o[a]`` is a one-cycle pulse with ``alloc_frame_o`` in the same cycle. The port
+  granted in a cycle is masked in the next one, because it has not seen its grant yet; a
+  requester that lowers its level in the cycle after it sees ``alloc_gnt_o`` receives one
+  frame. A requester that keeps its level gets a frame every other cycle at most.
+* Release: ``free_valid_i/free_ready_o`` with ``free_frame_i``, one release accepted per
+  cycle (``idn_stream_arb``, round robin). A released frame was allocated, so the FIFO has
+  room for it; the ready also requires room.
+* ``free_frames_o``: the FIFO count, ``clog2(num_frames + 1)`` bits (5 datacenter, 3 boot).
+
+Assertions
+----------
+
+At the end of each module under ``ifndef SYNTHESIS``: request valid held until ready and the
+request unchanged while it waits, slot and word in range, one grant per head, one bank
+answering a port per cycle, bank grants one-hot and only to requesters, bank row in range;
+free list: a bitmap of allocated frames (assertion code only) checks that a frame is never
+freed twice nor allocated while allocated, freed ids in range, release valid held and stable,
+one-hot grants, no allocation from an empty list, no push into a full list, count in range.
+The FIFO and arbiter cells carry their own (overflow, underflow, one-hot).
+
+What was run
+------------
+
+* ``verilator --lint-only -Wall`` (only SYNCASYNCNET from the assertion resets), ``slang``
+  and Yosys ``read_slang; proc; check -assert`` in both configurations, with the
+  behavioural RAMs and with ``IDN_ASAP7_MACROS`` / ``IDN_ASAP7_MACROS_SIM`` (macro mapping);
+  with the macros taken from the platform's liberty files as black boxes, the boot buffer
+  elaborates to 10 ``fakeram7_128x64`` instances.
+* The throwaway benches above (Verilator, assertions on).
+* A rough timing look, not a sign-off: boot configuration, Yosys ``synth`` and ABC
+  (``-D 2500``) on the ASAP7 RVT slow-corner libraries with the macros as liberty black
+  boxes, OpenSTA at 2.5 ns with 0.5 ns of input and output delay, no wires, no buffering:
+  worst path a read-data output (bank port register to ``rsp_o``), 983 ps of slack;
+  5,704 cells, 946 um^2 of logic besides the 10 macros. The datacenter buffer was not timed
+  (the same rough flow cannot buffer its 512-bit enables without a placement).
+* No committed test, no formal proof, no coverage and no OpenROAD flow run of this unit
+  yet.
+
+Not built yet, known limits
+---------------------------
+
+* Write ordering across ports is the requesters' duty (write fence, above).
+* No error detection or correction on the buffer RAM.
+* A port issues one word per cycle; the per-port queue is two entries deep. A port whose
+  head waits for a busy bank blocks its later requests to other banks (in-order issue).

@@ -1,0 +1,231 @@
+PHY adapter
+===========
+
+``idn_phy_adapter`` (``rtl/phy``), one per channel, turns the channel sequencer's
+``phy_op_t`` operations into NAND bus cycles on the digital PHY interface, moves sector data
+between the bus and the buffer, and reports events and decode jobs. Its port list is the one
+of doc/interfaces.rst ("PHY adapter"). Sub-modules:
+
+* ``idn_phy_tx``: executes the operations in order and writes the transmit entries; reads
+  the buffer for ``POP_DIN``.
+* ``idn_phy_rx``: receives read data, counts zero bits, descrambles and packs buffer words
+  for ``POP_DOUT``; returns status bytes.
+* ``idn_phy_rx_wr``: writes the packed words to the buffer, issues the write fence of each
+  sector, emits ``PEV_DOUT_END`` and queues the codec job.
+* ``idn_scrambler`` (two instances): the keystream of the page-seeded scrambler.
+* ``idn_sync``: two-flop synchronizer of ``rb_n_i`` onto ``rb_n_sync_o`` (reset value all
+  ones).
+
+Transmit entries and credits
+----------------------------
+
+Every NAND bus cycle the adapter cares about is one ``phy_tx_t`` entry written with
+``phy_tx_valid_o`` into the PHY's transmit FIFO. The adapter starts with ``phy_tx_credits``
+credits (``idn_credit_cnt``), spends one for each entry it writes and gets one back per
+``phy_tx_credit_i`` (the PHY consumed an entry). It writes an entry only with a credit, so the
+PHY FIFO never overflows. Because gaps that matter for NAND timing are themselves entries
+(idle entries: CE as in the operation, no strobe, ``dq_oe`` low), the spacing on the bus
+does not depend on when the entries were written; a PHY that stalls only stretches it.
+
+The adapter assumes this of the PHY (the PHY is a testbench model): it plays one entry per
+cycle in order; between entries, when its FIFO is empty, it keeps CE as in the last entry and
+drives no strobe; it returns read bytes only for ``re`` strobes, in strobe order.
+
+The entry register is reset to all CE high and no strobe.
+
+Operations
+----------
+
+Operations are accepted one at a time (``pop_ready_o`` high in the idle state) and executed
+in order; an operation accepted in cycle k has its first entry on ``phy_tx_valid_o`` in
+cycle k + 2, given a credit; the next operation is accepted in the cycle after the one
+that decides the last entry of the previous operation.
+
+============ ===============================================================================
+op           entries and behaviour
+============ ===============================================================================
+POP_CMD      one entry, beat 0 only: ``cle``, ``we = 0001``, ``dq[0] = byte_val``,
+POP_ADDR     ``dq_oe``; ``ale`` instead of ``cle`` for an address. Consecutive command or
+             address entries are ``t_wc`` entries apart: after one, a counter of
+             ``t_wc - 1`` entries runs down on every entry written, and a command or address
+             waiting for it writes idle entries.
+POP_WAIT     ``wait_cycles`` idle entries (none for 0).
+POP_CE_OFF   one entry with every CE high.
+POP_FEAT     one entry with ``we = 1111`` and the four bytes of ``feat_data``, least
+             significant byte on beat 0.
+POP_STATUS   waits until the receive side has nothing left to do (so that events stay in
+             order), writes one entry with ``re = 0001`` and ``dqs_gate``, waits for the byte
+             and sends ``PEV_STATUS`` with it.
+POP_DIN      waits until the receive side has nothing left to write, then reads the slot's
+             words 0 .. ceil(len / word bytes) - 1 and sends ``len`` bytes, four per entry
+             (the last entry has ``we`` only for its bytes), scrambled when the op's
+             ``scramble`` flag and ``regs_i.scramble_en`` are set and ``raw`` is clear.
+             Sends ``PEV_DIN_END`` after the last entry.
+POP_DOUT     waits until the receive side is free for a new sector, then writes read-strobe
+             entries with ``dqs_gate`` for ``len`` bytes, four per entry, the last with
+             ``re`` only for its bytes. The op ends with its last strobe; the receive side
+             finishes the sector in the background (below).
+============ ===============================================================================
+
+CE: every entry of every operation except ``POP_CE_OFF`` drives CE low for the operation's
+die and high for the others; ``POP_CE_OFF``'s entry drives all CE high. With the PHY holding
+the last entry, CE of the die is therefore low from the first entry of a phase until
+``POP_CE_OFF``.
+
+``dqs_gate`` is high on the strobe entries of ``POP_DOUT`` and ``POP_STATUS``.
+
+Data in (program)
+-----------------
+
+::
+
+   buffer --rsp--> prefetch FIFO (words) --> group select (4 bytes) --> XOR keystream --> entry
+
+Reads are issued while ``outstanding reads + FIFO entries < FIFO depth``, so a read response
+always has room (responses cannot be stalled). The FIFO depth is ``max(4, ceil(24 / groups
+per word) + 2)``: 4 words (datacenter, a word lasts 16 entries) and 14 words (boot, a word
+lasts 2 entries), which covers a buffer read latency of 24 cycles at full rate.
+
+Data out (read)
+---------------
+
+::
+
+   phy_rx_i --> input reg --> compact valid beats --> aligner (holds <= 3 bytes) --> group reg
+   group reg --> zero count, XOR keystream --> pack into word --> write queue --> buffer port
+                                                                   |
+   end-of-sector queue (die, tag, sector, slot, t, raw, zero count)+--> fence read --> event, job
+
+* The valid beats of a cycle carry consecutive bytes, beat 0 first; any number of them
+  (0 to 4) may be valid in a cycle, at any positions.
+* The aligner forms groups of four bytes; the last group of a sector may be shorter. It
+  never mixes sectors: a new sector starts only after the previous one's bytes are all in.
+* Zero count: the zero bits of the first ``len`` received bytes, before descrambling, summed
+  over the sector (16 bits).
+* The descrambler is reseeded with the op's ``seed`` at the start of the sector and advances
+  by 32 steps per group.
+* Packing: groups fill the word from byte 0; a full word, or the sector's last word (written
+  whole, the bytes past ``len`` are left from the previous word and are don't-care), goes
+  into the write queue as a write of slot word 0, 1, ...
+* Receive space: a word of the write queue is reserved with the first read strobe of the
+  word and released when the word is accepted by the buffer; strobes of a new word wait for
+  a free reservation. The write queue holds ``max(4, ceil(24 / groups per word) + 2)``
+  words (4 datacenter, 14 boot), enough for a strobe-to-word round trip of 24 cycles at full
+  rate. The receive path itself never stalls.
+* End of sector: after the last write of a sector the adapter reads word 0 of the slot
+  through its own port (a write fence: the response returns after every earlier write of
+  the port is in the RAM; see doc/units/bufmgr.rst). When the fence response is back and the
+  job queue (2 entries) has room, it sends ``PEV_DOUT_END`` (die, tag, sector) and pushes the
+  codec job: ``mode`` CODEC_RAW if ``raw`` else CODEC_DEC, ``tag``, ``slot``, ``sector``,
+  ``t``, ``zero_count``, ``meta`` zero. The end-of-sector queue has two entries; a new
+  ``POP_DOUT`` starts only with room in it.
+
+Scrambler
+---------
+
+The 16-bit Fibonacci LFSR of ``idn_enc_pkg`` (comment above ``scramble_seed``): one step
+outputs ``s[15]`` and shifts in ``s[15] ^ s[14] ^ s[12] ^ s[3]``. ``idn_scrambler`` computes
+the 32-step output and next-state functions at elaboration as masks of the 16 state bits
+(a constant function that runs the LFSR symbolically) and implements them as XOR trees: each
+keystream bit and each next-state bit is the parity of the state ANDed with its mask. Output
+step ``i`` is byte ``i/8``, bit ``7 - i%8`` of the keystream word, so byte 0 bit 7 is the
+first output bit, as the specification requires. The state is never zero (the seed
+function never returns zero; an assertion checks the state).
+
+Events and ordering
+-------------------
+
+``pevt_valid_o``/``pevt_o`` are one register. ``PEV_DOUT_END`` comes from the receive side,
+which cannot wait; ``PEV_STATUS`` and ``PEV_DIN_END`` from the transmit side wait a cycle if
+both come together. Events leave in operation order except that command, address, wait,
+feature and CE operations after a ``POP_DOUT`` execute before that sector's
+``PEV_DOUT_END`` (they have no event). ``POP_STATUS`` and ``POP_DIN`` wait until every
+earlier sector has been reported.
+
+Buffer port
+-----------
+
+``POP_DIN`` reads, ``POP_DOUT`` writes and fence reads use the one port; a ``POP_DIN`` starts
+only when the receive side has nothing left to write, and no ``POP_DOUT`` starts during a
+``POP_DIN``, so the two never share a cycle. Read responses during a ``POP_DIN`` are its
+data; at other times they are fence responses.
+
+The port's request side leaves through an ``idn_stream_reg``, so ``buf_req_valid_o`` and
+``buf_req_o`` come from flops (the buffer manager computes the word address from them in the
+same cycle). The register adds one cycle to every buffer access; the prefetch FIFO and the
+write queue sizes include it.
+
+Latency and throughput
+----------------------
+
+* Data phases: one entry of four bytes per cycle with a credit, in both directions.
+* ``POP_DIN``: the first data entry leaves two cycles after the first buffer read returns
+  (the buffer's read latency is at least three cycles); then the prefetch FIFO keeps the
+  entries back to back.
+* ``POP_DOUT``: strobes back to back; consecutive ``POP_DOUT`` operations are separated by
+  the receive round trip (PHY read latency plus about five cycles of this pipeline), because
+  a sector's strobes start only when the previous sector's bytes are all in. The sequencer's
+  change-read-column cycles between sectors overlap with it.
+
+Measured in a throwaway bench (not committed): PHY model consuming one entry per cycle, read
+latency 5 cycles, full-rate returns, the other buffer ports loaded at random:
+
+* ``POP_DIN`` of 1,210 bytes (datacenter): 303 data entries in 303 consecutive cycles (no
+  gap) at 10 %, 30 % and 100 % load of the other 14 ports; boot, 570 bytes: 143 entries in
+  143 cycles at 10 % and 30 % load, 35 gaps at 100 % load (6 ports each asking one word per
+  cycle of 2 banks, far beyond the budget).
+* Two ``POP_DOUT`` of 1,206 and 37 bytes (datacenter): 312 strobe entries over 322 cycles
+  (the 10 free cycles are the gap between the two sectors); boot 566 + 37 bytes: the same
+  10-cycle gap.
+* Data, zero counts, job and event fields, ``t_wc`` spacing (3 entries), status byte,
+  feature bytes and CE release were compared with an independent model in the bench
+  (scrambler in the bench written step by step), with random beat grouping on the receive
+  side, in both configurations.
+* Random sequences of 400 operations (data-out of 1 to ``slot_bytes`` bytes, scrambled or
+  raw; data-in; status; wait; command and address; CE release), PHY stalls on 20 % of the
+  cycles, random receive grouping, ``job_ready_i`` low half the time, the other buffer ports
+  loaded at 10 % and 60 %: every data-out sector read back from the buffer and compared,
+  with its job, every data-in byte compared; 8 seeds per load and configuration, all
+  passing, and 4 more seeds per configuration with random initial state
+  (``--x-initial unique``).
+
+Assertions
+----------
+
+Operation and job valid held and stable until ready; buffer request held and stable; an
+entry only with a credit; one CE low at most; never ``we`` and ``re`` in one entry; DIN
+prefetch FIFO never overflows and responses are expected; receive side: no bytes while idle,
+no bytes past ``len``, one byte for a status, starts only when idle, write and end-of-sector
+queues never overflow, reservations cover the write queue, fence responses expected;
+transmit events held until accepted; data lengths non-zero and within a slot; the
+scrambler state never zero; the credit counter and FIFOs carry their own.
+
+What was run
+------------
+
+``verilator --lint-only -Wall`` (only SYNCASYNCNET from the assertion resets), ``slang`` and
+Yosys ``read_slang; proc; check -assert`` in both configurations, and the throwaway benches
+above (Verilator, assertions on).
+
+A rough timing look, not a sign-off: Yosys ``synth`` and ABC (``-D 2500``) on the ASAP7 RVT
+slow-corner libraries, then OpenROAD ``repair_design`` and ``repair_timing`` without
+placement, 2.5 ns clock, 0.5 ns of input and output delay. Boot: 9,152 cells, 2,110 um^2,
+all paths met, worst slack 72 ps (``buf_rsp_valid_i`` into the prefetch FIFO write
+enables). Datacenter: 4,452 um^2; the flow left -651 ps on write enables that fan out to
+512-bit registers, which it did not buffer without a placement (it reported 115 fanout
+violations unrepaired); this is not a timing result either way.
+
+No committed test, no formal proof, no coverage and no OpenROAD flow run yet.
+
+Not built yet, known limits
+---------------------------
+
+* ``phy_op_t`` has no flag saying whether a ``POP_DOUT`` carries a tag: every ``POP_DOUT``
+  produces a codec job. A data-out without a job (for example a read-ID string) needs such a
+  flag in the shared struct.
+* One receive context: back-to-back ``POP_DOUT`` operations have a gap of the receive round
+  trip (measured 10 cycles with a 5-cycle PHY). Two contexts would remove it.
+* The scramble key register is not used here: the sequencer passes the seed
+  (``scramble_seed`` of row, sector and key) in the op.
+* ``t_wc`` spacing is counted in entries, not in cycles: a command after a long idle time
+  may still write up to ``t_wc - 1`` idle entries first.

@@ -1,0 +1,112 @@
+// idn_buf_bank: one bank of the sector buffer. Round-robin arbitration among the ports
+// whose queue head targets this bank, a request register, and one idn_ram_1p of ROWS
+// words. Every cycle the bank takes at most one request, so the bank never stalls and
+// the path from grant to read data is fixed.
+// Latency: grant in cycle k (combinational from req_i), RAM access in k+1, read data and
+// rd_valid_o/rd_port_o in k+2. Writes return nothing.
+// Fairness: a port that keeps a request waits at most NUM_PORTS-1 grants of this bank.
+module idn_buf_bank #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG        = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  int unsigned           NUM_PORTS  = 2,
+    parameter  int unsigned           ROWS       = 64,
+    parameter  type                   bank_req_t = logic,
+    localparam int unsigned           DATA_BITS  = CFG.axi_data_bits,
+    localparam int unsigned           PORT_BITS  = (NUM_PORTS <= 2) ? 1 : $clog2(NUM_PORTS)
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Port queue heads
+    input  logic      [NUM_PORTS-1:0] req_i,
+    input  bank_req_t                 head_i    [NUM_PORTS],
+    output logic      [NUM_PORTS-1:0] gnt_o,
+    // Read data
+    output logic                      rd_valid_o,
+    output logic      [PORT_BITS-1:0] rd_port_o,
+    output logic      [DATA_BITS-1:0] rdata_o
+);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_buf_bank: invalid configuration");
+  end
+  if ($bits(bank_req_t) <= 1) begin : gen_type_check
+    $error("idn_buf_bank: bank_req_t must be overridden");
+  end
+
+  logic      [PORT_BITS-1:0] gnt_idx;
+  logic                      gnt_valid;
+  bank_req_t                 sel_req;
+
+  // Request register (control: valid, port; datapath: the request).
+  logic                      acc_valid_q;
+  logic      [PORT_BITS-1:0] acc_port_q;
+  bank_req_t                 acc_req_q;
+  logic                      rd_valid_q;
+  logic      [PORT_BITS-1:0] rd_port_q;
+
+  idn_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (req_i),
+      .ack_i  (gnt_valid),
+      .gnt_o  (gnt_o),
+      .idx_o  (gnt_idx),
+      .valid_o(gnt_valid)
+  );
+
+  // One-hot AND-OR select of the granted head.
+  always_comb begin
+    sel_req = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (gnt_o[p]) begin
+        sel_req = sel_req | head_i[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+      acc_port_q  <= '0;
+      rd_valid_q  <= 1'b0;
+      rd_port_q   <= '0;
+    end else begin
+      acc_valid_q <= gnt_valid;
+      acc_port_q  <= gnt_idx;
+      rd_valid_q  <= acc_valid_q && !acc_req_q.we;
+      rd_port_q   <= acc_port_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gnt_valid) begin
+      acc_req_q <= sel_req;
+    end
+  end
+
+  idn_ram_1p #(
+      .DEPTH(ROWS),
+      .WIDTH(DATA_BITS)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (acc_valid_q),
+      .we_i   (acc_req_q.we),
+      .addr_i (acc_req_q.row),
+      .wdata_i(acc_req_q.wdata),
+      .rdata_o(rdata_o)
+  );
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_port_o  = rd_port_q;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni); assert_gnt_onehot :
+  assert property (@(posedge clk_i) $onehot0(gnt_o));
+  assert_gnt_to_requester :
+  assert property (@(posedge clk_i) (gnt_o & ~req_i) == '0);
+  assert_row_in_range :
+  assert property (@(posedge clk_i) acc_valid_q |-> (32'(acc_req_q.row) < ROWS));
+`endif
+
+endmodule

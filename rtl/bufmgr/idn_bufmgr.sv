@@ -1,0 +1,248 @@
+// idn_bufmgr: buffer manager. A banked sector SRAM of buf_sectors slots of slot_words
+// words, shared by NUM_PORTS word ports, and the free list of frames.
+// Addressing: global word = slot * slot_words + word (a constant multiply); the bank is
+// the low bits of the global word, the bank row the rest, so a port streaming a slot
+// visits the banks in turn.
+// Ports: a port's request goes straight to its bank's round-robin arbiter; req_ready_o is
+// the grant (combinational from req_valid_i and the address). A port issues in request
+// order and every bank has the same fixed latency after the grant, so a port's read data
+// returns in request order without reordering.
+// Latency: a read accepted (granted) in cycle k returns with rsp_valid_o in cycle k+2
+// (request register, RAM); a bank wait of at most NUM_PORTS-1 grants comes before k.
+// rsp_valid_o has no ready: a requester keeps its reads within its own receive space.
+// Ordering: a write is in the RAM once accepted; a read accepted later on any port sees it,
+// so a unit may hand a slot over as soon as its last write is accepted.
+module idn_bufmgr #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  int unsigned           NUM_PORTS = 2,
+    parameter  int unsigned           NUM_ALLOC = 2,
+    parameter  type                   buf_req_t = logic,
+    parameter  type                   buf_rsp_t = logic,
+    localparam int unsigned           FRAME_W   = idn_cfg_pkg::frame_bits(CFG),
+    localparam int unsigned           COUNT_W   = $clog2(idn_cfg_pkg::num_frames(CFG) + 1)
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Word ports
+    input  logic                   req_valid_i  [NUM_PORTS],
+    output logic                   req_ready_o  [NUM_PORTS],
+    input  buf_req_t               req_i        [NUM_PORTS],
+    output logic                   rsp_valid_o  [NUM_PORTS],
+    output buf_rsp_t               rsp_o        [NUM_PORTS],
+    // Frame allocation
+    input  logic                   alloc_req_i  [NUM_ALLOC],
+    output logic                   alloc_gnt_o  [NUM_ALLOC],
+    output logic     [FRAME_W-1:0] alloc_frame_o,
+    // Frame release
+    input  logic                   free_valid_i [NUM_ALLOC],
+    output logic                   free_ready_o [NUM_ALLOC],
+    input  logic     [FRAME_W-1:0] free_frame_i [NUM_ALLOC],
+    // Status
+    output logic     [COUNT_W-1:0] free_frames_o
+);
+
+  localparam int unsigned DATA_BITS = CFG.axi_data_bits;
+  localparam int unsigned BUF_SECTORS = CFG.buf_sectors;
+  localparam int unsigned BANKS = CFG.buf_banks;
+  localparam int unsigned SLOT_WORDS = idn_cfg_pkg::slot_words(CFG);
+  localparam int unsigned TOTAL_WORDS = BUF_SECTORS * SLOT_WORDS;
+  localparam int unsigned GADDR_BITS = $clog2(TOTAL_WORDS);
+  localparam int unsigned BANK_SHIFT = $clog2(BANKS);
+  localparam int unsigned BANK_BITS = (BANKS <= 2) ? 1 : BANK_SHIFT;
+  localparam int unsigned BANK_ROWS = (TOTAL_WORDS + BANKS - 1) / BANKS;
+  localparam int unsigned ROW_BITS = (BANK_ROWS <= 2) ? 1 : $clog2(BANK_ROWS);
+  localparam int unsigned PORT_BITS = (NUM_PORTS <= 2) ? 1 : $clog2(NUM_PORTS);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_bufmgr: invalid configuration");
+  end
+  if ($bits(buf_req_t) <= 1) begin : gen_req_type_check
+    $error("idn_bufmgr: buf_req_t must be overridden");
+  end
+  if ($bits(buf_rsp_t) <= 1) begin : gen_rsp_type_check
+    $error("idn_bufmgr: buf_rsp_t must be overridden");
+  end
+  if (NUM_PORTS < 1) begin : gen_ports_check
+    $error("idn_bufmgr: NUM_PORTS must be at least 1");
+  end
+  if (GADDR_BITS - BANK_SHIFT > ROW_BITS) begin : gen_row_check
+    $error("idn_bufmgr: bank rows do not cover the buffer");
+  end
+
+  // Request as a bank sees it, and as a port queue holds it.
+  typedef struct packed {
+    logic                 we;
+    logic [ROW_BITS-1:0]  row;
+    logic [DATA_BITS-1:0] wdata;
+  } bank_req_t;
+
+  typedef struct packed {
+    logic [BANK_BITS-1:0] bank;
+    bank_req_t            req;
+  } queue_entry_t;
+
+  logic                         queue_in_valid[NUM_PORTS];
+  queue_entry_t                 queue_in      [NUM_PORTS];
+  logic                         queue_valid   [NUM_PORTS];
+  logic                         queue_pop     [NUM_PORTS];
+  queue_entry_t                 queue_head    [NUM_PORTS];
+  bank_req_t                    bank_head     [NUM_PORTS];
+
+  logic         [NUM_PORTS-1:0] bank_port_req [    BANKS];
+  logic         [NUM_PORTS-1:0] bank_port_gnt [    BANKS];
+  logic                         bank_rd_valid [    BANKS];
+  logic         [PORT_BITS-1:0] bank_rd_port  [    BANKS];
+  logic         [DATA_BITS-1:0] bank_rdata    [    BANKS];
+
+  // ---------------------------------------------------------------------------------------
+  // Port request queues. The address is mapped to bank and row before the queue.
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
+    logic [GADDR_BITS-1:0] gaddr;
+
+    assign gaddr = GADDR_BITS'(req_i[p].slot) * GADDR_BITS'(SLOT_WORDS) +
+                   GADDR_BITS'(req_i[p].word);
+
+    always_comb begin
+      queue_in[p].req.we    = req_i[p].we;
+      queue_in[p].req.wdata = req_i[p].wdata;
+      queue_in[p].req.row   = ROW_BITS'(gaddr >> BANK_SHIFT);
+      if (BANKS > 1) begin
+        queue_in[p].bank = gaddr[BANK_BITS-1:0];
+      end else begin
+        queue_in[p].bank = '0;
+      end
+    end
+
+    // No request queue: a request is accepted in the cycle its bank grants it, so an
+    // accepted write is in the RAM before any read that a bank grants later, on any port.
+    // This makes a slot written through one port readable through every other port as
+    // soon as the writer has seen its last write accepted (no write fence needed).
+    assign queue_in_valid[p] = req_valid_i[p];
+    assign queue_valid[p]    = queue_in_valid[p];
+    assign queue_head[p]     = queue_in[p];
+    assign req_ready_o[p]    = queue_pop[p];
+
+    assign bank_head[p] = queue_head[p].req;
+
+    // A head targets one bank, so at most one bank grants it.
+    logic [BANKS-1:0] port_gnt;
+
+    always_comb begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        port_gnt[b] = bank_port_gnt[b][p];
+      end
+    end
+
+    assign queue_pop[p] = (port_gnt != '0);
+
+`ifndef SYNTHESIS
+    assert_head_granted_by_one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_gnt));
+`endif
+
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Banks.
+  // ---------------------------------------------------------------------------------------
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    always_comb begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        bank_port_req[b][p] = queue_valid[p] && (32'(queue_head[p].bank) == b);
+      end
+    end
+
+    idn_buf_bank #(
+        .CFG       (CFG),
+        .NUM_PORTS (NUM_PORTS),
+        .ROWS      (BANK_ROWS),
+        .bank_req_t(bank_req_t)
+    ) u_bank (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .req_i     (bank_port_req[b]),
+        .head_i    (bank_head),
+        .gnt_o     (bank_port_gnt[b]),
+        .rd_valid_o(bank_rd_valid[b]),
+        .rd_port_o (bank_rd_port[b]),
+        .rdata_o   (bank_rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Read data return: a port has at most one read in flight per cycle of the bank
+  // pipeline, so at most one bank answers a port in a cycle.
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_rsp
+    logic [    BANKS-1:0] hit;
+    logic [DATA_BITS-1:0] rdata;
+
+    always_comb begin
+      rdata = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        hit[b] = bank_rd_valid[b] && (32'(bank_rd_port[b]) == p);
+        if (hit[b]) begin
+          rdata = rdata | bank_rdata[b];
+        end
+      end
+    end
+
+    assign rsp_valid_o[p] = (hit != '0);
+    assign rsp_o[p].rdata = rdata;
+
+`ifndef SYNTHESIS
+    assert_one_bank_answers_a_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
+`endif
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Free list of frames.
+  // ---------------------------------------------------------------------------------------
+  idn_buf_freelist #(
+      .CFG      (CFG),
+      .NUM_ALLOC(NUM_ALLOC)
+  ) u_freelist (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_req_i  (alloc_req_i),
+      .alloc_gnt_o  (alloc_gnt_o),
+      .alloc_frame_o(alloc_frame_o),
+      .free_valid_i (free_valid_i),
+      .free_ready_o (free_ready_o),
+      .free_frame_i (free_frame_i),
+      .free_frames_o(free_frames_o)
+  );
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port_assert
+    // Request of the previous cycle, to check that a waiting request does not change.
+    buf_req_t req_q;
+    logic     waiting_q;
+
+    always_ff @(posedge clk_i) begin
+      req_q <= req_i[p];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q <= 1'b0;
+      end else begin
+        waiting_q <= req_valid_i[p] && !req_ready_o[p];
+      end
+    end
+
+    assert_req_valid_held :
+    assert property (@(posedge clk_i) waiting_q |-> req_valid_i[p]);
+    assert_req_stable :
+    assert property (@(posedge clk_i) waiting_q |-> (req_i[p] == req_q));
+    assert_req_slot_in_range :
+    assert property (@(posedge clk_i) req_valid_i[p] |-> (32'(req_i[p].slot) < BUF_SECTORS));
+    assert_req_word_in_range :
+    assert property (@(posedge clk_i) req_valid_i[p] |-> (32'(req_i[p].word) < SLOT_WORDS));
+  end
+`endif
+
+endmodule
