@@ -19,7 +19,7 @@
 `define IDN_CTX_W       idn_cfg_pkg::CODEC_CTX_BITS
 
 // AXI4 channels and the bundled request/response, pulp-style.
-`define IDN_TYPEDEF_AXI(C)                                                              \
+`define IDN_TYPEDEF_AXI_CH(C)                                                              \
   typedef struct packed {                                                               \
     logic [C.axi_id_bits-1:0]   id;                                                     \
     logic [C.axi_addr_bits-1:0] addr;                                                   \
@@ -43,7 +43,9 @@
     logic [C.axi_data_bits-1:0] data;                                                   \
     logic [1:0]                 resp;                                                   \
     logic                       last;                                                   \
-  } axi_r_t;                                                                            \
+  } axi_r_t;
+
+`define IDN_TYPEDEF_AXI_BUS                                                             \
   typedef struct packed {                                                               \
     axi_ax_t aw;                                                                        \
     logic    aw_valid;                                                                  \
@@ -63,6 +65,11 @@
     axi_r_t r;                                                                          \
     logic   r_valid;                                                                    \
   } axi_rsp_t;
+
+`define IDN_TYPEDEF_AXI(C)                                                              \
+  `IDN_TYPEDEF_AXI_CH(C)                                                                \
+  `IDN_TYPEDEF_AXI_BUS
+
 
 // APB4 (register port).
 `define IDN_TYPEDEF_APB                                                                 \
@@ -123,7 +130,7 @@
   } nand_done_t;
 
 // Sequencer to PHY adapter operations, adapter events, and the PHY interface itself.
-`define IDN_TYPEDEF_PHY(C)                                                              \
+`define IDN_TYPEDEF_PHY_OP(C)                                                              \
   typedef struct packed {                                                               \
     idn_enc_pkg::phy_op_e        kind;                                                  \
     logic [`IDN_LDIE_W(C)-1:0]   die;                                                   \
@@ -145,7 +152,9 @@
     logic [7:0]                  data;                                                  \
     logic [`IDN_TAG_W(C)-1:0]    tag;                                                   \
     logic [`IDN_SEC_W(C)-1:0]    sector;                                                \
-  } phy_evt_t;                                                                          \
+  } phy_evt_t;
+
+`define IDN_TYPEDEF_PHY_IF(C)                                                           \
   typedef struct packed {                                                               \
     logic [C.dies_per_channel-1:0] ce_n;                                                \
     logic                          cle;                                                 \
@@ -160,6 +169,11 @@
     logic [C.dq_beats-1:0]         valid;                                               \
     logic [C.dq_beats-1:0][7:0]    dq;                                                  \
   } phy_rx_t;
+
+`define IDN_TYPEDEF_PHY(C)                                                              \
+  `IDN_TYPEDEF_PHY_OP(C)                                                                \
+  `IDN_TYPEDEF_PHY_IF(C)
+
 
 // Codec jobs and results, and the codec's internal stage interfaces.
 `define IDN_TYPEDEF_CODEC(C)                                                            \
