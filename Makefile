@@ -34,7 +34,7 @@ lint-slang-%:
 	$(SLANG) -f rtl/idn_$*.f --top idn_top_$* -Werror -Wno-unused-but-set-variable -q
 
 lint-format:
-	$(VERIBLE_FMT) --flagfile=lint/verible.flags --verify $(SV_SOURCES)
+	$(VERIBLE_FMT) --flagfile=lint/verible.flags --verify --inplace $(SV_SOURCES)
 
 lint-sw:
 	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/idn_driver.c

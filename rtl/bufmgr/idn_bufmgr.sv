@@ -123,7 +123,7 @@ module idn_bufmgr #(
     assign queue_head[p]     = queue_in[p];
     assign req_ready_o[p]    = queue_pop[p];
 
-    assign bank_head[p] = queue_head[p].req;
+    assign bank_head[p]      = queue_head[p].req;
 
     // A head targets one bank, so at most one bank grants it.
     logic [BANKS-1:0] port_gnt;

@@ -4,22 +4,22 @@
 // is not allowed (in_ready_o is low when full). flush_i empties the FIFO.
 // Handshakes: valid/ready on both sides.
 module idn_fifo_sync #(
-  parameter type         T     = logic,
-  parameter int unsigned DEPTH = 2
+    parameter type         T     = logic,
+    parameter int unsigned DEPTH = 2
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       flush_i,
-  // Write side
-  input  logic                       in_valid_i,
-  output logic                       in_ready_o,
-  input  T                           in_data_i,
-  // Read side
-  output logic                       out_valid_o,
-  input  logic                       out_ready_i,
-  output T                           out_data_o,
-  // Fill level
-  output logic [$clog2(DEPTH+1)-1:0] count_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       flush_i,
+    // Write side
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  T                           in_data_i,
+    // Read side
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output T                           out_data_o,
+    // Fill level
+    output logic [$clog2(DEPTH+1)-1:0] count_o
 );
 
   localparam int unsigned PTR_BITS = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
@@ -29,7 +29,7 @@ module idn_fifo_sync #(
     $error("idn_fifo_sync: DEPTH must be at least 1");
   end
 
-  T                    mem_q [DEPTH];
+  T                    mem_q    [DEPTH];
   logic [PTR_BITS-1:0] wr_ptr_q;
   logic [PTR_BITS-1:0] rd_ptr_q;
   logic [CNT_BITS-1:0] count_q;
@@ -79,10 +79,12 @@ module idn_fifo_sync #(
   end
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_no_overflow: assert property (@(posedge clk_i) push |-> (count_q < CNT_BITS'(DEPTH)));
-  assert_no_underflow: assert property (@(posedge clk_i) pop |-> (count_q != '0));
-  assert_in_valid_held: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  default disable iff (!rst_ni); assert_no_overflow :
+  assert property (@(posedge clk_i) push |-> (count_q < CNT_BITS'(DEPTH)));
+  assert_no_underflow :
+  assert property (@(posedge clk_i) pop |-> (count_q != '0));
+  assert_in_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     (in_valid_i && !in_ready_o) |=> in_valid_i);
 `endif
 

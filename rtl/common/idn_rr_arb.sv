@@ -5,16 +5,16 @@
 // cannot change under a stalled consumer. Latency: zero. Handshake: req_i level, gnt_o
 // one-hot, ack_i per cycle.
 module idn_rr_arb #(
-  parameter int unsigned N        = 2,
-  localparam int unsigned IDX_BITS = (N <= 2) ? 1 : $clog2(N)
+    parameter  int unsigned N        = 2,
+    localparam int unsigned IDX_BITS = (N <= 2) ? 1 : $clog2(N)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic [N-1:0]          req_i,
-  input  logic                  ack_i,
-  output logic [N-1:0]          gnt_o,
-  output logic [IDX_BITS-1:0]   idx_o,
-  output logic                  valid_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [       N-1:0] req_i,
+    input  logic                ack_i,
+    output logic [       N-1:0] gnt_o,
+    output logic [IDX_BITS-1:0] idx_o,
+    output logic                valid_o
 );
 
   if (N < 1) begin : gen_n_check
@@ -22,13 +22,13 @@ module idn_rr_arb #(
   end
 
   // Priority mask: requesters at or above the pointer win first.
-  logic [N-1:0]        mask_q;
-  logic [N-1:0]        req_masked;
-  logic [N-1:0]        gnt_masked;
-  logic [N-1:0]        gnt_unmasked;
+  logic [       N-1:0] mask_q;
+  logic [       N-1:0] req_masked;
+  logic [       N-1:0] gnt_masked;
+  logic [       N-1:0] gnt_unmasked;
   logic [IDX_BITS-1:0] idx;
 
-  assign req_masked = req_i & mask_q;
+  assign req_masked   = req_i & mask_q;
 
   // Lowest set bit of each request vector.
   assign gnt_masked   = req_masked & (~req_masked + 1'b1);
@@ -41,8 +41,7 @@ module idn_rr_arb #(
   logic         hold_valid;
 
   assign hold_valid = hold_q && ((req_i & held_gnt_q) != '0);
-  assign gnt_o      = hold_valid ? held_gnt_q :
-                      (req_masked != '0) ? gnt_masked : gnt_unmasked;
+  assign gnt_o      = hold_valid ? held_gnt_q : (req_masked != '0) ? gnt_masked : gnt_unmasked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,12 +73,18 @@ module idn_rr_arb #(
   end
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_gnt_onehot: assert property (@(posedge clk_i) $onehot0(gnt_o));
-  assert_gnt_subset: assert property (@(posedge clk_i) (gnt_o & ~req_i) == '0);
-  assert_gnt_when_req: assert property (@(posedge clk_i) (req_i != '0) |-> (gnt_o != '0));
-  assert_gnt_held_until_ack: assert property (@(posedge clk_i)
-    (valid_o && !ack_i) ##1 ((req_i & $past(gnt_o)) != '0) |-> (gnt_o == $past(gnt_o)));
+  default disable iff (!rst_ni); assert_gnt_onehot :
+  assert property (@(posedge clk_i) $onehot0(gnt_o));
+  assert_gnt_subset :
+  assert property (@(posedge clk_i) (gnt_o & ~req_i) == '0);
+  assert_gnt_when_req :
+  assert property (@(posedge clk_i) (req_i != '0) |-> (gnt_o != '0));
+  assert_gnt_held_until_ack :
+  assert property (@(posedge clk_i) (valid_o && !ack_i) ##1 ((req_i & $past(
+      gnt_o
+  )) != '0) |-> (gnt_o == $past(
+      gnt_o
+  )));
 `endif
 
 endmodule

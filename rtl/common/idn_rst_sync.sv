@@ -1,11 +1,11 @@
 // idn_rst_sync: reset synchronizer. Asserts rst_no asynchronously with rst_ni and releases
 // it synchronously to clk_i after STAGES rising edges.
 module idn_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   if (STAGES < 2) begin : gen_stage_check

@@ -2,21 +2,21 @@
 // synchronized on its own: use it only for bits that are independent or Gray coded.
 // Latency: STAGES cycles. Reset value RESET_VALUE.
 module idn_sync #(
-  parameter int unsigned     WIDTH       = 1,
-  parameter int unsigned     STAGES      = 2,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned             WIDTH       = 1,
+    parameter int unsigned             STAGES      = 2,
+    parameter logic        [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [WIDTH-1:0] d_i,
-  output logic [WIDTH-1:0] q_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0] q_o
 );
 
   if (STAGES < 2) begin : gen_stage_check
     $error("idn_sync: STAGES must be at least 2");
   end
 
-  logic [WIDTH-1:0] stage_q [STAGES];
+  logic [WIDTH-1:0] stage_q[STAGES];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,17 +6,17 @@
 `define IDN_TYPEDEF_SVH
 
 // Width helpers (constant expressions of the configuration).
-`define IDN_TAG_W(C)    idn_cfg_pkg::tag_bits(C)
-`define IDN_DIE_W(C)    idn_cfg_pkg::die_bits(C)
-`define IDN_LDIE_W(C)   idn_cfg_pkg::ldie_bits(C)
-`define IDN_BLK_W(C)    idn_cfg_pkg::block_bits(C)
-`define IDN_PG_W(C)     idn_cfg_pkg::page_bits(C)
-`define IDN_SEC_W(C)    idn_cfg_pkg::sector_bits(C)
-`define IDN_FRAME_W(C)  idn_cfg_pkg::frame_bits(C)
-`define IDN_SLOT_W(C)   idn_cfg_pkg::slot_bits(C)
-`define IDN_WORD_W(C)   idn_cfg_pkg::word_bits(C)
-`define IDN_SGOFF_W(C)  idn_cfg_pkg::sg_off_bits(C)
-`define IDN_CTX_W       idn_cfg_pkg::CODEC_CTX_BITS
+`define IDN_TAG_W(C) idn_cfg_pkg::tag_bits(C)
+`define IDN_DIE_W(C) idn_cfg_pkg::die_bits(C)
+`define IDN_LDIE_W(C) idn_cfg_pkg::ldie_bits(C)
+`define IDN_BLK_W(C) idn_cfg_pkg::block_bits(C)
+`define IDN_PG_W(C) idn_cfg_pkg::page_bits(C)
+`define IDN_SEC_W(C) idn_cfg_pkg::sector_bits(C)
+`define IDN_FRAME_W(C) idn_cfg_pkg::frame_bits(C)
+`define IDN_SLOT_W(C) idn_cfg_pkg::slot_bits(C)
+`define IDN_WORD_W(C) idn_cfg_pkg::word_bits(C)
+`define IDN_SGOFF_W(C) idn_cfg_pkg::sg_off_bits(C)
+`define IDN_CTX_W idn_cfg_pkg::CODEC_CTX_BITS
 
 // AXI4 channels and the bundled request/response, pulp-style.
 `define IDN_TYPEDEF_AXI_CH(C)                                                              \

@@ -9,125 +9,125 @@ package idn_cfg_pkg;
   // Configuration struct. Packed so that it can be a parameter in every tool of the flow.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    int unsigned num_channels;         // NAND channels
-    int unsigned dies_per_channel;     // dies (one CE each) per channel
-    int unsigned num_tags;             // command tags in the tag table
-    int unsigned num_rings;            // submission rings in host memory
-    int unsigned die_queue_depth;      // scheduler queue entries per die
-    int unsigned desc_prefetch;        // descriptors fetched per ring burst at most
-    int unsigned axi_data_bits;        // AXI data width, also the buffer word width
-    int unsigned axi_addr_bits;        // AXI address width
-    int unsigned axi_id_bits;          // AXI ID width
-    int unsigned axi_max_reads;        // outstanding AXI read bursts, one ID each
-    int unsigned axi_max_writes;       // outstanding AXI write bursts, one ID each
-    int unsigned codec_lanes;          // combined encoder and syndrome lanes
-    int unsigned lane_bits;            // bits per cycle per lane (MPCN unrolling p)
-    int unsigned num_solvers;          // key equation solvers in the pool
-    int unsigned chien_engines;        // Chien search engines
-    int unsigned chien_par;            // positions per cycle per Chien engine
-    int unsigned gf_m;                 // field GF(2^m)
-    int unsigned gf_poly;              // primitive polynomial, bit m set
-    int unsigned sector_bytes;         // data bytes per sector
-    int unsigned meta_bytes;           // metadata bytes per sector
-    int unsigned t_min;                // smallest correction capability accepted
-    int unsigned t_max;                // largest correction capability accepted
-    int unsigned page_sectors;         // sectors per page (page size / sector size)
-    int unsigned buf_sectors;          // sector slots in the buffer
-    int unsigned buf_banks;            // buffer SRAM banks, word interleaved
-    int unsigned planes;               // planes per die
-    int unsigned blocks_per_die;       // erase blocks per die, plane in bit 0
-    int unsigned pages_per_block;      // pages per block
-    int unsigned dq_beats;             // DQ beats per core cycle at the PHY interface
-    int unsigned phy_tx_credits;       // entries of the PHY transmit FIFO
-    int unsigned retry_entries;        // read-retry table entries
+    int unsigned num_channels;      // NAND channels
+    int unsigned dies_per_channel;  // dies (one CE each) per channel
+    int unsigned num_tags;          // command tags in the tag table
+    int unsigned num_rings;         // submission rings in host memory
+    int unsigned die_queue_depth;   // scheduler queue entries per die
+    int unsigned desc_prefetch;     // descriptors fetched per ring burst at most
+    int unsigned axi_data_bits;     // AXI data width, also the buffer word width
+    int unsigned axi_addr_bits;     // AXI address width
+    int unsigned axi_id_bits;       // AXI ID width
+    int unsigned axi_max_reads;     // outstanding AXI read bursts, one ID each
+    int unsigned axi_max_writes;    // outstanding AXI write bursts, one ID each
+    int unsigned codec_lanes;       // combined encoder and syndrome lanes
+    int unsigned lane_bits;         // bits per cycle per lane (MPCN unrolling p)
+    int unsigned num_solvers;       // key equation solvers in the pool
+    int unsigned chien_engines;     // Chien search engines
+    int unsigned chien_par;         // positions per cycle per Chien engine
+    int unsigned gf_m;              // field GF(2^m)
+    int unsigned gf_poly;           // primitive polynomial, bit m set
+    int unsigned sector_bytes;      // data bytes per sector
+    int unsigned meta_bytes;        // metadata bytes per sector
+    int unsigned t_min;             // smallest correction capability accepted
+    int unsigned t_max;             // largest correction capability accepted
+    int unsigned page_sectors;      // sectors per page (page size / sector size)
+    int unsigned buf_sectors;       // sector slots in the buffer
+    int unsigned buf_banks;         // buffer SRAM banks, word interleaved
+    int unsigned planes;            // planes per die
+    int unsigned blocks_per_die;    // erase blocks per die, plane in bit 0
+    int unsigned pages_per_block;   // pages per block
+    int unsigned dq_beats;          // DQ beats per core cycle at the PHY interface
+    int unsigned phy_tx_credits;    // entries of the PHY transmit FIFO
+    int unsigned retry_entries;     // read-retry table entries
   } idn_cfg_t;
 
   // ---------------------------------------------------------------------------------------
   // Fixed sizes shared by both configurations (the specification's figures).
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned CRC_BYTES      = 4;    // CRC-32 over data and metadata
-  localparam int unsigned DESC_BYTES     = 64;   // submission descriptor
-  localparam int unsigned CPL_BYTES      = 16;   // completion entry
-  localparam int unsigned SG_SEGMENTS    = 8;    // scatter segments per descriptor
-  localparam int unsigned GRANULE_BYTES  = 64;   // scatter segment address and length unit
-  localparam int unsigned SEG_MAX_GRAN   = 64;   // 4 KiB per segment at most
-  localparam int unsigned T_BITS         = 7;    // width of a t field
-  localparam int unsigned DQ_BITS        = 8;    // NAND bus width per beat
-  localparam int unsigned NUM_OPCODES    = 32;   // opcode table entries
-  localparam int unsigned REG_ADDR_BITS  = 12;   // APB register space, 4 KiB
-  localparam int unsigned RING_IDX_BITS  = 16;   // ring head and tail indices
-  localparam int unsigned HOST_ADDR_BITS = 48;   // host address width in descriptors
-  localparam int unsigned CODEC_CTX_BITS = 5;    // codec sector contexts in flight, 32 at most
+  localparam int unsigned CRC_BYTES = 4;  // CRC-32 over data and metadata
+  localparam int unsigned DESC_BYTES = 64;  // submission descriptor
+  localparam int unsigned CPL_BYTES = 16;  // completion entry
+  localparam int unsigned SG_SEGMENTS = 8;  // scatter segments per descriptor
+  localparam int unsigned GRANULE_BYTES = 64;  // scatter segment address and length unit
+  localparam int unsigned SEG_MAX_GRAN = 64;  // 4 KiB per segment at most
+  localparam int unsigned T_BITS = 7;  // width of a t field
+  localparam int unsigned DQ_BITS = 8;  // NAND bus width per beat
+  localparam int unsigned NUM_OPCODES = 32;  // opcode table entries
+  localparam int unsigned REG_ADDR_BITS = 12;  // APB register space, 4 KiB
+  localparam int unsigned RING_IDX_BITS = 16;  // ring head and tail indices
+  localparam int unsigned HOST_ADDR_BITS = 48;  // host address width in descriptors
+  localparam int unsigned CODEC_CTX_BITS = 5;  // codec sector contexts in flight, 32 at most
 
   // ---------------------------------------------------------------------------------------
   // Shipped configurations.
   // ---------------------------------------------------------------------------------------
   localparam idn_cfg_t CFG_DATACENTER = '{
-    num_channels:     8,
-    dies_per_channel: 4,
-    num_tags:         256,
-    num_rings:        4,
-    die_queue_depth:  8,
-    desc_prefetch:    4,
-    axi_data_bits:    512,
-    axi_addr_bits:    48,
-    axi_id_bits:      6,
-    axi_max_reads:    32,
-    axi_max_writes:   16,
-    codec_lanes:      4,
-    lane_bits:        64,
-    num_solvers:      4,
-    chien_engines:    4,
-    chien_par:        64,
-    gf_m:             14,
-    gf_poly:          32'h4443,  // x^14 + x^10 + x^6 + x + 1
-    sector_bytes:     1024,
-    meta_bytes:       12,
-    t_min:            4,
-    t_max:            72,
-    page_sectors:     16,
-    buf_sectors:      384,
-    buf_banks:        4,
-    planes:           2,
-    blocks_per_die:   2048,
-    pages_per_block:  512,
-    dq_beats:         4,
-    phy_tx_credits:   8,
-    retry_entries:    16
+      num_channels: 8,
+      dies_per_channel: 4,
+      num_tags: 256,
+      num_rings: 4,
+      die_queue_depth: 8,
+      desc_prefetch: 4,
+      axi_data_bits: 512,
+      axi_addr_bits: 48,
+      axi_id_bits: 6,
+      axi_max_reads: 32,
+      axi_max_writes: 16,
+      codec_lanes: 4,
+      lane_bits: 64,
+      num_solvers: 4,
+      chien_engines: 4,
+      chien_par: 64,
+      gf_m: 14,
+      gf_poly: 32'h4443,  // x^14 + x^10 + x^6 + x + 1
+      sector_bytes: 1024,
+      meta_bytes: 12,
+      t_min: 4,
+      t_max: 72,
+      page_sectors: 16,
+      buf_sectors: 384,
+      buf_banks: 4,
+      planes: 2,
+      blocks_per_die: 2048,
+      pages_per_block: 512,
+      dq_beats: 4,
+      phy_tx_credits: 8,
+      retry_entries: 16
   };
 
   localparam idn_cfg_t CFG_BOOT = '{
-    num_channels:     2,
-    dies_per_channel: 2,
-    num_tags:         16,
-    num_rings:        4,
-    die_queue_depth:  8,
-    desc_prefetch:    2,
-    axi_data_bits:    64,
-    axi_addr_bits:    48,
-    axi_id_bits:      6,
-    axi_max_reads:    8,
-    axi_max_writes:   4,
-    codec_lanes:      1,
-    lane_bits:        16,
-    num_solvers:      1,
-    chien_engines:    1,
-    chien_par:        16,
-    gf_m:             13,
-    gf_poly:          32'h201B,  // x^13 + x^4 + x^3 + x + 1
-    sector_bytes:     512,
-    meta_bytes:       12,
-    t_min:            4,
-    t_max:            8,
-    page_sectors:     4,
-    buf_sectors:      16,
-    buf_banks:        2,
-    planes:           2,
-    blocks_per_die:   1024,
-    pages_per_block:  64,
-    dq_beats:         4,
-    phy_tx_credits:   8,
-    retry_entries:    16
+      num_channels: 2,
+      dies_per_channel: 2,
+      num_tags: 16,
+      num_rings: 4,
+      die_queue_depth: 8,
+      desc_prefetch: 2,
+      axi_data_bits: 64,
+      axi_addr_bits: 48,
+      axi_id_bits: 6,
+      axi_max_reads: 8,
+      axi_max_writes: 4,
+      codec_lanes: 1,
+      lane_bits: 16,
+      num_solvers: 1,
+      chien_engines: 1,
+      chien_par: 16,
+      gf_m: 13,
+      gf_poly: 32'h201B,  // x^13 + x^4 + x^3 + x + 1
+      sector_bytes: 512,
+      meta_bytes: 12,
+      t_min: 4,
+      t_max: 8,
+      page_sectors: 4,
+      buf_sectors: 16,
+      buf_banks: 2,
+      planes: 2,
+      blocks_per_die: 1024,
+      pages_per_block: 64,
+      dq_beats: 4,
+      phy_tx_credits: 8,
+      retry_entries: 16
   };
 
   // ---------------------------------------------------------------------------------------

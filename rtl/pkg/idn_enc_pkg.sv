@@ -29,8 +29,8 @@ package idn_enc_pkg;
   localparam int unsigned SEG_BITS = $bits(sg_seg_t);
 
   typedef struct packed {
-    sg_seg_t [SG_SEGMENTS-1:0] seg;        // bytes 16..63, segment 0 lowest
-    logic [31:0]               user_meta;  // dw3
+    sg_seg_t [SG_SEGMENTS-1:0] seg;          // bytes 16..63, segment 0 lowest
+    logic [31:0]               user_meta;    // dw3
     logic [11:0]               rsvd2;
     logic [3:0]                seg_count;
     logic [15:0]               sector_mask;
@@ -103,11 +103,11 @@ package idn_enc_pkg;
   } nand_status_e;
 
   // ONFI status register bits.
-  localparam int unsigned SR_FAIL  = 0;
+  localparam int unsigned SR_FAIL = 0;
   localparam int unsigned SR_FAILC = 1;
-  localparam int unsigned SR_ARDY  = 5;
-  localparam int unsigned SR_RDY   = 6;
-  localparam int unsigned SR_WP_N  = 7;
+  localparam int unsigned SR_ARDY = 5;
+  localparam int unsigned SR_RDY = 6;
+  localparam int unsigned SR_WP_N = 7;
 
   // ---------------------------------------------------------------------------------------
   // Opcode table: index, reset value, and whether the entry has a default.
@@ -174,122 +174,122 @@ package idn_enc_pkg;
   // ---------------------------------------------------------------------------------------
   // Register map (APB byte offsets, 32-bit registers). See doc/registers.rst.
   // ---------------------------------------------------------------------------------------
-  localparam logic [11:0] REG_ID             = 12'h000;  // RO "IDNF"
-  localparam logic [11:0] REG_CFG_INFO       = 12'h004;  // RO configuration summary
-  localparam logic [11:0] REG_CTRL           = 12'h008;
-  localparam logic [11:0] REG_STATUS         = 12'h00C;  // RO
-  localparam logic [11:0] REG_ERR_CAUSE      = 12'h010;  // W1C
-  localparam logic [11:0] REG_IRQ_STATUS     = 12'h014;  // W1C
-  localparam logic [11:0] REG_IRQ_ENABLE     = 12'h018;
-  localparam logic [11:0] REG_IRQ_COAL       = 12'h01C;
-  localparam logic [11:0] REG_ABORT          = 12'h020;  // WO, write starts an abort
-  localparam logic [11:0] REG_ERASED_THRESH  = 12'h024;
-  localparam logic [11:0] REG_SCRAMBLE_KEY   = 12'h028;
-  localparam logic [11:0] REG_POLL_INTERVAL  = 12'h02C;
-  localparam logic [11:0] REG_TIMEOUT_READ   = 12'h030;
-  localparam logic [11:0] REG_TIMEOUT_PROG   = 12'h034;
-  localparam logic [11:0] REG_TIMEOUT_ERASE  = 12'h038;
-  localparam logic [11:0] REG_TIMEOUT_MISC   = 12'h03C;
-  localparam logic [11:0] REG_T_WC           = 12'h040;
-  localparam logic [11:0] REG_T_ADL          = 12'h044;
-  localparam logic [11:0] REG_T_WHR          = 12'h048;
-  localparam logic [11:0] REG_T_RHW          = 12'h04C;
-  localparam logic [11:0] REG_T_WB           = 12'h050;
-  localparam logic [11:0] REG_T_CCS          = 12'h054;
-  localparam logic [11:0] REG_T_RR           = 12'h058;
-  localparam logic [11:0] REG_T_FEAT         = 12'h05C;
-  localparam logic [11:0] REG_T_DBSY         = 12'h060;
-  localparam logic [11:0] REG_RING_BASE      = 12'h080;  // + 16 r: BASE_LO, +4 BASE_HI
-  localparam logic [11:0] REG_RING_SIZE      = 12'h088;  // + 16 r: [3:0] log2 size [15:8] weight
-  localparam logic [11:0] REG_RING_DOORBELL  = 12'h08C;  // + 16 r: new tail index
-  localparam logic [11:0] REG_CPL_BASE_LO    = 12'h0C0;
-  localparam logic [11:0] REG_CPL_BASE_HI    = 12'h0C4;
-  localparam logic [11:0] REG_CPL_SIZE       = 12'h0C8;  // [3:0] log2 size
-  localparam logic [11:0] REG_CPL_HEAD       = 12'h0CC;  // firmware's consumed index
-  localparam logic [11:0] REG_CPL_TAIL       = 12'h0D0;  // RO
-  localparam logic [11:0] REG_RING_HEAD      = 12'h0E0;  // + 4 r, RO
-  localparam logic [11:0] REG_OPCODE         = 12'h100;  // + 4 i: [7:0] opcode [8] valid
-  localparam logic [11:0] REG_RETRY_FEAT     = 12'h180;  // [7:0] feature address [8] valid
-  localparam logic [11:0] REG_RETRY_DEFAULT  = 12'h184;  // P1..P4 written after a retry
-  localparam logic [11:0] REG_RETRY_TABLE    = 12'h1C0;  // + 4 i: P1..P4 of entry i
-  localparam logic [11:0] REG_STAT_CPL       = 12'h200;  // RO completions written
-  localparam logic [11:0] REG_STAT_CORR      = 12'h204;  // RO corrected bits, total
+  localparam logic [11:0] REG_ID = 12'h000;  // RO "IDNF"
+  localparam logic [11:0] REG_CFG_INFO = 12'h004;  // RO configuration summary
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;  // RO
+  localparam logic [11:0] REG_ERR_CAUSE = 12'h010;  // W1C
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h014;  // W1C
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h018;
+  localparam logic [11:0] REG_IRQ_COAL = 12'h01C;
+  localparam logic [11:0] REG_ABORT = 12'h020;  // WO, write starts an abort
+  localparam logic [11:0] REG_ERASED_THRESH = 12'h024;
+  localparam logic [11:0] REG_SCRAMBLE_KEY = 12'h028;
+  localparam logic [11:0] REG_POLL_INTERVAL = 12'h02C;
+  localparam logic [11:0] REG_TIMEOUT_READ = 12'h030;
+  localparam logic [11:0] REG_TIMEOUT_PROG = 12'h034;
+  localparam logic [11:0] REG_TIMEOUT_ERASE = 12'h038;
+  localparam logic [11:0] REG_TIMEOUT_MISC = 12'h03C;
+  localparam logic [11:0] REG_T_WC = 12'h040;
+  localparam logic [11:0] REG_T_ADL = 12'h044;
+  localparam logic [11:0] REG_T_WHR = 12'h048;
+  localparam logic [11:0] REG_T_RHW = 12'h04C;
+  localparam logic [11:0] REG_T_WB = 12'h050;
+  localparam logic [11:0] REG_T_CCS = 12'h054;
+  localparam logic [11:0] REG_T_RR = 12'h058;
+  localparam logic [11:0] REG_T_FEAT = 12'h05C;
+  localparam logic [11:0] REG_T_DBSY = 12'h060;
+  localparam logic [11:0] REG_RING_BASE = 12'h080;  // + 16 r: BASE_LO, +4 BASE_HI
+  localparam logic [11:0] REG_RING_SIZE = 12'h088;  // + 16 r: [3:0] log2 size [15:8] weight
+  localparam logic [11:0] REG_RING_DOORBELL = 12'h08C;  // + 16 r: new tail index
+  localparam logic [11:0] REG_CPL_BASE_LO = 12'h0C0;
+  localparam logic [11:0] REG_CPL_BASE_HI = 12'h0C4;
+  localparam logic [11:0] REG_CPL_SIZE = 12'h0C8;  // [3:0] log2 size
+  localparam logic [11:0] REG_CPL_HEAD = 12'h0CC;  // firmware's consumed index
+  localparam logic [11:0] REG_CPL_TAIL = 12'h0D0;  // RO
+  localparam logic [11:0] REG_RING_HEAD = 12'h0E0;  // + 4 r, RO
+  localparam logic [11:0] REG_OPCODE = 12'h100;  // + 4 i: [7:0] opcode [8] valid
+  localparam logic [11:0] REG_RETRY_FEAT = 12'h180;  // [7:0] feature address [8] valid
+  localparam logic [11:0] REG_RETRY_DEFAULT = 12'h184;  // P1..P4 written after a retry
+  localparam logic [11:0] REG_RETRY_TABLE = 12'h1C0;  // + 4 i: P1..P4 of entry i
+  localparam logic [11:0] REG_STAT_CPL = 12'h200;  // RO completions written
+  localparam logic [11:0] REG_STAT_CORR = 12'h204;  // RO corrected bits, total
 
   localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
 
   // CTRL bits.
-  localparam int unsigned CTRL_ENABLE      = 0;
-  localparam int unsigned CTRL_SCRAMBLE    = 1;
-  localparam int unsigned CTRL_SUSPEND     = 2;
-  localparam int unsigned CTRL_POLL_RB     = 3;  // 1: wait on R/B, 0: poll status
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_SCRAMBLE = 1;
+  localparam int unsigned CTRL_SUSPEND = 2;
+  localparam int unsigned CTRL_POLL_RB = 3;  // 1: wait on R/B, 0: poll status
 
   // ERR_CAUSE bits.
-  localparam int unsigned ERR_DOORBELL     = 0;  // doorbell index past the ring size
-  localparam int unsigned ERR_DESC_AXI     = 1;  // AXI error on a descriptor fetch
-  localparam int unsigned ERR_CPL_AXI      = 2;  // AXI error on a completion write
-  localparam int unsigned ERR_BITS         = 8;
+  localparam int unsigned ERR_DOORBELL = 0;  // doorbell index past the ring size
+  localparam int unsigned ERR_DESC_AXI = 1;  // AXI error on a descriptor fetch
+  localparam int unsigned ERR_CPL_AXI = 2;  // AXI error on a completion write
+  localparam int unsigned ERR_BITS = 8;
 
   // IRQ bits.
-  localparam int unsigned IRQ_CPL          = 0;
-  localparam int unsigned IRQ_ERR          = 1;
+  localparam int unsigned IRQ_CPL = 0;
+  localparam int unsigned IRQ_ERR = 1;
 
   // ---------------------------------------------------------------------------------------
   // Register struct: what the register file drives into the core units. Static while the
   // block is enabled; firmware changes timings and tables only while idle.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                                 enable;
-    logic                                 scramble_en;
-    logic                                 suspend_en;
-    logic                                 poll_rb;
-    logic [15:0]                          erased_thresh;
-    logic [15:0]                          scramble_key;
-    logic [15:0]                          poll_interval;
-    logic [31:0]                          timeout_read;
-    logic [31:0]                          timeout_prog;
-    logic [31:0]                          timeout_erase;
-    logic [31:0]                          timeout_misc;
-    logic [15:0]                          t_wc;
-    logic [15:0]                          t_adl;
-    logic [15:0]                          t_whr;
-    logic [15:0]                          t_rhw;
-    logic [15:0]                          t_wb;
-    logic [15:0]                          t_ccs;
-    logic [15:0]                          t_rr;
-    logic [15:0]                          t_feat;
-    logic [15:0]                          t_dbsy;
-    logic [3:0][HOST_ADDR_BITS-1:0]       ring_base;
-    logic [3:0][3:0]                      ring_size_log2;
-    logic [3:0][7:0]                      ring_weight;
-    logic [HOST_ADDR_BITS-1:0]            cpl_base;
-    logic [3:0]                           cpl_size_log2;
-    logic [RING_IDX_BITS-1:0]             cpl_head;
-    logic [7:0]                           irq_coal_count;
-    logic [23:0]                          irq_coal_timeout;
-    logic [NUM_OPCODES-1:0][7:0]          opcode;
-    logic [NUM_OPCODES-1:0]               opcode_valid;
-    logic [7:0]                           retry_feat_addr;
-    logic                                 retry_feat_valid;
-    logic [31:0]                          retry_default;
-    logic [15:0][31:0]                    retry_table;
+    logic                           enable;
+    logic                           scramble_en;
+    logic                           suspend_en;
+    logic                           poll_rb;
+    logic [15:0]                    erased_thresh;
+    logic [15:0]                    scramble_key;
+    logic [15:0]                    poll_interval;
+    logic [31:0]                    timeout_read;
+    logic [31:0]                    timeout_prog;
+    logic [31:0]                    timeout_erase;
+    logic [31:0]                    timeout_misc;
+    logic [15:0]                    t_wc;
+    logic [15:0]                    t_adl;
+    logic [15:0]                    t_whr;
+    logic [15:0]                    t_rhw;
+    logic [15:0]                    t_wb;
+    logic [15:0]                    t_ccs;
+    logic [15:0]                    t_rr;
+    logic [15:0]                    t_feat;
+    logic [15:0]                    t_dbsy;
+    logic [3:0][HOST_ADDR_BITS-1:0] ring_base;
+    logic [3:0][3:0]                ring_size_log2;
+    logic [3:0][7:0]                ring_weight;
+    logic [HOST_ADDR_BITS-1:0]      cpl_base;
+    logic [3:0]                     cpl_size_log2;
+    logic [RING_IDX_BITS-1:0]       cpl_head;
+    logic [7:0]                     irq_coal_count;
+    logic [23:0]                    irq_coal_timeout;
+    logic [NUM_OPCODES-1:0][7:0]    opcode;
+    logic [NUM_OPCODES-1:0]         opcode_valid;
+    logic [7:0]                     retry_feat_addr;
+    logic                           retry_feat_valid;
+    logic [31:0]                    retry_default;
+    logic [15:0][31:0]              retry_table;
   } idn_regs_t;
 
   // Pulses from the register file into the front end.
   typedef struct packed {
-    logic [3:0]                           doorbell;      // ring r tail written (valid)
-    logic [3:0][RING_IDX_BITS-1:0]        ring_tail;     // accepted tail per ring
-    logic                                 abort_req;     // abort requested (pulse)
-    logic [7:0]                           abort_tag;
+    logic [3:0]                    doorbell;   // ring r tail written (valid)
+    logic [3:0][RING_IDX_BITS-1:0] ring_tail;  // accepted tail per ring
+    logic                          abort_req;  // abort requested (pulse)
+    logic [7:0]                    abort_tag;
   } idn_reg_cmd_t;
 
   // Status from the front end into the register file.
   typedef struct packed {
-    logic [3:0][RING_IDX_BITS-1:0]        ring_head;     // next descriptor to fetch
-    logic [RING_IDX_BITS-1:0]             cpl_tail;      // next completion slot
-    logic                                 cpl_written;   // one completion written (pulse)
-    logic [15:0]                          corrected_bits;  // added this cycle
-    logic [ERR_BITS-1:0]                  err_set;       // error causes (pulses)
-    logic                                 idle;          // nothing in flight
+    logic [3:0][RING_IDX_BITS-1:0] ring_head;       // next descriptor to fetch
+    logic [RING_IDX_BITS-1:0]      cpl_tail;        // next completion slot
+    logic                          cpl_written;     // one completion written (pulse)
+    logic [15:0]                   corrected_bits;  // added this cycle
+    logic [ERR_BITS-1:0]           err_set;         // error causes (pulses)
+    logic                          idle;            // nothing in flight
   } idn_fe_status_t;
 
   // ---------------------------------------------------------------------------------------
@@ -341,11 +341,11 @@ package idn_enc_pkg;
   } dma_kind_e;
 
   // AXI response codes.
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
   // ---------------------------------------------------------------------------------------
   // Page-seeded scrambler: 16-bit Fibonacci LFSR x^16 + x^15 + x^13 + x^4 + 1, re-seeded at
@@ -353,8 +353,7 @@ package idn_enc_pkg;
   // s = {s[14:0], s[15] ^ s[14] ^ s[12] ^ s[3]}. A byte takes eight steps, the first output
   // bit is the byte's bit 7. Data byte XOR keystream byte, every byte of the transfer.
   // ---------------------------------------------------------------------------------------
-  function automatic logic [15:0] scramble_seed(input logic [23:0] row,
-                                                input logic [3:0]  sector,
+  function automatic logic [15:0] scramble_seed(input logic [23:0] row, input logic [3:0] sector,
                                                 input logic [15:0] key);
     logic [15:0] seed;
     seed = row[15:0] ^ {sector, row[23:16], 4'h0} ^ key;

@@ -8,23 +8,23 @@
 // APB: zero wait states (PREADY high in every access phase); PSLVERR on an unmapped address.
 // Latency: a write takes effect the cycle after its access phase; reads are combinational.
 module idn_regfile #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
-  parameter type                   apb_req_t = logic,
-  parameter type                   apb_rsp_t = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   apb_req_t = logic,
+    parameter type                   apb_rsp_t = logic
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  // APB4 slave
-  input  apb_req_t                    apb_req_i,
-  output apb_rsp_t                    apb_rsp_o,
-  // Register outputs to the units
-  output idn_enc_pkg::idn_regs_t      regs_o,
-  output idn_enc_pkg::idn_reg_cmd_t   reg_cmd_o,
-  // Status from the front end
-  input  idn_enc_pkg::idn_fe_status_t fe_status_i,
-  // Interrupts (core domain, level)
-  output logic                        irq_cpl_o,
-  output logic                        irq_err_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // APB4 slave
+    input  apb_req_t                    apb_req_i,
+    output apb_rsp_t                    apb_rsp_o,
+    // Register outputs to the units
+    output idn_enc_pkg::idn_regs_t      regs_o,
+    output idn_enc_pkg::idn_reg_cmd_t   reg_cmd_o,
+    // Status from the front end
+    input  idn_enc_pkg::idn_fe_status_t fe_status_i,
+    // Interrupts (core domain, level)
+    output logic                        irq_cpl_o,
+    output logic                        irq_err_o
 );
 
   import idn_cfg_pkg::*;
@@ -37,34 +37,34 @@ module idn_regfile #(
     $error("idn_regfile: apb_req_t and apb_rsp_t must be overridden");
   end
 
-  localparam int unsigned NUM_RINGS      = 4;
-  localparam int unsigned RETRY_ENTRIES  = 16;
-  localparam int unsigned BASE_LO_BITS   = 32;
-  localparam int unsigned BASE_HI_BITS   = HOST_ADDR_BITS - BASE_LO_BITS;
-  localparam int unsigned ALIGN_BITS     = 6;   // rings and completion queue 64 B aligned
-  localparam int unsigned MAX_LOG2_SIZE  = 12;  // 4,096 entries per ring at most
-  localparam int unsigned MIN_LOG2_SIZE  = 1;
+  localparam int unsigned NUM_RINGS = 4;
+  localparam int unsigned RETRY_ENTRIES = 16;
+  localparam int unsigned BASE_LO_BITS = 32;
+  localparam int unsigned BASE_HI_BITS = HOST_ADDR_BITS - BASE_LO_BITS;
+  localparam int unsigned ALIGN_BITS = 6;  // rings and completion queue 64 B aligned
+  localparam int unsigned MAX_LOG2_SIZE = 12;  // 4,096 entries per ring at most
+  localparam int unsigned MIN_LOG2_SIZE = 1;
 
   // Reset values of the timing and time-out registers (cycles).
-  localparam logic [15:0] RST_T_WC          = 16'd2;
-  localparam logic [15:0] RST_T_ADL         = 16'd8;
-  localparam logic [15:0] RST_T_WHR         = 16'd8;
-  localparam logic [15:0] RST_T_RHW         = 16'd8;
-  localparam logic [15:0] RST_T_WB          = 16'd8;
-  localparam logic [15:0] RST_T_CCS         = 16'd8;
-  localparam logic [15:0] RST_T_RR          = 16'd4;
-  localparam logic [15:0] RST_T_FEAT        = 16'd400;
-  localparam logic [15:0] RST_T_DBSY        = 16'd200;
+  localparam logic [15:0] RST_T_WC = 16'd2;
+  localparam logic [15:0] RST_T_ADL = 16'd8;
+  localparam logic [15:0] RST_T_WHR = 16'd8;
+  localparam logic [15:0] RST_T_RHW = 16'd8;
+  localparam logic [15:0] RST_T_WB = 16'd8;
+  localparam logic [15:0] RST_T_CCS = 16'd8;
+  localparam logic [15:0] RST_T_RR = 16'd4;
+  localparam logic [15:0] RST_T_FEAT = 16'd400;
+  localparam logic [15:0] RST_T_DBSY = 16'd200;
   localparam logic [15:0] RST_POLL_INTERVAL = 16'd64;
-  localparam logic [31:0] RST_TIMEOUT_READ  = 32'd200_000;
-  localparam logic [31:0] RST_TIMEOUT_PROG  = 32'd1_000_000;
+  localparam logic [31:0] RST_TIMEOUT_READ = 32'd200_000;
+  localparam logic [31:0] RST_TIMEOUT_PROG = 32'd1_000_000;
   localparam logic [31:0] RST_TIMEOUT_ERASE = 32'd4_000_000;
-  localparam logic [31:0] RST_TIMEOUT_MISC  = 32'd200_000;
+  localparam logic [31:0] RST_TIMEOUT_MISC = 32'd200_000;
   localparam logic [15:0] RST_ERASED_THRESH = 16'd64;
-  localparam logic [15:0] RST_SCRAMBLE_KEY  = 16'h5A5A;
-  localparam logic [3:0]  RST_RING_LOG2     = 4'd4;
-  localparam logic [7:0]  RST_RING_WEIGHT   = 8'd1;
-  localparam logic [7:0]  RST_COAL_COUNT    = 8'd1;
+  localparam logic [15:0] RST_SCRAMBLE_KEY = 16'h5A5A;
+  localparam logic [3:0] RST_RING_LOG2 = 4'd4;
+  localparam logic [7:0] RST_RING_WEIGHT = 8'd1;
+  localparam logic [7:0] RST_COAL_COUNT = 8'd1;
 
   // ---------------------------------------------------------------------------------------
   // APB access decode
@@ -78,23 +78,22 @@ module idn_regfile #(
   logic [31:0] rdata;
 
   // PPROT does not restrict access to this register file.
-  logic unused_pprot;
+  logic        unused_pprot;
 
   assign unused_pprot = ^apb_req_i.pprot;
-  assign access = apb_req_i.psel && apb_req_i.penable;
-  assign wr     = access && apb_req_i.pwrite;
-  assign addr   = {apb_req_i.paddr[11:2], 2'b00};
-  assign wdata  = apb_req_i.pwdata;
+  assign access       = apb_req_i.psel && apb_req_i.penable;
+  assign wr           = access && apb_req_i.pwrite;
+  assign addr         = {apb_req_i.paddr[11:2], 2'b00};
+  assign wdata        = apb_req_i.pwdata;
 
   always_comb begin
     for (int unsigned b = 0; b < 4; b++) begin
-      wmask[8*b +: 8] = {8{apb_req_i.pstrb[b]}};
+      wmask[8*b+:8] = {8{apb_req_i.pstrb[b]}};
     end
   end
 
   // Merge a write into a register image under the byte strobes.
-  function automatic logic [31:0] merge(input logic [31:0] old_value,
-                                        input logic [31:0] new_value,
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
                                         input logic [31:0] mask);
     return (old_value & ~mask) | (new_value & mask);
   endfunction
@@ -128,67 +127,66 @@ module idn_regfile #(
   logic       in_retry;
   logic [3:0] retry_sel;
 
-  assign in_ring      = (addr >= REG_RING_BASE) && (addr < REG_RING_BASE + 12'(NUM_RINGS * 16));
-  assign ring_sel     = addr[5:4];
-  assign ring_off     = addr[3:0];
+  assign in_ring = (addr >= REG_RING_BASE) && (addr < REG_RING_BASE + 12'(NUM_RINGS * 16));
+  assign ring_sel = addr[5:4];
+  assign ring_off = addr[3:0];
   assign in_ring_head = (addr >= REG_RING_HEAD) && (addr < REG_RING_HEAD + 12'(NUM_RINGS * 4));
-  assign in_opcode    = (addr >= REG_OPCODE) && (addr < REG_OPCODE + 12'(NUM_OPCODES * 4));
-  assign opcode_sel   = addr[6:2];
-  assign in_retry     = (addr >= REG_RETRY_TABLE) &&
-                        (addr < REG_RETRY_TABLE + 12'(RETRY_ENTRIES * 4));
-  assign retry_sel    = addr[5:2];
+  assign in_opcode = (addr >= REG_OPCODE) && (addr < REG_OPCODE + 12'(NUM_OPCODES * 4));
+  assign opcode_sel = addr[6:2];
+  assign in_retry = (addr >= REG_RETRY_TABLE) && (addr < REG_RETRY_TABLE + 12'(RETRY_ENTRIES * 4));
+  assign retry_sel = addr[5:2];
 
   // ---------------------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------------------
-  logic [3:0]                          ctrl_q;
-  logic [ERR_BITS-1:0]                 err_cause_q;
-  logic [1:0]                          irq_status_q;
-  logic [1:0]                          irq_enable_q;
-  logic [7:0]                          coal_count_q;
-  logic [23:0]                         coal_timeout_q;
-  logic [15:0]                         erased_thresh_q;
-  logic [15:0]                         scramble_key_q;
-  logic [15:0]                         poll_interval_q;
-  logic [31:0]                         timeout_read_q;
-  logic [31:0]                         timeout_prog_q;
-  logic [31:0]                         timeout_erase_q;
-  logic [31:0]                         timeout_misc_q;
-  logic [15:0]                         t_wc_q;
-  logic [15:0]                         t_adl_q;
-  logic [15:0]                         t_whr_q;
-  logic [15:0]                         t_rhw_q;
-  logic [15:0]                         t_wb_q;
-  logic [15:0]                         t_ccs_q;
-  logic [15:0]                         t_rr_q;
-  logic [15:0]                         t_feat_q;
-  logic [15:0]                         t_dbsy_q;
-  logic [NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
-  logic [NUM_RINGS-1:0][3:0]           ring_log2_q;
-  logic [NUM_RINGS-1:0][7:0]           ring_weight_q;
-  logic [NUM_RINGS-1:0][RING_IDX_BITS-1:0] ring_tail_q;
-  logic [HOST_ADDR_BITS-1:0]           cpl_base_q;
-  logic [3:0]                          cpl_log2_q;
-  logic [RING_IDX_BITS-1:0]            cpl_head_q;
-  logic [NUM_OPCODES-1:0][7:0]         opcode_q;
-  logic [NUM_OPCODES-1:0]              opcode_valid_q;
-  logic [7:0]                          retry_feat_q;
-  logic                                retry_feat_valid_q;
-  logic [31:0]                         retry_default_q;
-  logic [RETRY_ENTRIES-1:0][31:0]      retry_table_q;
-  logic [31:0]                         stat_cpl_q;
-  logic [31:0]                         stat_corr_q;
+  logic [               3:0]                     ctrl_q;
+  logic [      ERR_BITS-1:0]                     err_cause_q;
+  logic [               1:0]                     irq_status_q;
+  logic [               1:0]                     irq_enable_q;
+  logic [               7:0]                     coal_count_q;
+  logic [              23:0]                     coal_timeout_q;
+  logic [              15:0]                     erased_thresh_q;
+  logic [              15:0]                     scramble_key_q;
+  logic [              15:0]                     poll_interval_q;
+  logic [              31:0]                     timeout_read_q;
+  logic [              31:0]                     timeout_prog_q;
+  logic [              31:0]                     timeout_erase_q;
+  logic [              31:0]                     timeout_misc_q;
+  logic [              15:0]                     t_wc_q;
+  logic [              15:0]                     t_adl_q;
+  logic [              15:0]                     t_whr_q;
+  logic [              15:0]                     t_rhw_q;
+  logic [              15:0]                     t_wb_q;
+  logic [              15:0]                     t_ccs_q;
+  logic [              15:0]                     t_rr_q;
+  logic [              15:0]                     t_feat_q;
+  logic [              15:0]                     t_dbsy_q;
+  logic [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
+  logic [     NUM_RINGS-1:0][               3:0] ring_log2_q;
+  logic [     NUM_RINGS-1:0][               7:0] ring_weight_q;
+  logic [     NUM_RINGS-1:0][ RING_IDX_BITS-1:0] ring_tail_q;
+  logic [HOST_ADDR_BITS-1:0]                     cpl_base_q;
+  logic [               3:0]                     cpl_log2_q;
+  logic [ RING_IDX_BITS-1:0]                     cpl_head_q;
+  logic [   NUM_OPCODES-1:0][               7:0] opcode_q;
+  logic [   NUM_OPCODES-1:0]                     opcode_valid_q;
+  logic [               7:0]                     retry_feat_q;
+  logic                                          retry_feat_valid_q;
+  logic [              31:0]                     retry_default_q;
+  logic [ RETRY_ENTRIES-1:0][              31:0] retry_table_q;
+  logic [              31:0]                     stat_cpl_q;
+  logic [              31:0]                     stat_corr_q;
 
   // Write strobes per register.
-  logic       wr_err_cause;
-  logic       wr_irq_status;
-  logic       wr_abort;
-  logic       wr_ring_base_lo;
-  logic       wr_ring_base_hi;
-  logic       wr_ring_size;
-  logic       wr_doorbell;
-  logic       wr_opcode;
-  logic       wr_retry_table;
+  logic                                          wr_err_cause;
+  logic                                          wr_irq_status;
+  logic                                          wr_abort;
+  logic                                          wr_ring_base_lo;
+  logic                                          wr_ring_base_hi;
+  logic                                          wr_ring_size;
+  logic                                          wr_doorbell;
+  logic                                          wr_opcode;
+  logic                                          wr_retry_table;
 
   assign wr_err_cause    = wr && (addr == REG_ERR_CAUSE);
   assign wr_irq_status   = wr && (addr == REG_IRQ_STATUS);
@@ -212,32 +210,32 @@ module idn_regfile #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q          <= '0;
-      irq_enable_q    <= '0;
-      coal_count_q    <= RST_COAL_COUNT;
-      coal_timeout_q  <= '0;
-      erased_thresh_q <= RST_ERASED_THRESH;
-      scramble_key_q  <= RST_SCRAMBLE_KEY;
-      poll_interval_q <= RST_POLL_INTERVAL;
-      timeout_read_q  <= RST_TIMEOUT_READ;
-      timeout_prog_q  <= RST_TIMEOUT_PROG;
-      timeout_erase_q <= RST_TIMEOUT_ERASE;
-      timeout_misc_q  <= RST_TIMEOUT_MISC;
-      t_wc_q          <= RST_T_WC;
-      t_adl_q         <= RST_T_ADL;
-      t_whr_q         <= RST_T_WHR;
-      t_rhw_q         <= RST_T_RHW;
-      t_wb_q          <= RST_T_WB;
-      t_ccs_q         <= RST_T_CCS;
-      t_rr_q          <= RST_T_RR;
-      t_feat_q        <= RST_T_FEAT;
-      t_dbsy_q        <= RST_T_DBSY;
-      cpl_base_q      <= '0;
-      cpl_log2_q      <= RST_RING_LOG2;
-      cpl_head_q      <= '0;
-      retry_feat_q    <= '0;
+      ctrl_q             <= '0;
+      irq_enable_q       <= '0;
+      coal_count_q       <= RST_COAL_COUNT;
+      coal_timeout_q     <= '0;
+      erased_thresh_q    <= RST_ERASED_THRESH;
+      scramble_key_q     <= RST_SCRAMBLE_KEY;
+      poll_interval_q    <= RST_POLL_INTERVAL;
+      timeout_read_q     <= RST_TIMEOUT_READ;
+      timeout_prog_q     <= RST_TIMEOUT_PROG;
+      timeout_erase_q    <= RST_TIMEOUT_ERASE;
+      timeout_misc_q     <= RST_TIMEOUT_MISC;
+      t_wc_q             <= RST_T_WC;
+      t_adl_q            <= RST_T_ADL;
+      t_whr_q            <= RST_T_WHR;
+      t_rhw_q            <= RST_T_RHW;
+      t_wb_q             <= RST_T_WB;
+      t_ccs_q            <= RST_T_CCS;
+      t_rr_q             <= RST_T_RR;
+      t_feat_q           <= RST_T_FEAT;
+      t_dbsy_q           <= RST_T_DBSY;
+      cpl_base_q         <= '0;
+      cpl_log2_q         <= RST_RING_LOG2;
+      cpl_head_q         <= '0;
+      retry_feat_q       <= '0;
       retry_feat_valid_q <= 1'b0;
-      retry_default_q <= '0;
+      retry_default_q    <= '0;
     end else if (wr) begin
       unique case (addr)
         REG_CTRL:          ctrl_q <= wval[3:0];
@@ -271,7 +269,7 @@ module idn_regfile #(
           retry_feat_valid_q <= wval[8];
         end
         REG_RETRY_DEFAULT: retry_default_q <= wval;
-        default: ;
+        default:           ;
       endcase
     end
   end
@@ -360,14 +358,14 @@ module idn_regfile #(
   // Completion interrupt coalescing: raise IRQ_STATUS.CPL after coal_count completions or
   // coal_timeout cycles after the first completion not yet signalled (0 disables the timer).
   // ---------------------------------------------------------------------------------------
-  logic [7:0]  coal_pending_q;
+  logic [ 7:0] coal_pending_q;
   logic [23:0] coal_timer_q;
-  logic [7:0]  coal_pending_next;
-  logic [7:0]  coal_threshold;
+  logic [ 7:0] coal_pending_next;
+  logic [ 7:0] coal_threshold;
   logic        coal_fire;
 
   assign coal_pending_next = coal_pending_q + (fe_status_i.cpl_written ? 8'd1 : 8'd0);
-  assign coal_threshold    = (coal_count_q == '0) ? 8'd1 : coal_count_q;
+  assign coal_threshold = (coal_count_q == '0) ? 8'd1 : coal_count_q;
   assign coal_fire         = (coal_pending_next >= coal_threshold) ||
                              ((coal_timeout_q != '0) && (coal_pending_q != '0) &&
                               (coal_timer_q >= coal_timeout_q));
@@ -406,8 +404,15 @@ module idn_regfile #(
   // ---------------------------------------------------------------------------------------
   logic [31:0] cfg_info;
 
-  assign cfg_info = {8'(CFG.codec_lanes), 1'b0, 7'(CFG.t_max), 4'(tag_bits(CFG)),
-                     4'(CFG.gf_m - 10), 4'(CFG.dies_per_channel), 4'(CFG.num_channels)};
+  assign cfg_info = {
+    8'(CFG.codec_lanes),
+    1'b0,
+    7'(CFG.t_max),
+    4'(tag_bits(CFG)),
+    4'(CFG.gf_m - 10),
+    4'(CFG.dies_per_channel),
+    4'(CFG.num_channels)
+  };
 
   always_comb begin
     rdata  = '0;
@@ -517,7 +522,7 @@ module idn_regfile #(
   // Doorbell and abort pulses, registered so that they follow the write by one cycle.
   logic [NUM_RINGS-1:0] doorbell_q;
   logic                 abort_q;
-  logic [7:0]           abort_tag_q;
+  logic [          7:0] abort_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -544,13 +549,14 @@ module idn_regfile #(
   end
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_doorbell_onehot: assert property (@(posedge clk_i) $onehot0(doorbell_q));
-  assert_ring_sizes_in_range: assert property (@(posedge clk_i)
+  default disable iff (!rst_ni); assert_doorbell_onehot :
+  assert property (@(posedge clk_i) $onehot0(doorbell_q));
+  assert_ring_sizes_in_range :
+  assert property (@(posedge clk_i)
     (ring_log2_q[0] <= 4'(MAX_LOG2_SIZE)) && (ring_log2_q[0] >= 4'(MIN_LOG2_SIZE)) &&
     (cpl_log2_q <= 4'(MAX_LOG2_SIZE)) && (cpl_log2_q >= 4'(MIN_LOG2_SIZE)));
-  assert_pslverr_only_in_access: assert property (@(posedge clk_i)
-    apb_rsp_o.pslverr |-> access);
+  assert_pslverr_only_in_access :
+  assert property (@(posedge clk_i) apb_rsp_o.pslverr |-> access);
 `endif
 
 endmodule

@@ -12,56 +12,67 @@
 `include "idn_typedef.svh"
 
 module idn_top #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
-  parameter type                   axi_req_t = logic,
-  parameter type                   axi_rsp_t = logic,
-  parameter type                   apb_req_t = logic,
-  parameter type                   apb_rsp_t = logic,
-  parameter type                   phy_tx_t  = logic,
-  parameter type                   phy_rx_t  = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   axi_req_t = logic,
+    parameter type                   axi_rsp_t = logic,
+    parameter type                   apb_req_t = logic,
+    parameter type                   apb_rsp_t = logic,
+    parameter type                   phy_tx_t  = logic,
+    parameter type                   phy_rx_t  = logic
 ) (
-  // Core clock and reset
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  // Host clock and reset
-  input  logic                            hclk_i,
-  input  logic                            hrst_ni,
-  // AXI4 master (host domain)
-  output axi_req_t                        axi_req_o,
-  input  axi_rsp_t                        axi_rsp_i,
-  // APB4 slave (host domain)
-  input  apb_req_t                        apb_req_i,
-  output apb_rsp_t                        apb_rsp_o,
-  // Interrupts (host domain)
-  output logic                            irq_cpl_o,
-  output logic                            irq_err_o,
-  // NAND PHY interface per channel (core domain; R/B asynchronous)
-  output logic [CFG.num_channels-1:0]     phy_tx_valid_o,
-  output phy_tx_t                         phy_tx_o [CFG.num_channels],
-  input  logic [CFG.num_channels-1:0]     phy_tx_credit_i,
-  input  phy_rx_t                         phy_rx_i [CFG.num_channels],
-  input  logic [CFG.dies_per_channel-1:0] phy_rb_n_i [CFG.num_channels]
+    // Core clock and reset
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Host clock and reset
+    input  logic                                hclk_i,
+    input  logic                                hrst_ni,
+    // AXI4 master (host domain)
+    output axi_req_t                            axi_req_o,
+    input  axi_rsp_t                            axi_rsp_i,
+    // APB4 slave (host domain)
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
+    // Interrupts (host domain)
+    output logic                                irq_cpl_o,
+    output logic                                irq_err_o,
+    // NAND PHY interface per channel (core domain; R/B asynchronous)
+    output logic     [    CFG.num_channels-1:0] phy_tx_valid_o,
+    output phy_tx_t                             phy_tx_o       [CFG.num_channels],
+    input  logic     [    CFG.num_channels-1:0] phy_tx_credit_i,
+    input  phy_rx_t                             phy_rx_i       [CFG.num_channels],
+    input  logic     [CFG.dies_per_channel-1:0] phy_rb_n_i     [CFG.num_channels]
 );
 
   import idn_cfg_pkg::*;
   import idn_enc_pkg::*;
 
-  localparam int unsigned NUM_CH       = CFG.num_channels;
-  localparam int unsigned NUM_LANES    = CFG.codec_lanes;
-  localparam int unsigned BUF_PORTS    = NUM_CH + NUM_LANES + 3;
-  localparam int unsigned PORT_CORR    = NUM_CH + NUM_LANES;
-  localparam int unsigned PORT_DMA_WR  = NUM_CH + NUM_LANES + 1;
-  localparam int unsigned PORT_DMA_RD  = NUM_CH + NUM_LANES + 2;
-  localparam int unsigned ALLOC_PORTS  = NUM_CH + 1;
-  localparam int unsigned ALLOC_FE     = 0;
-  localparam int unsigned FRAME_BITS   = frame_bits(CFG);
-  localparam int unsigned COUNT_BITS   = $clog2(num_frames(CFG) + 1);
+  localparam int unsigned NUM_CH = CFG.num_channels;
+  localparam int unsigned NUM_LANES = CFG.codec_lanes;
+  localparam int unsigned BUF_PORTS = NUM_CH + NUM_LANES + 3;
+  localparam int unsigned PORT_CORR = NUM_CH + NUM_LANES;
+  localparam int unsigned PORT_DMA_WR = NUM_CH + NUM_LANES + 1;
+  localparam int unsigned PORT_DMA_RD = NUM_CH + NUM_LANES + 2;
+  localparam int unsigned ALLOC_PORTS = NUM_CH + 1;
+  localparam int unsigned ALLOC_FE = 0;
+  localparam int unsigned FRAME_BITS = frame_bits(CFG);
+  localparam int unsigned COUNT_BITS = $clog2(num_frames(CFG) + 1);
 
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_top: invalid configuration");
   end
-  if ($bits(axi_req_t) <= 1 || $bits(axi_rsp_t) <= 1 || $bits(apb_req_t) <= 1 ||
-      $bits(apb_rsp_t) <= 1 || $bits(phy_tx_t) <= 1 || $bits(phy_rx_t) <= 1) begin : gen_type_check
+  if ($bits(
+          axi_req_t
+      ) <= 1 || $bits(
+          axi_rsp_t
+      ) <= 1 || $bits(
+          apb_req_t
+      ) <= 1 || $bits(
+          apb_rsp_t
+      ) <= 1 || $bits(
+          phy_tx_t
+      ) <= 1 || $bits(
+          phy_rx_t
+      ) <= 1) begin : gen_type_check
     $error("idn_top: every type parameter must be overridden");
   end
 
@@ -80,191 +91,190 @@ module idn_top #(
   logic rst_host_n;
 
   idn_rst_sync u_rst_sync_core (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_core_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_core_n)
   );
 
   idn_rst_sync u_rst_sync_host (
-    .clk_i  (hclk_i),
-    .rst_ni (hrst_ni),
-    .rst_no (rst_host_n)
+      .clk_i (hclk_i),
+      .rst_ni(hrst_ni),
+      .rst_no(rst_host_n)
   );
 
   // ---------------------------------------------------------------------------------------
   // Registers: APB bridge into the core domain, register file, interrupt synchronizers.
   // ---------------------------------------------------------------------------------------
-  apb_req_t                 apb_core_req;
-  apb_rsp_t                 apb_core_rsp;
-  idn_regs_t                regs;
-  idn_reg_cmd_t             reg_cmd;
-  idn_fe_status_t           fe_status;
-  logic                     irq_cpl_core;
-  logic                     irq_err_core;
+  apb_req_t       apb_core_req;
+  apb_rsp_t       apb_core_rsp;
+  idn_regs_t      regs;
+  idn_reg_cmd_t   reg_cmd;
+  idn_fe_status_t fe_status;
+  logic           irq_cpl_core;
+  logic           irq_err_core;
 
   idn_apb_cdc #(
-    .apb_req_t (apb_req_t),
-    .apb_rsp_t (apb_rsp_t)
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
   ) u_apb_cdc (
-    .s_clk_i  (hclk_i),
-    .s_rst_ni (rst_host_n),
-    .s_req_i  (apb_req_i),
-    .s_rsp_o  (apb_rsp_o),
-    .m_clk_i  (clk_i),
-    .m_rst_ni (rst_core_n),
-    .m_req_o  (apb_core_req),
-    .m_rsp_i  (apb_core_rsp)
+      .s_clk_i (hclk_i),
+      .s_rst_ni(rst_host_n),
+      .s_req_i (apb_req_i),
+      .s_rsp_o (apb_rsp_o),
+      .m_clk_i (clk_i),
+      .m_rst_ni(rst_core_n),
+      .m_req_o (apb_core_req),
+      .m_rsp_i (apb_core_rsp)
   );
 
   idn_regfile #(
-    .CFG       (CFG),
-    .apb_req_t (apb_req_t),
-    .apb_rsp_t (apb_rsp_t)
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
   ) u_regfile (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_core_n),
-    .apb_req_i   (apb_core_req),
-    .apb_rsp_o   (apb_core_rsp),
-    .regs_o      (regs),
-    .reg_cmd_o   (reg_cmd),
-    .fe_status_i (fe_status),
-    .irq_cpl_o   (irq_cpl_core),
-    .irq_err_o   (irq_err_core)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .apb_req_i  (apb_core_req),
+      .apb_rsp_o  (apb_core_rsp),
+      .regs_o     (regs),
+      .reg_cmd_o  (reg_cmd),
+      .fe_status_i(fe_status),
+      .irq_cpl_o  (irq_cpl_core),
+      .irq_err_o  (irq_err_core)
   );
 
   // Interrupts are levels: a two-flop synchronizer per line into the host domain.
   idn_sync #(
-    .WIDTH (2)
+      .WIDTH(2)
   ) u_irq_sync (
-    .clk_i  (hclk_i),
-    .rst_ni (rst_host_n),
-    .d_i    ({irq_err_core, irq_cpl_core}),
-    .q_o    ({irq_err_o, irq_cpl_o})
+      .clk_i (hclk_i),
+      .rst_ni(rst_host_n),
+      .d_i   ({irq_err_core, irq_cpl_core}),
+      .q_o   ({irq_err_o, irq_cpl_o})
   );
 
   // ---------------------------------------------------------------------------------------
   // Buffer manager ports
   // ---------------------------------------------------------------------------------------
-  logic                   buf_req_valid [BUF_PORTS];
-  logic                   buf_req_ready [BUF_PORTS];
-  buf_req_t               buf_req       [BUF_PORTS];
-  logic                   buf_rsp_valid [BUF_PORTS];
-  buf_rsp_t               buf_rsp       [BUF_PORTS];
-  logic                   alloc_req     [ALLOC_PORTS];
-  logic                   alloc_gnt     [ALLOC_PORTS];
-  logic [FRAME_BITS-1:0]  alloc_frame;
-  logic                   free_valid    [ALLOC_PORTS];
-  logic                   free_ready    [ALLOC_PORTS];
-  logic [FRAME_BITS-1:0]  free_frame    [ALLOC_PORTS];
-  logic [COUNT_BITS-1:0]  free_frames;
+  logic                      buf_req_valid[  BUF_PORTS];
+  logic                      buf_req_ready[  BUF_PORTS];
+  buf_req_t                  buf_req      [  BUF_PORTS];
+  logic                      buf_rsp_valid[  BUF_PORTS];
+  buf_rsp_t                  buf_rsp      [  BUF_PORTS];
+  logic                      alloc_req    [ALLOC_PORTS];
+  logic                      alloc_gnt    [ALLOC_PORTS];
+  logic     [FRAME_BITS-1:0] alloc_frame;
+  logic                      free_valid   [ALLOC_PORTS];
+  logic                      free_ready   [ALLOC_PORTS];
+  logic     [FRAME_BITS-1:0] free_frame   [ALLOC_PORTS];
+  logic     [COUNT_BITS-1:0] free_frames;
 
   idn_bufmgr #(
-    .CFG       (CFG),
-    .NUM_PORTS (BUF_PORTS),
-    .NUM_ALLOC (ALLOC_PORTS),
-    .buf_req_t (buf_req_t),
-    .buf_rsp_t (buf_rsp_t)
+      .CFG      (CFG),
+      .NUM_PORTS(BUF_PORTS),
+      .NUM_ALLOC(ALLOC_PORTS),
+      .buf_req_t(buf_req_t),
+      .buf_rsp_t(buf_rsp_t)
   ) u_bufmgr (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_core_n),
-    .req_valid_i   (buf_req_valid),
-    .req_ready_o   (buf_req_ready),
-    .req_i         (buf_req),
-    .rsp_valid_o   (buf_rsp_valid),
-    .rsp_o         (buf_rsp),
-    .alloc_req_i   (alloc_req),
-    .alloc_gnt_o   (alloc_gnt),
-    .alloc_frame_o (alloc_frame),
-    .free_valid_i  (free_valid),
-    .free_ready_o  (free_ready),
-    .free_frame_i  (free_frame),
-    .free_frames_o (free_frames)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .req_valid_i  (buf_req_valid),
+      .req_ready_o  (buf_req_ready),
+      .req_i        (buf_req),
+      .rsp_valid_o  (buf_rsp_valid),
+      .rsp_o        (buf_rsp),
+      .alloc_req_i  (alloc_req),
+      .alloc_gnt_o  (alloc_gnt),
+      .alloc_frame_o(alloc_frame),
+      .free_valid_i (free_valid),
+      .free_ready_o (free_ready),
+      .free_frame_i (free_frame),
+      .free_frames_o(free_frames)
   );
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
 
-  assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^
-                             (^free_frames);
+  assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^ (^free_frames);
 
   // ---------------------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------------------
-  logic        dma_rd_req_valid;
-  logic        dma_rd_req_ready;
-  dma_rd_req_t dma_rd_req;
-  logic        dma_rd_rsp_valid;
-  logic        dma_rd_rsp_ready;
-  dma_rd_rsp_t dma_rd_rsp;
-  logic        dma_wr_req_valid;
-  logic        dma_wr_req_ready;
-  dma_wr_req_t dma_wr_req;
-  logic        dma_wr_rsp_valid;
-  logic        dma_wr_rsp_ready;
-  dma_wr_rsp_t dma_wr_rsp;
-  logic        sched_cmd_valid;
-  logic        sched_cmd_ready;
-  sched_cmd_t  sched_cmd;
-  logic        sched_abort_valid;
-  logic [tag_bits(CFG)-1:0] sched_abort_tag;
-  logic        nand_done_valid;
-  logic        nand_done_ready;
-  nand_done_t  nand_done;
-  logic        enc_job_valid;
-  logic        enc_job_ready;
-  codec_job_t  enc_job;
-  logic        codec_rsp_valid;
-  logic        codec_rsp_ready;
-  codec_rsp_t  codec_rsp;
+  logic                            dma_rd_req_valid;
+  logic                            dma_rd_req_ready;
+  dma_rd_req_t                     dma_rd_req;
+  logic                            dma_rd_rsp_valid;
+  logic                            dma_rd_rsp_ready;
+  dma_rd_rsp_t                     dma_rd_rsp;
+  logic                            dma_wr_req_valid;
+  logic                            dma_wr_req_ready;
+  dma_wr_req_t                     dma_wr_req;
+  logic                            dma_wr_rsp_valid;
+  logic                            dma_wr_rsp_ready;
+  dma_wr_rsp_t                     dma_wr_rsp;
+  logic                            sched_cmd_valid;
+  logic                            sched_cmd_ready;
+  sched_cmd_t                      sched_cmd;
+  logic                            sched_abort_valid;
+  logic        [tag_bits(CFG)-1:0] sched_abort_tag;
+  logic                            nand_done_valid;
+  logic                            nand_done_ready;
+  nand_done_t                      nand_done;
+  logic                            enc_job_valid;
+  logic                            enc_job_ready;
+  codec_job_t                      enc_job;
+  logic                            codec_rsp_valid;
+  logic                            codec_rsp_ready;
+  codec_rsp_t                      codec_rsp;
 
   idn_frontend #(
-    .CFG          (CFG),
-    .dma_rd_req_t (dma_rd_req_t),
-    .dma_rd_rsp_t (dma_rd_rsp_t),
-    .dma_wr_req_t (dma_wr_req_t),
-    .dma_wr_rsp_t (dma_wr_rsp_t),
-    .sched_cmd_t  (sched_cmd_t),
-    .nand_done_t  (nand_done_t),
-    .codec_job_t  (codec_job_t),
-    .codec_rsp_t  (codec_rsp_t)
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t),
+      .dma_wr_req_t(dma_wr_req_t),
+      .dma_wr_rsp_t(dma_wr_rsp_t),
+      .sched_cmd_t (sched_cmd_t),
+      .nand_done_t (nand_done_t),
+      .codec_job_t (codec_job_t),
+      .codec_rsp_t (codec_rsp_t)
   ) u_frontend (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_core_n),
-    .regs_i              (regs),
-    .reg_cmd_i           (reg_cmd),
-    .status_o            (fe_status),
-    .dma_rd_req_valid_o  (dma_rd_req_valid),
-    .dma_rd_req_ready_i  (dma_rd_req_ready),
-    .dma_rd_req_o        (dma_rd_req),
-    .dma_rd_rsp_valid_i  (dma_rd_rsp_valid),
-    .dma_rd_rsp_ready_o  (dma_rd_rsp_ready),
-    .dma_rd_rsp_i        (dma_rd_rsp),
-    .dma_wr_req_valid_o  (dma_wr_req_valid),
-    .dma_wr_req_ready_i  (dma_wr_req_ready),
-    .dma_wr_req_o        (dma_wr_req),
-    .dma_wr_rsp_valid_i  (dma_wr_rsp_valid),
-    .dma_wr_rsp_ready_o  (dma_wr_rsp_ready),
-    .dma_wr_rsp_i        (dma_wr_rsp),
-    .sched_cmd_valid_o   (sched_cmd_valid),
-    .sched_cmd_ready_i   (sched_cmd_ready),
-    .sched_cmd_o         (sched_cmd),
-    .sched_abort_valid_o (sched_abort_valid),
-    .sched_abort_tag_o   (sched_abort_tag),
-    .nand_done_valid_i   (nand_done_valid),
-    .nand_done_ready_o   (nand_done_ready),
-    .nand_done_i         (nand_done),
-    .enc_job_valid_o     (enc_job_valid),
-    .enc_job_ready_i     (enc_job_ready),
-    .enc_job_o           (enc_job),
-    .codec_rsp_valid_i   (codec_rsp_valid),
-    .codec_rsp_ready_o   (codec_rsp_ready),
-    .codec_rsp_i         (codec_rsp),
-    .alloc_req_o         (alloc_req[ALLOC_FE]),
-    .alloc_gnt_i         (alloc_gnt[ALLOC_FE]),
-    .alloc_frame_i       (alloc_frame),
-    .free_valid_o        (free_valid[ALLOC_FE]),
-    .free_ready_i        (free_ready[ALLOC_FE]),
-    .free_frame_o        (free_frame[ALLOC_FE])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_core_n),
+      .regs_i             (regs),
+      .reg_cmd_i          (reg_cmd),
+      .status_o           (fe_status),
+      .dma_rd_req_valid_o (dma_rd_req_valid),
+      .dma_rd_req_ready_i (dma_rd_req_ready),
+      .dma_rd_req_o       (dma_rd_req),
+      .dma_rd_rsp_valid_i (dma_rd_rsp_valid),
+      .dma_rd_rsp_ready_o (dma_rd_rsp_ready),
+      .dma_rd_rsp_i       (dma_rd_rsp),
+      .dma_wr_req_valid_o (dma_wr_req_valid),
+      .dma_wr_req_ready_i (dma_wr_req_ready),
+      .dma_wr_req_o       (dma_wr_req),
+      .dma_wr_rsp_valid_i (dma_wr_rsp_valid),
+      .dma_wr_rsp_ready_o (dma_wr_rsp_ready),
+      .dma_wr_rsp_i       (dma_wr_rsp),
+      .sched_cmd_valid_o  (sched_cmd_valid),
+      .sched_cmd_ready_i  (sched_cmd_ready),
+      .sched_cmd_o        (sched_cmd),
+      .sched_abort_valid_o(sched_abort_valid),
+      .sched_abort_tag_o  (sched_abort_tag),
+      .nand_done_valid_i  (nand_done_valid),
+      .nand_done_ready_o  (nand_done_ready),
+      .nand_done_i        (nand_done),
+      .enc_job_valid_o    (enc_job_valid),
+      .enc_job_ready_i    (enc_job_ready),
+      .enc_job_o          (enc_job),
+      .codec_rsp_valid_i  (codec_rsp_valid),
+      .codec_rsp_ready_o  (codec_rsp_ready),
+      .codec_rsp_i        (codec_rsp),
+      .alloc_req_o        (alloc_req[ALLOC_FE]),
+      .alloc_gnt_i        (alloc_gnt[ALLOC_FE]),
+      .alloc_frame_i      (alloc_frame),
+      .free_valid_o       (free_valid[ALLOC_FE]),
+      .free_ready_i       (free_ready[ALLOC_FE]),
+      .free_frame_o       (free_frame[ALLOC_FE])
   );
 
   // ---------------------------------------------------------------------------------------
@@ -274,185 +284,185 @@ module idn_top #(
   axi_rsp_t axi_core_rsp;
 
   idn_dma #(
-    .CFG          (CFG),
-    .axi_req_t    (axi_req_t),
-    .axi_rsp_t    (axi_rsp_t),
-    .dma_rd_req_t (dma_rd_req_t),
-    .dma_rd_rsp_t (dma_rd_rsp_t),
-    .dma_wr_req_t (dma_wr_req_t),
-    .dma_wr_rsp_t (dma_wr_rsp_t),
-    .buf_req_t    (buf_req_t),
-    .buf_rsp_t    (buf_rsp_t)
+      .CFG         (CFG),
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .dma_rd_req_t(dma_rd_req_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t),
+      .dma_wr_req_t(dma_wr_req_t),
+      .dma_wr_rsp_t(dma_wr_rsp_t),
+      .buf_req_t   (buf_req_t),
+      .buf_rsp_t   (buf_rsp_t)
   ) u_dma (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_core_n),
-    .rd_req_valid_i   (dma_rd_req_valid),
-    .rd_req_ready_o   (dma_rd_req_ready),
-    .rd_req_i         (dma_rd_req),
-    .rd_rsp_valid_o   (dma_rd_rsp_valid),
-    .rd_rsp_ready_i   (dma_rd_rsp_ready),
-    .rd_rsp_o         (dma_rd_rsp),
-    .wr_req_valid_i   (dma_wr_req_valid),
-    .wr_req_ready_o   (dma_wr_req_ready),
-    .wr_req_i         (dma_wr_req),
-    .wr_rsp_valid_o   (dma_wr_rsp_valid),
-    .wr_rsp_ready_i   (dma_wr_rsp_ready),
-    .wr_rsp_o         (dma_wr_rsp),
-    .bufw_req_valid_o (buf_req_valid[PORT_DMA_WR]),
-    .bufw_req_ready_i (buf_req_ready[PORT_DMA_WR]),
-    .bufw_req_o       (buf_req[PORT_DMA_WR]),
-    .bufr_req_valid_o (buf_req_valid[PORT_DMA_RD]),
-    .bufr_req_ready_i (buf_req_ready[PORT_DMA_RD]),
-    .bufr_req_o       (buf_req[PORT_DMA_RD]),
-    .bufr_rsp_valid_i (buf_rsp_valid[PORT_DMA_RD]),
-    .bufr_rsp_i       (buf_rsp[PORT_DMA_RD]),
-    .axi_req_o        (axi_core_req),
-    .axi_rsp_i        (axi_core_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .rd_req_valid_i  (dma_rd_req_valid),
+      .rd_req_ready_o  (dma_rd_req_ready),
+      .rd_req_i        (dma_rd_req),
+      .rd_rsp_valid_o  (dma_rd_rsp_valid),
+      .rd_rsp_ready_i  (dma_rd_rsp_ready),
+      .rd_rsp_o        (dma_rd_rsp),
+      .wr_req_valid_i  (dma_wr_req_valid),
+      .wr_req_ready_o  (dma_wr_req_ready),
+      .wr_req_i        (dma_wr_req),
+      .wr_rsp_valid_o  (dma_wr_rsp_valid),
+      .wr_rsp_ready_i  (dma_wr_rsp_ready),
+      .wr_rsp_o        (dma_wr_rsp),
+      .bufw_req_valid_o(buf_req_valid[PORT_DMA_WR]),
+      .bufw_req_ready_i(buf_req_ready[PORT_DMA_WR]),
+      .bufw_req_o      (buf_req[PORT_DMA_WR]),
+      .bufr_req_valid_o(buf_req_valid[PORT_DMA_RD]),
+      .bufr_req_ready_i(buf_req_ready[PORT_DMA_RD]),
+      .bufr_req_o      (buf_req[PORT_DMA_RD]),
+      .bufr_rsp_valid_i(buf_rsp_valid[PORT_DMA_RD]),
+      .bufr_rsp_i      (buf_rsp[PORT_DMA_RD]),
+      .axi_req_o       (axi_core_req),
+      .axi_rsp_i       (axi_core_rsp)
   );
 
   idn_axi_cdc #(
-    .CFG       (CFG),
-    .axi_req_t (axi_req_t),
-    .axi_rsp_t (axi_rsp_t),
-    .axi_ax_t  (axi_ax_t),
-    .axi_w_t   (axi_w_t),
-    .axi_b_t   (axi_b_t),
-    .axi_r_t   (axi_r_t)
+      .CFG      (CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .axi_ax_t (axi_ax_t),
+      .axi_w_t  (axi_w_t),
+      .axi_b_t  (axi_b_t),
+      .axi_r_t  (axi_r_t)
   ) u_axi_cdc (
-    .s_clk_i  (clk_i),
-    .s_rst_ni (rst_core_n),
-    .s_req_i  (axi_core_req),
-    .s_rsp_o  (axi_core_rsp),
-    .m_clk_i  (hclk_i),
-    .m_rst_ni (rst_host_n),
-    .m_req_o  (axi_req_o),
-    .m_rsp_i  (axi_rsp_i)
+      .s_clk_i (clk_i),
+      .s_rst_ni(rst_core_n),
+      .s_req_i (axi_core_req),
+      .s_rsp_o (axi_core_rsp),
+      .m_clk_i (hclk_i),
+      .m_rst_ni(rst_host_n),
+      .m_req_o (axi_req_o),
+      .m_rsp_i (axi_rsp_i)
   );
 
   // ---------------------------------------------------------------------------------------
   // Die scheduler
   // ---------------------------------------------------------------------------------------
-  logic [NUM_CH-1:0] op_valid;
-  logic [NUM_CH-1:0] op_ready;
-  nand_op_t          op [NUM_CH];
-  logic [NUM_CH-1:0] seq_done_valid;
-  logic [NUM_CH-1:0] seq_done_ready;
-  nand_done_t        seq_done [NUM_CH];
+  logic       [NUM_CH-1:0] op_valid;
+  logic       [NUM_CH-1:0] op_ready;
+  nand_op_t                op             [NUM_CH];
+  logic       [NUM_CH-1:0] seq_done_valid;
+  logic       [NUM_CH-1:0] seq_done_ready;
+  nand_done_t              seq_done       [NUM_CH];
 
   idn_die_sched #(
-    .CFG         (CFG),
-    .sched_cmd_t (sched_cmd_t),
-    .nand_op_t   (nand_op_t),
-    .nand_done_t (nand_done_t)
+      .CFG        (CFG),
+      .sched_cmd_t(sched_cmd_t),
+      .nand_op_t  (nand_op_t),
+      .nand_done_t(nand_done_t)
   ) u_die_sched (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_core_n),
-    .regs_i           (regs),
-    .cmd_valid_i      (sched_cmd_valid),
-    .cmd_ready_o      (sched_cmd_ready),
-    .cmd_i            (sched_cmd),
-    .abort_valid_i    (sched_abort_valid),
-    .abort_tag_i      (sched_abort_tag),
-    .op_valid_o       (op_valid),
-    .op_ready_i       (op_ready),
-    .op_o             (op),
-    .seq_done_valid_i (seq_done_valid),
-    .seq_done_ready_o (seq_done_ready),
-    .seq_done_i       (seq_done),
-    .done_valid_o     (nand_done_valid),
-    .done_ready_i     (nand_done_ready),
-    .done_o           (nand_done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .regs_i          (regs),
+      .cmd_valid_i     (sched_cmd_valid),
+      .cmd_ready_o     (sched_cmd_ready),
+      .cmd_i           (sched_cmd),
+      .abort_valid_i   (sched_abort_valid),
+      .abort_tag_i     (sched_abort_tag),
+      .op_valid_o      (op_valid),
+      .op_ready_i      (op_ready),
+      .op_o            (op),
+      .seq_done_valid_i(seq_done_valid),
+      .seq_done_ready_o(seq_done_ready),
+      .seq_done_i      (seq_done),
+      .done_valid_o    (nand_done_valid),
+      .done_ready_i    (nand_done_ready),
+      .done_o          (nand_done)
   );
 
   // ---------------------------------------------------------------------------------------
   // Channels: sequencer and PHY adapter
   // ---------------------------------------------------------------------------------------
-  logic              dec_job_valid [NUM_CH];
-  logic              dec_job_ready [NUM_CH];
-  codec_job_t        dec_job       [NUM_CH];
+  logic       dec_job_valid[NUM_CH];
+  logic       dec_job_ready[NUM_CH];
+  codec_job_t dec_job      [NUM_CH];
 
   for (genvar c = 0; c < NUM_CH; c++) begin : gen_channel
-    logic                            pop_valid;
-    logic                            pop_ready;
-    phy_op_t                         pop;
-    logic                            pevt_valid;
-    phy_evt_t                        pevt;
-    logic [CFG.dies_per_channel-1:0] rb_n_sync;
+    logic                                pop_valid;
+    logic                                pop_ready;
+    phy_op_t                             pop;
+    logic                                pevt_valid;
+    phy_evt_t                            pevt;
+    logic     [CFG.dies_per_channel-1:0] rb_n_sync;
 
     idn_chan_seq #(
-      .CFG         (CFG),
-      .CHANNEL     (c),
-      .nand_op_t   (nand_op_t),
-      .nand_done_t (nand_done_t),
-      .phy_op_t    (phy_op_t),
-      .phy_evt_t   (phy_evt_t)
+        .CFG        (CFG),
+        .CHANNEL    (c),
+        .nand_op_t  (nand_op_t),
+        .nand_done_t(nand_done_t),
+        .phy_op_t   (phy_op_t),
+        .phy_evt_t  (phy_evt_t)
     ) u_chan_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_core_n),
-      .regs_i        (regs),
-      .op_valid_i    (op_valid[c]),
-      .op_ready_o    (op_ready[c]),
-      .op_i          (op[c]),
-      .done_valid_o  (seq_done_valid[c]),
-      .done_ready_i  (seq_done_ready[c]),
-      .done_o        (seq_done[c]),
-      .pop_valid_o   (pop_valid),
-      .pop_ready_i   (pop_ready),
-      .pop_o         (pop),
-      .pevt_valid_i  (pevt_valid),
-      .pevt_i        (pevt),
-      .rb_n_i        (rb_n_sync),
-      .alloc_req_o   (alloc_req[c+1]),
-      .alloc_gnt_i   (alloc_gnt[c+1]),
-      .alloc_frame_i (alloc_frame),
-      .free_valid_o  (free_valid[c+1]),
-      .free_ready_i  (free_ready[c+1]),
-      .free_frame_o  (free_frame[c+1])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_core_n),
+        .regs_i       (regs),
+        .op_valid_i   (op_valid[c]),
+        .op_ready_o   (op_ready[c]),
+        .op_i         (op[c]),
+        .done_valid_o (seq_done_valid[c]),
+        .done_ready_i (seq_done_ready[c]),
+        .done_o       (seq_done[c]),
+        .pop_valid_o  (pop_valid),
+        .pop_ready_i  (pop_ready),
+        .pop_o        (pop),
+        .pevt_valid_i (pevt_valid),
+        .pevt_i       (pevt),
+        .rb_n_i       (rb_n_sync),
+        .alloc_req_o  (alloc_req[c+1]),
+        .alloc_gnt_i  (alloc_gnt[c+1]),
+        .alloc_frame_i(alloc_frame),
+        .free_valid_o (free_valid[c+1]),
+        .free_ready_i (free_ready[c+1]),
+        .free_frame_o (free_frame[c+1])
     );
 
     idn_phy_adapter #(
-      .CFG         (CFG),
-      .phy_op_t    (phy_op_t),
-      .phy_evt_t   (phy_evt_t),
-      .phy_tx_t    (phy_tx_t),
-      .phy_rx_t    (phy_rx_t),
-      .buf_req_t   (buf_req_t),
-      .buf_rsp_t   (buf_rsp_t),
-      .codec_job_t (codec_job_t)
+        .CFG        (CFG),
+        .phy_op_t   (phy_op_t),
+        .phy_evt_t  (phy_evt_t),
+        .phy_tx_t   (phy_tx_t),
+        .phy_rx_t   (phy_rx_t),
+        .buf_req_t  (buf_req_t),
+        .buf_rsp_t  (buf_rsp_t),
+        .codec_job_t(codec_job_t)
     ) u_phy_adapter (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_core_n),
-      .regs_i          (regs),
-      .pop_valid_i     (pop_valid),
-      .pop_ready_o     (pop_ready),
-      .pop_i           (pop),
-      .pevt_valid_o    (pevt_valid),
-      .pevt_o          (pevt),
-      .job_valid_o     (dec_job_valid[c]),
-      .job_ready_i     (dec_job_ready[c]),
-      .job_o           (dec_job[c]),
-      .buf_req_valid_o (buf_req_valid[c]),
-      .buf_req_ready_i (buf_req_ready[c]),
-      .buf_req_o       (buf_req[c]),
-      .buf_rsp_valid_i (buf_rsp_valid[c]),
-      .buf_rsp_i       (buf_rsp[c]),
-      .phy_tx_valid_o  (phy_tx_valid_o[c]),
-      .phy_tx_o        (phy_tx_o[c]),
-      .phy_tx_credit_i (phy_tx_credit_i[c]),
-      .phy_rx_i        (phy_rx_i[c]),
-      .rb_n_i          (phy_rb_n_i[c]),
-      .rb_n_sync_o     (rb_n_sync)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_core_n),
+        .regs_i         (regs),
+        .pop_valid_i    (pop_valid),
+        .pop_ready_o    (pop_ready),
+        .pop_i          (pop),
+        .pevt_valid_o   (pevt_valid),
+        .pevt_o         (pevt),
+        .job_valid_o    (dec_job_valid[c]),
+        .job_ready_i    (dec_job_ready[c]),
+        .job_o          (dec_job[c]),
+        .buf_req_valid_o(buf_req_valid[c]),
+        .buf_req_ready_i(buf_req_ready[c]),
+        .buf_req_o      (buf_req[c]),
+        .buf_rsp_valid_i(buf_rsp_valid[c]),
+        .buf_rsp_i      (buf_rsp[c]),
+        .phy_tx_valid_o (phy_tx_valid_o[c]),
+        .phy_tx_o       (phy_tx_o[c]),
+        .phy_tx_credit_i(phy_tx_credit_i[c]),
+        .phy_rx_i       (phy_rx_i[c]),
+        .rb_n_i         (phy_rb_n_i[c]),
+        .rb_n_sync_o    (rb_n_sync)
     );
   end
 
   // ---------------------------------------------------------------------------------------
   // Codec
   // ---------------------------------------------------------------------------------------
-  logic                 lane_buf_req_valid [NUM_LANES];
-  logic                 lane_buf_req_ready [NUM_LANES];
-  buf_req_t             lane_buf_req       [NUM_LANES];
-  logic                 lane_buf_rsp_valid [NUM_LANES];
-  buf_rsp_t             lane_buf_rsp       [NUM_LANES];
+  logic     lane_buf_req_valid[NUM_LANES];
+  logic     lane_buf_req_ready[NUM_LANES];
+  buf_req_t lane_buf_req      [NUM_LANES];
+  logic     lane_buf_rsp_valid[NUM_LANES];
+  buf_rsp_t lane_buf_rsp      [NUM_LANES];
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_port
     assign buf_req_valid[NUM_CH+l] = lane_buf_req_valid[l];
@@ -463,37 +473,37 @@ module idn_top #(
   end
 
   idn_codec #(
-    .CFG         (CFG),
-    .codec_job_t (codec_job_t),
-    .codec_rsp_t (codec_rsp_t),
-    .buf_req_t   (buf_req_t),
-    .buf_rsp_t   (buf_rsp_t),
-    .syn_t       (syn_t),
-    .loc_t       (loc_t),
-    .chien_out_t (chien_out_t)
+      .CFG        (CFG),
+      .codec_job_t(codec_job_t),
+      .codec_rsp_t(codec_rsp_t),
+      .buf_req_t  (buf_req_t),
+      .buf_rsp_t  (buf_rsp_t),
+      .syn_t      (syn_t),
+      .loc_t      (loc_t),
+      .chien_out_t(chien_out_t)
   ) u_codec (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_core_n),
-    .regs_i               (regs),
-    .dec_job_valid_i      (dec_job_valid),
-    .dec_job_ready_o      (dec_job_ready),
-    .dec_job_i            (dec_job),
-    .enc_job_valid_i      (enc_job_valid),
-    .enc_job_ready_o      (enc_job_ready),
-    .enc_job_i            (enc_job),
-    .rsp_valid_o          (codec_rsp_valid),
-    .rsp_ready_i          (codec_rsp_ready),
-    .rsp_o                (codec_rsp),
-    .lane_buf_req_valid_o (lane_buf_req_valid),
-    .lane_buf_req_ready_i (lane_buf_req_ready),
-    .lane_buf_req_o       (lane_buf_req),
-    .lane_buf_rsp_valid_i (lane_buf_rsp_valid),
-    .lane_buf_rsp_i       (lane_buf_rsp),
-    .corr_buf_req_valid_o (buf_req_valid[PORT_CORR]),
-    .corr_buf_req_ready_i (buf_req_ready[PORT_CORR]),
-    .corr_buf_req_o       (buf_req[PORT_CORR]),
-    .corr_buf_rsp_valid_i (buf_rsp_valid[PORT_CORR]),
-    .corr_buf_rsp_i       (buf_rsp[PORT_CORR])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_core_n),
+      .regs_i              (regs),
+      .dec_job_valid_i     (dec_job_valid),
+      .dec_job_ready_o     (dec_job_ready),
+      .dec_job_i           (dec_job),
+      .enc_job_valid_i     (enc_job_valid),
+      .enc_job_ready_o     (enc_job_ready),
+      .enc_job_i           (enc_job),
+      .rsp_valid_o         (codec_rsp_valid),
+      .rsp_ready_i         (codec_rsp_ready),
+      .rsp_o               (codec_rsp),
+      .lane_buf_req_valid_o(lane_buf_req_valid),
+      .lane_buf_req_ready_i(lane_buf_req_ready),
+      .lane_buf_req_o      (lane_buf_req),
+      .lane_buf_rsp_valid_i(lane_buf_rsp_valid),
+      .lane_buf_rsp_i      (lane_buf_rsp),
+      .corr_buf_req_valid_o(buf_req_valid[PORT_CORR]),
+      .corr_buf_req_ready_i(buf_req_ready[PORT_CORR]),
+      .corr_buf_req_o      (buf_req[PORT_CORR]),
+      .corr_buf_rsp_valid_i(buf_rsp_valid[PORT_CORR]),
+      .corr_buf_rsp_i      (buf_rsp[PORT_CORR])
   );
 
 `ifndef SYNTHESIS
@@ -506,9 +516,10 @@ module idn_top #(
     assign alloc_req_vec[a] = alloc_req[a];
   end
 
-  assert_alloc_grant_onehot: assert property (@(posedge clk_i) $onehot0(alloc_gnt_vec));
-  assert_alloc_grant_requested: assert property (@(posedge clk_i)
-    (alloc_gnt_vec & ~alloc_req_vec) == '0);
+  assert_alloc_grant_onehot :
+  assert property (@(posedge clk_i) $onehot0(alloc_gnt_vec));
+  assert_alloc_grant_requested :
+  assert property (@(posedge clk_i) (alloc_gnt_vec & ~alloc_req_vec) == '0);
 `endif
 
 endmodule

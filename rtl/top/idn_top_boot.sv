@@ -5,13 +5,15 @@
 module idn_top_boot
   import idn_cfg_pkg::*;
 (
-  `IDN_TOP_FLAT_PORTS(CFG_BOOT)
+    `IDN_TOP_FLAT_PORTS(CFG_BOOT)
 );
 
   idn_top_flat #(
-    .CFG (CFG_BOOT)
+      .CFG(CFG_BOOT)
   ) u_top_flat (
-    `IDN_TOP_FLAT_CONNECT
+      // verilog_format: off
+      `IDN_TOP_FLAT_CONNECT
+      // verilog_format: on
   );
 
 endmodule

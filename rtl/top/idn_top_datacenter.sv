@@ -5,13 +5,15 @@
 module idn_top_datacenter
   import idn_cfg_pkg::*;
 (
-  `IDN_TOP_FLAT_PORTS(CFG_DATACENTER)
+    `IDN_TOP_FLAT_PORTS(CFG_DATACENTER)
 );
 
   idn_top_flat #(
-    .CFG (CFG_DATACENTER)
+      .CFG(CFG_DATACENTER)
   ) u_top_flat (
-    `IDN_TOP_FLAT_CONNECT
+      // verilog_format: off
+      `IDN_TOP_FLAT_CONNECT
+      // verilog_format: on
   );
 
 endmodule
