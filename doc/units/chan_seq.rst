@@ -1,0 +1,180 @@
+Channel sequencer
+=================
+
+``idn_chan_seq`` (``rtl/chanseq/``) turns the die scheduler's ``nand_op_t`` operations into
+the command, address, wait and data operations (``phy_op_t``) that the PHY adapter of its
+channel executes in order. One sequencer serves one channel (parameter ``CHANNEL``); its
+port list is the one of ``doc/interfaces.rst``.
+
+Structure
+---------
+
+``idn_seq_die_ctx`` (one per die of the channel)
+  Walks the NAND phases of the die's current operation as a state machine. In a bus state
+  it requests the bus and offers one ``phy_op_t``; it advances when the op is accepted. Off
+  the bus it waits (tR, tPROG, tBERS, tFEAT, frame allocation). It also counts the
+  program's ``PEV_DIN_END`` events and releases its frames, and owns the read frames.
+
+``idn_seq_die_slots`` (in each die context)
+  The die's operation (the *main* slot) and a read that preempts the die's program or
+  erase (the *preempt* slot), the intake ready, and the completions built from the slots
+  and the statuses the state machine set.
+
+``idn_seq_die_poll`` (in each die context)
+  The busy wait: status polling every ``poll_interval`` cycles, R/B, and the two time-out
+  counters (the die's operation, a preempting read). It emits the poll phase ops itself
+  while the state machine waits in its busy state.
+
+``idn_seq_bus_arb``
+  Grants the bus to one die for a whole bus phase (from its first op to its ``POP_CE_OFF``),
+  so the ops of a phase reach the adapter contiguously. When the bus is free: control
+  phases (command phases, status polls) first, round-robin; then the die that owns the data
+  transfer in progress; then round-robin. Control first starts the other dies' array
+  operations early; the data owner rule lets one die's page leave before the next die's,
+  otherwise sector-by-sector round-robin keeps the dies in step and the bus idles during
+  their common tR.
+
+Channel glue (in ``idn_chan_seq``)
+  Op routing by the die on the channel (low ``ldie_bits`` of ``plane[0].die``),
+  ``op_ready_o`` is the addressed context's intake ready. Event routing by ``pevt_i.die``.
+  A register slice (``idn_stream_reg``) in front of ``pop_o``. Frame allocation: a
+  registered owner (round-robin pick) drives ``alloc_req_o`` as a level until
+  ``alloc_gnt_i``; the grant and ``alloc_frame_i`` go to the owner. Frame release and
+  completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
+
+Intake
+------
+
+A die takes an op into its main slot when both slots are empty. It takes a read marked
+``preempt`` into the preempt slot when the main slot holds a program or erase. Otherwise
+``op_ready_o`` is low for that die (the scheduler never sends such an op: it dispatches to
+a die only after the die's dones). A preempt read that arrives when no program or erase
+is in its busy phase waits; if the program or erase ends first, the read moves to the main
+slot and runs as a normal read.
+
+Phase sequences
+---------------
+
+Opcodes come from ``regs_i.opcode[]`` indexed by ``idn_enc_pkg::opc_idx_e`` (ONFI reset
+values shown). Row address ``{block, page}`` is three address cycles, least significant
+byte first; column ``s * slot_bytes`` for sector ``s`` is two cycles, least significant
+first. ``POP_WAIT`` values are the timing registers in core cycles; t_wc between command
+and address cycles is the adapter's. Every bus phase ends with ``POP_CE_OFF``.
+
+===================== =====================================================================
+operation             phases
+===================== =====================================================================
+status poll           70h, WAIT t_whr, STATUS, WAIT t_rhw, CE_OFF; the byte returns as
+                      ``PEV_STATUS``
+page read             00h, col 0, col 0, row x3, 30h, WAIT t_wb, CE_OFF; busy wait; frame
+                      allocation; per sector of the mask, its own phase: 05h, col x2, E0h,
+                      WAIT t_ccs, DOUT, WAIT t_rhw, CE_OFF
+two-plane read        00h, addr(p0), 32h, WAIT t_wb, CE_OFF; busy wait; 00h, addr(p1),
+                      30h, WAIT t_wb, CE_OFF; busy wait; two frames; per plane, the first
+                      sector with 06h, col x2, row x3 (the plane's row), E0h; the following
+                      sectors with 05h, col x2, E0h; each then WAIT t_ccs, DOUT, t_rhw, CE_OFF
+program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the first
+                      sector; before each further sector that does not follow on the
+                      column: 85h, col x2, WAIT t_ccs; DIN; then 10h, WAIT t_wb, CE_OFF; busy
+                      wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
+                      plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase
+erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane: 60h,
+                      row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF
+reset                 FFh, WAIT t_wb, CE_OFF; busy wait (time-out ``timeout_misc``)
+read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
+                      ``retry_table[retry_idx-1]``, CE_OFF, wait t_feat off the bus; the read;
+                      then the same with ``retry_default``; skipped when
+                      ``retry_feat_valid`` is clear
+preempting read       OPC_SUSPEND, WAIT t_wb, CE_OFF; busy wait (``timeout_misc``); the read
+                      (with its retry feature writes); its dones; OPC_RESUME, WAIT t_wb,
+                      CE_OFF; the program or erase busy wait continues
+===================== =====================================================================
+
+DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
+into slot ``{frame, sector}`` with tag, sector, t, raw, ``scramble = scramble_en && !raw``
+and ``seed = scramble_seed({block, page}, sector, scramble_key)``. DIN carries the same
+fields from the command's frame. A sector follows on the column only in a raw program
+(whole stride) when it is the next sector; ECC transfers are shorter than the stride, so
+each ECC sector gets its own column change.
+
+Busy wait
+---------
+
+On the ``POP_CE_OFF`` of a confirm phase the context loads the operation's time-out
+(``timeout_read``, ``timeout_prog``, ``timeout_erase``; ``timeout_misc`` for reset,
+suspend and the recovery reset) and counts it down in the busy and poll states. The first
+status poll comes ``poll_interval`` cycles after the confirm phase, then every
+``poll_interval`` cycles until ``SR_RDY``. With ``poll_rb`` the first poll is still made:
+its not-ready answer proves that the confirm command has run in the adapter (the adapter
+may still execute older ops of other dies when the phase is queued, so R/B alone could
+show the old ready). After it, the context waits for R/B high (four guard cycles for the
+synchronizer) and, for program and erase, reads the status once more for SR_FAIL.
+
+In the busy state, in priority order: time-out, suspend (a waiting preempt read, the main
+operation a program or erase, ``suspend_en`` and both opcodes valid), R/B, next poll. While
+the preempting read runs, the main operation's time-out count holds; the read has its own.
+
+Time-outs
+---------
+
+A time-out sets NST_TIMEOUT for the main operation's tags and, when the preempting read is
+in progress (from its suspend on), for the read's tags too: the reset ends the suspended
+program or erase. The context then issues FFh and waits for ready (``timeout_misc``), and
+only then sends the dones and takes new work for the die, so the scheduler never sends an
+op to a die that is being reset. A time-out of the recovery reset itself ends the wait; the
+dones leave with NST_TIMEOUT. A time-out and a suspend request in the same cycle: the
+time-out wins; the waiting read stays in the preempt slot and runs after the reset as a
+normal read. After a time-out the retry default feature is not rewritten (the die was reset).
+
+Completions and frames
+----------------------
+
+One ``nand_done_t`` per tag (two for a two-plane operation, plane 0 first), with ``sr`` the
+last status byte. A preempting read's dones leave before its resume; after a time-out the
+main operation's dones leave first, then the read's. Program and erase: NST_FAIL when SR_FAIL is set, else NST_OK; reads and
+reset: NST_OK. A read's dones leave when its last DOUT has been accepted into the op
+stream, after the retry default is restored when the read used retry: the adapter executes
+ops in order, so the die's next operation follows the data out on the bus; the front end
+learns that each sector is in the buffer from the codec response. ``PEV_DOUT_END`` is not
+used. A read allocates its frames (one per plane, plane 0 first) when the die is ready,
+never during tR. A program releases plane 0's frame when as many ``PEV_DIN_END`` events as
+plane 0 has sectors have arrived, then plane 1's; the program's dones wait for the
+releases.
+
+Latency and throughput
+----------------------
+
+An op accepted on ``op_valid_i`` raises its first bus request three cycles later (slot,
+idle, start); a phy op leaves one cycle after the context offers it (register
+slice); a context offers one op per cycle while granted. The throwaway bench named below
+measured, with its own simple adapter and die models (command and address cycles two core
+cycles, tR 4,000 cycles, t_ccs 16, t_whr 8, t_rhw 8, t_wb 8, random 4 KiB reads at t = 40,
+one outstanding per die, 20,000 cycles after a 10,000-cycle warm-up, datacenter): 83 % of
+cycles with DQ data transfer per channel with ``poll_rb``, 72-73 % with status polling
+at intervals of 200 and 1,000 cycles. Polling costs bus time (about 25 cycles per poll) and
+up to one interval of latency per read.
+
+Not built
+---------
+
+* Cache read (31h/3Fh) and cache program (15h): ``nand_op_t.cache_next`` is ignored; every
+  read is a page read.
+* A second operation queued per die in the sequencer (the next op is taken only after the
+  dones).
+* Per-plane status (78h) for two-plane programs: both tags get the one status byte.
+* Get features, read ID and the t_rr register are not used.
+* Suspend is requested again for each new preempting read; there is no bound on how often
+  one program or erase is suspended.
+
+Checks run
+----------
+
+Run by the designer, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
+``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
+configurations: no warning from these files. A throwaway Verilator bench (scheduler, eight
+sequencers, behavioral adapter and die models) ran in both configurations: reset, read,
+erase, program, all dies mixed, two-plane read and erase merges, suspend with a read, retry
+feature writes, a time-out with recovery reset, a program FAIL, an abort, same-block
+ordering, a die that hangs while a read preempts its program (both time out, one reset),
+with assertions on: all dones with the expected status and no protocol error of the die model. This
+is not verification: the committed tests come from this document and the interfaces.

@@ -1,0 +1,114 @@
+Die scheduler
+=============
+
+``idn_die_sched`` (``rtl/sched/``) takes ``sched_cmd_t`` commands from the front end,
+queues them per die, decides which command each channel sequencer gets next and forwards
+every sequencer done, and the dones of aborted commands, to the front end. Its port list
+is the one of ``doc/interfaces.rst``.
+
+Structure
+---------
+
+``idn_sched_dieq`` (one per die)
+  The die's queue of ``die_queue_depth`` (8) entries in age order (entry 0 oldest), with
+  the search fields of each command (tag, op, block, page, retry index, payload slot) in
+  flops, and the die's in-flight CAM. The payload (mask, t, raw, frame) sits in the
+  channel's payload RAM at ``{die on channel, slot}``; each die owns eight slots and a slot
+  is free again once the dispatch has read it (or the entry was aborted). A command is
+  accepted when its die has a free slot.
+
+``idn_sched_cam`` (one per die)
+  The block addresses and tags of the die's dispatched commands without a done: entries 0
+  and 1 for the die's operation (planes 0 and 1), 2 and 3 for a read that preempts it. Each
+  queue entry looks up its block in parallel; a done deletes the entry with its tag. It
+  also tells whether the die is idle (empty), runs a program or erase with no preempting
+  read (main P/E), or has a preempting read in flight.
+
+``idn_sched_chan`` (one per channel)
+  Picks one die among the dies of the channel that have a proposal: reads first, then
+  round-robin (``idn_rr_arb``). It reads the payload of the picked command(s) from the
+  channel's payload RAM (``idn_ram_2p``, ``dies_per_channel * die_queue_depth`` entries),
+  builds the ``nand_op_t`` and holds it on ``op_valid_o`` until ``op_ready_i``.
+
+Done merge
+  ``idn_stream_arb`` over the channel done streams and the abort-done FIFO, then a register
+  slice to ``done_o``. A sequencer done is forwarded unchanged; when it is accepted it
+  deletes its tag from the CAM of ``done.die``.
+
+Ordering rules
+--------------
+
+Per die, each cycle, on the registered queue entries:
+
+* The oldest read is a candidate if no older entry is a read or a reset, no older entry
+  has its block, its block is not in the CAM, and the die is idle or runs a program or
+  erase with suspend usable (``suspend_en`` and the OPC_SUSPEND and OPC_RESUME opcode
+  entries valid).
+* Otherwise the oldest entry is a candidate if it is a program, erase or reset and the die
+  is idle.
+
+So reads keep their order among themselves, a read goes before programs and erases to
+other blocks, programs, erases and resets keep their order, a reset waits for everything
+older and holds everything younger, and no command leaves while an older command to its
+block is queued or in flight (the CAM keeps one block's commands in command order across
+the dispatch). The die gets a new operation only after the dones of the previous one, and
+at most one preempting read beside a program or erase: the sequencer's limit of one
+operation per die (two with a preempting read).
+
+Two-plane merge: the read candidate merges with the second-oldest read when that read has
+the same page and retry index, its block differs only in bit 0, nothing else older blocks
+it and its block is not in the CAM. The program or erase candidate (entry 0) merges with
+entry 1 when it has the same op and page and its block differs only in bit 0. The merged
+op has ``two_plane`` set and ``plane[0]`` is the command whose block has bit 0 clear.
+Merging needs both commands in the queue when the proposal is made: a command that arrives
+while its die is idle leaves alone.
+
+Preempt: a read picked while the die's CAM holds a program or erase is dispatched with
+``preempt`` set and enters the CAM's preempting-read entries. A proposal made with the die
+busy and picked after the die's done arrived goes as a normal read.
+
+Pipeline
+--------
+
+The proposal of a die (candidate positions, read flag, two-plane flag) is registered. The
+channel's pick uses it the next cycle. Any removal from the queue (pick or abort) withdraws
+the proposal made in the same cycle, because entries move; the die proposes again one cycle
+later. A push appends at the tail and never moves entries. After the pick: cycle 1 reads
+the plane 0 payload, cycle 2 takes it (and reads plane 1 for a two-plane op), then
+``op_valid_o`` rises (3 cycles from the pick for one plane, 4 for two). One op is in work per
+channel at a time; NAND operations last thousands of cycles. Command accepted to
+``op_valid_o``: 5 cycles at best.
+
+The removal collapses the queue: entry ``i`` moves down by the number of removed entries
+below it (at most two: a pick of a two-plane pair, or an abort alone).
+
+Abort
+-----
+
+``abort_valid_i`` is registered. In the next cycle every queue compares the tag, the
+command being accepted in that cycle is compared too, and no channel picks. A queued hit is
+removed and its slot freed; an accepted command with the tag is taken and dropped. Either
+way a done with NST_ABORTED (tag, die, op, retry index of the command, ``sr`` zero) goes
+into a four-entry FIFO that feeds the done merge. A tag that is neither queued nor being
+accepted (already dispatched, or unknown) gives nothing here: the command completes
+normally through the sequencer.
+
+Not built and known limits
+--------------------------
+
+* No ageing: a stream of reads to a die can hold back its oldest program or erase
+  indefinitely.
+* Cache read (``cache_next``) is never set.
+* Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
+  and 1 for programs and erases).
+* The abort-done FIFO has four entries; more than four aborts that hit within the time the
+  front end takes four dones would overflow it (an assertion catches it).
+
+Checks run
+----------
+
+Run by the designer, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
+``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
+configurations: no warning from these files. The throwaway bench of the channel sequencer
+chapter exercised the scheduler with it (ordering by block, read priority, two-plane
+merges, preempt, abort). The committed tests come from this document and the interfaces.

@@ -1,0 +1,234 @@
+// idn_seq_die_poll: busy wait of one die: status polling, R/B and the operation time-out.
+// Started when a confirm phase (30h, 32h, 10h, D0h, FFh, suspend, resume) has been
+// accepted, it polls status (70h, t_whr, status byte, t_rhw, CE_OFF) every poll_interval
+// cycles until SR_RDY. With poll_rb, after a first not-ready status has proved that the
+// confirm ran in the adapter, it waits for R/B high instead, and reads the status once more
+// when the caller needs SR_FAIL. Two time-out counters: one for the die's operation, one for
+// a preempting read; the operation's count holds while the read runs.
+// Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
+// Handshakes: start_i, leave_i one-cycle requests; ready_o, timeout_o one-cycle results;
+// bus_req_o with pop_fire_i as in idn_seq_die_ctx.
+module idn_seq_die_poll #(
+  parameter idn_cfg_pkg::idn_cfg_t CFG      = idn_cfg_pkg::CFG_DATACENTER,
+  parameter int unsigned           LDIE     = 0,
+  parameter type                   phy_op_t = logic
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  // Registers
+  input  idn_enc_pkg::idn_regs_t regs_i,
+  // Control from the phase sequencer
+  input  logic                   start_i,      // busy wait begins
+  input  logic                   load_i,       // with start_i: load tmo_value_i
+  input  logic [31:0]            tmo_value_i,
+  input  logic                   pre_i,        // the wait belongs to the preempting read
+  input  logic                   need_sr_i,    // a final status byte is needed (SR_FAIL)
+  input  logic                   leave_i,      // stop waiting (suspend); with can_leave_o
+  output logic                   can_leave_o,
+  // Results
+  output logic                   ready_o,
+  output logic [7:0]             sr_o,
+  output logic                   timeout_o,
+  // Bus
+  output logic                   bus_req_o,
+  input  logic                   pop_fire_i,
+  output phy_op_t                pop_o,
+  // Status events and R/B of this die
+  input  logic                   evt_status_valid_i,
+  input  logic [7:0]             evt_status_i,
+  input  logic                   rb_i
+);
+
+  import idn_enc_pkg::*;
+
+  localparam int unsigned WAIT_BITS = 16;
+  localparam int unsigned TMO_BITS  = 32;
+  // After a not-ready status in R/B mode, R/B is trusted after this many cycles (the
+  // two-flop synchronizer and the event path are shorter).
+  localparam logic [WAIT_BITS-1:0] RB_GUARD = WAIT_BITS'(4);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_seq_die_poll: invalid configuration");
+  end
+  if ($bits(phy_op_t) <= 1) begin : gen_type_check
+    $error("idn_seq_die_poll: phy_op_t must be overridden");
+  end
+
+  typedef enum logic [2:0] {
+    PL_IDLE,    // no busy wait
+    PL_WAIT,    // off the bus: poll interval, R/B, time-out
+    PL_CMD,     // 70h
+    PL_WHR,     // t_whr
+    PL_STAT,    // status byte
+    PL_RHW,     // t_rhw
+    PL_CEOFF,   // end of the poll phase
+    PL_RESULT   // status byte back from the adapter
+  } poll_e;
+
+  poll_e                state_q;
+  poll_e                state_d;
+  logic [WAIT_BITS-1:0] wait_q;
+  logic [WAIT_BITS-1:0] wait_d;
+  logic                 rb_armed_q;  // a not-ready status proved the confirm executed
+  logic                 rb_armed_d;
+  logic                 stat_pend_q;
+  logic [7:0]           stat_byte_q;
+  logic [TMO_BITS-1:0]  tmo_main_q;
+  logic [TMO_BITS-1:0]  tmo_pre_q;
+  logic                 tmo_expired;
+  logic                 stat_take;
+  logic                 rb_wait;
+
+  assign tmo_expired = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
+  assign can_leave_o = (state_q == PL_WAIT) && !tmo_expired;
+  assign stat_take   = (state_q == PL_RESULT) && stat_pend_q;
+  assign rb_wait     = regs_i.poll_rb && rb_armed_q && (wait_q == '0);
+  assign sr_o        = stat_byte_q;
+
+  // Status byte latched until the poll result is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_pend_q <= 1'b0;
+      stat_byte_q <= '0;
+    end else if (evt_status_valid_i) begin
+      stat_pend_q <= 1'b1;
+      stat_byte_q <= evt_status_i;
+    end else if (stat_take) begin
+      stat_pend_q <= 1'b0;
+    end
+  end
+
+  // Time-out counters: the running wait counts down; the other holds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmo_main_q <= '0;
+      tmo_pre_q  <= '0;
+    end else if (start_i && load_i) begin
+      if (pre_i) begin
+        tmo_pre_q <= tmo_value_i;
+      end else begin
+        tmo_main_q <= tmo_value_i;
+      end
+    end else if ((state_q != PL_IDLE) && !tmo_expired) begin
+      if (pre_i) begin
+        tmo_pre_q <= tmo_pre_q - 1'b1;
+      end else begin
+        tmo_main_q <= tmo_main_q - 1'b1;
+      end
+    end
+  end
+
+  // Next state. In PL_WAIT: time-out first, then leave (suspend), then R/B, then the poll.
+  always_comb begin
+    state_d    = state_q;
+    wait_d     = wait_q;
+    rb_armed_d = rb_armed_q;
+    ready_o    = 1'b0;
+    timeout_o  = 1'b0;
+    unique case (state_q)
+      PL_IDLE: begin
+        if (start_i) begin
+          state_d    = PL_WAIT;
+          wait_d     = regs_i.poll_interval;
+          rb_armed_d = 1'b0;
+        end
+      end
+      PL_WAIT: begin
+        if (tmo_expired) begin
+          state_d   = PL_IDLE;
+          timeout_o = 1'b1;
+        end else if (leave_i) begin
+          state_d = PL_IDLE;
+        end else if (rb_wait) begin
+          if (rb_i && need_sr_i) begin
+            state_d = PL_CMD;
+          end else if (rb_i) begin
+            state_d = PL_IDLE;
+            ready_o = 1'b1;
+          end
+        end else if (wait_q == '0) begin
+          state_d = PL_CMD;
+        end else begin
+          wait_d = wait_q - 1'b1;
+        end
+      end
+      PL_CMD:   if (pop_fire_i) state_d = PL_WHR;
+      PL_WHR:   if (pop_fire_i) state_d = PL_STAT;
+      PL_STAT:  if (pop_fire_i) state_d = PL_RHW;
+      PL_RHW:   if (pop_fire_i) state_d = PL_CEOFF;
+      PL_CEOFF: if (pop_fire_i) state_d = PL_RESULT;
+      PL_RESULT: begin
+        if (stat_pend_q && stat_byte_q[SR_RDY]) begin
+          state_d = PL_IDLE;
+          ready_o = 1'b1;
+        end else if (stat_pend_q) begin
+          state_d    = PL_WAIT;
+          rb_armed_d = 1'b1;
+          wait_d     = regs_i.poll_rb ? RB_GUARD : regs_i.poll_interval;
+        end
+      end
+      default: state_d = PL_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= PL_IDLE;
+      wait_q     <= '0;
+      rb_armed_q <= 1'b0;
+    end else begin
+      state_q    <= state_d;
+      wait_q     <= wait_d;
+      rb_armed_q <= rb_armed_d;
+    end
+  end
+
+  // Poll phase ops.
+  always_comb begin
+    pop_o     = '0;
+    pop_o.die = idn_cfg_pkg::ldie_bits(CFG)'(LDIE);
+    bus_req_o = 1'b1;
+    unique case (state_q)
+      PL_CMD: begin
+        pop_o.kind     = POP_CMD;
+        pop_o.byte_val = regs_i.opcode[OPC_READ_STATUS];
+      end
+      PL_WHR: begin
+        pop_o.kind        = POP_WAIT;
+        pop_o.wait_cycles = regs_i.t_whr;
+      end
+      PL_STAT: begin
+        pop_o.kind = POP_STATUS;
+        pop_o.len  = 16'(1);
+      end
+      PL_RHW: begin
+        pop_o.kind        = POP_WAIT;
+        pop_o.wait_cycles = regs_i.t_rhw;
+      end
+      PL_CEOFF: begin
+        pop_o.kind = POP_CE_OFF;
+      end
+      default: begin
+        pop_o.kind = POP_WAIT;
+        bus_req_o  = 1'b0;
+      end
+    endcase
+  end
+
+  // Register fields the poller does not use.
+  logic unused_regs;
+  assign unused_regs = ^regs_i;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+  assert_start_only_when_idle: assert property (@(posedge clk_i)
+    start_i |-> (state_q == PL_IDLE));
+  assert_leave_only_when_allowed: assert property (@(posedge clk_i)
+    leave_i |-> can_leave_o);
+  assert_one_status_in_flight: assert property (@(posedge clk_i)
+    evt_status_valid_i |-> !stat_pend_q);
+  assert_bus_req_held_until_fire: assert property (@(posedge clk_i)
+    (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+`endif
+
+endmodule

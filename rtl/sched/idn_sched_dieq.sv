@@ -1,0 +1,452 @@
+// idn_sched_dieq: command queue of one die, with its in-flight block CAM. Entries are kept
+// in age order (entry 0 oldest) and collapse when entries leave. Each cycle the queue
+// proposes the next dispatch: the oldest read if nothing older blocks it (no older read
+// or reset, no older command or in-flight command to its block), else the oldest entry if
+// it is a program, erase or reset and the die has nothing in flight. A second queued
+// command with the same op and page to the other plane of the block joins it as a
+// two-plane operation. A read proposed while the die runs a program or erase (and suspend
+// is usable) goes as a preempting read.
+// Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
+// that a pick never uses stale entry positions. A push is seen the next cycle.
+// Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
+// are one-cycle events.
+module idn_sched_dieq #(
+  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+  parameter int unsigned           DIE         = 0,
+  parameter type                   sched_cmd_t = logic
+) (
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  // Suspend usable (enabled, SUSPEND and RESUME opcodes valid)
+  input  logic                                       susp_ok_i,
+  // Commands in
+  input  logic                                       push_valid_i,
+  output logic                                       push_ready_o,
+  input  sched_cmd_t                                 push_cmd_i,
+  output logic [$clog2(CFG.die_queue_depth)-1:0]     push_slot_o,
+  // Proposal and pick
+  output logic                                       prop_valid_o,
+  output logic                                       prop_read_o,
+  output logic                                       prop_two_o,
+  output logic                                       prop_preempt_o,
+  output sched_cmd_t [1:0]                           prop_cmd_o,
+  output logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_o,
+  input  logic                                       pick_i,
+  // Payload slot released after the dispatch read it
+  input  logic                                       slot_free_valid_i,
+  input  logic [$clog2(CFG.die_queue_depth)-1:0]     slot_free_i,
+  // Abort by tag
+  input  logic                                       abort_valid_i,
+  input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0]      abort_tag_i,
+  output logic                                       abort_hit_o,
+  output sched_cmd_t                                 abort_cmd_o,
+  // Done of a dispatched command of this die
+  input  logic                                       done_valid_i,
+  input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0]      done_tag_i
+);
+
+  import idn_enc_pkg::*;
+
+  localparam int unsigned DEPTH     = CFG.die_queue_depth;
+  localparam int unsigned IDX_BITS  = $clog2(DEPTH);
+  localparam int unsigned CNT_BITS  = $clog2(DEPTH + 1);
+  localparam int unsigned TAG_BITS  = idn_cfg_pkg::tag_bits(CFG);
+  localparam int unsigned BLK_BITS  = idn_cfg_pkg::block_bits(CFG);
+  localparam int unsigned PG_BITS   = idn_cfg_pkg::page_bits(CFG);
+  localparam int unsigned DIE_BITS  = idn_cfg_pkg::die_bits(CFG);
+  localparam int unsigned RTY_BITS  = 5;
+  localparam int unsigned MAX_RM    = 2;  // entries leaving in one cycle at most
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_sched_dieq: invalid configuration");
+  end
+  if ($bits(sched_cmd_t) <= 1) begin : gen_type_check
+    $error("idn_sched_dieq: sched_cmd_t must be overridden");
+  end
+
+  // Search fields of an entry; the payload (mask, t, raw, frame) sits in the channel's
+  // payload RAM at the entry's slot.
+  typedef struct packed {
+    logic [TAG_BITS-1:0]  tag;
+    nand_op_e             op;
+    logic [BLK_BITS-1:0]  block;
+    logic [PG_BITS-1:0]   page;
+    logic [RTY_BITS-1:0]  retry;
+  } key_t;
+
+  typedef struct packed {
+    key_t                 key;
+    logic [IDX_BITS-1:0]  slot;
+  } entry_t;
+
+  entry_t              ent_q [DEPTH];
+  entry_t              ent_d [DEPTH];
+  logic [CNT_BITS-1:0] count_q;
+  logic [CNT_BITS-1:0] count_d;
+  logic [DEPTH-1:0]    slot_used_q;
+  logic [DEPTH-1:0]    valid;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      valid[i] = (CNT_BITS'(i) < count_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Payload slots: the lowest free slot goes to a push.
+  // ---------------------------------------------------------------------------------------
+  logic [IDX_BITS-1:0] free_slot;
+  logic                push;
+
+  always_comb begin
+    free_slot = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!slot_used_q[i]) begin
+        free_slot = IDX_BITS'(i);
+      end
+    end
+  end
+
+  assign push_ready_o = !(&slot_used_q);
+  assign push_slot_o  = free_slot;
+  assign push         = push_valid_i && push_ready_o;
+
+  // ---------------------------------------------------------------------------------------
+  // In-flight CAM.
+  // ---------------------------------------------------------------------------------------
+  logic [DEPTH-1:0][BLK_BITS-1:0] lk_block;
+  logic [DEPTH-1:0]               cam_hit;
+  logic                           cam_empty;
+  logic                           cam_main_pe;
+  logic                           cam_pre_busy;
+  logic                           ins_valid;
+  logic                           ins_pre;
+  logic                           ins_pe;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      lk_block[i] = ent_q[i].key.block;
+    end
+  end
+
+  idn_sched_cam #(
+    .CFG     (CFG),
+    .LOOKUPS (DEPTH)
+  ) u_cam (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ins_valid_i (ins_valid),
+    .ins_pre_i   (ins_pre),
+    .ins_two_i   (prop_two_o),
+    .ins_pe_i    (ins_pe),
+    .ins_tag_i   ({prop_cmd_o[1].tag, prop_cmd_o[0].tag}),
+    .ins_block_i ({prop_cmd_o[1].block, prop_cmd_o[0].block}),
+    .del_valid_i (done_valid_i),
+    .del_tag_i   (done_tag_i),
+    .lk_block_i  (lk_block),
+    .lk_hit_o    (cam_hit),
+    .empty_o     (cam_empty),
+    .main_pe_o   (cam_main_pe),
+    .pre_busy_o  (cam_pre_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Ordering conditions per entry (all on registered entries).
+  // ---------------------------------------------------------------------------------------
+  logic [DEPTH-1:0] is_rd;
+  logic [DEPTH-1:0] is_rst;
+  logic [DEPTH-1:0] older_same_block;
+  logic [DEPTH-1:0] older_rst;
+  logic [DEPTH-1:0] older_rd_none;
+  logic [DEPTH-1:0] older_rd_one;
+  logic [DEPTH-1:0][DEPTH-1:0] other_plane;  // [i][j]: i pairs with j as the other plane
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      is_rd[i]  = valid[i] && (ent_q[i].key.op == NOP_READ);
+      is_rst[i] = valid[i] && (ent_q[i].key.op == NOP_RESET);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      logic [CNT_BITS-1:0] n_rd;
+      older_same_block[i] = 1'b0;
+      older_rst[i]        = 1'b0;
+      n_rd                = '0;
+      for (int unsigned j = 0; j < i; j++) begin
+        older_same_block[i] |= valid[j] && (ent_q[j].key.block == ent_q[i].key.block);
+        older_rst[i]        |= is_rst[j];
+        n_rd                = n_rd + CNT_BITS'(is_rd[j]);
+      end
+      older_rd_none[i] = (n_rd == CNT_BITS'(0));
+      older_rd_one[i]  = (n_rd == CNT_BITS'(1));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        other_plane[i][j] = valid[i] && valid[j] && (ent_q[i].key.op == ent_q[j].key.op) &&
+                            (ent_q[i].key.page == ent_q[j].key.page) &&
+                            (ent_q[i].key.retry == ent_q[j].key.retry) &&
+                            (ent_q[i].key.block == (ent_q[j].key.block ^ BLK_BITS'(1)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Proposal: the read candidate is unique (the oldest read); its partner is the second
+  // read. The head candidate's partner is entry 1.
+  // ---------------------------------------------------------------------------------------
+  logic             rd_slot_ok;
+  logic [DEPTH-1:0] elig_rd;
+  logic [DEPTH-1:0] partner_rd;
+  logic             elig_head;
+  logic             partner_head;
+
+  assign rd_slot_ok = cam_empty || (cam_main_pe && susp_ok_i);
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      elig_rd[i] = is_rd[i] && older_rd_none[i] && !older_rst[i] && !older_same_block[i] &&
+                   !cam_hit[i] && rd_slot_ok;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      logic pairs;
+      pairs = 1'b0;
+      for (int unsigned j = 0; j < i; j++) begin
+        pairs |= elig_rd[j] && other_plane[i][j];
+      end
+      partner_rd[i] = is_rd[i] && older_rd_one[i] && !older_rst[i] && !older_same_block[i] &&
+                      !cam_hit[i] && pairs;
+    end
+  end
+
+  assign elig_head    = valid[0] && !is_rd[0] && cam_empty;
+  assign partner_head = !is_rst[0] && other_plane[1][0];
+
+  function automatic logic [IDX_BITS-1:0] onehot_idx(input logic [DEPTH-1:0] vec);
+    logic [IDX_BITS-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (vec[i]) begin
+        idx = IDX_BITS'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  logic                prop_valid_d;
+  logic                prop_read_d;
+  logic                prop_two_d;
+  logic [IDX_BITS-1:0] prop_i0_d;
+  logic [IDX_BITS-1:0] prop_i1_d;
+  logic                prop_valid_q;
+  logic                prop_read_q;
+  logic                prop_two_q;
+  logic [IDX_BITS-1:0] prop_i0_q;
+  logic [IDX_BITS-1:0] prop_i1_q;
+
+  always_comb begin
+    prop_read_d  = (elig_rd != '0);
+    prop_valid_d = prop_read_d || elig_head;
+    if (prop_read_d) begin
+      prop_i0_d  = onehot_idx(elig_rd);
+      prop_i1_d  = onehot_idx(partner_rd);
+      prop_two_d = (partner_rd != '0);
+    end else begin
+      prop_i0_d  = IDX_BITS'(0);
+      prop_i1_d  = IDX_BITS'(1);
+      prop_two_d = partner_head;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Removal (pick or abort) and the collapsed next queue.
+  // ---------------------------------------------------------------------------------------
+  logic [DEPTH-1:0] rm;
+  logic [DEPTH-1:0] abort_hit;
+  logic             removing;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      abort_hit[i] = abort_valid_i && valid[i] && (ent_q[i].key.tag == abort_tag_i);
+    end
+  end
+
+  always_comb begin
+    rm = abort_hit;
+    if (pick_i) begin
+      rm[prop_i0_q] = 1'b1;
+      if (prop_two_q) begin
+        rm[prop_i1_q] = 1'b1;
+      end
+    end
+  end
+
+  assign removing = (rm != '0);
+
+  // Entry i moves down by the number of removed entries below it (0, 1 or 2), so new
+  // position j takes the first kept entry among j, j+1, j+2 with that distance.
+  logic [DEPTH-1:0][1:0] rm_below;
+  logic [CNT_BITS-1:0]   n_rm;
+
+  always_comb begin
+    logic [1:0] acc;
+    acc  = '0;
+    n_rm = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      rm_below[i] = acc;
+      acc         = acc + 2'(rm[i]);
+      n_rm        = n_rm + CNT_BITS'(rm[i]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < DEPTH; j++) begin
+      ent_d[j] = ent_q[j];
+      for (int unsigned k = 0; k <= MAX_RM; k++) begin
+        if ((j + k < DEPTH) && !rm[(j + k) % DEPTH] &&
+            (32'(rm_below[(j + k) % DEPTH]) == k)) begin
+          ent_d[j] = ent_q[(j + k) % DEPTH];
+        end
+      end
+    end
+    count_d = count_q - n_rm;
+    if (push) begin
+      ent_d[count_d[IDX_BITS-1:0]].key  = '{
+        tag:   push_cmd_i.tag,
+        op:    push_cmd_i.op,
+        block: push_cmd_i.block,
+        page:  push_cmd_i.page,
+        retry: push_cmd_i.retry_idx
+      };
+      ent_d[count_d[IDX_BITS-1:0]].slot = free_slot;
+      count_d = count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      ent_q[i] <= ent_d[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Slots, count and proposal registers.
+  // ---------------------------------------------------------------------------------------
+  logic [DEPTH-1:0] slot_set;
+  logic [DEPTH-1:0] slot_clr;
+
+  always_comb begin
+    slot_set = '0;
+    slot_clr = '0;
+    if (push) begin
+      slot_set[free_slot] = 1'b1;
+    end
+    if (slot_free_valid_i) begin
+      slot_clr[slot_free_i] = 1'b1;
+    end
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (abort_hit[i]) begin
+        slot_clr[ent_q[i].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= '0;
+      slot_used_q  <= '0;
+      prop_valid_q <= 1'b0;
+      prop_read_q  <= 1'b0;
+      prop_two_q   <= 1'b0;
+      prop_i0_q    <= '0;
+      prop_i1_q    <= '0;
+    end else begin
+      count_q      <= count_d;
+      slot_used_q  <= (slot_used_q & ~slot_clr) | slot_set;
+      // A removal moves entries: the proposal made this cycle names old positions.
+      prop_valid_q <= prop_valid_d && !removing;
+      prop_read_q  <= prop_read_d;
+      prop_two_q   <= prop_two_d;
+      prop_i0_q    <= prop_i0_d;
+      prop_i1_q    <= prop_i1_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Proposal outputs: plane 0 carries the command whose block has bit 0 clear.
+  // ---------------------------------------------------------------------------------------
+  entry_t e0;
+  entry_t e1;
+  logic   swap;
+
+  assign e0   = ent_q[prop_i0_q];
+  assign e1   = prop_two_q ? ent_q[prop_i1_q] : ent_q[prop_i0_q];
+  assign swap = prop_two_q && e0.key.block[0];
+
+  function automatic sched_cmd_t to_cmd(input key_t e);
+    sched_cmd_t c;
+    c           = '0;
+    c.tag       = e.tag;
+    c.op        = e.op;
+    c.die       = DIE_BITS'(DIE);
+    c.block     = e.block;
+    c.page      = e.page;
+    c.retry_idx = e.retry;
+    return c;
+  endfunction
+
+  assign prop_valid_o   = prop_valid_q;
+  assign prop_read_o    = prop_read_q;
+  assign prop_two_o     = prop_two_q;
+  assign prop_preempt_o = prop_read_q && !cam_empty;
+  assign prop_cmd_o[0]  = to_cmd(swap ? e1.key : e0.key);
+  assign prop_cmd_o[1]  = to_cmd(swap ? e0.key : e1.key);
+  assign prop_slot_o[0] = swap ? e1.slot : e0.slot;
+  assign prop_slot_o[1] = swap ? e0.slot : e1.slot;
+
+  assign ins_valid = pick_i;
+  assign ins_pre   = prop_preempt_o;
+  assign ins_pe    = (e0.key.op == NOP_PROGRAM) || (e0.key.op == NOP_ERASE);
+
+  // Abort: the hit entry (at most one; tags are unique).
+  always_comb begin
+    abort_cmd_o = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (abort_hit[i]) begin
+        abort_cmd_o = to_cmd(ent_q[i].key);
+      end
+    end
+  end
+  assign abort_hit_o = (abort_hit != '0);
+
+  // Payload fields of a pushed command live in the channel's payload RAM.
+  logic unused_signals;
+  assign unused_signals = ^{push_cmd_i};
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+  assert_pick_only_on_proposal: assert property (@(posedge clk_i)
+    pick_i |-> prop_valid_o);
+  assert_no_pick_with_abort: assert property (@(posedge clk_i)
+    pick_i |-> !abort_valid_i);
+  assert_abort_hits_one_entry: assert property (@(posedge clk_i) $onehot0(abort_hit));
+  assert_read_candidate_unique: assert property (@(posedge clk_i) $onehot0(elig_rd));
+  assert_read_partner_unique: assert property (@(posedge clk_i) $onehot0(partner_rd));
+  assert_count_within_depth: assert property (@(posedge clk_i)
+    count_q <= CNT_BITS'(DEPTH));
+  assert_push_slot_free: assert property (@(posedge clk_i)
+    push |-> !slot_used_q[free_slot]);
+  assert_freed_slot_in_use: assert property (@(posedge clk_i)
+    slot_free_valid_i |-> slot_used_q[slot_free_i]);
+  assert_preempt_beside_pe_only: assert property (@(posedge clk_i)
+    (pick_i && prop_preempt_o) |-> (cam_main_pe && !cam_pre_busy));
+`endif
+
+endmodule
