@@ -9,57 +9,64 @@
 // Handshakes: op, done, pop and free are valid/ready; pevt is always accepted; alloc_req_o
 // is a level held until alloc_gnt_i.
 module idn_chan_seq #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-  parameter int unsigned           CHANNEL     = 0,
-  parameter type                   nand_op_t   = logic,
-  parameter type                   nand_done_t = logic,
-  parameter type                   phy_op_t    = logic,
-  parameter type                   phy_evt_t   = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           CHANNEL     = 0,
+    parameter type                   nand_op_t   = logic,
+    parameter type                   nand_done_t = logic,
+    parameter type                   phy_op_t    = logic,
+    parameter type                   phy_evt_t   = logic
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  // Registers
-  input  idn_enc_pkg::idn_regs_t                  regs_i,
-  // Operations from the die scheduler
-  input  logic                                    op_valid_i,
-  output logic                                    op_ready_o,
-  input  nand_op_t                                op_i,
-  // Completions to the die scheduler
-  output logic                                    done_valid_o,
-  input  logic                                    done_ready_i,
-  output nand_done_t                              done_o,
-  // Phy ops to the PHY adapter
-  output logic                                    pop_valid_o,
-  input  logic                                    pop_ready_i,
-  output phy_op_t                                 pop_o,
-  // Events from the PHY adapter
-  input  logic                                    pevt_valid_i,
-  input  phy_evt_t                                pevt_i,
-  // Synchronized R/B per die (1: ready)
-  input  logic [CFG.dies_per_channel-1:0]         rb_n_i,
-  // Frame allocation (reads, before data out)
-  output logic                                    alloc_req_o,
-  input  logic                                    alloc_gnt_i,
-  input  logic [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
-  // Frame release (programs, after data in)
-  output logic                                    free_valid_o,
-  input  logic                                    free_ready_i,
-  output logic [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    // Registers
+    input  idn_enc_pkg::idn_regs_t                                    regs_i,
+    // Operations from the die scheduler
+    input  logic                                                      op_valid_i,
+    output logic                                                      op_ready_o,
+    input  nand_op_t                                                  op_i,
+    // Completions to the die scheduler
+    output logic                                                      done_valid_o,
+    input  logic                                                      done_ready_i,
+    output nand_done_t                                                done_o,
+    // Phy ops to the PHY adapter
+    output logic                                                      pop_valid_o,
+    input  logic                                                      pop_ready_i,
+    output phy_op_t                                                   pop_o,
+    // Events from the PHY adapter
+    input  logic                                                      pevt_valid_i,
+    input  phy_evt_t                                                  pevt_i,
+    // Synchronized R/B per die (1: ready)
+    input  logic                   [        CFG.dies_per_channel-1:0] rb_n_i,
+    // Frame allocation (reads, before data out)
+    output logic                                                      alloc_req_o,
+    input  logic                                                      alloc_gnt_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    // Frame release (programs, after data in)
+    output logic                                                      free_valid_o,
+    input  logic                                                      free_ready_i,
+    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o
 );
 
   import idn_enc_pkg::*;
 
-  localparam int unsigned DIES       = CFG.dies_per_channel;
-  localparam int unsigned LDIE_BITS  = idn_cfg_pkg::ldie_bits(CFG);
-  localparam int unsigned DIE_BITS   = idn_cfg_pkg::die_bits(CFG);
+  localparam int unsigned DIES = CFG.dies_per_channel;
+  localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
+  localparam int unsigned DIE_BITS = idn_cfg_pkg::die_bits(CFG);
   localparam int unsigned FRAME_BITS = idn_cfg_pkg::frame_bits(CFG);
-  localparam int unsigned IDX_BITS   = (DIES <= 2) ? 1 : $clog2(DIES);
+  localparam int unsigned IDX_BITS = (DIES <= 2) ? 1 : $clog2(DIES);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_chan_seq: invalid configuration");
   end
-  if ($bits(nand_op_t) <= 1 || $bits(nand_done_t) <= 1 || $bits(phy_op_t) <= 1 ||
-      $bits(phy_evt_t) <= 1) begin : gen_type_check
+  if ($bits(
+          nand_op_t
+      ) <= 1 || $bits(
+          nand_done_t
+      ) <= 1 || $bits(
+          phy_op_t
+      ) <= 1 || $bits(
+          phy_evt_t
+      ) <= 1) begin : gen_type_check
     $error("idn_chan_seq: type parameters must be overridden");
   end
   if (CHANNEL >= CFG.num_channels) begin : gen_channel_check
@@ -72,8 +79,8 @@ module idn_chan_seq #(
   // Operation routing: the die on the channel is the low bits of the global die.
   // ---------------------------------------------------------------------------------------
   logic [LDIE_BITS-1:0] op_ldie;
-  logic [DIES-1:0]      ctx_op_valid;
-  logic [DIES-1:0]      ctx_op_ready;
+  logic [     DIES-1:0] ctx_op_valid;
+  logic [     DIES-1:0] ctx_op_ready;
 
   assign op_ldie    = op_i.plane[0].die[LDIE_BITS-1:0];
   assign op_ready_o = ctx_op_ready[op_ldie];
@@ -92,102 +99,101 @@ module idn_chan_seq #(
 
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      evt_status[d]   = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_STATUS);
-      evt_din_end[d]  = pevt_valid_i && (32'(pevt_i.die) == d) &&
-                        (pevt_i.kind == PEV_DIN_END);
+      evt_status[d]  = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_STATUS);
+      evt_din_end[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DIN_END);
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Die contexts.
   // ---------------------------------------------------------------------------------------
-  logic [DIES-1:0] bus_req;
-  logic [DIES-1:0] bus_data;
-  logic [DIES-1:0] bus_gnt;
-  logic [DIES-1:0] ctx_fire;
-  phy_op_t         ctx_pop [DIES];
-  logic [DIES-1:0] ctx_alloc_req;
-  logic [DIES-1:0] ctx_alloc_gnt;
-  logic [DIES-1:0] ctx_free_valid;
-  logic [DIES-1:0] ctx_free_ready;
-  frame_t          ctx_free_frame [DIES];
-  logic [DIES-1:0] ctx_done_valid;
-  logic [DIES-1:0] ctx_done_ready;
-  nand_done_t      ctx_done [DIES];
+  logic       [DIES-1:0] bus_req;
+  logic       [DIES-1:0] bus_data;
+  logic       [DIES-1:0] bus_gnt;
+  logic       [DIES-1:0] ctx_fire;
+  phy_op_t               ctx_pop        [DIES];
+  logic       [DIES-1:0] ctx_alloc_req;
+  logic       [DIES-1:0] ctx_alloc_gnt;
+  logic       [DIES-1:0] ctx_free_valid;
+  logic       [DIES-1:0] ctx_free_ready;
+  frame_t                ctx_free_frame [DIES];
+  logic       [DIES-1:0] ctx_done_valid;
+  logic       [DIES-1:0] ctx_done_ready;
+  nand_done_t            ctx_done       [DIES];
 
   for (genvar d = 0; d < DIES; d++) begin : gen_die
     idn_seq_die_ctx #(
-      .CFG         (CFG),
-      .LDIE        (d),
-      .nand_op_t   (nand_op_t),
-      .nand_done_t (nand_done_t),
-      .phy_op_t    (phy_op_t)
+        .CFG        (CFG),
+        .LDIE       (d),
+        .nand_op_t  (nand_op_t),
+        .nand_done_t(nand_done_t),
+        .phy_op_t   (phy_op_t)
     ) u_ctx (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .regs_i             (regs_i),
-      .op_valid_i         (ctx_op_valid[d]),
-      .op_ready_o         (ctx_op_ready[d]),
-      .op_i               (op_i),
-      .bus_req_o          (bus_req[d]),
-      .bus_data_o         (bus_data[d]),
-      .pop_fire_i         (ctx_fire[d]),
-      .pop_o              (ctx_pop[d]),
-      .evt_status_valid_i (evt_status[d]),
-      .evt_status_i       (pevt_i.data),
-      .evt_din_end_i      (evt_din_end[d]),
-      .rb_i               (rb_n_i[d]),
-      .alloc_req_o        (ctx_alloc_req[d]),
-      .alloc_gnt_i        (ctx_alloc_gnt[d]),
-      .alloc_frame_i      (alloc_frame_i),
-      .free_valid_o       (ctx_free_valid[d]),
-      .free_ready_i       (ctx_free_ready[d]),
-      .free_frame_o       (ctx_free_frame[d]),
-      .done_valid_o       (ctx_done_valid[d]),
-      .done_ready_i       (ctx_done_ready[d]),
-      .done_o             (ctx_done[d])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .regs_i            (regs_i),
+        .op_valid_i        (ctx_op_valid[d]),
+        .op_ready_o        (ctx_op_ready[d]),
+        .op_i              (op_i),
+        .bus_req_o         (bus_req[d]),
+        .bus_data_o        (bus_data[d]),
+        .pop_fire_i        (ctx_fire[d]),
+        .pop_o             (ctx_pop[d]),
+        .evt_status_valid_i(evt_status[d]),
+        .evt_status_i      (pevt_i.data),
+        .evt_din_end_i     (evt_din_end[d]),
+        .rb_i              (rb_n_i[d]),
+        .alloc_req_o       (ctx_alloc_req[d]),
+        .alloc_gnt_i       (ctx_alloc_gnt[d]),
+        .alloc_frame_i     (alloc_frame_i),
+        .free_valid_o      (ctx_free_valid[d]),
+        .free_ready_i      (ctx_free_ready[d]),
+        .free_frame_o      (ctx_free_frame[d]),
+        .done_valid_o      (ctx_done_valid[d]),
+        .done_ready_i      (ctx_done_ready[d]),
+        .done_o            (ctx_done[d])
     );
   end
 
   // ---------------------------------------------------------------------------------------
   // Bus: one die per phase, then a register slice to the adapter.
   // ---------------------------------------------------------------------------------------
-  logic [IDX_BITS-1:0] bus_idx;
-  logic                bus_valid;
-  logic                bus_ready;
-  logic                bus_fire;
-  phy_op_t             bus_pop;
+  logic    [IDX_BITS-1:0] bus_idx;
+  logic                   bus_valid;
+  logic                   bus_ready;
+  logic                   bus_fire;
+  phy_op_t                bus_pop;
 
   assign bus_pop  = ctx_pop[bus_idx];
   assign bus_fire = bus_valid && bus_ready;
   assign ctx_fire = bus_gnt & {DIES{bus_fire}};
 
   idn_seq_bus_arb #(
-    .N (DIES)
+      .N(DIES)
   ) u_bus_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (bus_req),
-    .data_i  (bus_data),
-    .gnt_o   (bus_gnt),
-    .idx_o   (bus_idx),
-    .valid_o (bus_valid),
-    .fire_i  (bus_fire),
-    .last_i  (bus_pop.kind == POP_CE_OFF)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (bus_req),
+      .data_i (bus_data),
+      .gnt_o  (bus_gnt),
+      .idx_o  (bus_idx),
+      .valid_o(bus_valid),
+      .fire_i (bus_fire),
+      .last_i (bus_pop.kind == POP_CE_OFF)
   );
 
   idn_stream_reg #(
-    .T (phy_op_t)
+      .T(phy_op_t)
   ) u_pop_reg (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (bus_valid),
-    .in_ready_o  (bus_ready),
-    .in_data_i   (bus_pop),
-    .out_valid_o (pop_valid_o),
-    .out_ready_i (pop_ready_i),
-    .out_data_o  (pop_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (bus_valid),
+      .in_ready_o (bus_ready),
+      .in_data_i  (bus_pop),
+      .out_valid_o(pop_valid_o),
+      .out_ready_i(pop_ready_i),
+      .out_data_o (pop_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -196,7 +202,7 @@ module idn_chan_seq #(
   // ---------------------------------------------------------------------------------------
   logic                alloc_owner_valid_q;
   logic [IDX_BITS-1:0] alloc_owner_q;
-  logic [DIES-1:0]     alloc_pick;
+  logic [    DIES-1:0] alloc_pick;
   logic [IDX_BITS-1:0] alloc_pick_idx;
   logic                alloc_pick_valid;
   logic                alloc_take;
@@ -204,15 +210,15 @@ module idn_chan_seq #(
   assign alloc_take = !alloc_owner_valid_q && alloc_pick_valid;
 
   idn_rr_arb #(
-    .N (DIES)
+      .N(DIES)
   ) u_alloc_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (ctx_alloc_req),
-    .ack_i   (alloc_take),
-    .gnt_o   (alloc_pick),
-    .idx_o   (alloc_pick_idx),
-    .valid_o (alloc_pick_valid)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ctx_alloc_req),
+      .ack_i  (alloc_take),
+      .gnt_o  (alloc_pick),
+      .idx_o  (alloc_pick_idx),
+      .valid_o(alloc_pick_valid)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,54 +244,54 @@ module idn_chan_seq #(
   // ---------------------------------------------------------------------------------------
   // Frame release and completions: round-robin among the dies.
   // ---------------------------------------------------------------------------------------
-  logic [IDX_BITS-1:0] free_idx;
-  logic [IDX_BITS-1:0] done_idx;
-  logic                done_arb_valid;
-  logic                done_arb_ready;
-  nand_done_t          done_arb;
+  logic       [IDX_BITS-1:0] free_idx;
+  logic       [IDX_BITS-1:0] done_idx;
+  logic                      done_arb_valid;
+  logic                      done_arb_ready;
+  nand_done_t                done_arb;
 
   idn_stream_arb #(
-    .T (frame_t),
-    .N (DIES)
+      .T(frame_t),
+      .N(DIES)
   ) u_free_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (ctx_free_valid),
-    .in_ready_o  (ctx_free_ready),
-    .in_data_i   (ctx_free_frame),
-    .out_valid_o (free_valid_o),
-    .out_ready_i (free_ready_i),
-    .out_data_o  (free_frame_o),
-    .out_idx_o   (free_idx)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_free_valid),
+      .in_ready_o (ctx_free_ready),
+      .in_data_i  (ctx_free_frame),
+      .out_valid_o(free_valid_o),
+      .out_ready_i(free_ready_i),
+      .out_data_o (free_frame_o),
+      .out_idx_o  (free_idx)
   );
 
   idn_stream_arb #(
-    .T (nand_done_t),
-    .N (DIES)
+      .T(nand_done_t),
+      .N(DIES)
   ) u_done_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (ctx_done_valid),
-    .in_ready_o  (ctx_done_ready),
-    .in_data_i   (ctx_done),
-    .out_valid_o (done_arb_valid),
-    .out_ready_i (done_arb_ready),
-    .out_data_o  (done_arb),
-    .out_idx_o   (done_idx)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_done_valid),
+      .in_ready_o (ctx_done_ready),
+      .in_data_i  (ctx_done),
+      .out_valid_o(done_arb_valid),
+      .out_ready_i(done_arb_ready),
+      .out_data_o (done_arb),
+      .out_idx_o  (done_idx)
   );
 
   idn_stream_reg #(
-    .T (nand_done_t)
+      .T(nand_done_t)
   ) u_done_reg (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (done_arb_valid),
-    .in_ready_o  (done_arb_ready),
-    .in_data_i   (done_arb),
-    .out_valid_o (done_valid_o),
-    .out_ready_i (done_ready_i),
-    .out_data_o  (done_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (done_arb_valid),
+      .in_ready_o (done_arb_ready),
+      .in_data_i  (done_arb),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_data_o (done_o)
   );
 
   // Arbiter outputs and event fields the channel does not need: the adapter's job carries
@@ -294,22 +300,23 @@ module idn_chan_seq #(
   assign unused_signals = ^{alloc_pick, free_idx, done_idx, pevt_i.tag, pevt_i.sector};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_op_on_this_channel: assert property (@(posedge clk_i)
+  default disable iff (!rst_ni); assert_op_on_this_channel :
+  assert property (@(posedge clk_i)
     op_valid_i |-> (32'(op_i.plane[0].die) >> LDIE_BITS) == CHANNEL);
-  assert_op_valid_held: assert property (@(posedge clk_i)
-    (op_valid_i && !op_ready_o) |=> op_valid_i);
-  assert_op_stable: assert property (@(posedge clk_i)
-    (op_valid_i && !op_ready_o) |=> $stable(op_i));
-  assert_pop_valid_held: assert property (@(posedge clk_i)
-    (pop_valid_o && !pop_ready_i) |=> pop_valid_o);
-  assert_pop_stable: assert property (@(posedge clk_i)
-    (pop_valid_o && !pop_ready_i) |=> $stable(pop_o));
-  assert_alloc_grant_only_when_requested: assert property (@(posedge clk_i)
-    alloc_gnt_i |-> alloc_req_o);
-  assert_bus_grant_onehot: assert property (@(posedge clk_i) $onehot0(bus_gnt));
-  assert_die_width_covers_channel: assert property (@(posedge clk_i)
-    DIE_BITS >= LDIE_BITS);
+  assert_op_valid_held :
+  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> op_valid_i);
+  assert_op_stable :
+  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> $stable(op_i));
+  assert_pop_valid_held :
+  assert property (@(posedge clk_i) (pop_valid_o && !pop_ready_i) |=> pop_valid_o);
+  assert_pop_stable :
+  assert property (@(posedge clk_i) (pop_valid_o && !pop_ready_i) |=> $stable(pop_o));
+  assert_alloc_grant_only_when_requested :
+  assert property (@(posedge clk_i) alloc_gnt_i |-> alloc_req_o);
+  assert_bus_grant_onehot :
+  assert property (@(posedge clk_i) $onehot0(bus_gnt));
+  assert_die_width_covers_channel :
+  assert property (@(posedge clk_i) DIE_BITS >= LDIE_BITS);
 `endif
 
 endmodule

@@ -10,21 +10,21 @@
 // data phase from a control phase; fire_i is the accepted op of the granted die; last_i
 // marks that op as the end of the phase.
 module idn_seq_bus_arb #(
-  parameter int unsigned  N        = 4,
-  localparam int unsigned IDX_BITS = (N <= 2) ? 1 : $clog2(N)
+    parameter  int unsigned N        = 4,
+    localparam int unsigned IDX_BITS = (N <= 2) ? 1 : $clog2(N)
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  // Requests per die
-  input  logic [N-1:0]        req_i,
-  input  logic [N-1:0]        data_i,
-  // Grant
-  output logic [N-1:0]        gnt_o,
-  output logic [IDX_BITS-1:0] idx_o,
-  output logic                valid_o,
-  // Accepted op of the granted die, and whether it ends the phase
-  input  logic                fire_i,
-  input  logic                last_i
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Requests per die
+    input  logic [       N-1:0] req_i,
+    input  logic [       N-1:0] data_i,
+    // Grant
+    output logic [       N-1:0] gnt_o,
+    output logic [IDX_BITS-1:0] idx_o,
+    output logic                valid_o,
+    // Accepted op of the granted die, and whether it ends the phase
+    input  logic                fire_i,
+    input  logic                last_i
 );
 
   if (N < 1) begin : gen_n_check
@@ -33,12 +33,12 @@ module idn_seq_bus_arb #(
 
   logic                locked_q;
   logic [IDX_BITS-1:0] owner_q;
-  logic [N-1:0]        rr_gnt;
+  logic [       N-1:0] rr_gnt;
   logic [IDX_BITS-1:0] rr_idx;
   logic                rr_valid;
   logic                phase_start;
-  logic [N-1:0]        req_ctrl;
-  logic [N-1:0]        req_eff;
+  logic [       N-1:0] req_ctrl;
+  logic [       N-1:0] req_eff;
   logic                data_owner_valid_q;
   logic [IDX_BITS-1:0] data_owner_q;
 
@@ -46,15 +46,15 @@ module idn_seq_bus_arb #(
   assign phase_start = !locked_q && rr_valid && fire_i;
 
   idn_rr_arb #(
-    .N (N)
+      .N(N)
   ) u_rr (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (req_eff),
-    .ack_i   (phase_start),
-    .gnt_o   (rr_gnt),
-    .idx_o   (rr_idx),
-    .valid_o (rr_valid)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (req_eff),
+      .ack_i  (phase_start),
+      .gnt_o  (rr_gnt),
+      .idx_o  (rr_idx),
+      .valid_o(rr_valid)
   );
 
   assign req_ctrl = req_i & ~data_i;
@@ -94,11 +94,12 @@ module idn_seq_bus_arb #(
   end
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_gnt_onehot: assert property (@(posedge clk_i) $onehot0(gnt_o));
-  assert_fire_needs_grant: assert property (@(posedge clk_i) fire_i |-> valid_o);
-  assert_owner_keeps_request: assert property (@(posedge clk_i)
-    locked_q |-> req_i[owner_q]);
+  default disable iff (!rst_ni); assert_gnt_onehot :
+  assert property (@(posedge clk_i) $onehot0(gnt_o));
+  assert_fire_needs_grant :
+  assert property (@(posedge clk_i) fire_i |-> valid_o);
+  assert_owner_keeps_request :
+  assert property (@(posedge clk_i) locked_q |-> req_i[owner_q]);
 `endif
 
 endmodule

@@ -11,43 +11,43 @@
 // before the resumed program or erase's dones; after a time-out the die is reset (FFh)
 // before the dones leave and before new work is taken.
 module idn_seq_die_ctx #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-  parameter int unsigned           LDIE        = 0,
-  parameter type                   nand_op_t   = logic,
-  parameter type                   nand_done_t = logic,
-  parameter type                   phy_op_t    = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           LDIE        = 0,
+    parameter type                   nand_op_t   = logic,
+    parameter type                   nand_done_t = logic,
+    parameter type                   phy_op_t    = logic
 ) (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
-  // Registers
-  input  idn_enc_pkg::idn_regs_t                     regs_i,
-  // Operation intake (already routed to this die)
-  input  logic                                       op_valid_i,
-  output logic                                       op_ready_o,
-  input  nand_op_t                                   op_i,
-  // Bus: request, data phase (not a control phase), accepted op, op payload
-  output logic                                       bus_req_o,
-  output logic                                       bus_data_o,
-  input  logic                                       pop_fire_i,
-  output phy_op_t                                    pop_o,
-  // Adapter events for this die
-  input  logic                                       evt_status_valid_i,
-  input  logic [7:0]                                 evt_status_i,
-  input  logic                                       evt_din_end_i,
-  // Synchronized R/B of this die (1: ready)
-  input  logic                                       rb_i,
-  // Frame allocation (reads)
-  output logic                                       alloc_req_o,
-  input  logic                                       alloc_gnt_i,
-  input  logic [idn_cfg_pkg::frame_bits(CFG)-1:0]    alloc_frame_i,
-  // Frame release (programs)
-  output logic                                       free_valid_o,
-  input  logic                                       free_ready_i,
-  output logic [idn_cfg_pkg::frame_bits(CFG)-1:0]    free_frame_o,
-  // Completions
-  output logic                                       done_valid_o,
-  input  logic                                       done_ready_i,
-  output nand_done_t                                 done_o
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    // Registers
+    input  idn_enc_pkg::idn_regs_t                                    regs_i,
+    // Operation intake (already routed to this die)
+    input  logic                                                      op_valid_i,
+    output logic                                                      op_ready_o,
+    input  nand_op_t                                                  op_i,
+    // Bus: request, data phase (not a control phase), accepted op, op payload
+    output logic                                                      bus_req_o,
+    output logic                                                      bus_data_o,
+    input  logic                                                      pop_fire_i,
+    output phy_op_t                                                   pop_o,
+    // Adapter events for this die
+    input  logic                                                      evt_status_valid_i,
+    input  logic                   [                             7:0] evt_status_i,
+    input  logic                                                      evt_din_end_i,
+    // Synchronized R/B of this die (1: ready)
+    input  logic                                                      rb_i,
+    // Frame allocation (reads)
+    output logic                                                      alloc_req_o,
+    input  logic                                                      alloc_gnt_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    // Frame release (programs)
+    output logic                                                      free_valid_o,
+    input  logic                                                      free_ready_i,
+    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
+    // Completions
+    output logic                                                      done_valid_o,
+    input  logic                                                      done_ready_i,
+    output nand_done_t                                                done_o
 );
 
   import idn_enc_pkg::*;
@@ -55,28 +55,34 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned SECTORS    = CFG.page_sectors;
-  localparam int unsigned SEC_BITS   = idn_cfg_pkg::sector_bits(CFG);
-  localparam int unsigned CNT_BITS   = $clog2(2 * SECTORS + 1);
+  localparam int unsigned SECTORS = CFG.page_sectors;
+  localparam int unsigned SEC_BITS = idn_cfg_pkg::sector_bits(CFG);
+  localparam int unsigned CNT_BITS = $clog2(2 * SECTORS + 1);
   localparam int unsigned FRAME_BITS = idn_cfg_pkg::frame_bits(CFG);
-  localparam int unsigned ROW_BITS   = 24;
-  localparam int unsigned COL_BITS   = 16;
+  localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
+  localparam int unsigned ROW_BITS = 24;
+  localparam int unsigned COL_BITS = 16;
   localparam int unsigned SLOT_BYTES = idn_cfg_pkg::slot_bytes(CFG);
-  localparam int unsigned T_MAX      = CFG.t_max;
-  localparam int unsigned T_ENTRIES  = 1 << idn_cfg_pkg::T_BITS;
-  localparam int unsigned LEN_BITS   = 16;
-  localparam int unsigned WAIT_BITS  = 16;
-  localparam int unsigned TMO_BITS   = 32;
-  localparam int unsigned ADDR_COL0  = 0;  // address cycle index: column byte 0
-  localparam int unsigned ADDR_COL1  = 1;  // column byte 1, last of a column-only address
-  localparam int unsigned ADDR_ROW0  = 2;  // first row cycle (erase starts here)
-  localparam int unsigned ADDR_LAST  = 4;  // last row cycle
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned T_ENTRIES = 1 << idn_cfg_pkg::T_BITS;
+  localparam int unsigned LEN_BITS = 16;
+  localparam int unsigned WAIT_BITS = 16;
+  localparam int unsigned TMO_BITS = 32;
+  localparam int unsigned ADDR_COL0 = 0;  // address cycle index: column byte 0
+  localparam int unsigned ADDR_COL1 = 1;  // column byte 1, last of a column-only address
+  localparam int unsigned ADDR_ROW0 = 2;  // first row cycle (erase starts here)
+  localparam int unsigned ADDR_LAST = 4;  // last row cycle
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_seq_die_ctx: invalid configuration");
   end
-  if ($bits(nand_op_t) <= 1 || $bits(nand_done_t) <= 1 ||
-      $bits(phy_op_t) <= 1) begin : gen_type_check
+  if ($bits(
+          nand_op_t
+      ) <= 1 || $bits(
+          nand_done_t
+      ) <= 1 || $bits(
+          phy_op_t
+      ) <= 1) begin : gen_type_check
     $error("idn_seq_die_ctx: type parameters must be overridden");
   end
 
@@ -138,96 +144,96 @@ module idn_seq_die_ctx #(
 
   // What the die is busy with, and so what follows ready.
   typedef enum logic [2:0] {
-    BP_READ,         // tR of the current read, plane p_q
-    BP_PE,           // tPROG or tBERS of the main operation
-    BP_RESET,        // reset operation from the scheduler
-    BP_SUSPEND,      // program or erase suspend before a preempting read
-    BP_RECOVER       // reset after a time-out
+    BP_READ,     // tR of the current read, plane p_q
+    BP_PE,       // tPROG or tBERS of the main operation
+    BP_RESET,    // reset operation from the scheduler
+    BP_SUSPEND,  // program or erase suspend before a preempting read
+    BP_RECOVER   // reset after a time-out
   } busy_e;
 
-  state_e                  state_q;
-  state_e                  state_d;
-  busy_e                   bp_q;
-  busy_e                   bp_d;
+  state_e state_q;
+  state_e state_d;
+  busy_e bp_q;
+  busy_e bp_d;
 
   // Operations. main: the die's operation; pre: a read that preempts a program or erase.
-  nand_op_t                main_op;
-  logic                    main_valid;
-  nand_op_t                pre_op;
-  logic                    pre_valid;
-  logic                    cur_pre_q;       // the phases run for the preempting read
-  logic                    cur_pre_d;
-  nand_op_t                cur_op;
+  nand_op_t main_op;
+  logic main_valid;
+  nand_op_t pre_op;
+  logic pre_valid;
+  logic cur_pre_q;  // the phases run for the preempting read
+  logic cur_pre_d;
+  nand_op_t cur_op;
 
   // Phase position.
-  logic                    p_q;             // plane
-  logic                    p_d;
-  logic [SECTORS-1:0]      rem_q;           // sectors of the plane still to transfer
-  logic [SECTORS-1:0]      rem_d;
-  logic [SEC_BITS-1:0]     s_q;             // current sector
-  logic [SEC_BITS-1:0]     s_d;
-  logic [2:0]              a_q;             // address cycle index
-  logic [2:0]              a_d;
-  logic                    first_q;         // first sector of a plane
-  logic                    first_d;
-  logic                    ft_default_q;    // feature write restores the default
-  logic                    ft_default_d;
-  opc_idx_e                sc_idx_q;        // single command of ST_SC_CMD
-  opc_idx_e                sc_idx_d;
-  logic                    tmo_load_q;      // load the time-out when the busy wait starts
-  logic                    tmo_load_d;
-  logic                    timeout_q;       // a time-out ended the operation
-  logic                    timeout_d;
+  logic p_q;  // plane
+  logic p_d;
+  logic [SECTORS-1:0] rem_q;  // sectors of the plane still to transfer
+  logic [SECTORS-1:0] rem_d;
+  logic [SEC_BITS-1:0] s_q;  // current sector
+  logic [SEC_BITS-1:0] s_d;
+  logic [2:0] a_q;  // address cycle index
+  logic [2:0] a_d;
+  logic first_q;  // first sector of a plane
+  logic first_d;
+  logic ft_default_q;  // feature write restores the default
+  logic ft_default_d;
+  opc_idx_e sc_idx_q;  // single command of ST_SC_CMD
+  opc_idx_e sc_idx_d;
+  logic tmo_load_q;  // load the time-out when the busy wait starts
+  logic tmo_load_d;
+  logic timeout_q;  // a time-out ended the operation
+  logic timeout_d;
 
   // Timers and status.
-  logic [WAIT_BITS-1:0]    wait_q;
-  logic [WAIT_BITS-1:0]    wait_d;
-  logic [7:0]              main_sr_q;
-  logic [7:0]              pre_sr_q;
-  nand_status_e            main_st_q;
-  nand_status_e            main_st_d;
-  nand_status_e            pre_st_q;
-  nand_status_e            pre_st_d;
+  logic [WAIT_BITS-1:0] wait_q;
+  logic [WAIT_BITS-1:0] wait_d;
+  logic [7:0] main_sr_q;
+  logic [7:0] pre_sr_q;
+  nand_status_e main_st_q;
+  nand_status_e main_st_d;
+  nand_status_e pre_st_q;
+  nand_status_e pre_st_d;
 
   // Frames and transfer counts.
   logic [1:0][FRAME_BITS-1:0] rd_frame_q;
-  logic [CNT_BITS-1:0]     din_cnt_q;
-  logic [1:0]              free_need_q;
-  logic                    pg_start;        // a program starts: clear its DIN count
+  logic [CNT_BITS-1:0] din_cnt_q;
+  logic [1:0] free_need_q;
+  logic pg_start;  // a program starts: clear its DIN count
 
   // Completions pending: [0] main plane 0, [1] main plane 1, [2] pre plane 0, [3] pre 1.
-  logic [3:0]              done_pend_q;
-  logic [3:0]              done_pend_d;
-  logic [3:0]              done_sel;
+  logic [3:0] done_pend_q;
+  logic [3:0] done_pend_d;
+  logic [3:0] done_sel;
 
   // ---------------------------------------------------------------------------------------
   // Decoded fields of the current operation
   // ---------------------------------------------------------------------------------------
-  logic                    two_plane;
-  nand_op_e                cur_kind;
-  logic [ROW_BITS-1:0]     row;
-  logic [COL_BITS-1:0]     col;
-  logic [SEC_BITS-1:0]     rem_next;
-  logic [SECTORS-1:0]      rem_after;
-  logic                    rem_last;
-  logic                    contiguous;
-  logic [CNT_BITS-1:0]     cnt_p0;
-  logic [CNT_BITS-1:0]     cnt_total;
-  logic                    use_retry;
-  logic                    susp_ok;
-  logic                    busy_need_sr;
-  logic                    poll_ready;
-  logic                    poll_timeout;
-  logic                    poll_can_leave;
-  logic                    poll_leave;
-  logic [7:0]              poll_sr;
+  logic two_plane;
+  nand_op_e cur_kind;
+  logic [ROW_BITS-1:0] row;
+  logic [COL_BITS-1:0] col;
+  logic [SEC_BITS-1:0] rem_next;
+  logic [SECTORS-1:0] rem_after;
+  logic rem_last;
+  logic contiguous;
+  logic [CNT_BITS-1:0] cnt_p0;
+  logic [CNT_BITS-1:0] cnt_total;
+  logic use_retry;
+  logic susp_ok;
+  logic busy_need_sr;
+  logic poll_ready;
+  logic poll_timeout;
+  logic poll_can_leave;
+  logic poll_leave;
+  logic [7:0] poll_sr;
 
-  assign cur_op     = cur_pre_q ? pre_op : main_op;
-  assign two_plane  = cur_op.two_plane;
-  assign cur_kind   = cur_op.plane[0].op;
-  assign row        = ROW_BITS'({cur_op.plane[p_q].block, cur_op.plane[p_q].page});
-  assign col        = COL_BITS'(32'(s_q) * SLOT_BYTES);
-  assign use_retry  = (cur_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid;
+  assign cur_op = cur_pre_q ? pre_op : main_op;
+  assign two_plane = cur_op.two_plane;
+  assign cur_kind = cur_op.plane[0].op;
+  assign row = ROW_BITS'({cur_op.plane[p_q].block, cur_op.plane[p_q].page});
+  assign col = COL_BITS'(32'(s_q) * SLOT_BYTES);
+  assign use_retry = (cur_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid;
   assign susp_ok    = regs_i.suspend_en && regs_i.opcode_valid[OPC_SUSPEND] &&
                       regs_i.opcode_valid[OPC_RESUME];
 
@@ -252,14 +258,14 @@ module idn_seq_die_ctx #(
     return n;
   endfunction
 
-  assign rem_after  = rem_q & ~(SECTORS'(1) << s_q);
-  assign rem_next   = first_set(rem_after);
-  assign rem_last   = (rem_after == '0);
+  assign rem_after    = rem_q & ~(SECTORS'(1) << s_q);
+  assign rem_next     = first_set(rem_after);
+  assign rem_last     = (rem_after == '0);
   // A raw program moves the whole stride, so the next sector follows without a column
   // change; an ECC program moves codeword_bytes(t) < slot_bytes and needs 85h.
-  assign contiguous = cur_op.plane[p_q].raw && (32'(rem_next) == 32'(s_q) + 1);
-  assign cnt_p0     = popcount(cur_op.plane[0].mask);
-  assign cnt_total  = cnt_p0 + (two_plane ? popcount(cur_op.plane[1].mask) : CNT_BITS'(0));
+  assign contiguous   = cur_op.plane[p_q].raw && (32'(rem_next) == 32'(s_q) + 1);
+  assign cnt_p0       = popcount(cur_op.plane[0].mask);
+  assign cnt_total    = cnt_p0 + (two_plane ? popcount(cur_op.plane[1].mask) : CNT_BITS'(0));
 
   // Program and erase report the status register; read, reset, suspend need only ready.
   assign busy_need_sr = (bp_q == BP_PE);
@@ -271,33 +277,33 @@ module idn_seq_die_ctx #(
   logic pre_release;
 
   idn_seq_die_slots #(
-    .CFG         (CFG),
-    .nand_op_t   (nand_op_t),
-    .nand_done_t (nand_done_t)
+      .CFG        (CFG),
+      .nand_op_t  (nand_op_t),
+      .nand_done_t(nand_done_t)
   ) u_slots (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .op_valid_i     (op_valid_i),
-    .op_ready_o     (op_ready_o),
-    .op_i           (op_i),
-    .main_op_o      (main_op),
-    .main_valid_o   (main_valid),
-    .pre_op_o       (pre_op),
-    .pre_valid_o    (pre_valid),
-    .idle_i         (state_q == ST_IDLE),
-    .main_release_i (main_release),
-    .pre_release_i  (pre_release),
-    .cur_pre_i      (cur_pre_q),
-    .done_active_i  (state_q == ST_DONE),
-    .done_pend_i    (done_pend_q),
-    .done_sel_o     (done_sel),
-    .main_st_i      (main_st_q),
-    .pre_st_i       (pre_st_q),
-    .main_sr_i      (main_sr_q),
-    .pre_sr_i       (pre_sr_q),
-    .done_valid_o   (done_valid_o),
-    .done_ready_i   (done_ready_i),
-    .done_o         (done_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .op_valid_i    (op_valid_i),
+      .op_ready_o    (op_ready_o),
+      .op_i          (op_i),
+      .main_op_o     (main_op),
+      .main_valid_o  (main_valid),
+      .pre_op_o      (pre_op),
+      .pre_valid_o   (pre_valid),
+      .idle_i        (state_q == ST_IDLE),
+      .main_release_i(main_release),
+      .pre_release_i (pre_release),
+      .cur_pre_i     (cur_pre_q),
+      .done_active_i (state_q == ST_DONE),
+      .done_pend_i   (done_pend_q),
+      .done_sel_o    (done_sel),
+      .main_st_i     (main_st_q),
+      .pre_st_i      (pre_st_q),
+      .main_sr_i     (main_sr_q),
+      .pre_sr_i      (pre_sr_q),
+      .done_valid_o  (done_valid_o),
+      .done_ready_i  (done_ready_i),
+      .done_o        (done_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -319,8 +325,8 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Program frame release: plane 0's frame once its DINs ended, then plane 1's.
   // ---------------------------------------------------------------------------------------
-  logic       free_p;
-  logic       free_fire;
+  logic                free_p;
+  logic                free_fire;
   logic [CNT_BITS-1:0] free_thresh;
 
   assign free_p       = !free_need_q[0];
@@ -353,19 +359,19 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Busy wait: status polling, R/B and time-outs in idn_seq_die_poll.
   // ---------------------------------------------------------------------------------------
-  logic                poll_start;
-  logic [TMO_BITS-1:0] tmo_value;
-  logic                poll_bus_req;
-  phy_op_t             poll_pop;
-  logic                seq_bus_req;
-  phy_op_t             seq_pop;
+  logic                   poll_start;
+  logic    [TMO_BITS-1:0] tmo_value;
+  logic                   poll_bus_req;
+  phy_op_t                poll_pop;
+  logic                   seq_bus_req;
+  phy_op_t                seq_pop;
 
   always_comb begin
     unique case (bp_q)
-      BP_READ:    tmo_value = regs_i.timeout_read;
-      BP_PE:      tmo_value = (main_op.plane[0].op == NOP_ERASE) ? regs_i.timeout_erase :
-                                                                     regs_i.timeout_prog;
-      default:    tmo_value = regs_i.timeout_misc;
+      BP_READ: tmo_value = regs_i.timeout_read;
+      BP_PE:
+      tmo_value = (main_op.plane[0].op == NOP_ERASE) ? regs_i.timeout_erase : regs_i.timeout_prog;
+      default: tmo_value = regs_i.timeout_misc;
     endcase
   end
 
@@ -377,29 +383,29 @@ module idn_seq_die_ctx #(
   assign poll_leave  = (state_q == ST_BUSY) && suspend_now && poll_can_leave;
 
   idn_seq_die_poll #(
-    .CFG      (CFG),
-    .LDIE     (LDIE),
-    .phy_op_t (phy_op_t)
+      .CFG     (CFG),
+      .LDIE    (LDIE),
+      .phy_op_t(phy_op_t)
   ) u_poll (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .regs_i             (regs_i),
-    .start_i            (poll_start),
-    .load_i             (tmo_load_q),
-    .tmo_value_i        (tmo_value),
-    .pre_i              (cur_pre_q),
-    .need_sr_i          (busy_need_sr),
-    .leave_i            (poll_leave),
-    .can_leave_o        (poll_can_leave),
-    .ready_o            (poll_ready),
-    .sr_o               (poll_sr),
-    .timeout_o          (poll_timeout),
-    .bus_req_o          (poll_bus_req),
-    .pop_fire_i         (pop_fire_i && poll_bus_req),
-    .pop_o              (poll_pop),
-    .evt_status_valid_i (evt_status_valid_i),
-    .evt_status_i       (evt_status_i),
-    .rb_i               (rb_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .regs_i            (regs_i),
+      .start_i           (poll_start),
+      .load_i            (tmo_load_q),
+      .tmo_value_i       (tmo_value),
+      .pre_i             (cur_pre_q),
+      .need_sr_i         (busy_need_sr),
+      .leave_i           (poll_leave),
+      .can_leave_o       (poll_can_leave),
+      .ready_o           (poll_ready),
+      .sr_o              (poll_sr),
+      .timeout_o         (poll_timeout),
+      .bus_req_o         (poll_bus_req),
+      .pop_fire_i        (pop_fire_i && poll_bus_req),
+      .pop_o             (poll_pop),
+      .evt_status_valid_i(evt_status_valid_i),
+      .evt_status_i      (evt_status_i),
+      .rb_i              (rb_i)
   );
 
   // The poller asks for the bus only while this context waits in ST_BUSY, off the bus.
@@ -466,10 +472,10 @@ module idn_seq_die_ctx #(
         endcase
       end
       // Set features: retry entry before a read, or the default after it.
-      ST_FT_CMD: if (pop_fire_i) state_d = ST_FT_ADDR;
-      ST_FT_ADDR: if (pop_fire_i) state_d = ST_FT_ADL;
-      ST_FT_ADL: if (pop_fire_i) state_d = ST_FT_DATA;
-      ST_FT_DATA: if (pop_fire_i) state_d = ST_FT_CEOFF;
+      ST_FT_CMD:     if (pop_fire_i) state_d = ST_FT_ADDR;
+      ST_FT_ADDR:    if (pop_fire_i) state_d = ST_FT_ADL;
+      ST_FT_ADL:     if (pop_fire_i) state_d = ST_FT_DATA;
+      ST_FT_DATA:    if (pop_fire_i) state_d = ST_FT_CEOFF;
       ST_FT_CEOFF: begin
         if (pop_fire_i) begin
           state_d = ST_FT_WAIT;
@@ -487,7 +493,7 @@ module idn_seq_die_ctx #(
         end
       end
       // Page read command phase (column zero).
-      ST_RC_CMD1: if (pop_fire_i) state_d = ST_RC_ADDR;
+      ST_RC_CMD1:    if (pop_fire_i) state_d = ST_RC_ADDR;
       ST_RC_ADDR: begin
         if (pop_fire_i) begin
           a_d = a_q + 1'b1;
@@ -502,9 +508,9 @@ module idn_seq_die_ctx #(
           bp_d    = BP_READ;
         end
       end
-      ST_SC_CMD: if (pop_fire_i) state_d = ST_CF_WB;
-      ST_CF_WB: if (pop_fire_i) state_d = ST_CF_CEOFF;
-      ST_CF_CEOFF: if (pop_fire_i) state_d = ST_BUSY;
+      ST_SC_CMD:     if (pop_fire_i) state_d = ST_CF_WB;
+      ST_CF_WB:      if (pop_fire_i) state_d = ST_CF_CEOFF;
+      ST_CF_CEOFF:   if (pop_fire_i) state_d = ST_BUSY;
       // Busy: the poller reports ready or a time-out; a time-out wins over a suspend.
       ST_BUSY: begin
         if (poll_timeout) begin
@@ -546,7 +552,7 @@ module idn_seq_die_ctx #(
         end
       end
       // Data out, one bus phase per sector.
-      ST_DO_CMD1: if (pop_fire_i) state_d = ST_DO_ADDR;
+      ST_DO_CMD1:    if (pop_fire_i) state_d = ST_DO_ADDR;
       ST_DO_ADDR: begin
         if (pop_fire_i) begin
           a_d = a_q + 1'b1;
@@ -555,10 +561,10 @@ module idn_seq_die_ctx #(
           end
         end
       end
-      ST_DO_CMD2: if (pop_fire_i) state_d = ST_DO_CCS;
-      ST_DO_CCS: if (pop_fire_i) state_d = ST_DO_DOUT;
-      ST_DO_DOUT: if (pop_fire_i) state_d = ST_DO_RHW;
-      ST_DO_RHW: if (pop_fire_i) state_d = ST_DO_CEOFF;
+      ST_DO_CMD2:    if (pop_fire_i) state_d = ST_DO_CCS;
+      ST_DO_CCS:     if (pop_fire_i) state_d = ST_DO_DOUT;
+      ST_DO_DOUT:    if (pop_fire_i) state_d = ST_DO_RHW;
+      ST_DO_RHW:     if (pop_fire_i) state_d = ST_DO_CEOFF;
       ST_DO_CEOFF: begin
         if (pop_fire_i) begin
           a_d     = 3'(ADDR_COL0);
@@ -595,7 +601,7 @@ module idn_seq_die_ctx #(
       end
       // Program: 80h, address, data of each sector (85h between non-contiguous sectors),
       // 11h and t_dbsy after plane 0 of a two-plane program, 10h at the end.
-      ST_PG_CMD1: if (pop_fire_i) state_d = ST_PG_ADDR;
+      ST_PG_CMD1:    if (pop_fire_i) state_d = ST_PG_ADDR;
       ST_PG_ADDR: begin
         if (pop_fire_i) begin
           a_d = a_q + 1'b1;
@@ -604,7 +610,7 @@ module idn_seq_die_ctx #(
           end
         end
       end
-      ST_PG_ADL: if (pop_fire_i) state_d = ST_PG_DIN;
+      ST_PG_ADL:     if (pop_fire_i) state_d = ST_PG_DIN;
       ST_PG_CHG_CMD: begin
         if (pop_fire_i) begin
           state_d = ST_PG_CHG_ADDR;
@@ -653,7 +659,7 @@ module idn_seq_die_ctx #(
         end
       end
       // Erase: 60h, row, D1h and t_dbsy (plane 0 of two-plane), 60h, row, D0h.
-      ST_ER_CMD1: if (pop_fire_i) state_d = ST_ER_ADDR;
+      ST_ER_CMD1:    if (pop_fire_i) state_d = ST_ER_ADDR;
       ST_ER_ADDR: begin
         if (pop_fire_i) begin
           a_d = a_q + 1'b1;
@@ -674,7 +680,7 @@ module idn_seq_die_ctx #(
           end
         end
       end
-      ST_ER_DBSY: if (pop_fire_i) state_d = ST_ER_CMD1;
+      ST_ER_DBSY:    if (pop_fire_i) state_d = ST_ER_CMD1;
       ST_FREE_WAIT: begin
         if (free_need_q == '0) begin
           state_d          = ST_DONE;
@@ -693,16 +699,16 @@ module idn_seq_die_ctx #(
           end else begin
             // The preempting read is complete: resume the program or erase; its
             // time-out count continues from where the suspend left it.
-            state_d    = ST_SC_CMD;
-            sc_idx_d   = OPC_RESUME;
-            bp_d       = BP_PE;
+            state_d     = ST_SC_CMD;
+            sc_idx_d    = OPC_RESUME;
+            bp_d        = BP_PE;
             cur_pre_d   = 1'b0;
             tmo_load_d  = 1'b0;
             pre_release = 1'b1;
           end
         end
       end
-      default: state_d = ST_IDLE;
+      default:       state_d = ST_IDLE;
     endcase
 
     // Ready from status polling (or R/B): go on with what the die was busy with.
@@ -795,11 +801,11 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Bus op of the current state.
   // ---------------------------------------------------------------------------------------
-  logic [7:0] addr_byte;
-  logic [7:0] cmd_byte;
-  opc_idx_e   cmd_idx;
-  logic       sec_raw;
-  logic [idn_cfg_pkg::T_BITS-1:0] sec_t;
+  logic     [                    7:0] addr_byte;
+  logic     [                    7:0] cmd_byte;
+  opc_idx_e                           cmd_idx;
+  logic                               sec_raw;
+  logic     [idn_cfg_pkg::T_BITS-1:0] sec_t;
 
   always_comb begin
     unique case (a_q)
@@ -832,19 +838,19 @@ module idn_seq_die_ctx #(
   assign sec_t    = cur_op.plane[p_q].t;
 
   always_comb begin
-    seq_pop           = '0;
-    seq_pop.die       = idn_cfg_pkg::ldie_bits(CFG)'(LDIE);
-    seq_pop.kind      = POP_WAIT;
-    seq_pop.tag       = cur_op.plane[p_q].tag;
-    seq_pop.sector    = s_q;
-    seq_pop.t         = sec_t;
-    seq_pop.raw       = sec_raw;
-    seq_pop.scramble  = regs_i.scramble_en && !sec_raw;
-    seq_pop.seed      = scramble_seed(row, 4'(s_q), regs_i.scramble_key);
-    seq_pop.len       = sec_raw ? LEN_BITS'(SLOT_BYTES) : CW_LEN[sec_t];
+    seq_pop = '0;
+    seq_pop.die = LDIE_BITS'(LDIE);
+    seq_pop.kind = POP_WAIT;
+    seq_pop.tag = cur_op.plane[p_q].tag;
+    seq_pop.sector = s_q;
+    seq_pop.t = sec_t;
+    seq_pop.raw = sec_raw;
+    seq_pop.scramble = regs_i.scramble_en && !sec_raw;
+    seq_pop.seed = scramble_seed(row, 4'(s_q), regs_i.scramble_key);
+    seq_pop.len = sec_raw ? LEN_BITS'(SLOT_BYTES) : CW_LEN[sec_t];
     seq_pop.feat_data = ft_default_q ? regs_i.retry_default :
                       regs_i.retry_table[4'(cur_op.plane[0].retry_idx - 1'b1)];
-    seq_bus_req       = 1'b1;
+    seq_bus_req = 1'b1;
     unique case (state_q)
       ST_FT_CMD, ST_RC_CMD1, ST_RC_CMD2, ST_SC_CMD, ST_DO_CMD1, ST_DO_CMD2,
       ST_PG_CMD1, ST_PG_CHG_CMD, ST_PG_CMD2, ST_ER_CMD1, ST_ER_CMD2: begin
@@ -911,17 +917,16 @@ module idn_seq_die_ctx #(
                            main_op.cache_next, pre_op.preempt, pre_op.cache_next};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_free_valid_held: assert property (@(posedge clk_i)
-    (free_valid_o && !free_ready_i) |=> free_valid_o);
-  assert_free_frame_stable: assert property (@(posedge clk_i)
-    (free_valid_o && !free_ready_i) |=> $stable(free_frame_o));
-  assert_bus_req_held_until_fire: assert property (@(posedge clk_i)
-    (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
-  assert_fire_only_when_requested: assert property (@(posedge clk_i)
-    pop_fire_i |-> bus_req_o);
-  assert_alloc_req_held_until_grant: assert property (@(posedge clk_i)
-    (alloc_req_o && !alloc_gnt_i) |=> alloc_req_o);
+  default disable iff (!rst_ni); assert_free_valid_held :
+  assert property (@(posedge clk_i) (free_valid_o && !free_ready_i) |=> free_valid_o);
+  assert_free_frame_stable :
+  assert property (@(posedge clk_i) (free_valid_o && !free_ready_i) |=> $stable(free_frame_o));
+  assert_bus_req_held_until_fire :
+  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  assert_fire_only_when_requested :
+  assert property (@(posedge clk_i) pop_fire_i |-> bus_req_o);
+  assert_alloc_req_held_until_grant :
+  assert property (@(posedge clk_i) (alloc_req_o && !alloc_gnt_i) |=> alloc_req_o);
 `endif
 
 endmodule

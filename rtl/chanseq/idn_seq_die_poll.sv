@@ -9,40 +9,41 @@
 // Handshakes: start_i, leave_i one-cycle requests; ready_o, timeout_o one-cycle results;
 // bus_req_o with pop_fire_i as in idn_seq_die_ctx.
 module idn_seq_die_poll #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG      = idn_cfg_pkg::CFG_DATACENTER,
-  parameter int unsigned           LDIE     = 0,
-  parameter type                   phy_op_t = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG      = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           LDIE     = 0,
+    parameter type                   phy_op_t = logic
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  // Registers
-  input  idn_enc_pkg::idn_regs_t regs_i,
-  // Control from the phase sequencer
-  input  logic                   start_i,      // busy wait begins
-  input  logic                   load_i,       // with start_i: load tmo_value_i
-  input  logic [31:0]            tmo_value_i,
-  input  logic                   pre_i,        // the wait belongs to the preempting read
-  input  logic                   need_sr_i,    // a final status byte is needed (SR_FAIL)
-  input  logic                   leave_i,      // stop waiting (suspend); with can_leave_o
-  output logic                   can_leave_o,
-  // Results
-  output logic                   ready_o,
-  output logic [7:0]             sr_o,
-  output logic                   timeout_o,
-  // Bus
-  output logic                   bus_req_o,
-  input  logic                   pop_fire_i,
-  output phy_op_t                pop_o,
-  // Status events and R/B of this die
-  input  logic                   evt_status_valid_i,
-  input  logic [7:0]             evt_status_i,
-  input  logic                   rb_i
+    input logic clk_i,
+    input logic rst_ni,
+    // Registers
+    input idn_enc_pkg::idn_regs_t regs_i,
+    // Control from the phase sequencer
+    input logic start_i,  // busy wait begins
+    input logic load_i,  // with start_i: load tmo_value_i
+    input logic [31:0] tmo_value_i,
+    input logic pre_i,  // the wait belongs to the preempting read
+    input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
+    input logic leave_i,  // stop waiting (suspend); with can_leave_o
+    output logic can_leave_o,
+    // Results
+    output logic ready_o,
+    output logic [7:0] sr_o,
+    output logic timeout_o,
+    // Bus
+    output logic bus_req_o,
+    input logic pop_fire_i,
+    output phy_op_t pop_o,
+    // Status events and R/B of this die
+    input logic evt_status_valid_i,
+    input logic [7:0] evt_status_i,
+    input logic rb_i
 );
 
   import idn_enc_pkg::*;
 
   localparam int unsigned WAIT_BITS = 16;
-  localparam int unsigned TMO_BITS  = 32;
+  localparam int unsigned TMO_BITS = 32;
+  localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
   // After a not-ready status in R/B mode, R/B is trusted after this many cycles (the
   // two-flop synchronizer and the event path are shorter).
   localparam logic [WAIT_BITS-1:0] RB_GUARD = WAIT_BITS'(4);
@@ -55,29 +56,29 @@ module idn_seq_die_poll #(
   end
 
   typedef enum logic [2:0] {
-    PL_IDLE,    // no busy wait
-    PL_WAIT,    // off the bus: poll interval, R/B, time-out
-    PL_CMD,     // 70h
-    PL_WHR,     // t_whr
-    PL_STAT,    // status byte
-    PL_RHW,     // t_rhw
-    PL_CEOFF,   // end of the poll phase
-    PL_RESULT   // status byte back from the adapter
+    PL_IDLE,   // no busy wait
+    PL_WAIT,   // off the bus: poll interval, R/B, time-out
+    PL_CMD,    // 70h
+    PL_WHR,    // t_whr
+    PL_STAT,   // status byte
+    PL_RHW,    // t_rhw
+    PL_CEOFF,  // end of the poll phase
+    PL_RESULT  // status byte back from the adapter
   } poll_e;
 
-  poll_e                state_q;
-  poll_e                state_d;
-  logic [WAIT_BITS-1:0] wait_q;
-  logic [WAIT_BITS-1:0] wait_d;
-  logic                 rb_armed_q;  // a not-ready status proved the confirm executed
-  logic                 rb_armed_d;
-  logic                 stat_pend_q;
-  logic [7:0]           stat_byte_q;
-  logic [TMO_BITS-1:0]  tmo_main_q;
-  logic [TMO_BITS-1:0]  tmo_pre_q;
-  logic                 tmo_expired;
-  logic                 stat_take;
-  logic                 rb_wait;
+  poll_e                 state_q;
+  poll_e                 state_d;
+  logic  [WAIT_BITS-1:0] wait_q;
+  logic  [WAIT_BITS-1:0] wait_d;
+  logic                  rb_armed_q;  // a not-ready status proved the confirm executed
+  logic                  rb_armed_d;
+  logic                  stat_pend_q;
+  logic  [          7:0] stat_byte_q;
+  logic  [ TMO_BITS-1:0] tmo_main_q;
+  logic  [ TMO_BITS-1:0] tmo_pre_q;
+  logic                  tmo_expired;
+  logic                  stat_take;
+  logic                  rb_wait;
 
   assign tmo_expired = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
   assign can_leave_o = (state_q == PL_WAIT) && !tmo_expired;
@@ -167,7 +168,7 @@ module idn_seq_die_poll #(
           wait_d     = regs_i.poll_rb ? RB_GUARD : regs_i.poll_interval;
         end
       end
-      default: state_d = PL_IDLE;
+      default:  state_d = PL_IDLE;
     endcase
   end
 
@@ -186,7 +187,7 @@ module idn_seq_die_poll #(
   // Poll phase ops.
   always_comb begin
     pop_o     = '0;
-    pop_o.die = idn_cfg_pkg::ldie_bits(CFG)'(LDIE);
+    pop_o.die = LDIE_BITS'(LDIE);
     bus_req_o = 1'b1;
     unique case (state_q)
       PL_CMD: begin
@@ -220,15 +221,14 @@ module idn_seq_die_poll #(
   assign unused_regs = ^regs_i;
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_start_only_when_idle: assert property (@(posedge clk_i)
-    start_i |-> (state_q == PL_IDLE));
-  assert_leave_only_when_allowed: assert property (@(posedge clk_i)
-    leave_i |-> can_leave_o);
-  assert_one_status_in_flight: assert property (@(posedge clk_i)
-    evt_status_valid_i |-> !stat_pend_q);
-  assert_bus_req_held_until_fire: assert property (@(posedge clk_i)
-    (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  default disable iff (!rst_ni); assert_start_only_when_idle :
+  assert property (@(posedge clk_i) start_i |-> (state_q == PL_IDLE));
+  assert_leave_only_when_allowed :
+  assert property (@(posedge clk_i) leave_i |-> can_leave_o);
+  assert_one_status_in_flight :
+  assert property (@(posedge clk_i) evt_status_valid_i |-> !stat_pend_q);
+  assert_bus_req_held_until_fire :
+  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
 `endif
 
 endmodule

@@ -8,37 +8,37 @@
 // Handshakes: op_valid_i/op_ready_o (ready depends on the offered op); done valid/ready
 // (done_valid_o while done_active_i and a completion is pending).
 module idn_seq_die_slots #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-  parameter type                   nand_op_t   = logic,
-  parameter type                   nand_done_t = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   nand_op_t   = logic,
+    parameter type                   nand_done_t = logic
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  // Operation intake
-  input  logic                              op_valid_i,
-  output logic                              op_ready_o,
-  input  nand_op_t                          op_i,
-  // Slots to the phase sequencer
-  output nand_op_t                          main_op_o,
-  output logic                              main_valid_o,
-  output nand_op_t                          pre_op_o,
-  output logic                              pre_valid_o,
-  // Slot control from the phase sequencer
-  input  logic                              idle_i,          // sequencer idle
-  input  logic                              main_release_i,  // the main operation ended
-  input  logic                              pre_release_i,   // the preempting read ended
-  input  logic                              cur_pre_i,       // the preempting read runs
-  // Completions
-  input  logic                              done_active_i,
-  input  logic [3:0]                        done_pend_i,
-  output logic [3:0]                        done_sel_o,
-  input  idn_enc_pkg::nand_status_e         main_st_i,
-  input  idn_enc_pkg::nand_status_e         pre_st_i,
-  input  logic [7:0]                        main_sr_i,
-  input  logic [7:0]                        pre_sr_i,
-  output logic                              done_valid_o,
-  input  logic                              done_ready_i,
-  output nand_done_t                        done_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Operation intake
+    input  logic                            op_valid_i,
+    output logic                            op_ready_o,
+    input  nand_op_t                        op_i,
+    // Slots to the phase sequencer
+    output nand_op_t                        main_op_o,
+    output logic                            main_valid_o,
+    output nand_op_t                        pre_op_o,
+    output logic                            pre_valid_o,
+    // Slot control from the phase sequencer
+    input  logic                            idle_i,          // sequencer idle
+    input  logic                            main_release_i,  // the main operation ended
+    input  logic                            pre_release_i,   // the preempting read ended
+    input  logic                            cur_pre_i,       // the preempting read runs
+    // Completions
+    input  logic                            done_active_i,
+    input  logic                      [3:0] done_pend_i,
+    output logic                      [3:0] done_sel_o,
+    input  idn_enc_pkg::nand_status_e       main_st_i,
+    input  idn_enc_pkg::nand_status_e       pre_st_i,
+    input  logic                      [7:0] main_sr_i,
+    input  logic                      [7:0] pre_sr_i,
+    output logic                            done_valid_o,
+    input  logic                            done_ready_i,
+    output nand_done_t                      done_o
 );
 
   import idn_enc_pkg::*;
@@ -59,21 +59,21 @@ module idn_seq_die_slots #(
   // Intake: the main slot when the die is free; the preempt slot when the main operation
   // is a program or erase and the op is a read marked preempt.
   // ---------------------------------------------------------------------------------------
-  logic to_main;
-  logic to_pre;
-  logic main_is_pe;
-  logic take_main;
-  logic take_pre;
-  logic pre_to_main;
+  logic     to_main;
+  logic     to_pre;
+  logic     main_is_pe;
+  logic     take_main;
+  logic     take_pre;
+  logic     pre_to_main;
 
   assign main_is_pe  = (main_op_q.plane[0].op == NOP_PROGRAM) ||
                        (main_op_q.plane[0].op == NOP_ERASE);
-  assign to_main     = !main_valid_q && !pre_valid_q;
+  assign to_main = !main_valid_q && !pre_valid_q;
   assign to_pre      = main_valid_q && main_is_pe && !pre_valid_q && op_i.preempt &&
                        (op_i.plane[0].op == NOP_READ);
-  assign op_ready_o  = to_main || to_pre;
-  assign take_main   = op_valid_i && to_main;
-  assign take_pre    = op_valid_i && to_pre;
+  assign op_ready_o = to_main || to_pre;
+  assign take_main = op_valid_i && to_main;
+  assign take_pre = op_valid_i && to_pre;
   assign pre_to_main = idle_i && !main_valid_q && pre_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,15 +155,14 @@ module idn_seq_die_slots #(
   end
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_op_taken_into_one_slot: assert property (@(posedge clk_i)
-    op_valid_i |-> !(to_main && to_pre));
-  assert_done_valid_held: assert property (@(posedge clk_i)
-    (done_valid_o && !done_ready_i) |=> done_valid_o);
-  assert_done_stable: assert property (@(posedge clk_i)
-    (done_valid_o && !done_ready_i) |=> $stable(done_o));
-  assert_preempt_slot_beside_main: assert property (@(posedge clk_i)
-    (pre_valid_q && !main_valid_q) |-> idle_i);
+  default disable iff (!rst_ni); assert_op_taken_into_one_slot :
+  assert property (@(posedge clk_i) op_valid_i |-> !(to_main && to_pre));
+  assert_done_valid_held :
+  assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> done_valid_o);
+  assert_done_stable :
+  assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> $stable(done_o));
+  assert_preempt_slot_beside_main :
+  assert property (@(posedge clk_i) (pre_valid_q && !main_valid_q) |-> idle_i);
 `endif
 
 endmodule

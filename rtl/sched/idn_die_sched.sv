@@ -11,55 +11,60 @@
 // Handshakes: cmd, op, seq_done and done are valid/ready; abort_valid_i is a one-cycle
 // event (an abort of a tag that is no longer queued does nothing here).
 module idn_die_sched #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-  parameter type                   sched_cmd_t = logic,
-  parameter type                   nand_op_t   = logic,
-  parameter type                   nand_done_t = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   sched_cmd_t = logic,
+    parameter type                   nand_op_t   = logic,
+    parameter type                   nand_done_t = logic
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  // Registers
-  input  idn_enc_pkg::idn_regs_t               regs_i,
-  // Commands from the front end
-  input  logic                                 cmd_valid_i,
-  output logic                                 cmd_ready_o,
-  input  sched_cmd_t                           cmd_i,
-  // Abort by tag
-  input  logic                                 abort_valid_i,
-  input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0] abort_tag_i,
-  // Operations to the channel sequencers
-  output logic [CFG.num_channels-1:0]          op_valid_o,
-  input  logic [CFG.num_channels-1:0]          op_ready_i,
-  output nand_op_t                             op_o [CFG.num_channels],
-  // Dones from the channel sequencers
-  input  logic [CFG.num_channels-1:0]          seq_done_valid_i,
-  output logic [CFG.num_channels-1:0]          seq_done_ready_o,
-  input  nand_done_t                           seq_done_i [CFG.num_channels],
-  // Dones to the front end
-  output logic                                 done_valid_o,
-  input  logic                                 done_ready_i,
-  output nand_done_t                           done_o
+    input logic clk_i,
+    input logic rst_ni,
+    // Registers
+    input idn_enc_pkg::idn_regs_t regs_i,
+    // Commands from the front end
+    input logic cmd_valid_i,
+    output logic cmd_ready_o,
+    input sched_cmd_t cmd_i,
+    // Abort by tag
+    input logic abort_valid_i,
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] abort_tag_i,
+    // Operations to the channel sequencers
+    output logic [CFG.num_channels-1:0] op_valid_o,
+    input logic [CFG.num_channels-1:0] op_ready_i,
+    output nand_op_t op_o[CFG.num_channels],
+    // Dones from the channel sequencers
+    input logic [CFG.num_channels-1:0] seq_done_valid_i,
+    output logic [CFG.num_channels-1:0] seq_done_ready_o,
+    input nand_done_t seq_done_i[CFG.num_channels],
+    // Dones to the front end
+    output logic done_valid_o,
+    input logic done_ready_i,
+    output nand_done_t done_o
 );
 
   import idn_enc_pkg::*;
 
-  localparam int unsigned CHANNELS   = CFG.num_channels;
-  localparam int unsigned DIES_CH    = CFG.dies_per_channel;
-  localparam int unsigned DIES       = idn_cfg_pkg::num_dies(CFG);
-  localparam int unsigned DIE_BITS   = idn_cfg_pkg::die_bits(CFG);
-  localparam int unsigned LDIE_BITS  = idn_cfg_pkg::ldie_bits(CFG);
-  localparam int unsigned TAG_BITS   = idn_cfg_pkg::tag_bits(CFG);
-  localparam int unsigned SLOT_BITS  = $clog2(CFG.die_queue_depth);
-  localparam int unsigned PL_ABITS   = LDIE_BITS + SLOT_BITS;
+  localparam int unsigned CHANNELS = CFG.num_channels;
+  localparam int unsigned DIES_CH = CFG.dies_per_channel;
+  localparam int unsigned DIES = idn_cfg_pkg::num_dies(CFG);
+  localparam int unsigned DIE_BITS = idn_cfg_pkg::die_bits(CFG);
+  localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
+  localparam int unsigned TAG_BITS = idn_cfg_pkg::tag_bits(CFG);
+  localparam int unsigned SLOT_BITS = $clog2(CFG.die_queue_depth);
+  localparam int unsigned PL_ABITS = LDIE_BITS + SLOT_BITS;
   localparam int unsigned ABORT_FIFO = 4;
   localparam int unsigned DONE_PORTS = CHANNELS + 1;
-  localparam int unsigned DONE_IDX   = (DONE_PORTS <= 2) ? 1 : $clog2(DONE_PORTS);
+  localparam int unsigned DONE_IDX = (DONE_PORTS <= 2) ? 1 : $clog2(DONE_PORTS);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_die_sched: invalid configuration");
   end
-  if ($bits(sched_cmd_t) <= 1 || $bits(nand_op_t) <= 1 ||
-      $bits(nand_done_t) <= 1) begin : gen_type_check
+  if ($bits(
+          sched_cmd_t
+      ) <= 1 || $bits(
+          nand_op_t
+      ) <= 1 || $bits(
+          nand_done_t
+      ) <= 1) begin : gen_type_check
     $error("idn_die_sched: type parameters must be overridden");
   end
   if (DIES_CH * CHANNELS != (1 << DIE_BITS) && DIES > 2) begin : gen_die_check
@@ -91,12 +96,12 @@ module idn_die_sched #(
   // ---------------------------------------------------------------------------------------
   // Command routing.
   // ---------------------------------------------------------------------------------------
-  logic [DIES-1:0]       push_valid;
-  logic [DIES-1:0]       push_ready;
-  logic [SLOT_BITS-1:0]  push_slot [DIES];
-  logic                  cmd_drop;
-  logic                  cmd_fire;
-  logic [DIE_BITS-1:0]   cmd_die;
+  logic [     DIES-1:0] push_valid;
+  logic [     DIES-1:0] push_ready;
+  logic [SLOT_BITS-1:0] push_slot  [DIES];
+  logic                 cmd_drop;
+  logic                 cmd_fire;
+  logic [ DIE_BITS-1:0] cmd_die;
 
   assign cmd_die     = cmd_i.die;
   assign cmd_drop    = abort_q && (cmd_i.tag == abort_tag_q);
@@ -112,21 +117,21 @@ module idn_die_sched #(
   // ---------------------------------------------------------------------------------------
   // Die queues.
   // ---------------------------------------------------------------------------------------
-  logic [DIES-1:0]                     prop_valid;
-  logic [DIES-1:0]                     prop_read;
-  logic [DIES-1:0]                     prop_two;
-  logic [DIES-1:0]                     prop_preempt;
-  sched_cmd_t [1:0]                    prop_cmd [DIES];
-  logic [1:0][SLOT_BITS-1:0]           prop_slot [DIES];
-  logic [DIES-1:0]                     pick;
-  logic [DIES-1:0]                     slot_free_valid;
-  logic [SLOT_BITS-1:0]                slot_free [CHANNELS];
-  logic [DIES-1:0]                     abort_hit;
-  sched_cmd_t                          abort_cmd [DIES];
-  logic [DIES-1:0]                     die_done;
-  logic [DONE_PORTS-1:0]               arb_in_valid;
-  logic [DONE_PORTS-1:0]               arb_in_ready;
-  nand_done_t                          arb_in [DONE_PORTS];
+  logic       [      DIES-1:0]                prop_valid;
+  logic       [      DIES-1:0]                prop_read;
+  logic       [      DIES-1:0]                prop_two;
+  logic       [      DIES-1:0]                prop_preempt;
+  sched_cmd_t [           1:0]                prop_cmd        [      DIES];
+  logic       [           1:0][SLOT_BITS-1:0] prop_slot       [      DIES];
+  logic       [      DIES-1:0]                pick;
+  logic       [      DIES-1:0]                slot_free_valid;
+  logic       [ SLOT_BITS-1:0]                slot_free       [  CHANNELS];
+  logic       [      DIES-1:0]                abort_hit;
+  sched_cmd_t                                 abort_cmd       [      DIES];
+  logic       [      DIES-1:0]                die_done;
+  logic       [DONE_PORTS-1:0]                arb_in_valid;
+  logic       [DONE_PORTS-1:0]                arb_in_ready;
+  nand_done_t                                 arb_in          [DONE_PORTS];
 
   for (genvar d = 0; d < DIES; d++) begin : gen_die
     localparam int unsigned CH = d / DIES_CH;
@@ -136,32 +141,32 @@ module idn_die_sched #(
                          (32'(seq_done_i[CH].die) == d);
 
     idn_sched_dieq #(
-      .CFG         (CFG),
-      .DIE         (d),
-      .sched_cmd_t (sched_cmd_t)
+        .CFG        (CFG),
+        .DIE        (d),
+        .sched_cmd_t(sched_cmd_t)
     ) u_dieq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .susp_ok_i         (susp_ok),
-      .push_valid_i      (push_valid[d]),
-      .push_ready_o      (push_ready[d]),
-      .push_cmd_i        (cmd_i),
-      .push_slot_o       (push_slot[d]),
-      .prop_valid_o      (prop_valid[d]),
-      .prop_read_o       (prop_read[d]),
-      .prop_two_o        (prop_two[d]),
-      .prop_preempt_o    (prop_preempt[d]),
-      .prop_cmd_o        (prop_cmd[d]),
-      .prop_slot_o       (prop_slot[d]),
-      .pick_i            (pick[d]),
-      .slot_free_valid_i (slot_free_valid[d]),
-      .slot_free_i       (slot_free[CH]),
-      .abort_valid_i     (abort_q),
-      .abort_tag_i       (abort_tag_q),
-      .abort_hit_o       (abort_hit[d]),
-      .abort_cmd_o       (abort_cmd[d]),
-      .done_valid_i      (die_done[d]),
-      .done_tag_i        (seq_done_i[CH].tag)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .susp_ok_i        (susp_ok),
+        .push_valid_i     (push_valid[d]),
+        .push_ready_o     (push_ready[d]),
+        .push_cmd_i       (cmd_i),
+        .push_slot_o      (push_slot[d]),
+        .prop_valid_o     (prop_valid[d]),
+        .prop_read_o      (prop_read[d]),
+        .prop_two_o       (prop_two[d]),
+        .prop_preempt_o   (prop_preempt[d]),
+        .prop_cmd_o       (prop_cmd[d]),
+        .prop_slot_o      (prop_slot[d]),
+        .pick_i           (pick[d]),
+        .slot_free_valid_i(slot_free_valid[d]),
+        .slot_free_i      (slot_free[CH]),
+        .abort_valid_i    (abort_q),
+        .abort_tag_i      (abort_tag_q),
+        .abort_hit_o      (abort_hit[d]),
+        .abort_cmd_o      (abort_cmd[d]),
+        .done_valid_i     (die_done[d]),
+        .done_tag_i       (seq_done_i[CH].tag)
     );
   end
 
@@ -171,42 +176,42 @@ module idn_die_sched #(
   for (genvar c = 0; c < CHANNELS; c++) begin : gen_chan
     localparam int unsigned BASE = c * DIES_CH;
 
-    logic [PL_ABITS-1:0]       pl_wr_addr;
-    logic                      pl_wr_en;
-    sched_cmd_t [1:0]          ch_prop_cmd [DIES_CH];
-    logic [1:0][SLOT_BITS-1:0] ch_prop_slot [DIES_CH];
+    logic       [PL_ABITS-1:0]                pl_wr_addr;
+    logic                                     pl_wr_en;
+    sched_cmd_t [         1:0]                ch_prop_cmd [DIES_CH];
+    logic       [         1:0][SLOT_BITS-1:0] ch_prop_slot[DIES_CH];
 
     for (genvar k = 0; k < DIES_CH; k++) begin : gen_map
-      assign ch_prop_cmd[k]  = prop_cmd[BASE + k];
-      assign ch_prop_slot[k] = prop_slot[BASE + k];
+      assign ch_prop_cmd[k]  = prop_cmd[BASE+k];
+      assign ch_prop_slot[k] = prop_slot[BASE+k];
     end
 
     assign pl_wr_en   = cmd_fire && (32'(cmd_die) / DIES_CH == c);
     assign pl_wr_addr = {cmd_die[LDIE_BITS-1:0], push_slot[cmd_die]};
 
     idn_sched_chan #(
-      .CFG         (CFG),
-      .sched_cmd_t (sched_cmd_t),
-      .nand_op_t   (nand_op_t)
+        .CFG        (CFG),
+        .sched_cmd_t(sched_cmd_t),
+        .nand_op_t  (nand_op_t)
     ) u_chan (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .hold_i            (abort_q),
-      .prop_valid_i      (prop_valid[BASE +: DIES_CH]),
-      .prop_read_i       (prop_read[BASE +: DIES_CH]),
-      .prop_two_i        (prop_two[BASE +: DIES_CH]),
-      .prop_preempt_i    (prop_preempt[BASE +: DIES_CH]),
-      .prop_cmd_i        (ch_prop_cmd),
-      .prop_slot_i       (ch_prop_slot),
-      .pick_o            (pick[BASE +: DIES_CH]),
-      .slot_free_valid_o (slot_free_valid[BASE +: DIES_CH]),
-      .slot_free_o       (slot_free[c]),
-      .pl_wr_en_i        (pl_wr_en),
-      .pl_wr_addr_i      (pl_wr_addr),
-      .pl_wr_cmd_i       (cmd_i),
-      .op_valid_o        (op_valid_o[c]),
-      .op_ready_i        (op_ready_i[c]),
-      .op_o              (op_o[c])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .hold_i           (abort_q),
+        .prop_valid_i     (prop_valid[BASE+:DIES_CH]),
+        .prop_read_i      (prop_read[BASE+:DIES_CH]),
+        .prop_two_i       (prop_two[BASE+:DIES_CH]),
+        .prop_preempt_i   (prop_preempt[BASE+:DIES_CH]),
+        .prop_cmd_i       (ch_prop_cmd),
+        .prop_slot_i      (ch_prop_slot),
+        .pick_o           (pick[BASE+:DIES_CH]),
+        .slot_free_valid_o(slot_free_valid[BASE+:DIES_CH]),
+        .slot_free_o      (slot_free[c]),
+        .pl_wr_en_i       (pl_wr_en),
+        .pl_wr_addr_i     (pl_wr_addr),
+        .pl_wr_cmd_i      (cmd_i),
+        .op_valid_o       (op_valid_o[c]),
+        .op_ready_i       (op_ready_i[c]),
+        .op_o             (op_o[c])
     );
 
     assign arb_in_valid[c]     = seq_done_valid_i[c];
@@ -217,11 +222,11 @@ module idn_die_sched #(
   // ---------------------------------------------------------------------------------------
   // Abort dones: a queued command found by tag, or the command accepted in the same cycle.
   // ---------------------------------------------------------------------------------------
-  logic       ab_push;
-  nand_done_t ab_done;
-  sched_cmd_t ab_cmd;
-  logic       ab_fifo_ready;
-  logic [$clog2(ABORT_FIFO+1)-1:0] ab_fifo_count;
+  logic                                  ab_push;
+  nand_done_t                            ab_done;
+  sched_cmd_t                            ab_cmd;
+  logic                                  ab_fifo_ready;
+  logic       [$clog2(ABORT_FIFO+1)-1:0] ab_fifo_count;
 
   always_comb begin
     ab_cmd = cmd_i;
@@ -245,76 +250,76 @@ module idn_die_sched #(
   end
 
   idn_fifo_sync #(
-    .T     (nand_done_t),
-    .DEPTH (ABORT_FIFO)
+      .T    (nand_done_t),
+      .DEPTH(ABORT_FIFO)
   ) u_abort_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (ab_push),
-    .in_ready_o  (ab_fifo_ready),
-    .in_data_i   (ab_done),
-    .out_valid_o (arb_in_valid[CHANNELS]),
-    .out_ready_i (arb_in_ready[CHANNELS]),
-    .out_data_o  (arb_in[CHANNELS]),
-    .count_o     (ab_fifo_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ab_push),
+      .in_ready_o (ab_fifo_ready),
+      .in_data_i  (ab_done),
+      .out_valid_o(arb_in_valid[CHANNELS]),
+      .out_ready_i(arb_in_ready[CHANNELS]),
+      .out_data_o (arb_in[CHANNELS]),
+      .count_o    (ab_fifo_count)
   );
 
   // ---------------------------------------------------------------------------------------
   // Done merge to the front end.
   // ---------------------------------------------------------------------------------------
-  logic               merged_valid;
-  logic               merged_ready;
-  nand_done_t         merged;
-  logic [DONE_IDX-1:0] merged_idx;
+  logic                      merged_valid;
+  logic                      merged_ready;
+  nand_done_t                merged;
+  logic       [DONE_IDX-1:0] merged_idx;
 
   idn_stream_arb #(
-    .T (nand_done_t),
-    .N (DONE_PORTS)
+      .T(nand_done_t),
+      .N(DONE_PORTS)
   ) u_done_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (arb_in_valid),
-    .in_ready_o  (arb_in_ready),
-    .in_data_i   (arb_in),
-    .out_valid_o (merged_valid),
-    .out_ready_i (merged_ready),
-    .out_data_o  (merged),
-    .out_idx_o   (merged_idx)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (arb_in_valid),
+      .in_ready_o (arb_in_ready),
+      .in_data_i  (arb_in),
+      .out_valid_o(merged_valid),
+      .out_ready_i(merged_ready),
+      .out_data_o (merged),
+      .out_idx_o  (merged_idx)
   );
 
   idn_stream_reg #(
-    .T (nand_done_t)
+      .T(nand_done_t)
   ) u_done_reg (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (merged_valid),
-    .in_ready_o  (merged_ready),
-    .in_data_i   (merged),
-    .out_valid_o (done_valid_o),
-    .out_ready_i (done_ready_i),
-    .out_data_o  (done_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (merged_valid),
+      .in_ready_o (merged_ready),
+      .in_data_i  (merged),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_data_o (done_o)
   );
 
   logic unused_signals;
   assign unused_signals = ^{merged_idx, regs_i, ab_fifo_count, ab_cmd};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_abort_done_not_lost: assert property (@(posedge clk_i)
-    ab_push |-> ab_fifo_ready);
-  assert_abort_hits_one_die: assert property (@(posedge clk_i) $onehot0(abort_hit));
-  assert_cmd_valid_held: assert property (@(posedge clk_i)
-    (cmd_valid_i && !cmd_ready_o) |=> cmd_valid_i);
-  assert_cmd_stable: assert property (@(posedge clk_i)
-    (cmd_valid_i && !cmd_ready_o) |=> $stable(cmd_i));
-  assert_done_valid_held: assert property (@(posedge clk_i)
-    (done_valid_o && !done_ready_i) |=> done_valid_o);
-  assert_done_stable: assert property (@(posedge clk_i)
-    (done_valid_o && !done_ready_i) |=> $stable(done_o));
-  assert_cmd_die_in_range: assert property (@(posedge clk_i)
-    cmd_valid_i |-> (32'(cmd_i.die) < DIES));
+  default disable iff (!rst_ni); assert_abort_done_not_lost :
+  assert property (@(posedge clk_i) ab_push |-> ab_fifo_ready);
+  assert_abort_hits_one_die :
+  assert property (@(posedge clk_i) $onehot0(abort_hit));
+  assert_cmd_valid_held :
+  assert property (@(posedge clk_i) (cmd_valid_i && !cmd_ready_o) |=> cmd_valid_i);
+  assert_cmd_stable :
+  assert property (@(posedge clk_i) (cmd_valid_i && !cmd_ready_o) |=> $stable(cmd_i));
+  assert_done_valid_held :
+  assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> done_valid_o);
+  assert_done_stable :
+  assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> $stable(done_o));
+  assert_cmd_die_in_range :
+  assert property (@(posedge clk_i) cmd_valid_i |-> (32'(cmd_i.die) < DIES));
 `endif
 
 endmodule

@@ -7,35 +7,35 @@
 // delete is seen the next cycle.
 // Handshakes: ins_valid_i and del_valid_i are one-cycle events, always accepted.
 module idn_sched_cam #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG     = idn_cfg_pkg::CFG_DATACENTER,
-  parameter int unsigned           LOOKUPS = 8
+    parameter idn_cfg_pkg::idn_cfg_t CFG     = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           LOOKUPS = 8
 ) (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
-  // Insert at dispatch: one or two planes, as the die's operation or as a preempting read
-  input  logic                                       ins_valid_i,
-  input  logic                                       ins_pre_i,
-  input  logic                                       ins_two_i,
-  input  logic                                       ins_pe_i,
-  input  logic [1:0][idn_cfg_pkg::tag_bits(CFG)-1:0] ins_tag_i,
-  input  logic [1:0][idn_cfg_pkg::block_bits(CFG)-1:0] ins_block_i,
-  // Delete on a done from the sequencer
-  input  logic                                       del_valid_i,
-  input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0]      del_tag_i,
-  // Block lookups of the queue entries
-  input  logic [LOOKUPS-1:0][idn_cfg_pkg::block_bits(CFG)-1:0] lk_block_i,
-  output logic [LOOKUPS-1:0]                         lk_hit_o,
-  // Die status
-  output logic                                       empty_o,
-  output logic                                       main_pe_o,
-  output logic                                       pre_busy_o
+    input  logic                                                                    clk_i,
+    input  logic                                                                    rst_ni,
+    // Insert at dispatch: one or two planes, as the die's operation or as a preempting read
+    input  logic                                                                    ins_valid_i,
+    input  logic                                                                    ins_pre_i,
+    input  logic                                                                    ins_two_i,
+    input  logic                                                                    ins_pe_i,
+    input  logic [                           1:0][  idn_cfg_pkg::tag_bits(CFG)-1:0] ins_tag_i,
+    input  logic [                           1:0][idn_cfg_pkg::block_bits(CFG)-1:0] ins_block_i,
+    // Delete on a done from the sequencer
+    input  logic                                                                    del_valid_i,
+    input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0]                                   del_tag_i,
+    // Block lookups of the queue entries
+    input  logic [                   LOOKUPS-1:0][idn_cfg_pkg::block_bits(CFG)-1:0] lk_block_i,
+    output logic [                   LOOKUPS-1:0]                                   lk_hit_o,
+    // Die status
+    output logic                                                                    empty_o,
+    output logic                                                                    main_pe_o,
+    output logic                                                                    pre_busy_o
 );
 
-  localparam int unsigned TAG_BITS  = idn_cfg_pkg::tag_bits(CFG);
-  localparam int unsigned BLK_BITS  = idn_cfg_pkg::block_bits(CFG);
-  localparam int unsigned ENTRIES   = 4;
+  localparam int unsigned TAG_BITS = idn_cfg_pkg::tag_bits(CFG);
+  localparam int unsigned BLK_BITS = idn_cfg_pkg::block_bits(CFG);
+  localparam int unsigned ENTRIES = 4;
   localparam int unsigned MAIN_BASE = 0;
-  localparam int unsigned PRE_BASE  = 2;
+  localparam int unsigned PRE_BASE = 2;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_sched_cam: invalid configuration");
@@ -55,8 +55,8 @@ module idn_sched_cam #(
   always_comb begin
     ins_sel = '0;
     if (ins_valid_i) begin
-      ins_sel[(ins_pre_i ? PRE_BASE : MAIN_BASE)]     = 1'b1;
-      ins_sel[(ins_pre_i ? PRE_BASE : MAIN_BASE) + 1] = ins_two_i;
+      ins_sel[(ins_pre_i?PRE_BASE : MAIN_BASE)]   = 1'b1;
+      ins_sel[(ins_pre_i?PRE_BASE : MAIN_BASE)+1] = ins_two_i;
     end
   end
 
@@ -93,17 +93,16 @@ module idn_sched_cam #(
     end
   end
 
-  assign empty_o    = (valid_q == '0);
-  assign pre_busy_o = valid_q[PRE_BASE] || valid_q[PRE_BASE + 1];
+  assign empty_o = (valid_q == '0);
+  assign pre_busy_o = valid_q[PRE_BASE] || valid_q[PRE_BASE+1];
   assign main_pe_o  = ((valid_q[MAIN_BASE] && pe_q[MAIN_BASE]) ||
                        (valid_q[MAIN_BASE + 1] && pe_q[MAIN_BASE + 1])) && !pre_busy_o;
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_insert_into_free_entries: assert property (@(posedge clk_i)
-    (ins_sel & valid_q & ~del_sel) == '0);
-  assert_delete_hits_one_entry: assert property (@(posedge clk_i)
-    $onehot0(del_sel));
+  default disable iff (!rst_ni); assert_insert_into_free_entries :
+  assert property (@(posedge clk_i) (ins_sel & valid_q & ~del_sel) == '0);
+  assert_delete_hits_one_entry :
+  assert property (@(posedge clk_i) $onehot0(del_sel));
 `endif
 
 endmodule

@@ -8,43 +8,43 @@
 // Handshakes: pick_o is a one-cycle event to the die queue; op valid/ready; the payload
 // slot is released (slot_free_valid_o) in the cycle it is read.
 module idn_sched_chan #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-  parameter type                   sched_cmd_t = logic,
-  parameter type                   nand_op_t   = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type                   sched_cmd_t = logic,
+    parameter type                   nand_op_t   = logic
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
-  // No pick this cycle (an abort is searching the queues)
-  input  logic                                   hold_i,
-  // Proposals of the dies of the channel
-  input  logic [CFG.dies_per_channel-1:0]        prop_valid_i,
-  input  logic [CFG.dies_per_channel-1:0]        prop_read_i,
-  input  logic [CFG.dies_per_channel-1:0]        prop_two_i,
-  input  logic [CFG.dies_per_channel-1:0]        prop_preempt_i,
-  input  sched_cmd_t [1:0]                       prop_cmd_i [CFG.dies_per_channel],
-  input  logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_i [CFG.dies_per_channel],
-  output logic [CFG.dies_per_channel-1:0]        pick_o,
-  // Payload slot release to the die queue
-  output logic [CFG.dies_per_channel-1:0]        slot_free_valid_o,
-  output logic [$clog2(CFG.die_queue_depth)-1:0] slot_free_o,
-  // Payload RAM write (command accepted)
-  input  logic                                   pl_wr_en_i,
-  input  logic [idn_cfg_pkg::ldie_bits(CFG)+$clog2(CFG.die_queue_depth)-1:0] pl_wr_addr_i,
-  input  sched_cmd_t                             pl_wr_cmd_i,
-  // Operation to the channel sequencer
-  output logic                                   op_valid_o,
-  input  logic                                   op_ready_i,
-  output nand_op_t                               op_o
+    input logic clk_i,
+    input logic rst_ni,
+    // No pick this cycle (an abort is searching the queues)
+    input logic hold_i,
+    // Proposals of the dies of the channel
+    input logic [CFG.dies_per_channel-1:0] prop_valid_i,
+    input logic [CFG.dies_per_channel-1:0] prop_read_i,
+    input logic [CFG.dies_per_channel-1:0] prop_two_i,
+    input logic [CFG.dies_per_channel-1:0] prop_preempt_i,
+    input sched_cmd_t [1:0] prop_cmd_i[CFG.dies_per_channel],
+    input logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_i[CFG.dies_per_channel],
+    output logic [CFG.dies_per_channel-1:0] pick_o,
+    // Payload slot release to the die queue
+    output logic [CFG.dies_per_channel-1:0] slot_free_valid_o,
+    output logic [$clog2(CFG.die_queue_depth)-1:0] slot_free_o,
+    // Payload RAM write (command accepted)
+    input logic pl_wr_en_i,
+    input logic [idn_cfg_pkg::ldie_bits(CFG)+$clog2(CFG.die_queue_depth)-1:0] pl_wr_addr_i,
+    input sched_cmd_t pl_wr_cmd_i,
+    // Operation to the channel sequencer
+    output logic op_valid_o,
+    input logic op_ready_i,
+    output nand_op_t op_o
 );
 
-  localparam int unsigned DIES      = CFG.dies_per_channel;
-  localparam int unsigned DIE_IDX   = (DIES <= 2) ? 1 : $clog2(DIES);
+  localparam int unsigned DIES = CFG.dies_per_channel;
+  localparam int unsigned DIE_IDX = (DIES <= 2) ? 1 : $clog2(DIES);
   localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
   localparam int unsigned SLOT_BITS = $clog2(CFG.die_queue_depth);
   localparam int unsigned RAM_DEPTH = DIES * CFG.die_queue_depth;
   localparam int unsigned RAM_ABITS = LDIE_BITS + SLOT_BITS;
-  localparam int unsigned SECTORS   = CFG.page_sectors;
-  localparam int unsigned FRM_BITS  = idn_cfg_pkg::frame_bits(CFG);
+  localparam int unsigned SECTORS = CFG.page_sectors;
+  localparam int unsigned FRM_BITS = idn_cfg_pkg::frame_bits(CFG);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_sched_chan: invalid configuration");
@@ -63,28 +63,28 @@ module idn_sched_chan #(
   localparam int unsigned PL_BITS = $bits(payload_t);
 
   typedef enum logic [2:0] {
-    CH_IDLE,   // waiting for a proposal
-    CH_RD0,    // payload read of plane 0
-    CH_RD1,    // plane 0 payload back; payload read of plane 1
-    CH_CAP1,   // plane 1 payload back
-    CH_OUT     // op offered to the sequencer
+    CH_IDLE,  // waiting for a proposal
+    CH_RD0,   // payload read of plane 0
+    CH_RD1,   // plane 0 payload back; payload read of plane 1
+    CH_CAP1,  // plane 1 payload back
+    CH_OUT    // op offered to the sequencer
   } ch_state_e;
 
-  ch_state_e                 state_q;
-  ch_state_e                 state_d;
-  nand_op_t                  op_q;
-  logic [DIE_IDX-1:0]        die_q;
-  logic [1:0][SLOT_BITS-1:0] slot_q;
+  ch_state_e                              state_q;
+  ch_state_e                              state_d;
+  nand_op_t                               op_q;
+  logic      [DIE_IDX-1:0]                die_q;
+  logic      [        1:0][SLOT_BITS-1:0] slot_q;
 
   // ---------------------------------------------------------------------------------------
   // Pick: reads first, then round-robin.
   // ---------------------------------------------------------------------------------------
-  logic [DIES-1:0]    req_rd;
-  logic [DIES-1:0]    req;
-  logic [DIES-1:0]    gnt;
-  logic [DIE_IDX-1:0] gnt_idx;
-  logic               gnt_valid;
-  logic               pick;
+  logic      [   DIES-1:0]                req_rd;
+  logic      [   DIES-1:0]                req;
+  logic      [   DIES-1:0]                gnt;
+  logic      [DIE_IDX-1:0]                gnt_idx;
+  logic                                   gnt_valid;
+  logic                                   pick;
 
   assign req_rd = prop_valid_i & prop_read_i;
   assign req    = (state_q == CH_IDLE && !hold_i) ?
@@ -93,47 +93,47 @@ module idn_sched_chan #(
   assign pick_o = gnt;
 
   idn_rr_arb #(
-    .N (DIES)
+      .N(DIES)
   ) u_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (req),
-    .ack_i   (pick),
-    .gnt_o   (gnt),
-    .idx_o   (gnt_idx),
-    .valid_o (gnt_valid)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (req),
+      .ack_i  (pick),
+      .gnt_o  (gnt),
+      .idx_o  (gnt_idx),
+      .valid_o(gnt_valid)
   );
 
   // ---------------------------------------------------------------------------------------
   // Payload RAM.
   // ---------------------------------------------------------------------------------------
-  payload_t              wr_pl;
-  logic                  rd_en;
-  logic [RAM_ABITS-1:0]  rd_addr;
-  logic [PL_BITS-1:0]    rd_data;
-  payload_t              rd_pl;
+  payload_t                 wr_pl;
+  logic                     rd_en;
+  logic     [RAM_ABITS-1:0] rd_addr;
+  logic     [  PL_BITS-1:0] rd_data;
+  payload_t                 rd_pl;
 
   assign wr_pl = '{
-    mask:  pl_wr_cmd_i.mask,
-    t:     pl_wr_cmd_i.t,
-    raw:   pl_wr_cmd_i.raw,
-    frame: pl_wr_cmd_i.frame
-  };
-  assign rd_en   = (state_q == CH_RD0) || ((state_q == CH_RD1) && op_q.two_plane);
-  assign rd_addr = {LDIE_BITS'(die_q), slot_q[(state_q == CH_RD1) ? 1 : 0]};
-  assign rd_pl   = payload_t'(rd_data);
+          mask: pl_wr_cmd_i.mask,
+          t: pl_wr_cmd_i.t,
+          raw: pl_wr_cmd_i.raw,
+          frame: pl_wr_cmd_i.frame
+      };
+  assign rd_en = (state_q == CH_RD0) || ((state_q == CH_RD1) && op_q.two_plane);
+  assign rd_addr = {LDIE_BITS'(die_q), slot_q[(state_q==CH_RD1)?1 : 0]};
+  assign rd_pl = payload_t'(rd_data);
 
   idn_ram_2p #(
-    .DEPTH (RAM_DEPTH),
-    .WIDTH (PL_BITS)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(PL_BITS)
   ) u_payload_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (pl_wr_en_i),
-    .wr_addr_i (pl_wr_addr_i),
-    .wr_data_i (wr_pl),
-    .rd_en_i   (rd_en),
-    .rd_addr_i (rd_addr),
-    .rd_data_o (rd_data)
+      .clk_i    (clk_i),
+      .wr_en_i  (pl_wr_en_i),
+      .wr_addr_i(pl_wr_addr_i),
+      .wr_data_i(wr_pl),
+      .rd_en_i  (rd_en),
+      .rd_addr_i(rd_addr),
+      .rd_data_o(rd_data)
   );
 
   always_comb begin
@@ -170,13 +170,13 @@ module idn_sched_chan #(
   // Op register: search fields at the pick, payload as it returns from the RAM.
   always_ff @(posedge clk_i) begin
     if ((state_q == CH_IDLE) && pick) begin
-      die_q             <= gnt_idx;
-      slot_q            <= prop_slot_i[gnt_idx];
-      op_q              <= '0;
-      op_q.two_plane    <= prop_two_i[gnt_idx];
-      op_q.preempt      <= prop_preempt_i[gnt_idx];
-      op_q.cache_next   <= 1'b0;
-      op_q.plane        <= prop_cmd_i[gnt_idx];
+      die_q           <= gnt_idx;
+      slot_q          <= prop_slot_i[gnt_idx];
+      op_q            <= '0;
+      op_q.two_plane  <= prop_two_i[gnt_idx];
+      op_q.preempt    <= prop_preempt_i[gnt_idx];
+      op_q.cache_next <= 1'b0;
+      op_q.plane      <= prop_cmd_i[gnt_idx];
     end
     if (state_q == CH_RD1) begin
       op_q.plane[0].mask  <= rd_pl.mask;
@@ -207,14 +207,14 @@ module idn_sched_chan #(
                               pl_wr_cmd_i.block, pl_wr_cmd_i.page, pl_wr_cmd_i.retry_idx};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_pick_onehot: assert property (@(posedge clk_i) $onehot0(pick_o));
-  assert_op_valid_held: assert property (@(posedge clk_i)
-    (op_valid_o && !op_ready_i) |=> op_valid_o);
-  assert_op_stable: assert property (@(posedge clk_i)
-    (op_valid_o && !op_ready_i) |=> $stable(op_o));
-  assert_pick_on_proposal: assert property (@(posedge clk_i)
-    ((pick_o & ~prop_valid_i) == '0));
+  default disable iff (!rst_ni); assert_pick_onehot :
+  assert property (@(posedge clk_i) $onehot0(pick_o));
+  assert_op_valid_held :
+  assert property (@(posedge clk_i) (op_valid_o && !op_ready_i) |=> op_valid_o);
+  assert_op_stable :
+  assert property (@(posedge clk_i) (op_valid_o && !op_ready_i) |=> $stable(op_o));
+  assert_pick_on_proposal :
+  assert property (@(posedge clk_i) ((pick_o & ~prop_valid_i) == '0));
 `endif
 
 endmodule

@@ -11,51 +11,51 @@
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
 // are one-cycle events.
 module idn_sched_dieq #(
-  parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-  parameter int unsigned           DIE         = 0,
-  parameter type                   sched_cmd_t = logic
+    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           DIE         = 0,
+    parameter type                   sched_cmd_t = logic
 ) (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
-  // Suspend usable (enabled, SUSPEND and RESUME opcodes valid)
-  input  logic                                       susp_ok_i,
-  // Commands in
-  input  logic                                       push_valid_i,
-  output logic                                       push_ready_o,
-  input  sched_cmd_t                                 push_cmd_i,
-  output logic [$clog2(CFG.die_queue_depth)-1:0]     push_slot_o,
-  // Proposal and pick
-  output logic                                       prop_valid_o,
-  output logic                                       prop_read_o,
-  output logic                                       prop_two_o,
-  output logic                                       prop_preempt_o,
-  output sched_cmd_t [1:0]                           prop_cmd_o,
-  output logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_o,
-  input  logic                                       pick_i,
-  // Payload slot released after the dispatch read it
-  input  logic                                       slot_free_valid_i,
-  input  logic [$clog2(CFG.die_queue_depth)-1:0]     slot_free_i,
-  // Abort by tag
-  input  logic                                       abort_valid_i,
-  input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0]      abort_tag_i,
-  output logic                                       abort_hit_o,
-  output sched_cmd_t                                 abort_cmd_o,
-  // Done of a dispatched command of this die
-  input  logic                                       done_valid_i,
-  input  logic [idn_cfg_pkg::tag_bits(CFG)-1:0]      done_tag_i
+    input logic clk_i,
+    input logic rst_ni,
+    // Suspend usable (enabled, SUSPEND and RESUME opcodes valid)
+    input logic susp_ok_i,
+    // Commands in
+    input logic push_valid_i,
+    output logic push_ready_o,
+    input sched_cmd_t push_cmd_i,
+    output logic [$clog2(CFG.die_queue_depth)-1:0] push_slot_o,
+    // Proposal and pick
+    output logic prop_valid_o,
+    output logic prop_read_o,
+    output logic prop_two_o,
+    output logic prop_preempt_o,
+    output sched_cmd_t [1:0] prop_cmd_o,
+    output logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_o,
+    input logic pick_i,
+    // Payload slot released after the dispatch read it
+    input logic slot_free_valid_i,
+    input logic [$clog2(CFG.die_queue_depth)-1:0] slot_free_i,
+    // Abort by tag
+    input logic abort_valid_i,
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] abort_tag_i,
+    output logic abort_hit_o,
+    output sched_cmd_t abort_cmd_o,
+    // Done of a dispatched command of this die
+    input logic done_valid_i,
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] done_tag_i
 );
 
   import idn_enc_pkg::*;
 
-  localparam int unsigned DEPTH     = CFG.die_queue_depth;
-  localparam int unsigned IDX_BITS  = $clog2(DEPTH);
-  localparam int unsigned CNT_BITS  = $clog2(DEPTH + 1);
-  localparam int unsigned TAG_BITS  = idn_cfg_pkg::tag_bits(CFG);
-  localparam int unsigned BLK_BITS  = idn_cfg_pkg::block_bits(CFG);
-  localparam int unsigned PG_BITS   = idn_cfg_pkg::page_bits(CFG);
-  localparam int unsigned DIE_BITS  = idn_cfg_pkg::die_bits(CFG);
-  localparam int unsigned RTY_BITS  = 5;
-  localparam int unsigned MAX_RM    = 2;  // entries leaving in one cycle at most
+  localparam int unsigned DEPTH = CFG.die_queue_depth;
+  localparam int unsigned IDX_BITS = $clog2(DEPTH);
+  localparam int unsigned CNT_BITS = $clog2(DEPTH + 1);
+  localparam int unsigned TAG_BITS = idn_cfg_pkg::tag_bits(CFG);
+  localparam int unsigned BLK_BITS = idn_cfg_pkg::block_bits(CFG);
+  localparam int unsigned PG_BITS = idn_cfg_pkg::page_bits(CFG);
+  localparam int unsigned DIE_BITS = idn_cfg_pkg::die_bits(CFG);
+  localparam int unsigned RTY_BITS = 5;
+  localparam int unsigned MAX_RM = 2;  // entries leaving in one cycle at most
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_sched_dieq: invalid configuration");
@@ -67,24 +67,24 @@ module idn_sched_dieq #(
   // Search fields of an entry; the payload (mask, t, raw, frame) sits in the channel's
   // payload RAM at the entry's slot.
   typedef struct packed {
-    logic [TAG_BITS-1:0]  tag;
-    nand_op_e             op;
-    logic [BLK_BITS-1:0]  block;
-    logic [PG_BITS-1:0]   page;
-    logic [RTY_BITS-1:0]  retry;
+    logic [TAG_BITS-1:0] tag;
+    nand_op_e            op;
+    logic [BLK_BITS-1:0] block;
+    logic [PG_BITS-1:0]  page;
+    logic [RTY_BITS-1:0] retry;
   } key_t;
 
   typedef struct packed {
-    key_t                 key;
-    logic [IDX_BITS-1:0]  slot;
+    key_t                key;
+    logic [IDX_BITS-1:0] slot;
   } entry_t;
 
-  entry_t              ent_q [DEPTH];
-  entry_t              ent_d [DEPTH];
-  logic [CNT_BITS-1:0] count_q;
-  logic [CNT_BITS-1:0] count_d;
-  logic [DEPTH-1:0]    slot_used_q;
-  logic [DEPTH-1:0]    valid;
+  entry_t                ent_q       [DEPTH];
+  entry_t                ent_d       [DEPTH];
+  logic   [CNT_BITS-1:0] count_q;
+  logic   [CNT_BITS-1:0] count_d;
+  logic   [   DEPTH-1:0] slot_used_q;
+  logic   [   DEPTH-1:0] valid;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -130,24 +130,24 @@ module idn_sched_dieq #(
   end
 
   idn_sched_cam #(
-    .CFG     (CFG),
-    .LOOKUPS (DEPTH)
+      .CFG    (CFG),
+      .LOOKUPS(DEPTH)
   ) u_cam (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .ins_valid_i (ins_valid),
-    .ins_pre_i   (ins_pre),
-    .ins_two_i   (prop_two_o),
-    .ins_pe_i    (ins_pe),
-    .ins_tag_i   ({prop_cmd_o[1].tag, prop_cmd_o[0].tag}),
-    .ins_block_i ({prop_cmd_o[1].block, prop_cmd_o[0].block}),
-    .del_valid_i (done_valid_i),
-    .del_tag_i   (done_tag_i),
-    .lk_block_i  (lk_block),
-    .lk_hit_o    (cam_hit),
-    .empty_o     (cam_empty),
-    .main_pe_o   (cam_main_pe),
-    .pre_busy_o  (cam_pre_busy)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ins_valid_i(ins_valid),
+      .ins_pre_i  (ins_pre),
+      .ins_two_i  (prop_two_o),
+      .ins_pe_i   (ins_pe),
+      .ins_tag_i  ({prop_cmd_o[1].tag, prop_cmd_o[0].tag}),
+      .ins_block_i({prop_cmd_o[1].block, prop_cmd_o[0].block}),
+      .del_valid_i(done_valid_i),
+      .del_tag_i  (done_tag_i),
+      .lk_block_i (lk_block),
+      .lk_hit_o   (cam_hit),
+      .empty_o    (cam_empty),
+      .main_pe_o  (cam_main_pe),
+      .pre_busy_o (cam_pre_busy)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -176,8 +176,8 @@ module idn_sched_dieq #(
       n_rd                = '0;
       for (int unsigned j = 0; j < i; j++) begin
         older_same_block[i] |= valid[j] && (ent_q[j].key.block == ent_q[i].key.block);
-        older_rst[i]        |= is_rst[j];
-        n_rd                = n_rd + CNT_BITS'(is_rd[j]);
+        older_rst[i] |= is_rst[j];
+        n_rd = n_rd + CNT_BITS'(is_rd[j]);
       end
       older_rd_none[i] = (n_rd == CNT_BITS'(0));
       older_rd_one[i]  = (n_rd == CNT_BITS'(1));
@@ -293,7 +293,7 @@ module idn_sched_dieq #(
   // Entry i moves down by the number of removed entries below it (0, 1 or 2), so new
   // position j takes the first kept entry among j, j+1, j+2 with that distance.
   logic [DEPTH-1:0][1:0] rm_below;
-  logic [CNT_BITS-1:0]   n_rm;
+  logic [CNT_BITS-1:0] n_rm;
 
   always_comb begin
     logic [1:0] acc;
@@ -310,20 +310,19 @@ module idn_sched_dieq #(
     for (int unsigned j = 0; j < DEPTH; j++) begin
       ent_d[j] = ent_q[j];
       for (int unsigned k = 0; k <= MAX_RM; k++) begin
-        if ((j + k < DEPTH) && !rm[(j + k) % DEPTH] &&
-            (32'(rm_below[(j + k) % DEPTH]) == k)) begin
-          ent_d[j] = ent_q[(j + k) % DEPTH];
+        if ((j + k < DEPTH) && !rm[(j+k)%DEPTH] && (32'(rm_below[(j+k)%DEPTH]) == k)) begin
+          ent_d[j] = ent_q[(j+k)%DEPTH];
         end
       end
     end
     count_d = count_q - n_rm;
     if (push) begin
-      ent_d[count_d[IDX_BITS-1:0]].key  = '{
-        tag:   push_cmd_i.tag,
-        op:    push_cmd_i.op,
-        block: push_cmd_i.block,
-        page:  push_cmd_i.page,
-        retry: push_cmd_i.retry_idx
+      ent_d[count_d[IDX_BITS-1:0]].key = '{
+          tag: push_cmd_i.tag,
+          op: push_cmd_i.op,
+          block: push_cmd_i.block,
+          page: push_cmd_i.page,
+          retry: push_cmd_i.retry_idx
       };
       ent_d[count_d[IDX_BITS-1:0]].slot = free_slot;
       count_d = count_d + 1'b1;
@@ -411,9 +410,9 @@ module idn_sched_dieq #(
   assign prop_slot_o[0] = swap ? e1.slot : e0.slot;
   assign prop_slot_o[1] = swap ? e0.slot : e1.slot;
 
-  assign ins_valid = pick_i;
-  assign ins_pre   = prop_preempt_o;
-  assign ins_pe    = (e0.key.op == NOP_PROGRAM) || (e0.key.op == NOP_ERASE);
+  assign ins_valid      = pick_i;
+  assign ins_pre        = prop_preempt_o;
+  assign ins_pe         = (e0.key.op == NOP_PROGRAM) || (e0.key.op == NOP_ERASE);
 
   // Abort: the hit entry (at most one; tags are unique).
   always_comb begin
@@ -431,22 +430,24 @@ module idn_sched_dieq #(
   assign unused_signals = ^{push_cmd_i};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  assert_pick_only_on_proposal: assert property (@(posedge clk_i)
-    pick_i |-> prop_valid_o);
-  assert_no_pick_with_abort: assert property (@(posedge clk_i)
-    pick_i |-> !abort_valid_i);
-  assert_abort_hits_one_entry: assert property (@(posedge clk_i) $onehot0(abort_hit));
-  assert_read_candidate_unique: assert property (@(posedge clk_i) $onehot0(elig_rd));
-  assert_read_partner_unique: assert property (@(posedge clk_i) $onehot0(partner_rd));
-  assert_count_within_depth: assert property (@(posedge clk_i)
-    count_q <= CNT_BITS'(DEPTH));
-  assert_push_slot_free: assert property (@(posedge clk_i)
-    push |-> !slot_used_q[free_slot]);
-  assert_freed_slot_in_use: assert property (@(posedge clk_i)
-    slot_free_valid_i |-> slot_used_q[slot_free_i]);
-  assert_preempt_beside_pe_only: assert property (@(posedge clk_i)
-    (pick_i && prop_preempt_o) |-> (cam_main_pe && !cam_pre_busy));
+  default disable iff (!rst_ni); assert_pick_only_on_proposal :
+  assert property (@(posedge clk_i) pick_i |-> prop_valid_o);
+  assert_no_pick_with_abort :
+  assert property (@(posedge clk_i) pick_i |-> !abort_valid_i);
+  assert_abort_hits_one_entry :
+  assert property (@(posedge clk_i) $onehot0(abort_hit));
+  assert_read_candidate_unique :
+  assert property (@(posedge clk_i) $onehot0(elig_rd));
+  assert_read_partner_unique :
+  assert property (@(posedge clk_i) $onehot0(partner_rd));
+  assert_count_within_depth :
+  assert property (@(posedge clk_i) count_q <= CNT_BITS'(DEPTH));
+  assert_push_slot_free :
+  assert property (@(posedge clk_i) push |-> !slot_used_q[free_slot]);
+  assert_freed_slot_in_use :
+  assert property (@(posedge clk_i) slot_free_valid_i |-> slot_used_q[slot_free_i]);
+  assert_preempt_beside_pe_only :
+  assert property (@(posedge clk_i) (pick_i && prop_preempt_o) |-> (cam_main_pe && !cam_pre_busy));
 `endif
 
 endmodule
