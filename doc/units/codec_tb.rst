@@ -1,0 +1,209 @@
+Codec testbench
+===============
+
+This chapter is the test plan of the BCH codec ``idn_codec`` and describes its testbench in
+``dv/codec``. The bench is written from the specification (``doc/interfaces.rst``: bit
+order, codeword layout, padding, port lists) and from the requirements; the expected values
+come from the galois Python library's BCH class, an independent implementation, never from
+the design.
+
+Reference vectors
+-----------------
+
+``dv/codec/gen_codec_vectors.py`` (run by ``make gen-codec-vectors``, needs ``galois``)
+writes one text file per configuration and t to ``dv/tests/cases``:
+``codec_datacenter_t{4,17,40,72}.hex`` and ``codec_boot_t{4,8}.hex``. The files are
+committed, so the test targets do not need Python. Each file begins with comment lines that
+name the generator, the fixed seed of that file (``SEEDS`` in the generator), the galois
+version and the code.
+
+* Field and code: ``galois.GF(2^14, irreducible_poly=0x4443)`` (datacenter) or
+  ``galois.GF(2^13, irreducible_poly=0x201B)`` (boot), and
+  ``galois.BCH(2^m - 1, d = 2t + 1, extension_field=GF)``, shortened by encoding
+  ``msg_bits`` message bits (8,320 datacenter, 4,224 boot). Codeword bit index ``i`` is
+  galois array index ``i`` (highest degree first), byte ``i/8``, bit ``7 - i%8``, as in
+  the specification. The generator checks ``n - k`` against ``P(t)``, the codeword size
+  against ``codeword_bytes(t)`` (the bench checks it again against ``idn_cfg_pkg``), and
+  its CRC-32/BZIP2 against the check value of ``"123456789"`` (0xFC891918).
+* Eight random sectors per file (``base`` records): random data and metadata, the CRC
+  (most significant byte first) and the galois parity, pad bits zero. Each is an encode
+  vector and the source of the decode vectors.
+* Two sectors per file encoded over a wrong CRC field (``crcbase`` records: one CRC bit
+  flipped before encoding, so the parity is right and the CRC is not).
+* 40 decode vectors per file (``vec``, ``err``, ``fix`` records): clean (2); one error in
+  data, metadata, CRC, parity, the last partial lane word, the first and the last codeword
+  bit (7); t/2 errors anywhere (4) and in data (1); t errors in data, in metadata and CRC,
+  in parity, in the last partial lane word (filled first, the rest in parity), and anywhere
+  (3); t+1 (6) and t+2 (4) errors anywhere; erased sectors, all 0xFF with 0, 12, 24, 25 and
+  96 zero bits flipped in, around the erased threshold of 24 that every file states. Every
+  second vector also carries random pad bits in the last parity byte (ignored on read; they
+  only change the zero count). Then the wrong-CRC sectors: with no error, one error in the
+  CRC field, t/2 errors anywhere and t errors in data (4); each decodes and must end CRC_ERR.
+* The expected outcome is the galois decode of the received codeword: the corrected
+  codeword (``fix``: the bits where it differs from the received word) and the count, or
+  uncorrectable (count -1). The status follows: ERASED when the zero bits are at or below
+  the threshold, else UNCORR when galois fails, CRC_ERR when the CRC of the decoded data and
+  metadata differs from the decoded CRC field, else CLEAN (count 0) or CORRECTED. galois
+  treats a root in the shortened part as a failure, as the specification does. The
+  generator refuses to write a t+1 or t+2 vector whose expected status is CLEAN or
+  CORRECTED, and a wrong-CRC vector whose status is not CRC_ERR.
+
+The six files hold 48 encode and 240 decode vectors, about 150 KB in all.
+
+Testbench structure
+-------------------
+
+Plain SystemVerilog classes, mailboxes and tasks (no UVM), one class per file, all in
+``codec_tb_pkg`` (``dv/codec/codec_tb_pkg.sv``). The package is compiled for one
+configuration per build: ``-DCODEC_TB_BOOT`` selects ``CFG_BOOT``, otherwise
+``CFG_DATACENTER``; it builds the structs with ``IDN_TYPEDEF_ALL(CFG)``.
+
+``tb_codec`` (top)
+  Clock, reset, ``idn_codec`` with every port on ``codec_if``, the protocol checkers, a
+  cycle watchdog (``+WATCHDOG=<cycles>``, default 2,000,000) and the test named by
+  ``+TEST=<name>``. The simulation exits non-zero on any mismatch, assertion, watchdog or
+  unreadable vector file.
+``codec_if``
+  The codec's ports; the lane buffer ports and the correction port form one array (lanes
+  0..L-1, then the correction port). Timing rule of the bench: inputs change at the falling
+  edge, every component samples one time unit later, and a handshake seen there completes
+  at the next rising edge.
+``codec_hs_checker``
+  Concurrent assertions on one valid/ready stream: valid and ready never unknown, valid held
+  until ready, payload stable and known while valid waits. Instantiated on the response,
+  on each buffer port (the design's requests) and on the job inputs (the bench's own
+  drivers). They sample two time units after the falling edge on a separate clock.
+``codec_vec``, ``codec_vec_reader``
+  A vector and the reader of the vector files. Any format error, a missing file, a file of
+  the other configuration, or a zero count that differs from the generator's is fatal.
+``codec_slot_mem``
+  The buffer contents slot by slot and the ownership of each slot by a job in flight. Any
+  design access to a slot that no job owns, or past the slot, is an error.
+``codec_buf_port``
+  One buffer-manager port: request ready at a set percentage, writes applied at acceptance,
+  reads answered in request order with the data of the acceptance cycle, 2 to 6 cycles
+  later (random, at least one cycle apart; responses cannot be stalled, as the
+  specification says). Records the edge of the last read answer of each slot on a lane
+  port, for the latency figures. A reset drops the pending answers.
+``codec_job_driver``
+  One job input: a decode input (one per channel) or the encode input. Holds valid and the
+  payload until ready; random idle cycles between jobs; the payload is random while valid
+  is low.
+``codec_rsp_monitor``
+  Drives ``rsp_ready_i`` high at a set percentage and hands each response, with its edge,
+  to the scoreboard.
+``codec_scoreboard``
+  One expectation per tag in flight. Checks each response one cycle after it is taken (a
+  correction written in the response cycle counts): mode, slot, sector; then
+
+  * encode: status DONE, the data bytes unchanged, and the bytes from ``sector_bytes`` to
+    the codeword end (metadata, CRC, parity, zero pad bits) equal to the galois codeword;
+  * decode: the status against the vector; for CLEAN, CORRECTED and CRC_ERR the corrected
+    count and the slot's data, metadata and CRC bytes bit for bit against the galois
+    decode; for every decode, the bytes past the codeword unchanged (the bench fills them
+    with random bytes before the job); a sector with more than t errors returned CLEAN or
+    CORRECTED is counted and fails the test;
+  * raw: status DONE and the whole slot unchanged.
+
+  Parity bytes after a decode, the count of UNCORR and ERASED sectors, and the slot after
+  UNCORR and ERASED are not checked: the specification does not define them.
+``codec_env``
+  Builds the components, hands out free slots and tags (at random), loads a slot and issues
+  a job for a vector (``zero_count`` computed by the bench from the received bytes of
+  ``codeword_bytes(t)``; the erased threshold register set from the vector files), waits
+  for the design to drain with a no-progress watchdog (20,000 cycles without a response
+  with work pending fails the test as a hang), and applies a reset under traffic.
+``codec_test`` and its tests
+  The base loads every vector file of the configuration; each test is its own class.
+
+Tests
+-----
+
+Each test is one simulation run; ``make test-codec-datacenter`` and
+``make test-codec-boot`` run all of them (build with Verilator ``--binary --timing
+--assert --x-assign unique --x-initial unique``, run with ``+verilator+rand+reset+2`` and a
+fixed ``+verilator+seed``), keep a log per test under ``build/codec_<config>/``, and fail
+if any test fails.
+
+``galois``
+  Every encode and decode vector of every t, a few jobs in flight, buffer latency 2-6,
+  ``rsp_ready_i`` high 80% of cycles, 10% idle cycles between jobs. Prints
+  ``galois: <config> t=<t> <matched>/<total> match`` per t.
+``t_switch``
+  Every decode vector in an order where t changes from one sector to the next, queued on
+  all decode inputs at once (many sectors in flight, sectors of different t in the lanes,
+  the solvers and the Chien search together), with encode and raw jobs mixed in.
+``beyond_t``
+  Every t+1 and t+2 vector; prints per t how many were flagged (UNCORR or CRC_ERR) and how
+  many were delivered clean; one delivered clean fails.
+``erased``
+  The erased vectors: at or below the threshold ERASED, above it decoded against galois.
+``stress``
+  Every decode vector twice plus encode jobs, random order, ``rsp_ready_i`` high 30% of
+  cycles, buffer ports ready 60% of cycles at latency 2-6, 30% idle cycles between jobs.
+``reset``
+  Two rounds of 12 decode and one encode job, each cut by a reset once the lanes have read
+  40 to 70 words (sectors in the lanes and in the solvers); then 48 decode and one encode
+  job per t, all of which must match. Jobs lost in the reset are not checked; the test
+  fails if the reset hit no job.
+``latency``
+  Single sectors on an idle codec, ``rsp_ready_i`` high, buffer ready, latency 2-6. The
+  latency is measured from the edge of the last read answer on the lane's buffer port for
+  that sector (the last codeword word delivered to the lane) to the response edge; no
+  hierarchical reference into the design is used. This includes the lane's own
+  consumption of the last buffer word (up to ``axi_data_bits / lane_bits`` = 8 lane cycles
+  in datacenter) and so slightly overstates the latency from the last lane beat. Prints
+  the worst over the seven t = 72 vectors with 72 errors,
+  ``figure: decode_latency_t72_cycles <v> cycles target <= 400``, and the worst over the
+  clean vectors of every t, ``figure: decode_latency_clean_cycles <v> cycles target <= 24``.
+  Boot prints the same at t = 8 without a target.
+``throughput``
+  160 sectors at t = 40 with 20 errors (the five t/2 vectors in turn), queued on all
+  decode inputs, ``rsp_ready_i`` high, buffer ready, latency 2-6. Bytes of corrected
+  sector data (1,024 per sector) per core cycle between the 17th and the last response:
+  ``figure: codec_t40_bytes_per_cycle <v> bytes/cycle target >= 26``. Boot runs t = 8
+  with 4 errors, without a target.
+
+A figure that misses its target is printed as measured and does not fail the test; any
+data mismatch does. The three figures are the codec's share of the acceptance figures of
+the requirements; the end-to-end throughput acceptance needs the top-level test.
+
+Build and run time
+------------------
+
+Measured on this project's development machine with ``-j 4`` (Verilator 5.052, gcc, default
+``-Os``); the RTL changed between runs, so the numbers moved from run to run:
+
+* boot: build 30 to 42 s, all eight tests together under 10 s.
+* datacenter: build 146 to 420 s (almost all of it the C++ compile of 100 to 155 MB of
+  generated code; the largest single module is the Chien engine), all eight tests
+  together about 20 s. Compiling the generated code at ``-O0`` halved the compile time but
+  made the simulations eight times slower; ``-O1`` compiled as slowly as ``-Os``.
+
+On two cores the datacenter build alone takes several minutes, a large part of the
+ten-minute CI budget.
+
+What exists and what does not
+-----------------------------
+
+* The bench was brought up against a throwaway behavioral model of ``idn_codec`` (its own
+  GF tables, generator polynomial, Berlekamp-Massey and exhaustive root search, written
+  apart from the RTL and not committed). That model matched galois on every vector of both
+  configurations and passed every test, so the vector files, the bit and byte order and the
+  bench agree with each other; five faults planted in it (a parity bit, a t+1 sector
+  reported CLEAN, the response valid dropped, the erased comparison off by one, a wrong
+  corrected count) were each caught.
+* Against the RTL of ``rtl/codec`` (still changing while the bench was written), the last
+  run passed every test in both configurations: every galois vector matched (192/192
+  datacenter, 96/96 boot), no sector with more than t errors was delivered clean (40 and
+  20 flagged), and the datacenter figures were t = 72 latency 379 cycles (target at most
+  400), clean latency 34 cycles (target at most 24: missed) and t = 40 throughput 29.3
+  bytes per cycle (target at least 26). ``stress``, ``t_switch``, ``reset`` and
+  ``galois`` also passed on seeds 1 to 5. Earlier RTL versions gave t = 72 latencies of
+  369 to 386 cycles and clean latencies of 23 to 41 cycles, and one failed ``stress`` in
+  datacenter: under buffer backpressure a correction write reached the buffer after the
+  sector's response. A later RTL needs a new run.
+* Not built: functional coverage (covergroups) of the codec; checks of the parity bytes
+  after a decode; scrambling (the codec sees descrambled data; the PHY adapter's tests own
+  the scrambler); t values other than 4, 17, 40, 72 (datacenter) and 4, 8 (boot) in the
+  vector files; a decode job whose zero count disagrees with the bytes.

@@ -1,0 +1,200 @@
+// tb_codec: top of the codec testbench. Clock, reset, the idn_codec under test in the
+// configuration selected at build time (CODEC_TB_BOOT), its ports on codec_if, protocol
+// assertions on every handshake of the codec, a cycle watchdog, and the test chosen by
+// +TEST=<name> (galois, t_switch, beyond_t, erased, stress, reset, latency, throughput).
+// Exit status: non-zero on any mismatch, assertion, watchdog or missing vector file.
+module tb_codec;
+
+  import idn_cfg_pkg::*;
+  import idn_enc_pkg::*;
+  import codec_tb_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 5;
+
+  logic clk;
+  int   assert_errors;
+
+  initial clk = 1'b0;
+  always #(HALF_PERIOD) clk = !clk;
+
+  codec_if cif (.clk_i(clk));
+
+  // ---------------------------------------------------------------------------------------
+  // Design under test. Lane buffer ports and the correction port come from one array.
+  // ---------------------------------------------------------------------------------------
+  logic     lane_req_valid[NUM_LANES];
+  logic     lane_req_ready[NUM_LANES];
+  buf_req_t lane_req      [NUM_LANES];
+  logic     lane_rsp_valid[NUM_LANES];
+  buf_rsp_t lane_rsp      [NUM_LANES];
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : gen_lane_port
+    assign cif.buf_req_valid[l] = lane_req_valid[l];
+    assign cif.buf_req[l]       = lane_req[l];
+    assign lane_req_ready[l]    = cif.buf_req_ready[l];
+    assign lane_rsp_valid[l]    = cif.buf_rsp_valid[l];
+    assign lane_rsp[l]          = cif.buf_rsp[l];
+  end
+
+  idn_codec #(
+      .CFG        (CFG),
+      .codec_job_t(codec_job_t),
+      .codec_rsp_t(codec_rsp_t),
+      .buf_req_t  (buf_req_t),
+      .buf_rsp_t  (buf_rsp_t),
+      .syn_t      (syn_t),
+      .loc_t      (loc_t),
+      .chien_out_t(chien_out_t)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (cif.rst_ni),
+      .regs_i              (cif.regs),
+      .dec_job_valid_i     (cif.dec_job_valid),
+      .dec_job_ready_o     (cif.dec_job_ready),
+      .dec_job_i           (cif.dec_job),
+      .enc_job_valid_i     (cif.enc_job_valid),
+      .enc_job_ready_o     (cif.enc_job_ready),
+      .enc_job_i           (cif.enc_job),
+      .rsp_valid_o         (cif.rsp_valid),
+      .rsp_ready_i         (cif.rsp_ready),
+      .rsp_o               (cif.rsp),
+      .lane_buf_req_valid_o(lane_req_valid),
+      .lane_buf_req_ready_i(lane_req_ready),
+      .lane_buf_req_o      (lane_req),
+      .lane_buf_rsp_valid_i(lane_rsp_valid),
+      .lane_buf_rsp_i      (lane_rsp),
+      .corr_buf_req_valid_o(cif.buf_req_valid[CORR_PORT]),
+      .corr_buf_req_ready_i(cif.buf_req_ready[CORR_PORT]),
+      .corr_buf_req_o      (cif.buf_req[CORR_PORT]),
+      .corr_buf_rsp_valid_i(cif.buf_rsp_valid[CORR_PORT]),
+      .corr_buf_rsp_i      (cif.buf_rsp[CORR_PORT])
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Test selection, reset, result.
+  // ---------------------------------------------------------------------------------------
+  initial begin : main
+    automatic codec_env  env;
+    automatic codec_test test;
+    automatic string     test_name;
+    automatic int        errors;
+    cif.rst_ni = 1'b0;
+    cif.regs = '0;
+    cif.regs.enable = 1'b1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "galois";
+    env = new(cif);
+    unique case (test_name)
+      "galois":     test = codec_test_galois::new(env);
+      "t_switch":   test = codec_test_t_switch::new(env);
+      "beyond_t":   test = codec_test_beyond_t::new(env);
+      "erased":     test = codec_test_erased::new(env);
+      "stress":     test = codec_test_stress::new(env);
+      "reset":      test = codec_test_reset::new(env);
+      "latency":    test = codec_test_latency::new(env);
+      "throughput": test = codec_test_throughput::new(env);
+      default:      $fatal(1, "tb_codec: unknown test %s", test_name);
+    endcase
+    env.start();
+    repeat (5) @(negedge clk);
+    cif.rst_ni = 1'b1;
+    repeat (2) @(negedge clk);
+    test.run();
+    repeat (4) @(negedge clk);
+    errors = env.sb.errors + env.mem.errors + assert_errors;
+    if (errors != 0) begin
+      $fatal(1, "tb_codec: test %s (%s) FAILED with %0d errors", test_name, CFG_NAME, errors);
+    end
+    $display("tb_codec: test %s (%s) PASSED, %0d jobs checked, %0d cycles", test_name, CFG_NAME,
+             env.sb.done.size(), cif.edge_no);
+    $finish;
+  end
+
+  // Watchdog: a test that runs past +WATCHDOG=<cycles> is hung and fails.
+  initial begin : watchdog
+    automatic longint limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = 2000000;
+    wait (cif.edge_no >= limit);
+    $fatal(1, "tb_codec: watchdog: test still running after %0d cycles", limit);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Protocol assertions on the codec's ports (valid/ready rules of doc/interfaces.rst).
+  // They sample two time units after the falling edge, when the bench's inputs and the
+  // design's outputs for the coming rising edge are settled: a valid and ready seen there
+  // is a transfer at that rising edge.
+  // ---------------------------------------------------------------------------------------
+  logic smp_clk;
+
+  initial smp_clk = 1'b0;
+
+  always @(negedge clk) begin
+    #2 smp_clk = 1'b1;
+    #1 smp_clk = 1'b0;
+  end
+
+  int rsp_errors;
+  int enc_errors;
+  int buf_errors [NUM_BUF_PORTS];
+  int dec_errors [NUM_DEC_PORTS];
+
+  codec_hs_checker #(
+      .W   ($bits(codec_rsp_t)),
+      .NAME("codec response")
+  ) u_rsp_check (
+      .smp_clk_i(smp_clk),
+      .rst_ni   (cif.rst_ni),
+      .valid_i  (cif.rsp_valid),
+      .ready_i  (cif.rsp_ready),
+      .payload_i(cif.rsp),
+      .errors_o (rsp_errors)
+  );
+
+  // Check of the bench's own encode driver.
+  codec_hs_checker #(
+      .W   ($bits(codec_job_t)),
+      .NAME("encode job (bench)")
+  ) u_enc_check (
+      .smp_clk_i(smp_clk),
+      .rst_ni   (cif.rst_ni),
+      .valid_i  (cif.enc_job_valid),
+      .ready_i  (cif.enc_job_ready),
+      .payload_i(cif.enc_job),
+      .errors_o (enc_errors)
+  );
+
+  for (genvar p = 0; p < NUM_BUF_PORTS; p++) begin : gen_buf_check
+    codec_hs_checker #(
+        .W   ($bits(buf_req_t)),
+        .NAME($sformatf("buffer port %0d request", p))
+    ) u_check (
+        .smp_clk_i(smp_clk),
+        .rst_ni   (cif.rst_ni),
+        .valid_i  (cif.buf_req_valid[p]),
+        .ready_i  (cif.buf_req_ready[p]),
+        .payload_i(cif.buf_req[p]),
+        .errors_o (buf_errors[p])
+    );
+  end
+
+  // Checks of the bench's own decode drivers (and the design's ready outputs).
+  for (genvar c = 0; c < NUM_DEC_PORTS; c++) begin : gen_dec_check
+    codec_hs_checker #(
+        .W   ($bits(codec_job_t)),
+        .NAME($sformatf("decode job %0d", c))
+    ) u_check (
+        .smp_clk_i(smp_clk),
+        .rst_ni   (cif.rst_ni),
+        .valid_i  (cif.dec_job_valid[c]),
+        .ready_i  (cif.dec_job_ready[c]),
+        .payload_i(cif.dec_job[c]),
+        .errors_o (dec_errors[c])
+    );
+  end
+
+  always_comb begin
+    assert_errors = rsp_errors + enc_errors;
+    for (int p = 0; p < NUM_BUF_PORTS; p++) assert_errors += buf_errors[p];
+    for (int c = 0; c < NUM_DEC_PORTS; c++) assert_errors += dec_errors[c];
+  end
+
+endmodule
