@@ -53,6 +53,7 @@ elab-%:
 # --------------------------------------------------------------------------------------
 include dv/codec/codec.mk
 include dv/top.mk
+include dv/formal/formal.mk
 
 TEST_TARGETS := $(foreach c,$(CONFIGS),test-codec-$(c) test-top-$(c))
 

@@ -136,7 +136,7 @@ and throwaway Verilator benches with assertions on: the DMA through ``idn_axi_cd
 400 MHz core and 500 MHz host clocks in both configurations (every AXI channel through
 ``idn_fifo_async``), 300 random APB transfers through ``idn_apb_cdc`` (random wait states,
 PSLVERR) and 50 pulses through ``idn_pulse_sync``, all without error. No committed test,
-no formal proof and no CDC structural check (no such tool is in the flow) yet.
+no CDC structural check (no such tool is in the flow); doc/formal.rst lists the cells proved by ``make formal``.
 
 RAM wrappers
 ------------
@@ -221,6 +221,6 @@ the macro mapping, and inside the buffer manager and PHY adapter in both configu
 Throwaway Verilator benches: the mapped 300 x 41 and 200 x 70 wrappers against a reference
 array over 5,000 random cycles (reads, writes, read and write of one address in the same
 cycle), the mapped buffer banks in both configurations, and the weighted arbiter sequences
-above. No committed test and no formal proof of these cells yet; no synthesis of the
+above. The FIFO, stream register, arbiters, credit counter and free list are proved by ``make formal`` (doc/formal.rst); the RAM wrappers have no committed test; no synthesis of the
 mapping in the OpenROAD flow yet (a Yosys read of the boot buffer manager with the
 platform's fakeram7_128x64 liberty file resolved the 10 macro instances).

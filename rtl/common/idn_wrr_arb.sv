@@ -74,10 +74,21 @@ module idn_wrr_arb #(
   assign burst_cur = (idx == owner_q) ? burst_q : '0;
   assign burst_end = ({1'b0, burst_cur} + 1'b1) >= {1'b0, weight_cur};
 
+  // The burst owner that stops requesting ends its burst at once: the priority moves past
+  // it, so its next win starts a new burst and no other requester waits on it.
+  logic [N-1:0] owner_onehot;
+  logic         owner_dropped;
+
+  assign owner_onehot  = N'(1) << owner_q;
+  assign owner_dropped = (burst_q != '0) && !req_i[owner_q];
+
   always_comb begin
     mask_d  = mask_q;
     burst_d = burst_q;
-    if (grant_used) begin
+    if (!grant_used && owner_dropped) begin
+      mask_d  = ~((owner_onehot - 1'b1) | owner_onehot);
+      burst_d = '0;
+    end else if (grant_used) begin
       if (burst_end) begin
         mask_d  = ~((gnt_o - 1'b1) | gnt_o);
         burst_d = '0;
@@ -107,6 +118,9 @@ module idn_wrr_arb #(
       mask_q  <= mask_d;
       burst_q <= burst_d;
       owner_q <= idx;
+    end else if (owner_dropped) begin
+      mask_q  <= mask_d;
+      burst_q <= burst_d;
     end
   end
 

@@ -65,6 +65,15 @@ module idn_apb_cdc #(
   // holds its address and data until PREADY, so the payload is stable while offered.
   // ---------------------------------------------------------------------------------------
   assign req_src_valid = (s_state_q == S_IDLE) && s_req_i.psel;
+
+  // PENABLE rises between the setup and the access phase while the request is offered; the
+  // core side makes its own phases, so the payload carries PENABLE low and stays stable.
+  apb_req_t req_src_data;
+
+  always_comb begin
+    req_src_data         = s_req_i;
+    req_src_data.penable = 1'b0;
+  end
   assign rsp_dst_ready = (s_state_q == S_WAIT) && s_req_i.psel && s_req_i.penable;
 
   always_comb begin
@@ -107,7 +116,7 @@ module idn_apb_cdc #(
       .src_rst_ni (s_rst_ni),
       .src_valid_i(req_src_valid),
       .src_ready_o(req_src_ready),
-      .src_data_i (s_req_i),
+      .src_data_i (req_src_data),
       .dst_clk_i  (m_clk_i),
       .dst_rst_ni (m_rst_ni),
       .dst_valid_o(req_dst_valid),

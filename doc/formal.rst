@@ -1,0 +1,214 @@
+Formal proofs of the control blocks
+===================================
+
+SymbiYosys proves a set of small control blocks against their contract, and every proved
+property also runs as concurrent SVA in a Verilator bench under random legal stimulus. The
+properties are written from the blocks' headers, ``doc/units/common.rst`` (the common
+cells), ``doc/units/bufmgr.rst`` (the free list) and the handshake rules of
+``doc/interfaces.rst``, not from the implementation.
+
+Blocks: ``idn_fifo_sync``, ``idn_stream_reg``, ``idn_rr_arb``, ``idn_wrr_arb``,
+``idn_credit_cnt`` (``rtl/common``) and ``idn_buf_freelist`` (``rtl/bufmgr``, with the
+``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it).
+
+Running
+-------
+
+``make formal`` runs every task of every ``dv/formal/<block>.sby``; a task that fails, times
+out (900 s per task) or ends undecided fails the target. Outputs are under
+``build/formal/``: the sby work folder of each task (``<block>_<task>/``, with
+counterexample traces as VCD), ``<block>.log``, ``<block>.csv`` (the status of every
+property, from ``sby --statusfmt csv``) and ``formal.result`` (one line
+``formal-<block>-<task> PASS|FAIL`` per task).
+
+``make formal-sim`` builds each ``dv/formal/tb_<block>.sv`` with Verilator (``--assert``,
+``-Wall`` with every warning fatal; waivers with their reasons in ``lint/verilator.vlt`` and
+``dv/formal/formal_sim.vlt``), runs it from random initial state on seed 1
+(``FORMAL_SEED``) and fails on any assertion or assumption failure, on an ``%Error`` line or
+without ``TEST PASSED``. Outputs are under ``build/formal_sim/<block>/``, results in
+``build/formal_sim/formal_sim.result``. ``make formal-<block>`` and
+``make formal-sim-<block>`` run one block. Both targets are in ``dv/formal/formal.mk``.
+
+Method
+------
+
+Each block has a proof wrapper ``dv/formal/<block>_props.sv`` that instantiates the block,
+keeps a small reference model of its contract (fill levels, a tracked entry, credit count,
+wait and burst counters, the set of allocated frames) and states the properties on the
+block's ports against the model. The same wrapper is the top of the proof and of the bench.
+
+* Under ``FORMAL`` (``read_slang -D FORMAL``) the properties are immediate ``assert`` /
+  ``assume`` / ``cover`` statements in ``always_comb`` blocks, gated by ``rst_ni``; values
+  of the previous cycle come from explicit registers (Yosys ``read_slang`` takes no SVA
+  implication or sequence). Otherwise the same properties are concurrent SVA (``|->``,
+  ``|=>``, ``##1``, ``$stable``) under ``default disable iff (!rst_ni)``, with the same
+  labels; the input rules are ``assume property``, which Verilator checks like an assertion,
+  so the benches also check that their stimulus is legal.
+* The first cycle of every formal trace is in reset; afterwards ``rst_ni`` is free, so
+  reset can come back at any cycle (resets under traffic are included). The asynchronous
+  reset is modelled by SymbiYosys' ``async2sync``. Registers without reset start at any
+  value.
+* Data ordering is checked with a tracked entry: a free input ``track_i`` marks one write;
+  the model counts the entries ahead of it and checks the data when it reaches the output.
+  As the marked write is any write, the proof covers every entry.
+* Bounded liveness is a safety property on a counter: a held request may see at most a
+  fixed number of used grants to others before its own.
+* Engines: ``abc --keep-going pdr`` (property-directed reachability: an unbounded proof
+  that reports each property separately and keeps going after a failure) for all blocks
+  except the credit counter, which is proved by k-induction (``smtbmc yices``, induction
+  depth 4). Each ``.sby`` file also has a ``cover`` task (``smtbmc yices``, bounded at
+  12 to 24 cycles) with cover statements for the hard situations (a full FIFO read while a
+  write waits, a grant at the wait bound, every frame allocated, and so on): all are
+  reached, so the assumptions do not rule them out. Every ``prove`` task is an unbounded
+  proof; no result below is a bounded check only.
+
+Properties
+----------
+
+``idn_fifo_sync`` (tasks: ``DEPTH`` 4, 3, 1 on 2-bit entries, 8 on 4-bit entries)
+  Assumed: the write side keeps valid and data until ready (except across a flush).
+  Proved: ``count_o`` equals writes minus reads since reset or flush
+  (``assert_count_is_fill_level``) and never exceeds ``DEPTH``; ``in_ready_o`` is low
+  exactly when full (no overflow, no write into a full FIFO that is read in the same
+  cycle); ``out_valid_o`` is high exactly when not empty (no underflow, no fall-through:
+  an entry is readable from the cycle after its write); every entry leaves in write order
+  with its data (``assert_data_in_order``); a waiting output keeps valid and data. A write
+  in the cycle of a flush is discarded with the rest (the contract says only that the
+  flush empties the FIFO).
+
+``idn_stream_reg`` (tasks: 2-bit and 8-bit payloads)
+  Assumed: the input keeps valid and data until ready (except across a flush). Proved: at
+  most two entries are held; ``in_ready_o`` is high exactly while fewer than two are held
+  and ``out_valid_o`` exactly while any is held, so both follow registered state (ready and
+  valid are cut) with one cycle latency and one transfer per cycle; entries leave in order
+  with their data; a waiting output keeps valid and data.
+
+``idn_rr_arb`` (tasks: ``N`` 3, 4, 1, 8)
+  No assumption on ``req_i`` or ``ack_i``. Proved: grant one-hot, only to requesters, given
+  whenever any request is high, ``valid_o`` is "any request", ``idx_o`` names the grant; a
+  grant not acknowledged is held in the next cycle while its request stays high
+  (``assert_gnt_held_until_ack``); a request held high is granted within ``N - 1`` used
+  grants to others (``assert_held_request_granted_in_time``, ``assert_wait_within_bound``).
+
+``idn_wrr_arb`` (tasks: ``N`` 3 with 2-bit weights, ``N`` 2 with 3-bit weights, ``N`` 4
+with 3-bit weights; the weights are free constants)
+  Assumed: the weights change only in reset. Proved: the properties of ``idn_rr_arb``
+  above (one-hot, only to requesters, always one, index, held until acknowledged); a
+  requester gets at most its weight (0 counts as 1) consecutive used grants decided while
+  another requester asked (``assert_at_most_weight_grants_in_a_row``; a grant held over a
+  stall counts as decided in the cycle it was first given); a held request waits at most
+  the sum of the other requesters' weights in used grants to others
+  (``assert_wait_within_others_weights``). Fails: ``assert_burst_owner_keeps_gnt``, see
+  below.
+
+``idn_credit_cnt`` (tasks: ``MAX``/``INIT`` 5/3, 4/4, 7/0)
+  Assumed: a take only with a credit left or a give in the same cycle, a give only below
+  ``MAX`` or with a take. Proved: ``count_o`` equals ``INIT`` minus takes plus gives (a model
+  one bit wider, so it cannot wrap), never below zero nor above ``MAX``; ``has_credit_o`` is
+  high exactly when the count is above zero.
+
+``idn_buf_freelist`` (boot configuration, 4 frames; tasks: 3 ports as in boot, and 2 ports)
+  Assumed: releases keep valid and frame until ready, release only frames they hold (from
+  the grant pulse on) and never one frame on two ports at once. Proved: no grant and no
+  release during the fill after reset, while ``free_frames_o`` counts up to ``num_frames``;
+  afterwards ``free_frames_o`` is ``num_frames`` minus the frames held or being granted; a
+  granted frame is never one that is held (no double allocation; with the count this also
+  means no frame is lost); the first ``num_frames`` grants after reset give frames 0, 1, 2,
+  ... in order; grants are one-hot, registered (only to a port that asked in the cycle
+  before), never to one port in two cycles in a row, and given whenever a port asks (and is
+  not granted in this cycle) while a frame is free; a port that keeps asking waits at most
+  ``NUM_ALLOC - 1`` grants to others; at most one release is accepted per cycle and a
+  pending release is never refused after the fill.
+
+Results
+-------
+
+``make formal`` (SymbiYosys 0.68, Yosys 0.69): 24 of 24 tasks pass.
+
+===================== ================================ ========================== ======
+block                 task                             engine                     result
+===================== ================================ ========================== ======
+idn_fifo_sync         depth4, depth3, depth1,          abc pdr                    proved
+                      depth8_data4
+idn_stream_reg        data2, data8                     abc pdr                    proved
+idn_rr_arb            n3, n4, n1, n8                   abc pdr                    proved
+idn_wrr_arb           n3_w2, n2_w3, n4_w3              abc pdr                    proved
+idn_credit_cnt        max5_init3, max4_init4,          smtbmc yices, k-induction  proved
+                      max7_init0
+idn_buf_freelist      boot_a3, boot_a2                 abc pdr                    proved
+every block           cover                            smtbmc yices, bounded      reached
+===================== ================================ ========================== ======
+
+Each task takes under 30 s (the longest ``n4_w3``, 27 s); the whole of ``make formal``
+takes one to two minutes on a shared machine, ``make formal-sim`` about 40 s.
+
+Counterexample found and fixed: ``idn_wrr_arb``, ``assert_burst_owner_keeps_gnt``
+  The first version of the arbiter kept the owner and burst count of a burst while no
+  other requester was served, so a requester that dropped its request and came back
+  continued its old burst and lost grants (trace, ``N`` 3, every weight 2: cycle 1 only
+  requester 2 asks and is served; cycle 2 no request; cycle 3 all ask and requester 2 is
+  served; cycle 4 requester 2 still asks but requester 0 is granted). Clearing only the
+  burst count broke ``assert_wait_within_others_weights`` instead. The arbiter now moves
+  the priority past an owner that drops its request during a burst (on a cycle without a
+  used grant, when the owner's request is low and its burst count is not zero, the mask
+  moves past the owner and the count clears); every property of the three tasks is
+  proved and the bench passes.
+
+``make formal-sim`` (Verilator 5.052, seed 1): 6 of 6 benches pass. Figures of the runs:
+
+=================== ====== ===============================================================
+bench               cycles events
+=================== ====== ===============================================================
+tb_idn_fifo_sync    20,000 7,582 writes, 7,459 reads, 4,745 full and 4,336 empty cycles,
+                           1,391 tracked reads (``DEPTH`` 4)
+tb_idn_stream_reg   20,000 7,714 transfers, 5,874 full and 5,258 empty cycles, 1,588
+                           tracked reads, 3,748 cycles with a transfer in and out
+tb_idn_rr_arb       20,000 10,111 used and 7,861 stalled grants, 4,458 grants at the wait
+                           bound (``N`` 3)
+tb_idn_credit_cnt   20,000 5,799 cycles at zero, 5,820 at ``MAX``, 2,586 take-and-give at
+                           a limit (``MAX`` 5, ``INIT`` 3)
+tb_idn_buf_freelist 20,000 11,558 grants, 11,551 releases, 2,900 cycles with a request and
+                           no free frame (boot, 3 ports)
+=================== ====== ===============================================================
+
+Each bench has one reset under traffic (the ``idn_wrr_arb`` bench one every 2,000 cycles,
+with new weights) and requires minimum counts of its events, so a run that does not reach
+the checked situations fails. Before the ``idn_wrr_arb`` fix above its bench failed
+``assert_burst_owner_keeps_gnt`` 161 times in 40,000 cycles; after it, none.
+
+As a check of the checks (not committed), one-line faults were planted in copies of the
+RTL: a FIFO read pointer replaced by the write pointer, a pointer wrap off by one, a FIFO
+ready that ignores full when read, a round-robin mask that does not move past the winner,
+a grant hold removed, a credit give that ignores a simultaneous take, a stream register that
+loads the input instead of the spill entry, a stream register ready combinational from the
+output ready, a free list that grants one port in consecutive cycles and a free list fill
+one short. Each failed the proof. Five were also run in the benches (the FIFO read
+pointer, the round-robin mask, the credit give, the free list fill, and a stream register
+that loads the spill entry only while the output is stalled) and failed there too. One
+more, a free list that accepts releases during the fill, passed: under the assumed release
+rules no frame is held during the fill, so no release can be offered; it is equivalent
+under the assumptions.
+
+Not proved
+----------
+
+* Larger sizes: the proofs use small parameters (FIFO depth up to 8, up to 8 requesters,
+  weights up to 3 bits, 4 frames). The datacenter free list (24 frames, 9 ports) is not
+  proved and ``make formal`` does not run it. One manual run with the same wrapper
+  (``-G CFG=idn_cfg_pkg::CFG_DATACENTER -G NUM_ALLOC=9``): abc pdr proved 31 of its 36
+  assertions in 300 s and left 5 undecided (first frames in order, free count after the
+  fill, grant when requested and free, granted frame not held, pending release taken);
+  a bounded check (smtbmc yices) found no failure in the first 37 cycles (reset, the
+  24-cycle fill and 12 cycles of traffic) before its 300 s limit.
+* ``idn_stream_arb`` has no proof of its own; it is proved only as part of the free list's
+  release path (one release per cycle, a pending release taken). The free list's release
+  arbitration is not checked for fairness between ports.
+* The clock-domain crossing cells (``idn_fifo_async``, ``idn_pulse_sync``,
+  ``idn_hs_sync``, ``idn_sync``, ``idn_rst_sync``), the RAM wrappers and the clock gate are
+  not proved.
+* The blocks' own concurrent assertions are not part of the proofs (``read_slang`` defines
+  ``SYNTHESIS``, which removes them); the contract properties above take their place.
+* The asynchronous reset is proved only in the ``async2sync`` model (reset takes effect
+  within the cycle it is asserted); reset recovery timing is a matter of timing analysis.
+* Liveness is proved only in the bounded form above; the arbiters' weights are assumed
+  static outside reset.
