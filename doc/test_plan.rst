@@ -1,0 +1,278 @@
+Top-level test plan
+===================
+
+This plan maps the features and corner cases of the specification to the top-level tests
+of ``dv/top`` and to their cover points, and states the exact workload of each acceptance
+figure. The unit bench of the codec has its own document (``doc/units/codec_tb.rst``).
+Everything below is written from the specification (``doc/interfaces.rst``,
+``doc/registers.rst``, ``doc/architecture.rst``); expected values come from the
+environment's reference model, never from the design.
+
+Environment
+-----------
+
+Layers, one class per file in ``dv/top`` (package ``idn_dv_pkg``, configuration and struct
+types in ``idn_dv_cfg_pkg``):
+
+* Models at the block's ports. ``idn_phy_model`` per channel: transmit FIFO of
+  ``phy_tx_credits`` entries, one entry played per core cycle, one credit per played entry,
+  read bytes returned ``rx_latency`` (3) cycles after their entry, packed from beat 0;
+  decodes command, address and data cycles for the die selected by CE and checks every
+  timing register as a minimum (``t_wc``, ``t_adl``, ``t_whr``, ``t_rhw``, ``t_wb``,
+  ``t_ccs``, ``t_rr``, ``t_feat``; ``t_dbsy`` as the dies' dummy busy). ``idn_nand_die``:
+  sparse page array (``page_sectors * slot_bytes`` bytes, erased 0xFF), page and cache
+  registers per plane, busy timers (tR, tPROG, tBERS per die, set per test), R/B, status
+  register (RDY bit 6, ARDY bit 5, FAIL bit 0), the ONFI commands of the opcode table,
+  suspend and resume with opcodes chosen by the test, a log of every feature write, bit flips
+  applied to the stored bytes as the array reads them (optionally on the first read only),
+  program and erase status failures and stuck-busy dies. A command other than status, reset
+  or suspend to a busy die is an error. ``idn_axi_slave``: sparse host memory, latency random
+  in a range or fixed, ready and valid gaps, SLVERR/DECERR by address range or at random,
+  class checks of the master (4 KiB, INCR full width, WLAST, outstanding bursts, distinct IDs,
+  writes only into posted read buffers and the completion ring).
+* Drivers. ``idn_apb_driver`` (APB4, host clock) and ``idn_fw_driver`` (register
+  programming, descriptors and scatter lists in host memory, four rings and doorbells,
+  completion reaping by phase bit with REG_CPL_HEAD write-back, interrupt edge counting).
+* Reference. ``idn_ref_model`` predicts every completion (tag, status, failed and erased
+  masks, corrected counts and retries where determined), every delivered byte and every
+  programmed page, from its own BCH encoder (``idn_bch_ref``: GF(2^m) from the
+  configuration's primitive polynomial, minimal polynomials from the cyclotomic cosets,
+  serial division by g_t(x)), CRC-32/BZIP2 (``idn_crc32_ref``) and scrambler
+  (``idn_scrambler_ref``).
+* Checks. ``idn_scoreboard`` (every completion against its prediction, every byte of each
+  delivered sector in host memory, each programmed page on the die, exactly one completion
+  per posted descriptor, nothing pending at the end), the cycle watchdog of ``idn_env``,
+  and concurrent SVA bound to the interfaces: ``idn_axi_checker``, ``idn_apb_checker``,
+  ``idn_phy_checker``.
+* Coverage. ``idn_coverage``: ``cg_cpl`` (status, opcode, raw, retries), ``cg_sector``
+  (errors per sector against t: clean, below t, t, t+1, above; crossed with t_min, middle,
+  t_max), ``cg_nand`` (NAND commands seen on the buses), ``cg_event`` (suspend, time-out,
+  abort, AXI error, doorbell error, retry feature write, reset under traffic, completion ring
+  wrap, completion and error interrupts). Reported with ``get_inst_coverage()`` at the end of
+  every test.
+
+Every test runs from random initial state (``--x-assign unique --x-initial unique``,
+``+verilator+rand+reset+2``) on a fixed seed (``TOP_SEED``, default 1), with assertions on.
+Data comes from ``$urandom``; ``randomize()`` is not used. ``make test-top-datacenter`` and
+``make test-top-boot`` build under ``build/top_<config>/`` and run the lists of
+``dv/top.mk``.
+
+Features and corner cases
+-------------------------
+
+Status: *exists* means the test is written and runs in both configurations unless noted;
+results of the latest run are in the section "Results" below. *Not yet* means no test
+checks it.
+
+============================================ ========================= ==================== =========
+feature or corner case                       test                      cover point          status
+============================================ ========================= ==================== =========
+reference CRC-32 and BCH against galois      ref_selftest              (none)               exists
+program then read, one page, t_min           smoke                     cg_cpl.success       exists
+program/read at t = t_min, middle, t_max     prog_read_errors          cg_sector.cp_t       exists
+0, 1, t-1, t errors corrected, counts        prog_read_errors          cg_sector.cp_err     exists
+t+1 errors never delivered as clean          prog_read_errors, random  cg_sector t_plus_1   exists
+errors in parity only                        prog_read_errors          (directed)           exists
+errors in the last partial beat / lane word  prog_read_errors          (directed)           exists
+flips in parity pad bits ignored             prog_read_errors          (directed)           exists
+t changing between back-to-back sectors      mixed_t                   x_err_t              exists
+failed and erased masks, max/total counts    prog_read_errors, random  cg_cpl               exists
+erase, two-plane erase, read as ERASED       erase                     cg_nand.erase(2p)    exists
+erased detection with flips below threshold  erase                     cg_cpl.erased        exists
+raw program and raw read                     raw                       cg_cpl.cp_raw        exists
+every validation code                        bad_desc                  cg_cpl.bad_*         exists
+failed descriptor reaches no other unit      bad_desc (PHY activity)   (directed)           exists
+doorbell past ring size, ERR_CAUSE, irq_err  doorbell_err              cg_event.doorbell    exists
+W1C of ERR_CAUSE and IRQ_STATUS              doorbell_err              (directed)           exists
+completion interrupt                         doorbell_err              cg_event.irq_cpl     exists
+SLVERR and DECERR on data transfers          axi_error                 cg_cpl.axi_error     exists
+read retry through the feature table         retry                     cg_event.retry_feat  exists
+retry exhausted, retry_max 0                 retry                     cg_cpl.cp_retries    exists
+SLVERR during a retry                        retry_slverr              cg_cpl.axi_error     exists
+program and erase status FAIL                status_fail               cg_cpl.*_fail        exists
+die time-out, die reset, recovery            status_fail               cg_cpl.timeout       exists
+read suspends a program (suspend/resume)     suspend (a)               cg_event.suspend     exists
+read suspends a program, time-out at once    suspend (b)               cg_event.timeout     exists
+abort of a queued command                    abort (a)                 cg_cpl.aborted       exists
+abort mid data-out                           abort (b)                 cg_event.abort       exists
+reset under traffic                          reset_traffic             cg_event.reset       exists
+four rings, weights, random mix, backpress.  random                    cg_cpl, cg_nand      exists
+random NAND timing registers, R/B polling    random                    (knobs)              exists
+two-plane read/program merge                 fig_read_2plane, fig_pr.. cg_nand 2-plane      exists
+cache read (31h/3Fh)                         fig_read_2plane           cg_nand.cache_read   exists
+change read column 05h/06h-E0h               all reads                 cg_nand              exists
+change write column 85h                      all programs              cg_nand              exists
+AXI: 4 KiB, IDs, outstanding, handshakes     every test (SVA, class)   (assertions)         exists
+APB4 handshake                               every test (SVA)          (assertions)         exists
+PHY credits, strobes, timing registers       every test (SVA, model)   (assertions)         exists
+scrambler on (key) and data layout           every ECC test            (always on)          exists
+completion ring wrap and phase               random (ring of 16)       cg_event.cpl_wrap    exists
+scrambler disabled (CTRL bit 1 clear)        smoke (second part)       (directed)           exists
+cache program 15h                            none                      none                 not yet
+read ID 90h, get features EEh                none                      none                 not yet
+AXI error on descriptor fetch (ERR_CAUSE 1)  axi_meta_error (b)        cg_event.axi_error   exists
+AXI error on completion write (ERR_CAUSE 2)  axi_meta_error (a)        cg_event.axi_error   exists
+completion ring full (block must wait)       random (slow reaper)      (seed dependent)     exists
+interrupt coalescing count and time-out      irq_coal                  cg_event.irq_cpl     exists
+weighted round-robin shares between rings    none (only exercised)     none                 not yet
+STAT_CORR (corrected bits total)             none                      none                 not yet
+STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed)           exists
+erase suspend                                suspend (c)               cg_event.suspend     exists
+============================================ ========================= ==================== =========
+
+Notes on the checks:
+
+* A read with more than t errors in a sector must complete UNCORRECTABLE or CRC_ERROR with
+  that sector in the failed mask; a clean or corrected status for it is an error.
+* Corrected counts are checked when no sector failed and no retry happened; retries are
+  checked whenever the model knows every sector (a page programmed at the read's t).
+* Bytes of failed or erased sectors are not compared (the specification does not say
+  what the block writes for them); every other selected sector is compared in full.
+* A program's page on the die must equal the model's page: for each sector, the scrambled
+  codeword (data, metadata, CRC, parity of the descriptor's t) at ``s * slot_bytes``, and
+  0xFF in the rest of the stride (80h starts each plane's page register at 0xFF).
+* The abort of a command already in data out may complete ABORTED or, if late, SUCCESS
+  with correct data. In the suspend time-out case each command may complete with its own
+  status or TIMEOUT; it must complete exactly once, and delivered data must be right.
+* Under reset the commands in flight are dropped from the scoreboard; pages touched by the
+  interrupted programs are not read afterwards.
+
+Acceptance figures
+------------------
+
+Each is printed as ``figure: <name> <value> <unit> target <op> <value>``; a value below its
+target is printed as it is and does not fail the test. The datacenter list runs them; the
+boot build does not (the targets are the datacenter's). All cycles are core cycles
+(2.5 ns); the AXI memory model runs on the host clock, so "100-cycle AXI latency" is set as
+125 host cycles (250 ns, 100 core cycles) from the address (read) or last data beat (write)
+to the first R beat or to B, with every ready and valid high (no backpressure).
+
+read_2plane_cache_bytes_per_cycle (target >= 26), test ``fig_read_2plane``
+  Every one of the 32 dies holds pages 0..K-1 (K = ``+FIG_PAGES``, default 3) of blocks 0
+  and 1 (both planes), preloaded with the model's encoding of random data at t = 40, with
+  20 random bit errors per sector (persistent). tR 4,000 cycles. For each page index, for
+  each die, a read of plane 0 then plane 1, full 16-sector masks (16 KiB per read), posted
+  without doorbell and then four doorbells; rings of 256 entries, die d on ring d % 4; the
+  256 tags bound the queue (8 per die). Value: data bytes of the SUCCESS completions after
+  the first one, divided by the core cycles from the first completion to the last.
+
+random_4k_dq_busy_percent (target >= 80), test ``fig_random_4k``
+  Every die holds 8 preloaded pages (blocks 0/1, pages 0..3) at t = 40, no injected errors;
+  tR 4,000 cycles; AXI latency as above. Each die has exactly one read outstanding: a random
+  page and a random aligned 4 KiB group (4 sectors), posted again as soon as the previous
+  read of that die completes. The window opens 8,000 cycles after the first post and lasts
+  20,000 cycles. Per channel: percentage of window cycles whose played PHY entry carries a
+  strobe (``we`` or ``re`` non-zero). Value: the lowest channel.
+
+program_2plane_bytes_per_cycle (target >= 24), test ``fig_program_2plane``
+  For every die, K pages (``+FIG_PAGES``, default 2) of blocks 2 and 3 (both planes),
+  plane 0 then plane 1 of each page, full masks, t = 40, random data, all posted at once
+  over the four rings (die % 4); tPROG 12,000 cycles; AXI latency as above. Value: AXI read
+  data bytes into the data buffers (descriptor fetches excluded) divided by the core cycles
+  from the first such beat to the last.
+
+decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (target <= 24), test ``fig_decode_latency``
+  Idle block; one-sector reads (sector 3) of preloaded pages at t = 72, one at a time,
+  four with 72 random errors in the sector and four without; AXI latency 2 host cycles, no
+  backpressure. Observed points at the top level: from the rising edge at which the block
+  takes the last byte of the sector's codeword on ``phy_rx_i`` to the rising edge of the
+  AXI AW handshake of the first write burst to the sector's host buffer. Value: the
+  largest of the four. It includes the front end's DMA start and the AXI clock-domain
+  crossing, so it bounds the specification's interval (last codeword beat in to the sector
+  released in the front end) from above.
+
+Results
+-------
+
+Run on 2026-12-18 with seed 1, Verilator 5.052, against ``rtl/`` as it stood at 23:25 UTC
+(unmodified).
+
+* boot (build 66 s with three jobs): 12 of 18 pass: ``ref_selftest``, ``smoke``,
+  ``prog_read_errors``, ``mixed_t``, ``raw``, ``bad_desc``, ``axi_error``,
+  ``retry_slverr``, ``abort``, ``irq_coal``, ``axi_meta_error``, and ``doorbell_err`` after
+  a fix of the test (it checked the completion interrupt before the completion's write
+  response). Failing: ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
+  ``random`` (hangs) and ``retry`` (t_feat), diagnosed below.
+* datacenter (build 8 to 12 minutes with four jobs on a loaded machine; about 1,000 to
+  2,000 core cycles per second, so the list takes well over the five minutes it should):
+  15 of 22 pass: the four figure tests, ``ref_selftest``, ``smoke``, ``mixed_t``, ``raw``,
+  ``bad_desc``, ``axi_error``, ``retry_slverr``, ``abort``, ``irq_coal``,
+  ``axi_meta_error``, ``doorbell_err``. Failing: ``erase``, ``status_fail``, ``suspend``,
+  ``reset_traffic``, ``random`` (hang, as in boot; runs stopped at 480 s), ``retry``
+  (t_feat, channel 3) and
+  ``prog_read_errors``: the 17 reads of die 3, block 4, page 0 at t = 4 (16 one-sector
+  reads and one full page, posted back to back over four rings) run on the NAND bus
+  (00h-30h, 05h-E0h and data out from PHY cycle 7,600 on) but none completes within
+  320,000 core cycles; the same test passes in boot. Not diagnosed further.
+
+Earlier the same day the bridge ``idn_apb_cdc`` handed the whole APB request, ``penable``
+included, to its handshake synchronizer, so every test stopped at the first APB access on
+the block's own assertion ``assert_src_data_stable_until_ready``; that is fixed in the
+current ``rtl/``. Before that fix the environment was run against a throwaway copy of
+``rtl/`` (outside the project) with the bridge, the erase and reset count below, and the
+top's per-port wires patched; the figures below come from that copy.
+
+Failures found, with the unit and signal:
+
+* ``idn_fe_ctrl``: the first flow event of a command carries ``count = popcount(mask)`` for
+  every operation that is not a program; erase and reset produce no sector results, so
+  ``idn_fe_flow`` never sees ``sec_left`` reach zero and an erase or reset descriptor with a
+  non-empty mask never completes. The die finishes the erase (status E0h polled) and
+  ``idn_die_sched`` hands the done to the front end; no completion is written (``erase``,
+  ``status_fail``, ``suspend`` (c), ``reset_traffic``, ``random``). With that count set to
+  zero in the copy, ``erase``, ``status_fail`` and ``suspend`` pass.
+* ``idn_seq_die_ctx`` (``ST_FT_WAIT``): ``t_feat`` is counted from the acceptance of
+  ``POP_CE_OFF`` by the adapter, not in played entries, so the read after a retry's set
+  features reaches the bus 7 played cycles after the last parameter with ``T_FEAT`` = 12
+  (``retry``, boot, channel 0, PHY cycle 2056), and the die is still busy.
+* Buffer frames (boot, 4 frames): programs take their frame in the front end before the
+  host copy, reads take theirs in the sequencer before data out; with four programs
+  holding all frames while reads of the same dies wait, ``idn_bufmgr.free_frames_o`` stays
+  0 from 9.49 us and nothing moves until the watchdog (``random``; also ``reset_traffic``).
+
+Figures (datacenter, ``rtl/`` unmodified, build of 23:27 UTC; the patched copy of the
+same evening gave 19.58, 54.77, 22.69, 492.03 and 190.03):
+
+=================================== ========== ========= ================================
+figure                              measured   target    note
+=================================== ========== ========= ================================
+read_2plane_cache_bytes_per_cycle   25.88      >= 26     192 reads, all SUCCESS
+random_4k_dq_busy_percent           71.13      >= 80     lowest of the eight channels
+program_2plane_bytes_per_cycle      22.72      >= 24     2 MiB from AXI
+decode_latency_t72_cycles           488.83     <= 400    includes DMA start and AXI CDC
+decode_latency_clean_cycles         187.83     <= 24     includes DMA start and AXI CDC
+=================================== ========== ========= ================================
+
+Every figure test is also a checked test: the read figure compared 3 MiB of corrected
+data (20 errors in every sector at t = 40); the program figure compared all 128 programmed
+pages on the dies with the model's own encoding (data, metadata, CRC and t = 40 parity,
+scrambled): all equal. The clean decode latency cannot approach 24 cycles in this
+architecture as measured here: the decode job starts when the whole sector is in its slot,
+and the lane then reads 8,880 bits at 64 bits per cycle (about 139 cycles) before the
+syndromes are known.
+
+Deliberate test bugs
+--------------------
+
+Each is a one-line fault applied by hand to a throwaway copy of the RTL (the patched copy
+described above), never to ``rtl/``, to show that the environment catches it. These are
+not the project's mutation runs.
+
+=== ==================== ============================================= ================ ======================================
+n   unit                 fault                                         test (boot)      caught by
+=== ==================== ============================================= ================ ======================================
+1   idn_dma_wr (W data)  bit 0 of a W beat flipped when its byte 0 is  prog_read_errors scoreboard: delivered byte 5Bh,
+                         5Ah                                                            expected 5Ah (11 errors); ``smoke``
+                                                                                        did not meet the trigger
+2   idn_fe_cpl           completion entry of tag 3 never written       prog_read_errors firmware: 4 commands never complete,
+                                                                                        then the watchdog
+3   idn_dma_wr (AW addr) 64-beat write bursts start at page offset     smoke            bound SVA
+                         FC0h (address OR FC0h)                                         ``aw_burst_never_crosses_4k`` at
+                                                                                        11,643 ns
+=== ==================== ============================================= ================ ======================================
+
+An earlier form of fault 3 (the write address moved by 3,584 bytes) did not cross a page
+in ``smoke`` and was caught instead by the AXI model's check that the block writes only
+into posted read buffers and the completion ring. A fault in the DMA's own 4 KiB split
+alone is masked here: scatter segments never cross 4 KiB, so the segment limit already
+keeps every burst inside its page.

@@ -1,0 +1,389 @@
+// idn_axi_slave: AXI4 slave memory model on the block's master port (host clock). Sparse
+// host memory; per-burst latency random in [lat_min, lat_max] or fixed (lat_fixed) host
+// cycles from AR to the first R beat and from the last W beat to B; random ready and valid
+// gaps for backpressure; SLVERR or DECERR by address range or at random. Read bursts are
+// returned whole, in any order between IDs. Class checks of the master: W beat count and
+// WLAST, bursts not crossing 4 KiB, outstanding bursts within axi_max_reads/writes, IDs
+// distinct. Drives at the falling edge and samples handshakes just after it, so every
+// sampled handshake is the one the next rising edge completes.
+class idn_axi_slave;
+
+  typedef struct {
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    longint unsigned due;
+    logic [1:0]      resp;
+  } burst_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    logic [1:0]      resp;
+    bit              on_read;
+    bit              on_write;
+  } err_range_t;
+
+  typedef struct {
+    realtime         at;
+    longint unsigned addr;
+  } aw_rec_t;
+
+  localparam real HOST_PERIOD_PS = 2000.0;
+
+  virtual idn_axi_if vif;
+  idn_host_mem mem;
+
+  // Knobs.
+  int unsigned lat_min = 4;
+  int unsigned lat_max = 40;
+  bit fixed_lat = 1'b0;
+  int unsigned lat_fixed = 125;
+  int unsigned ar_ready_pct = 100;
+  int unsigned aw_ready_pct = 100;
+  int unsigned w_ready_pct = 100;
+  int unsigned r_valid_pct = 100;
+  int unsigned b_valid_pct = 100;
+  int unsigned rand_err_permille = 0;
+  err_range_t err_ranges[$];
+
+  // Statistics.
+  longint unsigned cycle;
+  longint unsigned data_lo = 64'hFFFF_FFFF_FFFF_FFFF;
+  longint unsigned rd_data_bytes;
+  longint unsigned rd_data_first;
+  longint unsigned rd_data_last;
+  longint unsigned wr_data_bytes;
+  int unsigned slverr_count;
+  int unsigned decerr_count;
+  bit record_aw;
+  aw_rec_t aw_log[$];
+  bit check_wr_allowed;
+  bit wr_allowed[longint unsigned];  // 64-byte granules the block may write
+  int unsigned wr_outside;
+
+  // State.
+  burst_t rq[$];
+  burst_t rcur;
+  bit rcur_valid;
+  bit r_presenting;
+  burst_t wq[$];  // address accepted, data incomplete, in AW order
+  burst_t bq[$];  // data complete, waiting for B
+  burst_t bcur;
+  bit b_presenting;
+  axi_w_t wbeats[$];
+  longint unsigned wbuf_addr[$];
+  byte unsigned wbuf_data[$];
+  int unsigned rd_out;
+  int unsigned wr_out;
+  bit rd_id_busy[int unsigned];
+  bit wr_id_busy[int unsigned];
+
+  // Snapshot of the handshakes the next rising edge completes.
+  bit s_ar, s_aw, s_w, s_r, s_b;
+  axi_ax_t s_ar_pl, s_aw_pl;
+  axi_w_t s_w_pl;
+
+  function new(virtual idn_axi_if vif_i, idn_host_mem mem_i);
+    vif = vif_i;
+    mem = mem_i;
+  endfunction
+
+  function void add_error_range(longint unsigned lo, longint unsigned hi, logic [1:0] resp,
+                                bit on_read, bit on_write);
+    err_range_t e;
+    e.lo = lo;
+    e.hi = hi;
+    e.resp = resp;
+    e.on_read = on_read;
+    e.on_write = on_write;
+    err_ranges.push_back(e);
+  endfunction
+
+  function logic [1:0] resp_for(longint unsigned lo, longint unsigned hi, bit is_read);
+    foreach (err_ranges[i]) begin
+      if (lo < err_ranges[i].hi && hi > err_ranges[i].lo &&
+          ((is_read && err_ranges[i].on_read) || (!is_read && err_ranges[i].on_write))) begin
+        return err_ranges[i].resp;
+      end
+    end
+    if (rand_err_permille != 0 && ($urandom % 1000) < rand_err_permille) begin
+      return ($urandom % 2) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function int unsigned latency();
+    if (fixed_lat) return lat_fixed;
+    return lat_min + ($urandom % (lat_max - lat_min + 1));
+  endfunction
+
+  static function bit pct(int unsigned p);
+    return ($urandom % 100) < p;
+  endfunction
+
+  function longint unsigned beat_addr(burst_t b, int unsigned beat);
+    longint unsigned aligned;
+    aligned = b.addr & ~longint'(BUS_BYTES - 1);
+    return (beat == 0) ? b.addr : aligned + beat * BUS_BYTES;
+  endfunction
+
+  static function int unsigned first_strb(logic [BUS_BYTES-1:0] strb);
+    for (int unsigned j = 0; j < BUS_BYTES; j++) if (strb[j]) return j;
+    return 0;
+  endfunction
+
+  function void allow_writes(longint unsigned addr, int unsigned bytes);
+    if (bytes == 0) return;
+    for (longint unsigned g = addr >> 6; g <= (addr + bytes - 1) >> 6; g++) wr_allowed[g] = 1;
+  endfunction
+
+  function void check_burst(axi_ax_t ax, string ch);
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(ax.addr) & ~longint'(BUS_BYTES - 1);
+    last  = first + (longint'(ax.len) + 1) * BUS_BYTES - 1;
+    if ((first >> 12) != (last >> 12)) begin
+      idn_dv_log::error($sformatf(
+                        "axi: %s burst crosses 4 KiB: addr %h len %0d", ch, ax.addr, ax.len));
+    end
+    if (ax.burst != AXI_BURST_INCR) idn_dv_log::error($sformatf("axi: %s burst not INCR", ch));
+    if (32'(ax.size) != BUS_SIZE)
+      idn_dv_log::error($sformatf("axi: %s size %0d not full width", ch, ax.size));
+  endfunction
+
+  function void reset_state();
+    rq.delete();
+    wq.delete();
+    bq.delete();
+    wbeats.delete();
+    wbuf_addr.delete();
+    wbuf_data.delete();
+    rcur_valid = 0;
+    r_presenting = 0;
+    b_presenting = 0;
+    rd_out = 0;
+    wr_out = 0;
+    rd_id_busy.delete();
+    wr_id_busy.delete();
+    s_ar = 0;
+    s_aw = 0;
+    s_w  = 0;
+    s_r  = 0;
+    s_b  = 0;
+  endfunction
+
+  // Apply the handshakes sampled before the last rising edge.
+  function void apply_handshakes();
+    if (s_ar) begin
+      burst_t b;
+      check_burst(s_ar_pl, "read");
+      if (32'(s_ar_pl.id) >= CFG.axi_max_reads)
+        idn_dv_log::error($sformatf("axi: read ID %0d not below axi_max_reads", s_ar_pl.id));
+      if (rd_id_busy.exists(s_ar_pl.id))
+        idn_dv_log::error($sformatf("axi: read ID %0d already outstanding", s_ar_pl.id));
+      rd_id_busy[s_ar_pl.id] = 1;
+      rd_out++;
+      if (rd_out > CFG.axi_max_reads)
+        idn_dv_log::error($sformatf("axi: %0d reads outstanding", rd_out));
+      b.id   = s_ar_pl.id;
+      b.addr = s_ar_pl.addr;
+      b.len  = s_ar_pl.len;
+      b.beat = 0;
+      b.due  = cycle + latency();
+      b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b1);
+      rq.push_back(b);
+    end
+    if (s_r) begin
+      if (rcur.addr >= data_lo) begin
+        if (rd_data_bytes == 0) rd_data_first = cycle;
+        rd_data_bytes += BUS_BYTES;
+        rd_data_last = cycle;
+      end
+      r_presenting = 0;
+      if (rcur.beat == rcur.len) begin
+        rcur_valid = 0;
+        rd_id_busy.delete(rcur.id);
+        rd_out--;
+      end else begin
+        rcur.beat++;
+      end
+    end
+    if (s_aw) begin
+      burst_t b;
+      check_burst(s_aw_pl, "write");
+      if (32'(s_aw_pl.id) >= CFG.axi_max_writes)
+        idn_dv_log::error($sformatf("axi: write ID %0d not below axi_max_writes", s_aw_pl.id));
+      if (wr_id_busy.exists(s_aw_pl.id))
+        idn_dv_log::error($sformatf("axi: write ID %0d already outstanding", s_aw_pl.id));
+      wr_id_busy[s_aw_pl.id] = 1;
+      wr_out++;
+      if (wr_out > CFG.axi_max_writes)
+        idn_dv_log::error($sformatf("axi: %0d writes outstanding", wr_out));
+      b.id   = s_aw_pl.id;
+      b.addr = s_aw_pl.addr;
+      b.len  = s_aw_pl.len;
+      b.beat = 0;
+      b.due  = 0;
+      b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b0);
+      if (record_aw) begin
+        aw_rec_t r;
+        r.at   = $realtime + HOST_PERIOD_PS / 2.0 - 1.0;  // the rising edge of the handshake
+        r.addr = b.addr;
+        aw_log.push_back(r);
+      end
+      wq.push_back(b);
+    end
+    if (s_w) wbeats.push_back(s_w_pl);
+    if (s_b) begin
+      b_presenting = 0;
+      wr_id_busy.delete(bcur.id);
+      wr_out--;
+    end
+  endfunction
+
+  // Write the buffered W beats into the oldest bursts whose address is known.
+  function void absorb_write_data();
+    while (wbeats.size() != 0 && wq.size() != 0) begin
+      axi_w_t w;
+      longint unsigned a;
+      longint unsigned base;
+      w = wbeats.pop_front();
+      a = beat_addr(wq[0], wq[0].beat);
+      base = a & ~longint'(BUS_BYTES - 1);
+      if (check_wr_allowed && w.strb != 0 && !wr_allowed.exists(
+              (base + first_strb(w.strb)) >> 6
+          )) begin
+        wr_outside++;
+        if (wr_outside <= 10)
+          idn_dv_log::error($sformatf(
+                            "axi: write to %h, outside every posted buffer and the %s",
+                            base + first_strb(
+                                w.strb
+                            ),
+                            "completion ring"
+                            ));
+      end
+      if (wq[0].resp == AXI_RESP_OKAY) begin
+        for (int unsigned j = 0; j < BUS_BYTES; j++) begin
+          if (w.strb[j]) begin
+            wbuf_addr.push_back(base + j);
+            wbuf_data.push_back(w.data[8*j+:8]);
+          end
+        end
+      end
+      if (wq[0].addr >= data_lo) wr_data_bytes += BUS_BYTES;
+      if (w.last != (wq[0].beat == wq[0].len)) begin
+        idn_dv_log::error(
+            $sformatf(
+            "axi: WLAST %0d on beat %0d of a %0d-beat burst", w.last, wq[0].beat, wq[0].len + 1));
+      end
+      if (wq[0].beat == wq[0].len) begin
+        burst_t b;
+        // A burst's bytes become visible together, at its last beat: a completion entry
+        // written in several beats is never seen half written.
+        foreach (wbuf_addr[i]) mem.write8(wbuf_addr[i], wbuf_data[i]);
+        wbuf_addr.delete();
+        wbuf_data.delete();
+        b = wq.pop_front();
+        b.due = cycle + latency();
+        bq.push_back(b);
+      end else begin
+        wq[0].beat++;
+      end
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+      if (!vif.rst_n) begin
+        reset_state();
+        vif.rsp <= '0;
+        continue;
+      end
+      apply_handshakes();
+      absorb_write_data();
+      drive();
+      #1;
+      sample ();
+    end
+  endtask
+
+  function void drive();
+    axi_rsp_t rsp;
+    rsp = '0;
+    // Read data.
+    if (!r_presenting) begin
+      if (!rcur_valid) begin
+        int due_idx[$];
+        foreach (rq[i]) if (rq[i].due <= cycle) due_idx.push_back(i);
+        if (due_idx.size() != 0) begin
+          int k;
+          k = due_idx[$urandom%due_idx.size()];
+          rcur = rq[k];
+          rq.delete(k);
+          rcur_valid = 1;
+        end
+      end
+      if (rcur_valid && pct(r_valid_pct)) r_presenting = 1;
+    end
+    if (r_presenting) begin
+      longint unsigned a;
+      longint unsigned base;
+      a = beat_addr(rcur, rcur.beat);
+      base = a & ~longint'(BUS_BYTES - 1);
+      rsp.r_valid = 1'b1;
+      rsp.r.id = rcur.id;
+      rsp.r.resp = rcur.resp;
+      rsp.r.last = (rcur.beat == rcur.len);
+      for (int unsigned j = 0; j < BUS_BYTES; j++) rsp.r.data[8*j+:8] = mem.read8(base + j);
+      if (rcur.beat == 0 && rcur.resp == AXI_RESP_SLVERR) slverr_count++;
+      if (rcur.beat == 0 && rcur.resp == AXI_RESP_DECERR) decerr_count++;
+    end
+    // Write responses.
+    if (!b_presenting && bq.size() != 0) begin
+      int due_idx[$];
+      foreach (bq[i]) if (bq[i].due <= cycle) due_idx.push_back(i);
+      if (due_idx.size() != 0 && pct(b_valid_pct)) begin
+        int k;
+        k = due_idx[$urandom%due_idx.size()];
+        bcur = bq[k];
+        bq.delete(k);
+        b_presenting = 1;
+        if (bcur.resp == AXI_RESP_SLVERR) slverr_count++;
+        if (bcur.resp == AXI_RESP_DECERR) decerr_count++;
+      end
+    end
+    if (b_presenting) begin
+      rsp.b_valid = 1'b1;
+      rsp.b.id = bcur.id;
+      rsp.b.resp = bcur.resp;
+    end
+    rsp.ar_ready = pct(ar_ready_pct);
+    rsp.aw_ready = pct(aw_ready_pct);
+    rsp.w_ready  = pct(w_ready_pct);
+    vif.rsp <= rsp;
+  endfunction
+
+  function void sample ();
+    axi_req_t req;
+    axi_rsp_t rsp;
+    req = vif.req;
+    rsp = vif.rsp;
+    s_ar = req.ar_valid && rsp.ar_ready;
+    s_aw = req.aw_valid && rsp.aw_ready;
+    s_w = req.w_valid && rsp.w_ready;
+    s_r = rsp.r_valid && req.r_ready;
+    s_b = rsp.b_valid && req.b_ready;
+    s_ar_pl = req.ar;
+    s_aw_pl = req.aw;
+    s_w_pl = req.w;
+  endfunction
+
+  function bit idle();
+    return rq.size() == 0 && wq.size() == 0 && bq.size() == 0 && !rcur_valid && !b_presenting;
+  endfunction
+endclass

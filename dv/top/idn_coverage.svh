@@ -1,0 +1,144 @@
+// idn_coverage: the test plan's functional cover points (doc/test_plan.rst). Sampled by
+// the scoreboard per completion and per read sector, and by the environment from the die
+// models' command counters and the event flags at the end of a test. Reported with
+// get_inst_coverage().
+class idn_coverage;
+  byte unsigned cv_status;
+  int unsigned  cv_op;
+  bit           cv_raw;
+  int unsigned  cv_retries;
+  int unsigned  cv_err_rel;
+  int unsigned  cv_t;
+  int unsigned  cv_cmd;
+  int unsigned  cv_event;
+
+  // Events that are not a completion field.
+  localparam int unsigned EV_SUSPEND = 0;
+  localparam int unsigned EV_TIMEOUT = 1;
+  localparam int unsigned EV_ABORT = 2;
+  localparam int unsigned EV_AXI_ERROR = 3;
+  localparam int unsigned EV_DOORBELL_ERR = 4;
+  localparam int unsigned EV_RETRY_FEAT = 5;
+  localparam int unsigned EV_RESET_TRAFFIC = 6;
+  localparam int unsigned EV_CPL_WRAP = 7;
+  localparam int unsigned EV_IRQ_CPL = 8;
+  localparam int unsigned EV_IRQ_ERR = 9;
+
+  covergroup cg_cpl;
+    cp_status: coverpoint cv_status {
+      bins success = {ST_SUCCESS};
+      bins uncorrectable = {ST_UNCORRECTABLE};
+      bins erased = {ST_ERASED};
+      bins crc_error = {ST_CRC_ERROR};
+      bins program_fail = {ST_PROGRAM_FAIL};
+      bins erase_fail = {ST_ERASE_FAIL};
+      bins timeout = {ST_TIMEOUT};
+      bins axi_error = {ST_AXI_ERROR};
+      bins aborted = {ST_ABORTED};
+      bins bad_opcode = {ST_BAD_OPCODE};
+      bins bad_address = {ST_BAD_ADDRESS};
+      bins bad_t = {ST_BAD_T};
+      bins bad_mask = {ST_BAD_MASK};
+      bins bad_sgl = {ST_BAD_SGL};
+      bins tag_busy = {ST_TAG_BUSY};
+    }
+    cp_op: coverpoint cv_op {
+      bins read = {DESC_OP_READ};
+      bins prog = {DESC_OP_PROGRAM};
+      bins erase = {DESC_OP_ERASE};
+      bins reset = {DESC_OP_RESET};
+    }
+    cp_raw: coverpoint cv_raw;
+    cp_retries: coverpoint cv_retries {bins none = {0}; bins one = {1}; bins several = {[2 : 15]};}
+  endgroup
+
+  covergroup cg_sector;
+    cp_err: coverpoint cv_err_rel {
+      bins clean = {0};
+      bins below_t = {1};
+      bins at_t = {2};
+      bins t_plus_1 = {3};
+      bins above_t_plus_1 = {4};
+    }
+    cp_t: coverpoint cv_t {
+      bins t_min = {T_MIN}; bins t_mid = {[T_MIN + 1 : T_MAX - 1]}; bins t_max = {T_MAX};
+    }
+    x_err_t: cross cp_err, cp_t;
+  endgroup
+
+  covergroup cg_nand;
+    cp_cmd: coverpoint cv_cmd {
+      bins page_read = {8'h30};
+      bins two_plane_read = {8'h32};
+      bins cache_read = {8'h31};
+      bins cache_read_end = {8'h3F};
+      bins change_read_column = {8'h05};
+      bins change_read_column_enh = {8'h06};
+      bins page_program = {8'h10};
+      bins two_plane_program = {8'h11};
+      bins change_write_column = {8'h85};
+      bins erase = {8'hD0};
+      bins two_plane_erase = {8'hD1};
+      bins reset = {8'hFF};
+      bins status = {8'h70};
+      bins set_features = {8'hEF};
+    }
+  endgroup
+
+  covergroup cg_event;
+    cp_event: coverpoint cv_event {
+      bins suspend = {EV_SUSPEND};
+      bins timeout = {EV_TIMEOUT};
+      bins abort = {EV_ABORT};
+      bins axi_error = {EV_AXI_ERROR};
+      bins doorbell_error = {EV_DOORBELL_ERR};
+      bins retry_feature = {EV_RETRY_FEAT};
+      bins reset_under_traffic = {EV_RESET_TRAFFIC};
+      bins cpl_ring_wrap = {EV_CPL_WRAP};
+      bins irq_cpl = {EV_IRQ_CPL};
+      bins irq_err = {EV_IRQ_ERR};
+    }
+  endgroup
+
+  function new();
+    cg_cpl = new();
+    cg_sector = new();
+    cg_nand = new();
+    cg_event = new();
+  endfunction
+
+  function void sample_cpl(idn_cmd c);
+    cv_status = c.cpl.status;
+    cv_op = c.opcode;
+    cv_raw = c.raw;
+    cv_retries = c.cpl.retries;
+    cg_cpl.sample();
+    if (c.opcode == DESC_OP_READ && !c.raw && c.cpl.status != ST_BAD_T) begin
+      for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+        int unsigned e;
+        if (!c.mask[s]) continue;
+        e = c.err_count[s];
+        cv_err_rel = (e == 0) ? 0 : (e < c.t) ? 1 : (e == c.t) ? 2 : (e == c.t + 1) ? 3 : 4;
+        cv_t = c.t;
+        cg_sector.sample();
+      end
+    end
+  endfunction
+
+  function void sample_cmd(byte unsigned c);
+    cv_cmd = c;
+    cg_nand.sample();
+  endfunction
+
+  function void sample_event(int unsigned ev);
+    cv_event = ev;
+    cg_event.sample();
+  endfunction
+
+  function void report();
+    $display("coverage: cg_cpl %0.1f%%", cg_cpl.get_inst_coverage());
+    $display("coverage: cg_sector %0.1f%%", cg_sector.get_inst_coverage());
+    $display("coverage: cg_nand %0.1f%%", cg_nand.get_inst_coverage());
+    $display("coverage: cg_event %0.1f%%", cg_event.get_inst_coverage());
+  endfunction
+endclass

@@ -1,0 +1,279 @@
+// idn_env: builds the environment around the block: host memory, AXI memory model, APB
+// driver, firmware driver, one PHY model with its dies per channel, reference model,
+// scoreboard and coverage. Runs the agents, drives the resets, keeps the cycle watchdog
+// that fails a hung test, and offers the backdoor preload and fault-injection helpers
+// the tests use. Every helper that changes the dies also tells the reference model.
+class idn_env;
+  virtual idn_clkrst_if cr_vif;
+  virtual idn_axi_if    axi_vif;
+  virtual idn_apb_if    apb_vif;
+  virtual idn_irq_if    irq_vif;
+  virtual idn_phy_if    phy_vif        [  NUM_CH];
+
+  idn_host_mem          mem;
+  idn_axi_slave         axi;
+  idn_apb_driver        apb;
+  idn_nand_timing       tm;
+  idn_phy_model         phy            [  NUM_CH];
+  idn_nand_die          dies           [NUM_DIES];
+  idn_ref_model         model;
+  idn_coverage          cov;
+  idn_scoreboard        sb;
+  idn_fw_driver         fw;
+
+  longint unsigned      cycle;
+  longint unsigned      max_cycles                 = 200000;
+  bit                   watchdog_fired;
+
+  function new(virtual idn_clkrst_if cr_i, virtual idn_axi_if axi_i, virtual idn_apb_if apb_i,
+               virtual idn_irq_if irq_i, virtual idn_phy_if phy_i[NUM_CH]);
+    cr_vif = cr_i;
+    axi_vif = axi_i;
+    apb_vif = apb_i;
+    irq_vif = irq_i;
+    phy_vif = phy_i;
+    mem = new();
+    axi = new(axi_vif, mem);
+    apb = new(apb_vif);
+    tm = new();
+    cov = new();
+    model = new(mem);
+    sb = new(mem, cov);
+    for (int unsigned c = 0; c < NUM_CH; c++) begin
+      phy[c] = new(c, phy_vif[c], tm);
+      for (int unsigned d = 0; d < DIES_PER_CH; d++) begin
+        dies[c*DIES_PER_CH+d] = phy[c].dies[d];
+        sb.dies[c*DIES_PER_CH+d] = phy[c].dies[d];
+      end
+    end
+    fw = new(apb, mem, model, sb, axi, cov, tm, irq_vif);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Die settings and faults (dies and reference model together).
+  // ---------------------------------------------------------------------------------------
+  function void set_die_times(int unsigned t_r, int unsigned t_prog, int unsigned t_bers);
+    foreach (dies[i]) begin
+      dies[i].t_r = t_r;
+      dies[i].t_prog = t_prog;
+      dies[i].t_bers = t_bers;
+      dies[i].t_dbsy = tm.t_dbsy;
+      dies[i].t_feat = tm.t_feat;
+    end
+  endfunction
+
+  function void set_suspend_opcodes(byte unsigned susp, byte unsigned resume);
+    fw.suspend_defined = 1;
+    fw.suspend_opc = susp;
+    fw.resume_opc = resume;
+    foreach (dies[i]) begin
+      dies[i].suspend_defined = 1;
+      dies[i].suspend_opc = susp;
+      dies[i].resume_opc = resume;
+    end
+  endfunction
+
+  // Flip the bit of codeword bit index idx of sector s (byte idx/8, bit 7 - idx%8).
+  function void inject_flip(int unsigned die, int unsigned row, int unsigned s, int unsigned idx,
+                            bit first_only = 0);
+    int unsigned col;
+    int unsigned bitn;
+    col  = s * SLOT_BYTES + idx / 8;
+    bitn = 7 - (idx % 8);
+    dies[die].add_flip(row, col, bitn, first_only);
+    model.add_flip(die, row, col, bitn, first_only);
+  endfunction
+
+  // count distinct random flips inside the codeword at capability t (pad bits excluded).
+  function void inject_random(int unsigned die, int unsigned row, int unsigned s, int unsigned t,
+                              int unsigned count, bit first_only = 0);
+    int unsigned n;
+    bit used[int unsigned];
+    n = MSG_BITS + par_bits(t);
+    while (used.size() < count) begin
+      int unsigned idx;
+      idx = $urandom % n;
+      if (used.exists(idx)) continue;
+      used[idx] = 1;
+      inject_flip(die, row, s, idx, first_only);
+    end
+  endfunction
+
+  function void inject_prog_fail(int unsigned die, int unsigned row);
+    dies[die].prog_fail_rows[row] = 1;
+    model.prog_fail[idn_ref_model::key(die, row)] = 1;
+  endfunction
+
+  function void inject_erase_fail(int unsigned die, int unsigned block);
+    dies[die].erase_fail_blocks[block] = 1;
+    model.erase_fail[(longint'(die)<<32)|block] = 1;
+  endfunction
+
+  function void inject_stuck(int unsigned die);
+    dies[die].stuck_next = 1;
+    model.stuck[die] = 1;
+  endfunction
+
+  // Backdoor preload of a page with the model's own encoding of random data (t per page).
+  function void preload_page(int unsigned die, int unsigned block, int unsigned page,
+                             int unsigned t, logic [31:0] user_meta = 32'h0);
+    idn_cmd c;
+    byte unsigned data[];
+    byte unsigned pg[];
+    int state[];
+    c = new();
+    c.opcode = DESC_OP_PROGRAM;
+    c.die = die;
+    c.block = block;
+    c.page = page;
+    c.t = t;
+    c.mask = (1 << PAGE_SECTORS) - 1;
+    c.user_meta = user_meta;
+    data = new[PAGE_SECTORS * SECTOR_BYTES];
+    foreach (data[i]) data[i] = 8'($urandom);
+    model.build_page(c, data, pg, state);
+    model.set_page(die, idn_ref_model::row_of(block, page), pg, state);
+    dies[die].load_page(idn_ref_model::row_of(block, page), pg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Command builders.
+  // ---------------------------------------------------------------------------------------
+  function idn_cmd new_read(int unsigned die, int unsigned block, int unsigned page,
+                            int unsigned mask, int unsigned t, bit raw = 0,
+                            int unsigned retry_max = 0, bit simple_sgl = 0);
+    idn_cmd c;
+    c = new();
+    c.opcode = DESC_OP_READ;
+    c.die = die;
+    c.block = block;
+    c.page = page;
+    c.mask = mask;
+    c.t = t;
+    c.raw = raw;
+    c.retry_max = retry_max;
+    fw.make_sgl(c, fw.data_bytes(c), simple_sgl);
+    fw.fill_pattern(c, 8'hA5);
+    return c;
+  endfunction
+
+  function idn_cmd new_program(int unsigned die, int unsigned block, int unsigned page,
+                               int unsigned t, bit raw = 0, bit simple_sgl = 0);
+    idn_cmd c;
+    c = new();
+    c.opcode = DESC_OP_PROGRAM;
+    c.die = die;
+    c.block = block;
+    c.page = page;
+    c.mask = (1 << PAGE_SECTORS) - 1;
+    c.t = t;
+    c.raw = raw;
+    c.user_meta = $urandom;
+    fw.make_sgl(c, fw.data_bytes(c), simple_sgl);
+    fw.fill_random(c);
+    return c;
+  endfunction
+
+  function idn_cmd new_erase(int unsigned die, int unsigned block);
+    idn_cmd c;
+    c = new();
+    c.opcode = DESC_OP_ERASE;
+    c.die = die;
+    c.block = block;
+    c.page = 0;
+    c.mask = (1 << PAGE_SECTORS) - 1;
+    c.t = T_MIN;
+    c.seg_count = 0;
+    return c;
+  endfunction
+
+  function idn_cmd new_reset(int unsigned die);
+    idn_cmd c;
+    c = new_erase(die, 0);
+    c.opcode = DESC_OP_RESET;
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Run control.
+  // ---------------------------------------------------------------------------------------
+  task reset_block(int unsigned core_cycles = 20);
+    cr_vif.rst_n  <= 1'b0;
+    cr_vif.hrst_n <= 1'b0;
+    repeat (core_cycles) @(negedge cr_vif.clk);
+    @(negedge cr_vif.clk);
+    cr_vif.rst_n <= 1'b1;
+    @(negedge cr_vif.hclk);
+    cr_vif.hrst_n <= 1'b1;
+    repeat (10) @(negedge cr_vif.clk);
+  endtask
+
+  task start();
+    apb.idle();
+    axi_vif.rsp <= '0;
+    fork
+      axi.run();
+      fw.reaper();
+      fw.irq_monitor();
+    join_none
+    fork
+      run_phys();
+    join_none
+  endtask
+
+  // All PHY models in one process: one wake-up per edge for every channel.
+  task run_phys();
+    foreach (phy[c]) phy[c].init_pins();
+    forever begin
+      @(negedge cr_vif.clk);
+      count_cycle();
+      foreach (phy[c]) phy[c].drive_cycle();
+      #1;
+      foreach (phy[c]) phy[c].sample_cycle();
+    end
+  endtask
+
+  // The core cycle count and the watchdog, once per core cycle.
+  function void count_cycle();
+    cycle++;
+    fw.core_cycle = cycle;
+    if (cycle == max_cycles && !watchdog_fired) begin
+      watchdog_fired = 1;
+      idn_dv_log::error($sformatf("watchdog: test still running after %0d core cycles", max_cycles
+                        ));
+    end
+  endfunction
+
+  task wait_cycles(int unsigned n);
+    repeat (n) @(negedge cr_vif.clk);
+  endtask
+
+  function void sample_nand_coverage();
+    foreach (phy[c]) begin
+      foreach (phy[c].cmd_count[op]) cov.sample_cmd(op);
+    end
+    foreach (dies[i]) if (dies[i].n_suspend != 0) cov.sample_event(idn_coverage::EV_SUSPEND);
+  endfunction
+
+  function void report();
+    longint unsigned busy;
+    string s;
+    sample_nand_coverage();
+    s = "";
+    foreach (sb.n_status[st]) s = {s, $sformatf(" %h:%0d", st, sb.n_status[st])};
+    $display("summary: %0d posted, %0d completions, statuses%s, %0d bytes checked", fw.n_posted,
+             sb.n_completions, s, sb.checked_bytes);
+    busy = 0;
+    foreach (phy[c]) busy += phy[c].busy_entries;
+    $display("summary: %0d PHY entries with strobes, %0d timing violations, %0d APB accesses",
+             busy, total_timing_errors(), apb.accesses);
+    cov.report();
+  endfunction
+
+  function int unsigned total_timing_errors();
+    int unsigned n;
+    n = 0;
+    foreach (phy[c]) n += phy[c].timing_errors;
+    return n;
+  endfunction
+endclass

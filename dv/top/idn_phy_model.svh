@@ -1,0 +1,327 @@
+// idn_phy_model: the NAND PHY of one channel and the dies behind it. Keeps a transmit
+// FIFO of phy_tx_credits entries, plays exactly one entry per core cycle (idle cycles
+// keep the bus idle with the last CE), returns one credit per played entry, decodes each
+// entry into command, address and data cycles for the die selected by CE, returns read
+// bytes a fixed rx_latency cycles after the entry is played (packed from beat 0, valid per
+// byte), and drives R/B. Checks every timing register as a minimum, in played cycles:
+// t_wc between command/address cycles, t_adl from the last address to data in, t_whr from
+// a command to its first read strobe, t_rhw from the last read strobe to the next command,
+// t_wb from a confirm to the first status poll, t_ccs from a change-column confirm (or the
+// change-write-column address) to its first data byte, t_rr from ready to the first data
+// read, t_feat from the last feature parameter to the next command. A violation is an error.
+class idn_phy_model;
+  typedef struct {
+    longint unsigned due;
+    phy_rx_t         rx;
+  } rx_item_t;
+
+  typedef struct {
+    int unsigned     die;
+    int unsigned     plane;
+    int unsigned     col;
+    longint unsigned at;
+    realtime         at_time;  // rising edge at which the block takes the byte
+  } watch_rec_t;
+
+  localparam real CORE_PERIOD_PS = 2500.0;
+
+  virtual idn_phy_if                   vif;
+  int unsigned                         ch;
+  int                                  trace_ch;
+  idn_nand_die                         dies                     [DIES_PER_CH];
+  idn_nand_timing                      tm;
+  int unsigned                         rx_latency                              = 3;
+
+  longint unsigned                     cycle;
+  phy_tx_t                             fifo                     [          $];
+  rx_item_t                            rxq                      [          $];
+  bit                                  s_valid;
+  phy_tx_t                             s_tx;
+  logic              [DIES_PER_CH-1:0] last_ce;
+
+  // Timing references, in played cycles; -1 when not armed.
+  longint                              last_ca;
+  longint                              last_re;
+  longint                              cmd_at                   [DIES_PER_CH];
+  bit                                  whr_armed                [DIES_PER_CH];
+  longint                              addr_at                  [DIES_PER_CH];
+  bit                                  din_armed                [DIES_PER_CH];
+  byte unsigned                        addr_cmd                 [DIES_PER_CH];
+  longint                              confirm_at               [DIES_PER_CH];
+  bit                                  wb_armed                 [DIES_PER_CH];
+  longint                              ccs_at                   [DIES_PER_CH];
+  bit                                  ccs_armed                [DIES_PER_CH];
+  longint                              feat_at                  [DIES_PER_CH];
+  bit                                  feat_armed               [DIES_PER_CH];
+  bit                                  rr_armed                 [DIES_PER_CH];
+  int unsigned                         timing_errors;
+
+  // Statistics.
+  longint unsigned                     busy_entries;
+  longint unsigned                     played_entries;
+  bit                                  in_window;
+  longint unsigned                     win_busy;
+  longint unsigned                     win_cycles;
+  longint unsigned                     cmd_count[byte unsigned];
+  bit                                  watch_on;
+  int unsigned                         watch_col;
+  watch_rec_t                          watch_log                [          $];
+  longint unsigned                     dout_last_at             [DIES_PER_CH];
+
+  function new(int unsigned ch_i, virtual idn_phy_if vif_i, idn_nand_timing tm_i);
+    ch  = ch_i;
+    vif = vif_i;
+    tm  = tm_i;
+    for (int unsigned d = 0; d < DIES_PER_CH; d++) dies[d] = new(ch * DIES_PER_CH + d);
+    clear_timing();
+  endfunction
+
+  function void clear_timing();
+    last_ca = -1;
+    last_re = -1;
+    for (int unsigned d = 0; d < DIES_PER_CH; d++) begin
+      whr_armed[d]  = 0;
+      din_armed[d]  = 0;
+      wb_armed[d]   = 0;
+      ccs_armed[d]  = 0;
+      feat_armed[d] = 0;
+      rr_armed[d]   = 0;
+    end
+  endfunction
+
+  function void violation(string what, int unsigned die, longint gap, int unsigned min);
+    timing_errors++;
+    idn_dv_log::error(
+        $sformatf("phy ch %0d die %0d: %s %0d cycles, register minimum %0d", ch, die, what, gap, min
+        ));
+  endfunction
+
+  static function bit is_confirm(byte unsigned c);
+    case (c)
+      8'h30, 8'h31, 8'h32, 8'h3F, 8'h10, 8'h11, 8'h15, 8'hD0, 8'hD1, 8'hFF: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // +PHY_TRACE=<channel> prints every command, the address bytes and the data phases.
+  int unsigned trace_din [DIES_PER_CH];
+  int unsigned trace_dout[DIES_PER_CH];
+
+  function void trace(int unsigned d, string what);
+    if (int'(ch) != trace_ch) return;
+    if (trace_din[d] != 0)
+      $display(
+          "%0t PHY ch %0d die %0d cycle %0d: %0d data in bytes", $time, ch, d, cycle, trace_din[d]
+      );
+    if (trace_dout[d] != 0)
+      $display(
+          "%0t PHY ch %0d die %0d cycle %0d: %0d data out bytes", $time, ch, d, cycle, trace_dout[d]
+      );
+    trace_din[d]  = 0;
+    trace_dout[d] = 0;
+    $display("%0t PHY ch %0d die %0d cycle %0d: %s", $time, ch, d, cycle, what);
+  endfunction
+
+  function void on_cmd(int unsigned d, byte unsigned c, longint c_at);
+    trace(d, $sformatf("CMD %h (die rdy %0d sr %h)", c, dies[d].rdy(), dies[d].status()));
+    if (last_ca >= 0 && c_at - last_ca < tm.t_wc) violation("t_wc", d, c_at - last_ca, tm.t_wc);
+    last_ca = c_at;
+    if (last_re >= 0 && c_at - last_re < tm.t_rhw) violation("t_rhw", d, c_at - last_re, tm.t_rhw);
+    if (feat_armed[d]) begin
+      if (c_at - feat_at[d] < tm.t_feat) violation("t_feat", d, c_at - feat_at[d], tm.t_feat);
+      feat_armed[d] = 0;
+    end
+    if (c == 8'h70 && wb_armed[d]) begin
+      if (c_at - confirm_at[d] < tm.t_wb) violation("t_wb", d, c_at - confirm_at[d], tm.t_wb);
+      wb_armed[d] = 0;
+    end
+    if (is_confirm(
+            c
+        ) || (dies[d].suspend_defined &&
+              (c == dies[d].suspend_opc || c == dies[d].resume_opc))) begin
+      confirm_at[d] = c_at;
+      wb_armed[d]   = 1;
+    end
+    if (c == 8'hE0) begin
+      ccs_at[d] = c_at;
+      ccs_armed[d] = 1;
+      whr_armed[d] = 0;
+    end else begin
+      cmd_at[d] = c_at;
+      whr_armed[d] = 1;
+      ccs_armed[d] = 0;
+    end
+    addr_cmd[d]  = c;
+    din_armed[d] = 0;
+    if (cmd_count.exists(c)) cmd_count[c]++;
+    else cmd_count[c] = 1;
+    dies[d].cmd(c);
+  endfunction
+
+  function void on_addr(int unsigned d, byte unsigned a, longint c_at);
+    trace(d, $sformatf("ADDR %h", a));
+    if (last_ca >= 0 && c_at - last_ca < tm.t_wc) violation("t_wc", d, c_at - last_ca, tm.t_wc);
+    last_ca = c_at;
+    addr_at[d] = c_at;
+    din_armed[d] = 1;
+    dies[d].address(a);
+  endfunction
+
+  function void on_din(int unsigned d, byte unsigned v, longint c_at);
+    trace_din[d]++;
+    if (din_armed[d]) begin
+      if (addr_cmd[d] == 8'h85) begin
+        if (c_at - addr_at[d] < tm.t_ccs)
+          violation("t_ccs (write)", d, c_at - addr_at[d], tm.t_ccs);
+      end else begin
+        if (c_at - addr_at[d] < tm.t_adl) violation("t_adl", d, c_at - addr_at[d], tm.t_adl);
+      end
+      din_armed[d] = 0;
+    end
+    dies[d].data_in(v);
+    if (dies[d].feat_last_param) begin
+      dies[d].feat_last_param = 0;
+      feat_at[d] = c_at;
+      feat_armed[d] = 1;
+    end
+  endfunction
+
+  function byte unsigned on_dout(int unsigned d, longint c_at, longint unsigned due);
+    bit data_mode;
+    byte unsigned v;
+    int unsigned plane_now;
+    int unsigned col_now;
+    data_mode = dies[d].is_data_mode();
+    trace_dout[d]++;
+    if (ccs_armed[d]) begin
+      if (c_at - ccs_at[d] < tm.t_ccs) violation("t_ccs", d, c_at - ccs_at[d], tm.t_ccs);
+      ccs_armed[d] = 0;
+    end else if (whr_armed[d]) begin
+      if (c_at - cmd_at[d] < tm.t_whr) violation("t_whr", d, c_at - cmd_at[d], tm.t_whr);
+    end
+    whr_armed[d] = 0;
+    if (data_mode && dies[d].became_ready) begin
+      if (c_at - longint'(dies[d].ready_at) < tm.t_rr)
+        violation("t_rr", d, c_at - longint'(dies[d].ready_at), tm.t_rr);
+      dies[d].became_ready = 0;
+    end
+    last_re = c_at;
+    plane_now = dies[d].plane_sel;
+    col_now = dies[d].col;
+    v = dies[d].data_out();
+    if (data_mode) dout_last_at[d] = due;
+    if (watch_on && data_mode && col_now == watch_col) begin
+      watch_rec_t r;
+      r.die = d;
+      r.plane = plane_now;
+      r.col = col_now;
+      r.at = due;
+      r.at_time = $realtime + real'(due - cycle) * CORE_PERIOD_PS + CORE_PERIOD_PS / 2.0;
+      watch_log.push_back(r);
+    end
+    return v;
+  endfunction
+
+  function void play(phy_tx_t e);
+    logic [DIES_PER_CH-1:0] sel;
+    int unsigned d;
+    bit strobes;
+    longint c_at;
+    c_at = longint'(cycle);
+    played_entries++;
+    sel = ~e.ce_n;
+    if (e.ce_n != last_ce) begin
+      last_ca = -1;
+      last_ce = e.ce_n;
+    end
+    strobes = (e.we != 0) || (e.re != 0);
+    if (!strobes) return;
+    busy_entries++;
+    if (in_window) win_busy++;
+    if ($countones(sel) != 1) begin
+      idn_dv_log::error($sformatf("phy ch %0d: strobes with CE %b", ch, e.ce_n));
+      return;
+    end
+    d = 0;
+    for (int unsigned i = 0; i < DIES_PER_CH; i++) if (sel[i]) d = i;
+    if (e.we != 0 && e.re != 0)
+      idn_dv_log::error($sformatf("phy ch %0d: we and re in one entry", ch));
+    if (e.cle && e.ale) idn_dv_log::error($sformatf("phy ch %0d: CLE and ALE together", ch));
+    if (e.cle || e.ale) begin
+      if ((e.we >> 1) != 0 || e.re != 0)
+        idn_dv_log::error($sformatf("phy ch %0d: command or address cycle past beat 0", ch));
+      if (e.we[0]) begin
+        if (e.cle) on_cmd(d, e.dq[0], c_at);
+        else on_addr(d, e.dq[0], c_at);
+      end
+      return;
+    end
+    if (e.we != 0) begin
+      if (!e.dq_oe) idn_dv_log::error($sformatf("phy ch %0d: data in without dq_oe", ch));
+      for (int unsigned b = 0; b < BEATS; b++) if (e.we[b]) on_din(d, e.dq[b], c_at);
+    end
+    if (e.re != 0) begin
+      rx_item_t it;
+      int unsigned k;
+      if (!e.dqs_gate) idn_dv_log::error($sformatf("phy ch %0d: read entry without dqs_gate", ch));
+      it.due = cycle + rx_latency;
+      it.rx = '0;
+      k = 0;
+      for (int unsigned b = 0; b < BEATS; b++) begin
+        if (e.re[b]) begin
+          it.rx.dq[k] = on_dout(d, c_at, it.due);
+          it.rx.valid[k] = 1'b1;
+          k++;
+        end
+      end
+      rxq.push_back(it);
+    end
+  endfunction
+
+  // One core cycle, at the falling edge: advance the dies, play one entry, return its
+  // credit, drive the read bytes due now and the R/B pins.
+  function void drive_cycle();
+    bit credit;
+    phy_rx_t rx;
+    logic [DIES_PER_CH-1:0] rb;
+    cycle++;
+    if (in_window) win_cycles++;
+    for (int unsigned d = 0; d < DIES_PER_CH; d++) dies[d].tick(cycle);
+    credit = 0;
+    rx = '0;
+    if (!vif.rst_n) begin
+      fifo.delete();
+      rxq.delete();
+      clear_timing();
+      s_valid = 0;
+    end else begin
+      if (fifo.size() != 0) begin
+        play(fifo.pop_front());
+        credit = 1;
+      end
+      if (s_valid) begin
+        fifo.push_back(s_tx);
+        if (fifo.size() > CFG.phy_tx_credits)
+          idn_dv_log::error($sformatf(
+                            "phy ch %0d: transmit FIFO overflow (%0d entries)", ch, fifo.size()));
+      end
+      if (rxq.size() != 0 && rxq[0].due <= cycle) rx = rxq.pop_front().rx;
+    end
+    for (int unsigned d = 0; d < DIES_PER_CH; d++) rb[d] = dies[d].rdy();
+    vif.credit <= credit;
+    vif.rx <= rx;
+    vif.rb_n <= rb;
+  endfunction
+
+  // Just after the falling edge: the entry the block pushes at the next rising edge.
+  function void sample_cycle();
+    s_valid = (vif.tx_valid === 1'b1) && vif.rst_n;
+    s_tx = vif.tx;
+  endfunction
+
+  function void init_pins();
+    vif.credit <= 1'b0;
+    vif.rx <= '0;
+    vif.rb_n <= '1;
+  endfunction
+endclass

@@ -1,0 +1,456 @@
+// idn_ref_model: the transaction-level reference model of the block. From each posted
+// descriptor, the expected flash contents, the injected faults and the register settings
+// it predicts the completion (status, failed and erased masks, corrected counts and
+// retries where they are determined), the bytes delivered to host memory, and the page a
+// program stores on flash. Flash contents come from its own BCH encoder (idn_bch_ref),
+// CRC-32 (idn_crc32_ref) and scrambler (idn_scrambler_ref), never from the design.
+// Commands are predicted in posting order; the block keeps command order per block, and
+// tests do not race commands to one page across blocks.
+class idn_ref_model;
+  localparam int SHADOW_ERASED = -1;
+  localparam int SHADOW_UNKNOWN = -2;
+  localparam int SHADOW_RAW = -3;
+
+  typedef struct {
+    int unsigned col;
+    int unsigned bitn;
+    bit          first_only;
+  } flip_t;
+
+  idn_bch_ref          bch;
+  idn_host_mem         mem;
+
+  // Register settings the firmware programmed.
+  bit                  scramble_en                        = 1;
+  logic         [15:0] scramble_key                       = 16'h5A3C;
+  int unsigned         erased_thresh                      = 64;
+
+  // Shadow flash: key {die, row}.
+  byte unsigned        shadow[longint unsigned]     [];
+  int                  sec_state[longint unsigned]  [];
+  flip_t               flips[longint unsigned]      [$ ];
+  bit                  prog_fail[longint unsigned];
+  bit                  erase_fail[longint unsigned];
+  bit                  stuck[int unsigned];
+  bit                  tag_busy[int unsigned];
+
+  function new(idn_host_mem mem_i);
+    mem = mem_i;
+    bch = new(GF_M, GF_POLY, T_MAX);
+  endfunction
+
+  static function longint unsigned key(int unsigned die, int unsigned row);
+    return (longint'(die) << 32) | row;
+  endfunction
+
+  static function int unsigned row_of(int unsigned block, int unsigned page);
+    return (block << PAGE_BITS) | page;
+  endfunction
+
+  function void page_of(int unsigned die, int unsigned row, ref byte unsigned data[],
+                        ref int state[]);
+    longint unsigned k;
+    k = key(die, row);
+    if (shadow.exists(k)) begin
+      data  = shadow[k];
+      state = sec_state[k];
+    end else begin
+      data = new[PAGE_BYTES];
+      foreach (data[i]) data[i] = 8'hFF;
+      state = new[PAGE_SECTORS];
+      foreach (state[i]) state[i] = SHADOW_ERASED;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Codeword construction.
+  // ---------------------------------------------------------------------------------------
+  function void build_meta(idn_cmd c, int unsigned s, ref byte unsigned meta[]);
+    meta = new[META_BYTES];
+    foreach (meta[i]) meta[i] = 0;
+    meta[0] = c.user_meta[7:0];
+    meta[1] = c.user_meta[15:8];
+    meta[2] = c.user_meta[23:16];
+    meta[3] = c.user_meta[31:24];
+    meta[4] = c.die[7:0];
+    meta[5] = s[7:0];
+    meta[6] = c.block[7:0];
+    meta[7] = c.block[15:8];
+    meta[8] = c.page[7:0];
+    meta[9] = c.page[15:8];
+  endfunction
+
+  // Stored bytes of one sector: scramble(data | metadata | CRC | parity(t)).
+  function void encode_sector(const ref byte unsigned data[], input int unsigned data_off,
+                              const ref byte unsigned meta[], input int unsigned t,
+                              input int unsigned die, input int unsigned row, input int unsigned s,
+                              ref byte unsigned cw[]);
+    byte unsigned par[];
+    logic [31:0] crc;
+    int unsigned k;
+    int unsigned msg;
+    msg = SECTOR_BYTES + META_BYTES + 4;
+    cw  = new[cw_bytes(t)];
+    for (int unsigned i = 0; i < SECTOR_BYTES; i++) cw[i] = data[data_off+i];
+    for (int unsigned i = 0; i < META_BYTES; i++) cw[SECTOR_BYTES+i] = meta[i];
+    crc = idn_crc32_ref::compute(cw, 0, SECTOR_BYTES + META_BYTES);
+    k = SECTOR_BYTES + META_BYTES;
+    cw[k] = crc[31:24];
+    cw[k+1] = crc[23:16];
+    cw[k+2] = crc[15:8];
+    cw[k+3] = crc[7:0];
+    bch.encode(cw, 0, msg, t, par);
+    foreach (par[i]) cw[msg+i] = par[i];
+    if (scramble_en) begin
+      idn_scrambler_ref::apply(cw, 0, cw.size(), idn_scrambler_ref::seed(
+                               24'(row), 4'(s), scramble_key));
+    end
+  endfunction
+
+  // Builds a whole expected page from sector data (the backdoor preload of read tests uses
+  // the same path as a program, so both are the model's own encoding).
+  function void build_page(idn_cmd c, const ref byte unsigned data[], ref byte unsigned page[],
+                           ref int state[]);
+    int unsigned k;
+    page = new[PAGE_BYTES];
+    foreach (page[i]) page[i] = 8'hFF;
+    state = new[PAGE_SECTORS];
+    k = 0;
+    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+      state[s] = SHADOW_ERASED;
+      if (!c.mask[s]) continue;
+      if (c.raw) begin
+        for (int unsigned i = 0; i < SLOT_BYTES; i++) page[s*SLOT_BYTES+i] = data[k+i];
+        k += SLOT_BYTES;
+        state[s] = SHADOW_RAW;
+      end else begin
+        byte unsigned meta[];
+        byte unsigned cw  [];
+        build_meta(c, s, meta);
+        encode_sector(data, k, meta, c.t, c.die, row_of(c.block, c.page), s, cw);
+        foreach (cw[i]) page[s*SLOT_BYTES+i] = cw[i];
+        k += SECTOR_BYTES;
+        state[s] = c.t;
+      end
+    end
+  endfunction
+
+  function void set_page(int unsigned die, int unsigned row, const ref byte unsigned page[],
+                         const ref int state[]);
+    shadow[key(die, row)] = page;
+    sec_state[key(die, row)] = state;
+  endfunction
+
+  function void add_flip(int unsigned die, int unsigned row, int unsigned col, int unsigned bitn,
+                         bit first_only);
+    flip_t f;
+    f.col = col;
+    f.bitn = bitn;
+    f.first_only = first_only;
+    flips[key(die, row)].push_back(f);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Validation, in the specification's order.
+  // ---------------------------------------------------------------------------------------
+  function byte unsigned validate(idn_cmd c);
+    desc_t d;
+    int unsigned need;
+    int unsigned sum;
+    int unsigned full;
+    d = c.pack();
+    full = (1 << PAGE_SECTORS) - 1;
+    if (!(d.opcode inside {DESC_OP_READ, DESC_OP_PROGRAM, DESC_OP_ERASE, DESC_OP_RESET}))
+      return ST_BAD_OPCODE;
+    if (tag_busy.exists(d.tag) || 32'(d.tag) >= NUM_TAGS) return ST_TAG_BUSY;
+    if (32'(d.die) >= NUM_DIES) return ST_BAD_ADDRESS;
+    if (d.opcode != DESC_OP_RESET) begin
+      if (32'(d.block) >= CFG.blocks_per_die || 32'(d.page) >= CFG.pages_per_block)
+        return ST_BAD_ADDRESS;
+    end
+    if (d.opcode inside {DESC_OP_READ, DESC_OP_PROGRAM}) begin
+      if (!d.raw && (32'(d.t) < T_MIN || 32'(d.t) > T_MAX)) return ST_BAD_T;
+      if (d.sector_mask == 0 || (32'(d.sector_mask) & ~full) != 0) return ST_BAD_MASK;
+      if (d.opcode == DESC_OP_PROGRAM && 32'(d.sector_mask) != full) return ST_BAD_MASK;
+      need = $countones(d.sector_mask) * (d.raw ? SLOT_BYTES : SECTOR_BYTES);
+      if (d.seg_count == 0 || 32'(d.seg_count) > SG_SEGMENTS) return ST_BAD_SGL;
+      sum = 0;
+      for (int unsigned i = 0; i < 32'(d.seg_count); i++) begin
+        int unsigned len;
+        longint unsigned a;
+        len = (d.seg[i].len_gran == 0) ? 4096 : 32'(d.seg[i].len_gran) * GRANULE_BYTES;
+        a   = longint'(d.seg[i].addr_gran) << 6;
+        if ((a >> 12) != ((a + len - 1) >> 12)) return ST_BAD_SGL;
+        sum += len;
+      end
+      if (sum != need) return ST_BAD_SGL;
+    end
+    return ST_SUCCESS;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Prediction of one posted command. Called in posting order.
+  // ---------------------------------------------------------------------------------------
+  function void predict(idn_cmd c);
+    byte unsigned v;
+    c.st_allowed.delete();
+    c.check_masks = 0;
+    c.check_counts = 0;
+    c.check_retries = 0;
+    c.check_sectors = 0;
+    c.check_flash = 0;
+    v = validate(c);
+    if (v != ST_SUCCESS) begin
+      c.st_allowed.push_back(v);
+      c.check_masks = 1;
+      c.exp_failed  = 0;
+      c.exp_erased  = 0;
+      return;
+    end
+    tag_busy[c.tag] = 1;
+    if (c.expect_axi_error || c.expect_timeout_or_ok) begin
+      int unsigned row;
+      row = row_of(c.block, c.page);
+      if (c.opcode == DESC_OP_READ) begin
+        if (c.expect_timeout_or_ok) predict_read(c);
+        else consume_first_reads(c);
+      end
+      if (c.opcode == DESC_OP_PROGRAM) begin
+        if (c.expect_timeout_or_ok) predict_program(c);
+        forget_page(c.die, row);
+      end
+      if (c.expect_axi_error) begin
+        c.st_allowed.delete();
+        c.st_allowed.push_back(ST_AXI_ERROR);
+        c.check_flash   = 0;
+        c.check_masks   = 0;
+        c.check_counts  = 0;
+        c.check_retries = 0;
+      end else begin
+        c.st_allowed.push_back(ST_TIMEOUT);
+        c.check_masks   = 0;
+        c.check_retries = 0;
+      end
+      return;
+    end
+    if (stuck.exists(c.die)) begin
+      c.st_allowed.push_back(ST_TIMEOUT);
+      stuck.delete(c.die);
+      if (c.opcode == DESC_OP_READ) consume_first_reads(c);
+      return;
+    end
+    case (c.opcode)
+      DESC_OP_READ: predict_read(c);
+      DESC_OP_PROGRAM: predict_program(c);
+      DESC_OP_ERASE: predict_erase(c);
+      default: c.st_allowed.push_back(ST_SUCCESS);
+    endcase
+  endfunction
+
+  function void consume_first_reads(idn_cmd c);
+    longint unsigned k;
+    flip_t keep[$];
+    k = key(c.die, row_of(c.block, c.page));
+    if (!flips.exists(k)) return;
+    foreach (flips[k][i]) if (!flips[k][i].first_only) keep.push_back(flips[k][i]);
+    flips[k] = keep;
+  endfunction
+
+  // Raw stored bytes as the array reads them now (flips applied).
+  function void read_raw(int unsigned die, int unsigned row, ref byte unsigned data[],
+                         ref int state[]);
+    longint unsigned k;
+    page_of(die, row, data, state);
+    k = key(die, row);
+    if (flips.exists(k)) begin
+      foreach (flips[k][i]) data[flips[k][i].col][flips[k][i].bitn] ^= 1'b1;
+    end
+  endfunction
+
+  function int unsigned errors_in_codeword(int unsigned die, int unsigned row, int unsigned s,
+                                           int unsigned t);
+    longint unsigned k;
+    int unsigned n;
+    int unsigned cnt;
+    k   = key(die, row);
+    n   = MSG_BITS + bch.parity_bits(t);
+    cnt = 0;
+    if (!flips.exists(k)) return 0;
+    foreach (flips[k][i]) begin
+      int unsigned c0;
+      c0 = s * SLOT_BYTES;
+      if (flips[k][i].col >= c0 && flips[k][i].col < c0 + cw_bytes(t)) begin
+        int unsigned idx;
+        idx = (flips[k][i].col - c0) * 8 + (7 - flips[k][i].bitn);
+        if (idx < n) cnt++;
+      end
+    end
+    return cnt;
+  endfunction
+
+  function void predict_read(idn_cmd c);
+    int unsigned row;
+    byte unsigned raw[];
+    int state[];
+    int unsigned k;
+    row = row_of(c.block, c.page);
+    c.exp_data = new[c.sg_total()];
+    if (c.raw) begin
+      read_raw(c.die, row, raw, state);
+      consume_first_reads(c);
+      k = 0;
+      for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+        if (!c.mask[s]) continue;
+        for (int unsigned i = 0; i < SLOT_BYTES; i++) c.exp_data[k+i] = raw[s*SLOT_BYTES+i];
+        k += SLOT_BYTES;
+      end
+      c.data_sector_bytes = SLOT_BYTES;
+      c.check_sectors = c.mask;
+      c.st_allowed.push_back(ST_SUCCESS);
+      c.check_masks = 1;
+      c.exp_failed  = 0;
+      c.exp_erased  = 0;
+      return;
+    end
+    begin
+      int unsigned failed;
+      int unsigned erased;
+      int unsigned corr[16];
+      int unsigned attempts;
+      bit unknown;
+      unknown  = 0;
+      attempts = 0;
+      failed   = c.mask;
+      erased   = 0;
+      foreach (corr[s]) corr[s] = 0;
+      // Attempt 0 is the first read; each retry re-reads the page.
+      while (1) begin
+        int unsigned now_failed;
+        read_raw(c.die, row, raw, state);
+        now_failed = 0;
+        for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+          int unsigned zeros;
+          int unsigned e;
+          if (!failed[s]) continue;
+          zeros = 0;
+          for (int unsigned i = 0; i < cw_bytes(c.t); i++)
+          zeros += 8 - $countones(raw[s*SLOT_BYTES+i]);
+          e = errors_in_codeword(c.die, row, s, c.t);
+          if (attempts == 0) c.err_count[s] = e;
+          if (zeros <= erased_thresh) begin
+            erased[s] = 1;
+          end else if (state[s] == int'(c.t)) begin
+            if (e > c.t) now_failed[s] = 1;
+            else corr[s] = e;
+          end else begin
+            unknown = 1;
+            now_failed[s] = 1;
+          end
+        end
+        consume_first_reads(c);
+        failed = now_failed;
+        if (failed == 0 || attempts >= c.retry_max) break;
+        attempts++;
+      end
+      // Expected data of delivered sectors: the codeword as stored, descrambled.
+      page_of(c.die, row, raw, state);
+      k = 0;
+      for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+        if (!c.mask[s]) continue;
+        if (!failed[s] && !erased[s]) begin
+          byte unsigned cw[];
+          cw = new[SECTOR_BYTES];
+          for (int unsigned i = 0; i < SECTOR_BYTES; i++) cw[i] = raw[s*SLOT_BYTES+i];
+          if (scramble_en)
+            idn_scrambler_ref::apply(cw, 0, SECTOR_BYTES, idn_scrambler_ref::seed(
+                                     24'(row), 4'(s), scramble_key));
+          for (int unsigned i = 0; i < SECTOR_BYTES; i++) c.exp_data[k+i] = cw[i];
+          c.check_sectors[s] = 1;
+        end
+        k += SECTOR_BYTES;
+      end
+      c.data_sector_bytes = SECTOR_BYTES;
+      if (failed != 0) begin
+        c.st_allowed.push_back(ST_UNCORRECTABLE);
+        c.st_allowed.push_back(ST_CRC_ERROR);
+      end else if (erased == c.mask) begin
+        c.st_allowed.push_back(ST_ERASED);
+      end else if (erased != 0) begin
+        c.st_allowed.push_back(ST_SUCCESS);
+        c.st_allowed.push_back(ST_ERASED);
+      end else begin
+        c.st_allowed.push_back(ST_SUCCESS);
+      end
+      c.check_masks = !unknown;
+      c.exp_failed = failed;
+      c.exp_erased = erased;
+      c.check_retries = !unknown;
+      c.exp_retries = attempts;
+      if (attempts == 0 && failed == 0) begin
+        c.check_counts   = 1;
+        c.exp_max_corr   = 0;
+        c.exp_total_corr = 0;
+        for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+          if (!c.mask[s] || erased[s]) continue;
+          if (corr[s] > c.exp_max_corr) c.exp_max_corr = corr[s];
+          c.exp_total_corr += corr[s];
+        end
+      end
+    end
+  endfunction
+
+  function void predict_program(idn_cmd c);
+    int unsigned row;
+    byte unsigned data[];
+    byte unsigned page[];
+    int state[];
+    row  = row_of(c.block, c.page);
+    data = new[c.sg_total()];
+    foreach (data[i]) data[i] = mem.read8(c.sg_addr(i));
+    build_page(c, data, page, state);
+    if (prog_fail.exists(key(c.die, row))) begin
+      prog_fail.delete(key(c.die, row));
+      c.st_allowed.push_back(ST_PROGRAM_FAIL);
+      return;
+    end
+    set_page(c.die, row, page, state);
+    c.exp_page = page;
+    c.check_flash = 1;
+    c.st_allowed.push_back(ST_SUCCESS);
+    c.check_masks = 1;
+    c.exp_failed  = 0;
+    c.exp_erased  = 0;
+  endfunction
+
+  function void predict_erase(idn_cmd c);
+    longint unsigned bk;
+    bk = (longint'(c.die) << 32) | c.block;
+    if (erase_fail.exists(bk)) begin
+      erase_fail.delete(bk);
+      c.st_allowed.push_back(ST_ERASE_FAIL);
+      return;
+    end
+    for (int unsigned pg = 0; pg < CFG.pages_per_block; pg++) begin
+      longint unsigned k;
+      k = key(c.die, row_of(c.block, pg));
+      if (shadow.exists(k)) begin
+        shadow.delete(k);
+        sec_state.delete(k);
+      end
+    end
+    c.st_allowed.push_back(ST_SUCCESS);
+  endfunction
+
+  // A page whose content the test cannot predict any more (program cut by an error).
+  function void forget_page(int unsigned die, int unsigned row);
+    byte unsigned page[];
+    int state[];
+    page_of(die, row, page, state);
+    foreach (state[i]) state[i] = SHADOW_UNKNOWN;
+    set_page(die, row, page, state);
+  endfunction
+
+  function void release_tag(int unsigned tag);
+    if (tag_busy.exists(tag)) tag_busy.delete(tag);
+  endfunction
+endclass

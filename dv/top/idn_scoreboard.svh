@@ -1,0 +1,193 @@
+// idn_scoreboard: end-to-end checks. Every completion is matched to its posted command by
+// ring and descriptor index and checked against the reference model's prediction: tag,
+// status, failed and erased masks, corrected counts and retries where determined; every
+// byte of a delivered sector is compared in host memory; a program's page is compared on
+// the die. A completion for nothing posted, a second completion, or a command still
+// pending at the end of the test is an error.
+class idn_scoreboard;
+  idn_host_mem     mem;
+  idn_nand_die     dies                      [NUM_DIES];
+  idn_coverage     cov;
+  idn_cmd          pending[longint unsigned];
+  idn_cmd          completed                 [       $];
+  int unsigned     n_completions;
+  int unsigned     n_status[byte unsigned];
+  longint unsigned delivered_bytes;
+  longint unsigned checked_bytes;
+  bit              stop_on_unexpected                    = 0;
+
+  function new(idn_host_mem mem_i, idn_coverage cov_i);
+    mem = mem_i;
+    cov = cov_i;
+  endfunction
+
+  // A ring slot is reused once the block has fetched it, while its command may still be
+  // in flight, so the key also holds the tag (unique among commands in flight).
+  static function longint unsigned key(int unsigned ring, int unsigned index, int unsigned tag);
+    return (longint'(ring) << 32) | (longint'(index) << 8) | tag;
+  endfunction
+
+  function void posted(idn_cmd c);
+    longint unsigned k;
+    k = key(c.ring, c.index, c.tag);
+    if (pending.exists(k)) begin
+      idn_dv_log::error($sformatf(
+                        "sb: ring %0d index %0d posted twice while pending", c.ring, c.index));
+    end
+    pending[k] = c;
+  endfunction
+
+  function idn_cmd completion(cpl_t cpl, longint unsigned cycle);
+    longint unsigned k;
+    idn_cmd c;
+    k = key(cpl.ring, cpl.desc_index, cpl.tag);
+    n_completions++;
+    if (!pending.exists(k)) begin
+      idn_dv_log::error($sformatf(
+                        "sb: completion for ring %0d index %0d tag %0d status %h: %s",
+                        cpl.ring,
+                        cpl.desc_index,
+                        cpl.tag,
+                        cpl.status,
+                        "nothing pending there (lost, duplicate or misrouted)"
+                        ));
+      return null;
+    end
+    c = pending[k];
+    pending.delete(k);
+    c.done = 1;
+    c.cpl = cpl;
+    c.completed_cycle = cycle;
+    c.completed_at = $realtime;
+    if (n_status.exists(cpl.status)) n_status[cpl.status]++;
+    else n_status[cpl.status] = 1;
+    check(c);
+    if (cov != null) cov.sample_cpl(c);
+    completed.push_back(c);
+    return c;
+  endfunction
+
+  function string allowed(idn_cmd c);
+    string s;
+    s = "";
+    foreach (c.st_allowed[i]) s = {s, $sformatf("%h ", c.st_allowed[i])};
+    return s;
+  endfunction
+
+  function void check(idn_cmd c);
+    cpl_t p;
+    p = c.cpl;
+    if (32'(p.tag) != c.tag)
+      idn_dv_log::error($sformatf("sb: %s: completion tag %0d", c.describe(), p.tag));
+    if (!c.status_ok(p.status)) begin
+      idn_dv_log::error(
+          $sformatf("sb: %s: status %h, expected one of %s", c.describe(), p.status, allowed(c)));
+      return;
+    end
+    if (c.check_masks && (32'(p.failed_mask) != c.exp_failed ||
+                          32'(p.erased_mask) != c.exp_erased)) begin
+      idn_dv_log::error($sformatf(
+                        "sb: %s: failed/erased masks %h/%h, expected %h/%h",
+                        c.describe(),
+                        p.failed_mask,
+                        p.erased_mask,
+                        c.exp_failed,
+                        c.exp_erased
+                        ));
+    end
+    if (c.check_counts && p.status == ST_SUCCESS &&
+        (32'(p.max_corrected) != c.exp_max_corr || 32'(p.total_corrected) != c.exp_total_corr))
+    begin
+      idn_dv_log::error($sformatf(
+                        "sb: %s: corrected max/total %0d/%0d, expected %0d/%0d",
+                        c.describe(),
+                        p.max_corrected,
+                        p.total_corrected,
+                        c.exp_max_corr,
+                        c.exp_total_corr
+                        ));
+    end
+    if (c.check_retries && 32'(p.retries) != c.exp_retries) begin
+      idn_dv_log::error(
+          $sformatf("sb: %s: %0d retries used, expected %0d", c.describe(), p.retries, c.exp_retries
+          ));
+    end
+    if (c.opcode == DESC_OP_READ && (p.status == ST_SUCCESS || p.status == ST_ERASED))
+      check_data(c);
+    if (c.opcode == DESC_OP_PROGRAM && p.status == ST_SUCCESS && c.check_flash) check_flash(c);
+  endfunction
+
+  function void check_data(idn_cmd c);
+    int unsigned k;
+    int unsigned bad;
+    int unsigned first_bad;
+    k = 0;
+    bad = 0;
+    first_bad = 0;
+    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+      if (!c.mask[s]) continue;
+      if (c.check_sectors[s]) begin
+        for (int unsigned i = 0; i < c.data_sector_bytes; i++) begin
+          byte unsigned got;
+          got = mem.read8(c.sg_addr(k + i));
+          if (got != c.exp_data[k+i]) begin
+            if (bad == 0) begin
+              first_bad = k + i;
+              idn_dv_log::error($sformatf(
+                                "sb: %s: sector %0d byte %0d at %h is %h, expected %h",
+                                c.describe(),
+                                s,
+                                i,
+                                c.sg_addr(
+                                    k + i
+                                ),
+                                got,
+                                c.exp_data[k+i]
+                                ));
+            end
+            bad++;
+          end
+        end
+        checked_bytes += c.data_sector_bytes;
+        delivered_bytes += c.data_sector_bytes;
+      end
+      k += c.data_sector_bytes;
+    end
+    if (bad > 1)
+      idn_dv_log::error($sformatf(
+                        "sb: %s: %0d bytes differ from offset %0d", c.describe(), bad, first_bad));
+  endfunction
+
+  function void check_flash(idn_cmd c);
+    byte unsigned got [];
+    int unsigned  row;
+    int unsigned  bad;
+    row = (c.block << PAGE_BITS) | c.page;
+    dies[c.die].peek_page(row, got);
+    bad = 0;
+    foreach (got[i]) begin
+      if (got[i] != c.exp_page[i]) begin
+        if (bad == 0) begin
+          idn_dv_log::error($sformatf(
+                            "sb: %s: flash byte %0d (sector %0d offset %0d) is %h, expected %h",
+                            c.describe(),
+                            i,
+                            i / SLOT_BYTES,
+                            i % SLOT_BYTES,
+                            got[i],
+                            c.exp_page[i]
+                            ));
+        end
+        bad++;
+      end
+    end
+    if (bad > 1) idn_dv_log::error($sformatf("sb: %s: %0d flash bytes differ", c.describe(), bad));
+    checked_bytes += PAGE_BYTES;
+  endfunction
+
+  function void final_check();
+    foreach (pending[k]) begin
+      idn_dv_log::error($sformatf("sb: %s: never completed", pending[k].describe()));
+    end
+  endfunction
+endclass

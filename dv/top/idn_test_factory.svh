@@ -1,0 +1,118 @@
+// idn_test_factory: maps a test name (+TEST=<name>) to its class.
+class idn_test_factory;
+  static function idn_test_base create(string name, idn_env env);
+    idn_test_ref_selftest       t_ref;
+    idn_test_smoke              t_smoke;
+    idn_test_prog_read_errors   t_pre;
+    idn_test_mixed_t            t_mixed;
+    idn_test_erase              t_erase;
+    idn_test_raw                t_raw;
+    idn_test_bad_desc           t_bad;
+    idn_test_doorbell_err       t_db;
+    idn_test_axi_error          t_axi;
+    idn_test_retry              t_retry;
+    idn_test_retry_slverr       t_rsl;
+    idn_test_status_fail        t_sf;
+    idn_test_suspend            t_susp;
+    idn_test_abort              t_abort;
+    idn_test_reset_traffic      t_rst;
+    idn_test_random             t_rand;
+    idn_test_fig_read_2plane    t_f1;
+    idn_test_fig_random_4k      t_f2;
+    idn_test_fig_program_2plane t_f3;
+    idn_test_fig_decode_latency t_f4;
+    idn_test_irq_coal           t_irq;
+    idn_test_axi_meta_error     t_meta;
+    case (name)
+      "ref_selftest": begin
+        t_ref = new(env);
+        return t_ref;
+      end
+      "smoke": begin
+        t_smoke = new(env);
+        return t_smoke;
+      end
+      "prog_read_errors": begin
+        t_pre = new(env);
+        return t_pre;
+      end
+      "mixed_t": begin
+        t_mixed = new(env);
+        return t_mixed;
+      end
+      "erase": begin
+        t_erase = new(env);
+        return t_erase;
+      end
+      "raw": begin
+        t_raw = new(env);
+        return t_raw;
+      end
+      "bad_desc": begin
+        t_bad = new(env);
+        return t_bad;
+      end
+      "doorbell_err": begin
+        t_db = new(env);
+        return t_db;
+      end
+      "axi_error": begin
+        t_axi = new(env);
+        return t_axi;
+      end
+      "retry": begin
+        t_retry = new(env);
+        return t_retry;
+      end
+      "retry_slverr": begin
+        t_rsl = new(env);
+        return t_rsl;
+      end
+      "status_fail": begin
+        t_sf = new(env);
+        return t_sf;
+      end
+      "suspend": begin
+        t_susp = new(env);
+        return t_susp;
+      end
+      "abort": begin
+        t_abort = new(env);
+        return t_abort;
+      end
+      "reset_traffic": begin
+        t_rst = new(env);
+        return t_rst;
+      end
+      "random": begin
+        t_rand = new(env);
+        return t_rand;
+      end
+      "fig_read_2plane": begin
+        t_f1 = new(env);
+        return t_f1;
+      end
+      "fig_random_4k": begin
+        t_f2 = new(env);
+        return t_f2;
+      end
+      "fig_program_2plane": begin
+        t_f3 = new(env);
+        return t_f3;
+      end
+      "fig_decode_latency": begin
+        t_f4 = new(env);
+        return t_f4;
+      end
+      "irq_coal": begin
+        t_irq = new(env);
+        return t_irq;
+      end
+      "axi_meta_error": begin
+        t_meta = new(env);
+        return t_meta;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass

@@ -1,0 +1,108 @@
+// idn_test_ref_selftest: checks the reference model's own CRC-32 and BCH encoder against
+// independent values before any test trusts them: the CRC-32/BZIP2 check value of
+// "123456789", and the clean codewords of the galois-generated codec vectors of this
+// configuration (dv/tests/cases/codec_<config>_t<t>.hex, "base" lines: data | metadata |
+// CRC | parity), whose CRC and parity the model must reproduce bit for bit. Also checks
+// that the model's parity sizes match idn_cfg_pkg. Needs no block activity.
+class idn_test_ref_selftest extends idn_test_base;
+  function new(idn_env env_i);
+    super.new(env_i, "ref_selftest");
+  endfunction
+
+  function int unsigned check_file(string path);
+    int fd;
+    int unsigned t;
+    int unsigned nbase;
+    string line;
+    t = 0;
+    nbase = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      idn_dv_log::error($sformatf("ref_selftest: cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.len() > 2 && line.substr(0, 1) == "t ") begin
+        void'($sscanf(line, "t %d", t));
+      end else if (line.len() > 5 && line.substr(0, 4) == "base ") begin
+        int unsigned idx;
+        string hex;
+        byte unsigned cw[];
+        byte unsigned par[];
+        logic [31:0] crc;
+        int unsigned msg;
+        void'($sscanf(line, "base %d %s", idx, hex));
+        cw = new[hex.len() / 2];
+        foreach (cw[i]) cw[i] = 8'(hex.substr(2 * i, 2 * i + 1).atohex());
+        if (cw.size() != cw_bytes(t)) begin
+          idn_dv_log::error($sformatf(
+                            "ref_selftest: %s base %0d has %0d bytes, expected %0d",
+                            path,
+                            idx,
+                            cw.size(),
+                            cw_bytes(
+                                t
+                            )
+                            ));
+          continue;
+        end
+        msg = SECTOR_BYTES + META_BYTES + 4;
+        crc = idn_crc32_ref::compute(cw, 0, SECTOR_BYTES + META_BYTES);
+        if (crc != {cw[msg-4], cw[msg-3], cw[msg-2], cw[msg-1]})
+          idn_dv_log::error($sformatf("ref_selftest: %s base %0d CRC %h differs", path, idx, crc));
+        env.model.bch.encode(cw, 0, msg, t, par);
+        foreach (par[i]) begin
+          if (par[i] != cw[msg+i]) begin
+            idn_dv_log::error($sformatf(
+                              "ref_selftest: t %0d base %0d parity byte %0d %h, %s %h",
+                              t,
+                              idx,
+                              i,
+                              par[i],
+                              "galois",
+                              cw[msg+i]
+                              ));
+            break;
+          end
+        end
+        nbase++;
+      end
+    end
+    $fclose(fd);
+    idn_dv_log::info($sformatf("ref_selftest: %s: %0d codewords at t %0d compared", path, nbase, t
+                     ));
+    if (nbase == 0) idn_dv_log::error($sformatf("ref_selftest: no codeword in %s", path));
+    return nbase;
+  endfunction
+
+  // No block activity: only the model is exercised.
+  virtual task run();
+    body();
+  endtask
+
+  virtual task body();
+    string dir;
+    int unsigned ts[$];
+    if (!idn_crc32_ref::self_check()) idn_dv_log::error("ref_selftest: CRC-32 check value wrong");
+    for (int unsigned t = 1; t <= T_MAX; t++) begin
+      if (env.model.bch.parity_bits(t) != par_bits(t))
+        idn_dv_log::error($sformatf(
+                          "ref_selftest: t %0d parity %0d bits, idn_cfg_pkg %0d",
+                          t,
+                          env.model.bch.parity_bits(
+                              t
+                          ),
+                          par_bits(
+                              t
+                          )
+                          ));
+    end
+    dir = "dv/tests/cases";
+    void'($value$plusargs("CASES_DIR=%s", dir));
+    if (CFG.t_max == 72) ts = '{4, 17, 40, 72};
+    else ts = '{4, 8};
+    foreach (ts[i]) void'(check_file($sformatf("%s/codec_%s_t%0d.hex", dir, CFG_NAME, ts[i])));
+  endtask
+endclass
