@@ -184,17 +184,18 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
 Results
 -------
 
-Run on 2026-12-18 with seed 1, Verilator 5.052, against ``rtl/`` as it stood at 23:25 UTC
-(unmodified).
+Runs of 2026-12-18/19 with seed 1, Verilator 5.052, against ``rtl/`` unmodified.
 
-* boot (build 66 s with three jobs): 12 of 18 pass: ``ref_selftest``, ``smoke``,
-  ``prog_read_errors``, ``mixed_t``, ``raw``, ``bad_desc``, ``axi_error``,
-  ``retry_slverr``, ``abort``, ``irq_coal``, ``axi_meta_error``, and ``doorbell_err`` after
-  a fix of the test (it checked the completion interrupt before the completion's write
-  response). Failing: ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
-  ``random`` (hangs) and ``retry`` (t_feat), diagnosed below.
-* datacenter (build 8 to 12 minutes with four jobs on a loaded machine; about 1,000 to
-  2,000 core cycles per second, so the list takes well over the five minutes it should):
+* boot, ``rtl/`` of 00:00 UTC (build about 1 minute with four jobs, the 18 tests 16 s):
+  18 passed, 0 failed. ``random`` also passes with seeds 2, 3 and 4. Coverage printed by
+  ``random``: cg_cpl 33 %, cg_sector 74 %, cg_nand 57 %, cg_event 20 % (each test prints
+  its own; there is no merged figure yet).
+* boot, ``rtl/`` of 23:25 UTC: 12 passed, 6 failed (``erase``, ``status_fail``,
+  ``suspend``, ``reset_traffic``, ``random``, ``retry``), for the causes listed below,
+  none of which is seen with the RTL of 00:00.
+* datacenter, ``rtl/`` of 23:27 UTC (build 8 to 12 minutes with four jobs on a loaded
+  machine; about 1,000 to 2,000 core cycles per second, so the list takes well over the
+  five minutes it should):
   15 of 22 pass: the four figure tests, ``ref_selftest``, ``smoke``, ``mixed_t``, ``raw``,
   ``bad_desc``, ``axi_error``, ``retry_slverr``, ``abort``, ``irq_coal``,
   ``axi_meta_error``, ``doorbell_err``. Failing: ``erase``, ``status_fail``, ``suspend``,
@@ -204,28 +205,43 @@ Run on 2026-12-18 with seed 1, Verilator 5.052, against ``rtl/`` as it stood at 
   reads and one full page, posted back to back over four rings) run on the NAND bus
   (00h-30h, 05h-E0h and data out from PHY cycle 7,600 on) but none completes within
   320,000 core cycles; the same test passes in boot. Not diagnosed further.
+* datacenter, ``rtl/`` of 23:47 UTC: ``erase``, ``status_fail``, ``suspend``, ``retry``
+  and ``doorbell_err`` pass; ``random`` was not re-run (the build predates the testbench
+  fixes above); ``prog_read_errors`` fails as before (the same 17 reads never complete)
+  and ``reset_traffic`` fails: after the reset the 32 die resets complete, then the 16
+  reads and programs (one each on 8 dies, t = 72) never complete within 320,000 core
+  cycles. Both pass in boot. Not diagnosed further.
 
-Earlier the same day the bridge ``idn_apb_cdc`` handed the whole APB request, ``penable``
-included, to its handshake synchronizer, so every test stopped at the first APB access on
-the block's own assertion ``assert_src_data_stable_until_ready``; that is fixed in the
-current ``rtl/``. Before that fix the environment was run against a throwaway copy of
-``rtl/`` (outside the project) with the bridge, the erase and reset count below, and the
-top's per-port wires patched; the figures below come from that copy.
+Earlier the bridge ``idn_apb_cdc`` handed the whole APB request, ``penable`` included,
+to its handshake synchronizer, so every test stopped at the first APB access on the
+block's own assertion ``assert_src_data_stable_until_ready``; that is fixed. Before that
+fix the environment was run against a throwaway copy of ``rtl/`` (outside the project)
+with the bridge, the erase and reset count below, and the top's per-port wires patched.
+
+Testbench faults found on the way and fixed: the completion-interrupt check of
+``doorbell_err`` ran before the completion's write response; the scoreboard keyed commands
+by ring and index only, but a ring slot is reused once fetched, while its command may still
+be in flight (now ring, index and tag); ``random`` posted reads of one page on different
+rings while the model assumed posting order (the block keeps the order of commands to a
+block only in its own fetch order); an empty segment made the AXI model's write-permission
+set loop over the whole address space.
 
 Failures found, with the unit and signal:
 
-* ``idn_fe_ctrl``: the first flow event of a command carries ``count = popcount(mask)`` for
+* ``idn_fe_ctrl`` (not seen with the RTL of 00:00): the first flow event of a command carries ``count = popcount(mask)`` for
   every operation that is not a program; erase and reset produce no sector results, so
   ``idn_fe_flow`` never sees ``sec_left`` reach zero and an erase or reset descriptor with a
   non-empty mask never completes. The die finishes the erase (status E0h polled) and
   ``idn_die_sched`` hands the done to the front end; no completion is written (``erase``,
   ``status_fail``, ``suspend`` (c), ``reset_traffic``, ``random``). With that count set to
   zero in the copy, ``erase``, ``status_fail`` and ``suspend`` pass.
-* ``idn_seq_die_ctx`` (``ST_FT_WAIT``): ``t_feat`` is counted from the acceptance of
+* ``idn_seq_die_ctx`` (``ST_FT_WAIT``; not seen with the RTL of 00:00): ``t_feat`` is
+  counted from the acceptance of
   ``POP_CE_OFF`` by the adapter, not in played entries, so the read after a retry's set
   features reaches the bus 7 played cycles after the last parameter with ``T_FEAT`` = 12
   (``retry``, boot, channel 0, PHY cycle 2056), and the die is still busy.
-* Buffer frames (boot, 4 frames): programs take their frame in the front end before the
+* Buffer frames (boot, 4 frames; not seen with the RTL of 00:00): programs take their
+  frame in the front end before the
   host copy, reads take theirs in the sequencer before data out; with four programs
   holding all frames while reads of the same dies wait, ``idn_bufmgr.free_frames_o`` stays
   0 from 9.49 us and nothing moves until the watchdog (``random``; also ``reset_traffic``).
