@@ -77,6 +77,18 @@ Data flow of a program
    80h, the address, the sectors (scrambled by the adapter) and 10h (11h/10h for two
    planes), frees the frame as soon as the data is sent, and polls status for the result.
 
+Frame reservation: a read takes its frames in the sequencer after tR, a program holds its
+frame from the front end until its data is sent, and a program can wait in its die's queue
+behind a read of the same die. If programs held every frame, such a read would never get
+one. ``idn_top`` therefore passes the front end's frame request only while the frames of
+programs not yet dispatched to a sequencer (from the grant to the front end until a program
+op carrying the frame leaves the die scheduler, or any port releases it) number fewer than
+``num_frames - (num_channels + 1)`` (at least one): the reads keep ``num_channels + 1``
+frames, one more than the sequencers can pin with half-allocated two-plane reads (a
+channel keeps its allocation turn for a two-plane read's second frame). That is 15 of 24
+frames datacenter and 1 of 4 boot. A dispatched program sends its data and releases its
+frame without waiting for any read, so it is not counted.
+
 Bandwidth budget (datacenter)
 -----------------------------
 

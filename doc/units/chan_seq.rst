@@ -39,7 +39,10 @@ Channel glue (in ``idn_chan_seq``)
   ``op_ready_o`` is the addressed context's intake ready. Event routing by ``pevt_i.die``.
   A register slice (``idn_stream_reg``) in front of ``pop_o``. Frame allocation: a
   registered owner (round-robin pick) drives ``alloc_req_o`` as a level until
-  ``alloc_gnt_i``; the grant and ``alloc_frame_i`` go to the owner. Frame release and
+  ``alloc_gnt_i``; the grant and ``alloc_frame_i`` go to the owner. When the owner still
+  requests in the cycle after its grant (the second frame of a two-plane read) it keeps
+  the turn, so at most one read per channel holds part of its frames (see the frame
+  reservation in doc/architecture.rst). Frame release and
   completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
 
 Intake
@@ -82,9 +85,9 @@ erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane:
                       row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF
 reset                 FFh, WAIT t_wb, CE_OFF; busy wait (time-out ``timeout_misc``)
 read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
-                      ``retry_table[retry_idx-1]``, CE_OFF, wait t_feat off the bus; the read;
-                      then the same with ``retry_default``; skipped when
-                      ``retry_feat_valid`` is clear
+                      ``retry_table[retry_idx-1]``, WAIT t_feat, CE_OFF; busy wait (tFEAT,
+                      ``timeout_misc``); the read; then the same with ``retry_default``;
+                      skipped when ``retry_feat_valid`` is clear
 preempting read       OPC_SUSPEND, WAIT t_wb, CE_OFF; busy wait (``timeout_misc``); the read
                       (with its retry feature writes); its dones; OPC_RESUME, WAIT t_wb,
                       CE_OFF; the program or erase busy wait continues
@@ -102,13 +105,20 @@ Busy wait
 
 On the ``POP_CE_OFF`` of a confirm phase the context loads the operation's time-out
 (``timeout_read``, ``timeout_prog``, ``timeout_erase``; ``timeout_misc`` for reset,
-suspend and the recovery reset) and counts it down in the busy and poll states. The first
+suspend, the recovery reset and the feature busy time after a set features phase) and
+counts it down in the busy and poll states. The first
 status poll comes ``poll_interval`` cycles after the confirm phase, then every
 ``poll_interval`` cycles until ``SR_RDY``. With ``poll_rb`` the first poll is still made:
 its not-ready answer proves that the confirm command has run in the adapter (the adapter
 may still execute older ops of other dies when the phase is queued, so R/B alone could
 show the old ready). After it, the context waits for R/B high (four guard cycles for the
 synchronizer) and, for program and erase, reads the status once more for SR_FAIL.
+
+Every time that separates two bus cycles of one die is a ``POP_WAIT`` inside the phase
+(t_feat too): the adapter may still be executing older ops of other dies when a phase is
+queued, so a count off the bus does not space the cycles on the NAND bus. The set features
+phase ends in a busy wait like a confirm phase, because the die is busy for tFEAT after the
+last parameter; ready leads to the read, or, after the default is restored, to the dones.
 
 In the busy state, in priority order: time-out, suspend (a waiting preempt read, the main
 operation a program or erase, ``suspend_en`` and both opcodes valid), R/B, next poll. While

@@ -97,7 +97,9 @@ reaches no other unit; ST_TAG_BUSY does not touch the busy tag's state.
 An accepted descriptor writes its static fields (``fe_static_t``: scatter list, user
 metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor index;
 489 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
-AXI-error bits) and posts ``EVT_INIT`` with the sector count. For a program it then:
+AXI-error bits) and posts ``EVT_INIT`` with the number of sector results to expect
+(the mask's sectors for a read, ``page_sectors`` for a program, zero for erase and reset,
+whose descriptor mask is ignored). For a program it then:
 
 1. waits until ``EVT_INIT`` has entered the tag table's queue, then raises ``alloc_req_o``
    until ``alloc_gnt_i`` and keeps ``alloc_frame_i``;

@@ -198,16 +198,23 @@ module idn_chan_seq #(
 
   // ---------------------------------------------------------------------------------------
   // Frame allocation: one die owns the request until the grant (a registered pick keeps
-  // alloc_req_o a level that drops the cycle after the grant).
+  // alloc_req_o a level that drops the cycle after the grant). A two-plane read keeps the
+  // ownership for its second frame: its context still requests in the cycle after the
+  // grant. Otherwise every die of the channel could hold one frame of a two-plane read and
+  // wait for a second that no one frees; with the hold at most one read per channel holds a
+  // partial allocation.
   // ---------------------------------------------------------------------------------------
   logic                alloc_owner_valid_q;
   logic [IDX_BITS-1:0] alloc_owner_q;
+  logic                alloc_hold_q;  // the cycle after a grant: the owner may want more
+  logic                alloc_again;
   logic [    DIES-1:0] alloc_pick;
   logic [IDX_BITS-1:0] alloc_pick_idx;
   logic                alloc_pick_valid;
   logic                alloc_take;
 
-  assign alloc_take = !alloc_owner_valid_q && alloc_pick_valid;
+  assign alloc_again = alloc_hold_q && ctx_alloc_req[alloc_owner_q];
+  assign alloc_take  = !alloc_owner_valid_q && !alloc_again && alloc_pick_valid;
 
   idn_rr_arb #(
       .N(DIES)
@@ -225,11 +232,17 @@ module idn_chan_seq #(
     if (!rst_ni) begin
       alloc_owner_valid_q <= 1'b0;
       alloc_owner_q       <= '0;
-    end else if (alloc_take) begin
-      alloc_owner_valid_q <= 1'b1;
-      alloc_owner_q       <= alloc_pick_idx;
-    end else if (alloc_gnt_i) begin
-      alloc_owner_valid_q <= 1'b0;
+      alloc_hold_q        <= 1'b0;
+    end else begin
+      alloc_hold_q <= alloc_gnt_i;
+      if (alloc_again) begin
+        alloc_owner_valid_q <= 1'b1;
+      end else if (alloc_take) begin
+        alloc_owner_valid_q <= 1'b1;
+        alloc_owner_q       <= alloc_pick_idx;
+      end else if (alloc_gnt_i) begin
+        alloc_owner_valid_q <= 1'b0;
+      end
     end
   end
 

@@ -66,7 +66,6 @@ module idn_seq_die_ctx #(
   localparam int unsigned T_MAX = CFG.t_max;
   localparam int unsigned T_ENTRIES = 1 << idn_cfg_pkg::T_BITS;
   localparam int unsigned LEN_BITS = 16;
-  localparam int unsigned WAIT_BITS = 16;
   localparam int unsigned TMO_BITS = 32;
   localparam int unsigned ADDR_COL0 = 0;  // address cycle index: column byte 0
   localparam int unsigned ADDR_COL1 = 1;  // column byte 1, last of a column-only address
@@ -107,8 +106,8 @@ module idn_seq_die_ctx #(
     ST_FT_ADDR,      // feature address
     ST_FT_ADL,       // t_adl
     ST_FT_DATA,      // P1..P4
-    ST_FT_CEOFF,
-    ST_FT_WAIT,      // t_feat, off the bus
+    ST_FT_TFEAT,     // t_feat on the bus, from the last parameter to the next command
+    ST_FT_CEOFF,     // end of the feature phase, then busy (tFEAT)
     ST_RC_CMD1,      // page read: 00h
     ST_RC_ADDR,      // 2 column (zero) and 3 row cycles
     ST_RC_CMD2,      // 30h, or 32h for plane 0 of a two-plane read
@@ -148,7 +147,8 @@ module idn_seq_die_ctx #(
     BP_PE,       // tPROG or tBERS of the main operation
     BP_RESET,    // reset operation from the scheduler
     BP_SUSPEND,  // program or erase suspend before a preempting read
-    BP_RECOVER   // reset after a time-out
+    BP_RECOVER,  // reset after a time-out
+    BP_FEAT      // tFEAT after a retry feature write (before the read, or the default after)
   } busy_e;
 
   state_e state_q;
@@ -185,9 +185,7 @@ module idn_seq_die_ctx #(
   logic timeout_q;  // a time-out ended the operation
   logic timeout_d;
 
-  // Timers and status.
-  logic [WAIT_BITS-1:0] wait_q;
-  logic [WAIT_BITS-1:0] wait_d;
+  // Status.
   logic [7:0] main_sr_q;
   logic [7:0] pre_sr_q;
   nand_status_e main_st_q;
@@ -379,7 +377,7 @@ module idn_seq_die_ctx #(
 
   // A preempting read waits and the die's program or erase is in its busy wait.
   assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok;
-  assign poll_start  = (state_q == ST_CF_CEOFF) && pop_fire_i;
+  assign poll_start  = ((state_q == ST_CF_CEOFF) || (state_q == ST_FT_CEOFF)) && pop_fire_i;
   assign poll_leave  = (state_q == ST_BUSY) && suspend_now && poll_can_leave;
 
   idn_seq_die_poll #(
@@ -429,7 +427,6 @@ module idn_seq_die_ctx #(
     sc_idx_d     = sc_idx_q;
     tmo_load_d   = tmo_load_q;
     timeout_d    = timeout_q;
-    wait_d       = wait_q;
     main_st_d    = main_st_q;
     pre_st_d     = pre_st_q;
     done_pend_d  = done_pend_q;
@@ -472,26 +469,21 @@ module idn_seq_die_ctx #(
         endcase
       end
       // Set features: retry entry before a read, or the default after it.
-      ST_FT_CMD:     if (pop_fire_i) state_d = ST_FT_ADDR;
+      // The die is busy for tFEAT after the last parameter: t_feat on the bus keeps the
+      // next command of the die (the first status poll) away from the parameters, and the
+      // busy wait (timeout_misc) waits for ready before the read or the dones.
+      ST_FT_CMD: begin
+        if (pop_fire_i) begin
+          state_d    = ST_FT_ADDR;
+          bp_d       = BP_FEAT;
+          tmo_load_d = 1'b1;
+        end
+      end
       ST_FT_ADDR:    if (pop_fire_i) state_d = ST_FT_ADL;
       ST_FT_ADL:     if (pop_fire_i) state_d = ST_FT_DATA;
-      ST_FT_DATA:    if (pop_fire_i) state_d = ST_FT_CEOFF;
-      ST_FT_CEOFF: begin
-        if (pop_fire_i) begin
-          state_d = ST_FT_WAIT;
-          wait_d  = regs_i.t_feat;
-        end
-      end
-      ST_FT_WAIT: begin
-        if (wait_q != '0) begin
-          wait_d = wait_q - 1'b1;
-        end else if (ft_default_q) begin
-          state_d = ST_DONE;
-        end else begin
-          state_d = ST_RC_CMD1;
-          a_d     = 3'(ADDR_COL0);
-        end
-      end
+      ST_FT_DATA:    if (pop_fire_i) state_d = ST_FT_TFEAT;
+      ST_FT_TFEAT:   if (pop_fire_i) state_d = ST_FT_CEOFF;
+      ST_FT_CEOFF:   if (pop_fire_i) state_d = ST_BUSY;
       // Page read command phase (column zero).
       ST_RC_CMD1:    if (pop_fire_i) state_d = ST_RC_ADDR;
       ST_RC_ADDR: begin
@@ -733,6 +725,14 @@ module idn_seq_die_ctx #(
           main_st_d        = NST_OK;
           done_pend_d[1:0] = 2'b01;
         end
+        BP_FEAT: begin
+          if (ft_default_q) begin
+            state_d = ST_DONE;
+          end else begin
+            state_d = ST_RC_CMD1;
+            a_d     = 3'(ADDR_COL0);
+          end
+        end
         BP_SUSPEND: begin
           state_d      = use_retry ? ST_FT_CMD : ST_RC_CMD1;
           ft_default_d = 1'b0;
@@ -774,7 +774,6 @@ module idn_seq_die_ctx #(
       sc_idx_q     <= OPC_RESET;
       tmo_load_q   <= 1'b0;
       timeout_q    <= 1'b0;
-      wait_q       <= '0;
       main_st_q    <= NST_OK;
       pre_st_q     <= NST_OK;
       done_pend_q  <= '0;
@@ -791,7 +790,6 @@ module idn_seq_die_ctx #(
       sc_idx_q     <= sc_idx_d;
       tmo_load_q   <= tmo_load_d;
       timeout_q    <= timeout_d;
-      wait_q       <= wait_d;
       main_st_q    <= main_st_d;
       pre_st_q     <= pre_st_d;
       done_pend_q  <= done_pend_d;
@@ -879,6 +877,9 @@ module idn_seq_die_ctx #(
       end
       ST_CF_WB: begin
         seq_pop.wait_cycles = regs_i.t_wb;
+      end
+      ST_FT_TFEAT: begin
+        seq_pop.wait_cycles = regs_i.t_feat;
       end
       ST_FT_DATA: begin
         seq_pop.kind = POP_FEAT;

@@ -433,7 +433,8 @@ module idn_fe_ctrl #(
       evt_q       <= '0;
       evt_q.kind  <= EVT_INIT;
       evt_q.tag   <= TAG_W'(desc.tag);
-      evt_q.count <= (nop == NOP_PROGRAM) ? CNT_W'(PS) : nsec_q;
+      // Erase and reset expect no sector result, whatever their descriptor's mask holds.
+      evt_q.count <= (nop == NOP_PROGRAM) ? CNT_W'(PS) : (has_data ? nsec_q : '0);
     end else if ((state_q == S_POST) && evt_free) begin
       evt_q       <= '0;
       evt_q.kind  <= EVT_ISSUED;

@@ -73,9 +73,14 @@ module idn_fe_flow #(
   localparam int unsigned SLOT_GRAN = idn_cfg_pkg::slot_bytes(CFG) / idn_cfg_pkg::GRANULE_BYTES;
   localparam int unsigned MASK_BITS = 16;  // completion mask fields
   localparam int unsigned META_BITS = 8 * CFG.meta_bytes;
-  localparam int unsigned Q_SMALL = 4;  // scheduler commands, frames, completions
+  localparam int unsigned Q_SMALL = 4;  // frames, completions
   localparam int unsigned Q_WIDE = 2;  // B2H jobs (scatter list) and encode jobs
   localparam int unsigned Q_SMALL_W = $clog2(Q_SMALL + 1);
+  // Scheduler commands: the entries above Q_SMALL are kept for the pushes of response
+  // events, so that a full die queue never stops the responses that drain it.
+  localparam int unsigned Q_SCHED_RSV = 2;
+  localparam int unsigned Q_SCHED = Q_SMALL + Q_SCHED_RSV;
+  localparam int unsigned Q_SCHED_W = $clog2(Q_SCHED + 1);
   localparam int unsigned Q_WIDE_W = $clog2(Q_WIDE + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -142,7 +147,7 @@ module idn_fe_flow #(
   codec_job_t                  enc_d;
   cpl_t                        cpl_d;
   logic        [  FRAME_W-1:0] free_d;
-  logic        [Q_SMALL_W-1:0] sched_cnt;
+  logic        [Q_SCHED_W-1:0] sched_cnt;
   logic        [ Q_WIDE_W-1:0] b2h_cnt;
   logic        [ Q_WIDE_W-1:0] enc_cnt;
   logic        [Q_SMALL_W-1:0] free_cnt;
@@ -150,6 +155,7 @@ module idn_fe_flow #(
   logic                        s1_codec;
   logic                        s1_h2b;
   logic                        common_room;
+  logic                        ctrl_sched_room;
   logic                        b2h_room;
   logic                        enc_room;
   logic        [         15:0] corrected_q;
@@ -401,7 +407,7 @@ module idn_fe_flow #(
   // ---------------------------------------------------------------------------------------
   idn_fifo_sync #(
       .T    (sched_cmd_t),
-      .DEPTH(Q_SMALL)
+      .DEPTH(Q_SCHED)
   ) u_sched_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -485,8 +491,13 @@ module idn_fe_flow #(
   // signal), not by its actual pushes, to keep this path short.
   assign s1_codec = upd_valid_i && (evt.kind == EVT_CODEC);
   assign s1_h2b = upd_valid_i && (evt.kind == EVT_H2B);
-  assign common_room = (32'(sched_cnt) + 2 <= Q_SMALL) && (32'(free_cnt) + 2 <= Q_SMALL) &&
+  // The control unit's events (EVT_INIT, EVT_ISSUED) leave Q_SCHED_RSV scheduler entries
+  // free; response events may use them. Commands to a die whose queue is full wait in the
+  // scheduler queue; the responses that complete that die's dispatched command (its done,
+  // sector results, copies) must still be taken, or the die never dispatches again.
+  assign common_room = (32'(sched_cnt) + 2 <= Q_SCHED) && (32'(free_cnt) + 2 <= Q_SMALL) &&
                        (32'(cpl_cnt) + 2 <= Q_SMALL);
+  assign ctrl_sched_room = (32'(sched_cnt) + 2 + Q_SCHED_RSV <= Q_SCHED);
   assign b2h_room = (32'(b2h_cnt) + 32'(s1_codec) + 1 <= Q_WIDE);
   assign enc_room = (32'(enc_cnt) + 32'(s1_h2b) + 1 <= Q_WIDE);
 
@@ -494,8 +505,10 @@ module idn_fe_flow #(
     for (int unsigned k = 0; k < NUM_EVT_KINDS; k++) begin
       room_o[k] = common_room;
     end
-    room_o[EVT_CODEC] = common_room && b2h_room;
-    room_o[EVT_H2B]   = common_room && enc_room;
+    room_o[EVT_INIT]   = common_room && ctrl_sched_room;
+    room_o[EVT_ISSUED] = common_room && ctrl_sched_room;
+    room_o[EVT_CODEC]  = common_room && b2h_room;
+    room_o[EVT_H2B]    = common_room && enc_room;
   end
 
   // Corrected bits of this cycle's sector result, registered for the status port.

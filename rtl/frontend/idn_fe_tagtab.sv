@@ -73,7 +73,6 @@ module idn_fe_tagtab #(
   logic     [                         NSRC-1:0] q_valid;
   logic     [                         NSRC-1:0] q_ready;
   fe_evt_t                                      q_evt         [NSRC];
-  logic                                         arb_valid;
   fe_evt_t                                      arb_evt;
   logic                                         take;
   logic     [                         NRSP-1:0] rsp_valid;
@@ -82,6 +81,8 @@ module idn_fe_tagtab #(
   logic                                         rsp_arb_valid;
   logic                                         rsp_arb_ready;
   fe_evt_t                                      rsp_arb_evt;
+  logic                                         ctrl_go;
+  logic                                         rsp_pass;
   logic     [idn_cfg_pkg::clog2_min1(NRSP)-1:0] arb_idx;
 
   logic                                         s1_valid_q;
@@ -138,11 +139,17 @@ module idn_fe_tagtab #(
       .out_idx_o  (arb_idx)
   );
 
+  // A control event without room (its scheduler commands wait for a full die queue) lets
+  // the responses pass, except host-to-buffer responses, which may belong to a program
+  // whose EVT_INIT is that waiting event. The responses complete the dispatched commands
+  // that free the die queues.
+  assign ctrl_go = q_valid[SRC_CTRL] && room_i[q_evt[SRC_CTRL].kind];
+  assign rsp_pass          = !q_valid[SRC_CTRL] ||
+                             (!room_i[q_evt[SRC_CTRL].kind] && (rsp_arb_evt.kind != EVT_H2B));
   assign q_ready[SRC_CTRL] = room_i[q_evt[SRC_CTRL].kind];
-  assign rsp_arb_ready     = room_i[rsp_arb_evt.kind] && !q_valid[SRC_CTRL];
-  assign arb_valid         = q_valid[SRC_CTRL] || rsp_arb_valid;
-  assign arb_evt           = q_valid[SRC_CTRL] ? q_evt[SRC_CTRL] : rsp_arb_evt;
-  assign take              = arb_valid && room_i[arb_evt.kind];
+  assign rsp_arb_ready = room_i[rsp_arb_evt.kind] && rsp_pass;
+  assign arb_evt = (ctrl_go || !rsp_arb_valid) ? q_evt[SRC_CTRL] : rsp_arb_evt;
+  assign take = ctrl_go || (rsp_arb_valid && rsp_arb_ready);
 
   // ---------------------------------------------------------------------------------------
   // RAMs: static fields (written at acceptance) and progress (read-modify-write)

@@ -186,7 +186,7 @@ module idn_die_sched #(
       assign ch_prop_slot[k] = prop_slot[BASE+k];
     end
 
-    assign pl_wr_en   = cmd_fire && (32'(cmd_die) / DIES_CH == c);
+    assign pl_wr_en   = cmd_fire && ((32'(cmd_die) >> LDIE_BITS) == c);
     assign pl_wr_addr = {cmd_die[LDIE_BITS-1:0], push_slot[cmd_die]};
 
     idn_sched_chan #(
