@@ -2,6 +2,8 @@
 #   make lint   Verilator -Wall and slang per configuration, Verible format check, sw check
 #   make test   self-checking codec and top-level tests (Verilator), both configurations
 #   make elab   Yosys read_slang elaboration check per configuration
+#   make formal, make formal-sim   proofs of the small control blocks (dv/formal)
+#   make synth, make synth-units, make pnr   ASAP7 flow (syn/syn.mk, outside CI)
 # Build products go to build/.
 
 SHELL       := /bin/bash
@@ -54,6 +56,7 @@ elab-%:
 include dv/codec/codec.mk
 include dv/top.mk
 include dv/formal/formal.mk
+include syn/syn.mk
 
 TEST_TARGETS := $(foreach c,$(CONFIGS),test-codec-$(c) test-top-$(c))
 

@@ -99,7 +99,7 @@ reset under traffic                          reset_traffic             cg_event.
 four rings, weights, random mix, backpress.  random                    cg_cpl, cg_nand      exists
 random NAND timing registers, R/B polling    random                    (knobs)              exists
 two-plane read/program merge                 fig_read_2plane, fig_pr.. cg_nand 2-plane      exists
-cache read (31h/3Fh)                         fig_read_2plane           cg_nand.cache_read   exists
+cache read (31h/3Fh)                         fig_read_2plane           cg_nand.cache_read   not yet *
 change read column 05h/06h-E0h               all reads                 cg_nand              exists
 change write column 85h                      all programs              cg_nand              exists
 AXI: 4 KiB, IDs, outstanding, handshakes     every test (SVA, class)   (assertions)         exists
@@ -119,6 +119,11 @@ STAT_CORR (corrected bits total)             none                      none     
 STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed)           exists
 erase suspend                                suspend (c)               cg_event.suspend     exists
 ============================================ ========================= ==================== =========
+
+\* The die model decodes cache reads and ``fig_read_2plane`` posts sequential pages, but the
+sequencer does not issue cache reads yet (doc/units/chan_seq.rst), so the cover point is
+not reached and the figure is measured with plain two-plane reads interleaved over the
+dies.
 
 Notes on the checks:
 

@@ -1,0 +1,100 @@
+# Synthesis, timing and layout of Idaho-NFC on ASAP7 with the OpenROAD flow scripts
+# (FLOW_HOME). Included by the top Makefile; outputs under build/syn/. See doc/synthesis.rst.
+#   make synth        datacenter configuration, unit by unit (SYN_UNITS, config_unit.mk,
+#                     idn.sdc): synthesis and post-synthesis timing at WC and BC
+#   make synth-top    the whole datacenter top (not run here, see doc/synthesis.rst)
+#   make synth-units  the codec units alone in the datacenter configuration
+#   make pnr          boot configuration, unit by unit (PNR_UNITS) through the whole flow
+#                     (the boot top is past 40,000 cells); outside CI
+#   make pnr-top      the whole boot top through the whole flow
+# Post-synthesis timing (syn/sta_synth.tcl) is without wire parasitics and on data pins
+# only. A target fails when a slack it reports is negative.
+
+SYN_MK    := $(abspath $(lastword $(MAKEFILE_LIST)))
+SYN_BUILD ?= $(CURDIR)/build/syn
+SYN_CORES ?= 4
+SYN_UNITS ?= bch_encsyn kes_ibm chien
+PNR_UNITS ?= bch_encsyn kes_ibm chien
+ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile IDN_ROOT=$(CURDIR) \
+             NUM_CORES=$(SYN_CORES)
+SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_sta_synth
+# Flow directories of one design: $(call SYN_DIR,work,kind,nickname).
+SYN_DIR    = $(1)/$(2)/asap7/$(3)/base
+
+.PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check
+
+syn-check-flow:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME must name the flow directory of the OpenROAD flow scripts"; exit 1; }
+
+# --------------------------------------------------------------------------------------
+# Datacenter: whole top, or unit by unit from one config and one SDC
+# --------------------------------------------------------------------------------------
+synth: synth-units
+
+SYN_DC = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_datacenter.mk \
+         WORK_HOME=$(SYN_BUILD)/datacenter
+
+synth-top: syn-check-flow
+	$(SYN_DC) synth
+	$(SYN_DC) $(SYN_STA)
+	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-summary \
+	  SYN_LOG=$(call SYN_DIR,$(SYN_BUILD)/datacenter,logs,idn_datacenter)/idn_sta_synth.log \
+	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/datacenter,reports,idn_datacenter)/synth_stat.txt
+
+synth-units: $(foreach u,$(SYN_UNITS),synth-unit-$(u))
+
+SYN_UNIT = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_unit.mk IDN_UNIT=$(1) \
+           IDN_CFG=datacenter WORK_HOME=$(SYN_BUILD)/units
+
+synth-unit-%: syn-check-flow
+	$(call SYN_UNIT,$*) synth
+	$(call SYN_UNIT,$*) $(SYN_STA)
+	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-summary \
+	  SYN_LOG=$(call SYN_DIR,$(SYN_BUILD)/units,logs,idn_unit_$*_datacenter)/idn_sta_synth.log \
+	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/units,reports,idn_unit_$*_datacenter)/synth_stat.txt
+
+# Cells, area, worst slack per clock and corner with the start and end of its path; fails
+# on a negative slack or when no path was timed.
+syn-summary:
+	@echo "== $(SYN_LOG)"
+	@grep -E 'cells$$|Chip area for top' $(SYN_STAT) | tail -2
+	@awk '/^IDN corner/ {c = $$0} /^Startpoint:/ {s = $$2} /^Endpoint:/ {e = $$2} \
+	  /^Path Group:/ {g = $$3} /^Path Type:/ {t = $$3} \
+	  /slack \((MET|VIOLATED)\)/ {print c " | " g " " t " slack " $$1 " ps | " s " -> " e}' \
+	  $(SYN_LOG)
+	@awk '/slack \((MET|VIOLATED)\)/ {n++; if ($$1 < 0) bad++} \
+	  END {if (n == 0 || bad > 0) {print "FAIL: negative slack or no timed path"; exit 1}}' \
+	  $(SYN_LOG)
+
+# --------------------------------------------------------------------------------------
+# Boot: unit by unit (each unit once), or the whole top, to the final report
+# --------------------------------------------------------------------------------------
+pnr: $(foreach u,$(PNR_UNITS),pnr-unit-$(u))
+
+PNR_UNIT = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_unit.mk IDN_UNIT=$(1) \
+           IDN_CFG=boot WORK_HOME=$(SYN_BUILD)/pnr
+
+pnr-unit-%: syn-check-flow
+	$(call PNR_UNIT,$*) finish
+	@$(MAKE) --no-print-directory -f $(SYN_MK) pnr-check \
+	  PNR_LOGS=$(call SYN_DIR,$(SYN_BUILD)/pnr,logs,idn_unit_$*_boot) \
+	  PNR_RPTS=$(call SYN_DIR,$(SYN_BUILD)/pnr,reports,idn_unit_$*_boot)
+
+pnr-top: syn-check-flow
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_boot.mk WORK_HOME=$(SYN_BUILD)/boot finish
+	@$(MAKE) --no-print-directory -f $(SYN_MK) pnr-check \
+	  PNR_LOGS=$(call SYN_DIR,$(SYN_BUILD)/boot,logs,idn_boot) \
+	  PNR_RPTS=$(call SYN_DIR,$(SYN_BUILD)/boot,reports,idn_boot)
+
+# Router violations of the last detailed-routing iteration, and every slack of the final
+# report (setup and hold, worst of the WC and BC corners).
+pnr-check:
+	@v=$$(grep -E 'Number of violations = ' $(PNR_LOGS)/5_2_route.log | tail -1 | \
+	  sed -E 's/.*= *([0-9]+).*/\1/'); echo "router violations: $${v:-none}"; test "$$v" = 0
+	@awk '/^finish report_checks/ {h = $$0} /^Startpoint:/ {s = $$2} /^Endpoint:/ {e = $$2} \
+	  /^Corner:/ {c = $$2} \
+	  /slack \((MET|VIOLATED)\)/ {n++; print h " | " c " slack " $$1 " ps | " s " -> " e; \
+	    if ($$1 < 0) bad++} \
+	  END {if (n == 0 || bad > 0) {print "FAIL: negative slack or no timed path"; exit 1}}' \
+	  $(PNR_RPTS)/6_finish.rpt
