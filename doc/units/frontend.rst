@@ -138,9 +138,16 @@ its own two-entry queue (``idn_stream_reg``), so a source is back-pressured, nev
 
 Pipeline, one event per cycle:
 
-* Stage 0: the control unit's queue has strict priority, the four response queues follow
+* Stage 0: the control unit's queue has priority, the four response queues follow
   in round-robin order (``idn_stream_arb``). The event is taken when ``room_i`` of its kind
-  is high; both RAMs are read at the event's tag.
+  is high; both RAMs are read at the event's tag. A control event without room lets the
+  response events pass, except H2B responses (they may belong to the program whose
+  ``EVT_INIT`` waits): commands to a die with a full queue back up into the scheduler
+  queue, and the responses that complete the die's dispatched command must still be
+  taken, or the die never dispatches again. A response queue requests the round-robin
+  arbiter only while its head can be taken (room for its kind, and the rule above): the
+  arbiter holds a grant while the request stays high, and an H2B response held without
+  encode-queue room would block the codec responses that free the codec for those encodes.
 * Stage 1: the event, the static fields and the progress go to ``idn_fe_flow``, whose
   result is written back into the progress RAM in the same cycle; the actions go into the
   action queues.
@@ -173,8 +180,10 @@ Hazards and how they are closed:
 * Queue space: an event is taken only while every action queue it may push has room for
   it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
   registered signal): the scheduler, frame and completion queues need two free entries
-  for any event, the B2H queue one more than a stage-1 sector result may take for a
-  sector result, the encode queue likewise for an H2B response. A push never finds a
+  for any event, and the scheduler queue two more for a control event (its last two
+  entries are kept for the pushes of response events), the B2H queue one more than a
+  stage-1 sector result may take for a sector result, the encode queue likewise for an
+  H2B response. A push never finds a
   queue full (asserted).
 
 Per-command flows (``idn_fe_flow``)
@@ -217,7 +226,7 @@ Abort and AXI errors
   completes once its outstanding jobs and results drain (a read aborted during data out
   waits for its NAND completion and sector results, releases the frame, completes).
 
-Action queues (``idn_fifo_sync``): scheduler commands 4, B2H jobs 2, encode jobs 2, frame
+Action queues (``idn_fifo_sync``): scheduler commands 6, B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
 doc/units/recovery.rst.
 

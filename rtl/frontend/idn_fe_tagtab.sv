@@ -115,12 +115,18 @@ module idn_fe_tagtab #(
     );
   end
 
-  // The control unit's events (EVT_INIT, EVT_ISSUED) have strict priority: the control
-  // unit starts a program's data jobs only after its EVT_INIT has entered its queue, so
-  // no response of the command can reach stage 0 before the command's EVT_INIT.
+  // The control unit's events (EVT_INIT, EVT_ISSUED) have priority: the control unit
+  // starts a program's data jobs only after its EVT_INIT has entered its queue, so no
+  // H2B response of the command can reach stage 0 before the command's EVT_INIT (the
+  // other responses of a command follow events of the command itself).
+  // A response competes only while it can be taken: the arbiter holds a grant while its
+  // request stays high, and a held H2B response without encode-queue room would otherwise
+  // block the codec responses that free the codec for the encode jobs it waits for.
   for (genvar s = 0; s < NRSP; s++) begin : gen_rsp_src
-    assign rsp_valid[s] = q_valid[s+1];
-    assign rsp_evt[s]   = q_evt[s+1];
+    assign rsp_valid[s] = q_valid[s+1] && room_i[q_evt[s+1].kind] &&
+                          (!q_valid[SRC_CTRL] ||
+                           (!room_i[q_evt[SRC_CTRL].kind] && (q_evt[s+1].kind != EVT_H2B)));
+    assign rsp_evt[s] = q_evt[s+1];
     assign q_ready[s+1] = rsp_ready[s];
   end
 
