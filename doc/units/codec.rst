@@ -147,3 +147,15 @@ lanes in both configurations, Verible format check of the back-half files; the t
 benches above, including boot runs from random initial state (``--x-initial unique``).
 Not run: the committed testbench, synthesis and timing, formal proofs, gate-level
 simulation. The datacenter Yosys elaboration of the codec took 523 s and 5.9 GB.
+
+Synthesis and timing
+--------------------
+
+Each codec unit was synthesized alone in the datacenter configuration for ASAP7 and timed at
+2.5 ns at the slow corner (``make synth-units``, post-synthesis, no wire delay): the lane
+``idn_bch_encsyn`` +880.9 ps worst slack (register to register +1,572.6 ps, phase into the
+LFSR state through the step matrix), the solver ``idn_kes_ibm`` +1,413.0 ps (iteration state
+into the discrepancy), the Chien engine ``idn_chien`` +1,199.7 ps (search state into the
+root register; +523.3 ps after placement). The boot versions of the three units route with
+no violation and no negative slack (``make pnr``). doc/synthesis.rst has the paths and
+cell counts.

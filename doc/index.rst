@@ -1,0 +1,27 @@
+Idaho-NFC
+=========
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   registers
+   integration
+   units/frontend
+   units/recovery
+   units/die_sched
+   units/chan_seq
+   units/phy_adapter
+   units/bufmgr
+   units/codec
+   units/bch_encsyn
+   units/kes
+   units/chien
+   units/corr
+   units/dma
+   units/common
+   test_plan
+   units/codec_tb
+   formal
+   synthesis
