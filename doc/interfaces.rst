@@ -264,7 +264,8 @@ Key equation solver pool ``idn_kes_pool``
   Zero-syndrome sectors bypass the solvers (``loc_t.degree = 0``). ``sigma[k]`` is the
   coefficient of ``x^k`` of the reversed error locator
   ``sigma~(x) = x^v Lambda(1/x)``, v = ``degree``; its roots ``alpha^j`` are the error degrees
-  ``j``. ``fail`` is set when the degree exceeds t. Results leave in any order, matched by
+  ``j``. ``fail`` is set when the degree exceeds t or when the locator's leading coefficient
+  Lambda[L] is zero. Results leave in any order, matched by
   ``ctx``.
 
 Chien search pool ``idn_chien_pool``
@@ -272,12 +273,12 @@ Chien search pool ``idn_chien_pool``
   ``out_valid_o/ready_i, out_o``. For each locator: zero or more entries with ``done = 0``
   and ``pos`` = codeword bit index of an error, then one entry with ``done = 1``, ``count`` =
   roots found, ``fail`` = locator failed, root count differs from the degree, or a root lies
-  in the pad. Entries of different contexts may interleave; a context's done entry comes
-  after all its positions.
+  in the pad. Entries of different contexts may interleave, from at most ``chien_engines`` contexts
+  open at once; a context's done entry comes after all its positions.
 
 Correction and check ``idn_corr``
-  Receives the lane controller's per-sector check data (computed CRC, stored CRC, zero
-  flag), the Chien stream, and the job; flips error bits in the buffer by read-modify-write,
+  Receives the lane controller's per-sector check data (``lane_chk_t``: computed CRC and
+  stored CRC), the Chien stream, and the job; flips error bits in the buffer by read-modify-write,
   updates the computed CRC linearly for each corrected data or metadata bit and the stored
   CRC for each corrected CRC bit, and produces ``codec_rsp_t``. A sector whose zero count
   (from the job) is at most ``erased_thresh`` is reported ERASED before any decoding result.

@@ -137,6 +137,11 @@ Each line: what, and why. Failing tests listed here are also in `dv/known_failur
   count) has had its found bits flipped in the buffer; its data is never delivered.
 - Metadata is written with every programmed sector and checked by the CRC on read, but not
   returned to the host.
+- The program frame limit is logic in `idn_top` rather than in a unit; in boot (4 frames) it
+  allows one undispatched program at a time, so boot programs do not merge into two-plane
+  operations.
+- The top-level test builds waive Verilator's lint and style warnings (`dv/top.mk`); the
+  RTL itself is linted with `-Wall` by `make lint`.
 - `rtl/chanseq/idn_seq_die_ctx.sv` is over 900 lines with one large next-state block, past
   the coding standard's limit of about 600 lines; it is not split yet.
 - Not built yet: `make coverage` (90 % line and branch with exclusions; covergroups report
