@@ -189,39 +189,37 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
 Results
 -------
 
-Runs of 2026-12-18/19 with seed 1, Verilator 5.052, against ``rtl/`` unmodified.
+Latest runs with seed 1, Verilator 5.052, against the committed ``rtl/``
+(``make test-top-boot`` and the datacenter tests of ``make test-top-datacenter``):
 
-* boot, ``rtl/`` of 00:00 UTC (build about 1 minute with four jobs, the 18 tests 16 s):
-  18 passed, 0 failed. ``random`` also passes with seeds 2, 3 and 4. Coverage printed by
+* boot: 18 passed, 0 failed (build about 1 to 3 minutes with four jobs, the 18 tests about
+  16 s). ``random`` also passes with seeds 2, 3 and 4 (earlier RTL). Coverage printed by
   ``random``: cg_cpl 33 %, cg_sector 74 %, cg_nand 57 %, cg_event 20 % (each test prints
   its own; there is no merged figure yet).
-* boot, ``rtl/`` of 23:25 UTC: 12 passed, 6 failed (``erase``, ``status_fail``,
-  ``suspend``, ``reset_traffic``, ``random``, ``retry``), for the causes listed below,
-  none of which is seen with the RTL of 00:00.
-* datacenter, ``rtl/`` of 23:27 UTC (build 8 to 12 minutes with four jobs on a loaded
+* datacenter: 22 passed, 0 failed (build 8 to 12 minutes with four jobs on a loaded
   machine; about 1,000 to 2,000 core cycles per second, so the list takes well over the
-  five minutes it should):
-  15 of 22 pass: the four figure tests, ``ref_selftest``, ``smoke``, ``mixed_t``, ``raw``,
-  ``bad_desc``, ``axi_error``, ``retry_slverr``, ``abort``, ``irq_coal``,
-  ``axi_meta_error``, ``doorbell_err``. Failing: ``erase``, ``status_fail``, ``suspend``,
-  ``reset_traffic``, ``random`` (hang, as in boot; runs stopped at 480 s), ``retry``
-  (t_feat, channel 3) and
-  ``prog_read_errors``: the 17 reads of die 3, block 4, page 0 at t = 4 (16 one-sector
-  reads and one full page, posted back to back over four rings) run on the NAND bus
-  (00h-30h, 05h-E0h and data out from PHY cycle 7,600 on) but none completes within
-  320,000 core cycles; the same test passes in boot. Not diagnosed further.
-* datacenter, ``rtl/`` of 23:47 UTC: ``erase``, ``status_fail``, ``suspend``, ``retry``
-  and ``doorbell_err`` pass; ``random`` was not re-run (the build predates the testbench
-  fixes above); ``prog_read_errors`` fails as before (the same 17 reads never complete)
-  and ``reset_traffic`` fails: after the reset the 32 die resets complete, then the 16
-  reads and programs (one each on 8 dies, t = 72) never complete within 320,000 core
-  cycles. Both pass in boot. Not diagnosed further.
+  five minutes it should).
 
-Earlier the bridge ``idn_apb_cdc`` handed the whole APB request, ``penable`` included,
-to its handshake synchronizer, so every test stopped at the first APB access on the
-block's own assertion ``assert_src_data_stable_until_ready``; that is fixed. Before that
-fix the environment was run against a throwaway copy of ``rtl/`` (outside the project)
-with the bridge, the erase and reset count below, and the top's per-port wires patched.
+History: earlier RTL failed ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
+``random``, ``retry`` and ``prog_read_errors``; the causes (below) are fixed in the RTL.
+
+* ``idn_apb_cdc`` handed the whole APB request, ``penable`` included, to its handshake
+  synchronizer, so every test stopped at the first APB access on the block's own
+  assertion ``assert_src_data_stable_until_ready``.
+* ``idn_fe_ctrl``: the first flow event of a command carried ``count = popcount(mask)`` for
+  erase and reset, which produce no sector results, so they never completed.
+* ``idn_seq_die_ctx``: ``t_feat`` was counted from the acceptance of ``POP_CE_OFF`` by the
+  adapter, not on the bus, and the die was not polled ready after set features
+  (``retry``: the read reached the bus 7 played cycles after the last parameter with
+  ``T_FEAT`` = 12, while the die was busy).
+* Buffer frames (boot, 4 frames): with programs holding every frame while reads of the
+  same dies waited for one, ``free_frames_o`` stayed 0 (``random``); programs are now
+  limited to ``num_frames - (num_channels + 1)`` frames before dispatch.
+* ``idn_fe_tagtab`` / ``idn_fe_flow`` (datacenter ``prog_read_errors`` and
+  ``reset_traffic``): control events took the last entries of the scheduler-command queue
+  and a response held the tag table's arbiter while it could not be taken, so codec
+  results and NAND dones stopped and the die's block CAM never cleared; control events
+  now leave room for responses and a response queue asks only when its head can be taken.
 
 Testbench faults found on the way and fixed: the completion-interrupt check of
 ``doorbell_err`` ran before the completion's write response; the scoreboard keyed commands
@@ -231,35 +229,14 @@ rings while the model assumed posting order (the block keeps the order of comman
 block only in its own fetch order); an empty segment made the AXI model's write-permission
 set loop over the whole address space.
 
-Failures found, with the unit and signal:
-
-* ``idn_fe_ctrl`` (not seen with the RTL of 00:00): the first flow event of a command carries ``count = popcount(mask)`` for
-  every operation that is not a program; erase and reset produce no sector results, so
-  ``idn_fe_flow`` never sees ``sec_left`` reach zero and an erase or reset descriptor with a
-  non-empty mask never completes. The die finishes the erase (status E0h polled) and
-  ``idn_die_sched`` hands the done to the front end; no completion is written (``erase``,
-  ``status_fail``, ``suspend`` (c), ``reset_traffic``, ``random``). With that count set to
-  zero in the copy, ``erase``, ``status_fail`` and ``suspend`` pass.
-* ``idn_seq_die_ctx`` (``ST_FT_WAIT``; not seen with the RTL of 00:00): ``t_feat`` is
-  counted from the acceptance of
-  ``POP_CE_OFF`` by the adapter, not in played entries, so the read after a retry's set
-  features reaches the bus 7 played cycles after the last parameter with ``T_FEAT`` = 12
-  (``retry``, boot, channel 0, PHY cycle 2056), and the die is still busy.
-* Buffer frames (boot, 4 frames; not seen with the RTL of 00:00): programs take their
-  frame in the front end before the
-  host copy, reads take theirs in the sequencer before data out; with four programs
-  holding all frames while reads of the same dies wait, ``idn_bufmgr.free_frames_o`` stays
-  0 from 9.49 us and nothing moves until the watchdog (``random``; also ``reset_traffic``).
-
-Figures (datacenter, ``rtl/`` unmodified, build of 23:27 UTC; the patched copy of the
-same evening gave 19.58, 54.77, 22.69, 492.03 and 190.03):
+Figures (datacenter, committed ``rtl/``, ``make test-top-datacenter``):
 
 =================================== ========== ========= ================================
 figure                              measured   target    note
 =================================== ========== ========= ================================
-read_2plane_cache_bytes_per_cycle   25.88      >= 26     192 reads, all SUCCESS
+read_2plane_cache_bytes_per_cycle   26.28      >= 26     192 reads, all SUCCESS
 random_4k_dq_busy_percent           71.13      >= 80     lowest of the eight channels
-program_2plane_bytes_per_cycle      22.72      >= 24     2 MiB from AXI
+program_2plane_bytes_per_cycle      21.95      >= 24     2 MiB from AXI
 decode_latency_t72_cycles           488.83     <= 400    includes DMA start and AXI CDC
 decode_latency_clean_cycles         187.83     <= 24     includes DMA start and AXI CDC
 =================================== ========== ========= ================================
