@@ -125,7 +125,7 @@ correction port at 20 errors per sector needs 0.61 words per cycle if it merges 
 a word into one read-modify-write, and 1.02 (more than one port can take) if it does not.
 
 Measured in a throwaway bench (not committed; the committed tests are written from this
-document by another engineer): every port streaming sequential reads, writes or a mix at
+document): every port streaming sequential reads, writes or a mix at
 one request per cycle reached 4.0 words per cycle (datacenter, all four banks busy every
 cycle) and 2.0 (boot), each port receiving 0.267 (datacenter, 4/15) and 0.334 (boot, 2/6)
 words per cycle; with the per-port rates of the table above (channels 1/16, lanes 1/8,
@@ -180,8 +180,9 @@ What was run
   worst path a read-data output (bank port register to ``rsp_o``), 983 ps of slack;
   5,704 cells, 946 um^2 of logic besides the 10 macros. The datacenter buffer was not timed
   (the same rough flow cannot buffer its 512-bit enables without a placement).
-* No committed test, no formal proof, no coverage and no OpenROAD flow run of this unit
-  yet.
+* No unit-level committed test (the buffer runs in every top-level test,
+  doc/test_plan.rst); the frame free list is proved by ``make formal``; no coverage and no
+  OpenROAD flow run of this unit yet.
 
 Not built yet, known limits
 ---------------------------

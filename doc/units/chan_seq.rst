@@ -179,7 +179,7 @@ Not built
 Checks run
 ----------
 
-Run by the designer, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
+Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
 ``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
 configurations: no warning from these files. A throwaway Verilator bench (scheduler, eight
 sequencers, behavioral adapter and die models) ran in both configurations: reset, read,

@@ -135,8 +135,8 @@ What was run on these cells: the lint and elaboration set of doc/units/dma.rst (
 and throwaway Verilator benches with assertions on: the DMA through ``idn_axi_cdc`` at
 400 MHz core and 500 MHz host clocks in both configurations (every AXI channel through
 ``idn_fifo_async``), 300 random APB transfers through ``idn_apb_cdc`` (random wait states,
-PSLVERR) and 50 pulses through ``idn_pulse_sync``, all without error. No committed test,
-no CDC structural check (no such tool is in the flow); doc/formal.rst lists the cells proved by ``make formal``.
+PSLVERR) and 50 pulses through ``idn_pulse_sync``, all without error. No unit-level committed test (the bridges run in every top-level
+test), no CDC structural check (no such tool is in the flow); doc/formal.rst lists the cells proved by ``make formal``.
 
 RAM wrappers
 ------------

@@ -107,7 +107,7 @@ Not built and known limits
 Checks run
 ----------
 
-Run by the designer, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
+Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
 ``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
 configurations: no warning from these files. The throwaway bench of the channel sequencer
 chapter exercised the scheduler with it (ordering by block, read priority, two-plane

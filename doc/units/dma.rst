@@ -324,7 +324,7 @@ What was run
 Not built or not done
 ---------------------
 
-* No committed test; no formal proof; no synthesis or timing run.
+* No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst); no formal proof; no synthesis or timing run of this unit.
 * The write engine issues one job at a time and the walker's four set-up cycles are not
   overlapped with the previous job's buffer reads (48.8 bytes per core cycle at most for
   one-segment 1 KiB jobs, above the 26 required).

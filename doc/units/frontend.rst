@@ -296,7 +296,7 @@ What is not built, and known weak points
 What was run
 ------------
 
-Run by the designer (not committed): ``verilator --lint-only -Wall`` with
+Run during design (not committed): ``verilator --lint-only -Wall`` with
 ``lint/verilator.vlt`` (no other waiver), ``slang`` with ``-Werror``, and Yosys
 ``read_slang``, ``proc``, ``check -assert`` on wrapper tops of both configurations: clean.
 ``verible-verilog-format --verify``: clean. Throwaway Verilator simulations with

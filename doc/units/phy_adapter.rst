@@ -215,7 +215,7 @@ enables). Datacenter: 4,452 um^2; the flow left -651 ps on write enables that fa
 512-bit registers, which it did not buffer without a placement (it reported 115 fanout
 violations unrepaired); this is not a timing result either way.
 
-No committed test, no formal proof, no coverage and no OpenROAD flow run yet.
+No unit-level committed test (the adapter runs in every top-level test, doc/test_plan.rst), no formal proof, no coverage and no OpenROAD flow run of this unit yet.
 
 Not built yet, known limits
 ---------------------------
