@@ -20,7 +20,7 @@ SV_SOURCES  := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: all lint test elab ci clean
 all: lint test elab
-ci: lint test elab
+ci: lint test elab formal formal-sim
 
 # --------------------------------------------------------------------------------------
 # lint

@@ -70,11 +70,11 @@ Both are `idn_cfg_pkg::CFG_DATACENTER` and `idn_cfg_pkg::CFG_BOOT`; the flat-por
 The test command (what CI runs):
 
 ```
-make lint test elab
+make lint test elab formal formal-sim
 ```
 
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, Python 3 (for the
-test summary). The BCH vectors in `dv/tests/cases/` and the constant tables in
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys 0.68, Verible,
+Python 3 (for the test summary). The BCH vectors in `dv/tests/cases/` and the constant tables in
 `rtl/codec/idn_bch_tables_pkg.sv` are committed with their generators
 (`dv/codec/gen_codec_vectors.py`, `rtl/codec/gen_bch_tables.py`), which need the galois
 package from PyPI; CI does not regenerate them.
