@@ -82,7 +82,10 @@ package from PyPI; CI does not regenerate them.
 ## Measured results
 
 Measured by `make test` (Verilator 5.052, seed 1), `make formal`, `make synth-units` and
-`make pnr` on the development machine. Targets are the requirements' figures.
+`make pnr` on the development machine. Targets are the requirements' figures. The
+synthesis and layout figures come from an RTL snapshot taken before the last front-end,
+sequencer and formatting changes (the codec logic is unchanged since); rerun those
+targets before quoting them for the current tree.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -106,8 +109,9 @@ Top-level tests: 22 of 22 (datacenter) and 18 of 18 (boot) pass. Details and wor
 
 ## Known issues
 
-Each line: what, and why. Failing tests listed here are also in `dv/known_failures.txt`;
-`make test` runs and reports them without failing on them.
+Each line: what, and why. No test fails at present; a failing test stays in the suite,
+is listed here and in `dv/known_failures.txt`, and `make test` reports it without failing
+on it.
 
 - `decode_latency_clean_cycles` 34 cycles at the codec (target 24): measured from the last
   buffer read answer of the lane, which counts up to three buffer words still queued in the
@@ -124,8 +128,6 @@ Each line: what, and why. Failing tests listed here are also in `dv/known_failur
   `num_frames - (num_channels + 1)` frames before dispatch (the limit in `idn_top` that keeps
   reads from starving for frames; 22.72 before the limit, which deadlocked a mixed load);
   cache program is not built.
-- `read_2plane_cache_bytes_per_cycle` 26.28 meets its target of 26 with a thin margin and
-  without cache reads (plain two-plane reads interleaved over the dies).
 - Cache read (31h/3Fh) and cache program (15h) are not built; `nand_op_t.cache_next` is
   ignored. Per-plane status (78h) is not used: both planes of a two-plane program get the
   same status.
@@ -148,8 +150,8 @@ Each line: what, and why. Failing tests listed here are also in `dv/known_failur
   per test only) and the 30-mutant table (`make mutants`).
 - `make synth` covers the three codec units only (the datacenter top is too large for this
   machine: the codec alone is about 1.77 million cells). `make pnr` routes the three boot
-  codec units; the whole boot top is 232,212 cells, past the 40,000-cell limit, and its
-  other units have no unit wrappers yet; `make pnr-top` ran through clock tree synthesis but
+  codec units; the whole boot top is 232,212 cells (past 40,000 cells, so unit by unit),
+  and its other units have no unit wrappers yet; `make pnr-top` ran through clock tree synthesis but
   not routing. The gate-level Icarus test of the boot netlist has not been run.
 - CI takes about TIME_CI minutes on 8 cores against the ten-minute aim: the datacenter
   Verilator builds (codec and top, 3 to 12 minutes each) and the datacenter Yosys
