@@ -153,7 +153,7 @@ on it.
   codec units; the whole boot top is 232,212 cells (past 40,000 cells, so unit by unit),
   and its other units have no unit wrappers yet; `make pnr-top` ran through clock tree synthesis but
   not routing. The gate-level Icarus test of the boot netlist has not been run.
-- CI takes about TIME_CI minutes on 8 cores against the ten-minute aim: the datacenter
+- CI takes about 35 minutes on 8 cores against the ten-minute aim: the datacenter
   Verilator builds (codec and top, 3 to 12 minutes each) and the datacenter Yosys
   elaboration (about 5.5 minutes) dominate.
 
