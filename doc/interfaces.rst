@@ -93,6 +93,39 @@ Global die index ``d``: channel ``d / dies_per_channel``, die on the channel
 ``{block, page}`` (page in the low ``page_bits``) in three address cycles, least significant
 byte first; the column address is two cycles, least significant byte first.
 
+Fault, recovery and scheduling fields
+-------------------------------------
+
+These shared fields are fixed here so that the units that produce and consume them agree.
+
+* ``nand_done_t.plane_fail[1:0]``: after a two-plane program or erase, the planes whose read
+  status enhanced (78h) reported FAIL; bit 0 for a one-plane operation that failed.
+  ``nand_done_t.abort_late``: the front end asked to abort this tag after the die had taken
+  the operation's confirm command; the status is the NAND result.
+* ``nand_status_e``: ``NST_FLUSHED`` ends an operation that a channel reset cut short (its
+  die is reset, its frames are returned); ``NST_RST_FAIL`` ends a reset (FFh) whose die did not
+  become ready within ``t_rst`` and the operation time-out.
+* ``cpl_t`` dword 0: bit 22 ``abort_late``, bits 24:23 ``plane_fail``. Statuses
+  ``ST_RESET_FAIL``, ``ST_CHAN_RESET`` (the command was on a channel that was reset because
+  another of its dies timed out; the die may have executed part of it) and ``ST_BUF_ECC``
+  (a double-bit error in the sector buffer) complete the list of ``cpl_status_e``.
+* ``sec_status_e``: ``SEC_BUF_ECC``, a double-bit buffer error found while a sector was read
+  from the buffer.
+* Error causes ``ERR_CHAN_RESET`` (3) and ``ERR_BUF_ECC`` (4), reported through
+  ``REG_ERR_CAUSE`` and the error interrupt.
+* Opcode table entry ``OPC_READ_STATUS_ENH`` (78h, with an ONFI default).
+* Registers in ``idn_regs_t`` (addresses in ``idn_enc_pkg``, reset values ``RST_*`` there):
+  the ONFI bus timings ``t_cs``, ``t_ch``, ``t_cals``, ``t_calh``, ``t_clr``, ``t_ar``,
+  ``t_rpre``, ``t_rpst``, ``t_wpre``, ``t_wpst``, ``t_ceh``, ``t_ww``, ``t_rst``, ``t_cbsy``
+  (cache program busy) and ``t_rcbsy`` (cache read busy), in core cycles; ``rb_wired``
+  (bit c: channel c completes busy waits on R/B, otherwise it polls status every
+  ``poll_interval``); ``suspend_max`` (suspends one program or erase accepts);
+  ``resume_min`` (cycles a resumed operation runs before the next suspend);
+  ``read_pass_max`` (younger reads that may pass a queued program or erase of their die).
+  The fault registers ``REG_ERR_CHAN``, ``REG_DESC_ERR``, ``REG_CPL_ERR`` and
+  ``REG_STAT_BUF_ECC`` report channel resets, a descriptor whose fetch failed, a completion
+  slot whose write failed, and corrected single-bit buffer errors.
+
 Units and port lists
 --------------------
 

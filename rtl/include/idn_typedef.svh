@@ -127,6 +127,8 @@
     idn_enc_pkg::nand_status_e   status;                                                \
     logic [7:0]                  sr;                                                    \
     logic [4:0]                  retry_idx;                                             \
+    logic [1:0]                  plane_fail;                                            \
+    logic                        abort_late;                                            \
   } nand_done_t;
 
 // Sequencer to PHY adapter operations, adapter events, and the PHY interface itself.

@@ -46,7 +46,10 @@ package idn_enc_pkg;
 
   // ---------------------------------------------------------------------------------------
   // Completion entry, 16 bytes.
-  //   dw0 [7:0] tag  [15:8] status  [17:16] ring  [21:18] retries used  [31] phase
+  //   dw0 [7:0] tag  [15:8] status  [17:16] ring  [21:18] retries used
+  //       [22] abort_late (the abort arrived after the die executed the command; the status is
+  //       the NAND result)  [24:23] plane_fail (plane 0, plane 1 of a two-plane program or
+  //       erase reported FAIL)  [31] phase
   //   dw1 [15:0] failed sector mask  [31:16] erased sector mask
   //   dw2 [7:0] largest corrected bit count of a sector  [23:8] total corrected bits
   //   dw3 [15:0] descriptor index in its ring
@@ -60,7 +63,10 @@ package idn_enc_pkg;
     ST_ERASE_FAIL    = 8'h05,  // status register FAIL after erase
     ST_TIMEOUT       = 8'h06,  // die did not become ready in time; die was reset
     ST_AXI_ERROR     = 8'h07,  // SLVERR or DECERR on a data transfer
-    ST_ABORTED       = 8'h08,  // aborted by tag
+    ST_ABORTED       = 8'h08,  // aborted by tag before the die executed it
+    ST_RESET_FAIL    = 8'h09,  // a reset command: the die did not become ready
+    ST_CHAN_RESET    = 8'h0A,  // ended by a channel reset (another die timed out)
+    ST_BUF_ECC       = 8'h0B,  // uncorrectable error in the sector buffer
     ST_BAD_OPCODE    = 8'h10,
     ST_BAD_ADDRESS   = 8'h11,  // die, block or page out of range
     ST_BAD_T         = 8'h12,  // t outside [t_min, t_max] on an ECC operation
@@ -78,7 +84,9 @@ package idn_enc_pkg;
     logic [15:0] erased_mask;
     logic [15:0] failed_mask;
     logic        phase;
-    logic [8:0]  rsvd0;
+    logic [5:0]  rsvd0;
+    logic [1:0]  plane_fail;
+    logic        abort_late;
     logic [3:0]  retries;
     logic [1:0]  ring;
     logic [7:0]  status;
@@ -96,10 +104,12 @@ package idn_enc_pkg;
   } nand_op_e;
 
   typedef enum logic [2:0] {
-    NST_OK      = 3'd0,
-    NST_FAIL    = 3'd1,  // status register FAIL bit set
-    NST_TIMEOUT = 3'd2,  // busy past the operation's time-out; die reset issued
-    NST_ABORTED = 3'd3   // dropped from a queue by abort
+    NST_OK       = 3'd0,
+    NST_FAIL     = 3'd1,  // status register FAIL bit set
+    NST_TIMEOUT  = 3'd2,  // busy past the operation's time-out; die reset issued
+    NST_ABORTED  = 3'd3,  // dropped from a queue by abort
+    NST_FLUSHED  = 3'd4,  // ended by a channel reset before it completed
+    NST_RST_FAIL = 3'd5   // reset (FFh) issued, die not ready within t_rst and time-out
   } nand_status_e;
 
   // ONFI status register bits.
@@ -113,57 +123,59 @@ package idn_enc_pkg;
   // Opcode table: index, reset value, and whether the entry has a default.
   // ---------------------------------------------------------------------------------------
   typedef enum logic [4:0] {
-    OPC_RESET          = 5'd0,   // FFh
-    OPC_READ_ID        = 5'd1,   // 90h
-    OPC_READ_STATUS    = 5'd2,   // 70h
-    OPC_READ_1         = 5'd3,   // 00h  page read, first cycle
-    OPC_READ_2         = 5'd4,   // 30h  page read, confirm
-    OPC_READ_CACHE_SEQ = 5'd5,   // 31h  cache read, next page
-    OPC_READ_CACHE_END = 5'd6,   // 3Fh  cache read, last page
-    OPC_READ_2PLANE    = 5'd7,   // 32h  two-plane read, first plane confirm
-    OPC_CHG_RCOL_1     = 5'd8,   // 05h  change read column
-    OPC_CHG_RCOL_ENH   = 5'd9,   // 06h  change read column enhanced (plane select)
-    OPC_CHG_RCOL_2     = 5'd10,  // E0h  change read column, confirm
-    OPC_PROG_1         = 5'd11,  // 80h  page program, first cycle
-    OPC_PROG_2         = 5'd12,  // 10h  page program, confirm
-    OPC_PROG_2PLANE    = 5'd13,  // 11h  two-plane program, first plane confirm
-    OPC_PROG_CACHE     = 5'd14,  // 15h  cache program confirm
-    OPC_CHG_WCOL       = 5'd15,  // 85h  change write column
-    OPC_ERASE_1        = 5'd16,  // 60h  block erase, first cycle
-    OPC_ERASE_2        = 5'd17,  // D0h  block erase, confirm
-    OPC_ERASE_2PLANE   = 5'd18,  // D1h  two-plane erase, first plane confirm
-    OPC_SET_FEAT       = 5'd19,  // EFh
-    OPC_GET_FEAT       = 5'd20,  // EEh
-    OPC_SUSPEND        = 5'd21,  // vendor specific, no default
-    OPC_RESUME         = 5'd22   // vendor specific, no default
+    OPC_RESET           = 5'd0,   // FFh
+    OPC_READ_ID         = 5'd1,   // 90h
+    OPC_READ_STATUS     = 5'd2,   // 70h
+    OPC_READ_1          = 5'd3,   // 00h  page read, first cycle
+    OPC_READ_2          = 5'd4,   // 30h  page read, confirm
+    OPC_READ_CACHE_SEQ  = 5'd5,   // 31h  cache read, next page
+    OPC_READ_CACHE_END  = 5'd6,   // 3Fh  cache read, last page
+    OPC_READ_2PLANE     = 5'd7,   // 32h  two-plane read, first plane confirm
+    OPC_CHG_RCOL_1      = 5'd8,   // 05h  change read column
+    OPC_CHG_RCOL_ENH    = 5'd9,   // 06h  change read column enhanced (plane select)
+    OPC_CHG_RCOL_2      = 5'd10,  // E0h  change read column, confirm
+    OPC_PROG_1          = 5'd11,  // 80h  page program, first cycle
+    OPC_PROG_2          = 5'd12,  // 10h  page program, confirm
+    OPC_PROG_2PLANE     = 5'd13,  // 11h  two-plane program, first plane confirm
+    OPC_PROG_CACHE      = 5'd14,  // 15h  cache program confirm
+    OPC_CHG_WCOL        = 5'd15,  // 85h  change write column
+    OPC_ERASE_1         = 5'd16,  // 60h  block erase, first cycle
+    OPC_ERASE_2         = 5'd17,  // D0h  block erase, confirm
+    OPC_ERASE_2PLANE    = 5'd18,  // D1h  two-plane erase, first plane confirm
+    OPC_SET_FEAT        = 5'd19,  // EFh
+    OPC_GET_FEAT        = 5'd20,  // EEh
+    OPC_SUSPEND         = 5'd21,  // vendor specific, no default
+    OPC_RESUME          = 5'd22,  // vendor specific, no default
+    OPC_READ_STATUS_ENH = 5'd23   // 78h  read status enhanced (per plane, row address)
   } opc_idx_e;
 
-  localparam int unsigned NUM_OPC_USED = 23;
+  localparam int unsigned NUM_OPC_USED = 24;
 
   function automatic logic [7:0] opcode_reset_value(input logic [4:0] idx);
     case (idx)
-      OPC_RESET:          return 8'hFF;
-      OPC_READ_ID:        return 8'h90;
-      OPC_READ_STATUS:    return 8'h70;
-      OPC_READ_1:         return 8'h00;
-      OPC_READ_2:         return 8'h30;
-      OPC_READ_CACHE_SEQ: return 8'h31;
-      OPC_READ_CACHE_END: return 8'h3F;
-      OPC_READ_2PLANE:    return 8'h32;
-      OPC_CHG_RCOL_1:     return 8'h05;
-      OPC_CHG_RCOL_ENH:   return 8'h06;
-      OPC_CHG_RCOL_2:     return 8'hE0;
-      OPC_PROG_1:         return 8'h80;
-      OPC_PROG_2:         return 8'h10;
-      OPC_PROG_2PLANE:    return 8'h11;
-      OPC_PROG_CACHE:     return 8'h15;
-      OPC_CHG_WCOL:       return 8'h85;
-      OPC_ERASE_1:        return 8'h60;
-      OPC_ERASE_2:        return 8'hD0;
-      OPC_ERASE_2PLANE:   return 8'hD1;
-      OPC_SET_FEAT:       return 8'hEF;
-      OPC_GET_FEAT:       return 8'hEE;
-      default:            return 8'h00;
+      OPC_RESET:           return 8'hFF;
+      OPC_READ_ID:         return 8'h90;
+      OPC_READ_STATUS:     return 8'h70;
+      OPC_READ_1:          return 8'h00;
+      OPC_READ_2:          return 8'h30;
+      OPC_READ_CACHE_SEQ:  return 8'h31;
+      OPC_READ_CACHE_END:  return 8'h3F;
+      OPC_READ_2PLANE:     return 8'h32;
+      OPC_CHG_RCOL_1:      return 8'h05;
+      OPC_CHG_RCOL_ENH:    return 8'h06;
+      OPC_CHG_RCOL_2:      return 8'hE0;
+      OPC_PROG_1:          return 8'h80;
+      OPC_PROG_2:          return 8'h10;
+      OPC_PROG_2PLANE:     return 8'h11;
+      OPC_PROG_CACHE:      return 8'h15;
+      OPC_CHG_WCOL:        return 8'h85;
+      OPC_ERASE_1:         return 8'h60;
+      OPC_ERASE_2:         return 8'hD0;
+      OPC_ERASE_2PLANE:    return 8'hD1;
+      OPC_SET_FEAT:        return 8'hEF;
+      OPC_GET_FEAT:        return 8'hEE;
+      OPC_READ_STATUS_ENH: return 8'h78;
+      default:             return 8'h00;
     endcase
   endfunction
 
@@ -214,6 +226,52 @@ package idn_enc_pkg;
   localparam logic [11:0] REG_RETRY_TABLE = 12'h1C0;  // + 4 i: P1..P4 of entry i
   localparam logic [11:0] REG_STAT_CPL = 12'h200;  // RO completions written
   localparam logic [11:0] REG_STAT_CORR = 12'h204;  // RO corrected bits, total
+  // ONFI bus timings added to the PHY-interface timings above, in core cycles.
+  localparam logic [11:0] REG_T_CS = 12'h240;  // CE setup before the first command cycle
+  localparam logic [11:0] REG_T_CH = 12'h244;  // CE hold after the last cycle
+  localparam logic [11:0] REG_T_CALS = 12'h248;  // CLE/ALE setup
+  localparam logic [11:0] REG_T_CALH = 12'h24C;  // CLE/ALE hold
+  localparam logic [11:0] REG_T_CLR = 12'h250;  // CLE low to RE low
+  localparam logic [11:0] REG_T_AR = 12'h254;  // ALE low to RE low
+  localparam logic [11:0] REG_T_RPRE = 12'h258;  // read preamble (DQS gate before data out)
+  localparam logic [11:0] REG_T_RPST = 12'h25C;  // read postamble
+  localparam logic [11:0] REG_T_WPRE = 12'h260;  // write preamble
+  localparam logic [11:0] REG_T_WPST = 12'h264;  // write postamble
+  localparam logic [11:0] REG_T_CEH = 12'h268;  // CE high hold between bus phases of a die
+  localparam logic [11:0] REG_T_WW = 12'h26C;  // write-protect high to first WE
+  localparam logic [11:0] REG_T_RST = 12'h270;  // reset (FFh) busy time before status
+  localparam logic [11:0] REG_T_CBSY = 12'h274;  // cache program busy before the next data
+  localparam logic [11:0] REG_T_RCBSY = 12'h278;  // cache read busy (31h/3Fh) before data
+  // Scheduling and suspend limits.
+  localparam logic [11:0] REG_RB_WIRED = 12'h280;  // [7:0] channel c completes busy by R/B
+  localparam logic [11:0] REG_SUSPEND_CTRL = 12'h284;  // [3:0] max suspends [31:16] min resume
+  localparam logic [11:0] REG_SCHED_CTRL = 12'h288;  // [7:0] reads that may pass a program
+  // Fault reporting.
+  localparam logic [11:0] REG_ERR_CHAN = 12'h28C;  // RO/W1C [7:0] channels reset
+  localparam logic [11:0] REG_DESC_ERR = 12'h290;  // RO [1:0] ring [31:16] index, fetch error
+  localparam logic [11:0] REG_CPL_ERR = 12'h294;  // RO [15:0] completion slot that failed
+  localparam logic [11:0] REG_STAT_BUF_ECC = 12'h298;  // RO single-bit buffer errors corrected
+
+  // Reset values of the registers added above (cycles at 400 MHz).
+  localparam logic [15:0] RST_T_CS = 16'd8;
+  localparam logic [15:0] RST_T_CH = 16'd2;
+  localparam logic [15:0] RST_T_CALS = 16'd6;
+  localparam logic [15:0] RST_T_CALH = 16'd2;
+  localparam logic [15:0] RST_T_CLR = 16'd4;
+  localparam logic [15:0] RST_T_AR = 16'd4;
+  localparam logic [15:0] RST_T_RPRE = 16'd6;
+  localparam logic [15:0] RST_T_RPST = 16'd4;
+  localparam logic [15:0] RST_T_WPRE = 16'd6;
+  localparam logic [15:0] RST_T_WPST = 16'd4;
+  localparam logic [15:0] RST_T_CEH = 16'd8;
+  localparam logic [15:0] RST_T_WW = 16'd40;
+  localparam logic [15:0] RST_T_RST = 16'd400;
+  localparam logic [15:0] RST_T_CBSY = 16'd400;
+  localparam logic [15:0] RST_T_RCBSY = 16'd400;
+  localparam logic [7:0] RST_RB_WIRED = 8'hFF;
+  localparam logic [3:0] RST_SUSPEND_MAX = 4'd4;
+  localparam logic [15:0] RST_RESUME_MIN = 16'd2000;
+  localparam logic [7:0] RST_READ_PASS_MAX = 8'd16;
 
   localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
 
@@ -227,6 +285,8 @@ package idn_enc_pkg;
   localparam int unsigned ERR_DOORBELL = 0;  // doorbell index past the ring size
   localparam int unsigned ERR_DESC_AXI = 1;  // AXI error on a descriptor fetch
   localparam int unsigned ERR_CPL_AXI = 2;  // AXI error on a completion write
+  localparam int unsigned ERR_CHAN_RESET = 3;  // a channel was reset after a die time-out
+  localparam int unsigned ERR_BUF_ECC = 4;  // double-bit error in the sector buffer
   localparam int unsigned ERR_BITS = 8;
 
   // IRQ bits.
@@ -258,6 +318,25 @@ package idn_enc_pkg;
     logic [15:0]                    t_rr;
     logic [15:0]                    t_feat;
     logic [15:0]                    t_dbsy;
+    logic [15:0]                    t_cs;
+    logic [15:0]                    t_ch;
+    logic [15:0]                    t_cals;
+    logic [15:0]                    t_calh;
+    logic [15:0]                    t_clr;
+    logic [15:0]                    t_ar;
+    logic [15:0]                    t_rpre;
+    logic [15:0]                    t_rpst;
+    logic [15:0]                    t_wpre;
+    logic [15:0]                    t_wpst;
+    logic [15:0]                    t_ceh;
+    logic [15:0]                    t_ww;
+    logic [15:0]                    t_rst;
+    logic [15:0]                    t_cbsy;
+    logic [15:0]                    t_rcbsy;
+    logic [7:0]                     rb_wired;
+    logic [3:0]                     suspend_max;
+    logic [15:0]                    resume_min;
+    logic [7:0]                     read_pass_max;
     logic [3:0][HOST_ADDR_BITS-1:0] ring_base;
     logic [3:0][3:0]                ring_size_log2;
     logic [3:0][7:0]                ring_weight;
@@ -307,7 +386,8 @@ package idn_enc_pkg;
     SEC_UNCORR    = 3'd2,  // locator degree above t or root count mismatch
     SEC_ERASED    = 3'd3,  // zero bits at or below the erased threshold
     SEC_CRC_ERR   = 3'd4,  // decoded, CRC mismatch (miscorrection caught)
-    SEC_DONE      = 3'd5   // encode or raw job finished
+    SEC_DONE      = 3'd5,  // encode or raw job finished
+    SEC_BUF_ECC   = 3'd6   // double-bit error in the buffer while the sector was read
   } sec_status_e;
 
   // ---------------------------------------------------------------------------------------

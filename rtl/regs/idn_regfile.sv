@@ -503,6 +503,27 @@ module idn_regfile #(
     regs_o.t_rr             = t_rr_q;
     regs_o.t_feat           = t_feat_q;
     regs_o.t_dbsy           = t_dbsy_q;
+    // The registers below are defined in idn_enc_pkg and held at their reset values here
+    // until the register file implements them.
+    regs_o.t_cs             = RST_T_CS;
+    regs_o.t_ch             = RST_T_CH;
+    regs_o.t_cals           = RST_T_CALS;
+    regs_o.t_calh           = RST_T_CALH;
+    regs_o.t_clr            = RST_T_CLR;
+    regs_o.t_ar             = RST_T_AR;
+    regs_o.t_rpre           = RST_T_RPRE;
+    regs_o.t_rpst           = RST_T_RPST;
+    regs_o.t_wpre           = RST_T_WPRE;
+    regs_o.t_wpst           = RST_T_WPST;
+    regs_o.t_ceh            = RST_T_CEH;
+    regs_o.t_ww             = RST_T_WW;
+    regs_o.t_rst            = RST_T_RST;
+    regs_o.t_cbsy           = RST_T_CBSY;
+    regs_o.t_rcbsy          = RST_T_RCBSY;
+    regs_o.rb_wired         = RST_RB_WIRED;
+    regs_o.suspend_max      = RST_SUSPEND_MAX;
+    regs_o.resume_min       = RST_RESUME_MIN;
+    regs_o.read_pass_max    = RST_READ_PASS_MAX;
     regs_o.ring_base        = ring_base_q;
     regs_o.ring_size_log2   = ring_log2_q;
     regs_o.ring_weight      = ring_weight_q;
