@@ -18,6 +18,11 @@ PYTHON      ?= python3
 
 SV_SOURCES  := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
+# $(call timed,<command>): echoes and runs the command, then prints "time: <target> <s> s";
+# keeps the command's exit status.
+timed = echo '$(1)'; t0=$$(date +%s); $(1); rc=$$?; \
+        echo "time: $@ $$(( $$(date +%s) - t0 )) s"; exit $$rc
+
 .PHONY: all lint test elab ci clean
 all: lint test elab
 ci: lint test elab formal formal-sim
@@ -30,16 +35,19 @@ LINT_TARGETS := $(foreach c,$(CONFIGS),lint-verilator-$(c) lint-slang-$(c)) lint
 lint: $(LINT_TARGETS)
 
 lint-verilator-%:
-	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/idn_$*.f --top-module idn_top_$*
+	@$(call timed,$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/idn_$*.f \
+	  --top-module idn_top_$*)
 
 lint-slang-%:
-	$(SLANG) -f rtl/idn_$*.f --top idn_top_$* -Werror -Wno-unused-but-set-variable -q
+	@$(call timed,$(SLANG) -f rtl/idn_$*.f --top idn_top_$* -Werror \
+	  -Wno-unused-but-set-variable -q)
 
 lint-format:
-	$(VERIBLE_FMT) --flagfile=lint/verible.flags --verify --inplace $(SV_SOURCES)
+	@$(call timed,$(VERIBLE_FMT) --flagfile=lint/verible.flags --verify --inplace \
+	  $(SV_SOURCES))
 
 lint-sw:
-	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/idn_driver.c
+	@$(call timed,gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/idn_driver.c)
 
 # --------------------------------------------------------------------------------------
 # elab
@@ -48,7 +56,7 @@ elab: $(foreach c,$(CONFIGS),elab-$(c))
 
 elab-%:
 	@mkdir -p $(BUILD)
-	CONFIG=$* $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl
+	@$(call timed,CONFIG=$* $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl)
 
 # --------------------------------------------------------------------------------------
 # test: the codec bench and the top-level environment add their targets here.
@@ -58,16 +66,12 @@ include dv/top.mk
 include dv/formal/formal.mk
 include syn/syn.mk
 
-TEST_TARGETS := $(foreach c,$(CONFIGS),test-codec-$(c) test-top-$(c))
+# Every test run is its own make target (see dv/codec/codec.mk and dv/top.mk), so make -j
+# runs them side by side; make test judges exactly these runs.
+TEST_RUNS := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS))
 
-test:
-	@mkdir -p $(BUILD)/results
-	@rm -f $(BUILD)/results/*.result
-	@status=0; for t in $(TEST_TARGETS); do \
-	  $(MAKE) --no-print-directory $$t || status=1; \
-	done; \
-	$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt || status=1; \
-	exit $$status
+test: $(TEST_RUNS)
+	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(TEST_RUNS)
 
 clean:
 	rm -rf $(BUILD)

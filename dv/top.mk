@@ -1,18 +1,26 @@
 # dv/top.mk: the class-based top-level environment of Idaho-NFC on Verilator.
 #   make test-top-datacenter   build and run the top-level tests in CFG_DATACENTER
 #   make test-top-boot         the same in CFG_BOOT
-# Builds go to build/top_<config>/. Every test runs as its own process from random
-# initial state (+verilator+rand+reset+2) on a fixed seed; each prints its figures as
-# "figure: ..." lines; the target prints "N passed, N failed" and fails on any failure.
-# Results go to build/results/top_<config>.result ("top-<config>-<test> PASS|FAIL"), with
-# the logs of the figure tests beside them for dv/summarize.py.
+#   make top-<config>-<test>   one test (one make target per test, so make -j runs them side
+#                              by side on the one build of the configuration)
+# Builds go to build/top_<config>/: Verilator writes the C++ model, then a sub-make compiles
+# it in the jobs of the calling make (its -j), at TOP_OPT. Every test runs as its own
+# process from random initial state (+verilator+rand+reset+2) on a fixed seed (TOP_SEED);
+# the tests of TOP_RANDOM_TESTS also run on every seed of TOP_RANDOM_SEEDS, as
+# <test>-s<seed>. Each test prints its figures as "figure: ..." lines. Results go to
+# build/results/top-<config>-<test>.result ("top-<config>-<test> PASS|FAIL"), with the logs
+# of the figure tests beside them for dv/summarize.py; each run prints its wall time.
 # Test builds waive Verilator's lint and style warnings (make lint checks the RTL with
 # -Wall); every other warning is printed.
 
-TOP_DV_DIR   := dv/top
-TOP_SEED     ?= 1
-TOP_JOBS     ?= $(if $(JOBS),$(JOBS),4)
-TOP_ARGS     ?=
+TOP_DV_DIR       := dv/top
+TOP_SEED         ?= 1
+TOP_RANDOM_TESTS ?= random
+TOP_RANDOM_SEEDS ?= 7 13 20 25 33
+TOP_JOBS         ?= $(if $(JOBS),$(JOBS),4)
+TOP_ARGS         ?=
+# C++ optimization of the model (Verilator's default is -Os).
+TOP_OPT          ?= -O1
 
 TOP_RTL_PKGS      := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv
 TOP_RTL_UNIT_PKGS := $(filter-out $(TOP_RTL_PKGS),$(sort $(wildcard rtl/common/*_pkg.sv) \
@@ -28,9 +36,10 @@ TOP_DV_SRCS := $(addprefix $(TOP_DV_DIR)/, \
   $(TOP_DV_DIR)/idn_tb_top.sv
 TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh)
 
-TOP_VFLAGS := --binary --timing --assert --coverage-user -j $(TOP_JOBS) \
+TOP_VFLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_JOBS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps \
   -Wno-lint -Wno-style -Wno-fatal --top-module idn_tb_top -I$(TOP_DV_DIR) $(TOP_RTL_INCS)
+TOP_EXTRA_VFLAGS ?=
 
 TOP_TESTS_COMMON := ref_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
@@ -39,35 +48,60 @@ TOP_TESTS_datacenter := $(TOP_TESTS_COMMON) fig_decode_latency fig_random_4k \
   fig_read_2plane fig_program_2plane
 TOP_TESTS_boot := $(TOP_TESTS_COMMON)
 
+# Test runs of a configuration: every test on TOP_SEED, the random tests also per seed.
+top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \
+             $(addprefix $(t)-s,$(TOP_RANDOM_SEEDS)))
+TOP_RUN_NAMES = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
+
 .PHONY: test-top-datacenter test-top-boot
 .PRECIOUS: $(BUILD)/top_%/sim
 
+# $(1): build folder, $(2): extra Verilator flags. Verilates, then compiles in this make's
+# jobs; prints the wall time of both steps.
+define top_build
+@mkdir -p $(1)
+@start=$$(date +%s); \
+$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj \
+  $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_RTL_SRCS) $(TOP_DV_SRCS) \
+  > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }; \
+echo "time: verilate $(1) $$(( $$(date +%s) - start )) s"
+@start=$$(date +%s); \
+$(MAKE) --no-print-directory -C $(1)/obj -f Vidn_tb_top.mk OPT_FAST="$(TOP_OPT)" \
+  OPT_SLOW="$(TOP_OPT)" OPT_GLOBAL="$(TOP_OPT)" >> $(1)/build.log 2>&1 \
+  || { tail -40 $(1)/build.log; exit 1; }; \
+cp $(1)/obj/Vidn_tb_top $(1)/sim; \
+echo "time: compile $(1) $$(( $$(date +%s) - start )) s"
+endef
+
 $(BUILD)/top_%/sim: $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_RTL_SRCS) $(TOP_DV_SRCS) \
                     $(TOP_DV_INCS)
-	@mkdir -p $(BUILD)/top_$*
-	$(VERILATOR) $(TOP_VFLAGS) $(if $(filter boot,$*),+define+IDN_DV_BOOT) \
-	  --Mdir $(BUILD)/top_$*/obj -o ../sim \
-	  $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_RTL_SRCS) $(TOP_DV_SRCS) \
-	  > $(BUILD)/top_$*/build.log 2>&1 || { tail -40 $(BUILD)/top_$*/build.log; exit 1; }
+	$(call top_build,$(BUILD)/top_$*,$(if $(filter boot,$*),+define+IDN_DV_BOOT))
 
-test-top-datacenter test-top-boot: test-top-%: $(BUILD)/top_%/sim
-	@mkdir -p $(BUILD)/results; \
-	res=$(BUILD)/results/top_$*.result; pass=0; fail=0; : > $$res; \
-	for t in $(TOP_TESTS_$*); do \
-	  log=$(BUILD)/top_$*/$$t.log; \
-	  if $(BUILD)/top_$*/sim +TEST=$$t +verilator+rand+reset+2 \
-	      +verilator+seed+$(TOP_SEED) $(TOP_ARGS) > $$log 2>&1 && \
-	      grep -q '^TEST PASSED' $$log; then \
-	    pass=$$((pass + 1)); echo "PASS top-$* $$t"; \
-	    echo "top-$*-$$t PASS" >> $$res; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL top-$* $$t ($$log)"; \
-	    echo "top-$*-$$t FAIL" >> $$res; \
-	    grep -m 5 -E 'ERROR|Error|Assertion' $$log | sed 's/^/    /'; \
-	  fi; \
-	  if grep -q '^figure:' $$log; then \
-	    grep '^figure:' $$log; cp $$log $(BUILD)/results/top-$*-$$t.log; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+# $(1): configuration, $(2): run name (<test> or <test>-s<seed>), $(3): simulator. Writes
+# the result file; a failing test does not stop make (dv/summarize.py and test-top-<config>
+# judge the results).
+define top_run
+mkdir -p $(BUILD)/results; \
+run=$(2); test=$${run%-s[0-9]*}; seed=$(TOP_SEED); \
+if [ "$$test" != "$$run" ]; then seed=$${run##*-s}; fi; \
+log=$(BUILD)/top_$(1)/$$run.log; res=$(BUILD)/results/top-$(1)-$$run.result; \
+rm -f $$res $(BUILD)/results/top-$(1)-$$run.log; start=$$(date +%s); \
+if $(3) +TEST=$$test +verilator+rand+reset+2 +verilator+seed+$$seed $(TOP_ARGS) \
+    > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
+echo "top-$(1)-$$run $$verdict" > $$res; \
+echo "$$verdict top-$(1) $$run (seed $$seed, $$(( $$(date +%s) - start )) s, $$log)"; \
+if [ $$verdict = FAIL ]; then grep -m 5 -E 'ERROR|Error|Assertion' $$log | sed 's/^/    /'; fi; \
+if grep -q '^figure:' $$log; then \
+  grep '^figure:' $$log; cp $$log $(BUILD)/results/top-$(1)-$$run.log; \
+fi
+endef
+
+# Per configuration: one target per run and the target that checks them all.
+define top_cfg_rules
+$(call TOP_RUN_NAMES,$(1)): top-$(1)-%: $(BUILD)/top_$(1)/sim
+	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)/sim)
+
+test-top-$(1): $(call TOP_RUN_NAMES,$(1))
+	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(call TOP_RUN_NAMES,$(1))
+endef
+$(foreach c,$(CONFIGS),$(eval $(call top_cfg_rules,$(c))))
