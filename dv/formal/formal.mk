@@ -4,13 +4,16 @@
 #                         that fails, times out or ends undecided fails the target.
 #                         Outputs under build/formal/: <block>_<task>/ (sby work folders
 #                         with counterexample traces), <block>.log, <block>.csv (status of
-#                         every property), formal.result ("formal-<block>-<task> PASS|FAIL").
+#                         every property), <block>.result ("formal-<block>-<task> PASS|FAIL"),
+#                         all of them in formal.result.
 #   make formal-sim       builds and runs dv/formal/tb_<block>.sv with Verilator (the same
 #                         properties as concurrent SVA) on a fixed seed; fails on any
 #                         assertion or a missing "TEST PASSED". Outputs under
-#                         build/formal_sim/<block>/, results in formal_sim.result.
+#                         build/formal_sim/<block>/, results in <block>.result and
+#                         formal_sim.result.
 #   make formal-<block>, make formal-sim-<block>   one block.
-# Every block runs even after a failure; the failures are listed at the end.
+# Every block runs even after a failure; the failures are listed at the end. A block target
+# records its result and does not stop make; make formal and make formal-sim judge them.
 
 BUILD            ?= build
 VERILATOR        ?= verilator
@@ -44,67 +47,66 @@ FORMAL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SEED)
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_BLOCKS)) \
         $(addprefix formal-sim-,$(FORMAL_BLOCKS))
 
-formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@: > $(FORMAL_BUILD)/formal.result; status=0; \
-	for b in $(FORMAL_BLOCKS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-$$b || status=1; \
-	done; \
-	echo "formal: $$(grep -c ' PASS' $(FORMAL_BUILD)/formal.result) passed," \
-	  "$$(grep -c ' FAIL' $(FORMAL_BUILD)/formal.result) failed"; \
-	grep ' FAIL' $(FORMAL_BUILD)/formal.result || true; \
-	exit $$status
+# Every block is its own make target (make -j runs them side by side); each writes its
+# result lines to <block>.result, and the summary fails on a failure or a missing result.
+# $(1): result folder, $(2): blocks, $(3): name.
+define formal_summary
+@status=0; : > $(1)/$(3).result; \
+for b in $(2); do \
+  if [ -s $(1)/$$b.result ]; then cat $(1)/$$b.result >> $(1)/$(3).result; \
+  else echo "$(3)-$$b FAIL" >> $(1)/$(3).result; echo "$(3): $$b has no result"; fi; \
+done; \
+echo "$(3): $$(grep -c ' PASS' $(1)/$(3).result) passed," \
+  "$$(grep -c ' FAIL' $(1)/$(3).result) failed"; \
+if grep ' FAIL' $(1)/$(3).result; then status=1; fi; \
+exit $$status
+endef
 
-formal-sim:
-	@mkdir -p $(FORMAL_SIM_BUILD)
-	@: > $(FORMAL_SIM_BUILD)/formal_sim.result; status=0; \
-	for b in $(FORMAL_BLOCKS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-sim-$$b || status=1; \
-	done; \
-	echo "formal-sim: $$(grep -c ' PASS' $(FORMAL_SIM_BUILD)/formal_sim.result) passed," \
-	  "$$(grep -c ' FAIL' $(FORMAL_SIM_BUILD)/formal_sim.result) failed"; \
-	grep ' FAIL' $(FORMAL_SIM_BUILD)/formal_sim.result || true; \
-	exit $$status
+formal: $(addprefix formal-,$(FORMAL_BLOCKS))
+	$(call formal_summary,$(FORMAL_BUILD),$(FORMAL_BLOCKS),formal)
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_BLOCKS))
+	$(call formal_summary,$(FORMAL_SIM_BUILD),$(FORMAL_BLOCKS),formal_sim)
 
 # One block: every task of its .sby file. A task passes only with status PASS.
 $(addprefix formal-,$(FORMAL_BLOCKS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@prefix=$(abspath $(FORMAL_BUILD))/$*; status=0; \
-	rm -rf $$prefix $${prefix}_*; \
+	@prefix=$(abspath $(FORMAL_BUILD))/$*; start=$$(date +%s); \
+	rm -rf $$prefix $${prefix}_* $$prefix.result; \
 	echo "formal: $*"; \
 	( cd $(FORMAL_DIR) && $(SBY) -f $*.sby --prefix $$prefix ) > $$prefix.log 2>&1; \
 	( cd $(FORMAL_DIR) && $(SBY) --statusfmt csv --latest --prefix $$prefix $*.sby ) \
 	  > $$prefix.csv 2>/dev/null; \
 	tasks=$$(cd $(FORMAL_DIR) && $(SBY) --dumptasks $*.sby); \
-	test -n "$$tasks" || { echo "  no task found in $*.sby"; status=1; }; \
+	test -n "$$tasks" || { echo "  no task found in $*.sby"; \
+	  echo "formal-$* FAIL" >> $$prefix.result; }; \
 	for t in $$tasks; do \
 	  verdict=$$(cat $${prefix}_$$t/status 2>/dev/null || echo "NO STATUS"); \
 	  echo "  $$t: $$verdict"; \
 	  if [ "$${verdict%% *}" = "PASS" ]; then \
-	    echo "formal-$*-$$t PASS" >> $(FORMAL_BUILD)/formal.result; \
+	    echo "formal-$*-$$t PASS" >> $$prefix.result; \
 	  else \
-	    echo "formal-$*-$$t FAIL" >> $(FORMAL_BUILD)/formal.result; \
+	    echo "formal-$*-$$t FAIL" >> $$prefix.result; \
 	    grep -E 'failed assertion|ERROR|TIMEOUT|UNKNOWN' $${prefix}_$$t/logfile.txt \
 	      2>/dev/null | sed 's/^.*summary: */    /' | head -20; \
-	    status=1; \
 	  fi; \
 	done; \
-	exit $$status
+	echo "time: formal-$* $$(( $$(date +%s) - start )) s"
 
 # One bench: build, run on the fixed seed, require "TEST PASSED" and no error line.
 $(addprefix formal-sim-,$(FORMAL_BLOCKS)): formal-sim-%:
 	@mkdir -p $(FORMAL_SIM_BUILD)/$*
-	@out=$(FORMAL_SIM_BUILD)/$*; \
+	@out=$(FORMAL_SIM_BUILD)/$*; start=$$(date +%s); rm -f $$out.result; \
 	if $(VERILATOR) $(FORMAL_VFLAGS) --top-module tb_$* --Mdir $$out/obj -o ../sim \
 	     $(FORMAL_RTL_$*) $(FORMAL_DIR)/$*_props.sv $(FORMAL_DIR)/tb_$*.sv \
 	     > $$out/build.log 2>&1 \
 	   && $$out/sim $(FORMAL_RUN_FLAGS) > $$out/run.log 2>&1 \
 	   && grep -q '^TEST PASSED' $$out/run.log && ! grep -q '%Error' $$out/run.log; then \
-	  echo "formal-sim-$* PASS" >> $(FORMAL_SIM_BUILD)/formal_sim.result; \
+	  echo "formal-sim-$* PASS" > $(FORMAL_SIM_BUILD)/$*.result; \
 	  echo "formal-sim: $* PASS, $$(grep '^figure:' $$out/run.log)"; \
 	else \
-	  echo "formal-sim-$* FAIL" >> $(FORMAL_SIM_BUILD)/formal_sim.result; \
+	  echo "formal-sim-$* FAIL" > $(FORMAL_SIM_BUILD)/$*.result; \
 	  echo "formal-sim: $* FAIL"; \
 	  tail -n 5 $$out/build.log $$out/run.log 2>/dev/null | sed 's/^/    /'; \
-	  exit 1; \
-	fi
+	fi; \
+	echo "time: formal-sim-$* $$(( $$(date +%s) - start )) s"
