@@ -8,14 +8,19 @@ cells), ``doc/units/bufmgr.rst`` (the free list) and the handshake rules of
 ``doc/interfaces.rst``, not from the implementation.
 
 Blocks: ``idn_fifo_sync``, ``idn_stream_reg``, ``idn_rr_arb``, ``idn_wrr_arb``,
-``idn_credit_cnt`` (``rtl/common``) and ``idn_buf_freelist`` (``rtl/bufmgr``, with the
-``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it).
+``idn_credit_cnt`` (``rtl/common``), ``idn_buf_freelist`` (``rtl/bufmgr``, with the
+``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it), ``idn_buf_bank`` (the
+buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb`` and
+``idn_ram_1p``) and ``idn_sched_cam`` (the die scheduler's in-flight block CAM,
+``rtl/sched``). The PHY adapter's credit counters are instances of ``idn_credit_cnt``.
 
 Running
 -------
 
-``make formal`` runs every task of every ``dv/formal/<block>.sby``; a task that fails, times
-out (900 s per task) or ends undecided fails the target. Outputs are under
+``make formal`` runs every task of every ``dv/formal/<block>.sby``, one make target per
+block (``formal-<block>``, so ``make -j`` runs them side by side, each printing its wall
+time); a task that fails, times out (900 s per task) or ends undecided fails the target, and
+so does a block without a result. Outputs are under
 ``build/formal/``: the sby work folder of each task (``<block>_<task>/``, with
 counterexample traces as VCD), ``<block>.log``, ``<block>.csv`` (the status of every
 property, from ``sby --statusfmt csv``) and ``formal.result`` (one line
@@ -120,10 +125,39 @@ with 3-bit weights; the weights are free constants)
   ``NUM_ALLOC - 1`` grants to others; at most one release is accepted per cycle and a
   pending release is never refused after the fill.
 
+``idn_buf_bank`` (boot data width, 64 bits; tasks: 3 ports and 2 rows, 2 ports and 4 rows)
+  Assumed: rows in range; the tracked row (a free input) is constant. Proved: grants
+  one-hot, only to requesters, given whenever a port asks (the bank takes one request
+  every cycle); a port that keeps its request waits at most ``NUM_PORTS - 1`` grants to
+  others (``assert_wait_within_bound``); ``rd_valid_o`` is high exactly two cycles after a
+  granted read (a write returns nothing) and ``rd_port_o`` names the port of that read; the
+  read data of the tracked row is the data of the last write granted to it before the read
+  (``assert_read_data_is_last_write``). As the tracked row is any row, the data check covers
+  every row.
+
+``idn_sched_cam`` (boot configuration reduced to 4 tags and 8 blocks, and to 8 tags and 4
+blocks; two lookups)
+  The reference model holds the die's commands in flight indexed by tag (in flight, block,
+  preempting read, program or erase), a structure unlike the CAM's four entries. Assumed:
+  an insert goes into a free class (the die's operation, or a preempting read) with tags
+  not in flight and distinct planes; a done comes only for a tag in flight. Proved: a
+  lookup hits exactly when a command in flight has that block
+  (``assert_lookup_hits_block_in_flight``: no missing hit, which would let a later command
+  to the block overtake, and no stale hit after the done, which would hold the block back
+  for ever), ``empty_o``, ``pre_busy_o`` and ``main_pe_o`` match the model. Helper
+  invariant for the proof only (``assert_entries_map_to_model``, under ``FORMAL``): every
+  valid CAM entry is a command in flight with its block, class and kind, every command in
+  flight has its entry, and no tag is in two entries; it is proved with the properties and
+  makes them inductive (without it abc pdr left the lookup property undecided after 900 s).
+  Planted fault (a copy, not committed): entries never deleted; the proof fails
+  (``assert_lookup_hits_block_in_flight`` and three more, four cycles deep).
+
 Results
 -------
 
-``make formal`` (SymbiYosys 0.68, Yosys 0.69): 24 of 24 tasks pass.
+``make formal`` (SymbiYosys 0.68, Yosys 0.69): 31 of 31 tasks pass (the rows of
+``idn_buf_bank`` and ``idn_sched_cam`` from a run of their two targets on a loaded machine:
+339 s for ``idn_sched_cam``, 178 s for ``idn_buf_bank``).
 
 ===================== ================================ ========================== ======
 block                 task                             engine                     result
@@ -136,6 +170,9 @@ idn_wrr_arb           n3_w2, n2_w3, n4_w3              abc pdr                  
 idn_credit_cnt        max5_init3, max4_init4,          smtbmc yices, k-induction  proved
                       max7_init0
 idn_buf_freelist      boot_a3, boot_a2                 abc pdr                    proved
+idn_buf_bank          p3_r2, p2_r4                     abc pdr                    proved
+idn_sched_cam         boot_kind                        smtbmc yices, k-induction  proved
+idn_sched_cam         t4_b8, t8_b4                     abc pdr                    proved
 every block           cover                            smtbmc yices, bounded      reached
 ===================== ================================ ========================== ======
 
@@ -154,7 +191,7 @@ Counterexample found and fixed: ``idn_wrr_arb``, ``assert_burst_owner_keeps_gnt`
   moves past the owner and the count clears); every property of the three tasks is
   proved and the bench passes.
 
-``make formal-sim`` (Verilator 5.052, seed 1): 6 of 6 benches pass. Figures of the runs:
+``make formal-sim`` (Verilator 5.052, seed 1): 8 of 8 benches pass. Figures of the runs:
 
 =================== ====== ===============================================================
 bench               cycles events
@@ -169,6 +206,10 @@ tb_idn_credit_cnt   20,000 5,799 cycles at zero, 5,820 at ``MAX``, 2,586 take-an
                            a limit (``MAX`` 5, ``INIT`` 3)
 tb_idn_buf_freelist 20,000 11,558 grants, 11,551 releases, 2,900 cycles with a request and
                            no free frame (boot, 3 ports)
+tb_idn_buf_bank     20,000 2,248 cycles at the wait bound, 2,263 reads of the tracked row
+                           (3 ports, 4 rows)
+tb_idn_sched_cam    20,000 8,341 cycles with a lookup hit, 663 with four commands in
+                           flight, 1,174 inserts beside a done (16 tags, 1,024 blocks)
 =================== ====== ===============================================================
 
 Each bench has one reset under traffic (the ``idn_wrr_arb`` bench one every 2,000 cycles,

@@ -25,7 +25,7 @@ FORMAL_SEED      ?= 1
 FORMAL_JOBS      ?= $(if $(JOBS),$(JOBS),2)
 
 FORMAL_BLOCKS := idn_fifo_sync idn_stream_reg idn_rr_arb idn_wrr_arb idn_credit_cnt \
-                 idn_buf_freelist
+                 idn_buf_freelist idn_sched_cam idn_buf_bank
 
 # Design files of each block (its .sby file names the same ones).
 FORMAL_RTL_idn_fifo_sync    := rtl/common/idn_fifo_sync.sv
@@ -36,6 +36,9 @@ FORMAL_RTL_idn_credit_cnt   := rtl/common/idn_credit_cnt.sv
 FORMAL_RTL_idn_buf_freelist := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_fifo_sync.sv \
                                rtl/common/idn_rr_arb.sv rtl/common/idn_stream_arb.sv \
                                rtl/bufmgr/idn_buf_freelist.sv
+FORMAL_RTL_idn_sched_cam    := rtl/pkg/idn_cfg_pkg.sv rtl/sched/idn_sched_cam.sv
+FORMAL_RTL_idn_buf_bank     := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_rr_arb.sv \
+                               rtl/common/idn_ram_1p.sv rtl/bufmgr/idn_buf_bank.sv
 
 # The benches are built with -Wall and every warning is fatal; lint/verilator.vlt and
 # dv/formal/formal_sim.vlt hold the waivers, each with its reason.

@@ -1,0 +1,214 @@
+// idn_buf_bank_props: proof wrapper of idn_buf_bank (one bank of the sector buffer) in the
+// boot configuration with NUM_PORTS ports and ROWS rows. Keeps a reference model of the
+// bank's contract (its header and the buffer manager's unit document): grants one-hot,
+// only to requesters and given whenever a port asks (the bank takes one request every
+// cycle, so it never stalls); a port that keeps its request waits at most NUM_PORTS - 1
+// grants to others; a granted read returns two cycles later to its port, a write returns
+// nothing; the read data of the tracked row (a free input, held constant, so every row is
+// covered) is the data of the last write granted to it before the read.
+// Under FORMAL the checks are immediate assertions for Yosys read_slang; otherwise the
+// same properties are concurrent SVA for Verilator.
+module idn_buf_bank_props #(
+    parameter  int unsigned NUM_PORTS = 3,
+    parameter  int unsigned ROWS      = 2,
+    localparam int unsigned DATA_BITS = idn_cfg_pkg::CFG_BOOT.axi_data_bits,
+    localparam int unsigned ROW_BITS  = (ROWS <= 2) ? 1 : $clog2(ROWS),
+    localparam int unsigned PORT_BITS = (NUM_PORTS <= 2) ? 1 : $clog2(NUM_PORTS)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic [NUM_PORTS-1:0]                req_i,
+    input  logic [NUM_PORTS-1:0]                we_i,
+    input  logic [NUM_PORTS-1:0][ ROW_BITS-1:0] row_i,
+    input  logic [NUM_PORTS-1:0][DATA_BITS-1:0] wdata_i,
+    input  logic [ ROW_BITS-1:0]                track_row_i,
+    output logic [NUM_PORTS-1:0]                gnt_o,
+    output logic                                rd_valid_o,
+    output logic [PORT_BITS-1:0]                rd_port_o,
+    output logic [DATA_BITS-1:0]                rdata_o
+);
+
+  typedef struct packed {
+    logic                 we;
+    logic [ROW_BITS-1:0]  row;
+    logic [DATA_BITS-1:0] wdata;
+  } bank_req_t;
+
+  localparam int unsigned WAIT_BITS = $clog2(NUM_PORTS + 1);
+
+  bank_req_t head[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_head
+    assign head[p] = '{we: we_i[p], row: row_i[p], wdata: wdata_i[p]};
+  end
+
+  idn_buf_bank #(
+      .CFG       (idn_cfg_pkg::CFG_BOOT),
+      .NUM_PORTS (NUM_PORTS),
+      .ROWS      (ROWS),
+      .bank_req_t(bank_req_t)
+  ) u_dut (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (req_i),
+      .head_i    (head),
+      .gnt_o     (gnt_o),
+      .rd_valid_o(rd_valid_o),
+      .rd_port_o (rd_port_o),
+      .rdata_o   (rdata_o)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Reference model
+  // ------------------------------------------------------------------------------------
+  logic                                gnt_any;
+  logic [PORT_BITS-1:0]                gnt_port;
+  logic                                gnt_we;
+  logic [ ROW_BITS-1:0]                gnt_row;
+  logic [DATA_BITS-1:0]                gnt_wdata;
+  logic [NUM_PORTS-1:0][WAIT_BITS-1:0] wait_q;
+  logic [          1:0]                rd_pipe_q;
+  logic [          1:0][PORT_BITS-1:0] port_pipe_q;
+  logic [          1:0]                track_pipe_q;
+  logic [          1:0][DATA_BITS-1:0] data_pipe_q;
+  logic [DATA_BITS-1:0]                track_data_q;
+  logic                                track_known_q;
+  logic [ ROW_BITS-1:0]                track_row_q;
+  logic                                rows_in_range;
+  logic                                waits_in_bound;
+
+  always_comb begin
+    rows_in_range  = 1'b1;
+    waits_in_bound = 1'b1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rows_in_range &= 32'(row_i[p]) < ROWS;
+      waits_in_bound &= 32'(wait_q[p]) <= NUM_PORTS - 1;
+    end
+  end
+
+  always_comb begin
+    gnt_any   = 1'b0;
+    gnt_port  = '0;
+    gnt_we    = 1'b0;
+    gnt_row   = '0;
+    gnt_wdata = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (gnt_o[p]) begin
+        gnt_any   = 1'b1;
+        gnt_port  = PORT_BITS'(p);
+        gnt_we    = we_i[p];
+        gnt_row   = row_i[p];
+        gnt_wdata = wdata_i[p];
+      end
+    end
+  end
+
+  // Grants to others while a port keeps its request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (!req_i[p] || gnt_o[p]) begin
+          wait_q[p] <= '0;
+        end else if (gnt_any && wait_q[p] != '1) begin
+          wait_q[p] <= wait_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read return pipeline and the tracked row's data, in grant order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pipe_q     <= '0;
+      track_known_q <= 1'b0;
+    end else begin
+      rd_pipe_q <= {rd_pipe_q[0], gnt_any && !gnt_we};
+      if (gnt_any && gnt_we && gnt_row == track_row_i) begin
+        track_known_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    port_pipe_q  <= {port_pipe_q[0], gnt_port};
+    track_pipe_q <= {track_pipe_q[0], track_known_q && gnt_row == track_row_i};
+    data_pipe_q  <= {data_pipe_q[0], track_data_q};
+    track_row_q  <= track_row_i;
+    if (gnt_any && gnt_we && gnt_row == track_row_i) begin
+      track_data_q <= gnt_wdata;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Properties
+  // ------------------------------------------------------------------------------------
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume_starts_in_reset : assume (!rst_ni);
+    end else begin
+      assume_tracked_row_constant : assume (track_row_i == track_row_q);
+    end
+    if (rst_ni) begin
+      assume_row_in_range : assume (rows_in_range);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert_gnt_onehot : assert ((gnt_o & (gnt_o - 1'b1)) == '0);
+      assert_gnt_to_requester : assert ((gnt_o & ~req_i) == '0);
+      assert_gnt_when_requested : assert ((req_i == '0) || (gnt_o != '0));
+      assert_wait_within_bound : assert (waits_in_bound);
+      assert_read_returns_after_two_cycles : assert (rd_valid_o == rd_pipe_q[1]);
+      if (rd_valid_o) begin
+        assert_read_returns_to_its_port : assert (rd_port_o == port_pipe_q[1]);
+        if (track_pipe_q[1]) begin
+          assert_read_data_is_last_write : assert (rdata_o == data_pipe_q[1]);
+        end
+      end
+    end
+  end
+
+  // Reachability (cover task): the wait bound, and a read of the tracked row after a
+  // write to it.
+  always_comb begin
+    if (rst_ni) begin
+      cover_wait_at_bound : cover (32'(wait_q[0]) == NUM_PORTS - 1);
+      cover_tracked_read : cover (rd_valid_o && track_pipe_q[1]);
+    end
+  end
+`else
+  default disable iff (!rst_ni);
+
+  // Concurrent form of the properties above, for Verilator.
+  assume_tracked_row_constant :
+  assume property (@(posedge clk_i) track_row_i == track_row_q);
+  assume_row_in_range :
+  assume property (@(posedge clk_i) rows_in_range);
+  assert_gnt_onehot :
+  assert property (@(posedge clk_i) $onehot0(gnt_o));
+  assert_gnt_to_requester :
+  assert property (@(posedge clk_i) (gnt_o & ~req_i) == '0);
+  assert_gnt_when_requested :
+  assert property (@(posedge clk_i) (req_i != '0) |-> (gnt_o != '0));
+  assert_wait_within_bound :
+  assert property (@(posedge clk_i) waits_in_bound);
+  assert_read_returns_after_two_cycles :
+  assert property (@(posedge clk_i) rd_valid_o == rd_pipe_q[1]);
+  assert_read_returns_to_its_port :
+  assert property (@(posedge clk_i) rd_valid_o |-> (rd_port_o == port_pipe_q[1]));
+  assert_read_data_is_last_write :
+  assert property (@(posedge clk_i)
+    (rd_valid_o && track_pipe_q[1]) |-> (rdata_o == data_pipe_q[1]));
+`endif
+
+endmodule
