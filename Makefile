@@ -2,7 +2,9 @@
 #   make lint   Verilator -Wall and slang per configuration, Verible format check, sw check
 #   make test   self-checking codec and top-level tests (Verilator), both configurations
 #   make elab   Yosys read_slang elaboration check per configuration
+#   make coverage   line, branch and cover-point coverage over make test (dv/coverage)
 #   make formal, make formal-sim   proofs of the small control blocks (dv/formal)
+#   make mutants    one-line RTL faults against their tests (dv/mutants)
 #   make synth, make synth-units, make pnr   ASAP7 flow (syn/syn.mk, outside CI)
 # Build products go to build/.
 
@@ -18,14 +20,14 @@ PYTHON      ?= python3
 
 SV_SOURCES  := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-# $(call timed,<command>): echoes and runs the command, then prints "time: <target> <s> s";
-# keeps the command's exit status.
-timed = echo '$(1)'; t0=$$(date +%s); $(1); rc=$$?; \
+# $(call timed,<command>): runs the command, then prints "time: <target> <s> s"; keeps the
+# command's exit status.
+timed = t0=$$(date +%s); $(1); rc=$$?; \
         echo "time: $@ $$(( $$(date +%s) - t0 )) s"; exit $$rc
 
 .PHONY: all lint test elab ci clean
 all: lint test elab
-ci: lint test elab formal formal-sim
+ci: lint test elab coverage formal formal-sim mutants
 
 # --------------------------------------------------------------------------------------
 # lint
@@ -64,14 +66,16 @@ elab-%:
 include dv/codec/codec.mk
 include dv/top.mk
 include dv/formal/formal.mk
-include syn/syn.mk
-
 # Every test run is its own make target (see dv/codec/codec.mk and dv/top.mk), so make -j
 # runs them side by side; make test judges exactly these runs.
 TEST_RUNS := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS))
 
 test: $(TEST_RUNS)
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(TEST_RUNS)
+
+include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

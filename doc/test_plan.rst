@@ -53,6 +53,8 @@ types in ``idn_dv_cfg_pkg``):
 
 Every test runs from random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) on a fixed seed (``TOP_SEED``, default 1), with assertions on.
+Named seeds of the random tests (``TOP_RANDOM_TESTS``, ``random``): each also runs on seeds
+7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS`` in ``dv/top.mk``), as ``random-s<seed>``.
 Data comes from ``$urandom``; ``randomize()`` is not used. ``make test-top-datacenter`` and
 ``make test-top-boot`` build under ``build/top_<config>/`` and run the lists of
 ``dv/top.mk``.

@@ -9,7 +9,9 @@
 # the tests of TOP_RANDOM_TESTS also run on every seed of TOP_RANDOM_SEEDS, as
 # <test>-s<seed>. Each test prints its figures as "figure: ..." lines. Results go to
 # build/results/top-<config>-<test>.result ("top-<config>-<test> PASS|FAIL"), with the logs
-# of the figure tests beside them for dv/summarize.py; each run prints its wall time.
+# of the figure tests beside them for dv/summarize.py; each run prints its wall time. The
+# builds carry line, branch and covergroup coverage; each run writes
+# build/coverage/top-<config>-<test>.dat for make coverage.
 # Test builds waive Verilator's lint and style warnings (make lint checks the RTL with
 # -Wall); every other warning is printed.
 
@@ -36,7 +38,14 @@ TOP_DV_SRCS := $(addprefix $(TOP_DV_DIR)/, \
   $(TOP_DV_DIR)/idn_tb_top.sv
 TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh)
 
-TOP_VFLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_JOBS) \
+# Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
+TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
+# C++ files of the model: Verilator concatenates its output into this many compile units
+# (by default as many as its -j, which leaves a few giant units on the critical path of the
+# build); more and smaller units spread over the make jobs and need less memory each.
+TOP_GROUPS       ?= 24
+TOP_VFLAGS := --cc --exe --main --timing --assert --coverage-user $(TOP_COVERAGE) -j $(TOP_JOBS) \
+  --output-groups $(TOP_GROUPS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps \
   -Wno-lint -Wno-style -Wno-fatal --top-module idn_tb_top -I$(TOP_DV_DIR) $(TOP_RTL_INCS)
 TOP_EXTRA_VFLAGS ?=
@@ -74,7 +83,7 @@ echo "time: compile $(1) $$(( $$(date +%s) - start )) s"
 endef
 
 $(BUILD)/top_%/sim: $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_RTL_SRCS) $(TOP_DV_SRCS) \
-                    $(TOP_DV_INCS)
+                    $(TOP_DV_INCS) dv/coverage/coverage.vlt
 	$(call top_build,$(BUILD)/top_$*,$(if $(filter boot,$*),+define+IDN_DV_BOOT))
 
 # $(1): configuration, $(2): run name (<test> or <test>-s<seed>), $(3): simulator. Writes
@@ -86,7 +95,9 @@ run=$(2); test=$${run%-s[0-9]*}; seed=$(TOP_SEED); \
 if [ "$$test" != "$$run" ]; then seed=$${run##*-s}; fi; \
 log=$(BUILD)/top_$(1)/$$run.log; res=$(BUILD)/results/top-$(1)-$$run.result; \
 rm -f $$res $(BUILD)/results/top-$(1)-$$run.log; start=$$(date +%s); \
+mkdir -p $(BUILD)/coverage; rm -f $(BUILD)/coverage/top-$(1)-$$run.dat; \
 if $(3) +TEST=$$test +verilator+rand+reset+2 +verilator+seed+$$seed $(TOP_ARGS) \
+    +verilator+coverage+file+$(BUILD)/coverage/top-$(1)-$$run.dat \
     > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
 echo "top-$(1)-$$run $$verdict" > $$res; \
 echo "$$verdict top-$(1) $$run (seed $$seed, $$(( $$(date +%s) - start )) s, $$log)"; \

@@ -10,7 +10,8 @@
 # file; every test runs, each prints its wall time and writes
 # build/results/codec-<config>-<test>.result ("codec-<config>-<test> PASS|FAIL") and its
 # galois and figure lines to codec-<config>-<test>.log; test-codec-<config> fails if any
-# test failed.
+# test failed. The builds carry line and branch coverage; each run writes
+# build/coverage/codec-<config>-<test>.dat for make coverage.
 
 CODEC_VERILATOR ?= verilator
 CODEC_PYTHON    ?= $(if $(PYTHON),$(PYTHON),python3)
@@ -34,7 +35,12 @@ CODEC_VECTORS_datacenter := $(foreach t,4 17 40 72,dv/tests/cases/codec_datacent
 CODEC_VECTORS_boot       := $(foreach t,4 8,dv/tests/cases/codec_boot_t$(t).hex)
 
 # Verilator's default warnings stay fatal, for the design and the bench alike (no waiver).
-CODEC_VFLAGS := --cc --exe --main --timing --assert --timescale 1ns/100ps \
+# Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
+CODEC_COVERAGE ?= --coverage-line dv/coverage/coverage.vlt
+# C++ compile units of the model (Verilator's default is its -j: a few giant units).
+CODEC_GROUPS   ?= 24
+CODEC_VFLAGS := --cc --exe --main --timing --assert $(CODEC_COVERAGE) --timescale 1ns/100ps \
+                --output-groups $(CODEC_GROUPS) \
                 --x-assign unique --x-initial unique \
                 -j $(CODEC_BUILD_JOBS) --top-module tb_codec -Irtl/include -Idv/codec
 CODEC_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(CODEC_SEED)
@@ -45,7 +51,7 @@ CODEC_RUN_NAMES = $(foreach c,$(1),$(addprefix codec-$(c)-,$(CODEC_TESTS)))
 gen-codec-vectors:
 	$(CODEC_PYTHON) dv/codec/gen_codec_vectors.py --out dv/tests/cases
 
-$(CODEC_BUILD)/codec_%/obj/Vtb_codec: $(CODEC_RTL_FILES) $(CODEC_TB_DEPS)
+$(CODEC_BUILD)/codec_%/obj/Vtb_codec: $(CODEC_RTL_FILES) $(CODEC_TB_DEPS) dv/coverage/coverage.vlt
 	@mkdir -p $(CODEC_BUILD)/codec_$*
 	@test -f $(CODEC_RTL_TOP) || { echo "codec: $(CODEC_RTL_TOP) is missing"; exit 1; }
 	@start=$$(date +%s); \
@@ -68,10 +74,12 @@ define codec_run
 mkdir -p $(CODEC_BUILD)/results; \
 res=$(CODEC_BUILD)/results/codec-$(1)-$(2).result; sum=$(CODEC_BUILD)/results/codec-$(1)-$(2).log; \
 log=$(CODEC_BUILD)/codec_$(1)/$(2).log; rm -f $$res; : > $$sum; start=$$(date +%s); \
+mkdir -p $(CODEC_BUILD)/coverage; rm -f $(CODEC_BUILD)/coverage/codec-$(1)-$(2).dat; \
 missing=""; \
 for f in $(CODEC_VECTORS_$(1)); do test -f $$f || missing="$$missing $$f"; done; \
 if [ -n "$$missing" ]; then echo "codec: vector files missing:$$missing" > $$log; verdict=FAIL; \
-elif $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) > $$log 2>&1 \
+elif $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) \
+     +verilator+coverage+file+$(CODEC_BUILD)/coverage/codec-$(1)-$(2).dat > $$log 2>&1 \
    && grep -q "PASSED" $$log; then verdict=PASS; else verdict=FAIL; fi; \
 grep -E "^(galois|figure|beyond_t|erased|t_switch|stress|reset|latency|throughput):" $$log \
   | tee -a $$sum; \
