@@ -62,8 +62,8 @@ top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TEST
              $(addprefix $(t)-s,$(TOP_RANDOM_SEEDS)))
 TOP_RUN_NAMES = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
 
-.PHONY: test-top-datacenter test-top-boot
-.PRECIOUS: $(BUILD)/top_%/sim
+.PHONY: test-top-datacenter test-top-boot $(call TOP_RUN_NAMES,$(CONFIGS))
+.PRECIOUS: $(BUILD)/top_%/sim $(BUILD)/results/%.result
 
 # $(1): build folder, $(2): extra Verilator flags. Verilates, then compiles in this make's
 # jobs; prints the wall time of both steps.
@@ -107,10 +107,14 @@ if grep -q '^figure:' $$log; then \
 fi
 endef
 
-# Per configuration: one target per run and the target that checks them all.
+# Per configuration: one target per run (its result file, made again when the simulator
+# is rebuilt or the file is removed, so make coverage after make test runs nothing twice),
+# and the target that checks them all.
 define top_cfg_rules
-$(call TOP_RUN_NAMES,$(1)): top-$(1)-%: $(BUILD)/top_$(1)/sim
+$(BUILD)/results/top-$(1)-%.result: $(BUILD)/top_$(1)/sim
 	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)/sim)
+
+$(call TOP_RUN_NAMES,$(1)): top-$(1)-%: $(BUILD)/results/top-$(1)-%.result
 
 test-top-$(1): $(call TOP_RUN_NAMES,$(1))
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(call TOP_RUN_NAMES,$(1))

@@ -46,7 +46,9 @@ CODEC_VFLAGS := --cc --exe --main --timing --assert $(CODEC_COVERAGE) --timescal
 CODEC_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(CODEC_SEED)
 CODEC_RUN_NAMES = $(foreach c,$(1),$(addprefix codec-$(c)-,$(CODEC_TESTS)))
 
-.PHONY: test-codec-datacenter test-codec-boot gen-codec-vectors
+.PHONY: test-codec-datacenter test-codec-boot gen-codec-vectors \
+        $(call CODEC_RUN_NAMES,datacenter boot)
+.PRECIOUS: $(CODEC_BUILD)/results/%.result
 
 gen-codec-vectors:
 	$(CODEC_PYTHON) dv/codec/gen_codec_vectors.py --out dv/tests/cases
@@ -89,9 +91,13 @@ if [ $$verdict = FAIL ]; then grep -m 8 -E "ERROR|Error|FAILED|fatal|Assertion|m
 true
 endef
 
+# Per configuration: one target per test (its result file, made again when the simulator
+# is rebuilt or the file is removed), and the target that checks them all.
 define codec_cfg_rules
-$(call CODEC_RUN_NAMES,$(1)): codec-$(1)-%: $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec
+$(CODEC_BUILD)/results/codec-$(1)-%.result: $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec
 	@$$(call codec_run,$(1),$$*)
+
+$(call CODEC_RUN_NAMES,$(1)): codec-$(1)-%: $(CODEC_BUILD)/results/codec-$(1)-%.result
 
 test-codec-$(1): $(call CODEC_RUN_NAMES,$(1))
 	@$(CODEC_PYTHON) dv/summarize.py $(CODEC_BUILD)/results dv/known_failures.txt \

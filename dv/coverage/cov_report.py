@@ -114,7 +114,8 @@ def main() -> int:
     for fields, count in points:
         kind, src = fields.get("t"), fields.get("f", "")
         if kind == "covergroup":
-            bins[fields["h"]] += count
+            # Verilator names a class's covergroup type __vlAnonCG_<covergroup>.
+            bins[fields["h"].replace("__vlAnonCG_", "")] += count
             continue
         if "rtl/" not in src:
             continue
