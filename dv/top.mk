@@ -43,7 +43,7 @@ TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
 # C++ files of the model: Verilator concatenates its output into this many compile units
 # (by default as many as its -j, which leaves a few giant units on the critical path of the
 # build); more and smaller units spread over the make jobs and need less memory each.
-TOP_GROUPS       ?= 24
+TOP_GROUPS       ?= 8
 TOP_VFLAGS := --cc --exe --main --timing --assert --coverage-user $(TOP_COVERAGE) -j $(TOP_JOBS) \
   --output-groups $(TOP_GROUPS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps \

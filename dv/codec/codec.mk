@@ -38,7 +38,7 @@ CODEC_VECTORS_boot       := $(foreach t,4 8,dv/tests/cases/codec_boot_t$(t).hex)
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 CODEC_COVERAGE ?= --coverage-line dv/coverage/coverage.vlt
 # C++ compile units of the model (Verilator's default is its -j: a few giant units).
-CODEC_GROUPS   ?= 24
+CODEC_GROUPS   ?= 8
 CODEC_VFLAGS := --cc --exe --main --timing --assert $(CODEC_COVERAGE) --timescale 1ns/100ps \
                 --output-groups $(CODEC_GROUPS) \
                 --x-assign unique --x-initial unique \
