@@ -1,5 +1,6 @@
 // idn_dv_binds: binds the protocol checkers to every instance of the environment's
-// interfaces.
+// interfaces, and the resource probe to the buffer manager (free frames) and the tag
+// table (busy tags).
 module idn_dv_binds;
 endmodule
 
@@ -23,4 +24,22 @@ bind idn_phy_if idn_phy_checker u_phy_checker (
     .tx_valid_i(tx_valid),
     .tx_i      (tx),
     .credit_i  (credit)
+);
+
+bind idn_bufmgr idn_dv_res_probe u_dv_frame_probe (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .free_frames_i        (32'(free_frames_o)),
+    .free_frames_present_i(1'b1),
+    .tags_busy_i          ('0),
+    .tags_present_i       (1'b0)
+);
+
+bind idn_fe_tagtab idn_dv_res_probe u_dv_tag_probe (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .free_frames_i        ('0),
+    .free_frames_present_i(1'b0),
+    .tags_busy_i          (256'(busy_o)),
+    .tags_present_i       (1'b1)
 );

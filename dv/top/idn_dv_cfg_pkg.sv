@@ -38,6 +38,15 @@ package idn_dv_cfg_pkg;
   localparam int unsigned GF_POLY = CFG.gf_poly;
   localparam int unsigned MAX_PAR_BITS = 1024;  // parity register width of the model
 
+  localparam int unsigned NUM_FRAMES = idn_cfg_pkg::num_frames(CFG);
+
+  // Resource state of the design, copied each cycle by idn_dv_res_probe (bound into the
+  // buffer manager and the tag table); the probe_*_seen flags say the copy is live.
+  int unsigned probe_free_frames;
+  bit probe_free_seen;
+  logic [255:0] probe_tags_busy;
+  bit probe_tags_seen;
+
   function automatic int unsigned cw_bytes(input int unsigned t);
     return idn_cfg_pkg::codeword_bytes(CFG, t);
   endfunction

@@ -3,27 +3,38 @@
 // scoreboard and coverage. Runs the agents, drives the resets, keeps the cycle watchdog
 // that fails a hung test, and offers the backdoor preload and fault-injection helpers
 // the tests use. Every helper that changes the dies also tells the reference model.
+// Sets the PHY receive-timing knobs (split groups, pauses, the pair mode that makes two
+// channels deliver data-out in the same cycles) and checks at the end of every test that
+// every buffer frame is back in the free list and no tag is busy in the tag table.
 class idn_env;
   virtual idn_clkrst_if cr_vif;
   virtual idn_axi_if    axi_vif;
   virtual idn_apb_if    apb_vif;
   virtual idn_irq_if    irq_vif;
-  virtual idn_phy_if    phy_vif        [  NUM_CH];
+  virtual idn_phy_if    phy_vif             [  NUM_CH];
 
   idn_host_mem          mem;
   idn_axi_slave         axi;
   idn_apb_driver        apb;
   idn_nand_timing       tm;
-  idn_phy_model         phy            [  NUM_CH];
-  idn_nand_die          dies           [NUM_DIES];
+  idn_phy_model         phy                 [  NUM_CH];
+  idn_nand_die          dies                [NUM_DIES];
   idn_ref_model         model;
   idn_coverage          cov;
   idn_scoreboard        sb;
   idn_fw_driver         fw;
 
   longint unsigned      cycle;
-  longint unsigned      max_cycles                 = 200000;
+  longint unsigned      max_cycles                      = 200000;
   bit                   watchdog_fired;
+
+  // Receive pair mode: channel 2k and 2k+1 hold due bytes (at most rx_pair_hold_max cycles)
+  // until the partner has bytes due too.
+  bit                   rx_pair_mode;
+  int unsigned          rx_pair_hold_max                = 24;
+  int unsigned          rx_pair_held        [  NUM_CH];
+  longint unsigned      rx_pair_both_cycles;
+  int unsigned          settle_cycles                   = 4000;
 
   function new(virtual idn_clkrst_if cr_i, virtual idn_axi_if axi_i, virtual idn_apb_if apb_i,
                virtual idn_irq_if irq_i, virtual idn_phy_if phy_i[NUM_CH]);
@@ -112,6 +123,29 @@ class idn_env;
   function void inject_stuck(int unsigned die);
     dies[die].stuck_next = 1;
     model.stuck[die] = 1;
+  endfunction
+
+  // The die drives no byte from its next status read (70h or 78h) until reset.
+  function void inject_silent_status(int unsigned die);
+    dies[die].silent_status_next = 1;
+    model.stuck[die] = 1;
+  endfunction
+
+  // The die stops driving after after_bytes bytes of its next data-out, until reset.
+  function void inject_stop_dout(int unsigned die, int unsigned after_bytes);
+    dies[die].arm_stop_dout(after_bytes);
+    model.stuck[die] = 1;
+  endfunction
+
+  // Receive-timing knobs of every PHY model.
+  function void set_rx_timing(int unsigned split_pct, int unsigned pause_pct, bit pair_mode,
+                              int unsigned pause_max = 6);
+    foreach (phy[c]) begin
+      phy[c].rx_split_pct = split_pct;
+      phy[c].rx_pause_pct = pause_pct;
+      phy[c].rx_pause_max = (pause_max == 0) ? 1 : pause_max;
+    end
+    rx_pair_mode = pair_mode;
   endfunction
 
   // Backdoor preload of a page with the model's own encoding of random data (t per page).
@@ -227,11 +261,94 @@ class idn_env;
     forever begin
       @(negedge cr_vif.clk);
       count_cycle();
+      pair_holds();
       foreach (phy[c]) phy[c].drive_cycle();
+      pair_count();
       #1;
       foreach (phy[c]) phy[c].sample_cycle();
     end
   endtask
+
+  // Pair mode: hold a channel's due bytes while its partner has none, for a bounded time.
+  function void pair_holds();
+    foreach (phy[c]) begin
+      int unsigned mate;
+      bit due;
+      mate = c ^ 1;
+      due = phy[c].rxq.size() != 0 && phy[c].rxq[0].due <= phy[c].cycle + 1;
+      phy[c].rx_hold = 0;
+      if (!rx_pair_mode || mate >= NUM_CH || !due) begin
+        rx_pair_held[c] = 0;
+        continue;
+      end
+      if (!(phy[mate].rxq.size() != 0 && phy[mate].rxq[0].due <= phy[mate].cycle + 1) &&
+          rx_pair_held[c] < rx_pair_hold_max) begin
+        phy[c].rx_hold = 1;
+        rx_pair_held[c]++;
+      end else begin
+        rx_pair_held[c] = 0;
+      end
+    end
+  endfunction
+
+  function void pair_count();
+    for (int unsigned c = 0; c + 1 < NUM_CH; c += 2)
+    if (phy[c].rx_delivered && phy[c+1].rx_delivered) rx_pair_both_cycles++;
+  endfunction
+
+  // End state: every frame in the free list, no tag busy. The completion is written
+  // before the last frame may be returned, so the check waits a bounded settle time.
+  task check_resources(string what = "at the end of the test");
+    int unsigned n;
+    n = 0;
+    while (n < settle_cycles && !(idn_dv_cfg_pkg::probe_free_seen &&
+           idn_dv_cfg_pkg::probe_tags_seen &&
+           idn_dv_cfg_pkg::probe_free_frames == NUM_FRAMES &&
+           idn_dv_cfg_pkg::probe_tags_busy == '0)) begin
+      @(negedge cr_vif.clk);
+      n++;
+    end
+    if (!idn_dv_cfg_pkg::probe_free_seen || !idn_dv_cfg_pkg::probe_tags_seen) begin
+      idn_dv_log::error($sformatf(
+                        "resources: probe not live %s (frames %0d, tags %0d)",
+                        what,
+                        idn_dv_cfg_pkg::probe_free_seen,
+                        idn_dv_cfg_pkg::probe_tags_seen
+                        ));
+      return;
+    end
+    idn_dv_log::info($sformatf(
+                     "resources: %0d of %0d frames free, %0d tags busy %s",
+                     idn_dv_cfg_pkg::probe_free_frames,
+                     NUM_FRAMES,
+                     $countones(
+                         idn_dv_cfg_pkg::probe_tags_busy
+                     ),
+                     what
+                     ));
+    if (idn_dv_cfg_pkg::probe_free_frames != NUM_FRAMES)
+      idn_dv_log::error($sformatf(
+                        "resources: %0d of %0d frames free %s (%0d leaked)",
+                        idn_dv_cfg_pkg::probe_free_frames,
+                        NUM_FRAMES,
+                        what,
+                        NUM_FRAMES - idn_dv_cfg_pkg::probe_free_frames
+                        ));
+    if (idn_dv_cfg_pkg::probe_tags_busy != '0)
+      idn_dv_log::error($sformatf(
+                        "resources: %0d tags still busy in the tag table %s (%h)",
+                        $countones(
+                            idn_dv_cfg_pkg::probe_tags_busy
+                        ),
+                        what,
+                        idn_dv_cfg_pkg::probe_tags_busy
+                        ));
+  endtask
+
+  function int unsigned frames_leaked();
+    return idn_dv_cfg_pkg::probe_free_frames >= NUM_FRAMES ? 0 :
+        NUM_FRAMES - idn_dv_cfg_pkg::probe_free_frames;
+  endfunction
 
   // The core cycle count and the watchdog, once per core cycle.
   function void count_cycle();

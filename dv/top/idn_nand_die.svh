@@ -1,21 +1,37 @@
 // idn_nand_die: behavioural model of one NAND die behind the PHY model. Sparse page array
 // (a page is page_sectors * slot_bytes bytes, erased bytes read 0xFF), page and cache
-// registers per plane, busy timers for tR, tPROG, tBERS, reset, cache transfer, dummy
-// busy, feature busy and suspend, R/B, and the ONFI status register (RDY bit 6, ARDY bit 5,
-// FAIL bit 0). Commands: page read 00h-30h, two-plane read 00h-32h / 00h-30h, cache read
-// 31h / 3Fh, change read column 05h-E0h and 06h-E0h, program 80h-10h, two-plane 80h-11h /
-// 80h-10h, cache program 15h, change write column 85h, erase 60h-D0h and 60h-D1h-60h-D0h,
-// reset FFh, read ID 90h, status 70h, set and get features EFh/EEh (every feature write is
-// logged), suspend and resume with opcodes the test chooses. Faults: bit flips per page
-// applied to the stored bytes as the array reads them (optionally on the first read only),
-// program and erase status failures, and a stuck-busy die that stays busy until reset.
-// A command other than status, reset or suspend while the die is busy is an error.
+// registers per plane, busy timers for tR, tPROG, tBERS, reset, cache read and cache program
+// busy, dummy busy, feature busy and suspend, R/B, and the ONFI status register (RDY bit 6,
+// ARDY bit 5, FAILC bit 1, FAIL bit 0), kept per plane for read status enhanced.
+// Commands: page read 00h-30h, two-plane read 00h-32h / 00h-30h, sequential cache read 31h,
+// random cache read 00h-address-31h, last cache read 3Fh, change read column 05h-E0h and
+// 06h-E0h, program 80h-10h, two-plane 80h-11h / 80h-10h, cache program 80h-15h (the last page
+// 10h), change write column 85h, erase 60h-D0h and 60h-D1h-60h-D0h, reset FFh, read ID 90h,
+// status 70h, read status enhanced 78h with a three-cycle row address, set and get features
+// EFh/EEh (every feature write is logged), suspend and resume with opcodes the test chooses.
+// ONFI rules checked: a command other than status, reset or suspend while the die is busy;
+// while a cache read runs in the array only status, column changes, the next cache read,
+// 3Fh, a random cache read and reset; while a cache program runs only status, the next 80h
+// and reset; a sequential cache read past the block's last page; 31h or 3Fh with no page
+// read open; 78h read without its three address cycles.
+// Faults: bit flips per page applied to the stored bytes as the array reads them
+// (optionally on the first read only), program and erase status failures per row (so per
+// plane), a stuck-busy die that stays busy until reset, a die that goes silent at its next
+// status read, and a die that stops after a given number of bytes of its next data-out;
+// a silent die drives no byte on any read strobe until reset.
 class idn_nand_die;
   typedef struct {
     int unsigned col;
     int unsigned bitn;
     bit          first_only;
   } flip_t;
+
+  // The last program or erase that ended on a row (program) or block (erase): how many
+  // planes it had and which of them failed.
+  typedef struct {
+    int unsigned planes;
+    bit [1:0]    fail_mask;
+  } op_rec_t;
 
   typedef struct {
     byte unsigned    addr;
@@ -34,6 +50,7 @@ class idn_nand_die;
     OUT_NONE,
     OUT_DATA,
     OUT_STATUS,
+    OUT_STATUS_ENH,
     OUT_ID,
     OUT_FEAT
   } out_mode_e;
@@ -44,13 +61,20 @@ class idn_nand_die;
   bit prog_fail_rows[int unsigned];
   bit erase_fail_blocks[int unsigned];
   bit stuck_next;
+  op_rec_t prog_log[int unsigned];
+  op_rec_t erase_log[int unsigned];
+  bit silent_status_next;  // go silent at the next status read
+  int stop_dout_after = -1;  // go silent after this many bytes of the next data-out
+  bit silent;  // drives no byte on a read strobe until reset
+  int unsigned dout_phase_bytes;
 
   // Timings in core cycles.
   int unsigned t_r = 300;
   int unsigned t_prog = 800;
   int unsigned t_bers = 1500;
   int unsigned t_rst = 40;
-  int unsigned t_cbsy = 20;
+  int unsigned t_cbsy = 20;  // cache program busy (15h)
+  int unsigned t_rcbsy = 20;  // cache read busy (31h, 3Fh)
   int unsigned t_dbsy = 8;
   int unsigned t_feat = 12;
   int unsigned t_susp = 30;
@@ -70,6 +94,12 @@ class idn_nand_die;
   bit became_ready;
   bit fail_bit;
   bit failc_bit;
+  bit plane_fail[2];
+  bit plane_failc[2];
+  bit arr_cache_prog;  // the running program was confirmed with 15h
+  bit cprog_pending;  // a cache program confirm waits for the running program
+  bit cprog_last;  // the waiting confirm was 10h
+  int unsigned cprog_rows[$];
   int unsigned arr_rows[$];
   int unsigned cache_pending_rows[$];
   bit cache_pending;
@@ -103,11 +133,15 @@ class idn_nand_die;
   logic [31:0] features[byte unsigned];
   feat_rec_t feat_log[$];
   bit feat_last_param;
+  bit enh_addr_open;  // 78h taken, collecting its row address
+  byte unsigned enh_addr[$];
+  int unsigned enh_plane;
 
   // Statistics for coverage and checks.
   int unsigned n_read, n_read_2plane, n_cache_seq, n_cache_end, n_prog, n_prog_2plane, n_prog_cache;
   int unsigned n_erase, n_erase_2plane, n_reset, n_suspend, n_resume, n_chg_rcol, n_chg_wcol;
   int unsigned n_flips_applied, n_prog_fail, n_erase_fail, n_status_polls, n_get_feat;
+  int unsigned n_cache_random, n_status_enh, n_prog_cache_overlap, n_silenced, n_rule_errors;
 
   function new(int unsigned gid_i);
     gid   = gid_i;
@@ -149,6 +183,20 @@ class idn_nand_die;
     sr[SR_FAILC] = failc_bit;
     sr[SR_WP_N] = 1'b1;
     return sr;
+  endfunction
+
+  // Read status enhanced: ready bits of the die, FAIL and FAILC of the addressed plane.
+  function byte unsigned status_enh(int unsigned p);
+    byte unsigned sr;
+    sr = status();
+    sr[SR_FAIL] = plane_fail[p];
+    sr[SR_FAILC] = plane_failc[p];
+    return sr;
+  endfunction
+
+  function void rule_error(string msg);
+    n_rule_errors++;
+    idn_dv_log::error($sformatf("%s: ONFI rule: %s", name(), msg));
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -219,12 +267,15 @@ class idn_nand_die;
       end
       ARR_PROG: begin
         bit any_fail;
+        bit pf[2];
         any_fail = 0;
+        pf = '{0, 0};
         foreach (arr_rows[i]) begin
           int unsigned r;
           r = arr_rows[i];
           if (prog_fail_rows.exists(r)) begin
             any_fail = 1;
+            pf[row_plane(r)] = 1;
             prog_fail_rows.delete(r);
             n_prog_fail++;
           end else begin
@@ -232,17 +283,20 @@ class idn_nand_die;
           end
           prog_data.delete(r);
         end
-        failc_bit = fail_bit;
-        fail_bit  = any_fail;
+        set_fail(any_fail, pf);
+        log_op(prog_log, 0, pf);
       end
       ARR_ERASE: begin
         bit any_fail;
+        bit pf[2];
         any_fail = 0;
+        pf = '{0, 0};
         foreach (arr_rows[i]) begin
           int unsigned blk;
           blk = row_block(arr_rows[i]);
           if (erase_fail_blocks.exists(blk)) begin
-            any_fail = 1;
+            any_fail  = 1;
+            pf[blk&1] = 1;
             erase_fail_blocks.delete(blk);
             n_erase_fail++;
           end else begin
@@ -253,13 +307,31 @@ class idn_nand_die;
             end
           end
         end
-        failc_bit = fail_bit;
-        fail_bit  = any_fail;
+        set_fail(any_fail, pf);
+        log_op(erase_log, 1, pf);
       end
       default: ;
     endcase
     arr_op = ARR_NONE;
+    arr_cache_prog = 0;
     arr_rows.delete();
+  endfunction
+
+  function void log_op(ref op_rec_t log[int unsigned], input bit by_block, input bit pf[2]);
+    op_rec_t r;
+    r.planes = arr_rows.size();
+    r.fail_mask = {pf[1], pf[0]};
+    foreach (arr_rows[i]) log[by_block?row_block(arr_rows[i]) : arr_rows[i]] = r;
+  endfunction
+
+  // FAIL of the operation that just ended, FAILC of the one before, per plane as well.
+  function void set_fail(bit any_fail, bit pf[2]);
+    failc_bit = fail_bit;
+    fail_bit  = any_fail;
+    for (int p = 0; p < 2; p++) begin
+      plane_failc[p] = plane_fail[p];
+      plane_fail[p]  = pf[p];
+    end
   endfunction
 
   // Cache transfer: page register to cache register for the rows last read.
@@ -277,7 +349,7 @@ class idn_nand_die;
   function void start_cache(int unsigned next_rows[$], bit last);
     cache_transfer();
     preg_valid = 0;
-    io_until   = now + t_cbsy;
+    io_until   = now + t_rcbsy;
     if (!last) begin
       start_array(ARR_READ, t_r, next_rows);
     end
@@ -300,8 +372,12 @@ class idn_nand_die;
         start_cache(cache_pending_rows, cache_pending_last);
       end
       io_wait_array = 0;
+      if (cprog_pending) begin
+        cprog_pending = 0;
+        start_program(cprog_rows, cprog_last);
+      end
     end
-    rdy_q = !io_wait_array && !cache_pending && now >= io_until;
+    rdy_q = !io_wait_array && !cache_pending && !cprog_pending && now >= io_until;
     if (rdy_q && !was_rdy) begin
       ready_at = now;
       became_ready = 1;
@@ -351,9 +427,43 @@ class idn_nand_die;
   endfunction
 
   function bit allowed_while_busy(byte unsigned c);
-    if (c == 8'h70 || c == 8'hFF) return 1;
+    if (c == 8'h70 || c == 8'h78 || c == 8'hFF) return 1;
     if (suspend_defined && c == suspend_opc) return 1;
     return 0;
+  endfunction
+
+  // Program of rows confirmed by 10h (last: busy until the array is done) or 15h (cache:
+  // ready again after tCBSY while the array programs).
+  function void start_program(const ref int unsigned rows[$], input bit last);
+    start_array(ARR_PROG, t_prog, rows);
+    arr_cache_prog = !last;
+    if (last) begin
+      io_wait_array = 1;
+    end else begin
+      io_wait_array = 0;
+      io_until = now + t_cbsy;
+    end
+    rdy_q = 0;
+  endfunction
+
+  // Commands a ready die accepts while its array still runs a cache operation.
+  function bit array_cmd_ok(byte unsigned c);
+    if (arr_op == ARR_READ) begin
+      if (c inside {8'h70, 8'h78, 8'h00, 8'h05, 8'h06, 8'hE0, 8'h31, 8'h3F, 8'h32, 8'hFF}) return 1;
+      rule_error($sformatf("command %h while a cache read runs in the array", c));
+      return 0;
+    end
+    if (arr_op == ARR_PROG) begin
+      if (!arr_cache_prog && !(c inside {8'h70, 8'h78, 8'hFF})) begin
+        rule_error($sformatf("command %h while a program runs in the array", c));
+        return 0;
+      end
+      if (c inside {8'h70, 8'h78, 8'h80, 8'h85, 8'h10, 8'h11, 8'h15, 8'hFF}) return 1;
+      if (suspend_defined && c == suspend_opc) return 1;
+      rule_error($sformatf("command %h while a cache program runs in the array", c));
+      return 0;
+    end
+    return 1;
   endfunction
 
   function void cmd(byte unsigned c);
@@ -361,7 +471,9 @@ class idn_nand_die;
       idn_dv_log::error($sformatf("%s: command %h while busy", name(), c));
       return;
     end
-    if (c != 8'h70) feat_last_param = 0;
+    if (c != 8'h70 && c != 8'h78) feat_last_param = 0;
+    if (c != 8'h78) enh_addr_open = 0;
+    if (rdy_q && !array_cmd_ok(c)) return;
     case (c)
       8'hFF: begin
         int unsigned none[$];
@@ -369,11 +481,16 @@ class idn_nand_die;
         stuck = 0;
         suspended = 0;
         cache_pending = 0;
+        cprog_pending = 0;
+        arr_cache_prog = 0;
+        silent = 0;
         queued_rows.delete();
         prog_data.delete();
         prog_open = '{0, 0};
         fail_bit = 0;
         failc_bit = 0;
+        plane_fail = '{0, 0};
+        plane_failc = '{0, 0};
         out_mode = OUT_NONE;
         arr_op = ARR_NONE;
         start_array(ARR_RESET, t_rst, none);
@@ -384,6 +501,14 @@ class idn_nand_die;
         out_mode = OUT_STATUS;
         n_status_polls++;
         return;  // status does not disturb a command sequence in progress
+      end
+      8'h78: begin
+        out_mode = OUT_NONE;
+        enh_addr_open = 1;
+        enh_addr.delete();
+        n_status_polls++;
+        n_status_enh++;
+        return;  // nor does read status enhanced; its address cycles are its own
       end
       8'h00, 8'h05, 8'h06, 8'h60, 8'h90, 8'hEF, 8'hEE: ;
       8'h30, 8'h32: begin
@@ -415,14 +540,27 @@ class idn_nand_die;
         last = (c == 8'h3F);
         if (c == 8'h31) begin
           if (addr.size() == 5 && cur_cmd == 8'h00) begin
+            if (!row_ok(addr_row(2))) return;
             rows = queued_rows;
             rows.push_back(addr_row(2));
             queued_rows.delete();
+            n_cache_random++;
           end else if (addr.size() == 0) begin
             foreach (preg_rows[i]) rows.push_back(preg_rows[i] + 1);
             if (arr_op == ARR_READ) begin
               rows.delete();
               foreach (arr_rows[i]) rows.push_back(arr_rows[i] + 1);
+            end
+            foreach (rows[i]) begin
+              if (row_page(rows[i]) == 0 || row_page(rows[i]) >= CFG.pages_per_block) begin
+                rule_error($sformatf(
+                           "sequential cache read 31h past the last page of block %0d",
+                           row_block(
+                               rows[i] - 1
+                           )
+                           ));
+                return;
+              end
             end
           end else begin
             idn_dv_log::error($sformatf(
@@ -435,7 +573,7 @@ class idn_nand_die;
           n_cache_end++;
         end
         if (!preg_valid && arr_op != ARR_READ) begin
-          idn_dv_log::error($sformatf("%s: cache read %h without a page read before", name(), c));
+          rule_error($sformatf("cache read %h without a page read before", c));
           return;
         end
         if (arr_op == ARR_READ) begin
@@ -488,9 +626,16 @@ class idn_nand_die;
           if (c == 8'h15) n_prog_cache++;
           n_prog++;
           queued_rows.delete();
-          start_array(ARR_PROG, t_prog, rows);
-          io_wait_array = 1;
           rdy_q = 0;
+          if (arr_op == ARR_PROG) begin
+            // The page waits in the cache register until the running program ends.
+            n_prog_cache_overlap++;
+            cprog_pending = 1;
+            cprog_rows = rows;
+            cprog_last = (c == 8'h10);
+          end else begin
+            start_program(rows, c == 8'h10);
+          end
         end
       end
       8'hD0, 8'hD1: begin
@@ -559,6 +704,18 @@ class idn_nand_die;
   endfunction
 
   function void address(byte unsigned a);
+    if (enh_addr_open) begin
+      enh_addr.push_back(a);
+      if (enh_addr.size() == 3) begin
+        int unsigned row;
+        row = enh_addr[0] | (int'(enh_addr[1]) << 8) | (int'(enh_addr[2]) << 16);
+        enh_addr_open = 0;
+        void'(row_ok(row));
+        enh_plane = row_plane(row);
+        out_mode  = OUT_STATUS_ENH;
+      end
+      return;
+    end
     if (!rdy_q) begin
       idn_dv_log::error($sformatf("%s: address cycle while busy", name()));
       return;
@@ -636,15 +793,48 @@ class idn_nand_die;
     end
   endfunction
 
+  function bit is_status_mode();
+    return out_mode == OUT_STATUS || out_mode == OUT_STATUS_ENH;
+  endfunction
+
+  // One read strobe. Returns 0 when the die drives no byte (a silent die, or one that
+  // stopped in its data-out); v is then undefined.
+  function bit drive_out(output byte unsigned v);
+    bit status_read;
+    v = 8'h00;
+    if (enh_addr_open) begin
+      rule_error($sformatf("78h read with %0d of its 3 address cycles", enh_addr.size()));
+      enh_addr_open = 0;
+    end
+    if (cur_cmd == 8'h00 && addr.size() == 0 && is_status_mode()) out_mode = OUT_DATA;
+    status_read = is_status_mode();
+    if (status_read && silent_status_next) begin
+      silent_status_next = 0;
+      silent = 1;
+      n_silenced++;
+    end
+    if (out_mode == OUT_DATA && !status_read && stop_dout_after >= 0) begin
+      if (dout_phase_bytes >= stop_dout_after) begin
+        stop_dout_after = -1;
+        silent = 1;
+        n_silenced++;
+      end
+    end
+    if (silent) return 0;
+    if (out_mode == OUT_DATA) dout_phase_bytes++;
+    v = data_out();
+    return 1;
+  endfunction
+
   function byte unsigned data_out();
     byte unsigned v;
-    if (!rdy_q && out_mode != OUT_STATUS) begin
+    if (!rdy_q && !is_status_mode()) begin
       idn_dv_log::error($sformatf("%s: read strobe while busy", name()));
       return 8'h00;
     end
-    if (cur_cmd == 8'h00 && addr.size() == 0 && out_mode == OUT_STATUS) out_mode = OUT_DATA;
     case (out_mode)
       OUT_STATUS: v = status();
+      OUT_STATUS_ENH: v = status_enh(enh_plane);
       OUT_DATA: begin
         if (col >= PAGE_BYTES) begin
           idn_dv_log::error($sformatf("%s: data read past the page (column %0d)", name(), col));
@@ -677,11 +867,21 @@ class idn_nand_die;
     return out_mode == OUT_DATA || (cur_cmd == 8'h00 && addr.size() == 0);
   endfunction
 
+  // Arm the fault so that it hits the next data-out phase from its first byte count.
+  function void arm_stop_dout(int unsigned after_bytes);
+    stop_dout_after  = after_bytes;
+    dout_phase_bytes = 0;
+  endfunction
+
   function void hard_reset();
     arr_op = ARR_NONE;
     stuck = 0;
+    silent = 0;
     suspended = 0;
     cache_pending = 0;
+    cprog_pending = 0;
+    arr_cache_prog = 0;
+    enh_addr_open = 0;
     io_wait_array = 0;
     io_until = 0;
     rdy_q = 1;

@@ -2,8 +2,13 @@
 // FIFO of phy_tx_credits entries, plays exactly one entry per core cycle (idle cycles
 // keep the bus idle with the last CE), returns one credit per played entry, decodes each
 // entry into command, address and data cycles for the die selected by CE, returns read
-// bytes a fixed rx_latency cycles after the entry is played (packed from beat 0, valid per
-// byte), and drives R/B. Checks every timing register as a minimum, in played cycles:
+// bytes rx_latency cycles after the entry is played (packed from beat 0, valid per byte,
+// in request order), and drives R/B. Receive-timing knobs the tests set: rx_split_pct
+// splits the bytes due in a cycle over two or more cycles, rx_pause_pct inserts pauses of
+// 1..rx_pause_max cycles inside a data phase, and the environment's pair mode holds the
+// bytes of one channel (bounded) until its partner channel delivers in the same cycle;
+// bytes held back drain at up to four per cycle, in order. A byte a silent die does not
+// drive is never returned. Checks every timing register as a minimum, in played cycles:
 // t_wc between command/address cycles, t_adl from the last address to data in, t_whr from
 // a command to its first read strobe, t_rhw from the last read strobe to the next command,
 // t_wb from a confirm to the first status poll, t_ccs from a change-column confirm (or the
@@ -12,8 +17,8 @@
 class idn_phy_model;
   typedef struct {
     longint unsigned due;
-    phy_rx_t         rx;
-  } rx_item_t;
+    byte unsigned    dq;
+  } rx_byte_t;
 
   typedef struct {
     int unsigned     die;
@@ -25,48 +30,59 @@ class idn_phy_model;
 
   localparam real CORE_PERIOD_PS = 2500.0;
 
-  virtual idn_phy_if                   vif;
-  int unsigned                         ch;
-  int                                  trace_ch;
-  idn_nand_die                         dies                     [DIES_PER_CH];
-  idn_nand_timing                      tm;
-  int unsigned                         rx_latency                              = 3;
+  virtual idn_phy_if vif;
+  int unsigned ch;
+  int trace_ch;
+  idn_nand_die dies[DIES_PER_CH];
+  idn_nand_timing tm;
+  int unsigned rx_latency = 3;
 
-  longint unsigned                     cycle;
-  phy_tx_t                             fifo                     [          $];
-  rx_item_t                            rxq                      [          $];
-  bit                                  s_valid;
-  phy_tx_t                             s_tx;
-  logic              [DIES_PER_CH-1:0] last_ce;
+  longint unsigned cycle;
+  phy_tx_t fifo[$];
+  rx_byte_t rxq[$];
+  bit s_valid;
+  phy_tx_t s_tx;
+  logic [DIES_PER_CH-1:0] last_ce;
 
   // Timing references, in played cycles; -1 when not armed.
-  longint                              last_ca;
-  longint                              last_re;
-  longint                              cmd_at                   [DIES_PER_CH];
-  bit                                  whr_armed                [DIES_PER_CH];
-  longint                              addr_at                  [DIES_PER_CH];
-  bit                                  din_armed                [DIES_PER_CH];
-  byte unsigned                        addr_cmd                 [DIES_PER_CH];
-  longint                              confirm_at               [DIES_PER_CH];
-  bit                                  wb_armed                 [DIES_PER_CH];
-  longint                              ccs_at                   [DIES_PER_CH];
-  bit                                  ccs_armed                [DIES_PER_CH];
-  longint                              feat_at                  [DIES_PER_CH];
-  bit                                  feat_armed               [DIES_PER_CH];
-  bit                                  rr_armed                 [DIES_PER_CH];
-  int unsigned                         timing_errors;
+  longint last_ca;
+  longint last_re;
+  longint cmd_at[DIES_PER_CH];
+  bit whr_armed[DIES_PER_CH];
+  longint addr_at[DIES_PER_CH];
+  bit din_armed[DIES_PER_CH];
+  byte unsigned addr_cmd[DIES_PER_CH];
+  longint confirm_at[DIES_PER_CH];
+  bit wb_armed[DIES_PER_CH];
+  longint ccs_at[DIES_PER_CH];
+  bit ccs_armed[DIES_PER_CH];
+  longint feat_at[DIES_PER_CH];
+  bit feat_armed[DIES_PER_CH];
+  bit rr_armed[DIES_PER_CH];
+  int unsigned timing_errors;
+
+  // Receive-timing knobs (percent per cycle with bytes due) and their statistics.
+  int unsigned rx_split_pct;
+  int unsigned rx_pause_pct;
+  int unsigned rx_pause_max = 6;
+  int unsigned rx_pause_left;
+  bit rx_hold;  // set by the environment's pair mode
+  longint unsigned rx_split_cycles;
+  longint unsigned rx_pause_cycles;
+  longint unsigned rx_bytes_dropped;
+  bit rx_delivered;  // bytes on phy_rx this cycle
 
   // Statistics.
-  longint unsigned                     busy_entries;
-  longint unsigned                     played_entries;
-  bit                                  in_window;
-  longint unsigned                     win_busy;
-  longint unsigned                     win_cycles;
-  longint unsigned                     cmd_count[byte unsigned];
-  bit                                  watch_on;
-  int unsigned                         watch_col;
-  watch_rec_t                          watch_log                [          $];
-  longint unsigned                     dout_last_at             [DIES_PER_CH];
+  longint unsigned busy_entries;
+  longint unsigned played_entries;
+  bit in_window;
+  longint unsigned win_busy;
+  longint unsigned win_cycles;
+  longint unsigned cmd_count[byte unsigned];
+  bit watch_on;
+  int unsigned watch_col;
+  watch_rec_t watch_log[$];
+  longint unsigned dout_last_at[DIES_PER_CH];
 
   function new(int unsigned ch_i, virtual idn_phy_if vif_i, idn_nand_timing tm_i);
     ch  = ch_i;
@@ -131,7 +147,7 @@ class idn_phy_model;
       if (c_at - feat_at[d] < tm.t_feat) violation("t_feat", d, c_at - feat_at[d], tm.t_feat);
       feat_armed[d] = 0;
     end
-    if (c == 8'h70 && wb_armed[d]) begin
+    if ((c == 8'h70 || c == 8'h78) && wb_armed[d]) begin
       if (c_at - confirm_at[d] < tm.t_wb) violation("t_wb", d, c_at - confirm_at[d], tm.t_wb);
       wb_armed[d] = 0;
     end
@@ -162,7 +178,12 @@ class idn_phy_model;
     trace(d, $sformatf("ADDR %h", a));
     if (last_ca >= 0 && c_at - last_ca < tm.t_wc) violation("t_wc", d, c_at - last_ca, tm.t_wc);
     last_ca = c_at;
-    addr_at[d] = c_at;
+    if (dies[d].enh_addr_open) begin
+      // Read status enhanced: t_whr runs from its last address cycle.
+      cmd_at[d] = c_at;
+      whr_armed[d] = 1;
+    end
+    addr_at[d]   = c_at;
     din_armed[d] = 1;
     dies[d].address(a);
   endfunction
@@ -186,9 +207,9 @@ class idn_phy_model;
     end
   endfunction
 
-  function byte unsigned on_dout(int unsigned d, longint c_at, longint unsigned due);
+  function bit on_dout(int unsigned d, longint c_at, longint unsigned due, output byte unsigned v);
     bit data_mode;
-    byte unsigned v;
+    bit driven;
     int unsigned plane_now;
     int unsigned col_now;
     data_mode = dies[d].is_data_mode();
@@ -208,7 +229,11 @@ class idn_phy_model;
     last_re = c_at;
     plane_now = dies[d].plane_sel;
     col_now = dies[d].col;
-    v = dies[d].data_out();
+    driven = dies[d].drive_out(v);
+    if (!driven) begin
+      rx_bytes_dropped++;
+      return 0;
+    end
     if (data_mode) dout_last_at[d] = due;
     if (watch_on && data_mode && col_now == watch_col) begin
       watch_rec_t r;
@@ -219,7 +244,7 @@ class idn_phy_model;
       r.at_time = $realtime + real'(due - cycle) * CORE_PERIOD_PS + CORE_PERIOD_PS / 2.0;
       watch_log.push_back(r);
     end
-    return v;
+    return 1;
   endfunction
 
   function void play(phy_tx_t e);
@@ -261,21 +286,57 @@ class idn_phy_model;
       for (int unsigned b = 0; b < BEATS; b++) if (e.we[b]) on_din(d, e.dq[b], c_at);
     end
     if (e.re != 0) begin
-      rx_item_t it;
-      int unsigned k;
       if (!e.dqs_gate) idn_dv_log::error($sformatf("phy ch %0d: read entry without dqs_gate", ch));
-      it.due = cycle + rx_latency;
-      it.rx = '0;
-      k = 0;
       for (int unsigned b = 0; b < BEATS; b++) begin
         if (e.re[b]) begin
-          it.rx.dq[k] = on_dout(d, c_at, it.due);
-          it.rx.valid[k] = 1'b1;
-          k++;
+          rx_byte_t it;
+          it.due = cycle + rx_latency;
+          if (on_dout(d, c_at, it.due, it.dq)) rxq.push_back(it);
         end
       end
-      rxq.push_back(it);
     end
+  endfunction
+
+  // Bytes due now (at most one cycle's worth counts for the pair mode).
+  function bit rx_due();
+    return rxq.size() != 0 && rxq[0].due <= cycle;
+  endfunction
+
+  // The receive bytes of this cycle: every due byte up to four, fewer when the split or
+  // pause knob fires, none while held for the partner channel.
+  function phy_rx_t next_rx();
+    phy_rx_t     rx;
+    int unsigned avail;
+    int unsigned take;
+    rx = '0;
+    rx_delivered = 0;
+    avail = 0;
+    while (avail < BEATS && avail < rxq.size() && rxq[avail].due <= cycle) avail++;
+    if (avail == 0) return rx;
+    if (rx_pause_left != 0) begin
+      rx_pause_left--;
+      rx_pause_cycles++;
+      return rx;
+    end
+    if (rx_pause_pct != 0 && ($urandom % 100) < rx_pause_pct) begin
+      rx_pause_left = $urandom % rx_pause_max;
+      rx_pause_cycles++;
+      return rx;
+    end
+    if (rx_hold) return rx;
+    take = avail;
+    if (avail > 1 && rx_split_pct != 0 && ($urandom % 100) < rx_split_pct) begin
+      take = 1 + $urandom % (avail - 1);
+      rx_split_cycles++;
+    end
+    for (int unsigned k = 0; k < take; k++) begin
+      rx_byte_t it;
+      it = rxq.pop_front();
+      rx.dq[k] = it.dq;
+      rx.valid[k] = 1'b1;
+    end
+    rx_delivered = 1;
+    return rx;
   endfunction
 
   // One core cycle, at the falling edge: advance the dies, play one entry, return its
@@ -305,7 +366,7 @@ class idn_phy_model;
           idn_dv_log::error($sformatf(
                             "phy ch %0d: transmit FIFO overflow (%0d entries)", ch, fifo.size()));
       end
-      if (rxq.size() != 0 && rxq[0].due <= cycle) rx = rxq.pop_front().rx;
+      rx = next_rx();
     end
     for (int unsigned d = 0; d < DIES_PER_CH; d++) rb[d] = dies[d].rdy();
     vif.credit <= credit;

@@ -3,7 +3,11 @@
 // status, failed and erased masks, corrected counts and retries where determined; every
 // byte of a delivered sector is compared in host memory; a program's page is compared on
 // the die. A completion for nothing posted, a second completion, or a command still
-// pending at the end of the test is an error.
+// pending at the end of the test is an error. With check_plane_fail, the plane_fail field
+// of every program and erase completion is checked against the operation the die ran:
+// a failed two-plane operation reports its failed planes (the command's own plane among
+// them), a failed one-plane operation bit 0, and a command whose own plane passed never
+// reports its own plane as failed.
 class idn_scoreboard;
   idn_host_mem     mem;
   idn_nand_die     dies                      [NUM_DIES];
@@ -15,6 +19,8 @@ class idn_scoreboard;
   longint unsigned delivered_bytes;
   longint unsigned checked_bytes;
   bit              stop_on_unexpected                    = 0;
+  bit              check_plane_fail                      = 0;
+  int unsigned     n_plane_fail_checked;
 
   function new(idn_host_mem mem_i, idn_coverage cov_i);
     mem = mem_i;
@@ -112,9 +118,58 @@ class idn_scoreboard;
           $sformatf("sb: %s: %0d retries used, expected %0d", c.describe(), p.retries, c.exp_retries
           ));
     end
+    if (check_plane_fail && (c.opcode == DESC_OP_PROGRAM || c.opcode == DESC_OP_ERASE))
+      check_planes(c);
     if (c.opcode == DESC_OP_READ && (p.status == ST_SUCCESS || p.status == ST_ERASED))
       check_data(c);
     if (c.opcode == DESC_OP_PROGRAM && p.status == ST_SUCCESS && c.check_flash) check_flash(c);
+  endfunction
+
+  function void check_planes(idn_cmd c);
+    idn_nand_die::op_rec_t r;
+    int unsigned own;
+    bit found;
+    bit [1:0] pf;
+    pf = c.cpl.plane_fail;
+    own = c.block & 1;
+    found = 0;
+    if (c.opcode == DESC_OP_PROGRAM && dies[c.die].prog_log.exists(
+            (c.block << PAGE_BITS) | c.page
+        )) begin
+      r = dies[c.die].prog_log[(c.block<<PAGE_BITS)|c.page];
+      found = 1;
+    end
+    if (c.opcode == DESC_OP_ERASE && dies[c.die].erase_log.exists(c.block)) begin
+      r = dies[c.die].erase_log[c.block];
+      found = 1;
+    end
+    if (!found) return;  // never reached the array (time-out, abort)
+    n_plane_fail_checked++;
+    if (r.fail_mask[own]) begin
+      bit [1:0] want;
+      want = (r.planes > 1) ? r.fail_mask : 2'b01;
+      if (pf != want)
+        idn_dv_log::error($sformatf(
+                          "sb: %s: plane_fail %b, the die's %0d-plane operation failed %b",
+                          c.describe(),
+                          pf,
+                          r.planes,
+                          want
+                          ));
+    end else if (r.planes > 1) begin
+      if (pf[own] || (pf != 0 && pf != r.fail_mask))
+        idn_dv_log::error($sformatf(
+                          "sb: %s: plane_fail %b, own plane %0d passed (planes %b failed)",
+                          c.describe(),
+                          pf,
+                          own,
+                          r.fail_mask
+                          ));
+    end else if (pf != 0) begin
+      idn_dv_log::error(
+          $sformatf(
+          "sb: %s: plane_fail %b after a one-plane operation that passed", c.describe(), pf));
+    end
   endfunction
 
   function void check_data(idn_cmd c);

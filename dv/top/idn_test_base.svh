@@ -1,7 +1,8 @@
 // idn_test_base: common flow of every top-level test: set knobs, start the agents, reset
 // the block, program the registers, run the body, wait for every posted command, and
-// check the end state (scoreboard empty, no error). Also the figure printer and the
-// helpers shared by the tests (program-then-read of pages, per-die t choice).
+// check the end state (scoreboard empty, every frame free, no tag busy, no error). Also
+// the figure printer and the helpers shared by the tests (program-then-read of pages,
+// per-die t choice).
 class idn_test_base;
   idn_env      env;
   string       name;
@@ -37,6 +38,7 @@ class idn_test_base;
     body();
     env.fw.wait_idle(drain_cycles, "at the end of the test");
     env.sb.final_check();
+    env.check_resources();
   endtask
 
   static function void figure(string fname, real value, string unit, string op, real target);
