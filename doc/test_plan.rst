@@ -16,17 +16,37 @@ types in ``idn_dv_cfg_pkg``):
 
 * Models at the block's ports. ``idn_phy_model`` per channel: transmit FIFO of
   ``phy_tx_credits`` entries, one entry played per core cycle, one credit per played entry,
-  read bytes returned ``rx_latency`` (3) cycles after their entry, packed from beat 0;
+  read bytes returned ``rx_latency`` (3) cycles after their entry, packed from beat 0, in
+  request order. Receive-timing knobs set by tests (``idn_env::set_rx_timing``): the bytes
+  due in a cycle split over two or more cycles (``rx_split_pct``), pauses of up to
+  ``rx_pause_max`` cycles inside a data phase (``rx_pause_pct``), and the pair mode, in
+  which channels 2k and 2k+1 hold their due bytes (at most 24 cycles) until both deliver in
+  the same cycle; held bytes drain at up to four per cycle, in order. A byte that a silent
+  die does not drive is never returned;
   decodes command, address and data cycles for the die selected by CE and checks every
   timing register as a minimum (``t_wc``, ``t_adl``, ``t_whr``, ``t_rhw``, ``t_wb``,
   ``t_ccs``, ``t_rr``, ``t_feat``; ``t_dbsy`` as the dies' dummy busy). ``idn_nand_die``:
   sparse page array (``page_sectors * slot_bytes`` bytes, erased 0xFF), page and cache
   registers per plane, busy timers (tR, tPROG, tBERS per die, set per test), R/B, status
-  register (RDY bit 6, ARDY bit 5, FAIL bit 0), the ONFI commands of the opcode table,
+  register (RDY bit 6, ARDY bit 5, FAILC bit 1, FAIL bit 0, and per plane for read status
+  enhanced 78h with its three-cycle row address), the ONFI commands of the opcode table,
   suspend and resume with opcodes chosen by the test, a log of every feature write, bit flips
-  applied to the stored bytes as the array reads them (optionally on the first read only),
-  program and erase status failures and stuck-busy dies. A command other than status, reset
-  or suspend to a busy die is an error. ``idn_axi_slave``: sparse host memory, latency random
+  applied to the stored bytes as the array reads them (on every read, or on the first k
+  reads only), program and erase status failures per row (so per plane), and die faults:
+  stuck busy until reset, silent from its next status read until reset (drives no byte),
+  and stopping after a given number of bytes of its next data-out. ONFI rules checked: a
+  command other than status, reset or suspend to a busy die; while a cache read runs in
+  the array (RDY high, ARDY low) only status, column changes, 31h, 3Fh, a random cache read
+  (00h-address-31h, or 00h-address-32h first for two planes) and reset; while a cache
+  program runs in the array only status, the next 80h-data-15h/10h and reset (a plain
+  program or erase in the array accepts status and reset only); cache program: 15h is
+  ready again after tCBSY, 10h after the array is done, and a confirm that arrives while
+  the previous page still programs waits for it; a sequential cache read past the block's
+  last page; 31h or 3Fh with no page read open; a 78h read before its three address
+  cycles. Statistics per die: cache reads by kind (sequential, random, two-plane, 3Fh),
+  cache programs and those whose data-in overlapped a running program, 78h reads, suspends
+  per operation and the shortest resumed interval, and a log of the planes and failed
+  planes of the last program of each row and erase of each block. ``idn_axi_slave``: sparse host memory, latency random
   in a range or fixed, ready and valid gaps, SLVERR/DECERR by address range or at random,
   class checks of the master (4 KiB, INCR full width, WLAST, outstanding bursts, distinct IDs,
   writes only into posted read buffers and the completion ring).
@@ -41,7 +61,13 @@ types in ``idn_dv_cfg_pkg``):
   (``idn_scrambler_ref``).
 * Checks. ``idn_scoreboard`` (every completion against its prediction, every byte of each
   delivered sector in host memory, each programmed page on the die, exactly one completion
-  per posted descriptor, nothing pending at the end), the cycle watchdog of ``idn_env``,
+  per posted descriptor, nothing pending at the end; with ``check_plane_fail``,
+  ``cpl_t.plane_fail`` of program and erase completions against the die's operation log),
+  the end-of-test resource check of ``idn_env`` (every test that runs the block: after the
+  last completion, within 4,000 cycles, the buffer manager's free-frame count equals the
+  number of frames and no tag is busy in the tag table; read through ``idn_dv_res_probe``,
+  bound into ``idn_bufmgr`` and ``idn_fe_tagtab``, since no status register shows them),
+  the cycle watchdog of ``idn_env``,
   and concurrent SVA bound to the interfaces: ``idn_axi_checker``, ``idn_apb_checker``,
   ``idn_phy_checker``.
 * Coverage. ``idn_coverage``: ``cg_cpl`` (status, opcode, raw, retries), ``cg_sector``
@@ -99,7 +125,19 @@ reset under traffic                          reset_traffic             cg_event.
 four rings, weights, random mix, backpress.  random                    cg_cpl, cg_nand      exists
 random NAND timing registers, R/B polling    random                    (knobs)              exists
 two-plane read/program merge                 fig_read_2plane, fig_pr.. cg_nand 2-plane      exists
-cache read (31h/3Fh)                         fig_read_2plane           cg_nand.cache_read   not yet *
+cache read (31h/3Fh)                         cache_read (a), (b)       cg_nand 31h, 3Fh     exists *
+random cache read (00h-address-31h)          cache_read (c)            die n_cache_random   exists *
+no sequential cache read past a block's end  cache_read (d)            (die rule)           exists *
+cache program 15h, last page 10h, tCBSY      cache_program             cg_nand 15h          exists *
+two-plane cache program                      cache_program (b)         die n_prog_2plane    exists *
+per-plane status (78h), plane_fail           plane_status              die n_status_enh     exists *
+suspend as tPROG ends keeps its own status   suspend_race              cg_event.suspend     exists *
+reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
+time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists *
+head of line: programs of one die, reads     hol                       (directed)           exists *
+fault campaign, per fault kind               faults                    cg_event.*           exists *
+PHY receive timing (split, pauses, pairs)    rx_timing                 (knob statistics)    exists
+all frames free, no tag busy at test end     every test                (check)              exists
 change read column 05h/06h-E0h               all reads                 cg_nand              exists
 change write column 85h                      all programs              cg_nand              exists
 AXI: 4 KiB, IDs, outstanding, handshakes     every test (SVA, class)   (assertions)         exists
@@ -108,7 +146,6 @@ PHY credits, strobes, timing registers       every test (SVA, model)   (assertio
 scrambler on (key) and data layout           every ECC test            (always on)          exists
 completion ring wrap and phase               random (ring of 16)       cg_event.cpl_wrap    exists
 scrambler disabled (CTRL bit 1 clear)        smoke (second part)       (directed)           exists
-cache program 15h                            none                      none                 not yet
 read ID 90h, get features EEh                none                      none                 not yet
 AXI error on descriptor fetch (ERR_CAUSE 1)  axi_meta_error (b)        cg_event.axi_error   exists
 AXI error on completion write (ERR_CAUSE 2)  axi_meta_error (a)        cg_event.axi_error   exists
@@ -120,10 +157,129 @@ STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed
 erase suspend                                suspend (c)               cg_event.suspend     exists
 ============================================ ========================= ==================== =========
 
-\* The die model decodes cache reads and ``fig_read_2plane`` posts sequential pages, but the
-sequencer does not issue cache reads yet (doc/units/chan_seq.rst), so the cover point is
-not reached and the figure is measured with plain two-plane reads interleaved over the
-dies.
+\* Written from the specification for features that the RTL of this release does not
+have yet (cache read and cache program, per-plane status, bounded suspend and aging,
+per-die command queues, channel reset); each fails until its feature lands and is listed
+in ``dv/known_failures.txt`` with its reason. ``fig_read_2plane`` also posts sequential
+pages, so it will use cache reads when the sequencer issues them.
+
+New directed tests
+------------------
+
+Each runs in both configurations (``TOP_TESTS_COMMON``); the pass criteria below are the
+checks the test makes, beside the scoreboard, the model's ONFI rules and the end-of-test
+resource check.
+
+``cache_read``
+  (a) six sequential pages of one block on one die, posted together; (b) the same on both
+  planes of a die; (c) six pages of one block in random order; (d) the last three pages of
+  a block and page 0 of the next block of the plane. Sectors carry t/2 random errors (t_max
+  in (a) and (c), t_min in (b) and (d)); tR 2,000 cycles, tRCBSY 30. Fails when die (a) saw
+  no sequential 31h or no 3Fh, die (b) no two-plane cache read or no 3Fh, die (c) no random
+  cache read. Cover points: the die's cache-read counters, ``cg_nand``.
+
+``cache_program``
+  (a) five sequential pages of one block on one die at t_max, (b) five pages on both planes
+  of a die at t_min, posted together; tPROG 4,000, tCBSY 40; then every page is read back.
+  Fails when a die saw no 15h, no data-in that overlapped a running program, or (b) no
+  two-plane program.
+
+``plane_status``
+  Two-plane programs posted as pairs with FAIL on plane 0, plane 1 and both; two-plane
+  erases with FAIL on plane 1 and plane 0; a one-plane program FAIL. Each command's status
+  is its own plane's (the model), ``plane_fail`` is checked on all eleven completions, the
+  operations must have run as two-plane ones, the dies must have seen 78h, and the passed
+  planes' pages are read back.
+
+``suspend_race``
+  The post-to-die latency of a read is measured on an idle die; then twelve programs
+  (every third with an injected FAIL), each with a read of another block of the die that
+  reaches the die from 240 cycles before to 120 cycles after the end of tPROG (tPROG
+  5,000). A suspend that finds no program in the array is a die-model error; every
+  program completes with its own status. Fails when no suspend happened at all.
+
+``suspend_aging``
+  (a) a program with tPROG 20,000 under a stream of reads to another block of its die (two
+  outstanding): it must complete while the stream runs, with at most ``suspend_max``
+  suspends and at least ``resume_min`` cycles between a resume and the next suspend;
+  (b) a program posted into the running stream reaches the die after at most
+  ``read_pass_max`` younger reads (the two posted before it not counted). The limits are
+  the registers' reset values (4, 2,000, 16).
+
+``suspend_timeout``
+  Program time-out 3,000 cycles, tPROG 30,000; eight rounds, each with a read posted so
+  that its suspend reaches the die from 150 cycles before to 150 cycles after the
+  time-out. The program must complete TIMEOUT (or CHAN_RESET), the read SUCCESS, TIMEOUT
+  or CHAN_RESET, exactly once each; the die must be reset and serve the next read.
+
+``hol``
+  Die 0 gets ``min(2 * die_queue_depth, num_tags - 4)`` programs (tPROG 12,000); every
+  other die then gets reads one at a time (two rounds in boot, one in datacenter). Each
+  read must complete within twice the idle-block read latency plus 500 cycles (plus one
+  page data-in for dies on die 0's channel); some of die 0's programs must still be
+  pending at the end, or the test did not block anything.
+
+``rx_timing``
+  Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
+  split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
+  knob never took effect.
+
+Fault campaign
+--------------
+
+``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists; ``make
+faults`` runs 1,000 per kind in boot, outside CI; ``+FAULT_KIND=<kind>`` selects one kind).
+Each round uses a fresh block, a die and a cycle drawn from the seed, and (for the die,
+status, retry and AXI data kinds) a read on another die of the same channel, which may
+complete CHAN_RESET, and one on another channel. Time-outs: read 8,000, program and erase
+16,000 cycles. After the round a read of the faulted die must succeed, then the resource
+check runs. Kinds and expected outcomes of the injected command:
+
+========================= ===========================================================
+kind                      injection and expected completion
+========================= ===========================================================
+die_stuck_busy            next array operation never ends (read, program or erase):
+                          TIMEOUT
+die_silent_status         no byte from the next status read on: TIMEOUT
+die_stop_data_out         stops after 1 .. page/2 bytes of the next data-out: TIMEOUT
+program_fail_plane0/1     FAIL on one plane of a program pair: PROGRAM_FAIL for that
+                          plane, SUCCESS for the other, plane_fail as in the contract
+erase_fail                FAIL on one plane of an erase pair, plane alternating
+retry_corrected           t+1 errors in one sector for the first k reads (k = 1..3):
+                          SUCCESS with k retries
+retry_exhausted           t+1 errors persistent, retry_max 1..3: UNCORRECTABLE or
+                          CRC_ERROR with every retry used
+axi_desc_slverr/decerr    error on the descriptor fetch: AXI_ERROR, or no completion
+                          with ERR_CAUSE bit 1 and REG_DESC_ERR naming ring and index
+axi_data_read_*           error on a program's host data: AXI_ERROR
+axi_data_write_*          error on a read's host buffer: AXI_ERROR
+axi_cpl_write_*           one error on the completion slot: the completion written again,
+                          or ERR_CAUSE bit 2 and REG_CPL_ERR naming the slot
+slverr_during_retry       t+1 errors for k reads, SLVERR on the host buffer: AXI_ERROR
+abort_queued              abort at a random cycle while queued behind a slow read:
+                          ABORTED, or SUCCESS if it reached the die
+abort_in_array            abort at a random cycle of tR: ABORTED or SUCCESS
+abort_data_out            abort at a random column of the data-out: ABORTED or SUCCESS
+abort_codec_dma           abort up to 300 cycles after the last sector's data-out:
+                          ABORTED or SUCCESS
+abort_program_late        abort at a random cycle after the confirm: the NAND result
+abort_erase_late          with abort_late set, never ABORTED
+reset_traffic             both resets at a random cycle under reads and programs, dies
+                          reset by descriptor; the reads posted afterwards succeed
+suspend_timeout           a read that suspends a program with the program's time-out
+                          landing within 300 cycles of the suspend: program TIMEOUT or
+                          CHAN_RESET, read SUCCESS, TIMEOUT or CHAN_RESET
+========================= ===========================================================
+
+Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
+wrong_bytes <n> frames_leaked <n> hangs <n>``: completed_once counts injected commands
+that completed exactly once (or were reported as the contract allows); lost, commands of
+the round with no completion within 120,000 cycles; duplicated, completions for nothing
+pending; wrong_bytes, delivered or programmed bytes that differ from the model;
+frames_leaked, frames missing from the free list after the round; hangs, rounds after
+which the block had to be reset to serve the faulted die (the test then resets it and goes
+on). Any non-zero loss fails the test. Single- and double-bit errors in the buffer SRAM are
+not injected yet.
 
 Notes on the checks:
 

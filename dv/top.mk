@@ -34,10 +34,27 @@ TOP_VFLAGS := --binary --timing --assert --coverage-user -j $(TOP_JOBS) \
 
 TOP_TESTS_COMMON := ref_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
-  irq_coal axi_meta_error
+  irq_coal axi_meta_error cache_read cache_program plane_status suspend_race suspend_aging \
+  suspend_timeout hol faults rx_timing fig_wrr
 TOP_TESTS_datacenter := $(TOP_TESTS_COMMON) fig_decode_latency fig_random_4k \
   fig_read_2plane fig_program_2plane
 TOP_TESTS_boot := $(TOP_TESTS_COMMON)
+# make faults: the fault campaign outside CI, TOP_FAULTS_PER_KIND rounds of every fault kind
+# of the test faults, one process per kind (make -j runs them side by side), in boot.
+TOP_FAULTS_PER_KIND ?= 1000
+TOP_FAULT_KINDS := die_stuck_busy die_silent_status die_stop_data_out program_fail_plane0 \
+  program_fail_plane1 erase_fail retry_corrected retry_exhausted axi_desc_slverr \
+  axi_desc_decerr axi_data_read_slverr axi_data_read_decerr axi_data_write_slverr \
+  axi_data_write_decerr axi_cpl_write_slverr axi_cpl_write_decerr slverr_during_retry \
+  abort_queued abort_in_array abort_data_out abort_codec_dma abort_program_late \
+  abort_erase_late reset_traffic suspend_timeout
+.PHONY: faults $(addprefix faults-,$(TOP_FAULT_KINDS))
+faults: $(addprefix faults-,$(TOP_FAULT_KINDS))
+$(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(BUILD)/top_boot/sim
+	@$(BUILD)/top_boot/sim +TEST=faults +FAULT_KIND=$* +FAULTS_PER_KIND=$(TOP_FAULTS_PER_KIND) \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS) \
+	  > $(BUILD)/top_boot/faults_$*.log 2>&1; grep '^faults:' $(BUILD)/top_boot/faults_$*.log; \
+	  grep -q '^TEST PASSED' $(BUILD)/top_boot/faults_$*.log
 
 .PHONY: test-top-datacenter test-top-boot
 .PRECIOUS: $(BUILD)/top_%/sim

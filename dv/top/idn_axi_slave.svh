@@ -77,6 +77,14 @@ class idn_axi_slave;
   byte unsigned wbuf_data[$];
   int unsigned rd_out;
   int unsigned wr_out;
+  int unsigned rd_out_peak;  // most read and write bursts outstanding at once
+  int unsigned wr_out_peak;
+  // Descriptor-fetch watch: reads inside four equal regions from fetch_base (one per ring)
+  // are logged as one ring index per 64-byte descriptor, in address-handshake order.
+  bit fetch_watch;
+  longint unsigned fetch_base;
+  longint unsigned fetch_step;
+  int unsigned fetch_log[$];
   bit rd_id_busy[int unsigned];
   bit wr_id_busy[int unsigned];
 
@@ -99,6 +107,10 @@ class idn_axi_slave;
     e.on_read = on_read;
     e.on_write = on_write;
     err_ranges.push_back(e);
+  endfunction
+
+  function void clear_error_ranges();
+    err_ranges.delete();
   endfunction
 
   function logic [1:0] resp_for(longint unsigned lo, longint unsigned hi, bit is_read);
@@ -184,7 +196,16 @@ class idn_axi_slave;
       if (rd_id_busy.exists(s_ar_pl.id))
         idn_dv_log::error($sformatf("axi: read ID %0d already outstanding", s_ar_pl.id));
       rd_id_busy[s_ar_pl.id] = 1;
+      if (fetch_watch && s_ar_pl.addr >= fetch_base && s_ar_pl.addr < fetch_base + 4 * fetch_step)
+      begin
+        int unsigned ring;
+        int unsigned descs;
+        ring  = int'((s_ar_pl.addr - fetch_base) / fetch_step);
+        descs = ((32'(s_ar_pl.len) + 1) << s_ar_pl.size) / 64;
+        for (int unsigned i = 0; i < descs; i++) fetch_log.push_back(ring);
+      end
       rd_out++;
+      if (rd_out > rd_out_peak) rd_out_peak = rd_out;
       if (rd_out > CFG.axi_max_reads)
         idn_dv_log::error($sformatf("axi: %0d reads outstanding", rd_out));
       b.id   = s_ar_pl.id;
@@ -219,6 +240,7 @@ class idn_axi_slave;
         idn_dv_log::error($sformatf("axi: write ID %0d already outstanding", s_aw_pl.id));
       wr_id_busy[s_aw_pl.id] = 1;
       wr_out++;
+      if (wr_out > wr_out_peak) wr_out_peak = wr_out;
       if (wr_out > CFG.axi_max_writes)
         idn_dv_log::error($sformatf("axi: %0d writes outstanding", wr_out));
       b.id   = s_aw_pl.id;

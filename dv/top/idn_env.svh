@@ -86,18 +86,18 @@ class idn_env;
 
   // Flip the bit of codeword bit index idx of sector s (byte idx/8, bit 7 - idx%8).
   function void inject_flip(int unsigned die, int unsigned row, int unsigned s, int unsigned idx,
-                            bit first_only = 0);
+                            bit first_only = 0, int unsigned reads = 0);
     int unsigned col;
     int unsigned bitn;
     col  = s * SLOT_BYTES + idx / 8;
     bitn = 7 - (idx % 8);
-    dies[die].add_flip(row, col, bitn, first_only);
-    model.add_flip(die, row, col, bitn, first_only);
+    dies[die].add_flip(row, col, bitn, first_only, reads);
+    model.add_flip(die, row, col, bitn, first_only, reads);
   endfunction
 
   // count distinct random flips inside the codeword at capability t (pad bits excluded).
   function void inject_random(int unsigned die, int unsigned row, int unsigned s, int unsigned t,
-                              int unsigned count, bit first_only = 0);
+                              int unsigned count, bit first_only = 0, int unsigned reads = 0);
     int unsigned n;
     bit used[int unsigned];
     n = MSG_BITS + par_bits(t);
@@ -106,7 +106,7 @@ class idn_env;
       idx = $urandom % n;
       if (used.exists(idx)) continue;
       used[idx] = 1;
-      inject_flip(die, row, s, idx, first_only);
+      inject_flip(die, row, s, idx, first_only, reads);
     end
   endfunction
 

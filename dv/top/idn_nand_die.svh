@@ -23,7 +23,7 @@ class idn_nand_die;
   typedef struct {
     int unsigned col;
     int unsigned bitn;
-    bit          first_only;
+    int unsigned reads;  // array reads that still see the flip, 0: every read
   } flip_t;
 
   // The last program or erase that ended on a row (program) or block (erase): how many
@@ -106,7 +106,14 @@ class idn_nand_die;
   bit cache_pending_last;
   byte unsigned prog_data[int unsigned][];
 
-  // Suspend.
+  // Suspend, and its statistics per program or erase: suspends accepted, the shortest
+  // resumed interval before a further suspend, suspend commands that found no operation.
+  int unsigned op_suspends;
+  int unsigned max_op_suspends;
+  bit op_resumed;
+  longint unsigned last_resume_at;
+  longint unsigned min_resume_gap = 64'hFFFF_FFFF_FFFF_FFFF;
+  int unsigned n_suspend_idle;
   bit suspended;
   arr_op_e susp_op;
   longint unsigned susp_remaining;
@@ -141,7 +148,8 @@ class idn_nand_die;
   int unsigned n_read, n_read_2plane, n_cache_seq, n_cache_end, n_prog, n_prog_2plane, n_prog_cache;
   int unsigned n_erase, n_erase_2plane, n_reset, n_suspend, n_resume, n_chg_rcol, n_chg_wcol;
   int unsigned n_flips_applied, n_prog_fail, n_erase_fail, n_status_polls, n_get_feat;
-  int unsigned n_cache_random, n_status_enh, n_prog_cache_overlap, n_silenced, n_rule_errors;
+  int unsigned
+      n_cache_random, n_cache_2plane, n_status_enh, n_prog_cache_overlap, n_silenced, n_rule_errors;
 
   function new(int unsigned gid_i);
     gid   = gid_i;
@@ -213,11 +221,12 @@ class idn_nand_die;
     else foreach (data[i]) data[i] = 8'hFF;
   endfunction
 
-  function void add_flip(int unsigned row, int unsigned column, int unsigned bitn, bit first_only);
+  function void add_flip(int unsigned row, int unsigned column, int unsigned bitn, bit first_only,
+                         int unsigned reads = 0);
     flip_t f;
-    f.col = column;
-    f.bitn = bitn;
-    f.first_only = first_only;
+    f.col   = column;
+    f.bitn  = bitn;
+    f.reads = first_only ? 1 : reads;
     flips[row].push_back(f);
   endfunction
 
@@ -229,7 +238,14 @@ class idn_nand_die;
       foreach (flips[row][i]) begin
         data[flips[row][i].col][flips[row][i].bitn] ^= 1'b1;
         n_flips_applied++;
-        if (!flips[row][i].first_only) keep.push_back(flips[row][i]);
+        if (flips[row][i].reads == 0) begin
+          keep.push_back(flips[row][i]);
+        end else if (flips[row][i].reads > 1) begin
+          flip_t f;
+          f = flips[row][i];
+          f.reads--;
+          keep.push_back(f);
+        end
       end
       flips[row] = keep;
     end
@@ -312,6 +328,11 @@ class idn_nand_die;
       end
       default: ;
     endcase
+    if (arr_op == ARR_PROG || arr_op == ARR_ERASE) begin
+      if (op_suspends > max_op_suspends) max_op_suspends = op_suspends;
+      op_suspends = 0;
+      op_resumed  = 0;
+    end
     arr_op = ARR_NONE;
     arr_cache_prog = 0;
     arr_rows.delete();
@@ -569,6 +590,7 @@ class idn_nand_die;
           end
           check_planes(rows);
           n_cache_seq++;
+          if (rows.size() > 1) n_cache_2plane++;
         end else begin
           n_cache_end++;
         end
@@ -668,6 +690,9 @@ class idn_nand_die;
         if (suspend_defined && c == suspend_opc) begin
           if ((arr_op == ARR_PROG || arr_op == ARR_ERASE) && !suspended) begin
             n_suspend++;
+            op_suspends++;
+            if (op_resumed && now - last_resume_at < min_resume_gap)
+              min_resume_gap = now - last_resume_at;
             suspended = 1;
             susp_op = arr_op;
             susp_rows = arr_rows;
@@ -678,6 +703,7 @@ class idn_nand_die;
             io_until = now + t_susp;
             rdy_q = 0;
           end else begin
+            n_suspend_idle++;
             idn_dv_log::error($sformatf("%s: suspend with no program or erase in progress", name()
                               ));
           end
@@ -687,6 +713,8 @@ class idn_nand_die;
           end else begin
             n_resume++;
             suspended = 0;
+            op_resumed = 1;
+            last_resume_at = now;
             start_array(susp_op, susp_remaining, susp_rows);
             io_wait_array = 1;
             rdy_q = 0;

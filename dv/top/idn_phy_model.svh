@@ -89,6 +89,8 @@ class idn_phy_model;
     vif = vif_i;
     tm  = tm_i;
     for (int unsigned d = 0; d < DIES_PER_CH; d++) dies[d] = new(ch * DIES_PER_CH + d);
+    trace_ch = -1;
+    void'($value$plusargs("PHY_TRACE=%d", trace_ch));
     clear_timing();
   endfunction
 

@@ -14,7 +14,7 @@ class idn_ref_model;
   typedef struct {
     int unsigned col;
     int unsigned bitn;
-    bit          first_only;
+    int unsigned reads;  // array reads that still see the flip, 0: every read
   } flip_t;
 
   idn_bch_ref          bch;
@@ -142,11 +142,11 @@ class idn_ref_model;
   endfunction
 
   function void add_flip(int unsigned die, int unsigned row, int unsigned col, int unsigned bitn,
-                         bit first_only);
+                         bit first_only, int unsigned reads = 0);
     flip_t f;
-    f.col = col;
-    f.bitn = bitn;
-    f.first_only = first_only;
+    f.col   = col;
+    f.bitn  = bitn;
+    f.reads = first_only ? 1 : reads;
     flips[key(die, row)].push_back(f);
   endfunction
 
@@ -252,7 +252,16 @@ class idn_ref_model;
     flip_t keep[$];
     k = key(c.die, row_of(c.block, c.page));
     if (!flips.exists(k)) return;
-    foreach (flips[k][i]) if (!flips[k][i].first_only) keep.push_back(flips[k][i]);
+    foreach (flips[k][i]) begin
+      if (flips[k][i].reads == 0) begin
+        keep.push_back(flips[k][i]);
+      end else if (flips[k][i].reads > 1) begin
+        flip_t f;
+        f = flips[k][i];
+        f.reads--;
+        keep.push_back(f);
+      end
+    end
     flips[k] = keep;
   endfunction
 

@@ -20,6 +20,10 @@ class idn_scoreboard;
   longint unsigned checked_bytes;
   bit              stop_on_unexpected                    = 0;
   bit              check_plane_fail                      = 0;
+  // Fault tallies: completions for nothing pending, bytes that differ from the model.
+  int unsigned     n_unexpected;
+  longint unsigned n_bad_bytes;
+  int unsigned     n_bad_status;
   int unsigned     n_plane_fail_checked;
 
   function new(idn_host_mem mem_i, idn_coverage cov_i);
@@ -49,6 +53,7 @@ class idn_scoreboard;
     k = key(cpl.ring, cpl.desc_index, cpl.tag);
     n_completions++;
     if (!pending.exists(k)) begin
+      n_unexpected++;
       idn_dv_log::error($sformatf(
                         "sb: completion for ring %0d index %0d tag %0d status %h: %s",
                         cpl.ring,
@@ -86,6 +91,7 @@ class idn_scoreboard;
     if (32'(p.tag) != c.tag)
       idn_dv_log::error($sformatf("sb: %s: completion tag %0d", c.describe(), p.tag));
     if (!c.status_ok(p.status)) begin
+      n_bad_status++;
       idn_dv_log::error(
           $sformatf("sb: %s: status %h, expected one of %s", c.describe(), p.status, allowed(c)));
       return;
@@ -208,6 +214,7 @@ class idn_scoreboard;
       end
       k += c.data_sector_bytes;
     end
+    n_bad_bytes += bad;
     if (bad > 1)
       idn_dv_log::error($sformatf(
                         "sb: %s: %0d bytes differ from offset %0d", c.describe(), bad, first_bad));
@@ -236,6 +243,7 @@ class idn_scoreboard;
         bad++;
       end
     end
+    n_bad_bytes += bad;
     if (bad > 1) idn_dv_log::error($sformatf("sb: %s: %0d flash bytes differ", c.describe(), bad));
     checked_bytes += PAGE_BYTES;
   endfunction

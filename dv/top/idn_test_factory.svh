@@ -23,6 +23,16 @@ class idn_test_factory;
     idn_test_fig_decode_latency t_f4;
     idn_test_irq_coal           t_irq;
     idn_test_axi_meta_error     t_meta;
+    idn_test_cache_read         t_cache_read;
+    idn_test_cache_program      t_cache_program;
+    idn_test_plane_status       t_plane_status;
+    idn_test_suspend_race       t_suspend_race;
+    idn_test_suspend_aging      t_suspend_aging;
+    idn_test_suspend_timeout    t_suspend_timeout;
+    idn_test_faults             t_faults;
+    idn_test_rx_timing          t_rx_timing;
+    idn_test_fig_wrr            t_fig_wrr;
+    idn_test_hol                t_hol;
     case (name)
       "ref_selftest": begin
         t_ref = new(env);
@@ -111,6 +121,46 @@ class idn_test_factory;
       "axi_meta_error": begin
         t_meta = new(env);
         return t_meta;
+      end
+      "cache_read": begin
+        t_cache_read = new(env);
+        return t_cache_read;
+      end
+      "cache_program": begin
+        t_cache_program = new(env);
+        return t_cache_program;
+      end
+      "plane_status": begin
+        t_plane_status = new(env);
+        return t_plane_status;
+      end
+      "suspend_race": begin
+        t_suspend_race = new(env);
+        return t_suspend_race;
+      end
+      "suspend_aging": begin
+        t_suspend_aging = new(env);
+        return t_suspend_aging;
+      end
+      "suspend_timeout": begin
+        t_suspend_timeout = new(env);
+        return t_suspend_timeout;
+      end
+      "hol": begin
+        t_hol = new(env);
+        return t_hol;
+      end
+      "faults": begin
+        t_faults = new(env);
+        return t_faults;
+      end
+      "rx_timing": begin
+        t_rx_timing = new(env);
+        return t_rx_timing;
+      end
+      "fig_wrr": begin
+        t_fig_wrr = new(env);
+        return t_fig_wrr;
       end
       default: return null;
     endcase

@@ -4,7 +4,8 @@
 // boot), random data; tPROG 12,000 cycles; AXI latency 125 host cycles, no backpressure;
 // all programs posted at once over the four rings (die % 4). Figure: AXI read data bytes
 // into the data buffers (descriptor fetches excluded) divided by the core cycles from the
-// first to the last such beat.
+// first to the last such beat. Also prints the peak of AXI read bursts outstanding under
+// this workload (axi_reads_outstanding_peak, target the configuration's axi_max_reads).
 class idn_test_fig_program_2plane extends idn_test_base;
   int unsigned pages = 2;
 
@@ -46,5 +47,7 @@ class idn_test_fig_program_2plane extends idn_test_base;
     figure("program_2plane_bytes_per_cycle",
            (core_cycles > 0) ? real'(env.axi.rd_data_bytes) / core_cycles : 0.0, "bytes/cycle",
            ">=", 24.0);
+    $display("figure: axi_reads_outstanding_peak %0d target >= %0d", env.axi.rd_out_peak,
+             CFG.axi_max_reads);
   endtask
 endclass

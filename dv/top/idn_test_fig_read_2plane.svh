@@ -6,7 +6,9 @@
 // in page order, plane 0 then plane 1 of each page, full 16-sector masks, all posted at
 // once over the four rings (die % 4), at most 8 per die in the queue (256 tags). Figure:
 // corrected data bytes of SUCCESS completions after the first one, divided by the core
-// cycles from the first completion to the last.
+// cycles from the first completion to the last. Also prints the peak of AXI write bursts
+// outstanding under this workload (axi_writes_outstanding_peak, target the
+// configuration's axi_max_writes).
 class idn_test_fig_read_2plane extends idn_test_base;
   int unsigned pages = 3;
 
@@ -82,5 +84,7 @@ class idn_test_fig_read_2plane extends idn_test_base;
     figure("read_2plane_cache_bytes_per_cycle",
            (last_cycle > first_cycle) ? real'(bytes) / real'(last_cycle - first_cycle) : 0.0,
            "bytes/cycle", ">=", 26.0);
+    $display("figure: axi_writes_outstanding_peak %0d target >= %0d", env.axi.wr_out_peak,
+             CFG.axi_max_writes);
   endtask
 endclass

@@ -1,0 +1,578 @@
+// idn_test_faults: the fault campaign. For each fault kind, +FAULTS_PER_KIND rounds (default
+// 2; +FAULT_KIND=<name> runs one kind); each round injects one fault on a fresh block, on a
+// die and at a cycle drawn from the test's seed, with a read on another die of the same
+// channel and one on another channel beside it where the kind allows. Expected statuses
+// come from the reference model and the interface contract: the operation that meets a
+// die fault completes TIMEOUT; other operations of its channel complete normally or
+// CHAN_RESET; status FAIL completes PROGRAM_FAIL or ERASE_FAIL for the failed plane only;
+// retries as the model predicts; SLVERR and DECERR complete AXI_ERROR (a descriptor whose
+// fetch failed may instead be reported in REG_DESC_ERR, and a completion whose write failed
+// is written again or reported in REG_CPL_ERR with the ring frozen, never skipped); an
+// abort completes ABORTED only for a command that the die did not execute, otherwise with
+// the NAND result and abort_late. After each round a read of the faulted die must succeed,
+// every frame must be free and no tag busy. Per kind the test prints one line
+//   faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n> wrong_bytes <n>
+//   frames_leaked <n> hangs <n>
+// (completed_once: injected commands that completed exactly once or were reported as the
+// contract allows; lost: commands of the round never completed; hangs: rounds after which
+// the block needed a reset to serve the faulted die), followed by wrong_status <n>
+// (completions whose status the model does not allow), and fails on any non-zero loss.
+class idn_test_faults extends idn_test_base;
+  typedef struct {
+    int unsigned injected;
+    int unsigned completed_once;
+    int unsigned lost;
+    int unsigned duplicated;
+    longint unsigned wrong_bytes;
+    int unsigned frames_leaked;
+    int unsigned hangs;
+    int unsigned wrong_status;
+  } tally_t;
+
+  int unsigned per_kind = 2;
+  string only_kind = "";
+  int unsigned round_bound = 120000;
+  int unsigned blk_next = 100;
+  idn_cmd round_cmds[$];
+  idn_cmd victims[$];
+  int unsigned reported;  // victims reported through a register instead of a completion
+  bit need_reset;  // the round left the block in a state only a reset clears
+  int unsigned snap_unexpected;
+  longint unsigned snap_bad_bytes;
+  int unsigned snap_bad_status;
+  int unsigned n_round;
+
+  function new(idn_env env_i);
+    super.new(env_i, "faults");
+  endfunction
+
+  virtual function void setup();
+    super.setup();
+    void'($value$plusargs("FAULTS_PER_KIND=%d", per_kind));
+    void'($value$plusargs("FAULT_KIND=%s", only_kind));
+    env.fw.suspend_en = 1;
+    env.set_suspend_opcodes(8'h61, 8'hD2);
+    env.set_die_times(300, 1500, 2000);
+    env.fw.timeout_read = 8000;
+    env.fw.timeout_prog = 16000;
+    env.fw.timeout_erase = 16000;
+    env.fw.timeout_misc = 16000;
+    env.sb.check_plane_fail = 1;
+    env.max_cycles = 64'd200000 + 64'd60000 * per_kind * 40;
+    drain_cycles = 200000;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Helpers.
+  // ---------------------------------------------------------------------------------------
+  function int unsigned next_block();
+    int unsigned b;
+    b = blk_next;
+    blk_next += 4;
+    if (blk_next + 4 >= CFG.blocks_per_die) blk_next = 100;
+    return b;
+  endfunction
+
+  function int unsigned pick_die();
+    return (n_round * 3 + $urandom % NUM_DIES) % NUM_DIES;
+  endfunction
+
+  task post(idn_cmd c, int unsigned ring, bit victim = 0);
+    env.fw.post(c, ring);
+    round_cmds.push_back(c);
+    if (victim) victims.push_back(c);
+  endtask
+
+  // A read on another die of the victim's channel (may be ended by a channel reset) and one
+  // on another channel.
+  task background(int unsigned d);
+    int unsigned same;
+    int unsigned other;
+    int unsigned blk;
+    idn_cmd c;
+    blk = next_block();
+    if (DIES_PER_CH > 1) begin
+      same = (d / DIES_PER_CH) * DIES_PER_CH + (d + 1) % DIES_PER_CH;
+      env.preload_page(same, blk, 0, T_MIN);
+      c = env.new_read(same, blk, 0, full_mask(), T_MIN);
+      post(c, 2);
+      c.st_allowed.push_back(ST_CHAN_RESET);
+    end
+    if (NUM_CH > 1) begin
+      other = (d + DIES_PER_CH) % NUM_DIES;
+      env.preload_page(other, blk, 1, T_MAX);
+      post(env.new_read(other, blk, 1, full_mask(), T_MAX), 3);
+    end
+  endtask
+
+  function void only_status(idn_cmd c, byte unsigned st);
+    c.st_allowed.delete();
+    c.st_allowed.push_back(st);
+    c.check_masks   = 0;
+    c.check_counts  = 0;
+    c.check_retries = 0;
+  endfunction
+
+  task wait_until_die(int unsigned d, idn_nand_die::arr_op_e op, int unsigned bound);
+    int unsigned n;
+    n = 0;
+    while (env.dies[d].arr_op != op && n < bound) begin
+      env.wait_cycles(1);
+      n++;
+    end
+  endtask
+
+  function bit round_done();
+    foreach (round_cmds[i]) if (!round_cmds[i].done) return 0;
+    return 1;
+  endfunction
+
+  task wait_round(int unsigned bound);
+    int unsigned n;
+    n = 0;
+    env.fw.ring_owed_doorbells();
+    while (!round_done() && n < bound) begin
+      env.wait_cycles(16);
+      n += 16;
+    end
+  endtask
+
+  // Reset of the block and the dies, as after reset under traffic: the firmware forgets
+  // what was in flight, programs the registers again and resets every die by descriptor.
+  task reset_all();
+    env.fw.reaper_on = 0;
+    env.reset_block(30);
+    foreach (env.dies[i]) env.dies[i].hard_reset();
+    env.model.stuck.delete();
+    foreach (round_cmds[i]) begin
+      if (!round_cmds[i].done && round_cmds[i].opcode == DESC_OP_PROGRAM)
+        env.model.forget_page(round_cmds[i].die, idn_ref_model::row_of(
+                              round_cmds[i].block, round_cmds[i].page));
+    end
+    env.axi.clear_error_ranges();
+    env.fw.reset_state();
+    env.fw.configure();
+    for (int unsigned d = 0; d < NUM_DIES; d++) env.fw.post(env.new_reset(d), d % 4);
+    env.fw.wait_idle(100000, "after the die resets of a fault round");
+  endtask
+
+  // End of a round: count, check the faulted die serves a read, count leaked frames.
+  task finish_round(int unsigned d, ref tally_t t);
+    int unsigned lost;
+    bit hang;
+    wait_round(round_bound);
+    lost = 0;
+    foreach (round_cmds[i]) if (!round_cmds[i].done) lost++;
+    foreach (victims[i]) begin
+      if (!victims[i].done) continue;
+      t.completed_once++;
+      // The die took the confirm before the abort: the NAND result, flagged late.
+      if (victims[i].note == "late abort" && victims[i].cpl.status != ST_ABORTED &&
+          victims[i].cpl.abort_late != 1'b1)
+        idn_dv_log::error(
+            $sformatf(
+            "faults: %s: abort after the confirm without abort_late", victims[i].describe()));
+    end
+    t.completed_once += reported;
+    t.lost += lost;
+    hang = (lost != 0);
+    env.axi.clear_error_ranges();
+    if (!hang && !need_reset) begin
+      idn_cmd probe;
+      int unsigned blk;
+      blk = next_block();
+      env.preload_page(d, blk, 0, T_MIN);
+      probe = env.new_read(d, blk, 0, full_mask(), T_MIN);
+      env.fw.post(probe, 0);
+      env.fw.wait_cmd(probe, round_bound);
+      if (!probe.done) begin
+        hang = 1;
+        round_cmds.push_back(probe);
+      end
+    end
+    if (!hang && !need_reset) begin
+      env.check_resources($sformatf("after fault round %0d", n_round));
+      t.frames_leaked += env.frames_leaked();
+    end
+    if (hang) t.hangs++;
+    t.duplicated += env.sb.n_unexpected - snap_unexpected;
+    t.wrong_bytes += env.sb.n_bad_bytes - snap_bad_bytes;
+    t.wrong_status += env.sb.n_bad_status - snap_bad_status;
+    if (hang) begin
+      foreach (round_cmds[i]) begin
+        if (!round_cmds[i].done) begin
+          idn_dv_log::error($sformatf(
+                            "faults: round %0d: %s lost", n_round, round_cmds[i].describe()));
+        end
+      end
+    end
+    if (hang || need_reset) reset_all();
+    round_cmds.delete();
+    victims.delete();
+    reported   = 0;
+    need_reset = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Fault kinds. Each posts its commands, injects its fault and leaves the rest to
+  // finish_round; it returns the die whose recovery is checked.
+  // ---------------------------------------------------------------------------------------
+  task k_die(string kind, int unsigned k, output int unsigned d);
+    idn_cmd c;
+    int unsigned blk;
+    d   = pick_die();
+    blk = next_block();
+    env.preload_page(d, blk, 0, T_MIN);
+    background(d);
+    case (kind)
+      "die_stuck_busy": env.inject_stuck(d);
+      "die_silent_status": env.inject_silent_status(d);
+      default: env.inject_stop_dout(d, 1 + $urandom % (PAGE_BYTES / 2));
+    endcase
+    if (kind == "die_stop_data_out" || k % 3 == 0) c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    else if (k % 3 == 1) c = env.new_program(d, blk, 1, T_MIN);
+    else c = env.new_erase(d, blk + 2);
+    post(c, 0, 1);
+    if (c.opcode == DESC_OP_PROGRAM) env.model.forget_page(d, idn_ref_model::row_of(blk, 1));
+  endtask
+
+  task k_status_fail(string kind, int unsigned k, output int unsigned d);
+    int unsigned blk;
+    int unsigned plane;
+    d   = pick_die();
+    blk = next_block();
+    background(d);
+    plane = (kind == "program_fail_plane1") ? 1 : (kind == "program_fail_plane0") ? 0 : k % 2;
+    if (kind == "erase_fail") begin
+      env.inject_erase_fail(d, blk + plane);
+      post(env.new_erase(d, blk), 0, plane == 0);
+      post(env.new_erase(d, blk + 1), 0, plane == 1);
+    end else begin
+      env.inject_prog_fail(d, idn_ref_model::row_of(blk + plane, 0));
+      post(env.new_program(d, blk, 0, T_MIN), 0, plane == 0);
+      post(env.new_program(d, blk + 1, 0, T_MIN), 0, plane == 1);
+    end
+  endtask
+
+  task k_retry(string kind, int unsigned k, output int unsigned d);
+    int unsigned blk;
+    int unsigned s;
+    int unsigned reads;
+    int unsigned t;
+    idn_cmd c;
+    d   = pick_die();
+    blk = next_block();
+    t   = (k % 2) ? T_MAX : T_MIN;
+    s   = $urandom % PAGE_SECTORS;
+    env.preload_page(d, blk, 0, t);
+    reads = (kind == "retry_exhausted") ? 0 : 1 + k % 3;
+    env.inject_random(d, idn_ref_model::row_of(blk, 0), s, t, t + 1, 0, reads);
+    background(d);
+    if (kind == "retry_exhausted") c = env.new_read(d, blk, 0, full_mask(), t, 0, 1 + k % 3);
+    else if (kind == "slverr_during_retry") c = env.new_read(d, blk, 0, full_mask(), t, 0, 3);
+    else c = env.new_read(d, blk, 0, full_mask(), t, 0, reads + k % 2);
+    if (kind == "slverr_during_retry") begin
+      for (int unsigned i = 0; i < c.seg_count; i++)
+      env.axi.add_error_range(c.seg_addr[i], c.seg_addr[i] + c.seg_len[i], AXI_RESP_SLVERR, 0, 1);
+      c.expect_axi_error = 1;
+    end
+    post(c, 0, 1);
+  endtask
+
+  task k_axi_data(string kind, output int unsigned d);
+    int unsigned blk;
+    logic [1:0] resp;
+    bit on_read;
+    idn_cmd c;
+    d = pick_die();
+    blk = next_block();
+    resp = (kind.substr(kind.len() - 6, kind.len() - 1) == "slverr") ? AXI_RESP_SLVERR :
+        AXI_RESP_DECERR;
+    on_read = (kind.substr(0, 13) == "axi_data_read_");
+    background(d);
+    if (on_read) begin
+      c = env.new_program(d, blk, 0, T_MIN);
+      env.model.forget_page(d, idn_ref_model::row_of(blk, 0));
+    end else begin
+      env.preload_page(d, blk, 0, T_MIN);
+      c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    end
+    for (int unsigned i = 0; i < c.seg_count; i++)
+      env.axi.add_error_range(c.seg_addr[i], c.seg_addr[i] + c.seg_len[i], resp, on_read, !on_read);
+    c.expect_axi_error = 1;
+    post(c, 0, 1);
+  endtask
+
+  task wait_cause(int unsigned bitn, int unsigned bound, output bit seen);
+    logic [31:0] v;
+    int unsigned n;
+    n = 0;
+    v = 0;
+    while (!v[bitn] && n < bound) begin
+      env.wait_cycles(400);
+      env.apb.read(REG_ERR_CAUSE, v);
+      n += 400;
+    end
+    seen = v[bitn];
+    if (seen) env.apb.write(REG_ERR_CAUSE, 1 << bitn);
+  endtask
+
+  task k_axi_desc(string kind, output int unsigned d);
+    int unsigned blk;
+    longint unsigned a;
+    logic [1:0] resp;
+    idn_cmd c;
+    bit seen;
+    d = pick_die();
+    blk = next_block();
+    resp = (kind == "axi_desc_slverr") ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    env.preload_page(d, blk, 0, T_MIN);
+    c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    a = env.fw.ring_base(1) + DESC_BYTES * env.fw.ring_tail[1];
+    env.axi.add_error_range(a, a + DESC_BYTES, resp, 1, 0);
+    post(c, 1, 1);
+    only_status(c, ST_AXI_ERROR);
+    wait_round(round_bound / 2);
+    if (!c.done) begin
+      logic [31:0] v;
+      wait_cause(ERR_DESC_AXI, 4000, seen);
+      env.apb.read(REG_DESC_ERR, v);
+      if (seen && v[1:0] == 2'(c.ring) && v[31:16] == 16'(c.index)) begin
+        reported++;
+        env.sb.pending.delete(idn_scoreboard::key(c.ring, c.index, c.tag));
+        env.fw.tag_used.delete(c.tag);
+        env.model.release_tag(c.tag);
+        c.done = 1;
+        need_reset = 1;  // the ring's state after a lost descriptor is the block's own
+      end
+    end
+  endtask
+
+  task k_axi_cpl(string kind, output int unsigned d);
+    int unsigned blk;
+    int unsigned slot;
+    int unsigned errs;
+    longint unsigned a;
+    logic [1:0] resp;
+    idn_cmd c;
+    int unsigned n;
+    d = pick_die();
+    blk = next_block();
+    resp = (kind == "axi_cpl_write_slverr") ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    env.preload_page(d, blk, 0, T_MIN);
+    c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    slot = env.fw.cpl_head;
+    a = idn_fw_driver::CPL_BASE + CPL_BYTES * slot;
+    errs = env.axi.slverr_count + env.axi.decerr_count;
+    env.axi.add_error_range(a, a + CPL_BYTES, resp, 0, 1);
+    post(c, 2, 1);
+    // The write error is transient: the slot accepts the next write.
+    n = 0;
+    while (env.axi.slverr_count + env.axi.decerr_count == errs && n < round_bound) begin
+      env.wait_cycles(4);
+      n += 4;
+    end
+    env.axi.clear_error_ranges();
+    wait_round(round_bound / 2);
+    if (!c.done) begin
+      logic [31:0] v;
+      bit seen;
+      wait_cause(ERR_CPL_AXI, 4000, seen);
+      env.apb.read(REG_CPL_ERR, v);
+      if (seen && v[15:0] == 16'(slot)) begin
+        reported++;
+        env.sb.pending.delete(idn_scoreboard::key(c.ring, c.index, c.tag));
+        c.done = 1;
+        need_reset = 1;  // the completion ring is frozen
+      end
+    end
+  endtask
+
+  task k_abort(string kind, output int unsigned d);
+    int unsigned blk;
+    idn_cmd c;
+    idn_cmd slow;
+    int unsigned t_r_save;
+    d = pick_die();
+    blk = next_block();
+    t_r_save = env.dies[d].t_r;
+    env.preload_page(d, blk, 0, T_MIN);
+    env.preload_page(d, blk, 1, T_MIN);
+    if (kind == "abort_program_late" || kind == "abort_erase_late") begin
+      if (kind == "abort_program_late") c = env.new_program(d, blk, 2, T_MIN);
+      else c = env.new_erase(d, blk + 2);
+      c.note = "late abort";
+      post(c, 0, 1);
+      wait_until_die(
+          d, (kind == "abort_program_late") ? idn_nand_die::ARR_PROG : idn_nand_die::ARR_ERASE,
+          round_bound);
+      env.wait_cycles($urandom % 1000);
+      env.apb.write(REG_ABORT, c.tag);
+      return;
+    end
+    env.dies[d].t_r = 4000;
+    if (kind == "abort_queued") begin
+      slow = env.new_read(d, blk, 1, full_mask(), T_MIN);
+      post(slow, 1);
+    end
+    c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    post(c, 0, 1);
+    c.st_allowed.push_back(ST_ABORTED);
+    case (kind)
+      "abort_queued": env.wait_cycles($urandom % 3000);
+      "abort_in_array": begin
+        wait_until_die(d, idn_nand_die::ARR_READ, round_bound);
+        env.wait_cycles($urandom % 3900);
+      end
+      "abort_data_out": begin
+        int unsigned col;
+        int unsigned n;
+        col = 1 + $urandom % (PAGE_BYTES - SLOT_BYTES);
+        wait_until_die(d, idn_nand_die::ARR_READ, round_bound);
+        n = 0;
+        while ((env.dies[d].arr_op == idn_nand_die::ARR_READ || env.dies[d].col < col) &&
+               n < round_bound) begin
+          env.wait_cycles(1);
+          n++;
+        end
+      end
+      default: begin  // in the codec or the DMA: after the last data-out byte
+        int unsigned n;
+        wait_until_die(d, idn_nand_die::ARR_READ, round_bound);
+        n = 0;
+        while ((env.dies[d].arr_op == idn_nand_die::ARR_READ ||
+                env.dies[d].col < (PAGE_SECTORS - 1) * SLOT_BYTES + 8) && n < round_bound) begin
+          env.wait_cycles(1);
+          n++;
+        end
+        env.wait_cycles($urandom % 300);
+      end
+    endcase
+    env.apb.write(REG_ABORT, c.tag);
+    env.cov.sample_event(idn_coverage::EV_ABORT);
+    env.wait_cycles(100);
+    env.dies[d].t_r = t_r_save;
+  endtask
+
+  task k_reset_traffic(output int unsigned d);
+    int unsigned blk;
+    idn_cmd after[$];
+    d   = pick_die();
+    blk = next_block();
+    for (int unsigned i = 0; i < 3; i++) begin
+      int unsigned di;
+      di = (d + i) % NUM_DIES;
+      env.preload_page(di, blk, 0, T_MIN);
+      env.fw.post(env.new_read(di, blk, 0, full_mask(), T_MIN), i % 4);
+      env.fw.post(env.new_program(di, blk + 2, 0, T_MIN), (i + 1) % 4);
+      env.model.forget_page(di, idn_ref_model::row_of(blk + 2, 0));
+    end
+    env.wait_cycles(200 + $urandom % 4000);
+    reset_all();
+    env.cov.sample_event(idn_coverage::EV_RESET_TRAFFIC);
+    for (int unsigned i = 0; i < 3; i++) begin
+      idn_cmd c;
+      int unsigned di;
+      di = (d + i) % NUM_DIES;
+      c  = env.new_read(di, blk, 0, full_mask(), T_MIN);
+      post(c, i % 4, i == 0);
+      after.push_back(c);
+    end
+  endtask
+
+  task k_suspend_timeout(output int unsigned d);
+    int unsigned blk;
+    idn_cmd p;
+    idn_cmd r;
+    longint unsigned start;
+    int unsigned tmo;
+    int unsigned t_prog_save;
+    d = pick_die();
+    blk = next_block();
+    tmo = 3000;
+    t_prog_save = env.dies[d].t_prog;
+    env.dies[d].t_prog = 30000;
+    env.apb.write(REG_TIMEOUT_PROG, tmo);
+    env.preload_page(d, blk + 1, 0, T_MIN);
+    p = env.new_program(d, blk, 0, T_MIN);
+    p.expect_timeout_or_ok = 1;
+    post(p, 0, 1);
+    p.st_allowed.push_back(ST_CHAN_RESET);
+    wait_until_die(d, idn_nand_die::ARR_PROG, round_bound);
+    start = env.dies[d].now;
+    while (env.dies[d].now < start + tmo - 300 + $urandom % 300) env.wait_cycles(1);
+    r = env.new_read(d, blk + 1, 0, full_mask(), T_MIN);
+    r.expect_timeout_or_ok = 1;
+    post(r, 1);
+    r.st_allowed.push_back(ST_CHAN_RESET);
+    wait_round(round_bound);
+    env.apb.write(REG_TIMEOUT_PROG, env.fw.timeout_prog);
+    env.dies[d].t_prog = t_prog_save;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  virtual task body();
+    string kinds[$];
+    kinds = '{
+        "die_stuck_busy",
+        "die_silent_status",
+        "die_stop_data_out",
+        "program_fail_plane0",
+        "program_fail_plane1",
+        "erase_fail",
+        "retry_corrected",
+        "retry_exhausted",
+        "axi_desc_slverr",
+        "axi_desc_decerr",
+        "axi_data_read_slverr",
+        "axi_data_read_decerr",
+        "axi_data_write_slverr",
+        "axi_data_write_decerr",
+        "axi_cpl_write_slverr",
+        "axi_cpl_write_decerr",
+        "slverr_during_retry",
+        "abort_queued",
+        "abort_in_array",
+        "abort_data_out",
+        "abort_codec_dma",
+        "abort_program_late",
+        "abort_erase_late",
+        "reset_traffic",
+        "suspend_timeout"
+    };
+    foreach (kinds[ki]) begin
+      tally_t t;
+      if (only_kind.len() != 0 && only_kind != kinds[ki]) continue;
+      t = '{default: 0};
+      for (int unsigned k = 0; k < per_kind; k++) begin
+        int unsigned d;
+        string kind;
+        kind = kinds[ki];
+        snap_unexpected = env.sb.n_unexpected;
+        snap_bad_bytes = env.sb.n_bad_bytes;
+        snap_bad_status = env.sb.n_bad_status;
+        n_round++;
+        if (kind.substr(0, 3) == "die_") k_die(kind, k, d);
+        else if (kind.substr(0, 7) == "program_" || kind == "erase_fail") k_status_fail(kind, k, d);
+        else if (kind.substr(0, 5) == "retry_" || kind == "slverr_during_retry")
+          k_retry(kind, k, d);
+        else if (kind.substr(0, 8) == "axi_data_") k_axi_data(kind, d);
+        else if (kind.substr(0, 8) == "axi_desc_") k_axi_desc(kind, d);
+        else if (kind.substr(0, 7) == "axi_cpl_") k_axi_cpl(kind, d);
+        else if (kind.substr(0, 5) == "abort_") k_abort(kind, d);
+        else if (kind == "reset_traffic") k_reset_traffic(d);
+        else k_suspend_timeout(d);
+        t.injected++;
+        finish_round(d, t);
+      end
+      $display("%s", $sformatf(
+                         {"faults: %s injected %0d completed_once %0d lost %0d duplicated %0d",
+                          " wrong_bytes %0d frames_leaked %0d hangs %0d wrong_status %0d"},
+                           kinds[ki], t.injected, t.completed_once, t.lost, t.duplicated,
+                           t.wrong_bytes, t.frames_leaked, t.hangs, t.wrong_status));
+      if (t.completed_once != t.injected || t.lost != 0 || t.duplicated != 0 ||
+          t.wrong_bytes != 0 || t.frames_leaked != 0 || t.hangs != 0 || t.wrong_status != 0)
+        idn_dv_log::error($sformatf("faults: %s: a fault was not contained", kinds[ki]));
+    end
+  endtask
+endclass
