@@ -6,6 +6,7 @@ rtl/codec/idn_bch_tables_pkg.sv
 rtl/codec/idn_gf_pkg.sv
 rtl/common/idn_ram_asap7_pkg.sv
 rtl/frontend/idn_fe_pkg.sv
+rtl/regs/idn_regfile_pkg.sv
 rtl/common/idn_clk_gate.sv
 rtl/common/idn_credit_cnt.sv
 rtl/common/idn_fifo_async.sv
@@ -67,6 +68,7 @@ rtl/frontend/idn_frontend.sv
 rtl/recovery/idn_recovery.sv
 rtl/regs/idn_apb_cdc.sv
 rtl/regs/idn_regfile.sv
+rtl/regs/idn_regs_irq.sv
 rtl/top/idn_top.sv
 rtl/top/idn_top_boot.sv
 rtl/top/idn_top_datacenter.sv

@@ -1,7 +1,7 @@
 /*
  * idn_driver.h: a small polled driver for Idaho-NFC: ring set-up, descriptor submission,
- * completion reaping by phase bit. The platform supplies register access and
- * host-physical addresses of the rings.
+ * completion reaping by phase bit. The platform supplies the register window, the ring
+ * memory and its bus addresses, and may override the barriers below.
  */
 #ifndef IDN_DRIVER_H
 #define IDN_DRIVER_H
@@ -9,28 +9,51 @@
 #include <stddef.h>
 #include <stdint.h>
 
+#include "idn_desc.h"
 #include "idn_regs.h"
 
+/*
+ * Ordering between ring memory and the register window. IDN_WMB: descriptor stores before
+ * the doorbell write that publishes them. IDN_RMB: the phase-bit load before the loads of
+ * the rest of the completion. The defaults are C11 fences, which order normal memory only;
+ * a platform whose device writes are posted or whose DMA is not coherent defines them as
+ * its I/O barriers (for example a DSB or FENCE instruction) before including this header.
+ */
+#ifndef IDN_WMB
+#include <stdatomic.h>
+#define IDN_WMB() atomic_thread_fence(memory_order_release)
+#endif
+#ifndef IDN_RMB
+#include <stdatomic.h>
+#define IDN_RMB() atomic_thread_fence(memory_order_acquire)
+#endif
+
+/* Error codes (negative returns). */
+#define IDN_ERR_ID      1 /* the ID register does not read IDN_REGS__ID__VALUE_reset */
+#define IDN_ERR_ARG     2 /* an argument outside its range (ring, size, alignment, length) */
+#define IDN_ERR_FULL    3 /* the submission ring is full */
+
 struct idn_ring {
-  struct idn_desc *desc;   /* ring memory, 64-byte aligned */
-  uint64_t         phys;   /* its bus address */
-  uint16_t         log2_entries;
-  uint16_t         tail;
+  volatile struct idn_desc *desc; /* ring memory, 64-byte aligned, shared with the block */
+  uint64_t                  phys; /* its bus address */
+  uint16_t                  log2_entries;
+  uint8_t                   weight; /* descriptors fetched per turn (0 counts as 1) */
+  uint16_t                  tail;
 };
 
 struct idn_dev {
-  volatile uint32_t *regs;          /* APB window */
-  struct idn_ring    ring[4];
-  struct idn_cpl    *cpl;           /* completion ring, 64-byte aligned */
-  uint64_t           cpl_phys;
-  uint16_t           cpl_log2_entries;
-  uint16_t           cpl_head;
-  uint8_t            cpl_phase;     /* phase expected of the next valid entry */
+  volatile uint32_t       *regs; /* APB window, laid out as idn_regs_t */
+  struct idn_ring          ring[IDN_NUM_RINGS];
+  volatile struct idn_cpl *cpl;  /* completion ring, 64-byte aligned, written by the block */
+  uint64_t                 cpl_phys;
+  uint16_t                 cpl_log2_entries;
+  uint16_t                 cpl_head;
+  uint8_t                  cpl_phase; /* phase expected of the next valid entry */
 };
 
-int  idn_init(struct idn_dev *dev);
-int  idn_submit(struct idn_dev *dev, unsigned ring, const struct idn_desc *d);
-int  idn_poll(struct idn_dev *dev, struct idn_cpl *out);
-void idn_desc_set_segment(struct idn_desc *d, unsigned i, uint64_t addr, uint32_t bytes);
+int idn_init(struct idn_dev *dev);
+int idn_submit(struct idn_dev *dev, unsigned ring, const struct idn_desc *d);
+int idn_poll(struct idn_dev *dev, struct idn_cpl *out);
+int idn_desc_set_segment(struct idn_desc *d, unsigned i, uint64_t addr, uint32_t bytes);
 
 #endif /* IDN_DRIVER_H */

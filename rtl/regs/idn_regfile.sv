@@ -1,34 +1,44 @@
 // idn_regfile: APB4 register file of Idaho-NFC in the core clock domain (behind
-// idn_apb_cdc). Holds the control, timing, ring, opcode and retry registers and drives them
-// into the units as idn_regs_t; turns doorbell and abort writes into idn_reg_cmd_t pulses
-// (a doorbell past its ring size is ignored and sets ERR_CAUSE.DOORBELL); collects error
-// causes and completion counts from the front end; raises the coalesced completion
-// interrupt (count threshold or time-out since the first uncounted completion) and the
-// error interrupt. Map: idn_enc_pkg REG_* and doc/registers.rst.
+// idn_apb_cdc). Holds the control, timing, ring, opcode and retry registers of the register
+// map (the register description of the registers chapter) and drives them into the units as
+// idn_regs_t; turns doorbell and abort writes into idn_reg_cmd_t pulses (a doorbell past its
+// ring size is ignored and sets ERR_CAUSE.DOORBELL). Error causes, fault reports, statistics
+// and the coalesced completion and error interrupts live in idn_regs_irq.
 // APB: zero wait states (PREADY high in every access phase); PSLVERR on an unmapped address.
 // Latency: a write takes effect the cycle after its access phase; reads are combinational.
 module idn_regfile #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   apb_req_t = logic,
-    parameter type                   apb_rsp_t = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   apb_req_t = logic,
+    parameter  type                   apb_rsp_t = logic,
+    localparam int unsigned           IDX_BITS  = idn_cfg_pkg::RING_IDX_BITS
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // APB4 slave
-    input  apb_req_t                    apb_req_i,
-    output apb_rsp_t                    apb_rsp_o,
+    input  apb_req_t                                           apb_req_i,
+    output apb_rsp_t                                           apb_rsp_o,
     // Register outputs to the units
-    output idn_enc_pkg::idn_regs_t      regs_o,
-    output idn_enc_pkg::idn_reg_cmd_t   reg_cmd_o,
+    output idn_enc_pkg::idn_regs_t                             regs_o,
+    output idn_enc_pkg::idn_reg_cmd_t                          reg_cmd_o,
     // Status from the front end
-    input  idn_enc_pkg::idn_fe_status_t fe_status_i,
+    input  idn_enc_pkg::idn_fe_status_t                        fe_status_i,
+    // Fault reports (pulses): channel resets from the sequencers, a descriptor fetch and a
+    // completion write that ended with an AXI error, a corrected single-bit buffer error
+    input  logic                        [CFG.num_channels-1:0] chan_rst_i,
+    input  logic                                               desc_err_valid_i,
+    input  logic                        [                 1:0] desc_err_ring_i,
+    input  logic                        [        IDX_BITS-1:0] desc_err_index_i,
+    input  logic                                               cpl_err_valid_i,
+    input  logic                        [        IDX_BITS-1:0] cpl_err_slot_i,
+    input  logic                                               buf_ecc_corr_i,
     // Interrupts (core domain, level)
-    output logic                        irq_cpl_o,
-    output logic                        irq_err_o
+    output logic                                               irq_cpl_o,
+    output logic                                               irq_err_o
 );
 
   import idn_cfg_pkg::*;
   import idn_enc_pkg::*;
+  import idn_regfile_pkg::*;
 
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_regfile: invalid configuration");
@@ -37,29 +47,20 @@ module idn_regfile #(
     $error("idn_regfile: apb_req_t and apb_rsp_t must be overridden");
   end
 
+  localparam int unsigned DATA_BITS = 32;
+  localparam int unsigned ADDR_BITS = 12;
+  localparam int unsigned WORD_BYTES = 4;
   localparam int unsigned NUM_RINGS = 4;
+  localparam int unsigned RING_STRIDE = 16;
   localparam int unsigned RETRY_ENTRIES = 16;
   localparam int unsigned BASE_LO_BITS = 32;
   localparam int unsigned BASE_HI_BITS = HOST_ADDR_BITS - BASE_LO_BITS;
   localparam int unsigned ALIGN_BITS = 6;  // rings and completion queue 64 B aligned
   localparam int unsigned MAX_LOG2_SIZE = 12;  // 4,096 entries per ring at most
   localparam int unsigned MIN_LOG2_SIZE = 1;
+  localparam int unsigned CHAN_BITS = 8;
 
-  // Reset values of the timing and time-out registers (cycles).
-  localparam logic [15:0] RST_T_WC = 16'd2;
-  localparam logic [15:0] RST_T_ADL = 16'd8;
-  localparam logic [15:0] RST_T_WHR = 16'd8;
-  localparam logic [15:0] RST_T_RHW = 16'd8;
-  localparam logic [15:0] RST_T_WB = 16'd8;
-  localparam logic [15:0] RST_T_CCS = 16'd8;
-  localparam logic [15:0] RST_T_RR = 16'd4;
-  localparam logic [15:0] RST_T_FEAT = 16'd400;
-  localparam logic [15:0] RST_T_DBSY = 16'd200;
   localparam logic [15:0] RST_POLL_INTERVAL = 16'd64;
-  localparam logic [31:0] RST_TIMEOUT_READ = 32'd200_000;
-  localparam logic [31:0] RST_TIMEOUT_PROG = 32'd1_000_000;
-  localparam logic [31:0] RST_TIMEOUT_ERASE = 32'd4_000_000;
-  localparam logic [31:0] RST_TIMEOUT_MISC = 32'd200_000;
   localparam logic [15:0] RST_ERASED_THRESH = 16'd64;
   localparam logic [15:0] RST_SCRAMBLE_KEY = 16'h5A5A;
   localparam logic [3:0] RST_RING_LOG2 = 4'd4;
@@ -69,32 +70,33 @@ module idn_regfile #(
   // ---------------------------------------------------------------------------------------
   // APB access decode
   // ---------------------------------------------------------------------------------------
-  logic        access;
-  logic        wr;
-  logic [11:0] addr;
-  logic [31:0] wdata;
-  logic [31:0] wmask;
-  logic        mapped;
-  logic [31:0] rdata;
+  logic                 access;
+  logic                 wr;
+  logic [ADDR_BITS-1:0] addr;
+  logic [DATA_BITS-1:0] wdata;
+  logic [DATA_BITS-1:0] wmask;
+  logic                 mapped;
+  logic [DATA_BITS-1:0] rdata;
 
   // PPROT does not restrict access to this register file.
-  logic        unused_pprot;
+  logic                 unused_pprot;
 
   assign unused_pprot = ^apb_req_i.pprot;
   assign access       = apb_req_i.psel && apb_req_i.penable;
   assign wr           = access && apb_req_i.pwrite;
-  assign addr         = {apb_req_i.paddr[11:2], 2'b00};
+  assign addr         = {apb_req_i.paddr[ADDR_BITS-1:2], 2'b00};
   assign wdata        = apb_req_i.pwdata;
 
   always_comb begin
-    for (int unsigned b = 0; b < 4; b++) begin
+    for (int unsigned b = 0; b < WORD_BYTES; b++) begin
       wmask[8*b+:8] = {8{apb_req_i.pstrb[b]}};
     end
   end
 
   // Merge a write into a register image under the byte strobes.
-  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
-                                        input logic [31:0] mask);
+  function automatic logic [DATA_BITS-1:0] merge(input logic [DATA_BITS-1:0] old_value,
+                                                 input logic [DATA_BITS-1:0] new_value,
+                                                 input logic [DATA_BITS-1:0] mask);
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
@@ -109,100 +111,158 @@ module idn_regfile #(
     return value;
   endfunction
 
-  localparam logic [31:0] ALIGN_MASK = ~32'((1 << ALIGN_BITS) - 1);
+  localparam logic [DATA_BITS-1:0] ALIGN_MASK = ~DATA_BITS'((1 << ALIGN_BITS) - 1);
 
   // The written value of the addressed register: its current read value merged with the
-  // write data under the byte strobes (the read mux below supplies the current value).
-  logic [31:0] wval;
+  // write data under the byte strobes (the read mux below supplies the current value), and
+  // the write-1-to-clear bits of the access.
+  logic              [DATA_BITS-1:0] wval;
+  logic              [DATA_BITS-1:0] w1c;
+  ctrl_reg_t                         wval_ctrl;
+  irq_coal_reg_t                     wval_coal;
+  ring_size_reg_t                    wval_ring_size;
+  opcode_reg_t                       wval_opcode;
+  retry_feat_reg_t                   wval_retry_feat;
+  suspend_ctrl_reg_t                 wval_suspend;
+  abort_reg_t                        wdata_abort;
 
-  assign wval = merge(rdata, wdata, wmask);
+  assign wval            = merge(rdata, wdata, wmask);
+  assign w1c             = wdata & wmask;
+  assign wval_ctrl       = ctrl_reg_t'(wval);
+  assign wval_coal       = irq_coal_reg_t'(wval);
+  assign wval_ring_size  = ring_size_reg_t'(wval);
+  assign wval_opcode     = opcode_reg_t'(wval);
+  assign wval_retry_feat = retry_feat_reg_t'(wval);
+  assign wval_suspend    = suspend_ctrl_reg_t'(wval);
+  assign wdata_abort     = abort_reg_t'(wdata);
 
-  // Address classes.
+  // The reserved fields of a written value are not stored (they read as zero).
+  logic unused_reserved;
+
+  assign unused_reserved = ^{
+    wval_ctrl.zero,
+    wval_ring_size.zero_hi,
+    wval_ring_size.zero_lo,
+    wval_opcode.zero,
+    wval_retry_feat.zero,
+    wval_suspend.zero,
+    wdata_abort.zero
+  };
+
+  // Address classes: register arrays of consecutive words.
+  function automatic logic in_range(input logic [ADDR_BITS-1:0] a, input logic [ADDR_BITS-1:0] base,
+                                    input int unsigned words);
+    return (a >= base) && (a < base + ADDR_BITS'(words * WORD_BYTES));
+  endfunction
+
+  localparam int unsigned RING_WORDS = NUM_RINGS * RING_STRIDE / WORD_BYTES;
+  localparam logic [3:0] RING_OFF_BASE_LO = 4'h0;
+  localparam logic [3:0] RING_OFF_BASE_HI = 4'h4;
+  localparam logic [3:0] RING_OFF_SIZE = 4'h8;
+  localparam logic [3:0] RING_OFF_DOORBELL = 4'hC;
+
   logic       in_ring;
   logic [1:0] ring_sel;
   logic [3:0] ring_off;
   logic       in_ring_head;
+  logic [1:0] ring_head_sel;
   logic       in_opcode;
   logic [4:0] opcode_sel;
   logic       in_retry;
   logic [3:0] retry_sel;
+  logic       in_phy_timing;
+  logic [3:0] phy_timing_sel;
+  logic       in_bus_timing;
+  logic [3:0] bus_timing_sel;
+  logic       in_timeout;
+  logic [1:0] timeout_sel;
 
-  assign in_ring = (addr >= REG_RING_BASE) && (addr < REG_RING_BASE + 12'(NUM_RINGS * 16));
-  assign ring_sel = addr[5:4];
-  assign ring_off = addr[3:0];
-  assign in_ring_head = (addr >= REG_RING_HEAD) && (addr < REG_RING_HEAD + 12'(NUM_RINGS * 4));
-  assign in_opcode = (addr >= REG_OPCODE) && (addr < REG_OPCODE + 12'(NUM_OPCODES * 4));
-  assign opcode_sel = addr[6:2];
-  assign in_retry = (addr >= REG_RETRY_TABLE) && (addr < REG_RETRY_TABLE + 12'(RETRY_ENTRIES * 4));
-  assign retry_sel = addr[5:2];
+  // The word index of an address inside its array.
+  function automatic logic [ADDR_BITS-1:0] word_index(input logic [ADDR_BITS-1:0] a,
+                                                      input logic [ADDR_BITS-1:0] base);
+    logic [ADDR_BITS-1:0] offset;
+    offset = a - base;
+    return offset >> $clog2(WORD_BYTES);
+  endfunction
+
+  assign in_ring        = in_range(addr, REG_RING_BASE, RING_WORDS);
+  assign ring_sel       = 2'(word_index(addr, REG_RING_BASE) >> 2);
+  assign ring_off       = addr[3:0];
+  assign in_ring_head   = in_range(addr, REG_RING_HEAD, NUM_RINGS);
+  assign ring_head_sel  = 2'(word_index(addr, REG_RING_HEAD));
+  assign in_opcode      = in_range(addr, REG_OPCODE, NUM_OPCODES);
+  assign opcode_sel     = 5'(word_index(addr, REG_OPCODE));
+  assign in_retry       = in_range(addr, REG_RETRY_TABLE, RETRY_ENTRIES);
+  assign retry_sel      = 4'(word_index(addr, REG_RETRY_TABLE));
+  assign in_phy_timing  = in_range(addr, REG_T_WC, NUM_PHY_TIMINGS);
+  assign phy_timing_sel = 4'(word_index(addr, REG_T_WC));
+  assign in_bus_timing  = in_range(addr, REG_T_CS, NUM_BUS_TIMINGS);
+  assign bus_timing_sel = 4'(word_index(addr, REG_T_CS));
+  assign in_timeout     = in_range(addr, REG_TIMEOUT_READ, NUM_TIMEOUTS);
+  assign timeout_sel    = 2'(word_index(addr, REG_TIMEOUT_READ));
 
   // ---------------------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------------------
-  logic [               3:0]                     ctrl_q;
-  logic [      ERR_BITS-1:0]                     err_cause_q;
-  logic [               1:0]                     irq_status_q;
-  logic [               1:0]                     irq_enable_q;
-  logic [               7:0]                     coal_count_q;
-  logic [              23:0]                     coal_timeout_q;
-  logic [              15:0]                     erased_thresh_q;
-  logic [              15:0]                     scramble_key_q;
-  logic [              15:0]                     poll_interval_q;
-  logic [              31:0]                     timeout_read_q;
-  logic [              31:0]                     timeout_prog_q;
-  logic [              31:0]                     timeout_erase_q;
-  logic [              31:0]                     timeout_misc_q;
-  logic [              15:0]                     t_wc_q;
-  logic [              15:0]                     t_adl_q;
-  logic [              15:0]                     t_whr_q;
-  logic [              15:0]                     t_rhw_q;
-  logic [              15:0]                     t_wb_q;
-  logic [              15:0]                     t_ccs_q;
-  logic [              15:0]                     t_rr_q;
-  logic [              15:0]                     t_feat_q;
-  logic [              15:0]                     t_dbsy_q;
-  logic [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
-  logic [     NUM_RINGS-1:0][               3:0] ring_log2_q;
-  logic [     NUM_RINGS-1:0][               7:0] ring_weight_q;
-  logic [     NUM_RINGS-1:0][ RING_IDX_BITS-1:0] ring_tail_q;
-  logic [HOST_ADDR_BITS-1:0]                     cpl_base_q;
-  logic [               3:0]                     cpl_log2_q;
-  logic [ RING_IDX_BITS-1:0]                     cpl_head_q;
-  logic [   NUM_OPCODES-1:0][               7:0] opcode_q;
-  logic [   NUM_OPCODES-1:0]                     opcode_valid_q;
-  logic [               7:0]                     retry_feat_q;
-  logic                                          retry_feat_valid_q;
-  logic [              31:0]                     retry_default_q;
-  logic [ RETRY_ENTRIES-1:0][              31:0] retry_table_q;
-  logic [              31:0]                     stat_cpl_q;
-  logic [              31:0]                     stat_corr_q;
+  ctrl_reg_t                                                  ctrl_q;
+  logic              [               1:0]                     irq_enable_q;
+  irq_coal_reg_t                                              coal_q;
+  logic              [              15:0]                     erased_thresh_q;
+  logic              [              15:0]                     scramble_key_q;
+  logic              [              15:0]                     poll_interval_q;
+  logic              [  TIMEOUT_BITS-1:0]                     timeout_q       [   NUM_TIMEOUTS];
+  logic              [   TIMING_BITS-1:0]                     phy_timing_q    [NUM_PHY_TIMINGS];
+  logic              [   TIMING_BITS-1:0]                     bus_timing_q    [NUM_BUS_TIMINGS];
+  logic              [     CHAN_BITS-1:0]                     rb_wired_q;
+  suspend_ctrl_reg_t                                          suspend_ctrl_q;
+  logic              [               7:0]                     read_pass_max_q;
+  logic              [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
+  logic              [     NUM_RINGS-1:0][               3:0] ring_log2_q;
+  logic              [     NUM_RINGS-1:0][               7:0] ring_weight_q;
+  logic              [     NUM_RINGS-1:0][      IDX_BITS-1:0] ring_tail_q;
+  logic              [HOST_ADDR_BITS-1:0]                     cpl_base_q;
+  logic              [               3:0]                     cpl_log2_q;
+  logic              [      IDX_BITS-1:0]                     cpl_head_q;
+  logic              [   NUM_OPCODES-1:0][               7:0] opcode_q;
+  logic              [   NUM_OPCODES-1:0]                     opcode_valid_q;
+  retry_feat_reg_t                                            retry_feat_q;
+  logic              [     DATA_BITS-1:0]                     retry_default_q;
+  logic              [ RETRY_ENTRIES-1:0][     DATA_BITS-1:0] retry_table_q;
 
-  // Write strobes per register.
-  logic                                          wr_err_cause;
-  logic                                          wr_irq_status;
-  logic                                          wr_abort;
-  logic                                          wr_ring_base_lo;
-  logic                                          wr_ring_base_hi;
-  logic                                          wr_ring_size;
-  logic                                          wr_doorbell;
-  logic                                          wr_opcode;
-  logic                                          wr_retry_table;
+  // Write strobes per register or array.
+  logic                                                       wr_err_cause;
+  logic                                                       wr_irq_status;
+  logic                                                       wr_err_chan;
+  logic                                                       wr_abort;
+  logic                                                       wr_ring_base_lo;
+  logic                                                       wr_ring_base_hi;
+  logic                                                       wr_ring_size;
+  logic                                                       wr_doorbell;
+  logic                                                       wr_opcode;
+  logic                                                       wr_retry_table;
+  logic                                                       wr_phy_timing;
+  logic                                                       wr_bus_timing;
+  logic                                                       wr_timeout;
 
   assign wr_err_cause    = wr && (addr == REG_ERR_CAUSE);
   assign wr_irq_status   = wr && (addr == REG_IRQ_STATUS);
+  assign wr_err_chan     = wr && (addr == REG_ERR_CHAN);
   assign wr_abort        = wr && (addr == REG_ABORT);
-  assign wr_ring_base_lo = wr && in_ring && (ring_off == 4'h0);
-  assign wr_ring_base_hi = wr && in_ring && (ring_off == 4'h4);
-  assign wr_ring_size    = wr && in_ring && (ring_off == 4'h8);
-  assign wr_doorbell     = wr && in_ring && (ring_off == 4'hC);
+  assign wr_ring_base_lo = wr && in_ring && (ring_off == RING_OFF_BASE_LO);
+  assign wr_ring_base_hi = wr && in_ring && (ring_off == RING_OFF_BASE_HI);
+  assign wr_ring_size    = wr && in_ring && (ring_off == RING_OFF_SIZE);
+  assign wr_doorbell     = wr && in_ring && (ring_off == RING_OFF_DOORBELL);
   assign wr_opcode       = wr && in_opcode;
   assign wr_retry_table  = wr && in_retry;
+  assign wr_phy_timing   = wr && in_phy_timing;
+  assign wr_bus_timing   = wr && in_bus_timing;
+  assign wr_timeout      = wr && in_timeout;
 
   // A doorbell is accepted only with an index inside its ring.
-  logic [RING_IDX_BITS-1:0] doorbell_value;
-  logic                     doorbell_in_range;
+  logic [IDX_BITS-1:0] doorbell_value;
+  logic                doorbell_in_range;
 
-  assign doorbell_value    = wdata[RING_IDX_BITS-1:0];
+  assign doorbell_value    = wdata[IDX_BITS-1:0];
   assign doorbell_in_range = (32'(doorbell_value) >> ring_log2_q[ring_sel]) == 0;
 
   // ---------------------------------------------------------------------------------------
@@ -210,67 +270,77 @@ module idn_regfile #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q             <= '0;
-      irq_enable_q       <= '0;
-      coal_count_q       <= RST_COAL_COUNT;
-      coal_timeout_q     <= '0;
-      erased_thresh_q    <= RST_ERASED_THRESH;
-      scramble_key_q     <= RST_SCRAMBLE_KEY;
-      poll_interval_q    <= RST_POLL_INTERVAL;
-      timeout_read_q     <= RST_TIMEOUT_READ;
-      timeout_prog_q     <= RST_TIMEOUT_PROG;
-      timeout_erase_q    <= RST_TIMEOUT_ERASE;
-      timeout_misc_q     <= RST_TIMEOUT_MISC;
-      t_wc_q             <= RST_T_WC;
-      t_adl_q            <= RST_T_ADL;
-      t_whr_q            <= RST_T_WHR;
-      t_rhw_q            <= RST_T_RHW;
-      t_wb_q             <= RST_T_WB;
-      t_ccs_q            <= RST_T_CCS;
-      t_rr_q             <= RST_T_RR;
-      t_feat_q           <= RST_T_FEAT;
-      t_dbsy_q           <= RST_T_DBSY;
-      cpl_base_q         <= '0;
-      cpl_log2_q         <= RST_RING_LOG2;
-      cpl_head_q         <= '0;
-      retry_feat_q       <= '0;
-      retry_feat_valid_q <= 1'b0;
-      retry_default_q    <= '0;
+      ctrl_q          <= '0;
+      irq_enable_q    <= '0;
+      coal_q          <= '{timeout: '0, count: RST_COAL_COUNT};
+      erased_thresh_q <= RST_ERASED_THRESH;
+      scramble_key_q  <= RST_SCRAMBLE_KEY;
+      poll_interval_q <= RST_POLL_INTERVAL;
+      cpl_base_q      <= '0;
+      cpl_log2_q      <= RST_RING_LOG2;
+      cpl_head_q      <= '0;
+      retry_feat_q    <= '0;
+      retry_default_q <= '0;
+      rb_wired_q      <= RST_RB_WIRED;
+      suspend_ctrl_q  <= '{resume_min: RST_RESUME_MIN, zero: '0, max_suspends: RST_SUSPEND_MAX};
+      read_pass_max_q <= RST_READ_PASS_MAX;
     end else if (wr) begin
       unique case (addr)
-        REG_CTRL:          ctrl_q <= wval[3:0];
-        REG_IRQ_ENABLE:    irq_enable_q <= wval[1:0];
-        REG_IRQ_COAL: begin
-          coal_count_q   <= wval[7:0];
-          coal_timeout_q <= wval[31:8];
-        end
+        REG_CTRL:
+        ctrl_q <= '{
+            zero: '0,
+            poll_rb: wval_ctrl.poll_rb,
+            suspend: wval_ctrl.suspend,
+            scramble: wval_ctrl.scramble,
+            enable: wval_ctrl.enable
+        };
+        REG_IRQ_ENABLE: irq_enable_q <= wval[1:0];
+        REG_IRQ_COAL: coal_q <= wval_coal;
         REG_ERASED_THRESH: erased_thresh_q <= wval[15:0];
-        REG_SCRAMBLE_KEY:  scramble_key_q <= wval[15:0];
+        REG_SCRAMBLE_KEY: scramble_key_q <= wval[15:0];
         REG_POLL_INTERVAL: poll_interval_q <= wval[15:0];
-        REG_TIMEOUT_READ:  timeout_read_q <= wval;
-        REG_TIMEOUT_PROG:  timeout_prog_q <= wval;
-        REG_TIMEOUT_ERASE: timeout_erase_q <= wval;
-        REG_TIMEOUT_MISC:  timeout_misc_q <= wval;
-        REG_T_WC:          t_wc_q <= wval[15:0];
-        REG_T_ADL:         t_adl_q <= wval[15:0];
-        REG_T_WHR:         t_whr_q <= wval[15:0];
-        REG_T_RHW:         t_rhw_q <= wval[15:0];
-        REG_T_WB:          t_wb_q <= wval[15:0];
-        REG_T_CCS:         t_ccs_q <= wval[15:0];
-        REG_T_RR:          t_rr_q <= wval[15:0];
-        REG_T_FEAT:        t_feat_q <= wval[15:0];
-        REG_T_DBSY:        t_dbsy_q <= wval[15:0];
-        REG_CPL_BASE_LO:   cpl_base_q[BASE_LO_BITS-1:0] <= wval & ALIGN_MASK;
-        REG_CPL_BASE_HI:   cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS] <= wval[BASE_HI_BITS-1:0];
-        REG_CPL_SIZE:      cpl_log2_q <= clamp_log2(wval[3:0]);
-        REG_CPL_HEAD:      cpl_head_q <= wval[RING_IDX_BITS-1:0];
-        REG_RETRY_FEAT: begin
-          retry_feat_q       <= wval[7:0];
-          retry_feat_valid_q <= wval[8];
-        end
+        REG_CPL_BASE_LO: cpl_base_q[BASE_LO_BITS-1:0] <= wval & ALIGN_MASK;
+        REG_CPL_BASE_HI: cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS] <= wval[BASE_HI_BITS-1:0];
+        REG_CPL_SIZE: cpl_log2_q <= clamp_log2(wval[3:0]);
+        REG_CPL_HEAD: cpl_head_q <= wval[IDX_BITS-1:0];
+        REG_RETRY_FEAT:
+        retry_feat_q <= '{zero: '0, valid: wval_retry_feat.valid, addr: wval_retry_feat.addr};
         REG_RETRY_DEFAULT: retry_default_q <= wval;
-        default:           ;
+        REG_RB_WIRED: rb_wired_q <= wval[CHAN_BITS-1:0];
+        REG_SUSPEND_CTRL:
+        suspend_ctrl_q <= '{
+            resume_min: wval_suspend.resume_min,
+            zero: '0,
+            max_suspends: wval_suspend.max_suspends
+        };
+        REG_SCHED_CTRL: read_pass_max_q <= wval[7:0];
+        default: ;
       endcase
+    end
+  end
+
+  // Timings and time-outs: arrays of consecutive words.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phy_timing_q <= RST_PHY_TIMING;
+    end else if (wr_phy_timing) begin
+      phy_timing_q[phy_timing_sel] <= wval[TIMING_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_timing_q <= RST_BUS_TIMING;
+    end else if (wr_bus_timing) begin
+      bus_timing_q[bus_timing_sel] <= wval[TIMING_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= RST_TIMEOUT;
+    end else if (wr_timeout) begin
+      timeout_q[timeout_sel] <= wval;
     end
   end
 
@@ -289,8 +359,8 @@ module idn_regfile #(
         ring_base_q[ring_sel][HOST_ADDR_BITS-1:BASE_LO_BITS] <= wval[BASE_HI_BITS-1:0];
       end
       if (wr_ring_size) begin
-        ring_log2_q[ring_sel]   <= clamp_log2(wval[3:0]);
-        ring_weight_q[ring_sel] <= wval[15:8];
+        ring_log2_q[ring_sel]   <= clamp_log2(wval_ring_size.log2_entries);
+        ring_weight_q[ring_sel] <= wval_ring_size.weight;
       end
       if (wr_doorbell && doorbell_in_range) begin
         ring_tail_q[ring_sel] <= doorbell_value;
@@ -306,8 +376,8 @@ module idn_regfile #(
         opcode_valid_q[i] <= opcode_reset_valid(5'(i));
       end
     end else if (wr_opcode) begin
-      opcode_q[opcode_sel]       <= wval[7:0];
-      opcode_valid_q[opcode_sel] <= wval[8];
+      opcode_q[opcode_sel]       <= wval_opcode.opcode;
+      opcode_valid_q[opcode_sel] <= wval_opcode.valid;
     end
   end
 
@@ -321,9 +391,17 @@ module idn_regfile #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Error causes (W1C), statistics
+  // Error causes, fault reports, statistics and interrupts
   // ---------------------------------------------------------------------------------------
-  logic [ERR_BITS-1:0] err_set;
+  logic          [ ERR_BITS-1:0] err_set;
+  logic          [ ERR_BITS-1:0] err_cause;
+  logic          [CHAN_BITS-1:0] err_chan;
+  desc_err_reg_t                 desc_err;
+  logic          [ IDX_BITS-1:0] cpl_err_slot;
+  logic          [DATA_BITS-1:0] stat_cpl;
+  logic          [DATA_BITS-1:0] stat_corr;
+  logic          [DATA_BITS-1:0] stat_buf_ecc;
+  logic          [          1:0] irq_status;
 
   always_comb begin
     err_set = fe_status_i.err_set;
@@ -332,77 +410,46 @@ module idn_regfile #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_cause_q <= '0;
-    end else begin
-      // A new cause in the same cycle as its clear stays set.
-      err_cause_q <= (err_cause_q & ~((wr_err_cause ? wdata[ERR_BITS-1:0] : '0) &
-                                      wmask[ERR_BITS-1:0])) | err_set;
-    end
-  end
+  assign desc_err.zero = '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stat_cpl_q  <= '0;
-      stat_corr_q <= '0;
-    end else begin
-      if (fe_status_i.cpl_written) begin
-        stat_cpl_q <= stat_cpl_q + 1'b1;
-      end
-      stat_corr_q <= stat_corr_q + 32'(fe_status_i.corrected_bits);
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Completion interrupt coalescing: raise IRQ_STATUS.CPL after coal_count completions or
-  // coal_timeout cycles after the first completion not yet signalled (0 disables the timer).
-  // ---------------------------------------------------------------------------------------
-  logic [ 7:0] coal_pending_q;
-  logic [23:0] coal_timer_q;
-  logic [ 7:0] coal_pending_next;
-  logic [ 7:0] coal_threshold;
-  logic        coal_fire;
-
-  assign coal_pending_next = coal_pending_q + (fe_status_i.cpl_written ? 8'd1 : 8'd0);
-  assign coal_threshold = (coal_count_q == '0) ? 8'd1 : coal_count_q;
-  assign coal_fire         = (coal_pending_next >= coal_threshold) ||
-                             ((coal_timeout_q != '0) && (coal_pending_q != '0) &&
-                              (coal_timer_q >= coal_timeout_q));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coal_pending_q <= '0;
-      coal_timer_q   <= '0;
-    end else if (coal_fire) begin
-      coal_pending_q <= '0;
-      coal_timer_q   <= '0;
-    end else begin
-      coal_pending_q <= coal_pending_next;
-      if (coal_pending_q != '0 && coal_timer_q != '1) begin
-        coal_timer_q <= coal_timer_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q[IRQ_CPL] <= (irq_status_q[IRQ_CPL] &&
-                                !(wr_irq_status && wdata[IRQ_CPL] && wmask[IRQ_CPL])) ||
-                               coal_fire;
-      irq_status_q[IRQ_ERR] <= (err_cause_q != '0) || (err_set != '0);
-    end
-  end
-
-  assign irq_cpl_o = irq_status_q[IRQ_CPL] && irq_enable_q[IRQ_CPL];
-  assign irq_err_o = irq_status_q[IRQ_ERR] && irq_enable_q[IRQ_ERR];
+  idn_regs_irq #(
+      .CFG(CFG)
+  ) u_irq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .err_set_i       (err_set),
+      .chan_rst_i      (chan_rst_i),
+      .desc_err_valid_i(desc_err_valid_i),
+      .desc_err_ring_i (desc_err_ring_i),
+      .desc_err_index_i(desc_err_index_i),
+      .cpl_err_valid_i (cpl_err_valid_i),
+      .cpl_err_slot_i  (cpl_err_slot_i),
+      .cpl_written_i   (fe_status_i.cpl_written),
+      .corrected_bits_i(fe_status_i.corrected_bits),
+      .buf_ecc_corr_i  (buf_ecc_corr_i),
+      .err_cause_clr_i (wr_err_cause ? w1c[ERR_BITS-1:0] : '0),
+      .err_chan_clr_i  (wr_err_chan ? w1c[CHAN_BITS-1:0] : '0),
+      .irq_cpl_clr_i   (wr_irq_status && w1c[IRQ_CPL]),
+      .coal_count_i    (coal_q.count),
+      .coal_timeout_i  (coal_q.timeout),
+      .irq_enable_i    (irq_enable_q),
+      .err_cause_o     (err_cause),
+      .err_chan_o      (err_chan),
+      .desc_err_ring_o (desc_err.ring),
+      .desc_err_index_o(desc_err.index),
+      .cpl_err_slot_o  (cpl_err_slot),
+      .stat_cpl_o      (stat_cpl),
+      .stat_corr_o     (stat_corr),
+      .stat_buf_ecc_o  (stat_buf_ecc),
+      .irq_status_o    (irq_status),
+      .irq_cpl_o       (irq_cpl_o),
+      .irq_err_o       (irq_err_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------------------
-  logic [31:0] cfg_info;
+  logic [DATA_BITS-1:0] cfg_info;
 
   assign cfg_info = {
     8'(CFG.codec_lanes),
@@ -419,53 +466,63 @@ module idn_regfile #(
     mapped = 1'b1;
     if (in_ring) begin
       unique case (ring_off)
-        4'h0: rdata = ring_base_q[ring_sel][BASE_LO_BITS-1:0];
-        4'h4: rdata = 32'(ring_base_q[ring_sel][HOST_ADDR_BITS-1:BASE_LO_BITS]);
-        4'h8: rdata = {16'h0, ring_weight_q[ring_sel], 4'h0, ring_log2_q[ring_sel]};
+        RING_OFF_BASE_LO: rdata = ring_base_q[ring_sel][BASE_LO_BITS-1:0];
+        RING_OFF_BASE_HI: rdata = 32'(ring_base_q[ring_sel][HOST_ADDR_BITS-1:BASE_LO_BITS]);
+        RING_OFF_SIZE:
+        rdata = ring_size_reg_t'{
+            zero_hi: '0,
+            weight: ring_weight_q[ring_sel],
+            zero_lo: '0,
+            log2_entries: ring_log2_q[ring_sel]
+        };
         default: rdata = 32'(ring_tail_q[ring_sel]);
       endcase
     end else if (in_ring_head) begin
-      rdata = 32'(fe_status_i.ring_head[addr[3:2]]);
+      rdata = 32'(fe_status_i.ring_head[ring_head_sel]);
     end else if (in_opcode) begin
-      rdata = {23'h0, opcode_valid_q[opcode_sel], opcode_q[opcode_sel]};
+      rdata = opcode_reg_t'{
+          zero: '0,
+          valid: opcode_valid_q[opcode_sel],
+          opcode: opcode_q[opcode_sel]
+      };
     end else if (in_retry) begin
       rdata = retry_table_q[retry_sel];
+    end else if (in_phy_timing) begin
+      rdata = 32'(phy_timing_q[phy_timing_sel]);
+    end else if (in_bus_timing) begin
+      rdata = 32'(bus_timing_q[bus_timing_sel]);
+    end else if (in_timeout) begin
+      rdata = timeout_q[timeout_sel];
     end else begin
       unique case (addr)
         REG_ID:            rdata = ID_VALUE;
         REG_CFG_INFO:      rdata = cfg_info;
-        REG_CTRL:          rdata = 32'(ctrl_q);
+        REG_CTRL:          rdata = ctrl_q;
         REG_STATUS:        rdata = 32'(fe_status_i.idle);
-        REG_ERR_CAUSE:     rdata = 32'(err_cause_q);
-        REG_IRQ_STATUS:    rdata = 32'(irq_status_q);
+        REG_ERR_CAUSE:     rdata = 32'(err_cause);
+        REG_IRQ_STATUS:    rdata = 32'(irq_status);
         REG_IRQ_ENABLE:    rdata = 32'(irq_enable_q);
-        REG_IRQ_COAL:      rdata = {coal_timeout_q, coal_count_q};
+        REG_IRQ_COAL:      rdata = coal_q;
         REG_ABORT:         rdata = '0;
         REG_ERASED_THRESH: rdata = 32'(erased_thresh_q);
         REG_SCRAMBLE_KEY:  rdata = 32'(scramble_key_q);
         REG_POLL_INTERVAL: rdata = 32'(poll_interval_q);
-        REG_TIMEOUT_READ:  rdata = timeout_read_q;
-        REG_TIMEOUT_PROG:  rdata = timeout_prog_q;
-        REG_TIMEOUT_ERASE: rdata = timeout_erase_q;
-        REG_TIMEOUT_MISC:  rdata = timeout_misc_q;
-        REG_T_WC:          rdata = 32'(t_wc_q);
-        REG_T_ADL:         rdata = 32'(t_adl_q);
-        REG_T_WHR:         rdata = 32'(t_whr_q);
-        REG_T_RHW:         rdata = 32'(t_rhw_q);
-        REG_T_WB:          rdata = 32'(t_wb_q);
-        REG_T_CCS:         rdata = 32'(t_ccs_q);
-        REG_T_RR:          rdata = 32'(t_rr_q);
-        REG_T_FEAT:        rdata = 32'(t_feat_q);
-        REG_T_DBSY:        rdata = 32'(t_dbsy_q);
         REG_CPL_BASE_LO:   rdata = cpl_base_q[BASE_LO_BITS-1:0];
         REG_CPL_BASE_HI:   rdata = 32'(cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS]);
         REG_CPL_SIZE:      rdata = 32'(cpl_log2_q);
         REG_CPL_HEAD:      rdata = 32'(cpl_head_q);
         REG_CPL_TAIL:      rdata = 32'(fe_status_i.cpl_tail);
-        REG_RETRY_FEAT:    rdata = {23'h0, retry_feat_valid_q, retry_feat_q};
+        REG_RETRY_FEAT:    rdata = retry_feat_q;
         REG_RETRY_DEFAULT: rdata = retry_default_q;
-        REG_STAT_CPL:      rdata = stat_cpl_q;
-        REG_STAT_CORR:     rdata = stat_corr_q;
+        REG_STAT_CPL:      rdata = stat_cpl;
+        REG_STAT_CORR:     rdata = stat_corr;
+        REG_RB_WIRED:      rdata = 32'(rb_wired_q);
+        REG_SUSPEND_CTRL:  rdata = suspend_ctrl_q;
+        REG_SCHED_CTRL:    rdata = 32'(read_pass_max_q);
+        REG_ERR_CHAN:      rdata = 32'(err_chan);
+        REG_DESC_ERR:      rdata = desc_err;
+        REG_CPL_ERR:       rdata = 32'(cpl_err_slot);
+        REG_STAT_BUF_ECC:  rdata = stat_buf_ecc;
         default:           mapped = 1'b0;
       endcase
     end
@@ -483,81 +540,83 @@ module idn_regfile #(
   // ---------------------------------------------------------------------------------------
   always_comb begin
     regs_o                  = '0;
-    regs_o.enable           = ctrl_q[CTRL_ENABLE];
-    regs_o.scramble_en      = ctrl_q[CTRL_SCRAMBLE];
-    regs_o.suspend_en       = ctrl_q[CTRL_SUSPEND];
-    regs_o.poll_rb          = ctrl_q[CTRL_POLL_RB];
+    regs_o.enable           = ctrl_q.enable;
+    regs_o.scramble_en      = ctrl_q.scramble;
+    regs_o.suspend_en       = ctrl_q.suspend;
+    regs_o.poll_rb          = ctrl_q.poll_rb;
     regs_o.erased_thresh    = erased_thresh_q;
     regs_o.scramble_key     = scramble_key_q;
     regs_o.poll_interval    = poll_interval_q;
-    regs_o.timeout_read     = timeout_read_q;
-    regs_o.timeout_prog     = timeout_prog_q;
-    regs_o.timeout_erase    = timeout_erase_q;
-    regs_o.timeout_misc     = timeout_misc_q;
-    regs_o.t_wc             = t_wc_q;
-    regs_o.t_adl            = t_adl_q;
-    regs_o.t_whr            = t_whr_q;
-    regs_o.t_rhw            = t_rhw_q;
-    regs_o.t_wb             = t_wb_q;
-    regs_o.t_ccs            = t_ccs_q;
-    regs_o.t_rr             = t_rr_q;
-    regs_o.t_feat           = t_feat_q;
-    regs_o.t_dbsy           = t_dbsy_q;
-    // The registers below are defined in idn_enc_pkg and held at their reset values here
-    // until the register file implements them.
-    regs_o.t_cs             = RST_T_CS;
-    regs_o.t_ch             = RST_T_CH;
-    regs_o.t_cals           = RST_T_CALS;
-    regs_o.t_calh           = RST_T_CALH;
-    regs_o.t_clr            = RST_T_CLR;
-    regs_o.t_ar             = RST_T_AR;
-    regs_o.t_rpre           = RST_T_RPRE;
-    regs_o.t_rpst           = RST_T_RPST;
-    regs_o.t_wpre           = RST_T_WPRE;
-    regs_o.t_wpst           = RST_T_WPST;
-    regs_o.t_ceh            = RST_T_CEH;
-    regs_o.t_ww             = RST_T_WW;
-    regs_o.t_rst            = RST_T_RST;
-    regs_o.t_cbsy           = RST_T_CBSY;
-    regs_o.t_rcbsy          = RST_T_RCBSY;
-    regs_o.rb_wired         = RST_RB_WIRED;
-    regs_o.suspend_max      = RST_SUSPEND_MAX;
-    regs_o.resume_min       = RST_RESUME_MIN;
-    regs_o.read_pass_max    = RST_READ_PASS_MAX;
+    regs_o.timeout_read     = timeout_q[TO_READ];
+    regs_o.timeout_prog     = timeout_q[TO_PROG];
+    regs_o.timeout_erase    = timeout_q[TO_ERASE];
+    regs_o.timeout_misc     = timeout_q[TO_MISC];
+    regs_o.t_wc             = phy_timing_q[PT_WC];
+    regs_o.t_adl            = phy_timing_q[PT_ADL];
+    regs_o.t_whr            = phy_timing_q[PT_WHR];
+    regs_o.t_rhw            = phy_timing_q[PT_RHW];
+    regs_o.t_wb             = phy_timing_q[PT_WB];
+    regs_o.t_ccs            = phy_timing_q[PT_CCS];
+    regs_o.t_rr             = phy_timing_q[PT_RR];
+    regs_o.t_feat           = phy_timing_q[PT_FEAT];
+    regs_o.t_dbsy           = phy_timing_q[PT_DBSY];
+    regs_o.t_cs             = bus_timing_q[BT_CS];
+    regs_o.t_ch             = bus_timing_q[BT_CH];
+    regs_o.t_cals           = bus_timing_q[BT_CALS];
+    regs_o.t_calh           = bus_timing_q[BT_CALH];
+    regs_o.t_clr            = bus_timing_q[BT_CLR];
+    regs_o.t_ar             = bus_timing_q[BT_AR];
+    regs_o.t_rpre           = bus_timing_q[BT_RPRE];
+    regs_o.t_rpst           = bus_timing_q[BT_RPST];
+    regs_o.t_wpre           = bus_timing_q[BT_WPRE];
+    regs_o.t_wpst           = bus_timing_q[BT_WPST];
+    regs_o.t_ceh            = bus_timing_q[BT_CEH];
+    regs_o.t_ww             = bus_timing_q[BT_WW];
+    regs_o.t_rst            = bus_timing_q[BT_RST];
+    regs_o.t_cbsy           = bus_timing_q[BT_CBSY];
+    regs_o.t_rcbsy          = bus_timing_q[BT_RCBSY];
+    regs_o.rb_wired         = rb_wired_q;
+    regs_o.suspend_max      = suspend_ctrl_q.max_suspends;
+    regs_o.resume_min       = suspend_ctrl_q.resume_min;
+    regs_o.read_pass_max    = read_pass_max_q;
     regs_o.ring_base        = ring_base_q;
     regs_o.ring_size_log2   = ring_log2_q;
     regs_o.ring_weight      = ring_weight_q;
     regs_o.cpl_base         = cpl_base_q;
     regs_o.cpl_size_log2    = cpl_log2_q;
     regs_o.cpl_head         = cpl_head_q;
-    regs_o.irq_coal_count   = coal_count_q;
-    regs_o.irq_coal_timeout = coal_timeout_q;
+    regs_o.irq_coal_count   = coal_q.count;
+    regs_o.irq_coal_timeout = coal_q.timeout;
     regs_o.opcode           = opcode_q;
     regs_o.opcode_valid     = opcode_valid_q;
-    regs_o.retry_feat_addr  = retry_feat_q;
-    regs_o.retry_feat_valid = retry_feat_valid_q;
+    regs_o.retry_feat_addr  = retry_feat_q.addr;
+    regs_o.retry_feat_valid = retry_feat_q.valid;
     regs_o.retry_default    = retry_default_q;
     regs_o.retry_table      = retry_table_q;
   end
 
   // Doorbell and abort pulses, registered so that they follow the write by one cycle.
-  logic [NUM_RINGS-1:0] doorbell_q;
-  logic                 abort_q;
-  logic [          7:0] abort_tag_q;
+  logic [     NUM_RINGS-1:0] doorbell_q;
+  logic                      abort_q;
+  logic [TAG_FIELD_BITS-1:0] abort_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      doorbell_q  <= '0;
-      abort_q     <= 1'b0;
-      abort_tag_q <= '0;
+      doorbell_q <= '0;
+      abort_q    <= 1'b0;
     end else begin
       for (int unsigned r = 0; r < NUM_RINGS; r++) begin
         doorbell_q[r] <= wr_doorbell && doorbell_in_range && (32'(ring_sel) == r);
       end
       abort_q <= wr_abort;
-      if (wr_abort) begin
-        abort_tag_q <= wdata[7:0];
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_tag_q <= '0;
+    end else if (wr_abort) begin
+      abort_tag_q <= wdata_abort.tag;
     end
   end
 
@@ -578,6 +637,10 @@ module idn_regfile #(
     (cpl_log2_q <= 4'(MAX_LOG2_SIZE)) && (cpl_log2_q >= 4'(MIN_LOG2_SIZE)));
   assert_pslverr_only_in_access :
   assert property (@(posedge clk_i) apb_rsp_o.pslverr |-> access);
+  assert_address_classes_onehot :
+  assert property (@(posedge clk_i) $onehot0(
+      {in_ring, in_ring_head, in_opcode, in_retry, in_phy_timing, in_bus_timing, in_timeout}
+  ));
 `endif
 
 endmodule

@@ -131,20 +131,46 @@ module idn_top #(
       .m_rsp_i (apb_core_rsp)
   );
 
+  // Fault reports into the register file. Channel resets come from the channel sequencers,
+  // the failed descriptor and completion slot from the front end, corrected buffer errors
+  // from the buffer manager; they are held inactive until those units drive them.
+  logic [CFG.num_channels-1:0] chan_rst;
+  logic                        desc_err_valid;
+  logic [                 1:0] desc_err_ring;
+  logic [   RING_IDX_BITS-1:0] desc_err_index;
+  logic                        cpl_err_valid;
+  logic [   RING_IDX_BITS-1:0] cpl_err_slot;
+  logic                        buf_ecc_corr;
+
+  assign chan_rst       = '0;
+  assign desc_err_valid = 1'b0;
+  assign desc_err_ring  = '0;
+  assign desc_err_index = '0;
+  assign cpl_err_valid  = 1'b0;
+  assign cpl_err_slot   = '0;
+  assign buf_ecc_corr   = 1'b0;
+
   idn_regfile #(
       .CFG      (CFG),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regfile (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_core_n),
-      .apb_req_i  (apb_core_req),
-      .apb_rsp_o  (apb_core_rsp),
-      .regs_o     (regs),
-      .reg_cmd_o  (reg_cmd),
-      .fe_status_i(fe_status),
-      .irq_cpl_o  (irq_cpl_core),
-      .irq_err_o  (irq_err_core)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .apb_req_i       (apb_core_req),
+      .apb_rsp_o       (apb_core_rsp),
+      .regs_o          (regs),
+      .reg_cmd_o       (reg_cmd),
+      .fe_status_i     (fe_status),
+      .chan_rst_i      (chan_rst),
+      .desc_err_valid_i(desc_err_valid),
+      .desc_err_ring_i (desc_err_ring),
+      .desc_err_index_i(desc_err_index),
+      .cpl_err_valid_i (cpl_err_valid),
+      .cpl_err_slot_i  (cpl_err_slot),
+      .buf_ecc_corr_i  (buf_ecc_corr),
+      .irq_cpl_o       (irq_cpl_core),
+      .irq_err_o       (irq_err_core)
   );
 
   // Interrupts are levels: a two-flop synchronizer per line into the host domain.
