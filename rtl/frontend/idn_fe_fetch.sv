@@ -1,8 +1,10 @@
 // idn_fe_fetch: descriptor fetch from the four submission rings in host memory. A ring
-// with tail != head requests; a weighted round-robin arbiter (weights from regs_i) picks
-// one and a DMA_DESC_RD job fetches up to desc_prefetch consecutive descriptors from the
-// fetch pointer, never across the ring wrap and never more than the staging FIFO has
-// reserved room for. The fetch pointer advances when the job is issued; the head reported
+// with tail != head has work and keeps requesting while it has. Weighted round-robin by
+// descriptors: the ring whose turn it is may fetch up to its weight (regs_i, 0 counts as 1)
+// of descriptors, in DMA_DESC_RD jobs of up to desc_prefetch consecutive descriptors from
+// the fetch pointer, never across the ring wrap, never past its remaining weight and never
+// more than the staging FIFO has reserved room for; the turn passes to the next ring with
+// work when the weight is used up or the ring runs out of work. The fetch pointer advances when the job is issued; the head reported
 // to the register file advances only when a descriptor leaves the staging FIFO (or is
 // dropped), so firmware never reuses a ring entry the block has not finished reading.
 // Up to FETCH_JOBS jobs are in flight; the job id travels in dma_rd_req_t.slot and comes
@@ -12,7 +14,7 @@
 // pulses err_desc_o. Staging storage is an idn_ram_2p; its read register is the output
 // register. Latency: issue one cycle after the grant; a staged descriptor is offered two
 // cycles after its response. Throughput: one job every second cycle, one descriptor per
-// cycle in and out. Handshakes: valid/ready on the job and staging ports; responses are
+// cycle in and out; the turn changes in the cycle its last job issues. Handshakes: valid/ready on the job and staging ports; responses are
 // always accepted.
 module idn_fe_fetch #(
     parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
@@ -69,6 +71,9 @@ module idn_fe_fetch #(
   if ($bits(fe_stage_t) <= 1) begin : gen_stage_check
     $error("idn_fe_fetch: fe_stage_t not overridden");
   end
+  if (NR != (1 << RING_W)) begin : gen_ring_check
+    $error("idn_fe_fetch: the turn wraps over four rings");
+  end
   if (idn_cfg_pkg::slot_bits(CFG) < FETCH_JOB_BITS) begin : gen_job_check
     $error("idn_fe_fetch: dma_rd_req_t.slot too narrow for the fetch job id");
   end
@@ -83,8 +88,7 @@ module idn_fe_fetch #(
   logic        [            NR-1:0][                      IDX_W-1:0] ring_mask;
   logic        [            NR-1:0][                      IDX_W-1:0] avail;
   logic        [            NR-1:0][                     SIZE_W-1:0] to_wrap;
-  logic        [            NR-1:0]                                  ring_req;
-  logic        [      WEIGHT_W-1:0]                                  weights      [NR];
+  logic        [            NR-1:0]                                  has_work;
   logic        [            NR-1:0][                      CNT_W-1:0] next_cnt;
   logic        [            NR-1:0][                      CNT_W-1:0] next_cnt_q;
   logic        [            NR-1:0][idn_cfg_pkg::HOST_ADDR_BITS-1:0] next_addr_q;
@@ -109,10 +113,14 @@ module idn_fe_fetch #(
   logic        [         RES_W-1:0]                                  room;
   logic                                                              out_valid_q;
 
-  // Arbiter and issue
-  logic        [            NR-1:0]                                  gnt;
+  // Turn, remaining weight and issue
+  logic        [        RING_W-1:0]                                  turn_q;
   logic        [        RING_W-1:0]                                  gnt_idx;
-  logic                                                              gnt_valid;
+  logic        [        RING_W-1:0]                                  next_turn;
+  logic        [      WEIGHT_W-1:0]                                  credit_q;
+  logic        [      WEIGHT_W-1:0]                                  next_credit;
+  logic                                                              can_issue;
+  logic                                                              turn_end;
   logic                                                              issue;
   logic        [         CNT_W-1:0]                                  issue_cnt;
   logic                                                              req_valid_q;
@@ -150,7 +158,6 @@ module idn_fe_fetch #(
       if (to_wrap[r] < SIZE_W'(next_cnt[r])) begin
         next_cnt[r] = CNT_W'(to_wrap[r]);
       end
-      weights[r] = regs_i.ring_weight[r];
     end
   end
 
@@ -169,33 +176,50 @@ module idn_fe_fetch #(
     end
   end
 
-  always_comb begin : proc_ring_req
+  // A ring has work while descriptors are posted and the block is enabled; the request does
+  // not drop while a job waits for the DMA, so the ring keeps its turn.
+  always_comb begin : proc_has_work
     for (int unsigned r = 0; r < NR; r++) begin
-      ring_req[r] = regs_i.enable && (next_cnt_q[r] != '0) && job_free_any && (room != '0) &&
-                    !req_valid_q;
+      has_work[r] = regs_i.enable && (next_cnt_q[r] != '0);
     end
   end
 
-  idn_wrr_arb #(
-      .N          (NR),
-      .WEIGHT_BITS(WEIGHT_W)
-  ) u_wrr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ring_req),
-      .weights_i(weights),
-      .ack_i    (issue),
-      .gnt_o    (gnt),
-      .idx_o    (gnt_idx),
-      .valid_o  (gnt_valid)
-  );
+  // The next ring with work after the current one (the current one last), and its weight.
+  always_comb begin : proc_next_turn
+    next_turn = gnt_idx;
+    for (int unsigned k = NR; k >= 1; k--) begin
+      if (has_work[RING_W'(gnt_idx+RING_W'(k))]) begin
+        next_turn = RING_W'(gnt_idx + RING_W'(k));
+      end
+    end
+    next_credit = (regs_i.ring_weight[next_turn] == '0) ? WEIGHT_W'(1) :
+                  regs_i.ring_weight[next_turn];
+  end
 
-  assign issue = gnt_valid;
-  assign room  = RES_W'(SD) - res_q;
+  assign gnt_idx   = turn_q;
+  assign can_issue = job_free_any && (room != '0) && !req_valid_q;
+  assign issue     = has_work[gnt_idx] && can_issue;
+  assign turn_end  = !has_work[gnt_idx] || (issue && (WEIGHT_W'(issue_cnt) == credit_q));
+  assign room      = RES_W'(SD) - res_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q   <= '0;
+      credit_q <= WEIGHT_W'(1);
+    end else if (turn_end) begin
+      turn_q   <= next_turn;
+      credit_q <= next_credit;
+    end else if (issue) begin
+      credit_q <= credit_q - WEIGHT_W'(issue_cnt);
+    end
+  end
 
   // Descriptors in the job: prefetch depth, limited by what is posted, the wrap and room.
   always_comb begin : proc_issue_cnt
     issue_cnt = next_cnt_q[gnt_idx];
+    if (credit_q < WEIGHT_W'(issue_cnt)) begin
+      issue_cnt = CNT_W'(credit_q);
+    end
     if (room < RES_W'(issue_cnt)) begin
       issue_cnt = CNT_W'(room);
     end
@@ -383,8 +407,12 @@ module idn_fe_fetch #(
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
-  assert_grant_matches_index :
-  assert property (@(posedge clk_i) gnt_valid |-> gnt[gnt_idx]);
+  assert_issue_has_work :
+  assert property (@(posedge clk_i) issue |-> has_work[gnt_idx]);
+  assert_issue_within_weight :
+  assert property (@(posedge clk_i) issue |-> (WEIGHT_W'(issue_cnt) <= credit_q));
+  assert_credit_nonzero :
+  assert property (@(posedge clk_i) credit_q != '0);
   assert_req_valid_held :
   assert property (@(posedge clk_i) (req_valid_o && !req_ready_i) |=> req_valid_o);
   assert_req_stable :
