@@ -376,6 +376,15 @@ Front end ``idn_frontend``
 Register file ``idn_regfile``
   ``#(CFG, apb_req_t, apb_rsp_t)``: ``apb_req_i, apb_rsp_o`` (core domain, after
   ``idn_apb_cdc``), ``regs_o``, ``reg_cmd_o``, ``fe_status_i``, ``irq_cpl_o``, ``irq_err_o``.
+  Fault reports (one-cycle pulses, core domain): ``chan_rst_i [num_channels]`` (channel c
+  starts a channel reset: sets ``ERR_CAUSE.CHAN_RESET`` and bit c of ``REG_ERR_CHAN``),
+  ``desc_err_valid_i`` with ``desc_err_ring_i [1:0]`` and ``desc_err_index_i`` (a
+  descriptor whose fetch ended with an AXI error, into ``REG_DESC_ERR``), ``cpl_err_valid_i``
+  with ``cpl_err_slot_i`` (a completion slot whose write failed, into ``REG_CPL_ERR``),
+  ``buf_ecc_corr_i`` (one corrected single-bit buffer error, counted in
+  ``REG_STAT_BUF_ECC``). The cause bits ``ERR_DESC_AXI``, ``ERR_CPL_AXI`` and ``ERR_BUF_ECC``
+  still come through ``fe_status_i.err_set``. ``idn_top`` holds these inputs inactive until
+  the sequencers, the front end and the buffer manager drive them.
 
 Clock-domain bridges
   ``idn_apb_cdc #(apb_req_t, apb_rsp_t)``: ``s_clk_i, s_rst_ni, s_req_i, s_rsp_o`` (host),

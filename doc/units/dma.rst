@@ -36,16 +36,18 @@ item                               datacenter            boot
 bus word (``axi_data_bits``)       64 bytes              8 bytes
 beats per 64-byte granule          1                     8
 read IDs / write IDs               32 / 16               8 / 4
-H2B jobs in flight (read engine)   8                     2
-B2H and CPL_WR jobs in flight      8                     2
+H2B jobs in flight (read engine)   32                    8
+B2H and CPL_WR jobs in flight      16                    4
+W queue (bursts with AW loaded)    16                    4
+completion queue                   4                     4
 descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
 W FIFO (write engine)              8 beats               8 beats
 largest burst                      64 beats (4 KiB)      256 beats (2 KiB)
 slot (one H2B or B2H job at most)  19 words, 19 granules 72 words, 9 granules
 ================================== ===================== =====================
 
-The numbers of jobs in flight are ``axi_max_reads / 4`` and ``axi_max_writes / 2`` (at least
-2); the reorder buffer holds ``num_rings * desc_prefetch`` descriptors rounded up to a power
+The numbers of jobs in flight are ``axi_max_reads`` and ``axi_max_writes`` (at least 2), so
+every outstanding burst may belong to a different job; the reorder buffer holds ``num_rings * desc_prefetch`` descriptors rounded up to a power
 of two, at least 8 (the largest ``count``).
 
 Jobs
@@ -179,16 +181,24 @@ stable while valid. H2B responses leave in completion order, not in job order.
 Write engine (``idn_dma_wr``)
 -----------------------------
 
-The write engine issues one job at a time through a small sequence:
+The write engine has two stages joined by the W queue (one entry per burst whose AW is
+loaded and whose data is not yet issued, as deep as there are write IDs):
 
-* B2H: the walker offers a burst; with a free ID and the AW register empty or draining the
-  AW register is loaded (AW valid five cycles after the job handshake) and the burst's
-  buffer reads are issued, one word per cycle, from the slot's next word; then the next
-  burst, then the next job. Earlier jobs wait for their B responses in the job table
-  meanwhile, so several jobs and up to ``axi_max_writes`` bursts are outstanding.
-* CPL_WR: the AW register is loaded with ``addr``, one or two beats, and the completion
-  beats are pushed into the W FIFO once no buffer read is in flight (AW valid two cycles
-  after the job handshake).
+* AW stage. B2H: the walker offers the job's bursts; for each, with a free ID, the AW
+  register empty or draining and room in the W queue, the AW register is loaded (AW valid
+  five cycles after the job handshake) and the burst (slot, first word, beats) is queued.
+  Once the walker has handed over the job's last burst the stage takes the next job, so a
+  job's set-up cycles overlap the data of the jobs before it and AWs run ahead of the data
+  by up to ``axi_max_writes`` bursts. CPL_WR: the AW register is loaded with ``addr`` (AW
+  valid two cycles after the job handshake), the completion is queued in the W queue and
+  its 16 bytes in the completion queue (four entries). Completions share the write IDs and
+  queue behind the data already queued; they do not wait for the data to finish.
+* Data stage. The head of the W queue is loaded in the cycle the current burst issues its
+  last buffer read or completion beat, so bursts follow back to back: a B2H burst issues
+  its buffer reads one word per cycle; a completion pushes its beats into the W FIFO once
+  no buffer read is in flight.
+
+Earlier jobs wait for their B responses in the job table meanwhile.
 
 Buffer reads are issued only while the W FIFO has room for every read in flight (W FIFO
 entries plus reads in flight below its depth of 8), since buffer read responses cannot be
@@ -325,9 +335,9 @@ Not built or not done
 ---------------------
 
 * No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst); no formal proof; no synthesis or timing run of this unit.
-* The write engine issues one job at a time and the walker's four set-up cycles are not
-  overlapped with the previous job's buffer reads (48.8 bytes per core cycle at most for
-  one-segment 1 KiB jobs, above the 26 required).
+* The walker of each engine takes one job at a time: its four set-up cycles overlap the
+  data of earlier jobs but not the bursts of the job before (the AW stage waits for the
+  walker's first burst of the next job).
 * No abort or flush of jobs in flight: a job runs to completion (an aborted command's DMA
   jobs finish and the front end discards their results). No reset under traffic was tried.
 * Jobs longer than one slot, zero-length jobs and ``count = 0`` are not supported

@@ -76,8 +76,9 @@ module idn_dma_rd #(
   localparam int unsigned NUM_IDS = CFG.axi_max_reads;
   localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS);
   localparam int unsigned CNT_BITS = $clog2(NUM_IDS + 1);
-  // H2B jobs in flight: each holds a job-table entry until its response leaves.
-  localparam int unsigned NUM_JOBS = (NUM_IDS / 4 < 2) ? 2 : NUM_IDS / 4;
+  // H2B jobs in flight: each holds a job-table entry until its response leaves; every
+  // outstanding burst may belong to a different job.
+  localparam int unsigned NUM_JOBS = (NUM_IDS < 2) ? 2 : NUM_IDS;
   localparam int unsigned JOB_BITS = $clog2(NUM_JOBS);
   localparam int unsigned SLOT_BITS = slot_bits(CFG);
   localparam int unsigned WORD_BITS = word_bits(CFG);
@@ -176,9 +177,9 @@ module idn_dma_rd #(
   // R path.
   logic                                 r_in_ready;
   r_beat_t                              r_in;
-  logic                                 rb_valid;
-  logic                                 rb_ready;
-  r_beat_t                              rb;
+  logic                                 r_beat_valid;
+  logic                                 r_beat_ready;
+  r_beat_t                              r_beat;
   logic        [          IDX_BITS-1:0] rid;
   logic                                 r_is_desc;
   logic        [          JOB_BITS-1:0] r_job;
@@ -352,30 +353,30 @@ module idn_dma_rd #(
       .in_valid_i (r_valid_i),
       .in_ready_o (r_in_ready),
       .in_data_i  (r_in),
-      .out_valid_o(rb_valid),
-      .out_ready_i(rb_ready),
-      .out_data_o (rb)
+      .out_valid_o(r_beat_valid),
+      .out_ready_i(r_beat_ready),
+      .out_data_o (r_beat)
   );
 
-  assign rid = IDX_BITS'(rb.id);
+  assign rid = IDX_BITS'(r_beat.id);
   assign r_is_desc = ctx_desc_q[rid];
   assign r_job = ctx_job_q[rid];
   assign r_dst = ctx_dst_q[rid];
   // Descriptor beats always go into the reorder RAM; H2B beats wait for the buffer port.
-  assign rb_ready = r_is_desc || bufw_req_ready_i;
-  assign r_fire = rb_valid && rb_ready;
-  assign r_done = r_fire && rb.last;
+  assign r_beat_ready = r_is_desc || bufw_req_ready_i;
+  assign r_fire = r_beat_valid && r_beat_ready;
+  assign r_done = r_fire && r_beat.last;
   assign job_done  = r_done && !r_is_desc && job_issued_q[r_job] &&
                      (job_cnt_q[r_job] == CNT_BITS'(1));
 
-  assign bufw_req_valid_o = rb_valid && !r_is_desc;
+  assign bufw_req_valid_o = r_beat_valid && !r_is_desc;
 
   always_comb begin
     bufw_req_o       = '0;
     bufw_req_o.we    = 1'b1;
     bufw_req_o.slot  = ctx_slot_q[rid];
     bufw_req_o.word  = WORD_BITS'(r_dst);
-    bufw_req_o.wdata = rb.data;
+    bufw_req_o.wdata = r_beat.data;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -419,7 +420,7 @@ module idn_dma_rd #(
             job_cnt_q[j] <= job_cnt_q[j] - 1'b1;
           end
           if (r_fire && !r_is_desc && (r_job == JOB_BITS'(j))) begin
-            job_resp_q[j] <= worst(job_resp_q[j], rb.resp);
+            job_resp_q[j] <= worst(job_resp_q[j], r_beat.resp);
           end
         end
       end
@@ -482,8 +483,8 @@ module idn_dma_rd #(
       .alloc_base_o (rob_base),
       .wr_valid_i   (rob_wr_en),
       .wr_addr_i    (ROB_ABITS'(r_dst)),
-      .wr_data_i    (rb.data),
-      .wr_resp_i    (rb.resp),
+      .wr_data_i    (r_beat.data),
+      .wr_resp_i    (r_beat.resp),
       .rsp_valid_o  (desc_valid),
       .rsp_ready_i  (desc_ready),
       .rsp_o        (desc_rsp)
@@ -568,7 +569,7 @@ module idn_dma_rd #(
     ar_valid_q |->
     ((32'(ar_addr_q) % PAGE_BYTES) + (32'(ar_len_q) + 1) * BEAT_BYTES <= PAGE_BYTES));
   assert_r_id_outstanding :
-  assert property (@(posedge clk_i) rb_valid |-> ((32'(rb.id) < NUM_IDS) && id_busy[rid]));
+  assert property (@(posedge clk_i) r_beat_valid |-> ((32'(r_beat.id) < NUM_IDS) && id_busy[rid]));
   assert_bufw_held_until_ready :
   assert property (@(posedge clk_i)
     (bufw_req_valid_o && !bufw_req_ready_i) |=> (bufw_req_valid_o && $stable(

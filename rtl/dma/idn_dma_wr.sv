@@ -3,13 +3,15 @@
 // granules; CPL_WR jobs write one 16-byte completion at addr (strobes select the 16 bytes
 // within the bus word; a bus narrower than 16 bytes takes several beats). One
 // dma_wr_rsp_t per job after every B response of the job, resp = worst response.
-// Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc ->
-// buffer reads for the burst's words, kept within the W FIFO's free space (buffer
-// responses cannot be stalled) -> W FIFO -> W channel, in AW order. B responses (any
-// order across IDs) are matched to jobs through the per-ID job index.
+// Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc, and
+// the burst into the W queue -> buffer reads for the queued bursts in AW order, kept within
+// the W FIFO's free space (buffer responses cannot be stalled) -> W FIFO -> W channel.
+// The AW stage runs ahead of the data by up to axi_max_writes bursts, and takes the next
+// job once the walker has the previous one's last burst, so the set-up of a job overlaps
+// the data of the ones before it; completions share the IDs and queue behind that data.
+// B responses (any order across IDs) are matched to jobs through the per-ID job index.
 // Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W
-// data follows the buffer read latency. Throughput: one W beat per cycle; the next
-// burst's AW is loaded once the previous burst's buffer reads are issued.
+// data follows the buffer read latency. Throughput: one AW per cycle, one W beat per cycle.
 // Ordering: W beats of a burst are offered only once its AW is offered or accepted (AXI4
 // has no write interleaving). The job response follows all of the job's B responses; no
 // order is kept between jobs.
@@ -82,8 +84,13 @@ module idn_dma_wr #(
   localparam int unsigned NUM_IDS = CFG.axi_max_writes;
   localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS);
   localparam int unsigned CNT_BITS = $clog2(NUM_IDS + 1);
-  // B2H and CPL_WR jobs in flight: each holds a job-table entry until its response leaves.
-  localparam int unsigned NUM_JOBS = (NUM_IDS / 2 < 2) ? 2 : NUM_IDS / 2;
+  // B2H and CPL_WR jobs in flight: each holds a job-table entry until its response leaves;
+  // every outstanding burst may belong to a different job.
+  localparam int unsigned NUM_JOBS = (NUM_IDS < 2) ? 2 : NUM_IDS;
+  // Bursts whose AW is loaded and whose buffer reads are not all issued: one per ID.
+  localparam int unsigned WQ_DEPTH = NUM_IDS;
+  // Completions whose AW is loaded and whose beats are not yet in the W FIFO.
+  localparam int unsigned CQ_DEPTH = (NUM_IDS < 4) ? NUM_IDS : 4;
   localparam int unsigned JOB_BITS = $clog2(NUM_JOBS);
   localparam int unsigned SLOT_BITS = slot_bits(CFG);
   localparam int unsigned WORD_BITS = word_bits(CFG);
@@ -106,13 +113,25 @@ module idn_dma_wr #(
   localparam logic [3:0] AXI_CACHE = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [2:0] AXI_PROT = 3'b000;
 
-  typedef enum logic [2:0] {
-    E_IDLE   = 3'd0,  // take a job
-    E_WALK   = 3'd1,  // B2H: take the next burst from the walker, load AW
-    E_READ   = 3'd2,  // B2H: issue the burst's buffer reads
-    E_CPL_AW = 3'd3,  // CPL_WR: load AW
-    E_CPL_W  = 3'd4   // CPL_WR: push the completion beats behind all earlier W data
+  typedef enum logic [1:0] {
+    E_IDLE   = 2'd0,  // take a job
+    E_WALK   = 2'd1,  // B2H: take the job's bursts from the walker, load AW, queue them
+    E_CPL_AW = 2'd2   // CPL_WR: load AW, queue the completion
   } eng_state_e;
+
+  // A burst whose AW is loaded, for the data stage.
+  typedef struct packed {
+    logic                 is_cpl;  // a completion (its data in the completion queue)
+    logic [SLOT_BITS-1:0] slot;
+    logic [WORD_BITS-1:0] word;    // first slot word of the burst
+    logic [BEAT_BITS-1:0] beats;
+  } w_burst_t;
+
+  // A completion's data and its place in the bus word.
+  typedef struct packed {
+    logic [CPL_BITS-1:0]  data;
+    logic [BEAT_SIZE-1:0] addr_lsb;
+  } w_cpl_t;
 
   typedef struct packed {
     logic [DATA_BITS-1:0] data;
@@ -158,15 +177,37 @@ module idn_dma_wr #(
   logic        [  $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
   logic        [         SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
 
-  // Job being issued.
+  // Job being issued (AW stage).
   logic        [          JOB_BITS-1:0] cur_job_q;
   logic        [         SLOT_BITS-1:0] cur_slot_q;
   logic        [    HOST_ADDR_BITS-1:0] cur_addr_q;
   logic        [          CPL_BITS-1:0] cur_data_q;
+  logic        [         WORD_BITS-1:0] next_word_q;
+  logic        [         WORD_BITS-1:0] burst_word;
+
+  // W queue (AW stage to data stage) and completion queue.
+  logic                                 wq_in_valid;
+  logic                                 wq_in_ready;
+  w_burst_t                             wq_in;
+  logic                                 wq_valid;
+  logic                                 wq_pop;
+  w_burst_t                             wq_head;
+  logic        [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  logic                                 cq_in_ready;
+  logic                                 cq_valid;
+  w_cpl_t                               cq_in;
+  w_cpl_t                               cq_head;
+  logic        [$clog2(CQ_DEPTH+1)-1:0] cq_count;
+
+  // Data stage: the burst whose buffer reads or completion beats are being issued.
+  logic                                 act_q;
+  logic                                 act_cpl_q;
+  logic        [         SLOT_BITS-1:0] act_slot_q;
   logic        [         WORD_BITS-1:0] word_q;
   logic        [         BEAT_BITS-1:0] rd_left_q;
-  logic                                 last_burst_q;
   logic        [           CPL_IDX-1:0] cpl_beat_q;
+  logic                                 act_done;
+  logic                                 act_load;
 
   // AW register and IDs.
   logic                                 aw_valid_q;
@@ -228,8 +269,9 @@ module idn_dma_wr #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Job acceptance: one job issued at a time; earlier jobs wait for their B responses in
-  // the job table meanwhile.
+  // Job acceptance: the AW stage takes the next job as soon as the walker has handed over
+  // the previous job's last burst; earlier jobs finish their data and wait for their B
+  // responses in the job table meanwhile.
   // ---------------------------------------------------------------------------------------
   assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && (job_free != '0) && !req_is_cpl;
   assign req_ready_o    = (state_q == E_IDLE) && (job_free != '0) && (req_is_cpl || walk_job_ready);
@@ -254,19 +296,15 @@ module idn_dma_wr #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Issue sequence.
+  // AW stage: one AW per burst, each burst also queued for the data stage. A completion
+  // needs room in the completion queue as well.
   // ---------------------------------------------------------------------------------------
-  assign aw_fire       = aw_valid_q && aw_ready_i;
-  assign aw_free       = !aw_valid_q || aw_ready_i;
-  assign burst_ready   = (state_q == E_WALK) && id_avail && aw_free;
-  assign burst_fire    = burst_valid && burst_ready;
-  assign cpl_aw_fire   = (state_q == E_CPL_AW) && id_avail && aw_free;
-  assign aw_load       = burst_fire || cpl_aw_fire;
-  assign bufr_fire     = bufr_req_valid_o && bufr_req_ready_i;
-  // The completion beats enter the W FIFO only behind every buffer read in flight, so
-  // the W FIFO stays in AW order.
-  assign cpl_push      = (state_q == E_CPL_W) && (meta_count == '0) && wf_in_ready;
-  assign cpl_beat_last = (cpl_beat_q == CPL_IDX'(CPL_BEATS - 1));
+  assign aw_fire     = aw_valid_q && aw_ready_i;
+  assign aw_free     = !aw_valid_q || aw_ready_i;
+  assign burst_ready = (state_q == E_WALK) && id_avail && aw_free && wq_in_ready;
+  assign burst_fire  = burst_valid && burst_ready;
+  assign cpl_aw_fire = (state_q == E_CPL_AW) && id_avail && aw_free && wq_in_ready && cq_in_ready;
+  assign aw_load     = burst_fire || cpl_aw_fire;
 
   always_comb begin
     state_d = state_q;
@@ -277,22 +315,12 @@ module idn_dma_wr #(
         end
       end
       E_WALK: begin
-        if (burst_fire) begin
-          state_d = E_READ;
-        end
-      end
-      E_READ: begin
-        if (bufr_fire && (rd_left_q == BEAT_BITS'(1))) begin
-          state_d = last_burst_q ? E_IDLE : E_WALK;
+        if (burst_fire && burst_last) begin
+          state_d = E_IDLE;
         end
       end
       E_CPL_AW: begin
         if (cpl_aw_fire) begin
-          state_d = E_CPL_W;
-        end
-      end
-      E_CPL_W: begin
-        if (cpl_push && cpl_beat_last) begin
           state_d = E_IDLE;
         end
       end
@@ -308,26 +336,103 @@ module idn_dma_wr #(
     end
   end
 
-  // Current-job and burst datapath registers.
+  // Current-job registers; the slot word of the next burst of the job.
   always_ff @(posedge clk_i) begin
     if (req_fire) begin
       cur_job_q  <= job_new;
       cur_slot_q <= req_i.slot;
       cur_addr_q <= req_i.addr;
       cur_data_q <= req_i.data;
-      cpl_beat_q <= '0;
-    end else if (cpl_push) begin
-      cpl_beat_q <= cpl_beat_q + 1'b1;
     end
     if (burst_fire) begin
-      rd_left_q    <= burst_beats;
-      last_burst_q <= burst_last;
-      if (burst_first) begin
-        word_q <= '0;
+      next_word_q <= burst_word + WORD_BITS'(burst_beats);
+    end
+  end
+
+  assign burst_word = burst_first ? '0 : next_word_q;
+
+  always_comb begin
+    wq_in_valid  = aw_load;
+    wq_in        = '0;
+    wq_in.is_cpl = cpl_aw_fire;
+    wq_in.slot   = cur_slot_q;
+    wq_in.word   = burst_word;
+    wq_in.beats  = cpl_aw_fire ? BEAT_BITS'(CPL_BEATS) : burst_beats;
+    cq_in        = '{data: cur_data_q, addr_lsb: cur_addr_q[BEAT_SIZE-1:0]};
+  end
+
+  idn_fifo_sync #(
+      .T    (w_burst_t),
+      .DEPTH(WQ_DEPTH)
+  ) u_w_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wq_in_valid),
+      .in_ready_o (wq_in_ready),
+      .in_data_i  (wq_in),
+      .out_valid_o(wq_valid),
+      .out_ready_i(wq_pop),
+      .out_data_o (wq_head),
+      .count_o    (wq_count)
+  );
+
+  idn_fifo_sync #(
+      .T    (w_cpl_t),
+      .DEPTH(CQ_DEPTH)
+  ) u_cpl_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (cpl_aw_fire),
+      .in_ready_o (cq_in_ready),
+      .in_data_i  (cq_in),
+      .out_valid_o(cq_valid),
+      .out_ready_i(act_done && act_cpl_q),
+      .out_data_o (cq_head),
+      .count_o    (cq_count)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Data stage: the queued bursts in AW order. The next burst is loaded in the cycle the
+  // current one issues its last buffer read or completion beat, so bursts follow back to
+  // back.
+  // ---------------------------------------------------------------------------------------
+  assign bufr_fire = bufr_req_valid_o && bufr_req_ready_i;
+  // The completion beats enter the W FIFO only behind every buffer read in flight, so
+  // the W FIFO stays in AW order.
+  assign cpl_push = act_q && act_cpl_q && (meta_count == '0) && wf_in_ready;
+  assign cpl_beat_last = (cpl_beat_q == CPL_IDX'(CPL_BEATS - 1));
+  assign act_done      = act_cpl_q ? (cpl_push && cpl_beat_last) :
+                                     (bufr_fire && (rd_left_q == BEAT_BITS'(1)));
+  assign act_load = wq_valid && (!act_q || act_done);
+  assign wq_pop = act_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_q <= 1'b0;
+    end else if (act_load) begin
+      act_q <= 1'b1;
+    end else if (act_done) begin
+      act_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_load) begin
+      act_cpl_q  <= wq_head.is_cpl;
+      act_slot_q <= wq_head.slot;
+      word_q     <= wq_head.word;
+      rd_left_q  <= wq_head.beats;
+      cpl_beat_q <= '0;
+    end else begin
+      if (bufr_fire) begin
+        rd_left_q <= rd_left_q - 1'b1;
+        word_q    <= word_q + 1'b1;
       end
-    end else if (bufr_fire) begin
-      rd_left_q <= rd_left_q - 1'b1;
-      word_q    <= word_q + 1'b1;
+      if (cpl_push) begin
+        cpl_beat_q <= cpl_beat_q + 1'b1;
+      end
     end
   end
 
@@ -377,12 +482,12 @@ module idn_dma_wr #(
   // ---------------------------------------------------------------------------------------
   assign credit_ok        = (WF_CNT_BITS + 1)'(wf_count) + (WF_CNT_BITS + 1)'(meta_count) <
                             (WF_CNT_BITS + 1)'(WF_DEPTH);
-  assign bufr_req_valid_o = (state_q == E_READ) && credit_ok;
+  assign bufr_req_valid_o = act_q && !act_cpl_q && credit_ok;
 
   always_comb begin
     bufr_req_o      = '0;
     bufr_req_o.we   = 1'b0;
-    bufr_req_o.slot = cur_slot_q;
+    bufr_req_o.slot = act_slot_q;
     bufr_req_o.word = word_q;
   end
 
@@ -406,16 +511,21 @@ module idn_dma_wr #(
   // Completion beats: a 16-byte entry split over narrow beats, or placed in its lane of a
   // wide beat with the matching strobes.
   if (CPL_BEATS > 1) begin : gen_cpl_split
-    assign cpl_beat.data = cur_data_q[cpl_beat_q*DATA_BITS+:DATA_BITS];
-    assign cpl_beat.strb = '1;
+    // The completion fills whole beats: its place in the bus word is not needed.
+    logic unused_addr_lsb;
+    assign unused_addr_lsb = ^cq_head.addr_lsb;
+    assign cpl_beat.data   = cq_head.data[cpl_beat_q*DATA_BITS+:DATA_BITS];
+    assign cpl_beat.strb   = '1;
   end else if (CPL_LANES > 1) begin : gen_cpl_lane
     logic [BEAT_SIZE-CPL_SHIFT-1:0] lane;
-    assign lane          = cur_addr_q[BEAT_SIZE-1:CPL_SHIFT];
-    assign cpl_beat.data = {CPL_LANES{cur_data_q}};
+    assign lane          = cq_head.addr_lsb[BEAT_SIZE-1:CPL_SHIFT];
+    assign cpl_beat.data = {CPL_LANES{cq_head.data}};
     assign cpl_beat.strb = STRB_BITS'({CPL_BYTES{1'b1}}) << (CPL_BYTES * lane);
   end else begin : gen_cpl_whole
-    assign cpl_beat.data = cur_data_q;
-    assign cpl_beat.strb = '1;
+    logic unused_addr_lsb;
+    assign unused_addr_lsb = ^cq_head.addr_lsb;
+    assign cpl_beat.data   = cq_head.data;
+    assign cpl_beat.strb   = '1;
   end
   assign cpl_beat.last = cpl_beat_last;
 
@@ -627,6 +737,12 @@ module idn_dma_wr #(
   assert property (@(posedge clk_i) wf_in_valid |-> wf_in_ready);
   assert_meta_fifo_no_overflow :
   assert property (@(posedge clk_i) bufr_fire |-> meta_in_ready);
+  assert_cpl_data_queued :
+  assert property (@(posedge clk_i) (act_q && act_cpl_q) |-> cq_valid);
+  assert_w_queue_no_overflow :
+  assert property (@(posedge clk_i) wq_in_valid |-> wq_in_ready);
+  assert_cpl_queue_within_w_queue :
+  assert property (@(posedge clk_i) 32'(cq_count) <= 32'(wq_count) + 32'(act_q));
   assert_cpl_behind_buffer_data :
   assert property (@(posedge clk_i) cpl_push |-> !bufr_rsp_valid_i);
   assert_b_id_outstanding :
