@@ -151,7 +151,9 @@ AXI error on descriptor fetch (ERR_CAUSE 1)  axi_meta_error (b)        cg_event.
 AXI error on completion write (ERR_CAUSE 2)  axi_meta_error (a)        cg_event.axi_error   exists
 completion ring full (block must wait)       random (slow reaper)      (seed dependent)     exists
 interrupt coalescing count and time-out      irq_coal                  cg_event.irq_cpl     exists
-weighted round-robin shares between rings    none (only exercised)     none                 not yet
+weighted round-robin shares between rings    fig_wrr                   (figure)             exists
+register reset values, access, PSLVERR       regs                      (map table)          exists
+AXI outstanding peaks (read, program loads)  fig_read_2plane, fig_pr.. (figure)             exists
 STAT_CORR (corrected bits total)             none                      none                 not yet
 STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed)           exists
 erase suspend                                suspend (c)               cg_event.suspend     exists
@@ -219,6 +221,32 @@ resource check.
   page data-in for dies on die 0's channel); some of die 0's programs must still be
   pending at the end, or the test did not block anything.
 
+``fig_wrr``
+  Weights 4, 3, 2, 1 on rings of 256 entries; 120 one-sector reads of erased pages (random
+  die, block, page; they complete ERASED) posted into every ring before the four
+  doorbells. The AXI model logs the ring of each descriptor fetched (reads inside the ring
+  areas, one entry per 64 bytes). Window: from the first fetch to the fetch of the last
+  descriptor of the first ring to run empty. Figure ``wrr_share_error_percent`` (``_boot``
+  in boot): the largest relative deviation of a ring's share of the window's fetches from
+  its weight's share, in percent, target at most 5.
+
+``regs``
+  Against ``idn_regs_map_pkg`` (the constant table generated from the SystemRDL
+  description): right after reset every readable register reads without PSLVERR and its
+  defined reset bits (``reset_mask``) hold the reset value; every register without a write
+  side effect gets alternating-bit and random patterns over its read-write bits (clamped
+  fields inside their range, once above it, read back as the maximum): read-write bits
+  read back, read-only bits with a defined value unchanged, write-1-to-clear bits not set
+  by a write; the reset value is written back; every word address outside the map answers
+  a read with PSLVERR, every fourth one a write; then one read through the block.
+
+AXI outstanding peaks
+  The AXI model records the most read and write bursts outstanding at once;
+  ``fig_program_2plane`` prints ``figure: axi_reads_outstanding_peak <n> target >= 32``
+  (host data of programs are AXI reads) and ``fig_read_2plane`` prints ``figure:
+  axi_writes_outstanding_peak <n> target >= 16`` (read data to the host are AXI writes),
+  with the targets of the configuration (``axi_max_reads``, ``axi_max_writes``).
+
 ``rx_timing``
   Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
   split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
@@ -233,7 +261,8 @@ Each round uses a fresh block, a die and a cycle drawn from the seed, and (for t
 status, retry and AXI data kinds) a read on another die of the same channel, which may
 complete CHAN_RESET, and one on another channel. Time-outs: read 8,000, program and erase
 16,000 cycles. After the round a read of the faulted die must succeed, then the resource
-check runs. Kinds and expected outcomes of the injected command:
+check runs. Expected outcomes follow the faults and recovery chapter; kinds and the
+expected outcome of the injected command:
 
 ========================= ===========================================================
 kind                      injection and expected completion
@@ -249,19 +278,20 @@ retry_corrected           t+1 errors in one sector for the first k reads (k = 1.
                           SUCCESS with k retries
 retry_exhausted           t+1 errors persistent, retry_max 1..3: UNCORRECTABLE or
                           CRC_ERROR with every retry used
-axi_desc_slverr/decerr    error on the descriptor fetch: AXI_ERROR, or no completion
-                          with ERR_CAUSE bit 1 and REG_DESC_ERR naming ring and index
+axi_desc_slverr/decerr    error on the descriptor fetch: no completion, ERR_CAUSE bit 1
+                          and REG_DESC_ERR naming ring and index
 axi_data_read_*           error on a program's host data: AXI_ERROR
 axi_data_write_*          error on a read's host buffer: AXI_ERROR
-axi_cpl_write_*           one error on the completion slot: the completion written again,
-                          or ERR_CAUSE bit 2 and REG_CPL_ERR naming the slot
+axi_cpl_write_*           even rounds one error on the completion slot: the completion
+                          written again; odd rounds every write fails: ERR_CAUSE bit 2,
+                          REG_CPL_ERR naming the slot, ring frozen (the block is reset)
 slverr_during_retry       t+1 errors for k reads, SLVERR on the host buffer: AXI_ERROR
 abort_queued              abort at a random cycle while queued behind a slow read:
-                          ABORTED, or SUCCESS if it reached the die
-abort_in_array            abort at a random cycle of tR: ABORTED or SUCCESS
-abort_data_out            abort at a random column of the data-out: ABORTED or SUCCESS
+                          ABORTED, or the NAND result with abort_late if the die took it
+abort_in_array            abort at a random cycle of tR: SUCCESS with abort_late
+abort_data_out            abort at a random column of the data-out: SUCCESS, abort_late
 abort_codec_dma           abort up to 300 cycles after the last sector's data-out:
-                          ABORTED or SUCCESS
+                          SUCCESS with abort_late
 abort_program_late        abort at a random cycle after the confirm: the NAND result
 abort_erase_late          with abort_late set, never ABORTED
 reset_traffic             both resets at a random cycle under reads and programs, dies
@@ -278,8 +308,9 @@ the round with no completion within 120,000 cycles; duplicated, completions for 
 pending; wrong_bytes, delivered or programmed bytes that differ from the model;
 frames_leaked, frames missing from the free list after the round; hangs, rounds after
 which the block had to be reset to serve the faulted die (the test then resets it and goes
-on). Any non-zero loss fails the test. Single- and double-bit errors in the buffer SRAM are
-not injected yet.
+on); then ``wrong_status <n>``, completions whose status the model does not allow. Any
+non-zero loss or wrong status fails the test. Single- and double-bit errors in the buffer
+SRAM are not injected yet.
 
 Notes on the checks:
 

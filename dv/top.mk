@@ -35,7 +35,7 @@ TOP_VFLAGS := --binary --timing --assert --coverage-user -j $(TOP_JOBS) \
 TOP_TESTS_COMMON := ref_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
   irq_coal axi_meta_error cache_read cache_program plane_status suspend_race suspend_aging \
-  suspend_timeout hol faults rx_timing fig_wrr
+  suspend_timeout hol faults rx_timing fig_wrr regs
 TOP_TESTS_datacenter := $(TOP_TESTS_COMMON) fig_decode_latency fig_random_4k \
   fig_read_2plane fig_program_2plane
 TOP_TESTS_boot := $(TOP_TESTS_COMMON)

@@ -5,9 +5,8 @@
 // the die. A completion for nothing posted, a second completion, or a command still
 // pending at the end of the test is an error. With check_plane_fail, the plane_fail field
 // of every program and erase completion is checked against the operation the die ran:
-// a failed two-plane operation reports its failed planes (the command's own plane among
-// them), a failed one-plane operation bit 0, and a command whose own plane passed never
-// reports its own plane as failed.
+// both tags of a two-plane operation report the pair's failed planes (also the tag whose
+// own plane passed), a failed one-plane operation bit 0, a passed one-plane operation 0.
 class idn_scoreboard;
   idn_host_mem     mem;
   idn_nand_die     dies                      [NUM_DIES];
@@ -163,7 +162,7 @@ class idn_scoreboard;
                           want
                           ));
     end else if (r.planes > 1) begin
-      if (pf[own] || (pf != 0 && pf != r.fail_mask))
+      if (pf != r.fail_mask)
         idn_dv_log::error($sformatf(
                           "sb: %s: plane_fail %b, own plane %0d passed (planes %b failed)",
                           c.describe(),

@@ -32,6 +32,7 @@ class idn_test_factory;
     idn_test_faults             t_faults;
     idn_test_rx_timing          t_rx_timing;
     idn_test_fig_wrr            t_fig_wrr;
+    idn_test_regs               t_regs;
     idn_test_hol                t_hol;
     case (name)
       "ref_selftest": begin
@@ -161,6 +162,10 @@ class idn_test_factory;
       "fig_wrr": begin
         t_fig_wrr = new(env);
         return t_fig_wrr;
+      end
+      "regs": begin
+        t_regs = new(env);
+        return t_regs;
       end
       default: return null;
     endcase

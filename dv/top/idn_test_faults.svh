@@ -5,12 +5,13 @@
 // come from the reference model and the interface contract: the operation that meets a
 // die fault completes TIMEOUT; other operations of its channel complete normally or
 // CHAN_RESET; status FAIL completes PROGRAM_FAIL or ERASE_FAIL for the failed plane only;
-// retries as the model predicts; SLVERR and DECERR complete AXI_ERROR (a descriptor whose
-// fetch failed may instead be reported in REG_DESC_ERR, and a completion whose write failed
-// is written again or reported in REG_CPL_ERR with the ring frozen, never skipped); an
-// abort completes ABORTED only for a command that the die did not execute, otherwise with
-// the NAND result and abort_late. After each round a read of the faulted die must succeed,
-// every frame must be free and no tag busy. Per kind the test prints one line
+// retries as the model predicts; SLVERR and DECERR on host data complete AXI_ERROR; a
+// descriptor whose fetch failed completes never and is reported in REG_DESC_ERR (ring and
+// index) with ERR_CAUSE bit 1; a completion write that fails once is written again, one
+// that keeps failing freezes the ring with the slot in REG_CPL_ERR, never a hole; an abort
+// completes ABORTED only for a command still queued, otherwise with the NAND result and
+// abort_late (the faults and recovery chapter). After each round a read of the faulted die
+// must succeed, every frame must be free and no tag busy. Per kind the test prints one line
 //   faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n> wrong_bytes <n>
 //   frames_leaked <n> hangs <n>
 // (completed_once: injected commands that completed exactly once or were reported as the
@@ -331,7 +332,9 @@ class idn_test_faults extends idn_test_base;
     a = env.fw.ring_base(1) + DESC_BYTES * env.fw.ring_tail[1];
     env.axi.add_error_range(a, a + DESC_BYTES, resp, 1, 0);
     post(c, 1, 1);
+    // The descriptor's tag is not known to the block: no completion may come for it.
     only_status(c, ST_AXI_ERROR);
+    c.st_allowed.delete();
     wait_round(round_bound / 2);
     if (!c.done) begin
       logic [31:0] v;
@@ -342,13 +345,16 @@ class idn_test_faults extends idn_test_base;
         env.sb.pending.delete(idn_scoreboard::key(c.ring, c.index, c.tag));
         env.fw.tag_used.delete(c.tag);
         env.model.release_tag(c.tag);
-        c.done = 1;
-        need_reset = 1;  // the ring's state after a lost descriptor is the block's own
+        if (env.fw.ring_out[c.ring] > 0) env.fw.ring_out[c.ring]--;
+        c.done = 1;  // dropped and reported; the ring head moved past it
       end
     end
   endtask
 
-  task k_axi_cpl(string kind, output int unsigned d);
+  // Even rounds: one error response (the block writes the slot again and the completion
+  // arrives). Odd rounds: every write of the slot fails (the ring freezes with the slot in
+  // REG_CPL_ERR; the block is then reset).
+  task k_axi_cpl(string kind, int unsigned k, output int unsigned d);
     int unsigned blk;
     int unsigned slot;
     int unsigned errs;
@@ -366,15 +372,14 @@ class idn_test_faults extends idn_test_base;
     errs = env.axi.slverr_count + env.axi.decerr_count;
     env.axi.add_error_range(a, a + CPL_BYTES, resp, 0, 1);
     post(c, 2, 1);
-    // The write error is transient: the slot accepts the next write.
     n = 0;
     while (env.axi.slverr_count + env.axi.decerr_count == errs && n < round_bound) begin
       env.wait_cycles(4);
       n += 4;
     end
-    env.axi.clear_error_ranges();
+    if (k % 2 == 0) env.axi.clear_error_ranges();
     wait_round(round_bound / 2);
-    if (!c.done) begin
+    if (!c.done && k % 2 == 1) begin
       logic [31:0] v;
       bit seen;
       wait_cause(ERR_CPL_AXI, 4000, seen);
@@ -417,7 +422,8 @@ class idn_test_faults extends idn_test_base;
     end
     c = env.new_read(d, blk, 0, full_mask(), T_MIN);
     post(c, 0, 1);
-    c.st_allowed.push_back(ST_ABORTED);
+    if (kind == "abort_queued") c.st_allowed.push_back(ST_ABORTED);
+    c.note = "late abort";  // a completion other than ABORTED must carry abort_late
     case (kind)
       "abort_queued": env.wait_cycles($urandom % 3000);
       "abort_in_array": begin
@@ -558,7 +564,7 @@ class idn_test_faults extends idn_test_base;
           k_retry(kind, k, d);
         else if (kind.substr(0, 8) == "axi_data_") k_axi_data(kind, d);
         else if (kind.substr(0, 8) == "axi_desc_") k_axi_desc(kind, d);
-        else if (kind.substr(0, 7) == "axi_cpl_") k_axi_cpl(kind, d);
+        else if (kind.substr(0, 7) == "axi_cpl_") k_axi_cpl(kind, k, d);
         else if (kind.substr(0, 5) == "abort_") k_abort(kind, d);
         else if (kind == "reset_traffic") k_reset_traffic(d);
         else k_suspend_timeout(d);

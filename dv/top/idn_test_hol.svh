@@ -56,10 +56,12 @@ class idn_test_hol extends idn_test_base;
         if (took > worst) worst = took;
         if (took > limit)
           idn_dv_log::error($sformatf(
-                            "hol: read of die %0d took %0d cycles behind die 0's programs, limit %0d",
+                            "hol: read of die %0d took %0d cycles behind die 0's programs, %s",
                             d,
                             took,
-                            limit
+                            $sformatf(
+                                "limit %0d", limit
+                            )
                             ));
       end
     end

@@ -66,7 +66,8 @@ class idn_test_suspend_aging extends idn_test_base;
     idn_dv_log::info($sformatf(
                      "suspend_aging: program done after %0d stream reads, %0d suspends",
                      reads_done(),
-                     env.dies[d].max_op_suspends
+                     (env.dies[d].op_suspends > env.dies[d].max_op_suspends) ?
+                         env.dies[d].op_suspends : env.dies[d].max_op_suspends
                      ));
     if (reads_done() == 0)
       idn_dv_log::error("suspend_aging: the read stream did not run beside the program");

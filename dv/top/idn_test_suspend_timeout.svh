@@ -5,7 +5,7 @@
 // command completes exactly once: the program TIMEOUT (the time-out counts only its busy
 // time, so a suspend delays it but does not avoid it) and the read SUCCESS with its data,
 // TIMEOUT, or CHAN_RESET; the die is reset and serves a read afterwards; frames and tags
-// come back (checked at the end).
+// come back (checked at the end). Fails when no read suspended a program at all.
 class idn_test_suspend_timeout extends idn_test_base;
   int unsigned rounds = 8;
   int unsigned tmo = 3000;
@@ -78,5 +78,14 @@ class idn_test_suspend_timeout extends idn_test_base;
       env.fw.post(env.new_read(d, 58, i % 4, full_mask(), T_MIN), 3);
       env.fw.wait_idle(100000, "after the read past the time-out");
     end
+    idn_dv_log::info($sformatf(
+                     "suspend_timeout: %0d rounds, %0d suspends, %0d resets of die %0d",
+                     rounds,
+                     env.dies[d].n_suspend,
+                     env.dies[d].n_reset,
+                     d
+                     ));
+    if (env.dies[d].n_suspend == 0)
+      idn_dv_log::error("suspend_timeout: no read suspended a program: the race was not reached");
   endtask
 endclass
