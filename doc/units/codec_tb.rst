@@ -39,6 +39,15 @@ version and the code.
   second vector also carries random pad bits in the last parity byte (ignored on read; they
   only change the zero count). Then the wrong-CRC sectors: with no error, one error in the
   CRC field, t/2 errors anywhere and t errors in data (4); each decodes and must end CRC_ERR.
+  Then t errors on adjacent bits (2): inside the parity at a random start
+  (``t_cluster_parity``), and ending at the last codeword bit, so that they fill the last
+  partial lane word and the parity before it (``t_cluster_last``).
+* Short-plan files (``--short``, or ``--t`` for single values): the t values of
+  ``short_t`` outside the main list, every second t of datacenter (5, 7, .. 71 without 17)
+  and t = 64, so t = 64 and 65 where the parity steps from 14 t to 14 t - 7 bits, and
+  every t of boot (5 to 7); seed ``SHORT_SEED_BASE[config] + t``: two bases (encode
+  vectors) and five decode vectors: clean, t errors anywhere, the two clustered patterns,
+  t+1 errors. The even t values of datacenter other than 64 have no file.
 * The expected outcome is the galois decode of the received codeword: the corrected
   codeword (``fix``: the bits where it differs from the received word) and the count, or
   uncorrectable (count -1). The status follows: ERASED when the zero bits are at or below
@@ -48,7 +57,8 @@ version and the code.
   generator refuses to write a t+1 or t+2 vector whose expected status is CLEAN or
   CORRECTED, and a wrong-CRC vector whose status is not CRC_ERR.
 
-The six files hold 48 encode and 240 decode vectors, about 150 KB in all.
+The six main files hold 48 encode and 252 decode vectors; the short-plan files add two
+encode and five decode vectors per t.
 
 Testbench structure
 -------------------
@@ -157,6 +167,24 @@ if any test fails.
   ``figure: decode_latency_t72_cycles <v> cycles target <= 400``, and the worst over the
   clean vectors of every t, ``figure: decode_latency_clean_cycles <v> cycles target <= 24``.
   Boot prints the same at t = 8 without a target.
+``overlap``
+  Three t_max sectors with t_max errors each submitted back to back on the decode inputs
+  (the second and third overlap the first in the solvers and the Chien search), then two of
+  them with a clean sector between; prints the latency of every sector
+  (``overlap: <config> group <g> sector <s> (<e> errors): latency <v> cycles``); in
+  datacenter each must be at most 400 cycles.
+``failed_slot``
+  Every decode vector with the scoreboard's slot rules on: after UNCORR or CRC_ERR the whole
+  slot equals the received (flash) bytes, byte for byte; after CLEAN or CORRECTED the parity
+  bytes are all as received or all corrected (the last byte, which holds the pad bits, is
+  not compared); after ERASED the codeword is as received or all 0xFF and the rest of the
+  slot unchanged.
+``cluster``
+  The clustered-error vectors of every t, one at a time, slot rules on; prints the worst
+  latency per t.
+``galois_other_t``
+  Every short-plan file (a missing one fails), encode and decode, slot rules on; prints
+  ``galois: <config> t=<t> <matched>/<total> match`` per t.
 ``throughput``
   160 sectors at t = 40 with 20 errors (the five t/2 vectors in turn), queued on all
   decode inputs, ``rsp_ready_i`` high, buffer ready, latency 2-6. Bytes of corrected
@@ -203,7 +231,18 @@ What exists and what does not
   369 to 386 cycles and clean latencies of 23 to 41 cycles, and one failed ``stress`` in
   datacenter: under buffer backpressure a correction write reached the buffer after the
   sector's response. A later RTL needs a new run.
-* Not built: functional coverage (covergroups) of the codec; checks of the parity bytes
-  after a decode; scrambling (the codec sees descrambled data; the PHY adapter's tests own
-  the scrambler); t values other than 4, 17, 40, 72 (datacenter) and 4, 8 (boot) in the
-  vector files; a decode job whose zero count disagrees with the bytes.
+* ``galois`` leaves the clustered vectors to ``cluster``, so its counts stay those of the
+  40 decode vectors per file above.
+* Boot, seed 7, the ``rtl/codec`` of this branch (the last release's), the vector files
+  of this release: ``galois``, ``t_switch``, ``beyond_t``, ``erased``, ``stress``,
+  ``reset``, ``latency``, ``throughput``, ``overlap`` (t = 8 latencies 321 to 325 cycles
+  with three sectors in flight, a clean sector 23 cycles), ``cluster`` (worst 317 cycles at
+  t = 4, 326 at t = 8) and ``galois_other_t`` (t = 5, 6, 7: 7/7 each) pass;
+  ``failed_slot`` fails: after t+1 and t+2 errors, CRC-caught miscorrections and decoded
+  erased-looking sectors above the threshold the slot holds flipped bits (1 to 4 bytes
+  differ from the flash data), listed in ``dv/known_failures.txt``. The datacenter codec
+  tests were not run for this release (no datacenter build slot).
+* Not built: functional coverage (covergroups) of the codec; scrambling (the codec sees
+  descrambled data; the PHY adapter's tests own the scrambler); a decode job whose zero
+  count disagrees with the bytes; the receive-stream (cut-through) decode inputs, which
+  the bench will drive once the codec has them.

@@ -10,7 +10,8 @@ CODEC_VERILATOR ?= verilator
 CODEC_PYTHON    ?= $(if $(PYTHON),$(PYTHON),python3)
 CODEC_BUILD_JOBS ?= $(if $(JOBS),$(JOBS),2)
 CODEC_SEED      ?= 7
-CODEC_TESTS     ?= galois t_switch beyond_t erased stress reset latency throughput
+CODEC_TESTS     ?= galois t_switch beyond_t erased stress reset latency throughput overlap \
+                   failed_slot cluster galois_other_t
 CODEC_BUILD     ?= $(if $(BUILD),$(BUILD),build)
 CODEC_EXTRA_VFLAGS ?=
 

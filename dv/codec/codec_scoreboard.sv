@@ -4,7 +4,13 @@
 // bytes bit for bit (encode: metadata, CRC and parity; decode: data, metadata and CRC after
 // correction, and nothing written past the codeword; raw: nothing written). Counts matches
 // per t, the sectors with more than t errors delivered as clean, and each decode latency
-// from the last lane-port read answer of the slot to the response edge.
+// from the last lane-port read answer of the slot to the response edge. With
+// check_slot_rules (tests failed_slot and cluster) a decode is also checked against the
+// rules for what the slot holds afterwards: a CLEAN or CORRECTED sector leaves its parity
+// bytes either all as received or all corrected (the last byte, which carries the pad bits,
+// is not compared); an UNCORR or CRC_ERR sector leaves the whole slot as the flash data
+// that was received; an ERASED sector leaves the codeword as received or all 0xFF, and the
+// rest of the slot as it was.
 class codec_scoreboard;
 
   typedef struct {
@@ -44,6 +50,8 @@ class codec_scoreboard;
   longint              ignore_before_edge;
   int                  max_error_lines;
   int                  error_lines;
+  bit                  check_slot_rules;
+  int                  slot_rule_checks;
 
   // Slots and tags are returned to the environment through these queues.
   int                  released_slots      [$];
@@ -164,6 +172,53 @@ class codec_scoreboard;
     return bad == 0;
   endfunction
 
+  local function bit same_bytes(bytes_t a, bytes_t b, int lo, int hi);
+    for (int i = lo; i < hi; i++) if (a[i] !== b[i]) return 0;
+    return 1;
+  endfunction
+
+  local function bit slot_rules(string name, codec_vec v, sec_status_e st, bytes_t now,
+                                bytes_t prior);
+    bit ok;
+    ok = 1;
+    slot_rule_checks++;
+    case (st)
+      SEC_CLEAN, SEC_CORRECTED: begin
+        if (!same_bytes(
+                now, prior, MSG_BYTES, v.cw_bytes - 1
+            ) && !same_bytes(
+                now, v.exp, MSG_BYTES, v.cw_bytes - 1
+            )) begin
+          ok = 0;
+          void'(cmp_bytes(
+              "parity bytes neither as received nor corrected",
+              name,
+              now,
+              v.exp,
+              MSG_BYTES,
+              v.cw_bytes - 1
+          ));
+        end
+      end
+      SEC_UNCORR, SEC_CRC_ERR: begin
+        ok = cmp_bytes("slot of a failed sector differs from the flash data", name, now, prior, 0,
+                       SLOT_BYTES);
+      end
+      SEC_ERASED: begin
+        bit cleaned;
+        cleaned = 1;
+        for (int i = 0; i < v.cw_bytes; i++) if (now[i] !== 8'hFF) cleaned = 0;
+        if (!cleaned)
+          ok = cmp_bytes(
+              "erased sector neither as received nor cleaned", name, now, prior, 0, v.cw_bytes
+          );
+        ok &= cmp_bytes("slot past an erased codeword", name, now, prior, v.cw_bytes, SLOT_BYTES);
+      end
+      default: ;
+    endcase
+    return ok;
+  endfunction
+
   local function void check(expect_t e, rsp_obs_t obs);
     codec_rsp_t r;
     bytes_t     slot_now;
@@ -222,8 +277,10 @@ class codec_scoreboard;
                 ));
           ok = 0;
         end
+        if (check_slot_rules && r.status == v.exp_status)
+          ok &= slot_rules(name, v, r.status, slot_now, e.slot_before);
         if (r.status inside {SEC_CLEAN, SEC_CORRECTED, SEC_CRC_ERR} &&
-            r.status == v.exp_status) begin
+            !(check_slot_rules && r.status == SEC_CRC_ERR) && r.status == v.exp_status) begin
           if (int'(r.corrected) != v.exp_count) begin
             error($sformatf("%s: corrected %0d, want %0d", name, r.corrected, v.exp_count));
             ok = 0;

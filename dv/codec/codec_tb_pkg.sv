@@ -62,5 +62,9 @@ package codec_tb_pkg;
   `include "codec_test_reset.sv"
   `include "codec_test_latency.sv"
   `include "codec_test_throughput.sv"
+  `include "codec_test_overlap.sv"
+  `include "codec_test_failed_slot.sv"
+  `include "codec_test_cluster.sv"
+  `include "codec_test_galois_other_t.sv"
 
 endpackage

@@ -57,6 +57,14 @@ virtual class codec_test;
     end
   endfunction
 
+  // The decode vectors at t with exactly t errors (the clustered ones left out).
+  function void select_t_errors(ref codec_vec out[$], input int t);
+    select("t_", out, t);
+    for (int i = out.size() - 1; i >= 0; i--) begin
+      if (out[i].nerr != t || starts_with(out[i].cls, "t_cluster")) out.delete(i);
+    end
+  endfunction
+
   function void shuffle(ref codec_vec q[$]);
     for (int i = q.size() - 1; i > 0; i--) begin
       int j;

@@ -92,6 +92,10 @@ module tb_codec;
       "reset":      test = codec_test_reset::new(env);
       "latency":    test = codec_test_latency::new(env);
       "throughput": test = codec_test_throughput::new(env);
+      "overlap":    test = codec_test_overlap::new(env);
+      "failed_slot": test = codec_test_failed_slot::new(env);
+      "cluster":    test = codec_test_cluster::new(env);
+      "galois_other_t": test = codec_test_galois_other_t::new(env);
       default:      $fatal(1, "tb_codec: unknown test %s", test_name);
     endcase
     env.start();
