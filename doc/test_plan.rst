@@ -94,6 +94,7 @@ checks it.
 feature or corner case                       test                      cover point          status
 ============================================ ========================= ==================== =========
 reference CRC-32 and BCH against galois      ref_selftest              (none)               exists
+die model commands, ONFI rules and faults    die_selftest              (none)               exists
 program then read, one page, t_min           smoke                     cg_cpl.success       exists
 program/read at t = t_min, middle, t_max     prog_read_errors          cg_sector.cp_t       exists
 0, 1, t-1, t errors corrected, counts        prog_read_errors          cg_sector.cp_err     exists
@@ -131,9 +132,9 @@ no sequential cache read past a block's end  cache_read (d)            (die rule
 cache program 15h, last page 10h, tCBSY      cache_program             cg_nand 15h          exists *
 two-plane cache program                      cache_program (b)         die n_prog_2plane    exists *
 per-plane status (78h), plane_fail           plane_status              die n_status_enh     exists *
-suspend as tPROG ends keeps its own status   suspend_race              cg_event.suspend     exists *
+suspend as tPROG ends keeps its own status   suspend_race              cg_event.suspend     exists
 reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
-time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists *
+time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists
 head of line: programs of one die, reads     hol                       (directed)           exists *
 fault campaign, per fault kind               faults                    cg_event.*           exists *
 PHY receive timing (split, pauses, pairs)    rx_timing                 (knob statistics)    exists
@@ -171,6 +172,16 @@ New directed tests
 Each runs in both configurations (``TOP_TESTS_COMMON``); the pass criteria below are the
 checks the test makes, beside the scoreboard, the model's ONFI rules and the end-of-test
 resource check.
+
+``die_selftest``
+  No block activity: a die model object driven directly. Legal sequences without a rule
+  error and with the right bytes (sequential cache read 00h-30h, 31h, 3Fh; cache program
+  80h-15h, ready after tCBSY with ARDY low, then 80h-10h waiting for it, both pages
+  written; a two-plane program failing on plane 1, 78h FAIL on plane 1 only); illegal ones
+  each raising exactly one rule error (31h past the block's last page, 80h during a cache
+  read, 60h during a cache program, a 78h read with one address cycle; printed as
+  ``EXPECTED ERROR`` and taken back out of the count); a silent die drives no status
+  byte until FFh, and a die armed to stop after 10 data-out bytes drives exactly 10.
 
 ``cache_read``
   (a) six sequential pages of one block on one die, posted together; (b) the same on both
@@ -376,7 +387,24 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
 Results
 -------
 
-Latest runs with seed 1, Verilator 5.052, against the committed ``rtl/``
+Boot, seed 1, Verilator 5.052, the ``rtl/`` of this branch (the last release's RTL with the
+register file, ring fetch and DMA changes of the host side merged), each test run as its own
+process on the build of ``make build/top_boot/sim``: the 18 tests of the last release pass
+with the end-of-test resource check; of the new tests ``die_selftest``, ``regs``, ``fig_wrr``,
+``suspend_race``, ``suspend_timeout`` and ``rx_timing`` pass, ``cache_read``,
+``cache_program``, ``plane_status``, ``hol``, ``suspend_aging`` and ``faults`` fail on
+features not built yet (``dv/known_failures.txt``). ``fig_wrr`` prints
+``wrr_share_error_percent_boot`` 149.48 (120, 119, 119, 119 descriptors for weights 4, 3,
+2, 1: with 16 tags a ring gets one descriptor per turn). ``faults`` (two rounds per kind,
+before the host merge): no loss in die_stuck_busy, program and erase FAIL, both retry
+kinds, AXI errors on host data, SLVERR during a retry, reset under traffic and the
+suspend time-out; hangs in die_silent_status and die_stop_data_out (no watchdog on
+status and data bytes, no channel reset), axi_desc_* and axi_cpl_write_* (no fault
+registers), ABORTED reported for programs and erases after their confirm, and plane_fail
+left 0. The datacenter list was not run for this release of the plan (its build waited for
+a datacenter build slot).
+
+Earlier runs with seed 1, Verilator 5.052, against the last release's ``rtl/``
 (``make test-top-boot`` and the datacenter tests of ``make test-top-datacenter``):
 
 * boot: 18 passed, 0 failed (build about 1 to 3 minutes with four jobs, the 18 tests about

@@ -32,7 +32,7 @@ TOP_VFLAGS := --binary --timing --assert --coverage-user -j $(TOP_JOBS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps \
   -Wno-lint -Wno-style -Wno-fatal --top-module idn_tb_top -I$(TOP_DV_DIR) $(TOP_RTL_INCS)
 
-TOP_TESTS_COMMON := ref_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
+TOP_TESTS_COMMON := ref_selftest die_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
   irq_coal axi_meta_error cache_read cache_program plane_status suspend_race suspend_aging \
   suspend_timeout hol faults rx_timing fig_wrr regs

@@ -42,12 +42,11 @@ version and the code.
   Then t errors on adjacent bits (2): inside the parity at a random start
   (``t_cluster_parity``), and ending at the last codeword bit, so that they fill the last
   partial lane word and the parity before it (``t_cluster_last``).
-* Short-plan files (``--short``, or ``--t`` for single values): the t values of
-  ``short_t`` outside the main list, every second t of datacenter (5, 7, .. 71 without 17)
-  and t = 64, so t = 64 and 65 where the parity steps from 14 t to 14 t - 7 bits, and
-  every t of boot (5 to 7); seed ``SHORT_SEED_BASE[config] + t``: two bases (encode
-  vectors) and five decode vectors: clean, t errors anywhere, the two clustered patterns,
-  t+1 errors. The even t values of datacenter other than 64 have no file.
+* Short-plan files (``--short``, or ``--t`` for single values): every other t of the
+  configuration (datacenter 5 to 71 without 17 and 40, so t = 64 and 65 where the parity
+  steps from 14 t to 14 t - 7 bits; boot 5 to 7), seed ``SHORT_SEED_BASE[config] + t``:
+  two bases (encode vectors) and five decode vectors: clean, t errors anywhere, the two
+  clustered patterns, t+1 errors.
 * The expected outcome is the galois decode of the received codeword: the corrected
   codeword (``fix``: the bits where it differs from the received word) and the count, or
   uncorrectable (count -1). The status follows: ERASED when the zero bits are at or below

@@ -1,9 +1,9 @@
-// codec_test_galois_other_t: the short-plan galois vectors of the t values the main files
-// do not cover: every second t of datacenter (5, 7, .. 71 but 17) and t = 64, so 64 and
-// 65, where the parity steps from 14 t to 14 t - 7 bits; every t of boot (5..7): encode of
-// each base and decode of clean, t spread, t clustered in parity, t clustered at the end
-// and t+1 errors. A missing file fails the test. Prints one galois line per t (the slot
-// rules are the tests failed_slot and cluster).
+// codec_test_galois_other_t: the short-plan galois vectors of every t that the main files
+// do not cover (datacenter 5..71 but 17 and 40, t = 64 and 65 among them, where the parity
+// steps from 14 t to 14 t - 7 bits; boot 5..7): encode of each base and decode of clean,
+// t spread, t clustered in parity, t clustered at the end and t+1 errors. A missing file
+// fails the test. Prints one galois line per t (the slot rules are the tests failed_slot
+// and cluster).
 class codec_test_galois_other_t extends codec_test;
 
   function new(codec_env env);
@@ -20,7 +20,7 @@ class codec_test_galois_other_t extends codec_test;
       bit main_t;
       main_t = 0;
       foreach (t_list[i]) if (t_list[i] == t) main_t = 1;
-      if (main_t || (CFG_NAME != "boot" && t % 2 == 0 && t != 64)) continue;
+      if (main_t) continue;
       r = new($sformatf("%s/codec_%s_t%0d.hex", dir, CFG_NAME, t));
       r.load();
       if (r.t != t) $fatal(1, "%s: file holds t=%0d", r.path, r.t);
@@ -37,7 +37,8 @@ class codec_test_galois_other_t extends codec_test;
               env.sb.matched[other[i].t] == env.sb.total[other[i].t],
           $sformatf("t=%0d: not every vector matched", other[i].t));
     end
-    require(other.size() != 0, "no short-plan vector file");
+    require(other.size() == int'(CFG.t_max - CFG.t_min + 1) - t_list.size(),
+            "a t without its vector file");
   endtask
 
 endclass

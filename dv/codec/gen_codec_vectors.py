@@ -12,11 +12,10 @@ significant byte first) | parity, bits sent byte 0 first and bit 7 first; codewo
 i is the coefficient of degree n - 1 - i, which is galois array index i.
 
 Output: dv/tests/cases/codec_<config>_t<t>.hex, one text file per configuration and t, read
-by dv/codec/codec_vec_reader.sv. The t values under test (t_list) get the full plan; the
-other t values of short_t (every second t of datacenter and t = 64, every t of boot) get a
-short plan (two bases: clean, t errors spread, t errors clustered in parity and in the last
-partial lane word, t+1 errors). Every random choice comes from one named, fixed seed per
-file, so the files are reproducible.
+by dv/codec/codec_vec_reader.sv. The t values under test (t_list) get the full plan; every
+other t of the configuration (short_t) gets a short plan (two bases: clean, t errors
+spread, t errors clustered in parity and in the last partial lane word, t+1 errors). Every
+random choice comes from one named, fixed seed per file, so the files are reproducible.
 """
 
 import argparse
@@ -36,7 +35,7 @@ CRC_BAD_BASES = 2        # sectors encoded over a wrong CRC field (decode vector
 CONFIGS = {
     "datacenter": {"m": 14, "poly": 0x4443, "sector_bytes": 1024, "lane_bits": 64,
                    "t_list": (4, 17, 40, 72),
-                   "short_t": tuple(sorted(set(range(5, 72, 2)) | {64}))},
+                   "short_t": tuple(range(5, 72))},
     "boot":       {"m": 13, "poly": 0x201B, "sector_bytes": 512, "lane_bits": 16,
                    "t_list": (4, 8), "short_t": (5, 6, 7)},
 }

@@ -833,6 +833,7 @@ class idn_nand_die;
     if (enh_addr_open) begin
       rule_error($sformatf("78h read with %0d of its 3 address cycles", enh_addr.size()));
       enh_addr_open = 0;
+      return 0;
     end
     if (cur_cmd == 8'h00 && addr.size() == 0 && is_status_mode()) out_mode = OUT_DATA;
     status_read = is_status_mode();

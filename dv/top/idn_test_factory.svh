@@ -33,6 +33,7 @@ class idn_test_factory;
     idn_test_rx_timing          t_rx_timing;
     idn_test_fig_wrr            t_fig_wrr;
     idn_test_regs               t_regs;
+    idn_test_die_selftest       t_die_selftest;
     idn_test_hol                t_hol;
     case (name)
       "ref_selftest": begin
@@ -166,6 +167,10 @@ class idn_test_factory;
       "regs": begin
         t_regs = new(env);
         return t_regs;
+      end
+      "die_selftest": begin
+        t_die_selftest = new(env);
+        return t_die_selftest;
       end
       default: return null;
     endcase

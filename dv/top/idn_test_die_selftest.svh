@@ -1,0 +1,242 @@
+// idn_test_die_selftest: checks the NAND die model's own command handling and ONFI rule
+// checks before any test trusts them, on a die object driven directly (no block activity).
+// Legal sequences must pass without a rule error and return the right bytes: a sequential
+// cache read (00h-30h, 31h, 3Fh: page 0 from the cache register after 31h, page 1 after
+// 3Fh), a cache program (80h-15h ready after tCBSY with ARDY low, 80h-10h, both pages
+// written), read status enhanced after a two-plane program that failed on plane 1 (FAIL
+// on plane 1 only). Illegal ones must each raise exactly one rule error: 31h past the
+// block's last page, 80h while a cache read runs in the array, 60h while a cache program
+// runs, a 78h read before its address cycles. The faults: a die armed silent drives no
+// byte at its next status read, and one armed to stop in data-out drives exactly the
+// armed number of bytes. The rule errors that are expected are taken back out of the error
+// count; any other error fails the test.
+class idn_test_die_selftest extends idn_test_base;
+  idn_nand_die     die;
+  longint unsigned now;
+
+  function new(idn_env env_i);
+    super.new(env_i, "die_selftest");
+  endfunction
+
+  function void run_to_ready(int unsigned limit = 100000);
+    int unsigned n;
+    n = 0;
+    do begin
+      now++;
+      die.tick(now);
+      n++;
+    end while (!die.rdy() && n < limit);
+    if (!die.rdy()) idn_dv_log::error("die_selftest: die never became ready");
+  endfunction
+
+  function void addr5(int unsigned row);
+    die.address(0);
+    die.address(0);
+    die.address(row[7:0]);
+    die.address(row[15:8]);
+    die.address(row[23:16]);
+  endfunction
+
+  function void addr3(int unsigned row);
+    die.address(row[7:0]);
+    die.address(row[15:8]);
+    die.address(row[23:16]);
+  endfunction
+
+  // Expects exactly one rule error from the call made just before; takes it back.
+  function void expect_rule(int unsigned rules_before, int unsigned errors_before, string what);
+    if (die.n_rule_errors != rules_before + 1)
+      idn_dv_log::error(
+          $sformatf(
+          "die_selftest: %s: %0d rule errors, expected one", what, die.n_rule_errors - rules_before
+          ));
+    else idn_dv_log::errors = errors_before;
+  endfunction
+
+  function void check_bytes(int unsigned row, string what);
+    byte unsigned want[];
+    die.peek_page(row, want);
+    for (int unsigned i = 0; i < 8; i++) begin
+      byte unsigned v;
+      if (!die.drive_out(v) || v != want[i]) begin
+        idn_dv_log::error($sformatf(
+                          "die_selftest: %s: byte %0d is %h, expected %h", what, i, v, want[i]));
+        return;
+      end
+    end
+  endfunction
+
+  function byte unsigned status_enh(int unsigned row);
+    byte unsigned v;
+    die.cmd(8'h78);
+    addr3(row);
+    void'(die.drive_out(v));
+    return v;
+  endfunction
+
+  function void program_page(int unsigned row, byte unsigned confirm, byte unsigned fill);
+    die.cmd(8'h80);
+    addr5(row);
+    for (int unsigned i = 0; i < 16; i++) die.data_in(fill + 8'(i));
+    die.cmd(confirm);
+  endfunction
+
+  function void legal_sequences();
+    byte unsigned pg [];
+    byte unsigned sr;
+    int unsigned  r0;
+    int unsigned  r1;
+    int unsigned  e0;
+    e0 = idn_dv_log::errors;
+    r0 = idn_ref_model::row_of(4, 0);
+    r1 = idn_ref_model::row_of(4, 1);
+    pg = new[PAGE_BYTES];
+    foreach (pg[i]) pg[i] = 8'(i * 7 + 1);
+    die.load_page(r0, pg);
+    foreach (pg[i]) pg[i] = 8'(i * 5 + 3);
+    die.load_page(r1, pg);
+    // Sequential cache read.
+    die.cmd(8'h00);
+    addr5(r0);
+    die.cmd(8'h30);
+    run_to_ready();
+    die.cmd(8'h31);
+    run_to_ready();
+    if (die.status() & (1 << SR_ARDY))
+      idn_dv_log::error("die_selftest: ARDY high while the next page is read into the array");
+    check_bytes(r0, "cache read, page 0");
+    die.cmd(8'h3F);
+    run_to_ready();
+    check_bytes(r1, "cache read, page 1 after 3Fh");
+    // Cache program.
+    program_page(idn_ref_model::row_of(6, 0), 8'h15, 8'h10);
+    run_to_ready();
+    sr = die.status();
+    if (sr[SR_ARDY] || !sr[SR_RDY])
+      idn_dv_log::error($sformatf("die_selftest: status %h after 15h and tCBSY", sr));
+    program_page(idn_ref_model::row_of(6, 1), 8'h10, 8'h20);
+    run_to_ready();
+    if (die.n_prog_cache_overlap != 1)
+      idn_dv_log::error("die_selftest: the 10h page did not wait for the cache program");
+    begin
+      byte unsigned got[];
+      die.peek_page(idn_ref_model::row_of(6, 0), got);
+      if (got[3] != 8'h13) idn_dv_log::error("die_selftest: cache-programmed page 0 not written");
+      die.peek_page(idn_ref_model::row_of(6, 1), got);
+      if (got[3] != 8'h23) idn_dv_log::error("die_selftest: cache-programmed page 1 not written");
+    end
+    // Two-plane program failing on plane 1, per-plane status.
+    die.prog_fail_rows[idn_ref_model::row_of(9, 2)] = 1;
+    program_page(idn_ref_model::row_of(8, 2), 8'h11, 8'h30);
+    run_to_ready();
+    program_page(idn_ref_model::row_of(9, 2), 8'h10, 8'h40);
+    run_to_ready();
+    if (status_enh(idn_ref_model::row_of(8, 2)) & (1 << SR_FAIL))
+      idn_dv_log::error("die_selftest: 78h reports FAIL on the plane that passed");
+    if (!(status_enh(idn_ref_model::row_of(9, 2)) & (1 << SR_FAIL)))
+      idn_dv_log::error("die_selftest: 78h reports no FAIL on the plane that failed");
+    if (die.n_rule_errors != 0)
+      idn_dv_log::error($sformatf(
+                        "die_selftest: %0d rule errors on legal sequences", die.n_rule_errors));
+    if (idn_dv_log::errors != e0) idn_dv_log::info("die_selftest: legal sequences raised errors");
+  endfunction
+
+  function void illegal_sequences();
+    int unsigned last;
+    int unsigned n;
+    int unsigned e;
+    last = idn_ref_model::row_of(12, CFG.pages_per_block - 1);
+    // 31h past the last page of the block.
+    die.cmd(8'h00);
+    addr5(last);
+    die.cmd(8'h30);
+    run_to_ready();
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'h31);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "31h past the last page");
+    // 80h while a cache read runs in the array.
+    die.cmd(8'h00);
+    addr5(idn_ref_model::row_of(12, 0));
+    die.cmd(8'h30);
+    run_to_ready();
+    die.cmd(8'h31);
+    run_to_ready();
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'h80);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "80h during a cache read");
+    die.cmd(8'h3F);
+    run_to_ready();
+    // 60h while a cache program runs.
+    program_page(idn_ref_model::row_of(14, 0), 8'h15, 8'h50);
+    run_to_ready();
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'h60);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "60h during a cache program");
+    run_to_ready();
+    while (die.arr_op != idn_nand_die::ARR_NONE) begin
+      now++;
+      die.tick(now);
+    end
+    // 78h read before its address cycles.
+    begin
+      byte unsigned v;
+      die.cmd(8'h78);
+      die.address(0);
+      n = die.n_rule_errors;
+      e = idn_dv_log::errors;
+      idn_dv_log::expecting = 1;
+      void'(die.drive_out(v));
+      idn_dv_log::expecting = 0;
+      expect_rule(n, e, "78h read with one address cycle");
+    end
+  endfunction
+
+  function void fault_sequences();
+    byte unsigned v;
+    int unsigned  driven;
+    die.cmd(8'hFF);
+    run_to_ready();
+    die.silent_status_next = 1;
+    die.cmd(8'h70);
+    if (die.drive_out(v)) idn_dv_log::error("die_selftest: silent die drove a status byte");
+    die.cmd(8'hFF);
+    run_to_ready();
+    die.cmd(8'h70);
+    if (!die.drive_out(v)) idn_dv_log::error("die_selftest: die still silent after reset");
+    die.arm_stop_dout(10);
+    die.cmd(8'h00);
+    addr5(idn_ref_model::row_of(4, 0));
+    die.cmd(8'h30);
+    run_to_ready();
+    driven = 0;
+    for (int unsigned i = 0; i < 20; i++) if (die.drive_out(v)) driven++;
+    if (driven != 10)
+      idn_dv_log::error($sformatf("die_selftest: drove %0d bytes, armed to stop after 10", driven));
+    die.cmd(8'hFF);
+    run_to_ready();
+  endfunction
+
+  virtual task run();
+    die = new(0);
+    die.t_r = 50;
+    die.t_prog = 200;
+    die.t_bers = 300;
+    die.t_cbsy = 10;
+    die.t_rcbsy = 10;
+    now = 0;
+    legal_sequences();
+    illegal_sequences();
+    fault_sequences();
+    idn_dv_log::info($sformatf("die_selftest: %0d rule errors raised as expected", die.n_rule_errors
+                     ));
+  endtask
+endclass
