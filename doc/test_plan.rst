@@ -319,7 +319,7 @@ the round with no completion within 120,000 cycles; duplicated, completions for 
 pending; wrong_bytes, delivered or programmed bytes that differ from the model;
 frames_leaked, frames missing from the free list after the round; hangs, rounds after
 which the block had to be reset to serve the faulted die (the test then resets it and goes
-on); then ``wrong_status <n>``, completions whose status the model does not allow. Any
+on); then ``wrong_status <n>``, completions whose status or plane_fail the model does not allow. Any
 non-zero loss or wrong status fails the test. Single- and double-bit errors in the buffer
 SRAM are not injected yet.
 

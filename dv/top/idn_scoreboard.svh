@@ -19,7 +19,8 @@ class idn_scoreboard;
   longint unsigned checked_bytes;
   bit              stop_on_unexpected                    = 0;
   bit              check_plane_fail                      = 0;
-  // Fault tallies: completions for nothing pending, bytes that differ from the model.
+  // Fault tallies: completions for nothing pending, bytes that differ from the model,
+  // completions whose status or plane_fail the prediction does not allow.
   int unsigned     n_unexpected;
   longint unsigned n_bad_bytes;
   int unsigned     n_bad_status;
@@ -130,6 +131,11 @@ class idn_scoreboard;
     if (c.opcode == DESC_OP_PROGRAM && p.status == ST_SUCCESS && c.check_flash) check_flash(c);
   endfunction
 
+  function void plane_error(string msg);
+    n_bad_status++;
+    idn_dv_log::error(msg);
+  endfunction
+
   function void check_planes(idn_cmd c);
     idn_nand_die::op_rec_t r;
     int unsigned own;
@@ -154,26 +160,26 @@ class idn_scoreboard;
       bit [1:0] want;
       want = (r.planes > 1) ? r.fail_mask : 2'b01;
       if (pf != want)
-        idn_dv_log::error($sformatf(
-                          "sb: %s: plane_fail %b, the die's %0d-plane operation failed %b",
-                          c.describe(),
-                          pf,
-                          r.planes,
-                          want
-                          ));
+        plane_error($sformatf(
+                    "sb: %s: plane_fail %b, the die's %0d-plane operation failed %b",
+                    c.describe(),
+                    pf,
+                    r.planes,
+                    want
+                    ));
     end else if (r.planes > 1) begin
       if (pf != r.fail_mask)
-        idn_dv_log::error($sformatf(
-                          "sb: %s: plane_fail %b, own plane %0d passed (planes %b failed)",
-                          c.describe(),
-                          pf,
-                          own,
-                          r.fail_mask
-                          ));
+        plane_error($sformatf(
+                    "sb: %s: plane_fail %b, own plane %0d passed (planes %b failed)",
+                    c.describe(),
+                    pf,
+                    own,
+                    r.fail_mask
+                    ));
     end else if (pf != 0) begin
-      idn_dv_log::error(
-          $sformatf(
-          "sb: %s: plane_fail %b after a one-plane operation that passed", c.describe(), pf));
+      plane_error($sformatf(
+                  "sb: %s: plane_fail %b after a one-plane operation that passed", c.describe(), pf
+                  ));
     end
   endfunction
 

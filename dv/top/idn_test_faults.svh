@@ -17,7 +17,8 @@
 // (completed_once: injected commands that completed exactly once or were reported as the
 // contract allows; lost: commands of the round never completed; hangs: rounds after which
 // the block needed a reset to serve the faulted die), followed by wrong_status <n>
-// (completions whose status the model does not allow), and fails on any non-zero loss.
+// (completions whose status or plane_fail the model does not allow), and fails on any
+// non-zero loss.
 class idn_test_faults extends idn_test_base;
   typedef struct {
     int unsigned injected;

@@ -2,8 +2,10 @@
 // independent values before any test trusts them: the CRC-32/BZIP2 check value of
 // "123456789", and the clean codewords of the galois-generated codec vectors of this
 // configuration (dv/tests/cases/codec_<config>_t<t>.hex, "base" lines: data | metadata |
-// CRC | parity), whose CRC and parity the model must reproduce bit for bit. Also checks
-// that the model's parity sizes match idn_cfg_pkg. Needs no block activity.
+// CRC | parity), whose CRC and parity the model must reproduce bit for bit, at every t of
+// the configuration (the main files and the short-plan files of the other t values; a
+// missing file fails). Also checks that the model's parity sizes match idn_cfg_pkg. Needs
+// no block activity.
 class idn_test_ref_selftest extends idn_test_base;
   function new(idn_env env_i);
     super.new(env_i, "ref_selftest");
@@ -101,8 +103,10 @@ class idn_test_ref_selftest extends idn_test_base;
     end
     dir = "dv/tests/cases";
     void'($value$plusargs("CASES_DIR=%s", dir));
-    if (CFG.t_max == 72) ts = '{4, 17, 40, 72};
-    else ts = '{4, 8};
-    foreach (ts[i]) void'(check_file($sformatf("%s/codec_%s_t%0d.hex", dir, CFG_NAME, ts[i])));
+    for (int unsigned t = T_MIN; t <= T_MAX; t++) ts.push_back(t);
+    foreach (ts[i]) begin
+      if (check_file($sformatf("%s/codec_%s_t%0d.hex", dir, CFG_NAME, ts[i])) == 0)
+        idn_dv_log::error($sformatf("ref_selftest: no base codeword checked at t %0d", ts[i]));
+    end
   endtask
 endclass
