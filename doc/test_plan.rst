@@ -387,22 +387,40 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
 Results
 -------
 
-Boot, seed 1, Verilator 5.052, the ``rtl/`` of this branch (the last release's RTL with the
-register file, ring fetch and DMA changes of the host side merged), each test run as its own
-process on the build of ``make build/top_boot/sim``: the 18 tests of the last release pass
-with the end-of-test resource check; of the new tests ``die_selftest``, ``regs``, ``fig_wrr``,
-``suspend_race``, ``suspend_timeout`` and ``rx_timing`` pass, ``cache_read``,
+Boot, seed 1, Verilator 5.052, ``make test-top-boot JOBS=2`` on the ``rtl/`` of this
+release's verification branch (the last release's RTL with the register file, ring fetch
+and DMA of the host side merged): the 18 tests of the last release pass with the
+end-of-test resource check; of the new tests ``die_selftest``, ``regs``, ``fig_wrr``,
+``suspend_race``, ``suspend_timeout`` and ``rx_timing`` pass, and ``cache_read``,
 ``cache_program``, ``plane_status``, ``hol``, ``suspend_aging`` and ``faults`` fail on
-features not built yet (``dv/known_failures.txt``). ``fig_wrr`` prints
-``wrr_share_error_percent_boot`` 149.48 (120, 119, 119, 119 descriptors for weights 4, 3,
-2, 1: with 16 tags a ring gets one descriptor per turn). ``faults`` (two rounds per kind,
-before the host merge): no loss in die_stuck_busy, program and erase FAIL, both retry
-kinds, AXI errors on host data, SLVERR during a retry, reset under traffic and the
-suspend time-out; hangs in die_silent_status and die_stop_data_out (no watchdog on
-status and data bytes, no channel reset), axi_desc_* and axi_cpl_write_* (no fault
-registers), ABORTED reported for programs and erases after their confirm, and plane_fail
-left 0. The datacenter list was not run for this release of the plan (its build waited for
-a datacenter build slot).
+features not built in that RTL (``dv/known_failures.txt``). ``ref_selftest`` now checks
+the model's encoder against the galois bases at every t of the configuration.
+
+* ``fig_wrr``: ``wrr_share_error_percent_boot`` 149.48 percent (target at most 5): 120,
+  119, 119 and 119 descriptors in the window for weights 4, 3, 2, 1; with 16 tags each
+  turn gets one descriptor.
+* ``suspend_race``: 12 rounds, 9 suspends, no suspend without a program in the array,
+  every program its own status. ``suspend_timeout``: 8 rounds, 5 suspends, the die reset
+  in each.
+* ``rx_timing``: 1,800 split cycles, 766 pause cycles and 4,248 paired cycles, all data
+  bit exact.
+* ``hol``: the first read of another die after die 0's programs took 129,100 cycles
+  against a limit of 6,788 (idle latency 1,856).
+* ``suspend_aging``: a stream of reads suspended the program with 13 cycles between a
+  resume and the next suspend and it never completed; 523 younger reads passed the queued
+  program.
+* ``faults`` (two rounds per kind): no loss, duplicate, wrong byte, leaked frame or hang in
+  die_stuck_busy, program_fail_plane0/1, erase_fail, retry_corrected, retry_exhausted, the
+  four axi_data kinds, slverr_during_retry, abort_queued, reset_traffic and
+  suspend_timeout; the program and erase kinds show plane_fail 0 where the contract wants
+  the failed planes (counted as wrong statuses); die_silent_status and die_stop_data_out
+  hang their channel (3 and 2 commands lost); axi_desc_* and axi_cpl_write_* lose their
+  command (no fault report); abort_in_array, abort_data_out, abort_codec_dma,
+  abort_program_late and abort_erase_late complete ABORTED for commands the die had taken
+  (2 wrong statuses each).
+
+The datacenter list was not run for this plan's release: its build waited for a
+datacenter build slot until the end of the session.
 
 Earlier runs with seed 1, Verilator 5.052, against the last release's ``rtl/``
 (``make test-top-boot`` and the datacenter tests of ``make test-top-datacenter``):
