@@ -419,8 +419,10 @@ the model's encoder against the galois bases at every t of the configuration.
   abort_program_late and abort_erase_late complete ABORTED for commands the die had taken
   (2 wrong statuses each).
 
-The datacenter list was not run for this plan's release: its build waited for a
-datacenter build slot until the end of the session.
+The datacenter list was not run for this plan's release: its Verilator build got through
+the front end (the environment and every new test elaborate in datacenter), but the C++
+compile did not finish in the time the shared machine left, so no datacenter test, figure
+or codec result of this release exists yet.
 
 Earlier runs with seed 1, Verilator 5.052, against the last release's ``rtl/``
 (``make test-top-boot`` and the datacenter tests of ``make test-top-datacenter``):
