@@ -240,7 +240,7 @@ What exists and what does not
   ``failed_slot`` fails: after t+1 and t+2 errors, CRC-caught miscorrections and decoded
   erased-looking sectors above the threshold the slot holds flipped bits (1 to 4 bytes
   differ from the flash data), listed in ``dv/known_failures.txt``. The datacenter codec
-  tests were not run for this release (no datacenter build slot).
+  tests were not run for this release (no datacenter build finished in the session).
 * Not built: functional coverage (covergroups) of the codec; scrambling (the codec sees
   descrambled data; the PHY adapter's tests own the scrambler); a decode job whose zero
   count disagrees with the bytes; the receive-stream (cut-through) decode inputs, which
