@@ -502,6 +502,9 @@ n   unit                 fault                                         test (boo
 3   idn_dma_wr (AW addr) 64-beat write bursts start at page offset     smoke            bound SVA
                          FC0h (address OR FC0h)                                         ``aw_burst_never_crosses_4k`` at
                                                                                         11,643 ns
+4   idn_buf_freelist     a returned frame 1 is not pushed back into    smoke            end-of-test resource check: 3 of 4
+                         the free FIFO                                                  frames free (1 leaked); every other
+                                                                                        check of smoke passed
 === ==================== ============================================= ================ ======================================
 
 An earlier form of fault 3 (the write address moved by 3,584 bytes) did not cross a page
