@@ -3,7 +3,10 @@
 // status, failed and erased masks, corrected counts and retries where determined; every
 // byte of a delivered sector is compared in host memory; a program's page is compared on
 // the die. A completion for nothing posted, a second completion, or a command still
-// pending at the end of the test is an error.
+// pending at the end of the test is an error. With check_plane_fail, the plane_fail field
+// of every program and erase completion is checked against the operation the die ran:
+// both tags of a two-plane operation report the pair's failed planes (also the tag whose
+// own plane passed), a failed one-plane operation bit 0, a passed one-plane operation 0.
 class idn_scoreboard;
   idn_host_mem     mem;
   idn_nand_die     dies                      [NUM_DIES];
@@ -15,6 +18,13 @@ class idn_scoreboard;
   longint unsigned delivered_bytes;
   longint unsigned checked_bytes;
   bit              stop_on_unexpected                    = 0;
+  bit              check_plane_fail                      = 0;
+  // Fault tallies: completions for nothing pending, bytes that differ from the model,
+  // completions whose status or plane_fail the prediction does not allow.
+  int unsigned     n_unexpected;
+  longint unsigned n_bad_bytes;
+  int unsigned     n_bad_status;
+  int unsigned     n_plane_fail_checked;
 
   function new(idn_host_mem mem_i, idn_coverage cov_i);
     mem = mem_i;
@@ -43,6 +53,7 @@ class idn_scoreboard;
     k = key(cpl.ring, cpl.desc_index, cpl.tag);
     n_completions++;
     if (!pending.exists(k)) begin
+      n_unexpected++;
       idn_dv_log::error($sformatf(
                         "sb: completion for ring %0d index %0d tag %0d status %h: %s",
                         cpl.ring,
@@ -80,6 +91,7 @@ class idn_scoreboard;
     if (32'(p.tag) != c.tag)
       idn_dv_log::error($sformatf("sb: %s: completion tag %0d", c.describe(), p.tag));
     if (!c.status_ok(p.status)) begin
+      n_bad_status++;
       idn_dv_log::error(
           $sformatf("sb: %s: status %h, expected one of %s", c.describe(), p.status, allowed(c)));
       return;
@@ -112,9 +124,63 @@ class idn_scoreboard;
           $sformatf("sb: %s: %0d retries used, expected %0d", c.describe(), p.retries, c.exp_retries
           ));
     end
+    if (check_plane_fail && (c.opcode == DESC_OP_PROGRAM || c.opcode == DESC_OP_ERASE))
+      check_planes(c);
     if (c.opcode == DESC_OP_READ && (p.status == ST_SUCCESS || p.status == ST_ERASED))
       check_data(c);
     if (c.opcode == DESC_OP_PROGRAM && p.status == ST_SUCCESS && c.check_flash) check_flash(c);
+  endfunction
+
+  function void plane_error(string msg);
+    n_bad_status++;
+    idn_dv_log::error(msg);
+  endfunction
+
+  function void check_planes(idn_cmd c);
+    idn_nand_die::op_rec_t r;
+    int unsigned own;
+    bit found;
+    bit [1:0] pf;
+    pf = c.cpl.plane_fail;
+    own = c.block & 1;
+    found = 0;
+    if (c.opcode == DESC_OP_PROGRAM && dies[c.die].prog_log.exists(
+            (c.block << PAGE_BITS) | c.page
+        )) begin
+      r = dies[c.die].prog_log[(c.block<<PAGE_BITS)|c.page];
+      found = 1;
+    end
+    if (c.opcode == DESC_OP_ERASE && dies[c.die].erase_log.exists(c.block)) begin
+      r = dies[c.die].erase_log[c.block];
+      found = 1;
+    end
+    if (!found) return;  // never reached the array (time-out, abort)
+    n_plane_fail_checked++;
+    if (r.fail_mask[own]) begin
+      bit [1:0] want;
+      want = (r.planes > 1) ? r.fail_mask : 2'b01;
+      if (pf != want)
+        plane_error($sformatf(
+                    "sb: %s: plane_fail %b, the die's %0d-plane operation failed %b",
+                    c.describe(),
+                    pf,
+                    r.planes,
+                    want
+                    ));
+    end else if (r.planes > 1) begin
+      if (pf != r.fail_mask)
+        plane_error($sformatf(
+                    "sb: %s: plane_fail %b, own plane %0d passed (planes %b failed)",
+                    c.describe(),
+                    pf,
+                    own,
+                    r.fail_mask
+                    ));
+    end else if (pf != 0) begin
+      plane_error($sformatf(
+                  "sb: %s: plane_fail %b after a one-plane operation that passed", c.describe(), pf
+                  ));
+    end
   endfunction
 
   function void check_data(idn_cmd c);
@@ -153,6 +219,7 @@ class idn_scoreboard;
       end
       k += c.data_sector_bytes;
     end
+    n_bad_bytes += bad;
     if (bad > 1)
       idn_dv_log::error($sformatf(
                         "sb: %s: %0d bytes differ from offset %0d", c.describe(), bad, first_bad));
@@ -181,6 +248,7 @@ class idn_scoreboard;
         bad++;
       end
     end
+    n_bad_bytes += bad;
     if (bad > 1) idn_dv_log::error($sformatf("sb: %s: %0d flash bytes differ", c.describe(), bad));
     checked_bytes += PAGE_BYTES;
   endfunction
