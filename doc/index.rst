@@ -8,6 +8,7 @@ Idaho-NFC
    interfaces
    registers
    integration
+   recovery
    units/frontend
    units/recovery
    units/die_sched

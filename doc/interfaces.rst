@@ -102,6 +102,19 @@ These shared fields are fixed here so that the units that produce and consume th
   status enhanced (78h) reported FAIL; bit 0 for a one-plane operation that failed.
   ``nand_done_t.abort_late``: the front end asked to abort this tag after the die had taken
   the operation's confirm command; the status is the NAND result.
+* ``nand_done_t.sec_jobs``, ``frame_valid``, ``frame``: for a read that ends with a status
+  other than ``NST_OK``, the number of decode jobs the PHY adapter issued for the tag in
+  this attempt and the frame the sequencer allocated for it (``frame_valid`` clear when
+  none was). The front end owns a read's frame from its allocation and releases it once,
+  after that many sector results (doc/recovery.rst, "Frame ownership"). Zero for every
+  other done.
+* ``desc_t.retry_first`` (descriptor dword 2, bits 23:20): read-retry table entry of the
+  first retry; retry ``k`` uses entry ``(retry_first + k - 1) mod 16`` and carries
+  ``sched_cmd_t.retry_idx`` = entry + 1.
+* ``idn_fe_status_t.abort_miss`` (pulse: an abort named a tag not in flight),
+  ``cpl_frozen`` (level: the completion ring stopped after a completion write failed
+  twice) and ``cpl_err_slot`` (that slot), for ``REG_CPL_ERR`` and the register file's
+  status.
 * ``nand_status_e``: ``NST_FLUSHED`` ends an operation that a channel reset cut short (its
   die is reset, its frames are returned); ``NST_RST_FAIL`` ends a reset (FFh) whose die did not
   become ready within ``t_rst`` and the operation time-out.

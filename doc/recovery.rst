@@ -1,0 +1,257 @@
+Faults and recovery
+===================
+
+This chapter specifies every fault that Idaho-NFC can see, what the block does about it,
+what the completion of each affected command says, and which resources (tags, frames,
+scheduler and sequencer slots, AXI IDs, credits) are returned. It is the reference for the
+fault tests; the units' own documents describe how each part is built (doc/units/
+frontend.rst, recovery.rst, chan_seq.rst, phy_adapter.rst, die_sched.rst, dma.rst). The
+section "What is built" at the end says which parts of this chapter the RTL implements
+today.
+
+Principles
+----------
+
+* One completion per accepted command, on every path: never none and never two. A
+  descriptor that fails validation completes at once and reaches no other unit
+  (doc/interfaces.rst, "Descriptor and completion").
+* The completion status says what happened on the flash. ``ST_ABORTED`` is reported only
+  for a command that never reached its die or that the die did not execute (dropped from a
+  queue before the sequencer issued its first command cycle). A command the die executed
+  reports its NAND result; if an abort was asked for it, ``cpl_t.abort_late`` is set.
+* Every resource is returned exactly once, by the unit that holds it when the command
+  ends: a frame by its owner (below), a tag when its completion is queued, a die-queue
+  entry when the operation leaves the queue, a sequencer slot when its done leaves, an AXI
+  ID with its last response.
+* Every wait is bounded. A die that stops answering costs its channel one channel reset
+  (bounded by the time-out registers) and ends only the operations of that channel; the
+  other channels keep running.
+* The error interrupt is raised for every fault that firmware must act on outside the
+  completion of one command: a channel reset, a descriptor that could not be read, a
+  completion that could not be written, a double-bit buffer error, a doorbell error
+  (``REG_ERR_CAUSE``, doc/registers.rst).
+
+Frame ownership
+---------------
+
+A frame (one page of buffer slots) has exactly one owner at any time, and only the owner
+releases it.
+
+================ =========================================================================
+operation        owner
+================ =========================================================================
+read             the sequencer allocates the frame after tR; from the allocation on the
+                 frame belongs to the command and the front end releases it, once, when the
+                 NAND completion has arrived and every sector job issued for the attempt
+                 has come back from the codec and every host copy (B2H) has its response,
+                 whatever the NAND status. The sequencer never releases a read frame.
+program          the front end allocates the frame before the host copy; it releases it if
+                 the program ends before the die scheduler accepted it (stopped, or dropped
+                 from the scheduler with ``NST_ABORTED``). Once the sequencer has taken
+                 the operation, the sequencer releases the frame after the data transfer
+                 or, if the operation ends before the transfer finished (time-out, flush),
+                 when it ends the operation. It never releases it twice.
+erase, reset     no frame.
+================ =========================================================================
+
+For a read that ends early (time-out, flush), the NAND completion carries the number of
+decode jobs the PHY adapter issued for the tag in this attempt (``nand_done_t.sec_jobs``)
+and the frame the sequencer allocated (``nand_done_t.frame_valid``, ``nand_done_t.frame``;
+for a two-plane read each plane's done carries its own frame). The front end then waits
+for exactly ``sec_jobs`` sector results before it releases the frame, so no frame is
+released while the codec's correction unit may still write it. A read that completes with
+``NST_OK`` returns one result per selected sector, as before.
+
+Completion fields
+-----------------
+
+``cpl_t`` (doc/interfaces.rst and ``idn_enc_pkg``): ``status``, ``retries`` (retries
+used), ``abort_late``, ``plane_fail``, ``failed_mask``, ``erased_mask``, corrected-bit
+counts, ring and descriptor index.
+
+Status of a command, first match wins:
+
+==================== ====================================================================
+status               condition
+==================== ====================================================================
+ST_AXI_ERROR         SLVERR or DECERR on a host copy of the command (H2B of a program,
+                     B2H of a read, also during a retry)
+ST_ABORTED           aborted before the die executed it: stopped in the front end before
+                     the die scheduler accepted it, or dropped from a die queue
+                     (``NST_ABORTED``)
+ST_RESET_FAIL        a reset command whose die did not become ready (``NST_RST_FAIL``,
+                     ``NST_FAIL`` or ``NST_TIMEOUT`` on a reset)
+ST_TIMEOUT           ``NST_TIMEOUT``: this command's die timed out; the channel was reset
+ST_CHAN_RESET        ``NST_FLUSHED``: another die of the channel timed out and the channel
+                     reset ended this operation
+ST_PROGRAM_FAIL      program with ``NST_FAIL`` (``plane_fail`` says which planes)
+ST_ERASE_FAIL        erase with ``NST_FAIL`` (``plane_fail`` says which planes)
+ST_BUF_ECC           read: a sector of the last attempt hit a double-bit buffer error
+ST_UNCORRECTABLE     read: a sector of the last attempt failed decoding
+ST_CRC_ERROR         read: a sector of the last attempt failed its CRC, none uncorrectable
+ST_ERASED            read: every selected sector read as erased
+ST_SUCCESS           otherwise
+==================== ====================================================================
+
+``abort_late`` is set when an abort was asked for the tag and the command was not ended
+as ``ST_ABORTED`` (the die had taken it). ``plane_fail`` is copied from
+``nand_done_t.plane_fail`` of the command's NAND completion (bit 0 for a one-plane
+operation that failed; for a two-plane operation each tag of the pair gets the pair's
+bits).
+
+What a flushed operation becomes
+--------------------------------
+
+A channel reset ends every operation of the channel that the sequencer holds, other than
+the one that timed out, with ``NST_FLUSHED``. The front end completes each such command
+with ``ST_CHAN_RESET``; it is not re-issued. Firmware decides: a read may simply be posted
+again; a program or erase may have been partly executed by the die (the reset may have
+cut it short), so firmware treats the block as suspect. Sector data of a flushed read that
+had already reached the host is not defined: the completion's masks describe the attempt
+up to the flush only. Operations still in the die scheduler's queues are not touched by a
+channel reset; they are dispatched after it, in order.
+
+Faults and actions
+------------------
+
+Die busy too long (R/B low or status not ready past the time-out)
+  Time-outs: ``timeout_read`` (tR), ``timeout_prog`` (tPROG), ``timeout_erase`` (tBERS),
+  ``timeout_misc`` (reset, set features, suspend). The sequencer ends the operation with
+  ``NST_TIMEOUT`` and starts a channel reset (below). Completion: ``ST_TIMEOUT``; a read
+  that times out is not retried. Frames: a read timed out before data out has no frame;
+  a program's frame is released by the sequencer (the data transfer had finished, so it
+  was already released).
+
+No status byte (a status read whose byte does not arrive)
+  The PHY adapter's receive wait is bounded by the operation's time-out. The sequencer
+  ends the operation with ``NST_TIMEOUT`` and resets the channel; the adapter is flushed
+  (its queues emptied, its credits resynchronized with the PHY). Completion: ``ST_TIMEOUT``.
+
+Data bytes missing (a die that stops in data out)
+  The adapter's wait for the bytes of a ``POP_DOUT`` is bounded by ``timeout_read``. The
+  sector in progress issues no decode job. The sequencer ends the read with
+  ``NST_TIMEOUT``, ``sec_jobs`` = decode jobs already issued, and the frame; the front end
+  takes those results (they are counted, not copied after the completion status is fixed,
+  and may be copied before) and then releases the frame. Completion: ``ST_TIMEOUT``.
+
+Channel reset
+  Started by a die time-out of any kind (R/B or busy, status byte, data bytes, transmit
+  credits that do not return). The sequencer stops issuing, flushes the adapter, ends the
+  timed-out operation with ``NST_TIMEOUT`` and every other operation it holds on the
+  channel with ``NST_FLUSHED`` (one ``nand_done_t`` per tag), issues FFh to every die of
+  the channel, waits ``t_rst`` and polls each die ready (bounded by ``timeout_misc``), then
+  resumes. It pulses ``chan_rst_o``; the register file sets ``ERR_CHAN_RESET`` in
+  ``REG_ERR_CAUSE`` and bit c of ``REG_ERR_CHAN`` and raises the error interrupt. A die
+  that does not become ready after the channel reset stays in the channel; its next
+  operation times out again.
+
+Reset command (descriptor opcode RESET)
+  FFh, ``t_rst``, then ready polling bounded by ``timeout_misc``. Not ready in time:
+  ``NST_RST_FAIL``, completion ``ST_RESET_FAIL`` (never ``ST_ERASE_FAIL``).
+
+Status FAIL after program or erase, per plane
+  After a two-plane program or erase the sequencer reads the status of each plane with
+  78h and fills ``plane_fail``; a one-plane operation uses the 70h status. Completion:
+  ``ST_PROGRAM_FAIL`` or ``ST_ERASE_FAIL`` with ``plane_fail``; the two tags of a merged
+  pair each complete with their own status (a tag whose plane passed completes
+  ``ST_SUCCESS`` with the pair's ``plane_fail``). No retry; firmware retires the block.
+
+Uncorrectable after retries (read retry)
+  A read retries when all of these hold after its attempt drained: ECC read (not raw), not
+  stopped, NAND status ``NST_OK``, at least one sector failed (uncorrectable, CRC error or
+  double-bit buffer error), ``retry_feat_valid``, and retries used < the descriptor's
+  ``retry_max``. Retry ``k`` (1 .. ``retry_max``) uses read-retry table entry
+  ``(retry_first + k - 1) mod 16``, where ``retry_first`` is the descriptor's first entry
+  (dword 2 bits 23:20), so every one of the 16 entries can be used; the scheduler command
+  carries ``retry_idx`` = entry + 1 (0: no retry feature). The sequencer writes the entry's
+  feature parameters before the read and ``retry_default`` after it. Only the failed
+  sectors are read again, into a new frame; the previous frame is released first. Sectors
+  that succeed on a retry are copied to their own scatter offsets; the erased mask and the
+  corrected counts carry over; the failed mask and flags are those of the last attempt.
+  After the last retry the command completes with the last attempt's status and
+  ``retries``.
+
+Double-bit buffer error
+  A double-bit error found while a sector is read from the buffer marks the sector
+  ``SEC_BUF_ECC`` (decode) and sets ``ERR_BUF_ECC``. The sector is not copied to the host
+  and counts as failed, so it is retried like an uncorrectable sector (the flash copy is
+  read again). Without a retry the completion is ``ST_BUF_ECC``. A double-bit error found
+  on the way to the host (B2H) or to the flash (program data) is reported the same way
+  for that command: the B2H copy is not made (read) or the program completes
+  ``ST_BUF_ECC`` after its NAND result (the page on flash holds the bad data).
+
+AXI SLVERR or DECERR, per kind of transfer
+  ============== ==========================================================================
+  transfer       action and completion
+  ============== ==========================================================================
+  descriptor     The descriptor's bytes are not trusted, so its tag is not known. The
+  fetch          front end drops it, latches its ring and index in ``REG_DESC_ERR`` (first
+                 error kept until firmware clears ``ERR_DESC_AXI``), sets
+                 ``ERR_DESC_AXI`` and raises the error interrupt. The descriptors after it
+                 in the same fetch job are dropped too and latched as one event (the
+                 register holds the first). The ring head moves past them: firmware
+                 re-posts them. No tag, frame or completion is involved.
+  H2B (program   The program stops: no further H2B or encode job starts; it waits for
+  data read)     its outstanding jobs, releases its frame, never reaches the scheduler,
+                 completes ``ST_AXI_ERROR``.
+  B2H (read      The read stops copying; it waits for its NAND completion, its sector
+  data write)    results and outstanding copies, releases its frame, is not retried,
+                 completes ``ST_AXI_ERROR`` with the retries counted so far (also when
+                 the error hits a copy of a retry).
+  completion     The completion writer keeps a copy of every entry until its write
+  write          response. An error response re-issues the write of that slot once;
+                 if the retry fails too, the completion ring freezes: no further entry is
+                 written, the failing slot is latched in ``REG_CPL_ERR``, ``ERR_CPL_AXI``
+                 is set and the error interrupt raised. Entries already in flight after
+                 the failing slot may land; firmware's phase-bit reaping stops at the
+                 failing slot, so it never sees a hole. The block then stops accepting
+                 completions (commands wait with their tags held) until it is reset.
+  ============== ==========================================================================
+
+Abort by tag (``REG_ABORT``)
+  The front end looks the tag up in its tag table.
+
+  ========================== ==============================================================
+  state of the command       what happens, completion
+  ========================== ==============================================================
+  not in flight              answered, not stored: the front end pulses ``abort_miss`` in
+                             its status (the register file reports it), nothing else
+                             changes; a later command with the same tag is not aborted
+  in the front end (program  stops: no further H2B or encode; the frame is released; the
+  copy or encode, or queued  scheduler command is never sent (a command waiting in the
+  for the scheduler)         front end's scheduler-command queue is dropped at the queue's
+                             output); ``ST_ABORTED``
+  queued at a die            the die scheduler removes it and answers ``NST_ABORTED``
+                             (backpressured, never lost); a program's frame is released
+                             by the front end; ``ST_ABORTED``
+  waiting for the bus, die   the sequencer has taken it: the die executes it. The command
+  busy, mid data-out, in     runs to its end and reports its NAND result (data of a read
+  the codec, during DMA      still copied to the host; a program's or erase's status
+                             after its confirm) with ``abort_late = 1``
+  ========================== ==============================================================
+
+  An abort is a request to drop work that has not started on the die; it never cuts a
+  die operation short (only a channel reset does).
+
+Reset under traffic
+  ``rst_ni`` or ``hrst_ni`` asserted at any time resets both clock domains: each domain's
+  reset synchronizer is cleared by either reset and releases, synchronously to its own
+  clock, only when both are released, so no asynchronous FIFO runs with one side in
+  reset. Every tag, frame, queue and credit returns to its reset state; nothing in flight
+  completes. Firmware re-initializes the rings and re-posts.
+
+What is built
+-------------
+
+In the front end and the recovery engine (this branch): the status table above
+including ``ST_RESET_FAIL``, ``ST_CHAN_RESET`` and ``ST_BUF_ECC``, ``abort_late``,
+``plane_fail`` copied from the NAND completion, ``retry_first``, frames of an ended read
+held until ``sec_jobs`` results are in, the drop of a stopped command at the scheduler-queue
+output, the answer to an abort of a tag not in flight, completion-write retry and freeze
+with the failing slot, both-domain reset release and registered interrupt lines. The
+channel watchdog and reset, ``sec_jobs`` and the frame in the done, and per-plane 78h
+status are the channel sequencer's; the descriptor-fetch latch of ring and index is the
+fetch unit's; the buffer SECDED is the buffer manager's. Until those units fill the new
+``nand_done_t`` fields they read as zero, and the front end behaves as before for them
+(a read that times out after its data out started releases its frame when the results it
+has seen are in).
