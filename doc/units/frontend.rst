@@ -4,8 +4,10 @@ Front end
 ``idn_frontend`` (``rtl/frontend``) fetches descriptors from the four submission rings in
 host memory, validates them, tracks every command in a tag table of ``num_tags`` entries,
 runs the per-command flows (read, program, erase, reset, abort) and writes completions.
-Its port list is the one of doc/interfaces.rst ("Front end"). The recovery decisions are
-in ``idn_recovery`` (doc/units/recovery.rst).
+Its port list is the one of doc/interfaces.rst ("Front end"), plus the fault reports for
+the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``). The recovery
+decisions are in ``idn_recovery`` (doc/units/recovery.rst); the behaviour under every
+fault is specified in doc/recovery.rst.
 
 Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
@@ -173,10 +175,10 @@ Hazards and how they are closed:
   unit checks it in its deciding cycle, so a tag is never accepted and released in one
   cycle. Firmware reuses a tag only after reading its completion.
 * Abort bit: set directly from ``reg_cmd_i`` (one cycle later), not through the pipeline,
-  so an abort is never lost behind a full queue. Set wins over the clear of an acceptance
-  in the same cycle (the abort then applies to the new command). An abort of a tag not in
-  flight is forwarded to the scheduler and otherwise has no effect until the next
-  acceptance of that tag clears the bit.
+  so an abort is never lost behind a full queue, and only for a tag in flight. An abort of
+  a tag not in flight (also one accepted in the same cycle) is answered by a one-cycle
+  ``abort_miss_o`` and not stored: it never applies to a later command with that tag, and
+  it is not forwarded to the scheduler.
 * Queue space: an event is taken only while every action queue it may push has room for
   it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
   registered signal): the scheduler, frame and completion queues need two free entries
@@ -216,15 +218,30 @@ Program
 
 Erase, reset
   ``EVT_INIT`` queues the ``sched_cmd_t``; ``EVT_DONE`` completes (FAIL gives
-  ST_ERASE_FAIL, also for reset, which has no code of its own).
+  ST_ERASE_FAIL; any failure of a reset gives ST_RESET_FAIL).
+
+Read ended early
+  A read whose NAND completion is NST_TIMEOUT, NST_FLUSHED or NST_ABORTED expects
+  ``nand_done_t.sec_jobs`` sector results in all for the attempt (the ones already taken
+  count) and takes the frame from the completion when it carries one; it copies none of
+  the later results and releases the frame once all are in, so no frame is released
+  while the codec may still write it.
 
 Abort and AXI errors
-  ``reg_cmd_i.abort_req`` (tag below ``num_tags``) gives a one-cycle
+  ``reg_cmd_i.abort_req`` (tag below ``num_tags``, tag in flight) gives a one-cycle
   ``sched_abort_valid_o`` and sets the tag's abort bit. A SLVERR/DECERR response to an H2B
-  or B2H job sets the command's AXI-error flag and bit. Either one stops the command: no
+  or B2H job sets the command's AXI-error flag and bit. An AXI error stops the command: no
   further B2H, H2B or encode job starts; results still arrive and are counted; the command
-  completes once its outstanding jobs and results drain (a read aborted during data out
-  waits for its NAND completion and sector results, releases the frame, completes).
+  completes once its outstanding jobs and results drain. An abort stops a program still
+  in its data copy or encode (its frame is released, ST_ABORTED). A command whose tag is
+  stopped when it reaches the output of the scheduler-command queue is dropped there: it
+  never reaches the scheduler and an NST_ABORTED completion event for it enters the
+  NAND-completion source queue (ahead of the scheduler's completions), so it ends like a
+  command the scheduler dropped from a die queue. A command the scheduler has accepted is
+  either dropped by the scheduler's own abort search (NST_ABORTED) or executed by the die:
+  it then runs to its end (a read's sectors are still copied) and completes with its NAND
+  result and ``abort_late``. The scheduler-command queue is followed by a register slice
+  (``idn_stream_reg``), so a command in that slice is sent.
 
 Action queues (``idn_fifo_sync``): scheduler commands 6, B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
@@ -239,10 +256,17 @@ Completion writer (``idn_fe_cpl``)
   time the tail wraps to 0 (queue size ``1 << cpl_size_log2``).
 * An entry is taken only while ``tail + 1 != cpl_head`` (one slot stays empty), so an entry
   firmware has not consumed is never overwritten; at most 8 writes wait for responses.
-* ``status_o.cpl_written`` pulses for each OKAY write response; an error response pulses
-  ``err_set[ERR_CPL_AXI]`` instead and the entry is lost. ``status_o.cpl_tail`` is the next
-  slot to be written; entries below it may still be in flight to memory: firmware detects
-  new entries by their phase bit.
+* Every entry stays in a copy buffer of 8 positions (slot mod 8, carried in the job's
+  ``slot`` field and returned with the response) until its write response; a position is
+  reused only after its response, so responses may come in any order.
+* ``status_o.cpl_written`` pulses for each OKAY write response. An error response
+  re-issues the write of that slot once from the copy, ahead of new entries. A second
+  error freezes the ring: no entry is taken or written again until reset,
+  ``cpl_frozen_o`` is set, ``cpl_err_slot_o`` holds the failing slot and
+  ``err_set[ERR_CPL_AXI]`` pulses (error interrupt). Firmware's phase-bit reaping stops at
+  the failing slot, so it never skips a hole. ``status_o.cpl_tail`` is the next slot to be
+  written; entries below it may still be in flight to memory: firmware detects new entries
+  by their phase bit.
 
 Status
 ------
@@ -271,9 +295,10 @@ Interface assumptions on other units
   come in order, ``last`` on the final one; an H2B or B2H response carries the job's tag
   and slot.
 * Die scheduler and channel sequencer: a read's sector results come with ``mode`` DEC or
-  RAW and slot ``{frame, sector}``; a read that times out or is dropped from a queue returns
-  no sector results and its frame (if any) is released by the sequencer; a program's frame
-  is released by the sequencer after its data transfer.
+  RAW and slot ``{frame, sector}``; a read that ends early (time-out, flush, dropped from a
+  queue) reports in its NAND completion the decode jobs issued (``sec_jobs``) and its frame,
+  and the front end, not the sequencer, releases a read's frame; a program's frame is
+  released by the sequencer after its data transfer (or when it ends the operation).
 
 What is not built, and known weak points
 ----------------------------------------
@@ -289,8 +314,9 @@ What is not built, and known weak points
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.
-* The abort of a tag that is being accepted in the same cycle applies to the new command;
-  an abort that arrives before its descriptor is accepted is forgotten.
+* An abort that arrives before its descriptor is accepted (including in the same cycle)
+  is answered as a miss and forgotten.
+* After the completion ring freezes, commands keep their tags until the block is reset.
 * No check that a ring's tail moves only forward; posted counts come from ``tail - head``.
 
 What was run

@@ -6,8 +6,9 @@ combinational logic inside stage 1 of the front end's tag table (doc/units/front
 ``idn_fe_flow`` gives it the command's static fields, its progress after the current event
 and its abort bit, and uses its outputs in the same cycle. The actions themselves (queued
 scheduler commands, frame releases, completions) are issued by ``idn_fe_flow``; the NAND
-side of a retry (the feature writes from the read-retry table) and of a time-out (the die
-reset) belongs to the channel sequencer.
+side of a retry (the feature writes from the read-retry table) and of a time-out (the
+channel reset) belongs to the channel sequencer. The behaviour it implements is specified
+in doc/recovery.rst.
 
 Ports
 -----
@@ -19,13 +20,17 @@ clk_i, rst_ni                in    for the assertions only
 regs_i                       in    idn_regs_t (``retry_feat_valid``)
 decide_i                     in    the caller uses the decision this cycle (assertions)
 abort_i                      in    the command's abort bit
-stat_i                       in    fe_static_t: operation, raw, mask, retry_max
+stat_i                       in    fe_static_t: operation, raw, mask, retry_max,
+                                   retry_first
 prog_i                       in    fe_prog_t after the current event
 stop_o                       out   no further data job may start
 retry_o                      out   retry the read
-retry_idx_o                  out   retry table entry for the scheduler: retries + 1
+retry_idx_o                  out   for the scheduler: table entry + 1, entry
+                                   ``(retry_first + retries) mod 16``
 retry_mask_o                 out   sectors to read again: the failed mask
 status_o                     out   completion status when no retry
+abort_late_o                 out   completion flag: abort asked, die had the command
+plane_fail_o                 out   completion field: per-plane FAIL of the NAND done
 ============================ ===== ===================================================
 
 Parameters: ``CFG``, ``fe_static_t``, ``fe_prog_t`` (checked at elaboration).
@@ -34,38 +39,53 @@ Decisions
 ---------
 
 Stop
-  ``stop_o = abort || AXI error``. An AXI error is a SLVERR or DECERR response to any H2B
-  or B2H job of the command. While stopped, the front end starts no B2H, H2B or encode job
-  for the command; the command completes when its outstanding jobs, sector results and
-  NAND completion have drained.
+  ``stop_o`` = an AXI error (SLVERR or DECERR on any H2B or B2H job of the command), or an
+  abort before the command's scheduler command was queued (a program still copying or
+  encoding its data), or a read whose NAND completion ended it early (``NST_TIMEOUT``,
+  ``NST_ABORTED``, ``NST_FLUSHED``). While stopped, the front end starts no B2H, H2B or
+  encode job for the command; the command completes when its outstanding jobs, sector
+  results and NAND completion have drained. An abort after the scheduler command was
+  queued does not stop the data: the command is either dropped before the die (at the
+  front end's queue output or from a die queue, ``NST_ABORTED``) or executed by the die
+  and reported with its NAND result.
 
 Read retry
   Asked once per read whose NAND completion, sector results and copies have all drained.
-  ``retry_o`` is set when all hold: ECC read (not raw), not stopped, NAND status NST_OK,
-  at least one failed sector (UNCORR or CRC_ERR), ``regs_i.retry_feat_valid``, and
-  ``retries < retry_max`` of the descriptor. The front end then releases the frame, sends
-  a ``sched_cmd_t`` for the failed sectors only with ``retry_idx = retries + 1`` (entries 1
-  to 15 of the 16-entry table), counts the retry and clears the failed mask and flags. The
-  erased mask and the corrected-bit counts carry over. Sectors that succeed on a retry are
-  copied to their own scatter offsets (rank in the descriptor's mask).
+  ``retry_o`` is set when all hold: ECC read (not raw), not stopped, not aborted, NAND
+  status ``NST_OK``, at least one failed sector (UNCORR, CRC_ERR or BUF_ECC),
+  ``regs_i.retry_feat_valid``, and ``retries < retry_max`` of the descriptor. The front end
+  then releases the frame and sends a ``sched_cmd_t`` for the failed sectors only with
+  ``retry_idx = ((retry_first + retries) mod 16) + 1``, so retry ``k`` uses table entry
+  ``retry_first + k - 1`` and every entry can be reached. It counts the retry and clears the
+  failure flags; the failed mask keeps the sectors being read again, and each of them
+  leaves the mask when a result of the retry passes (or reads erased). The erased mask and
+  the corrected-bit counts carry over. Sectors that succeed on a retry are copied to their
+  own scatter offsets (rank in the descriptor's mask).
 
 Completion status (first match)
   =================== =====================================================================
   ST_AXI_ERROR        an AXI error on a data job of the command (also during a retry)
-  ST_ABORTED          aborted by tag, or NST_ABORTED (dropped from a scheduler queue)
-  ST_TIMEOUT          NST_TIMEOUT: the die did not become ready in time; the sequencer has
-                      reset it
+  ST_ABORTED          the die never executed it: aborted before its scheduler command was
+                      queued, or NST_ABORTED on the first attempt (dropped at the front
+                      end's queue output or from a die queue)
+  ST_RESET_FAIL       reset command with any status but NST_OK (NST_RST_FAIL, NST_FAIL,
+                      NST_TIMEOUT)
+  ST_TIMEOUT          NST_TIMEOUT: the die did not answer in time; its channel was reset
+  ST_CHAN_RESET       NST_FLUSHED: the channel was reset for another die
   ST_PROGRAM_FAIL     program with NST_FAIL
-  ST_ERASE_FAIL       erase or reset with NST_FAIL
-  ST_UNCORRECTABLE    read: a sector of the last attempt failed decoding
+  ST_ERASE_FAIL       erase with NST_FAIL
+  ST_BUF_ECC          read: a sector of the last attempt had a double-bit buffer error
+  ST_UNCORRECTABLE    read: a sector of the last attempt failed decoding, or sectors stayed
+                      failed because a retry was dropped by an abort
   ST_CRC_ERROR        read: a sector of the last attempt failed its CRC, none uncorrectable
   ST_ERASED           read: every selected sector read as erased
   ST_SUCCESS          otherwise
   =================== =====================================================================
 
-  (The abort check comes before the NAND status, so an aborted command reports
-  ST_ABORTED even when its NAND operation timed out.) A read's NST_FAIL has no code of its
-  own; the sector results decide.
+  ``abort_late_o`` is set when the command was aborted but not reported ST_ABORTED, or
+  when the NAND completion carried ``abort_late``. ``plane_fail_o`` is the NAND
+  completion's ``plane_fail``. A read's NST_FAIL has no code of its own; the sector
+  results decide.
 
 Latency: zero (combinational). Size: a few comparators and a priority encoder.
 
@@ -75,18 +95,20 @@ Corner cases
 * SLVERR during a retry: the copy of a retried sector fails, the command stops, waits for
   the retry's remaining results and its NAND completion, releases the frame and completes
   ST_AXI_ERROR with the retries counted so far.
-* Abort mid data-out: the read completes at the sequencer; the remaining sector results
-  arrive, none is copied, the frame is released, ST_ABORTED.
-* Time-out: a read that times out returns no sector results; it completes ST_TIMEOUT at
-  once (after any copies in flight) and is not retried.
+* Abort mid data-out: the die executed the read; it runs to its end, its sectors are
+  copied, and it completes with its sector results and ``abort_late``.
+* Time-out or flush of a read: the NAND completion says how many decode jobs were issued
+  (``sec_jobs``) and which frame was allocated; the read waits for those results (copying
+  none of them), releases the frame once and completes ST_TIMEOUT or ST_CHAN_RESET; it
+  is not retried.
 * A failed sector that reads as erased on a retry counts as erased.
 
 What is not built
 -----------------
 
 * No retry of programs or erases, and no retry of raw reads.
-* No per-command choice of the retry entries beyond ``retry_max`` (entries are used in
-  order 1, 2, ...).
+* A retry dropped by an abort reports ST_UNCORRECTABLE for the sectors that stayed
+  failed, even when the earlier attempt's failure was a CRC error.
 * The channel reset after a time-out and the retry feature writes are the sequencer's;
   this unit only maps the outcome to a status.
 

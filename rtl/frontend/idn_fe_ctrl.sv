@@ -299,19 +299,20 @@ module idn_fe_ctrl #(
   assign accept_tag_o = TAG_W'(desc.tag);
 
   always_comb begin : proc_static
-    accept_static_o            = '0;
-    accept_static_o.sg         = desc.seg;
-    accept_static_o.user_meta  = desc.user_meta;
-    accept_static_o.die        = DIE_W'(desc.die);
-    accept_static_o.block      = BLK_W'(desc.block);
-    accept_static_o.page       = PG_W'(desc.page);
-    accept_static_o.mask       = desc.sector_mask[PS-1:0];
-    accept_static_o.t          = desc.t;
-    accept_static_o.raw        = desc.raw;
-    accept_static_o.op         = nop;
-    accept_static_o.retry_max  = desc.retry_max;
-    accept_static_o.ring       = d_q.ring;
-    accept_static_o.desc_index = d_q.index;
+    accept_static_o             = '0;
+    accept_static_o.sg          = desc.seg;
+    accept_static_o.user_meta   = desc.user_meta;
+    accept_static_o.die         = DIE_W'(desc.die);
+    accept_static_o.block       = BLK_W'(desc.block);
+    accept_static_o.page        = PG_W'(desc.page);
+    accept_static_o.mask        = desc.sector_mask[PS-1:0];
+    accept_static_o.t           = desc.t;
+    accept_static_o.raw         = desc.raw;
+    accept_static_o.op          = nop;
+    accept_static_o.retry_max   = desc.retry_max;
+    accept_static_o.retry_first = desc.retry_first;
+    accept_static_o.ring        = d_q.ring;
+    accept_static_o.desc_index  = d_q.index;
   end
 
   // ---------------------------------------------------------------------------------------

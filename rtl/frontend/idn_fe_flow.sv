@@ -123,6 +123,7 @@ module idn_fe_flow #(
   logic                        is_read;
   logic                        is_prog;
   logic                        data_drained;
+  logic        [    CNT_W-1:0] done_got;
 
   // Actions of the current event
   logic                        push_b2h;
@@ -140,6 +141,8 @@ module idn_fe_flow #(
   logic        [          4:0] rec_retry_idx;
   logic        [       PS-1:0] rec_retry_mask;
   logic        [          7:0] rec_status;
+  logic                        rec_abort_late;
+  logic        [          1:0] rec_plane_fail;
 
   // Queue payloads and levels
   sched_cmd_t                  sched_d;
@@ -165,16 +168,23 @@ module idn_fe_flow #(
   logic                        free_in_ready;
   logic                        cpl_in_ready;
 
-  assign evt      = upd_evt_i;
-  assign st       = upd_static_i;
-  assign pr       = upd_prog_i;
-  assign sector   = SEC_W'(evt.slot);
-  assign sec_bit  = PS'(1) << sector;
-  assign live     = upd_valid_i && (upd_busy_i || (evt.kind == EVT_INIT));
-  assign stop     = upd_abort_i || pr.axi_err;
+  assign evt = upd_evt_i;
+  assign st = upd_static_i;
+  assign pr = upd_prog_i;
+  assign sector = SEC_W'(evt.slot);
+  assign sec_bit = PS'(1) << sector;
+  assign live = upd_valid_i && (upd_busy_i || (evt.kind == EVT_INIT));
+  // Same rule as idn_recovery's stop, on the progress before the event.
+  assign stop     = pr.axi_err || (upd_abort_i && !pr.sched_sent) ||
+                    (is_read && pr.done_seen && nst_ends_read(
+      3'(pr.nst)
+  ));
   assign resp_err = (evt.resp == AXI_RESP_SLVERR) || (evt.resp == AXI_RESP_DECERR);
-  assign is_read  = (st.op == NOP_READ);
-  assign is_prog  = (st.op == NOP_PROGRAM);
+  assign is_read = (st.op == NOP_READ);
+  assign is_prog = (st.op == NOP_PROGRAM);
+
+  // Sector results of the current attempt seen so far.
+  assign done_got = pr.att_cnt - pr.sec_left;
 
   // Rank of the sector in the descriptor mask: its position in the scatter space.
   always_comb begin : proc_rank
@@ -197,6 +207,7 @@ module idn_fe_flow #(
       EVT_INIT: begin
         np_ev            = '0;
         np_ev.sec_left   = evt.count;
+        np_ev.att_cnt    = evt.count;
         np_ev.issue_open = is_prog;
         np_ev.sched_sent = !is_prog;
         np_ev.nst        = NST_OK;
@@ -229,6 +240,8 @@ module idn_fe_flow #(
           np_ev.frame_valid = 1'b1;
           unique case (sec_status_e'(evt.code))
             SEC_CLEAN, SEC_CORRECTED, SEC_DONE: begin
+              // The failed mask keeps the sectors a retry reads again until they pass.
+              np_ev.failed = pr.failed & ~sec_bit;
               if (!stop) begin
                 push_b2h       = 1'b1;
                 np_ev.copy_out = pr.copy_out + 1'b1;
@@ -240,6 +253,12 @@ module idn_fe_flow #(
             end
             SEC_ERASED: begin
               np_ev.erased = pr.erased | sec_bit;
+              np_ev.failed = pr.failed & ~sec_bit;
+            end
+            SEC_BUF_ECC: begin
+              np_ev.failed   = pr.failed | sec_bit;
+              np_ev.fail_cnt = pr.fail_cnt + 1'b1;
+              np_ev.buf_ecc  = 1'b1;
             end
             SEC_CRC_ERR: begin
               np_ev.failed   = pr.failed | sec_bit;
@@ -261,11 +280,19 @@ module idn_fe_flow #(
         end
       end
       EVT_DONE: begin
-        np_ev.done_seen = 1'b1;
-        np_ev.nst       = nand_status_e'(evt.code);
-        // A read that timed out or was dropped from a queue returns no sector results.
-        if (is_read && ((evt.code == 3'(NST_TIMEOUT)) || (evt.code == 3'(NST_ABORTED)))) begin
-          np_ev.sec_left = '0;
+        np_ev.done_seen  = 1'b1;
+        np_ev.nst        = nand_status_e'(evt.code);
+        np_ev.plane_fail = evt.plane_fail;
+        np_ev.late       = pr.late || evt.late;
+        // A read ended early returns one result per decode job the adapter issued
+        // (evt.count); the frame is the command's from its allocation and is released
+        // only when those results are in, since the correction unit may still write it.
+        if (is_read && nst_ends_read(evt.code)) begin
+          np_ev.sec_left = (evt.count > done_got) ? (evt.count - done_got) : '0;
+          if (evt.frame_valid) begin
+            np_ev.frame       = evt.frame;
+            np_ev.frame_valid = 1'b1;
+          end
         end
       end
       default: begin
@@ -294,7 +321,9 @@ module idn_fe_flow #(
       .retry_o     (rec_retry),
       .retry_idx_o (rec_retry_idx),
       .retry_mask_o(rec_retry_mask),
-      .status_o    (rec_status)
+      .status_o    (rec_status),
+      .abort_late_o(rec_abort_late),
+      .plane_fail_o(rec_plane_fail)
   );
 
   always_comb begin : proc_drain
@@ -331,10 +360,11 @@ module idn_fe_flow #(
       sched_retry    = 1'b1;
       np.retries     = pr.retries + 1'b1;
       np.sec_left    = np_ev.fail_cnt;
+      np.att_cnt     = np_ev.fail_cnt;
       np.fail_cnt    = '0;
-      np.failed      = '0;
       np.uncorr      = 1'b0;
       np.crc_err     = 1'b0;
+      np.buf_ecc     = 1'b0;
       np.done_seen   = 1'b0;
       np.frame_valid = 1'b0;
       np.nst         = NST_OK;
@@ -393,6 +423,8 @@ module idn_fe_flow #(
     cpl_d.status          = rec_status;
     cpl_d.ring            = st.ring;
     cpl_d.retries         = np_ev.retries;
+    cpl_d.abort_late      = rec_abort_late;
+    cpl_d.plane_fail      = rec_plane_fail;
     cpl_d.failed_mask     = MASK_BITS'(np_ev.failed);
     cpl_d.erased_mask     = MASK_BITS'(np_ev.erased);
     cpl_d.max_corrected   = np_ev.max_corr;

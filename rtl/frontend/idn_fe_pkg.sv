@@ -26,6 +26,13 @@ package idn_fe_pkg;
   localparam int unsigned SRC_DONE = 4;
   localparam int unsigned NUM_SRC = 5;
 
+  // A NAND completion that ends a read before all its sectors came out of the die: the
+  // sector results still to come are the decode jobs the adapter issued (sec_jobs).
+  function automatic logic nst_ends_read(input logic [2:0] code);
+    return (code == 3'(idn_enc_pkg::NST_TIMEOUT)) || (code == 3'(idn_enc_pkg::NST_ABORTED)) ||
+           (code == 3'(idn_enc_pkg::NST_FLUSHED));
+  endfunction
+
   // Descriptor fetch jobs in flight at most (job id carried in dma_rd_req_t.slot).
   localparam int unsigned FETCH_JOBS = 4;
   localparam int unsigned FETCH_JOB_BITS = 2;

@@ -46,7 +46,8 @@ module idn_fe_tagtab #(
     input  logic                                       upd_axi_err_i,
     // Tag state vectors
     output logic       [             CFG.num_tags-1:0] busy_o,
-    output logic       [             CFG.num_tags-1:0] stop_o
+    output logic       [             CFG.num_tags-1:0] stop_o,
+    output logic                                       abort_miss_o
 );
 
   import idn_fe_pkg::*;
@@ -217,8 +218,10 @@ module idn_fe_tagtab #(
   assign upd_abort_o = abort_q[s1_evt_q.tag];
 
   // ---------------------------------------------------------------------------------------
-  // Tag state bits. Acceptance sets busy and clears the stop bits of the new command; an
-  // abort arriving in the same cycle still applies to it. Release clears busy.
+  // Tag state bits. Acceptance sets busy and clears the stop bits of the new command. An
+  // abort sets the abort bit only of a tag in flight; an abort of any other tag (also one
+  // being accepted in the same cycle) is answered by abort_miss_o and not kept, so it
+  // never applies to a later command. Release clears busy.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,10 +235,10 @@ module idn_fe_tagtab #(
         end else if (upd_valid_o && upd_release_i && (s1_evt_q.tag == TAG_W'(i))) begin
           busy_q[i] <= 1'b0;
         end
-        if (abort_i && (abort_tag_i == TAG_W'(i))) begin
-          abort_q[i] <= 1'b1;
-        end else if (accept_i && (accept_tag_i == TAG_W'(i))) begin
+        if (accept_i && (accept_tag_i == TAG_W'(i))) begin
           abort_q[i] <= 1'b0;
+        end else if (abort_i && (abort_tag_i == TAG_W'(i)) && busy_q[i]) begin
+          abort_q[i] <= 1'b1;
         end
         if (upd_valid_o && upd_axi_err_i && (s1_evt_q.tag == TAG_W'(i))) begin
           axi_err_q[i] <= 1'b1;
@@ -248,6 +251,7 @@ module idn_fe_tagtab #(
 
   assign busy_o = busy_q;
   assign stop_o = abort_q | axi_err_q;
+  assign abort_miss_o = abort_i && !busy_q[abort_tag_i];
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

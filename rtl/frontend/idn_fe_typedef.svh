@@ -23,6 +23,9 @@
     logic [7:0]                                corrected;                               \
     logic [`IDN_FE_CNT_W(C)-1:0]               count;                                   \
     logic [`IDN_FRAME_W(C)-1:0]                frame;                                   \
+    logic                                      frame_valid;                             \
+    logic [1:0]                                plane_fail;                              \
+    logic                                      late;                                    \
   } fe_evt_t;                                                                           \
   typedef struct packed {                                                               \
     idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \
@@ -35,6 +38,7 @@
     logic                                      raw;                                     \
     idn_enc_pkg::nand_op_e                     op;                                      \
     logic [3:0]                                retry_max;                               \
+    logic [3:0]                                retry_first;                             \
     logic [1:0]                                ring;                                    \
     logic [idn_cfg_pkg::RING_IDX_BITS-1:0]     desc_index;                              \
   } fe_static_t;                                                                        \
@@ -47,13 +51,17 @@
     logic                                      frame_valid;                             \
     logic [`IDN_FRAME_W(C)-1:0]                frame;                                   \
     logic [`IDN_FE_CNT_W(C)-1:0]               sec_left;                                \
+    logic [`IDN_FE_CNT_W(C)-1:0]               att_cnt;                                 \
     logic [`IDN_FE_CNT_W(C):0]                 copy_out;                                \
     logic [`IDN_FE_CNT_W(C)-1:0]               fail_cnt;                                \
     logic [C.page_sectors-1:0]                 failed;                                  \
     logic [C.page_sectors-1:0]                 erased;                                  \
     logic                                      uncorr;                                  \
     logic                                      crc_err;                                 \
+    logic                                      buf_ecc;                                 \
     logic                                      axi_err;                                 \
+    logic [1:0]                                plane_fail;                              \
+    logic                                      late;                                    \
     logic [7:0]                                max_corr;                                \
     logic [15:0]                               total_corr;                              \
     logic [3:0]                                retries;                                 \

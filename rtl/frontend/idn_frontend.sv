@@ -26,50 +26,54 @@ module idn_frontend #(
     localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG),
     localparam int unsigned FRAME_W = idn_cfg_pkg::frame_bits(CFG)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
     // Registers
-    input  idn_enc_pkg::idn_regs_t                    regs_i,
-    input  idn_enc_pkg::idn_reg_cmd_t                 reg_cmd_i,
-    output idn_enc_pkg::idn_fe_status_t               status_o,
+    input  idn_enc_pkg::idn_regs_t                                       regs_i,
+    input  idn_enc_pkg::idn_reg_cmd_t                                    reg_cmd_i,
+    output idn_enc_pkg::idn_fe_status_t                                  status_o,
     // DMA read jobs (descriptor fetch, program data) and their responses
-    output logic                                      dma_rd_req_valid_o,
-    input  logic                                      dma_rd_req_ready_i,
-    output dma_rd_req_t                               dma_rd_req_o,
-    input  logic                                      dma_rd_rsp_valid_i,
-    output logic                                      dma_rd_rsp_ready_o,
-    input  dma_rd_rsp_t                               dma_rd_rsp_i,
+    output logic                                                         dma_rd_req_valid_o,
+    input  logic                                                         dma_rd_req_ready_i,
+    output dma_rd_req_t                                                  dma_rd_req_o,
+    input  logic                                                         dma_rd_rsp_valid_i,
+    output logic                                                         dma_rd_rsp_ready_o,
+    input  dma_rd_rsp_t                                                  dma_rd_rsp_i,
     // DMA write jobs (read data, completions) and their responses
-    output logic                                      dma_wr_req_valid_o,
-    input  logic                                      dma_wr_req_ready_i,
-    output dma_wr_req_t                               dma_wr_req_o,
-    input  logic                                      dma_wr_rsp_valid_i,
-    output logic                                      dma_wr_rsp_ready_o,
-    input  dma_wr_rsp_t                               dma_wr_rsp_i,
+    output logic                                                         dma_wr_req_valid_o,
+    input  logic                                                         dma_wr_req_ready_i,
+    output dma_wr_req_t                                                  dma_wr_req_o,
+    input  logic                                                         dma_wr_rsp_valid_i,
+    output logic                                                         dma_wr_rsp_ready_o,
+    input  dma_wr_rsp_t                                                  dma_wr_rsp_i,
     // Die scheduler commands and abort by tag
-    output logic                                      sched_cmd_valid_o,
-    input  logic                                      sched_cmd_ready_i,
-    output sched_cmd_t                                sched_cmd_o,
-    output logic                                      sched_abort_valid_o,
-    output logic                        [  TAG_W-1:0] sched_abort_tag_o,
+    output logic                                                         sched_cmd_valid_o,
+    input  logic                                                         sched_cmd_ready_i,
+    output sched_cmd_t                                                   sched_cmd_o,
+    output logic                                                         sched_abort_valid_o,
+    output logic                        [                     TAG_W-1:0] sched_abort_tag_o,
     // NAND completions from the die scheduler
-    input  logic                                      nand_done_valid_i,
-    output logic                                      nand_done_ready_o,
-    input  nand_done_t                                nand_done_i,
+    input  logic                                                         nand_done_valid_i,
+    output logic                                                         nand_done_ready_o,
+    input  nand_done_t                                                   nand_done_i,
     // Codec encode jobs and results
-    output logic                                      enc_job_valid_o,
-    input  logic                                      enc_job_ready_i,
-    output codec_job_t                                enc_job_o,
-    input  logic                                      codec_rsp_valid_i,
-    output logic                                      codec_rsp_ready_o,
-    input  codec_rsp_t                                codec_rsp_i,
+    output logic                                                         enc_job_valid_o,
+    input  logic                                                         enc_job_ready_i,
+    output codec_job_t                                                   enc_job_o,
+    input  logic                                                         codec_rsp_valid_i,
+    output logic                                                         codec_rsp_ready_o,
+    input  codec_rsp_t                                                   codec_rsp_i,
     // Buffer frames: allocation (programs) and release (reads)
-    output logic                                      alloc_req_o,
-    input  logic                                      alloc_gnt_i,
-    input  logic                        [FRAME_W-1:0] alloc_frame_i,
-    output logic                                      free_valid_o,
-    input  logic                                      free_ready_i,
-    output logic                        [FRAME_W-1:0] free_frame_o
+    output logic                                                         alloc_req_o,
+    input  logic                                                         alloc_gnt_i,
+    input  logic                        [                   FRAME_W-1:0] alloc_frame_i,
+    output logic                                                         free_valid_o,
+    input  logic                                                         free_ready_i,
+    output logic                        [                   FRAME_W-1:0] free_frame_o,
+    // Fault reports for the register file
+    output logic                                                         abort_miss_o,
+    output logic                                                         cpl_frozen_o,
+    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o
 );
 
   import idn_enc_pkg::*;
@@ -151,6 +155,14 @@ module idn_frontend #(
   logic        [                        NT-1:0] stop;
   logic                                         abort_valid;
   logic        [                     TAG_W-1:0] abort_tag;
+  logic                                         abort_miss;
+
+  // Scheduler commands at the output of the front end's queue
+  logic                                         sq_valid;
+  logic                                         sq_ready;
+  sched_cmd_t                                   sq_cmd;
+  logic                                         sq_drop;
+  logic                                         sq_pass_ready;
 
   // Flow
   logic                                         b2h_valid;
@@ -173,6 +185,8 @@ module idn_frontend #(
   logic                                         cpl_written;
   logic                                         cpl_err;
   logic                                         cpl_idle;
+  logic                                         cpl_frozen;
+  logic        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot;
 
   // Merged DMA jobs
   logic                                         rd_arb_valid;
@@ -277,22 +291,34 @@ module idn_frontend #(
     src_evt[SRC_B2H].tag         = dma_wr_rsp_i.tag;
     src_evt[SRC_B2H].slot        = dma_wr_rsp_i.slot;
     src_evt[SRC_B2H].resp        = dma_wr_rsp_i.resp;
+    // A command dropped at the scheduler-queue output ends like a command the scheduler
+    // dropped from a die queue: an NST_ABORTED completion with no sector results.
     src_evt[SRC_DONE].kind       = EVT_DONE;
-    src_evt[SRC_DONE].tag        = nand_done_i.tag;
-    src_evt[SRC_DONE].code       = 3'(nand_done_i.status);
+    if (sq_drop) begin
+      src_evt[SRC_DONE].tag  = sq_cmd.tag;
+      src_evt[SRC_DONE].code = 3'(NST_ABORTED);
+    end else begin
+      src_evt[SRC_DONE].tag         = nand_done_i.tag;
+      src_evt[SRC_DONE].code        = 3'(nand_done_i.status);
+      src_evt[SRC_DONE].count       = nand_done_i.sec_jobs;
+      src_evt[SRC_DONE].frame       = nand_done_i.frame;
+      src_evt[SRC_DONE].frame_valid = nand_done_i.frame_valid;
+      src_evt[SRC_DONE].plane_fail  = nand_done_i.plane_fail;
+      src_evt[SRC_DONE].late        = nand_done_i.abort_late;
+    end
   end
 
   assign src_valid[SRC_CTRL]  = ctrl_evt_valid;
   assign src_valid[SRC_CODEC] = codec_rsp_valid_i;
   assign src_valid[SRC_H2B]   = dma_rd_rsp_valid_i && !rd_rsp_is_desc;
   assign src_valid[SRC_B2H]   = dma_wr_rsp_valid_i && !wr_rsp_is_cpl;
-  assign src_valid[SRC_DONE]  = nand_done_valid_i;
+  assign src_valid[SRC_DONE]  = nand_done_valid_i || sq_drop;
 
   assign ctrl_evt_ready       = src_ready[SRC_CTRL];
   assign codec_rsp_ready_o    = src_ready[SRC_CODEC];
   assign dma_rd_rsp_ready_o   = rd_rsp_is_desc || src_ready[SRC_H2B];
   assign dma_wr_rsp_ready_o   = wr_rsp_is_cpl || src_ready[SRC_B2H];
-  assign nand_done_ready_o    = src_ready[SRC_DONE];
+  assign nand_done_ready_o    = src_ready[SRC_DONE] && !sq_drop;
 
   // Abort by tag: into the scheduler and the tag table one cycle after the request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +331,9 @@ module idn_frontend #(
     end
   end
 
-  assign sched_abort_valid_o = abort_valid;
+  // Only an abort of a tag in flight reaches the scheduler; the tag table answers the
+  // others (abort_miss).
+  assign sched_abort_valid_o = abort_valid && busy[abort_tag];
   assign sched_abort_tag_o   = abort_tag;
 
   idn_fe_tagtab #(
@@ -335,7 +363,8 @@ module idn_frontend #(
       .upd_release_i  (upd_release),
       .upd_axi_err_i  (upd_axi_err),
       .busy_o         (busy),
-      .stop_o         (stop)
+      .stop_o         (stop),
+      .abort_miss_o   (abort_miss)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -363,9 +392,9 @@ module idn_frontend #(
       .upd_release_o   (upd_release),
       .upd_axi_err_o   (upd_axi_err),
       .room_o          (room),
-      .sched_valid_o   (sched_cmd_valid_o),
-      .sched_ready_i   (sched_cmd_ready_i),
-      .sched_o         (sched_cmd_o),
+      .sched_valid_o   (sq_valid),
+      .sched_ready_i   (sq_ready),
+      .sched_o         (sq_cmd),
       .b2h_valid_o     (b2h_valid),
       .b2h_ready_i     (b2h_ready),
       .b2h_o           (b2h_req),
@@ -380,6 +409,30 @@ module idn_frontend #(
       .cpl_o           (flow_cpl),
       .corrected_bits_o(corrected_bits),
       .idle_o          (flow_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Scheduler commands: a stopped command (aborted, or its tag hit an AXI error) is
+  // dropped at the queue output and never reaches the scheduler; it waits for room in
+  // the NAND-completion source queue, where its NST_ABORTED event takes precedence over
+  // a completion from the scheduler. A command already in the output register is sent;
+  // the scheduler's own abort search covers it.
+  // ---------------------------------------------------------------------------------------
+  assign sq_drop  = sq_valid && stop[sq_cmd.tag];
+  assign sq_ready = sq_drop ? src_ready[SRC_DONE] : sq_pass_ready;
+
+  idn_stream_reg #(
+      .T(sched_cmd_t)
+  ) u_sched_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sq_valid && !sq_drop),
+      .in_ready_o (sq_pass_ready),
+      .in_data_i  (sq_cmd),
+      .out_valid_o(sched_cmd_valid_o),
+      .out_ready_i(sched_cmd_ready_i),
+      .out_data_o (sched_cmd_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -429,6 +482,8 @@ module idn_frontend #(
       .cpl_tail_o   (cpl_tail),
       .cpl_written_o(cpl_written),
       .err_cpl_o    (cpl_err),
+      .frozen_o     (cpl_frozen),
+      .err_slot_o   (cpl_err_slot),
       .idle_o       (cpl_idle)
   );
 
@@ -513,8 +568,12 @@ module idn_frontend #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Status
+  // Status and fault reports
   // ---------------------------------------------------------------------------------------
+  assign abort_miss_o   = abort_miss;
+  assign cpl_frozen_o   = cpl_frozen;
+  assign cpl_err_slot_o = cpl_err_slot;
+
   logic idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -522,7 +581,7 @@ module idn_frontend #(
       idle_q <= 1'b1;
     end else begin
       idle_q <= (busy == '0) && fetch_idle && ctrl_idle && flow_idle && cpl_idle &&
-                !dma_rd_req_valid_o && !dma_wr_req_valid_o;
+                !dma_rd_req_valid_o && !dma_wr_req_valid_o && !sched_cmd_valid_o;
     end
   end
 
@@ -603,6 +662,12 @@ module idn_frontend #(
     (dma_wr_rsp_valid_i && $stable(
       dma_wr_rsp_i
   )));
+  // A scheduler command, sent or dropped, belongs to a tag in flight: its completion
+  // needs the NAND completion of that command.
+  assert_sched_cmd_of_busy_tag :
+  assert property (@(posedge clk_i) sched_cmd_valid_o |-> busy[sched_cmd_o.tag]);
+  assert_dropped_cmd_of_busy_tag :
+  assert property (@(posedge clk_i) sq_drop |-> busy[sq_cmd.tag]);
   assert_descriptor_responses_accepted :
   assert property (@(posedge clk_i) (dma_rd_rsp_valid_i && rd_rsp_is_desc) |-> dma_rd_rsp_ready_o);
 `endif

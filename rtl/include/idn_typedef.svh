@@ -129,6 +129,9 @@
     logic [4:0]                  retry_idx;                                             \
     logic [1:0]                  plane_fail;                                            \
     logic                        abort_late;                                            \
+    logic [`IDN_SEC_W(C):0]      sec_jobs;                                              \
+    logic                        frame_valid;                                           \
+    logic [`IDN_FRAME_W(C)-1:0]  frame;                                                 \
   } nand_done_t;
 
 // Sequencer to PHY adapter operations, adapter events, and the PHY interface itself.

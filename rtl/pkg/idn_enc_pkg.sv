@@ -10,7 +10,8 @@ package idn_enc_pkg;
   // Submission descriptor, 64 bytes, little-endian dwords.
   //   dw0 [3:0] opcode  [4] raw  [11:5] t  [15:12] retry_max  [23:16] tag  [31:24] die
   //   dw1 [15:0] block (plane in bit 0)  [31:16] page
-  //   dw2 [15:0] sector mask  [19:16] segment count  [31:20] reserved
+  //   dw2 [15:0] sector mask  [19:16] segment count  [23:20] retry_first (read-retry table
+  //       entry of the first retry)  [31:24] reserved
   //   dw3 user metadata word
   //   bytes 16..63: eight 48-bit scatter segments, segment i at byte 16 + 6 i
   // ---------------------------------------------------------------------------------------
@@ -31,7 +32,8 @@ package idn_enc_pkg;
   typedef struct packed {
     sg_seg_t [SG_SEGMENTS-1:0] seg;          // bytes 16..63, segment 0 lowest
     logic [31:0]               user_meta;    // dw3
-    logic [11:0]               rsvd2;
+    logic [7:0]                rsvd2;
+    logic [3:0]                retry_first;
     logic [3:0]                seg_count;
     logic [15:0]               sector_mask;
     logic [15:0]               page;

@@ -1,11 +1,15 @@
 // idn_recovery: the recovery decisions of the front end, applied to a command whose data
 // jobs, sector results and NAND completion have all drained (the tag table's update stage
-// asks once per drained command). Decides between a read retry and a completion status:
-// a read with failed sectors retries through the next entry of the read-retry table
-// (retry_idx = retries + 1) while retries < the descriptor's retry_max and the retry
-// feature is valid, re-issuing only the failed sectors; otherwise the status follows
-// AXI error > abort > time-out > scheduler abort > status FAIL > sector results.
-// stop_o says no further data job may start for the command (abort or AXI error).
+// asks once per drained command). Decides between a read retry and a completion: a read
+// with failed sectors retries while retries < the descriptor's retry_max and the retry
+// feature is valid, re-reading only the failed sectors through read-retry table entry
+// (retry_first + retries) mod 16 (retry_idx = entry + 1); otherwise the status follows
+// the order of the recovery chapter: AXI error, abort before the die, reset failure,
+// time-out, channel reset, status FAIL, buffer ECC, sector results. abort_late_o says an
+// abort was asked but the die had taken the command (its NAND result is reported);
+// plane_fail_o copies the NAND completion's per-plane FAIL bits.
+// stop_o says no further data job may start: any AXI error; an abort before the command
+// reached the die scheduler; a read whose NAND completion ended it early.
 // Latency: zero (combinational). No handshakes.
 module idn_recovery #(
     parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
@@ -26,7 +30,9 @@ module idn_recovery #(
     output logic                                          retry_o,
     output logic                   [                 4:0] retry_idx_o,
     output logic                   [CFG.page_sectors-1:0] retry_mask_o,
-    output logic                   [                 7:0] status_o
+    output logic                   [                 7:0] status_o,
+    output logic                                          abort_late_o,
+    output logic                   [                 1:0] plane_fail_o
 );
 
   import idn_enc_pkg::*;
@@ -42,33 +48,57 @@ module idn_recovery #(
   end
 
   logic is_read;
+  logic is_reset;
   logic retry_allowed;
+  logic ended_early;
+  logic not_executed;
+  logic prior_attempt;
+  logic [3:0] retry_entry;
 
-  assign stop_o = abort_i || prog_i.axi_err;
   assign is_read = (stat_i.op == NOP_READ);
+  assign is_reset = (stat_i.op == NOP_RESET);
+  // A read that a time-out, flush or scheduler abort ended early copies no further sector:
+  // its status is fixed by the NAND completion.
+  assign ended_early = prog_i.done_seen && idn_fe_pkg::nst_ends_read(3'(prog_i.nst));
+  // An abort stops the data jobs only before the command reached the die scheduler
+  // (program data copy and encode); a command the scheduler accepted runs to its end
+  // unless the scheduler drops it.
+  assign stop_o = prog_i.axi_err || (abort_i && !prog_i.sched_sent) || (is_read && ended_early);
 
-  // A retry needs a clean NAND completion: a time-out or scheduler abort ends the command.
-  assign retry_allowed = is_read && !stat_i.raw && !stop_o && (prog_i.nst == NST_OK) &&
-                         (prog_i.failed != '0) && regs_i.retry_feat_valid &&
-                         (prog_i.retries < stat_i.retry_max);
+  // A retry needs a clean NAND completion: a time-out, flush or abort ends the command.
+  assign retry_allowed = is_read && !stat_i.raw && !stop_o && !abort_i &&
+                         (prog_i.nst == NST_OK) && (prog_i.failed != '0) &&
+                         regs_i.retry_feat_valid && (prog_i.retries < stat_i.retry_max);
 
+  assign retry_entry = stat_i.retry_first + prog_i.retries;
   assign retry_o = retry_allowed;
-  assign retry_idx_o = {1'b0, prog_i.retries} + 5'd1;
+  assign retry_idx_o = {1'b0, retry_entry} + 5'd1;
   assign retry_mask_o = prog_i.failed;
+
+  // The die never executed the command: stopped before the scheduler, or dropped from a
+  // queue on the first attempt (a read dropped on a retry was executed before).
+  assign prior_attempt = is_read && (prog_i.retries != '0);
+  assign not_executed = (abort_i && !prog_i.sched_sent) ||
+                        ((prog_i.nst == NST_ABORTED) && !prior_attempt);
 
   always_comb begin : proc_status
     status_o = ST_SUCCESS;
     if (prog_i.axi_err) begin
       status_o = ST_AXI_ERROR;
-    end else if (abort_i) begin
+    end else if (not_executed) begin
       status_o = ST_ABORTED;
+    end else if (is_reset && (prog_i.nst != NST_OK)) begin
+      status_o = ST_RESET_FAIL;
     end else if (prog_i.nst == NST_TIMEOUT) begin
       status_o = ST_TIMEOUT;
-    end else if (prog_i.nst == NST_ABORTED) begin
-      status_o = ST_ABORTED;
+    end else if (prog_i.nst == NST_FLUSHED) begin
+      status_o = ST_CHAN_RESET;
     end else if (!is_read && (prog_i.nst == NST_FAIL)) begin
       status_o = (stat_i.op == NOP_PROGRAM) ? ST_PROGRAM_FAIL : ST_ERASE_FAIL;
-    end else if (is_read && prog_i.uncorr) begin
+    end else if (is_read && prog_i.buf_ecc) begin
+      status_o = ST_BUF_ECC;
+    end else if (is_read && (prog_i.uncorr || (prog_i.failed != '0 && !prog_i.crc_err))) begin
+      // Sectors still failed without a result of their own: a retry dropped by an abort.
       status_o = ST_UNCORRECTABLE;
     end else if (is_read && prog_i.crc_err) begin
       status_o = ST_CRC_ERROR;
@@ -76,6 +106,9 @@ module idn_recovery #(
       status_o = ST_ERASED;
     end
   end
+
+  assign abort_late_o = (abort_i && !not_executed) || prog_i.late;
+  assign plane_fail_o = prog_i.plane_fail;
 
   // Fields of the register and tag-table structs the decisions do not depend on.
   logic unused_inputs;
@@ -92,6 +125,9 @@ module idn_recovery #(
     (decide_i && retry_o) |-> ((retry_mask_o & ~stat_i.mask) == '0));
   assert_no_retry_after_stop :
   assert property (@(posedge clk_i) (decide_i && stop_o) |-> !retry_o);
+  assert_aborted_not_late :
+  assert property (@(posedge clk_i)
+    (decide_i && !retry_o && (status_o == ST_ABORTED)) |-> !(abort_i && abort_late_o && !prog_i.late));
 `endif
 
 endmodule
