@@ -89,21 +89,24 @@ module idn_top #(
   `IDN_TYPEDEF_DMA(CFG)
 
   // ---------------------------------------------------------------------------------------
-  // Resets: asserted asynchronously, released synchronously in each domain.
+  // Resets: either reset asserts both domains asynchronously; each domain is released
+  // synchronously to its own clock once both resets are released.
   // ---------------------------------------------------------------------------------------
   logic rst_core_n;
   logic rst_host_n;
 
   idn_rst_sync u_rst_sync_core (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_core_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_peer_ni(hrst_ni),
+      .rst_no     (rst_core_n)
   );
 
   idn_rst_sync u_rst_sync_host (
-      .clk_i (hclk_i),
-      .rst_ni(hrst_ni),
-      .rst_no(rst_host_n)
+      .clk_i      (hclk_i),
+      .rst_ni     (hrst_ni),
+      .rst_peer_ni(rst_ni),
+      .rst_no     (rst_host_n)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -147,13 +150,28 @@ module idn_top #(
       .irq_err_o  (irq_err_core)
   );
 
-  // Interrupts are levels: a two-flop synchronizer per line into the host domain.
+  // Interrupts are levels: registered in the core domain (the register file forms them
+  // from status and enable bits, which may glitch), then a two-flop synchronizer per line
+  // into the host domain.
+  logic irq_cpl_q;
+  logic irq_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      irq_cpl_q <= 1'b0;
+      irq_err_q <= 1'b0;
+    end else begin
+      irq_cpl_q <= irq_cpl_core;
+      irq_err_q <= irq_err_core;
+    end
+  end
+
   idn_sync #(
       .WIDTH(2)
   ) u_irq_sync (
       .clk_i (hclk_i),
       .rst_ni(rst_host_n),
-      .d_i   ({irq_err_core, irq_cpl_core}),
+      .d_i   ({irq_err_q, irq_cpl_q}),
       .q_o   ({irq_err_o, irq_cpl_o})
   );
 
@@ -233,6 +251,9 @@ module idn_top #(
   logic                            codec_rsp_valid;
   logic                            codec_rsp_ready;
   codec_rsp_t                      codec_rsp;
+  logic                            fe_abort_miss;
+  logic                            fe_cpl_frozen;
+  logic        [RING_IDX_BITS-1:0] fe_cpl_err_slot;
 
   idn_frontend #(
       .CFG         (CFG),
@@ -281,8 +302,17 @@ module idn_top #(
       .alloc_frame_i      (alloc_frame),
       .free_valid_o       (free_valid[ALLOC_FE]),
       .free_ready_i       (free_ready[ALLOC_FE]),
-      .free_frame_o       (free_frame[ALLOC_FE])
+      .free_frame_o       (free_frame[ALLOC_FE]),
+      .abort_miss_o       (fe_abort_miss),
+      .cpl_frozen_o       (fe_cpl_frozen),
+      .cpl_err_slot_o     (fe_cpl_err_slot)
   );
+
+  // Fault reports of the front end for the register file (REG_CPL_ERR: the frozen flag
+  // and the failing slot; the answer to an abort of a tag not in flight). The register
+  // file's inputs for them are not built yet.
+  logic unused_fe_faults;
+  assign unused_fe_faults = fe_abort_miss ^ fe_cpl_frozen ^ (^fe_cpl_err_slot);
 
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
