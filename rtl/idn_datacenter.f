@@ -62,6 +62,7 @@ rtl/frontend/idn_fe_cpl.sv
 rtl/frontend/idn_fe_ctrl.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/frontend/idn_fe_flow.sv
+rtl/frontend/idn_fe_prog.sv
 rtl/frontend/idn_fe_tagtab.sv
 rtl/frontend/idn_frontend.sv
 rtl/recovery/idn_recovery.sv

@@ -14,7 +14,8 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``; included by
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_fetch.sv``, ``idn_fe_ctrl.sv``,
-``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``, ``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common
+``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``, ``idn_fe_cpl.sv``,
+``idn_frontend.sv``. Common
 cells used: ``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``,
 ``idn_fifo_sync``, ``idn_ram_2p``.
 
@@ -101,17 +102,30 @@ metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor
 489 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
 AXI-error bits) and posts ``EVT_INIT`` with the number of sector results to expect
 (the mask's sectors for a read, ``page_sectors`` for a program, zero for erase and reset,
-whose descriptor mask is ignored). For a program it then:
+whose descriptor mask is ignored). A program is handed to the program issue unit
+(``idn_fe_prog``) in the cycle its ``EVT_INIT`` enters the tag table's queue, and is
+decided only while that unit has room to park it; the control unit then goes on with the
+next descriptor.
 
-1. waits until ``EVT_INIT`` has entered the tag table's queue, then raises ``alloc_req_o``
-   until ``alloc_gnt_i`` and keeps ``alloc_frame_i``;
+Program issue (``idn_fe_prog``)
+-------------------------------
+
+Accepted programs wait in a queue of two entries (``fe_pjob_t``: tag, ring, raw, scatter
+list), in acceptance order. For the program at the head the unit
+
+1. raises ``alloc_req_o`` until ``alloc_gnt_i`` and keeps ``alloc_frame_i``; a program that
+   is stopped (abort or AXI error) at the head or while it waits gives up the wait and
+   takes no frame;
 2. issues one ``DMA_H2B`` job per sector ``k`` (slot ``{frame, k}``, ``sg_off = k *
    sector granules``, ``len`` = sector granules, slot granules for raw), one per cycle while
-   the DMA accepts, and stops early when the tag's stop bit (abort or AXI error) is set;
-3. posts ``EVT_ISSUED`` with the number of jobs issued and the frame.
+   the DMA accepts, and stops early when the tag's stop bit is set;
+3. posts ``EVT_ISSUED`` with the number of jobs issued, the frame and whether a frame was
+   taken. ``EVT_ISSUED`` and the control unit's ``EVT_INIT`` share the control source
+   queue through a round-robin merge; a program's ``EVT_ISSUED`` always follows its
+   ``EVT_INIT``.
 
-The unit is busy for the whole program issue (frame wait plus one cycle per job): the
-descriptors behind a program wait, including while the buffer has no free frame.
+Reads, erases and resets behind a program that waits for a frame are validated and
+scheduled meanwhile; only a third program waits in the control unit.
 
 Tag table (``idn_fe_tagtab``)
 -----------------------------
@@ -309,8 +323,10 @@ What is not built, and known weak points
   (forwarding multiplexer, ``idn_fe_flow``, ``idn_recovery``, queue and busy-bit write) is
   the deepest random logic. If it fails at 400 MHz the next step is a third stage with a
   same-tag stall.
-* The control unit is one descriptor at a time and holds during a program's frame
-  allocation and H2B issue.
+* The control unit is one descriptor at a time; a third program waiting for a frame holds
+  it (two are parked in the program issue unit).
+* One scheduler-command queue serves all dies: a command for a die whose scheduler queue
+  is full holds the commands behind it (no per-die pending lists).
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.

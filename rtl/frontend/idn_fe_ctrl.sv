@@ -4,21 +4,20 @@
 // with the tag-busy check made in the deciding cycle against the live busy vector. A failed
 // descriptor leaves as a completion at once and reaches no other unit. An accepted one
 // writes its static fields into the tag table, marks the tag busy and posts EVT_INIT
-// (the tag table schedules reads, erases and resets from there). A program then allocates
-// a frame (alloc_req_o until alloc_gnt_i), issues one DMA_H2B job per sector into slot
-// {frame, sector} while the command is not stopped (abort or AXI error), and posts
-// EVT_ISSUED with the count issued and the frame.
-// Throughput: one descriptor every four cycles; a program holds the unit for its frame
-// allocation and one cycle per host-to-buffer job accepted by the DMA.
-// Handshakes: valid/ready on every output register; alloc_req_o is a level.
+// (the tag table schedules reads, erases and resets from there). A program is then
+// parked in the program issue unit (idn_fe_prog) in the cycle its EVT_INIT leaves, so
+// that its data jobs start only after EVT_INIT has entered the tag table's queue; a
+// program is decided only while the issue unit has room to park it.
+// Throughput: one descriptor every four cycles.
+// Handshakes: valid/ready on the output registers; prog_valid_o is a one-cycle event
+// sent only while prog_room_i.
 module idn_fe_ctrl #(
-    parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
-    parameter  type                   dma_rd_req_t = logic,
-    parameter  type                   fe_stage_t   = logic,
-    parameter  type                   fe_evt_t     = logic,
-    parameter  type                   fe_static_t  = logic,
-    localparam int unsigned           TAG_W        = idn_cfg_pkg::tag_bits(CFG),
-    localparam int unsigned           FRAME_W      = idn_cfg_pkg::frame_bits(CFG)
+    parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   fe_stage_t  = logic,
+    parameter  type                   fe_evt_t    = logic,
+    parameter  type                   fe_static_t = logic,
+    parameter  type                   fe_pjob_t   = logic,
+    localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG)
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -28,7 +27,6 @@ module idn_fe_ctrl #(
     input  fe_stage_t                            stage_i,
     // Tag state
     input  logic              [CFG.num_tags-1:0] busy_i,
-    input  logic              [CFG.num_tags-1:0] stop_i,
     output logic                                 accept_o,
     output logic              [       TAG_W-1:0] accept_tag_o,
     output fe_static_t                           accept_static_o,
@@ -40,14 +38,10 @@ module idn_fe_ctrl #(
     output logic                                 cpl_valid_o,
     input  logic                                 cpl_ready_i,
     output idn_enc_pkg::cpl_t                    cpl_o,
-    // Host-to-buffer jobs of programs
-    output logic                                 h2b_valid_o,
-    input  logic                                 h2b_ready_i,
-    output dma_rd_req_t                          h2b_o,
-    // Frame allocation
-    output logic                                 alloc_req_o,
-    input  logic                                 alloc_gnt_i,
-    input  logic              [     FRAME_W-1:0] alloc_frame_i,
+    // Accepted programs into the program issue unit
+    output logic                                 prog_valid_o,
+    output fe_pjob_t                             prog_o,
+    input  logic                                 prog_room_i,
     // Status
     output logic                                 idle_o
 );
@@ -60,9 +54,6 @@ module idn_fe_ctrl #(
   localparam int unsigned NB = CFG.blocks_per_die;
   localparam int unsigned NP = CFG.pages_per_block;
   localparam int unsigned PS = CFG.page_sectors;
-  localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
-  localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
-  localparam int unsigned SGOFF_W = idn_cfg_pkg::sg_off_bits(CFG);
   localparam int unsigned DIE_W = idn_cfg_pkg::die_bits(CFG);
   localparam int unsigned BLK_W = idn_cfg_pkg::block_bits(CFG);
   localparam int unsigned PG_W = idn_cfg_pkg::page_bits(CFG);
@@ -83,9 +74,6 @@ module idn_fe_ctrl #(
   if (NSEG != 8) begin : gen_seg_check
     $error("idn_fe_ctrl: the scatter length tree adds eight segments");
   end
-  if ($bits(dma_rd_req_t) <= 1) begin : gen_req_check
-    $error("idn_fe_ctrl: dma_rd_req_t not overridden");
-  end
   if ($bits(fe_stage_t) <= 1) begin : gen_stage_check
     $error("idn_fe_ctrl: fe_stage_t not overridden");
   end
@@ -95,74 +83,68 @@ module idn_fe_ctrl #(
   if ($bits(fe_static_t) <= 1) begin : gen_static_check
     $error("idn_fe_ctrl: fe_static_t not overridden");
   end
+  if ($bits(fe_pjob_t) <= 1) begin : gen_pjob_check
+    $error("idn_fe_ctrl: fe_pjob_t not overridden");
+  end
 
-  typedef enum logic [2:0] {
-    S_IDLE,    // waiting for a staged descriptor
-    S_CHECK,   // range, t, mask and scatter segment checks
-    S_SUM,     // scatter length sum
-    S_DECIDE,  // tag busy check, completion or acceptance
-    S_ALLOC,   // program: waiting for a frame
-    S_ISSUE,   // program: host-to-buffer jobs
-    S_POST     // program: EVT_ISSUED
+  typedef enum logic [1:0] {
+    S_IDLE,   // waiting for a staged descriptor
+    S_CHECK,  // range, t, mask and scatter segment checks
+    S_SUM,    // scatter length sum
+    S_DECIDE  // tag busy check, completion or acceptance
   } state_e;
 
-  state_e                     state_q;
-  state_e                     state_d;
-  fe_stage_t                  d_q;
-  desc_t                      desc;
+  state_e                   state_q;
+  state_e                   state_d;
+  fe_stage_t                d_q;
+  desc_t                    desc;
 
   // Check results, registered in S_CHECK
-  logic                       op_bad_q;
-  logic                       tag_oor_q;
-  logic                       addr_bad_q;
-  logic                       t_bad_q;
-  logic                       mask_bad_q;
-  logic                       sgl_bad_q;
-  logic        [   CNT_W-1:0] nsec_q;
-  logic                       op_bad;
-  logic                       tag_oor;
-  logic                       addr_bad;
-  logic                       t_bad;
-  logic                       mask_bad;
-  logic                       sgl_bad;
-  logic        [   CNT_W-1:0] nsec;
-  logic                       has_data;
-  logic                       has_data_q;
-  logic        [SEGLEN_W-1:0] seg_len       [NSEG];
-  logic        [SEGLEN_W-1:0] seg_len_q     [NSEG];
-  logic                       seg_cross;
-  logic                       seg_cross_q;
-  logic                       seg_cnt_bad;
-  logic                       seg_cnt_bad_q;
-  logic        [   SUM_W-1:0] need;
-  logic        [   SUM_W-1:0] need_q;
-  logic        [   SUM_W-1:0] seg_sum;
-  nand_op_e                   nop;
+  logic                     op_bad_q;
+  logic                     tag_oor_q;
+  logic                     addr_bad_q;
+  logic                     t_bad_q;
+  logic                     mask_bad_q;
+  logic                     sgl_bad_q;
+  logic      [   CNT_W-1:0] nsec_q;
+  logic                     op_bad;
+  logic                     tag_oor;
+  logic                     addr_bad;
+  logic                     t_bad;
+  logic                     mask_bad;
+  logic                     sgl_bad;
+  logic      [   CNT_W-1:0] nsec;
+  logic                     has_data;
+  logic                     has_data_q;
+  logic      [SEGLEN_W-1:0] seg_len       [NSEG];
+  logic      [SEGLEN_W-1:0] seg_len_q     [NSEG];
+  logic                     seg_cross;
+  logic                     seg_cross_q;
+  logic                     seg_cnt_bad;
+  logic                     seg_cnt_bad_q;
+  logic      [   SUM_W-1:0] need;
+  logic      [   SUM_W-1:0] need_q;
+  logic      [   SUM_W-1:0] seg_sum;
+  nand_op_e                 nop;
 
   // Decision
-  logic        [         7:0] dec_status;
-  logic                       tag_busy;
-  logic                       dec_fire;
-  logic                       dec_ok;
+  logic      [         7:0] dec_status;
+  logic                     tag_busy;
+  logic                     dec_fire;
+  logic                     dec_ok;
 
-  // Program issue
-  logic        [ FRAME_W-1:0] frame_q;
-  logic        [     SEC_W:0] sec_q;
-  logic        [   CNT_W-1:0] issued_q;
-  logic                       issue_fire;
-  logic                       issue_end;
-  logic                       cmd_stop;
+  // Program parking
+  logic                     prog_pend_q;
+  fe_pjob_t                 prog_q;
+  logic                     prog_free;
 
   // Output registers
-  logic                       evt_valid_q;
-  fe_evt_t                    evt_q;
-  logic                       cpl_valid_q;
-  cpl_t                       cpl_q;
-  logic                       h2b_valid_q;
-  dma_rd_req_t                h2b_q;
-  logic                       evt_free;
-  logic                       cpl_free;
-  logic                       h2b_free;
+  logic                     evt_valid_q;
+  fe_evt_t                  evt_q;
+  logic                     cpl_valid_q;
+  cpl_t                     cpl_q;
+  logic                     evt_free;
+  logic                     cpl_free;
 
   assign desc = d_q.desc;
 
@@ -292,8 +274,10 @@ module idn_fe_ctrl #(
   assign dec_ok       = (dec_status == ST_SUCCESS);
   assign evt_free     = !evt_valid_q || evt_ready_i;
   assign cpl_free     = !cpl_valid_q || cpl_ready_i;
-  assign h2b_free     = !h2b_valid_q || h2b_ready_i;
-  assign dec_fire     = (state_q == S_DECIDE) && (dec_ok ? evt_free : cpl_free);
+  // A program is decided only while the issue unit can park it; until its EVT_INIT
+  // leaves, no other descriptor is decided, so that room stays.
+  assign prog_free    = (nop != NOP_PROGRAM) || prog_room_i;
+  assign dec_fire     = (state_q == S_DECIDE) && (dec_ok ? (evt_free && prog_free) : cpl_free);
 
   assign accept_o     = dec_fire && dec_ok;
   assign accept_tag_o = TAG_W'(desc.tag);
@@ -316,32 +300,29 @@ module idn_fe_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Program issue (S_ALLOC, S_ISSUE)
+  // Program parking: the program is handed over in the cycle its EVT_INIT leaves.
   // ---------------------------------------------------------------------------------------
-  assign cmd_stop = stop_i[TAG_W'(desc.tag)];
-  assign issue_end = (sec_q == (SEC_W + 1)'(PS)) || cmd_stop;
-  assign issue_fire = (state_q == S_ISSUE) && h2b_free && !issue_end;
-  // EVT_INIT must have entered the tag table's queue before any data job starts.
-  assign alloc_req_o = (state_q == S_ALLOC) && !evt_valid_q;
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_req_o && alloc_gnt_i) begin
-      frame_q <= alloc_frame_i;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sec_q    <= '0;
-      issued_q <= '0;
-    end else if (state_q == S_ALLOC) begin
-      sec_q    <= '0;
-      issued_q <= '0;
-    end else if (issue_fire) begin
-      sec_q    <= sec_q + 1'b1;
-      issued_q <= issued_q + 1'b1;
+      prog_pend_q <= 1'b0;
+    end else if (dec_fire && dec_ok) begin
+      prog_pend_q <= (nop == NOP_PROGRAM);
+    end else if (evt_valid_q && evt_ready_i) begin
+      prog_pend_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_fire && dec_ok && (nop == NOP_PROGRAM)) begin
+      prog_q.tag  <= TAG_W'(desc.tag);
+      prog_q.ring <= d_q.ring;
+      prog_q.raw  <= desc.raw;
+      prog_q.sg   <= desc.seg;
+    end
+  end
+
+  assign prog_valid_o = prog_pend_q && evt_valid_q && evt_ready_i;
+  assign prog_o       = prog_q;
 
   // ---------------------------------------------------------------------------------------
   // State machine
@@ -362,21 +343,6 @@ module idn_fe_ctrl #(
       end
       S_DECIDE: begin
         if (dec_fire) begin
-          state_d = (dec_ok && (nop == NOP_PROGRAM)) ? S_ALLOC : S_IDLE;
-        end
-      end
-      S_ALLOC: begin
-        if (alloc_gnt_i && alloc_req_o) begin
-          state_d = S_ISSUE;
-        end
-      end
-      S_ISSUE: begin
-        if (issue_end) begin
-          state_d = S_POST;
-        end
-      end
-      S_POST: begin
-        if (evt_free) begin
           state_d = S_IDLE;
         end
       end
@@ -409,9 +375,8 @@ module idn_fe_ctrl #(
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
       cpl_valid_q <= 1'b0;
-      h2b_valid_q <= 1'b0;
     end else begin
-      if ((dec_fire && dec_ok) || ((state_q == S_POST) && evt_free)) begin
+      if (dec_fire && dec_ok) begin
         evt_valid_q <= 1'b1;
       end else if (evt_ready_i) begin
         evt_valid_q <= 1'b0;
@@ -420,11 +385,6 @@ module idn_fe_ctrl #(
         cpl_valid_q <= 1'b1;
       end else if (cpl_ready_i) begin
         cpl_valid_q <= 1'b0;
-      end
-      if (issue_fire) begin
-        h2b_valid_q <= 1'b1;
-      end else if (h2b_ready_i) begin
-        h2b_valid_q <= 1'b0;
       end
     end
   end
@@ -436,12 +396,6 @@ module idn_fe_ctrl #(
       evt_q.tag   <= TAG_W'(desc.tag);
       // Erase and reset expect no sector result, whatever their descriptor's mask holds.
       evt_q.count <= (nop == NOP_PROGRAM) ? CNT_W'(PS) : (has_data ? nsec_q : '0);
-    end else if ((state_q == S_POST) && evt_free) begin
-      evt_q       <= '0;
-      evt_q.kind  <= EVT_ISSUED;
-      evt_q.tag   <= TAG_W'(desc.tag);
-      evt_q.count <= issued_q;
-      evt_q.frame <= frame_q;
     end
   end
 
@@ -455,28 +409,11 @@ module idn_fe_ctrl #(
     end
   end
 
-  // Sector k of a program sits at scatter offset k * sector granules (mask is full).
-  always_ff @(posedge clk_i) begin
-    if (issue_fire) begin
-      h2b_q <= '0;
-      h2b_q.kind <= DMA_H2B;
-      h2b_q.tag <= TAG_W'(desc.tag);
-      h2b_q.ring <= d_q.ring;
-      h2b_q.slot <= SLOT_W'({frame_q, SEC_W'(sec_q)});
-      h2b_q.sg <= desc.seg;
-      h2b_q.sg_off <= desc.raw ? SGOFF_W'(SEC_W'(sec_q) * SLOT_GRAN) :
-                                 SGOFF_W'(SEC_W'(sec_q) * SEC_GRAN);
-      h2b_q.len <= desc.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
-    end
-  end
-
   assign evt_valid_o = evt_valid_q;
   assign evt_o       = evt_q;
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o       = cpl_q;
-  assign h2b_valid_o = h2b_valid_q;
-  assign h2b_o       = h2b_q;
-  assign idle_o      = (state_q == S_IDLE) && !evt_valid_q && !cpl_valid_q && !h2b_valid_q;
+  assign idle_o      = (state_q == S_IDLE) && !evt_valid_q && !cpl_valid_q;
 
   // Reserved descriptor bits.
   logic unused_rsvd;
@@ -494,16 +431,10 @@ module idn_fe_ctrl #(
   assert property (@(posedge clk_i) (cpl_valid_o && !cpl_ready_i) |=> (cpl_valid_o && $stable(
       cpl_o
   )));
-  assert_h2b_valid_held :
-  assert property (@(posedge clk_i) (h2b_valid_o && !h2b_ready_i) |=> (h2b_valid_o && $stable(
-      h2b_o
-  )));
+  assert_program_parked_with_room :
+  assert property (@(posedge clk_i) prog_valid_o |-> prog_room_i);
   assert_accepted_tag_was_free :
   assert property (@(posedge clk_i) accept_o |-> !busy_i[accept_tag_o]);
-  assert_alloc_grant_only_when_requested :
-  assert property (@(posedge clk_i) alloc_gnt_i |-> alloc_req_o);
-  assert_program_issues_at_most_a_page :
-  assert property (@(posedge clk_i) issue_fire |-> (sec_q < (SEC_W + 1)'(PS)));
 `endif
 
 endmodule

@@ -217,7 +217,7 @@ module idn_fe_flow #(
         np_ev.sec_left    = pr.sec_left - (CNT_W'(PS) - evt.count);
         np_ev.issue_open  = 1'b0;
         np_ev.frame       = evt.frame;
-        np_ev.frame_valid = 1'b1;
+        np_ev.frame_valid = evt.frame_valid;
       end
       EVT_H2B: begin
         // The copy count may go below zero until EVT_ISSUED adds the jobs issued.

@@ -136,11 +136,21 @@ module idn_frontend #(
   logic                                         h2b_ready;
   dma_rd_req_t                                  h2b_req;
   logic                                         ctrl_idle;
+  logic                                         init_evt_valid;
+  logic                                         init_evt_ready;
+  fe_evt_t                                      init_evt;
+  logic                                         pjob_valid;
+  fe_pjob_t                                     pjob;
+  logic                                         pjob_room;
+  logic                                         issued_evt_valid;
+  logic                                         issued_evt_ready;
+  fe_evt_t                                      issued_evt;
+  logic                                         prog_idle;
 
   // Tag table
   logic        [                      NSRC-1:0] src_valid;
   logic        [                      NSRC-1:0] src_ready;
-  fe_evt_t                                      src_evt         [NSRC];
+  fe_evt_t                                      src_evt          [NSRC];
   logic        [             NUM_EVT_KINDS-1:0] room;
   logic                                         upd_valid;
   fe_evt_t                                      upd_evt;
@@ -236,11 +246,11 @@ module idn_frontend #(
   // Validation and dispatch
   // ---------------------------------------------------------------------------------------
   idn_fe_ctrl #(
-      .CFG         (CFG),
-      .dma_rd_req_t(dma_rd_req_t),
-      .fe_stage_t  (fe_stage_t),
-      .fe_evt_t    (fe_evt_t),
-      .fe_static_t (fe_static_t)
+      .CFG        (CFG),
+      .fe_stage_t (fe_stage_t),
+      .fe_evt_t   (fe_evt_t),
+      .fe_static_t(fe_static_t),
+      .fe_pjob_t  (fe_pjob_t)
   ) u_ctrl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -248,23 +258,75 @@ module idn_frontend #(
       .stage_ready_o  (stage_ready),
       .stage_i        (stage),
       .busy_i         (busy),
-      .stop_i         (stop),
       .accept_o       (accept),
       .accept_tag_o   (accept_tag),
       .accept_static_o(accept_static),
-      .evt_valid_o    (ctrl_evt_valid),
-      .evt_ready_i    (ctrl_evt_ready),
-      .evt_o          (ctrl_evt),
+      .evt_valid_o    (init_evt_valid),
+      .evt_ready_i    (init_evt_ready),
+      .evt_o          (init_evt),
       .cpl_valid_o    (bad_cpl_valid),
       .cpl_ready_i    (bad_cpl_ready),
       .cpl_o          (bad_cpl),
-      .h2b_valid_o    (h2b_valid),
-      .h2b_ready_i    (h2b_ready),
-      .h2b_o          (h2b_req),
-      .alloc_req_o    (alloc_req_o),
-      .alloc_gnt_i    (alloc_gnt_i),
-      .alloc_frame_i  (alloc_frame_i),
+      .prog_valid_o   (pjob_valid),
+      .prog_o         (pjob),
+      .prog_room_i    (pjob_room),
       .idle_o         (ctrl_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Program data issue: parked programs, frame allocation, host-to-buffer jobs
+  // ---------------------------------------------------------------------------------------
+  idn_fe_prog #(
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .fe_evt_t    (fe_evt_t),
+      .fe_pjob_t   (fe_pjob_t)
+  ) u_prog (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (pjob_valid),
+      .push_i       (pjob),
+      .push_room_o  (pjob_room),
+      .stop_i       (stop),
+      .evt_valid_o  (issued_evt_valid),
+      .evt_ready_i  (issued_evt_ready),
+      .evt_o        (issued_evt),
+      .h2b_valid_o  (h2b_valid),
+      .h2b_ready_i  (h2b_ready),
+      .h2b_o        (h2b_req),
+      .alloc_req_o  (alloc_req_o),
+      .alloc_gnt_i  (alloc_gnt_i),
+      .alloc_frame_i(alloc_frame_i),
+      .idle_o       (prog_idle)
+  );
+
+  // Control events into the tag table: EVT_INIT of the control unit and EVT_ISSUED of
+  // the program issue unit share the control source queue. A program's EVT_ISSUED follows
+  // its EVT_INIT, which had entered that queue before the program was parked.
+  logic    [1:0] cev_valid;
+  logic    [1:0] cev_ready;
+  fe_evt_t       cev       [2];
+  logic          cev_idx;
+
+  assign cev_valid        = {issued_evt_valid, init_evt_valid};
+  assign cev[0]           = init_evt;
+  assign cev[1]           = issued_evt;
+  assign init_evt_ready   = cev_ready[0];
+  assign issued_evt_ready = cev_ready[1];
+
+  idn_stream_arb #(
+      .T(fe_evt_t),
+      .N(2)
+  ) u_cev_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cev_valid),
+      .in_ready_o (cev_ready),
+      .in_data_i  (cev),
+      .out_valid_o(ctrl_evt_valid),
+      .out_ready_i(ctrl_evt_ready),
+      .out_data_o (ctrl_evt),
+      .out_idx_o  (cev_idx)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -580,7 +642,7 @@ module idn_frontend #(
     if (!rst_ni) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= (busy == '0) && fetch_idle && ctrl_idle && flow_idle && cpl_idle &&
+      idle_q <= (busy == '0) && fetch_idle && ctrl_idle && prog_idle && flow_idle && cpl_idle &&
                 !dma_rd_req_valid_o && !dma_wr_req_valid_o && !sched_cmd_valid_o;
     end
   end
@@ -633,6 +695,8 @@ module idn_frontend #(
   assert property (@(posedge clk_i) (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(
       free_frame_o
   )));
+  assert_cev_merge_from_valid_source :
+  assert property (@(posedge clk_i) ctrl_evt_valid |-> cev_valid[cev_idx]);
   assert_cpl_merge_from_valid_source :
   assert property (@(posedge clk_i) cpl_in_valid |-> cpl_src_valid[cpl_arb_idx]);
   assert_rd_merge_from_valid_source :
