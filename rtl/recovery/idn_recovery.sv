@@ -125,9 +125,15 @@ module idn_recovery #(
     (decide_i && retry_o) |-> ((retry_mask_o & ~stat_i.mask) == '0));
   assert_no_retry_after_stop :
   assert property (@(posedge clk_i) (decide_i && stop_o) |-> !retry_o);
-  assert_aborted_not_late :
+  // The die ran a command whose NAND completion is OK or FAIL: never reported ABORTED.
+  assert_executed_never_aborted :
   assert property (@(posedge clk_i)
-    (decide_i && !retry_o && (status_o == ST_ABORTED)) |-> !(abort_i && abort_late_o && !prog_i.late));
+    (decide_i && !retry_o && prog_i.done_seen &&
+     ((prog_i.nst == NST_OK) || (prog_i.nst == NST_FAIL))) |-> (status_o != ST_ABORTED));
+  assert_abort_reported_once :
+  assert property (@(posedge clk_i)
+    (decide_i && !retry_o && abort_i) |-> ((status_o == ST_ABORTED) != abort_late_o) ||
+    prog_i.late || prog_i.axi_err);
 `endif
 
 endmodule
