@@ -111,10 +111,13 @@ These shared fields are fixed here so that the units that produce and consume th
 * ``desc_t.retry_first`` (descriptor dword 2, bits 23:20): read-retry table entry of the
   first retry; retry ``k`` uses entry ``(retry_first + k - 1) mod 16`` and carries
   ``sched_cmd_t.retry_idx`` = entry + 1.
-* ``idn_fe_status_t.abort_miss`` (pulse: an abort named a tag not in flight),
-  ``cpl_frozen`` (level: the completion ring stopped after a completion write failed
-  twice) and ``cpl_err_slot`` (that slot), for ``REG_CPL_ERR`` and the register file's
-  status.
+* Front-end fault reports for the register file (``idn_frontend`` outputs, carried by
+  ``idn_top``): ``abort_miss_o`` (pulse: an abort named a tag not in flight),
+  ``cpl_frozen_o`` (level: the completion ring stopped after a completion write failed
+  twice) and ``cpl_err_slot_o`` (that slot, for ``REG_CPL_ERR``); ``desc_err_valid_o``
+  (pulse per descriptor whose fetch failed) with ``desc_err_ring_o`` and
+  ``desc_err_index_o`` (its ring and index, for ``REG_DESC_ERR``; the register file keeps
+  the first until ``ERR_DESC_AXI`` is cleared).
 * ``nand_status_e``: ``NST_FLUSHED`` ends an operation that a channel reset cut short (its
   die is reset, its frames are returned); ``NST_RST_FAIL`` ends a reset (FFh) whose die did not
   become ready within ``t_rst`` and the operation time-out.
@@ -379,10 +382,17 @@ Front end ``idn_frontend``
   alloc_gnt_i, alloc_frame_i   in
   free_valid_o/ready_i         out   frame release (reads, after the host copy)
   free_frame_o                 out
+  abort_miss_o                 out   abort of a tag not in flight (pulse)
+  cpl_frozen_o                 out   completion ring frozen after a failed write
+  cpl_err_slot_o               out   the completion slot whose write failed
+  desc_err_valid_o             out   a descriptor fetch failed (pulse)
+  desc_err_ring_o, _index_o    out   its ring and index
   ============================ ===== ===================================================
 
   Sub-units: ``idn_fe_fetch`` (weighted round-robin ring fetch with prefetch),
-  ``idn_fe_tagtab`` (tag table), ``idn_fe_ctrl`` (validation and per-command flow),
+  ``idn_fe_tagtab`` (tag table), ``idn_fe_ctrl`` (validation and dispatch),
+  ``idn_fe_prog`` (program frame allocation and host copies), ``idn_fe_flow``
+  (per-command flow),
   ``idn_recovery`` (retry, status failure, time-out and AXI error decisions),
   ``idn_fe_cpl`` (completion writer with phase bit).
 

@@ -214,9 +214,9 @@ Abort by tag (``REG_ABORT``)
   ========================== ==============================================================
   state of the command       what happens, completion
   ========================== ==============================================================
-  not in flight              answered, not stored: the front end pulses ``abort_miss`` in
-                             its status (the register file reports it), nothing else
-                             changes; a later command with the same tag is not aborted
+  not in flight              answered, not stored: the front end pulses ``abort_miss_o``
+                             (for the register file), nothing else changes; a later
+                             command with the same tag is not aborted
   in the front end (program  stops: no further H2B or encode; the frame is released; the
   copy or encode, or queued  scheduler command is never sent (a command waiting in the
   for the scheduler)         front end's scheduler-command queue is dropped at the queue's
@@ -243,15 +243,23 @@ Reset under traffic
 What is built
 -------------
 
-In the front end and the recovery engine (this branch): the status table above
-including ``ST_RESET_FAIL``, ``ST_CHAN_RESET`` and ``ST_BUF_ECC``, ``abort_late``,
-``plane_fail`` copied from the NAND completion, ``retry_first``, frames of an ended read
-held until ``sec_jobs`` results are in, the drop of a stopped command at the scheduler-queue
-output, the answer to an abort of a tag not in flight, completion-write retry and freeze
-with the failing slot, both-domain reset release and registered interrupt lines. The
-channel watchdog and reset, ``sec_jobs`` and the frame in the done, and per-plane 78h
-status are the channel sequencer's; the descriptor-fetch latch of ring and index is the
-fetch unit's; the buffer SECDED is the buffer manager's. Until those units fill the new
-``nand_done_t`` fields they read as zero, and the front end behaves as before for them
-(a read that times out after its data out started releases its frame when the results it
-has seen are in).
+Built in the front end and the recovery engine: the status table above (including
+``ST_RESET_FAIL``, ``ST_CHAN_RESET`` and ``ST_BUF_ECC``), ``abort_late``, ``plane_fail``
+copied from the NAND completion, ``retry_first``, a read's frame held until the
+``sec_jobs`` results of an ended read are in, the drop of a stopped command at the output
+of the scheduler-command queue, aborts of tags not in flight answered (``abort_miss_o`` of
+the front end) and not stored, programs waiting for a frame parked so that validation
+goes on, completion writes retried once and the ring frozen with the failing slot
+(``cpl_frozen_o``, ``cpl_err_slot_o``), the ring and index of each descriptor whose fetch
+failed (``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, one pulse per
+failed descriptor; the register file keeps the first), both-domain reset release and
+registered interrupt lines.
+
+Not built by the front end (other units' parts of this chapter): the channel watchdog and
+channel reset, ``sec_jobs`` and the frame in the NAND completion, and per-plane 78h status
+(channel sequencer); the registers that show them (``REG_DESC_ERR``, ``REG_CPL_ERR`` and
+the abort miss; ``idn_top`` carries the front end's fault reports, unused until the
+register file takes them);
+the buffer SECDED (buffer manager). Until the sequencer fills the new ``nand_done_t``
+fields they read as zero: a read that times out after part of its data came out then
+releases its frame as soon as the results seen so far are in, as before.

@@ -60,6 +60,7 @@ rtl/dma/idn_dma_walk.sv
 rtl/dma/idn_dma_wr.sv
 rtl/frontend/idn_fe_cpl.sv
 rtl/frontend/idn_fe_ctrl.sv
+rtl/frontend/idn_fe_desc_err.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv

@@ -5,18 +5,18 @@ Front end
 host memory, validates them, tracks every command in a tag table of ``num_tags`` entries,
 runs the per-command flows (read, program, erase, reset, abort) and writes completions.
 Its port list is the one of doc/interfaces.rst ("Front end"), plus the fault reports for
-the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``). The recovery
+the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``,
+``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``). The recovery
 decisions are in ``idn_recovery`` (doc/units/recovery.rst); the behaviour under every
 fault is specified in doc/recovery.rst.
 
 Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
-``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``; included by
+``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``, ``fe_pjob_t``; included by
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_fetch.sv``, ``idn_fe_ctrl.sv``,
-``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``, ``idn_fe_cpl.sv``,
-``idn_frontend.sv``. Common
-cells used: ``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``,
+``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``,
+``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common cells used: ``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``,
 ``idn_fifo_sync``, ``idn_ram_2p``.
 
 Block diagram
@@ -68,6 +68,12 @@ Descriptor fetch (``idn_fe_fetch``)
 * A response with SLVERR or DECERR marks its position dropped and pulses
   ``err_set[ERR_DESC_AXI]``; the reader skips it. ``idn_dma_rd`` reports the worst response
   of the job so far, so the descriptors after a failed one in the same job are dropped too.
+* Failed descriptors (``idn_fe_desc_err``): for each fetch job issued, the ring and the
+  index of its first descriptor (request address minus ring base, in descriptors) are
+  kept by job id; each descriptor response counts. A SLVERR or DECERR response pulses
+  ``desc_err_valid_o`` one cycle later with the ring and index of that descriptor (first
+  index plus count; a job never crosses the wrap). The descriptor's tag is not trusted,
+  so it gets no completion.
 * Reported head (``status_o.ring_head``): the entry after the last descriptor that left the
   staging FIFO or was dropped. It trails the fetch pointer, so firmware never overwrites a
   ring entry the block has not finished reading (the DMA reads host memory after the job

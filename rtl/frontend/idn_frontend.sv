@@ -73,7 +73,10 @@ module idn_frontend #(
     // Fault reports for the register file
     output logic                                                         abort_miss_o,
     output logic                                                         cpl_frozen_o,
-    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o
+    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o,
+    output logic                                                         desc_err_valid_o,
+    output logic                        [                           1:0] desc_err_ring_o,
+    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o
 );
 
   import idn_enc_pkg::*;
@@ -240,6 +243,24 @@ module idn_frontend #(
       .ring_head_o  (status_o.ring_head),
       .err_desc_o   (fetch_err),
       .idle_o       (fetch_idle)
+  );
+
+  // Ring and index of a descriptor whose fetch failed (its tag is not known).
+  idn_fe_desc_err #(
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t)
+  ) u_desc_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .regs_i     (regs_i),
+      .req_fire_i (fetch_req_valid && fetch_req_ready),
+      .req_i      (fetch_req),
+      .rsp_fire_i (dma_rd_rsp_valid_i && rd_rsp_is_desc),
+      .rsp_i      (dma_rd_rsp_i),
+      .err_valid_o(desc_err_valid_o),
+      .err_ring_o (desc_err_ring_o),
+      .err_index_o(desc_err_index_o)
   );
 
   // ---------------------------------------------------------------------------------------

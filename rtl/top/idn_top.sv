@@ -254,6 +254,9 @@ module idn_top #(
   logic                            fe_abort_miss;
   logic                            fe_cpl_frozen;
   logic        [RING_IDX_BITS-1:0] fe_cpl_err_slot;
+  logic                            fe_desc_err_valid;
+  logic        [              1:0] fe_desc_err_ring;
+  logic        [RING_IDX_BITS-1:0] fe_desc_err_index;
 
   idn_frontend #(
       .CFG         (CFG),
@@ -305,14 +308,19 @@ module idn_top #(
       .free_frame_o       (free_frame[ALLOC_FE]),
       .abort_miss_o       (fe_abort_miss),
       .cpl_frozen_o       (fe_cpl_frozen),
-      .cpl_err_slot_o     (fe_cpl_err_slot)
+      .cpl_err_slot_o     (fe_cpl_err_slot),
+      .desc_err_valid_o   (fe_desc_err_valid),
+      .desc_err_ring_o    (fe_desc_err_ring),
+      .desc_err_index_o   (fe_desc_err_index)
   );
 
   // Fault reports of the front end for the register file (REG_CPL_ERR: the frozen flag
-  // and the failing slot; the answer to an abort of a tag not in flight). The register
-  // file's inputs for them are not built yet.
+  // and the failing slot; REG_DESC_ERR: ring and index of a failed descriptor fetch; the
+  // answer to an abort of a tag not in flight). The register file's inputs for them are
+  // not built yet.
   logic unused_fe_faults;
-  assign unused_fe_faults = fe_abort_miss ^ fe_cpl_frozen ^ (^fe_cpl_err_slot);
+  assign unused_fe_faults = fe_abort_miss ^ fe_cpl_frozen ^ (^fe_cpl_err_slot) ^
+                            fe_desc_err_valid ^ (^fe_desc_err_ring) ^ (^fe_desc_err_index);
 
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
