@@ -64,6 +64,7 @@ rtl/frontend/idn_fe_desc_err.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv
+rtl/frontend/idn_fe_schedq.sv
 rtl/frontend/idn_fe_tagtab.sv
 rtl/frontend/idn_frontend.sv
 rtl/recovery/idn_recovery.sv

@@ -164,9 +164,8 @@ Pipeline, one event per cycle:
   in round-robin order (``idn_stream_arb``). The event is taken when ``room_i`` of its kind
   is high; both RAMs are read at the event's tag. A control event without room lets the
   response events pass, except H2B responses (they may belong to the program whose
-  ``EVT_INIT`` waits): commands to a die with a full queue back up into the scheduler
-  queue, and the responses that complete the die's dispatched command must still be
-  taken, or the die never dispatches again. A response queue requests the round-robin
+  ``EVT_INIT`` waits): the responses that complete dispatched commands free the frame
+  and completion queues the control event waits for. A response queue requests the round-robin
   arbiter only while its head can be taken (room for its kind, and the rule above): the
   arbiter holds a grant while the request stays high, and an H2B response held without
   encode-queue room would block the codec responses that free the codec for those encodes.
@@ -201,12 +200,11 @@ Hazards and how they are closed:
   it is not forwarded to the scheduler.
 * Queue space: an event is taken only while every action queue it may push has room for
   it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
-  registered signal): the scheduler, frame and completion queues need two free entries
-  for any event, and the scheduler queue two more for a control event (its last two
-  entries are kept for the pushes of response events), the B2H queue one more than a
-  stage-1 sector result may take for a sector result, the encode queue likewise for an
-  H2B response. A push never finds a
-  queue full (asserted).
+  registered signal): the frame and completion queues need two free entries for any
+  event, the B2H queue one more than a stage-1 sector result may take for a sector
+  result, the encode queue likewise for an H2B response. A push never finds a queue full
+  (asserted). Scheduler commands need no space check: the per-die lists hold one command
+  of every tag.
 
 Per-command flows (``idn_fe_flow``)
 -----------------------------------
@@ -254,16 +252,29 @@ Abort and AXI errors
   further B2H, H2B or encode job starts; results still arrive and are counted; the command
   completes once its outstanding jobs and results drain. An abort stops a program still
   in its data copy or encode (its frame is released, ST_ABORTED). A command whose tag is
-  stopped when it reaches the output of the scheduler-command queue is dropped there: it
+  stopped when it is picked from its die's scheduler-command list is dropped there: it
   never reaches the scheduler and an NST_ABORTED completion event for it enters the
   NAND-completion source queue (ahead of the scheduler's completions), so it ends like a
   command the scheduler dropped from a die queue. A command the scheduler has accepted is
   either dropped by the scheduler's own abort search (NST_ABORTED) or executed by the die:
   it then runs to its end (a read's sectors are still copied) and completes with its NAND
-  result and ``abort_late``. The scheduler-command queue is followed by a register slice
+  result and ``abort_late``. The lists are followed by a register slice
   (``idn_stream_reg``), so a command in that slice is sent.
 
-Action queues (``idn_fifo_sync``): scheduler commands 6, B2H jobs 2, encode jobs 2, frame
+Scheduler-command lists (``idn_fe_schedq``)
+  One first-in, first-out list per die, linked through a next-tag table (one entry per
+  tag, flops) with the payload in an ``idn_ram_2p`` at the tag, and a head, tail and
+  non-empty flag per die: a tag has at most one command waiting (a retry is queued only
+  after the previous attempt's NAND completion), so the lists cannot overflow and a push
+  is never refused. Each die has ``die_queue_depth`` credits, one per entry of its
+  scheduler queue; a command leaves only with a credit, which comes back with each NAND
+  completion of the die (also NST_ABORTED from the scheduler) or when the command is
+  dropped. A round-robin arbiter (``idn_rr_arb``) picks among the dies with a command and
+  a credit; the picked payload is read into the output stage (one command per cycle),
+  where a stopped tag is dropped and the others go through the register slice to the
+  scheduler. A die whose scheduler queue is full therefore holds only its own commands.
+
+Action queues (``idn_fifo_sync``): B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
 doc/units/recovery.rst.
 
@@ -331,8 +342,8 @@ What is not built, and known weak points
   same-tag stall.
 * The control unit is one descriptor at a time; a third program waiting for a frame holds
   it (two are parked in the program issue unit).
-* One scheduler-command queue serves all dies: a command for a die whose scheduler queue
-  is full holds the commands behind it (no per-die pending lists).
+* The per-die credits assume the scheduler frees a die-queue entry no later than the
+  die's NAND completion reaches the front end.
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.

@@ -1,7 +1,7 @@
 // idn_fe_flow: the per-command flows, evaluated in stage 1 of the tag table for one event
-// per cycle: the next progress of the tag and the actions the event causes, pushed into
-// one queue per action (scheduler commands, buffer-to-host jobs, encode jobs, frame
-// releases, completions). Read: each good sector result queues its host copy, erased and
+// per cycle: the next progress of the tag and the actions the event causes: a scheduler
+// command (to the per-die lists of idn_fe_schedq, never refused) and one queue per other
+// action (buffer-to-host jobs, encode jobs, frame releases, completions). Read: each good sector result queues its host copy, erased and
 // failed sectors set their mask bits; when the NAND completion, every sector result and
 // every copy are in, the frame is released and idn_recovery decides retry or completion.
 // Program: each finished host-to-buffer job queues its encode job; when all are encoded,
@@ -39,7 +39,6 @@ module idn_fe_flow #(
     output logic                   [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_o,
     // Scheduler commands
     output logic                                                   sched_valid_o,
-    input  logic                                                   sched_ready_i,
     output sched_cmd_t                                             sched_o,
     // Buffer-to-host jobs
     output logic                                                   b2h_valid_o,
@@ -76,11 +75,6 @@ module idn_fe_flow #(
   localparam int unsigned Q_SMALL = 4;  // frames, completions
   localparam int unsigned Q_WIDE = 2;  // B2H jobs (scatter list) and encode jobs
   localparam int unsigned Q_SMALL_W = $clog2(Q_SMALL + 1);
-  // Scheduler commands: the entries above Q_SMALL are kept for the pushes of response
-  // events, so that a full die queue never stops the responses that drain it.
-  localparam int unsigned Q_SCHED_RSV = 2;
-  localparam int unsigned Q_SCHED = Q_SMALL + Q_SCHED_RSV;
-  localparam int unsigned Q_SCHED_W = $clog2(Q_SCHED + 1);
   localparam int unsigned Q_WIDE_W = $clog2(Q_WIDE + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -150,7 +144,6 @@ module idn_fe_flow #(
   codec_job_t                  enc_d;
   cpl_t                        cpl_d;
   logic        [  FRAME_W-1:0] free_d;
-  logic        [Q_SCHED_W-1:0] sched_cnt;
   logic        [ Q_WIDE_W-1:0] b2h_cnt;
   logic        [ Q_WIDE_W-1:0] enc_cnt;
   logic        [Q_SMALL_W-1:0] free_cnt;
@@ -158,11 +151,9 @@ module idn_fe_flow #(
   logic                        s1_codec;
   logic                        s1_h2b;
   logic                        common_room;
-  logic                        ctrl_sched_room;
   logic                        b2h_room;
   logic                        enc_room;
   logic        [         15:0] corrected_q;
-  logic                        sched_in_ready;
   logic                        b2h_in_ready;
   logic                        enc_in_ready;
   logic                        free_in_ready;
@@ -432,26 +423,15 @@ module idn_fe_flow #(
     cpl_d.desc_index      = st.desc_index;
   end
 
-  assign free_d = np_ev.frame;
+  assign free_d        = np_ev.frame;
 
   // ---------------------------------------------------------------------------------------
   // Action queues
   // ---------------------------------------------------------------------------------------
-  idn_fifo_sync #(
-      .T    (sched_cmd_t),
-      .DEPTH(Q_SCHED)
-  ) u_sched_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (live && push_sched),
-      .in_ready_o (sched_in_ready),
-      .in_data_i  (sched_d),
-      .out_valid_o(sched_valid_o),
-      .out_ready_i(sched_ready_i),
-      .out_data_o (sched_o),
-      .count_o    (sched_cnt)
-  );
+  // Scheduler commands go to the per-die lists of idn_fe_schedq, which have room for one
+  // command of every tag: the push is never refused.
+  assign sched_valid_o = live && push_sched;
+  assign sched_o       = sched_d;
 
   idn_fifo_sync #(
       .T    (dma_wr_req_t),
@@ -517,19 +497,13 @@ module idn_fe_flow #(
       .count_o    (cpl_cnt)
   );
 
-  // Space for the event in stage 0: the scheduler, frame and completion queues may be
-  // pushed by any event, the B2H queue only by sector results, the encode queue only by
+  // Space for the event in stage 0: the frame and completion queues may be pushed by any
+  // event, the B2H queue only by sector results, the encode queue only by
   // host-to-buffer responses. The event in stage 1 counts by its kind (a registered
   // signal), not by its actual pushes, to keep this path short.
   assign s1_codec = upd_valid_i && (evt.kind == EVT_CODEC);
   assign s1_h2b = upd_valid_i && (evt.kind == EVT_H2B);
-  // The control unit's events (EVT_INIT, EVT_ISSUED) leave Q_SCHED_RSV scheduler entries
-  // free; response events may use them. Commands to a die whose queue is full wait in the
-  // scheduler queue; the responses that complete that die's dispatched command (its done,
-  // sector results, copies) must still be taken, or the die never dispatches again.
-  assign common_room = (32'(sched_cnt) + 2 <= Q_SCHED) && (32'(free_cnt) + 2 <= Q_SMALL) &&
-                       (32'(cpl_cnt) + 2 <= Q_SMALL);
-  assign ctrl_sched_room = (32'(sched_cnt) + 2 + Q_SCHED_RSV <= Q_SCHED);
+  assign common_room = (32'(free_cnt) + 2 <= Q_SMALL) && (32'(cpl_cnt) + 2 <= Q_SMALL);
   assign b2h_room = (32'(b2h_cnt) + 32'(s1_codec) + 1 <= Q_WIDE);
   assign enc_room = (32'(enc_cnt) + 32'(s1_h2b) + 1 <= Q_WIDE);
 
@@ -537,10 +511,8 @@ module idn_fe_flow #(
     for (int unsigned k = 0; k < NUM_EVT_KINDS; k++) begin
       room_o[k] = common_room;
     end
-    room_o[EVT_INIT]   = common_room && ctrl_sched_room;
-    room_o[EVT_ISSUED] = common_room && ctrl_sched_room;
-    room_o[EVT_CODEC]  = common_room && b2h_room;
-    room_o[EVT_H2B]    = common_room && enc_room;
+    room_o[EVT_CODEC] = common_room && b2h_room;
+    room_o[EVT_H2B]   = common_room && enc_room;
   end
 
   // Corrected bits of this cycle's sector result, registered for the status port.
@@ -555,14 +527,12 @@ module idn_fe_flow #(
   end
 
   assign corrected_bits_o = corrected_q;
-  assign idle_o = !sched_valid_o && !b2h_valid_o && !enc_valid_o && !free_valid_o && !cpl_valid_o;
+  assign idle_o = !b2h_valid_o && !enc_valid_o && !free_valid_o && !cpl_valid_o;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
-  assert_sched_queue_no_overflow :
-  assert property (@(posedge clk_i) (live && push_sched) |-> sched_in_ready);
   assert_b2h_queue_no_overflow :
   assert property (@(posedge clk_i) (live && push_b2h) |-> b2h_in_ready);
   assert_enc_queue_no_overflow :

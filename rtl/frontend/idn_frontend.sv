@@ -170,12 +170,13 @@ module idn_frontend #(
   logic        [                     TAG_W-1:0] abort_tag;
   logic                                         abort_miss;
 
-  // Scheduler commands at the output of the front end's queue
-  logic                                         sq_valid;
-  logic                                         sq_ready;
-  sched_cmd_t                                   sq_cmd;
+  // Scheduler commands into the per-die lists, and the commands dropped there
+  logic                                         sq_push_valid;
+  sched_cmd_t                                   sq_push;
   logic                                         sq_drop;
-  logic                                         sq_pass_ready;
+  logic                                         sq_drop_ready;
+  logic        [                     TAG_W-1:0] sq_drop_tag;
+  logic                                         sq_idle;
 
   // Flow
   logic                                         b2h_valid;
@@ -378,7 +379,7 @@ module idn_frontend #(
     // dropped from a die queue: an NST_ABORTED completion with no sector results.
     src_evt[SRC_DONE].kind       = EVT_DONE;
     if (sq_drop) begin
-      src_evt[SRC_DONE].tag  = sq_cmd.tag;
+      src_evt[SRC_DONE].tag  = sq_drop_tag;
       src_evt[SRC_DONE].code = 3'(NST_ABORTED);
     end else begin
       src_evt[SRC_DONE].tag         = nand_done_i.tag;
@@ -475,9 +476,8 @@ module idn_frontend #(
       .upd_release_o   (upd_release),
       .upd_axi_err_o   (upd_axi_err),
       .room_o          (room),
-      .sched_valid_o   (sq_valid),
-      .sched_ready_i   (sq_ready),
-      .sched_o         (sq_cmd),
+      .sched_valid_o   (sq_push_valid),
+      .sched_o         (sq_push),
       .b2h_valid_o     (b2h_valid),
       .b2h_ready_i     (b2h_ready),
       .b2h_o           (b2h_req),
@@ -495,27 +495,34 @@ module idn_frontend #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Scheduler commands: a stopped command (aborted, or its tag hit an AXI error) is
-  // dropped at the queue output and never reaches the scheduler; it waits for room in
-  // the NAND-completion source queue, where its NST_ABORTED event takes precedence over
-  // a completion from the scheduler. A command already in the output register is sent;
-  // the scheduler's own abort search covers it.
+  // Scheduler commands: one list per die, so a die with a full scheduler queue holds only
+  // its own commands. A command whose tag is stopped (aborted, or its tag hit an AXI
+  // error) when it is picked is dropped there and never reaches the scheduler; its
+  // NST_ABORTED event enters the NAND-completion source queue (ahead of the scheduler's
+  // completions), so it ends like a command the scheduler dropped from a die queue. A
+  // command already in the output register is sent; the scheduler's own abort search
+  // covers it. A die's credit returns with each NAND completion of that die.
   // ---------------------------------------------------------------------------------------
-  assign sq_drop  = sq_valid && stop[sq_cmd.tag];
-  assign sq_ready = sq_drop ? src_ready[SRC_DONE] : sq_pass_ready;
+  assign sq_drop_ready = src_ready[SRC_DONE];
 
-  idn_stream_reg #(
-      .T(sched_cmd_t)
-  ) u_sched_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sq_valid && !sq_drop),
-      .in_ready_o (sq_pass_ready),
-      .in_data_i  (sq_cmd),
-      .out_valid_o(sched_cmd_valid_o),
-      .out_ready_i(sched_cmd_ready_i),
-      .out_data_o (sched_cmd_o)
+  idn_fe_schedq #(
+      .CFG        (CFG),
+      .sched_cmd_t(sched_cmd_t)
+  ) u_schedq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(sq_push_valid),
+      .push_i      (sq_push),
+      .stop_i      (stop),
+      .out_valid_o (sched_cmd_valid_o),
+      .out_ready_i (sched_cmd_ready_i),
+      .out_o       (sched_cmd_o),
+      .drop_valid_o(sq_drop),
+      .drop_ready_i(sq_drop_ready),
+      .drop_tag_o  (sq_drop_tag),
+      .done_valid_i(nand_done_valid_i && nand_done_ready_o),
+      .done_die_i  (nand_done_i.die),
+      .idle_o      (sq_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -664,7 +671,7 @@ module idn_frontend #(
       idle_q <= 1'b1;
     end else begin
       idle_q <= (busy == '0) && fetch_idle && ctrl_idle && prog_idle && flow_idle && cpl_idle &&
-                !dma_rd_req_valid_o && !dma_wr_req_valid_o && !sched_cmd_valid_o;
+                !dma_rd_req_valid_o && !dma_wr_req_valid_o && sq_idle;
     end
   end
 
@@ -681,7 +688,7 @@ module idn_frontend #(
   // NAND completion and codec result fields the front end does not need (the tag table
   // holds die and operation; the sector is the low part of the slot).
   logic unused_inputs;
-  assign unused_inputs = ^{nand_done_i.die, nand_done_i.op, nand_done_i.sr,
+  assign unused_inputs = ^{nand_done_i.op, nand_done_i.sr,
                            nand_done_i.retry_idx, codec_rsp_i.sector};
 
 `ifndef SYNTHESIS
@@ -752,7 +759,7 @@ module idn_frontend #(
   assert_sched_cmd_of_busy_tag :
   assert property (@(posedge clk_i) sched_cmd_valid_o |-> busy[sched_cmd_o.tag]);
   assert_dropped_cmd_of_busy_tag :
-  assert property (@(posedge clk_i) sq_drop |-> busy[sq_cmd.tag]);
+  assert property (@(posedge clk_i) sq_drop |-> busy[sq_drop_tag]);
   assert_descriptor_responses_accepted :
   assert property (@(posedge clk_i) (dma_rd_rsp_valid_i && rd_rsp_is_desc) |-> dma_rd_rsp_ready_o);
 `endif

@@ -1,0 +1,258 @@
+// idn_fe_schedq: scheduler commands waiting in the front end, one list per die, so that a
+// die whose scheduler queue is full never holds the commands of other dies. A tag has at
+// most one command waiting (a retry is queued only after the previous attempt's NAND
+// completion), so the lists are linked through a next-tag table indexed by tag and never
+// overflow: the payload sits in a RAM at its tag, each die has a head, a tail and a
+// non-empty flag. Each die has die_queue_depth credits, one per scheduler queue entry: a
+// command leaves only with a credit, which returns with the command's NAND completion
+// (done_valid_i, die) or when the command is dropped. A round-robin arbiter picks among
+// the dies with a command and a credit; lists are first in, first out, so commands of
+// one die keep their order. The picked command's payload is read from the RAM into the
+// output stage; a command whose tag is stopped (abort or AXI error) by then is dropped
+// there (drop_valid_o, tag) instead of being sent.
+// Latency: push to out_valid_o two cycles at best. Throughput: one command per cycle.
+// Handshakes: push_valid_i is a one-cycle event (always taken); out and drop are
+// valid/ready from the output stage; done_valid_i is a one-cycle event.
+module idn_fe_schedq #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   sched_cmd_t = logic,
+    localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned           DIE_W       = idn_cfg_pkg::die_bits(CFG)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Commands in
+    input  logic                          push_valid_i,
+    input  sched_cmd_t                    push_i,
+    // Tag state
+    input  logic       [CFG.num_tags-1:0] stop_i,
+    // Commands to the scheduler
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output sched_cmd_t                    out_o,
+    // Commands dropped because their tag was stopped
+    output logic                          drop_valid_o,
+    input  logic                          drop_ready_i,
+    output logic       [       TAG_W-1:0] drop_tag_o,
+    // NAND completions taken from the scheduler: the die's credit returns
+    input  logic                          done_valid_i,
+    input  logic       [       DIE_W-1:0] done_die_i,
+    // Status
+    output logic                          idle_o
+);
+
+  localparam int unsigned NT = CFG.num_tags;
+  localparam int unsigned ND = idn_cfg_pkg::num_dies(CFG);
+  localparam int unsigned CRED = CFG.die_queue_depth;
+  localparam int unsigned CRED_W = $clog2(CRED + 1);
+  localparam int unsigned DIDX_W = (ND <= 2) ? 1 : $clog2(ND);
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_fe_schedq: invalid configuration");
+  end
+  if ($bits(sched_cmd_t) <= 1) begin : gen_cmd_check
+    $error("idn_fe_schedq: sched_cmd_t not overridden");
+  end
+  if ((1 << DIE_W) < ND) begin : gen_die_check
+    $error("idn_fe_schedq: the die field cannot name every die");
+  end
+  if (CRED < 1) begin : gen_cred_check
+    $error("idn_fe_schedq: a die needs at least one scheduler queue entry");
+  end
+
+  // Lists
+  logic       [ TAG_W-1:0] next_q     [NT];
+  logic       [ TAG_W-1:0] head_q     [ND];
+  logic       [ TAG_W-1:0] tail_q     [ND];
+  logic       [    ND-1:0] nonempty_q;
+  logic       [CRED_W-1:0] credit_q   [ND];
+
+  logic       [ DIE_W-1:0] push_die;
+  logic       [    ND-1:0] pop_req;
+  logic       [    ND-1:0] pop_gnt;
+  logic       [DIDX_W-1:0] pop_idx;
+  logic                    pop_any;
+  logic                    pop;
+  logic       [ TAG_W-1:0] pop_tag;
+  logic       [    ND-1:0] pop_sel;
+
+  // Output stage: the RAM read register holds the picked command.
+  logic                    s1_valid_q;
+  sched_cmd_t              s1_cmd;
+  logic                    s1_drop;
+  logic                    s1_leave;
+  logic                    pass_valid;
+  logic                    pass_ready;
+  logic                    drop_fire;
+  logic       [ DIE_W-1:0] drop_die;
+
+  assign push_die = push_i.die;
+
+  // ---------------------------------------------------------------------------------------
+  // Pick: a die with a command and a credit, when the output stage is free next cycle.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_pop_req
+    for (int unsigned d = 0; d < ND; d++) begin
+      pop_req[d] = nonempty_q[d] && (credit_q[d] != '0);
+    end
+  end
+
+  assign s1_leave = s1_valid_q && (s1_drop ? drop_ready_i : pass_ready);
+  assign pop      = pop_any && (!s1_valid_q || s1_leave);
+
+  idn_rr_arb #(
+      .N(ND)
+  ) u_pop_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (pop_req),
+      .ack_i  (pop),
+      .gnt_o  (pop_gnt),
+      .idx_o  (pop_idx),
+      .valid_o(pop_any)
+  );
+
+  assign pop_sel = pop ? pop_gnt : '0;
+
+  // Head of the granted die, as an AND-OR select over the one-hot grant.
+  always_comb begin : proc_pop_tag
+    pop_tag = '0;
+    for (int unsigned d = 0; d < ND; d++) begin
+      pop_tag = pop_tag | ({TAG_W{pop_gnt[d]}} & head_q[d]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Lists: push at the tail, pop at the head. A push and a pop of the same die in one
+  // cycle with a single entry make the pushed command the only one.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      for (int unsigned d = 0; d < ND; d++) begin
+        head_q[d] <= '0;
+        tail_q[d] <= '0;
+      end
+    end else begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        if (push_valid_i && (push_die == DIE_W'(d))) begin
+          tail_q[d] <= push_i.tag;
+          if (!nonempty_q[d] || (pop_sel[d] && (head_q[d] == tail_q[d]))) begin
+            head_q[d] <= push_i.tag;
+          end else if (pop_sel[d]) begin
+            head_q[d] <= next_q[head_q[d]];
+          end
+          nonempty_q[d] <= 1'b1;
+        end else if (pop_sel[d]) begin
+          head_q[d] <= next_q[head_q[d]];
+          if (head_q[d] == tail_q[d]) begin
+            nonempty_q[d] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Next-tag links: written when a command joins a non-empty list (datapath, no reset;
+  // a link is read only after it was written).
+  always_ff @(posedge clk_i) begin
+    for (int unsigned d = 0; d < ND; d++) begin
+      if (push_valid_i && (push_die == DIE_W'(d)) && nonempty_q[d] &&
+          !(pop_sel[d] && (head_q[d] == tail_q[d]))) begin
+        next_q[tail_q[d]] <= push_i.tag;
+      end
+    end
+  end
+
+  // Credits: one per scheduler queue entry of the die.
+  assign drop_fire = s1_valid_q && s1_drop && drop_ready_i;
+  assign drop_die  = s1_cmd.die;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        credit_q[d] <= CRED_W'(CRED);
+      end
+    end else begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        credit_q[d] <= credit_q[d] - CRED_W'(pop_sel[d]) +
+                       CRED_W'(done_valid_i && (done_die_i == DIE_W'(d))) +
+                       CRED_W'(drop_fire && (drop_die == DIE_W'(d)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Payload RAM and output stage
+  // ---------------------------------------------------------------------------------------
+  idn_ram_2p #(
+      .DEPTH(NT),
+      .WIDTH($bits(sched_cmd_t))
+  ) u_cmd_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(push_i.tag),
+      .wr_data_i(push_i),
+      .rd_en_i  (pop),
+      .rd_addr_i(pop_tag),
+      .rd_data_o(s1_cmd)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (pop) begin
+      s1_valid_q <= 1'b1;
+    end else if (s1_leave) begin
+      s1_valid_q <= 1'b0;
+    end
+  end
+
+  assign s1_drop    = stop_i[s1_cmd.tag];
+  assign pass_valid = s1_valid_q && !s1_drop;
+
+  // Register slice to the scheduler: the payload holds while valid.
+  idn_stream_reg #(
+      .T(sched_cmd_t)
+  ) u_out_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pass_valid),
+      .in_ready_o (pass_ready),
+      .in_data_i  (s1_cmd),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o)
+  );
+
+  assign drop_valid_o = s1_valid_q && s1_drop;
+  assign drop_tag_o   = s1_cmd.tag;
+  assign idle_o       = (nonempty_q == '0) && !s1_valid_q && !out_valid_o;
+
+  // The index output of the arbiter is not needed: the grant is one-hot.
+  logic unused_idx;
+  assign unused_idx = ^pop_idx;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+
+  // Handshakes, queue bounds and invariants
+  assert_pop_grant_onehot :
+  assert property (@(posedge clk_i) $onehot0(pop_gnt));
+  assert_pop_only_with_credit :
+  assert property (@(posedge clk_i) pop |-> pop_req[pop_idx]);
+  assert_push_die_in_range :
+  assert property (@(posedge clk_i) push_valid_i |-> (32'(push_die) < ND));
+  assert_credit_never_above_depth :
+  assert property (@(posedge clk_i)
+    done_valid_i |-> (32'(credit_q[done_die_i]) < CRED) || pop_sel[done_die_i]);
+  assert_out_held :
+  assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(
+      out_o
+  )));
+  assert_drop_held :
+  assert property (@(posedge clk_i) (drop_valid_o && !drop_ready_i) |=> drop_valid_o);
+`endif
+
+endmodule
