@@ -219,8 +219,8 @@ Abort by tag (``REG_ABORT``)
                              command with the same tag is not aborted
   in the front end (program  stops: no further H2B or encode; the frame is released; the
   copy or encode, or queued  scheduler command is never sent (a command waiting in the
-  for the scheduler)         front end's scheduler-command queue is dropped at the queue's
-                             output); ``ST_ABORTED``
+  for the scheduler)         front end's per-die scheduler-command lists is dropped when
+                             it is picked); ``ST_ABORTED``
   queued at a die            the die scheduler removes it and answers ``NST_ABORTED``
                              (backpressured, never lost); a program's frame is released
                              by the front end; ``ST_ABORTED``
@@ -246,14 +246,15 @@ What is built
 Built in the front end and the recovery engine: the status table above (including
 ``ST_RESET_FAIL``, ``ST_CHAN_RESET`` and ``ST_BUF_ECC``), ``abort_late``, ``plane_fail``
 copied from the NAND completion, ``retry_first``, a read's frame held until the
-``sec_jobs`` results of an ended read are in, the drop of a stopped command at the output
-of the scheduler-command queue, aborts of tags not in flight answered (``abort_miss_o`` of
-the front end) and not stored, programs waiting for a frame parked so that validation
-goes on, completion writes retried once and the ring frozen with the failing slot
-(``cpl_frozen_o``, ``cpl_err_slot_o``), the ring and index of each descriptor whose fetch
-failed (``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, one pulse per
-failed descriptor; the register file keeps the first), both-domain reset release and
-registered interrupt lines.
+``sec_jobs`` results of an ended read are in, per-die scheduler-command lists with credits
+(a die with a full scheduler queue holds only its own commands) and the drop of a stopped
+command when it is picked from them, aborts of tags not in flight answered
+(``abort_miss_o`` of the front end) and not stored, programs waiting for a frame parked so
+that validation goes on, completion writes retried once and the ring frozen with the
+failing slot (``cpl_frozen_o``, ``cpl_err_slot_o``), the ring and index of each descriptor
+whose fetch failed (``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, one
+pulse per failed descriptor; the register file keeps the first), both-domain reset release
+and registered interrupt lines.
 
 Not built by the front end (other units' parts of this chapter): the channel watchdog and
 channel reset, ``sec_jobs`` and the frame in the NAND completion, and per-plane 78h status

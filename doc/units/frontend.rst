@@ -16,8 +16,9 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_fetch.sv``, ``idn_fe_ctrl.sv``,
 ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``,
-``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common cells used: ``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``,
-``idn_fifo_sync``, ``idn_ram_2p``.
+``idn_fe_schedq.sv``, ``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common cells used:
+``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``, ``idn_fifo_sync``,
+``idn_ram_2p``.
 
 Block diagram
 -------------
@@ -371,3 +372,12 @@ and frame releases against the bench's own model, also from random initial state
 (``--x-initial unique``, 3 seeds boot, 2 datacenter). Not run: any bench with the real DMA,
 scheduler, sequencer or codec; throughput measurement; reset under traffic.
 These benches are not the committed tests; the committed tests come from doc/.
+
+The fault-containment changes (statuses of doc/recovery.rst, late aborts, read frames of
+ended reads, per-die scheduler-command lists, program issue unit, completion-write retry
+and freeze, failed-descriptor reports) were run in the committed top-level tests of the
+boot configuration (``make test-top-boot``, seeds 1 and 2) and linted (``make lint``) and
+elaborated (``make elab-boot``); no bench of the front end's own was run for them, and
+the completion-write retry that succeeds on its second try, the freeze with writes of
+later slots in flight, and a read ended early with decode jobs outstanding are not
+reached by any committed test.

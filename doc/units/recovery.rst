@@ -45,9 +45,9 @@ Stop
   ``NST_ABORTED``, ``NST_FLUSHED``). While stopped, the front end starts no B2H, H2B or
   encode job for the command; the command completes when its outstanding jobs, sector
   results and NAND completion have drained. An abort after the scheduler command was
-  queued does not stop the data: the command is either dropped before the die (at the
-  front end's queue output or from a die queue, ``NST_ABORTED``) or executed by the die
-  and reported with its NAND result.
+  queued does not stop the data: the command is either dropped before the die (from the
+  front end's scheduler-command lists or from a die queue, ``NST_ABORTED``) or executed
+  by the die and reported with its NAND result.
 
 Read retry
   Asked once per read whose NAND completion, sector results and copies have all drained.
@@ -67,7 +67,7 @@ Completion status (first match)
   ST_AXI_ERROR        an AXI error on a data job of the command (also during a retry)
   ST_ABORTED          the die never executed it: aborted before its scheduler command was
                       queued, or NST_ABORTED on the first attempt (dropped at the front
-                      end's queue output or from a die queue)
+                      end's scheduler-command lists or from a die queue)
   ST_RESET_FAIL       reset command with any status but NST_OK (NST_RST_FAIL, NST_FAIL,
                       NST_TIMEOUT)
   ST_TIMEOUT          NST_TIMEOUT: the die did not answer in time; its channel was reset
@@ -115,7 +115,9 @@ What is not built
 What was run
 ------------
 
-Linted with the front end (Verilator ``-Wall``, slang, Yosys ``check``, both
-configurations) and exercised through the front end's throwaway benches (retry then
-success, CRC error after a retry, time-out, abort, AXI errors; random sector results with
-``retry_max`` 0 to 2 checked against the bench's own retry model). No bench of its own.
+Linted with the front end (Verilator ``-Wall``, slang; Yosys ``check`` in the boot
+configuration) and run in the top-level tests of the boot configuration (``make
+test-top-boot``, seeds 1 and 2: 18 of 18 each), whose abort, retry, retry_slverr,
+status_fail, axi_error, axi_meta_error, suspend and reset_traffic tests reach these
+decisions; the datacenter top-level tests once (see the README's results). No bench of its
+own; the fault campaign of the test plan checks the statuses of doc/recovery.rst.
