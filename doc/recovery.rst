@@ -261,6 +261,7 @@ channel reset, ``sec_jobs`` and the frame in the NAND completion, and per-plane 
 (channel sequencer); the registers that show them (``REG_DESC_ERR``, ``REG_CPL_ERR`` and
 the abort miss; ``idn_top`` carries the front end's fault reports, unused until the
 register file takes them);
-the buffer SECDED (buffer manager). Until the sequencer fills the new ``nand_done_t``
+the buffer SECDED (buffer manager), and the report of a double-bit error met by a B2H
+copy or a program's data-in (no interface field carries it yet). Until the sequencer fills the new ``nand_done_t``
 fields they read as zero: a read that times out after part of its data came out then
 releases its frame as soon as the results seen so far are in, as before.

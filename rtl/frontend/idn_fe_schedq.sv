@@ -61,11 +61,11 @@ module idn_fe_schedq #(
   end
 
   // Lists
-  logic       [ TAG_W-1:0] next_q     [NT];
-  logic       [ TAG_W-1:0] head_q     [ND];
-  logic       [ TAG_W-1:0] tail_q     [ND];
+  logic       [ TAG_W-1:0] next_q        [NT];
+  logic       [ TAG_W-1:0] head_q        [ND];
+  logic       [ TAG_W-1:0] tail_q        [ND];
   logic       [    ND-1:0] nonempty_q;
-  logic       [CRED_W-1:0] credit_q   [ND];
+  logic       [CRED_W-1:0] credit_q      [ND];
 
   logic       [ DIE_W-1:0] push_die;
   logic       [    ND-1:0] pop_req;
@@ -74,7 +74,14 @@ module idn_fe_schedq #(
   logic                    pop_any;
   logic                    pop;
   logic       [ TAG_W-1:0] pop_tag;
+  logic       [ TAG_W-1:0] pop_tail;
+  logic       [ TAG_W-1:0] pop_next;
+  logic                    pop_single;
   logic       [    ND-1:0] pop_sel;
+  logic       [ TAG_W-1:0] push_tail;
+  logic                    push_nonempty;
+  logic                    push_popped;
+  logic                    link_wr;
 
   // Output stage: the RAM read register holds the picked command.
   logic                    s1_valid_q;
@@ -114,13 +121,26 @@ module idn_fe_schedq #(
 
   assign pop_sel = pop ? pop_gnt : '0;
 
-  // Head of the granted die, as an AND-OR select over the one-hot grant.
+  // Head and tail of the granted die, as AND-OR selects over the one-hot grant. One die
+  // pops per cycle, so the link after its head is read once, not per die.
   always_comb begin : proc_pop_tag
-    pop_tag = '0;
+    pop_tag  = '0;
+    pop_tail = '0;
     for (int unsigned d = 0; d < ND; d++) begin
-      pop_tag = pop_tag | ({TAG_W{pop_gnt[d]}} & head_q[d]);
+      pop_tag  = pop_tag | ({TAG_W{pop_gnt[d]}} & head_q[d]);
+      pop_tail = pop_tail | ({TAG_W{pop_gnt[d]}} & tail_q[d]);
     end
   end
+
+  assign pop_next      = next_q[pop_tag];
+  assign pop_single    = (pop_tag == pop_tail);
+
+  // The list a command joins: its tail, whether it holds any command, and whether its only
+  // command leaves in the same cycle (the pushed command then becomes head and tail).
+  assign push_tail     = tail_q[push_die];
+  assign push_nonempty = nonempty_q[push_die];
+  assign push_popped   = pop_sel[push_die] && pop_single;
+  assign link_wr       = push_valid_i && push_nonempty && !push_popped;
 
   // ---------------------------------------------------------------------------------------
   // Lists: push at the tail, pop at the head. A push and a pop of the same die in one
@@ -137,15 +157,15 @@ module idn_fe_schedq #(
       for (int unsigned d = 0; d < ND; d++) begin
         if (push_valid_i && (push_die == DIE_W'(d))) begin
           tail_q[d] <= push_i.tag;
-          if (!nonempty_q[d] || (pop_sel[d] && (head_q[d] == tail_q[d]))) begin
+          if (!nonempty_q[d] || (pop_sel[d] && pop_single)) begin
             head_q[d] <= push_i.tag;
           end else if (pop_sel[d]) begin
-            head_q[d] <= next_q[head_q[d]];
+            head_q[d] <= pop_next;
           end
           nonempty_q[d] <= 1'b1;
         end else if (pop_sel[d]) begin
-          head_q[d] <= next_q[head_q[d]];
-          if (head_q[d] == tail_q[d]) begin
+          head_q[d] <= pop_next;
+          if (pop_single) begin
             nonempty_q[d] <= 1'b0;
           end
         end
@@ -156,11 +176,8 @@ module idn_fe_schedq #(
   // Next-tag links: written when a command joins a non-empty list (datapath, no reset;
   // a link is read only after it was written).
   always_ff @(posedge clk_i) begin
-    for (int unsigned d = 0; d < ND; d++) begin
-      if (push_valid_i && (push_die == DIE_W'(d)) && nonempty_q[d] &&
-          !(pop_sel[d] && (head_q[d] == tail_q[d]))) begin
-        next_q[tail_q[d]] <= push_i.tag;
-      end
+    if (link_wr) begin
+      next_q[push_tail] <= push_i.tag;
     end
   end
 
