@@ -312,7 +312,8 @@ Latency and throughput
 ----------------------
 
 * Descriptor response to staged: 2 cycles; staged to decision: 4 cycles; decision to
-  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 2 more cycles.
+  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 4 more cycles (stage 1,
+  per-die list, RAM read, register slice).
 * Tag table: one event per cycle from any source. Two sector results in consecutive
   cycles (or two H2B responses) take two cycles apart when the B2H (encode) queue is not
   empty. Measured in the throwaway random bench (random DMA and scheduler back-pressure):

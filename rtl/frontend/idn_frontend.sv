@@ -1,15 +1,17 @@
 // idn_frontend: the front end of Idaho-NFC. Fetches descriptors from the four submission
-// rings (idn_fe_fetch), validates and dispatches them (idn_fe_ctrl), tracks every command
-// in the tag table (idn_fe_tagtab, updated by idn_fe_flow with the decisions of
-// idn_recovery) and writes completions with a phase bit (idn_fe_cpl).
+// rings (idn_fe_fetch, with idn_fe_desc_err reporting failed fetches), validates and
+// dispatches them (idn_fe_ctrl, with idn_fe_prog issuing program data), tracks every
+// command in the tag table (idn_fe_tagtab, updated by idn_fe_flow with the decisions of
+// idn_recovery), queues scheduler commands per die (idn_fe_schedq) and writes completions
+// with a phase bit (idn_fe_cpl).
 // Here: the routing of the shared ports. DMA read jobs (descriptor fetch, program data)
 // and DMA write jobs (read data, completions) are merged by round-robin arbiters, each
 // followed by a register slice so the payload holds while valid. Responses are split by
 // kind: descriptor and completion responses are always accepted; data responses, codec
 // results and NAND completions enter the tag table through their own queues.
-// Latency: a descriptor response to its scheduler command takes about eight cycles.
-// Handshakes: valid/ready as in doc/interfaces.rst; sched_abort_valid_o is a one-cycle
-// event, alloc_req_o a level.
+// Latency: a descriptor response to its scheduler command takes about twelve cycles.
+// Handshakes: valid/ready as in doc/interfaces.rst; sched_abort_valid_o and the fault
+// reports are one-cycle events or levels, alloc_req_o a level.
 `include "idn_typedef.svh"
 `include "idn_fe_typedef.svh"
 
