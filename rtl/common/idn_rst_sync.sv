@@ -35,12 +35,16 @@ module idn_rst_sync #(
     end
   end
 
-  assign rst_no = stage_q[STAGES-1];
+  // The output also follows the reset inputs directly, so it is asserted whatever the
+  // stages hold (also before the first clock edge); it is released only by the stages.
+  assign rst_no = stage_q[STAGES-1] && rst_any_n;
 
 `ifndef SYNTHESIS
   // Handshakes, queue bounds and invariants
   assert_reset_follows_either_input :
   assert property (@(posedge clk_i) !rst_any_n |-> !rst_no);
+  assert_release_after_stages :
+  assert property (@(posedge clk_i) (!rst_any_n ##1 rst_any_n) |-> !rst_no);
 `endif
 
 endmodule
