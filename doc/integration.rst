@@ -27,9 +27,10 @@ hclk_i      host      500 MHz reference; AXI4 master and APB4 slave
 hrst_ni     host      active low, asynchronous assertion, released through idn_rst_sync
 =========== ========= ================================================================
 
-The two clocks are asynchronous to each other. Both resets should be asserted together;
-resetting one domain alone while the other carries traffic is not supported (the bridge
-FIFOs would lose their pointers on one side only).
+The two clocks are asynchronous to each other. Either reset resets the whole block: each
+domain's synchronizer is cleared by both resets and releases its domain, synchronously to
+its own clock, once both are released, so the bridge FIFOs never run with one side in
+reset.
 
 Host interfaces
 ---------------

@@ -67,8 +67,10 @@ Synchronizers and resets
   ones) and the interrupt lines.
 
 ``idn_rst_sync #(STAGES)``
-  Reset synchronizer: asserts ``rst_no`` asynchronously with ``rst_ni`` and releases it
-  synchronously after ``STAGES`` rising edges. One per clock domain at the top.
+  Reset synchronizer: asserts ``rst_no`` asynchronously when ``rst_ni`` or
+  ``rst_peer_ni`` (the other domain's reset) is asserted, and releases it synchronously
+  ``STAGES`` rising edges after both are released. One per clock domain at the top, each
+  taking both resets, so both domains are in reset together.
 
 Clock-domain crossing cells
 ---------------------------
