@@ -61,8 +61,11 @@ rtl/dma/idn_dma_walk.sv
 rtl/dma/idn_dma_wr.sv
 rtl/frontend/idn_fe_cpl.sv
 rtl/frontend/idn_fe_ctrl.sv
+rtl/frontend/idn_fe_desc_err.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/frontend/idn_fe_flow.sv
+rtl/frontend/idn_fe_prog.sv
+rtl/frontend/idn_fe_schedq.sv
 rtl/frontend/idn_fe_tagtab.sv
 rtl/frontend/idn_frontend.sv
 rtl/recovery/idn_recovery.sv

@@ -1,15 +1,17 @@
 // idn_frontend: the front end of Idaho-NFC. Fetches descriptors from the four submission
-// rings (idn_fe_fetch), validates and dispatches them (idn_fe_ctrl), tracks every command
-// in the tag table (idn_fe_tagtab, updated by idn_fe_flow with the decisions of
-// idn_recovery) and writes completions with a phase bit (idn_fe_cpl).
+// rings (idn_fe_fetch, with idn_fe_desc_err reporting failed fetches), validates and
+// dispatches them (idn_fe_ctrl, with idn_fe_prog issuing program data), tracks every
+// command in the tag table (idn_fe_tagtab, updated by idn_fe_flow with the decisions of
+// idn_recovery), queues scheduler commands per die (idn_fe_schedq) and writes completions
+// with a phase bit (idn_fe_cpl).
 // Here: the routing of the shared ports. DMA read jobs (descriptor fetch, program data)
 // and DMA write jobs (read data, completions) are merged by round-robin arbiters, each
 // followed by a register slice so the payload holds while valid. Responses are split by
 // kind: descriptor and completion responses are always accepted; data responses, codec
 // results and NAND completions enter the tag table through their own queues.
-// Latency: a descriptor response to its scheduler command takes about eight cycles.
-// Handshakes: valid/ready as in doc/interfaces.rst; sched_abort_valid_o is a one-cycle
-// event, alloc_req_o a level.
+// Latency: a descriptor response to its scheduler command takes about twelve cycles.
+// Handshakes: valid/ready as in doc/interfaces.rst; sched_abort_valid_o and the fault
+// reports are one-cycle events or levels, alloc_req_o a level.
 `include "idn_typedef.svh"
 `include "idn_fe_typedef.svh"
 
@@ -26,50 +28,57 @@ module idn_frontend #(
     localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG),
     localparam int unsigned FRAME_W = idn_cfg_pkg::frame_bits(CFG)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
     // Registers
-    input  idn_enc_pkg::idn_regs_t                    regs_i,
-    input  idn_enc_pkg::idn_reg_cmd_t                 reg_cmd_i,
-    output idn_enc_pkg::idn_fe_status_t               status_o,
+    input  idn_enc_pkg::idn_regs_t                                       regs_i,
+    input  idn_enc_pkg::idn_reg_cmd_t                                    reg_cmd_i,
+    output idn_enc_pkg::idn_fe_status_t                                  status_o,
     // DMA read jobs (descriptor fetch, program data) and their responses
-    output logic                                      dma_rd_req_valid_o,
-    input  logic                                      dma_rd_req_ready_i,
-    output dma_rd_req_t                               dma_rd_req_o,
-    input  logic                                      dma_rd_rsp_valid_i,
-    output logic                                      dma_rd_rsp_ready_o,
-    input  dma_rd_rsp_t                               dma_rd_rsp_i,
+    output logic                                                         dma_rd_req_valid_o,
+    input  logic                                                         dma_rd_req_ready_i,
+    output dma_rd_req_t                                                  dma_rd_req_o,
+    input  logic                                                         dma_rd_rsp_valid_i,
+    output logic                                                         dma_rd_rsp_ready_o,
+    input  dma_rd_rsp_t                                                  dma_rd_rsp_i,
     // DMA write jobs (read data, completions) and their responses
-    output logic                                      dma_wr_req_valid_o,
-    input  logic                                      dma_wr_req_ready_i,
-    output dma_wr_req_t                               dma_wr_req_o,
-    input  logic                                      dma_wr_rsp_valid_i,
-    output logic                                      dma_wr_rsp_ready_o,
-    input  dma_wr_rsp_t                               dma_wr_rsp_i,
+    output logic                                                         dma_wr_req_valid_o,
+    input  logic                                                         dma_wr_req_ready_i,
+    output dma_wr_req_t                                                  dma_wr_req_o,
+    input  logic                                                         dma_wr_rsp_valid_i,
+    output logic                                                         dma_wr_rsp_ready_o,
+    input  dma_wr_rsp_t                                                  dma_wr_rsp_i,
     // Die scheduler commands and abort by tag
-    output logic                                      sched_cmd_valid_o,
-    input  logic                                      sched_cmd_ready_i,
-    output sched_cmd_t                                sched_cmd_o,
-    output logic                                      sched_abort_valid_o,
-    output logic                        [  TAG_W-1:0] sched_abort_tag_o,
+    output logic                                                         sched_cmd_valid_o,
+    input  logic                                                         sched_cmd_ready_i,
+    output sched_cmd_t                                                   sched_cmd_o,
+    output logic                                                         sched_abort_valid_o,
+    output logic                        [                     TAG_W-1:0] sched_abort_tag_o,
     // NAND completions from the die scheduler
-    input  logic                                      nand_done_valid_i,
-    output logic                                      nand_done_ready_o,
-    input  nand_done_t                                nand_done_i,
+    input  logic                                                         nand_done_valid_i,
+    output logic                                                         nand_done_ready_o,
+    input  nand_done_t                                                   nand_done_i,
     // Codec encode jobs and results
-    output logic                                      enc_job_valid_o,
-    input  logic                                      enc_job_ready_i,
-    output codec_job_t                                enc_job_o,
-    input  logic                                      codec_rsp_valid_i,
-    output logic                                      codec_rsp_ready_o,
-    input  codec_rsp_t                                codec_rsp_i,
+    output logic                                                         enc_job_valid_o,
+    input  logic                                                         enc_job_ready_i,
+    output codec_job_t                                                   enc_job_o,
+    input  logic                                                         codec_rsp_valid_i,
+    output logic                                                         codec_rsp_ready_o,
+    input  codec_rsp_t                                                   codec_rsp_i,
     // Buffer frames: allocation (programs) and release (reads)
-    output logic                                      alloc_req_o,
-    input  logic                                      alloc_gnt_i,
-    input  logic                        [FRAME_W-1:0] alloc_frame_i,
-    output logic                                      free_valid_o,
-    input  logic                                      free_ready_i,
-    output logic                        [FRAME_W-1:0] free_frame_o
+    output logic                                                         alloc_req_o,
+    input  logic                                                         alloc_gnt_i,
+    input  logic                        [                   FRAME_W-1:0] alloc_frame_i,
+    output logic                                                         free_valid_o,
+    input  logic                                                         free_ready_i,
+    output logic                        [                   FRAME_W-1:0] free_frame_o,
+    // Fault reports for the register file
+    output logic                                                         abort_miss_o,
+    output logic                                                         cpl_frozen_o,
+    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o,
+    output logic                                                         desc_err_valid_o,
+    output logic                        [                           1:0] desc_err_ring_o,
+    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o
 );
 
   import idn_enc_pkg::*;
@@ -132,11 +141,21 @@ module idn_frontend #(
   logic                                         h2b_ready;
   dma_rd_req_t                                  h2b_req;
   logic                                         ctrl_idle;
+  logic                                         init_evt_valid;
+  logic                                         init_evt_ready;
+  fe_evt_t                                      init_evt;
+  logic                                         pjob_valid;
+  fe_pjob_t                                     pjob;
+  logic                                         pjob_room;
+  logic                                         issued_evt_valid;
+  logic                                         issued_evt_ready;
+  fe_evt_t                                      issued_evt;
+  logic                                         prog_idle;
 
   // Tag table
   logic        [                      NSRC-1:0] src_valid;
   logic        [                      NSRC-1:0] src_ready;
-  fe_evt_t                                      src_evt         [NSRC];
+  fe_evt_t                                      src_evt          [NSRC];
   logic        [             NUM_EVT_KINDS-1:0] room;
   logic                                         upd_valid;
   fe_evt_t                                      upd_evt;
@@ -151,6 +170,15 @@ module idn_frontend #(
   logic        [                        NT-1:0] stop;
   logic                                         abort_valid;
   logic        [                     TAG_W-1:0] abort_tag;
+  logic                                         abort_miss;
+
+  // Scheduler commands into the per-die lists, and the commands dropped there
+  logic                                         sq_push_valid;
+  sched_cmd_t                                   sq_push;
+  logic                                         sq_drop;
+  logic                                         sq_drop_ready;
+  logic        [                     TAG_W-1:0] sq_drop_tag;
+  logic                                         sq_idle;
 
   // Flow
   logic                                         b2h_valid;
@@ -173,6 +201,8 @@ module idn_frontend #(
   logic                                         cpl_written;
   logic                                         cpl_err;
   logic                                         cpl_idle;
+  logic                                         cpl_frozen;
+  logic        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot;
 
   // Merged DMA jobs
   logic                                         rd_arb_valid;
@@ -218,15 +248,33 @@ module idn_frontend #(
       .idle_o       (fetch_idle)
   );
 
+  // Ring and index of a descriptor whose fetch failed (its tag is not known).
+  idn_fe_desc_err #(
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t)
+  ) u_desc_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .regs_i     (regs_i),
+      .req_fire_i (fetch_req_valid && fetch_req_ready),
+      .req_i      (fetch_req),
+      .rsp_fire_i (dma_rd_rsp_valid_i && rd_rsp_is_desc),
+      .rsp_i      (dma_rd_rsp_i),
+      .err_valid_o(desc_err_valid_o),
+      .err_ring_o (desc_err_ring_o),
+      .err_index_o(desc_err_index_o)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Validation and dispatch
   // ---------------------------------------------------------------------------------------
   idn_fe_ctrl #(
-      .CFG         (CFG),
-      .dma_rd_req_t(dma_rd_req_t),
-      .fe_stage_t  (fe_stage_t),
-      .fe_evt_t    (fe_evt_t),
-      .fe_static_t (fe_static_t)
+      .CFG        (CFG),
+      .fe_stage_t (fe_stage_t),
+      .fe_evt_t   (fe_evt_t),
+      .fe_static_t(fe_static_t),
+      .fe_pjob_t  (fe_pjob_t)
   ) u_ctrl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -234,23 +282,75 @@ module idn_frontend #(
       .stage_ready_o  (stage_ready),
       .stage_i        (stage),
       .busy_i         (busy),
-      .stop_i         (stop),
       .accept_o       (accept),
       .accept_tag_o   (accept_tag),
       .accept_static_o(accept_static),
-      .evt_valid_o    (ctrl_evt_valid),
-      .evt_ready_i    (ctrl_evt_ready),
-      .evt_o          (ctrl_evt),
+      .evt_valid_o    (init_evt_valid),
+      .evt_ready_i    (init_evt_ready),
+      .evt_o          (init_evt),
       .cpl_valid_o    (bad_cpl_valid),
       .cpl_ready_i    (bad_cpl_ready),
       .cpl_o          (bad_cpl),
-      .h2b_valid_o    (h2b_valid),
-      .h2b_ready_i    (h2b_ready),
-      .h2b_o          (h2b_req),
-      .alloc_req_o    (alloc_req_o),
-      .alloc_gnt_i    (alloc_gnt_i),
-      .alloc_frame_i  (alloc_frame_i),
+      .prog_valid_o   (pjob_valid),
+      .prog_o         (pjob),
+      .prog_room_i    (pjob_room),
       .idle_o         (ctrl_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Program data issue: parked programs, frame allocation, host-to-buffer jobs
+  // ---------------------------------------------------------------------------------------
+  idn_fe_prog #(
+      .CFG         (CFG),
+      .dma_rd_req_t(dma_rd_req_t),
+      .fe_evt_t    (fe_evt_t),
+      .fe_pjob_t   (fe_pjob_t)
+  ) u_prog (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (pjob_valid),
+      .push_i       (pjob),
+      .push_room_o  (pjob_room),
+      .stop_i       (stop),
+      .evt_valid_o  (issued_evt_valid),
+      .evt_ready_i  (issued_evt_ready),
+      .evt_o        (issued_evt),
+      .h2b_valid_o  (h2b_valid),
+      .h2b_ready_i  (h2b_ready),
+      .h2b_o        (h2b_req),
+      .alloc_req_o  (alloc_req_o),
+      .alloc_gnt_i  (alloc_gnt_i),
+      .alloc_frame_i(alloc_frame_i),
+      .idle_o       (prog_idle)
+  );
+
+  // Control events into the tag table: EVT_INIT of the control unit and EVT_ISSUED of
+  // the program issue unit share the control source queue. A program's EVT_ISSUED follows
+  // its EVT_INIT, which had entered that queue before the program was parked.
+  logic    [1:0] cev_valid;
+  logic    [1:0] cev_ready;
+  fe_evt_t       cev       [2];
+  logic          cev_idx;
+
+  assign cev_valid        = {issued_evt_valid, init_evt_valid};
+  assign cev[0]           = init_evt;
+  assign cev[1]           = issued_evt;
+  assign init_evt_ready   = cev_ready[0];
+  assign issued_evt_ready = cev_ready[1];
+
+  idn_stream_arb #(
+      .T(fe_evt_t),
+      .N(2)
+  ) u_cev_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cev_valid),
+      .in_ready_o (cev_ready),
+      .in_data_i  (cev),
+      .out_valid_o(ctrl_evt_valid),
+      .out_ready_i(ctrl_evt_ready),
+      .out_data_o (ctrl_evt),
+      .out_idx_o  (cev_idx)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -277,22 +377,34 @@ module idn_frontend #(
     src_evt[SRC_B2H].tag         = dma_wr_rsp_i.tag;
     src_evt[SRC_B2H].slot        = dma_wr_rsp_i.slot;
     src_evt[SRC_B2H].resp        = dma_wr_rsp_i.resp;
+    // A command dropped at the scheduler-queue output ends like a command the scheduler
+    // dropped from a die queue: an NST_ABORTED completion with no sector results.
     src_evt[SRC_DONE].kind       = EVT_DONE;
-    src_evt[SRC_DONE].tag        = nand_done_i.tag;
-    src_evt[SRC_DONE].code       = 3'(nand_done_i.status);
+    if (sq_drop) begin
+      src_evt[SRC_DONE].tag  = sq_drop_tag;
+      src_evt[SRC_DONE].code = 3'(NST_ABORTED);
+    end else begin
+      src_evt[SRC_DONE].tag         = nand_done_i.tag;
+      src_evt[SRC_DONE].code        = 3'(nand_done_i.status);
+      src_evt[SRC_DONE].count       = nand_done_i.sec_jobs;
+      src_evt[SRC_DONE].frame       = nand_done_i.frame;
+      src_evt[SRC_DONE].frame_valid = nand_done_i.frame_valid;
+      src_evt[SRC_DONE].plane_fail  = nand_done_i.plane_fail;
+      src_evt[SRC_DONE].late        = nand_done_i.abort_late;
+    end
   end
 
   assign src_valid[SRC_CTRL]  = ctrl_evt_valid;
   assign src_valid[SRC_CODEC] = codec_rsp_valid_i;
   assign src_valid[SRC_H2B]   = dma_rd_rsp_valid_i && !rd_rsp_is_desc;
   assign src_valid[SRC_B2H]   = dma_wr_rsp_valid_i && !wr_rsp_is_cpl;
-  assign src_valid[SRC_DONE]  = nand_done_valid_i;
+  assign src_valid[SRC_DONE]  = nand_done_valid_i || sq_drop;
 
   assign ctrl_evt_ready       = src_ready[SRC_CTRL];
   assign codec_rsp_ready_o    = src_ready[SRC_CODEC];
   assign dma_rd_rsp_ready_o   = rd_rsp_is_desc || src_ready[SRC_H2B];
   assign dma_wr_rsp_ready_o   = wr_rsp_is_cpl || src_ready[SRC_B2H];
-  assign nand_done_ready_o    = src_ready[SRC_DONE];
+  assign nand_done_ready_o    = src_ready[SRC_DONE] && !sq_drop;
 
   // Abort by tag: into the scheduler and the tag table one cycle after the request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +417,9 @@ module idn_frontend #(
     end
   end
 
-  assign sched_abort_valid_o = abort_valid;
+  // Only an abort of a tag in flight reaches the scheduler; the tag table answers the
+  // others (abort_miss).
+  assign sched_abort_valid_o = abort_valid && busy[abort_tag];
   assign sched_abort_tag_o   = abort_tag;
 
   idn_fe_tagtab #(
@@ -335,7 +449,8 @@ module idn_frontend #(
       .upd_release_i  (upd_release),
       .upd_axi_err_i  (upd_axi_err),
       .busy_o         (busy),
-      .stop_o         (stop)
+      .stop_o         (stop),
+      .abort_miss_o   (abort_miss)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -363,9 +478,8 @@ module idn_frontend #(
       .upd_release_o   (upd_release),
       .upd_axi_err_o   (upd_axi_err),
       .room_o          (room),
-      .sched_valid_o   (sched_cmd_valid_o),
-      .sched_ready_i   (sched_cmd_ready_i),
-      .sched_o         (sched_cmd_o),
+      .sched_valid_o   (sq_push_valid),
+      .sched_o         (sq_push),
       .b2h_valid_o     (b2h_valid),
       .b2h_ready_i     (b2h_ready),
       .b2h_o           (b2h_req),
@@ -380,6 +494,37 @@ module idn_frontend #(
       .cpl_o           (flow_cpl),
       .corrected_bits_o(corrected_bits),
       .idle_o          (flow_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Scheduler commands: one list per die, so a die with a full scheduler queue holds only
+  // its own commands. A command whose tag is stopped (aborted, or its tag hit an AXI
+  // error) when it is picked is dropped there and never reaches the scheduler; its
+  // NST_ABORTED event enters the NAND-completion source queue (ahead of the scheduler's
+  // completions), so it ends like a command the scheduler dropped from a die queue. A
+  // command already in the output register is sent; the scheduler's own abort search
+  // covers it. A die's credit returns with each NAND completion of that die.
+  // ---------------------------------------------------------------------------------------
+  assign sq_drop_ready = src_ready[SRC_DONE];
+
+  idn_fe_schedq #(
+      .CFG        (CFG),
+      .sched_cmd_t(sched_cmd_t)
+  ) u_schedq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(sq_push_valid),
+      .push_i      (sq_push),
+      .stop_i      (stop),
+      .out_valid_o (sched_cmd_valid_o),
+      .out_ready_i (sched_cmd_ready_i),
+      .out_o       (sched_cmd_o),
+      .drop_valid_o(sq_drop),
+      .drop_ready_i(sq_drop_ready),
+      .drop_tag_o  (sq_drop_tag),
+      .done_valid_i(nand_done_valid_i && nand_done_ready_o),
+      .done_die_i  (nand_done_i.die),
+      .idle_o      (sq_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -429,6 +574,8 @@ module idn_frontend #(
       .cpl_tail_o   (cpl_tail),
       .cpl_written_o(cpl_written),
       .err_cpl_o    (cpl_err),
+      .frozen_o     (cpl_frozen),
+      .err_slot_o   (cpl_err_slot),
       .idle_o       (cpl_idle)
   );
 
@@ -513,16 +660,20 @@ module idn_frontend #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Status
+  // Status and fault reports
   // ---------------------------------------------------------------------------------------
+  assign abort_miss_o   = abort_miss;
+  assign cpl_frozen_o   = cpl_frozen;
+  assign cpl_err_slot_o = cpl_err_slot;
+
   logic idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= (busy == '0) && fetch_idle && ctrl_idle && flow_idle && cpl_idle &&
-                !dma_rd_req_valid_o && !dma_wr_req_valid_o;
+      idle_q <= (busy == '0) && fetch_idle && ctrl_idle && prog_idle && flow_idle && cpl_idle &&
+                !dma_rd_req_valid_o && !dma_wr_req_valid_o && sq_idle;
     end
   end
 
@@ -539,7 +690,7 @@ module idn_frontend #(
   // NAND completion and codec result fields the front end does not need (the tag table
   // holds die and operation; the sector is the low part of the slot).
   logic unused_inputs;
-  assign unused_inputs = ^{nand_done_i.die, nand_done_i.op, nand_done_i.sr,
+  assign unused_inputs = ^{nand_done_i.op, nand_done_i.sr,
                            nand_done_i.retry_idx, codec_rsp_i.sector};
 
 `ifndef SYNTHESIS
@@ -574,6 +725,8 @@ module idn_frontend #(
   assert property (@(posedge clk_i) (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(
       free_frame_o
   )));
+  assert_cev_merge_from_valid_source :
+  assert property (@(posedge clk_i) ctrl_evt_valid |-> cev_valid[cev_idx]);
   assert_cpl_merge_from_valid_source :
   assert property (@(posedge clk_i) cpl_in_valid |-> cpl_src_valid[cpl_arb_idx]);
   assert_rd_merge_from_valid_source :
@@ -603,6 +756,12 @@ module idn_frontend #(
     (dma_wr_rsp_valid_i && $stable(
       dma_wr_rsp_i
   )));
+  // A scheduler command, sent or dropped, belongs to a tag in flight: its completion
+  // needs the NAND completion of that command.
+  assert_sched_cmd_of_busy_tag :
+  assert property (@(posedge clk_i) sched_cmd_valid_o |-> busy[sched_cmd_o.tag]);
+  assert_dropped_cmd_of_busy_tag :
+  assert property (@(posedge clk_i) sq_drop |-> busy[sq_drop_tag]);
   assert_descriptor_responses_accepted :
   assert property (@(posedge clk_i) (dma_rd_rsp_valid_i && rd_rsp_is_desc) |-> dma_rd_rsp_ready_o);
 `endif
