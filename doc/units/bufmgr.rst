@@ -154,6 +154,57 @@ Free list
   room for it; the ready also requires room.
 * ``free_frames_o``: the FIFO count, ``clog2(num_frames + 1)`` bits (5 datacenter, 3 boot).
 
+Frame credits
+-------------
+
+``idn_buf_credit`` sits between the frame requests and the free list and decides which
+request the free list sees. Alloc port 0 is the front end, which takes one frame per
+program before the program's data is fetched from the host; alloc port ``c + 1`` is the
+sequencer of channel ``c``, which takes one frame per plane of a read after tR. A program
+frame goes back after the sequencer has sent the data (program) and a read frame after the
+DMA master has written the sectors to the host (the front end releases it).
+
+Rule
+  * Program credit: the frames granted to port 0 whose program op has not yet been accepted
+    by a channel sequencer (``prog_disp_valid_i``, per channel, with the op's frames) and
+    that were not released (a program dropped before its dispatch) number at most
+    ``num_frames - 2`` (22 datacenter, 2 boot). The two frames left are the read reserve:
+    one two-plane read.
+  * Read lock: the channel granted a frame holds the read lock while it asks again within
+    two cycles after its grant or keeps asking. While the lock is held no other channel is
+    passed, and a program only while at least two frames are free (it never takes the last
+    frame from the holder).
+  * One request at a time: a request is chosen (round robin among the eligible ports: a
+    program within its credit with a frame free, a channel with a frame free and the lock
+    free or its own) and passed alone to the free list until its grant. Nothing else takes
+    a frame meanwhile, so the frame count and the lock the choice used still hold when the
+    free list grants it.
+
+The sequencer side of the contract (``idn_chan_seq``): one die of a channel allocates at a
+time and, for a two-plane read, asks for its second frame in the second cycle after the
+grant of its first; so at most one read per channel holds one frame of two, and a channel
+that holds one stays the lock holder until it has the second.
+
+Why no mix of reads and programs deadlocks (proof sketch). Suppose frames stop being
+returned while requests wait. A frame is held by (a) a program not yet dispatched, (b) a
+dispatched program, (c) a read with all its frames, or (d) the first frame of a two-plane
+read waiting for its second. (b) returns once the sequencer has sent the data, which needs
+only the bus; (c) returns once the codec and the DMA master have moved the sectors, which
+needs no frame. So every held frame is of kind (a) or (d). Kind (a) is at most
+``num_frames - 2`` by the credit. Kind (d) is at most one frame: a read takes a first frame
+only as the lock holder (or takes the lock), and the lock moves only after its holder has
+stopped asking, that is after the holder has no partial allocation. So at least one frame
+is free, and the only one allowed to take it while the lock is held is the holder (a
+program needs two free): the holder completes its read, which is then of kind (c), a
+contradiction. Hence reads always obtain their frames, every die finishes its in-flight
+read, and the programs queued behind reads in the die queues are dispatched in turn
+(kind (a) becomes (b)); the front end's next program waits at most until one of them is
+dispatched.
+
+Cost: a grant every three cycles at most, and a read lock of two cycles after each read
+grant; a NAND page takes thousands of cycles, so neither limits throughput. Boot has four
+frames: two programs can wait in a die queue at once, so two-plane programs merge there too.
+
 Assertions
 ----------
 

@@ -21,24 +21,29 @@ module idn_bufmgr #(
     localparam int unsigned           FRAME_W   = idn_cfg_pkg::frame_bits(CFG),
     localparam int unsigned           COUNT_W   = $clog2(idn_cfg_pkg::num_frames(CFG) + 1)
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Word ports
-    input  logic                   req_valid_i  [NUM_PORTS],
-    output logic                   req_ready_o  [NUM_PORTS],
-    input  buf_req_t               req_i        [NUM_PORTS],
-    output logic                   rsp_valid_o  [NUM_PORTS],
-    output buf_rsp_t               rsp_o        [NUM_PORTS],
+    input  logic                                req_valid_i      [  NUM_PORTS],
+    output logic                                req_ready_o      [  NUM_PORTS],
+    input  buf_req_t                            req_i            [  NUM_PORTS],
+    output logic                                rsp_valid_o      [  NUM_PORTS],
+    output buf_rsp_t                            rsp_o            [  NUM_PORTS],
     // Frame allocation
-    input  logic                   alloc_req_i  [NUM_ALLOC],
-    output logic                   alloc_gnt_o  [NUM_ALLOC],
-    output logic     [FRAME_W-1:0] alloc_frame_o,
+    input  logic                                alloc_req_i      [  NUM_ALLOC],
+    output logic                                alloc_gnt_o      [  NUM_ALLOC],
+    output logic     [FRAME_W-1:0]              alloc_frame_o,
     // Frame release
-    input  logic                   free_valid_i [NUM_ALLOC],
-    output logic                   free_ready_o [NUM_ALLOC],
-    input  logic     [FRAME_W-1:0] free_frame_i [NUM_ALLOC],
+    input  logic                                free_valid_i     [  NUM_ALLOC],
+    output logic                                free_ready_o     [  NUM_ALLOC],
+    input  logic     [FRAME_W-1:0]              free_frame_i     [  NUM_ALLOC],
+    // Program ops accepted by the channel sequencers (alloc port c+1 is channel c)
+    input  logic                                prog_disp_valid_i[NUM_ALLOC-1],
+    input  logic                                prog_disp_two_i  [NUM_ALLOC-1],
+    input  logic     [        1:0][FRAME_W-1:0] prog_disp_frame_i[NUM_ALLOC-1],
     // Status
-    output logic     [COUNT_W-1:0] free_frames_o
+    output logic     [COUNT_W-1:0]              free_frames_o,
+    output logic     [COUNT_W-1:0]              prog_frames_o
 );
 
   localparam int unsigned DATA_BITS = CFG.axi_data_bits;
@@ -198,22 +203,53 @@ module idn_bufmgr #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Free list of frames.
+  // Frame credits and the free list of frames.
   // ---------------------------------------------------------------------------------------
+  logic               credit_req  [NUM_ALLOC];
+  logic               rel_valid   [NUM_ALLOC];
+  logic [COUNT_W-1:0] free_frames;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_ALLOC; a++) begin
+      rel_valid[a] = free_valid_i[a] && free_ready_o[a];
+    end
+  end
+
+  idn_buf_credit #(
+      .CFG      (CFG),
+      .NUM_ALLOC(NUM_ALLOC)
+  ) u_credit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_req_i      (alloc_req_i),
+      .alloc_req_o      (credit_req),
+      .alloc_gnt_i      (alloc_gnt_o),
+      .alloc_frame_i    (alloc_frame_o),
+      .free_frames_i    (free_frames),
+      .rel_valid_i      (rel_valid),
+      .rel_frame_i      (free_frame_i),
+      .prog_disp_valid_i(prog_disp_valid_i),
+      .prog_disp_two_i  (prog_disp_two_i),
+      .prog_disp_frame_i(prog_disp_frame_i),
+      .prog_frames_o    (prog_frames_o)
+  );
+
   idn_buf_freelist #(
       .CFG      (CFG),
       .NUM_ALLOC(NUM_ALLOC)
   ) u_freelist (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_req_i  (alloc_req_i),
+      .alloc_req_i  (credit_req),
       .alloc_gnt_o  (alloc_gnt_o),
       .alloc_frame_o(alloc_frame_o),
       .free_valid_i (free_valid_i),
       .free_ready_o (free_ready_o),
       .free_frame_i (free_frame_i),
-      .free_frames_o(free_frames_o)
+      .free_frames_o(free_frames)
   );
+
+  assign free_frames_o = free_frames;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

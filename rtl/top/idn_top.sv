@@ -56,10 +56,6 @@ module idn_top #(
   localparam int unsigned ALLOC_FE = 0;
   localparam int unsigned FRAME_BITS = frame_bits(CFG);
   localparam int unsigned COUNT_BITS = $clog2(num_frames(CFG) + 1);
-  localparam int unsigned NUM_FRAMES = num_frames(CFG);
-  // Frames the front end's programs may hold at once (see the program frame limit below).
-  localparam int unsigned PROG_FRAMES_MAX = (NUM_FRAMES > ALLOC_PORTS) ?
-                                            (NUM_FRAMES - ALLOC_PORTS) : 1;
 
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_top: invalid configuration");
@@ -160,18 +156,23 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Buffer manager ports
   // ---------------------------------------------------------------------------------------
-  logic                      buf_req_valid[  BUF_PORTS];
-  logic                      buf_req_ready[  BUF_PORTS];
-  buf_req_t                  buf_req      [  BUF_PORTS];
-  logic                      buf_rsp_valid[  BUF_PORTS];
-  buf_rsp_t                  buf_rsp      [  BUF_PORTS];
-  logic                      alloc_req    [ALLOC_PORTS];
-  logic                      alloc_gnt    [ALLOC_PORTS];
-  logic     [FRAME_BITS-1:0] alloc_frame;
-  logic                      free_valid   [ALLOC_PORTS];
-  logic                      free_ready   [ALLOC_PORTS];
-  logic     [FRAME_BITS-1:0] free_frame   [ALLOC_PORTS];
-  logic     [COUNT_BITS-1:0] free_frames;
+  logic                                      buf_req_valid  [  BUF_PORTS];
+  logic                                      buf_req_ready  [  BUF_PORTS];
+  buf_req_t                                  buf_req        [  BUF_PORTS];
+  logic                                      buf_rsp_valid  [  BUF_PORTS];
+  buf_rsp_t                                  buf_rsp        [  BUF_PORTS];
+  logic                                      alloc_req      [ALLOC_PORTS];
+  logic                                      alloc_gnt      [ALLOC_PORTS];
+  logic     [FRAME_BITS-1:0]                 alloc_frame;
+  logic                                      free_valid     [ALLOC_PORTS];
+  logic                                      free_ready     [ALLOC_PORTS];
+  logic     [FRAME_BITS-1:0]                 free_frame     [ALLOC_PORTS];
+  logic     [COUNT_BITS-1:0]                 free_frames;
+  logic     [COUNT_BITS-1:0]                 prog_frames;
+  // Program ops accepted by each channel sequencer, with their frames
+  logic                                      prog_disp_valid[     NUM_CH];
+  logic                                      prog_disp_two  [     NUM_CH];
+  logic     [           1:0][FRAME_BITS-1:0] prog_disp_frame[     NUM_CH];
 
   idn_bufmgr #(
       .CFG      (CFG),
@@ -180,29 +181,31 @@ module idn_top #(
       .buf_req_t(buf_req_t),
       .buf_rsp_t(buf_rsp_t)
   ) u_bufmgr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_core_n),
-      .req_valid_i  (buf_req_valid),
-      .req_ready_o  (buf_req_ready),
-      .req_i        (buf_req),
-      .rsp_valid_o  (buf_rsp_valid),
-      .rsp_o        (buf_rsp),
-      .alloc_req_i  (alloc_req),
-      .alloc_gnt_o  (alloc_gnt),
-      .alloc_frame_o(alloc_frame),
-      .free_valid_i (free_valid),
-      .free_ready_o (free_ready),
-      .free_frame_i (free_frame),
-      .free_frames_o(free_frames)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_core_n),
+      .req_valid_i      (buf_req_valid),
+      .req_ready_o      (buf_req_ready),
+      .req_i            (buf_req),
+      .rsp_valid_o      (buf_rsp_valid),
+      .rsp_o            (buf_rsp),
+      .alloc_req_i      (alloc_req),
+      .alloc_gnt_o      (alloc_gnt),
+      .alloc_frame_o    (alloc_frame),
+      .free_valid_i     (free_valid),
+      .free_ready_o     (free_ready),
+      .free_frame_i     (free_frame),
+      .prog_disp_valid_i(prog_disp_valid),
+      .prog_disp_two_i  (prog_disp_two),
+      .prog_disp_frame_i(prog_disp_frame),
+      .free_frames_o    (free_frames),
+      .prog_frames_o    (prog_frames)
   );
-
-  // Frame request of the front end, before the program frame limit (after the scheduler).
-  logic fe_alloc_req;
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
 
-  assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^ (^free_frames);
+  assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^
+                             (^free_frames) ^ (^prog_frames);
 
   // ---------------------------------------------------------------------------------------
   // Front end
@@ -276,7 +279,7 @@ module idn_top #(
       .codec_rsp_valid_i  (codec_rsp_valid),
       .codec_rsp_ready_o  (codec_rsp_ready),
       .codec_rsp_i        (codec_rsp),
-      .alloc_req_o        (fe_alloc_req),
+      .alloc_req_o        (alloc_req[ALLOC_FE]),
       .alloc_gnt_i        (alloc_gnt[ALLOC_FE]),
       .alloc_frame_i      (alloc_frame),
       .free_valid_o       (free_valid[ALLOC_FE]),
@@ -382,69 +385,13 @@ module idn_top #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Program frame limit. A program holds its frame from the front end's allocation until its
-  // channel sequencer has sent the data; a read takes its frames in the sequencer after tR.
-  // A program that waits in its die's queue behind a read of that die cannot run until the
-  // read has its frames, so the frames of programs not yet dispatched to a sequencer must
-  // never be all the frames: they may number at most PROG_FRAMES_MAX, which leaves
-  // ALLOC_PORTS frames to the reads, one more than the partial two-plane allocations (at
-  // most one per channel) can pin. A dispatched program releases its frame without waiting
-  // for any read. A frame counts from its grant to the front end until a program op that
-  // carries it leaves the scheduler or any port releases it (a dropped program).
+  // Program ops leaving the scheduler: the buffer manager's program frame credit counts a
+  // program's frame until its op is accepted by the channel sequencer.
   // ---------------------------------------------------------------------------------------
-  logic [NUM_FRAMES-1:0] prog_held_q;
-  logic [NUM_FRAMES-1:0] prog_held_d;
-  logic [NUM_FRAMES-1:0] prog_clear;
-  logic [COUNT_BITS-1:0] prog_cnt_q;
-  logic [COUNT_BITS-1:0] prog_cnt_d;
-
-  // The count rises two cycles after the grant; it never rises without a grant, so a
-  // request once passed stays passed until its grant.
-  assign alloc_req[ALLOC_FE] = fe_alloc_req && (prog_cnt_q < COUNT_BITS'(PROG_FRAMES_MAX));
-
-  // Frames leaving the count: program ops dispatched (both planes of a two-plane op) and
-  // releases accepted by the buffer manager.
-  always_comb begin
-    prog_clear = '0;
-    for (int unsigned c = 0; c < NUM_CH; c++) begin
-      if (op_valid[c] && op_ready[c] && (op[c].plane[0].op == NOP_PROGRAM)) begin
-        prog_clear[op[c].plane[0].frame] = 1'b1;
-        if (op[c].two_plane) begin
-          prog_clear[op[c].plane[1].frame] = 1'b1;
-        end
-      end
-    end
-    for (int unsigned a = 0; a < ALLOC_PORTS; a++) begin
-      if (free_valid[a] && free_ready[a]) begin
-        prog_clear[free_frame[a]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    prog_held_d = prog_held_q & ~prog_clear;
-    if (alloc_gnt[ALLOC_FE]) begin
-      prog_held_d[alloc_frame] = 1'b1;
-    end
-  end
-
-  // The count is the registered population of the registered bits, one cycle behind them:
-  // the front end asks again at the earliest six cycles after a grant.
-  always_comb begin
-    prog_cnt_d = '0;
-    for (int unsigned f = 0; f < NUM_FRAMES; f++) begin
-      prog_cnt_d = prog_cnt_d + COUNT_BITS'(prog_held_q[f]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      prog_held_q <= '0;
-      prog_cnt_q  <= '0;
-    end else begin
-      prog_held_q <= prog_held_d;
-      prog_cnt_q  <= prog_cnt_d;
-    end
+  for (genvar c = 0; c < NUM_CH; c++) begin : gen_prog_disp
+    assign prog_disp_valid[c] = op_valid[c] && op_ready[c] && (op[c].plane[0].op == NOP_PROGRAM);
+    assign prog_disp_two[c]   = op[c].two_plane;
+    assign prog_disp_frame[c] = {op[c].plane[1].frame, op[c].plane[0].frame};
   end
 
   // ---------------------------------------------------------------------------------------
@@ -593,11 +540,6 @@ module idn_top #(
   assert property (@(posedge clk_i) $onehot0(alloc_gnt_vec));
   assert_alloc_grant_requested :
   assert property (@(posedge clk_i) (alloc_gnt_vec & ~alloc_req_vec) == '0);
-
-  assert_program_frames_within_limit :
-  assert property (@(posedge clk_i) 32'(prog_cnt_q) <= PROG_FRAMES_MAX);
-  assert_program_frame_granted_once :
-  assert property (@(posedge clk_i) alloc_gnt[ALLOC_FE] |-> !prog_held_q[alloc_frame]);
 `endif
 
 endmodule
