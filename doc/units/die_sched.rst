@@ -41,9 +41,10 @@ Ordering rules
 Per die, each cycle, on the registered queue entries:
 
 * The oldest read is a candidate if no older entry is a read or a reset, no older entry
-  has its block, its block is not in the CAM, and the die is idle or runs a program or
-  erase with suspend usable (``suspend_en`` and the OPC_SUSPEND and OPC_RESUME opcode
-  entries valid).
+  has its block, no older program or erase has been passed by ``read_pass_max`` reads
+  already (ageing, below), its block is not in the CAM, and the die is idle or runs a
+  program or erase with suspend usable (``suspend_en`` and the OPC_SUSPEND and OPC_RESUME
+  opcode entries valid).
 * Otherwise the oldest entry is a candidate if it is a program, erase or reset and the die
   is idle.
 
@@ -54,6 +55,16 @@ block is queued or in flight (the CAM keeps one block's commands in command orde
 the dispatch). The die gets a new operation only after the dones of the previous one, and
 at most one preempting read beside a program or erase: the sequencer's limit of one
 operation per die (two with a preempting read).
+
+Ageing: every queued program or erase carries a count of the younger reads dispatched
+before it (it moves with the entry as the queue collapses; a two-plane read counts two;
+the count saturates at 255). A pick of a read adds to the count of each program or erase
+older than the read. Once a count has reached ``regs_i.read_pass_max``, no read younger than
+that entry is a candidate, so at most ``read_pass_max`` younger reads pass a queued program
+or erase (zero: none). A read partner is not taken when an older program or erase has one
+pass left (the pair would pass it twice). Reads older than the program or erase still go
+first; when they have left, the program or erase reaches entry 0 and goes as soon as the
+die is idle.
 
 Two-plane merge: the read candidate merges with the second-oldest read when that read has
 the same page and retry index, its block differs only in bit 0, nothing else older blocks
@@ -96,8 +107,9 @@ normally through the sequencer.
 Not built and known limits
 --------------------------
 
-* No ageing: a stream of reads to a die can hold back its oldest program or erase
-  indefinitely.
+* Ageing bounds the reads that pass a queued program or erase; a program or erase that
+  runs can still be suspended by preempting reads, which the sequencer bounds
+  (``suspend_max``, ``resume_min``).
 * Cache read (``cache_next``) is never set.
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
   and 1 for programs and erases).

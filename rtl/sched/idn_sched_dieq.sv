@@ -5,7 +5,8 @@
 // it is a program, erase or reset and the die has nothing in flight. A second queued
 // command with the same op and page to the other plane of the block joins it as a
 // two-plane operation. A read proposed while the die runs a program or erase (and suspend
-// is usable) goes as a preempting read.
+// is usable) goes as a preempting read. Ageing: each queued program or erase counts the
+// younger reads dispatched before it; at read_pass_max_i no younger read passes it.
 // Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
 // that a pick never uses stale entry positions. A push is seen the next cycle.
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
@@ -19,6 +20,8 @@ module idn_sched_dieq #(
     input logic rst_ni,
     // Suspend usable (enabled, SUSPEND and RESUME opcodes valid)
     input logic susp_ok_i,
+    // Younger reads that may pass a queued program or erase
+    input logic [7:0] read_pass_max_i,
     // Commands in
     input logic push_valid_i,
     output logic push_ready_o,
@@ -56,6 +59,7 @@ module idn_sched_dieq #(
   localparam int unsigned DIE_BITS = idn_cfg_pkg::die_bits(CFG);
   localparam int unsigned RTY_BITS = 5;
   localparam int unsigned MAX_RM = 2;  // entries leaving in one cycle at most
+  localparam int unsigned PASS_BITS = 8;  // width of read_pass_max_i and the pass counts
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_sched_dieq: invalid configuration");
@@ -75,8 +79,9 @@ module idn_sched_dieq #(
   } key_t;
 
   typedef struct packed {
-    key_t                key;
-    logic [IDX_BITS-1:0] slot;
+    key_t                 key;
+    logic [IDX_BITS-1:0]  slot;
+    logic [PASS_BITS-1:0] passed;  // younger reads dispatched before this program or erase
   } entry_t;
 
   entry_t                ent_q       [DEPTH];
@@ -159,12 +164,20 @@ module idn_sched_dieq #(
   logic [DEPTH-1:0] older_rst;
   logic [DEPTH-1:0] older_rd_none;
   logic [DEPTH-1:0] older_rd_one;
+  logic [DEPTH-1:0] is_pe;
+  logic [DEPTH-1:0] pass_full;  // no further younger read may pass this program or erase
+  logic [DEPTH-1:0] pass_full2;  // no two further younger reads may pass it
+  logic [DEPTH-1:0] older_aged;
+  logic [DEPTH-1:0] older_aged2;
   logic [DEPTH-1:0][DEPTH-1:0] other_plane;  // [i][j]: i pairs with j as the other plane
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      is_rd[i]  = valid[i] && (ent_q[i].key.op == NOP_READ);
+      is_rd[i] = valid[i] && (ent_q[i].key.op == NOP_READ);
       is_rst[i] = valid[i] && (ent_q[i].key.op == NOP_RESET);
+      is_pe[i] = valid[i] && ((ent_q[i].key.op == NOP_PROGRAM) || (ent_q[i].key.op == NOP_ERASE));
+      pass_full[i] = is_pe[i] && (ent_q[i].passed >= read_pass_max_i);
+      pass_full2[i] = is_pe[i] && (ent_q[i].passed + PASS_BITS'(1) >= read_pass_max_i);
     end
   end
 
@@ -173,10 +186,14 @@ module idn_sched_dieq #(
       logic [CNT_BITS-1:0] n_rd;
       older_same_block[i] = 1'b0;
       older_rst[i]        = 1'b0;
+      older_aged[i]       = 1'b0;
+      older_aged2[i]      = 1'b0;
       n_rd                = '0;
       for (int unsigned j = 0; j < i; j++) begin
         older_same_block[i] |= valid[j] && (ent_q[j].key.block == ent_q[i].key.block);
         older_rst[i] |= is_rst[j];
+        older_aged[i] |= pass_full[j];
+        older_aged2[i] |= pass_full2[j];
         n_rd = n_rd + CNT_BITS'(is_rd[j]);
       end
       older_rd_none[i] = (n_rd == CNT_BITS'(0));
@@ -210,7 +227,7 @@ module idn_sched_dieq #(
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       elig_rd[i] = is_rd[i] && older_rd_none[i] && !older_rst[i] && !older_same_block[i] &&
-                   !cam_hit[i] && rd_slot_ok;
+                   !older_aged[i] && !cam_hit[i] && rd_slot_ok;
     end
   end
 
@@ -221,8 +238,9 @@ module idn_sched_dieq #(
       for (int unsigned j = 0; j < i; j++) begin
         pairs |= elig_rd[j] && other_plane[i][j];
       end
+      // A program or erase older than the pair is passed by both reads of it.
       partner_rd[i] = is_rd[i] && older_rd_one[i] && !older_rst[i] && !older_same_block[i] &&
-                      !cam_hit[i] && pairs;
+                      !older_aged2[i] && !cam_hit[i] && pairs;
     end
   end
 
@@ -290,6 +308,29 @@ module idn_sched_dieq #(
 
   assign removing = (rm != '0);
 
+  // Ageing: a picked read (or pair) adds to the pass count of every queued program or
+  // erase older than it. The counts saturate.
+  entry_t             ent_aged                                                       [DEPTH];
+  logic   [DEPTH-1:0] passed_now;  // passed by the read or pair picked in this cycle
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      logic [1:0] inc;
+      inc = '0;
+      if (pick_i && prop_read_q && is_pe[i]) begin
+        inc = 2'(CNT_BITS'(i) < CNT_BITS'(prop_i0_q)) +
+              2'(prop_two_q && (CNT_BITS'(i) < CNT_BITS'(prop_i1_q)));
+      end
+      passed_now[i] = (inc != '0);
+      ent_aged[i]   = ent_q[i];
+      if (32'(ent_q[i].passed) + 32'(inc) > 32'((1 << PASS_BITS) - 1)) begin
+        ent_aged[i].passed = '1;
+      end else begin
+        ent_aged[i].passed = ent_q[i].passed + PASS_BITS'(inc);
+      end
+    end
+  end
+
   // Entry i moves down by the number of removed entries below it (0, 1 or 2), so new
   // position j takes the first kept entry among j, j+1, j+2 with that distance.
   logic [DEPTH-1:0][1:0] rm_below;
@@ -308,10 +349,10 @@ module idn_sched_dieq #(
 
   always_comb begin
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      ent_d[j] = ent_q[j];
+      ent_d[j] = ent_aged[j];
       for (int unsigned k = 0; k <= MAX_RM; k++) begin
         if ((j + k < DEPTH) && !rm[(j+k)%DEPTH] && (32'(rm_below[(j+k)%DEPTH]) == k)) begin
-          ent_d[j] = ent_q[(j+k)%DEPTH];
+          ent_d[j] = ent_aged[(j+k)%DEPTH];
         end
       end
     end
@@ -325,6 +366,7 @@ module idn_sched_dieq #(
           retry: push_cmd_i.retry_idx
       };
       ent_d[count_d[IDX_BITS-1:0]].slot = free_slot;
+      ent_d[count_d[IDX_BITS-1:0]].passed = '0;
       count_d = count_d + 1'b1;
     end
   end
@@ -427,7 +469,7 @@ module idn_sched_dieq #(
 
   // Payload fields of a pushed command live in the channel's payload RAM.
   logic unused_signals;
-  assign unused_signals = ^{push_cmd_i};
+  assign unused_signals = ^{push_cmd_i, e0.passed, e1.passed};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_pick_only_on_proposal :
@@ -446,6 +488,8 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) push |-> !slot_used_q[free_slot]);
   assert_freed_slot_in_use :
   assert property (@(posedge clk_i) slot_free_valid_i |-> slot_used_q[slot_free_i]);
+  assert_no_read_passes_an_aged_program_or_erase :
+  assert property (@(posedge clk_i) (passed_now & pass_full) == '0);
   assert_preempt_beside_pe_only :
   assert property (@(posedge clk_i) (pick_i && prop_preempt_o) |-> (cam_main_pe && !cam_pre_busy));
 `endif
