@@ -229,12 +229,12 @@ module idn_die_sched #(
   logic                                  ab_fifo_ready;
   logic       [$clog2(ABORT_FIFO+1)-1:0] ab_fifo_count;
 
+  // At most one queue hits (tags are unique): a one-hot AND-OR select of its command, and
+  // the command being accepted when no queue hits.
   always_comb begin
-    ab_cmd = cmd_i;
+    ab_cmd = (abort_hit == '0) ? cmd_i : '0;
     for (int unsigned d = 0; d < DIES; d++) begin
-      if (abort_hit[d]) begin
-        ab_cmd = abort_cmd[d];
-      end
+      ab_cmd = ab_cmd | (abort_cmd[d] & {$bits(sched_cmd_t) {abort_hit[d]}});
     end
   end
 

@@ -97,20 +97,29 @@ module idn_sched_dieq #(
     end
   end
 
+  // Index of a one-hot vector as an AND-OR of the positions (zero for an empty vector).
+  function automatic logic [IDX_BITS-1:0] onehot_idx(input logic [DEPTH-1:0] vec);
+    logic [IDX_BITS-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      idx = idx | (IDX_BITS'(i) & {IDX_BITS{vec[i]}});
+    end
+    return idx;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Payload slots: the lowest free slot goes to a push.
   // ---------------------------------------------------------------------------------------
   logic [IDX_BITS-1:0] free_slot;
   logic                push;
 
-  always_comb begin
-    free_slot = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      if (!slot_used_q[i]) begin
-        free_slot = IDX_BITS'(i);
-      end
-    end
-  end
+  // Lowest free slot: isolate the lowest clear bit, then encode the one-hot vector.
+  logic [   DEPTH-1:0] free_vec;
+  logic [   DEPTH-1:0] free_first;
+
+  assign free_vec     = ~slot_used_q;
+  assign free_first   = free_vec & (~free_vec + 1'b1);
+  assign free_slot    = onehot_idx(free_first);
 
   assign push_ready_o = !(&slot_used_q);
   assign push_slot_o  = free_slot;
@@ -246,17 +255,6 @@ module idn_sched_dieq #(
 
   assign elig_head    = valid[0] && !is_rd[0] && cam_empty;
   assign partner_head = !is_rst[0] && other_plane[1][0];
-
-  function automatic logic [IDX_BITS-1:0] onehot_idx(input logic [DEPTH-1:0] vec);
-    logic [IDX_BITS-1:0] idx;
-    idx = '0;
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (vec[i]) begin
-        idx = IDX_BITS'(i);
-      end
-    end
-    return idx;
-  endfunction
 
   logic                prop_valid_d;
   logic                prop_read_d;
@@ -458,12 +456,12 @@ module idn_sched_dieq #(
 
   // Abort: the hit entry (at most one; tags are unique).
   always_comb begin
-    abort_cmd_o = '0;
+    key_t hit_key;
+    hit_key = '0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (abort_hit[i]) begin
-        abort_cmd_o = to_cmd(ent_q[i].key);
-      end
+      hit_key = hit_key | (ent_q[i].key & {$bits(key_t) {abort_hit[i]}});
     end
+    abort_cmd_o = to_cmd(hit_key);
   end
   assign abort_hit_o = (abort_hit != '0);
 
@@ -478,6 +476,8 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) pick_i |-> !abort_valid_i);
   assert_abort_hits_one_entry :
   assert property (@(posedge clk_i) $onehot0(abort_hit));
+  assert_free_slot_onehot :
+  assert property (@(posedge clk_i) $onehot0(free_first));
   assert_read_candidate_unique :
   assert property (@(posedge clk_i) $onehot0(elig_rd));
   assert_read_partner_unique :
