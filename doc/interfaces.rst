@@ -148,12 +148,19 @@ Buffer manager ``idn_bufmgr``
   free_valid_i [NUM_ALLOC]     in    return a frame
   free_ready_o [NUM_ALLOC]     out
   free_frame_i [NUM_ALLOC]     in
+  prog_disp_valid_i [C]        in    a program op accepted by sequencer c (one cycle)
+  prog_disp_two_i [C]          in    that op is two-plane
+  prog_disp_frame_i [C]        in    its frames, plane 1 and plane 0
   free_frames_o                out   count of free frames
+  prog_frames_o                out   frames held by programs not yet dispatched
   ============================ ===== ===================================================
 
   Port map at the top: ports 0..C-1 the PHY adapters, C..C+L-1 the codec lanes, C+L the
   correction unit, C+L+1 the DMA buffer writer (host to buffer), C+L+2 the DMA buffer
-  reader. Alloc/free port 0 the front end, 1..C the channel sequencers. A requester keeps
+  reader. Alloc/free port 0 the front end, 1..C the channel sequencers. Frame credits
+  (doc/units/bufmgr.rst, "Frame credits"): programs not yet dispatched hold at most
+  ``num_frames - 2`` frames; a sequencer that needs a second frame for a two-plane read asks
+  for it within two cycles after the grant of the first. A requester keeps
   its outstanding reads within its own receive space: responses cannot be stalled.
   Read latency is at least 2 cycles and bounded by the arbitration.
 
@@ -211,9 +218,10 @@ Die scheduler ``idn_die_sched``
   ``#(CFG, sched_cmd_t, nand_op_t, nand_done_t)``
 
   ============================ ===== ===================================================
-  regs_i                       in    idn_regs_t (suspend enable)
+  regs_i                       in    idn_regs_t (suspend enable, read_pass_max)
   cmd_valid_i/ready_o, cmd_i   in    sched_cmd_t from the front end
   abort_valid_i, abort_tag_i   in    drop a queued command by tag (done with ABORTED)
+  abort_ready_o                out   room for an abort (four wait at most)
   op_valid_o/ready_i [C]       out   nand_op_t per channel
   op_o [C]                     out
   seq_done_valid_i/ready_o [C] in    nand_done_t from the sequencers

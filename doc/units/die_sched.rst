@@ -33,7 +33,10 @@ Structure
 Done merge
   ``idn_stream_arb`` over the channel done streams and the abort-done FIFO, then a register
   slice to ``done_o``. A sequencer done is forwarded unchanged; when it is accepted it
-  deletes its tag from the CAM of ``done.die``.
+  deletes its tag from the CAM of ``done.die``, whatever its status: a time-out
+  (NST_TIMEOUT) or an operation ended by a channel reset (NST_FLUSHED, one done per tag)
+  frees its CAM entry like a completed one (an assertion checks that every done names an
+  in-flight tag). The die's payload slot was freed at the dispatch already.
 
 Ordering rules
 --------------
@@ -96,11 +99,16 @@ below it (at most two: a pick of a two-plane pair, or an abort alone).
 Abort
 -----
 
-``abort_valid_i`` is registered. In the next cycle every queue compares the tag, the
-command being accepted in that cycle is compared too, and no channel picks. A queued hit is
+``abort_valid_i`` enters a four-entry abort request FIFO (``abort_ready_o`` is its room; the
+top level asserts that the front end's abort events always find room). The head starts a
+search only when the abort-done FIFO has room and no other search runs; in the search
+cycle every queue compares the tag, the command being accepted in that cycle is compared
+too, and no channel picks. A queued hit is
 removed and its slot freed; an accepted command with the tag is taken and dropped. Either
 way a done with NST_ABORTED (tag, die, op, retry index of the command, ``sr`` zero) goes
-into a four-entry FIFO that feeds the done merge. A tag that is neither queued nor being
+into the four-entry abort-done FIFO that feeds the done merge. A front end that holds off
+dones therefore holds off the searches (and, past four, its own aborts) and never loses a
+done. A tag that is neither queued nor being
 accepted (already dispatched, or unknown) gives nothing here: the command completes
 normally through the sequencer.
 
@@ -113,8 +121,9 @@ Not built and known limits
 * Cache read (``cache_next``) is never set.
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
   and 1 for programs and erases).
-* The abort-done FIFO has four entries; more than four aborts that hit within the time the
-  front end takes four dones would overflow it (an assertion catches it).
+* Aborts have no ready towards the front end yet: more than four aborts requested while
+  the front end holds off the dones would overflow the abort request FIFO (an assertion in
+  the top level catches it). The front end raises aborts from register writes.
 
 Checks run
 ----------

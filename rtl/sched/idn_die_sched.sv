@@ -7,9 +7,11 @@
 // or in flight. Two queued commands with the same op and page to the two planes of a
 // block pair leave as one two-plane op.
 // Latency: command accepted to op_valid_o at best 5 cycles; a sequencer done to done_o
-// 1 cycle; an abort to its done 2 cycles.
-// Handshakes: cmd, op, seq_done and done are valid/ready; abort_valid_i is a one-cycle
-// event (an abort of a tag that is no longer queued does nothing here).
+// 1 cycle; an abort to its done 3 cycles when the abort-done FIFO has room.
+// Handshakes: cmd, op, seq_done and done are valid/ready; abort_valid_i/abort_ready_o: an
+// abort is taken while the abort request FIFO has room (an abort of a tag that is no longer
+// queued does nothing here). An abort is searched only while the abort-done FIFO has room,
+// so a front end that holds off dones holds off the searches, never loses a done.
 module idn_die_sched #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   sched_cmd_t = logic,
@@ -26,6 +28,7 @@ module idn_die_sched #(
     input sched_cmd_t cmd_i,
     // Abort by tag
     input logic abort_valid_i,
+    output logic abort_ready_o,
     input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] abort_tag_i,
     // Operations to the channel sequencers
     output logic [CFG.num_channels-1:0] op_valid_o,
@@ -52,6 +55,7 @@ module idn_die_sched #(
   localparam int unsigned SLOT_BITS = $clog2(CFG.die_queue_depth);
   localparam int unsigned PL_ABITS = LDIE_BITS + SLOT_BITS;
   localparam int unsigned ABORT_FIFO = 4;
+  localparam int unsigned ABORT_REQS = 4;
   localparam int unsigned DONE_PORTS = CHANNELS + 1;
   localparam int unsigned DONE_IDX = (DONE_PORTS <= 2) ? 1 : $clog2(DONE_PORTS);
 
@@ -77,19 +81,48 @@ module idn_die_sched #(
                    regs_i.opcode_valid[OPC_RESUME];
 
   // ---------------------------------------------------------------------------------------
-  // Abort: registered, then searched in every queue and against the command being
-  // accepted in the same cycle. No dispatch picks while it searches.
+  // Abort: queued, then searched in every queue and against the command being accepted in
+  // the same cycle. No dispatch picks while it searches. A search starts only when the
+  // abort-done FIFO has room for its done, and one search runs at a time, so the room is
+  // still there in the search cycle.
   // ---------------------------------------------------------------------------------------
-  logic                abort_q;
-  logic [TAG_BITS-1:0] abort_tag_q;
+  logic                            abort_q;
+  logic [            TAG_BITS-1:0] abort_tag_q;
+  logic                            abort_req_valid;
+  logic [            TAG_BITS-1:0] abort_req_tag;
+  logic                            abort_launch;
+  logic [$clog2(ABORT_REQS+1)-1:0] abort_req_count;
+  logic                            ab_fifo_ready;
+
+  idn_fifo_sync #(
+      .T    (logic [TAG_BITS-1:0]),
+      .DEPTH(ABORT_REQS)
+  ) u_abort_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (abort_valid_i),
+      .in_ready_o (abort_ready_o),
+      .in_data_i  (abort_tag_i),
+      .out_valid_o(abort_req_valid),
+      .out_ready_i(abort_launch),
+      .out_data_o (abort_req_tag),
+      .count_o    (abort_req_count)
+  );
+
+  assign abort_launch = abort_req_valid && !abort_q && ab_fifo_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_q     <= 1'b0;
-      abort_tag_q <= '0;
+      abort_q <= 1'b0;
     end else begin
-      abort_q     <= abort_valid_i;
-      abort_tag_q <= abort_tag_i;
+      abort_q <= abort_launch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (abort_launch) begin
+      abort_tag_q <= abort_req_tag;
     end
   end
 
@@ -226,7 +259,6 @@ module idn_die_sched #(
   logic                                  ab_push;
   nand_done_t                            ab_done;
   sched_cmd_t                            ab_cmd;
-  logic                                  ab_fifo_ready;
   logic       [$clog2(ABORT_FIFO+1)-1:0] ab_fifo_count;
 
   // At most one queue hits (tags are unique): a one-hot AND-OR select of its command, and
@@ -304,11 +336,13 @@ module idn_die_sched #(
   );
 
   logic unused_signals;
-  assign unused_signals = ^{merged_idx, regs_i, ab_fifo_count, ab_cmd};
+  assign unused_signals = ^{merged_idx, regs_i, ab_fifo_count, ab_cmd, abort_req_count};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_abort_done_not_lost :
   assert property (@(posedge clk_i) ab_push |-> ab_fifo_ready);
+  assert_abort_search_only_when_launched :
+  assert property (@(posedge clk_i) ab_push |-> abort_q);
   assert_abort_hits_one_die :
   assert property (@(posedge clk_i) $onehot0(abort_hit));
   assert_cmd_valid_held :

@@ -103,6 +103,10 @@ module idn_sched_cam #(
   assert property (@(posedge clk_i) (ins_sel & valid_q & ~del_sel) == '0);
   assert_delete_hits_one_entry :
   assert property (@(posedge clk_i) $onehot0(del_sel));
+  // Every done (completed, failed, timed out or flushed by a channel reset) names an
+  // in-flight tag of the die and frees its entry.
+  assert_done_names_an_inflight_tag :
+  assert property (@(posedge clk_i) del_valid_i |-> (del_sel != '0));
 `endif
 
 endmodule

@@ -226,6 +226,7 @@ module idn_top #(
   logic                            sched_cmd_ready;
   sched_cmd_t                      sched_cmd;
   logic                            sched_abort_valid;
+  logic                            sched_abort_ready;
   logic        [tag_bits(CFG)-1:0] sched_abort_tag;
   logic                            nand_done_valid;
   logic                            nand_done_ready;
@@ -286,6 +287,11 @@ module idn_top #(
       .free_ready_i       (free_ready[ALLOC_FE]),
       .free_frame_o       (free_frame[ALLOC_FE])
   );
+
+  // The front end raises aborts from register writes, far apart; the scheduler's ready is
+  // checked by an assertion below rather than stalling the front end.
+  logic unused_abort_ready;
+  assign unused_abort_ready = sched_abort_ready;
 
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
@@ -372,6 +378,7 @@ module idn_top #(
       .cmd_ready_o     (sched_cmd_ready),
       .cmd_i           (sched_cmd),
       .abort_valid_i   (sched_abort_valid),
+      .abort_ready_o   (sched_abort_ready),
       .abort_tag_i     (sched_abort_tag),
       .op_valid_o      (op_valid),
       .op_ready_i      (op_ready),
@@ -538,6 +545,9 @@ module idn_top #(
 
   assert_alloc_grant_onehot :
   assert property (@(posedge clk_i) $onehot0(alloc_gnt_vec));
+  // The front end's abort is an event: the scheduler's abort request FIFO must have room.
+  assert_sched_abort_taken :
+  assert property (@(posedge clk_i) sched_abort_valid |-> sched_abort_ready);
   assert_alloc_grant_requested :
   assert property (@(posedge clk_i) (alloc_gnt_vec & ~alloc_req_vec) == '0);
 `endif
