@@ -34,63 +34,65 @@ Address mapping
 ---------------
 
 The global word address is ``g = slot * slot_words + word`` (a multiply by a constant, done
-before the request queue). The bank is ``g mod buf_banks`` (the low bits of ``g``) and the
-row in the bank is ``g / buf_banks`` (the remaining bits). Consecutive words of a slot, and
-the last word of a slot and the first of the next, fall in consecutive banks, so a port that
-streams a slot visits the banks in turn whatever ``slot_words`` is.
+in the request cycle). The bank is ``g mod buf_banks`` (the low bits of ``g``) and the row in
+the bank is ``g / buf_banks`` (the remaining bits). Consecutive words of a slot, and the last
+word of a slot and the first of the next, fall in consecutive banks, so a port that streams
+a slot visits the banks in turn whatever ``slot_words`` is.
 
 Microarchitecture
 -----------------
 
 ::
 
-   req_i[p] --> addr map --> queue p (2 entries) --head--+--> bank 0: RR arbiter -> reg -> RAM
-                 (slot*SW+word)                          +--> bank 1  ...
-                                                         +--> bank B-1
-   rsp_o[p] <-- OR of the banks whose read of this cycle belongs to port p
+   req_i[p] --> addr map --+--> bank 0: RR arbiter -> request reg -> RAM -> read data reg
+               (slot*SW+word)  +--> bank 1  ...
+                               +--> bank B-1
+   req_ready_o[p] <-- the grant of the bank that p's request targets
+   rsp_o[p]       <-- OR of the banks whose read of this cycle belongs to port p
 
-* Per-port request queue: an ``idn_fifo_sync`` of 2 entries holding ``{bank, we, row,
-  wdata}``. ``req_ready_o`` is its space, a registered signal; two entries let a port stream
-  one word per cycle.
-* Per-bank arbitration: each bank has an ``idn_rr_arb`` over the ports whose queue head
-  targets the bank. The granted head is selected by a one-hot AND-OR multiplexer into the
-  bank's request register, and the port's queue pops. A bank takes at most one request per
-  cycle and never stalls, so every bank has the same fixed latency after a grant.
+* No request queue: a port's request, mapped to bank and row in the same cycle, goes
+  straight to the ``idn_rr_arb`` of its bank. ``req_ready_o`` is that bank's grant,
+  combinational from ``req_valid_i`` and the address; a request is accepted in the cycle
+  its bank grants it.
+* Per-bank arbitration: the granted request is selected by a one-hot AND-OR multiplexer
+  into the bank's request register. A bank takes at most one request per cycle and never
+  stalls, so every bank has the same fixed latency after a grant.
 * Bank: ``idn_ram_1p`` of ``rows`` words, driven from the request register; read data
   appears one cycle later together with the registered port number of the read.
 * Read return: port ``p`` takes the read data of the bank whose read of this cycle belongs
-  to ``p``. Only the head of a queue is issued, so a port has at most one request granted
-  per cycle and at most one bank answers it per cycle (an assertion checks it).
+  to ``p``. A port has one request per cycle, so at most one bank answers it per cycle (an
+  assertion checks it).
 
 Ordering
 --------
 
-A port issues its requests in request order (only the queue head competes), and every bank
-returns read data a fixed two cycles after its grant, so a port's read data come back in
-request order without a reorder buffer, even when consecutive reads hit different banks
-with different waits.
+A port issues its requests in request order, and every bank returns read data a fixed two
+cycles after its grant, so a port's read data come back in request order without a
+reorder buffer, even when consecutive reads hit different banks with different waits.
 
-Writes are ordered only with the reads and writes of the same port. A unit that writes a
-slot and then hands the slot to another unit must make sure its writes are in the RAM
-first: it reads one word through its own port after its last write and hands over after
-that read returns (a write fence; the read is issued after the writes, so the writes were
-granted before it). ``idn_phy_adapter`` does this after every sector it receives. The same
-rule applies to the DMA buffer writer before an encode job and to the codec lane before it
-reports an encode as done, and to the correction unit before it reports a sector.
+A write is in the bank's request register when it is accepted and in the RAM one cycle
+later; a read of any port accepted in a later cycle reaches the RAM after it. So a unit may
+hand a slot to another unit as soon as its last write is accepted: no write fence is
+needed. (``idn_phy_adapter`` still reads one word after each received sector; the read
+costs one bank access per sector and is no longer required by the buffer.)
 
 Latency and throughput
 ----------------------
 
-* Read latency: a read accepted at a rising edge returns with ``rsp_valid_o`` three cycles
-  later at the earliest (queue, grant into the bank register, RAM). A head waits at most
-  ``NUM_PORTS - 1`` grants of its bank, so the latency is bounded by ``3 + NUM_PORTS - 1``
-  cycles plus the wait of the previous entry of the same queue. Measured maximum in a
-  throwaway bench with every port streaming: 13 cycles (datacenter), 7 (boot).
+* Read latency: a read accepted (granted) in cycle ``k`` returns with ``rsp_valid_o`` in
+  cycle ``k + 2`` (request register, RAM). A request waits at most ``NUM_PORTS - 1``
+  grants of its bank before it is accepted.
 * ``rsp_valid_o`` has no ready: a requester issues reads only for receive space it holds.
-* Per port: one word per cycle at most (one head). Per bank: one word per cycle.
+* Per port: one word per cycle at most. Per bank: one word per cycle.
 * Fairness: a port that keeps requesting a bank gets at least one of every ``NUM_PORTS``
   grants of that bank (round robin). A port streaming sequential words therefore gets at
   least ``1/NUM_PORTS`` of each bank.
+* Timing hazard: the request cycle holds the address map (slot times ``slot_words`` plus
+  word), the bank compare, a ``NUM_PORTS``-way round robin (15 in datacenter) and the AND-OR
+  select of the granted request (540 bits wide in datacenter), and ``req_ready_o`` returns
+  to the requester in the same cycle. A request register per port and bank with the
+  address pre-split would cut this path but delays acceptance; the requesters' hand-over
+  of written slots would then need a write fence again. Not built.
 
 Bandwidth budget (datacenter)
 -----------------------------
@@ -230,7 +232,10 @@ What was run
   boxes, OpenSTA at 2.5 ns with 0.5 ns of input and output delay, no wires, no buffering:
   worst path a read-data output (bank port register to ``rsp_o``), 983 ps of slack;
   5,704 cells, 946 um^2 of logic besides the 10 macros. The datacenter buffer was not timed
-  (the same rough flow cannot buffer its 512-bit enables without a placement).
+  (the same rough flow cannot buffer its 512-bit enables without a placement). This look
+  was taken on the buffer with per-port two-entry request queues, before requests went
+  straight to the bank arbiters; it was not repeated on the current RTL, whose request
+  cycle is longer (see the timing hazard above).
 * No unit-level committed test (the buffer runs in every top-level test,
   doc/test_plan.rst); the frame free list is proved by ``make formal``; no coverage and no
   OpenROAD flow run of this unit yet.
@@ -238,7 +243,12 @@ What was run
 Not built yet, known limits
 ---------------------------
 
-* Write ordering across ports is the requesters' duty (write fence, above).
 * No error detection or correction on the buffer RAM.
-* A port issues one word per cycle; the per-port queue is two entries deep. A port whose
-  head waits for a busy bank blocks its later requests to other banks (in-order issue).
+* A port issues one word per cycle. A port whose request waits for a busy bank blocks its
+  later requests to other banks (in-order issue).
+* The request cycle is long (timing hazard above); per-port, per-bank request registers
+  are not built.
+* Frames are returned whole: a sector slot is not reused before the rest of its frame is
+  free.
+* The program credit is global, not per channel: the front end's frame request does not
+  say which channel the program is for.

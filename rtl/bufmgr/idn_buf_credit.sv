@@ -208,7 +208,10 @@ module idn_buf_credit #(
       cur_valid_q <= 1'b0;
       cur_q       <= '0;
     end else if (cur_valid_q) begin
-      if ((gnt & cur_q) != '0) begin
+      // Granted, or withdrawn by its requester: a grant follows a take one cycle later and
+      // no take happens while the request is low, so a low request with no grant has none
+      // in flight.
+      if (((gnt & cur_q) != '0) || ((req & cur_q) == '0)) begin
         cur_valid_q <= 1'b0;
         cur_q       <= '0;
       end
