@@ -288,11 +288,6 @@ module idn_top #(
       .free_frame_o       (free_frame[ALLOC_FE])
   );
 
-  // The front end raises aborts from register writes, far apart; the scheduler's ready is
-  // checked by an assertion below rather than stalling the front end.
-  logic unused_abort_ready;
-  assign unused_abort_ready = sched_abort_ready;
-
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
   // ---------------------------------------------------------------------------------------
@@ -390,6 +385,11 @@ module idn_top #(
       .done_ready_i    (nand_done_ready),
       .done_o          (nand_done)
   );
+
+  // The front end raises aborts from register writes, far apart; the scheduler's ready is
+  // checked by an assertion below rather than stalling the front end.
+  logic unused_abort_ready;
+  assign unused_abort_ready = sched_abort_ready;
 
   // ---------------------------------------------------------------------------------------
   // Program ops leaving the scheduler: the buffer manager's program frame credit counts a
