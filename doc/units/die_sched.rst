@@ -74,8 +74,12 @@ the same page and retry index, its block differs only in bit 0, nothing else old
 it and its block is not in the CAM. The program or erase candidate (entry 0) merges with
 entry 1 when it has the same op and page and its block differs only in bit 0. The merged
 op has ``two_plane`` set and ``plane[0]`` is the command whose block has bit 0 clear.
-Merging needs both commands in the queue when the proposal is made: a command that arrives
-while its die is idle leaves alone.
+Merging needs both commands in the queue when the proposal is made. Merge window: a program
+or erase that is alone in the queue of an idle die waits up to 2,048 cycles for its partner
+(the front end sends the two halves of a two-plane write one after the other, each once its
+data is copied from the host and encoded). Any other command ends the wait at once (the
+partner merges; anything else lets the entry go alone, or a read goes first), and an entry
+waits at most once. Reads never wait.
 
 Preempt: a read picked while the die's CAM holds a program or erase is dispatched with
 ``preempt`` set and enters the CAM's preempting-read entries. A proposal made with the die

@@ -6,7 +6,8 @@
 // command with the same op and page to the other plane of the block joins it as a
 // two-plane operation. A read proposed while the die runs a program or erase (and suspend
 // is usable) goes as a preempting read. Ageing: each queued program or erase counts the
-// younger reads dispatched before it; at read_pass_max_i no younger read passes it.
+// younger reads dispatched before it; at read_pass_max_i no younger read passes it. A
+// program or erase alone at an idle die waits up to MERGE_WAIT cycles for its partner.
 // Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
 // that a pick never uses stale entry positions. A push is seen the next cycle.
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
@@ -60,6 +61,9 @@ module idn_sched_dieq #(
   localparam int unsigned RTY_BITS = 5;
   localparam int unsigned MAX_RM = 2;  // entries leaving in one cycle at most
   localparam int unsigned PASS_BITS = 8;  // width of read_pass_max_i and the pass counts
+  // Cycles a lone program or erase at an idle die waits for its other-plane partner.
+  localparam int unsigned MERGE_WAIT = 2048;
+  localparam int unsigned MERGE_W = $clog2(MERGE_WAIT + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_sched_dieq: invalid configuration");
@@ -253,8 +257,19 @@ module idn_sched_dieq #(
     end
   end
 
-  assign elig_head    = valid[0] && !is_rd[0] && cam_empty;
-  assign partner_head = !is_rst[0] && other_plane[1][0];
+  // Merge window: a program or erase alone in the queue of an idle die waits up to
+  // MERGE_WAIT cycles for a command to the other plane of its page (the front end sends the
+  // two halves of a two-plane write one after the other, each after its host copy and
+  // encoding). Any other command ends the wait: it is merged or the entry goes alone.
+  logic               lone_pe;
+  logic [MERGE_W-1:0] merge_wait_q;
+  logic               merge_waiting;
+
+  assign lone_pe       = is_pe[0] && (count_q == CNT_BITS'(1)) && cam_empty;
+  assign merge_waiting = lone_pe && (32'(merge_wait_q) < MERGE_WAIT);
+
+  assign elig_head     = valid[0] && !is_rd[0] && cam_empty && !merge_waiting;
+  assign partner_head  = !is_rst[0] && other_plane[1][0];
 
   logic                prop_valid_d;
   logic                prop_read_d;
@@ -266,6 +281,19 @@ module idn_sched_dieq #(
   logic                prop_two_q;
   logic [IDX_BITS-1:0] prop_i0_q;
   logic [IDX_BITS-1:0] prop_i1_q;
+
+  // Merge window count of the head entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_wait_q <= '0;
+    end else if ((count_q == '0) || (pick_i && !prop_read_q)) begin
+      // The entry at the head left: the next one has its own window. An entry that waited
+      // and then let a read go first does not wait again.
+      merge_wait_q <= '0;
+    end else if (merge_waiting) begin
+      merge_wait_q <= merge_wait_q + 1'b1;
+    end
+  end
 
   always_comb begin
     prop_read_d  = (elig_rd != '0);
