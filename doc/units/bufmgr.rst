@@ -236,6 +236,13 @@ What was run
   was taken on the buffer with per-port two-entry request queues, before requests went
   straight to the bank arbiters; it was not repeated on the current RTL, whose request
   cycle is longer (see the timing hazard above).
+* Frame credits (``idn_buf_credit``): ``make lint`` checks of both configurations
+  (Verilator -Wall, slang), ``make elab-boot``, and the boot top-level tests (18 of 18 pass;
+  the figure workloads run by hand in boot: program workload 0.38 bytes per cycle before,
+  0.99 after with the scheduler's merge window, three of its eight programs two-plane). The
+  datacenter figure tests were not run on this version (no datacenter build slot free in
+  time); the deadlock argument above is a proof sketch, not a formal proof, and no test
+  targets a deadlock mix directly.
 * No unit-level committed test (the buffer runs in every top-level test,
   doc/test_plan.rst); the frame free list is proved by ``make formal``; no coverage and no
   OpenROAD flow run of this unit yet.

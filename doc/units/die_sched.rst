@@ -137,3 +137,7 @@ Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and
 configurations: no warning from these files. The throwaway bench of the channel sequencer
 chapter exercised the scheduler with it (ordering by block, read priority, two-plane
 merges, preempt, abort). The committed tests come from this document and the interfaces.
+Ageing, the merge window, the abort request FIFO and the AND-OR selects were checked with
+``make lint`` (both configurations), ``make elab-boot`` and the boot top-level tests (18 of
+18); no committed test targets the ageing bound or the abort backpressure yet, and the
+datacenter top-level tests were not run on this version.
