@@ -33,7 +33,10 @@ Structure
 Done merge
   ``idn_stream_arb`` over the channel done streams and the abort-done FIFO, then a register
   slice to ``done_o``. A sequencer done is forwarded unchanged; when it is accepted it
-  deletes its tag from the CAM of ``done.die``.
+  deletes its tag from the CAM of ``done.die``, whatever its status: a time-out
+  (NST_TIMEOUT) or an operation ended by a channel reset (NST_FLUSHED, one done per tag)
+  frees its CAM entry like a completed one (an assertion checks that every done names an
+  in-flight tag). The die's payload slot was freed at the dispatch already.
 
 Ordering rules
 --------------
@@ -41,9 +44,10 @@ Ordering rules
 Per die, each cycle, on the registered queue entries:
 
 * The oldest read is a candidate if no older entry is a read or a reset, no older entry
-  has its block, its block is not in the CAM, and the die is idle or runs a program or
-  erase with suspend usable (``suspend_en`` and the OPC_SUSPEND and OPC_RESUME opcode
-  entries valid).
+  has its block, no older program or erase has been passed by ``read_pass_max`` reads
+  already (ageing, below), its block is not in the CAM, and the die is idle or runs a
+  program or erase with suspend usable (``suspend_en`` and the OPC_SUSPEND and OPC_RESUME
+  opcode entries valid).
 * Otherwise the oldest entry is a candidate if it is a program, erase or reset and the die
   is idle.
 
@@ -55,13 +59,27 @@ the dispatch). The die gets a new operation only after the dones of the previous
 at most one preempting read beside a program or erase: the sequencer's limit of one
 operation per die (two with a preempting read).
 
+Ageing: every queued program or erase carries a count of the younger reads dispatched
+before it (it moves with the entry as the queue collapses; a two-plane read counts two;
+the count saturates at 255). A pick of a read adds to the count of each program or erase
+older than the read. Once a count has reached ``regs_i.read_pass_max``, no read younger than
+that entry is a candidate, so at most ``read_pass_max`` younger reads pass a queued program
+or erase (zero: none). A read partner is not taken when an older program or erase has one
+pass left (the pair would pass it twice). Reads older than the program or erase still go
+first; when they have left, the program or erase reaches entry 0 and goes as soon as the
+die is idle.
+
 Two-plane merge: the read candidate merges with the second-oldest read when that read has
 the same page and retry index, its block differs only in bit 0, nothing else older blocks
 it and its block is not in the CAM. The program or erase candidate (entry 0) merges with
 entry 1 when it has the same op and page and its block differs only in bit 0. The merged
 op has ``two_plane`` set and ``plane[0]`` is the command whose block has bit 0 clear.
-Merging needs both commands in the queue when the proposal is made: a command that arrives
-while its die is idle leaves alone.
+Merging needs both commands in the queue when the proposal is made. Merge window: a program
+or erase that is alone in the queue of an idle die waits up to 2,048 cycles for its partner
+(the front end sends the two halves of a two-plane write one after the other, each once its
+data is copied from the host and encoded). Any other command ends the wait at once (the
+partner merges; anything else lets the entry go alone, or a read goes first), and an entry
+waits at most once. Reads never wait.
 
 Preempt: a read picked while the die's CAM holds a program or erase is dispatched with
 ``preempt`` set and enters the CAM's preempting-read entries. A proposal made with the die
@@ -85,24 +103,31 @@ below it (at most two: a pick of a two-plane pair, or an abort alone).
 Abort
 -----
 
-``abort_valid_i`` is registered. In the next cycle every queue compares the tag, the
-command being accepted in that cycle is compared too, and no channel picks. A queued hit is
+``abort_valid_i`` enters a four-entry abort request FIFO (``abort_ready_o`` is its room; the
+top level asserts that the front end's abort events always find room). The head starts a
+search only when the abort-done FIFO has room and no other search runs; in the search
+cycle every queue compares the tag, the command being accepted in that cycle is compared
+too, and no channel picks. A queued hit is
 removed and its slot freed; an accepted command with the tag is taken and dropped. Either
 way a done with NST_ABORTED (tag, die, op, retry index of the command, ``sr`` zero) goes
-into a four-entry FIFO that feeds the done merge. A tag that is neither queued nor being
+into the four-entry abort-done FIFO that feeds the done merge. A front end that holds off
+dones therefore holds off the searches (and, past four, its own aborts) and never loses a
+done. A tag that is neither queued nor being
 accepted (already dispatched, or unknown) gives nothing here: the command completes
 normally through the sequencer.
 
 Not built and known limits
 --------------------------
 
-* No ageing: a stream of reads to a die can hold back its oldest program or erase
-  indefinitely.
+* Ageing bounds the reads that pass a queued program or erase; a program or erase that
+  runs can still be suspended by preempting reads, which the sequencer bounds
+  (``suspend_max``, ``resume_min``).
 * Cache read (``cache_next``) is never set.
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
   and 1 for programs and erases).
-* The abort-done FIFO has four entries; more than four aborts that hit within the time the
-  front end takes four dones would overflow it (an assertion catches it).
+* Aborts have no ready towards the front end yet: more than four aborts requested while
+  the front end holds off the dones would overflow the abort request FIFO (an assertion in
+  the top level catches it). The front end raises aborts from register writes.
 
 Checks run
 ----------
@@ -112,3 +137,7 @@ Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and
 configurations: no warning from these files. The throwaway bench of the channel sequencer
 chapter exercised the scheduler with it (ordering by block, read priority, two-plane
 merges, preempt, abort). The committed tests come from this document and the interfaces.
+Ageing, the merge window, the abort request FIFO and the AND-OR selects were checked with
+``make lint`` (both configurations), ``make elab-boot`` and the boot top-level tests (18 of
+18); no committed test targets the ageing bound or the abort backpressure yet, and the
+datacenter top-level tests were not run on this version.
