@@ -5,14 +5,15 @@
 // the inverse basis transformer IBT_j and advanced by x^P mod M_j each cycle. Position q of
 // a cycle is sigma~_0 plus the grouped basis transformer of all shifted states, one
 // flattened XOR matrix per position (the x^q shift and the basis transform merged).
-// Pipeline: staging register (IBT) -> search state -> root register -> root FIFO ->
-// position extractor -> output register. A root at j < z (pad) fails the locator.
+// Pipeline: staging register (IBT) -> search state -> root register -> root FIFO -> output
+// register. A root at j < z (pad) fails the locator.
 // Latency: load to first group 1 cycle (idle engine); G = N/P cycles per locator, the next
-// locator starts in the cycle after the last group. Positions leave one per cycle,
-// i = N-1-j, descending; then one done entry with the root count, fail when the count
+// locator starts in the cycle after the last group. A group with roots leaves as one entry
+// (pos = lowest codeword bit index of the group, mask bit k = root at bit pos + k), groups
+// in descending order; then one done entry with the root count, fail when the count
 // differs from the degree or a pad root was seen.
-// Handshakes: load_i is accepted only while free_o (staging register empty);
-// out_valid_o/out_ready_i is valid/ready.
+// Handshakes: load_i is accepted only while free_o (staging register empty); idle_o also
+// says no search runs; out_valid_o/out_ready_i is valid/ready.
 module idn_chien #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   loc_t       = logic,
@@ -24,6 +25,7 @@ module idn_chien #(
     input  logic       load_i,
     input  loc_t       load_loc_i,
     output logic       free_o,
+    output logic       idle_o,
     // Position and done stream
     output logic       out_valid_o,
     input  logic       out_ready_i,
@@ -41,6 +43,7 @@ module idn_chien #(
   localparam int unsigned CNT_BITS = 8;  // chien_out_t.count, loc_t.degree
   localparam int unsigned RF_DEPTH = 4;  // root FIFO entries
   localparam int unsigned RF_CNT_W = $clog2(RF_DEPTH + 1);
+  localparam int unsigned MASK_CNT_W = $clog2(P + 1);  // roots in one group
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -203,14 +206,15 @@ module idn_chien #(
   // ---------------------------------------------------------------------------------------
   // Staging register: the next locator, already in the MPCN basis.
   // ---------------------------------------------------------------------------------------
-  logic                             nxt_valid_q;
-  state_t                           nxt_d_q;
-  elem_t                            nxt_s0_q;
-  logic   [              CTX_W-1:0] nxt_ctx_q;
-  logic   [           CNT_BITS-1:0] nxt_deg_q;
-  logic   [           POS_BITS-1:0] nxt_top_q;
-  logic   [           POS_BITS-1:0] nxt_glast_q;
-  logic   [           POS_BITS-1:0] nxt_pad_q;
+  logic                             stage_valid_q;
+  logic                             stage_valid_d;
+  state_t                           stage_d_q;
+  elem_t                            stage_s0_q;
+  logic   [              CTX_W-1:0] stage_ctx_q;
+  logic   [           CNT_BITS-1:0] stage_deg_q;
+  logic   [           POS_BITS-1:0] stage_top_q;
+  logic   [           POS_BITS-1:0] stage_glast_q;
+  logic   [           POS_BITS-1:0] stage_pad_q;
   state_t                           load_d;
   logic   [idn_cfg_pkg::T_BITS-1:0] load_t;
 
@@ -223,18 +227,19 @@ module idn_chien #(
   end
 
   assign load_t = (32'(load_loc_i.t) > T_MAX) ? idn_cfg_pkg::T_BITS'(T_MAX) : load_loc_i.t;
-  assign free_o = !nxt_valid_q;
 
   // ---------------------------------------------------------------------------------------
   // Search state.
   // ---------------------------------------------------------------------------------------
   logic                  act_valid_q;
+  logic                  act_valid_d;
   state_t                act_d_q;
   elem_t                 act_s0_q;
   logic   [   CTX_W-1:0] act_ctx_q;
   logic   [CNT_BITS-1:0] act_deg_q;
   logic   [POS_BITS-1:0] act_top_q;
-  logic   [POS_BITS-1:0] act_g_q;
+  logic   [POS_BITS-1:0] act_group_q;
+  logic   [POS_BITS-1:0] act_group_d;
   logic   [POS_BITS-1:0] act_glast_q;
   logic   [POS_BITS-1:0] act_pad_q;
   state_t                act_d_step;
@@ -242,6 +247,9 @@ module idn_chien #(
   logic                  search_go;
   logic                  act_load;
   logic   [       P-1:0] root;
+
+  assign free_o = !stage_valid_q;
+  assign idle_o = !stage_valid_q && !act_valid_q;
 
   for (genvar j = 1; j <= T_MAX; j++) begin : gen_upd
     localparam mat_t UPD = upd_mat(j);
@@ -272,28 +280,30 @@ module idn_chien #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Root register (E1) and root FIFO.
+  // Root register and root FIFO.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [P-1:0]        mask;
-    logic [POS_BITS-1:0] top;
+    logic [P-1:0]        mask;      // bit k: root at codeword bit base + k
+    logic [POS_BITS-1:0] base;
     logic                last;
     logic [CTX_W-1:0]    ctx;
     logic [CNT_BITS-1:0] deg;
     logic                pad_fail;
   } rf_entry_t;
 
-  logic                     e1_valid_q;
-  logic      [       P-1:0] e1_root_q;
-  logic      [POS_BITS-1:0] e1_g_q;
-  logic      [POS_BITS-1:0] e1_top_q;
-  logic                     e1_last_q;
-  logic      [   CTX_W-1:0] e1_ctx_q;
-  logic      [CNT_BITS-1:0] e1_deg_q;
-  logic      [POS_BITS-1:0] e1_pad_q;
-  logic                     pad_acc_q;
+  logic                     root_valid_q;
+  logic      [       P-1:0] root_flags_q;
+  logic      [POS_BITS-1:0] root_group_q;
+  logic      [POS_BITS-1:0] root_top_q;
+  logic                     root_last_q;
+  logic      [   CTX_W-1:0] root_ctx_q;
+  logic      [CNT_BITS-1:0] root_deg_q;
+  logic      [POS_BITS-1:0] root_pad_q;
+  logic                     pad_seen_q;
+  logic                     pad_seen_d;
   logic      [       P-1:0] pad_mask;
   logic      [       P-1:0] root_ok;
+  logic      [       P-1:0] root_cw_mask;
   logic                     pad_hit;
   logic                     rf_push;
   rf_entry_t                rf_in;
@@ -305,31 +315,37 @@ module idn_chien #(
 
   // The search advances only while the FIFO has room for the root register and the group
   // evaluated now, so the root register never waits.
-  assign search_go = act_valid_q && (32'(rf_count) + 32'(e1_valid_q) + 1 <= RF_DEPTH);
-  assign act_last  = (act_g_q == act_glast_q);
-  assign act_load  = nxt_valid_q && (!act_valid_q || (search_go && act_last));
+  assign search_go = act_valid_q && (32'(rf_count) + 32'(root_valid_q) + 1 <= RF_DEPTH);
+  assign act_last  = (act_group_q == act_glast_q);
+  assign act_load  = stage_valid_q && (!act_valid_q || (search_go && act_last));
 
   // Pad positions of the group in the root register: j = g P + q < z.
   always_comb begin
     logic [POS_BITS-1:0] j0;
-    j0 = e1_g_q << LP;
+    j0 = root_group_q << LP;
     for (int unsigned q = 0; q < P; q++) begin
-      pad_mask[q] = (32'(j0) + q < 32'(e1_pad_q));
+      pad_mask[q] = (32'(j0) + q < 32'(root_pad_q));
     end
   end
 
-  assign root_ok = e1_root_q & ~pad_mask;
-  assign pad_hit = |(e1_root_q & pad_mask);
-  assign rf_push = e1_valid_q && ((root_ok != '0) || e1_last_q);
+  assign root_ok = root_flags_q & ~pad_mask;
+  assign pad_hit = |(root_flags_q & pad_mask);
+  assign rf_push = root_valid_q && ((root_ok != '0) || root_last_q);
+
+  // Flag q is codeword bit i = top - q; top = N-1-gP has its low LP bits all ones, so the
+  // group spans bits {top[15:LP], 0} .. top and bit k of the group is flag P-1-k.
+  for (genvar k = 0; k < P; k++) begin : gen_cw_mask
+    assign root_cw_mask[k] = root_ok[P-1-k];
+  end
 
   always_comb begin
     rf_in          = '0;
-    rf_in.mask     = root_ok;
-    rf_in.top      = e1_top_q;
-    rf_in.last     = e1_last_q;
-    rf_in.ctx      = e1_ctx_q;
-    rf_in.deg      = e1_deg_q;
-    rf_in.pad_fail = pad_acc_q || pad_hit;
+    rf_in.mask     = root_cw_mask;
+    rf_in.base     = {root_top_q[POS_BITS-1:LP], LP'(0)};
+    rf_in.last     = root_last_q;
+    rf_in.ctx      = root_ctx_q;
+    rf_in.deg      = root_deg_q;
+    rf_in.pad_fail = pad_seen_q || pad_hit;
   end
 
   idn_fifo_sync #(
@@ -349,93 +365,124 @@ module idn_chien #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Position extractor and output register.
+  // Output register: one group entry per FIFO entry with roots, then the done entry of the
+  // last group (a last group with roots takes two cycles: group, then done).
   // ---------------------------------------------------------------------------------------
-  logic                      x_valid_q;
-  logic       [       P-1:0] x_mask_q;
-  logic       [POS_BITS-1:0] x_top_q;
-  logic                      x_last_q;
-  logic       [   CTX_W-1:0] x_ctx_q;
-  logic       [CNT_BITS-1:0] x_deg_q;
-  logic                      x_pad_q;
-  logic       [CNT_BITS-1:0] cnt_q;
-  logic                      o_valid_q;
-  chien_out_t                o_q;
-  chien_out_t                o_d;
-  logic                      o_free;
-  logic                      x_pos;
-  logic                      x_fin;
-  logic                      emit;
-  logic                      x_retire;
-  logic       [      LP-1:0] idx;
-  logic       [       P-1:0] mask_next;
-  logic       [       P-1:0] low_bit;
+  logic                        out_valid_q;
+  logic                        out_valid_d;
+  chien_out_t                  out_q;
+  chien_out_t                  out_d;
+  logic                        group_sent_q;
+  logic                        group_sent_d;
+  logic       [  CNT_BITS-1:0] root_cnt_q;
+  logic       [  CNT_BITS-1:0] root_cnt_d;
+  logic       [MASK_CNT_W-1:0] head_cnt;
+  logic                        out_free;
+  logic                        head_group;
+  logic                        emit_group;
+  logic                        emit_done;
 
-  // Lowest set flag (largest position i first): isolate it, then encode the one-hot.
-  assign low_bit = x_mask_q & (~x_mask_q + 1'b1);
+  function automatic logic [MASK_CNT_W-1:0] popcount(input logic [P-1:0] v);
+    logic [MASK_CNT_W-1:0] n;
+    n = '0;
+    for (int unsigned k = 0; k < P; k++) begin
+      n = n + MASK_CNT_W'(v[k]);
+    end
+    return n;
+  endfunction
+
+  assign head_cnt   = popcount(rf_out.mask);
+  assign out_free   = !out_valid_q || out_ready_i;
+  assign head_group = rf_out_valid && (rf_out.mask != '0) && !group_sent_q;
+  assign emit_group = out_free && head_group;
+  assign emit_done  = out_free && rf_out_valid && rf_out.last && !head_group;
+  assign rf_pop     = emit_done || (emit_group && !rf_out.last);
 
   always_comb begin
-    idx = '0;
-    for (int unsigned q = 0; q < P; q++) begin
-      for (int unsigned b = 0; b < LP; b++) begin
-        if (q[b]) begin
-          idx[b] = idx[b] | low_bit[q];
-        end
-      end
+    out_d       = '0;
+    out_d.ctx   = rf_out.ctx;
+    out_d.done  = emit_done;
+    out_d.fail  = emit_done && (rf_out.pad_fail || (root_cnt_q != rf_out.deg));
+    out_d.count = emit_done ? root_cnt_q : CNT_BITS'(head_cnt);
+    out_d.pos   = emit_done ? '0 : rf_out.base;
+    out_d.mask  = emit_done ? '0 : rf_out.mask;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Next state of the control registers.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    stage_valid_d = stage_valid_q;
+    if (load_i) begin
+      stage_valid_d = 1'b1;
+    end else if (act_load) begin
+      stage_valid_d = 1'b0;
     end
   end
 
-  assign mask_next = x_mask_q & ~low_bit;
-  assign o_free    = !o_valid_q || out_ready_i;
-  assign x_pos     = x_valid_q && (x_mask_q != '0);
-  assign x_fin     = x_valid_q && (x_mask_q == '0);
-  assign emit      = o_free && (x_pos || x_fin);
-  assign x_retire  = emit && (x_fin || (!x_last_q && (mask_next == '0)));
-  assign rf_pop    = rf_out_valid && (!x_valid_q || x_retire);
+  always_comb begin
+    act_valid_d = act_valid_q;
+    act_group_d = act_group_q;
+    if (act_load) begin
+      act_valid_d = 1'b1;
+      act_group_d = '0;
+    end else if (search_go) begin
+      act_valid_d = !act_last;
+      act_group_d = act_group_q + 1'b1;
+    end
+  end
+
+  // Pad roots seen in earlier groups of the locator in the root register.
+  always_comb begin
+    pad_seen_d = pad_seen_q;
+    if (root_valid_q) begin
+      pad_seen_d = root_last_q ? 1'b0 : (pad_seen_q || pad_hit);
+    end
+  end
+
+  always_comb begin
+    group_sent_d = group_sent_q;
+    root_cnt_d   = root_cnt_q;
+    if (emit_group) begin
+      group_sent_d = rf_out.last;
+      root_cnt_d   = root_cnt_q + CNT_BITS'(head_cnt);
+    end else if (emit_done) begin
+      group_sent_d = 1'b0;
+      root_cnt_d   = '0;
+    end
+  end
+
+  always_comb begin
+    out_valid_d = out_valid_q;
+    if (emit_group || emit_done) begin
+      out_valid_d = 1'b1;
+    end else if (out_ready_i) begin
+      out_valid_d = 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Control registers.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nxt_valid_q <= 1'b0;
-      act_valid_q <= 1'b0;
-      act_g_q     <= '0;
-      e1_valid_q  <= 1'b0;
-      pad_acc_q   <= 1'b0;
-      x_valid_q   <= 1'b0;
-      cnt_q       <= '0;
-      o_valid_q   <= 1'b0;
+      stage_valid_q <= 1'b0;
+      act_valid_q   <= 1'b0;
+      act_group_q   <= '0;
+      root_valid_q  <= 1'b0;
+      pad_seen_q    <= 1'b0;
+      group_sent_q  <= 1'b0;
+      root_cnt_q    <= '0;
+      out_valid_q   <= 1'b0;
     end else begin
-      if (load_i) begin
-        nxt_valid_q <= 1'b1;
-      end else if (act_load) begin
-        nxt_valid_q <= 1'b0;
-      end
-      if (act_load) begin
-        act_valid_q <= 1'b1;
-        act_g_q     <= '0;
-      end else if (search_go) begin
-        act_valid_q <= !act_last;
-        act_g_q     <= act_g_q + 1'b1;
-      end
-      e1_valid_q <= search_go;
-      if (e1_valid_q) begin
-        pad_acc_q <= e1_last_q ? 1'b0 : (pad_acc_q || pad_hit);
-      end
-      if (rf_pop) begin
-        x_valid_q <= 1'b1;
-      end else if (x_retire) begin
-        x_valid_q <= 1'b0;
-      end
-      if (emit) begin
-        cnt_q <= x_fin ? '0 : cnt_q + 1'b1;
-      end
-      if (emit) begin
-        o_valid_q <= 1'b1;
-      end else if (out_ready_i) begin
-        o_valid_q <= 1'b0;
-      end
+      stage_valid_q <= stage_valid_d;
+      act_valid_q   <= act_valid_d;
+      act_group_q   <= act_group_d;
+      root_valid_q  <= search_go;
+      pad_seen_q    <= pad_seen_d;
+      group_sent_q  <= group_sent_d;
+      root_cnt_q    <= root_cnt_d;
+      out_valid_q   <= out_valid_d;
     end
   end
 
@@ -444,25 +491,25 @@ module idn_chien #(
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      nxt_d_q     <= load_d;
-      nxt_s0_q    <= load_loc_i.sigma[0];
-      nxt_ctx_q   <= load_loc_i.ctx;
-      nxt_deg_q   <= load_loc_i.degree;
-      nxt_top_q   <= TOP_TAB[load_t];
-      nxt_glast_q <= GLAST_TAB[load_t];
-      nxt_pad_q   <= PAD_TAB[load_t];
+      stage_d_q     <= load_d;
+      stage_s0_q    <= load_loc_i.sigma[0];
+      stage_ctx_q   <= load_loc_i.ctx;
+      stage_deg_q   <= load_loc_i.degree;
+      stage_top_q   <= TOP_TAB[load_t];
+      stage_glast_q <= GLAST_TAB[load_t];
+      stage_pad_q   <= PAD_TAB[load_t];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (act_load) begin
-      act_d_q     <= nxt_d_q;
-      act_s0_q    <= nxt_s0_q;
-      act_ctx_q   <= nxt_ctx_q;
-      act_deg_q   <= nxt_deg_q;
-      act_top_q   <= nxt_top_q;
-      act_glast_q <= nxt_glast_q;
-      act_pad_q   <= nxt_pad_q;
+      act_d_q     <= stage_d_q;
+      act_s0_q    <= stage_s0_q;
+      act_ctx_q   <= stage_ctx_q;
+      act_deg_q   <= stage_deg_q;
+      act_top_q   <= stage_top_q;
+      act_glast_q <= stage_glast_q;
+      act_pad_q   <= stage_pad_q;
     end else if (search_go) begin
       act_d_q   <= act_d_step;
       act_top_q <= act_top_q - POS_BITS'(P);
@@ -471,52 +518,29 @@ module idn_chien #(
 
   always_ff @(posedge clk_i) begin
     if (search_go) begin
-      e1_root_q <= root;
-      e1_g_q    <= act_g_q;
-      e1_top_q  <= act_top_q;
-      e1_last_q <= act_last;
-      e1_ctx_q  <= act_ctx_q;
-      e1_deg_q  <= act_deg_q;
-      e1_pad_q  <= act_pad_q;
+      root_flags_q <= root;
+      root_group_q <= act_group_q;
+      root_top_q   <= act_top_q;
+      root_last_q  <= act_last;
+      root_ctx_q   <= act_ctx_q;
+      root_deg_q   <= act_deg_q;
+      root_pad_q   <= act_pad_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rf_pop) begin
-      x_mask_q <= rf_out.mask;
-      x_top_q  <= rf_out.top;
-      x_last_q <= rf_out.last;
-      x_ctx_q  <= rf_out.ctx;
-      x_deg_q  <= rf_out.deg;
-      x_pad_q  <= rf_out.pad_fail;
-    end else if (emit && x_pos) begin
-      x_mask_q <= mask_next;
-    end
-  end
-
-  // Position i = N-1-j = top - q; top is N-1-gP with its low LP bits all ones.
-  always_comb begin
-    o_d       = '0;
-    o_d.ctx   = x_ctx_q;
-    o_d.done  = x_fin;
-    o_d.fail  = x_fin && (x_pad_q || (cnt_q != x_deg_q));
-    o_d.count = x_fin ? cnt_q : '0;
-    o_d.pos   = x_fin ? '0 : {x_top_q[POS_BITS-1:LP], ~idx};
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (emit) begin
-      o_q <= o_d;
+    if (emit_group || emit_done) begin
+      out_q <= out_d;
     end
   end
 
   // The engine only receives locators that passed the solver; the low bits of the top
   // position are implied by the group alignment.
   logic unused_inputs;
-  assign unused_inputs = ^{load_loc_i.fail, x_top_q[LP-1:0]};
+  assign unused_inputs = ^{load_loc_i.fail, root_top_q[LP-1:0]};
 
-  assign out_valid_o   = o_valid_q;
-  assign out_o         = o_q;
+  assign out_valid_o   = out_valid_q;
+  assign out_o         = out_q;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_load_only_when_free :
@@ -529,6 +553,10 @@ module idn_chien #(
   assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> $stable(out_o));
   assert_group_low_bits_all_ones :
   assert property (@(posedge clk_i) act_valid_q |-> (act_top_q[LP-1:0] == '1));
+  assert_group_entry_has_roots :
+  assert property (@(posedge clk_i) (out_valid_o && !out_o.done) |-> (out_o.mask != '0));
+  assert_roots_within_degree :
+  assert property (@(posedge clk_i) emit_group |-> (32'(root_cnt_q) + 32'(head_cnt) <= T_MAX));
 `endif
 
 endmodule

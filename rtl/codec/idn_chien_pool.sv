@@ -1,12 +1,14 @@
-// idn_chien_pool: Chien search pool. An input register takes one loc_t per cycle; a locator
-// of degree 0 or marked failed takes no search time: its done entry (count 0, fail as given)
-// goes through a short FIFO. Any other locator is loaded into the lowest-numbered engine of
-// CFG.chien_engines whose staging register is free, so an engine holds the next locator
-// while it searches the current one. The engines' streams and the bypass merge round-robin
-// into an output register. Each engine emits a context's positions and then its done entry
-// before the next context, so at most chien_engines contexts are open in the merged stream.
-// Latency: bypass 3 cycles; search: first position 5 cycles after the locator reaches an
-// idle engine, done entry 5 + N/P cycles plus one per position.
+// idn_chien_pool: Chien search pool. A locator of degree 0 or marked failed takes no search
+// time: its done entry (count 0, fail as given) goes straight into a short bypass FIFO, so
+// it never waits behind a locator that waits for an engine. Any other locator enters an
+// input register and goes to the lowest-numbered idle engine (no search running, staging
+// register empty); only when no engine is idle is it staged behind a running search, in
+// the lowest-numbered engine whose staging register is free. The engines' streams and the
+// bypass merge round-robin into an output register. Each engine emits a context's group
+// entries and then its done entry before the next context, so at most chien_engines
+// contexts are open in the merged stream.
+// Latency: bypass 3 cycles; search: first group entry 5 cycles after the locator reaches
+// an idle engine, done entry 5 + N/P cycles (plus one when the last group has roots).
 // Handshakes: valid/ready on loc and out.
 module idn_chien_pool #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
@@ -39,13 +41,17 @@ module idn_chien_pool #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Input register and dispatch.
+  // Bypass split, input register and dispatch.
   // ---------------------------------------------------------------------------------------
+  logic                               loc_skip;
+  logic                               reg_in_valid;
+  logic                               reg_in_ready;
   logic                               in_valid;
   logic                               in_ready;
   loc_t                               in_loc;
-  logic                               in_skip;
   logic       [             NENG-1:0] eng_free;
+  logic       [             NENG-1:0] eng_idle;
+  logic       [             NENG-1:0] eng_cand;
   logic       [             NENG-1:0] eng_pick;
   logic       [             NENG-1:0] eng_load;
   logic                               byp_push;
@@ -53,35 +59,37 @@ module idn_chien_pool #(
   chien_out_t                         byp_out;
   logic       [$clog2(BYP_DEP+1)-1:0] byp_count;
 
+  // Degree 0 (no errors) or failed in the solver: nothing to search.
+  assign loc_skip     = loc_i.fail || (loc_i.degree == '0);
+  assign byp_push     = loc_valid_i && loc_skip && byp_in_ready;
+  assign reg_in_valid = loc_valid_i && !loc_skip;
+  assign loc_ready_o  = loc_skip ? byp_in_ready : reg_in_ready;
+
   idn_stream_reg #(
       .T(loc_t)
   ) u_in_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (loc_valid_i),
-      .in_ready_o (loc_ready_o),
+      .in_valid_i (reg_in_valid),
+      .in_ready_o (reg_in_ready),
       .in_data_i  (loc_i),
       .out_valid_o(in_valid),
       .out_ready_i(in_ready),
       .out_data_o (in_loc)
   );
 
-  // Degree 0 (no errors) or failed in the solver: nothing to search.
-  assign in_skip  = in_loc.fail || (in_loc.degree == '0);
-
-  // Lowest-numbered engine with a free staging register.
-  assign eng_pick = eng_free & (~eng_free + 1'b1);
-
-  assign byp_push = in_valid && in_skip && byp_in_ready;
-  assign eng_load = (in_valid && !in_skip) ? eng_pick : '0;
-  assign in_ready = in_skip ? byp_in_ready : (eng_free != '0);
+  // An idle engine first, else one that can stage the locator behind its search.
+  assign eng_cand = (eng_idle != '0) ? eng_idle : eng_free;
+  assign eng_pick = eng_cand & (~eng_cand + 1'b1);
+  assign eng_load = in_valid ? eng_pick : '0;
+  assign in_ready = (eng_free != '0);
 
   always_comb begin
     byp_out       = '0;
-    byp_out.ctx   = in_loc.ctx;
+    byp_out.ctx   = loc_i.ctx;
     byp_out.done  = 1'b1;
-    byp_out.fail  = in_loc.fail;
+    byp_out.fail  = loc_i.fail;
     byp_out.count = '0;
   end
 
@@ -103,6 +111,7 @@ module idn_chien_pool #(
         .load_i     (eng_load[e]),
         .load_loc_i (in_loc),
         .free_o     (eng_free[e]),
+        .idle_o     (eng_idle[e]),
         .out_valid_o(src_valid[e]),
         .out_ready_i(src_ready[e]),
         .out_o      (src_out[e])
@@ -170,10 +179,16 @@ module idn_chien_pool #(
   assert property (@(posedge clk_i) $onehot0(eng_load));
   assert_load_to_free_engine :
   assert property (@(posedge clk_i) (eng_load & ~eng_free) == '0);
+  assert_idle_engine_first :
+  assert property (@(posedge clk_i) ((eng_load != '0) && (eng_idle != '0)) |-> ((eng_load & eng_idle) != '0));
+  assert_searched_locator_not_skipped :
+  assert property (@(posedge clk_i) in_valid |-> !(in_loc.fail || (in_loc.degree == '0)));
   assert_loc_valid_held_until_ready :
   assert property (@(posedge clk_i) (loc_valid_i && !loc_ready_o) |=> loc_valid_i);
   assert_out_valid_held_until_ready :
   assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> out_valid_o);
+  assert_loc_payload_stable :
+  assert property (@(posedge clk_i) (loc_valid_i && !loc_ready_o) |=> $stable(loc_i));
   assert_out_payload_stable :
   assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> $stable(out_o));
 `endif

@@ -65,11 +65,16 @@ module idn_codec #(
   localparam int unsigned LANE_Q = 2;  // sectors in work per lane at most
   localparam int unsigned LQ_W = $clog2(LANE_Q + 1);
   localparam int unsigned RAW_DEP = 2;
-  localparam int unsigned NRSRC = 3;  // response sources
+  localparam int unsigned NUM_RSP_SRC = 3;  // response sources
   localparam int unsigned RS_CORR = 0;
   localparam int unsigned RS_ENC = 1;
   localparam int unsigned RS_RAW = 2;
-  localparam int unsigned RSRC_W = idn_cfg_pkg::clog2_min1(NRSRC);
+  localparam int unsigned RSP_SRC_W = idn_cfg_pkg::clog2_min1(NUM_RSP_SRC);
+  localparam int unsigned REL_DEP = 2;  // released sectors waiting for the correction unit
+  localparam int unsigned NCS = 2;  // correction unit inputs
+  localparam int unsigned CS_SEARCH = 0;
+  localparam int unsigned CS_RELEASE = 1;
+  localparam int unsigned CS_W = idn_cfg_pkg::clog2_min1(NCS);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_codec: invalid configuration");
@@ -298,26 +303,119 @@ module idn_codec #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Decoder back half: solver pool, Chien pool, correction and check.
+  // Decoder back half: release path, solver pool, Chien pool, correction and check.
+  // A sector with all-zero syndromes, or one found erased at dispatch, goes straight to
+  // release: its done entry takes a path of its own into the correction unit, so it never
+  // waits behind a sector in a solver or a Chien engine.
   // ---------------------------------------------------------------------------------------
-  logic                    sarb_valid;
-  logic                    sarb_ready;
-  syn_t                    sarb_syn;
-  logic       [LANE_W-1:0] sarb_idx;
-  logic                    loc_valid;
-  logic                    loc_ready;
-  loc_t                    loc;
-  logic                    cs_valid;
-  logic                    cs_ready;
-  chien_out_t              cs;
-  logic                    carb_valid;
-  logic                    carb_ready;
-  lane_chk_t               carb_chk;
-  logic       [LANE_W-1:0] carb_idx;
-  logic                    corr_rsp_valid;
-  logic                    corr_rsp_ready;
-  codec_rsp_t              corr_rsp;
-  logic       [ CTX_W-1:0] corr_rsp_ctx;
+  logic       [             NCTX-1:0] ctx_erased_q;
+  logic       [             NCTX-1:0] ctx_erased_d;
+  logic                               job_erased;
+  logic       [            NLANE-1:0] syn_release;
+  logic       [            NLANE-1:0] kes_in_valid;
+  logic       [            NLANE-1:0] kes_in_ready;
+  logic       [            NLANE-1:0] rel_in_valid;
+  logic       [            NLANE-1:0] rel_in_ready;
+  logic       [            CTX_W-1:0] rel_in_ctx      [NLANE];
+  logic                               rel_merge_valid;
+  logic                               rel_merge_ready;
+  logic       [            CTX_W-1:0] rel_merge_ctx;
+  logic       [           LANE_W-1:0] rel_merge_idx;
+  logic                               rel_valid;
+  logic                               rel_ready;
+  logic       [            CTX_W-1:0] rel_ctx;
+  logic       [$clog2(REL_DEP+1)-1:0] rel_count;
+  chien_out_t                         rel_done;
+  logic                               kes_merge_valid;
+  logic                               kes_merge_ready;
+  syn_t                               kes_merge_syn;
+  logic       [           LANE_W-1:0] kes_merge_idx;
+  logic                               loc_valid;
+  logic                               loc_ready;
+  loc_t                               loc;
+  logic                               search_valid;
+  logic                               search_ready;
+  chien_out_t                         search_out;
+  logic       [              NCS-1:0] cs_src_valid;
+  logic       [              NCS-1:0] cs_src_ready;
+  chien_out_t                         cs_src          [  NCS];
+  logic                               cs_valid;
+  logic                               cs_ready;
+  chien_out_t                         cs;
+  logic       [             CS_W-1:0] cs_idx;
+  logic                               chk_merge_valid;
+  logic                               chk_merge_ready;
+  lane_chk_t                          chk_merge;
+  logic       [           LANE_W-1:0] chk_merge_idx;
+  logic                               corr_rsp_valid;
+  logic                               corr_rsp_ready;
+  codec_rsp_t                         corr_rsp;
+  logic       [            CTX_W-1:0] corr_rsp_ctx;
+
+  // Erased is decided from the job's zero-bit count at dispatch.
+  assign job_erased = (job.zero_count <= regs_i.erased_thresh);
+
+  always_comb begin
+    ctx_erased_d = ctx_erased_q;
+    for (int unsigned c = 0; c < NCTX; c++) begin
+      if (dispatch && job_dec && ctx_pick[c]) begin
+        ctx_erased_d[c] = job_erased;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_erased_q <= '0;
+    end else begin
+      ctx_erased_q <= ctx_erased_d;
+    end
+  end
+
+  for (genvar l = 0; l < NLANE; l++) begin : gen_syn_split
+    assign syn_release[l]  = syn[l].zero || ctx_erased_q[syn[l].ctx];
+    assign rel_in_valid[l] = syn_valid[l] && syn_release[l];
+    assign rel_in_ctx[l]   = syn[l].ctx;
+    assign kes_in_valid[l] = syn_valid[l] && !syn_release[l];
+    assign syn_ready[l]    = syn_release[l] ? rel_in_ready[l] : kes_in_ready[l];
+  end
+
+  idn_stream_arb #(
+      .T(logic [CTX_W-1:0]),
+      .N(NLANE)
+  ) u_rel_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rel_in_valid),
+      .in_ready_o (rel_in_ready),
+      .in_data_i  (rel_in_ctx),
+      .out_valid_o(rel_merge_valid),
+      .out_ready_i(rel_merge_ready),
+      .out_data_o (rel_merge_ctx),
+      .out_idx_o  (rel_merge_idx)
+  );
+
+  idn_fifo_sync #(
+      .T    (logic [CTX_W-1:0]),
+      .DEPTH(REL_DEP)
+  ) u_rel_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rel_merge_valid),
+      .in_ready_o (rel_merge_ready),
+      .in_data_i  (rel_merge_ctx),
+      .out_valid_o(rel_valid),
+      .out_ready_i(rel_ready),
+      .out_data_o (rel_ctx),
+      .count_o    (rel_count)
+  );
+
+  always_comb begin
+    rel_done      = '0;
+    rel_done.ctx  = rel_ctx;
+    rel_done.done = 1'b1;
+  end
 
   idn_stream_arb #(
       .T(syn_t),
@@ -325,13 +423,13 @@ module idn_codec #(
   ) u_syn_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (syn_valid),
-      .in_ready_o (syn_ready),
+      .in_valid_i (kes_in_valid),
+      .in_ready_o (kes_in_ready),
       .in_data_i  (syn),
-      .out_valid_o(sarb_valid),
-      .out_ready_i(sarb_ready),
-      .out_data_o (sarb_syn),
-      .out_idx_o  (sarb_idx)
+      .out_valid_o(kes_merge_valid),
+      .out_ready_i(kes_merge_ready),
+      .out_data_o (kes_merge_syn),
+      .out_idx_o  (kes_merge_idx)
   );
 
   idn_kes_pool #(
@@ -341,9 +439,9 @@ module idn_codec #(
   ) u_kes_pool (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .syn_valid_i(sarb_valid),
-      .syn_ready_o(sarb_ready),
-      .syn_i      (sarb_syn),
+      .syn_valid_i(kes_merge_valid),
+      .syn_ready_o(kes_merge_ready),
+      .syn_i      (kes_merge_syn),
       .loc_valid_o(loc_valid),
       .loc_ready_i(loc_ready),
       .loc_o      (loc)
@@ -359,9 +457,32 @@ module idn_codec #(
       .loc_valid_i(loc_valid),
       .loc_ready_o(loc_ready),
       .loc_i      (loc),
+      .out_valid_o(search_valid),
+      .out_ready_i(search_ready),
+      .out_o      (search_out)
+  );
+
+  // Searched sectors and released sectors into the correction unit.
+  assign cs_src_valid[CS_SEARCH]  = search_valid;
+  assign cs_src[CS_SEARCH]        = search_out;
+  assign search_ready             = cs_src_ready[CS_SEARCH];
+  assign cs_src_valid[CS_RELEASE] = rel_valid;
+  assign cs_src[CS_RELEASE]       = rel_done;
+  assign rel_ready                = cs_src_ready[CS_RELEASE];
+
+  idn_stream_arb #(
+      .T(chien_out_t),
+      .N(NCS)
+  ) u_cs_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cs_src_valid),
+      .in_ready_o (cs_src_ready),
+      .in_data_i  (cs_src),
       .out_valid_o(cs_valid),
       .out_ready_i(cs_ready),
-      .out_o      (cs)
+      .out_data_o (cs),
+      .out_idx_o  (cs_idx)
   );
 
   idn_stream_arb #(
@@ -373,10 +494,10 @@ module idn_codec #(
       .in_valid_i (chk_valid),
       .in_ready_o (chk_ready),
       .in_data_i  (chk),
-      .out_valid_o(carb_valid),
-      .out_ready_i(carb_ready),
-      .out_data_o (carb_chk),
-      .out_idx_o  (carb_idx)
+      .out_valid_o(chk_merge_valid),
+      .out_ready_i(chk_merge_ready),
+      .out_data_o (chk_merge),
+      .out_idx_o  (chk_merge_idx)
   );
 
   idn_corr #(
@@ -390,13 +511,13 @@ module idn_codec #(
   ) u_corr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .regs_i         (regs_i),
       .job_valid_i    (dispatch && job_dec),
       .job_ctx_i      (ctx_idx),
       .job_i          (job),
-      .chk_valid_i    (carb_valid),
-      .chk_ready_o    (carb_ready),
-      .chk_i          (carb_chk),
+      .job_erased_i   (job_erased),
+      .chk_valid_i    (chk_merge_valid),
+      .chk_ready_o    (chk_merge_ready),
+      .chk_i          (chk_merge),
       .cs_valid_i     (cs_valid),
       .cs_ready_o     (cs_ready),
       .cs_i           (cs),
@@ -420,10 +541,10 @@ module idn_codec #(
     logic [SEC_W-1:0]  sector;
   } enc_rec_t;
 
-  logic                    earb_valid;
-  logic                    earb_ready;
-  logic       [ CTX_W-1:0] earb_ctx;
-  logic       [LANE_W-1:0] earb_idx;
+  logic                    encd_merge_valid;
+  logic                    encd_merge_ready;
+  logic       [ CTX_W-1:0] encd_merge_ctx;
+  logic       [LANE_W-1:0] encd_merge_idx;
   logic                    enc_rsp_valid_q;
   logic       [ CTX_W-1:0] enc_rsp_ctx_q;
   logic                    enc_rsp_ready;
@@ -440,14 +561,14 @@ module idn_codec #(
       .in_valid_i (encd_valid),
       .in_ready_o (encd_ready),
       .in_data_i  (encd_ctx),
-      .out_valid_o(earb_valid),
-      .out_ready_i(earb_ready),
-      .out_data_o (earb_ctx),
-      .out_idx_o  (earb_idx)
+      .out_valid_o(encd_merge_valid),
+      .out_ready_i(encd_merge_ready),
+      .out_data_o (encd_merge_ctx),
+      .out_idx_o  (encd_merge_idx)
   );
 
-  assign enc_wr     = '{tag: job.tag, slot: job.slot, sector: job.sector};
-  assign earb_ready = !enc_rsp_valid_q || enc_rsp_ready;
+  assign enc_wr           = '{tag: job.tag, slot: job.slot, sector: job.sector};
+  assign encd_merge_ready = !enc_rsp_valid_q || enc_rsp_ready;
 
   // The record is read when the completion is taken; the read data holds until the next
   // completion is taken, which is not before this response has left.
@@ -459,22 +580,22 @@ module idn_codec #(
       .wr_en_i  (dispatch && !job_dec),
       .wr_addr_i(ctx_idx),
       .wr_data_i(enc_wr),
-      .rd_en_i  (earb_valid && earb_ready),
-      .rd_addr_i(earb_ctx),
+      .rd_en_i  (encd_merge_valid && encd_merge_ready),
+      .rd_addr_i(encd_merge_ctx),
       .rd_data_o(enc_rd)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc_rsp_valid_q <= 1'b0;
-    end else if (earb_ready) begin
-      enc_rsp_valid_q <= earb_valid;
+    end else if (encd_merge_ready) begin
+      enc_rsp_valid_q <= encd_merge_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (earb_valid && earb_ready) begin
-      enc_rsp_ctx_q <= earb_ctx;
+    if (encd_merge_valid && encd_merge_ready) begin
+      enc_rsp_ctx_q <= encd_merge_ctx;
     end
   end
 
@@ -526,44 +647,44 @@ module idn_codec #(
   // ---------------------------------------------------------------------------------------
   // Response merge and output register.
   // ---------------------------------------------------------------------------------------
-  logic     [ NRSRC-1:0] rsrc_valid;
-  logic     [ NRSRC-1:0] rsrc_ready;
-  rsp_src_t              rsrc       [NRSRC];
-  logic                  rarb_valid;
-  logic                  rarb_ready;
-  rsp_src_t              rarb;
-  logic     [RSRC_W-1:0] rarb_idx;
-  rsp_src_t              rsp_out;
+  logic     [NUM_RSP_SRC-1:0] rsp_src_valid;
+  logic     [NUM_RSP_SRC-1:0] rsp_src_ready;
+  rsp_src_t                   rsp_src         [NUM_RSP_SRC];
+  logic                       rsp_merge_valid;
+  logic                       rsp_merge_ready;
+  rsp_src_t                   rsp_merge;
+  logic     [  RSP_SRC_W-1:0] rsp_merge_idx;
+  rsp_src_t                   rsp_out;
 
-  assign rsrc_valid[RS_CORR] = corr_rsp_valid;
-  assign rsrc[RS_CORR]       = '{rsp: corr_rsp, has_ctx: 1'b1, ctx: corr_rsp_ctx};
-  assign corr_rsp_ready      = rsrc_ready[RS_CORR];
-  assign rsrc_valid[RS_ENC]  = enc_rsp_valid_q;
-  assign rsrc[RS_ENC]        = '{rsp: enc_rsp, has_ctx: 1'b1, ctx: enc_rsp_ctx_q};
-  assign enc_rsp_ready       = rsrc_ready[RS_ENC];
-  assign rsrc_valid[RS_RAW]  = raw_valid;
-  assign rsrc[RS_RAW]        = '{rsp: raw_rsp, has_ctx: 1'b0, ctx: '0};
-  assign raw_ready           = rsrc_ready[RS_RAW];
+  assign rsp_src_valid[RS_CORR] = corr_rsp_valid;
+  assign rsp_src[RS_CORR]       = '{rsp: corr_rsp, has_ctx: 1'b1, ctx: corr_rsp_ctx};
+  assign corr_rsp_ready         = rsp_src_ready[RS_CORR];
+  assign rsp_src_valid[RS_ENC]  = enc_rsp_valid_q;
+  assign rsp_src[RS_ENC]        = '{rsp: enc_rsp, has_ctx: 1'b1, ctx: enc_rsp_ctx_q};
+  assign enc_rsp_ready          = rsp_src_ready[RS_ENC];
+  assign rsp_src_valid[RS_RAW]  = raw_valid;
+  assign rsp_src[RS_RAW]        = '{rsp: raw_rsp, has_ctx: 1'b0, ctx: '0};
+  assign raw_ready              = rsp_src_ready[RS_RAW];
 
   idn_stream_arb #(
       .T(rsp_src_t),
-      .N(NRSRC)
+      .N(NUM_RSP_SRC)
   ) u_rsp_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rsrc_valid),
-      .in_ready_o (rsrc_ready),
-      .in_data_i  (rsrc),
-      .out_valid_o(rarb_valid),
-      .out_ready_i(rarb_ready),
-      .out_data_o (rarb),
-      .out_idx_o  (rarb_idx)
+      .in_valid_i (rsp_src_valid),
+      .in_ready_o (rsp_src_ready),
+      .in_data_i  (rsp_src),
+      .out_valid_o(rsp_merge_valid),
+      .out_ready_i(rsp_merge_ready),
+      .out_data_o (rsp_merge),
+      .out_idx_o  (rsp_merge_idx)
   );
 
   // A context is released when its response enters the output register: every unit has
   // finished with it by then.
-  assign ctx_release     = rarb_valid && rarb_ready && rarb.has_ctx;
-  assign ctx_release_idx = rarb.ctx;
+  assign ctx_release     = rsp_merge_valid && rsp_merge_ready && rsp_merge.has_ctx;
+  assign ctx_release_idx = rsp_merge.ctx;
 
   idn_stream_reg #(
       .T(rsp_src_t)
@@ -571,9 +692,9 @@ module idn_codec #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rarb_valid),
-      .in_ready_o (rarb_ready),
-      .in_data_i  (rarb),
+      .in_valid_i (rsp_merge_valid),
+      .in_ready_o (rsp_merge_ready),
+      .in_data_i  (rsp_merge),
       .out_valid_o(rsp_valid_o),
       .out_ready_i(rsp_ready_i),
       .out_data_o (rsp_out)
@@ -582,8 +703,9 @@ module idn_codec #(
   assign rsp_o = rsp_out.rsp;
 
   logic unused_signals;
-  assign unused_signals = ^{jarb_idx, sarb_idx, carb_idx, earb_idx, rarb_idx, raw_count,
-                            rsp_out.has_ctx, rsp_out.ctx};
+  assign unused_signals = ^{jarb_idx, kes_merge_idx, chk_merge_idx, encd_merge_idx, rsp_merge_idx,
+                            raw_count, rel_merge_idx, rel_count, cs_idx, rsp_out.has_ctx,
+                            rsp_out.ctx, regs_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_lane_pick_onehot :
@@ -598,8 +720,16 @@ module idn_codec #(
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
   assert_rsp_payload_stable :
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
+  assert_released_sector_is_decoded :
+  assert property (@(posedge clk_i) rel_valid |-> !ctx_free_q[rel_ctx]);
   assert_lane_work_bounded :
   assert property (@(posedge clk_i) 32'(lane_work_q[0]) <= LANE_Q);
+  for (genvar l = 0; l < NLANE; l++) begin : gen_syn_asserts
+    assert_syn_valid_held_until_ready :
+    assert property (@(posedge clk_i) (syn_valid[l] && !syn_ready[l]) |=> syn_valid[l]);
+    assert_syn_path_stable :
+    assert property (@(posedge clk_i) (syn_valid[l] && !syn_ready[l]) |=> $stable(syn_release[l]));
+  end
 `endif
 
 endmodule

@@ -1,17 +1,19 @@
-// idn_corr: correction and check. Takes the Chien stream (positions, then one done entry
-// per context), the lane check data (computed CRC of the received data and metadata, the
-// received CRC field) and the job record written at context allocation. Per open context
-// it merges the error bits of one buffer word into a mask (a context's positions descend,
-// so each buffer word of a sector is read, flipped and written once: no read-after-write
-// hazard), adds x^(L-1-i+32) mod G to the computed CRC for each corrected data or
-// metadata bit i (a constant table of x^(64a+32) mod G, a shift by 0..63 and a constant
-// reduction), flips the stored CRC for each corrected CRC-field bit and counts the bits.
-// At the done entry it decides ERASED (job zero count at or below the threshold; no bits
-// are flipped), UNCORR (Chien fail), CRC_ERR, CLEAN or CORRECTED, and queues the response
-// behind the sector's last buffer write.
-// Pipeline: accept and RAM read -> table and shift -> reduce, merge, decide -> op FIFO ->
-// buffer read -> buffer write -> response FIFO (once the write is accepted). Latency of a
-// done entry with no pending word: 6 cycles to rsp_valid_o; with one, add the buffer read
+// idn_corr: correction and check. Takes the Chien stream (group entries: a root mask of
+// chien_par bits at an aligned codeword bit index, then one done entry per context; a
+// sector the codec sends straight to release has only its done entry), the lane check
+// data and the job record written at context allocation. Per open context it merges the
+// group masks of one buffer word into a word mask (groups descend, so each buffer word of a
+// sector is read, flipped and written once: no read-after-write hazard), adds the CRC
+// change of each group mask (the CRC is linear in the error pattern: the mask as a
+// polynomial times x^e mod G, e from the group index, then a constant reduction), flips
+// the stored CRC for each corrected CRC-field bit and counts the bits. Every group is also
+// kept in an undo store. At the done entry it decides ERASED (no bits flipped), UNCORR
+// (Chien fail), CRC_ERR, CLEAN or CORRECTED. A failed sector's last word is never written;
+// words already written are written back from the undo store (the same masks again), so
+// the buffer holds the data as read from the flash when the response leaves.
+// Pipeline: accept and RAM read -> product -> reduce, merge, decide -> op FIFO -> buffer
+// read -> buffer write -> response FIFO (once the write is accepted). Latency of a done
+// entry with no pending word: 6 cycles to rsp_valid_o; with one, add the buffer read
 // latency and the write acceptance.
 // Handshakes: valid/ready on chk, Chien stream, buffer requests and responses out;
 // job_valid_i is an event; buffer read data returns in order and is always accepted
@@ -25,33 +27,32 @@ module idn_corr #(
     parameter type lane_chk_t = logic,
     parameter type chien_out_t = logic
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    // Registers (erased threshold)
-    input  idn_enc_pkg::idn_regs_t                                   regs_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Job record of a decode context, written when the context is allocated
-    input  logic                                                     job_valid_i,
-    input  logic                   [idn_cfg_pkg::CODEC_CTX_BITS-1:0] job_ctx_i,
-    input  codec_job_t                                               job_i,
+    input  logic                                         job_valid_i,
+    input  logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] job_ctx_i,
+    input  codec_job_t                                   job_i,
+    input  logic                                         job_erased_i,
     // Check data from the lanes
-    input  logic                                                     chk_valid_i,
-    output logic                                                     chk_ready_o,
-    input  lane_chk_t                                                chk_i,
+    input  logic                                         chk_valid_i,
+    output logic                                         chk_ready_o,
+    input  lane_chk_t                                    chk_i,
     // Chien search stream
-    input  logic                                                     cs_valid_i,
-    output logic                                                     cs_ready_o,
-    input  chien_out_t                                               cs_i,
+    input  logic                                         cs_valid_i,
+    output logic                                         cs_ready_o,
+    input  chien_out_t                                   cs_i,
     // Buffer port
-    output logic                                                     buf_req_valid_o,
-    input  logic                                                     buf_req_ready_i,
-    output buf_req_t                                                 buf_req_o,
-    input  logic                                                     buf_rsp_valid_i,
-    input  buf_rsp_t                                                 buf_rsp_i,
+    output logic                                         buf_req_valid_o,
+    input  logic                                         buf_req_ready_i,
+    output buf_req_t                                     buf_req_o,
+    input  logic                                         buf_rsp_valid_i,
+    input  buf_rsp_t                                     buf_rsp_i,
     // Sector result
-    output logic                                                     rsp_valid_o,
-    input  logic                                                     rsp_ready_i,
-    output codec_rsp_t                                               rsp_o,
-    output logic                   [idn_cfg_pkg::CODEC_CTX_BITS-1:0] rsp_ctx_o
+    output logic                                         rsp_valid_o,
+    input  logic                                         rsp_ready_i,
+    output codec_rsp_t                                   rsp_o,
+    output logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] rsp_ctx_o
 );
 
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
@@ -62,21 +63,32 @@ module idn_corr #(
   localparam int unsigned WORD_W = idn_cfg_pkg::word_bits(CFG);
   localparam int unsigned WB = CFG.axi_data_bits;  // buffer word bits
   localparam int unsigned LWB = $clog2(WB);
+  localparam int unsigned P = CFG.chien_par;  // group mask bits
+  localparam int unsigned LP = $clog2(P);
+  localparam int unsigned NOFF = WB / P;  // groups per buffer word
+  localparam int unsigned OFF_W = idn_cfg_pkg::clog2_min1(NOFF);
   localparam int unsigned CRC_W = 32;
   localparam int unsigned CRC_POLY = 32'h04C1_1DB7;  // x^32 implied
-  localparam int unsigned L = 8 * (CFG.sector_bytes + CFG.meta_bytes);
+  localparam int unsigned L = 8 * (CFG.sector_bytes + CFG.meta_bytes);  // CRC-covered bits
   localparam int unsigned POS_W = 16;  // chien_out_t.pos
-  localparam int unsigned SH_MAX = 64;  // shift step of the table
-  localparam int unsigned LSH = $clog2(SH_MAX);
-  localparam int unsigned NTAB = (L + SH_MAX - 1) / SH_MAX;
-  localparam int unsigned SHW = CRC_W + SH_MAX - 1;  // shifted remainder bits
-  localparam int unsigned NOPEN = CFG.chien_engines;  // contexts open at once
-  localparam int unsigned CNT_W = 8;
+  localparam int unsigned GRP_W = POS_W - LP;  // group index
+  localparam int unsigned NGRP = (L + P - 1) / P;  // groups with CRC-covered bits
+  localparam int unsigned PROD_W = P + CRC_W - 1;  // mask polynomial times x^e mod G
+  localparam int TAB_E_LAST = int'(L + CRC_W) - int'(NGRP * P);  // exponent of the last group
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned NOPEN = CFG.chien_engines + 1;  // engine contexts and an undo
+  localparam int unsigned OPEN_W = idn_cfg_pkg::clog2_min1(NOPEN);
+  localparam int unsigned GCNT_W = $clog2(T_MAX + 1);  // groups of one context
+  localparam int unsigned UIDX_W = idn_cfg_pkg::clog2_min1(T_MAX);
+  localparam int unsigned UNDO_DEPTH = NOPEN << UIDX_W;
+  localparam int unsigned CNT_W = 8;  // codec_rsp_t.corrected
+  localparam int unsigned MCNT_W = $clog2(P + 1);
   localparam int unsigned OP_DEP = 4;
   localparam int unsigned RD_DEP = 4;  // reads in flight
   localparam int unsigned IF_DEP = RD_DEP + 2;
   localparam int unsigned FIN_DEP = 2;
   localparam int unsigned RD_CNT_W = $clog2(RD_DEP + 1);
+  localparam int unsigned FLOP_ARRAY_MAX = 4096;  // larger arrays go behind the RAM wrappers
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_corr: invalid configuration");
@@ -96,24 +108,36 @@ module idn_corr #(
       ) <= 1) begin : gen_type_check
     $error("idn_corr: every type parameter must be overridden");
   end
+  // A group lies inside one buffer word and holds whole bytes; the group that holds the
+  // last CRC-covered bit keeps x^e with e >= 0.
+  if (P < 8 || P > WB || (1 << LP) != P) begin : gen_group_check
+    $error("idn_corr: chien_par must be a power of two from 8 to the buffer word width");
+  end
+  if ((L % P) != 0 && (L % P) + CRC_W < P) begin : gen_crc_group_check
+    $error("idn_corr: the last CRC-covered group needs a negative CRC exponent");
+  end
 
   // ---------------------------------------------------------------------------------------
-  // CRC constants: TAB[a] = x^(64 a + 32) mod G, RED[k] = x^k mod G for k = 32 .. SHW-1.
+  // CRC constants: TAB[g] = x^(L + 32 - P - g P) mod G, RED[k] = x^k mod G.
   // ---------------------------------------------------------------------------------------
-  typedef logic [NTAB-1:0][CRC_W-1:0] tab_t;
-  typedef logic [SHW-1:0][CRC_W-1:0] red_t;
+  typedef logic [NGRP-1:0][CRC_W-1:0] tab_t;
+  typedef logic [PROD_W-1:0][CRC_W-1:0] red_t;
 
   function automatic logic [CRC_W-1:0] crc_xmod(input logic [CRC_W-1:0] v);
     return {v[CRC_W-2:0], 1'b0} ^ (v[CRC_W-1] ? CRC_W'(CRC_POLY) : CRC_W'(0));
   endfunction
 
+  // From the last group (smallest exponent) down to group 0, P steps of x per group.
   function automatic tab_t crc_tab();
     tab_t             r;
     logic [CRC_W-1:0] v;
-    v = CRC_W'(CRC_POLY);
-    for (int unsigned a = 0; a < NTAB; a++) begin
-      r[a] = v;
-      for (int unsigned s = 0; s < SH_MAX; s++) begin
+    v = CRC_W'(1);
+    for (int k = 0; k < TAB_E_LAST; k++) begin
+      v = crc_xmod(v);
+    end
+    for (int g = NGRP - 1; g >= 0; g--) begin
+      r[g] = v;
+      for (int unsigned s = 0; s < P; s++) begin
         v = crc_xmod(v);
       end
     end
@@ -124,7 +148,7 @@ module idn_corr #(
     red_t             r;
     logic [CRC_W-1:0] v;
     v = CRC_W'(1);
-    for (int unsigned k = 0; k < SHW; k++) begin
+    for (int unsigned k = 0; k < PROD_W; k++) begin
       r[k] = v;
       v    = crc_xmod(v);
     end
@@ -154,6 +178,7 @@ module idn_corr #(
   chk_rec_t             chk_wr;
   chk_rec_t             chk_rd;
   logic     [ NCTX-1:0] chk_present_q;
+  logic     [ NCTX-1:0] chk_present_d;
   logic                 cs_take;
   logic                 fin_clear;
   logic     [CTX_W-1:0] fin_clear_ctx;
@@ -163,7 +188,7 @@ module idn_corr #(
     job_wr.tag    = job_i.tag;
     job_wr.slot   = job_i.slot;
     job_wr.sector = job_i.sector;
-    job_wr.erased = (job_i.zero_count <= regs_i.erased_thresh);
+    job_wr.erased = job_erased_i;
     chk_wr        = '0;
     chk_wr.calc   = chk_i.crc_calc;
     chk_wr.stored = chk_i.crc_stored;
@@ -198,31 +223,137 @@ module idn_corr #(
   assign chk_ready_o = 1'b1;
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: accepted Chien entry. A done entry waits until its check data is stored.
+  // Undo store: the groups of each open context, written as they are merged.
   // ---------------------------------------------------------------------------------------
-  logic                 adv;
-  logic                 p1_valid_q;
-  chien_out_t           p1_q;
-  logic                 p2_valid_q;
-  chien_out_t           p2_q;
-  job_rec_t             p2_job_q;
-  chk_rec_t             p2_chk_q;
-  logic       [SHW-1:0] p2_shift_q;
+  typedef struct packed {
+    logic [GRP_W-1:0] grp;
+    logic [P-1:0]     mask;
+  } undo_ent_t;
 
-  assign cs_ready_o = adv && (!cs_i.done || chk_present_q[cs_i.ctx]);
-  assign cs_take    = cs_valid_i && cs_ready_o;
+  typedef enum logic [1:0] {
+    UNDO_IDLE,  // no failed sector to restore
+    UNDO_WAIT,  // waiting until every earlier buffer write is accepted
+    UNDO_READ,  // reading the stored groups into the pipeline, one per cycle
+    UNDO_DONE   // sending the done entry that releases the sector
+  } undo_state_e;
 
-  // Stage 1 to 2: table entry and shift of u = L-1-i = 64 a + b.
-  logic [POS_W-1:0] p1_u;
-  logic [CRC_W-1:0] p1_tab;
-  logic [  SHW-1:0] p1_shift;
+  undo_state_e                     undo_state_q;
+  undo_state_e                     undo_state_d;
+  logic                            undo_start;
+  logic                            undo_busy;
+  logic                            undo_drained;
+  logic                            undo_read;
+  logic                            undo_inject;
+  logic        [       UIDX_W-1:0] undo_idx_q;
+  logic        [       UIDX_W-1:0] undo_idx_d;
+  logic        [       OPEN_W-1:0] undo_region_q;
+  logic        [       GCNT_W-1:0] undo_len_q;
+  logic        [        CTX_W-1:0] undo_ctx_q;
+  logic        [       SLOT_W-1:0] undo_slot_q;
+  codec_rsp_t                      undo_rsp_q;
+  logic                            undo_wr_en;
+  logic        [OPEN_W+UIDX_W-1:0] undo_wr_addr;
+  undo_ent_t                       undo_wr_data;
+  logic        [OPEN_W+UIDX_W-1:0] undo_rd_addr;
+  undo_ent_t                       undo_rd_data;
 
-  assign p1_u     = POS_W'(L - 1) - p1_q.pos;
-  assign p1_tab   = (32'(p1_u >> LSH) < NTAB) ? CRC_TAB[p1_u>>LSH] : '0;
-  assign p1_shift = SHW'(p1_tab) << p1_u[LSH-1:0];
+  assign undo_rd_addr = {undo_region_q, undo_idx_q};
+
+  idn_ram_2p #(
+      .DEPTH(UNDO_DEPTH),
+      .WIDTH($bits(undo_ent_t))
+  ) u_undo_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (undo_wr_en),
+      .wr_addr_i(undo_wr_addr),
+      .wr_data_i(undo_wr_data),
+      .rd_en_i  (undo_read),
+      .rd_addr_i(undo_rd_addr),
+      .rd_data_o(undo_rd_data)
+  );
 
   // ---------------------------------------------------------------------------------------
-  // Stage 3: reduction, open-context table, decision.
+  // Stage 1: accepted Chien entry or undo entry. A done entry waits until its check data
+  // is stored, and enters only while no other done entry is in stages 1 and 2: a failed
+  // sector then finds no second failure behind it while its words are restored.
+  // ---------------------------------------------------------------------------------------
+  logic                   adv;
+  logic                   in_valid_q;
+  logic                   in_undo_q;
+  chien_out_t             in_q;
+  logic                   dec_valid_q;
+  logic                   dec_undo_q;
+  chien_out_t             dec_q;
+  logic                   done_in_flight;
+  logic       [POS_W-1:0] in_pos;
+  logic       [    P-1:0] in_mask;
+  logic       [GRP_W-1:0] in_grp;
+
+  assign done_in_flight = (in_valid_q && in_q.done) || (dec_valid_q && dec_q.done);
+  assign cs_ready_o     = adv && !undo_busy && !undo_inject &&
+                          (!cs_i.done || (chk_present_q[cs_i.ctx] && !done_in_flight));
+  assign cs_take = cs_valid_i && cs_ready_o;
+
+  assign in_pos = (in_undo_q && !in_q.done) ? {undo_rd_data.grp, LP'(0)} : in_q.pos;
+  assign in_mask = (in_undo_q && !in_q.done) ? undo_rd_data.mask : in_q.mask;
+  assign in_grp = in_pos[POS_W-1:LP];
+
+  // Stage 1 to 2: CRC-covered part of the mask, table entry, product, CRC-field flips,
+  // bit count and the mask in buffer bit order.
+  logic [     P-1:0] in_msg_mask;
+  logic [     P-1:0] in_poly;
+  logic [ CRC_W-1:0] in_tab;
+  logic [PROD_W-1:0] in_prod;
+  logic [ CRC_W-1:0] in_flip;
+  logic [MCNT_W-1:0] in_cnt;
+  logic [     P-1:0] in_piece;
+
+  for (genvar k = 0; k < P; k++) begin : gen_msg_mask
+    // Bit k of group g is codeword bit g P + k; it is CRC-covered below L.
+    assign in_msg_mask[k] = in_mask[k] &&
+        ((32'(in_grp) < L / P) || ((32'(in_grp) == L / P) && (k < (L % P))));
+    // The mask as a polynomial: bit k is the coefficient of x^(P-1-k).
+    assign in_poly[P-1-k] = in_msg_mask[k];
+    // Codeword bit i sits in buffer byte i/8, bit 7 - i%8.
+    assign in_piece[(k/8)*8+7-(k%8)] = in_mask[k];
+  end
+
+  // Table entry of the group: an AND-OR select over the group index.
+  always_comb begin
+    in_tab = '0;
+    for (int unsigned g = 0; g < NGRP; g++) begin
+      if (32'(in_grp) == g) begin
+        in_tab = in_tab | CRC_TAB[g];
+      end
+    end
+  end
+
+  // Carry-less product of the mask polynomial and the table entry.
+  always_comb begin
+    in_prod = '0;
+    for (int unsigned b = 0; b < CRC_W; b++) begin
+      if (in_tab[b]) begin
+        in_prod = in_prod ^ (PROD_W'(in_poly) << b);
+      end
+    end
+  end
+
+  // Stored CRC field: codeword bit L + c is field bit CRC_W-1-c.
+  for (genvar c = 0; c < CRC_W; c++) begin : gen_crc_flip
+    localparam int unsigned FG = (L + c) / P;
+    localparam int unsigned FK = (L + c) % P;
+    assign in_flip[CRC_W-1-c] = (32'(in_grp) == FG) && in_mask[FK];
+  end
+
+  always_comb begin
+    in_cnt = '0;
+    for (int unsigned k = 0; k < P; k++) begin
+      in_cnt = in_cnt + MCNT_W'(in_mask[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 2: reduction, open-context table, decision.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
     logic              valid;
@@ -233,6 +364,8 @@ module idn_corr #(
     logic [CRC_W-1:0]  delta;
     logic [CRC_W-1:0]  flip;
     logic [CNT_W-1:0]  count;
+    logic [GCNT_W-1:0] groups;    // groups stored in the undo store
+    logic [GCNT_W-1:0] written;   // groups of the words already sent to the buffer
   } open_t;
 
   typedef struct packed {
@@ -245,175 +378,316 @@ module idn_corr #(
     codec_rsp_t        rsp;
   } op_t;
 
-  open_t [ NOPEN-1:0] open_q;
-  open_t [ NOPEN-1:0] open_d;
-  logic  [ CRC_W-1:0] p2_delta;
-  logic  [ NOPEN-1:0] hit;
-  logic  [ NOPEN-1:0] free_ent;
-  logic  [ NOPEN-1:0] alloc;
-  logic  [ NOPEN-1:0] sel;
-  open_t              cur;
-  logic               p2_in_msg;
-  logic               p2_in_crc;
-  logic  [WORD_W-1:0] p2_word;
-  logic  [   LWB-1:0] p2_bit;
-  logic  [ POS_W-1:0] p2_crc_idx;
-  logic               op_push;
-  op_t                op_in;
-  logic               op_in_ready;
-  logic               crc_ok;
+  job_rec_t                dec_job_q;
+  chk_rec_t                dec_chk_q;
+  logic       [PROD_W-1:0] dec_prod_q;
+  logic       [ CRC_W-1:0] dec_flip_q;
+  logic       [MCNT_W-1:0] dec_cnt_q;
+  logic       [     P-1:0] dec_piece_q;
+  logic       [ POS_W-1:0] dec_pos_q;
+  logic       [     P-1:0] dec_mask_q;
+  open_t      [ NOPEN-1:0] open_q;
+  open_t      [ NOPEN-1:0] open_d;
+  open_t                   open_nxt;
+  logic       [ CRC_W-1:0] dec_delta;
+  logic       [    WB-1:0] dec_word_mask;
+  logic       [ NOPEN-1:0] hit;
+  logic       [ NOPEN-1:0] free_ent;
+  logic       [ NOPEN-1:0] alloc;
+  logic       [ NOPEN-1:0] sel;
+  logic       [OPEN_W-1:0] sel_idx;
+  open_t                   cur;
+  logic       [WORD_W-1:0] dec_word;
+  logic       [ OFF_W-1:0] dec_off;
+  logic       [SLOT_W-1:0] dec_slot;
+  logic                    dec_erased;
+  logic                    dec_failed;
+  logic                    dec_restore;
+  logic                    op_push;
+  op_t                     op_in;
+  logic                    op_in_ready;
+  logic                    crc_ok;
+  codec_rsp_t              dec_rsp;
 
   for (genvar r = 0; r < CRC_W; r++) begin : gen_reduce
-    logic [SHW-1:0] red_mask;
-    for (genvar k = 0; k < SHW; k++) begin : gen_red_bit
+    logic [PROD_W-1:0] red_mask;
+    for (genvar k = 0; k < PROD_W; k++) begin : gen_red_bit
       if (k < CRC_W) begin : gen_low
         assign red_mask[k] = (k == r);
       end else begin : gen_high
         assign red_mask[k] = CRC_RED[k][r];
       end
     end
-    assign p2_delta[r] = ^(p2_shift_q & red_mask);
+    assign dec_delta[r] = ^(dec_prod_q & red_mask);
   end
 
-  // Codeword bit i: buffer word i / WB; within the word byte (i/8) mod (WB/8), bit 7 - i%8.
-  assign p2_word    = WORD_W'(p2_q.pos >> LWB);
-  assign p2_bit     = {p2_q.pos[LWB-1:3], ~p2_q.pos[2:0]};
-  assign p2_in_msg  = (32'(p2_q.pos) < L);
-  assign p2_in_crc  = (32'(p2_q.pos) >= L) && (32'(p2_q.pos) < L + CRC_W);
-  assign p2_crc_idx = p2_q.pos - POS_W'(L);
+  assign dec_word = WORD_W'(dec_pos_q >> LWB);
+  if (NOFF > 1) begin : gen_off
+    assign dec_off = dec_pos_q[LWB-1:LP];
+  end else begin : gen_no_off
+    assign dec_off = '0;
+  end
 
+  // The group's bytes in the buffer word: an AND-OR select over the offsets.
+  always_comb begin
+    dec_word_mask = '0;
+    for (int unsigned o = 0; o < NOFF; o++) begin
+      if (32'(dec_off) == o) begin
+        dec_word_mask[o*P+:P] = dec_piece_q;
+      end
+    end
+  end
+
+  // An undo region stays reserved from the failed done entry until its groups are read;
+  // entries of the undo pass itself may take it (they write no undo entries).
   for (genvar e = 0; e < NOPEN; e++) begin : gen_hit
-    assign hit[e]      = open_q[e].valid && (open_q[e].ctx == p2_q.ctx);
-    assign free_ent[e] = !open_q[e].valid;
+    assign hit[e] = open_q[e].valid && (open_q[e].ctx == dec_q.ctx);
+    assign free_ent[e] = !open_q[e].valid &&
+        (dec_undo_q || !undo_busy || (32'(undo_region_q) != e));
   end
   assign alloc = (hit != '0) ? '0 : (free_ent & (~free_ent + 1'b1));
   assign sel   = (hit != '0) ? hit : alloc;
 
   always_comb begin
-    cur = '0;
+    cur     = '0;
+    sel_idx = '0;
     for (int unsigned e = 0; e < NOPEN; e++) begin
       if (hit[e]) begin
         cur = open_q[e];
       end
+      if (sel[e]) begin
+        sel_idx = sel_idx | OPEN_W'(e);
+      end
     end
   end
 
-  assign crc_ok = ((p2_chk_q.calc ^ cur.delta) == (p2_chk_q.stored ^ cur.flip));
+  assign crc_ok      = ((dec_chk_q.calc ^ cur.delta) == (dec_chk_q.stored ^ cur.flip));
+  assign dec_erased  = !dec_undo_q && dec_job_q.erased;
+  assign dec_failed  = !dec_undo_q && !dec_erased && (dec_q.fail || !crc_ok);
+  // A failed sector whose earlier words were written restores them before its response.
+  assign dec_restore = dec_valid_q && dec_q.done && dec_failed && (cur.written != '0);
+  assign dec_slot    = dec_undo_q ? undo_slot_q : dec_job_q.slot;
 
-  // Operation for the buffer and response path. A position that leaves its word flushes
-  // the word's mask; a done entry flushes the last word and finishes the sector.
   always_comb begin
-    op_in            = '0;
-    op_in.slot       = p2_job_q.slot;
-    op_in.word       = cur.word;
-    op_in.mask       = cur.mask;
-    op_in.ctx        = p2_q.ctx;
-    op_in.rsp.mode   = idn_enc_pkg::CODEC_DEC;
-    op_in.rsp.tag    = p2_job_q.tag;
-    op_in.rsp.slot   = p2_job_q.slot;
-    op_in.rsp.sector = p2_job_q.sector;
-    if (p2_job_q.erased) begin
-      op_in.rsp.status = idn_enc_pkg::SEC_ERASED;
-    end else if (p2_q.fail) begin
-      op_in.rsp.status = idn_enc_pkg::SEC_UNCORR;
+    dec_rsp        = '0;
+    dec_rsp.mode   = idn_enc_pkg::CODEC_DEC;
+    dec_rsp.tag    = dec_job_q.tag;
+    dec_rsp.slot   = dec_job_q.slot;
+    dec_rsp.sector = dec_job_q.sector;
+    if (dec_erased) begin
+      dec_rsp.status = idn_enc_pkg::SEC_ERASED;
+    end else if (dec_q.fail) begin
+      dec_rsp.status = idn_enc_pkg::SEC_UNCORR;
     end else if (!crc_ok) begin
-      op_in.rsp.status = idn_enc_pkg::SEC_CRC_ERR;
+      dec_rsp.status = idn_enc_pkg::SEC_CRC_ERR;
     end else if (cur.count == '0) begin
-      op_in.rsp.status = idn_enc_pkg::SEC_CLEAN;
+      dec_rsp.status = idn_enc_pkg::SEC_CLEAN;
     end else begin
-      op_in.rsp.status = idn_enc_pkg::SEC_CORRECTED;
+      dec_rsp.status = idn_enc_pkg::SEC_CORRECTED;
     end
-    op_in.rsp.corrected = p2_job_q.erased ? '0 : cur.count;
-    op_in.fin = p2_q.done;
-    op_in.rmw = cur.has_word && !p2_job_q.erased && (p2_q.done || (cur.word != p2_word));
+    dec_rsp.corrected = dec_erased ? '0 : cur.count;
   end
 
-  assign op_push = p2_valid_q && (op_in.fin || op_in.rmw);
+  // Operation for the buffer and response path. A group that leaves its word sends the
+  // word's mask; a done entry sends the last word (not for a failed sector) and finishes
+  // the sector, unless the sector first restores its written words.
+  always_comb begin
+    op_in      = '0;
+    op_in.slot = dec_slot;
+    op_in.word = cur.word;
+    op_in.mask = cur.mask;
+    op_in.ctx  = dec_q.ctx;
+    op_in.rsp  = dec_undo_q ? undo_rsp_q : dec_rsp;
+    op_in.fin  = dec_q.done && !dec_restore;
+    if (dec_q.done) begin
+      op_in.rmw = cur.has_word && !dec_erased && !dec_failed;
+    end else begin
+      op_in.rmw = cur.has_word && !dec_erased && (cur.word != dec_word);
+    end
+  end
+
+  assign op_push = dec_valid_q && (op_in.fin || op_in.rmw);
   // Stall the pipeline while the op FIFO is full and an entry waits in the last stage
   // (conservative: also when that entry would push nothing; keeps the path short).
-  assign adv     = !(p2_valid_q && !op_in_ready);
+  assign adv     = !(dec_valid_q && !op_in_ready);
 
   always_comb begin
-    open_t nxt;
-    nxt = cur;
-    if (p2_q.done) begin
-      nxt = '0;
+    open_nxt = cur;
+    if (dec_q.done) begin
+      open_nxt = '0;
     end else begin
-      nxt.valid = 1'b1;
-      nxt.ctx   = p2_q.ctx;
-      if (cur.has_word && cur.word == p2_word) begin
-        nxt.mask = cur.mask | (WB'(1) << p2_bit);
+      open_nxt.valid = 1'b1;
+      open_nxt.ctx   = dec_q.ctx;
+      if (cur.has_word && cur.word == dec_word) begin
+        open_nxt.mask = cur.mask | dec_word_mask;
       end else begin
-        nxt.mask = WB'(1) << p2_bit;
+        open_nxt.mask    = dec_word_mask;
+        open_nxt.written = cur.groups;
       end
-      nxt.has_word = 1'b1;
-      nxt.word     = p2_word;
-      nxt.count    = cur.count + 1'b1;
-      if (p2_in_msg) begin
-        nxt.delta = cur.delta ^ p2_delta;
-      end
-      if (p2_in_crc) begin
-        nxt.flip = cur.flip ^ (CRC_W'(1) << (CRC_W - 1 - 32'(p2_crc_idx)));
-      end
+      open_nxt.has_word = 1'b1;
+      open_nxt.word     = dec_word;
+      open_nxt.count    = cur.count + CNT_W'(dec_cnt_q);
+      open_nxt.delta    = cur.delta ^ dec_delta;
+      open_nxt.flip     = cur.flip ^ dec_flip_q;
+      open_nxt.groups   = cur.groups + 1'b1;
     end
+  end
+
+  always_comb begin
     open_d = open_q;
     for (int unsigned e = 0; e < NOPEN; e++) begin
-      if (p2_valid_q && adv && sel[e]) begin
-        open_d[e] = nxt;
+      if (dec_valid_q && adv && sel[e]) begin
+        open_d[e] = open_nxt;
       end
     end
   end
 
-  assign fin_clear     = p2_valid_q && adv && p2_q.done;
-  assign fin_clear_ctx = p2_q.ctx;
+  assign undo_wr_en    = dec_valid_q && adv && !dec_q.done && !dec_undo_q;
+  assign undo_wr_addr  = {sel_idx, UIDX_W'(cur.groups)};
+  assign undo_wr_data  = '{grp: dec_pos_q[POS_W-1:LP], mask: dec_mask_q};
+
+  assign fin_clear     = dec_valid_q && adv && dec_q.done && !dec_undo_q;
+  assign fin_clear_ctx = dec_q.ctx;
+
+  always_comb begin
+    chk_present_d = chk_present_q;
+    for (int unsigned c = 0; c < NCTX; c++) begin
+      if (chk_valid_i && (32'(chk_i.ctx) == c)) begin
+        chk_present_d[c] = 1'b1;
+      end else if (fin_clear && (32'(fin_clear_ctx) == c)) begin
+        chk_present_d[c] = 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
-  // Pipeline registers.
+  // Undo control: wait until the pipeline and every earlier buffer operation are done,
+  // then read the region's written groups into stage 1 and finish with a done entry.
+  // ---------------------------------------------------------------------------------------
+  logic op_valid;
+  logic if_valid;
+  logic req_valid_q;
+
+  assign undo_start   = dec_restore && adv;
+  assign undo_busy    = (undo_state_q != UNDO_IDLE);
+  assign undo_drained = !in_valid_q && !dec_valid_q && !op_valid && !if_valid && !req_valid_q;
+  assign undo_read    = adv && (undo_state_q == UNDO_READ);
+  assign undo_inject  = adv && (undo_state_q == UNDO_DONE);
+
+  always_comb begin
+    undo_state_d = undo_state_q;
+    undo_idx_d   = undo_idx_q;
+    unique case (undo_state_q)
+      UNDO_IDLE: begin
+        if (undo_start) begin
+          undo_state_d = UNDO_WAIT;
+          undo_idx_d   = '0;
+        end
+      end
+      UNDO_WAIT: begin
+        if (undo_drained) begin
+          undo_state_d = UNDO_READ;
+        end
+      end
+      UNDO_READ: begin
+        if (adv) begin
+          undo_idx_d = undo_idx_q + 1'b1;
+          if (32'(undo_idx_q) + 1 == 32'(undo_len_q)) begin
+            undo_state_d = UNDO_DONE;
+          end
+        end
+      end
+      UNDO_DONE: begin
+        if (adv) begin
+          undo_state_d = UNDO_IDLE;
+        end
+      end
+      default: begin
+        undo_state_d = UNDO_IDLE;
+      end
+    endcase
+  end
+
+  // Stage 1 input: a Chien entry, a stored group or the undo done entry.
+  logic       in_valid_d;
+  logic       in_undo_d;
+  chien_out_t in_entry;
+
+  always_comb begin
+    in_entry   = cs_i;
+    in_valid_d = cs_take;
+    in_undo_d  = 1'b0;
+    if (undo_read || undo_inject) begin
+      in_entry      = '0;
+      in_entry.ctx  = undo_ctx_q;
+      in_entry.done = undo_inject;
+      in_valid_d    = 1'b1;
+      in_undo_d     = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Pipeline and undo registers.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q    <= 1'b0;
-      p2_valid_q    <= 1'b0;
+      in_valid_q    <= 1'b0;
+      in_undo_q     <= 1'b0;
+      dec_valid_q   <= 1'b0;
+      dec_undo_q    <= 1'b0;
       open_q        <= '0;
       chk_present_q <= '0;
+      undo_state_q  <= UNDO_IDLE;
+      undo_idx_q    <= '0;
     end else begin
       if (adv) begin
-        p1_valid_q <= cs_take;
-        p2_valid_q <= p1_valid_q;
+        in_valid_q  <= in_valid_d;
+        in_undo_q   <= in_undo_d;
+        dec_valid_q <= in_valid_q;
+        dec_undo_q  <= in_undo_q;
       end
-      open_q <= open_d;
-      for (int unsigned c = 0; c < NCTX; c++) begin
-        if (chk_valid_i && (32'(chk_i.ctx) == c)) begin
-          chk_present_q[c] <= 1'b1;
-        end else if (fin_clear && (32'(fin_clear_ctx) == c)) begin
-          chk_present_q[c] <= 1'b0;
-        end
-      end
+      open_q        <= open_d;
+      chk_present_q <= chk_present_d;
+      undo_state_q  <= undo_state_d;
+      undo_idx_q    <= undo_idx_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      if (cs_take) begin
-        p1_q <= cs_i;
+      if (in_valid_d) begin
+        in_q <= in_entry;
       end
-      if (p1_valid_q) begin
-        p2_q       <= p1_q;
-        p2_job_q   <= job_rd;
-        p2_chk_q   <= chk_rd;
-        p2_shift_q <= p1_shift;
+      if (in_valid_q) begin
+        dec_q       <= in_q;
+        dec_job_q   <= job_rd;
+        dec_chk_q   <= chk_rd;
+        dec_prod_q  <= in_prod;
+        dec_flip_q  <= in_flip;
+        dec_cnt_q   <= in_cnt;
+        dec_piece_q <= in_piece;
+        dec_pos_q   <= in_pos;
+        dec_mask_q  <= in_mask;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (undo_start) begin
+      undo_region_q <= sel_idx;
+      undo_len_q    <= cur.written;
+      undo_ctx_q    <= dec_q.ctx;
+      undo_slot_q   <= dec_job_q.slot;
+      undo_rsp_q    <= dec_rsp;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Buffer read-modify-write and responses, in order of the op FIFO.
   // ---------------------------------------------------------------------------------------
-  logic                               op_valid;
   logic                               op_pop;
   op_t                                op_head;
   logic                               if_in_ready;
-  logic                               if_valid;
   logic                               if_pop;
   op_t                                if_head;
   logic                               rd_valid;
@@ -423,12 +697,12 @@ module idn_corr #(
   logic                               fin_push;
   logic                               fin_in_ready;
   logic       [         RD_CNT_W-1:0] rd_resv_q;
+  logic       [         RD_CNT_W-1:0] rd_resv_d;
   logic                               wr_want;
   logic                               wr_go;
   logic                               rd_want;
   logic                               rd_go;
   logic                               breq_valid;
-  logic                               req_valid_q;
   logic                               req_fin_q;
   buf_req_t                           req_q;
   logic                               req_fin_go;
@@ -451,6 +725,17 @@ module idn_corr #(
   fin_t fin_in;
   fin_t fin_out;
   fin_t req_fin_data_q;
+
+  // Every FIFO array stays within the size synthesis keeps in flops.
+  if (OP_DEP * $bits(
+          op_t
+      ) > FLOP_ARRAY_MAX || IF_DEP * $bits(
+          op_t
+      ) > FLOP_ARRAY_MAX || RD_DEP * $bits(
+          buf_rsp_t
+      ) > FLOP_ARRAY_MAX) begin : gen_array_check
+    $error("idn_corr: a FIFO array exceeds the flop array limit");
+  end
 
   idn_fifo_sync #(
       .T    (op_t),
@@ -533,13 +818,26 @@ module idn_corr #(
 
   assign breq_valid = wr_want || rd_want;
 
+  always_comb begin
+    rd_resv_d = rd_resv_q;
+    if (rd_go && !rd_pop) begin
+      rd_resv_d = rd_resv_q + 1'b1;
+    end else if (rd_pop && !rd_go) begin
+      rd_resv_d = rd_resv_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_fin_q   <= 1'b0;
-    end else if (breq_ready) begin
-      req_valid_q <= wr_go || rd_go;
-      req_fin_q   <= wr_go && if_head.fin;
+      rd_resv_q   <= '0;
+    end else begin
+      if (breq_ready) begin
+        req_valid_q <= wr_go || rd_go;
+        req_fin_q   <= wr_go && if_head.fin;
+      end
+      rd_resv_q <= rd_resv_d;
     end
   end
 
@@ -552,16 +850,6 @@ module idn_corr #(
 
   assign buf_req_valid_o = req_valid_q;
   assign buf_req_o       = req_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_resv_q <= '0;
-    end else if (rd_go && !rd_pop) begin
-      rd_resv_q <= rd_resv_q + 1'b1;
-    end else if (rd_pop && !rd_go) begin
-      rd_resv_q <= rd_resv_q - 1'b1;
-    end
-  end
 
   idn_fifo_sync #(
       .T    (fin_t),
@@ -584,16 +872,22 @@ module idn_corr #(
   assign rsp_o     = fin_rsp;
   assign rsp_ctx_o = fin_ctx;
 
-  // Register, job and Chien entry fields that the decision does not need.
+  // Job and Chien entry fields that the decision does not need.
   logic unused_inputs;
-  assign unused_inputs = ^{regs_i, job_i, chk_i, breq_valid, op_count, if_count, rd_count,
-                           fin_count, p2_q.count, p2_crc_idx};
+  assign unused_inputs = ^{job_i, chk_i, breq_valid, op_count, if_count, rd_count, fin_count,
+                           dec_q.count, dec_q.pos, dec_q.mask, in_q.count};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_open_context_available :
-  assert property (@(posedge clk_i) (p2_valid_q && !p2_q.done) |-> (sel != '0));
+  assert property (@(posedge clk_i) (dec_valid_q && !dec_q.done) |-> (sel != '0));
   assert_open_select_onehot :
   assert property (@(posedge clk_i) $onehot0(sel));
+  assert_groups_within_t :
+  assert property (@(posedge clk_i) (dec_valid_q && !dec_q.done) |-> (32'(cur.groups) < T_MAX));
+  assert_one_undo_at_a_time :
+  assert property (@(posedge clk_i) dec_restore |-> !undo_busy);
+  assert_undo_entries_match_region :
+  assert property (@(posedge clk_i) (undo_state_q == UNDO_READ) |-> (undo_len_q != '0));
   assert_read_data_never_overflows :
   assert property (@(posedge clk_i) buf_rsp_valid_i |-> rd_in_ready);
   assert_read_reservation_bounded :
@@ -606,13 +900,19 @@ module idn_corr #(
   assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
   assert_cs_valid_held_until_ready :
   assert property (@(posedge clk_i) (cs_valid_i && !cs_ready_o) |=> cs_valid_i);
+  assert_cs_payload_stable :
+  assert property (@(posedge clk_i) (cs_valid_i && !cs_ready_o) |=> $stable(cs_i));
   assert_buf_req_valid_held_until_ready :
   assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> buf_req_valid_o);
+  assert_buf_req_payload_stable :
+  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> $stable(buf_req_o));
   assert_rsp_valid_held_until_ready :
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
-  assert_position_inside_slot :
+  assert_rsp_payload_stable :
+  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
+  assert_group_inside_slot :
   assert property (@(posedge clk_i)
-    (p2_valid_q && !p2_q.done) |-> (32'(p2_q.pos >> LWB) < idn_cfg_pkg::slot_words(
+    (dec_valid_q && !dec_q.done) |-> (32'(dec_pos_q >> LWB) < idn_cfg_pkg::slot_words(
       CFG
   )));
 `endif

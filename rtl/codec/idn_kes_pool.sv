@@ -1,13 +1,13 @@
-// idn_kes_pool: key equation solver pool. An input register takes one syn_t per cycle; a
-// sector with all-zero syndromes bypasses the solvers (loc_t degree 0, sigma~ = 1) through
-// a short FIFO, any other goes to the lowest-numbered free idn_kes_ibm of CFG.num_solvers.
-// Every solver latches its own t, so t may change on every sector. Results of the solvers
-// and of the bypass merge round-robin into an output register and leave in any order,
-// matched by ctx.
-// Latency: bypass 3 cycles; solved 2 t + 5 cycles when a solver is free.
-// Throughput: one sector per 2 t + 3 cycles per solver; one bypass sector per cycle.
+// idn_kes_pool: key equation solver pool. An input register takes one syn_t per cycle and
+// loads it into the lowest-numbered free idn_kes_ibm of CFG.num_solvers. Sectors with
+// all-zero syndromes never come here: the codec sends them to release directly, so they
+// never wait behind a sector in this pool. Every solver latches its own t, so t may change
+// on every sector. The solvers' results merge round-robin into an output register and
+// leave in any order, matched by ctx.
+// Latency: 2 t + 5 cycles when a solver is free.
+// Throughput: one sector per 2 t + 3 cycles per solver.
 // Handshakes: valid/ready on syn and loc; an input waits in the register while all
-// solvers are busy (a zero-syndrome sector behind it waits too).
+// solvers are busy.
 module idn_kes_pool #(
     parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
     parameter type syn_t = logic,
@@ -25,12 +25,8 @@ module idn_kes_pool #(
     output loc_t loc_o
 );
 
-  localparam int unsigned M = CFG.gf_m;
   localparam int unsigned NSOL = CFG.num_solvers;
-  localparam int unsigned NSRC = NSOL + 1;  // solvers, then the bypass
-  localparam int unsigned BYP_SRC = NSOL;
-  localparam int unsigned BYP_DEP = 2;
-  localparam int unsigned SRC_W = idn_cfg_pkg::clog2_min1(NSRC);
+  localparam int unsigned SRC_W = idn_cfg_pkg::clog2_min1(NSOL);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_kes_pool: invalid configuration");
@@ -42,16 +38,12 @@ module idn_kes_pool #(
   // ---------------------------------------------------------------------------------------
   // Input register and dispatch.
   // ---------------------------------------------------------------------------------------
-  logic                         in_valid;
-  logic                         in_ready;
-  syn_t                         in_syn;
-  logic [             NSOL-1:0] sol_free;
-  logic [             NSOL-1:0] sol_pick;
-  logic [             NSOL-1:0] sol_load;
-  logic                         byp_push;
-  logic                         byp_in_ready;
-  loc_t                         byp_loc;
-  logic [$clog2(BYP_DEP+1)-1:0] byp_count;
+  logic            in_valid;
+  logic            in_ready;
+  syn_t            in_syn;
+  logic [NSOL-1:0] sol_free;
+  logic [NSOL-1:0] sol_pick;
+  logic [NSOL-1:0] sol_load;
 
   idn_stream_reg #(
       .T(syn_t)
@@ -70,25 +62,15 @@ module idn_kes_pool #(
   // Lowest-numbered free solver.
   assign sol_pick = sol_free & (~sol_free + 1'b1);
 
-  assign byp_push = in_valid && in_syn.zero && byp_in_ready;
-  assign sol_load = (in_valid && !in_syn.zero) ? sol_pick : '0;
-  assign in_ready = in_syn.zero ? byp_in_ready : (sol_free != '0);
-
-  always_comb begin
-    byp_loc          = '0;
-    byp_loc.ctx      = in_syn.ctx;
-    byp_loc.t        = in_syn.t;
-    byp_loc.fail     = 1'b0;
-    byp_loc.degree   = '0;
-    byp_loc.sigma[0] = M'(1);  // sigma~(x) = 1: no roots
-  end
+  assign sol_load = in_valid ? sol_pick : '0;
+  assign in_ready = (sol_free != '0);
 
   // ---------------------------------------------------------------------------------------
-  // Solvers and the bypass FIFO.
+  // Solvers.
   // ---------------------------------------------------------------------------------------
-  logic [NSRC-1:0] src_valid;
-  logic [NSRC-1:0] src_ready;
-  loc_t            src_loc   [NSRC];
+  logic [NSOL-1:0] src_valid;
+  logic [NSOL-1:0] src_ready;
+  loc_t            src_loc   [NSOL];
 
   for (genvar s = 0; s < NSOL; s++) begin : gen_sol
     idn_kes_ibm #(
@@ -107,22 +89,6 @@ module idn_kes_pool #(
     );
   end
 
-  idn_fifo_sync #(
-      .T    (loc_t),
-      .DEPTH(BYP_DEP)
-  ) u_byp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (byp_push),
-      .in_ready_o (byp_in_ready),
-      .in_data_i  (byp_loc),
-      .out_valid_o(src_valid[BYP_SRC]),
-      .out_ready_i(src_ready[BYP_SRC]),
-      .out_data_o (src_loc[BYP_SRC]),
-      .count_o    (byp_count)
-  );
-
   // ---------------------------------------------------------------------------------------
   // Output merge.
   // ---------------------------------------------------------------------------------------
@@ -133,7 +99,7 @@ module idn_kes_pool #(
 
   idn_stream_arb #(
       .T(loc_t),
-      .N(NSRC)
+      .N(NSOL)
   ) u_out_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -161,19 +127,23 @@ module idn_kes_pool #(
   );
 
   logic unused_idx;
-  assign unused_idx = ^{arb_idx, byp_count};
+  assign unused_idx = ^arb_idx;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_load_onehot :
   assert property (@(posedge clk_i) $onehot0(sol_load));
   assert_load_to_free_solver :
   assert property (@(posedge clk_i) (sol_load & ~sol_free) == '0);
-  assert_bypass_only_zero :
-  assert property (@(posedge clk_i) byp_push |-> in_syn.zero);
+  assert_no_zero_syndrome_sector :
+  assert property (@(posedge clk_i) syn_valid_i |-> !syn_i.zero);
   assert_syn_valid_held_until_ready :
   assert property (@(posedge clk_i) (syn_valid_i && !syn_ready_o) |=> syn_valid_i);
+  assert_syn_payload_stable :
+  assert property (@(posedge clk_i) (syn_valid_i && !syn_ready_o) |=> $stable(syn_i));
   assert_loc_valid_held_until_ready :
   assert property (@(posedge clk_i) (loc_valid_o && !loc_ready_i) |=> loc_valid_o);
+  assert_loc_payload_stable :
+  assert property (@(posedge clk_i) (loc_valid_o && !loc_ready_i) |=> $stable(loc_o));
 `endif
 
 endmodule

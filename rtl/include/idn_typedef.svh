@@ -220,6 +220,7 @@
     logic                               fail;                                           \
     logic [7:0]                         count;                                          \
     logic [15:0]                        pos;                                            \
+    logic [C.chien_par-1:0]             mask;                                           \
   } chien_out_t;
 
 // DMA jobs from the front end and their results.
