@@ -543,7 +543,10 @@ module idn_chien #(
   assign out_o         = out_q;
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_load_only_when_free :
+  default disable iff (!rst_ni);
+
+  // Handshakes, selects and internal invariants
+  assert_load_only_when_free :
   assert property (@(posedge clk_i) load_i |-> free_o);
   assert_root_fifo_never_overflows :
   assert property (@(posedge clk_i) rf_push |-> rf_in_ready);

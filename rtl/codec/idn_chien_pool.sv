@@ -175,7 +175,10 @@ module idn_chien_pool #(
   assign unused_idx = ^{arb_idx, byp_count};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_load_onehot :
+  default disable iff (!rst_ni);
+
+  // Handshakes, selects and internal invariants
+  assert_load_onehot :
   assert property (@(posedge clk_i) $onehot0(eng_load));
   assert_load_to_free_engine :
   assert property (@(posedge clk_i) (eng_load & ~eng_free) == '0);

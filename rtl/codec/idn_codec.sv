@@ -708,7 +708,10 @@ module idn_codec #(
                             rsp_out.ctx, regs_i};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_lane_pick_onehot :
+  default disable iff (!rst_ni);
+
+  // Handshakes, selects and internal invariants
+  assert_lane_pick_onehot :
   assert property (@(posedge clk_i) $onehot0(lane_pick));
   assert_ctx_allocated_was_free :
   assert property (@(posedge clk_i) dispatch |-> (ctx_pick != '0));

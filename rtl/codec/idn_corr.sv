@@ -11,10 +11,10 @@
 // (Chien fail), CRC_ERR, CLEAN or CORRECTED. A failed sector's last word is never written;
 // words already written are written back from the undo store (the same masks again), so
 // the buffer holds the data as read from the flash when the response leaves.
-// Pipeline: accept and RAM read -> product -> reduce, merge, decide -> op FIFO -> buffer
-// read -> buffer write -> response FIFO (once the write is accepted). Latency of a done
-// entry with no pending word: 6 cycles to rsp_valid_o; with one, add the buffer read
-// latency and the write acceptance.
+// Pipeline: accept and RAM read -> product -> reduce, merge, decide -> idn_corr_rmw (op
+// FIFO -> buffer read -> buffer write -> response FIFO once the write is accepted).
+// Latency of a done entry with no pending word: 6 cycles to rsp_valid_o; with one, add the
+// buffer read latency and the write acceptance.
 // Handshakes: valid/ready on chk, Chien stream, buffer requests and responses out;
 // job_valid_i is an event; buffer read data returns in order and is always accepted
 // (reads in flight are limited to the read data FIFO space).
@@ -83,12 +83,6 @@ module idn_corr #(
   localparam int unsigned UNDO_DEPTH = NOPEN << UIDX_W;
   localparam int unsigned CNT_W = 8;  // codec_rsp_t.corrected
   localparam int unsigned MCNT_W = $clog2(P + 1);
-  localparam int unsigned OP_DEP = 4;
-  localparam int unsigned RD_DEP = 4;  // reads in flight
-  localparam int unsigned IF_DEP = RD_DEP + 2;
-  localparam int unsigned FIN_DEP = 2;
-  localparam int unsigned RD_CNT_W = $clog2(RD_DEP + 1);
-  localparam int unsigned FLOP_ARRAY_MAX = 4096;  // larger arrays go behind the RAM wrappers
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_corr: invalid configuration");
@@ -564,13 +558,11 @@ module idn_corr #(
   // Undo control: wait until the pipeline and every earlier buffer operation are done,
   // then read the region's written groups into stage 1 and finish with a done entry.
   // ---------------------------------------------------------------------------------------
-  logic op_valid;
-  logic if_valid;
-  logic req_valid_q;
+  logic rmw_idle;
 
   assign undo_start   = dec_restore && adv;
   assign undo_busy    = (undo_state_q != UNDO_IDLE);
-  assign undo_drained = !in_valid_q && !dec_valid_q && !op_valid && !if_valid && !req_valid_q;
+  assign undo_drained = !in_valid_q && !dec_valid_q && rmw_idle;
   assign undo_read    = adv && (undo_state_q == UNDO_READ);
   assign undo_inject  = adv && (undo_state_q == UNDO_DONE);
 
@@ -683,202 +675,42 @@ module idn_corr #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Buffer read-modify-write and responses, in order of the op FIFO.
+  // Buffer read-modify-write and responses, in order of the ops.
   // ---------------------------------------------------------------------------------------
-  logic                               op_pop;
-  op_t                                op_head;
-  logic                               if_in_ready;
-  logic                               if_pop;
-  op_t                                if_head;
-  logic                               rd_valid;
-  logic                               rd_in_ready;
-  logic                               rd_pop;
-  buf_rsp_t                           rd_data;
-  logic                               fin_push;
-  logic                               fin_in_ready;
-  logic       [         RD_CNT_W-1:0] rd_resv_q;
-  logic       [         RD_CNT_W-1:0] rd_resv_d;
-  logic                               wr_want;
-  logic                               wr_go;
-  logic                               rd_want;
-  logic                               rd_go;
-  logic                               breq_valid;
-  logic                               req_fin_q;
-  buf_req_t                           req_q;
-  logic                               req_fin_go;
-  logic                               fin_only;
-  logic                               fin_only_go;
-  logic                               breq_ready;
-  buf_req_t                           breq;
-  codec_rsp_t                         fin_rsp;
-  logic       [            CTX_W-1:0] fin_ctx;
-  logic       [ $clog2(OP_DEP+1)-1:0] op_count;
-  logic       [ $clog2(IF_DEP+1)-1:0] if_count;
-  logic       [ $clog2(RD_DEP+1)-1:0] rd_count;
-  logic       [$clog2(FIN_DEP+1)-1:0] fin_count;
 
-  typedef struct packed {
-    codec_rsp_t       rsp;
-    logic [CTX_W-1:0] ctx;
-  } fin_t;
-
-  fin_t fin_in;
-  fin_t fin_out;
-  fin_t req_fin_data_q;
-
-  // Every FIFO array stays within the size synthesis keeps in flops.
-  if (OP_DEP * $bits(
-          op_t
-      ) > FLOP_ARRAY_MAX || IF_DEP * $bits(
-          op_t
-      ) > FLOP_ARRAY_MAX || RD_DEP * $bits(
-          buf_rsp_t
-      ) > FLOP_ARRAY_MAX) begin : gen_array_check
-    $error("idn_corr: a FIFO array exceeds the flop array limit");
-  end
-
-  idn_fifo_sync #(
-      .T    (op_t),
-      .DEPTH(OP_DEP)
-  ) u_op_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (op_push),
-      .in_ready_o (op_in_ready),
-      .in_data_i  (op_in),
-      .out_valid_o(op_valid),
-      .out_ready_i(op_pop),
-      .out_data_o (op_head),
-      .count_o    (op_count)
+  idn_corr_rmw #(
+      .CFG        (CFG),
+      .op_t       (op_t),
+      .codec_rsp_t(codec_rsp_t),
+      .buf_req_t  (buf_req_t),
+      .buf_rsp_t  (buf_rsp_t)
+  ) u_rmw (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .op_valid_i     (op_push),
+      .op_ready_o     (op_in_ready),
+      .op_i           (op_in),
+      .idle_o         (rmw_idle),
+      .buf_req_valid_o(buf_req_valid_o),
+      .buf_req_ready_i(buf_req_ready_i),
+      .buf_req_o      (buf_req_o),
+      .buf_rsp_valid_i(buf_rsp_valid_i),
+      .buf_rsp_i      (buf_rsp_i),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_ready_i    (rsp_ready_i),
+      .rsp_o          (rsp_o),
+      .rsp_ctx_o      (rsp_ctx_o)
   );
-
-  // Ops whose read is issued (or that need none), in order.
-  idn_fifo_sync #(
-      .T    (op_t),
-      .DEPTH(IF_DEP)
-  ) u_inflight_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (op_pop),
-      .in_ready_o (if_in_ready),
-      .in_data_i  (op_head),
-      .out_valid_o(if_valid),
-      .out_ready_i(if_pop),
-      .out_data_o (if_head),
-      .count_o    (if_count)
-  );
-
-  // Read data; space is reserved when the read is issued.
-  idn_fifo_sync #(
-      .T    (buf_rsp_t),
-      .DEPTH(RD_DEP)
-  ) u_rdata_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (buf_rsp_valid_i),
-      .in_ready_o (rd_in_ready),
-      .in_data_i  (buf_rsp_i),
-      .out_valid_o(rd_valid),
-      .out_ready_i(rd_pop),
-      .out_data_o (rd_data),
-      .count_o    (rd_count)
-  );
-
-  // The buffer request is a register loaded when empty or taken. Writes go first: they
-  // retire ops and free read data space. A sector's response is queued only when its last
-  // write is accepted by the buffer, so the data is in place before the sector is
-  // released; while such a write waits, no other response is queued (the write reserved
-  // its response FIFO entry when it was loaded).
-  assign breq_ready = !req_valid_q || buf_req_ready_i;
-  assign req_fin_go = req_valid_q && req_fin_q && buf_req_ready_i;
-  assign wr_want    = if_valid && if_head.rmw && rd_valid &&
-                      (!if_head.fin || (fin_in_ready && !(req_valid_q && req_fin_q)));
-  assign wr_go = wr_want && breq_ready;
-  assign rd_want = op_valid && op_head.rmw && if_in_ready && (32'(rd_resv_q) < RD_DEP);
-  assign rd_go = rd_want && breq_ready && !wr_want;
-  assign op_pop = op_valid && (op_head.rmw ? rd_go : if_in_ready);
-  assign fin_only = if_valid && !if_head.rmw && if_head.fin;
-  assign fin_only_go = fin_only && fin_in_ready && !(req_valid_q && req_fin_q);
-  assign if_pop = if_valid && (if_head.rmw ? wr_go : (!if_head.fin || fin_only_go));
-  assign rd_pop = wr_go;
-
-  assign fin_push = req_fin_go || fin_only_go;
-  assign fin_in = req_fin_go ? req_fin_data_q : '{rsp: if_head.rsp, ctx: if_head.ctx};
-
-  always_comb begin
-    breq       = '0;
-    breq.we    = wr_want;
-    breq.slot  = wr_want ? if_head.slot : op_head.slot;
-    breq.word  = wr_want ? if_head.word : op_head.word;
-    breq.wdata = rd_data.rdata ^ if_head.mask;
-  end
-
-  assign breq_valid = wr_want || rd_want;
-
-  always_comb begin
-    rd_resv_d = rd_resv_q;
-    if (rd_go && !rd_pop) begin
-      rd_resv_d = rd_resv_q + 1'b1;
-    end else if (rd_pop && !rd_go) begin
-      rd_resv_d = rd_resv_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_fin_q   <= 1'b0;
-      rd_resv_q   <= '0;
-    end else begin
-      if (breq_ready) begin
-        req_valid_q <= wr_go || rd_go;
-        req_fin_q   <= wr_go && if_head.fin;
-      end
-      rd_resv_q <= rd_resv_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_go || rd_go) begin
-      req_q          <= breq;
-      req_fin_data_q <= '{rsp: if_head.rsp, ctx: if_head.ctx};
-    end
-  end
-
-  assign buf_req_valid_o = req_valid_q;
-  assign buf_req_o       = req_q;
-
-  idn_fifo_sync #(
-      .T    (fin_t),
-      .DEPTH(FIN_DEP)
-  ) u_fin_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fin_push),
-      .in_ready_o (fin_in_ready),
-      .in_data_i  (fin_in),
-      .out_valid_o(rsp_valid_o),
-      .out_ready_i(rsp_ready_i),
-      .out_data_o (fin_out),
-      .count_o    (fin_count)
-  );
-
-  assign fin_rsp   = fin_out.rsp;
-  assign fin_ctx   = fin_out.ctx;
-  assign rsp_o     = fin_rsp;
-  assign rsp_ctx_o = fin_ctx;
 
   // Job and Chien entry fields that the decision does not need.
   logic unused_inputs;
-  assign unused_inputs = ^{job_i, chk_i, breq_valid, op_count, if_count, rd_count, fin_count,
-                           dec_q.count, dec_q.pos, dec_q.mask, in_q.count};
+  assign unused_inputs = ^{job_i, chk_i, dec_q.count, dec_q.pos, dec_q.mask, in_q.count};
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_open_context_available :
+  default disable iff (!rst_ni);
+
+  // Handshakes, selects and internal invariants
+  assert_open_context_available :
   assert property (@(posedge clk_i) (dec_valid_q && !dec_q.done) |-> (sel != '0));
   assert_open_select_onehot :
   assert property (@(posedge clk_i) $onehot0(sel));
@@ -888,28 +720,10 @@ module idn_corr #(
   assert property (@(posedge clk_i) dec_restore |-> !undo_busy);
   assert_undo_entries_match_region :
   assert property (@(posedge clk_i) (undo_state_q == UNDO_READ) |-> (undo_len_q != '0));
-  assert_read_data_never_overflows :
-  assert property (@(posedge clk_i) buf_rsp_valid_i |-> rd_in_ready);
-  assert_read_reservation_bounded :
-  assert property (@(posedge clk_i) 32'(rd_resv_q) <= RD_DEP);
-  assert_rmw_has_data :
-  assert property (@(posedge clk_i) wr_go |-> rd_valid);
-  assert_response_fifo_never_overflows :
-  assert property (@(posedge clk_i) fin_push |-> fin_in_ready);
-  assert_one_response_source :
-  assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
   assert_cs_valid_held_until_ready :
   assert property (@(posedge clk_i) (cs_valid_i && !cs_ready_o) |=> cs_valid_i);
   assert_cs_payload_stable :
   assert property (@(posedge clk_i) (cs_valid_i && !cs_ready_o) |=> $stable(cs_i));
-  assert_buf_req_valid_held_until_ready :
-  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> buf_req_valid_o);
-  assert_buf_req_payload_stable :
-  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> $stable(buf_req_o));
-  assert_rsp_valid_held_until_ready :
-  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
-  assert_rsp_payload_stable :
-  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
   assert_group_inside_slot :
   assert property (@(posedge clk_i)
     (dec_valid_q && !dec_q.done) |-> (32'(dec_pos_q >> LWB) < idn_cfg_pkg::slot_words(

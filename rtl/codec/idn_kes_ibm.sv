@@ -31,15 +31,15 @@ module idn_kes_ibm #(
   localparam int unsigned M = CFG.gf_m;
   localparam int unsigned POLY = CFG.gf_poly;
   localparam int unsigned T_MAX = CFG.t_max;
-  localparam int unsigned NC = T_MAX + 1;  // locator coefficients
-  localparam int unsigned NB = T_MAX;  // B coefficients that reach Lambda
-  localparam int unsigned NS = 2 * T_MAX;  // syndromes S1..S(2 t_max)
-  localparam int unsigned RL = NS + T_MAX;  // syndrome window register length
-  localparam int unsigned WIN0 = NS - 1;  // window entry i sits at WIN0 + i
+  localparam int unsigned NUM_COEF = T_MAX + 1;  // locator coefficients
+  localparam int unsigned NUM_B = T_MAX;  // B coefficients that reach Lambda
+  localparam int unsigned NUM_SYN = 2 * T_MAX;  // syndromes S1..S(2 t_max)
+  localparam int unsigned WIN_LEN = NUM_SYN + T_MAX;  // syndrome window register length
+  localparam int unsigned WIN_BASE = NUM_SYN - 1;  // window entry i sits at WIN_BASE + i
   localparam int unsigned T_W = idn_cfg_pkg::T_BITS;
   localparam int unsigned LEN_W = 8;  // loc_t.degree
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
-  localparam int unsigned SH_W = $clog2(NC + 1);
+  localparam int unsigned SH_W = $clog2(NUM_COEF + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_kes_ibm: invalid configuration");
@@ -60,36 +60,36 @@ module idn_kes_ibm #(
     S_FIN    // reversal into the output register
   } state_e;
 
-  state_e             state_q;
-  state_e             state_d;
-  logic   [  T_W-1:0] k_q;
-  logic   [  T_W-1:0] t_q;
-  logic   [CTX_W-1:0] ctx_q;
-  logic   [LEN_W-1:0] len_q;
-  elem_t  [   RL-1:0] win_q;
-  elem_t  [   NC-1:0] lam_q;
-  elem_t  [   NB-1:0] b_q;
-  elem_t              gam_q;
-  elem_t              delta_q;
-  logic               out_valid_q;
-  loc_t               out_q;
+  state_e                state_q;
+  state_e                state_d;
+  logic   [     T_W-1:0] k_q;
+  logic   [     T_W-1:0] t_q;
+  logic   [   CTX_W-1:0] ctx_q;
+  logic   [   LEN_W-1:0] len_q;
+  elem_t  [ WIN_LEN-1:0] syn_win_q;
+  elem_t  [NUM_COEF-1:0] lambda_q;
+  elem_t  [   NUM_B-1:0] b_q;
+  elem_t                 gamma_q;
+  elem_t                 delta_q;
+  logic                  out_valid_q;
+  loc_t                  out_q;
 
   // ---------------------------------------------------------------------------------------
   // Multipliers. Bank A: Lambda_i times the syndrome window (S_DISC) or gamma (S_UPD).
   // Bank B: delta times B_(i-1), the coefficients of x B.
   // ---------------------------------------------------------------------------------------
-  elem_t  [   NC-1:0] prod_a;
-  elem_t  [   NC-1:0] prod_b;
-  elem_t              delta_d;
-  logic               last_iter;
-  logic               take_b;
+  elem_t  [NUM_COEF-1:0] prod_a;
+  elem_t  [NUM_COEF-1:0] prod_b;
+  elem_t                 delta_d;
+  logic                  last_iter;
+  logic                  take_b;
 
-  for (genvar i = 0; i < NC; i++) begin : gen_mul
+  for (genvar i = 0; i < NUM_COEF; i++) begin : gen_mul
     elem_t op_a;
     elem_t op_b;
-    assign op_a = (state_q == S_DISC) ? win_q[WIN0+i] : gam_q;
+    assign op_a = (state_q == S_DISC) ? syn_win_q[WIN_BASE+i] : gamma_q;
     assign prod_a[i] = elem_t'(idn_gf_pkg::gf_mul(
-        idn_gf_pkg::GF_BITS'(lam_q[i]), idn_gf_pkg::GF_BITS'(op_a), M, POLY
+        idn_gf_pkg::GF_BITS'(lambda_q[i]), idn_gf_pkg::GF_BITS'(op_a), M, POLY
     ));
     if (i == 0) begin : gen_b0
       assign op_b = '0;
@@ -103,7 +103,7 @@ module idn_kes_ibm #(
 
   always_comb begin
     delta_d = '0;
-    for (int unsigned i = 0; i < NC; i++) begin
+    for (int unsigned i = 0; i < NUM_COEF; i++) begin
       delta_d = delta_d ^ prod_a[i];
     end
   end
@@ -114,19 +114,19 @@ module idn_kes_ibm #(
   // ---------------------------------------------------------------------------------------
   // Reversal: sigma[k] = Lambda[L-k] = reversed Lambda shifted down by t_max - L.
   // ---------------------------------------------------------------------------------------
-  elem_t [  NC-1:0] lam_rev;
-  elem_t [  NC-1:0] sigma;
-  logic  [SH_W-1:0] rev_shift;
-  logic             len_over;
-  loc_t             out_d;
+  elem_t [NUM_COEF-1:0] lambda_rev;
+  elem_t [NUM_COEF-1:0] sigma;
+  logic  [    SH_W-1:0] rev_shift;
+  logic                 len_over;
+  loc_t                 out_d;
 
-  for (genvar i = 0; i < NC; i++) begin : gen_rev
-    assign lam_rev[i] = lam_q[T_MAX-i];
+  for (genvar i = 0; i < NUM_COEF; i++) begin : gen_rev
+    assign lambda_rev[i] = lambda_q[T_MAX-i];
   end
 
   assign len_over  = (32'(len_q) > 32'(t_q)) || (32'(len_q) > T_MAX);
   assign rev_shift = len_over ? '0 : SH_W'(T_MAX - 32'(len_q));
-  assign sigma     = lam_rev >> (M * 32'(rev_shift));
+  assign sigma     = lambda_rev >> (M * 32'(rev_shift));
 
   always_comb begin
     out_d        = '0;
@@ -182,38 +182,38 @@ module idn_kes_ibm #(
   // ---------------------------------------------------------------------------------------
   // Datapath registers.
   // ---------------------------------------------------------------------------------------
-  // Syndrome window: entry c holds S(2k + 2 t_max - c); entries WIN0.. are S(2k+1-i).
+  // Syndrome window: entry c holds S(2k + 2 t_max - c); entries WIN_BASE.. are S(2k+1-i).
   always_ff @(posedge clk_i) begin
     if (state_q == S_IDLE && load_i) begin
-      for (int unsigned c = 0; c < RL; c++) begin
-        win_q[c] <= (c < NS) ? load_syn_i.syn[NS-1-c] : '0;
+      for (int unsigned c = 0; c < WIN_LEN; c++) begin
+        syn_win_q[c] <= (c < NUM_SYN) ? load_syn_i.syn[NUM_SYN-1-c] : '0;
       end
     end else if (state_q == S_UPD) begin
-      win_q <= {win_q[RL-3:0], elem_t'(0), elem_t'(0)};
+      syn_win_q <= {syn_win_q[WIN_LEN-3:0], elem_t'(0), elem_t'(0)};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (state_q == S_IDLE && load_i) begin
-      lam_q <= (NC * M)'(1);
-      b_q   <= (NB * M)'(1);
-      gam_q <= elem_t'(1);
+      lambda_q <= (NUM_COEF * M)'(1);
+      b_q <= (NUM_B * M)'(1);
+      gamma_q <= elem_t'(1);
       len_q <= '0;
-      k_q   <= '0;
-      t_q   <= (32'(load_syn_i.t) > T_MAX) ? T_W'(T_MAX) : load_syn_i.t;
+      k_q <= '0;
+      t_q <= (32'(load_syn_i.t) > T_MAX) ? T_W'(T_MAX) : load_syn_i.t;
       ctx_q <= load_syn_i.ctx;
     end else if (state_q == S_DISC) begin
       delta_q <= delta_d;
     end else if (state_q == S_UPD) begin
-      for (int unsigned i = 0; i < NC; i++) begin
-        lam_q[i] <= prod_a[i] ^ prod_b[i];
+      for (int unsigned i = 0; i < NUM_COEF; i++) begin
+        lambda_q[i] <= prod_a[i] ^ prod_b[i];
       end
       if (take_b) begin
-        b_q   <= {lam_q[NB-2:0], elem_t'(0)};
+        b_q <= {lambda_q[NUM_B-2:0], elem_t'(0)};
         len_q <= LEN_W'(2 * 32'(k_q) + 1 - 32'(len_q));
-        gam_q <= delta_q;
+        gamma_q <= delta_q;
       end else begin
-        b_q <= {b_q[NB-3:0], elem_t'(0), elem_t'(0)};
+        b_q <= {b_q[NUM_B-3:0], elem_t'(0), elem_t'(0)};
       end
       k_q <= k_q + 1'b1;
     end
@@ -234,12 +234,17 @@ module idn_kes_ibm #(
   assign unused_inputs = load_syn_i.zero;
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_load_only_when_free :
+  default disable iff (!rst_ni);
+
+  // Handshakes, selects and internal invariants
+  assert_load_only_when_free :
   assert property (@(posedge clk_i) load_i |-> free_o);
   assert_out_valid_held_until_ready :
   assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> out_valid_o);
   assert_out_payload_stable :
   assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> $stable(out_o));
+  assert_out_held_until_taken :
+  assert property (@(posedge clk_i) (state_q == S_FIN && out_valid_q && !out_ready_i) |=> (state_q == S_FIN));
   assert_iterations_within_t :
   assert property (@(posedge clk_i) (state_q == S_UPD) |-> (32'(k_q) < T_MAX));
 `endif

@@ -130,7 +130,10 @@ module idn_kes_pool #(
   assign unused_idx = ^arb_idx;
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_load_onehot :
+  default disable iff (!rst_ni);
+
+  // Handshakes, selects and internal invariants
+  assert_load_onehot :
   assert property (@(posedge clk_i) $onehot0(sol_load));
   assert_load_to_free_solver :
   assert property (@(posedge clk_i) (sol_load & ~sol_free) == '0);

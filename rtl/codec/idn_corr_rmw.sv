@@ -1,0 +1,291 @@
+// idn_corr_rmw: buffer read-modify-write and sector responses of the correction unit. Takes
+// ops in order: an rmw op reads one buffer word of a slot and writes it back XOR the op's
+// mask; a fin op queues the sector's response once every earlier write of the sector is
+// accepted by the buffer (the op that carries both writes first, then responds), so the
+// data is in place before the sector is released. Reads run ahead of writes by at most
+// the read data FIFO space; writes go first on the buffer port. Ops of one sector touch
+// each word once per pass, so no read of a word overtakes its own write.
+// Latency: fin-only op to rsp_valid_o 3 cycles; rmw op adds the buffer read latency and the
+// write acceptance. idle_o: no op held, no buffer request pending.
+// Handshakes: valid/ready on ops, buffer requests and responses; buffer read data returns
+// in order and is always accepted.
+module idn_corr_rmw #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
+    parameter type op_t = logic,
+    parameter type codec_rsp_t = logic,
+    parameter type buf_req_t = logic,
+    parameter type buf_rsp_t = logic
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // Ops from the decision stage
+    input  logic                                         op_valid_i,
+    output logic                                         op_ready_o,
+    input  op_t                                          op_i,
+    output logic                                         idle_o,
+    // Buffer port
+    output logic                                         buf_req_valid_o,
+    input  logic                                         buf_req_ready_i,
+    output buf_req_t                                     buf_req_o,
+    input  logic                                         buf_rsp_valid_i,
+    input  buf_rsp_t                                     buf_rsp_i,
+    // Sector result
+    output logic                                         rsp_valid_o,
+    input  logic                                         rsp_ready_i,
+    output codec_rsp_t                                   rsp_o,
+    output logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] rsp_ctx_o
+);
+
+  localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
+  localparam int unsigned OP_DEP = 4;
+  localparam int unsigned RD_DEP = 4;  // reads in flight
+  localparam int unsigned IF_DEP = RD_DEP + 2;
+  localparam int unsigned FIN_DEP = 2;
+  localparam int unsigned RD_CNT_W = $clog2(RD_DEP + 1);
+  localparam int unsigned FLOP_ARRAY_MAX = 4096;  // larger arrays go behind the RAM wrappers
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_corr_rmw: invalid configuration");
+  end
+  if ($bits(
+          op_t
+      ) <= 1 || $bits(
+          codec_rsp_t
+      ) <= 1 || $bits(
+          buf_req_t
+      ) <= 1 || $bits(
+          buf_rsp_t
+      ) <= 1) begin : gen_type_check
+    $error("idn_corr_rmw: every type parameter must be overridden");
+  end
+
+  logic op_push;
+  logic op_in_ready;
+  logic op_valid;
+  logic if_valid;
+  logic req_valid_q;
+
+  assign op_push    = op_valid_i;
+  assign op_ready_o = op_in_ready;
+
+  logic                               op_pop;
+  op_t                                op_head;
+  logic                               if_in_ready;
+  logic                               if_pop;
+  op_t                                if_head;
+  logic                               rd_valid;
+  logic                               rd_in_ready;
+  logic                               rd_pop;
+  buf_rsp_t                           rd_data;
+  logic                               fin_push;
+  logic                               fin_in_ready;
+  logic       [         RD_CNT_W-1:0] rd_resv_q;
+  logic       [         RD_CNT_W-1:0] rd_resv_d;
+  logic                               wr_want;
+  logic                               wr_go;
+  logic                               rd_want;
+  logic                               rd_go;
+  logic                               breq_valid;
+  logic                               req_fin_q;
+  buf_req_t                           req_q;
+  logic                               req_fin_go;
+  logic                               fin_only;
+  logic                               fin_only_go;
+  logic                               breq_ready;
+  buf_req_t                           breq;
+  codec_rsp_t                         fin_rsp;
+  logic       [            CTX_W-1:0] fin_ctx;
+  logic       [ $clog2(OP_DEP+1)-1:0] op_count;
+  logic       [ $clog2(IF_DEP+1)-1:0] if_count;
+  logic       [ $clog2(RD_DEP+1)-1:0] rd_count;
+  logic       [$clog2(FIN_DEP+1)-1:0] fin_count;
+
+  typedef struct packed {
+    codec_rsp_t       rsp;
+    logic [CTX_W-1:0] ctx;
+  } fin_t;
+
+  fin_t fin_in;
+  fin_t fin_out;
+  fin_t req_fin_data_q;
+
+  // Every FIFO array stays within the size synthesis keeps in flops.
+  if (OP_DEP * $bits(
+          op_t
+      ) > FLOP_ARRAY_MAX || IF_DEP * $bits(
+          op_t
+      ) > FLOP_ARRAY_MAX || RD_DEP * $bits(
+          buf_rsp_t
+      ) > FLOP_ARRAY_MAX) begin : gen_array_check
+    $error("idn_corr: a FIFO array exceeds the flop array limit");
+  end
+
+  idn_fifo_sync #(
+      .T    (op_t),
+      .DEPTH(OP_DEP)
+  ) u_op_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (op_push),
+      .in_ready_o (op_in_ready),
+      .in_data_i  (op_i),
+      .out_valid_o(op_valid),
+      .out_ready_i(op_pop),
+      .out_data_o (op_head),
+      .count_o    (op_count)
+  );
+
+  // Ops whose read is issued (or that need none), in order.
+  idn_fifo_sync #(
+      .T    (op_t),
+      .DEPTH(IF_DEP)
+  ) u_inflight_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (op_pop),
+      .in_ready_o (if_in_ready),
+      .in_data_i  (op_head),
+      .out_valid_o(if_valid),
+      .out_ready_i(if_pop),
+      .out_data_o (if_head),
+      .count_o    (if_count)
+  );
+
+  // Read data; space is reserved when the read is issued.
+  idn_fifo_sync #(
+      .T    (buf_rsp_t),
+      .DEPTH(RD_DEP)
+  ) u_rdata_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (buf_rsp_valid_i),
+      .in_ready_o (rd_in_ready),
+      .in_data_i  (buf_rsp_i),
+      .out_valid_o(rd_valid),
+      .out_ready_i(rd_pop),
+      .out_data_o (rd_data),
+      .count_o    (rd_count)
+  );
+
+  // The buffer request is a register loaded when empty or taken. Writes go first: they
+  // retire ops and free read data space. A sector's response is queued only when its last
+  // write is accepted by the buffer, so the data is in place before the sector is
+  // released; while such a write waits, no other response is queued (the write reserved
+  // its response FIFO entry when it was loaded).
+  assign breq_ready = !req_valid_q || buf_req_ready_i;
+  assign req_fin_go = req_valid_q && req_fin_q && buf_req_ready_i;
+  assign wr_want    = if_valid && if_head.rmw && rd_valid &&
+                      (!if_head.fin || (fin_in_ready && !(req_valid_q && req_fin_q)));
+  assign wr_go = wr_want && breq_ready;
+  assign rd_want = op_valid && op_head.rmw && if_in_ready && (32'(rd_resv_q) < RD_DEP);
+  assign rd_go = rd_want && breq_ready && !wr_want;
+  assign op_pop = op_valid && (op_head.rmw ? rd_go : if_in_ready);
+  assign fin_only = if_valid && !if_head.rmw && if_head.fin;
+  assign fin_only_go = fin_only && fin_in_ready && !(req_valid_q && req_fin_q);
+  assign if_pop = if_valid && (if_head.rmw ? wr_go : (!if_head.fin || fin_only_go));
+  assign rd_pop = wr_go;
+
+  assign fin_push = req_fin_go || fin_only_go;
+  assign fin_in = req_fin_go ? req_fin_data_q : '{rsp: if_head.rsp, ctx: if_head.ctx};
+
+  always_comb begin
+    breq       = '0;
+    breq.we    = wr_want;
+    breq.slot  = wr_want ? if_head.slot : op_head.slot;
+    breq.word  = wr_want ? if_head.word : op_head.word;
+    breq.wdata = rd_data.rdata ^ if_head.mask;
+  end
+
+  assign breq_valid = wr_want || rd_want;
+
+  always_comb begin
+    rd_resv_d = rd_resv_q;
+    if (rd_go && !rd_pop) begin
+      rd_resv_d = rd_resv_q + 1'b1;
+    end else if (rd_pop && !rd_go) begin
+      rd_resv_d = rd_resv_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_fin_q   <= 1'b0;
+      rd_resv_q   <= '0;
+    end else begin
+      if (breq_ready) begin
+        req_valid_q <= wr_go || rd_go;
+        req_fin_q   <= wr_go && if_head.fin;
+      end
+      rd_resv_q <= rd_resv_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_go || rd_go) begin
+      req_q          <= breq;
+      req_fin_data_q <= '{rsp: if_head.rsp, ctx: if_head.ctx};
+    end
+  end
+
+  assign buf_req_valid_o = req_valid_q;
+  assign buf_req_o       = req_q;
+
+  idn_fifo_sync #(
+      .T    (fin_t),
+      .DEPTH(FIN_DEP)
+  ) u_fin_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fin_push),
+      .in_ready_o (fin_in_ready),
+      .in_data_i  (fin_in),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (fin_out),
+      .count_o    (fin_count)
+  );
+
+  assign fin_rsp   = fin_out.rsp;
+  assign fin_ctx   = fin_out.ctx;
+  assign rsp_o     = fin_rsp;
+  assign rsp_ctx_o = fin_ctx;
+
+  assign idle_o    = !op_valid && !if_valid && !req_valid_q;
+
+  logic unused_counts;
+  assign unused_counts = ^{breq_valid, op_count, if_count, rd_count, fin_count};
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni);
+
+  // Handshakes, FIFOs and the read reservation
+  assert_read_data_never_overflows :
+  assert property (@(posedge clk_i) buf_rsp_valid_i |-> rd_in_ready);
+  assert_read_reservation_bounded :
+  assert property (@(posedge clk_i) 32'(rd_resv_q) <= RD_DEP);
+  assert_rmw_has_data :
+  assert property (@(posedge clk_i) wr_go |-> rd_valid);
+  assert_response_fifo_never_overflows :
+  assert property (@(posedge clk_i) fin_push |-> fin_in_ready);
+  assert_one_response_source :
+  assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
+  assert_op_valid_held_until_ready :
+  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> op_valid_i);
+  assert_op_payload_stable :
+  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> $stable(op_i));
+  assert_buf_req_valid_held_until_ready :
+  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> buf_req_valid_o);
+  assert_buf_req_payload_stable :
+  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> $stable(buf_req_o));
+  assert_rsp_valid_held_until_ready :
+  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
+  assert_rsp_payload_stable :
+  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
+`endif
+
+endmodule
