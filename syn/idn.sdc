@@ -9,7 +9,16 @@ set host_period 2000
 set core_io [expr {0.3 * $core_period}]
 set host_io [expr {0.3 * $host_period}]
 
+# Clock uncertainty: setup margin for jitter and for the clock skew that placement and
+# clock-tree synthesis add after synthesis (5 % of the period); hold margin for the skew
+# between neighbouring flops of the built tree.
+set setup_uncertainty_frac 0.05
+set hold_uncertainty 20
+
 create_clock -name core_clk -period $core_period [get_ports clk_i]
+set_clock_uncertainty -setup [expr {$setup_uncertainty_frac * $core_period}] \
+  [get_clocks core_clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clk]
 
 if {[llength [get_ports -quiet hclk_i]] == 0} {
   # Unit wrapper: one clock, every input and output against it.
@@ -17,10 +26,33 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
   set_output_delay $core_io -clock core_clk [all_outputs]
 } else {
   create_clock -name host_clk -period $host_period [get_ports hclk_i]
-  # The two clocks are asynchronous: every path between them goes through a two-flop
-  # synchronizer or an asynchronous FIFO of rtl/common, whose Gray-coded pointers change
-  # one bit at a time, so the crossing paths are cut as a clock group.
-  set_clock_groups -asynchronous -group {core_clk} -group {host_clk}
+  set_clock_uncertainty -setup [expr {$setup_uncertainty_frac * $host_period}] \
+    [get_clocks host_clk]
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks host_clk]
+
+  # The two clocks are asynchronous. Every path between them starts at one of the common
+  # cells of rtl/common: the Gray-coded pointer of an asynchronous FIFO (into its two-flop
+  # synchronizer), a FIFO entry (read in the other domain), the request or acknowledge of
+  # a handshake synchronizer, or a handshake payload register. Each is bounded by a data
+  # path only delay (launch and capture clock latency ignored: the clocks have no phase
+  # relation) of one period of the faster clock:
+  # - Gray pointer: the bits of one increment must all arrive within one capture period,
+  #   so the synchronizer never samples two changing bits in one cycle.
+  # - FIFO entry: written at the edge that moves its pointer; it is read only after the
+  #   pointer has passed the two synchronizer flops of the read side, at least one full
+  #   read period later, so a path shorter than one period settles before it is read.
+  # - Handshake payload: held stable from the request until the acknowledge returns; it is
+  #   captured two destination cycles after the request at the earliest.
+  # OpenSTA spells the data path only form -ignore_clock_latency. Hold is not checked on
+  # these paths: there is no hold relation between asynchronous clocks, and the
+  # synchronizer resolves a capture that violates it.
+  set cdc_max_delay $host_period
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks host_clk] \
+    $cdc_max_delay
+  set_max_delay -ignore_clock_latency -from [get_clocks host_clk] -to [get_clocks core_clk] \
+    $cdc_max_delay
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks host_clk]
+  set_false_path -hold -from [get_clocks host_clk] -to [get_clocks core_clk]
 
   # Host domain: AXI4 master, APB4 slave, interrupts (synchronized into hclk_i).
   set host_inputs  [get_ports {m_axi_awready m_axi_wready m_axi_bid* m_axi_bresp*
