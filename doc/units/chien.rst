@@ -12,12 +12,18 @@ For each ``loc_t`` the pool evaluates the reversed error locator ``sigma~(alpha^
 (``n = msg_bits + P(t)``, ``z = W ceil(n/W) - n``); the positions cut off by shortening are
 never visited. A root ``alpha^j`` is the error at codeword bit index ``i = N - 1 - j``; a
 root at ``j < z`` (the zero pad the lane appends) is a failure. The stream
-(``chien_out_t``) carries, per locator, one entry per root with ``done = 0`` and
-``pos = i`` (descending ``i``), then one entry with ``done = 1``, ``count`` = roots found,
-``fail`` = solver fail, count different from the degree, or a pad root.
+(``chien_out_t``) carries, per locator, one group entry per searched group that has roots,
+``done = 0``: ``pos`` is the lowest codeword bit index of the group (a multiple of
+``P = chien_par``, so ``pos / axi_data_bits`` is the buffer word and the group lies inside
+it), ``mask`` bit ``k`` marks a root at codeword bit ``pos + k``, ``count`` the roots of the
+group; groups in descending order. Then one entry with ``done = 1``, ``count`` = roots
+found, ``fail`` = solver fail, count different from the degree, or a pad root. However many
+roots a group holds, it leaves in one cycle, so clustered errors add no cycles.
 
-Locators of degree 0 (zero syndromes) or marked failed by the solver take no search time:
-their done entry (``count = 0``, ``fail`` as given) goes through a two-entry bypass FIFO.
+Locators of degree 0 or marked failed by the solver take no search time: their done entry
+(``count = 0``, ``fail`` as given) goes into a two-entry bypass FIFO ahead of the pool's
+input register, so it never waits behind a locator that waits for an engine.
+(Zero-syndrome sectors never reach the pool: the codec top releases them directly.)
 
 Per-t constants (``N - 1``, ``N/P - 1``, ``z``) come from a table of ``t_max + 1`` entries
 built at elaboration from ``idn_cfg_pkg::parity_bits``: datacenter t = 72: n = 9,321,
@@ -61,26 +67,31 @@ Engine pipeline
 
   load (IBT) -> staging register -> search state D, sigma~_0, group g
              -> root register (P root flags) -> pad mask, push if roots or last group
-             -> root FIFO (4 entries) -> extractor (lowest set flag first) -> output reg
+             -> root FIFO (4 entries) -> output register (group entry, then done entry)
 
 * The staging register holds the next locator while the current one is searched, so the
   next search starts in the cycle after the last group: an engine is busy ``N / P``
   cycles per locator with no gap.
 * The search advances only while the root FIFO has room for the root register and the
-  group evaluated now; the extractor emits one entry per cycle. With sparse roots the
-  search never waits; a group with many roots stalls it by at most the extraction time.
-* Position: ``i = N - 1 - gP - q``; since ``P`` divides the lane width, ``N - 1 - gP`` has its
-  low ``log2 P`` bits all ones and ``i = {top[15:log2 P], ~q}`` (no subtractor).
-* The root count is counted at the extractor (at most ``degree <= t`` roots: ``sigma~`` is
-  nonzero of degree ``L`` because ``Lambda_0 != 0``).
+  group evaluated now. The output register takes one FIFO entry per cycle; only a last
+  group with roots takes two cycles (its group entry, then the done entry), so the search
+  never waits on the output while it is taken.
+* Group base: ``N - 1 - gP`` has its low ``log2 P`` bits all ones, so the group's lowest
+  bit is ``{top[15:log2 P], 0}`` (no subtractor), and flag ``q`` of the search (position
+  ``top - q``) is mask bit ``P - 1 - q``.
+* The root count adds each group's bit count at the output register (at most
+  ``degree <= t`` roots: ``sigma~`` is nonzero of degree ``L`` because ``Lambda_0 != 0``).
 
 Pool
 ----
 
-Input ``idn_stream_reg``; a locator to search goes to the lowest-numbered engine whose
-staging register is free; outputs of the engines and the bypass merge round-robin
-(``idn_stream_arb``) into an ``idn_stream_reg``. An engine emits a context's positions and
-then its done entry before the next context, so at most ``chien_engines`` contexts are
+A locator to search enters an ``idn_stream_reg`` and goes to the lowest-numbered idle
+engine (``idle_o``: no search running and the staging register empty), so a second t = 72
+sector never waits a whole search while another engine idles. Only when no engine is idle
+is it staged behind a running search, in the lowest-numbered engine whose staging register
+is free (``free_o``). Outputs of the engines and the bypass merge round-robin
+(``idn_stream_arb``) into an ``idn_stream_reg``. An engine emits a context's group entries
+and then its done entry before the next context, so at most ``chien_engines`` contexts are
 open at once in the merged stream (``idn_corr`` relies on this).
 
 Latency and throughput (core cycles)
@@ -89,7 +100,7 @@ Latency and throughput (core cycles)
 ============================================== ======================================
 locator in to done entry, bypass               3
 locator in to first group, idle engine         3
-locator in to done entry, searched             N/P + 8 + roots in the last groups
+locator in to done entry, searched             N/P + 8 (+1 when the last group has roots)
 engine occupancy per locator                   N/P (t = 40: 139; t = 72: 146)
 four engines, t = 40                           one sector per 34.75 cycles
 ============================================== ======================================

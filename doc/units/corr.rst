@@ -1,22 +1,29 @@
 Correction and check
 ====================
 
-File: ``rtl/codec/idn_corr.sv``.
+Files: ``rtl/codec/idn_corr.sv`` (merge, CRC update, decision, undo store) and
+``rtl/codec/idn_corr_rmw.sv`` (buffer read-modify-write and responses).
 
 Function
 --------
 
-``idn_corr`` applies the Chien positions of a decoded sector to its buffer slot, checks the
+``idn_corr`` applies the Chien root masks of a decoded sector to its buffer slot, checks the
 CRC-32 of data and metadata after correction, and produces the sector's ``codec_rsp_t``.
 Inputs:
 
 * the job record of each decode context, written by the codec top at allocation
-  (``job_valid_i``, ``job_ctx_i``, ``job_i``): tag, slot, sector and the erased decision
-  ``zero_count <= regs_i.erased_thresh``, kept in a 32-entry ``idn_ram_2p``;
+  (``job_valid_i``, ``job_ctx_i``, ``job_i``, ``job_erased_i``): tag, slot, sector and the
+  erased decision ``zero_count <= regs_i.erased_thresh`` taken by the codec top at
+  dispatch, kept in a 32-entry ``idn_ram_2p``;
 * the lanes' ``lane_chk_t`` (CRC computed over the received data and metadata, the received
   CRC field with its first byte in bits 31..24), kept in a second 32-entry RAM with a
   present flag per context;
-* the Chien stream ``chien_out_t``.
+* the Chien stream ``chien_out_t``: per searched sector its group entries (``pos`` the
+  lowest codeword bit index of a ``chien_par``-bit group, aligned to ``chien_par``;
+  ``mask`` bit ``k`` a root at bit ``pos + k``), descending, then its done entry; a sector
+  that the codec top sends straight to release (zero syndromes, or erased) has only its
+  done entry, which the codec top merges into the stream round-robin with the Chien pool's
+  output.
 
 Bit mapping (doc/interfaces.rst): codeword bit ``i`` is byte ``i/8``, bit ``7 - i%8``; buffer
 word ``i / axi_data_bits``, bit ``8 ((i/8) mod word_bytes) + 7 - i%8`` of that word. The CRC
@@ -29,8 +36,8 @@ Per-sector status
 Decided at the context's done entry, first match wins:
 
 =============== ===========================================================================
-SEC_ERASED      job zero count at or below ``erased_thresh``, whatever the decode gave; no
-                bit of the slot is written
+SEC_ERASED      job zero count at or below ``erased_thresh`` at dispatch; the sector skips
+                the solver and the Chien search and no bit of the slot is written
 SEC_UNCORR      Chien fail: solver length above t, root count different from the degree, or
                 a root in the pad
 SEC_CRC_ERR     decoded, but ``crc_calc ^ delta != crc_stored ^ flips`` (a miscorrection)
@@ -38,33 +45,71 @@ SEC_CLEAN       no roots (zero syndromes) and the CRC matches
 SEC_CORRECTED   roots found and flipped, CRC matches after correction
 =============== ===========================================================================
 
-``corrected`` is the number of bits flipped in the buffer (roots found), 0 for ERASED. An
-UNCORR sector whose failure is only known at the done entry (root count) has had its found
-positions flipped already; its data is not delivered as good.
+``corrected`` is the number of roots found (the bits flipped for CLEAN and CORRECTED), 0 for
+ERASED.
+
+Erased sectors: the stray zero bits of an erased sector are not cleaned. The slot keeps the
+data as read from the flash (after descrambling), and the status SEC_ERASED tells the front
+end and the firmware that the page reads as erased; a host that wants all-ones data fills
+it itself. No buffer write is spent on an erased sector.
+
+Failed sectors leave the flash data
+-----------------------------------
+
+A sector that ends UNCORR or CRC_ERR leaves its slot holding the data as read from the
+flash, so raw re-reads, retries and diagnostics see the flash contents:
+
+* UNCORR from the solver (locator length above t, or a zero leading coefficient): the
+  Chien pool sends only the done entry; nothing is written.
+* UNCORR from the root count or a pad root, and CRC_ERR: these are known only at the done
+  entry, after earlier words of the sector may already have been written. The pending last
+  word is dropped (never written). Each group entry was also written into an undo store
+  (``idn_ram_2p``, ``chien_engines + 1`` regions of ``t_max`` entries: group index and
+  mask, 74 bits; 640 x 74 datacenter, behind the RAM wrapper); the open-context entry
+  counts the groups of the words already sent to the buffer. If there are any, the unit
+  reserves the region, waits until its pipeline and every earlier buffer operation are
+  done (so each restoring read sees the corrected word's write), then reads those groups
+  back into stage 1 one per cycle. They merge per word exactly as in the forward pass and
+  write each word again XOR the same mask, which restores it; a final done entry queues
+  the response with the status decided before. Stage 1 takes no Chien entry meanwhile.
+* Only one done entry is in stages 1 and 2 at a time, so a second failure never stands
+  behind a restoring sector.
+
+Restoring costs the failed sector two buffer transfers per written word and stops the
+correction unit for that time; correct sectors pay nothing for it.
 
 CRC update without a second pass
 --------------------------------
 
-The CRC is linear: flipping message bit ``i`` changes the CRC register by
-``delta_i = x^(L-1-i+32) mod G`` (G the CRC-32 polynomial 0x04C11DB7; the initial value and
-final XOR cancel). With ``u = L-1-i = 64 a + b``:
+The CRC is linear in the error pattern: flipping message bit ``i`` changes the CRC register
+by ``delta_i = x^(L-1-i+32) mod G`` (G the CRC-32 polynomial 0x04C11DB7; the initial value
+and final XOR cancel). A whole group mask is handled at once (P = ``chien_par``): with
+``a(x) = sum_k m_k x^(P-1-k)`` over the CRC-covered bits ``m_k`` of group ``g``, the group's
+change is ``a(x) x^e mod G`` with ``e = L + 32 - P - g P``:
 
-* stage 1 to 2: ``TAB[a] = x^(64 a + 32) mod G`` from a constant table of ``ceil(L/64)``
-  entries (130 datacenter), shifted left by ``b`` (0..63) into a 95-bit remainder;
-* stage 3: reduction of the 95 bits by a constant matrix (``x^k mod G`` for k >= 32), XOR
-  into the context's ``delta``.
+* stage 1: ``TAB[g] = x^e mod G`` from a constant table of ``ceil(L/P)`` entries (130
+  datacenter, 262 boot) by an AND-OR select over the group index (no inferred ROM), then
+  the carry-less product ``a(x) TAB[g]`` (P + 31 bits);
+* stage 2: reduction by a constant matrix (``x^k mod G`` for k >= 32), XOR into the
+  context's ``delta``.
 
-A corrected CRC-field bit ``L + c`` flips bit ``31 - c`` of the stored CRC (``flips``).
+The last CRC-covered group must keep ``e >= 0``; this is checked at elaboration (L mod P
+is 32 at datacenter, giving ``e = 0``). A corrected CRC-field bit ``L + c`` flips bit
+``31 - c`` of the stored CRC (``flips``); a group may hold message and CRC-field bits. So
+clustered errors add no cycles: one group entry costs one cycle whatever its bit count.
 
 Merging and hazards
 -------------------
 
-An open-context table of ``chien_engines`` entries (allocated by the first position,
-freed at the done entry) holds per context the pending buffer word and its flip mask, the
-CRC ``delta``, the stored-CRC ``flips`` and the count. A context's positions arrive in
-descending ``i``, so its pending word only moves down: each buffer word of a sector is
-read, flipped and written exactly once, and two RMWs of one sector never touch the same
-word. Different open contexts are different sectors in different slots. There is therefore
+An open-context table of ``chien_engines + 1`` entries (allocated by the first group,
+freed at the done entry; one more than the engines so that a reserved undo region always
+leaves one for every engine) holds per context the pending buffer word and its flip mask,
+the CRC ``delta``, the stored-CRC ``flips``, the count and the group counters. A group lies
+inside one buffer word (``chien_par`` divides the word width); its mask is placed into the
+word mask by an AND-OR select over the ``axi_data_bits / chien_par`` offsets, bit order
+reversed within each byte. A context's groups arrive in descending order, so its pending
+word only moves down: each buffer word of a sector is read, flipped and written exactly
+once per pass, and two RMWs of one pass never touch the same word. Different open contexts are different sectors in different slots. There is therefore
 no read-after-write hazard on a word and no forwarding.
 
 Pipeline
@@ -72,9 +117,11 @@ Pipeline
 
 ::
 
-  C0 accept, RAM reads by ctx -> C1 table + shift -> C2 reduce, table update, decision
-     -> op FIFO (4) -> buffer read (at most 4 reads in flight, their data FIFO reserved)
-     -> in-flight FIFO (6) -> buffer write of read data XOR mask -> response FIFO (2)
+  C0 accept, RAM reads by ctx -> C1 table, product, flips, count, byte order
+     -> C2 reduce, table update, decision, undo store write
+     -> idn_corr_rmw: op FIFO (4) -> buffer read (at most 4 reads in flight, their data
+        FIFO reserved) -> in-flight FIFO (6) -> buffer write of read data XOR mask
+        -> response FIFO (2)
 
 * A done entry waits in C0 until its check data is present (the lane normally sends it
   with the syndromes, long before).
@@ -83,6 +130,9 @@ Pipeline
   port, so the corrected data is in place before the codec reports the sector. Sectors
   without positions need no write.
 * The whole C0..C2 pipeline stalls while the op FIFO is full.
+* Arrays: the FIFOs stay in flops; the elaboration check of ``idn_corr_rmw`` fails any
+  FIFO array above 4,096 bits. The CRC table is an AND-OR select, not an indexed array. The undo store (47,360 bits
+  datacenter) and the record RAMs sit behind ``idn_ram_2p``.
 
 Latency and throughput (core cycles)
 ------------------------------------
@@ -90,7 +140,7 @@ Latency and throughput (core cycles)
 ================================================= ========================================
 done entry, no pending word, to ``rsp_valid_o``   6
 done entry with a pending word                    6 + buffer read latency + write accept
-positions                                         one per cycle
+group entries (up to chien_par roots each)        one per cycle
 buffer port                                       2 transfers per flipped word
 ================================================= ========================================
 
@@ -102,10 +152,8 @@ rate. This is the unit's throughput limit.
 What was run
 ------------
 
-Throwaway end-to-end bench of ``idn_codec`` (not committed) with a buffer model (random
-request backpressure, 3-cycle read latency): galois-encoded codewords with a CRC-32/BZIP2
-field, random errors (0, 3 in parity, t/2, t, t+1); the slot after correction compared
-byte for byte with the galois codeword; erased, raw and encode jobs. Boot: 12 and 40
-mixed sectors, serial and overlapped, all pass. Datacenter: see the codec chapter (t = 72
-with 72 errors, t = 40 with 20 errors at full rate, mixed sets). Lint in both
-configurations. Not run: the committed testbench.
+The committed codec bench (``make test-codec-boot``, ``make test-codec-datacenter``), the boot
+top-level tests and lint in both configurations; results are in the test plan. The bench's
+galois test still expects a CRC_ERR sector's slot to hold the corrected codeword; under
+this chapter it holds the flash data, so those vectors report a data mismatch until the
+bench follows this chapter. The restore path has no directed test of its own yet.

@@ -1,7 +1,7 @@
 Key equation solver pool
 ========================
 
-Files: ``rtl/codec/idn_kes_pool.sv`` (dispatcher, bypass, output merge) and
+Files: ``rtl/codec/idn_kes_pool.sv`` (dispatcher, output merge) and
 ``rtl/codec/idn_kes_ibm.sv`` (one solver), with ``rtl/codec/idn_gf_pkg.sv`` (field
 multiplier).
 
@@ -64,20 +64,22 @@ while earlier sectors are still being solved.
 Pool
 ----
 
-* Input: ``idn_stream_reg``. A sector with ``zero = 1`` goes to a two-entry bypass FIFO as
-  ``degree = 0``, ``sigma~ = 1``, ``fail = 0`` and takes no solver time. Any other sector is
-  loaded into the lowest-numbered free solver (``free_o`` = idle).
-* Output: round-robin ``idn_stream_arb`` over the solvers and the bypass, then an
-  ``idn_stream_reg``. Results leave in any order, matched by ``ctx``.
-* Head-of-line: a zero-syndrome sector behind a non-zero one waits while all solvers are
-  busy.
+* Zero-syndrome sectors bypass the pool: the codec top splits each lane's syndrome output
+  before the pool's input merge, and sends a sector with ``zero = 1`` (or one found erased
+  at dispatch) straight to release through a path of its own into the correction unit.
+  Such a sector never waits behind a sector in a solver, in the pool's input register or
+  in a Chien engine; the pool asserts that it never receives one.
+* Input: ``idn_stream_reg``, loaded into the lowest-numbered free solver (``free_o`` =
+  idle). A sector waits in the register while all solvers are busy; only solvable sectors
+  wait there.
+* Output: round-robin ``idn_stream_arb`` over the solvers, then an ``idn_stream_reg``.
+  Results leave in any order, matched by ``ctx``.
 
 Latency and throughput (core cycles)
 ------------------------------------
 
 ========================================= ============================================
-input accepted to ``loc_valid_o``, bypass 3
-input accepted to ``loc_valid_o``, solved 2 t + 5 (t = 72: 149; t = 40: 85)
+input accepted to ``loc_valid_o``         2 t + 5 (t = 72: 149; t = 40: 85)
 solver occupancy per sector               2 t + 3 (t = 40: 83)
 pool capacity, t = 40, four solvers       one sector per 20.75 cycles
 ========================================= ============================================
