@@ -368,6 +368,7 @@ module idn_corr #(
     logic [WORD_W-1:0] word;
     logic [WB-1:0]     mask;
     logic              fin;
+    logic              direct;  // a sector without buffer writes: respond at once
     logic [CTX_W-1:0]  ctx;
     codec_rsp_t        rsp;
   } op_t;
@@ -498,6 +499,7 @@ module idn_corr #(
     end else begin
       op_in.rmw = cur.has_word && !dec_erased && (cur.word != dec_word);
     end
+    op_in.direct = op_in.fin && !op_in.rmw && !dec_undo_q && (cur.written == '0);
   end
 
   assign op_push = dec_valid_q && (op_in.fin || op_in.rmw);

@@ -2,10 +2,12 @@
 // ops in order: an rmw op reads one buffer word of a slot and writes it back XOR the op's
 // mask; a fin op queues the sector's response once every earlier write of the sector is
 // accepted by the buffer (the op that carries both writes first, then responds), so the
-// data is in place before the sector is released. Reads run ahead of writes by at most
+// data is in place before the sector is released. A direct op (a sector that wrote
+// nothing) skips the buffer queue: its response goes through a short FIFO of its own and
+// merges round-robin with the others. Reads run ahead of writes by at most
 // the read data FIFO space; writes go first on the buffer port. Ops of one sector touch
 // each word once per pass, so no read of a word overtakes its own write.
-// Latency: fin-only op to rsp_valid_o 3 cycles; rmw op adds the buffer read latency and the
+// Latency: direct op to rsp_valid_o 1 cycle, fin-only op 3 cycles; rmw op adds the buffer read latency and the
 // write acceptance. idle_o: no op held, no buffer request pending.
 // Handshakes: valid/ready on ops, buffer requests and responses; buffer read data returns
 // in order and is always accepted.
@@ -41,6 +43,8 @@ module idn_corr_rmw #(
   localparam int unsigned RD_DEP = 4;  // reads in flight
   localparam int unsigned IF_DEP = RD_DEP + 2;
   localparam int unsigned FIN_DEP = 2;
+  localparam int unsigned DIRECT_DEP = 2;
+  localparam int unsigned NUM_RSP_SRC = 2;  // in-order responses, direct responses
   localparam int unsigned RD_CNT_W = $clog2(RD_DEP + 1);
   localparam int unsigned FLOP_ARRAY_MAX = 4096;  // larger arrays go behind the RAM wrappers
 
@@ -65,8 +69,12 @@ module idn_corr_rmw #(
   logic if_valid;
   logic req_valid_q;
 
-  assign op_push    = op_valid_i;
-  assign op_ready_o = op_in_ready;
+  logic direct_push;
+  logic direct_in_ready;
+
+  assign op_push     = op_valid_i && !op_i.direct;
+  assign direct_push = op_valid_i && op_i.direct;
+  assign op_ready_o  = op_i.direct ? direct_in_ready : op_in_ready;
 
   logic                               op_pop;
   op_t                                op_head;
@@ -234,6 +242,18 @@ module idn_corr_rmw #(
   assign buf_req_valid_o = req_valid_q;
   assign buf_req_o       = req_q;
 
+  logic                            fin_valid;
+  logic                            fin_ready;
+  logic                            direct_valid;
+  logic                            direct_ready;
+  fin_t                            direct_out;
+  logic [$clog2(DIRECT_DEP+1)-1:0] direct_count;
+  logic [         NUM_RSP_SRC-1:0] rsp_src_valid;
+  logic [         NUM_RSP_SRC-1:0] rsp_src_ready;
+  fin_t                            rsp_src       [NUM_RSP_SRC];
+  fin_t                            rsp_merge;
+  logic                            rsp_merge_idx;
+
   idn_fifo_sync #(
       .T    (fin_t),
       .DEPTH(FIN_DEP)
@@ -244,21 +264,60 @@ module idn_corr_rmw #(
       .in_valid_i (fin_push),
       .in_ready_o (fin_in_ready),
       .in_data_i  (fin_in),
-      .out_valid_o(rsp_valid_o),
-      .out_ready_i(rsp_ready_i),
+      .out_valid_o(fin_valid),
+      .out_ready_i(fin_ready),
       .out_data_o (fin_out),
       .count_o    (fin_count)
   );
 
-  assign fin_rsp   = fin_out.rsp;
-  assign fin_ctx   = fin_out.ctx;
+  idn_fifo_sync #(
+      .T    (fin_t),
+      .DEPTH(DIRECT_DEP)
+  ) u_direct_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (direct_push),
+      .in_ready_o (direct_in_ready),
+      .in_data_i  ('{rsp: op_i.rsp, ctx: op_i.ctx}),
+      .out_valid_o(direct_valid),
+      .out_ready_i(direct_ready),
+      .out_data_o (direct_out),
+      .count_o    (direct_count)
+  );
+
+  assign rsp_src_valid[0] = fin_valid;
+  assign rsp_src[0]       = fin_out;
+  assign fin_ready        = rsp_src_ready[0];
+  assign rsp_src_valid[1] = direct_valid;
+  assign rsp_src[1]       = direct_out;
+  assign direct_ready     = rsp_src_ready[1];
+
+  idn_stream_arb #(
+      .T(fin_t),
+      .N(NUM_RSP_SRC)
+  ) u_rsp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_src_valid),
+      .in_ready_o (rsp_src_ready),
+      .in_data_i  (rsp_src),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_merge),
+      .out_idx_o  (rsp_merge_idx)
+  );
+
+  assign fin_rsp   = rsp_merge.rsp;
+  assign fin_ctx   = rsp_merge.ctx;
   assign rsp_o     = fin_rsp;
   assign rsp_ctx_o = fin_ctx;
 
   assign idle_o    = !op_valid && !if_valid && !req_valid_q;
 
   logic unused_counts;
-  assign unused_counts = ^{breq_valid, op_count, if_count, rd_count, fin_count};
+  assign unused_counts = ^{breq_valid, op_count, if_count, rd_count, fin_count, direct_count,
+                           rsp_merge_idx, if_head.direct};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -274,6 +333,8 @@ module idn_corr_rmw #(
   assert property (@(posedge clk_i) fin_push |-> fin_in_ready);
   assert_one_response_source :
   assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
+  assert_direct_op_has_no_write :
+  assert property (@(posedge clk_i) direct_push |-> (op_i.fin && !op_i.rmw));
   assert_op_valid_held_until_ready :
   assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> op_valid_i);
   assert_op_payload_stable :
