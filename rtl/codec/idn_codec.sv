@@ -4,13 +4,12 @@
 // 2^CODEC_CTX_BITS) and go to a lane through a per-lane holding register: first choice an
 // empty lane, else a lane with one sector in work. Each lane's idn_codec_lane_ctrl drives
 // its buffer port; decode syndromes merge into idn_kes_pool, locators go to
-// idn_chien_pool, positions and the lanes' check data to idn_corr. Encode completions read
-// the context's record and answer. Responses of idn_corr, encodes and raw jobs merge into
-// an output register in any order; a context is free again when its response leaves the
-// merge.
+// idn_chien_pool, root masks and the lanes' check data to idn_corr; zero-syndrome and
+// erased sectors go straight to idn_corr. Encode completions read the context's record
+// and answer. Responses of idn_corr, encodes and raw jobs merge into an output register in
+// any order; a context is free again when its response leaves the merge.
 // Latency (core cycles, no contention): RAW job to rsp_valid_o 3; job to lane job port 2;
-// syndromes into the solver pool to rsp_valid_o 12 for a clean sector, 2 t + N/P + ~20
-// with errors (t = 72: about 313); see doc/units/codec.rst.
+// zero syndromes to rsp_valid_o 5, 2 t + N/P + ~20 with errors (t = 72: about 313).
 // Handshakes: valid/ready everywhere; buffer read data has no ready.
 module idn_codec #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
