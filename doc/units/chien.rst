@@ -118,4 +118,7 @@ What was run
 * Lint (Verilator ``-Wall``, slang, Yosys ``read_slang; proc; check``) in both
   configurations. Elaboration of the datacenter engine constants takes about 20 s in
   Verilator; the solver and Chien pools of the datacenter build in 81 s (``-j 4``).
-* Not run: the committed testbench, synthesis timing of the 1,008-input XOR trees.
+* Not run: synthesis timing of this version (the 1,008-input XOR trees are unchanged).
+* With the group-mask output and idle-first dispatch: the committed codec bench in both
+  configurations and the boot top-level tests (see the correction and check chapter for
+  the results); no test yet measures the dispatch order itself.

@@ -152,8 +152,14 @@ rate. This is the unit's throughput limit.
 What was run
 ------------
 
-The committed codec bench (``make test-codec-boot``, ``make test-codec-datacenter``), the boot
-top-level tests and lint in both configurations; results are in the test plan. The bench's
-galois test still expects a CRC_ERR sector's slot to hold the corrected codeword; under
-this chapter it holds the flash data, so those vectors report a data mismatch until the
-bench follows this chapter. The restore path has no directed test of its own yet.
+With the root-mask stream, the undo store and the direct response path: the committed codec
+bench in both configurations (``make test-codec-boot``, ``make test-codec-datacenter``, seed
+7), the boot top-level tests (``make test-top-boot``), lint of both configurations and a
+Yosys ``read_slang; proc; memory_collect`` of the unit at datacenter (no inferred array
+above 4,096 bits besides those behind ``idn_ram_2p``). In the bench every vector agrees
+with galois except the CRC_ERR vectors with flipped bits (``crc_bad_e1_crc``,
+``crc_bad_half``, ``crc_bad_t_data``): the bench still expects their slot to hold the
+corrected codeword, while this chapter keeps the flash data; the slot then differs from
+the corrected codeword in exactly the bytes of the flipped bits, so every word was
+restored. The restore path has no directed test of its own yet, and an UNCORR sector
+from the root count is not checked byte for byte by the bench.

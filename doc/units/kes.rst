@@ -95,5 +95,7 @@ What was run
   the Chien root count).
 * ``verilator --lint-only -Wall``, slang and Yosys ``read_slang; proc; check`` through the
   codec top in both configurations.
-* Not run: the committed codec testbench (written by verification from this document), any
-  formal proof, synthesis timing.
+* Not run: any formal proof, synthesis timing of this version.
+* With the zero-syndrome release path in the codec top: the committed codec bench in both
+  configurations and the boot top-level tests; no test yet measures that a clean sector
+  overtakes sectors waiting for a solver.
