@@ -294,7 +294,8 @@ Combined encoder and syndrome lane ``idn_bch_encsyn``
 
 Key equation solver pool ``idn_kes_pool``
   ``#(CFG, syn_t, loc_t)``: ``syn_valid_i/ready_o, syn_i``; ``loc_valid_o/ready_i, loc_o``.
-  Zero-syndrome sectors bypass the solvers (``loc_t.degree = 0``). ``sigma[k]`` is the
+  Zero-syndrome sectors never enter the pool: the codec top sends them (and sectors found
+  erased at dispatch) straight to the correction unit. ``sigma[k]`` is the
   coefficient of ``x^k`` of the reversed error locator
   ``sigma~(x) = x^v Lambda(1/x)``, v = ``degree``; its roots ``alpha^j`` are the error degrees
   ``j``. ``fail`` is set when the degree exceeds t or when the locator's leading coefficient
@@ -303,18 +304,25 @@ Key equation solver pool ``idn_kes_pool``
 
 Chien search pool ``idn_chien_pool``
   ``#(CFG, loc_t, chien_out_t)``: ``loc_valid_i/ready_o, loc_i``;
-  ``out_valid_o/ready_i, out_o``. For each locator: zero or more entries with ``done = 0``
-  and ``pos`` = codeword bit index of an error, then one entry with ``done = 1``, ``count`` =
-  roots found, ``fail`` = locator failed, root count differs from the degree, or a root lies
-  in the pad. Entries of different contexts may interleave, from at most ``chien_engines`` contexts
-  open at once; a context's done entry comes after all its positions.
+  ``out_valid_o/ready_i, out_o``. For each locator: zero or more group entries with
+  ``done = 0``, in descending order: ``pos`` = codeword bit index of the group's lowest bit
+  (a multiple of ``chien_par``, so the group lies inside buffer word
+  ``pos / axi_data_bits``), ``mask`` bit ``k`` = an error at codeword bit ``pos + k``
+  (never all zero), ``count`` = the group's roots; then one entry with ``done = 1``,
+  ``count`` = roots found, ``fail`` = locator failed, root count differs from the degree, or
+  a root lies in the pad. Entries of different contexts may interleave, from at most
+  ``chien_engines`` contexts open at once; a context's done entry comes after all its
+  groups.
 
 Correction and check ``idn_corr``
   Receives the lane controller's per-sector check data (``lane_chk_t``: computed CRC and
-  stored CRC), the Chien stream, and the job; flips error bits in the buffer by read-modify-write,
-  updates the computed CRC linearly for each corrected data or metadata bit and the stored
-  CRC for each corrected CRC bit, and produces ``codec_rsp_t``. A sector whose zero count
-  (from the job) is at most ``erased_thresh`` is reported ERASED before any decoding result.
+  stored CRC), the Chien stream (with a done-only entry for a sector sent straight to
+  release), and the job with its erased decision (``job_erased_i``: zero count at most
+  ``erased_thresh``); flips error bits in the buffer by read-modify-write a whole group mask
+  at a time, updates the computed CRC linearly from each group mask and the stored CRC for
+  each corrected CRC bit, and produces ``codec_rsp_t``. An erased sector is reported ERASED
+  without decoding and its slot is not written. A sector reported UNCORR or CRC_ERR leaves
+  its slot holding the data as read from the flash.
 
 AXI DMA master ``idn_dma``
   ``#(CFG, axi_req_t, axi_rsp_t, dma_rd_req_t, dma_rd_rsp_t, dma_wr_req_t, dma_wr_rsp_t,
