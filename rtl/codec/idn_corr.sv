@@ -68,8 +68,9 @@ module idn_corr #(
   localparam int unsigned NOFF = WB / P;  // groups per buffer word
   localparam int unsigned OFF_W = idn_cfg_pkg::clog2_min1(NOFF);
   localparam int unsigned CRC_W = 32;
+  localparam int unsigned BYTE_BITS = 8;
   localparam int unsigned CRC_POLY = 32'h04C1_1DB7;  // x^32 implied
-  localparam int unsigned L = 8 * (CFG.sector_bytes + CFG.meta_bytes);  // CRC-covered bits
+  localparam int unsigned L = BYTE_BITS * (CFG.sector_bytes + CFG.meta_bytes);  // CRC-covered
   localparam int unsigned POS_W = 16;  // chien_out_t.pos
   localparam int unsigned GRP_W = POS_W - LP;  // group index
   localparam int unsigned NGRP = (L + P - 1) / P;  // groups with CRC-covered bits
@@ -104,7 +105,7 @@ module idn_corr #(
   end
   // A group lies inside one buffer word and holds whole bytes; the group that holds the
   // last CRC-covered bit keeps x^e with e >= 0.
-  if (P < 8 || P > WB || (1 << LP) != P) begin : gen_group_check
+  if (P < BYTE_BITS || P > WB || (1 << LP) != P) begin : gen_group_check
     $error("idn_corr: chien_par must be a power of two from 8 to the buffer word width");
   end
   if ((L % P) != 0 && (L % P) + CRC_W < P) begin : gen_crc_group_check
@@ -309,7 +310,7 @@ module idn_corr #(
     // The mask as a polynomial: bit k is the coefficient of x^(P-1-k).
     assign in_poly[P-1-k] = in_msg_mask[k];
     // Codeword bit i sits in buffer byte i/8, bit 7 - i%8.
-    assign in_piece[(k/8)*8+7-(k%8)] = in_mask[k];
+    assign in_piece[(k/BYTE_BITS)*BYTE_BITS+BYTE_BITS-1-(k%BYTE_BITS)] = in_mask[k];
   end
 
   // Table entry of the group: an AND-OR select over the group index.
