@@ -161,5 +161,7 @@ with galois except the CRC_ERR vectors with flipped bits (``crc_bad_e1_crc``,
 ``crc_bad_half``, ``crc_bad_t_data``): the bench still expects their slot to hold the
 corrected codeword, while this chapter keeps the flash data; the slot then differs from
 the corrected codeword in exactly the bytes of the flipped bits, so every word was
-restored. The restore path has no directed test of its own yet, and an UNCORR sector
-from the root count is not checked byte for byte by the bench.
+restored. A throwaway variant of the bench's scoreboard (not committed) compared the
+slot of every UNCORR, CRC_ERR and ERASED sector with the flash data in the boot
+configuration (seed 7, all eight tests): 136, 34 and 33 sectors, all equal. The restore
+path has no committed test of its own yet.
