@@ -6,6 +6,7 @@ rtl/codec/idn_bch_tables_pkg.sv
 rtl/codec/idn_gf_pkg.sv
 rtl/common/idn_ram_asap7_pkg.sv
 rtl/frontend/idn_fe_pkg.sv
+rtl/chanseq/idn_seq_pkg.sv
 rtl/common/idn_clk_gate.sv
 rtl/common/idn_credit_cnt.sv
 rtl/common/idn_fifo_async.sv
@@ -35,6 +36,8 @@ rtl/phy/idn_scrambler.sv
 rtl/chanseq/idn_chan_seq.sv
 rtl/chanseq/idn_seq_bus_arb.sv
 rtl/chanseq/idn_seq_die_ctx.sv
+rtl/chanseq/idn_seq_die_frames.sv
+rtl/chanseq/idn_seq_die_phase.sv
 rtl/chanseq/idn_seq_die_poll.sv
 rtl/chanseq/idn_seq_die_slots.sv
 rtl/sched/idn_die_sched.sv

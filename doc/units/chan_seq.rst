@@ -10,20 +10,34 @@ Structure
 ---------
 
 ``idn_seq_die_ctx`` (one per die of the channel)
-  Walks the NAND phases of the die's current operation as a state machine. In a bus state
-  it requests the bus and offers one ``phy_op_t``; it advances when the op is accepted. Off
-  the bus it waits (tR, tPROG, tBERS, tFEAT, frame allocation). It also counts the
-  program's ``PEV_DIN_END`` events and releases its frames, and owns the read frames.
+  The operation flow of the die: which bus job runs next for the die's current operation,
+  the waits off the bus between jobs (tR, tPROG, tBERS, tFEAT, frame allocation), suspend
+  and resume for a preempting read, the recovery reset after a time-out, and the status of
+  each completion. Its next-state logic is split into blocks by function: job requests,
+  read position, flow state, busy purpose and time-out load, operation select, and
+  completion status.
+
+``idn_seq_die_phase`` (in each die context)
+  The phase engine: runs one bus job handed to it by the flow (set features, page read
+  command of one plane, a single command, the data out of every sector of the read, a
+  program, an erase), one ``phy_op_t`` per accepted cycle, and holds the position in the
+  job (plane, sector, address cycle). Command jobs end with ``t_wb`` and ``POP_CE_OFF``;
+  ``done_o`` marks the accepted last op. Next-state logic per job kind, plus blocks for the
+  address cycle, plane and sector walk, and the bus op.
+
+``idn_seq_die_frames`` (in each die context)
+  Frame accounting: the read's frames (one per plane, plane 0 first) and the program's
+  ``PEV_DIN_END`` count and frame releases.
 
 ``idn_seq_die_slots`` (in each die context)
   The die's operation (the *main* slot) and a read that preempts the die's program or
   erase (the *preempt* slot), the intake ready, and the completions built from the slots
-  and the statuses the state machine set.
+  and the statuses the operation flow set.
 
 ``idn_seq_die_poll`` (in each die context)
   The busy wait: status polling every ``poll_interval`` cycles, R/B, and the two time-out
   counters (the die's operation, a preempting read). It emits the poll phase ops itself
-  while the state machine waits in its busy state.
+  while the operation flow waits in its busy state.
 
 ``idn_seq_bus_arb``
   Grants the bus to one die for a whole bus phase (from its first op to its ``POP_CE_OFF``),

@@ -1,0 +1,489 @@
+// idn_seq_die_phase: phase engine of one die context. Runs one bus job of the die's
+// operation as phy ops, one op per accepted cycle: a set features phase, a page read
+// command phase (one plane), a single command (reset, suspend, resume), the data out of a
+// read (every sector of both planes, one bus phase per sector), a program or an erase
+// (both planes in one phase). Command jobs end with t_wb and POP_CE_OFF. The engine holds
+// its position in the job (plane, sector, address cycle); the operation flow decides which
+// job runs and what the die does between jobs.
+// Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
+// while granted. done_o is high with the accepted last op of the job.
+// Handshakes: start_i is a one-cycle request taken only while idle; bus_req_o is held with
+// a stable pop_o until pop_fire_i.
+module idn_seq_die_phase #(
+    parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           LDIE      = 0,
+    parameter type                   nand_op_t = logic,
+    parameter type                   phy_op_t  = logic
+) (
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    // Registers
+    input  idn_enc_pkg::idn_regs_t                                         regs_i,
+    // Job request from the operation flow
+    input  logic                                                           start_i,
+    input  idn_seq_pkg::seq_job_e                                          job_i,
+    input  idn_enc_pkg::opc_idx_e                                          sc_idx_i,
+    input  logic                                                           plane_i,
+    input  logic                                                           ft_default_i,
+    output logic                                                           idle_o,
+    output logic                                                           done_o,
+    // Operation of the job and the read's frames
+    input  nand_op_t                                                       op_i,
+    input  logic                   [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] rd_frame_i,
+    // Bus: request, data phase (not a control phase), accepted op, op payload
+    output logic                                                           bus_req_o,
+    output logic                                                           bus_data_o,
+    input  logic                                                           pop_fire_i,
+    output phy_op_t                                                        pop_o
+);
+
+  import idn_enc_pkg::*;
+  import idn_seq_pkg::*;
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned SECTORS = CFG.page_sectors;
+  localparam int unsigned SEC_BITS = idn_cfg_pkg::sector_bits(CFG);
+  localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
+  localparam int unsigned ROW_BITS = 24;
+  localparam int unsigned COL_BITS = 16;
+  localparam int unsigned SLOT_BYTES = idn_cfg_pkg::slot_bytes(CFG);
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned T_ENTRIES = 1 << idn_cfg_pkg::T_BITS;
+  localparam int unsigned LEN_BITS = 16;
+  localparam logic [2:0] ADDR_COL0 = 3'd0;  // address cycle index: column byte 0
+  localparam logic [2:0] ADDR_COL1 = 3'd1;  // column byte 1, last of a column-only address
+  localparam logic [2:0] ADDR_ROW0 = 3'd2;  // first row cycle (erase starts here)
+  localparam logic [2:0] ADDR_ROW1 = 3'd3;  // second row cycle
+  localparam logic [2:0] ADDR_LAST = 3'd4;  // last row cycle
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_seq_die_phase: invalid configuration");
+  end
+  if ($bits(nand_op_t) <= 1 || $bits(phy_op_t) <= 1) begin : gen_type_check
+    $error("idn_seq_die_phase: type parameters must be overridden");
+  end
+
+  // Bytes moved by an ECC transfer at capability t: codeword_bytes(t), a constant table.
+  function automatic logic [T_ENTRIES-1:0][LEN_BITS-1:0] cw_len_table();
+    logic [T_ENTRIES-1:0][LEN_BITS-1:0] table_v;
+    for (int unsigned t = 0; t < T_ENTRIES; t++) begin
+      table_v[t] = LEN_BITS'(idn_cfg_pkg::codeword_bytes(CFG, (t <= T_MAX) ? t : T_MAX));
+    end
+    return table_v;
+  endfunction
+
+  localparam logic [T_ENTRIES-1:0][LEN_BITS-1:0] CW_LEN = cw_len_table();
+
+  // ---------------------------------------------------------------------------------------
+  // States: every state but PH_IDLE emits one phy op and advances when it is accepted.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [5:0] {
+    PH_IDLE,
+    FT_CMD,       // set features: EFh
+    FT_ADDR,      // feature address
+    FT_ADL,       // t_adl
+    FT_DATA,      // P1..P4
+    FT_TFEAT,     // t_feat on the bus, from the last parameter to the next command
+    FT_CEOFF,     // end of the feature phase
+    RC_CMD1,      // page read: 00h
+    RC_ADDR,      // 2 column (zero) and 3 row cycles
+    RC_CMD2,      // 30h, or 32h for plane 0 of a two-plane read
+    SC_CMD,       // single command: reset, suspend, resume
+    CF_WB,        // t_wb after a confirm command
+    CF_CEOFF,     // end of a confirm phase
+    DO_CMD1,      // 05h, or 06h for the first sector of a plane of a two-plane read
+    DO_ADDR,      // 2 column cycles (06h: and 3 row cycles)
+    DO_CMD2,      // E0h
+    DO_CCS,       // t_ccs
+    DO_DOUT,      // sector data out into its slot
+    DO_RHW,       // t_rhw
+    DO_CEOFF,
+    PG_CMD1,      // 80h
+    PG_ADDR,      // column of the first sector and row
+    PG_ADL,       // t_adl
+    PG_CHG_CMD,   // 85h
+    PG_CHG_ADDR,  // 2 column cycles
+    PG_CHG_CCS,   // t_ccs
+    PG_DIN,       // sector data in from its slot
+    PG_CMD2,      // 10h, or 11h after plane 0 of a two-plane program
+    PG_DBSY,      // t_dbsy after 11h, then plane 1
+    ER_CMD1,      // 60h
+    ER_ADDR,      // 3 row cycles
+    ER_CMD2,      // D0h, or D1h after plane 0 of a two-plane erase
+    ER_DBSY       // t_dbsy after D1h, then plane 1
+  } phase_e;
+
+  phase_e                  state_q;
+  phase_e                  state_d;
+  opc_idx_e                sc_idx_q;  // single command of SC_CMD
+  logic                    p_q;  // plane
+  logic                    p_d;
+  logic     [ SECTORS-1:0] rem_q;  // sectors of the plane still to transfer
+  logic     [ SECTORS-1:0] rem_d;
+  logic     [SEC_BITS-1:0] s_q;  // current sector
+  logic     [SEC_BITS-1:0] s_d;
+  logic     [         2:0] a_q;  // address cycle index
+  logic     [         2:0] a_d;
+  logic                    first_q;  // first sector of a plane
+  logic                    first_d;
+
+  // ---------------------------------------------------------------------------------------
+  // Decoded fields of the operation at the current position
+  // ---------------------------------------------------------------------------------------
+  logic                    two_plane;
+  logic     [ROW_BITS-1:0] row;
+  logic     [COL_BITS-1:0] col;
+  logic     [SEC_BITS-1:0] rem_next;
+  logic     [ SECTORS-1:0] rem_after;
+  logic                    rem_last;
+  logic                    contiguous;
+  logic                    plane0_last;  // plane 0 of a two-plane job ends
+  logic                    plane_first;  // first sector of a plane of a two-plane read
+  logic                    addr_last;  // last address cycle of the current state
+  logic                    fire;
+
+  // Lowest set bit of a sector mask.
+  function automatic logic [SEC_BITS-1:0] first_set(input logic [SECTORS-1:0] mask);
+    logic [SEC_BITS-1:0] idx;
+    idx = '0;
+    for (int i = SECTORS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        idx = SEC_BITS'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  assign two_plane   = op_i.two_plane;
+  assign row         = ROW_BITS'({op_i.plane[p_q].block, op_i.plane[p_q].page});
+  assign col         = COL_BITS'(32'(s_q) * SLOT_BYTES);
+  assign rem_after   = rem_q & ~(SECTORS'(1) << s_q);
+  assign rem_next    = first_set(rem_after);
+  assign rem_last    = (rem_after == '0);
+  // A raw program moves the whole stride, so the next sector follows without a column
+  // change; an ECC program moves codeword_bytes(t) < slot_bytes and needs 85h.
+  assign contiguous  = op_i.plane[p_q].raw && (32'(rem_next) == 32'(s_q) + 1);
+  assign plane0_last = two_plane && !p_q;
+  assign plane_first = two_plane && first_q;
+  assign fire        = pop_fire_i;
+
+  // A column-only address (change column) ends at ADDR_COL1; the 06h data out of the first
+  // sector of a plane of a two-plane read carries the row too.
+  always_comb begin
+    unique case (state_q)
+      DO_ADDR:     addr_last = (a_q == ADDR_LAST) || ((a_q == ADDR_COL1) && !plane_first);
+      PG_CHG_ADDR: addr_last = (a_q == ADDR_COL1);
+      default:     addr_last = (a_q == ADDR_LAST);
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Next state, by job. Each block gives the state after the accepted op of its states.
+  // ---------------------------------------------------------------------------------------
+  phase_e first_state;
+  phase_e nxt_feat;
+  phase_e nxt_cmd;
+  phase_e nxt_dout;
+  phase_e nxt_prog;
+  phase_e nxt_erase;
+
+  always_comb begin : first_of_job
+    unique case (job_i)
+      JOB_FEAT:  first_state = FT_CMD;
+      JOB_READ:  first_state = RC_CMD1;
+      JOB_DOUT:  first_state = DO_CMD1;
+      JOB_PROG:  first_state = PG_CMD1;
+      JOB_ERASE: first_state = ER_CMD1;
+      default:   first_state = SC_CMD;
+    endcase
+  end
+
+  // Set features: EFh, address, t_adl, parameters, t_feat, CE off.
+  always_comb begin : next_feature
+    unique case (state_q)
+      FT_CMD:   nxt_feat = FT_ADDR;
+      FT_ADDR:  nxt_feat = FT_ADL;
+      FT_ADL:   nxt_feat = FT_DATA;
+      FT_DATA:  nxt_feat = FT_TFEAT;
+      FT_TFEAT: nxt_feat = FT_CEOFF;
+      default:  nxt_feat = PH_IDLE;
+    endcase
+  end
+
+  // Page read command, single command, and the confirm tail (t_wb, CE off).
+  always_comb begin : next_command
+    unique case (state_q)
+      RC_CMD1: nxt_cmd = RC_ADDR;
+      RC_ADDR: nxt_cmd = addr_last ? RC_CMD2 : RC_ADDR;
+      RC_CMD2: nxt_cmd = CF_WB;
+      SC_CMD:  nxt_cmd = CF_WB;
+      CF_WB:   nxt_cmd = CF_CEOFF;
+      default: nxt_cmd = PH_IDLE;
+    endcase
+  end
+
+  // Data out: one bus phase per sector, plane 0 then plane 1.
+  always_comb begin : next_data_out
+    unique case (state_q)
+      DO_CMD1: nxt_dout = DO_ADDR;
+      DO_ADDR: nxt_dout = addr_last ? DO_CMD2 : DO_ADDR;
+      DO_CMD2: nxt_dout = DO_CCS;
+      DO_CCS:  nxt_dout = DO_DOUT;
+      DO_DOUT: nxt_dout = DO_RHW;
+      DO_RHW:  nxt_dout = DO_CEOFF;
+      default: nxt_dout = (!rem_last || plane0_last) ? DO_CMD1 : PH_IDLE;
+    endcase
+  end
+
+  // Program: 80h, address, data of each sector (85h between non-contiguous sectors),
+  // 11h and t_dbsy after plane 0 of a two-plane program, 10h and the confirm tail.
+  always_comb begin : next_program
+    unique case (state_q)
+      PG_CMD1:     nxt_prog = PG_ADDR;
+      PG_ADDR:     nxt_prog = addr_last ? PG_ADL : PG_ADDR;
+      PG_ADL:      nxt_prog = PG_DIN;
+      PG_CHG_CMD:  nxt_prog = PG_CHG_ADDR;
+      PG_CHG_ADDR: nxt_prog = addr_last ? PG_CHG_CCS : PG_CHG_ADDR;
+      PG_CHG_CCS:  nxt_prog = PG_DIN;
+      PG_DIN:      nxt_prog = rem_last ? PG_CMD2 : (contiguous ? PG_DIN : PG_CHG_CMD);
+      PG_CMD2:     nxt_prog = plane0_last ? PG_DBSY : CF_WB;
+      default:     nxt_prog = PG_CMD1;
+    endcase
+  end
+
+  // Erase: 60h, row, D1h and t_dbsy (plane 0 of two-plane), 60h, row, D0h, confirm tail.
+  always_comb begin : next_erase
+    unique case (state_q)
+      ER_CMD1: nxt_erase = ER_ADDR;
+      ER_ADDR: nxt_erase = addr_last ? ER_CMD2 : ER_ADDR;
+      ER_CMD2: nxt_erase = plane0_last ? ER_DBSY : CF_WB;
+      default: nxt_erase = ER_CMD1;
+    endcase
+  end
+
+  always_comb begin : next_state
+    state_d = state_q;
+    if (start_i) begin
+      state_d = first_state;
+    end else if (fire) begin
+      unique case (state_q)
+        FT_CMD, FT_ADDR, FT_ADL, FT_DATA, FT_TFEAT, FT_CEOFF: state_d = nxt_feat;
+        RC_CMD1, RC_ADDR, RC_CMD2, SC_CMD, CF_WB, CF_CEOFF: state_d = nxt_cmd;
+        DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
+        PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
+        state_d = nxt_prog;
+        ER_CMD1, ER_ADDR, ER_CMD2, ER_DBSY: state_d = nxt_erase;
+        default: state_d = PH_IDLE;
+      endcase
+    end
+  end
+
+  // The job ends with its CE off: the feature or confirm phase, or the last sector's data
+  // out phase.
+  assign done_o = fire && ((state_q == FT_CEOFF) || (state_q == CF_CEOFF) ||
+                           ((state_q == DO_CEOFF) && rem_last && !plane0_last));
+  assign idle_o = (state_q == PH_IDLE);
+
+  // ---------------------------------------------------------------------------------------
+  // Position: address cycle, plane, sector walk.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : next_address
+    a_d = a_q;
+    if (start_i) begin
+      a_d = (job_i == JOB_ERASE) ? ADDR_ROW0 : ADDR_COL0;
+    end else if (fire) begin
+      unique case (state_q)
+        RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: a_d = a_q + 1'b1;
+        PG_CHG_CMD, DO_CEOFF, PG_DBSY:                   a_d = ADDR_COL0;
+        ER_CMD2:                                         a_d = ADDR_ROW0;
+        default:                                         a_d = a_q;
+      endcase
+    end
+  end
+
+  always_comb begin : next_plane
+    p_d = p_q;
+    if (start_i) begin
+      p_d = (job_i == JOB_READ) ? plane_i : 1'b0;
+    end else if (fire && plane0_last) begin
+      unique case (state_q)
+        DO_CEOFF: p_d = rem_last;
+        PG_DBSY:  p_d = 1'b1;
+        ER_CMD2:  p_d = 1'b1;
+        default:  p_d = p_q;
+      endcase
+    end
+  end
+
+  always_comb begin : next_sector
+    rem_d   = rem_q;
+    s_d     = s_q;
+    first_d = first_q;
+    if (start_i) begin
+      rem_d   = op_i.plane[0].mask;
+      s_d     = first_set(op_i.plane[0].mask);
+      first_d = 1'b1;
+    end else if (fire) begin
+      unique case (state_q)
+        PG_DIN: begin
+          rem_d = rem_after;
+          s_d   = rem_next;
+        end
+        PG_DBSY: begin
+          rem_d = op_i.plane[1].mask;
+          s_d   = first_set(op_i.plane[1].mask);
+        end
+        DO_CEOFF: begin
+          first_d = 1'b0;
+          if (!rem_last) begin
+            rem_d = rem_after;
+            s_d   = rem_next;
+          end else if (plane0_last) begin
+            rem_d   = op_i.plane[1].mask;
+            s_d     = first_set(op_i.plane[1].mask);
+            first_d = 1'b1;
+          end
+        end
+        default: begin
+          rem_d = rem_q;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= PH_IDLE;
+      sc_idx_q <= OPC_RESET;
+      p_q      <= 1'b0;
+      rem_q    <= '0;
+      s_q      <= '0;
+      a_q      <= '0;
+      first_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (start_i) begin
+        sc_idx_q <= sc_idx_i;
+      end
+      p_q     <= p_d;
+      rem_q   <= rem_d;
+      s_q     <= s_d;
+      a_q     <= a_d;
+      first_q <= first_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Bus op of the current state.
+  // ---------------------------------------------------------------------------------------
+  logic     [                    7:0] addr_byte;
+  opc_idx_e                           cmd_idx;
+  logic                               sec_raw;
+  logic     [idn_cfg_pkg::T_BITS-1:0] sec_t;
+
+  always_comb begin : address_byte
+    unique case (a_q)
+      ADDR_COL0: addr_byte = (state_q == RC_ADDR) ? 8'h00 : col[7:0];
+      ADDR_COL1: addr_byte = (state_q == RC_ADDR) ? 8'h00 : col[15:8];
+      ADDR_ROW0: addr_byte = row[7:0];
+      ADDR_ROW1: addr_byte = row[15:8];
+      default:   addr_byte = row[23:16];
+    endcase
+  end
+
+  always_comb begin : command_index
+    unique case (state_q)
+      FT_CMD:     cmd_idx = OPC_SET_FEAT;
+      RC_CMD1:    cmd_idx = OPC_READ_1;
+      RC_CMD2:    cmd_idx = plane0_last ? OPC_READ_2PLANE : OPC_READ_2;
+      DO_CMD1:    cmd_idx = plane_first ? OPC_CHG_RCOL_ENH : OPC_CHG_RCOL_1;
+      DO_CMD2:    cmd_idx = OPC_CHG_RCOL_2;
+      PG_CMD1:    cmd_idx = OPC_PROG_1;
+      PG_CHG_CMD: cmd_idx = OPC_CHG_WCOL;
+      PG_CMD2:    cmd_idx = plane0_last ? OPC_PROG_2PLANE : OPC_PROG_2;
+      ER_CMD1:    cmd_idx = OPC_ERASE_1;
+      ER_CMD2:    cmd_idx = plane0_last ? OPC_ERASE_2PLANE : OPC_ERASE_2;
+      default:    cmd_idx = sc_idx_q;
+    endcase
+  end
+
+  assign sec_raw = op_i.plane[p_q].raw;
+  assign sec_t   = op_i.plane[p_q].t;
+
+  always_comb begin : bus_op
+    pop_o = '0;
+    pop_o.die = LDIE_BITS'(LDIE);
+    pop_o.kind = POP_WAIT;
+    pop_o.tag = op_i.plane[p_q].tag;
+    pop_o.sector = s_q;
+    pop_o.t = sec_t;
+    pop_o.raw = sec_raw;
+    pop_o.scramble = regs_i.scramble_en && !sec_raw;
+    pop_o.seed = scramble_seed(row, 4'(s_q), regs_i.scramble_key);
+    pop_o.len = sec_raw ? LEN_BITS'(SLOT_BYTES) : CW_LEN[sec_t];
+    pop_o.feat_data = ft_default_i ? regs_i.retry_default :
+                      regs_i.retry_table[4'(op_i.plane[0].retry_idx - 1'b1)];
+    bus_req_o = 1'b1;
+    unique case (state_q)
+      FT_CMD, RC_CMD1, RC_CMD2, SC_CMD, DO_CMD1, DO_CMD2, PG_CMD1, PG_CHG_CMD, PG_CMD2,
+      ER_CMD1, ER_CMD2: begin
+        pop_o.kind     = POP_CMD;
+        pop_o.byte_val = regs_i.opcode[cmd_idx];
+      end
+      RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: begin
+        pop_o.kind     = POP_ADDR;
+        pop_o.byte_val = addr_byte;
+      end
+      FT_ADDR: begin
+        pop_o.kind     = POP_ADDR;
+        pop_o.byte_val = regs_i.retry_feat_addr;
+      end
+      FT_ADL, PG_ADL:               pop_o.wait_cycles = regs_i.t_adl;
+      DO_RHW:                       pop_o.wait_cycles = regs_i.t_rhw;
+      DO_CCS, PG_CHG_CCS:           pop_o.wait_cycles = regs_i.t_ccs;
+      PG_DBSY, ER_DBSY:             pop_o.wait_cycles = regs_i.t_dbsy;
+      CF_WB:                        pop_o.wait_cycles = regs_i.t_wb;
+      FT_TFEAT:                     pop_o.wait_cycles = regs_i.t_feat;
+      FT_DATA:                      pop_o.kind = POP_FEAT;
+      DO_DOUT: begin
+        pop_o.kind = POP_DOUT;
+        pop_o.slot = {rd_frame_i[p_q], s_q};
+      end
+      PG_DIN: begin
+        pop_o.kind = POP_DIN;
+        pop_o.slot = {op_i.plane[p_q].frame, s_q};
+      end
+      FT_CEOFF, CF_CEOFF, DO_CEOFF: pop_o.kind = POP_CE_OFF;
+      default:                      bus_req_o = 1'b0;
+    endcase
+  end
+
+  // Data phases: sector data out (one phase per sector) and the program phase.
+  always_comb begin : data_phase
+    unique case (state_q)
+      DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF, PG_CMD1, PG_ADDR, PG_ADL,
+      PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
+      bus_data_o = 1'b1;
+      default: bus_data_o = 1'b0;
+    endcase
+  end
+
+  // Register fields and op flags the engine does not use.
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_i, op_i};
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni); assert_start_only_when_idle :
+  assert property (@(posedge clk_i) start_i |-> (state_q == PH_IDLE));
+  assert_bus_req_held_until_fire :
+  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  assert_fire_only_when_requested :
+  assert property (@(posedge clk_i) pop_fire_i |-> bus_req_o);
+`endif
+
+endmodule
