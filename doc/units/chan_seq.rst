@@ -97,7 +97,8 @@ program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the 
                       plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase
 erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane: 60h,
                       row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF
-reset                 FFh, WAIT t_wb, CE_OFF; busy wait (time-out ``timeout_misc``)
+reset                 FFh, WAIT t_wb, CE_OFF; busy wait, first poll after ``t_rst`` (time-out
+                      ``timeout_misc``; not ready in time: NST_RST_FAIL)
 read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
                       ``retry_table[retry_idx-1]``, WAIT t_feat, CE_OFF; busy wait (tFEAT,
                       ``timeout_misc``); the read; then the same with ``retry_default``;
@@ -120,8 +121,11 @@ Busy wait
 On the ``POP_CE_OFF`` of a confirm phase the context loads the operation's time-out
 (``timeout_read``, ``timeout_prog``, ``timeout_erase``; ``timeout_misc`` for reset,
 suspend, the recovery reset and the feature busy time after a set features phase) and
-counts it down in the busy and poll states. The first
-status poll comes ``poll_interval`` cycles after the confirm phase, then every
+counts it down in the busy and poll states, so every wait of the busy wait is bounded by
+it: the wait for ready, for R/B, and for the status byte of a poll (a poll whose byte has
+not come when the count runs out times out; the byte, if it comes later, is dropped). The
+first status poll comes ``poll_interval`` cycles after the confirm phase (``t_rst`` after
+FFh), then every
 ``poll_interval`` cycles until ``SR_RDY``. With ``poll_rb`` the first poll is still made:
 its not-ready answer proves that the confirm command has run in the adapter (the adapter
 may still execute older ops of other dies when the phase is queued, so R/B alone could
@@ -141,14 +145,31 @@ the preempting read runs, the main operation's time-out count holds; the read ha
 Time-outs
 ---------
 
-A time-out sets NST_TIMEOUT for the main operation's tags and, when the preempting read is
-in progress (from its suspend on), for the read's tags too: the reset ends the suspended
-program or erase. The context then issues FFh and waits for ready (``timeout_misc``), and
-only then sends the dones and takes new work for the die, so the scheduler never sends an
-op to a die that is being reset. A time-out of the recovery reset itself ends the wait; the
-dones leave with NST_TIMEOUT. A time-out and a suspend request in the same cycle: the
-time-out wins; the waiting read stays in the preempt slot and runs after the reset as a
-normal read. After a time-out the retry default feature is not rewritten (the die was reset).
+A time-out of an operation sets NST_TIMEOUT for the main operation's tags and, when the
+preempting read is in progress (from its suspend on), for the read's tags too (the reset
+ends the suspended program or erase), and starts a channel reset: ``idn_chan_seq`` pulses
+``chan_rst_o`` the cycle after and signals every die context. Each context then ends the
+operation it holds at its next point off the bus, so bus phases stay whole:
+
+* in its busy wait (tR, tPROG, tBERS, suspend, tFEAT; the poller off the bus, in its wait
+  or waiting for a poll's byte) or at the end of a command job: NST_FLUSHED for the main
+  operation (and the preempting read, when it runs), then FFh;
+* an operation past its array phase (data out, frame release, completions, the default
+  feature write after a complete read) finishes as it would and the FFh follows it; a
+  program or erase whose preempting read has completed gets NST_FLUSHED instead of its
+  resume;
+* an idle die, or one whose operation has not started yet, gets FFh; the operation then
+  starts after the reset.
+
+The die that timed out issues FFh at once. Every FFh is followed by ``t_rst`` and a ready
+poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
+the scheduler never sends an op to a die that is being reset. A time-out of the recovery
+reset ends the wait (the dones leave with the status already set; the die stays in the
+channel and its next operation times out again). A reset command (from the scheduler) that
+does not become ready ends with NST_RST_FAIL and starts no channel reset. A time-out and a
+suspend request in the same cycle: the time-out wins; the waiting read stays in the
+preempt slot and runs after the reset as a normal read. After a reset the retry default
+feature is not rewritten.
 
 Completions and frames
 ----------------------
@@ -189,6 +210,13 @@ Not built
 * Get features, read ID and the t_rr register are not used.
 * Suspend is requested again for each new preempting read; there is no bound on how often
   one program or erase is suspended.
+* The channel reset does not flush the PHY adapter: a die time-out comes from the busy
+  wait, where the adapter still runs. The adapter's own waits (a status byte or data bytes
+  that never come, transmit credits that do not return) are not bounded yet, and
+  ``flush_i`` of the adapter does not exist yet; its receive side (``idn_phy_rx``) needs a
+  flush first.
+* A read whose data out is under way finishes before the FFh; a flushed read never had a
+  data out, so it has no frame and no sector results.
 
 Checks run
 ----------

@@ -8,6 +8,9 @@
 // cycle after the die context emits them; dones one cycle after the context emits them.
 // Handshakes: op, done, pop and free are valid/ready; pevt is always accepted; alloc_req_o
 // is a level held until alloc_gnt_i.
+// Channel reset: a die whose operation times out starts it; chan_rst_o pulses the cycle
+// after, and every die context ends its operation in progress and issues FFh (see
+// idn_seq_die_ctx).
 module idn_chan_seq #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           CHANNEL     = 0,
@@ -44,7 +47,9 @@ module idn_chan_seq #(
     // Frame release (programs, after data in)
     output logic                                                      free_valid_o,
     input  logic                                                      free_ready_i,
-    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o
+    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
+    // Channel reset started (one-cycle pulse)
+    output logic                                                      chan_rst_o
 );
 
   import idn_enc_pkg::*;
@@ -120,6 +125,8 @@ module idn_chan_seq #(
   logic       [DIES-1:0] ctx_done_valid;
   logic       [DIES-1:0] ctx_done_ready;
   nand_done_t            ctx_done       [DIES];
+  logic       [DIES-1:0] ctx_tmo;
+  logic                  chan_rst_q;
 
   for (genvar d = 0; d < DIES; d++) begin : gen_die
     idn_seq_die_ctx #(
@@ -149,11 +156,27 @@ module idn_chan_seq #(
         .free_valid_o      (ctx_free_valid[d]),
         .free_ready_i      (ctx_free_ready[d]),
         .free_frame_o      (ctx_free_frame[d]),
+        .tmo_o             (ctx_tmo[d]),
+        .chan_flush_i      (chan_rst_q),
         .done_valid_o      (ctx_done_valid[d]),
         .done_ready_i      (ctx_done_ready[d]),
         .done_o            (ctx_done[d])
     );
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Channel reset: a die time-out resets every die of the channel. The die contexts end
+  // their operations at their next point off the bus, so bus phases stay whole.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_rst_q <= 1'b0;
+    end else begin
+      chan_rst_q <= |ctx_tmo;
+    end
+  end
+
+  assign chan_rst_o = chan_rst_q;
 
   // ---------------------------------------------------------------------------------------
   // Bus: one die per phase, then a register slice to the adapter.

@@ -3,7 +3,11 @@
 // operation and hands each to its phase engine (idn_seq_die_phase), waits off the bus
 // between them (tR, tPROG, tBERS, tFEAT in idn_seq_die_poll; frames in
 // idn_seq_die_frames), runs suspend and resume for a preempting read, turns time-outs into
-// a die reset, and sets the status of each completion.
+// a channel reset, and sets the status of each completion. In a channel reset the die's
+// operation in progress ends (NST_TIMEOUT for the die that timed out, NST_FLUSHED for the
+// others) at its next point off the bus, and the die gets FFh, t_rst and a bounded ready
+// poll; an operation past its array phase (data out, frame release, completions) finishes
+// first and the FFh follows it.
 // Latency: a job starts the cycle after its cause (op taken, ready, frames granted); the
 // phase engine offers its first op the cycle after; status results come from PEV_STATUS.
 // Handshakes: op_valid_i/op_ready_o (ready when the die can take the op), bus_req_o with
@@ -46,6 +50,9 @@ module idn_seq_die_ctx #(
     output logic                                                      free_valid_o,
     input  logic                                                      free_ready_i,
     output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
+    // Channel reset: this die timed out (pulse); a channel reset starts (pulse)
+    output logic                                                      tmo_o,
+    input  logic                                                      chan_flush_i,
     // Completions
     output logic                                                      done_valid_o,
     input  logic                                                      done_ready_i,
@@ -86,7 +93,8 @@ module idn_seq_die_ctx #(
     ST_DOUT,       // the data out job
     ST_DO_END,     // every DOUT of the read is in the adapter's op stream
     ST_FREE_WAIT,  // program frames released
-    ST_DONE        // completions
+    ST_DONE,       // completions
+    ST_RST_WAIT    // the operation ended (time-out, channel reset): FFh when asked
   } state_e;
 
   // What the die is busy with, and so what follows ready.
@@ -113,13 +121,14 @@ module idn_seq_die_ctx #(
   logic cur_pre_d;
   nand_op_t cur_op;
 
+  logic rst_req_q;  // a channel reset asks this die for FFh
   logic rd_p_q;  // plane of the read command job
   logic rd_p_d;
   logic ft_default_q;  // feature write restores the default
   logic ft_default_d;
   logic tmo_load_q;  // load the time-out when the busy wait starts
   logic tmo_load_d;
-  logic timeout_q;  // a time-out ended the operation
+  logic timeout_q;  // a time-out or a channel reset ended the operation
   logic timeout_d;
 
   // Status.
@@ -149,6 +158,7 @@ module idn_seq_die_ctx #(
   logic poll_ready;
   logic poll_timeout;
   logic poll_can_leave;
+  logic poll_can_abandon;
   logic poll_leave;
   logic [7:0] poll_sr;
 
@@ -170,21 +180,43 @@ module idn_seq_die_ctx #(
   // Events of the flow.
   // ---------------------------------------------------------------------------------------
   logic ev_timeout;  // the busy wait timed out
-  logic ev_recover;  // a time-out starts the recovery reset
+  logic ev_tmo_die;  // an operation timed out: a channel reset starts
   logic ev_ready;  // the die is ready
   logic done_fire;
   logic done_last;  // the last pending completion leaves
   logic ev_resume;  // the preempting read is complete: resume the program or erase
   logic ev_release;  // the main operation is complete
+  logic in_recovery;  // the recovery reset of this die is issued or awaited
+  logic flush_ok;  // a channel reset may end the operation in progress
+  logic ev_flush_phase;  // ... at the end of its command job
+  logic ev_flush_busy;  // ... in its busy wait
+  logic ev_flush_resume;  // ... instead of the resume after a preempting read
+  logic rst_go;  // the recovery reset starts
+  logic recover_end;  // the recovery reset is over (ready or time-out)
 
   assign ev_timeout = (state_q == ST_BUSY) && poll_timeout;
-  assign ev_recover = ev_timeout && (bp_q != BP_RECOVER);
-  assign ev_ready   = (state_q == ST_BUSY) && poll_ready;
-  assign done_fire  = done_valid_o && done_ready_i;
-  assign done_last  = (state_q == ST_DONE) && done_fire && ((done_pend_q & ~done_sel) == '0);
-  assign ev_resume  = done_last && !timeout_q && cur_pre_q;
+  // A reset command that does not become ready ends with NST_RST_FAIL; a recovery reset
+  // that does not become ready ends the wait (the die stays, its next operation times out).
+  assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET);
+  assign ev_ready = (state_q == ST_BUSY) && poll_ready;
+  assign done_fire = done_valid_o && done_ready_i;
+  assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend_q & ~done_sel) == '0);
+  assign ev_resume = done_last && !timeout_q && cur_pre_q && !rst_req_q;
+  assign ev_flush_resume = done_last && !timeout_q && cur_pre_q && rst_req_q;
   assign ev_release = done_last && (timeout_q || !cur_pre_q);
-  assign pg_start   = (state_q == ST_START) && (cur_kind == NOP_PROGRAM);
+  assign in_recovery = (bp_q == BP_RECOVER) && ((state_q == ST_PHASE) || (state_q == ST_BUSY));
+  // The default feature write after a complete read does not end the read.
+  assign flush_ok        = rst_req_q && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) &&
+                           !((bp_q == BP_FEAT) && ft_default_q);
+  assign ev_flush_phase = (state_q == ST_PHASE) && ph_done && flush_ok;
+  assign ev_flush_busy   = (state_q == ST_BUSY) && flush_ok && poll_can_abandon &&
+                           !poll_ready && !poll_timeout;
+  assign rst_go          = (((state_q == ST_IDLE) || (state_q == ST_START) ||
+                             (state_q == ST_RST_WAIT)) && rst_req_q) ||
+                           ev_flush_busy || ev_flush_resume;
+  assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready || poll_timeout);
+  assign pg_start = (state_q == ST_START) && (cur_kind == NOP_PROGRAM) && !rst_req_q;
+  assign tmo_o = ev_tmo_die;
 
   // ---------------------------------------------------------------------------------------
   // Operation slots and completions.
@@ -205,7 +237,7 @@ module idn_seq_die_ctx #(
       .pre_valid_o   (pre_valid),
       .idle_i        (state_q == ST_IDLE),
       .main_release_i(ev_release),
-      .pre_release_i (ev_resume),
+      .pre_release_i (ev_resume || ev_flush_resume),
       .cur_pre_i     (cur_pre_q),
       .done_active_i (state_q == ST_DONE),
       .done_pend_i   (done_pend_q),
@@ -267,8 +299,8 @@ module idn_seq_die_ctx #(
 
   // A preempting read waits and the die's program or erase is in its busy wait.
   assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok;
-  assign poll_start  = (state_q == ST_PHASE) && ph_done;
-  assign poll_leave  = (state_q == ST_BUSY) && suspend_now && poll_can_leave;
+  assign poll_start  = (state_q == ST_PHASE) && ph_done && !ev_flush_phase;
+  assign poll_leave  = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
 
   idn_seq_die_poll #(
       .CFG     (CFG),
@@ -280,11 +312,14 @@ module idn_seq_die_ctx #(
       .regs_i            (regs_i),
       .start_i           (poll_start),
       .load_i            (tmo_load_q),
+      .reset_i           ((bp_q == BP_RESET) || (bp_q == BP_RECOVER)),
       .tmo_value_i       (tmo_value),
       .pre_i             (cur_pre_q),
       .need_sr_i         (busy_need_sr),
       .leave_i           (poll_leave),
+      .flush_i           (ev_flush_busy),
       .can_leave_o       (poll_can_leave),
+      .can_abandon_o     (poll_can_abandon),
       .ready_o           (poll_ready),
       .sr_o              (poll_sr),
       .timeout_o         (poll_timeout),
@@ -336,7 +371,9 @@ module idn_seq_die_ctx #(
     ph_start  = 1'b0;
     ph_job    = JOB_SINGLE;
     ph_sc_idx = OPC_RESET;
-    if (state_q == ST_START) begin
+    if (rst_go) begin
+      ph_start = 1'b1;
+    end else if (state_q == ST_START) begin
       ph_start = 1'b1;
       unique case (cur_kind)
         NOP_READ:    ph_job = use_retry ? JOB_FEAT : JOB_READ;
@@ -344,8 +381,6 @@ module idn_seq_die_ctx #(
         NOP_ERASE:   ph_job = JOB_ERASE;
         default:     ph_job = JOB_SINGLE;
       endcase
-    end else if (ev_recover) begin
-      ph_start = 1'b1;
     end else if (poll_leave) begin
       ph_start  = 1'b1;
       ph_sc_idx = OPC_SUSPEND;
@@ -400,14 +435,25 @@ module idn_seq_die_ctx #(
   always_comb begin : next_state
     state_d = state_q;
     unique case (state_q)
-      ST_IDLE:      if (main_valid) state_d = ST_START;
+      ST_IDLE: begin
+        if (rst_req_q) begin
+          state_d = ST_PHASE;
+        end else if (main_valid) begin
+          state_d = ST_START;
+        end
+      end
       ST_START:     state_d = ST_PHASE;
-      ST_PHASE:     if (ph_done) state_d = ST_BUSY;
-      // A time-out wins over a suspend; ready ends the wait.
+      ST_PHASE:     if (ph_done) state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
+      // A time-out wins over ready, ready over a channel reset, a channel reset over a
+      // suspend.
       ST_BUSY: begin
-        if (ev_timeout) begin
-          state_d = ev_recover ? ST_PHASE : ST_DONE;
-        end else if (poll_leave) begin
+        if (recover_end) begin
+          state_d = (done_pend_q != '0) ? ST_DONE : ST_IDLE;
+        end else if (ev_tmo_die) begin
+          state_d = ST_RST_WAIT;
+        end else if (ev_timeout) begin
+          state_d = ST_DONE;
+        end else if (ev_flush_busy || poll_leave) begin
           state_d = ST_PHASE;
         end else if (ev_ready) begin
           unique case (bp_q)
@@ -426,10 +472,11 @@ module idn_seq_die_ctx #(
       ST_DONE: begin
         if (ev_release) begin
           state_d = ST_IDLE;
-        end else if (ev_resume) begin
+        end else if (ev_resume || ev_flush_resume) begin
           state_d = ST_PHASE;
         end
       end
+      ST_RST_WAIT:  if (rst_req_q) state_d = ST_PHASE;
       default:      state_d = ST_IDLE;
     endcase
   end
@@ -462,7 +509,7 @@ module idn_seq_die_ctx #(
               tmo_load_d = 1'b0;
             end
             default: begin
-              bp_d       = ev_recover ? BP_RECOVER : BP_RESET;
+              bp_d       = rst_go ? BP_RECOVER : BP_RESET;
               tmo_load_d = 1'b1;
             end
           endcase
@@ -478,7 +525,7 @@ module idn_seq_die_ctx #(
     if ((state_q == ST_IDLE) && main_valid) begin
       cur_pre_d = 1'b0;
       timeout_d = 1'b0;
-    end else if (ev_timeout) begin
+    end else if (ev_timeout || ev_flush_phase || ev_flush_busy || ev_flush_resume) begin
       timeout_d = 1'b1;
     end else if (poll_leave) begin
       cur_pre_d = 1'b1;
@@ -494,14 +541,22 @@ module idn_seq_die_ctx #(
     main_st_d   = main_st_q;
     pre_st_d    = pre_st_q;
     done_pend_d = done_pend_q;
-    if (ev_timeout) begin
+    if (ev_timeout && (bp_q == BP_RESET)) begin
+      main_st_d        = NST_RST_FAIL;
+      done_pend_d[1:0] = 2'b01;
+    end else if (ev_tmo_die || ev_flush_phase || ev_flush_busy) begin
       // The reset ends a suspended program or erase together with the preempting read.
-      main_st_d        = NST_TIMEOUT;
+      main_st_d        = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
       done_pend_d[1:0] = {main_op.two_plane, 1'b1};
       if (cur_pre_q) begin
-        pre_st_d         = NST_TIMEOUT;
+        pre_st_d         = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
         done_pend_d[3:2] = {pre_op.two_plane, 1'b1};
       end
+    end else if (ev_flush_resume) begin
+      // The preempting read's dones have left; the suspended operation ends.
+      main_st_d        = NST_FLUSHED;
+      done_pend_d      = 4'b0000;
+      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
     end else if (ev_ready && (bp_q == BP_PE)) begin
       main_st_d = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
     end else if (ev_ready && (bp_q == BP_RESET)) begin
@@ -517,6 +572,17 @@ module idn_seq_die_ctx #(
       done_pend_d[1:0] = {main_op.two_plane, 1'b1};
     end else if ((state_q == ST_DONE) && done_fire) begin
       done_pend_d = done_pend_q & ~done_sel;
+    end
+  end
+
+  // A channel reset reaches every die once; a die already in its recovery reset ignores it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_req_q <= 1'b0;
+    end else if (rst_go) begin
+      rst_req_q <= 1'b0;
+    end else if (chan_flush_i && !in_recovery) begin
+      rst_req_q <= 1'b1;
     end
   end
 
@@ -577,6 +643,10 @@ module idn_seq_die_ctx #(
   assert property (@(posedge clk_i) !(poll_bus_req && ph_bus_req));
   assert_job_only_when_engine_idle :
   assert property (@(posedge clk_i) ph_start |-> ph_idle);
+  assert_timed_out_die_waits_for_the_reset :
+  assert property (@(posedge clk_i) (state_q == ST_RST_WAIT) |-> (done_pend_q != '0));
+  assert_recovery_without_dones_only_when_idle :
+  assert property (@(posedge clk_i) rst_go |-> ph_idle);
   assert_engine_idle_off_the_bus_states :
   assert property (@(posedge clk_i) ((state_q != ST_PHASE) && (state_q != ST_DOUT)) |-> ph_idle);
 `endif

@@ -4,7 +4,10 @@
 // cycles until SR_RDY. With poll_rb, after a first not-ready status has proved that the
 // confirm ran in the adapter, it waits for R/B high instead, and reads the status once more
 // when the caller needs SR_FAIL. Two time-out counters: one for the die's operation, one for
-// a preempting read; the operation's count holds while the read runs.
+// a preempting read; the operation's count holds while the read runs. Every wait is bounded
+// by the running count: the wait for ready, for R/B and for the status byte of a poll. A
+// status byte that arrives after its wait timed out is dropped. After a reset (FFh) the
+// first poll comes t_rst cycles after the confirm phase instead of poll_interval.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
 // Handshakes: start_i, leave_i one-cycle requests; ready_o, timeout_o one-cycle results;
 // bus_req_o with pop_fire_i as in idn_seq_die_ctx.
@@ -20,11 +23,14 @@ module idn_seq_die_poll #(
     // Control from the phase sequencer
     input logic start_i,  // busy wait begins
     input logic load_i,  // with start_i: load tmo_value_i
+    input logic reset_i,  // with start_i: the wait follows FFh (first poll after t_rst)
     input logic [31:0] tmo_value_i,
     input logic pre_i,  // the wait belongs to the preempting read
     input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
     input logic leave_i,  // stop waiting (suspend); with can_leave_o
+    input logic flush_i,  // channel reset: abandon the wait; with can_abandon_o
     output logic can_leave_o,
+    output logic can_abandon_o,
     // Results
     output logic ready_o,
     output logic [7:0] sr_o,
@@ -73,6 +79,8 @@ module idn_seq_die_poll #(
   logic                  rb_armed_q;  // a not-ready status proved the confirm executed
   logic                  rb_armed_d;
   logic                  stat_pend_q;
+  logic                  stat_owed_q;  // a status byte of a timed-out poll is still to come
+  logic                  stat_drop;
   logic  [          7:0] stat_byte_q;
   logic  [ TMO_BITS-1:0] tmo_main_q;
   logic  [ TMO_BITS-1:0] tmo_pre_q;
@@ -80,22 +88,36 @@ module idn_seq_die_poll #(
   logic                  stat_take;
   logic                  rb_wait;
 
-  assign tmo_expired = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
-  assign can_leave_o = (state_q == PL_WAIT) && !tmo_expired;
-  assign stat_take   = (state_q == PL_RESULT) && stat_pend_q;
-  assign rb_wait     = regs_i.poll_rb && rb_armed_q && (wait_q == '0);
-  assign sr_o        = stat_byte_q;
+  assign tmo_expired   = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
+  assign can_leave_o   = (state_q == PL_WAIT) && !tmo_expired;
+  // Off the bus: in the wait, or after the poll phase (its byte is then dropped).
+  assign can_abandon_o = (state_q == PL_WAIT) || (state_q == PL_RESULT);
+  assign stat_take     = (state_q == PL_RESULT) && stat_pend_q;
+  assign stat_drop     = evt_status_valid_i && stat_owed_q;
+  assign rb_wait       = regs_i.poll_rb && rb_armed_q && (wait_q == '0);
+  assign sr_o          = stat_byte_q;
 
-  // Status byte latched until the poll result is taken.
+  // Status byte latched until the poll result is taken; the byte of a timed-out poll is
+  // dropped when it comes (the adapter returns status bytes in poll order).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_pend_q <= 1'b0;
       stat_byte_q <= '0;
-    end else if (evt_status_valid_i) begin
+    end else if (evt_status_valid_i && !stat_drop) begin
       stat_pend_q <= 1'b1;
       stat_byte_q <= evt_status_i;
     end else if (stat_take) begin
       stat_pend_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_owed_q <= 1'b0;
+    end else if (stat_drop) begin
+      stat_owed_q <= 1'b0;
+    end else if ((state_q == PL_RESULT) && !stat_pend_q && (tmo_expired || flush_i)) begin
+      stat_owed_q <= 1'b1;
     end
   end
 
@@ -130,7 +152,7 @@ module idn_seq_die_poll #(
       PL_IDLE: begin
         if (start_i) begin
           state_d    = PL_WAIT;
-          wait_d     = regs_i.poll_interval;
+          wait_d     = reset_i ? regs_i.t_rst : regs_i.poll_interval;
           rb_armed_d = 1'b0;
         end
       end
@@ -159,7 +181,10 @@ module idn_seq_die_poll #(
       PL_RHW:   if (pop_fire_i) state_d = PL_CEOFF;
       PL_CEOFF: if (pop_fire_i) state_d = PL_RESULT;
       PL_RESULT: begin
-        if (stat_pend_q && stat_byte_q[SR_RDY]) begin
+        if (!stat_pend_q && tmo_expired) begin
+          state_d   = PL_IDLE;
+          timeout_o = 1'b1;
+        end else if (stat_pend_q && stat_byte_q[SR_RDY]) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
         end else if (stat_pend_q) begin
@@ -170,6 +195,9 @@ module idn_seq_die_poll #(
       end
       default:  state_d = PL_IDLE;
     endcase
+    if (flush_i) begin
+      state_d = PL_IDLE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,6 +255,10 @@ module idn_seq_die_poll #(
   assert property (@(posedge clk_i) leave_i |-> can_leave_o);
   assert_one_status_in_flight :
   assert property (@(posedge clk_i) evt_status_valid_i |-> !stat_pend_q);
+  assert_start_not_with_flush :
+  assert property (@(posedge clk_i) flush_i |-> !start_i);
+  assert_abandon_only_when_allowed :
+  assert property (@(posedge clk_i) flush_i |-> can_abandon_o);
   assert_bus_req_held_until_fire :
   assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
 `endif

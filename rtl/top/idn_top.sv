@@ -450,9 +450,17 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Channels: sequencer and PHY adapter
   // ---------------------------------------------------------------------------------------
-  logic       dec_job_valid[NUM_CH];
-  logic       dec_job_ready[NUM_CH];
-  codec_job_t dec_job      [NUM_CH];
+  logic                    dec_job_valid   [NUM_CH];
+  logic                    dec_job_ready   [NUM_CH];
+  codec_job_t              dec_job         [NUM_CH];
+
+  // Channel reset pulses of the sequencers (a die time-out reset the channel), for the
+  // error cause ERR_CHAN_RESET and REG_ERR_CHAN of the register file, which has no input
+  // for them yet.
+  logic       [NUM_CH-1:0] chan_rst;
+  logic                    unused_chan_rst;
+
+  assign unused_chan_rst = ^chan_rst;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : gen_channel
     logic                                pop_valid;
@@ -490,7 +498,8 @@ module idn_top #(
         .alloc_frame_i(alloc_frame),
         .free_valid_o (free_valid[c+1]),
         .free_ready_i (free_ready[c+1]),
-        .free_frame_o (free_frame[c+1])
+        .free_frame_o (free_frame[c+1]),
+        .chan_rst_o   (chan_rst[c])
     );
 
     idn_phy_adapter #(
