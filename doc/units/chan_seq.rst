@@ -45,8 +45,8 @@ Structure
   phases (command phases, status polls) first, round-robin; then the die that owns the data
   transfer in progress; then round-robin. Control first starts the other dies' array
   operations early; the data owner rule lets one die's page leave before the next die's,
-  otherwise sector-by-sector round-robin keeps the dies in step and the bus idles during
-  their common tR.
+  otherwise the dies' data phases interleave, keep the dies in step and the bus idles
+  during their common tR.
 
 Channel glue (in ``idn_chan_seq``)
   Op routing by the die on the channel (low ``ldie_bits`` of ``plane[0].die``),
@@ -58,6 +58,9 @@ Channel glue (in ``idn_chan_seq``)
   the turn, so at most one read per channel holds part of its frames (see the frame
   reservation in doc/architecture.rst). Frame release and
   completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
+  Split requests: a die is asked to end its data out phase at the next sector boundary
+  while another die requests the bus for a control phase. Channel reset: a die time-out
+  pulses ``chan_rst_o`` and reaches every die context (see Time-outs).
 
 Intake
 ------
@@ -84,15 +87,19 @@ operation             phases
 status poll           70h, WAIT t_whr, STATUS, WAIT t_rhw, CE_OFF; the byte returns as
                       ``PEV_STATUS``
 page read             00h, col 0, col 0, row x3, 30h, WAIT t_wb, CE_OFF; busy wait; frame
-                      allocation; per sector of the mask, its own phase: 05h, col x2, E0h,
-                      WAIT t_ccs, DOUT, WAIT t_rhw, CE_OFF
+                      allocation; one data phase: 05h, col(first sector) x2, E0h, WAIT
+                      t_ccs, DOUT of each sector of the mask back to back; at a gap of the
+                      mask WAIT t_rhw, 05h, col x2, E0h, WAIT t_ccs in the same phase; at the
+                      end WAIT t_rhw, CE_OFF. Split (WAIT t_rhw, CE_OFF) after a sector when
+                      another die's control phase waits; the next phase starts with 05h
 two-plane read        00h, addr(p0), 32h, WAIT t_wb, CE_OFF; busy wait; 00h, addr(p1),
-                      30h, WAIT t_wb, CE_OFF; busy wait; two frames; per plane, the first
-                      sector with 06h, col x2, row x3 (the plane's row), E0h; the following
-                      sectors with 05h, col x2, E0h; each then WAIT t_ccs, DOUT, t_rhw, CE_OFF
+                      30h, WAIT t_wb, CE_OFF; busy wait; two frames; one data phase per
+                      plane as for a page read, its first column address with 06h, col x2,
+                      row x3 (the plane's row), E0h; later ones with 05h
 program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the first
                       sector; before each further sector that does not follow on the
-                      column: 85h, col x2, WAIT t_ccs; DIN; then 10h, WAIT t_wb, CE_OFF; busy
+                      column (a gap of the mask): 85h, col x2, WAIT t_ccs; DIN; then 10h,
+                      WAIT t_wb, CE_OFF; busy
                       wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
                       plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase
 erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane: 60h,
@@ -111,9 +118,15 @@ preempting read       OPC_SUSPEND, WAIT t_wb, CE_OFF; busy wait (``timeout_misc`
 DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
 into slot ``{frame, sector}`` with tag, sector, t, raw, ``scramble = scramble_en && !raw``
 and ``seed = scramble_seed({block, page}, sector, scramble_key)``. DIN carries the same
-fields from the command's frame. A sector follows on the column only in a raw program
-(whole stride) when it is the next sector; ECC transfers are shorter than the stride, so
-each ECC sector gets its own column change.
+fields from the command's frame. A sector followed by the next sector of the mask moves
+the whole stride, ``slot_bytes`` (the ECC codeword then carries the unused tail of the
+stride: a data in sends the slot's bytes past the codeword, a data out receives the
+stride's tail into the slot, where the codec does not read it; the tail's zero bits add to
+the sector's zero count, and an erased page has an erased tail), so the die's column is at
+the next sector's start and no change column is needed. Only a gap in the mask costs a
+change column. A data out phase ends early only at a sector boundary and only while
+another die's control phase (command, address or status poll) waits for the bus, so that
+command waits at most one sector's transfer.
 
 Busy wait
 ---------

@@ -127,6 +127,16 @@ module idn_chan_seq #(
   nand_done_t            ctx_done       [DIES];
   logic       [DIES-1:0] ctx_tmo;
   logic                  chan_rst_q;
+  logic       [DIES-1:0] ctx_split;
+
+  // A die in a data out phase ends it at the next sector boundary when another die asks
+  // for the bus for a control phase (command, address or status poll), so that die's array
+  // operation starts after one sector at most.
+  always_comb begin
+    for (int unsigned d = 0; d < DIES; d++) begin
+      ctx_split[d] = |(bus_req & ~bus_data & ~(DIES'(1) << d));
+    end
+  end
 
   for (genvar d = 0; d < DIES; d++) begin : gen_die
     idn_seq_die_ctx #(
@@ -146,6 +156,7 @@ module idn_chan_seq #(
         .bus_data_o        (bus_data[d]),
         .pop_fire_i        (ctx_fire[d]),
         .pop_o             (ctx_pop[d]),
+        .split_i           (ctx_split[d]),
         .evt_status_valid_i(evt_status[d]),
         .evt_status_i      (pevt_i.data),
         .evt_din_end_i     (evt_din_end[d]),

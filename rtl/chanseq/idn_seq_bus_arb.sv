@@ -3,8 +3,8 @@
 // so the phy ops of a phase reach the adapter contiguously and in order. When the bus is
 // free: short control phases (commands, status polls) first, round-robin, so that other
 // dies start their array operations early; then the die that owns the data transfer in
-// progress (a read's data out runs one phase per sector) so that one die's page leaves
-// before the next die's and the dies do not fall into step; then round-robin.
+// progress (a read's data out may be split into several phases) so that one die's page
+// leaves before the next die's and the dies do not fall into step; then round-robin.
 // Latency: zero (the grant is combinational when the bus is free).
 // Handshakes: req_i level per die, held with a stable op until fire_i; data_i tells a
 // data phase from a control phase; fire_i is the accepted op of the granted die; last_i

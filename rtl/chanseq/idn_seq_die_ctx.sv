@@ -36,6 +36,8 @@ module idn_seq_die_ctx #(
     output logic                                                      bus_data_o,
     input  logic                                                      pop_fire_i,
     output phy_op_t                                                   pop_o,
+    // Another die's control phase waits for the bus: end a data out phase early
+    input  logic                                                      split_i,
     // Adapter events for this die
     input  logic                                                      evt_status_valid_i,
     input  logic                   [                             7:0] evt_status_i,
@@ -351,6 +353,7 @@ module idn_seq_die_ctx #(
       .sc_idx_i    (ph_sc_idx),
       .plane_i     (rd_p_d),
       .ft_default_i(ft_default_q),
+      .split_i     (split_i),
       .idle_o      (ph_idle),
       .done_o      (ph_done),
       .op_i        (cur_op),

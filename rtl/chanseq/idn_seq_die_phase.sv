@@ -1,10 +1,15 @@
 // idn_seq_die_phase: phase engine of one die context. Runs one bus job of the die's
 // operation as phy ops, one op per accepted cycle: a set features phase, a page read
 // command phase (one plane), a single command (reset, suspend, resume), the data out of a
-// read (every sector of both planes, one bus phase per sector), a program or an erase
-// (both planes in one phase). Command jobs end with t_wb and POP_CE_OFF. The engine holds
-// its position in the job (plane, sector, address cycle); the operation flow decides which
-// job runs and what the die does between jobs.
+// read (every sector of both planes), a program or an erase (both planes in one phase).
+// Command jobs end with t_wb and POP_CE_OFF. Data moves in one data phase per plane: one
+// column address, then the sectors back to back at their stride (a sector followed by the
+// next one moves the whole stride, so the column arrives at the next sector without a
+// column change); a change column (05h-E0h, 85h) only where the sector mask has a gap. A
+// data out phase ends early at a sector boundary when another die's control phase waits
+// (split_i) and resumes with a change column, so a waiting command waits one sector at most.
+// The engine holds its position in the job (plane, sector, address cycle); the operation
+// flow decides which job runs and what the die does between jobs.
 // Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
 // while granted. done_o is high with the accepted last op of the job.
 // Handshakes: start_i is a one-cycle request taken only while idle; bus_req_o is held with
@@ -25,6 +30,7 @@ module idn_seq_die_phase #(
     input  idn_enc_pkg::opc_idx_e                                          sc_idx_i,
     input  logic                                                           plane_i,
     input  logic                                                           ft_default_i,
+    input  logic                                                           split_i,
     output logic                                                           idle_o,
     output logic                                                           done_o,
     // Operation of the job and the read's frames
@@ -93,13 +99,13 @@ module idn_seq_die_phase #(
     SC_CMD,       // single command: reset, suspend, resume
     CF_WB,        // t_wb after a confirm command
     CF_CEOFF,     // end of a confirm phase
-    DO_CMD1,      // 05h, or 06h for the first sector of a plane of a two-plane read
+    DO_CMD1,      // 05h, or 06h for the first column of a plane of a two-plane read
     DO_ADDR,      // 2 column cycles (06h: and 3 row cycles)
     DO_CMD2,      // E0h
     DO_CCS,       // t_ccs
     DO_DOUT,      // sector data out into its slot
-    DO_RHW,       // t_rhw
-    DO_CEOFF,
+    DO_RHW,       // t_rhw, before a change column or the end of the phase
+    DO_CEOFF,     // end of the plane's data phase, or a split
     PG_CMD1,      // 80h
     PG_ADDR,      // column of the first sector and row
     PG_ADL,       // t_adl
@@ -126,8 +132,12 @@ module idn_seq_die_phase #(
   logic     [SEC_BITS-1:0] s_d;
   logic     [         2:0] a_q;  // address cycle index
   logic     [         2:0] a_d;
-  logic                    first_q;  // first sector of a plane
+  logic                    first_q;  // first column address of a plane
   logic                    first_d;
+  logic                    pl_end_q;  // the last data out of the plane has been sent
+  logic                    pl_end_d;
+  logic                    split_q;  // the data out phase ends at this sector boundary
+  logic                    split_d;
 
   // ---------------------------------------------------------------------------------------
   // Decoded fields of the operation at the current position
@@ -138,7 +148,10 @@ module idn_seq_die_phase #(
   logic     [SEC_BITS-1:0] rem_next;
   logic     [ SECTORS-1:0] rem_after;
   logic                    rem_last;
-  logic                    contiguous;
+  logic                    contiguous;  // the next sector of the mask is the next one
+  logic                    dout_follows;  // the next data out follows on the column
+  logic                    din_follows;  // the next data in follows on the column
+
   logic                    plane0_last;  // plane 0 of a two-plane job ends
   logic                    plane_first;  // first sector of a plane of a two-plane read
   logic                    addr_last;  // last address cycle of the current state
@@ -156,18 +169,23 @@ module idn_seq_die_phase #(
     return idx;
   endfunction
 
-  assign two_plane   = op_i.two_plane;
-  assign row         = ROW_BITS'({op_i.plane[p_q].block, op_i.plane[p_q].page});
-  assign col         = COL_BITS'(32'(s_q) * SLOT_BYTES);
-  assign rem_after   = rem_q & ~(SECTORS'(1) << s_q);
-  assign rem_next    = first_set(rem_after);
-  assign rem_last    = (rem_after == '0);
-  // A raw program moves the whole stride, so the next sector follows without a column
-  // change; an ECC program moves codeword_bytes(t) < slot_bytes and needs 85h.
-  assign contiguous  = op_i.plane[p_q].raw && (32'(rem_next) == 32'(s_q) + 1);
-  assign plane0_last = two_plane && !p_q;
-  assign plane_first = two_plane && first_q;
-  assign fire        = pop_fire_i;
+  assign two_plane    = op_i.two_plane;
+  assign row          = ROW_BITS'({op_i.plane[p_q].block, op_i.plane[p_q].page});
+  assign col          = COL_BITS'(32'(s_q) * SLOT_BYTES);
+  assign rem_after    = rem_q & ~(SECTORS'(1) << s_q);
+  assign rem_next     = first_set(rem_after);
+  assign rem_last     = (rem_after == '0);
+  // A data out of a sector followed by the next one reads the whole stride (the ECC
+  // codeword and the stride's unused tail, which lands in the slot past the codeword), so
+  // the column lands on the next sector's start. A data in sends the whole stride only in
+  // a raw program: the tail of an ECC sector stays erased on the flash, so an ECC data in
+  // moves codeword_bytes(t) and the next sector needs a change column (85h).
+  assign contiguous   = !rem_last && (32'(rem_next) == 32'(s_q) + 1);
+  assign dout_follows = contiguous;
+  assign din_follows  = contiguous && op_i.plane[p_q].raw;
+  assign plane0_last  = two_plane && !p_q;
+  assign plane_first  = two_plane && first_q;
+  assign fire         = pop_fire_i;
 
   // A column-only address (change column) ends at ADDR_COL1; the 06h data out of the first
   // sector of a plane of a two-plane read carries the row too.
@@ -224,16 +242,18 @@ module idn_seq_die_phase #(
     endcase
   end
 
-  // Data out: one bus phase per sector, plane 0 then plane 1.
+  // Data out: one phase per plane, plane 0 then plane 1; contiguous sectors back to back,
+  // a change column at a gap of the mask, the phase split at a sector boundary when
+  // another die's control phase waits.
   always_comb begin : next_data_out
     unique case (state_q)
       DO_CMD1: nxt_dout = DO_ADDR;
       DO_ADDR: nxt_dout = addr_last ? DO_CMD2 : DO_ADDR;
       DO_CMD2: nxt_dout = DO_CCS;
       DO_CCS:  nxt_dout = DO_DOUT;
-      DO_DOUT: nxt_dout = DO_RHW;
-      DO_RHW:  nxt_dout = DO_CEOFF;
-      default: nxt_dout = (!rem_last || plane0_last) ? DO_CMD1 : PH_IDLE;
+      DO_DOUT: nxt_dout = (dout_follows && !split_i) ? DO_DOUT : DO_RHW;
+      DO_RHW:  nxt_dout = (pl_end_q || split_q) ? DO_CEOFF : DO_CMD1;
+      default: nxt_dout = (!pl_end_q || plane0_last) ? DO_CMD1 : PH_IDLE;
     endcase
   end
 
@@ -247,7 +267,7 @@ module idn_seq_die_phase #(
       PG_CHG_CMD:  nxt_prog = PG_CHG_ADDR;
       PG_CHG_ADDR: nxt_prog = addr_last ? PG_CHG_CCS : PG_CHG_ADDR;
       PG_CHG_CCS:  nxt_prog = PG_DIN;
-      PG_DIN:      nxt_prog = rem_last ? PG_CMD2 : (contiguous ? PG_DIN : PG_CHG_CMD);
+      PG_DIN:      nxt_prog = rem_last ? PG_CMD2 : (din_follows ? PG_DIN : PG_CHG_CMD);
       PG_CMD2:     nxt_prog = plane0_last ? PG_DBSY : CF_WB;
       default:     nxt_prog = PG_CMD1;
     endcase
@@ -283,7 +303,7 @@ module idn_seq_die_phase #(
   // The job ends with its CE off: the feature or confirm phase, or the last sector's data
   // out phase.
   assign done_o = fire && ((state_q == FT_CEOFF) || (state_q == CF_CEOFF) ||
-                           ((state_q == DO_CEOFF) && rem_last && !plane0_last));
+                           ((state_q == DO_CEOFF) && pl_end_q && !plane0_last));
   assign idle_o = (state_q == PH_IDLE);
 
   // ---------------------------------------------------------------------------------------
@@ -296,7 +316,7 @@ module idn_seq_die_phase #(
     end else if (fire) begin
       unique case (state_q)
         RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: a_d = a_q + 1'b1;
-        PG_CHG_CMD, DO_CEOFF, PG_DBSY:                   a_d = ADDR_COL0;
+        PG_CHG_CMD, DO_DOUT, DO_CEOFF, PG_DBSY:          a_d = ADDR_COL0;
         ER_CMD2:                                         a_d = ADDR_ROW0;
         default:                                         a_d = a_q;
       endcase
@@ -309,7 +329,7 @@ module idn_seq_die_phase #(
       p_d = (job_i == JOB_READ) ? plane_i : 1'b0;
     end else if (fire && plane0_last) begin
       unique case (state_q)
-        DO_CEOFF: p_d = rem_last;
+        DO_CEOFF: p_d = pl_end_q;
         PG_DBSY:  p_d = 1'b1;
         ER_CMD2:  p_d = 1'b1;
         default:  p_d = p_q;
@@ -335,12 +355,15 @@ module idn_seq_die_phase #(
           rem_d = op_i.plane[1].mask;
           s_d   = first_set(op_i.plane[1].mask);
         end
-        DO_CEOFF: begin
+        DO_DOUT: begin
           first_d = 1'b0;
           if (!rem_last) begin
             rem_d = rem_after;
             s_d   = rem_next;
-          end else if (plane0_last) begin
+          end
+        end
+        DO_CEOFF: begin
+          if (pl_end_q && plane0_last) begin
             rem_d   = op_i.plane[1].mask;
             s_d     = first_set(op_i.plane[1].mask);
             first_d = 1'b1;
@@ -350,6 +373,19 @@ module idn_seq_die_phase #(
           rem_d = rem_q;
         end
       endcase
+    end
+  end
+
+  // End of the plane and split, decided with each data out.
+  always_comb begin : next_data_out_end
+    pl_end_d = pl_end_q;
+    split_d  = split_q;
+    if (start_i) begin
+      pl_end_d = 1'b0;
+      split_d  = 1'b0;
+    end else if (fire && (state_q == DO_DOUT)) begin
+      pl_end_d = rem_last;
+      split_d  = !rem_last && split_i;
     end
   end
 
@@ -365,16 +401,20 @@ module idn_seq_die_phase #(
       s_q      <= '0;
       a_q      <= '0;
       first_q  <= 1'b0;
+      pl_end_q <= 1'b0;
+      split_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       if (start_i) begin
         sc_idx_q <= sc_idx_i;
       end
-      p_q     <= p_d;
-      rem_q   <= rem_d;
-      s_q     <= s_d;
-      a_q     <= a_d;
-      first_q <= first_d;
+      p_q      <= p_d;
+      rem_q    <= rem_d;
+      s_q      <= s_d;
+      a_q      <= a_d;
+      first_q  <= first_d;
+      pl_end_q <= pl_end_d;
+      split_q  <= split_d;
     end
   end
 
@@ -452,6 +492,7 @@ module idn_seq_die_phase #(
       FT_DATA:                      pop_o.kind = POP_FEAT;
       DO_DOUT: begin
         pop_o.kind = POP_DOUT;
+        pop_o.len  = (sec_raw || dout_follows) ? LEN_BITS'(SLOT_BYTES) : CW_LEN[sec_t];
         pop_o.slot = {rd_frame_i[p_q], s_q};
       end
       PG_DIN: begin
@@ -463,7 +504,7 @@ module idn_seq_die_phase #(
     endcase
   end
 
-  // Data phases: sector data out (one phase per sector) and the program phase.
+  // Data phases: the data out phases of a read and the program phase.
   always_comb begin : data_phase
     unique case (state_q)
       DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF, PG_CMD1, PG_ADDR, PG_ADL,

@@ -6,7 +6,7 @@ package idn_seq_pkg;
     JOB_FEAT,    // set features (retry entry or default), t_feat, CE off
     JOB_READ,    // page read command of one plane, t_wb, CE off
     JOB_SINGLE,  // one command (reset, suspend, resume), t_wb, CE off
-    JOB_DOUT,    // data out of every sector of the read, one bus phase per sector
+    JOB_DOUT,    // data out of every sector of the read, one data phase per plane
     JOB_PROG,    // program data in of both planes and the confirm, t_wb, CE off
     JOB_ERASE    // erase of both planes and the confirm, t_wb, CE off
   } seq_job_e;
