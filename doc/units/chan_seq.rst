@@ -92,13 +92,14 @@ page read             00h, col 0, col 0, row x3, 30h, WAIT t_wb, CE_OFF; busy wa
                       mask WAIT t_rhw, 05h, col x2, E0h, WAIT t_ccs in the same phase; at the
                       end WAIT t_rhw, CE_OFF. Split (WAIT t_rhw, CE_OFF) after a sector when
                       another die's control phase waits; the next phase starts with 05h
-two-plane read        00h, addr(p0), 32h, WAIT t_wb, CE_OFF; busy wait; 00h, addr(p1),
-                      30h, WAIT t_wb, CE_OFF; busy wait; two frames; one data phase per
+two-plane read        00h, addr(p0), 32h, WAIT t_dbsy, 00h, addr(p1), 30h, WAIT t_wb,
+                      CE_OFF (one phase: tDBSY is a plain timed wait); busy wait; two
+                      frames; one data phase per
                       plane as for a page read, its first column address with 06h, col x2,
                       row x3 (the plane's row), E0h; later ones with 05h
 program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the first
-                      sector; before each further sector that does not follow on the
-                      column (a gap of the mask): 85h, col x2, WAIT t_ccs; DIN; then 10h,
+                      sector; before each further ECC sector, and a raw sector after a
+                      gap of the mask: 85h, col x2, WAIT t_ccs; DIN; then 10h,
                       WAIT t_wb, CE_OFF; busy
                       wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
                       plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase
@@ -118,13 +119,14 @@ preempting read       OPC_SUSPEND, WAIT t_wb, CE_OFF; busy wait (``timeout_misc`
 DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
 into slot ``{frame, sector}`` with tag, sector, t, raw, ``scramble = scramble_en && !raw``
 and ``seed = scramble_seed({block, page}, sector, scramble_key)``. DIN carries the same
-fields from the command's frame. A sector followed by the next sector of the mask moves
-the whole stride, ``slot_bytes`` (the ECC codeword then carries the unused tail of the
-stride: a data in sends the slot's bytes past the codeword, a data out receives the
-stride's tail into the slot, where the codec does not read it; the tail's zero bits add to
-the sector's zero count, and an erased page has an erased tail), so the die's column is at
-the next sector's start and no change column is needed. Only a gap in the mask costs a
-change column. A data out phase ends early only at a sector boundary and only while
+fields from the command's frame. In a read, a sector followed by the next sector of the
+mask moves the whole stride, ``slot_bytes``: the data out receives the stride's unused
+tail into the slot past the codeword, where the codec does not read it (the tail's zero
+bits add to the sector's zero count; an erased page has an erased tail), so the die's
+column is at the next sector's start and no change column is needed. Only a gap in the
+mask costs a change column. A program's ECC sector moves ``codeword_bytes(t)`` and the
+tail of the stride stays erased on the flash, so each further ECC sector of a program
+gets 85h; a raw program's next sector follows on the column. A data out phase ends early only at a sector boundary and only while
 another die's control phase (command, address or status poll) waits for the bus, so that
 command waits at most one sector's transfer.
 
@@ -139,11 +141,14 @@ it: the wait for ready, for R/B, and for the status byte of a poll (a poll whose
 not come when the count runs out times out; the byte, if it comes later, is dropped). The
 first status poll comes ``poll_interval`` cycles after the confirm phase (``t_rst`` after
 FFh), then every
-``poll_interval`` cycles until ``SR_RDY``. With ``poll_rb`` the first poll is still made:
-its not-ready answer proves that the confirm command has run in the adapter (the adapter
-may still execute older ops of other dies when the phase is queued, so R/B alone could
-show the old ready). After it, the context waits for R/B high (four guard cycles for the
-synchronizer) and, for program and erase, reads the status once more for SR_FAIL.
+``poll_interval`` cycles until ``SR_RDY``. Where R/B is wired (``rb_wired`` bit of the
+channel, or ``poll_rb``), completion is by R/B: R/B low, or a not-ready answer to a poll,
+proves that the confirm command has run in the adapter (the adapter may still execute
+older ops of other dies when the phase is queued, so R/B high alone could show the old
+ready); from then on the context waits for R/B high (four guard cycles for the
+synchronizer) and, for program and erase, reads the status once more for SR_FAIL. A die
+that has not been seen busy by the time the first poll is due is polled, so a busy time
+too short to be seen on R/B still completes.
 
 Every time that separates two bus cycles of one die is a ``POP_WAIT`` inside the phase
 (t_feat too): the adapter may still be executing older ops of other dies when a phase is

@@ -141,6 +141,7 @@ module idn_chan_seq #(
   for (genvar d = 0; d < DIES; d++) begin : gen_die
     idn_seq_die_ctx #(
         .CFG        (CFG),
+        .CHANNEL    (CHANNEL),
         .LDIE       (d),
         .nand_op_t  (nand_op_t),
         .nand_done_t(nand_done_t),

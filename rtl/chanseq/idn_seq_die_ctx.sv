@@ -18,6 +18,7 @@
 // before the dones leave and before new work is taken.
 module idn_seq_die_ctx #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           CHANNEL     = 0,
     parameter int unsigned           LDIE        = 0,
     parameter type                   nand_op_t   = logic,
     parameter type                   nand_done_t = logic,
@@ -101,7 +102,7 @@ module idn_seq_die_ctx #(
 
   // What the die is busy with, and so what follows ready.
   typedef enum logic [2:0] {
-    BP_READ,     // tR of the current read, plane rd_p_q
+    BP_READ,     // tR of the current read (both planes of a two-plane read)
     BP_PE,       // tPROG or tBERS of the main operation
     BP_RESET,    // reset operation from the scheduler
     BP_SUSPEND,  // program or erase suspend before a preempting read
@@ -124,8 +125,7 @@ module idn_seq_die_ctx #(
   nand_op_t cur_op;
 
   logic rst_req_q;  // a channel reset asks this die for FFh
-  logic rd_p_q;  // plane of the read command job
-  logic rd_p_d;
+
   logic ft_default_q;  // feature write restores the default
   logic ft_default_d;
   logic tmo_load_q;  // load the time-out when the busy wait starts
@@ -306,6 +306,7 @@ module idn_seq_die_ctx #(
 
   idn_seq_die_poll #(
       .CFG     (CFG),
+      .CHANNEL (CHANNEL),
       .LDIE    (LDIE),
       .phy_op_t(phy_op_t)
   ) u_poll (
@@ -345,13 +346,13 @@ module idn_seq_die_ctx #(
       .nand_op_t(nand_op_t),
       .phy_op_t (phy_op_t)
   ) u_phase (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .regs_i      (regs_i),
-      .start_i     (ph_start),
-      .job_i       (ph_job),
-      .sc_idx_i    (ph_sc_idx),
-      .plane_i     (rd_p_d),
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .regs_i  (regs_i),
+      .start_i (ph_start),
+      .job_i   (ph_job),
+      .sc_idx_i(ph_sc_idx),
+
       .ft_default_i(ft_default_q),
       .split_i     (split_i),
       .idle_o      (ph_idle),
@@ -389,10 +390,6 @@ module idn_seq_die_ctx #(
       ph_sc_idx = OPC_SUSPEND;
     end else if (ev_ready) begin
       unique case (bp_q)
-        BP_READ: begin
-          ph_start = cur_op.two_plane && !rd_p_q;
-          ph_job   = JOB_READ;
-        end
         BP_FEAT: begin
           ph_start = !ft_default_q;
           ph_job   = JOB_READ;
@@ -415,17 +412,12 @@ module idn_seq_die_ctx #(
     end
   end
 
-  // The read command's plane and the kind of feature write.
-  always_comb begin : read_position
-    rd_p_d       = rd_p_q;
+  // The kind of feature write: the retry entry before a read, the default after it.
+  always_comb begin : feature_kind
     ft_default_d = ft_default_q;
     if (state_q == ST_START) begin
-      rd_p_d       = 1'b0;
       ft_default_d = 1'b0;
-    end else if (ev_ready && (bp_q == BP_READ)) begin
-      rd_p_d = cur_op.two_plane && !rd_p_q;
     end else if (ev_ready && (bp_q == BP_SUSPEND)) begin
-      rd_p_d       = 1'b0;
       ft_default_d = 1'b0;
     end else if ((state_q == ST_DO_END) && use_retry) begin
       ft_default_d = 1'b1;
@@ -460,7 +452,7 @@ module idn_seq_die_ctx #(
           state_d = ST_PHASE;
         end else if (ev_ready) begin
           unique case (bp_q)
-            BP_READ:    state_d = (cur_op.two_plane && !rd_p_q) ? ST_PHASE : ST_ALLOC;
+            BP_READ:    state_d = ST_ALLOC;
             BP_PE:      state_d = ST_FREE_WAIT;
             BP_FEAT:    state_d = ft_default_q ? ST_DONE : ST_PHASE;
             BP_SUSPEND: state_d = ST_PHASE;
@@ -608,7 +600,7 @@ module idn_seq_die_ctx #(
       state_q      <= ST_IDLE;
       bp_q         <= BP_READ;
       cur_pre_q    <= 1'b0;
-      rd_p_q       <= 1'b0;
+
       ft_default_q <= 1'b0;
       tmo_load_q   <= 1'b0;
       timeout_q    <= 1'b0;
@@ -619,7 +611,7 @@ module idn_seq_die_ctx #(
       state_q      <= state_d;
       bp_q         <= bp_d;
       cur_pre_q    <= cur_pre_d;
-      rd_p_q       <= rd_p_d;
+
       ft_default_q <= ft_default_d;
       tmo_load_q   <= tmo_load_d;
       timeout_q    <= timeout_d;

@@ -1,15 +1,14 @@
 // idn_seq_die_phase: phase engine of one die context. Runs one bus job of the die's
-// operation as phy ops, one op per accepted cycle: a set features phase, a page read
-// command phase (one plane), a single command (reset, suspend, resume), the data out of a
-// read (every sector of both planes), a program or an erase (both planes in one phase).
+// operation as phy ops, one op per accepted cycle: set features, a page read command
+// (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
+// resume), the data out of a read, a program or an erase (both planes in one phase).
 // Command jobs end with t_wb and POP_CE_OFF. Data moves in one data phase per plane: one
 // column address, then the sectors back to back at their stride (a sector followed by the
-// next one moves the whole stride, so the column arrives at the next sector without a
-// column change); a change column (05h-E0h, 85h) only where the sector mask has a gap. A
-// data out phase ends early at a sector boundary when another die's control phase waits
-// (split_i) and resumes with a change column, so a waiting command waits one sector at most.
-// The engine holds its position in the job (plane, sector, address cycle); the operation
-// flow decides which job runs and what the die does between jobs.
+// next one moves the whole stride, so the column lands on the next sector); a change
+// column (05h-E0h, 85h) only at a gap of the sector mask. A data out phase ends early at a
+// sector boundary when another die's control phase waits (split_i) and resumes with a
+// change column, so a waiting command waits one sector at most. The engine holds the
+// position in the job (plane, sector, address cycle); the operation flow picks the jobs.
 // Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
 // while granted. done_o is high with the accepted last op of the job.
 // Handshakes: start_i is a one-cycle request taken only while idle; bus_req_o is held with
@@ -28,7 +27,6 @@ module idn_seq_die_phase #(
     input  logic                                                           start_i,
     input  idn_seq_pkg::seq_job_e                                          job_i,
     input  idn_enc_pkg::opc_idx_e                                          sc_idx_i,
-    input  logic                                                           plane_i,
     input  logic                                                           ft_default_i,
     input  logic                                                           split_i,
     output logic                                                           idle_o,
@@ -96,6 +94,7 @@ module idn_seq_die_phase #(
     RC_CMD1,      // page read: 00h
     RC_ADDR,      // 2 column (zero) and 3 row cycles
     RC_CMD2,      // 30h, or 32h for plane 0 of a two-plane read
+    RC_DBSY,      // t_dbsy after 32h, then plane 1
     SC_CMD,       // single command: reset, suspend, resume
     CF_WB,        // t_wb after a confirm command
     CF_CEOFF,     // end of a confirm phase
@@ -235,7 +234,8 @@ module idn_seq_die_phase #(
     unique case (state_q)
       RC_CMD1: nxt_cmd = RC_ADDR;
       RC_ADDR: nxt_cmd = addr_last ? RC_CMD2 : RC_ADDR;
-      RC_CMD2: nxt_cmd = CF_WB;
+      RC_CMD2: nxt_cmd = plane0_last ? RC_DBSY : CF_WB;
+      RC_DBSY: nxt_cmd = RC_CMD1;
       SC_CMD:  nxt_cmd = CF_WB;
       CF_WB:   nxt_cmd = CF_CEOFF;
       default: nxt_cmd = PH_IDLE;
@@ -290,7 +290,7 @@ module idn_seq_die_phase #(
     end else if (fire) begin
       unique case (state_q)
         FT_CMD, FT_ADDR, FT_ADL, FT_DATA, FT_TFEAT, FT_CEOFF: state_d = nxt_feat;
-        RC_CMD1, RC_ADDR, RC_CMD2, SC_CMD, CF_WB, CF_CEOFF: state_d = nxt_cmd;
+        RC_CMD1, RC_ADDR, RC_CMD2, RC_DBSY, SC_CMD, CF_WB, CF_CEOFF: state_d = nxt_cmd;
         DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
         PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
         state_d = nxt_prog;
@@ -316,7 +316,7 @@ module idn_seq_die_phase #(
     end else if (fire) begin
       unique case (state_q)
         RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: a_d = a_q + 1'b1;
-        PG_CHG_CMD, DO_DOUT, DO_CEOFF, PG_DBSY:          a_d = ADDR_COL0;
+        PG_CHG_CMD, DO_DOUT, DO_CEOFF, PG_DBSY, RC_DBSY: a_d = ADDR_COL0;
         ER_CMD2:                                         a_d = ADDR_ROW0;
         default:                                         a_d = a_q;
       endcase
@@ -326,11 +326,12 @@ module idn_seq_die_phase #(
   always_comb begin : next_plane
     p_d = p_q;
     if (start_i) begin
-      p_d = (job_i == JOB_READ) ? plane_i : 1'b0;
+      p_d = 1'b0;
     end else if (fire && plane0_last) begin
       unique case (state_q)
         DO_CEOFF: p_d = pl_end_q;
         PG_DBSY:  p_d = 1'b1;
+        RC_DBSY:  p_d = 1'b1;
         ER_CMD2:  p_d = 1'b1;
         default:  p_d = p_q;
       endcase
@@ -486,7 +487,7 @@ module idn_seq_die_phase #(
       FT_ADL, PG_ADL:               pop_o.wait_cycles = regs_i.t_adl;
       DO_RHW:                       pop_o.wait_cycles = regs_i.t_rhw;
       DO_CCS, PG_CHG_CCS:           pop_o.wait_cycles = regs_i.t_ccs;
-      PG_DBSY, ER_DBSY:             pop_o.wait_cycles = regs_i.t_dbsy;
+      PG_DBSY, ER_DBSY, RC_DBSY:    pop_o.wait_cycles = regs_i.t_dbsy;
       CF_WB:                        pop_o.wait_cycles = regs_i.t_wb;
       FT_TFEAT:                     pop_o.wait_cycles = regs_i.t_feat;
       FT_DATA:                      pop_o.kind = POP_FEAT;

@@ -1,18 +1,21 @@
 // idn_seq_die_poll: busy wait of one die: status polling, R/B and the operation time-out.
-// Started when a confirm phase (30h, 32h, 10h, D0h, FFh, suspend, resume) has been
+// Started when a confirm phase (30h, 10h, D0h, FFh, suspend, resume, set features) has been
 // accepted, it polls status (70h, t_whr, status byte, t_rhw, CE_OFF) every poll_interval
-// cycles until SR_RDY. With poll_rb, after a first not-ready status has proved that the
-// confirm ran in the adapter, it waits for R/B high instead, and reads the status once more
-// when the caller needs SR_FAIL. Two time-out counters: one for the die's operation, one for
-// a preempting read; the operation's count holds while the read runs. Every wait is bounded
-// by the running count: the wait for ready, for R/B and for the status byte of a poll. A
-// status byte that arrives after its wait timed out is dropped. After a reset (FFh) the
-// first poll comes t_rst cycles after the confirm phase instead of poll_interval.
+// cycles until SR_RDY (the first poll t_rst after FFh). Where R/B is wired (rb_wired of the
+// channel, or poll_rb), R/B low or a not-ready status proves that the confirm ran in the
+// adapter; then it waits for R/B high instead of polling, and reads the status once more
+// when the caller needs SR_FAIL. R/B high alone proves nothing (the adapter may not have run
+// the confirm yet), so a die busy too briefly to be seen low is found by the first poll.
+// Two time-out counters: one for the die's operation, one for a preempting read; the
+// operation's count holds while the read runs. Every wait is bounded by the running count
+// (ready, R/B, the status byte of a poll); a byte that comes after its poll timed out is
+// dropped.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
-// Handshakes: start_i, leave_i one-cycle requests; ready_o, timeout_o one-cycle results;
-// bus_req_o with pop_fire_i as in idn_seq_die_ctx.
+// Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o one-cycle
+// results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
 module idn_seq_die_poll #(
     parameter idn_cfg_pkg::idn_cfg_t CFG      = idn_cfg_pkg::CFG_DATACENTER,
+    parameter int unsigned           CHANNEL  = 0,
     parameter int unsigned           LDIE     = 0,
     parameter type                   phy_op_t = logic
 ) (
@@ -57,6 +60,9 @@ module idn_seq_die_poll #(
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_seq_die_poll: invalid configuration");
   end
+  if (CHANNEL >= CFG.num_channels) begin : gen_channel_check
+    $error("idn_seq_die_poll: CHANNEL out of range");
+  end
   if ($bits(phy_op_t) <= 1) begin : gen_type_check
     $error("idn_seq_die_poll: phy_op_t must be overridden");
   end
@@ -87,6 +93,7 @@ module idn_seq_die_poll #(
   logic                  tmo_expired;
   logic                  stat_take;
   logic                  rb_wait;
+  logic                  rb_mode;  // completion by R/B on this channel
 
   assign tmo_expired   = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
   assign can_leave_o   = (state_q == PL_WAIT) && !tmo_expired;
@@ -94,7 +101,8 @@ module idn_seq_die_poll #(
   assign can_abandon_o = (state_q == PL_WAIT) || (state_q == PL_RESULT);
   assign stat_take     = (state_q == PL_RESULT) && stat_pend_q;
   assign stat_drop     = evt_status_valid_i && stat_owed_q;
-  assign rb_wait       = regs_i.poll_rb && rb_armed_q && (wait_q == '0);
+  assign rb_mode       = regs_i.poll_rb || regs_i.rb_wired[CHANNEL];
+  assign rb_wait       = rb_mode && rb_armed_q && (wait_q == '0);
   assign sr_o          = stat_byte_q;
 
   // Status byte latched until the poll result is taken; the byte of a timed-out poll is
@@ -169,6 +177,10 @@ module idn_seq_die_poll #(
             state_d = PL_IDLE;
             ready_o = 1'b1;
           end
+        end else if (rb_mode && !rb_armed_q && !rb_i) begin
+          // The die is busy: the confirm has run; R/B high now means ready.
+          rb_armed_d = 1'b1;
+          wait_d     = RB_GUARD;
         end else if (wait_q == '0) begin
           state_d = PL_CMD;
         end else begin
@@ -190,7 +202,7 @@ module idn_seq_die_poll #(
         end else if (stat_pend_q) begin
           state_d    = PL_WAIT;
           rb_armed_d = 1'b1;
-          wait_d     = regs_i.poll_rb ? RB_GUARD : regs_i.poll_interval;
+          wait_d     = rb_mode ? RB_GUARD : regs_i.poll_interval;
         end
       end
       default:  state_d = PL_IDLE;
