@@ -84,15 +84,19 @@ module tb_codec;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "galois";
     env = new(cif);
     unique case (test_name)
-      "galois":     test = codec_test_galois::new(env);
-      "t_switch":   test = codec_test_t_switch::new(env);
-      "beyond_t":   test = codec_test_beyond_t::new(env);
-      "erased":     test = codec_test_erased::new(env);
-      "stress":     test = codec_test_stress::new(env);
-      "reset":      test = codec_test_reset::new(env);
-      "latency":    test = codec_test_latency::new(env);
-      "throughput": test = codec_test_throughput::new(env);
-      default:      $fatal(1, "tb_codec: unknown test %s", test_name);
+      "galois":         test = codec_test_galois::new(env);
+      "t_switch":       test = codec_test_t_switch::new(env);
+      "beyond_t":       test = codec_test_beyond_t::new(env);
+      "erased":         test = codec_test_erased::new(env);
+      "stress":         test = codec_test_stress::new(env);
+      "reset":          test = codec_test_reset::new(env);
+      "latency":        test = codec_test_latency::new(env);
+      "throughput":     test = codec_test_throughput::new(env);
+      "overlap":        test = codec_test_overlap::new(env);
+      "failed_slot":    test = codec_test_failed_slot::new(env);
+      "cluster":        test = codec_test_cluster::new(env);
+      "galois_other_t": test = codec_test_galois_other_t::new(env);
+      default:          $fatal(1, "tb_codec: unknown test %s", test_name);
     endcase
     env.start();
     repeat (5) @(negedge clk);
