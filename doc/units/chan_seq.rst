@@ -102,9 +102,14 @@ program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the 
                       gap of the mask: 85h, col x2, WAIT t_ccs; DIN; then 10h,
                       WAIT t_wb, CE_OFF; busy
                       wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
-                      plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase
+                      plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase;
+                      after the busy wait each plane's status (below)
 erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane: 60h,
-                      row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF
+                      row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF;
+                      busy wait; each plane's status (below)
+plane status          per plane, plane 0 first: 78h, row x3 (the plane's row), WAIT t_whr,
+                      STATUS, WAIT t_rhw, CE_OFF (read status enhanced), bounded by
+                      ``timeout_misc``
 reset                 FFh, WAIT t_wb, CE_OFF; busy wait, first poll after ``t_rst`` (time-out
                       ``timeout_misc``; not ready in time: NST_RST_FAIL)
 read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
@@ -193,7 +198,10 @@ Completions and frames
 ----------------------
 
 One ``nand_done_t`` per tag (two for a two-plane operation, plane 0 first), with ``sr`` the
-last status byte. A preempting read's dones leave before its resume; after a time-out the
+last status byte. ``plane_fail`` carries the FAIL bit of each plane of a program or erase:
+from the 78h reads of a two-plane operation, from the 70h status (plane 0) of a one-plane
+one; both dones of a two-plane pair carry both bits. When a plane failed, each plane's done
+has its own plane's status (NST_FAIL or NST_OK); otherwise the operation's status. A preempting read's dones leave before its resume; after a time-out the
 main operation's dones leave first, then the read's. Program and erase: NST_FAIL when SR_FAIL is set, else NST_OK; reads and
 reset: NST_OK. A read's dones leave when its last DOUT has been accepted into the op
 stream, after the retry default is restored when the read used retry: the adapter executes
@@ -224,7 +232,6 @@ Not built
   read is a page read.
 * A second operation queued per die in the sequencer (the next op is taken only after the
   dones).
-* Per-plane status (78h) for two-plane programs: both tags get the one status byte.
 * Get features, read ID and the t_rr register are not used.
 * Suspend is requested again for each new preempting read; there is no bound on how often
   one program or erase is suspended.

@@ -97,6 +97,7 @@ module idn_seq_die_ctx #(
     ST_DO_END,     // every DOUT of the read is in the adapter's op stream
     ST_FREE_WAIT,  // program frames released
     ST_DONE,       // completions
+    ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
     ST_RST_WAIT    // the operation ended (time-out, channel reset): FFh when asked
   } state_e;
 
@@ -107,7 +108,8 @@ module idn_seq_die_ctx #(
     BP_RESET,    // reset operation from the scheduler
     BP_SUSPEND,  // program or erase suspend before a preempting read
     BP_RECOVER,  // reset after a time-out
-    BP_FEAT      // tFEAT after a retry feature write (before the read, or the default after)
+    BP_FEAT,     // tFEAT after a retry feature write (before the read, or the default after)
+    BP_PSTAT     // per-plane status reads (78h) after a two-plane program or erase
   } busy_e;
 
   state_e state_q;
@@ -136,6 +138,9 @@ module idn_seq_die_ctx #(
   // Status.
   logic [7:0] main_sr_q;
   logic [7:0] pre_sr_q;
+  logic [1:0] main_pf_q;  // FAIL per plane of the main program or erase
+  logic main_pf_valid_q;
+  logic [1:0] poll_pf;
   nand_status_e main_st_q;
   nand_status_e main_st_d;
   nand_status_e pre_st_q;
@@ -209,7 +214,7 @@ module idn_seq_die_ctx #(
   assign in_recovery = (bp_q == BP_RECOVER) && ((state_q == ST_PHASE) || (state_q == ST_BUSY));
   // The default feature write after a complete read does not end the read.
   assign flush_ok        = rst_req_q && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) &&
-                           !((bp_q == BP_FEAT) && ft_default_q);
+                           (bp_q != BP_PSTAT) && !((bp_q == BP_FEAT) && ft_default_q);
   assign ev_flush_phase = (state_q == ST_PHASE) && ph_done && flush_ok;
   assign ev_flush_busy   = (state_q == ST_BUSY) && flush_ok && poll_can_abandon &&
                            !poll_ready && !poll_timeout;
@@ -228,29 +233,31 @@ module idn_seq_die_ctx #(
       .nand_op_t  (nand_op_t),
       .nand_done_t(nand_done_t)
   ) u_slots (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .op_valid_i    (op_valid_i),
-      .op_ready_o    (op_ready_o),
-      .op_i          (op_i),
-      .main_op_o     (main_op),
-      .main_valid_o  (main_valid),
-      .pre_op_o      (pre_op),
-      .pre_valid_o   (pre_valid),
-      .idle_i        (state_q == ST_IDLE),
-      .main_release_i(ev_release),
-      .pre_release_i (ev_resume || ev_flush_resume),
-      .cur_pre_i     (cur_pre_q),
-      .done_active_i (state_q == ST_DONE),
-      .done_pend_i   (done_pend_q),
-      .done_sel_o    (done_sel),
-      .main_st_i     (main_st_q),
-      .pre_st_i      (pre_st_q),
-      .main_sr_i     (main_sr_q),
-      .pre_sr_i      (pre_sr_q),
-      .done_valid_o  (done_valid_o),
-      .done_ready_i  (done_ready_i),
-      .done_o        (done_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .op_valid_i     (op_valid_i),
+      .op_ready_o     (op_ready_o),
+      .op_i           (op_i),
+      .main_op_o      (main_op),
+      .main_valid_o   (main_valid),
+      .pre_op_o       (pre_op),
+      .pre_valid_o    (pre_valid),
+      .idle_i         (state_q == ST_IDLE),
+      .main_release_i (ev_release),
+      .pre_release_i  (ev_resume || ev_flush_resume),
+      .cur_pre_i      (cur_pre_q),
+      .done_active_i  (state_q == ST_DONE),
+      .done_pend_i    (done_pend_q),
+      .done_sel_o     (done_sel),
+      .main_st_i      (main_st_q),
+      .pre_st_i       (pre_st_q),
+      .main_sr_i      (main_sr_q),
+      .pre_sr_i       (pre_sr_q),
+      .main_pf_i      (main_pf_q),
+      .main_pf_valid_i(main_pf_valid_q),
+      .done_valid_o   (done_valid_o),
+      .done_ready_i   (done_ready_i),
+      .done_o         (done_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -301,8 +308,9 @@ module idn_seq_die_ctx #(
 
   // A preempting read waits and the die's program or erase is in its busy wait.
   assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok;
-  assign poll_start  = (state_q == ST_PHASE) && ph_done && !ev_flush_phase;
-  assign poll_leave  = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
+  assign poll_start  = ((state_q == ST_PHASE) && ph_done && !ev_flush_phase) ||
+                       (state_q == ST_PSTAT);
+  assign poll_leave = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
 
   idn_seq_die_poll #(
       .CFG     (CFG),
@@ -310,28 +318,34 @@ module idn_seq_die_ctx #(
       .LDIE    (LDIE),
       .phy_op_t(phy_op_t)
   ) u_poll (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .regs_i            (regs_i),
-      .start_i           (poll_start),
-      .load_i            (tmo_load_q),
-      .reset_i           ((bp_q == BP_RESET) || (bp_q == BP_RECOVER)),
-      .tmo_value_i       (tmo_value),
-      .pre_i             (cur_pre_q),
-      .need_sr_i         (busy_need_sr),
-      .leave_i           (poll_leave),
-      .flush_i           (ev_flush_busy),
-      .can_leave_o       (poll_can_leave),
-      .can_abandon_o     (poll_can_abandon),
-      .ready_o           (poll_ready),
-      .sr_o              (poll_sr),
-      .timeout_o         (poll_timeout),
-      .bus_req_o         (poll_bus_req),
-      .pop_fire_i        (pop_fire_i && poll_bus_req),
-      .pop_o             (poll_pop),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .regs_i(regs_i),
+      .start_i(poll_start),
+      .load_i(tmo_load_q),
+      .reset_i((bp_q == BP_RESET) || (bp_q == BP_RECOVER)),
+      .enh_i(state_q == ST_PSTAT),
+      .row_i({
+        24'({main_op.plane[1].block, main_op.plane[1].page}),
+        24'({main_op.plane[0].block, main_op.plane[0].page})
+      }),
+      .tmo_value_i(tmo_value),
+      .pre_i(cur_pre_q),
+      .need_sr_i(busy_need_sr),
+      .leave_i(poll_leave),
+      .flush_i(ev_flush_busy),
+      .can_leave_o(poll_can_leave),
+      .can_abandon_o(poll_can_abandon),
+      .ready_o(poll_ready),
+      .sr_o(poll_sr),
+      .timeout_o(poll_timeout),
+      .pf_o(poll_pf),
+      .bus_req_o(poll_bus_req),
+      .pop_fire_i(pop_fire_i && poll_bus_req),
+      .pop_o(poll_pop),
       .evt_status_valid_i(evt_status_valid_i),
-      .evt_status_i      (evt_status_i),
-      .rb_i              (rb_i)
+      .evt_status_i(evt_status_i),
+      .rb_i(rb_i)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -453,7 +467,8 @@ module idn_seq_die_ctx #(
         end else if (ev_ready) begin
           unique case (bp_q)
             BP_READ:    state_d = ST_ALLOC;
-            BP_PE:      state_d = ST_FREE_WAIT;
+            BP_PE:      state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_PSTAT:   state_d = ST_FREE_WAIT;
             BP_FEAT:    state_d = ft_default_q ? ST_DONE : ST_PHASE;
             BP_SUSPEND: state_d = ST_PHASE;
             default:    state_d = ST_DONE;
@@ -472,6 +487,7 @@ module idn_seq_die_ctx #(
         end
       end
       ST_RST_WAIT:  if (rst_req_q) state_d = ST_PHASE;
+      ST_PSTAT:     state_d = ST_BUSY;
       default:      state_d = ST_IDLE;
     endcase
   end
@@ -482,6 +498,10 @@ module idn_seq_die_ctx #(
     bp_d       = bp_q;
     tmo_load_d = tmo_load_q;
     if (state_q == ST_START) begin
+      tmo_load_d = 1'b1;
+    end
+    if (ev_ready && (bp_q == BP_PE) && main_op.two_plane) begin
+      bp_d       = BP_PSTAT;
       tmo_load_d = 1'b1;
     end
     if (ph_start) begin
@@ -578,6 +598,24 @@ module idn_seq_die_ctx #(
       rst_req_q <= 1'b0;
     end else if (chan_flush_i && !in_recovery) begin
       rst_req_q <= 1'b1;
+    end
+  end
+
+  // FAIL per plane of the main program or erase: from 78h after a two-plane operation, from
+  // 70h after a one-plane operation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_pf_q       <= '0;
+      main_pf_valid_q <= 1'b0;
+    end else if (state_q == ST_START) begin
+      main_pf_q       <= '0;
+      main_pf_valid_q <= 1'b0;
+    end else if (ev_ready && (bp_q == BP_PE) && !main_op.two_plane) begin
+      main_pf_q       <= {1'b0, poll_sr[SR_FAIL]};
+      main_pf_valid_q <= 1'b1;
+    end else if (ev_ready && (bp_q == BP_PSTAT)) begin
+      main_pf_q       <= poll_pf;
+      main_pf_valid_q <= 1'b1;
     end
   end
 

@@ -9,7 +9,9 @@
 // Two time-out counters: one for the die's operation, one for a preempting read; the
 // operation's count holds while the read runs. Every wait is bounded by the running count
 // (ready, R/B, the status byte of a poll); a byte that comes after its poll timed out is
-// dropped.
+// dropped. Started with enh_i, it reads the status of each plane of a two-plane program or
+// erase with 78h and the plane's row (read status enhanced) instead, and reports the FAIL
+// bit of each plane with ready_o.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
 // Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o one-cycle
 // results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
@@ -27,6 +29,8 @@ module idn_seq_die_poll #(
     input logic start_i,  // busy wait begins
     input logic load_i,  // with start_i: load tmo_value_i
     input logic reset_i,  // with start_i: the wait follows FFh (first poll after t_rst)
+    input logic enh_i,  // with start_i: read each plane's status with 78h, no busy wait
+    input logic [1:0][23:0] row_i,  // row address of each plane, for 78h
     input logic [31:0] tmo_value_i,
     input logic pre_i,  // the wait belongs to the preempting read
     input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
@@ -38,6 +42,7 @@ module idn_seq_die_poll #(
     output logic ready_o,
     output logic [7:0] sr_o,
     output logic timeout_o,
+    output logic [1:0] pf_o,  // with ready_o after enh_i: FAIL of plane 0, plane 1
     // Bus
     output logic bus_req_o,
     input logic pop_fire_i,
@@ -67,10 +72,11 @@ module idn_seq_die_poll #(
     $error("idn_seq_die_poll: phy_op_t must be overridden");
   end
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PL_IDLE,   // no busy wait
     PL_WAIT,   // off the bus: poll interval, R/B, time-out
-    PL_CMD,    // 70h
+    PL_CMD,    // 70h, or 78h
+    PL_ROW,    // 78h: the plane's row address, 3 cycles
     PL_WHR,    // t_whr
     PL_STAT,   // status byte
     PL_RHW,    // t_rhw
@@ -94,6 +100,13 @@ module idn_seq_die_poll #(
   logic                  stat_take;
   logic                  rb_wait;
   logic                  rb_mode;  // completion by R/B on this channel
+  logic                  enh_q;  // per-plane status reads with 78h
+  logic                  enh_d;
+  logic                  enh_p_q;  // plane of the 78h read
+  logic                  enh_p_d;
+  logic                  pf0_q;  // FAIL of plane 0 from its 78h read
+  logic  [          1:0] ra_q;  // row address cycle of 78h
+  logic  [          1:0] ra_d;
 
   assign tmo_expired   = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
   assign can_leave_o   = (state_q == PL_WAIT) && !tmo_expired;
@@ -154,14 +167,22 @@ module idn_seq_die_poll #(
     state_d    = state_q;
     wait_d     = wait_q;
     rb_armed_d = rb_armed_q;
+    enh_d      = enh_q;
+    enh_p_d    = enh_p_q;
+    ra_d       = ra_q;
     ready_o    = 1'b0;
     timeout_o  = 1'b0;
     unique case (state_q)
       PL_IDLE: begin
-        if (start_i) begin
+        if (start_i && enh_i) begin
+          state_d = PL_CMD;
+          enh_d   = 1'b1;
+          enh_p_d = 1'b0;
+        end else if (start_i) begin
           state_d    = PL_WAIT;
           wait_d     = reset_i ? regs_i.t_rst : regs_i.poll_interval;
           rb_armed_d = 1'b0;
+          enh_d      = 1'b0;
         end
       end
       PL_WAIT: begin
@@ -187,7 +208,20 @@ module idn_seq_die_poll #(
           wait_d = wait_q - 1'b1;
         end
       end
-      PL_CMD:   if (pop_fire_i) state_d = PL_WHR;
+      PL_CMD: begin
+        if (pop_fire_i) begin
+          state_d = enh_q ? PL_ROW : PL_WHR;
+          ra_d    = '0;
+        end
+      end
+      PL_ROW: begin
+        if (pop_fire_i) begin
+          ra_d = ra_q + 1'b1;
+          if (ra_q == 2'd2) begin
+            state_d = PL_WHR;
+          end
+        end
+      end
       PL_WHR:   if (pop_fire_i) state_d = PL_STAT;
       PL_STAT:  if (pop_fire_i) state_d = PL_RHW;
       PL_RHW:   if (pop_fire_i) state_d = PL_CEOFF;
@@ -196,6 +230,12 @@ module idn_seq_die_poll #(
         if (!stat_pend_q && tmo_expired) begin
           state_d   = PL_IDLE;
           timeout_o = 1'b1;
+        end else if (stat_pend_q && enh_q && !enh_p_q) begin
+          state_d = PL_CMD;
+          enh_p_d = 1'b1;
+        end else if (stat_pend_q && enh_q) begin
+          state_d = PL_IDLE;
+          ready_o = 1'b1;
         end else if (stat_pend_q && stat_byte_q[SR_RDY]) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
@@ -217,12 +257,29 @@ module idn_seq_die_poll #(
       state_q    <= PL_IDLE;
       wait_q     <= '0;
       rb_armed_q <= 1'b0;
+      enh_q      <= 1'b0;
+      enh_p_q    <= 1'b0;
+      ra_q       <= '0;
     end else begin
       state_q    <= state_d;
       wait_q     <= wait_d;
       rb_armed_q <= rb_armed_d;
+      enh_q      <= enh_d;
+      enh_p_q    <= enh_p_d;
+      ra_q       <= ra_d;
     end
   end
+
+  // FAIL of plane 0, kept while plane 1 is read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf0_q <= 1'b0;
+    end else if (stat_take && enh_q && !enh_p_q) begin
+      pf0_q <= stat_byte_q[SR_FAIL];
+    end
+  end
+
+  assign pf_o = {stat_byte_q[SR_FAIL], pf0_q};
 
   // Poll phase ops.
   always_comb begin
@@ -231,8 +288,13 @@ module idn_seq_die_poll #(
     bus_req_o = 1'b1;
     unique case (state_q)
       PL_CMD: begin
-        pop_o.kind     = POP_CMD;
-        pop_o.byte_val = regs_i.opcode[OPC_READ_STATUS];
+        pop_o.kind = POP_CMD;
+        pop_o.byte_val = enh_q ? regs_i.opcode[OPC_READ_STATUS_ENH] :
+                                 regs_i.opcode[OPC_READ_STATUS];
+      end
+      PL_ROW: begin
+        pop_o.kind     = POP_ADDR;
+        pop_o.byte_val = row_i[enh_p_q][8*ra_q+:8];
       end
       PL_WHR: begin
         pop_o.kind        = POP_WAIT;

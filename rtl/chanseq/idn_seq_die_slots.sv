@@ -3,7 +3,9 @@
 // erase. A read waiting in the preempt slot moves to the main slot when the main slot
 // empties before the read ran. Completions are built from the slots and the statuses the
 // phase sequencer set: lowest pending first (main plane 0, main plane 1, pre plane 0,
-// pre plane 1).
+// pre plane 1). After a program or erase whose planes reported their own status
+// (main_pf_valid_i), each plane's done has the status of its plane and both dones carry the
+// plane failures.
 // Latency: an accepted op is in its slot the next cycle.
 // Handshakes: op_valid_i/op_ready_o (ready depends on the offered op); done valid/ready
 // (done_valid_o while done_active_i and a completion is pending).
@@ -24,10 +26,10 @@ module idn_seq_die_slots #(
     output nand_op_t                        pre_op_o,
     output logic                            pre_valid_o,
     // Slot control from the phase sequencer
-    input  logic                            idle_i,          // sequencer idle
-    input  logic                            main_release_i,  // the main operation ended
-    input  logic                            pre_release_i,   // the preempting read ended
-    input  logic                            cur_pre_i,       // the preempting read runs
+    input  logic                            idle_i,           // sequencer idle
+    input  logic                            main_release_i,   // the main operation ended
+    input  logic                            pre_release_i,    // the preempting read ended
+    input  logic                            cur_pre_i,        // the preempting read runs
     // Completions
     input  logic                            done_active_i,
     input  logic                      [3:0] done_pend_i,
@@ -36,6 +38,8 @@ module idn_seq_die_slots #(
     input  idn_enc_pkg::nand_status_e       pre_st_i,
     input  logic                      [7:0] main_sr_i,
     input  logic                      [7:0] pre_sr_i,
+    input  logic                      [1:0] main_pf_i,
+    input  logic                            main_pf_valid_i,
     output logic                            done_valid_o,
     input  logic                            done_ready_i,
     output nand_done_t                      done_o
@@ -122,10 +126,21 @@ module idn_seq_die_slots #(
   assign done_src_plane = {done_pre, done_sel_o[1] || done_sel_o[3]};
   assign done_valid_o   = done_active_i && (done_pend_i != '0);
 
+  // Per-plane status of the main program or erase: a plane's own FAIL decides its done
+  // when any plane failed; otherwise the operation's status stands.
+  logic pf_use;
+
+  assign pf_use = !done_pre && main_pf_valid_i && (main_pf_i != '0) &&
+                  ((main_st_i == NST_OK) || (main_st_i == NST_FAIL));
+
   always_comb begin
-    done_o        = '0;
-    done_o.status = done_pre ? pre_st_i : main_st_i;
-    done_o.sr     = done_pre ? pre_sr_i : main_sr_i;
+    done_o            = '0;
+    done_o.status     = done_pre ? pre_st_i : main_st_i;
+    done_o.sr         = done_pre ? pre_sr_i : main_sr_i;
+    done_o.plane_fail = (!done_pre && main_pf_valid_i) ? main_pf_i : 2'b00;
+    if (pf_use) begin
+      done_o.status = main_pf_i[done_src_plane[0]] ? NST_FAIL : NST_OK;
+    end
     unique case (done_src_plane)
       2'b00: begin
         done_o.tag       = main_op_q.plane[0].tag;
