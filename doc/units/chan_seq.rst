@@ -161,9 +161,15 @@ queued, so a count off the bus does not space the cycles on the NAND bus. The se
 phase ends in a busy wait like a confirm phase, because the die is busy for tFEAT after the
 last parameter; ready leads to the read, or, after the default is restored, to the dones.
 
-In the busy state, in priority order: time-out, suspend (a waiting preempt read, the main
-operation a program or erase, ``suspend_en`` and both opcodes valid), R/B, next poll. While
-the preempting read runs, the main operation's time-out count holds; the read has its own.
+In the busy state, in priority order: time-out, ready, channel reset, suspend, R/B, next
+poll. A suspend is sent when a preempt read waits, the main operation is a program or erase
+in its busy wait, ``suspend_en`` is set and both opcodes are valid, the die is still busy
+(where R/B is wired, R/B low; otherwise the last poll answered not ready), the operation
+has been suspended fewer than ``suspend_max`` times, and at least ``resume_min`` cycles
+have passed since its last resume was decided. Otherwise the read waits in the preempt
+slot and runs as a normal read after the program or erase. While the preempting read runs,
+the main operation's time-out count holds; the read has its own, so the operation's
+time-out counts only its own (resumed) time.
 
 Time-outs
 ---------
@@ -233,8 +239,6 @@ Not built
 * A second operation queued per die in the sequencer (the next op is taken only after the
   dones).
 * Get features, read ID and the t_rr register are not used.
-* Suspend is requested again for each new preempting read; there is no bound on how often
-  one program or erase is suspended.
 * The channel reset does not flush the PHY adapter: a die time-out comes from the busy
   wait, where the adapter still runs. The adapter's own waits (a status byte or data bytes
   that never come, transmit credits that do not return) are not bounded yet, and
@@ -242,6 +246,17 @@ Not built
   flush first.
 * A read whose data out is under way finishes before the FFh; a flushed read never had a
   data out, so it has no frame and no sector results.
+
+Tests run
+---------
+
+The top-level tests of the boot configuration (``make test-top-boot``, seed 1) ran on this
+unit: every test passes except cache read and cache program (not built), per-plane status
+(boot merges no two-plane operation and the front end does not copy ``plane_fail`` into the
+completion yet), the head-of-line test (front end) and the fault campaign (the adapter's
+waits are not bounded: a silent die or a die stopping in data out still hangs its
+channel). The suspend tests (suspend, race at the end of tPROG, limits and aging, time-out
+with a suspend) pass. The datacenter top-level tests were not run on this version.
 
 Checks run
 ----------

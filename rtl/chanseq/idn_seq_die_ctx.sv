@@ -166,6 +166,7 @@ module idn_seq_die_ctx #(
   logic poll_timeout;
   logic poll_can_leave;
   logic poll_can_abandon;
+  logic poll_busy_seen;
   logic poll_leave;
   logic [7:0] poll_sr;
 
@@ -306,8 +307,50 @@ module idn_seq_die_ctx #(
     endcase
   end
 
-  // A preempting read waits and the die's program or erase is in its busy wait.
-  assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok;
+  // A preempting read waits and the die's program or erase is in its busy wait, still busy
+  // (where R/B is wired: R/B low; otherwise the last poll said not ready), has been
+  // suspended fewer than suspend_max times, and has run at least resume_min cycles since
+  // its last resume. The resume_min count starts when the die is seen busy again after the
+  // resume (R/B low or a not-ready poll): the resume has then run on the bus, whatever the
+  // adapter was still executing when it was queued.
+  logic [ 3:0] susp_cnt_q;
+  logic [15:0] resume_wait_q;
+  logic        resume_pend_q;
+  logic        die_busy;
+
+  assign die_busy = !(regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) || !rb_i;
+  assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok && die_busy &&
+                       (susp_cnt_q < regs_i.suspend_max) && (resume_wait_q == '0) && !resume_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      susp_cnt_q <= '0;
+    end else if (state_q == ST_START) begin
+      susp_cnt_q <= '0;
+    end else if (poll_leave && (susp_cnt_q != '1)) begin
+      susp_cnt_q <= susp_cnt_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_wait_q <= '0;
+    end else if (resume_pend_q && poll_busy_seen) begin
+      resume_wait_q <= regs_i.resume_min;
+    end else if (resume_wait_q != '0) begin
+      resume_wait_q <= resume_wait_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_pend_q <= 1'b0;
+    end else if (ev_resume) begin
+      resume_pend_q <= 1'b1;
+    end else if (poll_busy_seen || (state_q == ST_START)) begin
+      resume_pend_q <= 1'b0;
+    end
+  end
   assign poll_start  = ((state_q == ST_PHASE) && ph_done && !ev_flush_phase) ||
                        (state_q == ST_PSTAT);
   assign poll_leave = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
@@ -339,6 +382,7 @@ module idn_seq_die_ctx #(
       .ready_o(poll_ready),
       .sr_o(poll_sr),
       .timeout_o(poll_timeout),
+      .busy_seen_o(poll_busy_seen),
       .pf_o(poll_pf),
       .bus_req_o(poll_bus_req),
       .pop_fire_i(pop_fire_i && poll_bus_req),

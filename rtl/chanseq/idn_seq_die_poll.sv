@@ -42,6 +42,7 @@ module idn_seq_die_poll #(
     output logic ready_o,
     output logic [7:0] sr_o,
     output logic timeout_o,
+    output logic busy_seen_o,  // the die is first seen busy in this wait (the confirm ran)
     output logic [1:0] pf_o,  // with ready_o after enh_i: FAIL of plane 0, plane 1
     // Bus
     output logic bus_req_o,
@@ -115,6 +116,7 @@ module idn_seq_die_poll #(
   assign stat_take     = (state_q == PL_RESULT) && stat_pend_q;
   assign stat_drop     = evt_status_valid_i && stat_owed_q;
   assign rb_mode       = regs_i.poll_rb || regs_i.rb_wired[CHANNEL];
+  assign busy_seen_o   = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
   assign rb_wait       = rb_mode && rb_armed_q && (wait_q == '0);
   assign sr_o          = stat_byte_q;
 
