@@ -10,20 +10,34 @@ Structure
 ---------
 
 ``idn_seq_die_ctx`` (one per die of the channel)
-  Walks the NAND phases of the die's current operation as a state machine. In a bus state
-  it requests the bus and offers one ``phy_op_t``; it advances when the op is accepted. Off
-  the bus it waits (tR, tPROG, tBERS, tFEAT, frame allocation). It also counts the
-  program's ``PEV_DIN_END`` events and releases its frames, and owns the read frames.
+  The operation flow of the die: which bus job runs next for the die's current operation,
+  the waits off the bus between jobs (tR, tPROG, tBERS, tFEAT, frame allocation), suspend
+  and resume for a preempting read, the recovery reset after a time-out, and the status of
+  each completion. Its next-state logic is split into blocks by function: job requests,
+  read position, flow state, busy purpose and time-out load, operation select, and
+  completion status.
+
+``idn_seq_die_phase`` (in each die context)
+  The phase engine: runs one bus job handed to it by the flow (set features, page read
+  command of one plane, a single command, the data out of every sector of the read, a
+  program, an erase), one ``phy_op_t`` per accepted cycle, and holds the position in the
+  job (plane, sector, address cycle). Command jobs end with ``t_wb`` and ``POP_CE_OFF``;
+  ``done_o`` marks the accepted last op. Next-state logic per job kind, plus blocks for the
+  address cycle, plane and sector walk, and the bus op.
+
+``idn_seq_die_frames`` (in each die context)
+  Frame accounting: the read's frames (one per plane, plane 0 first) and the program's
+  ``PEV_DIN_END`` count and frame releases.
 
 ``idn_seq_die_slots`` (in each die context)
   The die's operation (the *main* slot) and a read that preempts the die's program or
   erase (the *preempt* slot), the intake ready, and the completions built from the slots
-  and the statuses the state machine set.
+  and the statuses the operation flow set.
 
 ``idn_seq_die_poll`` (in each die context)
   The busy wait: status polling every ``poll_interval`` cycles, R/B, and the two time-out
   counters (the die's operation, a preempting read). It emits the poll phase ops itself
-  while the state machine waits in its busy state.
+  while the operation flow waits in its busy state.
 
 ``idn_seq_bus_arb``
   Grants the bus to one die for a whole bus phase (from its first op to its ``POP_CE_OFF``),
@@ -31,8 +45,8 @@ Structure
   phases (command phases, status polls) first, round-robin; then the die that owns the data
   transfer in progress; then round-robin. Control first starts the other dies' array
   operations early; the data owner rule lets one die's page leave before the next die's,
-  otherwise sector-by-sector round-robin keeps the dies in step and the bus idles during
-  their common tR.
+  otherwise the dies' data phases interleave, keep the dies in step and the bus idles
+  during their common tR.
 
 Channel glue (in ``idn_chan_seq``)
   Op routing by the die on the channel (low ``ldie_bits`` of ``plane[0].die``),
@@ -44,6 +58,9 @@ Channel glue (in ``idn_chan_seq``)
   the turn, so at most one read per channel holds part of its frames (see the frame
   reservation in doc/architecture.rst). Frame release and
   completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
+  Split requests: a die is asked to end its data out phase at the next sector boundary
+  while another die requests the bus for a control phase. Channel reset: a die time-out
+  pulses ``chan_rst_o`` and reaches every die context (see Time-outs).
 
 Intake
 ------
@@ -70,20 +87,31 @@ operation             phases
 status poll           70h, WAIT t_whr, STATUS, WAIT t_rhw, CE_OFF; the byte returns as
                       ``PEV_STATUS``
 page read             00h, col 0, col 0, row x3, 30h, WAIT t_wb, CE_OFF; busy wait; frame
-                      allocation; per sector of the mask, its own phase: 05h, col x2, E0h,
-                      WAIT t_ccs, DOUT, WAIT t_rhw, CE_OFF
-two-plane read        00h, addr(p0), 32h, WAIT t_wb, CE_OFF; busy wait; 00h, addr(p1),
-                      30h, WAIT t_wb, CE_OFF; busy wait; two frames; per plane, the first
-                      sector with 06h, col x2, row x3 (the plane's row), E0h; the following
-                      sectors with 05h, col x2, E0h; each then WAIT t_ccs, DOUT, t_rhw, CE_OFF
+                      allocation; one data phase: 05h, col(first sector) x2, E0h, WAIT
+                      t_ccs, DOUT of each sector of the mask back to back; at a gap of the
+                      mask WAIT t_rhw, 05h, col x2, E0h, WAIT t_ccs in the same phase; at the
+                      end WAIT t_rhw, CE_OFF. Split (WAIT t_rhw, CE_OFF) after a sector when
+                      another die's control phase waits; the next phase starts with 05h
+two-plane read        00h, addr(p0), 32h, WAIT t_dbsy, 00h, addr(p1), 30h, WAIT t_wb,
+                      CE_OFF (one phase: tDBSY is a plain timed wait); busy wait; two
+                      frames; one data phase per
+                      plane as for a page read, its first column address with 06h, col x2,
+                      row x3 (the plane's row), E0h; later ones with 05h
 program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the first
-                      sector; before each further sector that does not follow on the
-                      column: 85h, col x2, WAIT t_ccs; DIN; then 10h, WAIT t_wb, CE_OFF; busy
+                      sector; before each further ECC sector, and a raw sector after a
+                      gap of the mask: 85h, col x2, WAIT t_ccs; DIN; then 10h,
+                      WAIT t_wb, CE_OFF; busy
                       wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
-                      plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase
+                      plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase;
+                      after the busy wait each plane's status (below)
 erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane: 60h,
-                      row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF
-reset                 FFh, WAIT t_wb, CE_OFF; busy wait (time-out ``timeout_misc``)
+                      row(p0), D1h, WAIT t_dbsy, 60h, row(p1), D0h, WAIT t_wb, CE_OFF;
+                      busy wait; each plane's status (below)
+plane status          per plane, plane 0 first: 78h, row x3 (the plane's row), WAIT t_whr,
+                      STATUS, WAIT t_rhw, CE_OFF (read status enhanced), bounded by
+                      ``timeout_misc``
+reset                 FFh, WAIT t_wb, CE_OFF; busy wait, first poll after ``t_rst`` (time-out
+                      ``timeout_misc``; not ready in time: NST_RST_FAIL)
 read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
                       ``retry_table[retry_idx-1]``, WAIT t_feat, CE_OFF; busy wait (tFEAT,
                       ``timeout_misc``); the read; then the same with ``retry_default``;
@@ -96,9 +124,16 @@ preempting read       OPC_SUSPEND, WAIT t_wb, CE_OFF; busy wait (``timeout_misc`
 DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
 into slot ``{frame, sector}`` with tag, sector, t, raw, ``scramble = scramble_en && !raw``
 and ``seed = scramble_seed({block, page}, sector, scramble_key)``. DIN carries the same
-fields from the command's frame. A sector follows on the column only in a raw program
-(whole stride) when it is the next sector; ECC transfers are shorter than the stride, so
-each ECC sector gets its own column change.
+fields from the command's frame. In a read, a sector followed by the next sector of the
+mask moves the whole stride, ``slot_bytes``: the data out receives the stride's unused
+tail into the slot past the codeword, where the codec does not read it (the tail's zero
+bits add to the sector's zero count; an erased page has an erased tail), so the die's
+column is at the next sector's start and no change column is needed. Only a gap in the
+mask costs a change column. A program's ECC sector moves ``codeword_bytes(t)`` and the
+tail of the stride stays erased on the flash, so each further ECC sector of a program
+gets 85h; a raw program's next sector follows on the column. A data out phase ends early only at a sector boundary and only while
+another die's control phase (command, address or status poll) waits for the bus, so that
+command waits at most one sector's transfer.
 
 Busy wait
 ---------
@@ -106,13 +141,19 @@ Busy wait
 On the ``POP_CE_OFF`` of a confirm phase the context loads the operation's time-out
 (``timeout_read``, ``timeout_prog``, ``timeout_erase``; ``timeout_misc`` for reset,
 suspend, the recovery reset and the feature busy time after a set features phase) and
-counts it down in the busy and poll states. The first
-status poll comes ``poll_interval`` cycles after the confirm phase, then every
-``poll_interval`` cycles until ``SR_RDY``. With ``poll_rb`` the first poll is still made:
-its not-ready answer proves that the confirm command has run in the adapter (the adapter
-may still execute older ops of other dies when the phase is queued, so R/B alone could
-show the old ready). After it, the context waits for R/B high (four guard cycles for the
-synchronizer) and, for program and erase, reads the status once more for SR_FAIL.
+counts it down in the busy and poll states, so every wait of the busy wait is bounded by
+it: the wait for ready, for R/B, and for the status byte of a poll (a poll whose byte has
+not come when the count runs out times out; the byte, if it comes later, is dropped). The
+first status poll comes ``poll_interval`` cycles after the confirm phase (``t_rst`` after
+FFh), then every
+``poll_interval`` cycles until ``SR_RDY``. Where R/B is wired (``rb_wired`` bit of the
+channel, or ``poll_rb``), completion is by R/B: R/B low, or a not-ready answer to a poll,
+proves that the confirm command has run in the adapter (the adapter may still execute
+older ops of other dies when the phase is queued, so R/B high alone could show the old
+ready); from then on the context waits for R/B high (four guard cycles for the
+synchronizer) and, for program and erase, reads the status once more for SR_FAIL. A die
+that has not been seen busy by the time the first poll is due is polled, so a busy time
+too short to be seen on R/B still completes.
 
 Every time that separates two bus cycles of one die is a ``POP_WAIT`` inside the phase
 (t_feat too): the adapter may still be executing older ops of other dies when a phase is
@@ -120,27 +161,53 @@ queued, so a count off the bus does not space the cycles on the NAND bus. The se
 phase ends in a busy wait like a confirm phase, because the die is busy for tFEAT after the
 last parameter; ready leads to the read, or, after the default is restored, to the dones.
 
-In the busy state, in priority order: time-out, suspend (a waiting preempt read, the main
-operation a program or erase, ``suspend_en`` and both opcodes valid), R/B, next poll. While
-the preempting read runs, the main operation's time-out count holds; the read has its own.
+In the busy state, in priority order: time-out, ready, channel reset, suspend, R/B, next
+poll. A suspend is sent when a preempt read waits, the main operation is a program or erase
+in its busy wait, ``suspend_en`` is set and both opcodes are valid, the die is still busy
+(where R/B is wired, R/B low; otherwise the last poll answered not ready), the operation
+has been suspended fewer than ``suspend_max`` times, and at least ``resume_min`` cycles
+have passed since its last resume was decided. Otherwise the read waits in the preempt
+slot and runs as a normal read after the program or erase. While the preempting read runs,
+the main operation's time-out count holds; the read has its own, so the operation's
+time-out counts only its own (resumed) time.
 
 Time-outs
 ---------
 
-A time-out sets NST_TIMEOUT for the main operation's tags and, when the preempting read is
-in progress (from its suspend on), for the read's tags too: the reset ends the suspended
-program or erase. The context then issues FFh and waits for ready (``timeout_misc``), and
-only then sends the dones and takes new work for the die, so the scheduler never sends an
-op to a die that is being reset. A time-out of the recovery reset itself ends the wait; the
-dones leave with NST_TIMEOUT. A time-out and a suspend request in the same cycle: the
-time-out wins; the waiting read stays in the preempt slot and runs after the reset as a
-normal read. After a time-out the retry default feature is not rewritten (the die was reset).
+A time-out of an operation sets NST_TIMEOUT for the main operation's tags and, when the
+preempting read is in progress (from its suspend on), for the read's tags too (the reset
+ends the suspended program or erase), and starts a channel reset: ``idn_chan_seq`` pulses
+``chan_rst_o`` the cycle after and signals every die context. Each context then ends the
+operation it holds at its next point off the bus, so bus phases stay whole:
+
+* in its busy wait (tR, tPROG, tBERS, suspend, tFEAT; the poller off the bus, in its wait
+  or waiting for a poll's byte) or at the end of a command job: NST_FLUSHED for the main
+  operation (and the preempting read, when it runs), then FFh;
+* an operation past its array phase (data out, frame release, completions, the default
+  feature write after a complete read) finishes as it would and the FFh follows it; a
+  program or erase whose preempting read has completed gets NST_FLUSHED instead of its
+  resume;
+* an idle die, or one whose operation has not started yet, gets FFh; the operation then
+  starts after the reset.
+
+The die that timed out issues FFh at once. Every FFh is followed by ``t_rst`` and a ready
+poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
+the scheduler never sends an op to a die that is being reset. A time-out of the recovery
+reset ends the wait (the dones leave with the status already set; the die stays in the
+channel and its next operation times out again). A reset command (from the scheduler) that
+does not become ready ends with NST_RST_FAIL and starts no channel reset. A time-out and a
+suspend request in the same cycle: the time-out wins; the waiting read stays in the
+preempt slot and runs after the reset as a normal read. After a reset the retry default
+feature is not rewritten.
 
 Completions and frames
 ----------------------
 
 One ``nand_done_t`` per tag (two for a two-plane operation, plane 0 first), with ``sr`` the
-last status byte. A preempting read's dones leave before its resume; after a time-out the
+last status byte. ``plane_fail`` carries the FAIL bit of each plane of a program or erase:
+from the 78h reads of a two-plane operation, from the 70h status (plane 0) of a one-plane
+one; both dones of a two-plane pair carry both bits. When a plane failed, each plane's done
+has its own plane's status (NST_FAIL or NST_OK); otherwise the operation's status. A preempting read's dones leave before its resume; after a time-out the
 main operation's dones leave first, then the read's. Program and erase: NST_FAIL when SR_FAIL is set, else NST_OK; reads and
 reset: NST_OK. A read's dones leave when its last DOUT has been accepted into the op
 stream, after the retry default is restored when the read used retry: the adapter executes
@@ -171,10 +238,25 @@ Not built
   read is a page read.
 * A second operation queued per die in the sequencer (the next op is taken only after the
   dones).
-* Per-plane status (78h) for two-plane programs: both tags get the one status byte.
 * Get features, read ID and the t_rr register are not used.
-* Suspend is requested again for each new preempting read; there is no bound on how often
-  one program or erase is suspended.
+* The channel reset does not flush the PHY adapter: a die time-out comes from the busy
+  wait, where the adapter still runs. The adapter's own waits (a status byte or data bytes
+  that never come, transmit credits that do not return) are not bounded yet, and
+  ``flush_i`` of the adapter does not exist yet; its receive side (``idn_phy_rx``) needs a
+  flush first.
+* A read whose data out is under way finishes before the FFh; a flushed read never had a
+  data out, so it has no frame and no sector results.
+
+Tests run
+---------
+
+The top-level tests of the boot configuration (``make test-top-boot``, seed 1) ran on this
+unit: every test passes except cache read and cache program (not built), per-plane status
+(boot merges no two-plane operation and the front end does not copy ``plane_fail`` into the
+completion yet), the head-of-line test (front end) and the fault campaign (the adapter's
+waits are not bounded: a silent die or a die stopping in data out still hangs its
+channel). The suspend tests (suspend, race at the end of tPROG, limits and aging, time-out
+with a suspend) pass. The datacenter top-level tests were not run on this version.
 
 Checks run
 ----------

@@ -130,9 +130,10 @@ module idn_top #(
       .m_rsp_i (apb_core_rsp)
   );
 
-  // Fault reports into the register file. Channel resets come from the channel sequencers,
-  // the failed descriptor and completion slot from the front end, corrected buffer errors
-  // from the buffer manager; they are held inactive until those units drive them.
+  // Fault reports into the register file. Channel resets come from the channel sequencers
+  // (chan_rst_o, one per channel); the failed descriptor and completion slot from the front
+  // end and corrected buffer errors from the buffer manager are held inactive until those
+  // units drive them.
   logic [CFG.num_channels-1:0] chan_rst;
   logic                        desc_err_valid;
   logic [                 1:0] desc_err_ring;
@@ -141,7 +142,7 @@ module idn_top #(
   logic [   RING_IDX_BITS-1:0] cpl_err_slot;
   logic                        buf_ecc_corr;
 
-  assign chan_rst       = '0;
+
   assign desc_err_valid = 1'b0;
   assign desc_err_ring  = '0;
   assign desc_err_index = '0;
@@ -472,6 +473,8 @@ module idn_top #(
   logic       dec_job_ready[NUM_CH];
   codec_job_t dec_job      [NUM_CH];
 
+
+
   for (genvar c = 0; c < NUM_CH; c++) begin : gen_channel
     logic                                pop_valid;
     logic                                pop_ready;
@@ -508,7 +511,8 @@ module idn_top #(
         .alloc_frame_i(alloc_frame),
         .free_valid_o (free_valid[c+1]),
         .free_ready_i (free_ready[c+1]),
-        .free_frame_o (free_frame[c+1])
+        .free_frame_o (free_frame[c+1]),
+        .chan_rst_o   (chan_rst[c])
     );
 
     idn_phy_adapter #(
