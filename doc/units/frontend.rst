@@ -4,17 +4,21 @@ Front end
 ``idn_frontend`` (``rtl/frontend``) fetches descriptors from the four submission rings in
 host memory, validates them, tracks every command in a tag table of ``num_tags`` entries,
 runs the per-command flows (read, program, erase, reset, abort) and writes completions.
-Its port list is the one of doc/interfaces.rst ("Front end"). The recovery decisions are
-in ``idn_recovery`` (doc/units/recovery.rst).
+Its port list is the one of doc/interfaces.rst ("Front end"), plus the fault reports for
+the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``,
+``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``). The recovery
+decisions are in ``idn_recovery`` (doc/units/recovery.rst); the behaviour under every
+fault is specified in doc/recovery.rst.
 
 Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
-``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``; included by
+``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``, ``fe_pjob_t``; included by
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_fetch.sv``, ``idn_fe_ctrl.sv``,
-``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``, ``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common
-cells used: ``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``,
-``idn_fifo_sync``, ``idn_ram_2p``.
+``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``,
+``idn_fe_schedq.sv``, ``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common cells used:
+``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``, ``idn_fifo_sync``,
+``idn_ram_2p``.
 
 Block diagram
 -------------
@@ -65,6 +69,12 @@ Descriptor fetch (``idn_fe_fetch``)
 * A response with SLVERR or DECERR marks its position dropped and pulses
   ``err_set[ERR_DESC_AXI]``; the reader skips it. ``idn_dma_rd`` reports the worst response
   of the job so far, so the descriptors after a failed one in the same job are dropped too.
+* Failed descriptors (``idn_fe_desc_err``): for each fetch job issued, the ring and the
+  index of its first descriptor (request address minus ring base, in descriptors) are
+  kept by job id; each descriptor response counts. A SLVERR or DECERR response pulses
+  ``desc_err_valid_o`` one cycle later with the ring and index of that descriptor (first
+  index plus count; a job never crosses the wrap). The descriptor's tag is not trusted,
+  so it gets no completion.
 * Reported head (``status_o.ring_head``): the entry after the last descriptor that left the
   staging FIFO or was dropped. It trails the fetch pointer, so firmware never overwrites a
   ring entry the block has not finished reading (the DMA reads host memory after the job
@@ -99,17 +109,30 @@ metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor
 489 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
 AXI-error bits) and posts ``EVT_INIT`` with the number of sector results to expect
 (the mask's sectors for a read, ``page_sectors`` for a program, zero for erase and reset,
-whose descriptor mask is ignored). For a program it then:
+whose descriptor mask is ignored). A program is handed to the program issue unit
+(``idn_fe_prog``) in the cycle its ``EVT_INIT`` enters the tag table's queue, and is
+decided only while that unit has room to park it; the control unit then goes on with the
+next descriptor.
 
-1. waits until ``EVT_INIT`` has entered the tag table's queue, then raises ``alloc_req_o``
-   until ``alloc_gnt_i`` and keeps ``alloc_frame_i``;
+Program issue (``idn_fe_prog``)
+-------------------------------
+
+Accepted programs wait in a queue of two entries (``fe_pjob_t``: tag, ring, raw, scatter
+list), in acceptance order. For the program at the head the unit
+
+1. raises ``alloc_req_o`` until ``alloc_gnt_i`` and keeps ``alloc_frame_i``; a program that
+   is stopped (abort or AXI error) at the head or while it waits gives up the wait and
+   takes no frame;
 2. issues one ``DMA_H2B`` job per sector ``k`` (slot ``{frame, k}``, ``sg_off = k *
    sector granules``, ``len`` = sector granules, slot granules for raw), one per cycle while
-   the DMA accepts, and stops early when the tag's stop bit (abort or AXI error) is set;
-3. posts ``EVT_ISSUED`` with the number of jobs issued and the frame.
+   the DMA accepts, and stops early when the tag's stop bit is set;
+3. posts ``EVT_ISSUED`` with the number of jobs issued, the frame and whether a frame was
+   taken. ``EVT_ISSUED`` and the control unit's ``EVT_INIT`` share the control source
+   queue through a round-robin merge; a program's ``EVT_ISSUED`` always follows its
+   ``EVT_INIT``.
 
-The unit is busy for the whole program issue (frame wait plus one cycle per job): the
-descriptors behind a program wait, including while the buffer has no free frame.
+Reads, erases and resets behind a program that waits for a frame are validated and
+scheduled meanwhile; only a third program waits in the control unit.
 
 Tag table (``idn_fe_tagtab``)
 -----------------------------
@@ -142,9 +165,8 @@ Pipeline, one event per cycle:
   in round-robin order (``idn_stream_arb``). The event is taken when ``room_i`` of its kind
   is high; both RAMs are read at the event's tag. A control event without room lets the
   response events pass, except H2B responses (they may belong to the program whose
-  ``EVT_INIT`` waits): commands to a die with a full queue back up into the scheduler
-  queue, and the responses that complete the die's dispatched command must still be
-  taken, or the die never dispatches again. A response queue requests the round-robin
+  ``EVT_INIT`` waits): the responses that complete dispatched commands free the frame
+  and completion queues the control event waits for. A response queue requests the round-robin
   arbiter only while its head can be taken (room for its kind, and the rule above): the
   arbiter holds a grant while the request stays high, and an H2B response held without
   encode-queue room would block the codec responses that free the codec for those encodes.
@@ -173,18 +195,17 @@ Hazards and how they are closed:
   unit checks it in its deciding cycle, so a tag is never accepted and released in one
   cycle. Firmware reuses a tag only after reading its completion.
 * Abort bit: set directly from ``reg_cmd_i`` (one cycle later), not through the pipeline,
-  so an abort is never lost behind a full queue. Set wins over the clear of an acceptance
-  in the same cycle (the abort then applies to the new command). An abort of a tag not in
-  flight is forwarded to the scheduler and otherwise has no effect until the next
-  acceptance of that tag clears the bit.
+  so an abort is never lost behind a full queue, and only for a tag in flight. An abort of
+  a tag not in flight (also one accepted in the same cycle) is answered by a one-cycle
+  ``abort_miss_o`` and not stored: it never applies to a later command with that tag, and
+  it is not forwarded to the scheduler.
 * Queue space: an event is taken only while every action queue it may push has room for
   it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
-  registered signal): the scheduler, frame and completion queues need two free entries
-  for any event, and the scheduler queue two more for a control event (its last two
-  entries are kept for the pushes of response events), the B2H queue one more than a
-  stage-1 sector result may take for a sector result, the encode queue likewise for an
-  H2B response. A push never finds a
-  queue full (asserted).
+  registered signal): the frame and completion queues need two free entries for any
+  event, the B2H queue one more than a stage-1 sector result may take for a sector
+  result, the encode queue likewise for an H2B response. A push never finds a queue full
+  (asserted). Scheduler commands need no space check: the per-die lists hold one command
+  of every tag.
 
 Per-command flows (``idn_fe_flow``)
 -----------------------------------
@@ -216,17 +237,45 @@ Program
 
 Erase, reset
   ``EVT_INIT`` queues the ``sched_cmd_t``; ``EVT_DONE`` completes (FAIL gives
-  ST_ERASE_FAIL, also for reset, which has no code of its own).
+  ST_ERASE_FAIL; any failure of a reset gives ST_RESET_FAIL).
+
+Read ended early
+  A read whose NAND completion is NST_TIMEOUT, NST_FLUSHED or NST_ABORTED expects
+  ``nand_done_t.sec_jobs`` sector results in all for the attempt (the ones already taken
+  count) and takes the frame from the completion when it carries one; it copies none of
+  the later results and releases the frame once all are in, so no frame is released
+  while the codec may still write it.
 
 Abort and AXI errors
-  ``reg_cmd_i.abort_req`` (tag below ``num_tags``) gives a one-cycle
+  ``reg_cmd_i.abort_req`` (tag below ``num_tags``, tag in flight) gives a one-cycle
   ``sched_abort_valid_o`` and sets the tag's abort bit. A SLVERR/DECERR response to an H2B
-  or B2H job sets the command's AXI-error flag and bit. Either one stops the command: no
+  or B2H job sets the command's AXI-error flag and bit. An AXI error stops the command: no
   further B2H, H2B or encode job starts; results still arrive and are counted; the command
-  completes once its outstanding jobs and results drain (a read aborted during data out
-  waits for its NAND completion and sector results, releases the frame, completes).
+  completes once its outstanding jobs and results drain. An abort stops a program still
+  in its data copy or encode (its frame is released, ST_ABORTED). A command whose tag is
+  stopped when it is picked from its die's scheduler-command list is dropped there: it
+  never reaches the scheduler and an NST_ABORTED completion event for it enters the
+  NAND-completion source queue (ahead of the scheduler's completions), so it ends like a
+  command the scheduler dropped from a die queue. A command the scheduler has accepted is
+  either dropped by the scheduler's own abort search (NST_ABORTED) or executed by the die:
+  it then runs to its end (a read's sectors are still copied) and completes with its NAND
+  result and ``abort_late``. The lists are followed by a register slice
+  (``idn_stream_reg``), so a command in that slice is sent.
 
-Action queues (``idn_fifo_sync``): scheduler commands 6, B2H jobs 2, encode jobs 2, frame
+Scheduler-command lists (``idn_fe_schedq``)
+  One first-in, first-out list per die, linked through a next-tag table (one entry per
+  tag, flops) with the payload in an ``idn_ram_2p`` at the tag, and a head, tail and
+  non-empty flag per die: a tag has at most one command waiting (a retry is queued only
+  after the previous attempt's NAND completion), so the lists cannot overflow and a push
+  is never refused. Each die has ``die_queue_depth`` credits, one per entry of its
+  scheduler queue; a command leaves only with a credit, which comes back with each NAND
+  completion of the die (also NST_ABORTED from the scheduler) or when the command is
+  dropped. A round-robin arbiter (``idn_rr_arb``) picks among the dies with a command and
+  a credit; the picked payload is read into the output stage (one command per cycle),
+  where a stopped tag is dropped and the others go through the register slice to the
+  scheduler. A die whose scheduler queue is full therefore holds only its own commands.
+
+Action queues (``idn_fifo_sync``): B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
 doc/units/recovery.rst.
 
@@ -239,10 +288,17 @@ Completion writer (``idn_fe_cpl``)
   time the tail wraps to 0 (queue size ``1 << cpl_size_log2``).
 * An entry is taken only while ``tail + 1 != cpl_head`` (one slot stays empty), so an entry
   firmware has not consumed is never overwritten; at most 8 writes wait for responses.
-* ``status_o.cpl_written`` pulses for each OKAY write response; an error response pulses
-  ``err_set[ERR_CPL_AXI]`` instead and the entry is lost. ``status_o.cpl_tail`` is the next
-  slot to be written; entries below it may still be in flight to memory: firmware detects
-  new entries by their phase bit.
+* Every entry stays in a copy buffer of 8 positions (slot mod 8, carried in the job's
+  ``slot`` field and returned with the response) until its write response; a position is
+  reused only after its response, so responses may come in any order.
+* ``status_o.cpl_written`` pulses for each OKAY write response. An error response
+  re-issues the write of that slot once from the copy, ahead of new entries. A second
+  error freezes the ring: no entry is taken or written again until reset,
+  ``cpl_frozen_o`` is set, ``cpl_err_slot_o`` holds the failing slot and
+  ``err_set[ERR_CPL_AXI]`` pulses (error interrupt). Firmware's phase-bit reaping stops at
+  the failing slot, so it never skips a hole. ``status_o.cpl_tail`` is the next slot to be
+  written; entries below it may still be in flight to memory: firmware detects new entries
+  by their phase bit.
 
 Status
 ------
@@ -256,7 +312,8 @@ Latency and throughput
 ----------------------
 
 * Descriptor response to staged: 2 cycles; staged to decision: 4 cycles; decision to
-  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 2 more cycles.
+  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 4 more cycles (stage 1,
+  per-die list, RAM read, register slice).
 * Tag table: one event per cycle from any source. Two sector results in consecutive
   cycles (or two H2B responses) take two cycles apart when the B2H (encode) queue is not
   empty. Measured in the throwaway random bench (random DMA and scheduler back-pressure):
@@ -271,9 +328,10 @@ Interface assumptions on other units
   come in order, ``last`` on the final one; an H2B or B2H response carries the job's tag
   and slot.
 * Die scheduler and channel sequencer: a read's sector results come with ``mode`` DEC or
-  RAW and slot ``{frame, sector}``; a read that times out or is dropped from a queue returns
-  no sector results and its frame (if any) is released by the sequencer; a program's frame
-  is released by the sequencer after its data transfer.
+  RAW and slot ``{frame, sector}``; a read that ends early (time-out, flush, dropped from a
+  queue) reports in its NAND completion the decode jobs issued (``sec_jobs``) and its frame,
+  and the front end, not the sequencer, releases a read's frame; a program's frame is
+  released by the sequencer after its data transfer (or when it ends the operation).
 
 What is not built, and known weak points
 ----------------------------------------
@@ -284,13 +342,16 @@ What is not built, and known weak points
   (forwarding multiplexer, ``idn_fe_flow``, ``idn_recovery``, queue and busy-bit write) is
   the deepest random logic. If it fails at 400 MHz the next step is a third stage with a
   same-tag stall.
-* The control unit is one descriptor at a time and holds during a program's frame
-  allocation and H2B issue.
+* The control unit is one descriptor at a time; a third program waiting for a frame holds
+  it (two are parked in the program issue unit).
+* The per-die credits assume the scheduler frees a die-queue entry no later than the
+  die's NAND completion reaches the front end.
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.
-* The abort of a tag that is being accepted in the same cycle applies to the new command;
-  an abort that arrives before its descriptor is accepted is forgotten.
+* An abort that arrives before its descriptor is accepted (including in the same cycle)
+  is answered as a miss and forgotten.
+* After the completion ring freezes, commands keep their tags until the block is reset.
 * No check that a ring's tail moves only forward; posted counts come from ``tail - head``.
 
 What was run
@@ -312,3 +373,12 @@ and frame releases against the bench's own model, also from random initial state
 (``--x-initial unique``, 3 seeds boot, 2 datacenter). Not run: any bench with the real DMA,
 scheduler, sequencer or codec; throughput measurement; reset under traffic.
 These benches are not the committed tests; the committed tests come from doc/.
+
+The fault-containment changes (statuses of doc/recovery.rst, late aborts, read frames of
+ended reads, per-die scheduler-command lists, program issue unit, completion-write retry
+and freeze, failed-descriptor reports) were run in the committed top-level tests of the
+boot configuration (``make test-top-boot``, seeds 1 and 2) and linted (``make lint``) and
+elaborated (``make elab-boot``); no bench of the front end's own was run for them, and
+the completion-write retry that succeeds on its second try, the freeze with writes of
+later slots in flight, and a read ended early with decode jobs outstanding are not
+reached by any committed test.
