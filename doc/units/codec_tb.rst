@@ -108,14 +108,18 @@ configuration per build: ``-DCODEC_TB_BOOT`` selects ``CFG_BOOT``, otherwise
   * encode: status DONE, the data bytes unchanged, and the bytes from ``sector_bytes`` to
     the codeword end (metadata, CRC, parity, zero pad bits) equal to the galois codeword;
   * decode: the status against the vector; for CLEAN, CORRECTED and CRC_ERR the corrected
-    count and the slot's data, metadata and CRC bytes bit for bit against the galois
-    decode; for every decode, the bytes past the codeword unchanged (the bench fills them
-    with random bytes before the job); a sector with more than t errors returned CLEAN or
-    CORRECTED is counted and fails the test;
+    count; for CLEAN and CORRECTED the slot's data, metadata and CRC bytes bit for bit
+    against the galois decode; for UNCORR and CRC_ERR (a failed sector) the whole codeword,
+    data, metadata, CRC and parity, byte for byte against the received codeword of the
+    vector file, since a failed sector leaves the data as read from the flash in its slot
+    (correction and check chapter, "Failed sectors leave the flash data"; interface
+    contract, "Correction and check"); for every decode, the bytes past the codeword
+    unchanged (the bench fills them with random bytes before the job); a sector with more
+    than t errors returned CLEAN or CORRECTED is counted and fails the test;
   * raw: status DONE and the whole slot unchanged.
 
-  Parity bytes after a decode, the count of UNCORR and ERASED sectors, and the slot after
-  UNCORR and ERASED are not checked: the specification does not define them.
+  Parity bytes after a CLEAN or CORRECTED decode, the count of UNCORR and ERASED sectors
+  and the slot after ERASED are checked only with the slot rules below.
 ``codec_env``
   Builds the components, hands out free slots and tags (at random), loads a slot and issues
   a job for a vector (``zero_count`` computed by the bench from the received bytes of

@@ -2,9 +2,10 @@
 // response one cycle after it is taken (corrections written in the response cycle count):
 // mode, slot, sector, status and corrected count against the galois vector, then the slot
 // bytes bit for bit (encode: metadata, CRC and parity; decode: data, metadata and CRC after
-// correction, and nothing written past the codeword; raw: nothing written). Counts matches
-// per t, the sectors with more than t errors delivered as clean, and each decode latency
-// from the last lane-port read answer of the slot to the response edge. With
+// correction for a CLEAN or CORRECTED sector, the received codeword, data and parity, for an
+// UNCORR or CRC_ERR sector, and nothing written past the codeword; raw: nothing written).
+// Counts matches per t, the sectors with more than t errors delivered as clean, and each
+// decode latency from the last lane-port read answer of the slot to the response edge. With
 // check_slot_rules (tests failed_slot and cluster) a decode is also checked against the
 // rules for what the slot holds afterwards: a CLEAN or CORRECTED sector leaves its parity
 // bytes either all as received or all corrected (the last byte, which carries the pad bits,
@@ -285,10 +286,22 @@ class codec_scoreboard;
             error($sformatf("%s: corrected %0d, want %0d", name, r.corrected, v.exp_count));
             ok = 0;
           end
-          ok &= cmp_bytes(
-              "data, metadata or CRC after correction", name, slot_now, v.exp, 0, MSG_BYTES
-          );
+          if (r.status != SEC_CRC_ERR)
+            ok &= cmp_bytes(
+                "data, metadata or CRC after correction", name, slot_now, v.exp, 0, MSG_BYTES
+            );
         end
+        // A failed sector leaves the flash data in its slot: the received codeword, data and
+        // parity, byte for byte.
+        if (r.status inside {SEC_UNCORR, SEC_CRC_ERR})
+          ok &= cmp_bytes(
+              "codeword of a failed sector differs from the received codeword",
+              name,
+              slot_now,
+              v.cw,
+              0,
+              v.cw_bytes
+          );
         ok &= cmp_bytes(
             "bytes past the codeword written by a decode",
             name,
