@@ -122,6 +122,7 @@ read suspends a program (suspend/resume)     suspend (a)               cg_event.
 read suspends a program, time-out at once    suspend (b)               cg_event.timeout     exists
 abort of a queued command                    abort (a)                 cg_cpl.aborted       exists
 abort mid data-out                           abort (b)                 cg_event.abort       exists
+abort during tR, tPROG, tBERS                abort (c), (d), (e)       cg_event.abort       exists
 reset under traffic                          reset_traffic             cg_event.reset       exists
 four rings, weights, random mix, backpress.  random                    cg_cpl, cg_nand      exists
 random NAND timing registers, R/B polling    random                    (knobs)              exists
@@ -334,8 +335,11 @@ Notes on the checks:
 * A program's page on the die must equal the model's page: for each sector, the scrambled
   codeword (data, metadata, CRC, parity of the descriptor's t) at ``s * slot_bytes``, and
   0xFF in the rest of the stride (80h starts each plane's page register at 0xFF).
-* The abort of a command already in data out may complete ABORTED or, if late, SUCCESS
-  with correct data. In the suspend time-out case each command may complete with its own
+* An abort completes ABORTED (abort_late 0) only for a command the die did not execute; a
+  command the die executed (in its array operation, in data out, in the codec or the DMA)
+  completes with its NAND result and abort_late 1 (faults and recovery chapter, "Abort by
+  tag" and the status table). abort_late is never set with ABORTED nor for a command no
+  abort was written for; the scoreboard checks that on every completion. In the suspend time-out case each command may complete with its own
   status or TIMEOUT; it must complete exactly once, and delivered data must be right.
 * Under reset the commands in flight are dropped from the scoreboard; pages touched by the
   interrupted programs are not read afterwards.

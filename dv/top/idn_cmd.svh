@@ -20,6 +20,7 @@ class idn_cmd;
   bit corrupt_desc;  // send raw_desc as it is (bad descriptor tests)
   bit expect_axi_error;  // the test made an AXI response fail for it
   bit expect_timeout_or_ok;  // a time-out may land on it (suspend test)
+  bit abort_asked;  // the test wrote its tag to REG_ABORT while it was in flight
   desc_t raw_desc;
 
   // Posting.

@@ -7,6 +7,8 @@
 // of every program and erase completion is checked against the operation the die ran:
 // both tags of a two-plane operation report the pair's failed planes (also the tag whose
 // own plane passed), a failed one-plane operation bit 0, a passed one-plane operation 0.
+// abort_late is checked on every completion: never with ABORTED, never for a command
+// whose tag no abort was written for (the abort by tag of the faults and recovery chapter).
 class idn_scoreboard;
   idn_host_mem     mem;
   idn_nand_die     dies                      [NUM_DIES];
@@ -95,6 +97,15 @@ class idn_scoreboard;
       idn_dv_log::error(
           $sformatf("sb: %s: status %h, expected one of %s", c.describe(), p.status, allowed(c)));
       return;
+    end
+    if (p.abort_late === 1'b1 && (p.status == ST_ABORTED || !c.abort_asked)) begin
+      n_bad_status++;
+      idn_dv_log::error($sformatf(
+                        "sb: %s: abort_late set with status %h, abort %s",
+                        c.describe(),
+                        p.status,
+                        c.abort_asked ? "asked" : "never asked"
+                        ));
     end
     if (c.check_masks && (32'(p.failed_mask) != c.exp_failed ||
                           32'(p.erased_mask) != c.exp_erased)) begin

@@ -413,6 +413,7 @@ class idn_test_faults extends idn_test_base;
           d, (kind == "abort_program_late") ? idn_nand_die::ARR_PROG : idn_nand_die::ARR_ERASE,
           round_bound);
       env.wait_cycles($urandom % 1000);
+      c.abort_asked = 1;
       env.apb.write(REG_ABORT, c.tag);
       return;
     end
@@ -455,6 +456,7 @@ class idn_test_faults extends idn_test_base;
         env.wait_cycles($urandom % 300);
       end
     endcase
+    c.abort_asked = 1;
     env.apb.write(REG_ABORT, c.tag);
     env.cov.sample_event(idn_coverage::EV_ABORT);
     env.wait_cycles(100);
