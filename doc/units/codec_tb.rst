@@ -245,6 +245,12 @@ What exists and what does not
   erased-looking sectors above the threshold the slot holds flipped bits (1 to 4 bytes
   differ from the flash data), listed in ``dv/known_failures.txt``. The datacenter codec
   tests were not run for this release (no datacenter build finished in the session).
+* Seed 7, the ``rtl/codec`` that keeps the flash data in the slot of a failed sector, with
+  the scoreboard comparing a failed sector's codeword with the received codeword: every
+  test of both configurations passes (``make test-codec-boot``, ``make
+  test-codec-datacenter``), ``failed_slot`` included; datacenter figures t = 72 latency
+  332 cycles (target at most 400), clean latency 25 cycles (target at most 24: missed),
+  t = 40 throughput 29.29 bytes per cycle (target at least 26).
 * Not built: functional coverage (covergroups) of the codec; scrambling (the codec sees
   descrambled data; the PHY adapter's tests own the scrambler); a decode job whose zero
   count disagrees with the bytes; the receive-stream (cut-through) decode inputs, which
