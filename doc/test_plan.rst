@@ -420,8 +420,13 @@ the model's encoder against the galois bases at every t of the configuration.
   the failed planes (counted as wrong statuses); die_silent_status and die_stop_data_out
   hang their channel (3 and 2 commands lost); axi_desc_* and axi_cpl_write_* lose their
   command (no fault report); abort_in_array, abort_data_out, abort_codec_dma,
-  abort_program_late and abort_erase_late complete ABORTED for commands the die had taken
-  (2 wrong statuses each).
+  abort_program_late and abort_erase_late completed ABORTED for commands the die had taken
+  (2 wrong statuses each) on the last release. With the front end that reports what the
+  die did (boot, seed 1, two rounds per kind): every abort kind completes once with no
+  wrong status, and the test ``abort`` passes (queued read ABORTED without abort_late;
+  reads aborted in tR and mid data-out, a program aborted in tPROG and an erase in tBERS
+  SUCCESS with abort_late and their data checked). ``suspend_race`` fails on this tree
+  (a suspend sent after tPROG ended), also without this release's bench changes.
 
 The datacenter list was not run for this plan's release: its Verilator build got through
 the front end (the environment and every new test elaborate in datacenter), but the C++
