@@ -124,6 +124,7 @@ read suspends a program (suspend/resume)     suspend (a)               cg_event.
 read suspends a program, time-out at once    suspend (b)               cg_event.timeout     exists
 abort of a queued command                    abort (a)                 cg_cpl.aborted       exists
 abort mid data-out                           abort (b)                 cg_event.abort       exists
+abort during tR, tPROG, tBERS                abort (c), (d), (e)       cg_event.abort       exists
 reset under traffic                          reset_traffic             cg_event.reset       exists
 four rings, weights, random mix, backpress.  random                    cg_cpl, cg_nand      exists
 random NAND timing registers, R/B polling    random                    (knobs)              exists
@@ -336,8 +337,11 @@ Notes on the checks:
 * A program's page on the die must equal the model's page: for each sector, the scrambled
   codeword (data, metadata, CRC, parity of the descriptor's t) at ``s * slot_bytes``, and
   0xFF in the rest of the stride (80h starts each plane's page register at 0xFF).
-* The abort of a command already in data out may complete ABORTED or, if late, SUCCESS
-  with correct data. In the suspend time-out case each command may complete with its own
+* An abort completes ABORTED (abort_late 0) only for a command the die did not execute; a
+  command the die executed (in its array operation, in data out, in the codec or the DMA)
+  completes with its NAND result and abort_late 1 (faults and recovery chapter, "Abort by
+  tag" and the status table). abort_late is never set with ABORTED nor for a command no
+  abort was written for; the scoreboard checks that on every completion. In the suspend time-out case each command may complete with its own
   status or TIMEOUT; it must complete exactly once, and delivered data must be right.
 * Under reset the commands in flight are dropped from the scoreboard; pages touched by the
   interrupted programs are not read afterwards.
@@ -418,8 +422,13 @@ the model's encoder against the galois bases at every t of the configuration.
   the failed planes (counted as wrong statuses); die_silent_status and die_stop_data_out
   hang their channel (3 and 2 commands lost); axi_desc_* and axi_cpl_write_* lose their
   command (no fault report); abort_in_array, abort_data_out, abort_codec_dma,
-  abort_program_late and abort_erase_late complete ABORTED for commands the die had taken
-  (2 wrong statuses each).
+  abort_program_late and abort_erase_late completed ABORTED for commands the die had taken
+  (2 wrong statuses each) on the last release. With the front end that reports what the
+  die did (boot, seed 1, two rounds per kind): every abort kind completes once with no
+  wrong status, and the test ``abort`` passes (queued read ABORTED without abort_late;
+  reads aborted in tR and mid data-out, a program aborted in tPROG and an erase in tBERS
+  SUCCESS with abort_late and their data checked). ``suspend_race`` fails on this tree
+  (a suspend sent after tPROG ended), also without this release's bench changes.
 
 The datacenter list was not run for this plan's release: its Verilator build got through
 the front end (the environment and every new test elaborate in datacenter), but the C++
