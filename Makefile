@@ -27,7 +27,7 @@ timed = t0=$$(date +%s); $(1); rc=$$?; \
 
 .PHONY: all lint test elab ci clean
 all: lint test elab
-ci: lint test elab coverage formal formal-sim mutants
+ci: lint test elab formal formal-sim
 
 # --------------------------------------------------------------------------------------
 # lint

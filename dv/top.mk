@@ -36,7 +36,8 @@ TOP_DV_SRCS := $(addprefix $(TOP_DV_DIR)/, \
   idn_dv_cfg_pkg.sv idn_axi_if.sv idn_apb_if.sv idn_phy_if.sv idn_irq_if.sv idn_clkrst_if.sv \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
-TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh)
+# idn_dv_res_probe.sv is found through -I (bound, not listed): a dependency only.
+TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv
 
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
