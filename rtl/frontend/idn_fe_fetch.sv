@@ -1,10 +1,14 @@
 // idn_fe_fetch: descriptor fetch from the four submission rings in host memory. A ring
 // with tail != head has work and keeps requesting while it has. Weighted round-robin by
-// descriptors: the ring whose turn it is may fetch up to its weight (regs_i, 0 counts as 1)
-// of descriptors, in DMA_DESC_RD jobs of up to desc_prefetch consecutive descriptors from
-// the fetch pointer, never across the ring wrap, never past its remaining weight and never
-// more than the staging FIFO has reserved room for; the turn passes to the next ring with
-// work when the weight is used up or the ring runs out of work. The fetch pointer advances when the job is issued; the head reported
+// descriptors (deficit round-robin): a ring's turn adds its weight (regs_i, 0 counts as 1)
+// to its descriptor allowance; while the allowance is positive it fetches DMA_DESC_RD jobs
+// of up to desc_prefetch consecutive descriptors from the fetch pointer, never across the
+// ring wrap and never more than the staging FIFO has reserved room for, and each job's
+// descriptors are taken off the allowance (a job may overdraw it by less than
+// desc_prefetch, repaid in later turns). The turn passes to the next ring with work when
+// the allowance is used up or the ring runs out of work (a ring without work keeps no
+// positive allowance), so over many turns each busy ring fetches in proportion to its
+// weight while jobs stay desc_prefetch long. The fetch pointer advances when the job is issued; the head reported
 // to the register file advances only when a descriptor leaves the staging FIFO (or is
 // dropped), so firmware never reuses a ring entry the block has not finished reading.
 // Up to FETCH_JOBS jobs are in flight; the job id travels in dma_rd_req_t.slot and comes
@@ -56,6 +60,8 @@ module idn_fe_fetch #(
   localparam int unsigned SIZE_W = IDX_W + 1;
   localparam int unsigned CNT_W = 3;
   localparam int unsigned WEIGHT_W = 8;
+  // Allowance: from -(desc_prefetch - 1) to the largest weight, signed.
+  localparam int unsigned DEF_W = WEIGHT_W + 2;
   localparam int unsigned RING_W = 2;
   localparam int unsigned DESC_SHIFT = $clog2(idn_cfg_pkg::DESC_BYTES);
 
@@ -117,8 +123,9 @@ module idn_fe_fetch #(
   logic        [        RING_W-1:0]                                  turn_q;
   logic        [        RING_W-1:0]                                  gnt_idx;
   logic        [        RING_W-1:0]                                  next_turn;
-  logic        [      WEIGHT_W-1:0]                                  credit_q;
-  logic        [      WEIGHT_W-1:0]                                  next_credit;
+  logic signed [         DEF_W-1:0]                                  deficit_q    [NR];
+  logic signed [         DEF_W-1:0]                                  deficit_d    [NR];
+  logic signed [         DEF_W-1:0]                                  allowance;
   logic                                                              can_issue;
   logic                                                              turn_end;
   logic                                                              issue;
@@ -184,7 +191,7 @@ module idn_fe_fetch #(
     end
   end
 
-  // The next ring with work after the current one (the current one last), and its weight.
+  // The next ring with work after the current one (the current one last).
   always_comb begin : proc_next_turn
     next_turn = gnt_idx;
     for (int unsigned k = NR; k >= 1; k--) begin
@@ -192,34 +199,56 @@ module idn_fe_fetch #(
         next_turn = RING_W'(gnt_idx + RING_W'(k));
       end
     end
-    next_credit = (regs_i.ring_weight[next_turn] == '0) ? WEIGHT_W'(1) :
-                  regs_i.ring_weight[next_turn];
   end
 
-  assign gnt_idx   = turn_q;
+  // A weight of 0 counts as 1.
+  function automatic logic signed [DEF_W-1:0] weight_of(input logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? DEF_W'(1) : DEF_W'(weight);
+  endfunction
+
+  assign gnt_idx = turn_q;
+  assign allowance = deficit_q[gnt_idx];
   assign can_issue = job_free_any && (room != '0) && !req_valid_q;
-  assign issue     = has_work[gnt_idx] && can_issue;
-  assign turn_end  = !has_work[gnt_idx] || (issue && (WEIGHT_W'(issue_cnt) == credit_q));
-  assign room      = RES_W'(SD) - res_q;
+  assign issue = has_work[gnt_idx] && (allowance > 0) && can_issue;
+  assign turn_end = !has_work[gnt_idx] || (allowance <= 0) || (issue && (allowance <= $signed(
+      DEF_W'(issue_cnt)
+  )));
+  assign room = RES_W'(SD) - res_q;
+
+  // Allowances: the job's descriptors come off the ring in its turn; a ring that leaves its
+  // turn without work drops what is left; the ring that takes the turn adds its weight.
+  always_comb begin : proc_deficit
+    for (int unsigned r = 0; r < NR; r++) begin
+      deficit_d[r] = deficit_q[r];
+      if (issue && (gnt_idx == RING_W'(r))) begin
+        deficit_d[r] = deficit_d[r] - $signed(DEF_W'(issue_cnt));
+      end
+      if (turn_end && (gnt_idx == RING_W'(r)) && !has_work[r] && (deficit_d[r] > 0)) begin
+        deficit_d[r] = '0;
+      end
+      if (turn_end && (next_turn == RING_W'(r))) begin
+        deficit_d[r] = deficit_d[r] + weight_of(regs_i.ring_weight[r]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q   <= '0;
-      credit_q <= WEIGHT_W'(1);
-    end else if (turn_end) begin
-      turn_q   <= next_turn;
-      credit_q <= next_credit;
-    end else if (issue) begin
-      credit_q <= credit_q - WEIGHT_W'(issue_cnt);
+      turn_q <= '0;
+      for (int unsigned r = 0; r < NR; r++) begin
+        deficit_q[r] <= '0;
+      end
+    end else begin
+      deficit_q <= deficit_d;
+      if (turn_end) begin
+        turn_q <= next_turn;
+      end
     end
   end
 
   // Descriptors in the job: prefetch depth, limited by what is posted, the wrap and room.
   always_comb begin : proc_issue_cnt
     issue_cnt = next_cnt_q[gnt_idx];
-    if (credit_q < WEIGHT_W'(issue_cnt)) begin
-      issue_cnt = CNT_W'(credit_q);
-    end
     if (room < RES_W'(issue_cnt)) begin
       issue_cnt = CNT_W'(room);
     end
@@ -409,10 +438,10 @@ module idn_fe_fetch #(
   // Handshakes, queue bounds and invariants
   assert_issue_has_work :
   assert property (@(posedge clk_i) issue |-> has_work[gnt_idx]);
-  assert_issue_within_weight :
-  assert property (@(posedge clk_i) issue |-> (WEIGHT_W'(issue_cnt) <= credit_q));
-  assert_credit_nonzero :
-  assert property (@(posedge clk_i) credit_q != '0);
+  assert_issue_with_allowance :
+  assert property (@(posedge clk_i) issue |-> (allowance > 0));
+  assert_overdraw_below_prefetch :
+  assert property (@(posedge clk_i) allowance > -$signed(DEF_W'(PF)));
   assert_req_valid_held :
   assert property (@(posedge clk_i) (req_valid_o && !req_ready_i) |=> req_valid_o);
   assert_req_stable :
