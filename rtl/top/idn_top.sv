@@ -132,8 +132,7 @@ module idn_top #(
 
   // Fault reports into the register file. Channel resets come from the channel sequencers
   // (chan_rst_o, one per channel); the failed descriptor and completion slot from the front
-  // end and corrected buffer errors from the buffer manager are held inactive until those
-  // units drive them.
+  // end (below).
   logic [CFG.num_channels-1:0] chan_rst;
   logic                        desc_err_valid;
   logic [                 1:0] desc_err_ring;
@@ -142,13 +141,8 @@ module idn_top #(
   logic [   RING_IDX_BITS-1:0] cpl_err_slot;
   logic                        buf_ecc_corr;
 
-
-  assign desc_err_valid = 1'b0;
-  assign desc_err_ring  = '0;
-  assign desc_err_index = '0;
-  assign cpl_err_valid  = 1'b0;
-  assign cpl_err_slot   = '0;
-  assign buf_ecc_corr   = 1'b0;
+  // The buffer has no check bits yet: no corrected buffer errors to count.
+  assign buf_ecc_corr = 1'b0;
 
   idn_regfile #(
       .CFG      (CFG),
@@ -345,13 +339,18 @@ module idn_top #(
       .desc_err_index_o   (fe_desc_err_index)
   );
 
-  // Fault reports of the front end for the register file (REG_CPL_ERR: the frozen flag
-  // and the failing slot; REG_DESC_ERR: ring and index of a failed descriptor fetch; the
-  // answer to an abort of a tag not in flight). The register file's inputs for them are
-  // not built yet.
+  // The failed descriptor (ring, index) and the frozen completion slot of the front end go
+  // to the register file; both are held while valid, so the register file latches a stable
+  // value.
+  assign desc_err_valid = fe_desc_err_valid;
+  assign desc_err_ring  = fe_desc_err_ring;
+  assign desc_err_index = fe_desc_err_index;
+  assign cpl_err_valid  = fe_cpl_frozen;
+  assign cpl_err_slot   = fe_cpl_err_slot;
+
+  // The answer to an abort of a tag not in flight has no register yet.
   logic unused_fe_faults;
-  assign unused_fe_faults = fe_abort_miss ^ fe_cpl_frozen ^ (^fe_cpl_err_slot) ^
-                            fe_desc_err_valid ^ (^fe_desc_err_ring) ^ (^fe_desc_err_index);
+  assign unused_fe_faults = fe_abort_miss;
 
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
