@@ -6,6 +6,7 @@
 #   make formal, make formal-sim   proofs of the small control blocks (dv/formal)
 #   make mutants    one-line RTL faults against their tests (dv/mutants)
 #   make synth, make synth-units, make pnr   ASAP7 flow (syn/syn.mk, outside CI)
+#   make regs   regenerate the register-map outputs from rtl/regs/idn_regs.rdl (outside CI)
 # Build products go to build/.
 
 SHELL       := /bin/bash
@@ -25,7 +26,7 @@ SV_SOURCES  := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 timed = t0=$$(date +%s); $(1); rc=$$?; \
         echo "time: $@ $$(( $$(date +%s) - t0 )) s"; exit $$rc
 
-.PHONY: all lint test elab ci clean
+.PHONY: all lint test elab ci clean regs
 all: lint test elab
 ci: lint test elab formal formal-sim
 
@@ -50,6 +51,20 @@ lint-format:
 
 lint-sw:
 	@$(call timed,gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/idn_driver.c)
+
+# --------------------------------------------------------------------------------------
+# regs: rtl/regs/gen_regs.py writes the C header, the register chapter's map, the IP-XACT
+# description and the register test's constant table; its PyPI packages live in a venv.
+# --------------------------------------------------------------------------------------
+RDL_VENV := $(BUILD)/venv-rdl
+RDL_PKGS := systemrdl-compiler peakrdl peakrdl-cheader peakrdl-ipxact
+
+$(RDL_VENV)/bin/peakrdl:
+	$(PYTHON) -m venv $(RDL_VENV)
+	$(RDL_VENV)/bin/pip install --quiet $(RDL_PKGS)
+
+regs: $(RDL_VENV)/bin/peakrdl
+	@$(call timed,$(RDL_VENV)/bin/python rtl/regs/gen_regs.py)
 
 # --------------------------------------------------------------------------------------
 # elab

@@ -9,18 +9,19 @@ One description, its outputs
 ----------------------------
 
 The register map is written once, in SystemRDL: ``rtl/regs/idn_regs.rdl``. Its generator
-``rtl/regs/gen_regs.py`` (run ``python3 rtl/regs/gen_regs.py`` in an environment with
-systemrdl-compiler, peakrdl, peakrdl-cheader, peakrdl-markdown and peakrdl-ipxact from
-PyPI) writes, and the repository holds:
+``rtl/regs/gen_regs.py`` (run by ``make regs``, which installs systemrdl-compiler, peakrdl,
+peakrdl-cheader and peakrdl-ipxact from PyPI into a virtual environment under ``build/``)
+writes, and the repository holds:
 
 ===================================== =====================================================
 output                                what it is
 ===================================== =====================================================
-``doc/registers_map.md``              the register map below (PeakRDL Markdown exporter)
+``doc/registers_map.rst``             the register map below: per register its address,
+                                      reset value, access and field table
 ``sw/idn_regs.h``                     C header for firmware: the window as ``idn_regs_t``,
                                       field masks, positions and reset values
                                       (PeakRDL C header exporter)
-``rtl/regs/idn_regs.xml``             IP-XACT 2014 description for SoC integration
+``doc/ipxact/idn_regs.xml``           IP-XACT 2014 description for SoC integration
                                       (PeakRDL IP-XACT exporter)
 ``rtl/regs/idn_regs_map_pkg.sv``      constant table for the register test: per register
                                       its address, reset value and the bits it applies to,
@@ -55,5 +56,4 @@ Conventions
 Register map
 ------------
 
-.. include:: registers_map.md
-   :parser: myst_parser.sphinx_
+.. include:: registers_map.rst

@@ -1,7 +1,7 @@
 // Register map of Idaho-NFC: APB4 slave, 32-bit registers, 4 KiB window, byte strobes
 // honoured, PSLVERR on an unmapped address. This description is the one source of the
 // register map: rtl/regs/gen_regs.py generates the C header (sw/idn_regs.h), the register
-// chapter's map (doc/registers_map.md), the IP-XACT description (rtl/regs/idn_regs.xml) and
+// chapter's map (doc/registers_map.rst), the IP-XACT description (doc/ipxact/idn_regs.xml) and
 // the register table package (rtl/regs/idn_regs_map_pkg.sv) from it. The register file
 // rtl/regs/idn_regfile.sv is hand-written and checked against the table package.
 // Timings and tables may be changed only while the block is idle (STATUS.IDLE).
