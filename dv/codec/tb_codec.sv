@@ -2,6 +2,11 @@
 // configuration selected at build time (CODEC_TB_BOOT), its ports on codec_if, protocol
 // assertions on every handshake of the codec, a cycle watchdog, and the test chosen by
 // +TEST=<name> (galois, t_switch, beyond_t, erased, stress, reset, latency, throughput).
+// Receive-stream plumbing: a decode or raw job of a channel is first streamed into the
+// codec's receive port from its slot (one group of dq_beats bytes per cycle, the codeword
+// bytes of the job's t), and only then offered on the codec's job port, as the PHY adapter
+// does; the edge of the last group's handshake is the sector's last codeword beat into the
+// codec (the start of the decode latency).
 // Exit status: non-zero on any mismatch, assertion, watchdog or missing vector file.
 module tb_codec;
 
@@ -36,6 +41,71 @@ module tb_codec;
     assign lane_rsp[l]          = cif.buf_rsp[l];
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Receive streams and the job gates of the decode ports.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned GROUP_BYTES = CFG.dq_beats;
+
+  codec_env env_h;
+  logic     dut_dec_valid[NUM_DEC_PORTS];
+  logic     dut_dec_ready[NUM_DEC_PORTS];
+  logic     strm_valid   [NUM_DEC_PORTS];
+  logic     strm_ready   [NUM_DEC_PORTS];
+  rx_strm_t strm         [NUM_DEC_PORTS];
+  logic     job_gate     [NUM_DEC_PORTS];
+
+  initial env_h = null;
+
+  for (genvar c = 0; c < NUM_DEC_PORTS; c++) begin : gen_strm
+    int unsigned grp_q;
+    int unsigned ngrp_q;
+    int unsigned slot_q;
+
+    assign dut_dec_valid[c]     = cif.dec_job_valid[c] && job_gate[c];
+    assign cif.dec_job_ready[c] = dut_dec_ready[c] && job_gate[c];
+
+    always_comb begin
+      strm[c] = '0;
+      if (strm_valid[c] && env_h != null) begin
+        for (int unsigned k = 0; k < GROUP_BYTES; k++) begin
+          strm[c].data[k] = env_h.mem.mem[slot_q][grp_q*GROUP_BYTES+k];
+        end
+        strm[c].first = (grp_q == 0);
+        strm[c].last  = (grp_q == ngrp_q - 1);
+        strm[c].dec   = (cif.dec_job[c].mode == CODEC_DEC);
+        strm[c].t     = cif.dec_job[c].t;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (!cif.rst_ni) begin
+        strm_valid[c] <= 1'b0;
+        job_gate[c]   <= 1'b0;
+      end else if (job_gate[c]) begin
+        if (dut_dec_valid[c] && dut_dec_ready[c]) begin
+          job_gate[c] <= 1'b0;
+        end
+      end else if (strm_valid[c]) begin
+        if (strm_ready[c]) begin
+          if (grp_q == ngrp_q - 1) begin
+            strm_valid[c] <= 1'b0;
+            job_gate[c]   <= 1'b1;
+            env_h.mem.last_lane_rsp_edge[slot_q] = cif.edge_no + 1;
+          end
+          grp_q <= grp_q + 1;
+        end
+      end else if (cif.dec_job_valid[c] === 1'b1 && env_h != null) begin
+        automatic int unsigned nbytes;
+        nbytes = (cif.dec_job[c].mode == CODEC_DEC) ? codeword_bytes(CFG, int'(cif.dec_job[c].t)) :
+            SECTOR_BYTES;
+        strm_valid[c] <= 1'b1;
+        grp_q         <= 0;
+        ngrp_q        <= (nbytes + GROUP_BYTES - 1) / GROUP_BYTES;
+        slot_q        <= int'(cif.dec_job[c].slot);
+      end
+    end
+  end
+
   idn_codec #(
       .CFG        (CFG),
       .codec_job_t(codec_job_t),
@@ -44,14 +114,18 @@ module tb_codec;
       .buf_rsp_t  (buf_rsp_t),
       .syn_t      (syn_t),
       .loc_t      (loc_t),
-      .chien_out_t(chien_out_t)
+      .chien_out_t(chien_out_t),
+      .rx_strm_t  (rx_strm_t)
   ) u_dut (
       .clk_i               (clk),
       .rst_ni              (cif.rst_ni),
       .regs_i              (cif.regs),
-      .dec_job_valid_i     (cif.dec_job_valid),
-      .dec_job_ready_o     (cif.dec_job_ready),
+      .dec_job_valid_i     (dut_dec_valid),
+      .dec_job_ready_o     (dut_dec_ready),
       .dec_job_i           (cif.dec_job),
+      .rx_strm_valid_i     (strm_valid),
+      .rx_strm_ready_o     (strm_ready),
+      .rx_strm_i           (strm),
       .enc_job_valid_i     (cif.enc_job_valid),
       .enc_job_ready_o     (cif.enc_job_ready),
       .enc_job_i           (cif.enc_job),
@@ -82,7 +156,8 @@ module tb_codec;
     cif.regs = '0;
     cif.regs.enable = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "galois";
-    env = new(cif);
+    env   = new(cif);
+    env_h = env;
     unique case (test_name)
       "galois":     test = codec_test_galois::new(env);
       "t_switch":   test = codec_test_t_switch::new(env);

@@ -2,42 +2,55 @@
 // polynomial M1, M3, .., M(2 t_max - 1); the p-step update is one flattened XOR matrix per
 // mode (idn_bch_tables_pkg). Stages at or beyond the sector's t are held at zero (t-select),
 // so the cascade feedback is that of g_t(x) and the logic depth does not depend on t.
-// Encode: message words in; the parity of x^P m(x) mod g_t(x) out in PAR_WORDS(t) words,
-// first parity bit in bit 7 of byte 0, final word zero past P(t). Syndrome mode: codeword
-// words in; residues r(x) mod M_i(x), basis transformers and squaring give syn_t.
-// Latency: syndromes valid 2 cycles after the cycle that accepts the last word; the first
+// Encode (in_*): message words in; the parity of x^P m(x) mod g_t(x) out in PAR_WORDS(t)
+// words, first parity bit in bit 7 of byte 0, final word zero past P(t). Syndromes
+// (rx_*): the receive streams of the lane's channels, one state bank per channel; a
+// round-robin select picks one bank's word per cycle into the replicated input register,
+// the residue step r(x) mod M_i(x) runs on that bank, and at a sector's last word the
+// basis transformers and squaring give syn_t (syn_bank_o names the bank). The encode and
+// the syndrome matrices are separate XOR arrays, so both work in the same cycle.
+// Latency: syndromes valid 3 cycles after the cycle that takes the last word; the first
 // parity word 2 cycles after the last message word, then one word per cycle, so the last
 // parity word is valid PAR_WORDS(t) + 1 cycles after it (t = 72 datacenter: 17).
-// Throughput: one lane word per cycle; decode sectors follow each other with no bubble; an
-// encode sector holds the input for PAR_WORDS(t) cycles after its last word (parity phase).
-// Handshakes: valid/ready on start, in, par and syn; a sector's start is accepted before
-// its first word (two starts are queued).
+// Throughput: one encode word and one receive word per cycle; an encode sector holds the
+// input for PAR_WORDS(t) cycles after its last word (parity phase).
+// Handshakes: valid/ready on start, in, par, rx (ready is the bank's grant) and syn; a
+// sector's start is accepted before its first word (two starts are queued).
 module idn_bch_encsyn #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG   = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   syn_t = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG    = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   syn_t  = logic,
+    // Channels served by one lane, one state bank each
+    localparam int unsigned           BANKS  = CFG.num_channels / CFG.codec_lanes,
+    localparam int unsigned           BANK_W = idn_cfg_pkg::clog2_min1(BANKS)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Sector start
-    input  logic                                   start_valid_i,
-    output logic                                   start_ready_o,
-    input  logic                                   start_enc_i,
-    input  logic [        idn_cfg_pkg::T_BITS-1:0] start_t_i,
-    input  logic [idn_cfg_pkg::CODEC_CTX_BITS-1:0] start_ctx_i,
-    // Message or codeword words
-    input  logic                                   in_valid_i,
-    output logic                                   in_ready_o,
-    input  logic [              CFG.lane_bits-1:0] in_data_i,
-    input  logic                                   in_last_i,
+    input  logic                           start_valid_i,
+    output logic                           start_ready_o,
+    input  logic [idn_cfg_pkg::T_BITS-1:0] start_t_i,
+    // Message words
+    input  logic                           in_valid_i,
+    output logic                           in_ready_o,
+    input  logic [      CFG.lane_bits-1:0] in_data_i,
+    input  logic                           in_last_i,
     // Parity words (encode)
-    output logic                                   par_valid_o,
-    input  logic                                   par_ready_i,
-    output logic [              CFG.lane_bits-1:0] par_data_o,
-    output logic                                   par_last_o,
-    // Syndromes (decode)
-    output logic                                   syn_valid_o,
-    input  logic                                   syn_ready_i,
-    output syn_t                                   syn_o
+    output logic                           par_valid_o,
+    input  logic                           par_ready_i,
+    output logic [      CFG.lane_bits-1:0] par_data_o,
+    output logic                           par_last_o,
+    // Receive streams, one per state bank (codeword words, final word zero past n)
+    input  logic                           rx_valid_i   [BANKS],
+    output logic                           rx_ready_o   [BANKS],
+    input  logic [      CFG.lane_bits-1:0] rx_data_i    [BANKS],
+    input  logic                           rx_first_i   [BANKS],
+    input  logic                           rx_last_i    [BANKS],
+    input  logic [idn_cfg_pkg::T_BITS-1:0] rx_t_i       [BANKS],
+    // Syndromes of a received sector and its bank
+    output logic                           syn_valid_o,
+    input  logic                           syn_ready_i,
+    output syn_t                           syn_o,
+    output logic [             BANK_W-1:0] syn_bank_o
 );
 
   import idn_bch_tables_pkg::*;
@@ -46,7 +59,6 @@ module idn_bch_encsyn #(
   localparam int unsigned LANE = CFG.lane_bits;
   localparam int unsigned T_MAX = CFG.t_max;
   localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
-  localparam int unsigned CTX_BITS = idn_cfg_pkg::CODEC_CTX_BITS;
   localparam int unsigned NUM_SYN = 2 * T_MAX;
   localparam int unsigned P_MAX = idn_cfg_pkg::parity_bits(T_MAX, GF_M);
   localparam int unsigned IN_W = P_MAX + LANE;
@@ -60,6 +72,9 @@ module idn_bch_encsyn #(
   localparam int unsigned TAB_W = IS_M14 ? ENC_IN_W_M14 : ENC_IN_W_M13;
   localparam int unsigned WCNT_W = $clog2(P_MAX / LANE + 2);  // parity word count
   localparam int unsigned LBIT_W = $clog2(LANE + 1);  // bits of the final word
+  // Copies of the receive input register: each feeds at most about REPL_ROWS matrix rows.
+  localparam int unsigned REPL_ROWS = 256;
+  localparam int unsigned IN_REPL = (P_MAX > REPL_ROWS) ? P_MAX / REPL_ROWS : 1;
 
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
@@ -69,6 +84,9 @@ module idn_bch_encsyn #(
   end
   if ($bits(syn_t) <= 1) begin : gen_syn_t_check
     $error("idn_bch_encsyn: syn_t must be overridden");
+  end
+  if (BANKS < 1 || BANKS * CFG.codec_lanes != CFG.num_channels) begin : gen_bank_check
+    $error("idn_bch_encsyn: the channels must divide evenly among the lanes");
   end
   if (LANE != TAB_LANE || CFG.gf_poly != TAB_POLY || T_MAX > TAB_TMAX) begin : gen_tab_check
     $error("idn_bch_encsyn: no table set in idn_bch_tables_pkg for this field and lane");
@@ -124,11 +142,7 @@ module idn_bch_encsyn #(
   // ---------------------------------------------------------------------------------------
   // Sector queue: the head is the sector whose words are in flight.
   // ---------------------------------------------------------------------------------------
-  typedef struct packed {
-    logic                enc;
-    logic [T_BITS-1:0]   t;
-    logic [CTX_BITS-1:0] ctx;
-  } sector_t;
+  typedef struct packed {logic [T_BITS-1:0] t;} sector_t;
 
   typedef enum logic [1:0] {
     PH_MSG  = 2'd0,  // accepting words of the head sector
@@ -153,9 +167,7 @@ module idn_bch_encsyn #(
   logic                 par_step;
   logic                 par_final;
 
-  assign sec_in.enc = start_enc_i;
-  assign sec_in.t   = start_t_i;
-  assign sec_in.ctx = start_ctx_i;
+  assign sec_in.t = start_t_i;
 
   idn_fifo_sync #(
       .T    (sector_t),
@@ -203,7 +215,6 @@ module idn_bch_encsyn #(
   logic [ LANE-1:0] vec_lane;
   logic [ IN_W-1:0] enc_vec;
   logic [P_MAX-1:0] step_enc;
-  logic [P_MAX-1:0] step_syn;
   logic [P_MAX-1:0] state_next;
   logic [ LANE-1:0] par_q;
   logic [ LANE-1:0] par_from_step;
@@ -299,7 +310,6 @@ module idn_bch_encsyn #(
   always_comb begin
     for (int unsigned r = 0; r < P_MAX; r++) begin
       step_enc[r] = ^(enc_vec & ENC_STEP_ROWS[r]);
-      step_syn[r] = ^(enc_vec & SYN_STEP_ROWS[r]);
     end
   end
 
@@ -314,7 +324,7 @@ module idn_bch_encsyn #(
     assign final_mask[b] = !par_final || (sec_last_bits > LBIT_W'(serial_pos(b)));
   end
 
-  assign state_next = state_mask & (sec.enc ? step_enc : step_syn);
+  assign state_next = state_mask & step_enc;
   assign par_word   = final_mask & ((phase_q == PH_PAR0) ? par_from_state : par_from_step);
 
   // ---------------------------------------------------------------------------------------
@@ -324,7 +334,6 @@ module idn_bch_encsyn #(
   logic par_last_q;
   logic par_free;
   logic res_valid_q;
-  logic res_free;
   logic res_adv;
   logic syn_valid_q;
   logic syn_free;
@@ -332,18 +341,17 @@ module idn_bch_encsyn #(
   assign par_free  = !par_valid_q || par_ready_i;
   assign syn_free  = !syn_valid_q || syn_ready_i;
   assign res_adv   = res_valid_q && syn_free;
-  assign res_free  = !res_valid_q || syn_free;
   assign par_step  = (phase_q != PH_MSG) && par_free;
   assign par_final = (pcnt_q == sec_words - 1'b1);
 
-  assign in_ready_o = sec_valid && (phase_q == PH_MSG) && (!in_last_i || sec.enc || res_free);
+  assign in_ready_o = sec_valid && (phase_q == PH_MSG);
   assign in_fire    = in_valid_i && in_ready_o;
-  assign sec_pop    = (in_fire && in_last_i && !sec.enc) || (par_step && par_final);
+  assign sec_pop    = par_step && par_final;
 
   always_comb begin
     phase_d = phase_q;
     pcnt_d  = pcnt_q;
-    if (in_fire && in_last_i && sec.enc) begin
+    if (in_fire && in_last_i) begin
       phase_d = PH_PAR0;
       pcnt_d  = '0;
     end else if (par_step) begin
@@ -359,7 +367,7 @@ module idn_bch_encsyn #(
   always_comb begin
     first_d = first_q;
     if (in_fire) begin
-      first_d = in_last_i && !sec.enc;
+      first_d = 1'b0;
     end else if (par_step && par_final) begin
       first_d = 1'b1;
     end
@@ -410,18 +418,123 @@ module idn_bch_encsyn #(
   assign par_last_o  = par_last_q;
 
   // ---------------------------------------------------------------------------------------
+  // Receive banks. The round-robin select loads the granted bank's word into the input
+  // register (replicated, each copy feeding a slice of the matrix rows) and the select
+  // flop; the next cycle the residue step runs on that bank's state. A bank's last word is
+  // granted only when the residue register will be free for it.
+  // ---------------------------------------------------------------------------------------
+  logic [ BANKS-1:0] rx_req;
+  logic [ BANKS-1:0] rx_gnt;
+  logic [BANK_W-1:0] rx_gnt_idx;
+  logic              rx_any;
+  logic              last_ok;
+  logic              rx_step_q;
+  logic [ BANKS-1:0] rx_sel_q;
+  logic [BANK_W-1:0] rx_idx_q;
+  logic              rx_first_q;
+  logic              rx_last_q;
+  logic [T_BITS-1:0] rx_t_q;
+  logic [  LANE-1:0] rx_word_q  [IN_REPL];
+  logic [ P_MAX-1:0] bank_q     [  BANKS];
+  logic [ P_MAX-1:0] rx_state;
+  logic [ P_MAX-1:0] rx_mask;
+  logic [ P_MAX-1:0] step_syn;
+  logic [ P_MAX-1:0] syn_next;
+
+  assign last_ok = !(rx_step_q && rx_last_q) && (!res_valid_q || res_adv);
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_rx_req
+    assign rx_req[b]     = rx_valid_i[b] && (!rx_last_i[b] || last_ok);
+    assign rx_ready_o[b] = rx_gnt[b];
+  end
+
+  idn_rr_arb #(
+      .N(BANKS)
+  ) u_rx_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rx_req),
+      .ack_i  (1'b1),
+      .gnt_o  (rx_gnt),
+      .idx_o  (rx_gnt_idx),
+      .valid_o(rx_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_step_q <= 1'b0;
+    end else begin
+      rx_step_q <= rx_any;
+    end
+  end
+
+  // Granted word, its bank and its sector fields (one-hot AND-OR select).
+  always_ff @(posedge clk_i) begin
+    if (rx_any) begin
+      rx_sel_q   <= rx_gnt;
+      rx_idx_q   <= rx_gnt_idx;
+      rx_first_q <= 1'b0;
+      rx_last_q  <= 1'b0;
+      rx_t_q     <= '0;
+      for (int unsigned c = 0; c < IN_REPL; c++) begin
+        rx_word_q[c] <= '0;
+      end
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (rx_gnt[b]) begin
+          rx_first_q <= rx_first_i[b];
+          rx_last_q  <= rx_last_i[b];
+          rx_t_q     <= rx_t_i[b];
+          for (int unsigned c = 0; c < IN_REPL; c++) begin
+            rx_word_q[c] <= rx_data_i[b];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rx_state = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      rx_state = rx_state | (bank_q[b] & {P_MAX{rx_sel_q[b] && !rx_first_q}});
+    end
+  end
+
+  for (genvar j = 0; j < T_MAX; j++) begin : gen_rx_mask
+    assign rx_mask[stage_off(j)+:stage_deg(j)] = {stage_deg(j) {rx_t_q > T_BITS'(j)}};
+  end
+
+  // Residue step: block diagonal rows over {lane word, bank state}; row r reads copy
+  // r % IN_REPL of the input register.
+  always_comb begin
+    for (int unsigned r = 0; r < P_MAX; r++) begin
+      step_syn[r] = ^({rx_word_q[r%IN_REPL], rx_state} & SYN_STEP_ROWS[r]);
+    end
+  end
+
+  assign syn_next = rx_mask & step_syn;
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    always_ff @(posedge clk_i) begin
+      if (rx_step_q && rx_sel_q[b]) begin
+        bank_q[b] <= syn_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Residue register, basis transformers and squaring
   // ---------------------------------------------------------------------------------------
-  logic                          res_load;
-  logic [   P_MAX-1:0]           res_q;
-  logic [  T_BITS-1:0]           res_t_q;
-  logic [CTX_BITS-1:0]           res_ctx_q;
-  logic [   T_MAX-1:0][GF_M-1:0] odd_syn;
-  logic [ NUM_SYN-1:0][GF_M-1:0] all_syn;
-  syn_t                          syn_d;
-  syn_t                          syn_q;
+  logic                         res_load;
+  logic [  P_MAX-1:0]           res_q;
+  logic [ T_BITS-1:0]           res_t_q;
+  logic [ BANK_W-1:0]           res_bank_q;
+  logic [ BANK_W-1:0]           syn_bank_q;
+  logic [  T_MAX-1:0][GF_M-1:0] odd_syn;
+  logic [NUM_SYN-1:0][GF_M-1:0] all_syn;
+  syn_t                         syn_d;
+  syn_t                         syn_q;
 
-  assign res_load = in_fire && in_last_i && !sec.enc;
+  assign res_load = rx_step_q && rx_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,9 +548,9 @@ module idn_bch_encsyn #(
 
   always_ff @(posedge clk_i) begin
     if (res_load) begin
-      res_q     <= state_next;
-      res_t_q   <= sec.t;
-      res_ctx_q <= sec.ctx;
+      res_q      <= syn_next;
+      res_t_q    <= rx_t_q;
+      res_bank_q <= rx_idx_q;
     end
   end
 
@@ -513,7 +626,7 @@ module idn_bch_encsyn #(
 
   always_comb begin
     syn_d      = '0;
-    syn_d.ctx  = res_ctx_q;
+    syn_d.ctx  = '0;  // the codec names the context when it pairs the sector with its job
     syn_d.t    = res_t_q;
     syn_d.zero = ~|res_q;  // residues of stages at or beyond t are zero by the t-select
     syn_d.syn  = all_syn;
@@ -531,12 +644,14 @@ module idn_bch_encsyn #(
 
   always_ff @(posedge clk_i) begin
     if (res_adv) begin
-      syn_q <= syn_d;
+      syn_q      <= syn_d;
+      syn_bank_q <= res_bank_q;
     end
   end
 
   assign syn_valid_o = syn_valid_q;
   assign syn_o       = syn_q;
+  assign syn_bank_o  = syn_bank_q;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -554,19 +669,27 @@ module idn_bch_encsyn #(
       par_last_o
   ));
   assert_syn_held_until_ready :
-  assert property (syn_valid_o && !syn_ready_i |=> syn_valid_o && $stable(syn_o));
+  assert property (syn_valid_o && !syn_ready_i |=> syn_valid_o && $stable(
+      syn_o
+  ) && $stable(
+      syn_bank_o
+  ));
   assert_sector_queue_bounded :
   assert property (sec_count <= 2'd2);
   assert_words_only_with_a_start :
   assert property (in_valid_i && in_ready_o |-> sec_valid);
   assert_t_in_range :
   assert property (sec_valid |-> sec.t >= T_BITS'(CFG.t_min) && sec.t <= T_BITS'(T_MAX));
-  assert_parity_phase_only_for_encode :
-  assert property (phase_q != PH_MSG |-> sec.enc);
   assert_parity_count_in_range :
   assert property (phase_q != PH_MSG |-> pcnt_q < sec_words);
   assert_residue_not_overwritten :
   assert property (res_load |-> !res_valid_q || res_adv);
+  assert_rx_select_onehot :
+  assert property (rx_step_q |-> $onehot(rx_sel_q));
+  assert_rx_grant_only_on_request :
+  assert property ((rx_gnt & ~rx_req) == '0);
+  assert_rx_t_in_range :
+  assert property (rx_step_q |-> rx_t_q >= T_BITS'(CFG.t_min) && rx_t_q <= T_BITS'(T_MAX));
 `endif
 
 endmodule

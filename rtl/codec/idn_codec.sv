@@ -1,16 +1,20 @@
-// idn_codec: BCH codec top. Merges the decode (and raw) jobs of the PHY adapters and the
-// encode jobs of the front end round-robin into a job register. RAW jobs answer at once
-// with SEC_DONE. ENC and DEC jobs get a codec context (the lowest free of
-// 2^CODEC_CTX_BITS) and go to a lane through a per-lane holding register: first choice an
-// empty lane, else a lane with one sector in work. Each lane's idn_codec_lane_ctrl drives
-// its buffer port; decode syndromes merge into idn_kes_pool, locators go to
-// idn_chien_pool, positions and the lanes' check data to idn_corr. Encode completions read
-// the context's record and answer. Responses of idn_corr, encodes and raw jobs merge into
-// an output register in any order; a context is free again when its response leaves the
-// merge.
-// Latency (core cycles, no contention): RAW job to rsp_valid_o 3; job to lane job port 2;
-// syndromes into the solver pool to rsp_valid_o 12 for a clean sector, 2 t + N/P + ~20
-// with errors (t = 72: about 313); see doc/units/codec.rst.
+// idn_codec: BCH codec top. The receive stream of each channel (idn_codec_rx_chan: lane
+// words, CRC check data) feeds that channel's state bank in its syndrome lane (channel c:
+// lane c / B, bank c % B, B channels per lane), so a decode sector's syndromes are ready
+// when its last word is in; the sector is never read back from the buffer. The decode (and
+// raw) jobs of the PHY adapters and the encode jobs of the front end merge round-robin
+// into a job register; a decode job takes part only once its lane holds its syndromes
+// (and the check data is there), so it never waits in the register for them. RAW jobs
+// answer at once with SEC_DONE. ENC and DEC jobs get a codec context (the lowest free of
+// 2^CODEC_CTX_BITS); a DEC job then sends its syndromes to idn_kes_pool and its check data
+// to idn_corr under that context; an ENC job goes to a lane's controller through a per-lane
+// holding register (first choice an empty lane, else a lane with one encode in work).
+// Locators go to idn_chien_pool, positions to idn_corr. Encode completions read the
+// context's record and answer. Responses of idn_corr, encodes and raw jobs merge into an
+// output register in any order; a context is free again when its response leaves it.
+// Latency (core cycles, no contention): RAW job to rsp_valid_o 3; last stream group to
+// syndromes 4; DEC job (with its syndromes ready) to the solver pool 2, then 12 to
+// rsp_valid_o for a clean sector, 2 t + N/P + ~20 with errors; see doc/units/codec.rst.
 // Handshakes: valid/ready everywhere; buffer read data has no ready.
 module idn_codec #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
@@ -20,7 +24,8 @@ module idn_codec #(
     parameter type                   buf_rsp_t   = logic,
     parameter type                   syn_t       = logic,
     parameter type                   loc_t       = logic,
-    parameter type                   chien_out_t = logic
+    parameter type                   chien_out_t = logic,
+    parameter type                   rx_strm_t   = logic
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -30,6 +35,10 @@ module idn_codec #(
     input  logic                   dec_job_valid_i     [CFG.num_channels],
     output logic                   dec_job_ready_o     [CFG.num_channels],
     input  codec_job_t             dec_job_i           [CFG.num_channels],
+    // Receive streams of the PHY adapters
+    input  logic                   rx_strm_valid_i     [CFG.num_channels],
+    output logic                   rx_strm_ready_o     [CFG.num_channels],
+    input  rx_strm_t               rx_strm_i           [CFG.num_channels],
     // Encode jobs from the front end
     input  logic                   enc_job_valid_i,
     output logic                   enc_job_ready_o,
@@ -70,6 +79,10 @@ module idn_codec #(
   localparam int unsigned RS_ENC = 1;
   localparam int unsigned RS_RAW = 2;
   localparam int unsigned RSRC_W = idn_cfg_pkg::clog2_min1(NRSRC);
+  localparam int unsigned LANE_BITS = CFG.lane_bits;
+  localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
+  localparam int unsigned BANKS = NCH / NLANE;  // channels per lane
+  localparam int unsigned BANK_W = idn_cfg_pkg::clog2_min1(BANKS);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_codec: invalid configuration");
@@ -88,8 +101,13 @@ module idn_codec #(
           loc_t
       ) <= 1 || $bits(
           chien_out_t
+      ) <= 1 || $bits(
+          rx_strm_t
       ) <= 1) begin : gen_type_check
     $error("idn_codec: every type parameter must be overridden");
+  end
+  if (BANKS * NLANE != NCH) begin : gen_bank_check
+    $error("idn_codec: the channels must divide evenly among the lanes");
   end
 
   // Lane check data: the layout of lane_chk_t in rtl/include/idn_typedef.svh.
@@ -107,59 +125,117 @@ module idn_codec #(
   } rsp_src_t;
 
   // ---------------------------------------------------------------------------------------
-  // Job merge and job register.
+  // Receive side: one stream unit per channel, feeding its bank of lane c / BANKS.
   // ---------------------------------------------------------------------------------------
+  logic                 rxw_valid  [NCH];
+  logic                 rxw_ready  [NCH];
+  logic [LANE_BITS-1:0] rxw_data   [NCH];
+  logic                 rxw_first  [NCH];
+  logic                 rxw_last   [NCH];
+  logic [   T_BITS-1:0] rxw_t      [NCH];
+  logic [      NCH-1:0] rchk_valid;
+  logic [      NCH-1:0] rchk_ready;
+  logic [         31:0] rchk_calc  [NCH];
+  logic [         31:0] rchk_stored[NCH];
+
+  for (genvar c = 0; c < NCH; c++) begin : gen_rx_chan
+    idn_codec_rx_chan #(
+        .CFG      (CFG),
+        .rx_strm_t(rx_strm_t)
+    ) u_rx_chan (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .strm_valid_i    (rx_strm_valid_i[c]),
+        .strm_ready_o    (rx_strm_ready_o[c]),
+        .strm_i          (rx_strm_i[c]),
+        .lw_valid_o      (rxw_valid[c]),
+        .lw_ready_i      (rxw_ready[c]),
+        .lw_data_o       (rxw_data[c]),
+        .lw_first_o      (rxw_first[c]),
+        .lw_last_o       (rxw_last[c]),
+        .lw_t_o          (rxw_t[c]),
+        .chk_valid_o     (rchk_valid[c]),
+        .chk_ready_i     (rchk_ready[c]),
+        .chk_crc_calc_o  (rchk_calc[c]),
+        .chk_crc_stored_o(rchk_stored[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Job merge and job register. A DEC job of channel c is offered only while lane c / BANKS
+  // holds the syndromes of bank c % BANKS, not yet claimed by a job in the register, and
+  // the channel's check data is there: jobs and syndromes of a channel are both in sector
+  // order, so the job and the syndromes belong to the same sector. The offer stays up
+  // until taken (syndromes and check data leave only with this job).
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    codec_job_t        job;
+    logic [JSRC_W-1:0] src;
+  } job_ent_t;
+
   logic       [ NJSRC-1:0] jsrc_valid;
   logic       [ NJSRC-1:0] jsrc_ready;
-  codec_job_t              jsrc_job   [NJSRC];
+  job_ent_t                jsrc_ent    [NJSRC];
   logic                    jarb_valid;
   logic                    jarb_ready;
-  codec_job_t              jarb_job;
+  job_ent_t                jarb_ent;
   logic       [JSRC_W-1:0] jarb_idx;
   logic                    job_valid;
   logic                    job_ready;
+  job_ent_t                job_ent;
   codec_job_t              job;
+  logic       [ NLANE-1:0] syn_valid;
+  logic       [ NLANE-1:0] syn_ready;
+  syn_t                    syn         [NLANE];
+  logic       [BANK_W-1:0] syn_bank    [NLANE];
+  logic       [ NLANE-1:0] claim_q;
+  logic       [   NCH-1:0] dec_has_syn;
 
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
-    assign jsrc_valid[c]      = dec_job_valid_i[c];
-    assign jsrc_job[c]        = dec_job_i[c];
+    assign dec_has_syn[c] = syn_valid[c/BANKS] && !claim_q[c/BANKS] &&
+                            (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) && rchk_valid[c];
+    assign jsrc_valid[c] = dec_job_valid_i[c] &&
+                           ((dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW) || dec_has_syn[c]);
+    assign jsrc_ent[c] = '{job: dec_job_i[c], src: JSRC_W'(c)};
     assign dec_job_ready_o[c] = jsrc_ready[c];
   end
   assign jsrc_valid[NCH] = enc_job_valid_i;
-  assign jsrc_job[NCH]   = enc_job_i;
+  assign jsrc_ent[NCH]   = '{job: enc_job_i, src: JSRC_W'(NCH)};
   assign enc_job_ready_o = jsrc_ready[NCH];
 
   idn_stream_arb #(
-      .T(codec_job_t),
+      .T(job_ent_t),
       .N(NJSRC)
   ) u_job_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (jsrc_valid),
       .in_ready_o (jsrc_ready),
-      .in_data_i  (jsrc_job),
+      .in_data_i  (jsrc_ent),
       .out_valid_o(jarb_valid),
       .out_ready_i(jarb_ready),
-      .out_data_o (jarb_job),
+      .out_data_o (jarb_ent),
       .out_idx_o  (jarb_idx)
   );
 
   idn_stream_reg #(
-      .T(codec_job_t)
+      .T(job_ent_t)
   ) u_job_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (jarb_valid),
       .in_ready_o (jarb_ready),
-      .in_data_i  (jarb_job),
+      .in_data_i  (jarb_ent),
       .out_valid_o(job_valid),
       .out_ready_i(job_ready),
-      .out_data_o (job)
+      .out_data_o (job_ent)
   );
 
+  assign job = job_ent.job;
+
   // ---------------------------------------------------------------------------------------
-  // Dispatch: context allocation and lane choice.
+  // Dispatch: context allocation; DEC sends syndromes and check data, ENC picks a lane.
   // ---------------------------------------------------------------------------------------
   logic       [ NCTX-1:0] ctx_free_q;
   logic       [ NCTX-1:0] ctx_pick;
@@ -176,11 +252,17 @@ module idn_codec #(
   logic       [NLANE-1:0] lane_pick;
   logic       [NLANE-1:0] lane_take;
   logic       [NLANE-1:0] lane_done;
+  logic       [NLANE-1:0] job_lane;
+  logic       [  NCH-1:0] job_chan;
   logic                   job_raw;
   logic                   job_dec;
+  logic                   dec_room;
   logic                   dispatch;
+  logic                   dispatch_dec;
   logic                   raw_push;
   logic                   raw_in_ready;
+  logic                   syn_in_ready;
+  logic                   chk_in_ready;
 
   assign ctx_pick = ctx_free_q & (~ctx_free_q + 1'b1);
 
@@ -196,6 +278,14 @@ module idn_codec #(
     end
   end
 
+  // Channel and lane of the job in the register (one-hot).
+  for (genvar c = 0; c < NCH; c++) begin : gen_job_chan
+    assign job_chan[c] = (job_ent.src == JSRC_W'(c));
+  end
+  for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
+    assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
+  end
+
   for (genvar l = 0; l < NLANE; l++) begin : gen_lane_sel
     assign lane_empty[l] = !hold_valid_q[l] && (lane_work_q[l] == '0);
     assign lane_ok[l]    = !hold_valid_q[l] && (32'(lane_work_q[l]) < LANE_Q);
@@ -203,11 +293,31 @@ module idn_codec #(
   assign lane_cand = (lane_empty != '0) ? lane_empty : lane_ok;
   assign lane_pick = lane_cand & (~lane_cand + 1'b1);
 
-  assign job_raw   = (job.mode == idn_enc_pkg::CODEC_RAW);
-  assign job_dec   = (job.mode == idn_enc_pkg::CODEC_DEC);
-  assign dispatch  = job_valid && !job_raw && (ctx_free_q != '0) && (lane_pick != '0);
-  assign raw_push  = job_valid && job_raw && raw_in_ready;
+  assign job_raw = (job.mode == idn_enc_pkg::CODEC_RAW);
+  assign job_dec = (job.mode == idn_enc_pkg::CODEC_DEC);
+  assign dec_room = syn_in_ready && chk_in_ready;
+  assign dispatch = job_valid && !job_raw && (ctx_free_q != '0) &&
+                    (job_dec ? dec_room : (lane_pick != '0));
+  assign dispatch_dec = dispatch && job_dec;
+  assign raw_push = job_valid && job_raw && raw_in_ready;
   assign job_ready = job_raw ? raw_in_ready : dispatch;
+
+  // A lane's syndromes are claimed while the job they belong to waits in the register.
+  for (genvar l = 0; l < NLANE; l++) begin : gen_claim
+    logic claim_set;
+    assign claim_set = jarb_valid && jarb_ready && (jarb_ent.job.mode == idn_enc_pkg::CODEC_DEC)
+                       && (32'(jarb_ent.src) / BANKS == l) && (32'(jarb_ent.src) < NCH);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        claim_q[l] <= 1'b0;
+      end else if (claim_set) begin
+        claim_q[l] <= 1'b1;
+      end else if (dispatch_dec && job_lane[l]) begin
+        claim_q[l] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,43 +334,117 @@ module idn_codec #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Lanes.
+  // Syndromes and check data of a dispatched DEC job, under its context.
   // ---------------------------------------------------------------------------------------
-  logic      [NLANE-1:0] lane_job_ready;
-  logic      [NLANE-1:0] syn_valid;
-  logic      [NLANE-1:0] syn_ready;
-  syn_t                  syn            [NLANE];
-  logic      [NLANE-1:0] chk_valid;
-  logic      [NLANE-1:0] chk_ready;
-  lane_chk_t             chk            [NLANE];
-  logic      [NLANE-1:0] encd_valid;
-  logic      [NLANE-1:0] encd_ready;
-  logic      [CTX_W-1:0] encd_ctx       [NLANE];
+  syn_t      syn_sel;
+  lane_chk_t chk_sel;
+  logic      syn_pool_valid;
+  logic      syn_pool_ready;
+  syn_t      syn_pool;
+  logic      chk_corr_valid;
+  logic      chk_corr_ready;
+  lane_chk_t chk_corr;
+
+  always_comb begin
+    syn_sel = '0;
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      syn_sel = syn_sel | (syn[l] & {$bits(syn_t) {job_lane[l]}});
+    end
+    syn_sel.ctx = ctx_idx;
+  end
+
+  always_comb begin
+    chk_sel = '0;
+    for (int unsigned c = 0; c < NCH; c++) begin
+      chk_sel.crc_calc   = chk_sel.crc_calc | (rchk_calc[c] & {32{job_chan[c]}});
+      chk_sel.crc_stored = chk_sel.crc_stored | (rchk_stored[c] & {32{job_chan[c]}});
+    end
+    chk_sel.ctx = ctx_idx;
+  end
+
+  for (genvar l = 0; l < NLANE; l++) begin : gen_syn_take
+    assign syn_ready[l] = dispatch_dec && job_lane[l];
+  end
+  for (genvar c = 0; c < NCH; c++) begin : gen_chk_take
+    assign rchk_ready[c] = dispatch_dec && job_chan[c];
+  end
+
+  idn_stream_reg #(
+      .T(syn_t)
+  ) u_syn_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dispatch_dec),
+      .in_ready_o (syn_in_ready),
+      .in_data_i  (syn_sel),
+      .out_valid_o(syn_pool_valid),
+      .out_ready_i(syn_pool_ready),
+      .out_data_o (syn_pool)
+  );
+
+  idn_stream_reg #(
+      .T(lane_chk_t)
+  ) u_chk_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dispatch_dec),
+      .in_ready_o (chk_in_ready),
+      .in_data_i  (chk_sel),
+      .out_valid_o(chk_corr_valid),
+      .out_ready_i(chk_corr_ready),
+      .out_data_o (chk_corr)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Lanes: encode jobs through the holding registers, receive banks from the channels.
+  // ---------------------------------------------------------------------------------------
+  logic [NLANE-1:0] lane_job_ready;
+  logic [NLANE-1:0] encd_valid;
+  logic [NLANE-1:0] encd_ready;
+  logic [CTX_W-1:0] encd_ctx       [NLANE];
 
   for (genvar l = 0; l < NLANE; l++) begin : gen_lane
+    logic                 bank_valid[BANKS];
+    logic                 bank_ready[BANKS];
+    logic [LANE_BITS-1:0] bank_data [BANKS];
+    logic                 bank_first[BANKS];
+    logic                 bank_last [BANKS];
+    logic [   T_BITS-1:0] bank_t    [BANKS];
+
+    for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+      assign bank_valid[b]        = rxw_valid[l*BANKS+b];
+      assign bank_data[b]         = rxw_data[l*BANKS+b];
+      assign bank_first[b]        = rxw_first[l*BANKS+b];
+      assign bank_last[b]         = rxw_last[l*BANKS+b];
+      assign bank_t[b]            = rxw_t[l*BANKS+b];
+      assign rxw_ready[l*BANKS+b] = bank_ready[b];
+    end
+
     assign lane_take[l] = hold_valid_q[l] && lane_job_ready[l];
-    assign lane_done[l] = (syn_valid[l] && syn_ready[l]) || (encd_valid[l] && encd_ready[l]);
+    assign lane_done[l] = encd_valid[l] && encd_ready[l];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_valid_q[l] <= 1'b0;
         lane_work_q[l]  <= '0;
       end else begin
-        if (dispatch && lane_pick[l]) begin
+        if (dispatch && !job_dec && lane_pick[l]) begin
           hold_valid_q[l] <= 1'b1;
         end else if (lane_take[l]) begin
           hold_valid_q[l] <= 1'b0;
         end
-        if (dispatch && lane_pick[l] && !lane_done[l]) begin
+        if (dispatch && !job_dec && lane_pick[l] && !lane_done[l]) begin
           lane_work_q[l] <= lane_work_q[l] + 1'b1;
-        end else if (lane_done[l] && !(dispatch && lane_pick[l])) begin
+        end else if (lane_done[l] && !(dispatch && !job_dec && lane_pick[l])) begin
           lane_work_q[l] <= lane_work_q[l] - 1'b1;
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (dispatch && lane_pick[l]) begin
+      if (dispatch && !job_dec && lane_pick[l]) begin
         hold_job_q[l] <= job;
         hold_ctx_q[l] <= ctx_idx;
       end
@@ -270,7 +454,6 @@ module idn_codec #(
         .CFG        (CFG),
         .codec_job_t(codec_job_t),
         .syn_t      (syn_t),
-        .lane_chk_t (lane_chk_t),
         .buf_req_t  (buf_req_t),
         .buf_rsp_t  (buf_rsp_t)
     ) u_lane_ctrl (
@@ -285,12 +468,16 @@ module idn_codec #(
         .buf_req_o       (lane_buf_req_o[l]),
         .buf_rsp_valid_i (lane_buf_rsp_valid_i[l]),
         .buf_rsp_i       (lane_buf_rsp_i[l]),
+        .rx_valid_i      (bank_valid),
+        .rx_ready_o      (bank_ready),
+        .rx_data_i       (bank_data),
+        .rx_first_i      (bank_first),
+        .rx_last_i       (bank_last),
+        .rx_t_i          (bank_t),
         .syn_valid_o     (syn_valid[l]),
         .syn_ready_i     (syn_ready[l]),
         .syn_o           (syn[l]),
-        .chk_valid_o     (chk_valid[l]),
-        .chk_ready_i     (chk_ready[l]),
-        .chk_o           (chk[l]),
+        .syn_bank_o      (syn_bank[l]),
         .enc_done_valid_o(encd_valid[l]),
         .enc_done_ready_i(encd_ready[l]),
         .enc_done_ctx_o  (encd_ctx[l])
@@ -300,39 +487,16 @@ module idn_codec #(
   // ---------------------------------------------------------------------------------------
   // Decoder back half: solver pool, Chien pool, correction and check.
   // ---------------------------------------------------------------------------------------
-  logic                    sarb_valid;
-  logic                    sarb_ready;
-  syn_t                    sarb_syn;
-  logic       [LANE_W-1:0] sarb_idx;
-  logic                    loc_valid;
-  logic                    loc_ready;
-  loc_t                    loc;
-  logic                    cs_valid;
-  logic                    cs_ready;
-  chien_out_t              cs;
-  logic                    carb_valid;
-  logic                    carb_ready;
-  lane_chk_t               carb_chk;
-  logic       [LANE_W-1:0] carb_idx;
-  logic                    corr_rsp_valid;
-  logic                    corr_rsp_ready;
-  codec_rsp_t              corr_rsp;
-  logic       [ CTX_W-1:0] corr_rsp_ctx;
-
-  idn_stream_arb #(
-      .T(syn_t),
-      .N(NLANE)
-  ) u_syn_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (syn_valid),
-      .in_ready_o (syn_ready),
-      .in_data_i  (syn),
-      .out_valid_o(sarb_valid),
-      .out_ready_i(sarb_ready),
-      .out_data_o (sarb_syn),
-      .out_idx_o  (sarb_idx)
-  );
+  logic                   loc_valid;
+  logic                   loc_ready;
+  loc_t                   loc;
+  logic                   cs_valid;
+  logic                   cs_ready;
+  chien_out_t             cs;
+  logic                   corr_rsp_valid;
+  logic                   corr_rsp_ready;
+  codec_rsp_t             corr_rsp;
+  logic       [CTX_W-1:0] corr_rsp_ctx;
 
   idn_kes_pool #(
       .CFG  (CFG),
@@ -341,9 +505,9 @@ module idn_codec #(
   ) u_kes_pool (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .syn_valid_i(sarb_valid),
-      .syn_ready_o(sarb_ready),
-      .syn_i      (sarb_syn),
+      .syn_valid_i(syn_pool_valid),
+      .syn_ready_o(syn_pool_ready),
+      .syn_i      (syn_pool),
       .loc_valid_o(loc_valid),
       .loc_ready_i(loc_ready),
       .loc_o      (loc)
@@ -364,21 +528,6 @@ module idn_codec #(
       .out_o      (cs)
   );
 
-  idn_stream_arb #(
-      .T(lane_chk_t),
-      .N(NLANE)
-  ) u_chk_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (chk_valid),
-      .in_ready_o (chk_ready),
-      .in_data_i  (chk),
-      .out_valid_o(carb_valid),
-      .out_ready_i(carb_ready),
-      .out_data_o (carb_chk),
-      .out_idx_o  (carb_idx)
-  );
-
   idn_corr #(
       .CFG        (CFG),
       .codec_job_t(codec_job_t),
@@ -391,12 +540,12 @@ module idn_codec #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .regs_i         (regs_i),
-      .job_valid_i    (dispatch && job_dec),
+      .job_valid_i    (dispatch_dec),
       .job_ctx_i      (ctx_idx),
       .job_i          (job),
-      .chk_valid_i    (carb_valid),
-      .chk_ready_o    (carb_ready),
-      .chk_i          (carb_chk),
+      .chk_valid_i    (chk_corr_valid),
+      .chk_ready_o    (chk_corr_ready),
+      .chk_i          (chk_corr),
       .cs_valid_i     (cs_valid),
       .cs_ready_o     (cs_ready),
       .cs_i           (cs),
@@ -582,8 +731,7 @@ module idn_codec #(
   assign rsp_o = rsp_out.rsp;
 
   logic unused_signals;
-  assign unused_signals = ^{jarb_idx, sarb_idx, carb_idx, earb_idx, rarb_idx, raw_count,
-                            rsp_out.has_ctx, rsp_out.ctx};
+  assign unused_signals = ^{jarb_idx, earb_idx, rarb_idx, raw_count, rsp_out.has_ctx, rsp_out.ctx};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_lane_pick_onehot :
@@ -600,6 +748,14 @@ module idn_codec #(
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
   assert_lane_work_bounded :
   assert property (@(posedge clk_i) 32'(lane_work_q[0]) <= LANE_Q);
+  assert_dec_job_has_its_syndromes :
+  assert property (@(posedge clk_i) dispatch_dec |-> (syn_valid & job_lane) != '0);
+  assert_dec_job_has_its_check_data :
+  assert property (@(posedge clk_i) dispatch_dec |-> (rchk_valid & job_chan) != '0);
+  assert_job_lane_onehot :
+  assert property (@(posedge clk_i) job_valid && job_dec |-> $onehot(job_lane));
+  assert_dec_job_valid_held_until_ready :
+  assert property (@(posedge clk_i) (jsrc_valid[0] && !jsrc_ready[0]) |=> jsrc_valid[0]);
 `endif
 
 endmodule

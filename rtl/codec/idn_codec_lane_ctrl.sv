@@ -1,30 +1,31 @@
-// idn_codec_lane_ctrl: controller of one codec lane around idn_bch_encsyn. ENC reads the
-// data words of the slot, appends the job's metadata and the CRC-32 of data and metadata,
-// feeds the message to the lane and writes metadata, CRC, parity and zero pad from byte
-// sector_bytes to the slot end. DEC reads codeword_bytes(t) of the slot (whole buffer words),
-// zeroes the bits past the codeword in the final lane word, feeds the lane, and sends the
-// CRC computed over the received data and metadata with the received CRC field (chk_o).
+// idn_codec_lane_ctrl: controller of one codec lane around idn_bch_encsyn. Encode jobs:
+// reads the data words of the slot, appends the job's metadata and the CRC-32 of data and
+// metadata, feeds the message to the lane and writes metadata, CRC, parity and zero pad
+// from byte sector_bytes to the slot end. The lane's receive banks (the syndromes of the
+// sectors streaming in from its channels) pass through to idn_bch_encsyn unchanged.
 // Buffer words (axi_data_bits) are split into lane words (lane_bits) by a gearbox, byte 0 of
 // a lane word at byte k * lane_bytes of the buffer word. Reads in flight plus words in the
 // receive FIFO never exceed RX_WORDS (buffer responses cannot be stalled); writes have
 // priority on the port, and the port request is a register (payload stable until ready).
 // Latency: first buffer request valid 2 cycles after the job; a lane word reaches the lane
-// one cycle after its buffer word is at the receive FIFO head; chk_o 2 cycles after the last
-// metadata and CRC word; syn_o as idn_bch_encsyn; enc_done when the last write is accepted.
-// Throughput: one lane word per cycle within and between sectors (ENC: the lane holds the
-// input for PAR_WORDS(t) cycles per sector for its parity phase).
-// Handshakes: valid/ready on job, buffer request, syn, chk and enc_done; rsp has no ready.
+// one cycle after its buffer word is at the receive FIFO head; syn_o as idn_bch_encsyn;
+// enc_done when the last write is accepted.
+// Throughput: one lane word per cycle within and between sectors (the lane holds the input
+// for PAR_WORDS(t) cycles per sector for its parity phase).
+// Handshakes: valid/ready on job, buffer request, rx, syn and enc_done; rsp has no ready.
 module idn_codec_lane_ctrl #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   codec_job_t = logic,
-    parameter type                   syn_t       = logic,
-    parameter type                   lane_chk_t  = logic,
-    parameter type                   buf_req_t   = logic,
-    parameter type                   buf_rsp_t   = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   codec_job_t = logic,
+    parameter  type                   syn_t       = logic,
+    parameter  type                   buf_req_t   = logic,
+    parameter  type                   buf_rsp_t   = logic,
+    // Channels served by the lane, one receive bank each
+    localparam int unsigned           BANKS       = CFG.num_channels / CFG.codec_lanes,
+    localparam int unsigned           BANK_W      = idn_cfg_pkg::clog2_min1(BANKS)
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    // Jobs (ENC or DEC) with their codec context
+    // Encode jobs with their codec context
     input  logic                                         job_valid_i,
     output logic                                         job_ready_o,
     input  codec_job_t                                   job_i,
@@ -35,14 +36,18 @@ module idn_codec_lane_ctrl #(
     output buf_req_t                                     buf_req_o,
     input  logic                                         buf_rsp_valid_i,
     input  buf_rsp_t                                     buf_rsp_i,
-    // Syndromes to the solver pool (DEC)
+    // Receive streams of the lane's channels, one bank each
+    input  logic                                         rx_valid_i      [BANKS],
+    output logic                                         rx_ready_o      [BANKS],
+    input  logic       [              CFG.lane_bits-1:0] rx_data_i       [BANKS],
+    input  logic                                         rx_first_i      [BANKS],
+    input  logic                                         rx_last_i       [BANKS],
+    input  logic       [        idn_cfg_pkg::T_BITS-1:0] rx_t_i          [BANKS],
+    // Syndromes of a received sector and its bank
     output logic                                         syn_valid_o,
     input  logic                                         syn_ready_i,
     output syn_t                                         syn_o,
-    // CRC check data to the correction unit (DEC)
-    output logic                                         chk_valid_o,
-    input  logic                                         chk_ready_i,
-    output lane_chk_t                                    chk_o,
+    output logic       [                     BANK_W-1:0] syn_bank_o,
     // Encode finished: metadata, CRC and parity written to the slot
     output logic                                         enc_done_valid_o,
     input  logic                                         enc_done_ready_i,
@@ -61,7 +66,6 @@ module idn_codec_lane_ctrl #(
   localparam int unsigned BUF_W = CFG.axi_data_bits;
   localparam int unsigned BUF_B = BUF_W / 8;
   localparam int unsigned RATIO = BUF_W / LANE;  // lane words per buffer word
-  localparam int unsigned RATIO_LOG = $clog2(RATIO);
   localparam int unsigned K_W = idn_cfg_pkg::clog2_min1(RATIO);
   localparam int unsigned META_W = 8 * CFG.meta_bytes;
   localparam int unsigned TAIL_W = META_W + CRC_BITS;  // metadata and CRC field
@@ -72,7 +76,6 @@ module idn_codec_lane_ctrl #(
   localparam int unsigned PW_MAX = (idn_cfg_pkg::parity_bits(T_MAX, GF_M) + LANE - 1) / LANE;
   localparam int unsigned LW_W = $clog2(MSG_LW + PW_MAX + 1);
   localparam int unsigned PW_W = $clog2(PW_MAX + 1);
-  localparam int unsigned LBIT_W = $clog2(LANE + 1);
   localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
   localparam int unsigned WORD_W = idn_cfg_pkg::word_bits(CFG);
   localparam int unsigned TI_W = idn_cfg_pkg::clog2_min1(TAIL_LW);
@@ -96,8 +99,6 @@ module idn_codec_lane_ctrl #(
       ) <= 1 || $bits(
           syn_t
       ) <= 1 || $bits(
-          lane_chk_t
-      ) <= 1 || $bits(
           buf_req_t
       ) <= 1 || $bits(
           buf_rsp_t
@@ -120,84 +121,42 @@ module idn_codec_lane_ctrl #(
     return tab;
   endfunction
 
-  function automatic logic [T_MAX:0][LBIT_W-1:0] last_table();
-    logic [T_MAX:0][LBIT_W-1:0] tab;
-    for (int unsigned t = 0; t <= T_MAX; t++) begin
-      tab[t] = LBIT_W'(IS_M14 ? PAR_LAST_M14[t] : PAR_LAST_M13[(t<=T_MAX_M13)?t : 0]);
-    end
-    return tab;
-  endfunction
-
   localparam logic [T_MAX:0][PW_W-1:0] WORDS_TAB = words_table();
-  localparam logic [T_MAX:0][LBIT_W-1:0] LAST_TAB = last_table();
-
-  // Serial position (0 = first) of lane-word bit b: byte b/8, bit 7 - b%8.
-  function automatic int unsigned serial_pos(input int unsigned b);
-    return 8 * (b / 8) + 7 - (b % 8);
-  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Job intake. A job enters when the read issuer is idle and the lane, stream and write
   // queues have room; the three queues keep sector order.
   // ---------------------------------------------------------------------------------------
-  typedef struct packed {
-    logic                enc;
-    logic [CTX_BITS-1:0] ctx;
-    logic [META_W-1:0]   meta;
-    logic [LW_W-1:0]     num_lw;     // lane words fed to the lane
-    logic [LBIT_W-1:0]   last_bits;  // DEC: bits of the final lane word inside the codeword
-  } stream_info_t;
+  typedef struct packed {logic [META_W-1:0] meta;} stream_info_t;
 
+  logic                    job_fire;
+  logic         [PW_W-1:0] job_pw;
+  logic                    lane_start_valid;
+  logic                    lane_start_ready;
+  logic                    sinfo_ready;
+  logic                    winfo_ready;
+  stream_info_t            sinfo_in;
+  logic                    rd_active_q;
 
-  logic                      job_fire;
-  logic                      is_enc;
-  logic         [  PW_W-1:0] job_pw;
-  logic         [LBIT_W-1:0] job_last_bits;
-  logic         [  LW_W-1:0] job_num_lw;
-  logic         [WORD_W-1:0] job_last_word;
-  logic                      lane_start_valid;
-  logic                      lane_start_ready;
-  logic                      sinfo_ready;
-  logic                      winfo_ready;
-  stream_info_t              sinfo_in;
-  logic                      rd_active_q;
+  logic                    unused_job_fields;
 
-  logic                      unused_job_fields;
-
-  assign is_enc = (job_i.mode == idn_enc_pkg::CODEC_ENC);
-  // Tag, sector and zero count belong to other stages of the codec.
-  assign unused_job_fields = ^{job_i.tag, job_i.sector, job_i.zero_count};
+  // Mode, tag, sector and zero count belong to other stages of the codec.
+  assign unused_job_fields = ^{job_i.mode, job_i.tag, job_i.sector, job_i.zero_count};
 
   always_comb begin
-    job_pw        = '0;
-    job_last_bits = '0;
+    job_pw = '0;
     for (int unsigned t = 0; t <= T_MAX; t++) begin
       if (job_i.t == T_BITS'(t)) begin
-        job_pw        = WORDS_TAB[t];
-        job_last_bits = LAST_TAB[t];
+        job_pw = WORDS_TAB[t];
       end
     end
   end
 
-  always_comb begin
-    if (is_enc) begin
-      job_num_lw    = LW_W'(MSG_LW);
-      job_last_word = WORD_W'(DATA_BW - 1);
-    end else begin
-      job_num_lw    = LW_W'(MSG_LW) + LW_W'(job_pw);
-      job_last_word = WORD_W'((job_num_lw + LW_W'(RATIO - 1)) >> RATIO_LOG) - 1'b1;
-    end
-  end
+  assign lane_start_valid = job_valid_i && !rd_active_q && sinfo_ready && winfo_ready;
+  assign job_ready_o      = !rd_active_q && sinfo_ready && winfo_ready && lane_start_ready;
+  assign job_fire         = job_valid_i && job_ready_o;
 
-  assign lane_start_valid   = job_valid_i && !rd_active_q && sinfo_ready && winfo_ready;
-  assign job_ready_o        = !rd_active_q && sinfo_ready && winfo_ready && lane_start_ready;
-  assign job_fire           = job_valid_i && job_ready_o;
-
-  assign sinfo_in.enc       = is_enc;
-  assign sinfo_in.ctx       = job_ctx_i;
-  assign sinfo_in.meta      = job_i.meta;
-  assign sinfo_in.num_lw    = job_num_lw;
-  assign sinfo_in.last_bits = job_last_bits;
+  assign sinfo_in.meta    = job_i.meta;
 
   // ---------------------------------------------------------------------------------------
   // Read issuer and buffer port. The request register is loaded only when empty or taken.
@@ -248,7 +207,7 @@ module idn_codec_lane_ctrl #(
       rd_active_q <= 1'b1;
       rd_slot_q   <= job_i.slot;
       rd_word_q   <= '0;
-      rd_last_q   <= job_last_word;
+      rd_last_q   <= WORD_W'(DATA_BW - 1);
     end else if (port_load && pick_rd) begin
       rd_word_q <= rd_word_q + 1'b1;
       if (rd_word_q == rd_last_q) begin
@@ -317,8 +276,7 @@ module idn_codec_lane_ctrl #(
   assign gear_word = rx_word[lane_k_q*LANE+:LANE];
 
   // ---------------------------------------------------------------------------------------
-  // Lane-word stream: data from the gearbox, then (ENC) metadata and CRC from the job, or
-  // (DEC) the whole codeword from the gearbox with the final word masked.
+  // Lane-word stream: data from the gearbox, then metadata and CRC from the job.
   // ---------------------------------------------------------------------------------------
   stream_info_t                sinfo;
   logic                        sinfo_valid;
@@ -329,18 +287,14 @@ module idn_codec_lane_ctrl #(
   logic                        lw_last_q;
   logic                        lw_is_data_q;
   logic                        lw_enc_tail_q;
-  logic                        lw_dec_tail_q;
   logic                        lw_first_q;
-  logic         [    LW_W-1:0] lw_pos_q;
   logic                        lw_fire;
   logic                        lw_load;
   logic                        src_is_tail;
   logic         [    TI_W-1:0] tail_idx;
-  logic         [    TI_W-1:0] lw_tail_idx_q;
   logic                        src_avail;
   logic                        src_last;
   logic         [    LANE-1:0] src_word;
-  logic         [    LANE-1:0] dec_mask;
   logic         [CRC_BITS-1:0] crc_q;
   logic         [CRC_BITS-1:0] crc_data_next;
   logic         [CRC_BITS-1:0] crc_meta_next;
@@ -349,22 +303,17 @@ module idn_codec_lane_ctrl #(
   logic                        lane_in_valid;
   logic                        lane_in_ready;
   logic                        acc_tail_ready;
-  logic                        chk_pend_q;
-  logic         [  TAIL_W-1:0] dec_tail_q;
-  logic         [  META_W-1:0] dec_meta;
-  logic         [CTX_BITS-1:0] lw_ctx_q;
 
   assign tail_idx    = TI_W'(lw_idx_q - LW_W'(DATA_LW));
-  assign src_is_tail = sinfo.enc && (lw_idx_q >= LW_W'(DATA_LW));
-  assign src_last    = (lw_idx_q == sinfo.num_lw - 1'b1);
+  assign src_is_tail = (lw_idx_q >= LW_W'(DATA_LW));
+  assign src_last    = (lw_idx_q == LW_W'(MSG_LW - 1));
   assign src_avail   = sinfo_valid && (src_is_tail || rx_valid);
   assign lw_load     = (!lw_valid_q || lw_fire) && src_avail;
   assign sinfo_pop   = lw_load && src_last;
-  // The buffer word is released after its last lane word, or early after the last lane
-  // word of a DEC sector (the rest of that word lies past the codeword).
-  assign rx_pop      = lw_load && !src_is_tail && ((lane_k_q == K_W'(RATIO - 1)) || src_last);
+  // The buffer word is released after its last lane word.
+  assign rx_pop      = lw_load && !src_is_tail && (lane_k_q == K_W'(RATIO - 1));
 
-  // ENC: metadata bytes 0.., then the CRC of data and metadata, most significant byte first.
+  // Metadata bytes 0.., then the CRC of data and metadata, most significant byte first.
   idn_crc32_par #(
       .DATA_BITS(META_W)
   ) u_crc_meta (
@@ -375,18 +324,7 @@ module idn_codec_lane_ctrl #(
 
   assign enc_crc  = ~crc_meta_next;
   assign enc_tail = {enc_crc[7:0], enc_crc[15:8], enc_crc[23:16], enc_crc[31:24], sinfo.meta};
-
-  for (genvar b = 0; b < LANE; b++) begin : gen_dec_mask
-    assign dec_mask[b] = sinfo.enc || !src_last || (sinfo.last_bits > LBIT_W'(serial_pos(b)));
-  end
-
-  always_comb begin
-    if (src_is_tail) begin
-      src_word = enc_tail[tail_idx*LANE+:LANE];
-    end else begin
-      src_word = gear_word & dec_mask;
-    end
-  end
+  assign src_word = src_is_tail ? enc_tail[tail_idx*LANE+:LANE] : gear_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,20 +353,13 @@ module idn_codec_lane_ctrl #(
       lw_data_q     <= src_word;
       lw_last_q     <= src_last;
       lw_first_q    <= (lw_idx_q == '0);
-      lw_pos_q      <= lw_idx_q;
-      lw_tail_idx_q <= tail_idx;
-      lw_ctx_q      <= sinfo.ctx;
-      lw_is_data_q  <= (lw_idx_q < LW_W'(DATA_LW));
+      lw_is_data_q  <= !src_is_tail;
       lw_enc_tail_q <= src_is_tail;
-      lw_dec_tail_q <= !sinfo.enc && (lw_idx_q >= LW_W'(DATA_LW)) && (lw_idx_q < LW_W'(MSG_LW));
     end
   end
 
-  // A data word waits while the previous sector's check data is pending, because it
-  // restarts the CRC register.
-  assign lane_in_valid = lw_valid_q && (!lw_enc_tail_q || acc_tail_ready) &&
-                         !(lw_is_data_q && chk_pend_q);
-  assign lw_fire = lane_in_valid && lane_in_ready;
+  assign lane_in_valid = lw_valid_q && (!lw_enc_tail_q || acc_tail_ready);
+  assign lw_fire       = lane_in_valid && lane_in_ready;
 
   // CRC register over the data words, as they enter the lane.
   idn_crc32_par #(
@@ -446,75 +377,7 @@ module idn_codec_lane_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // DEC: capture the received metadata and CRC field, then send the check data.
-  // ---------------------------------------------------------------------------------------
-  logic      [CTX_BITS-1:0] chk_ctx_q;
-  logic      [CRC_BITS-1:0] crc_chk_next;
-  logic                     chk_push;
-  logic                     chk_in_ready;
-  logic      [         1:0] chk_count;
-  lane_chk_t                chk_in;
-
-  assign dec_meta = dec_tail_q[META_W-1:0];
-
-  always_ff @(posedge clk_i) begin
-    if (lw_fire && lw_dec_tail_q) begin
-      dec_tail_q[lw_tail_idx_q*LANE+:LANE] <= lw_data_q;
-      chk_ctx_q <= lw_ctx_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_pend_q <= 1'b0;
-    end else if (lw_fire && lw_dec_tail_q && (lw_pos_q == LW_W'(MSG_LW - 1))) begin
-      chk_pend_q <= 1'b1;
-    end else if (chk_push) begin
-      chk_pend_q <= 1'b0;
-    end
-  end
-
-  // The CRC register is stable while chk_pend_q is set (data words wait, see above).
-  idn_crc32_par #(
-      .DATA_BITS(META_W)
-  ) u_crc_chk (
-      .data_i(dec_meta),
-      .crc_i (crc_q),
-      .crc_o (crc_chk_next)
-  );
-
-  assign chk_push = chk_pend_q && chk_in_ready;
-
-  always_comb begin
-    chk_in = '0;
-    chk_in.ctx = chk_ctx_q;
-    chk_in.crc_calc = ~crc_chk_next;
-    chk_in.crc_stored = {
-      dec_tail_q[META_W+:8],
-      dec_tail_q[META_W+8+:8],
-      dec_tail_q[META_W+16+:8],
-      dec_tail_q[META_W+24+:8]
-    };
-  end
-
-  idn_fifo_sync #(
-      .T    (lane_chk_t),
-      .DEPTH(2)
-  ) u_chk_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (chk_push),
-      .in_ready_o (chk_in_ready),
-      .in_data_i  (chk_in),
-      .out_valid_o(chk_valid_o),
-      .out_ready_i(chk_ready_i),
-      .out_data_o (chk_o),
-      .count_o    (chk_count)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Sector queues
+  // Sector queue
   // ---------------------------------------------------------------------------------------
   logic [1:0] sinfo_count;
 
@@ -534,7 +397,6 @@ module idn_codec_lane_ctrl #(
       .count_o    (sinfo_count)
   );
 
-
   // ---------------------------------------------------------------------------------------
   // Lane
   // ---------------------------------------------------------------------------------------
@@ -551,9 +413,7 @@ module idn_codec_lane_ctrl #(
       .rst_ni       (rst_ni),
       .start_valid_i(lane_start_valid),
       .start_ready_o(lane_start_ready),
-      .start_enc_i  (is_enc),
       .start_t_i    (job_i.t),
-      .start_ctx_i  (job_ctx_i),
       .in_valid_i   (lane_in_valid),
       .in_ready_o   (lane_in_ready),
       .in_data_i    (lw_data_q),
@@ -562,9 +422,16 @@ module idn_codec_lane_ctrl #(
       .par_ready_i  (par_ready),
       .par_data_o   (par_data),
       .par_last_o   (par_last),
+      .rx_valid_i   (rx_valid_i),
+      .rx_ready_o   (rx_ready_o),
+      .rx_data_i    (rx_data_i),
+      .rx_first_i   (rx_first_i),
+      .rx_last_i    (rx_last_i),
+      .rx_t_i       (rx_t_i),
       .syn_valid_o  (syn_valid_o),
       .syn_ready_i  (syn_ready_i),
-      .syn_o        (syn_o)
+      .syn_o        (syn_o),
+      .syn_bank_o   (syn_bank_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -574,7 +441,7 @@ module idn_codec_lane_ctrl #(
   logic wr_ready;
   logic tail_take;
 
-  assign winfo_push = job_fire && is_enc;
+  assign winfo_push = job_fire;
   assign tail_take  = lw_fire && lw_enc_tail_q;
   assign wr_ready   = port_load && (!wr_final || done_ready);
 
@@ -638,9 +505,8 @@ module idn_codec_lane_ctrl #(
   default disable iff (!rst_ni);
 
   // Jobs, buffer port and receive space
-  assert_job_is_enc_or_dec :
-  assert property (
-    job_valid_i |-> job_i.mode inside {idn_enc_pkg::CODEC_ENC, idn_enc_pkg::CODEC_DEC});
+  assert_job_is_enc :
+  assert property (job_valid_i |-> job_i.mode == idn_enc_pkg::CODEC_ENC);
   assert_job_t_in_range :
   assert property (job_valid_i |-> job_i.t >= T_BITS'(CFG.t_min) && job_i.t <= T_BITS'(T_MAX));
   assert_buf_req_held_until_ready :
@@ -653,10 +519,6 @@ module idn_codec_lane_ctrl #(
   assert property (port_load && pick_rd && !rx_pop |-> rx_used_q < RXC_W'(RX_WORDS));
   assert_lane_start_taken_with_job :
   assert property (lane_start_valid && lane_start_ready |-> job_fire);
-  assert_chk_push_has_room :
-  assert property (chk_push |-> chk_in_ready);
-  assert_chk_queue_bounded :
-  assert property (chk_count <= 2'd2);
   assert_done_push_has_room :
   assert property (done_push |-> done_ready);
   assert_done_queue_bounded :
@@ -667,8 +529,6 @@ module idn_codec_lane_ctrl #(
   assert property (enc_done_valid_o && !enc_done_ready_i |=> enc_done_valid_o && $stable(
       enc_done_ctx_o
   ));
-  assert_chk_held_until_ready :
-  assert property (chk_valid_o && !chk_ready_i |=> chk_valid_o && $stable(chk_o));
 `endif
 
 endmodule

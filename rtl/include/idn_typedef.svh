@@ -197,6 +197,13 @@
     logic [7:0]                  corrected;                                             \
   } codec_rsp_t;                                                                        \
   typedef struct packed {                                                               \
+    logic [C.dq_beats-1:0][7:0]  data;                                                  \
+    logic                        first;                                                 \
+    logic                        last;                                                  \
+    logic                        dec;                                                   \
+    logic [idn_cfg_pkg::T_BITS-1:0] t;                                                  \
+  } rx_strm_t;                                                                          \
+  typedef struct packed {                                                               \
     logic [`IDN_CTX_W-1:0]              ctx;                                            \
     logic [idn_cfg_pkg::T_BITS-1:0]     t;                                              \
     logic                               zero;                                           \

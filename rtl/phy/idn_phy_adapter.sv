@@ -1,8 +1,9 @@
 // idn_phy_adapter: PHY adapter of one NAND channel. Executes the sequencer's phy_op_t in
 // order (idn_phy_tx: command, address, wait, data-in, data-out strobes, status, feature
 // data, CE release) and receives read data (idn_phy_rx: alignment, zero count,
-// descrambling, packing, buffer writes, PEV_DOUT_END and the codec job). Transmit entries
-// are credited; read strobes are issued only for bytes with receive space.
+// descrambling, packing, buffer writes, PEV_DOUT_END and the codec job, and the receive
+// stream of descrambled groups to the codec's syndrome lanes). Transmit entries are
+// credited; read strobes are issued only for bytes with receive space.
 // Throughput: DQ_BEATS bytes per cycle both ways during data phases; the buffer read
 // latency of POP_DIN is hidden by a prefetch FIFO, the write latency of POP_DOUT by a
 // write queue. Consecutive POP_DOUT ops overlap: the strobes of a sector start as soon as
@@ -21,6 +22,7 @@ module idn_phy_adapter #(
     parameter  type                   buf_req_t   = logic,
     parameter  type                   buf_rsp_t   = logic,
     parameter  type                   codec_job_t = logic,
+    parameter  type                   rx_strm_t   = logic,
     localparam int unsigned           DIES        = CFG.dies_per_channel
 ) (
     input  logic                              clk_i,
@@ -38,6 +40,10 @@ module idn_phy_adapter #(
     output logic                              job_valid_o,
     input  logic                              job_ready_i,
     output codec_job_t                        job_o,
+    // Receive stream to the codec's syndrome lanes
+    output logic                              strm_valid_o,
+    input  logic                              strm_ready_i,
+    output rx_strm_t                          strm_o,
     // Buffer port
     output logic                              buf_req_valid_o,
     input  logic                              buf_req_ready_i,
@@ -152,7 +158,8 @@ module idn_phy_adapter #(
       .phy_evt_t  (phy_evt_t),
       .phy_rx_t   (phy_rx_t),
       .buf_req_t  (buf_req_t),
-      .codec_job_t(codec_job_t)
+      .codec_job_t(codec_job_t),
+      .rx_strm_t  (rx_strm_t)
   ) u_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -176,7 +183,10 @@ module idn_phy_adapter #(
       .evt_o          (rx_evt),
       .job_valid_o    (job_valid_o),
       .job_ready_i    (job_ready_i),
-      .job_o          (job_o)
+      .job_o          (job_o),
+      .strm_valid_o   (strm_valid_o),
+      .strm_ready_i   (strm_ready_i),
+      .strm_o         (strm_o)
   );
 
   // Buffer port: POP_DIN starts only when the receive side has nothing left to write, and

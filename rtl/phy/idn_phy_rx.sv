@@ -3,11 +3,13 @@
 // 0 first), aligns them into groups of DQ_BEATS bytes, counts the zero bits of the first
 // len bytes, descrambles, and packs the groups into buffer words for slot words 0.. (the
 // last word whole). idn_phy_rx_wr writes the words, fences them and then sends
-// PEV_DOUT_END and the codec job (CODEC_RAW or CODEC_DEC) of the sector.
+// PEV_DOUT_END and the codec job (CODEC_RAW or CODEC_DEC) of the sector. The same
+// descrambled groups leave on the receive stream to the codec's syndrome lanes (strm_o,
+// first and last group of each sector marked, with the sector's t and decode flag).
 // Pipeline: input register, aligner, group register (descramble, zero count, packer),
-// then the write side. The receive path never stalls: the transmit side issues read
-// strobes for a new word only while reserve_ok_o, and starts a sector only when
-// ctx_idle_o and end_space_o.
+// then the write side and the stream queue. The receive path never stalls: the transmit
+// side issues read strobes for a new word only while reserve_ok_o (space in the write
+// queue and in the stream queue), and starts a sector only when ctx_idle_o and end_space_o.
 // Ordering: events and jobs leave in sector order; port_idle_o says nothing is left to
 // receive, write or report.
 module idn_phy_rx #(
@@ -16,7 +18,8 @@ module idn_phy_rx #(
     parameter type                   phy_evt_t   = logic,
     parameter type                   phy_rx_t    = logic,
     parameter type                   buf_req_t   = logic,
-    parameter type                   codec_job_t = logic
+    parameter type                   codec_job_t = logic,
+    parameter type                   rx_strm_t   = logic
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -44,7 +47,11 @@ module idn_phy_rx #(
     output phy_evt_t         evt_o,
     output logic             job_valid_o,
     input  logic             job_ready_i,
-    output codec_job_t       job_o
+    output codec_job_t       job_o,
+    // Receive stream to the codec's syndrome lanes
+    output logic             strm_valid_o,
+    input  logic             strm_ready_i,
+    output rx_strm_t         strm_o
 );
 
   localparam int unsigned BEATS = CFG.dq_beats;
@@ -65,6 +72,15 @@ module idn_phy_rx #(
   localparam int unsigned BEAT_IDX_W = (BEATS <= 2) ? 1 : $clog2(BEATS);
   localparam int unsigned LEN_BITS = 16;
   localparam int unsigned ZC_BITS = 16;
+  // Stream queue in buffer words: the strobe-to-group round trip (PHY transmit FIFO, PHY
+  // and this pipeline, STRM_LAT_BUDGET cycles) at one group per cycle, plus two words, so
+  // a codec lane that keeps pace does not throttle the bus.
+  localparam int unsigned STRM_LAT_BUDGET = 24;
+  localparam int unsigned STRM_CALC = (STRM_LAT_BUDGET + GROUPS - 1) / GROUPS + 2;
+  localparam int unsigned STRM_WORDS = (STRM_CALC < 4) ? 4 : STRM_CALC;
+  localparam int unsigned STRM_DEPTH = STRM_WORDS * GROUPS;
+  localparam int unsigned STRM_RSV_BITS = $clog2(STRM_WORDS + 1);
+  localparam int unsigned STRM_CNT_BITS = $clog2(STRM_DEPTH + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_phy_rx: invalid configuration");
@@ -83,6 +99,9 @@ module idn_phy_rx #(
   end
   if ($bits(codec_job_t) <= 1) begin : gen_job_type_check
     $error("idn_phy_rx: codec_job_t must be overridden");
+  end
+  if ($bits(rx_strm_t) <= 1) begin : gen_strm_type_check
+    $error("idn_phy_rx: rx_strm_t must be overridden");
   end
   if ((WORD_BYTES % BEATS) != 0) begin : gen_group_check
     $error("idn_phy_rx: the buffer word must hold whole beat groups");
@@ -351,6 +370,76 @@ module idn_phy_rx #(
   assign ctx_idle_o = (mode_q == RX_IDLE) && !g_valid_q;
 
   // ---------------------------------------------------------------------------------------
+  // Receive stream: every descrambled group of a sector, in order, to the codec. A word's
+  // stream space is reserved with the word's first strobe (as its write queue space) and
+  // returned when the word's last group leaves the queue, so the queue never overflows.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    rx_strm_t strm;
+    logic     word_last;  // last group of a buffer word (or of the sector)
+  } strm_entry_t;
+
+  logic                            g_first_q;
+  strm_entry_t                     strm_in;
+  strm_entry_t                     strm_head;
+  logic                            strm_in_ready;
+  logic                            strm_pop;
+  logic        [STRM_RSV_BITS-1:0] strm_rsv_q;
+  logic        [STRM_CNT_BITS-1:0] strm_count;
+  logic                            wr_reserve_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_first_q <= 1'b0;
+    end else if (start_dout_i) begin
+      g_first_q <= 1'b1;
+    end else if (g_valid_q) begin
+      g_first_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    strm_in            = '0;
+    strm_in.strm.data  = g_plain;
+    strm_in.strm.first = g_first_q;
+    strm_in.strm.last  = g_last_q;
+    strm_in.strm.dec   = !info_q.raw;
+    strm_in.strm.t     = info_q.t;
+    strm_in.word_last  = word_done;
+  end
+
+  idn_fifo_sync #(
+      .T    (strm_entry_t),
+      .DEPTH(STRM_DEPTH)
+  ) u_strm_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (g_valid_q),
+      .in_ready_o (strm_in_ready),
+      .in_data_i  (strm_in),
+      .out_valid_o(strm_valid_o),
+      .out_ready_i(strm_ready_i),
+      .out_data_o (strm_head),
+      .count_o    (strm_count)
+  );
+
+  assign strm_o   = strm_head.strm;
+  assign strm_pop = strm_valid_o && strm_ready_i && strm_head.word_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strm_rsv_q <= '0;
+    end else if (reserve_i && !strm_pop) begin
+      strm_rsv_q <= strm_rsv_q + 1'b1;
+    end else if (strm_pop && !reserve_i) begin
+      strm_rsv_q <= strm_rsv_q - 1'b1;
+    end
+  end
+
+  assign reserve_ok_o = wr_reserve_ok && (32'(strm_rsv_q) < STRM_WORDS);
+
+  // ---------------------------------------------------------------------------------------
   // Write side: words, fence, event and job of each sector.
   // ---------------------------------------------------------------------------------------
   buf_req_t   word;
@@ -399,7 +488,7 @@ module idn_phy_rx #(
       .end_evt_i      (end_evt),
       .end_space_o    (end_space_o),
       .reserve_i      (reserve_i),
-      .reserve_ok_o   (reserve_ok_o),
+      .reserve_ok_o   (wr_reserve_ok),
       .idle_o         (wr_idle),
       .buf_req_valid_o(buf_req_valid_o),
       .buf_req_ready_i(buf_req_ready_i),
@@ -432,6 +521,14 @@ module idn_phy_rx #(
   assert property (@(posedge clk_i) start_dout_i |-> end_space_o);
   assert_dout_len_nonzero :
   assert property (@(posedge clk_i) start_dout_i |-> (op_i.len != '0));
+  assert_strm_queue_never_overflows :
+  assert property (@(posedge clk_i) g_valid_q |-> strm_in_ready);
+  assert_strm_space_accounted :
+  assert property (@(posedge clk_i) 32'(strm_count) <= 32'(strm_rsv_q) * GROUPS);
+  assert_strm_valid_held_until_ready :
+  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i) |=> strm_valid_o);
+  assert_strm_payload_stable :
+  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i) |=> $stable(strm_o));
 `endif
 
 endmodule

@@ -453,6 +453,9 @@ module idn_top #(
   logic       dec_job_valid[NUM_CH];
   logic       dec_job_ready[NUM_CH];
   codec_job_t dec_job      [NUM_CH];
+  logic       rx_strm_valid[NUM_CH];
+  logic       rx_strm_ready[NUM_CH];
+  rx_strm_t   rx_strm      [NUM_CH];
 
   for (genvar c = 0; c < NUM_CH; c++) begin : gen_channel
     logic                                pop_valid;
@@ -501,7 +504,8 @@ module idn_top #(
         .phy_rx_t   (phy_rx_t),
         .buf_req_t  (buf_req_t),
         .buf_rsp_t  (buf_rsp_t),
-        .codec_job_t(codec_job_t)
+        .codec_job_t(codec_job_t),
+        .rx_strm_t  (rx_strm_t)
     ) u_phy_adapter (
         .clk_i          (clk_i),
         .rst_ni         (rst_core_n),
@@ -514,6 +518,9 @@ module idn_top #(
         .job_valid_o    (dec_job_valid[c]),
         .job_ready_i    (dec_job_ready[c]),
         .job_o          (dec_job[c]),
+        .strm_valid_o   (rx_strm_valid[c]),
+        .strm_ready_i   (rx_strm_ready[c]),
+        .strm_o         (rx_strm[c]),
         .buf_req_valid_o(buf_req_valid[c]),
         .buf_req_ready_i(buf_req_ready[c]),
         .buf_req_o      (buf_req[c]),
@@ -553,7 +560,8 @@ module idn_top #(
       .buf_rsp_t  (buf_rsp_t),
       .syn_t      (syn_t),
       .loc_t      (loc_t),
-      .chien_out_t(chien_out_t)
+      .chien_out_t(chien_out_t),
+      .rx_strm_t  (rx_strm_t)
   ) u_codec (
       .clk_i               (clk_i),
       .rst_ni              (rst_core_n),
@@ -561,6 +569,9 @@ module idn_top #(
       .dec_job_valid_i     (dec_job_valid),
       .dec_job_ready_o     (dec_job_ready),
       .dec_job_i           (dec_job),
+      .rx_strm_valid_i     (rx_strm_valid),
+      .rx_strm_ready_o     (rx_strm_ready),
+      .rx_strm_i           (rx_strm),
       .enc_job_valid_i     (enc_job_valid),
       .enc_job_ready_o     (enc_job_ready),
       .enc_job_i           (enc_job),
