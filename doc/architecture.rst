@@ -57,15 +57,66 @@ Data flow of a read
    CAM shows no earlier operation on the same block.
 4. ``idn_chan_seq`` issues the read (00h, address, 30h), polls status until the die is
    ready, reserves a frame in the buffer, and streams each selected sector (change read
-   column, then data out) through ``idn_phy_adapter``, which descrambles the bytes and writes
-   them into the frame's slots, counting zero bits for erased detection.
-5. Each sector becomes a decode job: a codec lane reads it from the buffer and computes
-   syndromes and the CRC; the solver pool finds the error locator; a Chien engine finds the
-   error positions; ``idn_corr`` flips the bits in the buffer, updates the CRC and reports
-   the sector's status.
+   column, then data out) through ``idn_phy_adapter``, which descrambles the bytes, counts
+   zero bits for erased detection, writes the bytes into the frame's slot and, in the same
+   cycles, sends them on its receive stream to the codec.
+5. Cut-through decode. The codec cuts each channel's receive stream into lane words
+   (``idn_codec_rx_chan``) and feeds them to that channel's state bank in a combined
+   encoder and syndrome lane, which computes the syndromes while the codeword streams in;
+   the same unit computes the CRC of the received data and metadata. When the adapter has
+   written the sector's last word and its write fence has returned, it sends the decode
+   job (with the zero count); the codec pairs the job with the sector's syndromes, the
+   solver pool finds the error locator (a zero-syndrome sector bypasses it), a Chien
+   engine finds the error positions, and ``idn_corr`` flips the bits in the buffer,
+   updates the CRC and releases the sector: its ``codec_rsp_t`` goes to the front end with
+   the corrected data in the buffer. No sector is read back from the buffer for decoding.
 6. The front end copies each good sector to the host through the scatter list
    (``idn_dma``), frees the frame when all are done, retries failed sectors through the
    read-retry table if the descriptor allows, and writes the completion.
+
+Read data flow in detail
+------------------------
+
+What the buffer holds, and when (one sector of a read, datacenter):
+
+* From the first data-out beat: the adapter packs the descrambled bytes into 64-byte
+  words and writes them into the sector's slot in order (write queue, then its buffer
+  port); the slot holds the codeword as read from the flash, word by word, a few cycles
+  behind the bus.
+* In the same cycles the descrambled groups (four bytes) enter the adapter's stream queue
+  and leave for the codec at up to one group per cycle. The stream and the writes are two
+  copies of one byte stream; neither waits for the other, and the adapter strobes a new
+  word on the bus only while both its write queue and its stream queue have reserved room
+  for it (so neither overflows and a codec that falls behind throttles the bus, not the
+  data).
+* When the last word is written, the adapter reads slot word 0 once (write fence: the
+  answer returns after its earlier writes are in the RAM), then reports PEV_DOUT_END to
+  the sequencer and hands the decode job to the codec. From then on the slot holds the
+  whole codeword as read from the flash.
+* The syndromes were computed on the stream; the codec never reads the codeword. With
+  errors, ``idn_corr`` reads and writes back only the buffer words that hold error bits;
+  the sector is released after its last such write is accepted (visible to every port).
+  A clean sector is released with the slot as written by the adapter.
+* The front end copies the data to the host after the release and frees the frame after
+  the last sector of the command.
+
+Latency end points (the specification's figure "last codeword beat in to the sector
+released"):
+
+* Top level: from the core cycle in which the last beat of the sector's codeword is on
+  ``phy_rx_i[c]`` of ``idn_top`` (the beat carrying codeword byte ``codeword_bytes(t) - 1``
+  of the sector, valid in ``phy_rx_i[c].valid``) to the core cycle of the handshake of the
+  sector's result on the codec's response port in ``idn_top`` (``codec_rsp_valid`` and
+  ``codec_rsp_ready``, ``codec_rsp`` carrying the sector's tag and sector number): the
+  result is then with the front end and the corrected data in the buffer, so the DMA may
+  start. A figure to the first host write of the sector may be printed as well, under
+  another name.
+* Codec bench: from the rising edge at which the codec takes the last group of the
+  sector's receive stream (``rx_strm_valid_i[c]``, ``rx_strm_ready_o[c]`` and
+  ``rx_strm_i[c].last``) to the edge of the same response handshake on ``rsp_valid_o`` /
+  ``rsp_ready_i``.
+
+The cycle budget per stage for both figures is in the codec chapter ("Latency budget").
 
 Data flow of a program
 ----------------------
@@ -102,8 +153,9 @@ DQ buses             8 x 4 B = 32 B codeword      26 B data     32 x 1024 / 1110
                                                   (reads)       29.5; with ~12 cycles
                                                                 of column change per
                                                                 278-cycle sector: 28.3
-codec lanes          4 x 64 bits = 32 B codeword  26 B data     29.5 (139 cycles per
-                                                                t = 40 sector per lane)
+codec lanes          4 x 64 bits = 32 B codeword  26 B data     29.5 (each lane takes
+                     (syndromes on the receive                  the two 4-byte streams
+                     streams; encoding beside)                  of its two channels)
 solver pool          4 solvers, <= 2 cycles per   1 sector per  ~4 sectors per 90
                      iteration                    39 cycles     cycles: 45 B
 Chien engines        4 x 64 positions per cycle   8,880 bits    29.5 (35 cycles per

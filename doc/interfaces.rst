@@ -158,7 +158,8 @@ Buffer manager ``idn_bufmgr``
   Read latency is at least 2 cycles and bounded by the arbitration.
 
 PHY adapter ``idn_phy_adapter``
-  ``#(CFG, phy_op_t, phy_evt_t, phy_tx_t, phy_rx_t, buf_req_t, buf_rsp_t, codec_job_t)``,
+  ``#(CFG, phy_op_t, phy_evt_t, phy_tx_t, phy_rx_t, buf_req_t, buf_rsp_t, codec_job_t,
+  rx_strm_t)``,
   one per channel.
 
   ============================ ===== ===================================================
@@ -167,6 +168,12 @@ PHY adapter ``idn_phy_adapter``
   pevt_valid_o, pevt_o         out   phy_evt_t events, always accepted
   job_valid_o/ready_i, job_o   out   codec_job_t: a decode (or raw) job per finished
                                      POP_DOUT that has a tag (sector ready in its slot)
+  strm_valid_o/ready_i, strm_o out   rx_strm_t: the descrambled bytes of each POP_DOUT
+                                     (the same bytes as written), one group of dq_beats
+                                     bytes per transfer, in order (first and last group
+                                     marked,
+                                     the sector's t and dec = not raw on every group);
+                                     a sector's groups come before its job
   buf_req_valid_o/ready_i      out   buffer port (writes for DOUT, reads for DIN)
   buf_req_o                    out
   buf_rsp_valid_i, buf_rsp_i   in
@@ -223,12 +230,15 @@ Die scheduler ``idn_die_sched``
   ============================ ===== ===================================================
 
 Codec ``idn_codec``
-  ``#(CFG, codec_job_t, codec_rsp_t, buf_req_t, buf_rsp_t, syn_t, loc_t, chien_out_t)``
+  ``#(CFG, codec_job_t, codec_rsp_t, buf_req_t, buf_rsp_t, syn_t, loc_t, chien_out_t,
+  rx_strm_t)``
 
   ============================ ===== ===================================================
   regs_i                       in    idn_regs_t (erased threshold)
   dec_job_valid_i/ready_o [C]  in    decode or raw jobs from the PHY adapters
   dec_job_i [C]                in
+  rx_strm_valid_i/ready_o [C]  in    receive streams of the PHY adapters (rx_strm_t)
+  rx_strm_i [C]                in
   enc_job_valid_i/ready_o      in    encode jobs from the front end
   enc_job_i                    in
   rsp_valid_o/ready_i, rsp_o   out   codec_rsp_t, one per job, any order
@@ -244,27 +254,34 @@ Codec ``idn_codec``
   corr_buf_rsp_i               in
   ============================ ===== ===================================================
 
-  Codec lane controller ``idn_codec_lane_ctrl #(CFG, codec_job_t, syn_t, lane_chk_t,
-  buf_req_t, buf_rsp_t)``, one per lane, wraps one ``idn_bch_encsyn``:
+  The decode syndromes are computed on the receive streams (channel c: lane c / B, bank
+  c % B, B = num_channels / codec_lanes); a decode job is taken once its lane holds the
+  sector's syndromes. The codec's type parameters add ``rx_strm_t`` after
+  ``chien_out_t``.
+
+  Codec lane controller ``idn_codec_lane_ctrl #(CFG, codec_job_t, syn_t, buf_req_t,
+  buf_rsp_t)``, one per lane, wraps one ``idn_bch_encsyn``:
 
   ============================ ===== ===================================================
-  job_valid_i/ready_o          in    codec_job_t (ENC or DEC only) with its context
+  job_valid_i/ready_o          in    codec_job_t (ENC only) with its context
   job_i, job_ctx_i             in
   buf_req_valid_o/ready_i      out   the lane's buffer port
   buf_req_o                    out
   buf_rsp_valid_i, buf_rsp_i   in
-  syn_valid_o/ready_i, syn_o   out   DEC: syn_t to the solver pool
-  chk_valid_o/ready_i, chk_o   out   DEC: lane_chk_t (CRC computed over the received data
-                                     and metadata, CRC field as received) to idn_corr
+  rx_valid_i/ready_o [B]       in    receive banks, passed to the lane (below)
+  rx_data/first/last/t_i [B]   in
+  syn_valid_o/ready_i, syn_o   out   syn_t of a received sector (ctx zero) and its bank
+  syn_bank_o                   out
   enc_done_valid_o/ready_i     out   ENC: metadata, CRC and parity written to the slot
   enc_done_ctx_o               out
   ============================ ===== ===================================================
 
   ENC reads the data words of the slot, inserts the job's metadata, computes the CRC, feeds
   data, metadata and CRC to the lane and writes the buffer words from byte ``sector_bytes``
-  on (metadata, CRC, parity, zero pad to the slot end of the codeword). DEC reads
-  ``codeword_bytes(t)`` of the slot, zeroes the bits past the codeword in the final lane word,
-  computes the CRC of data and metadata and captures the received CRC field.
+  on (metadata, CRC, parity, zero pad to the slot end of the codeword). The check data of
+  a decode sector (``lane_chk_t``: CRC computed over the received data and metadata, CRC
+  field as received) comes from the channel's ``idn_codec_rx_chan``, which also zeroes the
+  bits past the codeword in the final lane word.
 
   Internal stages (each its own module): ``idn_bch_encsyn`` (combined encoder and syndrome
   lane), ``idn_codec_lane_ctrl`` (buffer reads and writes, CRC, metadata insertion, masking of
@@ -276,21 +293,25 @@ Combined encoder and syndrome lane ``idn_bch_encsyn``
 
   ============================ ===== ===================================================
   start_valid_i/ready_o        in    begin a sector
-  start_enc_i                  in    1 encode, 0 syndromes
-  start_t_i                    in    t of the sector
-  start_ctx_i                  in    codec context (returned in syn_t)
-  in_valid_i/ready_o           in    lane words of the message (encode) or codeword
-  in_data_i [lane_bits]        in    (decode, final word zero past n)
+  start_t_i                    in    t of the (encode) sector
+  in_valid_i/ready_o           in    lane words of the message
+  in_data_i [lane_bits]        in
   in_last_i                    in
   par_valid_o/ready_i          out   encode: parity words, first parity bit in bit 7 of
   par_data_o [lane_bits]       out   byte 0; the final word zero past P(t)
   par_last_o                   out
-  syn_valid_o/ready_i, syn_o   out   decode: syn_t, syn[i] = S(i+1), i = 0..2 t_max-1,
-                                     entries above 2t zero; zero = all 2t are zero
+  rx_valid_i/ready_o [B]       in    receive bank b: codeword lane words (final word zero
+  rx_data_i [B]                in    past n), first and last word of the sector and its t
+  rx_first_i, rx_last_i [B]    in    on every word; ready is the bank's grant
+  rx_t_i [B]                   in
+  syn_valid_o/ready_i, syn_o   out   syn_t, syn[i] = S(i+1), i = 0..2 t_max-1, entries
+  syn_bank_o                   out   above 2t zero; zero = all 2t are zero; ctx zero (the
+                                     codec names it); the bank of the sector
   ============================ ===== ===================================================
 
-  A sector's start is accepted before its first word; words stream one per cycle with no
-  bubble inside a sector or between sectors.
+  An encode sector's start is accepted before its first word; words stream one per cycle
+  with no bubble inside a sector or between sectors. Encode and receive words are taken in
+  the same cycle (separate matrices); the banks share the residue matrix round-robin.
 
 Key equation solver pool ``idn_kes_pool``
   ``#(CFG, syn_t, loc_t)``: ``syn_valid_i/ready_o, syn_i``; ``loc_valid_o/ready_i, loc_o``.

@@ -1,7 +1,8 @@
 BCH codec
 =========
 
-Files: ``rtl/codec/idn_codec.sv`` (top), ``idn_codec_lane_ctrl.sv`` and
+Files: ``rtl/codec/idn_codec.sv`` (top), ``idn_codec_rx_chan.sv`` (receive stream of a
+channel: lane words, final-word mask, CRC check data), ``idn_codec_lane_ctrl.sv`` and
 ``idn_bch_encsyn.sv`` (lanes, own chapter), ``idn_kes_pool.sv`` / ``idn_kes_ibm.sv``
 (doc/units/kes.rst), ``idn_chien_pool.sv`` / ``idn_chien.sv`` (doc/units/chien.rst),
 ``idn_corr.sv`` (doc/units/corr.rst), ``idn_gf_pkg.sv`` (field arithmetic). The
@@ -53,90 +54,154 @@ Top-level structure
 
 ::
 
-  dec jobs [C] --+                         +--> lane 0..L-1 (idn_codec_lane_ctrl) --buffer
-  enc job -------+-> arb -> job reg -> dispatch (ctx, lane)   |syn     |chk    |enc done
-                              | RAW                          v        |       v
-                              v                  idn_kes_pool        |   ctx record
-                          raw FIFO               idn_chien_pool      |       |
-                              |                  idn_corr <----------+       |
-                              +-------> response merge <---------------------+--> rsp
+  rx stream [C] --> idn_codec_rx_chan [C] --lane words--> lane c/B, bank c%B ---------+
+                       | chk (CRC calc, CRC field)        (idn_codec_lane_ctrl:      |syn,
+                       v                                  idn_bch_encsyn)           |bank
+  dec jobs [C] --gate (syndromes of the channel in its lane)--+                     |
+  enc job ----------------------------------------------------+-> arb -> job reg    |
+                                                                  |                 |
+                                 dispatch (ctx) <-----------------+                 |
+                                  |  DEC: syndromes (from the lane) and chk <-------+
+                                  |       -> syn reg -> idn_kes_pool -> idn_chien_pool
+                                  |       -> chk reg -----------------------> idn_corr
+                                  |  ENC: holding register -> lane controller -> buffer
+                                  |  RAW: raw FIFO                   | enc done
+                                  v                                  v
+                               response merge <----- idn_corr, encode record, raw --> rsp
 
+* Channel c is served by lane ``c / B`` through its state bank ``c % B``, ``B =
+  num_channels / codec_lanes`` (2 in both configurations).
 * Contexts: ``2^CODEC_CTX_BITS`` = 32, allocated lowest-free at dispatch of an ENC or DEC
   job, released when the response leaves the merge (every unit is done with it by then).
-* Lane choice: a lane with an empty holding register and no sector in work, else one with
-  at most one sector in work (the lane controller pipelines a second sector). The choice
-  uses the codec's own counters, never the lane's ready.
-* The codec instantiates ``idn_codec_lane_ctrl`` by the port list of doc/interfaces.rst and
-  defines ``lane_chk_t`` locally with the layout of ``rtl/include/idn_typedef.svh`` (the
-  codec's parameter list has no ``lane_chk_t``).
+* A DEC job of channel c is offered to the job merge only while its lane holds the
+  syndromes of bank ``c % B`` (not yet claimed by a job in the job register) and the
+  channel's check data is there. Jobs, syndromes and check data of one channel are all in
+  sector order, so they belong to the same sector; a job never waits in the shared job
+  register for syndromes, so no channel blocks another.
+* ENC lane choice: a lane with an empty holding register and no encode in work, else one
+  with at most one (the lane controller pipelines a second sector). The choice uses the
+  codec's own counters, never the lane's ready.
+* The codec defines ``lane_chk_t`` locally with the layout of
+  ``rtl/include/idn_typedef.svh`` (the codec's parameter list has no ``lane_chk_t``).
 
-Latency and throughput budget (planned before the RTL)
-------------------------------------------------------
+Read data flow and where the syndromes are computed
+---------------------------------------------------
 
-The figures to reach (core cycles, measured from the last codeword word into the lane to
-``codec_rsp``): t = 72 with 72 errors at most 400; a clean sector at most 24; t = 40 with 20
-errors in every sector, one 1 KiB sector per 35..39 cycles sustained.
+The PHY adapter writes a sector's descrambled bytes into its buffer slot and, in the same
+cycles, sends them on its receive stream (``rx_strm_t``: one group of ``dq_beats`` bytes,
+``first`` and ``last`` of the sector, the sector's ``t`` and ``dec``, not raw). The
+codec's ``idn_codec_rx_chan`` of that channel cuts the groups into lane words (two groups
+per 64-bit word in datacenter; one group gives two 16-bit words in boot), counts the lane
+words of the sector (``msg_bits / W + PAR_WORDS(t)``), masks the bits past the codeword in
+the final word (decoder padding ``z``, as before), drops the words after it and every word
+of a raw sector, and computes the CRC-32 of the data words and captures the metadata and
+CRC field as the lane takes them (check data, pushed 2 cycles after the last metadata
+word). The lane word goes to the channel's state bank; when the bank's last word has
+stepped, the residue goes through the basis transformers and squaring to the syndromes.
+The buffer is never read for decoding: when the decode job arrives (after the adapter's
+write fence, with the zero count), the syndromes are already there, and only the
+correction unit touches the slot again (read-modify-write of the words that hold errors).
 
-=============================== =========== =========== ===================================
-stage                           t = 72      clean       notes
-=============================== =========== =========== ===================================
-lane: last word to syn_t        6           6           given by the lane design
-syn merge, pool input register  1           1
-bypass FIFO / solver            2 t + 3     1           2 cycles per iteration, no chained
-                                = 147                   multipliers
-pool output merge and register  1           1
-Chien input register, staging   2           1 (bypass)
-search                          146         0           N/P = 9,344 / 64
-root register, FIFO, extractor  3 + tail    0           tail: roots of the last groups
-Chien output register           1           1
-correction C0..C2, op FIFO      4           4
-buffer read and write           5           0           read latency 2 plus arbitration
-response FIFO, merge, register  2           2
-total                           318 + tail  17          budget 400 / 24
-=============================== =========== =========== ===================================
+Each sector's ``t`` travels on every group of its stream, and the bank steps with the
+``t`` of its word, so ``t`` may change on every sector of every channel independently.
 
-Throughput at t = 40 (8,896 positions, 139 lane words per sector):
+Lane sharing: receive streams and encoding
+------------------------------------------
 
-* lanes: 139 cycles per sector each, four lanes: one sector per ~35 cycles (the limit);
+The flattened p-step form has one XOR matrix for the encoder (``ENC_STEP``, ``ENC_PAR``,
+``ENC_PAR0``) and a separate block-diagonal one for the residues (``SYN_STEP``); only the
+registers were ever shared. The lane now gives the two matrices separate inputs: the
+encoder keeps its state register and its buffer path (the lane controller reads the data
+words, as before), and the residue matrix runs on the state banks of the receive streams.
+So encode jobs and receive streams are not arbitrated against each other at all: in one
+cycle the lane takes one message word and one receive word, and neither can starve the
+other. Among the banks of one lane a round-robin select (``idn_rr_arb``, acknowledged
+every cycle) picks one word per cycle; a bank that offers a word gets the lane within
+``B`` cycles. The grant is registered into the select flop ``rx_sel_q`` and the word into
+the lane input register ``rx_word_q``, which is replicated (``IN_REPL`` copies, one per
+256 matrix rows: 3 in datacenter, 1 in boot) so each copy drives a slice of the rows;
+synthesis must keep the copies (they are logically equal). The bank state of the selected
+bank is an AND-OR select of the banks. A bank's last word is granted only when the residue
+register will be free for it, so the residue never has to wait.
+
+Cost against the shared-register form: one more state register of ``P(t_max)`` bits per
+lane (``B`` banks instead of one shared state for decode; the encoder keeps its own), that
+is 2 x 1,001 flops per datacenter lane and 2 x 104 in boot, plus the ``B``-to-1 select.
+
+Datacenter: two channels of 32 bits per cycle each need 64 bits per cycle, exactly one
+lane; the streams are served at their full rate whatever the encoder does. Boot: one 16-bit
+lane serves two 32-bit channels. The adapter's stream queue (28 groups in boot) lets the
+lane lag; when it is full, the adapter issues no further read strobes (the same space
+reservation as its write queue), so a boot channel's data-out runs at the lane's rate, 8
+bits per cycle per channel when both channels stream (2 bytes per cycle in all, the lane's
+capacity, as before the change). Consequence: a boot sector keeps its die and its channel
+bus about four times longer in data-out than the bus alone would need; no boot figure has
+a target, and the decode throughput is unchanged (the lane was the limit before too).
+
+Eight beats per cycle (next release): a channel then delivers 64 bits per cycle, one full
+lane. The structure carries over with ``B = 1`` (one lane per channel, eight lanes in
+datacenter): the stream unit's gearbox takes one group per lane word, the bank select
+degenerates to one bank, and nothing else changes.
+
+Latency budget
+--------------
+
+End points (doc/architecture.rst, "Read data flow in detail"): at the codec bench from the
+edge at which the codec takes the last group of the sector's receive stream
+(``rx_strm_valid_i[c] && rx_strm_ready_o[c] && rx_strm_i[c].last``) to the edge of the
+sector's response handshake (``rsp_valid_o && rsp_ready_i``); at the top level from the
+core cycle in which the last beat of the codeword is on ``phy_rx_i[c]`` to the handshake
+of the sector's response between the codec and the front end (``codec_rsp_valid &&
+codec_rsp_ready`` in ``idn_top``). Targets: t = 72 with 72 errors placed at their worst
+(clustered, in parity and in the last partial beat) at most 400 cycles; a clean sector at
+most 24. Cycles per stage, datacenter, no contention (planned from the RTL; the measured
+figures are below):
+
+==================================== =========== =========== ==============================
+stage                                t = 72      clean       notes
+==================================== =========== =========== ==============================
+PHY beat to stream handshake (top)   3 .. 4      3 .. 4      input register, aligner, group
+                                                             register, stream queue
+stream unit, lane select, step       3           3           lane-word register, select
+                                                             flop, residue step
+basis transformers, squaring         1           1           syndromes valid
+job: last word written, fence, job   (top) 6 +   (top) 6 +   write queue, port register,
+queue, in parallel with the above    read lat.   read lat.   fence read (2 .. 13 loaded)
+job merge, job register, dispatch    2           2           job waits for its syndromes
+syndrome register, pool              2 t + 3     1 (bypass)  2 cycles per iteration
+                                     = 147
+pool output merge and register       1           1
+Chien input register, staging        2           1 (bypass)
+search                               146         0           N/P = 9,344 / 64
+root register, FIFO, extractor       3 + tail    0           clustered errors: one position
+                                                             per cycle after the search
+correction C0..C2, op FIFO           4           4
+buffer read and write                5           0           read latency 2 plus arbitration
+response FIFO, merge, register       2           2
+total, codec bench                   about 320   about 18    targets 400 / 24
+                                     + tail
+total, top                           about 335   about 24 .. targets 400 / 24
+                                     + tail      30
+==================================== =========== =========== ==============================
+
+At the top level the clean sector's path is the write fence, not the syndromes: its
+decode job can only be dispatched after the adapter's fence read returns, 6 cycles plus
+the buffer read latency after the last word (the syndromes are ready after 7 cycles), so
+under load the clean figure depends on the buffer manager's read latency. The errors'
+positions leave the Chien search one per cycle after their group (the "tail"): 72
+clustered errors add up to about 72 cycles; the correction unit's mask per buffer word
+(codec back end) removes that tail.
+
+Throughput at t = 40 (8,896 positions per sector):
+
+* receive streams: each lane takes two channels' words at 32 bits per cycle each, that
+  is, the lanes keep pace with the DQ buses and are no longer a separate limit;
+* encoding: 139 cycles per sector per lane through the buffer path, four lanes: one
+  sector per ~35 cycles, in parallel with the receive streams;
 * solvers: 2 t + 3 = 83 cycles each, four: one per 20.75 cycles;
 * Chien engines: 139 cycles each with the next locator staged, four: one per 34.75 cycles;
-* Chien stream and correction: 21 entries per sector, one per cycle: 60% at 35 cycles;
 * correction buffer port: two transfers per flipped buffer word, about 24 per sector for
-  20 random errors: 70% of one port (the tightest shared resource after the lanes).
-
-Achieved (throwaway benches, not committed)
--------------------------------------------
-
-Measured in core cycles with the Verilator model of ``idn_codec`` (with the lane
-controller and encoder/syndrome lane of their own chapters), a buffer model with a
-3-cycle read latency on every port, galois-encoded codewords (field built with the
-primitive polynomial above) with a CRC-32/BZIP2 field, errors injected at random bit
-positions. "Last word" is the lane's last input word handshake; the end point is
-``rsp_valid_o``.
-
-=========================================== ================= ===========================
-case                                        figure            measured
-=========================================== ================= ===========================
-datacenter t = 72, 72 errors, one sector    <= 400            314 .. 317 (4 sectors)
-clean sector, datacenter and boot           <= 24             14
-datacenter t = 40, 20 errors every sector,  one per 35 .. 39  35.66 cycles per sector
-48 sectors back to back, no backpressure                      (all 48 corrected exactly)
-=========================================== ================= ===========================
-
-Correctness in the same runs: every sector with at most t errors was corrected to the
-galois codeword byte for byte over the whole slot and reported CLEAN or CORRECTED with the
-right count; every t+1 case was reported UNCORR or CRC_ERR (never CLEAN or CORRECTED);
-an erased job (zero count below the threshold) was reported ERASED and a raw job DONE.
-Sets run: datacenter 16 mixed sectors (t = 4, 17, 40, 72; 0, 3 in parity, t/2, t, t+1
-errors) serially and overlapped with request backpressure, 4 sectors t = 72 / 72 errors,
-48 sectors t = 40 / 20 errors; boot 12 and 40 mixed sectors, serially and overlapped.
-The solver and Chien pools alone (galois syndromes): datacenter 24 and boot 40 locators,
-exact positions.
-
-Build cost (Verilator 5.052, ``-j 4``, shared machine): the datacenter codec with its lanes
-builds in 137 s when the machine is quiet (elaboration 41 s, most of it the Chien mask
-constants and the lane tables) and in about 330 s under load; boot in 29 s. Yosys
-``read_slang; proc; check`` of the datacenter codec takes several minutes.
+  20 random errors.
 
 What was run and what was not
 -----------------------------

@@ -254,6 +254,7 @@ module idn_codec #(
   logic       [NLANE-1:0] lane_done;
   logic       [NLANE-1:0] job_lane;
   logic       [  NCH-1:0] job_chan;
+  logic       [  NCH-1:0] jarb_chan;
   logic                   job_raw;
   logic                   job_dec;
   logic                   dec_room;
@@ -278,9 +279,10 @@ module idn_codec #(
     end
   end
 
-  // Channel and lane of the job in the register (one-hot).
+  // Channel and lane of the job in the register, channel of the merged job (one-hot).
   for (genvar c = 0; c < NCH; c++) begin : gen_job_chan
-    assign job_chan[c] = (job_ent.src == JSRC_W'(c));
+    assign job_chan[c]  = (job_ent.src == JSRC_W'(c));
+    assign jarb_chan[c] = (jarb_ent.src == JSRC_W'(c));
   end
   for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
     assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
@@ -305,8 +307,8 @@ module idn_codec #(
   // A lane's syndromes are claimed while the job they belong to waits in the register.
   for (genvar l = 0; l < NLANE; l++) begin : gen_claim
     logic claim_set;
-    assign claim_set = jarb_valid && jarb_ready && (jarb_ent.job.mode == idn_enc_pkg::CODEC_DEC)
-                       && (32'(jarb_ent.src) / BANKS == l) && (32'(jarb_ent.src) < NCH);
+    assign claim_set = jarb_valid && jarb_ready && (|jarb_chan[l*BANKS+:BANKS]) &&
+                       (jarb_ent.job.mode == idn_enc_pkg::CODEC_DEC);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

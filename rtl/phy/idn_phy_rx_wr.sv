@@ -2,10 +2,12 @@
 // words of a sector (never stalled: the transmit side strobes a new word only while
 // reserve_ok_o, one word of write queue space reserved per word being received), writes
 // them through the buffer port in order, then reads word 0 of the sector's slot (a write
-// fence: its response returns after every earlier write of this port is in the RAM).
-// When the fence has returned and the job queue has room, the sector's event
-// (PEV_DOUT_END) leaves on evt_valid_o (one cycle, always accepted) and its codec job
-// enters the job queue (job_valid_o/job_ready_i).
+// fence). The port is the adapter's one-entry register slice: when the fence enters it,
+// the sector's last write has been accepted by the buffer manager, which makes an
+// accepted write visible to every port. From then on, when the job queue has room, the
+// sector's event (PEV_DOUT_END) leaves on evt_valid_o (one cycle, always accepted) and
+// its codec job enters the job queue (job_valid_o/job_ready_i); the fence's response is
+// still awaited before the port is idle. At most FENCE_MAX fences are outstanding.
 // The end queue holds the event and job of up to END_DEPTH sectors from their last word
 // on; a new sector may start only while end_space_o.
 // idle_o: no word, fence, event or job left to send (the job queue may still hold jobs).
@@ -55,6 +57,8 @@ module idn_phy_rx_wr #(
   localparam int unsigned END_CNT_BITS = $clog2(END_DEPTH + 1);
   localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned JOB_CNT_BITS = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned FENCE_MAX = 4;
+  localparam int unsigned FENCE_CNT_BITS = $clog2(FENCE_MAX + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_phy_rx_wr: invalid configuration");
@@ -162,16 +166,19 @@ module idn_phy_rx_wr #(
   // ---------------------------------------------------------------------------------------
   // Buffer port: the words of a sector, then one fence read of slot word 0.
   // ---------------------------------------------------------------------------------------
-  wr_state_e                    wr_state_q;
-  logic      [      SLOT_W-1:0] fence_slot_q;
-  logic      [END_CNT_BITS-1:0] fence_out_q;
-  logic      [END_CNT_BITS-1:0] fence_done_q;
-  logic                         fence_issue;
+  wr_state_e                      wr_state_q;
+  logic      [        SLOT_W-1:0] fence_slot_q;
+  logic      [FENCE_CNT_BITS-1:0] fence_out_q;
+  logic      [  END_CNT_BITS-1:0] fence_done_q;
+  logic                           fence_room;
+  logic                           fence_issue;
+
+  assign fence_room = (32'(fence_out_q) < FENCE_MAX);
 
   always_comb begin
     buf_req_o = '0;
     if (wr_state_q == WR_FENCE) begin
-      buf_req_valid_o = 1'b1;
+      buf_req_valid_o = fence_room;
       buf_req_o.we    = 1'b0;
       buf_req_o.slot  = fence_slot_q;
       buf_req_o.word  = '0;
@@ -182,7 +189,7 @@ module idn_phy_rx_wr #(
   end
 
   assign wq_pop      = (wr_state_q == WR_DATA) && wq_valid && buf_req_ready_i;
-  assign fence_issue = (wr_state_q == WR_FENCE) && buf_req_ready_i;
+  assign fence_issue = (wr_state_q == WR_FENCE) && fence_room && buf_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,15 +219,16 @@ module idn_phy_rx_wr #(
     end
   end
 
-  // Fences in flight and fences returned but not yet reported, both in sector order, so
-  // the head of the end queue belongs to the oldest returned fence.
+  // Fences whose response is outstanding, and fences issued (their sector's writes
+  // accepted) but not yet reported, in sector order, so the head of the end queue
+  // belongs to the oldest issued fence.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_out_q  <= '0;
       fence_done_q <= '0;
     end else begin
-      fence_out_q  <= fence_out_q + END_CNT_BITS'(fence_issue) - END_CNT_BITS'(buf_rsp_valid_i);
-      fence_done_q <= fence_done_q + END_CNT_BITS'(buf_rsp_valid_i) - END_CNT_BITS'(end_pop);
+      fence_out_q  <= fence_out_q + FENCE_CNT_BITS'(fence_issue) - FENCE_CNT_BITS'(buf_rsp_valid_i);
+      fence_done_q <= fence_done_q + END_CNT_BITS'(fence_issue) - END_CNT_BITS'(end_pop);
     end
   end
 
@@ -269,7 +277,9 @@ module idn_phy_rx_wr #(
   assert_fence_response_expected :
   assert property (@(posedge clk_i) buf_rsp_valid_i |-> (fence_out_q != '0));
   assert_fences_bounded :
-  assert property (@(posedge clk_i) (32'(fence_out_q) + 32'(fence_done_q)) <= 32'(end_count));
+  assert property (@(posedge clk_i) 32'(fence_done_q) <= 32'(end_count));
+  assert_fence_responses_bounded :
+  assert property (@(posedge clk_i) 32'(fence_out_q) <= FENCE_MAX);
   assert_buf_req_held :
   assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> buf_req_valid_o);
   assert_buf_req_stable :
