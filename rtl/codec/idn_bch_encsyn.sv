@@ -688,6 +688,8 @@ module idn_bch_encsyn #(
   assert property (rx_step_q |-> $onehot(rx_sel_q));
   assert_rx_grant_only_on_request :
   assert property ((rx_gnt & ~rx_req) == '0);
+  // The valid/ready rule of each receive bank is asserted at its source
+  // (idn_codec_rx_chan, assert_lw_held_until_ready).
   assert_rx_t_in_range :
   assert property (rx_step_q |-> rx_t_q >= T_BITS'(CFG.t_min) && rx_t_q <= T_BITS'(T_MAX));
 `endif

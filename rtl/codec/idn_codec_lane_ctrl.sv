@@ -507,6 +507,14 @@ module idn_codec_lane_ctrl #(
   // Jobs, buffer port and receive space
   assert_job_is_enc :
   assert property (job_valid_i |-> job_i.mode == idn_enc_pkg::CODEC_ENC);
+  assert_job_valid_held_until_ready :
+  assert property (job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ) && $stable(
+      job_ctx_i
+  ));
+  assert_syn_held_until_ready :
+  assert property (syn_valid_o && !syn_ready_i |=> syn_valid_o && $stable(syn_o));
   assert_job_t_in_range :
   assert property (job_valid_i |-> job_i.t >= T_BITS'(CFG.t_min) && job_i.t <= T_BITS'(T_MAX));
   assert_buf_req_held_until_ready :
