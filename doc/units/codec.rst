@@ -203,15 +203,40 @@ Throughput at t = 40 (8,896 positions per sector):
 * correction buffer port: two transfers per flipped buffer word, about 24 per sector for
   20 random errors.
 
+Measured
+--------
+
+Boot, top level, ``fig_decode_latency`` on ``make test-top-boot``'s build (seed 1), with a
+throwaway probe (not committed) on the spec's end points: clean sector 65 cycles from the
+last codeword beat on ``phy_rx_i`` to the codec's response handshake (about 56 of them are
+the one 16-bit lane lagging the two 32-bit streams, bounded by the 28-group stream queue),
+77 to the first AXI AW of the sector's host write (the test's own figure); t = 8 with 8
+errors 361 and 373. Boot has no latency target.
+
+Datacenter: see the report of the datacenter runs (``make test-codec-datacenter``,
+``make test-top-datacenter``); the figures go to the README with the target that measured
+them.
+
 What was run and what was not
 -----------------------------
 
-Run: Verilator ``--lint-only -Wall`` (no warning and no waiver in the codec back half),
-slang (no warning), Yosys ``read_slang; proc; check`` (0 problems) for the codec with its
-lanes in both configurations, Verible format check of the back-half files; the throwaway
-benches above, including boot runs from random initial state (``--x-initial unique``).
-Not run: the committed testbench, synthesis and timing, formal proofs, gate-level
-simulation. The datacenter Yosys elaboration of the codec took 523 s and 5.9 GB.
+Run on the receive-stream form (the committed benches; the codec bench streams each decode
+or raw job's codeword bytes from its slot into the codec's receive port, one 4-byte group
+per cycle, and offers the job after the last group):
+
+* ``make test-codec-boot``: every codec test passes; boot figures (no target): clean
+  sector 18 cycles, t = 8 with 8 errors 317 cycles, ``boot_codec_t8_bytes_per_cycle``
+  1.88.
+* ``make test-top-boot``: all 18 top-level tests pass.
+* ``make lint`` parts: Verilator ``-Wall`` and slang on both configurations, Verible
+  format check: clean. ``make elab-boot``: clean.
+* Datacenter figures: see "Measured" below.
+
+Not run: formal proofs, synthesis and timing of the changed lane (the unit wrapper of
+``make synth-units`` still has the earlier port list of ``idn_bch_encsyn``), gate-level
+simulation, ``make elab-datacenter``. The PHY timing variations of the top-level PHY model
+(beats of one group split across cycles, pauses inside a data phase, two channels at once)
+are exercised only as far as the existing top-level tests do.
 
 Synthesis and timing
 --------------------
