@@ -213,9 +213,8 @@ the one 16-bit lane lagging the two 32-bit streams, bounded by the 28-group stre
 77 to the first AXI AW of the sector's host write (the test's own figure); t = 8 with 8
 errors 361 and 373. Boot has no latency target.
 
-Datacenter: see the report of the datacenter runs (``make test-codec-datacenter``,
-``make test-top-datacenter``); the figures go to the README with the target that measured
-them.
+Datacenter: not measured on the receive-stream form; neither the datacenter codec bench
+nor the datacenter top was built for it (the planned figures are in the budget above).
 
 What was run and what was not
 -----------------------------
@@ -230,7 +229,8 @@ per cycle, and offers the job after the last group):
 * ``make test-top-boot``: all 18 top-level tests pass.
 * ``make lint`` parts: Verilator ``-Wall`` and slang on both configurations, Verible
   format check: clean. ``make elab-boot``: clean.
-* Datacenter figures: see "Measured" below.
+* Datacenter: Verilator ``-Wall`` lint and slang of the datacenter top are clean; the
+  datacenter codec bench and top were not built (see "Measured").
 
 Not run: formal proofs, synthesis and timing of the changed lane (the unit wrapper of
 ``make synth-units`` still has the earlier port list of ``idn_bch_encsyn``), gate-level
