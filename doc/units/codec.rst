@@ -213,8 +213,11 @@ the one 16-bit lane lagging the two 32-bit streams, bounded by the 28-group stre
 77 to the first AXI AW of the sector's host write (the test's own figure); t = 8 with 8
 errors 361 and 373. Boot has no latency target.
 
-Datacenter: not measured on the receive-stream form; neither the datacenter codec bench
-nor the datacenter top was built for it (the planned figures are in the budget above).
+Datacenter, codec bench (``make test-codec-datacenter``, seed 7), receive-stream form with
+the release path, idle-first Chien dispatch and mask-per-word correction of the back end:
+``decode_latency_t72_cycles`` 320 (target at most 400), ``decode_latency_clean_cycles`` 11
+(target at most 24), ``codec_t40_bytes_per_cycle`` 29.43 (target at least 26). The
+datacenter top was not measured on this form.
 
 What was run and what was not
 -----------------------------
@@ -223,14 +226,18 @@ Run on the receive-stream form (the committed benches; the codec bench streams e
 or raw job's codeword bytes from its slot into the codec's receive port, one 4-byte group
 per cycle, and offers the job after the last group):
 
-* ``make test-codec-boot``: every codec test passes; boot figures (no target): clean
-  sector 18 cycles, t = 8 with 8 errors 317 cycles, ``boot_codec_t8_bytes_per_cycle``
-  1.88.
+* ``make test-codec-boot`` (seed 7): every codec test passes; boot figures (no target):
+  clean sector 11 cycles (the release path), t = 8 with 8 errors 316 cycles,
+  ``boot_codec_t8_bytes_per_cycle`` 1.88.
 * ``make test-top-boot``: all 18 top-level tests pass.
 * ``make lint`` parts: Verilator ``-Wall`` and slang on both configurations, Verible
   format check: clean. ``make elab-boot``: clean.
-* Datacenter: Verilator ``-Wall`` lint and slang of the datacenter top are clean; the
-  datacenter codec bench and top were not built (see "Measured").
+* ``make test-codec-datacenter`` (seed 7): 11 of the 12 codec tests pass (the gearbox of
+  two groups per lane word and the select of two banks in each of four lanes run in every
+  one); ``reset`` fails because it starts its reset after a count of lane buffer reads,
+  which only encodes make now, so the reset lands with no job in flight (listed as a known
+  failure).
+* Datacenter: Verilator ``-Wall`` lint and slang of the datacenter top are clean.
 
 Not run: formal proofs, synthesis and timing of the changed lane (the unit wrapper of
 ``make synth-units`` still has the earlier port list of ``idn_bch_encsyn``), gate-level

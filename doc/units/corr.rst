@@ -123,8 +123,8 @@ Pipeline
         FIFO reserved) -> in-flight FIFO (6) -> buffer write of read data XOR mask
         -> response FIFO (2)
 
-* A done entry waits in C0 until its check data is present (the lane normally sends it
-  with the syndromes, long before).
+* A done entry waits in C0 until its check data is present (the codec top sends it at
+  dispatch of the DEC job, with the syndromes, long before).
 * The buffer request is a register; writes have priority over reads. A sector's response
   enters the response FIFO only when the write of its last word is accepted by the buffer
   port, so the corrected data is in place before the codec reports the sector. Sectors

@@ -64,9 +64,10 @@ while earlier sectors are still being solved.
 Pool
 ----
 
-* Zero-syndrome sectors bypass the pool: the codec top splits each lane's syndrome output
-  before the pool's input merge, and sends a sector with ``zero = 1`` (or one found erased
-  at dispatch) straight to release through a path of its own into the correction unit.
+* Zero-syndrome sectors bypass the pool: at dispatch of a DEC job the codec top sends a
+  sector with ``zero = 1`` (or one found erased from its zero-bit count) straight to
+  release through a path of its own into the correction unit, and only the others into
+  the pool's syndrome register.
   Such a sector never waits behind a sector in a solver, in the pool's input register or
   in a Chien engine; the pool asserts that it never receives one.
 * Input: ``idn_stream_reg``, loaded into the lowest-numbered free solver (``free_o`` =
