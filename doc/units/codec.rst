@@ -229,7 +229,9 @@ per cycle, and offers the job after the last group):
 * ``make test-codec-boot`` (seed 7): every codec test passes; boot figures (no target):
   clean sector 11 cycles (the release path), t = 8 with 8 errors 316 cycles,
   ``boot_codec_t8_bytes_per_cycle`` 1.88.
-* ``make test-top-boot``: all 18 top-level tests pass.
+* ``make test-top-boot`` (seed 1, random also on seeds 7, 13, 20, 25, 33): 31 runs pass;
+  the 4 that fail (cache_read, cache_program, hol, faults) are known failures outside the
+  codec.
 * ``make lint`` parts: Verilator ``-Wall`` and slang on both configurations, Verible
   format check: clean. ``make elab-boot``: clean.
 * ``make test-codec-datacenter`` (seed 7): 11 of the 12 codec tests pass (the gearbox of
