@@ -55,8 +55,10 @@ TOP_TESTS_COMMON := ref_selftest die_selftest smoke prog_read_errors mixed_t era
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
   irq_coal axi_meta_error cache_read cache_program plane_status suspend_race suspend_aging \
   suspend_timeout hol faults rx_timing fig_wrr regs
-TOP_TESTS_datacenter := $(TOP_TESTS_COMMON) fig_decode_latency fig_random_4k \
-  fig_read_2plane fig_program_2plane
+# The fault campaign runs in boot in make test (in datacenter one round of every kind takes
+# over 25 minutes of simulation); make faults runs it at length.
+TOP_TESTS_datacenter := $(filter-out faults,$(TOP_TESTS_COMMON)) fig_decode_latency \
+  fig_random_4k fig_read_2plane fig_program_2plane
 TOP_TESTS_boot := $(TOP_TESTS_COMMON)
 # make faults: the fault campaign outside CI, TOP_FAULTS_PER_KIND rounds of every fault kind
 # of the test faults, one process per kind (make -j runs them side by side), in boot.
