@@ -271,6 +271,8 @@ Fault campaign
 
 ``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists; ``make
 faults`` runs 1,000 per kind in boot, outside CI; ``+FAULT_KIND=<kind>`` selects one kind).
+``make test`` runs it in boot only: in datacenter one round of every kind takes over 25
+minutes of simulation.
 Each round uses a fresh block, a die and a cycle drawn from the seed, and (for the die,
 status, retry and AXI data kinds) a read on another die of the same channel, which may
 complete CHAN_RESET, and one on another channel. Time-outs: read 8,000, program and erase
