@@ -220,12 +220,14 @@ Not built, or built only in part:
 - The Chien evaluation and the lane matrices have no partial-sum registers or replicated
   state for placed timing; the encoder-area analysis against the reference paper's shared
   MPCN loops is not done. An erased sector's stray zero bits are not cleaned.
-- `make coverage` is not in CI and fails: line 97.1 % and branch 96.1 % in boot, but 62
-  of 71 cover-point bins reach their goals (cache reads, two-plane program and erase,
-  `crc_error` completions and sectors above t+1 are unhit); datacenter coverage is not
-  measured.
-- `make mutants` is not in CI: 16 of 20 mutants run were killed (target 28 of 30); 10 were
-  not run, and the 4 survivors (two in `idn_seq_die_ctx`, one in `idn_frontend`, one in
+- `make coverage` is not in CI and fails: run in boot only (`make coverage CONFIGS=boot`) on
+  the tree before the unit changes of this release were merged, line 97.1 % and branch
+  96.1 %, but 62 of 71 cover-point bins reach their goals (cache reads, two-plane program
+  and erase, `crc_error` completions and sectors above t+1 are unhit); it has not been run
+  on this tree, and datacenter coverage is not measured.
+- `make mutants` is not in CI: on the tree before the unit changes of this release were
+  merged, 16 of 20 mutants run were killed (target 28 of 30); 10 were not run, the table's
+  old texts have not been checked against this tree, and the 4 survivors (two in `idn_seq_die_ctx`, one in `idn_frontend`, one in
   `idn_fe_tagtab`) have no test that kills them and no equivalence proof.
 - Proofs of the tag table's allocation and release and of the PHY adapter's credits are not
   written (the buffer bank arbiter and the block-address CAM are proved).
