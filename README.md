@@ -181,7 +181,11 @@ Tests that fail (listed in `dv/known_failures.txt`):
 - `top-boot-faults`: the PHY adapter's waits for status and data bytes are not bounded and
   its flush input is not built, so a die silent in a status read or one that stops in
   data-out hangs its channel (the sequencer's own waits are bounded and its channel reset
-  is built). The datacenter run of the campaign is not in `make test` (one round of every
+  is built). In the CI run of the campaign (two rounds per kind, seed 1), 22 of its 25
+  kinds show no lost, duplicated, wrong or leaked item (die stuck busy, with its channel
+  reset, among them); die_silent_status and die_stop_data_out hang as above, and
+  program_fail_plane0, the kind run next in the same simulation, lost 2 commands, not yet
+  separated from the hung channel before it. The datacenter run of the campaign is not in `make test` (one round of every
   kind takes over 25 minutes of simulation).
 - `top-boot-hol`: with four frames in boot, programs waiting for frames still delay a read to
   another die past the test's bound (it passes in datacenter).
