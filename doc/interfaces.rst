@@ -142,6 +142,60 @@ These shared fields are fixed here so that the units that produce and consume th
   ``REG_STAT_BUF_ECC`` report channel resets, a descriptor whose fetch failed, a completion
   slot whose write failed, and corrected single-bit buffer errors.
 
+Cache operations, flush, buffer ECC and host metadata
+-----------------------------------------------------
+
+These fields and ports are fixed here before the units that produce and consume them are
+changed, so that each side can be built and reviewed on its own.
+
+* Cache operations: ``nand_op_t.cache_next`` set on an operation means that the die
+  scheduler holds that die's next operation, of the same kind and plane count (a read for a
+  cache read, a program for a cache program), and sends it to the same sequencer as the
+  next operation of that die. The sequencer takes the continuation into a second operation
+  slot of the die while its predecessor is still in flight, and runs the pair as one cache
+  sequence: for reads, 31h (sequential, next page of the block) or 00h-address-31h (random
+  cache read) after the predecessor's tR, the predecessor's data-out during the
+  continuation's array read, and 3Fh after the last read of a chain (``cache_next`` clear);
+  for programs, 80h-address-data-15h with a ``t_cbsy`` wait, and 10h for the last page of
+  a chain. Every operation of a chain ends with its own ``nand_done_t``. A continuation that
+  has not arrived ``t_rcbsy`` (reads) or ``t_cbsy`` (programs) cycles after the sequencer
+  could use it ends the chain as if ``cache_next`` were clear; it then runs as a plain
+  operation. The block-address CAM lets a read pass a read of the same block (reads only;
+  any pair with a program or an erase keeps its order).
+* Flush of a channel: ``idn_chan_seq.flush_o`` (level) drives ``idn_phy_adapter.flush_i``;
+  ``idn_phy_adapter.flush_done_o`` (level) drives ``idn_chan_seq.flush_done_i``. While
+  ``flush_i`` is high the adapter takes and drops every operation (``pop_ready_o`` high),
+  drops its queued operations, issues no strobes, raises no events and no codec jobs, ends
+  its receive context and waits (bounded by ``timeout_misc``) until the PHY has returned
+  every transmit credit; ``flush_done_o`` then says that it is empty with its credits at
+  their reset count. It pulses ``strm_flush_o`` once per flush into
+  ``idn_codec.rx_flush_i[c]``, which drops channel ``c``'s partial receive-stream state
+  (the syndrome state bank of a sector whose job was not issued). A sector whose job was
+  issued before the flush completes normally. The sequencer raises ``flush_o`` when a
+  channel reset starts, holds it until ``flush_done_i``, then sends FFh to every die.
+* ``PEV_TIMEOUT`` (``phy_evt_e``): a bounded wait of the adapter expired: a status byte of
+  ``POP_STATUS``, the data bytes of ``POP_DOUT`` or a transmit credit did not arrive within
+  ``timeout_misc`` cycles. The event carries the die and tag of the operation; the adapter
+  stops issuing until it is flushed. The sequencer ends that operation with
+  ``NST_TIMEOUT`` and resets the channel.
+* Buffer ECC: ``buf_rsp_t.ecc_err`` is set on a read response whose word had a double-bit
+  error (``rdata`` is then not to be trusted); single-bit errors are corrected in
+  ``rdata``. ``idn_bufmgr`` reports each corrected word (``ecc_corr_o``, pulse) and each
+  double-bit error (``ecc_err_o``, pulse) for ``REG_STAT_BUF_ECC`` and ``ERR_BUF_ECC``. A
+  reader that sees ``ecc_err`` reports it: the DMA buffer reader sets
+  ``dma_wr_rsp_t.buf_ecc`` on the job (the front end completes the command with
+  ``ST_BUF_ECC``); the codec returns ``SEC_BUF_ECC`` for the sector.
+* Host metadata: ``desc_t.meta_en`` (descriptor dword 2, bit 24) says that the command
+  moves per-sector metadata to and from host memory, laid out in the scatter space after
+  the data of the command's sectors (doc/units/dma.rst gives the layout). For a program
+  with ``meta_en`` the DMA writes each sector's ``meta_bytes`` metadata bytes into the slot
+  at byte ``sector_bytes`` and the front end sets ``codec_job_t.meta_in_slot``: the encoder
+  then takes the metadata from the slot instead of ``codec_job_t.meta``. For a read with
+  ``meta_en`` the DMA delivers each sector's metadata bytes from its slot after correction.
+  Without ``meta_en`` the metadata is the address record below, built by the front end.
+* ``idn_regs_t.merge_wait`` (``REG_SCHED_CTRL`` bits 31:16, reset 2,048): core cycles a lone
+  program or erase at an idle die waits for a command to the other plane of its page.
+
 Units and port lists
 --------------------
 

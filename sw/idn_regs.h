@@ -687,6 +687,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define IDN_REGS__SCHED_CTRL__READ_PASS_MAX_bp 0
 #define IDN_REGS__SCHED_CTRL__READ_PASS_MAX_bw 8
 #define IDN_REGS__SCHED_CTRL__READ_PASS_MAX_reset 0x10
+#define IDN_REGS__SCHED_CTRL__MERGE_WAIT_bm 0xffff0000
+#define IDN_REGS__SCHED_CTRL__MERGE_WAIT_bp 16
+#define IDN_REGS__SCHED_CTRL__MERGE_WAIT_bw 16
+#define IDN_REGS__SCHED_CTRL__MERGE_WAIT_reset 0x800
 
 // reg - idn_regs::ERR_CHAN
 #define IDN_REGS__ERR_CHAN__CHANNELS_bm 0xff

@@ -193,8 +193,10 @@ module idn_bufmgr #(
       end
     end
 
-    assign rsp_valid_o[p] = (hit != '0);
-    assign rsp_o[p].rdata = rdata;
+    assign rsp_valid_o[p]   = (hit != '0);
+    assign rsp_o[p].rdata   = rdata;
+    // The bank words carry no check bits yet: no double-bit error is ever reported.
+    assign rsp_o[p].ecc_err = 1'b0;
 
 `ifndef SYNTHESIS
     assert_one_bank_answers_a_port :

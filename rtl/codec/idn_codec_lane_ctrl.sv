@@ -499,6 +499,10 @@ module idn_codec_lane_ctrl #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
+  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
+  logic unused_buf_ecc;
+  assign unused_buf_ecc = buf_rsp_i.ecc_err;
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking

@@ -319,6 +319,10 @@ module idn_corr_rmw #(
   assign unused_counts = ^{breq_valid, op_count, if_count, rd_count, fin_count, direct_count,
                            rsp_merge_idx, if_head.direct};
 
+  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
+  logic unused_buf_ecc;
+  assign unused_buf_ecc = rd_data.ecc_err;
+
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 

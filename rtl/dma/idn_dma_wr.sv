@@ -694,6 +694,10 @@ module idn_dma_wr #(
     axi_req_o.b_ready  = 1'b1;
   end
 
+  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
+  logic unused_buf_ecc;
+  assign unused_buf_ecc = bufr_rsp_i.ecc_err;
+
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_req_valid_held_until_ready :
   assert property (@(posedge clk_i) (req_valid_i && !req_ready_o) |=> req_valid_i);

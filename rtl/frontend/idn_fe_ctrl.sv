@@ -417,7 +417,7 @@ module idn_fe_ctrl #(
 
   // Reserved descriptor bits.
   logic unused_rsvd;
-  assign unused_rsvd = ^desc.rsvd2;
+  assign unused_rsvd = ^{desc.rsvd2, desc.meta_en};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

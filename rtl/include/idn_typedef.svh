@@ -98,6 +98,7 @@
   } buf_req_t;                                                                          \
   typedef struct packed {                                                               \
     logic [C.axi_data_bits-1:0]  rdata;                                                 \
+    logic                        ecc_err;                                               \
   } buf_rsp_t;
 
 // Commands between front end, die scheduler and channel sequencers.
@@ -190,6 +191,7 @@
     logic [idn_cfg_pkg::T_BITS-1:0] t;                                                  \
     logic [15:0]                 zero_count;                                            \
     logic [8*C.meta_bytes-1:0]   meta;                                                  \
+    logic                        meta_in_slot;                                          \
   } codec_job_t;                                                                        \
   typedef struct packed {                                                               \
     idn_enc_pkg::codec_mode_e    mode;                                                  \
@@ -270,6 +272,7 @@
     logic [`IDN_TAG_W(C)-1:0]                      tag;                                 \
     logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
     logic [1:0]                                    resp;                                \
+    logic                                          buf_ecc;                             \
   } dma_wr_rsp_t;
 
 `define IDN_TYPEDEF_ALL(C)                                                              \

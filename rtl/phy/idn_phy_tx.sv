@@ -488,6 +488,10 @@ module idn_phy_tx #(
   logic unused_credit_count;
   assign unused_credit_count = ^credit_count;
 
+  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
+  logic unused_buf_ecc;
+  assign unused_buf_ecc = buf_rsp_i.ecc_err;
+
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_op_valid_held :
   assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> op_valid_i);

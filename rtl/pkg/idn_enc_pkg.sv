@@ -32,7 +32,8 @@ package idn_enc_pkg;
   typedef struct packed {
     sg_seg_t [SG_SEGMENTS-1:0] seg;          // bytes 16..63, segment 0 lowest
     logic [31:0]               user_meta;    // dw3
-    logic [7:0]                rsvd2;
+    logic [6:0]                rsvd2;
+    logic                      meta_en;      // dw2[24]: per-sector metadata from/to host
     logic [3:0]                retry_first;
     logic [3:0]                seg_count;
     logic [15:0]               sector_mask;
@@ -274,6 +275,7 @@ package idn_enc_pkg;
   localparam logic [3:0] RST_SUSPEND_MAX = 4'd4;
   localparam logic [15:0] RST_RESUME_MIN = 16'd2000;
   localparam logic [7:0] RST_READ_PASS_MAX = 8'd16;
+  localparam logic [15:0] RST_MERGE_WAIT = 16'd2048;
 
   localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
 
@@ -339,6 +341,7 @@ package idn_enc_pkg;
     logic [3:0]                     suspend_max;
     logic [15:0]                    resume_min;
     logic [7:0]                     read_pass_max;
+    logic [15:0]                    merge_wait;
     logic [3:0][HOST_ADDR_BITS-1:0] ring_base;
     logic [3:0][3:0]                ring_size_log2;
     logic [3:0][7:0]                ring_weight;
@@ -409,7 +412,9 @@ package idn_enc_pkg;
   typedef enum logic [1:0] {
     PEV_STATUS   = 2'd0,  // status or feature byte returned
     PEV_DOUT_END = 2'd1,  // a POP_DOUT finished (sector in slot)
-    PEV_DIN_END  = 2'd2   // a POP_DIN finished (sector sent)
+    PEV_DIN_END  = 2'd2,  // a POP_DIN finished (sector sent)
+    PEV_TIMEOUT  = 2'd3   // a bounded wait of the adapter expired (status or data bytes,
+                          // transmit credits); the adapter stops until it is flushed
   } phy_evt_e;
 
   // ---------------------------------------------------------------------------------------

@@ -124,6 +124,7 @@ module idn_regfile #(
   opcode_reg_t                       wval_opcode;
   retry_feat_reg_t                   wval_retry_feat;
   suspend_ctrl_reg_t                 wval_suspend;
+  sched_ctrl_reg_t                   wval_sched;
   abort_reg_t                        wdata_abort;
 
   assign wval            = merge(rdata, wdata, wmask);
@@ -134,6 +135,7 @@ module idn_regfile #(
   assign wval_opcode     = opcode_reg_t'(wval);
   assign wval_retry_feat = retry_feat_reg_t'(wval);
   assign wval_suspend    = suspend_ctrl_reg_t'(wval);
+  assign wval_sched      = sched_ctrl_reg_t'(wval);
   assign wdata_abort     = abort_reg_t'(wdata);
 
   // The reserved fields of a written value are not stored (they read as zero).
@@ -146,6 +148,7 @@ module idn_regfile #(
     wval_opcode.zero,
     wval_retry_feat.zero,
     wval_suspend.zero,
+    wval_sched.zero,
     wdata_abort.zero
   };
 
@@ -215,7 +218,7 @@ module idn_regfile #(
   logic              [   TIMING_BITS-1:0]                     bus_timing_q    [NUM_BUS_TIMINGS];
   logic              [     CHAN_BITS-1:0]                     rb_wired_q;
   suspend_ctrl_reg_t                                          suspend_ctrl_q;
-  logic              [               7:0]                     read_pass_max_q;
+  sched_ctrl_reg_t                                            sched_ctrl_q;
   logic              [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
   logic              [     NUM_RINGS-1:0][               3:0] ring_log2_q;
   logic              [     NUM_RINGS-1:0][               7:0] ring_weight_q;
@@ -283,7 +286,7 @@ module idn_regfile #(
       retry_default_q <= '0;
       rb_wired_q      <= RST_RB_WIRED;
       suspend_ctrl_q  <= '{resume_min: RST_RESUME_MIN, zero: '0, max_suspends: RST_SUSPEND_MAX};
-      read_pass_max_q <= RST_READ_PASS_MAX;
+      sched_ctrl_q    <= '{merge_wait: RST_MERGE_WAIT, zero: '0, read_pass_max: RST_READ_PASS_MAX};
     end else if (wr) begin
       unique case (addr)
         REG_CTRL:
@@ -313,7 +316,12 @@ module idn_regfile #(
             zero: '0,
             max_suspends: wval_suspend.max_suspends
         };
-        REG_SCHED_CTRL: read_pass_max_q <= wval[7:0];
+        REG_SCHED_CTRL:
+        sched_ctrl_q <= '{
+            merge_wait: wval_sched.merge_wait,
+            zero: '0,
+            read_pass_max: wval_sched.read_pass_max
+        };
         default: ;
       endcase
     end
@@ -518,7 +526,7 @@ module idn_regfile #(
         REG_STAT_CORR:     rdata = stat_corr;
         REG_RB_WIRED:      rdata = 32'(rb_wired_q);
         REG_SUSPEND_CTRL:  rdata = suspend_ctrl_q;
-        REG_SCHED_CTRL:    rdata = 32'(read_pass_max_q);
+        REG_SCHED_CTRL:    rdata = sched_ctrl_q;
         REG_ERR_CHAN:      rdata = 32'(err_chan);
         REG_DESC_ERR:      rdata = desc_err;
         REG_CPL_ERR:       rdata = 32'(cpl_err_slot);
@@ -578,7 +586,8 @@ module idn_regfile #(
     regs_o.rb_wired         = rb_wired_q;
     regs_o.suspend_max      = suspend_ctrl_q.max_suspends;
     regs_o.resume_min       = suspend_ctrl_q.resume_min;
-    regs_o.read_pass_max    = read_pass_max_q;
+    regs_o.read_pass_max    = sched_ctrl_q.read_pass_max;
+    regs_o.merge_wait       = sched_ctrl_q.merge_wait;
     regs_o.ring_base        = ring_base_q;
     regs_o.ring_size_log2   = ring_log2_q;
     regs_o.ring_weight      = ring_weight_q;

@@ -51,6 +51,12 @@ package idn_regfile_pkg;
   } suspend_ctrl_reg_t;
 
   typedef struct packed {
+    logic [15:0] merge_wait;
+    logic [7:0]  zero;
+    logic [7:0]  read_pass_max;
+  } sched_ctrl_reg_t;
+
+  typedef struct packed {
     logic [15:0] index;
     logic [13:0] zero;
     logic [1:0]  ring;

@@ -473,6 +473,10 @@ addrmap idn_regs {
     name = "Scheduling control";
     field { desc = "Younger reads that may pass a queued program or erase of their die."; }
       read_pass_max[7:0] = 16;
+    field {
+      desc = "Core cycles a lone program or erase at an idle die waits for a command to the
+              other plane of its page before it is issued alone.";
+    } merge_wait[31:16] = 2048;
   } SCHED_CTRL @ 0x288;
 
   reg {

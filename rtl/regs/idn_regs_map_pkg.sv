@@ -1573,10 +1573,10 @@ package idn_regs_map_pkg;
       },  // SUSPEND_CTRL
       '{
           12'h288,
-          32'h00000010,
-          32'h000000FF,
-          32'h000000FF,
-          32'h000000FF,
+          32'h08000010,
+          32'hFFFF00FF,
+          32'hFFFF00FF,
+          32'hFFFF00FF,
           32'h00000000,
           32'h00000000,
           32'h00000000,
