@@ -17,6 +17,7 @@ rtl/common/idn_pulse_sync.sv
 rtl/common/idn_ram_1p.sv
 rtl/common/idn_ram_1p_asap7.sv
 rtl/common/idn_ram_1p_asap7_macro.sv
+rtl/common/idn_ram_2clk.sv
 rtl/common/idn_ram_2p.sv
 rtl/common/idn_ram_2p_asap7.sv
 rtl/common/idn_ram_2p_asap7_macro.sv

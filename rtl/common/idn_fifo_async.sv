@@ -1,12 +1,14 @@
 // idn_fifo_async: asynchronous FIFO of DEPTH entries of type T between a write clock and
 // a read clock. Binary and Gray pointers of log2(DEPTH)+1 bits; each Gray pointer crosses
 // into the other domain through a two-flop idn_sync, so full and empty are pessimistic
-// and never false. Storage is flops written on wclk_i and read combinationally at the read
-// pointer: an entry is written at least two read-clock edges before the synchronized write
-// pointer shows it, so the read sees settled data.
-// Latency: an entry is visible at the read side three to four read-clock edges after its
-// write. Throughput: one entry per cycle on each side when DEPTH covers the pointer
-// round trip (DEPTH >= 8 for the clocks of this design).
+// and never false. Storage is a dual-clock RAM (idn_ram_2clk: written on wclk_i, read on
+// rclk_i) followed by an output stage: the RAM's read register holds the head entry, so
+// the FIFO holds DEPTH + 1 entries. An entry is read from the RAM only after the
+// synchronized write pointer shows it, at least two read-clock edges after its write, so
+// the read sees settled data.
+// Latency: an entry is at the read side four to five read-clock edges after its write.
+// Throughput: one entry per cycle on each side when DEPTH covers the pointer round trip
+// (DEPTH >= 8 for the clocks of this design).
 // Handshakes: valid/ready on both sides. Reset: both resets are asserted together (the
 // top asserts both domains' resets from one source); a reset of one side alone empties the
 // FIFO only on that side.
@@ -51,7 +53,8 @@ module idn_fifo_async #(
     return bin;
   endfunction
 
-  T                    mem_q           [DEPTH];
+  localparam int unsigned WIDTH = $bits(T);
+
   // Write domain
   logic [PTR_BITS-1:0] wptr_bin_q;
   logic [PTR_BITS-1:0] wptr_gray_q;
@@ -63,7 +66,12 @@ module idn_fifo_async #(
   logic [PTR_BITS-1:0] rptr_gray_q;
   logic [PTR_BITS-1:0] wptr_gray_rsync;
   logic [PTR_BITS-1:0] rptr_bin_d;
+  logic                ram_valid;
+  logic                ram_rd;
+  logic                out_valid_q;
+  logic                out_valid_d;
   logic                pop;
+  logic [   WIDTH-1:0] ram_rd_data;
 
   // ---------------------------------------------------------------------------------------
   // Write domain: full when the write pointer is DEPTH ahead of the synchronized read
@@ -84,11 +92,23 @@ module idn_fifo_async #(
     end
   end
 
-  always_ff @(posedge wclk_i) begin
-    if (push) begin
-      mem_q[wptr_bin_q[ADDR_BITS-1:0]] <= in_data_i;
-    end
-  end
+  // Entry storage: written at the write pointer on wclk_i, read at the read pointer on
+  // rclk_i. A read address never equals the address being written: the write side writes
+  // only places the synchronized read pointer shows free, the read side reads only
+  // entries the synchronized write pointer shows written.
+  idn_ram_2clk #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .wr_clk_i (wclk_i),
+      .wr_en_i  (push),
+      .wr_addr_i(wptr_bin_q[ADDR_BITS-1:0]),
+      .wr_data_i(in_data_i),
+      .rd_clk_i (rclk_i),
+      .rd_en_i  (ram_rd),
+      .rd_addr_i(rptr_bin_q[ADDR_BITS-1:0]),
+      .rd_data_o(ram_rd_data)
+  );
 
   idn_sync #(
       .WIDTH(PTR_BITS)
@@ -100,20 +120,35 @@ module idn_fifo_async #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Read domain: empty when the read pointer equals the synchronized write pointer.
+  // Read domain: the RAM holds entries while the read pointer differs from the
+  // synchronized write pointer. The head entry moves into the output stage (the RAM's
+  // read register, which holds until the next read) when the stage is empty or is being
+  // popped; the read pointer counts the entries moved, so a place is freed to the write
+  // side once its entry is in the output stage.
   // ---------------------------------------------------------------------------------------
-  assign out_valid_o = (rptr_gray_q != wptr_gray_rsync);
+  assign ram_valid   = (rptr_gray_q != wptr_gray_rsync);
+  assign out_valid_o = out_valid_q;
   assign pop         = out_valid_o && out_ready_i;
+  assign ram_rd      = ram_valid && (!out_valid_q || pop);
   assign rptr_bin_d  = rptr_bin_q + 1'b1;
-  assign out_data_o  = mem_q[rptr_bin_q[ADDR_BITS-1:0]];
+  assign out_valid_d = ram_rd || (out_valid_q && !pop);
+  assign out_data_o  = T'(ram_rd_data);
 
   always_ff @(posedge rclk_i or negedge rrst_ni) begin
     if (!rrst_ni) begin
       rptr_bin_q  <= '0;
       rptr_gray_q <= '0;
-    end else if (pop) begin
+    end else if (ram_rd) begin
       rptr_bin_q  <= rptr_bin_d;
       rptr_gray_q <= bin2gray(rptr_bin_d);
+    end
+  end
+
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_valid_d;
     end
   end
 
@@ -143,8 +178,13 @@ module idn_fifo_async #(
   assert property (@(posedge wclk_i) (in_valid_i && !in_ready_o) |=> $stable(in_data_i));
   assert_read_side_never_overfills :
   assert property (@(posedge rclk_i) disable iff (!rrst_ni) rfill <= PTR_BITS'(DEPTH));
-  assert_no_pop_when_empty :
-  assert property (@(posedge rclk_i) disable iff (!rrst_ni) pop |-> (rfill != '0));
+  assert_no_ram_read_when_empty :
+  assert property (@(posedge rclk_i) disable iff (!rrst_ni) ram_rd |-> (rfill != '0));
+  assert_out_held_until_ready :
+  assert property (@(posedge rclk_i) disable iff (!rrst_ni)
+    (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(
+      out_data_o
+  )));
   // The pointers that cross change one bit per cycle of their own clock, so every sample
   // in the other domain is the old or the new value.
   assert_write_gray_pointer_moves_one_bit :

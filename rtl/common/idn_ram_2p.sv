@@ -1,10 +1,9 @@
 // idn_ram_2p: two-port synchronous RAM wrapper, one write port and one read port on one
 // clock. Read data appears one cycle after rd_en_i and holds until the next read. A read
 // of the address written in the same cycle returns the old data.
-// Simulation and generic synthesis use the behavioural array below. With IDN_ASAP7_MACROS
-// defined in synthesis (or IDN_ASAP7_MACROS_SIM in simulation, with the macro models of
-// rtl/common/tech/asap7), arrays over MACRO_MIN_BITS bits are tiled with the ASAP7
-// register-file macros (one read, one write port) by idn_ram_2p_asap7.
+// Built on idn_ram_2clk with clk_i on both ports: a behavioural array in simulation and
+// generic synthesis, ASAP7 register-file macros for arrays over 4,096 bits under the macro
+// mapping defines (see idn_ram_2clk).
 module idn_ram_2p #(
     parameter  int unsigned DEPTH     = 64,
     parameter  int unsigned WIDTH     = 32,
@@ -21,57 +20,24 @@ module idn_ram_2p #(
     output logic [    WIDTH-1:0] rd_data_o
 );
 
-  // Largest array the synthesis flow infers as flops.
-  localparam int unsigned MACRO_MIN_BITS = 4096;
-
-`ifdef SYNTHESIS
-`ifdef IDN_ASAP7_MACROS
-  `define IDN_RAM_2P_MACROS
-`endif
-`endif
-`ifdef IDN_ASAP7_MACROS_SIM
-  `define IDN_RAM_2P_MACROS
-`endif
-
-`ifdef IDN_RAM_2P_MACROS
-  localparam bit MACROS_ON = 1'b1;
-  `undef IDN_RAM_2P_MACROS
-`else
-  localparam bit MACROS_ON = 1'b0;
-`endif
-  localparam bit USE_MACROS = MACROS_ON && ((DEPTH * WIDTH) > MACRO_MIN_BITS);
-
   if (DEPTH < 1 || WIDTH < 1) begin : gen_size_check
     $error("idn_ram_2p: DEPTH and WIDTH must be at least 1");
   end
 
-  if (USE_MACROS) begin : gen_macros
-    idn_ram_2p_asap7 #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
-    ) u_macros (
-        .clk_i    (clk_i),
-        .wr_en_i  (wr_en_i),
-        .wr_addr_i(wr_addr_i),
-        .wr_data_i(wr_data_i),
-        .rd_en_i  (rd_en_i),
-        .rd_addr_i(rd_addr_i),
-        .rd_data_o(rd_data_o)
-    );
-  end else begin : gen_array
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rd_data_q;
-
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
-      end
-      if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
-      end
-    end
-
-    assign rd_data_o = rd_data_q;
-  end
+  // One clock on both ports of the dual-clock wrapper, which holds the array and its
+  // technology mapping.
+  idn_ram_2clk #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .wr_clk_i (clk_i),
+      .wr_en_i  (wr_en_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_data_i(wr_data_i),
+      .rd_clk_i (clk_i),
+      .rd_en_i  (rd_en_i),
+      .rd_addr_i(rd_addr_i),
+      .rd_data_o(rd_data_o)
+  );
 
 endmodule

@@ -2,20 +2,23 @@
 // one-read one-write register-file macro of least area (idn_ram_asap7_pkg::best_rf_macro):
 // COLS macros side by side cover the width, ROWS of them the depth. A write enables the
 // addressed row only, with the write mask all ones; a read enables the addressed row and
-// registers it to select the read data after the macros. Both macro clocks are clk_i.
+// registers it (on rd_clk_i) to select the read data after the macros. The macros' write
+// clock is wr_clk_i and their read clock rd_clk_i (one clock for idn_ram_2p).
 // Latency: read data one cycle after rd_en_i, holding until the next read; a read of the
-// address written in the same cycle returns the old data (the macro's behaviour).
+// address written in the same cycle of one clock returns the old data (the macro's
+// behaviour).
 module idn_ram_2p_asap7 #(
     parameter  int unsigned DEPTH     = 64,
     parameter  int unsigned WIDTH     = 32,
     localparam int unsigned ADDR_BITS = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
 ) (
-    input  logic                 clk_i,
     // Write port
+    input  logic                 wr_clk_i,
     input  logic                 wr_en_i,
     input  logic [ADDR_BITS-1:0] wr_addr_i,
     input  logic [    WIDTH-1:0] wr_data_i,
     // Read port
+    input  logic                 rd_clk_i,
     input  logic                 rd_en_i,
     input  logic [ADDR_BITS-1:0] rd_addr_i,
     output logic [    WIDTH-1:0] rd_data_o
@@ -66,7 +69,7 @@ module idn_ram_2p_asap7 #(
   end
 
   // Read row select: a datapath register loaded with each read.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge rd_clk_i) begin
     if (rd_en_i) begin
       rd_row_q <= rd_row;
     end
@@ -77,10 +80,11 @@ module idn_ram_2p_asap7 #(
       idn_ram_2p_asap7_macro #(
           .MACRO(MACRO)
       ) u_macro (
-          .clk_i    (clk_i),
+          .wr_clk_i (wr_clk_i),
           .wr_en_i  (row_wen[r]),
           .wr_addr_i(wr_addr_ext[M_ADDR_BITS-1:0]),
           .wr_data_i(wr_data_pad[c*M_WIDTH+:M_WIDTH]),
+          .rd_clk_i (rd_clk_i),
           .rd_en_i  (row_ren[r]),
           .rd_addr_i(rd_addr_ext[M_ADDR_BITS-1:0]),
           .rd_data_o(row_rdata[r][c*M_WIDTH+:M_WIDTH])
@@ -103,9 +107,9 @@ module idn_ram_2p_asap7 #(
 
 `ifndef SYNTHESIS
   assert_wr_addr_in_range :
-  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
+  assert property (@(posedge wr_clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
   assert_rd_addr_in_range :
-  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
+  assert property (@(posedge rd_clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
 `endif
 
 endmodule

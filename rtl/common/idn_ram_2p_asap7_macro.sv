@@ -1,6 +1,7 @@
 // idn_ram_2p_asap7_macro: one ASAP7 register-file macro (one read, one write port),
 // chosen by MACRO (idn_ram_asap7_pkg::rf_macro_e), behind one port list for the tiling in
-// idn_ram_2p_asap7. Both macro clocks are clk_i; the write mask is all ones.
+// idn_ram_2p_asap7. The write port is clocked by wr_clk_i and the read port by rd_clk_i;
+// the write mask is all ones.
 // Latency: rdata_out one cycle after a read.
 module idn_ram_2p_asap7_macro #(
     parameter  int unsigned MACRO     = 0,
@@ -8,12 +9,13 @@ module idn_ram_2p_asap7_macro #(
     localparam int unsigned M_WIDTH   = idn_ram_asap7_pkg::rf_info(MACRO).width,
     localparam int unsigned ADDR_BITS = $clog2(M_DEPTH)
 ) (
-    input  logic                 clk_i,
     // Write port
+    input  logic                 wr_clk_i,
     input  logic                 wr_en_i,
     input  logic [ADDR_BITS-1:0] wr_addr_i,
     input  logic [  M_WIDTH-1:0] wr_data_i,
     // Read port
+    input  logic                 rd_clk_i,
     input  logic                 rd_en_i,
     input  logic [ADDR_BITS-1:0] rd_addr_i,
     output logic [  M_WIDTH-1:0] rd_data_o
@@ -27,11 +29,11 @@ module idn_ram_2p_asap7_macro #(
 
   `define IDN_RF_MACRO(NAME) \
     NAME u_macro ( \
-      .rclk      (clk_i), \
+      .rclk      (rd_clk_i), \
       .ren_in    (rd_en_i), \
       .raddr_in  (rd_addr_i), \
       .rdata_out (rd_data_o), \
-      .wclk      (clk_i), \
+      .wclk      (wr_clk_i), \
       .wen_in    (wr_en_i), \
       .waddr_in  (wr_addr_i), \
       .wdata_in  (wr_data_i), \
