@@ -5,6 +5,7 @@ rtl/pkg/idn_enc_pkg.sv
 rtl/codec/idn_bch_tables_pkg.sv
 rtl/codec/idn_gf_pkg.sv
 rtl/common/idn_ram_asap7_pkg.sv
+rtl/common/idn_secded_pkg.sv
 rtl/frontend/idn_fe_pkg.sv
 rtl/chanseq/idn_seq_pkg.sv
 rtl/regs/idn_regfile_pkg.sv
@@ -22,6 +23,8 @@ rtl/common/idn_ram_2p.sv
 rtl/common/idn_ram_2p_asap7.sv
 rtl/common/idn_ram_2p_asap7_macro.sv
 rtl/common/idn_rr_arb.sv
+rtl/common/idn_secded_dec.sv
+rtl/common/idn_secded_enc.sv
 rtl/common/idn_rst_sync.sv
 rtl/common/idn_stream_arb.sv
 rtl/common/idn_stream_reg.sv

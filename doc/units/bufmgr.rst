@@ -19,16 +19,18 @@ slots, frames                      384, 24 of 16 slots   16, 4 of 4 slots
 words in the buffer                7,296                 1,152
 banks (``buf_banks``)              4                     2
 rows per bank                      1,824                 576
-bits per bank                      933,888               36,864
-ASAP7 macros per bank (see below)  16 fakeram7_256x256   5 fakeram7_128x64
-                                   (8 deep, 2 wide)      (5 deep)
+stored word (data + check bits)     523 bits              72 bits
+bits per bank                      953,952               41,472
+ASAP7 macros per bank (see below)  14 fakeram7_2048x39   9 fakeram7_256x32
+                                   (1 deep, 14 wide)     (3 deep, 3 wide)
 ports at the top (C + L + 3)       15                    6
 alloc/free ports (1 + C)           9                     3
 ================================== ===================== =====================
 
 The macro choice is made at elaboration by ``idn_ram_1p`` (doc/units/common.rst); the
-figures above are what it picks for these bank sizes (macro area 64 x 2,752 um^2 in
-datacenter, 10 x 344 um^2 in boot, from the platform's liberty files).
+figures above are what it picks for these bank sizes with the check bits (macro area
+56 x 3,354 um^2 in datacenter, 18 x 344 um^2 in boot, from the platform's liberty files;
+without the check bits it picked 64 fakeram7_256x256 and 10 fakeram7_128x64).
 
 Address mapping
 ---------------
@@ -58,10 +60,49 @@ Microarchitecture
   into the bank's request register. A bank takes at most one request per cycle and never
   stalls, so every bank has the same fixed latency after a grant.
 * Bank: ``idn_ram_1p`` of ``rows`` words, driven from the request register; read data
-  appears one cycle later together with the registered port number of the read.
+  appears one cycle later together with the registered port number of the read. Every
+  word is stored with the check bits of a SECDED code (below).
 * Read return: port ``p`` takes the read data of the bank whose read of this cycle belongs
   to ``p``. A port has one request per cycle, so at most one bank answers it per cycle (an
   assertion checks it).
+
+Buffer ECC
+----------
+
+Each bank stores every word with its check bits: an extended Hamming code
+(doc/units/common.rst, "Buffer word ECC"), 8 check bits per 64-bit word in boot and 11
+per 512-bit word in datacenter, so the bank RAM is ``axi_data_bits`` plus that wide.
+
+* Write: ``idn_secded_enc`` computes the check bits from the write data of the request
+  register, in the RAM access cycle (the arbiter's select and the encoder's XOR trees
+  sit in different cycles); the RAM writes ``{check bits, data}``. Every write is a whole
+  word, so the check bits always belong to the data stored with them.
+* Read: ``idn_secded_dec`` decodes the word the RAM returns, in the read data cycle
+  (combinational after the RAM, before the read return multiplexer): the read latency
+  stays two cycles after the grant. A single-bit error (in the data or the check bits) is
+  corrected in ``rdata_o`` and raises ``ecc_corr_o``; a double-bit error leaves the stored
+  data in ``rdata_o`` and raises ``ecc_err_o``. Both are one-cycle pulses with
+  ``rd_valid_o`` of that read and are exclusive. The stored word is not rewritten: a
+  corrected word stays wrong in the RAM until its slot is written again, and each read of
+  it counts again.
+* ``ecc_err_o`` of a bank is the ``buf_rsp_t.ecc_err`` of the response that carries that
+  read (to the port of ``rd_port_o``); ``idn_bufmgr`` reports ``ecc_corr_o`` and
+  ``ecc_err_o`` of the banks to the top (doc/interfaces.rst, "Cache operations, flush,
+  buffer ECC and host metadata"). Several banks can raise a pulse in the same cycle, one
+  per read.
+* A read of a word that was never written since power-up returns whatever the RAM holds,
+  and its check bits are as random as its data: such a read can raise either flag. A reader
+  must read only words it (or the unit before it) wrote; that every reader keeps to this
+  has not been checked.
+* Tests inject an error by flipping bits of a stored word in the bank RAM
+  (``gen_bank[b].u_bank.u_ram.gen_array.mem_q`` without the macro mapping); the data are
+  bits ``axi_data_bits - 1`` to 0 of the word, the check bits above them.
+* Cost: in datacenter 11 more bits per row of each bank (the macro tiling changes, see
+  "Sizes"), the encoder's 11 XOR trees of about 256 inputs (the parity bit about 512), and
+  the decoder's trees with 512 compares of a 10-bit syndrome; in boot 8 more bits per row
+  and trees of about 32 inputs. The ``idn_bufmgr`` ports that carry the pulses out are
+  not built yet: the banks' pulses end in ``idn_bufmgr`` and every response still has
+  ``ecc_err`` low.
 
 Ordering
 --------

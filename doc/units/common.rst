@@ -91,17 +91,28 @@ disabled by that domain's reset.
   ``idn_sync`` (it changes one bit per cycle of its own clock, so every sample in the other
   domain is the old or the new value). Full (write side): the write Gray pointer equals the
   synchronized read Gray pointer with its two top bits inverted. Empty (read side): the read
-  Gray pointer equals the synchronized write Gray pointer. Both flags are pessimistic:
-  an entry is seen three to four read-clock edges after its write, and a freed place three
-  to four write-clock edges after its read. Storage is a flop array written on ``wclk_i``
-  and read combinationally at the read pointer in the read domain: an entry is written at
-  least two read-clock edges before the synchronized write pointer can show it, so the read
-  sees settled data; the array is small (``DEPTH`` entries) and stays in flops rather than
-  ``idn_ram_2p``, which has a single clock. One transfer per cycle on each side when
-  ``DEPTH`` covers the pointer round trip (8 entries are used on the AXI data channels).
+  Gray pointer equals the synchronized write Gray pointer. Both flags are pessimistic.
+  Storage is a dual-clock RAM, ``idn_ram_2clk`` of ``DEPTH`` entries, written at the write
+  pointer on ``wclk_i`` and read at the read pointer on ``rclk_i``, followed by an output
+  stage: the read side moves the head entry out of the RAM (a RAM read) when the RAM holds
+  an entry (read pointer unequal to the synchronized write pointer) and the output stage is
+  empty or being popped. The RAM's read register is the output stage's data (it holds
+  until the next read, and the next read happens only when the stage is empty or popped),
+  and one flop says whether it is valid, so the FIFO holds ``DEPTH + 1`` entries. The read
+  pointer counts the entries moved into the output stage, so a place is freed to the write
+  side once its entry has been read out of the RAM. An entry is read from the RAM only
+  after the synchronized write pointer shows it, at least two read-clock edges after its
+  write, so the read sees settled data, and the write side writes only places the
+  synchronized read pointer shows free: a read address never equals the address being
+  written. An entry is at the output four to five read-clock edges after its write, and a
+  freed place is seen three to four write-clock edges after its read. One transfer per
+  cycle on each side when ``DEPTH`` covers the pointer round trip (8 entries are used on
+  the AXI data channels). In datacenter the AXI W and R FIFOs (8 x 577 and 8 x 520 bits)
+  are over 4,096 bits and map to ASAP7 register files (13 and 12 ``fakeregfile_32x46``);
+  every other FIFO stays in flops.
   Assertions: the fill level seen by either side never exceeds ``DEPTH``, no push when full,
-  no pop when empty, write valid held and data stable until ready, each Gray pointer moves
-  by one bit per cycle.
+  no RAM read when empty, write valid held and data stable until ready, output valid held
+  and data stable until ready, each Gray pointer moves by one bit per cycle.
 
 ``idn_pulse_sync``
   Pulse synchronizer. Ports ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``, ``dst_clk_i``,
@@ -151,10 +162,23 @@ RAM wrappers
 ``idn_ram_2p #(DEPTH, WIDTH)``
   One write port and one read port on one clock. Read data one cycle after ``rd_en_i``,
   holding until the next read; a read of the address written in the same cycle returns the
-  old data.
+  old data. Built on ``idn_ram_2clk`` with ``clk_i`` on both ports.
+
+``idn_ram_2clk #(DEPTH, WIDTH)``
+  Dual-clock RAM: one write port on ``wr_clk_i`` (``wr_en_i``, ``wr_addr_i``,
+  ``wr_data_i``) and one read port on ``rd_clk_i`` (``rd_en_i``, ``rd_addr_i``,
+  ``rd_data_o``). Read data one read-clock cycle after ``rd_en_i``, holding until the next
+  read. With unrelated clocks the user must not read an address in the read-clock cycle in
+  which it is written (the asynchronous FIFO never does); with one clock on both ports a
+  read of the address written in the same cycle returns the old data. The behavioural
+  array writes on ``wr_clk_i`` and reads on ``rd_clk_i``; the ASAP7 mapping clocks the
+  register files' ``wclk`` with ``wr_clk_i`` and ``rclk`` with ``rd_clk_i``, and the row
+  register of the read multiplexer with ``rd_clk_i``. The only clock-domain crossing
+  inside is the array itself; its users keep the crossing rules (the asynchronous FIFO's
+  pointers cross through ``idn_sync``).
 
 Every array read by address that is larger than a few hundred bits goes through one of these
-two wrappers. Without a mapping define (simulation, lint, the Yosys elaboration check) both
+wrappers. Without a mapping define (simulation, lint, the Yosys elaboration check) both
 are a behavioural array. The ASAP7 mapping is selected when the define ``IDN_ASAP7_MACROS``
 is set together with ``SYNTHESIS`` (the OpenROAD flow sets both: ``VERILOG_DEFINES``), or
 when ``IDN_ASAP7_MACROS_SIM`` is set in simulation (with the macro models below). Under the
@@ -181,7 +205,8 @@ inferred arrays stop synthesis) is tiled with platform macros; smaller arrays st
   fakeram_512x8; pins ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``, no
   write mask. Two port (``idn_ram_2p_asap7_macro``): fakeregfile_32x46, fakeregfile_64x64,
   fakeregfile_128x64; pins ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``,
-  ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``; both clocks are ``clk_i`` and the
+  ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``; ``wclk`` is the write clock and
+  ``rclk`` the read clock of the wrapper (both ``clk_i`` for ``idn_ram_2p``), and the
   write mask is all ones.
 
   Picks seen: the buffer banks take 16 fakeram7_256x256 each in datacenter (1,824 x 512
@@ -201,6 +226,36 @@ Macro simulation models (``rtl/common/tech/asap7``)
   ``we_in`` high writes and ``we_in`` low reads into ``rd_out``, which holds otherwise;
   register files, masked write on ``wclk``, read into ``rdata_out`` on ``rclk`` holding
   otherwise, old data on a read of the address written at the same edge.
+
+Buffer word ECC
+---------------
+
+``idn_secded_pkg``, ``idn_secded_enc #(DATA_BITS)``, ``idn_secded_dec #(DATA_BITS)``
+  The single-error-correcting, double-error-detecting code of the sector buffer's words
+  (``idn_buf_bank``): an extended Hamming code. With ``r`` the least number such that
+  ``2^r >= DATA_BITS + r + 1``, a word carries ``r + 1`` check bits: 8 for the 64-bit words
+  of boot (a (72, 64) code), 11 for the 512-bit words of datacenter (523, 512). The data bits
+  take the codeword positions 1, 2, 3, ... that are not powers of two, in order
+  (``idn_secded_pkg::data_pos``); Hamming check bit ``j`` is the parity of the data bits
+  whose position has bit ``j`` set; the last check bit is the parity of the data and the
+  Hamming bits, so a stored word has even parity.
+
+  The encoder (``data_i`` to ``check_o``) is one XOR tree per check bit: about
+  ``DATA_BITS / 2`` inputs for a Hamming bit, ``DATA_BITS`` for the parity bit. The decoder
+  (``data_i``, ``check_i`` to ``data_o``, ``corr_o``, ``err_o``) recomputes the check bits
+  with an encoder; the syndrome is the recomputed Hamming bits XOR the stored ones, and
+  the parity error is the parity of the whole stored word (from the encoder's parity bit,
+  the stored parity bit and the syndrome bits). Odd parity with a syndrome of a codeword
+  position is a single-bit error: a data bit's position flips that bit in ``data_o``
+  (one compare of the syndrome per data bit), a check bit's position (a power of two, or
+  zero for the parity bit itself) leaves the data as stored; ``corr_o`` is set in both
+  cases. Even parity with a nonzero syndrome, or odd parity with a syndrome past the last
+  position, is an uncorrectable error: ``err_o`` is set and ``data_o`` is the stored data.
+  Three or more flipped bits in one word can alias to either case, as for any SECDED code.
+  Both are combinational. Assertions (immediate, on known inputs): the encoder's word has
+  even parity; the decoder's ``corr_o`` and ``err_o`` are exclusive, it flips at most one
+  bit and only with ``corr_o``, and a word without either flag passes unchanged. The
+  encoder checks at elaboration that the last data position fits in ``r`` bits.
 
 Clock gate
 ----------
@@ -226,3 +281,14 @@ cycle), the mapped buffer banks in both configurations, and the weighted arbiter
 above. The FIFO, stream register, arbiters, credit counter and free list are proved by ``make formal`` (doc/formal.rst); the RAM wrappers have no committed test; no synthesis of the
 mapping in the OpenROAD flow yet (a Yosys read of the boot buffer manager with the
 platform's fakeram7_128x64 liberty file resolved the 10 macro instances).
+
+For the dual-clock RAM, the asynchronous FIFO built on it and the buffer word ECC:
+``make lint`` (both configurations), throwaway Verilator benches (not committed) of
+``idn_fifo_async`` with a 577-bit entry and 8 entries, with and without the macro mapping
+(``IDN_ASAP7_MACROS_SIM``, 13 ``fakeregfile_32x46`` models), write clock 400 MHz and read
+clock 500 MHz and the reverse: 20,000 entries in order with random valid and ready on both
+sides, and one entry per cycle of the slower clock with both sides always ready; and of
+the SECDED encoder and decoder at 13, 64, 100 and 512 data bits: 20 random words each,
+every single-bit flip (data and check bits) corrected with ``corr_o``, 6,000 random
+double-bit flips flagged with ``err_o``, clean words unchanged. These cells have no
+committed unit test of their own; they run inside every top-level test.

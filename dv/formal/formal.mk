@@ -38,7 +38,9 @@ FORMAL_RTL_idn_buf_freelist := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_fifo_sync.s
                                rtl/bufmgr/idn_buf_freelist.sv
 FORMAL_RTL_idn_sched_cam    := rtl/pkg/idn_cfg_pkg.sv rtl/sched/idn_sched_cam.sv
 FORMAL_RTL_idn_buf_bank     := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_rr_arb.sv \
-                               rtl/common/idn_ram_1p.sv rtl/bufmgr/idn_buf_bank.sv
+                               rtl/common/idn_ram_1p.sv rtl/common/idn_secded_pkg.sv \
+                               rtl/common/idn_secded_enc.sv rtl/common/idn_secded_dec.sv \
+                               rtl/bufmgr/idn_buf_bank.sv
 
 # The benches are built with -Wall and every warning is fatal; lint/verilator.vlt and
 # dv/formal/formal_sim.vlt hold the waivers, each with its reason.

@@ -19,14 +19,17 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-p3_r2: read_slang -D FORMAL -G NUM_PORTS=3 -G ROWS=2 idn_cfg_pkg.sv idn_rr_arb.sv idn_ram_1p.sv idn_buf_bank.sv idn_buf_bank_props.sv --top idn_buf_bank_props
-p2_r4: read_slang -D FORMAL -G NUM_PORTS=2 -G ROWS=4 idn_cfg_pkg.sv idn_rr_arb.sv idn_ram_1p.sv idn_buf_bank.sv idn_buf_bank_props.sv --top idn_buf_bank_props
-cover: read_slang -D FORMAL -G NUM_PORTS=3 -G ROWS=2 idn_cfg_pkg.sv idn_rr_arb.sv idn_ram_1p.sv idn_buf_bank.sv idn_buf_bank_props.sv --top idn_buf_bank_props
+p3_r2: read_slang -D FORMAL -G NUM_PORTS=3 -G ROWS=2 idn_cfg_pkg.sv idn_rr_arb.sv idn_ram_1p.sv idn_secded_pkg.sv idn_secded_enc.sv idn_secded_dec.sv idn_buf_bank.sv idn_buf_bank_props.sv --top idn_buf_bank_props
+p2_r4: read_slang -D FORMAL -G NUM_PORTS=2 -G ROWS=4 idn_cfg_pkg.sv idn_rr_arb.sv idn_ram_1p.sv idn_secded_pkg.sv idn_secded_enc.sv idn_secded_dec.sv idn_buf_bank.sv idn_buf_bank_props.sv --top idn_buf_bank_props
+cover: read_slang -D FORMAL -G NUM_PORTS=3 -G ROWS=2 idn_cfg_pkg.sv idn_rr_arb.sv idn_ram_1p.sv idn_secded_pkg.sv idn_secded_enc.sv idn_secded_dec.sv idn_buf_bank.sv idn_buf_bank_props.sv --top idn_buf_bank_props
 prep -top idn_buf_bank_props
 
 [files]
 ../../rtl/pkg/idn_cfg_pkg.sv
 ../../rtl/common/idn_rr_arb.sv
 ../../rtl/common/idn_ram_1p.sv
+../../rtl/common/idn_secded_pkg.sv
+../../rtl/common/idn_secded_enc.sv
+../../rtl/common/idn_secded_dec.sv
 ../../rtl/bufmgr/idn_buf_bank.sv
 idn_buf_bank_props.sv

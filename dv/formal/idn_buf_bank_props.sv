@@ -36,7 +36,13 @@ module idn_buf_bank_props #(
 
   localparam int unsigned WAIT_BITS = $clog2(NUM_PORTS + 1);
 
-  bank_req_t head[NUM_PORTS];
+  bank_req_t head       [NUM_PORTS];
+  // The buffer ECC pulses: no property here yet.
+  logic      ecc_corr;
+  logic      ecc_err;
+  logic      unused_ecc;
+
+  assign unused_ecc = ^{ecc_corr, ecc_err};
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_head
     assign head[p] = '{we: we_i[p], row: row_i[p], wdata: wdata_i[p]};
@@ -55,7 +61,9 @@ module idn_buf_bank_props #(
       .gnt_o     (gnt_o),
       .rd_valid_o(rd_valid_o),
       .rd_port_o (rd_port_o),
-      .rdata_o   (rdata_o)
+      .rdata_o   (rdata_o),
+      .ecc_corr_o(ecc_corr),
+      .ecc_err_o (ecc_err)
   );
 
   // ------------------------------------------------------------------------------------

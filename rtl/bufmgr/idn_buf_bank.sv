@@ -1,9 +1,12 @@
 // idn_buf_bank: one bank of the sector buffer. Round-robin arbitration among the ports
 // whose queue head targets this bank, a request register, and one idn_ram_1p of ROWS
-// words. Every cycle the bank takes at most one request, so the bank never stalls and
-// the path from grant to read data is fixed.
+// words, each stored with the check bits of a SECDED code (idn_secded_enc on the write,
+// idn_secded_dec on the read). Every cycle the bank takes at most one request, so the bank
+// never stalls and the path from grant to read data is fixed.
 // Latency: grant in cycle k (combinational from req_i), RAM access in k+1, read data and
-// rd_valid_o/rd_port_o in k+2. Writes return nothing.
+// rd_valid_o/rd_port_o in k+2, with ecc_corr_o (a single-bit error was corrected in
+// rdata_o) and ecc_err_o (a double-bit error: rdata_o is not to be trusted), each a
+// one-cycle pulse with its read. Writes return nothing.
 // Fairness: a port that keeps a request waits at most NUM_PORTS-1 grants of this bank.
 module idn_buf_bank #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG        = idn_cfg_pkg::CFG_DATACENTER,
@@ -19,10 +22,12 @@ module idn_buf_bank #(
     input  logic      [NUM_PORTS-1:0] req_i,
     input  bank_req_t                 head_i    [NUM_PORTS],
     output logic      [NUM_PORTS-1:0] gnt_o,
-    // Read data
+    // Read data, with its buffer ECC result (pulses with rd_valid_o)
     output logic                      rd_valid_o,
     output logic      [PORT_BITS-1:0] rd_port_o,
-    output logic      [DATA_BITS-1:0] rdata_o
+    output logic      [DATA_BITS-1:0] rdata_o,
+    output logic                      ecc_corr_o,
+    output logic                      ecc_err_o
 );
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -32,16 +37,24 @@ module idn_buf_bank #(
     $error("idn_buf_bank: bank_req_t must be overridden");
   end
 
-  logic      [PORT_BITS-1:0] gnt_idx;
-  logic                      gnt_valid;
-  bank_req_t                 sel_req;
+  localparam int unsigned CHECK_BITS = idn_secded_pkg::check_bits(DATA_BITS);
+  localparam int unsigned WORD_BITS = DATA_BITS + CHECK_BITS;
+
+  logic      [ PORT_BITS-1:0] gnt_idx;
+  logic                       gnt_valid;
+  bank_req_t                  sel_req;
 
   // Request register (control: valid, port; datapath: the request).
-  logic                      acc_valid_q;
-  logic      [PORT_BITS-1:0] acc_port_q;
-  bank_req_t                 acc_req_q;
-  logic                      rd_valid_q;
-  logic      [PORT_BITS-1:0] rd_port_q;
+  logic                       acc_valid_q;
+  logic      [ PORT_BITS-1:0] acc_port_q;
+  bank_req_t                  acc_req_q;
+  logic                       rd_valid_q;
+  logic      [ PORT_BITS-1:0] rd_port_q;
+  // Stored words: {check bits, data}.
+  logic      [CHECK_BITS-1:0] wr_check;
+  logic      [ WORD_BITS-1:0] ram_rdata;
+  logic                       rd_corr;
+  logic                       rd_err;
 
   idn_rr_arb #(
       .N(NUM_PORTS)
@@ -85,20 +98,43 @@ module idn_buf_bank #(
     end
   end
 
+  // Check bits of the write data, computed after the request register so the arbiter's
+  // select and the encoder's XOR trees sit in different cycles.
+  idn_secded_enc #(
+      .DATA_BITS(DATA_BITS)
+  ) u_ecc_enc (
+      .data_i (acc_req_q.wdata),
+      .check_o(wr_check)
+  );
+
   idn_ram_1p #(
       .DEPTH(ROWS),
-      .WIDTH(DATA_BITS)
+      .WIDTH(WORD_BITS)
   ) u_ram (
       .clk_i  (clk_i),
       .ce_i   (acc_valid_q),
       .we_i   (acc_req_q.we),
       .addr_i (acc_req_q.row),
-      .wdata_i(acc_req_q.wdata),
-      .rdata_o(rdata_o)
+      .wdata_i({wr_check, acc_req_q.wdata}),
+      .rdata_o(ram_rdata)
+  );
+
+  // The RAM holds its read data between reads, so the decoder's flags are qualified by
+  // the read's valid to give one pulse per read.
+  idn_secded_dec #(
+      .DATA_BITS(DATA_BITS)
+  ) u_ecc_dec (
+      .data_i (ram_rdata[DATA_BITS-1:0]),
+      .check_i(ram_rdata[WORD_BITS-1:DATA_BITS]),
+      .data_o (rdata_o),
+      .corr_o (rd_corr),
+      .err_o  (rd_err)
   );
 
   assign rd_valid_o = rd_valid_q;
   assign rd_port_o  = rd_port_q;
+  assign ecc_corr_o = rd_valid_q && rd_corr;
+  assign ecc_err_o  = rd_valid_q && rd_err;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_gnt_onehot :
@@ -107,6 +143,10 @@ module idn_buf_bank #(
   assert property (@(posedge clk_i) (gnt_o & ~req_i) == '0);
   assert_row_in_range :
   assert property (@(posedge clk_i) acc_valid_q |-> (32'(acc_req_q.row) < ROWS));
+  assert_ecc_flags_only_with_read :
+  assert property (@(posedge clk_i) (ecc_corr_o || ecc_err_o) |-> rd_valid_o);
+  assert_ecc_flags_exclusive :
+  assert property (@(posedge clk_i) !(ecc_corr_o && ecc_err_o));
 `endif
 
 endmodule

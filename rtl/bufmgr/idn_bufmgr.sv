@@ -98,6 +98,8 @@ module idn_bufmgr #(
   logic                         bank_rd_valid [    BANKS];
   logic         [PORT_BITS-1:0] bank_rd_port  [    BANKS];
   logic         [DATA_BITS-1:0] bank_rdata    [    BANKS];
+  logic         [    BANKS-1:0] bank_ecc_corr;
+  logic         [    BANKS-1:0] bank_ecc_err;
 
   // ---------------------------------------------------------------------------------------
   // Port request queues. The address is mapped to bank and row before the queue.
@@ -171,9 +173,16 @@ module idn_bufmgr #(
         .gnt_o     (bank_port_gnt[b]),
         .rd_valid_o(bank_rd_valid[b]),
         .rd_port_o (bank_rd_port[b]),
-        .rdata_o   (bank_rdata[b])
+        .rdata_o   (bank_rdata[b]),
+        .ecc_corr_o(bank_ecc_corr[b]),
+        .ecc_err_o (bank_ecc_err[b])
     );
   end
+
+  // The banks' buffer ECC pulses are not yet carried to the responses and the unit's
+  // outputs.
+  logic unused_bank_ecc;
+  assign unused_bank_ecc = ^{bank_ecc_corr, bank_ecc_err};
 
   // ---------------------------------------------------------------------------------------
   // Read data return: a port has at most one read in flight per cycle of the bank
