@@ -7,6 +7,13 @@
 #   make pnr          boot configuration, unit by unit (PNR_UNITS) through the whole flow
 #                     (the boot top is past 40,000 cells); outside CI
 #   make pnr-top      the whole boot top through the whole flow
+#   make synth-boot   the whole boot top: synthesis and post-synthesis timing (its netlist
+#                     is the one of make gate-boot-reset)
+#   make gate-boot-reset   the synthesized boot netlist in Icarus from X through reset
+#                     (syn/gate/idn_gate_reset_tb.sv): every control output known after
+#                     the reset release
+#   make syn-results  the README's results-table lines from the flow's reports
+#                     (syn/flow_results.py)
 # Post-synthesis timing (syn/sta_synth.tcl) is without wire parasitics and on data pins
 # only. A target fails when a slack it reports is negative.
 
@@ -21,7 +28,8 @@ SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_st
 # Flow directories of one design: $(call SYN_DIR,work,kind,nickname).
 SYN_DIR    = $(1)/$(2)/asap7/$(3)/base
 
-.PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check
+.PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check \
+        synth-boot gate-boot-reset syn-results
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -66,6 +74,39 @@ syn-summary:
 	@awk '/slack \((MET|VIOLATED)\)/ {n++; if ($$1 < 0) bad++} \
 	  END {if (n == 0 || bad > 0) {print "FAIL: negative slack or no timed path"; exit 1}}' \
 	  $(SYN_LOG)
+
+# --------------------------------------------------------------------------------------
+# Boot: synthesis of the whole top, the gate-level reset check of its netlist
+# --------------------------------------------------------------------------------------
+SYN_BOOT = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_boot.mk WORK_HOME=$(SYN_BUILD)/boot
+BOOT_NETLIST = $(call SYN_DIR,$(SYN_BUILD)/boot,results,idn_boot)/1_2_yosys.v
+
+synth-boot: syn-check-flow
+	$(SYN_BOOT) synth
+	$(SYN_BOOT) $(SYN_STA)
+	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-summary \
+	  SYN_LOG=$(call SYN_DIR,$(SYN_BUILD)/boot,logs,idn_boot)/idn_sta_synth.log \
+	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/boot,reports,idn_boot)/synth_stat.txt
+
+# Icarus with the platform's cell models and the project's macro models; fails without the
+# netlist (run make synth-boot first) or without "GATE RESET PASSED".
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_BUILD = $(SYN_BUILD)/gate_boot
+
+gate-boot-reset: syn-check-flow
+	@test -f $(BOOT_NETLIST) || { echo "no boot netlist $(BOOT_NETLIST): run make synth-boot"; \
+	  exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	iverilog -g2012 -o $(GATE_BUILD)/sim -s idn_gate_reset_tb $(GATE_CELLS) \
+	  $(wildcard $(CURDIR)/rtl/common/tech/asap7/*.sv) $(BOOT_NETLIST) \
+	  $(CURDIR)/syn/gate/idn_gate_reset_tb.sv > $(GATE_BUILD)/build.log 2>&1 || \
+	  { tail -20 $(GATE_BUILD)/build.log; exit 1; }
+	vvp -n $(GATE_BUILD)/sim > $(GATE_BUILD)/run.log 2>&1; tail -25 $(GATE_BUILD)/run.log
+	@grep -q '^GATE RESET PASSED' $(GATE_BUILD)/run.log
+
+syn-results:
+	@python3 $(CURDIR)/syn/flow_results.py $(SYN_BUILD)
 
 # --------------------------------------------------------------------------------------
 # Boot: unit by unit (each unit once), or the whole top, to the final report
