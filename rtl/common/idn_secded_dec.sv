@@ -44,11 +44,22 @@ module idn_secded_dec #(
   assign parity_err = check_calc[HAMMING_BITS] ^ check_i[HAMMING_BITS] ^ (^syndrome);
   assign pos_valid  = (32'(syndrome) <= LAST_POS);
 
-  // One compare of the syndrome with each data bit's position; at most one matches.
-  always_comb begin
+  // Codeword position of every data bit, computed at elaboration.
+  typedef logic [DATA_BITS-1:0][HAMMING_BITS-1:0] positions_t;
+
+  function automatic positions_t data_positions();
+    positions_t positions;
     for (int unsigned i = 0; i < DATA_BITS; i++) begin
-      flip[i] = parity_err && (32'(syndrome) == idn_secded_pkg::data_pos(i));
+      positions[i] = HAMMING_BITS'(idn_secded_pkg::data_pos(i));
     end
+    return positions;
+  endfunction
+
+  localparam positions_t POSITIONS = data_positions();
+
+  // One compare of the syndrome with each data bit's position; at most one matches.
+  for (genvar i = 0; i < DATA_BITS; i++) begin : gen_flip
+    assign flip[i] = parity_err && (syndrome == POSITIONS[i]);
   end
 
   assign data_o = data_i ^ flip;
