@@ -48,6 +48,25 @@ Files
   ``idn_unit_pkg`` (the configuration struct chosen by the define ``IDN_UNIT_CFG``) and are
   wiring only.
 
+``syn/gate/idn_gate_reset_tb.sv``
+  The gate-level reset check of the boot netlist (``make gate-boot-reset``), for Icarus:
+  the synthesized ``idn_top_boot`` with the platform's cell models (``verilog/stdcell``
+  ``*RVT*.v`` and ``empty.v``) and the macro models of ``rtl/common/tech/asap7``. Every flop
+  and macro starts unknown; both resets are low from time 0 with both clocks running and
+  every input at a known idle value, and are released together after 20 core cycles. From
+  the 8th to the 400th core cycle after the release every control output (AXI valid and
+  ready, APB ready and error, both interrupts, PHY transmit valid, chip enables, CLE, ALE,
+  WE, RE, DQ output enable, DQS gate) must be 0 or 1 at every core clock edge; data outputs
+  (addresses, write data, read data, DQ) may stay unknown, because datapath registers have
+  no reset. It prints each unknown output and ``GATE RESET PASSED`` or
+  ``GATE RESET FAILED``.
+
+``syn/flow_results.py``
+  Reads the flow's reports under ``build/syn`` (synthesis statistics, the post-synthesis
+  timing log, the router log and the final report) and prints the README's results-table
+  lines, each with the make target that measured it; a design whose reports are missing or
+  cannot be parsed gives a "not run" line and a non-zero exit (``make syn-results``).
+
 ``syn/sta_synth.tcl``
   Post-synthesis timing, run through the flow's ``run`` target on the synthesized database
   ``1_synth.odb``: worst setup and hold path per clock at WC and at BC, the worst
@@ -68,6 +87,19 @@ Targets
   The datacenter configuration unit by unit from one config and one SDC: today the units of
   ``synth-units``. ``make synth-top`` synthesizes the whole datacenter top; it is not run
   here (see below).
+
+``make synth-boot``
+  The whole boot top (``syn/config_boot.mk``): synthesis and post-synthesis timing as
+  for ``synth-top``. Its netlist (``1_2_yosys.v``) is the one ``make gate-boot-reset``
+  simulates, and its statistics give the boot cell count unit by unit (below).
+
+``make gate-boot-reset``
+  The synthesized boot netlist from X through reset in Icarus (``syn/gate``); fails
+  without the netlist or without ``GATE RESET PASSED``.
+
+``make syn-results``
+  The README's results-table lines from the reports of the targets above
+  (``syn/flow_results.py``).
 
 ``make pnr``
   The boot configuration through the whole flow (floorplan, placement, clock tree, routing,
@@ -118,16 +150,94 @@ period against more than half before placement: the path to watch in a full layo
 the datacenter engine. Synthesis took
 24, 12 and 29 minutes (encoder, solver, Chien engine) on the loaded machine, peak 3.3 GB.
 
-Post-synthesis, boot top (synthesis stage of ``make pnr-top``, then ``syn/sta_synth.tcl``):
-232,212 cells, 37,539 um^2 of cells including 10 ``fakeram7_128x64`` and 27
-``fakeregfile_32x46`` macros. WC setup: ``core_clk`` +1,041.8, a register-to-register path
-from ``u_dma.u_rd.u_rob.u_job_fifo.rd_ptr_q[1]`` to ``u_frontend.u_fetch.pos_idx_q[103]``
-(1,440 ps of logic across two units); ``host_clk`` +697.0 (``s_apb_penable`` ->
-``s_apb_pslverr``, a combinational input-to-output path of the APB slave), +1,585.3
-register to register. BC hold: ``core_clk`` +1.7 (``u_dma.u_rd.u_r_reg`` into a
-register-file macro), ``host_clk`` +30.8. The largest boot units: ``idn_corr`` 13,397 cells,
-``idn_kes_ibm`` 11,675, the correction check RAM (flops) 10,725, ``idn_regfile`` 10,232,
-``idn_axi_cdc`` 9,905.
+Post-synthesis, boot top, ``make synth-boot`` (this release's RTL with the buffer ECC and
+the dual-clock FIFO storage; one run on a copy of the tree, ``NUM_CORES`` 2, about 30 minutes on
+the loaded machine): 293,374 cells, 48,744 um^2 (45 macros: 18 ``fakeram7_256x32`` in the
+two buffer banks, 27 ``fakeregfile_32x46`` in the front end's staging and static tag RAMs and
+the DMA read reorder buffer). Slack in ps, ideal clocks, no wire parasitics:
+
+=============== ========= ========= ========= ========= ==========================================
+clock           WC setup  WC hold   BC setup  BC hold   worst path (WC setup; BC hold)
+=============== ========= ========= ========= ========= ==========================================
+``core_clk``    +664.0    +35.4     +1,523.6  -18.2     ``u_frontend.u_tagtab.upd_valid_o`` ->
+                                                        ``u_tagtab.u_prog_ram`` read register
+                                                        (1,687 ps); hold: ``u_dma.u_rd.u_r_reg``
+                                                        -> a ``fakeregfile_32x46`` data pin of
+                                                        ``u_dma.u_rd.u_rob``
+``host_clk``    +596.3    +47.2     +648.4    +10.8     ``s_apb_penable`` -> ``s_apb_pslverr``
+                                                        (combinational through the APB slave)
+crossings       +1,273.8  -         +1,341.5  -         ``u_apb_cdc.u_rsp_sync`` payload ->
+                                                        ``s_apb_pslverr``
+=============== ========= ========= ========= ========= ==========================================
+
+The one negative figure is the BC hold of a register into a register-file macro's data pin
+before the clock tree (the macro's hold requirement against an ideal clock; the same path
+had +1.7 on the previous release's run): the target fails on it, as it must, and it is the
+kind of path the flow's hold repair after the clock tree fixes (``make pnr-top`` on the
+previous release fixed 1,621 such endpoints). Register to register at WC: ``core_clk`` +664.0
+(the path above), ``host_clk`` +1,482.3 (``u_axi_cdc.u_w_fifo`` read pointer into the
+FIFO's read register).
+
+Boot cells unit by unit (the same run's ``synth_stat.txt``, each unit with everything below
+it; flops are the unit's flip-flops):
+
+=============================== ========= ========== =======================================
+unit (instances)                cells     area um^2  largest parts (cells)
+=============================== ========= ========== =======================================
+``idn_codec``                   77,866    11,094     ``u_corr`` 29,980 (its check-record RAM
+                                                     in flops 10,725, ``u_rmw`` 8,019),
+                                                     ``u_kes_pool`` 15,366 (one solver
+                                                     12,186), lane 11,109, Chien 8,635
+PHY adapters (2)                47,813    6,715      per channel: receive stream queue 6,497
+                                                     (1,219 flops), receive write queue 5,871
+                                                     (1,090 flops), transmit data FIFO 4,891
+                                                     (908 flops)
+``idn_frontend``                61,748    10,539     ``u_tagtab`` 8,740, ``u_flow`` 8,176
+                                                     (host-to-buffer queue 5,078), ``u_cpl``
+                                                     6,989, ``u_fetch`` 6,547, write and read
+                                                     register slices 5,128 and 4,047
+``idn_die_sched``               29,569    3,712      die queues (4) 6,036 to 6,194 each
+channel sequencers (2)          23,692    2,836      11,846 per channel
+``idn_dma``                     22,867    3,453      write 12,042 (job table 8,143), read 10,825
+``idn_regfile``                 12,648    1,659      register file 11,685, interrupts 963
+``idn_axi_cdc``                 10,332    1,609      five asynchronous FIFOs, 2,225 flops
+``idn_bufmgr``                  3,647     6,691      two banks 2,522 (macros 6,192 um^2)
+top level (resets, APB bridge)  3,192     437
+total                           293,374   48,744
+=============================== ========= ========== =======================================
+
+Over-built for boot, for the units' owners (what the run shows, and the configuration field
+that should size it):
+
+* The correction unit's check-record RAM (``idn_corr.u_chk_ram``, 10,725 cells, 2,112 flops):
+  ``1 << CODEC_CTX_BITS`` records, a package constant that is the same in both
+  configurations; the number of sectors in flight in boot is bounded by ``buf_sectors``
+  (16), which should size it.
+* The PHY adapter's three queues (17,259 cells and 3,217 flops per channel): each is sized
+  by a fixed 24-cycle latency budget in ``idn_phy_rx``, ``idn_phy_rx_wr`` and
+  ``idn_phy_tx`` (``STRM_LAT_BUDGET``, ``RX_LAT_BUDGET``, ``DIN_LAT_BUDGET``) at one group per
+  cycle; the round trip they cover is the PHY's, so it belongs in the configuration (a PHY
+  latency field next to ``dq_beats``), not in three constants.
+* The completion writer's copy table (``idn_fe_cpl``, ``MAX_OUT`` 8, 1,390 flops) is a
+  constant; ``axi_max_writes`` should size it as it does the DMA write job table.
+* The per-die queues of the scheduler (6,000 cells each for 392 flops, four dies) are mostly
+  per-die select logic; the requirements fix the queue depth at eight, so the saving is in
+  sharing the selects per channel, not in a field.
+* The register file (11,685 cells) and the key equation solver (12,186) are the same size
+  in both configurations by design (every register exists in both; one solver at t = 8).
+
+Gate level, ``make gate-boot-reset`` on the netlist of that run (Icarus 13, the platform's
+RVT cell models, the project's macro models; about 4 minutes): the resets are released at
+49,375 ps and every one of the 17 control outputs is known at each of the 393 checked core
+edges: ``GATE RESET PASSED``. A throwaway copy of the bench that also checked the AXI write
+data (a datapath output without reset) reported it unknown, so the check does see unknown
+values in this netlist.
+
+The previous release's run of the boot top had 232,212 cells (37,539 um^2); the growth is
+this release's units (syndromes on the receive stream, the correction unit's undo store,
+the die scheduler's and the front end's changes) and, from this change set, the buffer
+ECC (8 check bits per 64-bit word: 18 macros instead of 10) and an output stage per
+asynchronous FIFO.
 
 Layout, boot codec units, ``make pnr`` (whole flow to the final report; slack of the final
 report, worst of WC and BC, clock tree built, routed parasitics):
@@ -170,13 +280,17 @@ for how far the run got.
 Not run, and why
 ----------------
 
-* ``make synth-top`` (whole datacenter top): not run. Its codec alone holds four lanes,
-  four solvers and four Chien engines: from the unit figures about 1.77 million cells, and
-  each instance is mapped on its own (the front end elaborates every instance as its own
-  module), about 4 x 65 = 260 minutes of single-threaded mapping at the unit times above,
-  before the rest of the design. With a peak of 3.3 GB for one encoder lane alone, the whole
-  top was not risked on a 24 GiB machine shared with other jobs. ``make synth`` therefore runs the
-  datacenter design unit by unit.
+* ``make synth-top`` (whole datacenter top): the datacenter top is not yet synthesized or
+  timed. The previous release's run stopped at the flow's memory check on the AXI
+  write-channel FIFO of ``idn_axi_cdc`` (4,616 bits in flops): the FIFO entries now sit in
+  ``idn_ram_2clk``, which maps the W and R FIFOs (8 x 577 and 8 x 520 bits) to register
+  files. In this release one run stopped in the synthesis front end after 7 minutes (the
+  SECDED decoder's per-bit loop at 512 bits exceeded the front end's loop unroll limit of
+  4,000; the decoder now uses a generated compare per bit), and the run after the fix was
+  waiting for a build slot of the shared machine at the time of writing, so whether any
+  other array over 4,096 bits stops the flow is not known. From the unit figures the codec
+  alone is about 1.77 million cells; each instance is mapped on its own (the front end
+  elaborates every instance as its own module).
 * ``make synth`` and ``make pnr`` cover the three codec units only. The other units (front
   end, DMA, buffer manager, scheduler, sequencer, PHY adapter, correction, registers,
   bridges) have no wrapper in ``syn/units`` yet, so the unit-by-unit runs do not yet cover
@@ -191,7 +305,10 @@ Not run, and why
 * The flow's area mapping script (``ABC_AREA = 1``) was tried on the datacenter encoder and
   Chien engine and stopped at 8.4 GB and 6.9 GB of memory in ABC; the default speed script
   (used for every figure above) stays under 0.5 GB in ABC.
-* The gate-level test of the synthesized boot netlist in Icarus (reset from X) is not run.
+* The synthesized boot netlist is not run through a top-level test: the top-level bench
+  binds resource probes into ``idn_bufmgr`` and ``idn_fe_tagtab`` and reads their internal
+  signals, which a netlist does not keep; only the reset check of ``make gate-boot-reset``
+  runs on the netlist.
 * At floorplan the boot top reports four unconstrained endpoints: the first flops of the
   R/B synchronizers (``u_phy_adapter.u_rb_sync``), behind the ``phy_rb_n_i`` false path.
   Intended.

@@ -29,25 +29,32 @@ def base(work, kind, nickname):
 
 
 def cells_area(stat):
-    """Cell count and chip area of the top of a Yosys stat report."""
+    """Cell count and chip area of the whole design (the last, hierarchical, figures)."""
     text = stat.read_text()
-    cells = re.findall(r"^\s*(\d+)\s+[\d.]+\s+cells$|^\s*(\d+) cells$", text, re.M)
+    cells = re.findall(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", text, re.M)
     area = re.findall(r"Chip area for top module '[^']*':\s*([\d.]+)", text)
     if not cells or not area:
         return None
-    last = cells[-1]
-    return int(last[0] or last[1]), float(area[-1])
+    return int(cells[-1]), float(area[-1])
 
 
-def slacks(log, header_re):
-    """Worst slack per (section, path group, path type) of OpenSTA report_checks output."""
+def slacks(log):
+    """Worst slack per (corner, section, path group, path type) of OpenSTA report_checks
+    output under the section headers of syn/sta_synth.tcl ("IDN corner <c>: <what>") or of
+    the flow's final report ("finish report_checks ...", "Corner: <c>")."""
     result = {}
-    section = group = kind = None
+    corner = section = group = kind = None
     for line in log.read_text().splitlines():
-        if re.match(header_re, line):
-            section = line.strip()
-        elif line.startswith("Corner:"):
-            section = (section or "") + " " + line.split()[1]
+        m = re.match(r"^IDN corner (WC|BC): (.*)$", line)
+        if m:
+            corner, section = m.group(1), m.group(2)
+            continue
+        if line.startswith("IDN ") or line.startswith("finish report_checks"):
+            corner, section = None, line.strip()
+            continue
+        m = re.match(r"^Corner:\s*(\S+)", line)
+        if m:
+            corner = m.group(1)
         m = re.match(r"^Path Group:\s*(\S+)", line)
         if m:
             group = m.group(1)
@@ -55,8 +62,8 @@ def slacks(log, header_re):
         if m:
             kind = m.group(1)
         m = re.match(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", line)
-        if m and group and kind:
-            key = (section, group, kind)
+        if m and group and kind and section:
+            key = (corner, section, group, kind)
             value = float(m.group(1))
             result[key] = min(value, result.get(key, value))
     return result
@@ -71,16 +78,16 @@ def synth_rows(work, nickname, label, make_target):
         failed = True
         return
     ca = cells_area(stat)
-    found = slacks(log, r"^IDN corner (WC|BC): worst (setup|hold) path per clock")
+    found = {k: v for k, v in slacks(log).items() if "per clock" in k[1]}
     if ca is None or not found:
         row(f"{label}: synthesis and timing", "reports not parsed", "-", make_target)
         failed = True
         return
     row(f"{label}: cells / area (um^2)", f"{ca[0]:,} / {ca[1]:,.0f}", "-", make_target)
-    for (section, group, kind), value in sorted(found.items()):
-        corner = re.search(r"corner (WC|BC)", section).group(1)
+    for (corner, _, group, kind), value in sorted(found.items()):
         check = "setup" if kind == "max" else "hold"
-        row(f"{label}: worst {check} slack {group} {corner} (ps, before placement)",
+        clock = "clock crossings" if group == "path" else group
+        row(f"{label}: worst {check} slack {clock} {corner} (ps, before placement)",
             f"{value:+.1f}", ">= 0", make_target)
 
 
@@ -93,14 +100,14 @@ def pnr_rows(nickname, label):
         failed = True
         return
     viol = re.findall(r"Number of violations = *(\d+)", route.read_text())
-    found = slacks(final, r"^finish report_checks")
+    found = slacks(final)
     if not viol or not found:
         row(f"{label}: layout", "reports not parsed", "-", "pnr")
         failed = True
         return
     row(f"{label}: router violations", viol[-1], "0", "pnr")
     worst = {}
-    for (_, _, kind), value in found.items():
+    for (_, _, _, kind), value in found.items():
         worst[kind] = min(value, worst.get(kind, value))
     for kind, value in sorted(worst.items()):
         check = "setup" if kind == "max" else "hold"

@@ -1,7 +1,7 @@
 // idn_axi_cdc: AXI4 clock-domain bridge. The slave side (s_*) faces the DMA master in the
 // core domain, the master side (m_*) drives the host AXI in the host domain. One
 // idn_fifo_async per channel: AW, W and AR from core to host, B and R from host to core.
-// Latency: three to four cycles of the receiving clock per channel. Throughput: one
+// Latency: four to five cycles of the receiving clock per channel. Throughput: one
 // transfer per cycle on each channel (the data channels have DATA_DEPTH entries to cover
 // the pointer round trip, the address and response channels ADDR_DEPTH).
 // Ordering: each channel stays in order; AW and W cross in separate FIFOs, so a W beat may

@@ -37,44 +37,44 @@ module idn_gate_reset_tb;
   always #(HOST_HALF_PS) hclk = ~hclk;
 
   // AXI4 master
-  wire  [  ID_BITS-1:0] awid;
-  wire  [ADDR_BITS-1:0] awaddr;
-  wire  [          7:0] awlen;
-  wire  [          2:0] awsize;
-  wire  [          1:0] awburst;
-  wire  [          3:0] awcache;
-  wire  [          2:0] awprot;
-  wire                  awvalid;
-  wire  [DATA_BITS-1:0] wdata;
-  wire  [DATA_BITS/8-1:0] wstrb;
-  wire                  wlast;
-  wire                  wvalid;
-  wire                  bready;
-  wire  [  ID_BITS-1:0] arid;
-  wire  [ADDR_BITS-1:0] araddr;
-  wire  [          7:0] arlen;
-  wire  [          2:0] arsize;
-  wire  [          1:0] arburst;
-  wire  [          3:0] arcache;
-  wire  [          2:0] arprot;
-  wire                  arvalid;
-  wire                  rready;
+  wire [    ID_BITS-1:0] awid;
+  wire [  ADDR_BITS-1:0] awaddr;
+  wire [            7:0] awlen;
+  wire [            2:0] awsize;
+  wire [            1:0] awburst;
+  wire [            3:0] awcache;
+  wire [            2:0] awprot;
+  wire                   awvalid;
+  wire [  DATA_BITS-1:0] wdata;
+  wire [DATA_BITS/8-1:0] wstrb;
+  wire                   wlast;
+  wire                   wvalid;
+  wire                   bready;
+  wire [    ID_BITS-1:0] arid;
+  wire [  ADDR_BITS-1:0] araddr;
+  wire [            7:0] arlen;
+  wire [            2:0] arsize;
+  wire [            1:0] arburst;
+  wire [            3:0] arcache;
+  wire [            2:0] arprot;
+  wire                   arvalid;
+  wire                   rready;
   // APB4 slave and interrupts
-  wire  [         31:0] prdata;
-  wire                  pready;
-  wire                  pslverr;
-  wire                  irq_cpl;
-  wire                  irq_err;
+  wire [           31:0] prdata;
+  wire                   pready;
+  wire                   pslverr;
+  wire                   irq_cpl;
+  wire                   irq_err;
   // PHY
-  wire  [ CHANNELS-1:0] tx_valid;
-  wire  [     DIES-1:0] ce_n;
-  wire  [ CHANNELS-1:0] cle;
-  wire  [ CHANNELS-1:0] ale;
-  wire  [    BEATS-1:0] we;
-  wire  [    BEATS-1:0] re;
-  wire  [  BEATS*8-1:0] dq;
-  wire  [ CHANNELS-1:0] dq_oe;
-  wire  [ CHANNELS-1:0] dqs_gate;
+  wire [   CHANNELS-1:0] tx_valid;
+  wire [       DIES-1:0] ce_n;
+  wire [   CHANNELS-1:0] cle;
+  wire [   CHANNELS-1:0] ale;
+  wire [      BEATS-1:0] we;
+  wire [      BEATS-1:0] re;
+  wire [    BEATS*8-1:0] dq;
+  wire [   CHANNELS-1:0] dq_oe;
+  wire [   CHANNELS-1:0] dqs_gate;
 
   idn_top_boot u_dut (
       .clk_i          (clk),
@@ -143,12 +143,25 @@ module idn_gate_reset_tb;
 
   // Control outputs, one name per bit group.
   localparam int NUM_CONTROL = 17;
-  wire  [NUM_CONTROL-1:0] unknown;
+  wire [NUM_CONTROL-1:0] unknown;
   assign unknown = {
-    ^awvalid === 1'bx, ^wvalid === 1'bx, ^bready === 1'bx, ^arvalid === 1'bx,
-    ^rready === 1'bx, ^pready === 1'bx, ^pslverr === 1'bx, ^irq_cpl === 1'bx,
-    ^irq_err === 1'bx, ^tx_valid === 1'bx, ^ce_n === 1'bx, ^cle === 1'bx, ^ale === 1'bx,
-    ^we === 1'bx, ^re === 1'bx, ^dq_oe === 1'bx, ^dqs_gate === 1'bx
+    ^awvalid === 1'bx,
+    ^wvalid === 1'bx,
+    ^bready === 1'bx,
+    ^arvalid === 1'bx,
+    ^rready === 1'bx,
+    ^pready === 1'bx,
+    ^pslverr === 1'bx,
+    ^irq_cpl === 1'bx,
+    ^irq_err === 1'bx,
+    ^tx_valid === 1'bx,
+    ^ce_n === 1'bx,
+    ^cle === 1'bx,
+    ^ale === 1'bx,
+    ^we === 1'bx,
+    ^re === 1'bx,
+    ^dq_oe === 1'bx,
+    ^dqs_gate === 1'bx
   };
 
   function automatic string control_name(input int i);
@@ -192,16 +205,15 @@ module idn_gate_reset_tb;
         checked = checked + 1;
         for (int i = 0; i < NUM_CONTROL; i++) begin
           if (unknown[i] && reports < MAX_REPORTS) begin
-            $display("gate reset: %s unknown at core cycle %0d after release",
-                     control_name(i), cycle);
+            $display("gate reset: %s unknown at core cycle %0d after release", control_name(i),
+                     cycle);
             reports = reports + 1;
           end
         end
       end
       if (cycle == CHECK_CYCLES) begin
         if (reports == 0 && checked > 0) begin
-          $display("gate reset: %0d control outputs known at %0d core edges", NUM_CONTROL,
-                   checked);
+          $display("gate reset: %0d control outputs known at %0d core edges", NUM_CONTROL, checked);
           $display("GATE RESET PASSED");
         end else begin
           $display("GATE RESET FAILED");
