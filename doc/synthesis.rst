@@ -283,7 +283,7 @@ Not run, and why
 * ``make synth-top`` (whole datacenter top): the datacenter top is not yet synthesized or
   timed. The previous release's run stopped at the flow's memory check on the AXI
   write-channel FIFO of ``idn_axi_cdc`` (4,616 bits in flops): the FIFO entries now sit in
-  ``idn_ram_2clk``, which maps the W and R FIFOs (8 x 577 and 8 x 520 bits) to register
+  ``idn_ram_2clk``, which maps the W and R FIFOs (8 x 577 and 8 x 521 bits) to register
   files. In this release one run stopped in the synthesis front end after 7 minutes (the
   SECDED decoder's per-bit loop at 512 bits exceeded the front end's loop unroll limit of
   4,000; the decoder now uses a generated compare per bit), and the run after the fix was

@@ -107,7 +107,7 @@ disabled by that domain's reset.
   written. An entry is at the output four to five read-clock edges after its write, and a
   freed place is seen three to four write-clock edges after its read. One transfer per
   cycle on each side when ``DEPTH`` covers the pointer round trip (8 entries are used on
-  the AXI data channels). In datacenter the AXI W and R FIFOs (8 x 577 and 8 x 520 bits)
+  the AXI data channels). In datacenter the AXI W and R FIFOs (8 x 577 and 8 x 521 bits)
   are over 4,096 bits and map to ASAP7 register files (13 and 12 ``fakeregfile_32x46``);
   every other FIFO stays in flops.
   Assertions: the fill level seen by either side never exceeds ``DEPTH``, no push when full,
