@@ -4,15 +4,20 @@ Formal proofs of the control blocks
 SymbiYosys proves a set of small control blocks against their contract, and every proved
 property also runs as concurrent SVA in a Verilator bench under random legal stimulus. The
 properties are written from the blocks' headers, ``doc/units/common.rst`` (the common
-cells), ``doc/units/bufmgr.rst`` (the free list) and the handshake rules of
+cells), ``doc/units/bufmgr.rst`` (the free list), ``doc/units/frontend.rst`` (the tag
+table), ``doc/units/phy_adapter.rst`` (the transmit credits) and the handshake rules of
 ``doc/interfaces.rst``, not from the implementation.
 
 Blocks: ``idn_fifo_sync``, ``idn_stream_reg``, ``idn_rr_arb``, ``idn_wrr_arb``,
 ``idn_credit_cnt`` (``rtl/common``), ``idn_buf_freelist`` (``rtl/bufmgr``, with the
 ``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it), ``idn_buf_bank`` (the
 buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb`` and
-``idn_ram_1p``) and ``idn_sched_cam`` (the die scheduler's in-flight block CAM,
-``rtl/sched``). The PHY adapter's credit counters are instances of ``idn_credit_cnt``.
+``idn_ram_1p``), ``idn_sched_cam`` (the die scheduler's in-flight block CAM,
+``rtl/sched``), ``idn_fe_tagtab`` (the front end's tag table, its allocation and release,
+``rtl/frontend``, with ``idn_stream_reg``, ``idn_stream_arb``, ``idn_rr_arb`` and
+``idn_ram_2p`` inside it) and the transmit credits of ``idn_phy_tx`` (the PHY adapter's
+transmit side with its ``idn_credit_cnt``, ``idn_fifo_sync`` and ``idn_scrambler``,
+``rtl/phy``).
 
 Running
 -------
@@ -151,6 +156,35 @@ blocks; two lookups)
   makes them inductive (without it abc pdr left the lookup property undecided after 900 s).
   Planted fault (a copy, not committed): entries never deleted; the proof fails
   (``assert_lookup_hits_block_in_flight`` and three more, four cycles deep).
+
+``idn_fe_tagtab`` (boot configuration reduced to 4 tags, and with its 16 tags)
+  The static fields and the progress are opaque to the table, so the wrapper gives them
+  two bits and a marker bit (set on every write, so a value from the RAMs' start state is
+  told apart). The reference model holds the tags in flight (set by acceptance, cleared by
+  release), the abort and AXI-error bits, and for one watched tag (any constant tag) its
+  last written progress and static fields. Assumed (the rules the table itself asserts on
+  its users): acceptance only of a tag not in flight; release only of a tag in flight and
+  never of the tag accepted in the same cycle; sources keep valid and the event until
+  ready. Proved: ``busy_o`` is exactly the set of tags accepted and not released
+  (``assert_busy_is_accepted_not_released``: a tag is given out once and returned once);
+  ``stop_o`` is the abort or AXI-error bit of the tag's current command, cleared at
+  acceptance; an abort of a tag not in flight is answered by ``abort_miss_o`` and marks
+  nothing; the update stage shows the busy and abort bits of its tag, the watched tag's
+  latest progress (the write-back of the event just before it included:
+  ``assert_update_sees_latest_progress``) and the static fields of its acceptance as the
+  RAM returns them; events reach the update stage no more often than they are taken, and
+  at most the source queues' capacity waits. Planted fault (a copy, not committed): busy
+  cleared by the release of another tag; the proof fails (three assertions, at once).
+
+``idn_phy_tx`` transmit credits (boot and datacenter configurations, 8 credits)
+  The model is the PHY's transmit FIFO: entries written on ``phy_tx_valid_o`` and not yet
+  returned by ``phy_tx_credit_i``. Assumed: the PHY returns a credit only for an entry it
+  holds; every other input (operations, buffer responses, receive-side handshakes, status
+  bytes, event acknowledges, reset) is free. Proved: the FIFO never holds more than the
+  credits (``assert_fifo_never_over_credits``: no entry without a credit), and the
+  adapter's credit counter always equals the credits minus the entries written and not
+  returned (``assert_credits_are_free_entries``: no credit lost or made up). The
+  credit counter relation is written on the counter inside ``idn_phy_tx``.
 
 Results
 -------

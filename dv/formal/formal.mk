@@ -25,9 +25,10 @@ FORMAL_SEED      ?= 1
 FORMAL_JOBS      ?= $(if $(JOBS),$(JOBS),2)
 
 FORMAL_BLOCKS := idn_fifo_sync idn_stream_reg idn_rr_arb idn_wrr_arb idn_credit_cnt \
-                 idn_buf_freelist idn_sched_cam idn_buf_bank
+                 idn_buf_freelist idn_sched_cam idn_buf_bank idn_fe_tagtab idn_phy_tx
 
-# Design files of each block (its .sby file names the same ones).
+# Design files of each block (its .sby file names the same ones), and a package of its
+# proof where it has one.
 FORMAL_RTL_idn_fifo_sync    := rtl/common/idn_fifo_sync.sv
 FORMAL_RTL_idn_stream_reg   := rtl/common/idn_stream_reg.sv
 FORMAL_RTL_idn_rr_arb       := rtl/common/idn_rr_arb.sv
@@ -39,11 +40,19 @@ FORMAL_RTL_idn_buf_freelist := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_fifo_sync.s
 FORMAL_RTL_idn_sched_cam    := rtl/pkg/idn_cfg_pkg.sv rtl/sched/idn_sched_cam.sv
 FORMAL_RTL_idn_buf_bank     := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_rr_arb.sv \
                                rtl/common/idn_ram_1p.sv rtl/bufmgr/idn_buf_bank.sv
+FORMAL_RTL_idn_fe_tagtab    := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv \
+                               rtl/frontend/idn_fe_pkg.sv rtl/common/idn_rr_arb.sv \
+                               rtl/common/idn_stream_arb.sv rtl/common/idn_stream_reg.sv \
+                               rtl/common/idn_ram_2p.sv rtl/frontend/idn_fe_tagtab.sv
+FORMAL_RTL_idn_phy_tx       := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv \
+                               rtl/common/idn_credit_cnt.sv rtl/common/idn_fifo_sync.sv \
+                               rtl/phy/idn_scrambler.sv rtl/phy/idn_phy_tx.sv \
+                               dv/formal/idn_phy_tx_props_pkg.sv
 
 # The benches are built with -Wall and every warning is fatal; lint/verilator.vlt and
 # dv/formal/formal_sim.vlt hold the waivers, each with its reason.
 FORMAL_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/1ps \
-                 --x-assign unique --x-initial unique -j $(FORMAL_JOBS) \
+                 --x-assign unique --x-initial unique -j $(FORMAL_JOBS) -Irtl/include \
                  lint/verilator.vlt $(FORMAL_DIR)/formal_sim.vlt
 FORMAL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(FORMAL_SEED)
 

@@ -9,3 +9,7 @@ lint_off -rule PINCONNECTEMPTY -file "*dv/formal/tb_*.sv"
 // The benches drive the asynchronous reset of the design from the same process as the
 // other stimulus, and sample it in their event counters.
 lint_off -rule SYNCASYNCNET -file "*dv/formal/tb_*.sv"
+
+// The front end's package holds the source numbers and fetch constants of the whole front
+// end; the tag table's bench uses only the ones the tag table reads.
+lint_off -rule UNUSEDPARAM -file "*rtl/frontend/idn_fe_pkg.sv"
