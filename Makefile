@@ -1,8 +1,8 @@
 # Idaho-NFC: lint, test and elaboration of the shipped configurations.
 #   make lint   Verilator -Wall and slang per configuration, Verible format check, sw check
 #   make test   self-checking codec and top-level tests (Verilator), both configurations
-#   make elab   Yosys read_slang elaboration check per configuration
-#   make coverage   line, branch and cover-point coverage over make test (dv/coverage)
+#   make elab   Yosys read_slang elaboration check per configuration (in four parts)
+#   make coverage   line, branch and cover-point coverage of the test runs (dv/coverage)
 #   make formal, make formal-sim   proofs of the small control blocks (dv/formal)
 #   make mutants    one-line RTL faults against their tests (dv/mutants)
 #   make synth, make synth-units, make pnr   ASAP7 flow (syn/syn.mk, outside CI)
@@ -21,6 +21,17 @@ PYTHON      ?= python3
 
 SV_SOURCES  := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
+# Compiler cache of the Verilator model builds (ccache; .ci/run installs it). Paths are
+# taken relative to the tree, so a mutant's copy of the tree (make mutants) reuses every
+# object of the test builds that its one changed line leaves alone. Without ccache the
+# builds run uncached.
+CCACHE           ?= $(shell command -v ccache)
+CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR   := $(CURDIR)
+CCACHE_NOHASHDIR := 1
+export CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+CCACHE_VARS       = $(if $(CCACHE),OBJCACHE=$(CCACHE))
+
 # $(call timed,<command>): runs the command, then prints "time: <target> <s> s"; keeps the
 # command's exit status.
 timed = t0=$$(date +%s); $(1); rc=$$?; \
@@ -28,7 +39,7 @@ timed = t0=$$(date +%s); $(1); rc=$$?; \
 
 .PHONY: all lint test elab ci clean regs
 all: lint test elab
-ci: lint test elab formal formal-sim
+ci: lint test elab coverage formal formal-sim mutants
 
 # --------------------------------------------------------------------------------------
 # lint
@@ -69,11 +80,20 @@ regs: $(RDL_VENV)/bin/peakrdl
 # --------------------------------------------------------------------------------------
 # elab
 # --------------------------------------------------------------------------------------
-elab: $(foreach c,$(CONFIGS),elab-$(c))
+# Four parts per configuration, side by side (syn/elab.tcl): the top with the per-lane codec
+# units as shells, and each of those units once.
+ELAB_PARTS := top encsyn chien kes
+ELAB_RUNS  := $(foreach c,$(CONFIGS),$(foreach p,$(ELAB_PARTS),elab-$(c)-$(p)))
 
-elab-%:
+.PHONY: $(ELAB_RUNS) $(addprefix elab-,$(CONFIGS))
+elab: $(ELAB_RUNS)
+
+$(foreach c,$(CONFIGS),$(eval elab-$(c): $(addprefix elab-$(c)-,$(ELAB_PARTS))))
+
+$(ELAB_RUNS): elab-%:
 	@mkdir -p $(BUILD)
-	@$(call timed,CONFIG=$* $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl)
+	@$(call timed,CONFIG=$(word 1,$(subst -, ,$*)) PART=$(word 2,$(subst -, ,$*)) \
+	  $(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl)
 
 # --------------------------------------------------------------------------------------
 # test: the codec bench and the top-level environment add their targets here.

@@ -96,7 +96,7 @@ $(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj \
 echo "time: verilate $(1) $$(( $$(date +%s) - start )) s"
 @start=$$(date +%s); \
 $(MAKE) --no-print-directory -C $(1)/obj -f Vidn_tb_top.mk OPT_FAST="$(TOP_OPT)" \
-  OPT_SLOW="$(TOP_OPT)" OPT_GLOBAL="$(TOP_OPT)" >> $(1)/build.log 2>&1 \
+  OPT_SLOW="$(TOP_OPT)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) >> $(1)/build.log 2>&1 \
   || { tail -40 $(1)/build.log; exit 1; }; \
 cp $(1)/obj/Vidn_tb_top $(1)/sim; \
 echo "time: compile $(1) $$(( $$(date +%s) - start )) s"

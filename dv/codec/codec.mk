@@ -66,7 +66,7 @@ $(CODEC_BUILD)/codec_%/obj/Vtb_codec: $(CODEC_RTL_FILES) $(CODEC_TB_DEPS) dv/cov
 	echo "time: verilate codec_$* $$(( $$(date +%s) - start )) s"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -C $(CODEC_BUILD)/codec_$*/obj -f Vtb_codec.mk \
-	  OPT_FAST="$(CODEC_OPT)" OPT_SLOW="$(CODEC_OPT)" OPT_GLOBAL="$(CODEC_OPT)" \
+	  OPT_FAST="$(CODEC_OPT)" OPT_SLOW="$(CODEC_OPT)" OPT_GLOBAL="$(CODEC_OPT)" $(CCACHE_VARS) \
 	  >> $(CODEC_BUILD)/codec_$*/build.log 2>&1 \
 	  || { tail -40 $(CODEC_BUILD)/codec_$*/build.log; echo "codec: $* build FAILED"; exit 1; }; \
 	echo "time: compile codec_$* $$(( $$(date +%s) - start )) s"
