@@ -138,7 +138,7 @@ def main() -> int:
         per_file[src][3] += 1
     print("coverage: per file (lines hit/total, branches hit/total), lowest first")
     for src, (lh, lt, bh, bt) in sorted(per_file.items(),
-                                        key=lambda kv: kv[1][0] / kv[1][1]):
+                                        key=lambda kv: kv[1][0] / max(kv[1][1], 1)):
         print(f"  {src:44} lines {lh:5}/{lt:<5} branches {bh:5}/{bt:<5}")
     line_pct = 100.0 * sum(line_hit.values()) / len(line_hit)
     branch_pct = 100.0 * sum(branch_hit.values()) / len(branch_hit)
