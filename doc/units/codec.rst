@@ -42,12 +42,30 @@ n = 9,321, N = 9,344, z = 23; t = 40: n = 8,880, N = 8,896, z = 16.
 Per-sector status
 -----------------
 
-``codec_rsp_t.status``: ENC and RAW jobs answer ``SEC_DONE``. DEC jobs answer, first match
+``codec_rsp_t.status``: ENC and RAW jobs answer ``SEC_DONE``, except an ENC job whose
+reads of the slot (data or metadata words) returned a word with ``buf_rsp_t.ecc_err``: it
+answers ``SEC_BUF_ECC`` (its metadata, CRC and parity are still written, computed from the
+data as read). DEC jobs answer ``SEC_BUF_ECC`` when a correction read of the sector returned
+a word with ``ecc_err`` (that word is not written back, so it keeps its error for every
+later reader; the other words are corrected or restored as below); otherwise, first match
 wins: ``SEC_ERASED`` (job zero count at or below ``erased_thresh``; the slot is not
 modified), ``SEC_UNCORR`` (solver length above t, Chien root count differs from the degree,
 or a pad root), ``SEC_CRC_ERR`` (decoded but the CRC of the corrected data and metadata does
 not match the corrected stored CRC), ``SEC_CLEAN`` (no errors, CRC good),
 ``SEC_CORRECTED``. ``corrected`` = bits flipped in the slot.
+
+Metadata of an encode job
+-------------------------
+
+The message is ``data | metadata | CRC``. The metadata bytes come from ``codec_job_t.meta``,
+or, when ``codec_job_t.meta_in_slot`` is set, from the slot: the DMA has written them at
+byte ``sector_bytes`` (doc/interfaces.rst, "Cache operations, flush, buffer ECC and host
+metadata"). The lane controller then reads ``ceil(meta_bytes / buffer word bytes)`` more
+buffer words after the data (one in datacenter, two in boot), holds their first
+``meta_bytes`` bytes in a metadata register and builds the metadata and CRC lane words from
+it; CRC and parity are computed as for metadata from the job. The encoder writes the
+metadata back to the same bytes with the CRC and parity (the same values), and a sector
+with metadata from the slot takes one more cycle per metadata buffer word.
 
 Top-level structure
 -------------------

@@ -62,6 +62,7 @@ class codec_buf_port;
       p = pending.pop_front();
       vif.buf_rsp_valid[port] = 1'b1;
       vif.buf_rsp[port].rdata = p.data;
+      vif.buf_rsp[port].ecc_err = 1'b0;  // the bench's buffer words carry no ECC errors
       if (is_lane) mem.last_lane_rsp_edge[p.slot] = p.due_edge;
     end else begin
       vif.buf_rsp_valid[port] = 1'b0;

@@ -64,8 +64,8 @@ module idn_codec #(
 
   localparam int unsigned NCH = CFG.num_channels;
   localparam int unsigned NLANE = CFG.codec_lanes;
-  localparam int unsigned NJSRC = NCH + 1;  // adapters, then the front end
-  localparam int unsigned JSRC_W = idn_cfg_pkg::clog2_min1(NJSRC);
+  localparam int unsigned NUM_JOB_IN = NCH + 1;  // adapters, then the front end
+  localparam int unsigned JOB_IN_W = idn_cfg_pkg::clog2_min1(NUM_JOB_IN);
   localparam int unsigned LANE_W = idn_cfg_pkg::clog2_min1(NLANE);
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
   localparam int unsigned NCTX = 1 << CTX_W;
@@ -175,49 +175,49 @@ module idn_codec #(
   // until taken (syndromes and check data leave only with this job).
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    codec_job_t        job;
-    logic [JSRC_W-1:0] src;
+    codec_job_t          job;
+    logic [JOB_IN_W-1:0] src;
   } job_ent_t;
 
-  logic       [ NJSRC-1:0] jsrc_valid;
-  logic       [ NJSRC-1:0] jsrc_ready;
-  job_ent_t                jsrc_ent    [NJSRC];
-  logic                    jarb_valid;
-  logic                    jarb_ready;
-  job_ent_t                jarb_ent;
-  logic       [JSRC_W-1:0] jarb_idx;
-  logic                    job_valid;
-  logic                    job_ready;
-  job_ent_t                job_ent;
-  codec_job_t              job;
-  logic       [ NLANE-1:0] syn_valid;
-  logic       [ NLANE-1:0] syn_ready;
-  syn_t                    syn         [NLANE];
-  logic       [BANK_W-1:0] syn_bank    [NLANE];
-  logic       [ NLANE-1:0] claim_q;
-  logic       [   NCH-1:0] dec_has_syn;
+  logic       [NUM_JOB_IN-1:0] job_in_valid;
+  logic       [NUM_JOB_IN-1:0] job_in_ready;
+  job_ent_t                    job_in_ent   [NUM_JOB_IN];
+  logic                        jarb_valid;
+  logic                        jarb_ready;
+  job_ent_t                    jarb_ent;
+  logic       [  JOB_IN_W-1:0] jarb_idx;
+  logic                        job_valid;
+  logic                        job_ready;
+  job_ent_t                    job_ent;
+  codec_job_t                  job;
+  logic       [     NLANE-1:0] syn_valid;
+  logic       [     NLANE-1:0] syn_ready;
+  syn_t                        syn          [     NLANE];
+  logic       [    BANK_W-1:0] syn_bank     [     NLANE];
+  logic       [     NLANE-1:0] claim_q;
+  logic       [       NCH-1:0] dec_has_syn;
 
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
     assign dec_has_syn[c] = syn_valid[c/BANKS] && !claim_q[c/BANKS] &&
                             (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) && rchk_valid[c];
-    assign jsrc_valid[c] = dec_job_valid_i[c] &&
+    assign job_in_valid[c] = dec_job_valid_i[c] &&
                            ((dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW) || dec_has_syn[c]);
-    assign jsrc_ent[c] = '{job: dec_job_i[c], src: JSRC_W'(c)};
-    assign dec_job_ready_o[c] = jsrc_ready[c];
+    assign job_in_ent[c] = '{job: dec_job_i[c], src: JOB_IN_W'(c)};
+    assign dec_job_ready_o[c] = job_in_ready[c];
   end
-  assign jsrc_valid[NCH] = enc_job_valid_i;
-  assign jsrc_ent[NCH]   = '{job: enc_job_i, src: JSRC_W'(NCH)};
-  assign enc_job_ready_o = jsrc_ready[NCH];
+  assign job_in_valid[NCH] = enc_job_valid_i;
+  assign job_in_ent[NCH]   = '{job: enc_job_i, src: JOB_IN_W'(NCH)};
+  assign enc_job_ready_o   = job_in_ready[NCH];
 
   idn_stream_arb #(
       .T(job_ent_t),
-      .N(NJSRC)
+      .N(NUM_JOB_IN)
   ) u_job_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (jsrc_valid),
-      .in_ready_o (jsrc_ready),
-      .in_data_i  (jsrc_ent),
+      .in_valid_i (job_in_valid),
+      .in_ready_o (job_in_ready),
+      .in_data_i  (job_in_ent),
       .out_valid_o(jarb_valid),
       .out_ready_i(jarb_ready),
       .out_data_o (jarb_ent),
@@ -291,8 +291,8 @@ module idn_codec #(
 
   // Channel and lane of the job in the register, channel of the merged job (one-hot).
   for (genvar c = 0; c < NCH; c++) begin : gen_job_chan
-    assign job_chan[c]  = (job_ent.src == JSRC_W'(c));
-    assign jarb_chan[c] = (jarb_ent.src == JSRC_W'(c));
+    assign job_chan[c]  = (job_ent.src == JOB_IN_W'(c));
+    assign jarb_chan[c] = (jarb_ent.src == JOB_IN_W'(c));
   end
   for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
     assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
@@ -420,6 +420,7 @@ module idn_codec #(
   logic [NLANE-1:0] encd_valid;
   logic [NLANE-1:0] encd_ready;
   logic [CTX_W-1:0] encd_ctx       [NLANE];
+  logic             encd_buf_ecc   [NLANE];
 
   for (genvar l = 0; l < NLANE; l++) begin : gen_lane
     logic                 bank_valid[BANKS];
@@ -473,30 +474,31 @@ module idn_codec #(
         .buf_req_t  (buf_req_t),
         .buf_rsp_t  (buf_rsp_t)
     ) u_lane_ctrl (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .job_valid_i     (hold_valid_q[l]),
-        .job_ready_o     (lane_job_ready[l]),
-        .job_i           (hold_job_q[l]),
-        .job_ctx_i       (hold_ctx_q[l]),
-        .buf_req_valid_o (lane_buf_req_valid_o[l]),
-        .buf_req_ready_i (lane_buf_req_ready_i[l]),
-        .buf_req_o       (lane_buf_req_o[l]),
-        .buf_rsp_valid_i (lane_buf_rsp_valid_i[l]),
-        .buf_rsp_i       (lane_buf_rsp_i[l]),
-        .rx_valid_i      (bank_valid),
-        .rx_ready_o      (bank_ready),
-        .rx_data_i       (bank_data),
-        .rx_first_i      (bank_first),
-        .rx_last_i       (bank_last),
-        .rx_t_i          (bank_t),
-        .syn_valid_o     (syn_valid[l]),
-        .syn_ready_i     (syn_ready[l]),
-        .syn_o           (syn[l]),
-        .syn_bank_o      (syn_bank[l]),
-        .enc_done_valid_o(encd_valid[l]),
-        .enc_done_ready_i(encd_ready[l]),
-        .enc_done_ctx_o  (encd_ctx[l])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .job_valid_i       (hold_valid_q[l]),
+        .job_ready_o       (lane_job_ready[l]),
+        .job_i             (hold_job_q[l]),
+        .job_ctx_i         (hold_ctx_q[l]),
+        .buf_req_valid_o   (lane_buf_req_valid_o[l]),
+        .buf_req_ready_i   (lane_buf_req_ready_i[l]),
+        .buf_req_o         (lane_buf_req_o[l]),
+        .buf_rsp_valid_i   (lane_buf_rsp_valid_i[l]),
+        .buf_rsp_i         (lane_buf_rsp_i[l]),
+        .rx_valid_i        (bank_valid),
+        .rx_ready_o        (bank_ready),
+        .rx_data_i         (bank_data),
+        .rx_first_i        (bank_first),
+        .rx_last_i         (bank_last),
+        .rx_t_i            (bank_t),
+        .syn_valid_o       (syn_valid[l]),
+        .syn_ready_i       (syn_ready[l]),
+        .syn_o             (syn[l]),
+        .syn_bank_o        (syn_bank[l]),
+        .enc_done_valid_o  (encd_valid[l]),
+        .enc_done_ready_i  (encd_ready[l]),
+        .enc_done_ctx_o    (encd_ctx[l]),
+        .enc_done_buf_ecc_o(encd_buf_ecc[l])
     );
   end
 
@@ -646,31 +648,48 @@ module idn_codec #(
     logic [SEC_W-1:0]  sector;
   } enc_rec_t;
 
+  // An encode completion: its context and whether a read of the sector saw a double-bit
+  // buffer error.
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic             buf_ecc;
+  } enc_done_t;
+
   logic                    encd_merge_valid;
   logic                    encd_merge_ready;
+  enc_done_t               encd_lane         [NLANE];
+  enc_done_t               encd_merge;
   logic       [ CTX_W-1:0] encd_merge_ctx;
   logic       [LANE_W-1:0] encd_merge_idx;
   logic                    enc_rsp_valid_q;
   logic       [ CTX_W-1:0] enc_rsp_ctx_q;
+  logic                    enc_rsp_buf_ecc_q;
   logic                    enc_rsp_ready;
   enc_rec_t                enc_wr;
   enc_rec_t                enc_rd;
   codec_rsp_t              enc_rsp;
 
+  for (genvar l = 0; l < NLANE; l++) begin : gen_encd_lane
+    assign encd_lane[l].ctx     = encd_ctx[l];
+    assign encd_lane[l].buf_ecc = encd_buf_ecc[l];
+  end
+
   idn_stream_arb #(
-      .T(logic [CTX_W-1:0]),
+      .T(enc_done_t),
       .N(NLANE)
   ) u_encd_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (encd_valid),
       .in_ready_o (encd_ready),
-      .in_data_i  (encd_ctx),
+      .in_data_i  (encd_lane),
       .out_valid_o(encd_merge_valid),
       .out_ready_i(encd_merge_ready),
-      .out_data_o (encd_merge_ctx),
+      .out_data_o (encd_merge),
       .out_idx_o  (encd_merge_idx)
   );
+
+  assign encd_merge_ctx   = encd_merge.ctx;
 
   assign enc_wr           = '{tag: job.tag, slot: job.slot, sector: job.sector};
   assign encd_merge_ready = !enc_rsp_valid_q || enc_rsp_ready;
@@ -700,7 +719,8 @@ module idn_codec #(
 
   always_ff @(posedge clk_i) begin
     if (encd_merge_valid && encd_merge_ready) begin
-      enc_rsp_ctx_q <= encd_merge_ctx;
+      enc_rsp_ctx_q     <= encd_merge_ctx;
+      enc_rsp_buf_ecc_q <= encd_merge.buf_ecc;
     end
   end
 
@@ -710,7 +730,7 @@ module idn_codec #(
     enc_rsp.tag       = enc_rd.tag;
     enc_rsp.slot      = enc_rd.slot;
     enc_rsp.sector    = enc_rd.sector;
-    enc_rsp.status    = idn_enc_pkg::SEC_DONE;
+    enc_rsp.status    = enc_rsp_buf_ecc_q ? idn_enc_pkg::SEC_BUF_ECC : idn_enc_pkg::SEC_DONE;
     enc_rsp.corrected = '0;
   end
 
@@ -838,7 +858,7 @@ module idn_codec #(
   assert_job_lane_onehot :
   assert property (@(posedge clk_i) job_valid && job_dec |-> $onehot(job_lane));
   assert_dec_job_valid_held_until_ready :
-  assert property (@(posedge clk_i) (jsrc_valid[0] && !jsrc_ready[0]) |=> jsrc_valid[0]);
+  assert property (@(posedge clk_i) (job_in_valid[0] && !job_in_ready[0]) |=> job_in_valid[0]);
   assert_released_sector_is_zero_or_erased :
   assert property (@(posedge clk_i) (dispatch_dec && dec_release) |-> (syn_sel.zero || job_erased));
 `endif

@@ -1,15 +1,18 @@
 // idn_codec_lane_ctrl: controller of one codec lane around idn_bch_encsyn. Encode jobs:
-// reads the data words of the slot, appends the job's metadata and the CRC-32 of data and
-// metadata, feeds the message to the lane and writes metadata, CRC, parity and zero pad
-// from byte sector_bytes to the slot end. The lane's receive banks (the syndromes of the
+// reads the data words of the slot, appends the metadata (the job's, or with meta_in_slot
+// the bytes the DMA wrote at byte sector_bytes of the slot, read after the data) and the
+// CRC-32 of data and metadata, feeds the message to the lane and writes metadata, CRC,
+// parity and zero pad from byte sector_bytes to the slot end. A sector whose reads return a
+// word with a double-bit buffer error completes with enc_done_buf_ecc_o set. The lane's receive banks (the syndromes of the
 // sectors streaming in from its channels) pass through to idn_bch_encsyn unchanged.
 // Buffer words (axi_data_bits) are split into lane words (lane_bits) by a gearbox, byte 0 of
 // a lane word at byte k * lane_bytes of the buffer word. Reads in flight plus words in the
 // receive FIFO never exceed RX_WORDS (buffer responses cannot be stalled); writes have
 // priority on the port, and the port request is a register (payload stable until ready).
 // Latency: first buffer request valid 2 cycles after the job; a lane word reaches the lane
-// one cycle after its buffer word is at the receive FIFO head; syn_o as idn_bch_encsyn;
-// enc_done when the last write is accepted.
+// one cycle after its buffer word is at the receive FIFO head; metadata from the slot adds
+// one cycle per metadata buffer word; syn_o as idn_bch_encsyn; enc_done when the last
+// write is accepted.
 // Throughput: one lane word per cycle within and between sectors (the lane holds the input
 // for PAR_WORDS(t) cycles per sector for its parity phase).
 // Handshakes: valid/ready on job, buffer request, rx, syn and enc_done; rsp has no ready.
@@ -37,12 +40,12 @@ module idn_codec_lane_ctrl #(
     input  logic                                         buf_rsp_valid_i,
     input  buf_rsp_t                                     buf_rsp_i,
     // Receive streams of the lane's channels, one bank each
-    input  logic                                         rx_valid_i      [BANKS],
-    output logic                                         rx_ready_o      [BANKS],
-    input  logic       [              CFG.lane_bits-1:0] rx_data_i       [BANKS],
-    input  logic                                         rx_first_i      [BANKS],
-    input  logic                                         rx_last_i       [BANKS],
-    input  logic       [        idn_cfg_pkg::T_BITS-1:0] rx_t_i          [BANKS],
+    input  logic                                         rx_valid_i        [BANKS],
+    output logic                                         rx_ready_o        [BANKS],
+    input  logic       [              CFG.lane_bits-1:0] rx_data_i         [BANKS],
+    input  logic                                         rx_first_i        [BANKS],
+    input  logic                                         rx_last_i         [BANKS],
+    input  logic       [        idn_cfg_pkg::T_BITS-1:0] rx_t_i            [BANKS],
     // Syndromes of a received sector and its bank
     output logic                                         syn_valid_o,
     input  logic                                         syn_ready_i,
@@ -51,7 +54,8 @@ module idn_codec_lane_ctrl #(
     // Encode finished: metadata, CRC and parity written to the slot
     output logic                                         enc_done_valid_o,
     input  logic                                         enc_done_ready_i,
-    output logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] enc_done_ctx_o
+    output logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] enc_done_ctx_o,
+    output logic                                         enc_done_buf_ecc_o
 );
 
   import idn_bch_tables_pkg::*;
@@ -70,6 +74,8 @@ module idn_codec_lane_ctrl #(
   localparam int unsigned META_W = 8 * CFG.meta_bytes;
   localparam int unsigned TAIL_W = META_W + CRC_BITS;  // metadata and CRC field
   localparam int unsigned DATA_BW = CFG.sector_bytes / BUF_B;  // data buffer words
+  localparam int unsigned META_BW = (CFG.meta_bytes + BUF_B - 1) / BUF_B;  // metadata words
+  localparam int unsigned MW_W = $clog2(META_BW + 1);
   localparam int unsigned DATA_LW = CFG.sector_bytes / LANE_B;  // data lane words
   localparam int unsigned TAIL_LW = TAIL_W / LANE;
   localparam int unsigned MSG_LW = DATA_LW + TAIL_LW;
@@ -127,7 +133,10 @@ module idn_codec_lane_ctrl #(
   // Job intake. A job enters when the read issuer is idle and the lane, stream and write
   // queues have room; the three queues keep sector order.
   // ---------------------------------------------------------------------------------------
-  typedef struct packed {logic [META_W-1:0] meta;} stream_info_t;
+  typedef struct packed {
+    logic [META_W-1:0] meta;
+    logic              meta_in_slot;  // metadata from the slot, read after the data words
+  } stream_info_t;
 
   logic                    job_fire;
   logic         [PW_W-1:0] job_pw;
@@ -152,11 +161,12 @@ module idn_codec_lane_ctrl #(
     end
   end
 
-  assign lane_start_valid = job_valid_i && !rd_active_q && sinfo_ready && winfo_ready;
-  assign job_ready_o      = !rd_active_q && sinfo_ready && winfo_ready && lane_start_ready;
-  assign job_fire         = job_valid_i && job_ready_o;
+  assign lane_start_valid      = job_valid_i && !rd_active_q && sinfo_ready && winfo_ready;
+  assign job_ready_o           = !rd_active_q && sinfo_ready && winfo_ready && lane_start_ready;
+  assign job_fire              = job_valid_i && job_ready_o;
 
-  assign sinfo_in.meta    = job_i.meta;
+  assign sinfo_in.meta         = job_i.meta;
+  assign sinfo_in.meta_in_slot = job_i.meta_in_slot;
 
   // ---------------------------------------------------------------------------------------
   // Read issuer and buffer port. The request register is loaded only when empty or taken.
@@ -164,6 +174,7 @@ module idn_codec_lane_ctrl #(
   logic     [  SLOT_W-1:0] rd_slot_q;
   logic     [  WORD_W-1:0] rd_word_q;
   logic     [  WORD_W-1:0] rd_last_q;
+  logic     [  WORD_W-1:0] rd_last_d;
   logic     [   RXC_W-1:0] rx_used_q;
   logic                    rx_pop;
   logic                    port_load;
@@ -197,6 +208,9 @@ module idn_codec_lane_ctrl #(
     req_d.wdata = pick_wr ? wr_data : '0;
   end
 
+  // Metadata in the slot: the metadata buffer words are read right after the data.
+  assign rd_last_d = job_i.meta_in_slot ? WORD_W'(DATA_BW + META_BW - 1) : WORD_W'(DATA_BW - 1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_active_q <= 1'b0;
@@ -207,7 +221,7 @@ module idn_codec_lane_ctrl #(
       rd_active_q <= 1'b1;
       rd_slot_q   <= job_i.slot;
       rd_word_q   <= '0;
-      rd_last_q   <= WORD_W'(DATA_BW - 1);
+      rd_last_q   <= rd_last_d;
     end else if (port_load && pick_rd) begin
       rd_word_q <= rd_word_q + 1'b1;
       if (rd_word_q == rd_last_q) begin
@@ -248,17 +262,26 @@ module idn_codec_lane_ctrl #(
   assign done_push       = req_valid_q && buf_req_ready_i && req_final_q;
 
   // ---------------------------------------------------------------------------------------
-  // Receive FIFO and gearbox
+  // Receive FIFO and gearbox. Each word keeps its double-bit error flag.
   // ---------------------------------------------------------------------------------------
-  logic             rx_in_ready;
-  logic             rx_valid;
-  logic [BUF_W-1:0] rx_word;
-  logic [RXC_W-1:0] rx_count;
-  logic [  K_W-1:0] lane_k_q;
-  logic [ LANE-1:0] gear_word;
+  typedef struct packed {
+    logic [BUF_W-1:0] data;
+    logic             ecc_err;
+  } rx_word_t;
+
+  logic                 rx_in_ready;
+  logic                 rx_valid;
+  rx_word_t             rx_in;
+  rx_word_t             rx_word;
+  logic     [RXC_W-1:0] rx_count;
+  logic     [  K_W-1:0] lane_k_q;
+  logic     [ LANE-1:0] gear_word;
+
+  assign rx_in.data    = buf_rsp_i.rdata;
+  assign rx_in.ecc_err = buf_rsp_i.ecc_err;
 
   idn_fifo_sync #(
-      .T    (logic [BUF_W-1:0]),
+      .T    (rx_word_t),
       .DEPTH(RX_WORDS)
   ) u_rx_fifo (
       .clk_i      (clk_i),
@@ -266,14 +289,14 @@ module idn_codec_lane_ctrl #(
       .flush_i    (1'b0),
       .in_valid_i (buf_rsp_valid_i),
       .in_ready_o (rx_in_ready),
-      .in_data_i  (buf_rsp_i.rdata),
+      .in_data_i  (rx_in),
       .out_valid_o(rx_valid),
       .out_ready_i(rx_pop),
       .out_data_o (rx_word),
       .count_o    (rx_count)
   );
 
-  assign gear_word = rx_word[lane_k_q*LANE+:LANE];
+  assign gear_word = rx_word.data[lane_k_q*LANE+:LANE];
 
   // ---------------------------------------------------------------------------------------
   // Lane-word stream: data from the gearbox, then metadata and CRC from the job.
@@ -303,27 +326,80 @@ module idn_codec_lane_ctrl #(
   logic                        lane_in_valid;
   logic                        lane_in_ready;
   logic                        acc_tail_ready;
+  logic                        meta_ready;
+  logic                        meta_take;
+  logic         [    MW_W-1:0] meta_words_q;
+  logic         [  META_W-1:0] meta_slot_q;
+  logic         [  META_W-1:0] meta;
+  logic                        sec_ecc_q;
+  logic                        sec_ecc_d;
 
   assign tail_idx    = TI_W'(lw_idx_q - LW_W'(DATA_LW));
   assign src_is_tail = (lw_idx_q >= LW_W'(DATA_LW));
   assign src_last    = (lw_idx_q == LW_W'(MSG_LW - 1));
-  assign src_avail   = sinfo_valid && (src_is_tail || rx_valid);
+  // The tail words wait for the metadata words of the slot, when the sector has them.
+  assign meta_ready  = !sinfo.meta_in_slot || (meta_words_q == MW_W'(META_BW));
+  assign src_avail   = sinfo_valid && (src_is_tail ? meta_ready : rx_valid);
   assign lw_load     = (!lw_valid_q || lw_fire) && src_avail;
   assign sinfo_pop   = lw_load && src_last;
+  // Metadata words leave the receive FIFO once every data lane word has been taken.
+  assign meta_take   = sinfo_valid && src_is_tail && !meta_ready && rx_valid;
   // The buffer word is released after its last lane word.
-  assign rx_pop      = lw_load && !src_is_tail && (lane_k_q == K_W'(RATIO - 1));
+  assign rx_pop      = (lw_load && !src_is_tail && (lane_k_q == K_W'(RATIO - 1))) || meta_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_words_q <= '0;
+    end else if (sinfo_pop) begin
+      meta_words_q <= '0;
+    end else if (meta_take) begin
+      meta_words_q <= meta_words_q + 1'b1;
+    end
+  end
+
+  // Metadata word w holds metadata bits from w BUF_W, as many as are left.
+  for (genvar w = 0; w < META_BW; w++) begin : gen_meta_slot
+    localparam int unsigned LO = w * BUF_W;
+    localparam int unsigned BITS = (META_W - LO < BUF_W) ? META_W - LO : BUF_W;
+    always_ff @(posedge clk_i) begin
+      if (meta_take && (meta_words_q == MW_W'(w))) begin
+        meta_slot_q[LO+:BITS] <= rx_word.data[BITS-1:0];
+      end
+    end
+  end
+
+  assign meta = sinfo.meta_in_slot ? meta_slot_q : sinfo.meta;
+
+  // Double-bit buffer error in any word of the sector (data or metadata).
+  always_comb begin
+    sec_ecc_d = sec_ecc_q;
+    if (rx_pop && rx_word.ecc_err) begin
+      sec_ecc_d = 1'b1;
+    end
+    if (sinfo_pop) begin
+      sec_ecc_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_ecc_q <= 1'b0;
+    end else begin
+      sec_ecc_q <= sec_ecc_d;
+    end
+  end
 
   // Metadata bytes 0.., then the CRC of data and metadata, most significant byte first.
   idn_crc32_par #(
       .DATA_BITS(META_W)
   ) u_crc_meta (
-      .data_i(sinfo.meta),
+      .data_i(meta),
       .crc_i (crc_q),
       .crc_o (crc_meta_next)
   );
 
   assign enc_crc  = ~crc_meta_next;
-  assign enc_tail = {enc_crc[7:0], enc_crc[15:8], enc_crc[23:16], enc_crc[31:24], sinfo.meta};
+  assign enc_tail = {enc_crc[7:0], enc_crc[15:8], enc_crc[23:16], enc_crc[31:24], meta};
   assign src_word = src_is_tail ? enc_tail[tail_idx*LANE+:LANE] : gear_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -472,8 +548,24 @@ module idn_codec_lane_ctrl #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Encode completion
+  // Encode completion. The buffer error flag of a sector is queued when its message has
+  // been read (sector order, as the writes) and joins the completion at its last write;
+  // the sectors between the two are held in the write assembly, so its depth bounds them.
   // ---------------------------------------------------------------------------------------
+  localparam int unsigned ECC_DEP = 4;  // sector depth of idn_codec_enc_wr
+
+  typedef struct packed {
+    logic [CTX_BITS-1:0] ctx;
+    logic                buf_ecc;
+  } done_t;
+
+  logic                          ecc_in_ready;
+  logic                          ecc_valid;
+  logic                          ecc_flag;
+  logic  [$clog2(ECC_DEP+1)-1:0] ecc_count;
+  done_t                         done_in;
+  done_t                         done_out;
+
   always_ff @(posedge clk_i) begin
     if (port_load && pick_wr) begin
       req_ctx_q <= wr_ctx;
@@ -481,7 +573,26 @@ module idn_codec_lane_ctrl #(
   end
 
   idn_fifo_sync #(
-      .T    (logic [CTX_BITS-1:0]),
+      .T    (logic),
+      .DEPTH(ECC_DEP)
+  ) u_ecc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sinfo_pop),
+      .in_ready_o (ecc_in_ready),
+      .in_data_i  (sec_ecc_q),
+      .out_valid_o(ecc_valid),
+      .out_ready_i(done_push),
+      .out_data_o (ecc_flag),
+      .count_o    (ecc_count)
+  );
+
+  assign done_in.ctx     = req_ctx_q;
+  assign done_in.buf_ecc = ecc_flag;
+
+  idn_fifo_sync #(
+      .T    (done_t),
       .DEPTH(2)
   ) u_done_fifo (
       .clk_i      (clk_i),
@@ -489,20 +600,22 @@ module idn_codec_lane_ctrl #(
       .flush_i    (1'b0),
       .in_valid_i (done_push),
       .in_ready_o (done_ready),
-      .in_data_i  (req_ctx_q),
+      .in_data_i  (done_in),
       .out_valid_o(enc_done_valid_o),
       .out_ready_i(enc_done_ready_i),
-      .out_data_o (enc_done_ctx_o),
+      .out_data_o (done_out),
       .count_o    (done_count)
   );
+
+  assign enc_done_ctx_o     = done_out.ctx;
+  assign enc_done_buf_ecc_o = done_out.buf_ecc;
+
+  logic unused_ecc_count;
+  assign unused_ecc_count = ^ecc_count;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
-  logic unused_buf_ecc;
-  assign unused_buf_ecc = buf_rsp_i.ecc_err;
-
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
@@ -540,7 +653,15 @@ module idn_codec_lane_ctrl #(
   assert_enc_done_held_until_ready :
   assert property (enc_done_valid_o && !enc_done_ready_i |=> enc_done_valid_o && $stable(
       enc_done_ctx_o
+  ) && $stable(
+      enc_done_buf_ecc_o
   ));
+  assert_ecc_flag_queue_never_overflows :
+  assert property (sinfo_pop |-> ecc_in_ready);
+  assert_ecc_flag_present_at_completion :
+  assert property (done_push |-> ecc_valid);
+  assert_metadata_words_only_from_slot :
+  assert property (meta_take |-> sinfo.meta_in_slot && meta_words_q < MW_W'(META_BW));
 `endif
 
 endmodule

@@ -6,7 +6,9 @@
 // nothing) skips the buffer queue: its response goes through a short FIFO of its own and
 // merges round-robin with the others. Reads run ahead of writes by at most
 // the read data FIFO space; writes go first on the buffer port. Ops of one sector touch
-// each word once per pass, so no read of a word overtakes its own write.
+// each word once per pass, so no read of a word overtakes its own write. A read that
+// returns a double-bit buffer error (buf_rsp_t.ecc_err) is not written back (the word keeps
+// its error for every later reader), and its sector responds with SEC_BUF_ECC.
 // Latency: direct op to rsp_valid_o 1 cycle, fin-only op 3 cycles; rmw op adds the buffer read latency and the
 // write acceptance. idle_o: no op held, no buffer request pending.
 // Handshakes: valid/ready on ops, buffer requests and responses; buffer read data returns
@@ -39,6 +41,7 @@ module idn_corr_rmw #(
 );
 
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
+  localparam int unsigned NCTX = 1 << CTX_W;
   localparam int unsigned OP_DEP = 4;
   localparam int unsigned RD_DEP = 4;  // reads in flight
   localparam int unsigned IF_DEP = RD_DEP + 2;
@@ -90,7 +93,14 @@ module idn_corr_rmw #(
   logic       [         RD_CNT_W-1:0] rd_resv_q;
   logic       [         RD_CNT_W-1:0] rd_resv_d;
   logic                               wr_want;
+  logic                               wr_good;
   logic                               wr_go;
+  logic                               wr_skip_go;
+  logic                               rd_bad;
+  logic       [             NCTX-1:0] ecc_ctx_q;
+  logic       [             NCTX-1:0] ecc_ctx_d;
+  logic                               ecc_head;
+  codec_rsp_t                         head_rsp;
   logic                               rd_want;
   logic                               rd_go;
   logic                               breq_valid;
@@ -187,27 +197,54 @@ module idn_corr_rmw #(
   assign req_fin_go = req_valid_q && req_fin_q && buf_req_ready_i;
   assign wr_want    = if_valid && if_head.rmw && rd_valid &&
                       (!if_head.fin || (fin_in_ready && !(req_valid_q && req_fin_q)));
-  assign wr_go = wr_want && breq_ready;
+  // A word read with a double-bit error is dropped instead of written; when its op also
+  // finishes the sector, the response waits until the request register is empty, so every
+  // earlier write of the sector has been accepted.
+  assign rd_bad = rd_valid && rd_data.ecc_err;
+  assign wr_good = wr_want && !rd_bad;
+  assign wr_go = wr_good && breq_ready;
+  assign wr_skip_go = wr_want && rd_bad && (!if_head.fin || !req_valid_q);
   assign rd_want = op_valid && op_head.rmw && if_in_ready && (32'(rd_resv_q) < RD_DEP);
   assign rd_go = rd_want && breq_ready && !wr_want;
   assign op_pop = op_valid && (op_head.rmw ? rd_go : if_in_ready);
   assign fin_only = if_valid && !if_head.rmw && if_head.fin;
   assign fin_only_go = fin_only && fin_in_ready && !(req_valid_q && req_fin_q);
-  assign if_pop = if_valid && (if_head.rmw ? wr_go : (!if_head.fin || fin_only_go));
-  assign rd_pop = wr_go;
+  assign if_pop = if_valid && (if_head.rmw ? (wr_go || wr_skip_go) : (!if_head.fin || fin_only_go));
+  assign rd_pop = wr_go || wr_skip_go;
 
-  assign fin_push = req_fin_go || fin_only_go;
-  assign fin_in = req_fin_go ? req_fin_data_q : '{rsp: if_head.rsp, ctx: if_head.ctx};
+  // Buffer errors seen per context, until the op that finishes the sector leaves.
+  assign ecc_head = ecc_ctx_q[if_head.ctx] || (if_head.rmw && rd_bad);
+
+  always_comb begin
+    head_rsp = if_head.rsp;
+    if (ecc_head) begin
+      head_rsp.status = idn_enc_pkg::SEC_BUF_ECC;
+    end
+  end
+
+  always_comb begin
+    ecc_ctx_d = ecc_ctx_q;
+    for (int unsigned c = 0; c < NCTX; c++) begin
+      if (if_pop && if_head.fin && (32'(if_head.ctx) == c)) begin
+        ecc_ctx_d[c] = 1'b0;
+      end else if (rd_pop && rd_bad && (32'(if_head.ctx) == c)) begin
+        ecc_ctx_d[c] = 1'b1;
+      end
+    end
+  end
+
+  assign fin_push = req_fin_go || fin_only_go || (wr_skip_go && if_head.fin);
+  assign fin_in   = req_fin_go ? req_fin_data_q : '{rsp: head_rsp, ctx: if_head.ctx};
 
   always_comb begin
     breq       = '0;
-    breq.we    = wr_want;
-    breq.slot  = wr_want ? if_head.slot : op_head.slot;
-    breq.word  = wr_want ? if_head.word : op_head.word;
+    breq.we    = wr_good;
+    breq.slot  = wr_good ? if_head.slot : op_head.slot;
+    breq.word  = wr_good ? if_head.word : op_head.word;
     breq.wdata = rd_data.rdata ^ if_head.mask;
   end
 
-  assign breq_valid = wr_want || rd_want;
+  assign breq_valid = wr_good || rd_want;
 
   always_comb begin
     rd_resv_d = rd_resv_q;
@@ -223,7 +260,9 @@ module idn_corr_rmw #(
       req_valid_q <= 1'b0;
       req_fin_q   <= 1'b0;
       rd_resv_q   <= '0;
+      ecc_ctx_q   <= '0;
     end else begin
+      ecc_ctx_q <= ecc_ctx_d;
       if (breq_ready) begin
         req_valid_q <= wr_go || rd_go;
         req_fin_q   <= wr_go && if_head.fin;
@@ -235,7 +274,7 @@ module idn_corr_rmw #(
   always_ff @(posedge clk_i) begin
     if (wr_go || rd_go) begin
       req_q          <= breq;
-      req_fin_data_q <= '{rsp: if_head.rsp, ctx: if_head.ctx};
+      req_fin_data_q <= '{rsp: head_rsp, ctx: if_head.ctx};
     end
   end
 
@@ -319,10 +358,6 @@ module idn_corr_rmw #(
   assign unused_counts = ^{breq_valid, op_count, if_count, rd_count, fin_count, direct_count,
                            rsp_merge_idx, if_head.direct};
 
-  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
-  logic unused_buf_ecc;
-  assign unused_buf_ecc = rd_data.ecc_err;
-
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
@@ -337,6 +372,8 @@ module idn_corr_rmw #(
   assert property (@(posedge clk_i) fin_push |-> fin_in_ready);
   assert_one_response_source :
   assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
+  assert_dropped_word_response_alone :
+  assert property (@(posedge clk_i) (wr_skip_go && if_head.fin) |-> !req_fin_go && fin_in_ready);
   assert_direct_op_has_no_write :
   assert property (@(posedge clk_i) direct_push |-> (op_i.fin && !op_i.rmw));
   assert_op_valid_held_until_ready :
