@@ -13,7 +13,7 @@
 SYN_MK    := $(abspath $(lastword $(MAKEFILE_LIST)))
 SYN_BUILD ?= $(CURDIR)/build/syn
 SYN_CORES ?= 4
-SYN_UNITS ?= bch_encsyn kes_ibm chien
+SYN_UNITS ?= bch_encsyn kes_ibm chien corr
 PNR_UNITS ?= bch_encsyn kes_ibm chien
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile IDN_ROOT=$(CURDIR) \
              NUM_CORES=$(SYN_CORES)
@@ -21,7 +21,8 @@ SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_st
 # Flow directories of one design: $(call SYN_DIR,work,kind,nickname).
 SYN_DIR    = $(1)/$(2)/asap7/$(3)/base
 
-.PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check
+.PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check \
+        syn-codec-gates
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -43,6 +44,7 @@ synth-top: syn-check-flow
 	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/datacenter,reports,idn_datacenter)/synth_stat.txt
 
 synth-units: $(foreach u,$(SYN_UNITS),synth-unit-$(u))
+	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-codec-gates
 
 SYN_UNIT = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_unit.mk IDN_UNIT=$(1) \
            IDN_CFG=datacenter WORK_HOME=$(SYN_BUILD)/units
@@ -98,3 +100,34 @@ pnr-check:
 	    if ($$1 < 0) bad++} \
 	  END {if (n == 0 || bad > 0) {print "FAIL: negative slack or no timed path"; exit 1}}' \
 	  $(PNR_RPTS)/6_finish.rpt
+
+# --------------------------------------------------------------------------------------
+# Codec area per throughput: the unit areas of synth-units times their instances in the
+# datacenter codec (lanes, solvers, Chien engines, one correction unit), in NAND2xp33
+# equivalents (0.05832 um^2 in ASAP7), per Gb/s of corrected data at the core clock; the
+# corrected data rate is the codec bench's codec_t40_bytes_per_cycle
+# (make codec-datacenter-throughput). Fails when a report or the figure is missing.
+# --------------------------------------------------------------------------------------
+SYN_CODEC_UNITS  ?= bch_encsyn:4 kes_ibm:4 chien:4 corr:1
+SYN_NAND2_UM2    ?= 0.05832
+SYN_CORE_GHZ     ?= 0.4
+SYN_CODEC_BPC_LOG ?= $(CURDIR)/build/results/codec-datacenter-throughput.log
+
+syn-codec-gates:
+	@bpc=$$(awk '$$1 == "figure:" && $$2 == "codec_t40_bytes_per_cycle" {print $$3}' \
+	  $(SYN_CODEC_BPC_LOG) 2>/dev/null | tail -1); \
+	test -n "$$bpc" || { echo "FAIL: no codec_t40_bytes_per_cycle in $(SYN_CODEC_BPC_LOG)"; \
+	  exit 1; }; \
+	total=0; \
+	for e in $(SYN_CODEC_UNITS); do u=$${e%%:*}; n=$${e##*:}; \
+	  f=$(call SYN_DIR,$(SYN_BUILD)/units,reports,idn_unit_$${u}_datacenter)/synth_stat.txt; \
+	  a=$$(awk '/Chip area for top/ {print $$NF}' $$f 2>/dev/null | tail -1); \
+	  test -n "$$a" || { echo "FAIL: no area in $$f"; exit 1; }; \
+	  echo "codec unit $$u: $$a um^2 x $$n"; \
+	  total=$$(awk -v t=$$total -v a=$$a -v n=$$n 'BEGIN {printf "%.3f", t + a * n}'); \
+	done; \
+	awk -v a=$$total -v g=$(SYN_NAND2_UM2) -v b=$$bpc -v f=$(SYN_CORE_GHZ) 'BEGIN { \
+	  gates = a / g; gbps = b * 8 * f; \
+	  printf "codec area %.0f um^2 = %.0f NAND2 equivalents; %.2f bytes/cycle = %.2f Gb/s\n", \
+	    a, gates, b, gbps; \
+	  printf "figure: codec_nand2_gates_per_gbps %.0f target <= 30000\n", gates / gbps}'

@@ -9,6 +9,7 @@ module idn_unit_chien
     input  logic       load_i,
     input  loc_t       load_loc_i,
     output logic       free_o,
+    output logic       idle_o,
     // Position and done stream
     output logic       out_valid_o,
     input  logic       out_ready_i,
@@ -25,6 +26,7 @@ module idn_unit_chien
       .load_i     (load_i),
       .load_loc_i (load_loc_i),
       .free_o     (free_o),
+      .idle_o     (idle_o),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o      (out_o)

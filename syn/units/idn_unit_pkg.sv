@@ -10,6 +10,7 @@ package idn_unit_pkg;
 
   localparam idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::`IDN_UNIT_CFG;
 
+  `IDN_TYPEDEF_BUF(CFG)
   `IDN_TYPEDEF_CODEC(CFG)
 
 endpackage
