@@ -14,10 +14,11 @@ import sys
 import galois
 import numpy as np
 
-# (name suffix, m, primitive polynomial, lane bits p, t_max, t values checked against galois.BCH)
+# (name suffix, m, primitive polynomial, lane bits p, t_max, t values checked against galois.BCH,
+#  encoder blocks: consecutive stage groups of the encode step, chained in one cycle)
 FIELDS = [
-    ("M14", 14, 0x4443, 64, 72, (4, 17, 40, 72)),
-    ("M13", 13, 0x201B, 16, 8, (4, 8)),
+    ("M14", 14, 0x4443, 64, 72, (4, 17, 40, 72), 4),
+    ("M13", 13, 0x201B, 16, 8, (4, 8), 2),
 ]
 SEED = 20261218
 CHUNK_BITS = 256  # literal chunk width, keeps generated lines within 100 columns
@@ -43,9 +44,10 @@ def coset(a, n):
 
 
 class Field:
-    def __init__(self, name, m, prim, p, tmax, bch_ts):
+    def __init__(self, name, m, prim, p, tmax, bch_ts, blocks):
         self.name, self.m, self.prim, self.p, self.tmax = name, m, prim, p, tmax
         self.bch_ts = bch_ts
+        self.blocks = blocks
         self.GF = galois.GF(2**m, irreducible_poly=prim)
         self.alpha = self.GF.primitive_element
         n = 2**m - 1
@@ -121,6 +123,7 @@ class Field:
             dser.append(acc)
         self.enc_par = [dser[serial_to_lane(b)] for b in range(p)]
         self.enc_par0 = [cpar[serial_to_lane(b)] for b in range(p)]
+        self.build_blocks()
         # Syndrome mode: per stage remainder b(x) <- b(x) x + r mod M (Galois form).
         syn = [0] * P
         for j in range(self.tmax):
@@ -163,6 +166,58 @@ class Field:
         self.par_last = [x - (w - 1) * p if w else 0
                          for x, w in zip(self.par_bits, self.par_words)]
 
+    def build_blocks(self):
+        """Encode step as a chain of blocks of consecutive stages. Block i takes the p-bit
+        feedback word a_in (the lane word for block 0) and its own stages' state, and gives
+        the next state of its stages and a_out, the cascade's running feedback after its last
+        stage at each of the p bit steps, which is the next block's a_in. Columns: a_in in
+        lane-bit order 0..p-1, then the block's state bits; rows: a_out (lane-bit order),
+        then the block's next state bits, zero rows up to the widest block."""
+        p, T = self.p, self.tmax
+        per = (T + self.blocks - 1) // self.blocks
+        self.blk_stage = [min(i * per, T) for i in range(self.blocks + 1)]
+        self.blk_off = [self.off[j] for j in self.blk_stage[:-1]]
+        self.blk_bits = [self.off[self.blk_stage[i + 1]] - self.off[self.blk_stage[i]]
+                         for i in range(self.blocks)]
+        self.blk_st = max(self.blk_bits)
+        self.blk_w = p + self.blk_st
+        self.enc_blk = []
+        for i in range(self.blocks):
+            j0, j1, o0 = self.blk_stage[i], self.blk_stage[i + 1], self.blk_off[i]
+            s = {j: [1 << (p + self.off[j] - o0 + k) for k in range(self.degs[j])]
+                 for j in range(j0, j1)}
+            aout = [0] * p
+            for sidx in range(p):
+                acc = 1 << serial_to_lane(sidx)
+                nxt = {}
+                for j in range(j0, j1):
+                    c, d = self.polys[j], self.degs[j]
+                    for k in range(1, d + 1):
+                        if c[d - k]:
+                            acc ^= s[j][k - 1]
+                    nxt[j] = [acc] + s[j][:d - 1]
+                s = nxt
+                aout[serial_to_lane(sidx)] = acc
+            st = [0] * self.blk_st
+            for j in range(j0, j1):
+                for k in range(self.degs[j]):
+                    st[self.off[j] - o0 + k] = s[j][k]
+            self.enc_blk += aout + st
+
+    def blocks_step(self, vec):
+        """Unmasked encode step through the block chain: vec = state | lane word << P."""
+        p, P = self.p, self.P
+        a = vec >> P
+        nxt = 0
+        for i in range(self.blocks):
+            o, nb = self.blk_off[i], self.blk_bits[i]
+            bvec = a | (((vec >> o) & ((1 << nb) - 1)) << p)
+            rows = self.enc_blk[i * self.blk_w:(i + 1) * self.blk_w]
+            out = self.eval_rows(rows, bvec)
+            a = sum(b << k for k, b in enumerate(out[:p]))
+            nxt |= sum(b << k for k, b in enumerate(out[p:p + nb])) << o
+        return nxt
+
     # ---- bit-level models of the lane built from the matrices --------------------------------
     @staticmethod
     def eval_rows(rows, vec):
@@ -199,6 +254,24 @@ class Field:
             state = sum(b << k for k, b in enumerate(nxt)) & mask
         return out[:self.par_bits[t]]
 
+    def model_encode_blocks(self, msg_bits, t):
+        """The lane's encoder as built: block chain for the step, the first parity word from
+        the state, each further one from the unmasked step output (ENC_PAR0 both times)."""
+        p, P = self.p, self.P
+        mask = (1 << self.par_bits[t]) - 1
+        state = 0
+        for w in self.words_of(msg_bits):
+            state = self.blocks_step(state | (w << P)) & mask
+        par = self.eval_rows(self.enc_par0, state)
+        out = []
+        for i in range(self.par_words[t]):
+            word = sum(b << k for k, b in enumerate(par))
+            out += [(word >> serial_to_lane(sidx)) & 1 for sidx in range(p)]
+            step = self.blocks_step(state | (word << P))
+            par = self.eval_rows(self.enc_par0, step)
+            state = step & mask
+        return out[:self.par_bits[t]]
+
     def model_syndromes(self, bits, t):
         m, p = self.m, self.p
         res = [0] * self.tmax
@@ -220,6 +293,11 @@ class Field:
     def check(self, msg_len):
         GF2 = galois.GF(2)
         rng = np.random.default_rng(SEED)
+        for _ in range(32):
+            vec = int(rng.integers(0, 2, self.nin).dot(1 << np.arange(self.nin, dtype=object)))
+            flat = self.eval_rows(self.enc_step, vec)
+            if self.blocks_step(vec) != sum(b << k for k, b in enumerate(flat)):
+                fail(f"{self.name}: block-chain step differs from the flattened step")
         n = 2**self.m - 1
         for t in range(1, self.tmax + 1):
             if self.par_bits[t] != sum(len(coset(2 * i - 1, n)) for i in range(1, t + 1)):
@@ -240,6 +318,8 @@ class Field:
             ref_par = [int(x) for x in cw[k_short:]]
             if self.model_encode(list(msg), t) != ref_par:
                 fail(f"{self.name}: matrix encoder parity differs from galois.BCH at t={t}")
+            if self.model_encode_blocks(list(msg), t) != ref_par:
+                fail(f"{self.name}: block-chain encoder parity differs from galois.BCH at t={t}")
             # Syndromes of a codeword with errors, padded at the low-degree end.
             rx = [int(x) for x in cw]
             for pos in rng.choice(len(rx), size=t, replace=False):
@@ -271,8 +351,11 @@ def hex_rows(width, rows, indent):
         chunks.reverse()
         parts = [f"{w}'h{v:0{(w + 3) // 4}x}" for w, v in chunks]
         sep = "," if ri + 1 < len(rows) else ""
+        joined = f"{indent}{{{', '.join(parts)}}}{sep}"
         if len(parts) == 1:
             lines.append(f"{indent}{parts[0]}{sep}")
+        elif len(joined) <= 100:
+            lines.append(joined)
         else:
             lines.append(f"{indent}{{")
             for qi, q in enumerate(parts):
@@ -305,10 +388,15 @@ def emit(fields):
 // are STAGE_OFF[j] .. STAGE_OFF[j] + STAGE_DEG[j] - 1 of the lane state.
 // Matrix rows are used as ^(vector & ROW). Lane-bit columns are in lane-word bit order
 // (serial bit s of a word is lane bit 8 (s / 8) + 7 - s % 8, byte 0 bit 7 first).
-//   ENC_STEP: next state from {lane word, state} (columns P.. lane, 0.. state).
-//   ENC_PAR: parity word (row = lane bit) produced by the same step, same columns,
-//     valid in the parity phase (stages beyond t stay zero inside the step).
-//   ENC_PAR0: first parity word (row = lane bit) from the state after the message.
+//   ENC_BLK: the encode step as a chain of ENC_BLOCKS blocks of consecutive stages, block i
+//     at rows i ENC_BLK_W ..: over {block state (columns p..), feedback word a_in (columns
+//     0..p-1)}, a_in of block 0 the lane word; rows 0..p-1 give a_out (the cascade's
+//     running feedback after the block's last stage at each bit step, the next block's
+//     a_in), rows p.. the block's next state (its state bits start at ENC_BLK_OFF[i],
+//     ENC_BLK_BITS[i] of them).
+//   ENC_PAR0: parity word (row = lane bit) from a state: the first one from the state
+//     after the message, each further one from the unmasked output of the step that the
+//     previous parity word drives.
 //   SYN_STEP: next residue bit from {lane word, own stage state} (columns m.., 0..).
 //   BT: basis transformer of stage j; bits [m r +: m] = row r, bit r of S(2j+1) over
 //     the residue bits.
@@ -326,7 +414,8 @@ def emit(fields):
         o.append(f"  localparam int unsigned LANE_{N} = {f.p};")
         o.append(f"  localparam int unsigned T_MAX_{N} = {f.tmax};")
         o.append(f"  localparam int unsigned P_MAX_{N} = {f.P};")
-        o.append(f"  localparam int unsigned ENC_IN_W_{N} = {f.nin};")
+        o.append(f"  localparam int unsigned ENC_BLOCKS_{N} = {f.blocks};")
+        o.append(f"  localparam int unsigned ENC_BLK_W_{N} = {f.blk_w};")
         o.append(f"  localparam int unsigned SYN_IN_W_{N} = {f.m + f.p};")
         o.append(f"  localparam int unsigned FROB_N_{N} = {f.amax + 1};")
         o.append("")
@@ -336,11 +425,11 @@ def emit(fields):
                    int_list([f"{f.m + 1}'h{v:x}" for v in mp], IND))
         for tn, vals in (("STAGE_DEG", f.degs), ("STAGE_OFF", f.off[:-1]),
                          ("PAR_BITS", f.par_bits), ("PAR_WORDS", f.par_words),
-                         ("PAR_LAST", f.par_last)):
+                         ("PAR_LAST", f.par_last), ("ENC_BLK_OFF", f.blk_off),
+                         ("ENC_BLK_BITS", f.blk_bits)):
             o += table(f"  localparam int unsigned {tn}_{N}[{len(vals)}] = ", int_list(vals, IND))
         o.append("")
-        for tn, w, rows in (("ENC_STEP", f.nin, f.enc_step), ("ENC_PAR", f.nin, f.enc_par),
-                            ("ENC_PAR0", f.P, f.enc_par0),
+        for tn, w, rows in (("ENC_BLK", f.blk_w, f.enc_blk), ("ENC_PAR0", f.P, f.enc_par0),
                             ("SYN_STEP", f.m + f.p, f.syn_step)):
             ones = sum(bin(r).count("1") for r in rows)
             o.append(f"  // {len(rows)} rows, {ones} ones.")
@@ -359,8 +448,8 @@ def main():
     here = os.path.dirname(os.path.abspath(__file__))
     out = sys.argv[1] if len(sys.argv) > 1 else os.path.join(here, "idn_bch_tables_pkg.sv")
     fields = []
-    for name, m, prim, p, tmax, ts in FIELDS:
-        f = Field(name, m, prim, p, tmax, ts)
+    for name, m, prim, p, tmax, ts, blocks in FIELDS:
+        f = Field(name, m, prim, p, tmax, ts, blocks)
         f.build()
         sector_bytes = 1024 if m == 14 else 512
         f.check(8 * (sector_bytes + 12 + 4))

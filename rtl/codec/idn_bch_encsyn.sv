@@ -1,7 +1,10 @@
 // idn_bch_encsyn: combined BCH encoder and syndrome lane. One sub-LFSR per distinct minimal
-// polynomial M1, M3, .., M(2 t_max - 1); the p-step update is one flattened XOR matrix per
-// mode (idn_bch_tables_pkg). Stages at or beyond the sector's t are held at zero (t-select),
-// so the cascade feedback is that of g_t(x) and the logic depth does not depend on t.
+// polynomial M1, M3, .., M(2 t_max - 1); each p-step update is made of flattened XOR
+// matrices (idn_bch_tables_pkg): the encode step as a short chain of blocks of stages (a
+// block's matrix gives its stages' next state and the p-bit cascade feedback word for the
+// next block), the residue step one block-diagonal matrix. Stages at or beyond the sector's
+// t are held at zero (t-select), so the cascade feedback is that of g_t(x) and the logic
+// depth does not depend on t.
 // Encode (in_*): message words in; the parity of x^P m(x) mod g_t(x) out in PAR_WORDS(t)
 // words, first parity bit in bit 7 of byte 0, final word zero past P(t). Syndromes
 // (rx_*): the receive streams of the lane's channels, one state bank per channel; a
@@ -65,11 +68,13 @@ module idn_bch_encsyn #(
   localparam int unsigned SYN_W = GF_M + LANE;
   // Table set of the field: GF(2^14) or GF(2^13).
   localparam bit IS_M14 = (GF_M == GF_M_M14);
-  localparam int unsigned TAB_P = IS_M14 ? P_MAX_M14 : P_MAX_M13;
   localparam int unsigned TAB_LANE = IS_M14 ? LANE_M14 : LANE_M13;
   localparam int unsigned TAB_TMAX = IS_M14 ? T_MAX_M14 : T_MAX_M13;
   localparam int unsigned TAB_POLY = IS_M14 ? GF_POLY_M14 : GF_POLY_M13;
-  localparam int unsigned TAB_W = IS_M14 ? ENC_IN_W_M14 : ENC_IN_W_M13;
+  // Encode blocks: consecutive stage groups chained in one cycle by their feedback words.
+  localparam int unsigned ENC_BLOCKS = IS_M14 ? ENC_BLOCKS_M14 : ENC_BLOCKS_M13;
+  localparam int unsigned BLK_W = IS_M14 ? ENC_BLK_W_M14 : ENC_BLK_W_M13;
+  localparam int unsigned BLK_ST = BLK_W - LANE;  // state bits of the widest block
   localparam int unsigned WCNT_W = $clog2(P_MAX / LANE + 2);  // parity word count
   localparam int unsigned LBIT_W = $clog2(LANE + 1);  // bits of the final word
   // Copies of the receive input register: each feeds at most about REPL_ROWS matrix rows.
@@ -101,8 +106,13 @@ module idn_bch_encsyn #(
       )) begin : gen_tab_field_check
     $error("idn_bch_encsyn: table set of idn_bch_tables_pkg does not match the field");
   end
-  if (P_MAX != (IS_M14 ? PAR_BITS_M14[T_MAX] : PAR_BITS_M13[T_MAX])) begin : gen_p_check
+  if (P_MAX != (IS_M14 ? PAR_BITS_M14[T_MAX] : PAR_BITS_M13[T_MAX]) ||
+      P_MAX != (IS_M14 ? P_MAX_M14 : P_MAX_M13)) begin : gen_p_check
     $error("idn_bch_encsyn: parity length differs from idn_cfg_pkg::parity_bits");
+  end
+  // The table set's encode blocks cover the state of t_max stages exactly.
+  if (T_MAX != TAB_TMAX) begin : gen_blk_check
+    $error("idn_bch_encsyn: the encode blocks of the table set are built for its t_max only");
   end
 
   // Serial position (0 = first, highest degree) of lane-word bit b: byte b/8, bit 7 - b%8.
@@ -213,18 +223,16 @@ module idn_bch_encsyn #(
   logic [P_MAX-1:0] state_q;
   logic [P_MAX-1:0] vec_state;
   logic [ LANE-1:0] vec_lane;
-  logic [ IN_W-1:0] enc_vec;
   logic [P_MAX-1:0] step_enc;
   logic [P_MAX-1:0] state_next;
+  logic [P_MAX-1:0] par_src;
   logic [ LANE-1:0] par_q;
-  logic [ LANE-1:0] par_from_step;
   logic [ LANE-1:0] par_from_state;
   logic [ LANE-1:0] par_word;
   logic [ LANE-1:0] final_mask;
 
   assign vec_state = first_q ? '0 : state_q;
   assign vec_lane  = (phase_q == PH_PAR) ? par_q : in_data_i;
-  assign enc_vec   = {vec_lane, vec_state};
 
   typedef int unsigned off_tab_t[T_MAX];
 
@@ -248,25 +256,39 @@ module idn_bch_encsyn #(
   localparam off_tab_t STAGE_OFF = off_table();
   localparam off_tab_t STAGE_DEG = deg_table();
 
-  // Matrix rows over {lane word, state}, taken from the table set of the field. The
-  // syndrome rows place each stage's block at its state offset (block diagonal).
+  // Matrix rows taken from the table set of the field. The syndrome rows place each
+  // stage's block at its state offset (block diagonal).
   typedef logic [IN_W-1:0] in_row_t;
   typedef logic [P_MAX-1:0] st_row_t;
+  typedef logic [BLK_W-1:0] blk_row_t;
   typedef in_row_t state_rows_t[P_MAX];
-  typedef in_row_t lane_rows_t[LANE];
   typedef st_row_t par0_rows_t[LANE];
+  typedef blk_row_t blk_rows_t[ENC_BLOCKS*BLK_W];  // block i at rows i BLK_W ..
+  typedef int unsigned blk_tab_t[ENC_BLOCKS];
 
-  function automatic in_row_t enc_row(input logic [TAB_W-1:0] full);
-    return {full[TAB_P+:LANE], full[P_MAX-1:0]};
-  endfunction
-
-  function automatic state_rows_t enc_step_rows();
-    state_rows_t rows;
-    for (int unsigned r = 0; r < P_MAX; r++) begin
-      rows[r] =
-          enc_row(IS_M14 ? TAB_W'(ENC_STEP_M14[r]) : TAB_W'(ENC_STEP_M13[(r<P_MAX_M13)?r : 0]));
+  function automatic blk_rows_t enc_blk_rows();
+    blk_rows_t rows;
+    for (int unsigned r = 0; r < ENC_BLOCKS * BLK_W; r++) begin
+      rows[r] = IS_M14 ? blk_row_t'(ENC_BLK_M14[r]) :
+                         blk_row_t'(ENC_BLK_M13[(r<ENC_BLOCKS_M13*ENC_BLK_W_M13)?r : 0]);
     end
     return rows;
+  endfunction
+
+  function automatic blk_tab_t blk_off_table();
+    blk_tab_t tab;
+    for (int unsigned i = 0; i < ENC_BLOCKS; i++) begin
+      tab[i] = IS_M14 ? ENC_BLK_OFF_M14[i] : ENC_BLK_OFF_M13[(i<ENC_BLOCKS_M13)?i : 0];
+    end
+    return tab;
+  endfunction
+
+  function automatic blk_tab_t blk_bits_table();
+    blk_tab_t tab;
+    for (int unsigned i = 0; i < ENC_BLOCKS; i++) begin
+      tab[i] = IS_M14 ? ENC_BLK_BITS_M14[i] : ENC_BLK_BITS_M13[(i<ENC_BLOCKS_M13)?i : 0];
+    end
+    return tab;
   endfunction
 
   function automatic state_rows_t syn_step_rows();
@@ -285,14 +307,6 @@ module idn_bch_encsyn #(
     return rows;
   endfunction
 
-  function automatic lane_rows_t enc_par_rows();
-    lane_rows_t rows;
-    for (int unsigned b = 0; b < LANE; b++) begin
-      rows[b] = enc_row(IS_M14 ? TAB_W'(ENC_PAR_M14[b]) : TAB_W'(ENC_PAR_M13[(b<LANE_M13)?b : 0]));
-    end
-    return rows;
-  endfunction
-
   function automatic par0_rows_t enc_par0_rows();
     par0_rows_t rows;
     for (int unsigned b = 0; b < LANE; b++) begin
@@ -301,22 +315,49 @@ module idn_bch_encsyn #(
     return rows;
   endfunction
 
-  localparam state_rows_t ENC_STEP_ROWS = enc_step_rows();
+  localparam blk_rows_t ENC_BLK_ROWS = enc_blk_rows();
+  localparam blk_tab_t BLK_OFF = blk_off_table();
+  localparam blk_tab_t BLK_BITS = blk_bits_table();
   localparam state_rows_t SYN_STEP_ROWS = syn_step_rows();
-  localparam lane_rows_t ENC_PAR_ROWS = enc_par_rows();
   localparam par0_rows_t ENC_PAR0_ROWS = enc_par0_rows();
 
-  // One XOR tree per row (^(vector & ROW)); the loops unroll to the flattened matrices.
-  always_comb begin
-    for (int unsigned r = 0; r < P_MAX; r++) begin
-      step_enc[r] = ^(enc_vec & ENC_STEP_ROWS[r]);
+  // Encode step: block i takes the feedback word of block i - 1 (the lane word for block 0)
+  // and the state of its stages; its rows give its stages' next state and its own feedback
+  // word. The chain is ENC_BLOCKS matrices deep instead of one matrix of all stages, which
+  // keeps each row's support to the stages of one block. One XOR tree per row.
+  for (genvar i = 0; i < ENC_BLOCKS; i++) begin : gen_enc_blk
+    localparam int unsigned OFF = BLK_OFF[i];
+    localparam int unsigned BITS = BLK_BITS[i];
+    logic [ LANE-1:0] fb_in;
+    logic [BLK_W-1:0] blk_vec;
+
+    if (i == 0) begin : gen_first
+      assign fb_in = vec_lane;
+    end else begin : gen_next
+      assign fb_in = gen_enc_blk[i-1].gen_fb_out.fb_out;
+    end
+
+    assign blk_vec = {BLK_ST'(vec_state[OFF+:BITS]), fb_in};
+
+    // The last block's feedback word is not needed (its rows are in the table, unused).
+    if (i + 1 < ENC_BLOCKS) begin : gen_fb_out
+      logic [LANE-1:0] fb_out;
+      for (genvar r = 0; r < LANE; r++) begin : gen_fb
+        assign fb_out[r] = ^(blk_vec & ENC_BLK_ROWS[i*BLK_W+r]);
+      end
+    end
+    for (genvar r = 0; r < BITS; r++) begin : gen_state
+      assign step_enc[OFF+r] = ^(blk_vec & ENC_BLK_ROWS[i*BLK_W+LANE+r]);
     end
   end
 
+  // Parity word: from the state after the message (PH_PAR0), then from the unmasked output
+  // of the step driven by the previous parity word (PH_PAR); one matrix for both.
+  assign par_src = (phase_q == PH_PAR0) ? state_q : step_enc;
+
   always_comb begin
     for (int unsigned b = 0; b < LANE; b++) begin
-      par_from_step[b]  = ^(enc_vec & ENC_PAR_ROWS[b]);
-      par_from_state[b] = ^(state_q & ENC_PAR0_ROWS[b]);
+      par_from_state[b] = ^(par_src & ENC_PAR0_ROWS[b]);
     end
   end
 
@@ -325,7 +366,7 @@ module idn_bch_encsyn #(
   end
 
   assign state_next = state_mask & step_enc;
-  assign par_word   = final_mask & ((phase_q == PH_PAR0) ? par_from_state : par_from_step);
+  assign par_word   = final_mask & par_from_state;
 
   // ---------------------------------------------------------------------------------------
   // Sector control
