@@ -37,7 +37,7 @@ Decided at the context's done entry, first match wins:
 
 =============== ===========================================================================
 SEC_ERASED      job zero count at or below ``erased_thresh`` at dispatch; the sector skips
-                the solver and the Chien search and no bit of the slot is written
+                the solver and the Chien search, and its codeword bytes are set to 0xFF
 SEC_UNCORR      Chien fail: solver length above t, root count different from the degree, or
                 a root in the pad
 SEC_CRC_ERR     decoded, but ``crc_calc ^ delta != crc_stored ^ flips`` (a miscorrection)
@@ -48,10 +48,26 @@ SEC_CORRECTED   roots found and flipped, CRC matches after correction
 ``corrected`` is the number of roots found (the bits flipped for CLEAN and CORRECTED), 0 for
 ERASED.
 
-Erased sectors: the stray zero bits of an erased sector are not cleaned. The slot keeps the
-data as read from the flash (after descrambling), and the status SEC_ERASED tells the front
-end and the firmware that the page reads as erased; a host that wants all-ones data fills
-it itself. No buffer write is spent on an erased sector.
+Erased sectors: the stray zero bits of an erased sector are cleaned. An erased page reads
+as all ones with a few bits that did not hold their charge; the host is given what was
+written to it (nothing: all ones), not the noise, and SEC_ERASED says why. The done entry
+of an erased sector becomes one fill op: the read-modify-write unit reads and writes the
+slot's words 0 .. ``FILL_LAST[t]`` in turn, each word ORed with all ones, the last only in
+its first ``FILL_BYTES[t]`` bytes (``codeword_bytes(t)``: data, metadata, CRC and the
+parity of the sector's t), so bytes after the codeword keep what the PHY adapter wrote.
+Only the last word needs its read; the others are read too because the buffer port has no
+byte mask, and one op form keeps the unit simple. The response is queued when the last
+word's write is accepted, as for a corrected sector. Cost: ``FILL_LAST[t] + 1`` reads and
+writes on the correction port per erased sector (17 at t = 4 and 19 at t = 72 in
+datacenter, 67 and 68 at t = 4 and 8 in boot), and the release waits for them.
+
+Buffer ECC: a read of the correction unit that returns ``buf_rsp_t.ecc_err`` (a double-bit
+error in the buffer word) is not written back: the word keeps its error, so every later
+reader (the DMA) sees it too. The sector's response says ``SEC_BUF_ECC`` whatever else was
+decided; the flag is kept per context from the read until the op that finishes the sector
+leaves, so an undo pass or another sector's ops in between do not lose or move it. When
+the dropped word's op also finishes the sector, its response waits until the request
+register is empty, so every earlier write of the sector has been accepted.
 
 Failed sectors leave the flash data
 -----------------------------------

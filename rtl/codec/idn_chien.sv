@@ -501,18 +501,29 @@ module idn_chien #(
     end
   end
 
+  // Search state: loaded from the staging register, or one group step.
+  state_t                act_d_next;
+  logic   [POS_BITS-1:0] act_top_next;
+  logic                  act_step_en;
+
+  assign act_step_en  = act_load || search_go;
+  assign act_d_next   = act_load ? stage_d_q : act_d_step;
+  assign act_top_next = act_load ? stage_top_q : act_top_q - POS_BITS'(P);
+
+  always_ff @(posedge clk_i) begin
+    if (act_step_en) begin
+      act_d_q   <= act_d_next;
+      act_top_q <= act_top_next;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (act_load) begin
-      act_d_q     <= stage_d_q;
       act_s0_q    <= stage_s0_q;
       act_ctx_q   <= stage_ctx_q;
       act_deg_q   <= stage_deg_q;
-      act_top_q   <= stage_top_q;
       act_glast_q <= stage_glast_q;
       act_pad_q   <= stage_pad_q;
-    end else if (search_go) begin
-      act_d_q   <= act_d_step;
-      act_top_q <= act_top_q - POS_BITS'(P);
     end
   end
 

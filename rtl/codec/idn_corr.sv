@@ -7,7 +7,8 @@
 // change of each group mask (the CRC is linear in the error pattern: the mask as a
 // polynomial times x^e mod G, e from the group index, then a constant reduction), flips
 // the stored CRC for each corrected CRC-field bit and counts the bits. Every group is also
-// kept in an undo store. At the done entry it decides ERASED (no bits flipped), UNCORR
+// kept in an undo store. At the done entry it decides ERASED (the codeword bytes of the
+// sector's t are set to 0xFF in the slot, through the buffer port), UNCORR
 // (Chien fail), CRC_ERR, CLEAN or CORRECTED. A failed sector's last word is never written;
 // words already written are written back from the undo store (the same masks again), so
 // the buffer holds the data as read from the flash when the response leaves.
@@ -84,6 +85,9 @@ module idn_corr #(
   localparam int unsigned UNDO_DEPTH = NOPEN << UIDX_W;
   localparam int unsigned CNT_W = 8;  // codec_rsp_t.corrected
   localparam int unsigned MCNT_W = $clog2(P + 1);
+  localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
+  localparam int unsigned WBYTES = WB / BYTE_BITS;  // bytes per buffer word
+  localparam int unsigned WB_CNT_W = $clog2(WBYTES + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_corr: invalid configuration");
@@ -160,6 +164,7 @@ module idn_corr #(
     logic [TAG_W-1:0]  tag;
     logic [SLOT_W-1:0] slot;
     logic [SEC_W-1:0]  sector;
+    logic [T_BITS-1:0] t;
     logic              erased;
   } job_rec_t;
 
@@ -183,6 +188,7 @@ module idn_corr #(
     job_wr.tag    = job_i.tag;
     job_wr.slot   = job_i.slot;
     job_wr.sector = job_i.sector;
+    job_wr.t      = job_i.t;
     job_wr.erased = job_erased_i;
     chk_wr        = '0;
     chk_wr.calc   = chk_i.crc_calc;
@@ -369,6 +375,7 @@ module idn_corr #(
     logic [WORD_W-1:0] word;
     logic [WB-1:0]     mask;
     logic              fin;
+    logic              fill;    // erased: set the codeword bytes to 0xFF (word: the last)
     logic              direct;  // a sector without buffer writes: respond at once
     logic [CTX_W-1:0]  ctx;
     codec_rsp_t        rsp;
@@ -484,6 +491,54 @@ module idn_corr #(
     dec_rsp.corrected = dec_erased ? '0 : cur.count;
   end
 
+  // Erased sector: the codeword of its t ends in buffer word FILL_LAST[t], of which the
+  // first FILL_BYTES[t] bytes belong to it; the bytes after the codeword stay as read.
+  typedef logic [T_MAX:0][WORD_W-1:0] fill_word_tab_t;
+  typedef logic [T_MAX:0][WB_CNT_W-1:0] fill_byte_tab_t;
+
+  function automatic fill_word_tab_t fill_last_table();
+    fill_word_tab_t tab;
+    int unsigned    cw;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      cw     = idn_cfg_pkg::codeword_bytes(CFG, t);
+      tab[t] = WORD_W'((cw - 1) / WBYTES);
+    end
+    return tab;
+  endfunction
+
+  function automatic fill_byte_tab_t fill_bytes_table();
+    fill_byte_tab_t tab;
+    int unsigned    cw;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      cw     = idn_cfg_pkg::codeword_bytes(CFG, t);
+      tab[t] = WB_CNT_W'(cw - ((cw - 1) / WBYTES) * WBYTES);
+    end
+    return tab;
+  endfunction
+
+  localparam fill_word_tab_t FILL_LAST = fill_last_table();
+  localparam fill_byte_tab_t FILL_BYTES = fill_bytes_table();
+
+  logic [  WORD_W-1:0] fill_last;
+  logic [WB_CNT_W-1:0] fill_bytes;
+  logic [      WB-1:0] fill_mask;
+
+  // Table entries of the sector's t: an AND-OR select over t.
+  always_comb begin
+    fill_last  = '0;
+    fill_bytes = '0;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      if (dec_job_q.t == T_BITS'(t)) begin
+        fill_last  = fill_last | FILL_LAST[t];
+        fill_bytes = fill_bytes | FILL_BYTES[t];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < WBYTES; k++) begin : gen_fill_mask
+    assign fill_mask[k*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_bytes > WB_CNT_W'(k)}};
+  end
+
   // Operation for the buffer and response path. A group that leaves its word sends the
   // word's mask; a done entry sends the last word (not for a failed sector) and finishes
   // the sector, unless the sector first restores its written words.
@@ -495,10 +550,16 @@ module idn_corr #(
     op_in.ctx  = dec_q.ctx;
     op_in.rsp  = dec_undo_q ? undo_rsp_q : dec_rsp;
     op_in.fin  = dec_q.done && !dec_restore;
+    op_in.fill = dec_q.done && dec_erased;
     if (dec_q.done) begin
       op_in.rmw = cur.has_word && !dec_erased && !dec_failed;
     end else begin
       op_in.rmw = cur.has_word && !dec_erased && (cur.word != dec_word);
+    end
+    if (op_in.fill) begin
+      op_in.rmw  = 1'b1;
+      op_in.word = fill_last;
+      op_in.mask = fill_mask;
     end
     op_in.direct = op_in.fin && !op_in.rmw && !dec_undo_q && (cur.written == '0);
   end

@@ -8,7 +8,9 @@
 // the read data FIFO space; writes go first on the buffer port. Ops of one sector touch
 // each word once per pass, so no read of a word overtakes its own write. A read that
 // returns a double-bit buffer error (buf_rsp_t.ecc_err) is not written back (the word keeps
-// its error for every later reader), and its sector responds with SEC_BUF_ECC.
+// its error for every later reader), and its sector responds with SEC_BUF_ECC. A fill op
+// (an erased sector) is read and written word by word from word 0 to its last word, each
+// word ORed with all ones (the op's mask for the last word), and finishes with the last.
 // Latency: direct op to rsp_valid_o 1 cycle, fin-only op 3 cycles; rmw op adds the buffer read latency and the
 // write acceptance. idle_o: no op held, no buffer request pending.
 // Handshakes: valid/ready on ops, buffer requests and responses; buffer read data returns
@@ -42,6 +44,7 @@ module idn_corr_rmw #(
 
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
   localparam int unsigned NCTX = 1 << CTX_W;
+  localparam int unsigned WORD_W = idn_cfg_pkg::word_bits(CFG);
   localparam int unsigned OP_DEP = 4;
   localparam int unsigned RD_DEP = 4;  // reads in flight
   localparam int unsigned IF_DEP = RD_DEP + 2;
@@ -80,6 +83,7 @@ module idn_corr_rmw #(
   assign op_ready_o  = op_i.direct ? direct_in_ready : op_in_ready;
 
   logic                               op_pop;
+  logic                               fill_step;
   op_t                                op_head;
   logic                               if_in_ready;
   logic                               if_pop;
@@ -97,6 +101,11 @@ module idn_corr_rmw #(
   logic                               wr_go;
   logic                               wr_skip_go;
   logic                               rd_bad;
+  logic       [           WORD_W-1:0] fill_idx_q;
+  logic                               fill_at_last;
+  logic                               op_last_word;
+  logic       [           WORD_W-1:0] op_rd_word;
+  op_t                                op_word;
   logic       [             NCTX-1:0] ecc_ctx_q;
   logic       [             NCTX-1:0] ecc_ctx_d;
   logic                               ecc_head;
@@ -162,9 +171,9 @@ module idn_corr_rmw #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (op_pop),
+      .in_valid_i (op_pop || fill_step),
       .in_ready_o (if_in_ready),
-      .in_data_i  (op_head),
+      .in_data_i  (op_word),
       .out_valid_o(if_valid),
       .out_ready_i(if_pop),
       .out_data_o (if_head),
@@ -206,7 +215,33 @@ module idn_corr_rmw #(
   assign wr_skip_go = wr_want && rd_bad && (!if_head.fin || !req_valid_q);
   assign rd_want = op_valid && op_head.rmw && if_in_ready && (32'(rd_resv_q) < RD_DEP);
   assign rd_go = rd_want && breq_ready && !wr_want;
-  assign op_pop = op_valid && (op_head.rmw ? rd_go : if_in_ready);
+  assign op_pop = op_valid && (op_head.rmw ? rd_go && op_last_word : if_in_ready);
+
+  // A fill op leaves the op FIFO with the read of its last word; every earlier word enters
+  // the in-flight FIFO as an op of its own (fill_step).
+  assign fill_at_last = (fill_idx_q == op_head.word);
+  assign op_last_word = !op_head.fill || fill_at_last;
+  assign fill_step = op_valid && op_head.fill && rd_go && !fill_at_last;
+  assign op_rd_word = op_head.fill ? fill_idx_q : op_head.word;
+
+  always_comb begin
+    op_word = op_head;
+    if (op_head.fill) begin
+      op_word.word = fill_idx_q;
+      op_word.fin  = op_head.fin && fill_at_last;
+      if (!fill_at_last) begin
+        op_word.mask = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_idx_q <= '0;
+    end else if (op_valid && op_head.fill && rd_go) begin
+      fill_idx_q <= fill_at_last ? '0 : fill_idx_q + 1'b1;
+    end
+  end
   assign fin_only = if_valid && !if_head.rmw && if_head.fin;
   assign fin_only_go = fin_only && fin_in_ready && !(req_valid_q && req_fin_q);
   assign if_pop = if_valid && (if_head.rmw ? (wr_go || wr_skip_go) : (!if_head.fin || fin_only_go));
@@ -240,8 +275,8 @@ module idn_corr_rmw #(
     breq       = '0;
     breq.we    = wr_good;
     breq.slot  = wr_good ? if_head.slot : op_head.slot;
-    breq.word  = wr_good ? if_head.word : op_head.word;
-    breq.wdata = rd_data.rdata ^ if_head.mask;
+    breq.word  = wr_good ? if_head.word : op_rd_word;
+    breq.wdata = if_head.fill ? (rd_data.rdata | if_head.mask) : (rd_data.rdata ^ if_head.mask);
   end
 
   assign breq_valid = wr_good || rd_want;
@@ -374,6 +409,10 @@ module idn_corr_rmw #(
   assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
   assert_dropped_word_response_alone :
   assert property (@(posedge clk_i) (wr_skip_go && if_head.fin) |-> !req_fin_go && fin_in_ready);
+  assert_fill_op_reads_and_finishes :
+  assert property (@(posedge clk_i) (op_valid_i && op_i.fill) |-> (op_i.rmw && op_i.fin));
+  assert_fill_word_within_op :
+  assert property (@(posedge clk_i) (op_valid && op_head.fill) |-> (fill_idx_q <= op_head.word));
   assert_direct_op_has_no_write :
   assert property (@(posedge clk_i) direct_push |-> (op_i.fin && !op_i.rmw));
   assert_op_valid_held_until_ready :
