@@ -52,6 +52,7 @@ rtl/codec/idn_chien_pool.sv
 rtl/codec/idn_codec.sv
 rtl/codec/idn_codec_enc_wr.sv
 rtl/codec/idn_codec_lane_ctrl.sv
+rtl/codec/idn_codec_rsp.sv
 rtl/codec/idn_codec_rx_chan.sv
 rtl/codec/idn_corr.sv
 rtl/codec/idn_corr_rmw.sv

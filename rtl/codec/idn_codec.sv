@@ -10,9 +10,10 @@
 // to idn_corr under that context; an ENC job goes to a lane's controller through a per-lane
 // holding register (first choice an empty lane, else a lane with one encode in work).
 // A DEC job with zero syndromes, or found erased, goes straight to idn_corr instead.
-// Locators go to idn_chien_pool, root masks to idn_corr. Encode completions read the
-// context's record and answer. Responses of idn_corr, encodes and raw jobs merge into an
-// output register in any order; a context is free again when its response leaves it.
+// Locators go to idn_chien_pool, root masks to idn_corr. idn_codec_rsp answers encode
+// completions from the context's record and raw jobs, and merges them with the responses
+// of idn_corr into an output register in any order; a context is free again when its
+// response leaves it.
 // Latency (core cycles, no contention): RAW job to rsp_valid_o 3; last stream group to
 // syndromes 4; DEC job (with its syndromes ready) to the solver pool 2, then 5 to
 // rsp_valid_o for a clean sector, 2 t + N/P + ~20 with errors; see doc/units/codec.rst.
@@ -66,20 +67,10 @@ module idn_codec #(
   localparam int unsigned NLANE = CFG.codec_lanes;
   localparam int unsigned NUM_JOB_IN = NCH + 1;  // adapters, then the front end
   localparam int unsigned JOB_IN_W = idn_cfg_pkg::clog2_min1(NUM_JOB_IN);
-  localparam int unsigned LANE_W = idn_cfg_pkg::clog2_min1(NLANE);
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
   localparam int unsigned NCTX = 1 << CTX_W;
-  localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
-  localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
-  localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
   localparam int unsigned LANE_Q = 2;  // sectors in work per lane at most
   localparam int unsigned LQ_W = $clog2(LANE_Q + 1);
-  localparam int unsigned RAW_DEP = 2;
-  localparam int unsigned NUM_RSP_SRC = 3;  // response sources
-  localparam int unsigned RS_CORR = 0;
-  localparam int unsigned RS_ENC = 1;
-  localparam int unsigned RS_RAW = 2;
-  localparam int unsigned RSP_SRC_W = idn_cfg_pkg::clog2_min1(NUM_RSP_SRC);
   localparam int unsigned REL_DEP = 2;  // released sectors waiting for the correction unit
   localparam int unsigned NCS = 2;  // correction unit inputs
   localparam int unsigned CS_SEARCH = 0;
@@ -122,13 +113,6 @@ module idn_codec #(
     logic [31:0]      crc_calc;
     logic [31:0]      crc_stored;
   } lane_chk_t;
-
-  // A response with the context it frees.
-  typedef struct packed {
-    codec_rsp_t       rsp;
-    logic             has_ctx;
-    logic [CTX_W-1:0] ctx;
-  } rsp_src_t;
 
   // ---------------------------------------------------------------------------------------
   // Receive side: one stream unit per channel, feeding its bank of lane c / BANKS.
@@ -181,19 +165,19 @@ module idn_codec #(
 
   logic       [NUM_JOB_IN-1:0] job_in_valid;
   logic       [NUM_JOB_IN-1:0] job_in_ready;
-  job_ent_t                    job_in_ent   [NUM_JOB_IN];
-  logic                        jarb_valid;
-  logic                        jarb_ready;
-  job_ent_t                    jarb_ent;
-  logic       [  JOB_IN_W-1:0] jarb_idx;
+  job_ent_t                    job_in_ent      [NUM_JOB_IN];
+  logic                        job_merge_valid;
+  logic                        job_merge_ready;
+  job_ent_t                    job_merge_ent;
+  logic       [  JOB_IN_W-1:0] job_merge_idx;
   logic                        job_valid;
   logic                        job_ready;
   job_ent_t                    job_ent;
   codec_job_t                  job;
   logic       [     NLANE-1:0] syn_valid;
   logic       [     NLANE-1:0] syn_ready;
-  syn_t                        syn          [     NLANE];
-  logic       [    BANK_W-1:0] syn_bank     [     NLANE];
+  syn_t                        syn             [     NLANE];
+  logic       [    BANK_W-1:0] syn_bank        [     NLANE];
   logic       [     NLANE-1:0] claim_q;
   logic       [       NCH-1:0] dec_has_syn;
 
@@ -218,10 +202,10 @@ module idn_codec #(
       .in_valid_i (job_in_valid),
       .in_ready_o (job_in_ready),
       .in_data_i  (job_in_ent),
-      .out_valid_o(jarb_valid),
-      .out_ready_i(jarb_ready),
-      .out_data_o (jarb_ent),
-      .out_idx_o  (jarb_idx)
+      .out_valid_o(job_merge_valid),
+      .out_ready_i(job_merge_ready),
+      .out_data_o (job_merge_ent),
+      .out_idx_o  (job_merge_idx)
   );
 
   idn_stream_reg #(
@@ -230,9 +214,9 @@ module idn_codec #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (jarb_valid),
-      .in_ready_o (jarb_ready),
-      .in_data_i  (jarb_ent),
+      .in_valid_i (job_merge_valid),
+      .in_ready_o (job_merge_ready),
+      .in_data_i  (job_merge_ent),
       .out_valid_o(job_valid),
       .out_ready_i(job_ready),
       .out_data_o (job_ent)
@@ -260,7 +244,7 @@ module idn_codec #(
   logic       [NLANE-1:0] lane_done;
   logic       [NLANE-1:0] job_lane;
   logic       [  NCH-1:0] job_chan;
-  logic       [  NCH-1:0] jarb_chan;
+  logic       [  NCH-1:0] job_merge_chan;
   logic                   job_raw;
   logic                   job_dec;
   logic                   dec_room;
@@ -270,7 +254,6 @@ module idn_codec #(
   logic                   job_erased;
   logic                   dispatch;
   logic                   dispatch_dec;
-  logic                   raw_push;
   logic                   raw_in_ready;
   logic                   syn_in_ready;
   logic                   chk_in_ready;
@@ -291,8 +274,8 @@ module idn_codec #(
 
   // Channel and lane of the job in the register, channel of the merged job (one-hot).
   for (genvar c = 0; c < NCH; c++) begin : gen_job_chan
-    assign job_chan[c]  = (job_ent.src == JOB_IN_W'(c));
-    assign jarb_chan[c] = (jarb_ent.src == JOB_IN_W'(c));
+    assign job_chan[c] = (job_ent.src == JOB_IN_W'(c));
+    assign job_merge_chan[c] = (job_merge_ent.src == JOB_IN_W'(c));
   end
   for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
     assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
@@ -316,14 +299,13 @@ module idn_codec #(
   assign dispatch = job_valid && !job_raw && (ctx_free_q != '0) &&
                     (job_dec ? dec_room : (lane_pick != '0));
   assign dispatch_dec = dispatch && job_dec;
-  assign raw_push = job_valid && job_raw && raw_in_ready;
   assign job_ready = job_raw ? raw_in_ready : dispatch;
 
   // A lane's syndromes are claimed while the job they belong to waits in the register.
   for (genvar l = 0; l < NLANE; l++) begin : gen_claim
     logic claim_set;
-    assign claim_set = jarb_valid && jarb_ready && (|jarb_chan[l*BANKS+:BANKS]) &&
-                       (jarb_ent.job.mode == idn_enc_pkg::CODEC_DEC);
+    assign claim_set = job_merge_valid && job_merge_ready && (|job_merge_chan[l*BANKS+:BANKS]) &&
+                       (job_merge_ent.job.mode == idn_enc_pkg::CODEC_DEC);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -640,196 +622,38 @@ module idn_codec #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Encode completions: the context record gives tag, slot and sector.
+  // Responses: encode completions, raw jobs and the correction unit, merged.
   // ---------------------------------------------------------------------------------------
-  typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic [SLOT_W-1:0] slot;
-    logic [SEC_W-1:0]  sector;
-  } enc_rec_t;
-
-  // An encode completion: its context and whether a read of the sector saw a double-bit
-  // buffer error.
-  typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    logic             buf_ecc;
-  } enc_done_t;
-
-  logic                    encd_merge_valid;
-  logic                    encd_merge_ready;
-  enc_done_t               encd_lane         [NLANE];
-  enc_done_t               encd_merge;
-  logic       [ CTX_W-1:0] encd_merge_ctx;
-  logic       [LANE_W-1:0] encd_merge_idx;
-  logic                    enc_rsp_valid_q;
-  logic       [ CTX_W-1:0] enc_rsp_ctx_q;
-  logic                    enc_rsp_buf_ecc_q;
-  logic                    enc_rsp_ready;
-  enc_rec_t                enc_wr;
-  enc_rec_t                enc_rd;
-  codec_rsp_t              enc_rsp;
-
-  for (genvar l = 0; l < NLANE; l++) begin : gen_encd_lane
-    assign encd_lane[l].ctx     = encd_ctx[l];
-    assign encd_lane[l].buf_ecc = encd_buf_ecc[l];
-  end
-
-  idn_stream_arb #(
-      .T(enc_done_t),
-      .N(NLANE)
-  ) u_encd_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (encd_valid),
-      .in_ready_o (encd_ready),
-      .in_data_i  (encd_lane),
-      .out_valid_o(encd_merge_valid),
-      .out_ready_i(encd_merge_ready),
-      .out_data_o (encd_merge),
-      .out_idx_o  (encd_merge_idx)
+  idn_codec_rsp #(
+      .CFG        (CFG),
+      .codec_job_t(codec_job_t),
+      .codec_rsp_t(codec_rsp_t)
+  ) u_rsp (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rec_valid_i      (dispatch && !job_dec),
+      .rec_ctx_i        (ctx_idx),
+      .rec_job_i        (job),
+      .raw_valid_i      (job_valid && job_raw),
+      .raw_ready_o      (raw_in_ready),
+      .raw_job_i        (job),
+      .encd_valid_i     (encd_valid),
+      .encd_ready_o     (encd_ready),
+      .encd_ctx_i       (encd_ctx),
+      .encd_buf_ecc_i   (encd_buf_ecc),
+      .corr_valid_i     (corr_rsp_valid),
+      .corr_ready_o     (corr_rsp_ready),
+      .corr_rsp_i       (corr_rsp),
+      .corr_ctx_i       (corr_rsp_ctx),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_ready_i      (rsp_ready_i),
+      .rsp_o            (rsp_o),
+      .ctx_release_o    (ctx_release),
+      .ctx_release_idx_o(ctx_release_idx)
   );
-
-  assign encd_merge_ctx   = encd_merge.ctx;
-
-  assign enc_wr           = '{tag: job.tag, slot: job.slot, sector: job.sector};
-  assign encd_merge_ready = !enc_rsp_valid_q || enc_rsp_ready;
-
-  // The record is read when the completion is taken; the read data holds until the next
-  // completion is taken, which is not before this response has left.
-  idn_ram_2p #(
-      .DEPTH(NCTX),
-      .WIDTH($bits(enc_rec_t))
-  ) u_enc_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (dispatch && !job_dec),
-      .wr_addr_i(ctx_idx),
-      .wr_data_i(enc_wr),
-      .rd_en_i  (encd_merge_valid && encd_merge_ready),
-      .rd_addr_i(encd_merge_ctx),
-      .rd_data_o(enc_rd)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enc_rsp_valid_q <= 1'b0;
-    end else if (encd_merge_ready) begin
-      enc_rsp_valid_q <= encd_merge_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (encd_merge_valid && encd_merge_ready) begin
-      enc_rsp_ctx_q     <= encd_merge_ctx;
-      enc_rsp_buf_ecc_q <= encd_merge.buf_ecc;
-    end
-  end
-
-  always_comb begin
-    enc_rsp           = '0;
-    enc_rsp.mode      = idn_enc_pkg::CODEC_ENC;
-    enc_rsp.tag       = enc_rd.tag;
-    enc_rsp.slot      = enc_rd.slot;
-    enc_rsp.sector    = enc_rd.sector;
-    enc_rsp.status    = enc_rsp_buf_ecc_q ? idn_enc_pkg::SEC_BUF_ECC : idn_enc_pkg::SEC_DONE;
-    enc_rsp.corrected = '0;
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Raw jobs answer at once.
-  // ---------------------------------------------------------------------------------------
-  codec_rsp_t                         raw_rsp_in;
-  logic                               raw_valid;
-  logic                               raw_ready;
-  codec_rsp_t                         raw_rsp;
-  logic       [$clog2(RAW_DEP+1)-1:0] raw_count;
-
-  always_comb begin
-    raw_rsp_in           = '0;
-    raw_rsp_in.mode      = idn_enc_pkg::CODEC_RAW;
-    raw_rsp_in.tag       = job.tag;
-    raw_rsp_in.slot      = job.slot;
-    raw_rsp_in.sector    = job.sector;
-    raw_rsp_in.status    = idn_enc_pkg::SEC_DONE;
-    raw_rsp_in.corrected = '0;
-  end
-
-  idn_fifo_sync #(
-      .T    (codec_rsp_t),
-      .DEPTH(RAW_DEP)
-  ) u_raw_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (raw_push),
-      .in_ready_o (raw_in_ready),
-      .in_data_i  (raw_rsp_in),
-      .out_valid_o(raw_valid),
-      .out_ready_i(raw_ready),
-      .out_data_o (raw_rsp),
-      .count_o    (raw_count)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Response merge and output register.
-  // ---------------------------------------------------------------------------------------
-  logic     [NUM_RSP_SRC-1:0] rsp_src_valid;
-  logic     [NUM_RSP_SRC-1:0] rsp_src_ready;
-  rsp_src_t                   rsp_src         [NUM_RSP_SRC];
-  logic                       rsp_merge_valid;
-  logic                       rsp_merge_ready;
-  rsp_src_t                   rsp_merge;
-  logic     [  RSP_SRC_W-1:0] rsp_merge_idx;
-  rsp_src_t                   rsp_out;
-
-  assign rsp_src_valid[RS_CORR] = corr_rsp_valid;
-  assign rsp_src[RS_CORR]       = '{rsp: corr_rsp, has_ctx: 1'b1, ctx: corr_rsp_ctx};
-  assign corr_rsp_ready         = rsp_src_ready[RS_CORR];
-  assign rsp_src_valid[RS_ENC]  = enc_rsp_valid_q;
-  assign rsp_src[RS_ENC]        = '{rsp: enc_rsp, has_ctx: 1'b1, ctx: enc_rsp_ctx_q};
-  assign enc_rsp_ready          = rsp_src_ready[RS_ENC];
-  assign rsp_src_valid[RS_RAW]  = raw_valid;
-  assign rsp_src[RS_RAW]        = '{rsp: raw_rsp, has_ctx: 1'b0, ctx: '0};
-  assign raw_ready              = rsp_src_ready[RS_RAW];
-
-  idn_stream_arb #(
-      .T(rsp_src_t),
-      .N(NUM_RSP_SRC)
-  ) u_rsp_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rsp_src_valid),
-      .in_ready_o (rsp_src_ready),
-      .in_data_i  (rsp_src),
-      .out_valid_o(rsp_merge_valid),
-      .out_ready_i(rsp_merge_ready),
-      .out_data_o (rsp_merge),
-      .out_idx_o  (rsp_merge_idx)
-  );
-
-  // A context is released when its response enters the output register: every unit has
-  // finished with it by then.
-  assign ctx_release     = rsp_merge_valid && rsp_merge_ready && rsp_merge.has_ctx;
-  assign ctx_release_idx = rsp_merge.ctx;
-
-  idn_stream_reg #(
-      .T(rsp_src_t)
-  ) u_rsp_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rsp_merge_valid),
-      .in_ready_o (rsp_merge_ready),
-      .in_data_i  (rsp_merge),
-      .out_valid_o(rsp_valid_o),
-      .out_ready_i(rsp_ready_i),
-      .out_data_o (rsp_out)
-  );
-
-  assign rsp_o = rsp_out.rsp;
 
   logic unused_signals;
-  assign unused_signals = ^{jarb_idx, encd_merge_idx, rsp_merge_idx, raw_count, rel_count, cs_idx,
-                            rsp_out.has_ctx, rsp_out.ctx, regs_i};
+  assign unused_signals = ^{job_merge_idx, rel_count, cs_idx, regs_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -843,24 +667,24 @@ module idn_codec #(
   assert property (@(posedge clk_i) ctx_release |-> !ctx_free_q[ctx_release_idx]);
   assert_job_valid_held_until_ready :
   assert property (@(posedge clk_i) (enc_job_valid_i && !enc_job_ready_o) |=> enc_job_valid_i);
-  assert_rsp_valid_held_until_ready :
-  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
-  assert_rsp_payload_stable :
-  assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
   assert_released_sector_is_decoded :
   assert property (@(posedge clk_i) rel_valid |-> !ctx_free_q[rel_ctx]);
-  assert_lane_work_bounded :
-  assert property (@(posedge clk_i) 32'(lane_work_q[0]) <= LANE_Q);
   assert_dec_job_has_its_syndromes :
   assert property (@(posedge clk_i) dispatch_dec |-> (syn_valid & job_lane) != '0);
   assert_dec_job_has_its_check_data :
   assert property (@(posedge clk_i) dispatch_dec |-> (rchk_valid & job_chan) != '0);
   assert_job_lane_onehot :
   assert property (@(posedge clk_i) job_valid && job_dec |-> $onehot(job_lane));
-  assert_dec_job_valid_held_until_ready :
-  assert property (@(posedge clk_i) (job_in_valid[0] && !job_in_ready[0]) |=> job_in_valid[0]);
   assert_released_sector_is_zero_or_erased :
   assert property (@(posedge clk_i) (dispatch_dec && dec_release) |-> (syn_sel.zero || job_erased));
+  for (genvar l = 0; l < NLANE; l++) begin : gen_lane_assert
+    assert_lane_work_bounded :
+    assert property (@(posedge clk_i) 32'(lane_work_q[l]) <= LANE_Q);
+  end
+  for (genvar c = 0; c < NCH; c++) begin : gen_dec_in_assert
+    assert_dec_job_valid_held_until_ready :
+    assert property (@(posedge clk_i) (job_in_valid[c] && !job_in_ready[c]) |=> job_in_valid[c]);
+  end
 `endif
 
 endmodule
