@@ -77,6 +77,8 @@ module idn_bch_encsyn #(
   localparam int unsigned BLK_ST = BLK_W - LANE;  // state bits of the widest block
   localparam int unsigned WCNT_W = $clog2(P_MAX / LANE + 2);  // parity word count
   localparam int unsigned LBIT_W = $clog2(LANE + 1);  // bits of the final word
+  localparam int unsigned SEC_DEP = 2;  // sector starts queued
+  localparam int unsigned SEC_CNT_W = $clog2(SEC_DEP + 1);
   // Copies of the receive input register: each feeds at most about REPL_ROWS matrix rows.
   localparam int unsigned REPL_ROWS = 256;
   localparam int unsigned IN_REPL = (P_MAX > REPL_ROWS) ? P_MAX / REPL_ROWS : 1;
@@ -160,28 +162,28 @@ module idn_bch_encsyn #(
     PH_PAR  = 2'd2   // further parity words, one matrix step each
   } phase_e;
 
-  sector_t              sec_in;
-  sector_t              sec;
-  logic                 sec_valid;
-  logic                 sec_pop;
-  logic    [       1:0] sec_count;
-  phase_e               phase_q;
-  phase_e               phase_d;
-  logic                 first_q;
-  logic                 first_d;
-  logic    [WCNT_W-1:0] pcnt_q;
-  logic    [WCNT_W-1:0] pcnt_d;
-  logic    [WCNT_W-1:0] sec_words;
-  logic    [LBIT_W-1:0] sec_last_bits;
-  logic                 in_fire;
-  logic                 par_step;
-  logic                 par_final;
+  sector_t                 sec_in;
+  sector_t                 sec;
+  logic                    sec_valid;
+  logic                    sec_pop;
+  logic    [SEC_CNT_W-1:0] sec_count;
+  phase_e                  phase_q;
+  phase_e                  phase_d;
+  logic                    first_q;
+  logic                    first_d;
+  logic    [   WCNT_W-1:0] pcnt_q;
+  logic    [   WCNT_W-1:0] pcnt_d;
+  logic    [   WCNT_W-1:0] sec_words;
+  logic    [   LBIT_W-1:0] sec_last_bits;
+  logic                    in_fire;
+  logic                    par_step;
+  logic                    par_final;
 
   assign sec_in.t = start_t_i;
 
   idn_fifo_sync #(
       .T    (sector_t),
-      .DEPTH(2)
+      .DEPTH(SEC_DEP)
   ) u_sector_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -715,8 +717,12 @@ module idn_bch_encsyn #(
   ) && $stable(
       syn_bank_o
   ));
+  assert_start_held_until_ready :
+  assert property (start_valid_i && !start_ready_o |=> start_valid_i && $stable(start_t_i));
+  assert_in_last_only_with_valid :
+  assert property (in_valid_i && in_ready_o && in_last_i |-> phase_q == PH_MSG);
   assert_sector_queue_bounded :
-  assert property (sec_count <= 2'd2);
+  assert property (32'(sec_count) <= SEC_DEP);
   assert_words_only_with_a_start :
   assert property (in_valid_i && in_ready_o |-> sec_valid);
   assert_t_in_range :

@@ -56,6 +56,7 @@ module idn_codec_enc_wr #(
   localparam int unsigned WR_LW = (SLOT_BW - DATA_BW) * RATIO;  // lane slots written
   localparam int unsigned WP_W = $clog2(WR_LW + 1);
   localparam int unsigned SEC_DEPTH = 4;
+  localparam int unsigned SEC_CNT_W = $clog2(SEC_DEPTH + 1);
   localparam int unsigned PW_MAX = (idn_cfg_pkg::parity_bits(
       CFG.t_max, CFG.gf_m
   ) + LANE - 1) / LANE;
@@ -73,29 +74,29 @@ module idn_codec_enc_wr #(
     logic [PW_W-1:0]     par_words;
   } sec_info_t;
 
-  sec_info_t                sec_in;
-  sec_info_t                sec;
-  logic                     sec_valid;
-  logic                     sec_pop;
-  logic      [         2:0] sec_count;
-  logic      [    WP_W-1:0] acc_pos_q;
-  logic      [   BUF_W-1:0] acc_q;
-  logic      [   BUF_W-1:0] acc_next;
-  logic      [     K_W-1:0] acc_k;
-  logic                     acc_completes;
-  logic                     acc_can_take;
-  logic                     acc_in_tail;
-  logic                     acc_in_par;
-  logic                     acc_take;
-  logic      [    LANE-1:0] acc_word;
-  logic                     acc_final;
-  logic                     wr_valid_q;
-  logic                     wr_final_q;
-  logic      [  SLOT_W-1:0] wr_slot_q;
-  logic      [  WORD_W-1:0] wr_word_q;
-  logic      [   BUF_W-1:0] wr_data_q;
-  logic      [CTX_BITS-1:0] wr_ctx_q;
-  logic                     wr_fire;
+  sec_info_t                 sec_in;
+  sec_info_t                 sec;
+  logic                      sec_valid;
+  logic                      sec_pop;
+  logic      [SEC_CNT_W-1:0] sec_count;
+  logic      [     WP_W-1:0] acc_pos_q;
+  logic      [    BUF_W-1:0] acc_q;
+  logic      [    BUF_W-1:0] acc_next;
+  logic      [      K_W-1:0] acc_k;
+  logic                      acc_completes;
+  logic                      acc_can_take;
+  logic                      acc_in_tail;
+  logic                      acc_in_par;
+  logic                      acc_take;
+  logic      [     LANE-1:0] acc_word;
+  logic                      acc_final;
+  logic                      wr_valid_q;
+  logic                      wr_final_q;
+  logic      [   SLOT_W-1:0] wr_slot_q;
+  logic      [   WORD_W-1:0] wr_word_q;
+  logic      [    BUF_W-1:0] wr_data_q;
+  logic      [ CTX_BITS-1:0] wr_ctx_q;
+  logic                      wr_fire;
 
   assign sec_in.slot      = sec_slot_i;
   assign sec_in.ctx       = sec_ctx_i;
@@ -221,7 +222,7 @@ module idn_codec_enc_wr #(
   assert property (par_valid_i && par_ready_o |->
     par_last_i == (acc_pos_q == WP_W'(TAIL_LW) + WP_W'(sec.par_words) - 1'b1));
   assert_sector_queue_bounded :
-  assert property (sec_count <= 3'(SEC_DEPTH));
+  assert property (32'(sec_count) <= SEC_DEPTH);
 `endif
 
 endmodule

@@ -93,6 +93,10 @@ module idn_codec_lane_ctrl #(
   localparam int unsigned RXC_W = $clog2(RX_WORDS + 1);
   localparam bit IS_M14 = (GF_M == GF_M_M14);
   localparam logic [CRC_BITS-1:0] CRC_INIT = '1;
+  localparam int unsigned SINFO_DEP = 2;  // sectors queued between intake and lane words
+  localparam int unsigned DONE_DEP = 2;  // encode completions queued
+  localparam int unsigned SINFO_CNT_W = $clog2(SINFO_DEP + 1);
+  localparam int unsigned DONE_CNT_W = $clog2(DONE_DEP + 1);
 
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
@@ -171,29 +175,29 @@ module idn_codec_lane_ctrl #(
   // ---------------------------------------------------------------------------------------
   // Read issuer and buffer port. The request register is loaded only when empty or taken.
   // ---------------------------------------------------------------------------------------
-  logic     [  SLOT_W-1:0] rd_slot_q;
-  logic     [  WORD_W-1:0] rd_word_q;
-  logic     [  WORD_W-1:0] rd_last_q;
-  logic     [  WORD_W-1:0] rd_last_d;
-  logic     [   RXC_W-1:0] rx_used_q;
-  logic                    rx_pop;
-  logic                    port_load;
-  logic                    pick_wr;
-  logic                    pick_rd;
-  logic                    req_valid_q;
-  logic                    req_final_q;
-  buf_req_t                req_q;
-  buf_req_t                req_d;
-  logic                    wr_valid;
-  logic                    wr_final;
-  logic     [CTX_BITS-1:0] wr_ctx;
-  logic     [CTX_BITS-1:0] req_ctx_q;
-  logic     [  WORD_W-1:0] wr_word;
-  logic     [  SLOT_W-1:0] wr_slot;
-  logic     [   BUF_W-1:0] wr_data;
-  logic                    done_push;
-  logic                    done_ready;
-  logic     [         1:0] done_count;
+  logic     [    SLOT_W-1:0] rd_slot_q;
+  logic     [    WORD_W-1:0] rd_word_q;
+  logic     [    WORD_W-1:0] rd_last_q;
+  logic     [    WORD_W-1:0] rd_last_d;
+  logic     [     RXC_W-1:0] rx_used_q;
+  logic                      rx_pop;
+  logic                      port_load;
+  logic                      pick_wr;
+  logic                      pick_rd;
+  logic                      req_valid_q;
+  logic                      req_final_q;
+  buf_req_t                  req_q;
+  buf_req_t                  req_d;
+  logic                      wr_valid;
+  logic                      wr_final;
+  logic     [  CTX_BITS-1:0] wr_ctx;
+  logic     [  CTX_BITS-1:0] req_ctx_q;
+  logic     [    WORD_W-1:0] wr_word;
+  logic     [    SLOT_W-1:0] wr_slot;
+  logic     [     BUF_W-1:0] wr_data;
+  logic                      done_push;
+  logic                      done_ready;
+  logic     [DONE_CNT_W-1:0] done_count;
 
   assign port_load = !req_valid_q || buf_req_ready_i;
   assign pick_wr   = wr_valid && (!wr_final || done_ready);
@@ -455,11 +459,11 @@ module idn_codec_lane_ctrl #(
   // ---------------------------------------------------------------------------------------
   // Sector queue
   // ---------------------------------------------------------------------------------------
-  logic [1:0] sinfo_count;
+  logic [SINFO_CNT_W-1:0] sinfo_count;
 
   idn_fifo_sync #(
       .T    (stream_info_t),
-      .DEPTH(2)
+      .DEPTH(SINFO_DEP)
   ) u_sinfo_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -593,7 +597,7 @@ module idn_codec_lane_ctrl #(
 
   idn_fifo_sync #(
       .T    (done_t),
-      .DEPTH(2)
+      .DEPTH(DONE_DEP)
   ) u_done_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -647,9 +651,9 @@ module idn_codec_lane_ctrl #(
   assert_done_push_has_room :
   assert property (done_push |-> done_ready);
   assert_done_queue_bounded :
-  assert property (done_count <= 2'd2);
+  assert property (32'(done_count) <= DONE_DEP);
   assert_stream_queue_bounded :
-  assert property (sinfo_count <= 2'd2);
+  assert property (32'(sinfo_count) <= SINFO_DEP);
   assert_enc_done_held_until_ready :
   assert property (enc_done_valid_o && !enc_done_ready_i |=> enc_done_valid_o && $stable(
       enc_done_ctx_o
