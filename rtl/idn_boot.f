@@ -55,6 +55,7 @@ rtl/codec/idn_codec_lane_ctrl.sv
 rtl/codec/idn_codec_rsp.sv
 rtl/codec/idn_codec_rx_chan.sv
 rtl/codec/idn_corr.sv
+rtl/codec/idn_corr_crc.sv
 rtl/codec/idn_corr_rmw.sv
 rtl/codec/idn_crc32_par.sv
 rtl/codec/idn_kes_ibm.sv

@@ -70,13 +70,10 @@ module idn_corr #(
   localparam int unsigned OFF_W = idn_cfg_pkg::clog2_min1(NOFF);
   localparam int unsigned CRC_W = 32;
   localparam int unsigned BYTE_BITS = 8;
-  localparam int unsigned CRC_POLY = 32'h04C1_1DB7;  // x^32 implied
   localparam int unsigned L = BYTE_BITS * (CFG.sector_bytes + CFG.meta_bytes);  // CRC-covered
   localparam int unsigned POS_W = 16;  // chien_out_t.pos
   localparam int unsigned GRP_W = POS_W - LP;  // group index
-  localparam int unsigned NGRP = (L + P - 1) / P;  // groups with CRC-covered bits
   localparam int unsigned PROD_W = P + CRC_W - 1;  // mask polynomial times x^e mod G
-  localparam int TAB_E_LAST = int'(L + CRC_W) - int'(NGRP * P);  // exponent of the last group
   localparam int unsigned T_MAX = CFG.t_max;
   localparam int unsigned NOPEN = CFG.chien_engines + 1;  // engine contexts and an undo
   localparam int unsigned OPEN_W = idn_cfg_pkg::clog2_min1(NOPEN);
@@ -112,50 +109,7 @@ module idn_corr #(
   if (P < BYTE_BITS || P > WB || (1 << LP) != P) begin : gen_group_check
     $error("idn_corr: chien_par must be a power of two from 8 to the buffer word width");
   end
-  if ((L % P) != 0 && (L % P) + CRC_W < P) begin : gen_crc_group_check
-    $error("idn_corr: the last CRC-covered group needs a negative CRC exponent");
-  end
 
-  // ---------------------------------------------------------------------------------------
-  // CRC constants: TAB[g] = x^(L + 32 - P - g P) mod G, RED[k] = x^k mod G.
-  // ---------------------------------------------------------------------------------------
-  typedef logic [NGRP-1:0][CRC_W-1:0] tab_t;
-  typedef logic [PROD_W-1:0][CRC_W-1:0] red_t;
-
-  function automatic logic [CRC_W-1:0] crc_xmod(input logic [CRC_W-1:0] v);
-    return {v[CRC_W-2:0], 1'b0} ^ (v[CRC_W-1] ? CRC_W'(CRC_POLY) : CRC_W'(0));
-  endfunction
-
-  // From the last group (smallest exponent) down to group 0, P steps of x per group.
-  function automatic tab_t crc_tab();
-    tab_t             r;
-    logic [CRC_W-1:0] v;
-    v = CRC_W'(1);
-    for (int k = 0; k < TAB_E_LAST; k++) begin
-      v = crc_xmod(v);
-    end
-    for (int g = NGRP - 1; g >= 0; g--) begin
-      r[g] = v;
-      for (int unsigned s = 0; s < P; s++) begin
-        v = crc_xmod(v);
-      end
-    end
-    return r;
-  endfunction
-
-  function automatic red_t crc_red();
-    red_t             r;
-    logic [CRC_W-1:0] v;
-    v = CRC_W'(1);
-    for (int unsigned k = 0; k < PROD_W; k++) begin
-      r[k] = v;
-      v    = crc_xmod(v);
-    end
-    return r;
-  endfunction
-
-  localparam tab_t CRC_TAB = crc_tab();
-  localparam red_t CRC_RED = crc_red();
 
   // ---------------------------------------------------------------------------------------
   // Context records: job (tag, slot, sector, erased) and check data, in RAMs by ctx.
@@ -299,45 +253,18 @@ module idn_corr #(
   assign in_mask = (in_undo_q && !in_q.done) ? undo_rd_data.mask : in_q.mask;
   assign in_grp = in_pos[POS_W-1:LP];
 
-  // Stage 1 to 2: CRC-covered part of the mask, table entry, product, CRC-field flips,
-  // bit count and the mask in buffer bit order.
-  logic [     P-1:0] in_msg_mask;
-  logic [     P-1:0] in_poly;
-  logic [ CRC_W-1:0] in_tab;
+  // Stage 1 to 2: CRC product (idn_corr_crc), CRC-field flips, bit count and the mask in
+  // buffer bit order.
   logic [PROD_W-1:0] in_prod;
   logic [ CRC_W-1:0] in_flip;
   logic [MCNT_W-1:0] in_cnt;
   logic [     P-1:0] in_piece;
 
-  for (genvar k = 0; k < P; k++) begin : gen_msg_mask
-    // Bit k of group g is codeword bit g P + k; it is CRC-covered below L.
-    assign in_msg_mask[k] = in_mask[k] &&
-        ((32'(in_grp) < L / P) || ((32'(in_grp) == L / P) && (k < (L % P))));
-    // The mask as a polynomial: bit k is the coefficient of x^(P-1-k).
-    assign in_poly[P-1-k] = in_msg_mask[k];
+  for (genvar k = 0; k < P; k++) begin : gen_piece
     // Codeword bit i sits in buffer byte i/8, bit 7 - i%8.
     assign in_piece[(k/BYTE_BITS)*BYTE_BITS+BYTE_BITS-1-(k%BYTE_BITS)] = in_mask[k];
   end
 
-  // Table entry of the group: an AND-OR select over the group index.
-  always_comb begin
-    in_tab = '0;
-    for (int unsigned g = 0; g < NGRP; g++) begin
-      if (32'(in_grp) == g) begin
-        in_tab = in_tab | CRC_TAB[g];
-      end
-    end
-  end
-
-  // Carry-less product of the mask polynomial and the table entry.
-  always_comb begin
-    in_prod = '0;
-    for (int unsigned b = 0; b < CRC_W; b++) begin
-      if (in_tab[b]) begin
-        in_prod = in_prod ^ (PROD_W'(in_poly) << b);
-      end
-    end
-  end
 
   // Stored CRC field: codeword bit L + c is field bit CRC_W-1-c.
   for (genvar c = 0; c < CRC_W; c++) begin : gen_crc_flip
@@ -412,17 +339,18 @@ module idn_corr #(
   logic                    crc_ok;
   codec_rsp_t              dec_rsp;
 
-  for (genvar r = 0; r < CRC_W; r++) begin : gen_reduce
-    logic [PROD_W-1:0] red_mask;
-    for (genvar k = 0; k < PROD_W; k++) begin : gen_red_bit
-      if (k < CRC_W) begin : gen_low
-        assign red_mask[k] = (k == r);
-      end else begin : gen_high
-        assign red_mask[k] = CRC_RED[k][r];
-      end
-    end
-    assign dec_delta[r] = ^(dec_prod_q & red_mask);
-  end
+  // CRC change of the group: product in stage 1, reduction in stage 2.
+  idn_corr_crc #(
+      .CFG(CFG)
+  ) u_crc (
+      .grp_i  (in_grp),
+      .mask_i (in_mask),
+      .prod_o (in_prod),
+      .prod_i (dec_prod_q),
+      .delta_o(dec_delta)
+  );
+
+
 
   assign dec_word = WORD_W'(dec_pos_q >> LWB);
   if (NOFF > 1) begin : gen_off
