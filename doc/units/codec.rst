@@ -1,7 +1,8 @@
 BCH codec
 =========
 
-Files: ``rtl/codec/idn_codec.sv`` (top), ``idn_codec_rx_chan.sv`` (receive stream of a
+Files: ``rtl/codec/idn_codec.sv`` (top), ``idn_codec_rsp.sv`` (encode completions, raw
+answers, response merge, context release), ``idn_codec_rx_chan.sv`` (receive stream of a
 channel: lane words, final-word mask, CRC check data), ``idn_codec_lane_ctrl.sv`` and
 ``idn_bch_encsyn.sv`` (lanes, own chapter), ``idn_kes_pool.sv`` / ``idn_kes_ibm.sv``
 (doc/units/kes.rst), ``idn_chien_pool.sv`` / ``idn_chien.sv`` (doc/units/chien.rst),
@@ -48,9 +49,11 @@ answers ``SEC_BUF_ECC`` (its metadata, CRC and parity are still written, compute
 data as read). DEC jobs answer ``SEC_BUF_ECC`` when a correction read of the sector returned
 a word with ``ecc_err`` (that word is not written back, so it keeps its error for every
 later reader; the other words are corrected or restored as below); otherwise, first match
-wins: ``SEC_ERASED`` (job zero count at or below ``erased_thresh``; the slot is not
-modified), ``SEC_UNCORR`` (solver length above t, Chien root count differs from the degree,
-or a pad root), ``SEC_CRC_ERR`` (decoded but the CRC of the corrected data and metadata does
+wins: ``SEC_ERASED`` (job zero count at or below ``erased_thresh``; the stray zero bits
+are cleaned: the codeword bytes of the sector's t are set to 0xFF in the slot before the
+release, the bytes after the codeword are not touched, doc/units/corr.rst),
+``SEC_UNCORR`` (solver length above t, Chien root count differs from the degree, or a pad
+root), ``SEC_CRC_ERR`` (decoded but the CRC of the corrected data and metadata does
 not match the corrected stored CRC), ``SEC_CLEAN`` (no errors, CRC good),
 ``SEC_CORRECTED``. ``corrected`` = bits flipped in the slot.
 
@@ -126,11 +129,12 @@ Each sector's ``t`` travels on every group of its stream, and the bank steps wit
 Lane sharing: receive streams and encoding
 ------------------------------------------
 
-The flattened p-step form has one XOR matrix for the encoder (``ENC_STEP``, ``ENC_PAR``,
-``ENC_PAR0``) and a separate block-diagonal one for the residues (``SYN_STEP``); only the
-registers were ever shared. The lane now gives the two matrices separate inputs: the
-encoder keeps its state register and its buffer path (the lane controller reads the data
-words, as before), and the residue matrix runs on the state banks of the receive streams.
+The flattened p-step form has its own XOR matrices for the encoder (the block chain
+``ENC_BLK`` and ``ENC_PAR0``) and a separate block-diagonal one for the residues
+(``SYN_STEP``); see "Encoder area and the shared MPCN loops" below. The lane gives the two
+separate inputs: the encoder keeps its state register and its buffer path (the lane
+controller reads the data words), and the residue matrix runs on the state banks of the
+receive streams.
 So encode jobs and receive streams are not arbitrated against each other at all: in one
 cycle the lane takes one message word and one receive word, and neither can starve the
 other. Among the banks of one lane a round-robin select (``idn_rr_arb``, acknowledged
@@ -160,6 +164,71 @@ Eight beats per cycle (next release): a channel then delivers 64 bits per cycle,
 lane. The structure carries over with ``B = 1`` (one lane per channel, eight lanes in
 datacenter): the stream unit's gearbox takes one group per lane word, the bank select
 degenerates to one bank, and nothing else changes.
+
+Encoder area and the shared MPCN loops
+--------------------------------------
+
+"An MPCN-Based BCH Codec Architecture With Arbitrary Error Correcting Capability" (Section
+IV, Fig. 11 and 12) shares the MPCN loop of each minimal polynomial between the encoder and
+the syndrome calculator: in encoder mode a loop passes its bits on to the next loop
+(the feedback "horizontally" from loop to loop), in syndrome mode each loop keeps its own
+bits, and the basis transformers act at the end. Its p-parallel form duplicates the MPCN p
+times, so the feedback crosses all t loops p times inside one cycle. The requirements ask
+for the p-fold unrolling as a flattened XOR matrix, not such a ripple. The question was
+how much of the loop sharing that form can keep. Counted on the generated tables (matrix
+ones, datacenter, one lane; ones minus rows is the XOR2 count before synthesis shares
+terms):
+
+================================================= =========== ==============================
+form of the encode step                           ones        longest row, notes
+================================================= =========== ==============================
+one flattened matrix of all stages over {lane     283,923     569; plus 34,010 for the
+word, state}, as the lane was built before                    parity-after-step matrix
+  of which own-stage columns (the MPCN loops)     7,100       2.5 % of the state inputs
+  of which columns of lower stages                247,498     the cascade's feedback
+p-fold composition of k-bit flattened steps,      533,206 ..  k = 32 .. 1; every split
+k = 32, 16, 8, 4, 2, 1                            1,298,624   by bits costs more
+chain of 72 single-stage matrices over {own       146,473     51; 72 matrices deep: the
+stage, p-bit feedback word} (Fig. 12, flattened               paper's ripple, far beyond
+per stage)                                                    one 2.5 ns cycle
+chain of B blocks of 72 / B stages, B = 2, 3, 4,  192,389,    301, 217, 169, 129, 111
+6, 8 (rows of all blocks, incl. the last          151,979,
+block's unused feedback rows)                     131,465,
+                                                  112,693,
+                                                  105,131
+residue step ``SYN_STEP`` (block diagonal)        32,988      78
+================================================= =========== ==============================
+
+Findings:
+
+* The cost of the flattened encoder is not in the loops. Of the 254,598 state inputs of
+  the single matrix only 7,100 are a stage's own bits (the loop the paper shares); the
+  rest carry the feedback of the lower stages into every row, because over 64 bit steps
+  every stage sees every lower stage. Even the own-stage blocks are not the residue
+  blocks: the encoder's loop is the Fibonacci form of 1/M(z), the residue's the Galois
+  form of r(x) mod M(x); 4 of the 1,001 rows agree. So at most the own-stage part (under
+  2 % of the encoder) could be common, and only by time-sharing one matrix between the
+  encoder and a receive bank. The lane runs an encode word and a receive word in the same
+  cycle (two receive streams fill a datacenter lane, and programs need the encoders at
+  the same time), so that sharing would halve one of the two rates. It is not kept: the
+  flattened form keeps only the registers' layout and the t-select mask in common.
+* What the paper's structure does save is the cross-stage feedback: it passes one bit
+  per bit step between loops instead of fanning every lower stage into every row. The
+  flattened form keeps that saving when the matrix is split by stages instead of by
+  bits: a block of stages needs only its own state and the p-bit feedback word of the
+  block before. Four blocks of 18 stages (two of four in boot) cut the step from 283,923
+  to 95,347 state-row ones plus 27,146 feedback-row ones, and the parity phase needs no
+  parity-after-step matrix (``ENC_PAR0`` on the step's output instead): the encoder goes
+  from 348,937 to 153,497 ones (-56 %), the lane's matrices from 381,925 to 186,485
+  (-51 %). Each block is a flattened matrix; the chain is four matrices deep (about 32
+  XOR2 levels to the state register, 42 to the parity register), where one matrix of
+  all stages is 10 levels with four times the inputs per row. More blocks save little
+  more (105,131 at eight blocks) and lengthen the chain, so the lane uses four.
+* The encoder is built in this form (``idn_bch_encsyn``, "ENC_BLK"); the generator checks
+  it against the single flattened matrix and against galois.
+
+The synthesized areas and the codec's NAND2-equivalent gates per Gb/s are under
+"Synthesis and timing" below.
 
 Latency budget
 --------------
@@ -231,11 +300,12 @@ the one 16-bit lane lagging the two 32-bit streams, bounded by the 28-group stre
 77 to the first AXI AW of the sector's host write (the test's own figure); t = 8 with 8
 errors 361 and 373. Boot has no latency target.
 
-Datacenter, codec bench (``make test-codec-datacenter``, seed 7), receive-stream form with
-the release path, idle-first Chien dispatch and mask-per-word correction of the back end:
-``decode_latency_t72_cycles`` 320 (target at most 400), ``decode_latency_clean_cycles`` 11
-(target at most 24), ``codec_t40_bytes_per_cycle`` 29.43 (target at least 26). The
-datacenter top was not measured on this form.
+Datacenter, codec bench (``make codec-datacenter-latency`` and
+``codec-datacenter-throughput``, seed 7), receive-stream form with the release path,
+idle-first Chien dispatch, mask-per-word correction, the block-chain encoder and the erased
+fill: ``decode_latency_t72_cycles`` 320 (target at most 400),
+``decode_latency_clean_cycles`` 11 (target at most 24), ``codec_t40_bytes_per_cycle``
+29.43 (target at least 26). The datacenter top was not measured on this form.
 
 What was run and what was not
 -----------------------------
@@ -244,26 +314,34 @@ Run on the receive-stream form (the committed benches; the codec bench streams e
 or raw job's codeword bytes from its slot into the codec's receive port, one 4-byte group
 per cycle, and offers the job after the last group):
 
-* ``make test-codec-boot`` (seed 7): every codec test passes; boot figures (no target):
-  clean sector 11 cycles (the release path), t = 8 with 8 errors 316 cycles,
-  ``boot_codec_t8_bytes_per_cycle`` 1.88.
-* ``make test-top-boot`` (seed 1, random also on seeds 7, 13, 20, 25, 33): 31 runs pass;
-  the 4 that fail (cache_read, cache_program, hol, faults) are known failures outside the
-  codec.
-* ``make lint`` parts: Verilator ``-Wall`` and slang on both configurations, Verible
-  format check: clean. ``make elab-boot``: clean.
-* ``make test-codec-datacenter`` (seed 7): 11 of the 12 codec tests pass (the gearbox of
-  two groups per lane word and the select of two banks in each of four lanes run in every
-  one); ``reset`` fails because it starts its reset after a count of lane buffer reads,
-  which only encodes make now, so the reset lands with no job in flight (listed as a known
-  failure).
-* Datacenter: Verilator ``-Wall`` lint and slang of the datacenter top are clean.
+* ``make test-codec-boot`` tests galois, t_switch, beyond_t, erased, latency, throughput,
+  overlap, failed_slot, cluster, galois_other_t, stress and reset (seed 7) on the block-chain
+  encoder, the erased fill, the buffer ECC paths and the split response unit: all pass;
+  boot figures (no target): clean sector 11 cycles (the release path), t = 8 with 8 errors
+  316 cycles, ``boot_codec_t8_bytes_per_cycle`` 1.88. A throwaway copy of the bench's
+  scoreboard (not committed) that reports which form an erased slot has found all 6
+  erased sectors of failed_slot cleaned (all 0xFF up to the codeword end, the bytes after
+  it as received).
+* ``make lint`` parts: Verilator ``-Wall`` and slang of the boot top, Verible format check of
+  the files changed, and slang of the datacenter top: clean. The unit wrappers of
+  ``syn/units`` elaborate in slang in the datacenter configuration.
+* The datacenter codec bench (``make codec-datacenter-<test>``, seed 7, built without line
+  coverage) on the same RTL: galois (48/48 at t = 4, 17, 40 and 72), t_switch, beyond_t,
+  erased, latency, throughput, overlap, failed_slot, cluster and galois_other_t (7/7 at
+  every other t from 5 to 71, t = 64 and 65 among them) pass; stress and reset were not
+  run in datacenter (reset is a known failure of the datacenter bench).
+* The top-level boot tests smoke, random, mixed_t, prog_read_errors, axi_meta_error, raw,
+  retry and rx_timing (seed 1) pass.
+* The generator ``rtl/codec/gen_bch_tables.py`` (galois 0.4.12): the block chain equals the
+  single flattened matrix of all stages on 32 random vectors per field, and the block-chain
+  encoder's parity equals galois at t = 4, 17, 40, 72 and 4, 8.
 
-Not run: formal proofs, synthesis and timing of the changed lane (the unit wrapper of
-``make synth-units`` still has the earlier port list of ``idn_bch_encsyn``), gate-level
-simulation, ``make elab-datacenter``. The PHY timing variations of the top-level PHY model
-(beats of one group split across cycles, pauses inside a data phase, two channels at once)
-are exercised only as far as the existing top-level tests do.
+The bench has no test that sets ``meta_in_slot`` or returns ``buf_rsp_t.ecc_err`` (its
+buffer model answers every read without an error); both paths are built and linted but not
+simulated. The PHY timing variations of the top-level PHY model (beats of one group split
+across cycles, pauses inside a data phase, two channels at once) are exercised only as far
+as the existing top-level tests do. Not run: formal proofs, gate-level simulation,
+``make elab-datacenter``.
 
 Synthesis and timing
 --------------------

@@ -1,8 +1,9 @@
 Correction and check
 ====================
 
-Files: ``rtl/codec/idn_corr.sv`` (merge, CRC update, decision, undo store) and
-``rtl/codec/idn_corr_rmw.sv`` (buffer read-modify-write and responses).
+Files: ``rtl/codec/idn_corr.sv`` (merge, decision, undo store), ``rtl/codec/idn_corr_crc.sv``
+(the CRC change of a root group: table product and reduction) and
+``rtl/codec/idn_corr_rmw.sv`` (buffer read-modify-write, erased fill and responses).
 
 Function
 --------
