@@ -6,7 +6,11 @@
 // nothing) skips the buffer queue: its response goes through a short FIFO of its own and
 // merges round-robin with the others. Reads run ahead of writes by at most
 // the read data FIFO space; writes go first on the buffer port. Ops of one sector touch
-// each word once per pass, so no read of a word overtakes its own write.
+// each word once per pass, so no read of a word overtakes its own write. A read that
+// returns a double-bit buffer error (buf_rsp_t.ecc_err) is not written back (the word keeps
+// its error for every later reader), and its sector responds with SEC_BUF_ECC. A fill op
+// (an erased sector) is read and written word by word from word 0 to its last word, each
+// word ORed with all ones (the op's mask for the last word), and finishes with the last.
 // Latency: direct op to rsp_valid_o 1 cycle, fin-only op 3 cycles; rmw op adds the buffer read latency and the
 // write acceptance. idle_o: no op held, no buffer request pending.
 // Handshakes: valid/ready on ops, buffer requests and responses; buffer read data returns
@@ -39,6 +43,8 @@ module idn_corr_rmw #(
 );
 
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
+  localparam int unsigned NCTX = 1 << CTX_W;
+  localparam int unsigned WORD_W = idn_cfg_pkg::word_bits(CFG);
   localparam int unsigned OP_DEP = 4;
   localparam int unsigned RD_DEP = 4;  // reads in flight
   localparam int unsigned IF_DEP = RD_DEP + 2;
@@ -77,6 +83,7 @@ module idn_corr_rmw #(
   assign op_ready_o  = op_i.direct ? direct_in_ready : op_in_ready;
 
   logic                               op_pop;
+  logic                               fill_step;
   op_t                                op_head;
   logic                               if_in_ready;
   logic                               if_pop;
@@ -90,7 +97,19 @@ module idn_corr_rmw #(
   logic       [         RD_CNT_W-1:0] rd_resv_q;
   logic       [         RD_CNT_W-1:0] rd_resv_d;
   logic                               wr_want;
+  logic                               wr_good;
   logic                               wr_go;
+  logic                               wr_skip_go;
+  logic                               rd_bad;
+  logic       [           WORD_W-1:0] fill_idx_q;
+  logic                               fill_at_last;
+  logic                               op_last_word;
+  logic       [           WORD_W-1:0] op_rd_word;
+  op_t                                op_word;
+  logic       [             NCTX-1:0] ecc_ctx_q;
+  logic       [             NCTX-1:0] ecc_ctx_d;
+  logic                               ecc_head;
+  codec_rsp_t                         head_rsp;
   logic                               rd_want;
   logic                               rd_go;
   logic                               breq_valid;
@@ -152,9 +171,9 @@ module idn_corr_rmw #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (op_pop),
+      .in_valid_i (op_pop || fill_step),
       .in_ready_o (if_in_ready),
-      .in_data_i  (op_head),
+      .in_data_i  (op_word),
       .out_valid_o(if_valid),
       .out_ready_i(if_pop),
       .out_data_o (if_head),
@@ -187,27 +206,80 @@ module idn_corr_rmw #(
   assign req_fin_go = req_valid_q && req_fin_q && buf_req_ready_i;
   assign wr_want    = if_valid && if_head.rmw && rd_valid &&
                       (!if_head.fin || (fin_in_ready && !(req_valid_q && req_fin_q)));
-  assign wr_go = wr_want && breq_ready;
+  // A word read with a double-bit error is dropped instead of written; when its op also
+  // finishes the sector, the response waits until the request register is empty, so every
+  // earlier write of the sector has been accepted.
+  assign rd_bad = rd_valid && rd_data.ecc_err;
+  assign wr_good = wr_want && !rd_bad;
+  assign wr_go = wr_good && breq_ready;
+  assign wr_skip_go = wr_want && rd_bad && (!if_head.fin || !req_valid_q);
   assign rd_want = op_valid && op_head.rmw && if_in_ready && (32'(rd_resv_q) < RD_DEP);
   assign rd_go = rd_want && breq_ready && !wr_want;
-  assign op_pop = op_valid && (op_head.rmw ? rd_go : if_in_ready);
+  assign op_pop = op_valid && (op_head.rmw ? rd_go && op_last_word : if_in_ready);
+
+  // A fill op leaves the op FIFO with the read of its last word; every earlier word enters
+  // the in-flight FIFO as an op of its own (fill_step).
+  assign fill_at_last = (fill_idx_q == op_head.word);
+  assign op_last_word = !op_head.fill || fill_at_last;
+  assign fill_step = op_valid && op_head.fill && rd_go && !fill_at_last;
+  assign op_rd_word = op_head.fill ? fill_idx_q : op_head.word;
+
+  always_comb begin
+    op_word = op_head;
+    if (op_head.fill) begin
+      op_word.word = fill_idx_q;
+      op_word.fin  = op_head.fin && fill_at_last;
+      if (!fill_at_last) begin
+        op_word.mask = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_idx_q <= '0;
+    end else if (op_valid && op_head.fill && rd_go) begin
+      fill_idx_q <= fill_at_last ? '0 : fill_idx_q + 1'b1;
+    end
+  end
   assign fin_only = if_valid && !if_head.rmw && if_head.fin;
   assign fin_only_go = fin_only && fin_in_ready && !(req_valid_q && req_fin_q);
-  assign if_pop = if_valid && (if_head.rmw ? wr_go : (!if_head.fin || fin_only_go));
-  assign rd_pop = wr_go;
+  assign if_pop = if_valid && (if_head.rmw ? (wr_go || wr_skip_go) : (!if_head.fin || fin_only_go));
+  assign rd_pop = wr_go || wr_skip_go;
 
-  assign fin_push = req_fin_go || fin_only_go;
-  assign fin_in = req_fin_go ? req_fin_data_q : '{rsp: if_head.rsp, ctx: if_head.ctx};
+  // Buffer errors seen per context, until the op that finishes the sector leaves.
+  assign ecc_head = ecc_ctx_q[if_head.ctx] || (if_head.rmw && rd_bad);
+
+  always_comb begin
+    head_rsp = if_head.rsp;
+    if (ecc_head) begin
+      head_rsp.status = idn_enc_pkg::SEC_BUF_ECC;
+    end
+  end
+
+  always_comb begin
+    ecc_ctx_d = ecc_ctx_q;
+    for (int unsigned c = 0; c < NCTX; c++) begin
+      if (if_pop && if_head.fin && (32'(if_head.ctx) == c)) begin
+        ecc_ctx_d[c] = 1'b0;
+      end else if (rd_pop && rd_bad && (32'(if_head.ctx) == c)) begin
+        ecc_ctx_d[c] = 1'b1;
+      end
+    end
+  end
+
+  assign fin_push = req_fin_go || fin_only_go || (wr_skip_go && if_head.fin);
+  assign fin_in   = req_fin_go ? req_fin_data_q : '{rsp: head_rsp, ctx: if_head.ctx};
 
   always_comb begin
     breq       = '0;
-    breq.we    = wr_want;
-    breq.slot  = wr_want ? if_head.slot : op_head.slot;
-    breq.word  = wr_want ? if_head.word : op_head.word;
-    breq.wdata = rd_data.rdata ^ if_head.mask;
+    breq.we    = wr_good;
+    breq.slot  = wr_good ? if_head.slot : op_head.slot;
+    breq.word  = wr_good ? if_head.word : op_rd_word;
+    breq.wdata = if_head.fill ? (rd_data.rdata | if_head.mask) : (rd_data.rdata ^ if_head.mask);
   end
 
-  assign breq_valid = wr_want || rd_want;
+  assign breq_valid = wr_good || rd_want;
 
   always_comb begin
     rd_resv_d = rd_resv_q;
@@ -223,7 +295,9 @@ module idn_corr_rmw #(
       req_valid_q <= 1'b0;
       req_fin_q   <= 1'b0;
       rd_resv_q   <= '0;
+      ecc_ctx_q   <= '0;
     end else begin
+      ecc_ctx_q <= ecc_ctx_d;
       if (breq_ready) begin
         req_valid_q <= wr_go || rd_go;
         req_fin_q   <= wr_go && if_head.fin;
@@ -235,7 +309,7 @@ module idn_corr_rmw #(
   always_ff @(posedge clk_i) begin
     if (wr_go || rd_go) begin
       req_q          <= breq;
-      req_fin_data_q <= '{rsp: if_head.rsp, ctx: if_head.ctx};
+      req_fin_data_q <= '{rsp: head_rsp, ctx: if_head.ctx};
     end
   end
 
@@ -319,10 +393,6 @@ module idn_corr_rmw #(
   assign unused_counts = ^{breq_valid, op_count, if_count, rd_count, fin_count, direct_count,
                            rsp_merge_idx, if_head.direct};
 
-  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
-  logic unused_buf_ecc;
-  assign unused_buf_ecc = rd_data.ecc_err;
-
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
@@ -337,6 +407,12 @@ module idn_corr_rmw #(
   assert property (@(posedge clk_i) fin_push |-> fin_in_ready);
   assert_one_response_source :
   assert property (@(posedge clk_i) !(req_fin_go && fin_only_go));
+  assert_dropped_word_response_alone :
+  assert property (@(posedge clk_i) (wr_skip_go && if_head.fin) |-> !req_fin_go && fin_in_ready);
+  assert_fill_op_reads_and_finishes :
+  assert property (@(posedge clk_i) (op_valid_i && op_i.fill) |-> (op_i.rmw && op_i.fin));
+  assert_fill_word_within_op :
+  assert property (@(posedge clk_i) (op_valid && op_head.fill) |-> (fill_idx_q <= op_head.word));
   assert_direct_op_has_no_write :
   assert property (@(posedge clk_i) direct_push |-> (op_i.fin && !op_i.rmw));
   assert_op_valid_held_until_ready :
