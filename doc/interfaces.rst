@@ -173,6 +173,13 @@ changed, so that each side can be built and reviewed on its own.
   (the syndrome state bank of a sector whose job was not issued). A sector whose job was
   issued before the flush completes normally. The sequencer raises ``flush_o`` when a
   channel reset starts, holds it until ``flush_done_i``, then sends FFh to every die.
+  A sector counts as issued once its ``PEV_DOUT_END`` has been sent, which the adapter does
+  with the sector's last received word, before the buffer write fence: the jobs of sectors
+  reported before the flush (or before a ``PEV_TIMEOUT``) still leave during the flush, and
+  no other sector gets a job, so the ``PEV_DOUT_END`` events of an op are its codec jobs.
+* ``PEV_DIN_END``: bit ``idn_enc_pkg::PEV_DATA_BUF_ECC`` of ``phy_evt_t.data`` is set when a
+  buffer word of the data sent had ``buf_rsp_t.ecc_err`` (the program data is not to be
+  trusted); the other data bits are zero.
 * ``PEV_TIMEOUT`` (``phy_evt_e``): a bounded wait of the adapter expired: a status byte of
   ``POP_STATUS``, the data bytes of ``POP_DOUT`` or a transmit credit did not arrive within
   ``timeout_misc`` cycles. The event carries the die and tag of the operation; the adapter

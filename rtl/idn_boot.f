@@ -31,6 +31,7 @@ rtl/bufmgr/idn_buf_credit.sv
 rtl/bufmgr/idn_buf_freelist.sv
 rtl/bufmgr/idn_bufmgr.sv
 rtl/phy/idn_phy_adapter.sv
+rtl/phy/idn_phy_guard.sv
 rtl/phy/idn_phy_rx.sv
 rtl/phy/idn_phy_rx_wr.sv
 rtl/phy/idn_phy_tx.sv

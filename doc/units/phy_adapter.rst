@@ -10,8 +10,9 @@ of doc/interfaces.rst ("PHY adapter"). Sub-modules:
   the buffer for ``POP_DIN``.
 * ``idn_phy_rx``: receives read data, counts zero bits, descrambles and packs buffer words
   for ``POP_DOUT``; returns status bytes.
-* ``idn_phy_rx_wr``: writes the packed words to the buffer, issues the write fence of each
-  sector, emits ``PEV_DOUT_END`` and queues the codec job.
+* ``idn_phy_rx_wr``: writes the packed words to the buffer, emits ``PEV_DOUT_END`` with the
+  last word of each sector, issues the sector's write fence and then queues its codec job.
+* ``idn_phy_guard``: the bounded waits (``PEV_TIMEOUT``) and the flush sequence.
 * ``idn_scrambler`` (two instances): the keystream of the page-seeded scrambler.
 * ``idn_sync``: two-flop synchronizer of ``rb_n_i`` onto ``rb_n_sync_o`` (reset value all
   ones).
@@ -94,7 +95,8 @@ Data out (read)
    phy_rx_i --> input reg --> compact valid beats --> aligner (holds <= 3 bytes) --> group reg
    group reg --> zero count, XOR keystream --> pack into word --> write queue --> buffer port
                                                                    |
-   end-of-sector queue (die, tag, sector, slot, t, raw, zero count)+--> fence read --> event, job
+   end-of-sector queue (tag, sector, slot, t, raw, zero count)   +--> fence read --> codec job
+   last word of the sector ----------------------------------------------------> PEV_DOUT_END
 
 * The valid beats of a cycle carry consecutive bytes, beat 0 first; any number of them
   (0 to 4) may be valid in a cycle, at any positions.
@@ -112,10 +114,13 @@ Data out (read)
   a free reservation. The write queue holds ``max(4, ceil(24 / groups per word) + 2)``
   words (4 datacenter, 14 boot), enough for a strobe-to-word round trip of 24 cycles at full
   rate. The receive path itself never stalls.
-* End of sector: after the last write of a sector the adapter reads word 0 of the slot
-  through its own port (a write fence: the response returns after every earlier write of
-  the port is in the RAM; see doc/units/bufmgr.rst). When the fence response is back and the
-  job queue (2 entries) has room, it sends ``PEV_DOUT_END`` (die, tag, sector) and pushes the
+* End of sector: the cycle the sector's last word is packed, the adapter sends
+  ``PEV_DOUT_END`` (die, tag, sector): from then on the sector's job is certain to be
+  issued, whatever follows (a stop or a flush ends only sectors not yet reported). After
+  the last write of the sector the adapter reads word 0 of the slot through its own port (a
+  write fence: once the fence has entered the port's register slice, the sector's last
+  write has been accepted by the buffer manager, which makes it visible to every port; see
+  the buffer manager chapter). Then, when the job queue (2 entries) has room, it pushes the
   codec job: ``mode`` CODEC_RAW if ``raw`` else CODEC_DEC, ``tag``, ``slot``, ``sector``,
   ``t``, ``zero_count``, ``meta`` zero. The end-of-sector queue has two entries; a new
   ``POP_DOUT`` starts only with room in it.
@@ -136,19 +141,100 @@ Events and ordering
 -------------------
 
 ``pevt_valid_o``/``pevt_o`` are one register. ``PEV_DOUT_END`` comes from the receive side,
-which cannot wait; ``PEV_STATUS`` and ``PEV_DIN_END`` from the transmit side wait a cycle if
-both come together. Events leave in operation order except that command, address, wait,
+which cannot wait; ``PEV_TIMEOUT`` from the guard and ``PEV_STATUS`` and ``PEV_DIN_END``
+from the transmit side wait a cycle if the receive side has one (the time-out goes before
+the transmit side's event). No event leaves during a flush. Events leave in operation order except that command, address, wait,
 feature and CE operations after a ``POP_DOUT`` execute before that sector's
 ``PEV_DOUT_END`` (they have no event). ``POP_STATUS`` and ``POP_DIN`` wait until every
 earlier sector has been reported.
+
+Bounded waits
+-------------
+
+``idn_phy_guard`` bounds every wait of the adapter by ``timeout_misc`` cycles without
+progress:
+
+* Read bytes: the guard counts the bytes requested by read strobes (one for
+  ``POP_STATUS``, the strobed bytes of ``POP_DOUT``) and the bytes received. While some are
+  outstanding, a counter runs and restarts with every byte received; at ``timeout_misc`` the
+  wait has expired. The event names the data-out sector being received (its die and tag),
+  or, with no data-out in reception, the ``POP_STATUS`` in execution.
+* Transmit credits: while the PHY holds credits, a counter runs and restarts with every
+  credit returned; at ``timeout_misc`` the wait has expired. The event names the op in
+  execution.
+
+On expiry the guard sends ``PEV_TIMEOUT`` (die, tag) and stops the adapter until a flush:
+no entry is written, no op is taken (``pop_ready_o`` low), the receive context is ended
+and received bytes are dropped, so no sector is reported after the time-out. Sectors
+reported before it still finish (buffer writes, fence, codec job, receive stream), so the
+count of ``PEV_DOUT_END`` events up to the time-out is the count of codec jobs of the op.
+
+Flush
+-----
+
+``flush_i`` is a level from the sequencer (a channel reset), held until ``flush_done_o``.
+While it is high the adapter takes and drops every op (``pop_ready_o`` high), drops the op
+in execution and the prefetched data-in words, writes no entry, ends its receive context
+and drops received bytes, and sends no event. The guard then runs these steps:
+
+1. Credits: it waits until the PHY has returned every transmit credit, at most
+   ``timeout_misc`` cycles without a credit returned; after that the count is set back to
+   ``phy_tx_credits`` (the PHY is taken as empty).
+2. Read bytes: it waits until every strobed byte has been received and dropped; bytes that
+   a die does not drive are given up after 64 cycles without a byte (longer than the PHY's
+   fixed receive latency and any pause inside a data phase).
+3. Receive stream: once the stream queue is empty (its last groups have reached the codec),
+   it pulses ``strm_flush_o`` once into the codec's ``rx_flush_i[c]`` (below).
+4. The sectors reported before the flush finish their buffer writes and fences, and their
+   codec jobs leave (the codec takes them once their syndromes are ready). Buffer reads of a
+   ``POP_DIN`` cut short are awaited and their data dropped. When nothing is left (no buffer
+   access outstanding, write queue, end-of-sector queue, job queue and stream queue empty),
+   ``flush_done_o`` rises and stays high until ``flush_i`` falls; the adapter then runs
+   again from its reset state (space reservations restart from zero once the queues are
+   empty).
+
+The flush thus ends with every transmit credit at its reset count, no partial sector in the
+buffer port or the codec, and every reported sector's job issued. Its length is bounded by
+``timeout_misc`` (credits), 64 cycles (bytes) and the drain of the queues.
+
+In the codec, ``idn_codec_rx_chan`` of channel ``c`` takes the pulse on ``flush_i``. When it
+comes, every group the adapter will send has been taken, so the final lane word of a
+reported sector is already in the lane-word register or gone to the lane. The unit then
+
+* drops the word in its lane-word register unless it is the final word of its sector (a
+  word of the partial sector), and restarts its gearbox;
+* drops the partial sector's check data: the check data of a sector (computed CRC and the
+  stored CRC field, ready two cycles after the last metadata word) waits in a hold register
+  until the sector's final lane word has been taken by the lane, and only then enters the
+  check queue, so the queue never holds check data of a sector without syndromes; the hold
+  register of a sector still open at the flush is cleared;
+* leaves the lane's state bank alone: the bank's residue restarts with the next sector's
+  first word, and a partial sector never reaches the lane's last-word step, so it yields no
+  syndromes.
+
+A final word waits only while an earlier sector's check data is held for want of queue room
+(the queue has two entries and the codec takes one with each decode job); in steady
+streaming the check data enters the queue in the cycle the final word is taken. This relies
+on the data-out of a decode sector being its codeword (the interface's ECC transfer length):
+a longer one would let the lane see the whole codeword before the adapter reports the
+sector.
+
+Buffer ECC on data-in
+---------------------
+
+A ``POP_DIN`` response with ``buf_rsp_t.ecc_err`` (a double-bit error in the buffer word)
+sets a flag that ``PEV_DIN_END`` carries in bit ``PEV_DATA_BUF_ECC`` of its ``data`` byte
+(the other bits zero): the program data sent to the die contained a word that is not to be
+trusted, and the sequencer can complete the program with a failed status.
 
 Buffer port
 -----------
 
 ``POP_DIN`` reads, ``POP_DOUT`` writes and fence reads use the one port; a ``POP_DIN`` starts
 only when the receive side has nothing left to write, and no ``POP_DOUT`` starts during a
-``POP_DIN``, so the two never share a cycle. Read responses during a ``POP_DIN`` are its
-data; at other times they are fence responses.
+``POP_DIN``, so the two never share a cycle. Read responses during a ``POP_DIN``, and until
+every read of a ``POP_DIN`` cut short by a flush has returned, are its data; at other times
+they are fence responses.
 
 The port's request side leaves through an ``idn_stream_reg``, so ``buf_req_valid_o`` and
 ``buf_req_o`` come from flops (the buffer manager computes the word address from them in the

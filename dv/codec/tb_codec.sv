@@ -52,6 +52,7 @@ module tb_codec;
   logic     strm_valid   [NUM_DEC_PORTS];
   logic     strm_ready   [NUM_DEC_PORTS];
   rx_strm_t strm         [NUM_DEC_PORTS];
+  logic     strm_flush   [NUM_DEC_PORTS];  // the bench never flushes a receive stream
   logic     job_gate     [NUM_DEC_PORTS];
 
   initial env_h = null;
@@ -61,6 +62,7 @@ module tb_codec;
     int unsigned ngrp_q;
     int unsigned slot_q;
 
+    assign strm_flush[c]        = 1'b0;
     assign dut_dec_valid[c]     = cif.dec_job_valid[c] && job_gate[c];
     assign cif.dec_job_ready[c] = dut_dec_ready[c] && job_gate[c];
 
@@ -126,6 +128,7 @@ module tb_codec;
       .rx_strm_valid_i     (strm_valid),
       .rx_strm_ready_o     (strm_ready),
       .rx_strm_i           (strm),
+      .rx_flush_i          (strm_flush),
       .enc_job_valid_i     (cif.enc_job_valid),
       .enc_job_ready_o     (cif.enc_job_ready),
       .enc_job_i           (cif.enc_job),

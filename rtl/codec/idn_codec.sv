@@ -40,6 +40,8 @@ module idn_codec #(
     input  logic                   rx_strm_valid_i     [CFG.num_channels],
     output logic                   rx_strm_ready_o     [CFG.num_channels],
     input  rx_strm_t               rx_strm_i           [CFG.num_channels],
+    // PHY adapter flush: drop the channel's partial receive-stream state (pulse)
+    input  logic                   rx_flush_i          [CFG.num_channels],
     // Encode jobs from the front end
     input  logic                   enc_job_valid_i,
     output logic                   enc_job_ready_o,
@@ -154,6 +156,7 @@ module idn_codec #(
         .strm_valid_i    (rx_strm_valid_i[c]),
         .strm_ready_o    (rx_strm_ready_o[c]),
         .strm_i          (rx_strm_i[c]),
+        .flush_i         (rx_flush_i[c]),
         .lw_valid_o      (rxw_valid[c]),
         .lw_ready_i      (rxw_ready[c]),
         .lw_data_o       (rxw_data[c]),

@@ -5,8 +5,12 @@
 // decode sector, zeroes the bits past the codeword in its final lane word and drops the
 // words after it and every word of a raw sector. The lane words go to the channel's state
 // bank in its syndrome lane. The CRC-32 of the data words and the received metadata and CRC
-// field give the sector's check data (chk), pushed 2 cycles after the last metadata word
-// is taken by the lane, before the parity words.
+// field give the sector's check data (chk), computed 2 cycles after the last metadata word
+// is taken by the lane and pushed when the sector's final word is taken, so the check
+// queue holds only sectors whose syndromes the lane will produce.
+// Flush (flush_i, a pulse after the adapter has sent every group it will send): the words
+// of a sector whose final word has not been taken are dropped, with its check data; a
+// sector whose final word was taken completes.
 // Latency: a group taken in cycle k is in the lane-word register at the next edge (the
 // gearbox is combinational from the stream head).
 // Throughput: one group per cycle when a group holds at most one lane word; one lane word
@@ -23,6 +27,8 @@ module idn_codec_rx_chan #(
     input  logic                               strm_valid_i,
     output logic                               strm_ready_o,
     input  rx_strm_t                           strm_i,
+    // Flush of the channel's partial sector (pulse from the PHY adapter)
+    input  logic                               flush_i,
     // Lane words to the channel's state bank
     output logic                               lw_valid_o,
     input  logic                               lw_ready_i,
@@ -148,6 +154,8 @@ module idn_codec_rx_chan #(
       if (!rst_ni) begin
         acc_cnt_q   <= '0;
         acc_first_q <= 1'b0;
+      end else if (flush_i) begin
+        acc_cnt_q <= '0;
       end else if (acc_take) begin
         acc_cnt_q <= cnt_eff + 1'b1;
         if (cnt_eff == '0) begin
@@ -179,6 +187,8 @@ module idn_codec_rx_chan #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        sub_q <= '0;
+      end else if (flush_i) begin
         sub_q <= '0;
       end else if (gb_valid && gb_take) begin
         sub_q <= sub_final ? '0 : sub_q + 1'b1;
@@ -254,9 +264,20 @@ module idn_codec_rx_chan #(
   logic              lw_load;
   logic              chk_pend_q;
   logic              chk_sent_q;
+  logic              sector_open_q;
+  logic              closing;
+  logic              partial_flush;
+  logic              hold_valid_q;
+  logic              hold_done_q;
+  logic              pend_closed_q;
+  logic              capture;
+  logic              hold_push;
 
   assign lw_load = gb_valid && gb_take && emit;
 
+  // A word still in the register at a flush, not the final word of its sector, belongs to
+  // the partial sector (every group of a finished sector has been taken, so its final word
+  // would be the register's content): it is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lw_valid_q <= 1'b0;
@@ -264,6 +285,22 @@ module idn_codec_rx_chan #(
       lw_valid_q <= 1'b1;
     end else if (lw_fire) begin
       lw_valid_q <= 1'b0;
+    end else if (flush_i && !lw_last_q) begin
+      lw_valid_q <= 1'b0;
+    end
+  end
+
+  // A sector is open at the lane from its first word to its final word.
+  assign closing       = lw_fire && lw_last_q;
+  assign partial_flush = flush_i && (sector_open_q || (lw_fire && lw_first_q)) && !closing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sector_open_q <= 1'b0;
+    end else if (closing || partial_flush) begin
+      sector_open_q <= 1'b0;
+    end else if (lw_fire && lw_first_q) begin
+      sector_open_q <= 1'b1;
     end
   end
 
@@ -281,13 +318,16 @@ module idn_codec_rx_chan #(
   end
 
   // A data word waits while the previous sector's check data is pending, because it
-  // restarts the CRC register.
-  assign lw_valid_o = lw_valid_q && !(lw_is_data_q && chk_pend_q);
-  assign lw_fire    = lw_valid_o && lw_ready_i;
-  assign lw_data_o  = lw_data_q;
+  // restarts the CRC register. A final word waits while an earlier sector's check data is
+  // held for want of queue room (pending check data of this sector can then not move into
+  // the hold register either).
+  assign lw_valid_o = lw_valid_q && !(lw_is_data_q && chk_pend_q) &&
+                      !(lw_last_q && hold_valid_q && hold_done_q);
+  assign lw_fire = lw_valid_o && lw_ready_i;
+  assign lw_data_o = lw_data_q;
   assign lw_first_o = lw_first_q;
-  assign lw_last_o  = lw_last_q;
-  assign lw_t_o     = lw_t_q;
+  assign lw_last_o = lw_last_q;
+  assign lw_t_o = lw_t_q;
 
   // ---------------------------------------------------------------------------------------
   // CRC-32 of the data words and capture of the metadata and CRC field, as the lane takes
@@ -297,9 +337,9 @@ module idn_codec_rx_chan #(
   logic [CRC_BITS-1:0] crc_data_next;
   logic [CRC_BITS-1:0] crc_chk_next;
   logic [  TAIL_W-1:0] tail_q;
-  logic                chk_push;
   logic                chk_in_ready;
   logic [        63:0] chk_in;
+  logic [        63:0] hold_q;
   logic [        63:0] chk_out;
   logic [         1:0] chk_count;
   logic                chk_set;
@@ -330,19 +370,54 @@ module idn_codec_rx_chan #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_pend_q <= 1'b0;
-      chk_sent_q <= 1'b0;
+      chk_pend_q    <= 1'b0;
+      chk_sent_q    <= 1'b0;
+      pend_closed_q <= 1'b0;
+    end else if (partial_flush) begin
+      chk_pend_q    <= 1'b0;
+      chk_sent_q    <= 1'b0;
+      pend_closed_q <= 1'b0;
     end else begin
       if (chk_set) begin
-        chk_pend_q <= 1'b1;
-      end else if (chk_push) begin
-        chk_pend_q <= 1'b0;
+        chk_pend_q    <= 1'b1;
+        pend_closed_q <= closing;
+      end else if (capture) begin
+        chk_pend_q    <= 1'b0;
+        pend_closed_q <= 1'b0;
       end
-      if (lw_fire && lw_last_q) begin
+      if (closing) begin
         chk_sent_q <= 1'b0;
       end else if (chk_set) begin
         chk_sent_q <= 1'b1;
       end
+    end
+  end
+
+  // Check data held from its computation until the sector's final word is taken: pending
+  // check data moves into the hold register, which pushes into the queue once the sector
+  // is closed. At most one of the two belongs to an open sector.
+  assign capture   = chk_pend_q && (!hold_valid_q || hold_push) && !partial_flush;
+  assign hold_push = hold_valid_q && (hold_done_q || closing) && chk_in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_done_q  <= 1'b0;
+    end else if (partial_flush) begin
+      hold_valid_q <= hold_valid_q && hold_done_q && !hold_push;
+    end else if (capture) begin
+      hold_valid_q <= 1'b1;
+      hold_done_q  <= pend_closed_q || closing;
+    end else if (hold_push) begin
+      hold_valid_q <= 1'b0;
+    end else if (closing && hold_valid_q) begin
+      hold_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      hold_q <= chk_in;
     end
   end
 
@@ -355,7 +430,6 @@ module idn_codec_rx_chan #(
       .crc_o (crc_chk_next)
   );
 
-  assign chk_push = chk_pend_q && chk_in_ready;
   assign chk_in = {
     ~crc_chk_next,
     tail_q[META_W+:8],
@@ -371,9 +445,9 @@ module idn_codec_rx_chan #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (chk_push),
+      .in_valid_i (hold_push),
       .in_ready_o (chk_in_ready),
-      .in_data_i  (chk_in),
+      .in_data_i  (hold_q),
       .out_valid_o(chk_valid_o),
       .out_ready_i(chk_ready_i),
       .out_data_o (chk_out),
@@ -395,7 +469,7 @@ module idn_codec_rx_chan #(
   assert property (strm_valid_i && strm_i.dec |->
                    strm_i.t >= T_BITS'(CFG.t_min) && strm_i.t <= T_BITS'(T_MAX));
   assert_lw_held_until_ready :
-  assert property (lw_valid_o && !lw_ready_i |=> lw_valid_o && $stable(
+  assert property (lw_valid_o && !lw_ready_i && !flush_i |=> lw_valid_o && $stable(
       lw_data_o
   ) && $stable(
       lw_last_o
@@ -407,11 +481,15 @@ module idn_codec_rx_chan #(
   assert_chk_held_until_ready :
   assert property (chk_valid_o && !chk_ready_i |=> chk_valid_o && $stable(chk_out));
   assert_chk_push_has_room :
-  assert property (chk_push |-> chk_in_ready);
+  assert property (hold_push |-> chk_in_ready);
+  assert_chk_only_for_closed_sectors :
+  assert property (hold_push |-> hold_done_q || closing);
+  assert_no_pend_and_open_hold :
+  assert property (!(chk_pend_q && hold_valid_q && !hold_done_q));
   assert_chk_queue_bounded :
   assert property (chk_count <= 2'(CHK_DEPTH));
   assert_chk_not_overwritten :
-  assert property (chk_set |-> !chk_pend_q || chk_push);
+  assert property (chk_set |-> !chk_pend_q || capture);
   assert_word_index_in_range :
   assert property (lw_load |-> idx < num_lw || gb_end);
 `endif

@@ -10,8 +10,12 @@
 // the previous sector's bytes are in.
 // Buffer port: reads for POP_DIN, writes and one fence read per sector for POP_DOUT,
 // through a register slice (requests leave from flops); responses in request order.
-// Events: one register, PEV_DOUT_END first when both sides have one in a cycle; always
-// accepted by the sequencer.
+// Events: one register, PEV_DOUT_END first, then PEV_TIMEOUT, then the transmit side's
+// events; always accepted by the sequencer.
+// Bounded waits (idn_phy_guard): a status byte, the data bytes of a POP_DOUT and transmit
+// credits each wait at most timeout_misc cycles without progress, then PEV_TIMEOUT and
+// the adapter stops until flushed. Flush: flush_i (level) to flush_done_o (level), one
+// strm_flush_o pulse to the codec per flush (doc/units/phy_adapter.rst, "Flush").
 // rb_n_i is synchronized to clk_i by two flops (idn_sync) onto rb_n_sync_o.
 module idn_phy_adapter #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
@@ -36,6 +40,9 @@ module idn_phy_adapter #(
     // Events to the sequencer
     output logic                              pevt_valid_o,
     output phy_evt_t                          pevt_o,
+    // Flush from the sequencer (channel reset)
+    input  logic                              flush_i,
+    output logic                              flush_done_o,
     // Codec jobs
     output logic                              job_valid_o,
     input  logic                              job_ready_i,
@@ -44,6 +51,7 @@ module idn_phy_adapter #(
     output logic                              strm_valid_o,
     input  logic                              strm_ready_i,
     output rx_strm_t                          strm_o,
+    output logic                              strm_flush_o,
     // Buffer port
     output logic                              buf_req_valid_o,
     input  logic                              buf_req_ready_i,
@@ -61,6 +69,9 @@ module idn_phy_adapter #(
 );
 
   localparam int unsigned RB_SYNC_STAGES = 2;
+  localparam int unsigned NB_BITS = $clog2(CFG.dq_beats + 1);
+  localparam int unsigned LDIE_W = idn_cfg_pkg::ldie_bits(CFG);
+  localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_phy_adapter: invalid configuration");
@@ -87,31 +98,50 @@ module idn_phy_adapter #(
     $error("idn_phy_adapter: codec_job_t must be overridden");
   end
 
-  logic           rx_start_dout;
-  logic           rx_start_status;
-  phy_op_t        rx_op;
-  logic           rx_ctx_idle;
-  logic           rx_end_space;
-  logic           rx_port_idle;
-  logic           rx_reserve;
-  logic           rx_reserve_ok;
-  logic           status_valid;
-  logic     [7:0] status_byte;
+  logic                   rx_start_dout;
+  logic                   rx_start_status;
+  phy_op_t                rx_op;
+  logic                   rx_ctx_idle;
+  logic                   rx_end_space;
+  logic                   rx_port_idle;
+  logic                   rx_reserve;
+  logic                   rx_reserve_ok;
+  logic                   status_valid;
+  logic     [        7:0] status_byte;
 
-  logic           tx_evt_valid;
-  logic           tx_evt_ack;
-  phy_evt_t       tx_evt;
-  logic           rx_evt_valid;
-  phy_evt_t       rx_evt;
+  logic                   tx_evt_valid;
+  logic                   tx_evt_ack;
+  phy_evt_t               tx_evt;
+  logic                   rx_evt_valid;
+  phy_evt_t               rx_evt;
 
-  logic           din_active;
-  logic           tx_buf_req_valid;
-  buf_req_t       tx_buf_req;
-  logic           rx_buf_req_valid;
-  buf_req_t       rx_buf_req;
-  logic           mux_req_valid;
-  logic           mux_req_ready;
-  buf_req_t       mux_req;
+  logic                   din_active;
+  logic                   tx_buf_idle;
+
+  // Guard: bounded waits and flush.
+  logic                   stop;
+  logic                   flushing;
+  logic                   credit_resync;
+  logic                   credits_full;
+  logic     [NB_BITS-1:0] strobe_bytes;
+  logic     [NB_BITS-1:0] rx_bytes;
+  logic     [ LDIE_W-1:0] tx_die;
+  logic     [  TAG_W-1:0] tx_tag;
+  logic                   rx_dout;
+  logic     [ LDIE_W-1:0] rx_die;
+  logic     [  TAG_W-1:0] rx_tag;
+  logic                   strm_empty;
+  logic                   adapter_idle;
+  logic                   tmo_evt_valid;
+  logic                   tmo_evt_ack;
+  phy_evt_t               tmo_evt;
+  logic                   tx_buf_req_valid;
+  buf_req_t               tx_buf_req;
+  logic                   rx_buf_req_valid;
+  buf_req_t               rx_buf_req;
+  logic                   mux_req_valid;
+  logic                   mux_req_ready;
+  buf_req_t               mux_req;
 
   idn_phy_tx #(
       .CFG      (CFG),
@@ -125,6 +155,14 @@ module idn_phy_adapter #(
       .rst_ni           (rst_ni),
       .t_wc_i           (regs_i.t_wc),
       .scramble_en_i    (regs_i.scramble_en),
+      .stop_i           (stop),
+      .flush_i          (flushing),
+      .credit_resync_i  (credit_resync),
+      .credits_full_o   (credits_full),
+      .strobe_bytes_o   (strobe_bytes),
+      .op_die_o         (tx_die),
+      .op_tag_o         (tx_tag),
+      .buf_idle_o       (tx_buf_idle),
       .op_valid_i       (pop_valid_i),
       .op_ready_o       (pop_ready_o),
       .op_i             (pop_i),
@@ -164,6 +202,11 @@ module idn_phy_adapter #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .scramble_en_i  (regs_i.scramble_en),
+      .kill_i         (stop),
+      .rx_bytes_o     (rx_bytes),
+      .ctx_dout_o     (rx_dout),
+      .ctx_die_o      (rx_die),
+      .ctx_tag_o      (rx_tag),
       .start_dout_i   (rx_start_dout),
       .start_status_i (rx_start_status),
       .op_i           (rx_op),
@@ -210,17 +253,54 @@ module idn_phy_adapter #(
       .out_data_o (buf_req_o)
   );
 
-  // Events: the receive side cannot wait, the transmit side holds its event.
-  assign tx_evt_ack = !rx_evt_valid;
+  // ---------------------------------------------------------------------------------------
+  // Guard: bounded waits and the flush sequence.
+  // ---------------------------------------------------------------------------------------
+  assign strm_empty   = !strm_valid_o && rx_ctx_idle;
+  assign adapter_idle = tx_buf_idle && rx_port_idle && !job_valid_o && !buf_req_valid_o;
+
+  idn_phy_guard #(
+      .CFG      (CFG),
+      .phy_evt_t(phy_evt_t)
+  ) u_guard (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timeout_i      (regs_i.timeout_misc),
+      .flush_i        (flush_i),
+      .flush_done_o   (flush_done_o),
+      .strm_flush_o   (strm_flush_o),
+      .stop_o         (stop),
+      .flushing_o     (flushing),
+      .credit_resync_o(credit_resync),
+      .strobe_bytes_i (strobe_bytes),
+      .credit_give_i  (phy_tx_credit_i),
+      .credits_full_i (credits_full),
+      .tx_die_i       (tx_die),
+      .tx_tag_i       (tx_tag),
+      .rx_bytes_i     (rx_bytes),
+      .rx_dout_i      (rx_dout),
+      .rx_die_i       (rx_die),
+      .rx_tag_i       (rx_tag),
+      .strm_empty_i   (strm_empty),
+      .idle_i         (adapter_idle),
+      .evt_valid_o    (tmo_evt_valid),
+      .evt_ack_i      (tmo_evt_ack),
+      .evt_o          (tmo_evt)
+  );
+
+  // Events: the receive side cannot wait; the time-out and the transmit side hold theirs.
+  // No event leaves during a flush.
+  assign tmo_evt_ack = !rx_evt_valid;
+  assign tx_evt_ack  = !rx_evt_valid && !tmo_evt_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pevt_valid_o <= 1'b0;
       pevt_o       <= '0;
     end else begin
-      pevt_valid_o <= rx_evt_valid || tx_evt_valid;
-      if (rx_evt_valid || tx_evt_valid) begin
-        pevt_o <= rx_evt_valid ? rx_evt : tx_evt;
+      pevt_valid_o <= !flushing && (rx_evt_valid || tmo_evt_valid || tx_evt_valid);
+      if (rx_evt_valid || tmo_evt_valid || tx_evt_valid) begin
+        pevt_o <= rx_evt_valid ? rx_evt : (tmo_evt_valid ? tmo_evt : tx_evt);
       end
     end
   end
@@ -247,6 +327,8 @@ module idn_phy_adapter #(
   assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> buf_req_valid_o);
   assert_buf_req_stable :
   assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> $stable(buf_req_o));
+  assert_no_event_while_flushing :
+  assert property (@(posedge clk_i) $past(flushing) |-> !pevt_valid_o);
   assert_job_valid_held :
   assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> job_valid_o);
   assert_job_stable :

@@ -13,45 +13,54 @@
 // Ordering: events and jobs leave in sector order; port_idle_o says nothing is left to
 // receive, write or report.
 module idn_phy_rx #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   phy_op_t    = logic,
-    parameter type                   phy_evt_t   = logic,
-    parameter type                   phy_rx_t    = logic,
-    parameter type                   buf_req_t   = logic,
-    parameter type                   codec_job_t = logic,
-    parameter type                   rx_strm_t   = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   phy_op_t    = logic,
+    parameter  type                   phy_evt_t   = logic,
+    parameter  type                   phy_rx_t    = logic,
+    parameter  type                   buf_req_t   = logic,
+    parameter  type                   codec_job_t = logic,
+    parameter  type                   rx_strm_t   = logic,
+    localparam int unsigned           NB_BITS     = $clog2(CFG.dq_beats + 1),
+    localparam int unsigned           CTX_DIE_W   = idn_cfg_pkg::ldie_bits(CFG),
+    localparam int unsigned           CTX_TAG_W   = idn_cfg_pkg::tag_bits(CFG)
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // Control from the transmit side
-    input  logic             scramble_en_i,
-    input  logic             start_dout_i,
-    input  logic             start_status_i,
-    input  phy_op_t          op_i,
-    output logic             ctx_idle_o,
-    output logic             end_space_o,
-    output logic             port_idle_o,
-    input  logic             reserve_i,
-    output logic             reserve_ok_o,
-    output logic             status_valid_o,
-    output logic       [7:0] status_byte_o,
+    input  logic                       scramble_en_i,
+    // Guard: kill ends the receive context and drops every byte (stop or flush)
+    input  logic                       kill_i,
+    output logic       [  NB_BITS-1:0] rx_bytes_o,
+    output logic                       ctx_dout_o,
+    output logic       [CTX_DIE_W-1:0] ctx_die_o,
+    output logic       [CTX_TAG_W-1:0] ctx_tag_o,
+    input  logic                       start_dout_i,
+    input  logic                       start_status_i,
+    input  phy_op_t                    op_i,
+    output logic                       ctx_idle_o,
+    output logic                       end_space_o,
+    output logic                       port_idle_o,
+    input  logic                       reserve_i,
+    output logic                       reserve_ok_o,
+    output logic                       status_valid_o,
+    output logic       [          7:0] status_byte_o,
     // PHY receive beats
-    input  phy_rx_t          phy_rx_i,
+    input  phy_rx_t                    phy_rx_i,
     // Buffer port (writes and fence reads)
-    output logic             buf_req_valid_o,
-    input  logic             buf_req_ready_i,
-    output buf_req_t         buf_req_o,
-    input  logic             buf_rsp_valid_i,
+    output logic                       buf_req_valid_o,
+    input  logic                       buf_req_ready_i,
+    output buf_req_t                   buf_req_o,
+    input  logic                       buf_rsp_valid_i,
     // Events and codec jobs
-    output logic             evt_valid_o,
-    output phy_evt_t         evt_o,
-    output logic             job_valid_o,
-    input  logic             job_ready_i,
-    output codec_job_t       job_o,
+    output logic                       evt_valid_o,
+    output phy_evt_t                   evt_o,
+    output logic                       job_valid_o,
+    input  logic                       job_ready_i,
+    output codec_job_t                 job_o,
     // Receive stream to the codec's syndrome lanes
-    output logic             strm_valid_o,
-    input  logic             strm_ready_i,
-    output rx_strm_t         strm_o
+    output logic                       strm_valid_o,
+    input  logic                       strm_ready_i,
+    output rx_strm_t                   strm_o
 );
 
   localparam int unsigned BEATS = CFG.dq_beats;
@@ -181,6 +190,8 @@ module idn_phy_rx #(
     if (!rst_ni) begin
       mode_q    <= RX_IDLE;
       rcv_cnt_q <= '0;
+    end else if (kill_i) begin
+      mode_q <= RX_IDLE;
     end else begin
       unique case (mode_q)
         RX_IDLE: begin
@@ -210,11 +221,16 @@ module idn_phy_rx #(
   end
 
   always_ff @(posedge clk_i) begin
+    if (start_dout_i || start_status_i) begin
+      info_q.die <= op_i.die;
+      info_q.tag <= op_i.tag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (start_dout_i) begin
       len_q         <= op_i.len;
       scr_on_q      <= op_i.scramble && scramble_en_i && !op_i.raw;
-      info_q.die    <= op_i.die;
-      info_q.tag    <= op_i.tag;
       info_q.sector <= op_i.sector;
       info_q.slot   <= op_i.slot;
       info_q.t      <= op_i.t;
@@ -222,8 +238,12 @@ module idn_phy_rx #(
     end
   end
 
-  assign status_valid_o = (mode_q == RX_STATUS) && (in_cnt != '0);
+  assign status_valid_o = (mode_q == RX_STATUS) && (in_cnt != '0) && !kill_i;
   assign status_byte_o  = in_byte[0];
+  assign rx_bytes_o     = NB_BITS'(in_cnt);
+  assign ctx_dout_o     = (mode_q == RX_DOUT);
+  assign ctx_die_o      = info_q.die;
+  assign ctx_tag_o      = info_q.tag;
 
   // ---------------------------------------------------------------------------------------
   // Aligner: up to HOLD_BYTES bytes wait for the rest of their group.
@@ -245,16 +265,16 @@ module idn_phy_rx #(
     end
   end
 
-  assign total    = hold_cnt_q + in_cnt;
-  assign grp_fire = (mode_q == RX_DOUT) &&
+  assign total = hold_cnt_q + in_cnt;
+  assign grp_fire = (mode_q == RX_DOUT) && !kill_i &&
                     ((32'(total) >= BEATS) || (all_in && (total != '0)));
   assign grp_last = all_in && (32'(total) <= BEATS);
-  assign grp_cnt  = (32'(total) >= BEATS) ? CNT_BITS'(BEATS) : total;
+  assign grp_cnt = (32'(total) >= BEATS) ? CNT_BITS'(BEATS) : total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_cnt_q <= '0;
-    end else if (mode_q != RX_DOUT) begin
+    end else if (mode_q != RX_DOUT || kill_i) begin
       hold_cnt_q <= '0;
     end else if (grp_fire) begin
       hold_cnt_q <= (32'(total) > BEATS) ? total - CNT_BITS'(BEATS) : '0;
@@ -275,6 +295,7 @@ module idn_phy_rx #(
   // Group register: zero count, descramble, pack into the word.
   // ---------------------------------------------------------------------------------------
   logic                  g_valid_q;
+  logic                  g_valid;
   logic                  g_last_q;
   logic [  CNT_BITS-1:0] g_cnt_q;
   logic [GROUP_BITS-1:0] g_data_q;
@@ -288,6 +309,9 @@ module idn_phy_rx #(
   logic [ DATA_BITS-1:0] word_q;
   logic [ DATA_BITS-1:0] word_next;
   logic                  word_done;
+
+  // A group in the register when the context is killed is dropped with the rest.
+  assign g_valid = g_valid_q && !kill_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,7 +340,7 @@ module idn_phy_rx #(
       .rst_ni     (rst_ni),
       .load_i     (start_dout_i),
       .seed_i     (op_i.seed),
-      .advance_i  (g_valid_q),
+      .advance_i  (g_valid),
       .keystream_o(keystream)
   );
 
@@ -341,7 +365,7 @@ module idn_phy_rx #(
     word_next[gidx_q*GROUP_BITS+:GROUP_BITS] = g_plain;
   end
 
-  assign word_done = g_valid_q && ((32'(gidx_q) == GROUPS - 1) || g_last_q);
+  assign word_done = g_valid && ((32'(gidx_q) == GROUPS - 1) || g_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,7 +376,7 @@ module idn_phy_rx #(
       zc_q       <= '0;
       gidx_q     <= '0;
       word_idx_q <= '0;
-    end else if (g_valid_q) begin
+    end else if (g_valid) begin
       zc_q   <= zc_q + g_zeros;
       gidx_q <= word_done ? '0 : gidx_q + 1'b1;
       if (word_done) begin
@@ -362,7 +386,7 @@ module idn_phy_rx #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (g_valid_q) begin
+    if (g_valid) begin
       word_q <= word_next;
     end
   end
@@ -393,7 +417,7 @@ module idn_phy_rx #(
       g_first_q <= 1'b0;
     end else if (start_dout_i) begin
       g_first_q <= 1'b1;
-    end else if (g_valid_q) begin
+    end else if (g_valid) begin
       g_first_q <= 1'b0;
     end
   end
@@ -415,7 +439,7 @@ module idn_phy_rx #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (g_valid_q),
+      .in_valid_i (g_valid),
       .in_ready_o (strm_in_ready),
       .in_data_i  (strm_in),
       .out_valid_o(strm_valid_o),
@@ -427,8 +451,12 @@ module idn_phy_rx #(
   assign strm_o   = strm_head.strm;
   assign strm_pop = strm_valid_o && strm_ready_i && strm_head.word_last;
 
+  // A killed context leaves reservations of words that will never be received: once the
+  // queue is empty the count restarts from zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      strm_rsv_q <= '0;
+    end else if (kill_i && !strm_valid_o) begin
       strm_rsv_q <= '0;
     end else if (reserve_i && !strm_pop) begin
       strm_rsv_q <= strm_rsv_q + 1'b1;
@@ -484,6 +512,7 @@ module idn_phy_rx #(
       .word_valid_i   (word_done),
       .word_i         (word),
       .word_last_i    (g_last_q),
+      .kill_i         (kill_i),
       .end_job_i      (end_job),
       .end_evt_i      (end_evt),
       .end_space_o    (end_space_o),
@@ -509,7 +538,7 @@ module idn_phy_rx #(
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_no_bytes_when_idle :
-  assert property (@(posedge clk_i) (mode_q == RX_IDLE) |-> (in_cnt == '0));
+  assert property (@(posedge clk_i) (mode_q == RX_IDLE && !kill_i) |-> (in_cnt == '0));
   assert_no_bytes_past_len :
   assert property (@(posedge clk_i)
     (mode_q == RX_DOUT) |-> ((rcv_cnt_q + LEN_BITS'(in_cnt)) <= len_q));
@@ -522,7 +551,7 @@ module idn_phy_rx #(
   assert_dout_len_nonzero :
   assert property (@(posedge clk_i) start_dout_i |-> (op_i.len != '0));
   assert_strm_queue_never_overflows :
-  assert property (@(posedge clk_i) g_valid_q |-> strm_in_ready);
+  assert property (@(posedge clk_i) g_valid |-> strm_in_ready);
   assert_strm_space_accounted :
   assert property (@(posedge clk_i) 32'(strm_count) <= 32'(strm_rsv_q) * GROUPS);
   assert_strm_valid_held_until_ready :

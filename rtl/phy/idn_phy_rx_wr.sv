@@ -5,12 +5,14 @@
 // fence). The port is the adapter's one-entry register slice: when the fence enters it,
 // the sector's last write has been accepted by the buffer manager, which makes an
 // accepted write visible to every port. From then on, when the job queue has room, the
-// sector's event (PEV_DOUT_END) leaves on evt_valid_o (one cycle, always accepted) and
-// its codec job enters the job queue (job_valid_o/job_ready_i); the fence's response is
-// still awaited before the port is idle. At most FENCE_MAX fences are outstanding.
-// The end queue holds the event and job of up to END_DEPTH sectors from their last word
-// on; a new sector may start only while end_space_o.
-// idle_o: no word, fence, event or job left to send (the job queue may still hold jobs).
+// sector's codec job enters the job queue (job_valid_o/job_ready_i); the fence's response
+// is still awaited before the port is idle. At most FENCE_MAX fences are outstanding.
+// The sector's event (PEV_DOUT_END, one cycle on evt_valid_o, always accepted) leaves with
+// its last word. The end queue holds the jobs of up to END_DEPTH sectors from their last
+// word on; a new sector may start only while end_space_o. kill_i (the receive context
+// was ended) only resets the space reservations once the write queue is empty: reported
+// sectors still finish. idle_o: no word, fence or job left to send (the job queue may
+// still hold jobs).
 module idn_phy_rx_wr #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   phy_evt_t   = logic,
@@ -23,6 +25,7 @@ module idn_phy_rx_wr #(
     input  logic       word_valid_i,
     input  buf_req_t   word_i,
     input  logic       word_last_i,
+    input  logic       kill_i,
     input  codec_job_t end_job_i,
     input  phy_evt_t   end_evt_i,
     output logic       end_space_o,
@@ -83,10 +86,7 @@ module idn_phy_rx_wr #(
     logic     last;
   } wq_entry_t;
 
-  typedef struct packed {
-    codec_job_t job;
-    phy_evt_t   evt;
-  } end_entry_t;
+  typedef struct packed {codec_job_t job;} end_entry_t;
 
   // ---------------------------------------------------------------------------------------
   // Write queue with its space reservation.
@@ -120,8 +120,12 @@ module idn_phy_rx_wr #(
 
   // A word of queue space is reserved with the first strobe of the word and returned when
   // the word leaves for the buffer.
+  // A killed receive context leaves reservations of words it will never deliver: once the
+  // queue is empty the count restarts from zero (no strobe is issued while killed).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rsv_q <= '0;
+    end else if (kill_i && !wq_valid) begin
       rsv_q <= '0;
     end else if (reserve_i && !wq_pop) begin
       rsv_q <= rsv_q + 1'b1;
@@ -143,7 +147,6 @@ module idn_phy_rx_wr #(
   logic       [END_CNT_BITS-1:0] end_count;
 
   assign end_in.job = end_job_i;
-  assign end_in.evt = end_evt_i;
 
   idn_fifo_sync #(
       .T    (end_entry_t),
@@ -256,8 +259,11 @@ module idn_phy_rx_wr #(
       .count_o    (job_count)
   );
 
-  assign evt_valid_o = end_pop;
-  assign evt_o = end_head.evt;
+  // The event leaves when the sector's last word is received, so a sector is reported if
+  // and only if its job will be issued, whatever happens afterwards (a flush ends only
+  // the sectors not yet reported, and their jobs are never issued).
+  assign evt_valid_o = word_valid_i && word_last_i;
+  assign evt_o = end_evt_i;
 
   assign idle_o = !wq_valid && (wr_state_q == WR_DATA) && (fence_out_q == '0) &&
                   (fence_done_q == '0) && !end_valid;

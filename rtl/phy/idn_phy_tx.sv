@@ -13,48 +13,60 @@
 // Latency: an op accepted in cycle k has its first entry on phy_tx_valid_o in k+2; data
 // entries back to back at full credit. Events (PEV_STATUS, PEV_DIN_END) wait for evt_ack_i.
 module idn_phy_tx #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   phy_op_t  = logic,
-    parameter type                   phy_evt_t = logic,
-    parameter type                   phy_tx_t  = logic,
-    parameter type                   buf_req_t = logic,
-    parameter type                   buf_rsp_t = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   phy_op_t  = logic,
+    parameter  type                   phy_evt_t = logic,
+    parameter  type                   phy_tx_t  = logic,
+    parameter  type                   buf_req_t = logic,
+    parameter  type                   buf_rsp_t = logic,
+    localparam int unsigned           NB_BITS   = $clog2(CFG.dq_beats + 1),
+    localparam int unsigned           LDIE_W    = idn_cfg_pkg::ldie_bits(CFG),
+    localparam int unsigned           TAG_W     = idn_cfg_pkg::tag_bits(CFG)
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Registers
-    input  logic     [15:0] t_wc_i,
-    input  logic            scramble_en_i,
+    input  logic     [       15:0] t_wc_i,
+    input  logic                   scramble_en_i,
+    // Guard: stop (no entry, no op taken), flush (ops taken and dropped), credit resync
+    input  logic                   stop_i,
+    input  logic                   flush_i,
+    input  logic                   credit_resync_i,
+    output logic                   credits_full_o,
+    output logic     [NB_BITS-1:0] strobe_bytes_o,
+    output logic     [ LDIE_W-1:0] op_die_o,
+    output logic     [  TAG_W-1:0] op_tag_o,
+    output logic                   buf_idle_o,
     // Operations
-    input  logic            op_valid_i,
-    output logic            op_ready_o,
-    input  phy_op_t         op_i,
+    input  logic                   op_valid_i,
+    output logic                   op_ready_o,
+    input  phy_op_t                op_i,
     // Receive side control
-    output logic            rx_start_dout_o,
-    output logic            rx_start_status_o,
-    output phy_op_t         rx_op_o,
-    input  logic            rx_ctx_idle_i,
-    input  logic            rx_end_space_i,
-    input  logic            rx_port_idle_i,
-    output logic            rx_reserve_o,
-    input  logic            rx_reserve_ok_i,
-    input  logic            status_valid_i,
-    input  logic     [ 7:0] status_byte_i,
+    output logic                   rx_start_dout_o,
+    output logic                   rx_start_status_o,
+    output phy_op_t                rx_op_o,
+    input  logic                   rx_ctx_idle_i,
+    input  logic                   rx_end_space_i,
+    input  logic                   rx_port_idle_i,
+    output logic                   rx_reserve_o,
+    input  logic                   rx_reserve_ok_i,
+    input  logic                   status_valid_i,
+    input  logic     [        7:0] status_byte_i,
     // Events
-    output logic            evt_valid_o,
-    input  logic            evt_ack_i,
-    output phy_evt_t        evt_o,
+    output logic                   evt_valid_o,
+    input  logic                   evt_ack_i,
+    output phy_evt_t               evt_o,
     // Buffer port (reads of POP_DIN)
-    output logic            din_active_o,
-    output logic            buf_req_valid_o,
-    input  logic            buf_req_ready_i,
-    output buf_req_t        buf_req_o,
-    input  logic            buf_rsp_valid_i,
-    input  buf_rsp_t        buf_rsp_i,
+    output logic                   din_active_o,
+    output logic                   buf_req_valid_o,
+    input  logic                   buf_req_ready_i,
+    output buf_req_t               buf_req_o,
+    input  logic                   buf_rsp_valid_i,
+    input  buf_rsp_t               buf_rsp_i,
     // PHY transmit
-    output logic            phy_tx_valid_o,
-    output phy_tx_t         phy_tx_o,
-    input  logic            phy_tx_credit_i
+    output logic                   phy_tx_valid_o,
+    output phy_tx_t                phy_tx_o,
+    input  logic                   phy_tx_credit_i
 );
 
   localparam int unsigned BEATS = CFG.dq_beats;
@@ -71,7 +83,7 @@ module idn_phy_tx #(
   localparam int unsigned CREDITS = CFG.phy_tx_credits;
   localparam int unsigned LEN_BITS = 16;
   localparam int unsigned SLOT_BYTES = idn_cfg_pkg::slot_bytes(CFG);
-  localparam int unsigned NB_BITS = $clog2(BEATS + 1);
+  localparam int unsigned CREDIT_BITS = $clog2(CREDITS + 1);
   // Prefetch FIFO of POP_DIN: covers a buffer read latency of DIN_LAT_BUDGET cycles at one
   // group per cycle, plus two words.
   localparam int unsigned DIN_LAT_BUDGET = 24;
@@ -113,57 +125,61 @@ module idn_phy_tx #(
     ST_EVT
   } tx_state_e;
 
-  tx_state_e                         state_q;
-  tx_state_e                         state_d;
-  phy_op_t                           op_q;
-  logic                              op_accept;
+  tx_state_e                    state_q;
+  tx_state_e                    state_d;
+  phy_op_t                      op_q;
+  logic                         op_accept;
 
   // Entry to write this cycle.
-  logic                              emit;
-  phy_tx_t                           entry;
-  logic                              has_credit;
-  logic      [$clog2(CREDITS+1)-1:0] credit_count;
+  logic                         emit;
+  phy_tx_t                      entry;
+  logic                         has_credit;
+  logic                         emit_ok;
+  logic      [ CREDIT_BITS-1:0] credit_q;
 
   // CMD/ADDR spacing and POP_WAIT counters.
-  logic      [                 15:0] space_q;
-  logic      [                 15:0] wait_q;
-  logic                              cmd_emit;
+  logic      [            15:0] space_q;
+  logic      [            15:0] wait_q;
+  logic                         cmd_emit;
 
   // Byte pointers of POP_DIN (bytes sent) and POP_DOUT (bytes strobed).
-  logic      [         LEN_BITS-1:0] ptr_q;
-  logic      [         LEN_BITS-1:0] rem;
-  logic      [          NB_BITS-1:0] nbytes;
-  logic      [            BEATS-1:0] byte_mask;
-  logic                              last_entry;
+  logic      [    LEN_BITS-1:0] ptr_q;
+  logic      [    LEN_BITS-1:0] rem;
+  logic      [     NB_BITS-1:0] nbytes;
+  logic      [       BEATS-1:0] byte_mask;
+  logic                         last_entry;
 
   // POP_DIN reads.
-  logic      [             WORD_W:0] rd_word_q;
-  logic      [             WORD_W:0] din_words_q;
-  logic      [     DIN_CNT_BITS-1:0] rd_out_q;
-  logic      [     DIN_CNT_BITS-1:0] din_count;
-  logic                              din_valid;
-  logic                              din_pop;
-  logic                              din_in_ready;
-  logic      [        DATA_BITS-1:0] din_word;
-  logic      [        GIDX_BITS-1:0] din_gidx;
-  logic      [       GROUP_BITS-1:0] din_group;
-  logic      [       GROUP_BITS-1:0] keystream;
-  logic                              scr_on_q;
-  logic                              rd_issue;
-  logic                              din_load;
-  logic                              din_emit;
+  logic      [        WORD_W:0] rd_word_q;
+  logic      [        WORD_W:0] din_words_q;
+  logic      [DIN_CNT_BITS-1:0] rd_out_q;
+  logic      [DIN_CNT_BITS-1:0] din_count;
+  logic                         din_valid;
+  logic                         din_pop;
+  logic                         din_in_ready;
+  logic      [   DATA_BITS-1:0] din_word;
+  logic      [   GIDX_BITS-1:0] din_gidx;
+  logic      [  GROUP_BITS-1:0] din_group;
+  logic      [  GROUP_BITS-1:0] keystream;
+  logic                         scr_on_q;
+  logic                         rd_issue;
+  logic                         din_load;
+  logic                         din_emit;
+  logic                         din_rsp;
+  logic                         buf_ecc_q;
 
   // POP_DOUT strobes.
-  logic                              word_start;
-  logic                              dout_emit;
+  logic                         word_start;
+  logic                         dout_emit;
 
   // Events.
-  phy_evt_t                          evt_q;
-  logic                              evt_load;
-  phy_evt_t                          evt_d;
+  phy_evt_t                     evt_q;
+  logic                         evt_load;
+  phy_evt_t                     evt_d;
 
-  assign op_ready_o = (state_q == ST_IDLE);
-  assign op_accept  = op_valid_i && op_ready_o;
+  // During a flush every op is taken and dropped; while stopped none is taken.
+  assign op_ready_o = flush_i || ((state_q == ST_IDLE) && !stop_i);
+  assign op_accept  = op_valid_i && (state_q == ST_IDLE) && !stop_i && !flush_i;
 
   // ---------------------------------------------------------------------------------------
   // Byte counts of the data ops.
@@ -230,7 +246,7 @@ module idn_phy_tx #(
         end
       end
       ST_DOUT_START: begin
-        if (rx_ctx_idle_i && rx_end_space_i) begin
+        if (rx_start_dout_o) begin
           state_d = ST_DOUT;
         end
       end
@@ -253,6 +269,8 @@ module idn_phy_tx #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
+    end else if (flush_i) begin
+      state_q <= ST_IDLE;
     end else begin
       state_q <= state_d;
     end
@@ -265,19 +283,20 @@ module idn_phy_tx #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Entry selection: one entry per cycle with a credit.
+  // Entry selection: one entry per cycle with a credit, none while stopped.
   // ---------------------------------------------------------------------------------------
-  assign cmd_emit  = (state_q == ST_CMD) && has_credit && (space_q == '0);
-  assign din_emit  = (state_q == ST_DIN) && has_credit && din_valid;
-  assign dout_emit = (state_q == ST_DOUT) && has_credit && (!word_start || rx_reserve_ok_i);
+  assign emit_ok   = has_credit && !stop_i;
+  assign cmd_emit  = (state_q == ST_CMD) && emit_ok && (space_q == '0);
+  assign din_emit  = (state_q == ST_DIN) && emit_ok && din_valid;
+  assign dout_emit = (state_q == ST_DOUT) && emit_ok && (!word_start || rx_reserve_ok_i);
 
   always_comb begin
     emit = 1'b0;
     unique case (state_q)
-      ST_CMD:             emit = has_credit;
-      ST_WAIT:            emit = has_credit && (wait_q != '0);
-      ST_CE_OFF, ST_FEAT: emit = has_credit;
-      ST_STATUS_START:    emit = has_credit && rx_port_idle_i;
+      ST_CMD:             emit = emit_ok;
+      ST_WAIT:            emit = emit_ok && (wait_q != '0);
+      ST_CE_OFF, ST_FEAT: emit = emit_ok;
+      ST_STATUS_START:    emit = emit_ok && rx_port_idle_i;
       ST_DIN:             emit = din_emit;
       ST_DOUT:            emit = dout_emit;
       default:            emit = 1'b0;
@@ -323,17 +342,35 @@ module idn_phy_tx #(
     endcase
   end
 
-  idn_credit_cnt #(
-      .MAX (CREDITS),
-      .INIT(CREDITS)
-  ) u_credits (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (emit),
-      .give_i      (phy_tx_credit_i),
-      .count_o     (credit_count),
-      .has_credit_o(has_credit)
-  );
+  // Transmit credits. A flush whose credits do not all come back within the time-out sets
+  // the count to its reset value (credit_resync_i): the PHY is then taken as empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CREDIT_BITS'(CREDITS);
+    end else if (credit_resync_i) begin
+      credit_q <= CREDIT_BITS'(CREDITS);
+    end else if (emit && !phy_tx_credit_i) begin
+      credit_q <= credit_q - 1'b1;
+    end else if (phy_tx_credit_i && !emit) begin
+      credit_q <= credit_q + 1'b1;
+    end
+  end
+
+  assign has_credit     = (credit_q != '0);
+  assign credits_full_o = (credit_q == CREDIT_BITS'(CREDITS));
+
+  // Read bytes requested by this cycle's entry, for the guard's byte watchdog.
+  always_comb begin
+    strobe_bytes_o = '0;
+    if (emit && state_q == ST_STATUS_START) begin
+      strobe_bytes_o = NB_BITS'(1);
+    end else if (dout_emit) begin
+      strobe_bytes_o = nbytes;
+    end
+  end
+
+  assign op_die_o = op_q.die;
+  assign op_tag_o = op_q.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,11 +414,11 @@ module idn_phy_tx #(
     end
   end
 
-  assign din_load          = (state_q == ST_DIN_START) && rx_port_idle_i;
-  assign rx_start_dout_o   = (state_q == ST_DOUT_START) && rx_ctx_idle_i && rx_end_space_i;
+  assign din_load = (state_q == ST_DIN_START) && rx_port_idle_i;
+  assign rx_start_dout_o = (state_q == ST_DOUT_START) && rx_ctx_idle_i && rx_end_space_i && !stop_i;
   assign rx_start_status_o = (state_q == ST_STATUS_START) && emit;
-  assign rx_op_o           = op_q;
-  assign rx_reserve_o      = dout_emit && word_start;
+  assign rx_op_o = op_q;
+  assign rx_reserve_o = dout_emit && word_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,13 +447,16 @@ module idn_phy_tx #(
       end else if (rd_issue) begin
         rd_word_q <= rd_word_q + 1'b1;
       end
-      rd_out_q <= rd_out_q + DIN_CNT_BITS'(rd_issue) -
-                  DIN_CNT_BITS'(buf_rsp_valid_i && din_active_o);
+      rd_out_q <= rd_out_q + DIN_CNT_BITS'(rd_issue) - DIN_CNT_BITS'(din_rsp);
     end
   end
 
-  assign din_active_o = (state_q == ST_DIN);
-  assign buf_req_valid_o = din_active_o && (rd_word_q < din_words_q) &&
+  // The port's responses belong to this side while a POP_DIN runs and until the reads of
+  // one that a flush cut short have all returned.
+  assign din_active_o = (state_q == ST_DIN) || (rd_out_q != '0);
+  assign din_rsp = buf_rsp_valid_i && din_active_o;
+  assign buf_idle_o = (rd_out_q == '0);
+  assign buf_req_valid_o = (state_q == ST_DIN) && (rd_word_q < din_words_q) &&
                            ((32'(rd_out_q) + 32'(din_count)) < DIN_DEPTH);
   assign rd_issue = buf_req_valid_o && buf_req_ready_i;
 
@@ -433,8 +473,8 @@ module idn_phy_tx #(
   ) u_din_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (buf_rsp_valid_i && din_active_o),
+      .flush_i    (flush_i),
+      .in_valid_i (din_rsp && !flush_i),
       .in_ready_o (din_in_ready),
       .in_data_i  (buf_rsp_i.rdata),
       .out_valid_o(din_valid),
@@ -470,7 +510,20 @@ module idn_phy_tx #(
       evt_d.kind = idn_enc_pkg::PEV_STATUS;
       evt_d.data = status_byte_i;
     end else begin
-      evt_d.kind = idn_enc_pkg::PEV_DIN_END;
+      evt_d.kind                                = idn_enc_pkg::PEV_DIN_END;
+      evt_d.data[idn_enc_pkg::PEV_DATA_BUF_ECC] = buf_ecc_q;
+    end
+  end
+
+  // A double-bit buffer error in a word of the POP_DIN: the data sent is not to be
+  // trusted; PEV_DIN_END carries the flag in its data byte.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_ecc_q <= 1'b0;
+    end else if (din_load) begin
+      buf_ecc_q <= 1'b0;
+    end else if (din_rsp && buf_rsp_i.ecc_err) begin
+      buf_ecc_q <= 1'b1;
     end
   end
 
@@ -485,30 +538,34 @@ module idn_phy_tx #(
   assign evt_valid_o = (state_q == ST_EVT);
   assign evt_o       = evt_q;
 
-  logic unused_credit_count;
-  assign unused_credit_count = ^credit_count;
-
-  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
-  logic unused_buf_ecc;
-  assign unused_buf_ecc = buf_rsp_i.ecc_err;
-
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_op_valid_held :
-  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> op_valid_i);
+  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> (op_valid_i || flush_i));
   assert_op_stable :
-  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> $stable(op_i));
+  assert property (@(posedge clk_i) (op_valid_i && !op_ready_o) |=> ($stable(op_i) || flush_i));
   assert_entry_needs_credit :
   assert property (@(posedge clk_i) emit |-> has_credit);
   assert_din_fifo_never_overflows :
-  assert property (@(posedge clk_i) (buf_rsp_valid_i && din_active_o) |-> din_in_ready);
+  assert property (@(posedge clk_i) (din_rsp && !flush_i) |-> din_in_ready);
   assert_din_response_expected :
-  assert property (@(posedge clk_i) (buf_rsp_valid_i && din_active_o) |-> (rd_out_q != '0));
+  assert property (@(posedge clk_i) din_rsp |-> (rd_out_q != '0));
+  assert_credit_no_underflow :
+  assert property (@(posedge clk_i) emit |-> (credit_q != '0));
+  assert_credit_no_overflow :
+  assert property (@(posedge clk_i)
+    (phy_tx_credit_i && !emit && !credit_resync_i) |-> !credits_full_o);
+  assert_no_entry_while_stopped :
+  assert property (@(posedge clk_i) stop_i |-> !emit);
   assert_buf_req_held :
-  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> buf_req_valid_o);
+  assert property (@(posedge clk_i)
+    (buf_req_valid_o && !buf_req_ready_i && !flush_i) |=> buf_req_valid_o);
   assert_buf_req_stable :
-  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i) |=> $stable(buf_req_o));
+  assert property (@(posedge clk_i) (buf_req_valid_o && !buf_req_ready_i && !flush_i) |=> $stable(
+      buf_req_o
+  ));
   assert_evt_held_until_ack :
-  assert property (@(posedge clk_i) (evt_valid_o && !evt_ack_i) |=> (evt_valid_o && $stable(
+  assert property (@(posedge clk_i)
+    (evt_valid_o && !evt_ack_i && !flush_i) |=> (evt_valid_o && $stable(
       evt_o
   )));
   assert_ce_one_die :

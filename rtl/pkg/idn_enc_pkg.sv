@@ -417,6 +417,10 @@ package idn_enc_pkg;
                           // transmit credits); the adapter stops until it is flushed
   } phy_evt_e;
 
+  // Bit of phy_evt_t.data set on PEV_DIN_END when a buffer word of the data sent had a
+  // double-bit error (buf_rsp_t.ecc_err); the other data bits of PEV_DIN_END are zero.
+  localparam int unsigned PEV_DATA_BUF_ECC = 0;
+
   // ---------------------------------------------------------------------------------------
   // DMA job kinds.
   // ---------------------------------------------------------------------------------------

@@ -474,6 +474,7 @@ module idn_top #(
   logic       rx_strm_valid[NUM_CH];
   logic       rx_strm_ready[NUM_CH];
   rx_strm_t   rx_strm      [NUM_CH];
+  logic       rx_strm_flush[NUM_CH];
 
 
 
@@ -484,6 +485,14 @@ module idn_top #(
     logic                                pevt_valid;
     phy_evt_t                            pevt;
     logic     [CFG.dies_per_channel-1:0] rb_n_sync;
+    logic                                phy_flush;
+    logic                                phy_flush_done;
+
+    // The sequencer's flush output (channel reset) is not built yet: the adapter is never
+    // flushed, and flush_done goes nowhere.
+    logic                                unused_phy_flush_done;
+    assign phy_flush             = 1'b0;
+    assign unused_phy_flush_done = phy_flush_done;
 
     idn_chan_seq #(
         .CFG        (CFG),
@@ -536,12 +545,15 @@ module idn_top #(
         .pop_i          (pop),
         .pevt_valid_o   (pevt_valid),
         .pevt_o         (pevt),
+        .flush_i        (phy_flush),
+        .flush_done_o   (phy_flush_done),
         .job_valid_o    (dec_job_valid[c]),
         .job_ready_i    (dec_job_ready[c]),
         .job_o          (dec_job[c]),
         .strm_valid_o   (rx_strm_valid[c]),
         .strm_ready_i   (rx_strm_ready[c]),
         .strm_o         (rx_strm[c]),
+        .strm_flush_o   (rx_strm_flush[c]),
         .buf_req_valid_o(buf_req_valid[c]),
         .buf_req_ready_i(buf_req_ready[c]),
         .buf_req_o      (buf_req[c]),
@@ -593,6 +605,7 @@ module idn_top #(
       .rx_strm_valid_i     (rx_strm_valid),
       .rx_strm_ready_o     (rx_strm_ready),
       .rx_strm_i           (rx_strm),
+      .rx_flush_i          (rx_strm_flush),
       .enc_job_valid_i     (enc_job_valid),
       .enc_job_ready_o     (enc_job_ready),
       .enc_job_i           (enc_job),

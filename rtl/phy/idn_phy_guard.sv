@@ -1,0 +1,246 @@
+// idn_phy_guard: bounded waits and flush control of the PHY adapter. Two progress watchdogs
+// run on the adapter's waits: read bytes strobed but not yet received (a status byte or
+// the data bytes of a POP_DOUT), and transmit credits held by the PHY. Each counts the
+// cycles without progress (no byte received, no credit returned) and expires at
+// timeout_i (timeout_misc) cycles: the guard then raises PEV_TIMEOUT with the waiting
+// op's die and tag and holds stop_o until a flush. A flush (flush_i, a level held until
+// flush_done_o) stops the adapter, waits up to timeout_i cycles without progress for every
+// transmit credit (then resynchronizes the count), waits for the strobed bytes (a die that
+// no longer drives them is left after RX_QUIET cycles without a byte), pulses
+// strm_flush_o once after the receive stream is empty, and raises flush_done_o once the
+// adapter is idle; flush_done_o stays high until flush_i falls.
+// Latency: expiry to evt_valid_o 1 cycle; the event is held until evt_ack_i.
+module idn_phy_guard #(
+    parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   phy_evt_t = logic,
+    localparam int unsigned           NB_BITS   = $clog2(CFG.dq_beats + 1),
+    localparam int unsigned           LDIE_W    = idn_cfg_pkg::ldie_bits(CFG),
+    localparam int unsigned           TAG_W     = idn_cfg_pkg::tag_bits(CFG)
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Registers
+    input  logic     [       31:0] timeout_i,
+    // Flush from the sequencer
+    input  logic                   flush_i,
+    output logic                   flush_done_o,
+    output logic                   strm_flush_o,
+    // Adapter control
+    output logic                   stop_o,
+    output logic                   flushing_o,
+    output logic                   credit_resync_o,
+    // Transmit side: strobed bytes, credits and the op in execution
+    input  logic     [NB_BITS-1:0] strobe_bytes_i,
+    input  logic                   credit_give_i,
+    input  logic                   credits_full_i,
+    input  logic     [ LDIE_W-1:0] tx_die_i,
+    input  logic     [  TAG_W-1:0] tx_tag_i,
+    // Receive side: bytes received, the data-out context
+    input  logic     [NB_BITS-1:0] rx_bytes_i,
+    input  logic                   rx_dout_i,
+    input  logic     [ LDIE_W-1:0] rx_die_i,
+    input  logic     [  TAG_W-1:0] rx_tag_i,
+    // Drain state of the adapter
+    input  logic                   strm_empty_i,
+    input  logic                   idle_i,
+    // Time-out event
+    output logic                   evt_valid_o,
+    input  logic                   evt_ack_i,
+    output phy_evt_t               evt_o
+);
+
+  localparam int unsigned CNT_BITS = 32;
+  localparam int unsigned OB_BITS = 16;
+  // Cycles without a byte after which a flush stops waiting for strobed bytes: longer than
+  // the PHY's fixed receive latency and any pause inside a data phase.
+  localparam int unsigned RX_QUIET = 64;
+
+  if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
+    $error("idn_phy_guard: invalid configuration");
+  end
+  if ($bits(phy_evt_t) <= 1) begin : gen_evt_type_check
+    $error("idn_phy_guard: phy_evt_t must be overridden");
+  end
+
+  typedef enum logic [1:0] {
+    FL_RUN,
+    FL_DRAIN,
+    FL_DONE
+  } flush_state_e;
+
+  flush_state_e                state_q;
+  logic                        stop_q;
+  logic         [ OB_BITS-1:0] obytes_q;
+  logic         [CNT_BITS-1:0] byte_wait_q;
+  logic         [CNT_BITS-1:0] credit_wait_q;
+  logic                        byte_expired;
+  logic                        credit_expired;
+  logic                        expire;
+  logic                        byte_progress;
+  logic                        bytes_settled;
+  logic                        credits_settled;
+  logic                        strm_sent_q;
+  logic                        strm_flush;
+  logic                        drained;
+  logic                        evt_valid_q;
+  phy_evt_t                    evt_q;
+  phy_evt_t                    evt_d;
+
+  // ---------------------------------------------------------------------------------------
+  // Strobed bytes not yet received. Bytes arrive only after their strobe entry is played.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obytes_q <= '0;
+    end else if (state_q == FL_DRAIN && credits_settled && !bytes_settled &&
+                 32'(byte_wait_q) >= RX_QUIET) begin
+      obytes_q <= '0;
+    end else begin
+      obytes_q <= obytes_q + OB_BITS'(strobe_bytes_i) - OB_BITS'(rx_bytes_i);
+    end
+  end
+
+  assign byte_progress = (rx_bytes_i != '0);
+
+  // ---------------------------------------------------------------------------------------
+  // Watchdogs: cycles without progress on each wait.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byte_wait_q <= '0;
+    end else if (byte_progress || obytes_q == '0) begin
+      byte_wait_q <= '0;
+    end else if (byte_wait_q != '1) begin
+      byte_wait_q <= byte_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_wait_q <= '0;
+    end else if (credit_give_i || credits_full_i || credit_resync_o) begin
+      credit_wait_q <= '0;
+    end else if (credit_wait_q != '1) begin
+      credit_wait_q <= credit_wait_q + 1'b1;
+    end
+  end
+
+  assign byte_expired   = (obytes_q != '0) && (byte_wait_q >= timeout_i);
+  assign credit_expired = !credits_full_i && (credit_wait_q >= timeout_i);
+  assign expire         = (state_q == FL_RUN) && !stop_q && (byte_expired || credit_expired);
+
+  // ---------------------------------------------------------------------------------------
+  // Time-out event: the op whose bytes are missing (the data-out context, else the status
+  // op still in execution) or, for credits, the op in execution.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    evt_d      = '0;
+    evt_d.kind = idn_enc_pkg::PEV_TIMEOUT;
+    if (byte_expired && rx_dout_i) begin
+      evt_d.die = rx_die_i;
+      evt_d.tag = rx_tag_i;
+    end else begin
+      evt_d.die = tx_die_i;
+      evt_d.tag = tx_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q      <= 1'b0;
+      evt_valid_q <= 1'b0;
+    end else if (state_q == FL_DONE && !flush_i) begin
+      stop_q      <= 1'b0;
+      evt_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      evt_valid_q <= 1'b0;
+    end else if (expire) begin
+      stop_q      <= 1'b1;
+      evt_valid_q <= 1'b1;
+    end else if (evt_ack_i) begin
+      evt_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (expire) begin
+      evt_q <= evt_d;
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Flush: credits, strobed bytes, receive stream, then the rest of the adapter.
+  // ---------------------------------------------------------------------------------------
+  assign credits_settled = credits_full_i;
+  assign bytes_settled = (obytes_q == '0);
+  assign credit_resync_o = (state_q == FL_DRAIN) && credit_expired;
+  assign strm_flush      = (state_q == FL_DRAIN) && !strm_sent_q && credits_settled &&
+                           bytes_settled && strm_empty_i;
+  assign drained = strm_sent_q && credits_settled && bytes_settled && idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= FL_RUN;
+      strm_sent_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        FL_RUN: begin
+          strm_sent_q <= 1'b0;
+          if (flush_i) begin
+            state_q <= FL_DRAIN;
+          end
+        end
+        FL_DRAIN: begin
+          if (strm_flush) begin
+            strm_sent_q <= 1'b1;
+          end
+          if (drained) begin
+            state_q <= FL_DONE;
+          end
+        end
+        FL_DONE: begin
+          if (!flush_i) begin
+            state_q <= FL_RUN;
+          end
+        end
+        default: begin
+          state_q <= FL_RUN;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strm_flush_o <= 1'b0;
+    end else begin
+      strm_flush_o <= strm_flush;
+    end
+  end
+
+  assign flush_done_o = (state_q == FL_DONE);
+  assign flushing_o   = flush_i || (state_q != FL_RUN);
+  assign stop_o       = stop_q || flushing_o;
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_ni); assert_bytes_not_unrequested :
+  assert property (@(posedge clk_i) OB_BITS'(rx_bytes_i) <= obytes_q);
+  assert_no_strobe_while_stopped :
+  assert property (@(posedge clk_i) stop_o |-> (strobe_bytes_i == '0));
+  assert_flush_held_until_done :
+  assert property (@(posedge clk_i) (state_q == FL_DRAIN) |-> flush_i);
+  assert_evt_held_until_ack :
+  assert property (@(posedge clk_i)
+    (evt_valid_o && !evt_ack_i && !flush_i) |=> (evt_valid_o && $stable(
+      evt_o
+  )));
+  assert_one_stream_flush_per_flush :
+  assert property (@(posedge clk_i) strm_flush |-> !strm_sent_q);
+  assert_done_after_stream_flush :
+  assert property (@(posedge clk_i) (state_q == FL_DONE) |-> strm_sent_q);
+`endif
+
+endmodule
