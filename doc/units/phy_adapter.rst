@@ -37,10 +37,13 @@ The entry register is reset to all CE high and no strobe.
 Operations
 ----------
 
-Operations are accepted one at a time (``pop_ready_o`` high in the idle state) and executed
-in order; an operation accepted in cycle k has its first entry on ``phy_tx_valid_o`` in
-cycle k + 2, given a credit; the next operation is accepted in the cycle after the one
-that decides the last entry of the previous operation.
+Operations are executed in order, one at a time; an operation accepted in cycle k has its
+first entry on ``phy_tx_valid_o`` in cycle k + 2, given a credit. The next operation is
+accepted in the cycle that decides the last entry of the current one (``pop_ready_o`` is
+high in the idle state and in that cycle), so the entries of consecutive operations follow
+each other with no idle entry between them. ``POP_STATUS`` and ``POP_DOUT`` write their
+first strobe in their first cycle; ``POP_DIN`` has the buffer read latency before its first
+data entry.
 
 ============ ===============================================================================
 op           entries and behaviour
@@ -62,10 +65,12 @@ POP_DIN      waits until the receive side has nothing left to write, then reads 
              (the last entry has ``we`` only for its bytes), scrambled when the op's
              ``scramble`` flag and ``regs_i.scramble_en`` are set and ``raw`` is clear.
              Sends ``PEV_DIN_END`` after the last entry.
-POP_DOUT     waits until the receive side is free for a new sector, then writes read-strobe
-             entries with ``dqs_gate`` for ``len`` bytes, four per entry, the last with
-             ``re`` only for its bytes. The op ends with its last strobe; the receive side
-             finishes the sector in the background (below).
+POP_DOUT     takes a receive context (two: the sector being received and the next one)
+             and writes read-strobe entries with ``dqs_gate`` for ``len`` bytes, four per
+             entry, the last with ``re`` only for its bytes, the first in the cycle the
+             context is taken. The op ends with its last strobe; the receive side finishes
+             the sector in the background (below), so the strobes of the next
+             ``POP_DOUT`` follow without a gap.
 ============ ===============================================================================
 
 CE: every entry of every operation except ``POP_CE_OFF`` drives CE low for the operation's
@@ -74,6 +79,7 @@ the last entry, CE of the die is therefore low from the first entry of a phase u
 ``POP_CE_OFF``.
 
 ``dqs_gate`` is high on the strobe entries of ``POP_DOUT`` and ``POP_STATUS``.
+
 
 Data in (program)
 -----------------
@@ -100,8 +106,16 @@ Data out (read)
 
 * The valid beats of a cycle carry consecutive bytes, beat 0 first; any number of them
   (0 to 4) may be valid in a cycle, at any positions.
-* The aligner forms groups of four bytes; the last group of a sector may be shorter. It
-  never mixes sectors: a new sector starts only after the previous one's bytes are all in.
+* Receive contexts: a queue of two (length, scramble flag and seed, die, tag, sector, slot,
+  t, raw), pushed when a ``POP_DOUT`` starts; the head is the sector being aligned and
+  leaves with its last group. A new ``POP_DOUT`` starts while a context is free and the
+  sectors in the contexts and in the end-of-sector queue are fewer than its two entries.
+* The aligner forms groups of four bytes; the last group of a sector may be shorter. A
+  group never mixes sectors: the bytes of a cycle are split at the head's end, and the
+  next sector's first bytes wait in the hold (up to seven bytes: a partial group of the
+  head and, at a sector boundary, the bytes that arrived with or before the head's short
+  last group). The sector fields of the group register are taken from the head with the
+  sector's first group, and the descrambler is seeded then.
 * Zero count: the zero bits of the first ``len`` received bytes, before descrambling, summed
   over the sector (16 bits).
 * The descrambler is reseeded with the op's ``seed`` at the start of the sector and advances
@@ -248,10 +262,9 @@ Latency and throughput
 * ``POP_DIN``: the first data entry leaves two cycles after the first buffer read returns
   (the buffer's read latency is at least three cycles); then the prefetch FIFO keeps the
   entries back to back.
-* ``POP_DOUT``: strobes back to back; consecutive ``POP_DOUT`` operations are separated by
-  the receive round trip (PHY read latency plus about five cycles of this pipeline), because
-  a sector's strobes start only when the previous sector's bytes are all in. The sequencer's
-  change-read-column cycles between sectors overlap with it.
+* ``POP_DOUT``: strobes back to back, also across consecutive ``POP_DOUT`` operations (the
+  next sector's strobes start in the cycle after the previous sector's last strobe, while
+  its bytes are still in flight).
 
 Measured in a throwaway bench (not committed): PHY model consuming one entry per cycle, read
 latency 5 cycles, full-rate returns, the other buffer ports loaded at random:
@@ -261,8 +274,8 @@ latency 5 cycles, full-rate returns, the other buffer ports loaded at random:
   143 cycles at 10 % and 30 % load, 35 gaps at 100 % load (6 ports each asking one word per
   cycle of 2 banks, far beyond the budget).
 * Two ``POP_DOUT`` of 1,206 and 37 bytes (datacenter): 312 strobe entries over 322 cycles
-  (the 10 free cycles are the gap between the two sectors); boot 566 + 37 bytes: the same
-  10-cycle gap.
+  (the 10 free cycles were the gap between the two sectors, which the single receive
+  context of that version imposed; that bench was not rerun on the two-context form).
 * Data, zero counts, job and event fields, ``t_wc`` spacing (3 entries), status byte,
   feature bytes and CE release were compared with an independent model in the bench
   (scrambler in the bench written step by step), with random beat grouping on the receive
@@ -309,8 +322,6 @@ Not built yet, known limits
 * ``phy_op_t`` has no flag saying whether a ``POP_DOUT`` carries a tag: every ``POP_DOUT``
   produces a codec job. A data-out without a job (for example a read-ID string) needs such a
   flag in the shared struct.
-* One receive context: back-to-back ``POP_DOUT`` operations have a gap of the receive round
-  trip (measured 10 cycles with a 5-cycle PHY). Two contexts would remove it.
 * The scramble key register is not used here: the sequencer passes the seed
   (``scramble_seed`` of row, sector and key) in the op.
 * ``t_wc`` spacing is counted in entries, not in cycles: a command after a long idle time

@@ -6,8 +6,9 @@
 // credited; read strobes are issued only for bytes with receive space.
 // Throughput: DQ_BEATS bytes per cycle both ways during data phases; the buffer read
 // latency of POP_DIN is hidden by a prefetch FIFO, the write latency of POP_DOUT by a
-// write queue. Consecutive POP_DOUT ops overlap: the strobes of a sector start as soon as
-// the previous sector's bytes are in.
+// write queue. The next op is taken in the cycle of the current op's last entry, so ops
+// follow each other without an idle entry; the strobes of a POP_DOUT follow those of the
+// previous one while its bytes are still being received (two receive contexts).
 // Buffer port: reads for POP_DIN, writes and one fence read per sector for POP_DOUT,
 // through a register slice (requests leave from flops); responses in request order.
 // Events: one register, PEV_DOUT_END first, then PEV_TIMEOUT, then the transmit side's
@@ -101,8 +102,7 @@ module idn_phy_adapter #(
   logic                   rx_start_dout;
   logic                   rx_start_status;
   phy_op_t                rx_op;
-  logic                   rx_ctx_idle;
-  logic                   rx_end_space;
+  logic                   rx_dout_space;
   logic                   rx_port_idle;
   logic                   rx_reserve;
   logic                   rx_reserve_ok;
@@ -169,8 +169,7 @@ module idn_phy_adapter #(
       .rx_start_dout_o  (rx_start_dout),
       .rx_start_status_o(rx_start_status),
       .rx_op_o          (rx_op),
-      .rx_ctx_idle_i    (rx_ctx_idle),
-      .rx_end_space_i   (rx_end_space),
+      .rx_dout_space_i  (rx_dout_space),
       .rx_port_idle_i   (rx_port_idle),
       .rx_reserve_o     (rx_reserve),
       .rx_reserve_ok_i  (rx_reserve_ok),
@@ -210,8 +209,7 @@ module idn_phy_adapter #(
       .start_dout_i   (rx_start_dout),
       .start_status_i (rx_start_status),
       .op_i           (rx_op),
-      .ctx_idle_o     (rx_ctx_idle),
-      .end_space_o    (rx_end_space),
+      .dout_space_o   (rx_dout_space),
       .port_idle_o    (rx_port_idle),
       .reserve_i      (rx_reserve),
       .reserve_ok_o   (rx_reserve_ok),
@@ -256,7 +254,7 @@ module idn_phy_adapter #(
   // ---------------------------------------------------------------------------------------
   // Guard: bounded waits and the flush sequence.
   // ---------------------------------------------------------------------------------------
-  assign strm_empty   = !strm_valid_o && rx_ctx_idle;
+  assign strm_empty   = !strm_valid_o;
   assign adapter_idle = tx_buf_idle && rx_port_idle && !job_valid_o && !buf_req_valid_o;
 
   idn_phy_guard #(

@@ -9,7 +9,10 @@
 // Pipeline: input register, aligner, group register (descramble, zero count, packer),
 // then the write side and the stream queue. The receive path never stalls: the transmit
 // side issues read strobes for a new word only while reserve_ok_o (space in the write
-// queue and in the stream queue), and starts a sector only when ctx_idle_o and end_space_o.
+// queue and in the stream queue), and starts a sector while dout_space_o: a receive
+// context is free (two: the sector being received and the next one, whose strobes may
+// follow the previous sector's without a gap) and the end-of-sector queue has room for
+// every started sector. The aligner splits a cycle's bytes at a sector boundary.
 // Ordering: events and jobs leave in sector order; port_idle_o says nothing is left to
 // receive, write or report.
 module idn_phy_rx #(
@@ -37,8 +40,7 @@ module idn_phy_rx #(
     input  logic                       start_dout_i,
     input  logic                       start_status_i,
     input  phy_op_t                    op_i,
-    output logic                       ctx_idle_o,
-    output logic                       end_space_o,
+    output logic                       dout_space_o,
     output logic                       port_idle_o,
     input  logic                       reserve_i,
     output logic                       reserve_ok_o,
@@ -75,8 +77,16 @@ module idn_phy_rx #(
   localparam int unsigned LDIE_W = idn_cfg_pkg::ldie_bits(CFG);
   localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
   localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
-  localparam int unsigned HOLD_BYTES = BEATS - 1;
+  // The hold keeps a partial group and, at a sector boundary, the next sector's first bytes.
+  localparam int unsigned HOLD_BYTES = 2 * BEATS - 1;
   localparam int unsigned COMB_BYTES = HOLD_BYTES + BEATS;
+  // Receive contexts: the sector being received and the next one, whose strobes may start
+  // as soon as the previous sector's strobes have all been written.
+  localparam int unsigned CTX_DEPTH = 2;
+  localparam int unsigned CTX_CNT_W = $clog2(CTX_DEPTH + 1);
+  // End-of-sector queue of idn_phy_rx_wr (sectors between their last word and their job).
+  localparam int unsigned END_DEPTH = 2;
+  localparam int unsigned END_CNT_W = $clog2(END_DEPTH + 1);
   localparam int unsigned CNT_BITS = $clog2(COMB_BYTES + 1);
   localparam int unsigned BEAT_IDX_W = (BEATS <= 2) ? 1 : $clog2(BEATS);
   localparam int unsigned LEN_BITS = 16;
@@ -118,28 +128,28 @@ module idn_phy_rx #(
 
   typedef logic [BYTE_BITS-1:0] byte_t;
 
-  typedef enum logic [1:0] {
-    RX_IDLE,
-    RX_DOUT,
-    RX_STATUS
-  } rx_mode_e;
-
-  // Sector information kept from the op until its event and job.
+  // A sector being received, from the start of its strobes to its last group.
   typedef struct packed {
+    logic [LEN_BITS-1:0]            len;
+    logic                           scr_on;
+    logic [15:0]                    seed;
     logic [LDIE_W-1:0]              die;
     logic [TAG_W-1:0]               tag;
     logic [SEC_W-1:0]               sector;
     logic [SLOT_W-1:0]              slot;
     logic [idn_cfg_pkg::T_BITS-1:0] t;
     logic                           raw;
-  } ctx_info_t;
+  } ctx_t;
+
+  logic  [  LDIE_W-1:0] status_die_q;
+  logic  [   TAG_W-1:0] status_tag_q;
 
   // ---------------------------------------------------------------------------------------
   // Input register and compaction of the valid beats.
   // ---------------------------------------------------------------------------------------
   logic  [   BEATS-1:0] in_valid_q;
-  byte_t                in_byte_q  [BEATS];
-  byte_t                in_byte    [BEATS];
+  byte_t                in_byte_q    [BEATS];
+  byte_t                in_byte      [BEATS];
   logic  [CNT_BITS-1:0] in_cnt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,155 +182,192 @@ module idn_phy_rx #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Receive context.
+  // Receive contexts: one per POP_DOUT whose strobes have started, in order. The head is
+  // the sector being aligned; it leaves with its last group.
   // ---------------------------------------------------------------------------------------
-  rx_mode_e                 mode_q;
-  logic      [LEN_BITS-1:0] len_q;
-  logic      [LEN_BITS-1:0] rcv_cnt_q;
-  logic                     scr_on_q;
-  ctx_info_t                info_q;
-  logic                     all_in;
-  logic                     grp_fire;
-  logic                     grp_last;
+  logic                 status_q;
+  ctx_t                 ctx_in;
+  ctx_t                 head;
+  logic                 head_valid;
+  logic                 ctx_in_ready;
+  logic                 ctx_pop;
+  logic [CTX_CNT_W-1:0] ctx_count;
+  logic [ LEN_BITS-1:0] fired_q;
+  logic                 grp_fire;
+  logic                 grp_last;
+  logic [END_CNT_W-1:0] end_count;
+  logic                 g_end;
 
-  // All bytes of the sector are in once this cycle's bytes are counted.
-  assign all_in = (rcv_cnt_q + LEN_BITS'(in_cnt)) >= len_q;
+  always_comb begin
+    ctx_in        = '0;
+    ctx_in.len    = op_i.len;
+    ctx_in.scr_on = op_i.scramble && scramble_en_i && !op_i.raw;
+    ctx_in.seed   = op_i.seed;
+    ctx_in.die    = op_i.die;
+    ctx_in.tag    = op_i.tag;
+    ctx_in.sector = op_i.sector;
+    ctx_in.slot   = op_i.slot;
+    ctx_in.t      = op_i.t;
+    ctx_in.raw    = op_i.raw;
+  end
 
+  idn_fifo_sync #(
+      .T    (ctx_t),
+      .DEPTH(CTX_DEPTH)
+  ) u_ctx_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (kill_i),
+      .in_valid_i (start_dout_i),
+      .in_ready_o (ctx_in_ready),
+      .in_data_i  (ctx_in),
+      .out_valid_o(head_valid),
+      .out_ready_i(ctx_pop),
+      .out_data_o (head),
+      .count_o    (ctx_count)
+  );
+
+  assign ctx_pop = grp_fire && grp_last;
+
+  // A new sector may start while a context is free and, counting the sectors already
+  // started (in a context, in the group register with their last group, or in the
+  // end-of-sector queue), the end-of-sector queue will have room for it.
+  assign dout_space_o = ctx_in_ready && !kill_i &&
+                        ((32'(ctx_count) + 32'(g_end) + 32'(end_count)) < END_DEPTH);
+
+  // A status read starts only when the receive side is idle (events stay in order).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q    <= RX_IDLE;
-      rcv_cnt_q <= '0;
+      status_q <= 1'b0;
     end else if (kill_i) begin
-      mode_q <= RX_IDLE;
-    end else begin
-      unique case (mode_q)
-        RX_IDLE: begin
-          if (start_dout_i) begin
-            mode_q    <= RX_DOUT;
-            rcv_cnt_q <= '0;
-          end else if (start_status_i) begin
-            mode_q <= RX_STATUS;
-          end
-        end
-        RX_DOUT: begin
-          rcv_cnt_q <= rcv_cnt_q + LEN_BITS'(in_cnt);
-          if (grp_fire && grp_last) begin
-            mode_q <= RX_IDLE;
-          end
-        end
-        RX_STATUS: begin
-          if (in_cnt != '0) begin
-            mode_q <= RX_IDLE;
-          end
-        end
-        default: begin
-          mode_q <= RX_IDLE;
-        end
-      endcase
+      status_q <= 1'b0;
+    end else if (start_status_i) begin
+      status_q <= 1'b1;
+    end else if (in_cnt != '0) begin
+      status_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_dout_i || start_status_i) begin
-      info_q.die <= op_i.die;
-      info_q.tag <= op_i.tag;
+    if (start_status_i) begin
+      status_die_q <= op_i.die;
+      status_tag_q <= op_i.tag;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_dout_i) begin
-      len_q         <= op_i.len;
-      scr_on_q      <= op_i.scramble && scramble_en_i && !op_i.raw;
-      info_q.sector <= op_i.sector;
-      info_q.slot   <= op_i.slot;
-      info_q.t      <= op_i.t;
-      info_q.raw    <= op_i.raw;
-    end
-  end
-
-  assign status_valid_o = (mode_q == RX_STATUS) && (in_cnt != '0) && !kill_i;
+  assign status_valid_o = status_q && (in_cnt != '0) && !kill_i;
   assign status_byte_o  = in_byte[0];
   assign rx_bytes_o     = NB_BITS'(in_cnt);
-  assign ctx_dout_o     = (mode_q == RX_DOUT);
-  assign ctx_die_o      = info_q.die;
-  assign ctx_tag_o      = info_q.tag;
+  assign ctx_dout_o     = head_valid;
+  assign ctx_die_o      = head_valid ? head.die : status_die_q;
+  assign ctx_tag_o      = head_valid ? head.tag : status_tag_q;
 
   // ---------------------------------------------------------------------------------------
-  // Aligner: up to HOLD_BYTES bytes wait for the rest of their group.
+  // Aligner: the hold keeps up to HOLD_BYTES bytes that wait for the rest of their group,
+  // and the first bytes of the next sector when they arrive in the cycle of, or before, the
+  // head's last group (a group never mixes sectors: the head's last group may be short).
   // ---------------------------------------------------------------------------------------
   byte_t                hold_q     [HOLD_BYTES];
   logic  [CNT_BITS-1:0] hold_cnt_q;
   byte_t                comb       [COMB_BYTES];
   logic  [CNT_BITS-1:0] total;
   logic  [CNT_BITS-1:0] grp_cnt;
+  logic  [CNT_BITS-1:0] avail;
+  logic  [LEN_BITS-1:0] left;
 
   always_comb begin
     for (int unsigned k = 0; k < COMB_BYTES; k++) begin
       comb[k] = '0;
       if (k < 32'(hold_cnt_q)) begin
-        comb[k] = hold_q[k];
+        comb[k] = hold_q[(k<HOLD_BYTES)?k : 0];
       end else if (k - 32'(hold_cnt_q) < BEATS) begin
         comb[k] = in_byte[k-32'(hold_cnt_q)];
       end
     end
   end
 
+  // Bytes of the head sector not yet in a group, and those of them present this cycle.
+  assign left = head.len - fired_q;
   assign total = hold_cnt_q + in_cnt;
-  assign grp_fire = (mode_q == RX_DOUT) && !kill_i &&
-                    ((32'(total) >= BEATS) || (all_in && (total != '0)));
-  assign grp_last = all_in && (32'(total) <= BEATS);
-  assign grp_cnt = (32'(total) >= BEATS) ? CNT_BITS'(BEATS) : total;
+  assign avail = (32'(total) < 32'(left)) ? total : CNT_BITS'(left);
+  assign grp_fire = head_valid && !kill_i &&
+                    ((32'(avail) >= BEATS) || ((32'(avail) == 32'(left)) && (avail != '0)));
+  assign grp_cnt = (32'(avail) >= BEATS) ? CNT_BITS'(BEATS) : avail;
+  assign grp_last = (32'(grp_cnt) == 32'(left));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q <= '0;
+    end else if (kill_i || ctx_pop) begin
+      fired_q <= '0;
+    end else if (grp_fire) begin
+      fired_q <= fired_q + LEN_BITS'(grp_cnt);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_cnt_q <= '0;
-    end else if (mode_q != RX_DOUT || kill_i) begin
+    end else if (kill_i || !head_valid) begin
+      // Bytes with no data-out context are status bytes: they do not enter the hold.
       hold_cnt_q <= '0;
     end else if (grp_fire) begin
-      hold_cnt_q <= (32'(total) > BEATS) ? total - CNT_BITS'(BEATS) : '0;
+      hold_cnt_q <= total - grp_cnt;
     end else begin
       hold_cnt_q <= total;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mode_q == RX_DOUT) begin
+    if (total != '0) begin
       for (int unsigned k = 0; k < HOLD_BYTES; k++) begin
-        hold_q[k] <= grp_fire ? comb[k+BEATS] : comb[k];
+        hold_q[k] <= grp_fire ? comb[k+32'(grp_cnt)] : comb[k];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Group register: zero count, descramble, pack into the word.
+  // Group register: zero count, descramble, pack into the word. The sector fields of the
+  // group register come from the head with the sector's first group.
   // ---------------------------------------------------------------------------------------
   logic                  g_valid_q;
   logic                  g_valid;
   logic                  g_last_q;
+  logic                  g_first_q;
   logic [  CNT_BITS-1:0] g_cnt_q;
   logic [GROUP_BITS-1:0] g_data_q;
+  ctx_t                  g_ctx_q;
+  logic                  grp_first;
   logic [GROUP_BITS-1:0] g_mask;
   logic [GROUP_BITS-1:0] keystream;
   logic [GROUP_BITS-1:0] g_plain;
   logic [   ZC_BITS-1:0] g_zeros;
   logic [   ZC_BITS-1:0] zc_q;
+  logic [   ZC_BITS-1:0] zc_base;
   logic [ GIDX_BITS-1:0] gidx_q;
+  logic [ GIDX_BITS-1:0] gidx;
   logic [    WORD_W-1:0] word_idx_q;
+  logic [    WORD_W-1:0] word_idx;
   logic [ DATA_BITS-1:0] word_q;
   logic [ DATA_BITS-1:0] word_next;
   logic                  word_done;
 
+  assign grp_first = grp_fire && (fired_q == '0);
+
   // A group in the register when the context is killed is dropped with the rest.
-  assign g_valid = g_valid_q && !kill_i;
+  assign g_valid   = g_valid_q && !kill_i;
+  assign g_end     = g_valid_q && g_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       g_valid_q <= 1'b0;
       g_last_q  <= 1'b0;
+      g_first_q <= 1'b0;
       g_cnt_q   <= '0;
     end else begin
       g_valid_q <= grp_fire;
       g_last_q  <= grp_fire && grp_last;
+      g_first_q <= grp_first;
       g_cnt_q   <= grp_cnt;
     end
   end
@@ -333,13 +380,21 @@ module idn_phy_rx #(
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (grp_first) begin
+      g_ctx_q <= head;
+    end
+  end
+
+  // Reseeded with the sector's first group (load wins over the previous sector's last
+  // advance in the same cycle).
   idn_scrambler #(
       .STEPS(GROUP_BITS)
   ) u_descrambler (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .load_i     (start_dout_i),
-      .seed_i     (op_i.seed),
+      .load_i     (grp_first),
+      .seed_i     (head.seed),
       .advance_i  (g_valid),
       .keystream_o(keystream)
   );
@@ -358,30 +413,29 @@ module idn_phy_rx #(
     end
   end
 
-  assign g_plain = scr_on_q ? (g_data_q ^ keystream) : g_data_q;
+  assign g_plain  = g_ctx_q.scr_on ? (g_data_q ^ keystream) : g_data_q;
+
+  // Counts restart with the sector's first group.
+  assign zc_base  = g_first_q ? '0 : zc_q;
+  assign gidx     = g_first_q ? '0 : gidx_q;
+  assign word_idx = g_first_q ? '0 : word_idx_q;
 
   always_comb begin
     word_next = word_q;
-    word_next[gidx_q*GROUP_BITS+:GROUP_BITS] = g_plain;
+    word_next[gidx*GROUP_BITS+:GROUP_BITS] = g_plain;
   end
 
-  assign word_done = g_valid && ((32'(gidx_q) == GROUPS - 1) || g_last_q);
+  assign word_done = g_valid && ((32'(gidx) == GROUPS - 1) || g_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zc_q       <= '0;
       gidx_q     <= '0;
       word_idx_q <= '0;
-    end else if (start_dout_i) begin
-      zc_q       <= '0;
-      gidx_q     <= '0;
-      word_idx_q <= '0;
     end else if (g_valid) begin
-      zc_q   <= zc_q + g_zeros;
-      gidx_q <= word_done ? '0 : gidx_q + 1'b1;
-      if (word_done) begin
-        word_idx_q <= word_idx_q + 1'b1;
-      end
+      zc_q       <= zc_base + g_zeros;
+      gidx_q     <= word_done ? '0 : gidx + 1'b1;
+      word_idx_q <= word_done ? word_idx + 1'b1 : word_idx;
     end
   end
 
@@ -390,8 +444,6 @@ module idn_phy_rx #(
       word_q <= word_next;
     end
   end
-
-  assign ctx_idle_o = (mode_q == RX_IDLE) && !g_valid_q;
 
   // ---------------------------------------------------------------------------------------
   // Receive stream: every descrambled group of a sector, in order, to the codec. A word's
@@ -403,7 +455,6 @@ module idn_phy_rx #(
     logic     word_last;  // last group of a buffer word (or of the sector)
   } strm_entry_t;
 
-  logic                            g_first_q;
   strm_entry_t                     strm_in;
   strm_entry_t                     strm_head;
   logic                            strm_in_ready;
@@ -412,23 +463,13 @@ module idn_phy_rx #(
   logic        [STRM_CNT_BITS-1:0] strm_count;
   logic                            wr_reserve_ok;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      g_first_q <= 1'b0;
-    end else if (start_dout_i) begin
-      g_first_q <= 1'b1;
-    end else if (g_valid) begin
-      g_first_q <= 1'b0;
-    end
-  end
-
   always_comb begin
     strm_in            = '0;
     strm_in.strm.data  = g_plain;
     strm_in.strm.first = g_first_q;
     strm_in.strm.last  = g_last_q;
-    strm_in.strm.dec   = !info_q.raw;
-    strm_in.strm.t     = info_q.t;
+    strm_in.strm.dec   = !g_ctx_q.raw;
+    strm_in.strm.t     = g_ctx_q.t;
     strm_in.word_last  = word_done;
   end
 
@@ -478,31 +519,32 @@ module idn_phy_rx #(
   always_comb begin
     word       = '0;
     word.we    = 1'b1;
-    word.slot  = info_q.slot;
-    word.word  = word_idx_q;
+    word.slot  = g_ctx_q.slot;
+    word.word  = word_idx;
     word.wdata = word_next;
   end
 
   always_comb begin
     end_job            = '0;
-    end_job.mode       = info_q.raw ? idn_enc_pkg::CODEC_RAW : idn_enc_pkg::CODEC_DEC;
-    end_job.tag        = info_q.tag;
-    end_job.slot       = info_q.slot;
-    end_job.sector     = info_q.sector;
-    end_job.t          = info_q.t;
-    end_job.zero_count = zc_q + g_zeros;
+    end_job.mode       = g_ctx_q.raw ? idn_enc_pkg::CODEC_RAW : idn_enc_pkg::CODEC_DEC;
+    end_job.tag        = g_ctx_q.tag;
+    end_job.slot       = g_ctx_q.slot;
+    end_job.sector     = g_ctx_q.sector;
+    end_job.t          = g_ctx_q.t;
+    end_job.zero_count = zc_base + g_zeros;
   end
 
   always_comb begin
     end_evt        = '0;
     end_evt.kind   = idn_enc_pkg::PEV_DOUT_END;
-    end_evt.die    = info_q.die;
-    end_evt.tag    = info_q.tag;
-    end_evt.sector = info_q.sector;
+    end_evt.die    = g_ctx_q.die;
+    end_evt.tag    = g_ctx_q.tag;
+    end_evt.sector = g_ctx_q.sector;
   end
 
   idn_phy_rx_wr #(
       .CFG        (CFG),
+      .END_DEPTH  (END_DEPTH),
       .phy_evt_t  (phy_evt_t),
       .buf_req_t  (buf_req_t),
       .codec_job_t(codec_job_t)
@@ -515,7 +557,7 @@ module idn_phy_rx #(
       .kill_i         (kill_i),
       .end_job_i      (end_job),
       .end_evt_i      (end_evt),
-      .end_space_o    (end_space_o),
+      .end_count_o    (end_count),
       .reserve_i      (reserve_i),
       .reserve_ok_o   (wr_reserve_ok),
       .idle_o         (wr_idle),
@@ -530,24 +572,28 @@ module idn_phy_rx #(
       .job_o          (job_o)
   );
 
-  assign port_idle_o = ctx_idle_o && wr_idle;
+  assign port_idle_o = !head_valid && !status_q && (hold_cnt_q == '0) && !g_valid_q && wr_idle;
+
+  // Context fields that only the aligner and the descrambler seed use.
+  logic unused_g_ctx;
+  assign unused_g_ctx = ^{g_ctx_q.len, g_ctx_q.seed};
 
   // Op fields that only the transmit side uses.
   logic unused_fields;
   assign unused_fields = ^op_i;
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni); assert_no_bytes_when_idle :
-  assert property (@(posedge clk_i) (mode_q == RX_IDLE && !kill_i) |-> (in_cnt == '0));
-  assert_no_bytes_past_len :
+  default disable iff (!rst_ni); assert_bytes_only_when_expected :
+  assert property (@(posedge clk_i) (in_cnt != '0 && !kill_i) |-> (head_valid || status_q));
+  assert_hold_never_overflows :
   assert property (@(posedge clk_i)
-    (mode_q == RX_DOUT) |-> ((rcv_cnt_q + LEN_BITS'(in_cnt)) <= len_q));
+    !kill_i |-> (32'(total) - (grp_fire ? 32'(grp_cnt) : 0)) <= HOLD_BYTES);
   assert_status_one_byte :
-  assert property (@(posedge clk_i) (mode_q == RX_STATUS) |-> (in_cnt <= 1));
-  assert_start_only_when_idle :
-  assert property (@(posedge clk_i) (start_dout_i || start_status_i) |-> ctx_idle_o);
-  assert_dout_start_has_end_space :
-  assert property (@(posedge clk_i) start_dout_i |-> end_space_o);
+  assert property (@(posedge clk_i) status_q |-> (in_cnt <= 1));
+  assert_status_start_only_when_idle :
+  assert property (@(posedge clk_i) start_status_i |-> port_idle_o);
+  assert_dout_start_has_space :
+  assert property (@(posedge clk_i) start_dout_i |-> dout_space_o);
   assert_dout_len_nonzero :
   assert property (@(posedge clk_i) start_dout_i |-> (op_i.len != '0));
   assert_strm_queue_never_overflows :

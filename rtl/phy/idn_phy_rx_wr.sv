@@ -9,7 +9,8 @@
 // is still awaited before the port is idle. At most FENCE_MAX fences are outstanding.
 // The sector's event (PEV_DOUT_END, one cycle on evt_valid_o, always accepted) leaves with
 // its last word. The end queue holds the jobs of up to END_DEPTH sectors from their last
-// word on; a new sector may start only while end_space_o. kill_i (the receive context
+// word on; end_count_o lets the receive side start a sector only with room counted for
+// it. kill_i (the receive context
 // was ended) only resets the space reservations once the write queue is empty: reported
 // sectors still finish. idle_o: no word, fence or job left to send (the job queue may
 // still hold jobs).
@@ -17,33 +18,35 @@ module idn_phy_rx_wr #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   phy_evt_t   = logic,
     parameter type                   buf_req_t   = logic,
-    parameter type                   codec_job_t = logic
+    parameter type                   codec_job_t = logic,
+    // End-of-sector queue depth (sectors between their last word and their job)
+    parameter int unsigned           END_DEPTH   = 2
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Packed words and the end of a sector
-    input  logic       word_valid_i,
-    input  buf_req_t   word_i,
-    input  logic       word_last_i,
-    input  logic       kill_i,
-    input  codec_job_t end_job_i,
-    input  phy_evt_t   end_evt_i,
-    output logic       end_space_o,
+    input  logic                                 word_valid_i,
+    input  buf_req_t                             word_i,
+    input  logic                                 word_last_i,
+    input  logic                                 kill_i,
+    input  codec_job_t                           end_job_i,
+    input  phy_evt_t                             end_evt_i,
+    output logic       [$clog2(END_DEPTH+1)-1:0] end_count_o,
     // Write queue space
-    input  logic       reserve_i,
-    output logic       reserve_ok_o,
-    output logic       idle_o,
+    input  logic                                 reserve_i,
+    output logic                                 reserve_ok_o,
+    output logic                                 idle_o,
     // Buffer port (writes and fence reads)
-    output logic       buf_req_valid_o,
-    input  logic       buf_req_ready_i,
-    output buf_req_t   buf_req_o,
-    input  logic       buf_rsp_valid_i,
+    output logic                                 buf_req_valid_o,
+    input  logic                                 buf_req_ready_i,
+    output buf_req_t                             buf_req_o,
+    input  logic                                 buf_rsp_valid_i,
     // Events and codec jobs
-    output logic       evt_valid_o,
-    output phy_evt_t   evt_o,
-    output logic       job_valid_o,
-    input  logic       job_ready_i,
-    output codec_job_t job_o
+    output logic                                 evt_valid_o,
+    output phy_evt_t                             evt_o,
+    output logic                                 job_valid_o,
+    input  logic                                 job_ready_i,
+    output codec_job_t                           job_o
 );
 
   localparam int unsigned WORD_BYTES = idn_cfg_pkg::buf_word_bytes(CFG);
@@ -56,7 +59,6 @@ module idn_phy_rx_wr #(
   localparam int unsigned WQ_CALC = (RX_LAT_BUDGET + GROUPS - 1) / GROUPS + 2;
   localparam int unsigned WQ_DEPTH = (WQ_CALC < 4) ? 4 : WQ_CALC;
   localparam int unsigned WQ_CNT_BITS = $clog2(WQ_DEPTH + 1);
-  localparam int unsigned END_DEPTH = 2;
   localparam int unsigned END_CNT_BITS = $clog2(END_DEPTH + 1);
   localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned JOB_CNT_BITS = $clog2(JOB_DEPTH + 1);
@@ -164,7 +166,7 @@ module idn_phy_rx_wr #(
       .count_o    (end_count)
   );
 
-  assign end_space_o = end_in_ready;
+  assign end_count_o = end_count;
 
   // ---------------------------------------------------------------------------------------
   // Buffer port: the words of a sector, then one fence read of slot word 0.

@@ -10,8 +10,11 @@
 // DQ_BEATS bytes per entry. POP_DOUT writes read-strobe entries with dqs_gate, a new word
 // only while idn_phy_rx has reserved space for it; the op ends with its last strobe and
 // the receive side finishes the sector. POP_STATUS strobes one byte and waits for it.
-// Latency: an op accepted in cycle k has its first entry on phy_tx_valid_o in k+2; data
-// entries back to back at full credit. Events (PEV_STATUS, PEV_DIN_END) wait for evt_ack_i.
+// Latency: an op accepted in cycle k has its first entry on phy_tx_valid_o in k+2; the
+// next op is accepted in the cycle of the current op's last entry, so entries of
+// consecutive ops are back to back at full credit. A POP_DOUT writes its first strobe in
+// its first cycle when a receive context is free. Events (PEV_STATUS, PEV_DIN_END) wait
+// for evt_ack_i. stop_i (time-out) holds everything; flush_i drops ops and the op in work.
 module idn_phy_tx #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   phy_op_t  = logic,
@@ -45,8 +48,7 @@ module idn_phy_tx #(
     output logic                   rx_start_dout_o,
     output logic                   rx_start_status_o,
     output phy_op_t                rx_op_o,
-    input  logic                   rx_ctx_idle_i,
-    input  logic                   rx_end_space_i,
+    input  logic                   rx_dout_space_i,
     input  logic                   rx_port_idle_i,
     output logic                   rx_reserve_o,
     input  logic                   rx_reserve_ok_i,
@@ -177,9 +179,15 @@ module idn_phy_tx #(
   logic                         evt_load;
   phy_evt_t                     evt_d;
 
-  // During a flush every op is taken and dropped; while stopped none is taken.
-  assign op_ready_o = flush_i || ((state_q == ST_IDLE) && !stop_i);
-  assign op_accept  = op_valid_i && (state_q == ST_IDLE) && !stop_i && !flush_i;
+  // The next op is taken in the cycle that decides the last entry of the current one, so
+  // consecutive ops leave no idle entry between them. During a flush every op is taken
+  // and dropped; while stopped none is taken.
+  logic                         op_done;
+  logic                         op_free;
+
+  assign op_free    = ((state_q == ST_IDLE) || op_done) && !stop_i;
+  assign op_ready_o = flush_i || op_free;
+  assign op_accept  = op_valid_i && op_free && !flush_i;
 
   // ---------------------------------------------------------------------------------------
   // Byte counts of the data ops.
@@ -193,77 +201,64 @@ module idn_phy_tx #(
   // ---------------------------------------------------------------------------------------
   // State machine.
   // ---------------------------------------------------------------------------------------
+  // The cycle in which the current op writes its last entry or sends its event.
+  always_comb begin
+    unique case (state_q)
+      ST_CMD:                 op_done = cmd_emit;
+      ST_WAIT:                op_done = (wait_q == '0) || (emit && wait_q == $bits(wait_q)'(1));
+      ST_CE_OFF, ST_FEAT:     op_done = emit;
+      ST_DOUT_START, ST_DOUT: op_done = dout_emit && last_entry;
+      ST_EVT:                 op_done = evt_ack_i;
+      default:                op_done = 1'b0;
+    endcase
+  end
+
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
-      ST_IDLE: begin
-        if (op_accept) begin
-          unique case (op_i.kind)
-            idn_enc_pkg::POP_CMD, idn_enc_pkg::POP_ADDR: state_d = ST_CMD;
-            idn_enc_pkg::POP_WAIT:                       state_d = ST_WAIT;
-            idn_enc_pkg::POP_CE_OFF:                     state_d = ST_CE_OFF;
-            idn_enc_pkg::POP_FEAT:                       state_d = ST_FEAT;
-            idn_enc_pkg::POP_STATUS:                     state_d = ST_STATUS_START;
-            idn_enc_pkg::POP_DIN:                        state_d = ST_DIN_START;
-            idn_enc_pkg::POP_DOUT:                       state_d = ST_DOUT_START;
-            default:                                     state_d = ST_IDLE;
-          endcase
+    if (op_accept) begin
+      unique case (op_i.kind)
+        idn_enc_pkg::POP_CMD, idn_enc_pkg::POP_ADDR: state_d = ST_CMD;
+        idn_enc_pkg::POP_WAIT:                       state_d = ST_WAIT;
+        idn_enc_pkg::POP_CE_OFF:                     state_d = ST_CE_OFF;
+        idn_enc_pkg::POP_FEAT:                       state_d = ST_FEAT;
+        idn_enc_pkg::POP_STATUS:                     state_d = ST_STATUS_START;
+        idn_enc_pkg::POP_DIN:                        state_d = ST_DIN_START;
+        idn_enc_pkg::POP_DOUT:                       state_d = ST_DOUT_START;
+        default:                                     state_d = ST_IDLE;
+      endcase
+    end else if (op_done) begin
+      state_d = ST_IDLE;
+    end else begin
+      unique case (state_q)
+        ST_STATUS_START: begin
+          if (emit) begin
+            state_d = ST_STATUS_RX;
+          end
         end
-      end
-      ST_CMD: begin
-        if (cmd_emit) begin
-          state_d = ST_IDLE;
+        ST_STATUS_RX: begin
+          if (status_valid_i) begin
+            state_d = ST_EVT;
+          end
         end
-      end
-      ST_WAIT: begin
-        if (wait_q == '0 || (emit && wait_q == $bits(wait_q)'(1))) begin
-          state_d = ST_IDLE;
+        ST_DIN_START: begin
+          if (rx_port_idle_i) begin
+            state_d = (op_q.len == '0) ? ST_EVT : ST_DIN;
+          end
         end
-      end
-      ST_CE_OFF, ST_FEAT: begin
-        if (emit) begin
-          state_d = ST_IDLE;
+        ST_DIN: begin
+          if (din_emit && last_entry) begin
+            state_d = ST_EVT;
+          end
         end
-      end
-      ST_STATUS_START: begin
-        if (emit) begin
-          state_d = ST_STATUS_RX;
+        ST_DOUT_START: begin
+          if (rx_start_dout_o) begin
+            state_d = ST_DOUT;
+          end
         end
-      end
-      ST_STATUS_RX: begin
-        if (status_valid_i) begin
-          state_d = ST_EVT;
+        default: begin
         end
-      end
-      ST_DIN_START: begin
-        if (rx_port_idle_i) begin
-          state_d = (op_q.len == '0) ? ST_EVT : ST_DIN;
-        end
-      end
-      ST_DIN: begin
-        if (din_emit && last_entry) begin
-          state_d = ST_EVT;
-        end
-      end
-      ST_DOUT_START: begin
-        if (rx_start_dout_o) begin
-          state_d = ST_DOUT;
-        end
-      end
-      ST_DOUT: begin
-        if (dout_emit && last_entry) begin
-          state_d = ST_IDLE;
-        end
-      end
-      ST_EVT: begin
-        if (evt_ack_i) begin
-          state_d = ST_IDLE;
-        end
-      end
-      default: begin
-        state_d = ST_IDLE;
-      end
-    endcase
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,10 +280,12 @@ module idn_phy_tx #(
   // ---------------------------------------------------------------------------------------
   // Entry selection: one entry per cycle with a credit, none while stopped.
   // ---------------------------------------------------------------------------------------
-  assign emit_ok   = has_credit && !stop_i;
-  assign cmd_emit  = (state_q == ST_CMD) && emit_ok && (space_q == '0);
-  assign din_emit  = (state_q == ST_DIN) && emit_ok && din_valid;
-  assign dout_emit = (state_q == ST_DOUT) && emit_ok && (!word_start || rx_reserve_ok_i);
+  assign emit_ok = has_credit && !stop_i;
+  assign cmd_emit = (state_q == ST_CMD) && emit_ok && (space_q == '0);
+  assign din_emit = (state_q == ST_DIN) && emit_ok && din_valid;
+  // A data-out writes its first strobe entry in the cycle its receive context starts.
+  assign dout_emit = ((state_q == ST_DOUT) || rx_start_dout_o) && emit_ok &&
+                     (!word_start || rx_reserve_ok_i);
 
   always_comb begin
     emit = 1'b0;
@@ -298,6 +295,7 @@ module idn_phy_tx #(
       ST_CE_OFF, ST_FEAT: emit = emit_ok;
       ST_STATUS_START:    emit = emit_ok && rx_port_idle_i;
       ST_DIN:             emit = din_emit;
+      ST_DOUT_START:      emit = dout_emit;
       ST_DOUT:            emit = dout_emit;
       default:            emit = 1'b0;
     endcase
@@ -333,7 +331,7 @@ module idn_phy_tx #(
         entry.dq    = scr_on_q ? (din_group ^ keystream) : din_group;
         entry.dq_oe = 1'b1;
       end
-      ST_DOUT: begin
+      ST_DOUT_START, ST_DOUT: begin
         entry.re       = byte_mask;
         entry.dqs_gate = 1'b1;
       end
@@ -415,7 +413,7 @@ module idn_phy_tx #(
   end
 
   assign din_load = (state_q == ST_DIN_START) && rx_port_idle_i;
-  assign rx_start_dout_o = (state_q == ST_DOUT_START) && rx_ctx_idle_i && rx_end_space_i && !stop_i;
+  assign rx_start_dout_o = (state_q == ST_DOUT_START) && rx_dout_space_i && !stop_i;
   assign rx_start_status_o = (state_q == ST_STATUS_START) && emit;
   assign rx_op_o = op_q;
   assign rx_reserve_o = dout_emit && word_start;
