@@ -35,6 +35,7 @@ rtl/phy/idn_phy_guard.sv
 rtl/phy/idn_phy_rx.sv
 rtl/phy/idn_phy_rx_wr.sv
 rtl/phy/idn_phy_tx.sv
+rtl/phy/idn_phy_tx_timing.sv
 rtl/phy/idn_scrambler.sv
 rtl/chanseq/idn_chan_seq.sv
 rtl/chanseq/idn_seq_bus_arb.sv

@@ -8,6 +8,8 @@ of doc/interfaces.rst ("PHY adapter"). Sub-modules:
 
 * ``idn_phy_tx``: executes the operations in order and writes the transmit entries; reads
   the buffer for ``POP_DIN``.
+* ``idn_phy_tx_timing``: the PHY-cycle timings of the entries (CE, CLE/ALE, DQS and DQ
+  output enable setup and hold, below).
 * ``idn_phy_rx``: receives read data, counts zero bits, descrambles and packs buffer words
   for ``POP_DOUT``; returns status bytes.
 * ``idn_phy_rx_wr``: writes the packed words to the buffer, emits ``PEV_DOUT_END`` with the
@@ -78,8 +80,49 @@ die and high for the others; ``POP_CE_OFF``'s entry drives all CE high. With the
 the last entry, CE of the die is therefore low from the first entry of a phase until
 ``POP_CE_OFF``.
 
-``dqs_gate`` is high on the strobe entries of ``POP_DOUT`` and ``POP_STATUS``.
+``dqs_gate`` is high on the strobe entries of ``POP_DOUT`` and ``POP_STATUS``, and on their
+preamble and postamble entries (below).
 
+PHY-cycle timings
+-----------------
+
+``idn_phy_tx_timing`` checks each entry an op wants to write against the timing registers,
+counted in written entries (bus cycles). When a rule is not met it writes a filler entry
+instead (no strobe, CE as the op's) that carries the levels the rule needs, and the op
+writes its entry later; idle entries (``POP_WAIT`` and the ``t_wc`` spacing) carry the hold
+and postamble levels still running and then the setup levels of the entry that follows
+(while a ``POP_WAIT`` runs, the adapter looks at the next op offered on ``pop_i``), so a
+setup or preamble that fits in a wait costs no cycle. Strobe entries of one kind that follow each other (a
+data phase, consecutive address cycles) meet every rule without a filler.
+
+============ ===============================================================================
+register     where it applies
+============ ===============================================================================
+``t_cs``     CE setup: a strobe entry (``we`` or ``re``) is written only after ``t_cs``
+             entries with the same CE (the die's CE low), so after a change of CE, the
+             first command of a phase waits ``t_cs`` entries.
+``t_ch``     CE hold: the CE release of ``POP_CE_OFF`` comes ``t_ch`` entries after the last
+             strobe entry at the earliest (the fillers keep the die's CE low).
+``t_cals``   CLE/ALE setup: a command (address) entry is written only after ``t_cals``
+             entries with CLE (ALE) set and no strobe; the fillers of the ``t_wc`` spacing
+             carry the next latch level, so within the spacing it costs nothing.
+``t_calh``   CLE/ALE hold: for ``t_calh`` entries after a command (address) entry the
+             fillers and idle entries keep CLE (ALE) set; a strobe of another kind or
+             latch level, or a CE release, waits for the end of the hold. Hold before
+             setup, so CLE and ALE are never set together.
+``t_rpre``   Read preamble: the first read strobe of a read window (``POP_DOUT``,
+             ``POP_STATUS``) follows ``t_rpre`` entries with ``dqs_gate`` high and no strobe.
+``t_rpst``   Read postamble: ``dqs_gate`` stays high for ``t_rpst`` entries after the last
+             read strobe; a strobe of another kind or a CE release waits for its end.
+``t_wpre``   Write preamble: the first data-in strobe of a write window (``POP_DIN``,
+             ``POP_FEAT``) follows ``t_wpre`` entries with ``dq_oe`` high and no strobe.
+``t_wpst``   Write postamble: ``dq_oe`` stays high for ``t_wpst`` entries after the last
+             data-in strobe; a strobe of another kind or a CE release waits for its end.
+============ ===============================================================================
+
+Fillers count as entries for the ``t_wc`` spacing and for the time-outs, and all the
+sequencer's own waits (``t_whr``, ``t_rhw``, ``t_adl``, ``t_ccs``, ...) only lengthen by them.
+A register of zero disables its rule.
 
 Data in (program)
 -----------------

@@ -153,8 +153,7 @@ module idn_phy_adapter #(
   ) u_tx (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .t_wc_i           (regs_i.t_wc),
-      .scramble_en_i    (regs_i.scramble_en),
+      .regs_i           (regs_i),
       .stop_i           (stop),
       .flush_i          (flushing),
       .credit_resync_i  (credit_resync),

@@ -26,49 +26,48 @@ module idn_phy_tx #(
     localparam int unsigned           LDIE_W    = idn_cfg_pkg::ldie_bits(CFG),
     localparam int unsigned           TAG_W     = idn_cfg_pkg::tag_bits(CFG)
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Registers
-    input  logic     [       15:0] t_wc_i,
-    input  logic                   scramble_en_i,
+    input  idn_enc_pkg::idn_regs_t               regs_i,
     // Guard: stop (no entry, no op taken), flush (ops taken and dropped), credit resync
-    input  logic                   stop_i,
-    input  logic                   flush_i,
-    input  logic                   credit_resync_i,
-    output logic                   credits_full_o,
-    output logic     [NB_BITS-1:0] strobe_bytes_o,
-    output logic     [ LDIE_W-1:0] op_die_o,
-    output logic     [  TAG_W-1:0] op_tag_o,
-    output logic                   buf_idle_o,
+    input  logic                                 stop_i,
+    input  logic                                 flush_i,
+    input  logic                                 credit_resync_i,
+    output logic                                 credits_full_o,
+    output logic                   [NB_BITS-1:0] strobe_bytes_o,
+    output logic                   [ LDIE_W-1:0] op_die_o,
+    output logic                   [  TAG_W-1:0] op_tag_o,
+    output logic                                 buf_idle_o,
     // Operations
-    input  logic                   op_valid_i,
-    output logic                   op_ready_o,
-    input  phy_op_t                op_i,
+    input  logic                                 op_valid_i,
+    output logic                                 op_ready_o,
+    input  phy_op_t                              op_i,
     // Receive side control
-    output logic                   rx_start_dout_o,
-    output logic                   rx_start_status_o,
-    output phy_op_t                rx_op_o,
-    input  logic                   rx_dout_space_i,
-    input  logic                   rx_port_idle_i,
-    output logic                   rx_reserve_o,
-    input  logic                   rx_reserve_ok_i,
-    input  logic                   status_valid_i,
-    input  logic     [        7:0] status_byte_i,
+    output logic                                 rx_start_dout_o,
+    output logic                                 rx_start_status_o,
+    output phy_op_t                              rx_op_o,
+    input  logic                                 rx_dout_space_i,
+    input  logic                                 rx_port_idle_i,
+    output logic                                 rx_reserve_o,
+    input  logic                                 rx_reserve_ok_i,
+    input  logic                                 status_valid_i,
+    input  logic                   [        7:0] status_byte_i,
     // Events
-    output logic                   evt_valid_o,
-    input  logic                   evt_ack_i,
-    output phy_evt_t               evt_o,
+    output logic                                 evt_valid_o,
+    input  logic                                 evt_ack_i,
+    output phy_evt_t                             evt_o,
     // Buffer port (reads of POP_DIN)
-    output logic                   din_active_o,
-    output logic                   buf_req_valid_o,
-    input  logic                   buf_req_ready_i,
-    output buf_req_t               buf_req_o,
-    input  logic                   buf_rsp_valid_i,
-    input  buf_rsp_t               buf_rsp_i,
+    output logic                                 din_active_o,
+    output logic                                 buf_req_valid_o,
+    input  logic                                 buf_req_ready_i,
+    output buf_req_t                             buf_req_o,
+    input  logic                                 buf_rsp_valid_i,
+    input  buf_rsp_t                             buf_rsp_i,
     // PHY transmit
-    output logic                   phy_tx_valid_o,
-    output phy_tx_t                phy_tx_o,
-    input  logic                   phy_tx_credit_i
+    output logic                                 phy_tx_valid_o,
+    output phy_tx_t                              phy_tx_o,
+    input  logic                                 phy_tx_credit_i
 );
 
   localparam int unsigned BEATS = CFG.dq_beats;
@@ -134,6 +133,12 @@ module idn_phy_tx #(
 
   // Entry to write this cycle.
   logic                         emit;
+  logic                         own_emit;
+  logic                         fit;
+  phy_tx_t                      entry_out;
+  phy_tx_t                      ahead;
+  logic                         din_want;
+  logic                         dout_want;
   phy_tx_t                      entry;
   logic                         has_credit;
   logic                         emit_ok;
@@ -206,7 +211,7 @@ module idn_phy_tx #(
     unique case (state_q)
       ST_CMD:                 op_done = cmd_emit;
       ST_WAIT:                op_done = (wait_q == '0) || (emit && wait_q == $bits(wait_q)'(1));
-      ST_CE_OFF, ST_FEAT:     op_done = emit;
+      ST_CE_OFF, ST_FEAT:     op_done = own_emit;
       ST_DOUT_START, ST_DOUT: op_done = dout_emit && last_entry;
       ST_EVT:                 op_done = evt_ack_i;
       default:                op_done = 1'b0;
@@ -231,7 +236,7 @@ module idn_phy_tx #(
     end else begin
       unique case (state_q)
         ST_STATUS_START: begin
-          if (emit) begin
+          if (own_emit) begin
             state_d = ST_STATUS_RX;
           end
         end
@@ -280,12 +285,17 @@ module idn_phy_tx #(
   // ---------------------------------------------------------------------------------------
   // Entry selection: one entry per cycle with a credit, none while stopped.
   // ---------------------------------------------------------------------------------------
+  // An entry is written whenever the op wants one (emit); it is the op's own entry when
+  // the PHY-cycle timings allow it (fit), otherwise a filler of idn_phy_tx_timing, and the
+  // op advances only with its own entry.
   assign emit_ok = has_credit && !stop_i;
-  assign cmd_emit = (state_q == ST_CMD) && emit_ok && (space_q == '0);
-  assign din_emit = (state_q == ST_DIN) && emit_ok && din_valid;
+  assign cmd_emit = (state_q == ST_CMD) && emit_ok && (space_q == '0) && fit;
+  assign din_want = (state_q == ST_DIN) && emit_ok && din_valid;
+  assign din_emit = din_want && fit;
   // A data-out writes its first strobe entry in the cycle its receive context starts.
-  assign dout_emit = ((state_q == ST_DOUT) || rx_start_dout_o) && emit_ok &&
+  assign dout_want = ((state_q == ST_DOUT) || rx_start_dout_o) && emit_ok &&
                      (!word_start || rx_reserve_ok_i);
+  assign dout_emit = dout_want && fit;
 
   always_comb begin
     emit = 1'b0;
@@ -294,25 +304,25 @@ module idn_phy_tx #(
       ST_WAIT:            emit = emit_ok && (wait_q != '0);
       ST_CE_OFF, ST_FEAT: emit = emit_ok;
       ST_STATUS_START:    emit = emit_ok && rx_port_idle_i;
-      ST_DIN:             emit = din_emit;
-      ST_DOUT_START:      emit = dout_emit;
-      ST_DOUT:            emit = dout_emit;
+      ST_DIN:             emit = din_want;
+      ST_DOUT_START:      emit = dout_want;
+      ST_DOUT:            emit = dout_want;
       default:            emit = 1'b0;
     endcase
   end
+
+  assign own_emit = emit && fit;
 
   always_comb begin
     entry      = '0;
     entry.ce_n = ~(DIES'(1) << op_q.die);
     unique case (state_q)
       ST_CMD: begin
-        if (space_q == '0) begin
-          entry.cle   = (op_q.kind == idn_enc_pkg::POP_CMD);
-          entry.ale   = (op_q.kind == idn_enc_pkg::POP_ADDR);
-          entry.we    = BEATS'(1);
-          entry.dq[0] = op_q.byte_val;
-          entry.dq_oe = 1'b1;
-        end
+        entry.cle   = (op_q.kind == idn_enc_pkg::POP_CMD);
+        entry.ale   = (op_q.kind == idn_enc_pkg::POP_ADDR);
+        entry.we    = BEATS'(1);
+        entry.dq[0] = op_q.byte_val;
+        entry.dq_oe = 1'b1;
       end
       ST_CE_OFF: begin
         entry.ce_n = '1;
@@ -354,13 +364,54 @@ module idn_phy_tx #(
     end
   end
 
-  assign has_credit     = (credit_q != '0);
-  assign credits_full_o = (credit_q == CREDIT_BITS'(CREDITS));
+  assign has_credit = (credit_q != '0);
+  assign credits_full_o = (credit_q == CREDIT_BITS'(CREDITS));  // The first entry of the next op while a POP_WAIT runs (its setup levels only).
+  always_comb begin
+    ahead      = '0;
+    ahead.ce_n = ~(DIES'(1) << op_i.die);
+    unique case (op_i.kind)
+      idn_enc_pkg::POP_CMD: begin
+        ahead.cle = 1'b1;
+        ahead.we  = BEATS'(1);
+      end
+      idn_enc_pkg::POP_ADDR: begin
+        ahead.ale = 1'b1;
+        ahead.we  = BEATS'(1);
+      end
+      idn_enc_pkg::POP_STATUS, idn_enc_pkg::POP_DOUT: begin
+        ahead.re = BEATS'(1);
+      end
+      idn_enc_pkg::POP_DIN, idn_enc_pkg::POP_FEAT: begin
+        ahead.we = BEATS'(1);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // PHY-cycle timings (t_cs, t_ch, t_cals, t_calh, t_rpre, t_rpst, t_wpre, t_wpst): the
+  // op's entry or a filler. The t_wc spacing of a command or address marks its entry as
+  // due later, so the spacing entries carry its setup levels.
+  idn_phy_tx_timing #(
+      .CFG     (CFG),
+      .phy_tx_t(phy_tx_t)
+  ) u_timing (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .regs_i(regs_i),
+      .want_i(emit),
+      .block_i((state_q == ST_CMD) && (space_q != '0)),
+      .entry_i(entry),
+      .ahead_valid_i((state_q == ST_WAIT) && op_valid_i),
+      .ahead_i(ahead),
+      .fit_o(fit),
+      .entry_o(entry_out)
+  );
 
   // Read bytes requested by this cycle's entry, for the guard's byte watchdog.
   always_comb begin
     strobe_bytes_o = '0;
-    if (emit && state_q == ST_STATUS_START) begin
+    if (own_emit && state_q == ST_STATUS_START) begin
       strobe_bytes_o = NB_BITS'(1);
     end else if (dout_emit) begin
       strobe_bytes_o = nbytes;
@@ -385,7 +436,7 @@ module idn_phy_tx #(
       phy_tx_o      <= '0;
       phy_tx_o.ce_n <= '1;
     end else if (emit) begin
-      phy_tx_o <= entry;
+      phy_tx_o <= entry_out;
     end
   end
 
@@ -396,7 +447,7 @@ module idn_phy_tx #(
     if (!rst_ni) begin
       space_q <= '0;
     end else if (cmd_emit) begin
-      space_q <= (t_wc_i == '0) ? '0 : t_wc_i - 1'b1;
+      space_q <= (regs_i.t_wc == '0) ? '0 : regs_i.t_wc - 1'b1;
     end else if (emit && space_q != '0) begin
       space_q <= space_q - 1'b1;
     end
@@ -414,7 +465,7 @@ module idn_phy_tx #(
 
   assign din_load = (state_q == ST_DIN_START) && rx_port_idle_i;
   assign rx_start_dout_o = (state_q == ST_DOUT_START) && rx_dout_space_i && !stop_i;
-  assign rx_start_status_o = (state_q == ST_STATUS_START) && emit;
+  assign rx_start_status_o = (state_q == ST_STATUS_START) && own_emit;
   assign rx_op_o = op_q;
   assign rx_reserve_o = dout_emit && word_start;
 
@@ -441,7 +492,7 @@ module idn_phy_tx #(
       if (din_load) begin
         rd_word_q   <= '0;
         din_words_q <= (WORD_W+1)'((32'(op_q.len) + WORD_BYTES - 1) >> WORD_SHIFT);
-        scr_on_q    <= op_q.scramble && scramble_en_i && !op_q.raw;
+        scr_on_q    <= op_q.scramble && regs_i.scramble_en && !op_q.raw;
       end else if (rd_issue) begin
         rd_word_q <= rd_word_q + 1'b1;
       end
