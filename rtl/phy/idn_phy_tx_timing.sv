@@ -5,7 +5,7 @@
 //   t_cs   CE low before the first strobe (we or re) of a die;
 //   t_ch   CE low after the last strobe before CE goes high (POP_CE_OFF);
 //   t_cals CLE or ALE set before the strobe of a command or address cycle;
-//   t_calh CLE or ALE held after it before another latch level or a data strobe;
+//   t_calh CLE or ALE held after it before another CLE/ALE level or a data strobe;
 //   t_rpre dqs_gate high before the first read strobe of a read window;
 //   t_rpst dqs_gate held after its last read strobe before another strobe or CE high;
 //   t_wpre dq_oe high before the first data-in strobe of a write window;
@@ -46,60 +46,60 @@ module idn_phy_tx_timing #(
   end
 
   typedef logic [AGE_BITS-1:0] age_t;
-  typedef logic [1:0] latch_t;  // {cle, ale}
+  typedef logic [1:0] cle_ale_t;  // {cle, ale}
 
   // Last entry written and the ages the rules compare.
-  logic   [DIES-1:0] last_ce_n_q;
-  latch_t            last_latch_q;
-  logic              last_dqs_q;
-  logic              last_oe_q;
-  age_t              ce_age_q;
-  age_t              latch_age_q;
-  age_t              dqs_age_q;
-  age_t              oe_age_q;
-  age_t              since_ca_q;
-  latch_t            ca_latch_q;
-  age_t              since_rd_q;
-  age_t              since_wd_q;
-  age_t              since_strobe_q;
+  logic     [DIES-1:0] last_ce_n_q;
+  cle_ale_t            last_cle_ale_q;
+  logic                last_dqs_q;
+  logic                last_oe_q;
+  age_t                ce_age_q;
+  age_t                cle_ale_age_q;
+  age_t                dqs_age_q;
+  age_t                oe_age_q;
+  age_t                since_ca_q;
+  cle_ale_t            ca_cle_ale_q;
+  age_t                since_rd_q;
+  age_t                since_wd_q;
+  age_t                since_strobe_q;
 
   // Kinds of the wanted entry.
-  logic              e_strobe;
-  logic              e_ca;
-  logic              e_rd;
-  logic              e_wd;
-  logic              e_ce_off;
-  latch_t            e_latch;
-  logic              in_calh;
-  logic              in_rpst;
-  logic              in_wpst;
-  logic              e_idle;
-  logic              a_ca;
-  logic              a_rd;
-  logic              a_wd;
+  logic                e_strobe;
+  logic                e_ca;
+  logic                e_rd;
+  logic                e_wd;
+  logic                e_ce_off;
+  cle_ale_t            e_cle_ale;
+  logic                in_calh;
+  logic                in_rpst;
+  logic                in_wpst;
+  logic                e_idle;
+  logic                a_ca;
+  logic                a_rd;
+  logic                a_wd;
 
   // Rules.
-  age_t              cs_age;
-  age_t              cals_age;
-  age_t              rpre_age;
-  age_t              wpre_age;
-  logic              cs_ok;
-  logic              cals_ok;
-  logic              calh_ok;
-  logic              rpre_ok;
-  logic              rpst_ok;
-  logic              wpre_ok;
-  logic              wpst_ok;
-  logic              ch_ok;
-  logic              rules_ok;
+  age_t                cs_age;
+  age_t                cals_age;
+  age_t                rpre_age;
+  age_t                wpre_age;
+  logic                cs_ok;
+  logic                cals_ok;
+  logic                calh_ok;
+  logic                rpre_ok;
+  logic                rpst_ok;
+  logic                wpre_ok;
+  logic                wpst_ok;
+  logic                ch_ok;
+  logic                rules_ok;
 
   // Levels of the written entry, for the ages.
-  latch_t            o_latch;
-  logic              o_strobe;
-  logic              o_ca;
-  logic              o_rd;
-  logic              o_wd;
-  logic              o_oe;
+  cle_ale_t            o_cle_ale;
+  logic                o_strobe;
+  logic                o_ca;
+  logic                o_rd;
+  logic                o_wd;
+  logic                o_oe;
 
   function automatic age_t age_inc(input age_t a);
     return (a == '1) ? a : a + 1'b1;
@@ -113,7 +113,7 @@ module idn_phy_tx_timing #(
   assign e_rd = (entry_i.re != '0);
   assign e_wd = (entry_i.we != '0) && !entry_i.cle && !entry_i.ale;
   assign e_ce_off = (entry_i.ce_n == '1);
-  assign e_latch = {entry_i.cle, entry_i.ale};
+  assign e_cle_ale = {entry_i.cle, entry_i.ale};
   assign e_idle = !e_strobe && !e_ce_off;
   assign a_ca = ahead_valid_i && (ahead_i.we != '0) && (ahead_i.cle || ahead_i.ale);
   assign a_rd = ahead_valid_i && (ahead_i.re != '0);
@@ -128,13 +128,13 @@ module idn_phy_tx_timing #(
   // ---------------------------------------------------------------------------------------
   // A setup age counts only while the level is already the wanted one.
   assign cs_age = (entry_i.ce_n == last_ce_n_q) ? ce_age_q : '0;
-  assign cals_age = (last_latch_q == e_latch) ? latch_age_q : '0;
+  assign cals_age = (last_cle_ale_q == e_cle_ale) ? cle_ale_age_q : '0;
   assign rpre_age = last_dqs_q ? dqs_age_q : '0;
   assign wpre_age = last_oe_q ? oe_age_q : '0;
 
   assign cs_ok = !e_strobe || (cs_age >= regs_i.t_cs);
   assign cals_ok = !e_ca || (cals_age >= regs_i.t_cals);
-  assign calh_ok = !(e_strobe || e_ce_off) || !in_calh || (e_ca && e_latch == ca_latch_q);
+  assign calh_ok = !(e_strobe || e_ce_off) || !in_calh || (e_ca && e_cle_ale == ca_cle_ale_q);
   assign rpre_ok = !e_rd || (rpre_age >= regs_i.t_rpre);
   assign rpst_ok = !(e_strobe || e_ce_off) || e_rd || !in_rpst;
   assign wpre_ok = !e_wd || (wpre_age >= regs_i.t_wpre);
@@ -154,9 +154,9 @@ module idn_phy_tx_timing #(
       entry_o = '0;
       entry_o.ce_n = e_ce_off ? last_ce_n_q : entry_i.ce_n;
       entry_o.dq = entry_i.dq;
-      entry_o.cle      = in_calh ? ca_latch_q[1] :
+      entry_o.cle      = in_calh ? ca_cle_ale_q[1] :
                          ((e_ca && entry_i.cle) || (e_idle && a_ca && ahead_i.cle));
-      entry_o.ale      = in_calh ? ca_latch_q[0] :
+      entry_o.ale      = in_calh ? ca_cle_ale_q[0] :
                          ((e_ca && entry_i.ale) || (e_idle && a_ca && ahead_i.ale));
       entry_o.dqs_gate = e_rd || in_rpst || (e_idle && a_rd);
       entry_o.dq_oe = e_wd || in_wpst || (e_idle && a_wd);
@@ -166,39 +166,39 @@ module idn_phy_tx_timing #(
   // ---------------------------------------------------------------------------------------
   // Ages, updated with every entry written.
   // ---------------------------------------------------------------------------------------
-  assign o_latch  = {entry_o.cle, entry_o.ale};
-  assign o_strobe = (entry_o.we != '0) || (entry_o.re != '0);
-  assign o_ca     = (entry_o.we != '0) && (entry_o.cle || entry_o.ale);
-  assign o_rd     = (entry_o.re != '0);
-  assign o_wd     = (entry_o.we != '0) && !entry_o.cle && !entry_o.ale;
-  assign o_oe     = entry_o.dq_oe && !entry_o.cle && !entry_o.ale;
+  assign o_cle_ale = {entry_o.cle, entry_o.ale};
+  assign o_strobe  = (entry_o.we != '0) || (entry_o.re != '0);
+  assign o_ca      = (entry_o.we != '0) && (entry_o.cle || entry_o.ale);
+  assign o_rd      = (entry_o.re != '0);
+  assign o_wd      = (entry_o.we != '0) && !entry_o.cle && !entry_o.ale;
+  assign o_oe      = entry_o.dq_oe && !entry_o.cle && !entry_o.ale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_ce_n_q  <= '1;
-      last_latch_q <= '0;
-      last_dqs_q   <= 1'b0;
-      last_oe_q    <= 1'b0;
-      ce_age_q     <= '0;
-      latch_age_q  <= '1;
-      dqs_age_q    <= '0;
-      oe_age_q     <= '0;
+      last_ce_n_q    <= '1;
+      last_cle_ale_q <= '0;
+      last_dqs_q     <= 1'b0;
+      last_oe_q      <= 1'b0;
+      ce_age_q       <= '0;
+      cle_ale_age_q  <= '1;
+      dqs_age_q      <= '0;
+      oe_age_q       <= '0;
     end else if (want_i) begin
-      last_ce_n_q  <= entry_o.ce_n;
-      last_latch_q <= o_latch;
-      last_dqs_q   <= entry_o.dqs_gate;
-      last_oe_q    <= o_oe;
-      ce_age_q     <= (entry_o.ce_n == last_ce_n_q) ? age_inc(ce_age_q) : age_t'(1);
-      latch_age_q  <= (o_latch == last_latch_q) ? age_inc(latch_age_q) : age_t'(1);
-      dqs_age_q    <= !entry_o.dqs_gate ? '0 : (last_dqs_q ? age_inc(dqs_age_q) : age_t'(1));
-      oe_age_q     <= !o_oe ? '0 : (last_oe_q ? age_inc(oe_age_q) : age_t'(1));
+      last_ce_n_q    <= entry_o.ce_n;
+      last_cle_ale_q <= o_cle_ale;
+      last_dqs_q     <= entry_o.dqs_gate;
+      last_oe_q      <= o_oe;
+      ce_age_q       <= (entry_o.ce_n == last_ce_n_q) ? age_inc(ce_age_q) : age_t'(1);
+      cle_ale_age_q  <= (o_cle_ale == last_cle_ale_q) ? age_inc(cle_ale_age_q) : age_t'(1);
+      dqs_age_q      <= !entry_o.dqs_gate ? '0 : (last_dqs_q ? age_inc(dqs_age_q) : age_t'(1));
+      oe_age_q       <= !o_oe ? '0 : (last_oe_q ? age_inc(oe_age_q) : age_t'(1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_ca_q     <= '1;
-      ca_latch_q     <= '0;
+      ca_cle_ale_q   <= '0;
       since_rd_q     <= '1;
       since_wd_q     <= '1;
       since_strobe_q <= '1;
@@ -208,12 +208,12 @@ module idn_phy_tx_timing #(
       since_wd_q     <= o_wd ? '0 : age_inc(since_wd_q);
       since_strobe_q <= o_strobe ? '0 : age_inc(since_strobe_q);
       if (o_ca) begin
-        ca_latch_q <= o_latch;
+        ca_cle_ale_q <= o_cle_ale;
       end
     end
   end
 
-  // Only the strobe kind and latch levels of the next op's entry are used.
+  // Only the strobe kind and CLE/ALE levels of the next op's entry are used.
   logic unused_regs;
   assign unused_regs = ^{regs_i, ahead_i.ce_n, ahead_i.dq, ahead_i.dq_oe, ahead_i.dqs_gate};
 
