@@ -92,8 +92,9 @@ instead (no strobe, CE as the op's) that carries the levels the rule needs, and 
 writes its entry later; idle entries (``POP_WAIT`` and the ``t_wc`` spacing) carry the hold
 and postamble levels still running and then the setup levels of the entry that follows
 (while a ``POP_WAIT`` runs, the adapter looks at the next op offered on ``pop_i``), so a
-setup or preamble that fits in a wait costs no cycle. Strobe entries of one kind that follow each other (a
-data phase, consecutive address cycles) meet every rule without a filler.
+setup or preamble that fits in a wait costs no cycle. Strobe entries of one kind that
+follow each other (a data phase, consecutive address cycles) meet every rule without a
+filler.
 
 ============ ===============================================================================
 register     where it applies
@@ -200,9 +201,10 @@ Events and ordering
 ``pevt_valid_o``/``pevt_o`` are one register. ``PEV_DOUT_END`` comes from the receive side,
 which cannot wait; ``PEV_TIMEOUT`` from the guard and ``PEV_STATUS`` and ``PEV_DIN_END``
 from the transmit side wait a cycle if the receive side has one (the time-out goes before
-the transmit side's event). No event leaves during a flush. Events leave in operation order except that command, address, wait,
-feature and CE operations after a ``POP_DOUT`` execute before that sector's
-``PEV_DOUT_END`` (they have no event). ``POP_STATUS`` and ``POP_DIN`` wait until every
+the transmit side's event). No event leaves during a flush. Events leave in operation
+order except that command, address, wait, feature and CE operations and the strobes of the
+next ``POP_DOUT`` after a ``POP_DOUT`` execute before that sector's ``PEV_DOUT_END`` (the
+data-out events themselves stay in sector order). ``POP_STATUS`` and ``POP_DIN`` wait until every
 earlier sector has been reported.
 
 Bounded waits

@@ -365,7 +365,9 @@ module idn_phy_tx #(
   end
 
   assign has_credit = (credit_q != '0);
-  assign credits_full_o = (credit_q == CREDIT_BITS'(CREDITS));  // The first entry of the next op while a POP_WAIT runs (its setup levels only).
+  assign credits_full_o = (credit_q == CREDIT_BITS'(CREDITS));
+
+  // The first entry of the next op while a POP_WAIT runs (its setup levels only).
   always_comb begin
     ahead      = '0;
     ahead.ce_n = ~(DIES'(1) << op_i.die);

@@ -14,9 +14,9 @@
 // t_wc spacing) is always written, with the hold and postamble levels added; block_i marks
 // an entry that is due later (t_wc spacing), so the fillers written meanwhile already
 // carry its setup levels; ahead_i (the first entry of the next op, while a POP_WAIT runs)
-// puts that op's setup levels on the wait's idle entries. Consecutive strobes of one kind (a data phase) meet every rule
-// with no filler. Latency: combinational from entry_i to entry_o and fit_o; the counters
-// update with every entry written (want_i).
+// puts that op's setup levels on the wait's idle entries. Consecutive strobes of one kind
+// (a data phase) meet every rule with no filler. Latency: combinational from entry_i to
+// entry_o and fit_o; the counters update with every entry written (want_i).
 module idn_phy_tx_timing #(
     parameter idn_cfg_pkg::idn_cfg_t CFG      = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   phy_tx_t = logic
