@@ -359,7 +359,24 @@ enables). Datacenter: 4,452 um^2; the flow left -651 ps on write enables that fa
 512-bit registers, which it did not buffer without a placement (it reported 115 fanout
 violations unrepaired); this is not a timing result either way.
 
-No unit-level committed test (the adapter runs in every top-level test, doc/test_plan.rst), no formal proof, no coverage and no OpenROAD flow run of this unit yet.
+No unit-level committed test (the adapter runs in every top-level test, doc/test_plan.rst),
+no formal proof, no coverage and no OpenROAD flow run of this unit yet.
+
+Bounded waits, flush, two receive contexts and the PHY-cycle timings: ``make lint`` targets
+``lint-verilator-boot``, ``lint-slang-boot`` and ``lint-slang-datacenter``, ``make elab-boot``,
+and the top-level boot tests smoke, rx_timing, random, erase, prog_read_errors, raw, retry,
+status_fail, suspend, plane_status, reset_traffic, abort and mixed_t (seed 1) pass;
+cache_read, suspend_race and faults fail as their known-failure entries say. The codec
+boot bench (galois, reset, t_switch, stress) passes with the receive channel's flush logic
+in place. Neither bench drives a flush yet: the sequencer's ``flush_o`` is not built, so
+``idn_top`` ties ``flush_i`` low; the flush sequence, the time-out event and
+``rx_flush_i`` have not run in any simulation, and faults (die_silent_status,
+die_stop_data_out) still hangs its channel because the sequencer does not yet answer
+``PEV_TIMEOUT``.
+
+``random_4k_dq_busy_percent`` (``make top-datacenter-fig_random_4k``, seed 1, lowest
+channel): 73.45 before the two receive contexts and the early op accept, 74.84 with them
+(without the PHY-cycle timings).
 
 Not built yet, known limits
 ---------------------------
