@@ -8,10 +8,13 @@ of doc/interfaces.rst ("PHY adapter"). Sub-modules:
 
 * ``idn_phy_tx``: executes the operations in order and writes the transmit entries; reads
   the buffer for ``POP_DIN``.
+* ``idn_phy_tx_timing``: the PHY-cycle timings of the entries (CE, CLE/ALE, DQS and DQ
+  output enable setup and hold, below).
 * ``idn_phy_rx``: receives read data, counts zero bits, descrambles and packs buffer words
   for ``POP_DOUT``; returns status bytes.
-* ``idn_phy_rx_wr``: writes the packed words to the buffer, issues the write fence of each
-  sector, emits ``PEV_DOUT_END`` and queues the codec job.
+* ``idn_phy_rx_wr``: writes the packed words to the buffer, emits ``PEV_DOUT_END`` with the
+  last word of each sector, issues the sector's write fence and then queues its codec job.
+* ``idn_phy_guard``: the bounded waits (``PEV_TIMEOUT``) and the flush sequence.
 * ``idn_scrambler`` (two instances): the keystream of the page-seeded scrambler.
 * ``idn_sync``: two-flop synchronizer of ``rb_n_i`` onto ``rb_n_sync_o`` (reset value all
   ones).
@@ -36,10 +39,13 @@ The entry register is reset to all CE high and no strobe.
 Operations
 ----------
 
-Operations are accepted one at a time (``pop_ready_o`` high in the idle state) and executed
-in order; an operation accepted in cycle k has its first entry on ``phy_tx_valid_o`` in
-cycle k + 2, given a credit; the next operation is accepted in the cycle after the one
-that decides the last entry of the previous operation.
+Operations are executed in order, one at a time; an operation accepted in cycle k has its
+first entry on ``phy_tx_valid_o`` in cycle k + 2, given a credit. The next operation is
+accepted in the cycle that decides the last entry of the current one (``pop_ready_o`` is
+high in the idle state and in that cycle), so the entries of consecutive operations follow
+each other with no idle entry between them. ``POP_STATUS`` and ``POP_DOUT`` write their
+first strobe in their first cycle; ``POP_DIN`` has the buffer read latency before its first
+data entry.
 
 ============ ===============================================================================
 op           entries and behaviour
@@ -61,10 +67,12 @@ POP_DIN      waits until the receive side has nothing left to write, then reads 
              (the last entry has ``we`` only for its bytes), scrambled when the op's
              ``scramble`` flag and ``regs_i.scramble_en`` are set and ``raw`` is clear.
              Sends ``PEV_DIN_END`` after the last entry.
-POP_DOUT     waits until the receive side is free for a new sector, then writes read-strobe
-             entries with ``dqs_gate`` for ``len`` bytes, four per entry, the last with
-             ``re`` only for its bytes. The op ends with its last strobe; the receive side
-             finishes the sector in the background (below).
+POP_DOUT     takes a receive context (two: the sector being received and the next one)
+             and writes read-strobe entries with ``dqs_gate`` for ``len`` bytes, four per
+             entry, the last with ``re`` only for its bytes, the first in the cycle the
+             context is taken. The op ends with its last strobe; the receive side finishes
+             the sector in the background (below), so the strobes of the next
+             ``POP_DOUT`` follow without a gap.
 ============ ===============================================================================
 
 CE: every entry of every operation except ``POP_CE_OFF`` drives CE low for the operation's
@@ -72,7 +80,50 @@ die and high for the others; ``POP_CE_OFF``'s entry drives all CE high. With the
 the last entry, CE of the die is therefore low from the first entry of a phase until
 ``POP_CE_OFF``.
 
-``dqs_gate`` is high on the strobe entries of ``POP_DOUT`` and ``POP_STATUS``.
+``dqs_gate`` is high on the strobe entries of ``POP_DOUT`` and ``POP_STATUS``, and on their
+preamble and postamble entries (below).
+
+PHY-cycle timings
+-----------------
+
+``idn_phy_tx_timing`` checks each entry an op wants to write against the timing registers,
+counted in written entries (bus cycles). When a rule is not met it writes a filler entry
+instead (no strobe, CE as the op's) that carries the levels the rule needs, and the op
+writes its entry later; idle entries (``POP_WAIT`` and the ``t_wc`` spacing) carry the hold
+and postamble levels still running and then the setup levels of the entry that follows
+(while a ``POP_WAIT`` runs, the adapter looks at the next op offered on ``pop_i``), so a
+setup or preamble that fits in a wait costs no cycle. Strobe entries of one kind that
+follow each other (a data phase, consecutive address cycles) meet every rule without a
+filler.
+
+============ ===============================================================================
+register     where it applies
+============ ===============================================================================
+``t_cs``     CE setup: a strobe entry (``we`` or ``re``) is written only after ``t_cs``
+             entries with the same CE (the die's CE low), so after a change of CE, the
+             first command of a phase waits ``t_cs`` entries.
+``t_ch``     CE hold: the CE release of ``POP_CE_OFF`` comes ``t_ch`` entries after the last
+             strobe entry at the earliest (the fillers keep the die's CE low).
+``t_cals``   CLE/ALE setup: a command (address) entry is written only after ``t_cals``
+             entries with CLE (ALE) set and no strobe; the fillers of the ``t_wc`` spacing
+             carry the next latch level, so within the spacing it costs nothing.
+``t_calh``   CLE/ALE hold: for ``t_calh`` entries after a command (address) entry the
+             fillers and idle entries keep CLE (ALE) set; a strobe of another kind or
+             latch level, or a CE release, waits for the end of the hold. Hold before
+             setup, so CLE and ALE are never set together.
+``t_rpre``   Read preamble: the first read strobe of a read window (``POP_DOUT``,
+             ``POP_STATUS``) follows ``t_rpre`` entries with ``dqs_gate`` high and no strobe.
+``t_rpst``   Read postamble: ``dqs_gate`` stays high for ``t_rpst`` entries after the last
+             read strobe; a strobe of another kind or a CE release waits for its end.
+``t_wpre``   Write preamble: the first data-in strobe of a write window (``POP_DIN``,
+             ``POP_FEAT``) follows ``t_wpre`` entries with ``dq_oe`` high and no strobe.
+``t_wpst``   Write postamble: ``dq_oe`` stays high for ``t_wpst`` entries after the last
+             data-in strobe; a strobe of another kind or a CE release waits for its end.
+============ ===============================================================================
+
+Fillers count as entries for the ``t_wc`` spacing and for the time-outs, and all the
+sequencer's own waits (``t_whr``, ``t_rhw``, ``t_adl``, ``t_ccs``, ...) only lengthen by them.
+A register of zero disables its rule.
 
 Data in (program)
 -----------------
@@ -94,12 +145,21 @@ Data out (read)
    phy_rx_i --> input reg --> compact valid beats --> aligner (holds <= 3 bytes) --> group reg
    group reg --> zero count, XOR keystream --> pack into word --> write queue --> buffer port
                                                                    |
-   end-of-sector queue (die, tag, sector, slot, t, raw, zero count)+--> fence read --> event, job
+   end-of-sector queue (tag, sector, slot, t, raw, zero count)   +--> fence read --> codec job
+   last word of the sector ----------------------------------------------------> PEV_DOUT_END
 
 * The valid beats of a cycle carry consecutive bytes, beat 0 first; any number of them
   (0 to 4) may be valid in a cycle, at any positions.
-* The aligner forms groups of four bytes; the last group of a sector may be shorter. It
-  never mixes sectors: a new sector starts only after the previous one's bytes are all in.
+* Receive contexts: a queue of two (length, scramble flag and seed, die, tag, sector, slot,
+  t, raw), pushed when a ``POP_DOUT`` starts; the head is the sector being aligned and
+  leaves with its last group. A new ``POP_DOUT`` starts while a context is free and the
+  sectors in the contexts and in the end-of-sector queue are fewer than its two entries.
+* The aligner forms groups of four bytes; the last group of a sector may be shorter. A
+  group never mixes sectors: the bytes of a cycle are split at the head's end, and the
+  next sector's first bytes wait in the hold (up to seven bytes: a partial group of the
+  head and, at a sector boundary, the bytes that arrived with or before the head's short
+  last group). The sector fields of the group register are taken from the head with the
+  sector's first group, and the descrambler is seeded then.
 * Zero count: the zero bits of the first ``len`` received bytes, before descrambling, summed
   over the sector (16 bits).
 * The descrambler is reseeded with the op's ``seed`` at the start of the sector and advances
@@ -112,10 +172,13 @@ Data out (read)
   a free reservation. The write queue holds ``max(4, ceil(24 / groups per word) + 2)``
   words (4 datacenter, 14 boot), enough for a strobe-to-word round trip of 24 cycles at full
   rate. The receive path itself never stalls.
-* End of sector: after the last write of a sector the adapter reads word 0 of the slot
-  through its own port (a write fence: the response returns after every earlier write of
-  the port is in the RAM; see doc/units/bufmgr.rst). When the fence response is back and the
-  job queue (2 entries) has room, it sends ``PEV_DOUT_END`` (die, tag, sector) and pushes the
+* End of sector: the cycle the sector's last word is packed, the adapter sends
+  ``PEV_DOUT_END`` (die, tag, sector): from then on the sector's job is certain to be
+  issued, whatever follows (a stop or a flush ends only sectors not yet reported). After
+  the last write of the sector the adapter reads word 0 of the slot through its own port (a
+  write fence: once the fence has entered the port's register slice, the sector's last
+  write has been accepted by the buffer manager, which makes it visible to every port; see
+  the buffer manager chapter). Then, when the job queue (2 entries) has room, it pushes the
   codec job: ``mode`` CODEC_RAW if ``raw`` else CODEC_DEC, ``tag``, ``slot``, ``sector``,
   ``t``, ``zero_count``, ``meta`` zero. The end-of-sector queue has two entries; a new
   ``POP_DOUT`` starts only with room in it.
@@ -136,19 +199,101 @@ Events and ordering
 -------------------
 
 ``pevt_valid_o``/``pevt_o`` are one register. ``PEV_DOUT_END`` comes from the receive side,
-which cannot wait; ``PEV_STATUS`` and ``PEV_DIN_END`` from the transmit side wait a cycle if
-both come together. Events leave in operation order except that command, address, wait,
-feature and CE operations after a ``POP_DOUT`` execute before that sector's
-``PEV_DOUT_END`` (they have no event). ``POP_STATUS`` and ``POP_DIN`` wait until every
+which cannot wait; ``PEV_TIMEOUT`` from the guard and ``PEV_STATUS`` and ``PEV_DIN_END``
+from the transmit side wait a cycle if the receive side has one (the time-out goes before
+the transmit side's event). No event leaves during a flush. Events leave in operation
+order except that command, address, wait, feature and CE operations and the strobes of the
+next ``POP_DOUT`` after a ``POP_DOUT`` execute before that sector's ``PEV_DOUT_END`` (the
+data-out events themselves stay in sector order). ``POP_STATUS`` and ``POP_DIN`` wait until every
 earlier sector has been reported.
+
+Bounded waits
+-------------
+
+``idn_phy_guard`` bounds every wait of the adapter by ``timeout_misc`` cycles without
+progress:
+
+* Read bytes: the guard counts the bytes requested by read strobes (one for
+  ``POP_STATUS``, the strobed bytes of ``POP_DOUT``) and the bytes received. While some are
+  outstanding, a counter runs and restarts with every byte received; at ``timeout_misc`` the
+  wait has expired. The event names the data-out sector being received (its die and tag),
+  or, with no data-out in reception, the ``POP_STATUS`` in execution.
+* Transmit credits: while the PHY holds credits, a counter runs and restarts with every
+  credit returned; at ``timeout_misc`` the wait has expired. The event names the op in
+  execution.
+
+On expiry the guard sends ``PEV_TIMEOUT`` (die, tag) and stops the adapter until a flush:
+no entry is written, no op is taken (``pop_ready_o`` low), the receive context is ended
+and received bytes are dropped, so no sector is reported after the time-out. Sectors
+reported before it still finish (buffer writes, fence, codec job, receive stream), so the
+count of ``PEV_DOUT_END`` events up to the time-out is the count of codec jobs of the op.
+
+Flush
+-----
+
+``flush_i`` is a level from the sequencer (a channel reset), held until ``flush_done_o``.
+While it is high the adapter takes and drops every op (``pop_ready_o`` high), drops the op
+in execution and the prefetched data-in words, writes no entry, ends its receive context
+and drops received bytes, and sends no event. The guard then runs these steps:
+
+1. Credits: it waits until the PHY has returned every transmit credit, at most
+   ``timeout_misc`` cycles without a credit returned; after that the count is set back to
+   ``phy_tx_credits`` (the PHY is taken as empty).
+2. Read bytes: it waits until every strobed byte has been received and dropped; bytes that
+   a die does not drive are given up after 64 cycles without a byte (longer than the PHY's
+   fixed receive latency and any pause inside a data phase).
+3. Receive stream: once the stream queue is empty (its last groups have reached the codec),
+   it pulses ``strm_flush_o`` once into the codec's ``rx_flush_i[c]`` (below).
+4. The sectors reported before the flush finish their buffer writes and fences, and their
+   codec jobs leave (the codec takes them once their syndromes are ready). Buffer reads of a
+   ``POP_DIN`` cut short are awaited and their data dropped. When nothing is left (no buffer
+   access outstanding, write queue, end-of-sector queue, job queue and stream queue empty),
+   ``flush_done_o`` rises and stays high until ``flush_i`` falls; the adapter then runs
+   again from its reset state (space reservations restart from zero once the queues are
+   empty).
+
+The flush thus ends with every transmit credit at its reset count, no partial sector in the
+buffer port or the codec, and every reported sector's job issued. Its length is bounded by
+``timeout_misc`` (credits), 64 cycles (bytes) and the drain of the queues.
+
+In the codec, ``idn_codec_rx_chan`` of channel ``c`` takes the pulse on ``flush_i``. When it
+comes, every group the adapter will send has been taken, so the final lane word of a
+reported sector is already in the lane-word register or gone to the lane. The unit then
+
+* drops the word in its lane-word register unless it is the final word of its sector (a
+  word of the partial sector), and restarts its gearbox;
+* drops the partial sector's check data: the check data of a sector (computed CRC and the
+  stored CRC field, ready two cycles after the last metadata word) waits in a hold register
+  until the sector's final lane word has been taken by the lane, and only then enters the
+  check queue, so the queue never holds check data of a sector without syndromes; the hold
+  register of a sector still open at the flush is cleared;
+* leaves the lane's state bank alone: the bank's residue restarts with the next sector's
+  first word, and a partial sector never reaches the lane's last-word step, so it yields no
+  syndromes.
+
+A final word waits only while an earlier sector's check data is held for want of queue room
+(the queue has two entries and the codec takes one with each decode job); in steady
+streaming the check data enters the queue in the cycle the final word is taken. This relies
+on the data-out of a decode sector being its codeword (the interface's ECC transfer length):
+a longer one would let the lane see the whole codeword before the adapter reports the
+sector.
+
+Buffer ECC on data-in
+---------------------
+
+A ``POP_DIN`` response with ``buf_rsp_t.ecc_err`` (a double-bit error in the buffer word)
+sets a flag that ``PEV_DIN_END`` carries in bit ``PEV_DATA_BUF_ECC`` of its ``data`` byte
+(the other bits zero): the program data sent to the die contained a word that is not to be
+trusted, and the sequencer can complete the program with a failed status.
 
 Buffer port
 -----------
 
 ``POP_DIN`` reads, ``POP_DOUT`` writes and fence reads use the one port; a ``POP_DIN`` starts
 only when the receive side has nothing left to write, and no ``POP_DOUT`` starts during a
-``POP_DIN``, so the two never share a cycle. Read responses during a ``POP_DIN`` are its
-data; at other times they are fence responses.
+``POP_DIN``, so the two never share a cycle. Read responses during a ``POP_DIN``, and until
+every read of a ``POP_DIN`` cut short by a flush has returned, are its data; at other times
+they are fence responses.
 
 The port's request side leaves through an ``idn_stream_reg``, so ``buf_req_valid_o`` and
 ``buf_req_o`` come from flops (the buffer manager computes the word address from them in the
@@ -162,10 +307,9 @@ Latency and throughput
 * ``POP_DIN``: the first data entry leaves two cycles after the first buffer read returns
   (the buffer's read latency is at least three cycles); then the prefetch FIFO keeps the
   entries back to back.
-* ``POP_DOUT``: strobes back to back; consecutive ``POP_DOUT`` operations are separated by
-  the receive round trip (PHY read latency plus about five cycles of this pipeline), because
-  a sector's strobes start only when the previous sector's bytes are all in. The sequencer's
-  change-read-column cycles between sectors overlap with it.
+* ``POP_DOUT``: strobes back to back, also across consecutive ``POP_DOUT`` operations (the
+  next sector's strobes start in the cycle after the previous sector's last strobe, while
+  its bytes are still in flight).
 
 Measured in a throwaway bench (not committed): PHY model consuming one entry per cycle, read
 latency 5 cycles, full-rate returns, the other buffer ports loaded at random:
@@ -175,8 +319,8 @@ latency 5 cycles, full-rate returns, the other buffer ports loaded at random:
   143 cycles at 10 % and 30 % load, 35 gaps at 100 % load (6 ports each asking one word per
   cycle of 2 banks, far beyond the budget).
 * Two ``POP_DOUT`` of 1,206 and 37 bytes (datacenter): 312 strobe entries over 322 cycles
-  (the 10 free cycles are the gap between the two sectors); boot 566 + 37 bytes: the same
-  10-cycle gap.
+  (the 10 free cycles were the gap between the two sectors, which the single receive
+  context of that version imposed; that bench was not rerun on the two-context form).
 * Data, zero counts, job and event fields, ``t_wc`` spacing (3 entries), status byte,
   feature bytes and CE release were compared with an independent model in the bench
   (scrambler in the bench written step by step), with random beat grouping on the receive
@@ -215,7 +359,24 @@ enables). Datacenter: 4,452 um^2; the flow left -651 ps on write enables that fa
 512-bit registers, which it did not buffer without a placement (it reported 115 fanout
 violations unrepaired); this is not a timing result either way.
 
-No unit-level committed test (the adapter runs in every top-level test, doc/test_plan.rst), no formal proof, no coverage and no OpenROAD flow run of this unit yet.
+No unit-level committed test (the adapter runs in every top-level test, doc/test_plan.rst),
+no formal proof, no coverage and no OpenROAD flow run of this unit yet.
+
+Bounded waits, flush, two receive contexts and the PHY-cycle timings: ``make lint`` targets
+``lint-verilator-boot``, ``lint-slang-boot`` and ``lint-slang-datacenter``, ``make elab-boot``,
+and the top-level boot tests smoke, rx_timing, random, erase, prog_read_errors, raw, retry,
+status_fail, suspend, plane_status, reset_traffic, abort and mixed_t (seed 1) pass;
+cache_read, suspend_race and faults fail as their known-failure entries say. The codec
+boot bench (galois, reset, t_switch, stress) passes with the receive channel's flush logic
+in place. Neither bench drives a flush yet: the sequencer's ``flush_o`` is not built, so
+``idn_top`` ties ``flush_i`` low; the flush sequence, the time-out event and
+``rx_flush_i`` have not run in any simulation, and faults (die_silent_status,
+die_stop_data_out) still hangs its channel because the sequencer does not yet answer
+``PEV_TIMEOUT``.
+
+``random_4k_dq_busy_percent`` (``make top-datacenter-fig_random_4k``, seed 1, lowest
+channel): 73.45 before the two receive contexts and the early op accept, 74.84 with them
+(without the PHY-cycle timings).
 
 Not built yet, known limits
 ---------------------------
@@ -223,8 +384,6 @@ Not built yet, known limits
 * ``phy_op_t`` has no flag saying whether a ``POP_DOUT`` carries a tag: every ``POP_DOUT``
   produces a codec job. A data-out without a job (for example a read-ID string) needs such a
   flag in the shared struct.
-* One receive context: back-to-back ``POP_DOUT`` operations have a gap of the receive round
-  trip (measured 10 cycles with a 5-cycle PHY). Two contexts would remove it.
 * The scramble key register is not used here: the sequencer passes the seed
   (``scramble_seed`` of row, sector and key) in the op.
 * ``t_wc`` spacing is counted in entries, not in cycles: a command after a long idle time

@@ -5,42 +5,48 @@
 // fence). The port is the adapter's one-entry register slice: when the fence enters it,
 // the sector's last write has been accepted by the buffer manager, which makes an
 // accepted write visible to every port. From then on, when the job queue has room, the
-// sector's event (PEV_DOUT_END) leaves on evt_valid_o (one cycle, always accepted) and
-// its codec job enters the job queue (job_valid_o/job_ready_i); the fence's response is
-// still awaited before the port is idle. At most FENCE_MAX fences are outstanding.
-// The end queue holds the event and job of up to END_DEPTH sectors from their last word
-// on; a new sector may start only while end_space_o.
-// idle_o: no word, fence, event or job left to send (the job queue may still hold jobs).
+// sector's codec job enters the job queue (job_valid_o/job_ready_i); the fence's response
+// is still awaited before the port is idle. At most FENCE_MAX fences are outstanding.
+// The sector's event (PEV_DOUT_END, one cycle on evt_valid_o, always accepted) leaves with
+// its last word. The end queue holds the jobs of up to END_DEPTH sectors from their last
+// word on; end_count_o lets the receive side start a sector only with room counted for
+// it. kill_i (the receive context
+// was ended) only resets the space reservations once the write queue is empty: reported
+// sectors still finish. idle_o: no word, fence or job left to send (the job queue may
+// still hold jobs).
 module idn_phy_rx_wr #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   phy_evt_t   = logic,
     parameter type                   buf_req_t   = logic,
-    parameter type                   codec_job_t = logic
+    parameter type                   codec_job_t = logic,
+    // End-of-sector queue depth (sectors between their last word and their job)
+    parameter int unsigned           END_DEPTH   = 2
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Packed words and the end of a sector
-    input  logic       word_valid_i,
-    input  buf_req_t   word_i,
-    input  logic       word_last_i,
-    input  codec_job_t end_job_i,
-    input  phy_evt_t   end_evt_i,
-    output logic       end_space_o,
+    input  logic                                 word_valid_i,
+    input  buf_req_t                             word_i,
+    input  logic                                 word_last_i,
+    input  logic                                 kill_i,
+    input  codec_job_t                           end_job_i,
+    input  phy_evt_t                             end_evt_i,
+    output logic       [$clog2(END_DEPTH+1)-1:0] end_count_o,
     // Write queue space
-    input  logic       reserve_i,
-    output logic       reserve_ok_o,
-    output logic       idle_o,
+    input  logic                                 reserve_i,
+    output logic                                 reserve_ok_o,
+    output logic                                 idle_o,
     // Buffer port (writes and fence reads)
-    output logic       buf_req_valid_o,
-    input  logic       buf_req_ready_i,
-    output buf_req_t   buf_req_o,
-    input  logic       buf_rsp_valid_i,
+    output logic                                 buf_req_valid_o,
+    input  logic                                 buf_req_ready_i,
+    output buf_req_t                             buf_req_o,
+    input  logic                                 buf_rsp_valid_i,
     // Events and codec jobs
-    output logic       evt_valid_o,
-    output phy_evt_t   evt_o,
-    output logic       job_valid_o,
-    input  logic       job_ready_i,
-    output codec_job_t job_o
+    output logic                                 evt_valid_o,
+    output phy_evt_t                             evt_o,
+    output logic                                 job_valid_o,
+    input  logic                                 job_ready_i,
+    output codec_job_t                           job_o
 );
 
   localparam int unsigned WORD_BYTES = idn_cfg_pkg::buf_word_bytes(CFG);
@@ -53,7 +59,6 @@ module idn_phy_rx_wr #(
   localparam int unsigned WQ_CALC = (RX_LAT_BUDGET + GROUPS - 1) / GROUPS + 2;
   localparam int unsigned WQ_DEPTH = (WQ_CALC < 4) ? 4 : WQ_CALC;
   localparam int unsigned WQ_CNT_BITS = $clog2(WQ_DEPTH + 1);
-  localparam int unsigned END_DEPTH = 2;
   localparam int unsigned END_CNT_BITS = $clog2(END_DEPTH + 1);
   localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned JOB_CNT_BITS = $clog2(JOB_DEPTH + 1);
@@ -83,10 +88,7 @@ module idn_phy_rx_wr #(
     logic     last;
   } wq_entry_t;
 
-  typedef struct packed {
-    codec_job_t job;
-    phy_evt_t   evt;
-  } end_entry_t;
+  typedef struct packed {codec_job_t job;} end_entry_t;
 
   // ---------------------------------------------------------------------------------------
   // Write queue with its space reservation.
@@ -120,8 +122,12 @@ module idn_phy_rx_wr #(
 
   // A word of queue space is reserved with the first strobe of the word and returned when
   // the word leaves for the buffer.
+  // A killed receive context leaves reservations of words it will never deliver: once the
+  // queue is empty the count restarts from zero (no strobe is issued while killed).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rsv_q <= '0;
+    end else if (kill_i && !wq_valid) begin
       rsv_q <= '0;
     end else if (reserve_i && !wq_pop) begin
       rsv_q <= rsv_q + 1'b1;
@@ -143,7 +149,6 @@ module idn_phy_rx_wr #(
   logic       [END_CNT_BITS-1:0] end_count;
 
   assign end_in.job = end_job_i;
-  assign end_in.evt = end_evt_i;
 
   idn_fifo_sync #(
       .T    (end_entry_t),
@@ -161,7 +166,7 @@ module idn_phy_rx_wr #(
       .count_o    (end_count)
   );
 
-  assign end_space_o = end_in_ready;
+  assign end_count_o = end_count;
 
   // ---------------------------------------------------------------------------------------
   // Buffer port: the words of a sector, then one fence read of slot word 0.
@@ -256,8 +261,11 @@ module idn_phy_rx_wr #(
       .count_o    (job_count)
   );
 
-  assign evt_valid_o = end_pop;
-  assign evt_o = end_head.evt;
+  // The event leaves when the sector's last word is received, so a sector is reported if
+  // and only if its job will be issued, whatever happens afterwards (a flush ends only
+  // the sectors not yet reported, and their jobs are never issued).
+  assign evt_valid_o = word_valid_i && word_last_i;
+  assign evt_o = end_evt_i;
 
   assign idle_o = !wq_valid && (wr_state_q == WR_DATA) && (fence_out_q == '0) &&
                   (fence_done_q == '0) && !end_valid;
