@@ -41,18 +41,30 @@
 #define IDN_RING_LOG2_MIN       1u
 #define IDN_RING_LOG2_MAX       12u
 
+/* Descriptor dw2 fields. */
+#define IDN_DESC_DW2_SEG_COUNT_LSB   16u
+#define IDN_DESC_DW2_RETRY_FIRST_LSB 20u
+#define IDN_DESC_DW2_META_EN_BIT     24u /* per-sector metadata from / to the host */
+
+/* Completion dw0 flags. */
+#define IDN_CPL_DW0_ABORT_LATE_BIT   22u /* the abort came after the die executed it */
+#define IDN_CPL_DW0_PLANE_FAIL_LSB   23u /* [24:23]: plane 0, plane 1 reported FAIL */
+
 /* 64-byte submission descriptor. */
 struct idn_desc {
   uint32_t dw0;         /* [3:0] op [4] raw [11:5] t [15:12] retry_max [23:16] tag [31:24] die */
   uint32_t dw1;         /* [15:0] block (plane in bit 0) [31:16] page */
-  uint32_t dw2;         /* [15:0] sector mask [19:16] segment count */
+  uint32_t dw2;         /* [15:0] sector mask [19:16] segment count [23:20] retry_first
+                           [24] meta_en: each sector's metadata follows the data in the
+                           scatter space (layout in the DMA chapter) */
   uint32_t user_meta;   /* dw3, written into every sector's metadata */
   uint8_t  seg[IDN_SG_SEGMENTS][6]; /* 48-bit LE: [41:0] addr[47:6], [47:42] granules (0 = 64) */
 };
 
 /* 16-byte completion. */
 struct idn_cpl {
-  uint32_t dw0;         /* [7:0] tag [15:8] status [17:16] ring [21:18] retries [31] phase */
+  uint32_t dw0;         /* [7:0] tag [15:8] status [17:16] ring [21:18] retries
+                           [22] abort_late [24:23] plane_fail [31] phase */
   uint32_t dw1;         /* [15:0] failed sector mask [31:16] erased sector mask */
   uint32_t dw2;         /* [7:0] max corrected bits [23:8] total corrected bits */
   uint32_t dw3;         /* [15:0] descriptor index in its ring */
