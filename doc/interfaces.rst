@@ -435,8 +435,10 @@ AXI DMA master ``idn_dma``
                                      written to the buffer); resp = worst AXI response
   wr_req_valid_i/ready_o       in    dma_wr_req_t: B2H or CPL_WR
   wr_req_i                     in
-  wr_rsp_valid_o/ready_i       out   dma_wr_rsp_t: after every B response of the job
-  wr_rsp_o                     out
+  wr_rsp_valid_o/ready_i       out   dma_wr_rsp_t of a B2H job: after every B response
+  wr_rsp_o                     out   of the job; buf_ecc if a buffer word had ecc_err
+  cpl_rsp_valid_o/ready_i      out   dma_wr_rsp_t of a CPL_WR job: after its B response,
+  cpl_rsp_o                    out   never behind a B2H response
   bufw_req_valid_o/ready_i     out   buffer writes (H2B)
   bufw_req_o                   out
   bufr_req_valid_o/ready_i     out   buffer reads (B2H)
@@ -446,7 +448,8 @@ AXI DMA master ``idn_dma``
   ============================ ===== ===================================================
 
   H2B and B2H move ``len`` granules between slot byte 0 onward and scatter offset
-  ``sg_off`` granules onward. Bursts are INCR, full width, never cross 4 KiB, at most 256
+  ``sg_off`` granules onward; with ``meta`` one more granule, at scatter offset
+  ``meta_off``, follows in the slot (the sector's metadata at byte ``sector_bytes``). Bursts are INCR, full width, never cross 4 KiB, at most 256
   beats; read IDs below ``axi_max_reads`` and write IDs below ``axi_max_writes``, each ID
   used by one burst at a time.
 
@@ -458,10 +461,13 @@ Front end ``idn_frontend``
   regs_i, reg_cmd_i            in    idn_regs_t, idn_reg_cmd_t (doorbells, abort)
   status_o                     out   idn_fe_status_t
   dma_rd_req_*/dma_rd_rsp_*    out   DMA read jobs (descriptor fetch, program data)
-  dma_wr_req_*/dma_wr_rsp_*    out   DMA write jobs (read data, completions)
+  dma_wr_req_*/dma_wr_rsp_*    out   DMA write jobs (read data, completions), B2H
+                                     responses
+  dma_cpl_rsp_valid_i/ready_o  in    CPL_WR responses (always accepted)
+  dma_cpl_rsp_i                in
   sched_cmd_valid_o/ready_i    out   sched_cmd_t to the die scheduler
   sched_cmd_o                  out
-  sched_abort_valid_o          out   abort by tag into the scheduler
+  sched_abort_valid_o/ready_i  out   abort by tag into the scheduler, held until taken
   sched_abort_tag_o            out
   nand_done_valid_i/ready_o    in    nand_done_t from the scheduler
   nand_done_i                  in

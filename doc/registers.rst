@@ -47,7 +47,11 @@ Conventions
 * ``ERR_CHAN`` bit c is set, together with ``ERR_CAUSE.CHAN_RESET``, when channel c starts a
   channel reset after a die time-out. ``DESC_ERR`` holds the ring and index of the last
   descriptor whose fetch ended with an AXI error, ``CPL_ERR`` the last completion slot whose
-  write failed; ``STAT_BUF_ECC`` counts corrected single-bit errors of the sector buffer.
+  write failed; ``STAT_BUF_ECC`` counts corrected single-bit errors of the sector buffer (the
+  buffer manager's ``ecc_corr_o`` pulses) and ``ERR_CAUSE.BUF_ECC`` is set by each
+  double-bit error it reports (``ecc_err_o``); the command whose data saw it completes with
+  BUF_ECC. Both inputs are tied off at the top level until the buffer manager has the
+  ports.
 * Ring and completion sizes are clamped to 1..12 (log2 entries); base addresses are 64-byte
   aligned (bits 5:0 read 0).
 * A doorbell value past its ring size is ignored and sets ``ERR_CAUSE.DOORBELL``.

@@ -65,9 +65,11 @@ rtl/dma/idn_dma_id_alloc.sv
 rtl/dma/idn_dma_rd.sv
 rtl/dma/idn_dma_walk.sv
 rtl/dma/idn_dma_wr.sv
+rtl/frontend/idn_fe_abortq.sv
 rtl/frontend/idn_fe_cpl.sv
 rtl/frontend/idn_fe_ctrl.sv
 rtl/frontend/idn_fe_desc_err.sv
+rtl/frontend/idn_fe_drr.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv

@@ -79,8 +79,46 @@ job's worst. An error response does not stop the engine: the job's remaining bur
 issued and completed, and the job reports the error once all of them have finished; the
 data of an errored read is written to the buffer like any other.
 
+``buf_ecc`` of a B2H response is set when any buffer word the job read came back with
+``buf_rsp_t.ecc_err`` (a double-bit error in the sector buffer); the data is written to the
+host all the same, and the front end completes the command with BUF_ECC.
+
+Host metadata
+-------------
+
+A read or program descriptor with ``meta_en`` (dword 2, bit 24; ignored for raw commands,
+which move whole slots) moves each sector's ``meta_bytes`` metadata bytes (12 in both
+configurations) between host memory and the sector's slot. Layout of the command's scatter
+space (the segments laid end to end, in granules of 64 bytes), for ``n`` sectors (the set
+bits of the sector mask, in mask order; ``n = page_sectors`` for a program):
+
+======================================= ===============================================
+scatter space                           contents
+======================================= ===============================================
+granules ``0 .. n * G - 1``             sector data, sector of rank ``r`` at ``r * G``
+                                        (``G = sector_bytes / 64``: 16 datacenter, 8 boot)
+granules ``n * G .. n * G + n - 1``     metadata, sector of rank ``r`` at ``n * G + r``:
+                                        bytes 0 to ``meta_bytes - 1`` of the granule
+======================================= ===============================================
+
+So the scatter list covers ``n * (G + 1)`` granules (``n * (sector_bytes + 64)`` bytes);
+any other length is rejected with BAD_SGL, as for a command without metadata. The
+metadata bytes are the sector's in little-endian order, as the encoder puts them in the
+codeword after the data. Bytes ``meta_bytes`` to 63 of a metadata granule are padding: a
+program ignores them, a read writes the bytes that follow the metadata in the slot (the
+CRC and the first parity bytes), which firmware must not interpret.
+
+An H2B or B2H job with ``meta`` set moves its ``len`` data granules from ``sg_off`` and then
+one more granule at ``meta_off``, to or from the slot words that follow the data, that is
+at byte ``sector_bytes`` of the slot: the engine hands the walker a second one-granule job
+after the data walk (about five more cycles per sector) and one job response covers both.
+The front end sets ``meta_off = n * G + r`` and, for a program, ``codec_job_t.meta_in_slot``
+on the sector's encode job, so the encoder takes the metadata from the slot instead of the
+front end's address record; a read delivers the metadata as it stands in the slot after
+correction.
+
 Assumptions on the jobs (each checked by an assertion, not handled): ``len`` is 1 to the
-slot size in granules, so a job lies in one slot; ``count`` is not zero; ``sg_off + len``
+slot size in granules (below it with ``meta``), so a job lies in one slot; ``count`` is not zero; ``sg_off + len``
 lies within the first ``seg_count`` segments, which the front end passes with zeros after
 them; a job is held with a stable payload until accepted.
 
@@ -219,12 +257,16 @@ latency. ``b_ready`` is
 always high; B responses are registered and matched to their job through the per-ID job
 index.
 
-B responses and the job response: ``wr_rsp`` of a job is produced only after the B responses
-of all its bursts have arrived (the job's outstanding count reached zero with all bursts
+B responses and the job response: the response of a job is produced only after the B
+responses of all its bursts have arrived (the job's outstanding count reached zero with all bursts
 issued), at least one cycle after the last of them, and carries the worst of them. The engine
 keeps no order between jobs: a CPL_WR issued after a B2H may complete first. A completion
 therefore reaches host memory after the command's data only if the front end issues the
-CPL_WR after it has received the ``wr_rsp`` of every B2H of the command. Likewise an H2B
+CPL_WR after it has received the ``wr_rsp`` of every B2H of the command. Finished jobs
+queue by kind: B2H responses leave on ``wr_rsp`` (valid/ready, the front end may hold them
+while its tag-table queue is full), CPL_WR responses on ``cpl_rsp`` to the completion
+writer, which always takes them, so a completion-write response never waits behind a
+buffer-to-host response. Likewise an H2B
 response means the buffer port accepted every word; that the words are readable by other
 buffer ports from then on is the buffer manager's ordering.
 

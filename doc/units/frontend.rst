@@ -14,10 +14,10 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
 ``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``, ``fe_pjob_t``; included by
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
-``rtl/recovery/idn_recovery.sv``, ``idn_fe_fetch.sv``, ``idn_fe_ctrl.sv``,
-``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``, ``idn_fe_flow.sv``,
-``idn_fe_schedq.sv``, ``idn_fe_cpl.sv``, ``idn_frontend.sv``. Common cells used:
-``idn_wrr_arb``, ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``, ``idn_fifo_sync``,
+``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
+``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
+``idn_fe_flow.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``, ``idn_fe_cpl.sv``,
+``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``, ``idn_fifo_sync``,
 ``idn_ram_2p``.
 
 Block diagram
@@ -26,8 +26,8 @@ Block diagram
 ::
 
    regs/doorbells --> idn_fe_fetch --DESC_RD--+                      +--> dma_rd_req (reg slice)
-                       (WRR, jobs,            +--> rd arbiter -------+
-                        staging RAM)   H2B ---+
+                       (DRR, jobs, ring       +--> rd arbiter -------+
+                        buffers, DRR)  H2B ---+
                            | staged descriptor
                            v
                       idn_fe_ctrl --static, busy set--> idn_fe_tagtab
@@ -47,27 +47,39 @@ Descriptor fetch (``idn_fe_fetch``)
 
 * Per ring: tail (taken from ``reg_cmd_i.ring_tail`` on ``doorbell``; the register file has
   range-checked it), fetch pointer, reported head. Ring size ``1 << ring_size_log2``,
-  weight ``ring_weight`` (a weight of 0 counts as 1 in ``idn_wrr_arb``).
-* A ring requests when descriptors are posted, a fetch job id is free, the staging FIFO has
-  room and the job register is empty. ``idn_wrr_arb`` picks a ring; a ring keeps the grant
-  for up to ``weight`` consecutive jobs while it keeps requesting.
-* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room)``
-  descriptors from the fetch pointer; it never crosses the ring wrap. The per-ring job size
-  and address (``ring_base + 64 * pointer``) are registered one cycle ahead; the job
-  register holds a request for at least one cycle, so a ring is never granted on stale
-  values. One job can be issued every second cycle.
+  weight ``ring_weight`` (a weight of 0 counts as 1).
+* Two deficit round-robin turns by descriptors (``idn_fe_drr``, one for the fetch, one for
+  the hand-over to ``idn_fe_ctrl``): the ring that takes a turn adds its weight to its
+  allowance (capped at twice the weight) and is served while the allowance is positive and
+  it is ready; each issue takes its descriptor count off the allowance (a fetch job may
+  overdraw it by less than ``desc_prefetch``, repaid in later turns). The turn passes to
+  the next ready ring when the allowance is used or the ring is not ready. A ring that
+  leaves its turn with allowance left keeps it only while it still has descriptors on the
+  way (posted, in flight or buffered), so an idle ring saves no credit.
+* Descriptor buffer per ring: ``2 * desc_prefetch`` entries rounded up to a power of two
+  (8 datacenter, 4 boot; 32 and 16 in all), regions of one ``idn_ram_2p`` of ``fe_stage_t``
+  (descriptor, ring, index; 530 bits). A ring is ready to fetch when descriptors are
+  posted and its buffer has room; a fetch job waits for a free job id and the job
+  register. A ring is ready for the hand-over when the descriptor at the head of its
+  buffer has arrived. With every ring busy the buffers stay full and each is refilled as
+  the control unit takes from it, so the fetched and the accepted shares both follow the
+  weights, and a ring whose descriptors wait (a program waiting for room, a backlog)
+  fills only its own buffer.
+* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room in
+  the ring's buffer)`` descriptors from the fetch pointer; it never crosses the ring wrap.
+  The per-ring job size and address (``ring_base + 64 * pointer``) are registered one cycle
+  ahead; the job register holds a request for at least one cycle, so a ring is never
+  granted on stale values. One job can be issued every second cycle.
 * Up to ``FETCH_JOBS`` (4) jobs are in flight. The job id is sent in
   ``dma_rd_req_t.slot`` and read back from ``dma_rd_rsp_t.slot`` (``idn_dma_rd`` returns
   the job's tag, ring and slot with every descriptor, in order within the job).
-* Staging FIFO: ``FETCH_JOBS * desc_prefetch`` entries (16 datacenter, 8 boot) in an
-  ``idn_ram_2p`` of ``fe_stage_t`` (descriptor, ring, index; 530 bits). A job reserves
-  consecutive positions at issue; each response fills the next position of its job. The
-  reader takes positions strictly in reservation order and waits for the position at its
-  pointer to be filled, so descriptors leave in issue order (ring order is kept, whatever
-  the response order between jobs). The RAM read register is the output register: one
-  descriptor per cycle, offered two cycles after its response.
+* A job reserves consecutive positions of its ring's buffer at issue; each response fills
+  the next position of its job. Each ring's buffer is read strictly in reservation order,
+  so a ring's descriptors leave in ring order whatever the response order between jobs.
+  The RAM read register is the output register: one descriptor per cycle, offered two
+  cycles after its response.
 * A response with SLVERR or DECERR marks its position dropped and pulses
-  ``err_set[ERR_DESC_AXI]``; the reader skips it. ``idn_dma_rd`` reports the worst response
+  ``err_set[ERR_DESC_AXI]``; the head of its ring's buffer skips it in the cycle it is seen. ``idn_dma_rd`` reports the worst response
   of the job so far, so the descriptors after a failed one in the same job are dropped too.
 * Failed descriptors (``idn_fe_desc_err``): for each fetch job issued, the ring and the
   index of its first descriptor (request address minus ring base, in descriptors) are
@@ -75,8 +87,8 @@ Descriptor fetch (``idn_fe_fetch``)
   ``desc_err_valid_o`` one cycle later with the ring and index of that descriptor (first
   index plus count; a job never crosses the wrap). The descriptor's tag is not trusted,
   so it gets no completion.
-* Reported head (``status_o.ring_head``): the entry after the last descriptor that left the
-  staging FIFO or was dropped. It trails the fetch pointer, so firmware never overwrites a
+* Reported head (``status_o.ring_head``): the entry after the last descriptor of the ring
+  that left its buffer or was dropped. It trails the fetch pointer, so firmware never overwrites a
   ring entry the block has not finished reading (the DMA reads host memory after the job
   is issued, with any latency).
 
@@ -199,6 +211,12 @@ Hazards and how they are closed:
   a tag not in flight (also one accepted in the same cycle) is answered by a one-cycle
   ``abort_miss_o`` and not stored: it never applies to a later command with that tag, and
   it is not forwarded to the scheduler.
+* Abort to the die scheduler (``idn_fe_abortq``): an abort of a tag in flight that has none
+  waiting enters a FIFO of one entry per tag and is offered on ``sched_abort_valid_o``
+  until the scheduler's ``abort_ready`` takes it. The tag's pending bit clears when the
+  scheduler takes the abort or the tag is released; an entry whose tag was released is
+  dropped at the FIFO output (the offer is withdrawn), so a later command with that tag
+  never receives the old abort.
 * Queue space: an event is taken only while every action queue it may push has room for
   it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
   registered signal): the frame and completion queues need two free entries for any

@@ -27,13 +27,16 @@ module idn_dma #(
     output logic        rd_rsp_valid_o,
     input  logic        rd_rsp_ready_i,
     output dma_rd_rsp_t rd_rsp_o,
-    // Write jobs (B2H, CPL_WR) and their responses
+    // Write jobs (B2H, CPL_WR) and their responses: B2H on wr_rsp, CPL_WR on cpl_rsp
     input  logic        wr_req_valid_i,
     output logic        wr_req_ready_o,
     input  dma_wr_req_t wr_req_i,
     output logic        wr_rsp_valid_o,
     input  logic        wr_rsp_ready_i,
     output dma_wr_rsp_t wr_rsp_o,
+    output logic        cpl_rsp_valid_o,
+    input  logic        cpl_rsp_ready_i,
+    output dma_wr_rsp_t cpl_rsp_o,
     // Buffer write port (H2B)
     output logic        bufw_req_valid_o,
     input  logic        bufw_req_ready_i,
@@ -118,6 +121,9 @@ module idn_dma #(
       .rsp_valid_o     (wr_rsp_valid_o),
       .rsp_ready_i     (wr_rsp_ready_i),
       .rsp_o           (wr_rsp_o),
+      .cpl_rsp_valid_o (cpl_rsp_valid_o),
+      .cpl_rsp_ready_i (cpl_rsp_ready_i),
+      .cpl_rsp_o       (cpl_rsp_o),
       .bufr_req_valid_o(bufr_req_valid_o),
       .bufr_req_ready_i(bufr_req_ready_i),
       .bufr_req_o      (bufr_req_o),

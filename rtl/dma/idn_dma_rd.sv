@@ -1,7 +1,8 @@
 // idn_dma_rd: read engine of the AXI DMA master. DESC_RD jobs read count descriptors at
 // addr and return one dma_rd_rsp_t per descriptor, in order, last on the final one; H2B
 // jobs read the scatter list from sg_off for len granules into slot words 0.. of the slot
-// and return one dma_rd_rsp_t after the job's last buffer word is accepted.
+// (with meta, then one granule from meta_off into the words that follow) and return one
+// dma_rd_rsp_t after the job's last buffer word is accepted.
 // Flow: job -> idn_dma_walk (bursts) -> AR register, one ID per burst from
 // idn_dma_id_alloc; R beats (any interleaving across IDs, in order per ID) -> register
 // slice -> per-ID context (job, slot, next word) -> buffer write port, or the descriptor
@@ -134,6 +135,7 @@ module idn_dma_rd #(
   logic                                 burst_first;
   logic                                 burst_last;
   logic                                 burst_fire;
+  logic                                 walk_meta;
 
   // Job table (H2B).
   logic        [          NUM_JOBS-1:0] job_busy_q;
@@ -239,12 +241,15 @@ module idn_dma_rd #(
   assign req_ready_o    = walk_job_ready && res_ok;
   assign req_fire       = req_valid_i && req_ready_o;
 
-  // A descriptor fetch is one contiguous segment of count granules.
+  // A descriptor fetch is one contiguous segment of count granules. An H2B job with meta
+  // also walks its metadata granule, into the slot words after the data.
   always_comb begin
-    walk_sg  = req_i.sg;
-    walk_off = req_i.sg_off;
-    walk_len = req_i.len;
+    walk_sg   = req_i.sg;
+    walk_off  = req_i.sg_off;
+    walk_len  = req_i.len;
+    walk_meta = req_i.meta;
     if (req_is_desc) begin
+      walk_meta            = 1'b0;
       walk_sg              = '0;
       walk_sg[0].addr_gran = req_i.addr[HOST_ADDR_BITS-1:GRAN_SHIFT];
       walk_sg[0].len_gran  = $bits(walk_sg[0].len_gran)'(req_i.count);
@@ -256,19 +261,21 @@ module idn_dma_rd #(
   idn_dma_walk #(
       .CFG(CFG)
   ) u_walk (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_valid_i  (walk_job_valid),
-      .job_ready_o  (walk_job_ready),
-      .job_sg_i     (walk_sg),
-      .job_off_i    (walk_off),
-      .job_len_i    (walk_len),
-      .burst_valid_o(burst_valid),
-      .burst_ready_i(burst_ready),
-      .burst_gaddr_o(burst_gaddr),
-      .burst_beats_o(burst_beats),
-      .burst_first_o(burst_first),
-      .burst_last_o (burst_last)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (walk_job_valid),
+      .job_ready_o   (walk_job_ready),
+      .job_sg_i      (walk_sg),
+      .job_off_i     (walk_off),
+      .job_len_i     (walk_len),
+      .job_meta_i    (walk_meta),
+      .job_meta_off_i(req_i.meta_off),
+      .burst_valid_o (burst_valid),
+      .burst_ready_i (burst_ready),
+      .burst_gaddr_o (burst_gaddr),
+      .burst_beats_o (burst_beats),
+      .burst_first_o (burst_first),
+      .burst_last_o  (burst_last)
   );
 
   always_ff @(posedge clk_i) begin
@@ -554,6 +561,9 @@ module idn_dma_rd #(
   assert_h2b_fits_one_slot :
   assert property (@(posedge clk_i)
     (req_valid_i && !req_is_desc) |-> (32'(req_i.len) <= SLOT_GRANS && req_i.len != '0));
+  assert_h2b_meta_fits_slot :
+  assert property (@(posedge clk_i)
+    (req_valid_i && !req_is_desc && req_i.meta) |-> (32'(req_i.len) < SLOT_GRANS));
   assert_ar_held_until_ready :
   assert property (@(posedge clk_i) (ar_valid_q && !ar_ready_i) |=> (ar_valid_q && $stable(
       ar_id_q

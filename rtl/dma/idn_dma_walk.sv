@@ -1,12 +1,14 @@
 // idn_dma_walk: scatter-list walker of the DMA engines. Takes one job (up to SG_SEGMENTS
-// segments, a start offset and a length, all in 64-byte granules), and emits the job's
-// AXI bursts in address order: each burst lies inside one segment, never crosses a 4 KiB
-// boundary and has at most 256 beats of the full data width.
+// segments, a start offset and a length, all in 64-byte granules, and optionally one
+// metadata granule at a second offset), and emits the job's AXI bursts in address order,
+// the metadata granule's burst after the data: each burst lies inside one segment, never
+// crosses a 4 KiB boundary and has at most 256 beats of the full data width.
 // Pipeline: the job is registered (IDLE), the segment prefix sums are computed once
 // (PREFIX), the start segment is found by comparing the offset with all prefix sums in
 // parallel (LOCATE), the first granule address is formed (LOAD), then one burst is offered
 // per cycle (WALK). The first burst is offered four cycles after the job handshake, then
-// one burst per cycle; the next job is taken in the cycle after the last burst.
+// one burst per cycle (the metadata burst three cycles after the last data burst, through
+// LOCATE and LOAD); the next job is taken in the cycle after the last burst.
 // Handshakes: valid/ready on the job input (ready only in IDLE) and on the burst output;
 // the burst payload is stable while valid and not ready.
 module idn_dma_walk #(
@@ -25,6 +27,8 @@ module idn_dma_walk #(
     input  idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] job_sg_i,
     input  logic                 [                OFF_BITS-1:0] job_off_i,
     input  logic                 [                OFF_BITS-1:0] job_len_i,
+    input  logic                                                job_meta_i,
+    input  logic                 [                OFF_BITS-1:0] job_meta_off_i,
     // Burst output
     output logic                                                burst_valid_o,
     input  logic                                                burst_ready_i,
@@ -73,6 +77,10 @@ module idn_dma_walk #(
   logic        [         GADDR_BITS-1:0] seg_addr_q  [SEGS];
   logic        [       SEG_LEN_BITS-1:0] seg_len_q   [SEGS];
   logic        [           OFF_BITS-1:0] off_q;
+  // Metadata granule still to walk after the data, and its scatter offset.
+  logic                                  meta_q;
+  logic        [           OFF_BITS-1:0] meta_off_q;
+  logic                                  meta_start;
   logic        [           SUM_BITS-1:0] prefix_q    [SEGS];
   logic        [           SUM_BITS-1:0] prefix_d    [SEGS];
   logic        [       SEG_IDX_BITS-1:0] seg_idx_q;
@@ -102,6 +110,8 @@ module idn_dma_walk #(
   assign job_ready_o   = (state_q == W_IDLE);
   assign burst_valid_o = (state_q == W_WALK);
   assign burst_fire    = burst_valid_o && burst_ready_i;
+  // The data range is walked; the metadata granule is located in the same scatter list.
+  assign meta_start    = burst_fire && job_end && meta_q;
 
   // A length field of zero means a whole segment (SEG_MAX_GRAN granules).
   function automatic logic [SEG_LEN_BITS-1:0] seg_len(input logic [LOW_BITS-1:0] len_gran);
@@ -178,7 +188,9 @@ module idn_dma_walk #(
       W_LOCATE: state_d = W_LOAD;
       W_LOAD:   state_d = W_WALK;
       W_WALK: begin
-        if (burst_fire && job_end) begin
+        if (meta_start) begin
+          state_d = W_LOCATE;
+        end else if (burst_fire && job_end) begin
           state_d = W_IDLE;
         end
       end
@@ -213,12 +225,19 @@ module idn_dma_walk #(
     if (!rst_ni) begin
       state_q <= W_IDLE;
       first_q <= 1'b0;
+      meta_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (state_q == W_LOAD) begin
+      if (job_valid_i && job_ready_o) begin
         first_q <= 1'b1;
-      end else if (burst_fire) begin
-        first_q <= 1'b0;
+        meta_q  <= job_meta_i;
+      end else begin
+        if (burst_fire) begin
+          first_q <= 1'b0;
+        end
+        if (meta_start) begin
+          meta_q <= 1'b0;
+        end
       end
     end
   end
@@ -230,8 +249,12 @@ module idn_dma_walk #(
         seg_addr_q[i] <= job_sg_i[i].addr_gran;
         seg_len_q[i]  <= seg_len(job_sg_i[i].len_gran);
       end
-      off_q     <= job_off_i;
-      job_rem_q <= SUM_BITS'(job_len_i);
+      off_q      <= job_off_i;
+      meta_off_q <= job_meta_off_i;
+      job_rem_q  <= SUM_BITS'(job_len_i);
+    end else if (meta_start) begin
+      off_q     <= meta_off_q;
+      job_rem_q <= SUM_BITS'(1);
     end else begin
       job_rem_q <= job_rem_d;
     end
@@ -251,7 +274,7 @@ module idn_dma_walk #(
   assign burst_gaddr_o = cur_gaddr_q;
   assign burst_beats_o = BEAT_BITS'(grans) << BEAT_SHIFT;
   assign burst_first_o = first_q;
-  assign burst_last_o  = job_end;
+  assign burst_last_o  = job_end && !meta_q;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_job_valid_held_until_ready :

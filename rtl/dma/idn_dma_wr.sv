@@ -1,20 +1,21 @@
-// idn_dma_wr: write engine of the AXI DMA master. B2H jobs read slot words 0.. of the slot
-// through the buffer read port and write them to the scatter list from sg_off for len
-// granules; CPL_WR jobs write one 16-byte completion at addr (strobes select the 16 bytes
-// within the bus word; a bus narrower than 16 bytes takes several beats). One
-// dma_wr_rsp_t per job after every B response of the job, resp = worst response.
+// idn_dma_wr: write engine of the AXI DMA master. B2H jobs read slot words 0.. through the
+// buffer read port and write them to the scatter list from sg_off for len granules (with
+// meta, the next slot granule then to meta_off); CPL_WR jobs write one 16-byte completion
+// at addr (strobes select its 16 bytes of a wide bus word; a narrow bus takes several
+// beats). One response per job after all its B responses, B2H on rsp and CPL_WR on cpl_rsp
+// (so a completion never waits behind a B2H response), resp = worst response, buf_ecc set
+// when a buffer word of the job had a double-bit error.
 // Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc, and
-// the burst into the W queue -> buffer reads for the queued bursts in AW order, kept within
-// the W FIFO's free space (buffer responses cannot be stalled) -> W FIFO -> W channel.
-// The AW stage runs ahead of the data by up to axi_max_writes bursts, and takes the next
-// job once the walker has the previous one's last burst, so the set-up of a job overlaps
-// the data of the ones before it; completions share the IDs and queue behind that data.
-// B responses (any order across IDs) are matched to jobs through the per-ID job index.
-// Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W
-// data follows the buffer read latency. Throughput: one AW per cycle, one W beat per cycle.
-// Ordering: W beats of a burst are offered only once its AW is offered or accepted (AXI4
-// has no write interleaving). The job response follows all of the job's B responses; no
-// order is kept between jobs.
+// the burst into the W queue -> buffer reads in AW order within the W FIFO's free space
+// (buffer responses cannot be stalled) -> W FIFO -> W channel. The AW stage runs ahead of
+// the data by up to axi_max_writes bursts and takes the next job once the walker has the
+// previous one's last burst, so a job's set-up overlaps the data before it; completions
+// share the IDs and queue behind that data. B responses (any order) find their job
+// through the per-ID job index.
+// Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W data
+// follows the buffer read latency. Throughput: one AW and one W beat per cycle.
+// Ordering: W beats of a burst are offered only once its AW is offered or accepted (no
+// write interleaving); no order is kept between jobs.
 // Handshakes: valid/ready everywhere; b_ready is always high.
 module idn_dma_wr #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
@@ -31,10 +32,14 @@ module idn_dma_wr #(
     input  logic                      req_valid_i,
     output logic                      req_ready_o,
     input  dma_wr_req_t               req_i,
-    // Job responses
+    // B2H job responses
     output logic                      rsp_valid_o,
     input  logic                      rsp_ready_i,
     output dma_wr_rsp_t               rsp_o,
+    // CPL_WR job responses, apart from the B2H ones so that they never wait behind them
+    output logic                      cpl_rsp_valid_o,
+    input  logic                      cpl_rsp_ready_i,
+    output dma_wr_rsp_t               cpl_rsp_o,
     // Buffer read port (B2H data)
     output logic                      bufr_req_valid_o,
     input  logic                      bufr_req_ready_i,
@@ -122,6 +127,7 @@ module idn_dma_wr #(
   // A burst whose AW is loaded, for the data stage.
   typedef struct packed {
     logic                 is_cpl;  // a completion (its data in the completion queue)
+    logic [JOB_BITS-1:0]  job;     // job-table entry of the burst
     logic [SLOT_BITS-1:0] slot;
     logic [WORD_BITS-1:0] word;    // first slot word of the burst
     logic [BEAT_BITS-1:0] beats;
@@ -161,8 +167,6 @@ module idn_dma_wr #(
   logic                                 cpl_aw_fire;
   logic                                 aw_load;
   logic                                 aw_free;
-
-  // Job table.
   logic        [          NUM_JOBS-1:0] job_busy_q;
   logic        [          NUM_JOBS-1:0] job_free;
   logic        [          NUM_JOBS-1:0] job_lowest;
@@ -176,6 +180,7 @@ module idn_dma_wr #(
   dma_kind_e                            job_kind_q     [NUM_JOBS];
   logic        [  $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
   logic        [         SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
+  logic        [          NUM_JOBS-1:0] job_ecc_q;
 
   // Job being issued (AW stage).
   logic        [          JOB_BITS-1:0] cur_job_q;
@@ -202,6 +207,7 @@ module idn_dma_wr #(
   // Data stage: the burst whose buffer reads or completion beats are being issued.
   logic                                 act_q;
   logic                                 act_cpl_q;
+  logic        [          JOB_BITS-1:0] act_job_q;
   logic        [         SLOT_BITS-1:0] act_slot_q;
   logic        [         WORD_BITS-1:0] word_q;
   logic        [         BEAT_BITS-1:0] rd_left_q;
@@ -226,6 +232,7 @@ module idn_dma_wr #(
   logic                                 meta_in_ready;
   logic                                 meta_valid;
   logic                                 meta_last;
+  logic        [          JOB_BITS-1:0] meta_job;
   logic        [       WF_CNT_BITS-1:0] meta_count;
   logic                                 wf_in_valid;
   logic                                 wf_in_ready;
@@ -249,11 +256,17 @@ module idn_dma_wr #(
   logic        [          IDX_BITS-1:0] bid;
   logic        [          JOB_BITS-1:0] b_job;
   logic                                 job_done;
+  logic                                 done_is_cpl;
   logic                                 done_in_ready;
   logic                                 done_valid;
   logic        [          JOB_BITS-1:0] done_job;
   logic        [$clog2(NUM_JOBS+1)-1:0] done_count;
   logic                                 rsp_fire;
+  logic                                 cdone_in_ready;
+  logic                                 cdone_valid;
+  logic        [          JOB_BITS-1:0] cdone_job;
+  logic        [$clog2(NUM_JOBS+1)-1:0] cdone_count;
+  logic                                 cpl_rsp_fire;
 
   assign req_is_cpl = (req_i.kind == DMA_CPL_WR);
   assign job_free   = ~job_busy_q;
@@ -280,19 +293,21 @@ module idn_dma_wr #(
   idn_dma_walk #(
       .CFG(CFG)
   ) u_walk (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_valid_i  (walk_job_valid),
-      .job_ready_o  (walk_job_ready),
-      .job_sg_i     (req_i.sg),
-      .job_off_i    (req_i.sg_off),
-      .job_len_i    (req_i.len),
-      .burst_valid_o(burst_valid),
-      .burst_ready_i(burst_ready),
-      .burst_gaddr_o(burst_gaddr),
-      .burst_beats_o(burst_beats),
-      .burst_first_o(burst_first),
-      .burst_last_o (burst_last)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (walk_job_valid),
+      .job_ready_o   (walk_job_ready),
+      .job_sg_i      (req_i.sg),
+      .job_off_i     (req_i.sg_off),
+      .job_len_i     (req_i.len),
+      .job_meta_i    (req_i.meta),
+      .job_meta_off_i(req_i.meta_off),
+      .burst_valid_o (burst_valid),
+      .burst_ready_i (burst_ready),
+      .burst_gaddr_o (burst_gaddr),
+      .burst_beats_o (burst_beats),
+      .burst_first_o (burst_first),
+      .burst_last_o  (burst_last)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -328,6 +343,7 @@ module idn_dma_wr #(
     endcase
   end
 
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= E_IDLE;
@@ -349,12 +365,14 @@ module idn_dma_wr #(
     end
   end
 
+  // A metadata granule follows the data in the slot (the walker's next burst).
   assign burst_word = burst_first ? '0 : next_word_q;
 
   always_comb begin
     wq_in_valid  = aw_load;
     wq_in        = '0;
     wq_in.is_cpl = cpl_aw_fire;
+    wq_in.job    = cur_job_q;
     wq_in.slot   = cur_slot_q;
     wq_in.word   = burst_word;
     wq_in.beats  = cpl_aw_fire ? BEAT_BITS'(CPL_BEATS) : burst_beats;
@@ -421,6 +439,7 @@ module idn_dma_wr #(
   always_ff @(posedge clk_i) begin
     if (act_load) begin
       act_cpl_q  <= wq_head.is_cpl;
+      act_job_q  <= wq_head.job;
       act_slot_q <= wq_head.slot;
       word_q     <= wq_head.word;
       rd_left_q  <= wq_head.beats;
@@ -491,9 +510,22 @@ module idn_dma_wr #(
     bufr_req_o.word = word_q;
   end
 
-  // Last-beat flag of each read in flight; buffer responses return in request order.
+  // Last-beat flag and job of each read in flight; buffer responses return in request
+  // order.
+  typedef struct packed {
+    logic                last;
+    logic [JOB_BITS-1:0] job;
+  } rd_meta_t;
+
+  rd_meta_t meta_in;
+  rd_meta_t meta_out;
+
+  assign meta_in   = '{last: (rd_left_q == BEAT_BITS'(1)), job: act_job_q};
+  assign meta_last = meta_out.last;
+  assign meta_job  = meta_out.job;
+
   idn_fifo_sync #(
-      .T    (logic),
+      .T    (rd_meta_t),
       .DEPTH(WF_DEPTH)
   ) u_meta_fifo (
       .clk_i      (clk_i),
@@ -501,10 +533,10 @@ module idn_dma_wr #(
       .flush_i    (1'b0),
       .in_valid_i (bufr_fire),
       .in_ready_o (meta_in_ready),
-      .in_data_i  (rd_left_q == BEAT_BITS'(1)),
+      .in_data_i  (meta_in),
       .out_valid_o(meta_valid),
       .out_ready_i(bufr_rsp_valid_i),
-      .out_data_o (meta_last),
+      .out_data_o (meta_out),
       .count_o    (meta_count)
   );
 
@@ -622,7 +654,8 @@ module idn_dma_wr #(
           job_cnt_q[j]    <= '0;
           job_resp_q[j]   <= AXI_RESP_OKAY;
         end else begin
-          if (rsp_fire && (done_job == JOB_BITS'(j))) begin
+          if ((rsp_fire && (done_job == JOB_BITS'(j))) ||
+              (cpl_rsp_fire && (cdone_job == JOB_BITS'(j)))) begin
             job_busy_q[j] <= 1'b0;
           end
           if (job_inc[j] && (cpl_aw_fire || burst_last)) begin
@@ -641,6 +674,22 @@ module idn_dma_wr #(
     end
   end
 
+  // Buffer ECC: a double-bit error in any word the job read marks the job; its response
+  // leaves after all of its B responses, so after all of its buffer responses.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_ecc_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+        if (job_alloc[j]) begin
+          job_ecc_q[j] <= 1'b0;
+        end else if (bufr_rsp_valid_i && bufr_rsp_i.ecc_err && (meta_job == JOB_BITS'(j))) begin
+          job_ecc_q[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (req_fire) begin
       job_kind_q[job_new] <= req_i.kind;
@@ -649,6 +698,10 @@ module idn_dma_wr #(
     end
   end
 
+  // Finished jobs, one queue per kind: the front end may hold off B2H responses, never
+  // completion responses.
+  assign done_is_cpl = (job_kind_q[b_job] == DMA_CPL_WR);
+
   idn_fifo_sync #(
       .T    (logic [JOB_BITS-1:0]),
       .DEPTH(NUM_JOBS)
@@ -656,7 +709,7 @@ module idn_dma_wr #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_done),
+      .in_valid_i (job_done && !done_is_cpl),
       .in_ready_o (done_in_ready),
       .in_data_i  (b_job),
       .out_valid_o(done_valid),
@@ -665,15 +718,42 @@ module idn_dma_wr #(
       .count_o    (done_count)
   );
 
-  assign rsp_valid_o = done_valid;
-  assign rsp_fire    = done_valid && rsp_ready_i;
+  idn_fifo_sync #(
+      .T    (logic [JOB_BITS-1:0]),
+      .DEPTH(NUM_JOBS)
+  ) u_cpl_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_done && done_is_cpl),
+      .in_ready_o (cdone_in_ready),
+      .in_data_i  (b_job),
+      .out_valid_o(cdone_valid),
+      .out_ready_i(cpl_rsp_ready_i),
+      .out_data_o (cdone_job),
+      .count_o    (cdone_count)
+  );
+
+  assign rsp_valid_o     = done_valid;
+  assign rsp_fire        = done_valid && rsp_ready_i;
+  assign cpl_rsp_valid_o = cdone_valid;
+  assign cpl_rsp_fire    = cdone_valid && cpl_rsp_ready_i;
 
   always_comb begin
-    rsp_o      = '0;
-    rsp_o.kind = job_kind_q[done_job];
-    rsp_o.tag  = job_tag_q[done_job];
-    rsp_o.slot = job_slot_q[done_job];
-    rsp_o.resp = job_resp_q[done_job];
+    rsp_o         = '0;
+    rsp_o.kind    = job_kind_q[done_job];
+    rsp_o.tag     = job_tag_q[done_job];
+    rsp_o.slot    = job_slot_q[done_job];
+    rsp_o.resp    = job_resp_q[done_job];
+    rsp_o.buf_ecc = job_ecc_q[done_job];
+  end
+
+  always_comb begin
+    cpl_rsp_o      = '0;
+    cpl_rsp_o.kind = DMA_CPL_WR;
+    cpl_rsp_o.tag  = job_tag_q[cdone_job];
+    cpl_rsp_o.slot = job_slot_q[cdone_job];
+    cpl_rsp_o.resp = job_resp_q[cdone_job];
   end
 
   // The read-channel fields stay zero; idn_dma merges the two engines' requests by OR.
@@ -694,10 +774,6 @@ module idn_dma_wr #(
     axi_req_o.b_ready  = 1'b1;
   end
 
-  // Double-bit buffer errors (buf_rsp_t.ecc_err) are not reported by this reader yet.
-  logic unused_buf_ecc;
-  assign unused_buf_ecc = bufr_rsp_i.ecc_err;
-
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_req_valid_held_until_ready :
   assert property (@(posedge clk_i) (req_valid_i && !req_ready_o) |=> req_valid_i);
@@ -706,6 +782,9 @@ module idn_dma_wr #(
   assert_req_kind_is_write :
   assert property (@(posedge clk_i)
     req_valid_i |-> (req_i.kind == DMA_B2H || req_i.kind == DMA_CPL_WR));
+  assert_b2h_meta_fits_slot :
+  assert property (@(posedge clk_i)
+    (req_valid_i && !req_is_cpl && req_i.meta) |-> (32'(req_i.len) < SLOT_GRANS));
   assert_b2h_fits_one_slot :
   assert property (@(posedge clk_i)
     (req_valid_i && !req_is_cpl) |-> (32'(req_i.len) <= SLOT_GRANS && req_i.len != '0));
@@ -752,12 +831,23 @@ module idn_dma_wr #(
   assert_b_id_outstanding :
   assert property (@(posedge clk_i) b_valid_q |-> ((32'(b_id_q) < NUM_IDS) && id_busy[bid]));
   assert_completions_within_busy_jobs :
-  assert property (@(posedge clk_i) 32'(done_count) <= 32'($countones(job_busy_q)));
+  assert property (@(posedge clk_i) 32'(done_count) + 32'(cdone_count) <= 32'($countones(
+      job_busy_q
+  )));
   assert_done_fifo_no_overflow :
-  assert property (@(posedge clk_i) job_done |-> done_in_ready);
+  assert property (@(posedge clk_i) (job_done && !done_is_cpl) |-> done_in_ready);
+  assert_cpl_done_fifo_no_overflow :
+  assert property (@(posedge clk_i) (job_done && done_is_cpl) |-> cdone_in_ready);
+  assert_b2h_rsp_is_b2h :
+  assert property (@(posedge clk_i) rsp_valid_o |-> (rsp_o.kind == DMA_B2H));
   assert_rsp_held_until_ready :
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> (rsp_valid_o && $stable(
       rsp_o
+  )));
+  assert_cpl_rsp_held_until_ready :
+  assert property (@(posedge clk_i)
+    (cpl_rsp_valid_o && !cpl_rsp_ready_i) |=> (cpl_rsp_valid_o && $stable(
+      cpl_rsp_o
   )));
 `endif
 

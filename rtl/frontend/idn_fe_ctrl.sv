@@ -64,6 +64,8 @@ module idn_fe_ctrl #(
   localparam int unsigned SEG_MAX = idn_cfg_pkg::SEG_MAX_GRAN;
   localparam int unsigned SEC_GRAN = CFG.sector_bytes / idn_cfg_pkg::GRANULE_BYTES;
   localparam int unsigned SLOT_GRAN = idn_cfg_pkg::slot_bytes(CFG) / idn_cfg_pkg::GRANULE_BYTES;
+  // Host metadata of a sector: its meta_bytes padded to one granule.
+  localparam int unsigned META_GRAN = 1;
   localparam int unsigned SUM_W = 10;  // eight segments of at most 64 granules
   localparam int unsigned SEGLEN_W = 7;  // 1 .. 64 granules
   localparam int unsigned MASK_BITS = 16;  // descriptor mask field
@@ -96,7 +98,7 @@ module idn_fe_ctrl #(
 
   state_e                   state_q;
   state_e                   state_d;
-  fe_stage_t                d_q;
+  fe_stage_t                staged_q;
   desc_t                    desc;
 
   // Check results, registered in S_CHECK
@@ -146,7 +148,7 @@ module idn_fe_ctrl #(
   logic                     evt_free;
   logic                     cpl_free;
 
-  assign desc = d_q.desc;
+  assign desc = staged_q.desc;
 
   // ---------------------------------------------------------------------------------------
   // Checks (S_CHECK)
@@ -206,7 +208,9 @@ module idn_fe_ctrl #(
       end
     end
     seg_cnt_bad = (desc.seg_count == '0) || (32'(desc.seg_count) > NSEG);
-    need = desc.raw ? SUM_W'(nsec * SLOT_GRAN) : SUM_W'(nsec * SEC_GRAN);
+    // Host metadata (not for raw commands): one granule per sector after the data.
+    need = desc.raw ? SUM_W'(nsec * SLOT_GRAN) :
+           desc.meta_en ? SUM_W'(nsec * (SEC_GRAN + META_GRAN)) : SUM_W'(nsec * SEC_GRAN);
   end
 
   always_ff @(posedge clk_i) begin
@@ -292,11 +296,12 @@ module idn_fe_ctrl #(
     accept_static_o.mask        = desc.sector_mask[PS-1:0];
     accept_static_o.t           = desc.t;
     accept_static_o.raw         = desc.raw;
+    accept_static_o.meta_en     = desc.meta_en && !desc.raw;
     accept_static_o.op          = nop;
     accept_static_o.retry_max   = desc.retry_max;
     accept_static_o.retry_first = desc.retry_first;
-    accept_static_o.ring        = d_q.ring;
-    accept_static_o.desc_index  = d_q.index;
+    accept_static_o.ring        = staged_q.ring;
+    accept_static_o.desc_index  = staged_q.index;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -314,10 +319,11 @@ module idn_fe_ctrl #(
 
   always_ff @(posedge clk_i) begin
     if (dec_fire && dec_ok && (nop == NOP_PROGRAM)) begin
-      prog_q.tag  <= TAG_W'(desc.tag);
-      prog_q.ring <= d_q.ring;
-      prog_q.raw  <= desc.raw;
-      prog_q.sg   <= desc.seg;
+      prog_q.tag <= TAG_W'(desc.tag);
+      prog_q.ring <= staged_q.ring;
+      prog_q.raw <= desc.raw;
+      prog_q.meta_en <= desc.meta_en && !desc.raw;
+      prog_q.sg <= desc.seg;
     end
   end
 
@@ -364,7 +370,7 @@ module idn_fe_ctrl #(
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i && stage_ready_o) begin
-      d_q <= stage_i;
+      staged_q <= stage_i;
     end
   end
 
@@ -404,8 +410,8 @@ module idn_fe_ctrl #(
       cpl_q            <= '0;
       cpl_q.tag        <= desc.tag;
       cpl_q.status     <= dec_status;
-      cpl_q.ring       <= d_q.ring;
-      cpl_q.desc_index <= d_q.index;
+      cpl_q.ring       <= staged_q.ring;
+      cpl_q.desc_index <= staged_q.index;
     end
   end
 
@@ -417,7 +423,7 @@ module idn_fe_ctrl #(
 
   // Reserved descriptor bits.
   logic unused_rsvd;
-  assign unused_rsvd = ^{desc.rsvd2, desc.meta_en};
+  assign unused_rsvd = ^desc.rsvd2;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

@@ -1,25 +1,21 @@
-// idn_fe_fetch: descriptor fetch from the four submission rings in host memory. A ring
-// with tail != head has work and keeps requesting while it has. Weighted round-robin by
-// descriptors (deficit round-robin): a ring's turn adds its weight (regs_i, 0 counts as 1)
-// to its descriptor allowance; while the allowance is positive it fetches DMA_DESC_RD jobs
-// of up to desc_prefetch consecutive descriptors from the fetch pointer, never across the
-// ring wrap and never more than the staging FIFO has reserved room for, and each job's
-// descriptors are taken off the allowance (a job may overdraw it by less than
-// desc_prefetch, repaid in later turns). The turn passes to the next ring with work when
-// the allowance is used up or the ring runs out of work (a ring without work keeps no
-// positive allowance), so over many turns each busy ring fetches in proportion to its
-// weight while jobs stay desc_prefetch long. The fetch pointer advances when the job is issued; the head reported
-// to the register file advances only when a descriptor leaves the staging FIFO (or is
-// dropped), so firmware never reuses a ring entry the block has not finished reading.
-// Up to FETCH_JOBS jobs are in flight; the job id travels in dma_rd_req_t.slot and comes
-// back in dma_rd_rsp_t.slot. Each job owns consecutive staging positions reserved at issue,
-// so descriptors leave the staging FIFO in issue order (ring order is kept) whatever the
-// order of responses between jobs. A response with SLVERR/DECERR drops its descriptor and
-// pulses err_desc_o. Staging storage is an idn_ram_2p; its read register is the output
-// register. Latency: issue one cycle after the grant; a staged descriptor is offered two
-// cycles after its response. Throughput: one job every second cycle, one descriptor per
-// cycle in and out; the turn changes in the cycle its last job issues. Handshakes: valid/ready on the job and staging ports; responses are
-// always accepted.
+// idn_fe_fetch: descriptor fetch from the four submission rings into one descriptor buffer
+// per ring, and the weighted hand-over of buffered descriptors to the control unit. Both
+// choices are deficit round-robin by descriptors (idn_fe_drr): a ring's weight (regs_i, 0
+// counts as 1) is the number of descriptors it may take in its turn. A ring requests a
+// fetch while tail != head and its buffer has room, and the hand-over while the head of
+// its buffer is valid; so with every ring busy each buffer is refilled as the control
+// unit takes from it, both shares follow the weights, and one ring's backlog fills only
+// its own buffer. A job reads up to desc_prefetch consecutive descriptors, never across
+// the ring wrap, into positions of its ring's buffer reserved at issue, so each ring's
+// descriptors leave in ring order whatever the order of responses. The head reported to
+// the register file advances when a descriptor leaves its buffer (or is dropped), so
+// firmware never reuses an entry the block has not read. Up to FETCH_JOBS jobs are in
+// flight, the job id in dma_rd_req_t.slot and dma_rd_rsp_t.slot. A SLVERR/DECERR response
+// drops its descriptor and pulses err_desc_o. The buffers share one idn_ram_2p, a region
+// per ring; its read register is the output register.
+// Latency: issue one cycle after the grant; a buffered descriptor is offered two cycles
+// after its response. Throughput: one job every second cycle, one descriptor per cycle in
+// and out. Handshakes: valid/ready on the job and staging ports; responses always taken.
 module idn_fe_fetch #(
     parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
     parameter type dma_rd_req_t = logic,
@@ -53,16 +49,18 @@ module idn_fe_fetch #(
 
   localparam int unsigned NR = CFG.num_rings;
   localparam int unsigned PF = CFG.desc_prefetch;
-  localparam int unsigned SD = FETCH_JOBS * PF;
-  localparam int unsigned SP_W = idn_cfg_pkg::clog2_min1(SD);
-  localparam int unsigned RES_W = $clog2(SD + 1);
+  // Descriptors buffered per ring: two fetch jobs, so one can be in flight while the
+  // control unit takes from the other.
+  localparam int unsigned RD_W = idn_cfg_pkg::clog2_min1(PF) + 1;
+  localparam int unsigned RD = 1 << RD_W;
+  localparam int unsigned RING_W = 2;
+  localparam int unsigned SP_W = RING_W + RD_W;
+  localparam int unsigned SD = NR * RD;
+  localparam int unsigned RES_W = RD_W + 1;
   localparam int unsigned IDX_W = idn_cfg_pkg::RING_IDX_BITS;
   localparam int unsigned SIZE_W = IDX_W + 1;
   localparam int unsigned CNT_W = 3;
-  localparam int unsigned WEIGHT_W = 8;
-  // Allowance: from -(desc_prefetch - 1) to the largest weight, signed.
-  localparam int unsigned DEF_W = WEIGHT_W + 2;
-  localparam int unsigned RING_W = 2;
+  localparam int unsigned DRR_CNT_W = $clog2(PF + 1);
   localparam int unsigned DESC_SHIFT = $clog2(idn_cfg_pkg::DESC_BYTES);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -80,6 +78,9 @@ module idn_fe_fetch #(
   if (NR != (1 << RING_W)) begin : gen_ring_check
     $error("idn_fe_fetch: the turn wraps over four rings");
   end
+  if (PF >= (1 << CNT_W) || RD < 2 * PF) begin : gen_prefetch_check
+    $error("idn_fe_fetch: a ring buffer holds two fetch jobs");
+  end
   if (idn_cfg_pkg::slot_bits(CFG) < FETCH_JOB_BITS) begin : gen_job_check
     $error("idn_fe_fetch: dma_rd_req_t.slot too narrow for the fetch job id");
   end
@@ -94,60 +95,57 @@ module idn_fe_fetch #(
   logic        [            NR-1:0][                      IDX_W-1:0] ring_mask;
   logic        [            NR-1:0][                      IDX_W-1:0] avail;
   logic        [            NR-1:0][                     SIZE_W-1:0] to_wrap;
-  logic        [            NR-1:0]                                  has_work;
   logic        [            NR-1:0][                      CNT_W-1:0] next_cnt;
   logic        [            NR-1:0][                      CNT_W-1:0] next_cnt_q;
   logic        [            NR-1:0][idn_cfg_pkg::HOST_ADDR_BITS-1:0] next_addr_q;
+  logic        [            NR-1:0]                                  posted;
 
   // Fetch jobs in flight
   logic        [    FETCH_JOBS-1:0]                                  job_busy_q;
   logic        [    FETCH_JOBS-1:0][                     RING_W-1:0] job_ring_q;
   logic        [    FETCH_JOBS-1:0][                       SP_W-1:0] job_pos_q;
   logic        [    FETCH_JOBS-1:0][                      IDX_W-1:0] job_idx_q;
+  logic        [    FETCH_JOBS-1:0]                                  job_lowest;
   logic                                                              job_free_any;
   logic        [FETCH_JOB_BITS-1:0]                                  job_free_id;
+  logic        [            NR-1:0]                                  ring_in_flight;
 
-  // Staging FIFO
+  // Ring buffers: positions {ring, index within the ring's region}
   logic        [            SD-1:0]                                  filled_q;
   logic        [            SD-1:0]                                  drop_q;
-  logic        [            SD-1:0][                     RING_W-1:0] pos_ring_q;
-  logic        [            SD-1:0][                      IDX_W-1:0] pos_idx_q;
-  logic        [        RING_W-1:0]                                  rd_ring;
-  logic        [          SP_W-1:0]                                  wp_q;
-  logic        [          SP_W-1:0]                                  rp_q;
-  logic        [         RES_W-1:0]                                  res_q;
-  logic        [         RES_W-1:0]                                  room;
+  logic        [            NR-1:0][                       RD_W-1:0] wp_q;
+  logic        [            NR-1:0][                       RD_W-1:0] rp_q;
+  logic        [            NR-1:0][                      RES_W-1:0] res_q;
+  logic        [            NR-1:0][                      RES_W-1:0] room;
+  logic        [            NR-1:0][                       SP_W-1:0] head_pos;
+  logic        [            NR-1:0]                                  head_ok;
+  logic        [            NR-1:0]                                  head_drop;
+  logic        [            NR-1:0]                                  ring_pop;
   logic                                                              out_valid_q;
 
-  // Turn, remaining weight and issue
-  logic        [        RING_W-1:0]                                  turn_q;
-  logic        [        RING_W-1:0]                                  gnt_idx;
-  logic        [        RING_W-1:0]                                  next_turn;
-  logic signed [         DEF_W-1:0]                                  deficit_q    [NR];
-  logic signed [         DEF_W-1:0]                                  deficit_d    [NR];
-  logic signed [         DEF_W-1:0]                                  allowance;
+  // Fetch turn and issue
+  logic        [            NR-1:0]                                  fetch_ready;
+  logic        [        RING_W-1:0]                                  fetch_ring;
+  logic                                                              fetch_grant;
   logic                                                              can_issue;
-  logic                                                              turn_end;
   logic                                                              issue;
   logic        [         CNT_W-1:0]                                  issue_cnt;
   logic                                                              req_valid_q;
   dma_rd_req_t                                                       req_q;
 
-  // Responses and staging reads
+  // Hand-over turn and buffer reads
+  logic        [            NR-1:0]                                  take_backlog;
+  logic        [        RING_W-1:0]                                  take_ring;
+  logic                                                              take_grant;
+  logic                                                              rd_issue;
+  logic                                                              stage_pop;
+
+  // Responses
   logic        [FETCH_JOB_BITS-1:0]                                  rsp_job;
   logic                                                              rsp_err;
   logic                                                              rsp_take;
-  logic                                                              rd_skip;
-  logic                                                              rd_issue;
-  logic                                                              stage_pop;
+  logic        [        RING_W-1:0]                                  rsp_ring;
   fe_stage_t                                                         wr_entry;
-
-  function automatic logic [SP_W-1:0] pos_add(input logic [SP_W-1:0] pos,
-                                              input logic [CNT_W-1:0] n);
-    logic [SP_W:0] sum;
-    sum = {1'b0, pos} + (SP_W + 1)'(n);
-    return (sum >= (SP_W + 1)'(SD)) ? SP_W'(sum - (SP_W + 1)'(SD)) : SP_W'(sum);
-  endfunction
 
   // Per ring: descriptors posted, the size of the next job and its address, registered.
   // They lag the pointers by one cycle, which is safe: after an issue the job register
@@ -183,86 +181,52 @@ module idn_fe_fetch #(
     end
   end
 
-  // A ring has work while descriptors are posted and the block is enabled; the request does
-  // not drop while a job waits for the DMA, so the ring keeps its turn.
-  always_comb begin : proc_has_work
+  // ---------------------------------------------------------------------------------------
+  // Fetch: a ring is ready while descriptors are posted, the block is enabled and its
+  // buffer has room; the ready does not drop while a job waits for the DMA, so the ring
+  // keeps its turn. A ring whose buffer is full keeps its allowance while it has work.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_fetch_ready
     for (int unsigned r = 0; r < NR; r++) begin
-      has_work[r] = regs_i.enable && (next_cnt_q[r] != '0);
+      posted[r]      = regs_i.enable && (next_cnt_q[r] != '0);
+      fetch_ready[r] = posted[r] && (room[r] != '0);
     end
   end
 
-  // The next ring with work after the current one (the current one last).
-  always_comb begin : proc_next_turn
-    next_turn = gnt_idx;
-    for (int unsigned k = NR; k >= 1; k--) begin
-      if (has_work[RING_W'(gnt_idx+RING_W'(k))]) begin
-        next_turn = RING_W'(gnt_idx + RING_W'(k));
-      end
-    end
-  end
+  idn_fe_drr #(
+      .NR     (NR),
+      .MAX_CNT(PF)
+  ) u_fetch_drr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ready_i    (fetch_ready),
+      .backlog_i  (posted),
+      .weight_i   (regs_i.ring_weight),
+      .turn_o     (fetch_ring),
+      .grant_o    (fetch_grant),
+      .issue_i    (issue),
+      .issue_cnt_i(DRR_CNT_W'(issue_cnt))
+  );
 
-  // A weight of 0 counts as 1.
-  function automatic logic signed [DEF_W-1:0] weight_of(input logic [WEIGHT_W-1:0] weight);
-    return (weight == '0) ? DEF_W'(1) : DEF_W'(weight);
-  endfunction
-
-  assign gnt_idx = turn_q;
-  assign allowance = deficit_q[gnt_idx];
-  assign can_issue = job_free_any && (room != '0) && !req_valid_q;
-  assign issue = has_work[gnt_idx] && (allowance > 0) && can_issue;
-  assign turn_end = !has_work[gnt_idx] || (allowance <= 0) || (issue && (allowance <= $signed(
-      DEF_W'(issue_cnt)
-  )));
-  assign room = RES_W'(SD) - res_q;
-
-  // Allowances: the job's descriptors come off the ring in its turn; a ring that leaves its
-  // turn without work drops what is left; the ring that takes the turn adds its weight.
-  always_comb begin : proc_deficit
-    for (int unsigned r = 0; r < NR; r++) begin
-      deficit_d[r] = deficit_q[r];
-      if (issue && (gnt_idx == RING_W'(r))) begin
-        deficit_d[r] = deficit_d[r] - $signed(DEF_W'(issue_cnt));
-      end
-      if (turn_end && (gnt_idx == RING_W'(r)) && !has_work[r] && (deficit_d[r] > 0)) begin
-        deficit_d[r] = '0;
-      end
-      if (turn_end && (next_turn == RING_W'(r))) begin
-        deficit_d[r] = deficit_d[r] + weight_of(regs_i.ring_weight[r]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_q <= '0;
-      for (int unsigned r = 0; r < NR; r++) begin
-        deficit_q[r] <= '0;
-      end
-    end else begin
-      deficit_q <= deficit_d;
-      if (turn_end) begin
-        turn_q <= next_turn;
-      end
-    end
-  end
+  assign can_issue = job_free_any && !req_valid_q;
+  assign issue     = fetch_grant && can_issue;
 
   // Descriptors in the job: prefetch depth, limited by what is posted, the wrap and room.
   always_comb begin : proc_issue_cnt
-    issue_cnt = next_cnt_q[gnt_idx];
-    if (room < RES_W'(issue_cnt)) begin
-      issue_cnt = CNT_W'(room);
+    issue_cnt = next_cnt_q[fetch_ring];
+    if (room[fetch_ring] < RES_W'(issue_cnt)) begin
+      issue_cnt = CNT_W'(room[fetch_ring]);
     end
   end
 
-  // Lowest free job id.
+  // Lowest free job id (one-hot, then encoded).
+  assign job_lowest = ~job_busy_q & (job_busy_q + 1'b1);
+
   always_comb begin : proc_job_free
-    job_free_any = 1'b0;
+    job_free_any = (job_busy_q != '1);
     job_free_id  = '0;
-    for (int i = FETCH_JOBS - 1; i >= 0; i--) begin
-      if (!job_busy_q[i]) begin
-        job_free_any = 1'b1;
-        job_free_id  = FETCH_JOB_BITS'(i);
-      end
+    for (int unsigned j = 0; j < FETCH_JOBS; j++) begin
+      job_free_id |= job_lowest[j] ? FETCH_JOB_BITS'(j) : '0;
     end
   end
 
@@ -278,7 +242,7 @@ module idn_fe_fetch #(
         if (reg_cmd_i.doorbell[r]) begin
           tail_q[r] <= reg_cmd_i.ring_tail[r];
         end
-        if (issue && (gnt_idx == RING_W'(r))) begin
+        if (issue && (fetch_ring == RING_W'(r))) begin
           head_q[r] <= (head_q[r] + IDX_W'(issue_cnt)) & ring_mask[r];
         end
       end
@@ -299,10 +263,10 @@ module idn_fe_fetch #(
     if (issue) begin
       req_q <= '0;
       req_q.kind <= DMA_DESC_RD;
-      req_q.ring <= gnt_idx;
+      req_q.ring <= fetch_ring;
       req_q.slot <= $bits(req_q.slot)'(job_free_id);
       req_q.count <= issue_cnt;
-      req_q.addr <= next_addr_q[gnt_idx];
+      req_q.addr <= next_addr_q[fetch_ring];
     end
   end
 
@@ -315,6 +279,7 @@ module idn_fe_fetch #(
   assign rsp_job     = FETCH_JOB_BITS'(rsp_i.slot);
   assign rsp_err     = (rsp_i.resp == AXI_RESP_SLVERR) || (rsp_i.resp == AXI_RESP_DECERR);
   assign rsp_take    = rsp_valid_i && (rsp_i.kind == DMA_DESC_RD);
+  assign rsp_ring    = job_ring_q[rsp_job];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,22 +298,60 @@ module idn_fe_fetch #(
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < FETCH_JOBS; j++) begin
       if (issue && (job_free_id == FETCH_JOB_BITS'(j))) begin
-        job_ring_q[j] <= gnt_idx;
-        job_pos_q[j]  <= wp_q;
-        job_idx_q[j]  <= head_q[gnt_idx];
+        job_ring_q[j] <= fetch_ring;
+        job_pos_q[j]  <= {fetch_ring, wp_q[fetch_ring]};
+        job_idx_q[j]  <= head_q[fetch_ring];
       end else if (rsp_take && (rsp_job == FETCH_JOB_BITS'(j))) begin
-        job_pos_q[j] <= pos_add(job_pos_q[j], CNT_W'(1));
+        job_pos_q[j] <= {job_pos_q[j][SP_W-1:RD_W], job_pos_q[j][RD_W-1:0] + RD_W'(1)};
         job_idx_q[j] <= job_idx_q[j] + IDX_W'(1);
       end
     end
   end
 
+  always_comb begin : proc_ring_in_flight
+    ring_in_flight = '0;
+    for (int unsigned j = 0; j < FETCH_JOBS; j++) begin
+      ring_in_flight[job_ring_q[j]] |= job_busy_q[j];
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
-  // Staging FIFO: positions reserved at issue, filled by responses, read in order.
+  // Ring buffers: positions reserved at issue, filled by responses, read in ring order.
+  // A dropped descriptor at the head of a buffer is skipped in the cycle it is seen.
   // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_heads
+    for (int unsigned r = 0; r < NR; r++) begin
+      head_pos[r]     = {RING_W'(r), rp_q[r]};
+      head_ok[r]      = filled_q[head_pos[r]] && !drop_q[head_pos[r]];
+      head_drop[r]    = filled_q[head_pos[r]] && drop_q[head_pos[r]];
+      room[r]         = RES_W'(RD) - res_q[r];
+      take_backlog[r] = posted[r] || ring_in_flight[r] || (res_q[r] != '0);
+    end
+  end
+
+  idn_fe_drr #(
+      .NR     (NR),
+      .MAX_CNT(1)
+  ) u_take_drr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ready_i    (head_ok),
+      .backlog_i  (take_backlog),
+      .weight_i   (regs_i.ring_weight),
+      .turn_o     (take_ring),
+      .grant_o    (take_grant),
+      .issue_i    (rd_issue),
+      .issue_cnt_i(1'b1)
+  );
+
   assign stage_pop = out_valid_q && stage_ready_i;
-  assign rd_skip   = filled_q[rp_q] && drop_q[rp_q];
-  assign rd_issue  = filled_q[rp_q] && !drop_q[rp_q] && (!out_valid_q || stage_pop);
+  assign rd_issue  = take_grant && (!out_valid_q || stage_pop);
+
+  always_comb begin : proc_ring_pop
+    for (int unsigned r = 0; r < NR; r++) begin
+      ring_pop[r] = head_drop[r] || (rd_issue && (take_ring == RING_W'(r)));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,24 +362,27 @@ module idn_fe_fetch #(
       res_q       <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      if (issue) begin
-        wp_q <= pos_add(wp_q, issue_cnt);
-      end
-      if (rd_skip || rd_issue) begin
-        rp_q <= pos_add(rp_q, CNT_W'(1));
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (issue && (fetch_ring == RING_W'(r))) begin
+          wp_q[r] <= wp_q[r] + RD_W'(issue_cnt);
+        end
+        if (ring_pop[r]) begin
+          rp_q[r] <= rp_q[r] + RD_W'(1);
+        end
+        res_q[r] <= res_q[r] + ((issue && (fetch_ring == RING_W'(r))) ?
+                                RES_W'(issue_cnt) : RES_W'(0)) -
+                    (ring_pop[r] ? RES_W'(1) : RES_W'(0));
       end
       // A position is filled by its response and freed when read or skipped; a response
-      // never targets the position being read (it is reserved and not yet filled).
+      // never targets a position being read (it is reserved and not yet filled).
       for (int unsigned p = 0; p < SD; p++) begin
         if (rsp_take && (job_pos_q[rsp_job] == SP_W'(p))) begin
           filled_q[p] <= 1'b1;
           drop_q[p]   <= rsp_err;
-        end else if ((rd_skip || rd_issue) && (rp_q == SP_W'(p))) begin
+        end else if (ring_pop[p>>RD_W] && (head_pos[p>>RD_W] == SP_W'(p))) begin
           filled_q[p] <= 1'b0;
         end
       end
-      res_q <= res_q + (issue ? RES_W'(issue_cnt) : RES_W'(0)) -
-               ((rd_skip || rd_issue) ? RES_W'(1) : RES_W'(0));
       if (rd_issue) begin
         out_valid_q <= 1'b1;
       end else if (stage_pop) begin
@@ -385,28 +391,23 @@ module idn_fe_fetch #(
     end
   end
 
-  // Reported head: the entry after the last descriptor that left the staging FIFO.
-  assign rd_ring = pos_ring_q[rp_q];
-
+  // Reported head: one past the last descriptor of the ring that left its buffer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rhead_q <= '0;
-    end else if (rd_skip || rd_issue) begin
-      rhead_q[rd_ring] <= (pos_idx_q[rp_q] + IDX_W'(1)) & ring_mask[rd_ring];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_take) begin
-      pos_ring_q[job_pos_q[rsp_job]] <= job_ring_q[rsp_job];
-      pos_idx_q[job_pos_q[rsp_job]]  <= job_idx_q[rsp_job];
+    end else begin
+      for (int unsigned r = 0; r < NR; r++) begin
+        if (ring_pop[r]) begin
+          rhead_q[r] <= (rhead_q[r] + IDX_W'(1)) & ring_mask[r];
+        end
+      end
     end
   end
 
   always_comb begin : proc_wr_entry
     wr_entry       = '0;
     wr_entry.index = job_idx_q[rsp_job];
-    wr_entry.ring  = job_ring_q[rsp_job];
+    wr_entry.ring  = rsp_ring;
     wr_entry.desc  = desc_t'(rsp_i.data);
   end
 
@@ -419,7 +420,7 @@ module idn_fe_fetch #(
       .wr_addr_i(job_pos_q[rsp_job]),
       .wr_data_i(wr_entry),
       .rd_en_i  (rd_issue),
-      .rd_addr_i(rp_q),
+      .rd_addr_i(head_pos[take_ring]),
       .rd_data_o(stage_o)
   );
 
@@ -436,24 +437,24 @@ module idn_fe_fetch #(
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
-  assert_issue_has_work :
-  assert property (@(posedge clk_i) issue |-> has_work[gnt_idx]);
-  assert_issue_with_allowance :
-  assert property (@(posedge clk_i) issue |-> (allowance > 0));
-  assert_overdraw_below_prefetch :
-  assert property (@(posedge clk_i) allowance > -$signed(DEF_W'(PF)));
+  assert_issue_has_room :
+  assert property (@(posedge clk_i) issue |-> fetch_ready[fetch_ring]);
   assert_req_valid_held :
   assert property (@(posedge clk_i) (req_valid_o && !req_ready_i) |=> req_valid_o);
   assert_req_stable :
   assert property (@(posedge clk_i) (req_valid_o && !req_ready_i) |=> $stable(req_o));
   assert_issue_count_nonzero :
   assert property (@(posedge clk_i) issue |-> (issue_cnt != '0));
-  assert_staging_no_overflow :
-  assert property (@(posedge clk_i) issue |-> (RES_W'(issue_cnt) <= room));
+  assert_buffer_no_overflow :
+  assert property (@(posedge clk_i) issue |-> (RES_W'(issue_cnt) <= room[fetch_ring]));
   assert_response_to_busy_job :
   assert property (@(posedge clk_i) rsp_take |-> job_busy_q[rsp_job]);
   assert_response_to_free_position :
   assert property (@(posedge clk_i) rsp_take |-> !filled_q[job_pos_q[rsp_job]]);
+  assert_response_in_its_ring :
+  assert property (@(posedge clk_i) rsp_take |-> (job_pos_q[rsp_job][SP_W-1:RD_W] == rsp_ring));
+  assert_read_of_valid_head :
+  assert property (@(posedge clk_i) rd_issue |-> head_ok[take_ring]);
   assert_stage_valid_held :
   assert property (@(posedge clk_i) (stage_valid_o && !stage_ready_i) |=> stage_valid_o);
 `endif

@@ -1,8 +1,9 @@
 // idn_fe_flow: the per-command flows, evaluated in stage 1 of the tag table for one event
 // per cycle: the next progress of the tag and the actions the event causes: a scheduler
 // command (to the per-die lists of idn_fe_schedq, never refused) and one queue per other
-// action (buffer-to-host jobs, encode jobs, frame releases, completions). Read: each good sector result queues its host copy, erased and
-// failed sectors set their mask bits; when the NAND completion, every sector result and
+// action (buffer-to-host jobs, encode jobs, frame releases, completions). Read: each good
+// sector result queues its host copy, erased and failed sectors (and a host copy that saw
+// a double-bit buffer error) set their mask bits; when the NAND completion, every sector result and
 // every copy are in, the frame is released and idn_recovery decides retry or completion.
 // Program: each finished host-to-buffer job queues its encode job; when all are encoded,
 // the scheduler command leaves with the frame; the NAND completion ends it. Erase and
@@ -103,14 +104,15 @@ module idn_fe_flow #(
   end
 
   fe_evt_t                     evt;
-  fe_static_t                  st;
-  fe_prog_t                    pr;
-  fe_prog_t                    np;
-  fe_prog_t                    np_ev;
+  fe_static_t                  cmd_static;  // the command's static fields
+  fe_prog_t                    prog_cur;  // its progress before the event
+  fe_prog_t                    prog_next;  // its progress written back
+  fe_prog_t                    prog_evt;  // its progress after the event alone
 
   logic        [    SEC_W-1:0] sector;
   logic        [       PS-1:0] sec_bit;
   logic        [    CNT_W-1:0] rank;
+  logic        [    CNT_W-1:0] nsec;
   logic                        live;
   logic                        stop;
   logic                        resp_err;
@@ -160,29 +162,37 @@ module idn_fe_flow #(
   logic                        cpl_in_ready;
 
   assign evt = upd_evt_i;
-  assign st = upd_static_i;
-  assign pr = upd_prog_i;
+  assign cmd_static = upd_static_i;
+  assign prog_cur = upd_prog_i;
   assign sector = SEC_W'(evt.slot);
   assign sec_bit = PS'(1) << sector;
   assign live = upd_valid_i && (upd_busy_i || (evt.kind == EVT_INIT));
   // Same rule as idn_recovery's stop, on the progress before the event.
-  assign stop     = pr.axi_err || (upd_abort_i && !pr.sched_sent) ||
-                    (is_read && pr.done_seen && nst_ends_read(
-      3'(pr.nst)
+  assign stop     = prog_cur.axi_err || (upd_abort_i && !prog_cur.sched_sent) ||
+                    (is_read && prog_cur.done_seen && nst_ends_read(
+      3'(prog_cur.nst)
   ));
   assign resp_err = (evt.resp == AXI_RESP_SLVERR) || (evt.resp == AXI_RESP_DECERR);
-  assign is_read = (st.op == NOP_READ);
-  assign is_prog = (st.op == NOP_PROGRAM);
+  assign is_read = (cmd_static.op == NOP_READ);
+  assign is_prog = (cmd_static.op == NOP_PROGRAM);
 
   // Sector results of the current attempt seen so far.
-  assign done_got = pr.att_cnt - pr.sec_left;
+  assign done_got = prog_cur.att_cnt - prog_cur.sec_left;
+
+  // Sectors of the command: the metadata granules follow their data.
+  always_comb begin : proc_nsec
+    nsec = '0;
+    for (int unsigned s = 0; s < PS; s++) begin
+      nsec = nsec + CNT_W'(cmd_static.mask[s]);
+    end
+  end
 
   // Rank of the sector in the descriptor mask: its position in the scatter space.
   always_comb begin : proc_rank
     rank = '0;
     for (int unsigned s = 0; s < PS; s++) begin
       if (32'(s) < 32'(sector)) begin
-        rank = rank + CNT_W'(st.mask[s]);
+        rank = rank + CNT_W'(cmd_static.mask[s]);
       end
     end
   end
@@ -191,98 +201,104 @@ module idn_fe_flow #(
   // Event update: progress after the event, and the data job it starts.
   // ---------------------------------------------------------------------------------------
   always_comb begin : proc_event
-    np_ev    = pr;
+    prog_evt = prog_cur;
     push_b2h = 1'b0;
     push_enc = 1'b0;
     unique case (evt.kind)
       EVT_INIT: begin
-        np_ev            = '0;
-        np_ev.sec_left   = evt.count;
-        np_ev.att_cnt    = evt.count;
-        np_ev.issue_open = is_prog;
-        np_ev.sched_sent = !is_prog;
-        np_ev.nst        = NST_OK;
+        prog_evt            = '0;
+        prog_evt.sec_left   = evt.count;
+        prog_evt.att_cnt    = evt.count;
+        prog_evt.issue_open = is_prog;
+        prog_evt.sched_sent = !is_prog;
+        prog_evt.nst        = NST_OK;
       end
       EVT_ISSUED: begin
-        np_ev.copy_out    = pr.copy_out + (CNT_W + 1)'(evt.count);
-        np_ev.sec_left    = pr.sec_left - (CNT_W'(PS) - evt.count);
-        np_ev.issue_open  = 1'b0;
-        np_ev.frame       = evt.frame;
-        np_ev.frame_valid = evt.frame_valid;
+        prog_evt.copy_out    = prog_cur.copy_out + (CNT_W + 1)'(evt.count);
+        prog_evt.sec_left    = prog_cur.sec_left - (CNT_W'(PS) - evt.count);
+        prog_evt.issue_open  = 1'b0;
+        prog_evt.frame       = evt.frame;
+        prog_evt.frame_valid = evt.frame_valid;
       end
       EVT_H2B: begin
         // The copy count may go below zero until EVT_ISSUED adds the jobs issued.
-        np_ev.copy_out = pr.copy_out - 1'b1;
+        prog_evt.copy_out = prog_cur.copy_out - 1'b1;
         if (resp_err) begin
-          np_ev.axi_err = 1'b1;
+          prog_evt.axi_err = 1'b1;
         end
-        if (resp_err || stop || st.raw) begin
-          np_ev.sec_left = pr.sec_left - 1'b1;
+        if (resp_err || stop || cmd_static.raw) begin
+          prog_evt.sec_left = prog_cur.sec_left - 1'b1;
         end else begin
           push_enc = 1'b1;
         end
       end
       EVT_CODEC: begin
-        if (pr.sec_left != '0) begin
-          np_ev.sec_left = pr.sec_left - 1'b1;
+        if (prog_cur.sec_left != '0) begin
+          prog_evt.sec_left = prog_cur.sec_left - 1'b1;
         end
         if (evt.mode != CODEC_ENC) begin
-          np_ev.frame       = FRAME_W'(evt.slot >> SEC_W);
-          np_ev.frame_valid = 1'b1;
+          prog_evt.frame       = FRAME_W'(evt.slot >> SEC_W);
+          prog_evt.frame_valid = 1'b1;
           unique case (sec_status_e'(evt.code))
             SEC_CLEAN, SEC_CORRECTED, SEC_DONE: begin
               // The failed mask keeps the sectors a retry reads again until they pass.
-              np_ev.failed = pr.failed & ~sec_bit;
+              prog_evt.failed = prog_cur.failed & ~sec_bit;
               if (!stop) begin
-                push_b2h       = 1'b1;
-                np_ev.copy_out = pr.copy_out + 1'b1;
+                push_b2h          = 1'b1;
+                prog_evt.copy_out = prog_cur.copy_out + 1'b1;
               end
-              if (evt.corrected > pr.max_corr) begin
-                np_ev.max_corr = evt.corrected;
+              if (evt.corrected > prog_cur.max_corr) begin
+                prog_evt.max_corr = evt.corrected;
               end
-              np_ev.total_corr = pr.total_corr + 16'(evt.corrected);
+              prog_evt.total_corr = prog_cur.total_corr + 16'(evt.corrected);
             end
             SEC_ERASED: begin
-              np_ev.erased = pr.erased | sec_bit;
-              np_ev.failed = pr.failed & ~sec_bit;
+              prog_evt.erased = prog_cur.erased | sec_bit;
+              prog_evt.failed = prog_cur.failed & ~sec_bit;
             end
             SEC_BUF_ECC: begin
-              np_ev.failed   = pr.failed | sec_bit;
-              np_ev.fail_cnt = pr.fail_cnt + 1'b1;
-              np_ev.buf_ecc  = 1'b1;
+              prog_evt.failed   = prog_cur.failed | sec_bit;
+              prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
+              prog_evt.buf_ecc  = 1'b1;
             end
             SEC_CRC_ERR: begin
-              np_ev.failed   = pr.failed | sec_bit;
-              np_ev.fail_cnt = pr.fail_cnt + 1'b1;
-              np_ev.crc_err  = 1'b1;
+              prog_evt.failed   = prog_cur.failed | sec_bit;
+              prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
+              prog_evt.crc_err  = 1'b1;
             end
             default: begin
-              np_ev.failed   = pr.failed | sec_bit;
-              np_ev.fail_cnt = pr.fail_cnt + 1'b1;
-              np_ev.uncorr   = 1'b1;
+              prog_evt.failed   = prog_cur.failed | sec_bit;
+              prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
+              prog_evt.uncorr   = 1'b1;
             end
           endcase
         end
       end
       EVT_B2H: begin
-        np_ev.copy_out = pr.copy_out - 1'b1;
+        prog_evt.copy_out = prog_cur.copy_out - 1'b1;
         if (resp_err) begin
-          np_ev.axi_err = 1'b1;
+          prog_evt.axi_err = 1'b1;
+        end
+        // A double-bit buffer error in the copy: the host holds bad data for the sector.
+        if (evt.buf_ecc) begin
+          prog_evt.failed   = prog_cur.failed | sec_bit;
+          prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
+          prog_evt.buf_ecc  = 1'b1;
         end
       end
       EVT_DONE: begin
-        np_ev.done_seen  = 1'b1;
-        np_ev.nst        = nand_status_e'(evt.code);
-        np_ev.plane_fail = evt.plane_fail;
-        np_ev.late       = pr.late || evt.late;
+        prog_evt.done_seen  = 1'b1;
+        prog_evt.nst        = nand_status_e'(evt.code);
+        prog_evt.plane_fail = evt.plane_fail;
+        prog_evt.late       = prog_cur.late || evt.late;
         // A read ended early returns one result per decode job the adapter issued
         // (evt.count); the frame is the command's from its allocation and is released
         // only when those results are in, since the correction unit may still write it.
         if (is_read && nst_ends_read(evt.code)) begin
-          np_ev.sec_left = (evt.count > done_got) ? (evt.count - done_got) : '0;
+          prog_evt.sec_left = (evt.count > done_got) ? (evt.count - done_got) : '0;
           if (evt.frame_valid) begin
-            np_ev.frame       = evt.frame;
-            np_ev.frame_valid = 1'b1;
+            prog_evt.frame       = evt.frame;
+            prog_evt.frame_valid = 1'b1;
           end
         end
       end
@@ -294,7 +310,8 @@ module idn_fe_flow #(
   // ---------------------------------------------------------------------------------------
   // Drain: the command has nothing outstanding; schedule, retry or complete.
   // ---------------------------------------------------------------------------------------
-  assign data_drained = !np_ev.issue_open && (np_ev.sec_left == '0) && (np_ev.copy_out == '0);
+  assign data_drained = !prog_evt.issue_open && (prog_evt.sec_left == '0) &&
+                        (prog_evt.copy_out == '0);
 
   idn_recovery #(
       .CFG        (CFG),
@@ -306,8 +323,8 @@ module idn_fe_flow #(
       .regs_i      (regs_i),
       .decide_i    (decide),
       .abort_i     (upd_abort_i),
-      .stat_i      (st),
-      .prog_i      (np_ev),
+      .stat_i      (cmd_static),
+      .prog_i      (prog_evt),
       .stop_o      (rec_stop),
       .retry_o     (rec_retry),
       .retry_idx_o (rec_retry_idx),
@@ -318,7 +335,7 @@ module idn_fe_flow #(
   );
 
   always_comb begin : proc_drain
-    np          = np_ev;
+    prog_next   = prog_evt;
     push_sched  = 1'b0;
     push_free   = 1'b0;
     push_cpl    = 1'b0;
@@ -326,39 +343,39 @@ module idn_fe_flow #(
     decide      = 1'b0;
     if (evt.kind == EVT_INIT) begin
       push_sched = !is_prog;
-    end else if (is_prog && !np_ev.sched_sent) begin
+    end else if (is_prog && !prog_evt.sched_sent) begin
       // Program before the scheduler: all sectors encoded, or stopped and drained.
       if (data_drained && (evt.kind != EVT_DONE)) begin
         if (rec_stop) begin
-          push_free = np_ev.frame_valid;
+          push_free = prog_evt.frame_valid;
           decide    = 1'b1;
         end else begin
           push_sched    = 1'b1;
-          np.sched_sent = 1'b1;
+          prog_next.sched_sent = 1'b1;
         end
       end
-    end else if (np_ev.done_seen && data_drained) begin
+    end else if (prog_evt.done_seen && data_drained) begin
       decide = 1'b1;
       if (is_read) begin
-        push_free = np_ev.frame_valid;
+        push_free = prog_evt.frame_valid;
       end else if (is_prog) begin
         // Dropped from a scheduler queue: the sequencer never took the frame.
-        push_free = np_ev.frame_valid && (np_ev.nst == NST_ABORTED);
+        push_free = prog_evt.frame_valid && (prog_evt.nst == NST_ABORTED);
       end
     end
     if (decide && rec_retry) begin
-      push_sched     = 1'b1;
-      sched_retry    = 1'b1;
-      np.retries     = pr.retries + 1'b1;
-      np.sec_left    = np_ev.fail_cnt;
-      np.att_cnt     = np_ev.fail_cnt;
-      np.fail_cnt    = '0;
-      np.uncorr      = 1'b0;
-      np.crc_err     = 1'b0;
-      np.buf_ecc     = 1'b0;
-      np.done_seen   = 1'b0;
-      np.frame_valid = 1'b0;
-      np.nst         = NST_OK;
+      push_sched            = 1'b1;
+      sched_retry           = 1'b1;
+      prog_next.retries     = prog_cur.retries + 1'b1;
+      prog_next.sec_left    = prog_evt.fail_cnt;
+      prog_next.att_cnt     = prog_evt.fail_cnt;
+      prog_next.fail_cnt    = '0;
+      prog_next.uncorr      = 1'b0;
+      prog_next.crc_err     = 1'b0;
+      prog_next.buf_ecc     = 1'b0;
+      prog_next.done_seen   = 1'b0;
+      prog_next.frame_valid = 1'b0;
+      prog_next.nst         = NST_OK;
     end else if (decide) begin
       push_cpl = 1'b1;
     end
@@ -366,8 +383,8 @@ module idn_fe_flow #(
 
   assign release_tag   = live && push_cpl;
   assign upd_release_o = release_tag;
-  assign upd_axi_err_o = live && np_ev.axi_err && !pr.axi_err;
-  assign upd_prog_o    = live ? np : pr;
+  assign upd_axi_err_o = live && prog_evt.axi_err && !prog_cur.axi_err;
+  assign upd_prog_o    = live ? prog_next : prog_cur;
 
   // ---------------------------------------------------------------------------------------
   // Action payloads
@@ -375,25 +392,28 @@ module idn_fe_flow #(
   always_comb begin : proc_sched_payload
     sched_d           = '0;
     sched_d.tag       = evt.tag;
-    sched_d.op        = st.op;
-    sched_d.die       = st.die;
-    sched_d.block     = st.block;
-    sched_d.page      = st.page;
-    sched_d.mask      = sched_retry ? rec_retry_mask : st.mask;
-    sched_d.t         = st.t;
-    sched_d.raw       = st.raw;
-    sched_d.frame     = np_ev.frame;
+    sched_d.op        = cmd_static.op;
+    sched_d.die       = cmd_static.die;
+    sched_d.block     = cmd_static.block;
+    sched_d.page      = cmd_static.page;
+    sched_d.mask      = sched_retry ? rec_retry_mask : cmd_static.mask;
+    sched_d.t         = cmd_static.t;
+    sched_d.raw       = cmd_static.raw;
+    sched_d.frame     = prog_evt.frame;
     sched_d.retry_idx = sched_retry ? rec_retry_idx : '0;
   end
 
   always_comb begin : proc_b2h_payload
-    b2h_d        = '0;
-    b2h_d.kind   = DMA_B2H;
-    b2h_d.tag    = evt.tag;
-    b2h_d.slot   = evt.slot;
-    b2h_d.sg     = st.sg;
-    b2h_d.sg_off = st.raw ? SGOFF_W'(rank * SLOT_GRAN) : SGOFF_W'(rank * SEC_GRAN);
-    b2h_d.len    = st.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
+    b2h_d          = '0;
+    b2h_d.kind     = DMA_B2H;
+    b2h_d.tag      = evt.tag;
+    b2h_d.slot     = evt.slot;
+    b2h_d.sg       = cmd_static.sg;
+    b2h_d.sg_off   = cmd_static.raw ? SGOFF_W'(rank * SLOT_GRAN) : SGOFF_W'(rank * SEC_GRAN);
+    b2h_d.len      = cmd_static.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
+    // Host metadata: the sector's granule after the data of all the command's sectors.
+    b2h_d.meta     = cmd_static.meta_en;
+    b2h_d.meta_off = SGOFF_W'(nsec * SEC_GRAN) + SGOFF_W'(rank);
   end
 
   // Metadata: user word, die, sector, block, page (little-endian), two zero bytes.
@@ -403,27 +423,36 @@ module idn_fe_flow #(
     enc_d.tag = evt.tag;
     enc_d.slot = evt.slot;
     enc_d.sector = sector;
-    enc_d.t = st.t;
+    enc_d.t = cmd_static.t;
     enc_d.zero_count = '0;
-    enc_d.meta = {16'h0000, 16'(st.page), 16'(st.block), 8'(sector), 8'(st.die), st.user_meta};
+    enc_d.meta = {
+      16'h0000,
+      16'(cmd_static.page),
+      16'(cmd_static.block),
+      8'(sector),
+      8'(cmd_static.die),
+      cmd_static.user_meta
+    };
+    // With host metadata the DMA wrote it into the slot at byte sector_bytes.
+    enc_d.meta_in_slot = cmd_static.meta_en;
   end
 
   always_comb begin : proc_cpl_payload
     cpl_d                 = '0;
     cpl_d.tag             = 8'(evt.tag);
     cpl_d.status          = rec_status;
-    cpl_d.ring            = st.ring;
-    cpl_d.retries         = np_ev.retries;
+    cpl_d.ring            = cmd_static.ring;
+    cpl_d.retries         = prog_evt.retries;
     cpl_d.abort_late      = rec_abort_late;
     cpl_d.plane_fail      = rec_plane_fail;
-    cpl_d.failed_mask     = MASK_BITS'(np_ev.failed);
-    cpl_d.erased_mask     = MASK_BITS'(np_ev.erased);
-    cpl_d.max_corrected   = np_ev.max_corr;
-    cpl_d.total_corrected = np_ev.total_corr;
-    cpl_d.desc_index      = st.desc_index;
+    cpl_d.failed_mask     = MASK_BITS'(prog_evt.failed);
+    cpl_d.erased_mask     = MASK_BITS'(prog_evt.erased);
+    cpl_d.max_corrected   = prog_evt.max_corr;
+    cpl_d.total_corrected = prog_evt.total_corr;
+    cpl_d.desc_index      = cmd_static.desc_index;
   end
 
-  assign free_d        = np_ev.frame;
+  assign free_d        = prog_evt.frame;
 
   // ---------------------------------------------------------------------------------------
   // Action queues
@@ -546,7 +575,7 @@ module idn_fe_flow #(
   assert_sector_result_within_mask :
   assert property (@(posedge clk_i)
     (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) |->
-    ((sec_bit & ~st.mask) == '0));
+    ((sec_bit & ~cmd_static.mask) == '0));
 `endif
 
 endmodule

@@ -234,7 +234,8 @@ module idn_fe_prog #(
     end
   end
 
-  // Sector k of a program sits at scatter offset k * sector granules (the mask is full).
+  // Sector k of a program sits at scatter offset k * sector granules (the mask is full);
+  // with host metadata, its metadata granule follows the data of all sectors.
   always_ff @(posedge clk_i) begin
     if (issue_fire) begin
       h2b_q <= '0;
@@ -246,6 +247,8 @@ module idn_fe_prog #(
       h2b_q.sg_off <= head.raw ? SGOFF_W'(SEC_W'(sec_q) * SLOT_GRAN) :
                                  SGOFF_W'(SEC_W'(sec_q) * SEC_GRAN);
       h2b_q.len <= head.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
+      h2b_q.meta <= head.meta_en;
+      h2b_q.meta_off <= SGOFF_W'(PS * SEC_GRAN) + SGOFF_W'(sec_q);
     end
   end
 

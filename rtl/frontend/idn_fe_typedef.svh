@@ -20,6 +20,7 @@
     idn_enc_pkg::codec_mode_e                  mode;                                    \
     logic [2:0]                                code;                                    \
     logic [1:0]                                resp;                                    \
+    logic                                      buf_ecc;                                 \
     logic [7:0]                                corrected;                               \
     logic [`IDN_FE_CNT_W(C)-1:0]               count;                                   \
     logic [`IDN_FRAME_W(C)-1:0]                frame;                                   \
@@ -36,6 +37,7 @@
     logic [C.page_sectors-1:0]                 mask;                                    \
     logic [idn_cfg_pkg::T_BITS-1:0]            t;                                       \
     logic                                      raw;                                     \
+    logic                                      meta_en;                                 \
     idn_enc_pkg::nand_op_e                     op;                                      \
     logic [3:0]                                retry_max;                               \
     logic [3:0]                                retry_first;                             \
@@ -71,6 +73,7 @@
     logic [`IDN_TAG_W(C)-1:0]                  tag;                                     \
     logic [1:0]                                ring;                                    \
     logic                                      raw;                                     \
+    logic                                      meta_en;                                 \
   } fe_pjob_t;
 
 `endif

@@ -6,12 +6,12 @@
 // with a phase bit (idn_fe_cpl).
 // Here: the routing of the shared ports. DMA read jobs (descriptor fetch, program data)
 // and DMA write jobs (read data, completions) are merged by round-robin arbiters, each
-// followed by a register slice so the payload holds while valid. Responses are split by
-// kind: descriptor and completion responses are always accepted; data responses, codec
-// results and NAND completions enter the tag table through their own queues.
+// followed by a register slice so the payload holds while valid. Descriptor responses and
+// completion-write responses (a port of their own) are always accepted; data responses,
+// codec results and NAND completions enter the tag table through their own queues.
 // Latency: a descriptor response to its scheduler command takes about twelve cycles.
-// Handshakes: valid/ready as in doc/interfaces.rst; sched_abort_valid_o and the fault
-// reports are one-cycle events or levels, alloc_req_o a level.
+// Handshakes: valid/ready as in doc/interfaces.rst (an abort is held until the scheduler
+// takes it); the fault reports are one-cycle events or levels, alloc_req_o a level.
 `include "idn_typedef.svh"
 `include "idn_fe_typedef.svh"
 
@@ -48,11 +48,16 @@ module idn_frontend #(
     input  logic                                                         dma_wr_rsp_valid_i,
     output logic                                                         dma_wr_rsp_ready_o,
     input  dma_wr_rsp_t                                                  dma_wr_rsp_i,
+    // DMA completion-write responses (always accepted)
+    input  logic                                                         dma_cpl_rsp_valid_i,
+    output logic                                                         dma_cpl_rsp_ready_o,
+    input  dma_wr_rsp_t                                                  dma_cpl_rsp_i,
     // Die scheduler commands and abort by tag
     output logic                                                         sched_cmd_valid_o,
     input  logic                                                         sched_cmd_ready_i,
     output sched_cmd_t                                                   sched_cmd_o,
     output logic                                                         sched_abort_valid_o,
+    input  logic                                                         sched_abort_ready_i,
     output logic                        [                     TAG_W-1:0] sched_abort_tag_o,
     // NAND completions from the die scheduler
     input  logic                                                         nand_done_valid_i,
@@ -218,7 +223,6 @@ module idn_frontend #(
 
   // Response routing
   logic                                         rd_rsp_is_desc;
-  logic                                         wr_rsp_is_cpl;
 
   // ---------------------------------------------------------------------------------------
   // Descriptor fetch
@@ -356,7 +360,6 @@ module idn_frontend #(
   // ---------------------------------------------------------------------------------------
   // Events into the tag table, one source queue each
   // ---------------------------------------------------------------------------------------
-  assign wr_rsp_is_cpl = (dma_wr_rsp_i.kind == DMA_CPL_WR);
 
   always_comb begin : proc_src_evt
     for (int unsigned s = 0; s < NSRC; s++) begin
@@ -377,6 +380,7 @@ module idn_frontend #(
     src_evt[SRC_B2H].tag         = dma_wr_rsp_i.tag;
     src_evt[SRC_B2H].slot        = dma_wr_rsp_i.slot;
     src_evt[SRC_B2H].resp        = dma_wr_rsp_i.resp;
+    src_evt[SRC_B2H].buf_ecc     = dma_wr_rsp_i.buf_ecc;
     // A command dropped at the scheduler-queue output ends like a command the scheduler
     // dropped from a die queue: an NST_ABORTED completion with no sector results.
     src_evt[SRC_DONE].kind       = EVT_DONE;
@@ -397,13 +401,14 @@ module idn_frontend #(
   assign src_valid[SRC_CTRL]  = ctrl_evt_valid;
   assign src_valid[SRC_CODEC] = codec_rsp_valid_i;
   assign src_valid[SRC_H2B]   = dma_rd_rsp_valid_i && !rd_rsp_is_desc;
-  assign src_valid[SRC_B2H]   = dma_wr_rsp_valid_i && !wr_rsp_is_cpl;
+  assign src_valid[SRC_B2H]   = dma_wr_rsp_valid_i;
   assign src_valid[SRC_DONE]  = nand_done_valid_i || sq_drop;
 
   assign ctrl_evt_ready       = src_ready[SRC_CTRL];
   assign codec_rsp_ready_o    = src_ready[SRC_CODEC];
   assign dma_rd_rsp_ready_o   = rd_rsp_is_desc || src_ready[SRC_H2B];
-  assign dma_wr_rsp_ready_o   = wr_rsp_is_cpl || src_ready[SRC_B2H];
+  assign dma_wr_rsp_ready_o   = src_ready[SRC_B2H];
+  assign dma_cpl_rsp_ready_o  = 1'b1;
   assign nand_done_ready_o    = src_ready[SRC_DONE] && !sq_drop;
 
   // Abort by tag: into the scheduler and the tag table one cycle after the request.
@@ -417,10 +422,20 @@ module idn_frontend #(
     end
   end
 
-  // Only an abort of a tag in flight reaches the scheduler; the tag table answers the
-  // others (abort_miss).
-  assign sched_abort_valid_o = abort_valid && busy[abort_tag];
-  assign sched_abort_tag_o   = abort_tag;
+  // Only an abort of a tag in flight reaches the scheduler, held until the scheduler takes
+  // it; the tag table answers the others (abort_miss).
+  idn_fe_abortq #(
+      .NT(NT)
+  ) u_abortq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_i      (abort_valid),
+      .abort_tag_i  (abort_tag),
+      .busy_i       (busy),
+      .sched_valid_o(sched_abort_valid_o),
+      .sched_ready_i(sched_abort_ready_i),
+      .sched_tag_o  (sched_abort_tag_o)
+  );
 
   idn_fe_tagtab #(
       .CFG        (CFG),
@@ -569,8 +584,8 @@ module idn_frontend #(
       .wr_valid_o   (cpl_wr_valid),
       .wr_ready_i   (cpl_wr_ready),
       .wr_o         (cpl_wr),
-      .rsp_valid_i  (dma_wr_rsp_valid_i && wr_rsp_is_cpl),
-      .rsp_i        (dma_wr_rsp_i),
+      .rsp_valid_i  (dma_cpl_rsp_valid_i),
+      .rsp_i        (dma_cpl_rsp_i),
       .cpl_tail_o   (cpl_tail),
       .cpl_written_o(cpl_written),
       .err_cpl_o    (cpl_err),
@@ -762,6 +777,10 @@ module idn_frontend #(
   assert property (@(posedge clk_i) sched_cmd_valid_o |-> busy[sched_cmd_o.tag]);
   assert_dropped_cmd_of_busy_tag :
   assert property (@(posedge clk_i) sq_drop |-> busy[sq_drop_tag]);
+  assert_wr_rsp_is_b2h :
+  assert property (@(posedge clk_i) dma_wr_rsp_valid_i |-> (dma_wr_rsp_i.kind == DMA_B2H));
+  assert_cpl_rsp_is_cpl_wr :
+  assert property (@(posedge clk_i) dma_cpl_rsp_valid_i |-> (dma_cpl_rsp_i.kind == DMA_CPL_WR));
   assert_descriptor_responses_accepted :
   assert property (@(posedge clk_i) (dma_rd_rsp_valid_i && rd_rsp_is_desc) |-> dma_rd_rsp_ready_o);
 `endif

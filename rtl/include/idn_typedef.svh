@@ -235,7 +235,9 @@
     logic [C.chien_par-1:0]             mask;                                           \
   } chien_out_t;
 
-// DMA jobs from the front end and their results.
+// DMA jobs from the front end and their results. meta (H2B and B2H jobs): after the len
+// granules from sg_off, one more granule at meta_off of the scatter space moves to or from
+// the slot words that follow the data (the sector's metadata at byte sector_bytes).
 `define IDN_TYPEDEF_DMA(C)                                                              \
   typedef struct packed {                                                               \
     idn_enc_pkg::dma_kind_e                        kind;                                \
@@ -247,6 +249,8 @@
     idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \
     logic [`IDN_SGOFF_W(C)-1:0]                    sg_off;                              \
     logic [`IDN_SGOFF_W(C)-1:0]                    len;                                 \
+    logic                                          meta;                                \
+    logic [`IDN_SGOFF_W(C)-1:0]                    meta_off;                            \
   } dma_rd_req_t;                                                                       \
   typedef struct packed {                                                               \
     idn_enc_pkg::dma_kind_e                        kind;                                \
@@ -265,6 +269,8 @@
     idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \
     logic [`IDN_SGOFF_W(C)-1:0]                    sg_off;                              \
     logic [`IDN_SGOFF_W(C)-1:0]                    len;                                 \
+    logic                                          meta;                                \
+    logic [`IDN_SGOFF_W(C)-1:0]                    meta_off;                            \
     logic [8*idn_cfg_pkg::CPL_BYTES-1:0]           data;                                \
   } dma_wr_req_t;                                                                       \
   typedef struct packed {                                                               \

@@ -23,7 +23,8 @@ module idn_regfile #(
     // Status from the front end
     input  idn_enc_pkg::idn_fe_status_t                        fe_status_i,
     // Fault reports (pulses): channel resets from the sequencers, a descriptor fetch and a
-    // completion write that ended with an AXI error, a corrected single-bit buffer error
+    // completion write that ended with an AXI error, a corrected single-bit buffer error,
+    // an uncorrectable double-bit buffer error
     input  logic                        [CFG.num_channels-1:0] chan_rst_i,
     input  logic                                               desc_err_valid_i,
     input  logic                        [                 1:0] desc_err_ring_i,
@@ -31,6 +32,7 @@ module idn_regfile #(
     input  logic                                               cpl_err_valid_i,
     input  logic                        [        IDX_BITS-1:0] cpl_err_slot_i,
     input  logic                                               buf_ecc_corr_i,
+    input  logic                                               buf_ecc_err_i,
     // Interrupts (core domain, level)
     output logic                                               irq_cpl_o,
     output logic                                               irq_err_o
@@ -262,10 +264,16 @@ module idn_regfile #(
   assign wr_timeout      = wr && in_timeout;
 
   // A doorbell is accepted only with an index inside its ring.
-  logic [IDX_BITS-1:0] doorbell_value;
-  logic                doorbell_in_range;
+  doorbell_reg_t                wdata_doorbell;
+  logic          [IDX_BITS-1:0] doorbell_value;
+  logic                         doorbell_in_range;
 
-  assign doorbell_value    = wdata[IDX_BITS-1:0];
+  assign wdata_doorbell = doorbell_reg_t'(wdata);
+  assign doorbell_value = IDX_BITS'(wdata_doorbell.tail);
+
+  // The upper half of a doorbell write is reserved.
+  logic unused_doorbell_zero;
+  assign unused_doorbell_zero = ^wdata_doorbell.zero;
   assign doorbell_in_range = (32'(doorbell_value) >> ring_log2_q[ring_sel]) == 0;
 
   // ---------------------------------------------------------------------------------------
@@ -415,6 +423,9 @@ module idn_regfile #(
     err_set = fe_status_i.err_set;
     if (wr_doorbell && !doorbell_in_range) begin
       err_set[ERR_DOORBELL] = 1'b1;
+    end
+    if (buf_ecc_err_i) begin
+      err_set[ERR_BUF_ECC] = 1'b1;
     end
   end
 

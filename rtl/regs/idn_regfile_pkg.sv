@@ -63,6 +63,11 @@ package idn_regfile_pkg;
   } desc_err_reg_t;
 
   typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] tail;
+  } doorbell_reg_t;
+
+  typedef struct packed {
     logic [23:0]               zero;
     logic [TAG_FIELD_BITS-1:0] tag;
   } abort_reg_t;

@@ -140,9 +140,13 @@ module idn_top #(
   logic                        cpl_err_valid;
   logic [   RING_IDX_BITS-1:0] cpl_err_slot;
   logic                        buf_ecc_corr;
+  logic                        buf_ecc_err;
 
-  // The buffer has no check bits yet: no corrected buffer errors to count.
+  // Corrected (single-bit) and uncorrectable (double-bit) buffer errors come from
+  // idn_bufmgr's ecc_corr_o and ecc_err_o pulses; tied off until the buffer manager has
+  // those ports.
   assign buf_ecc_corr = 1'b0;
+  assign buf_ecc_err  = 1'b0;
 
   idn_regfile #(
       .CFG      (CFG),
@@ -163,6 +167,7 @@ module idn_top #(
       .cpl_err_valid_i (cpl_err_valid),
       .cpl_err_slot_i  (cpl_err_slot),
       .buf_ecc_corr_i  (buf_ecc_corr),
+      .buf_ecc_err_i   (buf_ecc_err),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
   );
@@ -261,6 +266,9 @@ module idn_top #(
   logic                            dma_wr_rsp_valid;
   logic                            dma_wr_rsp_ready;
   dma_wr_rsp_t                     dma_wr_rsp;
+  logic                            dma_cpl_rsp_valid;
+  logic                            dma_cpl_rsp_ready;
+  dma_wr_rsp_t                     dma_cpl_rsp;
   logic                            sched_cmd_valid;
   logic                            sched_cmd_ready;
   sched_cmd_t                      sched_cmd;
@@ -311,10 +319,14 @@ module idn_top #(
       .dma_wr_rsp_valid_i (dma_wr_rsp_valid),
       .dma_wr_rsp_ready_o (dma_wr_rsp_ready),
       .dma_wr_rsp_i       (dma_wr_rsp),
+      .dma_cpl_rsp_valid_i(dma_cpl_rsp_valid),
+      .dma_cpl_rsp_ready_o(dma_cpl_rsp_ready),
+      .dma_cpl_rsp_i      (dma_cpl_rsp),
       .sched_cmd_valid_o  (sched_cmd_valid),
       .sched_cmd_ready_i  (sched_cmd_ready),
       .sched_cmd_o        (sched_cmd),
       .sched_abort_valid_o(sched_abort_valid),
+      .sched_abort_ready_i(sched_abort_ready),
       .sched_abort_tag_o  (sched_abort_tag),
       .nand_done_valid_i  (nand_done_valid),
       .nand_done_ready_o  (nand_done_ready),
@@ -383,6 +395,9 @@ module idn_top #(
       .wr_rsp_valid_o  (dma_wr_rsp_valid),
       .wr_rsp_ready_i  (dma_wr_rsp_ready),
       .wr_rsp_o        (dma_wr_rsp),
+      .cpl_rsp_valid_o (dma_cpl_rsp_valid),
+      .cpl_rsp_ready_i (dma_cpl_rsp_ready),
+      .cpl_rsp_o       (dma_cpl_rsp),
       .bufw_req_valid_o(buf_req_valid[PORT_DMA_WR]),
       .bufw_req_ready_i(buf_req_ready[PORT_DMA_WR]),
       .bufw_req_o      (buf_req[PORT_DMA_WR]),
@@ -449,11 +464,6 @@ module idn_top #(
       .done_ready_i    (nand_done_ready),
       .done_o          (nand_done)
   );
-
-  // The front end raises aborts from register writes, far apart; the scheduler's ready is
-  // checked by an assertion below rather than stalling the front end.
-  logic unused_abort_ready;
-  assign unused_abort_ready = sched_abort_ready;
 
   // ---------------------------------------------------------------------------------------
   // Program ops leaving the scheduler: the buffer manager's program frame credit counts a
@@ -623,9 +633,6 @@ module idn_top #(
 
   assert_alloc_grant_onehot :
   assert property (@(posedge clk_i) $onehot0(alloc_gnt_vec));
-  // The front end's abort is an event: the scheduler's abort request FIFO must have room.
-  assert_sched_abort_taken :
-  assert property (@(posedge clk_i) sched_abort_valid |-> sched_abort_ready);
   assert_alloc_grant_requested :
   assert property (@(posedge clk_i) (alloc_gnt_vec & ~alloc_req_vec) == '0);
 `endif
