@@ -177,8 +177,11 @@ Double-bit buffer error
   and counts as failed, so it is retried like an uncorrectable sector (the flash copy is
   read again). Without a retry the completion is ``ST_BUF_ECC``. A double-bit error found
   on the way to the host (B2H) or to the flash (program data) is reported the same way
-  for that command: the B2H copy is not made (read) or the program completes
-  ``ST_BUF_ECC`` after its NAND result (the page on flash holds the bad data).
+  for that command: a B2H copy has already written the word to the host when the error
+  is seen, so the DMA reports it on the job's response (``dma_wr_rsp_t.buf_ecc``) and the
+  front end marks the sector failed (retried like an uncorrectable sector, completion
+  ``ST_BUF_ECC`` without a retry); a program completes ``ST_BUF_ECC`` after its NAND
+  result (the page on flash holds the bad data).
 
 AXI SLVERR or DECERR, per kind of transfer
   ============== ==========================================================================
@@ -231,7 +234,10 @@ Abort by tag (``REG_ABORT``)
   ========================== ==============================================================
 
   An abort is a request to drop work that has not started on the die; it never cuts a
-  die operation short (only a channel reset does).
+  die operation short (only a channel reset does). The abort of a tag in flight is held
+  in the front end (one FIFO entry per tag) until the die scheduler's ``abort_ready``
+  takes it, so any number of aborts may be asked for at once; it is withdrawn if the
+  command completes first.
 
 Reset under traffic
   ``rst_ni`` or ``hrst_ni`` asserted at any time resets both clock domains: each domain's
@@ -261,7 +267,8 @@ channel reset, ``sec_jobs`` and the frame in the NAND completion, and per-plane 
 (channel sequencer); the registers that show them (``REG_DESC_ERR``, ``REG_CPL_ERR`` and
 the abort miss; ``idn_top`` carries the front end's fault reports, unused until the
 register file takes them);
-the buffer SECDED (buffer manager), and the report of a double-bit error met by a B2H
-copy or a program's data-in (no interface field carries it yet). Until the sequencer fills the new ``nand_done_t``
+the buffer SECDED (buffer manager; the register file's corrected-error count and
+``ERR_BUF_ECC`` inputs are tied off in ``idn_top`` until it has the ports), and the report
+of a double-bit error met by a program's data on its way to the encoder (codec). Until the sequencer fills the new ``nand_done_t``
 fields they read as zero: a read that times out after part of its data came out then
 releases its frame as soon as the results seen so far are in, as before.
