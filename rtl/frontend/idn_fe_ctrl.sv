@@ -68,6 +68,8 @@ module idn_fe_ctrl #(
   localparam int unsigned META_GRAN = 1;
   localparam int unsigned SUM_W = 10;  // eight segments of at most 64 granules
   localparam int unsigned SEGLEN_W = 7;  // 1 .. 64 granules
+  // Granule index within a 4 KiB page: the low bits of a granule address.
+  localparam int unsigned PAGE_GRAN_BITS = $clog2(SEG_MAX);
   localparam int unsigned MASK_BITS = 16;  // descriptor mask field
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -202,7 +204,7 @@ module idn_fe_ctrl #(
       seg_len[i] = '0;
       if (32'(desc.seg_count) > i) begin
         seg_len[i] = len;
-        if ((SEGLEN_W'(desc.seg[i].addr_gran[5:0]) + len) > SEGLEN_W'(SEG_MAX)) begin
+        if ((SEGLEN_W'(desc.seg[i].addr_gran[PAGE_GRAN_BITS-1:0]) + len) > SEGLEN_W'(SEG_MAX)) begin
           seg_cross = 1'b1;
         end
       end

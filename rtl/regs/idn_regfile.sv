@@ -118,16 +118,23 @@ module idn_regfile #(
   // The written value of the addressed register: its current read value merged with the
   // write data under the byte strobes (the read mux below supplies the current value), and
   // the write-1-to-clear bits of the access.
-  logic              [DATA_BITS-1:0] wval;
-  logic              [DATA_BITS-1:0] w1c;
-  ctrl_reg_t                         wval_ctrl;
-  irq_coal_reg_t                     wval_coal;
-  ring_size_reg_t                    wval_ring_size;
-  opcode_reg_t                       wval_opcode;
-  retry_feat_reg_t                   wval_retry_feat;
-  suspend_ctrl_reg_t                 wval_suspend;
-  sched_ctrl_reg_t                   wval_sched;
-  abort_reg_t                        wdata_abort;
+  logic               [DATA_BITS-1:0] wval;
+  logic               [DATA_BITS-1:0] w1c;
+  ctrl_reg_t                          wval_ctrl;
+  irq_coal_reg_t                      wval_coal;
+  ring_size_reg_t                     wval_ring_size;
+  opcode_reg_t                        wval_opcode;
+  retry_feat_reg_t                    wval_retry_feat;
+  suspend_ctrl_reg_t                  wval_suspend;
+  sched_ctrl_reg_t                    wval_sched;
+  abort_reg_t                         wdata_abort;
+  irq_enable_reg_t                    wval_irq_enable;
+  erased_thresh_reg_t                 wval_erased;
+  scramble_key_reg_t                  wval_key;
+  poll_interval_reg_t                 wval_poll;
+  cpl_size_reg_t                      wval_cpl_size;
+  cpl_head_reg_t                      wval_cpl_head;
+  rb_wired_reg_t                      wval_rb_wired;
 
   assign wval            = merge(rdata, wdata, wmask);
   assign w1c             = wdata & wmask;
@@ -139,6 +146,13 @@ module idn_regfile #(
   assign wval_suspend    = suspend_ctrl_reg_t'(wval);
   assign wval_sched      = sched_ctrl_reg_t'(wval);
   assign wdata_abort     = abort_reg_t'(wdata);
+  assign wval_irq_enable = irq_enable_reg_t'(wval);
+  assign wval_erased     = erased_thresh_reg_t'(wval);
+  assign wval_key        = scramble_key_reg_t'(wval);
+  assign wval_poll       = poll_interval_reg_t'(wval);
+  assign wval_cpl_size   = cpl_size_reg_t'(wval);
+  assign wval_cpl_head   = cpl_head_reg_t'(wval);
+  assign wval_rb_wired   = rb_wired_reg_t'(wval);
 
   // The reserved fields of a written value are not stored (they read as zero).
   logic unused_reserved;
@@ -151,7 +165,14 @@ module idn_regfile #(
     wval_retry_feat.zero,
     wval_suspend.zero,
     wval_sched.zero,
-    wdata_abort.zero
+    wdata_abort.zero,
+    wval_irq_enable.zero,
+    wval_erased.zero,
+    wval_key.zero,
+    wval_poll.zero,
+    wval_cpl_size.zero,
+    wval_cpl_head.zero,
+    wval_rb_wired.zero
   };
 
   // Address classes: register arrays of consecutive words.
@@ -161,26 +182,28 @@ module idn_regfile #(
   endfunction
 
   localparam int unsigned RING_WORDS = NUM_RINGS * RING_STRIDE / WORD_BYTES;
+  // Byte offset of a register within its ring's block of registers.
+  localparam int unsigned RING_OFF_BITS = $clog2(RING_STRIDE);
   localparam logic [3:0] RING_OFF_BASE_LO = 4'h0;
   localparam logic [3:0] RING_OFF_BASE_HI = 4'h4;
   localparam logic [3:0] RING_OFF_SIZE = 4'h8;
   localparam logic [3:0] RING_OFF_DOORBELL = 4'hC;
 
-  logic       in_ring;
-  logic [1:0] ring_sel;
-  logic [3:0] ring_off;
-  logic       in_ring_head;
-  logic [1:0] ring_head_sel;
-  logic       in_opcode;
-  logic [4:0] opcode_sel;
-  logic       in_retry;
-  logic [3:0] retry_sel;
-  logic       in_phy_timing;
-  logic [3:0] phy_timing_sel;
-  logic       in_bus_timing;
-  logic [3:0] bus_timing_sel;
-  logic       in_timeout;
-  logic [1:0] timeout_sel;
+  logic                     in_ring;
+  logic [              1:0] ring_sel;
+  logic [RING_OFF_BITS-1:0] ring_off;
+  logic                     in_ring_head;
+  logic [              1:0] ring_head_sel;
+  logic                     in_opcode;
+  logic [              4:0] opcode_sel;
+  logic                     in_retry;
+  logic [              3:0] retry_sel;
+  logic                     in_phy_timing;
+  logic [              3:0] phy_timing_sel;
+  logic                     in_bus_timing;
+  logic [              3:0] bus_timing_sel;
+  logic                     in_timeout;
+  logic [              1:0] timeout_sel;
 
   // The word index of an address inside its array.
   function automatic logic [ADDR_BITS-1:0] word_index(input logic [ADDR_BITS-1:0] a,
@@ -192,7 +215,7 @@ module idn_regfile #(
 
   assign in_ring        = in_range(addr, REG_RING_BASE, RING_WORDS);
   assign ring_sel       = 2'(word_index(addr, REG_RING_BASE) >> 2);
-  assign ring_off       = addr[3:0];
+  assign ring_off       = addr[RING_OFF_BITS-1:0];
   assign in_ring_head   = in_range(addr, REG_RING_HEAD, NUM_RINGS);
   assign ring_head_sel  = 2'(word_index(addr, REG_RING_HEAD));
   assign in_opcode      = in_range(addr, REG_OPCODE, NUM_OPCODES);
@@ -305,19 +328,19 @@ module idn_regfile #(
             scramble: wval_ctrl.scramble,
             enable: wval_ctrl.enable
         };
-        REG_IRQ_ENABLE: irq_enable_q <= wval[1:0];
+        REG_IRQ_ENABLE: irq_enable_q <= {wval_irq_enable.err, wval_irq_enable.cpl};
         REG_IRQ_COAL: coal_q <= wval_coal;
-        REG_ERASED_THRESH: erased_thresh_q <= wval[15:0];
-        REG_SCRAMBLE_KEY: scramble_key_q <= wval[15:0];
-        REG_POLL_INTERVAL: poll_interval_q <= wval[15:0];
+        REG_ERASED_THRESH: erased_thresh_q <= wval_erased.bits;
+        REG_SCRAMBLE_KEY: scramble_key_q <= wval_key.key;
+        REG_POLL_INTERVAL: poll_interval_q <= wval_poll.cycles;
         REG_CPL_BASE_LO: cpl_base_q[BASE_LO_BITS-1:0] <= wval & ALIGN_MASK;
         REG_CPL_BASE_HI: cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS] <= wval[BASE_HI_BITS-1:0];
-        REG_CPL_SIZE: cpl_log2_q <= clamp_log2(wval[3:0]);
-        REG_CPL_HEAD: cpl_head_q <= wval[IDX_BITS-1:0];
+        REG_CPL_SIZE: cpl_log2_q <= clamp_log2(wval_cpl_size.log2_entries);
+        REG_CPL_HEAD: cpl_head_q <= IDX_BITS'(wval_cpl_head.head);
         REG_RETRY_FEAT:
         retry_feat_q <= '{zero: '0, valid: wval_retry_feat.valid, addr: wval_retry_feat.addr};
         REG_RETRY_DEFAULT: retry_default_q <= wval;
-        REG_RB_WIRED: rb_wired_q <= wval[CHAN_BITS-1:0];
+        REG_RB_WIRED: rb_wired_q <= CHAN_BITS'(wval_rb_wired.channels);
         REG_SUSPEND_CTRL:
         suspend_ctrl_q <= '{
             resume_min: wval_suspend.resume_min,

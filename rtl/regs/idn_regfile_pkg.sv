@@ -68,6 +68,42 @@ package idn_regfile_pkg;
   } doorbell_reg_t;
 
   typedef struct packed {
+    logic [29:0] zero;
+    logic        err;
+    logic        cpl;
+  } irq_enable_reg_t;
+
+  typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] bits;
+  } erased_thresh_reg_t;
+
+  typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] key;
+  } scramble_key_reg_t;
+
+  typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] cycles;
+  } poll_interval_reg_t;
+
+  typedef struct packed {
+    logic [27:0] zero;
+    logic [3:0]  log2_entries;
+  } cpl_size_reg_t;
+
+  typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] head;
+  } cpl_head_reg_t;
+
+  typedef struct packed {
+    logic [23:0] zero;
+    logic [7:0]  channels;
+  } rb_wired_reg_t;
+
+  typedef struct packed {
     logic [23:0]               zero;
     logic [TAG_FIELD_BITS-1:0] tag;
   } abort_reg_t;
