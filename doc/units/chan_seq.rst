@@ -65,12 +65,50 @@ Channel glue (in ``idn_chan_seq``)
 Intake
 ------
 
-A die takes an op into its main slot when both slots are empty. It takes a read marked
-``preempt`` into the preempt slot when the main slot holds a program or erase. Otherwise
-``op_ready_o`` is low for that die (the scheduler never sends such an op: it dispatches to
-a die only after the die's dones). A preempt read that arrives when no program or erase
-is in its busy phase waits; if the program or erase ends first, the read moves to the main
-slot and runs as a normal read.
+A die takes an op into its main slot when the main, preempt and next slots are empty. It
+takes a read marked ``preempt`` into the preempt slot when the main slot holds a program or
+erase. It takes an op of the main op's kind (not marked ``preempt``) into the next slot
+when the main op is a read or program marked ``cache_next`` and no completion of the die
+is leaving. Otherwise ``op_ready_o`` is low for that die (the scheduler never sends such an
+op: it dispatches to a die only after the die's dones, or a continuation after a
+``cache_next`` op). A preempt read that arrives when no program or erase is in its busy
+phase waits; if the program or erase ends first, the read moves to the main slot and runs
+as a normal read. An op in the next slot that does not continue the cache sequence (it
+came too late, or differs in plane count) moves to the main slot when the main op ends
+and runs as the head of a new sequence.
+
+Cache sequences
+---------------
+
+A read marked ``cache_next`` (no retry feature write, 31h and 3Fh valid in the opcode
+table) waits after its tR for its continuation, at most ``t_rcbsy`` cycles. When the
+continuation is in the next slot (same kind and plane count, no retry), it starts: the
+slots shift (the main op becomes the *prior* op, the continuation the main op) and the die
+gets 31h alone when the continuation is the next page of the prior op's block on every
+plane, otherwise 00h-address-31h (two-plane: 00h-address-32h, t_dbsy, 00h-address-31h),
+then t_wb and CE off; the busy wait polls first after ``t_rcbsy`` and waits for SR_RDY.
+Then the prior op's frames are allocated and its data out runs from the cache register
+while the array reads the continuation; its dones leave, and the main op waits for its own
+continuation the same way. Without one in time (or with ``cache_next`` clear), a read in
+the sequence gets 3Fh, the same busy wait, and its own data out; the head read, which was
+read with 30h, runs its plain data out.
+
+A program marked ``cache_next`` (15h valid) is confirmed with 15h instead of 10h; the busy
+wait polls first after ``t_cbsy`` for SR_RDY (the cache register is free), the program's
+frames are released after its data in, and the die waits at most ``t_cbsy`` cycles for the
+continuation. The continuation's 80h, address, data and 15h (or 10h when it is not marked
+``cache_next``) follow; its confirm is taken once the prior program's array operation
+ended, so the status at its ready gives the prior op's result: SR_FAIL after a 15h,
+SR_FAILC (with SR_FAIL the main op's) after the 10h that ends the sequence, by 78h per
+plane for two-plane programs (FAIL or FAILC of each plane). The prior op's dones then
+leave. Without a continuation in time the sequence ends: the die is polled for SR_ARDY
+(R/B shows only the cache register), and SR_FAIL is the main op's result. Every op of a
+sequence ends with its own done; a suspend is never sent while a prior op is pending.
+
+A time-out in a sequence ends the main op and the prior op with NST_TIMEOUT; a channel
+reset ends them with NST_FLUSHED at the next point off the bus (the wait for the
+continuation included: a head read that has not started its successor runs its data out
+first). The op in the next slot has not started: it runs after the reset.
 
 Phase sequences
 ---------------
@@ -234,10 +272,8 @@ up to one interval of latency per read.
 Not built
 ---------
 
-* Cache read (31h/3Fh) and cache program (15h): ``nand_op_t.cache_next`` is ignored; every
-  read is a page read.
-* A second operation queued per die in the sequencer (the next op is taken only after the
-  dones).
+* Cache sequences were run with the scheduler's chaining only as far as the top-level
+  tests reach (see Tests run).
 * Get features, read ID and the t_rr register are not used.
 * The channel reset does not flush the PHY adapter: a die time-out comes from the busy
   wait, where the adapter still runs. The adapter's own waits (a status byte or data bytes
@@ -250,18 +286,23 @@ Not built
 Tests run
 ---------
 
-The top-level tests of the boot configuration (``make test-top-boot``, seed 1) ran on this
-unit: every test passes except cache read and cache program (not built), per-plane status
-(boot merges no two-plane operation and the front end does not copy ``plane_fail`` into the
-completion yet), the head-of-line test (front end) and the fault campaign (the adapter's
-waits are not bounded: a silent die or a die stopping in data out still hangs its
-channel). The suspend tests (suspend, race at the end of tPROG, limits and aging, time-out
-with a suspend) pass. The datacenter top-level tests were not run on this version.
+The top-level tests of the boot configuration (``make top-boot-<test>``, seed 1) ran on
+this unit: smoke, random, plane_status, suspend, suspend_race, suspend_aging,
+suspend_timeout, status_fail and abort pass. cache_read and cache_program fail: the die
+scheduler of this tree sets no ``cache_next``, so no cache sequence reaches the sequencer
+at the top level. The datacenter top-level tests were not run on this version.
 
 Checks run
 ----------
 
-Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
+Run during design, not committed: a throwaway Verilator bench of one boot sequencer with
+the top-level die model behind a one-op-per-cycle adapter ran sequential, random and
+two-plane cache reads, one- and two-plane cache programs, a continuation that comes too
+late (read and program), a plane 1 program FAIL inside a two-plane cache program, a die
+stuck at the head of a read sequence while the other die runs a program sequence, and a
+die stuck in a continuation's array read, with status polling and with R/B: every done
+once, the expected statuses, no ONFI rule error of the die model. Also
+``verilator --lint-only -Wall``, ``slang`` and Yosys
 ``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
 configurations: no warning from these files. A throwaway Verilator bench (scheduler, eight
 sequencers, behavioral adapter and die models) ran in both configurations: reset, read,

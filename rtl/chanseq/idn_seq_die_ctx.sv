@@ -98,19 +98,32 @@ module idn_seq_die_ctx #(
     ST_FREE_WAIT,  // program frames released
     ST_DONE,       // completions
     ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
-    ST_RST_WAIT    // the operation ended (time-out, channel reset): FFh when asked
+    ST_RST_WAIT,   // the operation ended (time-out, channel reset): FFh when asked
+    ST_CHAIN       // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
   } state_e;
 
   // What the die is busy with, and so what follows ready.
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     BP_READ,     // tR of the current read (both planes of a two-plane read)
     BP_PE,       // tPROG or tBERS of the main operation
     BP_RESET,    // reset operation from the scheduler
     BP_SUSPEND,  // program or erase suspend before a preempting read
     BP_RECOVER,  // reset after a time-out
     BP_FEAT,     // tFEAT after a retry feature write (before the read, or the default after)
-    BP_PSTAT     // per-plane status reads (78h) after a two-plane program or erase
+    BP_PSTAT,    // per-plane status reads (78h) after a two-plane program or erase
+    BP_CACHE,    // cache read command (31h, 00h-address-31h, 3Fh) until ready (RDY)
+    BP_CPROG,    // cache program confirm (15h) until the cache register is free (RDY)
+    BP_CEND      // the array after the last 15h of a chain without a successor (ARDY)
   } busy_e;
+
+  // Which operation the per-plane status reads (78h) report: the main op (FAIL bits), the
+  // predecessor of a cache program (FAIL: its array program just ended), or both after the
+  // last page of a cache program (FAILC: the predecessor, FAIL: the main op).
+  typedef enum logic [1:0] {
+    PS_MAIN,
+    PS_PRIOR,
+    PS_BOTH
+  } pstat_e;
 
   state_e state_q;
   state_e state_d;
@@ -125,6 +138,19 @@ module idn_seq_die_ctx #(
   logic cur_pre_q;  // the jobs run for the preempting read
   logic cur_pre_d;
   nand_op_t cur_op;
+  // Cache sequences. next: the continuation taken while the main op is in flight; prior:
+  // the predecessor whose data out (reads) or completion (programs) is still due.
+  nand_op_t next_op;
+  logic next_valid;
+  nand_op_t prior_op;
+  logic prior_valid;
+  logic cur_prior_q;  // the data out runs for the predecessor
+  logic cur_prior_d;
+  logic main_chained_q;  // the main op is a continuation (started by a cache command)
+  logic main_cont_q;  // the main program continues after this busy wait (15h sent)
+  logic main_cont_d;
+  logic [15:0] chain_wait_q;  // cycles left for the continuation to arrive
+  pstat_e pst_kind_q;
 
   logic rst_req_q;  // a channel reset asks this die for FFh
 
@@ -145,16 +171,24 @@ module idn_seq_die_ctx #(
   nand_status_e main_st_d;
   nand_status_e pre_st_q;
   nand_status_e pre_st_d;
+  nand_status_e prior_st_q;
+  nand_status_e prior_st_d;
+  logic [7:0] prior_sr_q;
+  logic [1:0] prior_pf_q;
+  logic prior_pf_valid_q;
+  logic [1:0] poll_pfc;
 
-  // Completions pending: [0] main plane 0, [1] main plane 1, [2] pre plane 0, [3] pre 1.
-  logic [3:0] done_pend_q;
-  logic [3:0] done_pend_d;
-  logic [3:0] done_sel;
+  // Completions pending: [0] main plane 0, [1] main plane 1, [2] pre plane 0, [3] pre 1,
+  // [4] prior plane 0, [5] prior plane 1.
+  logic [5:0] done_pend_q;
+  logic [5:0] done_pend_d;
+  logic [5:0] done_sel;
 
   // Phase engine job request and result.
   logic ph_start;
   seq_job_e ph_job;
   opc_idx_e ph_sc_idx;
+  logic ph_cache;
   logic ph_done;
   logic [1:0][FRAME_BITS-1:0] rd_frame;
   logic alloc_done;
@@ -175,14 +209,92 @@ module idn_seq_die_ctx #(
   logic susp_ok;
   logic busy_need_sr;
 
-  assign cur_op = cur_pre_q ? pre_op : main_op;
+  assign cur_op = cur_pre_q ? pre_op : (cur_prior_q ? prior_op : main_op);
   assign cur_kind = cur_op.plane[0].op;
   assign use_retry = (cur_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid;
   assign susp_ok   = regs_i.suspend_en && regs_i.opcode_valid[OPC_SUSPEND] &&
                      regs_i.opcode_valid[OPC_RESUME];
 
-  // Program and erase report the status register; read, reset, suspend need only ready.
-  assign busy_need_sr = (bp_q == BP_PE);
+  // ---------------------------------------------------------------------------------------
+  // Cache sequences. A read marked cache_next waits after its tR (ST_CHAIN) for its
+  // continuation; a program marked cache_next is confirmed with 15h and waits after tCBSY.
+  // A continuation of the same kind and plane count starts the next step: for reads 31h
+  // (next page of the block on every plane) or 00h-address-31h, then the predecessor's
+  // data out from the cache register; for programs its own 80h..15h/10h, whose ready tells
+  // the predecessor's status. Without a continuation in time the chain ends: 3Fh for a
+  // read in the chain, the plain data out for a read at its head, a wait for the array
+  // (ARDY) for a program. Reads with retry feature writes never chain.
+  // ---------------------------------------------------------------------------------------
+  nand_op_e main_kind;
+  logic cache_rd_ok;
+  logic cache_pg_ok;
+  logic next_chainable;
+  logic rd_chain_head;  // the read at ready waits for its continuation
+  logic pg_cache;  // the program at its start is confirmed with 15h
+  logic rd_seq;  // the continuation is the next page of the predecessor's block(s)
+  logic chain_promote;
+  logic chain_end_rd;  // 3Fh for the read in the chain
+  logic chain_end_plain;  // the head read's plain data out
+  logic chain_end_pe;  // wait for the array after the last 15h
+  logic ev_flush_chain;  // a channel reset ends the chain at its wait
+  logic ev_flush_start;  // a channel reset before the continuation's first job
+  logic chain_stop;
+  busy_e bp_poll;  // purpose of a busy wait that starts now
+
+  assign main_kind = main_op.plane[0].op;
+  assign cache_rd_ok = regs_i.opcode_valid[OPC_READ_CACHE_SEQ] &&
+                       regs_i.opcode_valid[OPC_READ_CACHE_END];
+  assign cache_pg_ok = regs_i.opcode_valid[OPC_PROG_CACHE];
+  assign next_chainable = next_valid && (next_op.plane[0].op == main_kind) &&
+                          (next_op.two_plane == main_op.two_plane) &&
+                          !((next_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid);
+  assign rd_chain_head = !cur_pre_q && (cur_kind == NOP_READ) && main_op.cache_next &&
+                         !use_retry && cache_rd_ok;
+  assign pg_cache = !cur_pre_q && (cur_kind == NOP_PROGRAM) && main_op.cache_next && cache_pg_ok;
+  assign rd_seq = (main_op.plane[0].block == prior_op.plane[0].block) &&
+                  (32'(main_op.plane[0].page) == 32'(prior_op.plane[0].page) + 1) &&
+                  (!main_op.two_plane ||
+                   ((main_op.plane[1].block == prior_op.plane[1].block) &&
+                    (32'(main_op.plane[1].page) == 32'(prior_op.plane[1].page) + 1)));
+  assign chain_stop = !main_op.cache_next || (chain_wait_q == '0) ||
+                      (next_valid && !next_chainable);
+  assign ev_flush_chain = (state_q == ST_CHAIN) && rst_req_q &&
+                          ((main_kind != NOP_READ) || main_chained_q);
+  assign chain_promote = (state_q == ST_CHAIN) && !rst_req_q && main_op.cache_next &&
+                         next_chainable;
+  assign chain_end_rd = (state_q == ST_CHAIN) && !rst_req_q && !chain_promote && chain_stop &&
+                        (main_kind == NOP_READ) && main_chained_q;
+  assign chain_end_plain = (state_q == ST_CHAIN) && (main_kind == NOP_READ) && !main_chained_q &&
+                           (rst_req_q || (!chain_promote && chain_stop));
+  assign chain_end_pe = (state_q == ST_CHAIN) && !rst_req_q && !chain_promote && chain_stop &&
+                        (main_kind != NOP_READ);
+  assign ev_flush_start = (state_q == ST_START) && rst_req_q && main_chained_q;
+  assign bp_poll = chain_end_pe ? BP_CEND : bp_q;
+
+  // Program and erase report the status register (a cache program's 15h only when its
+  // predecessor's result is due); read, reset, suspend need only ready.
+  assign busy_need_sr = (bp_poll == BP_PE) || (bp_poll == BP_CEND) ||
+                        ((bp_poll == BP_CPROG) && prior_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_wait_q <= '0;
+    end else if ((state_d == ST_CHAIN) && (state_q != ST_CHAIN)) begin
+      chain_wait_q <= (main_kind == NOP_READ) ? regs_i.t_rcbsy : regs_i.t_cbsy;
+    end else if ((state_q == ST_CHAIN) && (chain_wait_q != '0)) begin
+      chain_wait_q <= chain_wait_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_chained_q <= 1'b0;
+    end else if (chain_promote) begin
+      main_chained_q <= 1'b1;
+    end else if ((state_q == ST_IDLE) && main_valid) begin
+      main_chained_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Events of the flow.
@@ -192,6 +304,8 @@ module idn_seq_die_ctx #(
   logic ev_ready;  // the die is ready
   logic done_fire;
   logic done_last;  // the last pending completion leaves
+  logic done_last_prior;  // ... and it is the predecessor's: the main op goes on
+  logic ev_prior_release;  // the predecessor's last completion leaves
   logic ev_resume;  // the preempting read is complete: resume the program or erase
   logic ev_release;  // the main operation is complete
   logic in_recovery;  // the recovery reset of this die is issued or awaited
@@ -209,9 +323,12 @@ module idn_seq_die_ctx #(
   assign ev_ready = (state_q == ST_BUSY) && poll_ready;
   assign done_fire = done_valid_o && done_ready_i;
   assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend_q & ~done_sel) == '0);
-  assign ev_resume = done_last && !timeout_q && cur_pre_q && !rst_req_q;
-  assign ev_flush_resume = done_last && !timeout_q && cur_pre_q && rst_req_q;
-  assign ev_release = done_last && (timeout_q || !cur_pre_q);
+  assign done_last_prior = done_last && (done_sel[5:4] != '0);
+  assign ev_prior_release = (state_q == ST_DONE) && done_fire && (done_sel[5:4] != '0) &&
+                            ((done_pend_q[5:4] & ~done_sel[5:4]) == '0);
+  assign ev_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && !rst_req_q;
+  assign ev_flush_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && rst_req_q;
+  assign ev_release = done_last && !done_last_prior && (timeout_q || !cur_pre_q);
   assign in_recovery = (bp_q == BP_RECOVER) && ((state_q == ST_PHASE) || (state_q == ST_BUSY));
   // The default feature write after a complete read does not end the read.
   assign flush_ok        = rst_req_q && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) &&
@@ -221,7 +338,7 @@ module idn_seq_die_ctx #(
                            !poll_ready && !poll_timeout;
   assign rst_go          = (((state_q == ST_IDLE) || (state_q == ST_START) ||
                              (state_q == ST_RST_WAIT)) && rst_req_q) ||
-                           ev_flush_busy || ev_flush_resume;
+                           ev_flush_busy || ev_flush_resume || ev_flush_chain;
   assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready || poll_timeout);
   assign pg_start = (state_q == ST_START) && (cur_kind == NOP_PROGRAM) && !rst_req_q;
   assign tmo_o = ev_tmo_die;
@@ -234,31 +351,41 @@ module idn_seq_die_ctx #(
       .nand_op_t  (nand_op_t),
       .nand_done_t(nand_done_t)
   ) u_slots (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .op_valid_i     (op_valid_i),
-      .op_ready_o     (op_ready_o),
-      .op_i           (op_i),
-      .main_op_o      (main_op),
-      .main_valid_o   (main_valid),
-      .pre_op_o       (pre_op),
-      .pre_valid_o    (pre_valid),
-      .idle_i         (state_q == ST_IDLE),
-      .main_release_i (ev_release),
-      .pre_release_i  (ev_resume || ev_flush_resume),
-      .cur_pre_i      (cur_pre_q),
-      .done_active_i  (state_q == ST_DONE),
-      .done_pend_i    (done_pend_q),
-      .done_sel_o     (done_sel),
-      .main_st_i      (main_st_q),
-      .pre_st_i       (pre_st_q),
-      .main_sr_i      (main_sr_q),
-      .pre_sr_i       (pre_sr_q),
-      .main_pf_i      (main_pf_q),
-      .main_pf_valid_i(main_pf_valid_q),
-      .done_valid_o   (done_valid_o),
-      .done_ready_i   (done_ready_i),
-      .done_o         (done_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .op_valid_i      (op_valid_i),
+      .op_ready_o      (op_ready_o),
+      .op_i            (op_i),
+      .main_op_o       (main_op),
+      .main_valid_o    (main_valid),
+      .pre_op_o        (pre_op),
+      .pre_valid_o     (pre_valid),
+      .next_op_o       (next_op),
+      .next_valid_o    (next_valid),
+      .prior_op_o      (prior_op),
+      .prior_valid_o   (prior_valid),
+      .idle_i          (state_q == ST_IDLE),
+      .main_release_i  (ev_release),
+      .pre_release_i   (ev_resume || ev_flush_resume),
+      .cur_pre_i       (cur_pre_q),
+      .promote_i       (chain_promote),
+      .prior_release_i (ev_prior_release),
+      .done_active_i   (state_q == ST_DONE),
+      .done_pend_i     (done_pend_q),
+      .done_sel_o      (done_sel),
+      .main_st_i       (main_st_q),
+      .pre_st_i        (pre_st_q),
+      .main_sr_i       (main_sr_q),
+      .pre_sr_i        (pre_sr_q),
+      .main_pf_i       (main_pf_q),
+      .main_pf_valid_i (main_pf_valid_q),
+      .prior_st_i      (prior_st_q),
+      .prior_sr_i      (prior_sr_q),
+      .prior_pf_i      (prior_pf_q),
+      .prior_pf_valid_i(prior_pf_valid_q),
+      .done_valid_o    (done_valid_o),
+      .done_ready_i    (done_ready_i),
+      .done_o          (done_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -299,11 +426,24 @@ module idn_seq_die_ctx #(
   logic                   suspend_now;
 
   always_comb begin : timeout_value
-    unique case (bp_q)
-      BP_READ: tmo_value = regs_i.timeout_read;
-      BP_PE:
+    unique case (bp_poll)
+      BP_READ, BP_CACHE: tmo_value = regs_i.timeout_read;
+      BP_PE, BP_CPROG, BP_CEND:
       tmo_value = (main_op.plane[0].op == NOP_ERASE) ? regs_i.timeout_erase : regs_i.timeout_prog;
       default: tmo_value = regs_i.timeout_misc;
+    endcase
+  end
+
+  // Cycles from the confirm to the first poll: t_rst after FFh, the cache busy times after
+  // a cache command, the poll interval otherwise.
+  logic [15:0] first_wait;
+
+  always_comb begin : first_poll_wait
+    unique case (bp_poll)
+      BP_RESET, BP_RECOVER: first_wait = regs_i.t_rst;
+      BP_CACHE:             first_wait = regs_i.t_rcbsy;
+      BP_CPROG:             first_wait = regs_i.t_cbsy;
+      default:              first_wait = regs_i.poll_interval;
     endcase
   end
 
@@ -320,6 +460,7 @@ module idn_seq_die_ctx #(
 
   assign die_busy = !(regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) || !rb_i;
   assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok && die_busy &&
+                       !prior_valid &&
                        (susp_cnt_q < regs_i.suspend_max) && (resume_wait_q == '0) && !resume_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,7 +493,7 @@ module idn_seq_die_ctx #(
     end
   end
   assign poll_start  = ((state_q == ST_PHASE) && ph_done && !ev_flush_phase) ||
-                       (state_q == ST_PSTAT);
+                       (state_q == ST_PSTAT) || chain_end_pe;
   assign poll_leave = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
 
   idn_seq_die_poll #(
@@ -365,8 +506,9 @@ module idn_seq_die_ctx #(
       .rst_ni(rst_ni),
       .regs_i(regs_i),
       .start_i(poll_start),
-      .load_i(tmo_load_q),
-      .reset_i((bp_q == BP_RESET) || (bp_q == BP_RECOVER)),
+      .load_i(tmo_load_q || chain_end_pe),
+      .first_wait_i(first_wait),
+      .ardy_i(bp_poll == BP_CEND),
       .enh_i(state_q == ST_PSTAT),
       .row_i({
         24'({main_op.plane[1].block, main_op.plane[1].page}),
@@ -384,6 +526,7 @@ module idn_seq_die_ctx #(
       .timeout_o(poll_timeout),
       .busy_seen_o(poll_busy_seen),
       .pf_o(poll_pf),
+      .pfc_o(poll_pfc),
       .bus_req_o(poll_bus_req),
       .pop_fire_i(pop_fire_i && poll_bus_req),
       .pop_o(poll_pop),
@@ -410,6 +553,7 @@ module idn_seq_die_ctx #(
       .start_i (ph_start),
       .job_i   (ph_job),
       .sc_idx_i(ph_sc_idx),
+      .cache_i (ph_cache),
 
       .ft_default_i(ft_default_q),
       .split_i     (split_i),
@@ -433,16 +577,27 @@ module idn_seq_die_ctx #(
     ph_start  = 1'b0;
     ph_job    = JOB_SINGLE;
     ph_sc_idx = OPC_RESET;
+    ph_cache  = 1'b0;
     if (rst_go) begin
       ph_start = 1'b1;
+    end else if ((state_q == ST_START) && main_chained_q && (cur_kind == NOP_READ)) begin
+      // The continuation's cache read: 31h alone for the next page, else its address.
+      ph_start  = 1'b1;
+      ph_job    = rd_seq ? JOB_SINGLE : JOB_READ;
+      ph_sc_idx = OPC_READ_CACHE_SEQ;
+      ph_cache  = 1'b1;
     end else if (state_q == ST_START) begin
       ph_start = 1'b1;
+      ph_cache = pg_cache;
       unique case (cur_kind)
         NOP_READ:    ph_job = use_retry ? JOB_FEAT : JOB_READ;
         NOP_PROGRAM: ph_job = JOB_PROG;
         NOP_ERASE:   ph_job = JOB_ERASE;
         default:     ph_job = JOB_SINGLE;
       endcase
+    end else if (chain_end_rd) begin
+      ph_start  = 1'b1;
+      ph_sc_idx = OPC_READ_CACHE_END;
     end else if (poll_leave) begin
       ph_start  = 1'b1;
       ph_sc_idx = OPC_SUSPEND;
@@ -495,8 +650,8 @@ module idn_seq_die_ctx #(
           state_d = ST_START;
         end
       end
-      ST_START:     state_d = ST_PHASE;
-      ST_PHASE:     if (ph_done) state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
+      ST_START:    state_d = ST_PHASE;
+      ST_PHASE:    if (ph_done) state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
       // A time-out wins over ready, ready over a channel reset, a channel reset over a
       // suspend.
       ST_BUSY: begin
@@ -510,8 +665,11 @@ module idn_seq_die_ctx #(
           state_d = ST_PHASE;
         end else if (ev_ready) begin
           unique case (bp_q)
-            BP_READ:    state_d = ST_ALLOC;
+            BP_READ:    state_d = rd_chain_head ? ST_CHAIN : ST_ALLOC;
+            BP_CACHE:   state_d = ST_ALLOC;
             BP_PE:      state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_CEND:    state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_CPROG:   state_d = (main_op.two_plane && prior_valid) ? ST_PSTAT : ST_FREE_WAIT;
             BP_PSTAT:   state_d = ST_FREE_WAIT;
             BP_FEAT:    state_d = ft_default_q ? ST_DONE : ST_PHASE;
             BP_SUSPEND: state_d = ST_PHASE;
@@ -519,20 +677,37 @@ module idn_seq_die_ctx #(
           endcase
         end
       end
-      ST_ALLOC:     if (alloc_done) state_d = ST_DOUT;
-      ST_DOUT:      if (ph_done) state_d = ST_DO_END;
-      ST_DO_END:    state_d = use_retry ? ST_PHASE : ST_DONE;
-      ST_FREE_WAIT: if (!free_pend) state_d = ST_DONE;
+      ST_ALLOC:    if (alloc_done) state_d = ST_DOUT;
+      ST_DOUT:     if (ph_done) state_d = ST_DO_END;
+      ST_DO_END:   state_d = use_retry ? ST_PHASE : ST_DONE;
+      ST_FREE_WAIT: begin
+        if (!free_pend) begin
+          state_d = (main_cont_q && !prior_valid) ? ST_CHAIN : ST_DONE;
+        end
+      end
       ST_DONE: begin
         if (ev_release) begin
           state_d = ST_IDLE;
         end else if (ev_resume || ev_flush_resume) begin
           state_d = ST_PHASE;
+        end else if (done_last_prior) begin
+          state_d = ST_CHAIN;
         end
       end
-      ST_RST_WAIT:  if (rst_req_q) state_d = ST_PHASE;
-      ST_PSTAT:     state_d = ST_BUSY;
-      default:      state_d = ST_IDLE;
+      ST_RST_WAIT: if (rst_req_q) state_d = ST_PHASE;
+      ST_PSTAT:    state_d = ST_BUSY;
+      ST_CHAIN: begin
+        if (ev_flush_chain || chain_end_rd) begin
+          state_d = ST_PHASE;
+        end else if (chain_promote) begin
+          state_d = ST_START;
+        end else if (chain_end_plain) begin
+          state_d = ST_ALLOC;
+        end else if (chain_end_pe) begin
+          state_d = ST_BUSY;
+        end
+      end
+      default:     state_d = ST_IDLE;
     endcase
   end
 
@@ -544,9 +719,13 @@ module idn_seq_die_ctx #(
     if (state_q == ST_START) begin
       tmo_load_d = 1'b1;
     end
-    if (ev_ready && (bp_q == BP_PE) && main_op.two_plane) begin
+    if (ev_ready && main_op.two_plane &&
+        ((bp_q == BP_PE) || (bp_q == BP_CEND) || ((bp_q == BP_CPROG) && prior_valid))) begin
       bp_d       = BP_PSTAT;
       tmo_load_d = 1'b1;
+    end
+    if (chain_end_pe) begin
+      bp_d = BP_CEND;
     end
     if (ph_start) begin
       unique case (ph_job)
@@ -554,9 +733,10 @@ module idn_seq_die_ctx #(
           bp_d       = BP_FEAT;
           tmo_load_d = 1'b1;
         end
-        JOB_READ:            bp_d = BP_READ;
-        JOB_PROG, JOB_ERASE: bp_d = BP_PE;
-        JOB_DOUT:            bp_d = bp_q;
+        JOB_READ:  bp_d = ph_cache ? BP_CACHE : BP_READ;
+        JOB_PROG:  bp_d = ph_cache ? BP_CPROG : BP_PE;
+        JOB_ERASE: bp_d = BP_PE;
+        JOB_DOUT:  bp_d = bp_q;
         default: begin
           unique case (ph_sc_idx)
             OPC_SUSPEND: begin
@@ -566,6 +746,9 @@ module idn_seq_die_ctx #(
             OPC_RESUME: begin
               bp_d       = BP_PE;
               tmo_load_d = 1'b0;
+            end
+            OPC_READ_CACHE_SEQ, OPC_READ_CACHE_END: begin
+              bp_d = BP_CACHE;
             end
             default: begin
               bp_d       = rst_go ? BP_RECOVER : BP_RESET;
@@ -584,12 +767,30 @@ module idn_seq_die_ctx #(
     if ((state_q == ST_IDLE) && main_valid) begin
       cur_pre_d = 1'b0;
       timeout_d = 1'b0;
-    end else if (ev_timeout || ev_flush_phase || ev_flush_busy || ev_flush_resume) begin
+    end else if (ev_timeout || ev_flush_phase || ev_flush_busy || ev_flush_resume ||
+                 ev_flush_chain || ev_flush_start) begin
       timeout_d = 1'b1;
     end else if (poll_leave) begin
       cur_pre_d = 1'b1;
-    end else if (done_last) begin
+    end else if (done_last && !done_last_prior) begin
       cur_pre_d = 1'b0;
+    end
+  end
+
+  // The data out after a 31h step is the predecessor's (from the cache register); the
+  // main op's own data out follows its 3Fh or its successor's 31h.
+  always_comb begin : chain_select
+    cur_prior_d = cur_prior_q;
+    main_cont_d = main_cont_q;
+    if (ev_ready && (bp_q == BP_CACHE) && prior_valid) begin
+      cur_prior_d = 1'b1;
+    end else if (ev_prior_release || ev_release) begin
+      cur_prior_d = 1'b0;
+    end
+    if (ev_ready && ((bp_q == BP_CPROG) || (bp_q == BP_PE) || (bp_q == BP_CEND))) begin
+      main_cont_d = (bp_q == BP_CPROG);
+    end else if (state_q == ST_START) begin
+      main_cont_d = 1'b0;
     end
   end
 
@@ -599,36 +800,60 @@ module idn_seq_die_ctx #(
   always_comb begin : completion_status
     main_st_d   = main_st_q;
     pre_st_d    = pre_st_q;
+    prior_st_d  = prior_st_q;
     done_pend_d = done_pend_q;
     if (ev_timeout && (bp_q == BP_RESET)) begin
       main_st_d        = NST_RST_FAIL;
       done_pend_d[1:0] = 2'b01;
-    end else if (ev_tmo_die || ev_flush_phase || ev_flush_busy) begin
-      // The reset ends a suspended program or erase together with the preempting read.
+    end else if (ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start) begin
+      // The reset ends a suspended program or erase together with the preempting read, and
+      // a cache sequence's predecessor together with its successor.
       main_st_d        = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
       done_pend_d[1:0] = {main_op.two_plane, 1'b1};
       if (cur_pre_q) begin
         pre_st_d         = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
         done_pend_d[3:2] = {pre_op.two_plane, 1'b1};
       end
+      if (prior_valid) begin
+        prior_st_d       = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
+        done_pend_d[5:4] = {prior_op.two_plane, 1'b1};
+      end
+    end else if (ev_flush_chain) begin
+      main_st_d        = NST_FLUSHED;
+      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
     end else if (ev_flush_resume) begin
       // The preempting read's dones have left; the suspended operation ends.
       main_st_d        = NST_FLUSHED;
-      done_pend_d      = 4'b0000;
+      done_pend_d      = '0;
       done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-    end else if (ev_ready && (bp_q == BP_PE)) begin
-      main_st_d = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
+    end else if (ev_ready && ((bp_q == BP_PE) || (bp_q == BP_CEND))) begin
+      // After the last page of a cache program FAILC is the predecessor's result.
+      main_st_d  = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
+      prior_st_d = poll_sr[SR_FAILC] ? NST_FAIL : NST_OK;
+    end else if (ev_ready && (bp_q == BP_CPROG)) begin
+      // The successor's confirm was taken once the predecessor's array program ended.
+      prior_st_d = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
+    end else if (chain_promote) begin
+      prior_st_d = NST_OK;
     end else if (ev_ready && (bp_q == BP_RESET)) begin
       main_st_d        = NST_OK;
       done_pend_d[1:0] = 2'b01;
     end else if ((state_q == ST_DO_END) && cur_pre_q) begin
       pre_st_d         = NST_OK;
       done_pend_d[3:2] = {cur_op.two_plane, 1'b1};
+    end else if ((state_q == ST_DO_END) && cur_prior_q) begin
+      prior_st_d       = NST_OK;
+      done_pend_d[5:4] = {cur_op.two_plane, 1'b1};
     end else if (state_q == ST_DO_END) begin
       main_st_d        = NST_OK;
       done_pend_d[1:0] = {cur_op.two_plane, 1'b1};
     end else if ((state_q == ST_FREE_WAIT) && !free_pend) begin
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
+      if (!main_cont_q) begin
+        done_pend_d[1:0] = {main_op.two_plane, 1'b1};
+      end
+      if (prior_valid) begin
+        done_pend_d[5:4] = {prior_op.two_plane, 1'b1};
+      end
     end else if ((state_q == ST_DONE) && done_fire) begin
       done_pend_d = done_pend_q & ~done_sel;
     end
@@ -654,12 +879,39 @@ module idn_seq_die_ctx #(
     end else if (state_q == ST_START) begin
       main_pf_q       <= '0;
       main_pf_valid_q <= 1'b0;
-    end else if (ev_ready && (bp_q == BP_PE) && !main_op.two_plane) begin
+    end else if (ev_ready && ((bp_q == BP_PE) || (bp_q == BP_CEND)) && !main_op.two_plane) begin
       main_pf_q       <= {1'b0, poll_sr[SR_FAIL]};
       main_pf_valid_q <= 1'b1;
-    end else if (ev_ready && (bp_q == BP_PSTAT)) begin
+    end else if (ev_ready && (bp_q == BP_PSTAT) && (pst_kind_q != PS_PRIOR)) begin
       main_pf_q       <= poll_pf;
       main_pf_valid_q <= 1'b1;
+    end
+  end
+
+  // FAIL per plane of a cache program's predecessor: FAIL once the successor's 15h was
+  // taken, FAILC after the successor's 10h.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_pf_q       <= '0;
+      prior_pf_valid_q <= 1'b0;
+    end else if (chain_promote) begin
+      prior_pf_q       <= '0;
+      prior_pf_valid_q <= 1'b0;
+    end else if (ev_ready && prior_valid && !main_op.two_plane &&
+                 ((bp_q == BP_PE) || (bp_q == BP_CPROG))) begin
+      prior_pf_q       <= {1'b0, (bp_q == BP_PE) ? poll_sr[SR_FAILC] : poll_sr[SR_FAIL]};
+      prior_pf_valid_q <= 1'b1;
+    end else if (ev_ready && (bp_q == BP_PSTAT) && (pst_kind_q != PS_MAIN)) begin
+      prior_pf_q       <= (pst_kind_q == PS_BOTH) ? poll_pfc : poll_pf;
+      prior_pf_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pst_kind_q <= PS_MAIN;
+    end else if (ev_ready && (bp_q != BP_PSTAT)) begin
+      pst_kind_q <= !prior_valid ? PS_MAIN : ((bp_q == BP_CPROG) ? PS_PRIOR : PS_BOTH);
     end
   end
 
@@ -671,6 +923,11 @@ module idn_seq_die_ctx #(
       end else begin
         main_sr_q <= poll_sr;
       end
+    end
+    if (chain_promote) begin
+      prior_sr_q <= main_sr_q;
+    end else if (ev_ready && prior_valid && ((bp_q == BP_PE) || (bp_q == BP_CPROG))) begin
+      prior_sr_q <= poll_sr;
     end
   end
 
@@ -688,7 +945,10 @@ module idn_seq_die_ctx #(
       timeout_q    <= 1'b0;
       main_st_q    <= NST_OK;
       pre_st_q     <= NST_OK;
+      prior_st_q   <= NST_OK;
       done_pend_q  <= '0;
+      cur_prior_q  <= 1'b0;
+      main_cont_q  <= 1'b0;
     end else begin
       state_q      <= state_d;
       bp_q         <= bp_d;
@@ -699,15 +959,18 @@ module idn_seq_die_ctx #(
       timeout_q    <= timeout_d;
       main_st_q    <= main_st_d;
       pre_st_q     <= pre_st_d;
+      prior_st_q   <= prior_st_d;
       done_pend_q  <= done_pend_d;
+      cur_prior_q  <= cur_prior_d;
+      main_cont_q  <= main_cont_d;
     end
   end
 
-  // Register fields and op flags this context does not use (cache_next is not built;
-  // preempt is decided by the intake slot).
+  // Register fields and op flags this context does not use (preempt is decided by the
+  // intake slot; a preempting read never chains).
   logic unused_inputs;
   assign unused_inputs = ^{regs_i, cur_op.preempt, cur_op.cache_next, main_op.preempt,
-                           main_op.cache_next, pre_op.preempt, pre_op.cache_next};
+                           pre_op.preempt, pre_op.cache_next, next_op, prior_op};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_bus_req_held_until_fire :
@@ -724,6 +987,12 @@ module idn_seq_die_ctx #(
   assert property (@(posedge clk_i) (state_q == ST_RST_WAIT) |-> (done_pend_q != '0));
   assert_recovery_without_dones_only_when_idle :
   assert property (@(posedge clk_i) rst_go |-> ph_idle);
+  assert_chain_wait_without_predecessor :
+  assert property (@(posedge clk_i) (state_q == ST_CHAIN) |-> !prior_valid);
+  assert_prior_data_out_only_with_predecessor :
+  assert property (@(posedge clk_i) cur_prior_q |-> prior_valid);
+  assert_no_suspend_in_a_cache_sequence :
+  assert property (@(posedge clk_i) poll_leave |-> !prior_valid);
   assert_engine_idle_off_the_bus_states :
   assert property (@(posedge clk_i) ((state_q != ST_PHASE) && (state_q != ST_DOUT)) |-> ph_idle);
 `endif

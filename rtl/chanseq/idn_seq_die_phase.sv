@@ -2,7 +2,9 @@
 // operation as phy ops, one op per accepted cycle: set features, a page read command
 // (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
 // resume), the data out of a read, a program or an erase (both planes in one phase).
-// Command jobs end with t_wb and POP_CE_OFF. Data moves in one data phase per plane: one
+// With cache_i the last confirm of a page read is 31h (random cache read,
+// 00h-address-31h) and that of a program 15h (cache program). Command jobs end with t_wb
+// and POP_CE_OFF. Data moves in one data phase per plane: one
 // column address, then the sectors back to back at their stride (a sector followed by the
 // next one moves the whole stride, so the column lands on the next sector); a change
 // column (05h-E0h, 85h) only at a gap of the sector mask. A data out phase ends early at a
@@ -27,6 +29,7 @@ module idn_seq_die_phase #(
     input  logic                                                           start_i,
     input  idn_seq_pkg::seq_job_e                                          job_i,
     input  idn_enc_pkg::opc_idx_e                                          sc_idx_i,
+    input  logic                                                           cache_i,
     input  logic                                                           ft_default_i,
     input  logic                                                           split_i,
     output logic                                                           idle_o,
@@ -123,6 +126,7 @@ module idn_seq_die_phase #(
   phase_e                  state_q;
   phase_e                  state_d;
   opc_idx_e                sc_idx_q;  // single command of SC_CMD
+  logic                    cache_q;  // confirm with 31h (read) or 15h (program)
   logic                    p_q;  // plane
   logic                    p_d;
   logic     [ SECTORS-1:0] rem_q;  // sectors of the plane still to transfer
@@ -397,6 +401,7 @@ module idn_seq_die_phase #(
     if (!rst_ni) begin
       state_q  <= PH_IDLE;
       sc_idx_q <= OPC_RESET;
+      cache_q  <= 1'b0;
       p_q      <= 1'b0;
       rem_q    <= '0;
       s_q      <= '0;
@@ -408,6 +413,7 @@ module idn_seq_die_phase #(
       state_q <= state_d;
       if (start_i) begin
         sc_idx_q <= sc_idx_i;
+        cache_q  <= cache_i;
       end
       p_q      <= p_d;
       rem_q    <= rem_d;
@@ -424,6 +430,8 @@ module idn_seq_die_phase #(
   // ---------------------------------------------------------------------------------------
   logic     [                    7:0] addr_byte;
   opc_idx_e                           cmd_idx;
+  opc_idx_e                           read_cf_idx;  // confirm of the last plane of a read
+  opc_idx_e                           prog_cf_idx;  // confirm of the last plane of a program
   logic                               sec_raw;
   logic     [idn_cfg_pkg::T_BITS-1:0] sec_t;
 
@@ -437,16 +445,19 @@ module idn_seq_die_phase #(
     endcase
   end
 
+  assign read_cf_idx = cache_q ? OPC_READ_CACHE_SEQ : OPC_READ_2;
+  assign prog_cf_idx = cache_q ? OPC_PROG_CACHE : OPC_PROG_2;
+
   always_comb begin : command_index
     unique case (state_q)
       FT_CMD:     cmd_idx = OPC_SET_FEAT;
       RC_CMD1:    cmd_idx = OPC_READ_1;
-      RC_CMD2:    cmd_idx = plane0_last ? OPC_READ_2PLANE : OPC_READ_2;
+      RC_CMD2:    cmd_idx = plane0_last ? OPC_READ_2PLANE : read_cf_idx;
       DO_CMD1:    cmd_idx = plane_first ? OPC_CHG_RCOL_ENH : OPC_CHG_RCOL_1;
       DO_CMD2:    cmd_idx = OPC_CHG_RCOL_2;
       PG_CMD1:    cmd_idx = OPC_PROG_1;
       PG_CHG_CMD: cmd_idx = OPC_CHG_WCOL;
-      PG_CMD2:    cmd_idx = plane0_last ? OPC_PROG_2PLANE : OPC_PROG_2;
+      PG_CMD2:    cmd_idx = plane0_last ? OPC_PROG_2PLANE : prog_cf_idx;
       ER_CMD1:    cmd_idx = OPC_ERASE_1;
       ER_CMD2:    cmd_idx = plane0_last ? OPC_ERASE_2PLANE : OPC_ERASE_2;
       default:    cmd_idx = sc_idx_q;

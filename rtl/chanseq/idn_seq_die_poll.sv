@@ -1,7 +1,10 @@
 // idn_seq_die_poll: busy wait of one die: status polling, R/B and the operation time-out.
 // Started when a confirm phase (30h, 10h, D0h, FFh, suspend, resume, set features) has been
 // accepted, it polls status (70h, t_whr, status byte, t_rhw, CE_OFF) every poll_interval
-// cycles until SR_RDY (the first poll t_rst after FFh). Where R/B is wired (rb_wired of the
+// cycles until SR_RDY (the first poll first_wait_i after the confirm: t_rst after FFh,
+// t_rcbsy after a cache read command, t_cbsy after a cache program confirm). Started with
+// ardy_i (the end of a cache program chain) it waits for SR_ARDY, by polling only: R/B
+// shows the cache register, not the array. Where R/B is wired (rb_wired of the
 // channel, or poll_rb), R/B low or a not-ready status proves that the confirm ran in the
 // adapter; then it waits for R/B high instead of polling, and reads the status once more
 // when the caller needs SR_FAIL. R/B high alone proves nothing (the adapter may not have run
@@ -11,7 +14,7 @@
 // (ready, R/B, the status byte of a poll); a byte that comes after its poll timed out is
 // dropped. Started with enh_i, it reads the status of each plane of a two-plane program or
 // erase with 78h and the plane's row (read status enhanced) instead, and reports the FAIL
-// bit of each plane with ready_o.
+// and FAILC bits of each plane with ready_o.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
 // Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o one-cycle
 // results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
@@ -28,7 +31,8 @@ module idn_seq_die_poll #(
     // Control from the phase sequencer
     input logic start_i,  // busy wait begins
     input logic load_i,  // with start_i: load tmo_value_i
-    input logic reset_i,  // with start_i: the wait follows FFh (first poll after t_rst)
+    input logic [15:0] first_wait_i,  // with start_i: cycles to the first poll
+    input logic ardy_i,  // with start_i: wait for the array (SR_ARDY), by polling
     input logic enh_i,  // with start_i: read each plane's status with 78h, no busy wait
     input logic [1:0][23:0] row_i,  // row address of each plane, for 78h
     input logic [31:0] tmo_value_i,
@@ -44,6 +48,7 @@ module idn_seq_die_poll #(
     output logic timeout_o,
     output logic busy_seen_o,  // the die is first seen busy in this wait (the confirm ran)
     output logic [1:0] pf_o,  // with ready_o after enh_i: FAIL of plane 0, plane 1
+    output logic [1:0] pfc_o,  // with ready_o after enh_i: FAILC of plane 0, plane 1
     // Bus
     output logic bus_req_o,
     input logic pop_fire_i,
@@ -106,6 +111,10 @@ module idn_seq_die_poll #(
   logic                  enh_p_q;  // plane of the 78h read
   logic                  enh_p_d;
   logic                  pf0_q;  // FAIL of plane 0 from its 78h read
+  logic                  pfc0_q;  // FAILC of plane 0 from its 78h read
+  logic                  ardy_q;  // ready is SR_ARDY (the array), not SR_RDY
+  logic                  ardy_d;
+  logic                  rdy_bit;  // the ready bit of the status byte for this wait
   logic  [          1:0] ra_q;  // row address cycle of 78h
   logic  [          1:0] ra_d;
 
@@ -115,7 +124,8 @@ module idn_seq_die_poll #(
   assign can_abandon_o = (state_q == PL_WAIT) || (state_q == PL_RESULT);
   assign stat_take     = (state_q == PL_RESULT) && stat_pend_q;
   assign stat_drop     = evt_status_valid_i && stat_owed_q;
-  assign rb_mode       = regs_i.poll_rb || regs_i.rb_wired[CHANNEL];
+  assign rb_mode       = (regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) && !ardy_q;
+  assign rdy_bit       = ardy_q ? stat_byte_q[SR_ARDY] : stat_byte_q[SR_RDY];
   assign busy_seen_o   = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
   assign rb_wait       = rb_mode && rb_armed_q && (wait_q == '0);
   assign sr_o          = stat_byte_q;
@@ -172,6 +182,7 @@ module idn_seq_die_poll #(
     enh_d      = enh_q;
     enh_p_d    = enh_p_q;
     ra_d       = ra_q;
+    ardy_d     = ardy_q;
     ready_o    = 1'b0;
     timeout_o  = 1'b0;
     unique case (state_q)
@@ -180,11 +191,13 @@ module idn_seq_die_poll #(
           state_d = PL_CMD;
           enh_d   = 1'b1;
           enh_p_d = 1'b0;
+          ardy_d  = 1'b0;
         end else if (start_i) begin
           state_d    = PL_WAIT;
-          wait_d     = reset_i ? regs_i.t_rst : regs_i.poll_interval;
+          wait_d     = first_wait_i;
           rb_armed_d = 1'b0;
           enh_d      = 1'b0;
+          ardy_d     = ardy_i;
         end
       end
       PL_WAIT: begin
@@ -238,7 +251,7 @@ module idn_seq_die_poll #(
         end else if (stat_pend_q && enh_q) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
-        end else if (stat_pend_q && stat_byte_q[SR_RDY]) begin
+        end else if (stat_pend_q && rdy_bit) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
         end else if (stat_pend_q) begin
@@ -262,6 +275,7 @@ module idn_seq_die_poll #(
       enh_q      <= 1'b0;
       enh_p_q    <= 1'b0;
       ra_q       <= '0;
+      ardy_q     <= 1'b0;
     end else begin
       state_q    <= state_d;
       wait_q     <= wait_d;
@@ -269,19 +283,23 @@ module idn_seq_die_poll #(
       enh_q      <= enh_d;
       enh_p_q    <= enh_p_d;
       ra_q       <= ra_d;
+      ardy_q     <= ardy_d;
     end
   end
 
-  // FAIL of plane 0, kept while plane 1 is read.
+  // FAIL and FAILC of plane 0, kept while plane 1 is read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf0_q <= 1'b0;
+      pf0_q  <= 1'b0;
+      pfc0_q <= 1'b0;
     end else if (stat_take && enh_q && !enh_p_q) begin
-      pf0_q <= stat_byte_q[SR_FAIL];
+      pf0_q  <= stat_byte_q[SR_FAIL];
+      pfc0_q <= stat_byte_q[SR_FAILC];
     end
   end
 
-  assign pf_o = {stat_byte_q[SR_FAIL], pf0_q};
+  assign pf_o  = {stat_byte_q[SR_FAIL], pf0_q};
+  assign pfc_o = {stat_byte_q[SR_FAILC], pfc0_q};
 
   // Poll phase ops.
   always_comb begin

@@ -1,11 +1,15 @@
 // idn_seq_die_slots: operation slots and completions of one die context. The main slot
 // holds the die's operation; the preempt slot a read that preempts the main program or
-// erase. A read waiting in the preempt slot moves to the main slot when the main slot
-// empties before the read ran. Completions are built from the slots and the statuses the
-// phase sequencer set: lowest pending first (main plane 0, main plane 1, pre plane 0,
-// pre plane 1). After a program or erase whose planes reported their own status
-// (main_pf_valid_i), each plane's done has the status of its plane and both dones carry the
-// plane failures.
+// erase; the next slot the continuation of a cache sequence (an op of the same kind that
+// the scheduler sends while the main op, marked cache_next, is in flight); the prior slot
+// the predecessor of a cache sequence whose data out or completion is still due after its
+// successor started (promote_i: prior <- main, main <- next). A read waiting in the
+// preempt slot moves to the main slot when the main slot empties before the read ran; an
+// op in the next slot moves to the main slot when the main op ends. Completions are built
+// from the slots and the statuses the operation flow set: prior first, then lowest pending
+// (main plane 0, main plane 1, pre plane 0, pre plane 1). After a program or erase whose
+// planes reported their own status (pf_valid), each plane's done has the status of its
+// plane and both dones carry the plane failures.
 // Latency: an accepted op is in its slot the next cycle.
 // Handshakes: op_valid_i/op_ready_o (ready depends on the offered op); done valid/ready
 // (done_valid_o while done_active_i and a completion is pending).
@@ -25,21 +29,31 @@ module idn_seq_die_slots #(
     output logic                            main_valid_o,
     output nand_op_t                        pre_op_o,
     output logic                            pre_valid_o,
+    output nand_op_t                        next_op_o,
+    output logic                            next_valid_o,
+    output nand_op_t                        prior_op_o,
+    output logic                            prior_valid_o,
     // Slot control from the phase sequencer
-    input  logic                            idle_i,           // sequencer idle
-    input  logic                            main_release_i,   // the main operation ended
-    input  logic                            pre_release_i,    // the preempting read ended
-    input  logic                            cur_pre_i,        // the preempting read runs
+    input  logic                            idle_i,            // sequencer idle
+    input  logic                            main_release_i,    // the main operation ended
+    input  logic                            pre_release_i,     // the preempting read ended
+    input  logic                            cur_pre_i,         // the preempting read runs
+    input  logic                            promote_i,         // the continuation starts
+    input  logic                            prior_release_i,   // the predecessor ended
     // Completions
     input  logic                            done_active_i,
-    input  logic                      [3:0] done_pend_i,
-    output logic                      [3:0] done_sel_o,
+    input  logic                      [5:0] done_pend_i,
+    output logic                      [5:0] done_sel_o,
     input  idn_enc_pkg::nand_status_e       main_st_i,
     input  idn_enc_pkg::nand_status_e       pre_st_i,
     input  logic                      [7:0] main_sr_i,
     input  logic                      [7:0] pre_sr_i,
     input  logic                      [1:0] main_pf_i,
     input  logic                            main_pf_valid_i,
+    input  idn_enc_pkg::nand_status_e       prior_st_i,
+    input  logic                      [7:0] prior_sr_i,
+    input  logic                      [1:0] prior_pf_i,
+    input  logic                            prior_pf_valid_i,
     output logic                            done_valid_o,
     input  logic                            done_ready_i,
     output nand_done_t                      done_o
@@ -58,6 +72,10 @@ module idn_seq_die_slots #(
   logic     main_valid_q;
   nand_op_t pre_op_q;
   logic     pre_valid_q;
+  nand_op_t next_op_q;
+  logic     next_valid_q;
+  nand_op_t prior_op_q;
+  logic     prior_valid_q;
 
   // ---------------------------------------------------------------------------------------
   // Intake: the main slot when the die is free; the preempt slot when the main operation
@@ -69,26 +87,51 @@ module idn_seq_die_slots #(
   logic     take_main;
   logic     take_pre;
   logic     pre_to_main;
+  logic     to_next;
+  logic     take_next;
+  logic     next_to_main;
+  logic     main_cache;
 
   assign main_is_pe  = (main_op_q.plane[0].op == NOP_PROGRAM) ||
                        (main_op_q.plane[0].op == NOP_ERASE);
-  assign to_main = !main_valid_q && !pre_valid_q;
+  // A continuation: the main op announced it (cache_next), same kind, not a preempt read;
+  // not while completions leave (the main op may end: the op then waits for the main
+  // slot).
+  assign main_cache  = ((main_op_q.plane[0].op == NOP_READ) ||
+                        (main_op_q.plane[0].op == NOP_PROGRAM)) && main_op_q.cache_next;
+  assign to_next     = main_valid_q && main_cache && !next_valid_q && !op_i.preempt &&
+                       (op_i.plane[0].op == main_op_q.plane[0].op) && !done_active_i;
+  assign to_main = !main_valid_q && !pre_valid_q && !next_valid_q;
   assign to_pre      = main_valid_q && main_is_pe && !pre_valid_q && op_i.preempt &&
                        (op_i.plane[0].op == NOP_READ);
-  assign op_ready_o = to_main || to_pre;
+  assign op_ready_o = to_main || to_pre || to_next;
   assign take_main = op_valid_i && to_main;
   assign take_pre = op_valid_i && to_pre;
+  assign take_next = op_valid_i && to_next;
   assign pre_to_main = idle_i && !main_valid_q && pre_valid_q;
+  assign next_to_main = main_release_i && next_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      main_valid_q <= 1'b0;
-      pre_valid_q  <= 1'b0;
+      main_valid_q  <= 1'b0;
+      pre_valid_q   <= 1'b0;
+      next_valid_q  <= 1'b0;
+      prior_valid_q <= 1'b0;
     end else begin
-      if (take_main || pre_to_main) begin
+      if (take_main || pre_to_main || next_to_main) begin
         main_valid_q <= 1'b1;
       end else if (main_release_i) begin
         main_valid_q <= 1'b0;
+      end
+      if (take_next) begin
+        next_valid_q <= 1'b1;
+      end else if (promote_i || next_to_main) begin
+        next_valid_q <= 1'b0;
+      end
+      if (promote_i) begin
+        prior_valid_q <= 1'b1;
+      end else if (prior_release_i || main_release_i) begin
+        prior_valid_q <= 1'b0;
       end
       // After a time-out the main release also ends a preempting read that had started.
       if (take_pre) begin
@@ -104,70 +147,102 @@ module idn_seq_die_slots #(
       main_op_q <= op_i;
     end else if (pre_to_main) begin
       main_op_q <= pre_op_q;
+    end else if (promote_i || next_to_main) begin
+      main_op_q <= next_op_q;
     end
     if (take_pre) begin
       pre_op_q <= op_i;
     end
+    if (take_next) begin
+      next_op_q <= op_i;
+    end
+    if (promote_i) begin
+      prior_op_q <= main_op_q;
+    end
   end
 
-  assign main_op_o    = main_op_q;
-  assign main_valid_o = main_valid_q;
-  assign pre_op_o     = pre_op_q;
-  assign pre_valid_o  = pre_valid_q;
+  assign main_op_o     = main_op_q;
+  assign main_valid_o  = main_valid_q;
+  assign pre_op_o      = pre_op_q;
+  assign pre_valid_o   = pre_valid_q;
+  assign next_op_o     = next_op_q;
+  assign next_valid_o  = next_valid_q;
+  assign prior_op_o    = prior_op_q;
+  assign prior_valid_o = prior_valid_q;
 
   // ---------------------------------------------------------------------------------------
-  // Completions.
+  // Completions: the predecessor's first, then the lowest pending.
   // ---------------------------------------------------------------------------------------
-  logic       done_pre;
-  logic [1:0] done_src_plane;
+  logic     [3:0] rest_sel;
+  logic     [1:0] prior_sel;
+  logic           done_pre;
+  logic           done_prior;
+  logic           done_p1;
+  nand_op_t       src_op;
 
-  assign done_sel_o     = done_pend_i & (~done_pend_i + 1'b1);
-  assign done_pre       = done_sel_o[2] || done_sel_o[3];
-  assign done_src_plane = {done_pre, done_sel_o[1] || done_sel_o[3]};
-  assign done_valid_o   = done_active_i && (done_pend_i != '0);
+  assign prior_sel    = done_pend_i[5:4] & (~done_pend_i[5:4] + 1'b1);
+  assign rest_sel     = done_pend_i[3:0] & (~done_pend_i[3:0] + 1'b1);
+  assign done_sel_o   = (done_pend_i[5:4] != '0) ? {prior_sel, 4'b0000} : {2'b00, rest_sel};
+  assign done_prior   = (done_sel_o[5:4] != '0);
+  assign done_pre     = done_sel_o[2] || done_sel_o[3];
+  assign done_p1      = done_sel_o[1] || done_sel_o[3] || done_sel_o[5];
+  assign done_valid_o = done_active_i && (done_pend_i != '0);
 
-  // Per-plane status of the main program or erase: a plane's own FAIL decides its done
-  // when any plane failed; otherwise the operation's status stands.
-  logic pf_use;
-
-  assign pf_use = !done_pre && main_pf_valid_i && (main_pf_i != '0) &&
-                  ((main_st_i == NST_OK) || (main_st_i == NST_FAIL));
-
-  always_comb begin
-    done_o            = '0;
-    done_o.status     = done_pre ? pre_st_i : main_st_i;
-    done_o.sr         = done_pre ? pre_sr_i : main_sr_i;
-    done_o.plane_fail = (!done_pre && main_pf_valid_i) ? main_pf_i : 2'b00;
-    if (pf_use) begin
-      done_o.status = main_pf_i[done_src_plane[0]] ? NST_FAIL : NST_OK;
-    end
-    unique case (done_src_plane)
-      2'b00: begin
-        done_o.tag       = main_op_q.plane[0].tag;
-        done_o.die       = main_op_q.plane[0].die;
-        done_o.op        = main_op_q.plane[0].op;
-        done_o.retry_idx = main_op_q.plane[0].retry_idx;
-      end
-      2'b01: begin
-        done_o.tag       = main_op_q.plane[1].tag;
-        done_o.die       = main_op_q.plane[1].die;
-        done_o.op        = main_op_q.plane[1].op;
-        done_o.retry_idx = main_op_q.plane[1].retry_idx;
-      end
-      2'b10: begin
-        done_o.tag       = pre_op_q.plane[0].tag;
-        done_o.die       = pre_op_q.plane[0].die;
-        done_o.op        = pre_op_q.plane[0].op;
-        done_o.retry_idx = pre_op_q.plane[0].retry_idx;
-      end
-      default: begin
-        done_o.tag       = pre_op_q.plane[1].tag;
-        done_o.die       = pre_op_q.plane[1].die;
-        done_o.op        = pre_op_q.plane[1].op;
-        done_o.retry_idx = pre_op_q.plane[1].retry_idx;
-      end
+  always_comb begin : done_source
+    unique case ({
+      done_prior, done_pre
+    })
+      2'b10:   src_op = prior_op_q;
+      2'b01:   src_op = pre_op_q;
+      default: src_op = main_op_q;
     endcase
   end
+
+  // Per-plane status of a program or erase: a plane's own FAIL decides its done when any
+  // plane failed; otherwise the operation's status stands.
+  nand_status_e src_st;
+  logic [7:0] src_sr;
+  logic [1:0] src_pf;
+  logic src_pf_valid;
+  logic pf_use;
+
+  always_comb begin : done_status
+    src_st       = main_st_i;
+    src_sr       = main_sr_i;
+    src_pf       = main_pf_i;
+    src_pf_valid = main_pf_valid_i;
+    if (done_prior) begin
+      src_st       = prior_st_i;
+      src_sr       = prior_sr_i;
+      src_pf       = prior_pf_i;
+      src_pf_valid = prior_pf_valid_i;
+    end else if (done_pre) begin
+      src_st       = pre_st_i;
+      src_sr       = pre_sr_i;
+      src_pf       = 2'b00;
+      src_pf_valid = 1'b0;
+    end
+  end
+
+  assign pf_use = src_pf_valid && (src_pf != '0) && ((src_st == NST_OK) || (src_st == NST_FAIL));
+
+  always_comb begin : done_pack
+    done_o            = '0;
+    done_o.status     = src_st;
+    done_o.sr         = src_sr;
+    done_o.plane_fail = src_pf_valid ? src_pf : 2'b00;
+    if (pf_use) begin
+      done_o.status = src_pf[done_p1] ? NST_FAIL : NST_OK;
+    end
+    done_o.tag       = src_op.plane[done_p1].tag;
+    done_o.die       = src_op.plane[done_p1].die;
+    done_o.op        = src_op.plane[done_p1].op;
+    done_o.retry_idx = src_op.plane[done_p1].retry_idx;
+  end
+
+  // Op flags the completion does not carry.
+  logic unused_src;
+  assign unused_src = ^{src_op.two_plane, src_op.preempt, src_op.cache_next};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_op_taken_into_one_slot :
@@ -178,6 +253,14 @@ module idn_seq_die_slots #(
   assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> $stable(done_o));
   assert_preempt_slot_beside_main :
   assert property (@(posedge clk_i) (pre_valid_q && !main_valid_q) |-> idle_i);
+  assert_next_slot_beside_main :
+  assert property (@(posedge clk_i) next_valid_q |-> main_valid_q);
+  assert_prior_slot_beside_main :
+  assert property (@(posedge clk_i) prior_valid_q |-> main_valid_q);
+  assert_promote_with_a_continuation :
+  assert property (@(posedge clk_i) promote_i |-> (next_valid_q && !prior_valid_q));
+  assert_done_sel_onehot :
+  assert property (@(posedge clk_i) $onehot0(done_sel_o));
 `endif
 
 endmodule
