@@ -38,11 +38,14 @@ rtl/phy/idn_phy_tx.sv
 rtl/phy/idn_scrambler.sv
 rtl/chanseq/idn_chan_seq.sv
 rtl/chanseq/idn_seq_bus_arb.sv
+rtl/chanseq/idn_seq_die_chain.sv
 rtl/chanseq/idn_seq_die_ctx.sv
 rtl/chanseq/idn_seq_die_frames.sv
 rtl/chanseq/idn_seq_die_phase.sv
 rtl/chanseq/idn_seq_die_poll.sv
 rtl/chanseq/idn_seq_die_slots.sv
+rtl/chanseq/idn_seq_die_status.sv
+rtl/chanseq/idn_seq_die_susp.sv
 rtl/sched/idn_die_sched.sv
 rtl/sched/idn_sched_cam.sv
 rtl/sched/idn_sched_chan.sv

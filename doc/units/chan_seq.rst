@@ -29,10 +29,24 @@ Structure
   Frame accounting: the read's frames (one per plane, plane 0 first) and the program's
   ``PEV_DIN_END`` count and frame releases.
 
+``idn_seq_die_chain`` (in each die context)
+  Cache sequence decisions: which ops chain, the wait for a continuation (``t_rcbsy`` /
+  ``t_cbsy``), 31h or 00h-address-31h, and how a sequence ends (3Fh, a plain data out, a
+  wait for SR_ARDY) or is cut by a channel reset.
+
+``idn_seq_die_status`` (in each die context)
+  Completion statuses of the main op, a preempting read and a cache sequence's prior op,
+  their status bytes and FAIL bits per plane, and the completions pending.
+
+``idn_seq_die_susp`` (in each die context)
+  Suspend limits: ``suspend_max`` per operation, ``resume_min`` after a resume, only while
+  the die is seen busy.
+
 ``idn_seq_die_slots`` (in each die context)
-  The die's operation (the *main* slot) and a read that preempts the die's program or
-  erase (the *preempt* slot), the intake ready, and the completions built from the slots
-  and the statuses the operation flow set.
+  The die's operation (the *main* slot), a read that preempts the die's program or erase
+  (the *preempt* slot), a cache sequence's continuation (the *next* slot) and its
+  predecessor (the *prior* slot), the intake ready, and the completions built from the
+  slots and the statuses.
 
 ``idn_seq_die_poll`` (in each die context)
   The busy wait: status polling every ``poll_interval`` cycles, R/B, and the two time-out

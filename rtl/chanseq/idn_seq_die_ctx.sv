@@ -69,7 +69,6 @@ module idn_seq_die_ctx #(
   // Configuration
   // ---------------------------------------------------------------------------------------
   localparam int unsigned FRAME_BITS = idn_cfg_pkg::frame_bits(CFG);
-  localparam int unsigned TMO_BITS = 32;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_seq_die_ctx: invalid configuration");
@@ -102,28 +101,6 @@ module idn_seq_die_ctx #(
     ST_CHAIN       // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
   } state_e;
 
-  // What the die is busy with, and so what follows ready.
-  typedef enum logic [3:0] {
-    BP_READ,     // tR of the current read (both planes of a two-plane read)
-    BP_PE,       // tPROG or tBERS of the main operation
-    BP_RESET,    // reset operation from the scheduler
-    BP_SUSPEND,  // program or erase suspend before a preempting read
-    BP_RECOVER,  // reset after a time-out
-    BP_FEAT,     // tFEAT after a retry feature write (before the read, or the default after)
-    BP_PSTAT,    // per-plane status reads (78h) after a two-plane program or erase
-    BP_CACHE,    // cache read command (31h, 00h-address-31h, 3Fh) until ready (RDY)
-    BP_CPROG,    // cache program confirm (15h) until the cache register is free (RDY)
-    BP_CEND      // the array after the last 15h of a chain without a successor (ARDY)
-  } busy_e;
-
-  // Which operation the per-plane status reads (78h) report: the main op (FAIL bits), the
-  // predecessor of a cache program (FAIL: its array program just ended), or both after the
-  // last page of a cache program (FAILC: the predecessor, FAIL: the main op).
-  typedef enum logic [1:0] {
-    PS_MAIN,
-    PS_PRIOR,
-    PS_BOTH
-  } pstat_e;
 
   state_e state_q;
   state_e state_d;
@@ -146,11 +123,8 @@ module idn_seq_die_ctx #(
   logic prior_valid;
   logic cur_prior_q;  // the data out runs for the predecessor
   logic cur_prior_d;
-  logic main_chained_q;  // the main op is a continuation (started by a cache command)
   logic main_cont_q;  // the main program continues after this busy wait (15h sent)
   logic main_cont_d;
-  logic [15:0] chain_wait_q;  // cycles left for the continuation to arrive
-  pstat_e pst_kind_q;
 
   logic rst_req_q;  // a channel reset asks this die for FFh
 
@@ -162,26 +136,22 @@ module idn_seq_die_ctx #(
   logic timeout_d;
 
   // Status.
-  logic [7:0] main_sr_q;
-  logic [7:0] pre_sr_q;
-  logic [1:0] main_pf_q;  // FAIL per plane of the main program or erase
-  logic main_pf_valid_q;
+  logic [7:0] main_sr;
+  logic [7:0] pre_sr;
+  logic [1:0] main_pf;  // FAIL per plane of the main program or erase
+  logic main_pf_valid;
   logic [1:0] poll_pf;
-  nand_status_e main_st_q;
-  nand_status_e main_st_d;
-  nand_status_e pre_st_q;
-  nand_status_e pre_st_d;
-  nand_status_e prior_st_q;
-  nand_status_e prior_st_d;
-  logic [7:0] prior_sr_q;
-  logic [1:0] prior_pf_q;
-  logic prior_pf_valid_q;
+  nand_status_e main_st;
+  nand_status_e pre_st;
+  nand_status_e prior_st;
+  logic [7:0] prior_sr;
+  logic [1:0] prior_pf;
+  logic prior_pf_valid;
   logic [1:0] poll_pfc;
 
   // Completions pending: [0] main plane 0, [1] main plane 1, [2] pre plane 0, [3] pre 1,
   // [4] prior plane 0, [5] prior plane 1.
-  logic [5:0] done_pend_q;
-  logic [5:0] done_pend_d;
+  logic [5:0] done_pend;
   logic [5:0] done_sel;
 
   // Phase engine job request and result.
@@ -216,85 +186,57 @@ module idn_seq_die_ctx #(
                      regs_i.opcode_valid[OPC_RESUME];
 
   // ---------------------------------------------------------------------------------------
-  // Cache sequences. A read marked cache_next waits after its tR (ST_CHAIN) for its
-  // continuation; a program marked cache_next is confirmed with 15h and waits after tCBSY.
-  // A continuation of the same kind and plane count starts the next step: for reads 31h
-  // (next page of the block on every plane) or 00h-address-31h, then the predecessor's
-  // data out from the cache register; for programs its own 80h..15h/10h, whose ready tells
-  // the predecessor's status. Without a continuation in time the chain ends: 3Fh for a
-  // read in the chain, the plain data out for a read at its head, a wait for the array
-  // (ARDY) for a program. Reads with retry feature writes never chain.
+  // Cache sequences (idn_seq_die_chain).
   // ---------------------------------------------------------------------------------------
-  nand_op_e main_kind;
-  logic cache_rd_ok;
-  logic cache_pg_ok;
-  logic next_chainable;
-  logic rd_chain_head;  // the read at ready waits for its continuation
-  logic pg_cache;  // the program at its start is confirmed with 15h
-  logic rd_seq;  // the continuation is the next page of the predecessor's block(s)
-  logic chain_promote;
-  logic chain_end_rd;  // 3Fh for the read in the chain
-  logic chain_end_plain;  // the head read's plain data out
-  logic chain_end_pe;  // wait for the array after the last 15h
-  logic ev_flush_chain;  // a channel reset ends the chain at its wait
-  logic ev_flush_start;  // a channel reset before the continuation's first job
-  logic chain_stop;
+  logic  rd_chain_head;  // the read at ready waits for its continuation
+  logic  pg_cache;  // the program at its start is confirmed with 15h
+  logic  rd_seq;  // the continuation is the next page of the predecessor's block(s)
+  logic  chain_promote;
+  logic  chain_end_rd;  // 3Fh for the read in the chain
+  logic  chain_end_plain;  // the head read's plain data out
+  logic  chain_end_pe;  // wait for the array after the last 15h
+  logic  ev_flush_chain;  // a channel reset ends the chain at its wait
+  logic  ev_flush_start;  // a channel reset before the continuation's first job
+  logic  main_chained;  // the main op is a continuation (started by a cache command)
   busy_e bp_poll;  // purpose of a busy wait that starts now
 
-  assign main_kind = main_op.plane[0].op;
-  assign cache_rd_ok = regs_i.opcode_valid[OPC_READ_CACHE_SEQ] &&
-                       regs_i.opcode_valid[OPC_READ_CACHE_END];
-  assign cache_pg_ok = regs_i.opcode_valid[OPC_PROG_CACHE];
-  assign next_chainable = next_valid && (next_op.plane[0].op == main_kind) &&
-                          (next_op.two_plane == main_op.two_plane) &&
-                          !((next_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid);
-  assign rd_chain_head = !cur_pre_q && (cur_kind == NOP_READ) && main_op.cache_next &&
-                         !use_retry && cache_rd_ok;
-  assign pg_cache = !cur_pre_q && (cur_kind == NOP_PROGRAM) && main_op.cache_next && cache_pg_ok;
-  assign rd_seq = (main_op.plane[0].block == prior_op.plane[0].block) &&
-                  (32'(main_op.plane[0].page) == 32'(prior_op.plane[0].page) + 1) &&
-                  (!main_op.two_plane ||
-                   ((main_op.plane[1].block == prior_op.plane[1].block) &&
-                    (32'(main_op.plane[1].page) == 32'(prior_op.plane[1].page) + 1)));
-  assign chain_stop = !main_op.cache_next || (chain_wait_q == '0) ||
-                      (next_valid && !next_chainable);
-  assign ev_flush_chain = (state_q == ST_CHAIN) && rst_req_q &&
-                          ((main_kind != NOP_READ) || main_chained_q);
-  assign chain_promote = (state_q == ST_CHAIN) && !rst_req_q && main_op.cache_next &&
-                         next_chainable;
-  assign chain_end_rd = (state_q == ST_CHAIN) && !rst_req_q && !chain_promote && chain_stop &&
-                        (main_kind == NOP_READ) && main_chained_q;
-  assign chain_end_plain = (state_q == ST_CHAIN) && (main_kind == NOP_READ) && !main_chained_q &&
-                           (rst_req_q || (!chain_promote && chain_stop));
-  assign chain_end_pe = (state_q == ST_CHAIN) && !rst_req_q && !chain_promote && chain_stop &&
-                        (main_kind != NOP_READ);
-  assign ev_flush_start = (state_q == ST_START) && rst_req_q && main_chained_q;
+  idn_seq_die_chain #(
+      .CFG      (CFG),
+      .nand_op_t(nand_op_t)
+  ) u_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .regs_i       (regs_i),
+      .main_op_i    (main_op),
+      .next_op_i    (next_op),
+      .next_valid_i (next_valid),
+      .prior_op_i   (prior_op),
+      .wait_i       (state_q == ST_CHAIN),
+      .wait_enter_i ((state_d == ST_CHAIN) && (state_q != ST_CHAIN)),
+      .start_i      (state_q == ST_START),
+      .head_i       ((state_q == ST_IDLE) && main_valid),
+      .rst_req_i    (rst_req_q),
+      .cur_pre_i    (cur_pre_q),
+      .cur_kind_i   (cur_kind),
+      .cur_retry_i  (use_retry),
+      .rd_head_o    (rd_chain_head),
+      .pg_cache_o   (pg_cache),
+      .rd_seq_o     (rd_seq),
+      .promote_o    (chain_promote),
+      .end_rd_o     (chain_end_rd),
+      .end_plain_o  (chain_end_plain),
+      .end_pe_o     (chain_end_pe),
+      .flush_chain_o(ev_flush_chain),
+      .flush_start_o(ev_flush_start),
+      .chained_o    (main_chained)
+  );
+
   assign bp_poll = chain_end_pe ? BP_CEND : bp_q;
 
   // Program and erase report the status register (a cache program's 15h only when its
   // predecessor's result is due); read, reset, suspend need only ready.
   assign busy_need_sr = (bp_poll == BP_PE) || (bp_poll == BP_CEND) ||
                         ((bp_poll == BP_CPROG) && prior_valid);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_wait_q <= '0;
-    end else if ((state_d == ST_CHAIN) && (state_q != ST_CHAIN)) begin
-      chain_wait_q <= (main_kind == NOP_READ) ? regs_i.t_rcbsy : regs_i.t_cbsy;
-    end else if ((state_q == ST_CHAIN) && (chain_wait_q != '0)) begin
-      chain_wait_q <= chain_wait_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_chained_q <= 1'b0;
-    end else if (chain_promote) begin
-      main_chained_q <= 1'b1;
-    end else if ((state_q == ST_IDLE) && main_valid) begin
-      main_chained_q <= 1'b0;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Events of the flow.
@@ -322,10 +264,10 @@ module idn_seq_die_ctx #(
   assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET);
   assign ev_ready = (state_q == ST_BUSY) && poll_ready;
   assign done_fire = done_valid_o && done_ready_i;
-  assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend_q & ~done_sel) == '0);
+  assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend & ~done_sel) == '0);
   assign done_last_prior = done_last && (done_sel[5:4] != '0);
   assign ev_prior_release = (state_q == ST_DONE) && done_fire && (done_sel[5:4] != '0) &&
-                            ((done_pend_q[5:4] & ~done_sel[5:4]) == '0);
+                            ((done_pend[5:4] & ~done_sel[5:4]) == '0);
   assign ev_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && !rst_req_q;
   assign ev_flush_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && rst_req_q;
   assign ev_release = done_last && !done_last_prior && (timeout_q || !cur_pre_q);
@@ -371,18 +313,18 @@ module idn_seq_die_ctx #(
       .promote_i       (chain_promote),
       .prior_release_i (ev_prior_release),
       .done_active_i   (state_q == ST_DONE),
-      .done_pend_i     (done_pend_q),
+      .done_pend_i     (done_pend),
       .done_sel_o      (done_sel),
-      .main_st_i       (main_st_q),
-      .pre_st_i        (pre_st_q),
-      .main_sr_i       (main_sr_q),
-      .pre_sr_i        (pre_sr_q),
-      .main_pf_i       (main_pf_q),
-      .main_pf_valid_i (main_pf_valid_q),
-      .prior_st_i      (prior_st_q),
-      .prior_sr_i      (prior_sr_q),
-      .prior_pf_i      (prior_pf_q),
-      .prior_pf_valid_i(prior_pf_valid_q),
+      .main_st_i       (main_st),
+      .pre_st_i        (pre_st),
+      .main_sr_i       (main_sr),
+      .pre_sr_i        (pre_sr),
+      .main_pf_i       (main_pf),
+      .main_pf_valid_i (main_pf_valid),
+      .prior_st_i      (prior_st),
+      .prior_sr_i      (prior_sr),
+      .prior_pf_i      (prior_pf),
+      .prior_pf_valid_i(prior_pf_valid),
       .done_valid_o    (done_valid_o),
       .done_ready_i    (done_ready_i),
       .done_o          (done_o)
@@ -417,81 +359,33 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Busy wait: status polling, R/B and time-outs in idn_seq_die_poll.
   // ---------------------------------------------------------------------------------------
-  logic                   poll_start;
-  logic    [TMO_BITS-1:0] tmo_value;
-  logic                   poll_bus_req;
-  phy_op_t                poll_pop;
-  logic                   ph_bus_req;
-  phy_op_t                ph_pop;
-  logic                   suspend_now;
+  logic    poll_start;
+  logic    poll_bus_req;
+  phy_op_t poll_pop;
+  logic    ph_bus_req;
+  phy_op_t ph_pop;
+  logic    suspend_now;
 
-  always_comb begin : timeout_value
-    unique case (bp_poll)
-      BP_READ, BP_CACHE: tmo_value = regs_i.timeout_read;
-      BP_PE, BP_CPROG, BP_CEND:
-      tmo_value = (main_op.plane[0].op == NOP_ERASE) ? regs_i.timeout_erase : regs_i.timeout_prog;
-      default: tmo_value = regs_i.timeout_misc;
-    endcase
-  end
+  // Suspend limits (idn_seq_die_susp).
+  idn_seq_die_susp #(
+      .CFG    (CFG),
+      .CHANNEL(CHANNEL)
+  ) u_susp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .regs_i       (regs_i),
+      .rb_i         (rb_i),
+      .op_start_i   (state_q == ST_START),
+      .pe_wait_i    (!cur_pre_q && (bp_q == BP_PE)),
+      .pre_valid_i  (pre_valid),
+      .prior_valid_i(prior_valid),
+      .susp_ok_i    (susp_ok),
+      .leave_i      (poll_leave),
+      .resume_i     (ev_resume),
+      .busy_seen_i  (poll_busy_seen),
+      .suspend_o    (suspend_now)
+  );
 
-  // Cycles from the confirm to the first poll: t_rst after FFh, the cache busy times after
-  // a cache command, the poll interval otherwise.
-  logic [15:0] first_wait;
-
-  always_comb begin : first_poll_wait
-    unique case (bp_poll)
-      BP_RESET, BP_RECOVER: first_wait = regs_i.t_rst;
-      BP_CACHE:             first_wait = regs_i.t_rcbsy;
-      BP_CPROG:             first_wait = regs_i.t_cbsy;
-      default:              first_wait = regs_i.poll_interval;
-    endcase
-  end
-
-  // A preempting read waits and the die's program or erase is in its busy wait, still busy
-  // (where R/B is wired: R/B low; otherwise the last poll said not ready), has been
-  // suspended fewer than suspend_max times, and has run at least resume_min cycles since
-  // its last resume. The resume_min count starts when the die is seen busy again after the
-  // resume (R/B low or a not-ready poll): the resume has then run on the bus, whatever the
-  // adapter was still executing when it was queued.
-  logic [ 3:0] susp_cnt_q;
-  logic [15:0] resume_wait_q;
-  logic        resume_pend_q;
-  logic        die_busy;
-
-  assign die_busy = !(regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) || !rb_i;
-  assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok && die_busy &&
-                       !prior_valid &&
-                       (susp_cnt_q < regs_i.suspend_max) && (resume_wait_q == '0) && !resume_pend_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      susp_cnt_q <= '0;
-    end else if (state_q == ST_START) begin
-      susp_cnt_q <= '0;
-    end else if (poll_leave && (susp_cnt_q != '1)) begin
-      susp_cnt_q <= susp_cnt_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_wait_q <= '0;
-    end else if (resume_pend_q && poll_busy_seen) begin
-      resume_wait_q <= regs_i.resume_min;
-    end else if (resume_wait_q != '0) begin
-      resume_wait_q <= resume_wait_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_pend_q <= 1'b0;
-    end else if (ev_resume) begin
-      resume_pend_q <= 1'b1;
-    end else if (poll_busy_seen || (state_q == ST_START)) begin
-      resume_pend_q <= 1'b0;
-    end
-  end
   assign poll_start  = ((state_q == ST_PHASE) && ph_done && !ev_flush_phase) ||
                        (state_q == ST_PSTAT) || chain_end_pe;
   assign poll_leave = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
@@ -507,14 +401,13 @@ module idn_seq_die_ctx #(
       .regs_i(regs_i),
       .start_i(poll_start),
       .load_i(tmo_load_q || chain_end_pe),
-      .first_wait_i(first_wait),
-      .ardy_i(bp_poll == BP_CEND),
+      .bp_i(bp_poll),
+      .erase_i(main_op.plane[0].op == NOP_ERASE),
       .enh_i(state_q == ST_PSTAT),
       .row_i({
         24'({main_op.plane[1].block, main_op.plane[1].page}),
         24'({main_op.plane[0].block, main_op.plane[0].page})
       }),
-      .tmo_value_i(tmo_value),
       .pre_i(cur_pre_q),
       .need_sr_i(busy_need_sr),
       .leave_i(poll_leave),
@@ -580,7 +473,7 @@ module idn_seq_die_ctx #(
     ph_cache  = 1'b0;
     if (rst_go) begin
       ph_start = 1'b1;
-    end else if ((state_q == ST_START) && main_chained_q && (cur_kind == NOP_READ)) begin
+    end else if ((state_q == ST_START) && main_chained && (cur_kind == NOP_READ)) begin
       // The continuation's cache read: 31h alone for the next page, else its address.
       ph_start  = 1'b1;
       ph_job    = rd_seq ? JOB_SINGLE : JOB_READ;
@@ -656,7 +549,7 @@ module idn_seq_die_ctx #(
       // suspend.
       ST_BUSY: begin
         if (recover_end) begin
-          state_d = (done_pend_q != '0) ? ST_DONE : ST_IDLE;
+          state_d = (done_pend != '0) ? ST_DONE : ST_IDLE;
         end else if (ev_tmo_die) begin
           state_d = ST_RST_WAIT;
         end else if (ev_timeout) begin
@@ -797,67 +690,45 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Statuses and pending completions.
   // ---------------------------------------------------------------------------------------
-  always_comb begin : completion_status
-    main_st_d   = main_st_q;
-    pre_st_d    = pre_st_q;
-    prior_st_d  = prior_st_q;
-    done_pend_d = done_pend_q;
-    if (ev_timeout && (bp_q == BP_RESET)) begin
-      main_st_d        = NST_RST_FAIL;
-      done_pend_d[1:0] = 2'b01;
-    end else if (ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start) begin
-      // The reset ends a suspended program or erase together with the preempting read, and
-      // a cache sequence's predecessor together with its successor.
-      main_st_d        = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-      if (cur_pre_q) begin
-        pre_st_d         = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
-        done_pend_d[3:2] = {pre_op.two_plane, 1'b1};
-      end
-      if (prior_valid) begin
-        prior_st_d       = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
-        done_pend_d[5:4] = {prior_op.two_plane, 1'b1};
-      end
-    end else if (ev_flush_chain) begin
-      main_st_d        = NST_FLUSHED;
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-    end else if (ev_flush_resume) begin
-      // The preempting read's dones have left; the suspended operation ends.
-      main_st_d        = NST_FLUSHED;
-      done_pend_d      = '0;
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-    end else if (ev_ready && ((bp_q == BP_PE) || (bp_q == BP_CEND))) begin
-      // After the last page of a cache program FAILC is the predecessor's result.
-      main_st_d  = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
-      prior_st_d = poll_sr[SR_FAILC] ? NST_FAIL : NST_OK;
-    end else if (ev_ready && (bp_q == BP_CPROG)) begin
-      // The successor's confirm was taken once the predecessor's array program ended.
-      prior_st_d = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
-    end else if (chain_promote) begin
-      prior_st_d = NST_OK;
-    end else if (ev_ready && (bp_q == BP_RESET)) begin
-      main_st_d        = NST_OK;
-      done_pend_d[1:0] = 2'b01;
-    end else if ((state_q == ST_DO_END) && cur_pre_q) begin
-      pre_st_d         = NST_OK;
-      done_pend_d[3:2] = {cur_op.two_plane, 1'b1};
-    end else if ((state_q == ST_DO_END) && cur_prior_q) begin
-      prior_st_d       = NST_OK;
-      done_pend_d[5:4] = {cur_op.two_plane, 1'b1};
-    end else if (state_q == ST_DO_END) begin
-      main_st_d        = NST_OK;
-      done_pend_d[1:0] = {cur_op.two_plane, 1'b1};
-    end else if ((state_q == ST_FREE_WAIT) && !free_pend) begin
-      if (!main_cont_q) begin
-        done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-      end
-      if (prior_valid) begin
-        done_pend_d[5:4] = {prior_op.two_plane, 1'b1};
-      end
-    end else if ((state_q == ST_DONE) && done_fire) begin
-      done_pend_d = done_pend_q & ~done_sel;
-    end
-  end
+  idn_seq_die_status u_status (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .main_two_i       (main_op.two_plane),
+      .pre_two_i        (pre_op.two_plane),
+      .prior_two_i      (prior_op.two_plane),
+      .cur_two_i        (cur_op.two_plane),
+      .prior_valid_i    (prior_valid),
+      .cur_pre_i        (cur_pre_q),
+      .cur_prior_i      (cur_prior_q),
+      .ev_rst_fail_i    (ev_timeout && (bp_q == BP_RESET)),
+      .ev_end_i         (ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start),
+      .ev_end_tmo_i     (ev_tmo_die),
+      .ev_flush_main_i  (ev_flush_chain),
+      .ev_flush_resume_i(ev_flush_resume),
+      .ev_ready_i       (ev_ready),
+      .bp_i             (bp_q),
+      .promote_i        (chain_promote),
+      .op_start_i       (state_q == ST_START),
+      .do_end_i         (state_q == ST_DO_END),
+      .free_end_i       ((state_q == ST_FREE_WAIT) && !free_pend),
+      .main_cont_i      (main_cont_q),
+      .done_fire_i      ((state_q == ST_DONE) && done_fire),
+      .done_sel_i       (done_sel),
+      .poll_sr_i        (poll_sr),
+      .poll_pf_i        (poll_pf),
+      .poll_pfc_i       (poll_pfc),
+      .done_pend_o      (done_pend),
+      .main_st_o        (main_st),
+      .pre_st_o         (pre_st),
+      .prior_st_o       (prior_st),
+      .main_sr_o        (main_sr),
+      .pre_sr_o         (pre_sr),
+      .prior_sr_o       (prior_sr),
+      .main_pf_o        (main_pf),
+      .main_pf_valid_o  (main_pf_valid),
+      .prior_pf_o       (prior_pf),
+      .prior_pf_valid_o (prior_pf_valid)
+  );
 
   // A channel reset reaches every die once; a die already in its recovery reset ignores it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -867,67 +738,6 @@ module idn_seq_die_ctx #(
       rst_req_q <= 1'b0;
     end else if (chan_flush_i && !in_recovery) begin
       rst_req_q <= 1'b1;
-    end
-  end
-
-  // FAIL per plane of the main program or erase: from 78h after a two-plane operation, from
-  // 70h after a one-plane operation.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_pf_q       <= '0;
-      main_pf_valid_q <= 1'b0;
-    end else if (state_q == ST_START) begin
-      main_pf_q       <= '0;
-      main_pf_valid_q <= 1'b0;
-    end else if (ev_ready && ((bp_q == BP_PE) || (bp_q == BP_CEND)) && !main_op.two_plane) begin
-      main_pf_q       <= {1'b0, poll_sr[SR_FAIL]};
-      main_pf_valid_q <= 1'b1;
-    end else if (ev_ready && (bp_q == BP_PSTAT) && (pst_kind_q != PS_PRIOR)) begin
-      main_pf_q       <= poll_pf;
-      main_pf_valid_q <= 1'b1;
-    end
-  end
-
-  // FAIL per plane of a cache program's predecessor: FAIL once the successor's 15h was
-  // taken, FAILC after the successor's 10h.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prior_pf_q       <= '0;
-      prior_pf_valid_q <= 1'b0;
-    end else if (chain_promote) begin
-      prior_pf_q       <= '0;
-      prior_pf_valid_q <= 1'b0;
-    end else if (ev_ready && prior_valid && !main_op.two_plane &&
-                 ((bp_q == BP_PE) || (bp_q == BP_CPROG))) begin
-      prior_pf_q       <= {1'b0, (bp_q == BP_PE) ? poll_sr[SR_FAILC] : poll_sr[SR_FAIL]};
-      prior_pf_valid_q <= 1'b1;
-    end else if (ev_ready && (bp_q == BP_PSTAT) && (pst_kind_q != PS_MAIN)) begin
-      prior_pf_q       <= (pst_kind_q == PS_BOTH) ? poll_pfc : poll_pf;
-      prior_pf_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pst_kind_q <= PS_MAIN;
-    end else if (ev_ready && (bp_q != BP_PSTAT)) begin
-      pst_kind_q <= !prior_valid ? PS_MAIN : ((bp_q == BP_CPROG) ? PS_PRIOR : PS_BOTH);
-    end
-  end
-
-  // The status byte kept with each operation for its completion.
-  always_ff @(posedge clk_i) begin
-    if (ev_ready) begin
-      if (cur_pre_q) begin
-        pre_sr_q <= poll_sr;
-      end else begin
-        main_sr_q <= poll_sr;
-      end
-    end
-    if (chain_promote) begin
-      prior_sr_q <= main_sr_q;
-    end else if (ev_ready && prior_valid && ((bp_q == BP_PE) || (bp_q == BP_CPROG))) begin
-      prior_sr_q <= poll_sr;
     end
   end
 
@@ -943,10 +753,6 @@ module idn_seq_die_ctx #(
       ft_default_q <= 1'b0;
       tmo_load_q   <= 1'b0;
       timeout_q    <= 1'b0;
-      main_st_q    <= NST_OK;
-      pre_st_q     <= NST_OK;
-      prior_st_q   <= NST_OK;
-      done_pend_q  <= '0;
       cur_prior_q  <= 1'b0;
       main_cont_q  <= 1'b0;
     end else begin
@@ -957,10 +763,6 @@ module idn_seq_die_ctx #(
       ft_default_q <= ft_default_d;
       tmo_load_q   <= tmo_load_d;
       timeout_q    <= timeout_d;
-      main_st_q    <= main_st_d;
-      pre_st_q     <= pre_st_d;
-      prior_st_q   <= prior_st_d;
-      done_pend_q  <= done_pend_d;
       cur_prior_q  <= cur_prior_d;
       main_cont_q  <= main_cont_d;
     end
@@ -984,7 +786,7 @@ module idn_seq_die_ctx #(
   assert_job_only_when_engine_idle :
   assert property (@(posedge clk_i) ph_start |-> ph_idle);
   assert_timed_out_die_waits_for_the_reset :
-  assert property (@(posedge clk_i) (state_q == ST_RST_WAIT) |-> (done_pend_q != '0));
+  assert property (@(posedge clk_i) (state_q == ST_RST_WAIT) |-> (done_pend != '0));
   assert_recovery_without_dones_only_when_idle :
   assert property (@(posedge clk_i) rst_go |-> ph_idle);
   assert_chain_wait_without_predecessor :

@@ -1,9 +1,9 @@
 // idn_seq_die_poll: busy wait of one die: status polling, R/B and the operation time-out.
 // Started when a confirm phase (30h, 10h, D0h, FFh, suspend, resume, set features) has been
 // accepted, it polls status (70h, t_whr, status byte, t_rhw, CE_OFF) every poll_interval
-// cycles until SR_RDY (the first poll first_wait_i after the confirm: t_rst after FFh,
+// cycles until SR_RDY (the first poll a wait after the confirm: t_rst after FFh,
 // t_rcbsy after a cache read command, t_cbsy after a cache program confirm). Started with
-// ardy_i (the end of a cache program chain) it waits for SR_ARDY, by polling only: R/B
+// bp_i BP_CEND (the end of a cache program chain) it waits for SR_ARDY, by polling only: R/B
 // shows the cache register, not the array. Where R/B is wired (rb_wired of the
 // channel, or poll_rb), R/B low or a not-ready status proves that the confirm ran in the
 // adapter; then it waits for R/B high instead of polling, and reads the status once more
@@ -30,12 +30,11 @@ module idn_seq_die_poll #(
     input idn_enc_pkg::idn_regs_t regs_i,
     // Control from the phase sequencer
     input logic start_i,  // busy wait begins
-    input logic load_i,  // with start_i: load tmo_value_i
-    input logic [15:0] first_wait_i,  // with start_i: cycles to the first poll
-    input logic ardy_i,  // with start_i: wait for the array (SR_ARDY), by polling
+    input logic load_i,  // with start_i: load the time-out of bp_i
+    input idn_seq_pkg::busy_e bp_i,  // with start_i: what the die is busy with
+    input logic erase_i,  // with start_i: the program or erase is an erase
     input logic enh_i,  // with start_i: read each plane's status with 78h, no busy wait
     input logic [1:0][23:0] row_i,  // row address of each plane, for 78h
-    input logic [31:0] tmo_value_i,
     input logic pre_i,  // the wait belongs to the preempting read
     input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
     input logic leave_i,  // stop waiting (suspend); with can_leave_o
@@ -118,6 +117,33 @@ module idn_seq_die_poll #(
   logic  [          1:0] ra_q;  // row address cycle of 78h
   logic  [          1:0] ra_d;
 
+  // The time-out of the wait and the cycles from the confirm to the first poll: t_rst
+  // after FFh, the cache busy times after a cache command, the poll interval otherwise. A
+  // wait for the array (SR_ARDY) follows the last 15h of a cache program sequence.
+  logic  [ TMO_BITS-1:0] tmo_value;
+  logic  [WAIT_BITS-1:0] first_wait;
+  logic                  ardy_start;
+
+  assign ardy_start = (bp_i == idn_seq_pkg::BP_CEND);
+
+  always_comb begin : timeout_value
+    unique case (bp_i)
+      idn_seq_pkg::BP_READ, idn_seq_pkg::BP_CACHE: tmo_value = regs_i.timeout_read;
+      idn_seq_pkg::BP_PE, idn_seq_pkg::BP_CPROG, idn_seq_pkg::BP_CEND:
+      tmo_value = erase_i ? regs_i.timeout_erase : regs_i.timeout_prog;
+      default: tmo_value = regs_i.timeout_misc;
+    endcase
+  end
+
+  always_comb begin : first_poll_wait
+    unique case (bp_i)
+      idn_seq_pkg::BP_RESET, idn_seq_pkg::BP_RECOVER: first_wait = regs_i.t_rst;
+      idn_seq_pkg::BP_CACHE:                          first_wait = regs_i.t_rcbsy;
+      idn_seq_pkg::BP_CPROG:                          first_wait = regs_i.t_cbsy;
+      default:                                        first_wait = regs_i.poll_interval;
+    endcase
+  end
+
   assign tmo_expired   = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
   assign can_leave_o   = (state_q == PL_WAIT) && !tmo_expired;
   // Off the bus: in the wait, or after the poll phase (its byte is then dropped).
@@ -161,9 +187,9 @@ module idn_seq_die_poll #(
       tmo_pre_q  <= '0;
     end else if (start_i && load_i) begin
       if (pre_i) begin
-        tmo_pre_q <= tmo_value_i;
+        tmo_pre_q <= tmo_value;
       end else begin
-        tmo_main_q <= tmo_value_i;
+        tmo_main_q <= tmo_value;
       end
     end else if ((state_q != PL_IDLE) && !tmo_expired) begin
       if (pre_i) begin
@@ -194,10 +220,10 @@ module idn_seq_die_poll #(
           ardy_d  = 1'b0;
         end else if (start_i) begin
           state_d    = PL_WAIT;
-          wait_d     = first_wait_i;
+          wait_d     = first_wait;
           rb_armed_d = 1'b0;
           enh_d      = 1'b0;
-          ardy_d     = ardy_i;
+          ardy_d     = ardy_start;
         end
       end
       PL_WAIT: begin
