@@ -46,6 +46,7 @@ rtl/chanseq/idn_seq_die_poll.sv
 rtl/chanseq/idn_seq_die_slots.sv
 rtl/chanseq/idn_seq_die_status.sv
 rtl/chanseq/idn_seq_die_susp.sv
+rtl/chanseq/idn_seq_op_enc.sv
 rtl/sched/idn_die_sched.sv
 rtl/sched/idn_sched_cam.sv
 rtl/sched/idn_sched_chan.sv

@@ -62,6 +62,12 @@ Structure
   otherwise the dies' data phases interleave, keep the dies in step and the bus idles
   during their common tR.
 
+``idn_seq_op_enc`` (once per channel, after the bus multiplexer)
+  Puts in the opcode of a command (the die contexts send its opcode table index), the
+  length ``codeword_bytes(t)`` of an ECC transfer of one codeword (sent as length zero)
+  and the feature parameters of a set features (sent as the retry table entry plus one,
+  zero for ``retry_default``), so these lookups exist once per channel.
+
 Channel glue (in ``idn_chan_seq``)
   Op routing by the die on the channel (low ``ldie_bits`` of ``plane[0].die``),
   ``op_ready_o`` is the addressed context's intake ready. Event routing by ``pevt_i.die``.
@@ -131,7 +137,11 @@ Opcodes come from ``regs_i.opcode[]`` indexed by ``idn_enc_pkg::opc_idx_e`` (ONF
 values shown). Row address ``{block, page}`` is three address cycles, least significant
 byte first; column ``s * slot_bytes`` for sector ``s`` is two cycles, least significant
 first. ``POP_WAIT`` values are the timing registers in core cycles; t_wc between command
-and address cycles is the adapter's. Every bus phase ends with ``POP_CE_OFF``.
+and address cycles is the adapter's. Every bus phase ends with ``POP_CE_OFF``. The wait
+from a command (70h, E0h) to the first read strobe is at least ``t_clr``, from the last
+address cycle of 78h at least ``t_ar``; a read's data out starts with WAIT ``t_rr`` (ready
+to the first read strobe); after reset the channel sends its first cycle ``t_ww`` cycles
+late (write protect high to the first WE).
 
 ===================== =====================================================================
 operation             phases
@@ -226,11 +236,27 @@ time-out counts only its own (resumed) time.
 Time-outs
 ---------
 
-A time-out of an operation sets NST_TIMEOUT for the main operation's tags and, when the
-preempting read is in progress (from its suspend on), for the read's tags too (the reset
-ends the suspended program or erase), and starts a channel reset: ``idn_chan_seq`` pulses
-``chan_rst_o`` the cycle after and signals every die context. Each context then ends the
-operation it holds at its next point off the bus, so bus phases stay whole:
+A time-out of an operation (its busy wait, or ``PEV_TIMEOUT`` from the adapter: a status
+byte, data-out bytes or a transmit credit that did not come within ``timeout_misc``) sets
+NST_TIMEOUT for the main operation's tags and, when the preempting read is in progress
+(from its suspend on), for the read's tags too (the reset ends the suspended program or
+erase), and starts a channel reset: ``idn_chan_seq`` pulses ``chan_rst_o`` the cycle after
+and signals every die context.
+
+The channel reset first flushes the adapter: ``flush_o`` rises with the reset and stays
+high until ``flush_done_i``; meanwhile the bus sends no op, and the bus phase in progress
+ends (the arbiter's phase lock is cleared). The adapter drops the ops it still held, so
+every bus job in progress or starting when the flush begins is cut: a cut FFh is sent
+again; a cut first job of an operation (or a reset command) runs again after the reset; a
+cut default feature write after a complete read leaves the read's completions as they
+are; any other cut job ends its operation with NST_FLUSHED (NST_TIMEOUT for the die that
+timed out). A read cut in its data out, or waiting for its sectors to be reported, ends
+so, and each of its dones carries ``frame_valid``, its plane's ``frame`` and ``sec_jobs``,
+the ``PEV_DOUT_END`` events counted for its tag: the front end releases the frame after
+that many sector results. A poll cut on the bus, or whose byte was dropped, is sent
+again. At the end of the flush a program's frames still held are released (the adapter
+dropped the data-in that was left). Then each context ends the operation it holds at its
+next point off the bus:
 
 * in its busy wait (tR, tPROG, tBERS, suspend, tFEAT; the poller off the bus, in its wait
   or waiting for a poll's byte) or at the end of a command job: NST_FLUSHED for the main
@@ -242,7 +268,7 @@ operation it holds at its next point off the bus, so bus phases stay whole:
 * an idle die, or one whose operation has not started yet, gets FFh; the operation then
   starts after the reset.
 
-The die that timed out issues FFh at once. Every FFh is followed by ``t_rst`` and a ready
+The FFh phases wait for the end of the flush. Every FFh is followed by ``t_rst`` and a ready
 poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
 the scheduler never sends an op to a die that is being reset. A time-out of the recovery
 reset ends the wait (the dones leave with the status already set; the die stays in the
@@ -261,11 +287,10 @@ from the 78h reads of a two-plane operation, from the 70h status (plane 0) of a 
 one; both dones of a two-plane pair carry both bits. When a plane failed, each plane's done
 has its own plane's status (NST_FAIL or NST_OK); otherwise the operation's status. A preempting read's dones leave before its resume; after a time-out the
 main operation's dones leave first, then the read's. Program and erase: NST_FAIL when SR_FAIL is set, else NST_OK; reads and
-reset: NST_OK. A read's dones leave when its last DOUT has been accepted into the op
-stream, after the retry default is restored when the read used retry: the adapter executes
-ops in order, so the die's next operation follows the data out on the bus; the front end
-learns that each sector is in the buffer from the codec response. ``PEV_DOUT_END`` is not
-used. A read allocates its frames (one per plane, plane 0 first) when the die is ready,
+reset: NST_OK. A read's dones leave when a ``PEV_DOUT_END`` has come for every sector of
+its mask (from then on each sector's codec job is certain), then the retry default is
+restored when the read used retry; the front end learns that each sector is in the buffer
+from the codec response. A read allocates its frames (one per plane, plane 0 first) when the die is ready,
 never during tR. A program releases plane 0's frame when as many ``PEV_DIN_END`` events as
 plane 0 has sectors have arrived, then plane 1's; the program's dones wait for the
 releases.
@@ -288,23 +313,28 @@ Not built
 
 * Cache sequences were run with the scheduler's chaining only as far as the top-level
   tests reach (see Tests run).
-* Get features, read ID and the t_rr register are not used.
-* The channel reset does not flush the PHY adapter: a die time-out comes from the busy
-  wait, where the adapter still runs. The adapter's own waits (a status byte or data bytes
-  that never come, transmit credits that do not return) are not bounded yet, and
-  ``flush_i`` of the adapter does not exist yet; its receive side (``idn_phy_rx``) needs a
-  flush first.
-* A read whose data out is under way finishes before the FFh; a flushed read never had a
-  data out, so it has no frame and no sector results.
+* The two time-out counters of each die context (operation, preempting read) are 32-bit
+  counters of their own; they do not share a prescaler yet.
+* Get features and read ID are not used. ``t_ceh`` (CE high between two bus phases of one
+  die) is not applied: the adapter plays the phases back to back.
+* A bus phase that the flush drops after its context saw it complete (a command phase
+  still queued in the adapter) is not sent again: the context ends its operation at its
+  next point off the bus as for any channel reset; an FFh of a recovery reset dropped that
+  way is not repeated (its ready poll then finds the die ready).
 
 Tests run
 ---------
 
 The top-level tests of the boot configuration (``make top-boot-<test>``, seed 1) ran on
-this unit: smoke, random, plane_status, suspend, suspend_race, suspend_aging,
-suspend_timeout, status_fail and abort pass. cache_read and cache_program fail: the die
-scheduler of this tree sets no ``cache_next``, so no cache sequence reaches the sequencer
-at the top level. The datacenter top-level tests were not run on this version.
+this unit with the PHY adapter's flush and bounded waits: smoke, random, plane_status,
+suspend, suspend_aging, suspend_timeout, status_fail, abort, reset_traffic and retry pass.
+suspend_race fails on this timing (a suspend reaches the die after tPROG ended). The fault
+campaign completes every kind without a hang, a lost, duplicated or leaked item; it fails
+on die_silent_status (one command completes OK where the model expects a time-out) and on
+the descriptor-fetch and completion-write AXI kinds (more commands complete than were
+injected). cache_read and cache_program fail: the die scheduler of this tree sets no
+``cache_next``, so no cache sequence reaches the sequencer at the top level. The
+datacenter top-level tests were not run on this version.
 
 Checks run
 ----------
@@ -314,8 +344,10 @@ the top-level die model behind a one-op-per-cycle adapter ran sequential, random
 two-plane cache reads, one- and two-plane cache programs, a continuation that comes too
 late (read and program), a plane 1 program FAIL inside a two-plane cache program, a die
 stuck at the head of a read sequence while the other die runs a program sequence, and a
-die stuck in a continuation's array read, with status polling and with R/B: every done
-once, the expected statuses, no ONFI rule error of the die model. Also
+die stuck in a continuation's array read, a PEV_TIMEOUT of one die while the other is in
+a two-plane data out (flush: the read ends NST_FLUSHED with its frames and reported sector
+counts), with status polling and with R/B: every done once, the expected statuses, no
+ONFI rule error of the die model. Also
 ``verilator --lint-only -Wall``, ``slang`` and Yosys
 ``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
 configurations: no warning from these files. A throwaway Verilator bench (scheduler, eight

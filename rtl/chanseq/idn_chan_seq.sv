@@ -8,9 +8,11 @@
 // cycle after the die context emits them; dones one cycle after the context emits them.
 // Handshakes: op, done, pop and free are valid/ready; pevt is always accepted; alloc_req_o
 // is a level held until alloc_gnt_i.
-// Channel reset: a die whose operation times out starts it; chan_rst_o pulses the cycle
-// after, and every die context ends its operation in progress and issues FFh (see
-// idn_seq_die_ctx).
+// Channel reset: a die whose operation times out (its busy wait, or PEV_TIMEOUT from the
+// adapter) starts it; chan_rst_o pulses the cycle after. The adapter is flushed first
+// (flush_o held until flush_done_i; the bus sends nothing meanwhile and the bus phases in
+// progress end, their ops dropped by the adapter), and every die context ends its
+// operation in progress and issues FFh once the flush is done (see idn_seq_die_ctx).
 module idn_chan_seq #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           CHANNEL     = 0,
@@ -49,7 +51,10 @@ module idn_chan_seq #(
     input  logic                                                      free_ready_i,
     output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
     // Channel reset started (one-cycle pulse)
-    output logic                                                      chan_rst_o
+    output logic                                                      chan_rst_o,
+    // Adapter flush of a channel reset (level until flush_done_i)
+    output logic                                                      flush_o,
+    input  logic                                                      flush_done_i
 );
 
   import idn_enc_pkg::*;
@@ -101,11 +106,15 @@ module idn_chan_seq #(
   // ---------------------------------------------------------------------------------------
   logic [DIES-1:0] evt_status;
   logic [DIES-1:0] evt_din_end;
+  logic [DIES-1:0] evt_dout_end;
+  logic [DIES-1:0] evt_timeout;
 
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      evt_status[d]  = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_STATUS);
-      evt_din_end[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DIN_END);
+      evt_status[d]   = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_STATUS);
+      evt_din_end[d]  = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DIN_END);
+      evt_dout_end[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DOUT_END);
+      evt_timeout[d]  = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_TIMEOUT);
     end
   end
 
@@ -127,6 +136,8 @@ module idn_chan_seq #(
   nand_done_t            ctx_done       [DIES];
   logic       [DIES-1:0] ctx_tmo;
   logic                  chan_rst_q;
+  logic                  flush_q;
+  logic                  flush_end;
   logic       [DIES-1:0] ctx_split;
 
   // A die in a data out phase ends it at the next sector boundary when another die asks
@@ -161,6 +172,9 @@ module idn_chan_seq #(
         .evt_status_valid_i(evt_status[d]),
         .evt_status_i      (pevt_i.data),
         .evt_din_end_i     (evt_din_end[d]),
+        .evt_dout_end_i    (evt_dout_end[d]),
+        .evt_timeout_i     (evt_timeout[d]),
+        .evt_tag_i         (pevt_i.tag),
         .rb_i              (rb_n_i[d]),
         .alloc_req_o       (ctx_alloc_req[d]),
         .alloc_gnt_i       (ctx_alloc_gnt[d]),
@@ -170,6 +184,7 @@ module idn_chan_seq #(
         .free_frame_o      (ctx_free_frame[d]),
         .tmo_o             (ctx_tmo[d]),
         .chan_flush_i      (chan_rst_q),
+        .flush_end_i       (flush_end),
         .done_valid_o      (ctx_done_valid[d]),
         .done_ready_i      (ctx_done_ready[d]),
         .done_o            (ctx_done[d])
@@ -190,6 +205,21 @@ module idn_chan_seq #(
 
   assign chan_rst_o = chan_rst_q;
 
+  // Adapter flush: from the reset's start until the adapter reports it empty. A time-out
+  // during the flush (another die's busy wait) joins the flush in progress.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else if (chan_rst_q) begin
+      flush_q <= 1'b1;
+    end else if (flush_done_i) begin
+      flush_q <= 1'b0;
+    end
+  end
+
+  assign flush_o   = flush_q;
+  assign flush_end = flush_q && flush_done_i && !chan_rst_q;
+
   // ---------------------------------------------------------------------------------------
   // Bus: one die per phase, then a register slice to the adapter.
   // ---------------------------------------------------------------------------------------
@@ -198,9 +228,29 @@ module idn_chan_seq #(
   logic                   bus_ready;
   logic                   bus_fire;
   phy_op_t                bus_pop;
+  phy_op_t                bus_pop_enc;
 
+  // After reset the first write cycle waits t_ww (write protect high to the first WE; the
+  // write protect of the dies is high from power-up).
+  logic    [        15:0] ww_q;
+  logic                   ww_loaded_q;
+  logic                   bus_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ww_q        <= '0;
+      ww_loaded_q <= 1'b0;
+    end else if (!ww_loaded_q) begin
+      ww_q        <= regs_i.t_ww;
+      ww_loaded_q <= 1'b1;
+    end else if (ww_q != '0) begin
+      ww_q <= ww_q - 1'b1;
+    end
+  end
+
+  assign bus_hold = flush_q || !ww_loaded_q || (ww_q != '0);
   assign bus_pop  = ctx_pop[bus_idx];
-  assign bus_fire = bus_valid && bus_ready;
+  assign bus_fire = bus_valid && !bus_hold && bus_ready;
   assign ctx_fire = bus_gnt & {DIES{bus_fire}};
 
   idn_seq_bus_arb #(
@@ -214,7 +264,18 @@ module idn_chan_seq #(
       .idx_o  (bus_idx),
       .valid_o(bus_valid),
       .fire_i (bus_fire),
-      .last_i (bus_pop.kind == POP_CE_OFF)
+      .last_i (bus_pop.kind == POP_CE_OFF),
+      .flush_i(chan_rst_q)
+  );
+
+  // Opcodes, codeword lengths and feature parameters, once per channel.
+  idn_seq_op_enc #(
+      .CFG     (CFG),
+      .phy_op_t(phy_op_t)
+  ) u_op_enc (
+      .regs_i(regs_i),
+      .op_i  (bus_pop),
+      .op_o  (bus_pop_enc)
   );
 
   idn_stream_reg #(
@@ -223,9 +284,9 @@ module idn_chan_seq #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (bus_valid),
+      .in_valid_i (bus_valid && !bus_hold),
       .in_ready_o (bus_ready),
-      .in_data_i  (bus_pop),
+      .in_data_i  (bus_pop_enc),
       .out_valid_o(pop_valid_o),
       .out_ready_i(pop_ready_i),
       .out_data_o (pop_o)
@@ -345,7 +406,7 @@ module idn_chan_seq #(
   // Arbiter outputs and event fields the channel does not need: the adapter's job carries
   // tag and sector to the codec, and PEV_DOUT_END is not awaited (see idn_seq_die_ctx).
   logic unused_signals;
-  assign unused_signals = ^{alloc_pick, free_idx, done_idx, pevt_i.tag, pevt_i.sector};
+  assign unused_signals = ^{alloc_pick, free_idx, done_idx, pevt_i.sector};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_op_on_this_channel :

@@ -8,7 +8,8 @@
 // Latency: zero (the grant is combinational when the bus is free).
 // Handshakes: req_i level per die, held with a stable op until fire_i; data_i tells a
 // data phase from a control phase; fire_i is the accepted op of the granted die; last_i
-// marks that op as the end of the phase.
+// marks that op as the end of the phase; flush_i (a channel flush) ends the phase in
+// progress, whose ops the adapter drops.
 module idn_seq_bus_arb #(
     parameter  int unsigned N        = 4,
     localparam int unsigned IDX_BITS = (N <= 2) ? 1 : $clog2(N)
@@ -24,7 +25,9 @@ module idn_seq_bus_arb #(
     output logic                valid_o,
     // Accepted op of the granted die, and whether it ends the phase
     input  logic                fire_i,
-    input  logic                last_i
+    input  logic                last_i,
+    // Channel flush: the phase in progress ends
+    input  logic                flush_i
 );
 
   if (N < 1) begin : gen_n_check
@@ -87,6 +90,8 @@ module idn_seq_bus_arb #(
     if (!rst_ni) begin
       locked_q <= 1'b0;
       owner_q  <= '0;
+    end else if (flush_i) begin
+      locked_q <= 1'b0;
     end else if (fire_i) begin
       locked_q <= !last_i;
       owner_q  <= idx_o;

@@ -7,7 +7,10 @@
 // operation in progress ends (NST_TIMEOUT for the die that timed out, NST_FLUSHED for the
 // others) at its next point off the bus, and the die gets FFh, t_rst and a bounded ready
 // poll; an operation past its array phase (data out, frame release, completions) finishes
-// first and the FFh follows it.
+// first and the FFh follows it. A channel reset flushes the adapter: the bus job in
+// progress is cut (its ops dropped) and ends its operation (a read in data out reports
+// its frames and the sectors reported by PEV_DOUT_END); PEV_TIMEOUT from the adapter is a
+// time-out of the die.
 // Latency: a job starts the cycle after its cause (op taken, ready, frames granted); the
 // phase engine offers its first op the cycle after; status results come from PEV_STATUS.
 // Handshakes: op_valid_i/op_ready_o (ready when the die can take the op), bus_req_o with
@@ -43,6 +46,9 @@ module idn_seq_die_ctx #(
     input  logic                                                      evt_status_valid_i,
     input  logic                   [                             7:0] evt_status_i,
     input  logic                                                      evt_din_end_i,
+    input  logic                                                      evt_dout_end_i,
+    input  logic                                                      evt_timeout_i,
+    input  logic                   [  idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
     // Synchronized R/B of this die (1: ready)
     input  logic                                                      rb_i,
     // Frame allocation (reads)
@@ -56,6 +62,7 @@ module idn_seq_die_ctx #(
     // Channel reset: this die timed out (pulse); a channel reset starts (pulse)
     output logic                                                      tmo_o,
     input  logic                                                      chan_flush_i,
+    input  logic                                                      flush_end_i,
     // Completions
     output logic                                                      done_valid_o,
     input  logic                                                      done_ready_i,
@@ -93,7 +100,7 @@ module idn_seq_die_ctx #(
     ST_BUSY,       // die busy: idn_seq_die_poll polls, watches R/B and the time-out
     ST_ALLOC,      // one frame per plane
     ST_DOUT,       // the data out job
-    ST_DO_END,     // every DOUT of the read is in the adapter's op stream
+    ST_DO_END,     // every sector of the read is reported (PEV_DOUT_END)
     ST_FREE_WAIT,  // program frames released
     ST_DONE,       // completions
     ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
@@ -162,6 +169,10 @@ module idn_seq_die_ctx #(
   logic ph_done;
   logic [1:0][FRAME_BITS-1:0] rd_frame;
   logic alloc_done;
+  logic rd_alloc;  // the read of the data out holds its frames
+  logic rd_all;  // every sector of that read is reported
+  logic [1:0][idn_cfg_pkg::sector_bits(CFG):0] rd_jobs;
+  logic [1:0] rd_src_q;  // whose data out: 0 main, 1 preempting read, 2 prior op
   logic free_pend;
   logic pg_start;
 
@@ -283,7 +294,59 @@ module idn_seq_die_ctx #(
                            ev_flush_busy || ev_flush_resume || ev_flush_chain;
   assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready || poll_timeout);
   assign pg_start = (state_q == ST_START) && (cur_kind == NOP_PROGRAM) && !rst_req_q;
-  assign tmo_o = ev_tmo_die;
+  assign tmo_o = ev_tmo_die || evt_timeout_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Channel flush: the bus job in progress (or starting) when the flush begins is cut; the
+  // adapter drops its ops. A cut FFh is sent again; a cut first job of an op or of a reset
+  // op runs again after the reset; a cut default feature write after a complete read
+  // leaves the read's completions as they are; any other cut job ends its op.
+  // ---------------------------------------------------------------------------------------
+  logic   abort;
+  logic   do_end_go;  // the read's sectors are all reported
+  logic   cut;  // a bus job is cut
+  logic   cut_ffh;
+  logic   cut_first;
+  logic   cut_keep;
+  logic   cut_end;  // ... and its op ends
+  logic   adp_tmo_q;  // the adapter timed out on this die's op
+  state_e cut_state;
+
+  assign abort = chan_flush_i;
+  assign do_end_go = (state_q == ST_DO_END) && rd_all;
+  assign cut = abort && ((state_q == ST_PHASE) || (state_q == ST_DOUT) ||
+                         ((state_q == ST_DO_END) && !rd_all) || ph_start);
+  assign cut_ffh = cut && (rst_go || ((state_q == ST_PHASE) && (bp_q == BP_RECOVER)));
+  assign cut_first = cut && !cut_ffh &&
+                     ((state_q == ST_START) || ((state_q == ST_PHASE) && (bp_q == BP_RESET)));
+  assign cut_keep = cut && !cut_ffh && !cut_first &&
+                    (((state_q == ST_PHASE) && (bp_q == BP_FEAT) && ft_default_q) ||
+                     (do_end_go && use_retry));
+  assign cut_end = cut && !cut_ffh && !cut_first && !cut_keep;
+
+  always_comb begin : cut_next_state
+    if (cut_first) begin
+      cut_state = ST_START;
+    end else if (cut_ffh && (state_q == ST_IDLE)) begin
+      cut_state = ST_IDLE;
+    end else if (cut_ffh && (state_q == ST_START)) begin
+      cut_state = ST_START;
+    end else if (cut_ffh && (state_q == ST_PHASE) && (done_pend == '0)) begin
+      cut_state = ST_IDLE;
+    end else begin
+      cut_state = ST_RST_WAIT;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adp_tmo_q <= 1'b0;
+    end else if (evt_timeout_i) begin
+      adp_tmo_q <= 1'b1;
+    end else if (state_q == ST_IDLE) begin
+      adp_tmo_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Operation slots and completions.
@@ -325,6 +388,10 @@ module idn_seq_die_ctx #(
       .prior_sr_i      (prior_sr),
       .prior_pf_i      (prior_pf),
       .prior_pf_valid_i(prior_pf_valid),
+      .rd_src_i        (rd_src_q),
+      .rd_alloc_i      (rd_alloc),
+      .rd_frame_i      (rd_frame),
+      .rd_jobs_i       (rd_jobs),
       .done_valid_o    (done_valid_o),
       .done_ready_i    (done_ready_i),
       .done_o          (done_o)
@@ -344,6 +411,7 @@ module idn_seq_die_ctx #(
       .main_op_i     (main_op),
       .pg_start_i    (pg_start),
       .evt_din_end_i (evt_din_end_i),
+      .rel_all_i     (flush_end_i),
       .free_pend_o   (free_pend),
       .rd_two_plane_i(cur_op.two_plane),
       .alloc_req_i   (alloc_req_o),
@@ -351,6 +419,13 @@ module idn_seq_die_ctx #(
       .alloc_frame_i (alloc_frame_i),
       .alloc_done_o  (alloc_done),
       .rd_frame_o    (rd_frame),
+      .rd_op_i       (cur_op),
+      .evt_dout_end_i(evt_dout_end_i),
+      .evt_tag_i     (evt_tag_i),
+      .rd_clear_i    (done_last),
+      .rd_alloc_o    (rd_alloc),
+      .rd_all_o      (rd_all),
+      .rd_jobs_o     (rd_jobs),
       .free_valid_o  (free_valid_o),
       .free_ready_i  (free_ready_i),
       .free_frame_o  (free_frame_o)
@@ -412,6 +487,7 @@ module idn_seq_die_ctx #(
       .need_sr_i(busy_need_sr),
       .leave_i(poll_leave),
       .flush_i(ev_flush_busy),
+      .abort_i(abort),
       .can_leave_o(poll_can_leave),
       .can_abandon_o(poll_can_abandon),
       .ready_o(poll_ready),
@@ -450,6 +526,7 @@ module idn_seq_die_ctx #(
 
       .ft_default_i(ft_default_q),
       .split_i     (split_i),
+      .abort_i     (abort),
       .idle_o      (ph_idle),
       .done_o      (ph_done),
       .op_i        (cur_op),
@@ -509,7 +586,7 @@ module idn_seq_die_ctx #(
     end else if (alloc_done) begin
       ph_start = 1'b1;
       ph_job   = JOB_DOUT;
-    end else if (state_q == ST_DO_END) begin
+    end else if (do_end_go) begin
       ph_start = use_retry;
       ph_job   = JOB_FEAT;
     end else if (ev_resume) begin
@@ -525,7 +602,7 @@ module idn_seq_die_ctx #(
       ft_default_d = 1'b0;
     end else if (ev_ready && (bp_q == BP_SUSPEND)) begin
       ft_default_d = 1'b0;
-    end else if ((state_q == ST_DO_END) && use_retry) begin
+    end else if (do_end_go && use_retry) begin
       ft_default_d = 1'b1;
     end
   end
@@ -572,7 +649,7 @@ module idn_seq_die_ctx #(
       end
       ST_ALLOC:    if (alloc_done) state_d = ST_DOUT;
       ST_DOUT:     if (ph_done) state_d = ST_DO_END;
-      ST_DO_END:   state_d = use_retry ? ST_PHASE : ST_DONE;
+      ST_DO_END:   if (rd_all) state_d = use_retry ? ST_PHASE : ST_DONE;
       ST_FREE_WAIT: begin
         if (!free_pend) begin
           state_d = (main_cont_q && !prior_valid) ? ST_CHAIN : ST_DONE;
@@ -602,6 +679,9 @@ module idn_seq_die_ctx #(
       end
       default:     state_d = ST_IDLE;
     endcase
+    if (cut) begin
+      state_d = cut_state;
+    end
   end
 
   // What the die is busy with after the job that starts, and the time-out load. A resume
@@ -661,7 +741,7 @@ module idn_seq_die_ctx #(
       cur_pre_d = 1'b0;
       timeout_d = 1'b0;
     end else if (ev_timeout || ev_flush_phase || ev_flush_busy || ev_flush_resume ||
-                 ev_flush_chain || ev_flush_start) begin
+                 ev_flush_chain || ev_flush_start || cut_end) begin
       timeout_d = 1'b1;
     end else if (poll_leave) begin
       cur_pre_d = 1'b1;
@@ -691,49 +771,60 @@ module idn_seq_die_ctx #(
   // Statuses and pending completions.
   // ---------------------------------------------------------------------------------------
   idn_seq_die_status u_status (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .main_two_i       (main_op.two_plane),
-      .pre_two_i        (pre_op.two_plane),
-      .prior_two_i      (prior_op.two_plane),
-      .cur_two_i        (cur_op.two_plane),
-      .prior_valid_i    (prior_valid),
-      .cur_pre_i        (cur_pre_q),
-      .cur_prior_i      (cur_prior_q),
-      .ev_rst_fail_i    (ev_timeout && (bp_q == BP_RESET)),
-      .ev_end_i         (ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start),
-      .ev_end_tmo_i     (ev_tmo_die),
-      .ev_flush_main_i  (ev_flush_chain),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .main_two_i(main_op.two_plane),
+      .pre_two_i(pre_op.two_plane),
+      .prior_two_i(prior_op.two_plane),
+      .cur_two_i(cur_op.two_plane),
+      .prior_valid_i(prior_valid),
+      .cur_pre_i(cur_pre_q),
+      .cur_prior_i(cur_prior_q),
+      .ev_rst_fail_i(ev_timeout && (bp_q == BP_RESET)),
+      .ev_end_i(ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start || cut_end),
+      .ev_end_tmo_i(ev_tmo_die || adp_tmo_q || evt_timeout_i),
+      .ev_flush_main_i(ev_flush_chain),
       .ev_flush_resume_i(ev_flush_resume),
-      .ev_ready_i       (ev_ready),
-      .bp_i             (bp_q),
-      .promote_i        (chain_promote),
-      .op_start_i       (state_q == ST_START),
-      .do_end_i         (state_q == ST_DO_END),
-      .free_end_i       ((state_q == ST_FREE_WAIT) && !free_pend),
-      .main_cont_i      (main_cont_q),
-      .done_fire_i      ((state_q == ST_DONE) && done_fire),
-      .done_sel_i       (done_sel),
-      .poll_sr_i        (poll_sr),
-      .poll_pf_i        (poll_pf),
-      .poll_pfc_i       (poll_pfc),
-      .done_pend_o      (done_pend),
-      .main_st_o        (main_st),
-      .pre_st_o         (pre_st),
-      .prior_st_o       (prior_st),
-      .main_sr_o        (main_sr),
-      .pre_sr_o         (pre_sr),
-      .prior_sr_o       (prior_sr),
-      .main_pf_o        (main_pf),
-      .main_pf_valid_o  (main_pf_valid),
-      .prior_pf_o       (prior_pf),
-      .prior_pf_valid_o (prior_pf_valid)
+      .ev_ready_i(ev_ready),
+      .bp_i(bp_q),
+      .promote_i(chain_promote),
+      .op_start_i(state_q == ST_START),
+      .do_end_i(do_end_go && !cut_end),
+      .free_end_i((state_q == ST_FREE_WAIT) && !free_pend),
+      .main_cont_i(main_cont_q),
+      .done_fire_i((state_q == ST_DONE) && done_fire),
+      .done_sel_i(done_sel),
+      .poll_sr_i(poll_sr),
+      .poll_pf_i(poll_pf),
+      .poll_pfc_i(poll_pfc),
+      .done_pend_o(done_pend),
+      .main_st_o(main_st),
+      .pre_st_o(pre_st),
+      .prior_st_o(prior_st),
+      .main_sr_o(main_sr),
+      .pre_sr_o(pre_sr),
+      .prior_sr_o(prior_sr),
+      .main_pf_o(main_pf),
+      .main_pf_valid_o(main_pf_valid),
+      .prior_pf_o(prior_pf),
+      .prior_pf_valid_o(prior_pf_valid)
   );
+
+  // The op whose data out holds the read frames, for the completion of a read cut short.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_src_q <= 2'd0;
+    end else if (alloc_done) begin
+      rd_src_q <= {cur_prior_q, cur_pre_q};
+    end
+  end
 
   // A channel reset reaches every die once; a die already in its recovery reset ignores it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_req_q <= 1'b0;
+    end else if (cut_ffh || (rst_go && abort)) begin
+      rst_req_q <= 1'b1;
     end else if (rst_go) begin
       rst_req_q <= 1'b0;
     end else if (chan_flush_i && !in_recovery) begin
@@ -776,7 +867,9 @@ module idn_seq_die_ctx #(
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_bus_req_held_until_fire :
-  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i && !abort) |=> (bus_req_o && $stable(
+      pop_o
+  )));
   assert_fire_only_when_requested :
   assert property (@(posedge clk_i) pop_fire_i |-> bus_req_o);
   assert_alloc_req_held_until_grant :

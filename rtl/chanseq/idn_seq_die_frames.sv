@@ -1,7 +1,11 @@
 // idn_seq_die_frames: frame accounting of one die context. A read allocates one frame per
 // plane (plane 0 first) when the die is ready, and the data out writes its sectors into
-// them. A program counts the PEV_DIN_END events of its sectors and releases plane 0's
-// frame once every plane 0 sector has been sent, then plane 1's.
+// them; the PEV_DOUT_END events of each plane (one per sector whose codec job is certain)
+// are counted, so a read ends once every sector is reported, and a read cut by a channel
+// flush reports its frames and job counts. A program counts the PEV_DIN_END events of its
+// sectors and releases plane 0's frame once every plane 0 sector has been sent, then
+// plane 1's; after a channel flush (rel_all_i) the frames still held are released at once
+// (the adapter dropped the data-in that was left).
 // Latency: rd_frame_o holds the granted frame from the cycle after alloc_gnt_i; a frame is
 // offered on free_valid_o the cycle after the DIN end that completes its plane.
 // Handshakes: alloc_req_i is the flow's level request (ALLOC state), alloc_gnt_i a pulse;
@@ -16,6 +20,7 @@ module idn_seq_die_frames #(
     input nand_op_t main_op_i,
     input logic pg_start_i,
     input logic evt_din_end_i,
+    input logic rel_all_i,
     output logic free_pend_o,
     // Read frames: two_plane of the read being allocated
     input logic rd_two_plane_i,
@@ -24,6 +29,14 @@ module idn_seq_die_frames #(
     input logic [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
     output logic alloc_done_o,
     output logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] rd_frame_o,
+    // Read data out: the op of the data out, its sectors reported, the frames it holds
+    input nand_op_t rd_op_i,
+    input logic evt_dout_end_i,
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
+    input logic rd_clear_i,  // the read's completions left
+    output logic rd_alloc_o,  // the read holds its frames
+    output logic rd_all_o,  // every sector of the read is reported
+    output logic [1:0][idn_cfg_pkg::sector_bits(CFG):0] rd_jobs_o,
     // Frame release
     output logic free_valid_o,
     input logic free_ready_i,
@@ -82,9 +95,11 @@ module idn_seq_die_frames #(
   logic                free_fire;
   logic [CNT_BITS-1:0] free_thresh;
 
-  assign free_p       = !free_need_q[0];
-  assign free_thresh  = free_p ? cnt_total : cnt_p0;
-  assign free_valid_o = (free_need_q != '0) && (din_cnt_q >= free_thresh);
+  assign free_p      = !free_need_q[0];
+  assign free_thresh = free_p ? cnt_total : cnt_p0;
+  logic rel_all_q;  // release without the data-in count (after a flush)
+
+  assign free_valid_o = (free_need_q != '0) && ((din_cnt_q >= free_thresh) || rel_all_q);
   assign free_frame_o = main_op_i.plane[free_p].frame;
   assign free_fire    = free_valid_o && free_ready_i;
   assign free_pend_o  = (free_need_q != '0);
@@ -96,6 +111,16 @@ module idn_seq_die_frames #(
       free_need_q <= {main_op_i.two_plane, 1'b1};
     end else if (free_fire) begin
       free_need_q[free_p] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_all_q <= 1'b0;
+    end else if (pg_start_i) begin
+      rel_all_q <= 1'b0;
+    end else if (rel_all_i) begin
+      rel_all_q <= 1'b1;
     end
   end
 
@@ -124,9 +149,48 @@ module idn_seq_die_frames #(
     end
   end
 
-  // Fields of the operation that frame accounting does not use.
+  // ---------------------------------------------------------------------------------------
+  // Read data out: sectors reported per plane (PEV_DOUT_END of the plane's tag).
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned JOB_BITS = idn_cfg_pkg::sector_bits(CFG) + 1;
+
+  logic [1:0][JOB_BITS-1:0] rd_jobs_q;
+  logic                     rd_alloc_q;
+  logic [1:0]               rd_hit;
+
+  assign rd_hit[0] = evt_dout_end_i && (evt_tag_i == rd_op_i.plane[0].tag);
+  assign rd_hit[1] = evt_dout_end_i && rd_op_i.two_plane && !rd_hit[0] &&
+                     (evt_tag_i == rd_op_i.plane[1].tag);
+  assign rd_all_o = (32'(rd_jobs_q[0]) == 32'(popcount(
+      rd_op_i.plane[0].mask
+  ))) && (!rd_op_i.two_plane || (32'(rd_jobs_q[1]) == 32'(popcount(
+      rd_op_i.plane[1].mask
+  ))));
+  assign rd_jobs_o = rd_jobs_q;
+  assign rd_alloc_o = rd_alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_jobs_q  <= '0;
+      rd_alloc_q <= 1'b0;
+    end else if (alloc_done_o) begin
+      rd_jobs_q  <= '0;
+      rd_alloc_q <= 1'b1;
+    end else begin
+      if (rd_clear_i) begin
+        rd_alloc_q <= 1'b0;
+      end
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (rd_hit[p]) begin
+          rd_jobs_q[p] <= rd_jobs_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fields of the operations that frame accounting does not use.
   logic unused_op;
-  assign unused_op = ^main_op_i;
+  assign unused_op = ^{main_op_i, rd_op_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_free_valid_held :

@@ -14,7 +14,8 @@
 // Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
 // while granted. done_o is high with the accepted last op of the job.
 // Handshakes: start_i is a one-cycle request taken only while idle; bus_req_o is held with
-// a stable pop_o until pop_fire_i.
+// a stable pop_o until pop_fire_i. abort_i (a channel flush: the adapter drops the ops
+// sent) ends the job at once, without done_o.
 module idn_seq_die_phase #(
     parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           LDIE      = 0,
@@ -32,6 +33,7 @@ module idn_seq_die_phase #(
     input  logic                                                           cache_i,
     input  logic                                                           ft_default_i,
     input  logic                                                           split_i,
+    input  logic                                                           abort_i,
     output logic                                                           idle_o,
     output logic                                                           done_o,
     // Operation of the job and the read's frames
@@ -56,8 +58,6 @@ module idn_seq_die_phase #(
   localparam int unsigned ROW_BITS = 24;
   localparam int unsigned COL_BITS = 16;
   localparam int unsigned SLOT_BYTES = idn_cfg_pkg::slot_bytes(CFG);
-  localparam int unsigned T_MAX = CFG.t_max;
-  localparam int unsigned T_ENTRIES = 1 << idn_cfg_pkg::T_BITS;
   localparam int unsigned LEN_BITS = 16;
   localparam logic [2:0] ADDR_COL0 = 3'd0;  // address cycle index: column byte 0
   localparam logic [2:0] ADDR_COL1 = 3'd1;  // column byte 1, last of a column-only address
@@ -72,16 +72,6 @@ module idn_seq_die_phase #(
     $error("idn_seq_die_phase: type parameters must be overridden");
   end
 
-  // Bytes moved by an ECC transfer at capability t: codeword_bytes(t), a constant table.
-  function automatic logic [T_ENTRIES-1:0][LEN_BITS-1:0] cw_len_table();
-    logic [T_ENTRIES-1:0][LEN_BITS-1:0] table_v;
-    for (int unsigned t = 0; t < T_ENTRIES; t++) begin
-      table_v[t] = LEN_BITS'(idn_cfg_pkg::codeword_bytes(CFG, (t <= T_MAX) ? t : T_MAX));
-    end
-    return table_v;
-  endfunction
-
-  localparam logic [T_ENTRIES-1:0][LEN_BITS-1:0] CW_LEN = cw_len_table();
 
   // ---------------------------------------------------------------------------------------
   // States: every state but PH_IDLE emits one phy op and advances when it is accepted.
@@ -101,6 +91,7 @@ module idn_seq_die_phase #(
     SC_CMD,       // single command: reset, suspend, resume
     CF_WB,        // t_wb after a confirm command
     CF_CEOFF,     // end of a confirm phase
+    DO_RR,        // t_rr: from ready to the first read strobe of the read's data out
     DO_CMD1,      // 05h, or 06h for the first column of a plane of a two-plane read
     DO_ADDR,      // 2 column cycles (06h: and 3 row cycles)
     DO_CMD2,      // E0h
@@ -214,7 +205,7 @@ module idn_seq_die_phase #(
     unique case (job_i)
       JOB_FEAT:  first_state = FT_CMD;
       JOB_READ:  first_state = RC_CMD1;
-      JOB_DOUT:  first_state = DO_CMD1;
+      JOB_DOUT:  first_state = DO_RR;
       JOB_PROG:  first_state = PG_CMD1;
       JOB_ERASE: first_state = ER_CMD1;
       default:   first_state = SC_CMD;
@@ -251,6 +242,7 @@ module idn_seq_die_phase #(
   // another die's control phase waits.
   always_comb begin : next_data_out
     unique case (state_q)
+      DO_RR:   nxt_dout = DO_CMD1;
       DO_CMD1: nxt_dout = DO_ADDR;
       DO_ADDR: nxt_dout = addr_last ? DO_CMD2 : DO_ADDR;
       DO_CMD2: nxt_dout = DO_CCS;
@@ -289,13 +281,15 @@ module idn_seq_die_phase #(
 
   always_comb begin : next_state
     state_d = state_q;
-    if (start_i) begin
+    if (abort_i) begin
+      state_d = PH_IDLE;
+    end else if (start_i) begin
       state_d = first_state;
     end else if (fire) begin
       unique case (state_q)
         FT_CMD, FT_ADDR, FT_ADL, FT_DATA, FT_TFEAT, FT_CEOFF: state_d = nxt_feat;
         RC_CMD1, RC_ADDR, RC_CMD2, RC_DBSY, SC_CMD, CF_WB, CF_CEOFF: state_d = nxt_cmd;
-        DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
+        DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
         PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
         state_d = nxt_prog;
         ER_CMD1, ER_ADDR, ER_CMD2, ER_DBSY: state_d = nxt_erase;
@@ -464,8 +458,12 @@ module idn_seq_die_phase #(
     endcase
   end
 
+  // From E0h to the first read strobe: t_ccs, and at least t_clr (CLE to RE).
+  logic [15:0] t_ccs_clr;
+
+  assign t_ccs_clr = (regs_i.t_clr > regs_i.t_ccs) ? regs_i.t_clr : regs_i.t_ccs;
   assign sec_raw = op_i.plane[p_q].raw;
-  assign sec_t   = op_i.plane[p_q].t;
+  assign sec_t = op_i.plane[p_q].t;
 
   always_comb begin : bus_op
     pop_o = '0;
@@ -477,15 +475,14 @@ module idn_seq_die_phase #(
     pop_o.raw = sec_raw;
     pop_o.scramble = regs_i.scramble_en && !sec_raw;
     pop_o.seed = scramble_seed(row, 4'(s_q), regs_i.scramble_key);
-    pop_o.len = sec_raw ? LEN_BITS'(SLOT_BYTES) : CW_LEN[sec_t];
-    pop_o.feat_data = ft_default_i ? regs_i.retry_default :
-                      regs_i.retry_table[4'(op_i.plane[0].retry_idx - 1'b1)];
+    pop_o.len = sec_raw ? LEN_BITS'(SLOT_BYTES) : LEN_CODEWORD;
+    pop_o.feat_data = 32'(ft_default_i ? FEAT_DEFAULT : op_i.plane[0].retry_idx);
     bus_req_o = 1'b1;
     unique case (state_q)
       FT_CMD, RC_CMD1, RC_CMD2, SC_CMD, DO_CMD1, DO_CMD2, PG_CMD1, PG_CHG_CMD, PG_CMD2,
       ER_CMD1, ER_CMD2: begin
         pop_o.kind     = POP_CMD;
-        pop_o.byte_val = regs_i.opcode[cmd_idx];
+        pop_o.byte_val = 8'(cmd_idx);
       end
       RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: begin
         pop_o.kind     = POP_ADDR;
@@ -497,14 +494,16 @@ module idn_seq_die_phase #(
       end
       FT_ADL, PG_ADL:               pop_o.wait_cycles = regs_i.t_adl;
       DO_RHW:                       pop_o.wait_cycles = regs_i.t_rhw;
-      DO_CCS, PG_CHG_CCS:           pop_o.wait_cycles = regs_i.t_ccs;
+      DO_RR:                        pop_o.wait_cycles = regs_i.t_rr;
+      DO_CCS:                       pop_o.wait_cycles = t_ccs_clr;
+      PG_CHG_CCS:                   pop_o.wait_cycles = regs_i.t_ccs;
       PG_DBSY, ER_DBSY, RC_DBSY:    pop_o.wait_cycles = regs_i.t_dbsy;
       CF_WB:                        pop_o.wait_cycles = regs_i.t_wb;
       FT_TFEAT:                     pop_o.wait_cycles = regs_i.t_feat;
       FT_DATA:                      pop_o.kind = POP_FEAT;
       DO_DOUT: begin
         pop_o.kind = POP_DOUT;
-        pop_o.len  = (sec_raw || dout_follows) ? LEN_BITS'(SLOT_BYTES) : CW_LEN[sec_t];
+        pop_o.len  = (sec_raw || dout_follows) ? LEN_BITS'(SLOT_BYTES) : LEN_CODEWORD;
         pop_o.slot = {rd_frame_i[p_q], s_q};
       end
       PG_DIN: begin
@@ -519,7 +518,8 @@ module idn_seq_die_phase #(
   // Data phases: the data out phases of a read and the program phase.
   always_comb begin : data_phase
     unique case (state_q)
-      DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF, PG_CMD1, PG_ADDR, PG_ADL,
+      DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF, PG_CMD1, PG_ADDR,
+      PG_ADL,
       PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
       bus_data_o = 1'b1;
       default: bus_data_o = 1'b0;
@@ -534,7 +534,10 @@ module idn_seq_die_phase #(
   default disable iff (!rst_ni); assert_start_only_when_idle :
   assert property (@(posedge clk_i) start_i |-> (state_q == PH_IDLE));
   assert_bus_req_held_until_fire :
-  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  assert property (@(posedge clk_i)
+    (bus_req_o && !pop_fire_i && !abort_i) |=> (bus_req_o && $stable(
+      pop_o
+  )));
   assert_fire_only_when_requested :
   assert property (@(posedge clk_i) pop_fire_i |-> bus_req_o);
 `endif

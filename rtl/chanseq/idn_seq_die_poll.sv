@@ -39,6 +39,7 @@ module idn_seq_die_poll #(
     input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
     input logic leave_i,  // stop waiting (suspend); with can_leave_o
     input logic flush_i,  // channel reset: abandon the wait; with can_abandon_o
+    input logic abort_i,  // channel flush: a poll phase on the bus or its byte is dropped
     output logic can_leave_o,
     output logic can_abandon_o,
     // Results
@@ -173,7 +174,7 @@ module idn_seq_die_poll #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_owed_q <= 1'b0;
-    end else if (stat_drop) begin
+    end else if (stat_drop || abort_i) begin
       stat_owed_q <= 1'b0;
     end else if ((state_q == PL_RESULT) && !stat_pend_q && (tmo_expired || flush_i)) begin
       stat_owed_q <= 1'b1;
@@ -288,6 +289,13 @@ module idn_seq_die_poll #(
       end
       default:  state_d = PL_IDLE;
     endcase
+    // A poll cut by a channel flush (its ops or its byte dropped) is sent again.
+    if (abort_i && (state_q != PL_IDLE) && (state_q != PL_WAIT) &&
+        !((state_q == PL_RESULT) && stat_pend_q)) begin
+      state_d = PL_WAIT;
+      wait_d  = regs_i.poll_interval;
+      enh_p_d = 1'b0;
+    end
     if (flush_i) begin
       state_d = PL_IDLE;
     end
@@ -327,6 +335,14 @@ module idn_seq_die_poll #(
   assign pf_o  = {stat_byte_q[SR_FAIL], pf0_q};
   assign pfc_o = {stat_byte_q[SR_FAILC], pfc0_q};
 
+  // From the command (70h) or the last address cycle (78h) to the status read strobe:
+  // t_whr, and at least t_clr (CLE to RE) or t_ar (ALE to RE).
+  logic [WAIT_BITS-1:0] whr_wait;
+  logic [WAIT_BITS-1:0] whr_min;
+
+  assign whr_min  = enh_q ? regs_i.t_ar : regs_i.t_clr;
+  assign whr_wait = (whr_min > regs_i.t_whr) ? whr_min : regs_i.t_whr;
+
   // Poll phase ops.
   always_comb begin
     pop_o     = '0;
@@ -335,8 +351,7 @@ module idn_seq_die_poll #(
     unique case (state_q)
       PL_CMD: begin
         pop_o.kind = POP_CMD;
-        pop_o.byte_val = enh_q ? regs_i.opcode[OPC_READ_STATUS_ENH] :
-                                 regs_i.opcode[OPC_READ_STATUS];
+        pop_o.byte_val = 8'(enh_q ? OPC_READ_STATUS_ENH : OPC_READ_STATUS);
       end
       PL_ROW: begin
         pop_o.kind     = POP_ADDR;
@@ -344,7 +359,7 @@ module idn_seq_die_poll #(
       end
       PL_WHR: begin
         pop_o.kind        = POP_WAIT;
-        pop_o.wait_cycles = regs_i.t_whr;
+        pop_o.wait_cycles = whr_wait;
       end
       PL_STAT: begin
         pop_o.kind = POP_STATUS;
@@ -380,7 +395,10 @@ module idn_seq_die_poll #(
   assert_abandon_only_when_allowed :
   assert property (@(posedge clk_i) flush_i |-> can_abandon_o);
   assert_bus_req_held_until_fire :
-  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  assert property (@(posedge clk_i)
+    (bus_req_o && !pop_fire_i && !abort_i) |=> (bus_req_o && $stable(
+      pop_o
+  )));
 `endif
 
 endmodule

@@ -18,45 +18,51 @@ module idn_seq_die_slots #(
     parameter type                   nand_op_t   = logic,
     parameter type                   nand_done_t = logic
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Operation intake
-    input  logic                            op_valid_i,
-    output logic                            op_ready_o,
-    input  nand_op_t                        op_i,
+    input logic op_valid_i,
+    output logic op_ready_o,
+    input nand_op_t op_i,
     // Slots to the phase sequencer
-    output nand_op_t                        main_op_o,
-    output logic                            main_valid_o,
-    output nand_op_t                        pre_op_o,
-    output logic                            pre_valid_o,
-    output nand_op_t                        next_op_o,
-    output logic                            next_valid_o,
-    output nand_op_t                        prior_op_o,
-    output logic                            prior_valid_o,
+    output nand_op_t main_op_o,
+    output logic main_valid_o,
+    output nand_op_t pre_op_o,
+    output logic pre_valid_o,
+    output nand_op_t next_op_o,
+    output logic next_valid_o,
+    output nand_op_t prior_op_o,
+    output logic prior_valid_o,
     // Slot control from the phase sequencer
-    input  logic                            idle_i,            // sequencer idle
-    input  logic                            main_release_i,    // the main operation ended
-    input  logic                            pre_release_i,     // the preempting read ended
-    input  logic                            cur_pre_i,         // the preempting read runs
-    input  logic                            promote_i,         // the continuation starts
-    input  logic                            prior_release_i,   // the predecessor ended
+    input logic idle_i,  // sequencer idle
+    input logic main_release_i,  // the main operation ended
+    input logic pre_release_i,  // the preempting read ended
+    input logic cur_pre_i,  // the preempting read runs
+    input logic promote_i,  // the continuation starts
+    input logic prior_release_i,  // the predecessor ended
     // Completions
-    input  logic                            done_active_i,
-    input  logic                      [5:0] done_pend_i,
-    output logic                      [5:0] done_sel_o,
-    input  idn_enc_pkg::nand_status_e       main_st_i,
-    input  idn_enc_pkg::nand_status_e       pre_st_i,
-    input  logic                      [7:0] main_sr_i,
-    input  logic                      [7:0] pre_sr_i,
-    input  logic                      [1:0] main_pf_i,
-    input  logic                            main_pf_valid_i,
-    input  idn_enc_pkg::nand_status_e       prior_st_i,
-    input  logic                      [7:0] prior_sr_i,
-    input  logic                      [1:0] prior_pf_i,
-    input  logic                            prior_pf_valid_i,
-    output logic                            done_valid_o,
-    input  logic                            done_ready_i,
-    output nand_done_t                      done_o
+    input logic done_active_i,
+    input logic [5:0] done_pend_i,
+    output logic [5:0] done_sel_o,
+    input idn_enc_pkg::nand_status_e main_st_i,
+    input idn_enc_pkg::nand_status_e pre_st_i,
+    input logic [7:0] main_sr_i,
+    input logic [7:0] pre_sr_i,
+    input logic [1:0] main_pf_i,
+    input logic main_pf_valid_i,
+    input idn_enc_pkg::nand_status_e prior_st_i,
+    input logic [7:0] prior_sr_i,
+    input logic [1:0] prior_pf_i,
+    input logic prior_pf_valid_i,
+    // The read of the last data out: whose (0 main, 1 preempting read, 2 prior op), its
+    // frames and the sector jobs reported per plane
+    input logic [1:0] rd_src_i,
+    input logic rd_alloc_i,
+    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] rd_frame_i,
+    input logic [1:0][idn_cfg_pkg::sector_bits(CFG):0] rd_jobs_i,
+    output logic done_valid_o,
+    input logic done_ready_i,
+    output nand_done_t done_o
 );
 
   import idn_enc_pkg::*;
@@ -224,6 +230,11 @@ module idn_seq_die_slots #(
     end
   end
 
+  logic rd_own;  // the done's op holds the read frames
+
+  assign rd_own = rd_alloc_i && (src_op.plane[0].op == NOP_READ) &&
+                  (rd_src_i == {done_prior, done_pre});
+
   assign pf_use = src_pf_valid && (src_pf != '0) && ((src_st == NST_OK) || (src_st == NST_FAIL));
 
   always_comb begin : done_pack
@@ -238,6 +249,13 @@ module idn_seq_die_slots #(
     done_o.die       = src_op.plane[done_p1].die;
     done_o.op        = src_op.plane[done_p1].op;
     done_o.retry_idx = src_op.plane[done_p1].retry_idx;
+    // A read that ends early reports the frame it holds and the decode jobs issued, so the
+    // front end releases the frame once, after that many sector results.
+    if (rd_own && (src_st != NST_OK)) begin
+      done_o.frame_valid = 1'b1;
+      done_o.frame       = rd_frame_i[done_p1];
+      done_o.sec_jobs    = rd_jobs_i[done_p1];
+    end
   end
 
   // Op flags the completion does not carry.

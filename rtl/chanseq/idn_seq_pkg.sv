@@ -34,4 +34,12 @@ package idn_seq_pkg;
     PS_BOTH
   } pstat_e;
 
+  // Fields of a die context's phy op that the channel's encoder (idn_seq_op_enc) fills in
+  // once per channel: a POP_CMD carries its opcode table index in byte_val, a POP_DOUT or
+  // POP_DIN of one ECC codeword carries len LEN_CODEWORD (codeword_bytes(t) follows), a
+  // POP_FEAT carries the retry table entry plus one in feat_data (FEAT_DEFAULT: the default).
+  localparam int unsigned OPC_IDX_BITS = 5;
+  localparam logic [15:0] LEN_CODEWORD = 16'd0;
+  localparam logic [4:0] FEAT_DEFAULT = 5'd0;
+
 endpackage

@@ -488,12 +488,6 @@ module idn_top #(
     logic                                phy_flush;
     logic                                phy_flush_done;
 
-    // The sequencer's flush output (channel reset) is not built yet: the adapter is never
-    // flushed, and flush_done goes nowhere.
-    logic                                unused_phy_flush_done;
-    assign phy_flush             = 1'b0;
-    assign unused_phy_flush_done = phy_flush_done;
-
     idn_chan_seq #(
         .CFG        (CFG),
         .CHANNEL    (c),
@@ -523,7 +517,9 @@ module idn_top #(
         .free_valid_o (free_valid[c+1]),
         .free_ready_i (free_ready[c+1]),
         .free_frame_o (free_frame[c+1]),
-        .chan_rst_o   (chan_rst[c])
+        .chan_rst_o   (chan_rst[c]),
+        .flush_o      (phy_flush),
+        .flush_done_i (phy_flush_done)
     );
 
     idn_phy_adapter #(
