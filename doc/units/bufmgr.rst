@@ -172,39 +172,56 @@ Rule
     that were not released (a program dropped before its dispatch) number at most
     ``num_frames - 2`` (22 datacenter, 2 boot). The two frames left are the read reserve:
     one two-plane read.
-  * Read lock: the channel granted a frame holds the read lock while it asks again within
-    two cycles after its grant or keeps asking. While the lock is held no other channel is
-    passed, and a program only while at least two frames are free (it never takes the last
-    frame from the holder).
-  * One request at a time: a request is chosen (round robin among the eligible ports: a
-    program within its credit with a frame free, a channel with a frame free and the lock
-    free or its own) and passed alone to the free list until its grant. Nothing else takes
-    a frame meanwhile, so the frame count and the lock the choice used still hold when the
-    free list grants it.
+  * Read lock, by pairs: a channel granted a frame outside the lock takes the lock for one
+    more grant (the second frame of a two-plane read, which its sequencer asks for at
+    once). The lock ends with that grant, or when the channel has not asked for two cycles.
+    While the lock is held no other channel is passed.
+  * Pending pair: a channel whose lock ended with its second grant may hold the first
+    frame of a two-plane read (when the pair began with a one-plane read, the second grant
+    went to the next die's first plane). It is pending until its next grant or until it
+    has not asked for two cycles.
+  * Outside the lock a channel takes a frame only while two frames are free, a pending
+    channel while one is. A program takes a frame while one is free, or two during a lock
+    or while any channel is pending (it never takes the last frame from a read that holds
+    one frame of two).
+  * One request at a time: a request is chosen (round robin among the eligible ports) and
+    passed alone to the free list until its grant. Nothing else takes a frame meanwhile, so
+    the frame count and the lock the choice used still hold when the free list grants it.
+
+  The lock used to cover all of a channel's requests while it kept asking; under the read
+  figure's load (every frame in use most of the time) one channel then received every
+  returned frame while the other channels' buses idled (21.25 bytes per cycle). By pairs,
+  channels short of frames take turns.
 
 The sequencer side of the contract (``idn_chan_seq``): one die of a channel allocates at a
 time and, for a two-plane read, asks for its second frame in the second cycle after the
 grant of its first; so at most one read per channel holds one frame of two, and a channel
-that holds one stays the lock holder until it has the second.
+that holds one is the lock holder or pending until it has the second.
 
 Why no mix of reads and programs deadlocks (proof sketch). Suppose frames stop being
 returned while requests wait. A frame is held by (a) a program not yet dispatched, (b) a
 dispatched program, (c) a read with all its frames, or (d) the first frame of a two-plane
 read waiting for its second. (b) returns once the sequencer has sent the data, which needs
 only the bus; (c) returns once the codec and the DMA master have moved the sectors, which
-needs no frame. So every held frame is of kind (a) or (d). Kind (a) is at most
-``num_frames - 2`` by the credit. Kind (d) is at most one frame: a read takes a first frame
-only as the lock holder (or takes the lock), and the lock moves only after its holder has
-stopped asking, that is after the holder has no partial allocation. So at least one frame
-is free, and the only one allowed to take it while the lock is held is the holder (a
-program needs two free): the holder completes its read, which is then of kind (c), a
-contradiction. Hence reads always obtain their frames, every die finishes its in-flight
-read, and the programs queued behind reads in the die queues are dispatched in turn
+needs no frame. So every held frame is of kind (a) or (d). A channel holding a frame of
+kind (d) keeps asking, so it is the lock holder or pending, and its sequencer gives the
+next grant to that read. If a frame is free, the lock holder, or without a lock any
+pending channel, may take it (a program needs two while either exists), which completes a
+read: kind (c), a contradiction. So no frame is free. Kind (a) is at most
+``num_frames - 2`` by the credit, so at least two frames are of kind (d). Consider the
+grant that took the last free frame: a program takes it only with no lock and no pending
+channel, that is with no frame of kind (d) anywhere, and none can form without a free
+frame; a pending channel's grant completes its read; the lock holder's second grant
+either completes its two-plane read or follows a first grant that gave it a one-plane
+read or completed an earlier pair. In every case a read of kind (c) or no frame of kind
+(d) exists, a contradiction. This is a proof sketch, not a formal proof. Hence reads
+always obtain their frames, every die finishes its in-flight read, and the programs
+queued behind reads in the die queues are dispatched in turn
 (kind (a) becomes (b)); the front end's next program waits at most until one of them is
 dispatched.
 
-Cost: a grant every three cycles at most, and a read lock of two cycles after each read
-grant; a NAND page takes thousands of cycles, so neither limits throughput. Boot has four
+Cost: a grant every three cycles at most, and a read lock from a channel's first grant to
+its second (or two cycles without a request); a NAND page takes thousands of cycles, so neither limits throughput. Boot has four
 frames: two programs can wait in a die queue at once, so two-plane programs merge there too.
 
 Assertions
@@ -236,7 +253,13 @@ What was run
   was taken on the buffer with per-port two-entry request queues, before requests went
   straight to the bank arbiters; it was not repeated on the current RTL, whose request
   cycle is longer (see the timing hazard above).
-* Frame credits (``idn_buf_credit``): ``make lint`` checks of both configurations
+* Frame credits by pairs: ``top-datacenter-fig_read_2plane`` (seed 1) gave 26.90 bytes per
+  cycle with the lock by pairs (21.25 with the lock held while a channel kept asking),
+  measured before the pending pairs and the two-free rule for a channel's first frame were
+  added; boot top-level tests smoke, random, abort, suspend, suspend_aging pass with the
+  current rule (hol fails as before: its read waits in the front end behind programs that
+  wait for frames, not in the buffer manager).
+* Frame credits (``idn_buf_credit``), first version: ``make lint`` checks of both configurations
   (Verilator -Wall, slang), ``make elab-boot``, and the boot top-level tests (18 of 18 pass;
   the figure workloads run by hand in boot: program workload 0.38 bytes per cycle before,
   0.99 after with the scheduler's merge window, three of its eight programs two-plane). The

@@ -75,7 +75,8 @@ it and its block is not in the CAM. The program or erase candidate (entry 0) mer
 entry 1 when it has the same op and page and its block differs only in bit 0. The merged
 op has ``two_plane`` set and ``plane[0]`` is the command whose block has bit 0 clear.
 Merging needs both commands in the queue when the proposal is made. Merge window: a program
-or erase that is alone in the queue of an idle die waits up to 2,048 cycles for its partner
+or erase that is alone in the queue of an idle die waits up to ``regs_i.merge_wait`` cycles
+(``REG_SCHED_CTRL``, reset 2,048; zero: no wait) for its partner
 (the front end sends the two halves of a two-plane write one after the other, each once its
 data is copied from the host and encoded). Any other command ends the wait at once (the
 partner merges; anything else lets the entry go alone, or a read goes first), and an entry

@@ -7,7 +7,7 @@
 // two-plane operation. A read proposed while the die runs a program or erase (and suspend
 // is usable) goes as a preempting read. Ageing: each queued program or erase counts the
 // younger reads dispatched before it; at read_pass_max_i no younger read passes it. A
-// program or erase alone at an idle die waits up to MERGE_WAIT cycles for its partner.
+// program or erase alone at an idle die waits up to merge_wait_i cycles for its partner.
 // Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
 // that a pick never uses stale entry positions. A push is seen the next cycle.
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
@@ -23,6 +23,8 @@ module idn_sched_dieq #(
     input logic susp_ok_i,
     // Younger reads that may pass a queued program or erase
     input logic [7:0] read_pass_max_i,
+    // Cycles a lone program or erase at an idle die waits for its other-plane partner
+    input logic [15:0] merge_wait_i,
     // Commands in
     input logic push_valid_i,
     output logic push_ready_o,
@@ -61,9 +63,7 @@ module idn_sched_dieq #(
   localparam int unsigned RTY_BITS = 5;
   localparam int unsigned MAX_RM = 2;  // entries leaving in one cycle at most
   localparam int unsigned PASS_BITS = 8;  // width of read_pass_max_i and the pass counts
-  // Cycles a lone program or erase at an idle die waits for its other-plane partner.
-  localparam int unsigned MERGE_WAIT = 2048;
-  localparam int unsigned MERGE_W = $clog2(MERGE_WAIT + 1);
+  localparam int unsigned MERGE_W = 16;  // width of merge_wait_i and the window count
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_sched_dieq: invalid configuration");
@@ -258,7 +258,7 @@ module idn_sched_dieq #(
   end
 
   // Merge window: a program or erase alone in the queue of an idle die waits up to
-  // MERGE_WAIT cycles for a command to the other plane of its page (the front end sends the
+  // merge_wait_i cycles for a command to the other plane of its page (the front end sends the
   // two halves of a two-plane write one after the other, each after its host copy and
   // encoding). Any other command ends the wait: it is merged or the entry goes alone.
   logic               lone_pe;
@@ -266,7 +266,7 @@ module idn_sched_dieq #(
   logic               merge_waiting;
 
   assign lone_pe       = is_pe[0] && (count_q == CNT_BITS'(1)) && cam_empty;
-  assign merge_waiting = lone_pe && (32'(merge_wait_q) < MERGE_WAIT);
+  assign merge_waiting = lone_pe && (merge_wait_q < merge_wait_i);
 
   assign elig_head     = valid[0] && !is_rd[0] && cam_empty && !merge_waiting;
   assign partner_head  = !is_rst[0] && other_plane[1][0];
