@@ -223,6 +223,8 @@ Buffer manager ``idn_bufmgr``
   prog_disp_frame_i [C]        in    its frames, plane 1 and plane 0
   free_frames_o                out   count of free frames
   prog_frames_o                out   frames held by programs not yet dispatched
+  ecc_corr_o [buf_banks]       out   pulse per bank: a read word had a corrected error
+  ecc_err_o [buf_banks]        out   pulse per bank: a read word had a double-bit error
   ============================ ===== ===================================================
 
   Port map at the top: ports 0..C-1 the PHY adapters, C..C+L-1 the codec lanes, C+L the

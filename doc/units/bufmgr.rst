@@ -273,7 +273,10 @@ What was run
 Not built yet, known limits
 ---------------------------
 
-* No error detection or correction on the buffer RAM.
+* No error detection or correction on the buffer RAM. The ports ``ecc_corr_o`` and
+  ``ecc_err_o`` (one pulse bit per bank, so that events of different banks in one cycle are
+  each counted) and ``buf_rsp_t.ecc_err`` exist and are driven to zero until the banks
+  carry check bits; the top level does not connect them to the register file yet.
 * A port issues one word per cycle. A port whose request waits for a busy bank blocks its
   later requests to other banks (in-order issue).
 * The request cycle is long (timing hazard above); per-port, per-bank request registers

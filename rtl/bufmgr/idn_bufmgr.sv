@@ -21,29 +21,32 @@ module idn_bufmgr #(
     localparam int unsigned           FRAME_W   = idn_cfg_pkg::frame_bits(CFG),
     localparam int unsigned           COUNT_W   = $clog2(idn_cfg_pkg::num_frames(CFG) + 1)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // Word ports
-    input  logic                                req_valid_i      [  NUM_PORTS],
-    output logic                                req_ready_o      [  NUM_PORTS],
-    input  buf_req_t                            req_i            [  NUM_PORTS],
-    output logic                                rsp_valid_o      [  NUM_PORTS],
-    output buf_rsp_t                            rsp_o            [  NUM_PORTS],
+    input  logic                                      req_valid_i      [  NUM_PORTS],
+    output logic                                      req_ready_o      [  NUM_PORTS],
+    input  buf_req_t                                  req_i            [  NUM_PORTS],
+    output logic                                      rsp_valid_o      [  NUM_PORTS],
+    output buf_rsp_t                                  rsp_o            [  NUM_PORTS],
     // Frame allocation
-    input  logic                                alloc_req_i      [  NUM_ALLOC],
-    output logic                                alloc_gnt_o      [  NUM_ALLOC],
-    output logic     [FRAME_W-1:0]              alloc_frame_o,
+    input  logic                                      alloc_req_i      [  NUM_ALLOC],
+    output logic                                      alloc_gnt_o      [  NUM_ALLOC],
+    output logic     [      FRAME_W-1:0]              alloc_frame_o,
     // Frame release
-    input  logic                                free_valid_i     [  NUM_ALLOC],
-    output logic                                free_ready_o     [  NUM_ALLOC],
-    input  logic     [FRAME_W-1:0]              free_frame_i     [  NUM_ALLOC],
+    input  logic                                      free_valid_i     [  NUM_ALLOC],
+    output logic                                      free_ready_o     [  NUM_ALLOC],
+    input  logic     [      FRAME_W-1:0]              free_frame_i     [  NUM_ALLOC],
     // Program ops accepted by the channel sequencers (alloc port c+1 is channel c)
-    input  logic                                prog_disp_valid_i[NUM_ALLOC-1],
-    input  logic                                prog_disp_two_i  [NUM_ALLOC-1],
-    input  logic     [        1:0][FRAME_W-1:0] prog_disp_frame_i[NUM_ALLOC-1],
+    input  logic                                      prog_disp_valid_i[NUM_ALLOC-1],
+    input  logic                                      prog_disp_two_i  [NUM_ALLOC-1],
+    input  logic     [              1:0][FRAME_W-1:0] prog_disp_frame_i[NUM_ALLOC-1],
     // Status
-    output logic     [COUNT_W-1:0]              free_frames_o,
-    output logic     [COUNT_W-1:0]              prog_frames_o
+    output logic     [      COUNT_W-1:0]              free_frames_o,
+    output logic     [      COUNT_W-1:0]              prog_frames_o,
+    // Buffer ECC events, one bit per bank: a corrected word, a double-bit error (pulses)
+    output logic     [CFG.buf_banks-1:0]              ecc_corr_o,
+    output logic     [CFG.buf_banks-1:0]              ecc_err_o
 );
 
   localparam int unsigned DATA_BITS = CFG.axi_data_bits;
@@ -252,6 +255,12 @@ module idn_bufmgr #(
   );
 
   assign free_frames_o = free_frames;
+
+  // The bank words carry no check bits yet (idn_buf_bank has no SECDED): no corrected word
+  // and no double-bit error is reported. One bit per bank, so that simultaneous events of
+  // different banks are each counted.
+  assign ecc_corr_o    = '0;
+  assign ecc_err_o     = '0;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

@@ -56,6 +56,7 @@ module idn_top #(
   localparam int unsigned ALLOC_FE = 0;
   localparam int unsigned FRAME_BITS = frame_bits(CFG);
   localparam int unsigned COUNT_BITS = $clog2(num_frames(CFG) + 1);
+  localparam int unsigned BUF_BANKS = CFG.buf_banks;
 
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_top: invalid configuration");
@@ -212,6 +213,9 @@ module idn_top #(
   logic                                      prog_disp_valid[     NUM_CH];
   logic                                      prog_disp_two  [     NUM_CH];
   logic     [           1:0][FRAME_BITS-1:0] prog_disp_frame[     NUM_CH];
+  // Buffer ECC events (a corrected word, a double-bit error), one bit per bank
+  logic     [ BUF_BANKS-1:0]                 bank_ecc_corr;
+  logic     [ BUF_BANKS-1:0]                 bank_ecc_err;
 
   idn_bufmgr #(
       .CFG      (CFG),
@@ -237,7 +241,9 @@ module idn_top #(
       .prog_disp_two_i  (prog_disp_two),
       .prog_disp_frame_i(prog_disp_frame),
       .free_frames_o    (free_frames),
-      .prog_frames_o    (prog_frames)
+      .prog_frames_o    (prog_frames),
+      .ecc_corr_o       (bank_ecc_corr),
+      .ecc_err_o        (bank_ecc_err)
   );
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
@@ -245,6 +251,12 @@ module idn_top #(
 
   assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^
                              (^free_frames) ^ (^prog_frames);
+
+  // The buffer ECC events per bank are not connected to the register file's count
+  // (buf_ecc_corr above) and error cause yet; the banks have no check bits so far.
+  logic unused_bank_ecc_events;
+
+  assign unused_bank_ecc_events = (^bank_ecc_corr) ^ (^bank_ecc_err);
 
   // ---------------------------------------------------------------------------------------
   // Front end
