@@ -234,7 +234,8 @@ Buffer manager ``idn_bufmgr``
   ``num_frames - 2`` frames; a sequencer that needs a second frame for a two-plane read asks
   for it within two cycles after the grant of the first. A requester keeps
   its outstanding reads within its own receive space: responses cannot be stalled.
-  Read latency is at least 2 cycles and bounded by the arbitration.
+  Read latency is at least 3 cycles (port stage, bank, RAM) and bounded by the arbitration;
+  a write accepted before a read of another port reaches the RAM first.
 
 PHY adapter ``idn_phy_adapter``
   ``#(CFG, phy_op_t, phy_evt_t, phy_tx_t, phy_rx_t, buf_req_t, buf_rsp_t, codec_job_t,

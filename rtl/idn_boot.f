@@ -29,6 +29,7 @@ rtl/common/idn_wrr_arb.sv
 rtl/bufmgr/idn_buf_bank.sv
 rtl/bufmgr/idn_buf_credit.sv
 rtl/bufmgr/idn_buf_freelist.sv
+rtl/bufmgr/idn_buf_port.sv
 rtl/bufmgr/idn_bufmgr.sv
 rtl/phy/idn_phy_adapter.sv
 rtl/phy/idn_phy_rx.sv

@@ -5,7 +5,8 @@ Buffer manager
 ``buf_sectors`` slots of ``slot_words`` words of ``axi_data_bits`` bits, shared by all word
 ports, and the free list of frames. Its port list is the one of doc/interfaces.rst ("Buffer
 manager"). Sub-modules: ``idn_buf_bank`` (one bank: arbiter, request register, RAM) and
-``idn_buf_freelist`` (frame allocation and release).
+``idn_buf_freelist`` (frame allocation and release), ``idn_buf_port`` (the request stage of
+one word port) and ``idn_buf_credit`` (frame credits).
 
 Sizes
 -----
@@ -34,7 +35,7 @@ Address mapping
 ---------------
 
 The global word address is ``g = slot * slot_words + word`` (a multiply by a constant, done
-in the request cycle). The bank is ``g mod buf_banks`` (the low bits of ``g``) and the row in
+before the port stage's registers). The bank is ``g mod buf_banks`` (the low bits of ``g``) and the row in
 the bank is ``g / buf_banks`` (the remaining bits). Consecutive words of a slot, and the last
 word of a slot and the first of the next, fall in consecutive banks, so a port that streams
 a slot visits the banks in turn whatever ``slot_words`` is.
@@ -44,55 +45,66 @@ Microarchitecture
 
 ::
 
-   req_i[p] --> addr map --+--> bank 0: RR arbiter -> request reg -> RAM -> read data reg
-               (slot*SW+word)  +--> bank 1  ...
-                               +--> bank B-1
-   req_ready_o[p] <-- the grant of the bank that p's request targets
+   req_i[p] --> addr map --> port stage p --+--> bank 0: RR arbiter -> request reg -> RAM
+               (slot*SW+word, (2 entries,    +--> bank 1  ...
+                bank, row)    read fence)    +--> bank B-1
+   req_ready_o[p] <-- port stage not full (registered)
    rsp_o[p]       <-- OR of the banks whose read of this cycle belongs to port p
 
-* No request queue: a port's request, mapped to bank and row in the same cycle, goes
-  straight to the ``idn_rr_arb`` of its bank. ``req_ready_o`` is that bank's grant,
-  combinational from ``req_valid_i`` and the address; a request is accepted in the cycle
-  its bank grants it.
-* Per-bank arbitration: the granted request is selected by a one-hot AND-OR multiplexer
-  into the bank's request register. A bank takes at most one request per cycle and never
+* Port stage (``idn_buf_port``, one per port): a two-entry in-order queue that takes the
+  request with its bank and row already split from the global address. ``req_ready_o`` is
+  its registered not-full, so nothing returns combinationally to the requester; a push and
+  a pop in one cycle keep one request per cycle. Its head goes to the ``idn_rr_arb`` of
+  its bank; a grant pops it.
+* Read fence: a write is accepted when it enters a port stage, before it reaches its bank,
+  so a read of another port accepted later could reach the bank first. When a read enters
+  a port stage it records, for every other port, how many writes to its bank that port's
+  stage holds (less one granted in that cycle); the counts fall as those writes are
+  granted (a port's writes leave in order), and the read's head competes for the bank only
+  when all of its counts are zero. Writes never wait. A read waits at most for the writes
+  held when it arrived, each granted within the bank's round robin, so the wait is bounded.
+* Per-bank arbitration: the granted head is selected by a one-hot AND-OR multiplexer into
+  the bank's request register. A bank takes at most one request per cycle and never
   stalls, so every bank has the same fixed latency after a grant.
 * Bank: ``idn_ram_1p`` of ``rows`` words, driven from the request register; read data
   appears one cycle later together with the registered port number of the read.
 * Read return: port ``p`` takes the read data of the bank whose read of this cycle belongs
-  to ``p``. A port has one request per cycle, so at most one bank answers it per cycle (an
-  assertion checks it).
+  to ``p``. A port's stage pops at most one request per cycle, so at most one bank answers
+  it per cycle (an assertion checks it).
 
 Ordering
 --------
 
-A port issues its requests in request order, and every bank returns read data a fixed two
-cycles after its grant, so a port's read data come back in request order without a
+A port stage issues its requests in request order, and every bank returns read data a fixed
+two cycles after its grant, so a port's read data come back in request order without a
 reorder buffer, even when consecutive reads hit different banks with different waits.
 
-A write is in the bank's request register when it is accepted and in the RAM one cycle
-later; a read of any port accepted in a later cycle reaches the RAM after it. So a unit may
-hand a slot to another unit as soon as its last write is accepted: no write fence is
-needed. (``idn_phy_adapter`` still reads one word after each received sector; the read
+A read of any port accepted in a later cycle than a write reaches the RAM after that write
+(the read fence above). So a unit may hand a slot to another unit as soon as its last
+write is accepted: the requesters need no write fence of their own. A read's data returns
+before its requester can release the slot, so a write after the hand-over never overtakes
+a read of the previous owner. (``idn_phy_adapter`` still reads one word after each received sector; the read
 costs one bank access per sector and is no longer required by the buffer.)
 
 Latency and throughput
 ----------------------
 
-* Read latency: a read accepted (granted) in cycle ``k`` returns with ``rsp_valid_o`` in
-  cycle ``k + 2`` (request register, RAM). A request waits at most ``NUM_PORTS - 1``
-  grants of its bank before it is accepted.
+* Read latency: a read accepted in cycle ``k`` (into the port stage) is granted in
+  ``k + 1`` at best and returns with ``rsp_valid_o`` in cycle ``k + 3`` at best (port
+  stage, request register, RAM). A head waits at most ``NUM_PORTS - 1`` grants of its
+  bank, after its read fence has cleared.
 * ``rsp_valid_o`` has no ready: a requester issues reads only for receive space it holds.
 * Per port: one word per cycle at most. Per bank: one word per cycle.
 * Fairness: a port that keeps requesting a bank gets at least one of every ``NUM_PORTS``
   grants of that bank (round robin). A port streaming sequential words therefore gets at
   least ``1/NUM_PORTS`` of each bank.
-* Timing hazard: the request cycle holds the address map (slot times ``slot_words`` plus
-  word), the bank compare, a ``NUM_PORTS``-way round robin (15 in datacenter) and the AND-OR
-  select of the granted request (540 bits wide in datacenter), and ``req_ready_o`` returns
-  to the requester in the same cycle. A request register per port and bank with the
-  address pre-split would cut this path but delays acceptance; the requesters' hand-over
-  of written slots would then need a write fence again. Not built.
+* Timing: the address map (slot times ``slot_words`` plus word) ends in the port stage's
+  registers; the bank cycle starts from registered heads (bank compare, read fence test,
+  ``NUM_PORTS``-way round robin, 15 in datacenter, and the AND-OR select of the granted
+  head, 540 bits wide in datacenter); ``req_ready_o`` is a flop. The round robin and the
+  select still share one cycle; they have not been timed on this RTL.
+* Cost: two entries of ``bank_req_t`` per port (datacenter: 15 ports of 2 x 524 bits) and
+  a read fence of ``NUM_PORTS`` two-bit counts per entry.
 
 Bandwidth budget (datacenter)
 -----------------------------
@@ -253,6 +265,13 @@ What was run
   was taken on the buffer with per-port two-entry request queues, before requests went
   straight to the bank arbiters; it was not repeated on the current RTL, whose request
   cycle is longer (see the timing hazard above).
+* Port stages and read fence (``idn_buf_port``): ``make lint`` (both configurations),
+  ``make elab-boot``, and the boot top-level tests smoke, random, abort, suspend,
+  suspend_aging, prog_read_errors, mixed_t, raw, reset_traffic, erase, retry, axi_error,
+  status_fail, plane_status and rx_timing pass (seed 1; hol fails as before). No test
+  targets the read fence directly (a read of a slot handed over in the cycle after its last
+  write while that write waits for its bank); the datacenter figures were not measured on
+  this version when it was committed.
 * Frame credits by pairs: ``top-datacenter-fig_read_2plane`` (seed 1) gave 26.90 bytes per
   cycle with the lock by pairs (21.25 with the lock held while a channel kept asking),
   measured before the pending pairs and the two-free rule for a channel's first frame were
@@ -279,8 +298,7 @@ Not built yet, known limits
   carry check bits; the top level does not connect them to the register file yet.
 * A port issues one word per cycle. A port whose request waits for a busy bank blocks its
   later requests to other banks (in-order issue).
-* The request cycle is long (timing hazard above); per-port, per-bank request registers
-  are not built.
+* The bank cycle holds the round robin and the 540-bit select together (timing above).
 * Frames are returned whole: a sector slot is not reused before the rest of its frame is
   free.
 * The program credit is global, not per channel: the front end's frame request does not

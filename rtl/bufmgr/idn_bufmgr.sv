@@ -1,17 +1,18 @@
 // idn_bufmgr: buffer manager. A banked sector SRAM of buf_sectors slots of slot_words
-// words, shared by NUM_PORTS word ports, and the free list of frames.
+// words, shared by NUM_PORTS word ports, the free list of frames and the frame credits.
 // Addressing: global word = slot * slot_words + word (a constant multiply); the bank is
 // the low bits of the global word, the bank row the rest, so a port streaming a slot
 // visits the banks in turn.
-// Ports: a port's request goes straight to its bank's round-robin arbiter; req_ready_o is
-// the grant (combinational from req_valid_i and the address). A port issues in request
-// order and every bank has the same fixed latency after the grant, so a port's read data
-// returns in request order without reordering.
-// Latency: a read accepted (granted) in cycle k returns with rsp_valid_o in cycle k+2
-// (request register, RAM); a bank wait of at most NUM_PORTS-1 grants comes before k.
-// rsp_valid_o has no ready: a requester keeps its reads within its own receive space.
-// Ordering: a write is in the RAM once accepted; a read accepted later on any port sees it,
-// so a unit may hand a slot over as soon as its last write is accepted.
+// Ports: a request enters its port's two-entry stage (idn_buf_port) with bank and row
+// split; req_ready_o is the stage's registered not-full. The stage heads go to the banks'
+// round-robin arbiters. A port issues in request order and every bank has the same fixed
+// latency after the grant, so a port's read data returns in request order.
+// Latency: a read accepted in cycle k is granted in k+1 at best and returns with
+// rsp_valid_o in k+3 at best; a bank wait of at most NUM_PORTS-1 grants, after the read
+// fence, comes before the grant. rsp_valid_o has no ready: a requester keeps its reads
+// within its own receive space.
+// Ordering: a read accepted after a write of another port reaches the RAM after that write
+// (read fence), so a unit may hand a slot over as soon as its last write is accepted.
 module idn_bufmgr #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
     parameter  int unsigned           NUM_PORTS = 2,
@@ -77,61 +78,72 @@ module idn_bufmgr #(
     $error("idn_bufmgr: bank rows do not cover the buffer");
   end
 
-  // Request as a bank sees it, and as a port queue holds it.
+  // Request as a bank sees it.
   typedef struct packed {
     logic                 we;
     logic [ROW_BITS-1:0]  row;
     logic [DATA_BITS-1:0] wdata;
   } bank_req_t;
 
-  typedef struct packed {
-    logic [BANK_BITS-1:0] bank;
-    bank_req_t            req;
-  } queue_entry_t;
+  localparam int unsigned HELD_BITS = 2;  // writes a port stage holds for one bank (0..2)
 
-  logic                         queue_in_valid[NUM_PORTS];
-  queue_entry_t                 queue_in      [NUM_PORTS];
-  logic                         queue_valid   [NUM_PORTS];
-  logic                         queue_pop     [NUM_PORTS];
-  queue_entry_t                 queue_head    [NUM_PORTS];
-  bank_req_t                    bank_head     [NUM_PORTS];
+  logic                                                head_valid   [NUM_PORTS];
+  logic      [BANK_BITS-1:0]                           head_bank    [NUM_PORTS];
+  bank_req_t                                           bank_head    [NUM_PORTS];
+  logic                                                port_pop     [NUM_PORTS];
+  logic      [NUM_PORTS-1:0][BANKS-1:0][HELD_BITS-1:0] wr_held;
+  logic      [NUM_PORTS-1:0][BANKS-1:0]                wr_pop;
 
-  logic         [NUM_PORTS-1:0] bank_port_req [    BANKS];
-  logic         [NUM_PORTS-1:0] bank_port_gnt [    BANKS];
-  logic                         bank_rd_valid [    BANKS];
-  logic         [PORT_BITS-1:0] bank_rd_port  [    BANKS];
-  logic         [DATA_BITS-1:0] bank_rdata    [    BANKS];
+  logic      [NUM_PORTS-1:0]                           bank_port_req[    BANKS];
+  logic      [NUM_PORTS-1:0]                           bank_port_gnt[    BANKS];
+  logic                                                bank_rd_valid[    BANKS];
+  logic      [PORT_BITS-1:0]                           bank_rd_port [    BANKS];
+  logic      [DATA_BITS-1:0]                           bank_rdata   [    BANKS];
 
   // ---------------------------------------------------------------------------------------
-  // Port request queues. The address is mapped to bank and row before the queue.
+  // Port stages: the address is split into bank and row before the stage's registers, so
+  // the bank arbiters start from flops; req_ready_o is the stage's registered not-full.
   // ---------------------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
-    logic [GADDR_BITS-1:0] gaddr;
+    logic      [GADDR_BITS-1:0] gaddr;
+    logic      [ BANK_BITS-1:0] in_bank;
+    bank_req_t                  in_req;
 
     assign gaddr = GADDR_BITS'(req_i[p].slot) * GADDR_BITS'(SLOT_WORDS) +
                    GADDR_BITS'(req_i[p].word);
 
     always_comb begin
-      queue_in[p].req.we    = req_i[p].we;
-      queue_in[p].req.wdata = req_i[p].wdata;
-      queue_in[p].req.row   = ROW_BITS'(gaddr >> BANK_SHIFT);
+      in_req.we    = req_i[p].we;
+      in_req.wdata = req_i[p].wdata;
+      in_req.row   = ROW_BITS'(gaddr >> BANK_SHIFT);
       if (BANKS > 1) begin
-        queue_in[p].bank = gaddr[BANK_BITS-1:0];
+        in_bank = gaddr[BANK_BITS-1:0];
       end else begin
-        queue_in[p].bank = '0;
+        in_bank = '0;
       end
     end
 
-    // No request queue: a request is accepted in the cycle its bank grants it, so an
-    // accepted write is in the RAM before any read that a bank grants later, on any port.
-    // This makes a slot written through one port readable through every other port as
-    // soon as the writer has seen its last write accepted (no write fence needed).
-    assign queue_in_valid[p] = req_valid_i[p];
-    assign queue_valid[p]    = queue_in_valid[p];
-    assign queue_head[p]     = queue_in[p];
-    assign req_ready_o[p]    = queue_pop[p];
-
-    assign bank_head[p]      = queue_head[p].req;
+    idn_buf_port #(
+        .CFG       (CFG),
+        .NUM_PORTS (NUM_PORTS),
+        .PORT      (p),
+        .bank_req_t(bank_req_t)
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_valid_i  (req_valid_i[p]),
+        .req_ready_o  (req_ready_o[p]),
+        .req_bank_i   (in_bank),
+        .req_i        (in_req),
+        .head_valid_o (head_valid[p]),
+        .head_bank_o  (head_bank[p]),
+        .head_o       (bank_head[p]),
+        .pop_i        (port_pop[p]),
+        .wr_held_o    (wr_held[p]),
+        .wr_pop_o     (wr_pop[p]),
+        .all_wr_held_i(wr_held),
+        .all_wr_pop_i (wr_pop)
+    );
 
     // A head targets one bank, so at most one bank grants it.
     logic [BANKS-1:0] port_gnt;
@@ -142,7 +154,7 @@ module idn_bufmgr #(
       end
     end
 
-    assign queue_pop[p] = (port_gnt != '0);
+    assign port_pop[p] = (port_gnt != '0);
 
 `ifndef SYNTHESIS
     assert_head_granted_by_one_bank :
@@ -157,7 +169,7 @@ module idn_bufmgr #(
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
     always_comb begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        bank_port_req[b][p] = queue_valid[p] && (32'(queue_head[p].bank) == b);
+        bank_port_req[b][p] = head_valid[p] && (32'(head_bank[p]) == b);
       end
     end
 
