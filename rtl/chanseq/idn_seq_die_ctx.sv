@@ -69,7 +69,6 @@ module idn_seq_die_ctx #(
   // Configuration
   // ---------------------------------------------------------------------------------------
   localparam int unsigned FRAME_BITS = idn_cfg_pkg::frame_bits(CFG);
-  localparam int unsigned TMO_BITS = 32;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_seq_die_ctx: invalid configuration");
@@ -98,19 +97,10 @@ module idn_seq_die_ctx #(
     ST_FREE_WAIT,  // program frames released
     ST_DONE,       // completions
     ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
-    ST_RST_WAIT    // the operation ended (time-out, channel reset): FFh when asked
+    ST_RST_WAIT,   // the operation ended (time-out, channel reset): FFh when asked
+    ST_CHAIN       // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
   } state_e;
 
-  // What the die is busy with, and so what follows ready.
-  typedef enum logic [2:0] {
-    BP_READ,     // tR of the current read (both planes of a two-plane read)
-    BP_PE,       // tPROG or tBERS of the main operation
-    BP_RESET,    // reset operation from the scheduler
-    BP_SUSPEND,  // program or erase suspend before a preempting read
-    BP_RECOVER,  // reset after a time-out
-    BP_FEAT,     // tFEAT after a retry feature write (before the read, or the default after)
-    BP_PSTAT     // per-plane status reads (78h) after a two-plane program or erase
-  } busy_e;
 
   state_e state_q;
   state_e state_d;
@@ -125,6 +115,16 @@ module idn_seq_die_ctx #(
   logic cur_pre_q;  // the jobs run for the preempting read
   logic cur_pre_d;
   nand_op_t cur_op;
+  // Cache sequences. next: the continuation taken while the main op is in flight; prior:
+  // the predecessor whose data out (reads) or completion (programs) is still due.
+  nand_op_t next_op;
+  logic next_valid;
+  nand_op_t prior_op;
+  logic prior_valid;
+  logic cur_prior_q;  // the data out runs for the predecessor
+  logic cur_prior_d;
+  logic main_cont_q;  // the main program continues after this busy wait (15h sent)
+  logic main_cont_d;
 
   logic rst_req_q;  // a channel reset asks this die for FFh
 
@@ -136,25 +136,29 @@ module idn_seq_die_ctx #(
   logic timeout_d;
 
   // Status.
-  logic [7:0] main_sr_q;
-  logic [7:0] pre_sr_q;
-  logic [1:0] main_pf_q;  // FAIL per plane of the main program or erase
-  logic main_pf_valid_q;
+  logic [7:0] main_sr;
+  logic [7:0] pre_sr;
+  logic [1:0] main_pf;  // FAIL per plane of the main program or erase
+  logic main_pf_valid;
   logic [1:0] poll_pf;
-  nand_status_e main_st_q;
-  nand_status_e main_st_d;
-  nand_status_e pre_st_q;
-  nand_status_e pre_st_d;
+  nand_status_e main_st;
+  nand_status_e pre_st;
+  nand_status_e prior_st;
+  logic [7:0] prior_sr;
+  logic [1:0] prior_pf;
+  logic prior_pf_valid;
+  logic [1:0] poll_pfc;
 
-  // Completions pending: [0] main plane 0, [1] main plane 1, [2] pre plane 0, [3] pre 1.
-  logic [3:0] done_pend_q;
-  logic [3:0] done_pend_d;
-  logic [3:0] done_sel;
+  // Completions pending: [0] main plane 0, [1] main plane 1, [2] pre plane 0, [3] pre 1,
+  // [4] prior plane 0, [5] prior plane 1.
+  logic [5:0] done_pend;
+  logic [5:0] done_sel;
 
   // Phase engine job request and result.
   logic ph_start;
   seq_job_e ph_job;
   opc_idx_e ph_sc_idx;
+  logic ph_cache;
   logic ph_done;
   logic [1:0][FRAME_BITS-1:0] rd_frame;
   logic alloc_done;
@@ -175,14 +179,64 @@ module idn_seq_die_ctx #(
   logic susp_ok;
   logic busy_need_sr;
 
-  assign cur_op = cur_pre_q ? pre_op : main_op;
+  assign cur_op = cur_pre_q ? pre_op : (cur_prior_q ? prior_op : main_op);
   assign cur_kind = cur_op.plane[0].op;
   assign use_retry = (cur_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid;
   assign susp_ok   = regs_i.suspend_en && regs_i.opcode_valid[OPC_SUSPEND] &&
                      regs_i.opcode_valid[OPC_RESUME];
 
-  // Program and erase report the status register; read, reset, suspend need only ready.
-  assign busy_need_sr = (bp_q == BP_PE);
+  // ---------------------------------------------------------------------------------------
+  // Cache sequences (idn_seq_die_chain).
+  // ---------------------------------------------------------------------------------------
+  logic  rd_chain_head;  // the read at ready waits for its continuation
+  logic  pg_cache;  // the program at its start is confirmed with 15h
+  logic  rd_seq;  // the continuation is the next page of the predecessor's block(s)
+  logic  chain_promote;
+  logic  chain_end_rd;  // 3Fh for the read in the chain
+  logic  chain_end_plain;  // the head read's plain data out
+  logic  chain_end_pe;  // wait for the array after the last 15h
+  logic  ev_flush_chain;  // a channel reset ends the chain at its wait
+  logic  ev_flush_start;  // a channel reset before the continuation's first job
+  logic  main_chained;  // the main op is a continuation (started by a cache command)
+  busy_e bp_poll;  // purpose of a busy wait that starts now
+
+  idn_seq_die_chain #(
+      .CFG      (CFG),
+      .nand_op_t(nand_op_t)
+  ) u_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .regs_i       (regs_i),
+      .main_op_i    (main_op),
+      .next_op_i    (next_op),
+      .next_valid_i (next_valid),
+      .prior_op_i   (prior_op),
+      .wait_i       (state_q == ST_CHAIN),
+      .wait_enter_i ((state_d == ST_CHAIN) && (state_q != ST_CHAIN)),
+      .start_i      (state_q == ST_START),
+      .head_i       ((state_q == ST_IDLE) && main_valid),
+      .rst_req_i    (rst_req_q),
+      .cur_pre_i    (cur_pre_q),
+      .cur_kind_i   (cur_kind),
+      .cur_retry_i  (use_retry),
+      .rd_head_o    (rd_chain_head),
+      .pg_cache_o   (pg_cache),
+      .rd_seq_o     (rd_seq),
+      .promote_o    (chain_promote),
+      .end_rd_o     (chain_end_rd),
+      .end_plain_o  (chain_end_plain),
+      .end_pe_o     (chain_end_pe),
+      .flush_chain_o(ev_flush_chain),
+      .flush_start_o(ev_flush_start),
+      .chained_o    (main_chained)
+  );
+
+  assign bp_poll = chain_end_pe ? BP_CEND : bp_q;
+
+  // Program and erase report the status register (a cache program's 15h only when its
+  // predecessor's result is due); read, reset, suspend need only ready.
+  assign busy_need_sr = (bp_poll == BP_PE) || (bp_poll == BP_CEND) ||
+                        ((bp_poll == BP_CPROG) && prior_valid);
 
   // ---------------------------------------------------------------------------------------
   // Events of the flow.
@@ -192,6 +246,8 @@ module idn_seq_die_ctx #(
   logic ev_ready;  // the die is ready
   logic done_fire;
   logic done_last;  // the last pending completion leaves
+  logic done_last_prior;  // ... and it is the predecessor's: the main op goes on
+  logic ev_prior_release;  // the predecessor's last completion leaves
   logic ev_resume;  // the preempting read is complete: resume the program or erase
   logic ev_release;  // the main operation is complete
   logic in_recovery;  // the recovery reset of this die is issued or awaited
@@ -208,10 +264,13 @@ module idn_seq_die_ctx #(
   assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET);
   assign ev_ready = (state_q == ST_BUSY) && poll_ready;
   assign done_fire = done_valid_o && done_ready_i;
-  assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend_q & ~done_sel) == '0);
-  assign ev_resume = done_last && !timeout_q && cur_pre_q && !rst_req_q;
-  assign ev_flush_resume = done_last && !timeout_q && cur_pre_q && rst_req_q;
-  assign ev_release = done_last && (timeout_q || !cur_pre_q);
+  assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend & ~done_sel) == '0);
+  assign done_last_prior = done_last && (done_sel[5:4] != '0);
+  assign ev_prior_release = (state_q == ST_DONE) && done_fire && (done_sel[5:4] != '0) &&
+                            ((done_pend[5:4] & ~done_sel[5:4]) == '0);
+  assign ev_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && !rst_req_q;
+  assign ev_flush_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && rst_req_q;
+  assign ev_release = done_last && !done_last_prior && (timeout_q || !cur_pre_q);
   assign in_recovery = (bp_q == BP_RECOVER) && ((state_q == ST_PHASE) || (state_q == ST_BUSY));
   // The default feature write after a complete read does not end the read.
   assign flush_ok        = rst_req_q && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) &&
@@ -221,7 +280,7 @@ module idn_seq_die_ctx #(
                            !poll_ready && !poll_timeout;
   assign rst_go          = (((state_q == ST_IDLE) || (state_q == ST_START) ||
                              (state_q == ST_RST_WAIT)) && rst_req_q) ||
-                           ev_flush_busy || ev_flush_resume;
+                           ev_flush_busy || ev_flush_resume || ev_flush_chain;
   assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready || poll_timeout);
   assign pg_start = (state_q == ST_START) && (cur_kind == NOP_PROGRAM) && !rst_req_q;
   assign tmo_o = ev_tmo_die;
@@ -234,31 +293,41 @@ module idn_seq_die_ctx #(
       .nand_op_t  (nand_op_t),
       .nand_done_t(nand_done_t)
   ) u_slots (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .op_valid_i     (op_valid_i),
-      .op_ready_o     (op_ready_o),
-      .op_i           (op_i),
-      .main_op_o      (main_op),
-      .main_valid_o   (main_valid),
-      .pre_op_o       (pre_op),
-      .pre_valid_o    (pre_valid),
-      .idle_i         (state_q == ST_IDLE),
-      .main_release_i (ev_release),
-      .pre_release_i  (ev_resume || ev_flush_resume),
-      .cur_pre_i      (cur_pre_q),
-      .done_active_i  (state_q == ST_DONE),
-      .done_pend_i    (done_pend_q),
-      .done_sel_o     (done_sel),
-      .main_st_i      (main_st_q),
-      .pre_st_i       (pre_st_q),
-      .main_sr_i      (main_sr_q),
-      .pre_sr_i       (pre_sr_q),
-      .main_pf_i      (main_pf_q),
-      .main_pf_valid_i(main_pf_valid_q),
-      .done_valid_o   (done_valid_o),
-      .done_ready_i   (done_ready_i),
-      .done_o         (done_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .op_valid_i      (op_valid_i),
+      .op_ready_o      (op_ready_o),
+      .op_i            (op_i),
+      .main_op_o       (main_op),
+      .main_valid_o    (main_valid),
+      .pre_op_o        (pre_op),
+      .pre_valid_o     (pre_valid),
+      .next_op_o       (next_op),
+      .next_valid_o    (next_valid),
+      .prior_op_o      (prior_op),
+      .prior_valid_o   (prior_valid),
+      .idle_i          (state_q == ST_IDLE),
+      .main_release_i  (ev_release),
+      .pre_release_i   (ev_resume || ev_flush_resume),
+      .cur_pre_i       (cur_pre_q),
+      .promote_i       (chain_promote),
+      .prior_release_i (ev_prior_release),
+      .done_active_i   (state_q == ST_DONE),
+      .done_pend_i     (done_pend),
+      .done_sel_o      (done_sel),
+      .main_st_i       (main_st),
+      .pre_st_i        (pre_st),
+      .main_sr_i       (main_sr),
+      .pre_sr_i        (pre_sr),
+      .main_pf_i       (main_pf),
+      .main_pf_valid_i (main_pf_valid),
+      .prior_st_i      (prior_st),
+      .prior_sr_i      (prior_sr),
+      .prior_pf_i      (prior_pf),
+      .prior_pf_valid_i(prior_pf_valid),
+      .done_valid_o    (done_valid_o),
+      .done_ready_i    (done_ready_i),
+      .done_o          (done_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -290,69 +359,35 @@ module idn_seq_die_ctx #(
   // ---------------------------------------------------------------------------------------
   // Busy wait: status polling, R/B and time-outs in idn_seq_die_poll.
   // ---------------------------------------------------------------------------------------
-  logic                   poll_start;
-  logic    [TMO_BITS-1:0] tmo_value;
-  logic                   poll_bus_req;
-  phy_op_t                poll_pop;
-  logic                   ph_bus_req;
-  phy_op_t                ph_pop;
-  logic                   suspend_now;
+  logic    poll_start;
+  logic    poll_bus_req;
+  phy_op_t poll_pop;
+  logic    ph_bus_req;
+  phy_op_t ph_pop;
+  logic    suspend_now;
 
-  always_comb begin : timeout_value
-    unique case (bp_q)
-      BP_READ: tmo_value = regs_i.timeout_read;
-      BP_PE:
-      tmo_value = (main_op.plane[0].op == NOP_ERASE) ? regs_i.timeout_erase : regs_i.timeout_prog;
-      default: tmo_value = regs_i.timeout_misc;
-    endcase
-  end
+  // Suspend limits (idn_seq_die_susp).
+  idn_seq_die_susp #(
+      .CFG    (CFG),
+      .CHANNEL(CHANNEL)
+  ) u_susp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .regs_i       (regs_i),
+      .rb_i         (rb_i),
+      .op_start_i   (state_q == ST_START),
+      .pe_wait_i    (!cur_pre_q && (bp_q == BP_PE)),
+      .pre_valid_i  (pre_valid),
+      .prior_valid_i(prior_valid),
+      .susp_ok_i    (susp_ok),
+      .leave_i      (poll_leave),
+      .resume_i     (ev_resume),
+      .busy_seen_i  (poll_busy_seen),
+      .suspend_o    (suspend_now)
+  );
 
-  // A preempting read waits and the die's program or erase is in its busy wait, still busy
-  // (where R/B is wired: R/B low; otherwise the last poll said not ready), has been
-  // suspended fewer than suspend_max times, and has run at least resume_min cycles since
-  // its last resume. The resume_min count starts when the die is seen busy again after the
-  // resume (R/B low or a not-ready poll): the resume has then run on the bus, whatever the
-  // adapter was still executing when it was queued.
-  logic [ 3:0] susp_cnt_q;
-  logic [15:0] resume_wait_q;
-  logic        resume_pend_q;
-  logic        die_busy;
-
-  assign die_busy = !(regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) || !rb_i;
-  assign suspend_now = !cur_pre_q && (bp_q == BP_PE) && pre_valid && susp_ok && die_busy &&
-                       (susp_cnt_q < regs_i.suspend_max) && (resume_wait_q == '0) && !resume_pend_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      susp_cnt_q <= '0;
-    end else if (state_q == ST_START) begin
-      susp_cnt_q <= '0;
-    end else if (poll_leave && (susp_cnt_q != '1)) begin
-      susp_cnt_q <= susp_cnt_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_wait_q <= '0;
-    end else if (resume_pend_q && poll_busy_seen) begin
-      resume_wait_q <= regs_i.resume_min;
-    end else if (resume_wait_q != '0) begin
-      resume_wait_q <= resume_wait_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_pend_q <= 1'b0;
-    end else if (ev_resume) begin
-      resume_pend_q <= 1'b1;
-    end else if (poll_busy_seen || (state_q == ST_START)) begin
-      resume_pend_q <= 1'b0;
-    end
-  end
   assign poll_start  = ((state_q == ST_PHASE) && ph_done && !ev_flush_phase) ||
-                       (state_q == ST_PSTAT);
+                       (state_q == ST_PSTAT) || chain_end_pe;
   assign poll_leave = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
 
   idn_seq_die_poll #(
@@ -365,14 +400,14 @@ module idn_seq_die_ctx #(
       .rst_ni(rst_ni),
       .regs_i(regs_i),
       .start_i(poll_start),
-      .load_i(tmo_load_q),
-      .reset_i((bp_q == BP_RESET) || (bp_q == BP_RECOVER)),
+      .load_i(tmo_load_q || chain_end_pe),
+      .bp_i(bp_poll),
+      .erase_i(main_op.plane[0].op == NOP_ERASE),
       .enh_i(state_q == ST_PSTAT),
       .row_i({
         24'({main_op.plane[1].block, main_op.plane[1].page}),
         24'({main_op.plane[0].block, main_op.plane[0].page})
       }),
-      .tmo_value_i(tmo_value),
       .pre_i(cur_pre_q),
       .need_sr_i(busy_need_sr),
       .leave_i(poll_leave),
@@ -384,6 +419,7 @@ module idn_seq_die_ctx #(
       .timeout_o(poll_timeout),
       .busy_seen_o(poll_busy_seen),
       .pf_o(poll_pf),
+      .pfc_o(poll_pfc),
       .bus_req_o(poll_bus_req),
       .pop_fire_i(pop_fire_i && poll_bus_req),
       .pop_o(poll_pop),
@@ -410,6 +446,7 @@ module idn_seq_die_ctx #(
       .start_i (ph_start),
       .job_i   (ph_job),
       .sc_idx_i(ph_sc_idx),
+      .cache_i (ph_cache),
 
       .ft_default_i(ft_default_q),
       .split_i     (split_i),
@@ -433,16 +470,27 @@ module idn_seq_die_ctx #(
     ph_start  = 1'b0;
     ph_job    = JOB_SINGLE;
     ph_sc_idx = OPC_RESET;
+    ph_cache  = 1'b0;
     if (rst_go) begin
       ph_start = 1'b1;
+    end else if ((state_q == ST_START) && main_chained && (cur_kind == NOP_READ)) begin
+      // The continuation's cache read: 31h alone for the next page, else its address.
+      ph_start  = 1'b1;
+      ph_job    = rd_seq ? JOB_SINGLE : JOB_READ;
+      ph_sc_idx = OPC_READ_CACHE_SEQ;
+      ph_cache  = 1'b1;
     end else if (state_q == ST_START) begin
       ph_start = 1'b1;
+      ph_cache = pg_cache;
       unique case (cur_kind)
         NOP_READ:    ph_job = use_retry ? JOB_FEAT : JOB_READ;
         NOP_PROGRAM: ph_job = JOB_PROG;
         NOP_ERASE:   ph_job = JOB_ERASE;
         default:     ph_job = JOB_SINGLE;
       endcase
+    end else if (chain_end_rd) begin
+      ph_start  = 1'b1;
+      ph_sc_idx = OPC_READ_CACHE_END;
     end else if (poll_leave) begin
       ph_start  = 1'b1;
       ph_sc_idx = OPC_SUSPEND;
@@ -495,13 +543,13 @@ module idn_seq_die_ctx #(
           state_d = ST_START;
         end
       end
-      ST_START:     state_d = ST_PHASE;
-      ST_PHASE:     if (ph_done) state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
+      ST_START:    state_d = ST_PHASE;
+      ST_PHASE:    if (ph_done) state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
       // A time-out wins over ready, ready over a channel reset, a channel reset over a
       // suspend.
       ST_BUSY: begin
         if (recover_end) begin
-          state_d = (done_pend_q != '0) ? ST_DONE : ST_IDLE;
+          state_d = (done_pend != '0) ? ST_DONE : ST_IDLE;
         end else if (ev_tmo_die) begin
           state_d = ST_RST_WAIT;
         end else if (ev_timeout) begin
@@ -510,8 +558,11 @@ module idn_seq_die_ctx #(
           state_d = ST_PHASE;
         end else if (ev_ready) begin
           unique case (bp_q)
-            BP_READ:    state_d = ST_ALLOC;
+            BP_READ:    state_d = rd_chain_head ? ST_CHAIN : ST_ALLOC;
+            BP_CACHE:   state_d = ST_ALLOC;
             BP_PE:      state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_CEND:    state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_CPROG:   state_d = (main_op.two_plane && prior_valid) ? ST_PSTAT : ST_FREE_WAIT;
             BP_PSTAT:   state_d = ST_FREE_WAIT;
             BP_FEAT:    state_d = ft_default_q ? ST_DONE : ST_PHASE;
             BP_SUSPEND: state_d = ST_PHASE;
@@ -519,20 +570,37 @@ module idn_seq_die_ctx #(
           endcase
         end
       end
-      ST_ALLOC:     if (alloc_done) state_d = ST_DOUT;
-      ST_DOUT:      if (ph_done) state_d = ST_DO_END;
-      ST_DO_END:    state_d = use_retry ? ST_PHASE : ST_DONE;
-      ST_FREE_WAIT: if (!free_pend) state_d = ST_DONE;
+      ST_ALLOC:    if (alloc_done) state_d = ST_DOUT;
+      ST_DOUT:     if (ph_done) state_d = ST_DO_END;
+      ST_DO_END:   state_d = use_retry ? ST_PHASE : ST_DONE;
+      ST_FREE_WAIT: begin
+        if (!free_pend) begin
+          state_d = (main_cont_q && !prior_valid) ? ST_CHAIN : ST_DONE;
+        end
+      end
       ST_DONE: begin
         if (ev_release) begin
           state_d = ST_IDLE;
         end else if (ev_resume || ev_flush_resume) begin
           state_d = ST_PHASE;
+        end else if (done_last_prior) begin
+          state_d = ST_CHAIN;
         end
       end
-      ST_RST_WAIT:  if (rst_req_q) state_d = ST_PHASE;
-      ST_PSTAT:     state_d = ST_BUSY;
-      default:      state_d = ST_IDLE;
+      ST_RST_WAIT: if (rst_req_q) state_d = ST_PHASE;
+      ST_PSTAT:    state_d = ST_BUSY;
+      ST_CHAIN: begin
+        if (ev_flush_chain || chain_end_rd) begin
+          state_d = ST_PHASE;
+        end else if (chain_promote) begin
+          state_d = ST_START;
+        end else if (chain_end_plain) begin
+          state_d = ST_ALLOC;
+        end else if (chain_end_pe) begin
+          state_d = ST_BUSY;
+        end
+      end
+      default:     state_d = ST_IDLE;
     endcase
   end
 
@@ -544,9 +612,13 @@ module idn_seq_die_ctx #(
     if (state_q == ST_START) begin
       tmo_load_d = 1'b1;
     end
-    if (ev_ready && (bp_q == BP_PE) && main_op.two_plane) begin
+    if (ev_ready && main_op.two_plane &&
+        ((bp_q == BP_PE) || (bp_q == BP_CEND) || ((bp_q == BP_CPROG) && prior_valid))) begin
       bp_d       = BP_PSTAT;
       tmo_load_d = 1'b1;
+    end
+    if (chain_end_pe) begin
+      bp_d = BP_CEND;
     end
     if (ph_start) begin
       unique case (ph_job)
@@ -554,9 +626,10 @@ module idn_seq_die_ctx #(
           bp_d       = BP_FEAT;
           tmo_load_d = 1'b1;
         end
-        JOB_READ:            bp_d = BP_READ;
-        JOB_PROG, JOB_ERASE: bp_d = BP_PE;
-        JOB_DOUT:            bp_d = bp_q;
+        JOB_READ:  bp_d = ph_cache ? BP_CACHE : BP_READ;
+        JOB_PROG:  bp_d = ph_cache ? BP_CPROG : BP_PE;
+        JOB_ERASE: bp_d = BP_PE;
+        JOB_DOUT:  bp_d = bp_q;
         default: begin
           unique case (ph_sc_idx)
             OPC_SUSPEND: begin
@@ -566,6 +639,9 @@ module idn_seq_die_ctx #(
             OPC_RESUME: begin
               bp_d       = BP_PE;
               tmo_load_d = 1'b0;
+            end
+            OPC_READ_CACHE_SEQ, OPC_READ_CACHE_END: begin
+              bp_d = BP_CACHE;
             end
             default: begin
               bp_d       = rst_go ? BP_RECOVER : BP_RESET;
@@ -584,55 +660,75 @@ module idn_seq_die_ctx #(
     if ((state_q == ST_IDLE) && main_valid) begin
       cur_pre_d = 1'b0;
       timeout_d = 1'b0;
-    end else if (ev_timeout || ev_flush_phase || ev_flush_busy || ev_flush_resume) begin
+    end else if (ev_timeout || ev_flush_phase || ev_flush_busy || ev_flush_resume ||
+                 ev_flush_chain || ev_flush_start) begin
       timeout_d = 1'b1;
     end else if (poll_leave) begin
       cur_pre_d = 1'b1;
-    end else if (done_last) begin
+    end else if (done_last && !done_last_prior) begin
       cur_pre_d = 1'b0;
+    end
+  end
+
+  // The data out after a 31h step is the predecessor's (from the cache register); the
+  // main op's own data out follows its 3Fh or its successor's 31h.
+  always_comb begin : chain_select
+    cur_prior_d = cur_prior_q;
+    main_cont_d = main_cont_q;
+    if (ev_ready && (bp_q == BP_CACHE) && prior_valid) begin
+      cur_prior_d = 1'b1;
+    end else if (ev_prior_release || ev_release) begin
+      cur_prior_d = 1'b0;
+    end
+    if (ev_ready && ((bp_q == BP_CPROG) || (bp_q == BP_PE) || (bp_q == BP_CEND))) begin
+      main_cont_d = (bp_q == BP_CPROG);
+    end else if (state_q == ST_START) begin
+      main_cont_d = 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Statuses and pending completions.
   // ---------------------------------------------------------------------------------------
-  always_comb begin : completion_status
-    main_st_d   = main_st_q;
-    pre_st_d    = pre_st_q;
-    done_pend_d = done_pend_q;
-    if (ev_timeout && (bp_q == BP_RESET)) begin
-      main_st_d        = NST_RST_FAIL;
-      done_pend_d[1:0] = 2'b01;
-    end else if (ev_tmo_die || ev_flush_phase || ev_flush_busy) begin
-      // The reset ends a suspended program or erase together with the preempting read.
-      main_st_d        = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-      if (cur_pre_q) begin
-        pre_st_d         = ev_tmo_die ? NST_TIMEOUT : NST_FLUSHED;
-        done_pend_d[3:2] = {pre_op.two_plane, 1'b1};
-      end
-    end else if (ev_flush_resume) begin
-      // The preempting read's dones have left; the suspended operation ends.
-      main_st_d        = NST_FLUSHED;
-      done_pend_d      = 4'b0000;
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-    end else if (ev_ready && (bp_q == BP_PE)) begin
-      main_st_d = poll_sr[SR_FAIL] ? NST_FAIL : NST_OK;
-    end else if (ev_ready && (bp_q == BP_RESET)) begin
-      main_st_d        = NST_OK;
-      done_pend_d[1:0] = 2'b01;
-    end else if ((state_q == ST_DO_END) && cur_pre_q) begin
-      pre_st_d         = NST_OK;
-      done_pend_d[3:2] = {cur_op.two_plane, 1'b1};
-    end else if (state_q == ST_DO_END) begin
-      main_st_d        = NST_OK;
-      done_pend_d[1:0] = {cur_op.two_plane, 1'b1};
-    end else if ((state_q == ST_FREE_WAIT) && !free_pend) begin
-      done_pend_d[1:0] = {main_op.two_plane, 1'b1};
-    end else if ((state_q == ST_DONE) && done_fire) begin
-      done_pend_d = done_pend_q & ~done_sel;
-    end
-  end
+  idn_seq_die_status u_status (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .main_two_i       (main_op.two_plane),
+      .pre_two_i        (pre_op.two_plane),
+      .prior_two_i      (prior_op.two_plane),
+      .cur_two_i        (cur_op.two_plane),
+      .prior_valid_i    (prior_valid),
+      .cur_pre_i        (cur_pre_q),
+      .cur_prior_i      (cur_prior_q),
+      .ev_rst_fail_i    (ev_timeout && (bp_q == BP_RESET)),
+      .ev_end_i         (ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start),
+      .ev_end_tmo_i     (ev_tmo_die),
+      .ev_flush_main_i  (ev_flush_chain),
+      .ev_flush_resume_i(ev_flush_resume),
+      .ev_ready_i       (ev_ready),
+      .bp_i             (bp_q),
+      .promote_i        (chain_promote),
+      .op_start_i       (state_q == ST_START),
+      .do_end_i         (state_q == ST_DO_END),
+      .free_end_i       ((state_q == ST_FREE_WAIT) && !free_pend),
+      .main_cont_i      (main_cont_q),
+      .done_fire_i      ((state_q == ST_DONE) && done_fire),
+      .done_sel_i       (done_sel),
+      .poll_sr_i        (poll_sr),
+      .poll_pf_i        (poll_pf),
+      .poll_pfc_i       (poll_pfc),
+      .done_pend_o      (done_pend),
+      .main_st_o        (main_st),
+      .pre_st_o         (pre_st),
+      .prior_st_o       (prior_st),
+      .main_sr_o        (main_sr),
+      .pre_sr_o         (pre_sr),
+      .prior_sr_o       (prior_sr),
+      .main_pf_o        (main_pf),
+      .main_pf_valid_o  (main_pf_valid),
+      .prior_pf_o       (prior_pf),
+      .prior_pf_valid_o (prior_pf_valid)
+  );
 
   // A channel reset reaches every die once; a die already in its recovery reset ignores it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,35 +738,6 @@ module idn_seq_die_ctx #(
       rst_req_q <= 1'b0;
     end else if (chan_flush_i && !in_recovery) begin
       rst_req_q <= 1'b1;
-    end
-  end
-
-  // FAIL per plane of the main program or erase: from 78h after a two-plane operation, from
-  // 70h after a one-plane operation.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_pf_q       <= '0;
-      main_pf_valid_q <= 1'b0;
-    end else if (state_q == ST_START) begin
-      main_pf_q       <= '0;
-      main_pf_valid_q <= 1'b0;
-    end else if (ev_ready && (bp_q == BP_PE) && !main_op.two_plane) begin
-      main_pf_q       <= {1'b0, poll_sr[SR_FAIL]};
-      main_pf_valid_q <= 1'b1;
-    end else if (ev_ready && (bp_q == BP_PSTAT)) begin
-      main_pf_q       <= poll_pf;
-      main_pf_valid_q <= 1'b1;
-    end
-  end
-
-  // The status byte kept with each operation for its completion.
-  always_ff @(posedge clk_i) begin
-    if (ev_ready) begin
-      if (cur_pre_q) begin
-        pre_sr_q <= poll_sr;
-      end else begin
-        main_sr_q <= poll_sr;
-      end
     end
   end
 
@@ -686,9 +753,8 @@ module idn_seq_die_ctx #(
       ft_default_q <= 1'b0;
       tmo_load_q   <= 1'b0;
       timeout_q    <= 1'b0;
-      main_st_q    <= NST_OK;
-      pre_st_q     <= NST_OK;
-      done_pend_q  <= '0;
+      cur_prior_q  <= 1'b0;
+      main_cont_q  <= 1'b0;
     end else begin
       state_q      <= state_d;
       bp_q         <= bp_d;
@@ -697,17 +763,16 @@ module idn_seq_die_ctx #(
       ft_default_q <= ft_default_d;
       tmo_load_q   <= tmo_load_d;
       timeout_q    <= timeout_d;
-      main_st_q    <= main_st_d;
-      pre_st_q     <= pre_st_d;
-      done_pend_q  <= done_pend_d;
+      cur_prior_q  <= cur_prior_d;
+      main_cont_q  <= main_cont_d;
     end
   end
 
-  // Register fields and op flags this context does not use (cache_next is not built;
-  // preempt is decided by the intake slot).
+  // Register fields and op flags this context does not use (preempt is decided by the
+  // intake slot; a preempting read never chains).
   logic unused_inputs;
   assign unused_inputs = ^{regs_i, cur_op.preempt, cur_op.cache_next, main_op.preempt,
-                           main_op.cache_next, pre_op.preempt, pre_op.cache_next};
+                           pre_op.preempt, pre_op.cache_next, next_op, prior_op};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_bus_req_held_until_fire :
@@ -721,9 +786,15 @@ module idn_seq_die_ctx #(
   assert_job_only_when_engine_idle :
   assert property (@(posedge clk_i) ph_start |-> ph_idle);
   assert_timed_out_die_waits_for_the_reset :
-  assert property (@(posedge clk_i) (state_q == ST_RST_WAIT) |-> (done_pend_q != '0));
+  assert property (@(posedge clk_i) (state_q == ST_RST_WAIT) |-> (done_pend != '0));
   assert_recovery_without_dones_only_when_idle :
   assert property (@(posedge clk_i) rst_go |-> ph_idle);
+  assert_chain_wait_without_predecessor :
+  assert property (@(posedge clk_i) (state_q == ST_CHAIN) |-> !prior_valid);
+  assert_prior_data_out_only_with_predecessor :
+  assert property (@(posedge clk_i) cur_prior_q |-> prior_valid);
+  assert_no_suspend_in_a_cache_sequence :
+  assert property (@(posedge clk_i) poll_leave |-> !prior_valid);
   assert_engine_idle_off_the_bus_states :
   assert property (@(posedge clk_i) ((state_q != ST_PHASE) && (state_q != ST_DOUT)) |-> ph_idle);
 `endif
