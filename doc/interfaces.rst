@@ -305,7 +305,8 @@ Die scheduler ``idn_die_sched``
   ``#(CFG, sched_cmd_t, nand_op_t, nand_done_t)``
 
   ============================ ===== ===================================================
-  regs_i                       in    idn_regs_t (suspend enable, read_pass_max)
+  regs_i                       in    idn_regs_t (suspend enable, read_pass_max,
+                                     merge_wait)
   cmd_valid_i/ready_o, cmd_i   in    sched_cmd_t from the front end
   abort_valid_i, abort_tag_i   in    drop a queued command by tag (done with ABORTED)
   abort_ready_o                out   room for an abort (four wait at most)
@@ -316,6 +317,12 @@ Die scheduler ``idn_die_sched``
   done_valid_o/ready_i         out   nand_done_t to the front end (all channels merged)
   done_o                       out
   ============================ ===== ===================================================
+
+  ``op_o.cache_next`` is set only when the die's queue holds the continuation (a read
+  without a retry index after a read without one; a program of the next page of the same
+  block or block pair), which is then the die's next op on that channel, with the same
+  plane count, sent while its predecessor may still be in flight. At most two ops per die
+  are in flight.
 
 Codec ``idn_codec``
   ``#(CFG, codec_job_t, codec_rsp_t, buf_req_t, buf_rsp_t, syn_t, loc_t, chien_out_t,

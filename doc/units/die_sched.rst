@@ -19,7 +19,8 @@ Structure
 
 ``idn_sched_cam`` (one per die)
   The block addresses and tags of the die's dispatched commands without a done: entries 0
-  and 1 for the die's operation (planes 0 and 1), 2 and 3 for a read that preempts it. Each
+  and 1 for the die's operation (planes 0 and 1), 2 and 3 for a read that preempts it or
+  for the second operation of a cache sequence (whichever class is free). Each
   queue entry looks up its block in parallel; a done deletes the entry with its tag. It
   also tells whether the die is idle (empty), runs a program or erase with no preempting
   read (main P/E), or has a preempting read in flight.
@@ -51,13 +52,16 @@ Per die, each cycle, on the registered queue entries:
 * Otherwise the oldest entry is a candidate if it is a program, erase or reset and the die
   is idle.
 
+* Inside a cache sequence (below), the continuation at entry 0 is the only candidate, and
+  it may go while its predecessor is in flight.
+
 So reads keep their order among themselves, a read goes before programs and erases to
 other blocks, programs, erases and resets keep their order, a reset waits for everything
 older and holds everything younger, and no command leaves while an older command to its
 block is queued or in flight (the CAM keeps one block's commands in command order across
-the dispatch). The die gets a new operation only after the dones of the previous one, and
-at most one preempting read beside a program or erase: the sequencer's limit of one
-operation per die (two with a preempting read).
+the dispatch). The die gets a new operation only after the dones of the previous one, except
+for a cache continuation, and at most one preempting read beside a program or erase: at
+most two operations per die are in flight, the sequencer's limit.
 
 Ageing: every queued program or erase carries a count of the younger reads dispatched
 before it (it moves with the entry as the queue collapses; a two-plane read counts two;
@@ -81,6 +85,28 @@ or erase that is alone in the queue of an idle die waits up to ``regs_i.merge_wa
 data is copied from the host and encoded). Any other command ends the wait at once (the
 partner merges; anything else lets the entry go alone, or a read goes first), and an entry
 waits at most once. Reads never wait.
+
+Cache sequences: an op chains (``nand_op_t.cache_next``) when it starts at the head of the
+queue of an idle die, or continues a sequence, and the queue holds its continuation right
+behind it: for one plane, entry 1; for a two-plane op at entries 0 and 1, a two-plane pair
+at entries 2 and 3. A read continues a read when neither has a retry index (a cache read
+has no retry feature writes; any block and page of the die, sequential or random); a
+program continues a program of the previous page of the same block (the same block pair
+for two planes); erases and resets never chain. Nothing else sits between, so a sequence
+passes no queued command, and a program sequence does not grow while a read is queued
+(no read preempts a sequence's program, so the read would wait for the whole sequence).
+After the pick the die's next proposal is the continuation only: entry 0 if it continues
+the last op (the same check, against that op's fields), with the same plane count (a
+two-plane sequence needs its pair; a one-plane sequence sends entry 0 alone even if a
+partner has arrived). It is proposed while one CAM class is free and goes into that class,
+ignoring the CAM's hits, which are then the sequence's own operations (a read may pass a
+read of its block; programs of one block go in order to the one sequencer). The
+continuation may itself chain; its successor waits for a free class, that is the done of
+the op before it. The sequence ends when an op goes without ``cache_next``; if the CAM
+empties first (the continuation was aborted, or came late), the die is idle again and the
+next op goes as a plain one. The sequencer ends a sequence whose continuation does not
+come within ``t_rcbsy`` / ``t_cbsy``. A read proposed beside a program sequence is not a
+preempting read.
 
 Preempt: a read picked while the die's CAM holds a program or erase is dispatched with
 ``preempt`` set and enters the CAM's preempting-read entries. A proposal made with the die
@@ -123,7 +149,10 @@ Not built and known limits
 * Ageing bounds the reads that pass a queued program or erase; a program or erase that
   runs can still be suspended by preempting reads, which the sequencer bounds
   (``suspend_max``, ``resume_min``).
-* Cache read (``cache_next``) is never set.
+* A program sequence grows only while its next program is already queued when an op is
+  proposed: with few program frames (boot: two) sequences are mostly two programs long.
+* The successor of a continuation waits for the done of the op before it (two CAM
+  classes), although the sequencer could take it earlier.
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
   and 1 for programs and erases).
 * Aborts have no ready towards the front end yet: more than four aborts requested while
@@ -138,7 +167,17 @@ Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and
 configurations: no warning from these files. The throwaway bench of the channel sequencer
 chapter exercised the scheduler with it (ordering by block, read priority, two-plane
 merges, preempt, abort). The committed tests come from this document and the interfaces.
-Ageing, the merge window, the abort request FIFO and the AND-OR selects were checked with
+Cache sequences, with the sequencer's cache sequences: ``make lint`` (both
+configurations) and the boot top-level tests (``make top-boot-<test>``, seed 1):
+cache_read passes (die 0: four 31h and a 3Fh; die 2: four random cache reads; the
+two-plane and block-end cases pass their checks); cache_program fails on its two-plane die
+(no 15h: with four frames in boot at most two programs wait before their dispatch, and a
+two-plane sequence needs its continuation pair queued behind a pair, four programs), its
+one-plane die has one 15h; smoke, random, suspend, suspend_aging, suspend_race,
+suspend_timeout, abort, plane_status, retry, erase, prog_read_errors, reset_traffic,
+mixed_t, raw, axi_error, status_fail and rx_timing pass; hol fails as before (its read
+waits in the front end). Ageing, the merge window, the abort request FIFO and the AND-OR
+selects were checked with
 ``make lint`` (both configurations), ``make elab-boot`` and the boot top-level tests (18 of
 18); no committed test targets the ageing bound or the abort backpressure yet, and the
 datacenter top-level tests were not run on this version.

@@ -154,6 +154,7 @@ module idn_die_sched #(
   logic       [      DIES-1:0]                prop_read;
   logic       [      DIES-1:0]                prop_two;
   logic       [      DIES-1:0]                prop_preempt;
+  logic       [      DIES-1:0]                prop_cache;
   sched_cmd_t [           1:0]                prop_cmd        [      DIES];
   logic       [           1:0][SLOT_BITS-1:0] prop_slot       [      DIES];
   logic       [      DIES-1:0]                pick;
@@ -191,6 +192,7 @@ module idn_die_sched #(
         .prop_read_o      (prop_read[d]),
         .prop_two_o       (prop_two[d]),
         .prop_preempt_o   (prop_preempt[d]),
+        .prop_cache_o     (prop_cache[d]),
         .prop_cmd_o       (prop_cmd[d]),
         .prop_slot_o      (prop_slot[d]),
         .pick_i           (pick[d]),
@@ -236,6 +238,7 @@ module idn_die_sched #(
         .prop_read_i      (prop_read[BASE+:DIES_CH]),
         .prop_two_i       (prop_two[BASE+:DIES_CH]),
         .prop_preempt_i   (prop_preempt[BASE+:DIES_CH]),
+        .prop_cache_i     (prop_cache[BASE+:DIES_CH]),
         .prop_cmd_i       (ch_prop_cmd),
         .prop_slot_i      (ch_prop_slot),
         .pick_o           (pick[BASE+:DIES_CH]),

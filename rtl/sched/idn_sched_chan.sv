@@ -21,6 +21,7 @@ module idn_sched_chan #(
     input logic [CFG.dies_per_channel-1:0] prop_read_i,
     input logic [CFG.dies_per_channel-1:0] prop_two_i,
     input logic [CFG.dies_per_channel-1:0] prop_preempt_i,
+    input logic [CFG.dies_per_channel-1:0] prop_cache_i,
     input sched_cmd_t [1:0] prop_cmd_i[CFG.dies_per_channel],
     input logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_i[CFG.dies_per_channel],
     output logic [CFG.dies_per_channel-1:0] pick_o,
@@ -175,7 +176,7 @@ module idn_sched_chan #(
       op_q            <= '0;
       op_q.two_plane  <= prop_two_i[gnt_idx];
       op_q.preempt    <= prop_preempt_i[gnt_idx];
-      op_q.cache_next <= 1'b0;
+      op_q.cache_next <= prop_cache_i[gnt_idx];
       op_q.plane      <= prop_cmd_i[gnt_idx];
     end
     if (state_q == CH_RD1) begin

@@ -8,6 +8,11 @@
 // is usable) goes as a preempting read. Ageing: each queued program or erase counts the
 // younger reads dispatched before it; at read_pass_max_i no younger read passes it. A
 // program or erase alone at an idle die waits up to merge_wait_i cycles for its partner.
+// Chains: a read (or program) at the head with the next read (or the next page's program)
+// of the same plane count queued behind it, and no other kind between, goes with
+// prop_cache_o (the op's cache_next); the continuation is then the die's next proposal and
+// may go while its predecessor is in flight (a second CAM class), ignoring the CAM's hits
+// on the chain's own operations. No preempting read enters a program chain.
 // Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
 // that a pick never uses stale entry positions. A push is seen the next cycle.
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
@@ -35,6 +40,7 @@ module idn_sched_dieq #(
     output logic prop_read_o,
     output logic prop_two_o,
     output logic prop_preempt_o,
+    output logic prop_cache_o,
     output sched_cmd_t [1:0] prop_cmd_o,
     output logic [1:0][$clog2(CFG.die_queue_depth)-1:0] prop_slot_o,
     input logic pick_i,
@@ -169,6 +175,62 @@ module idn_sched_dieq #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // Chain state: the last dispatched op chained (cache_next), with its key and plane count.
+  // The CAM has two classes of two entries; a chain puts each op into the free one, so a
+  // continuation goes while at most one op of the die is in flight. main_busy follows the
+  // main class from the dones (the CAM reports the preempting class and emptiness only).
+  // ---------------------------------------------------------------------------------------
+  // The fields of an entry that decide whether it continues a chain.
+  typedef struct packed {
+    nand_op_e            op;
+    logic [BLK_BITS-1:0] block;
+    logic [PG_BITS-1:0]  page;
+    logic [RTY_BITS-1:0] retry;
+  } ord_t;
+
+  ord_t                     ord                                                        [DEPTH];
+  logic                     chain_q;
+  logic                     chain_two_q;
+  ord_t                     chain_key_q;
+  logic                     chain_slot;  // a continuation may go now
+  logic                     head_follows;  // entry 0 continues the chain
+  logic [1:0]               main_left_q;  // planes of the main-class op without a done
+  logic [1:0][TAG_BITS-1:0] main_tag_q;
+  logic                     main_busy;
+  logic                     cam_full;
+
+  // next continues prev: a read after a read, neither with a retry index (a cache read has
+  // no retry feature writes), or a program of the next page of the same block (the same
+  // block pair for two planes).
+  function automatic logic follows(input ord_t prev, input ord_t next, input logic two);
+    logic same_blk;
+    logic next_pg;
+    same_blk = two ? (prev.block[BLK_BITS-1:1] == next.block[BLK_BITS-1:1]) :
+                     (prev.block == next.block);
+    next_pg = ({1'b0, next.page} == ({1'b0, prev.page} + 1'b1));
+    if (prev.op == NOP_READ) begin
+      return (next.op == NOP_READ) && (next.retry == '0) && (prev.retry == '0);
+    end
+    return (prev.op == NOP_PROGRAM) && (next.op == NOP_PROGRAM) && same_blk && next_pg;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      ord[i] = '{
+          op: ent_q[i].key.op,
+          block: ent_q[i].key.block,
+          page: ent_q[i].key.page,
+          retry: ent_q[i].key.retry
+      };
+    end
+  end
+
+  assign main_busy    = (main_left_q != '0);
+  assign cam_full     = main_busy && cam_pre_busy;
+  assign chain_slot   = chain_q && !cam_empty && !cam_full;
+  assign head_follows = valid[0] && follows(chain_key_q, ord[0], chain_two_q);
+
+  // ---------------------------------------------------------------------------------------
   // Ordering conditions per entry (all on registered entries).
   // ---------------------------------------------------------------------------------------
   logic [DEPTH-1:0] is_rd;
@@ -235,12 +297,17 @@ module idn_sched_dieq #(
   logic             elig_head;
   logic             partner_head;
 
-  assign rd_slot_ok = cam_empty || (cam_main_pe && susp_ok_i);
+  // A read goes to an idle die, beside a program or erase it suspends (not inside a program
+  // chain), or as the continuation of a read chain (entry 0, following the chain's last
+  // read). While a chain runs, the CAM holds only the chain's own operations, so its hits
+  // do not hold the continuation back (a read may pass a read of its block).
+  assign rd_slot_ok = cam_empty || (cam_main_pe && susp_ok_i && !chain_q) || chain_slot;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       elig_rd[i] = is_rd[i] && older_rd_none[i] && !older_rst[i] && !older_same_block[i] &&
-                   !older_aged[i] && !cam_hit[i] && rd_slot_ok;
+                   !older_aged[i] && !(cam_hit[i] && !chain_q) && rd_slot_ok &&
+                   (!chain_slot || ((i == 0) && head_follows));
     end
   end
 
@@ -253,7 +320,7 @@ module idn_sched_dieq #(
       end
       // A program or erase older than the pair is passed by both reads of it.
       partner_rd[i] = is_rd[i] && older_rd_one[i] && !older_rst[i] && !older_same_block[i] &&
-                      !older_aged2[i] && !cam_hit[i] && pairs;
+                      !older_aged2[i] && !(cam_hit[i] && !chain_q) && pairs;
     end
   end
 
@@ -265,20 +332,23 @@ module idn_sched_dieq #(
   logic [MERGE_W-1:0] merge_wait_q;
   logic               merge_waiting;
 
-  assign lone_pe       = is_pe[0] && (count_q == CNT_BITS'(1)) && cam_empty;
+  assign lone_pe = is_pe[0] && (count_q == CNT_BITS'(1)) && cam_empty;
   assign merge_waiting = lone_pe && (merge_wait_q < merge_wait_i);
 
-  assign elig_head     = valid[0] && !is_rd[0] && cam_empty && !merge_waiting;
-  assign partner_head  = !is_rst[0] && other_plane[1][0];
+  assign elig_head     = valid[0] && !is_rd[0] && !merge_waiting &&
+                         (cam_empty || (chain_slot && head_follows && (!chain_two_q || partner_head)));
+  assign partner_head = !is_rst[0] && other_plane[1][0];
 
   logic                prop_valid_d;
   logic                prop_read_d;
   logic                prop_two_d;
+  logic                prop_cache_d;
   logic [IDX_BITS-1:0] prop_i0_d;
   logic [IDX_BITS-1:0] prop_i1_d;
   logic                prop_valid_q;
   logic                prop_read_q;
   logic                prop_two_q;
+  logic                prop_cache_q;
   logic [IDX_BITS-1:0] prop_i0_q;
   logic [IDX_BITS-1:0] prop_i1_q;
 
@@ -295,18 +365,36 @@ module idn_sched_dieq #(
     end
   end
 
+  // A continuation keeps the plane count of its chain: a two-plane chain needs the partner,
+  // a one-plane chain leaves a partner for later.
   always_comb begin
-    prop_read_d  = (elig_rd != '0);
+    prop_read_d  = (elig_rd != '0) && !(chain_slot && chain_two_q && (partner_rd == '0));
     prop_valid_d = prop_read_d || elig_head;
     if (prop_read_d) begin
       prop_i0_d  = onehot_idx(elig_rd);
       prop_i1_d  = onehot_idx(partner_rd);
-      prop_two_d = (partner_rd != '0);
+      prop_two_d = chain_slot ? chain_two_q : (partner_rd != '0);
     end else begin
       prop_i0_d  = IDX_BITS'(0);
       prop_i1_d  = IDX_BITS'(1);
-      prop_two_d = partner_head;
+      prop_two_d = chain_slot ? chain_two_q : partner_head;
     end
+  end
+
+  // The op chains (cache_next) when it starts at the head of an idle die or continues a
+  // chain, and the queue holds its continuation right behind it: entry 1 for one plane,
+  // entries 2 and 3 (a pair) for two planes, behind a pair at entries 0 and 1. A one-plane
+  // op does not chain to an entry 1 that pairs with entry 2: that pair goes two-plane, at
+  // the head of a sequence of its own. Nothing else sits between, so a chain passes no queued command. A program chain does not grow while
+  // a read is queued (the read would wait for the whole chain: no read preempts a chain).
+  always_comb begin
+    logic cont_one;
+    logic cont_two;
+    cont_one = valid[1] && follows(ord[0], ord[1], 1'b0) && !other_plane[2][1];
+    cont_two = valid[2] && valid[3] && other_plane[3][2] && (prop_i1_d == IDX_BITS'(1)) &&
+        follows(ord[0], ord[2], 1'b1);
+    prop_cache_d = prop_valid_d && (prop_i0_d == IDX_BITS'(0)) && (cam_empty || chain_slot) &&
+                   (prop_two_d ? cont_two : cont_one) && (prop_read_d || (is_rd == '0));
   end
 
   // ---------------------------------------------------------------------------------------
@@ -432,6 +520,7 @@ module idn_sched_dieq #(
       prop_valid_q <= 1'b0;
       prop_read_q  <= 1'b0;
       prop_two_q   <= 1'b0;
+      prop_cache_q <= 1'b0;
       prop_i0_q    <= '0;
       prop_i1_q    <= '0;
     end else begin
@@ -441,6 +530,7 @@ module idn_sched_dieq #(
       prop_valid_q <= prop_valid_d && !removing;
       prop_read_q  <= prop_read_d;
       prop_two_q   <= prop_two_d;
+      prop_cache_q <= prop_cache_d;
       prop_i0_q    <= prop_i0_d;
       prop_i1_q    <= prop_i1_d;
     end
@@ -472,15 +562,56 @@ module idn_sched_dieq #(
   assign prop_valid_o   = prop_valid_q;
   assign prop_read_o    = prop_read_q;
   assign prop_two_o     = prop_two_q;
-  assign prop_preempt_o = prop_read_q && !cam_empty;
+  assign prop_preempt_o = prop_read_q && cam_main_pe && !chain_q;
+  assign prop_cache_o   = prop_cache_q;
   assign prop_cmd_o[0]  = to_cmd(swap ? e1.key : e0.key);
   assign prop_cmd_o[1]  = to_cmd(swap ? e0.key : e1.key);
   assign prop_slot_o[0] = swap ? e1.slot : e0.slot;
   assign prop_slot_o[1] = swap ? e0.slot : e1.slot;
 
   assign ins_valid      = pick_i;
-  assign ins_pre        = prop_preempt_o;
+  assign ins_pre        = main_busy;
   assign ins_pe         = (e0.key.op == NOP_PROGRAM) || (e0.key.op == NOP_ERASE);
+
+  // Chain and main-class registers. A pick starts, continues or ends the chain; an empty
+  // CAM without a pick ends it (the continuation then goes as a plain op).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_q     <= 1'b0;
+      chain_two_q <= 1'b0;
+    end else if (pick_i) begin
+      chain_q     <= prop_cache_q;
+      chain_two_q <= prop_two_q;
+    end else if (cam_empty) begin
+      chain_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_i) begin
+      chain_key_q <= ord[prop_i0_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_left_q <= '0;
+    end else if (pick_i && !main_busy) begin
+      main_left_q <= {prop_two_q, 1'b1};
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (done_valid_i && (done_tag_i == main_tag_q[p])) begin
+          main_left_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_i && !main_busy) begin
+      main_tag_q <= {prop_cmd_o[1].tag, prop_cmd_o[0].tag};
+    end
+  end
 
   // Abort: the hit entry (at most one; tags are unique).
   always_comb begin
@@ -520,6 +651,17 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) (passed_now & pass_full) == '0);
   assert_preempt_beside_pe_only :
   assert property (@(posedge clk_i) (pick_i && prop_preempt_o) |-> (cam_main_pe && !cam_pre_busy));
+  assert_pick_into_free_class :
+  assert property (@(posedge clk_i) pick_i |-> !cam_full);
+  assert_main_class_tracked :
+  assert property (@(posedge clk_i) (!cam_empty && !cam_pre_busy) |-> main_busy);
+  assert_main_busy_in_cam :
+  assert property (@(posedge clk_i) main_busy |-> !cam_empty);
+  assert_chain_has_continuation :
+  assert property (@(posedge clk_i) (pick_i && prop_cache_q) |->
+                   (prop_two_q ? (count_q >= CNT_BITS'(4)) : (count_q >= CNT_BITS'(2))));
+  assert_no_preempt_in_chain :
+  assert property (@(posedge clk_i) (pick_i && chain_q) |-> !prop_preempt_o);
 `endif
 
 endmodule
