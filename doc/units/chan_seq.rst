@@ -311,8 +311,8 @@ up to one interval of latency per read.
 Not built
 ---------
 
-* Cache sequences were run with the scheduler's chaining only as far as the top-level
-  tests reach (see Tests run).
+* Two-plane cache programs were not run at the top level (see Tests run); a throwaway
+  bench ran them (see Checks run).
 * The two time-out counters of each die context (operation, preempting read) are 32-bit
   counters of their own; they do not share a prescaler yet.
 * Get features and read ID are not used. ``t_ceh`` (CE high between two bus phases of one
@@ -325,16 +325,18 @@ Not built
 Tests run
 ---------
 
-The top-level tests of the boot configuration (``make top-boot-<test>``, seed 1) ran on
-this unit with the PHY adapter's flush and bounded waits: smoke, random, plane_status,
-suspend, suspend_aging, suspend_timeout, status_fail, abort, reset_traffic and retry pass.
-suspend_race fails on this timing (a suspend reaches the die after tPROG ended). The fault
-campaign completes every kind without a hang, a lost, duplicated or leaked item; it fails
+The top-level tests of the boot configuration (``make top-boot-<test>``, seed 1; random
+also on seeds 7, 13, 20, 25 and 33) ran on this unit together with the PHY adapter's flush
+and bounded waits and the die scheduler's cache sequences: smoke, random, plane_status,
+suspend, suspend_race, suspend_aging, suspend_timeout, status_fail, abort, reset_traffic,
+retry, erase, raw, mixed_t, prog_read_errors and cache_read pass. cache_program fails:
+the one-plane die runs a cache program (15h, overlapped with the array), but the die of
+the two-plane programs gets no op marked ``cache_next`` from the scheduler in this run, so
+it sees no 15h. The fault campaign completes every kind without a hang except
+program_fail_plane0 (one background program lost in a round, not analysed); it also fails
 on die_silent_status (one command completes OK where the model expects a time-out) and on
 the descriptor-fetch and completion-write AXI kinds (more commands complete than were
-injected). cache_read and cache_program fail: the die scheduler of this tree sets no
-``cache_next``, so no cache sequence reaches the sequencer at the top level. The
-datacenter top-level tests were not run on this version.
+injected). The datacenter top-level tests were not run on this version.
 
 Checks run
 ----------
