@@ -230,6 +230,8 @@ Buffer manager ``idn_bufmgr``
   prog_disp_frame_i [C]        in    its frames, plane 1 and plane 0
   free_frames_o                out   count of free frames
   prog_frames_o                out   frames held by programs not yet dispatched
+  ecc_corr_o [buf_banks]       out   pulse per bank: a read word had a corrected error
+  ecc_err_o [buf_banks]        out   pulse per bank: a read word had a double-bit error
   ============================ ===== ===================================================
 
   Port map at the top: ports 0..C-1 the PHY adapters, C..C+L-1 the codec lanes, C+L the
@@ -239,7 +241,8 @@ Buffer manager ``idn_bufmgr``
   ``num_frames - 2`` frames; a sequencer that needs a second frame for a two-plane read asks
   for it within two cycles after the grant of the first. A requester keeps
   its outstanding reads within its own receive space: responses cannot be stalled.
-  Read latency is at least 2 cycles and bounded by the arbitration.
+  Read latency is at least 3 cycles (port stage, bank, RAM) and bounded by the arbitration;
+  a write accepted before a read of another port reaches the RAM first.
 
 PHY adapter ``idn_phy_adapter``
   ``#(CFG, phy_op_t, phy_evt_t, phy_tx_t, phy_rx_t, buf_req_t, buf_rsp_t, codec_job_t,
@@ -302,7 +305,8 @@ Die scheduler ``idn_die_sched``
   ``#(CFG, sched_cmd_t, nand_op_t, nand_done_t)``
 
   ============================ ===== ===================================================
-  regs_i                       in    idn_regs_t (suspend enable, read_pass_max)
+  regs_i                       in    idn_regs_t (suspend enable, read_pass_max,
+                                     merge_wait)
   cmd_valid_i/ready_o, cmd_i   in    sched_cmd_t from the front end
   abort_valid_i, abort_tag_i   in    drop a queued command by tag (done with ABORTED)
   abort_ready_o                out   room for an abort (four wait at most)
@@ -313,6 +317,12 @@ Die scheduler ``idn_die_sched``
   done_valid_o/ready_i         out   nand_done_t to the front end (all channels merged)
   done_o                       out
   ============================ ===== ===================================================
+
+  ``op_o.cache_next`` is set only when the die's queue holds the continuation (a read
+  without a retry index after a read without one; a program of the next page of the same
+  block or block pair), which is then the die's next op on that channel, with the same
+  plane count, sent while its predecessor may still be in flight. At most two ops per die
+  are in flight.
 
 Codec ``idn_codec``
   ``#(CFG, codec_job_t, codec_rsp_t, buf_req_t, buf_rsp_t, syn_t, loc_t, chien_out_t,

@@ -33,6 +33,7 @@ rtl/common/idn_wrr_arb.sv
 rtl/bufmgr/idn_buf_bank.sv
 rtl/bufmgr/idn_buf_credit.sv
 rtl/bufmgr/idn_buf_freelist.sv
+rtl/bufmgr/idn_buf_port.sv
 rtl/bufmgr/idn_bufmgr.sv
 rtl/phy/idn_phy_adapter.sv
 rtl/phy/idn_phy_guard.sv
@@ -43,11 +44,15 @@ rtl/phy/idn_phy_tx_timing.sv
 rtl/phy/idn_scrambler.sv
 rtl/chanseq/idn_chan_seq.sv
 rtl/chanseq/idn_seq_bus_arb.sv
+rtl/chanseq/idn_seq_die_chain.sv
 rtl/chanseq/idn_seq_die_ctx.sv
 rtl/chanseq/idn_seq_die_frames.sv
 rtl/chanseq/idn_seq_die_phase.sv
 rtl/chanseq/idn_seq_die_poll.sv
 rtl/chanseq/idn_seq_die_slots.sv
+rtl/chanseq/idn_seq_die_status.sv
+rtl/chanseq/idn_seq_die_susp.sv
+rtl/chanseq/idn_seq_op_enc.sv
 rtl/sched/idn_die_sched.sv
 rtl/sched/idn_sched_cam.sv
 rtl/sched/idn_sched_chan.sv

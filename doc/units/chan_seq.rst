@@ -29,10 +29,24 @@ Structure
   Frame accounting: the read's frames (one per plane, plane 0 first) and the program's
   ``PEV_DIN_END`` count and frame releases.
 
+``idn_seq_die_chain`` (in each die context)
+  Cache sequence decisions: which ops chain, the wait for a continuation (``t_rcbsy`` /
+  ``t_cbsy``), 31h or 00h-address-31h, and how a sequence ends (3Fh, a plain data out, a
+  wait for SR_ARDY) or is cut by a channel reset.
+
+``idn_seq_die_status`` (in each die context)
+  Completion statuses of the main op, a preempting read and a cache sequence's prior op,
+  their status bytes and FAIL bits per plane, and the completions pending.
+
+``idn_seq_die_susp`` (in each die context)
+  Suspend limits: ``suspend_max`` per operation, ``resume_min`` after a resume, only while
+  the die is seen busy.
+
 ``idn_seq_die_slots`` (in each die context)
-  The die's operation (the *main* slot) and a read that preempts the die's program or
-  erase (the *preempt* slot), the intake ready, and the completions built from the slots
-  and the statuses the operation flow set.
+  The die's operation (the *main* slot), a read that preempts the die's program or erase
+  (the *preempt* slot), a cache sequence's continuation (the *next* slot) and its
+  predecessor (the *prior* slot), the intake ready, and the completions built from the
+  slots and the statuses.
 
 ``idn_seq_die_poll`` (in each die context)
   The busy wait: status polling every ``poll_interval`` cycles, R/B, and the two time-out
@@ -47,6 +61,12 @@ Structure
   operations early; the data owner rule lets one die's page leave before the next die's,
   otherwise the dies' data phases interleave, keep the dies in step and the bus idles
   during their common tR.
+
+``idn_seq_op_enc`` (once per channel, after the bus multiplexer)
+  Puts in the opcode of a command (the die contexts send its opcode table index), the
+  length ``codeword_bytes(t)`` of an ECC transfer of one codeword (sent as length zero)
+  and the feature parameters of a set features (sent as the retry table entry plus one,
+  zero for ``retry_default``), so these lookups exist once per channel.
 
 Channel glue (in ``idn_chan_seq``)
   Op routing by the die on the channel (low ``ldie_bits`` of ``plane[0].die``),
@@ -65,12 +85,50 @@ Channel glue (in ``idn_chan_seq``)
 Intake
 ------
 
-A die takes an op into its main slot when both slots are empty. It takes a read marked
-``preempt`` into the preempt slot when the main slot holds a program or erase. Otherwise
-``op_ready_o`` is low for that die (the scheduler never sends such an op: it dispatches to
-a die only after the die's dones). A preempt read that arrives when no program or erase
-is in its busy phase waits; if the program or erase ends first, the read moves to the main
-slot and runs as a normal read.
+A die takes an op into its main slot when the main, preempt and next slots are empty. It
+takes a read marked ``preempt`` into the preempt slot when the main slot holds a program or
+erase. It takes an op of the main op's kind (not marked ``preempt``) into the next slot
+when the main op is a read or program marked ``cache_next`` and no completion of the die
+is leaving. Otherwise ``op_ready_o`` is low for that die (the scheduler never sends such an
+op: it dispatches to a die only after the die's dones, or a continuation after a
+``cache_next`` op). A preempt read that arrives when no program or erase is in its busy
+phase waits; if the program or erase ends first, the read moves to the main slot and runs
+as a normal read. An op in the next slot that does not continue the cache sequence (it
+came too late, or differs in plane count) moves to the main slot when the main op ends
+and runs as the head of a new sequence.
+
+Cache sequences
+---------------
+
+A read marked ``cache_next`` (no retry feature write, 31h and 3Fh valid in the opcode
+table) waits after its tR for its continuation, at most ``t_rcbsy`` cycles. When the
+continuation is in the next slot (same kind and plane count, no retry), it starts: the
+slots shift (the main op becomes the *prior* op, the continuation the main op) and the die
+gets 31h alone when the continuation is the next page of the prior op's block on every
+plane, otherwise 00h-address-31h (two-plane: 00h-address-32h, t_dbsy, 00h-address-31h),
+then t_wb and CE off; the busy wait polls first after ``t_rcbsy`` and waits for SR_RDY.
+Then the prior op's frames are allocated and its data out runs from the cache register
+while the array reads the continuation; its dones leave, and the main op waits for its own
+continuation the same way. Without one in time (or with ``cache_next`` clear), a read in
+the sequence gets 3Fh, the same busy wait, and its own data out; the head read, which was
+read with 30h, runs its plain data out.
+
+A program marked ``cache_next`` (15h valid) is confirmed with 15h instead of 10h; the busy
+wait polls first after ``t_cbsy`` for SR_RDY (the cache register is free), the program's
+frames are released after its data in, and the die waits at most ``t_cbsy`` cycles for the
+continuation. The continuation's 80h, address, data and 15h (or 10h when it is not marked
+``cache_next``) follow; its confirm is taken once the prior program's array operation
+ended, so the status at its ready gives the prior op's result: SR_FAIL after a 15h,
+SR_FAILC (with SR_FAIL the main op's) after the 10h that ends the sequence, by 78h per
+plane for two-plane programs (FAIL or FAILC of each plane). The prior op's dones then
+leave. Without a continuation in time the sequence ends: the die is polled for SR_ARDY
+(R/B shows only the cache register), and SR_FAIL is the main op's result. Every op of a
+sequence ends with its own done; a suspend is never sent while a prior op is pending.
+
+A time-out in a sequence ends the main op and the prior op with NST_TIMEOUT; a channel
+reset ends them with NST_FLUSHED at the next point off the bus (the wait for the
+continuation included: a head read that has not started its successor runs its data out
+first). The op in the next slot has not started: it runs after the reset.
 
 Phase sequences
 ---------------
@@ -79,7 +137,11 @@ Opcodes come from ``regs_i.opcode[]`` indexed by ``idn_enc_pkg::opc_idx_e`` (ONF
 values shown). Row address ``{block, page}`` is three address cycles, least significant
 byte first; column ``s * slot_bytes`` for sector ``s`` is two cycles, least significant
 first. ``POP_WAIT`` values are the timing registers in core cycles; t_wc between command
-and address cycles is the adapter's. Every bus phase ends with ``POP_CE_OFF``.
+and address cycles is the adapter's. Every bus phase ends with ``POP_CE_OFF``. The wait
+from a command (70h, E0h) to the first read strobe is at least ``t_clr``, from the last
+address cycle of 78h at least ``t_ar``; a read's data out starts with WAIT ``t_rr`` (ready
+to the first read strobe); after reset the channel sends its first cycle ``t_ww`` cycles
+late (write protect high to the first WE).
 
 ===================== =====================================================================
 operation             phases
@@ -174,11 +236,27 @@ time-out counts only its own (resumed) time.
 Time-outs
 ---------
 
-A time-out of an operation sets NST_TIMEOUT for the main operation's tags and, when the
-preempting read is in progress (from its suspend on), for the read's tags too (the reset
-ends the suspended program or erase), and starts a channel reset: ``idn_chan_seq`` pulses
-``chan_rst_o`` the cycle after and signals every die context. Each context then ends the
-operation it holds at its next point off the bus, so bus phases stay whole:
+A time-out of an operation (its busy wait, or ``PEV_TIMEOUT`` from the adapter: a status
+byte, data-out bytes or a transmit credit that did not come within ``timeout_misc``) sets
+NST_TIMEOUT for the main operation's tags and, when the preempting read is in progress
+(from its suspend on), for the read's tags too (the reset ends the suspended program or
+erase), and starts a channel reset: ``idn_chan_seq`` pulses ``chan_rst_o`` the cycle after
+and signals every die context.
+
+The channel reset first flushes the adapter: ``flush_o`` rises with the reset and stays
+high until ``flush_done_i``; meanwhile the bus sends no op, and the bus phase in progress
+ends (the arbiter's phase lock is cleared). The adapter drops the ops it still held, so
+every bus job in progress or starting when the flush begins is cut: a cut FFh is sent
+again; a cut first job of an operation (or a reset command) runs again after the reset; a
+cut default feature write after a complete read leaves the read's completions as they
+are; any other cut job ends its operation with NST_FLUSHED (NST_TIMEOUT for the die that
+timed out). A read cut in its data out, or waiting for its sectors to be reported, ends
+so, and each of its dones carries ``frame_valid``, its plane's ``frame`` and ``sec_jobs``,
+the ``PEV_DOUT_END`` events counted for its tag: the front end releases the frame after
+that many sector results. A poll cut on the bus, or whose byte was dropped, is sent
+again. At the end of the flush a program's frames still held are released (the adapter
+dropped the data-in that was left). Then each context ends the operation it holds at its
+next point off the bus:
 
 * in its busy wait (tR, tPROG, tBERS, suspend, tFEAT; the poller off the bus, in its wait
   or waiting for a poll's byte) or at the end of a command job: NST_FLUSHED for the main
@@ -190,7 +268,7 @@ operation it holds at its next point off the bus, so bus phases stay whole:
 * an idle die, or one whose operation has not started yet, gets FFh; the operation then
   starts after the reset.
 
-The die that timed out issues FFh at once. Every FFh is followed by ``t_rst`` and a ready
+The FFh phases wait for the end of the flush. Every FFh is followed by ``t_rst`` and a ready
 poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
 the scheduler never sends an op to a die that is being reset. A time-out of the recovery
 reset ends the wait (the dones leave with the status already set; the die stays in the
@@ -209,11 +287,10 @@ from the 78h reads of a two-plane operation, from the 70h status (plane 0) of a 
 one; both dones of a two-plane pair carry both bits. When a plane failed, each plane's done
 has its own plane's status (NST_FAIL or NST_OK); otherwise the operation's status. A preempting read's dones leave before its resume; after a time-out the
 main operation's dones leave first, then the read's. Program and erase: NST_FAIL when SR_FAIL is set, else NST_OK; reads and
-reset: NST_OK. A read's dones leave when its last DOUT has been accepted into the op
-stream, after the retry default is restored when the read used retry: the adapter executes
-ops in order, so the die's next operation follows the data out on the bus; the front end
-learns that each sector is in the buffer from the codec response. ``PEV_DOUT_END`` is not
-used. A read allocates its frames (one per plane, plane 0 first) when the die is ready,
+reset: NST_OK. A read's dones leave when a ``PEV_DOUT_END`` has come for every sector of
+its mask (from then on each sector's codec job is certain), then the retry default is
+restored when the read used retry; the front end learns that each sector is in the buffer
+from the codec response. A read allocates its frames (one per plane, plane 0 first) when the die is ready,
 never during tR. A program releases plane 0's frame when as many ``PEV_DIN_END`` events as
 plane 0 has sectors have arrived, then plane 1's; the program's dones wait for the
 releases.
@@ -234,34 +311,46 @@ up to one interval of latency per read.
 Not built
 ---------
 
-* Cache read (31h/3Fh) and cache program (15h): ``nand_op_t.cache_next`` is ignored; every
-  read is a page read.
-* A second operation queued per die in the sequencer (the next op is taken only after the
-  dones).
-* Get features, read ID and the t_rr register are not used.
-* The channel reset does not flush the PHY adapter: a die time-out comes from the busy
-  wait, where the adapter still runs. The adapter's own waits (a status byte or data bytes
-  that never come, transmit credits that do not return) are not bounded yet, and
-  ``flush_i`` of the adapter does not exist yet; its receive side (``idn_phy_rx``) needs a
-  flush first.
-* A read whose data out is under way finishes before the FFh; a flushed read never had a
-  data out, so it has no frame and no sector results.
+* Two-plane cache programs were not run at the top level (see Tests run); a throwaway
+  bench ran them (see Checks run).
+* The two time-out counters of each die context (operation, preempting read) are 32-bit
+  counters of their own; they do not share a prescaler yet.
+* Get features and read ID are not used. ``t_ceh`` (CE high between two bus phases of one
+  die) is not applied: the adapter plays the phases back to back.
+* A bus phase that the flush drops after its context saw it complete (a command phase
+  still queued in the adapter) is not sent again: the context ends its operation at its
+  next point off the bus as for any channel reset; an FFh of a recovery reset dropped that
+  way is not repeated (its ready poll then finds the die ready).
 
 Tests run
 ---------
 
-The top-level tests of the boot configuration (``make test-top-boot``, seed 1) ran on this
-unit: every test passes except cache read and cache program (not built), per-plane status
-(boot merges no two-plane operation and the front end does not copy ``plane_fail`` into the
-completion yet), the head-of-line test (front end) and the fault campaign (the adapter's
-waits are not bounded: a silent die or a die stopping in data out still hangs its
-channel). The suspend tests (suspend, race at the end of tPROG, limits and aging, time-out
-with a suspend) pass. The datacenter top-level tests were not run on this version.
+The top-level tests of the boot configuration (``make top-boot-<test>``, seed 1; random
+also on seeds 7, 13, 20, 25 and 33) ran on this unit together with the PHY adapter's flush
+and bounded waits and the die scheduler's cache sequences: smoke, random, plane_status,
+suspend, suspend_race, suspend_aging, suspend_timeout, status_fail, abort, reset_traffic,
+retry, erase, raw, mixed_t, prog_read_errors and cache_read pass. cache_program fails:
+the one-plane die runs a cache program (15h, overlapped with the array), but the die of
+the two-plane programs gets no op marked ``cache_next`` from the scheduler in this run, so
+it sees no 15h. The fault campaign completes every kind without a hang except
+program_fail_plane0 (one background program lost in a round, not analysed); it also fails
+on die_silent_status (one command completes OK where the model expects a time-out) and on
+the descriptor-fetch and completion-write AXI kinds (more commands complete than were
+injected). The datacenter top-level tests were not run on this version.
 
 Checks run
 ----------
 
-Run during design, not committed: ``verilator --lint-only -Wall``, ``slang`` and Yosys
+Run during design, not committed: a throwaway Verilator bench of one boot sequencer with
+the top-level die model behind a one-op-per-cycle adapter ran sequential, random and
+two-plane cache reads, one- and two-plane cache programs, a continuation that comes too
+late (read and program), a plane 1 program FAIL inside a two-plane cache program, a die
+stuck at the head of a read sequence while the other die runs a program sequence, and a
+die stuck in a continuation's array read, a PEV_TIMEOUT of one die while the other is in
+a two-plane data out (flush: the read ends NST_FLUSHED with its frames and reported sector
+counts), with status polling and with R/B: every done once, the expected statuses, no
+ONFI rule error of the die model. Also
+``verilator --lint-only -Wall``, ``slang`` and Yosys
 ``read_slang``, ``proc``, ``check -assert`` (no latch) on wrapper tops in both
 configurations: no warning from these files. A throwaway Verilator bench (scheduler, eight
 sequencers, behavioral adapter and die models) ran in both configurations: reset, read,

@@ -1,7 +1,10 @@
 // idn_seq_die_poll: busy wait of one die: status polling, R/B and the operation time-out.
 // Started when a confirm phase (30h, 10h, D0h, FFh, suspend, resume, set features) has been
 // accepted, it polls status (70h, t_whr, status byte, t_rhw, CE_OFF) every poll_interval
-// cycles until SR_RDY (the first poll t_rst after FFh). Where R/B is wired (rb_wired of the
+// cycles until SR_RDY (the first poll a wait after the confirm: t_rst after FFh,
+// t_rcbsy after a cache read command, t_cbsy after a cache program confirm). Started with
+// bp_i BP_CEND (the end of a cache program chain) it waits for SR_ARDY, by polling only: R/B
+// shows the cache register, not the array. Where R/B is wired (rb_wired of the
 // channel, or poll_rb), R/B low or a not-ready status proves that the confirm ran in the
 // adapter; then it waits for R/B high instead of polling, and reads the status once more
 // when the caller needs SR_FAIL. R/B high alone proves nothing (the adapter may not have run
@@ -11,7 +14,7 @@
 // (ready, R/B, the status byte of a poll); a byte that comes after its poll timed out is
 // dropped. Started with enh_i, it reads the status of each plane of a two-plane program or
 // erase with 78h and the plane's row (read status enhanced) instead, and reports the FAIL
-// bit of each plane with ready_o.
+// and FAILC bits of each plane with ready_o.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
 // Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o one-cycle
 // results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
@@ -27,15 +30,16 @@ module idn_seq_die_poll #(
     input idn_enc_pkg::idn_regs_t regs_i,
     // Control from the phase sequencer
     input logic start_i,  // busy wait begins
-    input logic load_i,  // with start_i: load tmo_value_i
-    input logic reset_i,  // with start_i: the wait follows FFh (first poll after t_rst)
+    input logic load_i,  // with start_i: load the time-out of bp_i
+    input idn_seq_pkg::busy_e bp_i,  // with start_i: what the die is busy with
+    input logic erase_i,  // with start_i: the program or erase is an erase
     input logic enh_i,  // with start_i: read each plane's status with 78h, no busy wait
     input logic [1:0][23:0] row_i,  // row address of each plane, for 78h
-    input logic [31:0] tmo_value_i,
     input logic pre_i,  // the wait belongs to the preempting read
     input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
     input logic leave_i,  // stop waiting (suspend); with can_leave_o
     input logic flush_i,  // channel reset: abandon the wait; with can_abandon_o
+    input logic abort_i,  // channel flush: a poll phase on the bus or its byte is dropped
     output logic can_leave_o,
     output logic can_abandon_o,
     // Results
@@ -44,6 +48,7 @@ module idn_seq_die_poll #(
     output logic timeout_o,
     output logic busy_seen_o,  // the die is first seen busy in this wait (the confirm ran)
     output logic [1:0] pf_o,  // with ready_o after enh_i: FAIL of plane 0, plane 1
+    output logic [1:0] pfc_o,  // with ready_o after enh_i: FAILC of plane 0, plane 1
     // Bus
     output logic bus_req_o,
     input logic pop_fire_i,
@@ -106,8 +111,39 @@ module idn_seq_die_poll #(
   logic                  enh_p_q;  // plane of the 78h read
   logic                  enh_p_d;
   logic                  pf0_q;  // FAIL of plane 0 from its 78h read
+  logic                  pfc0_q;  // FAILC of plane 0 from its 78h read
+  logic                  ardy_q;  // ready is SR_ARDY (the array), not SR_RDY
+  logic                  ardy_d;
+  logic                  rdy_bit;  // the ready bit of the status byte for this wait
   logic  [          1:0] ra_q;  // row address cycle of 78h
   logic  [          1:0] ra_d;
+
+  // The time-out of the wait and the cycles from the confirm to the first poll: t_rst
+  // after FFh, the cache busy times after a cache command, the poll interval otherwise. A
+  // wait for the array (SR_ARDY) follows the last 15h of a cache program sequence.
+  logic  [ TMO_BITS-1:0] tmo_value;
+  logic  [WAIT_BITS-1:0] first_wait;
+  logic                  ardy_start;
+
+  assign ardy_start = (bp_i == idn_seq_pkg::BP_CEND);
+
+  always_comb begin : timeout_value
+    unique case (bp_i)
+      idn_seq_pkg::BP_READ, idn_seq_pkg::BP_CACHE: tmo_value = regs_i.timeout_read;
+      idn_seq_pkg::BP_PE, idn_seq_pkg::BP_CPROG, idn_seq_pkg::BP_CEND:
+      tmo_value = erase_i ? regs_i.timeout_erase : regs_i.timeout_prog;
+      default: tmo_value = regs_i.timeout_misc;
+    endcase
+  end
+
+  always_comb begin : first_poll_wait
+    unique case (bp_i)
+      idn_seq_pkg::BP_RESET, idn_seq_pkg::BP_RECOVER: first_wait = regs_i.t_rst;
+      idn_seq_pkg::BP_CACHE:                          first_wait = regs_i.t_rcbsy;
+      idn_seq_pkg::BP_CPROG:                          first_wait = regs_i.t_cbsy;
+      default:                                        first_wait = regs_i.poll_interval;
+    endcase
+  end
 
   assign tmo_expired   = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
   assign can_leave_o   = (state_q == PL_WAIT) && !tmo_expired;
@@ -115,7 +151,8 @@ module idn_seq_die_poll #(
   assign can_abandon_o = (state_q == PL_WAIT) || (state_q == PL_RESULT);
   assign stat_take     = (state_q == PL_RESULT) && stat_pend_q;
   assign stat_drop     = evt_status_valid_i && stat_owed_q;
-  assign rb_mode       = regs_i.poll_rb || regs_i.rb_wired[CHANNEL];
+  assign rb_mode       = (regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) && !ardy_q;
+  assign rdy_bit       = ardy_q ? stat_byte_q[SR_ARDY] : stat_byte_q[SR_RDY];
   assign busy_seen_o   = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
   assign rb_wait       = rb_mode && rb_armed_q && (wait_q == '0);
   assign sr_o          = stat_byte_q;
@@ -137,7 +174,7 @@ module idn_seq_die_poll #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_owed_q <= 1'b0;
-    end else if (stat_drop) begin
+    end else if (stat_drop || abort_i) begin
       stat_owed_q <= 1'b0;
     end else if ((state_q == PL_RESULT) && !stat_pend_q && (tmo_expired || flush_i)) begin
       stat_owed_q <= 1'b1;
@@ -151,9 +188,9 @@ module idn_seq_die_poll #(
       tmo_pre_q  <= '0;
     end else if (start_i && load_i) begin
       if (pre_i) begin
-        tmo_pre_q <= tmo_value_i;
+        tmo_pre_q <= tmo_value;
       end else begin
-        tmo_main_q <= tmo_value_i;
+        tmo_main_q <= tmo_value;
       end
     end else if ((state_q != PL_IDLE) && !tmo_expired) begin
       if (pre_i) begin
@@ -172,6 +209,7 @@ module idn_seq_die_poll #(
     enh_d      = enh_q;
     enh_p_d    = enh_p_q;
     ra_d       = ra_q;
+    ardy_d     = ardy_q;
     ready_o    = 1'b0;
     timeout_o  = 1'b0;
     unique case (state_q)
@@ -180,11 +218,13 @@ module idn_seq_die_poll #(
           state_d = PL_CMD;
           enh_d   = 1'b1;
           enh_p_d = 1'b0;
+          ardy_d  = 1'b0;
         end else if (start_i) begin
           state_d    = PL_WAIT;
-          wait_d     = reset_i ? regs_i.t_rst : regs_i.poll_interval;
+          wait_d     = first_wait;
           rb_armed_d = 1'b0;
           enh_d      = 1'b0;
+          ardy_d     = ardy_start;
         end
       end
       PL_WAIT: begin
@@ -238,7 +278,7 @@ module idn_seq_die_poll #(
         end else if (stat_pend_q && enh_q) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
-        end else if (stat_pend_q && stat_byte_q[SR_RDY]) begin
+        end else if (stat_pend_q && rdy_bit) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
         end else if (stat_pend_q) begin
@@ -249,6 +289,13 @@ module idn_seq_die_poll #(
       end
       default:  state_d = PL_IDLE;
     endcase
+    // A poll cut by a channel flush (its ops or its byte dropped) is sent again.
+    if (abort_i && (state_q != PL_IDLE) && (state_q != PL_WAIT) &&
+        !((state_q == PL_RESULT) && stat_pend_q)) begin
+      state_d = PL_WAIT;
+      wait_d  = regs_i.poll_interval;
+      enh_p_d = 1'b0;
+    end
     if (flush_i) begin
       state_d = PL_IDLE;
     end
@@ -262,6 +309,7 @@ module idn_seq_die_poll #(
       enh_q      <= 1'b0;
       enh_p_q    <= 1'b0;
       ra_q       <= '0;
+      ardy_q     <= 1'b0;
     end else begin
       state_q    <= state_d;
       wait_q     <= wait_d;
@@ -269,19 +317,31 @@ module idn_seq_die_poll #(
       enh_q      <= enh_d;
       enh_p_q    <= enh_p_d;
       ra_q       <= ra_d;
+      ardy_q     <= ardy_d;
     end
   end
 
-  // FAIL of plane 0, kept while plane 1 is read.
+  // FAIL and FAILC of plane 0, kept while plane 1 is read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf0_q <= 1'b0;
+      pf0_q  <= 1'b0;
+      pfc0_q <= 1'b0;
     end else if (stat_take && enh_q && !enh_p_q) begin
-      pf0_q <= stat_byte_q[SR_FAIL];
+      pf0_q  <= stat_byte_q[SR_FAIL];
+      pfc0_q <= stat_byte_q[SR_FAILC];
     end
   end
 
-  assign pf_o = {stat_byte_q[SR_FAIL], pf0_q};
+  assign pf_o  = {stat_byte_q[SR_FAIL], pf0_q};
+  assign pfc_o = {stat_byte_q[SR_FAILC], pfc0_q};
+
+  // From the command (70h) or the last address cycle (78h) to the status read strobe:
+  // t_whr, and at least t_clr (CLE to RE) or t_ar (ALE to RE).
+  logic [WAIT_BITS-1:0] whr_wait;
+  logic [WAIT_BITS-1:0] whr_min;
+
+  assign whr_min  = enh_q ? regs_i.t_ar : regs_i.t_clr;
+  assign whr_wait = (whr_min > regs_i.t_whr) ? whr_min : regs_i.t_whr;
 
   // Poll phase ops.
   always_comb begin
@@ -291,8 +351,7 @@ module idn_seq_die_poll #(
     unique case (state_q)
       PL_CMD: begin
         pop_o.kind = POP_CMD;
-        pop_o.byte_val = enh_q ? regs_i.opcode[OPC_READ_STATUS_ENH] :
-                                 regs_i.opcode[OPC_READ_STATUS];
+        pop_o.byte_val = 8'(enh_q ? OPC_READ_STATUS_ENH : OPC_READ_STATUS);
       end
       PL_ROW: begin
         pop_o.kind     = POP_ADDR;
@@ -300,7 +359,7 @@ module idn_seq_die_poll #(
       end
       PL_WHR: begin
         pop_o.kind        = POP_WAIT;
-        pop_o.wait_cycles = regs_i.t_whr;
+        pop_o.wait_cycles = whr_wait;
       end
       PL_STAT: begin
         pop_o.kind = POP_STATUS;
@@ -336,7 +395,10 @@ module idn_seq_die_poll #(
   assert_abandon_only_when_allowed :
   assert property (@(posedge clk_i) flush_i |-> can_abandon_o);
   assert_bus_req_held_until_fire :
-  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i) |=> (bus_req_o && $stable(pop_o)));
+  assert property (@(posedge clk_i)
+    (bus_req_o && !pop_fire_i && !abort_i) |=> (bus_req_o && $stable(
+      pop_o
+  )));
 `endif
 
 endmodule

@@ -31,8 +31,8 @@ module idn_regfile #(
     input  logic                        [        IDX_BITS-1:0] desc_err_index_i,
     input  logic                                               cpl_err_valid_i,
     input  logic                        [        IDX_BITS-1:0] cpl_err_slot_i,
-    input  logic                                               buf_ecc_corr_i,
-    input  logic                                               buf_ecc_err_i,
+    input  logic                        [   CFG.buf_banks-1:0] buf_ecc_corr_i,
+    input  logic                        [   CFG.buf_banks-1:0] buf_ecc_err_i,
     // Interrupts (core domain, level)
     output logic                                               irq_cpl_o,
     output logic                                               irq_err_o
@@ -447,7 +447,7 @@ module idn_regfile #(
     if (wr_doorbell && !doorbell_in_range) begin
       err_set[ERR_DOORBELL] = 1'b1;
     end
-    if (buf_ecc_err_i) begin
+    if (buf_ecc_err_i != '0) begin
       err_set[ERR_BUF_ECC] = 1'b1;
     end
   end

@@ -30,7 +30,7 @@ module idn_regs_irq #(
     input  logic [        IDX_BITS-1:0] cpl_err_slot_i,
     input  logic                        cpl_written_i,     // one completion written
     input  logic [                15:0] corrected_bits_i,  // corrected bits this cycle
-    input  logic                        buf_ecc_corr_i,    // one buffer bit corrected
+    input  logic [   CFG.buf_banks-1:0] buf_ecc_corr_i,    // per bank: one bit corrected
     // Clears from register writes (write-1-to-clear bits, one cycle)
     input  logic [        ERR_BITS-1:0] err_cause_clr_i,
     input  logic [       CHAN_BITS-1:0] err_chan_clr_i,
@@ -143,8 +143,8 @@ module idn_regs_irq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_buf_ecc_q <= '0;
-    end else if (buf_ecc_corr_i) begin
-      stat_buf_ecc_q <= stat_buf_ecc_q + 1'b1;
+    end else if (buf_ecc_corr_i != '0) begin
+      stat_buf_ecc_q <= stat_buf_ecc_q + STAT_BITS'($countones(buf_ecc_corr_i));
     end
   end
 

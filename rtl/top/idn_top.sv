@@ -56,6 +56,7 @@ module idn_top #(
   localparam int unsigned ALLOC_FE = 0;
   localparam int unsigned FRAME_BITS = frame_bits(CFG);
   localparam int unsigned COUNT_BITS = $clog2(num_frames(CFG) + 1);
+  localparam int unsigned BUF_BANKS = CFG.buf_banks;
 
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_top: invalid configuration");
@@ -139,14 +140,10 @@ module idn_top #(
   logic [   RING_IDX_BITS-1:0] desc_err_index;
   logic                        cpl_err_valid;
   logic [   RING_IDX_BITS-1:0] cpl_err_slot;
-  logic                        buf_ecc_corr;
-  logic                        buf_ecc_err;
-
-  // Corrected (single-bit) and uncorrectable (double-bit) buffer errors come from
-  // idn_bufmgr's ecc_corr_o and ecc_err_o pulses; tied off until the buffer manager has
-  // those ports.
-  assign buf_ecc_corr = 1'b0;
-  assign buf_ecc_err  = 1'b0;
+  // Corrected (single-bit) and uncorrectable (double-bit) buffer errors, one pulse bit per
+  // bank from idn_bufmgr's ecc_corr_o and ecc_err_o.
+  logic [       BUF_BANKS-1:0] bank_ecc_corr;
+  logic [       BUF_BANKS-1:0] bank_ecc_err;
 
   idn_regfile #(
       .CFG      (CFG),
@@ -166,8 +163,8 @@ module idn_top #(
       .desc_err_index_i(desc_err_index),
       .cpl_err_valid_i (cpl_err_valid),
       .cpl_err_slot_i  (cpl_err_slot),
-      .buf_ecc_corr_i  (buf_ecc_corr),
-      .buf_ecc_err_i   (buf_ecc_err),
+      .buf_ecc_corr_i  (bank_ecc_corr),
+      .buf_ecc_err_i   (bank_ecc_err),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
   );
@@ -217,6 +214,7 @@ module idn_top #(
   logic                                      prog_disp_valid[     NUM_CH];
   logic                                      prog_disp_two  [     NUM_CH];
   logic     [           1:0][FRAME_BITS-1:0] prog_disp_frame[     NUM_CH];
+  // Buffer ECC events (a corrected word, a double-bit error), one bit per bank
 
   idn_bufmgr #(
       .CFG      (CFG),
@@ -242,7 +240,9 @@ module idn_top #(
       .prog_disp_two_i  (prog_disp_two),
       .prog_disp_frame_i(prog_disp_frame),
       .free_frames_o    (free_frames),
-      .prog_frames_o    (prog_frames)
+      .prog_frames_o    (prog_frames),
+      .ecc_corr_o       (bank_ecc_corr),
+      .ecc_err_o        (bank_ecc_err)
   );
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
@@ -498,12 +498,6 @@ module idn_top #(
     logic                                phy_flush;
     logic                                phy_flush_done;
 
-    // The sequencer's flush output (channel reset) is not built yet: the adapter is never
-    // flushed, and flush_done goes nowhere.
-    logic                                unused_phy_flush_done;
-    assign phy_flush             = 1'b0;
-    assign unused_phy_flush_done = phy_flush_done;
-
     idn_chan_seq #(
         .CFG        (CFG),
         .CHANNEL    (c),
@@ -533,7 +527,9 @@ module idn_top #(
         .free_valid_o (free_valid[c+1]),
         .free_ready_i (free_ready[c+1]),
         .free_frame_o (free_frame[c+1]),
-        .chan_rst_o   (chan_rst[c])
+        .chan_rst_o   (chan_rst[c]),
+        .flush_o      (phy_flush),
+        .flush_done_i (phy_flush_done)
     );
 
     idn_phy_adapter #(
