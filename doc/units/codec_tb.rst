@@ -155,10 +155,16 @@ if any test fails.
   Every decode vector twice plus encode jobs, random order, ``rsp_ready_i`` high 30% of
   cycles, buffer ports ready 60% of cycles at latency 2-6, 30% idle cycles between jobs.
 ``reset``
-  Two rounds of 12 decode and one encode job, each cut by a reset once the lanes have read
-  40 to 70 words (sectors in the lanes and in the solvers); then 48 decode and one encode
-  job per t, all of which must match. Jobs lost in the reset are not checked; the test
-  fails if the reset hit no job.
+  Two rounds of 12 decode and one encode job, each cut by a reset in the middle of
+  decoding: the trigger counts receive-stream handshakes (``rx_strm_valid_i`` and
+  ``rx_strm_ready_o``, counted by the bench top), and the reset lands once the codec has
+  taken at least 40 (then 70) groups, at least one (then two) more streams have ended
+  since the round started (their sectors are in the solvers or the Chien search) and a
+  stream is between its first and last group, plus 0 to 3 cycles; then 48 decode and one
+  encode job per t, all of which must match. Jobs lost in the reset are not checked; the
+  test fails if no reset hit a job in flight or no reset landed with a stream in the
+  middle of a codeword. Each round prints the groups, ended streams and streams in the
+  middle at the reset.
 ``latency``
   Single sectors on an idle codec, ``rsp_ready_i`` high, buffer ready, latency 2-6. The
   latency is measured from the edge of the last read answer on the lane's buffer port for

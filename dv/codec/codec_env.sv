@@ -17,6 +17,12 @@ class codec_env;
   int erased_thresh;
   longint hang_cycles;  // no response for this long with work pending: hung
   int next_port;
+  // Receive-stream handshakes, counted by the bench top: groups taken by the codec, streams
+  // ended (their last group taken), and per port whether a stream is between its first and
+  // last group.
+  longint rx_groups;
+  longint rx_streams_done;
+  bit rx_mid[NUM_DEC_PORTS];
 
   function new(virtual codec_if vif);
     this.vif = vif;
@@ -31,6 +37,9 @@ class codec_env;
     erased_thresh = 0;
     hang_cycles = 20000;
     next_port = 0;
+    rx_groups = 0;
+    rx_streams_done = 0;
+    foreach (rx_mid[p]) rx_mid[p] = 0;
   endfunction
 
   task start();
@@ -205,6 +214,14 @@ class codec_env;
     collect_released();
     vif.rst_ni = 1'b1;
   endtask
+
+  // Ports whose receive stream is between its first and last group.
+  function int rx_streams_mid();
+    int n;
+    n = 0;
+    foreach (rx_mid[p]) n += int'(rx_mid[p]);
+    return n;
+  endfunction
 
   function void print_summary_line(int t);
     $display("galois: %s t=%0d %0d/%0d match", CFG_NAME, t, sb.matched[t], sb.total[t]);

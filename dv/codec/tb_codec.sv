@@ -81,16 +81,20 @@ module tb_codec;
       if (!cif.rst_ni) begin
         strm_valid[c] <= 1'b0;
         job_gate[c]   <= 1'b0;
+        if (env_h != null) env_h.rx_mid[c] = 1'b0;
       end else if (job_gate[c]) begin
         if (dut_dec_valid[c] && dut_dec_ready[c]) begin
           job_gate[c] <= 1'b0;
         end
       end else if (strm_valid[c]) begin
         if (strm_ready[c]) begin
+          env_h.rx_groups++;
+          env_h.rx_mid[c] = (grp_q != ngrp_q - 1);
           if (grp_q == ngrp_q - 1) begin
             strm_valid[c] <= 1'b0;
             job_gate[c]   <= 1'b1;
             env_h.mem.last_lane_rsp_edge[slot_q] = cif.edge_no + 1;
+            env_h.rx_streams_done++;
           end
           grp_q <= grp_q + 1;
         end
