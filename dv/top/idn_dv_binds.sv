@@ -1,6 +1,7 @@
 // idn_dv_binds: binds the protocol checkers to every instance of the environment's
-// interfaces, and the resource probe to the buffer manager (free frames) and the tag
-// table (busy tags).
+// interfaces, the resource probe to the buffer manager (free frames) and the tag table
+// (busy tags), the release probe to the codec response port of idn_top, and the buffer
+// bit-flip injector to every single-port RAM (it acts only in the sector buffer's banks).
 module idn_dv_binds;
 endmodule
 
@@ -43,3 +44,19 @@ bind idn_fe_tagtab idn_dv_res_probe u_dv_tag_probe (
     .tags_busy_i          (256'(busy_o)),
     .tags_present_i       (1'b1)
 );
+
+bind idn_top idn_dv_rel_probe u_dv_rel_probe (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (codec_rsp_valid),
+    .ready_i (codec_rsp_ready),
+    .tag_i   (32'(codec_rsp.tag)),
+    .sector_i(32'(codec_rsp.sector)),
+    .slot_i  (32'(codec_rsp.slot)),
+    .dec_i   (codec_rsp.mode == idn_enc_pkg::CODEC_DEC)
+);
+
+bind idn_ram_1p idn_dv_buf_flip #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_dv_buf_flip (.clk_i(clk_i));

@@ -47,6 +47,59 @@ package idn_dv_cfg_pkg;
   logic [255:0] probe_tags_busy;
   bit probe_tags_seen;
 
+  // Codec response handshakes in idn_top (sectors released to the front end), logged by
+  // idn_dv_rel_probe while rel_record is set: the time of the completing rising edge, tag,
+  // sector, and whether the response answers a decode job.
+  typedef struct {
+    realtime     at;
+    int unsigned tag;
+    int unsigned sector;
+    bit          dec;
+  } rel_rec_t;
+  bit rel_record;
+  rel_rec_t rel_log[$];
+
+  // Bit flips in the sector buffer. A test arms a flip for the release of one decoded
+  // sector (tag, sector); idn_dv_rel_probe turns it, at that release, into a request for
+  // one buffer word of the sector's slot (bank and row by the buffer's address mapping,
+  // doc/units/bufmgr.rst), and idn_dv_buf_flip, bound into every idn_ram_1p, flips
+  // flip_bits distinct bits of that row in the bank RAM whose instance path names the bank.
+  typedef struct {
+    int unsigned bank;
+    int unsigned row;
+    int unsigned nbits;
+  } flip_req_t;
+  bit flip_armed;
+  int unsigned flip_tag;
+  int unsigned flip_sector;
+  int unsigned flip_bits;
+  int unsigned flip_word;  // word of the slot, below the sector's data words
+  flip_req_t flip_q[$];
+  int unsigned flips_done;  // requests applied to a bank RAM
+
+  // The bank index of a buffer bank RAM from its instance path (".gen_bank[<b>].u_bank.u_ram."),
+  // -1 for any other RAM.
+  function automatic int bank_of_path(input string path);
+    string pre;
+    string post;
+    pre  = "gen_bank[";
+    post = "].u_bank.u_ram.";
+    for (int i = 0; i + pre.len() < path.len(); i++) begin
+      if (path.substr(i, i + pre.len() - 1) == pre) begin
+        int b;
+        int j;
+        b = 0;
+        j = i + pre.len();
+        while (j < path.len() && path[j] >= "0" && path[j] <= "9") begin
+          b = b * 10 + int'(path[j] - "0");
+          j++;
+        end
+        if (j + post.len() <= path.len() && path.substr(j, j + post.len() - 1) == post) return b;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic int unsigned cw_bytes(input int unsigned t);
     return idn_cfg_pkg::codeword_bytes(CFG, t);
   endfunction

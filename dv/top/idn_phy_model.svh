@@ -18,6 +18,7 @@ class idn_phy_model;
   typedef struct {
     longint unsigned due;
     byte unsigned    dq;
+    int              watch_idx;  // its record in watch_log, or -1
   } rx_byte_t;
 
   typedef struct {
@@ -26,6 +27,7 @@ class idn_phy_model;
     int unsigned     col;
     longint unsigned at;
     realtime         at_time;  // rising edge at which the block takes the byte
+    bit              on_pins;  // at_time is the edge seen on phy_rx, not the due cycle
   } watch_rec_t;
 
   localparam real CORE_PERIOD_PS = 2500.0;
@@ -244,6 +246,7 @@ class idn_phy_model;
       r.col = col_now;
       r.at = due;
       r.at_time = $realtime + real'(due - cycle) * CORE_PERIOD_PS + CORE_PERIOD_PS / 2.0;
+      r.on_pins = 0;
       watch_log.push_back(r);
     end
     return 1;
@@ -292,8 +295,14 @@ class idn_phy_model;
       for (int unsigned b = 0; b < BEATS; b++) begin
         if (e.re[b]) begin
           rx_byte_t it;
+          int unsigned n_watch;
+          n_watch = watch_log.size();
           it.due = cycle + rx_latency;
-          if (on_dout(d, c_at, it.due, it.dq)) rxq.push_back(it);
+          it.watch_idx = -1;
+          if (on_dout(d, c_at, it.due, it.dq)) begin
+            if (watch_log.size() > n_watch) it.watch_idx = int'(watch_log.size()) - 1;
+            rxq.push_back(it);
+          end
         end
       end
     end
@@ -336,6 +345,12 @@ class idn_phy_model;
       it = rxq.pop_front();
       rx.dq[k] = it.dq;
       rx.valid[k] = 1'b1;
+      // A watched byte: record the rising edge at which the block takes it from phy_rx
+      // (driven at this falling edge), whatever the receive-timing knobs did to it.
+      if (it.watch_idx >= 0 && it.watch_idx < int'(watch_log.size())) begin
+        watch_log[it.watch_idx].at_time = $realtime + CORE_PERIOD_PS / 2.0;
+        watch_log[it.watch_idx].on_pins = 1;
+      end
     end
     rx_delivered = 1;
     return rx;
