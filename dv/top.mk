@@ -36,8 +36,10 @@ TOP_DV_SRCS := $(addprefix $(TOP_DV_DIR)/, \
   idn_dv_cfg_pkg.sv idn_axi_if.sv idn_apb_if.sv idn_phy_if.sv idn_irq_if.sv idn_clkrst_if.sv \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
-# idn_dv_res_probe.sv is found through -I (bound, not listed): a dependency only.
-TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv
+# The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv) are found
+# through -I (bound, not listed): dependencies only.
+TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv \
+  $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv
 
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
@@ -54,28 +56,33 @@ TOP_EXTRA_VFLAGS ?=
 TOP_TESTS_COMMON := ref_selftest die_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
   irq_coal axi_meta_error cache_read cache_program plane_status suspend_race suspend_aging \
-  suspend_timeout hol faults rx_timing fig_wrr regs
-# The fault campaign runs in boot in make test (in datacenter one round of every kind takes
-# over 25 minutes of simulation); make faults runs it at length.
-TOP_TESTS_datacenter := $(filter-out faults,$(TOP_TESTS_COMMON)) fig_decode_latency \
-  fig_random_4k fig_read_2plane fig_program_2plane
-TOP_TESTS_boot := $(TOP_TESTS_COMMON)
+  suspend_timeout hol rx_timing fig_wrr regs fig_decode_latency fig_random_4k fig_read_2plane \
+  fig_program_2plane
+# The fault campaign runs in boot in make test, each kind in a simulation of its own
+# (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
+# simulation); make faults runs it at length.
+TOP_TESTS_datacenter := $(TOP_TESTS_COMMON)
+TOP_TESTS_boot = $(TOP_TESTS_COMMON) $(addprefix faults_,$(TOP_FAULT_KINDS))
 # make faults: the fault campaign outside CI, TOP_FAULTS_PER_KIND rounds of every fault kind
-# of the test faults, one process per kind (make -j runs them side by side), in boot.
+# of the test faults, one process per kind (make -j runs them side by side), in the
+# configuration CONFIG (boot unless given: make faults CONFIG=datacenter).
 TOP_FAULTS_PER_KIND ?= 1000
+TOP_FAULTS_CONFIG ?= $(if $(CONFIG),$(CONFIG),boot)
 TOP_FAULT_KINDS := die_stuck_busy die_silent_status die_stop_data_out program_fail_plane0 \
   program_fail_plane1 erase_fail retry_corrected retry_exhausted axi_desc_slverr \
   axi_desc_decerr axi_data_read_slverr axi_data_read_decerr axi_data_write_slverr \
   axi_data_write_decerr axi_cpl_write_slverr axi_cpl_write_decerr slverr_during_retry \
   abort_queued abort_in_array abort_data_out abort_codec_dma abort_program_late \
-  abort_erase_late reset_traffic suspend_timeout
+  abort_erase_late reset_traffic suspend_timeout abort_burst buf_flip_single buf_flip_double
 .PHONY: faults $(addprefix faults-,$(TOP_FAULT_KINDS))
 faults: $(addprefix faults-,$(TOP_FAULT_KINDS))
-$(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(BUILD)/top_boot/sim
-	@$(BUILD)/top_boot/sim +TEST=faults +FAULT_KIND=$* +FAULTS_PER_KIND=$(TOP_FAULTS_PER_KIND) \
+$(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(BUILD)/top_$(TOP_FAULTS_CONFIG)/sim
+	@$(BUILD)/top_$(TOP_FAULTS_CONFIG)/sim +TEST=faults +FAULT_KIND=$* \
+	  +FAULTS_PER_KIND=$(TOP_FAULTS_PER_KIND) \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS) \
-	  > $(BUILD)/top_boot/faults_$*.log 2>&1; grep '^faults:' $(BUILD)/top_boot/faults_$*.log; \
-	  grep -q '^TEST PASSED' $(BUILD)/top_boot/faults_$*.log
+	  > $(BUILD)/top_$(TOP_FAULTS_CONFIG)/faults_$*.log 2>&1; \
+	  grep '^faults:' $(BUILD)/top_$(TOP_FAULTS_CONFIG)/faults_$*.log; \
+	  grep -q '^TEST PASSED' $(BUILD)/top_$(TOP_FAULTS_CONFIG)/faults_$*.log
 
 # Test runs of a configuration: every test on TOP_SEED, the random tests also per seed.
 top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \

@@ -23,6 +23,9 @@ class idn_coverage;
   localparam int unsigned EV_CPL_WRAP = 7;
   localparam int unsigned EV_IRQ_CPL = 8;
   localparam int unsigned EV_IRQ_ERR = 9;
+  localparam int unsigned EV_BUF_FLIP_1 = 10;  // one bit of a buffer word flipped
+  localparam int unsigned EV_BUF_FLIP_2 = 11;  // two bits of a buffer word flipped
+  localparam int unsigned EV_ABORT_BURST = 12;  // more aborts at once than the abort queue
 
   covergroup cg_cpl;
     cp_status: coverpoint cv_status {
@@ -41,6 +44,7 @@ class idn_coverage;
       bins bad_mask = {ST_BAD_MASK};
       bins bad_sgl = {ST_BAD_SGL};
       bins tag_busy = {ST_TAG_BUSY};
+      bins buf_ecc = {ST_BUF_ECC};
     }
     cp_op: coverpoint cv_op {
       bins read = {DESC_OP_READ};
@@ -97,6 +101,9 @@ class idn_coverage;
       bins cpl_ring_wrap = {EV_CPL_WRAP};
       bins irq_cpl = {EV_IRQ_CPL};
       bins irq_err = {EV_IRQ_ERR};
+      bins buf_flip_single = {EV_BUF_FLIP_1};
+      bins buf_flip_double = {EV_BUF_FLIP_2};
+      bins abort_burst = {EV_ABORT_BURST};
     }
   endgroup
 

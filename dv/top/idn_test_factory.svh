@@ -172,7 +172,15 @@ class idn_test_factory;
         t_die_selftest = new(env);
         return t_die_selftest;
       end
-      default: return null;
+      default: begin
+        // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
+        if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
+          t_faults = new(env);
+          t_faults.only_kind = name.substr(7, name.len() - 1);
+          return t_faults;
+        end
+        return null;
+      end
     endcase
   endfunction
 endclass

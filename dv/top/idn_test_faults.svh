@@ -10,15 +10,24 @@
 // index) with ERR_CAUSE bit 1; a completion write that fails once is written again, one
 // that keeps failing freezes the ring with the slot in REG_CPL_ERR, never a hole; an abort
 // completes ABORTED only for a command still queued, otherwise with the NAND result and
-// abort_late (the faults and recovery chapter). After each round a read of the faulted die
+// abort_late (the faults and recovery chapter); a burst of aborts larger than the die
+// scheduler's abort queue (abort_burst) completes every aborted command once, ABORTED or
+// with its NAND result and abort_late. Buffer bit flips (buf_flip_single, buf_flip_double)
+// flip one or two bits of one word of a read's sector in the bank RAM at the sector's
+// release, before the copy to the host: a single-bit error is corrected (bytes exact,
+// ST_SUCCESS, REG_STAT_BUF_ECC counts it); a double-bit error completes the read
+// ST_BUF_ECC with ERR_BUF_ECC in REG_ERR_CAUSE (the faults and recovery chapter, "Double-bit
+// buffer error"). After each round a read of the faulted die
 // must succeed, every frame must be free and no tag busy. Per kind the test prints one line
 //   faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n> wrong_bytes <n>
 //   frames_leaked <n> hangs <n>
-// (completed_once: injected commands that completed exactly once or were reported as the
+// (injected: faults injected, one per round, each abort of a burst counted;
+// completed_once: injected commands that completed exactly once or were reported as the
 // contract allows; lost: commands of the round never completed; hangs: rounds after which
 // the block needed a reset to serve the faulted die), followed by wrong_status <n>
 // (completions whose status or plane_fail the model does not allow), and fails on any
-// non-zero loss.
+// non-zero loss. The test name faults_<kind> runs one kind (its own simulation, so that
+// one kind's failure cannot hide the next); an unknown kind fails.
 class idn_test_faults extends idn_test_base;
   typedef struct {
     int unsigned injected;
@@ -42,6 +51,8 @@ class idn_test_faults extends idn_test_base;
   int unsigned snap_unexpected;
   longint unsigned snap_bad_bytes;
   int unsigned snap_bad_status;
+  int unsigned round_wrong;  // wrong results of the round found by the kind itself
+  int unsigned round_injected;  // faults injected in the round (aborts of a burst)
   int unsigned n_round;
 
   function new(idn_env env_i);
@@ -175,7 +186,8 @@ class idn_test_faults extends idn_test_base;
             $sformatf(
             "faults: %s: abort after the confirm without abort_late", victims[i].describe()));
     end
-    t.completed_once += reported;
+    // A victim reported through a register (descriptor fetch, frozen completion ring) is
+    // marked done by its kind: counted once above.
     t.lost += lost;
     hang = (lost != 0);
     env.axi.clear_error_ranges();
@@ -199,7 +211,8 @@ class idn_test_faults extends idn_test_base;
     if (hang) t.hangs++;
     t.duplicated += env.sb.n_unexpected - snap_unexpected;
     t.wrong_bytes += env.sb.n_bad_bytes - snap_bad_bytes;
-    t.wrong_status += env.sb.n_bad_status - snap_bad_status;
+    t.wrong_status += env.sb.n_bad_status - snap_bad_status + round_wrong;
+    round_wrong = 0;
     if (hang) begin
       foreach (round_cmds[i]) begin
         if (!round_cmds[i].done) begin
@@ -519,6 +532,106 @@ class idn_test_faults extends idn_test_base;
     env.dies[d].t_prog = t_prog_save;
   endtask
 
+  // More aborts at once than the die scheduler's abort queue holds (four): reads queued at
+  // slow dies, then an abort of every one as fast as the register port takes them, in a
+  // random order. The front end must hold the aborts it cannot pass on; each command ends
+  // once, ABORTED or with its NAND result and abort_late.
+  task k_abort_burst(output int unsigned d);
+    int unsigned blk;
+    int unsigned n;
+    int unsigned ndies;
+    idn_cmd cmds[$];
+    int unsigned t_r_save[NUM_DIES];
+    d = pick_die();
+    blk = next_block();
+    n = (NUM_TAGS >= 32) ? 16 : NUM_TAGS - 4;
+    round_injected = n;
+    ndies = (NUM_DIES < 4) ? NUM_DIES : 4;
+    for (int unsigned i = 0; i < NUM_DIES; i++) t_r_save[i] = env.dies[i].t_r;
+    for (int unsigned i = 0; i < ndies; i++) env.dies[(d+i)%NUM_DIES].t_r = 4000;
+    for (int unsigned i = 0; i < n; i++) begin
+      idn_cmd c;
+      int unsigned di;
+      di = (d + i % ndies) % NUM_DIES;
+      env.preload_page(di, blk, i / ndies, T_MIN);
+      c = env.new_read(di, blk, i / ndies, full_mask(), T_MIN);
+      c.note = "late abort";
+      post(c, i % 4, 1);
+      c.st_allowed.push_back(ST_ABORTED);  // after the model's prediction at posting
+      cmds.push_back(c);
+    end
+    env.fw.ring_owed_doorbells();
+    env.wait_cycles(200 + $urandom % 400);
+    cmds.shuffle();
+    foreach (cmds[i]) begin
+      cmds[i].abort_asked = 1;
+      env.apb.write(REG_ABORT, cmds[i].tag);
+    end
+    env.cov.sample_event(idn_coverage::EV_ABORT);
+    env.cov.sample_event(idn_coverage::EV_ABORT_BURST);
+    wait_round(round_bound);
+    for (int unsigned i = 0; i < NUM_DIES; i++) env.dies[i].t_r = t_r_save[i];
+  endtask
+
+  // One or two bits of one data word of a read's sector flipped in the bank RAM at the
+  // sector's release (idn_dv_rel_probe, idn_dv_buf_flip).
+  task k_buf_flip(string kind, output int unsigned d);
+    int unsigned blk;
+    int unsigned s;
+    int unsigned n0;
+    bit two;
+    logic [31:0] cnt0;
+    logic [31:0] cnt1;
+    idn_cmd c;
+    d   = pick_die();
+    blk = next_block();
+    two = (kind == "buf_flip_double");
+    s   = $urandom % PAGE_SECTORS;
+    env.preload_page(d, blk, 0, T_MIN);
+    background(d);
+    c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    if (two) only_status(c, ST_BUF_ECC);
+    env.apb.read(REG_STAT_BUF_ECC, cnt0);
+    n0 = idn_dv_cfg_pkg::flips_done;
+    env.fw.alloc_tag(c);
+    c.auto_tag = 0;
+    idn_dv_cfg_pkg::flip_tag    = c.tag;
+    idn_dv_cfg_pkg::flip_sector = s;
+    idn_dv_cfg_pkg::flip_bits   = two ? 2 : 1;
+    idn_dv_cfg_pkg::flip_word   = $urandom % (SECTOR_BYTES / idn_cfg_pkg::buf_word_bytes(CFG));
+    idn_dv_cfg_pkg::flip_armed  = 1;
+    post(c, 0, 1);
+    wait_round(round_bound);
+    idn_dv_cfg_pkg::flip_armed = 0;
+    if (idn_dv_cfg_pkg::flips_done == n0) begin
+      round_wrong++;
+      idn_dv_log::error(
+          $sformatf(
+          "faults: %s: %s: no bit was flipped (release or bank RAM not found)", kind, c.describe()
+          ));
+    end else begin
+      env.cov.sample_event(two ? idn_coverage::EV_BUF_FLIP_2 : idn_coverage::EV_BUF_FLIP_1);
+    end
+    if (!c.done) return;
+    if (two) begin
+      bit seen;
+      wait_cause(ERR_BUF_ECC, 4000, seen);
+      if (!seen) begin
+        round_wrong++;
+        idn_dv_log::error($sformatf("faults: %s: %s: ERR_BUF_ECC not set", kind, c.describe()));
+      end
+    end else begin
+      env.apb.read(REG_STAT_BUF_ECC, cnt1);
+      if (cnt1 == cnt0) begin
+        round_wrong++;
+        idn_dv_log::error(
+            $sformatf(
+            "faults: %s: %s: REG_STAT_BUF_ECC did not count the corrected word", kind, c.describe()
+            ));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   virtual task body();
     string kinds[$];
@@ -547,8 +660,17 @@ class idn_test_faults extends idn_test_base;
         "abort_program_late",
         "abort_erase_late",
         "reset_traffic",
-        "suspend_timeout"
+        "suspend_timeout",
+        "abort_burst",
+        "buf_flip_single",
+        "buf_flip_double"
     };
+    if (only_kind.len() != 0) begin
+      bit known;
+      known = 0;
+      foreach (kinds[ki]) if (kinds[ki] == only_kind) known = 1;
+      if (!known) idn_dv_log::error($sformatf("faults: unknown fault kind %s", only_kind));
+    end
     foreach (kinds[ki]) begin
       tally_t t;
       if (only_kind.len() != 0 && only_kind != kinds[ki]) continue;
@@ -561,6 +683,7 @@ class idn_test_faults extends idn_test_base;
         snap_bad_bytes = env.sb.n_bad_bytes;
         snap_bad_status = env.sb.n_bad_status;
         n_round++;
+        round_injected = 1;
         if (kind.substr(0, 3) == "die_") k_die(kind, k, d);
         else if (kind.substr(0, 7) == "program_" || kind == "erase_fail") k_status_fail(kind, k, d);
         else if (kind.substr(0, 5) == "retry_" || kind == "slverr_during_retry")
@@ -568,10 +691,12 @@ class idn_test_faults extends idn_test_base;
         else if (kind.substr(0, 8) == "axi_data_") k_axi_data(kind, d);
         else if (kind.substr(0, 8) == "axi_desc_") k_axi_desc(kind, d);
         else if (kind.substr(0, 7) == "axi_cpl_") k_axi_cpl(kind, k, d);
+        else if (kind == "abort_burst") k_abort_burst(d);
         else if (kind.substr(0, 5) == "abort_") k_abort(kind, d);
+        else if (kind.substr(0, 8) == "buf_flip_") k_buf_flip(kind, d);
         else if (kind == "reset_traffic") k_reset_traffic(d);
         else k_suspend_timeout(d);
-        t.injected++;
+        t.injected += round_injected;
         finish_round(d, t);
       end
       $display("%s", $sformatf(
