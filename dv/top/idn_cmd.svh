@@ -22,6 +22,11 @@ class idn_cmd;
   bit expect_timeout_or_ok;  // a time-out may land on it (suspend test)
   bit abort_asked;  // the test wrote its tag to REG_ABORT while it was in flight
   desc_t raw_desc;
+  // Host buffer as filled before posting (fill_pattern): value and the scatter list then.
+  int fill_value = -1;
+  int unsigned fill_count;
+  longint unsigned fill_addr[SG_SEGMENTS];
+  int unsigned fill_len[SG_SEGMENTS];
 
   // Posting.
   int unsigned ring;
@@ -47,6 +52,7 @@ class idn_cmd;
   int unsigned data_sector_bytes;  // bytes per sector in the scatter space
   int unsigned check_sectors;  // mask of sectors whose bytes are checked
   bit check_flash;
+  bit exp_rejected;  // validation fails: no NAND operation and no host data transfer
   byte unsigned exp_page[];  // expected stored page after a program
   int unsigned err_count[16];  // injected errors per sector (coverage)
   string note;

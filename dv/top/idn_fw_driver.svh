@@ -213,6 +213,12 @@ class idn_fw_driver;
 
   function void fill_pattern(idn_cmd c, byte unsigned value);
     for (int unsigned i = 0; i < c.sg_total(); i++) mem.write8(c.sg_addr(i), value);
+    c.fill_value = int'(value);
+    c.fill_count = (c.seg_count < SG_SEGMENTS) ? c.seg_count : SG_SEGMENTS;
+    for (int unsigned i = 0; i < c.fill_count; i++) begin
+      c.fill_addr[i] = c.seg_addr[i];
+      c.fill_len[i]  = c.seg_len[i];
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -256,11 +262,13 @@ class idn_fw_driver;
     c.index = ring_tail[ring];
     c.posted_at = $realtime;
     c.posted_cycle = core_cycle;
-    if (c.opcode == DESC_OP_READ) begin
+    model.predict(c);
+    // A descriptor that fails validation moves no host data: its buffer is not opened for
+    // writes, so the AXI memory reports any write to it.
+    if (c.opcode == DESC_OP_READ && !c.exp_rejected) begin
       for (int unsigned i = 0; i < c.seg_count && i < SG_SEGMENTS; i++)
       axi.allow_writes(c.seg_addr[i], c.seg_len[i]);
     end
-    model.predict(c);
     sb.posted(c);
     d = c.pack();
     a = ring_base(ring) + DESC_BYTES * c.index;

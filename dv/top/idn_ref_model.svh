@@ -199,8 +199,10 @@ class idn_ref_model;
     c.check_retries = 0;
     c.check_sectors = 0;
     c.check_flash = 0;
+    c.exp_rejected = 0;
     v = validate(c);
     if (v != ST_SUCCESS) begin
+      c.exp_rejected = 1;
       c.st_allowed.push_back(v);
       c.check_masks = 1;
       c.exp_failed  = 0;
@@ -395,12 +397,14 @@ class idn_ref_model;
       c.exp_erased = erased;
       c.check_retries = !unknown;
       c.exp_retries = attempts;
-      if (attempts == 0 && failed == 0) begin
+      // Counts over the sectors delivered (clean or corrected, on any attempt): the front
+      // end adds every CLEAN and CORRECTED result, and the counts carry over retries.
+      if (!unknown) begin
         c.check_counts   = 1;
         c.exp_max_corr   = 0;
         c.exp_total_corr = 0;
         for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
-          if (!c.mask[s] || erased[s]) continue;
+          if (!c.mask[s] || erased[s] || failed[s]) continue;
           if (corr[s] > c.exp_max_corr) c.exp_max_corr = corr[s];
           c.exp_total_corr += corr[s];
         end

@@ -9,6 +9,11 @@
 // own plane passed), a failed one-plane operation bit 0, a passed one-plane operation 0.
 // abort_late is checked on every completion: never with ABORTED, never for a command
 // whose tag no abort was written for (the abort by tag of the faults and recovery chapter).
+// The corrected-bit counts of a read are checked whatever its read status (clean and
+// corrected sectors count, on every attempt); the bytes of the sectors delivered under
+// UNCORRECTABLE or CRC_ERROR are checked like those of a successful read, and the host
+// bytes of failed and erased sectors (never copied) and of a rejected descriptor's buffer
+// must still hold the pattern the firmware filled them with.
 class idn_scoreboard;
   idn_host_mem     mem;
   idn_nand_die     dies                      [NUM_DIES];
@@ -118,9 +123,10 @@ class idn_scoreboard;
                         c.exp_erased
                         ));
     end
-    if (c.check_counts && p.status == ST_SUCCESS &&
-        (32'(p.max_corrected) != c.exp_max_corr || 32'(p.total_corrected) != c.exp_total_corr))
-    begin
+    if (c.check_counts && read_result(
+            c
+        ) && (32'(p.max_corrected) != c.exp_max_corr ||
+              32'(p.total_corrected) != c.exp_total_corr)) begin
       idn_dv_log::error($sformatf(
                         "sb: %s: corrected max/total %0d/%0d, expected %0d/%0d",
                         c.describe(),
@@ -137,9 +143,78 @@ class idn_scoreboard;
     end
     if (check_plane_fail && (c.opcode == DESC_OP_PROGRAM || c.opcode == DESC_OP_ERASE))
       check_planes(c);
-    if (c.opcode == DESC_OP_READ && (p.status == ST_SUCCESS || p.status == ST_ERASED))
+    if (read_result(c)) begin
       check_data(c);
+      if (c.check_masks) check_untouched(c, c.exp_failed | c.exp_erased, "failed or erased sector");
+    end
+    if (c.exp_rejected && c.opcode == DESC_OP_READ)
+      check_untouched(c, c.mask, "rejected descriptor");
     if (c.opcode == DESC_OP_PROGRAM && p.status == ST_SUCCESS && c.check_flash) check_flash(c);
+  endfunction
+
+  // A read that completed with the result of its sectors (every sector result is in):
+  // delivered sectors are in host memory, and the corrected-bit counts cover every clean
+  // and corrected sector, whatever the status says about the others.
+  function bit read_result(idn_cmd c);
+    byte unsigned st;
+    st = c.cpl.status;
+    return c.opcode == DESC_OP_READ && (st == ST_SUCCESS || st == ST_ERASED ||
+                                        st == ST_UNCORRECTABLE || st == ST_CRC_ERROR);
+  endfunction
+
+  // The host bytes of the sectors in sel still hold the fill pattern written before the
+  // command was posted: nothing was copied there (erased and failed sectors are not copied;
+  // a rejected descriptor moves no data). Checked over the scatter list as filled.
+  function void check_untouched(idn_cmd c, int unsigned sel, string what);
+    int unsigned k;
+    int unsigned bad;
+    int unsigned per;
+    if (c.fill_value < 0 || sel == 0) return;
+    per = c.data_sector_bytes;
+    if (c.exp_rejected) per = (c.raw ? SLOT_BYTES : SECTOR_BYTES);
+    k   = 0;
+    bad = 0;
+    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+      if (!c.mask[s]) continue;
+      if (sel[s]) begin
+        for (int unsigned i = 0; i < per; i++) begin
+          longint unsigned a;
+          if (!fill_addr_of(c, k + i, a)) break;
+          if (mem.read8(a) != byte'(c.fill_value)) begin
+            if (bad == 0)
+              idn_dv_log::error($sformatf(
+                                "sb: %s: %s %0d: host byte %0d at %h written (%h)",
+                                c.describe(),
+                                what,
+                                s,
+                                i,
+                                a,
+                                mem.read8(
+                                    a
+                                )
+                                ));
+            bad++;
+          end
+        end
+      end
+      k += per;
+    end
+    n_bad_bytes += bad;
+  endfunction
+
+  // Address of scatter offset off in the scatter list as filled; 0 past its end.
+  function bit fill_addr_of(idn_cmd c, int unsigned off, output longint unsigned a);
+    int unsigned o;
+    o = off;
+    a = 0;
+    for (int unsigned i = 0; i < c.fill_count; i++) begin
+      if (o < c.fill_len[i]) begin
+        a = c.fill_addr[i] + o;
+        return 1;
+      end
+      o -= c.fill_len[i];
+    end
+    return 0;
   endfunction
 
   function void plane_error(string msg);
