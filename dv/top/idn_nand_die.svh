@@ -150,6 +150,10 @@ class idn_nand_die;
   int unsigned n_flips_applied, n_prog_fail, n_erase_fail, n_status_polls, n_get_feat;
   int unsigned
       n_cache_random, n_cache_2plane, n_status_enh, n_prog_cache_overlap, n_silenced, n_rule_errors;
+  // Cache program chains: a chain is open from a 15h confirm until the 10h that ends it
+  // (n_prog_cache_end counts those) or a reset.
+  bit prog_chain_open;
+  int unsigned n_prog_cache_end;
 
   function new(int unsigned gid_i);
     gid   = gid_i;
@@ -498,6 +502,7 @@ class idn_nand_die;
     case (c)
       8'hFF: begin
         int unsigned none[$];
+        prog_chain_open = 0;
         n_reset++;
         stuck = 0;
         suspended = 0;
@@ -646,6 +651,8 @@ class idn_nand_die;
           check_planes(rows);
           if (rows.size() > 1) n_prog_2plane++;
           if (c == 8'h15) n_prog_cache++;
+          if (c == 8'h10 && prog_chain_open) n_prog_cache_end++;
+          prog_chain_open = (c == 8'h15);
           n_prog++;
           queued_rows.delete();
           rdy_q = 0;
@@ -904,6 +911,7 @@ class idn_nand_die;
 
   function void hard_reset();
     arr_op = ARR_NONE;
+    prog_chain_open = 0;
     stuck = 0;
     silent = 0;
     suspended = 0;

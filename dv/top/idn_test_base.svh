@@ -45,6 +45,12 @@ class idn_test_base;
     $display("figure: %s %0.2f %s target %s %0.2f", fname, value, unit, op, target);
   endfunction
 
+  // A figure's name in this configuration: boot runs the figure workloads too, under the
+  // name with a _boot suffix.
+  static function string cfg_fig(string fname);
+    return (CFG_NAME == "boot") ? {fname, "_boot"} : fname;
+  endfunction
+
   function int unsigned full_mask();
     return (1 << PAGE_SECTORS) - 1;
   endfunction

@@ -44,10 +44,10 @@ class idn_test_fig_program_2plane extends idn_test_base;
                      env.axi.rd_data_bytes,
                      core_cycles
                      ));
-    figure("program_2plane_bytes_per_cycle",
+    figure(cfg_fig("program_2plane_bytes_per_cycle"),
            (core_cycles > 0) ? real'(env.axi.rd_data_bytes) / core_cycles : 0.0, "bytes/cycle",
            ">=", 24.0);
-    $display("figure: axi_reads_outstanding_peak %0d target >= %0d", env.axi.rd_out_peak,
-             CFG.axi_max_reads);
+    $display("figure: axi_reads_outstanding_peak%s %0d target >= %0d",
+             (CFG_NAME == "boot") ? "_boot" : "", env.axi.rd_out_peak, CFG.axi_max_reads);
   endtask
 endclass

@@ -62,7 +62,7 @@ class idn_test_fig_random_4k extends idn_test_base;
       idn_dv_log::info($sformatf("fig_random_4k: channel %0d DQ busy %0.1f%%", c, pct));
       if (pct < lowest) lowest = pct;
     end
-    figure("random_4k_dq_busy_percent", lowest, "percent", ">=", 80.0);
+    figure(cfg_fig("random_4k_dq_busy_percent"), lowest, "percent", ">=", 80.0);
     env.fw.wait_idle(400000, "after the random 4 KiB window");
   endtask
 endclass

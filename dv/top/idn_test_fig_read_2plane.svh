@@ -81,10 +81,10 @@ class idn_test_fig_read_2plane extends idn_test_base;
                      first_cycle,
                      last_cycle
                      ));
-    figure("read_2plane_cache_bytes_per_cycle",
+    figure(cfg_fig("read_2plane_cache_bytes_per_cycle"),
            (last_cycle > first_cycle) ? real'(bytes) / real'(last_cycle - first_cycle) : 0.0,
            "bytes/cycle", ">=", 26.0);
-    $display("figure: axi_writes_outstanding_peak %0d target >= %0d", env.axi.wr_out_peak,
-             CFG.axi_max_writes);
+    $display("figure: axi_writes_outstanding_peak%s %0d target >= %0d",
+             (CFG_NAME == "boot") ? "_boot" : "", env.axi.wr_out_peak, CFG.axi_max_writes);
   endtask
 endclass

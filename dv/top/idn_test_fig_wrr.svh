@@ -71,7 +71,6 @@ class idn_test_fig_wrr extends idn_test_base;
     end
     if (total < 4 * per_ring / 2)
       idn_dv_log::error($sformatf("fig_wrr: only %0d descriptor fetches seen", total));
-    figure((CFG_NAME == "boot") ? "wrr_share_error_percent_boot" : "wrr_share_error_percent", worst,
-           "percent", "<=", 5.0);
+    figure(cfg_fig("wrr_share_error_percent"), worst, "percent", "<=", 5.0);
   endtask
 endclass
