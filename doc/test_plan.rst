@@ -60,9 +60,14 @@ types in ``idn_dv_cfg_pkg``):
   serial division by g_t(x)), CRC-32/BZIP2 (``idn_crc32_ref``) and scrambler
   (``idn_scrambler_ref``).
 * Checks. ``idn_scoreboard`` (every completion against its prediction, every byte of each
-  delivered sector in host memory, each programmed page on the die, exactly one completion
-  per posted descriptor, nothing pending at the end; with ``check_plane_fail``,
-  ``cpl_t.plane_fail`` of program and erase completions against the die's operation log),
+  delivered sector in host memory, also under UNCORRECTABLE and CRC_ERROR, the
+  corrected-bit counts of every read that completed with its sector results, whatever its
+  status, the host bytes of failed and erased sectors (never copied) and of a rejected
+  descriptor's buffer unchanged from the firmware's fill pattern, each programmed page on
+  the die, exactly one completion per posted descriptor, nothing pending at the end; with
+  ``check_plane_fail``, ``cpl_t.plane_fail`` of program and erase completions against the
+  die's operation log; a descriptor the model rejects gets no write permission in the AXI
+  model, so any DMA write into its buffer is an error),
   the end-of-test resource check of ``idn_env`` (every test that runs the block: after the
   last completion, within 4,000 cycles, the buffer manager's free-frame count equals the
   number of frames and no tag is busy in the tag table; read through ``idn_dv_res_probe``,
@@ -70,12 +75,24 @@ types in ``idn_dv_cfg_pkg``):
   the cycle watchdog of ``idn_env``,
   and concurrent SVA bound to the interfaces: ``idn_axi_checker``, ``idn_apb_checker``,
   ``idn_phy_checker``.
+* Probes inside the block (bound from ``idn_dv_binds``; the bench observes these points
+  inside the DUT, by ``bind``, because the specification's end points are internal):
+  ``idn_dv_rel_probe`` on the codec response port of ``idn_top`` (``codec_rsp_valid``,
+  ``codec_rsp_ready``, ``codec_rsp``: a sector released to the front end) logs each
+  handshake with its time, tag, sector and mode for the decode latency figures, and turns
+  an armed buffer bit flip into a request for one word of the released sector's slot (bank
+  and row by the buffer's address mapping); ``idn_dv_buf_flip``, bound into every
+  ``idn_ram_1p`` and active only in the sector buffer's bank RAMs (instance path
+  ``gen_bank[b].u_bank.u_ram``), flips one or two random bits of that row of the RAM
+  model's array, check bits included. ``idn_dv_res_probe`` as above.
 * Coverage. ``idn_coverage``: ``cg_cpl`` (status, opcode, raw, retries), ``cg_sector``
   (errors per sector against t: clean, below t, t, t+1, above; crossed with t_min, middle,
   t_max), ``cg_nand`` (NAND commands seen on the buses), ``cg_event`` (suspend, time-out,
   abort, AXI error, doorbell error, retry feature write, reset under traffic, completion ring
-  wrap, completion and error interrupts). Reported with ``get_inst_coverage()`` at the end of
-  every test.
+  wrap, completion and error interrupts, a single- and a double-bit buffer flip applied, an
+  abort burst past the scheduler's abort queue). ``cg_cpl`` has a bin for ``ST_BUF_ECC``.
+  Each point is sampled only when its event happens. Reported with ``get_inst_coverage()``
+  at the end of every test.
 
 Every test runs from random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) on a fixed seed (``TOP_SEED``, default 1), with assertions on.
@@ -139,7 +156,16 @@ suspend as tPROG ends keeps its own status   suspend_race              cg_event.
 reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
 time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists
 head of line: programs of one die, reads     hol                       (directed)           exists *
-fault campaign, per fault kind               faults                    cg_event.*           exists *
+fault campaign, per fault kind               faults_<kind>             cg_event.*           exists *
+single-bit buffer error corrected, counted   faults_buf_flip_single    cg_event.buf_flip_s. exists *
+double-bit buffer error: BUF_ECC, ERR_CAUSE  faults_buf_flip_double    cg_event.buf_flip_d. exists *
+aborts past the scheduler's abort queue      faults_abort_burst        cg_event.abort_burst exists *
+corrected counts under a failing status      prog_read_errors, retry   (check)              exists
+delivered sectors under UNCORR / CRC_ERROR   prog_read_errors, random  (check)              exists
+failed and erased sectors not copied         prog_read_errors, erase   (check)              exists
+rejected descriptor: no DMA write            bad_desc                  (check)              exists
+status FAIL on either plane in a cache chain cache_program (c), (d)    die n_prog_cache_end exists *
+host metadata to and from the host buffer    none                      none                 not yet
 PHY receive timing (split, pauses, pairs)    rx_timing                 (knob statistics)    exists
 all frames free, no tag busy at test end     every test                (check)              exists
 change read column 05h/06h-E0h               all reads                 cg_nand              exists
@@ -197,8 +223,13 @@ resource check.
 ``cache_program``
   (a) five sequential pages of one block on one die at t_max, (b) five pages on both planes
   of a die at t_min, posted together; tPROG 4,000, tCBSY 40; then every page is read back.
-  Fails when a die saw no 15h, no data-in that overlapped a running program, or (b) no
-  two-plane program.
+  (c) a one-plane chain of five pages on a plane-1 block with a status FAIL on its second
+  page, (d) a two-plane chain with FAIL on plane 0 of its third page and plane 1 of its
+  fourth; every program completes with its own status (PROGRAM_FAIL and plane_fail for
+  the failed page only, checked with ``check_plane_fail``), and the pages that passed are
+  read back. Fails when a die saw no 15h, no data-in that overlapped a running program, no
+  10h ending a chain (die counter ``n_prog_cache_end``), a chain left open (last confirm
+  15h), or (b), (d) no two-plane program.
 
 ``plane_status``
   Two-plane programs posted as pairs with FAIL on plane 0, plane 1 and both; two-plane
@@ -269,10 +300,14 @@ AXI outstanding peaks
 Fault campaign
 --------------
 
-``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists; ``make
-faults`` runs 1,000 per kind in boot, outside CI; ``+FAULT_KIND=<kind>`` selects one kind).
-``make test`` runs it in boot only: in datacenter one round of every kind takes over 25
-minutes of simulation.
+``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists);
+``+FAULT_KIND=<kind>`` selects one kind, and the test name ``faults_<kind>`` runs that kind
+alone. ``make test`` runs every kind as its own simulation (``faults_<kind>`` in
+``TOP_TESTS_boot``), in boot only, so that a kind that hangs a channel cannot hide the
+kinds after it: in datacenter one round of every kind takes over 25 minutes of simulation.
+``make faults`` runs 1,000 rounds per kind (``TOP_FAULTS_PER_KIND``) outside CI, one
+process per kind, in boot or, with ``make faults CONFIG=datacenter``, in datacenter; the
+logs are ``build/top_<config>/faults_<kind>.log``. An unknown kind fails.
 Each round uses a fresh block, a die and a cycle drawn from the seed, and (for the die,
 status, retry and AXI data kinds) a read on another die of the same channel, which may
 complete CHAN_RESET, and one on another channel. Time-outs: read 8,000, program and erase
@@ -315,6 +350,16 @@ reset_traffic             both resets at a random cycle under reads and programs
 suspend_timeout           a read that suspends a program with the program's time-out
                           landing within 300 cycles of the suspend: program TIMEOUT or
                           CHAN_RESET, read SUCCESS, TIMEOUT or CHAN_RESET
+abort_burst               reads queued at four slow dies (tR 4,000), 12 (boot) or 16
+                          (datacenter) of them aborted back to back through REG_ABORT,
+                          more than the die scheduler's abort queue of four: each
+                          completes once, ABORTED or with its NAND result and abort_late
+buf_flip_single           one bit of one data word of a read's sector flipped in the
+                          bank RAM at the sector's release (before the copy to the
+                          host): SUCCESS with the bytes exact, REG_STAT_BUF_ECC counts it
+buf_flip_double           two bits of one word flipped the same way: ST_BUF_ECC and
+                          ERR_BUF_ECC in REG_ERR_CAUSE (faults and recovery chapter,
+                          "Double-bit buffer error")
 ========================= ===========================================================
 
 Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
@@ -324,18 +369,22 @@ the round with no completion within 120,000 cycles; duplicated, completions for 
 pending; wrong_bytes, delivered or programmed bytes that differ from the model;
 frames_leaked, frames missing from the free list after the round; hangs, rounds after
 which the block had to be reset to serve the faulted die (the test then resets it and goes
-on); then ``wrong_status <n>``, completions whose status or plane_fail the model does not allow. Any
-non-zero loss or wrong status fails the test. Single- and double-bit errors in the buffer
-SRAM are not injected yet.
+on); then ``wrong_status <n>``, completions whose status or plane_fail the model does not
+allow, and results the kind checks itself (a flip that found no bank RAM, a missing
+ERR_BUF_ECC or REG_STAT_BUF_ECC count). Any non-zero loss or wrong status fails the test.
 
 Notes on the checks:
 
 * A read with more than t errors in a sector must complete UNCORRECTABLE or CRC_ERROR with
   that sector in the failed mask; a clean or corrected status for it is an error.
-* Corrected counts are checked when no sector failed and no retry happened; retries are
-  checked whenever the model knows every sector (a page programmed at the read's t).
-* Bytes of failed or erased sectors are not compared (the specification does not say
-  what the block writes for them); every other selected sector is compared in full.
+* Corrected counts (largest and total) are checked on every read that completes with its
+  sector results (SUCCESS, ERASED, UNCORRECTABLE, CRC_ERROR) whenever the model knows
+  every sector: the sum and maximum over the clean and corrected sectors, on whichever
+  attempt they succeeded (the front end adds every CLEAN and CORRECTED result; the counts
+  carry over retries). Retries are checked whenever the model knows every sector.
+* Every delivered sector is compared in full under those four statuses; the host bytes of
+  failed and erased sectors must still hold the firmware's fill pattern, since the front
+  end copies neither (front end chapter, read flow).
 * A program's page on the die must equal the model's page: for each sector, the scrambled
   codeword (data, metadata, CRC, parity of the descriptor's t) at ``s * slot_bytes``, and
   0xFF in the rest of the stride (80h starts each plane's page register at 0xFF).
@@ -352,8 +401,9 @@ Acceptance figures
 ------------------
 
 Each is printed as ``figure: <name> <value> <unit> target <op> <value>``; a value below its
-target is printed as it is and does not fail the test. The datacenter list runs them; the
-boot build does not (the targets are the datacenter's). All cycles are core cycles
+target is printed as it is and does not fail the test. Both lists run them; in boot each
+name carries the suffix ``_boot`` (the workload scaled to the configuration as each test
+says; the targets printed are the requirements' datacenter figures, for comparison only). All cycles are core cycles
 (2.5 ns); the AXI memory model runs on the host clock, so "100-cycle AXI latency" is set as
 125 host cycles (250 ns, 100 core cycles) from the address (read) or last data beat (write)
 to the first R beat or to B, with every ready and valid high (no backpressure).
@@ -383,14 +433,21 @@ program_2plane_bytes_per_cycle (target >= 24), test ``fig_program_2plane``
   from the first such beat to the last.
 
 decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (target <= 24), test ``fig_decode_latency``
-  Idle block; one-sector reads (sector 3) of preloaded pages at t = 72, one at a time,
-  four with 72 random errors in the sector and four without; AXI latency 2 host cycles, no
-  backpressure. Observed points at the top level: from the rising edge at which the block
-  takes the last byte of the sector's codeword on ``phy_rx_i`` to the rising edge of the
-  AXI AW handshake of the first write burst to the sector's host buffer. Value: the
-  largest of the four. It includes the front end's DMA start and the AXI clock-domain
-  crossing, so it bounds the specification's interval (last codeword beat in to the sector
-  released in the front end) from above.
+  Idle block; one-sector reads (sector 3) of preloaded pages at t = 72 (t = 8 in boot:
+  ``decode_latency_t8_cycles_boot``, ``decode_latency_clean_cycles_boot``), one at a time,
+  four with 72 errors in the sector and four without; AXI latency 2 host cycles, no
+  backpressure. The four error placements: random; spread evenly from the first codeword
+  bit to the last (the last in the last partial beat); the last 72 bits (parity and the
+  last partial beat); the first 72 bits. End points (architecture chapter, "Latency end
+  points"): from the rising edge at which the block takes the last byte of the sector's
+  codeword from ``phy_rx_i`` (the PHY model records the edge when it puts that byte on the
+  pins, after any receive-timing knob) to the rising edge of the codec response handshake
+  in ``idn_top`` whose response carries the command's tag and the sector (observed inside
+  the DUT by ``idn_dv_rel_probe``, bound into ``idn_top``). Value: the largest of the four.
+  The test also prints, as information without a target, the time from the same last
+  beat to the AXI AW handshake of the first write burst to the sector's host buffer
+  (``decode_to_host_write_t72_cycles``, ``decode_to_host_write_clean_cycles``), which adds
+  the front end's DMA start and the AXI clock-domain crossing.
 
 Results
 -------
