@@ -218,7 +218,7 @@ resource check.
   a block and page 0 of the next block of the plane. Sectors carry t/2 random errors (t_max
   in (a) and (c), t_min in (b) and (d)); tR 2,000 cycles, tRCBSY 30. Fails when die (a) saw
   no sequential 31h or no 3Fh, die (b) no two-plane cache read or no 3Fh, die (c) no random
-  cache read. Cover points: the die's cache-read counters, ``cg_nand``.
+  cache read or no 3Fh. Cover points: the die's cache-read counters, ``cg_nand``.
 
 ``cache_program``
   (a) five sequential pages of one block on one die at t_max, (b) five pages on both planes

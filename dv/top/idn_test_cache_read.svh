@@ -5,7 +5,9 @@
 // block followed by the first page of the next block of the plane: the die model fails a
 // sequential cache read past the block's last page. Sectors carry t/2 random errors. The
 // die model checks the ONFI rules of every cache read; the scoreboard checks every byte.
-// The test fails when a die of (a), (b) or (c) saw no cache read of the expected kind.
+// The test fails when a die of (a), (b) or (c) saw no cache read of the expected kind or
+// no 3Fh ending its chain (the cache-operation contract: 3Fh after the last read of a
+// chain).
 class idn_test_cache_read extends idn_test_base;
   int unsigned pages;
 
@@ -68,6 +70,7 @@ class idn_test_cache_read extends idn_test_base;
     expect_cache(d2, "two-plane", env.dies[d2].n_cache_2plane);
     expect_cache(d2, "last (3Fh)", env.dies[d2].n_cache_end);
     expect_cache(dr, "random (00h-address-31h)", env.dies[dr].n_cache_random);
+    expect_cache(dr, "last (3Fh)", env.dies[dr].n_cache_end);
     idn_dv_log::info($sformatf(
                      "cache_read: die %0d: %0d 31h, %0d 3Fh; die %0d: %0d random",
                      ds,
