@@ -320,7 +320,9 @@ kind                      injection and expected completion
 ========================= ===========================================================
 die_stuck_busy            next array operation never ends (read, program or erase):
                           TIMEOUT
-die_silent_status         no byte from the next status read on: TIMEOUT
+die_silent_status         no byte from the next status read on: TIMEOUT; a read the
+                          block completes by R/B reads no status byte and may succeed
+                          (data checked), but never after its die went silent
 die_stop_data_out         stops after 1 .. page/2 bytes of the next data-out: TIMEOUT
 program_fail_plane0/1     FAIL on one plane of a program pair: PROGRAM_FAIL for that
                           plane, SUCCESS for the other, plane_fail as in the contract

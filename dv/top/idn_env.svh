@@ -128,7 +128,7 @@ class idn_env;
   // The die drives no byte from its next status read (70h or 78h) until reset.
   function void inject_silent_status(int unsigned die);
     dies[die].silent_status_next = 1;
-    model.stuck[die] = 1;
+    model.silent_status[die] = 1;
   endfunction
 
   // The die stops driving after after_bytes bytes of its next data-out, until reset.

@@ -32,6 +32,8 @@ class idn_ref_model;
   bit                  prog_fail[longint unsigned];
   bit                  erase_fail[longint unsigned];
   bit                  stuck[int unsigned];
+  // Dies that go silent at their next status read: the next command to the die.
+  bit                  silent_status[int unsigned];
   bit                  tag_busy[int unsigned];
 
   function new(idn_host_mem mem_i);
@@ -232,6 +234,21 @@ class idn_ref_model;
         c.st_allowed.push_back(ST_TIMEOUT);
         c.check_masks   = 0;
         c.check_retries = 0;
+      end
+      return;
+    end
+    // A die silent from its next status read: a read that the block completes by R/B
+    // reads no status byte, so it may succeed (data predicted as usual) or time out; a
+    // program or erase ends with a status read and times out.
+    if (silent_status.exists(c.die)) begin
+      silent_status.delete(c.die);
+      if (c.opcode == DESC_OP_READ) begin
+        predict_read(c);
+        c.st_allowed.push_back(ST_TIMEOUT);
+        c.check_masks   = 0;
+        c.check_retries = 0;
+      end else begin
+        c.st_allowed.push_back(ST_TIMEOUT);
       end
       return;
     end

@@ -53,6 +53,8 @@ class idn_test_faults extends idn_test_base;
   int unsigned snap_bad_status;
   int unsigned round_wrong;  // wrong results of the round found by the kind itself
   int unsigned round_injected;  // faults injected in the round (aborts of a burst)
+  idn_cmd silent_victim;  // die_silent_status: the command on the silenced die
+  int unsigned silenced0;  // the die's silenced count before it
   int unsigned n_round;
 
   function new(idn_env env_i);
@@ -176,6 +178,21 @@ class idn_test_faults extends idn_test_base;
     wait_round(round_bound);
     lost = 0;
     foreach (round_cmds[i]) if (!round_cmds[i].done) lost++;
+    // A read that succeeded on a die armed to go silent must not have read a status byte
+    // from it (the die then stays armed: disarmed here, the fault never fired).
+    if (silent_victim != null) begin
+      if (silent_victim.done && silent_victim.cpl.status != ST_TIMEOUT &&
+          env.dies[silent_victim.die].n_silenced != silenced0) begin
+        round_wrong++;
+        idn_dv_log::error($sformatf(
+                          "faults: %s: completed %h after its die went silent",
+                          silent_victim.describe(),
+                          silent_victim.cpl.status
+                          ));
+      end
+      env.dies[silent_victim.die].silent_status_next = 0;
+      silent_victim = null;
+    end
     foreach (victims[i]) begin
       if (!victims[i].done) continue;
       t.completed_once++;
@@ -249,6 +266,10 @@ class idn_test_faults extends idn_test_base;
     else c = env.new_erase(d, blk + 2);
     post(c, 0, 1);
     if (c.opcode == DESC_OP_PROGRAM) env.model.forget_page(d, idn_ref_model::row_of(blk, 1));
+    if (kind == "die_silent_status") begin
+      silent_victim = c;
+      silenced0 = env.dies[d].n_silenced;
+    end
   endtask
 
   task k_status_fail(string kind, int unsigned k, output int unsigned d);
