@@ -14,6 +14,7 @@ class idn_cmd;
   int unsigned page;
   int unsigned mask;
   logic [31:0] user_meta;
+  bit meta_en;  // per-sector metadata to and from host memory (ignored for raw commands)
   int unsigned seg_count;
   longint unsigned seg_addr[SG_SEGMENTS];
   int unsigned seg_len[SG_SEGMENTS];  // bytes, multiple of 64, 64..4096
@@ -76,6 +77,16 @@ class idn_cmd;
     return 64'hFFFF_FFFF_FFFF_FFFF;
   endfunction
 
+  // Host metadata (DMA chapter, "Host metadata"): after the data of the n sectors of the
+  // scatter space, one granule per sector in mask order, its metadata bytes first.
+  function bit has_meta();
+    return meta_en && !raw;
+  endfunction
+
+  function int unsigned meta_off(int unsigned rank);
+    return sectors() * SECTOR_BYTES + rank * GRANULE_BYTES;
+  endfunction
+
   function int unsigned sg_total();
     int unsigned s;
     s = 0;
@@ -98,6 +109,7 @@ class idn_cmd;
     d.sector_mask = mask[15:0];
     d.seg_count = seg_count[3:0];
     d.user_meta = user_meta;
+    d.meta_en = meta_en;
     for (int unsigned i = 0; i < SG_SEGMENTS; i++) begin
       d.seg[i].addr_gran = seg_addr[i][47:6];
       d.seg[i].len_gran  = 6'(seg_len[i] / GRANULE_BYTES);  // 64 granules encode as 0

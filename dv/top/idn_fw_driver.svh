@@ -204,7 +204,8 @@ class idn_fw_driver;
   endfunction
 
   function int unsigned data_bytes(idn_cmd c);
-    return $countones(c.mask) * (c.raw ? SLOT_BYTES : SECTOR_BYTES);
+    return $countones(c.mask) * (c.raw ? SLOT_BYTES : SECTOR_BYTES) +
+        (c.has_meta() ? $countones(c.mask) * GRANULE_BYTES : 0);
   endfunction
 
   function void fill_random(idn_cmd c);

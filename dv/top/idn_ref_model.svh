@@ -129,6 +129,12 @@ class idn_ref_model;
         byte unsigned meta[];
         byte unsigned cw  [];
         build_meta(c, s, meta);
+        // With host metadata the sector's metadata bytes come from its granule after the
+        // data (rank k / sector_bytes).
+        if (c.has_meta()) begin
+          for (int unsigned i = 0; i < META_BYTES; i++)
+          meta[i] = data[c.meta_off(k/SECTOR_BYTES)+i];
+        end
         encode_sector(data, k, meta, c.t, c.die, row_of(c.block, c.page), s, cw);
         foreach (cw[i]) page[s*SLOT_BYTES+i] = cw[i];
         k += SECTOR_BYTES;
@@ -175,6 +181,7 @@ class idn_ref_model;
       if (d.sector_mask == 0 || (32'(d.sector_mask) & ~full) != 0) return ST_BAD_MASK;
       if (d.opcode == DESC_OP_PROGRAM && 32'(d.sector_mask) != full) return ST_BAD_MASK;
       need = $countones(d.sector_mask) * (d.raw ? SLOT_BYTES : SECTOR_BYTES);
+      if (d.meta_en && !d.raw) need += $countones(d.sector_mask) * GRANULE_BYTES;
       if (d.seg_count == 0 || 32'(d.seg_count) > SG_SEGMENTS) return ST_BAD_SGL;
       sum = 0;
       for (int unsigned i = 0; i < 32'(d.seg_count); i++) begin
@@ -387,12 +394,17 @@ class idn_ref_model;
         if (!c.mask[s]) continue;
         if (!failed[s] && !erased[s]) begin
           byte unsigned cw[];
-          cw = new[SECTOR_BYTES];
-          for (int unsigned i = 0; i < SECTOR_BYTES; i++) cw[i] = raw[s*SLOT_BYTES+i];
+          cw = new[SECTOR_BYTES + META_BYTES];
+          for (int unsigned i = 0; i < SECTOR_BYTES + META_BYTES; i++) cw[i] = raw[s*SLOT_BYTES+i];
           if (scramble_en)
-            idn_scrambler_ref::apply(cw, 0, SECTOR_BYTES, idn_scrambler_ref::seed(
+            idn_scrambler_ref::apply(cw, 0, SECTOR_BYTES + META_BYTES, idn_scrambler_ref::seed(
                                      24'(row), 4'(s), scramble_key));
           for (int unsigned i = 0; i < SECTOR_BYTES; i++) c.exp_data[k+i] = cw[i];
+          // Host metadata: the sector's metadata bytes as stored (corrected).
+          if (c.has_meta()) begin
+            for (int unsigned i = 0; i < META_BYTES; i++)
+            c.exp_data[c.meta_off(k/SECTOR_BYTES)+i] = cw[SECTOR_BYTES+i];
+          end
           c.check_sectors[s] = 1;
         end
         k += SECTOR_BYTES;

@@ -305,10 +305,46 @@ class idn_scoreboard;
       end
       k += c.data_sector_bytes;
     end
+    if (c.has_meta()) bad += check_meta(c);
     n_bad_bytes += bad;
     if (bad > 1)
       idn_dv_log::error($sformatf(
                         "sb: %s: %0d bytes differ from offset %0d", c.describe(), bad, first_bad));
+  endfunction
+
+  // Host metadata of the delivered sectors: the metadata bytes of each sector's granule
+  // after the data (the rest of the granule is padding, not checked).
+  function int unsigned check_meta(idn_cmd c);
+    int unsigned r;
+    int unsigned bad;
+    r   = 0;
+    bad = 0;
+    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+      if (!c.mask[s]) continue;
+      if (c.check_sectors[s]) begin
+        for (int unsigned i = 0; i < META_BYTES; i++) begin
+          byte unsigned got;
+          got = mem.read8(c.sg_addr(c.meta_off(r) + i));
+          if (got != c.exp_data[c.meta_off(r)+i]) begin
+            if (bad == 0)
+              idn_dv_log::error($sformatf(
+                                "sb: %s: sector %0d metadata byte %0d is %h, expected %h",
+                                c.describe(),
+                                s,
+                                i,
+                                got,
+                                c.exp_data[c.meta_off(
+                                    r
+                                )+i]
+                                ));
+            bad++;
+          end
+        end
+        checked_bytes += META_BYTES;
+      end
+      r++;
+    end
+    return bad;
   endfunction
 
   function void check_flash(idn_cmd c);

@@ -35,6 +35,7 @@ class idn_test_factory;
     idn_test_regs               t_regs;
     idn_test_die_selftest       t_die_selftest;
     idn_test_hol                t_hol;
+    idn_test_meta               t_meta_host;
     case (name)
       "ref_selftest": begin
         t_ref = new(env);
@@ -171,6 +172,10 @@ class idn_test_factory;
       "die_selftest": begin
         t_die_selftest = new(env);
         return t_die_selftest;
+      end
+      "meta": begin
+        t_meta_host = new(env);
+        return t_meta_host;
       end
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
