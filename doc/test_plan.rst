@@ -165,7 +165,7 @@ delivered sectors under UNCORR / CRC_ERROR   prog_read_errors, random  (check)  
 failed and erased sectors not copied         prog_read_errors, erase   (check)              exists
 rejected descriptor: no DMA write            bad_desc                  (check)              exists
 status FAIL on either plane in a cache chain cache_program (c), (d)    die n_prog_cache_end exists *
-host metadata to and from the host buffer    none                      none                 not yet
+host metadata to and from the host buffer    meta                      (directed)           exists
 PHY receive timing (split, pauses, pairs)    rx_timing                 (knob statistics)    exists
 all frames free, no tag busy at test end     every test                (check)              exists
 change read column 05h/06h-E0h               all reads                 cg_nand              exists
@@ -291,6 +291,20 @@ AXI outstanding peaks
   (host data of programs are AXI reads) and ``fig_read_2plane`` prints ``figure:
   axi_writes_outstanding_peak <n> target >= 16`` (read data to the host are AXI writes),
   with the targets of the configuration (``axi_max_reads``, ``axi_max_writes``).
+
+``meta``
+  Host metadata (``desc_t.meta_en``, layout of the DMA chapter, "Host metadata": the
+  sectors' data, then one 64-byte granule per sector in mask order, metadata bytes first).
+  Every command has an eight-segment scatter list whose segments each end on a 4 KiB
+  boundary. Per t (t_min, middle, t_max), on one die: (a) a program with random data and
+  metadata from the host, then a read of the page with metadata: data and metadata byte
+  exact, the metadata the host's; (b) a read of three sectors with metadata, with t/2 - 1
+  data errors and one metadata error per sector: the corrected metadata delivered; (c) the
+  page read without metadata (the CRC covers the host's metadata); (d) a page written
+  without metadata read with it: the front end's address record comes back. The model
+  encodes the host's metadata into the codeword and predicts the stored metadata of every
+  delivered sector; the scoreboard compares the metadata bytes of each delivered sector
+  (the padding after them is not compared) and every programmed page on the die.
 
 ``rx_timing``
   Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
