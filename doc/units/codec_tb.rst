@@ -223,6 +223,13 @@ ten-minute CI budget.
 What exists and what does not
 -----------------------------
 
+* ``reset`` with the receive-stream trigger, seed 7, the ``rtl/codec`` of this branch:
+  passes in both configurations (``make codec-boot-reset``, ``make
+  codec-datacenter-reset``). Boot: resets at 268 and 272 groups with 1 and 2 streams ended
+  and 1 stream in the middle, 24 jobs dropped, 50 checked after. Datacenter: resets at
+  2,102 and 2,106 groups with 5 and 3 streams ended and 3 and 5 streams in the middle, 24
+  jobs dropped, 52 checked after. The other codec tests were not run again for this change.
+
 * The bench was brought up against a throwaway behavioral model of ``idn_codec`` (its own
   GF tables, generator polynomial, Berlekamp-Massey and exhaustive root search, written
   apart from the RTL and not committed). That model matched galois on every vector of both
