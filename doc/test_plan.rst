@@ -493,6 +493,11 @@ to the first host write), ``read_2plane_cache_bytes_per_cycle_boot`` 1.70,
 ``wrr_share_error_percent_boot`` 149.48. On the branch before these merges the
 per-kind runs showed that ``axi_desc_*`` and ``axi_cpl_write_*`` had been counting a
 victim reported by register twice (completed_once above injected), a bench fault now fixed.
+On a scratch copy of that tree with the codec's and the buffer bank's branches merged as
+well (the buffer manager of the die scheduler's branch kept where the two conflicted, so
+the bank's ECC pulses reach nothing), ``meta`` passes, and ``buf_flip_single`` delivers every
+byte right (the bank's SECDED corrects the injected bit) but fails on REG_STAT_BUF_ECC,
+``buf_flip_double`` on the missing ST_BUF_ECC and ERR_BUF_ECC, as expected there.
 No datacenter top-level run was made for this part of the plan: no datacenter build slot
 was free in time (see the README's known issues).
 
