@@ -470,29 +470,31 @@ Results
 
 Boot, seed 1, Verilator 5.052, build without line coverage (``TOP_COVERAGE=``), each run
 started by hand on the one build, on this branch merged with the channel sequencer (cache
-sequences), PHY adapter (bounded waits, flush), die scheduler (frame credits, merge window
-register) and host side (descriptor buffers, held aborts, buffer ECC reporting, metadata
-through the DMA), without the codec's and the buffer bank's changes of this release: 58
-of the 67 runs of ``TOP_TESTS_boot`` and the random seeds pass; the 9 that fail are in
-``dv/known_failures.txt``: ``cache_read`` and ``cache_program`` (no ``cache_next`` from the
-scheduler, so no cache sequence starts), ``meta`` (the encoder here takes a program's
-metadata from the job, not the slot: every metadata byte on the flash and returned to the
-host is the address record; the data bytes are right), ``hol``, and the fault kinds
-``die_silent_status`` (a program on the silenced die lost in round 2),
-``die_stop_data_out`` (both reads lost), ``abort_queued`` (round 2: a read the die had
-taken completed SUCCESS without ``abort_late``; it passed before the host side's held
-aborts were merged), ``buf_flip_single`` and ``buf_flip_double`` (no SECDED in this
-branch's buffer: the flipped bits reach the host; the injection itself is seen to work,
-1 and 2 wrong bytes per round). Every other fault kind prints lost 0, duplicated 0,
-wrong_bytes 0, frames_leaked 0, hangs 0, wrong_status 0 (two rounds each; abort_burst 24
-aborts in two bursts of 12). Figures (boot names): ``decode_latency_t8_cycles_boot`` 362,
+sequences), PHY adapter (bounded waits, flush, PHY-cycle timings), die scheduler (cache
+chaining, frame credits, merge window register) and host side (descriptor buffers, held
+aborts, buffer ECC reporting, metadata through the DMA), without the codec's and the
+buffer bank's changes of this release: 60 of the 67 runs of ``TOP_TESTS_boot`` and the
+random seeds pass; the 7 that fail are in ``dv/known_failures.txt``: ``cache_program``
+(the one-plane chains run as cache programs, the one with a FAIL on plane 1 included, each
+program with its own status; the two-plane chains get no 15h), ``meta`` (the encoder here
+takes a program's metadata from the job, not the slot: every metadata byte on the flash
+and returned to the host is the address record; the data bytes are right), ``hol``, and
+the fault kinds ``die_silent_status`` (a program on the silenced die lost in round 2),
+``die_stop_data_out`` (both reads lost), ``buf_flip_single`` and ``buf_flip_double`` (no
+SECDED in this branch's buffer: the flipped bits reach the host; the injection itself is
+seen to work, 1 and 2 wrong bytes per round). ``cache_read`` passes. Every other fault
+kind prints lost 0, duplicated 0, wrong_bytes 0, frames_leaked 0, hangs 0, wrong_status 0
+(two rounds each; abort_burst 24 aborts in two bursts of 12). On an earlier merge of the
+same day (host side with held aborts, scheduler without cache chaining) ``abort_queued``
+failed once (round 2: a read the die had taken completed SUCCESS without ``abort_late``);
+it passes on this tree. Figures (boot names): ``decode_latency_t8_cycles_boot`` 362,
 ``decode_latency_clean_cycles_boot`` 58 (release at the codec response port; 373 and 70
-to the first host write), ``read_2plane_cache_bytes_per_cycle_boot`` 1.70,
-``random_4k_dq_busy_percent_boot`` 11.95, ``program_2plane_bytes_per_cycle_boot`` 1.33,
-``axi_reads_outstanding_peak_boot`` 8, ``axi_writes_outstanding_peak_boot`` 3,
-``wrr_share_error_percent_boot`` 149.48. On the branch before these merges the
-per-kind runs showed that ``axi_desc_*`` and ``axi_cpl_write_*`` had been counting a
-victim reported by register twice (completed_once above injected), a bench fault now fixed.
+to the first host write), ``read_2plane_cache_bytes_per_cycle_boot`` 1.69,
+``random_4k_dq_busy_percent_boot`` 11.98, ``program_2plane_bytes_per_cycle_boot`` 1.36,
+``axi_reads_outstanding_peak_boot`` 8, ``axi_writes_outstanding_peak_boot`` 2,
+``wrr_share_error_percent_boot`` 149.48. On the branch before these merges the per-kind
+runs showed that ``axi_desc_*`` and ``axi_cpl_write_*`` had been counting a victim
+reported by register twice (completed_once above injected), a bench fault now fixed.
 On a scratch copy of that tree with the codec's and the buffer bank's branches merged as
 well (the buffer manager of the die scheduler's branch kept where the two conflicted, so
 the bank's ECC pulses reach nothing), ``meta`` passes, and ``buf_flip_single`` delivers every
