@@ -500,8 +500,12 @@ well (the buffer manager of the die scheduler's branch kept where the two confli
 the bank's ECC pulses reach nothing), ``meta`` passes, and ``buf_flip_single`` delivers every
 byte right (the bank's SECDED corrects the injected bit) but fails on REG_STAT_BUF_ECC,
 ``buf_flip_double`` on the missing ST_BUF_ECC and ERR_BUF_ECC, as expected there.
-No datacenter top-level run was made for this part of the plan: no datacenter build slot
-was free in time (see the README's known issues).
+Datacenter, seed 1, the same tree (build without line coverage, 1,179 s of C++ compile
+after 841 s of Verilator): ``fig_decode_latency`` passes with ``decode_latency_t72_cycles``
+321 (target at most 400; 320 to 321 over the four placements) and
+``decode_latency_clean_cycles`` 14 (target at most 24), at the end points above (release at
+the codec response port in ``idn_top``); to the first host write 332.83 and 25.43. The
+other datacenter tests of the list were not run on this tree.
 
 Boot, seed 1, Verilator 5.052, ``make test-top-boot JOBS=2`` on the ``rtl/`` of this
 release's verification branch (the last release's RTL with the register file, ring fetch
