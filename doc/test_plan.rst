@@ -504,8 +504,9 @@ Datacenter, seed 1, the same tree (build without line coverage, 1,179 s of C++ c
 after 841 s of Verilator): ``fig_decode_latency`` passes with ``decode_latency_t72_cycles``
 321 (target at most 400; 320 to 321 over the four placements) and
 ``decode_latency_clean_cycles`` 14 (target at most 24), at the end points above (release at
-the codec response port in ``idn_top``); to the first host write 332.83 and 25.43. The
-other datacenter tests of the list were not run on this tree.
+the codec response port in ``idn_top``); to the first host write 332.83 and 25.43. ``smoke`` and ``bad_desc`` pass (with the
+scoreboard's new checks); the other datacenter tests of the list were not run on this
+tree.
 
 Boot, seed 1, Verilator 5.052, ``make test-top-boot JOBS=2`` on the ``rtl/`` of this
 release's verification branch (the last release's RTL with the register file, ring fetch
