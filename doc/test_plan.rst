@@ -60,9 +60,14 @@ types in ``idn_dv_cfg_pkg``):
   serial division by g_t(x)), CRC-32/BZIP2 (``idn_crc32_ref``) and scrambler
   (``idn_scrambler_ref``).
 * Checks. ``idn_scoreboard`` (every completion against its prediction, every byte of each
-  delivered sector in host memory, each programmed page on the die, exactly one completion
-  per posted descriptor, nothing pending at the end; with ``check_plane_fail``,
-  ``cpl_t.plane_fail`` of program and erase completions against the die's operation log),
+  delivered sector in host memory, also under UNCORRECTABLE and CRC_ERROR, the
+  corrected-bit counts of every read that completed with its sector results, whatever its
+  status, the host bytes of failed and erased sectors (never copied) and of a rejected
+  descriptor's buffer unchanged from the firmware's fill pattern, each programmed page on
+  the die, exactly one completion per posted descriptor, nothing pending at the end; with
+  ``check_plane_fail``, ``cpl_t.plane_fail`` of program and erase completions against the
+  die's operation log; a descriptor the model rejects gets no write permission in the AXI
+  model, so any DMA write into its buffer is an error),
   the end-of-test resource check of ``idn_env`` (every test that runs the block: after the
   last completion, within 4,000 cycles, the buffer manager's free-frame count equals the
   number of frames and no tag is busy in the tag table; read through ``idn_dv_res_probe``,
@@ -70,12 +75,24 @@ types in ``idn_dv_cfg_pkg``):
   the cycle watchdog of ``idn_env``,
   and concurrent SVA bound to the interfaces: ``idn_axi_checker``, ``idn_apb_checker``,
   ``idn_phy_checker``.
+* Probes inside the block (bound from ``idn_dv_binds``; the bench observes these points
+  inside the DUT, by ``bind``, because the specification's end points are internal):
+  ``idn_dv_rel_probe`` on the codec response port of ``idn_top`` (``codec_rsp_valid``,
+  ``codec_rsp_ready``, ``codec_rsp``: a sector released to the front end) logs each
+  handshake with its time, tag, sector and mode for the decode latency figures, and turns
+  an armed buffer bit flip into a request for one word of the released sector's slot (bank
+  and row by the buffer's address mapping); ``idn_dv_buf_flip``, bound into every
+  ``idn_ram_1p`` and active only in the sector buffer's bank RAMs (instance path
+  ``gen_bank[b].u_bank.u_ram``), flips one or two random bits of that row of the RAM
+  model's array, check bits included. ``idn_dv_res_probe`` as above.
 * Coverage. ``idn_coverage``: ``cg_cpl`` (status, opcode, raw, retries), ``cg_sector``
   (errors per sector against t: clean, below t, t, t+1, above; crossed with t_min, middle,
   t_max), ``cg_nand`` (NAND commands seen on the buses), ``cg_event`` (suspend, time-out,
   abort, AXI error, doorbell error, retry feature write, reset under traffic, completion ring
-  wrap, completion and error interrupts). Reported with ``get_inst_coverage()`` at the end of
-  every test.
+  wrap, completion and error interrupts, a single- and a double-bit buffer flip applied, an
+  abort burst past the scheduler's abort queue). ``cg_cpl`` has a bin for ``ST_BUF_ECC``.
+  Each point is sampled only when its event happens. Reported with ``get_inst_coverage()``
+  at the end of every test.
 
 Every test runs from random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) on a fixed seed (``TOP_SEED``, default 1), with assertions on.
@@ -139,7 +156,16 @@ suspend as tPROG ends keeps its own status   suspend_race              cg_event.
 reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
 time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists
 head of line: programs of one die, reads     hol                       (directed)           exists *
-fault campaign, per fault kind               faults                    cg_event.*           exists *
+fault campaign, per fault kind               faults_<kind>             cg_event.*           exists *
+single-bit buffer error corrected, counted   faults_buf_flip_single    cg_event.buf_flip_s. exists *
+double-bit buffer error: BUF_ECC, ERR_CAUSE  faults_buf_flip_double    cg_event.buf_flip_d. exists *
+aborts past the scheduler's abort queue      faults_abort_burst        cg_event.abort_burst exists *
+corrected counts under a failing status      prog_read_errors, retry   (check)              exists
+delivered sectors under UNCORR / CRC_ERROR   prog_read_errors, random  (check)              exists
+failed and erased sectors not copied         prog_read_errors, erase   (check)              exists
+rejected descriptor: no DMA write            bad_desc                  (check)              exists
+status FAIL on either plane in a cache chain cache_program (c), (d)    die n_prog_cache_end exists *
+host metadata to and from the host buffer    meta                      (directed)           exists
 PHY receive timing (split, pauses, pairs)    rx_timing                 (knob statistics)    exists
 all frames free, no tag busy at test end     every test                (check)              exists
 change read column 05h/06h-E0h               all reads                 cg_nand              exists
@@ -192,13 +218,18 @@ resource check.
   a block and page 0 of the next block of the plane. Sectors carry t/2 random errors (t_max
   in (a) and (c), t_min in (b) and (d)); tR 2,000 cycles, tRCBSY 30. Fails when die (a) saw
   no sequential 31h or no 3Fh, die (b) no two-plane cache read or no 3Fh, die (c) no random
-  cache read. Cover points: the die's cache-read counters, ``cg_nand``.
+  cache read or no 3Fh. Cover points: the die's cache-read counters, ``cg_nand``.
 
 ``cache_program``
   (a) five sequential pages of one block on one die at t_max, (b) five pages on both planes
   of a die at t_min, posted together; tPROG 4,000, tCBSY 40; then every page is read back.
-  Fails when a die saw no 15h, no data-in that overlapped a running program, or (b) no
-  two-plane program.
+  (c) a one-plane chain of five pages on a plane-1 block with a status FAIL on its second
+  page, (d) a two-plane chain with FAIL on plane 0 of its third page and plane 1 of its
+  fourth; every program completes with its own status (PROGRAM_FAIL and plane_fail for
+  the failed page only, checked with ``check_plane_fail``), and the pages that passed are
+  read back. Fails when a die saw no 15h, no data-in that overlapped a running program, no
+  10h ending a chain (die counter ``n_prog_cache_end``), a chain left open (last confirm
+  15h), or (b), (d) no two-plane program.
 
 ``plane_status``
   Two-plane programs posted as pairs with FAIL on plane 0, plane 1 and both; two-plane
@@ -261,6 +292,20 @@ AXI outstanding peaks
   axi_writes_outstanding_peak <n> target >= 16`` (read data to the host are AXI writes),
   with the targets of the configuration (``axi_max_reads``, ``axi_max_writes``).
 
+``meta``
+  Host metadata (``desc_t.meta_en``, layout of the DMA chapter, "Host metadata": the
+  sectors' data, then one 64-byte granule per sector in mask order, metadata bytes first).
+  Every command has an eight-segment scatter list whose segments each end on a 4 KiB
+  boundary. Per t (t_min, middle, t_max), on one die: (a) a program with random data and
+  metadata from the host, then a read of the page with metadata: data and metadata byte
+  exact, the metadata the host's; (b) a read of three sectors with metadata, with t/2 - 1
+  data errors and one metadata error per sector: the corrected metadata delivered; (c) the
+  page read without metadata (the CRC covers the host's metadata); (d) a page written
+  without metadata read with it: the front end's address record comes back. The model
+  encodes the host's metadata into the codeword and predicts the stored metadata of every
+  delivered sector; the scoreboard compares the metadata bytes of each delivered sector
+  (the padding after them is not compared) and every programmed page on the die.
+
 ``rx_timing``
   Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
   split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
@@ -269,10 +314,14 @@ AXI outstanding peaks
 Fault campaign
 --------------
 
-``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists; ``make
-faults`` runs 1,000 per kind in boot, outside CI; ``+FAULT_KIND=<kind>`` selects one kind).
-``make test`` runs it in boot only: in datacenter one round of every kind takes over 25
-minutes of simulation.
+``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists);
+``+FAULT_KIND=<kind>`` selects one kind, and the test name ``faults_<kind>`` runs that kind
+alone. ``make test`` runs every kind as its own simulation (``faults_<kind>`` in
+``TOP_TESTS_boot``), in boot only, so that a kind that hangs a channel cannot hide the
+kinds after it: in datacenter one round of every kind takes over 25 minutes of simulation.
+``make faults`` runs 1,000 rounds per kind (``TOP_FAULTS_PER_KIND``) outside CI, one
+process per kind, in boot or, with ``make faults CONFIG=datacenter``, in datacenter; the
+logs are ``build/top_<config>/faults_<kind>.log``. An unknown kind fails.
 Each round uses a fresh block, a die and a cycle drawn from the seed, and (for the die,
 status, retry and AXI data kinds) a read on another die of the same channel, which may
 complete CHAN_RESET, and one on another channel. Time-outs: read 8,000, program and erase
@@ -285,7 +334,9 @@ kind                      injection and expected completion
 ========================= ===========================================================
 die_stuck_busy            next array operation never ends (read, program or erase):
                           TIMEOUT
-die_silent_status         no byte from the next status read on: TIMEOUT
+die_silent_status         no byte from the next status read on: TIMEOUT; a read the
+                          block completes by R/B reads no status byte and may succeed
+                          (data checked), but never after its die went silent
 die_stop_data_out         stops after 1 .. page/2 bytes of the next data-out: TIMEOUT
 program_fail_plane0/1     FAIL on one plane of a program pair: PROGRAM_FAIL for that
                           plane, SUCCESS for the other, plane_fail as in the contract
@@ -315,6 +366,16 @@ reset_traffic             both resets at a random cycle under reads and programs
 suspend_timeout           a read that suspends a program with the program's time-out
                           landing within 300 cycles of the suspend: program TIMEOUT or
                           CHAN_RESET, read SUCCESS, TIMEOUT or CHAN_RESET
+abort_burst               reads queued at four slow dies (tR 4,000), 12 (boot) or 16
+                          (datacenter) of them aborted back to back through REG_ABORT,
+                          more than the die scheduler's abort queue of four: each
+                          completes once, ABORTED or with its NAND result and abort_late
+buf_flip_single           one bit of one data word of a read's sector flipped in the
+                          bank RAM at the sector's release (before the copy to the
+                          host): SUCCESS with the bytes exact, REG_STAT_BUF_ECC counts it
+buf_flip_double           two bits of one word flipped the same way: ST_BUF_ECC and
+                          ERR_BUF_ECC in REG_ERR_CAUSE (faults and recovery chapter,
+                          "Double-bit buffer error")
 ========================= ===========================================================
 
 Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
@@ -324,18 +385,22 @@ the round with no completion within 120,000 cycles; duplicated, completions for 
 pending; wrong_bytes, delivered or programmed bytes that differ from the model;
 frames_leaked, frames missing from the free list after the round; hangs, rounds after
 which the block had to be reset to serve the faulted die (the test then resets it and goes
-on); then ``wrong_status <n>``, completions whose status or plane_fail the model does not allow. Any
-non-zero loss or wrong status fails the test. Single- and double-bit errors in the buffer
-SRAM are not injected yet.
+on); then ``wrong_status <n>``, completions whose status or plane_fail the model does not
+allow, and results the kind checks itself (a flip that found no bank RAM, a missing
+ERR_BUF_ECC or REG_STAT_BUF_ECC count). Any non-zero loss or wrong status fails the test.
 
 Notes on the checks:
 
 * A read with more than t errors in a sector must complete UNCORRECTABLE or CRC_ERROR with
   that sector in the failed mask; a clean or corrected status for it is an error.
-* Corrected counts are checked when no sector failed and no retry happened; retries are
-  checked whenever the model knows every sector (a page programmed at the read's t).
-* Bytes of failed or erased sectors are not compared (the specification does not say
-  what the block writes for them); every other selected sector is compared in full.
+* Corrected counts (largest and total) are checked on every read that completes with its
+  sector results (SUCCESS, ERASED, UNCORRECTABLE, CRC_ERROR) whenever the model knows
+  every sector: the sum and maximum over the clean and corrected sectors, on whichever
+  attempt they succeeded (the front end adds every CLEAN and CORRECTED result; the counts
+  carry over retries). Retries are checked whenever the model knows every sector.
+* Every delivered sector is compared in full under those four statuses; the host bytes of
+  failed and erased sectors must still hold the firmware's fill pattern, since the front
+  end copies neither (front end chapter, read flow).
 * A program's page on the die must equal the model's page: for each sector, the scrambled
   codeword (data, metadata, CRC, parity of the descriptor's t) at ``s * slot_bytes``, and
   0xFF in the rest of the stride (80h starts each plane's page register at 0xFF).
@@ -352,8 +417,9 @@ Acceptance figures
 ------------------
 
 Each is printed as ``figure: <name> <value> <unit> target <op> <value>``; a value below its
-target is printed as it is and does not fail the test. The datacenter list runs them; the
-boot build does not (the targets are the datacenter's). All cycles are core cycles
+target is printed as it is and does not fail the test. Both lists run them; in boot each
+name carries the suffix ``_boot`` (the workload scaled to the configuration as each test
+says; the targets printed are the requirements' datacenter figures, for comparison only). All cycles are core cycles
 (2.5 ns); the AXI memory model runs on the host clock, so "100-cycle AXI latency" is set as
 125 host cycles (250 ns, 100 core cycles) from the address (read) or last data beat (write)
 to the first R beat or to B, with every ready and valid high (no backpressure).
@@ -383,17 +449,64 @@ program_2plane_bytes_per_cycle (target >= 24), test ``fig_program_2plane``
   from the first such beat to the last.
 
 decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (target <= 24), test ``fig_decode_latency``
-  Idle block; one-sector reads (sector 3) of preloaded pages at t = 72, one at a time,
-  four with 72 random errors in the sector and four without; AXI latency 2 host cycles, no
-  backpressure. Observed points at the top level: from the rising edge at which the block
-  takes the last byte of the sector's codeword on ``phy_rx_i`` to the rising edge of the
-  AXI AW handshake of the first write burst to the sector's host buffer. Value: the
-  largest of the four. It includes the front end's DMA start and the AXI clock-domain
-  crossing, so it bounds the specification's interval (last codeword beat in to the sector
-  released in the front end) from above.
+  Idle block; one-sector reads (sector 3) of preloaded pages at t = 72 (t = 8 in boot:
+  ``decode_latency_t8_cycles_boot``, ``decode_latency_clean_cycles_boot``), one at a time,
+  four with 72 errors in the sector and four without; AXI latency 2 host cycles, no
+  backpressure. The four error placements: random; spread evenly from the first codeword
+  bit to the last (the last in the last partial beat); the last 72 bits (parity and the
+  last partial beat); the first 72 bits. End points (architecture chapter, "Latency end
+  points"): from the rising edge at which the block takes the last byte of the sector's
+  codeword from ``phy_rx_i`` (the PHY model records the edge when it puts that byte on the
+  pins, after any receive-timing knob) to the rising edge of the codec response handshake
+  in ``idn_top`` whose response carries the command's tag and the sector (observed inside
+  the DUT by ``idn_dv_rel_probe``, bound into ``idn_top``). Value: the largest of the four.
+  The test also prints, as information without a target, the time from the same last
+  beat to the AXI AW handshake of the first write burst to the sector's host buffer
+  (``decode_to_host_write_t72_cycles``, ``decode_to_host_write_clean_cycles``), which adds
+  the front end's DMA start and the AXI clock-domain crossing.
 
 Results
 -------
+
+Boot, seed 1, Verilator 5.052, build without line coverage (``TOP_COVERAGE=``), each run
+started by hand on the one build, on this branch merged with the channel sequencer (cache
+sequences), PHY adapter (bounded waits, flush, PHY-cycle timings), die scheduler (cache
+chaining, frame credits, merge window register) and host side (descriptor buffers, held
+aborts, buffer ECC reporting, metadata through the DMA), without the codec's and the
+buffer bank's changes of this release: 60 of the 67 runs of ``TOP_TESTS_boot`` and the
+random seeds pass; the 7 that fail are in ``dv/known_failures.txt``: ``cache_program``
+(the one-plane chains run as cache programs, the one with a FAIL on plane 1 included, each
+program with its own status; the two-plane chains get no 15h), ``meta`` (the encoder here
+takes a program's metadata from the job, not the slot: every metadata byte on the flash
+and returned to the host is the address record; the data bytes are right), ``hol``, and
+the fault kinds ``die_silent_status`` (a program on the silenced die lost in round 2),
+``die_stop_data_out`` (both reads lost), ``buf_flip_single`` and ``buf_flip_double`` (no
+SECDED in this branch's buffer: the flipped bits reach the host; the injection itself is
+seen to work, 1 and 2 wrong bytes per round). ``cache_read`` passes. Every other fault
+kind prints lost 0, duplicated 0, wrong_bytes 0, frames_leaked 0, hangs 0, wrong_status 0
+(two rounds each; abort_burst 24 aborts in two bursts of 12). On an earlier merge of the
+same day (host side with held aborts, scheduler without cache chaining) ``abort_queued``
+failed once (round 2: a read the die had taken completed SUCCESS without ``abort_late``);
+it passes on this tree. Figures (boot names): ``decode_latency_t8_cycles_boot`` 362,
+``decode_latency_clean_cycles_boot`` 58 (release at the codec response port; 373 and 70
+to the first host write), ``read_2plane_cache_bytes_per_cycle_boot`` 1.69,
+``random_4k_dq_busy_percent_boot`` 11.98, ``program_2plane_bytes_per_cycle_boot`` 1.36,
+``axi_reads_outstanding_peak_boot`` 8, ``axi_writes_outstanding_peak_boot`` 2,
+``wrr_share_error_percent_boot`` 149.48. On the branch before these merges the per-kind
+runs showed that ``axi_desc_*`` and ``axi_cpl_write_*`` had been counting a victim
+reported by register twice (completed_once above injected), a bench fault now fixed.
+On a scratch copy of that tree with the codec's and the buffer bank's branches merged as
+well (the buffer manager of the die scheduler's branch kept where the two conflicted, so
+the bank's ECC pulses reach nothing), ``meta`` passes, and ``buf_flip_single`` delivers every
+byte right (the bank's SECDED corrects the injected bit) but fails on REG_STAT_BUF_ECC,
+``buf_flip_double`` on the missing ST_BUF_ECC and ERR_BUF_ECC, as expected there.
+Datacenter, seed 1, the same tree (build without line coverage, 1,179 s of C++ compile
+after 841 s of Verilator): ``fig_decode_latency`` passes with ``decode_latency_t72_cycles``
+321 (target at most 400; 320 to 321 over the four placements) and
+``decode_latency_clean_cycles`` 14 (target at most 24), at the end points above (release at
+the codec response port in ``idn_top``); to the first host write 332.83 and 25.43. ``smoke`` and ``bad_desc`` pass (with the
+scoreboard's new checks); the other datacenter tests of the list were not run on this
+tree.
 
 Boot, seed 1, Verilator 5.052, ``make test-top-boot JOBS=2`` on the ``rtl/`` of this
 release's verification branch (the last release's RTL with the register file, ring fetch

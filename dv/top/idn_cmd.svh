@@ -14,6 +14,7 @@ class idn_cmd;
   int unsigned page;
   int unsigned mask;
   logic [31:0] user_meta;
+  bit meta_en;  // per-sector metadata to and from host memory (ignored for raw commands)
   int unsigned seg_count;
   longint unsigned seg_addr[SG_SEGMENTS];
   int unsigned seg_len[SG_SEGMENTS];  // bytes, multiple of 64, 64..4096
@@ -22,6 +23,11 @@ class idn_cmd;
   bit expect_timeout_or_ok;  // a time-out may land on it (suspend test)
   bit abort_asked;  // the test wrote its tag to REG_ABORT while it was in flight
   desc_t raw_desc;
+  // Host buffer as filled before posting (fill_pattern): value and the scatter list then.
+  int fill_value = -1;
+  int unsigned fill_count;
+  longint unsigned fill_addr[SG_SEGMENTS];
+  int unsigned fill_len[SG_SEGMENTS];
 
   // Posting.
   int unsigned ring;
@@ -47,6 +53,7 @@ class idn_cmd;
   int unsigned data_sector_bytes;  // bytes per sector in the scatter space
   int unsigned check_sectors;  // mask of sectors whose bytes are checked
   bit check_flash;
+  bit exp_rejected;  // validation fails: no NAND operation and no host data transfer
   byte unsigned exp_page[];  // expected stored page after a program
   int unsigned err_count[16];  // injected errors per sector (coverage)
   string note;
@@ -68,6 +75,16 @@ class idn_cmd;
       base += seg_len[i];
     end
     return 64'hFFFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  // Host metadata (DMA chapter, "Host metadata"): after the data of the n sectors of the
+  // scatter space, one granule per sector in mask order, its metadata bytes first.
+  function bit has_meta();
+    return meta_en && !raw;
+  endfunction
+
+  function int unsigned meta_off(int unsigned rank);
+    return sectors() * SECTOR_BYTES + rank * GRANULE_BYTES;
   endfunction
 
   function int unsigned sg_total();
@@ -92,6 +109,7 @@ class idn_cmd;
     d.sector_mask = mask[15:0];
     d.seg_count = seg_count[3:0];
     d.user_meta = user_meta;
+    d.meta_en = meta_en;
     for (int unsigned i = 0; i < SG_SEGMENTS; i++) begin
       d.seg[i].addr_gran = seg_addr[i][47:6];
       d.seg[i].len_gran  = 6'(seg_len[i] / GRANULE_BYTES);  // 64 granules encode as 0

@@ -32,6 +32,8 @@ class idn_ref_model;
   bit                  prog_fail[longint unsigned];
   bit                  erase_fail[longint unsigned];
   bit                  stuck[int unsigned];
+  // Dies that go silent at their next status read: the next command to the die.
+  bit                  silent_status[int unsigned];
   bit                  tag_busy[int unsigned];
 
   function new(idn_host_mem mem_i);
@@ -127,6 +129,12 @@ class idn_ref_model;
         byte unsigned meta[];
         byte unsigned cw  [];
         build_meta(c, s, meta);
+        // With host metadata the sector's metadata bytes come from its granule after the
+        // data (rank k / sector_bytes).
+        if (c.has_meta()) begin
+          for (int unsigned i = 0; i < META_BYTES; i++)
+          meta[i] = data[c.meta_off(k/SECTOR_BYTES)+i];
+        end
         encode_sector(data, k, meta, c.t, c.die, row_of(c.block, c.page), s, cw);
         foreach (cw[i]) page[s*SLOT_BYTES+i] = cw[i];
         k += SECTOR_BYTES;
@@ -173,6 +181,7 @@ class idn_ref_model;
       if (d.sector_mask == 0 || (32'(d.sector_mask) & ~full) != 0) return ST_BAD_MASK;
       if (d.opcode == DESC_OP_PROGRAM && 32'(d.sector_mask) != full) return ST_BAD_MASK;
       need = $countones(d.sector_mask) * (d.raw ? SLOT_BYTES : SECTOR_BYTES);
+      if (d.meta_en && !d.raw) need += $countones(d.sector_mask) * GRANULE_BYTES;
       if (d.seg_count == 0 || 32'(d.seg_count) > SG_SEGMENTS) return ST_BAD_SGL;
       sum = 0;
       for (int unsigned i = 0; i < 32'(d.seg_count); i++) begin
@@ -199,8 +208,10 @@ class idn_ref_model;
     c.check_retries = 0;
     c.check_sectors = 0;
     c.check_flash = 0;
+    c.exp_rejected = 0;
     v = validate(c);
     if (v != ST_SUCCESS) begin
+      c.exp_rejected = 1;
       c.st_allowed.push_back(v);
       c.check_masks = 1;
       c.exp_failed  = 0;
@@ -230,6 +241,21 @@ class idn_ref_model;
         c.st_allowed.push_back(ST_TIMEOUT);
         c.check_masks   = 0;
         c.check_retries = 0;
+      end
+      return;
+    end
+    // A die silent from its next status read: a read that the block completes by R/B
+    // reads no status byte, so it may succeed (data predicted as usual) or time out; a
+    // program or erase ends with a status read and times out.
+    if (silent_status.exists(c.die)) begin
+      silent_status.delete(c.die);
+      if (c.opcode == DESC_OP_READ) begin
+        predict_read(c);
+        c.st_allowed.push_back(ST_TIMEOUT);
+        c.check_masks   = 0;
+        c.check_retries = 0;
+      end else begin
+        c.st_allowed.push_back(ST_TIMEOUT);
       end
       return;
     end
@@ -368,12 +394,17 @@ class idn_ref_model;
         if (!c.mask[s]) continue;
         if (!failed[s] && !erased[s]) begin
           byte unsigned cw[];
-          cw = new[SECTOR_BYTES];
-          for (int unsigned i = 0; i < SECTOR_BYTES; i++) cw[i] = raw[s*SLOT_BYTES+i];
+          cw = new[SECTOR_BYTES + META_BYTES];
+          for (int unsigned i = 0; i < SECTOR_BYTES + META_BYTES; i++) cw[i] = raw[s*SLOT_BYTES+i];
           if (scramble_en)
-            idn_scrambler_ref::apply(cw, 0, SECTOR_BYTES, idn_scrambler_ref::seed(
+            idn_scrambler_ref::apply(cw, 0, SECTOR_BYTES + META_BYTES, idn_scrambler_ref::seed(
                                      24'(row), 4'(s), scramble_key));
           for (int unsigned i = 0; i < SECTOR_BYTES; i++) c.exp_data[k+i] = cw[i];
+          // Host metadata: the sector's metadata bytes as stored (corrected).
+          if (c.has_meta()) begin
+            for (int unsigned i = 0; i < META_BYTES; i++)
+            c.exp_data[c.meta_off(k/SECTOR_BYTES)+i] = cw[SECTOR_BYTES+i];
+          end
           c.check_sectors[s] = 1;
         end
         k += SECTOR_BYTES;
@@ -395,12 +426,14 @@ class idn_ref_model;
       c.exp_erased = erased;
       c.check_retries = !unknown;
       c.exp_retries = attempts;
-      if (attempts == 0 && failed == 0) begin
+      // Counts over the sectors delivered (clean or corrected, on any attempt): the front
+      // end adds every CLEAN and CORRECTED result, and the counts carry over retries.
+      if (!unknown) begin
         c.check_counts   = 1;
         c.exp_max_corr   = 0;
         c.exp_total_corr = 0;
         for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
-          if (!c.mask[s] || erased[s]) continue;
+          if (!c.mask[s] || erased[s] || failed[s]) continue;
           if (corr[s] > c.exp_max_corr) c.exp_max_corr = corr[s];
           c.exp_total_corr += corr[s];
         end

@@ -35,6 +35,7 @@ class idn_test_factory;
     idn_test_regs               t_regs;
     idn_test_die_selftest       t_die_selftest;
     idn_test_hol                t_hol;
+    idn_test_meta               t_meta_host;
     case (name)
       "ref_selftest": begin
         t_ref = new(env);
@@ -172,7 +173,19 @@ class idn_test_factory;
         t_die_selftest = new(env);
         return t_die_selftest;
       end
-      default: return null;
+      "meta": begin
+        t_meta_host = new(env);
+        return t_meta_host;
+      end
+      default: begin
+        // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
+        if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
+          t_faults = new(env);
+          t_faults.only_kind = name.substr(7, name.len() - 1);
+          return t_faults;
+        end
+        return null;
+      end
     endcase
   endfunction
 endclass
