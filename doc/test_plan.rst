@@ -267,11 +267,14 @@ resource check.
   pending at the end, or the test did not block anything.
 
 ``fig_wrr``
-  Weights 4, 3, 2, 1 on rings of 256 entries; 120 one-sector reads of erased pages (random
-  die, block, page; they complete ERASED) posted into every ring before the four
-  doorbells. The AXI model logs the ring of each descriptor fetched (reads inside the ring
-  areas, one entry per 64 bytes). Window: from the first fetch to the fetch of the last
-  descriptor of the first ring to run empty. Figure ``wrr_share_error_percent`` (``_boot``
+  Weights 4, 3, 2, 1 on rings of 256 entries; a quarter of the tags per ring (64
+  datacenter, 4 boot) of one-sector reads of erased pages (random die, block, page; they
+  complete ERASED) posted into every ring before the four doorbells, so that no post waits
+  for a tag (a firmware that posts one descriptor per freed tag in ring order sets the
+  shares itself, whatever the block's weights). The AXI model logs the ring of each
+  descriptor fetched (reads inside the ring areas, one entry per 64 bytes). Window: the
+  first (per ring / 4) whole turns of the weights (160 fetches datacenter, 10 boot), in
+  which every ring still has descriptors posted. Figure ``wrr_share_error_percent`` (``_boot``
   in boot): the largest relative deviation of a ring's share of the window's fetches from
   its weight's share, in percent, target at most 5.
 

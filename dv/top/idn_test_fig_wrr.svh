@@ -1,13 +1,16 @@
 // idn_test_fig_wrr: ring shares of the weighted round-robin descriptor fetch against the
-// ring weights with all four rings busy. Weights 4, 3, 2, 1; rings of 256 entries; 120
-// one-sector reads of erased pages (random die, block and page; they complete ERASED) are
-// posted into every ring before the four doorbells, so every ring has work from the first
-// fetch. The AXI model logs the ring of every descriptor fetched. Window: from the first
-// fetch to the fetch of the last descriptor of the first ring to run empty. Figure: the
-// largest relative deviation of a ring's share of the window's fetches from its weight's
-// share, in percent (wrr_share_error_percent, target <= 5; _boot suffix in boot).
+// ring weights with all four rings busy. Weights 4, 3, 2, 1; rings of 256 entries; a
+// quarter of the tags per ring (64 datacenter, 4 boot) of one-sector reads of erased pages
+// (random die, block and page; they complete ERASED) are posted into every ring before the
+// four doorbells, so every ring has work from the first fetch and no post waits for a tag
+// (a post that waits for a tag would set the rings' shares by the firmware's posting
+// order). The AXI model logs the ring of every descriptor fetched. Window: the first
+// (per ring / weight of ring 0) whole turns of the weights, so every ring still has
+// descriptors posted until its end. Figure: the largest relative deviation of a ring's
+// share of the window's fetches from its weight's share, in percent
+// (wrr_share_error_percent, target <= 5; _boot suffix in boot).
 class idn_test_fig_wrr extends idn_test_base;
-  int unsigned per_ring = 120;
+  int unsigned per_ring = NUM_TAGS / 4;
   int unsigned weight[4] = '{4, 3, 2, 1};
 
   function new(idn_env env_i);
@@ -29,6 +32,7 @@ class idn_test_fig_wrr extends idn_test_base;
     int unsigned seen[4];
     int unsigned total;
     int unsigned wsum;
+    int unsigned window;
     real worst;
     for (int unsigned i = 0; i < per_ring; i++) begin
       for (int unsigned r = 0; r < 4; r++) begin
@@ -40,19 +44,20 @@ class idn_test_fig_wrr extends idn_test_base;
     end
     for (int unsigned r = 0; r < 4; r++) env.fw.ring_doorbell(r);
     env.fw.wait_idle(drain_cycles, "in the ring-share workload");
-    // The window ends with the last descriptor of the first ring to run empty.
+    // The window: whole turns while ring 0, the heaviest, still has descriptors posted.
+    wsum = 0;
+    foreach (weight[r]) wsum += weight[r];
+    window = (per_ring / weight[0]) * wsum;
     foreach (seen[r]) seen[r] = 0;
     total = 0;
     foreach (env.axi.fetch_log[i]) begin
       int unsigned r;
+      if (total == window) break;
       r = env.axi.fetch_log[i];
       seen[r]++;
       total++;
-      if (seen[r] == per_ring) break;
     end
-    wsum  = 0;
     worst = 0.0;
-    foreach (weight[r]) wsum += weight[r];
     foreach (seen[r]) begin
       real want;
       real got;
@@ -69,8 +74,9 @@ class idn_test_fig_wrr extends idn_test_base;
                        total
                        ));
     end
-    if (total < 4 * per_ring / 2)
-      idn_dv_log::error($sformatf("fig_wrr: only %0d descriptor fetches seen", total));
+    if (total < window)
+      idn_dv_log::error($sformatf("fig_wrr: only %0d of %0d descriptor fetches seen", total, window
+                        ));
     figure(cfg_fig("wrr_share_error_percent"), worst, "percent", "<=", 5.0);
   endtask
 endclass
