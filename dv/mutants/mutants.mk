@@ -2,23 +2,28 @@
 # repository root). The one-line faults of dv/mutants/mutants.tsv (deliberate test bugs),
 # each applied to its own copy of the tree under build/mutants/<id>/, built there and run
 # against the test of its line; one make target per mutant (mutant-<id>), so make -j runs
-# them side by side. Prints "figure: mutants_killed <n> mutants target >= 28" and fails
-# below the target. MUTANT_JOBS: Verilator jobs of each mutant build.
+# them side by side. mutants-check first checks the table against the tree (a vanished
+# line fails it). Every mutant build waits for the unmutated build of the benches, whose
+# objects the compiler cache (CCACHE in the top Makefile) then serves to the copies: a
+# mutant recompiles only the model files its line changes. Prints
+# "figure: mutants_killed <n> mutants target >= 28" and fails below the target.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_IDS   := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(MUTANT_TABLE))
-MUTANT_JOBS  ?= 2
+MUTANT_BENCHES := $(BUILD)/top_boot/sim $(BUILD)/codec_boot/obj/Vtb_codec
 
-.PHONY: mutants print-runs-top_boot print-runs-codec_boot
+.PHONY: mutants mutants-check print-runs-top_boot print-runs-codec_boot
 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@$(PYTHON) dv/mutants/mutate.py summary $(MUTANT_TABLE) $(MUTANT_BUILD)
 
-$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+mutants-check:
+	@$(PYTHON) dv/mutants/mutate.py check $(MUTANT_TABLE)
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: mutants-check $(MUTANT_BENCHES)
 	@mkdir -p $(MUTANT_BUILD)
-	@MUTANT_JOBS=$(MUTANT_JOBS) $(PYTHON) dv/mutants/mutate.py run $(MUTANT_TABLE) $* \
-	  $(MUTANT_BUILD)
+	@$(PYTHON) dv/mutants/mutate.py run $(MUTANT_TABLE) $* $(MUTANT_BUILD)
 
 # The test runs of a bench, for a mutant whose test is not chosen yet ("-").
 print-runs-top_boot:

@@ -5,19 +5,24 @@
                                          that a fault rule changes and that is unique in its
                                          file; kind is control or datapath
   mutate.py fault <line text>            prints the faulty text of a line (the first rule)
-  mutate.py apply <tree> <file> <old> <new>
-                                         replaces the one line of <tree>/<file> whose text
-                                         (without indentation) is <old> by <new>; exits 2
-                                         when the line is not found exactly once
+  mutate.py check <table>                checks the table against the tree: every old text
+                                         found exactly once in its file, every new text one
+                                         rule away from it, a test named for every mutant,
+                                         at most two waivers; exits 1 naming each problem
   mutate.py run <table> <id> <out>       copies the tree to <out>/<id>/, applies mutant <id>
-                                         of the table, builds its bench there and runs its
-                                         test (or, with test "-", the tests of the bench up
-                                         to the first that fails);
-                                         writes <out>/<id>.result: KILLED (the test failed),
-                                         SURVIVED (it passed), or ERROR (old text missing,
-                                         build error or time-out: not a kill)
+                                         of the table, builds its bench there (the make
+                                         variables of the calling make, so the compiler
+                                         cache holds every object the line leaves alone)
+                                         and runs its test (with test "-", the tests of the
+                                         bench up to the first that fails, to choose one);
+                                         writes <out>/<id>.result: KILLED (the test failed,
+                                         the bench's cycle watchdog included), SURVIVED (it
+                                         passed), or ERROR (old text missing, build error or
+                                         wall-clock time-out: not a kill); with bench eqy,
+                                         EQUIVALENT when eqy proves the mutated module
+                                         equivalent to the original (not a kill either)
   mutate.py summary <table> <out>        prints one line per mutant and the figure line;
-                                         fails below the target
+                                         fails below the target or on a missing result
 The fault rules swap one operator or constant, in this order."""
 import os
 import pathlib
@@ -29,14 +34,51 @@ import time
 
 TREE = ["Makefile", "rtl", "dv", "lint", "syn", "sw"]
 KILL_TARGET = 28
+MAX_WAIVED = 2
 TEST_TIMEOUT = 900
-# Mutant builds: no coverage, no C++ optimization (they build in a fraction of the time;
-# the boot tests run a few seconds either way).
-MUTANT_MAKE_VARS = ["TOP_COVERAGE=", "CODEC_COVERAGE=", "TOP_OPT=-O0", "CODEC_OPT=-O0"]
+# Bench: (model to build first or None, make target prefix of a test, its result file).
+# formal_sim runs the Verilator SVA bench of a block of dv/formal (the test is the block),
+# formal its SymbiYosys proof (a counterexample kills; a time-out or an undecided task
+# does not).
 BENCH = {
-    "top_boot": ("build/top_boot/sim", "top-boot-"),
-    "codec_boot": ("build/codec_boot/obj/Vtb_codec", "codec-boot-"),
+    "top_boot": ("build/top_boot/sim", "top-boot-", "build/results/top-boot-{}.result"),
+    "codec_boot": ("build/codec_boot/obj/Vtb_codec", "codec-boot-",
+                   "build/results/codec-boot-{}.result"),
+    "top_datacenter": ("build/top_datacenter/sim", "top-datacenter-",
+                       "build/results/top-datacenter-{}.result"),
+    "codec_datacenter": ("build/codec_datacenter/obj/Vtb_codec", "codec-datacenter-",
+                         "build/results/codec-datacenter-{}.result"),
+    "formal_sim": (None, "formal-sim-", "build/formal_sim/{}.result"),
+    "formal": (None, "formal-", "build/formal/{}.result"),
+    "eqy": (None, "", ""),
 }
+
+EQY_TIMEOUT = 900
+# Packages that the modules of the table read (their files come before the module's).
+EQY_PKGS = ["rtl/pkg/idn_cfg_pkg.sv", "rtl/pkg/idn_enc_pkg.sv"]
+
+
+def eqy_proof(tree, row, log):
+    """Equivalence of the mutant's module with the original (eqy, SBY strategy): the
+    module of the file in its default configuration, as synthesized (SYNTHESIS defined,
+    so assertions are not part of it). True when eqy proves every partition equivalent."""
+    top = pathlib.Path(row["file"]).stem
+    work = tree / "build" / "eqy"
+    work.mkdir(parents=True, exist_ok=True)
+    sections = []
+    for name, root in (("gold", pathlib.Path.cwd()), ("gate", tree.resolve())):
+        files = " ".join(str(root / f) for f in EQY_PKGS + [row["file"]])
+        sections.append(f"[{name}]\nread_slang -D SYNTHESIS {files} --top {top}\n"
+                        f"prep -top {top}\n")
+    cfg = work / "mutant.eqy"
+    cfg.write_text("\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 5\n"
+                   "engine smtbmc yices\n")
+    try:
+        rc = subprocess.run(["timeout", str(EQY_TIMEOUT), "eqy", "-f", "mutant.eqy"],
+                            cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode
+    except OSError:
+        return False
+    return rc == 0
 
 RULES = [
     (r" == ", " != "), (r" != ", " == "), (r"&&", "||"), (r"\|\|", "&&"),
@@ -91,31 +133,90 @@ def candidates(paths):
             print(f"{path}\t{kind}\t{text}")
 
 
-def apply(tree, path, old, new):
-    full = f"{tree}/{path}"
+def find_line(tree, path, old):
+    """Index of the one line of <tree>/<path> whose text is old, or an error message."""
     try:
-        lines = open(full).read().split("\n")
+        lines = open(f"{tree}/{path}").read().split("\n")
     except OSError:
-        print(f"mutant: {path} is missing")
-        return 2
+        return None, None, f"{path} is missing"
     hits = [i for i, l in enumerate(lines) if l.strip() == old]
     if len(hits) != 1:
-        print(f"mutant: old text found {len(hits)} times in {path} (vanished or changed): {old}")
+        return None, None, f"old text found {len(hits)} times in {path} (vanished or changed)"
+    return lines, hits[0], None
+
+
+def apply(tree, path, old, new):
+    lines, idx, err = find_line(tree, path, old)
+    if err:
+        print(f"mutant: {err}: {old}")
         return 2
-    line = lines[hits[0]]
-    lines[hits[0]] = line[: len(line) - len(line.lstrip())] + new
-    open(full, "w").write("\n".join(lines))
+    line = lines[idx]
+    lines[idx] = line[: len(line) - len(line.lstrip())] + new
+    open(f"{tree}/{path}", "w").write("\n".join(lines))
     return 0
 
 
 def read_table(path):
+    """Rows of the table: id, file, kind, bench, test, old, new and an optional waiver."""
     rows = {}
     for line in open(path):
         if line.startswith("#") or not line.strip():
             continue
-        mid, path_, kind, bench, test, old, new = line.rstrip("\n").split("\t")
-        rows[mid] = dict(file=path_, kind=kind, bench=bench, test=test, old=old, new=new)
+        cols = line.rstrip("\n").split("\t")
+        if len(cols) not in (7, 8):
+            raise ValueError(f"{path}: unparsed line: {line[:60]!r}")
+        mid, path_, kind, bench, test, old, new = cols[:7]
+        waiver = cols[7] if len(cols) == 8 else ""
+        rows[mid] = dict(file=path_, kind=kind, bench=bench, test=test, old=old, new=new,
+                         waiver=waiver)
     return rows
+
+
+def known_failures():
+    """Runs of dv/known_failures.txt: they fail without a fault, so they kill nothing."""
+    names = set()
+    for line in open("dv/known_failures.txt"):
+        if line.strip() and not line.startswith("#"):
+            names.add(line.split()[0])
+    return names
+
+
+def check(table):
+    rows = read_table(table)
+    problems = []
+    for mid, row in rows.items():
+        _, _, err = find_line(".", row["file"], row["old"])
+        if err:
+            problems.append(f"{mid}: {err}: {row['old']}")
+        if fault(row["old"]) != row["new"]:
+            problems.append(f"{mid}: new text is not the first fault rule of the old text")
+        if row["bench"] not in BENCH:
+            problems.append(f"{mid}: unknown bench {row['bench']}")
+        if row["test"] in ("", "-"):
+            problems.append(f"{mid}: no test named")
+        if BENCH.get(row["bench"], ("", "", ""))[1] + row["test"] in known_failures():
+            problems.append(f"{mid}: its test {row['test']} is a known failure")
+        if row["kind"] not in ("control", "datapath"):
+            problems.append(f"{mid}: kind is not control or datapath")
+    waived = [mid for mid, row in rows.items() if row["waiver"]]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} waivers (at most {MAX_WAIVED})")
+    if len(rows) != 30:
+        problems.append(f"{len(rows)} mutants in the table (30 expected)")
+    for p in problems:
+        print(f"mutants: {p}")
+    print(f"mutants: {len(rows)} mutants checked against the tree, {len(problems)} problems")
+    return 1 if problems else 0
+
+
+def copy_tree(tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for item in TREE:
+        if os.path.isdir(item):
+            shutil.copytree(item, tree / item)
+        else:
+            shutil.copy(item, tree / item)
 
 
 def run(table, mid, out):
@@ -128,77 +229,101 @@ def run(table, mid, out):
     start = time.time()
 
     def finish(verdict, note):
+        # The copy keeps its sources and test logs; its model objects go.
+        for obj in tree.glob("build/*/obj"):
+            shutil.rmtree(obj, ignore_errors=True)
         secs = int(time.time() - start)
         result.write_text(f"{mid} {verdict} {row['test']} {note}\n")
         print(f"mutant {mid}: {verdict} ({note}; {row['file']}; {secs} s)")
         print(f"time: mutant-{mid} {secs} s")
         return 0
 
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
-    for item in TREE:
-        if os.path.isdir(item):
-            shutil.copytree(item, tree / item)
-        else:
-            shutil.copy(item, tree / item)
+    copy_tree(tree)
     if apply(str(tree), row["file"], row["old"], row["new"]) != 0:
         return finish("ERROR", "old text not found")
-    target, prefix = BENCH[row["bench"]]
-    jobs = os.environ.get("MUTANT_JOBS", "2")
-    build = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target,
-                            f"JOBS={jobs}"] + MUTANT_MAKE_VARS, stdout=log,
-                           stderr=subprocess.STDOUT)
-    if build.returncode != 0:
-        return finish("ERROR", "build error")
+    target, prefix, result_path = BENCH[row["bench"]]
+    # The build and the tests run in the calling make's job pool (MAKEFLAGS) and with its
+    # variables, so the mutant's model is built with the flags of the test builds.
+    if target is not None:
+        build = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target],
+                               stdout=log, stderr=subprocess.STDOUT)
+        if build.returncode != 0:
+            return finish("ERROR", "build error")
+    if row["bench"] == "eqy":
+        if eqy_proof(tree, row, log):
+            return finish("EQUIVALENT", "proved equivalent by eqy")
+        return finish("SURVIVED", "eqy did not prove equivalence")
     tests = [row["test"]]
     if row["test"] == "-":
         listed = subprocess.run(["make", "--no-print-directory", "-s", "-C", str(tree),
                                  f"print-runs-{row['bench']}"], capture_output=True, text=True)
-        tests = listed.stdout.split()
-    killers = []
+        tests = [t for t in listed.stdout.split() if prefix + t not in known_failures()]
+    verdicts = {}
     for test in tests:
+        res = tree / result_path.format(test)
+        res.unlink(missing_ok=True)
         try:
-            # timeout ends the whole process group of the test (make and simulator).
             rc = subprocess.run(["timeout", str(TEST_TIMEOUT), "make", "--no-print-directory",
                                  "-C", str(tree), prefix + test], stdout=log,
                                 stderr=subprocess.STDOUT).returncode
         except OSError:
             rc = 1
-        if rc != 0:
+        if rc != 0 or not res.exists():
+            verdicts[test] = "ERROR"
             continue
-        res = tree / "build" / "results" / f"{prefix}{test}.result"
-        if rc == 0 and res.exists() and res.read_text().split()[1] == "FAIL":
-            killers.append(test)
+        verdicts[test] = "FAIL" if " FAIL" in res.read_text() else "PASS"
+        if row["bench"] == "formal":
+            status = [p.read_text().split()[0] if p.read_text().split() else "ERROR"
+                      for p in (tree / "build" / "formal").glob(f"{test}_*/status")]
+            if "FAIL" in status:
+                verdicts[test] = "FAIL"
+            elif not status or any(st != "PASS" for st in status):
+                verdicts[test] = "ERROR"
+        # A bench of dv/formal that did not build has no run log: not a kill.
+        if row["bench"] == "formal_sim" and not (tree / "build" / "formal_sim" / test /
+                                                 "run.log").exists():
+            verdicts[test] = "ERROR"
+        if verdicts[test] == "FAIL":
             break
-    if row["test"] == "-":
-        return finish("KILLED" if killers else "SURVIVED", "killed by: " + " ".join(killers))
+    killers = [t for t, v in verdicts.items() if v == "FAIL"]
+    errors = [t for t, v in verdicts.items() if v == "ERROR"]
     if killers:
-        return finish("KILLED", f"test {row['test']} failed")
-    return finish("SURVIVED", f"test {row['test']} passed")
+        return finish("KILLED", "killed by " + killers[0])
+    if errors:
+        return finish("ERROR", "time-out or no result: " + " ".join(errors))
+    return finish("SURVIVED", "passed: " + " ".join(tests))
 
 
 def summary(table, out):
     rows = read_table(table)
     killed = 0
+    missing = 0
     for mid, row in rows.items():
         res = pathlib.Path(out) / f"{mid}.result"
-        verdict = res.read_text().split()[1] if res.exists() else "ERROR"
+        if res.exists():
+            verdict = res.read_text().split()[1]
+        else:
+            verdict = "ERROR"
+            missing += 1
         killed += verdict == "KILLED"
-        print(f"{mid} {verdict:8} {row['bench']}/{row['test']} {row['file']}: {row['old']}")
+        note = f" (waived: {row['waiver']})" if row["waiver"] else ""
+        print(f"{mid} {verdict:8} {row['bench']}/{row['test']} {row['file']}: {row['old']}{note}")
+    if missing:
+        print(f"mutants: {missing} mutants have no result")
     print(f"figure: mutants_killed {killed} mutants target >= {KILL_TARGET}")
-    return 0 if killed >= KILL_TARGET else 1
+    return 0 if killed >= KILL_TARGET and not missing else 1
 
 
 def main() -> int:
-    cmd = sys.argv[1]
+    cmd = sys.argv[1] if len(sys.argv) > 1 else ""
     if cmd == "candidates":
         candidates(sys.argv[2:])
         return 0
     if cmd == "fault":
         print(fault(sys.argv[2]))
         return 0
-    if cmd == "apply":
-        return apply(*sys.argv[2:6])
+    if cmd == "check":
+        return check(sys.argv[2])
     if cmd == "run":
         return run(*sys.argv[2:5])
     if cmd == "summary":
