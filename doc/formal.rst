@@ -65,8 +65,8 @@ block's ports against the model. The same wrapper is the top of the proof and of
   fixed number of used grants to others before its own.
 * Engines: ``abc --keep-going pdr`` (property-directed reachability: an unbounded proof
   that reports each property separately and keeps going after a failure) for all blocks
-  except the credit counter, which is proved by k-induction (``smtbmc yices``, induction
-  depth 4). Each ``.sby`` file also has a ``cover`` task (``smtbmc yices``, bounded at
+  except the credit counter and the PHY transmit credits, which are proved by k-induction
+  (``smtbmc yices``, induction depth 4), and one task of the block CAM (also k-induction). Each ``.sby`` file also has a ``cover`` task (``smtbmc yices``, bounded at
   12 to 24 cycles) with cover statements for the hard situations (a full FIFO read while a
   write waits, a grant at the wait bound, every frame allocated, and so on): all are
   reached, so the assumptions do not rule them out. Every ``prove`` task is an unbounded
@@ -189,9 +189,10 @@ blocks; two lookups)
 Results
 -------
 
-``make formal`` (SymbiYosys 0.68, Yosys 0.69): 31 of 31 tasks pass (the rows of
-``idn_buf_bank`` and ``idn_sched_cam`` from a run of their two targets on a loaded machine:
-339 s for ``idn_sched_cam``, 178 s for ``idn_buf_bank``).
+``make formal`` (SymbiYosys 0.68, Yosys 0.69): 37 of 37 tasks pass (the last run: every
+block side by side with ``make -j3`` on a machine at a load of about 25; the longest
+target ``idn_fe_tagtab``, 705 s wall, its ``t4`` task 156 s and ``t16`` 238 s of process
+time in an earlier run at a lower load; ``idn_sched_cam`` 256 s; ``idn_phy_tx`` 8 s).
 
 ===================== ================================ ========================== ======
 block                 task                             engine                     result
@@ -207,11 +208,13 @@ idn_buf_freelist      boot_a3, boot_a2                 abc pdr                  
 idn_buf_bank          p3_r2, p2_r4                     abc pdr                    proved
 idn_sched_cam         boot_kind                        smtbmc yices, k-induction  proved
 idn_sched_cam         t4_b8, t8_b4                     abc pdr                    proved
+idn_fe_tagtab         t4, t16                          abc pdr                    proved
+idn_phy_tx            boot, datacenter                 smtbmc yices, k-induction  proved
 every block           cover                            smtbmc yices, bounded      reached
 ===================== ================================ ========================== ======
 
-Each task takes under 30 s (the longest ``n4_w3``, 27 s); the whole of ``make formal``
-takes one to two minutes on a shared machine, ``make formal-sim`` about 40 s.
+Each task of the first eight blocks takes under 30 s of process time (the longest
+``n4_w3``, 27 s); the tag table's ``t16`` is the longest task of ``make formal``.
 
 Counterexample found and fixed: ``idn_wrr_arb``, ``assert_burst_owner_keeps_gnt``
   The first version of the arbiter kept the owner and burst count of a burst while no
@@ -225,7 +228,7 @@ Counterexample found and fixed: ``idn_wrr_arb``, ``assert_burst_owner_keeps_gnt`
   moves past the owner and the count clears); every property of the three tasks is
   proved and the bench passes.
 
-``make formal-sim`` (Verilator 5.052, seed 1): 8 of 8 benches pass. Figures of the runs:
+``make formal-sim`` (Verilator 5.052, seed 1): 10 of 10 benches pass. Figures of the runs:
 
 =================== ====== ===============================================================
 bench               cycles events
@@ -244,6 +247,10 @@ tb_idn_buf_bank     20,000 2,248 cycles at the wait bound, 2,263 reads of the tr
                            (3 ports, 4 rows)
 tb_idn_sched_cam    20,000 8,341 cycles with a lookup hit, 663 with four commands in
                            flight, 1,174 inserts beside a done (16 tags, 1,024 blocks)
+tb_idn_fe_tagtab    20,000 2,878 releases, 724 aborts that missed and 1,278 that hit, 493
+                           cycles with every tag busy (16 tags)
+tb_idn_phy_tx       40,000 1,114 operations, 16,098 cycles with every credit spent, 11,345
+                           entries written beside a credit return (boot)
 =================== ====== ===============================================================
 
 Each bench has one reset under traffic (the ``idn_wrr_arb`` bench one every 2,000 cycles,
