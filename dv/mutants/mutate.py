@@ -310,6 +310,12 @@ def summary(table, out):
         print(f"{mid} {verdict:8} {row['bench']}/{row['test']} {row['file']}: {row['old']}{note}")
     if missing:
         print(f"mutants: {missing} mutants have no result")
+    counts = {}
+    for mid in rows:
+        res = pathlib.Path(out) / f"{mid}.result"
+        verdict = res.read_text().split()[1] if res.exists() else "ERROR"
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print("mutants: " + ", ".join(f"{n} {v.lower()}" for v, n in sorted(counts.items())))
     print(f"figure: mutants_killed {killed} mutants target >= {KILL_TARGET}")
     return 0 if killed >= KILL_TARGET and not missing else 1
 
