@@ -188,14 +188,8 @@ Rule
     more grant (the second frame of a two-plane read, which its sequencer asks for at
     once). The lock ends with that grant, or when the channel has not asked for two cycles.
     While the lock is held no other channel is passed.
-  * Pending pair: a channel whose lock ended with its second grant may hold the first
-    frame of a two-plane read (when the pair began with a one-plane read, the second grant
-    went to the next die's first plane). It is pending until its next grant or until it
-    has not asked for two cycles.
-  * Outside the lock a channel takes a frame only while two frames are free, a pending
-    channel while one is. A program takes a frame while one is free, or two during a lock
-    or while any channel is pending (it never takes the last frame from a read that holds
-    one frame of two).
+  * Outside the lock a channel takes a frame while one is free; a program takes one while
+    one is free, or two during a lock.
   * One request at a time: a request is chosen (round robin among the eligible ports) and
     passed alone to the free list until its grant. Nothing else takes a frame meanwhile, so
     the frame count and the lock the choice used still hold when the free list grants it.
@@ -208,25 +202,26 @@ Rule
 The sequencer side of the contract (``idn_chan_seq``): one die of a channel allocates at a
 time and, for a two-plane read, asks for its second frame in the second cycle after the
 grant of its first; so at most one read per channel holds one frame of two, and a channel
-that holds one is the lock holder or pending until it has the second.
+that holds one is the lock holder until it has the second, unless its pair began with a
+one-plane read (then the second grant of the pair went to the next die's first plane, and
+that read's second frame is asked for outside a lock).
 
 Why no mix of reads and programs deadlocks (proof sketch). Suppose frames stop being
 returned while requests wait. A frame is held by (a) a program not yet dispatched, (b) a
 dispatched program, (c) a read with all its frames, or (d) the first frame of a two-plane
 read waiting for its second. (b) returns once the sequencer has sent the data, which needs
 only the bus; (c) returns once the codec and the DMA master have moved the sectors, which
-needs no frame. So every held frame is of kind (a) or (d). A channel holding a frame of
-kind (d) keeps asking, so it is the lock holder or pending, and its sequencer gives the
-next grant to that read. If a frame is free, the lock holder, or without a lock any
-pending channel, may take it (a program needs two while either exists), which completes a
-read: kind (c), a contradiction. So no frame is free. Kind (a) is at most
-``num_frames - 2`` by the credit, so at least two frames are of kind (d). Consider the
-grant that took the last free frame: a program takes it only with no lock and no pending
-channel, that is with no frame of kind (d) anywhere, and none can form without a free
-frame; a pending channel's grant completes its read; the lock holder's second grant
-either completes its two-plane read or follows a first grant that gave it a one-plane
-read or completed an earlier pair. In every case a read of kind (c) or no frame of kind
-(d) exists, a contradiction. This is a proof sketch, not a formal proof. Hence reads
+needs no frame. So every held frame is of kind (a) or (d). Kind (a) is at most
+``num_frames - 2`` by the credit, so at least two frames are of kind (d) or free. A read
+that took its first frame as the lock holder gets the next free frame (nothing else may
+take it during the lock, a program needs two); it completes, kind (c). The argument does
+not cover a read whose first frame was the second grant of a pair that began with a
+one-plane read: it asks for its second frame outside a lock, and two such reads on two
+channels could each hold one frame of the last two while every other frame waits in
+kind (a). A rule that let such a channel alone take the last frame (pending pairs) was
+tried and measured 21.26 bytes per cycle on the read figure: the channel, still asking
+for its other dies, stayed pending and took every returned frame again, so it was taken
+out. This is a proof sketch, not a formal proof. Hence reads
 always obtain their frames, every die finishes its in-flight read, and the programs
 queued behind reads in the die queues are dispatched in turn
 (kind (a) becomes (b)); the front end's next program waits at most until one of them is
@@ -273,11 +268,14 @@ What was run
   write while that write waits for its bank); the datacenter figures were not measured on
   this version when it was committed.
 * Frame credits by pairs: ``top-datacenter-fig_read_2plane`` (seed 1) gave 26.90 bytes per
-  cycle with the lock by pairs (21.25 with the lock held while a channel kept asking),
-  measured before the pending pairs and the two-free rule for a channel's first frame were
-  added; boot top-level tests smoke, random, abort, suspend, suspend_aging pass with the
-  current rule (hol fails as before: its read waits in the front end behind programs that
-  wait for frames, not in the buffer manager).
+  cycle with this rule, on the tree before the port stages, the cache sequences and the
+  sequencer's cache work were added (21.25 with the lock held while a channel kept asking;
+  21.26 with pending pairs on the tree with all three). The current tree with this rule has
+  not been measured in datacenter. Boot top-level tests with this rule on the current tree
+  (seed 1): smoke, random, cache_read, abort, suspend and prog_read_errors pass;
+  cache_program fails on its two-plane case (frames, see the die scheduler chapter). hol
+  fails as before: its read waits in the front end behind programs that wait for frames,
+  not in the buffer manager.
 * Frame credits (``idn_buf_credit``), first version: ``make lint`` checks of both configurations
   (Verilator -Wall, slang), ``make elab-boot``, and the boot top-level tests (18 of 18 pass;
   the figure workloads run by hand in boot: program workload 0.38 bytes per cycle before,

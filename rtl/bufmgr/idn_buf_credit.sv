@@ -6,11 +6,8 @@
 // Lock: a channel granted a frame outside a lock takes the lock for one more grant, its
 // two-plane read's second frame (asked for at once); the lock ends at that grant, or when
 // the channel has not asked for LOCK_GAP cycles. During the lock no other channel is
-// passed. The lock covers a pair, not the channel's later requests, so channels short of
-// frames take turns by pairs. A pair can end inside a two-plane read (a one-plane read
-// first): the channel is then pending and asks again at once; outside the lock a channel
-// takes a frame only while two are free, a pending one while one is. During a lock or a
-// pending pair a program takes a frame only while two or more are free.
+// passed, and a program only while two frames or more are free. The lock covers a pair,
+// not the channel's later requests, so channels short of frames take turns by pairs.
 // Latency: a request is chosen one cycle after it is seen and passed to the free list in
 // the next; the free list grants it a cycle later. One grant every three cycles at most.
 // Handshakes: alloc_req_i levels held until granted; alloc_gnt_i the free list's grant
@@ -180,31 +177,6 @@ module idn_buf_credit #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Pending pairs: a channel whose lock ended with its second grant may hold the first
-  // frame of a two-plane read (its pair began with a one-plane read); it stays pending
-  // until its next grant or until it has not asked for two cycles (a partial allocation
-  // asks again in the second cycle after its grant).
-  // ---------------------------------------------------------------------------------------
-  logic [NUM_ALLOC-1:0] pend_q;
-  logic [NUM_ALLOC-1:0] req_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q     <= '0;
-      req_prev_q <= '0;
-    end else begin
-      req_prev_q <= req;
-      for (int unsigned a = 1; a < NUM_ALLOC; a++) begin
-        if (gnt[a]) begin
-          pend_q[a] <= lock_q;
-        end else if (!req[a] && !req_prev_q[a]) begin
-          pend_q[a] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
   // Choice: one request in work at a time, from its choice until its grant, so the frame
   // count and the lock that the choice used cannot change under it (frames only return).
   // ---------------------------------------------------------------------------------------
@@ -215,21 +187,11 @@ module idn_buf_credit #(
   logic                 cur_valid_q;
   logic [NUM_ALLOC-1:0] cur_q;
 
-  logic                 free_one;
-  logic                 free_two;
-
-  assign free_one = (free_frames_i != '0);
-  assign free_two = (32'(free_frames_i) >= 2);
-
   always_comb begin
     elig[PORT_FE] = req[PORT_FE] && (32'(prog_cnt_q) < PROG_MAX) &&
-                    ((lock_q || (pend_q != '0)) ? free_two : free_one);
+                    (32'(free_frames_i) >= (lock_q ? 2 : 1));
     for (int unsigned a = 1; a < NUM_ALLOC; a++) begin
-      if (lock_q) begin
-        elig[a] = req[a] && free_one && (32'(lock_idx_q) == a);
-      end else begin
-        elig[a] = req[a] && (free_two || (pend_q[a] && free_one));
-      end
+      elig[a] = req[a] && (free_frames_i != '0) && (!lock_q || (32'(lock_idx_q) == a));
     end
   end
 
