@@ -346,11 +346,36 @@ as the existing top-level tests do. Not run: formal proofs, gate-level simulatio
 Synthesis and timing
 --------------------
 
-Each codec unit was synthesized alone in the datacenter configuration for ASAP7 and timed at
-2.5 ns at the slow corner (``make synth-units``, post-synthesis, no wire delay): the lane
-``idn_bch_encsyn`` +880.9 ps worst slack (register to register +1,572.6 ps, phase into the
-LFSR state through the step matrix), the solver ``idn_kes_ibm`` +1,413.0 ps (iteration state
-into the discrepancy), the Chien engine ``idn_chien`` +1,199.7 ps (search state into the
-root register; +523.3 ps after placement). The boot versions of the three units route with
-no violation and no negative slack (``make pnr``). doc/synthesis.rst has the paths and
-cell counts.
+``make synth-units`` synthesizes the lane ``idn_bch_encsyn``, the solver ``idn_kes_ibm``, the
+Chien engine ``idn_chien`` and the correction unit ``idn_corr`` alone in the datacenter
+configuration for ASAP7, times them at 2.5 ns at the slow (WC) and fast (BC) corners before
+placement, and then prints ``codec_nand2_gates_per_gbps``: the unit areas times their
+instances in the codec (4 lanes, 4 solvers, 4 engines, 1 correction unit) in NAND2xp33
+equivalents (0.05832 um^2) per Gb/s of corrected data, the data rate being the codec
+bench's ``codec_t40_bytes_per_cycle`` at 400 MHz (target: 30,000 or fewer). The rest of the
+codec (receive stream units, lane controllers, job and response merges, pools' dispatch) is
+not in the figure.
+
+Run on this tree (the RTL of the block-chain encoder, the erased fill and the buffer ECC
+paths, one run on the loaded machine): ``idn_corr`` 87,451 cells, 14,941 um^2; WC setup
++436.9 ps (``cs_ready_o``, an input-to-output path through the unit), register to register
++760.7 ps; BC hold -9.5 ps into a register-file macro of the undo store before the clock
+tree (ideal clocks, no hold repair yet: the layout flow repairs such paths after the clock
+tree, as on the boot top), so the target reports a failure on it. The lane, solver and
+Chien engine runs of this tree had not finished when this chapter was written, so
+``codec_nand2_gates_per_gbps`` was not printed and the lane's area after the encoder
+change is not measured.
+
+Earlier figures (the previous release's RTL, with the single matrix of all stages in the
+encoder and one receive state per lane): the lane +880.9 ps worst WC slack (register to
+register +1,572.6 ps, phase into the LFSR state through the step matrix), 156,690 cells,
+23,951 um^2; the solver +1,413.0 ps, 15,657 um^2; the Chien engine +1,199.7 ps (search
+state into the root register; +523.3 ps after placement), 24,933 um^2. The boot versions
+of the three units route with no violation and no negative slack (``make pnr``).
+doc/synthesis.rst has the paths and cell counts.
+
+Placement-ready timing: the Chien evaluation (rows of about 500 inputs over the search
+state, fan-out near 450 per state bit) has no partial-sum registers or replicated state;
+the placed run above kept +523.3 ps at WC. The encoder's rows are now at most 169 inputs,
+but its step is a chain of four matrices (about 32 XOR2 levels, 42 to the parity
+register), which has not been timed after placement.
