@@ -361,10 +361,12 @@ paths, one run on the loaded machine): ``idn_corr`` 87,451 cells, 14,941 um^2; W
 +436.9 ps (``cs_ready_o``, an input-to-output path through the unit), register to register
 +760.7 ps; BC hold -9.5 ps into a register-file macro of the undo store before the clock
 tree (ideal clocks, no hold repair yet: the layout flow repairs such paths after the clock
-tree, as on the boot top), so the target reports a failure on it. The lane, solver and
-Chien engine runs of this tree had not finished when this chapter was written, so
-``codec_nand2_gates_per_gbps`` was not printed and the lane's area after the encoder
-change is not measured.
+tree, as on the boot top), so the target reports a failure on it. The lane
+``idn_bch_encsyn`` (block-chain encoder, two receive banks): 114,700 cells, 17,478 um^2 after
+synthesis, against 23,951 um^2 for the previous release's lane with the single matrix and
+one receive state (-27 % with a second bank added); its timing run had not finished. The
+solver and Chien engine runs of this tree had not finished when this chapter was written,
+so ``codec_nand2_gates_per_gbps`` was not printed.
 
 Earlier figures (the previous release's RTL, with the single matrix of all stages in the
 encoder and one receive state per lane): the lane +880.9 ps worst WC slack (register to
