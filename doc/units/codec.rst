@@ -364,9 +364,10 @@ tree (ideal clocks, no hold repair yet: the layout flow repairs such paths after
 tree, as on the boot top), so the target reports a failure on it. The lane
 ``idn_bch_encsyn`` (block-chain encoder, two receive banks): 114,700 cells, 17,478 um^2 after
 synthesis, against 23,951 um^2 for the previous release's lane with the single matrix and
-one receive state (-27 % with a second bank added); its timing run had not finished. The
-solver and Chien engine runs of this tree had not finished when this chapter was written,
-so ``codec_nand2_gates_per_gbps`` was not printed.
+one receive state (-27 % with a second bank added); its timing run had not finished. The solver ``idn_kes_ibm``: 15,657 um^2,
+WC setup +1,288.0 ps (``out_ready_i`` into the output register), register to register
++1,356.8 ps, BC hold +17.2 ps. The Chien engine's run had not finished, so
+``codec_nand2_gates_per_gbps`` was not printed; the run was stopped there.
 
 Earlier figures (the previous release's RTL, with the single matrix of all stages in the
 encoder and one receive state per lane): the lane +880.9 ps worst WC slack (register to
