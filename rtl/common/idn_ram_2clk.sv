@@ -85,10 +85,23 @@ module idn_ram_2clk #(
   end
 
 `ifndef SYNTHESIS
+  // The wrapper has no reset. A user's enables are defined from its reset on, and a reset
+  // that is low from power-up (no falling edge) takes effect only at the first clock edge,
+  // so the checks start at the second edge of each clock.
+  bit wr_armed;
+  bit rd_armed;
+
+  initial begin
+    wr_armed = 1'b0;
+    rd_armed = 1'b0;
+  end
+  always @(posedge wr_clk_i) wr_armed <= 1'b1;
+  always @(posedge rd_clk_i) rd_armed <= 1'b1;
+
   assert_wr_addr_in_range :
-  assert property (@(posedge wr_clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH));
+  assert property (@(posedge wr_clk_i) (wr_armed && wr_en_i) |-> (32'(wr_addr_i) < DEPTH));
   assert_rd_addr_in_range :
-  assert property (@(posedge rd_clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH));
+  assert property (@(posedge rd_clk_i) (rd_armed && rd_en_i) |-> (32'(rd_addr_i) < DEPTH));
 `endif
 
 endmodule
