@@ -1,7 +1,8 @@
 # Proof of idn_buf_bank through dv/formal/idn_buf_bank_props.sv (see doc/formal.rst).
 # Unbounded proof with abc pdr in the boot configuration's data width (64 bits) with
-# 3 ports and 2 rows (p3_r2) and 2 ports and 4 rows (p2_r4). The cover task (smtbmc,
-# bounded) shows that the checked situations are reachable.
+# 3 ports and 2 rows (p3_r2) and 2 ports and 4 rows (p2_r4); the read property is on the
+# stored word with its check bits, and idn_secded.sby proves the decoder of such a word.
+# The cover task (smtbmc, bounded) shows that the checked situations are reachable.
 [tasks]
 p3_r2 prove
 p2_r4 prove

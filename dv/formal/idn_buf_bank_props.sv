@@ -4,16 +4,24 @@
 // only to requesters and given whenever a port asks (the bank takes one request every
 // cycle, so it never stalls); a port that keeps its request waits at most NUM_PORTS - 1
 // grants to others; a granted read returns two cycles later to its port, a write returns
-// nothing; the read data of the tracked row (a free input, held constant, so every row is
-// covered) is the data of the last write granted to it before the read.
+// nothing; the stored word that a read of the tracked row (a free input, held constant, so
+// every row is covered) returns from the RAM is the last write granted to that row before
+// the read, with the SECDED check bits of its data ({check, data}). rdata_o is the decoder
+// of that word; dv/formal/idn_secded_props.sv proves that the decoder returns the data of
+// such a word unflagged (a single flipped bit corrected, a double flip flagged), so the
+// two proofs together give the read data. The proof states the property on the stored
+// word because the check bits are an XOR relation of the data that bit-level PDR does not
+// find as an invariant. The bench also checks rdata_o itself against the last write.
 // Under FORMAL the checks are immediate assertions for Yosys read_slang; otherwise the
 // same properties are concurrent SVA for Verilator.
 module idn_buf_bank_props #(
-    parameter  int unsigned NUM_PORTS = 3,
-    parameter  int unsigned ROWS      = 2,
-    localparam int unsigned DATA_BITS = idn_cfg_pkg::CFG_BOOT.axi_data_bits,
-    localparam int unsigned ROW_BITS  = (ROWS <= 2) ? 1 : $clog2(ROWS),
-    localparam int unsigned PORT_BITS = (NUM_PORTS <= 2) ? 1 : $clog2(NUM_PORTS)
+    parameter  int unsigned NUM_PORTS  = 3,
+    parameter  int unsigned ROWS       = 2,
+    localparam int unsigned DATA_BITS  = idn_cfg_pkg::CFG_BOOT.axi_data_bits,
+    localparam int unsigned CHECK_BITS = idn_secded_pkg::check_bits(DATA_BITS),
+    localparam int unsigned WORD_BITS  = DATA_BITS + CHECK_BITS,
+    localparam int unsigned ROW_BITS   = (ROWS <= 2) ? 1 : $clog2(ROWS),
+    localparam int unsigned PORT_BITS  = (NUM_PORTS <= 2) ? 1 : $clog2(NUM_PORTS)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -69,21 +77,30 @@ module idn_buf_bank_props #(
   // ------------------------------------------------------------------------------------
   // Reference model
   // ------------------------------------------------------------------------------------
-  logic                                gnt_any;
-  logic [PORT_BITS-1:0]                gnt_port;
-  logic                                gnt_we;
-  logic [ ROW_BITS-1:0]                gnt_row;
-  logic [DATA_BITS-1:0]                gnt_wdata;
-  logic [NUM_PORTS-1:0][WAIT_BITS-1:0] wait_q;
-  logic [          1:0]                rd_pipe_q;
-  logic [          1:0][PORT_BITS-1:0] port_pipe_q;
-  logic [          1:0]                track_pipe_q;
-  logic [          1:0][DATA_BITS-1:0] data_pipe_q;
-  logic [DATA_BITS-1:0]                track_data_q;
-  logic                                track_known_q;
-  logic [ ROW_BITS-1:0]                track_row_q;
-  logic                                rows_in_range;
-  logic                                waits_in_bound;
+  logic                                 gnt_any;
+  logic [ PORT_BITS-1:0]                gnt_port;
+  logic                                 gnt_we;
+  logic [  ROW_BITS-1:0]                gnt_row;
+  logic [ DATA_BITS-1:0]                gnt_wdata;
+  logic [ NUM_PORTS-1:0][WAIT_BITS-1:0] wait_q;
+  logic [           1:0]                rd_pipe_q;
+  logic [           1:0][PORT_BITS-1:0] port_pipe_q;
+  // The granted request one cycle later, as the RAM sees it, and its check bits.
+  logic                                 acc_valid_q;
+  logic                                 acc_we_q;
+  logic [  ROW_BITS-1:0]                acc_row_q;
+  logic [ DATA_BITS-1:0]                acc_wdata_q;
+  logic [CHECK_BITS-1:0]                acc_check;
+  logic                                 acc_track;
+  // The tracked row's stored word, and the word a read of it returns.
+  logic [ WORD_BITS-1:0]                track_word_q;
+  logic                                 track_known_q;
+  logic [  ROW_BITS-1:0]                track_row_q;
+  logic                                 rd_track_q;
+  logic [ WORD_BITS-1:0]                rd_word_q;
+  logic [ WORD_BITS-1:0]                ram_word;
+  logic                                 rows_in_range;
+  logic                                 waits_in_bound;
 
   always_comb begin
     rows_in_range  = 1'b1;
@@ -126,26 +143,44 @@ module idn_buf_bank_props #(
     end
   end
 
-  // Read return pipeline and the tracked row's data, in grant order.
+  // Check bits of the granted write data, by the code's encoder.
+  idn_secded_enc #(
+      .DATA_BITS(DATA_BITS)
+  ) u_model_enc (
+      .data_i (acc_wdata_q),
+      .check_o(acc_check)
+  );
+
+  assign acc_track = acc_valid_q && (acc_row_q == track_row_i);
+  // The word the RAM returns (stored check bits and data, before the decoder).
+  assign ram_word  = u_dut.ram_rdata;
+
+  // Read return pipeline and the tracked row's stored word, in grant order.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_pipe_q     <= '0;
+      acc_valid_q   <= 1'b0;
       track_known_q <= 1'b0;
+      rd_track_q    <= 1'b0;
     end else begin
-      rd_pipe_q <= {rd_pipe_q[0], gnt_any && !gnt_we};
-      if (gnt_any && gnt_we && gnt_row == track_row_i) begin
+      rd_pipe_q   <= {rd_pipe_q[0], gnt_any && !gnt_we};
+      acc_valid_q <= gnt_any;
+      rd_track_q  <= acc_track && !acc_we_q && track_known_q;
+      if (acc_track && acc_we_q) begin
         track_known_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    port_pipe_q  <= {port_pipe_q[0], gnt_port};
-    track_pipe_q <= {track_pipe_q[0], track_known_q && gnt_row == track_row_i};
-    data_pipe_q  <= {data_pipe_q[0], track_data_q};
-    track_row_q  <= track_row_i;
-    if (gnt_any && gnt_we && gnt_row == track_row_i) begin
-      track_data_q <= gnt_wdata;
+    port_pipe_q <= {port_pipe_q[0], gnt_port};
+    acc_we_q    <= gnt_we;
+    acc_row_q   <= gnt_row;
+    acc_wdata_q <= gnt_wdata;
+    rd_word_q   <= track_word_q;
+    track_row_q <= track_row_i;
+    if (acc_track && acc_we_q) begin
+      track_word_q <= {acc_check, acc_wdata_q};
     end
   end
 
@@ -179,8 +214,8 @@ module idn_buf_bank_props #(
       assert_read_returns_after_two_cycles : assert (rd_valid_o == rd_pipe_q[1]);
       if (rd_valid_o) begin
         assert_read_returns_to_its_port : assert (rd_port_o == port_pipe_q[1]);
-        if (track_pipe_q[1]) begin
-          assert_read_data_is_last_write : assert (rdata_o == data_pipe_q[1]);
+        if (rd_track_q) begin
+          assert_read_word_is_last_write : assert (ram_word == rd_word_q);
         end
       end
     end
@@ -191,7 +226,7 @@ module idn_buf_bank_props #(
   always_comb begin
     if (rst_ni) begin
       cover_wait_at_bound : cover (32'(wait_q[0]) == NUM_PORTS - 1);
-      cover_tracked_read : cover (rd_valid_o && track_pipe_q[1]);
+      cover_tracked_read : cover (rd_valid_o && rd_track_q);
     end
   end
 `else
@@ -214,9 +249,11 @@ module idn_buf_bank_props #(
   assert property (@(posedge clk_i) rd_valid_o == rd_pipe_q[1]);
   assert_read_returns_to_its_port :
   assert property (@(posedge clk_i) rd_valid_o |-> (rd_port_o == port_pipe_q[1]));
+  assert_read_word_is_last_write :
+  assert property (@(posedge clk_i) (rd_valid_o && rd_track_q) |-> (ram_word == rd_word_q));
   assert_read_data_is_last_write :
   assert property (@(posedge clk_i)
-    (rd_valid_o && track_pipe_q[1]) |-> (rdata_o == data_pipe_q[1]));
+    (rd_valid_o && rd_track_q) |-> (rdata_o == rd_word_q[DATA_BITS-1:0] && !ecc_corr && !ecc_err));
 `endif
 
 endmodule

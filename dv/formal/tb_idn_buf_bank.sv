@@ -63,7 +63,7 @@ module tb_idn_buf_bank #(
     for (int unsigned cyc = 0; cyc < CYCLES; cyc++) begin
       @(negedge clk);
       n_bound += 32'(32'(u_props.wait_q[0]) == NUM_PORTS - 1);
-      n_track += 32'(rd_valid && u_props.track_pipe_q[1]);
+      n_track += 32'(rd_valid && u_props.rd_track_q);
       if (cyc % PHASE_CYCLES == 0) begin
         load_pct = $urandom_range(20, 100);
       end
