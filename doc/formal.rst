@@ -11,13 +11,15 @@ table), ``doc/units/phy_adapter.rst`` (the transmit credits) and the handshake r
 Blocks: ``idn_fifo_sync``, ``idn_stream_reg``, ``idn_rr_arb``, ``idn_wrr_arb``,
 ``idn_credit_cnt`` (``rtl/common``), ``idn_buf_freelist`` (``rtl/bufmgr``, with the
 ``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it), ``idn_buf_bank`` (the
-buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb`` and
-``idn_ram_1p``), ``idn_sched_cam`` (the die scheduler's in-flight block CAM,
-``rtl/sched``), ``idn_fe_tagtab`` (the front end's tag table, its allocation and release,
+buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb``,
+``idn_ram_1p`` and the SECDED encoder and decoder), ``idn_secded`` (the buffer words'
+SECDED code, ``idn_secded_enc`` and ``idn_secded_dec``, ``rtl/common``),
+``idn_sched_cam`` (the die scheduler's in-flight block CAM, ``rtl/sched``),
+``idn_fe_tagtab`` (the front end's tag table, its allocation and release,
 ``rtl/frontend``, with ``idn_stream_reg``, ``idn_stream_arb``, ``idn_rr_arb`` and
-``idn_ram_2p`` inside it) and the transmit credits of ``idn_phy_tx`` (the PHY adapter's
-transmit side with its ``idn_credit_cnt``, ``idn_fifo_sync`` and ``idn_scrambler``,
-``rtl/phy``).
+``idn_ram_2p`` on ``idn_ram_2clk`` inside it) and the transmit credits of ``idn_phy_tx``
+(the PHY adapter's transmit side with its ``idn_phy_tx_timing``, ``idn_fifo_sync`` and
+``idn_scrambler``, ``rtl/phy``).
 
 Running
 -------
@@ -66,10 +68,12 @@ block's ports against the model. The same wrapper is the top of the proof and of
 * Engines: ``abc --keep-going pdr`` (property-directed reachability: an unbounded proof
   that reports each property separately and keeps going after a failure) for all blocks
   except the credit counter and the PHY transmit credits, which are proved by k-induction
-  (``smtbmc yices``, induction depth 4), and one task of the block CAM (also k-induction). Each ``.sby`` file also has a ``cover`` task (``smtbmc yices``, bounded at
-  12 to 24 cycles) with cover statements for the hard situations (a full FIFO read while a
-  write waits, a grant at the wait bound, every frame allocated, and so on): all are
-  reached, so the assumptions do not rule them out. Every ``prove`` task is an unbounded
+  (``smtbmc yices``, induction depth 4), and one task of the block CAM (also k-induction).
+  The SECDED code's proof is combinational (abc pdr on a circuit without state). Each
+  ``.sby`` file also has a ``cover`` task (``smtbmc yices``, bounded at 2 to 24 cycles)
+  with cover statements for the hard situations (a full FIFO read while a write waits, a
+  grant at the wait bound, every frame allocated, and so on): all are reached, so the
+  assumptions do not rule them out. Every ``prove`` task is an unbounded
   proof; no result below is a bounded check only.
 
 Properties
@@ -136,9 +140,30 @@ with 3-bit weights; the weights are free constants)
   every cycle); a port that keeps its request waits at most ``NUM_PORTS - 1`` grants to
   others (``assert_wait_within_bound``); ``rd_valid_o`` is high exactly two cycles after a
   granted read (a write returns nothing) and ``rd_port_o`` names the port of that read; the
-  read data of the tracked row is the data of the last write granted to it before the read
-  (``assert_read_data_is_last_write``). As the tracked row is any row, the data check covers
-  every row.
+  stored word that a read of the tracked row returns from the RAM (before the decoder) is
+  the last write granted to that row before the read, its data with the check bits of the
+  code's encoder (``assert_read_word_is_last_write``). As the tracked row is any row, the
+  check covers every row. The read data ``rdata_o`` is the decoder of that word, and the
+  ``idn_secded`` proof below shows that such a word decodes to its data with neither
+  flag; the two proofs together give the read data of the last write. The proof states
+  its property on the stored word because the read data of ``rdata_o`` needs the
+  invariant that the stored check bits are the encoder of the stored data, an XOR
+  relation that bit-level PDR did not find (with the property on ``rdata_o`` both tasks
+  ran into the 900 s time-out). The bench checks ``rdata_o`` itself too
+  (``assert_read_data_is_last_write``, concurrent SVA only: the data of the last write and
+  no ECC flag). Planted fault (a copy, not committed): a check bit stored as the XOR with
+  a data bit; ``p3_r2`` fails ``assert_read_word_is_last_write``, four cycles deep.
+
+``idn_secded`` (the boot word, 64 data bits and 8 check bits, ``d64``)
+  Combinational, no assumption: a free data word is encoded, and three decoders read the
+  stored word as written, with one flipped bit and with two different flipped bits (free
+  positions over the whole word, check bits included). Proved: a word as written decodes
+  to its data with neither ``corr_o`` nor ``err_o`` (``assert_written_word_decodes_clean``);
+  a single flip is corrected, ``corr_o`` without ``err_o``
+  (``assert_single_flip_corrected``); a double flip is flagged, ``err_o`` without
+  ``corr_o`` (``assert_double_flip_flagged``). Planted fault (a copy, not committed): the
+  decoder's position range one short; ``d64`` fails ``assert_single_flip_corrected`` and
+  the bench stops on the decoder's own assertion.
 
 ``idn_sched_cam`` (boot configuration reduced to 4 tags and 8 blocks, and to 8 tags and 4
 blocks; two lookups)
@@ -178,21 +203,35 @@ blocks; two lookups)
 
 ``idn_phy_tx`` transmit credits (boot and datacenter configurations, 8 credits)
   The model is the PHY's transmit FIFO: entries written on ``phy_tx_valid_o`` and not yet
-  returned by ``phy_tx_credit_i``. Assumed: the PHY returns a credit only for an entry it
-  holds; every other input (operations, buffer responses, receive-side handshakes, status
-  bytes, event acknowledges, reset) is free. Proved: the FIFO never holds more than the
-  credits (``assert_fifo_never_over_credits``: no entry without a credit), and the
-  adapter's credit counter always equals the credits minus the entries written and not
-  returned (``assert_credits_are_free_entries``: no credit lost or made up). The
-  credit counter relation is written on the counter inside ``idn_phy_tx``.
+  returned by ``phy_tx_credit_i``. A credit resync (``credit_resync_i``: the guard's
+  answer to a flush whose credits do not come back within the time-out) sets the counter
+  to its reset value; the model then takes the PHY's FIFO as empty, the entry written in
+  that cycle included, so the PHY returns no credit of an entry written before it.
+  Assumed: the PHY returns a credit only for an entry it holds; stop, flush and resync
+  come as the guard (``idn_phy_guard``) gives them: a flush stops the adapter (the guard's
+  ``stop_o`` includes its flush) and a resync comes only during a flush; every other input
+  (the registers, ``stop_i`` and ``flush_i`` otherwise, operations, buffer responses,
+  receive-side handshakes, status bytes, event acknowledges, reset) is free. Proved: the
+  FIFO never holds more than the credits (``assert_fifo_never_over_credits``: no entry
+  without a credit), the adapter's credit counter ``credit_q`` always equals the credits
+  minus the entries written and not returned (``assert_credits_are_free_entries``: no
+  credit lost or made up), and ``credits_full_o`` is high exactly when the FIFO is empty
+  (``assert_credits_full_when_fifo_empty``, what the guard's flush waits for). The cover
+  task reaches a full FIFO, an entry written as a credit returns, and a resync while the
+  PHY holds entries. Planted fault (in a copy of the wrapper, not committed): the guard
+  assumption removed, so a resync may come while an entry is written; ``boot`` fails
+  ``assert_credits_are_free_entries`` and ``assert_credits_full_when_fifo_empty``.
 
 Results
 -------
 
-``make formal`` (SymbiYosys 0.68, Yosys 0.69): 37 of 37 tasks pass (the last run: every
-block side by side with ``make -j3`` on a machine at a load of about 25; the longest
-target ``idn_fe_tagtab``, 705 s wall, its ``t4`` task 156 s and ``t16`` 238 s of process
-time in an earlier run at a lower load; ``idn_sched_cam`` 256 s; ``idn_phy_tx`` 8 s).
+``make formal`` (SymbiYosys 0.68, Yosys 0.69): 39 of 39 tasks pass. The last run was
+``make -j4 formal formal-sim`` on a shared machine at a load of about 11 to 13 (426 s wall
+for both targets): the longest target ``idn_fe_tagtab``, 351 s wall, its ``t4`` task
+251 s and ``t16`` 583 s of process time; ``idn_wrr_arb`` 83 s; ``idn_sched_cam`` 74 s;
+``idn_secded`` 40 s (``d64`` 36 s); ``idn_buf_bank`` 19 s (``p3_r2`` 6 s, ``p2_r4``
+15 s); ``idn_phy_tx`` 10 s (``boot`` 3 s, ``datacenter`` 4 s). Before the bank's read
+property was moved to the stored word, ``p3_r2`` and ``p2_r4`` timed out at 900 s.
 
 ===================== ================================ ========================== ======
 block                 task                             engine                     result
@@ -206,6 +245,7 @@ idn_credit_cnt        max5_init3, max4_init4,          smtbmc yices, k-induction
                       max7_init0
 idn_buf_freelist      boot_a3, boot_a2                 abc pdr                    proved
 idn_buf_bank          p3_r2, p2_r4                     abc pdr                    proved
+idn_secded            d64                              abc pdr (combinational)    proved
 idn_sched_cam         boot_kind                        smtbmc yices, k-induction  proved
 idn_sched_cam         t4_b8, t8_b4                     abc pdr                    proved
 idn_fe_tagtab         t4, t16                          abc pdr                    proved
@@ -213,8 +253,9 @@ idn_phy_tx            boot, datacenter                 smtbmc yices, k-induction
 every block           cover                            smtbmc yices, bounded      reached
 ===================== ================================ ========================== ======
 
-Each task of the first eight blocks takes under 30 s of process time (the longest
-``n4_w3``, 27 s); the tag table's ``t16`` is the longest task of ``make formal``.
+Every task but the tag table's two takes under 110 s of process time in that run (the
+longest ``boot_kind`` of ``idn_sched_cam``, 105 s); the tag table's ``t16`` is the
+longest task of ``make formal``.
 
 Counterexample found and fixed: ``idn_wrr_arb``, ``assert_burst_owner_keeps_gnt``
   The first version of the arbiter kept the owner and burst count of a burst while no
@@ -228,7 +269,7 @@ Counterexample found and fixed: ``idn_wrr_arb``, ``assert_burst_owner_keeps_gnt`
   moves past the owner and the count clears); every property of the three tasks is
   proved and the bench passes.
 
-``make formal-sim`` (Verilator 5.052, seed 1): 10 of 10 benches pass. Figures of the runs:
+``make formal-sim`` (Verilator 5.052, seed 1): 11 of 11 benches pass. Figures of the runs:
 
 =================== ====== ===============================================================
 bench               cycles events
@@ -243,14 +284,17 @@ tb_idn_credit_cnt   20,000 5,799 cycles at zero, 5,820 at ``MAX``, 2,586 take-an
                            a limit (``MAX`` 5, ``INIT`` 3)
 tb_idn_buf_freelist 20,000 11,558 grants, 11,551 releases, 2,900 cycles with a request and
                            no free frame (boot, 3 ports)
-tb_idn_buf_bank     20,000 2,248 cycles at the wait bound, 2,263 reads of the tracked row
-                           (3 ports, 4 rows)
+tb_idn_buf_bank     20,000 2,248 cycles at the wait bound, 2,263 reads of the tracked row,
+                           stored word and decoded data checked (3 ports, 4 rows)
 tb_idn_sched_cam    20,000 8,341 cycles with a lookup hit, 663 with four commands in
                            flight, 1,174 inserts beside a done (16 tags, 1,024 blocks)
 tb_idn_fe_tagtab    20,000 2,878 releases, 724 aborts that missed and 1,278 that hit, 493
                            cycles with every tag busy (16 tags)
-tb_idn_phy_tx       40,000 1,114 operations, 16,098 cycles with every credit spent, 11,345
-                           entries written beside a credit return (boot)
+tb_idn_secded       20,000 2,216 flips of a check bit, 17,784 of a data bit, 19,726 double
+                           flips (64 data bits)
+tb_idn_phy_tx       40,000 1,985 operations, 14,907 cycles with every credit spent, 10,703
+                           entries written beside a credit return, 102 flushes, 27 resyncs
+                           with entries held (boot)
 =================== ====== ===============================================================
 
 Each bench has one reset under traffic (the ``idn_wrr_arb`` bench one every 2,000 cycles,
@@ -282,6 +326,16 @@ Not proved
   fill, grant when requested and free, granted frame not held, pending release taken);
   a bounded check (smtbmc yices) found no failure in the first 37 cycles (reset, the
   24-cycle fill and 12 cycles of traffic) before its 300 s limit.
+* The SECDED code is proved for the boot word (64 data bits) only. For the datacenter word
+  (512 data bits) one manual run of abc pdr had no result after 7 minutes and one of
+  ``smtbmc bitwuzla`` none after 5 minutes (both stopped); ``make formal`` does not run
+  that width and the bench runs 64 bits only. The buffer bank's ``rdata_o`` is proved by
+  the composition described under ``idn_buf_bank`` (the stored word of the last write,
+  and its decoder), not by one property on ``rdata_o``; the bench checks ``rdata_o``
+  directly.
+* The PHY transmit credits are proved under the guard's stop, flush and resync rules
+  (a flush stops the adapter, a resync comes only in a flush), not for any input pattern;
+  the guard itself (``idn_phy_guard``) has no proof.
 * ``idn_stream_arb`` has no proof of its own; it is proved only as part of the free list's
   release path (one release per cycle, a pending release taken). The free list's release
   arbitration is not checked for fairness between ports.
