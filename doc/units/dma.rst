@@ -105,8 +105,10 @@ So the scatter list covers ``n * (G + 1)`` granules (``n * (sector_bytes + 64)``
 any other length is rejected with BAD_SGL, as for a command without metadata. The
 metadata bytes are the sector's in little-endian order, as the encoder puts them in the
 codeword after the data. Bytes ``meta_bytes`` to 63 of a metadata granule are padding: a
-program ignores them, a read writes the bytes that follow the metadata in the slot (the
-CRC and the first parity bytes), which firmware must not interpret.
+program ignores them, and a read writes them as zero. The slot words of a read's metadata
+granule past the metadata bytes (the end of the codeword, or words the flash transfer
+never wrote) are read but not delivered, and a buffer ECC error in a word that holds no
+data or metadata byte is not reported.
 
 An H2B or B2H job with ``meta`` set moves its ``len`` data granules from ``sg_off`` and then
 one more granule at ``meta_off``, to or from the slot words that follow the data, that is

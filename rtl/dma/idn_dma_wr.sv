@@ -131,6 +131,7 @@ module idn_dma_wr #(
     logic [SLOT_BITS-1:0] slot;
     logic [WORD_BITS-1:0] word;    // first slot word of the burst
     logic [BEAT_BITS-1:0] beats;
+    logic                 meta;    // a burst of a job that moves host metadata
   } w_burst_t;
 
   // A completion's data and its place in the bus word.
@@ -185,6 +186,7 @@ module idn_dma_wr #(
   // Job being issued (AW stage).
   logic        [          JOB_BITS-1:0] cur_job_q;
   logic        [         SLOT_BITS-1:0] cur_slot_q;
+  logic                                 cur_meta_q;
   logic        [    HOST_ADDR_BITS-1:0] cur_addr_q;
   logic        [          CPL_BITS-1:0] cur_data_q;
   logic        [         WORD_BITS-1:0] next_word_q;
@@ -209,6 +211,7 @@ module idn_dma_wr #(
   logic                                 act_cpl_q;
   logic        [          JOB_BITS-1:0] act_job_q;
   logic        [         SLOT_BITS-1:0] act_slot_q;
+  logic                                 act_meta_q;
   logic        [         WORD_BITS-1:0] word_q;
   logic        [         BEAT_BITS-1:0] rd_left_q;
   logic        [           CPL_IDX-1:0] cpl_beat_q;
@@ -357,6 +360,7 @@ module idn_dma_wr #(
     if (req_fire) begin
       cur_job_q  <= job_new;
       cur_slot_q <= req_i.slot;
+      cur_meta_q <= req_i.meta;
       cur_addr_q <= req_i.addr;
       cur_data_q <= req_i.data;
     end
@@ -376,6 +380,7 @@ module idn_dma_wr #(
     wq_in.slot   = cur_slot_q;
     wq_in.word   = burst_word;
     wq_in.beats  = cpl_aw_fire ? BEAT_BITS'(CPL_BEATS) : burst_beats;
+    wq_in.meta   = cur_meta_q && !cpl_aw_fire;
     cq_in        = '{data: cur_data_q, addr_lsb: cur_addr_q[BEAT_SIZE-1:0]};
   end
 
@@ -441,6 +446,7 @@ module idn_dma_wr #(
       act_cpl_q  <= wq_head.is_cpl;
       act_job_q  <= wq_head.job;
       act_slot_q <= wq_head.slot;
+      act_meta_q <= wq_head.meta;
       word_q     <= wq_head.word;
       rd_left_q  <= wq_head.beats;
       cpl_beat_q <= '0;
@@ -510,17 +516,40 @@ module idn_dma_wr #(
     bufr_req_o.word = word_q;
   end
 
-  // Last-beat flag and job of each read in flight; buffer responses return in request
-  // order.
+  // Bytes of a slot word that a job with host metadata delivers: the data and metadata
+  // bytes of the slot (below META_END); the rest of the metadata granule is sent as zero,
+  // and its words, past the codeword or never written, are not checked for buffer ECC.
+  localparam int unsigned META_END = CFG.sector_bytes + CFG.meta_bytes;
+
+  function automatic logic [STRB_BITS-1:0] meta_keep(input logic [WORD_BITS-1:0] word);
+    logic [STRB_BITS-1:0] keep;
+    for (int unsigned b = 0; b < STRB_BITS; b++) begin
+      keep[b] = (32'(word) * BEAT_BYTES + b) < META_END;
+    end
+    return keep;
+  endfunction
+
+  // Last-beat flag, job and kept bytes of each read in flight; buffer responses return in
+  // request order.
   typedef struct packed {
-    logic                last;
-    logic [JOB_BITS-1:0] job;
+    logic                 last;
+    logic [JOB_BITS-1:0]  job;
+    logic [STRB_BITS-1:0] keep;
   } rd_meta_t;
 
-  rd_meta_t meta_in;
-  rd_meta_t meta_out;
+  rd_meta_t                 meta_in;
+  rd_meta_t                 meta_out;
+  logic     [DATA_BITS-1:0] keep_bits;
 
-  assign meta_in   = '{last: (rd_left_q == BEAT_BITS'(1)), job: act_job_q};
+  assign meta_in = '{
+          last: (rd_left_q == BEAT_BITS'(1)),
+          job: act_job_q,
+          keep: act_meta_q ? meta_keep(word_q) : '1
+      };
+
+  for (genvar b = 0; b < STRB_BITS; b++) begin : gen_keep_bits
+    assign keep_bits[8*b+:8] = {8{meta_out.keep[b]}};
+  end
   assign meta_last = meta_out.last;
   assign meta_job  = meta_out.job;
 
@@ -564,7 +593,7 @@ module idn_dma_wr #(
   always_comb begin
     wf_in_valid = bufr_rsp_valid_i || cpl_push;
     if (bufr_rsp_valid_i) begin
-      wf_in.data = bufr_rsp_i.rdata;
+      wf_in.data = bufr_rsp_i.rdata & keep_bits;
       wf_in.strb = '1;
       wf_in.last = meta_last;
     end else begin
@@ -683,7 +712,8 @@ module idn_dma_wr #(
       for (int unsigned j = 0; j < NUM_JOBS; j++) begin
         if (job_alloc[j]) begin
           job_ecc_q[j] <= 1'b0;
-        end else if (bufr_rsp_valid_i && bufr_rsp_i.ecc_err && (meta_job == JOB_BITS'(j))) begin
+        end else if (bufr_rsp_valid_i && bufr_rsp_i.ecc_err && (meta_out.keep != '0) &&
+                     (meta_job == JOB_BITS'(j))) begin
           job_ecc_q[j] <= 1'b1;
         end
       end
