@@ -611,7 +611,6 @@ class idn_test_faults extends idn_test_base;
     env.preload_page(d, blk, 0, T_MIN);
     background(d);
     c = env.new_read(d, blk, 0, full_mask(), T_MIN);
-    if (two) only_status(c, ST_BUF_ECC);
     env.apb.read(REG_STAT_BUF_ECC, cnt0);
     n0 = idn_dv_cfg_pkg::flips_done;
     env.fw.alloc_tag(c);
@@ -622,6 +621,8 @@ class idn_test_faults extends idn_test_base;
     idn_dv_cfg_pkg::flip_word   = $urandom % (SECTOR_BYTES / idn_cfg_pkg::buf_word_bytes(CFG));
     idn_dv_cfg_pkg::flip_armed  = 1;
     post(c, 0, 1);
+    // After the model's prediction at posting.
+    if (two) only_status(c, ST_BUF_ECC);
     wait_round(round_bound);
     idn_dv_cfg_pkg::flip_armed = 0;
     if (idn_dv_cfg_pkg::flips_done == n0) begin
