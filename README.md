@@ -29,15 +29,19 @@ Each item below runs in the top-level tests (`make test`, both configurations) o
 codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known issues.
 
 - Four submission rings in host memory, deficit round-robin fetch by descriptors (a ring's
-  weight is its descriptors per turn) with descriptor prefetch, 64-byte descriptors with an
-  eight-segment scatter list, validation with error completions (opcode, tag in flight,
+  weight is its descriptors per turn) into a descriptor buffer per ring, handed to
+  validation by the same weights, 64-byte descriptors with an eight-segment scatter list, validation with error completions (opcode, tag in flight,
   address range, t, sector mask, scatter list), and a doorbell range check with an error
   cause and interrupt.
 - Tag table (256 / 16 entries), 16-byte completions out of order by tag with a phase bit,
   coalesced completion interrupt (count, and a time-out that runs from the first uncounted
-  completion) and error interrupt; abort by tag in every state, answered once.
-- Read, program (ECC or raw), erase and reset; two-plane merging of queued commands; reads
-  ahead of programs with program and erase suspend (opcodes programmable, no default), at
+  completion) and error interrupt; abort by tag in every state, answered once, held until
+  the die scheduler takes it.
+- Read, program (ECC or raw), erase and reset; two-plane merging of queued commands (merge
+  window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
+  chain, one- and two-plane) and one-plane cache program (15h, 10h for the last page;
+  two-plane: known issues), chained by the die scheduler into a second operation slot of
+  the die; reads ahead of programs with program and erase suspend (opcodes programmable, no default), at
   most `suspend_max` suspends per operation and `resume_min` cycles between them, and an
   ageing bound (`read_pass_max` younger reads may pass a program or erase); a block-address
   CAM that keeps operations to one block in order; completion by R/B where a channel's R/B
@@ -45,6 +49,14 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   (78h) per plane after two-plane programs and erases, reported per plane in the completion.
 - One data phase per plane for a read: one column address and the sectors back to back,
   with a change of column only at gaps in the sector mask.
+- Bounded waits everywhere on the NAND side: the PHY adapter's waits for status bytes,
+  data-out bytes and transmit credits end after `timeout_misc` cycles with a time-out
+  event; a channel reset flushes the adapter (queues dropped, credits resynchronized with
+  the PHY, the codec's partial receive-stream state dropped) before FFh goes to every die.
+- Per-sector metadata to and from host memory (`meta_en` in the descriptor): after the
+  sectors' data in the scatter space, one 64-byte granule per sector (`doc/units/dma.rst`);
+  the encoder takes it from the slot and a read returns it. Without `meta_en` the block
+  writes an address record.
 - Faults and recovery (`doc/recovery.rst`): completion statuses that say what the die did
   (ABORTED only before the die executed the command, otherwise the NAND result with an
   abort-too-late flag), read retry through a 16-entry table of feature writes from the
@@ -64,19 +76,29 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   inversionless Berlekamp-Massey solvers; MPCN Chien search over the shortened length with a
   grouped basis transformer, idle-first dispatch and a root mask per 64-bit group;
   correction of a whole mask per buffer word with a linear CRC-32 update; a failed sector
-  leaves the flash data in the buffer; erased-sector detection by a zero-bit threshold.
+  leaves the flash data in the buffer; erased-sector detection by a zero-bit threshold, an
+  erased sector's codeword bytes set to FFh before release; the encode step as a chain of
+  blocks of stages, each a flattened matrix (doc/units/bch_encsyn.rst).
   Parity and corrected data match galois bit for bit.
-- Page-seeded scrambler, credited PHY FIFOs with four DQ beats per core cycle, a banked
-  sector buffer that reserves a whole page before a transfer, and frame credits that keep
-  a reserve for reads.
+- Page-seeded scrambler, credited PHY FIFOs with four DQ beats per core cycle, the next
+  operation taken in the cycle of the current one's last entry with two receive contexts,
+  the PHY-cycle timings (tCS, tCH, tCALS, tCALH, DQS preambles and postambles) as
+  registers; a banked sector buffer with SECDED check bits on every word (single-bit
+  errors corrected and counted, double-bit errors reported as `ST_BUF_ECC` or
+  `SEC_BUF_ECC` and through the error interrupt), a registered request stage per port,
+  whole-page reservation before a transfer, and frame credits that keep a reserve for
+  reads.
 - AXI4 master: INCR bursts that never cross 4 KiB, job tables for 32 reads and 16 writes
-  outstanding on distinct IDs, a write address stage that runs ahead of the data.
+  outstanding on distinct IDs, a write address stage that runs ahead of the data, and
+  completion-write responses on a port of their own, so they never wait behind
+  buffer-to-host responses.
 - APB4 registers from one SystemRDL description (`rtl/regs/idn_regs.rdl`): the C header,
   the register map of `doc/registers.rst`, an IP-XACT description (`doc/ipxact/`) and the
   register test's table are generated from it (`make regs`); the ONFI opcode table and every
   NAND timing in cycles; PSLVERR on unmapped addresses.
-- Asynchronous host (500 MHz) and core (400 MHz) clock domains; either reset resets both,
-  and each is released to its own clock once both are released.
+- Asynchronous host (500 MHz) and core (400 MHz) clock domains, their FIFOs in dual-clock
+  RAM wrappers; either reset resets both, and each is released to its own clock once both
+  are released.
 
 ## Configurations
 
@@ -108,7 +130,8 @@ flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on 
 seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33).
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys 0.68, Verible,
-Python 3 (for the test summary). The BCH vectors in `dv/tests/cases/` and the constant tables
+Python 3 (for the test summary), ccache (Debian; the Verilator model builds go through it,
+`.ci/run` installs it). The BCH vectors in `dv/tests/cases/` and the constant tables
 in `rtl/codec/idn_bch_tables_pkg.sv` are committed with their generators
 (`dv/codec/gen_codec_vectors.py`, `rtl/codec/gen_bch_tables.py`), which need the galois
 package from PyPI; the register outputs are committed with `rtl/regs/gen_regs.py`
@@ -117,14 +140,15 @@ package from PyPI; the register outputs are committed with `rtl/regs/gen_regs.py
 Targets outside CI: `make coverage` (line, branch and cover-point coverage merged over the
 test runs, `dv/coverage/`), `make mutants` (the deliberate one-line RTL faults of
 `dv/mutants/mutants.tsv`, each run on a copy), `make faults` (the fault campaign at 1,000
-rounds per kind), `make regs`, and the ASAP7 flow (`make synth`, `make synth-top`,
-`make pnr`, `syn/syn.mk`).
+rounds per kind, boot, or `CONFIG=datacenter`), `make regs`, and the ASAP7 flow
+(`make synth-top`, `make synth-units`, `make synth-boot`, `make gate-boot-reset` (the
+synthesized boot netlist from X in Icarus), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 ## Measured results
 
 Measured by `make test` (Verilator 5.052; top-level tests seed 1, codec bench seed 7) and
-`make formal` on the development machine, on the tree of this README. Targets are the
-requirements' figures.
+`make formal` on the development machine, on the tree of this README, unless the line
+says otherwise. Targets are the requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -133,18 +157,24 @@ requirements' figures.
 | `decode_latency_t72_cycles` (codec, last codeword beat in to release) | 320 | <= 400 | test-codec-datacenter |
 | `decode_latency_clean_cycles` (codec, same end points) | 11 | <= 24 | test-codec-datacenter |
 | `codec_t40_bytes_per_cycle` | 29.43 | >= 26 | test-codec-datacenter |
-| `decode_latency_t72_cycles` (top, last beat at the PHY to the first host write) | 330.83 | <= 400 | test-top-datacenter |
-| `decode_latency_clean_cycles` (top, same end points) | 25.83 | <= 24 | test-top-datacenter |
-| `read_2plane_cache_bytes_per_cycle` | 21.25 | >= 26 | test-top-datacenter |
-| `random_4k_dq_busy_percent` (lowest channel) | 73.45 | >= 80 | test-top-datacenter |
-| `program_2plane_bytes_per_cycle` | 23.20 | >= 24 | test-top-datacenter |
-| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 8 | >= 32 / >= 16 | test-top-datacenter |
-| `wrr_share_error_percent` (datacenter and boot) | 149.48 | <= 5 | test-top-datacenter, test-top-boot |
-| proofs of FIFO, stream register, arbiters, credit counter, free list, buffer bank, block CAM | 31 of 31 tasks; 8 of 8 SVA benches | all | formal |
-| test runs passing (known failures listed below) | 90 of 97 runs; 7 known failures | all | test |
+| `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 321 | <= 400 | test-top-datacenter |
+| `decode_latency_clean_cycles` (top, same end points) | 14 | <= 24 | test-top-datacenter |
+| `read_2plane_cache_bytes_per_cycle` (two-plane cache reads) | 27.46 | >= 26 | test-top-datacenter |
+| `random_4k_dq_busy_percent` (lowest channel) | 73.30 | >= 80 | test-top-datacenter |
+| `program_2plane_bytes_per_cycle` | 19.80 | >= 24 | test-top-datacenter |
+| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 9 | >= 32 / >= 16 | test-top-datacenter |
+| `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | test-top-datacenter, test-top-boot |
+| fault campaign, 28 kinds, two rounds each (boot) | no lost, duplicated, wrong or leaked item and no hang in any kind | all | test-top-boot |
+| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer bank, SECDED code, block CAM, tag table, PHY transmit credits) | 39 of 39 tasks; 11 of 11 SVA benches | all | formal, formal-sim |
+| boot top after synthesis: cells / area | 293,374 / 48,744 um^2 (45 macros) | - | synth-boot |
+| boot top, worst setup slack core / host, WC, before placement | +664.0 / +596.3 ps | >= 0 | synth-boot |
+| boot top, worst hold slack core / host, BC, before placement | -18.2 / +10.8 ps | >= 0 | synth-boot |
+| synthesized boot netlist from X in Icarus | 17 of 17 control outputs known after reset | all | gate-boot-reset |
+| test runs passing (known failures listed below) | 126 of 130 runs; 4 known failures | all | test |
 
-Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`;
-synthesis and layout: `doc/synthesis.rst` and the known issues.
+The synthesis lines were measured on the tree before the last merges of this release
+(`doc/synthesis.rst` says which). Details and workloads: `doc/test_plan.rst`,
+`doc/units/codec_tb.rst`, `doc/formal.rst`, `doc/synthesis.rst`.
 
 ## Known issues
 
@@ -152,103 +182,99 @@ Each line: what, and why. A failing test stays in the suite, is listed here and 
 `dv/known_failures.txt`, and `make test` reports it without failing on it.
 
 Figures below their targets:
-- `read_2plane_cache_bytes_per_cycle` 21.25 (target 26; 26.28 in the previous release):
-  with each group of this release's changes applied alone to the previous release
-  (`top-datacenter-fig_read_2plane`, seed 1), the scheduler and buffer-manager changes give
-  20.81 and the others 26.28 to 26.73; the frame-credit unit (`idn_buf_credit`) or the die queue's new selects slow the
-  two-plane reads, not yet found which. Cache read is not built either.
-- `random_4k_dq_busy_percent` 73.45 % (target 80): cache read is not built and the PHY
-  adapter leaves an idle cycle between operations.
-- `program_2plane_bytes_per_cycle` 23.20 (target 24): every ECC sector of a program still
-  pays a change of write column (85h); cache program is not built; program frame credits
-  are global, not per channel, and program data is not fetched just in time per channel.
-- Top-level `decode_latency_clean_cycles` 25.83 (target 24; `decode_latency_t72_cycles`
-  330.83 meets its 400): the top-level test still measures from the last codeword beat at
-  the PHY to the sector's first AXI write to the host, not to the sector's release to the
-  front end that the specification defines (`doc/units/codec.rst`), so the DMA start and
-  the buffer read for the host are inside it. The codec bench meets both targets (above).
-- `wrr_share_error_percent` 149.48 % in both configurations (target 5): ring shares do not
-  follow their weights with all four rings busy (120, 119, 119, 119 descriptors for weights
-  4, 3, 2, 1 in boot); the cause is not analysed; per-ring descriptor buffers are not built
-  and prefetch goes into one shared staging buffer in fetch order.
-- `axi_writes_outstanding_peak` 8 (target 16) under the read figure workload; reads
-  reach 32.
+- `random_4k_dq_busy_percent` 73.30 % (target 80): the adapter now takes the next
+  operation in the cycle of the current one's last entry (74.84 measured on the adapter's
+  own changes); the PHY-cycle timings at their reset values (tCS, tCH, tCALS, tCALH,
+  preambles and postambles, now applied as filler entries) take some of it back, not
+  measured apart.
+- `program_2plane_bytes_per_cycle` 19.80 (target 24; 23.20 in the previous release): the
+  regression is not yet bisected between cache program chaining, the buffer manager's new
+  request stage (read latency three cycles) and the PHY-cycle timings. Every ECC sector of
+  a program still pays a change of write column (85h): sending the stride tail instead
+  costs more than the 85h it saves, and packing codewords back to back would change the
+  flash layout, so one data phase per program request is not built.
+- `wrr_share_error_percent` 25.00 % (datacenter; 58, 48, 34, 20 of 160 fetches for
+  weights 4, 3, 2, 1) and 100 % (boot; 4, 4, 2, 0 of 10): the deficit round-robin lets an
+  issue of up to four descriptors overdraw a ring's allowance and repays it in later
+  turns, so over a window of a few turns the shares follow the fetch granularity, not the
+  weights; the window is bounded by the tags (a quarter per ring).
+- `axi_writes_outstanding_peak` 9 (target 16) under the read figure workload: at that
+  workload's data rate (one 1 KiB burst about every 48 core cycles, each ID held about
+  125 host cycles from AW to B) about three writes are in flight on average; the engine
+  allows 16. No workload that should reach 16 is measured.
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `cache_read`, `cache_program` (both configurations): cache read (31h/3Fh,
-  00h-address-31h) and cache program (15h) are not built in the sequencer, and the
-  scheduler neither chains reads nor gives a die a second operation slot.
-- `top-boot-faults`: the PHY adapter's waits for status and data bytes are not bounded and
-  its flush input is not built, so a die silent in a status read or one that stops in
-  data-out hangs its channel (the sequencer's own waits are bounded and its channel reset
-  is built). In the CI run of the campaign (two rounds per kind, seed 1), 22 of its 25
-  kinds show no lost, duplicated, wrong or leaked item (die stuck busy, with its channel
-  reset, among them); die_silent_status and die_stop_data_out hang as above, and
-  program_fail_plane0, the kind run next in the same simulation, lost 2 commands, not yet
-  separated from the hung channel before it. The datacenter run of the campaign is not in `make test` (one round of every
-  kind takes over 25 minutes of simulation).
-- `top-boot-hol`: with four frames in boot, programs waiting for frames still delay a read to
-  another die past the test's bound (it passes in datacenter).
-- `top-boot-suspend_race`: depends on timing; a suspend (61h) can reach the die after tPROG
-  ended, then a resume (seen on seed 1 on one merge of this release, passing on another).
-- `codec-datacenter-reset`: the test's reset trigger counts lane buffer reads, which only
-  encode jobs make since decoding moved to the receive stream, so the reset lands after
-  every job is done; a reset in the middle of decoding is not exercised in datacenter.
+- `top-boot-cache_program`, `top-datacenter-cache_program`: two-plane cache program does
+  not run in boot (four frames: a two-plane chain needs four programs queued); in
+  datacenter two dies formed no cache program chain and a two-plane chain reported a FAIL
+  on the wrong plane (see "Not built" below).
+- `top-boot-hol`: the front end's program issue unit parks only two programs and decides
+  them in order, so a read's descriptor waits behind programs that wait for frames (it
+  passes in datacenter).
+- `top-datacenter-suspend_race` (a regression: it passed in the previous release): a
+  suspend (61h) reached a die after its program had ended, then a resume; the sequencer
+  decides the suspend from the die's last status, which the end of tPROG can overtake.
+  `top-boot-suspend_race` depends on the same timing (it passes on seed 1 on this tree).
 
 Not built, or built only in part:
-- The sector buffer has no SECDED check bits: `ST_BUF_ECC`, `SEC_BUF_ECC` and
-  `REG_STAT_BUF_ECC` exist but nothing produces them.
-- Per-sector metadata is written with every programmed sector and checked by the CRC on
-  read, but not returned to the host.
-- The registers `t_cs`, `t_ch`, `t_cals`, `t_calh`, `t_clr`, `t_ar`, `t_rpre`, `t_rpst`,
-  `t_wpre`, `t_wpst`, `t_ceh`, `t_ww`, `t_rr`, `t_cbsy` and `t_rcbsy` are implemented in the
-  register file but not used by the sequencer or the PHY adapter yet.
-- A read that times out in data-out does not yet report its decode jobs and frame in its
-  NAND completion (`nand_done_t.sec_jobs`, `frame`): the front end then releases the frame
-  after the results it has seen; no test reaches it while the adapter's waits are unbounded.
-- When the PHY adapter gets a flush, the codec has no flush of its receive stream yet, so a
-  flush between a sector's last group and its job would pair a stale syndrome with the next
-  job; the flush is not built, so it does not happen today.
-- Buffer slots return per frame, not per sector; the buffer manager's request cycle (slot
-  address, 15-way round robin, 540-bit select) is not pipelined.
-- The two-plane merge window is fixed at 2,048 cycles (not a register): a lone program or
-  erase at an idle die waits that long for its other-plane partner.
-- A completion-write response can wait behind a buffer-to-host response the front end is
-  not taking (one shared response port); no test reaches it. Once frozen, the completion
-  ring stays frozen until reset. The answer to an abort of a tag not in flight has no
-  register. The front end does not yet wait for the scheduler's abort ready (an assertion in
-  `idn_top` fails if more than four aborts wait).
-- Per-channel logic is still per die in the sequencer (opcode mux, codeword-length table,
-  retry-table mux) and the time-out counters have no shared prescaler;
-  `idn_seq_die_ctx.sv` is about 590 lines.
-- The Chien evaluation and the lane matrices have no partial-sum registers or replicated
-  state for placed timing; the encoder-area analysis against the reference paper's shared
-  MPCN loops is not done. An erased sector's stray zero bits are not cleaned.
-- `make coverage` is not in CI and fails: run in boot only (`make coverage CONFIGS=boot`) on
-  the tree before the unit changes of this release were merged, line 97.1 % and branch
-  96.1 %, but 62 of 71 cover-point bins reach their goals (cache reads, two-plane program
-  and erase, `crc_error` completions and sectors above t+1 are unhit); it has not been run
-  on this tree, and datacenter coverage is not measured.
-- `make mutants` is not in CI: on the tree before the unit changes of this release were
-  merged, 16 of 20 mutants run were killed (target 28 of 30); 10 were not run, the table's
-  old texts have not been checked against this tree, and the 4 survivors (two in `idn_seq_die_ctx`, one in `idn_frontend`, one in
-  `idn_fe_tagtab`) have no test that kills them and no equivalence proof.
-- Proofs of the tag table's allocation and release and of the PHY adapter's credits are not
-  written (the buffer bank arbiter and the block-address CAM are proved).
-- Synthesis and layout: `make synth-top` (datacenter; run on this release before the receive-stream codec
-  was merged) now stops at the flow's memory check on the AXI write-channel asynchronous
-  FIFO of `idn_axi_cdc` (4,616 bits, an inferred array over 4,096 bits: the clock-domain
-  FIFOs have no dual-clock RAM wrapper yet), after 30 minutes in Yosys; the datacenter top is
-  not synthesized or timed. The unit wrapper of the encoder/syndrome lane
-  (`syn/units/`) does not match the lane's new ports, so `make synth-units` does not build;
-  the figures of `doc/synthesis.rst` are from the RTL of the previous release. `make pnr`
-  lays out three boot codec units, not the block; the gate-level Icarus test of the boot
-  netlist has not been run.
-- CI takes 19 minutes on 8 cores (1,142 s for `.ci/run`; aim: ten minutes for lint, test
-  and elab): the datacenter Yosys elaboration (`elab-datacenter`, 807 s) and the datacenter
-  Verilator builds and figure tests dominate.
+- `make coverage` and `make mutants` are not in the CI run: both are below their targets.
+  On the tree before this release's unit merges (boot only): line 96.8 %, branch 95.9 %,
+  64 of 71 cover-point bins at goal (unhit: `crc_error`, `cache_read`, `cache_read_end`,
+  `above_t_plus_1` and its three crosses); datacenter coverage is not measured. Mutants:
+  25 of 30 killed (target 28), one shown equivalent with eqy (m20, its line sets a signal
+  that only an assertion reads), three survivors with no test yet (m02 in
+  `idn_seq_die_phase`, a two-plane read with a gap in plane 0's mask; m04 in
+  `idn_dma_desc_rob`, an error response on a non-last beat of a descriptor fetch; m29 in
+  `idn_dma_walk`, a scatter segment that crosses a 4 KiB page), m28 not finished; the
+  table's old texts are checked against the tree by `make mutants-check`.
+- The fault campaign at 1,000 rounds per kind (`make faults`, boot and datacenter) has not
+  been run on this tree; CI runs two rounds per kind in boot, and datacenter runs none.
+- The PHY adapter flags a double-bit buffer error in program data on `PEV_DIN_END`
+  (`data[PEV_DATA_BUF_ECC]`), but the sequencer does not yet turn it into a failed program
+  status. A read of a buffer word never written since power-up can raise an ECC flag; the
+  DMA ignores it in the padding of a metadata granule, and other readers are not shown to
+  avoid such reads.
+- The SECDED code is proved at the boot width (64 bits); the datacenter width (512 bits)
+  is not proved (no result after 7 minutes) and is checked only by the top-level tests.
+- Cache program in two planes: with four frames in boot at most two programs wait before
+  dispatch, and a two-plane chain needs four queued, so it does not run in boot; in
+  datacenter the test sees no data-in overlapped with a running program on two dies and a
+  wrong per-plane status in a chain (`top-datacenter-cache_program`).
+- Sequencer: `t_ceh` is not applied and the die time-out counters have no shared
+  prescaler; `idn_seq_die_ctx.sv` has about 740 lines of logic (the standard says about
+  600); a flush drops phases the die context saw complete (a queued recovery FFh is not
+  sent again); a continuation of a cache read waits for its predecessor's completion.
+- Buffer manager: per-channel program frame credits and the return of a program frame per
+  sector are not built; the 15-way round robin and the 540-bit select of the bank grant
+  still share one cycle; a two-plane read whose first frame ended a pair begun by a
+  one-plane read asks for its second frame outside the credit lock (doc/units/bufmgr.rst).
+- `top-boot-hol` fails because the front end's program issue unit parks only two programs
+  and decides them in order, so a read's descriptor waits behind programs that wait for
+  frames.
+- The codec's NAND2-equivalent gates per Gb/s (`make synth-units`) were not printed: the
+  Chien engine's unit synthesis did not finish on this release's RTL. The Chien evaluation
+  and the lane matrices have no partial-sum registers or replicated state for placed
+  timing; the encode step is now a chain of four matrices (about 42 XOR2 levels) and has
+  not been timed after placement. `synth-units` reports a -9.5 ps hold at the BC corner
+  into the correction unit's undo-store macro before the clock tree.
+- Synthesis: the datacenter top (`make synth-top`) has not finished on this tree (its
+  memory check passed; the datacenter top is not yet timed); the boot top misses hold by
+  18.2 ps at the BC corner into a register-file macro of the DMA before the clock tree is
+  built (the flow's hold repair runs after it); `make pnr` lays out three boot codec units
+  from the previous release, not the block; the synthesized boot netlist does not run a
+  top-level test (the bench binds probes into RTL internals that a netlist lacks).
+- CI (`.ci/run`) took 1,632 s on 8 cores with empty compiler caches, against an aim of ten
+  minutes for lint, test and elab: the datacenter top-level tests (the longest, `hol`,
+  `cache_program` and `suspend_race`, 8 to 10 minutes each at seed 1) and the datacenter
+  builds (verilate 288 s, compile 383 s) set it.
+- Over-built for boot (cells from synth-boot, doc/synthesis.rst): the correction unit's
+  check-record RAM has a fixed number of records, the PHY adapter's queues are sized by
+  fixed latency constants, and the completion writer's outstanding count is fixed, where
+  configuration fields should size them.
 - The top-level test builds waive Verilator's lint and style warnings (`dv/top.mk`); the
   RTL itself is linted with `-Wall` by `make lint`.
+- XOR parity across dies with rebuild, the first feature of the next release, is not
+  started.
 
 ## Documents
 
