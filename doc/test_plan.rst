@@ -471,98 +471,36 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
 Results
 -------
 
-Boot, seed 1, Verilator 5.052, build without line coverage (``TOP_COVERAGE=``), each run
-started by hand on the one build, on this branch merged with the channel sequencer (cache
-sequences), PHY adapter (bounded waits, flush, PHY-cycle timings), die scheduler (cache
-chaining, frame credits, merge window register) and host side (descriptor buffers, held
-aborts, buffer ECC reporting, metadata through the DMA), without the codec's and the
-buffer bank's changes of this release: 60 of the 67 runs of ``TOP_TESTS_boot`` and the
-random seeds pass; the 7 that fail are in ``dv/known_failures.txt``: ``cache_program``
-(the one-plane chains run as cache programs, the one with a FAIL on plane 1 included, each
-program with its own status; the two-plane chains get no 15h), ``meta`` (the encoder here
-takes a program's metadata from the job, not the slot: every metadata byte on the flash
-and returned to the host is the address record; the data bytes are right), ``hol``, and
-the fault kinds ``die_silent_status`` (a program on the silenced die lost in round 2),
-``die_stop_data_out`` (both reads lost), ``buf_flip_single`` and ``buf_flip_double`` (no
-SECDED in this branch's buffer: the flipped bits reach the host; the injection itself is
-seen to work, 1 and 2 wrong bytes per round). ``cache_read`` passes. Every other fault
-kind prints lost 0, duplicated 0, wrong_bytes 0, frames_leaked 0, hangs 0, wrong_status 0
-(two rounds each; abort_burst 24 aborts in two bursts of 12). On an earlier merge of the
-same day (host side with held aborts, scheduler without cache chaining) ``abort_queued``
-failed once (round 2: a read the die had taken completed SUCCESS without ``abort_late``);
-it passes on this tree. Figures (boot names): ``decode_latency_t8_cycles_boot`` 362,
-``decode_latency_clean_cycles_boot`` 58 (release at the codec response port; 373 and 70
-to the first host write), ``read_2plane_cache_bytes_per_cycle_boot`` 1.69,
-``random_4k_dq_busy_percent_boot`` 11.98, ``program_2plane_bytes_per_cycle_boot`` 1.36,
-``axi_reads_outstanding_peak_boot`` 8, ``axi_writes_outstanding_peak_boot`` 2,
-``wrr_share_error_percent_boot`` 149.48. On the branch before these merges the per-kind
-runs showed that ``axi_desc_*`` and ``axi_cpl_write_*`` had been counting a victim
-reported by register twice (completed_once above injected), a bench fault now fixed.
-On a scratch copy of that tree with the codec's and the buffer bank's branches merged as
-well (the buffer manager of the die scheduler's branch kept where the two conflicted, so
-the bank's ECC pulses reach nothing), ``meta`` passes, and ``buf_flip_single`` delivers every
-byte right (the bank's SECDED corrects the injected bit) but fails on REG_STAT_BUF_ECC,
-``buf_flip_double`` on the missing ST_BUF_ECC and ERR_BUF_ECC, as expected there.
-Datacenter, seed 1, the same tree (build without line coverage, 1,179 s of C++ compile
-after 841 s of Verilator): ``fig_decode_latency`` passes with ``decode_latency_t72_cycles``
-321 (target at most 400; 320 to 321 over the four placements) and
-``decode_latency_clean_cycles`` 14 (target at most 24), at the end points above (release at
-the codec response port in ``idn_top``); to the first host write 332.83 and 25.43. ``smoke`` and ``bad_desc`` pass (with the
-scoreboard's new checks); the other datacenter tests of the list were not run on this
-tree.
+``make test`` of the CI command (Verilator 5.052, builds without line coverage, top-level
+tests seed 1 and the random test also on seeds 7, 13, 20, 25 and 33, codec bench seed 7),
+on this tree: 126 of 130 runs pass; the four that fail are in ``dv/known_failures.txt``
+(``cache_program`` in both configurations, ``hol`` in boot, ``suspend_race`` in
+datacenter); ``suspend_race`` in boot, listed there as timing-dependent, passes. Figures:
 
-Boot, seed 1, Verilator 5.052, ``make test-top-boot JOBS=2`` on the ``rtl/`` of this
-release's verification branch (the last release's RTL with the register file, ring fetch
-and DMA of the host side merged): the 18 tests of the last release pass with the
-end-of-test resource check; of the new tests ``die_selftest``, ``regs``, ``fig_wrr``,
-``suspend_race``, ``suspend_timeout`` and ``rx_timing`` pass, and ``cache_read``,
-``cache_program``, ``plane_status``, ``hol``, ``suspend_aging`` and ``faults`` fail on
-features not built in that RTL (``dv/known_failures.txt``). ``ref_selftest`` now checks
-the model's encoder against the galois bases at every t of the configuration.
+=================================== ========== ========= ================================
+figure                              measured   target    note
+=================================== ========== ========= ================================
+decode_latency_t72_cycles           321        <= 400    PHY last beat to release, worst
+                                                         of four error placements
+decode_latency_clean_cycles         14         <= 24     same end points
+read_2plane_cache_bytes_per_cycle   27.46      >= 26     two-plane cache reads
+random_4k_dq_busy_percent           73.30      >= 80     lowest of the eight channels
+program_2plane_bytes_per_cycle      19.80      >= 24
+axi_reads_outstanding_peak          32         >= 32     read figure workload
+axi_writes_outstanding_peak         9          >= 16     read figure workload
+wrr_share_error_percent             25.00      <= 5      58, 48, 34, 20 of 160 fetches
+wrr_share_error_percent_boot        100.00     <= 5      4, 4, 2, 0 of 10 fetches
+=================================== ========== ========= ================================
 
-* ``fig_wrr``: ``wrr_share_error_percent_boot`` 149.48 percent (target at most 5): 120,
-  119, 119 and 119 descriptors in the window for weights 4, 3, 2, 1; with 16 tags each
-  turn gets one descriptor.
-* ``suspend_race``: 12 rounds, 9 suspends, no suspend without a program in the array,
-  every program its own status. ``suspend_timeout``: 8 rounds, 5 suspends, the die reset
-  in each.
-* ``rx_timing``: 1,800 split cycles, 766 pause cycles and 4,248 paired cycles, all data
-  bit exact.
-* ``hol``: the first read of another die after die 0's programs took 129,100 cycles
-  against a limit of 6,788 (idle latency 1,856).
-* ``suspend_aging``: a stream of reads suspended the program with 13 cycles between a
-  resume and the next suspend and it never completed; 523 younger reads passed the queued
-  program.
-* ``faults`` (two rounds per kind): no loss, duplicate, wrong byte, leaked frame or hang in
-  die_stuck_busy, program_fail_plane0/1, erase_fail, retry_corrected, retry_exhausted, the
-  four axi_data kinds, slverr_during_retry, abort_queued, reset_traffic and
-  suspend_timeout; the program and erase kinds show plane_fail 0 where the contract wants
-  the failed planes (counted as wrong statuses); die_silent_status and die_stop_data_out
-  hang their channel (3 and 2 commands lost); axi_desc_* and axi_cpl_write_* lose their
-  command (no fault report); abort_in_array, abort_data_out, abort_codec_dma,
-  abort_program_late and abort_erase_late completed ABORTED for commands the die had taken
-  (2 wrong statuses each) on the last release. With the front end that reports what the
-  die did (boot, seed 1, two rounds per kind): every abort kind completes once with no
-  wrong status, and the test ``abort`` passes (queued read ABORTED without abort_late;
-  reads aborted in tR and mid data-out, a program aborted in tPROG and an erase in tBERS
-  SUCCESS with abort_late and their data checked). ``suspend_race`` fails on this tree
-  (a suspend sent after tPROG ended), also without this release's bench changes.
-
-The datacenter list was not run for this plan's release: its Verilator build got through
-the front end (the environment and every new test elaborate in datacenter), but the C++
-compile did not finish in the time the shared machine left, so no datacenter test, figure
-or codec result of this release exists yet.
-
-Earlier runs with seed 1, Verilator 5.052, against the last release's ``rtl/``
-(``make test-top-boot`` and the datacenter tests of ``make test-top-datacenter``):
-
-* boot: 18 passed, 0 failed (build about 1 to 3 minutes with four jobs, the 18 tests about
-  16 s). ``random`` also passes with seeds 2, 3 and 4 (earlier RTL). Coverage printed by
-  ``random``: cg_cpl 33 %, cg_sector 74 %, cg_nand 57 %, cg_event 20 % (each test prints
-  its own; there is no merged figure yet).
-* datacenter: 22 passed, 0 failed (build 8 to 12 minutes with four jobs on a loaded
-  machine; about 1,000 to 2,000 core cycles per second, so the list takes well over the
-  five minutes it should).
+The boot figures of the same workloads (``_boot`` names) print the datacenter targets for
+comparison only: ``decode_latency_t8_cycles_boot`` 362, ``decode_latency_clean_cycles_boot``
+58, ``read_2plane_cache_bytes_per_cycle_boot`` 1.63, ``random_4k_dq_busy_percent_boot``
+12.28, ``program_2plane_bytes_per_cycle_boot`` 1.37, ``axi_reads_outstanding_peak_boot`` 8,
+``axi_writes_outstanding_peak_boot`` 2. The fault campaign (boot, two rounds per kind,
+each kind in a simulation of its own) prints lost 0, duplicated 0, wrong_bytes 0,
+frames_leaked 0, hangs 0 and wrong_status 0 for all 28 kinds (``abort_burst``: 24 aborts
+in bursts of 12 and 16). The fault campaign at 1,000 rounds per kind (``make faults``)
+has not been run on this tree.
 
 History: earlier RTL failed ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
 ``random``, ``retry`` and ``prog_read_errors``; the causes (below) are fixed in the RTL.
@@ -592,26 +530,6 @@ be in flight (now ring, index and tag); ``random`` posted reads of one page on d
 rings while the model assumed posting order (the block keeps the order of commands to a
 block only in its own fetch order); an empty segment made the AXI model's write-permission
 set loop over the whole address space.
-
-Figures (datacenter, committed ``rtl/``, ``make test-top-datacenter``):
-
-=================================== ========== ========= ================================
-figure                              measured   target    note
-=================================== ========== ========= ================================
-read_2plane_cache_bytes_per_cycle   26.28      >= 26     192 reads, all SUCCESS
-random_4k_dq_busy_percent           71.13      >= 80     lowest of the eight channels
-program_2plane_bytes_per_cycle      21.95      >= 24     2 MiB from AXI
-decode_latency_t72_cycles           488.83     <= 400    includes DMA start and AXI CDC
-decode_latency_clean_cycles         187.83     <= 24     includes DMA start and AXI CDC
-=================================== ========== ========= ================================
-
-Every figure test is also a checked test: the read figure compared 3 MiB of corrected
-data (20 errors in every sector at t = 40); the program figure compared all 128 programmed
-pages on the dies with the model's own encoding (data, metadata, CRC and t = 40 parity,
-scrambled): all equal. The clean decode latency cannot approach 24 cycles in this
-architecture as measured here: the decode job starts when the whole sector is in its slot,
-and the lane then reads 8,880 bits at 64 bits per cycle (about 139 cycles) before the
-syndromes are known.
 
 Deliberate test bugs
 --------------------
