@@ -257,8 +257,11 @@ Not built, or built only in part:
   timing; the encode step is now a chain of four matrices (about 42 XOR2 levels) and has
   not been timed after placement. `synth-units` reports a -9.5 ps hold at the BC corner
   into the correction unit's undo-store macro before the clock tree.
-- Synthesis: the datacenter top (`make synth-top`) has not finished on this tree (its
-  memory check passed; the datacenter top is not yet timed); the boot top misses hold by
+- Synthesis: `make synth-top` (datacenter, this tree) stops after 49 minutes at the flow's
+  memory check on the DMA write engine's W FIFO (`idn_fifo_sync`, 8 entries of 577 bits,
+  4,616 bits inferred: an array over 4,096 bits outside the RAM wrappers, since the
+  synchronous FIFO cell has no RAM-backed form); the clock-domain FIFOs now pass it. The
+  datacenter top is not synthesized or timed; the boot top misses hold by
   18.2 ps at the BC corner into a register-file macro of the DMA before the clock tree is
   built (the flow's hold repair runs after it); `make pnr` lays out three boot codec units
   from the previous release, not the block; the synthesized boot netlist does not run a
