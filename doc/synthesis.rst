@@ -286,9 +286,11 @@ Not run, and why
   ``idn_ram_2clk``, which maps the W and R FIFOs (8 x 577 and 8 x 521 bits) to register
   files. In this release one run stopped in the synthesis front end after 7 minutes (the
   SECDED decoder's per-bit loop at 512 bits exceeded the front end's loop unroll limit of
-  4,000; the decoder now uses a generated compare per bit), and the run after the fix was
-  waiting for a build slot of the shared machine at the time of writing, so whether any
-  other array over 4,096 bits stops the flow is not known. From the unit figures the codec
+  4,000; the decoder now uses a generated compare per bit), and the run after the fix, on the
+  merged tree of this release, stopped after 49 minutes at the memory check on the DMA
+  write engine's W FIFO (``idn_fifo_sync`` in ``idn_dma_wr``, 8 entries of 577 bits, 4,616
+  bits inferred; the synchronous FIFO cell has no RAM-backed form yet). The largest inferred
+  memory after it is below 4,096 bits; the run did not reach timing. From the unit figures the codec
   alone is about 1.77 million cells; each instance is mapped on its own (the front end
   elaborates every instance as its own module).
 * ``make synth`` and ``make pnr`` cover the three codec units only. The other units (front
