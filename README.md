@@ -266,7 +266,7 @@ Not built, or built only in part:
   built (the flow's hold repair runs after it); `make pnr` lays out three boot codec units
   from the previous release, not the block; the synthesized boot netlist does not run a
   top-level test (the bench binds probes into RTL internals that a netlist lacks).
-- CI (`.ci/run`) took 1,632 s on 8 cores with empty compiler caches, against an aim of ten
+- CI (`.ci/run`) took 1,597 s on 8 cores with empty compiler caches, against an aim of ten
   minutes for lint, test and elab: the datacenter top-level tests (the longest, `hol`,
   `cache_program` and `suspend_race`, 8 to 10 minutes each at seed 1) and the datacenter
   builds (verilate 288 s, compile 383 s) set it.
