@@ -499,8 +499,10 @@ comparison only: ``decode_latency_t8_cycles_boot`` 362, ``decode_latency_clean_c
 ``axi_writes_outstanding_peak_boot`` 2. The fault campaign (boot, two rounds per kind,
 each kind in a simulation of its own) prints lost 0, duplicated 0, wrong_bytes 0,
 frames_leaked 0, hangs 0 and wrong_status 0 for all 28 kinds (``abort_burst``: 24 aborts
-in bursts of 12 and 16). The fault campaign at 1,000 rounds per kind (``make faults``)
-has not been run on this tree.
+in bursts of 12 and 16). ``make faults`` (1,000 rounds per kind, boot, seed 1)
+was run for ``die_stuck_busy`` and ``die_silent_status`` only: 1,000 injected and 1,000
+completed once in each, with nothing lost, duplicated, wrong or leaked and no hang; the
+other kinds and the datacenter campaign were not run at length.
 
 History: earlier RTL failed ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
 ``random``, ``retry`` and ``prog_read_errors``; the causes (below) are fixed in the RTL.

@@ -227,8 +227,11 @@ Not built, or built only in part:
   `idn_dma_desc_rob`, an error response on a non-last beat of a descriptor fetch; m29 in
   `idn_dma_walk`, a scatter segment that crosses a 4 KiB page), m28 not finished; the
   table's old texts are checked against the tree by `make mutants-check`.
-- The fault campaign at 1,000 rounds per kind (`make faults`, boot and datacenter) has not
-  been run on this tree; CI runs two rounds per kind in boot, and datacenter runs none.
+- The fault campaign at 1,000 rounds per kind (`make faults`, boot, seed 1) was run on this
+  tree for `die_stuck_busy` and `die_silent_status` only: 1,000 injected, 1,000 completed
+  once, nothing lost, duplicated, wrong or leaked, no hang, no wrong status in each. The
+  other 26 kinds (about 30 minutes each in boot) and the datacenter campaign were not run
+  at length; CI runs two rounds per kind in boot, and datacenter runs none.
 - The PHY adapter flags a double-bit buffer error in program data on `PEV_DIN_END`
   (`data[PEV_DATA_BUF_ECC]`), but the sequencer does not yet turn it into a failed program
   status. A read of a buffer word never written since power-up can raise an ECC flag; the
