@@ -121,6 +121,11 @@ These shared fields are fixed here so that the units that produce and consume th
 * ``nand_status_e``: ``NST_FLUSHED`` ends an operation that a channel reset cut short (its
   die is reset, its frames are returned); ``NST_RST_FAIL`` ends a reset (FFh) whose die did not
   become ready within ``t_rst`` and the operation time-out.
+  ``NST_BUF_ECC`` ends a program whose data-in met a double-bit buffer error
+  (``PEV_DIN_END`` with ``data[PEV_DATA_BUF_ECC]``): the sequencer sends no confirm command
+  (10h, 15h or 11h), sends FFh to the die (its page register is cleared; the ``t_rst`` ready
+  wait follows) and ends the program with this status; the front end completes it with
+  ``ST_BUF_ECC``. Its frames return once, after data-in, as for every program.
 * ``cpl_t`` dword 0: bit 22 ``abort_late``, bits 24:23 ``plane_fail``. Statuses
   ``ST_RESET_FAIL``, ``ST_CHAN_RESET`` (the command was on a channel that was reset because
   another of its dies timed out; the die may have executed part of it) and ``ST_BUF_ECC``

@@ -112,7 +112,9 @@ package idn_enc_pkg;
     NST_TIMEOUT  = 3'd2,  // busy past the operation's time-out; die reset issued
     NST_ABORTED  = 3'd3,  // dropped from a queue by abort
     NST_FLUSHED  = 3'd4,  // ended by a channel reset before it completed
-    NST_RST_FAIL = 3'd5   // reset (FFh) issued, die not ready within t_rst and time-out
+    NST_RST_FAIL = 3'd5,  // reset (FFh) issued, die not ready within t_rst and time-out
+    NST_BUF_ECC  = 3'd6   // program data-in met a double-bit buffer error: not confirmed,
+                          // the die's page register cleared by FFh
   } nand_status_e;
 
   // ONFI status register bits.
