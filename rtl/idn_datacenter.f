@@ -13,6 +13,7 @@ rtl/common/idn_clk_gate.sv
 rtl/common/idn_credit_cnt.sv
 rtl/common/idn_fifo_async.sv
 rtl/common/idn_fifo_sync.sv
+rtl/common/idn_fifo_sync_ram.sv
 rtl/common/idn_hs_sync.sv
 rtl/common/idn_pulse_sync.sv
 rtl/common/idn_ram_1p.sv

@@ -601,7 +601,9 @@ module idn_dma_wr #(
     end
   end
 
-  idn_fifo_sync #(
+  // The W FIFO is over 4,096 bits in the datacenter configuration (eight 577-bit beats),
+  // so it sits in a RAM wrapper.
+  idn_fifo_sync_ram #(
       .T    (w_beat_t),
       .DEPTH(WF_DEPTH)
   ) u_w_fifo (
