@@ -585,3 +585,48 @@ The digital NAND PHY interface of each channel, between ``idn_phy_adapter`` and 
   the first status poll; ``t_ccs`` from a change-column confirm to its first data byte;
   ``t_rr`` from ready to the first ``re``; ``t_feat`` from the last feature parameter to the
   next command; ``t_dbsy`` the dummy busy after a two-plane first-plane confirm.
+
+XOR parity
+----------
+
+Shared fields of the XOR parity across dies (doc/units/xor.rst gives the behaviour):
+
+* ``desc_t.rsvd2`` (descriptor dword 2 bits [31:25], type ``idn_enc_pkg::desc_xor_t``):
+  ``idx`` [26:25], the stripe id of a program or parity program, the stripe-table entry of
+  a read or rebuild; ``arg`` [31:27], by opcode: PROGRAM bit 0 ``XOR_ARG_ADD`` (a data page
+  of stripe ``idx``), READ bit 0 ``XOR_ARG_AUTO`` (rebuild the sectors that stay failed
+  after the retries), XOR_PARITY the number of data pages, REBUILD zero. The member keeps
+  the name ``rsvd2`` while the front end still reads it under that name.
+* Opcodes ``DESC_OP_REBUILD`` (5) and ``DESC_OP_XOR_PARITY`` (6).
+* ``cpl_t`` dword 0: bit 25 ``xor_rebuild`` (the data was rebuilt from its stripe), bits
+  30:26 ``xor_info`` (the ``xor_cause_e`` with ``ST_XOR_ERROR``; the die of the first
+  member page that stopped a sector's rebuild otherwise). Status ``ST_XOR_ERROR`` (0Ch).
+* ``xor_cause_e``, ``xor_cmd_e``, ``xor_rsp_e`` in ``idn_enc_pkg``; ``xor_cmd_t`` and
+  ``xor_rsp_t`` from ``IDN_TYPEDEF_XOR(CFG)`` (part of ``IDN_TYPEDEF_ALL``).
+
+XOR unit ``idn_xor``
+  ``#(CFG, xor_cmd_t, xor_rsp_t, buf_req_t, buf_rsp_t, codec_job_t)``; not yet
+  instantiated in ``idn_top``.
+
+  ============================ ===== ===================================================
+  cmd_valid_i/ready_o, cmd_i   in    xor_cmd_t from the front end
+  rsp_valid_o/ready_i, rsp_o   out   xor_rsp_t to the front end
+  tap_valid_i, tap_i           in    buf_req_t of each accepted write of the DMA's
+                                     buffer write port (H2B), no ready
+  enc_valid_i, enc_i           in    codec_job_t of each encode job the codec accepts,
+                                     no ready
+  buf_req_valid_o/ready_i      out   the unit's buffer port: reads (absorbs), writes
+  buf_req_o                    out   (parity and rebuilt sectors)
+  buf_rsp_valid_i, buf_rsp_i   in
+  init_done_o                  out   accumulators cleared after reset
+  stripe_open_o [S]            out   stripe status, one bit per open stripe
+  stripe_closing_o [S]         out
+  stripe_broken_o [S]          out
+  rebuild_busy_o [R]           out   rebuild context status
+  parity_done_o                out   pulse: a parity page read out
+  sector_rebuilt_o             out   pulse: a rebuilt sector written
+  err_o                        out   pulse: a command refused or ended with a cause
+  ============================ ===== ===================================================
+
+  At the top (design): buffer port ``C + L + 3``; the tap from the DMA's buffer write
+  port (``C + L + 1``); the encode tap from the front end's encode-job handshake.

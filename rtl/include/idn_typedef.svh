@@ -281,6 +281,31 @@
     logic                                          buf_ecc;                             \
   } dma_wr_rsp_t;
 
+// XOR parity: commands from the front end to idn_xor and its responses (doc/units/xor.rst).
+// idx: stripe id (stripe commands) or rebuild context (rebuild commands); count: data pages
+// of a close, member pages of a rebuild; keep: XCMD_ADD_END of a page whose data is in.
+`define IDN_TYPEDEF_XOR(C)                                                              \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::xor_cmd_e                   kind;                                      \
+    logic [idn_enc_pkg::XOR_IDX_BITS-1:0]    idx;                                       \
+    logic [`IDN_TAG_W(C)-1:0]                tag;                                       \
+    logic [`IDN_DIE_W(C)-1:0]                die;                                       \
+    logic [`IDN_FRAME_W(C)-1:0]              frame;                                     \
+    logic [`IDN_SLOT_W(C)-1:0]               slot;                                      \
+    logic [C.page_sectors-1:0]               mask;                                      \
+    logic [`IDN_DIE_W(C)-1:0]                count;                                     \
+    logic                                    keep;                                      \
+  } xor_cmd_t;                                                                          \
+  typedef struct packed {                                                               \
+    idn_enc_pkg::xor_rsp_e                   kind;                                      \
+    logic [idn_enc_pkg::XOR_IDX_BITS-1:0]    idx;                                       \
+    logic [`IDN_TAG_W(C)-1:0]                tag;                                       \
+    idn_enc_pkg::xor_cause_e                 cause;                                     \
+    logic [`IDN_DIE_W(C)-1:0]                die;                                       \
+    logic [`IDN_SLOT_W(C)-1:0]               slot;                                      \
+    logic [C.page_sectors-1:0]               mask;                                      \
+  } xor_rsp_t;
+
 `define IDN_TYPEDEF_ALL(C)                                                              \
   `IDN_TYPEDEF_AXI(C)                                                                   \
   `IDN_TYPEDEF_APB                                                                      \
@@ -288,6 +313,7 @@
   `IDN_TYPEDEF_NAND(C)                                                                  \
   `IDN_TYPEDEF_PHY(C)                                                                   \
   `IDN_TYPEDEF_CODEC(C)                                                                 \
-  `IDN_TYPEDEF_DMA(C)
+  `IDN_TYPEDEF_DMA(C)                                                                   \
+  `IDN_TYPEDEF_XOR(C)
 
 `endif

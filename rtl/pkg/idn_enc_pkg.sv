@@ -11,7 +11,8 @@ package idn_enc_pkg;
   //   dw0 [3:0] opcode  [4] raw  [11:5] t  [15:12] retry_max  [23:16] tag  [31:24] die
   //   dw1 [15:0] block (plane in bit 0)  [31:16] page
   //   dw2 [15:0] sector mask  [19:16] segment count  [23:20] retry_first (read-retry table
-  //       entry of the first retry)  [31:24] reserved
+  //       entry of the first retry)  [24] meta_en  [26:25] XOR idx (stripe id or
+  //       stripe-table entry)  [31:27] XOR arg (by opcode, see the XOR section below)
   //   dw3 user metadata word
   //   bytes 16..63: eight 48-bit scatter segments, segment i at byte 16 + 6 i
   // ---------------------------------------------------------------------------------------
@@ -19,7 +20,9 @@ package idn_enc_pkg;
     DESC_OP_READ    = 4'h1,
     DESC_OP_PROGRAM = 4'h2,
     DESC_OP_ERASE   = 4'h3,
-    DESC_OP_RESET   = 4'h4
+    DESC_OP_RESET   = 4'h4,
+    DESC_OP_REBUILD    = 4'h5,  // rebuild a page of a stripe from its other pages
+    DESC_OP_XOR_PARITY = 4'h6   // program the parity page of a stripe (closes it)
   } desc_op_e;
 
   typedef struct packed {
@@ -29,10 +32,21 @@ package idn_enc_pkg;
 
   localparam int unsigned SEG_BITS = $bits(sg_seg_t);
 
+  // Descriptor dword 2 bits [31:25]: the XOR parity fields (doc/units/xor.rst). The member
+  // of desc_t that carries them keeps its former name rsvd2 while the front end still
+  // reads it under that name.
+  localparam int unsigned XOR_ARG_BITS = 5;
+  localparam int unsigned XOR_IDX_BITS = 2;
+
+  typedef struct packed {
+    logic [XOR_ARG_BITS-1:0] arg;  // dw2[31:27]: by opcode (see the XOR section below)
+    logic [XOR_IDX_BITS-1:0] idx;  // dw2[26:25]: stripe id or stripe-table entry
+  } desc_xor_t;
+
   typedef struct packed {
     sg_seg_t [SG_SEGMENTS-1:0] seg;          // bytes 16..63, segment 0 lowest
     logic [31:0]               user_meta;    // dw3
-    logic [6:0]                rsvd2;
+    desc_xor_t                 rsvd2;        // dw2[31:25]: the XOR fields (arg, idx)
     logic                      meta_en;      // dw2[24]: per-sector metadata from/to host
     logic [3:0]                retry_first;
     logic [3:0]                seg_count;
@@ -52,7 +66,7 @@ package idn_enc_pkg;
   //   dw0 [7:0] tag  [15:8] status  [17:16] ring  [21:18] retries used
   //       [22] abort_late (the abort arrived after the die executed the command; the status is
   //       the NAND result)  [24:23] plane_fail (plane 0, plane 1 of a two-plane program or
-  //       erase reported FAIL)  [31] phase
+  //       erase reported FAIL)  [25] xor_rebuild  [30:26] xor_info  [31] phase
   //   dw1 [15:0] failed sector mask  [31:16] erased sector mask
   //   dw2 [7:0] largest corrected bit count of a sector  [23:8] total corrected bits
   //   dw3 [15:0] descriptor index in its ring
@@ -70,6 +84,7 @@ package idn_enc_pkg;
     ST_RESET_FAIL    = 8'h09,  // a reset command: the die did not become ready
     ST_CHAN_RESET    = 8'h0A,  // ended by a channel reset (another die timed out)
     ST_BUF_ECC       = 8'h0B,  // uncorrectable error in the sector buffer
+    ST_XOR_ERROR     = 8'h0C,  // the XOR part failed: cpl_t.xor_info holds the xor_cause_e
     ST_BAD_OPCODE    = 8'h10,
     ST_BAD_ADDRESS   = 8'h11,  // die, block or page out of range
     ST_BAD_T         = 8'h12,  // t outside [t_min, t_max] on an ECC operation
@@ -87,7 +102,8 @@ package idn_enc_pkg;
     logic [15:0] erased_mask;
     logic [15:0] failed_mask;
     logic        phase;
-    logic [5:0]  rsvd0;
+    logic [4:0]  xor_info;         // cause (ST_XOR_ERROR) or failed member die (rebuild)
+    logic        xor_rebuild;      // the data was rebuilt from its stripe
     logic [1:0]  plane_fail;
     logic        abort_late;
     logic [3:0]  retries;
@@ -95,6 +111,54 @@ package idn_enc_pkg;
     logic [7:0]  status;
     logic [7:0]  tag;
   } cpl_t;
+
+  // ---------------------------------------------------------------------------------------
+  // XOR parity across dies (doc/units/xor.rst). desc_t.rsvd2.arg by opcode:
+  //   PROGRAM     bit XOR_ARG_ADD: a data page of stripe idx; other bits zero
+  //   READ        bit XOR_ARG_AUTO: rebuild the sectors that stay failed after the retries
+  //               from stripe-table entry idx; other bits zero
+  //   XOR_PARITY  the number of data pages of stripe idx (1 .. dies - 1)
+  //   REBUILD     zero; idx is the stripe-table entry
+  // cpl_t.xor_info: the xor_cause_e with ST_XOR_ERROR; with xor_rebuild and a status other
+  // than ST_SUCCESS, the die of the first member page that stopped a sector's rebuild.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned XOR_ARG_ADD = 0;  // bit of the arg field (PROGRAM)
+  localparam int unsigned XOR_ARG_AUTO = 0;  // bit of the arg field (READ)
+
+  typedef enum logic [3:0] {
+    XE_NONE       = 4'd0,
+    XE_BAD_INDEX  = 4'd1,  // stripe id at or above the open-stripe limit
+    XE_BAD_FIELDS = 4'd2,  // reserved arg bits, raw with XOR, bad parity-program fields
+    XE_DUP_DIE    = 4'd3,  // a data page's die already in the stripe, or the parity die
+    XE_COUNT      = 4'd4,  // more data pages than the close's count, or a second close
+    XE_BROKEN     = 4'd5,  // a data page was stopped after its data was accumulated
+    XE_DROPPED    = 4'd6,  // the stripe was dropped while its close waited
+    XE_TABLE      = 4'd7,  // the stripe-table entry does not list the die, or < 2 dies
+    XE_BUF_ECC    = 4'd8   // a member word of a rebuild had a double-bit buffer error
+  } xor_cause_e;
+
+  // Commands from the front end to idn_xor and the unit's responses.
+  typedef enum logic [3:0] {
+    XCMD_ADD       = 4'd0,  // bind a data page's frame to a stripe
+    XCMD_ADD_END   = 4'd1,  // the data page's data is in (keep) or it was stopped
+    XCMD_CLOSE     = 4'd2,  // close a stripe: parity die, count of data pages
+    XCMD_PARITY    = 4'd3,  // read the parity page out into a frame
+    XCMD_DROP      = 4'd4,  // discard a stripe
+    XCMD_RB_START  = 4'd5,  // start a rebuild context: output frame, mask, member count
+    XCMD_RB_MEMBER = 4'd6,  // a corrected member sector is in a slot: absorb it
+    XCMD_RB_FAIL   = 4'd7,  // a member will not deliver these sectors
+    XCMD_RB_END    = 4'd8   // every member read ended: clear and free the context
+  } xor_cmd_e;
+
+  typedef enum logic [2:0] {
+    XRSP_ADD    = 3'd0,  // XCMD_ADD answered (cause)
+    XRSP_READY  = 3'd1,  // a close has all its data pages (cause)
+    XRSP_PARITY = 3'd2,  // the parity page is in its frame; the stripe is free
+    XRSP_DROP   = 3'd3,  // the stripe was discarded and is free
+    XRSP_TAKEN  = 3'd4,  // a member slot was read (the slot may be released)
+    XRSP_SECTOR = 3'd5,  // a rebuilt sector is in its slot
+    XRSP_RB_END = 3'd6   // the rebuild context is free: sectors not rebuilt, failed die
+  } xor_rsp_e;
 
   // ---------------------------------------------------------------------------------------
   // NAND operations inside the block (scheduler, sequencer).
