@@ -45,6 +45,11 @@ ci: lint test elab coverage formal formal-sim mutants
 # lint
 # --------------------------------------------------------------------------------------
 LINT_TARGETS := $(foreach c,$(CONFIGS),lint-verilator-$(c) lint-slang-$(c)) lint-format lint-sw
+# The XOR parity unit is not yet in the top: it is linted and elaborated alone through
+# lint/idn_elab_units.sv with the top's types (lint/idn_xor_unit.f lists the cells it uses).
+XOR_UNIT_F   := -f lint/idn_xor_unit.f -f rtl/xor/idn_xor.f
+xor_cfg       = CFG_$(shell echo $(1) | tr a-z A-Z)
+LINT_TARGETS += $(foreach c,$(CONFIGS),lint-verilator-xor-$(c) lint-slang-xor-$(c))
 
 lint: $(LINT_TARGETS)
 
@@ -55,6 +60,16 @@ lint-verilator-%:
 lint-slang-%:
 	@$(call timed,$(SLANG) -f rtl/idn_$*.f --top idn_top_$* -Werror \
 	  -Wno-unused-but-set-variable -q)
+
+lint-verilator-xor-%:
+	@$(call timed,$(VERILATOR) --lint-only -Wall lint/verilator.vlt $(XOR_UNIT_F) \
+	  +define+IDN_ELAB_CFG=$(call xor_cfg,$*) +define+IDN_ELAB_UNIT_XOR \
+	  lint/idn_elab_units.sv --top-module idn_elab_units)
+
+lint-slang-xor-%:
+	@$(call timed,$(SLANG) $(XOR_UNIT_F) -DIDN_ELAB_CFG=$(call xor_cfg,$*) \
+	  -DIDN_ELAB_UNIT_XOR lint/idn_elab_units.sv --top idn_elab_units -Werror \
+	  -Wno-unused-but-set-variable -Wno-unconnected-input-port -Wno-unconnected-output-port -q)
 
 lint-format:
 	@$(call timed,$(VERIBLE_FMT) --flagfile=lint/verible.flags --verify --inplace \
@@ -89,6 +104,23 @@ ELAB_RUNS  := $(foreach c,$(CONFIGS),$(foreach p,$(ELAB_PARTS),elab-$(c)-$(p)))
 elab: $(ELAB_RUNS)
 
 $(foreach c,$(CONFIGS),$(eval elab-$(c): $(addprefix elab-$(c)-,$(ELAB_PARTS))))
+
+# The XOR parity unit alone (see lint above), with the checks of syn/elab.tcl.
+ELAB_XOR_RUNS := $(foreach c,$(CONFIGS),elab-$(c)-xor)
+.PHONY: $(ELAB_XOR_RUNS)
+elab: $(ELAB_XOR_RUNS)
+$(foreach c,$(CONFIGS),$(eval elab-$(c): elab-$(c)-xor))
+
+$(ELAB_XOR_RUNS): elab-%-xor:
+	@mkdir -p $(BUILD)
+	@$(call timed,$(YOSYS) -q -l $(BUILD)/elab_$*_xor.log -p "read_slang -D SYNTHESIS \
+	  --keep-hierarchy --max-constexpr-steps 1000000000 $(XOR_UNIT_F) \
+	  -D IDN_ELAB_CFG=$(call xor_cfg,$*) -D IDN_ELAB_UNIT_XOR -Wno-unconnected-input-port \
+	  -Wno-unconnected-output-port lint/idn_elab_units.sv --top idn_elab_units; \
+	  hierarchy -check -top idn_elab_units; select -assert-min 1 idn_xor*; \
+	  select -assert-none p:*; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert; stat -top idn_elab_units")
 
 $(ELAB_RUNS): elab-%:
 	@mkdir -p $(BUILD)

@@ -13,3 +13,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/idn_cfg_pkg.sv"
 // The packages define the encodings of the whole block (register offsets, status bits,
 // opcode indices); each unit uses a subset.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+
+// lint/idn_elab_units.sv instantiates units with their ports open so that each body is
+// linted with the top's parameters and types (the XOR unit, not yet in the top); the
+// connections are checked where the units are instantiated.
+lint_off -rule PINMISSING -file "*lint/idn_elab_units.sv"

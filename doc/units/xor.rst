@@ -338,7 +338,8 @@ bound. A sector fails when a member failed it (XCMD_RB_FAIL) or a word of its ab
 ``ecc_err``; the first failing member's die is kept for XRSP_RB_END.
 
 Two response paths, merged round robin into ``rsp_o``: the immediate path (XRSP_ADD, a
-XRSP_READY with XE_NONE or a second close's XE_COUNT) in command order, and the job path
+XRSP_READY with XE_NONE or a second close's XE_COUNT, the XE_COUNT of an XCMD_PARITY
+for a stripe that is not ready) in command order, and the job path
 (every other response) in job order, jobs in command order. Each response carries ``idx``
 and ``tag`` (the tag of the command it answers; XRSP_SECTOR and XRSP_TAKEN: the
 XCMD_RB_MEMBER's; XRSP_READY: the XCMD_CLOSE's).
@@ -388,22 +389,48 @@ Latency and handshakes
   of a read-out leaves in t + 2. One operation per cycle; the tap has priority, absorbs and
   read-outs take the cycles it leaves (at the program figure, 0.625 of them).
 * Jobs run one at a time in command order: an absorb issues its ``XW`` buffer reads at up
-  to one per cycle (at most 8 outstanding, the space of its receive queue) and answers
+  to one per cycle (at most 6 outstanding, the space of its receive queue) and answers
   XRSP_TAKEN when its last word has entered the accumulate pipeline; a read-out issues its
   words at up to one per cycle and answers when its last buffer write is accepted. An
   absorb of a sector takes ``XW`` + about 5 cycles (buffer read latency), a parity read-out
   ``page_sectors x XW`` + about 4, with an idle buffer port and no tap.
 * After reset: ``init_done_o`` rises ``S + R`` entries x ``page_sectors x XW`` cycles
-  after reset (1,360 datacenter, 528 boot).
+  after reset (1,360 datacenter, 528 boot); the address-record RAM is cleared in the same
+  cycles.
 
-Sub-modules: ``idn_xor_pkg`` (limits and sizes), ``idn_xor_rmw`` (accumulator RAM with the
-read-modify-write pipeline and forwarding; two instances), ``idn_xor_ctrl`` (stripe and
-rebuild state, frame bindings, command decode, job and response queues), ``idn_xor_engine``
-(job execution: buffer reads and writes, accumulate and read-out operations), ``idn_xor``
-(top). Assertions: every handshake (valid held, payload stable), the tap never stalled,
-no page counted twice in a stripe (die bitmap), no member sector absorbed twice (bitmap
-per context), open and close balanced (a stripe freed once per open, a bound frame ended
-once), job and response queues never overflow, buffer reads within the receive space.
+Structure
+---------
+
+::
+
+   tap_i, enc_i --> idn_xor_tap (frame lookup, address, byte mask) --port A--+
+                                                                             v
+   cmd_i --> idn_xor_ctrl --jobs--> idn_xor_engine --port B--> idn_xor_rmw (accumulator)
+   rsp_o <-- (stripes, frames,  <--ends--    |   |  --port B--> idn_xor_rmw (address
+              contexts, queues)              |   |                           records)
+                                 buffer port v   ^ read data
+
+* ``idn_xor_pkg``: limits and sizes. ``idn_xor_typedef.svh``: the job struct.
+* ``idn_xor_tap``: the frame binding of the tap's slot (one-hot select over the frames),
+  the accumulator address ``(stripe x page_sectors + sector) x XW + word`` (constant
+  multiplies) and the byte mask of word ``XW - 1``, registered.
+* ``idn_xor_rmw`` (two instances): the RAM (``idn_ram_2p``), the three-stage
+  read-modify-write pipeline with two forwarding registers, and the clear after reset.
+* ``idn_xor_ctrl``: per stripe its state (free, open, ready, busy), die bitmap, pages
+  added and bound, close (count, parity die, tag), drop and broken flags; the frame
+  bindings; per rebuild context its output frame, mask, member count, a count per sector,
+  the failed and read-out sectors and the first failed die; the job queue (4), the
+  immediate response queue (4) and the job-response queue (2) with the round robin.
+* ``idn_xor_engine``: one job at a time; the absorb receive queue (6 words) and the
+  read-out queue (4 words) towards the buffer port.
+
+Assertions (at the end of each module): every handshake (valid held, payload stable), no
+tap before the clear after reset, addresses in range, no page counted twice in a stripe
+(the die bitmap counts the pages), no member sector absorbed twice (an assertion-only
+bitmap per context), no member count above the context's, a frame bound once and ended
+once by its own stripe, a stripe freed only from busy, job and response queues never
+pushed full, buffer read data only for absorb reads in flight, read-out data only while
+a read-out runs.
 
 Integration at the top (design, not built)
 ------------------------------------------
@@ -425,9 +452,44 @@ Integration at the top (design, not built)
   frame after its XRSP_TAKEN, copies each XRSP_SECTOR slot to the host, and completes after
   XRSP_RB_END. Registers ``XOR_*`` through ``idn_regs_t``.
 
+Known limits
+------------
+
+* The accumulator words carry no check bits (a stored-bit error is not detected).
+* Jobs run one at a time: an absorb waits for its last buffer read (about ``XW + 5``
+  cycles per member sector with an idle port), so a rebuild absorbs about 47 bytes per
+  cycle at most in datacenter; the accumulate pipeline is shared with the taps.
+* A close waits for its data pages without a time-out (firmware's count; an abort of the
+  parity program ends it).
+* Not synthesized or timed. The longest paths expected: the tap's frame lookup and address
+  (a 24-to-1 select and two small constant multiplies) before its register, the 512-bit
+  forwarding select and XOR after the RAM read in the accumulate pipeline, and the
+  command decode of ``idn_xor_ctrl`` (stripe select, counts, decision) into the queues.
+* Not instantiated in ``idn_top``; the registers are not built; the front end, DMA and
+  buffer manager sides of the integration (above) are not built.
+
 What was run
 ------------
 
-See the end of this chapter after the RTL lands: ``make lint`` and ``make elab`` with the
-unit in the unit-elaboration list, both configurations. No committed test of this unit
-exists yet; its bench (``dv/xor/``) is written from this chapter.
+* ``make lint``: ``lint-verilator-xor-<config>`` and ``lint-slang-xor-<config>`` lint the
+  unit through ``lint/idn_elab_units.sv`` (``IDN_ELAB_UNIT_XOR``, the top's types) with
+  ``lint/idn_xor_unit.f`` and ``rtl/xor/idn_xor.f``, in both configurations: no warning.
+* ``make elab``: ``elab-<config>-xor`` reads the unit with ``read_slang`` and runs the checks
+  of the top's elaboration (no process left, no latch, ``check -assert``): no problem in
+  either configuration.
+* A throwaway Verilator bench (not committed), assertions on, both configurations, with a
+  buffer model of random ready and 3 to 5 cycles of read latency and random response
+  back-pressure: a stripe of three data pages (one with its metadata through the tap and
+  garbage past it, two with address records through the encode tap) with the taps of all
+  pages shuffled, its parity page compared with the XOR of the pages; a rebuild of the
+  first page from the others and the parity, sectors in random order; a refused duplicate
+  die and (boot) a page past ``dies - 1``; a broken stripe (XE_BROKEN, then the entry found
+  clear); the same word of two pages in consecutive cycles and two cycles apart
+  (forwarding); a rebuild with a double-bit error on one member word and a failed member
+  sector (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed
+  by a rebuild in the same context (the entry found clear); a drop while a close waits for
+  a bound page, a drop of a free stripe and a second close. Boot also from random initial
+  state (five seeds). All checks passed. This is not the unit's bench: the committed bench
+  (``dv/xor/``) is written from this chapter by others.
+* Not run: any top-level test with the unit (it is not in the top), coverage, formal,
+  synthesis.
