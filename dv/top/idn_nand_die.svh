@@ -9,11 +9,19 @@
 // 10h), change write column 85h, erase 60h-D0h and 60h-D1h-60h-D0h, reset FFh, read ID 90h,
 // status 70h, read status enhanced 78h with a three-cycle row address, set and get features
 // EFh/EEh (every feature write is logged), suspend and resume with opcodes the test chooses.
+// Reset (FFh) after a program's data-in without its confirm clears the page register: the
+// page stays as it was (counted in n_din_reset). Suspend: taken only while a program or
+// erase runs in the array (busy for t_susp, then RDY high with ARDY low while suspended); a
+// suspend that finds no program or erase running (its tPROG or tBERS already ended) is
+// ignored, as a real die does, and the status then reads ready with ARDY high and the
+// operation's own FAIL bits (counted in n_suspend_idle). Resume with nothing suspended is
+// an error.
 // ONFI rules checked: a command other than status, reset or suspend while the die is busy;
 // while a cache read runs in the array only status, column changes, the next cache read,
 // 3Fh, a random cache read and reset; while a cache program runs only status, the next 80h
 // and reset; a sequential cache read past the block's last page; 31h or 3Fh with no page
-// read open; 78h read without its three address cycles.
+// read open; 78h read without its three address cycles; a program confirm or a two-cycle
+// change write column with no data-in open (after a reset cleared it, or without 80h).
 // Faults: bit flips per page applied to the stored bytes as the array reads them
 // (optionally on the first read only), program and erase status failures per row (so per
 // plane), a stuck-busy die that stays busy until reset, a die that goes silent at its next
@@ -107,7 +115,8 @@ class idn_nand_die;
   byte unsigned prog_data[int unsigned][];
 
   // Suspend, and its statistics per program or erase: suspends accepted, the shortest
-  // resumed interval before a further suspend, suspend commands that found no operation.
+  // resumed interval before a further suspend, suspend commands that found no operation
+  // (ignored).
   int unsigned op_suspends;
   int unsigned max_op_suspends;
   bit op_resumed;
@@ -154,6 +163,12 @@ class idn_nand_die;
   // (n_prog_cache_end counts those) or a reset.
   bit prog_chain_open;
   int unsigned n_prog_cache_end;
+  // Resets that found a program's data-in open without its confirm (the page register is
+  // cleared, the page is not programmed; rows in din_reset_rows), and resets that ended a
+  // program or erase running in the array (n_reset_abort).
+  int unsigned n_din_reset;
+  bit din_reset_rows[int unsigned];
+  int unsigned n_reset_abort;
 
   function new(int unsigned gid_i);
     gid   = gid_i;
@@ -190,7 +205,8 @@ class idn_nand_die;
     byte unsigned sr;
     sr = 0;
     sr[SR_RDY] = rdy_q;
-    sr[SR_ARDY] = rdy_q && (arr_op == ARR_NONE);
+    // A suspended program or erase has not finished in the array: ARDY stays low.
+    sr[SR_ARDY] = rdy_q && (arr_op == ARR_NONE) && !suspended;
     sr[SR_FAIL] = fail_bit;
     sr[SR_FAILC] = failc_bit;
     sr[SR_WP_N] = 1'b1;
@@ -502,6 +518,7 @@ class idn_nand_die;
     case (c)
       8'hFF: begin
         int unsigned none[$];
+        note_reset();
         prog_chain_open = 0;
         n_reset++;
         stuck = 0;
@@ -631,12 +648,18 @@ class idn_nand_die;
       8'h80, 8'h85: begin
         if (suspended) idn_dv_log::error($sformatf("%s: program while suspended", name()));
         if (c == 8'h85) n_chg_wcol++;
+        if (c == 8'h85 && !prog_open[0] && !prog_open[1])
+          rule_error("change write column 85h with no data-in open");
       end
       8'h10, 8'h11, 8'h15: begin
         int unsigned rows[$];
         if (!addr_taken) take_prog_addr();
         if (!prog_open[prog_plane]) begin
-          idn_dv_log::error($sformatf("%s: program confirm %h without 80h", name(), c));
+          rule_error($sformatf(
+                     "program confirm %h with no data-in open (no 80h since the %s)",
+                     c,
+                     (cur_cmd == 8'hFF) ? "reset" : "last confirm"
+                     ));
           return;
         end
         prog_data[prog_row[prog_plane]] = preg[prog_plane];
@@ -710,13 +733,13 @@ class idn_nand_die;
             io_until = now + t_susp;
             rdy_q = 0;
           end else begin
+            // Nothing to suspend (the program or erase ended, or is suspended already): a
+            // real die ignores the command and stays ready, its status unchanged.
             n_suspend_idle++;
-            idn_dv_log::error($sformatf("%s: suspend with no program or erase in progress", name()
-                              ));
           end
         end else if (suspend_defined && c == resume_opc) begin
           if (!suspended) begin
-            idn_dv_log::error($sformatf("%s: resume while not suspended", name()));
+            rule_error("resume with no program or erase suspended");
           end else begin
             n_resume++;
             suspended = 0;
@@ -769,6 +792,28 @@ class idn_nand_die;
     end else if (cur_cmd == 8'hEF && addr.size() == 1) begin
       feat_addr = a;
     end
+  endfunction
+
+  // Statistics of a reset (FFh): a program's data-in it clears before its confirm, and a
+  // program or erase it ends in the array (also while suspended).
+  function void note_reset();
+    bit any;
+    any = 0;
+    for (int p = 0; p < 2; p++) begin
+      if (prog_open[p]) begin
+        din_reset_rows[prog_row[p]] = 1;
+        any = 1;
+      end
+    end
+    // Planes queued by 11h whose data waits for the last plane's confirm.
+    foreach (queued_rows[i]) begin
+      if (prog_data.exists(queued_rows[i])) begin
+        din_reset_rows[queued_rows[i]] = 1;
+        any = 1;
+      end
+    end
+    if (any) n_din_reset++;
+    if (arr_op == ARR_PROG || arr_op == ARR_ERASE || suspended || cprog_pending) n_reset_abort++;
   endfunction
 
   // Address of a program or change-write-column, taken at its first data byte or confirm.

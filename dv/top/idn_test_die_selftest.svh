@@ -8,8 +8,12 @@
 // block's last page, 80h while a cache read runs in the array, 60h while a cache program
 // runs, a 78h read before its address cycles. The faults: a die armed silent drives no
 // byte at its next status read, and one armed to stop in data-out drives exactly the
-// armed number of bytes. The rule errors that are expected are taken back out of the error
-// count; any other error fails the test.
+// armed number of bytes. Reset and suspend: FFh after a data-in without its confirm leaves
+// the page erased, and 10h after it or 85h with no data-in open is a rule error; a suspend
+// to an idle die is ignored; a suspend during tPROG gives RDY high with ARDY low until the
+// resume, which finishes the program; a suspend after a failed program ended is ignored
+// (FAIL and ARDY high), and a resume then is a rule error. The rule errors that are
+// expected are taken back out of the error count; any other error fails the test.
 class idn_test_die_selftest extends idn_test_base;
   idn_nand_die     die;
   longint unsigned now;
@@ -225,6 +229,93 @@ class idn_test_die_selftest extends idn_test_base;
     run_to_ready();
   endfunction
 
+  // Reset after a data-in without its confirm, and the suspend rules.
+  function void reset_suspend_sequences();
+    byte unsigned got[];
+    byte unsigned sr;
+    int unsigned row;
+    int unsigned n;
+    int unsigned e;
+    int unsigned idle0;
+    // FFh after 80h-address-data: the page stays erased, the reset is counted for its row,
+    // and a confirm after it is a rule error.
+    row = idn_ref_model::row_of(16, 3);
+    die.cmd(8'h80);
+    addr5(row);
+    for (int unsigned i = 0; i < 16; i++) die.data_in(8'(i));
+    die.cmd(8'hFF);
+    run_to_ready();
+    die.peek_page(row, got);
+    if (got[0] != 8'hFF || got[15] != 8'hFF)
+      idn_dv_log::error("die_selftest: a page was programmed by a data-in that a reset ended");
+    if (die.n_din_reset != 1 || !die.din_reset_rows.exists(row))
+      idn_dv_log::error(
+          $sformatf(
+          "die_selftest: %0d resets with a data-in open counted, expected 1", die.n_din_reset));
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'h10);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "10h after a reset that ended the data-in");
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'h85);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "85h with no data-in open");
+    die.cmd(8'hFF);
+    run_to_ready();
+    // Suspend to a ready die with nothing running: ignored, no busy time, no error.
+    die.suspend_defined = 1;
+    die.suspend_opc = 8'h61;
+    die.resume_opc = 8'hD2;
+    idle0 = die.n_suspend_idle;
+    e = idn_dv_log::errors;
+    die.cmd(8'h61);
+    if (!die.rdy() || die.suspended || die.n_suspend_idle != idle0 + 1 || idn_dv_log::errors != e)
+      idn_dv_log::error("die_selftest: a suspend to an idle ready die was not ignored");
+    // Suspend during tPROG: ready after tSUS with ARDY low; resume finishes the program.
+    row = idn_ref_model::row_of(16, 4);
+    program_page(row, 8'h10, 8'h60);
+    for (int unsigned i = 0; i < 20; i++) begin
+      now++;
+      die.tick(now);
+    end
+    die.cmd(8'h61);
+    run_to_ready();
+    sr = die.status();
+    if (!die.suspended || !sr[SR_RDY] || sr[SR_ARDY])
+      idn_dv_log::error($sformatf("die_selftest: status %h after a suspend during tPROG", sr));
+    die.cmd(8'hD2);
+    run_to_ready();
+    sr = die.status();
+    die.peek_page(row, got);
+    if (die.suspended || !sr[SR_ARDY] || got[3] != 8'h63)
+      idn_dv_log::error($sformatf(
+                        "die_selftest: status %h, page byte %h after the resume", sr, got[3]));
+    // Suspend after tPROG ended (a failed program): ignored, the status keeps the
+    // program's FAIL with ARDY high; a resume then is a rule error.
+    row = idn_ref_model::row_of(16, 5);
+    die.prog_fail_rows[row] = 1;
+    program_page(row, 8'h10, 8'h70);
+    run_to_ready();
+    idle0 = die.n_suspend_idle;
+    die.cmd(8'h61);
+    sr = die.status();
+    if (!die.rdy() || die.suspended || die.n_suspend_idle != idle0 + 1 || !sr[SR_FAIL] ||
+        !sr[SR_ARDY])
+      idn_dv_log::error($sformatf("die_selftest: status %h after a suspend that came late", sr));
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'hD2);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "resume with nothing suspended");
+    die.cmd(8'hFF);
+    run_to_ready();
+  endfunction
+
   virtual task run();
     die = new(0);
     die.t_r = 50;
@@ -236,6 +327,7 @@ class idn_test_die_selftest extends idn_test_base;
     legal_sequences();
     illegal_sequences();
     fault_sequences();
+    reset_suspend_sequences();
     idn_dv_log::info($sformatf("die_selftest: %0d rule errors raised as expected", die.n_rule_errors
                      ));
   endtask
