@@ -21,6 +21,9 @@ class idn_cmd;
   bit corrupt_desc;  // send raw_desc as it is (bad descriptor tests)
   bit expect_axi_error;  // the test made an AXI response fail for it
   bit expect_timeout_or_ok;  // a time-out may land on it (suspend test)
+  // A program whose buffer sector gets a double-bit error after its DMA-in and before its
+  // data-in (the test arms the flip): not confirmed, ST_BUF_ECC, the page left as it was.
+  bit buf_ecc_din;
   bit abort_asked;  // the test wrote its tag to REG_ABORT while it was in flight
   desc_t raw_desc;
   // Host buffer as filled before posting (fill_pattern): value and the scatter list then.

@@ -64,12 +64,15 @@ package idn_dv_cfg_pkg;
   // one buffer word of the sector's slot (bank and row by the buffer's address mapping,
   // doc/units/bufmgr.rst), and idn_dv_buf_flip, bound into every idn_ram_1p, flips
   // flip_bits distinct bits of that row in the bank RAM whose instance path names the bank.
+  // With flip_on_enc the flip is armed for the encode response of a program's sector
+  // instead: the sector is then encoded in the buffer and not yet sent to the die.
   typedef struct {
     int unsigned bank;
     int unsigned row;
     int unsigned nbits;
   } flip_req_t;
   bit flip_armed;
+  bit flip_on_enc;
   int unsigned flip_tag;
   int unsigned flip_sector;
   int unsigned flip_bits;
@@ -91,7 +94,7 @@ package idn_dv_cfg_pkg;
         b = 0;
         j = i + pre.len();
         while (j < path.len() && path[j] >= "0" && path[j] <= "9") begin
-          b = b * 10 + int'(path[j] - "0");
+          b = b * 10 + (int'(path[j]) - int'(byte'("0")));
           j++;
         end
         if (j + post.len() <= path.len() && path.substr(j, j + post.len() - 1) == post) return b;

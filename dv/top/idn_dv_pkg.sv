@@ -59,5 +59,6 @@ package idn_dv_pkg;
   `include "idn_test_regs.svh"
   `include "idn_test_die_selftest.svh"
   `include "idn_test_meta.svh"
+  `include "idn_test_prog_buf_ecc.svh"
   `include "idn_test_factory.svh"
 endpackage

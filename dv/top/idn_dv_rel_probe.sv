@@ -6,6 +6,8 @@
 // A buffer bit flip armed for a (tag, sector) is turned into a request for one word of the
 // released sector's slot at that handshake (idn_dv_cfg_pkg, "Bit flips in the sector
 // buffer"): the sector is then in the buffer, corrected, and not yet read for the host.
+// Armed with flip_on_enc, the request is made at the encode response of a program's
+// sector instead: the sector is encoded in the buffer and its data-in has not started.
 module idn_dv_rel_probe (
     input logic        clk_i,
     input logic        rst_ni,
@@ -29,7 +31,8 @@ module idn_dv_rel_probe (
       r.dec    = dec_i;
       idn_dv_cfg_pkg::rel_log.push_back(r);
     end
-    if (rst_ni && valid_i && ready_i && dec_i && idn_dv_cfg_pkg::flip_armed &&
+    if (rst_ni && valid_i && ready_i && (dec_i != idn_dv_cfg_pkg::flip_on_enc) &&
+        idn_dv_cfg_pkg::flip_armed &&
         tag_i == idn_dv_cfg_pkg::flip_tag && sector_i == idn_dv_cfg_pkg::flip_sector) begin
       idn_dv_cfg_pkg::flip_req_t f;
       int unsigned g;

@@ -2,7 +2,8 @@
 // descriptor, the expected flash contents, the injected faults and the register settings
 // it predicts the completion (status, failed and erased masks, corrected counts and
 // retries where they are determined), the bytes delivered to host memory, and the page a
-// program stores on flash. Flash contents come from its own BCH encoder (idn_bch_ref),
+// program stores on flash (or, for a program whose data-in met a double-bit buffer error,
+// the page it leaves unchanged). Flash contents come from its own BCH encoder (idn_bch_ref),
 // CRC-32 (idn_crc32_ref) and scrambler (idn_scrambler_ref), never from the design.
 // Commands are predicted in posting order; the block keeps command order per block, and
 // tests do not race commands to one page across blocks.
@@ -450,6 +451,16 @@ class idn_ref_model;
     data = new[c.sg_total()];
     foreach (data[i]) data[i] = mem.read8(c.sg_addr(i));
     build_page(c, data, page, state);
+    // Data-in with a double-bit buffer error: the die gets no confirm but a reset, so the
+    // page keeps what it held (checked on the die) and an injected program failure stays
+    // armed for the next program of the row.
+    if (c.buf_ecc_din) begin
+      page_of(c.die, row, page, state);
+      c.exp_page = page;
+      c.check_flash = 1;
+      c.st_allowed.push_back(ST_BUF_ECC);
+      return;
+    end
     if (prog_fail.exists(key(c.die, row))) begin
       prog_fail.delete(key(c.die, row));
       c.st_allowed.push_back(ST_PROGRAM_FAIL);

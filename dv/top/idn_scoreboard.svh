@@ -2,8 +2,9 @@
 // ring and descriptor index and checked against the reference model's prediction: tag,
 // status, failed and erased masks, corrected counts and retries where determined; every
 // byte of a delivered sector is compared in host memory; a program's page is compared on
-// the die. A completion for nothing posted, a second completion, or a command still
-// pending at the end of the test is an error. With check_plane_fail, the plane_fail field
+// the die (after ST_BUF_ECC: the page as it was before the program). A completion for
+// nothing posted, a second completion, or a command still pending at the end of the test
+// is an error. With check_plane_fail, the plane_fail field
 // of every program and erase completion is checked against the operation the die ran:
 // both tags of a two-plane operation report the pair's failed planes (also the tag whose
 // own plane passed), a failed one-plane operation bit 0, a passed one-plane operation 0.
@@ -149,7 +150,9 @@ class idn_scoreboard;
     end
     if (c.exp_rejected && c.opcode == DESC_OP_READ)
       check_untouched(c, c.mask, "rejected descriptor");
-    if (c.opcode == DESC_OP_PROGRAM && p.status == ST_SUCCESS && c.check_flash) check_flash(c);
+    if (c.opcode == DESC_OP_PROGRAM && (p.status == ST_SUCCESS || p.status == ST_BUF_ECC) &&
+        c.check_flash)
+      check_flash(c);
   endfunction
 
   // A read that completed with the result of its sectors (every sector result is in):

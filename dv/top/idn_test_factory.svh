@@ -36,6 +36,7 @@ class idn_test_factory;
     idn_test_die_selftest       t_die_selftest;
     idn_test_hol                t_hol;
     idn_test_meta               t_meta_host;
+    idn_test_prog_buf_ecc       t_prog_buf_ecc;
     case (name)
       "ref_selftest": begin
         t_ref = new(env);
@@ -176,6 +177,10 @@ class idn_test_factory;
       "meta": begin
         t_meta_host = new(env);
         return t_meta_host;
+      end
+      "prog_buf_ecc": begin
+        t_prog_buf_ecc = new(env);
+        return t_prog_buf_ecc;
       end
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
