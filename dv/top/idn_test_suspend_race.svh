@@ -2,10 +2,14 @@
 // The cycles from posting a read to its command reaching an idle die are measured first;
 // then for each of N programs (every third with an injected status FAIL) a read of another
 // block of the same die is posted so that it reaches the die from 240 cycles before to 120
-// cycles after the end of tPROG. The die model fails a suspend that finds no program in
-// the array (the suspend must be sent only while the die is still busy); every program
-// must complete with its own status (PROGRAM_FAIL where injected, else SUCCESS with its
-// page checked on the die), never the read's, and every read SUCCESS with its data.
+// cycles after the end of tPROG. A suspend that reaches the die after tPROG ended is
+// ignored by the die model, as by a real die (the status then reads ready with ARDY high
+// and the program's FAIL bit); a resume with nothing suspended fails the test. Every
+// program must complete with its own status (PROGRAM_FAIL where injected, else SUCCESS
+// with its page checked on the die, as the reference model predicts at posting), the
+// status agreeing with the result the die logged for its row, never the read's; every read
+// SUCCESS with its data; every suspend the die took resumed, and the die not left
+// suspended.
 class idn_test_suspend_race extends idn_test_base;
   int unsigned rounds = 12;
 
@@ -33,6 +37,33 @@ class idn_test_suspend_race extends idn_test_base;
     lat = int'(env.cycle - t0);
     env.fw.wait_idle(100000, "after the latency read");
   endtask
+
+  // The program's completion status against the result the die logged for its row.
+  function void check_own_status(idn_cmd p, int unsigned d, int unsigned i);
+    int unsigned row;
+    bit failed;
+    row = idn_ref_model::row_of(p.block, p.page);
+    if (!p.done) return;  // the scoreboard reports it at the end
+    if (!env.dies[d].prog_log.exists(row)) begin
+      idn_dv_log::error($sformatf(
+                        "suspend_race: round %0d: %s completed %h but the die ran no program there",
+                        i,
+                        p.describe(),
+                        p.cpl.status
+                        ));
+      return;
+    end
+    failed = env.dies[d].prog_log[row].fail_mask[0] | env.dies[d].prog_log[row].fail_mask[1];
+    if ((p.cpl.status == ST_PROGRAM_FAIL) != failed ||
+        !(p.cpl.status inside {ST_SUCCESS, ST_PROGRAM_FAIL}))
+      idn_dv_log::error($sformatf(
+                        "suspend_race: round %0d: %s completed %h, the die's program %s",
+                        i,
+                        p.describe(),
+                        p.cpl.status,
+                        failed ? "failed" : "passed"
+                        ));
+  endfunction
 
   virtual task body();
     int unsigned d;
@@ -63,11 +94,22 @@ class idn_test_suspend_race extends idn_test_base;
       env.fw.post(r, 2);
       env.fw.wait_idle(200000, $sformatf("after race round %0d (offset %0d)", i, off));
       if (r.done && p.done && r.completed_cycle < p.completed_cycle) landed++;
+      check_own_status(p, d, i);
+      if (env.dies[d].suspended)
+        idn_dv_log::error($sformatf("suspend_race: round %0d: die %0d left suspended", i, d));
     end
+    if (env.dies[d].n_resume != env.dies[d].n_suspend)
+      idn_dv_log::error($sformatf(
+                        "suspend_race: die %0d took %0d suspends and %0d resumes",
+                        d,
+                        env.dies[d].n_suspend,
+                        env.dies[d].n_resume
+                        ));
     idn_dv_log::info($sformatf(
-                     "suspend_race: %0d rounds, %0d suspends, %0d reads completed first",
+                     "suspend_race: %0d rounds, %0d suspends (%0d ignored), %0d reads done first",
                      rounds,
                      env.dies[d].n_suspend,
+                     env.dies[d].n_suspend_idle,
                      landed
                      ));
     if (env.dies[d].n_suspend == 0)
