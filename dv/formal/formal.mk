@@ -25,8 +25,8 @@ FORMAL_SEED      ?= 1
 FORMAL_JOBS      ?= $(if $(JOBS),$(JOBS),2)
 
 FORMAL_BLOCKS := idn_fifo_sync idn_stream_reg idn_rr_arb idn_wrr_arb idn_credit_cnt \
-                 idn_buf_freelist idn_sched_cam idn_buf_bank idn_secded idn_fe_tagtab \
-                 idn_phy_tx
+                 idn_buf_freelist idn_sched_cam idn_buf_bank idn_secded idn_secded_wide \
+                 idn_fe_tagtab idn_phy_tx
 
 # Design files of each block (its .sby file names the same ones), and a package of its
 # proof where it has one.
@@ -45,6 +45,9 @@ FORMAL_RTL_idn_buf_bank     := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_rr_arb.sv \
                                rtl/bufmgr/idn_buf_bank.sv
 FORMAL_RTL_idn_secded       := rtl/common/idn_secded_pkg.sv rtl/common/idn_secded_enc.sv \
                                rtl/common/idn_secded_dec.sv
+# The wide proof reuses the 64-bit wrapper (its PART_PAT) and bench (with WIDE set).
+FORMAL_RTL_idn_secded_wide  := $(FORMAL_RTL_idn_secded) dv/formal/idn_secded_props.sv \
+                               dv/formal/tb_idn_secded.sv
 FORMAL_RTL_idn_fe_tagtab    := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv \
                                rtl/frontend/idn_fe_pkg.sv rtl/common/idn_rr_arb.sv \
                                rtl/common/idn_stream_arb.sv rtl/common/idn_stream_reg.sv \

@@ -1,13 +1,16 @@
 // tb_idn_secded: Verilator bench that runs the properties of idn_secded_props as
 // concurrent SVA: a random data word every cycle, the first flip walking over every
 // position of the stored word (check bits included) and the second one random, with one
-// reset under traffic. Fixed seed (SEED), fixed cycle count (CYCLES). A failed assertion
+// reset under traffic. With WIDE it also runs the parts of the wide proof
+// (idn_secded_wide_props, PART_LIN with the first position and PART_SYN) on the same data
+// word with random check bits. Fixed seed (SEED), fixed cycle count (CYCLES). A failed assertion
 // stops the run with an error; at the end the bench requires flips of check bits, of data
 // bits and double flips, and prints "TEST PASSED".
 module tb_idn_secded #(
     parameter int unsigned DATA_BITS = 64,
     parameter int unsigned SEED      = 1,
-    parameter int unsigned CYCLES    = 20000
+    parameter int unsigned CYCLES    = 20000,
+    parameter bit          WIDE      = 0
 );
 
   localparam int unsigned CHECK_BITS = idn_secded_pkg::check_bits(DATA_BITS);
@@ -16,11 +19,13 @@ module tb_idn_secded #(
   localparam int unsigned RESET_CYCLE = CYCLES / 2;
   localparam int unsigned MIN_EVENTS = 50;
 
-  logic                 clk;
-  logic                 rst_n;
-  logic [DATA_BITS-1:0] data;
-  logic [ POS_BITS-1:0] flip_a;
-  logic [ POS_BITS-1:0] flip_b;
+  logic                  clk;
+  logic                  rst_n;
+  logic [ DATA_BITS-1:0] data;
+  logic [  POS_BITS-1:0] flip_a;
+  logic [  POS_BITS-1:0] flip_b;
+  logic [CHECK_BITS-1:0] check;  // stored check bits of the wide parts (WIDE only)
+  logic                  unused_check;
 
   idn_secded_props #(
       .DATA_BITS(DATA_BITS)
@@ -31,6 +36,24 @@ module tb_idn_secded #(
       .flip_a_i(flip_a),
       .flip_b_i(flip_b)
   );
+
+  assign unused_check = ^check;
+
+  for (genvar p = 0; p < (WIDE ? 2 : 0); p++) begin : gen_wide
+    idn_secded_wide_props #(
+        .DATA_BITS(DATA_BITS),
+        .PART     (p),
+        .LO       (0),
+        .HI       (WORD_BITS)
+    ) u_wide (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .data_i (data),
+        .check_i(check),
+        .pos_a_i(flip_a),
+        .pos_b_i(flip_b)
+    );
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -44,6 +67,7 @@ module tb_idn_secded #(
     data   = '0;
     flip_a = '0;
     flip_b = '0;
+    check  = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned cyc = 0; cyc < CYCLES; cyc++) begin
@@ -53,6 +77,7 @@ module tb_idn_secded #(
       end
       flip_a = POS_BITS'(cyc % WORD_BITS);
       flip_b = POS_BITS'($urandom_range(WORD_BITS - 1));
+      check  = CHECK_BITS'($urandom);
       n_check += 32'(32'(flip_a) >= DATA_BITS);
       n_data += 32'(32'(flip_a) < DATA_BITS);
       n_double += 32'(flip_a != flip_b);
