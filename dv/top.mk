@@ -87,9 +87,11 @@ $(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(BUILD)/top_$(TOP_FAULTS_CON
 # Test runs of a configuration: every test on TOP_SEED, the random tests also per seed.
 top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \
              $(addprefix $(t)-s,$(TOP_RANDOM_SEEDS)))
-TOP_RUN_NAMES = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
+top_run_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
+# What make test judges: the top-level runs and the XOR unit bench's (dv/xor/xor.mk).
+TOP_RUN_NAMES = $(call top_run_names,$(1)) $(call XOR_RUN_NAMES,$(1))
 
-.PHONY: test-top-datacenter test-top-boot $(call TOP_RUN_NAMES,$(CONFIGS))
+.PHONY: test-top-datacenter test-top-boot $(call top_run_names,$(CONFIGS))
 .PRECIOUS: $(BUILD)/top_%/sim $(BUILD)/results/%.result
 
 # $(1): build folder, $(2): extra Verilator flags. Verilates, then compiles in this make's
@@ -141,9 +143,11 @@ define top_cfg_rules
 $(BUILD)/results/top-$(1)-%.result: $(BUILD)/top_$(1)/sim
 	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)/sim)
 
-$(call TOP_RUN_NAMES,$(1)): top-$(1)-%: $(BUILD)/results/top-$(1)-%.result
+$(call top_run_names,$(1)): top-$(1)-%: $(BUILD)/results/top-$(1)-%.result
 
-test-top-$(1): $(call TOP_RUN_NAMES,$(1))
-	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(call TOP_RUN_NAMES,$(1))
+test-top-$(1): $(call top_run_names,$(1))
+	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(call top_run_names,$(1))
 endef
 $(foreach c,$(CONFIGS),$(eval $(call top_cfg_rules,$(c))))
+
+include dv/xor/xor.mk
