@@ -13,7 +13,8 @@ Blocks: ``idn_fifo_sync``, ``idn_stream_reg``, ``idn_rr_arb``, ``idn_wrr_arb``,
 ``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it), ``idn_buf_bank`` (the
 buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb``,
 ``idn_ram_1p`` and the SECDED encoder and decoder), ``idn_secded`` (the buffer words'
-SECDED code, ``idn_secded_enc`` and ``idn_secded_dec``, ``rtl/common``),
+SECDED code, ``idn_secded_enc`` and ``idn_secded_dec``, ``rtl/common``, at the boot width)
+and ``idn_secded_wide`` (the same code at the datacenter width, in three parts),
 ``idn_sched_cam`` (the die scheduler's in-flight block CAM, ``rtl/sched``),
 ``idn_fe_tagtab`` (the front end's tag table, its allocation and release,
 ``rtl/frontend``, with ``idn_stream_reg``, ``idn_stream_arb``, ``idn_rr_arb`` and
@@ -165,6 +166,36 @@ with 3-bit weights; the weights are free constants)
   decoder's position range one short; ``d64`` fails ``assert_single_flip_corrected`` and
   the bench stops on the decoder's own assertion.
 
+``idn_secded_wide`` (the datacenter word, 512 data bits and 11 check bits)
+  One proof with free data and free flip positions over the 523-bit word (the
+  ``idn_secded`` wrapper at 512 bits) found no result in 7 minutes (abc pdr) or 5 minutes
+  (``smtbmc bitwuzla``). The proof is split into three parts that each finish, on the
+  wrapper ``dv/formal/idn_secded_wide_props.sv``. With ``S(w) = enc(w.data) ^ w.check``,
+  the syndrome of a stored word ``w`` (every check bit, the overall parity included), and
+  ``e_p`` the word with only bit ``p`` set:
+
+  * ``lin_0`` .. ``lin_8``: for a free word ``w`` (free data and free check bits) and every
+    position ``p`` of the word, 64 positions per task: ``S(w ^ e_p) == S(w) ^ S(e_p)``
+    (``assert_syndrome_of_one_more_flip``; the position is a constant in each assertion,
+    so each proof compares two copies of the encoder that differ in one input).
+  * ``syn``: for a free word ``w``, the decoder reads ``w`` as it reads the word with check
+    bits ``S(w)`` and data 0: the same ``corr_o`` and ``err_o``, and ``data_o ^ w.data``
+    equal to that word's ``data_o`` (``assert_decode_by_syndrome``).
+  * ``pat``: the ``idn_secded`` wrapper at 512 bits with its data tied to 0, free positions
+    ``a`` and ``b``: the zero word decodes clean, ``e_a`` decodes to data 0 with ``corr_o``
+    and not ``err_o``, ``e_a ^ e_b`` (``a != b``) gives ``err_o`` and not ``corr_o``.
+
+  Together they give the ``idn_secded`` properties for every data word: for the codeword
+  ``c = {enc(d), d}``, ``S(c) = 0``, so ``S(c ^ e) = S(e)`` for ``e = e_a`` or
+  ``e_a ^ e_b`` (``lin`` once or twice, with ``w = c`` and ``w = c ^ e_a``, and with
+  ``w = e_a``); by ``syn`` the decoder reads ``c ^ e`` as it reads ``{S(e), 0}``, and so
+  as it reads ``e``: the same flags, which ``pat`` gives, and
+  ``data_o(c ^ e) = d ^ e.data ^ data_o({S(e), 0}) = d ^ data_o(e)``, which is ``d`` when
+  ``pat`` gives ``data_o(e) = 0`` (a single flip). The composition is this argument, not a
+  proof run by the tools. Planted faults (copies, not committed): the decoder not
+  correcting data bit 300 fails ``pat``; check bit 0 of the encoder with the AND of two
+  data bits added (not linear) fails ``lin_0``.
+
 ``idn_sched_cam`` (boot configuration reduced to 4 tags and 8 blocks, and to 8 tags and 4
 blocks; two lookups)
   The reference model holds the die's commands in flight indexed by tag (in flight, block,
@@ -246,12 +277,21 @@ idn_credit_cnt        max5_init3, max4_init4,          smtbmc yices, k-induction
 idn_buf_freelist      boot_a3, boot_a2                 abc pdr                    proved
 idn_buf_bank          p3_r2, p2_r4                     abc pdr                    proved
 idn_secded            d64                              abc pdr (combinational)    proved
+idn_secded_wide       lin_0 .. lin_8, syn, pat         abc pdr (combinational)    proved
 idn_sched_cam         boot_kind                        smtbmc yices, k-induction  proved
 idn_sched_cam         t4_b8, t8_b4                     abc pdr                    proved
 idn_fe_tagtab         t4, t16                          abc pdr                    proved
 idn_phy_tx            boot, datacenter                 smtbmc yices, k-induction  proved
 every block           cover                            smtbmc yices, bounded      reached
 ===================== ================================ ========================== ======
+
+The wide SECDED proof was added after that run. On its tree only ``make
+formal-idn_secded formal-idn_secded_wide formal-sim-idn_secded formal-sim-idn_secded_wide``
+ran (at a machine load of about 18 to 21): ``idn_secded_wide`` 11 of 11 tasks proved,
+254 s wall for the block (its tasks' sby times: ``lin_0`` .. ``lin_8`` 47 to 138 s,
+``syn`` 60 s, ``pat`` 152 s); ``idn_secded`` ``d64`` and ``cover`` pass (125 s wall);
+both benches pass (``tb_idn_secded_wide`` 58 s with its build). The other blocks were not
+run again on that tree.
 
 Every task but the tag table's two takes under 110 s of process time in that run (the
 longest ``boot_kind`` of ``idn_sched_cam``, 105 s); the tag table's ``t16`` is the
@@ -292,6 +332,9 @@ tb_idn_fe_tagtab    20,000 2,878 releases, 724 aborts that missed and 1,278 that
                            cycles with every tag busy (16 tags)
 tb_idn_secded       20,000 2,216 flips of a check bit, 17,784 of a data bit, 19,726 double
                            flips (64 data bits)
+tb_idn_secded_wide  6,000  121 positions in the check bits, 5,879 in the data bits, 5,987
+                           distinct pairs (512 data bits: the full-width properties on
+                           random data, and the ``lin`` and ``syn`` parts on random words)
 tb_idn_phy_tx       40,000 1,985 operations, 14,907 cycles with every credit spent, 10,703
                            entries written beside a credit return, 102 flushes, 27 resyncs
                            with entries held (boot)
@@ -326,10 +369,10 @@ Not proved
   fill, grant when requested and free, granted frame not held, pending release taken);
   a bounded check (smtbmc yices) found no failure in the first 37 cycles (reset, the
   24-cycle fill and 12 cycles of traffic) before its 300 s limit.
-* The SECDED code is proved for the boot word (64 data bits) only. For the datacenter word
-  (512 data bits) one manual run of abc pdr had no result after 7 minutes and one of
-  ``smtbmc bitwuzla`` none after 5 minutes (both stopped); ``make formal`` does not run
-  that width and the bench runs 64 bits only. The buffer bank's ``rdata_o`` is proved by
+* The SECDED code at the datacenter width (512 data bits) is proved in the three parts of
+  ``idn_secded_wide``, composed by the argument given there; the property over free data
+  and free positions is not proved in one run at that width. The buffer bank's
+  ``rdata_o`` is proved by
   the composition described under ``idn_buf_bank`` (the stored word of the last write,
   and its decoder), not by one property on ``rdata_o``; the bench checks ``rdata_o``
   directly.

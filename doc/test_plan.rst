@@ -43,7 +43,16 @@ types in ``idn_dv_cfg_pkg``):
   ready again after tCBSY, 10h after the array is done, and a confirm that arrives while
   the previous page still programs waits for it; a sequential cache read past the block's
   last page; 31h or 3Fh with no page read open; a 78h read before its three address
-  cycles. Statistics per die: cache reads by kind (sequential, random, two-plane, 3Fh),
+  cycles; a program confirm (10h, 11h, 15h) or a two-cycle change write column (85h) with no
+  data-in open, as after a reset that ended a data-in. Reset (FFh) after a program's
+  data-in without its confirm clears the page register and leaves the page as it was
+  (counted per row, ``n_din_reset``, ``din_reset_rows``; a reset that ends a program or
+  erase in the array is counted apart, ``n_reset_abort``). Suspend: taken only while a
+  program or erase runs in the array (busy for tSUS, then RDY high with ARDY low until the
+  resume); a suspend that finds no program or erase running (its tPROG or tBERS already
+  ended) is ignored as a real die ignores it, the die stays ready and its status keeps the
+  operation's FAIL bits (``n_suspend_idle``); a resume with nothing suspended is a rule
+  error. Statistics per die: cache reads by kind (sequential, random, two-plane, 3Fh),
   cache programs and those whose data-in overlapped a running program, 78h reads, suspends
   per operation and the shortest resumed interval, and a log of the planes and failed
   planes of the last program of each row and erase of each block. ``idn_axi_slave``: sparse host memory, latency random
@@ -152,7 +161,10 @@ no sequential cache read past a block's end  cache_read (d)            (die rule
 cache program 15h, last page 10h, tCBSY      cache_program             cg_nand 15h          exists *
 two-plane cache program                      cache_program (b)         die n_prog_2plane    exists *
 per-plane status (78h), plane_fail           plane_status              die n_status_enh     exists *
-suspend as tPROG ends keeps its own status   suspend_race              cg_event.suspend     exists
+suspend as tPROG ends keeps its own status   suspend_race              cg_event.suspend     exists *
+suspend after tPROG ended ignored by the die die_selftest, suspend_race (die counter)         exists
+program data-in with a double-bit buffer     prog_buf_ecc              cg_event.buf_flip_d. exists *
+error: BUF_ECC, page unprogrammed, FFh
 reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
 time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists
 head of line: programs of one die, reads     hol                       (directed)           exists *
@@ -191,8 +203,10 @@ erase suspend                                suspend (c)               cg_event.
 
 \* Written from the specification for features that the RTL of this release does not
 have yet (cache read and cache program, per-plane status, bounded suspend and aging,
-per-die command queues, channel reset); each fails until its feature lands and is listed
-in ``dv/known_failures.txt`` with its reason. ``fig_read_2plane`` also posts sequential
+per-die command queues, channel reset, a program ended without its confirm after a
+double-bit buffer error, a suspend decided from what the die tells); each fails until its
+feature lands and is listed in ``dv/known_failures.txt`` with its reason (on the tree it
+was run on; the list says which are known to fail). ``fig_read_2plane`` also posts sequential
 pages, so it will use cache reads when the sequencer issues them.
 
 New directed tests
@@ -208,9 +222,15 @@ resource check.
   80h-15h, ready after tCBSY with ARDY low, then 80h-10h waiting for it, both pages
   written; a two-plane program failing on plane 1, 78h FAIL on plane 1 only); illegal ones
   each raising exactly one rule error (31h past the block's last page, 80h during a cache
-  read, 60h during a cache program, a 78h read with one address cycle; printed as
-  ``EXPECTED ERROR`` and taken back out of the count); a silent die drives no status
-  byte until FFh, and a die armed to stop after 10 data-out bytes drives exactly 10.
+  read, 60h during a cache program, a 78h read with one address cycle, 10h after a reset
+  that ended a data-in, 85h with no data-in open, a resume with nothing suspended; printed
+  as ``EXPECTED ERROR`` and taken back out of the count); a silent die drives no status
+  byte until FFh, and a die armed to stop after 10 data-out bytes drives exactly 10. Reset
+  and suspend: FFh after 80h-address-data leaves the page erased and is counted for its
+  row; a suspend to an idle ready die is ignored (no busy time, no error); a suspend during
+  tPROG gives RDY high with ARDY low after tSUS, and the resume finishes the program (page
+  written); a suspend after a failed program ended is ignored, the status keeping FAIL with
+  ARDY high.
 
 ``cache_read``
   (a) six sequential pages of one block on one die, posted together; (b) the same on both
@@ -242,8 +262,28 @@ resource check.
   The post-to-die latency of a read is measured on an idle die; then twelve programs
   (every third with an injected FAIL), each with a read of another block of the die that
   reaches the die from 240 cycles before to 120 cycles after the end of tPROG (tPROG
-  5,000). A suspend that finds no program in the array is a die-model error; every
-  program completes with its own status. Fails when no suspend happened at all.
+  5,000). A suspend that reaches the die after tPROG ended is ignored by the die model, as
+  by a real die; a resume with nothing suspended is a rule error. Every program completes
+  with its own status as the model predicts at posting (PROGRAM_FAIL where injected,
+  SUCCESS with its page checked on the die), and the status agrees with the result the die
+  logged for the row (a completion for a program the die never ran fails); every suspend
+  the die took is resumed and the die is not left suspended. Fails when no suspend
+  happened at all. The log gives the suspends taken and ignored.
+
+``prog_buf_ecc``
+  A program whose buffer sector gets a double-bit error after its DMA-in and before its
+  data-in (the interfaces chapter, the ``NST_BUF_ECC`` paragraph): three rounds (t_min,
+  t_max, middle; dies 1, 4, 7 modulo the die count), each arming two flipped bits in one
+  random data word of one random sector of the program's slot at that sector's encode
+  response (``idn_dv_rel_probe`` with ``flip_on_enc``, ``idn_dv_buf_flip``), with a plain
+  program on another die of the channel posted just before it. Checks: completion
+  ST_BUF_ECC (reference model) and the page on the die as it was before (erased; the
+  scoreboard compares it); the die took no confirm (``n_prog`` unchanged) and got a reset
+  with the data-in of that row open (``n_din_reset``, ``din_reset_rows``) that ended no
+  array operation; the other die was not reset and its program succeeded (page checked);
+  ``ERR_BUF_ECC`` in ``REG_ERR_CAUSE``; every frame free and no tag busy; a read of the page
+  completes ERASED; a new program of the same page is confirmed and succeeds, and its read
+  returns the data. Fails when no bit was flipped (encode response or bank RAM not found).
 
 ``suspend_aging``
   (a) a program with tPROG 20,000 under a stream of reads to another block of its die (two
@@ -313,6 +353,78 @@ AXI outstanding peaks
   Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
   split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
   knob never took effect.
+
+Seeds
+-----
+
+Every top-level test runs on ``TOP_SEED`` (1); ``random`` also on 7, 13, 20, 25 and 33
+(``TOP_RANDOM_SEEDS``). The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
+bench runs every test on ``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and
+13 (``XOR_RANDOM_SEEDS``), as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on
+seed 1 (``FORMAL_SEED``).
+
+XOR unit bench
+--------------
+
+``dv/xor`` (package ``xor_tb_pkg``, one class per file, top ``tb_xor``; ``dv/xor/xor.mk``,
+included from ``dv/top.mk``) checks ``idn_xor`` alone against its specification (the XOR
+parity chapter, ``doc/units/xor.rst``): ``make xor-<config>-<run>``, part of ``make test``
+in both configurations. The struct types and the configuration come from
+``idn_dv_cfg_pkg``; the unit's sizes (open stripes ``S``, XOR words ``XW``, data words
+``DW``) are computed from the specification's formulas, not taken from the unit's package.
+``XOR_RTL_ROOT`` names the tree whose ``rtl/xor`` (with its packages, includes and common
+cells) the bench is built against (the tree itself by default); a build that fails, or a
+tree without ``rtl/xor/idn_xor.sv``, gives FAIL for every run of the configuration.
+
+* Reference model (``xor_ref_model``): per stripe the data dies, bound frames, pages added
+  and ended, broken flag, close (parity die, count) and accumulator (per sector, words
+  0 .. XW - 1 masked past the metadata, and the address record); per rebuild context the
+  output frame, mask, member count, members absorbed per sector, failed sectors, first
+  failed member and buffer-ECC cause. It sees each command at its handshake edge and each
+  tap and encode tap at its edge, and predicts the cause of every response, the words of
+  every read-out and of every rebuilt sector, and the level outputs.
+* Environment (``xor_env``): commands one at a time with random gaps; responses taken with
+  random backpressure and matched to the expected ones (kind, stripe or context, tag,
+  cause, slot, mask, die); an unexpected response, one that never comes, one in the cycle
+  of its command, one whose payload changes while it waits, and XRSP_READY before its
+  counted pages have ended are errors. Taps and encode taps from queues (one per cycle,
+  random gaps); a buffer model with random ready and random in-order read latency that
+  fails on a read of a word never written, more than 8 reads outstanding, a write outside
+  the slots of a read-out or rebuild in progress, a word written twice, a word that differs
+  from the model's, and a read-out response before all its words are written. Assertions
+  in ``tb_xor``: a response and a buffer request held stable until taken, control outputs
+  never unknown out of reset. At the end the pulses (``parity_done_o``,
+  ``sector_rebuilt_o``, ``err_o``) must match the model's counts.
+* ``stripes``: three rounds, each with a stripe on every stripe id at once (the first a
+  full stripe of ``dies - 1`` data pages); random page counts, pages added in batches of
+  frames, metadata from the slot or from the encode job per page (the encode job's meta
+  ignored when the metadata is in the slot), random bytes past the metadata in the slot
+  (never accumulated), now and then a word past the XOR words (ignored), sectors in random
+  order, the taps of the pages interleaved with a page outside every stripe tapped
+  alongside, pages ended in random order, the close before the first page or after the
+  last; random backpressure and latency per round. Every parity read-out is checked word
+  by word against the model and against the XOR of the pages the bench built.
+* ``rebuild``: six rounds; a stripe built through the unit, then one page lost (a data page
+  or the parity page) and a random sector mask rebuilt from the others: member sectors put
+  in slots whose sector bits are the sector's (random bytes past the metadata and after
+  the XOR words), absorbed in random order with several in flight, each slot reused after
+  its XRSP_TAKEN. Variants by round: all members good; one member that will not deliver
+  some sectors (XCMD_RB_FAIL); one member word with a double-bit buffer error (XE_BUF_ECC at
+  XRSP_RB_END; the member's XRSP_TAKEN may carry XE_BUF_ECC, counted as a command ended with
+  a cause). Each rebuilt sector is compared byte for byte with the lost page (data and
+  metadata, zero past it); XRSP_RB_END gives the sectors not rebuilt and the first failed
+  member.
+* ``errors``: a die added twice (XE_DUP_DIE), taps of the refused frame and of a frame after
+  its end (ignored), more pages than ``dies - 1`` (XE_COUNT at the add), more pages than the
+  close's count (XE_COUNT at the add), more pages added than the close counts (XE_COUNT at
+  the close, stripe freed), a parity die that is a data die (XE_DUP_DIE at the close), a
+  page ended with keep 0 (broken, XE_BROKEN, the next stripe on the id reads out only its
+  own data), a drop while a page is bound (XRSP_DROP only after the page ends, no XRSP_READY
+  for the waiting close); after each case the levels match the model and the id works.
+* ``reset``: resets while every id has taps in progress and while a parity read-out runs:
+  ``init_done_o`` within ``(S + R) x page_sectors x XW`` cycles plus 16, no command taken
+  before it, the levels low, no write after the reset, and the next stripes read out only
+  their own data. Every test starts with the same reset check.
 
 Fault campaign
 --------------

@@ -1,10 +1,9 @@
 # Proof of the buffer words' SECDED code (idn_secded_enc, idn_secded_dec) at the
 # datacenter width (512 data bits, 11 check bits), in three parts through
-# dv/formal/idn_secded_wide_props.sv (see doc/formal.rst, "SECDED code at the datacenter
-# width"): lin_<k> the syndrome of one more flipped bit, for the positions 64k .. 64k+63
-# of the 523-bit word (free word); syn the decoder reads a word through its syndrome
-# (free word); pat the error patterns of weight 0, 1 and 2 (free positions). All
-# combinational.
+# dv/formal/idn_secded_wide_props.sv (the formal proofs chapter, "idn_secded_wide"):
+# lin_<k> the syndrome of one more flipped bit, for the positions 64k .. 64k+63 of the
+# 523-bit word (free word); syn the decoder reads a word through its syndrome (free word);
+# pat the error patterns of weight 0, 1 and 2 (free positions). All combinational.
 [tasks]
 lin_0 lin
 lin_1 lin

@@ -1,7 +1,7 @@
 // idn_secded_wide_props: proof wrapper of the buffer words' SECDED code (idn_secded_enc,
 // idn_secded_dec) at a width where one proof over free data and free flip positions does
-// not finish (512 data bits), split into three parts that do (doc/formal.rst, "SECDED code
-// at the datacenter width"). S(w) = enc(w.data) ^ w.check is the syndrome of a stored word
+// not finish (512 data bits), split into three parts that do (the formal proofs chapter,
+// "idn_secded_wide"). S(w) = enc(w.data) ^ w.check is the syndrome of a stored word
 // w (all check bits, the overall parity bit included); e_p is the word with only bit p set.
 //   PART_LIN   for free w and every position p in [LO, HI): S(w ^ e_p) == S(w) ^ S(e_p).
 //   PART_SYN   for free w: the decoder reads w as it reads {check S(w), data 0}: the same

@@ -3,7 +3,7 @@
 #   make xor-<config>-<test>   one test on XOR_SEED (the tests of XOR_RANDOM_TESTS also as
 #                              <test>-s<seed> on every seed of XOR_RANDOM_SEEDS)
 #   make test-xor-<config>     every XOR run of the configuration, summarized
-# The bench is written from the unit's specification (doc/units/xor.rst) and builds against
+# The bench is written from the unit's specification (the XOR parity chapter) and builds against
 # the unit's RTL in $(XOR_RTL_ROOT)/rtl/xor with the shared packages, includes and common
 # cells of $(XOR_RTL_ROOT) (the tree itself unless given). A build that fails (the RTL is
 # missing or does not compile) writes FAIL results for every run of the configuration, with

@@ -1,5 +1,5 @@
-// xor_if: the ports of idn_xor as the bench drives and samples them (doc/units/xor.rst,
-// "Unit idn_xor"). The bench drives inputs after the falling edge and samples at the
+// xor_if: the ports of idn_xor as the bench drives and samples them (the XOR parity
+// chapter, "Unit idn_xor"). The bench drives inputs after the falling edge and samples at the
 // rising edge.
 interface xor_if
   import idn_dv_cfg_pkg::*;
