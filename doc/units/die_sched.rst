@@ -127,6 +127,15 @@ channel at a time; NAND operations last thousands of cycles. Command accepted to
 The removal collapses the queue: entry ``i`` moves down by the number of removed entries
 below it (at most two: a pick of a two-plane pair, or an abort alone).
 
+Selects: every one-hot select is an AND-OR multiplexer, none a priority chain. The queue
+registers its proposal positions one-hot (beside their binary indices, which the ageing
+compares use); the proposed entries, the removal vector and the chain key come from them
+by AND-OR. The collapse takes, for each position, the one kept entry that lands there (at
+most three candidates, exclusive) by AND-OR. The channel selects the picked die's proposal
+(commands, slots, flags) by AND-OR on the grant. An accepted command's die is decoded
+one-hot once; its queue's ready and free slot (for the payload RAM address) are AND-OR
+selects on that decode, over the 32 dies in datacenter.
+
 Abort
 -----
 

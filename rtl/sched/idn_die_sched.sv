@@ -131,19 +131,31 @@ module idn_die_sched #(
   // ---------------------------------------------------------------------------------------
   logic [     DIES-1:0] push_valid;
   logic [     DIES-1:0] push_ready;
-  logic [SLOT_BITS-1:0] push_slot  [DIES];
+  logic [SLOT_BITS-1:0] push_slot                                           [DIES];
   logic                 cmd_drop;
   logic                 cmd_fire;
   logic [ DIE_BITS-1:0] cmd_die;
 
+  logic [     DIES-1:0] cmd_die_sel;  // one-hot decode of the command's die
+  logic [SLOT_BITS-1:0] cmd_slot;  // payload slot of the command's die
+
   assign cmd_die     = cmd_i.die;
   assign cmd_drop    = abort_q && (cmd_i.tag == abort_tag_q);
-  assign cmd_ready_o = push_ready[cmd_die] || cmd_drop;
+  assign cmd_ready_o = ((push_ready & cmd_die_sel) != '0) || cmd_drop;
   assign cmd_fire    = cmd_valid_i && cmd_ready_o && !cmd_drop;
 
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      push_valid[d] = cmd_valid_i && !cmd_drop && (32'(cmd_die) == d);
+      cmd_die_sel[d] = (32'(cmd_die) == d);
+      push_valid[d]  = cmd_valid_i && !cmd_drop && cmd_die_sel[d];
+    end
+  end
+
+  // The die's free slot by a one-hot AND-OR select on the decoded die.
+  always_comb begin
+    cmd_slot = '0;
+    for (int unsigned d = 0; d < DIES; d++) begin
+      cmd_slot = cmd_slot | (push_slot[d] & {SLOT_BITS{cmd_die_sel[d]}});
     end
   end
 
@@ -224,7 +236,7 @@ module idn_die_sched #(
     end
 
     assign pl_wr_en   = cmd_fire && ((32'(cmd_die) >> LDIE_BITS) == c);
-    assign pl_wr_addr = {cmd_die[LDIE_BITS-1:0], push_slot[cmd_die]};
+    assign pl_wr_addr = {cmd_die[LDIE_BITS-1:0], cmd_slot};
 
     idn_sched_chan #(
         .CFG        (CFG),
@@ -357,6 +369,8 @@ module idn_die_sched #(
   assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> done_valid_o);
   assert_done_stable :
   assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> $stable(done_o));
+  assert_cmd_die_onehot :
+  assert property (@(posedge clk_i) cmd_valid_i |-> $onehot(cmd_die_sel));
   assert_cmd_die_in_range :
   assert property (@(posedge clk_i) cmd_valid_i |-> (32'(cmd_i.die) < DIES));
 `endif

@@ -168,16 +168,29 @@ module idn_sched_chan #(
     end
   end
 
+  // The picked die's proposal by a one-hot AND-OR select on the grant.
+  sched_cmd_t [1:0]                pick_cmd;
+  logic       [1:0][SLOT_BITS-1:0] pick_slot;
+
+  always_comb begin
+    pick_cmd  = '0;
+    pick_slot = '0;
+    for (int unsigned k = 0; k < DIES; k++) begin
+      pick_cmd  = pick_cmd | (prop_cmd_i[k] & {$bits(pick_cmd) {gnt[k]}});
+      pick_slot = pick_slot | (prop_slot_i[k] & {$bits(pick_slot) {gnt[k]}});
+    end
+  end
+
   // Op register: search fields at the pick, payload as it returns from the RAM.
   always_ff @(posedge clk_i) begin
     if ((state_q == CH_IDLE) && pick) begin
       die_q           <= gnt_idx;
-      slot_q          <= prop_slot_i[gnt_idx];
+      slot_q          <= pick_slot;
       op_q            <= '0;
-      op_q.two_plane  <= prop_two_i[gnt_idx];
-      op_q.preempt    <= prop_preempt_i[gnt_idx];
-      op_q.cache_next <= prop_cache_i[gnt_idx];
-      op_q.plane      <= prop_cmd_i[gnt_idx];
+      op_q.two_plane  <= (prop_two_i & gnt) != '0;
+      op_q.preempt    <= (prop_preempt_i & gnt) != '0;
+      op_q.cache_next <= (prop_cache_i & gnt) != '0;
+      op_q.plane      <= pick_cmd;
     end
     if (state_q == CH_RD1) begin
       op_q.plane[0].mask  <= rd_pl.mask;

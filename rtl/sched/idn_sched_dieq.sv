@@ -117,6 +117,16 @@ module idn_sched_dieq #(
     return idx;
   endfunction
 
+  // One-hot AND-OR select of an entry (zero for an empty vector).
+  function automatic entry_t sel_entry(input entry_t ents[DEPTH], input logic [DEPTH-1:0] vec);
+    entry_t e;
+    e = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      e = e | (ents[i] & {$bits(entry_t) {vec[i]}});
+    end
+    return e;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Payload slots: the lowest free slot goes to a push.
   // ---------------------------------------------------------------------------------------
@@ -345,12 +355,16 @@ module idn_sched_dieq #(
   logic                prop_cache_d;
   logic [IDX_BITS-1:0] prop_i0_d;
   logic [IDX_BITS-1:0] prop_i1_d;
+  logic [   DEPTH-1:0] prop_v0_d;  // the same positions one-hot, for the AND-OR selects
+  logic [   DEPTH-1:0] prop_v1_d;
   logic                prop_valid_q;
   logic                prop_read_q;
   logic                prop_two_q;
   logic                prop_cache_q;
   logic [IDX_BITS-1:0] prop_i0_q;
   logic [IDX_BITS-1:0] prop_i1_q;
+  logic [   DEPTH-1:0] prop_v0_q;
+  logic [   DEPTH-1:0] prop_v1_q;
 
   // Merge window count of the head entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,14 +385,16 @@ module idn_sched_dieq #(
     prop_read_d  = (elig_rd != '0) && !(chain_slot && chain_two_q && (partner_rd == '0));
     prop_valid_d = prop_read_d || elig_head;
     if (prop_read_d) begin
-      prop_i0_d  = onehot_idx(elig_rd);
-      prop_i1_d  = onehot_idx(partner_rd);
+      prop_v0_d  = elig_rd;
+      prop_v1_d  = partner_rd;
       prop_two_d = chain_slot ? chain_two_q : (partner_rd != '0);
     end else begin
-      prop_i0_d  = IDX_BITS'(0);
-      prop_i1_d  = IDX_BITS'(1);
+      prop_v0_d  = DEPTH'(1);
+      prop_v1_d  = DEPTH'(2);
       prop_two_d = chain_slot ? chain_two_q : partner_head;
     end
+    prop_i0_d = onehot_idx(prop_v0_d);
+    prop_i1_d = onehot_idx(prop_v1_d);
   end
 
   // The op chains (cache_next) when it starts at the head of an idle die or continues a
@@ -413,10 +429,7 @@ module idn_sched_dieq #(
   always_comb begin
     rm = abort_hit;
     if (pick_i) begin
-      rm[prop_i0_q] = 1'b1;
-      if (prop_two_q) begin
-        rm[prop_i1_q] = 1'b1;
-      end
+      rm = rm | prop_v0_q | (prop_v1_q & {DEPTH{prop_two_q}});
     end
   end
 
@@ -461,12 +474,16 @@ module idn_sched_dieq #(
     end
   end
 
+  // The kept entry that lands at j is unique, so its select is a one-hot AND-OR; a position
+  // that no kept entry reaches is past the count and reads zero.
   always_comb begin
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      ent_d[j] = ent_aged[j];
+      ent_d[j] = '0;
       for (int unsigned k = 0; k <= MAX_RM; k++) begin
-        if ((j + k < DEPTH) && !rm[(j+k)%DEPTH] && (32'(rm_below[(j+k)%DEPTH]) == k)) begin
-          ent_d[j] = ent_aged[(j+k)%DEPTH];
+        if (j + k < DEPTH) begin
+          ent_d[j] = ent_d[j] |
+              (ent_aged[(j+k)%DEPTH] &
+               {$bits(entry_t) {!rm[(j+k)%DEPTH] && (32'(rm_below[(j+k)%DEPTH]) == k)}});
         end
       end
     end
@@ -523,6 +540,8 @@ module idn_sched_dieq #(
       prop_cache_q <= 1'b0;
       prop_i0_q    <= '0;
       prop_i1_q    <= '0;
+      prop_v0_q    <= '0;
+      prop_v1_q    <= '0;
     end else begin
       count_q      <= count_d;
       slot_used_q  <= (slot_used_q & ~slot_clr) | slot_set;
@@ -533,6 +552,8 @@ module idn_sched_dieq #(
       prop_cache_q <= prop_cache_d;
       prop_i0_q    <= prop_i0_d;
       prop_i1_q    <= prop_i1_d;
+      prop_v0_q    <= prop_v0_d;
+      prop_v1_q    <= prop_v1_d;
     end
   end
 
@@ -543,8 +564,8 @@ module idn_sched_dieq #(
   entry_t e1;
   logic   swap;
 
-  assign e0   = ent_q[prop_i0_q];
-  assign e1   = prop_two_q ? ent_q[prop_i1_q] : ent_q[prop_i0_q];
+  assign e0   = sel_entry(ent_q, prop_v0_q);
+  assign e1   = prop_two_q ? sel_entry(ent_q, prop_v1_q) : e0;
   assign swap = prop_two_q && e0.key.block[0];
 
   function automatic sched_cmd_t to_cmd(input key_t e);
@@ -589,7 +610,12 @@ module idn_sched_dieq #(
 
   always_ff @(posedge clk_i) begin
     if (pick_i) begin
-      chain_key_q <= ord[prop_i0_q];
+      chain_key_q <= '{
+          op: e0.key.op,
+          block: e0.key.block,
+          page: e0.key.page,
+          retry: e0.key.retry
+      };
     end
   end
 
@@ -641,6 +667,12 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) $onehot0(elig_rd));
   assert_read_partner_unique :
   assert property (@(posedge clk_i) $onehot0(partner_rd));
+  assert_proposal_onehot :
+  assert property (@(posedge clk_i) prop_valid_q |-> $onehot(
+      prop_v0_q
+  ) && (!prop_two_q || ($onehot(
+      prop_v1_q
+  ) && ((prop_v0_q & prop_v1_q) == '0))));
   assert_count_within_depth :
   assert property (@(posedge clk_i) count_q <= CNT_BITS'(DEPTH));
   assert_push_slot_free :
