@@ -244,10 +244,13 @@ Buffer manager ``idn_bufmgr``
   reader. Alloc/free port 0 the front end, 1..C the channel sequencers. Frame credits
   (doc/units/bufmgr.rst, "Frame credits"): programs not yet dispatched hold at most
   ``num_frames - 2`` frames; a sequencer that needs a second frame for a two-plane read asks
-  for it within two cycles after the grant of the first. A requester keeps
+  for it within two cycles after the grant of the first. ``alloc_chain_i`` comes from the
+  die scheduler's ``chan_rd_one_o``. A requester keeps
   its outstanding reads within its own receive space: responses cannot be stalled.
-  Read latency is at least 3 cycles (port stage, bank, RAM) and bounded by the arbitration;
-  a write accepted before a read of another port reaches the RAM first.
+  Read latency is at least 4 cycles (port stage, grant register, request register, RAM)
+  and bounded by the arbitration; after reset every bank first scrubs its rows (its depth
+  in cycles: 1,824 datacenter, 576 boot) and grants nothing meanwhile; a write accepted
+  before a read of another port reaches the RAM first.
 
 PHY adapter ``idn_phy_adapter``
   ``#(CFG, phy_op_t, phy_evt_t, phy_tx_t, phy_rx_t, buf_req_t, buf_rsp_t, codec_job_t,

@@ -5,8 +5,8 @@ Buffer manager
 ``buf_sectors`` slots of ``slot_words`` words of ``axi_data_bits`` bits, shared by all word
 ports, and the free list of frames. Its port list is the one of doc/interfaces.rst ("Buffer
 manager"). Sub-modules: ``idn_buf_bank`` (one bank: arbiter, request register, RAM) and
-``idn_buf_freelist`` (frame allocation and release), ``idn_buf_port`` (the request stage of
-one word port) and ``idn_buf_credit`` (frame credits).
+``idn_buf_freelist`` (frame allocation and release), ``idn_buf_port`` (the request stage and
+issue register of one word port) and ``idn_buf_credit`` (frame credits).
 
 Sizes
 -----
@@ -47,17 +47,21 @@ Microarchitecture
 
 ::
 
-   req_i[p] --> addr map --> port stage p --+--> bank 0: RR arbiter -> request reg -> RAM
-               (slot*SW+word, (2 entries,    +--> bank 1  ...
-                bank, row)    read fence)    +--> bank B-1
+   req_i[p] --> addr map --> port stage p --+--> bank 0: RR arbiter -> grant reg --+
+               (slot*SW+word, (2 entries,    |                                     |
+                bank, row)    read fence)    |    issue reg p --> AND-OR select <--+
+                                             |                    -> request reg -> RAM
+                                             +--> bank 1 ... bank B-1
    req_ready_o[p] <-- port stage not full (registered)
    rsp_o[p]       <-- OR of the banks whose read of this cycle belongs to port p
 
 * Port stage (``idn_buf_port``, one per port): a two-entry in-order queue that takes the
   request with its bank and row already split from the global address. ``req_ready_o`` is
   its registered not-full, so nothing returns combinationally to the requester; a push and
-  a pop in one cycle keep one request per cycle. Its head goes to the ``idn_rr_arb`` of
-  its bank; a grant pops it.
+  a pop in one cycle keep one request per cycle. Its head (valid, bank, read fence) goes
+  to the ``idn_rr_arb`` of its bank; a grant pops it into the port's issue register, where
+  it stays for the next cycle (one register per port: a port pops at most one head per
+  cycle).
 * Read fence: a write is accepted when it enters a port stage, before it reaches its bank,
   so a read of another port accepted later could reach the bank first. When a read enters
   a port stage it records, for every other port, how many writes to its bank that port's
@@ -65,9 +69,23 @@ Microarchitecture
   granted (a port's writes leave in order), and the read's head competes for the bank only
   when all of its counts are zero. Writes never wait. A read waits at most for the writes
   held when it arrived, each granted within the bank's round robin, so the wait is bounded.
-* Per-bank arbitration: the granted head is selected by a one-hot AND-OR multiplexer into
-  the bank's request register. A bank takes at most one request per cycle and never
-  stalls, so every bank has the same fixed latency after a grant.
+* Per-bank arbitration, two cycles: in the grant cycle the ``NUM_PORTS``-way round robin
+  grants one head (its request inputs are the heads' flops: valid, bank compare, fence);
+  the grant is registered one-hot. In the next cycle the bank selects the issue register
+  of the granted port by a one-hot AND-OR multiplexer into its request register. So the
+  round robin and the 540-bit select (datacenter) sit in different cycles, and a bank
+  still takes one request per cycle (the grant cycle of one request is the select cycle of
+  the one before). After its scrub a bank never stalls, so every bank has the same fixed
+  latency after a grant.
+* Scrub after reset: from the release of reset each bank writes every one of its rows
+  once, row 0 up to the last, one per cycle, with zero data and the check bits of zero
+  (the scrub write enters the request register through the same AND-OR select), and grants
+  nothing meanwhile. The bank is busy for its depth in cycles: 1,824 cycles in datacenter
+  and 576 in boot (every bank at once); its first grant comes in the cycle after its last
+  scrub write. Requests accepted meanwhile wait in the port stages (``req_ready_o`` falls
+  once a stage is full). So every word has been written with its check bits before any
+  reader sees it, and no read can raise an ECC flag on a word never written since
+  power-up.
 * Bank: ``idn_ram_1p`` of ``rows`` words, driven from the request register; read data
   appears one cycle later together with the registered port number of the read. Every
   word is stored with the check bits of a SECDED code (below).
@@ -87,8 +105,8 @@ per 512-bit word in datacenter, so the bank RAM is ``axi_data_bits`` plus that w
   sit in different cycles); the RAM writes ``{check bits, data}``. Every write is a whole
   word, so the check bits always belong to the data stored with them.
 * Read: ``idn_secded_dec`` decodes the word the RAM returns, in the read data cycle
-  (combinational after the RAM, before the read return multiplexer): the read latency
-  stays two cycles after the grant. A single-bit error (in the data or the check bits) is
+  (combinational after the RAM, before the read return multiplexer): the read data come
+  three cycles after the grant (grant register, request register, RAM). A single-bit error (in the data or the check bits) is
   corrected in ``rdata_o`` and raises ``ecc_corr_o``; a double-bit error leaves the stored
   data in ``rdata_o`` and raises ``ecc_err_o``. Both are one-cycle pulses with
   ``rd_valid_o`` of that read and are exclusive. The stored word is not rewritten: a
@@ -99,25 +117,26 @@ per 512-bit word in datacenter, so the bank RAM is ``axi_data_bits`` plus that w
   ``ecc_err_o`` of the banks to the top (doc/interfaces.rst, "Cache operations, flush,
   buffer ECC and host metadata"). Several banks can raise a pulse in the same cycle, one
   per read.
-* A read of a word that was never written since power-up returns whatever the RAM holds,
-  and its check bits are as random as its data: such a read can raise either flag. A reader
-  must read only words it (or the unit before it) wrote; that every reader keeps to this
-  has not been checked.
+* A word not written since power-up holds the scrub's zero data with its check bits (the
+  scrub after reset, above), so a read of it returns zero and raises no flag. A reader
+  that reads a word it did not write gets stale but consistent data, never a false ECC
+  event.
 * Tests inject an error by flipping bits of a stored word in the bank RAM
   (``gen_bank[b].u_bank.u_ram.gen_array.mem_q`` without the macro mapping); the data are
   bits ``axi_data_bits - 1`` to 0 of the word, the check bits above them.
 * Cost: in datacenter 11 more bits per row of each bank (the macro tiling changes, see
   "Sizes"), the encoder's 11 XOR trees of about 256 inputs (the parity bit about 512), and
   the decoder's trees with 512 compares of a 10-bit syndrome; in boot 8 more bits per row
-  and trees of about 32 inputs. The ``idn_bufmgr`` ports that carry the pulses out are
-  not built yet: the banks' pulses end in ``idn_bufmgr`` and every response still has
-  ``ecc_err`` low.
+  and trees of about 32 inputs. ``idn_bufmgr`` carries a bank's ``ecc_err_o`` in the
+  ``buf_rsp_t.ecc_err`` of the response of that read and puts the pulses of every bank
+  out on ``ecc_corr_o`` and ``ecc_err_o``; the top level counts them in the register
+  file.
 
 Ordering
 --------
 
 A port stage issues its requests in request order, and every bank returns read data a fixed
-two cycles after its grant, so a port's read data come back in request order without a
+three cycles after its grant, so a port's read data come back in request order without a
 reorder buffer, even when consecutive reads hit different banks with different waits.
 
 A read of any port accepted in a later cycle than a write reaches the RAM after that write
@@ -131,21 +150,25 @@ Latency and throughput
 ----------------------
 
 * Read latency: a read accepted in cycle ``k`` (into the port stage) is granted in
-  ``k + 1`` at best and returns with ``rsp_valid_o`` in cycle ``k + 3`` at best (port
-  stage, request register, RAM). A head waits at most ``NUM_PORTS - 1`` grants of its
-  bank, after its read fence has cleared.
+  ``k + 1`` at best and returns with ``rsp_valid_o`` in cycle ``k + 4`` at best (port
+  stage, grant register, request register, RAM). A head waits at most ``NUM_PORTS - 1``
+  grants of its bank, after its read fence has cleared, and after reset the bank's scrub
+  (bank depth in cycles).
 * ``rsp_valid_o`` has no ready: a requester issues reads only for receive space it holds.
 * Per port: one word per cycle at most. Per bank: one word per cycle.
 * Fairness: a port that keeps requesting a bank gets at least one of every ``NUM_PORTS``
   grants of that bank (round robin). A port streaming sequential words therefore gets at
   least ``1/NUM_PORTS`` of each bank.
 * Timing: the address map (slot times ``slot_words`` plus word) ends in the port stage's
-  registers; the bank cycle starts from registered heads (bank compare, read fence test,
-  ``NUM_PORTS``-way round robin, 15 in datacenter, and the AND-OR select of the granted
-  head, 540 bits wide in datacenter); ``req_ready_o`` is a flop. The round robin and the
-  select still share one cycle; they have not been timed on this RTL.
-* Cost: two entries of ``bank_req_t`` per port (datacenter: 15 ports of 2 x 524 bits) and
-  a read fence of ``NUM_PORTS`` two-bit counts per entry.
+  registers; the grant cycle starts from registered heads (bank compare, read fence test,
+  ``NUM_PORTS``-way round robin, 15 in datacenter) and ends in the grant register and the
+  port stage's next state (pop, issue register enable); the select cycle starts from the
+  grant register and the issue registers (the AND-OR select of the granted request, 540
+  bits wide in datacenter) and ends in the request register; ``req_ready_o`` is a flop.
+  Neither cycle has been timed on this RTL.
+* Cost: two entries and an issue register of ``bank_req_t`` per port (datacenter: 15
+  ports of 3 x 524 bits), a read fence of ``NUM_PORTS`` two-bit counts per entry, a
+  ``NUM_PORTS``-bit grant register and a row counter per bank.
 
 Bandwidth budget (datacenter)
 -----------------------------
@@ -331,13 +354,10 @@ What was run
 Not built yet, known limits
 ---------------------------
 
-* No error detection or correction on the buffer RAM. The ports ``ecc_corr_o`` and
-  ``ecc_err_o`` (one pulse bit per bank, so that events of different banks in one cycle are
-  each counted) and ``buf_rsp_t.ecc_err`` exist and are driven to zero until the banks
-  carry check bits; the top level does not connect them to the register file yet.
+* A stored word with a corrected single-bit error is not rewritten (each read of it counts
+  again) until its slot is written again.
 * A port issues one word per cycle. A port whose request waits for a busy bank blocks its
   later requests to other banks (in-order issue).
-* The bank cycle holds the round robin and the 540-bit select together (timing above).
 * Frames are returned whole: a sector slot is not reused before the rest of its frame is
   free.
 * The program credit is global, not per channel: the front end's frame request does not

@@ -6,6 +6,8 @@
 // read is pushed, each of its entries records, per other port, how many writes to its
 // bank that port still holds; the count falls as those writes are granted, and the read
 // competes for its bank only when every count is zero. Writes never wait for reads.
+// Issue register: the head popped in cycle k is held in iss_o in k+1, where the bank that
+// granted it selects it with its registered grant (the select is not in the grant cycle).
 // Latency: a request pushed in cycle k is at the head and may be granted in k+1.
 // Throughput: one request per cycle (a push and a pop in one cycle).
 // Handshakes: req valid/ready (ready registered); head_valid_o/pop_i (pop_i is the grant
@@ -29,8 +31,9 @@ module idn_buf_port #(
     // Head to the bank arbiters (eligible: a write, or a read with its fence clear)
     output logic                                                  head_valid_o,
     output logic      [BANK_BITS-1:0]                             head_bank_o,
-    output bank_req_t                                             head_o,
     input  logic                                                  pop_i,
+    // Head popped in the previous cycle
+    output bank_req_t                                             iss_o,
     // Writes this port holds per bank, and its write granted this cycle per bank
     output logic      [    BANKS-1:0][CNT_BITS-1:0]               wr_held_o,
     output logic      [    BANKS-1:0]                             wr_pop_o,
@@ -147,9 +150,18 @@ module idn_buf_port #(
     end
   end
 
+  // Issue register (datapath): loaded with the head at its pop.
+  bank_req_t iss_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      iss_q <= req_q[0];
+    end
+  end
+
+  assign iss_o        = iss_q;
   assign head_valid_o = valid_q[0] && (req_q[0].we || fence_clear[0]);
   assign head_bank_o  = bank_q[0];
-  assign head_o       = req_q[0];
 
   // Writes held per bank (0..2), and the write granted in this cycle.
   always_comb begin

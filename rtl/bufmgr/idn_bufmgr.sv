@@ -5,12 +5,14 @@
 // visits the banks in turn.
 // Ports: a request enters its port's two-entry stage (idn_buf_port) with bank and row
 // split; req_ready_o is the stage's registered not-full. The stage heads go to the banks'
-// round-robin arbiters. A port issues in request order and every bank has the same fixed
-// latency after the grant, so a port's read data returns in request order.
+// round-robin arbiters; a granted head moves to its port's issue register, which the bank
+// selects with its registered grant a cycle later. A port issues in request order and every
+// bank has the same fixed latency after the grant, so a port's read data returns in order.
 // Latency: a read accepted in cycle k is granted in k+1 at best and returns with
-// rsp_valid_o in k+3 at best; a bank wait of at most NUM_PORTS-1 grants, after the read
+// rsp_valid_o in k+4 at best; a bank wait of at most NUM_PORTS-1 grants, after the read
 // fence, comes before the grant. rsp_valid_o has no ready: a requester keeps its reads
-// within its own receive space.
+// within its own receive space. After reset every bank scrubs its rows (bank depth in
+// cycles) before its first grant.
 // Ordering: a read accepted after a write of another port reaches the RAM after that write
 // (read fence), so a unit may hand a slot over as soon as its last write is accepted.
 module idn_bufmgr #(
@@ -89,7 +91,7 @@ module idn_bufmgr #(
 
   logic                                                head_valid    [NUM_PORTS];
   logic      [BANK_BITS-1:0]                           head_bank     [NUM_PORTS];
-  bank_req_t                                           bank_head     [NUM_PORTS];
+  bank_req_t                                           bank_iss      [NUM_PORTS];
   logic                                                port_pop      [NUM_PORTS];
   logic      [NUM_PORTS-1:0][BANKS-1:0][HELD_BITS-1:0] wr_held;
   logic      [NUM_PORTS-1:0][BANKS-1:0]                wr_pop;
@@ -139,8 +141,8 @@ module idn_bufmgr #(
         .req_i        (in_req),
         .head_valid_o (head_valid[p]),
         .head_bank_o  (head_bank[p]),
-        .head_o       (bank_head[p]),
         .pop_i        (port_pop[p]),
+        .iss_o        (bank_iss[p]),
         .wr_held_o    (wr_held[p]),
         .wr_pop_o     (wr_pop[p]),
         .all_wr_held_i(wr_held),
@@ -184,8 +186,8 @@ module idn_bufmgr #(
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .req_i     (bank_port_req[b]),
-        .head_i    (bank_head),
         .gnt_o     (bank_port_gnt[b]),
+        .iss_i     (bank_iss),
         .rd_valid_o(bank_rd_valid[b]),
         .rd_port_o (bank_rd_port[b]),
         .rdata_o   (bank_rdata[b]),
