@@ -227,6 +227,8 @@ Buffer manager ``idn_bufmgr``
   alloc_req_i [NUM_ALLOC]      in    level: wants one frame
   alloc_gnt_o [NUM_ALLOC]      out   one-cycle grant, one port per cycle
   alloc_frame_o                out   frame id, valid with the grant
+  alloc_chain_i [C]            in    level: channel c has a one-plane read in flight, so
+                                     its frame requests may not come in pairs
   free_valid_i [NUM_ALLOC]     in    return a frame
   free_ready_o [NUM_ALLOC]     out
   free_frame_i [NUM_ALLOC]     in
@@ -324,6 +326,9 @@ Die scheduler ``idn_die_sched``
   seq_done_i [C]               in
   done_valid_o/ready_i         out   nand_done_t to the front end (all channels merged)
   done_o                       out
+  chan_rd_one_o [C]            out   level: a one-plane read of a die of channel c is
+                                     dispatched and has no done (to the buffer manager's
+                                     alloc_chain_i)
   ============================ ===== ===================================================
 
   ``op_o.cache_next`` is set only when the die's queue holds the continuation (a read

@@ -252,6 +252,13 @@ Rule
     more grant (the second frame of a two-plane read, which its sequencer asks for at
     once). The lock ends with that grant, or when the channel has not asked for two cycles.
     While the lock is held no other channel is passed.
+  * Chained lock while a channel mixes plane counts: ``alloc_chain_i[c]`` (the die
+    scheduler's ``chan_rd_one_o``: a one-plane read of a die of channel ``c`` is dispatched
+    and has no done) at a grant to ``c`` makes the lock a chain: it then lasts over every
+    grant of ``c`` until ``c`` has not asked for two cycles. A pair of grants can then be a
+    one-plane read's frame and the first frame of a two-plane read, and the sequencers do
+    not say which request is a second frame, so only a channel that stops asking is known
+    to hold no partial allocation.
   * Outside the lock a channel takes a frame while one is free; a program takes one while
     one is free, or two during a lock.
   * One request at a time: a request is chosen (round robin among the eligible ports) and
@@ -276,23 +283,36 @@ dispatched program, (c) a read with all its frames, or (d) the first frame of a 
 read waiting for its second. (b) returns once the sequencer has sent the data, which needs
 only the bus; (c) returns once the codec and the DMA master have moved the sectors, which
 needs no frame. So every held frame is of kind (a) or (d). Kind (a) is at most
-``num_frames - 2`` by the credit, so at least two frames are of kind (d) or free. A read
-that took its first frame as the lock holder gets the next free frame (nothing else may
-take it during the lock, a program needs two); it completes, kind (c). The argument does
-not cover a read whose first frame was the second grant of a pair that began with a
-one-plane read: it asks for its second frame outside a lock, and two such reads on two
-channels could each hold one frame of the last two while every other frame waits in
-kind (a). A rule that let such a channel alone take the last frame (pending pairs) was
+``num_frames - 2`` by the credit, so at least two frames are of kind (d) or free. At most
+one read is of kind (d), and it belongs to the lock holder: a channel becomes partial only
+by a grant, grants go only to the lock holder while a lock is held, and a lock ends only
+at the second grant of a pair on a channel whose reads are all two-plane (whose grants
+therefore pair up by read: one die of a channel allocates at a time and keeps the request
+for its second frame) or when the holder has not asked for two cycles (a partial read asks
+at once). So at least one frame is free or of kinds (b) and (c), and the holder's read gets
+the next free frame (nothing else may take it during the lock, a program needs two); it
+completes, kind (c). Before the chained lock, a pair that began with a one-plane read's
+frame could end the lock after the first frame of a two-plane read: two channels then
+each held one frame of the last two while the other frames waited in kind (a), and the
+boot ``random`` test (seed 1) stopped there once the buffer's read latency grew by one
+cycle. A rule that let such a channel alone take the last frame (pending pairs) was
 tried and measured 21.26 bytes per cycle on the read figure: the channel, still asking
 for its other dies, stayed pending and took every returned frame again, so it was taken
-out. This is a proof sketch, not a formal proof. Hence reads
+out; the chain is limited to channels with a one-plane read in flight, so the read
+figure's two-plane reads keep the lock by pairs. One case is not covered: a two-plane
+read cut by a flush or an abort between its two grants, whose channel then asks again at
+once with only two-plane reads in flight, shifts the pairing by one until the channel
+stops asking. This is a proof sketch, not a formal proof. Hence reads
 always obtain their frames, every die finishes its in-flight read, and the programs
 queued behind reads in the die queues are dispatched in turn
 (kind (a) becomes (b)); the front end's next program waits at most until one of them is
 dispatched.
 
 Cost: a grant every three cycles at most, and a read lock from a channel's first grant to
-its second (or two cycles without a request); a NAND page takes thousands of cycles, so neither limits throughput. Boot has four
+its second (or two cycles without a request), or, while the channel has a one-plane read
+in flight, until it stops asking; a NAND page takes thousands of cycles, so the grant rate
+does not limit throughput, but a chained lock can keep returned frames from other
+channels while the holder's dies still ask. Boot has four
 frames: two programs can wait in a die queue at once, so two-plane programs merge there too.
 
 Assertions

@@ -5,9 +5,10 @@
 // time finish a two-plane allocation, so the reserve always completes one read.
 // Lock: a channel granted a frame outside a lock takes the lock for one more grant, its
 // two-plane read's second frame (asked for at once); the lock ends at that grant, or when
-// the channel has not asked for LOCK_GAP cycles. During the lock no other channel is
-// passed, and a program only while two frames or more are free. The lock covers a pair,
-// not the channel's later requests, so channels short of frames take turns by pairs.
+// the channel has not asked for LOCK_GAP cycles. A channel whose reads may not come in
+// pairs (alloc_chain_i: a one-plane read of it is in flight) keeps the lock over every
+// grant while it keeps asking. During the lock no other channel is passed, and a program
+// only while two frames or more are free. So at most one read holds part of its frames.
 // Latency: a request is chosen one cycle after it is seen and passed to the free list in
 // the next; the free list grants it a cycle later. One grant every three cycles at most.
 // Handshakes: alloc_req_i levels held until granted; alloc_gnt_i the free list's grant
@@ -29,6 +30,8 @@ module idn_buf_credit #(
     input  logic                            alloc_gnt_i      [NUM_ALLOC],
     input  logic [FRAME_W-1:0]              alloc_frame_i,
     input  logic [COUNT_W-1:0]              free_frames_i,
+    // Channels whose frame requests may not come in pairs (a one-plane read in flight)
+    input  logic                            alloc_chain_i    [   NUM_CH],
     // Frame releases accepted by the free list
     input  logic                            rel_valid_i      [NUM_ALLOC],
     input  logic [FRAME_W-1:0]              rel_frame_i      [NUM_ALLOC],
@@ -136,43 +139,62 @@ module idn_buf_credit #(
   // Read lock: a grant outside the lock locks its channel for the next grant; the grant
   // under the lock ends it (a lock chained over the channel's later requests would give one
   // channel every returned frame while the others' buses idle). A channel that stops asking
-  // for LOCK_GAP cycles has no partial allocation left and ends the lock too.
+  // for LOCK_GAP cycles has no partial allocation left and ends the lock too. When a
+  // channel mixes one-plane and two-plane reads, a pair of grants can be a one-plane read's
+  // frame and the first of a two-plane read: ending the lock there would let another
+  // channel take the last free frame while two reads each wait for a frame that the
+  // programs' frames never return. A lock that saw the channel's alloc_chain_i at a grant
+  // is therefore chained until the channel stops asking (the pair count is then unknown).
   // ---------------------------------------------------------------------------------------
   logic             lock_q;
+  logic             lock_chain_q;
   logic [IDX_W-1:0] lock_idx_q;
   logic [GAP_W-1:0] gap_q;
   logic             rd_gnt;
   logic [IDX_W-1:0] rd_gnt_idx;
+  logic             gnt_chain;  // the granted channel's reads may not come in pairs
+  logic             lock_req;  // the holder asks for a frame
 
   always_comb begin
     rd_gnt     = 1'b0;
     rd_gnt_idx = '0;
+    gnt_chain  = 1'b0;
+    lock_req   = 1'b0;
     for (int unsigned a = 1; a < NUM_ALLOC; a++) begin
       if (gnt[a]) begin
         rd_gnt     = 1'b1;
         rd_gnt_idx = rd_gnt_idx | IDX_W'(a);
+        gnt_chain  = gnt_chain | alloc_chain_i[a-1];
+      end
+      if (32'(lock_idx_q) == a) begin
+        lock_req = lock_req | req[a];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      lock_idx_q <= '0;
-      gap_q      <= '0;
+      lock_q       <= 1'b0;
+      lock_chain_q <= 1'b0;
+      lock_idx_q   <= '0;
+      gap_q        <= '0;
     end else if (rd_gnt) begin
-      lock_q     <= !lock_q;
-      lock_idx_q <= rd_gnt_idx;
-      gap_q      <= '0;
+      lock_q       <= !lock_q || lock_chain_q || gnt_chain;
+      lock_chain_q <= (lock_q && lock_chain_q) || gnt_chain;
+      lock_idx_q   <= rd_gnt_idx;
+      gap_q        <= '0;
     end else if (lock_q) begin
-      if (req[lock_idx_q]) begin
+      if (lock_req) begin
         gap_q <= '0;
       end else if (gap_q == GAP_W'(LOCK_GAP - 1)) begin
-        lock_q <= 1'b0;
-        gap_q  <= '0;
+        lock_q       <= 1'b0;
+        lock_chain_q <= 1'b0;
+        gap_q        <= '0;
       end else begin
         gap_q <= gap_q + 1'b1;
       end
+    end else begin
+      lock_chain_q <= 1'b0;
     end
   end
 
@@ -262,6 +284,10 @@ module idn_buf_credit #(
   end
   assert_lock_holder_is_channel :
   assert property (@(posedge clk_i) lock_q |-> (lock_idx_q != IDX_W'(PORT_FE)));
+  assert_no_other_channel_during_lock :
+  assert property (@(posedge clk_i) (lock_q && rd_gnt) |-> (rd_gnt_idx == lock_idx_q));
+  assert_chain_only_in_lock :
+  assert property (@(posedge clk_i) lock_chain_q |-> lock_q);
 `endif
 
 endmodule

@@ -36,6 +36,8 @@ module idn_bufmgr #(
     input  logic                                      alloc_req_i      [  NUM_ALLOC],
     output logic                                      alloc_gnt_o      [  NUM_ALLOC],
     output logic     [      FRAME_W-1:0]              alloc_frame_o,
+    // Channels (alloc port c+1) whose frame requests may not come in pairs
+    input  logic                                      alloc_chain_i    [NUM_ALLOC-1],
     // Frame release
     input  logic                                      free_valid_i     [  NUM_ALLOC],
     output logic                                      free_ready_o     [  NUM_ALLOC],
@@ -249,6 +251,7 @@ module idn_bufmgr #(
       .rst_ni           (rst_ni),
       .alloc_req_i      (alloc_req_i),
       .alloc_req_o      (credit_req),
+      .alloc_chain_i    (alloc_chain_i),
       .alloc_gnt_i      (alloc_gnt_o),
       .alloc_frame_i    (alloc_frame_o),
       .free_frames_i    (free_frames),

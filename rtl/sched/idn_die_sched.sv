@@ -41,7 +41,9 @@ module idn_die_sched #(
     // Dones to the front end
     output logic done_valid_o,
     input logic done_ready_i,
-    output nand_done_t done_o
+    output nand_done_t done_o,
+    // Per channel: a one-plane read of one of its dies is in flight (frame credits)
+    output logic chan_rd_one_o[CFG.num_channels]
 );
 
   import idn_enc_pkg::*;
@@ -175,6 +177,7 @@ module idn_die_sched #(
   logic       [      DIES-1:0]                abort_hit;
   sched_cmd_t                                 abort_cmd       [      DIES];
   logic       [      DIES-1:0]                die_done;
+  logic       [      DIES-1:0]                die_rd_one;
   logic       [DONE_PORTS-1:0]                arb_in_valid;
   logic       [DONE_PORTS-1:0]                arb_in_ready;
   nand_done_t                                 arb_in          [DONE_PORTS];
@@ -215,7 +218,8 @@ module idn_die_sched #(
         .abort_hit_o      (abort_hit[d]),
         .abort_cmd_o      (abort_cmd[d]),
         .done_valid_i     (die_done[d]),
-        .done_tag_i       (seq_done_i[CH].tag)
+        .done_tag_i       (seq_done_i[CH].tag),
+        .rd_one_o         (die_rd_one[d])
     );
   end
 
@@ -264,6 +268,7 @@ module idn_die_sched #(
         .op_o             (op_o[c])
     );
 
+    assign chan_rd_one_o[c]    = (die_rd_one[BASE+:DIES_CH] != '0);
     assign arb_in_valid[c]     = seq_done_valid_i[c];
     assign seq_done_ready_o[c] = arb_in_ready[c];
     assign arb_in[c]           = seq_done_i[c];

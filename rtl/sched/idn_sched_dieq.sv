@@ -54,7 +54,9 @@ module idn_sched_dieq #(
     output sched_cmd_t abort_cmd_o,
     // Done of a dispatched command of this die
     input logic done_valid_i,
-    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] done_tag_i
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] done_tag_i,
+    // A one-plane read of this die is in flight
+    output logic rd_one_o
 );
 
   import idn_enc_pkg::*;
@@ -639,6 +641,45 @@ module idn_sched_dieq #(
     end
   end
 
+  // One-plane reads in flight, for the frame credits: the main class and the second class
+  // (a preempting read or a continuation) each record at their pick whether they hold a
+  // read and follow their planes to the dones, as the CAM does. A class with a read whose
+  // plane 0 alone has no done counts (a two-plane read whose plane 1 done came first too).
+  logic                     main_rd_q;
+  logic [1:0]               pre_left_q;  // planes of the second-class op without a done
+  logic [1:0][TAG_BITS-1:0] pre_tag_q;
+  logic                     pre_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_rd_q  <= 1'b0;
+      pre_left_q <= '0;
+      pre_rd_q   <= 1'b0;
+    end else begin
+      if (pick_i && !main_busy) begin
+        main_rd_q <= prop_read_q;
+      end
+      if (pick_i && main_busy) begin
+        pre_left_q <= {prop_two_q, 1'b1};
+        pre_rd_q   <= prop_read_q;
+      end else begin
+        for (int unsigned p = 0; p < 2; p++) begin
+          if (done_valid_i && (done_tag_i == pre_tag_q[p])) begin
+            pre_left_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_i && main_busy) begin
+      pre_tag_q <= {prop_cmd_o[1].tag, prop_cmd_o[0].tag};
+    end
+  end
+
+  assign rd_one_o = (main_rd_q && (main_left_q == 2'b01)) || (pre_rd_q && (pre_left_q == 2'b01));
+
   // Abort: the hit entry (at most one; tags are unique).
   always_comb begin
     key_t hit_key;
@@ -689,6 +730,8 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) (!cam_empty && !cam_pre_busy) |-> main_busy);
   assert_main_busy_in_cam :
   assert property (@(posedge clk_i) main_busy |-> !cam_empty);
+  assert_second_class_tracked :
+  assert property (@(posedge clk_i) (pre_left_q != '0) |-> !cam_empty);
   assert_chain_has_continuation :
   assert property (@(posedge clk_i) (pick_i && prop_cache_q) |->
                    (prop_two_q ? (count_q >= CNT_BITS'(4)) : (count_q >= CNT_BITS'(2))));

@@ -205,6 +205,8 @@ module idn_top #(
   logic                                      alloc_req      [ALLOC_PORTS];
   logic                                      alloc_gnt      [ALLOC_PORTS];
   logic     [FRAME_BITS-1:0]                 alloc_frame;
+  // A one-plane read of the channel is in flight (die scheduler, for the frame credits)
+  logic                                      chan_rd_one    [     NUM_CH];
   logic                                      free_valid     [ALLOC_PORTS];
   logic                                      free_ready     [ALLOC_PORTS];
   logic     [FRAME_BITS-1:0]                 free_frame     [ALLOC_PORTS];
@@ -233,6 +235,7 @@ module idn_top #(
       .alloc_req_i      (alloc_req),
       .alloc_gnt_o      (alloc_gnt),
       .alloc_frame_o    (alloc_frame),
+      .alloc_chain_i    (chan_rd_one),
       .free_valid_i     (free_valid),
       .free_ready_o     (free_ready),
       .free_frame_i     (free_frame),
@@ -244,6 +247,10 @@ module idn_top #(
       .ecc_corr_o       (bank_ecc_corr),
       .ecc_err_o        (bank_ecc_err)
   );
+
+  // A channel with a one-plane read in flight may ask for frames out of pairs (a one-plane
+  // read's frame, then the first of a two-plane read): the frame credits then keep its lock
+  // while it keeps asking (the sequencers do not say which request is a second frame).
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
@@ -462,7 +469,8 @@ module idn_top #(
       .seq_done_i      (seq_done),
       .done_valid_o    (nand_done_valid),
       .done_ready_i    (nand_done_ready),
-      .done_o          (nand_done)
+      .done_o          (nand_done),
+      .chan_rd_one_o   (chan_rd_one)
   );
 
   // ---------------------------------------------------------------------------------------
