@@ -329,6 +329,31 @@ The FIFO and arbiter cells carry their own (overflow, underflow, one-hot).
 What was run
 ------------
 
+On the RTL with the scrub, the registered grant and the chained lock (seed 1 unless
+named):
+
+* ``make lint`` (both configurations): passes. ``make formal-idn_buf_freelist`` and
+  ``formal-sim-idn_buf_freelist``: pass. The buffer bank proof (``formal-idn_buf_bank``,
+  ``formal-sim-idn_buf_bank``) does not elaborate on this RTL: its wrapper drives the
+  bank's former ``head_i`` and models a read returning two cycles after the grant with no
+  scrub. A wrapper that models the ports' issue registers, the scrub and the three-cycle
+  return was run on a copy (not committed here): ``p3_r2``, ``p2_r4`` and ``cover`` pass,
+  and its Verilator bench passes.
+* Boot top-level tests: smoke, random (seeds 1, 7, 13, 20, 25, 33), prog_read_errors,
+  faults_buf_flip_single, faults_buf_flip_double, reset_traffic, abort, cache_read,
+  plane_status, suspend, suspend_aging, suspend_race, suspend_timeout, retry, erase,
+  mixed_t, raw, axi_error, status_fail, rx_timing, meta and the three figure workloads
+  pass (boot figures as before: ``program_2plane_bytes_per_cycle_boot`` 1.36,
+  ``read_2plane_cache_bytes_per_cycle_boot`` 1.63, ``random_4k_dq_busy_percent_boot``
+  12.28); cache_program and hol fail as listed in the known failures. With the scrub and
+  the registered grant but the earlier lock by pairs alone, boot ``random`` (seed 1)
+  stopped with every frame held (two partial reads, two programs not dispatched): the
+  case the lock by pairs did not cover (below); the chained lock fixed it.
+* Datacenter, the scrub and the registered grant with the lock by pairs
+  (``top-datacenter-fig_program_2plane``, ``fig_read_2plane``): ``program_2plane_bytes_per_cycle``
+  20.25 (19.80 on the tree before), ``read_2plane_cache_bytes_per_cycle`` 27.46 (27.46
+  before), ``axi_writes_outstanding_peak`` 10.
+
 * ``verilator --lint-only -Wall`` (only SYNCASYNCNET from the assertion resets), ``slang``
   and Yosys ``read_slang; proc; check -assert`` in both configurations, with the
   behavioural RAMs and with ``IDN_ASAP7_MACROS`` / ``IDN_ASAP7_MACROS_SIM`` (macro mapping);
@@ -381,4 +406,8 @@ Not built yet, known limits
 * Frames are returned whole: a sector slot is not reused before the rest of its frame is
   free.
 * The program credit is global, not per channel: the front end's frame request does not
-  say which channel the program is for.
+  say which channel the program is for, and the front end takes frames for its programs
+  in acceptance order, so programs of the dies of a few channels can hold most frames
+  while the other channels' buses idle (program figure).
+* The sequencers do not say which frame request is the second frame of a two-plane read;
+  with such a flag the lock could end exactly after each read and need no chain.

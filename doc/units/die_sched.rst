@@ -165,7 +165,10 @@ Not built and known limits
   runs can still be suspended by preempting reads, which the sequencer bounds
   (``suspend_max``, ``resume_min``).
 * A program sequence grows only while its next program is already queued when an op is
-  proposed: with few program frames (boot: two) sequences are mostly two programs long.
+  proposed: with few program frames (boot: two) sequences are mostly two programs long,
+  and in datacenter a page whose successor arrives later than the merge window goes alone
+  (``op_o.cache_next`` is fixed at dispatch, while the confirm comes a page's data-in
+  later).
 * The successor of a continuation waits for the done of the op before it (two CAM
   classes), although the sequencer could take it earlier.
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
@@ -196,3 +199,23 @@ selects were checked with
 ``make lint`` (both configurations), ``make elab-boot`` and the boot top-level tests (18 of
 18); no committed test targets the ageing bound or the abort backpressure yet, and the
 datacenter top-level tests were not run on this version.
+
+The AND-OR selects of every one-hot select and the one-plane read flag per channel:
+``make lint`` (both configurations) and the boot top-level tests listed in the buffer
+manager chapter ("What was run") pass, cache_program and hol failing as listed in the
+known failures; ``make formal-idn_sched_cam`` and ``formal-sim-idn_sched_cam`` pass (the
+CAM is unchanged).
+
+Cache program in datacenter (``top-datacenter-cache_program``, seed 1, on the AND-OR
+selects with the buffer's registered grant): the dies report 5 programs each; die 1 (one
+plane, t_max) no 15h, die 5 (two planes, t_min) three 15h, die 0 (one plane, t_min) one
+15h and die 2 (two planes, t_max) three 15h, and none a data-in that overlapped a running
+program. Chains that form cannot overlap here: the die model counts an overlap when the
+confirm of page n+1 arrives while page n still programs, and the test's tPROG (4,000
+cycles) is shorter than the data-in of one datacenter page at four bytes per cycle
+(16 codewords of 1,047 bytes at t = 4, 4,188 cycles; of 1,166 bytes at t = 72, 4,664
+cycles; twice that for a two-plane pair). A chain also forms only when the next page is
+queued behind the head when the head is proposed; the test's programs reach the scheduler
+one at a time, after their host copy and encoding, and no 15h on die 1 means that none of
+its programs found the next page queued behind it, within the merge window
+(``merge_wait``, 2,048 cycles) of a lone program or otherwise (not traced further).
