@@ -5,8 +5,8 @@ Buffer manager
 ``buf_sectors`` slots of ``slot_words`` words of ``axi_data_bits`` bits, shared by all word
 ports, and the free list of frames. Its port list is the one of doc/interfaces.rst ("Buffer
 manager"). Sub-modules: ``idn_buf_bank`` (one bank: arbiter, request register, RAM) and
-``idn_buf_freelist`` (frame allocation and release), ``idn_buf_port`` (the request stage of
-one word port) and ``idn_buf_credit`` (frame credits).
+``idn_buf_freelist`` (frame allocation and release), ``idn_buf_port`` (the request stage and
+issue register of one word port) and ``idn_buf_credit`` (frame credits).
 
 Sizes
 -----
@@ -47,17 +47,21 @@ Microarchitecture
 
 ::
 
-   req_i[p] --> addr map --> port stage p --+--> bank 0: RR arbiter -> request reg -> RAM
-               (slot*SW+word, (2 entries,    +--> bank 1  ...
-                bank, row)    read fence)    +--> bank B-1
+   req_i[p] --> addr map --> port stage p --+--> bank 0: RR arbiter -> grant reg --+
+               (slot*SW+word, (2 entries,    |                                     |
+                bank, row)    read fence)    |    issue reg p --> AND-OR select <--+
+                                             |                    -> request reg -> RAM
+                                             +--> bank 1 ... bank B-1
    req_ready_o[p] <-- port stage not full (registered)
    rsp_o[p]       <-- OR of the banks whose read of this cycle belongs to port p
 
 * Port stage (``idn_buf_port``, one per port): a two-entry in-order queue that takes the
   request with its bank and row already split from the global address. ``req_ready_o`` is
   its registered not-full, so nothing returns combinationally to the requester; a push and
-  a pop in one cycle keep one request per cycle. Its head goes to the ``idn_rr_arb`` of
-  its bank; a grant pops it.
+  a pop in one cycle keep one request per cycle. Its head (valid, bank, read fence) goes
+  to the ``idn_rr_arb`` of its bank; a grant pops it into the port's issue register, where
+  it stays for the next cycle (one register per port: a port pops at most one head per
+  cycle).
 * Read fence: a write is accepted when it enters a port stage, before it reaches its bank,
   so a read of another port accepted later could reach the bank first. When a read enters
   a port stage it records, for every other port, how many writes to its bank that port's
@@ -65,9 +69,23 @@ Microarchitecture
   granted (a port's writes leave in order), and the read's head competes for the bank only
   when all of its counts are zero. Writes never wait. A read waits at most for the writes
   held when it arrived, each granted within the bank's round robin, so the wait is bounded.
-* Per-bank arbitration: the granted head is selected by a one-hot AND-OR multiplexer into
-  the bank's request register. A bank takes at most one request per cycle and never
-  stalls, so every bank has the same fixed latency after a grant.
+* Per-bank arbitration, two cycles: in the grant cycle the ``NUM_PORTS``-way round robin
+  grants one head (its request inputs are the heads' flops: valid, bank compare, fence);
+  the grant is registered one-hot. In the next cycle the bank selects the issue register
+  of the granted port by a one-hot AND-OR multiplexer into its request register. So the
+  round robin and the 540-bit select (datacenter) sit in different cycles, and a bank
+  still takes one request per cycle (the grant cycle of one request is the select cycle of
+  the one before). After its scrub a bank never stalls, so every bank has the same fixed
+  latency after a grant.
+* Scrub after reset: from the release of reset each bank writes every one of its rows
+  once, row 0 up to the last, one per cycle, with zero data and the check bits of zero
+  (the scrub write enters the request register through the same AND-OR select), and grants
+  nothing meanwhile. The bank is busy for its depth in cycles: 1,824 cycles in datacenter
+  and 576 in boot (every bank at once); its first grant comes in the cycle after its last
+  scrub write. Requests accepted meanwhile wait in the port stages (``req_ready_o`` falls
+  once a stage is full). So every word has been written with its check bits before any
+  reader sees it, and no read can raise an ECC flag on a word never written since
+  power-up.
 * Bank: ``idn_ram_1p`` of ``rows`` words, driven from the request register; read data
   appears one cycle later together with the registered port number of the read. Every
   word is stored with the check bits of a SECDED code (below).
@@ -87,8 +105,8 @@ per 512-bit word in datacenter, so the bank RAM is ``axi_data_bits`` plus that w
   sit in different cycles); the RAM writes ``{check bits, data}``. Every write is a whole
   word, so the check bits always belong to the data stored with them.
 * Read: ``idn_secded_dec`` decodes the word the RAM returns, in the read data cycle
-  (combinational after the RAM, before the read return multiplexer): the read latency
-  stays two cycles after the grant. A single-bit error (in the data or the check bits) is
+  (combinational after the RAM, before the read return multiplexer): the read data come
+  three cycles after the grant (grant register, request register, RAM). A single-bit error (in the data or the check bits) is
   corrected in ``rdata_o`` and raises ``ecc_corr_o``; a double-bit error leaves the stored
   data in ``rdata_o`` and raises ``ecc_err_o``. Both are one-cycle pulses with
   ``rd_valid_o`` of that read and are exclusive. The stored word is not rewritten: a
@@ -99,25 +117,26 @@ per 512-bit word in datacenter, so the bank RAM is ``axi_data_bits`` plus that w
   ``ecc_err_o`` of the banks to the top (doc/interfaces.rst, "Cache operations, flush,
   buffer ECC and host metadata"). Several banks can raise a pulse in the same cycle, one
   per read.
-* A read of a word that was never written since power-up returns whatever the RAM holds,
-  and its check bits are as random as its data: such a read can raise either flag. A reader
-  must read only words it (or the unit before it) wrote; that every reader keeps to this
-  has not been checked.
+* A word not written since power-up holds the scrub's zero data with its check bits (the
+  scrub after reset, above), so a read of it returns zero and raises no flag. A reader
+  that reads a word it did not write gets stale but consistent data, never a false ECC
+  event.
 * Tests inject an error by flipping bits of a stored word in the bank RAM
   (``gen_bank[b].u_bank.u_ram.gen_array.mem_q`` without the macro mapping); the data are
   bits ``axi_data_bits - 1`` to 0 of the word, the check bits above them.
 * Cost: in datacenter 11 more bits per row of each bank (the macro tiling changes, see
   "Sizes"), the encoder's 11 XOR trees of about 256 inputs (the parity bit about 512), and
   the decoder's trees with 512 compares of a 10-bit syndrome; in boot 8 more bits per row
-  and trees of about 32 inputs. The ``idn_bufmgr`` ports that carry the pulses out are
-  not built yet: the banks' pulses end in ``idn_bufmgr`` and every response still has
-  ``ecc_err`` low.
+  and trees of about 32 inputs. ``idn_bufmgr`` carries a bank's ``ecc_err_o`` in the
+  ``buf_rsp_t.ecc_err`` of the response of that read and puts the pulses of every bank
+  out on ``ecc_corr_o`` and ``ecc_err_o``; the top level counts them in the register
+  file.
 
 Ordering
 --------
 
 A port stage issues its requests in request order, and every bank returns read data a fixed
-two cycles after its grant, so a port's read data come back in request order without a
+three cycles after its grant, so a port's read data come back in request order without a
 reorder buffer, even when consecutive reads hit different banks with different waits.
 
 A read of any port accepted in a later cycle than a write reaches the RAM after that write
@@ -131,21 +150,25 @@ Latency and throughput
 ----------------------
 
 * Read latency: a read accepted in cycle ``k`` (into the port stage) is granted in
-  ``k + 1`` at best and returns with ``rsp_valid_o`` in cycle ``k + 3`` at best (port
-  stage, request register, RAM). A head waits at most ``NUM_PORTS - 1`` grants of its
-  bank, after its read fence has cleared.
+  ``k + 1`` at best and returns with ``rsp_valid_o`` in cycle ``k + 4`` at best (port
+  stage, grant register, request register, RAM). A head waits at most ``NUM_PORTS - 1``
+  grants of its bank, after its read fence has cleared, and after reset the bank's scrub
+  (bank depth in cycles).
 * ``rsp_valid_o`` has no ready: a requester issues reads only for receive space it holds.
 * Per port: one word per cycle at most. Per bank: one word per cycle.
 * Fairness: a port that keeps requesting a bank gets at least one of every ``NUM_PORTS``
   grants of that bank (round robin). A port streaming sequential words therefore gets at
   least ``1/NUM_PORTS`` of each bank.
 * Timing: the address map (slot times ``slot_words`` plus word) ends in the port stage's
-  registers; the bank cycle starts from registered heads (bank compare, read fence test,
-  ``NUM_PORTS``-way round robin, 15 in datacenter, and the AND-OR select of the granted
-  head, 540 bits wide in datacenter); ``req_ready_o`` is a flop. The round robin and the
-  select still share one cycle; they have not been timed on this RTL.
-* Cost: two entries of ``bank_req_t`` per port (datacenter: 15 ports of 2 x 524 bits) and
-  a read fence of ``NUM_PORTS`` two-bit counts per entry.
+  registers; the grant cycle starts from registered heads (bank compare, read fence test,
+  ``NUM_PORTS``-way round robin, 15 in datacenter) and ends in the grant register and the
+  port stage's next state (pop, issue register enable); the select cycle starts from the
+  grant register and the issue registers (the AND-OR select of the granted request, 540
+  bits wide in datacenter) and ends in the request register; ``req_ready_o`` is a flop.
+  Neither cycle has been timed on this RTL.
+* Cost: two entries and an issue register of ``bank_req_t`` per port (datacenter: 15
+  ports of 3 x 524 bits), a read fence of ``NUM_PORTS`` two-bit counts per entry, a
+  ``NUM_PORTS``-bit grant register and a row counter per bank.
 
 Bandwidth budget (datacenter)
 -----------------------------
@@ -229,6 +252,13 @@ Rule
     more grant (the second frame of a two-plane read, which its sequencer asks for at
     once). The lock ends with that grant, or when the channel has not asked for two cycles.
     While the lock is held no other channel is passed.
+  * Chained lock while a channel mixes plane counts: ``alloc_chain_i[c]`` (the die
+    scheduler's ``chan_rd_one_o``: a one-plane read of a die of channel ``c`` is dispatched
+    and has no done) at a grant to ``c`` makes the lock a chain: it then lasts over every
+    grant of ``c`` until ``c`` has not asked for two cycles. A pair of grants can then be a
+    one-plane read's frame and the first frame of a two-plane read, and the sequencers do
+    not say which request is a second frame, so only a channel that stops asking is known
+    to hold no partial allocation.
   * Outside the lock a channel takes a frame while one is free; a program takes one while
     one is free, or two during a lock.
   * One request at a time: a request is chosen (round robin among the eligible ports) and
@@ -253,23 +283,36 @@ dispatched program, (c) a read with all its frames, or (d) the first frame of a 
 read waiting for its second. (b) returns once the sequencer has sent the data, which needs
 only the bus; (c) returns once the codec and the DMA master have moved the sectors, which
 needs no frame. So every held frame is of kind (a) or (d). Kind (a) is at most
-``num_frames - 2`` by the credit, so at least two frames are of kind (d) or free. A read
-that took its first frame as the lock holder gets the next free frame (nothing else may
-take it during the lock, a program needs two); it completes, kind (c). The argument does
-not cover a read whose first frame was the second grant of a pair that began with a
-one-plane read: it asks for its second frame outside a lock, and two such reads on two
-channels could each hold one frame of the last two while every other frame waits in
-kind (a). A rule that let such a channel alone take the last frame (pending pairs) was
+``num_frames - 2`` by the credit, so at least two frames are of kind (d) or free. At most
+one read is of kind (d), and it belongs to the lock holder: a channel becomes partial only
+by a grant, grants go only to the lock holder while a lock is held, and a lock ends only
+at the second grant of a pair on a channel whose reads are all two-plane (whose grants
+therefore pair up by read: one die of a channel allocates at a time and keeps the request
+for its second frame) or when the holder has not asked for two cycles (a partial read asks
+at once). So at least one frame is free or of kinds (b) and (c), and the holder's read gets
+the next free frame (nothing else may take it during the lock, a program needs two); it
+completes, kind (c). Before the chained lock, a pair that began with a one-plane read's
+frame could end the lock after the first frame of a two-plane read: two channels then
+each held one frame of the last two while the other frames waited in kind (a), and the
+boot ``random`` test (seed 1) stopped there once the buffer's read latency grew by one
+cycle. A rule that let such a channel alone take the last frame (pending pairs) was
 tried and measured 21.26 bytes per cycle on the read figure: the channel, still asking
 for its other dies, stayed pending and took every returned frame again, so it was taken
-out. This is a proof sketch, not a formal proof. Hence reads
+out; the chain is limited to channels with a one-plane read in flight, so the read
+figure's two-plane reads keep the lock by pairs. One case is not covered: a two-plane
+read cut by a flush or an abort between its two grants, whose channel then asks again at
+once with only two-plane reads in flight, shifts the pairing by one until the channel
+stops asking. This is a proof sketch, not a formal proof. Hence reads
 always obtain their frames, every die finishes its in-flight read, and the programs
 queued behind reads in the die queues are dispatched in turn
 (kind (a) becomes (b)); the front end's next program waits at most until one of them is
 dispatched.
 
 Cost: a grant every three cycles at most, and a read lock from a channel's first grant to
-its second (or two cycles without a request); a NAND page takes thousands of cycles, so neither limits throughput. Boot has four
+its second (or two cycles without a request), or, while the channel has a one-plane read
+in flight, until it stops asking; a NAND page takes thousands of cycles, so the grant rate
+does not limit throughput, but a chained lock can keep returned frames from other
+channels while the holder's dies still ask. Boot has four
 frames: two programs can wait in a die queue at once, so two-plane programs merge there too.
 
 Assertions
@@ -285,6 +328,31 @@ The FIFO and arbiter cells carry their own (overflow, underflow, one-hot).
 
 What was run
 ------------
+
+On the RTL with the scrub, the registered grant and the chained lock (seed 1 unless
+named):
+
+* ``make lint`` (both configurations): passes. ``make formal-idn_buf_freelist`` and
+  ``formal-sim-idn_buf_freelist``: pass. The buffer bank proof (``formal-idn_buf_bank``,
+  ``formal-sim-idn_buf_bank``) does not elaborate on this RTL: its wrapper drives the
+  bank's former ``head_i`` and models a read returning two cycles after the grant with no
+  scrub. A wrapper that models the ports' issue registers, the scrub and the three-cycle
+  return was run on a copy (not committed here): ``p3_r2``, ``p2_r4`` and ``cover`` pass,
+  and its Verilator bench passes.
+* Boot top-level tests: smoke, random (seeds 1, 7, 13, 20, 25, 33), prog_read_errors,
+  faults_buf_flip_single, faults_buf_flip_double, reset_traffic, abort, cache_read,
+  plane_status, suspend, suspend_aging, suspend_race, suspend_timeout, retry, erase,
+  mixed_t, raw, axi_error, status_fail, rx_timing, meta and the three figure workloads
+  pass (boot figures as before: ``program_2plane_bytes_per_cycle_boot`` 1.36,
+  ``read_2plane_cache_bytes_per_cycle_boot`` 1.63, ``random_4k_dq_busy_percent_boot``
+  12.28); cache_program and hol fail as listed in the known failures. With the scrub and
+  the registered grant but the earlier lock by pairs alone, boot ``random`` (seed 1)
+  stopped with every frame held (two partial reads, two programs not dispatched): the
+  case the lock by pairs did not cover (below); the chained lock fixed it.
+* Datacenter, the scrub and the registered grant with the lock by pairs
+  (``top-datacenter-fig_program_2plane``, ``fig_read_2plane``): ``program_2plane_bytes_per_cycle``
+  20.25 (19.80 on the tree before), ``read_2plane_cache_bytes_per_cycle`` 27.46 (27.46
+  before), ``axi_writes_outstanding_peak`` 10.
 
 * ``verilator --lint-only -Wall`` (only SYNCASYNCNET from the assertion resets), ``slang``
   and Yosys ``read_slang; proc; check -assert`` in both configurations, with the
@@ -331,14 +399,15 @@ What was run
 Not built yet, known limits
 ---------------------------
 
-* No error detection or correction on the buffer RAM. The ports ``ecc_corr_o`` and
-  ``ecc_err_o`` (one pulse bit per bank, so that events of different banks in one cycle are
-  each counted) and ``buf_rsp_t.ecc_err`` exist and are driven to zero until the banks
-  carry check bits; the top level does not connect them to the register file yet.
+* A stored word with a corrected single-bit error is not rewritten (each read of it counts
+  again) until its slot is written again.
 * A port issues one word per cycle. A port whose request waits for a busy bank blocks its
   later requests to other banks (in-order issue).
-* The bank cycle holds the round robin and the 540-bit select together (timing above).
 * Frames are returned whole: a sector slot is not reused before the rest of its frame is
   free.
 * The program credit is global, not per channel: the front end's frame request does not
-  say which channel the program is for.
+  say which channel the program is for, and the front end takes frames for its programs
+  in acceptance order, so programs of the dies of a few channels can hold most frames
+  while the other channels' buses idle (program figure).
+* The sequencers do not say which frame request is the second frame of a two-plane read;
+  with such a flag the lock could end exactly after each read and need no chain.

@@ -23,7 +23,13 @@ Structure
   for the second operation of a cache sequence (whichever class is free). Each
   queue entry looks up its block in parallel; a done deletes the entry with its tag. It
   also tells whether the die is idle (empty), runs a program or erase with no preempting
-  read (main P/E), or has a preempting read in flight.
+  read (main P/E), or has a preempting read in flight. Beside the CAM the queue follows
+  both classes as the CAM does (planes without a done, read or not, from the pick to the
+  dones), so it tells whether a one-plane read of the die is in flight (a class holding a
+  read whose plane 0 alone has no done; a two-plane read whose plane 1 done came first
+  counts too). ``chan_rd_one_o[c]`` is the OR of that over the dies of channel ``c``: the
+  buffer manager's frame credits chain their read lock for such a channel
+  (doc/units/bufmgr.rst, "Frame credits").
 
 ``idn_sched_chan`` (one per channel)
   Picks one die among the dies of the channel that have a proposal: reads first, then
@@ -127,6 +133,15 @@ channel at a time; NAND operations last thousands of cycles. Command accepted to
 The removal collapses the queue: entry ``i`` moves down by the number of removed entries
 below it (at most two: a pick of a two-plane pair, or an abort alone).
 
+Selects: every one-hot select is an AND-OR multiplexer, none a priority chain. The queue
+registers its proposal positions one-hot (beside their binary indices, which the ageing
+compares use); the proposed entries, the removal vector and the chain key come from them
+by AND-OR. The collapse takes, for each position, the one kept entry that lands there (at
+most three candidates, exclusive) by AND-OR. The channel selects the picked die's proposal
+(commands, slots, flags) by AND-OR on the grant. An accepted command's die is decoded
+one-hot once; its queue's ready and free slot (for the payload RAM address) are AND-OR
+selects on that decode, over the 32 dies in datacenter.
+
 Abort
 -----
 
@@ -150,7 +165,10 @@ Not built and known limits
   runs can still be suspended by preempting reads, which the sequencer bounds
   (``suspend_max``, ``resume_min``).
 * A program sequence grows only while its next program is already queued when an op is
-  proposed: with few program frames (boot: two) sequences are mostly two programs long.
+  proposed: with few program frames (boot: two) sequences are mostly two programs long,
+  and in datacenter a page whose successor arrives later than the merge window goes alone
+  (``op_o.cache_next`` is fixed at dispatch, while the confirm comes a page's data-in
+  later).
 * The successor of a continuation waits for the done of the op before it (two CAM
   classes), although the sequencer could take it earlier.
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
@@ -181,3 +199,23 @@ selects were checked with
 ``make lint`` (both configurations), ``make elab-boot`` and the boot top-level tests (18 of
 18); no committed test targets the ageing bound or the abort backpressure yet, and the
 datacenter top-level tests were not run on this version.
+
+The AND-OR selects of every one-hot select and the one-plane read flag per channel:
+``make lint`` (both configurations) and the boot top-level tests listed in the buffer
+manager chapter ("What was run") pass, cache_program and hol failing as listed in the
+known failures; ``make formal-idn_sched_cam`` and ``formal-sim-idn_sched_cam`` pass (the
+CAM is unchanged).
+
+Cache program in datacenter (``top-datacenter-cache_program``, seed 1, on the AND-OR
+selects with the buffer's registered grant): the dies report 5 programs each; die 1 (one
+plane, t_max) no 15h, die 5 (two planes, t_min) three 15h, die 0 (one plane, t_min) one
+15h and die 2 (two planes, t_max) three 15h, and none a data-in that overlapped a running
+program. Chains that form cannot overlap here: the die model counts an overlap when the
+confirm of page n+1 arrives while page n still programs, and the test's tPROG (4,000
+cycles) is shorter than the data-in of one datacenter page at four bytes per cycle
+(16 codewords of 1,047 bytes at t = 4, 4,188 cycles; of 1,166 bytes at t = 72, 4,664
+cycles; twice that for a two-plane pair). A chain also forms only when the next page is
+queued behind the head when the head is proposed; the test's programs reach the scheduler
+one at a time, after their host copy and encoding, and no 15h on die 1 means that none of
+its programs found the next page queued behind it, within the merge window
+(``merge_wait``, 2,048 cycles) of a lone program or otherwise (not traced further).

@@ -41,7 +41,9 @@ module idn_die_sched #(
     // Dones to the front end
     output logic done_valid_o,
     input logic done_ready_i,
-    output nand_done_t done_o
+    output nand_done_t done_o,
+    // Per channel: a one-plane read of one of its dies is in flight (frame credits)
+    output logic chan_rd_one_o[CFG.num_channels]
 );
 
   import idn_enc_pkg::*;
@@ -131,19 +133,31 @@ module idn_die_sched #(
   // ---------------------------------------------------------------------------------------
   logic [     DIES-1:0] push_valid;
   logic [     DIES-1:0] push_ready;
-  logic [SLOT_BITS-1:0] push_slot  [DIES];
+  logic [SLOT_BITS-1:0] push_slot                                           [DIES];
   logic                 cmd_drop;
   logic                 cmd_fire;
   logic [ DIE_BITS-1:0] cmd_die;
 
+  logic [     DIES-1:0] cmd_die_sel;  // one-hot decode of the command's die
+  logic [SLOT_BITS-1:0] cmd_slot;  // payload slot of the command's die
+
   assign cmd_die     = cmd_i.die;
   assign cmd_drop    = abort_q && (cmd_i.tag == abort_tag_q);
-  assign cmd_ready_o = push_ready[cmd_die] || cmd_drop;
+  assign cmd_ready_o = ((push_ready & cmd_die_sel) != '0) || cmd_drop;
   assign cmd_fire    = cmd_valid_i && cmd_ready_o && !cmd_drop;
 
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      push_valid[d] = cmd_valid_i && !cmd_drop && (32'(cmd_die) == d);
+      cmd_die_sel[d] = (32'(cmd_die) == d);
+      push_valid[d]  = cmd_valid_i && !cmd_drop && cmd_die_sel[d];
+    end
+  end
+
+  // The die's free slot by a one-hot AND-OR select on the decoded die.
+  always_comb begin
+    cmd_slot = '0;
+    for (int unsigned d = 0; d < DIES; d++) begin
+      cmd_slot = cmd_slot | (push_slot[d] & {SLOT_BITS{cmd_die_sel[d]}});
     end
   end
 
@@ -163,6 +177,7 @@ module idn_die_sched #(
   logic       [      DIES-1:0]                abort_hit;
   sched_cmd_t                                 abort_cmd       [      DIES];
   logic       [      DIES-1:0]                die_done;
+  logic       [      DIES-1:0]                die_rd_one;
   logic       [DONE_PORTS-1:0]                arb_in_valid;
   logic       [DONE_PORTS-1:0]                arb_in_ready;
   nand_done_t                                 arb_in          [DONE_PORTS];
@@ -203,7 +218,8 @@ module idn_die_sched #(
         .abort_hit_o      (abort_hit[d]),
         .abort_cmd_o      (abort_cmd[d]),
         .done_valid_i     (die_done[d]),
-        .done_tag_i       (seq_done_i[CH].tag)
+        .done_tag_i       (seq_done_i[CH].tag),
+        .rd_one_o         (die_rd_one[d])
     );
   end
 
@@ -224,7 +240,7 @@ module idn_die_sched #(
     end
 
     assign pl_wr_en   = cmd_fire && ((32'(cmd_die) >> LDIE_BITS) == c);
-    assign pl_wr_addr = {cmd_die[LDIE_BITS-1:0], push_slot[cmd_die]};
+    assign pl_wr_addr = {cmd_die[LDIE_BITS-1:0], cmd_slot};
 
     idn_sched_chan #(
         .CFG        (CFG),
@@ -252,6 +268,7 @@ module idn_die_sched #(
         .op_o             (op_o[c])
     );
 
+    assign chan_rd_one_o[c]    = (die_rd_one[BASE+:DIES_CH] != '0);
     assign arb_in_valid[c]     = seq_done_valid_i[c];
     assign seq_done_ready_o[c] = arb_in_ready[c];
     assign arb_in[c]           = seq_done_i[c];
@@ -357,6 +374,8 @@ module idn_die_sched #(
   assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> done_valid_o);
   assert_done_stable :
   assert property (@(posedge clk_i) (done_valid_o && !done_ready_i) |=> $stable(done_o));
+  assert_cmd_die_onehot :
+  assert property (@(posedge clk_i) cmd_valid_i |-> $onehot(cmd_die_sel));
   assert_cmd_die_in_range :
   assert property (@(posedge clk_i) cmd_valid_i |-> (32'(cmd_i.die) < DIES));
 `endif

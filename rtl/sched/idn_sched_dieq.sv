@@ -54,7 +54,9 @@ module idn_sched_dieq #(
     output sched_cmd_t abort_cmd_o,
     // Done of a dispatched command of this die
     input logic done_valid_i,
-    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] done_tag_i
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] done_tag_i,
+    // A one-plane read of this die is in flight
+    output logic rd_one_o
 );
 
   import idn_enc_pkg::*;
@@ -115,6 +117,16 @@ module idn_sched_dieq #(
       idx = idx | (IDX_BITS'(i) & {IDX_BITS{vec[i]}});
     end
     return idx;
+  endfunction
+
+  // One-hot AND-OR select of an entry (zero for an empty vector).
+  function automatic entry_t sel_entry(input entry_t ents[DEPTH], input logic [DEPTH-1:0] vec);
+    entry_t e;
+    e = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      e = e | (ents[i] & {$bits(entry_t) {vec[i]}});
+    end
+    return e;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -345,12 +357,16 @@ module idn_sched_dieq #(
   logic                prop_cache_d;
   logic [IDX_BITS-1:0] prop_i0_d;
   logic [IDX_BITS-1:0] prop_i1_d;
+  logic [   DEPTH-1:0] prop_v0_d;  // the same positions one-hot, for the AND-OR selects
+  logic [   DEPTH-1:0] prop_v1_d;
   logic                prop_valid_q;
   logic                prop_read_q;
   logic                prop_two_q;
   logic                prop_cache_q;
   logic [IDX_BITS-1:0] prop_i0_q;
   logic [IDX_BITS-1:0] prop_i1_q;
+  logic [   DEPTH-1:0] prop_v0_q;
+  logic [   DEPTH-1:0] prop_v1_q;
 
   // Merge window count of the head entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,14 +387,16 @@ module idn_sched_dieq #(
     prop_read_d  = (elig_rd != '0) && !(chain_slot && chain_two_q && (partner_rd == '0));
     prop_valid_d = prop_read_d || elig_head;
     if (prop_read_d) begin
-      prop_i0_d  = onehot_idx(elig_rd);
-      prop_i1_d  = onehot_idx(partner_rd);
+      prop_v0_d  = elig_rd;
+      prop_v1_d  = partner_rd;
       prop_two_d = chain_slot ? chain_two_q : (partner_rd != '0);
     end else begin
-      prop_i0_d  = IDX_BITS'(0);
-      prop_i1_d  = IDX_BITS'(1);
+      prop_v0_d  = DEPTH'(1);
+      prop_v1_d  = DEPTH'(2);
       prop_two_d = chain_slot ? chain_two_q : partner_head;
     end
+    prop_i0_d = onehot_idx(prop_v0_d);
+    prop_i1_d = onehot_idx(prop_v1_d);
   end
 
   // The op chains (cache_next) when it starts at the head of an idle die or continues a
@@ -413,10 +431,7 @@ module idn_sched_dieq #(
   always_comb begin
     rm = abort_hit;
     if (pick_i) begin
-      rm[prop_i0_q] = 1'b1;
-      if (prop_two_q) begin
-        rm[prop_i1_q] = 1'b1;
-      end
+      rm = rm | prop_v0_q | (prop_v1_q & {DEPTH{prop_two_q}});
     end
   end
 
@@ -461,12 +476,16 @@ module idn_sched_dieq #(
     end
   end
 
+  // The kept entry that lands at j is unique, so its select is a one-hot AND-OR; a position
+  // that no kept entry reaches is past the count and reads zero.
   always_comb begin
     for (int unsigned j = 0; j < DEPTH; j++) begin
-      ent_d[j] = ent_aged[j];
+      ent_d[j] = '0;
       for (int unsigned k = 0; k <= MAX_RM; k++) begin
-        if ((j + k < DEPTH) && !rm[(j+k)%DEPTH] && (32'(rm_below[(j+k)%DEPTH]) == k)) begin
-          ent_d[j] = ent_aged[(j+k)%DEPTH];
+        if (j + k < DEPTH) begin
+          ent_d[j] = ent_d[j] |
+              (ent_aged[(j+k)%DEPTH] &
+               {$bits(entry_t) {!rm[(j+k)%DEPTH] && (32'(rm_below[(j+k)%DEPTH]) == k)}});
         end
       end
     end
@@ -523,6 +542,8 @@ module idn_sched_dieq #(
       prop_cache_q <= 1'b0;
       prop_i0_q    <= '0;
       prop_i1_q    <= '0;
+      prop_v0_q    <= '0;
+      prop_v1_q    <= '0;
     end else begin
       count_q      <= count_d;
       slot_used_q  <= (slot_used_q & ~slot_clr) | slot_set;
@@ -533,6 +554,8 @@ module idn_sched_dieq #(
       prop_cache_q <= prop_cache_d;
       prop_i0_q    <= prop_i0_d;
       prop_i1_q    <= prop_i1_d;
+      prop_v0_q    <= prop_v0_d;
+      prop_v1_q    <= prop_v1_d;
     end
   end
 
@@ -543,8 +566,8 @@ module idn_sched_dieq #(
   entry_t e1;
   logic   swap;
 
-  assign e0   = ent_q[prop_i0_q];
-  assign e1   = prop_two_q ? ent_q[prop_i1_q] : ent_q[prop_i0_q];
+  assign e0   = sel_entry(ent_q, prop_v0_q);
+  assign e1   = prop_two_q ? sel_entry(ent_q, prop_v1_q) : e0;
   assign swap = prop_two_q && e0.key.block[0];
 
   function automatic sched_cmd_t to_cmd(input key_t e);
@@ -589,7 +612,12 @@ module idn_sched_dieq #(
 
   always_ff @(posedge clk_i) begin
     if (pick_i) begin
-      chain_key_q <= ord[prop_i0_q];
+      chain_key_q <= '{
+          op: e0.key.op,
+          block: e0.key.block,
+          page: e0.key.page,
+          retry: e0.key.retry
+      };
     end
   end
 
@@ -612,6 +640,45 @@ module idn_sched_dieq #(
       main_tag_q <= {prop_cmd_o[1].tag, prop_cmd_o[0].tag};
     end
   end
+
+  // One-plane reads in flight, for the frame credits: the main class and the second class
+  // (a preempting read or a continuation) each record at their pick whether they hold a
+  // read and follow their planes to the dones, as the CAM does. A class with a read whose
+  // plane 0 alone has no done counts (a two-plane read whose plane 1 done came first too).
+  logic                     main_rd_q;
+  logic [1:0]               pre_left_q;  // planes of the second-class op without a done
+  logic [1:0][TAG_BITS-1:0] pre_tag_q;
+  logic                     pre_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_rd_q  <= 1'b0;
+      pre_left_q <= '0;
+      pre_rd_q   <= 1'b0;
+    end else begin
+      if (pick_i && !main_busy) begin
+        main_rd_q <= prop_read_q;
+      end
+      if (pick_i && main_busy) begin
+        pre_left_q <= {prop_two_q, 1'b1};
+        pre_rd_q   <= prop_read_q;
+      end else begin
+        for (int unsigned p = 0; p < 2; p++) begin
+          if (done_valid_i && (done_tag_i == pre_tag_q[p])) begin
+            pre_left_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_i && main_busy) begin
+      pre_tag_q <= {prop_cmd_o[1].tag, prop_cmd_o[0].tag};
+    end
+  end
+
+  assign rd_one_o = (main_rd_q && (main_left_q == 2'b01)) || (pre_rd_q && (pre_left_q == 2'b01));
 
   // Abort: the hit entry (at most one; tags are unique).
   always_comb begin
@@ -641,6 +708,12 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) $onehot0(elig_rd));
   assert_read_partner_unique :
   assert property (@(posedge clk_i) $onehot0(partner_rd));
+  assert_proposal_onehot :
+  assert property (@(posedge clk_i) prop_valid_q |-> $onehot(
+      prop_v0_q
+  ) && (!prop_two_q || ($onehot(
+      prop_v1_q
+  ) && ((prop_v0_q & prop_v1_q) == '0))));
   assert_count_within_depth :
   assert property (@(posedge clk_i) count_q <= CNT_BITS'(DEPTH));
   assert_push_slot_free :
@@ -657,6 +730,8 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) (!cam_empty && !cam_pre_busy) |-> main_busy);
   assert_main_busy_in_cam :
   assert property (@(posedge clk_i) main_busy |-> !cam_empty);
+  assert_second_class_tracked :
+  assert property (@(posedge clk_i) (pre_left_q != '0) |-> !cam_empty);
   assert_chain_has_continuation :
   assert property (@(posedge clk_i) (pick_i && prop_cache_q) |->
                    (prop_two_q ? (count_q >= CNT_BITS'(4)) : (count_q >= CNT_BITS'(2))));
