@@ -172,6 +172,7 @@ module idn_chan_seq #(
         .evt_status_valid_i(evt_status[d]),
         .evt_status_i      (pevt_i.data),
         .evt_din_end_i     (evt_din_end[d]),
+        .evt_din_ecc_i     (pevt_i.data[PEV_DATA_BUF_ECC]),
         .evt_dout_end_i    (evt_dout_end[d]),
         .evt_timeout_i     (evt_timeout[d]),
         .evt_tag_i         (pevt_i.tag),

@@ -46,6 +46,7 @@ module idn_seq_die_ctx #(
     input  logic                                                      evt_status_valid_i,
     input  logic                   [                             7:0] evt_status_i,
     input  logic                                                      evt_din_end_i,
+    input  logic                                                      evt_din_ecc_i,
     input  logic                                                      evt_dout_end_i,
     input  logic                                                      evt_timeout_i,
     input  logic                   [  idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
@@ -105,7 +106,9 @@ module idn_seq_die_ctx #(
     ST_DONE,       // completions
     ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
     ST_RST_WAIT,   // the operation ended (time-out, channel reset): FFh when asked
-    ST_CHAIN       // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
+    ST_CHAIN,      // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
+    ST_SUSP,       // the suspend phase (idn_seq_die_susp) and its status byte
+    ST_ECC         // a program's data-in met a buffer error: its array wait, then FFh
   } state_e;
 
 
@@ -190,6 +193,22 @@ module idn_seq_die_ctx #(
   logic susp_ok;
   logic busy_need_sr;
 
+  // Suspend phase and program confirm hold.
+  logic susp_done;
+  logic susp_taken;
+  logic susp_first_cmd;
+  logic susp_bus_req;
+  logic susp_stat_wait;
+  logic susp_suspended;
+  logic ev_susp_ended;  // the suspend found the program or erase ended (ready)
+  logic ev_susp_back;  // neither: the busy wait goes on
+  logic [7:0] susp_sr;
+  phy_op_t susp_pop;
+  logic ph_fire;
+  logic din_bus_req;
+  phy_op_t din_pop;
+  logic din_ecc;
+
   assign cur_op = cur_pre_q ? pre_op : (cur_prior_q ? prior_op : main_op);
   assign cur_kind = cur_op.plane[0].op;
   assign use_retry = (cur_op.plane[0].retry_idx != '0) && regs_i.retry_feat_valid;
@@ -210,6 +229,12 @@ module idn_seq_die_ctx #(
   logic  ev_flush_start;  // a channel reset before the continuation's first job
   logic  main_chained;  // the main op is a continuation (started by a cache command)
   busy_e bp_poll;  // purpose of a busy wait that starts now
+  busy_e bp_stat;  // purpose of the busy wait, as the statuses read it
+  logic  ecc_ardy_q;  // a dropped program waits for its predecessor's array first
+  logic  ecc_ffh_q;  // a dropped program's FFh is due
+  logic  ecc_ardy_go;
+  logic  ecc_ffh_go;
+  logic  din_drop;  // the confirm is not sent: the data-in met a buffer error
 
   idn_seq_die_chain #(
       .CFG      (CFG),
@@ -242,7 +267,25 @@ module idn_seq_die_ctx #(
       .chained_o    (main_chained)
   );
 
-  assign bp_poll = chain_end_pe ? BP_CEND : bp_q;
+  // The busy waits of a dropped program, as the poller knows them: the predecessor's array
+  // (SR_ARDY, as after the last 15h) and the FFh (t_rst, timeout_misc).
+  always_comb begin : poll_purpose
+    if (chain_end_pe || ecc_ardy_go) begin
+      bp_poll = BP_CEND;
+    end else if (susp_taken) begin
+      bp_poll = BP_SUSPEND;
+    end else if (bp_q == BP_BUF_ARDY) begin
+      bp_poll = BP_CEND;
+    end else if (bp_q == BP_BUF_ECC) begin
+      bp_poll = BP_RESET;
+    end else begin
+      bp_poll = bp_q;
+    end
+  end
+
+  // To the statuses the predecessor's array wait reads like a cache program's 15h ready:
+  // SR_FAIL (78h per plane) is the predecessor's result.
+  assign bp_stat = (bp_q == BP_BUF_ARDY) ? BP_CPROG : bp_q;
 
   // Program and erase report the status register (a cache program's 15h only when its
   // predecessor's result is due); read, reset, suspend need only ready.
@@ -255,6 +298,7 @@ module idn_seq_die_ctx #(
   logic ev_timeout;  // the busy wait timed out
   logic ev_tmo_die;  // an operation timed out: a channel reset starts
   logic ev_ready;  // the die is ready
+  logic [7:0] ev_sr;  // ... and its status byte
   logic done_fire;
   logic done_last;  // the last pending completion leaves
   logic done_last_prior;  // ... and it is the predecessor's: the main op goes on
@@ -273,7 +317,9 @@ module idn_seq_die_ctx #(
   // A reset command that does not become ready ends with NST_RST_FAIL; a recovery reset
   // that does not become ready ends the wait (the die stays, its next operation times out).
   assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET);
-  assign ev_ready = (state_q == ST_BUSY) && poll_ready;
+  // A suspend that found the program or erase ended is its ready: the byte is its result.
+  assign ev_ready = ((state_q == ST_BUSY) && poll_ready) || ev_susp_ended;
+  assign ev_sr = ev_susp_ended ? susp_sr : poll_sr;
   assign done_fire = done_valid_o && done_ready_i;
   assign done_last = (state_q == ST_DONE) && done_fire && ((done_pend & ~done_sel) == '0);
   assign done_last_prior = done_last && (done_sel[5:4] != '0);
@@ -285,6 +331,7 @@ module idn_seq_die_ctx #(
   assign in_recovery = (bp_q == BP_RECOVER) && ((state_q == ST_PHASE) || (state_q == ST_BUSY));
   // The default feature write after a complete read does not end the read.
   assign flush_ok        = rst_req_q && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) &&
+                           (bp_q != BP_BUF_ECC) &&
                            (bp_q != BP_PSTAT) && !((bp_q == BP_FEAT) && ft_default_q);
   assign ev_flush_phase = (state_q == ST_PHASE) && ph_done && flush_ok;
   assign ev_flush_busy   = (state_q == ST_BUSY) && flush_ok && poll_can_abandon &&
@@ -314,7 +361,7 @@ module idn_seq_die_ctx #(
 
   assign abort = chan_flush_i;
   assign do_end_go = (state_q == ST_DO_END) && rd_all;
-  assign cut = abort && ((state_q == ST_PHASE) || (state_q == ST_DOUT) ||
+  assign cut = abort && ((state_q == ST_PHASE) || (state_q == ST_DOUT) || (state_q == ST_SUSP) ||
                          ((state_q == ST_DO_END) && !rd_all) || ph_start);
   assign cut_ffh = cut && (rst_go || ((state_q == ST_PHASE) && (bp_q == BP_RECOVER)));
   assign cut_first = cut && !cut_ffh &&
@@ -411,7 +458,7 @@ module idn_seq_die_ctx #(
       .main_op_i     (main_op),
       .pg_start_i    (pg_start),
       .evt_din_end_i (evt_din_end_i),
-      .rel_all_i     (flush_end_i),
+      .rel_all_i     (flush_end_i || din_drop),
       .free_pend_o   (free_pend),
       .rd_two_plane_i(cur_op.two_plane),
       .alloc_req_i   (alloc_req_o),
@@ -440,29 +487,53 @@ module idn_seq_die_ctx #(
   logic    ph_bus_req;
   phy_op_t ph_pop;
   logic    suspend_now;
+  logic    poll_load;
 
-  // Suspend limits (idn_seq_die_susp).
+  // Suspend limits and the suspend phase (idn_seq_die_susp).
   idn_seq_die_susp #(
-      .CFG    (CFG),
-      .CHANNEL(CHANNEL)
+      .CFG     (CFG),
+      .CHANNEL (CHANNEL),
+      .LDIE    (LDIE),
+      .phy_op_t(phy_op_t)
   ) u_susp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .regs_i       (regs_i),
-      .rb_i         (rb_i),
-      .op_start_i   (state_q == ST_START),
-      .pe_wait_i    (!cur_pre_q && (bp_q == BP_PE)),
-      .pre_valid_i  (pre_valid),
-      .prior_valid_i(prior_valid),
-      .susp_ok_i    (susp_ok),
-      .leave_i      (poll_leave),
-      .resume_i     (ev_resume),
-      .busy_seen_i  (poll_busy_seen),
-      .suspend_o    (suspend_now)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .regs_i            (regs_i),
+      .rb_i              (rb_i),
+      .op_start_i        (state_q == ST_START),
+      .pe_wait_i         (!cur_pre_q && (bp_q == BP_PE)),
+      .pre_valid_i       (pre_valid),
+      .prior_valid_i     (prior_valid),
+      .susp_ok_i         (susp_ok),
+      .start_i           (poll_leave),
+      .resume_i          (ev_resume),
+      .busy_seen_i       (poll_busy_seen),
+      .abort_i           (abort),
+      .suspend_o         (suspend_now),
+      .done_o            (susp_done),
+      .suspended_o       (susp_suspended),
+      .sr_o              (susp_sr),
+      .bus_req_o         (susp_bus_req),
+      .pop_fire_i        (pop_fire_i && susp_bus_req),
+      .pop_o             (susp_pop),
+      .first_cmd_o       (susp_first_cmd),
+      .evt_status_valid_i(evt_status_valid_i),
+      .evt_status_i      (evt_status_i),
+      .stat_wait_o       (susp_stat_wait)
   );
 
+  // The status byte after the suspend: not ready, the die suspends (the busy wait of the
+  // suspend follows); ready, the program or erase had ended and the byte is its result.
+  assign susp_taken = (state_q == ST_SUSP) && susp_done && susp_suspended;
+  assign ev_susp_ended = (state_q == ST_SUSP) && susp_done && susp_sr[SR_RDY];
+  assign ev_susp_back = (state_q == ST_SUSP) && susp_done && !susp_suspended && !susp_sr[SR_RDY];
+
   assign poll_start  = ((state_q == ST_PHASE) && ph_done && !ev_flush_phase) ||
-                       (state_q == ST_PSTAT) || chain_end_pe;
+                       (state_q == ST_PSTAT) || chain_end_pe || susp_taken || ev_susp_back ||
+                       ecc_ardy_go;
+  // The busy wait of a suspend loads its time-out; a wait that goes on after a suspend
+  // that was not taken continues the operation's count.
+  assign poll_load = (tmo_load_q && !ev_susp_back) || chain_end_pe || susp_taken || ecc_ardy_go;
   assign poll_leave = (state_q == ST_BUSY) && suspend_now && poll_can_leave && !rst_req_q;
 
   idn_seq_die_poll #(
@@ -475,7 +546,7 @@ module idn_seq_die_ctx #(
       .rst_ni(rst_ni),
       .regs_i(regs_i),
       .start_i(poll_start),
-      .load_i(tmo_load_q || chain_end_pe),
+      .load_i(poll_load),
       .bp_i(bp_poll),
       .erase_i(main_op.plane[0].op == NOP_ERASE),
       .enh_i(state_q == ST_PSTAT),
@@ -499,7 +570,7 @@ module idn_seq_die_ctx #(
       .bus_req_o(poll_bus_req),
       .pop_fire_i(pop_fire_i && poll_bus_req),
       .pop_o(poll_pop),
-      .evt_status_valid_i(evt_status_valid_i),
+      .evt_status_valid_i(evt_status_valid_i && !susp_stat_wait),
       .evt_status_i(evt_status_i),
       .rb_i(rb_i)
   );
@@ -526,19 +597,41 @@ module idn_seq_die_ctx #(
 
       .ft_default_i(ft_default_q),
       .split_i     (split_i),
-      .abort_i     (abort),
+      .abort_i     (abort || din_drop),
       .idle_o      (ph_idle),
       .done_o      (ph_done),
       .op_i        (cur_op),
       .rd_frame_i  (rd_frame),
       .bus_req_o   (ph_bus_req),
       .bus_data_o  (bus_data_o),
-      .pop_fire_i  (pop_fire_i && ph_bus_req),
+      .pop_fire_i  (ph_fire),
       .pop_o       (ph_pop)
   );
 
-  assign bus_req_o = ph_bus_req || poll_bus_req;
-  assign pop_o     = poll_bus_req ? poll_pop : ph_pop;
+  // Program confirms wait for the data-in ends (idn_seq_die_din).
+  idn_seq_die_din #(
+      .CFG     (CFG),
+      .phy_op_t(phy_op_t)
+  ) u_din (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (pg_start),
+      .prog_i       ((state_q == ST_PHASE) && (cur_kind == NOP_PROGRAM)),
+      .abort_i      (abort),
+      .evt_din_end_i(evt_din_end_i),
+      .evt_din_ecc_i(evt_din_ecc_i),
+      .eng_req_i    (ph_bus_req),
+      .eng_pop_i    (ph_pop),
+      .eng_fire_o   (ph_fire),
+      .bus_req_o    (din_bus_req),
+      .pop_o        (din_pop),
+      .pop_fire_i   (pop_fire_i && ph_bus_req),
+      .drop_o       (din_drop),
+      .ecc_o        (din_ecc)
+  );
+
+  assign bus_req_o = din_bus_req || poll_bus_req || susp_bus_req;
+  assign pop_o     = poll_bus_req ? poll_pop : (susp_bus_req ? susp_pop : din_pop);
 
   // ---------------------------------------------------------------------------------------
   // Job requests: which bus job follows what.
@@ -568,9 +661,9 @@ module idn_seq_die_ctx #(
     end else if (chain_end_rd) begin
       ph_start  = 1'b1;
       ph_sc_idx = OPC_READ_CACHE_END;
-    end else if (poll_leave) begin
+    end else if (ecc_ffh_go) begin
       ph_start  = 1'b1;
-      ph_sc_idx = OPC_SUSPEND;
+      ph_sc_idx = OPC_RESET;
     end else if (ev_ready) begin
       unique case (bp_q)
         BP_FEAT: begin
@@ -621,7 +714,13 @@ module idn_seq_die_ctx #(
         end
       end
       ST_START:    state_d = ST_PHASE;
-      ST_PHASE:    if (ph_done) state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
+      ST_PHASE: begin
+        if (din_drop) begin
+          state_d = ST_ECC;
+        end else if (ph_done) begin
+          state_d = ev_flush_phase ? ST_RST_WAIT : ST_BUSY;
+        end
+      end
       // A time-out wins over ready, ready over a channel reset, a channel reset over a
       // suspend.
       ST_BUSY: begin
@@ -631,19 +730,23 @@ module idn_seq_die_ctx #(
           state_d = ST_RST_WAIT;
         end else if (ev_timeout) begin
           state_d = ST_DONE;
-        end else if (ev_flush_busy || poll_leave) begin
+        end else if (ev_flush_busy) begin
           state_d = ST_PHASE;
+        end else if (poll_leave) begin
+          state_d = ST_SUSP;
         end else if (ev_ready) begin
           unique case (bp_q)
-            BP_READ:    state_d = rd_chain_head ? ST_CHAIN : ST_ALLOC;
-            BP_CACHE:   state_d = ST_ALLOC;
-            BP_PE:      state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
-            BP_CEND:    state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
-            BP_CPROG:   state_d = (main_op.two_plane && prior_valid) ? ST_PSTAT : ST_FREE_WAIT;
-            BP_PSTAT:   state_d = ST_FREE_WAIT;
-            BP_FEAT:    state_d = ft_default_q ? ST_DONE : ST_PHASE;
-            BP_SUSPEND: state_d = ST_PHASE;
-            default:    state_d = ST_DONE;
+            BP_READ:     state_d = rd_chain_head ? ST_CHAIN : ST_ALLOC;
+            BP_CACHE:    state_d = ST_ALLOC;
+            BP_PE:       state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_CEND:     state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+            BP_CPROG:    state_d = (main_op.two_plane && prior_valid) ? ST_PSTAT : ST_FREE_WAIT;
+            BP_PSTAT:    state_d = ecc_ffh_q ? ST_ECC : ST_FREE_WAIT;
+            BP_BUF_ARDY: state_d = main_op.two_plane ? ST_PSTAT : ST_ECC;
+            BP_BUF_ECC:  state_d = ST_FREE_WAIT;
+            BP_FEAT:     state_d = ft_default_q ? ST_DONE : ST_PHASE;
+            BP_SUSPEND:  state_d = ST_PHASE;
+            default:     state_d = ST_DONE;
           endcase
         end
       end
@@ -666,6 +769,14 @@ module idn_seq_die_ctx #(
       end
       ST_RST_WAIT: if (rst_req_q) state_d = ST_PHASE;
       ST_PSTAT:    state_d = ST_BUSY;
+      ST_ECC:      state_d = ecc_ardy_q ? ST_BUSY : ST_PHASE;
+      ST_SUSP: begin
+        if (ev_susp_ended) begin
+          state_d = main_op.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+        end else if (susp_taken || ev_susp_back) begin
+          state_d = ST_BUSY;
+        end
+      end
       ST_CHAIN: begin
         if (ev_flush_chain || chain_end_rd) begin
           state_d = ST_PHASE;
@@ -693,12 +804,20 @@ module idn_seq_die_ctx #(
       tmo_load_d = 1'b1;
     end
     if (ev_ready && main_op.two_plane &&
-        ((bp_q == BP_PE) || (bp_q == BP_CEND) || ((bp_q == BP_CPROG) && prior_valid))) begin
+        ((bp_q == BP_PE) || (bp_q == BP_CEND) || (bp_q == BP_BUF_ARDY) ||
+         ((bp_q == BP_CPROG) && prior_valid))) begin
       bp_d       = BP_PSTAT;
       tmo_load_d = 1'b1;
     end
     if (chain_end_pe) begin
       bp_d = BP_CEND;
+    end
+    if (susp_taken) begin
+      bp_d       = BP_SUSPEND;
+      tmo_load_d = 1'b1;
+    end
+    if (ecc_ardy_go) begin
+      bp_d = BP_BUF_ARDY;
     end
     if (ph_start) begin
       unique case (ph_job)
@@ -712,16 +831,16 @@ module idn_seq_die_ctx #(
         JOB_DOUT:  bp_d = bp_q;
         default: begin
           unique case (ph_sc_idx)
-            OPC_SUSPEND: begin
-              bp_d       = BP_SUSPEND;
-              tmo_load_d = 1'b1;
-            end
             OPC_RESUME: begin
               bp_d       = BP_PE;
               tmo_load_d = 1'b0;
             end
             OPC_READ_CACHE_SEQ, OPC_READ_CACHE_END: begin
               bp_d = BP_CACHE;
+            end
+            OPC_RESET: begin
+              bp_d       = rst_go ? BP_RECOVER : (ecc_ffh_go ? BP_BUF_ECC : BP_RESET);
+              tmo_load_d = 1'b1;
             end
             default: begin
               bp_d       = rst_go ? BP_RECOVER : BP_RESET;
@@ -745,6 +864,8 @@ module idn_seq_die_ctx #(
       timeout_d = 1'b1;
     end else if (poll_leave) begin
       cur_pre_d = 1'b1;
+    end else if (ev_susp_ended || ev_susp_back) begin
+      cur_pre_d = 1'b0;
     end else if (done_last && !done_last_prior) begin
       cur_pre_d = 1'b0;
     end
@@ -778,7 +899,7 @@ module idn_seq_die_ctx #(
       .prior_two_i(prior_op.two_plane),
       .cur_two_i(cur_op.two_plane),
       .prior_valid_i(prior_valid),
-      .cur_pre_i(cur_pre_q),
+      .cur_pre_i(cur_pre_q && !ev_susp_ended),
       .cur_prior_i(cur_prior_q),
       .ev_rst_fail_i(ev_timeout && (bp_q == BP_RESET)),
       .ev_end_i(ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start || cut_end),
@@ -786,15 +907,16 @@ module idn_seq_die_ctx #(
       .ev_flush_main_i(ev_flush_chain),
       .ev_flush_resume_i(ev_flush_resume),
       .ev_ready_i(ev_ready),
-      .bp_i(bp_q),
+      .bp_i(bp_stat),
       .promote_i(chain_promote),
+      .ev_buf_ecc_i(din_drop && !cut),
       .op_start_i(state_q == ST_START),
       .do_end_i(do_end_go && !cut_end),
       .free_end_i((state_q == ST_FREE_WAIT) && !free_pend),
       .main_cont_i(main_cont_q),
       .done_fire_i((state_q == ST_DONE) && done_fire),
       .done_sel_i(done_sel),
-      .poll_sr_i(poll_sr),
+      .poll_sr_i(ev_sr),
       .poll_pf_i(poll_pf),
       .poll_pfc_i(poll_pfc),
       .done_pend_o(done_pend),
@@ -809,6 +931,31 @@ module idn_seq_die_ctx #(
       .prior_pf_o(prior_pf),
       .prior_pf_valid_o(prior_pf_valid)
   );
+
+  // A program whose confirm was dropped (buffer error): the predecessor's array program
+  // of a cache sequence ends first (its status is read), then the die gets FFh.
+  assign ecc_ardy_go = (state_q == ST_ECC) && ecc_ardy_q;
+  assign ecc_ffh_go  = (state_q == ST_ECC) && !ecc_ardy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_ardy_q <= 1'b0;
+      ecc_ffh_q  <= 1'b0;
+    end else if (cut || (state_q == ST_START)) begin
+      ecc_ardy_q <= 1'b0;
+      ecc_ffh_q  <= 1'b0;
+    end else if (din_drop) begin
+      ecc_ardy_q <= prior_valid;
+      ecc_ffh_q  <= 1'b1;
+    end else begin
+      if (ecc_ardy_go) begin
+        ecc_ardy_q <= 1'b0;
+      end
+      if (ecc_ffh_go) begin
+        ecc_ffh_q <= 1'b0;
+      end
+    end
+  end
 
   // The op whose data out holds the read frames, for the completion of a read cut short.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -862,20 +1009,23 @@ module idn_seq_die_ctx #(
   // Register fields and op flags this context does not use (preempt is decided by the
   // intake slot; a preempting read never chains).
   logic unused_inputs;
-  assign unused_inputs = ^{regs_i, cur_op.preempt, cur_op.cache_next, main_op.preempt,
+  assign unused_inputs = ^{regs_i, din_ecc, cur_op.preempt, cur_op.cache_next, main_op.preempt,
                            pre_op.preempt, pre_op.cache_next, next_op, prior_op};
 
 `ifndef SYNTHESIS
+  // The first command of the suspend phase follows R/B until it is accepted (its opcode).
   default disable iff (!rst_ni); assert_bus_req_held_until_fire :
-  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i && !abort) |=> (bus_req_o && $stable(
+  assert property (@(posedge clk_i) (bus_req_o && !pop_fire_i && !abort) |=> (bus_req_o && ($stable(
       pop_o
-  )));
+  ) || susp_first_cmd)));
   assert_fire_only_when_requested :
   assert property (@(posedge clk_i) pop_fire_i |-> bus_req_o);
   assert_alloc_req_held_until_grant :
   assert property (@(posedge clk_i) (alloc_req_o && !alloc_gnt_i) |=> alloc_req_o);
   assert_poll_and_phase_not_both_on_bus :
-  assert property (@(posedge clk_i) !(poll_bus_req && ph_bus_req));
+  assert property (@(posedge clk_i) $onehot0({poll_bus_req, ph_bus_req, susp_bus_req}));
+  assert_suspend_phase_only_in_its_state :
+  assert property (@(posedge clk_i) susp_bus_req |-> (state_q == ST_SUSP));
   assert_job_only_when_engine_idle :
   assert property (@(posedge clk_i) ph_start |-> ph_idle);
   assert_timed_out_die_waits_for_the_reset :

@@ -27,6 +27,7 @@ module idn_seq_die_status (
     input  logic                            ev_ready_i,
     input  idn_seq_pkg::busy_e              bp_i,
     input  logic                            promote_i,          // a continuation starts
+    input  logic                            ev_buf_ecc_i,       // confirm dropped: buffer error
     input  logic                            op_start_i,         // an op's first job starts
     input  logic                            do_end_i,           // a data out ended
     input  logic                            free_end_i,         // program frames released
@@ -95,6 +96,9 @@ module idn_seq_die_status (
     end else if (ev_flush_main_i) begin
       main_st_d        = NST_FLUSHED;
       done_pend_d[1:0] = {main_two_i, 1'b1};
+    end else if (ev_buf_ecc_i) begin
+      // The program's data-in met a double-bit buffer error: it was not confirmed.
+      main_st_d = NST_BUF_ECC;
     end else if (ev_flush_resume_i) begin
       // The preempting read's dones have left; the suspended operation ends.
       main_st_d        = NST_FLUSHED;

@@ -13,16 +13,18 @@ package idn_seq_pkg;
 
   // What a die is busy with, and so what follows ready.
   typedef enum logic [3:0] {
-    BP_READ,     // tR of the current read (both planes of a two-plane read)
-    BP_PE,       // tPROG or tBERS of the main operation
-    BP_RESET,    // reset operation from the scheduler
-    BP_SUSPEND,  // program or erase suspend before a preempting read
-    BP_RECOVER,  // reset after a time-out
-    BP_FEAT,     // tFEAT after a retry feature write (before the read, or the default after)
-    BP_PSTAT,    // per-plane status reads (78h) after a two-plane program or erase
-    BP_CACHE,    // cache read command (31h, 00h-address-31h, 3Fh) until ready (RDY)
-    BP_CPROG,    // cache program confirm (15h) until the cache register is free (RDY)
-    BP_CEND      // the array after the last 15h of a chain without a successor (ARDY)
+    BP_READ,      // tR of the current read (both planes of a two-plane read)
+    BP_PE,        // tPROG or tBERS of the main operation
+    BP_RESET,     // reset operation from the scheduler
+    BP_SUSPEND,   // program or erase suspend before a preempting read
+    BP_RECOVER,   // reset after a time-out
+    BP_FEAT,      // tFEAT after a retry feature write (before the read, or the default after)
+    BP_PSTAT,     // per-plane status reads (78h) after a two-plane program or erase
+    BP_CACHE,     // cache read command (31h, 00h-address-31h, 3Fh) until ready (RDY)
+    BP_CPROG,     // cache program confirm (15h) until the cache register is free (RDY)
+    BP_CEND,      // the array after the last 15h of a chain without a successor (ARDY)
+    BP_BUF_ARDY,  // a dropped continuation: the predecessor's array program (ARDY)
+    BP_BUF_ECC    // FFh after a program whose data-in met a buffer error (t_rst)
   } busy_e;
 
   // Which operation the per-plane status reads (78h) report: the main op (FAIL bits), the
