@@ -47,7 +47,9 @@ rtl/chanseq/idn_chan_seq.sv
 rtl/chanseq/idn_seq_bus_arb.sv
 rtl/chanseq/idn_seq_die_chain.sv
 rtl/chanseq/idn_seq_die_din.sv
+rtl/chanseq/idn_seq_die_jobs.sv
 rtl/chanseq/idn_seq_die_ctx.sv
+rtl/chanseq/idn_seq_die_flow.sv
 rtl/chanseq/idn_seq_die_frames.sv
 rtl/chanseq/idn_seq_die_phase.sv
 rtl/chanseq/idn_seq_die_poll.sv

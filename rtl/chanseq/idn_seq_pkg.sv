@@ -27,6 +27,25 @@ package idn_seq_pkg;
     BP_BUF_ECC    // FFh after a program whose data-in met a buffer error (t_rst)
   } busy_e;
 
+  // States of a die context's operation flow (idn_seq_die_flow). ST_PHASE and ST_DOUT run
+  // a job of the phase engine.
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_START,
+    ST_PHASE,      // a command job (feature, read command, single command, program, erase)
+    ST_BUSY,       // die busy: idn_seq_die_poll polls, watches R/B and the time-out
+    ST_ALLOC,      // one frame per plane
+    ST_DOUT,       // the data out job
+    ST_DO_END,     // every sector of the read is reported (PEV_DOUT_END)
+    ST_FREE_WAIT,  // program frames released
+    ST_DONE,       // completions
+    ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
+    ST_RST_WAIT,   // the operation ended (time-out, channel reset): FFh when asked
+    ST_CHAIN,      // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
+    ST_SUSP,       // the suspend phase (idn_seq_die_susp) and its status byte
+    ST_ECC         // a program's data-in met a buffer error: its array wait, then FFh
+  } flow_e;
+
   // Which operation the per-plane status reads (78h) report: the main op (FAIL bits), the
   // predecessor of a cache program (FAIL: its array program just ended), or both after the
   // last page of a cache program (FAILC: the predecessor, FAIL: the main op).
