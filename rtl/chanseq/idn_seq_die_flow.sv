@@ -195,6 +195,7 @@ module idn_seq_die_flow #(
   logic ev_flush_resume;  // ... instead of the resume after a preempting read
   logic rst_go;  // the recovery reset starts
   logic recover_end;  // the recovery reset is over (ready or time-out)
+  logic ev_recover_again;  // a channel reset during the recovery wait: FFh again
 
   assign ev_timeout = (state_q == ST_BUSY) && poll_timeout_i;
   // A reset command that does not become ready ends with NST_RST_FAIL; a recovery reset
@@ -210,7 +211,12 @@ module idn_seq_die_flow #(
   assign ev_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && !rst_req_q;
   assign ev_flush_resume = done_last && !done_last_prior && !timeout_q && cur_pre_q && rst_req_q;
   assign ev_release = done_last && !done_last_prior && (timeout_q || !cur_pre_q);
-  assign in_recovery = (bp_q == BP_RECOVER) && ((state_q == ST_PHASE) || (state_q == ST_BUSY));
+  // The recovery FFh on the bus: a flush cuts it and it is sent again (cut_ffh). In its
+  // wait the FFh may still be queued in the adapter, which a flush drops: the die gets
+  // FFh again (a die that did reset takes a second FFh as well).
+  assign in_recovery = (bp_q == BP_RECOVER) && (state_q == ST_PHASE);
+  assign ev_recover_again = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && rst_req_q &&
+                            poll_can_abandon_i && !poll_ready_i && !poll_timeout_i;
   // The default feature write after a complete read does not end the read.
   assign flush_ok        = rst_req_q && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) &&
                            (bp_q != BP_BUF_ECC) &&
@@ -220,7 +226,7 @@ module idn_seq_die_flow #(
                            !poll_ready_i && !poll_timeout_i;
   assign rst_go          = (((state_q == ST_IDLE) || (state_q == ST_START) ||
                              (state_q == ST_RST_WAIT)) && rst_req_q) ||
-                           ev_flush_busy || ev_flush_resume || ev_flush_chain;
+                           ev_flush_busy || ev_flush_resume || ev_flush_chain || ev_recover_again;
   assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready_i || poll_timeout_i);
   assign pg_start_o = (state_q == ST_START) && (cur_kind_i == NOP_PROGRAM) && !rst_req_q;
   assign tmo_o = ev_tmo_die || evt_timeout_i;
@@ -321,7 +327,7 @@ module idn_seq_die_flow #(
           state_d = ST_RST_WAIT;
         end else if (ev_timeout) begin
           state_d = ST_DONE;
-        end else if (ev_flush_busy) begin
+        end else if (ev_flush_busy || ev_recover_again) begin
           state_d = ST_PHASE;
         end else if (poll_leave_o) begin
           state_d = ST_SUSP;
@@ -537,7 +543,7 @@ module idn_seq_die_flow #(
   assign ph_sc_idx_o = ph_sc_idx;
   assign ph_cache_o = ph_cache;
   assign ft_default_o = ft_default_q;
-  assign poll_flush_o = ev_flush_busy;
+  assign poll_flush_o = ev_flush_busy || ev_recover_again;
   assign pe_wait_o = !cur_pre_q && (bp_q == BP_PE);
   assign susp_ended_o = ev_susp_ended;
   assign ev_ready_o = ev_ready;
