@@ -13,17 +13,38 @@ package idn_seq_pkg;
 
   // What a die is busy with, and so what follows ready.
   typedef enum logic [3:0] {
-    BP_READ,     // tR of the current read (both planes of a two-plane read)
-    BP_PE,       // tPROG or tBERS of the main operation
-    BP_RESET,    // reset operation from the scheduler
-    BP_SUSPEND,  // program or erase suspend before a preempting read
-    BP_RECOVER,  // reset after a time-out
-    BP_FEAT,     // tFEAT after a retry feature write (before the read, or the default after)
-    BP_PSTAT,    // per-plane status reads (78h) after a two-plane program or erase
-    BP_CACHE,    // cache read command (31h, 00h-address-31h, 3Fh) until ready (RDY)
-    BP_CPROG,    // cache program confirm (15h) until the cache register is free (RDY)
-    BP_CEND      // the array after the last 15h of a chain without a successor (ARDY)
+    BP_READ,      // tR of the current read (both planes of a two-plane read)
+    BP_PE,        // tPROG or tBERS of the main operation
+    BP_RESET,     // reset operation from the scheduler
+    BP_SUSPEND,   // program or erase suspend before a preempting read
+    BP_RECOVER,   // reset after a time-out
+    BP_FEAT,      // tFEAT after a retry feature write (before the read, or the default after)
+    BP_PSTAT,     // per-plane status reads (78h) after a two-plane program or erase
+    BP_CACHE,     // cache read command (31h, 00h-address-31h, 3Fh) until ready (RDY)
+    BP_CPROG,     // cache program confirm (15h) until the cache register is free (RDY)
+    BP_CEND,      // the array after the last 15h of a chain without a successor (ARDY)
+    BP_BUF_ARDY,  // a dropped continuation: the predecessor's array program (ARDY)
+    BP_BUF_ECC    // FFh after a program whose data-in met a buffer error (t_rst)
   } busy_e;
+
+  // States of a die context's operation flow (idn_seq_die_flow). ST_PHASE and ST_DOUT run
+  // a job of the phase engine.
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_START,
+    ST_PHASE,      // a command job (feature, read command, single command, program, erase)
+    ST_BUSY,       // die busy: idn_seq_die_poll polls, watches R/B and the time-out
+    ST_ALLOC,      // one frame per plane
+    ST_DOUT,       // the data out job
+    ST_DO_END,     // every sector of the read is reported (PEV_DOUT_END)
+    ST_FREE_WAIT,  // program frames released
+    ST_DONE,       // completions
+    ST_PSTAT,      // start the per-plane status reads of a two-plane program or erase
+    ST_RST_WAIT,   // the operation ended (time-out, channel reset): FFh when asked
+    ST_CHAIN,      // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
+    ST_SUSP,       // the suspend phase (idn_seq_die_susp) and its status byte
+    ST_ECC         // a program's data-in met a buffer error: its array wait, then FFh
+  } flow_e;
 
   // Which operation the per-plane status reads (78h) report: the main op (FAIL bits), the
   // predecessor of a cache program (FAIL: its array program just ended), or both after the
