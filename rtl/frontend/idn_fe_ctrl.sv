@@ -4,10 +4,11 @@
 // with the tag-busy check made in the deciding cycle against the live busy vector. A failed
 // descriptor leaves as a completion at once and reaches no other unit. An accepted one
 // writes its static fields into the tag table, marks the tag busy and posts EVT_INIT
-// (the tag table schedules reads, erases and resets from there). A program is then
+// (the tag table schedules reads, erases and resets from there). A program's tag is then
 // parked in the program issue unit (idn_fe_prog) in the cycle its EVT_INIT leaves, so
 // that its data jobs start only after EVT_INIT has entered the tag table's queue; a
-// program is decided only while the issue unit has room to park it.
+// program is decided only while the issue unit has room to park it (it parks one
+// program per tag, so it always has).
 // Throughput: one descriptor every four cycles.
 // Handshakes: valid/ready on the output registers; prog_valid_o is a one-cycle event
 // sent only while prog_room_i.
@@ -16,7 +17,6 @@ module idn_fe_ctrl #(
     parameter  type                   fe_stage_t  = logic,
     parameter  type                   fe_evt_t    = logic,
     parameter  type                   fe_static_t = logic,
-    parameter  type                   fe_pjob_t   = logic,
     localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG)
 ) (
     input  logic                                 clk_i,
@@ -40,7 +40,7 @@ module idn_fe_ctrl #(
     output idn_enc_pkg::cpl_t                    cpl_o,
     // Accepted programs into the program issue unit
     output logic                                 prog_valid_o,
-    output fe_pjob_t                             prog_o,
+    output logic              [       TAG_W-1:0] prog_tag_o,
     input  logic                                 prog_room_i,
     // Status
     output logic                                 idle_o
@@ -86,9 +86,6 @@ module idn_fe_ctrl #(
   end
   if ($bits(fe_static_t) <= 1) begin : gen_static_check
     $error("idn_fe_ctrl: fe_static_t not overridden");
-  end
-  if ($bits(fe_pjob_t) <= 1) begin : gen_pjob_check
-    $error("idn_fe_ctrl: fe_pjob_t not overridden");
   end
 
   typedef enum logic [1:0] {
@@ -139,7 +136,7 @@ module idn_fe_ctrl #(
 
   // Program parking
   logic                     prog_pend_q;
-  fe_pjob_t                 prog_q;
+  logic      [   TAG_W-1:0] prog_tag_q;
   logic                     prog_free;
 
   // Output registers
@@ -321,16 +318,12 @@ module idn_fe_ctrl #(
 
   always_ff @(posedge clk_i) begin
     if (dec_fire && dec_ok && (nop == NOP_PROGRAM)) begin
-      prog_q.tag <= TAG_W'(desc.tag);
-      prog_q.ring <= staged_q.ring;
-      prog_q.raw <= desc.raw;
-      prog_q.meta_en <= desc.meta_en && !desc.raw;
-      prog_q.sg <= desc.seg;
+      prog_tag_q <= TAG_W'(desc.tag);
     end
   end
 
   assign prog_valid_o = prog_pend_q && evt_valid_q && evt_ready_i;
-  assign prog_o       = prog_q;
+  assign prog_tag_o   = prog_tag_q;
 
   // ---------------------------------------------------------------------------------------
   // State machine

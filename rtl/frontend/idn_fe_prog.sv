@@ -1,32 +1,40 @@
-// idn_fe_prog: program data issue. Accepted programs are parked in a queue of PJOB_Q
-// entries (pushed by the control unit once the program's EVT_INIT has entered the tag
-// table's queue), so validation and other rings go on while a program waits for a
-// frame. For the program at the head: a frame is allocated (alloc_req_o until
-// alloc_gnt_i), one DMA_H2B job per sector k goes into slot {frame, k} at scatter offset
-// k * sector granules (slot granules raw) while the command is not stopped (abort or AXI
-// error), then EVT_ISSUED carries the count issued and the frame. A program already
-// stopped at the head or while it waits for a frame allocates none and posts EVT_ISSUED
-// with no job and no frame.
-// Programs are issued in acceptance order.
-// Latency: push to alloc_req_o one cycle; one H2B job per cycle while the DMA accepts;
-// EVT_ISSUED one cycle after the last job. Handshakes: push_valid_i is a one-cycle event
-// allowed only while push_room_o; h2b and evt are valid/ready with output registers;
-// alloc_req_o is a level.
+// idn_fe_prog: program data issue. Every accepted program is parked by its tag in a FIFO
+// of num_tags entries (pushed by the control unit once the program's EVT_INIT has entered
+// the tag table's queue); a program waiting there holds a busy tag, so the FIFO is never
+// full and the control unit never waits for a program: validation and other rings go on
+// while programs wait for frames. For the program at the head: its scatter list and flags
+// are read from the tag table's static RAM (one read slot, st_rd_req_o), a frame is
+// allocated (alloc_req_o until alloc_gnt_i), one DMA_H2B job per sector k goes into slot
+// {frame, k} at scatter offset k * sector granules (slot granules raw) while the command
+// is not stopped (abort or AXI error), then EVT_ISSUED carries the count issued and the
+// frame. A program already stopped at the head or while it waits for a frame allocates
+// none and posts EVT_ISSUED with no job and no frame. Programs take frames in acceptance
+// order (frames come from one pool, so a later program could not take one sooner).
+// Latency: push to st_rd_req_o three cycles (RAM-backed FIFO), alloc_req_o two cycles
+// later; one H2B job per cycle while the DMA accepts; EVT_ISSUED one cycle after the last
+// job. Handshakes: push_valid_i is a one-cycle event allowed only while push_room_o;
+// st_rd_req_o is served in its cycle (data the next cycle); h2b and evt are valid/ready
+// with output registers; alloc_req_o is a level.
 module idn_fe_prog #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   dma_rd_req_t = logic,
     parameter  type                   fe_evt_t     = logic,
-    parameter  type                   fe_pjob_t    = logic,
+    parameter  type                   fe_static_t  = logic,
+    localparam int unsigned           TAG_W        = idn_cfg_pkg::tag_bits(CFG),
     localparam int unsigned           FRAME_W      = idn_cfg_pkg::frame_bits(CFG)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     // Accepted programs from the control unit
     input  logic                           push_valid_i,
-    input  fe_pjob_t                       push_i,
+    input  logic        [       TAG_W-1:0] push_tag_i,
     output logic                           push_room_o,
     // Tag state
     input  logic        [CFG.num_tags-1:0] stop_i,
+    // Static fields of the head program from the tag table (read slot)
+    output logic                           st_rd_req_o,
+    output logic        [       TAG_W-1:0] st_rd_tag_o,
+    input  fe_static_t                     st_rd_data_i,
     // EVT_ISSUED into the tag table
     output logic                           evt_valid_o,
     input  logic                           evt_ready_i,
@@ -46,16 +54,17 @@ module idn_fe_prog #(
   import idn_enc_pkg::*;
   import idn_fe_pkg::*;
 
+  localparam int unsigned NT = CFG.num_tags;
   localparam int unsigned PS = CFG.page_sectors;
-  localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
   localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
   localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
   localparam int unsigned SGOFF_W = idn_cfg_pkg::sg_off_bits(CFG);
   localparam int unsigned CNT_W = idn_cfg_pkg::clog2_min1(PS + 1);
   localparam int unsigned SEC_GRAN = CFG.sector_bytes / idn_cfg_pkg::GRANULE_BYTES;
   localparam int unsigned SLOT_GRAN = idn_cfg_pkg::slot_bytes(CFG) / idn_cfg_pkg::GRANULE_BYTES;
-  localparam int unsigned PJOB_Q = 2;  // parked programs
-  localparam int unsigned PJOB_Q_W = $clog2(PJOB_Q + 1);
+  // One parking entry per tag: every parked program holds a busy tag.
+  localparam int unsigned PARK_DEPTH = NT;
+  localparam int unsigned PARK_CNT_W = $clog2(PARK_DEPTH + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_prog: invalid configuration");
@@ -66,82 +75,102 @@ module idn_fe_prog #(
   if ($bits(fe_evt_t) <= 1) begin : gen_evt_check
     $error("idn_fe_prog: fe_evt_t not overridden");
   end
-  if ($bits(fe_pjob_t) <= 1) begin : gen_pjob_check
-    $error("idn_fe_prog: fe_pjob_t not overridden");
+  if ($bits(fe_static_t) <= 1) begin : gen_static_check
+    $error("idn_fe_prog: fe_static_t not overridden");
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     P_IDLE,   // waiting for a parked program
+    P_READ,   // static fields read from the tag table
+    P_LOAD,   // static fields taken from the RAM's read register
     P_ALLOC,  // waiting for a frame
     P_ISSUE,  // host-to-buffer jobs
     P_POST    // EVT_ISSUED
   } pstate_e;
 
-  pstate_e                    state_q;
-  pstate_e                    state_d;
+  // Fields of the head program that its data jobs carry.
+  typedef struct packed {
+    sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;
+    logic [1:0]                             ring;
+    logic                                   raw;
+    logic                                   meta_en;
+  } head_t;
 
-  // Parked programs; the head is the program being issued.
-  logic                       head_valid;
-  logic                       head_pop;
-  fe_pjob_t                   head;
-  logic                       push_ready;
-  logic        [PJOB_Q_W-1:0] pq_count;
+  pstate_e                      state_q;
+  pstate_e                      state_d;
 
-  logic                       head_stop;
-  logic        [ FRAME_W-1:0] frame_q;
-  logic                       frame_valid_q;
-  logic        [     SEC_W:0] sec_q;
-  logic        [   CNT_W-1:0] issued_q;
-  logic                       issue_fire;
-  logic                       issue_end;
-  logic                       alloc_fire;
-  logic                       post_fire;
+  // Parked programs (tags); the head register holds the program being issued.
+  logic                         park_valid;
+  logic                         park_pop;
+  logic        [     TAG_W-1:0] park_tag;
+  logic                         park_ready;
+  logic        [PARK_CNT_W-1:0] park_count;
+  logic        [     TAG_W-1:0] tag_q;
+  head_t                        head_q;
 
-  logic                       evt_valid_q;
-  fe_evt_t                    evt_q;
-  logic                       h2b_valid_q;
-  dma_rd_req_t                h2b_q;
-  logic                       evt_free;
-  logic                       h2b_free;
+  logic                         head_stop;
+  logic        [   FRAME_W-1:0] frame_q;
+  logic                         frame_valid_q;
+  logic        [       SEC_W:0] sec_q;
+  logic        [     CNT_W-1:0] issued_q;
+  logic                         issue_fire;
+  logic                         issue_end;
+  logic                         alloc_fire;
+  logic                         post_fire;
 
-  idn_fifo_sync #(
-      .T    (fe_pjob_t),
-      .DEPTH(PJOB_Q)
-  ) u_pjob_q (
+  logic                         evt_valid_q;
+  fe_evt_t                      evt_q;
+  logic                         h2b_valid_q;
+  dma_rd_req_t                  h2b_q;
+  logic                         evt_free;
+  logic                         h2b_free;
+
+  idn_fifo_sync_ram #(
+      .T    (logic [TAG_W-1:0]),
+      .DEPTH(PARK_DEPTH)
+  ) u_park_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (push_valid_i),
-      .in_ready_o (push_ready),
-      .in_data_i  (push_i),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (pq_count)
+      .in_ready_o (park_ready),
+      .in_data_i  (push_tag_i),
+      .out_valid_o(park_valid),
+      .out_ready_i(park_pop),
+      .out_data_o (park_tag),
+      .count_o    (park_count)
   );
 
-  assign push_room_o = push_ready;
+  assign push_room_o = park_ready;
 
   // ---------------------------------------------------------------------------------------
   // Issue of the head program
   // ---------------------------------------------------------------------------------------
   assign evt_free    = !evt_valid_q || evt_ready_i;
   assign h2b_free    = !h2b_valid_q || h2b_ready_i;
-  assign head_stop   = stop_i[head.tag];
+  assign park_pop    = (state_q == P_IDLE) && park_valid;
+  assign head_stop   = stop_i[tag_q];
+  assign st_rd_req_o = (state_q == P_READ);
+  assign st_rd_tag_o = tag_q;
   assign alloc_req_o = (state_q == P_ALLOC);
   assign alloc_fire  = alloc_req_o && alloc_gnt_i;
   assign issue_end   = (sec_q == (SEC_W + 1)'(PS)) || head_stop;
   assign issue_fire  = (state_q == P_ISSUE) && h2b_free && !issue_end;
   assign post_fire   = (state_q == P_POST) && evt_free;
-  assign head_pop    = post_fire;
 
   always_comb begin : proc_state
     state_d = state_q;
     unique case (state_q)
       P_IDLE: begin
-        if (head_valid) begin
-          state_d = head_stop ? P_POST : P_ALLOC;
+        if (park_valid) begin
+          state_d = P_READ;
         end
+      end
+      P_READ: begin
+        state_d = P_LOAD;
+      end
+      P_LOAD: begin
+        state_d = head_stop ? P_POST : P_ALLOC;
       end
       P_ALLOC: begin
         // A program stopped while it waits for a frame gives up the wait (a grant comes
@@ -173,6 +202,23 @@ module idn_fe_prog #(
       state_q <= P_IDLE;
     end else begin
       state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_pop) begin
+      tag_q <= park_tag;
+    end
+  end
+
+  // The tag table read the static fields in the P_READ cycle; its RAM's read register
+  // holds them in P_LOAD.
+  always_ff @(posedge clk_i) begin
+    if (state_q == P_LOAD) begin
+      head_q.sg      <= st_rd_data_i.sg;
+      head_q.ring    <= st_rd_data_i.ring;
+      head_q.raw     <= st_rd_data_i.raw;
+      head_q.meta_en <= st_rd_data_i.meta_en;
     end
   end
 
@@ -227,7 +273,7 @@ module idn_fe_prog #(
     if (post_fire) begin
       evt_q             <= '0;
       evt_q.kind        <= EVT_ISSUED;
-      evt_q.tag         <= head.tag;
+      evt_q.tag         <= tag_q;
       evt_q.count       <= issued_q;
       evt_q.frame       <= frame_q;
       evt_q.frame_valid <= frame_valid_q;
@@ -240,14 +286,14 @@ module idn_fe_prog #(
     if (issue_fire) begin
       h2b_q <= '0;
       h2b_q.kind <= DMA_H2B;
-      h2b_q.tag <= TAG_W'(head.tag);
-      h2b_q.ring <= head.ring;
+      h2b_q.tag <= tag_q;
+      h2b_q.ring <= head_q.ring;
       h2b_q.slot <= SLOT_W'({frame_q, SEC_W'(sec_q)});
-      h2b_q.sg <= head.sg;
-      h2b_q.sg_off <= head.raw ? SGOFF_W'(SEC_W'(sec_q) * SLOT_GRAN) :
+      h2b_q.sg <= head_q.sg;
+      h2b_q.sg_off <= head_q.raw ? SGOFF_W'(SEC_W'(sec_q) * SLOT_GRAN) :
                                  SGOFF_W'(SEC_W'(sec_q) * SEC_GRAN);
-      h2b_q.len <= head.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
-      h2b_q.meta <= head.meta_en;
+      h2b_q.len <= head_q.raw ? SGOFF_W'(SLOT_GRAN) : SGOFF_W'(SEC_GRAN);
+      h2b_q.meta <= head_q.meta_en;
       h2b_q.meta_off <= SGOFF_W'(PS * SEC_GRAN) + SGOFF_W'(sec_q);
     end
   end
@@ -256,18 +302,19 @@ module idn_fe_prog #(
   assign evt_o       = evt_q;
   assign h2b_valid_o = h2b_valid_q;
   assign h2b_o       = h2b_q;
-  assign idle_o      = (state_q == P_IDLE) && !head_valid && !evt_valid_q && !h2b_valid_q;
+  assign idle_o      = (state_q == P_IDLE) && !park_valid && !evt_valid_q && !h2b_valid_q;
 
-  // The queue level is only needed by the assertions.
-  logic unused_count;
-  assign unused_count = ^pq_count;
+  // The parking level is only needed by the assertions; the head takes only the fields
+  // of the static entry that its data jobs carry.
+  logic unused_inputs;
+  assign unused_inputs = ^{park_count, st_rd_data_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
   assert_push_only_with_room :
-  assert property (@(posedge clk_i) push_valid_i |-> push_ready);
+  assert property (@(posedge clk_i) push_valid_i |-> park_ready);
   assert_evt_valid_held :
   assert property (@(posedge clk_i) (evt_valid_o && !evt_ready_i) |=> (evt_valid_o && $stable(
       evt_o
@@ -283,7 +330,9 @@ module idn_fe_prog #(
   assert_jobs_only_with_frame :
   assert property (@(posedge clk_i) issue_fire |-> frame_valid_q);
   assert_parked_programs_bounded :
-  assert property (@(posedge clk_i) 32'(pq_count) <= PJOB_Q);
+  assert property (@(posedge clk_i) 32'(park_count) <= PARK_DEPTH);
+  assert_static_read_one_cycle :
+  assert property (@(posedge clk_i) st_rd_req_o |=> (state_q == P_LOAD));
 `endif
 
 endmodule

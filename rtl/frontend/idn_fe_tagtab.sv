@@ -7,7 +7,9 @@
 // tag, since the RAM returns old data on a same-cycle read) to the update logic
 // (idn_fe_flow) and writes its result back.
 // Busy, abort and AXI-error bits per tag are flops (set and cleared by index, never
-// searched). An event is taken only when room_i for its kind says every action queue it
+// searched). The program issue unit reads a parked program's static fields through a read
+// slot of the static RAM: in a cycle with st_rd_req_i no event is taken (at most one such
+// cycle per program). An event is taken only when room_i for its kind says every action queue it
 // may push has space for it and for the event in stage 1.
 // Latency: two cycles from a source queue to the write-back. Throughput: one event per
 // cycle. Handshakes: valid/ready per source; the stage-1 write-back has no handshake.
@@ -24,13 +26,16 @@ module idn_fe_tagtab #(
     // Event sources
     input  logic       [                     NSRC-1:0] src_valid_i,
     output logic       [                     NSRC-1:0] src_ready_o,
-    input  fe_evt_t                                    src_evt_i      [NSRC],
+    input  fe_evt_t                                    src_evt_i         [NSRC],
     // Space behind the update stage
     input  logic       [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_i,
     // Acceptance of a command (static write, busy set, stop bits cleared)
     input  logic                                       accept_i,
     input  logic       [                    TAG_W-1:0] accept_tag_i,
     input  fe_static_t                                 accept_static_i,
+    // Static-field read slot of the program issue unit (data in upd_static_o next cycle)
+    input  logic                                       st_rd_req_i = 1'b0,
+    input  logic       [                    TAG_W-1:0] st_rd_tag_i = '0,
     // Abort by tag from the register file
     input  logic                                       abort_i,
     input  logic       [                    TAG_W-1:0] abort_tag_i,
@@ -85,6 +90,7 @@ module idn_fe_tagtab #(
   logic                                         ctrl_go;
   logic                                         rsp_pass;
   logic     [idn_cfg_pkg::clog2_min1(NRSP)-1:0] arb_idx;
+  logic                                         slot_free;
 
   logic                                         s1_valid_q;
   fe_evt_t                                      s1_evt_q;
@@ -150,11 +156,13 @@ module idn_fe_tagtab #(
   // the responses pass, except host-to-buffer responses, which may belong to a program
   // whose EVT_INIT is that waiting event. The responses complete the dispatched commands
   // that free the die queues.
-  assign ctrl_go = q_valid[SRC_CTRL] && room_i[q_evt[SRC_CTRL].kind];
+  // The static read slot of the program issue unit takes the RAM's read port for a cycle.
+  assign slot_free = !st_rd_req_i;
+  assign ctrl_go = slot_free && q_valid[SRC_CTRL] && room_i[q_evt[SRC_CTRL].kind];
   assign rsp_pass          = !q_valid[SRC_CTRL] ||
                              (!room_i[q_evt[SRC_CTRL].kind] && (rsp_arb_evt.kind != EVT_H2B));
-  assign q_ready[SRC_CTRL] = room_i[q_evt[SRC_CTRL].kind];
-  assign rsp_arb_ready = room_i[rsp_arb_evt.kind] && rsp_pass;
+  assign q_ready[SRC_CTRL] = slot_free && room_i[q_evt[SRC_CTRL].kind];
+  assign rsp_arb_ready = slot_free && room_i[rsp_arb_evt.kind] && rsp_pass;
   assign arb_evt = (ctrl_go || !rsp_arb_valid) ? q_evt[SRC_CTRL] : rsp_arb_evt;
   assign take = ctrl_go || (rsp_arb_valid && rsp_arb_ready);
 
@@ -169,8 +177,8 @@ module idn_fe_tagtab #(
       .wr_en_i  (accept_i),
       .wr_addr_i(accept_tag_i),
       .wr_data_i(accept_static_i),
-      .rd_en_i  (take),
-      .rd_addr_i(arb_evt.tag),
+      .rd_en_i  (take || st_rd_req_i),
+      .rd_addr_i(st_rd_req_i ? st_rd_tag_i : arb_evt.tag),
       .rd_data_o(upd_static_o)
   );
 
@@ -257,6 +265,10 @@ module idn_fe_tagtab #(
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
+  assert_no_event_in_static_read_slot :
+  assert property (@(posedge clk_i) st_rd_req_i |-> !take);
+  assert_static_read_of_busy_tag :
+  assert property (@(posedge clk_i) st_rd_req_i |-> busy_q[st_rd_tag_i]);
   assert_event_from_valid_source :
   assert property (@(posedge clk_i) rsp_arb_valid |-> rsp_valid[arb_idx]);
   assert_accept_only_free_tag :

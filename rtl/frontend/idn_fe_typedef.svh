@@ -67,13 +67,6 @@
     logic [7:0]                                max_corr;                                \
     logic [15:0]                               total_corr;                              \
     logic [3:0]                                retries;                                 \
-  } fe_prog_t;                                                                          \
-  typedef struct packed {                                                               \
-    idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \
-    logic [`IDN_TAG_W(C)-1:0]                  tag;                                     \
-    logic [1:0]                                ring;                                    \
-    logic                                      raw;                                     \
-    logic                                      meta_en;                                 \
-  } fe_pjob_t;
+  } fe_prog_t;
 
 `endif

@@ -150,8 +150,10 @@ module idn_frontend #(
   logic                                         init_evt_ready;
   fe_evt_t                                      init_evt;
   logic                                         pjob_valid;
-  fe_pjob_t                                     pjob;
+  logic        [                     TAG_W-1:0] pjob_tag;
   logic                                         pjob_room;
+  logic                                         pst_rd_req;
+  logic        [                     TAG_W-1:0] pst_rd_tag;
   logic                                         issued_evt_valid;
   logic                                         issued_evt_ready;
   fe_evt_t                                      issued_evt;
@@ -277,8 +279,7 @@ module idn_frontend #(
       .CFG        (CFG),
       .fe_stage_t (fe_stage_t),
       .fe_evt_t   (fe_evt_t),
-      .fe_static_t(fe_static_t),
-      .fe_pjob_t  (fe_pjob_t)
+      .fe_static_t(fe_static_t)
   ) u_ctrl (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -296,7 +297,7 @@ module idn_frontend #(
       .cpl_ready_i    (bad_cpl_ready),
       .cpl_o          (bad_cpl),
       .prog_valid_o   (pjob_valid),
-      .prog_o         (pjob),
+      .prog_tag_o     (pjob_tag),
       .prog_room_i    (pjob_room),
       .idle_o         (ctrl_idle)
   );
@@ -308,14 +309,17 @@ module idn_frontend #(
       .CFG         (CFG),
       .dma_rd_req_t(dma_rd_req_t),
       .fe_evt_t    (fe_evt_t),
-      .fe_pjob_t   (fe_pjob_t)
+      .fe_static_t (fe_static_t)
   ) u_prog (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_valid_i (pjob_valid),
-      .push_i       (pjob),
+      .push_tag_i   (pjob_tag),
       .push_room_o  (pjob_room),
       .stop_i       (stop),
+      .st_rd_req_o  (pst_rd_req),
+      .st_rd_tag_o  (pst_rd_tag),
+      .st_rd_data_i (upd_static),
       .evt_valid_o  (issued_evt_valid),
       .evt_ready_i  (issued_evt_ready),
       .evt_o        (issued_evt),
@@ -452,6 +456,8 @@ module idn_frontend #(
       .accept_i       (accept),
       .accept_tag_i   (accept_tag),
       .accept_static_i(accept_static),
+      .st_rd_req_i    (pst_rd_req),
+      .st_rd_tag_i    (pst_rd_tag),
       .abort_i        (abort_valid),
       .abort_tag_i    (abort_tag),
       .upd_valid_o    (upd_valid),
