@@ -5,9 +5,10 @@
 // feature is valid, re-reading only the failed sectors through read-retry table entry
 // (retry_first + retries) mod 16 (retry_idx = entry + 1); otherwise the status follows
 // the order of the recovery chapter: AXI error, abort before the die, reset failure,
-// time-out, channel reset, status FAIL, buffer ECC, sector results. abort_late_o says an
-// abort was asked but the die had taken the command (its NAND result is reported);
-// plane_fail_o copies the NAND completion's per-plane FAIL bits.
+// time-out, channel reset, status FAIL, buffer ECC (a read's sector or copy, or a
+// program's data-in, NST_BUF_ECC), sector results. abort_late_o says an abort was asked
+// but the die had taken the command (its NAND result is reported); plane_fail_o copies
+// the NAND completion's per-plane FAIL bits.
 // stop_o says no further data job may start: any AXI error; an abort before the command
 // reached the die scheduler; a read whose NAND completion ended it early.
 // Latency: zero (combinational). No handshakes.
@@ -95,6 +96,10 @@ module idn_recovery #(
       status_o = ST_CHAN_RESET;
     end else if (!is_read && (prog_i.nst == NST_FAIL)) begin
       status_o = (stat_i.op == NOP_PROGRAM) ? ST_PROGRAM_FAIL : ST_ERASE_FAIL;
+    end else if (prog_i.nst == NST_BUF_ECC) begin
+      // A program whose data-in met a double-bit buffer error: not confirmed, the page is
+      // left unprogrammed.
+      status_o = ST_BUF_ECC;
     end else if (is_read && prog_i.buf_ecc) begin
       status_o = ST_BUF_ECC;
     end else if (is_read && (prog_i.uncorr || (prog_i.failed != '0 && !prog_i.crc_err))) begin
@@ -125,11 +130,18 @@ module idn_recovery #(
     (decide_i && retry_o) |-> ((retry_mask_o & ~stat_i.mask) == '0));
   assert_no_retry_after_stop :
   assert property (@(posedge clk_i) (decide_i && stop_o) |-> !retry_o);
-  // The die ran a command whose NAND completion is OK or FAIL: never reported ABORTED.
+  // The die ran a command whose NAND completion is OK, FAIL or BUF_ECC: never reported
+  // ABORTED.
   assert_executed_never_aborted :
   assert property (@(posedge clk_i)
     (decide_i && !retry_o && prog_i.done_seen &&
-     ((prog_i.nst == NST_OK) || (prog_i.nst == NST_FAIL))) |-> (status_o != ST_ABORTED));
+     ((prog_i.nst == NST_OK) || (prog_i.nst == NST_FAIL) || (prog_i.nst == NST_BUF_ECC))) |->
+    (status_o != ST_ABORTED));
+  // A program that met a double-bit buffer error in its data-in reports it.
+  assert_program_buf_ecc_reported :
+  assert property (@(posedge clk_i)
+    (decide_i && prog_i.done_seen && (prog_i.nst == NST_BUF_ECC) && !prog_i.axi_err &&
+     !not_executed) |-> (status_o == ST_BUF_ECC));
   assert_abort_reported_once :
   assert property (@(posedge clk_i)
     (decide_i && !retry_o && abort_i) |-> ((status_o == ST_ABORTED) != abort_late_o) ||
