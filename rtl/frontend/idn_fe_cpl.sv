@@ -4,7 +4,9 @@
 // taken only while the queue has a free slot: the tail stops one entry short of
 // regs_i.cpl_head, so an entry firmware has not consumed is never overwritten.
 // Every entry stays in a copy buffer of MAX_OUT positions (slot mod MAX_OUT, carried in
-// the job's slot field) until its write response. An error response re-issues the write
+// the job's slot field) until its write response; MAX_OUT is half the configuration's
+// AXI write IDs (at least two), so completion writes leave the other half to the read
+// data copies. An error response re-issues the write
 // once, ahead of new entries; a second error freezes the ring: no entry is taken or
 // written again, frozen_o is set, err_slot_o holds the slot and err_cpl_o pulses, so the
 // ring never has a hole that firmware's phase-bit reaping would skip.
@@ -46,7 +48,8 @@ module idn_fe_cpl #(
 
   localparam int unsigned IDX_W = idn_cfg_pkg::RING_IDX_BITS;
   localparam int unsigned SIZE_W = IDX_W + 1;
-  localparam int unsigned MAX_OUT = 8;
+  // Completion writes in flight: half the write IDs, at least two.
+  localparam int unsigned MAX_OUT = (CFG.axi_max_writes / 2 < 2) ? 2 : CFG.axi_max_writes / 2;
   localparam int unsigned POS_W = $clog2(MAX_OUT);
   localparam int unsigned CPL_SHIFT = $clog2(idn_cfg_pkg::CPL_BYTES);
   localparam int unsigned ADDR_W = idn_cfg_pkg::HOST_ADDR_BITS;
@@ -59,6 +62,9 @@ module idn_fe_cpl #(
   end
   if ($bits(dma_wr_rsp_t) <= 1) begin : gen_rsp_check
     $error("idn_fe_cpl: dma_wr_rsp_t not overridden");
+  end
+  if ((MAX_OUT & (MAX_OUT - 1)) != 0) begin : gen_out_check
+    $error("idn_fe_cpl: the copy position is the slot mod MAX_OUT, a power of two");
   end
   if (idn_cfg_pkg::slot_bits(CFG) < POS_W) begin : gen_pos_check
     $error("idn_fe_cpl: the job's slot field cannot carry the copy position");
