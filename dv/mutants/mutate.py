@@ -133,13 +133,22 @@ def candidates(paths):
             print(f"{path}\t{kind}\t{text}")
 
 
+def squeeze(text):
+    """A line's text with its runs of blanks as one space: the formatter realigns columns
+    (the blanks before an = or a comment) when a neighbouring line changes."""
+    return re.sub(r"\s+", " ", text.strip())
+
+
 def find_line(tree, path, old):
-    """Index of the one line of <tree>/<path> whose text is old, or an error message."""
+    """Index of the one line of <tree>/<path> whose text is old: the one line with that text,
+    else the one line with that text once blanks are squeezed; or an error message."""
     try:
         lines = open(f"{tree}/{path}").read().split("\n")
     except OSError:
         return None, None, f"{path} is missing"
     hits = [i for i, l in enumerate(lines) if l.strip() == old]
+    if not hits:
+        hits = [i for i, l in enumerate(lines) if squeeze(l) == squeeze(old)]
     if len(hits) != 1:
         return None, None, f"old text found {len(hits)} times in {path} (vanished or changed)"
     return lines, hits[0], None
