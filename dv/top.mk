@@ -58,6 +58,9 @@ TOP_TESTS_COMMON := ref_selftest die_selftest smoke prog_read_errors mixed_t era
   irq_coal axi_meta_error cache_read cache_program plane_status suspend_race suspend_aging \
   suspend_timeout hol rx_timing fig_wrr regs fig_decode_latency fig_random_4k fig_read_2plane \
   fig_program_2plane meta
+TOP_TESTS_COMMON += mut_dout_split
+TOP_TESTS_COMMON += mut_desc_beat_error
+TOP_TESTS_COMMON += mut_ring_page_cross
 # The fault campaign runs in boot in make test, each kind in a simulation of its own
 # (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
 # simulation); make faults runs it at length.

@@ -1,4 +1,7 @@
 // idn_test_factory: maps a test name (+TEST=<name>) to its class.
+`include "idn_test_mut_dout_split.svh"
+`include "idn_test_mut_desc_beat_error.svh"
+`include "idn_test_mut_ring_page_cross.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -177,6 +180,9 @@ class idn_test_factory;
         t_meta_host = new(env);
         return t_meta_host;
       end
+      "mut_dout_split": return idn_test_mut_dout_split::make(env);
+      "mut_desc_beat_error": return idn_test_mut_desc_beat_error::make(env);
+      "mut_ring_page_cross": return idn_test_mut_ring_page_cross::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
