@@ -61,6 +61,7 @@ TOP_TESTS_COMMON := ref_selftest die_selftest smoke prog_read_errors mixed_t era
 TOP_TESTS_COMMON += mut_dout_split
 TOP_TESTS_COMMON += mut_desc_beat_error
 TOP_TESTS_COMMON += mut_ring_page_cross
+TOP_TESTS_COMMON += cov_miscorrect
 # The fault campaign runs in boot in make test, each kind in a simulation of its own
 # (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
 # simulation); make faults runs it at length.

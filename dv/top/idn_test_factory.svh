@@ -2,6 +2,7 @@
 `include "idn_test_mut_dout_split.svh"
 `include "idn_test_mut_desc_beat_error.svh"
 `include "idn_test_mut_ring_page_cross.svh"
+`include "idn_test_cov_miscorrect.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -183,6 +184,7 @@ class idn_test_factory;
       "mut_dout_split": return idn_test_mut_dout_split::make(env);
       "mut_desc_beat_error": return idn_test_mut_desc_beat_error::make(env);
       "mut_ring_page_cross": return idn_test_mut_ring_page_cross::make(env);
+      "cov_miscorrect": return idn_test_cov_miscorrect::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
