@@ -5,21 +5,36 @@
 # (and merged.info, lcov format; a failed run that wrote no data is named and left out, a
 # passing run without data fails the target), and prints the per-file table, every cover-point bin
 # below its goal (dv/coverage/cover_goals.txt) and the figures; a shortfall fails.
+# make coverage-boot and make coverage-datacenter do the same for the runs of one
+# configuration (merged_<config>.dat), for the figures of each.
 
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: coverage
+# $(1): name of the merged database, $(2): the test runs merged into it.
+define coverage_merge
+@start=$$(date +%s); missing=""; dats=""; \
+for r in $(2); do \
+  if [ -s $(COVERAGE_DIR)/$$r.dat ]; then dats="$$dats $(COVERAGE_DIR)/$$r.dat"; \
+  elif grep -qs ' FAIL' $(BUILD)/results/$$r.result; then \
+    echo "coverage: $$r failed and wrote no coverage data (left out)"; \
+  else missing="$$missing $$r"; fi; \
+done; \
+if [ -n "$$missing" ]; then echo "coverage: no coverage data of:$$missing"; fi; \
+verilator_coverage --write $(COVERAGE_DIR)/$(1).dat \
+  --write-info $(COVERAGE_DIR)/$(1).info $$dats && \
+$(PYTHON) dv/coverage/cov_report.py $(COVERAGE_DIR)/$(1).dat dv/coverage/cover_goals.txt; \
+rc=$$?; echo "time: $@-merge $$(( $$(date +%s) - start )) s"; \
+test $$rc -eq 0 -a -z "$$missing"
+endef
+
+COVERAGE_RUNS_OF = $(call CODEC_RUN_NAMES,$(1)) $(call TOP_RUN_NAMES,$(1))
+
+.PHONY: coverage $(addprefix coverage-,$(CONFIGS))
 coverage: $(TEST_RUNS)
-	@start=$$(date +%s); missing=""; dats=""; \
-	for r in $(TEST_RUNS); do \
-	  if [ -s $(COVERAGE_DIR)/$$r.dat ]; then dats="$$dats $(COVERAGE_DIR)/$$r.dat"; \
-	  elif grep -qs ' FAIL' $(BUILD)/results/$$r.result; then \
-	    echo "coverage: $$r failed and wrote no coverage data (left out)"; \
-	  else missing="$$missing $$r"; fi; \
-	done; \
-	if [ -n "$$missing" ]; then echo "coverage: no coverage data of:$$missing"; fi; \
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
-	  --write-info $(COVERAGE_DIR)/merged.info $$dats && \
-	$(PYTHON) dv/coverage/cov_report.py $(COVERAGE_DIR)/merged.dat dv/coverage/cover_goals.txt; \
-	rc=$$?; echo "time: coverage-merge $$(( $$(date +%s) - start )) s"; \
-	test $$rc -eq 0 -a -z "$$missing"
+	$(call coverage_merge,merged,$(TEST_RUNS))
+
+define coverage_cfg_rule
+coverage-$(1): $(call COVERAGE_RUNS_OF,$(1))
+	$$(call coverage_merge,merged_$(1),$(call COVERAGE_RUNS_OF,$(1)))
+endef
+$(foreach c,$(CONFIGS),$(eval $(call coverage_cfg_rule,$(c))))
