@@ -102,8 +102,13 @@ include dv/codec/codec.mk
 include dv/top.mk
 include dv/formal/formal.mk
 # Every test run is its own make target (see dv/codec/codec.mk and dv/top.mk), so make -j
-# runs them side by side; make test judges exactly these runs.
-TEST_RUNS := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS))
+# runs them side by side; make test judges exactly these runs. make -j starts the runs of a
+# build in this order once the build is done: the longest runs (datacenter, 8 to 10 minutes
+# each at seed 1) come first, so that the short ones run beside them, not after them.
+TEST_RUNS_LONG := $(addprefix top-datacenter-,hol cache_program suspend_race)
+TEST_RUNS_ALL  := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS))
+TEST_RUNS := $(filter $(TEST_RUNS_LONG),$(TEST_RUNS_ALL)) \
+             $(filter-out $(TEST_RUNS_LONG),$(TEST_RUNS_ALL))
 
 test: $(TEST_RUNS)
 	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(TEST_RUNS)
