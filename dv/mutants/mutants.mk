@@ -23,7 +23,7 @@ mutants-check:
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%: mutants-check $(MUTANT_BENCHES)
 	@mkdir -p $(MUTANT_BUILD)
-	@$(PYTHON) dv/mutants/mutate.py run $(MUTANT_TABLE) $* $(MUTANT_BUILD)
+	@$(PYTHON) dv/mutants/mutate.py run $(MUTANT_TABLE) $* $(MUTANT_BUILD) $(BUILD)
 
 # The test runs of a bench, for a mutant whose test is not chosen yet ("-").
 print-runs-top_boot:

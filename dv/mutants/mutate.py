@@ -9,8 +9,10 @@
                                          found exactly once in its file, every new text one
                                          rule away from it, a test named for every mutant,
                                          at most two waivers; exits 1 naming each problem
-  mutate.py run <table> <id> <out>       copies the tree to <out>/<id>/, applies mutant <id>
-                                         of the table, builds its bench there (the make
+  mutate.py run <table> <id> <out> [<build>]
+                                         copies the tree to <out>/<id>/, applies mutant <id>
+                                         of the table, builds its bench there in the build
+                                         folder <build> (build unless given; the make
                                          variables of the calling make, so the compiler
                                          cache holds every object the line leaves alone)
                                          and runs its test (with test "-", the tests of the
@@ -36,20 +38,21 @@ TREE = ["Makefile", "rtl", "dv", "lint", "syn", "sw"]
 KILL_TARGET = 28
 MAX_WAIVED = 2
 TEST_TIMEOUT = 900
-# Bench: (model to build first or None, make target prefix of a test, its result file).
+# Bench: (model to build first or None, make target prefix of a test, its result file), the
+# paths inside the build folder {b} of the calling make (its BUILD).
 # formal_sim runs the Verilator SVA bench of a block of dv/formal (the test is the block),
 # formal its SymbiYosys proof (a counterexample kills; a time-out or an undecided task
 # does not).
 BENCH = {
-    "top_boot": ("build/top_boot/sim", "top-boot-", "build/results/top-boot-{}.result"),
-    "codec_boot": ("build/codec_boot/obj/Vtb_codec", "codec-boot-",
-                   "build/results/codec-boot-{}.result"),
-    "top_datacenter": ("build/top_datacenter/sim", "top-datacenter-",
-                       "build/results/top-datacenter-{}.result"),
-    "codec_datacenter": ("build/codec_datacenter/obj/Vtb_codec", "codec-datacenter-",
-                         "build/results/codec-datacenter-{}.result"),
-    "formal_sim": (None, "formal-sim-", "build/formal_sim/{}.result"),
-    "formal": (None, "formal-", "build/formal/{}.result"),
+    "top_boot": ("{b}/top_boot/sim", "top-boot-", "{b}/results/top-boot-{}.result"),
+    "codec_boot": ("{b}/codec_boot/obj/Vtb_codec", "codec-boot-",
+                   "{b}/results/codec-boot-{}.result"),
+    "top_datacenter": ("{b}/top_datacenter/sim", "top-datacenter-",
+                       "{b}/results/top-datacenter-{}.result"),
+    "codec_datacenter": ("{b}/codec_datacenter/obj/Vtb_codec", "codec-datacenter-",
+                         "{b}/results/codec-datacenter-{}.result"),
+    "formal_sim": (None, "formal-sim-", "{b}/formal_sim/{}.result"),
+    "formal": (None, "formal-", "{b}/formal/{}.result"),
     "eqy": (None, "", ""),
 }
 
@@ -228,7 +231,7 @@ def copy_tree(tree):
             shutil.copy(item, tree / item)
 
 
-def run(table, mid, out):
+def run(table, mid, out, bdir="build"):
     row = read_table(table)[mid]
     out = pathlib.Path(out)
     tree = out / mid
@@ -239,7 +242,7 @@ def run(table, mid, out):
 
     def finish(verdict, note):
         # The copy keeps its sources and test logs; its model objects go.
-        for obj in tree.glob("build/*/obj"):
+        for obj in tree.glob(f"{bdir}/*/obj"):
             shutil.rmtree(obj, ignore_errors=True)
         secs = int(time.time() - start)
         result.write_text(f"{mid} {verdict} {row['test']} {note}\n")
@@ -250,7 +253,8 @@ def run(table, mid, out):
     copy_tree(tree)
     if apply(str(tree), row["file"], row["old"], row["new"]) != 0:
         return finish("ERROR", "old text not found")
-    target, prefix, result_path = BENCH[row["bench"]]
+    target, prefix, result_path = (None if v is None else v.replace("{b}", bdir)
+                                   for v in BENCH[row["bench"]])
     # The build and the tests run in the calling make's job pool (MAKEFLAGS) and with its
     # variables, so the mutant's model is built with the flags of the test builds.
     if target is not None:
@@ -283,13 +287,13 @@ def run(table, mid, out):
         verdicts[test] = "FAIL" if " FAIL" in res.read_text() else "PASS"
         if row["bench"] == "formal":
             status = [p.read_text().split()[0] if p.read_text().split() else "ERROR"
-                      for p in (tree / "build" / "formal").glob(f"{test}_*/status")]
+                      for p in (tree / bdir / "formal").glob(f"{test}_*/status")]
             if "FAIL" in status:
                 verdicts[test] = "FAIL"
             elif not status or any(st != "PASS" for st in status):
                 verdicts[test] = "ERROR"
         # A bench of dv/formal that did not build has no run log: not a kill.
-        if row["bench"] == "formal_sim" and not (tree / "build" / "formal_sim" / test /
+        if row["bench"] == "formal_sim" and not (tree / bdir / "formal_sim" / test /
                                                  "run.log").exists():
             verdicts[test] = "ERROR"
         if verdicts[test] == "FAIL":
@@ -340,7 +344,7 @@ def main() -> int:
     if cmd == "check":
         return check(sys.argv[2])
     if cmd == "run":
-        return run(*sys.argv[2:5])
+        return run(*sys.argv[2:6])
     if cmd == "summary":
         return summary(*sys.argv[2:4])
     print(__doc__)
