@@ -38,6 +38,7 @@ beats per 64-byte granule          1                     8
 read IDs / write IDs               32 / 16               8 / 4
 H2B jobs in flight (read engine)   32                    8
 B2H and CPL_WR jobs in flight      16                    4
+CPL_WR jobs in flight (front end)  8                     2
 W queue (bursts with AW loaded)    16                    4
 completion queue                   4                     4
 descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
@@ -47,7 +48,10 @@ slot (one H2B or B2H job at most)  19 words, 19 granules 72 words, 9 granules
 ================================== ===================== =====================
 
 The numbers of jobs in flight are ``axi_max_reads`` and ``axi_max_writes`` (at least 2), so
-every outstanding burst may belong to a different job; the reorder buffer holds ``num_rings * desc_prefetch`` descriptors rounded up to a power
+every outstanding burst may belong to a different job; the front end's completion writer
+keeps at most ``axi_max_writes / 2`` (at least 2) completion writes in flight, so
+completions never take more than half the write IDs (doc/units/frontend.rst, "Completion
+writer"); the reorder buffer holds ``num_rings * desc_prefetch`` descriptors rounded up to a power
 of two, at least 8 (the largest ``count``).
 
 Jobs

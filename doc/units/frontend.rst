@@ -12,13 +12,13 @@ fault is specified in doc/recovery.rst.
 
 Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
-``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``, ``fe_pjob_t``; included by
+``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``; included by
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
 ``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
 ``idn_fe_flow.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``, ``idn_fe_cpl.sv``,
-``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``, ``idn_stream_reg``, ``idn_fifo_sync``,
-``idn_ram_2p``.
+``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``,
+``idn_stream_reg``, ``idn_fifo_sync``, ``idn_fifo_sync_ram``, ``idn_ram_2p``.
 
 Block diagram
 -------------
@@ -49,27 +49,46 @@ Descriptor fetch (``idn_fe_fetch``)
   range-checked it), fetch pointer, reported head. Ring size ``1 << ring_size_log2``,
   weight ``ring_weight`` (a weight of 0 counts as 1).
 * Two deficit round-robin turns by descriptors (``idn_fe_drr``, one for the fetch, one for
-  the hand-over to ``idn_fe_ctrl``): the ring that takes a turn adds its weight to its
-  allowance (capped at twice the weight) and is served while the allowance is positive and
-  it is ready; each issue takes its descriptor count off the allowance (a fetch job may
-  overdraw it by less than ``desc_prefetch``, repaid in later turns). The turn passes to
-  the next ready ring when the allowance is used or the ring is not ready. A ring that
-  leaves its turn with allowance left keeps it only while it still has descriptors on the
-  way (posted, in flight or buffered), so an idle ring saves no credit.
+  the hand-over to ``idn_fe_ctrl``): the ring that takes a turn adds its quantum to its
+  allowance (capped at twice the quantum) and is served while the allowance is positive
+  and it is ready; each issue takes its descriptor count off the allowance and never more
+  than is left, so every turn gives a ring exactly its quantum. The quantum is the ring's
+  weight times a scale: the largest power of two (1, 2 or 4) that keeps the quantum of the
+  heaviest ring with work within the largest issue (``desc_prefetch`` for the fetch, one
+  for the hand-over). With the weights 4, 3, 2, 1 the quanta are the weights; with equal
+  weights (the reset values) every fetch turn is one job of ``desc_prefetch``, and a ring
+  with work alone takes full jobs.
+* The turn passes to the next ready ring (back to the same ring when it is the only one)
+  when the allowance is used or the ring is not ready, and only in a cycle in which the
+  requester could issue at once (fetch: a job id and the job register free) and the ring
+  taking the turn could too (fetch: its next job fits in its buffer). So the next ring is
+  chosen among the rings ready by then, not in the cycle of the last issue, and the turn
+  never goes to a ring that would hold it while waiting for room.
+* A ring that takes the turn again because it was the only one ready, after it issued in
+  its turn, owes that turn: its next turn taken over another ring adds nothing. Service a
+  ring received alone (ring 0 is posted a few cycles before rings 1 to 3 when their
+  doorbells are written one after the other) is so repaid once the other rings have work,
+  and the shares over whole turns follow the weights from the first fetch on. A ring that
+  leaves its turn with nothing on the way (posted, in flight or buffered) drops its
+  allowance and what it owes, so an idle ring saves neither credit nor debt.
 * Descriptor buffer per ring: ``2 * desc_prefetch`` entries rounded up to a power of two
   (8 datacenter, 4 boot; 32 and 16 in all), regions of one ``idn_ram_2p`` of ``fe_stage_t``
-  (descriptor, ring, index; 530 bits). A ring is ready to fetch when descriptors are
-  posted and its buffer has room; a fetch job waits for a free job id and the job
-  register. A ring is ready for the hand-over when the descriptor at the head of its
-  buffer has arrived. With every ring busy the buffers stay full and each is refilled as
-  the control unit takes from it, so the fetched and the accepted shares both follow the
-  weights, and a ring whose descriptors wait (a program waiting for room, a backlog)
-  fills only its own buffer.
-* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room in
-  the ring's buffer)`` descriptors from the fetch pointer; it never crosses the ring wrap.
+  (descriptor, ring, index; 530 bits). A ring holds the fetch turn while descriptors are
+  posted (and the block is enabled); its job waits for a free job id, the job register
+  and room in its buffer for the whole job, and the turn waits for room in the buffer of
+  the ring that takes it. The waits are bounded: the control unit takes from every ring
+  with a descriptor at the head of its buffer by the hand-over weights, and it never stops
+  on one descriptor (programs are parked, see below). Passing the turn over a ring without
+  room would let the other rings fetch ahead of their weights: with every ring busy the
+  fetch runs ahead of the control unit until the buffers are full, and from then on the
+  fetched shares would be those of the hand-over plus what each buffer held. A ring is
+  ready for the hand-over when the descriptor at the head of its buffer has arrived.
+* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, the
+  ring's allowance)`` descriptors from the fetch pointer; it never crosses the ring wrap.
   The per-ring job size and address (``ring_base + 64 * pointer``) are registered one cycle
   ahead; the job register holds a request for at least one cycle, so a ring is never
-  granted on stale values. One job can be issued every second cycle.
+  granted on stale values. One job can be issued every second cycle, every third at a
+  change of turn.
 * Up to ``FETCH_JOBS`` (4) jobs are in flight. The job id is sent in
   ``dma_rd_req_t.slot`` and read back from ``dma_rd_rsp_t.slot`` (``idn_dma_rd`` returns
   the job's tag, ring and slot with every descriptor, in order within the job).
@@ -121,30 +140,44 @@ metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor
 489 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
 AXI-error bits) and posts ``EVT_INIT`` with the number of sector results to expect
 (the mask's sectors for a read, ``page_sectors`` for a program, zero for erase and reset,
-whose descriptor mask is ignored). A program is handed to the program issue unit
-(``idn_fe_prog``) in the cycle its ``EVT_INIT`` enters the tag table's queue, and is
-decided only while that unit has room to park it; the control unit then goes on with the
-next descriptor.
+whose descriptor mask is ignored). A program's tag is handed to the program issue unit
+(``idn_fe_prog``) in the cycle its ``EVT_INIT`` enters the tag table's queue; the control
+unit then goes on with the next descriptor. A program is decided only while that unit
+has room to park it, which it always has (one entry per tag), so the control unit never
+waits for a program.
 
 Program issue (``idn_fe_prog``)
 -------------------------------
 
-Accepted programs wait in a queue of two entries (``fe_pjob_t``: tag, ring, raw, scatter
-list), in acceptance order. For the program at the head the unit
+Accepted programs are parked by tag in a FIFO of ``num_tags`` entries
+(``idn_fifo_sync_ram``, 256 x 8 bits datacenter, 16 x 4 boot), in acceptance order. Every
+parked program holds a busy tag, so the FIFO is never full and a program never holds up
+the control unit: reads, erases and resets behind any number of programs that wait for
+frames are validated and scheduled meanwhile, and reads to other dies never wait behind
+them. The scatter list and flags are not copied into the FIFO: they are in the tag
+table's static RAM. For the program at the head the unit
 
-1. raises ``alloc_req_o`` until ``alloc_gnt_i`` and keeps ``alloc_frame_i``; a program that
+1. reads its static fields through the tag table's read slot (``st_rd_req_o``: the tag
+   table takes no event in that cycle, so the static RAM's read port serves the program
+   issue unit; one cycle per program) and keeps the scatter list, ring, raw and
+   ``meta_en`` in its head register;
+2. raises ``alloc_req_o`` until ``alloc_gnt_i`` and keeps ``alloc_frame_i``; a program that
    is stopped (abort or AXI error) at the head or while it waits gives up the wait and
    takes no frame;
-2. issues one ``DMA_H2B`` job per sector ``k`` (slot ``{frame, k}``, ``sg_off = k *
+3. issues one ``DMA_H2B`` job per sector ``k`` (slot ``{frame, k}``, ``sg_off = k *
    sector granules``, ``len`` = sector granules, slot granules for raw), one per cycle while
    the DMA accepts, and stops early when the tag's stop bit is set;
-3. posts ``EVT_ISSUED`` with the number of jobs issued, the frame and whether a frame was
+4. posts ``EVT_ISSUED`` with the number of jobs issued, the frame and whether a frame was
    taken. ``EVT_ISSUED`` and the control unit's ``EVT_INIT`` share the control source
    queue through a round-robin merge; a program's ``EVT_ISSUED`` always follows its
    ``EVT_INIT``.
 
-Reads, erases and resets behind a program that waits for a frame are validated and
-scheduled meanwhile; only a third program waits in the control unit.
+Programs take frames in acceptance order. Deciding them out of order would gain nothing:
+every program waits for the same pool of frames (the buffer manager's frame credits), and
+a program that waits for a frame holds nothing else. The static read of a parked program
+happens at least three cycles after its acceptance wrote the static RAM (the control
+unit's output register, then the FIFO's two cycles), and the static fields are not written
+again while the tag is busy.
 
 Tag table (``idn_fe_tagtab``)
 -----------------------------
@@ -174,7 +207,8 @@ its own two-entry queue (``idn_stream_reg``), so a source is back-pressured, nev
 Pipeline, one event per cycle:
 
 * Stage 0: the control unit's queue has priority, the four response queues follow
-  in round-robin order (``idn_stream_arb``). The event is taken when ``room_i`` of its kind
+  in round-robin order (``idn_stream_arb``); in a cycle in which the program issue unit
+  reads the static fields of a parked program (``st_rd_req_i``) no event is taken. The event is taken when ``room_i`` of its kind
   is high; both RAMs are read at the event's tag. A control event without room lets the
   response events pass, except H2B responses (they may belong to the program whose
   ``EVT_INIT`` waits): the responses that complete dispatched commands free the frame
@@ -305,10 +339,13 @@ Completion writer (``idn_fe_cpl``)
   data is the ``cpl_t`` with the phase bit of the current pass: 1 after reset, toggled each
   time the tail wraps to 0 (queue size ``1 << cpl_size_log2``).
 * An entry is taken only while ``tail + 1 != cpl_head`` (one slot stays empty), so an entry
-  firmware has not consumed is never overwritten; at most 8 writes wait for responses.
-* Every entry stays in a copy buffer of 8 positions (slot mod 8, carried in the job's
-  ``slot`` field and returned with the response) until its write response; a position is
-  reused only after its response, so responses may come in any order.
+  firmware has not consumed is never overwritten; at most ``MAX_OUT`` writes wait for
+  responses: half the configuration's AXI write IDs, at least two (``axi_max_writes / 2``:
+  8 datacenter, 2 boot), so completion writes leave the other half of the IDs to the read
+  data copies.
+* Every entry stays in a copy buffer of ``MAX_OUT`` positions (slot mod ``MAX_OUT``, carried
+  in the job's ``slot`` field and returned with the response) until its write response; a
+  position is reused only after its response, so responses may come in any order.
 * ``status_o.cpl_written`` pulses for each OKAY write response. An error response
   re-issues the write of that slot once from the copy, ahead of new entries. A second
   error freezes the ring: no entry is taken or written again until reset,
@@ -360,8 +397,9 @@ What is not built, and known weak points
   (forwarding multiplexer, ``idn_fe_flow``, ``idn_recovery``, queue and busy-bit write) is
   the deepest random logic. If it fails at 400 MHz the next step is a third stage with a
   same-tag stall.
-* The control unit is one descriptor at a time; a third program waiting for a frame holds
-  it (two are parked in the program issue unit).
+* The control unit is one descriptor at a time (one every four cycles).
+* Programs take frames in acceptance order, one program at a time: a program's frame
+  request waits behind the frame requests of earlier programs, whatever their dies.
 * The per-die credits assume the scheduler frees a die-queue entry no later than the
   die's NAND completion reaches the front end.
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
@@ -400,3 +438,21 @@ elaborated (``make elab-boot``); no bench of the front end's own was run for the
 the completion-write retry that succeeds on its second try, the freeze with writes of
 later slots in flight, and a read ended early with decode jobs outstanding are not
 reached by any committed test.
+
+Program parking by tag, the descriptor fetch without overdraw (quantum scale, turn passed
+when a job could issue and to a ring whose job fits, repayment of turns taken alone), the
+completion writer sized by ``axi_max_writes`` and the NST_BUF_ECC status were linted
+(``make lint``: Verilator ``-Wall``, slang, Verible) and run in the committed top-level
+tests at seed 1 from builds without line coverage (``TOP_COVERAGE=``), assertions on.
+Boot: every test of ``TOP_TESTS_boot`` (34 tests and the 28 ``faults_<kind>`` runs, two
+rounds per kind) and ``random`` on seeds 7, 13, 20, 25, 33: all pass except the known
+failure ``cache_program`` (its two-plane case, same errors as before the change);
+``hol`` now passes (slowest read 2,332 cycles with 12 of 12 programs on die 0 still
+pending). Datacenter: ``fig_wrr``, ``smoke``, ``hol``, ``cache_program``, ``bad_desc``,
+``doorbell_err``, ``axi_error``, ``axi_meta_error``, ``abort``, ``irq_coal``, ``meta``,
+``regs``, ``random``, ``fig_random_4k``, ``fig_read_2plane``, ``fig_program_2plane``,
+``fig_decode_latency``: all pass except the known failure ``cache_program`` (same errors as
+before). ``wrr_share_error_percent`` (``make top-datacenter-fig_wrr``, ``make
+top-boot-fig_wrr``, seed 1): 0.00 in both (64, 48, 32, 16 of 160 fetches; 4, 3, 2, 1 of
+10). Not run: the datacenter tests not named here, the random test's other
+seeds in datacenter, the fault campaign at length, and a bench of the front end's own.

@@ -74,7 +74,9 @@ Completion status (first match)
   ST_CHAN_RESET       NST_FLUSHED: the channel was reset for another die
   ST_PROGRAM_FAIL     program with NST_FAIL
   ST_ERASE_FAIL       erase with NST_FAIL
-  ST_BUF_ECC          read: a sector of the last attempt had a double-bit buffer error
+  ST_BUF_ECC          program with NST_BUF_ECC (its data-in met a double-bit buffer error:
+                      the sequencer did not confirm it, so the page is not programmed); or
+                      read: a sector of the last attempt had a double-bit buffer error
   ST_UNCORRECTABLE    read: a sector of the last attempt failed decoding, or sectors stayed
                       failed because a retry was dropped by an abort
   ST_CRC_ERROR        read: a sector of the last attempt failed its CRC, none uncorrectable
@@ -114,6 +116,14 @@ What is not built
 
 What was run
 ------------
+
+The mapping of ``NST_BUF_ECC`` to ``ST_BUF_ECC`` (and its two assertions: an executed
+command with NST_OK, NST_FAIL or NST_BUF_ECC is never ABORTED; a program with
+NST_BUF_ECC reports ST_BUF_ECC) was linted (``make lint``) and run in the top-level tests
+listed in doc/units/frontend.rst ("What was run"); no committed test yet produces
+``NST_BUF_ECC`` (the sequencer's side and the top-level test of the whole path belong to
+other units), so the mapping itself is not reached by a test.
+
 
 Linted with the front end (Verilator ``-Wall``, slang; Yosys ``check`` in the boot
 configuration) and run in the top-level tests of the boot configuration (``make
