@@ -442,7 +442,10 @@ reached by any committed test.
 Program parking by tag, the descriptor fetch without overdraw (quantum scale, turn passed
 when a job could issue and to a ring whose job fits, repayment of turns taken alone), the
 completion writer sized by ``axi_max_writes`` and the NST_BUF_ECC status were linted
-(``make lint``: Verilator ``-Wall``, slang, Verible) and run in the committed top-level
+(``make lint``: Verilator ``-Wall``, slang, Verible), elaborated (``make elab``: 8 of 8
+parts, no problem found), the tag table proved again with its new read slot tied off by
+its port defaults (``make formal-idn_fe_tagtab``: t4, t16 and cover pass; ``make
+formal-sim-idn_fe_tagtab`` passes), and run in the committed top-level
 tests at seed 1 from builds without line coverage (``TOP_COVERAGE=``), assertions on.
 Boot: every test of ``TOP_TESTS_boot`` (34 tests and the 28 ``faults_<kind>`` runs, two
 rounds per kind) and ``random`` on seeds 7, 13, 20, 25, 33: all pass except the known
