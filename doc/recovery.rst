@@ -87,6 +87,7 @@ ST_CHAN_RESET        ``NST_FLUSHED``: another die of the channel timed out and t
 ST_PROGRAM_FAIL      program with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_ERASE_FAIL        erase with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_BUF_ECC           read: a sector of the last attempt hit a double-bit buffer error
+                     program: ``NST_BUF_ECC`` (data-in met it; not confirmed)
 ST_UNCORRECTABLE     read: a sector of the last attempt failed decoding
 ST_CRC_ERROR         read: a sector of the last attempt failed its CRC, none uncorrectable
 ST_ERASED            read: every selected sector read as erased
@@ -180,8 +181,10 @@ Double-bit buffer error
   for that command: a B2H copy has already written the word to the host when the error
   is seen, so the DMA reports it on the job's response (``dma_wr_rsp_t.buf_ecc``) and the
   front end marks the sector failed (retried like an uncorrectable sector, completion
-  ``ST_BUF_ECC`` without a retry); a program completes ``ST_BUF_ECC`` after its NAND
-  result (the page on flash holds the bad data).
+  ``ST_BUF_ECC`` without a retry). A program whose data-in met the error is not
+  confirmed: the sequencer sends FFh to the die instead of the confirm command (the page is
+  not programmed), ends it with ``NST_BUF_ECC``, and the front end completes it with
+  ``ST_BUF_ECC``.
 
 AXI SLVERR or DECERR, per kind of transfer
   ============== ==========================================================================
