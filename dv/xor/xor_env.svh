@@ -263,15 +263,22 @@ class xor_env;
   function void arm_slot(int unsigned slot, const ref word_t img[XW]);
     if (write_ok.exists(slot)) write_ok[slot]++;
     else write_ok[slot] = 1;
-    for (int unsigned w = 0; w < XW; w++) begin
+    for (int unsigned w = 0; w < n_xw; w++) begin
       expect_word[key(slot, w)] = img[w];
       writes[key(slot, w)] = 0;
     end
   endfunction
 
+  // Lets the unit write slot (each word once) with values not checked.
+  function void allow_slot(int unsigned slot);
+    if (write_ok.exists(slot)) write_ok[slot]++;
+    else write_ok[slot] = 1;
+    for (int unsigned w = 0; w < n_xw; w++) writes[key(slot, w)] = 0;
+  endfunction
+
   // Checks that every word of an armed slot was written once, and disarms it.
   function void check_slot_written(int unsigned slot, string what);
-    for (int unsigned w = 0; w < XW; w++) begin
+    for (int unsigned w = 0; w < n_xw; w++) begin
       if (writes[key(slot, w)] != 1)
         xor_log::error($sformatf(
                        "%s: slot %0d word %0d written %0d times before the response",
@@ -283,6 +290,7 @@ class xor_env;
                        )]
                        ));
       expect_word.delete(key(slot, w));
+      writes.delete(key(slot, w));
     end
     if (write_ok.exists(slot)) begin
       if (write_ok[slot] > 1) write_ok[slot]--;
@@ -358,7 +366,7 @@ class xor_env;
     end
     if (e.check_words) begin
       if (r.kind == XRSP_PARITY) begin
-        for (int unsigned k = 0; k < PAGE_SECTORS; k++)
+        for (int unsigned k = 0; k < n_sectors; k++)
         check_slot_written(slot_of(e.frame, k), $sformatf("XRSP_PARITY of stripe %0d", e.idx));
       end else begin
         check_slot_written(e.slot, $sformatf("XRSP_SECTOR of context %0d", e.idx));
@@ -515,7 +523,7 @@ class xor_env;
     c.frame = ($bits(c.frame))'(frame);
     send(c, at);
     model.parity(s, img);
-    for (int unsigned k = 0; k < PAGE_SECTORS; k++) arm_slot(slot_of(frame, k), img[k]);
+    for (int unsigned k = 0; k < n_sectors; k++) arm_slot(slot_of(frame, k), img[k]);
     e = exp_of(XRSP_PARITY, s, 32'(c.tag));
     e.check_words = 1;
     e.frame = frame;
@@ -559,7 +567,7 @@ class xor_env;
     c.slot = ($bits(c.slot))'(slot);
     sector = slot % PAGE_SECTORS;
     ecc = 0;
-    for (int unsigned w = 0; w < XW; w++) begin
+    for (int unsigned w = 0; w < n_xw; w++) begin
       words[w] = mem.exists(key(slot, w)) ? mem[key(slot, w)] : '0;
       if (ecc_word.exists(key(slot, w))) ecc = 1;
     end
@@ -692,7 +700,7 @@ class xor_env;
   // Writes a member's sector image into slot (words 0 .. XW - 1, random bytes past the
   // metadata and in the words after XW, as a corrected slot holds CRC and parity there).
   function void put_member(int unsigned slot, const ref word_t img[XW]);
-    for (int unsigned w = 0; w < SLOT_WORDS; w++) begin
+    for (int unsigned w = 0; w < n_slot_words; w++) begin
       if (w < XW) mem[key(slot, w)] = img[w] | (rand_word() & ~word_mask(w));
       else mem[key(slot, w)] = rand_word();
       if (ecc_word.exists(key(slot, w))) ecc_word.delete(key(slot, w));

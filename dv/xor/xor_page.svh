@@ -11,9 +11,9 @@ class xor_page;
   function new(int unsigned die_i, bit meta_in_slot_i);
     die = die_i;
     meta_in_slot = meta_in_slot_i;
-    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+    for (int unsigned s = 0; s < n_sectors; s++) begin
       meta[s] = rand_meta();
-      for (int unsigned w = 0; w < XW; w++) begin
+      for (int unsigned w = 0; w < n_xw; w++) begin
         img[s][w] = (w < DW) ? rand_word() : meta_word(meta[s], w);
       end
     end
@@ -23,12 +23,12 @@ class xor_page;
   static function xor_page xor_of(xor_page pages[$], int unsigned die_i);
     xor_page p;
     p = new(die_i, 0);
-    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+    for (int unsigned s = 0; s < n_sectors; s++) begin
       p.meta[s] = '0;
-      for (int unsigned w = 0; w < XW; w++) p.img[s][w] = '0;
+      for (int unsigned w = 0; w < n_xw; w++) p.img[s][w] = '0;
       foreach (pages[i]) begin
         p.meta[s] ^= pages[i].meta[s];
-        for (int unsigned w = 0; w < XW; w++) p.img[s][w] ^= pages[i].img[s][w];
+        for (int unsigned w = 0; w < n_xw; w++) p.img[s][w] ^= pages[i].img[s][w];
       end
     end
     return p;

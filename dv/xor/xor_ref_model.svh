@@ -59,9 +59,9 @@ class xor_ref_model;
     st[s].added = 0;
     st[s].ended = 0;
     st[s].ready_sent = 0;
-    for (int unsigned k = 0; k < PAGE_SECTORS; k++) begin
+    for (int unsigned k = 0; k < n_sectors; k++) begin
       st[s].rec[k] = '0;
-      for (int unsigned w = 0; w < XW; w++) st[s].acc[k][w] = '0;
+      for (int unsigned w = 0; w < n_xw; w++) st[s].acc[k][w] = '0;
     end
   endfunction
 
@@ -72,9 +72,9 @@ class xor_ref_model;
     rb[r].rebuilt = 0;
     rb[r].have_fail_die = 0;
     rb[r].buf_ecc = 0;
-    for (int unsigned k = 0; k < PAGE_SECTORS; k++) begin
+    for (int unsigned k = 0; k < n_sectors; k++) begin
       rb[r].absorbed[k] = 0;
-      for (int unsigned w = 0; w < XW; w++) rb[r].acc[k][w] = '0;
+      for (int unsigned w = 0; w < n_xw; w++) rb[r].acc[k][w] = '0;
     end
   endfunction
 
@@ -180,8 +180,8 @@ class xor_ref_model;
   // The words of a parity read-out of stripe s: accumulator, the record at sector_bytes,
   // zero past the metadata. Clears and frees the stripe.
   function void parity(int unsigned s, ref word_t img[PAGE_SECTORS][XW]);
-    for (int unsigned k = 0; k < PAGE_SECTORS; k++) begin
-      for (int unsigned w = 0; w < XW; w++) begin
+    for (int unsigned k = 0; k < n_sectors; k++) begin
+      for (int unsigned w = 0; w < n_xw; w++) begin
         img[k][w] = (st[s].acc[k][w] ^ meta_word(st[s].rec[k], w)) & word_mask(w);
       end
     end
@@ -229,9 +229,9 @@ class xor_ref_model;
       rb[r].failed[sector] = 1;
       note_fail(r, die);
     end
-    for (int unsigned w = 0; w < XW; w++) rb[r].acc[sector][w] ^= words[w] & word_mask(w);
+    for (int unsigned w = 0; w < n_xw; w++) rb[r].acc[sector][w] ^= words[w] & word_mask(w);
     if (rb[r].absorbed[sector] == rb[r].count && !rb[r].failed[sector] && rb[r].mask[sector]) begin
-      for (int unsigned w = 0; w < XW; w++) img[w] = rb[r].acc[sector][w];
+      for (int unsigned w = 0; w < n_xw; w++) img[w] = rb[r].acc[sector][w];
       rb[r].rebuilt[sector] = 1;
       n_rebuilt++;
       return 1;

@@ -36,6 +36,15 @@ package xor_tb_pkg;
   // The receive space of the unit's buffer reads.
   localparam int unsigned MAX_READS_OUT = 8;
 
+  // Loop bounds as variables: the bench's loops over sectors, words and bytes stay loops in
+  // the C++ model (Verilator unrolls loops with constant bounds, which at 512-bit words
+  // gives functions too large to compile in reasonable time).
+  int unsigned n_sectors = PAGE_SECTORS;
+  int unsigned n_xw = XW;
+  int unsigned n_word_bytes = WORD_BYTES;
+  int unsigned n_word_bits = WORD_BITS;
+  int unsigned n_slot_words = SLOT_WORDS;
+
   typedef logic [WORD_BITS-1:0] word_t;
   typedef logic [8*META_BYTES-1:0] meta_t;
   // One sector as the unit sees it: words 0 .. XW - 1.
@@ -45,7 +54,7 @@ package xor_tb_pkg;
   function automatic word_t word_mask(input int unsigned w);
     word_t m;
     m = '0;
-    for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+    for (int unsigned b = 0; b < n_word_bytes; b++) begin
       if (w < XW - 1 || (w == XW - 1 && b < LAST_USED_BYTES)) m[8*b+:8] = 8'hFF;
     end
     return m;
@@ -55,7 +64,7 @@ package xor_tb_pkg;
   function automatic word_t meta_word(input meta_t meta, input int unsigned w);
     word_t v;
     v = '0;
-    for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+    for (int unsigned b = 0; b < n_word_bytes; b++) begin
       int unsigned at;
       at = w * WORD_BYTES + b;
       if (at >= SECTOR_BYTES && at < SECTOR_BYTES + META_BYTES)
@@ -66,7 +75,7 @@ package xor_tb_pkg;
 
   function automatic word_t rand_word();
     word_t v;
-    for (int unsigned i = 0; i < WORD_BITS / 32; i++) v[32*i+:32] = $urandom;
+    for (int unsigned i = 0; i < n_word_bits / 32; i++) v[32*i+:32] = $urandom;
     return v;
   endfunction
 

@@ -153,8 +153,8 @@ class xor_test_base;
     env.parity(s, f, lat);
     par = xor_page::xor_of(pages, dies[n]);
     par.frame = f;
-    for (int unsigned k = 0; k < PAGE_SECTORS; k++) begin
-      for (int unsigned w = 0; w < XW; w++) begin
+    for (int unsigned k = 0; k < n_sectors; k++) begin
+      for (int unsigned w = 0; w < n_xw; w++) begin
         if (env.mem[xor_env::key(slot_of(f, k), w)] !== par.img[k][w]) begin
           xor_log::error(
               $sformatf(

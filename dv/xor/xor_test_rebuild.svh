@@ -37,7 +37,7 @@ class xor_test_rebuild extends xor_test_base;
       int unsigned f;
       alloc_frame(f);
       sf.push_back(f);
-      for (int unsigned k = 0; k < PAGE_SECTORS; k++) scratch[k].push_back(slot_of(f, k));
+      for (int unsigned k = 0; k < n_sectors; k++) scratch[k].push_back(slot_of(f, k));
     end
     fail_m = $urandom % members.size();
     fail_mask = (variant == 1) ? (mask & (1 + $urandom % ((1 << PAGE_SECTORS) - 1))) : 0;
@@ -48,7 +48,7 @@ class xor_test_rebuild extends xor_test_base;
     env.check_levels("after XCMD_RB_START");
     if (fail_mask != 0) env.rb_fail(0, members[fail_m].die, fail_mask);
     foreach (members[m]) begin
-      for (int unsigned k = 0; k < PAGE_SECTORS; k++) begin
+      for (int unsigned k = 0; k < n_sectors; k++) begin
         if (!mask[k]) continue;
         if (m == fail_m && fail_mask[k]) continue;
         pairs.push_back((m << 8) | k);
@@ -85,9 +85,9 @@ class xor_test_rebuild extends xor_test_base;
     while (in_flight != 0) @(posedge env.vif.clk);
     // Every complete sector has been written: compare with the lost page.
     env.wait_kind_done(XRSP_SECTOR, 20000, "rebuild");
-    for (int unsigned k = 0; k < PAGE_SECTORS; k++) begin
+    for (int unsigned k = 0; k < n_sectors; k++) begin
       if (!env.model.rb[0].rebuilt[k]) continue;
-      for (int unsigned w = 0; w < XW; w++) begin
+      for (int unsigned w = 0; w < n_xw; w++) begin
         if (env.mem[xor_env::key(slot_of(out_f, k), w)] !== pages[lost].img[k][w]) begin
           xor_log::error($sformatf(
                          "%s: rebuilt sector %0d word %0d differs from the lost page", name, k, w));

@@ -63,7 +63,7 @@ class xor_test_reset extends xor_test_base;
       alloc_frame(f);
       // The read-out may write these slots until the reset (values not checked); after
       // the reset no write may land.
-      for (int unsigned k = 0; k < PAGE_SECTORS; k++) env.write_ok[slot_of(f, k)] = 1;
+      for (int unsigned k = 0; k < n_sectors; k++) env.allow_slot(slot_of(f, k));
       env.buf_ready_pct = 30;
       cmd = env.mk(XCMD_PARITY, 0);
       cmd.frame = ($bits(cmd.frame))'(f);
