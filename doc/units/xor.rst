@@ -280,7 +280,7 @@ XCMD_ADD         ``idx``, ``die``, ``frame``: the data page  XRSP_ADD (immediate
                  next cycle; the first add opens the stripe  refusal, nothing changes:
                                                              XE_DROPPED (a drop waits),
                                                              XE_COUNT (the stripe is
-                                                             ready or reading out, or
+                                                             ready or busy, or
                                                              added and bound pages reach
                                                              ``dies - 1`` or the waiting
                                                              close's count), XE_DUP_DIE
@@ -304,7 +304,9 @@ XCMD_PARITY      ``idx``, ``frame``: read the parity page    XRSP_PARITY (job pa
                  nothing written)
 XCMD_DROP        ``idx``: discard the stripe (a waiting or   XRSP_DROP (job path) after
                  decided close included) once no page of it  the clear; the stripe is
-                 is bound                                    free (at once if free)
+                 is bound; a drop of a free stripe, or of a  free; for a free or busy
+                 busy one (its read-out or clear queued),    stripe, after the jobs
+                 changes nothing                             queued before it
 XCMD_RB_START    ``idx`` (context), ``frame`` (output),      none
                  ``mask`` (sectors), ``count`` (members:
                  the pages of the table entry but the
@@ -324,8 +326,9 @@ XCMD_RB_END      ``idx``: every member read has ended;       XRSP_RB_END (job pa
                  clear the partial sums, free the context    ``mask`` = sectors of the
                                                              start mask not rebuilt,
                                                              ``die`` = first failed
-                                                             member, cause XE_BUF_ECC if
-                                                             a member word had one
+                                                             member (zero if none),
+                                                             cause XE_BUF_ECC if a
+                                                             member word had one
 ================ =========================================== ===========================
 
 A close is decided in the first cycle in which no page of its stripe is bound and the

@@ -478,7 +478,7 @@ module idn_xor_ctrl #(
       jrsp_new.slot = {done_job_i.frame, d_sector};
     end else if (done_rb_end) begin
       jrsp_push      = 1'b1;
-      jrsp_new.die   = rb_fdie_q[d_ridx];
+      jrsp_new.die   = rb_fdie_vld_q[d_ridx] ? rb_fdie_q[d_ridx] : '0;
       jrsp_new.mask  = rb_mask_q[d_ridx] & ~(rb_out_q[d_ridx] & ~rb_failed_q[d_ridx]);
       jrsp_new.cause = rb_ecc_q[d_ridx] ? XE_BUF_ECC : XE_NONE;
     end else if (done_final) begin
