@@ -480,8 +480,7 @@ What was run
 * ``make elab``: ``elab-<config>-xor`` reads the unit with ``read_slang`` and runs the checks
   of the top's elaboration (no process left, no latch, ``check -assert``): no problem in
   either configuration.
-* A throwaway Verilator bench (not committed), assertions on, both configurations, with a
-  buffer model of random ready and 3 to 5 cycles of read latency and random response
+* A throwaway Verilator bench (not committed), assertions on, with a buffer model of random ready and 3 to 5 cycles of read latency and random response
   back-pressure: a stripe of three data pages (one with its metadata through the tap and
   garbage past it, two with address records through the encode tap) with the taps of all
   pages shuffled, its parity page compared with the XOR of the pages; a rebuild of the
@@ -491,8 +490,16 @@ What was run
   (forwarding); a rebuild with a double-bit error on one member word and a failed member
   sector (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed
   by a rebuild in the same context (the entry found clear); a drop while a close waits for
-  a bound page, a drop of a free stripe and a second close. Boot also from random initial
-  state (five seeds). All checks passed. This is not the unit's bench: the committed bench
+  a bound page, a drop of a free stripe and a second close. Boot: all of it, also from
+  random initial state (five seeds); datacenter: the parts up to the single-page stripe
+  (one seed). A read-out of one stripe while another stripe's taps arrive every cycle
+  (datacenter only, four stripes) is written but was not run. All checks that ran
+  passed. This is not the unit's bench: the committed bench
   (``dv/xor/``) is written from this chapter by others.
+* The shared fields changed ``idn_enc_pkg`` and ``idn_typedef.svh``: ``make lint`` and
+  ``make elab`` (every part, both configurations) pass, and the boot top-level tests
+  smoke, bad_desc, random, ref_selftest, prog_read_errors, abort, axi_error,
+  axi_meta_error, mixed_t, raw, erase, meta, regs, retry, status_fail, irq_coal and
+  doorbell_err pass (seed 1). The datacenter top-level tests were not run on this change.
 * Not run: any top-level test with the unit (it is not in the top), coverage, formal,
   synthesis.
