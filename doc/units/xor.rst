@@ -490,11 +490,9 @@ What was run
   (forwarding); a rebuild with a double-bit error on one member word and a failed member
   sector (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed
   by a rebuild in the same context (the entry found clear); a drop while a close waits for
-  a bound page, a drop of a free stripe and a second close. Boot: all of it, also from
-  random initial state (five seeds); datacenter: the parts up to the single-page stripe
-  (one seed). A read-out of one stripe while another stripe's taps arrive every cycle
-  (datacenter only, four stripes) is written but was not run. All checks that ran
-  passed. This is not the unit's bench: the committed bench
+  a bound page, a drop of a free stripe and a second close; in datacenter (four stripes)
+  also a read-out of one stripe while another stripe's taps arrive every cycle. Boot from
+  random initial state on five seeds, datacenter on two (1, 5). All checks passed. This is not the unit's bench: the committed bench
   (``dv/xor/``) is written from this chapter by others.
 * The shared fields changed ``idn_enc_pkg`` and ``idn_typedef.svh``: ``make lint`` and
   ``make elab`` (every part, both configurations) pass, and the boot top-level tests
