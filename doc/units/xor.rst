@@ -421,9 +421,11 @@ Structure
   read-modify-write pipeline with two forwarding registers, and the clear after reset.
 * ``idn_xor_ctrl``: per stripe its state (free, open, ready, busy), die bitmap, pages
   added and bound, close (count, parity die, tag), drop and broken flags; the frame
-  bindings; per rebuild context its output frame, mask, member count, a count per sector,
-  the failed and read-out sectors and the first failed die; the job queue (4), the
-  immediate response queue (4) and the job-response queue (2) with the round robin.
+  bindings; the job queue (4), the immediate response queue (4) and the job-response
+  queue (2) with the round robin.
+* ``idn_xor_rbctx`` (in ``idn_xor_ctrl``): per rebuild context its output frame, mask,
+  member count, a count per sector, the failed and read-out sectors and the first failed
+  die.
 * ``idn_xor_engine``: one job at a time; the absorb receive queue (6 words) and the
   read-out queue (4 words) towards the buffer port.
 

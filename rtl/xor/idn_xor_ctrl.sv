@@ -1,8 +1,8 @@
 // idn_xor_ctrl: stripe and rebuild state of the XOR unit. Decodes the front end's
 // commands (doc/units/xor.rst, "Unit idn_xor"), keeps per open stripe its die bitmap,
-// page counts, close and drop, the frame bindings of the data pages, and per rebuild
-// context the member count per sector, the failed and read-out sectors; queues jobs for
-// idn_xor_engine and turns their ends into responses.
+// page counts, close and drop, and the frame bindings of the data pages; the rebuild
+// contexts are in idn_xor_rbctx. Queues jobs for idn_xor_engine and turns their ends into
+// responses.
 // Latency: a command takes effect at the edge of its handshake; an immediate response
 // (XRSP_ADD, a decided close without cause, a refused close or parity) is in its queue
 // the cycle after; a job is in the job queue the cycle after. A job end taken in cycle t
@@ -101,52 +101,42 @@ module idn_xor_ctrl #(
   // ---------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------
-  stripe_state_e                                   st_state_q      [ STRIPES];
-  logic          [         DIES-1:0]               st_dies_q       [ STRIPES];
-  logic          [     DIE_BITS-1:0]               st_pages_q      [ STRIPES];
-  logic          [     DIE_BITS-1:0]               st_bound_q      [ STRIPES];
-  logic          [      STRIPES-1:0]               st_close_q;
-  logic          [      STRIPES-1:0]               st_drop_q;
-  logic          [      STRIPES-1:0]               st_broken_q;
-  logic          [     DIE_BITS-1:0]               st_count_q      [ STRIPES];
-  logic          [     DIE_BITS-1:0]               st_pdie_q       [ STRIPES];
-  logic          [     TAG_BITS-1:0]               st_ctag_q       [ STRIPES];
-  logic          [     TAG_BITS-1:0]               st_dtag_q       [ STRIPES];
+  stripe_state_e                     st_state_q      [STRIPES];
+  logic          [         DIES-1:0] st_dies_q       [STRIPES];
+  logic          [     DIE_BITS-1:0] st_pages_q      [STRIPES];
+  logic          [     DIE_BITS-1:0] st_bound_q      [STRIPES];
+  logic          [      STRIPES-1:0] st_close_q;
+  logic          [      STRIPES-1:0] st_drop_q;
+  logic          [      STRIPES-1:0] st_broken_q;
+  logic          [     DIE_BITS-1:0] st_count_q      [STRIPES];
+  logic          [     DIE_BITS-1:0] st_pdie_q       [STRIPES];
+  logic          [     TAG_BITS-1:0] st_ctag_q       [STRIPES];
+  logic          [     TAG_BITS-1:0] st_dtag_q       [STRIPES];
 
-  logic          [       FRAMES-1:0]               fr_bound_q;
-  logic          [     IDX_BITS-1:0]               fr_stripe_q     [  FRAMES];
+  logic          [       FRAMES-1:0] fr_bound_q;
+  logic          [     IDX_BITS-1:0] fr_stripe_q     [ FRAMES];
 
-  logic          [     REBUILDS-1:0]               rb_busy_q;
-  logic          [   FRAME_BITS-1:0]               rb_frame_q      [REBUILDS];
-  logic          [      SECTORS-1:0]               rb_mask_q       [REBUILDS];
-  logic          [     DIE_BITS-1:0]               rb_count_q      [REBUILDS];
-  logic          [      SECTORS-1:0][DIE_BITS-1:0] rb_cnt_q        [REBUILDS];
-  logic          [      SECTORS-1:0]               rb_failed_q     [REBUILDS];
-  logic          [      SECTORS-1:0]               rb_out_q        [REBUILDS];
-  logic          [     REBUILDS-1:0]               rb_fdie_vld_q;
-  logic          [     DIE_BITS-1:0]               rb_fdie_q       [REBUILDS];
-  logic          [     REBUILDS-1:0]               rb_ecc_q;
 
   // ---------------------------------------------------------------------------------------
   // Queues: jobs, immediate responses, job responses; the two response queues merge.
   // ---------------------------------------------------------------------------------------
-  logic                                            cmd_fire;
-  logic                                            job_push;
-  xor_job_t                                        job_new;
-  logic                                            job_push_ready;
-  logic          [ JOB_CNT_BITS-1:0]               job_count;
-  logic                                            imm_push;
-  xor_rsp_t                                        imm_new;
-  logic                                            imm_push_ready;
-  logic          [ IMM_CNT_BITS-1:0]               imm_count;
-  logic                                            jrsp_push;
-  xor_rsp_t                                        jrsp_new;
-  logic                                            jrsp_push_ready;
-  logic          [JRSP_CNT_BITS-1:0]               jrsp_count;
-  logic          [              1:0]               q_valid;
-  logic          [              1:0]               q_ready;
-  xor_rsp_t                                        q_data          [       2];
-  logic                                            rsp_idx;
+  logic                              cmd_fire;
+  logic                              job_push;
+  xor_job_t                          job_new;
+  logic                              job_push_ready;
+  logic          [ JOB_CNT_BITS-1:0] job_count;
+  logic                              imm_push;
+  xor_rsp_t                          imm_new;
+  logic                              imm_push_ready;
+  logic          [ IMM_CNT_BITS-1:0] imm_count;
+  logic                              jrsp_push;
+  xor_rsp_t                          jrsp_new;
+  logic                              jrsp_push_ready;
+  logic          [JRSP_CNT_BITS-1:0] jrsp_count;
+  logic          [              1:0] q_valid;
+  logic          [              1:0] q_ready;
+  xor_rsp_t                          q_data          [      2];
+  logic                              rsp_idx;
 
   // A command may push one job (XCMD_RB_MEMBER's absorb and read-out are one job) and one
   // immediate response; the counts are registered, so the ready comes from flops.
@@ -336,12 +326,13 @@ module idn_xor_ctrl #(
   // ---------------------------------------------------------------------------------------
   // Rebuild context of the command: the member's sector count.
   // ---------------------------------------------------------------------------------------
-  logic [DIE_BITS-1:0] rb_cnt_next;
-  logic                rb_sector_full;
-
-  assign rb_cnt_next = rb_cnt_q[c_ridx][c_sector] + 1'b1;
-  assign rb_sector_full = (rb_cnt_next == rb_count_q[c_ridx]) && rb_mask_q[c_ridx][c_sector] &&
-                          !rb_failed_q[c_ridx][c_sector];
+  logic                  rb_sector_full;
+  logic [FRAME_BITS-1:0] rb_frame;
+  logic [   SECTORS-1:0] rb_partial;
+  logic                  rb_ecc_fail;
+  logic [   SECTORS-1:0] rb_end_mask;
+  logic [  DIE_BITS-1:0] rb_end_die;
+  logic                  rb_end_ecc;
 
   // ---------------------------------------------------------------------------------------
   // Job of the command.
@@ -390,7 +381,7 @@ module idn_xor_ctrl #(
       job_new.out         = rb_sector_full;
       job_new.write       = 1'b1;
       job_new.skip_failed = 1'b1;
-      job_new.frame       = rb_frame_q[c_ridx];
+      job_new.frame       = rb_frame;
       job_new.mask        = SECTORS'(1) << c_sector;
       job_new.rsp         = XRSP_SECTOR;
     end else if (is_rb_end) begin
@@ -399,9 +390,7 @@ module idn_xor_ctrl #(
       job_new.meta  = 1'b0;
       job_new.out   = 1'b1;
       job_new.rsp   = XRSP_RB_END;
-      for (int unsigned k = 0; k < SECTORS; k++) begin
-        job_new.mask[k] = (rb_cnt_q[c_ridx][k] != '0) && !rb_out_q[c_ridx][k];
-      end
+      job_new.mask  = rb_partial;
     end
   end
 
@@ -478,9 +467,9 @@ module idn_xor_ctrl #(
       jrsp_new.slot = {done_job_i.frame, d_sector};
     end else if (done_rb_end) begin
       jrsp_push      = 1'b1;
-      jrsp_new.die   = rb_fdie_vld_q[d_ridx] ? rb_fdie_q[d_ridx] : '0;
-      jrsp_new.mask  = rb_mask_q[d_ridx] & ~(rb_out_q[d_ridx] & ~rb_failed_q[d_ridx]);
-      jrsp_new.cause = rb_ecc_q[d_ridx] ? XE_BUF_ECC : XE_NONE;
+      jrsp_new.die   = rb_end_die;
+      jrsp_new.mask  = rb_end_mask;
+      jrsp_new.cause = rb_end_ecc ? XE_BUF_ECC : XE_NONE;
     end else if (done_final) begin
       jrsp_push = 1'b1;
     end
@@ -575,74 +564,39 @@ module idn_xor_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Rebuild contexts: the command's change and the job end's change merge per context.
+  // Rebuild contexts.
   // ---------------------------------------------------------------------------------------
-  logic [REBUILDS-1:0] rb_cmd_here;
-  logic [REBUILDS-1:0] rb_done_here;
-  logic [REBUILDS-1:0] rb_ecc_fail;
-  logic [REBUILDS-1:0] rb_cmd_fail;
+  assign rb_ecc_fail = done_is_rb && done_taken && done_ecc_i;
 
-  always_comb begin
-    for (int unsigned r = 0; r < REBUILDS; r++) begin
-      rb_cmd_here[r]  = (32'(c_idx) == r);
-      rb_done_here[r] = done_is_rb && (32'(d_idx) == r);
-      rb_ecc_fail[r]  = rb_done_here[r] && done_taken && done_ecc_i;
-      rb_cmd_fail[r]  = rb_cmd_here[r] && is_rb_fail && (cmd_i.mask != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rb_busy_q     <= '0;
-      rb_fdie_vld_q <= '0;
-      rb_ecc_q      <= '0;
-      for (int unsigned r = 0; r < REBUILDS; r++) begin
-        rb_frame_q[r]  <= '0;
-        rb_mask_q[r]   <= '0;
-        rb_count_q[r]  <= '0;
-        rb_cnt_q[r]    <= '0;
-        rb_failed_q[r] <= '0;
-        rb_out_q[r]    <= '0;
-        rb_fdie_q[r]   <= '0;
-      end
-    end else begin
-      for (int unsigned r = 0; r < REBUILDS; r++) begin
-        if (rb_cmd_here[r] && is_rb_start) begin
-          rb_busy_q[r]     <= 1'b1;
-          rb_frame_q[r]    <= c_frame;
-          rb_mask_q[r]     <= cmd_i.mask;
-          rb_count_q[r]    <= cmd_i.count;
-          rb_cnt_q[r]      <= '0;
-          rb_failed_q[r]   <= '0;
-          rb_out_q[r]      <= '0;
-          rb_fdie_vld_q[r] <= 1'b0;
-          rb_ecc_q[r]      <= 1'b0;
-        end else begin
-          if (rb_done_here[r] && done_rb_end) begin
-            rb_busy_q[r] <= 1'b0;
-          end
-          if (rb_cmd_here[r] && is_rb_member) begin
-            rb_cnt_q[r][c_sector] <= rb_cnt_next;
-            if (rb_sector_full) begin
-              rb_out_q[r][c_sector] <= 1'b1;
-            end
-          end
-          rb_failed_q[r] <= rb_failed_q[r] | (rb_cmd_fail[r] ? cmd_i.mask : '0) |
-                            (rb_ecc_fail[r] ? (SECTORS'(1) << d_sector) : '0);
-          if (rb_ecc_fail[r]) begin
-            rb_ecc_q[r] <= 1'b1;
-          end
-          if (!rb_fdie_vld_q[r] && rb_ecc_fail[r]) begin
-            rb_fdie_vld_q[r] <= 1'b1;
-            rb_fdie_q[r]     <= done_job_i.die;
-          end else if (!rb_fdie_vld_q[r] && rb_cmd_fail[r]) begin
-            rb_fdie_vld_q[r] <= 1'b1;
-            rb_fdie_q[r]     <= cmd_i.die;
-          end
-        end
-      end
-    end
-  end
+  idn_xor_rbctx #(
+      .CFG(CFG)
+  ) u_rbctx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (is_rb_start),
+      .member_i     (is_rb_member),
+      .fail_i       (is_rb_fail),
+      .end_i        (is_rb_end),
+      .cmd_ctx_i    (c_ridx),
+      .cmd_frame_i  (c_frame),
+      .cmd_mask_i   (cmd_i.mask),
+      .cmd_count_i  (cmd_i.count),
+      .cmd_die_i    (cmd_i.die),
+      .cmd_sector_i (c_sector),
+      .sector_full_o(rb_sector_full),
+      .frame_o      (rb_frame),
+      .partial_o    (rb_partial),
+      .ecc_fail_i   (rb_ecc_fail),
+      .end_done_i   (done_rb_end && done_is_rb),
+      .done_ctx_i   (d_ridx),
+      .done_sector_i(d_sector),
+      .done_die_i   (done_job_i.die),
+      .end_mask_o   (rb_end_mask),
+      .end_die_o    (rb_end_die),
+      .end_ecc_o    (rb_end_ecc),
+      .failed_o     (failed_o),
+      .busy_o       (rebuild_busy_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Outputs
@@ -650,9 +604,6 @@ module idn_xor_ctrl #(
   always_comb begin
     for (int unsigned s = 0; s < STRIPES; s++) begin
       stripe_open_o[s] = (st_state_q[s] != SS_FREE);
-    end
-    for (int unsigned r = 0; r < REBUILDS; r++) begin
-      failed_o[r] = rb_failed_q[r];
     end
     for (int unsigned f = 0; f < FRAMES; f++) begin
       fr_stripe_o[f] = fr_stripe_q[f];
@@ -665,7 +616,6 @@ module idn_xor_ctrl #(
 
   assign stripe_closing_o   = st_close_q;
   assign stripe_broken_o    = st_broken_q;
-  assign rebuild_busy_o     = rb_busy_q;
   assign fr_bound_o         = fr_bound_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -682,27 +632,7 @@ module idn_xor_ctrl #(
   end
 
 `ifndef SYNTHESIS
-  default disable iff (!rst_ni);
-  // Assertion-only bitmap of the member sectors absorbed per context.
-  logic [DIES-1:0][SECTORS-1:0] absorbed_q[REBUILDS];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned r = 0; r < REBUILDS; r++) begin
-        absorbed_q[r] <= '0;
-      end
-    end else begin
-      for (int unsigned r = 0; r < REBUILDS; r++) begin
-        if (is_rb_start && (32'(c_idx) == r)) begin
-          absorbed_q[r] <= '0;
-        end else if (is_rb_member && (32'(c_idx) == r)) begin
-          absorbed_q[r][cmd_i.die][c_sector] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assert_cmd_valid_held_until_ready :
+  default disable iff (!rst_ni); assert_cmd_valid_held_until_ready :
   assert property (@(posedge clk_i) (cmd_valid_i && !cmd_ready_o) |=> cmd_valid_i);
   assert_cmd_stable_until_ready :
   assert property (@(posedge clk_i) (cmd_valid_i && !cmd_ready_o) |=> $stable(cmd_i));
@@ -714,10 +644,6 @@ module idn_xor_ctrl #(
   assert property (@(posedge clk_i)
     (cmd_fire && (cmd_i.kind inside {XCMD_ADD, XCMD_ADD_END, XCMD_CLOSE, XCMD_PARITY,
                                      XCMD_DROP})) |-> (32'(c_idx) < STRIPES));
-  assert_context_index_in_range :
-  assert property (@(posedge clk_i)
-    (cmd_fire && (cmd_i.kind inside {XCMD_RB_START, XCMD_RB_MEMBER, XCMD_RB_FAIL,
-                                     XCMD_RB_END})) |-> (32'(c_idx) < REBUILDS));
   assert_add_frame_not_bound :
   assert property (@(posedge clk_i) is_add |-> !fr_bound_q[c_frame]);
   assert_add_end_of_bound_frame :
@@ -726,16 +652,6 @@ module idn_xor_ctrl #(
                     (st_bound_q[c_sidx] != '0) && (c_state == SS_OPEN)));
   assert_close_count_not_zero :
   assert property (@(posedge clk_i) is_close |-> (cmd_i.count != '0));
-  assert_start_of_free_context :
-  assert property (@(posedge clk_i) is_rb_start |-> (!rb_busy_q[c_ridx] && cmd_i.count != '0));
-  assert_member_of_busy_context :
-  assert property (@(posedge clk_i)
-    (is_rb_member || is_rb_fail || is_rb_end) |-> rb_busy_q[c_ridx]);
-  assert_member_sector_absorbed_once :
-  assert property (@(posedge clk_i) is_rb_member |-> !absorbed_q[c_ridx][cmd_i.die][c_sector]);
-  assert_member_count_below_members :
-  assert property (@(posedge clk_i)
-    is_rb_member |-> (rb_cnt_q[c_ridx][c_sector] < rb_count_q[c_ridx]));
   assert_job_push_has_room :
   assert property (@(posedge clk_i) job_push |-> job_push_ready);
   assert_imm_push_has_room :
