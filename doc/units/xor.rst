@@ -494,7 +494,7 @@ What was run
   by a rebuild in the same context (the entry found clear); a drop while a close waits for
   a bound page, a drop of a free stripe and a second close; in datacenter (four stripes)
   also a read-out of one stripe while another stripe's taps arrive every cycle. Boot from
-  random initial state on five seeds, datacenter on two (1, 5). All checks passed. This is not the unit's bench: the committed bench
+  random initial state on five seeds, datacenter on three (1, 5, 9). All checks passed. This is not the unit's bench: the committed bench
   (``dv/xor/``) is written from this chapter by others.
 * The shared fields changed ``idn_enc_pkg`` and ``idn_typedef.svh``: ``make lint`` and
   ``make elab`` (every part, both configurations) pass, and the boot top-level tests
