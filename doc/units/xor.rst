@@ -483,20 +483,21 @@ What was run
   of the top's elaboration (no process left, no latch, ``check -assert``): no problem in
   either configuration.
 * A throwaway Verilator bench (not committed), assertions on, with a buffer model of
-  random ready and 3 to 5 cycles of read latency and random response back-pressure: a stripe of three data pages (one with its metadata through the tap and
-  garbage past it, two with address records through the encode tap) with the taps of all
-  pages shuffled, its parity page compared with the XOR of the pages; a rebuild of the
-  first page from the others and the parity, sectors in random order; a refused duplicate
-  die and (boot) a page past ``dies - 1``; a broken stripe (XE_BROKEN, then the entry found
-  clear); the same word of two pages in consecutive cycles and two cycles apart
-  (forwarding); a rebuild with a double-bit error on one member word and a failed member
-  sector (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed
-  by a rebuild in the same context (the entry found clear); a drop while a close waits for
-  a bound page, a drop of a free stripe and a second close; in datacenter (four stripes)
+  random ready and 3 to 5 cycles of read latency and random response back-pressure: a
+  stripe of three data pages (one with its metadata through the tap and garbage past it,
+  two with address records through the encode tap) with the taps of all pages shuffled,
+  its parity page compared with the XOR of the pages; a rebuild of the first page from the
+  others and the parity, sectors in random order; a refused duplicate die and (boot) a
+  page past ``dies - 1``; a broken stripe (XE_BROKEN, then the entry found clear); the
+  same word of two pages in consecutive cycles and two cycles apart (forwarding); a
+  rebuild with a double-bit error on one member word and a failed member sector
+  (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed by a
+  rebuild in the same context (the entry found clear); a drop while a close waits for a
+  bound page, a drop of a free stripe and a second close; in datacenter (four stripes)
   also a read-out of one stripe while another stripe's taps arrive every cycle. Boot from
   random initial state on five seeds, datacenter on three (1, 5, 9). All checks passed.
   This is not the unit's bench: the committed bench (``dv/xor/``) is written from this
-  chapter by others.
+  chapter, not from the RTL.
 * The shared fields changed ``idn_enc_pkg`` and ``idn_typedef.svh``: ``make lint`` and
   ``make elab`` (every part, both configurations) pass, and the boot top-level tests
   smoke, bad_desc, random, ref_selftest, prog_read_errors, abort, axi_error,
