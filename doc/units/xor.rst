@@ -280,7 +280,7 @@ XCMD_ADD         ``idx``, ``die``, ``frame``: the data page  XRSP_ADD (immediate
                  next cycle; the first add opens the stripe  refusal, nothing changes:
                                                              XE_DROPPED (a drop waits),
                                                              XE_COUNT (the stripe is
-                                                             ready or reading out, or
+                                                             ready or busy, or
                                                              added and bound pages reach
                                                              ``dies - 1`` or the waiting
                                                              close's count), XE_DUP_DIE
@@ -304,7 +304,9 @@ XCMD_PARITY      ``idx``, ``frame``: read the parity page    XRSP_PARITY (job pa
                  nothing written)
 XCMD_DROP        ``idx``: discard the stripe (a waiting or   XRSP_DROP (job path) after
                  decided close included) once no page of it  the clear; the stripe is
-                 is bound                                    free (at once if free)
+                 is bound; a drop of a free stripe, or of a  free; for a free or busy
+                 busy one (its read-out or clear queued),    stripe, after the jobs
+                 changes nothing                             queued before it
 XCMD_RB_START    ``idx`` (context), ``frame`` (output),      none
                  ``mask`` (sectors), ``count`` (members:
                  the pages of the table entry but the
@@ -324,8 +326,9 @@ XCMD_RB_END      ``idx``: every member read has ended;       XRSP_RB_END (job pa
                  clear the partial sums, free the context    ``mask`` = sectors of the
                                                              start mask not rebuilt,
                                                              ``die`` = first failed
-                                                             member, cause XE_BUF_ECC if
-                                                             a member word had one
+                                                             member (zero if none),
+                                                             cause XE_BUF_ECC if a
+                                                             member word had one
 ================ =========================================== ===========================
 
 A close is decided in the first cycle in which no page of its stripe is bound and the
@@ -418,9 +421,11 @@ Structure
   read-modify-write pipeline with two forwarding registers, and the clear after reset.
 * ``idn_xor_ctrl``: per stripe its state (free, open, ready, busy), die bitmap, pages
   added and bound, close (count, parity die, tag), drop and broken flags; the frame
-  bindings; per rebuild context its output frame, mask, member count, a count per sector,
-  the failed and read-out sectors and the first failed die; the job queue (4), the
-  immediate response queue (4) and the job-response queue (2) with the round robin.
+  bindings; the job queue (4), the immediate response queue (4) and the job-response
+  queue (2) with the round robin.
+* ``idn_xor_rbctx`` (in ``idn_xor_ctrl``): per rebuild context its output frame, mask,
+  member count, a count per sector, the failed and read-out sectors and the first failed
+  die.
 * ``idn_xor_engine``: one job at a time; the absorb receive queue (6 words) and the
   read-out queue (4 words) towards the buffer port.
 
@@ -477,19 +482,26 @@ What was run
 * ``make elab``: ``elab-<config>-xor`` reads the unit with ``read_slang`` and runs the checks
   of the top's elaboration (no process left, no latch, ``check -assert``): no problem in
   either configuration.
-* A throwaway Verilator bench (not committed), assertions on, both configurations, with a
-  buffer model of random ready and 3 to 5 cycles of read latency and random response
-  back-pressure: a stripe of three data pages (one with its metadata through the tap and
-  garbage past it, two with address records through the encode tap) with the taps of all
-  pages shuffled, its parity page compared with the XOR of the pages; a rebuild of the
-  first page from the others and the parity, sectors in random order; a refused duplicate
-  die and (boot) a page past ``dies - 1``; a broken stripe (XE_BROKEN, then the entry found
-  clear); the same word of two pages in consecutive cycles and two cycles apart
-  (forwarding); a rebuild with a double-bit error on one member word and a failed member
-  sector (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed
-  by a rebuild in the same context (the entry found clear); a drop while a close waits for
-  a bound page, a drop of a free stripe and a second close. Boot also from random initial
-  state (five seeds). All checks passed. This is not the unit's bench: the committed bench
-  (``dv/xor/``) is written from this chapter by others.
+* A throwaway Verilator bench (not committed), assertions on, with a buffer model of
+  random ready and 3 to 5 cycles of read latency and random response back-pressure: a
+  stripe of three data pages (one with its metadata through the tap and garbage past it,
+  two with address records through the encode tap) with the taps of all pages shuffled,
+  its parity page compared with the XOR of the pages; a rebuild of the first page from the
+  others and the parity, sectors in random order; a refused duplicate die and (boot) a
+  page past ``dies - 1``; a broken stripe (XE_BROKEN, then the entry found clear); the
+  same word of two pages in consecutive cycles and two cycles apart (forwarding); a
+  rebuild with a double-bit error on one member word and a failed member sector
+  (XE_BUF_ECC, the two sectors not rebuilt or written, the others right) followed by a
+  rebuild in the same context (the entry found clear); a drop while a close waits for a
+  bound page, a drop of a free stripe and a second close; in datacenter (four stripes)
+  also a read-out of one stripe while another stripe's taps arrive every cycle. Boot from
+  random initial state on five seeds, datacenter on three (1, 5, 9). All checks passed.
+  This is not the unit's bench: the committed bench (``dv/xor/``) is written from this
+  chapter, not from the RTL.
+* The shared fields changed ``idn_enc_pkg`` and ``idn_typedef.svh``: ``make lint`` and
+  ``make elab`` (every part, both configurations) pass, and the boot top-level tests
+  smoke, bad_desc, random, ref_selftest, prog_read_errors, abort, axi_error,
+  axi_meta_error, mixed_t, raw, erase, meta, regs, retry, status_fail, irq_coal and
+  doorbell_err pass (seed 1). The datacenter top-level tests were not run on this change.
 * Not run: any top-level test with the unit (it is not in the top), coverage, formal,
   synthesis.
