@@ -5,7 +5,10 @@
 # them side by side. mutants-check first checks the table against the tree (a vanished
 # line fails it). Every mutant build waits for the unmutated build of the benches, whose
 # objects the compiler cache (CCACHE in the top Makefile) then serves to the copies: a
-# mutant recompiles only the model files its line changes. Prints
+# mutant recompiles the model files its line changes. Verilator's DFG optimizer numbers
+# its temporaries across the whole model, so a line that changes its graph changes most
+# files (all of them recompile); builds made with -fno-dfg keep the change to the files of
+# the line. Prints
 # "figure: mutants_killed <n> mutants target >= 28" and fails below the target.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
