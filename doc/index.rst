@@ -21,6 +21,7 @@ Idaho-NFC
    units/chien
    units/corr
    units/dma
+   units/xor
    units/common
    test_plan
    units/codec_tb
