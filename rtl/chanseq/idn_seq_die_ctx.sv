@@ -176,6 +176,7 @@ module idn_seq_die_ctx #(
   logic ev_prior_release;
   logic done_last;
   logic din_drop;
+  logic pst_again;
   logic [7:0] poll_sr;
 
   nand_op_e cur_kind;
@@ -476,12 +477,13 @@ module idn_seq_die_ctx #(
       .susp_suspended_i  (susp_suspended),
       .susp_rdy_i        (susp_sr[SR_RDY]),
       .din_drop_i        (din_drop),
+      .pst_again_i       (pst_again),
       .pe_wait_o         (pe_wait),
       .susp_ended_o      (ev_susp_ended),
       .state_o           (state),
       .cur_pre_o         (cur_pre),
       .cur_prior_o       (cur_prior),
-      .bp_stat_o         (bp_stat),
+      .bp_o              (bp_stat),
       .ev_ready_o        (ev_ready),
       .ev_rst_fail_o     (ev_rst_fail),
       .ev_end_o          (ev_end),
@@ -544,7 +546,8 @@ module idn_seq_die_ctx #(
       .main_pf_o(main_pf),
       .main_pf_valid_o(main_pf_valid),
       .prior_pf_o(prior_pf),
-      .prior_pf_valid_o(prior_pf_valid)
+      .prior_pf_valid_o(prior_pf_valid),
+      .pst_again_o(pst_again)
   );
 
   // Register fields and op flags this context does not use (preempt is decided by the

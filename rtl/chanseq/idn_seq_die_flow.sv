@@ -63,6 +63,7 @@ module idn_seq_die_flow #(
     input  logic                         susp_suspended_i,
     input  logic                         susp_rdy_i,          // the byte after the suspend: ready
     input  logic                         din_drop_i,
+    input  logic                         pst_again_i,         // read the planes' status again
     output logic                         pe_wait_o,           // the program or erase waits busy
     output logic                         susp_ended_o,        // the suspend found it ended
     // State and the operation of the jobs
@@ -70,7 +71,7 @@ module idn_seq_die_flow #(
     output logic                         cur_pre_o,
     output logic                         cur_prior_o,
     // Events to the statuses and the slots
-    output idn_seq_pkg::busy_e           bp_stat_o,
+    output idn_seq_pkg::busy_e           bp_o,
     output logic                         ev_ready_o,
     output logic                         ev_rst_fail_o,       // a reset command timed out
     output logic                         ev_end_o,            // time-out or channel reset
@@ -338,7 +339,7 @@ module idn_seq_die_flow #(
             BP_PE:       state_d = main_op_i.two_plane ? ST_PSTAT : ST_FREE_WAIT;
             BP_CEND:     state_d = main_op_i.two_plane ? ST_PSTAT : ST_FREE_WAIT;
             BP_CPROG:    state_d = (main_op_i.two_plane && prior_valid_i) ? ST_PSTAT : ST_FREE_WAIT;
-            BP_PSTAT:    state_d = ecc_ffh_q ? ST_ECC : ST_FREE_WAIT;
+            BP_PSTAT:    state_d = pst_again_i ? ST_PSTAT : (ecc_ffh_q ? ST_ECC : ST_FREE_WAIT);
             BP_BUF_ARDY: state_d = main_op_i.two_plane ? ST_PSTAT : ST_ECC;
             BP_BUF_ECC:  state_d = ST_FREE_WAIT;
             BP_FEAT:     state_d = ft_default_q ? ST_DONE : ST_PHASE;
@@ -525,7 +526,6 @@ module idn_seq_die_flow #(
       .ft_default_o (ft_default_q),
       .bp_o         (bp_q),
       .bp_poll_o    (poll_bp_o),
-      .bp_stat_o    (bp_stat_o),
       .tmo_load_o   (tmo_load_q),
       .need_sr_o    (poll_need_sr_o)
   );
@@ -534,6 +534,7 @@ module idn_seq_die_flow #(
   // Outputs.
   // ---------------------------------------------------------------------------------------
   assign state_o = state_q;
+  assign bp_o = bp_q;
   assign cur_pre_o = cur_pre_q;
   assign cur_prior_o = cur_prior_q;
   assign main_cont_o = main_cont_q;

@@ -5,7 +5,7 @@
 // whether its busy wait loads a time-out, and the feature write's kind (retry entry or
 // default). It also gives the busy wait's purpose as the poller and the statuses read it:
 // a dropped program's waits look like the array wait after the last 15h (SR_ARDY) and a
-// reset (t_rst); the predecessor's array wait reads like a cache program's 15h ready.
+// reset (t_rst).
 // Latency: job requests are combinational from the flow's events; the busy purpose, the
 // time-out load and the feature kind change the cycle after.
 // Handshakes: none (one-cycle events from idn_seq_die_flow; ph_start_o to the engine).
@@ -38,10 +38,9 @@ module idn_seq_die_jobs (
     output idn_enc_pkg::opc_idx_e ph_sc_idx_o,
     output logic                  ph_cache_o,
     output logic                  ft_default_o,   // the feature write's kind
-    // Busy wait purpose: the flow's, the poller's, the statuses'; time-out load; SR needed
+    // Busy wait purpose: the flow's, the poller's; time-out load; SR needed
     output idn_seq_pkg::busy_e    bp_o,
     output idn_seq_pkg::busy_e    bp_poll_o,
-    output idn_seq_pkg::busy_e    bp_stat_o,
     output logic                  tmo_load_o,
     output logic                  need_sr_o
 );
@@ -72,9 +71,6 @@ module idn_seq_die_jobs (
     end
   end
 
-  // To the statuses the predecessor's array wait reads like a cache program's 15h ready:
-  // SR_FAIL (78h per plane) is the predecessor's result.
-  assign bp_stat_o = (bp_q == BP_BUF_ARDY) ? BP_CPROG : bp_q;
 
   // Program and erase report the status register (a cache program's 15h only when its
   // predecessor's result is due); read, reset, suspend need only ready.

@@ -49,7 +49,9 @@ module idn_seq_die_status (
     output logic                      [1:0] main_pf_o,
     output logic                            main_pf_valid_o,
     output logic                      [1:0] prior_pf_o,
-    output logic                            prior_pf_valid_o
+    output logic                            prior_pf_valid_o,
+    // The per-plane status reads of a predecessor are read again (its FAILC)
+    output logic                            pst_again_o
 );
 
   import idn_enc_pkg::*;
@@ -71,6 +73,15 @@ module idn_seq_die_status (
   logic         [1:0] prior_pf_q;
   logic               prior_pf_valid_q;
   pstat_e             pst_kind_q;
+  logic               prior_by_c;  // at a 15h ready: FAILC holds the predecessor's result
+  logic               prior_fail;
+  logic               pst_again;
+
+  assign prior_by_c = (bp_i == BP_CPROG) && poll_sr_i[SR_ARDY];
+  assign prior_fail = prior_by_c ? poll_sr_i[SR_FAILC] : poll_sr_i[SR_FAIL];
+  assign pst_again   = ev_ready_i && (bp_i == BP_PSTAT) && (pst_kind_q == PS_PRIOR) &&
+                       poll_sr_i[SR_ARDY];
+  assign pst_again_o = pst_again;
 
   always_comb begin : completion_status
     main_st_d   = main_st_q;
@@ -108,9 +119,10 @@ module idn_seq_die_status (
       // After the last page of a cache program FAILC is the predecessor's result.
       main_st_d  = poll_sr_i[SR_FAIL] ? NST_FAIL : NST_OK;
       prior_st_d = poll_sr_i[SR_FAILC] ? NST_FAIL : NST_OK;
-    end else if (ev_ready_i && (bp_i == BP_CPROG)) begin
-      // The successor's confirm was taken once the predecessor's array program ended.
-      prior_st_d = poll_sr_i[SR_FAIL] ? NST_FAIL : NST_OK;
+    end else if (ev_ready_i && ((bp_i == BP_CPROG) || (bp_i == BP_BUF_ARDY))) begin
+      // The successor's confirm was taken once the predecessor's array program ended: FAIL
+      // is the predecessor's, FAILC once the successor's program has ended too (SR_ARDY).
+      prior_st_d = prior_fail ? NST_FAIL : NST_OK;
     end else if (promote_i) begin
       prior_st_d = NST_OK;
     end else if (ev_ready_i && (bp_i == BP_RESET)) begin
@@ -149,7 +161,8 @@ module idn_seq_die_status (
     end else if (ev_ready_i && ((bp_i == BP_PE) || (bp_i == BP_CEND)) && !main_two_i) begin
       main_pf_q       <= {1'b0, poll_sr_i[SR_FAIL]};
       main_pf_valid_q <= 1'b1;
-    end else if (ev_ready_i && (bp_i == BP_PSTAT) && (pst_kind_q != PS_PRIOR)) begin
+    end else if (ev_ready_i && (bp_i == BP_PSTAT) &&
+                 ((pst_kind_q == PS_MAIN) || (pst_kind_q == PS_BOTH))) begin
       main_pf_q       <= poll_pf_i;
       main_pf_valid_q <= 1'b1;
     end
@@ -165,11 +178,12 @@ module idn_seq_die_status (
       prior_pf_q       <= '0;
       prior_pf_valid_q <= 1'b0;
     end else if (ev_ready_i && prior_valid_i && !main_two_i &&
-                 ((bp_i == BP_PE) || (bp_i == BP_CPROG))) begin
-      prior_pf_q       <= {1'b0, (bp_i == BP_PE) ? poll_sr_i[SR_FAILC] : poll_sr_i[SR_FAIL]};
+                 ((bp_i == BP_PE) || (bp_i == BP_CPROG) || (bp_i == BP_BUF_ARDY))) begin
+      prior_pf_q       <= {1'b0, (bp_i == BP_PE) ? poll_sr_i[SR_FAILC] : prior_fail};
       prior_pf_valid_q <= 1'b1;
-    end else if (ev_ready_i && (bp_i == BP_PSTAT) && (pst_kind_q != PS_MAIN)) begin
-      prior_pf_q       <= (pst_kind_q == PS_BOTH) ? poll_pfc_i : poll_pf_i;
+    end else if (ev_ready_i && (bp_i == BP_PSTAT) && (pst_kind_q != PS_MAIN) && !pst_again) begin
+      prior_pf_q       <= ((pst_kind_q == PS_BOTH) || (pst_kind_q == PS_PRIOR_C)) ?
+                          poll_pfc_i : poll_pf_i;
       prior_pf_valid_q <= 1'b1;
     end
   end
@@ -177,8 +191,18 @@ module idn_seq_die_status (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pst_kind_q <= PS_MAIN;
+    end else if (pst_again) begin
+      pst_kind_q <= PS_PRIOR_C;
     end else if (ev_ready_i && (bp_i != BP_PSTAT)) begin
-      pst_kind_q <= !prior_valid_i ? PS_MAIN : ((bp_i == BP_CPROG) ? PS_PRIOR : PS_BOTH);
+      if (!prior_valid_i) begin
+        pst_kind_q <= PS_MAIN;
+      end else if (bp_i == BP_CPROG) begin
+        pst_kind_q <= prior_by_c ? PS_PRIOR_C : PS_PRIOR;
+      end else if (bp_i == BP_BUF_ARDY) begin
+        pst_kind_q <= PS_PRIOR_LAST;
+      end else begin
+        pst_kind_q <= PS_BOTH;
+      end
     end
   end
 
@@ -193,7 +217,8 @@ module idn_seq_die_status (
     end
     if (promote_i) begin
       prior_sr_q <= main_sr_q;
-    end else if (ev_ready_i && prior_valid_i && ((bp_i == BP_PE) || (bp_i == BP_CPROG))) begin
+    end else if (ev_ready_i && prior_valid_i &&
+                 ((bp_i == BP_PE) || (bp_i == BP_CPROG) || (bp_i == BP_BUF_ARDY))) begin
       prior_sr_q <= poll_sr_i;
     end
   end

@@ -46,12 +46,18 @@ package idn_seq_pkg;
     ST_ECC         // a program's data-in met a buffer error: its array wait, then FFh
   } flow_e;
 
-  // Which operation the per-plane status reads (78h) report: the main op (FAIL bits), the
-  // predecessor of a cache program (FAIL: its array program just ended), or both after the
-  // last page of a cache program (FAILC: the predecessor, FAIL: the main op).
-  typedef enum logic [1:0] {
+  // Which operation the per-plane status reads (78h) report: the main op (FAIL bits); the
+  // predecessor of a cache program after its successor's 15h: FAIL while the successor's
+  // array program runs (PS_PRIOR; read again as PS_PRIOR_C when the byte shows SR_ARDY, as
+  // the successor's program may have ended between the reads), FAILC once it has ended
+  // (PS_PRIOR_C), FAIL when the predecessor's program was the die's last (PS_PRIOR_LAST: the
+  // successor was not confirmed); or both after the last page of a cache program (PS_BOTH:
+  // FAILC the predecessor, FAIL the main op).
+  typedef enum logic [2:0] {
     PS_MAIN,
     PS_PRIOR,
+    PS_PRIOR_C,
+    PS_PRIOR_LAST,
     PS_BOTH
   } pstat_e;
 
