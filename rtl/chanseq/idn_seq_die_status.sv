@@ -3,8 +3,10 @@
 // and the FAIL bit per plane kept for each, and the completions pending. A time-out ends
 // every op in progress with NST_TIMEOUT, a channel reset with NST_FLUSHED; a program's
 // status comes from SR_FAIL at its ready; a cache program's predecessor gets SR_FAIL at
-// its successor's 15h ready and SR_FAILC at its successor's 10h ready, per plane from the
-// 78h reads of a two-plane program (FAIL, or FAILC for the predecessor).
+// its successor's 15h ready (SR_FAILC when that byte shows SR_ARDY: the successor's program
+// has ended too) and SR_FAILC at its successor's 10h ready, per plane from the 78h reads
+// of a two-plane program (read again when the last byte shows SR_ARDY, pst_again_o); a
+// program whose data-in met a buffer error ends with NST_BUF_ECC.
 // Latency: statuses and pending completions change the cycle after their event.
 // Handshakes: none (events from the operation flow; done_fire_i removes done_sel_i).
 module idn_seq_die_status (
