@@ -10,12 +10,22 @@ Structure
 ---------
 
 ``idn_seq_die_ctx`` (one per die of the channel)
-  The operation flow of the die: which bus job runs next for the die's current operation,
-  the waits off the bus between jobs (tR, tPROG, tBERS, tFEAT, frame allocation), suspend
-  and resume for a preempting read, the recovery reset after a time-out, and the status of
-  each completion. Its next-state logic is split into blocks by function: job requests,
-  read position, flow state, busy purpose and time-out load, operation select, and
-  completion status.
+  Connects the units of one die below and offers one bus op at a time: from the phase
+  engine (through the confirm hold), the poller or the suspend phase.
+
+``idn_seq_die_flow`` (in each die context)
+  The operation flow of the die: the flow state (start, command job, busy wait, frame
+  allocation, data out, sector reports, frame release, completions, per-plane status, the
+  suspend phase, the cache sequence wait, the end of a dropped program, the wait for a
+  channel reset), which operation the jobs run for (the main op, a preempting read, a
+  cache predecessor), the events that end a busy wait, and how a channel flush cuts the
+  job in progress. Next-state logic in blocks by function: events, cut, flow state,
+  operation select, cache data out select, the dropped program's steps, the reset request.
+
+``idn_seq_die_jobs`` (in each die's flow)
+  Which bus job follows what, what the die is busy with after it (so what follows its
+  ready), whether its busy wait loads a time-out, the feature write's kind, and the busy
+  purpose as the poller reads it.
 
 ``idn_seq_die_phase`` (in each die context)
   The phase engine: runs one bus job handed to it by the flow (set features, page read
@@ -39,8 +49,16 @@ Structure
   their status bytes and FAIL bits per plane, and the completions pending.
 
 ``idn_seq_die_susp`` (in each die context)
-  Suspend limits: ``suspend_max`` per operation, ``resume_min`` after a resume, only while
-  the die is seen busy.
+  Suspend limits (``suspend_max`` per operation, ``resume_min`` after a resume, only while
+  the die is seen busy) and the suspend phase: the suspend command, decided on R/B in the
+  cycle it is committed to the bus, and the status read in the same bus phase that tells
+  whether the die suspended (see Busy wait).
+
+``idn_seq_die_din`` (in each die context, between the phase engine and the bus)
+  Confirm hold of a program: a confirm (11h, 15h, 10h) goes to the bus only once every
+  data-in sent before it has ended (``PEV_DIN_END``); while it waits the die keeps the bus
+  with one-cycle ``POP_WAIT`` ops. A data-in end with ``PEV_DATA_BUF_ECC`` turns the
+  confirm into a ``POP_CE_OFF`` (see Completions and frames).
 
 ``idn_seq_die_slots`` (in each die context)
   The die's operation (the *main* slot), a read that preempts the die's program or erase
@@ -120,7 +138,12 @@ continuation. The continuation's 80h, address, data and 15h (or 10h when it is n
 ``cache_next``) follow; its confirm is taken once the prior program's array operation
 ended, so the status at its ready gives the prior op's result: SR_FAIL after a 15h,
 SR_FAILC (with SR_FAIL the main op's) after the 10h that ends the sequence, by 78h per
-plane for two-plane programs (FAIL or FAILC of each plane). The prior op's dones then
+plane for two-plane programs (FAIL or FAILC of each plane). A status read after a 15h
+can come after the main op's own array program has ended too (the read waits for the bus,
+a whole page's data-in of another die can take longer than tPROG): the byte then shows
+SR_ARDY and FAIL is already the main op's, so the prior op takes SR_FAILC; when the last
+78h byte of the per-plane reads shows SR_ARDY (the program may have ended between the
+two reads) both planes are read again and their FAILC taken. The prior op's dones then
 leave. Without a continuation in time the sequence ends: the die is polled for SR_ARDY
 (R/B shows only the cache register), and SR_FAIL is the main op's result. Every op of a
 sequence ends with its own done; a suspend is never sent while a prior op is pending.
@@ -161,8 +184,9 @@ two-plane read        00h, addr(p0), 32h, WAIT t_dbsy, 00h, addr(p1), 30h, WAIT 
                       row x3 (the plane's row), E0h; later ones with 05h
 program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the first
                       sector; before each further ECC sector, and a raw sector after a
-                      gap of the mask: 85h, col x2, WAIT t_ccs; DIN; then 10h,
-                      WAIT t_wb, CE_OFF; busy
+                      gap of the mask: 85h, col x2, WAIT t_ccs; DIN; then (once every
+                      DIN has ended, one-cycle WAITs until then) 10h, WAIT t_wb, CE_OFF;
+                      busy
                       wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
                       plane 0 11h, WAIT t_dbsy, then plane 1 from 80h, in the same phase;
                       after the busy wait each plane's status (below)
@@ -178,9 +202,13 @@ read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
                       ``retry_table[retry_idx-1]``, WAIT t_feat, CE_OFF; busy wait (tFEAT,
                       ``timeout_misc``); the read; then the same with ``retry_default``;
                       skipped when ``retry_feat_valid`` is clear
-preempting read       OPC_SUSPEND, WAIT t_wb, CE_OFF; busy wait (``timeout_misc``); the read
-                      (with its retry feature writes); its dones; OPC_RESUME, WAIT t_wb,
-                      CE_OFF; the program or erase busy wait continues
+preempting read       OPC_SUSPEND (70h instead when R/B shows the die ready in the cycle the
+                      command is committed), WAIT t_wb, 70h, WAIT t_whr, STATUS, WAIT t_rhw,
+                      CE_OFF; status not ready: busy wait (``timeout_misc``), the read (with
+                      its retry feature writes), its dones, OPC_RESUME, WAIT t_wb, CE_OFF,
+                      and the program or erase busy wait continues; status ready: the
+                      program or erase has ended and the byte is its result (no read
+                      first, no resume)
 ===================== =====================================================================
 
 DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
@@ -224,12 +252,31 @@ phase ends in a busy wait like a confirm phase, because the die is busy for tFEA
 last parameter; ready leads to the read, or, after the default is restored, to the dones.
 
 In the busy state, in priority order: time-out, ready, channel reset, suspend, R/B, next
-poll. A suspend is sent when a preempt read waits, the main operation is a program or erase
-in its busy wait, ``suspend_en`` is set and both opcodes are valid, the die is still busy
-(where R/B is wired, R/B low; otherwise the last poll answered not ready), the operation
-has been suspended fewer than ``suspend_max`` times, and at least ``resume_min`` cycles
-have passed since its last resume was decided. Otherwise the read waits in the preempt
-slot and runs as a normal read after the program or erase. While the preempting read runs,
+poll. A suspend phase starts when a preempt read waits, the main operation is a program or
+erase in its busy wait, ``suspend_en`` is set and both opcodes are valid, the die is still
+busy (where R/B is wired, R/B low; otherwise the last poll answered not ready), the
+operation has been suspended fewer than ``suspend_max`` times, and at least
+``resume_min`` cycles have passed since the die was seen busy after its last resume.
+Otherwise the read waits in the preempt slot and runs as a normal read after the program
+or erase.
+
+The end of tPROG or tBERS can overtake the decision, so the die is asked again at the
+bus. Where R/B is wired, the first command of the suspend phase is decided in the cycle it
+is committed to the bus (accepted by the channel): ``OPC_SUSPEND`` while R/B is low, 70h
+when R/B shows the die ready (no suspend is sent for an operation that has ended; this is
+the one op whose payload, its opcode, may change while it waits for the bus). In the same
+bus phase the status is read t_wb after the command. Not ready after a suspend sent: the
+die suspends; its busy wait (``timeout_misc``) follows, then the read, its dones and the
+resume. Ready: the operation ended before the suspend took effect; the byte is its result
+(SR_FAIL, and for a two-plane operation the 78h reads per plane follow), the read stays in
+the preempt slot and runs as a normal read after the operation's dones, and no resume is
+sent. So a program or erase keeps its own status, never the read's. The decision reads the
+synchronized R/B, two to three cycles old, and the command reaches the die a few cycles
+after it is committed (register slice, adapter, PHY transmit FIFO): an operation that ends
+inside that window gets a suspend command while ready (ONFI dies ignore it; the status
+byte then reads ready and the operation completes with its result). The status read
+relies on the die's suspend busy time being longer than t_wb + t_whr plus the status
+cycle, as the suspend latency of NAND dies is. While the preempting read runs,
 the main operation's time-out count holds; the read has its own, so the operation's
 time-out counts only its own (resumed) time.
 
@@ -239,7 +286,8 @@ Time-outs
 A time-out of an operation (its busy wait, or ``PEV_TIMEOUT`` from the adapter: a status
 byte, data-out bytes or a transmit credit that did not come within ``timeout_misc``) sets
 NST_TIMEOUT for the main operation's tags and, when the preempting read is in progress
-(from its suspend on), for the read's tags too (the reset ends the suspended program or
+(from its suspend phase on, the status byte of the suspend phase included), for the
+read's tags too (the reset ends the suspended program or
 erase), and starts a channel reset: ``idn_chan_seq`` pulses ``chan_rst_o`` the cycle after
 and signals every die context.
 
@@ -268,8 +316,10 @@ next point off the bus:
 * an idle die, or one whose operation has not started yet, gets FFh; the operation then
   starts after the reset.
 
-The FFh phases wait for the end of the flush. Every FFh is followed by ``t_rst`` and a ready
-poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
+The FFh phases wait for the end of the flush. A channel reset that comes while a die waits
+for its recovery FFh (the FFh may still be queued in the adapter, which drops it) sends
+that die FFh again, once the poller is off the bus. Every FFh is followed by ``t_rst`` and
+a ready poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
 the scheduler never sends an op to a die that is being reset. A time-out of the recovery
 reset ends the wait (the dones leave with the status already set; the die stays in the
 channel and its next operation times out again). A reset command (from the scheduler) that
@@ -295,6 +345,23 @@ never during tR. A program releases plane 0's frame when as many ``PEV_DIN_END``
 plane 0 has sectors have arrived, then plane 1's; the program's dones wait for the
 releases.
 
+Program data-in with a double-bit buffer error (``PEV_DIN_END`` with
+``data[PEV_DATA_BUF_ECC]``): each confirm (11h, 15h, 10h) waits until every data-in of the
+program sent before it has ended, so the error is known before the die is told to
+program. With the error the confirm is not sent: ``POP_CE_OFF`` ends the bus phase in its
+place, the frames still held are released (those of a plane whose data-in was not sent
+too), and the die gets FFh (its page register is cleared) with the ``t_rst`` first poll
+and a ``timeout_misc`` ready wait; then the program's dones leave with
+``NST_BUF_ECC`` (the done of each plane of a two-plane program). The 11h of a two-plane
+program whose plane 1 data met the error has been sent already (it programs nothing; the
+FFh clears the queued plane). In a cache program sequence whose predecessor's array
+program still runs, the die is first polled for SR_ARDY and the predecessor's status read
+(SR_FAIL, 78h per plane for two-plane), so the FFh does not abort it; the predecessor
+completes with its own status. A die that does not become ready after that FFh times out
+(channel reset, NST_TIMEOUT); a channel reset that cuts the FFh phase ends the program
+with NST_FLUSHED. Each confirm waits for the adapter's data-in end latency, a few cycles
+per confirm.
+
 Latency and throughput
 ----------------------
 
@@ -317,26 +384,49 @@ Not built
   counters of their own; they do not share a prescaler yet.
 * Get features and read ID are not used. ``t_ceh`` (CE high between two bus phases of one
   die) is not applied: the adapter plays the phases back to back.
+* The suspend decision reads R/B once more when the command is committed to the bus, but
+  an operation that ends in the few cycles between that R/B sample and the command's
+  arrival at the die still gets the suspend command while ready (see Busy wait); the
+  status byte that follows handles it, but a die model that treats such a command as an
+  error reports it.
 * A bus phase that the flush drops after its context saw it complete (a command phase
   still queued in the adapter) is not sent again: the context ends its operation at its
-  next point off the bus as for any channel reset; an FFh of a recovery reset dropped that
-  way is not repeated (its ready poll then finds the die ready).
+  next point off the bus as for any channel reset.
 
 Tests run
 ---------
 
-The top-level tests of the boot configuration (``make top-boot-<test>``, seed 1; random
-also on seeds 7, 13, 20, 25 and 33) ran on this unit together with the PHY adapter's flush
-and bounded waits and the die scheduler's cache sequences: smoke, random, plane_status,
-suspend, suspend_race, suspend_aging, suspend_timeout, status_fail, abort, reset_traffic,
-retry, erase, raw, mixed_t, prog_read_errors and cache_read pass. cache_program fails:
-the one-plane die runs a cache program (15h, overlapped with the array), but the die of
-the two-plane programs gets no op marked ``cache_next`` from the scheduler in this run, so
-it sees no 15h. The fault campaign completes every kind without a hang except
-program_fail_plane0 (one background program lost in a round, not analysed); it also fails
-on die_silent_status (one command completes OK where the model expects a time-out) and on
-the descriptor-fetch and completion-write AXI kinds (more commands complete than were
-injected). The datacenter top-level tests were not run on this version.
+On this version (``make top-boot-<test>``, seed 1 unless named): smoke, erase, raw,
+mixed_t, prog_read_errors, cache_read, plane_status, status_fail, retry, abort,
+reset_traffic, random (also seeds 7, 13, 20, 25, 33), suspend, suspend_aging and
+suspend_timeout (seeds 1 and 7) pass, and every kind of the fault campaign
+(``make top-boot-faults_<kind>``, one round each) passes. suspend_race passes on seed 1;
+on seed 7 one program ended 9 cycles before its suspend command reached the die (the
+window of Busy wait): the die model reports the suspend as an error, while the status
+read after it found the die ready and the program completed with its own status, no
+resume sent. cache_program fails as before: the two-plane dies get no operation marked
+``cache_next`` in boot, so they see no 15h.
+
+On the datacenter configuration (``make top-datacenter-<test>``, seed 1, on the version
+before the SR_ARDY rule of the cache program statuses): smoke, prog_read_errors, random,
+cache_read, plane_status, status_fail, retry, abort, reset_traffic, suspend,
+suspend_race, suspend_aging and suspend_timeout pass. cache_program failed: in a
+two-plane chain a page reported its successor's plane 0 FAIL (the status reads after the
+successor's 15h waited for the bus longer than the successor's tPROG), which the SR_ARDY
+rule of Cache sequences addresses; that rule ran in boot (the tests above, after it) but
+not in datacenter. cache_program also finds on all four of its dies that no data-in
+overlapped a running program: a 16 KiB page's data-in (over 4,100 cycles at four bytes
+per cycle) is longer than the test's tPROG of 4,000 cycles.
+
+The program path with a double-bit buffer error has no committed test yet (the fault
+campaign's buffer flips hit reads). A throwaway run (not committed) on a copy of the
+design that marked the k-th ``PEV_DIN_END`` of a channel with ``PEV_DATA_BUF_ECC`` ran
+smoke, plane_status and cache_program in boot: the one-plane program ended without 10h
+(FFh, ready poll, ``NST_BUF_ECC``), the two-plane program without 11h (error in plane 0)
+or without 10h after its 11h (error in plane 1), both dones ``NST_BUF_ECC``; a
+continuation in a one-plane cache program sequence waited for SR_ARDY, its predecessor
+completed OK, then FFh and ``NST_BUF_ECC``; no ONFI rule error of the die model, every
+frame free at the end.
 
 Checks run
 ----------
