@@ -349,10 +349,15 @@ named):
   the registered grant but the earlier lock by pairs alone, boot ``random`` (seed 1)
   stopped with every frame held (two partial reads, two programs not dispatched): the
   case the lock by pairs did not cover (below); the chained lock fixed it.
-* Datacenter, the scrub and the registered grant with the lock by pairs
-  (``top-datacenter-fig_program_2plane``, ``fig_read_2plane``): ``program_2plane_bytes_per_cycle``
-  20.25 (19.80 on the tree before), ``read_2plane_cache_bytes_per_cycle`` 27.46 (27.46
-  before), ``axi_writes_outstanding_peak`` 10.
+* Datacenter top-level tests on this RTL: smoke, random, prog_read_errors, abort,
+  reset_traffic, cache_read and the three figure tests pass;
+  ``program_2plane_bytes_per_cycle`` 20.25 (``top-datacenter-fig_program_2plane``; 19.80
+  on the tree before), ``read_2plane_cache_bytes_per_cycle`` 27.39
+  (``top-datacenter-fig_read_2plane``; 27.46 before, and 27.46 with the scrub and the
+  registered grant under the lock by pairs alone), ``random_4k_dq_busy_percent`` 73.31
+  (``top-datacenter-fig_random_4k``; 73.30 before), ``axi_writes_outstanding_peak`` 10.
+  The random test's other seeds were not run in datacenter.
+* ``make elab-boot-top`` and ``make elab-datacenter-top`` pass.
 
 * ``verilator --lint-only -Wall`` (only SYNCASYNCNET from the assertion resets), ``slang``
   and Yosys ``read_slang; proc; check -assert`` in both configurations, with the
