@@ -119,6 +119,13 @@ register     where it applies
              ``POP_FEAT``) follows ``t_wpre`` entries with ``dq_oe`` high and no strobe.
 ``t_wpst``   Write postamble: ``dq_oe`` stays high for ``t_wpst`` entries after the last
              data-in strobe; a strobe of another kind or a CE release waits for its end.
+``t_ceh``    CE high hold: a die's CE goes low again only ``t_ceh`` entries after it went
+             high (the ``POP_CE_OFF`` of its last bus phase); until then the entries keep
+             every CE high (a ``POP_WAIT`` at the start of the phase counts them as its
+             own). Each die has its own count, so a phase of another die follows a CE
+             release at once; the rule costs time only when one die's phases follow each
+             other closely (a status poll right after a command phase, a split data phase
+             resumed after a short phase of another die).
 ============ ===============================================================================
 
 Fillers count as entries for the ``t_wc`` spacing and for the time-outs, and all the

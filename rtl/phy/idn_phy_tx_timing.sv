@@ -9,7 +9,8 @@
 //   t_rpre dqs_gate high before the first read strobe of a read window;
 //   t_rpst dqs_gate held after its last read strobe before another strobe or CE high;
 //   t_wpre dq_oe high before the first data-in strobe of a write window;
-//   t_wpst dq_oe held after its last data-in strobe before another strobe or CE high.
+//   t_wpst dq_oe held after its last data-in strobe before another strobe or CE high;
+//   t_ceh  CE of a die high before it goes low again (entries with the die's CE high).
 // An entry without a strobe that is not a CE release (idle entries of POP_WAIT and of the
 // t_wc spacing) is always written, with the hold and postamble levels added; block_i marks
 // an entry that is due later (t_wc spacing), so the fillers written meanwhile already
@@ -62,6 +63,7 @@ module idn_phy_tx_timing #(
   age_t                since_rd_q;
   age_t                since_wd_q;
   age_t                since_strobe_q;
+  age_t     [DIES-1:0] ceh_age_q;  // entries since each die's CE went high
 
   // Kinds of the wanted entry.
   logic                e_strobe;
@@ -91,6 +93,9 @@ module idn_phy_tx_timing #(
   logic                wpre_ok;
   logic                wpst_ok;
   logic                ch_ok;
+  logic                ceh_ok;
+  logic     [DIES-1:0] ceh_short;  // dies whose CE has been high for less than t_ceh
+  logic     [DIES-1:0] ce_fall;  // ... that the wanted entry takes low
   logic                rules_ok;
 
   // Levels of the written entry, for the ages.
@@ -141,8 +146,21 @@ module idn_phy_tx_timing #(
   assign wpst_ok = !(e_strobe || e_ce_off) || e_wd || !in_wpst;
   assign ch_ok = !e_ce_off || (since_strobe_q >= regs_i.t_ch);
   assign rules_ok = cs_ok && cals_ok && calh_ok && rpre_ok && rpst_ok && wpre_ok && wpst_ok &&
-                    ch_ok;
+                    ch_ok && ceh_ok;
   assign fit_o = rules_ok && !block_i;
+
+  // CE high hold: a die whose CE went high less than t_ceh entries ago (the release of its
+  // last bus phase) is not selected again yet; the entries written meanwhile keep every CE
+  // high. A phase of another die follows a release at once (its CE has been high since its
+  // own release, counted apart).
+  always_comb begin
+    for (int unsigned d = 0; d < DIES; d++) begin
+      ceh_short[d] = last_ce_n_q[d] && (ceh_age_q[d] < regs_i.t_ceh);
+      ce_fall[d]   = !entry_i.ce_n[d] && ceh_short[d];
+    end
+  end
+
+  assign ceh_ok = (ce_fall == '0);
 
   // ---------------------------------------------------------------------------------------
   // Entry written: the wanted one, or a filler with the levels of the holds running and
@@ -152,7 +170,7 @@ module idn_phy_tx_timing #(
     entry_o = entry_i;
     if (!fit_o || !(e_strobe || e_ce_off)) begin
       entry_o = '0;
-      entry_o.ce_n = e_ce_off ? last_ce_n_q : entry_i.ce_n;
+      entry_o.ce_n = (e_ce_off || !ceh_ok) ? last_ce_n_q : entry_i.ce_n;
       entry_o.dq = entry_i.dq;
       entry_o.cle      = in_calh ? ca_cle_ale_q[1] :
                          ((e_ca && entry_i.cle) || (e_idle && a_ca && ahead_i.cle));
@@ -197,6 +215,16 @@ module idn_phy_tx_timing #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ceh_age_q <= '1;
+    end else if (want_i) begin
+      for (int unsigned d = 0; d < DIES; d++) begin
+        ceh_age_q[d] <= !entry_o.ce_n[d] ? '0 : age_inc(ceh_age_q[d]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       since_ca_q     <= '1;
       ca_cle_ale_q   <= '0;
       since_rd_q     <= '1;
@@ -222,6 +250,8 @@ module idn_phy_tx_timing #(
   assert property (@(posedge clk_i) (want_i && !fit_o) |-> (entry_o.we == '0 && entry_o.re == '0));
   assert_never_cle_and_ale :
   assert property (@(posedge clk_i) want_i |-> !(entry_o.cle && entry_o.ale));
+  assert_ce_high_hold :
+  assert property (@(posedge clk_i) want_i |-> ((~entry_o.ce_n & ceh_short) == '0));
   assert_strobe_only_when_fit :
   assert property (@(posedge clk_i)
     (want_i && ((entry_o.we != '0) || (entry_o.re != '0))) |-> fit_o);
