@@ -308,6 +308,70 @@ cycles with DQ data transfer per channel with ``poll_rb``, 72-73 % with status p
 at intervals of 200 and 1,000 cycles. Polling costs bus time (about 25 cycles per poll) and
 up to one interval of latency per read.
 
+Bus-time budget
+---------------
+
+Workload of ``random_4k_dq_busy_percent`` (``make top-datacenter-fig_random_4k``, seed 1):
+four dies per channel, each with one random 4 KiB read (four contiguous sectors at
+t = 40) outstanding, tR 4,000 cycles; the figure counts the cycles whose PHY entry carries a
+strobe. Timings as the test sets them (the firmware driver writes t_wc 2, t_adl 8, t_whr 6,
+t_rhw 6, t_wb 8, t_ccs 8, t_rr 4; the register reset values of t_whr and t_rhw are 8), the
+PHY-cycle timings at their reset values (t_cs 8, t_ch 2, t_cals 6, t_calh 2, t_rpre 6,
+t_rpst 4, t_ceh 8, t_clr 4), R/B wired (``RB_WIRED`` reset value): no status poll.
+
+===================== ======= ======= ===================================================
+bus phase             entries strobes where the entries go
+===================== ======= ======= ===================================================
+read command          44      7       t_cs 8 (t_cals inside), 00h, CLE to ALE 8 (t_calh 2
+                                      and t_cals 6), 5 address cycles with 4 t_wc fillers,
+                                      ALE to CLE 8, 30h, t_wb 8, CE release
+data out              1,234   1,194   t_rr 4 and 4 more for t_cs, 05h, 8, 2 address
+                                      cycles and a t_wc filler, 8, E0h, t_ccs 8 (t_rpre
+                                      inside), 1,190 read strobes (3 x 304 for a whole
+                                      stride, 278 for the last codeword), t_rhw 6 (t_rpst
+                                      inside), CE release
+split of a data out   44      4       t_rhw 6, CE release, and the resume: t_cs 8, 05h, 8,
+                                      3, 8, E0h, t_ccs 8
+===================== ======= ======= ===================================================
+
+A read takes 1,278 bus cycles, 1,201 of them strobes (94 %); the bus itself could be 94 %
+busy. Per die the loop is: read command (44), tR (4,000), ready to the first data strobe
+(R/B synchronizer, guard, frame allocation: about 20), data out (1,234, plus 44 for each
+split), the host loop (last sector reported, decode, DMA, completion, firmware, doorbell,
+descriptor fetch, dispatch: about 360 cycles measured as the context's idle time), and the
+command's wait for the bus. The figure is ``4 x 1,201 / P`` for a loop of ``P`` cycles:
+80 % needs ``P <= 6,005``; the fixed parts add up to 5,658, which leaves about 350 cycles per
+read for the command's wait for the bus and the splits. The loop, not the bus, bounds the
+figure: the host loop and tR are outside the sequencer, so what the bus arbitration controls
+is how long a read command waits while another die's data out runs.
+
+Measured with a probe that classifies each played PHY entry of the 20,000-cycle window
+(channel 0; not committed):
+
+========================================= ======== ======
+cycles of the window                      before   after
+========================================= ======== ======
+command and address strobes               135      183
+data out strobes                          14,580   15,990
+status poll strobes, data in strobes      0        0
+waits and PHY-cycle fillers (CE low)      923      1,365
+CE release entries                        24       64
+no entry, a die asking for the bus        36       44
+no entry, no die asking for the bus       4,302    2,354
+figure (lowest channel)                   73.31    80.77
+========================================= ======== ======
+
+Before: a read command waited about 930 cycles for the bus. The data out's sector ops went
+to the adapter as fast as it took them, so three sectors were committed ahead (the bus
+register slice holds two ops, the adapter one) and a command issued during a data out
+waited until its end; the dies fell into step, four data outs back to back and then about
+1,500 cycles without any die ready. After: the phase engine paces a data phase (it offers a
+sector's op only shortly before the previous one ends on the bus) and decides the split at
+that boundary, so a command waits for the rest of one sector (about 270 cycles measured,
+its own 29 included); a program's data phase splits the same way (CE release, resumed with
+85h), so status polls and commands no longer wait behind a whole program. ``t_ceh`` costs
+0.04 points here (80.81 with the rule off).
+
 Not built
 ---------
 

@@ -385,6 +385,29 @@ die_stop_data_out) still hangs its channel because the sequencer does not yet an
 channel): 73.45 before the two receive contexts and the early op accept, 74.84 with them
 (without the PHY-cycle timings).
 
+Bus time
+--------
+
+The adapter's share of a bus phase is its PHY-cycle fillers and the waits the sequencer
+puts in the phase; the data strobes of consecutive ``POP_DOUT`` (and ``POP_DIN``) follow
+each other without a gap. Measured in ``random_4k_dq_busy_percent``
+(``make top-datacenter-fig_random_4k``, seed 1, a probe counting each played entry of the
+20,000-cycle window of channel 0, not committed): 15,990 data out strobes, 183 command and
+address strobes, 1,365 waits and fillers with a die's CE low (6.8 %), 64 CE release
+entries, 44 cycles without an entry while a die asked for the bus and 2,354 without an
+entry and no die asking (all four dies in tR or waiting for the host): figure 80.77 (73.31
+before the sequencer paced its data phases, see the bus-time budget of the channel
+sequencer chapter). At the test's timings one read command phase costs 37 filler and
+wait entries, a data out phase 40 and each split of a data out 40 (t_cs, the CLE/ALE
+changes at t_calh plus t_cals, t_ccs, t_rhw); ``t_ceh`` costs 0.04 points (80.81 with the
+rule off in the same build). In ``program_2plane_bytes_per_cycle``
+(``make top-datacenter-fig_program_2plane``, seed 1: 20.05, 19.80 before) channel 0 plays
+71,168 data-in strobes, 862 command and address strobes and 6,654 fillers and waits in
+151,014 cycles, and 70,781 cycles without an entry and no die asking for the bus: the
+figure is bound by the programs reaching the dies, not by the bus. Each further ECC sector
+of a program costs about 33 cycles besides its data (85h with its CLE/ALE changes, t_ccs,
+and the first buffer read of the ``POP_DIN``, which starts only when the op does).
+
 Not built yet, known limits
 ---------------------------
 

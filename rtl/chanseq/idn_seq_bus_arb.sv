@@ -9,7 +9,8 @@
 // Handshakes: req_i level per die, held with a stable op until fire_i; data_i tells a
 // data phase from a control phase; fire_i is the accepted op of the granted die; last_i
 // marks that op as the end of the phase; flush_i (a channel flush) ends the phase in
-// progress, whose ops the adapter drops.
+// progress, whose ops the adapter drops. Inside its phase the owner may drop req_i
+// between ops (a data out paces its sectors); the bus stays its own until the phase ends.
 module idn_seq_bus_arb #(
     parameter  int unsigned N        = 4,
     localparam int unsigned IDX_BITS = (N <= 2) ? 1 : $clog2(N)
@@ -103,8 +104,8 @@ module idn_seq_bus_arb #(
   assert property (@(posedge clk_i) $onehot0(gnt_o));
   assert_fire_needs_grant :
   assert property (@(posedge clk_i) fire_i |-> valid_o);
-  assert_owner_keeps_request :
-  assert property (@(posedge clk_i) locked_q |-> req_i[owner_q]);
+  assert_locked_grant_is_owner :
+  assert property (@(posedge clk_i) locked_q |-> (gnt_o == (N'(1) << owner_q)));
 `endif
 
 endmodule

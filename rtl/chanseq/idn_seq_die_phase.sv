@@ -2,20 +2,21 @@
 // operation as phy ops, one op per accepted cycle: set features, a page read command
 // (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
 // resume), the data out of a read, a program or an erase (both planes in one phase).
-// With cache_i the last confirm of a page read is 31h (random cache read,
-// 00h-address-31h) and that of a program 15h (cache program). Command jobs end with t_wb
-// and POP_CE_OFF. Data moves in one data phase per plane: one
-// column address, then the sectors back to back at their stride (a sector followed by the
-// next one moves the whole stride, so the column lands on the next sector); a change
-// column (05h-E0h, 85h) only at a gap of the sector mask. A data out phase ends early at a
-// sector boundary when another die's control phase waits (split_i) and resumes with a
-// change column, so a waiting command waits one sector at most. The engine holds the
-// position in the job (plane, sector, address cycle); the operation flow picks the jobs.
+// With cache_i the last confirm of a page read is 31h (random cache read, 00h-address-31h)
+// and that of a program 15h (cache program). Command jobs end with t_wb and POP_CE_OFF.
+// Data moves in one data phase per plane: one column address, then the sectors back to
+// back at their stride (a sector followed by the next one moves the whole stride, so the
+// column lands on the next sector); a change column (05h-E0h, 85h) only at a gap of the
+// mask. A data phase (read or program) ends early at a sector boundary when another die's
+// control phase waits (split_i) and resumes with a change column. Each sector's op is
+// offered only shortly before the previous one ends on the bus (pacing), since the ops
+// queued towards the adapter are committed: a waiting command waits one sector at most.
 // Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
-// while granted. done_o is high with the accepted last op of the job.
+// while granted, a data phase's next sector paced after the previous one. done_o is
+// high with the accepted last op of the job.
 // Handshakes: start_i is a one-cycle request taken only while idle; bus_req_o is held with
-// a stable pop_o until pop_fire_i. abort_i (a channel flush: the adapter drops the ops
-// sent) ends the job at once, without done_o.
+// a stable pop_o until pop_fire_i (it is low while pacing; the bus stays granted). abort_i
+// (a channel flush: the adapter drops the ops sent) ends the job at once, without done_o.
 module idn_seq_die_phase #(
     parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           LDIE      = 0,
@@ -64,6 +65,20 @@ module idn_seq_die_phase #(
   localparam logic [2:0] ADDR_ROW0 = 3'd2;  // first row cycle (erase starts here)
   localparam logic [2:0] ADDR_ROW1 = 3'd3;  // second row cycle
   localparam logic [2:0] ADDR_LAST = 3'd4;  // last row cycle
+  // Pacing of a data phase: the next sector's op is offered this many cycles after the
+  // current one was accepted, a little less than the current one's entries on the bus (one
+  // byte group per entry), so that it reaches the adapter before the current one ends and a
+  // split can still be decided at that sector boundary (ops in the bus register slice are
+  // committed). A sector followed by the next one moves the whole stride; any other moves
+  // at least the codeword at t_min.
+  localparam int unsigned PACE_MARGIN = 8;
+  localparam int unsigned STRIDE_ENTRIES = SLOT_BYTES / CFG.dq_beats;
+  localparam int unsigned MIN_ENTRIES = idn_cfg_pkg::codeword_bytes(CFG, CFG.t_min) / CFG.dq_beats;
+  localparam int unsigned PACE_STRIDE = (STRIDE_ENTRIES > 2 * PACE_MARGIN) ?
+                                        STRIDE_ENTRIES - PACE_MARGIN : PACE_MARGIN;
+  localparam int unsigned PACE_MIN = (MIN_ENTRIES > 2 * PACE_MARGIN) ?
+                                     MIN_ENTRIES - PACE_MARGIN : PACE_MARGIN;
+  localparam int unsigned PACE_BITS = $clog2(PACE_STRIDE + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_seq_die_phase: invalid configuration");
@@ -97,6 +112,7 @@ module idn_seq_die_phase #(
     DO_CMD2,      // E0h
     DO_CCS,       // t_ccs
     DO_DOUT,      // sector data out into its slot
+    DO_PACE,      // no op: the next sector waits until the current one is nearly sent
     DO_RHW,       // t_rhw, before a change column or the end of the phase
     DO_CEOFF,     // end of the plane's data phase, or a split
     PG_CMD1,      // 80h
@@ -106,6 +122,8 @@ module idn_seq_die_phase #(
     PG_CHG_ADDR,  // 2 column cycles
     PG_CHG_CCS,   // t_ccs
     PG_DIN,       // sector data in from its slot
+    PG_PACE,      // no op: the next sector waits until the current one is nearly sent
+    PG_CEOFF,     // split of the program's data phase; it resumes with 85h
     PG_CMD2,      // 10h, or 11h after plane 0 of a two-plane program
     PG_DBSY,      // t_dbsy after 11h, then plane 1
     ER_CMD1,      // 60h
@@ -114,42 +132,47 @@ module idn_seq_die_phase #(
     ER_DBSY       // t_dbsy after D1h, then plane 1
   } phase_e;
 
-  phase_e                  state_q;
-  phase_e                  state_d;
-  opc_idx_e                sc_idx_q;  // single command of SC_CMD
-  logic                    cache_q;  // confirm with 31h (read) or 15h (program)
-  logic                    p_q;  // plane
-  logic                    p_d;
-  logic     [ SECTORS-1:0] rem_q;  // sectors of the plane still to transfer
-  logic     [ SECTORS-1:0] rem_d;
-  logic     [SEC_BITS-1:0] s_q;  // current sector
-  logic     [SEC_BITS-1:0] s_d;
-  logic     [         2:0] a_q;  // address cycle index
-  logic     [         2:0] a_d;
-  logic                    first_q;  // first column address of a plane
-  logic                    first_d;
-  logic                    pl_end_q;  // the last data out of the plane has been sent
-  logic                    pl_end_d;
-  logic                    split_q;  // the data out phase ends at this sector boundary
-  logic                    split_d;
+  phase_e                   state_q;
+  phase_e                   state_d;
+  opc_idx_e                 sc_idx_q;  // single command of SC_CMD
+  logic                     cache_q;  // confirm with 31h (read) or 15h (program)
+  logic                     p_q;  // plane
+  logic                     p_d;
+  logic     [  SECTORS-1:0] rem_q;  // sectors of the plane still to transfer
+  logic     [  SECTORS-1:0] rem_d;
+  logic     [ SEC_BITS-1:0] s_q;  // current sector
+  logic     [ SEC_BITS-1:0] s_d;
+  logic     [          2:0] a_q;  // address cycle index
+  logic     [          2:0] a_d;
+  logic                     first_q;  // first column address of a plane
+  logic                     first_d;
+  logic                     pl_end_q;  // the last data out of the plane has been sent
+  logic                     pl_end_d;
+  logic                     split_q;  // the data out phase ends at this sector boundary
+  logic                     split_d;
+  logic                     follow_q;  // the sector sent last is followed by the next one
+  logic                     follow_d;
+  logic     [PACE_BITS-1:0] pace_q;  // cycles until the next sector's op is offered
+  logic     [PACE_BITS-1:0] pace_d;
+  logic                     pace_end;
 
   // ---------------------------------------------------------------------------------------
   // Decoded fields of the operation at the current position
   // ---------------------------------------------------------------------------------------
-  logic                    two_plane;
-  logic     [ROW_BITS-1:0] row;
-  logic     [COL_BITS-1:0] col;
-  logic     [SEC_BITS-1:0] rem_next;
-  logic     [ SECTORS-1:0] rem_after;
-  logic                    rem_last;
-  logic                    contiguous;  // the next sector of the mask is the next one
-  logic                    dout_follows;  // the next data out follows on the column
-  logic                    din_follows;  // the next data in follows on the column
+  logic                     two_plane;
+  logic     [ ROW_BITS-1:0] row;
+  logic     [ COL_BITS-1:0] col;
+  logic     [ SEC_BITS-1:0] rem_next;
+  logic     [  SECTORS-1:0] rem_after;
+  logic                     rem_last;
+  logic                     contiguous;  // the next sector of the mask is the next one
+  logic                     dout_follows;  // the next data out follows on the column
+  logic                     din_follows;  // the next data in follows on the column
 
-  logic                    plane0_last;  // plane 0 of a two-plane job ends
-  logic                    plane_first;  // first sector of a plane of a two-plane read
-  logic                    addr_last;  // last address cycle of the current state
-  logic                    fire;
+  logic                     plane0_last;  // plane 0 of a two-plane job ends
+  logic                     plane_first;  // first sector of a plane of a two-plane read
+  logic                     addr_last;  // last address cycle of the current state
+  logic                     fire;
 
   // Lowest set bit of a sector mask.
   function automatic logic [SEC_BITS-1:0] first_set(input logic [SECTORS-1:0] mask);
@@ -200,6 +223,7 @@ module idn_seq_die_phase #(
   phase_e nxt_dout;
   phase_e nxt_prog;
   phase_e nxt_erase;
+  phase_e nxt_pace;
 
   always_comb begin : first_of_job
     unique case (job_i)
@@ -239,7 +263,9 @@ module idn_seq_die_phase #(
 
   // Data out: one phase per plane, plane 0 then plane 1; contiguous sectors back to back,
   // a change column at a gap of the mask, the phase split at a sector boundary when
-  // another die's control phase waits.
+  // another die's control phase waits. After each sector but the plane's last the engine
+  // paces (DO_PACE) and decides at the end of the pacing: split, next sector, or change
+  // column.
   always_comb begin : next_data_out
     unique case (state_q)
       DO_RR:   nxt_dout = DO_CMD1;
@@ -247,10 +273,23 @@ module idn_seq_die_phase #(
       DO_ADDR: nxt_dout = addr_last ? DO_CMD2 : DO_ADDR;
       DO_CMD2: nxt_dout = DO_CCS;
       DO_CCS:  nxt_dout = DO_DOUT;
-      DO_DOUT: nxt_dout = (dout_follows && !split_i) ? DO_DOUT : DO_RHW;
+      DO_DOUT: nxt_dout = rem_last ? DO_RHW : DO_PACE;
       DO_RHW:  nxt_dout = (pl_end_q || split_q) ? DO_CEOFF : DO_CMD1;
       default: nxt_dout = (!pl_end_q || plane0_last) ? DO_CMD1 : PH_IDLE;
     endcase
+  end
+
+  // The pacing ends: the decision of the sector boundary. A program's data phase splits
+  // with a CE release and resumes with a change write column (85h), which an ECC sector
+  // gets anyway.
+  assign pace_end = ((state_q == DO_PACE) || (state_q == PG_PACE)) && (pace_q == '0);
+
+  always_comb begin : next_after_pace
+    if (state_q == PG_PACE) begin
+      nxt_pace = split_i ? PG_CEOFF : (follow_q ? PG_DIN : PG_CHG_CMD);
+    end else begin
+      nxt_pace = (follow_q && !split_i) ? DO_DOUT : DO_RHW;
+    end
   end
 
   // Program: 80h, address, data of each sector (85h between non-contiguous sectors),
@@ -263,7 +302,8 @@ module idn_seq_die_phase #(
       PG_CHG_CMD:  nxt_prog = PG_CHG_ADDR;
       PG_CHG_ADDR: nxt_prog = addr_last ? PG_CHG_CCS : PG_CHG_ADDR;
       PG_CHG_CCS:  nxt_prog = PG_DIN;
-      PG_DIN:      nxt_prog = rem_last ? PG_CMD2 : (din_follows ? PG_DIN : PG_CHG_CMD);
+      PG_DIN:      nxt_prog = rem_last ? PG_CMD2 : PG_PACE;
+      PG_CEOFF:    nxt_prog = PG_CHG_CMD;
       PG_CMD2:     nxt_prog = plane0_last ? PG_DBSY : CF_WB;
       default:     nxt_prog = PG_CMD1;
     endcase
@@ -285,12 +325,15 @@ module idn_seq_die_phase #(
       state_d = PH_IDLE;
     end else if (start_i) begin
       state_d = first_state;
+    end else if (pace_end) begin
+      state_d = nxt_pace;
     end else if (fire) begin
       unique case (state_q)
         FT_CMD, FT_ADDR, FT_ADL, FT_DATA, FT_TFEAT, FT_CEOFF: state_d = nxt_feat;
         RC_CMD1, RC_ADDR, RC_CMD2, RC_DBSY, SC_CMD, CF_WB, CF_CEOFF: state_d = nxt_cmd;
         DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
-        PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
+        PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CEOFF, PG_CMD2,
+        PG_DBSY:
         state_d = nxt_prog;
         ER_CMD1, ER_ADDR, ER_CMD2, ER_DBSY: state_d = nxt_erase;
         default: state_d = PH_IDLE;
@@ -375,16 +418,35 @@ module idn_seq_die_phase #(
     end
   end
 
-  // End of the plane and split, decided with each data out.
+  // End of the plane with each data out; split at the end of the pacing after it.
   always_comb begin : next_data_out_end
     pl_end_d = pl_end_q;
     split_d  = split_q;
+    follow_d = follow_q;
     if (start_i) begin
       pl_end_d = 1'b0;
       split_d  = 1'b0;
+      follow_d = 1'b0;
     end else if (fire && (state_q == DO_DOUT)) begin
       pl_end_d = rem_last;
-      split_d  = !rem_last && split_i;
+      split_d  = 1'b0;
+      follow_d = dout_follows;
+    end else if (fire && (state_q == PG_DIN)) begin
+      follow_d = din_follows;
+    end else if (pace_end) begin
+      split_d = split_i;
+    end
+  end
+
+  // Pacing count: loaded with each data out or data in (the plane's last is not paced).
+  always_comb begin : next_pace
+    pace_d = pace_q;
+    if (fire && (state_q == DO_DOUT)) begin
+      pace_d = dout_follows ? PACE_BITS'(PACE_STRIDE) : PACE_BITS'(PACE_MIN);
+    end else if (fire && (state_q == PG_DIN)) begin
+      pace_d = din_follows ? PACE_BITS'(PACE_STRIDE) : PACE_BITS'(PACE_MIN);
+    end else if (((state_q == DO_PACE) || (state_q == PG_PACE)) && (pace_q != '0)) begin
+      pace_d = pace_q - 1'b1;
     end
   end
 
@@ -403,6 +465,8 @@ module idn_seq_die_phase #(
       first_q  <= 1'b0;
       pl_end_q <= 1'b0;
       split_q  <= 1'b0;
+      follow_q <= 1'b0;
+      pace_q   <= '0;
     end else begin
       state_q <= state_d;
       if (start_i) begin
@@ -416,6 +480,8 @@ module idn_seq_die_phase #(
       first_q  <= first_d;
       pl_end_q <= pl_end_d;
       split_q  <= split_d;
+      follow_q <= follow_d;
+      pace_q   <= pace_d;
     end
   end
 
@@ -492,15 +558,15 @@ module idn_seq_die_phase #(
         pop_o.kind     = POP_ADDR;
         pop_o.byte_val = regs_i.retry_feat_addr;
       end
-      FT_ADL, PG_ADL:               pop_o.wait_cycles = regs_i.t_adl;
-      DO_RHW:                       pop_o.wait_cycles = regs_i.t_rhw;
-      DO_RR:                        pop_o.wait_cycles = regs_i.t_rr;
-      DO_CCS:                       pop_o.wait_cycles = t_ccs_clr;
-      PG_CHG_CCS:                   pop_o.wait_cycles = regs_i.t_ccs;
-      PG_DBSY, ER_DBSY, RC_DBSY:    pop_o.wait_cycles = regs_i.t_dbsy;
-      CF_WB:                        pop_o.wait_cycles = regs_i.t_wb;
-      FT_TFEAT:                     pop_o.wait_cycles = regs_i.t_feat;
-      FT_DATA:                      pop_o.kind = POP_FEAT;
+      FT_ADL, PG_ADL:                         pop_o.wait_cycles = regs_i.t_adl;
+      DO_RHW:                                 pop_o.wait_cycles = regs_i.t_rhw;
+      DO_RR:                                  pop_o.wait_cycles = regs_i.t_rr;
+      DO_CCS:                                 pop_o.wait_cycles = t_ccs_clr;
+      PG_CHG_CCS:                             pop_o.wait_cycles = regs_i.t_ccs;
+      PG_DBSY, ER_DBSY, RC_DBSY:              pop_o.wait_cycles = regs_i.t_dbsy;
+      CF_WB:                                  pop_o.wait_cycles = regs_i.t_wb;
+      FT_TFEAT:                               pop_o.wait_cycles = regs_i.t_feat;
+      FT_DATA:                                pop_o.kind = POP_FEAT;
       DO_DOUT: begin
         pop_o.kind = POP_DOUT;
         pop_o.len  = (sec_raw || dout_follows) ? LEN_BITS'(SLOT_BYTES) : LEN_CODEWORD;
@@ -510,17 +576,17 @@ module idn_seq_die_phase #(
         pop_o.kind = POP_DIN;
         pop_o.slot = {op_i.plane[p_q].frame, s_q};
       end
-      FT_CEOFF, CF_CEOFF, DO_CEOFF: pop_o.kind = POP_CE_OFF;
-      default:                      bus_req_o = 1'b0;
+      FT_CEOFF, CF_CEOFF, DO_CEOFF, PG_CEOFF: pop_o.kind = POP_CE_OFF;
+      default:                                bus_req_o = 1'b0;
     endcase
   end
 
   // Data phases: the data out phases of a read and the program phase.
   always_comb begin : data_phase
     unique case (state_q)
-      DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF, PG_CMD1, PG_ADDR,
-      PG_ADL,
-      PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CMD2, PG_DBSY:
+      DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_PACE, DO_RHW, DO_CEOFF, PG_CMD1,
+      PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_PACE, PG_CEOFF, PG_CMD2,
+      PG_DBSY:
       bus_data_o = 1'b1;
       default: bus_data_o = 1'b0;
     endcase
