@@ -23,6 +23,10 @@ TOP_JOBS         ?= $(if $(JOBS),$(JOBS),4)
 TOP_ARGS         ?=
 # C++ optimization of the model (Verilator's default is -Os).
 TOP_OPT          ?= -O1
+# Code Verilator marks slow (construction, initial set-up, coverage-point registration) is
+# compiled at TOP_OPT_SLOW: it runs once per simulation, and at -O1 the coverage set-up
+# function of a coverage build takes minutes to compile.
+TOP_OPT_SLOW     ?= -O0
 
 TOP_RTL_PKGS      := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv
 TOP_RTL_UNIT_PKGS := $(filter-out $(TOP_RTL_PKGS),$(sort $(wildcard rtl/common/*_pkg.sv) \
@@ -109,7 +113,7 @@ $(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj \
 echo "time: verilate $(1) $$(( $$(date +%s) - start )) s"
 @start=$$(date +%s); \
 $(MAKE) --no-print-directory -C $(1)/obj -f Vidn_tb_top.mk OPT_FAST="$(TOP_OPT)" \
-  OPT_SLOW="$(TOP_OPT)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) >> $(1)/build.log 2>&1 \
+  OPT_SLOW="$(TOP_OPT_SLOW)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) >> $(1)/build.log 2>&1 \
   || { tail -40 $(1)/build.log; exit 1; }; \
 cp $(1)/obj/Vidn_tb_top $(1)/sim; \
 echo "time: compile $(1) $$(( $$(date +%s) - start )) s"

@@ -22,7 +22,9 @@ class idn_test_cache_program extends idn_test_base;
 
   virtual function void setup();
     super.setup();
-    env.set_die_times(300, 4000, 1500);
+    // tPROG above the data-in of a two-plane pair at t_max (about 9,300 cycles in
+    // datacenter), so the next page's data-in can overlap the array program.
+    env.set_die_times(300, 12000, 1500);
     foreach (env.dies[i]) env.dies[i].t_cbsy = 40;
     env.sb.check_plane_fail = 1;
     pages = 5;
