@@ -370,7 +370,14 @@ sector's op only shortly before the previous one ends on the bus) and decides th
 that boundary, so a command waits for the rest of one sector (about 270 cycles measured,
 its own 29 included); a program's data phase splits the same way (CE release, resumed with
 85h), so status polls and commands no longer wait behind a whole program. ``t_ceh`` costs
-0.04 points here (80.81 with the rule off).
+0.04 points here (80.81 with the rule off). The "after" column is of the first form of the
+pacing, which paced every sector for the shortest codeword; the form in the RTL paces a
+sector followed by the next one for its whole stride, so the next op is committed only
+about a margin's worth of cycles before it is due: 80.94 (``make
+top-datacenter-fig_random_4k``, seed 1, no probe in that build). Two-plane cache reads,
+``read_2plane_cache_bytes_per_cycle`` (``make top-datacenter-fig_read_2plane``): 27.40 (27.46
+before); what still bounds the random-read figure is the host loop and the command's wait of
+up to one sector.
 
 Not built
 ---------

@@ -396,8 +396,8 @@ each other without a gap. Measured in ``random_4k_dq_busy_percent``
 address strobes, 1,365 waits and fillers with a die's CE low (6.8 %), 64 CE release
 entries, 44 cycles without an entry while a die asked for the bus and 2,354 without an
 entry and no die asking (all four dies in tR or waiting for the host): figure 80.77 (73.31
-before the sequencer paced its data phases, see the bus-time budget of the channel
-sequencer chapter). At the test's timings one read command phase costs 37 filler and
+before the sequencer paced its data phases, 80.94 with the pacing as built; see the
+bus-time budget of the channel sequencer chapter). At the test's timings one read command phase costs 37 filler and
 wait entries, a data out phase 40 and each split of a data out 40 (t_cs, the CLE/ALE
 changes at t_calh plus t_cals, t_ccs, t_rhw); ``t_ceh`` costs 0.04 points (80.81 with the
 rule off in the same build). In ``program_2plane_bytes_per_cycle``
