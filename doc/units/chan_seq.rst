@@ -412,11 +412,14 @@ before the SR_ARDY rule of the cache program statuses): smoke, prog_read_errors,
 cache_read, plane_status, status_fail, retry, abort, reset_traffic, suspend,
 suspend_race, suspend_aging and suspend_timeout pass. cache_program failed: in a
 two-plane chain a page reported its successor's plane 0 FAIL (the status reads after the
-successor's 15h waited for the bus longer than the successor's tPROG), which the SR_ARDY
-rule of Cache sequences addresses; that rule ran in boot (the tests above, after it) but
-not in datacenter. cache_program also finds on all four of its dies that no data-in
-overlapped a running program: a 16 KiB page's data-in (over 4,100 cycles at four bytes
-per cycle) is longer than the test's tPROG of 4,000 cycles.
+successor's 15h waited for the bus longer than the successor's tPROG). With the SR_ARDY
+rule of Cache sequences, cache_program (seed 1), plane_status, status_fail and random
+ran again in datacenter: every completion of cache_program has its own status and planes;
+the test still fails because on all four of its dies no data-in overlapped a running
+program (a 16 KiB page's data-in, over 4,100 cycles at four bytes per cycle, is longer
+than the test's tPROG of 4,000 cycles, and the scheduler chains few of the programs).
+Seed 7 of the four suspend tests passes in datacenter. ``make lint`` and
+``make elab-boot-top elab-datacenter-top`` pass.
 
 The program path with a double-bit buffer error has no committed test yet (the fault
 campaign's buffer flips hit reads). A throwaway run (not committed) on a copy of the
