@@ -92,8 +92,12 @@ Top-level structure
 
 * Channel c is served by lane ``c / B`` through its state bank ``c % B``, ``B =
   num_channels / codec_lanes`` (2 in both configurations).
-* Contexts: ``2^CODEC_CTX_BITS`` = 32, allocated lowest-free at dispatch of an ENC or DEC
-  job, released when the response leaves the merge (every unit is done with it by then).
+* Contexts: ``min(2^CODEC_CTX_BITS, buf_sectors)`` (32 datacenter, 16 boot), allocated
+  lowest-free at dispatch of an ENC or DEC job, released when the response leaves the merge
+  (every unit is done with it by then). Every sector in the codec holds a buffer slot, so
+  the buffer's sector count bounds the contexts in use; the context field keeps
+  ``CODEC_CTX_BITS`` bits in both configurations, and the context RAMs (the correction
+  unit's job and check records, the encode records) have one entry per context.
 * A DEC job of channel c is offered to the job merge only while its lane holds the
   syndromes of bank ``c % B`` (not yet claimed by a job in the job register) and the
   channel's check data is there. Jobs, syndromes and check data of one channel are all in

@@ -15,10 +15,11 @@ Inputs:
 * the job record of each decode context, written by the codec top at allocation
   (``job_valid_i``, ``job_ctx_i``, ``job_i``, ``job_erased_i``): tag, slot, sector and the
   erased decision ``zero_count <= regs_i.erased_thresh`` taken by the codec top at
-  dispatch, kept in a 32-entry ``idn_ram_2p``;
+  dispatch, kept in an ``idn_ram_2p`` of one entry per codec context (32 datacenter, 16
+  boot, doc/units/codec.rst);
 * the lanes' ``lane_chk_t`` (CRC computed over the received data and metadata, the received
-  CRC field with its first byte in bits 31..24), kept in a second 32-entry RAM with a
-  present flag per context;
+  CRC field with its first byte in bits 31..24), kept in a second RAM of one entry per context
+  with a present flag per context;
 * the Chien stream ``chien_out_t``: per searched sector its group entries (``pos`` the
   lowest codeword bit index of a ``chien_par``-bit group, aligned to ``chien_par``;
   ``mask`` bit ``k`` a root at bit ``pos + k``), descending, then its done entry; a sector

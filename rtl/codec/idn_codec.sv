@@ -70,7 +70,10 @@ module idn_codec #(
   localparam int unsigned NUM_JOB_IN = NCH + 1;  // adapters, then the front end
   localparam int unsigned JOB_IN_W = idn_cfg_pkg::clog2_min1(NUM_JOB_IN);
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
-  localparam int unsigned NCTX = 1 << CTX_W;
+  // Contexts: one per sector in the codec, and every such sector holds a buffer slot, so
+  // the buffer's sector count bounds them below the context field's range.
+  localparam int unsigned NCTX = (CFG.buf_sectors < (1 << CTX_W)) ? CFG.buf_sectors : (1 << CTX_W);
+  localparam int unsigned NCTX_W = idn_cfg_pkg::clog2_min1(NCTX);  // context RAM address
   localparam int unsigned LANE_Q = 2;  // sectors in work per lane at most
   localparam int unsigned LQ_W = $clog2(LANE_Q + 1);
   localparam int unsigned REL_DEP = 2;  // released sectors waiting for the correction unit
@@ -667,11 +670,13 @@ module idn_codec #(
   assert_ctx_allocated_was_free :
   assert property (@(posedge clk_i) dispatch |-> (ctx_pick != '0));
   assert_released_ctx_was_in_use :
-  assert property (@(posedge clk_i) ctx_release |-> !ctx_free_q[ctx_release_idx]);
+  assert property (@(posedge clk_i) ctx_release |-> !ctx_free_q[ctx_release_idx[NCTX_W-1:0]]);
+  assert_released_ctx_in_range :
+  assert property (@(posedge clk_i) ctx_release |-> (32'(ctx_release_idx) < NCTX));
   assert_job_valid_held_until_ready :
   assert property (@(posedge clk_i) (enc_job_valid_i && !enc_job_ready_o) |=> enc_job_valid_i);
   assert_released_sector_is_decoded :
-  assert property (@(posedge clk_i) rel_valid |-> !ctx_free_q[rel_ctx]);
+  assert property (@(posedge clk_i) rel_valid |-> !ctx_free_q[rel_ctx[NCTX_W-1:0]]);
   assert_dec_job_has_its_syndromes :
   assert property (@(posedge clk_i) dispatch_dec |-> (syn_valid & job_lane) != '0);
   assert_dec_job_has_its_check_data :

@@ -43,7 +43,10 @@ module idn_codec_rsp #(
   localparam int unsigned NLANE = CFG.codec_lanes;
   localparam int unsigned LANE_W = idn_cfg_pkg::clog2_min1(NLANE);
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
-  localparam int unsigned NCTX = 1 << CTX_W;
+  // Contexts: one per sector in the codec, and every such sector holds a buffer slot, so
+  // the buffer's sector count bounds them below the context field's range.
+  localparam int unsigned NCTX = (CFG.buf_sectors < (1 << CTX_W)) ? CFG.buf_sectors : (1 << CTX_W);
+  localparam int unsigned NCTX_W = idn_cfg_pkg::clog2_min1(NCTX);  // context RAM address
   localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
   localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
   localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
@@ -131,10 +134,10 @@ module idn_codec_rsp #(
   ) u_enc_ram (
       .clk_i    (clk_i),
       .wr_en_i  (rec_valid_i),
-      .wr_addr_i(rec_ctx_i),
+      .wr_addr_i(rec_ctx_i[NCTX_W-1:0]),
       .wr_data_i(enc_wr),
       .rd_en_i  (encd_merge_valid && encd_merge_ready),
-      .rd_addr_i(encd_merge_ctx),
+      .rd_addr_i(encd_merge_ctx[NCTX_W-1:0]),
       .rd_data_o(enc_rd)
   );
 
@@ -256,10 +259,10 @@ module idn_codec_rsp #(
 
   assign rsp_o = rsp_out.rsp;
 
-  // Job fields the responses do not carry.
+  // Job fields the responses do not carry; context bits above the record RAM address.
   logic unused_signals;
   assign unused_signals = ^{encd_merge_idx, rsp_merge_idx, raw_count, rsp_out.has_ctx,
-                            rsp_out.ctx, rec_job_i, raw_job_i};
+                            rsp_out.ctx, rec_job_i, raw_job_i, rec_ctx_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

@@ -57,7 +57,10 @@ module idn_corr #(
 );
 
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
-  localparam int unsigned NCTX = 1 << CTX_W;
+  // Contexts: one per sector in the codec, and every such sector holds a buffer slot, so
+  // the buffer's sector count bounds them below the context field's range.
+  localparam int unsigned NCTX = (CFG.buf_sectors < (1 << CTX_W)) ? CFG.buf_sectors : (1 << CTX_W);
+  localparam int unsigned NCTX_W = idn_cfg_pkg::clog2_min1(NCTX);  // context RAM address
   localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG);
   localparam int unsigned SLOT_W = idn_cfg_pkg::slot_bits(CFG);
   localparam int unsigned SEC_W = idn_cfg_pkg::sector_bits(CFG);
@@ -155,10 +158,10 @@ module idn_corr #(
   ) u_job_ram (
       .clk_i    (clk_i),
       .wr_en_i  (job_valid_i),
-      .wr_addr_i(job_ctx_i),
+      .wr_addr_i(job_ctx_i[NCTX_W-1:0]),
       .wr_data_i(job_wr),
       .rd_en_i  (cs_take),
-      .rd_addr_i(cs_i.ctx),
+      .rd_addr_i(cs_i.ctx[NCTX_W-1:0]),
       .rd_data_o(job_rd)
   );
 
@@ -168,10 +171,10 @@ module idn_corr #(
   ) u_chk_ram (
       .clk_i    (clk_i),
       .wr_en_i  (chk_valid_i),
-      .wr_addr_i(chk_i.ctx),
+      .wr_addr_i(chk_i.ctx[NCTX_W-1:0]),
       .wr_data_i(chk_wr),
       .rd_en_i  (cs_take),
-      .rd_addr_i(cs_i.ctx),
+      .rd_addr_i(cs_i.ctx[NCTX_W-1:0]),
       .rd_data_o(chk_rd)
   );
 
@@ -246,7 +249,7 @@ module idn_corr #(
 
   assign done_in_flight = (in_valid_q && in_q.done) || (dec_valid_q && dec_q.done);
   assign cs_ready_o     = adv && !undo_busy && !undo_inject &&
-                          (!cs_i.done || (chk_present_q[cs_i.ctx] && !done_in_flight));
+                          (!cs_i.done || (chk_present_q[cs_i.ctx[NCTX_W-1:0]] && !done_in_flight));
   assign cs_take = cs_valid_i && cs_ready_o;
 
   assign in_pos = (in_undo_q && !in_q.done) ? {undo_rd_data.grp, LP'(0)} : in_q.pos;
@@ -702,6 +705,12 @@ module idn_corr #(
   default disable iff (!rst_ni);
 
   // Handshakes, selects and internal invariants
+  assert_job_context_in_range :
+  assert property (@(posedge clk_i) job_valid_i |-> (32'(job_ctx_i) < NCTX));
+  assert_chk_context_in_range :
+  assert property (@(posedge clk_i) chk_valid_i |-> (32'(chk_i.ctx) < NCTX));
+  assert_chien_context_in_range :
+  assert property (@(posedge clk_i) cs_valid_i |-> (32'(cs_i.ctx) < NCTX));
   assert_open_context_available :
   assert property (@(posedge clk_i) (dec_valid_q && !dec_q.done) |-> (sel != '0));
   assert_open_select_onehot :

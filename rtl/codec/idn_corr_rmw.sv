@@ -43,7 +43,10 @@ module idn_corr_rmw #(
 );
 
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
-  localparam int unsigned NCTX = 1 << CTX_W;
+  // Contexts: one per sector in the codec, and every such sector holds a buffer slot, so
+  // the buffer's sector count bounds them below the context field's range.
+  localparam int unsigned NCTX = (CFG.buf_sectors < (1 << CTX_W)) ? CFG.buf_sectors : (1 << CTX_W);
+  localparam int unsigned NCTX_W = idn_cfg_pkg::clog2_min1(NCTX);  // context RAM address
   localparam int unsigned WORD_W = idn_cfg_pkg::word_bits(CFG);
   localparam int unsigned OP_DEP = 4;
   localparam int unsigned RD_DEP = 4;  // reads in flight
@@ -248,7 +251,7 @@ module idn_corr_rmw #(
   assign rd_pop = wr_go || wr_skip_go;
 
   // Buffer errors seen per context, until the op that finishes the sector leaves.
-  assign ecc_head = ecc_ctx_q[if_head.ctx] || (if_head.rmw && rd_bad);
+  assign ecc_head = ecc_ctx_q[if_head.ctx[NCTX_W-1:0]] || (if_head.rmw && rd_bad);
 
   always_comb begin
     head_rsp = if_head.rsp;
