@@ -30,27 +30,71 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
     [get_clocks host_clk]
   set_clock_uncertainty -hold $hold_uncertainty [get_clocks host_clk]
 
-  # The two clocks are asynchronous. Every path between them starts at one of the common
-  # cells of rtl/common: the Gray-coded pointer of an asynchronous FIFO (into its two-flop
-  # synchronizer), a FIFO entry (read in the other domain), the request or acknowledge of
-  # a handshake synchronizer, or a handshake payload register. Each is bounded by a data
-  # path only delay (launch and capture clock latency ignored: the clocks have no phase
-  # relation) of one period of the faster clock:
-  # - Gray pointer: the bits of one increment must all arrive within one capture period,
-  #   so the synchronizer never samples two changing bits in one cycle.
-  # - FIFO entry: written at the edge that moves its pointer; it is read only after the
-  #   pointer has passed the two synchronizer flops of the read side, at least one full
-  #   read period later, so a path shorter than one period settles before it is read.
-  # - Handshake payload: held stable from the request until the acknowledge returns; it is
-  #   captured two destination cycles after the request at the earliest.
-  # OpenSTA spells the data path only form -ignore_clock_latency. Hold is not checked on
-  # these paths: there is no hold relation between asynchronous clocks, and the
-  # synchronizer resolves a capture that violates it.
-  set cdc_max_delay $host_period
-  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks host_clk] \
-    $cdc_max_delay
-  set_max_delay -ignore_clock_latency -from [get_clocks host_clk] -to [get_clocks core_clk] \
-    $cdc_max_delay
+  # The two clocks are asynchronous. Every path between them goes through one of the
+  # common cells of rtl/common, and each kind has its own exception below: a data path
+  # only delay (launch and capture clock latency ignored, since the clocks have no phase
+  # relation; OpenSTA spells it -ignore_clock_latency) of one period of the capturing
+  # clock. Any other path between the clocks keeps its default check against the two
+  # periods, so a crossing outside the common cells shows as a failing path.
+  # - Into a two-flop synchronizer (idn_sync: stage_q of every *_sync instance): the Gray
+  #   pointers of idn_fifo_async (one increment changes one bit, and all bits of one
+  #   increment must arrive within one capture period, so the synchronizer never samples
+  #   two changing bits in one capture cycle; synthesis may merge a pointer's top Gray bit
+  #   with the equal binary bit, so the exception names the synchronizer, not the source),
+  #   the request and acknowledge levels of idn_hs_sync and the interrupt levels of idn_top
+  #   (single-bit levels; one capture period leaves the synchronizer its resolution time).
+  #   Only paths launched by the other clock are covered; the second flop's path is not.
+  # - From an entry of the asynchronous FIFOs of idn_axi_cdc (the flop array mem_q of their
+  #   idn_ram_2clk; a register-file macro, whose write and read ports are clocked apart,
+  #   starts no such path): written at the edge that moves the write pointer and read only
+  #   after that pointer has passed the two synchronizer flops of the read side, at least
+  #   one full read period later, so a path shorter than one period has settled when it is
+  #   read.
+  # - From a handshake payload register of idn_apb_cdc's idn_hs_sync cells (data_q;
+  #   synthesis names it after the output it drives, dst_data_o): held stable from the
+  #   request until the acknowledge returns; captured two destination cycles after the
+  #   request at the earliest.
+  # Source registers are taken among the registers of the launching clock only, so no path
+  # inside one clock domain is covered.
+  set cdc_periods [dict create core_clk $core_period host_clk $host_period]
+  set cdc_sync_pattern {*_sync*stage_q*}
+  set cdc_sources {
+    {*u_axi_cdc*u_ram*mem_q* "asynchronous FIFO entry"}
+    {*u_apb_cdc*_sync*data*  "handshake payload"}
+  }
+  # Registers of clock clk whose full instance name matches pattern.
+  proc idn_clock_regs {clk pattern} {
+    set regs {}
+    foreach reg [all_registers -clock [get_clocks $clk] -cells] {
+      if {[string match $pattern [get_full_name $reg]]} {
+        lappend regs $reg
+      }
+    }
+    return $regs
+  }
+  foreach {from_clk to_clk} {core_clk host_clk host_clk core_clk} {
+    set period [dict get $cdc_periods $to_clk]
+    set sync_regs [idn_clock_regs $to_clk $cdc_sync_pattern]
+    if {[llength $sync_regs] == 0} {
+      puts "IDN SDC: no synchronizer flop on $to_clk"
+    } else {
+      set_max_delay -ignore_clock_latency -from [get_clocks $from_clk] -to $sync_regs \
+        -comment "into a synchronizer" $period
+    }
+    foreach src $cdc_sources {
+      set regs [idn_clock_regs $from_clk [lindex $src 0]]
+      if {[llength $regs] == 0} {
+        # None here (for example the entries sit in a macro): their paths, if any, keep the
+        # default check.
+        puts "IDN SDC: no [lindex $src 1] register on $from_clk"
+        continue
+      }
+      set_max_delay -ignore_clock_latency -from $regs -to [get_clocks $to_clk] \
+        -comment [lindex $src 1] $period
+    }
+  }
+  # Hold is not checked between the clocks: there is no hold relation between asynchronous
+  # clocks, and the synchronizer resolves a capture that violates it.
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks host_clk]
   set_false_path -hold -from [get_clocks host_clk] -to [get_clocks core_clk]
 
@@ -60,8 +104,11 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
                                m_axi_rresp* m_axi_rlast m_axi_rvalid s_apb_paddr*
                                s_apb_pprot* s_apb_psel s_apb_penable s_apb_pwrite
                                s_apb_pwdata* s_apb_pstrb*}]
-  set host_outputs [get_ports {m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready
-                               s_apb_prdata* s_apb_pready s_apb_pslverr irq_*}]
+  # The AXI name patterns also match the ready inputs (m_axi_awready and so on): outputs
+  # only.
+  set host_outputs [get_ports -filter "direction == output" \
+                      {m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready
+                       s_apb_prdata* s_apb_pready s_apb_pslverr irq_*}]
   # Core domain: the PHY interface of every channel.
   set core_inputs  [get_ports {phy_tx_credit_i* phy_rx_valid_i* phy_rx_dq_i* phy_rb_n_i*}]
   set core_outputs [get_ports {phy_tx_valid_o* phy_ce_n_o* phy_cle_o* phy_ale_o* phy_we_o*
