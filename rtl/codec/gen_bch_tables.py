@@ -255,21 +255,20 @@ class Field:
         return out[:self.par_bits[t]]
 
     def model_encode_blocks(self, msg_bits, t):
-        """The lane's encoder as built: block chain for the step, the first parity word from
-        the state, each further one from the unmasked step output (ENC_PAR0 both times)."""
+        """The lane's encoder as built: block chain for the step; every parity word from the
+        registered (t-masked) state through ENC_PAR0, and the step driven by that word gives
+        the next state."""
         p, P = self.p, self.P
         mask = (1 << self.par_bits[t]) - 1
         state = 0
         for w in self.words_of(msg_bits):
             state = self.blocks_step(state | (w << P)) & mask
-        par = self.eval_rows(self.enc_par0, state)
         out = []
         for i in range(self.par_words[t]):
+            par = self.eval_rows(self.enc_par0, state)
             word = sum(b << k for k, b in enumerate(par))
             out += [(word >> serial_to_lane(sidx)) & 1 for sidx in range(p)]
-            step = self.blocks_step(state | (word << P))
-            par = self.eval_rows(self.enc_par0, step)
-            state = step & mask
+            state = self.blocks_step(state | (word << P)) & mask
         return out[:self.par_bits[t]]
 
     def model_syndromes(self, bits, t):

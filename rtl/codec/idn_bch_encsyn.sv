@@ -227,14 +227,15 @@ module idn_bch_encsyn #(
   logic [ LANE-1:0] vec_lane;
   logic [P_MAX-1:0] step_enc;
   logic [P_MAX-1:0] state_next;
-  logic [P_MAX-1:0] par_src;
   logic [ LANE-1:0] par_q;
   logic [ LANE-1:0] par_from_state;
   logic [ LANE-1:0] par_word;
   logic [ LANE-1:0] final_mask;
 
   assign vec_state = first_q ? '0 : state_q;
-  assign vec_lane  = (phase_q == PH_PAR) ? par_q : in_data_i;
+  // In the parity phase the step is driven by the parity word of the registered state, so
+  // the parity register depends on the state register only, never on in_data_i.
+  assign vec_lane  = (phase_q == PH_MSG) ? in_data_i : par_from_state;
 
   typedef int unsigned off_tab_t[T_MAX];
 
@@ -353,13 +354,13 @@ module idn_bch_encsyn #(
     end
   end
 
-  // Parity word: from the state after the message (PH_PAR0), then from the unmasked output
-  // of the step driven by the previous parity word (PH_PAR); one matrix for both.
-  assign par_src = (phase_q == PH_PAR0) ? state_q : step_enc;
-
+  // Parity word k is the parity matrix of the registered state S_k: S_0 is the state after
+  // the message, and each parity step both outputs word k and moves the state to
+  // S_(k+1) = step(S_k, word k) (t-masked). Stages at or beyond t never feed stages below
+  // t in the cascade, so reading the masked state gives the words of the unmasked step.
   always_comb begin
     for (int unsigned b = 0; b < LANE; b++) begin
-      par_from_state[b] = ^(par_src & ENC_PAR0_ROWS[b]);
+      par_from_state[b] = ^(state_q & ENC_PAR0_ROWS[b]);
     end
   end
 
@@ -428,9 +429,9 @@ module idn_bch_encsyn #(
     end
   end
 
-  // State register: message and codeword words, and each parity step after PH_PAR0.
+  // State register: message words, and every parity step (PH_PAR0 and PH_PAR).
   always_ff @(posedge clk_i) begin
-    if (in_fire || (par_step && phase_q == PH_PAR)) begin
+    if (in_fire || par_step) begin
       state_q <= state_next;
     end
   end
