@@ -105,8 +105,20 @@ engine occupancy per locator                   N/P (t = 40: 139; t = 72: 146)
 four engines, t = 40                           one sector per 34.75 cycles
 ============================================== ======================================
 
-Area (not synthesized yet): the per-position matrices dominate, about P x m x t_max m / 2
-two-input XORs per engine before sharing (about 450 k at datacenter), four engines.
+Area: the per-position matrices dominate. Counted from the same constants (ones minus one
+per row), the grouped basis transformers of one datacenter engine hold 441,872 two-input
+XORs before sharing (896 rows of 494 inputs on average over the 1,008 state bits); the
+update matrices and the inverse basis transformers add a few thousand.
+
+Synthesis of one datacenter engine (``make synth-units``, unit ``idn_unit_chien``, one
+engine, not the pool; the codec figure multiplies by ``chien_engines``): 156,847 cells,
+24,585 um^2, of which 139,525 XOR2 and XNOR2 cells (ABC shares about two thirds of the
+XOR inputs) and 2,686 flops. The run takes 21 minutes on the loaded machine with a peak of
+1.4 GB; 15 minutes of it (902 s) are one ABC call on the flattened engine, the only step
+that grows with the matrices. An earlier run of the target was stopped while it was in
+that call; nothing in it stalls. Timing before placement (ideal clocks, no wire load): WC
+setup +1,052.2 ps (``u_root_fifo`` read pointer into the root count, register to
+register), BC setup +1,462.4 ps, hold +61.7 ps at WC and +18.2 ps at BC.
 
 What was run
 ------------
@@ -118,7 +130,8 @@ What was run
 * Lint (Verilator ``-Wall``, slang, Yosys ``read_slang; proc; check``) in both
   configurations. Elaboration of the datacenter engine constants takes about 20 s in
   Verilator; the solver and Chien pools of the datacenter build in 81 s (``-j 4``).
-* Not run: synthesis timing of this version (the 1,008-input XOR trees are unchanged).
+* ``make synth-units`` for the engine alone (figures above); placed timing of this version
+  was not run.
 * With the group-mask output and idle-first dispatch: the committed codec bench in both
   configurations and the boot top-level tests (see the correction and check chapter for
   the results); no test yet measures the dispatch order itself.

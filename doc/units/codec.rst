@@ -360,26 +360,38 @@ bench's ``codec_t40_bytes_per_cycle`` at 400 MHz (target: 30,000 or fewer). The 
 codec (receive stream units, lane controllers, job and response merges, pools' dispatch) is
 not in the figure.
 
-Run on this tree (the RTL of the block-chain encoder, the erased fill and the buffer ECC
-paths, one run on the loaded machine): ``idn_corr`` 87,451 cells, 14,941 um^2; WC setup
-+436.9 ps (``cs_ready_o``, an input-to-output path through the unit), register to register
-+760.7 ps; BC hold -9.5 ps into a register-file macro of the undo store before the clock
-tree (ideal clocks, no hold repair yet: the layout flow repairs such paths after the clock
-tree, as on the boot top), so the target reports a failure on it. The lane
-``idn_bch_encsyn`` (block-chain encoder, two receive banks): 114,700 cells, 17,478 um^2 after
-synthesis, against 23,951 um^2 for the previous release's lane with the single matrix and
-one receive state (-27 % with a second bank added); its timing run had not finished. The solver ``idn_kes_ibm``: 15,657 um^2,
-WC setup +1,288.0 ps (``out_ready_i`` into the output register), register to register
-+1,356.8 ps, BC hold +17.2 ps. The Chien engine's run had not finished, so
-``codec_nand2_gates_per_gbps`` was not printed; the run was stopped there.
+Run on this tree before the encoder's parity-phase change (``make synth-units``, one unit
+at a time, ``NUM_CORES`` 2, on the loaded machine; areas after synthesis, slack before
+placement with ideal clocks):
 
-Earlier figures (the previous release's RTL, with the single matrix of all stages in the
-encoder and one receive state per lane): the lane +880.9 ps worst WC slack (register to
-register +1,572.6 ps, phase into the LFSR state through the step matrix), 156,690 cells,
-23,951 um^2; the solver +1,413.0 ps, 15,657 um^2; the Chien engine +1,199.7 ps (search
-state into the root register; +523.3 ps after placement), 24,933 um^2. The boot versions
-of the three units route with no violation and no negative slack (``make pnr``).
-doc/synthesis.rst has the paths and cell counts.
+=================== ========= ========= ============ ============ ===========================
+unit                cells     area um^2 instances    WC setup     BC hold
+=================== ========= ========= ============ ============ ===========================
+``idn_bch_encsyn``  114,700   17,478    4 lanes      -453.0       +16.9
+``idn_kes_ibm``     125,456   15,657    4 solvers    +1,288.0     +17.2
+``idn_chien``       156,847   24,585    4 engines    +1,052.2     +18.2
+``idn_corr``        87,398    14,973    1            +503.9       -9.5
+=================== ========= ========= ============ ============ ===========================
+
+``codec_nand2_gates_per_gbps``: 245,853 um^2 = 4,215,580 NAND2 equivalents for 29.43
+bytes/cycle (94.18 Gb/s at 400 MHz, ``make codec-datacenter-throughput`` on this tree):
+**44,763 gates per Gb/s, target 30,000 or fewer: missed.** The Chien engines are 40 % of
+the figure (one engine synthesized, times four), the lanes 28 %, the solvers 25 %, the
+correction unit 6 %. The XOR matrices map mostly to ``XNOR2x2`` cells (0.160 um^2, 2.7
+NAND2 equivalents each): the flow's ASAP7 settings exclude the smaller ``xp`` cells from
+mapping. Four engines are what ``codec_t40_bytes_per_cycle`` needs (one sector per 34.75
+cycles at t = 40), so the saving has to come from the engines' matrices (rows over all
+``t_max`` coefficients) or the lanes', not from fewer units; not attempted here.
+
+The Chien engine's synthesis finishes in 21 minutes (15 of them one ABC call on the
+flattened grouped basis transformers, 441,872 two-input XORs before sharing); an earlier
+run of the target was stopped in that call (doc/units/chien.rst, "Area"). The encoder's
+-453.0 ps is a structural path from ``in_data_i`` into the parity register through the
+parity-phase select (doc/synthesis.rst has the paths); the lane now takes every parity word
+from its state register, which removes that path (doc/units/bch_encsyn.rst, "Lane
+pipeline"), and was not synthesized again after the change. The correction unit's -9.5 ps
+is a hold into a register-file macro's data pin before the clock tree, which the flow's
+hold repair after the clock tree handles.
 
 Placement-ready timing: the Chien evaluation (rows of about 500 inputs over the search
 state, fan-out near 450 per state bit) has no partial-sum registers or replicated state;
