@@ -13,14 +13,30 @@ Files
 ``syn/idn.sdc``
   The one constraint file of every run, in picoseconds. ``clk_i`` is the core clock
   ``core_clk`` (2,500 ps, 400 MHz). On a configuration top ``hclk_i`` is the host clock
-  ``host_clk`` (2,000 ps, 500 MHz); the two are asynchronous clock groups, because every
-  crossing goes through a two-flop synchronizer or an asynchronous FIFO of
-  ``rtl/common`` (Gray-coded pointers). Every input and output has a delay of 30 % of its
-  clock's period: AXI4, APB4, interrupts and ``hrst_ni`` against ``host_clk``, the PHY
-  interface and ``rst_ni`` against ``core_clk``. One exception: ``phy_rb_n_i`` is a false
-  path, because the R/B pins are driven by the dies with no relation to the core clock and
-  enter through two-flop synchronizers. On a unit wrapper (no ``hclk_i``) every input and
-  output is against ``core_clk``.
+  ``host_clk`` (2,000 ps, 500 MHz). Clock uncertainty: 5 % of the period for setup (jitter
+  and the skew that placement and the clock tree add) and 20 ps for hold. Every input and
+  output has a delay of 30 % of its clock's period: AXI4, APB4, interrupts and ``hrst_ni``
+  against ``host_clk``, the PHY interface and ``rst_ni`` against ``core_clk``. Timing
+  exceptions, each with its reason in the file:
+
+  * Paths between the two clocks, by kind, each a data-path-only maximum delay
+    (``set_max_delay -ignore_clock_latency``, OpenSTA's form of a data-path-only delay) of
+    one period of the capturing clock: into the first flops of every two-flop synchronizer
+    (``idn_sync``: the Gray pointers of ``idn_fifo_async``, the request and acknowledge of
+    ``idn_hs_sync``, the interrupt levels), from the entries of the asynchronous FIFOs of
+    ``idn_axi_cdc`` (flop arrays; register-file macros start no such path), and from the
+    handshake payload registers of ``idn_apb_cdc``. The sources are taken among the
+    registers of the launching clock only, so no path inside one domain is covered, and
+    any other path between the clocks keeps its default check, so a crossing outside the
+    common cells shows as a failing path. The synchronizers are named as destinations
+    because synthesis merges a FIFO pointer's top Gray bit with the equal binary bit (the
+    register then carries the binary name).
+  * No hold check between the clocks (no hold relation between asynchronous clocks; the
+    synchronizer resolves a capture that violates it).
+  * ``phy_rb_n_i`` is a false path: the R/B pins are driven by the dies with no relation to
+    the core clock and enter through two-flop synchronizers.
+
+  On a unit wrapper (no ``hclk_i``) every input and output is against ``core_clk``.
 
 ``syn/flow_common.mk``
   Settings shared by every design: slang front end (``SYNTH_HDL_FRONTEND = slang``, with
@@ -43,7 +59,7 @@ Files
 
 ``syn/config_unit.mk`` and ``syn/units/``
   One config for every unit run alone: ``IDN_UNIT`` names a wrapper ``idn_unit_<unit>``
-  (``bch_encsyn``, ``kes_ibm``, ``chien``) and ``IDN_CFG`` the configuration (``datacenter``
+  (``bch_encsyn``, ``kes_ibm``, ``chien``, ``corr``) and ``IDN_CFG`` the configuration (``datacenter``
   or ``boot``). The wrappers give the unit flat ports with the codec structs of
   ``idn_unit_pkg`` (the configuration struct chosen by the define ``IDN_UNIT_CFG``) and are
   wiring only.
@@ -60,6 +76,19 @@ Files
   (addresses, write data, read data, DQ) may stay unknown, because datapath registers have
   no reset. It prints each unknown output and ``GATE RESET PASSED`` or
   ``GATE RESET FAILED``.
+
+``syn/gate/idn_gate_binds.sv``
+  The top-level bench on the synthesized boot netlist (``make gate-boot-test``, Verilator):
+  the bench's packages, interfaces and environment with the netlist in place of the RTL,
+  the platform's RVT cell models and ``empty.v``, and the macro models of
+  ``rtl/common/tech/asap7``, under the define ``IDN_DV_GATE``. With it the bench's binds
+  into RTL internals (``dv/top/idn_dv_binds.sv``: the resource probes, the release probe,
+  the buffer bit-flip injector) are left out; this file binds the resource probe to the
+  netlist's buffer manager and tag table instead, which hierarchical synthesis keeps as
+  modules with their RTL ports (``free_frames_o``, ``busy_o``), so the end-of-test check
+  that every frame and tag is returned still runs. Tests that need the release probe or
+  the flip injector (the decode latency figure, the buffer flip faults) do not run at gate
+  level. Verilator ignores the cells' ``specify`` blocks (no timing; a functional check).
 
 ``syn/flow_results.py``
   Reads the flow's reports under ``build/syn`` (synthesis statistics, the post-synthesis
@@ -97,6 +126,11 @@ Targets
   The synthesized boot netlist from X through reset in Icarus (``syn/gate``); fails
   without the netlist or without ``GATE RESET PASSED``.
 
+``make gate-boot-test``
+  The synthesized boot netlist under the top-level bench in Verilator, one test
+  (``GATE_TEST``, ``smoke``, on ``TOP_SEED`` from random initial state); fails without the
+  netlist or without ``TEST PASSED``.
+
 ``make syn-results``
   The README's results-table lines from the reports of the targets above
   (``syn/flow_results.py``).
@@ -116,122 +150,171 @@ most 4, one run per target on one copy of the RTL tree; rerun the targets after 
 changes. Slack in picoseconds (core period 2,500 ps, host period 2,000 ps); paths from an
 input or to an output include the port delays of ``syn/idn.sdc``.
 
-Post-synthesis, datacenter units, ``make synth-units`` (cells and area from the flow's
-synthesis report; "r2r" is the worst register-to-register path):
+Post-synthesis, datacenter units, ``make synth-units`` (this tree before the encoder's
+parity-phase change below; ``NUM_CORES`` 2, one unit at a time on the loaded machine;
+cells and area from the flow's synthesis report; "r2r" is the worst register-to-register
+path; slack in ps at WC, hold at BC):
 
-=================== ========= ========= =========== =========================================
-unit                cells     area um^2 WC slack    worst WC path (start -> end)
-=================== ========= ========= =========== =========================================
-idn_bch_encsyn      156,690   23,951    +880.9      ``syn_ready_i`` -> ``in_ready_o``
-                                        +1,572.6    r2r ``phase_q[1]`` -> ``state_q[895]``
-idn_kes_ibm         125,456   15,657    +1,413.0    ``out_ready_i`` -> ``out_o[760]``
-                                        +1,481.8    r2r ``state_q[2]`` -> ``delta_q[12]``
-idn_chien           159,370   24,933    +1,199.7    ``out_ready_i`` -> ``u_root_fifo.count_o[0]``
-                                        +1,549.2    r2r ``act_d_q[538]`` -> ``e1_root_q[39]``
-=================== ========= ========= =========== =========================================
+=================== ========= ========= =========== ===========================================
+unit                cells     area um^2 WC slack    worst WC path (start -> end); BC hold
+=================== ========= ========= =========== ===========================================
+idn_bch_encsyn      114,700   17,478    -453.0      ``in_data_i[4]`` -> ``par_data_o[36]``
+                                        +163.9      r2r ``state_q[20]`` -> ``par_data_o[36]``
+                                        +16.9       hold (BC)
+idn_kes_ibm         125,456   15,657    +1,288.0    ``out_ready_i`` -> ``out_o[760]``
+                                        +1,356.8    r2r ``state_q[2]`` -> ``delta_q[12]``
+                                        +17.2       hold (BC)
+idn_chien           156,847   24,585    +1,052.2    r2r ``u_root_fifo`` read pointer ->
+                                                    ``root_cnt_q[6]``
+                                        +18.2       hold (BC)
+idn_corr            87,398    14,973    +503.9      ``fin_clear_ctx[0]`` -> ``cs_ready_o``
+                                        +832.1      r2r ``fin_clear_ctx[0]`` -> check RAM read
+                                                    register
+                                        -9.5        hold (BC): ``dec_pos_q[15]`` -> an undo
+                                                    store register-file macro data pin
+=================== ========= ========= =========== ===========================================
 
-All three meet 400 MHz at WC before placement, with at least 880 ps to spare; the worst
-register-to-register paths take 908 ps (encoder: sector phase into the LFSR state through
-the step matrix), 999 ps (solver: iteration state into the discrepancy) and 932 ps (Chien:
-search state into the root register). The worst paths of the encoder are the
-combinational ``syn_ready_i`` to ``in_ready_o`` path through the unit (119 ps inside a
-1,000 ps budget after both port delays). Hold before the clock tree (ideal clocks), WC and
-BC: ``idn_bch_encsyn`` +80.4 and +37.2, ``idn_kes_ibm`` +80.4 and +37.2, ``idn_chien`` +92.5
-and +43.4. No path misses 400 MHz here. These figures carry no wire delay, and the wide XOR
-matrices spread over a large area once placed. One placed run shows how much: the
-datacenter ``idn_chien`` through the flow's ``place`` stages (config and SDC of
-``make synth-units``; not a make target of its own) has, with placement parasitics, a
-worst WC setup slack of +311.1 after timing-driven global placement (``act_d_q[98]`` ->
-``e1_root_q[61]``, search state through a position's basis transformer into the root
-register: 932 ps before placement, about 2,170 ps placed), and +523.3 after the flow's
-repair and detailed placement (``act_d_q[936]`` -> ``e1_root_q[58]``; 29,067 um^2, 47 %
-utilization; hold +48.5 at BC; no clock tree). Placed, the margin is about a fifth of the
-period against more than half before placement: the path to watch in a full layout of
-the datacenter engine. Synthesis took
-24, 12 and 29 minutes (encoder, solver, Chien engine) on the loaded machine, peak 3.3 GB.
+Synthesis took 12.5, 5.4, 21.0 and 2.0 minutes (peak 2.3, 0.5, 1.4 and 0.3 GB). After
+the encoder change below, ``make syn-codec-gates`` prints ``codec_nand2_gates_per_gbps``
+43,799 (44,763 before; target 30,000 or fewer, missed; doc/units/codec.rst). The Chien
+engine's time is one ABC call of 902 s on its flattened grouped basis transformers (441,872
+two-input XORs before sharing, mapped to 139,525 XOR2 and XNOR2 cells): the run finishes;
+an earlier run of the target was stopped in that call. ``make synth-units`` fails on two
+figures (the first one fixed since):
 
-Post-synthesis, boot top, ``make synth-boot`` (this release's RTL with the buffer ECC and
-the dual-clock FIFO storage; one run on a copy of the tree, ``NUM_CORES`` 2, about 30 minutes on
-the loaded machine): 293,374 cells, 48,744 um^2 (45 macros: 18 ``fakeram7_256x32`` in the
-two buffer banks, 27 ``fakeregfile_32x46`` in the front end's staging and static tag RAMs and
-the DMA read reorder buffer). Slack in ps, ideal clocks, no wire parasitics:
+* ``idn_bch_encsyn`` -453.0 ps at WC: all of the 62 failing endpoints are the parity
+  register, reached from ``in_data_i`` (750 ps input delay) through the input select, the
+  four encode blocks, the parity-phase select and ``ENC_PAR0``. The path is structural
+  only (the parity register loads from the step only in the parity phase, when the step's
+  input is the parity word), and register to register the same chain meets with +163.9.
+  Fixed in the RTL: the encoder now takes every parity word from the state register
+  (doc/units/bch_encsyn.rst, "Lane pipeline"), so the parity register has no path from
+  ``in_data_i`` and the 1,008-bit parity-phase state select is gone. ``make
+  synth-unit-bch_encsyn`` on the changed tree: 102,930 cells, 16,154 um^2 (-7.6 %), WC
+  setup +193.5 (``in_data_i[1]`` -> ``state_q[878]``, message word through the four
+  blocks), register to register +334.8 (``state_q[582]`` -> ``state_q[878]``, the parity
+  step's ``ENC_PAR0`` and the four blocks), BC setup +725.7, hold +59.0 at WC and +16.9 at
+  BC: the unit passes (16 minutes, on the loaded machine).
+* ``idn_corr`` -9.5 ps hold at BC into a register-file macro's data pin before the clock
+  tree (ideal clocks): the macro's hold requirement is longer than a flop's clock-to-output
+  delay at the fast corner. The flow repairs hold after the clock tree (the boot top's
+  layout fixed 1,621 such endpoints); the unit is not laid out in datacenter.
+
+These figures carry no wire delay. The previous release's one placed run of the datacenter
+Chien engine (the flow's ``place`` stages on the config and SDC of ``make synth-units``, not
+a make target of its own) kept +523.3 ps at WC after repair and detailed placement, against
+more than half the period before placement: the path to watch in a full layout.
+
+Post-synthesis, boot top, ``make synth-boot`` (this tree: codec contexts sized by the
+buffer, before the encoder's parity-phase change; one run, ``NUM_CORES`` 2, 27 minutes on the
+loaded machine): 305,700 cells, 50,300 um^2 (45 macros: 18 ``fakeram7_256x32`` in the two
+buffer banks, 27 ``fakeregfile_32x46`` in the front end's staging and static tag RAMs and
+the DMA read reorder buffer). Slack in ps, ideal clocks, no wire parasitics, with the
+constraints of ``syn/idn.sdc`` as committed (the run's own timing step used an earlier form
+of the crossing exceptions whose handshake payload pattern matched no register, so
+``s_apb_pslverr`` was timed against the clock relation and failed at -326.2; the netlist
+was timed again with the committed file by the target's timing step, the flow's ``run``
+target with ``syn/sta_synth.tcl``):
 
 =============== ========= ========= ========= ========= ==========================================
 clock           WC setup  WC hold   BC setup  BC hold   worst path (WC setup; BC hold)
 =============== ========= ========= ========= ========= ==========================================
-``core_clk``    +664.0    +35.4     +1,523.6  -18.2     ``u_frontend.u_tagtab.upd_valid_o`` ->
-                                                        ``u_tagtab.u_prog_ram`` read register
-                                                        (1,687 ps); hold: ``u_dma.u_rd.u_r_reg``
+``core_clk``    +573.8    +28.5     +1,516.4  -21.6     ``u_phy_adapter.u_tx`` operation register
+                                                        -> ``u_guard.obytes_q[14]`` (register to
+                                                        register); hold:
+                                                        ``u_frontend.u_ctrl.accept_static_o[0]``
                                                         -> a ``fakeregfile_32x46`` data pin of
-                                                        ``u_dma.u_rd.u_rob``
-``host_clk``    +596.3    +47.2     +648.4    +10.8     ``s_apb_penable`` -> ``s_apb_pslverr``
+                                                        ``u_tagtab.u_static_ram``
+``host_clk``    +597.0    +47.2     +648.9    +10.8     ``s_apb_penable`` -> ``s_apb_pslverr``
                                                         (combinational through the APB slave)
 crossings       +1,273.8  -         +1,341.5  -         ``u_apb_cdc.u_rsp_sync`` payload ->
                                                         ``s_apb_pslverr``
 =============== ========= ========= ========= ========= ==========================================
 
 The one negative figure is the BC hold of a register into a register-file macro's data pin
-before the clock tree (the macro's hold requirement against an ideal clock; the same path
-had +1.7 on the previous release's run): the target fails on it, as it must, and it is the
-kind of path the flow's hold repair after the clock tree fixes (``make pnr-top`` on the
-previous release fixed 1,621 such endpoints). Register to register at WC: ``core_clk`` +664.0
-(the path above), ``host_clk`` +1,482.3 (``u_axi_cdc.u_w_fifo`` read pointer into the
-FIFO's read register).
+before the clock tree (the macro's hold requirement against an ideal clock; the previous
+run had -18.2 on a like path into the DMA's reorder buffer): the target fails on it, as it
+must, and it is the kind of path the flow's hold repair after the clock tree fixes
+(``make pnr-top`` on the previous release fixed 1,621 such endpoints); no RTL change is
+called for. Register to register at WC: ``core_clk`` +573.8 (the path above), ``host_clk``
++1,482.3 (``u_axi_cdc.u_w_fifo`` read pointer into the FIFO's read register), crossings
++1,743.6 (an AXI W FIFO entry into its read register). Every path between the clocks is
+in the exceptions' group: none is left to the default check.
 
 Boot cells unit by unit (the same run's ``synth_stat.txt``, each unit with everything below
-it; flops are the unit's flip-flops):
+it; flops are flip-flops):
 
 =============================== ========= ========== =======================================
 unit (instances)                cells     area um^2  largest parts (cells)
 =============================== ========= ========== =======================================
-``idn_codec``                   77,866    11,094     ``u_corr`` 29,980 (its check-record RAM
-                                                     in flops 10,725, ``u_rmw`` 8,019),
-                                                     ``u_kes_pool`` 15,366 (one solver
-                                                     12,186), lane 11,109, Chien 8,635
-PHY adapters (2)                47,813    6,715      per channel: receive stream queue 6,497
-                                                     (1,219 flops), receive write queue 5,871
-                                                     (1,090 flops), transmit data FIFO 4,891
-                                                     (908 flops)
-``idn_frontend``                61,748    10,539     ``u_tagtab`` 8,740, ``u_flow`` 8,176
-                                                     (host-to-buffer queue 5,078), ``u_cpl``
-                                                     6,989, ``u_fetch`` 6,547, write and read
-                                                     register slices 5,128 and 4,047
-``idn_die_sched``               29,569    3,712      die queues (4) 6,036 to 6,194 each
-channel sequencers (2)          23,692    2,836      11,846 per channel
-``idn_dma``                     22,867    3,453      write 12,042 (job table 8,143), read 10,825
-``idn_regfile``                 12,648    1,659      register file 11,685, interrupts 963
-``idn_axi_cdc``                 10,332    1,609      five asynchronous FIFOs, 2,225 flops
-``idn_bufmgr``                  3,647     6,691      two banks 2,522 (macros 6,192 um^2)
-top level (resets, APB bridge)  3,192     437
-total                           293,374   48,744
+``idn_codec``                   73,074    10,371     ``u_corr`` 24,966 (check-record RAM
+                                                     5,666, 1,088 flops; ``u_rmw`` 8,286),
+                                                     ``u_kes_pool`` 14,877 (one solver
+                                                     11,697), lane controller 12,518 (lane
+                                                     6,596), Chien pool 8,662 (one engine
+                                                     6,956), receive stream units 2 x 2,620
+``idn_frontend``                63,754    10,746     ``u_tagtab`` 9,101 (program RAM in
+                                                     flops 5,852), ``u_flow`` 8,231
+                                                     (host-to-buffer queue 5,137, 1,182
+                                                     flops), ``u_fetch`` 8,043, ``u_cpl``
+                                                     6,823 (1,390 flops), write and read
+                                                     register slices 5,187 and 4,109
+PHY adapters (2)                50,894    7,010      per channel: receive 16,660 (stream
+                                                     queue 6,497, 1,219 flops; write queue
+                                                     5,871, 1,090 flops), transmit 8,070
+                                                     (data-in FIFO 4,891, 908 flops), guard
+                                                     716
+``idn_die_sched``               30,828    3,861      die queues (4) 6,626 to 6,757 each (432
+                                                     flops each)
+channel sequencers (2)          29,601    3,641      14,800 per channel: die contexts (2)
+                                                     about 5,720 each, operation encoder
+                                                     1,443
+``idn_dma``                     23,576    3,554      write 12,773 (1,691 flops), read 10,803
+                                                     (reorder buffer 2,722, address walk
+                                                     3,890 in each engine)
+``idn_regfile``                 12,692    1,671      register file 11,747 (1,846 flops),
+                                                     interrupts 945
+``idn_axi_cdc``                 10,332    1,610      five asynchronous FIFOs
+``idn_bufmgr``                  7,851     7,399      two banks 1,826 with SECDED decoders
+                                                     (macros 6,192 um^2)
+top level (resets, APB bridge)  3,098     436
+total                           305,700   50,300
 =============================== ========= ========== =======================================
 
-Over-built for boot, for the units' owners (what the run shows, and the configuration field
-that should size it):
+Against the previous run of this release (293,374 cells): the codec is 4,792 cells smaller
+(the check-record RAM holds 16 records instead of 32: 5,666 cells against 10,725), the
+channel sequencers 5,909 larger, the PHY adapters 3,081, the front end 2,006 and the die
+scheduler 1,259 (those units' changes since, not measured apart).
 
-* The correction unit's check-record RAM (``idn_corr.u_chk_ram``, 10,725 cells, 2,112 flops):
-  ``1 << CODEC_CTX_BITS`` records, a package constant that is the same in both
-  configurations; the number of sectors in flight in boot is bounded by ``buf_sectors``
-  (16), which should size it.
-* The PHY adapter's three queues (17,259 cells and 3,217 flops per channel): each is sized
-  by a fixed 24-cycle latency budget in ``idn_phy_rx``, ``idn_phy_rx_wr`` and
-  ``idn_phy_tx`` (``STRM_LAT_BUDGET``, ``RX_LAT_BUDGET``, ``DIN_LAT_BUDGET``) at one group per
-  cycle; the round trip they cover is the PHY's, so it belongs in the configuration (a PHY
-  latency field next to ``dq_beats``), not in three constants.
-* The completion writer's copy table (``idn_fe_cpl``, ``MAX_OUT`` 8, 1,390 flops) is a
-  constant; ``axi_max_writes`` should size it as it does the DMA write job table.
-* The per-die queues of the scheduler (6,000 cells each for 392 flops, four dies) are mostly
-  per-die select logic; the requirements fix the queue depth at eight, so the saving is in
-  sharing the selects per channel, not in a field.
-* The register file (11,685 cells) and the key equation solver (12,186) are the same size
+Over-built for boot (what the run shows, and what should size it):
+
+* The codec's contexts (fixed at ``2^CODEC_CTX_BITS`` = 32 before) are now
+  ``min(32, buf_sectors)``, 16 in boot: every sector in the codec holds a buffer slot. The
+  check-record, job-record and encode-record RAMs follow.
+* The PHY adapter's three queues (17,259 cells and 3,217 flops per channel, a third of the
+  adapter): each is sized by a fixed 24-cycle latency budget in ``idn_phy_rx``,
+  ``idn_phy_rx_wr`` and ``idn_phy_tx`` (``STRM_LAT_BUDGET``, ``RX_LAT_BUDGET``,
+  ``DIN_LAT_BUDGET``) at one group per cycle; the round trip they cover is the PHY's, so it
+  belongs in the configuration (a PHY latency field next to ``dq_beats``).
+* The completion writer (``idn_fe_cpl``, 6,823 cells, 1,390 flops): its copy table has a
+  constant ``MAX_OUT`` of 8 entries; ``axi_max_writes`` should size it as it does the DMA
+  write job table.
+* The front end's host-to-buffer queue (``u_flow.u_b2h_q``, 5,137 cells, 1,182 flops) and
+  the tag table's program RAM in flops (5,852 cells) are the next largest single
+  structures; their depths are not derived from a configuration field in this run's
+  report (not analysed further).
+* The per-die queues of the scheduler (6,600 cells each for 432 flops, four dies) are
+  mostly per-die select logic; the requirements fix the queue depth at eight, so the
+  saving is in sharing the selects per channel, not in a field.
+* The register file (11,747 cells) and the key equation solver (11,697) are the same size
   in both configurations by design (every register exists in both; one solver at t = 8).
 
 Gate level, ``make gate-boot-reset`` on the netlist of that run (Icarus 13, the platform's
-RVT cell models, the project's macro models; about 4 minutes): the resets are released at
-49,375 ps and every one of the 17 control outputs is known at each of the 393 checked core
-edges: ``GATE RESET PASSED``. A throwaway copy of the bench that also checked the AXI write
+RVT cell models, the project's macro models; about 7 minutes on the loaded machine): every
+one of the 17 control outputs is known at each of the 393 checked core edges after the
+reset release: ``GATE RESET PASSED``. A throwaway copy of the bench that also checked the AXI write
 data (a datapath output without reset) reported it unknown, so the check does see unknown
-values in this netlist.
+values in such a netlist (run on the previous netlist of this release).
 
 The previous release's run of the boot top had 232,212 cells (37,539 um^2); the growth is
 this release's units (syndromes on the receive stream, the correction unit's undo store,
@@ -281,23 +364,31 @@ Not run, and why
 ----------------
 
 * ``make synth-top`` (whole datacenter top): the datacenter top is not yet synthesized or
-  timed. The previous release's run stopped at the flow's memory check on the AXI
-  write-channel FIFO of ``idn_axi_cdc`` (4,616 bits in flops): the FIFO entries now sit in
-  ``idn_ram_2clk``, which maps the W and R FIFOs (8 x 577 and 8 x 521 bits) to register
-  files. In this release one run stopped in the synthesis front end after 7 minutes (the
-  SECDED decoder's per-bit loop at 512 bits exceeded the front end's loop unroll limit of
-  4,000; the decoder now uses a generated compare per bit), and the run after the fix, on the
-  merged tree of this release, stopped after 49 minutes at the memory check on the DMA
-  write engine's W FIFO (``idn_fifo_sync`` in ``idn_dma_wr``, 8 entries of 577 bits, 4,616
-  bits inferred; the synchronous FIFO cell has no RAM-backed form yet). The largest inferred
-  memory after it is below 4,096 bits; the run did not reach timing. From the unit figures the codec
-  alone is about 1.77 million cells; each instance is mapped on its own (the front end
-  elaborates every instance as its own module).
-* ``make synth`` and ``make pnr`` cover the three codec units only. The other units (front
-  end, DMA, buffer manager, scheduler, sequencer, PHY adapter, correction, registers,
-  bridges) have no wrapper in ``syn/units`` yet, so the unit-by-unit runs do not yet cover
-  the whole design; the boot top is far past the 40,000-cell limit for a whole run, so
-  ``make pnr-top`` is informative only.
+  timed. The previous release's runs stopped at the flow's memory check, first on the AXI
+  write-channel FIFO of ``idn_axi_cdc``, then on the DMA write engine's W FIFO (8 entries
+  of 577 bits in flops); that FIFO now sits in ``idn_fifo_sync_ram``. The run on a copy of
+  the tree with that change (``NUM_CORES`` 2) passed the memory check after 24 minutes
+  (every inferred memory at or below 4,096 bits) and was stopped on purpose after 35
+  minutes, in the optimization passes of the fine synthesis, at a peak of 15.7 GB with the
+  machine out of memory; it did not reach timing. Each codec instance is its own module
+  (the front end elaborates every instance apart), so the four Chien engines, four lanes
+  and four solvers (about 1.6 million cells from the unit figures) are all in memory as
+  fine-grained gates at once. Ways to cut the memory: synthesize the codec units apart
+  once each (``make synth-units``) and bring them in as black boxes with their netlists
+  (the flow's ``SYNTH_BLACKBOXES`` and ``SYNTH_NETLIST_FILES``), or time the datacenter
+  unit by unit as ``make synth`` does; neither is built yet.
+* ``make synth`` covers the four codec units, ``make pnr`` lists the four boot codec units
+  (``PNR_UNITS``: ``bch_encsyn``, ``chien``, ``kes_ibm``, ``corr``, smallest first). The
+  other units have no wrapper in ``syn/units``, so the unit-by-unit runs do not cover the
+  whole design. None of the layouts was run on this tree (the machine's heavy-run slots
+  were taken by the syntheses above); the three earlier layouts of the table above are
+  of the previous release's RTL. Not run, with their boot cells after synthesis (``make
+  synth-boot`` above; every one but the top level, the register file and the buffer
+  manager is past the 10,000 cells that lay out in well under an hour here): codec units
+  (lane 6,596, Chien engine 6,956, solver 11,697, correction 24,966, lane controller
+  12,518), front end 63,754, PHY adapter 25,447 per channel, die scheduler 30,828, channel
+  sequencer 14,800 per channel, DMA 23,576, register file 12,692, AXI bridge 10,332, buffer
+  manager 7,851 (plus 18 macros), top level 3,098.
 * ``make pnr-top`` ran in the background through floorplan, placement and the clock tree
   (figures above) and was stopped after 14 minutes in global routing (pin access, 70,000
   groups done); detailed routing and the final report were not reached. Routing 227,664
@@ -307,10 +398,13 @@ Not run, and why
 * The flow's area mapping script (``ABC_AREA = 1``) was tried on the datacenter encoder and
   Chien engine and stopped at 8.4 GB and 6.9 GB of memory in ABC; the default speed script
   (used for every figure above) stays under 0.5 GB in ABC.
-* The synthesized boot netlist is not run through a top-level test: the top-level bench
-  binds resource probes into ``idn_bufmgr`` and ``idn_fe_tagtab`` and reads their internal
-  signals, which a netlist does not keep; only the reset check of ``make gate-boot-reset``
-  runs on the netlist.
+* ``make gate-boot-test`` (the boot netlist of the run above under the top-level bench,
+  ``smoke``): not finished. Its one run spent over 50 minutes in Verilator's elaboration
+  of the netlist (305,700 cell instances, 3.2 GB, about 40 CPU minutes on the loaded
+  machine) without reaching the C++ compile, and was stopped at the end of the working
+  session; whether the netlist passes a top-level test is not known. The binds and the
+  bench under ``IDN_DV_GATE`` were not compiled against the netlist either. The tests
+  that need the release probe or the buffer bit-flip injector cannot run at gate level.
 * At floorplan the boot top reports four unconstrained endpoints: the first flops of the
   R/B synchronizers (``u_phy_adapter.u_rb_sync``), behind the ``phy_rb_n_i`` false path.
   Intended.

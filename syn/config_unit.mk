@@ -1,5 +1,5 @@
 # OpenROAD flow settings for one unit alone (make synth-units, and make pnr unit by unit):
-# IDN_UNIT names a wrapper of syn/units (bch_encsyn, kes_ibm, chien), IDN_CFG the
+# IDN_UNIT names a wrapper of syn/units (bch_encsyn, kes_ibm, chien, corr), IDN_CFG the
 # configuration (datacenter or boot). One config and one SDC (idn.sdc) for every unit.
 include $(dir $(lastword $(MAKEFILE_LIST)))flow_common.mk
 

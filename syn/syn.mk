@@ -12,6 +12,8 @@
 #   make gate-boot-reset   the synthesized boot netlist in Icarus from X through reset
 #                     (syn/gate/idn_gate_reset_tb.sv): every control output known after
 #                     the reset release
+#   make gate-boot-test    the synthesized boot netlist under the top-level bench in
+#                     Verilator, one test (GATE_TEST, smoke)
 #   make syn-results  the README's results-table lines from the flow's reports
 #                     (syn/flow_results.py)
 # Post-synthesis timing (syn/sta_synth.tcl) is without wire parasitics and on data pins
@@ -21,7 +23,7 @@ SYN_MK    := $(abspath $(lastword $(MAKEFILE_LIST)))
 SYN_BUILD ?= $(CURDIR)/build/syn
 SYN_CORES ?= 4
 SYN_UNITS ?= bch_encsyn kes_ibm chien corr
-PNR_UNITS ?= bch_encsyn kes_ibm chien
+PNR_UNITS ?= bch_encsyn chien kes_ibm corr
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile IDN_ROOT=$(CURDIR) \
              NUM_CORES=$(SYN_CORES)
 SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_sta_synth
@@ -29,7 +31,7 @@ SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_st
 SYN_DIR    = $(1)/$(2)/asap7/$(3)/base
 
 .PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check \
-        synth-boot gate-boot-reset syn-results syn-codec-gates
+        synth-boot gate-boot-reset gate-boot-test syn-results syn-codec-gates
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -105,6 +107,46 @@ gate-boot-reset: syn-check-flow
 	  { tail -20 $(GATE_BUILD)/build.log; exit 1; }
 	vvp -n $(GATE_BUILD)/sim > $(GATE_BUILD)/run.log 2>&1; tail -25 $(GATE_BUILD)/run.log
 	@grep -q '^GATE RESET PASSED' $(GATE_BUILD)/run.log
+
+# The top-level bench on the synthesized boot netlist in Verilator: the bench's packages,
+# interfaces and environment (dv/top.mk) with the netlist, the platform's cell models and
+# the macro models in place of the RTL, under IDN_DV_GATE (dv/top/idn_dv_binds.sv leaves
+# out its binds into RTL internals; syn/gate/idn_gate_binds.sv binds the resource probe to
+# the netlist's buffer manager and tag table ports instead). Runs GATE_TEST (smoke) on
+# TOP_SEED from random initial state; fails without the netlist or without "TEST PASSED".
+GATE_TEST   ?= smoke
+GATE_TB_BUILD = $(SYN_BUILD)/gate_boot_tb
+GATE_VFLAGS = --cc --exe --main --timing --assert --coverage-user -j $(TOP_JOBS) \
+  --output-groups $(TOP_GROUPS) --x-assign unique --x-initial unique --timescale 1ps/1ps \
+  -Wno-lint -Wno-style -Wno-fatal -Wno-SPECIFYIGN --top-module idn_tb_top -I$(TOP_DV_DIR) \
+  $(TOP_RTL_INCS) +define+IDN_DV_BOOT +define+IDN_DV_GATE
+
+$(GATE_TB_BUILD)/sim: $(BOOT_NETLIST) $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_DV_SRCS) \
+                      $(TOP_DV_INCS) $(CURDIR)/syn/gate/idn_gate_binds.sv
+	@mkdir -p $(GATE_TB_BUILD)
+	@start=$$(date +%s); \
+	$(VERILATOR) $(GATE_VFLAGS) --Mdir $(GATE_TB_BUILD)/obj $(TOP_RTL_PKGS) \
+	  $(TOP_RTL_UNIT_PKGS) $(GATE_CELLS) $(wildcard $(CURDIR)/rtl/common/tech/asap7/*.sv) \
+	  $(BOOT_NETLIST) $(TOP_DV_SRCS) $(CURDIR)/syn/gate/idn_gate_binds.sv \
+	  > $(GATE_TB_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TB_BUILD)/build.log; exit 1; }; \
+	echo "time: verilate $(GATE_TB_BUILD) $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(GATE_TB_BUILD)/obj -f Vidn_tb_top.mk OPT_FAST="$(TOP_OPT)" \
+	  OPT_SLOW="$(TOP_OPT)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) \
+	  >> $(GATE_TB_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TB_BUILD)/build.log; exit 1; }; \
+	cp $(GATE_TB_BUILD)/obj/Vidn_tb_top $@; \
+	echo "time: compile $(GATE_TB_BUILD) $$(( $$(date +%s) - start )) s"
+
+gate-boot-test: syn-check-flow
+	@test -f $(BOOT_NETLIST) || { echo "no boot netlist $(BOOT_NETLIST): run make synth-boot"; \
+	  exit 1; }
+	@$(MAKE) --no-print-directory -f $(CURDIR)/Makefile $(GATE_TB_BUILD)/sim
+	@start=$$(date +%s); log=$(GATE_TB_BUILD)/$(GATE_TEST).log; \
+	$(GATE_TB_BUILD)/sim +TEST=$(GATE_TEST) +verilator+rand+reset+2 \
+	  +verilator+seed+$(TOP_SEED) > $$log 2>&1; rc=$$?; \
+	echo "gate $(GATE_TEST) (seed $(TOP_SEED), $$(( $$(date +%s) - start )) s, $$log)"; \
+	grep -m 5 -E 'ERROR|Error|Assertion' $$log; tail -3 $$log; \
+	test $$rc = 0 && grep -q '^TEST PASSED' $$log
 
 syn-results:
 	@python3 $(CURDIR)/syn/flow_results.py $(SYN_BUILD)

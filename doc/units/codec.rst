@@ -375,7 +375,9 @@ unit                cells     area um^2 instances    WC setup     BC hold
 
 ``codec_nand2_gates_per_gbps``: 245,853 um^2 = 4,215,580 NAND2 equivalents for 29.43
 bytes/cycle (94.18 Gb/s at 400 MHz, ``make codec-datacenter-throughput`` on this tree):
-**44,763 gates per Gb/s, target 30,000 or fewer: missed.** The Chien engines are 40 % of
+**44,763 gates per Gb/s, target 30,000 or fewer: missed.** With the encoder change below
+(lane 102,930 cells, 16,154 um^2, WC setup +193.5 ps): 240,557 um^2, **43,799 gates per
+Gb/s**, still missed. The Chien engines are 40 % of
 the figure (one engine synthesized, times four), the lanes 28 %, the solvers 25 %, the
 correction unit 6 %. The XOR matrices map mostly to ``XNOR2x2`` cells (0.160 um^2, 2.7
 NAND2 equivalents each): the flow's ASAP7 settings exclude the smaller ``xp`` cells from
@@ -389,7 +391,8 @@ run of the target was stopped in that call (doc/units/chien.rst, "Area"). The en
 -453.0 ps is a structural path from ``in_data_i`` into the parity register through the
 parity-phase select (doc/synthesis.rst has the paths); the lane now takes every parity word
 from its state register, which removes that path (doc/units/bch_encsyn.rst, "Lane
-pipeline"), and was not synthesized again after the change. The correction unit's -9.5 ps
+pipeline"); synthesized again after the change, the lane meets 400 MHz before placement
+(+193.5 ps at WC, register to register +334.8 ps). The correction unit's -9.5 ps
 is a hold into a register-file macro's data pin before the clock tree, which the flow's
 hold repair after the clock tree handles.
 

@@ -27,6 +27,9 @@ bind idn_phy_if idn_phy_checker u_phy_checker (
     .credit_i  (credit)
 );
 
+// The binds below reach into RTL modules that a synthesized netlist does not keep by
+// name; the gate-level build (IDN_DV_GATE) leaves them out.
+`ifndef IDN_DV_GATE
 bind idn_bufmgr idn_dv_res_probe u_dv_frame_probe (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -60,3 +63,4 @@ bind idn_ram_1p idn_dv_buf_flip #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_dv_buf_flip (.clk_i(clk_i));
+`endif
