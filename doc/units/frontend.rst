@@ -49,46 +49,27 @@ Descriptor fetch (``idn_fe_fetch``)
   range-checked it), fetch pointer, reported head. Ring size ``1 << ring_size_log2``,
   weight ``ring_weight`` (a weight of 0 counts as 1).
 * Two deficit round-robin turns by descriptors (``idn_fe_drr``, one for the fetch, one for
-  the hand-over to ``idn_fe_ctrl``): the ring that takes a turn adds its quantum to its
-  allowance (capped at twice the quantum) and is served while the allowance is positive
-  and it is ready; each issue takes its descriptor count off the allowance and never more
-  than is left, so every turn gives a ring exactly its quantum. The quantum is the ring's
-  weight times a scale: the largest power of two (1, 2 or 4) that keeps the quantum of the
-  heaviest ring with work within the largest issue (``desc_prefetch`` for the fetch, one
-  for the hand-over). With the weights 4, 3, 2, 1 the quanta are the weights; with equal
-  weights (the reset values) every fetch turn is one job of ``desc_prefetch``, and a ring
-  with work alone takes full jobs.
-* The turn passes to the next ready ring (back to the same ring when it is the only one)
-  when the allowance is used or the ring is not ready, and only in a cycle in which the
-  requester could issue at once (fetch: a job id and the job register free) and the ring
-  taking the turn could too (fetch: its next job fits in its buffer). So the next ring is
-  chosen among the rings ready by then, not in the cycle of the last issue, and the turn
-  never goes to a ring that would hold it while waiting for room.
-* A ring that takes the turn again because it was the only one ready, after it issued in
-  its turn, owes that turn: its next turn taken over another ring adds nothing. Service a
-  ring received alone (ring 0 is posted a few cycles before rings 1 to 3 when their
-  doorbells are written one after the other) is so repaid once the other rings have work,
-  and the shares over whole turns follow the weights from the first fetch on. A ring that
-  leaves its turn with nothing on the way (posted, in flight or buffered) drops its
-  allowance and what it owes, so an idle ring saves neither credit nor debt.
+  the hand-over to ``idn_fe_ctrl``): the ring that takes a turn adds its weight to its
+  allowance (capped at twice the weight) and is served while the allowance is positive and
+  it is ready; each issue takes its descriptor count off the allowance (a fetch job may
+  overdraw it by less than ``desc_prefetch``, repaid in later turns). The turn passes to
+  the next ready ring when the allowance is used or the ring is not ready. A ring that
+  leaves its turn with allowance left keeps it only while it still has descriptors on the
+  way (posted, in flight or buffered), so an idle ring saves no credit.
 * Descriptor buffer per ring: ``2 * desc_prefetch`` entries rounded up to a power of two
   (8 datacenter, 4 boot; 32 and 16 in all), regions of one ``idn_ram_2p`` of ``fe_stage_t``
-  (descriptor, ring, index; 530 bits). A ring holds the fetch turn while descriptors are
-  posted (and the block is enabled); its job waits for a free job id, the job register
-  and room in its buffer for the whole job, and the turn waits for room in the buffer of
-  the ring that takes it. The waits are bounded: the control unit takes from every ring
-  with a descriptor at the head of its buffer by the hand-over weights, and it never stops
-  on one descriptor (programs are parked, see below). Passing the turn over a ring without
-  room would let the other rings fetch ahead of their weights: with every ring busy the
-  fetch runs ahead of the control unit until the buffers are full, and from then on the
-  fetched shares would be those of the hand-over plus what each buffer held. A ring is
-  ready for the hand-over when the descriptor at the head of its buffer has arrived.
-* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, the
-  ring's allowance)`` descriptors from the fetch pointer; it never crosses the ring wrap.
+  (descriptor, ring, index; 530 bits). A ring is ready to fetch when descriptors are
+  posted and its buffer has room; a fetch job waits for a free job id and the job
+  register. A ring is ready for the hand-over when the descriptor at the head of its
+  buffer has arrived. With every ring busy the buffers stay full and each is refilled as
+  the control unit takes from it, so the fetched and the accepted shares both follow the
+  weights, and a ring whose descriptors wait (a program waiting for room, a backlog)
+  fills only its own buffer.
+* One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room in
+  the ring's buffer)`` descriptors from the fetch pointer; it never crosses the ring wrap.
   The per-ring job size and address (``ring_base + 64 * pointer``) are registered one cycle
   ahead; the job register holds a request for at least one cycle, so a ring is never
-  granted on stale values. One job can be issued every second cycle, every third at a
-  change of turn.
+  granted on stale values. One job can be issued every second cycle.
 * Up to ``FETCH_JOBS`` (4) jobs are in flight. The job id is sent in
   ``dma_rd_req_t.slot`` and read back from ``dma_rd_rsp_t.slot`` (``idn_dma_rd`` returns
   the job's tag, ring and slot with every descriptor, in order within the job).
@@ -439,23 +420,21 @@ the completion-write retry that succeeds on its second try, the freeze with writ
 later slots in flight, and a read ended early with decode jobs outstanding are not
 reached by any committed test.
 
-Program parking by tag, the descriptor fetch without overdraw (quantum scale, turn passed
-when a job could issue and to a ring whose job fits, repayment of turns taken alone), the
-completion writer sized by ``axi_max_writes`` and the NST_BUF_ECC status were linted
+A descriptor fetch without overdraw (an issue never larger than the ring's allowance left,
+a quantum scaled so the heaviest ring fills a job, the turn passed only when a job could
+issue and to a ring whose job fits, repayment of turns taken alone) was built and
+measured: ``wrr_share_error_percent`` 0.00 in both configurations (``make
+top-datacenter-fig_wrr``, ``make top-boot-fig_wrr``, seed 1), but
+``read_2plane_cache_bytes_per_cycle`` fell from 27.39 to 25.14 (``make
+top-datacenter-fig_read_2plane``, seed 1, on the same tree with and without it), so it
+was taken out again; the fetch above is the one that overdraws.
+
+Program parking by tag, the completion writer sized by ``axi_max_writes`` and the
+NST_BUF_ECC status were linted
 (``make lint``: Verilator ``-Wall``, slang, Verible), elaborated (``make elab``: 8 of 8
 parts, no problem found), the tag table proved again with its new read slot tied off by
 its port defaults (``make formal-idn_fe_tagtab``: t4, t16 and cover pass; ``make
-formal-sim-idn_fe_tagtab`` passes), and run in the committed top-level
-tests at seed 1 from builds without line coverage (``TOP_COVERAGE=``), assertions on.
-Boot: every test of ``TOP_TESTS_boot`` (34 tests and the 28 ``faults_<kind>`` runs, two
-rounds per kind) and ``random`` on seeds 7, 13, 20, 25, 33: all pass except the known
-failure ``cache_program`` (its two-plane case, same errors as before the change);
-``hol`` now passes (slowest read 2,332 cycles with 12 of 12 programs on die 0 still
-pending). Datacenter: ``fig_wrr``, ``smoke``, ``hol``, ``cache_program``, ``bad_desc``,
-``doorbell_err``, ``axi_error``, ``axi_meta_error``, ``abort``, ``irq_coal``, ``meta``,
-``regs``, ``random``, ``fig_random_4k``, ``fig_read_2plane``, ``fig_program_2plane``,
-``fig_decode_latency``: all pass except the known failure ``cache_program`` (same errors as
-before). ``wrr_share_error_percent`` (``make top-datacenter-fig_wrr``, ``make
-top-boot-fig_wrr``, seed 1): 0.00 in both (64, 48, 32, 16 of 160 fetches; 4, 3, 2, 1 of
-10). Not run: the datacenter tests not named here, the random test's other
-seeds in datacenter, the fault campaign at length, and a bench of the front end's own.
+formal-sim-idn_fe_tagtab`` passes), and run in the committed top-level tests of this
+tree (``make test``, seed 1 and the random seeds, builds without line coverage,
+assertions on): every test passes except the known failures ``cache_program`` (both
+configurations); ``hol`` passes in both. Not run: a bench of the front end's own.

@@ -1,23 +1,21 @@
 // idn_fe_fetch: descriptor fetch from the four submission rings into one descriptor buffer
 // per ring, and the weighted hand-over of buffered descriptors to the control unit. Both
 // choices are deficit round-robin by descriptors (idn_fe_drr): a ring's weight (regs_i, 0
-// counts as 1) sets the descriptors it takes per turn. The fetch turn stays with a ring
-// while it has descriptors posted and allowance left, and passes only in a cycle in which
-// a job could be issued, so the next ring is chosen among the rings posted by then. A job
-// takes min(allowance, desc_prefetch, posted, entries to the wrap) and waits until the
-// ring's buffer has room for all of it, so the fetched shares follow the weights turn by
-// turn and each buffer is refilled as the control unit takes from it. A ring requests the
-// hand-over while the head of its buffer is valid. A job never crosses the ring wrap and
-// fills positions of its ring's buffer reserved at issue, so each ring's descriptors leave
-// in ring order whatever the order of responses. The head reported to the register file
-// advances when a descriptor leaves its buffer (or is dropped), so firmware never reuses
-// an entry the block has not read. Up to FETCH_JOBS jobs are in flight, the job id in
-// dma_rd_req_t.slot and dma_rd_rsp_t.slot. A SLVERR/DECERR response drops its descriptor
-// and pulses err_desc_o. The buffers share one idn_ram_2p (a region per ring).
+// counts as 1) is the number of descriptors it may take in its turn. A ring requests a
+// fetch while tail != head and its buffer has room, and the hand-over while the head of
+// its buffer is valid; so with every ring busy each buffer is refilled as the control
+// unit takes from it, both shares follow the weights, and one ring's backlog fills only
+// its own buffer. A job reads up to desc_prefetch consecutive descriptors, never across
+// the ring wrap, into positions of its ring's buffer reserved at issue, so each ring's
+// descriptors leave in ring order whatever the order of responses. The head reported to
+// the register file advances when a descriptor leaves its buffer (or is dropped), so
+// firmware never reuses an entry the block has not read. Up to FETCH_JOBS jobs are in
+// flight, the job id in dma_rd_req_t.slot and dma_rd_rsp_t.slot. A SLVERR/DECERR response
+// drops its descriptor and pulses err_desc_o. The buffers share one idn_ram_2p, a region
+// per ring; its read register is the output register.
 // Latency: issue one cycle after the grant; a buffered descriptor is offered two cycles
-// after its response. Throughput: one job every second cycle (third at a turn change),
-// one descriptor per cycle in and out. Handshakes: valid/ready on the job and staging
-// ports; responses always taken.
+// after its response. Throughput: one job every second cycle, one descriptor per cycle in
+// and out. Handshakes: valid/ready on the job and staging ports; responses always taken.
 module idn_fe_fetch #(
     parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
     parameter type dma_rd_req_t = logic,
@@ -126,11 +124,9 @@ module idn_fe_fetch #(
   logic                                                              out_valid_q;
 
   // Fetch turn and issue
+  logic        [            NR-1:0]                                  fetch_ready;
   logic        [        RING_W-1:0]                                  fetch_ring;
   logic                                                              fetch_grant;
-  logic        [     DRR_CNT_W-1:0]                                  fetch_allow;
-  logic                                                              fetch_room;
-  logic        [            NR-1:0]                                  fetch_go;
   logic                                                              can_issue;
   logic                                                              issue;
   logic        [         CNT_W-1:0]                                  issue_cnt;
@@ -141,7 +137,6 @@ module idn_fe_fetch #(
   logic        [            NR-1:0]                                  take_backlog;
   logic        [        RING_W-1:0]                                  take_ring;
   logic                                                              take_grant;
-  logic                                                              take_allow;
   logic                                                              rd_issue;
   logic                                                              stage_pop;
 
@@ -187,18 +182,14 @@ module idn_fe_fetch #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Fetch: a ring holds the turn while descriptors are posted and the block is enabled;
-  // the turn passes to the next ring only when that ring's next job fits in its buffer,
-  // and a job waits for a job id, the job register and room for the whole job (the
-  // control unit empties each buffer at the ring's hand-over share, so the waits are
-  // bounded). Passing the turn over a ring without room would let the other rings fetch
-  // ahead of their weights.
+  // Fetch: a ring is ready while descriptors are posted, the block is enabled and its
+  // buffer has room; the ready does not drop while a job waits for the DMA, so the ring
+  // keeps its turn. A ring whose buffer is full keeps its allowance while it has work.
   // ---------------------------------------------------------------------------------------
-  // A ring takes the turn only when its next job fits in its buffer at once.
-  always_comb begin : proc_posted
+  always_comb begin : proc_fetch_ready
     for (int unsigned r = 0; r < NR; r++) begin
-      posted[r]   = regs_i.enable && (next_cnt_q[r] != '0);
-      fetch_go[r] = (room[r] >= RES_W'(next_cnt_q[r]));
+      posted[r]      = regs_i.enable && (next_cnt_q[r] != '0);
+      fetch_ready[r] = posted[r] && (room[r] != '0);
     end
   end
 
@@ -208,28 +199,23 @@ module idn_fe_fetch #(
   ) u_fetch_drr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .ready_i    (posted),
+      .ready_i    (fetch_ready),
       .backlog_i  (posted),
       .weight_i   (regs_i.ring_weight),
-      .go_i       (fetch_go),
       .turn_o     (fetch_ring),
       .grant_o    (fetch_grant),
-      .allow_o    (fetch_allow),
-      .advance_i  (can_issue),
       .issue_i    (issue),
       .issue_cnt_i(DRR_CNT_W'(issue_cnt))
   );
 
-  assign can_issue  = job_free_any && !req_valid_q;
-  assign fetch_room = (room[fetch_ring] >= RES_W'(issue_cnt));
-  assign issue      = fetch_grant && can_issue && fetch_room;
+  assign can_issue = job_free_any && !req_valid_q;
+  assign issue     = fetch_grant && can_issue;
 
-  // Descriptors in the job: prefetch depth, limited by what is posted, the wrap and the
-  // ring's allowance.
+  // Descriptors in the job: prefetch depth, limited by what is posted, the wrap and room.
   always_comb begin : proc_issue_cnt
     issue_cnt = next_cnt_q[fetch_ring];
-    if (fetch_allow < DRR_CNT_W'(issue_cnt)) begin
-      issue_cnt = CNT_W'(fetch_allow);
+    if (room[fetch_ring] < RES_W'(issue_cnt)) begin
+      issue_cnt = CNT_W'(room[fetch_ring]);
     end
   end
 
@@ -352,11 +338,8 @@ module idn_fe_fetch #(
       .ready_i    (head_ok),
       .backlog_i  (take_backlog),
       .weight_i   (regs_i.ring_weight),
-      .go_i       ({NR{1'b1}}),
       .turn_o     (take_ring),
       .grant_o    (take_grant),
-      .allow_o    (take_allow),
-      .advance_i  (1'b1),
       .issue_i    (rd_issue),
       .issue_cnt_i(1'b1)
   );
@@ -447,16 +430,15 @@ module idn_fe_fetch #(
   assign idle_o        = (job_busy_q == '0) && (res_q == '0) && !out_valid_q && !req_valid_q;
 
   // Fields of the shared register and response structs this unit does not read.
-  // Every hand-over takes one descriptor, always within the allowance.
   logic unused_inputs;
-  assign unused_inputs = ^{regs_i, reg_cmd_i, rsp_i, take_allow};
+  assign unused_inputs = ^{regs_i, reg_cmd_i, rsp_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
   assert_issue_has_room :
-  assert property (@(posedge clk_i) issue |-> (posted[fetch_ring] && (room[fetch_ring] != '0)));
+  assert property (@(posedge clk_i) issue |-> fetch_ready[fetch_ring]);
   assert_req_valid_held :
   assert property (@(posedge clk_i) (req_valid_o && !req_ready_i) |=> req_valid_o);
   assert_req_stable :

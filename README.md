@@ -29,10 +29,11 @@ Each item below runs in the top-level tests (`make test`, both configurations) o
 codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known issues.
 
 - Four submission rings in host memory, deficit round-robin fetch by descriptors (a ring's
-  weight is its descriptors per turn) into a descriptor buffer per ring, handed to
-  validation by the same weights, 64-byte descriptors with an eight-segment scatter list, validation with error completions (opcode, tag in flight,
-  address range, t, sector mask, scatter list), and a doorbell range check with an error
-  cause and interrupt.
+  weight sets its descriptors per turn; a fetch never takes more than the allowance left)
+  into a descriptor buffer per ring, handed to validation by the same weights, 64-byte
+  descriptors with an eight-segment scatter list, validation with error completions
+  (opcode, tag in flight, address range, t, sector mask, scatter list), and a doorbell
+  range check with an error cause and interrupt.
 - Tag table (256 / 16 entries), 16-byte completions out of order by tag with a phase bit,
   coalesced completion interrupt (count, and a time-out that runs from the first uncounted
   completion) and error interrupt; abort by tag in every state, answered once, held until
@@ -41,14 +42,19 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
   chain, one- and two-plane) and one-plane cache program (15h, 10h for the last page;
   two-plane: known issues), chained by the die scheduler into a second operation slot of
-  the die; reads ahead of programs with program and erase suspend (opcodes programmable, no default), at
+  the die; reads ahead of programs with program and erase suspend (opcodes programmable,
+  no default; the suspend is sent only while R/B shows the die busy and is followed by a
+  status read that tells a suspended operation from one that had ended, which then keeps
+  its own status and gets no resume), at
   most `suspend_max` suspends per operation and `resume_min` cycles between them, and an
   ageing bound (`read_pass_max` younger reads may pass a program or erase); a block-address
   CAM that keeps operations to one block in order; completion by R/B where a channel's R/B
   is wired, status polling at a programmable interval otherwise; read status enhanced
   (78h) per plane after two-plane programs and erases, reported per plane in the completion.
 - One data phase per plane for a read: one column address and the sectors back to back,
-  with a change of column only at gaps in the sector mask.
+  with a change of column only at gaps in the sector mask. Data phases of reads and
+  programs are paced a sector at a time and split at a sector boundary when another die's
+  command phase waits (a program resumes with 85h), so dies interleave on the bus.
 - Bounded waits everywhere on the NAND side: the PHY adapter's waits for status bytes,
   data-out bytes and transmit credits end after `timeout_misc` cycles with a time-out
   event; a channel reset flushes the adapter (queues dropped, credits resynchronized with
@@ -65,9 +71,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   operations end with a channel-reset status), a reset status of its own, SLVERR or DECERR
   completing the command with an error, a failed descriptor fetch reported by ring and
   index, a failed completion write retried once and then the completion ring frozen with
-  its slot latched, a read's frame held until every decode job has returned.
+  its slot latched, a read's frame held until every decode job has returned; a program
+  whose data-in met a double-bit buffer error is not confirmed (FFh to the die instead,
+  completion `ST_BUF_ECC`, the page left unprogrammed).
 - Front end that never stops on one die: scheduler commands wait in per-die lists with
-  per-die credits, and a program that waits for a frame is parked while validation goes on.
+  per-die credits, and every accepted program is parked by its tag (one entry per tag)
+  while it waits for a frame, so validation and reads to other dies go on.
 - BCH per command, t from 4 to 72 (datacenter) or 4 to 8 (boot) per 1 KiB / 512 B sector:
   syndromes computed on the receive stream while the codeword is written to the buffer (no
   sector is read back for decoding), by combined MPCN encoder and syndrome lanes with a
@@ -83,9 +92,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
 - Page-seeded scrambler, credited PHY FIFOs with four DQ beats per core cycle, the next
   operation taken in the cycle of the current one's last entry with two receive contexts,
   the PHY-cycle timings (tCS, tCH, tCALS, tCALH, DQS preambles and postambles) as
-  registers; a banked sector buffer with SECDED check bits on every word (single-bit
+  registers (`t_ceh` per die); a banked sector buffer, scrubbed after reset (every word
+  written once with its check bits before the first request), with SECDED check bits on
+  every word (single-bit
   errors corrected and counted, double-bit errors reported as `ST_BUF_ECC` or
-  `SEC_BUF_ECC` and through the error interrupt), a registered request stage per port,
+  `SEC_BUF_ECC` and through the error interrupt), a registered request stage per port and
+  a registered bank grant,
   whole-page reservation before a transfer, and frame credits that keep a reserve for
   reads.
 - AXI4 master: INCR bursts that never cross 4 KiB, job tables for 32 reads and 16 writes
