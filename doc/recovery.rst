@@ -129,8 +129,11 @@ No status byte (a status read whose byte does not arrive)
   (its queues emptied, its credits resynchronized with the PHY). Completion: ``ST_TIMEOUT``.
 
 Data bytes missing (a die that stops in data out)
-  The adapter's wait for the bytes of a ``POP_DOUT`` is bounded by ``timeout_read``. The
-  sector in progress issues no decode job. The sequencer ends the read with
+  The adapter's wait for the bytes of a ``POP_DOUT`` is bounded by ``timeout_misc`` cycles
+  without a byte. The sector in progress issues no decode job, unless its receive stream
+  has passed its codeword's last lane word (a stride read stopped in the stride's tail):
+  the codec has then closed it, and the adapter reports it (``PEV_DOUT_END`` before
+  ``PEV_TIMEOUT``) and issues its job. The sequencer ends the read with
   ``NST_TIMEOUT``, ``sec_jobs`` = decode jobs already issued, and the frame; the front end
   takes those results (they are counted, not copied after the completion status is fixed,
   and may be copied before) and then releases the frame. Completion: ``ST_TIMEOUT``.

@@ -235,6 +235,23 @@ and received bytes are dropped, so no sector is reported after the time-out. Sec
 reported before it still finish (buffer writes, fence, codec job, receive stream), so the
 count of ``PEV_DOUT_END`` events up to the time-out is the count of codec jobs of the op.
 
+One sector is reported in the stop's first cycle itself: a decode sector whose receive
+stream has already passed the lane word that holds its codeword's last byte. A read of a
+sector followed by the next one moves the whole stride (the chapter of the channel
+sequencer), so its data-out goes on past the codeword into the stride's tail, while the
+codec closes a decode sector at its codeword's last lane word: its syndromes and check
+data are then ready and wait for the sector's job, and they hold the syndrome lane (which
+in boot serves both channels) until a job takes them. When a die stops in that tail,
+``idn_phy_rx`` (input ``kill_close_i``, the stop not being a flush) ends the sector at the
+stop: its word in progress, or its last whole word again, goes to the write queue as the
+sector's last word (its space is reserved, since a byte of it was strobed), followed by
+the fence, ``PEV_DOUT_END`` (it leaves before ``PEV_TIMEOUT``) and the codec job with the
+zero count of the bytes received. The sector's bytes in the buffer past the codeword are
+don't-care. The stream bytes count from the sector's first group; the codec closes at
+``codeword_bytes(t)`` rounded up to ``max(lane bytes, dq_beats)`` (a constant table).
+A stop that comes with a flush (another die's time-out) reports nothing: no event leaves
+during a flush.
+
 Flush
 -----
 
@@ -281,9 +298,11 @@ reported sector is already in the lane-word register or gone to the lane. The un
 A final word waits only while an earlier sector's check data is held for want of queue room
 (the queue has two entries and the codec takes one with each decode job); in steady
 streaming the check data enters the queue in the cycle the final word is taken. This relies
-on the data-out of a decode sector being its codeword (the interface's ECC transfer length):
-a longer one would let the lane see the whole codeword before the adapter reports the
-sector.
+on the data-out of a decode sector being reported once the lane has seen its whole
+codeword: a stride read is longer than the codeword, and a time-out in its tail reports the
+sector at the stop (above). A flush that cuts a stride read in the tail of a sector of
+another die's channel (not a time-out of this data-out) is not covered: that sector stays
+unreported while the codec has closed it.
 
 Buffer ECC on data-in
 ---------------------

@@ -201,6 +201,7 @@ module idn_phy_adapter #(
       .rst_ni         (rst_ni),
       .scramble_en_i  (regs_i.scramble_en),
       .kill_i         (stop),
+      .kill_close_i   (!flushing),
       .rx_bytes_o     (rx_bytes),
       .ctx_dout_o     (rx_dout),
       .ctx_die_o      (rx_die),

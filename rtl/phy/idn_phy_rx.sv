@@ -14,7 +14,9 @@
 // follow the previous sector's without a gap) and the end-of-sector queue has room for
 // every started sector. The aligner splits a cycle's bytes at a sector boundary.
 // Ordering: events and jobs leave in sector order; port_idle_o says nothing is left to
-// receive, write or report.
+// receive, write or report. A kill by a time-out (kill_close_i) in a decode sector whose
+// stream has passed its codeword's last lane word ends that sector (its event and job),
+// since the codec has closed it.
 module idn_phy_rx #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   phy_op_t    = logic,
@@ -33,6 +35,8 @@ module idn_phy_rx #(
     input  logic                       scramble_en_i,
     // Guard: kill ends the receive context and drops every byte (stop or flush)
     input  logic                       kill_i,
+    // Kill by a time-out (not a flush): a decode sector the codec has closed ends here too
+    input  logic                       kill_close_i,
     output logic       [  NB_BITS-1:0] rx_bytes_o,
     output logic                       ctx_dout_o,
     output logic       [CTX_DIE_W-1:0] ctx_die_o,
@@ -100,6 +104,12 @@ module idn_phy_rx #(
   localparam int unsigned STRM_DEPTH = STRM_WORDS * GROUPS;
   localparam int unsigned STRM_RSV_BITS = $clog2(STRM_WORDS + 1);
   localparam int unsigned STRM_CNT_BITS = $clog2(STRM_DEPTH + 1);
+  // The codec closes a decode sector with the lane word that holds its codeword's last
+  // byte (groups and lane words both start at the sector's first byte).
+  localparam int unsigned LANE_BYTES = CFG.lane_bits / BYTE_BITS;
+  localparam int unsigned CLOSE_ALIGN = (LANE_BYTES > BEATS) ? LANE_BYTES : BEATS;
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned T_W = idn_cfg_pkg::T_BITS;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_phy_rx: invalid configuration");
@@ -446,6 +456,66 @@ module idn_phy_rx #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // Close at a time-out. A stride read goes on past the codeword into the stride's tail,
+  // but the codec closes a decode sector at the lane word that holds the codeword's last
+  // byte; a die that stops after it leaves the sector's syndromes and check data in the
+  // codec, waiting for a job. The kill of a time-out then ends the sector here as well:
+  // its word in progress (or its last whole word again) is written as its last word, with
+  // the sector's event and job, in the kill's first cycle (before the flush, which lets no
+  // event out). That word's write queue space is reserved: a byte of it was strobed, since
+  // the die stopped inside the sector.
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [T_MAX:0][LEN_BITS-1:0] close_table();
+    logic [T_MAX:0][LEN_BITS-1:0] tab;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      tab[t] = LEN_BITS
+          '((idn_cfg_pkg::codeword_bytes(CFG, t) + CLOSE_ALIGN - 1) / CLOSE_ALIGN * CLOSE_ALIGN);
+    end
+    return tab;
+  endfunction
+  localparam logic [T_MAX:0][LEN_BITS-1:0] CLOSE_BYTES = close_table();
+
+  logic                kill_q;
+  logic                g_open_q;
+  logic [LEN_BITS-1:0] g_bytes_q;
+  logic [LEN_BITS-1:0] close_at;
+  logic                close_end;
+  logic [  WORD_W-1:0] close_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= kill_i;
+    end
+  end
+
+  // A sector is open in the group register from its first group to its last.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_open_q <= 1'b0;
+    end else if (kill_i) begin
+      g_open_q <= 1'b0;
+    end else if (g_valid) begin
+      g_open_q <= !g_last_q;
+    end
+  end
+
+  // Bytes of the open sector sent on the receive stream.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_bytes_q <= '0;
+    end else if (g_valid) begin
+      g_bytes_q <= (g_first_q ? '0 : g_bytes_q) + LEN_BITS'(g_cnt_q);
+    end
+  end
+
+  assign close_at = CLOSE_BYTES[(32'(g_ctx_q.t)<=T_MAX)?g_ctx_q.t : T_W'(T_MAX)];
+  assign close_end = kill_i && !kill_q && kill_close_i && g_open_q && !g_ctx_q.raw &&
+                     (g_bytes_q >= close_at);
+  assign close_idx = (gidx_q == '0) ? word_idx_q - 1'b1 : word_idx_q;
+
+  // ---------------------------------------------------------------------------------------
   // Receive stream: every descrambled group of a sector, in order, to the codec. A word's
   // stream space is reserved with the word's first strobe (as its write queue space) and
   // returned when the word's last group leaves the queue, so the queue never overflows.
@@ -520,8 +590,8 @@ module idn_phy_rx #(
     word       = '0;
     word.we    = 1'b1;
     word.slot  = g_ctx_q.slot;
-    word.word  = word_idx;
-    word.wdata = word_next;
+    word.word  = close_end ? close_idx : word_idx;
+    word.wdata = close_end ? word_q : word_next;
   end
 
   always_comb begin
@@ -531,7 +601,7 @@ module idn_phy_rx #(
     end_job.slot       = g_ctx_q.slot;
     end_job.sector     = g_ctx_q.sector;
     end_job.t          = g_ctx_q.t;
-    end_job.zero_count = zc_base + g_zeros;
+    end_job.zero_count = close_end ? zc_q : zc_base + g_zeros;
   end
 
   always_comb begin
@@ -551,9 +621,9 @@ module idn_phy_rx #(
   ) u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .word_valid_i   (word_done),
+      .word_valid_i   (word_done || close_end),
       .word_i         (word),
-      .word_last_i    (g_last_q),
+      .word_last_i    (g_last_q || close_end),
       .kill_i         (kill_i),
       .end_job_i      (end_job),
       .end_evt_i      (end_evt),
@@ -602,6 +672,8 @@ module idn_phy_rx #(
   assert property (@(posedge clk_i) 32'(strm_count) <= 32'(strm_rsv_q) * GROUPS);
   assert_strm_valid_held_until_ready :
   assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i) |=> strm_valid_o);
+  assert_close_not_with_a_word :
+  assert property (@(posedge clk_i) close_end |-> !word_done);
   assert_strm_payload_stable :
   assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i) |=> $stable(strm_o));
 `endif

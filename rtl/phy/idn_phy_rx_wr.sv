@@ -123,11 +123,12 @@ module idn_phy_rx_wr #(
   // A word of queue space is reserved with the first strobe of the word and returned when
   // the word leaves for the buffer.
   // A killed receive context leaves reservations of words it will never deliver: once the
-  // queue is empty the count restarts from zero (no strobe is issued while killed).
+  // queue is empty the count restarts from zero (no strobe is issued while killed; the
+  // last word of a sector ended by the kill may still enter in the kill's first cycle).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsv_q <= '0;
-    end else if (kill_i && !wq_valid) begin
+    end else if (kill_i && !wq_valid && !word_valid_i) begin
       rsv_q <= '0;
     end else if (reserve_i && !wq_pop) begin
       rsv_q <= rsv_q + 1'b1;
