@@ -584,37 +584,51 @@ Results
 -------
 
 ``make test`` of the CI command (Verilator 5.052, builds without line coverage, top-level
-tests seed 1 and the random test also on seeds 7, 13, 20, 25 and 33, codec bench seed 7),
-on this tree: 126 of 130 runs pass; the four that fail are in ``dv/known_failures.txt``
-(``cache_program`` in both configurations, ``hol`` in boot, ``suspend_race`` in
-datacenter); ``suspend_race`` in boot, listed there as timing-dependent, passes. Figures:
+tests seed 1 and the random test also on seeds 7, 13, 20, 25 and 33, codec bench seed 7,
+the XOR unit bench on seeds 1, 7 and 13), on this tree: 154 of 156 runs pass; the failing
+runs are in ``dv/known_failures.txt`` (``cache_program`` in both configurations).
+Figures:
 
 =================================== ========== ========= ================================
 figure                              measured   target    note
 =================================== ========== ========= ================================
-decode_latency_t72_cycles           321        <= 400    PHY last beat to release, worst
+decode_latency_t72_cycles           322        <= 400    PHY last beat to release, worst
                                                          of four error placements
 decode_latency_clean_cycles         14         <= 24     same end points
-read_2plane_cache_bytes_per_cycle   27.46      >= 26     two-plane cache reads
-random_4k_dq_busy_percent           73.30      >= 80     lowest of the eight channels
-program_2plane_bytes_per_cycle      19.80      >= 24
-axi_reads_outstanding_peak          32         >= 32     read figure workload
-axi_writes_outstanding_peak         9          >= 16     read figure workload
-wrr_share_error_percent             25.00      <= 5      58, 48, 34, 20 of 160 fetches
-wrr_share_error_percent_boot        100.00     <= 5      4, 4, 2, 0 of 10 fetches
+read_2plane_cache_bytes_per_cycle   27.39      >= 26     two-plane cache reads
+random_4k_dq_busy_percent           80.85      >= 80     lowest of the eight channels
+program_2plane_bytes_per_cycle      24.68      >= 24
+axi_reads_outstanding_peak          32         >= 32     program figure workload
+axi_writes_outstanding_peak         11         >= 16     read figure workload
+wrr_share_error_percent             25.00      <= 5
+wrr_share_error_percent_boot        100.00     <= 5
 =================================== ========== ========= ================================
 
 The boot figures of the same workloads (``_boot`` names) print the datacenter targets for
-comparison only: ``decode_latency_t8_cycles_boot`` 362, ``decode_latency_clean_cycles_boot``
-58, ``read_2plane_cache_bytes_per_cycle_boot`` 1.63, ``random_4k_dq_busy_percent_boot``
-12.28, ``program_2plane_bytes_per_cycle_boot`` 1.37, ``axi_reads_outstanding_peak_boot`` 8,
-``axi_writes_outstanding_peak_boot`` 2. The fault campaign (boot, two rounds per kind,
-each kind in a simulation of its own) prints lost 0, duplicated 0, wrong_bytes 0,
-frames_leaked 0, hangs 0 and wrong_status 0 for all 28 kinds (``abort_burst``: 24 aborts
-in bursts of 12 and 16). ``make faults`` (1,000 rounds per kind, boot, seed 1)
-was run for ``die_stuck_busy`` and ``die_silent_status`` only: 1,000 injected and 1,000
-completed once in each, with nothing lost, duplicated, wrong or leaked and no hang; the
-other kinds and the datacenter campaign were not run at length.
+comparison only: ``decode_latency_t8_cycles_boot`` 363,
+``decode_latency_clean_cycles_boot`` 58, ``read_2plane_cache_bytes_per_cycle_boot`` 1.63,
+``random_4k_dq_busy_percent_boot`` 12.28, ``program_2plane_bytes_per_cycle_boot`` 1.53,
+``axi_reads_outstanding_peak_boot`` 8, ``axi_writes_outstanding_peak_boot`` 2. The fault
+campaign (boot, two rounds per kind, each kind in a simulation of its own) prints lost 0, duplicated 0, wrong_bytes 0, frames_leaked 0,
+hangs 0 and wrong_status 0 for all 28 kinds.
+
+``make faults`` (1,000 rounds per kind, boot, seed 1, outside CI). On this release's tree
+before its last two changes (the descriptor fetch taken back, the PHY adapter's receive
+stop in a sector's tail): ``die_stuck_busy``, ``die_silent_status``, ``suspend_timeout``,
+``reset_traffic``, ``abort_program_late``, ``abort_erase_late``, ``abort_burst`` (12,000
+aborts), ``slverr_during_retry`` and ``axi_cpl_write_slverr`` complete every command once
+with nothing lost, duplicated, wrong or leaked and no hang; ``abort_queued`` too, but 19
+reads aborted after their confirm completed with the NAND result without the
+``abort_late`` flag (24 on the tree before this release's merges: not a regression);
+``die_stop_data_out`` lost 51 reads in 1,000 rounds (66 rounds ended in a hang). The cause
+is fixed by the receive-stop change: on this tree ``die_stop_data_out`` completes 1,000 of
+1,000 once, with nothing lost, duplicated, wrong or leaked and no hang. On the tree before
+this release's unit merges: ``program_fail_plane0``, ``program_fail_plane1``,
+``erase_fail``, ``retry_corrected``, ``retry_exhausted``, ``abort_in_array``,
+``abort_data_out`` and ``abort_codec_dma`` clean at 1,000 rounds. Not run at length: seven
+AXI error kinds (SLVERR and DECERR on descriptor fetch, data read and data write, DECERR on
+completion write), ``buf_flip_single`` and ``buf_flip_double`` (their runs did not finish
+in the time), and the datacenter campaign.
 
 History: earlier RTL failed ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
 ``random``, ``retry`` and ``prog_read_errors``; the causes (below) are fixed in the RTL.

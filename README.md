@@ -135,8 +135,8 @@ The test command (what CI runs):
 make -k -j$(nproc) TOP_COVERAGE= CODEC_COVERAGE= lint test elab formal formal-sim
 ```
 
-Every test run is a make target of its own (`top-<config>-<test>`, `codec-<config>-<test>`),
-built once per configuration and bench, so `make -j` runs them side by side; `make test`
+Every test run is a make target of its own (`top-<config>-<test>`, `codec-<config>-<test>`,
+`xor-<config>-<test>` for the XOR unit's bench), built once per configuration and bench, so `make -j` runs them side by side; `make test`
 summarizes them against `dv/known_failures.txt`. The top-level benches simulate the shipped
 flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on the named
 seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33).
@@ -150,17 +150,19 @@ package from PyPI; the register outputs are committed with `rtl/regs/gen_regs.py
 (`make regs`, PeakRDL from PyPI). CI regenerates neither.
 
 Targets outside CI: `make coverage` (line, branch and cover-point coverage merged over the
-test runs, `dv/coverage/`), `make mutants` (the deliberate one-line RTL faults of
+test runs, `dv/coverage/`; `make coverage-boot`, `make coverage-datacenter` per
+configuration), `make mutants` (the deliberate one-line RTL faults of
 `dv/mutants/mutants.tsv`, each run on a copy), `make faults` (the fault campaign at 1,000
 rounds per kind, boot, or `CONFIG=datacenter`), `make regs`, and the ASAP7 flow
 (`make synth-top`, `make synth-units`, `make synth-boot`, `make gate-boot-reset` (the
-synthesized boot netlist from X in Icarus), `make pnr`, `make syn-results`; `syn/syn.mk`).
+synthesized boot netlist from X in Icarus), `make gate-boot-test` (the boot netlist under the
+top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 ## Measured results
 
 Measured by `make test` (Verilator 5.052; top-level tests seed 1, codec bench seed 7) and
-`make formal` on the development machine, on the tree of this README, unless the line
-says otherwise. Targets are the requirements' figures.
+`make formal` in the CI command on the development machine, on the tree of this README,
+unless the line says otherwise. Targets are the requirements' figures.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -169,24 +171,30 @@ says otherwise. Targets are the requirements' figures.
 | `decode_latency_t72_cycles` (codec, last codeword beat in to release) | 320 | <= 400 | test-codec-datacenter |
 | `decode_latency_clean_cycles` (codec, same end points) | 11 | <= 24 | test-codec-datacenter |
 | `codec_t40_bytes_per_cycle` | 29.43 | >= 26 | test-codec-datacenter |
-| `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 321 | <= 400 | test-top-datacenter |
+| `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 322 | <= 400 | test-top-datacenter |
 | `decode_latency_clean_cycles` (top, same end points) | 14 | <= 24 | test-top-datacenter |
-| `read_2plane_cache_bytes_per_cycle` (two-plane cache reads) | 27.46 | >= 26 | test-top-datacenter |
-| `random_4k_dq_busy_percent` (lowest channel) | 73.30 | >= 80 | test-top-datacenter |
-| `program_2plane_bytes_per_cycle` | 19.80 | >= 24 | test-top-datacenter |
-| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 9 | >= 32 / >= 16 | test-top-datacenter |
+| `read_2plane_cache_bytes_per_cycle` (two-plane cache reads) | 27.39 | >= 26 | test-top-datacenter |
+| `random_4k_dq_busy_percent` (lowest channel) | 80.85 | >= 80 | test-top-datacenter |
+| `program_2plane_bytes_per_cycle` | 24.68 | >= 24 | test-top-datacenter |
+| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 11 | >= 32 / >= 16 | test-top-datacenter |
 | `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | test-top-datacenter, test-top-boot |
 | fault campaign, 28 kinds, two rounds each (boot) | no lost, duplicated, wrong or leaked item and no hang in any kind | all | test-top-boot |
-| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer bank, SECDED code, block CAM, tag table, PHY transmit credits) | 39 of 39 tasks; 11 of 11 SVA benches | all | formal, formal-sim |
-| boot top after synthesis: cells / area | 293,374 / 48,744 um^2 (45 macros) | - | synth-boot |
-| boot top, worst setup slack core / host, WC, before placement | +664.0 / +596.3 ps | >= 0 | synth-boot |
-| boot top, worst hold slack core / host, BC, before placement | -18.2 / +10.8 ps | >= 0 | synth-boot |
+| XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
+| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 50 of 50 tasks; 12 of 12 SVA benches | all | formal, formal-sim |
+| `codec_nand2_gates_per_gbps` (area of the codec units over 94.18 Gb/s) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
+| boot top after synthesis: cells / area | 305,700 / 50,300 um^2 | - | synth-boot |
+| boot top, worst setup slack core / host, WC, before placement | +573.8 / +597.0 ps | >= 0 | synth-boot |
+| boot top, worst hold slack core / host, BC, before placement | -21.6 / +10.8 ps | >= 0 | synth-boot |
 | synthesized boot netlist from X in Icarus | 17 of 17 control outputs known after reset | all | gate-boot-reset |
-| test runs passing (known failures listed below) | 126 of 130 runs; 4 known failures | all | test |
+| coverage, boot: line / branch / cover-point bins at goal | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
+| mutants killed (of 30; one waived as equivalent) | 29 | >= 28 | mutants |
+| test runs passing (known failures listed below) | 154 of 156 runs; 2 known failures | all | test |
+| CI (`.ci/run`, lint, test, elab, formal, formal-sim, 8 cores, empty caches) | 816 s | aim 600 s for lint, test, elab | .ci/run |
 
-The synthesis lines were measured on the tree before the last merges of this release
-(`doc/synthesis.rst` says which). Details and workloads: `doc/test_plan.rst`,
-`doc/units/codec_tb.rst`, `doc/formal.rst`, `doc/synthesis.rst`.
+The synthesis, coverage and mutant lines were measured on the trees of their own units
+before this release's last merges (`doc/synthesis.rst` and `doc/test_plan.rst` say which).
+Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
+`doc/synthesis.rst`.
 
 ## Known issues
 
@@ -194,105 +202,103 @@ Each line: what, and why. A failing test stays in the suite, is listed here and 
 `dv/known_failures.txt`, and `make test` reports it without failing on it.
 
 Figures below their targets:
-- `random_4k_dq_busy_percent` 73.30 % (target 80): the adapter now takes the next
-  operation in the cycle of the current one's last entry (74.84 measured on the adapter's
-  own changes); the PHY-cycle timings at their reset values (tCS, tCH, tCALS, tCALH,
-  preambles and postambles, now applied as filler entries) take some of it back, not
-  measured apart.
-- `program_2plane_bytes_per_cycle` 19.80 (target 24; 23.20 in the previous release): the
-  regression is not yet bisected between cache program chaining, the buffer manager's new
-  request stage (read latency three cycles) and the PHY-cycle timings. Every ECC sector of
-  a program still pays a change of write column (85h): sending the stride tail instead
-  costs more than the 85h it saves, and packing codewords back to back would change the
-  flash layout, so one data phase per program request is not built.
-- `wrr_share_error_percent` 25.00 % (datacenter; 58, 48, 34, 20 of 160 fetches for
-  weights 4, 3, 2, 1) and 100 % (boot; 4, 4, 2, 0 of 10): the deficit round-robin lets an
-  issue of up to four descriptors overdraw a ring's allowance and repays it in later
-  turns, so over a window of a few turns the shares follow the fetch granularity, not the
-  weights; the window is bounded by the tags (a quarter per ring).
-- `axi_writes_outstanding_peak` 9 (target 16) under the read figure workload: at that
+- `wrr_share_error_percent` 25.00 % (datacenter) and 100.00 % (boot) (target 5): the
+  deficit round-robin lets an issue of up to four descriptors overdraw a ring's
+  allowance and repays it in later turns, so over a window of a few turns the shares
+  follow the fetch granularity. A fetch that never overdraws (issues bounded by the
+  allowance left, the turn passed only when a job could issue) was built and met the
+  weights (0.00 % in both configurations), but cost the two-plane cache read figure 2.25
+  bytes per cycle (27.39 to 25.14, `make top-datacenter-fig_read_2plane`) and the program
+  figure 2.86 (24.68 to 21.82, `make top-datacenter-fig_program_2plane`), so it was taken
+  out (doc/units/frontend.rst).
+- `axi_writes_outstanding_peak` 11 (target 16) under the read figure workload: at that
   workload's data rate (one 1 KiB burst about every 48 core cycles, each ID held about
   125 host cycles from AW to B) about three writes are in flight on average; the engine
   allows 16. No workload that should reach 16 is measured.
+- `codec_nand2_gates_per_gbps` 43,799 (aim 30,000 or fewer; `make syn-codec-gates` after
+  `make synth-units`, on the tree before this release's last merges): the four Chien
+  engines' grouped basis transformers are 40 % of the figure, the lanes 28 %, the solvers
+  25 %; the XOR matrices map mostly to XNOR2x2 cells. Not restructured.
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-cache_program`, `top-datacenter-cache_program`: two-plane cache program does
-  not run in boot (four frames: a two-plane chain needs four programs queued); in
-  datacenter two dies formed no cache program chain and a two-plane chain reported a FAIL
-  on the wrong plane (see "Not built" below).
-- `top-boot-hol`: the front end's program issue unit parks only two programs and decides
-  them in order, so a read's descriptor waits behind programs that wait for frames (it
-  passes in datacenter).
-- `top-datacenter-suspend_race` (a regression: it passed in the previous release): a
-  suspend (61h) reached a die after its program had ended, then a resume; the sequencer
-  decides the suspend from the die's last status, which the end of tPROG can overtake.
-  `top-boot-suspend_race` depends on the same timing (it passes on seed 1 on this tree).
+- `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
+  decided when its first pair is dispatched, so a two-plane chain needs four programs
+  queued at an idle die: all four of boot's frames, where programs not yet dispatched may
+  hold two. A fix needs a program frame request that may use the read reserve for a chain
+  and a die queue that waits up to `merge_wait` for the next page's pair (not built).
+- `top-datacenter-cache_program`: die 0 (a one-plane chain on a plane-1 block with a FAIL injected
+  on its second page) formed one 15h and no data-in overlapped a running program: the die
+  scheduler sets `cache_next` when an operation is dispatched, so a page that reaches the
+  die's queue later goes alone (seed 1; the other dies chain, and every completion of a
+  chain reports its own status and planes).
 
 Not built, or built only in part:
-- `make coverage` and `make mutants` are not in the CI run: both are below their targets.
-  On the tree before this release's unit merges (boot only): line 96.8 %, branch 95.9 %,
-  64 of 71 cover-point bins at goal (unhit: `crc_error`, `cache_read`, `cache_read_end`,
-  `above_t_plus_1` and its three crosses); datacenter coverage is not measured. Mutants:
-  25 of 30 killed (target 28), one shown equivalent with eqy (m20, its line sets a signal
-  that only an assertion reads), three survivors with no test yet (m02 in
-  `idn_seq_die_phase`, a two-plane read with a gap in plane 0's mask; m04 in
-  `idn_dma_desc_rob`, an error response on a non-last beat of a descriptor fetch; m29 in
-  `idn_dma_walk`, a scatter segment that crosses a 4 KiB page), m28 not finished; the
-  table's old texts are checked against the tree by `make mutants-check`.
-- The fault campaign at 1,000 rounds per kind (`make faults`, boot, seed 1) was run on this
-  tree for `die_stuck_busy` and `die_silent_status` only: 1,000 injected, 1,000 completed
-  once, nothing lost, duplicated, wrong or leaked, no hang, no wrong status in each. The
-  other 26 kinds (about 30 minutes each in boot) and the datacenter campaign were not run
-  at length; CI runs two rounds per kind in boot, and datacenter runs none.
-- The PHY adapter flags a double-bit buffer error in program data on `PEV_DIN_END`
-  (`data[PEV_DATA_BUF_ECC]`), but the sequencer does not yet turn it into a failed program
-  status. A read of a buffer word never written since power-up can raise an ECC flag; the
-  DMA ignores it in the padding of a metadata granule, and other readers are not shown to
-  avoid such reads.
-- The SECDED code is proved at the boot width (64 bits); the datacenter width (512 bits)
-  is not proved (no result after 7 minutes) and is checked only by the top-level tests.
-- Cache program in two planes: with four frames in boot at most two programs wait before
-  dispatch, and a two-plane chain needs four queued, so it does not run in boot; in
-  datacenter the test sees no data-in overlapped with a running program on two dies and a
-  wrong per-plane status in a chain (`top-datacenter-cache_program`).
-- Sequencer: `t_ceh` is not applied and the die time-out counters have no shared
-  prescaler; `idn_seq_die_ctx.sv` has about 740 lines of logic (the standard says about
-  600); a flush drops phases the die context saw complete (a queued recovery FFh is not
-  sent again); a continuation of a cache read waits for its predecessor's completion.
-- Buffer manager: per-channel program frame credits and the return of a program frame per
-  sector are not built; the 15-way round robin and the 540-bit select of the bank grant
-  still share one cycle; a two-plane read whose first frame ended a pair begun by a
-  one-plane read asks for its second frame outside the credit lock (doc/units/bufmgr.rst).
-- `top-boot-hol` fails because the front end's program issue unit parks only two programs
-  and decides them in order, so a read's descriptor waits behind programs that wait for
-  frames.
-- The codec's NAND2-equivalent gates per Gb/s (`make synth-units`) were not printed: the
-  Chien engine's unit synthesis did not finish on this release's RTL. The Chien evaluation
-  and the lane matrices have no partial-sum registers or replicated state for placed
-  timing; the encode step is now a chain of four matrices (about 42 XOR2 levels) and has
-  not been timed after placement. `synth-units` reports a -9.5 ps hold at the BC corner
-  into the correction unit's undo-store macro before the clock tree.
-- Synthesis: `make synth-top` (datacenter, this tree) stops after 49 minutes at the flow's
-  memory check on the DMA write engine's W FIFO (`idn_fifo_sync`, 8 entries of 577 bits,
-  4,616 bits inferred: an array over 4,096 bits outside the RAM wrappers, since the
-  synchronous FIFO cell has no RAM-backed form); the clock-domain FIFOs now pass it. The
-  datacenter top is not synthesized or timed; the boot top misses hold by
-  18.2 ps at the BC corner into a register-file macro of the DMA before the clock tree is
-  built (the flow's hold repair runs after it); `make pnr` lays out three boot codec units
-  from the previous release, not the block; the synthesized boot netlist does not run a
-  top-level test (the bench binds probes into RTL internals that a netlist lacks).
-- CI (`.ci/run`) took 1,597 s on 8 cores with empty compiler caches, against an aim of ten
-  minutes for lint, test and elab: the datacenter top-level tests (the longest, `hol`,
-  `cache_program` and `suspend_race`, 8 to 10 minutes each at seed 1) and the datacenter
-  builds (verilate 288 s, compile 383 s) set it.
-- Over-built for boot (cells from synth-boot, doc/synthesis.rst): the correction unit's
-  check-record RAM has a fixed number of records, the PHY adapter's queues are sized by
-  fixed latency constants, and the completion writer's outstanding count is fixed, where
-  configuration fields should size them.
+- XOR parity across dies with rebuild: the specification (doc/units/xor.rst, the
+  descriptor and completion fields in `idn_enc_pkg`) and the XOR unit (`rtl/xor`,
+  accumulators in a RAM of the unit, parity read-out, rebuild with per-sector counts) are
+  built and run on the unit's own bench (`make test`: `xor-<config>-<test>`, four tests,
+  seeds 1, 7, 13, both configurations), linted and elaborated; the unit is not
+  instantiated in `idn_top`, the front end, DMA tap and XOR registers are not built, so the
+  opcodes `DESC_OP_REBUILD` and `DESC_OP_XOR_PARITY` complete `ST_BAD_OPCODE`. The
+  accumulator words carry no check bits. XOR jobs run one at a time.
+- `make coverage` and `make mutants` are not in the CI run: datacenter coverage is not
+  measured (its coverage build did not finish in the time it had). Measured on the tree
+  before this release's last merges: `make coverage-boot` line 97.3 %, branch 95.8 %, 75 of
+  75 cover-point bins at goal; `make mutants` 29 of 30 killed (target 28), m20 shown
+  equivalent with eqy and waived, with the test builds made with `-fno-dfg` (with
+  Verilator's default DFG optimisation a mutant's copy recompiles most of the model, and
+  m25 and m30 then survived on their old tests; the table now names the tests that kill
+  them).
+- The fault campaign at 1,000 rounds per kind (`make faults`, boot, seed 1): run for 19 of the 28 kinds, on this
+  release's tree or on the tree before its unit merges (doc/test_plan.rst, "Results"):
+  every command completed once with nothing lost, duplicated, wrong or leaked and no hang,
+  except `abort_queued` (below) and `die_stop_data_out` before the PHY adapter's
+  receive-stop fix (51 reads lost in 1,000 rounds); after the fix: 1,000 injected and completed once, nothing lost, duplicated, wrong or leaked, no hang, on
+  the tree of this README. Not run at
+  length: seven AXI error kinds (SLVERR and DECERR on descriptor fetch, data read and data
+  write, DECERR on completion write), `buf_flip_single` and `buf_flip_double`.
+  The datacenter campaign was not run at length; CI runs two rounds per kind in boot, and
+  datacenter runs none.
+- The SECDED code at the datacenter width (512 bits) is proved in three parts (the
+  syndrome of every single flip, the decoder through its syndrome, the error patterns of
+  weight 0 to 2; `make formal-idn_secded_wide`); that the parts compose to the whole
+  property is argued in doc/formal.rst, not machine-checked.
+- Suspend: a program or erase that ends within a few cycles of the suspend command
+  reaching the die (R/B synchronizer and command latency) still gets the command; the
+  die ignores it and the status read that follows completes the operation with its own
+  result, without a resume.
+- Sequencer: the die time-out counters have no shared prescaler; a continuation of a cache
+  read waits for its predecessor's completion.
+- Buffer manager: per-channel program frame credits are not built; a channel with a
+  one-plane read in flight keeps the frame-credit lock while it asks (free of deadlock,
+  less fair) until the sequencers flag second frames of two-plane reads.
+- The Chien evaluation and the lane matrices have no partial-sum registers or replicated
+  state for placed timing; `synth-units` reports a -9.5 ps hold at the BC corner into the
+  correction unit's undo-store macro, and `synth-boot` -21.6 ps into the tag table's
+  register-file macro, both before the clock tree (the flow's hold repair runs after it).
+- Synthesis: `make synth-top` (datacenter) now passes the flow's memory check (every array
+  over 4,096 bits is behind the RAM wrappers; the DMA's W FIFO is in `idn_fifo_sync_ram`),
+  but Yosys's fine synthesis peaked above 15.7 GB while other builds shared the machine's
+  24 GB and was stopped after 35 minutes: the datacenter top is not synthesized or timed.
+  `make pnr` was not run on this tree (it lists the four codec units; the other boot units
+  are not laid out). `make gate-boot-test` (the boot netlist under the top-level bench)
+  was not finished: Verilator was still elaborating the 305,700-cell netlist after 50
+  minutes.
+- Over-built for boot (doc/synthesis.rst): the PHY adapter's queues are sized by fixed
+  latency constants (about 17,300 cells per channel), and the die queues carry per-die
+  select logic (about 6,600 cells each).
+- `make faults` at 1,000 rounds, `abort_queued` (boot, seed 1): 19 reads aborted after
+  their confirm command completed with the NAND result but without the `abort_late` flag
+  (24 on the tree before this release's merges); CI's two rounds do not reach it; the
+  cause is not found.
+- A channel flush (another die's time-out) that cuts a read's data-out in the stride tail
+  of a decode sector leaves that sector closed in the codec but unreported, holding the
+  syndrome lane (in boot, both channels'); found by reading the RTL, no test reaches it.
+  The PHY adapter's flush waits without a bound for the codec to take the jobs it issued.
+- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 816 s on 8 cores with empty
+  compiler caches, against an aim of ten minutes for lint, test and elab.
 - The top-level test builds waive Verilator's lint and style warnings (`dv/top.mk`); the
   RTL itself is linted with `-Wall` by `make lint`.
-- XOR parity across dies with rebuild, the first feature of the next release, is not
-  started.
 
 ## Documents
 
