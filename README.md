@@ -136,7 +136,8 @@ make -k -j$(nproc) TOP_COVERAGE= CODEC_COVERAGE= lint test elab formal formal-si
 ```
 
 Every test run is a make target of its own (`top-<config>-<test>`, `codec-<config>-<test>`,
-`xor-<config>-<test>` for the XOR unit's bench), built once per configuration and bench, so `make -j` runs them side by side; `make test`
+`xor-<config>-<test>` for the XOR unit's bench), built once per configuration and bench,
+so `make -j` runs them side by side; `make test`
 summarizes them against `dv/known_failures.txt`. The top-level benches simulate the shipped
 flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on the named
 seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33).
@@ -249,15 +250,15 @@ Not built, or built only in part:
   Verilator's default DFG optimisation a mutant's copy recompiles most of the model, and
   m25 and m30 then survived on their old tests; the table now names the tests that kill
   them).
-- The fault campaign at 1,000 rounds per kind (`make faults`, boot, seed 1): run for 19 of the 28 kinds, on this
-  release's tree or on the tree before its unit merges (doc/test_plan.rst, "Results"):
-  every command completed once with nothing lost, duplicated, wrong or leaked and no hang,
-  except `abort_queued` (below) and `die_stop_data_out` before the PHY adapter's
-  receive-stop fix (51 reads lost in 1,000 rounds); after the fix: 1,000 injected and completed once, nothing lost, duplicated, wrong or leaked, no hang, on
-  the tree of this README. Not run at
+- The fault campaign at 1,000 rounds per kind (`make faults`, boot, seed 1) was run for 19
+  of the 28 kinds, on this release's tree or on the tree before its unit merges
+  (doc/test_plan.rst, "Results"): every command completed once with nothing lost,
+  duplicated, wrong or leaked and no hang, except `abort_queued` (below) and
+  `die_stop_data_out` before the PHY adapter's receive-stop fix (51 reads lost in 1,000
+  rounds; on the tree of this README 1,000 of 1,000 completed once, no hang). Not run at
   length: seven AXI error kinds (SLVERR and DECERR on descriptor fetch, data read and data
-  write, DECERR on completion write), `buf_flip_single` and `buf_flip_double`.
-  The datacenter campaign was not run at length; CI runs two rounds per kind in boot, and
+  write, DECERR on completion write), `buf_flip_single` and `buf_flip_double`. The
+  datacenter campaign was not run at length; CI runs two rounds per kind in boot, and
   datacenter runs none.
 - The SECDED code at the datacenter width (512 bits) is proved in three parts (the
   syndrome of every single flip, the decoder through its syndrome, the error patterns of
