@@ -190,7 +190,7 @@ unless the line says otherwise. Targets are the requirements' figures.
 | coverage, boot: line / branch / cover-point bins at goal | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
 | mutants killed (of 30; one waived as equivalent) | 29 | >= 28 | mutants |
 | test runs passing (known failures listed below) | 154 of 156 runs; 2 known failures | all | test |
-| CI (`.ci/run`, lint, test, elab, formal, formal-sim, 8 cores, empty caches) | 816 s | aim 600 s for lint, test, elab | .ci/run |
+| CI (`.ci/run`, lint, test, elab, formal, formal-sim, 8 cores, empty caches) | 627 s (816 s beside other simulations) | aim 600 s for lint, test, elab | .ci/run |
 
 The synthesis, coverage and mutant lines were measured on the trees of their own units
 before this release's last merges (`doc/synthesis.rst` and `doc/test_plan.rst` say which).
@@ -296,8 +296,9 @@ Not built, or built only in part:
   of a decode sector leaves that sector closed in the codec but unreported, holding the
   syndrome lane (in boot, both channels'); found by reading the RTL, no test reaches it.
   The PHY adapter's flush waits without a bound for the codec to take the jobs it issued.
-- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 816 s on 8 cores with empty
-  compiler caches, against an aim of ten minutes for lint, test and elab.
+- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 627 s on 8 cores with empty
+  compiler caches (816 s with other simulations running beside it), against an aim of
+  ten minutes for lint, test and elab.
 - The top-level test builds waive Verilator's lint and style warnings (`dv/top.mk`); the
   RTL itself is linted with `-Wall` by `make lint`.
 
