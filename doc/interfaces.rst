@@ -208,6 +208,78 @@ changed, so that each side can be built and reviewed on its own.
 * ``idn_regs_t.merge_wait`` (``REG_SCHED_CTRL`` bits 31:16, reset 2,048): core cycles a lone
   program or erase at an idle die waits for a command to the other plane of its page.
 
+Sector pairing, per-die recovery, block order and completion integrity
+----------------------------------------------------------------------
+
+These fields, ports and rules are fixed here before the units that produce and consume them
+are changed, so that each side can be built and reviewed on its own.
+
+* Sector sequence numbers. Each PHY adapter numbers the decode sectors it streams to the
+  codec, modulo ``2^RX_SEQ_BITS`` (``idn_cfg_pkg::RX_SEQ_BITS``, 8), starting at zero after
+  reset and after every flush. ``rx_strm_t.seq`` carries the number on every group of the
+  sector; ``codec_job_t.seq`` carries it on the sector's decode or raw job from the adapter
+  (don't care on encode jobs from the front end). The codec keeps the number with the
+  sector's syndrome and check records and compares it with the job's at pairing. A
+  mismatch is never corrected or released as data: the sector's response carries
+  ``SEC_PAIR_ERR`` (the front end completes the command with ``ST_PAIR_ERROR``), the
+  codec pulses ``pair_err_o`` (``ERR_CODEC_PAIR`` in ``REG_ERR_CAUSE``, the error
+  interrupt), the stale records are dropped so the channel pairs again from its next
+  sector, and an assertion fires in simulation.
+* Every decode sector the codec has closed (its last group taken) gets exactly one of: its
+  job, or a ``CODEC_DISCARD`` job (``codec_mode_e`` 3) with the sector's ``seq`` from the
+  adapter, which drops that sector's records and returns no response. The adapter sends a
+  discard for a sector whose data-out was cut (time-out stop, flush) after the sector's
+  last group reached the codec but before its job was issued.
+* Flush agreed with the codec: ``idn_codec.rx_flush_i[c]`` is a level request from channel
+  ``c``'s adapter; the codec drops channel ``c``'s partial receive-stream state and every
+  closed, unpaired record of that channel (jobs already taken complete normally), then
+  raises ``rx_flush_ack_o[c]`` (level, held until the request falls). The adapter's flush
+  waits for the acknowledge and the transmit credits within ``timeout_misc`` cycles; if
+  either does not come, the flush still ends (``flush_done_o``) and the adapter pulses
+  ``flush_timeout_o`` (``ERR_FLUSH`` in ``REG_ERR_CAUSE``); no wait of a flush is unbounded.
+* Per-die recovery. An operation whose die stays busy past its time-out (R/B or status
+  polling) resets that die alone: FFh under that die's CE, the ``t_rst`` wait and a bounded
+  ready poll; the channel's other dies keep working and their operations are not flushed.
+  The operation ends ``NST_TIMEOUT``. The channel-wide reset (flush, FFh to every die,
+  ``NST_FLUSHED`` for the others) is kept for faults of the bus itself: ``PEV_TIMEOUT``
+  (status or data bytes, transmit credits) from the adapter. A pending time-out event of a
+  die is never dropped by a flush: the die whose wait expired reports ``NST_TIMEOUT``, not
+  ``NST_FLUSHED``.
+* Dies taken offline. A die whose recovery reset fails (not ready within ``t_rst`` and the
+  time-out) is marked offline by its sequencer: ``idn_chan_seq.die_offline_o[d]`` (level),
+  gathered by ``idn_top`` into ``idn_regfile.die_offline_i[num_dies]`` (``REG_DIE_OFFLINE``
+  bit per die; the rising edge sets ``ERR_DIE_OFFLINE``). Every queued and new operation to
+  an offline die ends at once with ``NST_OFFLINE`` (completion ``ST_DIE_OFFLINE``), with
+  no bus cycle. Firmware writes bit ``d`` of ``REG_DIE_ONLINE``; the register file pulses
+  ``die_online_o[d]`` into the die's sequencer (``die_online_i``), which resets the die
+  (FFh, ``t_rst``, ready poll): ready returns it to service, otherwise it stays offline.
+* Block order from acceptance. The front end gives every accepted command its place in its
+  die's order when the command is accepted: a read, program or erase of a block is handed
+  to the die scheduler only after every older accepted command to the same die and block
+  has been handed to it (a program waiting for its host data and encoding holds back the
+  younger commands of its block, and only those). The die scheduler's block CAM then keeps
+  that order on the die.
+* Aborts before fetch. An abort of a tag that is not in the tag table is held as pending
+  for that tag (one bit per tag) and applied when a descriptor with that tag is accepted:
+  the command completes ``ST_ABORTED`` without reaching the die scheduler. A pending abort
+  is cleared when it is applied; it stays until that tag's next descriptor is accepted.
+  ``abort_miss_o`` pulses only for an abort that can be neither applied nor held (its
+  tag's pending bit is already set); the register file counts the pulses in
+  ``REG_STAT_ABORT_MISS``.
+* DMA write entries for completions. The DMA write engine keeps job entries and AXI IDs
+  reserved for completion writes (``DMA_CPL_WR``), so buffer-to-host writes can never hold
+  every entry while the completion queue waits for one; the tag table checks completion
+  queue room only for events that finish a command.
+* Whole completions. No completion's phase bit is visible in host memory before the rest of
+  its 16 bytes: where an entry takes more than one AXI beat (64-bit AXI), the beat that
+  carries dword 0 is written in a later burst, after the response of the burst with the
+  other dwords.
+* ``ST_DIE_OFFLINE`` (0Dh), ``ST_PAIR_ERROR`` (0Eh), ``NST_OFFLINE`` (7),
+  ``SEC_PAIR_ERR`` (7), ``CODEC_DISCARD`` (3), error causes ``ERR_DIE_OFFLINE`` (5),
+  ``ERR_CODEC_PAIR`` (6), ``ERR_FLUSH`` (7), and the registers ``REG_DIE_OFFLINE``
+  (29Ch), ``REG_DIE_ONLINE`` (2A0h), ``REG_STAT_ABORT_MISS`` (2A4h) are in
+  ``idn_enc_pkg``.
+
 Units and port lists
 --------------------
 

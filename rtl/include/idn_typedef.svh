@@ -192,6 +192,7 @@
     logic [15:0]                 zero_count;                                            \
     logic [8*C.meta_bytes-1:0]   meta;                                                  \
     logic                        meta_in_slot;                                          \
+    logic [idn_cfg_pkg::RX_SEQ_BITS-1:0] seq;                                           \
   } codec_job_t;                                                                        \
   typedef struct packed {                                                               \
     idn_enc_pkg::codec_mode_e    mode;                                                  \
@@ -207,6 +208,7 @@
     logic                        last;                                                  \
     logic                        dec;                                                   \
     logic [idn_cfg_pkg::T_BITS-1:0] t;                                                  \
+    logic [idn_cfg_pkg::RX_SEQ_BITS-1:0] seq;                                           \
   } rx_strm_t;                                                                          \
   typedef struct packed {                                                               \
     logic [`IDN_CTX_W-1:0]              ctx;                                            \

@@ -58,6 +58,10 @@ package idn_cfg_pkg;
   localparam int unsigned RING_IDX_BITS = 16;  // ring head and tail indices
   localparam int unsigned HOST_ADDR_BITS = 48;  // host address width in descriptors
   localparam int unsigned CODEC_CTX_BITS = 5;  // codec sector contexts in flight, 32 at most
+  // Per-channel receive-sector sequence number (rx_strm_t.seq, codec_job_t.seq): counts the
+  // decode sectors a PHY adapter streams to the codec, modulo 2^RX_SEQ_BITS; wide enough
+  // that the sectors of one channel closed in the codec and not yet paired never wrap.
+  localparam int unsigned RX_SEQ_BITS = 8;
 
   // ---------------------------------------------------------------------------------------
   // Shipped configurations.

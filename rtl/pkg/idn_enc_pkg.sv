@@ -85,6 +85,8 @@ package idn_enc_pkg;
     ST_CHAN_RESET    = 8'h0A,  // ended by a channel reset (another die timed out)
     ST_BUF_ECC       = 8'h0B,  // uncorrectable error in the sector buffer
     ST_XOR_ERROR     = 8'h0C,  // the XOR part failed: cpl_t.xor_info holds the xor_cause_e
+    ST_DIE_OFFLINE   = 8'h0D,  // the die is offline (its recovery reset failed): not sent
+    ST_PAIR_ERROR    = 8'h0E,  // a sector's codec records did not pair: not delivered
     ST_BAD_OPCODE    = 8'h10,
     ST_BAD_ADDRESS   = 8'h11,  // die, block or page out of range
     ST_BAD_T         = 8'h12,  // t outside [t_min, t_max] on an ECC operation
@@ -177,8 +179,9 @@ package idn_enc_pkg;
     NST_ABORTED  = 3'd3,  // dropped from a queue by abort
     NST_FLUSHED  = 3'd4,  // ended by a channel reset before it completed
     NST_RST_FAIL = 3'd5,  // reset (FFh) issued, die not ready within t_rst and time-out
-    NST_BUF_ECC  = 3'd6   // program data-in met a double-bit buffer error: not confirmed,
+    NST_BUF_ECC  = 3'd6,  // program data-in met a double-bit buffer error: not confirmed,
                           // the die's page register cleared by FFh
+    NST_OFFLINE  = 3'd7   // the die is offline: the operation was not sent to it
   } nand_status_e;
 
   // ONFI status register bits.
@@ -320,6 +323,9 @@ package idn_enc_pkg;
   localparam logic [11:0] REG_DESC_ERR = 12'h290;  // RO [1:0] ring [31:16] index, fetch error
   localparam logic [11:0] REG_CPL_ERR = 12'h294;  // RO [15:0] completion slot that failed
   localparam logic [11:0] REG_STAT_BUF_ECC = 12'h298;  // RO single-bit buffer errors corrected
+  localparam logic [11:0] REG_DIE_OFFLINE = 12'h29C;  // RO bit d: die d is offline
+  localparam logic [11:0] REG_DIE_ONLINE = 12'h2A0;  // WO bit d: reset die d, back in service
+  localparam logic [11:0] REG_STAT_ABORT_MISS = 12'h2A4;  // RO aborts that matched no tag
 
   // Reset values of the registers added above (cycles at 400 MHz).
   localparam logic [15:0] RST_T_CS = 16'd8;
@@ -357,6 +363,9 @@ package idn_enc_pkg;
   localparam int unsigned ERR_CPL_AXI = 2;  // AXI error on a completion write
   localparam int unsigned ERR_CHAN_RESET = 3;  // a channel was reset after a die time-out
   localparam int unsigned ERR_BUF_ECC = 4;  // double-bit error in the sector buffer
+  localparam int unsigned ERR_DIE_OFFLINE = 5;  // a die was taken offline
+  localparam int unsigned ERR_CODEC_PAIR = 6;  // a sector's codec records did not pair
+  localparam int unsigned ERR_FLUSH = 7;  // a channel flush ended by its time-out
   localparam int unsigned ERR_BITS = 8;
 
   // IRQ bits.
@@ -448,7 +457,8 @@ package idn_enc_pkg;
   typedef enum logic [1:0] {
     CODEC_ENC = 2'd0,  // compute CRC and parity, write metadata, CRC and parity to slot
     CODEC_DEC = 2'd1,  // syndromes, solve, search, correct in place, check CRC
-    CODEC_RAW = 2'd2   // no coding; result returned at once
+    CODEC_RAW = 2'd2,  // no coding; result returned at once
+    CODEC_DISCARD = 2'd3  // from a PHY adapter: drop the records of sector seq, no response
   } codec_mode_e;
 
   typedef enum logic [2:0] {
@@ -458,7 +468,8 @@ package idn_enc_pkg;
     SEC_ERASED    = 3'd3,  // zero bits at or below the erased threshold
     SEC_CRC_ERR   = 3'd4,  // decoded, CRC mismatch (miscorrection caught)
     SEC_DONE      = 3'd5,  // encode or raw job finished
-    SEC_BUF_ECC   = 3'd6   // double-bit error in the buffer while the sector was read
+    SEC_BUF_ECC   = 3'd6,  // double-bit error in the buffer while the sector was read
+    SEC_PAIR_ERR  = 3'd7   // the job's sequence did not match its records: not corrected
   } sec_status_e;
 
   // ---------------------------------------------------------------------------------------
