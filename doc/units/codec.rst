@@ -99,15 +99,73 @@ Top-level structure
   ``CODEC_CTX_BITS`` bits in both configurations, and the context RAMs (the correction
   unit's job and check records, the encode records) have one entry per context.
 * A DEC job of channel c is offered to the job merge only while its lane holds the
-  syndromes of bank ``c % B`` (not yet claimed by a job in the job register) and the
-  channel's check data is there. Jobs, syndromes and check data of one channel are all in
-  sector order, so they belong to the same sector; a job never waits in the shared job
-  register for syndromes, so no channel blocks another.
+  syndromes of bank ``c % B`` (not yet claimed by a job) and the channel's check data is
+  there, so a job never waits in the shared job register for syndromes. Which sector the
+  records belong to is not assumed from the order: it is checked by sequence number
+  ("Pairing" below).
 * ENC lane choice: a lane with an empty holding register and no encode in work, else one
   with at most one (the lane controller pipelines a second sector). The choice uses the
   codec's own counters, never the lane's ready.
 * The codec defines ``lane_chk_t`` locally with the layout of
   ``rtl/include/idn_typedef.svh`` (the codec's parameter list has no ``lane_chk_t``).
+
+Pairing
+-------
+
+The PHY adapter numbers the decode sectors of its channel (``rx_strm_t.seq`` on every
+group, ``codec_job_t.seq`` on the job; doc/units/phy_adapter.rst, "Sector numbers and
+discards"). The number travels with the sector's records:
+
+* ``idn_codec_rx_chan`` takes it with each lane word (``lw_seq_o``) and keeps it with the
+  sector's check data (``chk_seq_o``, in the check queue);
+* ``idn_codec_lane_ctrl`` keeps a record queue of four entries (bank, number) pushed when
+  the lane grants a bank's last word and popped with the syndromes' handshake; the lane's
+  syndrome path (input register, residue register, output register) keeps grant order, so
+  the head belongs to the syndromes at the lane's output (``syn_seq_o``).
+
+A channel's records are the syndromes at its lane's output for its bank and the head of
+its check queue; an assertion checks that both carry the same number. A DEC or
+``CODEC_DISCARD`` job of channel c is taken only while the records are there, unclaimed,
+not being purged, and the channel has no flush request. At the take the job's number is
+compared with the records':
+
+* equal: a DEC job claims the records (a claim bit per channel, one per lane at most) and
+  enters the job merge; they leave with it at dispatch. A discard drops them (no
+  response).
+* different: the job is not paired. A DEC job enters the job merge marked unpaired and
+  goes to the raw response path, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never
+  corrected or released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle,
+  registered), the assertion ``assert_pairing_in_sequence`` fires in simulation, and the
+  channel purges: it drops its records, as they reach the head, while their number is at or
+  before the job's (modulo 256: the difference from the record's number to the job's is
+  below 128), and stops at the first later one. The job's own records go with the stale
+  ones, so the channel pairs again from its next sector.
+
+Numbers never wrap inside the unpaired records of one channel: at most the check queue
+(two), the hold register and the lane's record queue hold a channel's closed sectors.
+A pairing failure means a closed sector got neither its job nor a discard, or a job came
+without its stream; with the adapter of this tree neither happens, so no test outside the
+codec bench's own injection (not written yet) reaches the path.
+
+Flush
+-----
+
+``rx_flush_i[c]`` is a level request from channel c's adapter (step 3 of its flush). While
+it is high the codec takes no DEC or discard job of channel c (raw jobs go on) and the
+records of c are not offered. The request goes to the channel (``flush_go``) as soon as no
+job of c holds a claim (a claimed job is in the job register and completes normally; its
+dispatch waits only for the solver pool, the correction unit's check register or the
+release FIFO). With ``flush_go`` high:
+
+* ``idn_codec_rx_chan`` drops its partial sector, its check data in work and its check
+  queue, and takes and drops every group of the stream (doc/units/phy_adapter.rst,
+  "Flush");
+* the lane controller marks the channel's entries in its record queue; a marked entry's
+  syndromes are taken from the lane and dropped when they reach its output, never offered;
+* a purge of the channel ends (the adapter numbers from zero again after the flush).
+
+``rx_flush_ack_o[c]`` follows ``flush_go`` one cycle later and stays high until the request
+falls. The acknowledge thus waits at most for the dispatch of one claimed job.
 
 Read data flow and where the syndromes are computed
 ---------------------------------------------------

@@ -3,9 +3,15 @@
 // lane c / B, bank c % B, B channels per lane), so a decode sector's syndromes are ready
 // when its last word is in; the sector is never read back from the buffer. The decode (and
 // raw) jobs of the PHY adapters and the encode jobs of the front end merge round-robin
-// into a job register; a decode job takes part only once its lane holds its syndromes
-// (and the check data is there), so it never waits in the register for them. RAW jobs
-// answer at once with SEC_DONE. ENC and DEC jobs get a codec context (the lowest free of
+// into a job register; a decode job takes part only once its lane holds its channel's
+// next syndromes (and the check data is there), so it never waits in the register for
+// them. Pairing: the job's sequence number must equal that of the records (syndromes and
+// check data carry the number of the stream); a job that does not pair is answered
+// SEC_PAIR_ERR and never corrected, pair_err_o pulses, and the channel's records up to the
+// job's number are dropped. A CODEC_DISCARD job drops its sector's records and is not
+// answered. A flush (rx_flush_i, level) drops the channel's partial stream and unpaired
+// records once no job of the channel holds a claim, then raises rx_flush_ack_o until the
+// request falls. RAW jobs answer at once with SEC_DONE. ENC and DEC jobs get a codec context (the lowest free of
 // 2^CODEC_CTX_BITS); a DEC job then sends its syndromes to idn_kes_pool and its check data
 // to idn_corr under that context; an ENC job goes to a lane's controller through a per-lane
 // holding register (first choice an empty lane, else a lane with one encode in work).
@@ -41,8 +47,9 @@ module idn_codec #(
     input  logic                   rx_strm_valid_i     [CFG.num_channels],
     output logic                   rx_strm_ready_o     [CFG.num_channels],
     input  rx_strm_t               rx_strm_i           [CFG.num_channels],
-    // PHY adapter flush: drop the channel's partial receive-stream state (pulse)
+    // PHY adapter flush: drop the channel's stream state and unpaired records (level)
     input  logic                   rx_flush_i          [CFG.num_channels],
+    output logic                   rx_flush_ack_o      [CFG.num_channels],
     // Encode jobs from the front end
     input  logic                   enc_job_valid_i,
     output logic                   enc_job_ready_o,
@@ -62,7 +69,9 @@ module idn_codec #(
     input  logic                   corr_buf_req_ready_i,
     output buf_req_t               corr_buf_req_o,
     input  logic                   corr_buf_rsp_valid_i,
-    input  buf_rsp_t               corr_buf_rsp_i
+    input  buf_rsp_t               corr_buf_rsp_i,
+    // A decode or discard job did not pair with its sector's records (pulse)
+    output logic                   pair_err_o
 );
 
   localparam int unsigned NCH = CFG.num_channels;
@@ -85,6 +94,7 @@ module idn_codec #(
   localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
   localparam int unsigned BANKS = NCH / NLANE;  // channels per lane
   localparam int unsigned BANK_W = idn_cfg_pkg::clog2_min1(BANKS);
+  localparam int unsigned SEQ_W = idn_cfg_pkg::RX_SEQ_BITS;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_codec: invalid configuration");
@@ -122,16 +132,38 @@ module idn_codec #(
   // ---------------------------------------------------------------------------------------
   // Receive side: one stream unit per channel, feeding its bank of lane c / BANKS.
   // ---------------------------------------------------------------------------------------
-  logic                 rxw_valid  [NCH];
-  logic                 rxw_ready  [NCH];
-  logic [LANE_BITS-1:0] rxw_data   [NCH];
-  logic                 rxw_first  [NCH];
-  logic                 rxw_last   [NCH];
-  logic [   T_BITS-1:0] rxw_t      [NCH];
+  logic                 rxw_valid    [NCH];
+  logic                 rxw_ready    [NCH];
+  logic [LANE_BITS-1:0] rxw_data     [NCH];
+  logic                 rxw_first    [NCH];
+  logic                 rxw_last     [NCH];
+  logic [   T_BITS-1:0] rxw_t        [NCH];
+  logic [    SEQ_W-1:0] rxw_seq      [NCH];
   logic [      NCH-1:0] rchk_valid;
   logic [      NCH-1:0] rchk_ready;
-  logic [         31:0] rchk_calc  [NCH];
-  logic [         31:0] rchk_stored[NCH];
+  logic [         31:0] rchk_calc    [NCH];
+  logic [         31:0] rchk_stored  [NCH];
+  logic [    SEQ_W-1:0] rchk_seq     [NCH];
+  logic [      NCH-1:0] claim_chan_q;
+  logic                 flush_go     [NCH];
+  logic [      NCH-1:0] flush_ack_q;
+
+  // A channel's flush waits while a job of the channel holds a claim on its records (that
+  // job completes normally); then the records and the stream state go, and the acknowledge
+  // follows one cycle later.
+  for (genvar c = 0; c < NCH; c++) begin : gen_flush
+    assign flush_go[c] = rx_flush_i[c] && !claim_chan_q[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flush_ack_q[c] <= 1'b0;
+      end else begin
+        flush_ack_q[c] <= flush_go[c];
+      end
+    end
+
+    assign rx_flush_ack_o[c] = flush_ack_q[c];
+  end
 
   for (genvar c = 0; c < NCH; c++) begin : gen_rx_chan
     idn_codec_rx_chan #(
@@ -143,29 +175,37 @@ module idn_codec #(
         .strm_valid_i    (rx_strm_valid_i[c]),
         .strm_ready_o    (rx_strm_ready_o[c]),
         .strm_i          (rx_strm_i[c]),
-        .flush_i         (rx_flush_i[c]),
+        .flush_i         (flush_go[c]),
         .lw_valid_o      (rxw_valid[c]),
         .lw_ready_i      (rxw_ready[c]),
         .lw_data_o       (rxw_data[c]),
         .lw_first_o      (rxw_first[c]),
         .lw_last_o       (rxw_last[c]),
         .lw_t_o          (rxw_t[c]),
+        .lw_seq_o        (rxw_seq[c]),
         .chk_valid_o     (rchk_valid[c]),
         .chk_ready_i     (rchk_ready[c]),
         .chk_crc_calc_o  (rchk_calc[c]),
-        .chk_crc_stored_o(rchk_stored[c])
+        .chk_crc_stored_o(rchk_stored[c]),
+        .chk_seq_o       (rchk_seq[c])
     );
   end
 
   // ---------------------------------------------------------------------------------------
-  // Job merge and job register. A DEC job of channel c is offered only while lane c / BANKS
-  // holds the syndromes of bank c % BANKS, not yet claimed by a job in the register, and
-  // the channel's check data is there: jobs and syndromes of a channel are both in sector
-  // order, so the job and the syndromes belong to the same sector. The offer stays up
-  // until taken (syndromes and check data leave only with this job).
+  // Pairing, job merge and job register. A channel's records (the syndromes at its lane's
+  // output, for its bank, and the head of its check queue) are those of its oldest closed
+  // sector not yet paired; both carry the sector's sequence number. A DEC or DISCARD job
+  // of channel c is taken only while its records are there, not claimed and not being
+  // purged, and the channel is not flushing. At the take its number is compared with the
+  // records': equal, a DEC job claims them (they leave with the job at dispatch) and a
+  // DISCARD drops them; different, the job is not paired (a DEC job goes to the response
+  // path with SEC_PAIR_ERR, a DISCARD is dropped), pair_err_o pulses, and the channel
+  // purges: it drops its records while their number is at or before the job's (modulo
+  // 2^SEQ_W, half the range either way), so its next sector pairs again.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
     codec_job_t          job;
+    logic                unpaired;  // a DEC job whose number differs from its records'
     logic [JOB_IN_W-1:0] src;
   } job_ent_t;
 
@@ -184,20 +224,102 @@ module idn_codec #(
   logic       [     NLANE-1:0] syn_ready;
   syn_t                        syn             [     NLANE];
   logic       [    BANK_W-1:0] syn_bank        [     NLANE];
+  logic       [     SEQ_W-1:0] syn_seq         [     NLANE];
   logic       [     NLANE-1:0] claim_q;
-  logic       [       NCH-1:0] dec_has_syn;
+  logic       [       NCH-1:0] rec_valid;
+  logic       [       NCH-1:0] rec_ready;
+  logic       [       NCH-1:0] rec_drop;
+  logic       [       NCH-1:0] seq_match;
+  logic       [       NCH-1:0] mismatch_take;
+  logic       [       NCH-1:0] dec_take;
+  logic       [       NCH-1:0] disc_take;
+  logic       [       NCH-1:0] purge_q;
+  logic       [     SEQ_W-1:0] purge_seq_q     [       NCH];
+  logic       [       NCH-1:0] purge_drop;
+  logic       [       NCH-1:0] purge_end;
+  logic                        pair_err_q;
+  logic                        dispatch_dec;
+  logic       [       NCH-1:0] job_chan;
+
+  for (genvar l = 0; l < NLANE; l++) begin : gen_claim_lane
+    assign claim_q[l] = |claim_chan_q[l*BANKS+:BANKS];
+  end
 
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
-    assign dec_has_syn[c] = syn_valid[c/BANKS] && !claim_q[c/BANKS] &&
-                            (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) && rchk_valid[c];
-    assign job_in_valid[c] = dec_job_valid_i[c] &&
-                           ((dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW) || dec_has_syn[c]);
-    assign job_in_ent[c] = '{job: dec_job_i[c], src: JOB_IN_W'(c)};
-    assign dec_job_ready_o[c] = job_in_ready[c];
+    logic             is_raw;
+    logic             is_dec;
+    logic             is_disc;
+    logic [SEQ_W-1:0] purge_dist;
+
+    assign is_raw = (dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW);
+    assign is_dec = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DEC);
+    assign is_disc = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DISCARD);
+
+    assign rec_valid[c] = syn_valid[c/BANKS] && !claim_q[c/BANKS] &&
+                          (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) && rchk_valid[c] &&
+                          !rx_flush_i[c];
+    // Records at or before the purge number: the distance from them to it is below half.
+    assign purge_dist = purge_seq_q[c] - rchk_seq[c];
+    assign purge_drop[c] = purge_q[c] && rec_valid[c] && !purge_dist[SEQ_W-1];
+    assign purge_end[c] = purge_q[c] && rec_valid[c] && purge_dist[SEQ_W-1];
+    assign rec_ready[c] = rec_valid[c] && !purge_drop[c];
+    assign seq_match[c] = (dec_job_i[c].seq == rchk_seq[c]);
+
+    assign job_in_valid[c] = dec_job_valid_i[c] && (is_raw || (is_dec && rec_ready[c]));
+    assign job_in_ent[c] = '{
+            job: dec_job_i[c],
+            unpaired: is_dec && !seq_match[c],
+            src: JOB_IN_W'(c)
+        };
+    assign disc_take[c] = dec_job_valid_i[c] && is_disc && rec_ready[c];
+    assign dec_job_ready_o[c] = is_disc ? disc_take[c] : job_in_ready[c];
+    assign dec_take[c] = job_in_valid[c] && job_in_ready[c] && is_dec;
+    assign mismatch_take[c] = (dec_take[c] || disc_take[c]) && !seq_match[c];
+    assign rec_drop[c] = purge_drop[c] || (disc_take[c] && seq_match[c]);
+
+    // The claim of a paired DEC job, from its take to its dispatch.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        claim_chan_q[c] <= 1'b0;
+      end else if (dec_take[c] && seq_match[c]) begin
+        claim_chan_q[c] <= 1'b1;
+      end else if (dispatch_dec && job_chan[c]) begin
+        claim_chan_q[c] <= 1'b0;
+      end
+    end
+
+    // A flush drops every record, and the adapter numbers from zero again after it.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        purge_q[c] <= 1'b0;
+      end else if (rx_flush_i[c]) begin
+        purge_q[c] <= 1'b0;
+      end else if (mismatch_take[c]) begin
+        purge_q[c] <= 1'b1;
+      end else if (purge_end[c]) begin
+        purge_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (mismatch_take[c]) begin
+        purge_seq_q[c] <= dec_job_i[c].seq;
+      end
+    end
   end
   assign job_in_valid[NCH] = enc_job_valid_i;
-  assign job_in_ent[NCH]   = '{job: enc_job_i, src: JOB_IN_W'(NCH)};
+  assign job_in_ent[NCH]   = '{job: enc_job_i, unpaired: 1'b0, src: JOB_IN_W'(NCH)};
   assign enc_job_ready_o   = job_in_ready[NCH];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_err_q <= 1'b0;
+    end else begin
+      pair_err_q <= (mismatch_take != '0);
+    end
+  end
+
+  assign pair_err_o = pair_err_q;
 
   idn_stream_arb #(
       .T(job_ent_t),
@@ -249,8 +371,6 @@ module idn_codec #(
   logic       [NLANE-1:0] lane_take;
   logic       [NLANE-1:0] lane_done;
   logic       [NLANE-1:0] job_lane;
-  logic       [  NCH-1:0] job_chan;
-  logic       [  NCH-1:0] job_merge_chan;
   logic                   job_raw;
   logic                   job_dec;
   logic                   dec_room;
@@ -259,7 +379,6 @@ module idn_codec #(
   logic                   rel_in_ready;
   logic                   job_erased;
   logic                   dispatch;
-  logic                   dispatch_dec;
   logic                   raw_in_ready;
   logic                   syn_in_ready;
   logic                   chk_in_ready;
@@ -278,10 +397,9 @@ module idn_codec #(
     end
   end
 
-  // Channel and lane of the job in the register, channel of the merged job (one-hot).
+  // Channel and lane of the job in the register (one-hot).
   for (genvar c = 0; c < NCH; c++) begin : gen_job_chan
     assign job_chan[c] = (job_ent.src == JOB_IN_W'(c));
-    assign job_merge_chan[c] = (job_merge_ent.src == JOB_IN_W'(c));
   end
   for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
     assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
@@ -294,8 +412,9 @@ module idn_codec #(
   assign lane_cand = (lane_empty != '0) ? lane_empty : lane_ok;
   assign lane_pick = lane_cand & (~lane_cand + 1'b1);
 
-  assign job_raw = (job.mode == idn_enc_pkg::CODEC_RAW);
-  assign job_dec = (job.mode == idn_enc_pkg::CODEC_DEC);
+  // A DEC job that did not pair takes the raw path: answered at once, never corrected.
+  assign job_raw = (job.mode == idn_enc_pkg::CODEC_RAW) || job_ent.unpaired;
+  assign job_dec = (job.mode == idn_enc_pkg::CODEC_DEC) && !job_ent.unpaired;
   // A DEC job with zero syndromes, or found erased from its zero-bit count, goes straight
   // to release through a path of its own, so it never waits behind a sector in a solver
   // or a Chien engine; only its check data goes to the correction unit as for any sector.
@@ -306,23 +425,6 @@ module idn_codec #(
                     (job_dec ? dec_room : (lane_pick != '0));
   assign dispatch_dec = dispatch && job_dec;
   assign job_ready = job_raw ? raw_in_ready : dispatch;
-
-  // A lane's syndromes are claimed while the job they belong to waits in the register.
-  for (genvar l = 0; l < NLANE; l++) begin : gen_claim
-    logic claim_set;
-    assign claim_set = job_merge_valid && job_merge_ready && (|job_merge_chan[l*BANKS+:BANKS]) &&
-                       (job_merge_ent.job.mode == idn_enc_pkg::CODEC_DEC);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        claim_q[l] <= 1'b0;
-      end else if (claim_set) begin
-        claim_q[l] <= 1'b1;
-      end else if (dispatch_dec && job_lane[l]) begin
-        claim_q[l] <= 1'b0;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,11 +468,12 @@ module idn_codec #(
     chk_sel.ctx = ctx_idx;
   end
 
+  // Records leave with their job at dispatch, or are dropped (discard, purge).
   for (genvar l = 0; l < NLANE; l++) begin : gen_syn_take
-    assign syn_ready[l] = dispatch_dec && job_lane[l];
+    assign syn_ready[l] = (dispatch_dec && job_lane[l]) || (rec_drop[l*BANKS+:BANKS] != '0);
   end
   for (genvar c = 0; c < NCH; c++) begin : gen_chk_take
-    assign rchk_ready[c] = dispatch_dec && job_chan[c];
+    assign rchk_ready[c] = (dispatch_dec && job_chan[c]) || rec_drop[c];
   end
 
   idn_stream_reg #(
@@ -417,6 +520,8 @@ module idn_codec #(
     logic                 bank_first[BANKS];
     logic                 bank_last [BANKS];
     logic [   T_BITS-1:0] bank_t    [BANKS];
+    logic [    SEQ_W-1:0] bank_seq  [BANKS];
+    logic                 bank_flush[BANKS];
 
     for (genvar b = 0; b < BANKS; b++) begin : gen_bank
       assign bank_valid[b]        = rxw_valid[l*BANKS+b];
@@ -424,6 +529,8 @@ module idn_codec #(
       assign bank_first[b]        = rxw_first[l*BANKS+b];
       assign bank_last[b]         = rxw_last[l*BANKS+b];
       assign bank_t[b]            = rxw_t[l*BANKS+b];
+      assign bank_seq[b]          = rxw_seq[l*BANKS+b];
+      assign bank_flush[b]        = flush_go[l*BANKS+b];
       assign rxw_ready[l*BANKS+b] = bank_ready[b];
     end
 
@@ -479,10 +586,13 @@ module idn_codec #(
         .rx_first_i        (bank_first),
         .rx_last_i         (bank_last),
         .rx_t_i            (bank_t),
+        .rx_seq_i          (bank_seq),
+        .rx_flush_i        (bank_flush),
         .syn_valid_o       (syn_valid[l]),
         .syn_ready_i       (syn_ready[l]),
         .syn_o             (syn[l]),
         .syn_bank_o        (syn_bank[l]),
+        .syn_seq_o         (syn_seq[l]),
         .enc_done_valid_o  (encd_valid[l]),
         .enc_done_ready_i  (encd_ready[l]),
         .enc_done_ctx_o    (encd_ctx[l]),
@@ -690,8 +800,35 @@ module idn_codec #(
     assert property (@(posedge clk_i) 32'(lane_work_q[l]) <= LANE_Q);
   end
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in_assert
+    // A job waiting for its turn keeps its offer, unless its channel starts a flush.
     assert_dec_job_valid_held_until_ready :
-    assert property (@(posedge clk_i) (job_in_valid[c] && !job_in_ready[c]) |=> job_in_valid[c]);
+    assert property (@(posedge clk_i)
+      (job_in_valid[c] && !job_in_ready[c]) |=> job_in_valid[c] || rx_flush_i[c]);
+    // A channel's two records belong to the same sector.
+    assert_records_same_sector :
+    assert property (@(posedge clk_i) rec_valid[c] |-> syn_seq[c/BANKS] == rchk_seq[c]);
+    // Pairing: a decode or discard job meets the records of its own sector. Firing means
+    // a closed sector got neither its job nor a discard (or a job came without its stream):
+    // the job was answered SEC_PAIR_ERR and the channel purged.
+    assert_pairing_in_sequence :
+    assert property (@(posedge clk_i) (dec_take[c] || disc_take[c]) |-> seq_match[c]);
+    assert_pairing_at_dispatch :
+    assert property (@(posedge clk_i)
+      (dispatch_dec && job_chan[c]) |-> job.seq == rchk_seq[c] && job.seq == syn_seq[c/BANKS]);
+    assert_claim_only_own_records :
+    assert property (@(posedge clk_i) claim_chan_q[c] |-> !rec_valid[c]);
+    assert_flush_ack_after_go :
+    assert property (@(posedge clk_i) flush_go[c] |=> flush_ack_q[c]);
+    assert_no_record_drop_in_flush :
+    assert property (@(posedge clk_i) rx_flush_i[c] |-> !rec_drop[c] && !dec_take[c]);
+  end
+  for (genvar l = 0; l < NLANE; l++) begin : gen_lane_claim_assert
+    assert_one_claim_per_lane :
+    assert property (@(posedge clk_i) $onehot0(claim_chan_q[l*BANKS+:BANKS]));
+    assert_one_record_take_per_lane :
+    assert property (@(posedge clk_i) $onehot0(
+        {rec_drop[l*BANKS+:BANKS], dispatch_dec && job_lane[l]}
+    ));
   end
 `endif
 

@@ -3,8 +3,12 @@
 // the bytes the DMA wrote at byte sector_bytes of the slot, read after the data) and the
 // CRC-32 of data and metadata, feeds the message to the lane and writes metadata, CRC,
 // parity and zero pad from byte sector_bytes to the slot end. A sector whose reads return a
-// word with a double-bit buffer error completes with enc_done_buf_ecc_o set. The lane's receive banks (the syndromes of the
-// sectors streaming in from its channels) pass through to idn_bch_encsyn unchanged.
+// word with a double-bit buffer error completes with enc_done_buf_ecc_o set. The lane's
+// receive banks (the syndromes of the sectors streaming in from its channels) pass through
+// to idn_bch_encsyn; a record queue keeps the bank and sequence number of every sector
+// whose last word the lane took, in the order its syndromes leave (syn_seq_o). A bank's
+// flush (rx_flush_i, level) marks its sectors in the queue, and their syndromes are taken
+// from the lane and dropped instead of offered.
 // Buffer words (axi_data_bits) are split into lane words (lane_bits) by a gearbox, byte 0 of
 // a lane word at byte k * lane_bytes of the buffer word. Reads in flight plus words in the
 // receive FIFO never exceed RX_WORDS (buffer responses cannot be stalled); writes have
@@ -46,11 +50,15 @@ module idn_codec_lane_ctrl #(
     input  logic                                         rx_first_i        [BANKS],
     input  logic                                         rx_last_i         [BANKS],
     input  logic       [        idn_cfg_pkg::T_BITS-1:0] rx_t_i            [BANKS],
-    // Syndromes of a received sector and its bank
+    input  logic       [   idn_cfg_pkg::RX_SEQ_BITS-1:0] rx_seq_i          [BANKS],
+    // Flush of a bank: its sectors' syndromes are dropped (level)
+    input  logic                                         rx_flush_i        [BANKS],
+    // Syndromes of a received sector, its bank and its sequence number
     output logic                                         syn_valid_o,
     input  logic                                         syn_ready_i,
     output syn_t                                         syn_o,
     output logic       [                     BANK_W-1:0] syn_bank_o,
+    output logic       [   idn_cfg_pkg::RX_SEQ_BITS-1:0] syn_seq_o,
     // Encode finished: metadata, CRC and parity written to the slot
     output logic                                         enc_done_valid_o,
     input  logic                                         enc_done_ready_i,
@@ -484,6 +492,9 @@ module idn_codec_lane_ctrl #(
   logic            par_ready;
   logic [LANE-1:0] par_data;
   logic            par_last;
+  logic            lane_rx_ready  [BANKS];
+  logic            lane_syn_valid;
+  logic            lane_syn_ready;
 
   idn_bch_encsyn #(
       .CFG  (CFG),
@@ -503,16 +514,94 @@ module idn_codec_lane_ctrl #(
       .par_data_o   (par_data),
       .par_last_o   (par_last),
       .rx_valid_i   (rx_valid_i),
-      .rx_ready_o   (rx_ready_o),
+      .rx_ready_o   (lane_rx_ready),
       .rx_data_i    (rx_data_i),
       .rx_first_i   (rx_first_i),
       .rx_last_i    (rx_last_i),
       .rx_t_i       (rx_t_i),
-      .syn_valid_o  (syn_valid_o),
-      .syn_ready_i  (syn_ready_i),
+      .syn_valid_o  (lane_syn_valid),
+      .syn_ready_i  (lane_syn_ready),
       .syn_o        (syn_o),
       .syn_bank_o   (syn_bank_o)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Record queue: bank and sequence number of each sector from the grant of its last word
+  // to its syndromes' handshake. The lane's syndrome path (input register, residue
+  // register, output register) keeps grant order, so the head belongs to the syndromes at
+  // the lane's output. A flushed bank's entries are marked; a marked head's syndromes are
+  // taken and dropped. A flushed bank sends no word while its flush is high, so no entry of
+  // it is pushed while it is marked.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned SEQ_W = idn_cfg_pkg::RX_SEQ_BITS;
+  localparam int unsigned SQ_DEP = 4;  // last-word step, residue and output register, +1
+  localparam int unsigned SQ_W = $clog2(SQ_DEP);
+
+  logic [SQ_DEP-1:0]             sq_valid_q;
+  logic [SQ_DEP-1:0]             sq_drop_q;
+  logic [SQ_DEP-1:0][BANK_W-1:0] sq_bank_q;
+  logic [SQ_DEP-1:0][ SEQ_W-1:0] sq_seq_q;
+  logic [  SQ_W-1:0]             sq_wr_q;
+  logic [  SQ_W-1:0]             sq_rd_q;
+  logic                          sq_push;
+  logic                          sq_pop;
+  logic [BANK_W-1:0]             sq_push_bank;
+  logic [ SEQ_W-1:0]             sq_push_seq;
+  logic [ BANKS-1:0]             bank_last_take;
+  logic                          sq_head_drop;
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_rx_ready
+    assign rx_ready_o[b]     = lane_rx_ready[b];
+    assign bank_last_take[b] = rx_valid_i[b] && lane_rx_ready[b] && rx_last_i[b];
+  end
+
+  // The lane grants one bank per cycle (one-hot): AND-OR select of its bank and number.
+  always_comb begin
+    sq_push_bank = '0;
+    sq_push_seq  = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      sq_push_bank = sq_push_bank | (BANK_W'(b) & {BANK_W{bank_last_take[b]}});
+      sq_push_seq  = sq_push_seq | (rx_seq_i[b] & {SEQ_W{bank_last_take[b]}});
+    end
+  end
+
+  assign sq_push        = (bank_last_take != '0);
+  assign sq_head_drop   = sq_drop_q[sq_rd_q];
+  assign sq_pop         = lane_syn_valid && lane_syn_ready;
+  assign syn_valid_o    = lane_syn_valid && !sq_head_drop;
+  assign lane_syn_ready = sq_head_drop || syn_ready_i;
+  assign syn_seq_o      = sq_seq_q[sq_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_valid_q <= '0;
+      sq_drop_q  <= '0;
+      sq_wr_q    <= '0;
+      sq_rd_q    <= '0;
+    end else begin
+      for (int unsigned e = 0; e < SQ_DEP; e++) begin
+        if (sq_valid_q[e] && rx_flush_i[(BANKS>1)?sq_bank_q[e] : 0]) begin
+          sq_drop_q[e] <= 1'b1;
+        end
+      end
+      if (sq_pop) begin
+        sq_valid_q[sq_rd_q] <= 1'b0;
+        sq_rd_q             <= sq_rd_q + 1'b1;
+      end
+      if (sq_push) begin
+        sq_valid_q[sq_wr_q] <= 1'b1;
+        sq_drop_q[sq_wr_q]  <= 1'b0;
+        sq_wr_q             <= sq_wr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sq_push) begin
+      sq_bank_q[sq_wr_q] <= sq_push_bank;
+      sq_seq_q[sq_wr_q]  <= sq_push_seq;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // ENC write assembly (metadata, CRC, parity, zero pad to the slot end)
@@ -635,7 +724,21 @@ module idn_codec_lane_ctrl #(
       job_ctx_i
   ));
   assert_syn_held_until_ready :
-  assert property (syn_valid_o && !syn_ready_i |=> syn_valid_o && $stable(syn_o));
+  assert property (syn_valid_o && !syn_ready_i && !rx_flush_i[(BANKS>1)?syn_bank_o : 0]
+                   |=> syn_valid_o && $stable(
+      syn_o
+  ) && $stable(
+      syn_seq_o
+  ));
+  // Record queue
+  assert_record_queue_never_overflows :
+  assert property (sq_push |-> !sq_valid_q[sq_wr_q] || sq_pop && (sq_wr_q == sq_rd_q));
+  assert_record_for_every_syndrome :
+  assert property (lane_syn_valid |-> sq_valid_q[sq_rd_q]);
+  assert_record_bank_matches :
+  assert property (lane_syn_valid |-> sq_bank_q[sq_rd_q] == syn_bank_o);
+  assert_one_last_word_per_cycle :
+  assert property ($onehot0(bank_last_take));
   assert_job_t_in_range :
   assert property (job_valid_i |-> job_i.t >= T_BITS'(CFG.t_min) && job_i.t <= T_BITS'(T_MAX));
   assert_buf_req_held_until_ready :

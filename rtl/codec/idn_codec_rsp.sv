@@ -1,6 +1,7 @@
 // idn_codec_rsp: response side of the codec. Encode completions of the lanes merge
 // round-robin and read their context's record (tag, slot, sector, written at dispatch);
-// raw jobs answer at once through a short FIFO; the correction unit's responses, the
+// raw jobs answer at once through a short FIFO (SEC_DONE), and so do decode jobs whose
+// sequence number did not pair with their records (SEC_PAIR_ERR); the correction unit's responses, the
 // encode responses and the raw responses merge round-robin into the output register. A
 // context is released (ctx_release_o) when its response enters the output register: every
 // unit has finished with it by then.
@@ -17,7 +18,7 @@ module idn_codec_rsp #(
     input  logic                                         rec_valid_i,
     input  logic       [idn_cfg_pkg::CODEC_CTX_BITS-1:0] rec_ctx_i,
     input  codec_job_t                                   rec_job_i,
-    // Raw jobs
+    // Raw jobs, and decode jobs that did not pair (answered SEC_PAIR_ERR)
     input  logic                                         raw_valid_i,
     output logic                                         raw_ready_o,
     input  codec_job_t                                   raw_job_i,
@@ -167,7 +168,7 @@ module idn_codec_rsp #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Raw jobs answer at once.
+  // Raw jobs answer at once; a decode job on this path did not pair with its records.
   // ---------------------------------------------------------------------------------------
   codec_rsp_t                         raw_rsp_in;
   logic                               raw_valid;
@@ -176,12 +177,13 @@ module idn_codec_rsp #(
   logic       [$clog2(RAW_DEP+1)-1:0] raw_count;
 
   always_comb begin
-    raw_rsp_in           = '0;
-    raw_rsp_in.mode      = idn_enc_pkg::CODEC_RAW;
-    raw_rsp_in.tag       = raw_job_i.tag;
-    raw_rsp_in.slot      = raw_job_i.slot;
-    raw_rsp_in.sector    = raw_job_i.sector;
-    raw_rsp_in.status    = idn_enc_pkg::SEC_DONE;
+    raw_rsp_in = '0;
+    raw_rsp_in.mode = raw_job_i.mode;
+    raw_rsp_in.tag = raw_job_i.tag;
+    raw_rsp_in.slot = raw_job_i.slot;
+    raw_rsp_in.sector = raw_job_i.sector;
+    raw_rsp_in.status    = (raw_job_i.mode == idn_enc_pkg::CODEC_DEC) ?
+        idn_enc_pkg::SEC_PAIR_ERR : idn_enc_pkg::SEC_DONE;
     raw_rsp_in.corrected = '0;
   end
 
@@ -272,6 +274,9 @@ module idn_codec_rsp #(
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o);
   assert_rsp_payload_stable :
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> $stable(rsp_o));
+  assert_raw_path_raw_or_unpaired :
+  assert property (@(posedge clk_i) raw_valid_i |->
+                   raw_job_i.mode inside {idn_enc_pkg::CODEC_RAW, idn_enc_pkg::CODEC_DEC});
   assert_corr_valid_held_until_ready :
   assert property (@(posedge clk_i) (corr_valid_i && !corr_ready_o) |=> corr_valid_i);
   for (genvar l = 0; l < NLANE; l++) begin : gen_encd_assert

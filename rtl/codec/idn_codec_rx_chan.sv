@@ -7,10 +7,11 @@
 // bank in its syndrome lane. The CRC-32 of the data words and the received metadata and CRC
 // field give the sector's check data (chk), computed 2 cycles after the last metadata word
 // is taken by the lane and pushed when the sector's final word is taken, so the check
-// queue holds only sectors whose syndromes the lane will produce.
-// Flush (flush_i, a pulse after the adapter has sent every group it will send): the words
-// of a sector whose final word has not been taken are dropped, with its check data; a
-// sector whose final word was taken completes.
+// queue holds only sectors whose syndromes the lane will produce. The sector's sequence
+// number (rx_strm_t.seq) goes with its lane words and its check data.
+// Flush (flush_i, a level): while it is high every group of the stream is taken and
+// dropped, no lane word leaves, and the partial sector (gearbox, lane-word register, check
+// data in work) and every queued check record are dropped.
 // Latency: a group taken in cycle k is in the lane-word register at the next edge (the
 // gearbox is combinational from the stream head).
 // Throughput: one group per cycle when a group holds at most one lane word; one lane word
@@ -21,26 +22,28 @@ module idn_codec_rx_chan #(
     parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   rx_strm_t = logic
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Receive stream from the PHY adapter
-    input  logic                               strm_valid_i,
-    output logic                               strm_ready_o,
-    input  rx_strm_t                           strm_i,
-    // Flush of the channel's partial sector (pulse from the PHY adapter)
-    input  logic                               flush_i,
+    input  logic                                    strm_valid_i,
+    output logic                                    strm_ready_o,
+    input  rx_strm_t                                strm_i,
+    // Flush of the channel: drop the partial sector and the queued check records (level)
+    input  logic                                    flush_i,
     // Lane words to the channel's state bank
-    output logic                               lw_valid_o,
-    input  logic                               lw_ready_i,
-    output logic     [      CFG.lane_bits-1:0] lw_data_o,
-    output logic                               lw_first_o,
-    output logic                               lw_last_o,
-    output logic     [idn_cfg_pkg::T_BITS-1:0] lw_t_o,
-    // Check data of each decode sector
-    output logic                               chk_valid_o,
-    input  logic                               chk_ready_i,
-    output logic     [                   31:0] chk_crc_calc_o,
-    output logic     [                   31:0] chk_crc_stored_o
+    output logic                                    lw_valid_o,
+    input  logic                                    lw_ready_i,
+    output logic     [           CFG.lane_bits-1:0] lw_data_o,
+    output logic                                    lw_first_o,
+    output logic                                    lw_last_o,
+    output logic     [     idn_cfg_pkg::T_BITS-1:0] lw_t_o,
+    output logic     [idn_cfg_pkg::RX_SEQ_BITS-1:0] lw_seq_o,
+    // Check data of each decode sector and its sequence number
+    output logic                                    chk_valid_o,
+    input  logic                                    chk_ready_i,
+    output logic     [                        31:0] chk_crc_calc_o,
+    output logic     [                        31:0] chk_crc_stored_o,
+    output logic     [idn_cfg_pkg::RX_SEQ_BITS-1:0] chk_seq_o
 );
 
   import idn_bch_tables_pkg::*;
@@ -48,6 +51,7 @@ module idn_codec_rx_chan #(
   localparam int unsigned GF_M = CFG.gf_m;
   localparam int unsigned T_MAX = CFG.t_max;
   localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
+  localparam int unsigned SEQ_W = idn_cfg_pkg::RX_SEQ_BITS;
   localparam int unsigned CRC_BITS = 8 * idn_cfg_pkg::CRC_BYTES;
   localparam int unsigned LANE = CFG.lane_bits;
   localparam int unsigned LANE_B = LANE / 8;
@@ -136,8 +140,8 @@ module idn_codec_rx_chan #(
     assign gb_valid     = strm_valid_i && completes;
     assign gb_first     = (cnt_eff == '0) ? strm_i.first : acc_first_q;
     assign gb_end       = strm_i.last;
-    assign acc_take     = strm_valid_i && !completes;
-    assign strm_ready_o = !completes || gb_take;
+    assign acc_take     = strm_valid_i && !completes && !flush_i;
+    assign strm_ready_o = !completes || gb_take || flush_i;
 
     always_comb begin
       gb_data = '0;
@@ -183,7 +187,7 @@ module idn_codec_rx_chan #(
     assign gb_data      = group_bits[sub_q*LANE+:LANE];
     assign gb_first     = strm_i.first && (sub_q == '0);
     assign gb_end       = strm_i.last && sub_final;
-    assign strm_ready_o = gb_take && sub_final;
+    assign strm_ready_o = (gb_take && sub_final) || flush_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -230,16 +234,20 @@ module idn_codec_rx_chan #(
   // A raw sector and the words past the codeword are dropped; a first word ends a drop.
   assign emit     = strm_i.dec && (gb_first || !drop_q);
   assign lw_free  = !lw_valid_q || lw_fire;
-  assign gb_take  = gb_valid && (!emit || lw_free);
+  assign gb_take  = gb_valid && (!emit || lw_free) && !flush_i;
 
   for (genvar b = 0; b < LANE; b++) begin : gen_mask
     assign mask[b] = !at_end || (last_bits > LBIT_W'(serial_pos(b)));
   end
 
+  // After a flush the words up to the next sector's first word are dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idx_q  <= '0;
       drop_q <= 1'b0;
+    end else if (flush_i) begin
+      idx_q  <= '0;
+      drop_q <= 1'b1;
     end else if (gb_valid && gb_take) begin
       if (emit) begin
         idx_q  <= idx + 1'b1;
@@ -257,6 +265,8 @@ module idn_codec_rx_chan #(
   logic              lw_first_q;
   logic              lw_last_q;
   logic [T_BITS-1:0] lw_t_q;
+  logic [ SEQ_W-1:0] lw_seq_q;
+  logic [ SEQ_W-1:0] pend_seq_q;
   logic              lw_is_data_q;
   logic              lw_is_tail_q;
   logic              lw_meta_end_q;
@@ -264,9 +274,7 @@ module idn_codec_rx_chan #(
   logic              lw_load;
   logic              chk_pend_q;
   logic              chk_sent_q;
-  logic              sector_open_q;
   logic              closing;
-  logic              partial_flush;
   logic              hold_valid_q;
   logic              hold_done_q;
   logic              pend_closed_q;
@@ -275,34 +283,22 @@ module idn_codec_rx_chan #(
 
   assign lw_load = gb_valid && gb_take && emit;
 
-  // A word still in the register at a flush, not the final word of its sector, belongs to
-  // the partial sector (every group of a finished sector has been taken, so its final word
-  // would be the register's content): it is dropped.
+  // A flush drops the word in the register, whichever sector it belongs to: a final word
+  // not yet taken by the lane has not closed its sector.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lw_valid_q <= 1'b0;
+    end else if (flush_i) begin
       lw_valid_q <= 1'b0;
     end else if (lw_load) begin
       lw_valid_q <= 1'b1;
     end else if (lw_fire) begin
       lw_valid_q <= 1'b0;
-    end else if (flush_i && !lw_last_q) begin
-      lw_valid_q <= 1'b0;
     end
   end
 
-  // A sector is open at the lane from its first word to its final word.
-  assign closing       = lw_fire && lw_last_q;
-  assign partial_flush = flush_i && (sector_open_q || (lw_fire && lw_first_q)) && !closing;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sector_open_q <= 1'b0;
-    end else if (closing || partial_flush) begin
-      sector_open_q <= 1'b0;
-    end else if (lw_fire && lw_first_q) begin
-      sector_open_q <= 1'b1;
-    end
-  end
+  // The sector's final word taken by the lane closes it.
+  assign closing = lw_fire && lw_last_q;
 
   always_ff @(posedge clk_i) begin
     if (lw_load) begin
@@ -310,6 +306,7 @@ module idn_codec_rx_chan #(
       lw_first_q    <= (idx == '0);
       lw_last_q     <= is_final;
       lw_t_q        <= strm_i.t;
+      lw_seq_q      <= strm_i.seq;
       lw_is_data_q  <= (idx < LW_W'(DATA_LW));
       lw_is_tail_q  <= (idx >= LW_W'(DATA_LW)) && (idx < LW_W'(MSG_LW));
       lw_meta_end_q <= (idx == LW_W'(MSG_LW - 1));
@@ -321,13 +318,14 @@ module idn_codec_rx_chan #(
   // restarts the CRC register. A final word waits while an earlier sector's check data is
   // held for want of queue room (pending check data of this sector can then not move into
   // the hold register either).
-  assign lw_valid_o = lw_valid_q && !(lw_is_data_q && chk_pend_q) &&
+  assign lw_valid_o = lw_valid_q && !flush_i && !(lw_is_data_q && chk_pend_q) &&
                       !(lw_last_q && hold_valid_q && hold_done_q);
   assign lw_fire = lw_valid_o && lw_ready_i;
   assign lw_data_o = lw_data_q;
   assign lw_first_o = lw_first_q;
   assign lw_last_o = lw_last_q;
   assign lw_t_o = lw_t_q;
+  assign lw_seq_o = lw_seq_q;
 
   // ---------------------------------------------------------------------------------------
   // CRC-32 of the data words and capture of the metadata and CRC field, as the lane takes
@@ -338,9 +336,9 @@ module idn_codec_rx_chan #(
   logic [CRC_BITS-1:0] crc_chk_next;
   logic [  TAIL_W-1:0] tail_q;
   logic                chk_in_ready;
-  logic [        63:0] chk_in;
-  logic [        63:0] hold_q;
-  logic [        63:0] chk_out;
+  logic [  SEQ_W+63:0] chk_in;
+  logic [  SEQ_W+63:0] hold_q;
+  logic [  SEQ_W+63:0] chk_out;
   logic [         1:0] chk_count;
   logic                chk_set;
 
@@ -373,7 +371,7 @@ module idn_codec_rx_chan #(
       chk_pend_q    <= 1'b0;
       chk_sent_q    <= 1'b0;
       pend_closed_q <= 1'b0;
-    end else if (partial_flush) begin
+    end else if (flush_i) begin
       chk_pend_q    <= 1'b0;
       chk_sent_q    <= 1'b0;
       pend_closed_q <= 1'b0;
@@ -396,15 +394,15 @@ module idn_codec_rx_chan #(
   // Check data held from its computation until the sector's final word is taken: pending
   // check data moves into the hold register, which pushes into the queue once the sector
   // is closed. At most one of the two belongs to an open sector.
-  assign capture   = chk_pend_q && (!hold_valid_q || hold_push) && !partial_flush;
-  assign hold_push = hold_valid_q && (hold_done_q || closing) && chk_in_ready;
+  assign capture   = chk_pend_q && (!hold_valid_q || hold_push) && !flush_i;
+  assign hold_push = hold_valid_q && (hold_done_q || closing) && chk_in_ready && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
       hold_done_q  <= 1'b0;
-    end else if (partial_flush) begin
-      hold_valid_q <= hold_valid_q && hold_done_q && !hold_push;
+    end else if (flush_i) begin
+      hold_valid_q <= 1'b0;
     end else if (capture) begin
       hold_valid_q <= 1'b1;
       hold_done_q  <= pend_closed_q || closing;
@@ -412,6 +410,12 @@ module idn_codec_rx_chan #(
       hold_valid_q <= 1'b0;
     end else if (closing && hold_valid_q) begin
       hold_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_set) begin
+      pend_seq_q <= lw_seq_q;
     end
   end
 
@@ -431,6 +435,7 @@ module idn_codec_rx_chan #(
   );
 
   assign chk_in = {
+    pend_seq_q,
     ~crc_chk_next,
     tail_q[META_W+:8],
     tail_q[META_W+8+:8],
@@ -439,12 +444,12 @@ module idn_codec_rx_chan #(
   };
 
   idn_fifo_sync #(
-      .T    (logic [63:0]),
+      .T    (logic [SEQ_W+63:0]),
       .DEPTH(CHK_DEPTH)
   ) u_chk_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (flush_i),
       .in_valid_i (hold_push),
       .in_ready_o (chk_in_ready),
       .in_data_i  (hold_q),
@@ -456,6 +461,7 @@ module idn_codec_rx_chan #(
 
   assign chk_crc_calc_o   = chk_out[63:32];
   assign chk_crc_stored_o = chk_out[31:0];
+  assign chk_seq_o        = chk_out[64+:SEQ_W];
 
   assign unused_strm      = ^{chk_count, strm_i};
 
@@ -479,7 +485,9 @@ module idn_codec_rx_chan #(
       lw_t_o
   ));
   assert_chk_held_until_ready :
-  assert property (chk_valid_o && !chk_ready_i |=> chk_valid_o && $stable(chk_out));
+  assert property (chk_valid_o && !chk_ready_i && !flush_i |=> chk_valid_o && $stable(chk_out));
+  assert_no_word_out_in_flush :
+  assert property (flush_i |-> !lw_valid_o && !gb_take);
   assert_chk_push_has_room :
   assert property (hold_push |-> chk_in_ready);
   assert_chk_only_for_closed_sectors :
