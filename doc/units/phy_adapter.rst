@@ -250,7 +250,30 @@ zero count of the bytes received. The sector's bytes in the buffer past the code
 don't-care. The stream bytes count from the sector's first group; the codec closes at
 ``codeword_bytes(t)`` rounded up to ``max(lane bytes, dq_beats)`` (a constant table).
 A stop that comes with a flush (another die's time-out) reports nothing: no event leaves
-during a flush.
+during a flush. Such a sector, when the codec has closed it, gets a ``CODEC_DISCARD`` job
+instead (below, "Sector numbers and discards").
+
+Sector numbers and discards
+---------------------------
+
+``idn_phy_rx`` numbers the decode sectors it sends on the receive stream, modulo
+``2^RX_SEQ_BITS`` (256), from zero after reset and after every flush: the number is taken
+with a decode sector's first group into the group register (``next_seq_q``, which then
+counts on; a raw sector takes no number) and goes on every group of the sector
+(``rx_strm_t.seq``) and on its job (``codec_job_t.seq``; a raw job carries the number of
+the last decode sector, which the codec ignores). The codec compares it with the number of
+the records it pairs the job with (doc/units/codec.rst, "Pairing").
+
+Every decode sector that the codec has closed gets exactly one job: its decode job, or a
+``CODEC_DISCARD`` job. The codec closes a sector at the lane word that holds its
+codeword's last byte, so a sector whose stream has passed ``close_at`` (the constant of
+"Bounded waits") when its receive context is ended is closed there (its last groups are in
+the stream queue or in the codec). A time-out stop ends it with its decode job (above); a
+flush ends it with a discard: the job fields of the sector with ``mode = CODEC_DISCARD``
+and its number enter the end-of-sector queue behind the reported sectors (the slot the
+sector had reserved there), without a buffer word, a fence or an event, and leave for the
+codec in queue order, so the codec meets them in sector order. The codec drops that
+sector's records and sends no response.
 
 Flush
 -----
@@ -258,51 +281,58 @@ Flush
 ``flush_i`` is a level from the sequencer (a channel reset), held until ``flush_done_o``.
 While it is high the adapter takes and drops every op (``pop_ready_o`` high), drops the op
 in execution and the prefetched data-in words, writes no entry, ends its receive context
-and drops received bytes, and sends no event. The guard then runs these steps:
+and drops received bytes, and sends no event. The guard (``idn_phy_guard``) then runs
+these steps:
 
-1. Credits: it waits until the PHY has returned every transmit credit, at most
-   ``timeout_misc`` cycles without a credit returned; after that the count is set back to
-   ``phy_tx_credits`` (the PHY is taken as empty).
-2. Read bytes: it waits until every strobed byte has been received and dropped; bytes that
-   a die does not drive are given up after 64 cycles without a byte (longer than the PHY's
-   fixed receive latency and any pause inside a data phase).
-3. Receive stream: once the stream queue is empty (its last groups have reached the codec),
-   it pulses ``strm_flush_o`` once into the codec's ``rx_flush_i[c]`` (below).
-4. The sectors reported before the flush finish their buffer writes and fences, and their
-   codec jobs leave (the codec takes them once their syndromes are ready). Buffer reads of a
-   ``POP_DIN`` cut short are awaited and their data dropped. When nothing is left (no buffer
-   access outstanding, write queue, end-of-sector queue, job queue and stream queue empty),
-   ``flush_done_o`` rises and stays high until ``flush_i`` falls; the adapter then runs
-   again from its reset state (space reservations restart from zero once the queues are
-   empty).
+1. Credits and read bytes (state ``FL_DRAIN``): it waits until the PHY has returned every
+   transmit credit, at most ``timeout_misc`` cycles without a credit returned (after that
+   the count is set back to ``phy_tx_credits``: the PHY is taken as empty), and until every
+   strobed byte has been received and dropped; bytes that a die does not drive are given
+   up after 64 cycles without a byte (longer than the PHY's fixed receive latency and any
+   pause inside a data phase).
+2. Drain into the codec (``FL_CODEC``): the sectors reported before the flush finish their
+   buffer writes and fences, their codec jobs leave (the codec takes a decode job once its
+   syndromes are ready), a discard of the cut sector (above) leaves after them, and the
+   stream queue empties into the codec. The step ends when nothing is left (no buffer
+   access outstanding; write, end-of-sector, job and stream queues empty) or after
+   ``timeout_misc`` cycles without progress (no stream group, job, buffer request or
+   buffer response moved).
+3. Codec flush (``FL_REQ``): ``strm_flush_o`` (the codec's ``rx_flush_i[c]``) is high
+   until ``codec_ack_i`` (the codec's ``rx_flush_ack_o[c]``) comes, at most
+   ``timeout_misc`` cycles. The codec drops the channel's partial stream state and every
+   closed record no job has taken, then acknowledges (doc/units/codec.rst, "Flush").
+4. End (``FL_FIN``): with the request low, whatever step 2 left in the stream and job
+   queues is dropped (only after an expired wait), the sector numbers restart from zero,
+   and the guard waits for the buffer port to be idle (writes and fence reads already
+   accepted, and ``POP_DIN`` reads cut short, whose data is dropped; the buffer manager
+   answers every accepted request). Then ``flush_done_o`` rises and stays high until
+   ``flush_i`` falls; the adapter runs again from its reset state (space reservations
+   restart from zero once the queues are empty).
 
-The flush thus ends with every transmit credit at its reset count, no partial sector in the
-buffer port or the codec, and every reported sector's job issued. Its length is bounded by
-``timeout_misc`` (credits), 64 cycles (bytes) and the drain of the queues.
+A wait of steps 1 to 3 that expires (credits resynchronized, the drain or the acknowledge
+not complete within ``timeout_misc``) does not stop the flush: it goes on to the next step,
+and ``flush_timeout_o`` pulses once in the cycle ``flush_done_o`` rises (``ERR_FLUSH`` in
+``REG_ERR_CAUSE`` where the top wires it to the register file). No step waits without a
+bound on the codec: the flush takes at most about ``3 x timeout_misc`` cycles plus 64 and the
+buffer port's drain. After a normal flush, every transmit credit is at its reset count,
+every reported sector's job has been issued, and neither the adapter nor the codec holds a
+partial sector or an unpaired record of the channel. After an expired drain, reported
+sectors whose jobs were dropped get no codec response (known issue of the front end's wait
+for them).
 
-In the codec, ``idn_codec_rx_chan`` of channel ``c`` takes the pulse on ``flush_i``. When it
-comes, every group the adapter will send has been taken, so the final lane word of a
-reported sector is already in the lane-word register or gone to the lane. The unit then
-
-* drops the word in its lane-word register unless it is the final word of its sector (a
-  word of the partial sector), and restarts its gearbox;
-* drops the partial sector's check data: the check data of a sector (computed CRC and the
-  stored CRC field, ready two cycles after the last metadata word) waits in a hold register
-  until the sector's final lane word has been taken by the lane, and only then enters the
-  check queue, so the queue never holds check data of a sector without syndromes; the hold
-  register of a sector still open at the flush is cleared;
-* leaves the lane's state bank alone: the bank's residue restarts with the next sector's
-  first word, and a partial sector never reaches the lane's last-word step, so it yields no
-  syndromes.
+In the codec, ``idn_codec_rx_chan`` of channel ``c`` takes the flush as a level once no job
+of the channel holds a claim on its records (doc/units/codec.rst, "Flush"). While it is
+high the unit takes and drops every group of the stream, sends no lane word, clears its
+gearbox and lane-word register (a final word not yet taken by the lane has not closed its
+sector) and its check data in work, and empties its check queue; after it, words are
+dropped up to the next sector's first word. The lane leaves the bank's state alone (the
+residue restarts with the next sector's first word, and a partial sector never reaches the
+lane's last-word step, so it yields no syndromes) and drops the syndromes of the channel's
+closed sectors when they reach its output.
 
 A final word waits only while an earlier sector's check data is held for want of queue room
 (the queue has two entries and the codec takes one with each decode job); in steady
-streaming the check data enters the queue in the cycle the final word is taken. This relies
-on the data-out of a decode sector being reported once the lane has seen its whole
-codeword: a stride read is longer than the codeword, and a time-out in its tail reports the
-sector at the stop (above). A flush that cuts a stride read in the tail of a sector of
-another die's channel (not a time-out of this data-out) is not covered: that sector stays
-unreported while the codec has closed it.
+streaming the check data enters the queue in the cycle the final word is taken.
 
 Buffer ECC on data-in
 ---------------------

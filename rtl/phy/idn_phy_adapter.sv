@@ -15,8 +15,11 @@
 // events; always accepted by the sequencer.
 // Bounded waits (idn_phy_guard): a status byte, the data bytes of a POP_DOUT and transmit
 // credits each wait at most timeout_misc cycles without progress, then PEV_TIMEOUT and
-// the adapter stops until flushed. Flush: flush_i (level) to flush_done_o (level), one
-// strm_flush_o pulse to the codec per flush (doc/units/phy_adapter.rst, "Flush").
+// the adapter stops until flushed. Flush: flush_i (level) to flush_done_o (level), with a
+// flush request to the codec (strm_flush_o, level) answered by codec_ack_i; every
+// wait of the flush is bounded, and flush_timeout_o pulses when one expired
+// (doc/units/phy_adapter.rst, "Flush"). Decode sectors are numbered on the stream and
+// their jobs (rx_strm_t.seq, codec_job_t.seq).
 // rb_n_i is synchronized to clk_i by two flops (idn_sync) onto rb_n_sync_o.
 module idn_phy_adapter #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
@@ -44,6 +47,7 @@ module idn_phy_adapter #(
     // Flush from the sequencer (channel reset)
     input  logic                              flush_i,
     output logic                              flush_done_o,
+    output logic                              flush_timeout_o,
     // Codec jobs
     output logic                              job_valid_o,
     input  logic                              job_ready_i,
@@ -53,6 +57,7 @@ module idn_phy_adapter #(
     input  logic                              strm_ready_i,
     output rx_strm_t                          strm_o,
     output logic                              strm_flush_o,
+    input  logic                              codec_ack_i,
     // Buffer port
     output logic                              buf_req_valid_o,
     input  logic                              buf_req_ready_i,
@@ -132,6 +137,9 @@ module idn_phy_adapter #(
   logic     [  TAG_W-1:0] rx_tag;
   logic                   strm_empty;
   logic                   adapter_idle;
+  logic                   buf_side_idle;
+  logic                   drain_progress;
+  logic                   queue_drop;
   logic                   tmo_evt_valid;
   logic                   tmo_evt_ack;
   phy_evt_t               tmo_evt;
@@ -202,6 +210,8 @@ module idn_phy_adapter #(
       .scramble_en_i  (regs_i.scramble_en),
       .kill_i         (stop),
       .kill_close_i   (!flushing),
+      .seq_clear_i    (queue_drop),
+      .queue_drop_i   (queue_drop),
       .rx_bytes_o     (rx_bytes),
       .ctx_dout_o     (rx_dout),
       .ctx_die_o      (rx_die),
@@ -254,8 +264,11 @@ module idn_phy_adapter #(
   // ---------------------------------------------------------------------------------------
   // Guard: bounded waits and the flush sequence.
   // ---------------------------------------------------------------------------------------
-  assign strm_empty   = !strm_valid_o;
-  assign adapter_idle = tx_buf_idle && rx_port_idle && !job_valid_o && !buf_req_valid_o;
+  assign strm_empty = !strm_valid_o;
+  assign buf_side_idle = tx_buf_idle && rx_port_idle && !buf_req_valid_o;
+  assign adapter_idle = buf_side_idle && !job_valid_o;
+  assign drain_progress = (strm_valid_o && strm_ready_i) || (job_valid_o && job_ready_i) ||
+                          (buf_req_valid_o && buf_req_ready_i) || buf_rsp_valid_i;
 
   idn_phy_guard #(
       .CFG      (CFG),
@@ -266,7 +279,10 @@ module idn_phy_adapter #(
       .timeout_i      (regs_i.timeout_misc),
       .flush_i        (flush_i),
       .flush_done_o   (flush_done_o),
+      .flush_timeout_o(flush_timeout_o),
       .strm_flush_o   (strm_flush_o),
+      .codec_ack_i    (codec_ack_i),
+      .queue_drop_o   (queue_drop),
       .stop_o         (stop),
       .flushing_o     (flushing),
       .credit_resync_o(credit_resync),
@@ -280,6 +296,8 @@ module idn_phy_adapter #(
       .rx_die_i       (rx_die),
       .rx_tag_i       (rx_tag),
       .strm_empty_i   (strm_empty),
+      .progress_i     (drain_progress),
+      .buf_idle_i     (buf_side_idle),
       .idle_i         (adapter_idle),
       .evt_valid_o    (tmo_evt_valid),
       .evt_ack_i      (tmo_evt_ack),
@@ -328,9 +346,11 @@ module idn_phy_adapter #(
   assert_no_event_while_flushing :
   assert property (@(posedge clk_i) $past(flushing) |-> !pevt_valid_o);
   assert_job_valid_held :
-  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> job_valid_o);
+  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i && !queue_drop) |=> job_valid_o);
   assert_job_stable :
-  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> $stable(job_o));
+  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i && !queue_drop) |=> $stable(
+      job_o
+  ));
 `endif
 
 endmodule

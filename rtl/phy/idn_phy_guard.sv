@@ -4,11 +4,16 @@
 // cycles without progress (no byte received, no credit returned) and expires at
 // timeout_i (timeout_misc) cycles: the guard then raises PEV_TIMEOUT with the waiting
 // op's die and tag and holds stop_o until a flush. A flush (flush_i, a level held until
-// flush_done_o) stops the adapter, waits up to timeout_i cycles without progress for every
-// transmit credit (then resynchronizes the count), waits for the strobed bytes (a die that
-// no longer drives them is left after RX_QUIET cycles without a byte), pulses
-// strm_flush_o once after the receive stream is empty, and raises flush_done_o once the
-// adapter is idle; flush_done_o stays high until flush_i falls.
+// flush_done_o) stops the adapter and runs four steps: (1) it waits up to timeout_i cycles
+// without progress for every transmit credit (then resynchronizes the count) and for the
+// strobed bytes (a die that no longer drives them is left after RX_QUIET cycles without a
+// byte); (2) it lets the receive stream and the reported sectors' jobs drain into the
+// codec, up to timeout_i cycles without progress; (3) it raises the codec's flush request
+// (strm_flush_o, level) and waits up to timeout_i cycles for its acknowledge
+// (codec_ack_i); (4) with the request low it drops what is left in the stream and
+// job queues (queue_drop_o) and waits for the buffer port to be idle, then raises
+// flush_done_o until flush_i falls. A wait of (1) to (3) that expires does not stop the
+// flush: flush_timeout_o pulses once when flush_done_o rises.
 // Latency: expiry to evt_valid_o 1 cycle; the event is held until evt_ack_i.
 module idn_phy_guard #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
@@ -24,7 +29,11 @@ module idn_phy_guard #(
     // Flush from the sequencer
     input  logic                   flush_i,
     output logic                   flush_done_o,
+    output logic                   flush_timeout_o,
+    // Flush agreed with the codec: request (level) and acknowledge
     output logic                   strm_flush_o,
+    input  logic                   codec_ack_i,
+    output logic                   queue_drop_o,
     // Adapter control
     output logic                   stop_o,
     output logic                   flushing_o,
@@ -40,8 +49,11 @@ module idn_phy_guard #(
     input  logic                   rx_dout_i,
     input  logic     [ LDIE_W-1:0] rx_die_i,
     input  logic     [  TAG_W-1:0] rx_tag_i,
-    // Drain state of the adapter
+    // Drain state of the adapter: stream queue empty, stream or job or buffer progress,
+    // nothing left but jobs (buffer side idle), nothing left at all
     input  logic                   strm_empty_i,
+    input  logic                   progress_i,
+    input  logic                   buf_idle_i,
     input  logic                   idle_i,
     // Time-out event
     output logic                   evt_valid_o,
@@ -62,10 +74,13 @@ module idn_phy_guard #(
     $error("idn_phy_guard: phy_evt_t must be overridden");
   end
 
-  typedef enum logic [1:0] {
-    FL_RUN,
-    FL_DRAIN,
-    FL_DONE
+  typedef enum logic [2:0] {
+    FL_RUN,    // no flush
+    FL_DRAIN,  // credits and strobed bytes
+    FL_CODEC,  // receive stream and jobs into the codec
+    FL_REQ,    // codec flush request, waiting for the acknowledge
+    FL_FIN,    // queues dropped, buffer port draining
+    FL_DONE    // flush_done_o until flush_i falls
   } flush_state_e;
 
   flush_state_e                state_q;
@@ -79,9 +94,12 @@ module idn_phy_guard #(
   logic                        byte_progress;
   logic                        bytes_settled;
   logic                        credits_settled;
-  logic                        strm_sent_q;
-  logic                        strm_flush;
-  logic                        drained;
+  logic         [CNT_BITS-1:0] fl_wait_q;
+  logic                        fl_expired;
+  logic                        fl_tmo_q;
+  logic                        fl_tmo_set;
+  logic                        flush_timeout_q;
+  logic                        fl_step;
   logic                        evt_valid_q;
   phy_evt_t                    evt_q;
   phy_evt_t                    evt_d;
@@ -172,32 +190,61 @@ module idn_phy_guard #(
   assign evt_o = evt_q;
 
   // ---------------------------------------------------------------------------------------
-  // Flush: credits, strobed bytes, receive stream, then the rest of the adapter.
+  // Flush: credits and strobed bytes, the drain into the codec, the codec's flush, then the
+  // rest of the adapter.
   // ---------------------------------------------------------------------------------------
   assign credits_settled = credits_full_i;
   assign bytes_settled = (obytes_q == '0);
   assign credit_resync_o = (state_q == FL_DRAIN) && credit_expired;
-  assign strm_flush      = (state_q == FL_DRAIN) && !strm_sent_q && credits_settled &&
-                           bytes_settled && strm_empty_i;
-  assign drained = strm_sent_q && credits_settled && bytes_settled && idle_i;
+
+  // Cycles without progress in the drain and without the acknowledge in the request.
+  assign fl_expired = (fl_wait_q >= timeout_i);
+  assign fl_step = ((state_q == FL_DRAIN) && credits_settled && bytes_settled) ||
+                   ((state_q == FL_CODEC) && ((strm_empty_i && idle_i) || fl_expired)) ||
+                   ((state_q == FL_REQ) && (codec_ack_i || fl_expired));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= FL_RUN;
-      strm_sent_q <= 1'b0;
+      fl_wait_q <= '0;
+    end else if (fl_step || progress_i || !(state_q inside {FL_CODEC, FL_REQ})) begin
+      fl_wait_q <= '0;
+    end else if (fl_wait_q != '1) begin
+      fl_wait_q <= fl_wait_q + 1'b1;
+    end
+  end
+
+  // A wait given up: the credits resynchronized, the drain or the acknowledge expired.
+  assign fl_tmo_set = credit_resync_o ||
+                      ((state_q == FL_CODEC) && !(strm_empty_i && idle_i) && fl_expired) ||
+                      ((state_q == FL_REQ) && !codec_ack_i && fl_expired);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FL_RUN;
     end else begin
       unique case (state_q)
         FL_RUN: begin
-          strm_sent_q <= 1'b0;
           if (flush_i) begin
             state_q <= FL_DRAIN;
           end
         end
         FL_DRAIN: begin
-          if (strm_flush) begin
-            strm_sent_q <= 1'b1;
+          if (fl_step) begin
+            state_q <= FL_CODEC;
           end
-          if (drained) begin
+        end
+        FL_CODEC: begin
+          if (fl_step) begin
+            state_q <= FL_REQ;
+          end
+        end
+        FL_REQ: begin
+          if (fl_step) begin
+            state_q <= FL_FIN;
+          end
+        end
+        FL_FIN: begin
+          if (buf_idle_i && strm_empty_i && idle_i) begin
             state_q <= FL_DONE;
           end
         end
@@ -215,15 +262,27 @@ module idn_phy_guard #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strm_flush_o <= 1'b0;
+      fl_tmo_q        <= 1'b0;
+      flush_timeout_q <= 1'b0;
     end else begin
-      strm_flush_o <= strm_flush;
+      flush_timeout_q <= 1'b0;
+      if (state_q == FL_RUN) begin
+        fl_tmo_q <= 1'b0;
+      end else if (fl_tmo_set) begin
+        fl_tmo_q <= 1'b1;
+      end
+      if ((state_q == FL_FIN) && buf_idle_i && strm_empty_i && idle_i) begin
+        flush_timeout_q <= fl_tmo_q;
+      end
     end
   end
 
-  assign flush_done_o = (state_q == FL_DONE);
-  assign flushing_o   = flush_i || (state_q != FL_RUN);
-  assign stop_o       = stop_q || flushing_o;
+  assign strm_flush_o    = (state_q == FL_REQ);
+  assign queue_drop_o    = (state_q == FL_FIN);
+  assign flush_timeout_o = flush_timeout_q;
+  assign flush_done_o    = (state_q == FL_DONE);
+  assign flushing_o      = flush_i || (state_q != FL_RUN);
+  assign stop_o          = stop_q || flushing_o;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_bytes_not_unrequested :
@@ -237,10 +296,12 @@ module idn_phy_guard #(
     (evt_valid_o && !evt_ack_i && !flush_i) |=> (evt_valid_o && $stable(
       evt_o
   )));
-  assert_one_stream_flush_per_flush :
-  assert property (@(posedge clk_i) strm_flush |-> !strm_sent_q);
-  assert_done_after_stream_flush :
-  assert property (@(posedge clk_i) (state_q == FL_DONE) |-> strm_sent_q);
+  assert_codec_request_only_in_flush :
+  assert property (@(posedge clk_i) strm_flush_o |-> flushing_o && !queue_drop_o);
+  assert_flush_timeout_at_done :
+  assert property (@(posedge clk_i) flush_timeout_o |-> flush_done_o);
+  assert_drain_bounded :
+  assert property (@(posedge clk_i) (state_q inside {FL_CODEC, FL_REQ}) |-> fl_wait_q <= timeout_i);
 `endif
 
 endmodule

@@ -16,7 +16,11 @@
 // Ordering: events and jobs leave in sector order; port_idle_o says nothing is left to
 // receive, write or report. A kill by a time-out (kill_close_i) in a decode sector whose
 // stream has passed its codeword's last lane word ends that sector (its event and job),
-// since the codec has closed it.
+// since the codec has closed it; a kill by a flush ends it with a CODEC_DISCARD job (no
+// event), which drops its records in the codec.
+// Sequence numbers: the decode sectors on the stream are numbered modulo 2^RX_SEQ_BITS
+// from zero (after reset and after seq_clear_i, the end of a flush); every group and the
+// sector's job carry the number.
 module idn_phy_rx #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   phy_op_t    = logic,
@@ -37,6 +41,9 @@ module idn_phy_rx #(
     input  logic                       kill_i,
     // Kill by a time-out (not a flush): a decode sector the codec has closed ends here too
     input  logic                       kill_close_i,
+    // Flush: number from zero again; drop the stream queue and the job queue
+    input  logic                       seq_clear_i,
+    input  logic                       queue_drop_i,
     output logic       [  NB_BITS-1:0] rx_bytes_o,
     output logic                       ctx_dout_o,
     output logic       [CTX_DIE_W-1:0] ctx_die_o,
@@ -110,6 +117,7 @@ module idn_phy_rx #(
   localparam int unsigned CLOSE_ALIGN = (LANE_BYTES > BEATS) ? LANE_BYTES : BEATS;
   localparam int unsigned T_MAX = CFG.t_max;
   localparam int unsigned T_W = idn_cfg_pkg::T_BITS;
+  localparam int unsigned SEQ_W = idn_cfg_pkg::RX_SEQ_BITS;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_phy_rx: invalid configuration");
@@ -396,6 +404,25 @@ module idn_phy_rx #(
     end
   end
 
+  // Sequence number of the sector in the group register, and of the next decode sector.
+  logic [SEQ_W-1:0] next_seq_q;
+  logic [SEQ_W-1:0] g_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q <= '0;
+      g_seq_q    <= '0;
+    end else if (seq_clear_i) begin
+      next_seq_q <= '0;
+      g_seq_q    <= '0;
+    end else if (grp_first) begin
+      g_seq_q <= next_seq_q;
+      if (!head.raw) begin
+        next_seq_q <= next_seq_q + 1'b1;
+      end
+    end
+  end
+
   // Reseeded with the sector's first group (load wins over the previous sector's last
   // advance in the same cycle).
   idn_scrambler #(
@@ -479,7 +506,9 @@ module idn_phy_rx #(
   logic                g_open_q;
   logic [LEN_BITS-1:0] g_bytes_q;
   logic [LEN_BITS-1:0] close_at;
+  logic                closed_in_codec;
   logic                close_end;
+  logic                close_discard;
   logic [  WORD_W-1:0] close_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,8 +540,11 @@ module idn_phy_rx #(
   end
 
   assign close_at = CLOSE_BYTES[(32'(g_ctx_q.t)<=T_MAX)?g_ctx_q.t : T_W'(T_MAX)];
-  assign close_end = kill_i && !kill_q && kill_close_i && g_open_q && !g_ctx_q.raw &&
-                     (g_bytes_q >= close_at);
+  // A flush ends such a sector with a discard instead: its operation is flushed, and the
+  // discard drops the records the codec holds for it (ahead of the codec's flush).
+  assign closed_in_codec = kill_i && !kill_q && g_open_q && !g_ctx_q.raw && (g_bytes_q >= close_at);
+  assign close_end = closed_in_codec && kill_close_i;
+  assign close_discard = closed_in_codec && !kill_close_i;
   assign close_idx = (gidx_q == '0) ? word_idx_q - 1'b1 : word_idx_q;
 
   // ---------------------------------------------------------------------------------------
@@ -540,6 +572,7 @@ module idn_phy_rx #(
     strm_in.strm.last  = g_last_q;
     strm_in.strm.dec   = !g_ctx_q.raw;
     strm_in.strm.t     = g_ctx_q.t;
+    strm_in.strm.seq   = g_seq_q;
     strm_in.word_last  = word_done;
   end
 
@@ -549,7 +582,7 @@ module idn_phy_rx #(
   ) u_strm_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (queue_drop_i),
       .in_valid_i (g_valid),
       .in_ready_o (strm_in_ready),
       .in_data_i  (strm_in),
@@ -595,8 +628,13 @@ module idn_phy_rx #(
   end
 
   always_comb begin
-    end_job            = '0;
-    end_job.mode       = g_ctx_q.raw ? idn_enc_pkg::CODEC_RAW : idn_enc_pkg::CODEC_DEC;
+    end_job = '0;
+    if (close_discard) begin
+      end_job.mode = idn_enc_pkg::CODEC_DISCARD;
+    end else begin
+      end_job.mode = g_ctx_q.raw ? idn_enc_pkg::CODEC_RAW : idn_enc_pkg::CODEC_DEC;
+    end
+    end_job.seq        = g_seq_q;
     end_job.tag        = g_ctx_q.tag;
     end_job.slot       = g_ctx_q.slot;
     end_job.sector     = g_ctx_q.sector;
@@ -625,6 +663,8 @@ module idn_phy_rx #(
       .word_i         (word),
       .word_last_i    (g_last_q || close_end),
       .kill_i         (kill_i),
+      .discard_i      (close_discard),
+      .job_drop_i     (queue_drop_i),
       .end_job_i      (end_job),
       .end_evt_i      (end_evt),
       .end_count_o    (end_count),
@@ -671,11 +711,15 @@ module idn_phy_rx #(
   assert_strm_space_accounted :
   assert property (@(posedge clk_i) 32'(strm_count) <= 32'(strm_rsv_q) * GROUPS);
   assert_strm_valid_held_until_ready :
-  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i) |=> strm_valid_o);
+  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i && !queue_drop_i) |=> strm_valid_o);
   assert_close_not_with_a_word :
-  assert property (@(posedge clk_i) close_end |-> !word_done);
+  assert property (@(posedge clk_i) closed_in_codec |-> !word_done);
+  assert_strm_seq_constant_in_sector :
+  assert property (@(posedge clk_i) (g_valid && !g_first_q) |-> $stable(g_seq_q));
   assert_strm_payload_stable :
-  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i) |=> $stable(strm_o));
+  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i && !queue_drop_i) |=> $stable(
+      strm_o
+  ));
 `endif
 
 endmodule

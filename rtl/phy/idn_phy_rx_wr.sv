@@ -12,8 +12,10 @@
 // word on; end_count_o lets the receive side start a sector only with room counted for
 // it. kill_i (the receive context
 // was ended) only resets the space reservations once the write queue is empty: reported
-// sectors still finish. idle_o: no word, fence or job left to send (the job queue may
-// still hold jobs).
+// sectors still finish. discard_i enters a CODEC_DISCARD job (end_job_i) into the end
+// queue behind the reported sectors; it has no word and no fence. job_drop_i (the end of
+// a flush) drops the job queue. idle_o: no word, fence or job left to send (the job queue
+// may still hold jobs).
 module idn_phy_rx_wr #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   phy_evt_t   = logic,
@@ -29,6 +31,8 @@ module idn_phy_rx_wr #(
     input  buf_req_t                             word_i,
     input  logic                                 word_last_i,
     input  logic                                 kill_i,
+    input  logic                                 discard_i,
+    input  logic                                 job_drop_i,
     input  codec_job_t                           end_job_i,
     input  phy_evt_t                             end_evt_i,
     output logic       [$clog2(END_DEPTH+1)-1:0] end_count_o,
@@ -88,7 +92,10 @@ module idn_phy_rx_wr #(
     logic     last;
   } wq_entry_t;
 
-  typedef struct packed {codec_job_t job;} end_entry_t;
+  typedef struct packed {
+    codec_job_t job;
+    logic       fenced;  // a reported sector (not a discard): waits for its fence
+  } end_entry_t;
 
   // ---------------------------------------------------------------------------------------
   // Write queue with its space reservation.
@@ -149,7 +156,8 @@ module idn_phy_rx_wr #(
   end_entry_t                    end_head;
   logic       [END_CNT_BITS-1:0] end_count;
 
-  assign end_in.job = end_job_i;
+  assign end_in.job    = end_job_i;
+  assign end_in.fenced = !discard_i;
 
   idn_fifo_sync #(
       .T    (end_entry_t),
@@ -158,7 +166,7 @@ module idn_phy_rx_wr #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (word_valid_i && word_last_i),
+      .in_valid_i ((word_valid_i && word_last_i) || discard_i),
       .in_ready_o (end_in_ready),
       .in_data_i  (end_in),
       .out_valid_o(end_valid),
@@ -233,8 +241,9 @@ module idn_phy_rx_wr #(
       fence_out_q  <= '0;
       fence_done_q <= '0;
     end else begin
-      fence_out_q  <= fence_out_q + FENCE_CNT_BITS'(fence_issue) - FENCE_CNT_BITS'(buf_rsp_valid_i);
-      fence_done_q <= fence_done_q + END_CNT_BITS'(fence_issue) - END_CNT_BITS'(end_pop);
+      fence_out_q <= fence_out_q + FENCE_CNT_BITS'(fence_issue) - FENCE_CNT_BITS'(buf_rsp_valid_i);
+      fence_done_q <= fence_done_q + END_CNT_BITS'(fence_issue) -
+          END_CNT_BITS'(end_pop && end_head.fenced);
     end
   end
 
@@ -244,7 +253,8 @@ module idn_phy_rx_wr #(
   logic                    job_in_ready;
   logic [JOB_CNT_BITS-1:0] job_count;
 
-  assign end_pop = end_valid && (fence_done_q != '0) && job_in_ready;
+  // A discard at the head follows every reported sector ahead of it in the queue.
+  assign end_pop = end_valid && (!end_head.fenced || (fence_done_q != '0)) && job_in_ready;
 
   idn_fifo_sync #(
       .T    (codec_job_t),
@@ -252,7 +262,7 @@ module idn_phy_rx_wr #(
   ) u_job_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (job_drop_i),
       .in_valid_i (end_pop),
       .in_ready_o (job_in_ready),
       .in_data_i  (end_head.job),
@@ -278,7 +288,9 @@ module idn_phy_rx_wr #(
   default disable iff (!rst_ni); assert_write_queue_never_overflows :
   assert property (@(posedge clk_i) word_valid_i |-> wq_in_ready);
   assert_end_queue_never_overflows :
-  assert property (@(posedge clk_i) (word_valid_i && word_last_i) |-> end_in_ready);
+  assert property (@(posedge clk_i) ((word_valid_i && word_last_i) || discard_i) |-> end_in_ready);
+  assert_discard_not_with_a_sector_end :
+  assert property (@(posedge clk_i) discard_i |-> !word_valid_i);
   assert_reserve_within_space :
   assert property (@(posedge clk_i) reserve_i |-> reserve_ok_o);
   assert_reservations_cover_queue :
