@@ -6,7 +6,9 @@
 // codec's receive port from its slot (one group of dq_beats bytes per cycle, the codeword
 // bytes of the job's t), and only then offered on the codec's job port, as the PHY adapter
 // does; the edge of the last group's handshake is the sector's last codeword beat into the
-// codec (the start of the decode latency).
+// codec (the start of the decode latency). As the adapter does, the decode sectors of each
+// channel are numbered from zero (rx_strm_t.seq on every group, the same number on the
+// sector's job).
 // Exit status: non-zero on any mismatch, assertion, watchdog or missing vector file.
 module tb_codec;
 
@@ -46,14 +48,17 @@ module tb_codec;
   // ---------------------------------------------------------------------------------------
   localparam int unsigned GROUP_BYTES = CFG.dq_beats;
 
-  codec_env env_h;
-  logic     dut_dec_valid[NUM_DEC_PORTS];
-  logic     dut_dec_ready[NUM_DEC_PORTS];
-  logic     strm_valid   [NUM_DEC_PORTS];
-  logic     strm_ready   [NUM_DEC_PORTS];
-  rx_strm_t strm         [NUM_DEC_PORTS];
-  logic     strm_flush   [NUM_DEC_PORTS];  // the bench never flushes a receive stream
-  logic     job_gate     [NUM_DEC_PORTS];
+  codec_env   env_h;
+  logic       dut_dec_valid [NUM_DEC_PORTS];
+  logic       dut_dec_ready [NUM_DEC_PORTS];
+  logic       strm_valid    [NUM_DEC_PORTS];
+  logic       strm_ready    [NUM_DEC_PORTS];
+  rx_strm_t   strm          [NUM_DEC_PORTS];
+  logic       strm_flush    [NUM_DEC_PORTS];  // the bench never flushes a receive stream
+  logic       strm_flush_ack[NUM_DEC_PORTS];
+  logic       job_gate      [NUM_DEC_PORTS];
+  codec_job_t dut_dec_job   [NUM_DEC_PORTS];
+  logic       pair_err;
 
   initial env_h = null;
 
@@ -61,6 +66,13 @@ module tb_codec;
     int unsigned grp_q;
     int unsigned ngrp_q;
     int unsigned slot_q;
+    logic [RX_SEQ_BITS-1:0] seq_q;
+
+    // The job carries the number of the sector just streamed.
+    always_comb begin
+      dut_dec_job[c]     = cif.dec_job[c];
+      dut_dec_job[c].seq = seq_q;
+    end
 
     assign strm_flush[c]        = 1'b0;
     assign dut_dec_valid[c]     = cif.dec_job_valid[c] && job_gate[c];
@@ -76,6 +88,7 @@ module tb_codec;
         strm[c].last  = (grp_q == ngrp_q - 1);
         strm[c].dec   = (cif.dec_job[c].mode == CODEC_DEC);
         strm[c].t     = cif.dec_job[c].t;
+        strm[c].seq   = seq_q;
       end
     end
 
@@ -83,10 +96,12 @@ module tb_codec;
       if (!cif.rst_ni) begin
         strm_valid[c] <= 1'b0;
         job_gate[c]   <= 1'b0;
+        seq_q         <= '0;
         if (env_h != null) env_h.rx_mid[c] = 1'b0;
       end else if (job_gate[c]) begin
         if (dut_dec_valid[c] && dut_dec_ready[c]) begin
           job_gate[c] <= 1'b0;
+          if (dut_dec_job[c].mode == CODEC_DEC) seq_q <= seq_q + 1'b1;
         end
       end else if (strm_valid[c]) begin
         if (strm_ready[c]) begin
@@ -128,11 +143,12 @@ module tb_codec;
       .regs_i              (cif.regs),
       .dec_job_valid_i     (dut_dec_valid),
       .dec_job_ready_o     (dut_dec_ready),
-      .dec_job_i           (cif.dec_job),
+      .dec_job_i           (dut_dec_job),
       .rx_strm_valid_i     (strm_valid),
       .rx_strm_ready_o     (strm_ready),
       .rx_strm_i           (strm),
       .rx_flush_i          (strm_flush),
+      .rx_flush_ack_o      (strm_flush_ack),
       .enc_job_valid_i     (cif.enc_job_valid),
       .enc_job_ready_o     (cif.enc_job_ready),
       .enc_job_i           (cif.enc_job),
@@ -148,7 +164,8 @@ module tb_codec;
       .corr_buf_req_ready_i(cif.buf_req_ready[CORR_PORT]),
       .corr_buf_req_o      (cif.buf_req[CORR_PORT]),
       .corr_buf_rsp_valid_i(cif.buf_rsp_valid[CORR_PORT]),
-      .corr_buf_rsp_i      (cif.buf_rsp[CORR_PORT])
+      .corr_buf_rsp_i      (cif.buf_rsp[CORR_PORT]),
+      .pair_err_o          (pair_err)
   );
 
   // ---------------------------------------------------------------------------------------

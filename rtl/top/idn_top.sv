@@ -493,8 +493,14 @@ module idn_top #(
   logic       rx_strm_ready[NUM_CH];
   rx_strm_t   rx_strm      [NUM_CH];
   logic       rx_strm_flush[NUM_CH];
+  logic       rx_flush_ack [NUM_CH];
 
 
+
+  // A channel flush ended by its time-out, per adapter (pulse)
+  // verilog_format: off
+  logic [NUM_CH-1:0] phy_flush_timeout;
+  // verilog_format: on
 
   for (genvar c = 0; c < NUM_CH; c++) begin : gen_channel
     logic                                pop_valid;
@@ -561,6 +567,7 @@ module idn_top #(
         .pevt_o         (pevt),
         .flush_i        (phy_flush),
         .flush_done_o   (phy_flush_done),
+        .flush_timeout_o(phy_flush_timeout[c]),
         .job_valid_o    (dec_job_valid[c]),
         .job_ready_i    (dec_job_ready[c]),
         .job_o          (dec_job[c]),
@@ -568,6 +575,7 @@ module idn_top #(
         .strm_ready_i   (rx_strm_ready[c]),
         .strm_o         (rx_strm[c]),
         .strm_flush_o   (rx_strm_flush[c]),
+        .codec_ack_i    (rx_flush_ack[c]),
         .buf_req_valid_o(buf_req_valid[c]),
         .buf_req_ready_i(buf_req_ready[c]),
         .buf_req_o      (buf_req[c]),
@@ -585,6 +593,9 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Codec
   // ---------------------------------------------------------------------------------------
+  // A decode or discard job did not pair with its sector's records (pulse)
+  logic     codec_pair_err;
+
   logic     lane_buf_req_valid[NUM_LANES];
   logic     lane_buf_req_ready[NUM_LANES];
   buf_req_t lane_buf_req      [NUM_LANES];
@@ -620,6 +631,7 @@ module idn_top #(
       .rx_strm_ready_o     (rx_strm_ready),
       .rx_strm_i           (rx_strm),
       .rx_flush_i          (rx_strm_flush),
+      .rx_flush_ack_o      (rx_flush_ack),
       .enc_job_valid_i     (enc_job_valid),
       .enc_job_ready_o     (enc_job_ready),
       .enc_job_i           (enc_job),
@@ -635,8 +647,14 @@ module idn_top #(
       .corr_buf_req_ready_i(buf_req_ready[PORT_CORR]),
       .corr_buf_req_o      (buf_req[PORT_CORR]),
       .corr_buf_rsp_valid_i(buf_rsp_valid[PORT_CORR]),
-      .corr_buf_rsp_i      (buf_rsp[PORT_CORR])
+      .corr_buf_rsp_i      (buf_rsp[PORT_CORR]),
+      .pair_err_o          (codec_pair_err)
   );
+
+  // The codec's pairing error and the adapters' flush time-outs go to the register file's
+  // error causes (ERR_CODEC_PAIR, ERR_FLUSH) where it takes them.
+  logic unused_err_causes;
+  assign unused_err_causes = ^{codec_pair_err, phy_flush_timeout};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_core_n);
