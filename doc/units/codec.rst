@@ -75,19 +75,21 @@ Top-level structure
 
 ::
 
-  rx stream [C] --> idn_codec_rx_chan [C] --lane words--> lane c/B, bank c%B ---------+
-                       | chk (CRC calc, CRC field)        (idn_codec_lane_ctrl:      |syn,
-                       v                                  idn_bch_encsyn)           |bank
-  dec jobs [C] --gate (syndromes of the channel in its lane)--+                     |
-  enc job ----------------------------------------------------+-> arb -> job reg    |
-                                                                  |                 |
-                                 dispatch (ctx) <-----------------+                 |
-                                  |  DEC: syndromes (from the lane) and chk <-------+
-                                  |       -> syn reg -> idn_kes_pool -> idn_chien_pool
-                                  |       -> chk reg -----------------------> idn_corr
-                                  |  ENC: holding register -> lane controller -> buffer
-                                  |  RAW: raw FIFO                   | enc done
-                                  v                                  v
+  rx stream [C] -> slice -> idn_codec_rx_chan [C] --lane words--> lane c/B, bank c%B ---+
+                              | chk (CRC calc, CRC field, seq)  (idn_codec_lane_ctrl:   |syn,
+                              v                                 idn_bch_encsyn)         |bank,
+  dec jobs [C] --pairing (records of the channel, seq compared) <-----------------------+seq
+      |  unpaired DEC, RAW -> raw merge -> raw queue (idn_codec_rsp) ----------------+
+      |  DISCARD: records dropped                                                    |
+      |  paired DEC, gated by the room of release or solvers --+                     |
+  enc job -> enc queue, gated by a free lane ------------------+-> dispatch merge    |
+                                                                  (ctx, 1 per cycle) |
+                                  DEC: syndromes and chk, straight from the records  |
+                                       -> syn reg -> idn_kes_pool -> idn_chien_pool  |
+                                       -> chk reg -----------------------> idn_corr  |
+                                       (release: rel FIFO -> idn_corr)               |
+                                  ENC: holding register -> lane controller -> buffer |
+                                                                     | enc done      v
                                response merge <----- idn_corr, encode record, raw --> rsp
 
 * Channel c is served by lane ``c / B`` through its state bank ``c % B``, ``B =
@@ -98,11 +100,11 @@ Top-level structure
   the buffer's sector count bounds the contexts in use; the context field keeps
   ``CODEC_CTX_BITS`` bits in both configurations, and the context RAMs (the correction
   unit's job and check records, the encode records) have one entry per context.
-* A DEC job of channel c is offered to the job merge only while its lane holds the
-  syndromes of bank ``c % B`` (not yet claimed by a job) and the channel's check data is
-  there, so a job never waits in the shared job register for syndromes. Which sector the
-  records belong to is not assumed from the order: it is checked by sequence number
-  ("Pairing" below).
+* A DEC job of channel c is considered only while its lane holds the syndromes of bank
+  ``c % B`` and the channel's check data is there. Which sector the records belong to is
+  not assumed from the order: it is checked by sequence number ("Pairing" below).
+* Dispatch by class ("Dispatch" below): no job register is shared by the classes, and a
+  job whose destination is full never stands in front of another.
 * ENC lane choice: a lane with an empty holding register and no encode in work, else one
   with at most one (the lane controller pipelines a second sector). The choice uses the
   codec's own counters, never the lane's ready.
@@ -125,15 +127,14 @@ discards"). The number travels with the sector's records:
 
 A channel's records are the syndromes at its lane's output for its bank and the head of
 its check queue; an assertion checks that both carry the same number. A DEC or
-``CODEC_DISCARD`` job of channel c is taken only while the records are there, unclaimed,
-not being purged, and the channel has no flush request. At the take the job's number is
-compared with the records':
+``CODEC_DISCARD`` job of channel c is considered only while the records are there, not
+being purged, and the channel has no flush request. Its number is compared with the
+records':
 
-* equal: a DEC job claims the records (a claim bit per channel, one per lane at most) and
-  enters the job merge; they leave with it at dispatch. A discard drops them (no
-  response).
-* different: the job is not paired. A DEC job enters the job merge marked unpaired and
-  goes to the raw response path, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never
+* equal: a DEC job is a dispatch candidate and takes the records with it when it
+  dispatches. A discard drops them at once (no response).
+* different: the job is not paired. A DEC job goes to the raw response queue through the
+  raw merge, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never
   corrected or released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle,
   registered), the assertion ``assert_pairing_in_sequence`` fires in simulation, and the
   channel purges: it drops its records, as they reach the head, while their number is at or
@@ -152,20 +153,53 @@ Flush
 
 ``rx_flush_i[c]`` is a level request from channel c's adapter (step 3 of its flush). While
 it is high the codec takes no DEC or discard job of channel c (raw jobs go on) and the
-records of c are not offered. The request goes to the channel (``flush_go``) as soon as no
-job of c holds a claim (a claimed job is in the job register and completes normally; its
-dispatch waits only for the solver pool, the correction unit's check register or the
-release FIFO). With ``flush_go`` high:
+records of c are not offered; a DEC job taken before took its records with it and
+completes normally. With the request high (``flush_go``):
 
-* ``idn_codec_rx_chan`` drops its partial sector, its check data in work and its check
-  queue, and takes and drops every group of the stream (doc/units/phy_adapter.rst,
-  "Flush");
+* the stream's register slice and ``idn_codec_rx_chan`` drop their contents (partial
+  sector, check data in work, check queue), and every group of the stream is taken and
+  dropped (doc/units/phy_adapter.rst, "Flush");
 * the lane controller marks the channel's entries in its record queue; a marked entry's
   syndromes are taken from the lane and dropped when they reach its output, never offered;
 * a purge of the channel ends (the adapter numbers from zero again after the flush).
 
-``rx_flush_ack_o[c]`` follows ``flush_go`` one cycle later and stays high until the request
-falls. The acknowledge thus waits at most for the dispatch of one claimed job.
+``rx_flush_ack_o[c]`` follows the request one cycle later and stays high until the request
+falls.
+
+Dispatch
+--------
+
+Each job class has its own queue, and each candidate is gated by the room of its
+destination (registered state only) before any arbitration:
+
+============================ ============================ ================================
+class                        queue                        destination and its room
+============================ ============================ ================================
+raw, unpaired DEC            the adapter's job queue      raw response queue of
+                                                          ``idn_codec_rsp`` (2 entries),
+                                                          round-robin merge of the
+                                                          channels, no context
+encode                       encode queue (an             a lane's holding register (a
+                             ``idn_stream_reg``, 2)       lane with no encode in work,
+                                                          else one with one) and a context
+DEC, zero syndromes or       the adapter's job queue,     check register and release FIFO
+erased                       records in the lane and      (2 entries each) and a context
+                             check queue
+DEC, to the solvers          as above                     check register and the syndrome
+                                                          register of the pool (2) and a
+                                                          context
+============================ ============================ ================================
+
+Encode and DEC candidates with room merge round-robin (``u_disp_arb``); the merge's choice
+always goes (``assert_no_ready_job_left``, ``assert_dispatch_has_room``), one per cycle,
+taking the lowest free context and its records straight into the destination. A DEC job
+waiting for a solver therefore no longer holds up a clean or erased sector of another
+channel, a raw job, an encode or another lane's decode; an encode waiting for a lane holds
+up nothing. What still waits: a channel's sectors stay in order (its records are in
+order), and a lane's syndrome output holds one sector at a time, so a sector for the
+solvers that waits for solver room (four solvers busy and the syndrome register full)
+holds the lane's other channel until it goes. Without an encode, a clean sector of a lane
+whose output is free goes within one cycle of its job, whatever the solvers hold.
 
 Read data flow and where the syndromes are computed
 ---------------------------------------------------
@@ -311,12 +345,12 @@ stage                                t = 72      clean       notes
 ==================================== =========== =========== ==============================
 PHY beat to stream handshake (top)   3 .. 4      3 .. 4      input register, aligner, group
                                                              register, stream queue
-stream unit, lane select, step       3           3           lane-word register, select
+stream slice, unit, select, step     4           4           slice, lane-word register, select
                                                              flop, residue step
 basis transformers, squaring         1           1           syndromes valid
 job: last word written, fence, job   (top) 6 +   (top) 6 +   write queue, port register,
 queue, in parallel with the above    read lat.   read lat.   fence read (2 .. 13 loaded)
-job merge, job register, dispatch    2           2           job waits for its syndromes
+pairing and dispatch merge           1           1           job waits for its syndromes
 syndrome register, pool              2 t + 3     1 (bypass)  2 cycles per iteration
                                      = 147
 pool output merge and register       1           1

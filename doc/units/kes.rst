@@ -69,7 +69,9 @@ Pool
   release through a path of its own into the correction unit, and only the others into
   the pool's syndrome register.
   Such a sector never waits behind a sector in a solver, in the pool's input register or
-  in a Chien engine; the pool asserts that it never receives one.
+  in a Chien engine; the pool asserts that it never receives one. Nor does it wait at
+  dispatch for a sector that waits for a solver, unless that sector is of its own channel
+  (sector order) or holds its lane's syndrome output (doc/units/codec.rst, "Dispatch").
 * Input: ``idn_stream_reg``, loaded into the lowest-numbered free solver (``free_o`` =
   idle). A sector waits in the register while all solvers are busy; only solvable sectors
   wait there.
@@ -97,6 +99,7 @@ What was run
 * ``verilator --lint-only -Wall``, slang and Yosys ``read_slang; proc; check`` through the
   codec top in both configurations.
 * Not run: any formal proof, synthesis timing of this version.
-* With the zero-syndrome release path in the codec top: the committed codec bench in both
-  configurations and the boot top-level tests; no test yet measures that a clean sector
-  overtakes sectors waiting for a solver.
+* With the zero-syndrome release path and the dispatch by class in the codec top: the
+  committed codec bench in both configurations and the top-level tests named in
+  doc/units/codec.rst; no test yet measures that a clean sector overtakes sectors waiting
+  for a solver (``decode_latency_clean_loaded_cycles`` is not measured).

@@ -320,9 +320,9 @@ partial sector or an unpaired record of the channel. After an expired drain, rep
 sectors whose jobs were dropped get no codec response (known issue of the front end's wait
 for them).
 
-In the codec, ``idn_codec_rx_chan`` of channel ``c`` takes the flush as a level once no job
-of the channel holds a claim on its records (doc/units/codec.rst, "Flush"). While it is
-high the unit takes and drops every group of the stream, sends no lane word, clears its
+In the codec, the stream's register slice and ``idn_codec_rx_chan`` of channel ``c`` take
+the flush as a level (doc/units/codec.rst, "Flush"). While it is high they drop their
+contents and every group of the stream, the unit sends no lane word, clears its
 gearbox and lane-word register (a final word not yet taken by the lane has not closed its
 sector) and its check data in work, and empties its check queue; after it, words are
 dropped up to the next sector's first word. The lane leaves the bank's state alone (the

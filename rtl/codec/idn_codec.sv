@@ -1,27 +1,22 @@
-// idn_codec: BCH codec top. The receive stream of each channel (idn_codec_rx_chan: lane
-// words, CRC check data) feeds that channel's state bank in its syndrome lane (channel c:
-// lane c / B, bank c % B, B channels per lane), so a decode sector's syndromes are ready
-// when its last word is in; the sector is never read back from the buffer. The decode (and
-// raw) jobs of the PHY adapters and the encode jobs of the front end merge round-robin
-// into a job register; a decode job takes part only once its lane holds its channel's
-// next syndromes (and the check data is there), so it never waits in the register for
-// them. Pairing: the job's sequence number must equal that of the records (syndromes and
-// check data carry the number of the stream); a job that does not pair is answered
-// SEC_PAIR_ERR and never corrected, pair_err_o pulses, and the channel's records up to the
-// job's number are dropped. A CODEC_DISCARD job drops its sector's records and is not
-// answered. A flush (rx_flush_i, level) drops the channel's partial stream and unpaired
-// records once no job of the channel holds a claim, then raises rx_flush_ack_o until the
-// request falls. RAW jobs answer at once with SEC_DONE. ENC and DEC jobs get a codec context (the lowest free of
-// 2^CODEC_CTX_BITS); a DEC job then sends its syndromes to idn_kes_pool and its check data
-// to idn_corr under that context; an ENC job goes to a lane's controller through a per-lane
-// holding register (first choice an empty lane, else a lane with one encode in work).
-// A DEC job with zero syndromes, or found erased, goes straight to idn_corr instead.
-// Locators go to idn_chien_pool, root masks to idn_corr. idn_codec_rsp answers encode
-// completions from the context's record and raw jobs, and merges them with the responses
-// of idn_corr into an output register in any order; a context is free again when its
-// response leaves it.
+// idn_codec: BCH codec top. The receive stream of each channel (a register slice, then
+// idn_codec_rx_chan: lane words, CRC check data) feeds that channel's state bank in its
+// syndrome lane (channel c: lane c / B, bank c % B), so a decode sector's syndromes are
+// ready when its last word is in; the sector is never read back from the buffer. A decode
+// job is considered once its lane holds its channel's next syndromes and the check data is
+// there, and pairs only if its sequence number equals the records' (SEC_PAIR_ERR,
+// pair_err_o and a purge of the channel's stale records otherwise); a CODEC_DISCARD job
+// drops its sector's records. Dispatch by class: raw (and unpaired) jobs merge into the
+// raw response queue; encode jobs (from their queue) and paired decode jobs, each gated by
+// the room of its destination, merge round-robin, one per cycle, take the lowest free
+// context and go straight to a lane's holding register, to release (zero syndromes or
+// erased: check data and the release FIFO) or to the solvers (check data and the syndrome
+// register); no full destination stops another class. Locators go to idn_chien_pool, root
+// masks to idn_corr. idn_codec_rsp answers encode completions, raw jobs and the
+// correction unit in any order; a context is free when its response leaves. A flush
+// (rx_flush_i, level) drops the channel's stream state and unpaired records and raises
+// rx_flush_ack_o one cycle later, until the request falls.
 // Latency (core cycles, no contention): RAW job to rsp_valid_o 3; last stream group to
-// syndromes 4; DEC job (with its syndromes ready) to the solver pool 2, then 5 to
+// syndromes 5; DEC job (with its syndromes ready) to the solver pool 1, then 5 to
 // rsp_valid_o for a clean sector, 2 t + N/P + ~20 with errors; see doc/units/codec.rst.
 // Handshakes: valid/ready everywhere; buffer read data has no ready.
 module idn_codec #(
@@ -78,6 +73,7 @@ module idn_codec #(
   localparam int unsigned NLANE = CFG.codec_lanes;
   localparam int unsigned NUM_JOB_IN = NCH + 1;  // adapters, then the front end
   localparam int unsigned JOB_IN_W = idn_cfg_pkg::clog2_min1(NUM_JOB_IN);
+  localparam int unsigned CH_W = idn_cfg_pkg::clog2_min1(NCH);
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
   // Contexts: one per sector in the codec, and every such sector holds a buffer slot, so
   // the buffer's sector count bounds them below the context field's range.
@@ -132,27 +128,25 @@ module idn_codec #(
   // ---------------------------------------------------------------------------------------
   // Receive side: one stream unit per channel, feeding its bank of lane c / BANKS.
   // ---------------------------------------------------------------------------------------
-  logic                 rxw_valid    [NCH];
-  logic                 rxw_ready    [NCH];
-  logic [LANE_BITS-1:0] rxw_data     [NCH];
-  logic                 rxw_first    [NCH];
-  logic                 rxw_last     [NCH];
-  logic [   T_BITS-1:0] rxw_t        [NCH];
-  logic [    SEQ_W-1:0] rxw_seq      [NCH];
+  logic                 rxw_valid   [NCH];
+  logic                 rxw_ready   [NCH];
+  logic [LANE_BITS-1:0] rxw_data    [NCH];
+  logic                 rxw_first   [NCH];
+  logic                 rxw_last    [NCH];
+  logic [   T_BITS-1:0] rxw_t       [NCH];
+  logic [    SEQ_W-1:0] rxw_seq     [NCH];
   logic [      NCH-1:0] rchk_valid;
   logic [      NCH-1:0] rchk_ready;
-  logic [         31:0] rchk_calc    [NCH];
-  logic [         31:0] rchk_stored  [NCH];
-  logic [    SEQ_W-1:0] rchk_seq     [NCH];
-  logic [      NCH-1:0] claim_chan_q;
-  logic                 flush_go     [NCH];
+  logic [         31:0] rchk_calc   [NCH];
+  logic [         31:0] rchk_stored [NCH];
+  logic [    SEQ_W-1:0] rchk_seq    [NCH];
+  logic                 flush_go    [NCH];
   logic [      NCH-1:0] flush_ack_q;
 
-  // A channel's flush waits while a job of the channel holds a claim on its records (that
-  // job completes normally); then the records and the stream state go, and the acknowledge
-  // follows one cycle later.
+  // A channel's flush drops its stream state and records at once (a job taken before it
+  // took its records with it), and the acknowledge follows one cycle later.
   for (genvar c = 0; c < NCH; c++) begin : gen_flush
-    assign flush_go[c] = rx_flush_i[c] && !claim_chan_q[c];
+    assign flush_go[c] = rx_flush_i[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -165,16 +159,36 @@ module idn_codec #(
     assign rx_flush_ack_o[c] = flush_ack_q[c];
   end
 
+  // A register slice on each receive stream: the adapter's stream queue pop sees a ready
+  // from a flop, not the chain through the lane's bank grant and the stream unit.
   for (genvar c = 0; c < NCH; c++) begin : gen_rx_chan
+    logic     slice_valid;
+    logic     slice_ready;
+    rx_strm_t slice;
+
+    idn_stream_reg #(
+        .T(rx_strm_t)
+    ) u_strm_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_go[c]),
+        .in_valid_i (rx_strm_valid_i[c]),
+        .in_ready_o (rx_strm_ready_o[c]),
+        .in_data_i  (rx_strm_i[c]),
+        .out_valid_o(slice_valid),
+        .out_ready_i(slice_ready),
+        .out_data_o (slice)
+    );
+
     idn_codec_rx_chan #(
         .CFG      (CFG),
         .rx_strm_t(rx_strm_t)
     ) u_rx_chan (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .strm_valid_i    (rx_strm_valid_i[c]),
-        .strm_ready_o    (rx_strm_ready_o[c]),
-        .strm_i          (rx_strm_i[c]),
+        .strm_valid_i    (slice_valid),
+        .strm_ready_o    (slice_ready),
+        .strm_i          (slice),
         .flush_i         (flush_go[c]),
         .lw_valid_o      (rxw_valid[c]),
         .lw_ready_i      (rxw_ready[c]),
@@ -192,72 +206,50 @@ module idn_codec #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Pairing, job merge and job register. A channel's records (the syndromes at its lane's
-  // output, for its bank, and the head of its check queue) are those of its oldest closed
-  // sector not yet paired; both carry the sector's sequence number. A DEC or DISCARD job
-  // of channel c is taken only while its records are there, not claimed and not being
-  // purged, and the channel is not flushing. At the take its number is compared with the
-  // records': equal, a DEC job claims them (they leave with the job at dispatch) and a
-  // DISCARD drops them; different, the job is not paired (a DEC job goes to the response
-  // path with SEC_PAIR_ERR, a DISCARD is dropped), pair_err_o pulses, and the channel
-  // purges: it drops its records while their number is at or before the job's (modulo
-  // 2^SEQ_W, half the range either way), so its next sector pairs again.
+  // Pairing. A channel's records (the syndromes at its lane's output, for its bank, and the
+  // head of its check queue) are those of its oldest closed sector not yet paired; both
+  // carry the sector's sequence number. A DEC or DISCARD job of channel c is considered
+  // only while its records are there, not being purged, and the channel is not flushing;
+  // its number is then compared with the records'. Equal: a DEC job may dispatch (below)
+  // and takes the records with it; a DISCARD drops them. Different: the job is not paired
+  // (a DEC job goes to the raw response path, answered SEC_PAIR_ERR; a DISCARD is
+  // dropped), pair_err_o pulses, and the channel purges: it drops its records while their
+  // number is at or before the job's (modulo 2^SEQ_W, half the range either way), so its
+  // next sector pairs again.
   // ---------------------------------------------------------------------------------------
-  typedef struct packed {
-    codec_job_t          job;
-    logic                unpaired;  // a DEC job whose number differs from its records'
-    logic [JOB_IN_W-1:0] src;
-  } job_ent_t;
-
-  logic       [NUM_JOB_IN-1:0] job_in_valid;
-  logic       [NUM_JOB_IN-1:0] job_in_ready;
-  job_ent_t                    job_in_ent      [NUM_JOB_IN];
-  logic                        job_merge_valid;
-  logic                        job_merge_ready;
-  job_ent_t                    job_merge_ent;
-  logic       [  JOB_IN_W-1:0] job_merge_idx;
-  logic                        job_valid;
-  logic                        job_ready;
-  job_ent_t                    job_ent;
-  codec_job_t                  job;
-  logic       [     NLANE-1:0] syn_valid;
-  logic       [     NLANE-1:0] syn_ready;
-  syn_t                        syn             [     NLANE];
-  logic       [    BANK_W-1:0] syn_bank        [     NLANE];
-  logic       [     SEQ_W-1:0] syn_seq         [     NLANE];
-  logic       [     NLANE-1:0] claim_q;
-  logic       [       NCH-1:0] rec_valid;
-  logic       [       NCH-1:0] rec_ready;
-  logic       [       NCH-1:0] rec_drop;
-  logic       [       NCH-1:0] seq_match;
-  logic       [       NCH-1:0] mismatch_take;
-  logic       [       NCH-1:0] dec_take;
-  logic       [       NCH-1:0] disc_take;
-  logic       [       NCH-1:0] purge_q;
-  logic       [     SEQ_W-1:0] purge_seq_q     [       NCH];
-  logic       [       NCH-1:0] purge_drop;
-  logic       [       NCH-1:0] purge_end;
-  logic                        pair_err_q;
-  logic                        dispatch_dec;
-  logic       [       NCH-1:0] job_chan;
-
-  for (genvar l = 0; l < NLANE; l++) begin : gen_claim_lane
-    assign claim_q[l] = |claim_chan_q[l*BANKS+:BANKS];
-  end
+  logic [ NLANE-1:0] syn_valid;
+  logic [ NLANE-1:0] syn_ready;
+  syn_t              syn           [NLANE];
+  logic [BANK_W-1:0] syn_bank      [NLANE];
+  logic [ SEQ_W-1:0] syn_seq       [NLANE];
+  logic [   NCH-1:0] rec_valid;
+  logic [   NCH-1:0] rec_ready;
+  logic [   NCH-1:0] rec_drop;
+  logic [   NCH-1:0] seq_match;
+  logic [   NCH-1:0] mismatch_take;
+  logic [   NCH-1:0] disc_take;
+  logic [   NCH-1:0] purge_q;
+  logic [ SEQ_W-1:0] purge_seq_q   [  NCH];
+  logic [   NCH-1:0] purge_drop;
+  logic [   NCH-1:0] purge_end;
+  logic              pair_err_q;
+  logic [   NCH-1:0] is_dec;
+  logic [   NCH-1:0] raw_cand;
+  logic [   NCH-1:0] raw_take;
+  logic [   NCH-1:0] dec_cand;
+  logic [   NCH-1:0] dec_rel;
 
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
     logic             is_raw;
-    logic             is_dec;
     logic             is_disc;
     logic [SEQ_W-1:0] purge_dist;
 
     assign is_raw = (dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW);
-    assign is_dec = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DEC);
+    assign is_dec[c] = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DEC);
     assign is_disc = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DISCARD);
 
-    assign rec_valid[c] = syn_valid[c/BANKS] && !claim_q[c/BANKS] &&
-                          (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) && rchk_valid[c] &&
-                          !rx_flush_i[c];
+    assign rec_valid[c] = syn_valid[c/BANKS] && (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) &&
+                          rchk_valid[c] && !rx_flush_i[c];
     // Records at or before the purge number: the distance from them to it is below half.
     assign purge_dist = purge_seq_q[c] - rchk_seq[c];
     assign purge_drop[c] = purge_q[c] && rec_valid[c] && !purge_dist[SEQ_W-1];
@@ -265,28 +257,15 @@ module idn_codec #(
     assign rec_ready[c] = rec_valid[c] && !purge_drop[c];
     assign seq_match[c] = (dec_job_i[c].seq == rchk_seq[c]);
 
-    assign job_in_valid[c] = dec_job_valid_i[c] && (is_raw || (is_dec && rec_ready[c]));
-    assign job_in_ent[c] = '{
-            job: dec_job_i[c],
-            unpaired: is_dec && !seq_match[c],
-            src: JOB_IN_W'(c)
-        };
+    // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
+    // (zero syndromes, or erased by its zero-bit count) or to the solvers; discards here.
+    assign raw_cand[c] = dec_job_valid_i[c] &&
+                         (is_raw || (is_dec[c] && rec_ready[c] && !seq_match[c]));
+    assign dec_cand[c] = dec_job_valid_i[c] && is_dec[c] && rec_ready[c] && seq_match[c];
+    assign dec_rel[c] = syn[c/BANKS].zero || (dec_job_i[c].zero_count <= regs_i.erased_thresh);
     assign disc_take[c] = dec_job_valid_i[c] && is_disc && rec_ready[c];
-    assign dec_job_ready_o[c] = is_disc ? disc_take[c] : job_in_ready[c];
-    assign dec_take[c] = job_in_valid[c] && job_in_ready[c] && is_dec;
-    assign mismatch_take[c] = (dec_take[c] || disc_take[c]) && !seq_match[c];
+    assign mismatch_take[c] = (disc_take[c] && !seq_match[c]) || (raw_take[c] && is_dec[c]);
     assign rec_drop[c] = purge_drop[c] || (disc_take[c] && seq_match[c]);
-
-    // The claim of a paired DEC job, from its take to its dispatch.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        claim_chan_q[c] <= 1'b0;
-      end else if (dec_take[c] && seq_match[c]) begin
-        claim_chan_q[c] <= 1'b1;
-      end else if (dispatch_dec && job_chan[c]) begin
-        claim_chan_q[c] <= 1'b0;
-      end
-    end
 
     // A flush drops every record, and the adapter numbers from zero again after it.
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -307,9 +286,6 @@ module idn_codec #(
       end
     end
   end
-  assign job_in_valid[NCH] = enc_job_valid_i;
-  assign job_in_ent[NCH]   = '{job: enc_job_i, unpaired: 1'b0, src: JOB_IN_W'(NCH)};
-  assign enc_job_ready_o   = job_in_ready[NCH];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,67 +297,60 @@ module idn_codec #(
 
   assign pair_err_o = pair_err_q;
 
-  idn_stream_arb #(
-      .T(job_ent_t),
-      .N(NUM_JOB_IN)
-  ) u_job_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (job_in_valid),
-      .in_ready_o (job_in_ready),
-      .in_data_i  (job_in_ent),
-      .out_valid_o(job_merge_valid),
-      .out_ready_i(job_merge_ready),
-      .out_data_o (job_merge_ent),
-      .out_idx_o  (job_merge_idx)
-  );
-
-  idn_stream_reg #(
-      .T(job_ent_t)
-  ) u_job_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (job_merge_valid),
-      .in_ready_o (job_merge_ready),
-      .in_data_i  (job_merge_ent),
-      .out_valid_o(job_valid),
-      .out_ready_i(job_ready),
-      .out_data_o (job_ent)
-  );
-
-  assign job = job_ent.job;
-
   // ---------------------------------------------------------------------------------------
-  // Dispatch: context allocation; DEC sends syndromes and check data, ENC picks a lane.
+  // Dispatch by class. Each class has its own queue and each candidate is gated by the room
+  // of its destination before arbitration, so a job whose destination is full never stands
+  // in front of one that can go:
+  //   raw and unpaired DEC jobs: the adapters' job queues, merged round-robin into the raw
+  //     response queue of idn_codec_rsp (no context);
+  //   encode jobs: the encode queue (a register slice), to a lane's holding register;
+  //   paired DEC jobs: the adapters' job queues with their records in the lanes and check
+  //     queues; a release sector needs the check register and the release FIFO, a sector
+  //     for the solvers the check register and the syndrome register.
+  // Encode and DEC jobs take a context; one of them dispatches per cycle (round-robin over
+  // the candidates with room), from the queue heads straight into the destinations.
   // ---------------------------------------------------------------------------------------
-  logic       [ NCTX-1:0] ctx_free_q;
-  logic       [ NCTX-1:0] ctx_pick;
-  logic       [CTX_W-1:0] ctx_idx;
-  logic                   ctx_release;
-  logic       [CTX_W-1:0] ctx_release_idx;
-  logic       [NLANE-1:0] hold_valid_q;
-  codec_job_t             hold_job_q      [NLANE];
-  logic       [CTX_W-1:0] hold_ctx_q      [NLANE];
-  logic       [ LQ_W-1:0] lane_work_q     [NLANE];
-  logic       [NLANE-1:0] lane_empty;
-  logic       [NLANE-1:0] lane_ok;
-  logic       [NLANE-1:0] lane_cand;
-  logic       [NLANE-1:0] lane_pick;
-  logic       [NLANE-1:0] lane_take;
-  logic       [NLANE-1:0] lane_done;
-  logic       [NLANE-1:0] job_lane;
-  logic                   job_raw;
-  logic                   job_dec;
-  logic                   dec_room;
-  logic                   dec_release;
-  syn_t                   syn_sel;
-  logic                   rel_in_ready;
-  logic                   job_erased;
-  logic                   dispatch;
-  logic                   raw_in_ready;
-  logic                   syn_in_ready;
-  logic                   chk_in_ready;
+  logic       [      NCTX-1:0] ctx_free_q;
+  logic       [      NCTX-1:0] ctx_pick;
+  logic       [     CTX_W-1:0] ctx_idx;
+  logic                        ctx_release;
+  logic       [     CTX_W-1:0] ctx_release_idx;
+  logic       [     NLANE-1:0] hold_valid_q;
+  codec_job_t                  hold_job_q      [     NLANE];
+  logic       [     CTX_W-1:0] hold_ctx_q      [     NLANE];
+  logic       [      LQ_W-1:0] lane_work_q     [     NLANE];
+  logic       [     NLANE-1:0] lane_empty;
+  logic       [     NLANE-1:0] lane_ok;
+  logic       [     NLANE-1:0] lane_cand;
+  logic       [     NLANE-1:0] lane_pick;
+  logic       [     NLANE-1:0] lane_take;
+  logic       [     NLANE-1:0] lane_done;
+  logic       [     NLANE-1:0] job_lane;
+  logic       [       NCH-1:0] job_chan;
+  logic                        dec_release;
+  syn_t                        syn_sel;
+  logic                        rel_in_ready;
+  logic                        job_erased;
+  logic                        dispatch;
+  logic                        dispatch_dec;
+  logic                        dispatch_enc;
+  logic                        raw_in_ready;
+  logic                        syn_in_ready;
+  logic                        chk_in_ready;
+  logic                        ctx_room;
+  logic                        rel_room;
+  logic                        sol_room;
+  logic                        enc_q_valid;
+  codec_job_t                  enc_q_job;
+  logic       [NUM_JOB_IN-1:0] disp_valid;
+  logic       [NUM_JOB_IN-1:0] disp_ready;
+  codec_job_t                  disp_job_in     [NUM_JOB_IN];
+  codec_job_t                  job;
+  logic       [  JOB_IN_W-1:0] disp_idx;
+  logic                        raw_valid;
+  codec_job_t                  raw_job;
+  logic       [       NCH-1:0] raw_ready;
+  logic       [      CH_W-1:0] raw_idx;
 
   assign ctx_pick = ctx_free_q & (~ctx_free_q + 1'b1);
 
@@ -397,14 +366,6 @@ module idn_codec #(
     end
   end
 
-  // Channel and lane of the job in the register (one-hot).
-  for (genvar c = 0; c < NCH; c++) begin : gen_job_chan
-    assign job_chan[c] = (job_ent.src == JOB_IN_W'(c));
-  end
-  for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
-    assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
-  end
-
   for (genvar l = 0; l < NLANE; l++) begin : gen_lane_sel
     assign lane_empty[l] = !hold_valid_q[l] && (lane_work_q[l] == '0);
     assign lane_ok[l]    = !hold_valid_q[l] && (32'(lane_work_q[l]) < LANE_Q);
@@ -412,19 +373,77 @@ module idn_codec #(
   assign lane_cand = (lane_empty != '0) ? lane_empty : lane_ok;
   assign lane_pick = lane_cand & (~lane_cand + 1'b1);
 
-  // A DEC job that did not pair takes the raw path: answered at once, never corrected.
-  assign job_raw = (job.mode == idn_enc_pkg::CODEC_RAW) || job_ent.unpaired;
-  assign job_dec = (job.mode == idn_enc_pkg::CODEC_DEC) && !job_ent.unpaired;
+  // Room of each destination, from registered state only.
+  assign ctx_room  = (ctx_free_q != '0);
+  assign rel_room  = ctx_room && chk_in_ready && rel_in_ready;
+  assign sol_room  = ctx_room && chk_in_ready && syn_in_ready;
+
+  idn_stream_reg #(
+      .T(codec_job_t)
+  ) u_enc_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (enc_job_valid_i),
+      .in_ready_o (enc_job_ready_o),
+      .in_data_i  (enc_job_i),
+      .out_valid_o(enc_q_valid),
+      .out_ready_i(disp_ready[NCH]),
+      .out_data_o (enc_q_job)
+  );
+
+  for (genvar c = 0; c < NCH; c++) begin : gen_disp_in
+    assign disp_valid[c]  = dec_cand[c] && (dec_rel[c] ? rel_room : sol_room);
+    assign disp_job_in[c] = dec_job_i[c];
+    assign job_chan[c]    = disp_ready[c];
+    assign dec_job_ready_o[c] = disc_take[c] || raw_ready[c] || disp_ready[c];
+    assign raw_take[c] = raw_ready[c];
+  end
+  assign disp_valid[NCH]  = enc_q_valid && ctx_room && (lane_pick != '0);
+  assign disp_job_in[NCH] = enc_q_job;
+
+  // Every candidate here can go: the merge always takes its choice.
+  idn_stream_arb #(
+      .T(codec_job_t),
+      .N(NUM_JOB_IN)
+  ) u_disp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (disp_valid),
+      .in_ready_o (disp_ready),
+      .in_data_i  (disp_job_in),
+      .out_valid_o(dispatch),
+      .out_ready_i(1'b1),
+      .out_data_o (job),
+      .out_idx_o  (disp_idx)
+  );
+
+  idn_stream_arb #(
+      .T(codec_job_t),
+      .N(NCH)
+  ) u_raw_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (raw_cand),
+      .in_ready_o (raw_ready),
+      .in_data_i  (dec_job_i),
+      .out_valid_o(raw_valid),
+      .out_ready_i(raw_in_ready),
+      .out_data_o (raw_job),
+      .out_idx_o  (raw_idx)
+  );
+
+  for (genvar l = 0; l < NLANE; l++) begin : gen_job_lane
+    assign job_lane[l] = |job_chan[l*BANKS+:BANKS];
+  end
+
+  assign dispatch_enc = disp_ready[NCH];
+  assign dispatch_dec = dispatch && !dispatch_enc;
   // A DEC job with zero syndromes, or found erased from its zero-bit count, goes straight
   // to release through a path of its own, so it never waits behind a sector in a solver
   // or a Chien engine; only its check data goes to the correction unit as for any sector.
-  assign job_erased = (job.zero_count <= regs_i.erased_thresh);
-  assign dec_release = syn_sel.zero || job_erased;
-  assign dec_room = chk_in_ready && (dec_release ? rel_in_ready : syn_in_ready);
-  assign dispatch = job_valid && !job_raw && (ctx_free_q != '0) &&
-                    (job_dec ? dec_room : (lane_pick != '0));
-  assign dispatch_dec = dispatch && job_dec;
-  assign job_ready = job_raw ? raw_in_ready : dispatch;
+  assign job_erased   = (job.zero_count <= regs_i.erased_thresh);
+  assign dec_release  = ((dec_rel & job_chan) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -542,21 +561,21 @@ module idn_codec #(
         hold_valid_q[l] <= 1'b0;
         lane_work_q[l]  <= '0;
       end else begin
-        if (dispatch && !job_dec && lane_pick[l]) begin
+        if (dispatch_enc && lane_pick[l]) begin
           hold_valid_q[l] <= 1'b1;
         end else if (lane_take[l]) begin
           hold_valid_q[l] <= 1'b0;
         end
-        if (dispatch && !job_dec && lane_pick[l] && !lane_done[l]) begin
+        if (dispatch_enc && lane_pick[l] && !lane_done[l]) begin
           lane_work_q[l] <= lane_work_q[l] + 1'b1;
-        end else if (lane_done[l] && !(dispatch && !job_dec && lane_pick[l])) begin
+        end else if (lane_done[l] && !(dispatch_enc && lane_pick[l])) begin
           lane_work_q[l] <= lane_work_q[l] - 1'b1;
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (dispatch && !job_dec && lane_pick[l]) begin
+      if (dispatch_enc && lane_pick[l]) begin
         hold_job_q[l] <= job;
         hold_ctx_q[l] <= ctx_idx;
       end
@@ -747,12 +766,12 @@ module idn_codec #(
   ) u_rsp (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .rec_valid_i      (dispatch && !job_dec),
+      .rec_valid_i      (dispatch_enc),
       .rec_ctx_i        (ctx_idx),
       .rec_job_i        (job),
-      .raw_valid_i      (job_valid && job_raw),
+      .raw_valid_i      (raw_valid),
       .raw_ready_o      (raw_in_ready),
-      .raw_job_i        (job),
+      .raw_job_i        (raw_job),
       .encd_valid_i     (encd_valid),
       .encd_ready_o     (encd_ready),
       .encd_ctx_i       (encd_ctx),
@@ -769,7 +788,7 @@ module idn_codec #(
   );
 
   logic unused_signals;
-  assign unused_signals = ^{job_merge_idx, rel_count, cs_idx, regs_i};
+  assign unused_signals = ^{disp_idx, raw_idx, rel_count, cs_idx, regs_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -792,18 +811,32 @@ module idn_codec #(
   assert_dec_job_has_its_check_data :
   assert property (@(posedge clk_i) dispatch_dec |-> (rchk_valid & job_chan) != '0);
   assert_job_lane_onehot :
-  assert property (@(posedge clk_i) job_valid && job_dec |-> $onehot(job_lane));
+  assert property (@(posedge clk_i) dispatch_dec |-> $onehot(job_lane));
   assert_released_sector_is_zero_or_erased :
   assert property (@(posedge clk_i) (dispatch_dec && dec_release) |-> (syn_sel.zero || job_erased));
+  // No destination-full job ahead of a ready one: a dispatched job's destination had room,
+  // and whenever some candidate has room, one dispatches.
+  assert_dispatch_has_room :
+  assert property (@(posedge clk_i)
+    dispatch |-> ctx_room && (dispatch_enc ? (lane_pick != '0) :
+                              (dec_release ? rel_room : sol_room)));
+  assert_no_ready_job_left :
+  assert property (@(posedge clk_i) (disp_valid != '0) |-> dispatch);
+  assert_dispatch_onehot :
+  assert property (@(posedge clk_i) $onehot0(disp_ready));
   for (genvar l = 0; l < NLANE; l++) begin : gen_lane_assert
     assert_lane_work_bounded :
     assert property (@(posedge clk_i) 32'(lane_work_q[l]) <= LANE_Q);
+    assert_one_record_take_per_lane :
+    assert property (@(posedge clk_i) $onehot0(
+        {rec_drop[l*BANKS+:BANKS], dispatch_dec && job_lane[l]}
+    ));
   end
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in_assert
-    // A job waiting for its turn keeps its offer, unless its channel starts a flush.
+    // The adapters keep a job offered until it is taken.
     assert_dec_job_valid_held_until_ready :
     assert property (@(posedge clk_i)
-      (job_in_valid[c] && !job_in_ready[c]) |=> job_in_valid[c] || rx_flush_i[c]);
+      (dec_job_valid_i[c] && !dec_job_ready_o[c]) |=> dec_job_valid_i[c]);
     // A channel's two records belong to the same sector.
     assert_records_same_sector :
     assert property (@(posedge clk_i) rec_valid[c] |-> syn_seq[c/BANKS] == rchk_seq[c]);
@@ -811,24 +844,17 @@ module idn_codec #(
     // a closed sector got neither its job nor a discard (or a job came without its stream):
     // the job was answered SEC_PAIR_ERR and the channel purged.
     assert_pairing_in_sequence :
-    assert property (@(posedge clk_i) (dec_take[c] || disc_take[c]) |-> seq_match[c]);
+    assert property (@(posedge clk_i)
+      ((raw_take[c] && is_dec[c]) || disc_take[c]) |-> seq_match[c]);
     assert_pairing_at_dispatch :
     assert property (@(posedge clk_i)
       (dispatch_dec && job_chan[c]) |-> job.seq == rchk_seq[c] && job.seq == syn_seq[c/BANKS]);
-    assert_claim_only_own_records :
-    assert property (@(posedge clk_i) claim_chan_q[c] |-> !rec_valid[c]);
+    assert_one_take_per_job :
+    assert property (@(posedge clk_i) $onehot0({disc_take[c], raw_ready[c], disp_ready[c]}));
     assert_flush_ack_after_go :
     assert property (@(posedge clk_i) flush_go[c] |=> flush_ack_q[c]);
     assert_no_record_drop_in_flush :
-    assert property (@(posedge clk_i) rx_flush_i[c] |-> !rec_drop[c] && !dec_take[c]);
-  end
-  for (genvar l = 0; l < NLANE; l++) begin : gen_lane_claim_assert
-    assert_one_claim_per_lane :
-    assert property (@(posedge clk_i) $onehot0(claim_chan_q[l*BANKS+:BANKS]));
-    assert_one_record_take_per_lane :
-    assert property (@(posedge clk_i) $onehot0(
-        {rec_drop[l*BANKS+:BANKS], dispatch_dec && job_lane[l]}
-    ));
+    assert property (@(posedge clk_i) rx_flush_i[c] |-> !rec_drop[c] && !disp_ready[c]);
   end
 `endif
 

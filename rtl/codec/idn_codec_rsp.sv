@@ -1,10 +1,10 @@
 // idn_codec_rsp: response side of the codec. Encode completions of the lanes merge
 // round-robin and read their context's record (tag, slot, sector, written at dispatch);
 // raw jobs answer at once through a short FIFO (SEC_DONE), and so do decode jobs whose
-// sequence number did not pair with their records (SEC_PAIR_ERR); the correction unit's responses, the
-// encode responses and the raw responses merge round-robin into the output register. A
-// context is released (ctx_release_o) when its response enters the output register: every
-// unit has finished with it by then.
+// sequence number did not pair with their records (SEC_PAIR_ERR); the correction unit's
+// responses, the encode responses and the raw responses merge round-robin into the
+// output register. A context is released (ctx_release_o) when its response enters the
+// output register: every unit has finished with it by then.
 // Latency: encode completion to rsp_valid_o 3 cycles, raw job 3, correction response 2.
 // Handshakes: valid/ready on every input and on rsp; rec_valid_i is an event.
 module idn_codec_rsp #(

@@ -711,7 +711,8 @@ module idn_phy_rx #(
   assert_strm_space_accounted :
   assert property (@(posedge clk_i) 32'(strm_count) <= 32'(strm_rsv_q) * GROUPS);
   assert_strm_valid_held_until_ready :
-  assert property (@(posedge clk_i) (strm_valid_o && !strm_ready_i && !queue_drop_i) |=> strm_valid_o);
+  assert property (@(posedge clk_i)
+    (strm_valid_o && !strm_ready_i && !queue_drop_i) |=> strm_valid_o);
   assert_close_not_with_a_word :
   assert property (@(posedge clk_i) closed_in_codec |-> !word_done);
   assert_strm_seq_constant_in_sector :
