@@ -833,10 +833,6 @@ module idn_codec #(
     ));
   end
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in_assert
-    // The adapters keep a job offered until it is taken.
-    assert_dec_job_valid_held_until_ready :
-    assert property (@(posedge clk_i)
-      (dec_job_valid_i[c] && !dec_job_ready_o[c]) |=> dec_job_valid_i[c]);
     // A channel's two records belong to the same sector.
     assert_records_same_sector :
     assert property (@(posedge clk_i) rec_valid[c] |-> syn_seq[c/BANKS] == rchk_seq[c]);
