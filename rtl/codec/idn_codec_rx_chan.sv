@@ -474,8 +474,9 @@ module idn_codec_rx_chan #(
   default disable iff (!rst_ni); assert_strm_t_in_range :
   assert property (strm_valid_i && strm_i.dec |->
                    strm_i.t >= T_BITS'(CFG.t_min) && strm_i.t <= T_BITS'(T_MAX));
+  // A flush ends an offer (its words are dropped); otherwise it is held until taken.
   assert_lw_held_until_ready :
-  assert property (lw_valid_o && !lw_ready_i && !flush_i |=> lw_valid_o && $stable(
+  assert property (lw_valid_o && !lw_ready_i |=> flush_i || lw_valid_o && $stable(
       lw_data_o
   ) && $stable(
       lw_last_o
@@ -483,9 +484,11 @@ module idn_codec_rx_chan #(
       lw_first_o
   ) && $stable(
       lw_t_o
+  ) && $stable(
+      lw_seq_o
   ));
   assert_chk_held_until_ready :
-  assert property (chk_valid_o && !chk_ready_i && !flush_i |=> chk_valid_o && $stable(chk_out));
+  assert property (chk_valid_o && !chk_ready_i |=> flush_i || chk_valid_o && $stable(chk_out));
   assert_no_word_out_in_flush :
   assert property (flush_i |-> !lw_valid_o && !gb_take);
   assert_chk_push_has_room :
