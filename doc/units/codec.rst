@@ -406,6 +406,33 @@ fill: ``decode_latency_t72_cycles`` 320 (target at most 400),
 What was run and what was not
 -----------------------------
 
+Pairing by sequence number, the agreed flush, dispatch by class and the stream slices (this
+tree):
+
+* ``make test-codec-boot`` (seed 7): 12 of 12 pass; boot figures (no target) clean sector
+  13 cycles and t = 8 with 8 errors 318 (11 and 316 before; the stream slice takes the
+  last group up to two cycles earlier, which moves the start of the measurement).
+* ``make test-top-boot``: 71 of 72 runs pass, cache_program fails as its known-failure
+  entry says; boot top figures clean 60 and t = 8 365 cycles (58 and 363 before).
+* A throwaway copy of ``tb_codec.sv`` (not committed; the committed bench never drives the
+  new paths, and its tests are to be written from the specification by someone else) put a
+  dummy sector on the stream of a third of the decode jobs in boot: with a discard after
+  it, 35, 47, 25, 4 and 1 discards in galois, stress, t_switch, erased and cluster, every
+  job checked correct; with a flush in the dummy's body (request until acknowledge, numbers
+  from zero after it), 27, 68, 32, 6 and 2 flushes, every job correct; with neither (a
+  closed sector without job or discard), ``assert_pairing_in_sequence`` fired at the first;
+  with it compiled out, stress pulsed ``pair_err_o`` 57 times and its scoreboard counted 56
+  errors in 210 jobs, each printed one (the first 40) a ``SEC_PAIR_ERR`` status on the job
+  that followed a dummy, none a wrong corrected or clean result.
+* ``make test-codec-datacenter`` (seed 7, through the big-build slot): 12 of 12 pass;
+  galois 48/48 at t = 4, 17, 40 and 72 and 7/7 at every other t from 5 to 71;
+  ``decode_latency_t72_cycles`` 319 (320 before), ``decode_latency_clean_cycles`` 11 (11
+  before), ``codec_t40_bytes_per_cycle`` 29.33 (29.43 before).
+* Not run: a flush in the stride tail or after close in the codec bench, a clean sector
+  behind solver-bound sectors (``decode_latency_clean_loaded_cycles``), synthesis of the
+  changed units.
+
+
 Run on the receive-stream form (the committed benches; the codec bench streams each decode
 or raw job's codeword bytes from its slot into the codec's receive port, one 4-byte group
 per cycle, and offers the job after the last group):

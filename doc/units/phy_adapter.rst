@@ -430,6 +430,16 @@ in place. Neither bench drives a flush yet: the sequencer's ``flush_o`` is not b
 die_stop_data_out) still hangs its channel because the sequencer does not yet answer
 ``PEV_TIMEOUT``.
 
+Sector numbers, discards and the flush agreed with the codec: ``make lint`` (both
+configurations, clean), ``make elab-boot-top`` and the other boot elab parts, and ``make
+test-top-boot`` (71 of 72 runs pass, the failure being the known cache_program entry; the
+fault kinds die_stop_data_out, die_stuck_busy, die_silent_status, reset_traffic and
+suspend_timeout among the passes) run on this tree; the datacenter runs are listed in
+doc/units/codec.rst. ``flush_timeout_o`` is not yet wired to the register file, and no
+test checks it or measures how often a top-level test reaches a discard (a flush in the
+stride tail of a decode sector) or a flush time-out; the codec's side of both was driven by
+a throwaway copy of the codec bench (doc/units/codec.rst).
+
 ``random_4k_dq_busy_percent`` (``make top-datacenter-fig_random_4k``, seed 1, lowest
 channel): 73.45 before the two receive contexts and the early op accept, 74.84 with them
 (without the PHY-cycle timings).
