@@ -97,8 +97,11 @@ Channel glue (in ``idn_chan_seq``)
   reservation in doc/architecture.rst). Frame release and
   completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
   Split requests: a die is asked to end its data out phase at the next sector boundary
-  while another die requests the bus for a control phase. Channel reset: a die time-out
-  pulses ``chan_rst_o`` and reaches every die context (see Time-outs).
+  while another die requests the bus for a control phase. Channel reset: a bus fault
+  (``PEV_TIMEOUT`` of any die) pulses ``chan_rst_o`` and reaches every die context; a die
+  time-out stays in its context (see Time-outs). Offline dies: each context's offline level
+  goes out on ``die_offline_o[d]``, ``die_online_i[d]`` goes to context ``d`` (see Dies
+  taken offline).
 
 Intake
 ------
@@ -287,9 +290,29 @@ A time-out of an operation (its busy wait, or ``PEV_TIMEOUT`` from the adapter: 
 byte, data-out bytes or a transmit credit that did not come within ``timeout_misc``) sets
 NST_TIMEOUT for the main operation's tags and, when the preempting read is in progress
 (from its suspend phase on, the status byte of the suspend phase included), for the
-read's tags too (the reset ends the suspended program or
-erase), and starts a channel reset: ``idn_chan_seq`` pulses ``chan_rst_o`` the cycle after
-and signals every die context.
+read's tags too (the reset ends the suspended program or erase), and for a cache
+sequence's predecessor.
+
+A busy wait past its time-out (tR, tPROG, tBERS, the suspend, tFEAT, the per-plane status
+reads, the FFh after a dropped program) resets that die alone. The context leaves the busy
+wait for its reset wait and asks for FFh itself: the FFh phase (FFh, WAIT t_wb, CE_OFF
+under the die's CE) waits for the bus like any control phase, so it goes between other
+dies' phases (a data phase in progress splits at its next sector boundary for it), then
+``t_rst`` and a ready poll bounded by ``timeout_misc``, then the dones. Nothing else on the
+channel changes: no flush, no ``chan_rst_o``, no FFh to another die, and their busy waits
+and data phases go on. A poll whose byte had not come when the count ran out leaves that
+byte owed: it comes before the FFh (the adapter keeps the order of one channel's ops) and
+is dropped. The poller reports the time-out with a not-ready byte that comes after the
+count ran out, in the same cycle (not one poll interval later), so a channel reset that
+asks to abandon the wait in that cycle finds the time-out first.
+
+``PEV_TIMEOUT`` from the adapter is a fault of the bus (the adapter stopped waiting for
+bytes or credits, so what is queued for the channel is no longer known to match the bus)
+and starts a channel reset: ``idn_chan_seq`` pulses ``chan_rst_o`` the cycle after and
+signals every die context. The die named in the event ends NST_TIMEOUT (the event is kept
+until the die's operation has ended, whichever way the flush reaches it); a die whose
+busy wait has expired in the cycle the flush reaches it ends NST_TIMEOUT too (in the busy
+state the time-out comes before the channel reset).
 
 The channel reset first flushes the adapter: ``flush_o`` rises with the reset and stays
 high until ``flush_done_i``; meanwhile the bus sends no op, and the bus phase in progress
@@ -314,19 +337,39 @@ next point off the bus:
   program or erase whose preempting read has completed gets NST_FLUSHED instead of its
   resume;
 * an idle die, or one whose operation has not started yet, gets FFh; the operation then
-  starts after the reset.
+  starts after the reset;
+* an offline die gets no FFh (only a request to bring it back resets it).
 
 The FFh phases wait for the end of the flush. A channel reset that comes while a die waits
 for its recovery FFh (the FFh may still be queued in the adapter, which drops it) sends
 that die FFh again, once the poller is off the bus. Every FFh is followed by ``t_rst`` and
 a ready poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
 the scheduler never sends an op to a die that is being reset. A time-out of the recovery
-reset ends the wait (the dones leave with the status already set; the die stays in the
-channel and its next operation times out again). A reset command (from the scheduler) that
-does not become ready ends with NST_RST_FAIL and starts no channel reset. A time-out and a
+reset (a die's own or the channel's FFh) ends the wait, the dones leave with the status
+already set, and the die is offline (below). A reset command (from the scheduler) that
+does not become ready ends with NST_RST_FAIL, starts no reset of its own and leaves the die
+in service. A time-out and a
 suspend request in the same cycle: the time-out wins; the waiting read stays in the
 preempt slot and runs after the reset as a normal read. After a reset the retry default
 feature is not rewritten.
+
+Dies taken offline
+------------------
+
+The flow keeps an offline flag per die, set when a recovery reset ends by its time-out and
+cleared when one ends ready; it drives ``die_offline_o[d]``. While the die is offline, an
+op that reaches the main slot (from the intake, or a read waiting in the preempt slot, or
+an op in the next slot when the main op ends) ends at once: the flow goes from idle to
+its offline state (no bus job, no bus request), sets NST_OFFLINE for the op's tags (one
+done per plane, ``sr`` zero, no ``plane_fail``, ``frame_valid`` clear, ``sec_jobs``
+zero), and for a program releases its frames (plane 0, then plane 1) before the dones
+leave, as a program that ran would; then the slot empties and the next op comes. The
+scheduler so gets its dones and returns its queue entries and credits as for any done, and
+the ops it still queues for the die end the same way as they are sent. A ``die_online_i``
+pulse is taken only while the die is offline (ignored otherwise) and acted on when the flow
+is idle: FFh, ``t_rst``, ready poll (``timeout_misc``), as a recovery reset with no dones;
+an op that arrives meanwhile waits in the main slot and runs normally if the die came back,
+or ends NST_OFFLINE if it did not. A channel reset does not reset an offline die.
 
 Completions and frames
 ----------------------
@@ -358,7 +401,7 @@ FFh clears the queued plane). In a cache program sequence whose predecessor's ar
 program still runs, the die is first polled for SR_ARDY and the predecessor's status read
 (SR_FAIL, 78h per plane for two-plane), so the FFh does not abort it; the predecessor
 completes with its own status. A die that does not become ready after that FFh times out
-(channel reset, NST_TIMEOUT); a channel reset that cuts the FFh phase ends the program
+(its own reset, NST_TIMEOUT); a channel reset that cuts the FFh phase ends the program
 with NST_FLUSHED. Each confirm waits for the adapter's data-in end latency, a few cycles
 per confirm.
 

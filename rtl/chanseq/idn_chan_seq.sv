@@ -8,11 +8,14 @@
 // cycle after the die context emits them; dones one cycle after the context emits them.
 // Handshakes: op, done, pop and free are valid/ready; pevt is always accepted; alloc_req_o
 // is a level held until alloc_gnt_i.
-// Channel reset: a die whose operation times out (its busy wait, or PEV_TIMEOUT from the
-// adapter) starts it; chan_rst_o pulses the cycle after. The adapter is flushed first
-// (flush_o held until flush_done_i; the bus sends nothing meanwhile and the bus phases in
-// progress end, their ops dropped by the adapter), and every die context ends its
-// operation in progress and issues FFh once the flush is done (see idn_seq_die_ctx).
+// Recovery: a die whose busy wait times out is reset alone (FFh under its CE, t_rst, ready
+// poll) by its context; the other dies go on. A fault of the bus itself (PEV_TIMEOUT from
+// the adapter: status or data bytes, transmit credits) resets the channel; chan_rst_o
+// pulses the cycle after. The adapter is flushed first (flush_o held until flush_done_i;
+// the bus sends nothing meanwhile and the bus phases in progress end, their ops dropped by
+// the adapter), and every die context ends its operation in progress and issues FFh once
+// the flush is done (see idn_seq_die_ctx). A die whose recovery reset fails is offline
+// (die_offline_o, level) until a die_online_i pulse resets it and it is ready.
 module idn_chan_seq #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           CHANNEL     = 0,
@@ -50,8 +53,11 @@ module idn_chan_seq #(
     output logic                                                      free_valid_o,
     input  logic                                                      free_ready_i,
     output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
-    // Channel reset started (one-cycle pulse)
+    // Channel reset started (one-cycle pulse; a bus fault, not a die time-out)
     output logic                                                      chan_rst_o,
+    // Dies offline (level, bit per die of the channel); bring a die back (pulse per die)
+    output logic                   [        CFG.dies_per_channel-1:0] die_offline_o,
+    input  logic                   [        CFG.dies_per_channel-1:0] die_online_i,
     // Adapter flush of a channel reset (level until flush_done_i)
     output logic                                                      flush_o,
     input  logic                                                      flush_done_i
@@ -186,6 +192,8 @@ module idn_chan_seq #(
         .tmo_o             (ctx_tmo[d]),
         .chan_flush_i      (chan_rst_q),
         .flush_end_i       (flush_end),
+        .online_i          (die_online_i[d]),
+        .offline_o         (die_offline_o[d]),
         .done_valid_o      (ctx_done_valid[d]),
         .done_ready_i      (ctx_done_ready[d]),
         .done_o            (ctx_done[d])
@@ -193,8 +201,9 @@ module idn_chan_seq #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Channel reset: a die time-out resets every die of the channel. The die contexts end
-  // their operations at their next point off the bus, so bus phases stay whole.
+  // Channel reset: a bus fault on any die's op resets every die of the channel. The die
+  // contexts end their operations at their next point off the bus, so bus phases stay
+  // whole.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,8 +215,8 @@ module idn_chan_seq #(
 
   assign chan_rst_o = chan_rst_q;
 
-  // Adapter flush: from the reset's start until the adapter reports it empty. A time-out
-  // during the flush (another die's busy wait) joins the flush in progress.
+  // Adapter flush: from the reset's start until the adapter reports it empty. A bus fault
+  // reported during the flush joins the flush in progress.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q <= 1'b0;

@@ -4,9 +4,11 @@
 // (idn_seq_die_phase) behind the program confirm hold (idn_seq_die_din), the busy wait
 // (idn_seq_die_poll), the suspend (idn_seq_die_susp), the frames (idn_seq_die_frames) and
 // the statuses (idn_seq_die_status), and offers one bus op at a time from the engine, the
-// poller or the suspend phase. In a channel reset the die's operation in progress ends at
-// its next point off the bus and the die gets FFh, t_rst and a bounded ready poll;
-// PEV_TIMEOUT from the adapter is a time-out of the die.
+// poller or the suspend phase. A busy wait past its time-out resets this die alone (FFh,
+// t_rst, a bounded ready poll). In a channel reset (PEV_TIMEOUT from the adapter, a bus
+// fault) the die's operation in progress ends at its next point off the bus and the die
+// gets FFh the same way. A die whose recovery reset fails is offline: its ops end
+// NST_OFFLINE at once, with no bus cycle, until online_i resets it and it is ready.
 // Latency: a job starts the cycle after its cause (op taken, ready, frames granted); the
 // phase engine offers its first op the cycle after; status results come from PEV_STATUS.
 // Handshakes: op_valid_i/op_ready_o (ready when the die can take the op), bus_req_o with
@@ -56,10 +58,14 @@ module idn_seq_die_ctx #(
     output logic                                                      free_valid_o,
     input  logic                                                      free_ready_i,
     output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
-    // Channel reset: this die timed out (pulse); a channel reset starts (pulse)
+    // Channel reset: a bus fault on this die's op (pulse); a channel reset starts (pulse);
+    // the adapter flush has ended (pulse)
     output logic                                                      tmo_o,
     input  logic                                                      chan_flush_i,
     input  logic                                                      flush_end_i,
+    // Offline die: reset it and bring it back (pulse); the die is offline (level)
+    input  logic                                                      online_i,
+    output logic                                                      offline_o,
     // Completions
     output logic                                                      done_valid_o,
     input  logic                                                      done_ready_i,
@@ -176,6 +182,8 @@ module idn_seq_die_ctx #(
   logic ev_prior_release;
   logic done_last;
   logic din_drop;
+  logic ev_offline;  // an op ends at once: the die is offline
+  logic off_rel;  // ... a program's frames are released
   logic pst_again;
   logic [7:0] poll_sr;
 
@@ -267,7 +275,7 @@ module idn_seq_die_ctx #(
       .main_op_i     (main_op),
       .pg_start_i    (pg_start),
       .evt_din_end_i (evt_din_end_i),
-      .rel_all_i     (flush_end_i || din_drop),
+      .rel_all_i     (flush_end_i || din_drop || off_rel),
       .free_pend_o   (free_pend),
       .rd_two_plane_i(cur_op.two_plane),
       .alloc_req_i   (alloc_req_o),
@@ -502,7 +510,11 @@ module idn_seq_die_ctx #(
       .done_last_o       (done_last),
       .tmo_o             (tmo_o),
       .chan_flush_i      (chan_flush_i),
-      .evt_timeout_i     (evt_timeout_i)
+      .evt_timeout_i     (evt_timeout_i),
+      .online_i          (online_i),
+      .offline_o         (offline_o),
+      .ev_offline_o      (ev_offline),
+      .off_rel_o         (off_rel)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -519,6 +531,7 @@ module idn_seq_die_ctx #(
       .cur_pre_i(cur_pre && !ev_susp_ended),
       .cur_prior_i(cur_prior),
       .ev_rst_fail_i(ev_rst_fail),
+      .ev_offline_i(ev_offline),
       .ev_end_i(ev_end),
       .ev_end_tmo_i(ev_end_tmo),
       .ev_flush_main_i(ev_flush_chain),
@@ -527,7 +540,7 @@ module idn_seq_die_ctx #(
       .bp_i(bp_stat),
       .promote_i(chain_promote),
       .ev_buf_ecc_i(ev_buf_ecc),
-      .op_start_i(state == ST_START),
+      .op_start_i((state == ST_START) || (state == ST_OFFLINE)),
       .do_end_i(do_end),
       .free_end_i(free_end),
       .main_cont_i(main_cont),

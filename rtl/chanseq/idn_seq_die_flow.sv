@@ -6,9 +6,13 @@
 // events that end a busy wait (ready, time-out, suspend), and how a channel flush ends the
 // job in progress (cut). The bus jobs and the busy purposes are idn_seq_die_jobs', the cache
 // sequence decisions idn_seq_die_chain's (both inside).
-// A channel reset reaches every die once (chan_flush_i); the die's operation in progress
-// ends at its next point off the bus (NST_TIMEOUT for the die that timed out, NST_FLUSHED
-// for the others) and the die gets FFh; an operation past its array phase finishes first.
+// A busy wait past its time-out resets this die alone (FFh under its CE, t_rst, ready poll)
+// and ends its operation NST_TIMEOUT. A channel reset (a bus fault: PEV_TIMEOUT) reaches
+// every die once (chan_flush_i); the die's operation in progress ends at its next point off
+// the bus (NST_TIMEOUT for a die whose own time-out came first, NST_FLUSHED for the others)
+// and the die gets FFh; an operation past its array phase finishes first. A recovery reset
+// that does not become ready takes the die offline: its operations then end NST_OFFLINE
+// without a bus cycle until online_i resets it and it becomes ready.
 // Latency: the state and its decisions change the cycle after their event; the job request
 // to the phase engine is combinational from the event.
 // Handshakes: none of its own: one-cycle events to and from the context's units.
@@ -88,11 +92,17 @@ module idn_seq_die_flow #(
     output logic                         ev_pre_release_o,    // the preempting read ended
     output logic                         ev_prior_release_o,  // the predecessor ended
     output logic                         done_last_o,         // the last completion leaves
-    // Channel reset: this die timed out (pulse); a channel reset starts (pulse); the
-    // adapter timed out on this die's op
+    // Channel reset: a bus fault on this die's op (the adapter's PEV_TIMEOUT) starts one
+    // (pulse); a channel reset starts (pulse); the adapter timed out on this die's op
     output logic                         tmo_o,
     input  logic                         chan_flush_i,
-    input  logic                         evt_timeout_i
+    input  logic                         evt_timeout_i,
+    // Offline die: reset it and bring it back (pulse); offline (level); an operation ends
+    // at once because the die is offline (pulse); release that program's frames (pulse)
+    input  logic                         online_i,
+    output logic                         offline_o,
+    output logic                         ev_offline_o,
+    output logic                         off_rel_o
 );
 
   import idn_enc_pkg::*;
@@ -181,7 +191,7 @@ module idn_seq_die_flow #(
   // Events of the flow.
   // ---------------------------------------------------------------------------------------
   logic ev_timeout;  // the busy wait timed out
-  logic ev_tmo_die;  // an operation timed out: a channel reset starts
+  logic ev_tmo_die;  // an operation timed out: this die is reset
   logic ev_ready;  // the die is ready
   logic done_fire;
   logic done_last;  // the last pending completion leaves
@@ -197,10 +207,17 @@ module idn_seq_die_flow #(
   logic rst_go;  // the recovery reset starts
   logic recover_end;  // the recovery reset is over (ready or time-out)
   logic ev_recover_again;  // a channel reset during the recovery wait: FFh again
+  logic offline_q;  // the die's recovery reset failed: out of service
+  logic online_pend_q;  // firmware asked for the die back: its reset is due when idle
+  logic online_go;  // ... the die is idle: the reset is requested
+  logic off_start;  // an operation to the offline die ends at once
+  logic off_hold;  // offline and not in its own reset: a channel reset passes it by
+  logic main_prog;  // the main op is a program (its frames are the sequencer's to release)
 
   assign ev_timeout = (state_q == ST_BUSY) && poll_timeout_i;
   // A reset command that does not become ready ends with NST_RST_FAIL; a recovery reset
-  // that does not become ready ends the wait (the die stays, its next operation times out).
+  // that does not become ready ends the wait and takes the die offline. Any other time-out
+  // resets this die alone: the channel's other dies go on (no channel reset).
   assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET);
   // A suspend that found the program or erase ended is its ready: the byte is its result.
   assign ev_ready = ((state_q == ST_BUSY) && poll_ready_i) || ev_susp_ended;
@@ -229,8 +246,41 @@ module idn_seq_die_flow #(
                              (state_q == ST_RST_WAIT)) && rst_req_q) ||
                            ev_flush_busy || ev_flush_resume || ev_flush_chain || ev_recover_again;
   assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready_i || poll_timeout_i);
-  assign pg_start_o = (state_q == ST_START) && (cur_kind_i == NOP_PROGRAM) && !rst_req_q;
-  assign tmo_o = ev_tmo_die || evt_timeout_i;
+  assign main_prog = (main_op_i.plane[0].op == NOP_PROGRAM);
+  assign pg_start_o = ((state_q == ST_START) && (cur_kind_i == NOP_PROGRAM) && !rst_req_q) ||
+                      (off_start && main_prog);
+  // Only a fault of the bus itself resets the channel.
+  assign tmo_o = evt_timeout_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Offline die: set when a recovery reset (after a time-out, a channel reset or a request
+  // to come back) is not ready within t_rst and timeout_misc; cleared when one is. While
+  // offline every op ends at once (ST_OFFLINE: NST_OFFLINE, a program's frames released,
+  // no bus cycle) and a channel reset sends no FFh; online_i, taken only while offline,
+  // starts a reset from idle. An op waiting in the main slot meanwhile runs after it.
+  // ---------------------------------------------------------------------------------------
+  assign online_go = (state_q == ST_IDLE) && online_pend_q && offline_q && !rst_req_q;
+  assign off_start = (state_q == ST_IDLE) && main_valid_i && offline_q && !rst_req_q && !online_go;
+  assign off_hold  = offline_q &&
+                     !(((state_q == ST_PHASE) || (state_q == ST_BUSY)) && (bp_q == BP_RECOVER));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offline_q <= 1'b0;
+    end else if (recover_end) begin
+      offline_q <= !poll_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      online_pend_q <= 1'b0;
+    end else if (online_go || rst_go) begin
+      online_pend_q <= 1'b0;
+    end else if (online_i && offline_q) begin
+      online_pend_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Channel flush: the bus job in progress (or starting) when the flush begins is cut; the
@@ -307,10 +357,13 @@ module idn_seq_die_flow #(
       ST_IDLE: begin
         if (rst_req_q) begin
           state_d = ST_PHASE;
-        end else if (main_valid_i) begin
+        end else if (off_start) begin
+          state_d = ST_OFFLINE;
+        end else if (main_valid_i && !online_go) begin
           state_d = ST_START;
         end
       end
+      ST_OFFLINE:  state_d = main_prog ? ST_FREE_WAIT : ST_DONE;
       ST_START:    state_d = ST_PHASE;
       ST_PHASE: begin
         if (din_drop_i) begin
@@ -424,7 +477,7 @@ module idn_seq_die_flow #(
     end
     if (ev_ready && ((bp_q == BP_CPROG) || (bp_q == BP_PE) || (bp_q == BP_CEND))) begin
       main_cont_d = (bp_q == BP_CPROG);
-    end else if (state_q == ST_START) begin
+    end else if ((state_q == ST_START) || (state_q == ST_OFFLINE)) begin
       main_cont_d = 1'b0;
     end
   end
@@ -463,7 +516,9 @@ module idn_seq_die_flow #(
     end
   end
 
-  // A channel reset reaches every die once; a die already in its recovery reset ignores it.
+  // The die's own time-out and a request to bring an offline die back ask for FFh; a
+  // channel reset reaches every die once (a die already in its recovery reset, or offline,
+  // ignores it).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_req_q <= 1'b0;
@@ -471,7 +526,9 @@ module idn_seq_die_flow #(
       rst_req_q <= 1'b1;
     end else if (rst_go) begin
       rst_req_q <= 1'b0;
-    end else if (chan_flush_i && !in_recovery) begin
+    end else if (ev_tmo_die || online_go) begin
+      rst_req_q <= 1'b1;
+    end else if (chan_flush_i && !in_recovery && !off_hold) begin
       rst_req_q <= 1'b1;
     end
   end
@@ -562,6 +619,9 @@ module idn_seq_die_flow #(
   assign ev_pre_release_o = ev_resume || ev_flush_resume;
   assign ev_prior_release_o = ev_prior_release;
   assign done_last_o = done_last;
+  assign offline_o = offline_q;
+  assign ev_offline_o = (state_q == ST_OFFLINE);
+  assign off_rel_o = (state_q == ST_OFFLINE);
 
   // Op fields the flow does not use.
   logic unused_ops;
@@ -584,6 +644,12 @@ module idn_seq_die_flow #(
   assert property (@(posedge clk_i) ((state_q != ST_PHASE) && (state_q != ST_DOUT)) |-> ph_idle_i);
   assert_suspend_result_only_in_its_state :
   assert property (@(posedge clk_i) susp_done_i |-> (state_q == ST_SUSP));
+  assert_offline_op_without_bus_job :
+  assert property (@(posedge clk_i) (state_q == ST_OFFLINE) |-> (!ph_start && ph_idle_i));
+  assert_offline_die_starts_no_op :
+  assert property (@(posedge clk_i) (state_q == ST_START) |-> !offline_q);
+  assert_recovery_end_is_ready_or_timeout :
+  assert property (@(posedge clk_i) recover_end |-> (poll_ready_i != poll_timeout_i));
 `endif
 
 endmodule

@@ -281,6 +281,11 @@ module idn_seq_die_poll #(
         end else if (stat_pend_q && rdy_bit) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
+        end else if (stat_pend_q && tmo_expired) begin
+          // Not ready after the count ran out: the time-out is reported with this byte, so
+          // a channel reset that asks to abandon the wait in this cycle does not hide it.
+          state_d   = PL_IDLE;
+          timeout_o = 1'b1;
         end else if (stat_pend_q) begin
           state_d    = PL_WAIT;
           rb_armed_d = 1'b1;

@@ -6,7 +6,8 @@
 // its successor's 15h ready (SR_FAILC when that byte shows SR_ARDY: the successor's program
 // has ended too) and SR_FAILC at its successor's 10h ready, per plane from the 78h reads
 // of a two-plane program (read again when the last byte shows SR_ARDY, pst_again_o); a
-// program whose data-in met a buffer error ends with NST_BUF_ECC.
+// program whose data-in met a buffer error ends with NST_BUF_ECC; an op to an offline die
+// ends with NST_OFFLINE.
 // Latency: statuses and pending completions change the cycle after their event.
 // Handshakes: none (events from the operation flow; done_fire_i removes done_sel_i).
 module idn_seq_die_status (
@@ -22,6 +23,7 @@ module idn_seq_die_status (
     input  logic                            cur_prior_i,        // the data out is the prior op's
     // Events of the operation flow
     input  logic                            ev_rst_fail_i,      // a reset command timed out
+    input  logic                            ev_offline_i,       // the die is offline
     input  logic                            ev_end_i,           // time-out or channel reset
     input  logic                            ev_end_tmo_i,       // ... a time-out
     input  logic                            ev_flush_main_i,    // reset at the chain wait
@@ -93,6 +95,10 @@ module idn_seq_die_status (
     if (ev_rst_fail_i) begin
       main_st_d        = NST_RST_FAIL;
       done_pend_d[1:0] = 2'b01;
+    end else if (ev_offline_i) begin
+      // Not sent to the die: the done of each plane says so.
+      main_st_d        = NST_OFFLINE;
+      done_pend_d[1:0] = {main_two_i, 1'b1};
     end else if (ev_end_i) begin
       // The reset ends a suspended program or erase together with the preempting read, and
       // a cache sequence's predecessor together with its successor.
@@ -210,7 +216,9 @@ module idn_seq_die_status (
 
   // The status byte kept with each operation for its completion.
   always_ff @(posedge clk_i) begin
-    if (ev_ready_i) begin
+    if (ev_offline_i) begin
+      main_sr_q <= '0;
+    end else if (ev_ready_i) begin
       if (cur_pre_i) begin
         pre_sr_q <= poll_sr_i;
       end else begin

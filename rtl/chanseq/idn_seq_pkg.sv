@@ -43,7 +43,8 @@ package idn_seq_pkg;
     ST_RST_WAIT,   // the operation ended (time-out, channel reset): FFh when asked
     ST_CHAIN,      // cache sequence: wait (t_rcbsy / t_cbsy) for the continuation
     ST_SUSP,       // the suspend phase (idn_seq_die_susp) and its status byte
-    ST_ECC         // a program's data-in met a buffer error: its array wait, then FFh
+    ST_ECC,        // a program's data-in met a buffer error: its array wait, then FFh
+    ST_OFFLINE     // the die is offline: the operation ends NST_OFFLINE, no bus cycle
   } flow_e;
 
   // Which operation the per-plane status reads (78h) report: the main op (FAIL bits); the

@@ -88,6 +88,9 @@ module idn_recovery #(
       status_o = ST_AXI_ERROR;
     end else if (not_executed) begin
       status_o = ST_ABORTED;
+    end else if (prog_i.nst == NST_OFFLINE) begin
+      // The die is offline: the command was not sent to it.
+      status_o = ST_DIE_OFFLINE;
     end else if (is_reset && (prog_i.nst != NST_OK)) begin
       status_o = ST_RESET_FAIL;
     end else if (prog_i.nst == NST_TIMEOUT) begin
