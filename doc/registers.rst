@@ -45,13 +45,32 @@ Conventions
   ``timeout`` core cycles after the first completion not yet signalled, whatever else is
   pending; either way the count and the timer restart.
 * ``ERR_CHAN`` bit c is set, together with ``ERR_CAUSE.CHAN_RESET``, when channel c starts a
-  channel reset after a die time-out. ``DESC_ERR`` holds the ring and index of the last
+  channel reset: a fault of the channel's bus (a status byte, data-out bytes or a transmit
+  credit that did not come within ``TIMEOUT_MISC``, reported by the PHY adapter). A die
+  whose busy wait times out is reset alone (FFh under its own CE); that sets neither bit:
+  its command completes with TIMEOUT, and the channel's other dies are not disturbed.
+  ``DESC_ERR`` holds the ring and index of the last
   descriptor whose fetch ended with an AXI error, ``CPL_ERR`` the last completion slot whose
   write failed; ``STAT_BUF_ECC`` counts corrected single-bit errors of the sector buffer (the
   buffer manager's ``ecc_corr_o`` pulses) and ``ERR_CAUSE.BUF_ECC`` is set by each
   double-bit error it reports (``ecc_err_o``); the command whose data saw it completes with
   BUF_ECC. Both inputs are tied off at the top level until the buffer manager has the
   ports.
+* ``DIE_OFFLINE`` bit d (global die d: channel times dies per channel plus the die of the
+  channel) reads the sequencers' offline levels: set when a recovery reset of the die (FFh
+  after its time-out or after a channel reset) was not ready within ``T_RST`` and
+  ``TIMEOUT_MISC``. The rising edge of any bit sets ``ERR_CAUSE.DIE_OFFLINE``. While a die
+  is offline its commands complete at once with DIE_OFFLINE status and nothing is sent to
+  it. Writing 1 to bit d of ``DIE_ONLINE`` pulses the die's sequencer, which resets the
+  die when it is offline (FFh, ``T_RST``, a ready poll bounded by ``TIMEOUT_MISC``): ready
+  clears its ``DIE_OFFLINE`` bit, otherwise the bit stays set (no new edge, no new cause).
+  A bit written for a die in service is ignored. ``DIE_ONLINE`` reads 0.
+* ``STAT_ABORT_MISS`` counts the front end's ``abort_miss_o`` pulses: aborts that could be
+  neither applied nor held (doc/interfaces.rst, "Aborts before fetch").
+* ``ERR_CAUSE.CODEC_PAIR`` is set by the codec's pairing error pulse (a sector's records
+  did not pair with its job) and ``ERR_CAUSE.FLUSH`` by a PHY adapter's flush that ended by
+  its time-out (``flush_timeout_o`` of any channel). In this tree both inputs are tied to
+  zero in ``idn_top`` (a marked block) until the codec and the adapters drive them.
 * Ring and completion sizes are clamped to 1..12 (log2 entries); base addresses are 64-byte
   aligned (bits 5:0 read 0).
 * A doorbell value past its ring size is ignored and sets ``ERR_CAUSE.DOORBELL``.

@@ -145,3 +145,29 @@ int idn_poll(struct idn_dev *dev, struct idn_cpl *out)
   wr32(dev, IDN_OFF(CPL_HEAD), dev->cpl_head);
   return 1;
 }
+
+uint32_t idn_dies_offline(struct idn_dev *dev)
+{
+  return rd32(dev, IDN_OFF(DIE_OFFLINE));
+}
+
+int idn_die_online(struct idn_dev *dev, unsigned die, unsigned polls)
+{
+  uint32_t info = rd32(dev, IDN_OFF(CFG_INFO));
+  unsigned chans = (info & IDN_REGS__CFG_INFO__CHANNELS_bm) >> IDN_REGS__CFG_INFO__CHANNELS_bp;
+  unsigned dies = (info & IDN_REGS__CFG_INFO__DIES_bm) >> IDN_REGS__CFG_INFO__DIES_bp;
+  if (die >= chans * dies || die >= 32u) {
+    return -IDN_ERR_ARG;
+  }
+  uint32_t bit = 1u << die;
+  if ((idn_dies_offline(dev) & bit) == 0u) {
+    return 0;
+  }
+  wr32(dev, IDN_OFF(DIE_ONLINE), bit);
+  for (unsigned n = 0; n < polls; n++) {
+    if ((idn_dies_offline(dev) & bit) == 0u) {
+      return 0;
+    }
+  }
+  return -IDN_ERR_OFFLINE;
+}

@@ -32,6 +32,7 @@
 #define IDN_ERR_ID      1 /* the ID register does not read IDN_REGS__ID__VALUE_reset */
 #define IDN_ERR_ARG     2 /* an argument outside its range (ring, size, alignment, length) */
 #define IDN_ERR_FULL    3 /* the submission ring is full */
+#define IDN_ERR_OFFLINE 4 /* the die is still offline after the polls allowed */
 
 struct idn_ring {
   volatile struct idn_desc *desc; /* ring memory, 64-byte aligned, shared with the block */
@@ -55,5 +56,16 @@ int idn_init(struct idn_dev *dev);
 int idn_submit(struct idn_dev *dev, unsigned ring, const struct idn_desc *d);
 int idn_poll(struct idn_dev *dev, struct idn_cpl *out);
 int idn_desc_set_segment(struct idn_desc *d, unsigned i, uint64_t addr, uint32_t bytes);
+/*
+ * Dies taken offline (their recovery reset did not become ready): DIE_OFFLINE, bit d for
+ * global die d (channel * dies per channel + die). idn_die_online asks the block to reset
+ * offline die `die` (FFh, tRST, a ready poll bounded by TIMEOUT_MISC) and reads
+ * DIE_OFFLINE up to `polls` times: 0 once the die is back in service, -IDN_ERR_OFFLINE if
+ * it is still offline (the reset failed, or `polls` reads took less than tRST plus
+ * TIMEOUT_MISC), -IDN_ERR_ARG for a die the block does not have. ERR_CAUSE.DIE_OFFLINE is
+ * the caller's to clear.
+ */
+uint32_t idn_dies_offline(struct idn_dev *dev);
+int idn_die_online(struct idn_dev *dev, unsigned die, unsigned polls);
 
 #endif /* IDN_DRIVER_H */

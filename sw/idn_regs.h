@@ -81,6 +81,18 @@ extern "C" {
 #define IDN_REGS__ERR_CAUSE__BUF_ECC_bp 4
 #define IDN_REGS__ERR_CAUSE__BUF_ECC_bw 1
 #define IDN_REGS__ERR_CAUSE__BUF_ECC_reset 0x0
+#define IDN_REGS__ERR_CAUSE__DIE_OFFLINE_bm 0x20
+#define IDN_REGS__ERR_CAUSE__DIE_OFFLINE_bp 5
+#define IDN_REGS__ERR_CAUSE__DIE_OFFLINE_bw 1
+#define IDN_REGS__ERR_CAUSE__DIE_OFFLINE_reset 0x0
+#define IDN_REGS__ERR_CAUSE__CODEC_PAIR_bm 0x40
+#define IDN_REGS__ERR_CAUSE__CODEC_PAIR_bp 6
+#define IDN_REGS__ERR_CAUSE__CODEC_PAIR_bw 1
+#define IDN_REGS__ERR_CAUSE__CODEC_PAIR_reset 0x0
+#define IDN_REGS__ERR_CAUSE__FLUSH_bm 0x80
+#define IDN_REGS__ERR_CAUSE__FLUSH_bp 7
+#define IDN_REGS__ERR_CAUSE__FLUSH_bw 1
+#define IDN_REGS__ERR_CAUSE__FLUSH_reset 0x0
 
 // reg - idn_regs::IRQ_STATUS
 #define IDN_REGS__IRQ_STATUS__CPL_bm 0x1
@@ -720,6 +732,24 @@ typedef struct __attribute__ ((__packed__)) {
 #define IDN_REGS__COUNTER_R_NAME_C5E4B73D__COUNT_bw 32
 #define IDN_REGS__COUNTER_R_NAME_C5E4B73D__COUNT_reset 0x0
 
+// reg - idn_regs::DIE_OFFLINE
+#define IDN_REGS__DIE_OFFLINE__DIES_bm 0xffffffff
+#define IDN_REGS__DIE_OFFLINE__DIES_bp 0
+#define IDN_REGS__DIE_OFFLINE__DIES_bw 32
+#define IDN_REGS__DIE_OFFLINE__DIES_reset 0x0
+
+// reg - idn_regs::DIE_ONLINE
+#define IDN_REGS__DIE_ONLINE__DIES_bm 0xffffffff
+#define IDN_REGS__DIE_ONLINE__DIES_bp 0
+#define IDN_REGS__DIE_ONLINE__DIES_bw 32
+#define IDN_REGS__DIE_ONLINE__DIES_reset 0x0
+
+// reg - idn_regs::counter_r_name_ed6cf554
+#define IDN_REGS__COUNTER_R_NAME_ED6CF554__COUNT_bm 0xffffffff
+#define IDN_REGS__COUNTER_R_NAME_ED6CF554__COUNT_bp 0
+#define IDN_REGS__COUNTER_R_NAME_ED6CF554__COUNT_bw 32
+#define IDN_REGS__COUNTER_R_NAME_ED6CF554__COUNT_reset 0x0
+
 // addrmap - idn_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -812,10 +842,13 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t DESC_ERR;
     uint32_t CPL_ERR;
     uint32_t STAT_BUF_ECC;
+    uint32_t DIE_OFFLINE;
+    uint32_t DIE_ONLINE;
+    uint32_t STAT_ABORT_MISS;
 } idn_regs_t;
 
 
-static_assert(sizeof(idn_regs_t) == 0x29c, "Packing error");
+static_assert(sizeof(idn_regs_t) == 0x2a8, "Packing error");
 
 #ifdef __cplusplus
 }

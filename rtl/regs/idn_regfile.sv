@@ -3,14 +3,17 @@
 // map (the register description of the registers chapter) and drives them into the units as
 // idn_regs_t; turns doorbell and abort writes into idn_reg_cmd_t pulses (a doorbell past its
 // ring size is ignored and sets ERR_CAUSE.DOORBELL). Error causes, fault reports, statistics
-// and the coalesced completion and error interrupts live in idn_regs_irq.
+// and the coalesced completion and error interrupts live in idn_regs_irq. A write of
+// DIE_ONLINE pulses die_online_o (one cycle, the bits written as 1) into the sequencers;
+// DIE_OFFLINE reads the sequencers' offline levels.
 // APB: zero wait states (PREADY high in every access phase); PSLVERR on an unmapped address.
 // Latency: a write takes effect the cycle after its access phase; reads are combinational.
 module idn_regfile #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   apb_req_t = logic,
     parameter  type                   apb_rsp_t = logic,
-    localparam int unsigned           IDX_BITS  = idn_cfg_pkg::RING_IDX_BITS
+    localparam int unsigned           IDX_BITS  = idn_cfg_pkg::RING_IDX_BITS,
+    localparam int unsigned           NUM_DIES  = idn_cfg_pkg::num_dies(CFG)
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
@@ -33,6 +36,14 @@ module idn_regfile #(
     input  logic                        [        IDX_BITS-1:0] cpl_err_slot_i,
     input  logic                        [   CFG.buf_banks-1:0] buf_ecc_corr_i,
     input  logic                        [   CFG.buf_banks-1:0] buf_ecc_err_i,
+    // Dies: offline (level per global die, from the sequencers); bring one back (pulse)
+    input  logic                        [        NUM_DIES-1:0] die_offline_i,
+    output logic                        [        NUM_DIES-1:0] die_online_o,
+    // Fault reports (pulses): an abort that matched no tag, a codec sector pairing error,
+    // a channel flush ended by its time-out
+    input  logic                                               abort_miss_i,
+    input  logic                                               codec_pair_err_i,
+    input  logic                        [CFG.num_channels-1:0] flush_timeout_i,
     // Interrupts (core domain, level)
     output logic                                               irq_cpl_o,
     output logic                                               irq_err_o
@@ -47,6 +58,9 @@ module idn_regfile #(
   end
   if ($bits(apb_req_t) <= 1 || $bits(apb_rsp_t) <= 1) begin : gen_type_check
     $error("idn_regfile: apb_req_t and apb_rsp_t must be overridden");
+  end
+  if (num_dies(CFG) > 32) begin : gen_die_check
+    $error("idn_regfile: DIE_OFFLINE and DIE_ONLINE have one bit per die, at most 32 dies");
   end
 
   localparam int unsigned DATA_BITS = 32;
@@ -271,6 +285,7 @@ module idn_regfile #(
   logic                                                       wr_phy_timing;
   logic                                                       wr_bus_timing;
   logic                                                       wr_timeout;
+  logic                                                       wr_die_online;
 
   assign wr_err_cause    = wr && (addr == REG_ERR_CAUSE);
   assign wr_irq_status   = wr && (addr == REG_IRQ_STATUS);
@@ -285,6 +300,7 @@ module idn_regfile #(
   assign wr_phy_timing   = wr && in_phy_timing;
   assign wr_bus_timing   = wr && in_bus_timing;
   assign wr_timeout      = wr && in_timeout;
+  assign wr_die_online   = wr && (addr == REG_DIE_ONLINE);
 
   // A doorbell is accepted only with an index inside its ring.
   doorbell_reg_t                wdata_doorbell;
@@ -440,6 +456,7 @@ module idn_regfile #(
   logic          [DATA_BITS-1:0] stat_cpl;
   logic          [DATA_BITS-1:0] stat_corr;
   logic          [DATA_BITS-1:0] stat_buf_ecc;
+  logic          [DATA_BITS-1:0] stat_abort_miss;
   logic          [          1:0] irq_status;
 
   always_comb begin
@@ -457,35 +474,40 @@ module idn_regfile #(
   idn_regs_irq #(
       .CFG(CFG)
   ) u_irq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .err_set_i       (err_set),
-      .chan_rst_i      (chan_rst_i),
-      .desc_err_valid_i(desc_err_valid_i),
-      .desc_err_ring_i (desc_err_ring_i),
-      .desc_err_index_i(desc_err_index_i),
-      .cpl_err_valid_i (cpl_err_valid_i),
-      .cpl_err_slot_i  (cpl_err_slot_i),
-      .cpl_written_i   (fe_status_i.cpl_written),
-      .corrected_bits_i(fe_status_i.corrected_bits),
-      .buf_ecc_corr_i  (buf_ecc_corr_i),
-      .err_cause_clr_i (wr_err_cause ? w1c[ERR_BITS-1:0] : '0),
-      .err_chan_clr_i  (wr_err_chan ? w1c[CHAN_BITS-1:0] : '0),
-      .irq_cpl_clr_i   (wr_irq_status && w1c[IRQ_CPL]),
-      .coal_count_i    (coal_q.count),
-      .coal_timeout_i  (coal_q.timeout),
-      .irq_enable_i    (irq_enable_q),
-      .err_cause_o     (err_cause),
-      .err_chan_o      (err_chan),
-      .desc_err_ring_o (desc_err.ring),
-      .desc_err_index_o(desc_err.index),
-      .cpl_err_slot_o  (cpl_err_slot),
-      .stat_cpl_o      (stat_cpl),
-      .stat_corr_o     (stat_corr),
-      .stat_buf_ecc_o  (stat_buf_ecc),
-      .irq_status_o    (irq_status),
-      .irq_cpl_o       (irq_cpl_o),
-      .irq_err_o       (irq_err_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .err_set_i        (err_set),
+      .chan_rst_i       (chan_rst_i),
+      .desc_err_valid_i (desc_err_valid_i),
+      .desc_err_ring_i  (desc_err_ring_i),
+      .desc_err_index_i (desc_err_index_i),
+      .cpl_err_valid_i  (cpl_err_valid_i),
+      .cpl_err_slot_i   (cpl_err_slot_i),
+      .cpl_written_i    (fe_status_i.cpl_written),
+      .corrected_bits_i (fe_status_i.corrected_bits),
+      .buf_ecc_corr_i   (buf_ecc_corr_i),
+      .die_offline_i    (die_offline_i),
+      .abort_miss_i     (abort_miss_i),
+      .codec_pair_err_i (codec_pair_err_i),
+      .flush_timeout_i  (flush_timeout_i),
+      .err_cause_clr_i  (wr_err_cause ? w1c[ERR_BITS-1:0] : '0),
+      .err_chan_clr_i   (wr_err_chan ? w1c[CHAN_BITS-1:0] : '0),
+      .irq_cpl_clr_i    (wr_irq_status && w1c[IRQ_CPL]),
+      .coal_count_i     (coal_q.count),
+      .coal_timeout_i   (coal_q.timeout),
+      .irq_enable_i     (irq_enable_q),
+      .err_cause_o      (err_cause),
+      .err_chan_o       (err_chan),
+      .desc_err_ring_o  (desc_err.ring),
+      .desc_err_index_o (desc_err.index),
+      .cpl_err_slot_o   (cpl_err_slot),
+      .stat_cpl_o       (stat_cpl),
+      .stat_corr_o      (stat_corr),
+      .stat_buf_ecc_o   (stat_buf_ecc),
+      .stat_abort_miss_o(stat_abort_miss),
+      .irq_status_o     (irq_status),
+      .irq_cpl_o        (irq_cpl_o),
+      .irq_err_o        (irq_err_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -537,35 +559,38 @@ module idn_regfile #(
       rdata = timeout_q[timeout_sel];
     end else begin
       unique case (addr)
-        REG_ID:            rdata = ID_VALUE;
-        REG_CFG_INFO:      rdata = cfg_info;
-        REG_CTRL:          rdata = ctrl_q;
-        REG_STATUS:        rdata = 32'(fe_status_i.idle);
-        REG_ERR_CAUSE:     rdata = 32'(err_cause);
-        REG_IRQ_STATUS:    rdata = 32'(irq_status);
-        REG_IRQ_ENABLE:    rdata = 32'(irq_enable_q);
-        REG_IRQ_COAL:      rdata = coal_q;
-        REG_ABORT:         rdata = '0;
-        REG_ERASED_THRESH: rdata = 32'(erased_thresh_q);
-        REG_SCRAMBLE_KEY:  rdata = 32'(scramble_key_q);
-        REG_POLL_INTERVAL: rdata = 32'(poll_interval_q);
-        REG_CPL_BASE_LO:   rdata = cpl_base_q[BASE_LO_BITS-1:0];
-        REG_CPL_BASE_HI:   rdata = 32'(cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS]);
-        REG_CPL_SIZE:      rdata = 32'(cpl_log2_q);
-        REG_CPL_HEAD:      rdata = 32'(cpl_head_q);
-        REG_CPL_TAIL:      rdata = 32'(fe_status_i.cpl_tail);
-        REG_RETRY_FEAT:    rdata = retry_feat_q;
-        REG_RETRY_DEFAULT: rdata = retry_default_q;
-        REG_STAT_CPL:      rdata = stat_cpl;
-        REG_STAT_CORR:     rdata = stat_corr;
-        REG_RB_WIRED:      rdata = 32'(rb_wired_q);
-        REG_SUSPEND_CTRL:  rdata = suspend_ctrl_q;
-        REG_SCHED_CTRL:    rdata = sched_ctrl_q;
-        REG_ERR_CHAN:      rdata = 32'(err_chan);
-        REG_DESC_ERR:      rdata = desc_err;
-        REG_CPL_ERR:       rdata = 32'(cpl_err_slot);
-        REG_STAT_BUF_ECC:  rdata = stat_buf_ecc;
-        default:           mapped = 1'b0;
+        REG_ID:              rdata = ID_VALUE;
+        REG_CFG_INFO:        rdata = cfg_info;
+        REG_CTRL:            rdata = ctrl_q;
+        REG_STATUS:          rdata = 32'(fe_status_i.idle);
+        REG_ERR_CAUSE:       rdata = 32'(err_cause);
+        REG_IRQ_STATUS:      rdata = 32'(irq_status);
+        REG_IRQ_ENABLE:      rdata = 32'(irq_enable_q);
+        REG_IRQ_COAL:        rdata = coal_q;
+        REG_ABORT:           rdata = '0;
+        REG_ERASED_THRESH:   rdata = 32'(erased_thresh_q);
+        REG_SCRAMBLE_KEY:    rdata = 32'(scramble_key_q);
+        REG_POLL_INTERVAL:   rdata = 32'(poll_interval_q);
+        REG_CPL_BASE_LO:     rdata = cpl_base_q[BASE_LO_BITS-1:0];
+        REG_CPL_BASE_HI:     rdata = 32'(cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS]);
+        REG_CPL_SIZE:        rdata = 32'(cpl_log2_q);
+        REG_CPL_HEAD:        rdata = 32'(cpl_head_q);
+        REG_CPL_TAIL:        rdata = 32'(fe_status_i.cpl_tail);
+        REG_RETRY_FEAT:      rdata = retry_feat_q;
+        REG_RETRY_DEFAULT:   rdata = retry_default_q;
+        REG_STAT_CPL:        rdata = stat_cpl;
+        REG_STAT_CORR:       rdata = stat_corr;
+        REG_RB_WIRED:        rdata = 32'(rb_wired_q);
+        REG_SUSPEND_CTRL:    rdata = suspend_ctrl_q;
+        REG_SCHED_CTRL:      rdata = sched_ctrl_q;
+        REG_ERR_CHAN:        rdata = 32'(err_chan);
+        REG_DESC_ERR:        rdata = desc_err;
+        REG_CPL_ERR:         rdata = 32'(cpl_err_slot);
+        REG_STAT_BUF_ECC:    rdata = stat_buf_ecc;
+        REG_DIE_OFFLINE:     rdata = 32'(die_offline_i);
+        REG_DIE_ONLINE:      rdata = '0;
+        REG_STAT_ABORT_MISS: rdata = stat_abort_miss;
+        default:             mapped = 1'b0;
       endcase
     end
   end
@@ -638,22 +663,28 @@ module idn_regfile #(
     regs_o.retry_table      = retry_table_q;
   end
 
-  // Doorbell and abort pulses, registered so that they follow the write by one cycle.
+  // Doorbell, abort and die online pulses, registered so that they follow the write by
+  // one cycle.
   logic [     NUM_RINGS-1:0] doorbell_q;
   logic                      abort_q;
   logic [TAG_FIELD_BITS-1:0] abort_tag_q;
+  logic [      NUM_DIES-1:0] die_online_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      doorbell_q <= '0;
-      abort_q    <= 1'b0;
+      doorbell_q   <= '0;
+      abort_q      <= 1'b0;
+      die_online_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_RINGS; r++) begin
         doorbell_q[r] <= wr_doorbell && doorbell_in_range && (32'(ring_sel) == r);
       end
-      abort_q <= wr_abort;
+      abort_q      <= wr_abort;
+      die_online_q <= wr_die_online ? NUM_DIES'(w1c) : '0;
     end
   end
+
+  assign die_online_o = die_online_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -109,9 +109,18 @@ addrmap idn_regs {
       desc_axi[1:1] = 0;
     field { desc = "AXI error on a completion write (CPL_ERR holds the slot)."; }
       cpl_axi[2:2] = 0;
-    field { desc = "A channel was reset after a die time-out (ERR_CHAN holds the channel)."; }
-      chan_reset[3:3] = 0;
+    field {
+      desc = "A channel was reset after a fault of its bus (a status byte, data byte or
+              transmit credit that did not come; ERR_CHAN holds the channel). A die time-out
+              resets that die alone and does not set it.";
+    } chan_reset[3:3] = 0;
     field { desc = "Double-bit error in the sector buffer."; } buf_ecc[4:4] = 0;
+    field { desc = "A die was taken offline (DIE_OFFLINE holds the dies)."; }
+      die_offline[5:5] = 0;
+    field { desc = "A sector's codec records did not pair with its job: not delivered."; }
+      codec_pair[6:6] = 0;
+    field { desc = "A channel flush ended by its time-out (codec acknowledge or credits)."; }
+      flush[7:7] = 0;
   } ERR_CAUSE @ 0x010;
 
   reg {
@@ -484,7 +493,7 @@ addrmap idn_regs {
     field {
       onwrite = woclr;
       hwset;
-      desc = "Bit c: channel c was reset after a die time-out; cleared by writing 1.";
+      desc = "Bit c: channel c was reset after a fault of its bus; cleared by writing 1.";
     } channels[7:0] = 0;
   } ERR_CHAN @ 0x28C;
 
@@ -503,4 +512,29 @@ addrmap idn_regs {
 
   counter_r STAT_BUF_ECC @ 0x298;
   STAT_BUF_ECC -> name = "Single-bit sector buffer errors corrected";
+
+  reg {
+    name = "Dies offline";
+    desc = "A die whose recovery reset (FFh after a time-out or a channel reset) did not
+            become ready is offline: its commands complete at once with DIE_OFFLINE status
+            and nothing is sent to it. Bits of dies the configuration does not have read 0.";
+    field {
+      sw = r;
+      hw = w;
+      desc = "Bit d: global die d (channel times dies per channel plus the die) is offline.";
+    } dies[31:0] = 0;
+  } DIE_OFFLINE @ 0x29C;
+
+  reg {
+    name = "Die back online";
+    idn_wr_effect = true;
+    desc = "Writing 1 to bit d resets offline die d (FFh, tRST, a ready poll bounded by
+            TIMEOUT_MISC): ready returns it to service, otherwise it stays offline. A bit
+            written for a die in service is ignored. Reads 0.";
+    field { sw = w; desc = "Bit d: reset global die d and return it to service."; }
+      dies[31:0] = 0;
+  } DIE_ONLINE @ 0x2A0;
+
+  counter_r STAT_ABORT_MISS @ 0x2A4;
+  STAT_ABORT_MISS -> name = "Aborts that matched no command and could not be held";
 };

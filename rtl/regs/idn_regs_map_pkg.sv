@@ -7,7 +7,7 @@ package idn_regs_map_pkg;
 
   localparam int unsigned MAP_ADDR_BITS = 12;
   localparam int unsigned MAP_DATA_BITS = 32;
-  localparam int unsigned NUM_MAP_REGS = 124;
+  localparam int unsigned NUM_MAP_REGS = 127;
 
   typedef struct packed {
     logic [MAP_ADDR_BITS-1:0] addr;
@@ -79,10 +79,10 @@ package idn_regs_map_pkg;
       '{
           12'h010,
           32'h00000000,
-          32'h0000001F,
-          32'h0000001F,
+          32'h000000FF,
+          32'h000000FF,
           32'h00000000,
-          32'h0000001F,
+          32'h000000FF,
           32'h00000000,
           32'h00000000,
           32'h00000000,
@@ -1635,7 +1635,46 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      }  // STAT_BUF_ECC
+      },  // STAT_BUF_ECC
+      '{
+          12'h29C,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // DIE_OFFLINE
+      '{
+          12'h2A0,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b1
+      },  // DIE_ONLINE
+      '{
+          12'h2A4,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      }  // STAT_ABORT_MISS
   };
 
   localparam string MAP_NAMES[NUM_MAP_REGS] = '{
@@ -1762,7 +1801,10 @@ package idn_regs_map_pkg;
       "ERR_CHAN",
       "DESC_ERR",
       "CPL_ERR",
-      "STAT_BUF_ECC"
+      "STAT_BUF_ECC",
+      "DIE_OFFLINE",
+      "DIE_ONLINE",
+      "STAT_ABORT_MISS"
   };
 
 endpackage

@@ -144,6 +144,21 @@ module idn_top #(
   // bank from idn_bufmgr's ecc_corr_o and ecc_err_o.
   logic [       BUF_BANKS-1:0] bank_ecc_corr;
   logic [       BUF_BANKS-1:0] bank_ecc_err;
+  // Dies offline (level, from the sequencers) and the register file's pulses that bring
+  // one back, bit c * dies_per_channel + d for die d of channel c; aborts that matched no
+  // tag (idn_frontend.abort_miss_o, below).
+  logic [   num_dies(CFG)-1:0] die_offline;
+  logic [   num_dies(CFG)-1:0] die_online;
+  logic                        fe_abort_miss;
+  // Codec pairing errors and PHY adapter flushes ended by their time-out.
+  logic                        codec_pair_err;
+  logic [          NUM_CH-1:0] phy_flush_timeout;
+
+  // BEGIN tie-off: codec_pair_err and phy_flush_timeout until the codec (pair_err_o) and
+  // the PHY adapters (flush_timeout_o) drive them; removed when those outputs are connected.
+  assign codec_pair_err    = 1'b0;
+  assign phy_flush_timeout = '0;
+  // END tie-off
 
   idn_regfile #(
       .CFG      (CFG),
@@ -165,6 +180,11 @@ module idn_top #(
       .cpl_err_slot_i  (cpl_err_slot),
       .buf_ecc_corr_i  (bank_ecc_corr),
       .buf_ecc_err_i   (bank_ecc_err),
+      .die_offline_i   (die_offline),
+      .die_online_o    (die_online),
+      .abort_miss_i    (fe_abort_miss),
+      .codec_pair_err_i(codec_pair_err),
+      .flush_timeout_i (phy_flush_timeout),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
   );
@@ -291,7 +311,6 @@ module idn_top #(
   logic                            codec_rsp_valid;
   logic                            codec_rsp_ready;
   codec_rsp_t                      codec_rsp;
-  logic                            fe_abort_miss;
   logic                            fe_cpl_frozen;
   logic        [RING_IDX_BITS-1:0] fe_cpl_err_slot;
   logic                            fe_desc_err_valid;
@@ -366,10 +385,6 @@ module idn_top #(
   assign desc_err_index = fe_desc_err_index;
   assign cpl_err_valid  = fe_cpl_frozen;
   assign cpl_err_slot   = fe_cpl_err_slot;
-
-  // The answer to an abort of a tag not in flight has no register yet.
-  logic unused_fe_faults;
-  assign unused_fe_faults = fe_abort_miss;
 
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
@@ -536,6 +551,8 @@ module idn_top #(
         .free_ready_i (free_ready[c+1]),
         .free_frame_o (free_frame[c+1]),
         .chan_rst_o   (chan_rst[c]),
+        .die_offline_o(die_offline[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
+        .die_online_i (die_online[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
         .flush_o      (phy_flush),
         .flush_done_i (phy_flush_done)
     );
