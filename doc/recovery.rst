@@ -23,13 +23,17 @@ Principles
   ends: a frame by its owner (below), a tag when its completion is queued, a die-queue
   entry when the operation leaves the queue, a sequencer slot when its done leaves, an AXI
   ID with its last response.
-* Every wait is bounded. A die that stops answering costs its channel one channel reset
-  (bounded by the time-out registers) and ends only the operations of that channel; the
-  other channels keep running.
+* Every wait is bounded. A die that stays busy past its time-out costs only its own
+  operations: it is reset alone, under its own CE, and the channel's other dies keep
+  working. A fault of the bus itself (a status byte, data bytes or a transmit credit that
+  does not come) costs its channel one channel reset (bounded by the time-out registers)
+  and ends only the operations of that channel; the other channels keep running. A die
+  that does not come back from its recovery reset is taken offline, so it costs no further
+  time-outs.
 * The error interrupt is raised for every fault that firmware must act on outside the
-  completion of one command: a channel reset, a descriptor that could not be read, a
-  completion that could not be written, a double-bit buffer error, a doorbell error
-  (``REG_ERR_CAUSE``, doc/registers.rst).
+  completion of one command: a channel reset, a die taken offline, a descriptor that
+  could not be read, a completion that could not be written, a double-bit buffer error, a
+  doorbell error (``REG_ERR_CAUSE``, doc/registers.rst).
 
 Frame ownership
 ---------------
@@ -79,11 +83,14 @@ ST_AXI_ERROR         SLVERR or DECERR on a host copy of the command (H2B of a pr
 ST_ABORTED           aborted before the die executed it: stopped in the front end before
                      the die scheduler accepted it, or dropped from a die queue
                      (``NST_ABORTED``)
+ST_DIE_OFFLINE       ``NST_OFFLINE``: the die is offline; the command was not sent to it
 ST_RESET_FAIL        a reset command whose die did not become ready (``NST_RST_FAIL``,
                      ``NST_FAIL`` or ``NST_TIMEOUT`` on a reset)
-ST_TIMEOUT           ``NST_TIMEOUT``: this command's die timed out; the channel was reset
-ST_CHAN_RESET        ``NST_FLUSHED``: another die of the channel timed out and the channel
-                     reset ended this operation
+ST_TIMEOUT           ``NST_TIMEOUT``: this command's die stayed busy past its time-out and
+                     was reset alone, or its operation met a fault of the bus (the channel
+                     was reset)
+ST_CHAN_RESET        ``NST_FLUSHED``: another die's operation met a fault of the channel's
+                     bus and the channel reset ended this operation
 ST_PROGRAM_FAIL      program with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_ERASE_FAIL        erase with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_BUF_ECC           read: a sector of the last attempt hit a double-bit buffer error
@@ -103,8 +110,10 @@ bits).
 What a flushed operation becomes
 --------------------------------
 
-A channel reset ends every operation of the channel that the sequencer holds, other than
-the one that timed out, with ``NST_FLUSHED``. The front end completes each such command
+A channel reset (a fault of the channel's bus) ends every operation of the channel that
+the sequencer holds, other than the one whose bus wait expired and any whose own busy wait
+had already expired (both ``NST_TIMEOUT``), with ``NST_FLUSHED``. A die time-out resets
+that die alone and flushes nothing. The front end completes each such command
 with ``ST_CHAN_RESET``; it is not re-issued. Firmware decides: a read may simply be posted
 again; a program or erase may have been partly executed by the die (the reset may have
 cut it short), so firmware treats the block as suspect. Sector data of a flushed read that
@@ -117,11 +126,20 @@ Faults and actions
 
 Die busy too long (R/B low or status not ready past the time-out)
   Time-outs: ``timeout_read`` (tR), ``timeout_prog`` (tPROG), ``timeout_erase`` (tBERS),
-  ``timeout_misc`` (reset, set features, suspend). The sequencer ends the operation with
-  ``NST_TIMEOUT`` and starts a channel reset (below). Completion: ``ST_TIMEOUT``; a read
-  that times out is not retried. Frames: a read timed out before data out has no frame;
-  a program's frame is released by the sequencer (the data transfer had finished, so it
-  was already released).
+  ``timeout_misc`` (reset, set features, suspend, per-plane status). The sequencer resets
+  that die alone: once the bus is free (between other dies' bus phases, like any command
+  phase), FFh under the die's own CE, ``t_rst``, then a ready poll bounded by
+  ``timeout_misc``; the channel's other dies keep working (their programs, erases and
+  reads are not flushed, and they get no FFh). Then it ends the operation with
+  ``NST_TIMEOUT`` (a preempting read in progress and a suspended program or erase under it,
+  or a cache sequence's predecessor, end with it). Completion: ``ST_TIMEOUT``; a read that
+  times out is not retried. Frames: a read timed out before data out has no frame; a
+  program's frame is released by the sequencer (the data transfer had finished, so it was
+  already released). A status byte of the timed-out poll that comes later is dropped (the
+  adapter returns status bytes in order, before the FFh). Reporting: the completion alone;
+  a die reset is not a channel reset, so neither ``ERR_CAUSE.CHAN_RESET`` nor
+  ``REG_ERR_CHAN`` is set (``chan_rst_o`` does not pulse). If the die is not ready after
+  the FFh it is taken offline (below).
 
 No status byte (a status read whose byte does not arrive)
   The PHY adapter's receive wait is bounded by the operation's time-out. The sequencer
@@ -139,15 +157,38 @@ Data bytes missing (a die that stops in data out)
   and may be copied before) and then releases the frame. Completion: ``ST_TIMEOUT``.
 
 Channel reset
-  Started by a die time-out of any kind (R/B or busy, status byte, data bytes, transmit
-  credits that do not return). The sequencer stops issuing, flushes the adapter, ends the
-  timed-out operation with ``NST_TIMEOUT`` and every other operation it holds on the
-  channel with ``NST_FLUSHED`` (one ``nand_done_t`` per tag), issues FFh to every die of
-  the channel, waits ``t_rst`` and polls each die ready (bounded by ``timeout_misc``), then
-  resumes. It pulses ``chan_rst_o``; the register file sets ``ERR_CHAN_RESET`` in
-  ``REG_ERR_CAUSE`` and bit c of ``REG_ERR_CHAN`` and raises the error interrupt. A die
-  that does not become ready after the channel reset stays in the channel; its next
-  operation times out again.
+  Started by a fault of the bus itself: ``PEV_TIMEOUT`` from the PHY adapter (a status
+  byte, data-out bytes or a transmit credit that did not come within ``timeout_misc``).
+  The sequencer stops issuing, flushes the adapter, ends the operation whose wait expired
+  with ``NST_TIMEOUT`` and every other operation it holds on the channel with
+  ``NST_FLUSHED`` (one ``nand_done_t`` per tag), issues FFh to every die of the channel
+  (offline dies excepted), waits ``t_rst`` and polls each die ready (bounded by
+  ``timeout_misc``), then resumes. A die whose own busy wait had expired when the flush
+  came (its time-out not yet acted on) still ends ``NST_TIMEOUT``: a flush never turns a
+  time-out into ``NST_FLUSHED``. The sequencer pulses ``chan_rst_o``; the register file
+  sets ``ERR_CHAN_RESET`` in ``REG_ERR_CAUSE`` and bit c of ``REG_ERR_CHAN`` and raises the
+  error interrupt. A die that does not become ready after the channel reset is taken
+  offline (below); if the bus stays broken, its ready polls fail too and every die of the
+  channel goes offline, which ends the channel's further commands at once.
+
+Dies taken offline
+  A die whose recovery reset (FFh after its time-out, after a channel reset, or at a
+  request to bring it back) is not ready within ``t_rst`` and ``timeout_misc`` is marked
+  offline by its sequencer (``idn_chan_seq.die_offline_o``, bit d of ``REG_DIE_OFFLINE``;
+  the rising edge sets ``ERR_DIE_OFFLINE`` and raises the error interrupt). The operation
+  whose time-out started the reset completes ``ST_TIMEOUT`` as above. Every operation the
+  scheduler sends to the die from then on (its queued ones and new ones) ends at once with
+  ``NST_OFFLINE`` and no bus cycle: completion ``ST_DIE_OFFLINE``. Resources: each such
+  operation takes and returns its sequencer slot and its scheduler queue entry and credit
+  like any completed operation (one ``nand_done_t`` per tag); a read has no frame yet
+  (``frame_valid`` clear, ``sec_jobs`` zero, so the front end waits for no sector result);
+  a program's frames are released by the sequencer, once, before its done leaves, as for a
+  program that ran; an erase or reset has none. A channel reset sends the offline die no
+  FFh. Firmware brings the die back by writing 1 to bit d of ``REG_DIE_ONLINE``: the
+  sequencer, once the die is idle (an operation ending offline finishes first), resets it
+  (FFh, ``t_rst``, a ready poll bounded by ``timeout_misc``); ready clears the offline bit
+  and the operations that arrive after it run normally; otherwise the die stays offline. A
+  write for a die in service is ignored.
 
 Reset command (descriptor opcode RESET)
   FFh, ``t_rst``, then ready polling bounded by ``timeout_misc``. Not ready in time:
@@ -278,3 +319,19 @@ the buffer SECDED (buffer manager; the register file's corrected-error count and
 of a double-bit error met by a program's data on its way to the encoder (codec). Until the sequencer fills the new ``nand_done_t``
 fields they read as zero: a read that times out after part of its data came out then
 releases its frame as soon as the results seen so far are in, as before.
+
+Built in the channel sequencer and the register file: the per-die reset of a die whose busy
+wait timed out (no flush, no FFh to the channel's other dies, no ``chan_rst_o``), the
+channel reset for ``PEV_TIMEOUT`` only, the time-out reported with a not-ready status byte
+that comes after the count ran out (so a flush in that cycle does not turn it into
+``NST_FLUSHED``), dies taken offline when a recovery reset fails (``die_offline_o``,
+``NST_OFFLINE`` without a bus cycle, a program's frames released by the sequencer),
+``die_online_i`` resetting an offline die, and the registers ``REG_DIE_OFFLINE``,
+``REG_DIE_ONLINE``, ``REG_STAT_ABORT_MISS`` with the causes ``ERR_DIE_OFFLINE``,
+``ERR_CODEC_PAIR`` and ``ERR_FLUSH`` (the last two fed by inputs tied to zero in
+``idn_top`` until the codec and the PHY adapters drive them). The front end ends a read
+completed ``NST_OFFLINE`` without waiting for sector results and completes it
+``ST_DIE_OFFLINE``. Not built: reads cut by a reset are not re-issued (a read that timed
+out completes ``ST_TIMEOUT``, one flushed by a channel reset ``ST_CHAN_RESET``); the die
+reset is FFh (FAh, reset LUN, is not used); the retry default feature is not rewritten
+after a recovery FFh.
