@@ -648,6 +648,9 @@ module idn_seq_die_flow #(
   assert property (@(posedge clk_i) (state_q == ST_OFFLINE) |-> (!ph_start && ph_idle_i));
   assert_offline_die_starts_no_op :
   assert property (@(posedge clk_i) (state_q == ST_START) |-> !offline_q);
+  assert_offline_die_on_the_bus_only_for_its_reset :
+  assert property (@(posedge clk_i)
+    (offline_q && ((state_q == ST_PHASE) || (state_q == ST_BUSY))) |-> (bp_q == BP_RECOVER));
   assert_recovery_end_is_ready_or_timeout :
   assert property (@(posedge clk_i) recover_end |-> (poll_ready_i != poll_timeout_i));
 `endif

@@ -279,6 +279,11 @@ module idn_seq_die_slots #(
   assert property (@(posedge clk_i) promote_i |-> (next_valid_q && !prior_valid_q));
   assert_done_sel_onehot :
   assert property (@(posedge clk_i) $onehot0(done_sel_o));
+  // An op to an offline die was not sent: no frame, no decode job to wait for.
+  assert_offline_done_holds_nothing :
+  assert property (@(posedge clk_i)
+    (done_valid_o && (done_o.status == NST_OFFLINE)) |->
+      (!done_o.frame_valid && (done_o.sec_jobs == '0) && (done_o.plane_fail == '0)));
 `endif
 
 endmodule
