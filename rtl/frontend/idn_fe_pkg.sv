@@ -27,8 +27,8 @@ package idn_fe_pkg;
   localparam int unsigned NUM_SRC = 5;
 
   // A NAND completion that ends a read before all its sectors came out of the die: the
-  // sector results still to come are the decode jobs the adapter issued (sec_jobs; none for
-  // a read to an offline die, which was not sent).
+  // sector results still to come are the decode jobs the adapter issued (sec_jobs; none
+  // for a die offline, which the operation never reached).
   function automatic logic nst_ends_read(input logic [2:0] code);
     return (code == 3'(idn_enc_pkg::NST_TIMEOUT)) || (code == 3'(idn_enc_pkg::NST_ABORTED)) ||
            (code == 3'(idn_enc_pkg::NST_FLUSHED)) || (code == 3'(idn_enc_pkg::NST_OFFLINE));
