@@ -16,7 +16,8 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
 ``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
-``idn_fe_flow.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``, ``idn_fe_cpl.sv``,
+``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
+``idn_fe_cpl.sv``,
 ``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``,
 ``idn_stream_reg``, ``idn_fifo_sync``, ``idn_fifo_sync_ram``, ``idn_ram_2p``.
 
@@ -300,13 +301,90 @@ Scheduler-command lists (``idn_fe_schedq``)
   tag, flops) with the payload in an ``idn_ram_2p`` at the tag, and a head, tail and
   non-empty flag per die: a tag has at most one command waiting (a retry is queued only
   after the previous attempt's NAND completion), so the lists cannot overflow and a push
-  is never refused. Each die has ``die_queue_depth`` credits, one per entry of its
+  is never refused. A push from the flow writes the payload only; the command joins its
+  die's list when the block-order unit links it (below), at the earliest the next cycle,
+  so a die's list holds its commands in block order. Each die has ``die_queue_depth`` credits, one per entry of its
   scheduler queue; a command leaves only with a credit, which comes back with each NAND
   completion of the die (also NST_ABORTED from the scheduler) or when the command is
   dropped. A round-robin arbiter (``idn_rr_arb``) picks among the dies with a command and
   a credit; the picked payload is read into the output stage (one command per cycle),
   where a stopped tag is dropped and the others go through the register slice to the
   scheduler. A die whose scheduler queue is full therefore holds only its own commands.
+
+Block order from acceptance (``idn_fe_order``)
+  Every accepted read, program and erase takes its place in its die and block's order at
+  acceptance, and is linked into its die's list only after every older accepted command of
+  the same die and block has been linked (doc/interfaces.rst, "Block order from
+  acceptance"). Reads and erases are pushed by the flow at their ``EVT_INIT``, a program
+  only once its data is in and encoded, so without this a read of a page or an erase of a
+  block posted behind a program of it would reach the die first. "Same block" is the block
+  address with its plane bit: the two blocks of a plane pair are different blocks, so a
+  pair of programs or reads is never ordered against itself and the scheduler still merges
+  it. Resets (no block) are not ordered.
+
+  State, one entry per tag: pending (accepted, not yet linked or ended), held (an older
+  command of its block is pending), parked (pushed while held), youngest of its block
+  (the chain's tail), a successor flag, successor and predecessor tags, and the command's
+  die and block. The pending commands of one die and block form a chain in acceptance
+  order; only its head is not held.
+
+  * Insert: the acceptance is registered; the next cycle its die and block are compared
+    with those of every tag (``num_tags`` equality compares, registered); the cycle after,
+    the compare masked with the youngest flags names the block's youngest pending command
+    (at most one, a one-hot AND-OR encode): the new command becomes its successor and is
+    held, or it is the head of a new chain. The insert is done two cycles after the
+    acceptance; the command's first push comes no earlier than three cycles after it
+    (asserted). Acceptances are at least four cycles apart.
+  * Push (registered): a command that is not held (also a retry or a reset, which are never
+    pending) is linked in the next cycle; a held one is parked (its payload waits in the
+    list RAM). A held command that is stopped (abort) is linked at once: the list output
+    drops it, it never reaches the scheduler, and it completes ``ST_ABORTED`` without
+    waiting for the older command.
+  * Chain exit, applied the cycle after the link or the release: a head that leaves (linked,
+    or a program stopped before its push, seen as the release of a pending tag) clears its
+    successor's held flag; a held command that leaves (a stopped program that ends before
+    its push, or a stopped command linked early) is spliced out, its successor following
+    its predecessor (or its predecessor becoming the youngest again). One exit per cycle:
+    the flow gives at most one push or release per cycle (asserted), and the picked links
+    below wait for a cycle without either. An insert and an exit of its tail in the same
+    cycle are merged (the new command is not held if the tail was the head, and follows
+    the tail's predecessor if the tail was spliced out).
+  * Picked links: parked commands that are no longer held (or are stopped) are found by a
+    lowest-set-bit search over a registered vector, the pick registered with its die (an
+    AND-OR select), checked again and linked in a cycle without a direct link; the tag in
+    the pick register is masked from the next pick, so a burst links one per cycle.
+
+  Cost (datacenter, 256 tags, 5 die and 11 block bits): 1,280 control flops, 4,096 flops
+  of successor and predecessor tags, 4,096 address flops (two arrays of 1,280 and 2,816
+  bits), 256 compare-result flops, 512 pick flops; 256 16-bit equality compares (about
+  4,100 XNOR gates and 256 16-input ANDs), single-bit and 8-bit 256:1 selects at the
+  registered push, exit and pick tags, two 256-way one-hot encoders and one 256-bit
+  lowest-set-bit search, each between registers. Boot (16 tags): about 470 flops. Latency:
+  one cycle more from push to list than without the unit; a command held behind a
+  program is linked four cycles after the program's link at best.
+
+  Bounds: the table has one entry per tag, so it cannot fill and never refuses an
+  acceptance; a chain is at most ``num_tags`` long. A command waits only for the older
+  commands of its own die and block; commands of other blocks of the die and of other dies
+  are linked as before, and nothing in the unit stops the control unit or the flow.
+
+  Freedom from deadlock: a held command waits only for older commands (acceptance order),
+  so the waits form no cycle, and none of the older command's own progress needs a younger
+  command: programs take frames, issue their host copies and are encoded in acceptance
+  order (``idn_fe_prog``), so an older program has its frame before any younger one; a held
+  read or erase holds no frame, no die credit and no scheduler-queue entry (credits are
+  taken at the list output, read frames by the sequencer at dispatch); a held program holds
+  only its own frame. Reads and erases become ready at their ``EVT_INIT``, a program when
+  its encode ends, or it ends without a push when stopped, which releases its successors
+  as a chain exit; a stopped held command links at once. Every held command is therefore
+  linked within the time its older commands of the block take to be ready.
+
+  Checks (assertions): a command is linked, unless stopped, only when no older command of
+  its die and block is still live (a simulation-only reference by acceptance number); a
+  held command links only when stopped; at most one youngest command per block; inserts of
+  free tags only, before the command's first push; one push or release per cycle; a parked
+  command never ends before its link; each link names a payload pushed earlier for that
+  die (``idn_fe_schedq``).
 
 Action queues (``idn_fifo_sync``): B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
@@ -348,8 +426,8 @@ Latency and throughput
 ----------------------
 
 * Descriptor response to staged: 2 cycles; staged to decision: 4 cycles; decision to
-  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 4 more cycles (stage 1,
-  per-die list, RAM read, register slice).
+  ``EVT_INIT`` in stage 0: 2 cycles; to ``sched_cmd_valid_o``: 5 more cycles (stage 1,
+  registered push in the block-order unit, per-die list, RAM read, register slice).
 * Tag table: one event per cycle from any source. Two sector results in consecutive
   cycles (or two H2B responses) take two cycles apart when the B2H (encode) queue is not
   empty. Measured in the throwaway random bench (random DMA and scheduler back-pressure):
@@ -383,6 +461,12 @@ What is not built, and known weak points
   request waits behind the frame requests of earlier programs, whatever their dies.
 * The per-die credits assume the scheduler frees a die-queue entry no later than the
   die's NAND completion reaches the front end.
+* Block order covers each command from its acceptance to its first link. A read retry is
+  linked directly when its attempt completes, so a younger program or erase of the same
+  block that was accepted and linked after the first attempt may run before the retry.
+  Resets are not ordered against the commands of their die.
+* The block-order unit's 256 parallel address compares, 256-bit lowest-set-bit search and
+  256:1 selects are each between registers, but their timing at 400 MHz is not measured.
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.

@@ -1,18 +1,20 @@
 // idn_fe_schedq: scheduler commands waiting in the front end, one list per die, so that a
-// die whose scheduler queue is full never holds the commands of other dies. A tag has at
-// most one command waiting (a retry is queued only after the previous attempt's NAND
+// die whose scheduler queue is full never holds the commands of other dies. A push writes
+// the command's payload into a RAM at its tag; a link (from idn_fe_order, in block order)
+// appends the tag to its die's list, at the earliest the cycle after its push. A tag has
+// at most one command waiting (a retry is queued only after the previous attempt's NAND
 // completion), so the lists are linked through a next-tag table indexed by tag and never
-// overflow: the payload sits in a RAM at its tag, each die has a head, a tail and a
-// non-empty flag. Each die has die_queue_depth credits, one per scheduler queue entry: a
-// command leaves only with a credit, which returns with the command's NAND completion
-// (done_valid_i, die) or when the command is dropped. A round-robin arbiter picks among
-// the dies with a command and a credit; lists are first in, first out, so commands of
-// one die keep their order. The picked command's payload is read from the RAM into the
-// output stage; a command whose tag is stopped (abort or AXI error) by then is dropped
-// there (drop_valid_o, tag) instead of being sent.
-// Latency: push to out_valid_o two cycles at best. Throughput: one command per cycle.
-// Handshakes: push_valid_i is a one-cycle event (always taken); out and drop are
-// valid/ready from the output stage; done_valid_i is a one-cycle event.
+// overflow: each die has a head, a tail and a non-empty flag. Each die has
+// die_queue_depth credits, one per scheduler queue entry: a command leaves only with a
+// credit, which returns with the command's NAND completion (done_valid_i, die) or when the
+// command is dropped. A round-robin arbiter picks among the dies with a command and a
+// credit; lists are first in, first out, so commands of one die keep their link order. The
+// picked command's payload is read from the RAM into the output stage; a command whose tag
+// is stopped (abort or AXI error) by then is dropped there (drop_valid_o, tag) instead of
+// being sent.
+// Latency: link to out_valid_o two cycles at best. Throughput: one command per cycle.
+// Handshakes: push_valid_i and link_valid_i are one-cycle events (always taken); out and
+// drop are valid/ready from the output stage; done_valid_i is a one-cycle event.
 module idn_fe_schedq #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   sched_cmd_t = logic,
@@ -21,9 +23,13 @@ module idn_fe_schedq #(
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // Commands in
+    // Command payloads in
     input  logic                          push_valid_i,
     input  sched_cmd_t                    push_i,
+    // Commands appended to their die's list (a payload pushed earlier)
+    input  logic                          link_valid_i,
+    input  logic       [       TAG_W-1:0] link_tag_i,
+    input  logic       [       DIE_W-1:0] link_die_i,
     // Tag state
     input  logic       [CFG.num_tags-1:0] stop_i,
     // Commands to the scheduler
@@ -67,7 +73,6 @@ module idn_fe_schedq #(
   logic       [    ND-1:0] nonempty_q;
   logic       [CRED_W-1:0] credit_q      [ND];
 
-  logic       [ DIE_W-1:0] push_die;
   logic       [    ND-1:0] pop_req;
   logic       [    ND-1:0] pop_gnt;
   logic       [DIDX_W-1:0] pop_idx;
@@ -92,8 +97,6 @@ module idn_fe_schedq #(
   logic                    pass_ready;
   logic                    drop_fire;
   logic       [ DIE_W-1:0] drop_die;
-
-  assign push_die = push_i.die;
 
   // ---------------------------------------------------------------------------------------
   // Pick: a die with a command and a credit, when the output stage is free next cycle.
@@ -136,15 +139,15 @@ module idn_fe_schedq #(
   assign pop_single    = (pop_tag == pop_tail);
 
   // The list a command joins: its tail, whether it holds any command, and whether its only
-  // command leaves in the same cycle (the pushed command then becomes head and tail).
-  assign push_tail     = tail_q[push_die];
-  assign push_nonempty = nonempty_q[push_die];
-  assign push_popped   = pop_sel[push_die] && pop_single;
-  assign link_wr       = push_valid_i && push_nonempty && !push_popped;
+  // command leaves in the same cycle (the linked command then becomes head and tail).
+  assign push_tail     = tail_q[link_die_i];
+  assign push_nonempty = nonempty_q[link_die_i];
+  assign push_popped   = pop_sel[link_die_i] && pop_single;
+  assign link_wr       = link_valid_i && push_nonempty && !push_popped;
 
   // ---------------------------------------------------------------------------------------
-  // Lists: push at the tail, pop at the head. A push and a pop of the same die in one
-  // cycle with a single entry make the pushed command the only one.
+  // Lists: link at the tail, pop at the head. A link and a pop of the same die in one
+  // cycle with a single entry make the linked command the only one.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,10 +158,10 @@ module idn_fe_schedq #(
       end
     end else begin
       for (int unsigned d = 0; d < ND; d++) begin
-        if (push_valid_i && (push_die == DIE_W'(d))) begin
-          tail_q[d] <= push_i.tag;
+        if (link_valid_i && (link_die_i == DIE_W'(d))) begin
+          tail_q[d] <= link_tag_i;
           if (!nonempty_q[d] || (pop_sel[d] && pop_single)) begin
-            head_q[d] <= push_i.tag;
+            head_q[d] <= link_tag_i;
           end else if (pop_sel[d]) begin
             head_q[d] <= pop_next;
           end
@@ -177,7 +180,7 @@ module idn_fe_schedq #(
   // a link is read only after it was written).
   always_ff @(posedge clk_i) begin
     if (link_wr) begin
-      next_q[push_tail] <= push_i.tag;
+      next_q[push_tail] <= link_tag_i;
     end
   end
 
@@ -260,7 +263,38 @@ module idn_fe_schedq #(
   assert_pop_only_with_credit :
   assert property (@(posedge clk_i) pop |-> pop_req[pop_idx]);
   assert_push_die_in_range :
-  assert property (@(posedge clk_i) push_valid_i |-> (32'(push_die) < ND));
+  assert property (@(posedge clk_i) push_valid_i |-> (32'(push_i.die) < ND));
+  assert_link_die_in_range :
+  assert property (@(posedge clk_i) link_valid_i |-> (32'(link_die_i) < ND));
+
+  // A link names a payload pushed in an earlier cycle and not yet linked, for its die.
+  logic [NT-1:0] pushed_q;
+  logic [DIE_W-1:0] pushed_die_q[NT];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+    end else begin
+      if (link_valid_i) begin
+        pushed_q[link_tag_i] <= 1'b0;
+      end
+      if (push_valid_i) begin
+        pushed_q[push_i.tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i) begin
+      pushed_die_q[push_i.tag] <= push_i.die;
+    end
+  end
+
+  assert_link_of_pushed_payload :
+  assert property (@(posedge clk_i)
+    link_valid_i |-> pushed_q[link_tag_i] && (pushed_die_q[link_tag_i] == link_die_i));
+  assert_push_of_unlinked_tag_only_once :
+  assert property (@(posedge clk_i) push_valid_i |-> !pushed_q[push_i.tag]);
   assert_credit_never_above_depth :
   assert property (@(posedge clk_i)
     done_valid_i |-> (32'(credit_q[done_die_i]) < CRED) || pop_sel[done_die_i]);

@@ -186,6 +186,10 @@ module idn_frontend #(
   logic                                         sq_drop_ready;
   logic        [                     TAG_W-1:0] sq_drop_tag;
   logic                                         sq_idle;
+  logic                                         sq_link_valid;
+  logic        [                     TAG_W-1:0] sq_link_tag;
+  logic        [idn_cfg_pkg::die_bits(CFG)-1:0] sq_link_die;
+  logic                                         ord_idle;
 
   // Flow
   logic                                         b2h_valid;
@@ -528,6 +532,31 @@ module idn_frontend #(
   // ---------------------------------------------------------------------------------------
   assign sq_drop_ready = src_ready[SRC_DONE];
 
+  // Block order from acceptance: a read, program or erase is linked into its die's list
+  // only after every older accepted command of its die and block (a program waiting for
+  // its data holds back the younger commands of its block, and only those).
+  idn_fe_order #(
+      .CFG(CFG)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .acc_valid_i (accept),
+      .acc_tag_i   (accept_tag),
+      .acc_die_i   (accept_static.die),
+      .acc_block_i (accept_static.block),
+      .acc_track_i (accept_static.op != NOP_RESET),
+      .push_valid_i(sq_push_valid),
+      .push_tag_i  (sq_push.tag),
+      .push_die_i  (sq_push.die),
+      .rel_valid_i (upd_valid && upd_release),
+      .rel_tag_i   (upd_evt.tag),
+      .stop_i      (stop),
+      .link_valid_o(sq_link_valid),
+      .link_tag_o  (sq_link_tag),
+      .link_die_o  (sq_link_die),
+      .idle_o      (ord_idle)
+  );
+
   idn_fe_schedq #(
       .CFG        (CFG),
       .sched_cmd_t(sched_cmd_t)
@@ -536,6 +565,9 @@ module idn_frontend #(
       .rst_ni      (rst_ni),
       .push_valid_i(sq_push_valid),
       .push_i      (sq_push),
+      .link_valid_i(sq_link_valid),
+      .link_tag_i  (sq_link_tag),
+      .link_die_i  (sq_link_die),
       .stop_i      (stop),
       .out_valid_o (sched_cmd_valid_o),
       .out_ready_i (sched_cmd_ready_i),
@@ -694,7 +726,7 @@ module idn_frontend #(
       idle_q <= 1'b1;
     end else begin
       idle_q <= (busy == '0) && fetch_idle && ctrl_idle && prog_idle && flow_idle && cpl_idle &&
-                !dma_rd_req_valid_o && !dma_wr_req_valid_o && sq_idle;
+                !dma_rd_req_valid_o && !dma_wr_req_valid_o && sq_idle && ord_idle;
     end
   end
 
