@@ -111,11 +111,20 @@ ST_BAD_MASK      read or program: mask zero, bits at or above page_sectors, prog
 ST_BAD_SGL       read or program: seg_count 0 or above 8, a used segment crossing 4 KiB
                  (``addr_gran[5:0] + len > 64``, len 0 meaning 64), or the used lengths not
                  summing to ``popcount(mask) * sector_bytes/64`` (``slot_bytes/64`` raw)
+ST_XOR_ERROR     any opcode: the XOR fields (``desc_t.rsvd2``, dword 2 bits 31:25, ``arg``
+                 and ``idx``) not zero; ``cpl_t.xor_info`` = ``XE_BAD_FIELDS``
 ================ ============================================================================
 
-Erase and reset do not check mask, t or the scatter list. A failed descriptor leaves at
-once as a completion (tag, status, ring, descriptor index, all other fields zero) and
-reaches no other unit; ST_TAG_BUSY does not touch the busy tag's state.
+Erase and reset do not check mask, t or the scatter list. The XOR parity is not built in
+the front end: a program with ``XOR_ARG_ADD``, a read with ``XOR_ARG_AUTO``, or any other
+non-zero XOR field (also on an erase or a reset) is refused with ``ST_XOR_ERROR`` rather
+than run as a plain command, so firmware is never told a page is protected when it is not;
+opcodes 5 (``DESC_OP_REBUILD``) and 6 (``DESC_OP_XOR_PARITY``) stay ``ST_BAD_OPCODE``, the
+first check. The XOR check comes last, after the scatter list, as doc/units/xor.rst orders
+its checks after the existing ones. A failed descriptor leaves at once as a completion (tag,
+status, ring, descriptor index, ``xor_info`` with ``ST_XOR_ERROR``, all other fields zero;
+the completion writer adds only the phase bit) and reaches no other unit; ST_TAG_BUSY does
+not touch the busy tag's state.
 
 An accepted descriptor writes its static fields (``fe_static_t``: scatter list, user
 metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor index;

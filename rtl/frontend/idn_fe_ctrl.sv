@@ -1,6 +1,7 @@
 // idn_fe_ctrl: descriptor validation and command dispatch. A staged descriptor is
 // registered (cycle 1), checked (cycles 2 and 3: opcode, die/block/page range, t range,
-// mask, scatter list) and decided (cycle 4) in the specified order, first failure wins,
+// mask, scatter list, XOR fields) and decided (cycle 4) in the specified order, first
+// failure wins,
 // with the tag-busy check made in the deciding cycle against the live busy vector. A failed
 // descriptor leaves as a completion at once and reaches no other unit. An accepted one
 // writes its static fields into the tag table, marks the tag busy and posts EVT_INIT
@@ -107,6 +108,7 @@ module idn_fe_ctrl #(
   logic                     t_bad_q;
   logic                     mask_bad_q;
   logic                     sgl_bad_q;
+  logic                     xor_bad_q;
   logic      [   CNT_W-1:0] nsec_q;
   logic                     op_bad;
   logic                     tag_oor;
@@ -114,6 +116,7 @@ module idn_fe_ctrl #(
   logic                     t_bad;
   logic                     mask_bad;
   logic                     sgl_bad;
+  logic                     xor_bad;
   logic      [   CNT_W-1:0] nsec;
   logic                     has_data;
   logic                     has_data_q;
@@ -174,7 +177,12 @@ module idn_fe_ctrl #(
     end
   end
 
-  assign t_bad = has_data && !desc.raw && ((32'(desc.t) < T_MIN) || (32'(desc.t) > T_MAX));
+  // XOR parity fields: the stripe add of a program and the automatic rebuild of a read are
+  // not built, so any non-zero field is refused (for every opcode) rather than ignored,
+  // which would let firmware believe a page is protected.
+  assign xor_bad = (desc.rsvd2 != '0);
+
+  assign t_bad   = has_data && !desc.raw && ((32'(desc.t) < T_MIN) || (32'(desc.t) > T_MAX));
 
   always_comb begin : proc_mask
     logic [MASK_BITS-1:0] outside;
@@ -248,6 +256,7 @@ module idn_fe_ctrl #(
       addr_bad_q <= addr_bad;
       t_bad_q    <= t_bad;
       mask_bad_q <= mask_bad;
+      xor_bad_q  <= xor_bad;
       nsec_q     <= nsec;
     end
   end
@@ -271,6 +280,8 @@ module idn_fe_ctrl #(
       dec_status = ST_BAD_MASK;
     end else if (sgl_bad_q) begin
       dec_status = ST_BAD_SGL;
+    end else if (xor_bad_q) begin
+      dec_status = ST_XOR_ERROR;
     end
   end
 
@@ -405,6 +416,7 @@ module idn_fe_ctrl #(
       cpl_q            <= '0;
       cpl_q.tag        <= desc.tag;
       cpl_q.status     <= dec_status;
+      cpl_q.xor_info   <= (dec_status == ST_XOR_ERROR) ? 5'(XE_BAD_FIELDS) : 5'(XE_NONE);
       cpl_q.ring       <= staged_q.ring;
       cpl_q.desc_index <= staged_q.index;
     end
@@ -415,10 +427,6 @@ module idn_fe_ctrl #(
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o       = cpl_q;
   assign idle_o      = (state_q == S_IDLE) && !evt_valid_q && !cpl_valid_q;
-
-  // Reserved descriptor bits.
-  logic unused_rsvd;
-  assign unused_rsvd = ^desc.rsvd2;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -434,6 +442,11 @@ module idn_fe_ctrl #(
   )));
   assert_program_parked_with_room :
   assert property (@(posedge clk_i) prog_valid_o |-> prog_room_i);
+  assert_xor_refusal_names_its_cause :
+  assert property (@(posedge clk_i)
+    (cpl_valid_o && (cpl_o.status == ST_XOR_ERROR)) |-> (cpl_o.xor_info == 5'(XE_BAD_FIELDS)));
+  assert_accepted_without_xor_fields :
+  assert property (@(posedge clk_i) accept_o |-> (desc.rsvd2 == '0));
   assert_accepted_tag_was_free :
   assert property (@(posedge clk_i) accept_o |-> !busy_i[accept_tag_o]);
 `endif
