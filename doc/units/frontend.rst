@@ -306,19 +306,19 @@ Abort and AXI errors
   (``idn_stream_reg``), so a command in that slice is sent.
 
 Scheduler-command lists (``idn_fe_schedq``)
-  One first-in, first-out list per die, linked through a next-tag table (one entry per
-  tag, flops) with the payload in an ``idn_ram_2p`` at the tag, and a head, tail and
-  non-empty flag per die: a tag has at most one command waiting (a retry is queued only
-  after the previous attempt's NAND completion), so the lists cannot overflow and a push
-  is never refused. A push from the flow writes the payload only; the command joins its
-  die's list when the block-order unit links it (below), at the earliest the next cycle,
-  so a die's list holds its commands in block order. Each die has ``die_queue_depth`` credits, one per entry of its
-  scheduler queue; a command leaves only with a credit, which comes back with each NAND
-  completion of the die (also NST_ABORTED from the scheduler) or when the command is
-  dropped. A round-robin arbiter (``idn_rr_arb``) picks among the dies with a command and
-  a credit; the picked payload is read into the output stage (one command per cycle),
-  where a stopped tag is dropped and the others go through the register slice to the
-  scheduler. A die whose scheduler queue is full therefore holds only its own commands.
+  One first-in, first-out list per die, linked through a next-tag table (one entry per tag,
+  flops) with the payload in an ``idn_ram_2p`` at the tag, and a head, tail and non-empty
+  flag per die: a tag has at most one command waiting (a retry is queued only after the
+  previous attempt's NAND completion), so the lists cannot overflow and a push is never
+  refused. A push from the flow writes the payload only; the command joins its die's list
+  when the block-order unit links it (below), at the earliest the next cycle, so a die's
+  list holds its commands in block order. Each die has ``die_queue_depth`` credits, one per
+  entry of its scheduler queue; a command leaves only with a credit, which comes back with
+  each NAND completion of the die (also NST_ABORTED from the scheduler) or when the command
+  is dropped. A round-robin arbiter (``idn_rr_arb``) picks among the dies with a command and
+  a credit; the picked payload is read into the output stage (one command per cycle), where
+  a stopped tag is dropped and the others go through the register slice to the scheduler. A
+  die whose scheduler queue is full therefore holds only its own commands.
 
 Block order from acceptance (``idn_fe_order``)
   Every accepted read, program and erase takes its place in its die and block's order at
@@ -531,3 +531,30 @@ formal-sim-idn_fe_tagtab`` passes), and run in the committed top-level tests of 
 tree (``make test``, seed 1 and the random seeds, builds without line coverage,
 assertions on): every test passes except the known failures ``cache_program`` (both
 configurations); ``hol`` passes in both. Not run: a bench of the front end's own.
+
+Block order from acceptance and the refusal of XOR fields were linted (``make
+lint-verilator-boot lint-slang-boot lint-verilator-datacenter lint-slang-datacenter
+lint-format``: clean) and elaborated (``make elab-boot-top elab-datacenter-top``: no
+problem found), and run with assertions on, builds without line coverage: ``make
+test-top-boot`` (seed 1 and the random seeds): 71 of 72 pass, the failure the listed
+``cache_program``; datacenter ``smoke``, ``random`` (seed 1 and seeds 7, 13, 20, 25, 33),
+``hol``, ``cache_read``, ``fig_read_2plane``, ``fig_program_2plane`` and ``fig_random_4k``
+(seed 1): all pass. Figures on the same tree without and with block order (datacenter,
+seed 1): ``read_2plane_cache_bytes_per_cycle`` 27.39 and 27.38,
+``program_2plane_bytes_per_cycle``
+24.68 and 24.67, ``random_4k_dq_busy_percent`` 80.85 and 80.52 (lowest channel; the mean
+of the eight channels 81.09 and 80.99), ``axi_writes_outstanding_peak`` 11 and 11,
+``axi_reads_outstanding_peak`` 32 and 32; boot prints the same figures with and without it.
+The random 4 KiB workload has no block hazard; the difference is the one cycle the
+registered push adds between a read's ``EVT_INIT`` and its die's list, inside each die's
+loop, which moves the interleaving of the dies' command phases on the bus. Throwaway
+benches (not committed) showed the defect and its absence: a program followed in one
+doorbell by a read of the same page and by an erase of the same block (three rounds on
+two dies) failed 12 of 12 checks without the unit and passed in both configurations with
+it; random programs, reads and erases of two plane pairs of blocks on two dies (400
+commands, one ring) gave 60 and 55 errors on two seeds without it and none on three seeds
+with it (boot); descriptors with non-zero XOR fields (a read, a program, an erase, a reset)
+completed ``ST_XOR_ERROR`` with ``xor_info`` 2 and a read after them ran (boot). Not run:
+the datacenter tests outside this list, the fault campaign at length, a formal proof or a
+bench of ``idn_fe_order`` of its own; no committed test reaches a held command that is
+spliced out (a program stopped before its push while younger commands wait behind it).

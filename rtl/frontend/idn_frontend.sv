@@ -2,14 +2,14 @@
 // rings (idn_fe_fetch, with idn_fe_desc_err reporting failed fetches), validates and
 // dispatches them (idn_fe_ctrl, with idn_fe_prog issuing program data), tracks every
 // command in the tag table (idn_fe_tagtab, updated by idn_fe_flow with the decisions of
-// idn_recovery), queues scheduler commands per die (idn_fe_schedq) and writes completions
-// with a phase bit (idn_fe_cpl).
+// idn_recovery), queues scheduler commands per die (idn_fe_schedq) in block order from
+// acceptance (idn_fe_order) and writes completions with a phase bit (idn_fe_cpl).
 // Here: the routing of the shared ports. DMA read jobs (descriptor fetch, program data)
 // and DMA write jobs (read data, completions) are merged by round-robin arbiters, each
 // followed by a register slice so the payload holds while valid. Descriptor responses and
 // completion-write responses (a port of their own) are always accepted; data responses,
 // codec results and NAND completions enter the tag table through their own queues.
-// Latency: a descriptor response to its scheduler command takes about twelve cycles.
+// Latency: a descriptor response to its scheduler command takes about thirteen cycles.
 // Handshakes: valid/ready as in doc/interfaces.rst (an abort is held until the scheduler
 // takes it); the fault reports are one-cycle events or levels, alloc_req_o a level.
 `include "idn_typedef.svh"
