@@ -2,7 +2,14 @@
 // host memory; per-burst latency random in [lat_min, lat_max] or fixed (lat_fixed) host
 // cycles from AR to the first R beat and from the last W beat to B; random ready and valid
 // gaps for backpressure; SLVERR or DECERR by address range or at random. Read bursts are
-// returned whole, in any order between IDs. Class checks of the master: W beat count and
+// returned in any order between IDs, and with r_interleave_pct their beats interleave
+// across IDs (at each beat, that chance of switching to another due burst). A write
+// burst's bytes become visible in host memory at its B response, not at WLAST, so a
+// completion written before its data's responses reads stale data; the host memory keeps
+// the address and response cycles the scoreboard's ordering check needs. Knobs for the
+// ordering tests: B responses held until a cycle (hold_b), read bursts of an address range
+// held while r_hold is set (counted in r_hold_seen when their address arrives), and
+// ar_stall (no read address accepted). Class checks of the master: W beat count and
 // WLAST, bursts not crossing 4 KiB, outstanding bursts within axi_max_reads/writes, IDs
 // distinct. Drives at the falling edge and samples handshakes just after it, so every
 // sampled handshake is the one the next rising edge completes.
@@ -15,6 +22,7 @@ class idn_axi_slave;
     int unsigned     beat;
     longint unsigned due;
     logic [1:0]      resp;
+    int unsigned     seq;
   } burst_t;
 
   typedef struct {
@@ -47,6 +55,13 @@ class idn_axi_slave;
   int unsigned b_valid_pct = 100;
   int unsigned rand_err_permille = 0;
   err_range_t err_ranges[$];
+  int unsigned r_interleave_pct = 0;
+  longint unsigned b_hold_until = 0;  // no B response before this cycle
+  bit r_hold;  // read bursts inside [r_hold_lo, r_hold_hi) wait while set
+  longint unsigned r_hold_lo;
+  longint unsigned r_hold_hi;
+  int unsigned r_hold_seen;  // read addresses accepted inside the held range
+  bit ar_stall;  // AR ready low while set
 
   // Statistics.
   longint unsigned cycle;
@@ -73,8 +88,12 @@ class idn_axi_slave;
   burst_t bcur;
   bit b_presenting;
   axi_w_t wbeats[$];
-  longint unsigned wbuf_addr[$];
-  byte unsigned wbuf_data[$];
+  // OKAY bytes of each write burst (by seq) until its B response makes them visible.
+  longint unsigned wbuf_addr[int unsigned][$];
+  byte unsigned wbuf_data[int unsigned][$];
+  int unsigned wbuf_beat[int unsigned][$];
+  int unsigned burst_seq;
+  int unsigned n_interleaved;  // switches away from a burst with beats still to send
   int unsigned rd_out;
   int unsigned wr_out;
   int unsigned rd_out_peak;  // most read and write bursts outstanding at once
@@ -96,6 +115,8 @@ class idn_axi_slave;
   function new(virtual idn_axi_if vif_i, idn_host_mem mem_i);
     vif = vif_i;
     mem = mem_i;
+    // Read interleaving for any test: +AXI_R_INTERLEAVE=<percent>.
+    void'($value$plusargs("AXI_R_INTERLEAVE=%d", r_interleave_pct));
   endfunction
 
   function void add_error_range(longint unsigned lo, longint unsigned hi, logic [1:0] resp,
@@ -124,6 +145,15 @@ class idn_axi_slave;
       return ($urandom % 2) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
     end
     return AXI_RESP_OKAY;
+  endfunction
+
+  // Hold every B response for cycles host cycles from now.
+  function void hold_b(int unsigned cycles);
+    b_hold_until = cycle + cycles;
+  endfunction
+
+  function bit read_held(burst_t b);
+    return r_hold && b.addr >= r_hold_lo && b.addr < r_hold_hi;
   endfunction
 
   function int unsigned latency();
@@ -172,6 +202,7 @@ class idn_axi_slave;
     wbeats.delete();
     wbuf_addr.delete();
     wbuf_data.delete();
+    wbuf_beat.delete();
     rcur_valid = 0;
     r_presenting = 0;
     b_presenting = 0;
@@ -214,6 +245,7 @@ class idn_axi_slave;
       b.beat = 0;
       b.due  = cycle + latency();
       b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b1);
+      if (read_held(b)) r_hold_seen++;
       rq.push_back(b);
     end
     if (s_r) begin
@@ -249,6 +281,8 @@ class idn_axi_slave;
       b.beat = 0;
       b.due  = 0;
       b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b0);
+      b.seq  = burst_seq++;
+      mem.note_aw(b.addr, burst_end(b), cycle);
       if (record_aw) begin
         aw_rec_t r;
         r.at   = $realtime + HOST_PERIOD_PS / 2.0 - 1.0;  // the rising edge of the handshake
@@ -262,7 +296,27 @@ class idn_axi_slave;
       b_presenting = 0;
       wr_id_busy.delete(bcur.id);
       wr_out--;
+      // The burst's bytes become visible with its response.
+      begin
+        longint unsigned ca[$];
+        byte unsigned cd[$];
+        int unsigned cb[$];
+        if (wbuf_addr.exists(bcur.seq)) begin
+          ca = wbuf_addr[bcur.seq];
+          cd = wbuf_data[bcur.seq];
+          cb = wbuf_beat[bcur.seq];
+        end
+        mem.commit_burst(bcur.addr, burst_end(bcur), cycle, ca, cd, cb);
+      end
+      wbuf_addr.delete(bcur.seq);
+      wbuf_data.delete(bcur.seq);
+      wbuf_beat.delete(bcur.seq);
     end
+  endfunction
+
+  // End (exclusive) of the bytes a burst covers.
+  function longint unsigned burst_end(burst_t b);
+    return (b.addr & ~longint'(BUS_BYTES - 1)) + (longint'(b.len) + 1) * BUS_BYTES;
   endfunction
 
   // Write the buffered W beats into the oldest bursts whose address is known.
@@ -290,8 +344,9 @@ class idn_axi_slave;
       if (wq[0].resp == AXI_RESP_OKAY) begin
         for (int unsigned j = 0; j < BUS_BYTES; j++) begin
           if (w.strb[j]) begin
-            wbuf_addr.push_back(base + j);
-            wbuf_data.push_back(w.data[8*j+:8]);
+            wbuf_addr[wq[0].seq].push_back(base + j);
+            wbuf_data[wq[0].seq].push_back(w.data[8*j+:8]);
+            wbuf_beat[wq[0].seq].push_back(wq[0].beat);
           end
         end
       end
@@ -303,11 +358,6 @@ class idn_axi_slave;
       end
       if (wq[0].beat == wq[0].len) begin
         burst_t b;
-        // A burst's bytes become visible together, at its last beat: a completion entry
-        // written in several beats is never seen half written.
-        foreach (wbuf_addr[i]) mem.write8(wbuf_addr[i], wbuf_data[i]);
-        wbuf_addr.delete();
-        wbuf_data.delete();
         b = wq.pop_front();
         b.due = cycle + latency();
         bq.push_back(b);
@@ -318,6 +368,9 @@ class idn_axi_slave;
   endfunction
 
   task run();
+    // Writes below the data region are the completion ring's.
+    mem.cpl_lo = 0;
+    mem.cpl_hi = data_lo;
     forever begin
       @(negedge vif.clk);
       cycle++;
@@ -339,15 +392,26 @@ class idn_axi_slave;
     rsp = '0;
     // Read data.
     if (!r_presenting) begin
+      // Interleave across IDs: put the current burst back among the due ones.
+      int unsigned left_id;
+      bit left;
+      left = 0;
+      if (rcur_valid && r_interleave_pct != 0 && pct(r_interleave_pct)) begin
+        rq.push_back(rcur);
+        rcur_valid = 0;
+        left = 1;
+        left_id = rcur.id;
+      end
       if (!rcur_valid) begin
         int due_idx[$];
-        foreach (rq[i]) if (rq[i].due <= cycle) due_idx.push_back(i);
+        foreach (rq[i]) if (rq[i].due <= cycle && !read_held(rq[i])) due_idx.push_back(i);
         if (due_idx.size() != 0) begin
           int k;
           k = due_idx[$urandom%due_idx.size()];
           rcur = rq[k];
           rq.delete(k);
           rcur_valid = 1;
+          if (left && rcur.id != left_id) n_interleaved++;
         end
       end
       if (rcur_valid && pct(r_valid_pct)) r_presenting = 1;
@@ -369,7 +433,7 @@ class idn_axi_slave;
     if (!b_presenting && bq.size() != 0) begin
       int due_idx[$];
       foreach (bq[i]) if (bq[i].due <= cycle) due_idx.push_back(i);
-      if (due_idx.size() != 0 && pct(b_valid_pct)) begin
+      if (due_idx.size() != 0 && cycle >= b_hold_until && pct(b_valid_pct)) begin
         int k;
         k = due_idx[$urandom%due_idx.size()];
         bcur = bq[k];
@@ -384,7 +448,7 @@ class idn_axi_slave;
       rsp.b.id = bcur.id;
       rsp.b.resp = bcur.resp;
     end
-    rsp.ar_ready = pct(ar_ready_pct);
+    rsp.ar_ready = !ar_stall && pct(ar_ready_pct);
     rsp.aw_ready = pct(aw_ready_pct);
     rsp.w_ready  = pct(w_ready_pct);
     vif.rsp <= rsp;

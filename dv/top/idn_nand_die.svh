@@ -27,6 +27,10 @@
 // plane), a stuck-busy die that stays busy until reset, a die that goes silent at its next
 // status read, and a die that stops after a given number of bytes of its next data-out;
 // a silent die drives no byte on any read strobe until reset.
+// Every array read, program and erase is logged when it starts (arr_log: kind, rows,
+// cycle), so tests can check the order of operations per block; a resumed operation is
+// not logged again. A program of a page that is not erased (programmed since its block's
+// last erase, or preloaded) is an error (n_prog_not_erased).
 class idn_nand_die;
   typedef struct {
     int unsigned col;
@@ -40,6 +44,13 @@ class idn_nand_die;
     int unsigned planes;
     bit [1:0]    fail_mask;
   } op_rec_t;
+
+  typedef struct {
+    int              op;       // arr_op_e
+    int unsigned     rows[2];
+    int unsigned     nrows;
+    longint unsigned at;
+  } arr_rec_t;
 
   typedef struct {
     byte unsigned    addr;
@@ -71,6 +82,8 @@ class idn_nand_die;
   bit stuck_next;
   op_rec_t prog_log[int unsigned];
   op_rec_t erase_log[int unsigned];
+  arr_rec_t arr_log[$];
+  int unsigned n_prog_not_erased;
   bit silent_status_next;  // go silent at the next status read
   int stop_dout_after = -1;  // go silent after this many bytes of the next data-out
   bit silent;  // drives no byte on a read strobe until reset
@@ -274,7 +287,9 @@ class idn_nand_die;
   // ---------------------------------------------------------------------------------------
   // Busy timers, advanced once per core cycle.
   // ---------------------------------------------------------------------------------------
-  function void start_array(arr_op_e op, int unsigned duration, const ref int unsigned rows[$]);
+  function void start_array(arr_op_e op, int unsigned duration, const ref int unsigned rows[$],
+                            input bit resumed = 0);
+    if (!resumed && op != ARR_RESET) log_array(op, rows);
     if (arr_op != ARR_NONE && op != ARR_RESET) begin
       idn_dv_log::error(
           $sformatf(
@@ -288,6 +303,50 @@ class idn_nand_die;
       stuck = 1;
       stuck_next = 0;
     end
+  endfunction
+
+  function void log_array(arr_op_e op, const ref int unsigned rows[$]);
+    arr_rec_t r;
+    r.op = int'(op);
+    r.nrows = rows.size();
+    r.rows = '{0, 0};
+    foreach (rows[i]) if (i < 2) r.rows[i] = rows[i];
+    r.at = now;
+    arr_log.push_back(r);
+  endfunction
+
+  // Array operations that touched block blk (a two-plane operation counts for both blocks),
+  // from log index from on, as a string of kinds and pages ("P3 R3 E"), for order checks.
+  function string block_ops(int unsigned blk, int unsigned from = 0);
+    string s;
+    s = "";
+    for (int unsigned i = from; i < arr_log.size(); i++) begin
+      for (int unsigned k = 0; k < arr_log[i].nrows && k < 2; k++) begin
+        int unsigned r;
+        r = arr_log[i].rows[k];
+        if (row_block(r) != blk) continue;
+        if (s.len() != 0) s = {s, " "};
+        case (arr_log[i].op)
+          int'(ARR_READ): s = {s, $sformatf("R%0d", row_page(r))};
+          int'(ARR_PROG): s = {s, $sformatf("P%0d", row_page(r))};
+          default: s = {s, "E"};
+        endcase
+      end
+    end
+    return s;
+  endfunction
+
+  // Whether an array operation from log index from on touched row (or its block for an
+  // erase).
+  function bit touched(int unsigned row, int unsigned from = 0);
+    for (int unsigned i = from; i < arr_log.size(); i++) begin
+      for (int unsigned k = 0; k < arr_log[i].nrows && k < 2; k++) begin
+        if (arr_log[i].rows[k] == row) return 1;
+        if (arr_log[i].op == int'(ARR_ERASE) && row_block(arr_log[i].rows[k]) == row_block(row))
+          return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function void finish_array();
@@ -476,6 +535,21 @@ class idn_nand_die;
   // Program of rows confirmed by 10h (last: busy until the array is done) or 15h (cache:
   // ready again after tCBSY while the array programs).
   function void start_program(const ref int unsigned rows[$], input bit last);
+    foreach (rows[i]) begin
+      if (pages.exists(rows[i])) begin
+        n_prog_not_erased++;
+        idn_dv_log::error($sformatf(
+                          "%s: program of block %0d page %0d, which is not erased",
+                          name(),
+                          row_block(
+                              rows[i]
+                          ),
+                          row_page(
+                              rows[i]
+                          )
+                          ));
+      end
+    end
     start_array(ARR_PROG, t_prog, rows);
     arr_cache_prog = !last;
     if (last) begin
@@ -745,7 +819,7 @@ class idn_nand_die;
             suspended = 0;
             op_resumed = 1;
             last_resume_at = now;
-            start_array(susp_op, susp_remaining, susp_rows);
+            start_array(susp_op, susp_remaining, susp_rows, 1);
             io_wait_array = 1;
             rdy_q = 0;
           end

@@ -5,8 +5,18 @@
 // program stores on flash (or, for a program whose data-in met a double-bit buffer error,
 // the page it leaves unchanged). Flash contents come from its own BCH encoder (idn_bch_ref),
 // CRC-32 (idn_crc32_ref) and scrambler (idn_scrambler_ref), never from the design.
-// Commands are predicted in posting order; the block keeps command order per block, and
-// tests do not race commands to one page across blocks.
+// Commands are predicted in posting order, which is the order the block accepts them in
+// (block order from acceptance: every command of a block runs on the die after every older
+// accepted command of that block), and tests do not race commands to one page across
+// rings. exp_block_ops keeps, per die and block, the array operations the accepted
+// commands run on that block in acceptance order ("P3 R3 E": program and read of page 3,
+// then an erase; one read per attempt of a read), for comparison with the die's log.
+// Aborts before fetch: an abort the test writes for a tag that is not in the block's tag
+// table (abort_not_in_flight) is held pending for the tag; the next accepted descriptor with
+// that tag completes ST_ABORTED and runs nothing; a second abort while one is pending is
+// counted as a miss (exp_abort_miss, REG_STAT_ABORT_MISS). XOR fields: a read or program
+// whose descriptor carries a non-zero XOR arg is refused with ST_XOR_ERROR (xor_info
+// XE_BAD_FIELDS) after the other validation checks, until the XOR commands are built.
 class idn_ref_model;
   localparam int SHADOW_ERASED = -1;
   localparam int SHADOW_UNKNOWN = -2;
@@ -22,20 +32,23 @@ class idn_ref_model;
   idn_host_mem         mem;
 
   // Register settings the firmware programmed.
-  bit                  scramble_en                        = 1;
-  logic         [15:0] scramble_key                       = 16'h5A3C;
-  int unsigned         erased_thresh                      = 64;
+  bit                  scramble_en                           = 1;
+  logic         [15:0] scramble_key                          = 16'h5A3C;
+  int unsigned         erased_thresh                         = 64;
 
   // Shadow flash: key {die, row}.
-  byte unsigned        shadow[longint unsigned]     [];
-  int                  sec_state[longint unsigned]  [];
-  flip_t               flips[longint unsigned]      [$ ];
+  byte unsigned        shadow[longint unsigned]        [];
+  int                  sec_state[longint unsigned]     [];
+  flip_t               flips[longint unsigned]         [$ ];
   bit                  prog_fail[longint unsigned];
   bit                  erase_fail[longint unsigned];
   bit                  stuck[int unsigned];
   // Dies that go silent at their next status read: the next command to the die.
   bit                  silent_status[int unsigned];
   bit                  tag_busy[int unsigned];
+  bit                  abort_pending[int unsigned];
+  int unsigned         exp_abort_miss;
+  string               exp_block_ops[longint unsigned];
 
   function new(idn_host_mem mem_i);
     mem = mem_i;
@@ -194,8 +207,32 @@ class idn_ref_model;
         sum += len;
       end
       if (sum != need) return ST_BAD_SGL;
+      if (d.rsvd2.arg != 0) return ST_XOR_ERROR;
     end
     return ST_SUCCESS;
+  endfunction
+
+  // xor_info of a refused command's completion (ST_XOR_ERROR from validate).
+  function int unsigned exp_xor_info(idn_cmd c);
+    return (validate(c) == ST_XOR_ERROR) ? int'(XE_BAD_FIELDS) : int'(XE_NONE);
+  endfunction
+
+  // An abort the test writes for a tag that is not in the tag table (before its
+  // descriptor is accepted, or for a tag not posted yet): held, or a miss when one is held.
+  function void abort_not_in_flight(int unsigned tag);
+    if (abort_pending.exists(tag)) exp_abort_miss++;
+    else abort_pending[tag] = 1;
+  endfunction
+
+  static function longint unsigned block_key(int unsigned die, int unsigned block);
+    return (longint'(die) << 32) | block;
+  endfunction
+
+  function void add_block_op(int unsigned die, int unsigned block, string op);
+    longint unsigned k;
+    k = block_key(die, block);
+    if (!exp_block_ops.exists(k) || exp_block_ops[k].len() == 0) exp_block_ops[k] = op;
+    else exp_block_ops[k] = {exp_block_ops[k], " ", op};
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -220,6 +257,14 @@ class idn_ref_model;
       return;
     end
     tag_busy[c.tag] = 1;
+    // A pending abort applies at acceptance: nothing reaches the die, no data moves.
+    if (abort_pending.exists(c.tag)) begin
+      abort_pending.delete(c.tag);
+      c.abort_asked = 1;
+      c.st_allowed.push_back(ST_ABORTED);
+      c.data_sector_bytes = c.raw ? SLOT_BYTES : SECTOR_BYTES;
+      return;
+    end
     if (c.expect_axi_error || c.expect_timeout_or_ok) begin
       int unsigned row;
       row = row_of(c.block, c.page);
@@ -334,6 +379,7 @@ class idn_ref_model;
     if (c.raw) begin
       read_raw(c.die, row, raw, state);
       consume_first_reads(c);
+      add_block_op(c.die, c.block, $sformatf("R%0d", c.page));
       k = 0;
       for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
         if (!c.mask[s]) continue;
@@ -384,6 +430,7 @@ class idn_ref_model;
           end
         end
         consume_first_reads(c);
+        add_block_op(c.die, c.block, $sformatf("R%0d", c.page));
         failed = now_failed;
         if (failed == 0 || attempts >= c.retry_max) break;
         attempts++;
@@ -461,6 +508,7 @@ class idn_ref_model;
       c.st_allowed.push_back(ST_BUF_ECC);
       return;
     end
+    add_block_op(c.die, c.block, $sformatf("P%0d", c.page));
     if (prog_fail.exists(key(c.die, row))) begin
       prog_fail.delete(key(c.die, row));
       c.st_allowed.push_back(ST_PROGRAM_FAIL);
@@ -478,6 +526,7 @@ class idn_ref_model;
   function void predict_erase(idn_cmd c);
     longint unsigned bk;
     bk = (longint'(c.die) << 32) | c.block;
+    add_block_op(c.die, c.block, "E");
     if (erase_fail.exists(bk)) begin
       erase_fail.delete(bk);
       c.st_allowed.push_back(ST_ERASE_FAIL);

@@ -14,25 +14,34 @@
 // corrected sectors count, on every attempt); the bytes of the sectors delivered under
 // UNCORRECTABLE or CRC_ERROR are checked like those of a successful read, and the host
 // bytes of failed and erased sectors (never copied) and of a rejected descriptor's buffer
-// must still hold the pattern the firmware filled them with.
+// must still hold the pattern the firmware filled them with, as must those of a read the
+// model predicts ABORTED alone (an abort that applied before the die). Every completion is
+// checked against the write ordering the host memory recorded: the entry's first write
+// address comes after every B response of the writes to its command's host buffer (no
+// completion before its data is visible). With check_no_die_op, a command rejected at
+// validation or predicted ABORTED alone must not appear in its die's array log.
 class idn_scoreboard;
   idn_host_mem     mem;
-  idn_nand_die     dies                      [NUM_DIES];
+  idn_nand_die     dies                                                     [NUM_DIES];
   idn_coverage     cov;
   idn_cmd          pending[longint unsigned];
-  idn_cmd          completed                 [       $];
+  idn_cmd          completed                                                [       $];
   int unsigned     n_completions;
   int unsigned     n_status[byte unsigned];
   longint unsigned delivered_bytes;
   longint unsigned checked_bytes;
-  bit              stop_on_unexpected                    = 0;
-  bit              check_plane_fail                      = 0;
+  bit              stop_on_unexpected                                                   = 0;
+  bit              check_plane_fail                                                     = 0;
   // Fault tallies: completions for nothing pending, bytes that differ from the model,
   // completions whose status or plane_fail the prediction does not allow.
   int unsigned     n_unexpected;
   longint unsigned n_bad_bytes;
   int unsigned     n_bad_status;
   int unsigned     n_plane_fail_checked;
+  bit              check_no_die_op                                                      = 0;
+  int unsigned     n_cpl_order_errors;
+  int unsigned     n_cpl_order_checked;
+  int unsigned     die_mark[longint unsigned];  // die log length at posting
 
   function new(idn_host_mem mem_i, idn_coverage cov_i);
     mem = mem_i;
@@ -53,6 +62,45 @@ class idn_scoreboard;
                         "sb: ring %0d index %0d posted twice while pending", c.ring, c.index));
     end
     pending[k] = c;
+    if (c.die < NUM_DIES && dies[c.die] != null) die_mark[k] = dies[c.die].arr_log.size();
+  endfunction
+
+  // The model expects this command to run nothing on its die.
+  function bit runs_nothing(idn_cmd c);
+    return c.exp_rejected || (c.st_allowed.size() == 1 && c.st_allowed[0] == ST_ABORTED);
+  endfunction
+
+  // The completion entry's first write address came after every B response of the writes
+  // to the command's host buffer.
+  function void check_cpl_order(idn_cmd c);
+    longint unsigned at;
+    bit found;
+    at = mem.cpl_issue_cycle(c.ring, c.index, c.tag, found);
+    if (!found) begin
+      n_cpl_order_errors++;
+      idn_dv_log::error(
+          $sformatf(
+          "sb: %s: completion read by the firmware but never written over AXI", c.describe()));
+      return;
+    end
+    n_cpl_order_checked++;
+    for (int unsigned i = 0; i < c.seg_count && i < SG_SEGMENTS; i++) begin
+      longint unsigned bad;
+      string why;
+      if (!mem.writes_done_before(c.seg_addr[i], c.seg_len[i], at, bad, why)) begin
+        n_cpl_order_errors++;
+        idn_dv_log::error($sformatf(
+                          "sb: %s: completion written from host cycle %0d before its data at %h %s",
+                          c.describe(),
+                          at,
+                          bad,
+                          {
+                            "was visible: ", why
+                          }
+                          ));
+        return;
+      end
+    end
   endfunction
 
   function idn_cmd completion(cpl_t cpl, longint unsigned cycle);
@@ -74,6 +122,25 @@ class idn_scoreboard;
     end
     c = pending[k];
     pending.delete(k);
+    check_cpl_order(c);
+    if (check_no_die_op && runs_nothing(
+            c
+        ) && c.die < NUM_DIES && die_mark.exists(
+            k
+        ) && dies[c.die].touched(
+            idn_ref_model::row_of(c.block, c.page), die_mark[k]
+        )) begin
+      n_bad_status++;
+      idn_dv_log::error($sformatf(
+                        "sb: %s: status %h, but the die ran an array operation on it (%s)",
+                        c.describe(),
+                        cpl.status,
+                        dies[c.die].block_ops(
+                            c.block, die_mark[k]
+                        )
+                        ));
+    end
+    if (die_mark.exists(k)) die_mark.delete(k);
     c.done = 1;
     c.cpl = cpl;
     c.completed_cycle = cycle;
@@ -150,6 +217,8 @@ class idn_scoreboard;
     end
     if (c.exp_rejected && c.opcode == DESC_OP_READ)
       check_untouched(c, c.mask, "rejected descriptor");
+    if (!c.exp_rejected && runs_nothing(c) && c.opcode == DESC_OP_READ)
+      check_untouched(c, c.mask, "read aborted before the die");
     if (c.opcode == DESC_OP_PROGRAM && (p.status == ST_SUCCESS || p.status == ST_BUF_ECC) &&
         c.check_flash)
       check_flash(c);
