@@ -199,6 +199,12 @@ AXI outstanding peaks (read, program loads)  fig_read_2plane, fig_pr.. (figure) 
 STAT_CORR (corrected bits total)             none                      none                 not yet
 STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed)           exists
 erase suspend                                suspend (c)               cg_event.suspend     exists
+block order from acceptance, one doorbell    order_same_block          (die log)            exists *
+abort before the descriptor is fetched       abort_before_fetch        cg_event.abort       exists *
+completion writes never starved by B2H       cpl_wr_deadlock           (directed)           exists *
+phase bit never before the rest of an entry  cpl_whole                 (host memory check)  exists *
+XOR fields refused (ST_XOR_ERROR)            xor_fields_refused        (directed)           exists *
+completion written after its data's B        every test                (check)              exists
 ============================================ ========================= ==================== =========
 
 \* Written from the specification for features that the RTL of this release does not
@@ -207,7 +213,11 @@ per-die command queues, channel reset, a program ended without its confirm after
 double-bit buffer error, a suspend decided from what the die tells); each fails until its
 feature lands and is listed in ``dv/known_failures.txt`` with its reason (on the tree it
 was run on; the list says which are known to fail). ``fig_read_2plane`` also posts sequential
-pages, so it will use cache reads when the sequencer issues them.
+pages, so it will use cache reads when the sequencer issues them. ``order_same_block``,
+``abort_before_fetch``, ``cpl_wr_deadlock``, ``cpl_whole`` and ``xor_fields_refused`` are
+written from the contract of block order from acceptance, aborts before fetch, DMA write
+entries for completions, whole completions and the XOR-field refusal; they fail on RTL
+without those rules and are not listed in ``dv/known_failures.txt``.
 
 New directed tests
 ------------------
@@ -353,6 +363,74 @@ AXI outstanding peaks
   Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
   split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
   knob never took effect.
+
+``order_same_block``
+  Block order from acceptance. Per round, in one doorbell, on fresh blocks of dies spread
+  over the channels: a program then a read of the same page, a program then an erase of
+  the same block, a read of an erased page then a program of it; each page is read back in
+  a later doorbell. Round 2 slows the program's host data (AXI latency 200 to 400 cycles).
+  The model predicts in acceptance order, so the later command must see the earlier one's
+  effect (the read returns the programmed data; the page reads ERASED after the erase; the
+  read before the program completes ERASED). Fails also when the die's log of array
+  operations on a block differs from the model's acceptance order (``exp_block_ops``,
+  e.g. ``P0 R0 R0``) or a page was programmed without being erased. Does not cover
+  commands of one block posted on different rings (their order is the fetch's), two-plane
+  pairs, or order across a reset or a time-out.
+
+``abort_before_fetch``
+  Aborts before fetch. A read, a program and an erase, each aborted (a) before the
+  doorbell, (b) after it with every read address refused (before the fetch), (c) with the
+  descriptor's read burst accepted and held (in flight), (d) right after it with a
+  300-cycle AXI latency: each must complete ``ST_ABORTED`` without abort_late, with no
+  array operation on its row or block since it was posted and, for a read, its host
+  buffer untouched. A tag aborted three times before its descriptor, then posted: one
+  ``ST_ABORTED``, two misses; an abort of a read queued behind a slow read is applied, not a
+  miss; ``REG_STAT_ABORT_MISS`` must be 0 after reset and count exactly the model's
+  misses. Afterwards every tag used runs a plain read (no pending abort left), the aborted
+  program's page reads ERASED and the aborted erase's block still holds its data. Does
+  not cover a pending abort across a block reset, a pending abort whose descriptor fails
+  validation, or an abort racing the descriptor's acceptance cycle.
+
+``cpl_wr_deadlock``
+  DMA write entries for completions. Four reads on one die and three erases on each of
+  three other dies are posted with every AXI write response held for 15,000 host cycles
+  (``idn_axi_slave::hold_b``); six rounds with tBERS 1,500 to 10,000 cycles, so the erases
+  finish before, while and after the reads' host writes hold the write entries. Every
+  command must complete once within 10,000 host cycles of the release (the firmware's
+  time-outs are far longer); the test also fails when no write was issued during the
+  hold. The workload is boot-sized and runs unchanged in datacenter, where it does not
+  fill the write entries the same way. Does not argue the absence of a cycle of waits; it
+  samples six timings on one seed.
+
+``cpl_whole``
+  Whole completions. With ``cpl_whole_check`` the host memory checks, when a completion's
+  phase bit becomes visible (at the B response of the burst carrying dword 0), that bytes
+  4 to 15 of the entry were made visible by an earlier burst since the slot's previous
+  phase change, or are in the same beat as the phase (one beat per entry at 512 bits, two
+  at 64 bits). A 16-entry ring wraps at least five times under reads, programs and erases
+  on every die with B latency 1 to 300 cycles and B valid 50 %. Fails also when fewer
+  phase changes than completions were checked or the ring did not wrap. Checks bytes 0 to
+  2 of dword 0 only through the scoreboard; does not check entries written by a
+  narrow-strobe burst that rewrites the phase byte alone.
+
+``xor_fields_refused``
+  XOR fields refused until the XOR commands are built: a program with ``XOR_ARG_ADD``
+  (dword 2 bit 27), a program with a reserved arg bit, a read and a raw read with
+  ``XOR_ARG_AUTO`` complete ``ST_XOR_ERROR`` with ``xor_info`` ``XE_BAD_FIELDS``; opcodes
+  5 (rebuild) and 6 (parity program) ``ST_BAD_OPCODE``. None may run an array operation
+  (``check_no_die_op``) or write a read's host buffer; the refused programs' pages then
+  read ERASED and the reads' pages read back their data. The model checks the XOR arg
+  after the other validation codes and ignores ``idx`` when the arg is zero; neither
+  order is exercised, nor erase or reset with XOR fields.
+
+Models that see replays and ordering (every test): ``idn_axi_slave`` makes a write burst's
+bytes visible at its B response (not at WLAST), and interleaves read beats across IDs with
+``r_interleave_pct`` (0 by default; ``+AXI_R_INTERLEAVE=<percent>`` for any test); the
+scoreboard checks that every completion's first write address comes after every B response
+of the writes to its command's host buffer (records kept by ``idn_host_mem``); the die model
+flags a program of a page that is not erased (``n_prog_not_erased``) and logs every array
+read, program and erase when it starts (``arr_log``). Array operations per command are not
+counted or checked against the model yet.
 
 Seeds
 -----

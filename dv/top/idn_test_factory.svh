@@ -3,6 +3,11 @@
 `include "idn_test_mut_desc_beat_error.svh"
 `include "idn_test_mut_ring_page_cross.svh"
 `include "idn_test_cov_miscorrect.svh"
+`include "idn_test_order_same_block.svh"
+`include "idn_test_abort_before_fetch.svh"
+`include "idn_test_cpl_wr_deadlock.svh"
+`include "idn_test_cpl_whole.svh"
+`include "idn_test_xor_fields_refused.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -190,6 +195,11 @@ class idn_test_factory;
       "mut_desc_beat_error": return idn_test_mut_desc_beat_error::make(env);
       "mut_ring_page_cross": return idn_test_mut_ring_page_cross::make(env);
       "cov_miscorrect": return idn_test_cov_miscorrect::make(env);
+      "order_same_block": return idn_test_order_same_block::make(env);
+      "abort_before_fetch": return idn_test_abort_before_fetch::make(env);
+      "cpl_wr_deadlock": return idn_test_cpl_wr_deadlock::make(env);
+      "cpl_whole": return idn_test_cpl_whole::make(env);
+      "xor_fields_refused": return idn_test_xor_fields_refused::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
