@@ -408,10 +408,11 @@ AXI outstanding peaks
   4 to 15 of the entry were made visible by an earlier burst since the slot's previous
   phase change, or are in the same beat as the phase (one beat per entry at 512 bits, two
   at 64 bits). A 16-entry ring wraps at least five times under reads, programs and erases
-  on every die with B latency 1 to 300 cycles and B valid 50 %. Fails also when fewer
-  phase changes than completions were checked or the ring did not wrap. Checks bytes 0 to
-  2 of dword 0 only through the scoreboard; does not check entries written by a
-  narrow-strobe burst that rewrites the phase byte alone.
+  on every die with B latency 1 to 300 cycles, B valid 50 % and read beats interleaved
+  across IDs (30 %). Fails also when fewer phase changes than completions were checked,
+  the ring did not wrap or no read burst was interleaved. Checks bytes 0 to 2 of dword 0
+  only through the scoreboard; does not check entries written by a narrow-strobe burst
+  that rewrites the phase byte alone.
 
 ``xor_fields_refused``
   XOR fields refused until the XOR commands are built: a program with ``XOR_ARG_ADD``
@@ -429,8 +430,11 @@ bytes visible at its B response (not at WLAST), and interleaves read beats acros
 scoreboard checks that every completion's first write address comes after every B response
 of the writes to its command's host buffer (records kept by ``idn_host_mem``); the die model
 flags a program of a page that is not erased (``n_prog_not_erased``) and logs every array
-read, program and erase when it starts (``arr_log``). Array operations per command are not
-counted or checked against the model yet.
+read, program and erase when it starts (``arr_log``). With ``check_op_count`` (set by the
+five tests above) the scoreboard counts each command's array operations on its row (its
+block for an erase) between posting and completion against the model: one read per
+attempt (the predicted retries), one program, one erase; the other tests leave it off,
+since their rows can see several commands at once.
 
 Seeds
 -----

@@ -23,6 +23,7 @@ class idn_axi_slave;
     longint unsigned due;
     logic [1:0]      resp;
     int unsigned     seq;
+    longint unsigned aw_cycle;
   } burst_t;
 
   typedef struct {
@@ -203,6 +204,7 @@ class idn_axi_slave;
     wbuf_addr.delete();
     wbuf_data.delete();
     wbuf_beat.delete();
+    mem.drop_open_writes();
     rcur_valid = 0;
     r_presenting = 0;
     b_presenting = 0;
@@ -275,13 +277,14 @@ class idn_axi_slave;
       if (wr_out > wr_out_peak) wr_out_peak = wr_out;
       if (wr_out > CFG.axi_max_writes)
         idn_dv_log::error($sformatf("axi: %0d writes outstanding", wr_out));
-      b.id   = s_aw_pl.id;
+      b.id = s_aw_pl.id;
       b.addr = s_aw_pl.addr;
-      b.len  = s_aw_pl.len;
+      b.len = s_aw_pl.len;
       b.beat = 0;
-      b.due  = 0;
+      b.due = 0;
       b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b0);
-      b.seq  = burst_seq++;
+      b.seq = burst_seq++;
+      b.aw_cycle = cycle;
       mem.note_aw(b.addr, burst_end(b), cycle);
       if (record_aw) begin
         aw_rec_t r;
@@ -306,7 +309,7 @@ class idn_axi_slave;
           cd = wbuf_data[bcur.seq];
           cb = wbuf_beat[bcur.seq];
         end
-        mem.commit_burst(bcur.addr, burst_end(bcur), cycle, ca, cd, cb);
+        mem.commit_burst(bcur.addr, burst_end(bcur), bcur.aw_cycle, cycle, ca, cd, cb);
       end
       wbuf_addr.delete(bcur.seq);
       wbuf_data.delete(bcur.seq);

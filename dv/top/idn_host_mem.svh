@@ -75,12 +75,8 @@ class idn_host_mem;
   // ---------------------------------------------------------------------------------------
   // Address handshake of a write burst covering [lo, hi).
   function void note_aw(longint unsigned lo, longint unsigned hi, longint unsigned cycle);
-    if (hi <= lo) return;
-    if (in_cpl(lo)) begin
-      for (longint unsigned s = lo / SLOT; s <= (hi - 1) / SLOT; s++)
-      if (!slot_aw.exists(s)) slot_aw[s] = cycle;
-      return;
-    end
+    // A completion burst's slots are known from its strobes: recorded at its commit.
+    if (hi <= lo || in_cpl(lo)) return;
     for (longint unsigned g = lo >> GRAN_SHIFT; g <= (hi - 1) >> GRAN_SHIFT; g++) begin
       gran_aw[g] = cycle;
       if (gran_open.exists(g)) gran_open[g]++;
@@ -88,11 +84,20 @@ class idn_host_mem;
     end
   endfunction
 
-  // B response of a burst covering [lo, hi): its OKAY bytes become visible (addr, data and
-  // beat number per byte; an error response writes nothing).
-  function void commit_burst(longint unsigned lo, longint unsigned hi, longint unsigned cycle,
-                             const ref longint unsigned addr[$], const ref byte unsigned data[$],
-                             const ref int unsigned beat[$]);
+  // A reset of the block drops every write burst in flight: none will get its response.
+  function void drop_open_writes();
+    gran_open.delete();
+    slot_aw.delete();
+  endfunction
+
+  // B response of a burst covering [lo, hi) whose address handshake came at aw_cycle: its
+  // OKAY bytes become visible (addr, data and beat number per byte; an error response
+  // writes nothing). A completion slot any of whose bytes the burst writes takes aw_cycle
+  // as the first address handshake of its entry, unless an earlier burst of the entry set
+  // it (a slot's record is cleared when its phase changes).
+  function void commit_burst(longint unsigned lo, longint unsigned hi, longint unsigned aw_cycle,
+                             longint unsigned cycle, const ref longint unsigned addr[$],
+                             const ref byte unsigned data[$], const ref int unsigned beat[$]);
     int unsigned phase_beat[longint unsigned];
     commit_seq++;
     if (hi > lo && !in_cpl(lo)) begin
@@ -107,6 +112,7 @@ class idn_host_mem;
       if (in_cpl(a)) begin
         longint unsigned s;
         s = a / SLOT;
+        if (!slot_aw.exists(s)) slot_aw[s] = aw_cycle;
         if (a % SLOT == PHASE_BYTE && (read8(a) ^ data[i]) >> 7 != 0) phase_beat[s] = beat[i];
         byte_seq[a]  = commit_seq;
         byte_beat[a] = beat[i];

@@ -336,6 +336,22 @@ class idn_nand_die;
     return s;
   endfunction
 
+  // Array operations of kind op (a read or program of row, an erase of its block) from
+  // log index from on.
+  function int unsigned count_ops(arr_op_e op, int unsigned row, int unsigned from = 0);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = from; i < arr_log.size(); i++) begin
+      if (arr_log[i].op != int'(op)) continue;
+      for (int unsigned k = 0; k < arr_log[i].nrows && k < 2; k++) begin
+        if (op == ARR_ERASE ? row_block(arr_log[i].rows[k]) == row_block(row) :
+            arr_log[i].rows[k] == row)
+          n++;
+      end
+    end
+    return n;
+  endfunction
+
   // Whether an array operation from log index from on touched row (or its block for an
   // erase).
   function bit touched(int unsigned row, int unsigned from = 0);

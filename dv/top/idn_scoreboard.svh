@@ -19,29 +19,36 @@
 // checked against the write ordering the host memory recorded: the entry's first write
 // address comes after every B response of the writes to its command's host buffer (no
 // completion before its data is visible). With check_no_die_op, a command rejected at
-// validation or predicted ABORTED alone must not appear in its die's array log.
+// validation or predicted ABORTED alone must not appear in its die's array log. With
+// check_op_count (tests whose rows see one command at a time), every command's array
+// operations on its die between posting and completion are counted against the model: a
+// read one per attempt (its retries as predicted), a program or erase one, so a replayed
+// operation fails.
 class idn_scoreboard;
   idn_host_mem     mem;
-  idn_nand_die     dies                                                     [NUM_DIES];
+  idn_nand_die     dies                       [NUM_DIES];
   idn_coverage     cov;
   idn_cmd          pending[longint unsigned];
-  idn_cmd          completed                                                [       $];
+  idn_cmd          completed                  [       $];
   int unsigned     n_completions;
   int unsigned     n_status[byte unsigned];
   longint unsigned delivered_bytes;
   longint unsigned checked_bytes;
-  bit              stop_on_unexpected                                                   = 0;
-  bit              check_plane_fail                                                     = 0;
+  bit              stop_on_unexpected                     = 0;
+  bit              check_plane_fail                       = 0;
   // Fault tallies: completions for nothing pending, bytes that differ from the model,
   // completions whose status or plane_fail the prediction does not allow.
   int unsigned     n_unexpected;
   longint unsigned n_bad_bytes;
   int unsigned     n_bad_status;
   int unsigned     n_plane_fail_checked;
-  bit              check_no_die_op                                                      = 0;
+  bit              check_no_die_op                        = 0;
+  bit              check_op_count                         = 0;
+  int unsigned     n_op_count_checked;
   int unsigned     n_cpl_order_errors;
   int unsigned     n_cpl_order_checked;
-  int unsigned     die_mark[longint unsigned];  // die log length at posting
+  // Length of each pending command's die log when it was posted.
+  int unsigned     die_mark[longint unsigned];
 
   function new(idn_host_mem mem_i, idn_coverage cov_i);
     mem = mem_i;
@@ -68,6 +75,69 @@ class idn_scoreboard;
   // The model expects this command to run nothing on its die.
   function bit runs_nothing(idn_cmd c);
     return c.exp_rejected || (c.st_allowed.size() == 1 && c.st_allowed[0] == ST_ABORTED);
+  endfunction
+
+  // The die's array log since the command was posted (mark): nothing for a command the
+  // model expects to run nothing (check_no_die_op), the model's count of operations
+  // otherwise (check_op_count).
+  function void check_die_ops(idn_cmd c, int unsigned mark);
+    if (c.die >= NUM_DIES) return;
+    if (check_no_die_op && runs_nothing(c) && dies[c.die].touched(row_of_cmd(c), mark)) begin
+      n_bad_status++;
+      idn_dv_log::error($sformatf(
+                        "sb: %s: status %h, but the die ran an array operation on it (%s)",
+                        c.describe(),
+                        c.cpl.status,
+                        dies[c.die].block_ops(
+                            c.block, mark
+                        )
+                        ));
+    end
+    if (check_op_count) check_ops(c, mark);
+  endfunction
+
+  // Array operations of the command against the model's count (reads: one per attempt).
+  function void check_ops(idn_cmd c, int unsigned mark);
+    idn_nand_die::arr_op_e op;
+    int unsigned want;
+    int unsigned got;
+    byte unsigned st;
+    st = c.cpl.status;
+    if (!c.status_ok(st) || runs_nothing(c)) return;
+    case (c.opcode)
+      DESC_OP_READ: begin
+        if (!c.check_retries) return;
+        op   = idn_nand_die::ARR_READ;
+        want = c.exp_retries + 1;
+      end
+      DESC_OP_PROGRAM: begin
+        if (st != ST_SUCCESS && st != ST_PROGRAM_FAIL) return;
+        op   = idn_nand_die::ARR_PROG;
+        want = 1;
+      end
+      DESC_OP_ERASE: begin
+        if (st != ST_SUCCESS && st != ST_ERASE_FAIL) return;
+        op   = idn_nand_die::ARR_ERASE;
+        want = 1;
+      end
+      default: return;
+    endcase
+    got = dies[c.die].count_ops(op, row_of_cmd(c), mark);
+    n_op_count_checked++;
+    if (got != want) begin
+      n_bad_status++;
+      idn_dv_log::error($sformatf(
+                        "sb: %s: %0d array %s operations on the die, the model expects %0d",
+                        c.describe(),
+                        got,
+                        op.name(),
+                        want
+                        ));
+    end
+  endfunction
+
+  static function int unsigned row_of_cmd(idn_cmd c);
+    return idn_ref_model::row_of(c.block, c.page);
   endfunction
 
   // The completion entry's first write address came after every B response of the writes
@@ -123,24 +193,6 @@ class idn_scoreboard;
     c = pending[k];
     pending.delete(k);
     check_cpl_order(c);
-    if (check_no_die_op && runs_nothing(
-            c
-        ) && c.die < NUM_DIES && die_mark.exists(
-            k
-        ) && dies[c.die].touched(
-            idn_ref_model::row_of(c.block, c.page), die_mark[k]
-        )) begin
-      n_bad_status++;
-      idn_dv_log::error($sformatf(
-                        "sb: %s: status %h, but the die ran an array operation on it (%s)",
-                        c.describe(),
-                        cpl.status,
-                        dies[c.die].block_ops(
-                            c.block, die_mark[k]
-                        )
-                        ));
-    end
-    if (die_mark.exists(k)) die_mark.delete(k);
     c.done = 1;
     c.cpl = cpl;
     c.completed_cycle = cycle;
@@ -148,6 +200,10 @@ class idn_scoreboard;
     if (n_status.exists(cpl.status)) n_status[cpl.status]++;
     else n_status[cpl.status] = 1;
     check(c);
+    if (die_mark.exists(k)) begin
+      check_die_ops(c, die_mark[k]);
+      die_mark.delete(k);
+    end
     if (cov != null) cov.sample_cpl(c);
     completed.push_back(c);
     return c;

@@ -4,8 +4,9 @@
 // earlier burst since the slot's previous phase change, or in the same beat as the phase
 // (one beat per entry on datacenter's 512-bit bus, two on boot's 64-bit bus). A 16-entry
 // completion ring wraps many times under a mix of reads, programs and erases on every die,
-// with random B latency (1 to 300 host cycles) and random B valid gaps. The test fails if no
-// phase change was checked for a completion.
+// with random B latency (1 to 300 host cycles), random B valid gaps and read beats
+// interleaved across IDs (30 %). The test fails if a completion's phase change was not
+// checked or no read burst was interleaved.
 class idn_test_cpl_whole extends idn_test_base;
   function new(idn_env env_i);
     super.new(env_i, "cpl_whole");
@@ -24,10 +25,12 @@ class idn_test_cpl_whole extends idn_test_base;
     env.axi.lat_max = 300;
     env.axi.b_valid_pct = 50;
     env.mem.cpl_whole_check = 1;
+    env.axi.r_interleave_pct = 30;
   endfunction
 
   virtual task body();
     int unsigned rounds;
+    env.sb.check_op_count = 1;
     // At least 80 completions, so the 16-entry ring wraps five times or more.
     rounds = (80 + NUM_DIES - 1) / NUM_DIES;
     if (rounds < 4) rounds = 4;
@@ -63,5 +66,9 @@ class idn_test_cpl_whole extends idn_test_base;
                         env.sb.n_completions
                         ));
     if (env.fw.cpl_wraps < 2) idn_dv_log::error("cpl_whole: the completion ring did not wrap");
+    idn_dv_log::info(
+        $sformatf("cpl_whole: %0d read bursts interleaved with another ID", env.axi.n_interleaved));
+    if (env.axi.n_interleaved == 0)
+      idn_dv_log::error("cpl_whole: no read burst was interleaved with another");
   endtask
 endclass

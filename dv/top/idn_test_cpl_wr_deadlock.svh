@@ -113,6 +113,7 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
   endfunction
 
   virtual task body();
+    env.sb.check_op_count = 1;
     for (int unsigned r = 0; r < ROUNDS && !hung; r++) round(r);
     foreach (env.dies[i]) env.dies[i].t_bers = 1500;
   endtask

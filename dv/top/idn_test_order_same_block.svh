@@ -6,7 +6,8 @@
 // data, (b) the page reads back ERASED afterwards, (c) the read completes ERASED and the
 // page then reads back as programmed. The die model's log of array operations on each
 // block must equal the model's acceptance order ("P0 R0", "P0 E", "R0 P0"); the die also
-// flags a program of a page that is not erased. Two rounds, the second with the program's
+// flags a program of a page that is not erased, and every command's array operations are
+// counted against the model (check_op_count). Two rounds, the second with the program's
 // host data slowed by AXI latency.
 class idn_test_order_same_block extends idn_test_base;
   typedef struct {
@@ -101,6 +102,7 @@ class idn_test_order_same_block extends idn_test_base;
   endfunction
 
   virtual task body();
+    env.sb.check_op_count = 1;
     round(0, 0);
     // Round 1: the program's data fetch slowed, so a younger command of its block that
     // went to the die on acceptance would run first.
@@ -110,6 +112,8 @@ class idn_test_order_same_block extends idn_test_base;
     env.axi.lat_min = 4;
     env.axi.lat_max = 60;
     check_order();
+    if (env.sb.n_op_count_checked == 0)
+      idn_dv_log::error("order_same_block: no command's array operations were counted");
     foreach (env.dies[i])
       if (env.dies[i].n_prog_not_erased != 0)
         idn_dv_log::error($sformatf(

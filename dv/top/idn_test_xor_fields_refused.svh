@@ -36,6 +36,7 @@ class idn_test_xor_fields_refused extends idn_test_base;
   virtual task body();
     int unsigned d;
     idn_cmd c;
+    env.sb.check_op_count = 1;
     env.sb.check_no_die_op = 1;
     d = 2 % NUM_DIES;
     // Each refused command on a page of its own, so the die's log attributes nothing wrongly.
