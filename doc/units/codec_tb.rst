@@ -97,7 +97,22 @@ configuration per build: ``-DCODEC_TB_BOOT`` selects ``CFG_BOOT``, otherwise
 ``codec_job_driver``
   One job input: a decode input (one per channel) or the encode input. Holds valid and the
   payload until ready; random idle cycles between jobs; the payload is random while valid
-  is low.
+  is low. A decode job gets its port's sector sequence number (``codec_job_t.seq``) in the
+  order the jobs leave the queue, from zero after a reset; the bench top streams the job's
+  slot with the same ``rx_strm_t.seq`` before offering the job.
+``codec_rx_driver``
+  A decode port driven as a PHY adapter drives it, for the tests that take the port from
+  the bench top's streamer (``cif.rx_man``): the receive stream and the job queue run
+  apart, so a sector's stream can overlap an earlier sector's job (a job waits for a set
+  number of groups of the next stream, or for that stream to be held 16 cycles); a stream
+  can be a whole stride (the codeword and its tail, the slot's bytes past the codeword), or
+  be cut after a set number of groups (no ``last``); a sector can get its job, no job, a
+  ``CODEC_DISCARD`` job with its seq, or a job with a wrong seq. Sectors are numbered per
+  port from zero after every flush. The flush: request ``rx_flush_i`` (level) once every
+  queued stream has ended and every job has been taken, the acknowledge must be low before,
+  rise within 2,000 cycles, stay high while the request is, and fall within 2,000 cycles
+  after the request falls. The edge of the group that holds the codeword's last lane word
+  is the sector's latency start.
 ``codec_rsp_monitor``
   Drives ``rsp_ready_i`` high at a set percentage and hands each response, with its edge,
   to the scoreboard.
@@ -118,8 +133,13 @@ configuration per build: ``-DCODEC_TB_BOOT`` selects ``CFG_BOOT``, otherwise
     than t errors returned CLEAN or CORRECTED is counted and fails the test;
   * raw: status DONE and the whole slot unchanged.
 
-  Parity bytes after a CLEAN or CORRECTED decode, the count of UNCORR and ERASED sectors
-  and the slot after ERASED are checked only with the slot rules below.
+  * every ERASED decode: the codeword all 0xFF (the correction unit's erased fill), the
+    bytes past it unchanged;
+  * a job expected ``SEC_PAIR_ERR`` (its seq does not match its channel's records): that
+    status, and the whole slot unchanged.
+
+  Parity bytes after a CLEAN or CORRECTED decode and the count of UNCORR and ERASED sectors
+  are checked only with the slot rules below.
 ``codec_env``
   Builds the components, hands out free slots and tags (at random), loads a slot and issues
   a job for a vector (``zero_count`` computed by the bench from the received bytes of
@@ -186,8 +206,7 @@ if any test fails.
   Every decode vector with the scoreboard's slot rules on: after UNCORR or CRC_ERR the whole
   slot equals the received (flash) bytes, byte for byte; after CLEAN or CORRECTED the parity
   bytes are all as received or all corrected (the last byte, which holds the pad bits, is
-  not compared); after ERASED the codeword is as received or all 0xFF and the rest of the
-  slot unchanged.
+  not compared); after ERASED the codeword is all 0xFF and the rest of the slot unchanged.
 ``cluster``
   The clustered-error vectors of every t, one at a time, slot rules on; prints the worst
   latency per t.
@@ -200,6 +219,52 @@ if any test fails.
   sector data (1,024 per sector) per core cycle between the 17th and the last response:
   ``figure: codec_t40_bytes_per_cycle <v> bytes/cycle target >= 26``. Boot runs t = 8
   with 4 errors, without a target.
+
+The tests below drive decode ports through ``codec_rx_driver`` (base class
+``codec_test_rx``; the ports not taken keep the bench top's streamer and carry background
+traffic). A sector without a job holds its tag and slot: a response for that tag, or any
+buffer access to that slot, fails the test.
+
+``flush_phases``
+  A flush of one channel landing in each phase of a decode sector: its header (one group
+  streamed), its body (half the codeword's groups), its stride tail (half way between the
+  group that closes the codeword and the stride's end), after its last group with no job,
+  and after its job was taken (that job must complete normally). Each phase at every t of
+  the files, on port 0 and then on the last port. Before the cut sector the port streams a
+  stride sector whose job is offered 6 groups into the cut stream; after the flush two
+  sectors from seq zero. Every sector with a job is an errored (CORRECTED) vector checked
+  against galois; the other channels run decode traffic throughout. Prints the flushes per
+  phase and the longest wait for the acknowledge.
+``discard``
+  Per t, on every third port (every port in boot): a sector with its job, a closed sector
+  with no job and a ``CODEC_DISCARD`` job with its seq (once before the next stream, once
+  overlapping it), then three sectors with their jobs, all errored vectors checked against
+  galois; no response may come for the discarded tag. Background traffic on the other
+  ports.
+``pair_mismatch``
+  Per t, on ports 0 and 5 (both in boot): a sector with its job, a sector whose job carries
+  seq + 37: that job must come back ``SEC_PAIR_ERR`` with its slot untouched, never CLEAN or
+  CORRECTED; then two sectors that must pair. The contract has the codec fire an assertion
+  at a mismatch: this test runs with ``+verilator+error+limit+1000``, and its make target
+  passes only with at least one assertion failure inside ``tb_codec.u_dut`` in the log and
+  no other error line.
+``stream_overlap``
+  Every decode vector of every t (t+1 and t+2 too) on every port at once, each sector's job
+  offered 2 to 40 groups into the next sector's stream, every second sector streamed as a
+  stride of random length up to the slot size; buffer and response ready 80%, 5% idle
+  groups.
+``clean_loaded``
+  Eight rounds: two t_max sectors with t_max errors on every port (jobs overlapping), then,
+  once their streams have ended, one clean sector on a port; its latency from its last
+  codeword group to its response. A round counts only if loaded sectors were still without
+  a response when the clean stream ended; every round must count. Prints ``figure:
+  decode_latency_clean_loaded_cycles <v> cycles target <= 24`` (the worst; boot:
+  ``boot_decode_latency_clean_loaded_cycles`` without a target).
+``t_switch_busy``
+  Every decode vector with at least t/2 errors (so every sector goes to a solver), ordered
+  so that t changes from one sector to the next on each port, all ports at once, jobs
+  overlapping the next stream, encode jobs mixed in; more than half of the sectors must be
+  queued while a decode sector of another t is still without a response.
 
 A figure that misses its target is printed as measured and does not fail the test; any
 data mismatch does. The three figures are the codec's share of the acceptance figures of

@@ -19,6 +19,8 @@ CODEC_BUILD_JOBS ?= $(if $(JOBS),$(JOBS),2)
 CODEC_SEED      ?= 7
 CODEC_TESTS     ?= galois t_switch beyond_t erased stress reset latency throughput overlap \
                    failed_slot cluster galois_other_t
+# Receive-stream pairing, flush and load (codec_rx_driver): new in this tree.
+CODEC_TESTS     += flush_phases discard pair_mismatch stream_overlap clean_loaded t_switch_busy
 CODEC_BUILD     ?= $(if $(BUILD),$(BUILD),build)
 CODEC_EXTRA_VFLAGS ?=
 # C++ optimization of the model (Verilator's default is -Os).
@@ -45,6 +47,10 @@ CODEC_VFLAGS := --cc --exe --main --timing --assert $(CODEC_COVERAGE) --timescal
                 --x-assign unique --x-initial unique \
                 -j $(CODEC_BUILD_JOBS) --top-module tb_codec -Irtl/include -Idv/codec
 CODEC_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(CODEC_SEED)
+# pair_mismatch: the codec fires an assertion at each mismatch it is given (interface
+# contract, "Sector sequence numbers"), so that run keeps going past assertion failures
+# and its verdict requires at least one inside the codec and no error of any other kind.
+CODEC_ERRLIMIT_TESTS := pair_mismatch
 CODEC_RUN_NAMES = $(foreach c,$(1),$(addprefix codec-$(c)-,$(CODEC_TESTS)))
 
 .PHONY: test-codec-datacenter test-codec-boot gen-codec-vectors \
@@ -82,8 +88,15 @@ missing=""; \
 for f in $(CODEC_VECTORS_$(1)); do test -f $$f || missing="$$missing $$f"; done; \
 if [ -n "$$missing" ]; then echo "codec: vector files missing:$$missing" > $$log; verdict=FAIL; \
 elif $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) \
+     $(if $(filter $(2),$(CODEC_ERRLIMIT_TESTS)),+verilator+error+limit+1000) \
      +verilator+coverage+file+$(CODEC_BUILD)/coverage/codec-$(1)-$(2).dat > $$log 2>&1 \
    && grep -q "PASSED" $$log; then verdict=PASS; else verdict=FAIL; fi; \
+$(if $(filter $(2),$(CODEC_ERRLIMIT_TESTS)), \
+if ! grep -q "Assertion failed in tb_codec.u_dut" $$log; then \
+  echo "codec: no assertion of the codec fired at the pairing mismatches" >> $$log; verdict=FAIL; \
+elif grep "%Error" $$log | grep -v "Assertion failed in tb_codec.u_dut" \
+     | grep -qv "Verilog .stop"; then \
+  echo "codec: errors other than the codec's assertions" >> $$log; verdict=FAIL; fi;) \
 grep -E "^(galois|figure|beyond_t|erased|t_switch|stress|reset|latency|throughput):" $$log \
   | tee -a $$sum; \
 echo "codec-$(1)-$(2) $$verdict" > $$res; \

@@ -90,7 +90,7 @@ class codec_env;
     while (sb.released_tags.size() != 0) free_tags.push_back(sb.released_tags.pop_front());
   endfunction
 
-  local task alloc(output int slot, output int tag);
+  task alloc(output int slot, output int tag);
     longint waited;
     waited = 0;
     collect_released();
@@ -113,7 +113,7 @@ class codec_env;
     mem.owned[slot] = 1;
   endtask
 
-  local function codec_job_t make_job(codec_mode_e mode, int slot, int tag, int t);
+  function codec_job_t make_job(codec_mode_e mode, int slot, int tag, int t);
     codec_job_t job;
     job = '0;
     job.mode = mode;

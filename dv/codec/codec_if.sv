@@ -36,6 +36,16 @@ interface codec_if (
   logic                   buf_rsp_valid [NUM_BUF_PORTS];
   buf_rsp_t               buf_rsp       [NUM_BUF_PORTS];
 
+  // Receive streams driven by a test (codec_rx_driver, rx_man set) in place of the bench
+  // top's streamer, which streams a job's slot before offering the job; the codec's
+  // stream ready; the receive-stream flush request and its acknowledge, per decode port.
+  logic                   rx_man        [NUM_DEC_PORTS];
+  logic                   rx_man_valid  [NUM_DEC_PORTS];
+  rx_strm_t               rx_man_strm   [NUM_DEC_PORTS];
+  logic                   rx_strm_ready [NUM_DEC_PORTS];
+  logic                   rx_flush      [NUM_DEC_PORTS];
+  logic                   rx_flush_ack  [NUM_DEC_PORTS];
+
   initial edge_no = 0;
 
   always @(posedge clk_i) begin

@@ -10,8 +10,9 @@
 // rules for what the slot holds afterwards: a CLEAN or CORRECTED sector leaves its parity
 // bytes either all as received or all corrected (the last byte, which carries the pad bits,
 // is not compared); an UNCORR or CRC_ERR sector leaves the whole slot as the flash data
-// that was received; an ERASED sector leaves the codeword as received or all 0xFF, and the
-// rest of the slot as it was.
+// that was received. In every test an ERASED sector leaves its codeword all 0xFF (the
+// correction unit's erased fill) and the rest of the slot as it was, and a sector whose
+// job did not pair with its records (SEC_PAIR_ERR) leaves the whole slot as it was.
 class codec_scoreboard;
 
   typedef struct {
@@ -206,18 +207,35 @@ class codec_scoreboard;
                        SLOT_BYTES);
       end
       SEC_ERASED: begin
-        bit cleaned;
-        cleaned = 1;
-        for (int i = 0; i < v.cw_bytes; i++) if (now[i] !== 8'hFF) cleaned = 0;
-        if (!cleaned)
-          ok = cmp_bytes(
-              "erased sector neither as received nor cleaned", name, now, prior, 0, v.cw_bytes
-          );
+        ok = erased_filled(name, v, now);
         ok &= cmp_bytes("slot past an erased codeword", name, now, prior, v.cw_bytes, SLOT_BYTES);
       end
       default: ;
     endcase
     return ok;
+  endfunction
+
+  // An ERASED sector's codeword is all 0xFF after its release, whatever it was received as.
+  local function bit erased_filled(string name, codec_vec v, bytes_t now);
+    int bad;
+    int first;
+    bad   = 0;
+    first = -1;
+    for (int i = 0; i < v.cw_bytes; i++) begin
+      if (now[i] !== 8'hFF) begin
+        if (first < 0) first = i;
+        bad++;
+      end
+    end
+    if (bad != 0)
+      error($sformatf(
+            "%s: erased sector: %0d codeword bytes are not FFh, first at byte %0d: %02x",
+            name,
+            bad,
+            first,
+            now[first]
+            ));
+    return bad == 0;
   endfunction
 
   local function void check(expect_t e, rsp_obs_t obs);
@@ -280,6 +298,17 @@ class codec_scoreboard;
         end
         if (check_slot_rules && r.status == v.exp_status)
           ok &= slot_rules(name, v, r.status, slot_now, e.slot_before);
+        else if (r.status == SEC_ERASED && v.exp_status == SEC_ERASED)
+          ok &= erased_filled(name, v, slot_now);
+        if (v.exp_status == SEC_PAIR_ERR)
+          ok &= cmp_bytes(
+              "slot of a sector whose job did not pair",
+              name,
+              slot_now,
+              e.slot_before,
+              0,
+              SLOT_BYTES
+          );
         if (r.status inside {SEC_CLEAN, SEC_CORRECTED, SEC_CRC_ERR} &&
             !(check_slot_rules && r.status == SEC_CRC_ERR) && r.status == v.exp_status) begin
           if (int'(r.corrected) != v.exp_count) begin

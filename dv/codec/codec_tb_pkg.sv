@@ -38,6 +38,7 @@ package codec_tb_pkg;
 
   typedef logic [WORD_BITS-1:0] word_t;
   typedef byte unsigned bytes_t[];
+  typedef logic [RX_SEQ_BITS-1:0] seq_t;  // a port's sector sequence number
 
   // A response seen by the monitor, with the clock edge it was taken on.
   typedef struct {
@@ -66,5 +67,13 @@ package codec_tb_pkg;
   `include "codec_test_failed_slot.sv"
   `include "codec_test_cluster.sv"
   `include "codec_test_galois_other_t.sv"
+  `include "codec_rx_driver.sv"
+  `include "codec_test_rx.sv"
+  `include "codec_test_flush_phases.sv"
+  `include "codec_test_discard.sv"
+  `include "codec_test_pair_mismatch.sv"
+  `include "codec_test_stream_overlap.sv"
+  `include "codec_test_clean_loaded.sv"
+  `include "codec_test_t_switch_busy.sv"
 
 endpackage

@@ -6,7 +6,10 @@
 // codec's receive port from its slot (one group of dq_beats bytes per cycle, the codeword
 // bytes of the job's t), and only then offered on the codec's job port, as the PHY adapter
 // does; the edge of the last group's handshake is the sector's last codeword beat into the
-// codec (the start of the decode latency).
+// codec (the start of the decode latency). The stream carries the job's seq. A test that
+// sets cif.rx_man[c] drives port c's stream itself (codec_rx_driver: streams ahead of
+// jobs, stride tails, flushes, discards), and the port's jobs then pass without the gate.
+// The flush request and its acknowledge are on cif.rx_flush and cif.rx_flush_ack.
 // Exit status: non-zero on any mismatch, assertion, watchdog or missing vector file.
 module tb_codec;
 
@@ -50,9 +53,11 @@ module tb_codec;
   logic     dut_dec_valid[NUM_DEC_PORTS];
   logic     dut_dec_ready[NUM_DEC_PORTS];
   logic     strm_valid   [NUM_DEC_PORTS];
+  logic     auto_valid   [NUM_DEC_PORTS];  // the streamer's own valid
   logic     strm_ready   [NUM_DEC_PORTS];
   rx_strm_t strm         [NUM_DEC_PORTS];
-  logic     strm_flush   [NUM_DEC_PORTS];  // the bench never flushes a receive stream
+  logic     strm_flush   [NUM_DEC_PORTS];
+  logic     flush_ack    [NUM_DEC_PORTS];
   logic     job_gate     [NUM_DEC_PORTS];
 
   initial env_h = null;
@@ -62,13 +67,18 @@ module tb_codec;
     int unsigned ngrp_q;
     int unsigned slot_q;
 
-    assign strm_flush[c]        = 1'b0;
-    assign dut_dec_valid[c]     = cif.dec_job_valid[c] && job_gate[c];
-    assign cif.dec_job_ready[c] = dut_dec_ready[c] && job_gate[c];
+    assign strm_flush[c]        = cif.rx_flush[c];
+    assign cif.rx_flush_ack[c]  = flush_ack[c];
+    assign cif.rx_strm_ready[c] = strm_ready[c];
+    assign strm_valid[c]        = cif.rx_man[c] ? cif.rx_man_valid[c] : auto_valid[c];
+    assign dut_dec_valid[c]     = cif.dec_job_valid[c] && (job_gate[c] || cif.rx_man[c]);
+    assign cif.dec_job_ready[c] = dut_dec_ready[c] && (job_gate[c] || cif.rx_man[c]);
 
     always_comb begin
       strm[c] = '0;
-      if (strm_valid[c] && env_h != null) begin
+      if (cif.rx_man[c]) begin
+        strm[c] = cif.rx_man_strm[c];
+      end else if (auto_valid[c] && env_h != null) begin
         for (int unsigned k = 0; k < GROUP_BYTES; k++) begin
           strm[c].data[k] = env_h.mem.mem[slot_q][grp_q*GROUP_BYTES+k];
         end
@@ -76,24 +86,25 @@ module tb_codec;
         strm[c].last  = (grp_q == ngrp_q - 1);
         strm[c].dec   = (cif.dec_job[c].mode == CODEC_DEC);
         strm[c].t     = cif.dec_job[c].t;
+        strm[c].seq   = cif.dec_job[c].seq;
       end
     end
 
     always @(posedge clk) begin
-      if (!cif.rst_ni) begin
-        strm_valid[c] <= 1'b0;
+      if (!cif.rst_ni || cif.rx_man[c]) begin
+        auto_valid[c] <= 1'b0;
         job_gate[c]   <= 1'b0;
         if (env_h != null) env_h.rx_mid[c] = 1'b0;
       end else if (job_gate[c]) begin
         if (dut_dec_valid[c] && dut_dec_ready[c]) begin
           job_gate[c] <= 1'b0;
         end
-      end else if (strm_valid[c]) begin
+      end else if (auto_valid[c]) begin
         if (strm_ready[c]) begin
           env_h.rx_groups++;
           env_h.rx_mid[c] = (grp_q != ngrp_q - 1);
           if (grp_q == ngrp_q - 1) begin
-            strm_valid[c] <= 1'b0;
+            auto_valid[c] <= 1'b0;
             job_gate[c]   <= 1'b1;
             env_h.mem.last_lane_rsp_edge[slot_q] = cif.edge_no + 1;
             env_h.rx_streams_done++;
@@ -104,7 +115,7 @@ module tb_codec;
         automatic int unsigned nbytes;
         nbytes = (cif.dec_job[c].mode == CODEC_DEC) ? codeword_bytes(CFG, int'(cif.dec_job[c].t)) :
             SECTOR_BYTES;
-        strm_valid[c] <= 1'b1;
+        auto_valid[c] <= 1'b1;
         grp_q         <= 0;
         ngrp_q        <= (nbytes + GROUP_BYTES - 1) / GROUP_BYTES;
         slot_q        <= int'(cif.dec_job[c].slot);
@@ -133,6 +144,7 @@ module tb_codec;
       .rx_strm_ready_o     (strm_ready),
       .rx_strm_i           (strm),
       .rx_flush_i          (strm_flush),
+      .rx_flush_ack_o      (flush_ack),
       .enc_job_valid_i     (cif.enc_job_valid),
       .enc_job_ready_o     (cif.enc_job_ready),
       .enc_job_i           (cif.enc_job),
@@ -162,6 +174,12 @@ module tb_codec;
     cif.rst_ni = 1'b0;
     cif.regs = '0;
     cif.regs.enable = 1'b1;
+    foreach (cif.rx_man[c]) begin
+      cif.rx_man[c]       = 1'b0;
+      cif.rx_man_valid[c] = 1'b0;
+      cif.rx_man_strm[c]  = '0;
+      cif.rx_flush[c]     = 1'b0;
+    end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "galois";
     env   = new(cif);
     env_h = env;
@@ -178,6 +196,12 @@ module tb_codec;
       "failed_slot":    test = codec_test_failed_slot::new(env);
       "cluster":        test = codec_test_cluster::new(env);
       "galois_other_t": test = codec_test_galois_other_t::new(env);
+      "flush_phases":   test = codec_test_flush_phases::new(env);
+      "discard":        test = codec_test_discard::new(env);
+      "pair_mismatch":  test = codec_test_pair_mismatch::new(env);
+      "stream_overlap": test = codec_test_stream_overlap::new(env);
+      "clean_loaded":   test = codec_test_clean_loaded::new(env);
+      "t_switch_busy":  test = codec_test_t_switch_busy::new(env);
       default:          $fatal(1, "tb_codec: unknown test %s", test_name);
     endcase
     env.start();
