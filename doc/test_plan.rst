@@ -199,6 +199,11 @@ AXI outstanding peaks (read, program loads)  fig_read_2plane, fig_pr.. (figure) 
 STAT_CORR (corrected bits total)             none                      none                 not yet
 STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed)           exists
 erase suspend                                suspend (c)               cg_event.suspend     exists
+die time-out resets that die alone           die_timeout_local         (directed)           exists +
+time-outs on two dies, on two channels       die_timeout_local         (directed)           exists +
+die offline after a failed reset, back       die_offline               (directed)           exists +
+flush in each phase of a decode sector       flush_decode_phases       (directed)           exists +
+SLVERR armed after a retry has started       slverr_after_retry        cg_event.retry_feat  exists +
 ============================================ ========================= ==================== =========
 
 \* Written from the specification for features that the RTL of this release does not
@@ -208,6 +213,11 @@ double-bit buffer error, a suspend decided from what the die tells); each fails 
 feature lands and is listed in ``dv/known_failures.txt`` with its reason (on the tree it
 was run on; the list says which are known to fail). ``fig_read_2plane`` also posts sequential
 pages, so it will use cache reads when the sequencer issues them.
+
+\+ Written from the interface contract's section "Sector pairing, per-die recovery, block
+order and completion integrity" for the per-die recovery, offline dies and the flush
+agreed with the codec, while the RTL of those features was being changed; see "Recovery
+tests" below for what was run on which RTL. They are not in ``dv/known_failures.txt``.
 
 New directed tests
 ------------------
@@ -353,6 +363,59 @@ AXI outstanding peaks
   Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
   split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
   knob never took effect.
+
+Recovery tests
+--------------
+
+Each runs in both configurations (``TOP_TESTS_COMMON``), written from the interface
+contract (``doc/interfaces.rst``, "Per-die recovery", "Dies taken offline") and checked by
+the reference model (which predicts TIMEOUT for the stuck die's operation, the normal
+result for the other dies, and DIE_OFFLINE for every command to a die while the test has
+seen it offline). The die model's fault knobs: ``stuck_next`` (the next array operation
+never ends until FFh), ``reset_fails`` (FFh leaves the die busy while set), the data-out
+stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) and
+``n_bus`` (command, address, data-in cycles and read strobes to the die).
+
+``die_timeout_local``
+  One die of channel 0 stuck busy under a read (time-out 3,000 cycles), a program or an
+  erase (12,000), in turn for each die position, while every other die of the channel runs
+  a program (tPROG 7,000), an erase (tBERS 9,000) and a t_max read, so they are busy when
+  the stuck die's wait expires; then two dies of channel 0 at once (datacenter) and one die
+  on each of channels 0 and 1 at once. The stuck die's operation completes TIMEOUT and the
+  die gets FFh (its command log); the others complete SUCCESS with the model's data, never
+  CHAN_RESET, and get no FFh from the round's start on. Each stuck die then serves a read.
+
+``die_offline``
+  Die 1, then the last die: stuck busy under a read with ``reset_fails`` set. Checks:
+  REG_DIE_OFFLINE shows bit d alone (polled, bounded), ERR_DIE_OFFLINE in REG_ERR_CAUSE
+  with the error interrupt high; the stuck read completes TIMEOUT; a read and an erase
+  queued behind it, and a read, a program and an erase posted afterwards, complete
+  DIE_OFFLINE with no bus cycle to the die after it went offline and no host bytes written;
+  the channel's other dies run a program, a read and an erase each, complete SUCCESS and
+  get no FFh. Then ``reset_fails`` is cleared and bit d written to REG_DIE_ONLINE: the die
+  gets FFh, its REG_DIE_OFFLINE bit clears, a t_max read, a program and a read of the
+  programmed page succeed.
+
+``flush_decode_phases``
+  Die 0 stops driving part way through its full-page read's data-out (``timeout_misc``
+  1,000 cycles), so the adapter's data-byte wait times out and the channel is flushed and
+  reset, while die 1 of the same channel reads a full page (posted before or after die 0's
+  read). The stop lands in sector k of die 0's data-out: 2 bytes in (header), half the
+  codeword (body), right after the lane word that closes the codeword, half way through the
+  stride tail, at the stride's end; at t_min, the middle t and t_max, both posting orders.
+  Die 0's read must complete TIMEOUT, die 1's SUCCESS (data checked) or CHAN_RESET; for
+  both reads every sector's host bytes must be either the model's data or the untouched
+  fill pattern. Both dies then serve a read. Fails when no round cut die 1's read. Not
+  controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
+  0's sector; die 1's data phases interleave with it sector by sector).
+
+``slverr_after_retry``
+  Six full-page reads (t_min and t_max, the errored sector first, last or in the middle of
+  the page) with t+1 errors on the first read of one sector and retry_max 3. The model
+  predicts the read without an AXI error (one retry); once the die has taken the retry's
+  feature write, the command's host buffer answers SLVERR on writes. The completion must be
+  AXI_ERROR with the model's retry count (at least one); the page then reads back normally.
+  Fails unless SLVERR was armed during a retry in every round.
 
 Seeds
 -----

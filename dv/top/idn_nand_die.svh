@@ -26,7 +26,10 @@
 // (optionally on the first read only), program and erase status failures per row (so per
 // plane), a stuck-busy die that stays busy until reset, a die that goes silent at its next
 // status read, and a die that stops after a given number of bytes of its next data-out;
-// a silent die drives no byte on any read strobe until reset.
+// a silent die drives no byte on any read strobe until reset; a die whose reset fails
+// (reset_fails: after FFh it stays busy until the knob is cleared and another FFh comes).
+// Log: every command with its cycle (cmd_log) and the bus cycles addressed to the die
+// (n_bus: command, address, data-in cycles and read strobes).
 class idn_nand_die;
   typedef struct {
     int unsigned col;
@@ -74,6 +77,13 @@ class idn_nand_die;
   bit silent_status_next;  // go silent at the next status read
   int stop_dout_after = -1;  // go silent after this many bytes of the next data-out
   bit silent;  // drives no byte on a read strobe until reset
+  bit reset_fails;  // FFh leaves the die busy (its reset never ends) while set
+  typedef struct {
+    byte unsigned    opc;
+    longint unsigned at;
+  } cmd_rec_t;
+  cmd_rec_t cmd_log[$];
+  int unsigned n_bus;
   int unsigned dout_phase_bytes;
 
   // Timings in core cycles.
@@ -508,6 +518,11 @@ class idn_nand_die;
   endfunction
 
   function void cmd(byte unsigned c);
+    cmd_rec_t rec;
+    rec.opc = c;
+    rec.at  = now;
+    cmd_log.push_back(rec);
+    n_bus++;
     if (!rdy_q && !allowed_while_busy(c)) begin
       idn_dv_log::error($sformatf("%s: command %h while busy", name(), c));
       return;
@@ -521,7 +536,7 @@ class idn_nand_die;
         note_reset();
         prog_chain_open = 0;
         n_reset++;
-        stuck = 0;
+        stuck = reset_fails;
         suspended = 0;
         cache_pending = 0;
         cprog_pending = 0;
@@ -762,6 +777,7 @@ class idn_nand_die;
   endfunction
 
   function void address(byte unsigned a);
+    n_bus++;
     if (enh_addr_open) begin
       enh_addr.push_back(a);
       if (enh_addr.size() == 3) begin
@@ -841,6 +857,7 @@ class idn_nand_die;
   endfunction
 
   function void data_in(byte unsigned d);
+    n_bus++;
     if (!rdy_q) begin
       idn_dv_log::error($sformatf("%s: data in while busy", name()));
       return;
@@ -881,6 +898,7 @@ class idn_nand_die;
   // stopped in its data-out); v is then undefined.
   function bit drive_out(output byte unsigned v);
     bit status_read;
+    n_bus++;
     v = 8'h00;
     if (enh_addr_open) begin
       rule_error($sformatf("78h read with %0d of its 3 address cycles", enh_addr.size()));

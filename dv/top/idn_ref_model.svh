@@ -6,7 +6,10 @@
 // the page it leaves unchanged). Flash contents come from its own BCH encoder (idn_bch_ref),
 // CRC-32 (idn_crc32_ref) and scrambler (idn_scrambler_ref), never from the design.
 // Commands are predicted in posting order; the block keeps command order per block, and
-// tests do not race commands to one page across blocks.
+// tests do not race commands to one page across blocks. Recovery is per die: a die's
+// time-out ends its own operation TIMEOUT and leaves the other dies of its channel alone;
+// a command to a die the test has seen taken offline (its recovery reset failed) ends
+// DIE_OFFLINE without reaching the die, until the test brings the die back.
 class idn_ref_model;
   localparam int SHADOW_ERASED = -1;
   localparam int SHADOW_UNKNOWN = -2;
@@ -36,6 +39,8 @@ class idn_ref_model;
   // Dies that go silent at their next status read: the next command to the die.
   bit                  silent_status[int unsigned];
   bit                  tag_busy[int unsigned];
+  // Dies offline (REG_DIE_OFFLINE): set and cleared by the test as the register shows.
+  bit                  offline[int unsigned];
 
   function new(idn_host_mem mem_i);
     mem = mem_i;
@@ -220,6 +225,11 @@ class idn_ref_model;
       return;
     end
     tag_busy[c.tag] = 1;
+    // An offline die: the command ends at once, no array operation, no host data moved.
+    if (offline.exists(c.die)) begin
+      c.st_allowed.push_back(ST_DIE_OFFLINE);
+      return;
+    end
     if (c.expect_axi_error || c.expect_timeout_or_ok) begin
       int unsigned row;
       row = row_of(c.block, c.page);

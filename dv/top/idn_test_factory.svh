@@ -3,6 +3,10 @@
 `include "idn_test_mut_desc_beat_error.svh"
 `include "idn_test_mut_ring_page_cross.svh"
 `include "idn_test_cov_miscorrect.svh"
+`include "idn_test_die_timeout_local.svh"
+`include "idn_test_die_offline.svh"
+`include "idn_test_flush_decode_phases.svh"
+`include "idn_test_slverr_after_retry.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -190,6 +194,10 @@ class idn_test_factory;
       "mut_desc_beat_error": return idn_test_mut_desc_beat_error::make(env);
       "mut_ring_page_cross": return idn_test_mut_ring_page_cross::make(env);
       "cov_miscorrect": return idn_test_cov_miscorrect::make(env);
+      "die_timeout_local": return idn_test_die_timeout_local::make(env);
+      "die_offline": return idn_test_die_offline::make(env);
+      "flush_decode_phases": return idn_test_flush_decode_phases::make(env);
+      "slverr_after_retry": return idn_test_slverr_after_retry::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin

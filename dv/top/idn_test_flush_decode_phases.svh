@@ -1,0 +1,176 @@
+// idn_test_flush_decode_phases: a channel flush from a bus fault landing in each phase of
+// a decode sector while a neighbour die of the same channel reads. Die A (die 0) stops
+// driving after a chosen number of bytes of its full-page read's data-out (the die model's
+// stop knob), so the PHY adapter's wait for data bytes times out (timeout_misc) and the
+// channel is flushed and reset (interface contract, "Per-die recovery": the channel-wide
+// reset is kept for faults of the bus). The stop lands in sector k of A's data-out: in its
+// header (2 bytes in), its body (half the codeword), right after the lane word that closes
+// its codeword, in its stride tail (half way), or at its stride's end. Die B (die 1) runs
+// a full-page read of its own at the same time (posted before or after A's), so its data
+// phases interleave with A's. Expected (the contract and the reference model): A's read
+// completes TIMEOUT (its wait expired), B's completes SUCCESS with its data, or
+// CHAN_RESET if the flush cut it; no sector of either read reaches host memory with wrong
+// data: each sector's host bytes are either the reference model's data or still the fill
+// pattern. Both dies then serve a read. Fails when no round had B's read cut by the flush.
+class idn_test_flush_decode_phases extends idn_test_base;
+  localparam int unsigned DIE_A = 0;
+  localparam int unsigned DIE_B = 1;
+  localparam int NUM_PHASES = 5;
+  localparam string PHASE_NAME[NUM_PHASES] = '{
+      "header",
+      "body",
+      "after_close",
+      "tail",
+      "stride_end"
+  };
+  int unsigned blk_next = 400;
+  int unsigned cut_b;
+  int unsigned bad_sectors;
+  int unsigned checked_sectors;
+
+  static function idn_test_base make(idn_env env_i);
+    idn_test_flush_decode_phases t;
+    t = new(env_i);
+    return t;
+  endfunction
+
+  function new(idn_env env_i);
+    super.new(env_i, "flush_decode_phases");
+  endfunction
+
+  virtual function void setup();
+    super.setup();
+    env.set_die_times(300, 900, 1500);
+    env.fw.timeout_misc = 1000;
+    env.max_cycles = 4000000;
+  endfunction
+
+  // Bytes at which the codec closes a decode sector: the codeword rounded up to
+  // max(lane bytes, dq_beats).
+  function int unsigned close_bytes(int unsigned t);
+    int unsigned unit;
+    unit = (CFG.lane_bits / 8 > CFG.dq_beats) ? CFG.lane_bits / 8 : CFG.dq_beats;
+    return ((cw_bytes(t) + unit - 1) / unit) * unit;
+  endfunction
+
+  function int unsigned stop_at(int unsigned ph, int unsigned k, int unsigned t);
+    int unsigned base;
+    base = k * SLOT_BYTES;
+    case (ph)
+      0: return base + 2;
+      1: return base + cw_bytes(t) / 2;
+      2: return base + close_bytes(t);
+      3: return base + close_bytes(t) + (SLOT_BYTES - close_bytes(t)) / 2;
+      default: return base + SLOT_BYTES;
+    endcase
+  endfunction
+
+  // Every sector of c in host memory: the expected data of the page, or untouched.
+  function void check_sectors(idn_cmd c, string what);
+    idn_cmd e;
+    e = new();
+    e.opcode = DESC_OP_READ;
+    e.die = c.die;
+    e.block = c.block;
+    e.page = c.page;
+    e.mask = c.mask;
+    e.t = c.t;
+    e.seg_count = c.seg_count;
+    e.seg_addr = c.seg_addr;
+    e.seg_len = c.seg_len;
+    env.model.predict_read(e);
+    for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
+      int unsigned off;
+      bit same;
+      bit fill;
+      off  = s * SECTOR_BYTES;
+      same = 1;
+      fill = 1;
+      for (int unsigned i = 0; i < SECTOR_BYTES; i++) begin
+        byte unsigned b;
+        b = env.mem.read8(c.sg_addr(off + i));
+        if (b != e.exp_data[off+i]) same = 0;
+        if (b != byte'(c.fill_value)) fill = 0;
+      end
+      checked_sectors++;
+      if (!same && !fill) begin
+        bad_sectors++;
+        idn_dv_log::error($sformatf(
+                          "flush_decode_phases: %s: %s: sector %0d in host memory is %s",
+                          what,
+                          c.describe(),
+                          s,
+                          "neither its data nor the fill"
+                          ));
+      end
+    end
+  endfunction
+
+  virtual task body();
+    int unsigned rounds;
+    int unsigned tl[$];
+    t_list(tl);
+    rounds = 0;
+    cut_b = 0;
+    bad_sectors = 0;
+    checked_sectors = 0;
+    for (int ph = 0; ph < NUM_PHASES; ph++) begin
+      foreach (tl[ti]) begin
+        for (int unsigned order = 0; order < 2; order++) begin
+          idn_cmd a;
+          idn_cmd b;
+          int unsigned t;
+          int unsigned k;
+          int unsigned blk;
+          string what;
+          t   = tl[ti];
+          k   = (ti + order) % (PAGE_SECTORS - 1);
+          blk = blk_next;
+          blk_next += 2;
+          what = $sformatf("phase %s t=%0d sector %0d %s", PHASE_NAME[ph], t, k,
+                           order ? "A first" : "B first");
+          env.preload_page(DIE_A, blk, 0, t);
+          env.preload_page(DIE_B, blk, 0, t);
+          a = env.new_read(DIE_A, blk, 0, full_mask(), t);
+          b = env.new_read(DIE_B, blk, 0, full_mask(), t);
+          env.inject_stop_dout(DIE_A, stop_at(ph, k, t));
+          if (order) env.fw.post(a, 0);
+          env.fw.post(b, 1);
+          if (!order) env.fw.post(a, 0);
+          b.st_allowed.push_back(ST_CHAN_RESET);
+          b.check_masks   = 0;
+          b.check_counts  = 0;
+          b.check_retries = 0;
+          env.fw.wait_idle(400000, what);
+          if (a.done && a.cpl.status != ST_TIMEOUT)
+            idn_dv_log::error($sformatf(
+                              "flush_decode_phases: %s: stopped die's read completed %h, %s",
+                              what,
+                              a.cpl.status,
+                              "not TIMEOUT"
+                              ));
+          if (b.done && b.cpl.status == ST_CHAN_RESET) cut_b++;
+          if (a.done) check_sectors(a, what);
+          if (b.done) check_sectors(b, what);
+          // Both dies were reset by the channel reset and serve a read.
+          env.fw.post(env.new_read(DIE_A, blk, 0, full_mask(), t), 2);
+          env.fw.post(env.new_read(DIE_B, blk, 0, full_mask(), t), 3);
+          env.fw.wait_idle(200000, {what, ": reads after the flush"});
+          idn_dv_log::info(
+              $sformatf("flush_decode_phases: %s: A %h, B %h", what, a.cpl.status, b.cpl.status));
+          rounds++;
+        end
+      end
+    end
+    idn_dv_log::info($sformatf(
+                     "flush_decode_phases: %0d rounds, %0d %s, %0d sectors checked, %0d wrong",
+                     rounds,
+                     cut_b,
+                     "with the neighbour's read cut",
+                     checked_sectors,
+                     bad_sectors
+                     ));
+    if (cut_b == 0)
+      idn_dv_log::error("flush_decode_phases: no flush cut the neighbour's read: case not reached");
+  endtask
+endclass
