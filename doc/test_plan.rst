@@ -417,6 +417,19 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   AXI_ERROR with the model's retry count (at least one); the page then reads back normally.
   Fails unless SLVERR was armed during a retry in every round.
 
+Run on this tree's RTL (the sequencer's channel-wide reset, no offline dies), boot, seed
+1, builds without coverage (``make test-top-boot``: 73 of 76 runs pass; the failures are
+``cache_program``, listed, and the two below): ``flush_decode_phases`` passes (30 rounds,
+15 with die 1's read cut by the flush, 240 sectors checked, none wrong) and
+``slverr_after_retry`` passes (six rounds, SLVERR armed after the retry's feature write
+in each). ``die_timeout_local`` fails as it should on that RTL: the healthy dies get FFh
+and their operations end CHAN_RESET ("healthy die 1 got 1 FFh (channel reset)",
+"status 0a, expected one of 00"). ``die_offline`` fails as it should: REG_DIE_OFFLINE
+answers PSLVERR (not in this tree's register file), a neighbour's erase ends CHAN_RESET,
+and the die whose reset failed stays in service (commands sent to it while busy). The
+datacenter runs of the four are not in this tree's results. None of the four has run
+against RTL with per-die recovery and offline dies.
+
 Seeds
 -----
 

@@ -329,6 +329,29 @@ What exists and what does not
   test-codec-datacenter``), ``failed_slot`` included; datacenter figures t = 72 latency
   332 cycles (target at most 400), clean latency 25 cycles (target at most 24: missed),
   t = 40 throughput 29.29 bytes per cycle (target at least 26).
+* The receive-stream tests (``flush_phases``, ``discard``, ``pair_mismatch``,
+  ``stream_overlap``, ``clean_loaded``, ``t_switch_busy``), the sequence numbers on the
+  bench's streams and jobs and the strict erased check were written from the interface
+  contract ("Sector pairing, per-die recovery, block order and completion integrity")
+  while ``rtl/codec`` was being changed to it. The bench connects the contract's
+  ``rx_flush_ack_o``, which the ``rtl/codec`` of this tree does not have yet, so the bench
+  does not build against it. They were run (seed 7, no line coverage) against a copy of
+  this tree's ``rtl/codec`` with ``rx_flush_ack_o`` added as the flush request itself (a
+  stand-in, not committed; the codec still takes ``rx_flush_i`` as a pulse and has no
+  ``seq`` comparison and no discard): boot 15 of 18 tests pass, every test of the earlier
+  list among them (so the strict erased check and the sequence numbers change nothing
+  there), and ``stream_overlap``, ``clean_loaded`` and ``t_switch_busy``; datacenter every
+  earlier test and those three pass (figures t = 72 latency 320 cycles, clean 11, t = 40
+  throughput 29.43 bytes per cycle, ``decode_latency_clean_loaded_cycles`` 11 with 14 to
+  15 loaded sectors in flight). They fail, as they should on that codec: ``flush_phases``
+  passes the header, body and stride-tail phases, and in the phase after the sector's last
+  group (no job) the flush leaves the closed sector's records, so the next sector is
+  delivered with that sector's corrections (boot: "corrected 2, want 4", "data, metadata
+  or CRC after correction: 6 bytes differ") and the port then stops taking its streams
+  (the test ends there); ``pair_mismatch`` ("status
+  SEC_CORRECTED, want SEC_PAIR_ERR" and the slot changed) and ``discard`` (the codec takes
+  the discard job as an encode job: an assertion of its lane controller fires). None of
+  the six has run against a codec with the contract's pairing and flush.
 * Not built: functional coverage (covergroups) of the codec; scrambling (the codec sees
   descrambled data; the PHY adapter's tests own the scrambler); a decode job whose zero
   count disagrees with the bytes; the receive-stream (cut-through) decode inputs, which

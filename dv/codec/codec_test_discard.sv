@@ -55,6 +55,11 @@ class codec_test_discard extends codec_test_rx;
                  (j == 1) ? 0 : int'(SLOT_BYTES), -1, (j == 2) ? -1 : 3);
           rx[vp].drain(200000, what);
           wait_response(tag, what);
+          if (rx_errors() != 0) begin
+            final_errors();
+            $display("discard: %s: %s: the port stopped, test ended", CFG_NAME, what);
+            return;
+          end
         end
       end
       stop_background();

@@ -80,6 +80,12 @@ class codec_test_flush_phases extends codec_test_rx;
           sector(vp, pick(q), JOB_NORMAL, id, tag, 0, -1, -1, 2);
           rx[vp].drain(200000, what);
           wait_response(tag, what);
+          // A port that stopped taking its streams or jobs stays stopped: end the test.
+          if (rx_errors() != 0) begin
+            final_errors();
+            $display("flush_phases: %s: %s: the port stopped, test ended", CFG_NAME, what);
+            return;
+          end
           runs[ph]++;
           $display("flush_phases: %0t: %s: flushed, %0d jobs checked so far", $time, what,
                    env.sb.done.size());
