@@ -205,6 +205,11 @@ completion writes never starved by B2H       cpl_wr_deadlock           (directed
 phase bit never before the rest of an entry  cpl_whole                 (host memory check)  exists *
 XOR fields refused (ST_XOR_ERROR)            xor_fields_refused        (directed)           exists *
 completion written after its data's B        every test                (check)              exists
+die time-out resets that die alone           die_timeout_local         (directed)           exists +
+time-outs on two dies, on two channels       die_timeout_local         (directed)           exists +
+die offline after a failed reset, back       die_offline               (directed)           exists +
+flush in each phase of a decode sector       flush_decode_phases       (directed)           exists +
+SLVERR armed after a retry has started       slverr_after_retry        cg_event.retry_feat  exists +
 ============================================ ========================= ==================== =========
 
 \* Written from the specification for features that the RTL of this release does not
@@ -218,6 +223,11 @@ pages, so it will use cache reads when the sequencer issues them. ``order_same_b
 written from the contract of block order from acceptance, aborts before fetch, DMA write
 entries for completions, whole completions and the XOR-field refusal; they fail on RTL
 without those rules and are not listed in ``dv/known_failures.txt``.
+
+\+ Written from the interface contract's section "Sector pairing, per-die recovery, block
+order and completion integrity" for the per-die recovery, offline dies and the flush
+agreed with the codec, while the RTL of those features was being changed; see "Recovery
+tests" below for what was run on which RTL. They are not in ``dv/known_failures.txt``.
 
 New directed tests
 ------------------
@@ -435,6 +445,71 @@ five tests above) the scoreboard counts each command's array operations on its r
 block for an erase) between posting and completion against the model: one read per
 attempt (the predicted retries), one program, one erase; the other tests leave it off,
 since their rows can see several commands at once.
+Recovery tests
+--------------
+
+Each runs in both configurations (``TOP_TESTS_COMMON``), written from the interface
+contract (``doc/interfaces.rst``, "Per-die recovery", "Dies taken offline") and checked by
+the reference model (which predicts TIMEOUT for the stuck die's operation, the normal
+result for the other dies, and DIE_OFFLINE for every command to a die while the test has
+seen it offline). The die model's fault knobs: ``stuck_next`` (the next array operation
+never ends until FFh), ``reset_fails`` (FFh leaves the die busy while set), the data-out
+stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) and
+``n_bus`` (command, address, data-in cycles and read strobes to the die).
+
+``die_timeout_local``
+  One die of channel 0 stuck busy under a read (time-out 3,000 cycles), a program or an
+  erase (12,000), in turn for each die position, while every other die of the channel runs
+  a program (tPROG 7,000), an erase (tBERS 9,000) and a t_max read, so they are busy when
+  the stuck die's wait expires; then two dies of channel 0 at once (datacenter) and one die
+  on each of channels 0 and 1 at once. The stuck die's operation completes TIMEOUT and the
+  die gets FFh (its command log); the others complete SUCCESS with the model's data, never
+  CHAN_RESET, and get no FFh from the round's start on. Each stuck die then serves a read.
+
+``die_offline``
+  Die 1, then the last die: stuck busy under a read with ``reset_fails`` set. Checks:
+  REG_DIE_OFFLINE shows bit d alone (polled, bounded), ERR_DIE_OFFLINE in REG_ERR_CAUSE
+  with the error interrupt high; the stuck read completes TIMEOUT; a read and an erase
+  queued behind it, and a read, a program and an erase posted afterwards, complete
+  DIE_OFFLINE with no bus cycle to the die after it went offline and no host bytes written;
+  the channel's other dies run a program, a read and an erase each, complete SUCCESS and
+  get no FFh. Then ``reset_fails`` is cleared and bit d written to REG_DIE_ONLINE: the die
+  gets FFh, its REG_DIE_OFFLINE bit clears, a t_max read, a program and a read of the
+  programmed page succeed.
+
+``flush_decode_phases``
+  Die 0 stops driving part way through its full-page read's data-out (``timeout_misc``
+  1,000 cycles), so the adapter's data-byte wait times out and the channel is flushed and
+  reset, while die 1 of the same channel reads a full page (posted before or after die 0's
+  read). The stop lands in sector k of die 0's data-out: 2 bytes in (header), half the
+  codeword (body), right after the lane word that closes the codeword, half way through the
+  stride tail, at the stride's end; at t_min, the middle t and t_max, both posting orders.
+  Die 0's read must complete TIMEOUT, die 1's SUCCESS (data checked) or CHAN_RESET; for
+  both reads every sector's host bytes must be either the model's data or the untouched
+  fill pattern. Both dies then serve a read. Fails when no round cut die 1's read. Not
+  controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
+  0's sector; die 1's data phases interleave with it sector by sector).
+
+``slverr_after_retry``
+  Six full-page reads (t_min and t_max, the errored sector first, last or in the middle of
+  the page) with t+1 errors on the first read of one sector and retry_max 3. The model
+  predicts the read without an AXI error (one retry); once the die has taken the retry's
+  feature write, the command's host buffer answers SLVERR on writes. The completion must be
+  AXI_ERROR with the model's retry count (at least one); the page then reads back normally.
+  Fails unless SLVERR was armed during a retry in every round.
+
+Run on this tree's RTL (the sequencer's channel-wide reset, no offline dies), boot, seed
+1, builds without coverage (``make test-top-boot``: 73 of 76 runs pass; the failures are
+``cache_program``, listed, and the two below): ``flush_decode_phases`` passes (30 rounds,
+15 with die 1's read cut by the flush, 240 sectors checked, none wrong) and
+``slverr_after_retry`` passes (six rounds, SLVERR armed after the retry's feature write
+in each). ``die_timeout_local`` fails as it should on that RTL: the healthy dies get FFh
+and their operations end CHAN_RESET ("healthy die 1 got 1 FFh (channel reset)",
+"status 0a, expected one of 00"). ``die_offline`` fails as it should: REG_DIE_OFFLINE
+answers PSLVERR (not in this tree's register file), a neighbour's erase ends CHAN_RESET,
+and the die whose reset failed stays in service (commands sent to it while busy). The
+datacenter runs of the four are not in this tree's results. None of the four has run
+against RTL with per-die recovery and offline dies.
 
 Seeds
 -----

@@ -17,6 +17,10 @@
 // counted as a miss (exp_abort_miss, REG_STAT_ABORT_MISS). XOR fields: a read or program
 // whose descriptor carries a non-zero XOR arg is refused with ST_XOR_ERROR (xor_info
 // XE_BAD_FIELDS) after the other validation checks, until the XOR commands are built.
+// Recovery is per die: a die's
+// time-out ends its own operation TIMEOUT and leaves the other dies of its channel alone;
+// a command to a die the test has seen taken offline (its recovery reset failed) ends
+// DIE_OFFLINE without reaching the die, until the test brings the die back.
 class idn_ref_model;
   localparam int SHADOW_ERASED = -1;
   localparam int SHADOW_UNKNOWN = -2;
@@ -49,6 +53,8 @@ class idn_ref_model;
   bit                  abort_pending[int unsigned];
   int unsigned         exp_abort_miss;
   string               exp_block_ops[longint unsigned];
+  // Dies offline (REG_DIE_OFFLINE): set and cleared by the test as the register shows.
+  bit                  offline[int unsigned];
 
   function new(idn_host_mem mem_i);
     mem = mem_i;
@@ -263,6 +269,11 @@ class idn_ref_model;
       c.abort_asked = 1;
       c.st_allowed.push_back(ST_ABORTED);
       c.data_sector_bytes = c.raw ? SLOT_BYTES : SECTOR_BYTES;
+      return;
+    end
+    // An offline die: the command ends at once, no array operation, no host data moved.
+    if (offline.exists(c.die)) begin
+      c.st_allowed.push_back(ST_DIE_OFFLINE);
       return;
     end
     if (c.expect_axi_error || c.expect_timeout_or_ok) begin

@@ -8,6 +8,10 @@
 `include "idn_test_cpl_wr_deadlock.svh"
 `include "idn_test_cpl_whole.svh"
 `include "idn_test_xor_fields_refused.svh"
+`include "idn_test_die_timeout_local.svh"
+`include "idn_test_die_offline.svh"
+`include "idn_test_flush_decode_phases.svh"
+`include "idn_test_slverr_after_retry.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -200,6 +204,10 @@ class idn_test_factory;
       "cpl_wr_deadlock": return idn_test_cpl_wr_deadlock::make(env);
       "cpl_whole": return idn_test_cpl_whole::make(env);
       "xor_fields_refused": return idn_test_xor_fields_refused::make(env);
+      "die_timeout_local": return idn_test_die_timeout_local::make(env);
+      "die_offline": return idn_test_die_offline::make(env);
+      "flush_decode_phases": return idn_test_flush_decode_phases::make(env);
+      "slverr_after_retry": return idn_test_slverr_after_retry::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
