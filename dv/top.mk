@@ -9,7 +9,8 @@
 # the tests of TOP_RANDOM_TESTS also run on every seed of TOP_RANDOM_SEEDS, as
 # <test>-s<seed>. Each test prints its figures as "figure: ..." lines. Results go to
 # build/results/top-<config>-<test>.result ("top-<config>-<test> PASS|FAIL"), with the logs
-# of the figure tests beside them for dv/summarize.py; each run prints its wall time. The
+# of the figure tests and of failing runs beside them for dv/summarize.py (the figures of
+# dv/figures.txt, the error lines of known failures); each run prints its wall time. The
 # builds carry line, branch and covergroup coverage; each run writes
 # build/coverage/top-<config>-<test>.dat for make coverage.
 # Test builds waive Verilator's lint and style warnings (make lint checks the RTL with
@@ -139,8 +140,9 @@ if $(3) +TEST=$$test +verilator+rand+reset+2 +verilator+seed+$$seed $(TOP_ARGS) 
 echo "top-$(1)-$$run $$verdict" > $$res; \
 echo "$$verdict top-$(1) $$run (seed $$seed, $$(( $$(date +%s) - start )) s, $$log)"; \
 if [ $$verdict = FAIL ]; then grep -m 5 -E 'ERROR|Error|Assertion' $$log | sed 's/^/    /'; fi; \
-if grep -q '^figure:' $$log; then \
-  grep '^figure:' $$log; cp $$log $(BUILD)/results/top-$(1)-$$run.log; \
+grep '^figure:' $$log; \
+if [ $$verdict = FAIL ] || grep -q '^figure:' $$log; then \
+  cp $$log $(BUILD)/results/top-$(1)-$$run.log; \
 fi
 endef
 

@@ -9,8 +9,9 @@
 # make (its -j), at CODEC_OPT. A test fails on any mismatch, assertion, watchdog or missing
 # file; every test runs, each prints its wall time and writes
 # build/results/codec-<config>-<test>.result ("codec-<config>-<test> PASS|FAIL") and its
-# galois and figure lines to codec-<config>-<test>.log; test-codec-<config> fails if any
-# test failed. The builds carry line and branch coverage; each run writes
+# galois and figure lines and its error lines to codec-<config>-<test>.log (for
+# dv/summarize.py: the figures of dv/figures.txt, the error lines of known failures);
+# test-codec-<config> fails if any test failed or a declared figure is missing or missed. The builds carry line and branch coverage; each run writes
 # build/coverage/codec-<config>-<test>.dat for make coverage.
 
 CODEC_VERILATOR ?= verilator
@@ -86,6 +87,7 @@ elif $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) \
    && grep -q "PASSED" $$log; then verdict=PASS; else verdict=FAIL; fi; \
 grep -E "^(galois|figure|beyond_t|erased|t_switch|stress|reset|latency|throughput):" $$log \
   | tee -a $$sum; \
+grep -E "ERROR|%Error|%Fatal|Assertion failed" $$log >> $$sum; \
 echo "codec-$(1)-$(2) $$verdict" > $$res; \
 echo "$$verdict codec-$(1) $(2) ($$(( $$(date +%s) - start )) s, log $$log)"; \
 if [ $$verdict = FAIL ]; then grep -m 8 -E "ERROR|Error|FAILED|fatal|Assertion|missing" $$log; fi; \
