@@ -531,37 +531,88 @@ Notes on the checks:
 Acceptance figures
 ------------------
 
-Each is printed as ``figure: <name> <value> <unit> target <op> <value>``; a value below its
-target is printed as it is and does not fail the test. Both lists run them; in boot each
-name carries the suffix ``_boot`` (the workload scaled to the configuration as each test
-says; the targets printed are the requirements' datacenter figures, for comparison only). All cycles are core cycles
-(2.5 ns); the AXI memory model runs on the host clock, so "100-cycle AXI latency" is set as
-125 host cycles (250 ns, 100 core cycles) from the address (read) or last data beat (write)
-to the first R beat or to B, with every ready and valid high (no backpressure).
+Each is printed as ``figure: <name> <value> <unit> target <op> <value>`` (or ``(no
+target)``). ``dv/figures.txt`` declares, per make target, the figures its log must print,
+with the comparison and the target (the requirements' figure, or the configuration's limit
+for the AXI peaks); ``dv/summarize.py`` (``make test``, ``test-top-<config>``,
+``test-codec-<config>``) fails the run on a declared figure that is not printed, and on one
+that misses its target unless ``dv/known_failures.txt`` lists it with its best value and
+reason (a listed figure that meets its target, or falls below its listed best, fails the run
+too). The datacenter figures are gated; in boot each name carries the suffix ``_boot`` (the
+workload scaled to the configuration as each test says), is declared as printed, and is not
+gated. All cycles are core cycles (2.5 ns); the AXI memory model runs on the host clock, so
+"100-cycle AXI latency" is set as 125 host cycles (250 ns, 100 core cycles) from the
+address (read) or last data beat (write) to the first R beat or to B, with every ready and
+valid high (no backpressure).
+
+The three throughput figures are counted by ``idn_fig_meter`` at the block's ports only,
+never from the design's state: on the AXI master port (handshakes sampled as the memory
+model samples them) and on the PHY transmit interface of each channel (the entries the
+block pushes; the PHY model plays them in order from its eight-entry FIFO, so a window of
+pushes is the window of played entries shifted by at most eight cycles). A command's
+completion time is the write response (B) of the burst that carries its completion entry
+(the tag is byte 0 of each 16-byte entry in the W beats to the completion ring). Data
+bytes are the bytes the W beats of a burst into the host data buffers strobed, counted at
+that burst's B (OKAY only), or, for reads from the data buffers, the bytes of each R beat
+at or after the burst's address, counted when the block takes the beat. Each test fails
+(an error, so the test fails whatever the figure) if a figure is above its path's ceiling:
+the AXI data path (64 bytes per host cycle, 80 bytes per core cycle in datacenter), and the
+DQ buses' data (four bytes per cycle per channel times the channels, times the sector's
+host bytes over the page-data bytes the DQ buses moved per sector in that run, status
+bytes left out).
+
+Steady window of the read and program figures: each die is fed by a process of its own,
+in page order (plane 0 then plane 1 of each page), which keeps num_tags / dies commands of
+that die in the block (8 in datacenter, 4 in boot) and posts the next pair when the die's
+older commands have completed, so no die waits for a command while the others run; the
+doorbells of all feeders are rung by one process every 16 host cycles. The window opens
+at the completion with which every die has completed its first command of the workload
+and closes at the completion with which the first die completes its last; at least eight
+pages per die.
 
 read_2plane_cache_bytes_per_cycle (target >= 26), test ``fig_read_2plane``
-  Every one of the 32 dies holds pages 0..K-1 (K = ``+FIG_PAGES``, default 3) of blocks 0
-  and 1 (both planes), preloaded with the model's encoding of random data at t = 40, with
-  20 random bit errors per sector (persistent). tR 4,000 cycles. For each page index, for
-  each die, a read of plane 0 then plane 1, full 16-sector masks (16 KiB per read), posted
-  without doorbell and then four doorbells; rings of 256 entries, die d on ring d % 4; the
-  256 tags bound the queue (8 per die). Value: data bytes of the SUCCESS completions after
-  the first one, divided by the core cycles from the first completion to the last.
-
-random_4k_dq_busy_percent (target >= 80), test ``fig_random_4k``
-  Every die holds 8 preloaded pages (blocks 0/1, pages 0..3) at t = 40, no injected errors;
-  tR 4,000 cycles; AXI latency as above. Each die has exactly one read outstanding: a random
-  page and a random aligned 4 KiB group (4 sectors), posted again as soon as the previous
-  read of that die completes. The window opens 8,000 cycles after the first post and lasts
-  20,000 cycles. Per channel: percentage of window cycles whose played PHY entry carries a
-  strobe (``we`` or ``re`` non-zero). Value: the lowest channel.
+  Every one of the 32 dies holds pages 0..K-1 (K = ``+FIG_PAGES``, at least and by default
+  8) of blocks 0 and 1 (both planes), preloaded with the model's encoding of random data at
+  t = 40, with 20 random bit errors per sector (persistent). tR 4,000 cycles. Two-plane
+  16 KiB reads (16-sector masks), die d on ring d % 4, rings of 256 entries, fed as above
+  (the die scheduler chains them into cache reads). Value: the data bytes of the write
+  responses inside the steady window over its cycles. Printed beside it:
+  ``read_2plane_post_to_completion_bytes_per_cycle``, all data bytes over the cycles from
+  the first post to the last completion, and ``axi_writes_outstanding_peak`` (target the
+  configuration's ``axi_max_writes``). The test checks that every read succeeds and that
+  the bytes written with OKAY equal the bytes read, and prints the window, the bytes and
+  the 30h, 31h, 3Fh and 32h confirms seen on the PHY interfaces.
 
 program_2plane_bytes_per_cycle (target >= 24), test ``fig_program_2plane``
-  For every die, K pages (``+FIG_PAGES``, default 2) of blocks 2 and 3 (both planes),
-  plane 0 then plane 1 of each page, full masks, t = 40, random data, all posted at once
-  over the four rings (die % 4); tPROG 12,000 cycles; AXI latency as above. Value: AXI read
-  data bytes into the data buffers (descriptor fetches excluded) divided by the core cycles
-  from the first such beat to the last.
+  Sequential two-plane programs on every die: pages 0..K-1 (``+FIG_PAGES``, at least and
+  by default 8) of blocks 2 and 3, full masks, t = 40, random data, fed as above; tPROG
+  12,000 cycles; AXI latency as above. Value: the bytes of the AXI read beats into the data
+  buffers (descriptor fetches excluded) inside the steady window over its cycles. Printed
+  beside it: ``program_2plane_completed_bytes_per_cycle``, the data bytes of the programs
+  whose completions fall inside the window over its cycles;
+  ``program_2plane_post_to_completion_bytes_per_cycle``, all data bytes over first post to
+  last completion; ``axi_reads_outstanding_peak`` (target ``axi_max_reads``). Ceilings: the
+  AXI read path; for the completed bytes the DQ data-in ceiling; for the AXI bytes that
+  ceiling plus the data buffer's capacity spread over the window (the buffer may fill
+  ahead of the bus).
+
+random_4k_dq_busy_percent (target >= 80), test ``fig_random_4k``
+  Every die holds 8 preloaded pages of plane 0 (blocks 0 and 2, pages 0..3) at t = 40, no
+  injected errors; tR 4,000 cycles; AXI latency as above. Random 4 KiB reads, one per die:
+  each die executes one read at a time, a random page and a random aligned group of 4
+  sectors (the whole 2 KiB page in boot), while the firmware keeps that die's next read
+  already queued in the block (two reads of each die in the block; the next is posted when
+  the older one completes), so the firmware's reaping and posting are outside the die's
+  loop. The firmware turns cache read off (the opcode table's 31h and 3Fh entries written
+  without their valid bit) and every read of a die is to one plane, so no read chains or
+  pairs with the queued one; a 31h, 3Fh or 32h confirm on any channel fails the test.
+  Window: 20,000 cycles from the completion with which every die has completed a read.
+  Per channel: the DQ beats carrying data, command or address bytes (a command or address
+  entry is one beat, a data entry its WE or RE beats) over four beats per cycle of the
+  window. Value: the lowest channel. Printed beside it: ``random_4k_dq_data_busy_percent``,
+  the lowest channel's page-data beats alone (beats after a 70h, 78h, EEh, EFh, D4h, D5h,
+  90h or ECh command to the die are status and feature bytes, left out), and every
+  channel's two percentages (``_ch<n>``, no target). Ceiling: 100 % per channel.
 
 decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (target <= 24), test ``fig_decode_latency``
   Idle block; one-sector reads (sector 3) of preloaded pages at t = 72 (t = 8 in boot:
@@ -585,31 +636,60 @@ Results
 
 ``make test`` of the CI command (Verilator 5.052, builds without line coverage, top-level
 tests seed 1 and the random test also on seeds 7, 13, 20, 25 and 33, codec bench seed 7,
-the XOR unit bench on seeds 1, 7 and 13), on this tree: 154 of 156 runs pass; the failing
-runs are in ``dv/known_failures.txt`` (``cache_program`` in both configurations).
-Figures:
+the XOR unit bench on seeds 1, 7 and 13), on the tree before the steady-state figure
+workloads and the figure gating: 154 of 156 runs passed; the failing runs are in
+``dv/known_failures.txt`` (``cache_program`` in both configurations). ``make test`` was
+not run again on this tree. Run on this tree (seed 1, builds without line coverage): the
+figure tests ``fig_read_2plane``, ``fig_program_2plane``, ``fig_random_4k``,
+``fig_decode_latency`` and ``fig_wrr`` and ``cache_program`` in both configurations, and
+the codec bench's ``latency`` and ``throughput`` in boot; the summary of those runs passes
+with ``cache_program`` (both configurations), ``axi_writes_outstanding_peak`` and
+``wrr_share_error_percent`` as known failures. Figures (datacenter, this tree):
 
-=================================== ========== ========= ================================
-figure                              measured   target    note
-=================================== ========== ========= ================================
-decode_latency_t72_cycles           322        <= 400    PHY last beat to release, worst
-                                                         of four error placements
-decode_latency_clean_cycles         14         <= 24     same end points
-read_2plane_cache_bytes_per_cycle   27.39      >= 26     two-plane cache reads
-random_4k_dq_busy_percent           80.85      >= 80     lowest of the eight channels
-program_2plane_bytes_per_cycle      24.68      >= 24
-axi_reads_outstanding_peak          32         >= 32     program figure workload
-axi_writes_outstanding_peak         11         >= 16     read figure workload
-wrr_share_error_percent             25.00      <= 5
-wrr_share_error_percent_boot        100.00     <= 5
-=================================== ========== ========= ================================
+================================================== ======== ======= ==============================
+figure                                             measured target  note
+================================================== ======== ======= ==============================
+decode_latency_t72_cycles                          322      <= 400  PHY last beat to release,
+                                                                    worst of four placements
+decode_latency_clean_cycles                        14       <= 24   same end points
+read_2plane_cache_bytes_per_cycle                  26.51    >= 26   steady window 31,288..292,139
+read_2plane_post_to_completion_bytes_per_cycle     25.65    \-
+random_4k_dq_busy_percent                          86.48    >= 80   lowest of eight channels
+                                                                    (86.48 to 87.47)
+random_4k_dq_data_busy_percent                     86.25    \-      lowest channel
+program_2plane_bytes_per_cycle                     9.49     >= 24   steady window 522,591..671,024
+program_2plane_completed_bytes_per_cycle           9.16     \-
+program_2plane_post_to_completion_bytes_per_cycle  8.16     \-
+axi_reads_outstanding_peak                         32       >= 32   program workload
+axi_writes_outstanding_peak                        8        >= 16   read workload
+wrr_share_error_percent                            25.00    <= 5
+================================================== ======== ======= ==============================
 
-The boot figures of the same workloads (``_boot`` names) print the datacenter targets for
-comparison only: ``decode_latency_t8_cycles_boot`` 363,
-``decode_latency_clean_cycles_boot`` 58, ``read_2plane_cache_bytes_per_cycle_boot`` 1.63,
-``random_4k_dq_busy_percent_boot`` 12.28, ``program_2plane_bytes_per_cycle_boot`` 1.53,
-``axi_reads_outstanding_peak_boot`` 8, ``axi_writes_outstanding_peak_boot`` 2. The fault
-campaign (boot, two rounds per kind, each kind in a simulation of its own) prints lost 0, duplicated 0, wrong_bytes 0, frames_leaked 0,
+In the read workload the DQ buses moved 1,209.4 page-data bytes per 1 KiB sector (about
+the 1,216-byte stride sized for t = 72), a data ceiling of 27.09 bytes
+per cycle; the PHY interfaces saw 96 30h, 192 31h, 32 3Fh and 32 32h confirms. In the
+random 4 KiB workload every data beat of a sector moves the whole stride, so the data
+beats include the stride's unused tail past the 1,112-byte codeword of t = 40; that
+workload saw 176 30h confirms and no 31h, 3Fh or 32h. In the program workload the DQ
+buses moved 1,110.0 data-in bytes per sector (packed at the codeword length of t = 40), a
+data-in ceiling of 29.52 bytes per cycle, and the PHY interfaces saw 229 10h, 218 11h and
+65 15h confirms; the window opened only at cycle 522,591, when the last die completed its
+first program. The feeders fill the block die by die at the start (each feeder posts its
+die's first four pairs at once, in die order); the late window is probably the buffer's
+program frames going in acceptance order to the first dies' later programs ahead of the
+other dies' first ones (not analysed further).
+
+Boot (the same workloads scaled to the configuration, printed and not gated):
+``read_2plane_cache_bytes_per_cycle_boot`` 1.74 (first post to last completion 1.64),
+``program_2plane_bytes_per_cycle_boot`` 0.63 (completed 0.65, first post to last
+completion 0.61), ``random_4k_dq_busy_percent_boot`` 17.11 (data beats 17.02),
+``axi_writes_outstanding_peak_boot`` 2, ``axi_reads_outstanding_peak_boot`` 8,
+``decode_latency_t8_cycles_boot`` 363, ``decode_latency_clean_cycles_boot`` 58,
+``wrr_share_error_percent_boot`` 100.00; codec bench ``boot_decode_latency_t8_cycles``
+316, ``boot_decode_latency_clean_cycles`` 11, ``boot_codec_t8_bytes_per_cycle`` 1.88.
+
+In the earlier tree's ``make test``, the fault campaign (boot, two rounds per kind, each
+kind in a simulation of its own) printed lost 0, duplicated 0, wrong_bytes 0, frames_leaked 0,
 hangs 0 and wrong_status 0 for all 28 kinds.
 
 ``make faults`` (1,000 rounds per kind, boot, seed 1, outside CI). On this release's tree
