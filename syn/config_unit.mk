@@ -1,5 +1,5 @@
-# OpenROAD flow settings for one unit alone (make synth-units, and make pnr unit by unit):
-# IDN_UNIT names a wrapper of syn/units (bch_encsyn, kes_ibm, chien, corr), IDN_CFG the
+# OpenROAD flow settings for one unit alone (make synth unit by unit, and make pnr unit by
+# unit): IDN_UNIT names a wrapper of syn/units (idn_unit_<unit>.sv), IDN_CFG the
 # configuration (datacenter or boot). One config and one SDC (idn.sdc) for every unit.
 include $(dir $(lastword $(MAKEFILE_LIST)))flow_common.mk
 
@@ -12,9 +12,20 @@ IDN_CFG_NAME_datacenter      = CFG_DATACENTER
 IDN_CFG_NAME_boot            = CFG_BOOT
 export VERILOG_DEFINES      += -D IDN_UNIT_CFG=$(IDN_CFG_NAME_$(IDN_CFG))
 IDN_FILES = $(shell sed -e '/^+incdir/d' -e '/^-/d' $(IDN_ROOT)/rtl/idn_$(IDN_CFG).f)
-export VERILOG_FILES         = $(addprefix $(IDN_ROOT)/,$(IDN_FILES)) \
+# The XOR parity unit is not yet in the top's file lists: its own list follows them.
+IDN_UNIT_FILES_xor = $(shell sed -e '/^+incdir/d' -e '/^-/d' $(IDN_ROOT)/rtl/xor/idn_xor.f)
+IDN_SRCS                     = $(IDN_FILES) $(IDN_UNIT_FILES_$(IDN_UNIT))
+export VERILOG_FILES         = $(addprefix $(IDN_ROOT)/,$(IDN_SRCS)) \
                                $(IDN_ROOT)/syn/units/idn_unit_pkg.sv \
                                $(IDN_ROOT)/syn/units/idn_unit_$(IDN_UNIT).sv
-export ABC_CLOCK_PERIOD_IN_PS = 2500
+# The codec's own logic: its lanes' encoder and syndrome units, solvers, Chien engines and
+# correction unit are synthesized and timed alone (each once) and stay black boxes here.
+IDN_UNIT_BLACKBOXES_codec    = idn_bch_encsyn idn_kes_ibm idn_chien idn_corr
+export SYNTH_BLACKBOXES      = $(IDN_UNIT_BLACKBOXES_$(IDN_UNIT))
+# ABC maps for the faster clock of the unit: the host clock (2.0 ns) in the two-clock
+# wrappers, the core clock (2.5 ns) in the others.
+IDN_UNIT_PERIOD_dma          = 2000
+IDN_UNIT_PERIOD_regfile      = 2000
+export ABC_CLOCK_PERIOD_IN_PS = $(or $(IDN_UNIT_PERIOD_$(IDN_UNIT)),2500)
 export CORE_UTILIZATION      = 40
 export PLACE_DENSITY         = 0.60

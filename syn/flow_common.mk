@@ -9,7 +9,7 @@ export SYNTH_ARGS           = -noabc
 export SYNTH_HIERARCHICAL   = 1
 # The datacenter Chien and syndrome constants are computed at elaboration.
 export SYNTH_SLANG_ARGS     = --max-constexpr-steps 1000000000
-export VERILOG_INCLUDE_DIRS = $(IDN_ROOT)/rtl/include $(IDN_ROOT)/rtl/frontend
+export VERILOG_INCLUDE_DIRS = $(IDN_ROOT)/rtl/include $(IDN_ROOT)/rtl/frontend $(IDN_ROOT)/rtl/xor
 # Under SYNTHESIS (set by the flow) the RAM wrappers tile arrays over 4,096 bits with the
 # platform macros.
 export VERILOG_DEFINES     += -D IDN_ASAP7_MACROS

@@ -1,7 +1,9 @@
 # Timing constraints of Idaho-NFC for the ASAP7 flow (times in picoseconds).
 # Core clock 400 MHz, host clock 500 MHz. The same file constrains a configuration top
-# (idn_top_boot, idn_top_datacenter: both clocks) and a unit wrapper of syn/units (clk_i
-# only, every port in the core domain).
+# (idn_top_boot, idn_top_datacenter: both clocks), a one-clock unit wrapper of syn/units
+# (clk_i only, every port in the core domain) and a two-clock unit wrapper of syn/units
+# (idn_unit_dma, idn_unit_regfile: clk_i and hclk_i; the bridge's host-side ports are named
+# m_axi_* and s_apb_* as on the top, every other port is in the core domain).
 set core_period 2500
 set host_period 2000
 
@@ -24,6 +26,10 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
   # Unit wrapper: one clock, every input and output against it.
   set_input_delay  $core_io -clock core_clk [all_inputs -no_clocks]
   set_output_delay $core_io -clock core_clk [all_outputs]
+  # R/B pins of a PHY adapter: asynchronous, through two-flop synchronizers (as on the top).
+  if {[llength [get_ports -quiet rb_n_i*]] > 0} {
+    set_false_path -from [get_ports rb_n_i*]
+  }
 } else {
   create_clock -name host_clk -period $host_period [get_ports hclk_i]
   set_clock_uncertainty -setup [expr {$setup_uncertainty_frac * $host_period}] \
@@ -98,33 +104,61 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks host_clk]
   set_false_path -hold -from [get_clocks host_clk] -to [get_clocks core_clk]
 
-  # Host domain: AXI4 master, APB4 slave, interrupts (synchronized into hclk_i).
-  set host_inputs  [get_ports {m_axi_awready m_axi_wready m_axi_bid* m_axi_bresp*
-                               m_axi_bvalid m_axi_arready m_axi_rid* m_axi_rdata*
-                               m_axi_rresp* m_axi_rlast m_axi_rvalid s_apb_paddr*
-                               s_apb_pprot* s_apb_psel s_apb_penable s_apb_pwrite
-                               s_apb_pwdata* s_apb_pstrb*}]
-  # The AXI name patterns also match the ready inputs (m_axi_awready and so on): outputs
-  # only.
-  set host_outputs [get_ports -filter "direction == output" \
-                      {m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready
-                       s_apb_prdata* s_apb_pready s_apb_pslverr irq_*}]
-  # Core domain: the PHY interface of every channel.
-  set core_inputs  [get_ports {phy_tx_credit_i* phy_rx_valid_i* phy_rx_dq_i* phy_rb_n_i*}]
-  set core_outputs [get_ports {phy_tx_valid_o* phy_ce_n_o* phy_cle_o* phy_ale_o* phy_we_o*
-                               phy_re_o* phy_dq_o* phy_dq_oe_o* phy_dqs_gate_o*}]
+  if {[llength [get_ports -quiet phy_tx_valid_o*]] == 0} {
+    # Two-clock unit wrapper: the bridge's host side (m_axi_*, s_apb_*) and hrst_ni against
+    # host_clk; every other input and output, rst_ni included, against core_clk.
+    set host_inputs  [get_ports -quiet -filter "direction == input" {m_axi_* s_apb_*}]
+    set host_outputs [get_ports -quiet -filter "direction == output" {m_axi_* s_apb_*}]
+    set host_names [dict create hrst_ni 1]
+    foreach port [concat $host_inputs $host_outputs] {
+      dict set host_names [get_full_name $port] 1
+    }
+    set core_inputs {}
+    foreach port [all_inputs -no_clocks] {
+      if {![dict exists $host_names [get_full_name $port]]} {
+        lappend core_inputs $port
+      }
+    }
+    set core_outputs {}
+    foreach port [all_outputs] {
+      if {![dict exists $host_names [get_full_name $port]]} {
+        lappend core_outputs $port
+      }
+    }
+    set_input_delay  $host_io -clock host_clk $host_inputs
+    set_output_delay $host_io -clock host_clk $host_outputs
+    set_input_delay  $core_io -clock core_clk $core_inputs
+    set_output_delay $core_io -clock core_clk $core_outputs
+    set_input_delay  $host_io -clock host_clk [get_ports hrst_ni]
+  } else {
+    # Host domain: AXI4 master, APB4 slave, interrupts (synchronized into hclk_i).
+    set host_inputs  [get_ports {m_axi_awready m_axi_wready m_axi_bid* m_axi_bresp*
+                                 m_axi_bvalid m_axi_arready m_axi_rid* m_axi_rdata*
+                                 m_axi_rresp* m_axi_rlast m_axi_rvalid s_apb_paddr*
+                                 s_apb_pprot* s_apb_psel s_apb_penable s_apb_pwrite
+                                 s_apb_pwdata* s_apb_pstrb*}]
+    # The AXI name patterns also match the ready inputs (m_axi_awready and so on): outputs
+    # only.
+    set host_outputs [get_ports -filter "direction == output" \
+                        {m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready
+                         s_apb_prdata* s_apb_pready s_apb_pslverr irq_*}]
+    # Core domain: the PHY interface of every channel.
+    set core_inputs  [get_ports {phy_tx_credit_i* phy_rx_valid_i* phy_rx_dq_i* phy_rb_n_i*}]
+    set core_outputs [get_ports {phy_tx_valid_o* phy_ce_n_o* phy_cle_o* phy_ale_o* phy_we_o*
+                                 phy_re_o* phy_dq_o* phy_dq_oe_o* phy_dqs_gate_o*}]
 
-  set_input_delay  $host_io -clock host_clk $host_inputs
-  set_output_delay $host_io -clock host_clk $host_outputs
-  set_input_delay  $core_io -clock core_clk $core_inputs
-  set_output_delay $core_io -clock core_clk $core_outputs
+    set_input_delay  $host_io -clock host_clk $host_inputs
+    set_output_delay $host_io -clock host_clk $host_outputs
+    set_input_delay  $core_io -clock core_clk $core_inputs
+    set_output_delay $core_io -clock core_clk $core_outputs
 
-  # Resets are asynchronous inputs; their release is synchronized inside (idn_rst_sync),
-  # each against the clock of its synchronizer.
-  set_input_delay $core_io -clock core_clk [get_ports rst_ni]
-  set_input_delay $host_io -clock host_clk [get_ports hrst_ni]
+    # Resets are asynchronous inputs; their release is synchronized inside (idn_rst_sync),
+    # each against the clock of its synchronizer.
+    set_input_delay $core_io -clock core_clk [get_ports rst_ni]
+    set_input_delay $host_io -clock host_clk [get_ports hrst_ni]
 
-  # R/B pins are asynchronous to the core clock (driven by the dies) and enter through
-  # two-flop synchronizers in the PHY adapters: no timing relation to the core clock.
-  set_false_path -from [get_ports phy_rb_n_i*]
+    # R/B pins are asynchronous to the core clock (driven by the dies) and enter through
+    # two-flop synchronizers in the PHY adapters: no timing relation to the core clock.
+    set_false_path -from [get_ports phy_rb_n_i*]
+  }
 }

@@ -1,9 +1,13 @@
 # Synthesis, timing and layout of Idaho-NFC on ASAP7 with the OpenROAD flow scripts
 # (FLOW_HOME). Included by the top Makefile; outputs under build/syn/. See doc/synthesis.rst.
 #   make synth        datacenter configuration, unit by unit (SYN_UNITS, config_unit.mk,
-#                     idn.sdc): synthesis and post-synthesis timing at WC and BC
+#                     idn.sdc): synthesis and post-synthesis timing at WC and BC of each
+#                     unit once, then the unit table and the top's cells and area summed
+#                     over instances (syn-dc-table); make -k synth runs every unit even
+#                     when one fails
+#   make synth-unit-U one unit of SYN_UNITS (wrapper syn/units/idn_unit_U.sv)
 #   make synth-top    the whole datacenter top (not run here, see doc/synthesis.rst)
-#   make synth-units  the codec units alone in the datacenter configuration
+#   make synth-units  the four codec units alone in the datacenter configuration
 #   make pnr          boot configuration, unit by unit (PNR_UNITS) through the whole flow
 #                     (the boot top is past 40,000 cells); outside CI
 #   make pnr-top      the whole boot top through the whole flow
@@ -22,7 +26,14 @@
 SYN_MK    := $(abspath $(lastword $(MAKEFILE_LIST)))
 SYN_BUILD ?= $(CURDIR)/build/syn
 SYN_CORES ?= 4
-SYN_UNITS ?= bch_encsyn kes_ibm chien corr
+# Each unit once, with its instances in the datacenter top (num_channels 8, codec_lanes 4,
+# num_solvers 4, chien_engines 4): the codec is its own logic with the lanes' encoder and
+# syndrome units, the solvers, the Chien engines and the correction unit as black boxes;
+# dma is idn_dma with idn_axi_cdc, regfile idn_regfile with idn_apb_cdc. The XOR parity
+# unit is not yet in the top (0 instances).
+SYN_DC_UNITS ?= frontend:1 die_sched:1 phy_adapter:8 chan_seq:8 dma:1 codec:1 bufmgr:1 \
+                regfile:1 xor:0 bch_encsyn:4 kes_ibm:4 chien:4 corr:1
+SYN_UNITS ?= $(foreach e,$(SYN_DC_UNITS),$(firstword $(subst :, ,$(e))))
 PNR_UNITS ?= bch_encsyn chien kes_ibm corr
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile IDN_ROOT=$(CURDIR) \
              NUM_CORES=$(SYN_CORES)
@@ -31,6 +42,7 @@ SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_st
 SYN_DIR    = $(1)/$(2)/asap7/$(3)/base
 
 .PHONY: synth synth-top synth-units pnr pnr-top syn-check-flow syn-summary pnr-check \
+        syn-dc-table \
         synth-boot gate-boot-reset gate-boot-test syn-results syn-codec-gates
 
 syn-check-flow:
@@ -40,7 +52,14 @@ syn-check-flow:
 # --------------------------------------------------------------------------------------
 # Datacenter: whole top, or unit by unit from one config and one SDC
 # --------------------------------------------------------------------------------------
-synth: synth-units
+synth: $(foreach u,$(SYN_UNITS),synth-unit-$(u))
+	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-dc-table
+
+# Cells, area, worst WC setup and BC hold slack per clock with their paths, per unit, and
+# the datacenter top's cells and area summed over instances (syn/unit_table.py); fails on
+# a missing report or a negative slack.
+syn-dc-table:
+	@python3 $(CURDIR)/syn/unit_table.py $(SYN_BUILD) $(SYN_DC_UNITS)
 
 SYN_DC = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_datacenter.mk \
          WORK_HOME=$(SYN_BUILD)/datacenter
@@ -52,7 +71,8 @@ synth-top: syn-check-flow
 	  SYN_LOG=$(call SYN_DIR,$(SYN_BUILD)/datacenter,logs,idn_datacenter)/idn_sta_synth.log \
 	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/datacenter,reports,idn_datacenter)/synth_stat.txt
 
-synth-units: $(foreach u,$(SYN_UNITS),synth-unit-$(u))
+SYN_CODEC_SYN_UNITS ?= bch_encsyn kes_ibm chien corr
+synth-units: $(foreach u,$(SYN_CODEC_SYN_UNITS),synth-unit-$(u))
 	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-codec-gates
 
 SYN_UNIT = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_unit.mk IDN_UNIT=$(1) \
