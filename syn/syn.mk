@@ -26,6 +26,7 @@
 SYN_MK    := $(abspath $(lastword $(MAKEFILE_LIST)))
 SYN_BUILD ?= $(CURDIR)/build/syn
 SYN_CORES ?= 4
+OPENSTA   ?= sta
 # Each unit once, with its instances in the datacenter top (num_channels 8, codec_lanes 4,
 # num_solvers 4, chien_engines 4): the codec is its own logic with the lanes' encoder and
 # syndrome units, the solvers, the Chien engines and the correction unit as black boxes;
@@ -84,6 +85,23 @@ synth-unit-%: syn-check-flow
 	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-summary \
 	  SYN_LOG=$(call SYN_DIR,$(SYN_BUILD)/units,logs,idn_unit_$*_datacenter)/idn_sta_synth.log \
 	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/units,reports,idn_unit_$*_datacenter)/synth_stat.txt
+
+# The codec's own logic: its black boxes (config_unit.mk) have no LEF view, so the flow's
+# database step cannot link it. Synthesis stops at the flow's netlist (1_2_yosys.v) and
+# OpenSTA times that netlist with the flow's WC and BC libraries (syn/sta_netlist.tcl).
+SYN_CODEC_DIR = $(call SYN_DIR,$(SYN_BUILD)/units,$(1),idn_unit_codec_datacenter)
+
+synth-unit-codec: syn-check-flow
+	$(call SYN_UNIT,codec) $(call SYN_CODEC_DIR,results)/1_2_yosys.v
+	@mkdir -p $(call SYN_CODEC_DIR,logs)
+	IDN_WC_LIBS="$$($(call SYN_UNIT,codec) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	IDN_BC_LIBS="$$($(call SYN_UNIT,codec) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')" \
+	IDN_NETLIST=$(call SYN_CODEC_DIR,results)/1_2_yosys.v IDN_TOP=idn_unit_codec \
+	IDN_SDC=$(CURDIR)/syn/idn.sdc $(OPENSTA) -no_splash -exit $(CURDIR)/syn/sta_netlist.tcl \
+	  > $(call SYN_CODEC_DIR,logs)/idn_sta_synth.log 2>&1
+	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-summary \
+	  SYN_LOG=$(call SYN_CODEC_DIR,logs)/idn_sta_synth.log \
+	  SYN_STAT=$(call SYN_CODEC_DIR,reports)/synth_stat.txt
 
 # Cells, area, worst slack per clock and corner with the start and end of its path; fails
 # on a negative slack or when no path was timed.

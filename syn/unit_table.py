@@ -6,8 +6,9 @@ Usage: syn/unit_table.py SYN_BUILD UNIT:INSTANCES...
 For each unit (a wrapper idn_unit_<unit> of syn/units, run by make synth-unit-<unit>) it
 reads units/reports/.../idn_unit_<unit>_datacenter/base/synth_stat.txt and
 units/logs/.../idn_unit_<unit>_datacenter/base/idn_sta_synth.log (syn/sta_synth.tcl) and
-prints one line: cells, area, worst setup slack per clock at WC, worst hold slack at BC,
-and the start and end point of the worst WC setup path. Then the sum of cells and area
+prints its cells and area, then the worst setup slack per clock at WC, the worst
+register-to-register setup slack at WC and the worst hold slack per clock at BC, each with
+the start and end point of its path. Then the sum of cells and area
 over the instances of the datacenter top (INSTANCES per unit; 0 for a unit not in the top).
 A unit whose reports are missing prints "not run", and the script exits 1.
 """
@@ -33,13 +34,17 @@ def cells_area(stat):
 
 
 def paths(log):
-    """(corner, check, group) -> (slack, start, end) of the "per clock" sections."""
+    """(corner, check, group) -> (slack, start, end) of the "per clock" sections and of
+    the worst register-to-register section."""
     result = {}
     corner = check = group = start = end = None
     for line in log.read_text().splitlines():
         m = re.match(r"^IDN corner (WC|BC): worst (setup|hold) path per clock", line)
         if m:
             corner, check = m.groups()
+            continue
+        if line.startswith("IDN corner WC: worst register-to-register setup path"):
+            corner, check = "WC", "r2r setup"
             continue
         if line.startswith("IDN "):
             corner = check = None
@@ -62,6 +67,7 @@ def paths(log):
 
 
 failed = False
+missing = False
 total_cells = 0
 total_area = 0.0
 for unit, count in UNITS:
@@ -69,22 +75,22 @@ for unit, count in UNITS:
     log = base("logs", unit) / "idn_sta_synth.log"
     if not stat.is_file() or not log.is_file():
         print(f"{unit}: not run (make synth-unit-{unit})")
-        failed = True
+        failed = missing = True
         continue
     ca = cells_area(stat)
     found = paths(log)
     if ca is None or not found:
         print(f"{unit}: reports not parsed")
-        failed = True
+        failed = missing = True
         continue
     total_cells += ca[0] * count
     total_area += ca[1] * count
     print(f"{unit} (x{count}): {ca[0]:,} cells, {ca[1]:,.0f} um^2")
     for (corner, check, group), (value, start, end) in sorted(found.items()):
-        if (corner, check) in (("WC", "setup"), ("BC", "hold")):
+        if (corner, check) in (("WC", "setup"), ("WC", "r2r setup"), ("BC", "hold")):
             print(f"  {check} {corner} {group}: {value:+.1f} ps  {start} -> {end}")
             if value < 0:
                 failed = True
 print(f"datacenter top, summed over instances: {total_cells:,} cells, {total_area:,.0f} um^2"
-      + (" (incomplete)" if failed else ""))
+      + (" (incomplete)" if missing else ""))
 sys.exit(1 if failed else 0)
