@@ -19,9 +19,10 @@ export VERILOG_FILES         = $(addprefix $(IDN_ROOT)/,$(IDN_SRCS)) \
                                $(IDN_ROOT)/syn/units/idn_unit_pkg.sv \
                                $(IDN_ROOT)/syn/units/idn_unit_$(IDN_UNIT).sv
 # The codec's own logic: its lanes' encoder and syndrome units, solvers, Chien engines and
-# correction unit are synthesized and timed alone (each once) and stay black boxes here.
-IDN_UNIT_BLACKBOXES_codec    = idn_bch_encsyn idn_kes_ibm idn_chien idn_corr
-export SYNTH_BLACKBOXES      = $(IDN_UNIT_BLACKBOXES_$(IDN_UNIT))
+# correction unit are synthesized and timed alone (each once) and become black boxes here
+# after elaboration (codec_blackbox.tcl).
+IDN_UNIT_CANON_codec         = $(IDN_ROOT)/syn/codec_blackbox.tcl
+export SYNTH_CANONICALIZE_TCL = $(IDN_UNIT_CANON_$(IDN_UNIT))
 # ABC maps for the faster clock of the unit: the host clock (2.0 ns) in the two-clock
 # wrappers, the core clock (2.5 ns) in the others.
 IDN_UNIT_PERIOD_dma          = 2000

@@ -35,7 +35,10 @@ OPENSTA   ?= sta
 SYN_DC_UNITS ?= frontend:1 die_sched:1 phy_adapter:8 chan_seq:8 dma:1 codec:1 bufmgr:1 \
                 regfile:1 xor:0 bch_encsyn:4 kes_ibm:4 chien:4 corr:1
 SYN_UNITS ?= $(foreach e,$(SYN_DC_UNITS),$(firstword $(subst :, ,$(e))))
-PNR_UNITS ?= bch_encsyn chien kes_ibm corr
+# Boot units, each once, smallest first (cells after synthesis in make synth-boot). The
+# codec's own logic is left out: its black boxes have no LEF view for the layout.
+PNR_UNITS ?= bch_encsyn chien bufmgr kes_ibm regfile chan_seq corr phy_adapter dma die_sched \
+             frontend
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile IDN_ROOT=$(CURDIR) \
              NUM_CORES=$(SYN_CORES)
 SYN_STA    = run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=idn_sta_synth
