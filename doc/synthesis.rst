@@ -36,7 +36,12 @@ Files
   * ``phy_rb_n_i`` is a false path: the R/B pins are driven by the dies with no relation to
     the core clock and enter through two-flop synchronizers.
 
-  On a unit wrapper (no ``hclk_i``) every input and output is against ``core_clk``.
+  On a one-clock unit wrapper (no ``hclk_i``) every input and output is against
+  ``core_clk``, and a PHY adapter's ``rb_n_i`` is a false path as on the top. On a two-clock
+  unit wrapper (``hclk_i`` and no ``phy_tx_valid_o``: ``idn_unit_dma``, ``idn_unit_regfile``)
+  the crossing exceptions above apply unchanged; the bridge's host-side ports (named
+  ``m_axi_*`` and ``s_apb_*`` as on the top) and ``hrst_ni`` are against ``host_clk``, every
+  other input and output (``rst_ni`` included) against ``core_clk``.
 
 ``syn/flow_common.mk``
   Settings shared by every design: slang front end (``SYNTH_HDL_FRONTEND = slang``, with
@@ -58,11 +63,35 @@ Files
   density 0.60.
 
 ``syn/config_unit.mk`` and ``syn/units/``
-  One config for every unit run alone: ``IDN_UNIT`` names a wrapper ``idn_unit_<unit>``
-  (``bch_encsyn``, ``kes_ibm``, ``chien``, ``corr``) and ``IDN_CFG`` the configuration (``datacenter``
-  or ``boot``). The wrappers give the unit flat ports with the codec structs of
-  ``idn_unit_pkg`` (the configuration struct chosen by the define ``IDN_UNIT_CFG``) and are
-  wiring only.
+  One config for every unit run alone: ``IDN_UNIT`` names a wrapper ``idn_unit_<unit>`` and
+  ``IDN_CFG`` the configuration (``datacenter`` or ``boot``). The wrappers bind the unit's
+  type parameters with the structs of ``idn_unit_pkg`` (``IDN_TYPEDEF_ALL`` of the
+  configuration chosen by the define ``IDN_UNIT_CFG``), give it the parameters that
+  ``idn_top`` gives it, and turn each unpacked array port into a packed vector (entry i at
+  index i); they are wiring only. One wrapper per unique unit of the top:
+
+  * ``frontend`` (``idn_frontend``), ``die_sched`` (``idn_die_sched``), ``bufmgr``
+    (``idn_bufmgr`` with the top's 15 word ports and 9 frame ports in datacenter),
+    ``chan_seq`` (one ``idn_chan_seq``, ``CHANNEL`` 0: the channels differ only in that
+    constant), ``phy_adapter`` (one ``idn_phy_adapter``);
+  * ``dma`` (``idn_dma`` and ``idn_axi_cdc`` connected as in the top) and ``regfile``
+    (``idn_apb_cdc`` and ``idn_regfile``): two clocks, ``ABC_CLOCK_PERIOD_IN_PS`` 2,000;
+  * ``codec``: ``idn_codec``'s own logic (lane controller, receive stream units, encode
+    writer, solver and Chien pools, response unit) with ``idn_bch_encsyn``, ``idn_kes_ibm``,
+    ``idn_chien`` and ``idn_corr`` as black boxes (``SYNTH_BLACKBOXES``), each of which has
+    its own wrapper (``bch_encsyn``, ``kes_ibm``, ``chien``, ``corr``) and is synthesized
+    and timed alone. Paths through a black box are not timed in the codec's run: its pins
+    have no timing model there, so the codec's figures cover its own registers and ports,
+    and the black boxes' own runs cover theirs against the port delays of ``idn.sdc``;
+  * ``xor`` (``idn_xor``, with ``rtl/xor/idn_xor.f``; not yet in the top).
+
+``syn/unit_table.py``
+  Reads the reports of ``make synth`` unit by unit (``synth_stat.txt`` and the timing log of
+  ``syn/sta_synth.tcl``) and prints per unit its cells and area, the worst WC setup slack per
+  clock, the worst WC register-to-register slack and the worst BC hold slack per clock,
+  each with its start and end point, then the datacenter top's cells and area summed over
+  the instances of ``SYN_DC_UNITS`` (``make syn-dc-table``). It exits 1 on a missing report
+  or a negative slack.
 
 ``syn/gate/idn_gate_reset_tb.sv``
   The gate-level reset check of the boot netlist (``make gate-boot-reset``), for Icarus:
@@ -96,26 +125,42 @@ Files
   lines, each with the make target that measured it; a design whose reports are missing or
   cannot be parsed gives a "not run" line and a non-zero exit (``make syn-results``).
 
-``syn/sta_synth.tcl``
-  Post-synthesis timing, run through the flow's ``run`` target on the synthesized database
-  ``1_synth.odb``: worst setup and hold path per clock at WC and at BC, the worst
-  register-to-register path at WC, cells and area. Nothing is placed, so there are no wire
-  parasitics and the high-fanout nets are not yet buffered; only data pins are timed
-  (recovery and removal wait for the placed design).
+``syn/sta_synth.tcl``, ``syn/sta_netlist.tcl``, ``syn/sta_reports.tcl``
+  Post-synthesis timing. ``sta_synth.tcl`` runs through the flow's ``run`` target on the
+  synthesized database ``1_synth.odb``; ``sta_netlist.tcl`` runs OpenSTA on the flow's
+  netlist ``1_2_yosys.v`` with the flow's WC and BC libraries and ``idn.sdc``, for the
+  codec's own logic, whose black boxes the flow's database cannot hold (on the register
+  file both give the same figures). Both print the reports of ``sta_reports.tcl``: worst
+  setup and hold path per clock at WC and at BC, the worst register-to-register path at
+  WC, worst slacks, and the 20 worst WC endpoints; ``sta_synth.tcl`` adds cells and area.
+  Nothing is placed, so there are no wire parasitics and the high-fanout nets are not yet
+  buffered; only data pins are timed (recovery and removal wait for the placed design).
+
+``syn/codec_blackbox.tcl``
+  The flow's ``SYNTH_CANONICALIZE_TCL`` for the codec's own logic: after elaboration each
+  instance of ``idn_bch_encsyn``, ``idn_kes_ibm``, ``idn_chien`` and ``idn_corr`` becomes a
+  black box with its ports (``read_slang`` cannot black-box modules with type parameters)
+  with a zero size for the flow's choice of the hierarchy to keep.
 
 Targets
 -------
 
-``make synth-units``
-  ``idn_bch_encsyn`` (one codec lane's encoder and syndrome unit), ``idn_kes_ibm`` (one
-  solver) and ``idn_chien`` (one Chien engine), each alone in the datacenter configuration,
-  synthesis and post-synthesis timing. Prints cells, area and the worst slack per clock and
-  corner with its start and end point; fails on a negative slack.
-
 ``make synth``
-  The datacenter configuration unit by unit from one config and one SDC: today the units of
-  ``synth-units``. ``make synth-top`` synthesizes the whole datacenter top; it is not run
-  here (see below).
+  The datacenter configuration unit by unit from one config and one SDC: every unit of
+  ``SYN_DC_UNITS`` once (``make synth-unit-<unit>``: synthesis, then post-synthesis timing;
+  each prints cells, area and the worst slack per clock and corner with its start and end
+  point, and fails on a negative slack), then ``make syn-dc-table``. ``SYN_DC_UNITS`` gives
+  each unit's instances in the datacenter top: front end, die scheduler, DMA with its AXI
+  bridge, buffer manager, register file with its APB bridge and the codec's own logic once;
+  channel sequencer and PHY adapter 8; encoder and syndrome unit 4 (one per lane), solver 4,
+  Chien engine 4, correction unit 1; XOR unit 0 (not yet in the top). The sum leaves out
+  the top level's own cells (reset synchronizers, interrupt registers and synchronizers,
+  about 3,100 cells in boot). ``make -k synth`` runs every unit even when one fails.
+  ``make synth-top`` synthesizes the whole datacenter top; it is not run here (see below).
+
+``make synth-units``
+  The four codec units of ``make synth`` alone (``bch_encsyn``, ``kes_ibm``, ``chien``,
+  ``corr``), then ``make syn-codec-gates``.
 
 ``make synth-boot``
   The whole boot top (``syn/config_boot.mk``): synthesis and post-synthesis timing as
@@ -150,10 +195,139 @@ most 4, one run per target on one copy of the RTL tree; rerun the targets after 
 changes. Slack in picoseconds (core period 2,500 ps, host period 2,000 ps); paths from an
 input or to an output include the port delays of ``syn/idn.sdc``.
 
-Post-synthesis, datacenter units, ``make synth-units`` (this tree before the encoder's
-parity-phase change below; ``NUM_CORES`` 2, one unit at a time on the loaded machine;
-cells and area from the flow's synthesis report; "r2r" is the worst register-to-register
-path; slack in ps at WC, hold at BC):
+Post-synthesis, datacenter configuration unit by unit, ``make synth`` (each unit by its
+own ``make synth-unit-<unit>``; measured on the tree of this change before this round's
+RTL merges, so rerun after them; ``NUM_CORES`` 2; ideal clocks, no wire parasitics, no
+buffering of high-fanout nets; the figures are those ``make syn-dc-table`` prints). Per
+unit: the worst setup slack at WC over its clock groups, the worst register-to-register
+("r2r") setup slack at WC and the worst hold slack at BC, each with its path; instance
+paths are below the unit's own instance, a macro is named by its column in the tiling:
+
+================ ======= ======= ================ ================================================
+unit (inst.)     cells   um^2    slack ps         worst path (start -> end)
+================ ======= ======= ================ ================================================
+frontend (1)     106,383 21,881  +215.8 WC        ``regs_i[1796]`` ->
+                                                  ``u_fetch/u_fetch_drr/deficit_q[36]``
+                                 +570.0 r2r       ``u_tagtab/upd_evt_o[40]`` ->
+                                                  ``u_schedq/head_q[109]``
+                                 -18.3 BC hold    ``u_ctrl/accept_static_o[0]`` ->
+                                                  ``u_tagtab/u_static_ram....gen_col[0] (macro)``
+die_sched (1)    266,279 36,455  +516.2 WC        ``seq_done_valid_i[3]`` -> ``seq_done_ready_o[4]``
+                                 +908.1 r2r       ``abort_q`` -> ``gen_die[3].u_dieq/ent_aged[284]``
+                                 +15.2 BC hold    ``gen_chan[0].u_chan/state_q[3]`` ->
+                                                  ``gen_chan[0].u_chan/state_q[2]``
+phy_adapter (8)  61,294  8,372   -1.6 WC          ``flush_i`` -> ``pop_ready_o``
+                                 +740.2 r2r       ``u_tx/rx_op_o[99]`` -> ``u_guard/obytes_q[10]``
+                                 +10.8 BC hold    ``u_rb_sync.stage_q[4]`` -> ``u_rb_sync.q_o[0]``
+chan_seq (8)     37,672  4,629   +322.0 WC        ``gen_die[1].u_ctx/u_slots/main_op_o[101]`` ->
+                                                  ``free_frame_o[0]``
+                                 +566.2 r2r       ``gen_die[0].u_ctx/u_flow/cur_pre_o`` ->
+                                                  ``gen_die[0].u_ctx/u_susp.resume_wait_q[11]``
+                                 +16.4 BC hold    ``gen_die[3].u_ctx/u_poll/wait_q[15]`` ->
+                                                  ``gen_die[3].u_ctx/u_poll/wait_q[15]``
+dma (1)          47,310  10,556  +535.0 WC        ``rd_req_i[461]`` -> ``rd_req_ready_o``
+                                 +1,077.0 r2r     ``u_dma.u_rd/u_r_reg/out_data_o[515]`` ->
+                                                  ``u_dma.u_rd/ctx_dst_q[0][3]``
+                                 -21.9 BC hold    ``u_dma.u_rd/u_r_reg/out_data_o[3]`` ->
+                                                  ``u_dma.u_rd/u_rob/u_ram....gen_col[0] (macro)``
+codec (1)        180,496 26,695  +330.1 WC        ``dec_job_i[904]`` -> ``enc_job_ready_o``
+                                 +1,421.6 r2r     ``gen_lane[2].u_lane_ctrl/buf_req_valid_o`` ->
+                                                  ``gen_lane[2].u_lane_ctrl/u_enc_wr/acc_q[119]``
+                                 +15.1 BC hold    ``u_cs_arb.u_arb.mask_q[0]`` ->
+                                                  ``u_cs_arb.u_arb.mask_q[0]``
+bufmgr (1)       169,511 213,156 +224.1 WC        ``gen_bank[1].u_bank/...gen_col[7] (macro)`` ->
+                                                  ``rsp_o[1026]``
+                                 +1,009.4 r2r     ``gen_port[11].u_port/fence_q[16]`` ->
+                                                  ``gen_port[12].u_port/fence_q[24]``
+                                 -21.3 BC hold    ``gen_bank[0].u_bank/acc_req_q[5]`` ->
+                                                  ``gen_bank[0].u_bank/...gen_col[0] (macro)``
+regfile (1)      13,363  1,781   +605.1 WC        ``s_apb_req_i[38]`` -> ``s_apb_rsp_o[0]``
+                                 +1,599.6 r2r     ``u_apb_cdc.s_state_q`` -> ``u_apb_cdc.s_state_q``
+                                 +10.8 BC hold    ``u_apb_cdc.u_req_sync.u_req_sync.stage_q[1]`` ->
+                                                  ``u_apb_cdc.u_req_sync.u_req_sync.q_o``
+bch_encsyn (4)   not run
+kes_ibm (4)      125,456 15,657  +1,288.0 WC      ``out_ready_i`` -> ``out_o[760]``
+                                 +1,356.8 r2r     ``state_q[2]`` -> ``delta_q[12]``
+                                 +17.2 BC hold    ``state_q[0]`` -> ``state_q[0]``
+chien (4)        not run
+corr (1)         87,398  14,973  +503.9 WC        ``fin_clear_ctx[0]`` -> ``cs_ready_o``
+                                 +832.1 r2r       ``fin_clear_ctx[0]`` ->
+                                                  ``u_chk_ram.u_ram/rd_data_o[19]``
+                                 -9.5 BC hold     ``dec_pos_q[15]`` ->
+                                                  ``u_undo_ram....gen_col[1] (macro)``
+xor (0)          66,734  33,409  -1,763.8 WC      ``u_engine/state_q[5]`` -> ``u_acc/s1_addr_q[5]``
+                                 -1,763.8 r2r     ``u_engine/state_q[5]`` -> ``u_acc/s1_addr_q[5]``
+                                 -3.9 BC hold     ``u_meta/s2_value_q[95]`` ->
+                                                  ``u_meta/u_ram....gen_col[1] (macro)``
+================ ======= ======= ================ ================================================
+
+The two-clock units by clock group (WC setup; BC hold): ``dma`` ``core_clk`` +535.0,
+``host_clk`` +752.8 (``m_axi_rsp_i`` into the read port of the W FIFO's register-file
+macro), crossings +1,764.8 (an AR FIFO entry into its read register), hold ``host_clk``
++10.8; ``regfile`` ``core_clk`` +1,074.4 (``buf_ecc_corr_i[3]`` into an interrupt status
+register), ``host_clk`` +605.1 (``s_apb_req_i`` through the APB slave to ``s_apb_rsp_o``,
+combinational), crossings +1,273.8 (a handshake payload register to ``s_apb_rsp_o``), hold
+``host_clk`` +10.8. Every path between the clocks falls in the crossing group: none is left
+to the default check.
+
+Summed over the instances of the datacenter top (the counts in parentheses; the XOR unit is
+not in the top): 2,164,292 cells and 492,128 um^2, macros included (their area is most of
+the buffer manager's), the top level's own cells left out. Not in the sum (not run on this
+tree): bch_encsyn, chien. Wall time and peak memory of each unit's target (synthesis and
+timing, ``/usr/bin/time -v``, on the machine shared with other builds): frontend 4:57 (0.7
+GB), die_sched 14:20 (1.5 GB), phy_adapter 1:56 (0.6 GB), chan_seq 2:03 (0.5 GB), dma 2:05
+(0.5 GB), codec 9:23 (1.0 GB), bufmgr 8:43 (1.1 GB), regfile 1:05 (0.4 GB), kes_ibm 8:36
+(0.8 GB), corr 3:03 (0.7 GB), xor 2:25 (0.6 GB).
+
+Negative figures of this run, by unit:
+
+* ``idn_phy_adapter``, setup -1.6 ps at WC, ``flush_i`` -> ``pop_ready_o``: a combinational path
+  from an input port to an output port, 21 cells (7 of them buffers) inside the 875 ps that the two
+  750 ps port delays and the 125 ps uncertainty leave. The flush level enters the guard, ``stop_o =
+  stop_q || flushing_o`` with ``flushing_o = flush_i || (state_q != FL_RUN)``
+  (``rtl/phy/idn_phy_guard.sv`` lines 225-226); as the receive side's ``kill_i`` it gates
+  ``g_valid`` and ``close_end`` (``rtl/phy/idn_phy_rx.sv`` lines 368, 438, 514) into the write
+  stage's end-of-sector event ``evt_valid_o = word_valid_i && word_last_i``
+  (``rtl/phy/idn_phy_rx_wr.sv`` line 268); the adapter's event arbitration ``tx_evt_ack =
+  !rx_evt_valid && !tmo_evt_valid`` (``rtl/phy/idn_phy_adapter.sv`` line 292) passes it to the
+  transmit side, whose ``op_done`` in ``ST_EVT`` is ``evt_ack_i``, ``op_free`` and ``op_ready_o =
+  flush_i || op_free`` (``rtl/phy/idn_phy_tx.sv`` lines 193, 194, 216). It is not fixed here (the
+  RTL is not changed by this change set). Fix in the RTL, either of: register the flush level in the
+  guard (``flushing_o`` and ``stop_o`` from a flop; ``flush_i`` is a level held until
+  ``flush_done_o``, so one cycle later costs only that cycle), or take ``ST_EVT``'s completion out
+  of ``op_ready_o`` (the op frees in the cycle after its event is taken, one cycle per operation, as
+  ``pevt_o`` is registered already). In the top the path continues from the sequencer's flush
+  register into its ``pop_ready_i`` logic, so whether the top has a failing path depends on the
+  sequencer's side; the unit rule (30 % of the period on every port) fails it.
+* ``idn_xor`` (not yet in the top), setup -1,763.8 ps at WC, register to register,
+  ``u_engine.state_q[5]`` -> ``u_acc.s1_addr_q[5]``: 10 cells after the register, of which one
+  ``AO21x1`` drives the accumulator's read address bit into all 88 ``fakeregfile_128x64`` macros of
+  its RAM and ``s1_addr_q`` (fanout 89, 440.5 fF) and takes 2,836.7 ps. ABC maps without the macros'
+  pin capacitance, so the net is unbuffered. The logic before it: the engine's ``acc_addr_o = base_q
+  + ACC_BITS'(acc_q)`` or ``base_q + ACC_BITS'(issue_q)`` by state (``rtl/xor/idn_xor_engine.sv``
+  lines 435-446, an add in the address path) and the port select ``s0_addr``
+  (``rtl/xor/idn_xor_rmw.sv`` lines 77-89) feed the RAM's read address ``rd_addr_i(s0_addr)`` (line
+  190) and ``s1_addr_q`` (line 132) in the same cycle. A throwaway ``repair_design`` on the
+  synthesized database (sizing only, no placement) brought the path to +9.0 ps with the same 440.5
+  fF net on an ``AO21x2`` (1,440.7 ps): the layout's buffer tree would take most of that delay, but
+  the path keeps an add, a select and an 88-macro net in one cycle. Fix in the RTL: keep the
+  accumulator address in a register of the engine (advanced with ``acc_q`` and ``issue_q``, so no
+  add precedes the RAM) and register ``s0_addr`` per group of macro columns, or split the
+  accumulator RAM into banks with their own address registers.
+* BC hold into register-file and RAM macro data pins before the clock tree: ``idn_bufmgr`` -21.3
+  (``acc_req_q[5]`` of bank 0 -> a ``fakeram7_2048x39``), ``idn_dma`` -21.9 (the read engine's R
+  register -> a ``fakeregfile_32x46`` of the reorder buffer), ``idn_corr`` -9.5 (``dec_pos_q[15]``
+  -> an undo-store ``fakeregfile_128x64``), ``idn_xor`` -3.9. The macros' hold requirement exceeds a
+  flop's clock-to-output delay at the fast corner with ideal clocks; the flow's hold repair after
+  the clock tree fixes this kind of path (the boot top's layout of the previous release fixed 1,621
+  such endpoints). No RTL change is called for; the targets fail on them, as they must, until the
+  units are laid out.
+
+Post-synthesis, datacenter codec units, an earlier run of ``make synth-units`` (the tree
+before the encoder's parity-phase change below; ``NUM_CORES`` 2, one unit at a time on the
+loaded machine; cells and area from the flow's synthesis report; "r2r" is the worst
+register-to-register path; slack in ps at WC, hold at BC; the solver and the correction
+unit gave the same figures again in the run above):
 
 =================== ========= ========= =========== ===========================================
 unit                cells     area um^2 WC slack    worst WC path (start -> end); BC hold
@@ -322,8 +496,20 @@ the die scheduler's and the front end's changes) and, from this change set, the 
 ECC (8 check bits per 64-bit word: 18 macros instead of 10) and an output stage per
 asynchronous FIFO.
 
-Layout, boot codec units, ``make pnr`` (whole flow to the final report; slack of the final
-report, worst of WC and BC, clock tree built, routed parasitics):
+Layout on this tree (before this round's RTL merges), boot units, ``make pnr-unit-<unit>``
+(the recipes of ``make pnr``, smallest units first; slack of the final report, clock tree
+built, routed parasitics):
+
+* ``idn_bch_encsyn``: 5,176 cells after synthesis, 14,283 final instances (tap, tie and
+  fill cells included), 42 % utilization; every net routed, 0 router violations; worst WC
+  setup +506.4 (``syn_ready_i`` -> ``rx_ready_o[0]``), register to register +1,268.2,
+  recovery from ``rst_ni`` +1,628.9, removal +627.4, worst BC hold +17.0
+  (``u_rx_arb.mask_q[1]``): the unit passes ``make pnr-unit-bch_encsyn`` (28 minutes, 2.6
+  GB peak).
+
+Layout of the previous release's RTL, boot codec units, ``make pnr`` (whole flow to the
+final report; slack of the final report, worst of WC and BC, clock tree built, routed
+parasitics):
 
 =================== ======= ========= ======== ========== ========= ===========================
 unit                synth   final     util.    router     setup     worst setup path
@@ -373,22 +559,32 @@ Not run, and why
   machine out of memory; it did not reach timing. Each codec instance is its own module
   (the front end elaborates every instance apart), so the four Chien engines, four lanes
   and four solvers (about 1.6 million cells from the unit figures) are all in memory as
-  fine-grained gates at once. Ways to cut the memory: synthesize the codec units apart
-  once each (``make synth-units``) and bring them in as black boxes with their netlists
-  (the flow's ``SYNTH_BLACKBOXES`` and ``SYNTH_NETLIST_FILES``), or time the datacenter
-  unit by unit as ``make synth`` does; neither is built yet.
-* ``make synth`` covers the four codec units, ``make pnr`` lists the four boot codec units
-  (``PNR_UNITS``: ``bch_encsyn``, ``chien``, ``kes_ibm``, ``corr``, smallest first). The
-  other units have no wrapper in ``syn/units``, so the unit-by-unit runs do not cover the
-  whole design. None of the layouts was run on this tree (the machine's heavy-run slots
-  were taken by the syntheses above); the three earlier layouts of the table above are
-  of the previous release's RTL. Not run, with their boot cells after synthesis (``make
-  synth-boot`` above; every one but the top level, the register file and the buffer
-  manager is past the 10,000 cells that lay out in well under an hour here): codec units
-  (lane 6,596, Chien engine 6,956, solver 11,697, correction 24,966, lane controller
-  12,518), front end 63,754, PHY adapter 25,447 per channel, die scheduler 30,828, channel
-  sequencer 14,800 per channel, DMA 23,576, register file 12,692, AXI bridge 10,332, buffer
-  manager 7,851 (plus 18 macros), top level 3,098.
+  fine-grained gates at once. ``make synth`` now times the datacenter unit by unit
+  instead (above); bringing the units' netlists into one top netlist (the flow's
+  ``SYNTH_NETLIST_FILES``) is not built, so no path between two units is timed.
+* ``make synth`` as one make call: each unit was run by its own ``make synth-unit-<unit>``
+  (the same recipes), one after another on the loaded machine, and the table read by ``make
+  syn-dc-table``; the units fail their targets where the table shows a negative figure. The
+  machine's slots for large runs were held by other builds while these runs were made (the
+  front end waited 55 minutes for one and got none); every unit peaked at 1.5 GB or less
+  (above), so the units ran beside those builds, each under a memory limit of 4 GB.
+* Paths between units: none is timed. Each unit is timed against the port delays of
+  ``syn/idn.sdc`` (30 % of the period on every port, so with the 5 % setup uncertainty 35 % of
+  the period is left for a path through a unit from port to port); the top's own registers and
+  glue (reset synchronizers, interrupt registers and synchronizers) are in no unit and are
+  left out of the sum.
+* The codec's black boxes have no timing model in the codec's run: paths from the codec's own
+  logic into a lane's encoder and syndrome unit, a solver, a Chien engine or the correction
+  unit end there untimed, and those units' own runs time their ports against the port delays
+  instead.
+* ``make pnr`` for the boot units of ``PNR_UNITS`` other than those of the layout table below:
+  not run on this tree. Their boot cells after synthesis (``make synth-boot`` above): Chien
+  engine 6,956, buffer manager 7,851 (plus 18 macros), solver 11,697, register file 12,692
+  (with its APB bridge), channel sequencer 14,800, correction 24,966, PHY adapter 25,447, DMA
+  23,576 with the AXI bridge 10,332, die scheduler 30,828, front end 63,754. The codec's own
+  logic (lane controller 12,518 and the pools) cannot be laid out alone: its black boxes have
+  no LEF view; it needs the units' abstracts (the flow's ``generate_abstract`` of each
+  laid-out unit) first.
 * ``make pnr-top`` ran in the background through floorplan, placement and the clock tree
   (figures above) and was stopped after 14 minutes in global routing (pin access, 70,000
   groups done); detailed routing and the final report were not reached. Routing 227,664
