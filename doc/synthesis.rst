@@ -245,7 +245,9 @@ regfile (1)      13,363  1,781   +605.1 WC        ``s_apb_req_i[38]`` -> ``s_apb
                                  +1,599.6 r2r     ``u_apb_cdc.s_state_q`` -> ``u_apb_cdc.s_state_q``
                                  +10.8 BC hold    ``u_apb_cdc.u_req_sync.u_req_sync.stage_q[1]`` ->
                                                   ``u_apb_cdc.u_req_sync.u_req_sync.q_o``
-bch_encsyn (4)   not run
+bch_encsyn (4)   102,930 16,154  +193.5 WC        ``in_data_i[1]`` -> ``state_q[878]``
+                                 +334.8 r2r       ``state_q[582]`` -> ``state_q[878]``
+                                 +16.9 BC hold    ``u_rx_arb.mask_q[1]`` -> ``u_rx_arb.mask_q[1]``
 kes_ibm (4)      125,456 15,657  +1,288.0 WC      ``out_ready_i`` -> ``out_o[760]``
                                  +1,356.8 r2r     ``state_q[2]`` -> ``delta_q[12]``
                                  +17.2 BC hold    ``state_q[0]`` -> ``state_q[0]``
@@ -271,13 +273,13 @@ combinational), crossings +1,273.8 (a handshake payload register to ``s_apb_rsp_
 to the default check.
 
 Summed over the instances of the datacenter top (the counts in parentheses; the XOR unit is
-not in the top): 2,164,292 cells and 492,128 um^2, macros included (their area is most of
+not in the top): 2,576,012 cells and 556,745 um^2, macros included (their area is most of
 the buffer manager's), the top level's own cells left out. Not in the sum (not run on this
-tree): bch_encsyn, chien. Wall time and peak memory of each unit's target (synthesis and
-timing, ``/usr/bin/time -v``, on the machine shared with other builds): frontend 4:57 (0.7
-GB), die_sched 14:20 (1.5 GB), phy_adapter 1:56 (0.6 GB), chan_seq 2:03 (0.5 GB), dma 2:05
-(0.5 GB), codec 9:23 (1.0 GB), bufmgr 8:43 (1.1 GB), regfile 1:05 (0.4 GB), kes_ibm 8:36
-(0.8 GB), corr 3:03 (0.7 GB), xor 2:25 (0.6 GB).
+tree): chien. Wall time and peak memory of each unit's target (synthesis and timing,
+``/usr/bin/time -v``, on the machine shared with other builds): frontend 4:57 (0.7 GB),
+die_sched 14:20 (1.5 GB), phy_adapter 1:56 (0.6 GB), chan_seq 2:03 (0.5 GB), dma 2:05 (0.5
+GB), codec 9:23 (1.0 GB), bufmgr 8:43 (1.1 GB), regfile 1:05 (0.4 GB), bch_encsyn 10:43 (2.2
+GB), kes_ibm 8:36 (0.8 GB), corr 3:03 (0.7 GB), xor 2:25 (0.6 GB).
 
 Negative figures of this run, by unit:
 
@@ -296,9 +298,11 @@ Negative figures of this run, by unit:
   guard (``flushing_o`` and ``stop_o`` from a flop; ``flush_i`` is a level held until
   ``flush_done_o``, so one cycle later costs only that cycle), or take ``ST_EVT``'s completion out
   of ``op_ready_o`` (the op frees in the cycle after its event is taken, one cycle per operation, as
-  ``pevt_o`` is registered already). In the top the path continues from the sequencer's flush
-  register into its ``pop_ready_i`` logic, so whether the top has a failing path depends on the
-  sequencer's side; the unit rule (30 % of the period on every port) fails it.
+  ``pevt_o`` is registered already). In the top the path starts at the sequencer's register
+  ``flush_q`` (``flush_o = flush_q``, ``rtl/chanseq/idn_chan_seq.sv`` line 221) and ends in its
+  stream register's ``out_ready_i`` (line 292), so there it does not carry the 750 ps input
+  delay (not timed: no run of the whole top); the unit rule (30 % of the period on every port)
+  fails it.
 * ``idn_xor`` (not yet in the top), setup -1,763.8 ps at WC, register to register,
   ``u_engine.state_q[5]`` -> ``u_acc.s1_addr_q[5]``: 10 cells after the register, of which one
   ``AO21x1`` drives the accumulator's read address bit into all 88 ``fakeregfile_128x64`` macros of
@@ -566,7 +570,7 @@ Not run, and why
   (the same recipes), one after another on the loaded machine, and the table read by ``make
   syn-dc-table``; the units fail their targets where the table shows a negative figure. The
   machine's slots for large runs were held by other builds while these runs were made (the
-  front end waited 55 minutes for one and got none); every unit peaked at 1.5 GB or less
+  front end waited 55 minutes for one and got none); every unit peaked at 2.2 GB or less
   (above), so the units ran beside those builds, each under a memory limit of 4 GB.
 * Paths between units: none is timed. Each unit is timed against the port delays of
   ``syn/idn.sdc`` (30 % of the period on every port, so with the 5 % setup uncertainty 35 % of
