@@ -245,7 +245,8 @@ module idn_seq_die_flow #(
   assign rst_go          = (((state_q == ST_IDLE) || (state_q == ST_START) ||
                              (state_q == ST_RST_WAIT)) && rst_req_q) ||
                            ev_flush_busy || ev_flush_resume || ev_flush_chain || ev_recover_again;
-  assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) && (poll_ready_i || poll_timeout_i);
+  assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) &&
+                       (poll_ready_i || poll_timeout_i);
   assign main_prog = (main_op_i.plane[0].op == NOP_PROGRAM);
   assign pg_start_o = ((state_q == ST_START) && (cur_kind_i == NOP_PROGRAM) && !rst_req_q) ||
                       (off_start && main_prog);
