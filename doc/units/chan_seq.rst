@@ -506,11 +506,49 @@ Not built
 * A bus phase that the flush drops after its context saw it complete (a command phase
   still queued in the adapter) is not sent again: the context ends its operation at its
   next point off the bus as for any channel reset.
+* The die reset of a recovery is FFh; FAh (reset LUN) is not used, which is the same on
+  the configurations' dies (one die per CE). A read ended by a die reset (NST_TIMEOUT) or
+  by a channel reset (NST_FLUSHED) is not re-issued by the sequencer, and the retry default
+  feature is not rewritten after a recovery FFh.
+* A fault of the bus that persists makes every recovery poll of the channel fail, so every
+  die of the channel goes offline; the dies come back only through ``REG_DIE_ONLINE``.
 
 Tests run
 ---------
 
-On this version (``make top-boot-<test>``, seed 1 unless named): smoke, erase, raw,
+On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
+test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,
+25 and 33, and every kind of the fault campaign, two rounds each, each ``faults:`` line
+with nothing lost, duplicated, wrong, leaked or hung), cache_program fails as listed in
+dv/known_failures.txt (its dies see no 15h). In datacenter (``make
+top-datacenter-<test>``): smoke, random (seeds 1, 7, 13, 20, 25, 33), suspend_timeout,
+suspend_race, status_fail and reset_traffic pass. No existing test checked the channel-wide
+rule of a die time-out: the tests that posted a read beside a stuck or timed-out die
+accept CHAN_RESET or SUCCESS for it, and with a per-die reset it now completes SUCCESS.
+The committed tests do not take a die offline (the die model's stuck die becomes ready at
+FFh); the top-level tests of per-die recovery and offline dies are written from this
+document and doc/interfaces.rst by another engineer. ``make lint``, ``make elab-boot-top``
+and ``make elab-datacenter-top`` pass.
+
+Probe runs on a copy of the tree (boot, seed 1, not committed; the die model of the copy
+had a knob that keeps a stuck die busy through FFh): a read to a stuck die 0 (R/B wired)
+completed TIMEOUT after one FFh to die 0 while die 1 of the same channel ran four programs
+(tPROG 9,000 cycles, one of them in tPROG at the time-out) and an erase: all SUCCESS, die 1
+saw no FFh and no reset that aborted an array operation, ``REG_ERR_CAUSE`` and
+``REG_ERR_CHAN`` stayed 0. With status polling (``RB_WIRED`` 0) an erase stuck on die 0
+timed out (TIMEOUT, one FFh) while six reads on die 1 posted around it all completed
+SUCCESS with their data, none of them flushed. With the die kept busy through FFh: the
+read completed TIMEOUT, ``REG_DIE_OFFLINE`` read 1 and ``ERR_CAUSE.DIE_OFFLINE`` was set;
+a read, a program, an erase and a read posted then completed DIE_OFFLINE (113 to 3,381
+cycles after the post, the program's including its host copy and encoding) with no FFh
+or other cycle to the die and every frame free at the end; after the knob was cleared a
+write of ``REG_DIE_ONLINE`` bit 0 reset the die once, ``REG_DIE_OFFLINE`` read 0 and the
+next read completed SUCCESS. Not probed: a flush that comes in the cycle a busy wait
+expires (the case the time-out with a late not-ready byte covers) and two dies of one
+channel timing out together.
+
+On the version before per-die recovery (``make top-boot-<test>``, seed 1 unless named):
+smoke, erase, raw,
 mixed_t, prog_read_errors, cache_read, plane_status, status_fail, retry, abort,
 reset_traffic, random (also seeds 7, 13, 20, 25, 33), suspend, suspend_aging and
 suspend_timeout (seeds 1 and 7) pass, and every kind of the fault campaign
