@@ -150,15 +150,12 @@ module idn_top #(
   logic [   num_dies(CFG)-1:0] die_offline;
   logic [   num_dies(CFG)-1:0] die_online;
   logic                        fe_abort_miss;
-  // Codec pairing errors and PHY adapter flushes ended by their time-out.
+  // Codec pairing errors (idn_codec.pair_err_o: a decode or discard job did not pair with
+  // its sector's records) and PHY adapter flushes ended by their time-out (flush_timeout_o
+  // per adapter), pulses.
   logic                        codec_pair_err;
   logic [          NUM_CH-1:0] phy_flush_timeout;
 
-  // BEGIN tie-off: codec_pair_err and phy_flush_timeout until the codec (pair_err_o) and
-  // the PHY adapters (flush_timeout_o) drive them; removed when those outputs are connected.
-  assign codec_pair_err    = 1'b0;
-  assign phy_flush_timeout = '0;
-  // END tie-off
 
   idn_regfile #(
       .CFG      (CFG),
@@ -511,12 +508,6 @@ module idn_top #(
   logic       rx_flush_ack [NUM_CH];
 
 
-
-  // A channel flush ended by its time-out, per adapter (pulse)
-  // verilog_format: off
-  logic [NUM_CH-1:0] phy_flush_timeout;
-  // verilog_format: on
-
   for (genvar c = 0; c < NUM_CH; c++) begin : gen_channel
     logic                                pop_valid;
     logic                                pop_ready;
@@ -610,9 +601,6 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Codec
   // ---------------------------------------------------------------------------------------
-  // A decode or discard job did not pair with its sector's records (pulse)
-  logic     codec_pair_err;
-
   logic     lane_buf_req_valid[NUM_LANES];
   logic     lane_buf_req_ready[NUM_LANES];
   buf_req_t lane_buf_req      [NUM_LANES];
@@ -667,11 +655,6 @@ module idn_top #(
       .corr_buf_rsp_i      (buf_rsp[PORT_CORR]),
       .pair_err_o          (codec_pair_err)
   );
-
-  // The codec's pairing error and the adapters' flush time-outs go to the register file's
-  // error causes (ERR_CODEC_PAIR, ERR_FLUSH) where it takes them.
-  logic unused_err_causes;
-  assign unused_err_causes = ^{codec_pair_err, phy_flush_timeout};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_core_n);
