@@ -37,8 +37,9 @@ bus word (``axi_data_bits``)       64 bytes              8 bytes
 beats per 64-byte granule          1                     8
 read IDs / write IDs               32 / 16               8 / 4
 H2B jobs in flight (read engine)   32                    8
-B2H and CPL_WR jobs in flight      16                    4
-CPL_WR jobs in flight (front end)  8                     2
+B2H jobs in flight (write engine)  16                    4
+CPL_WR jobs in flight              8                     2
+write IDs B2H bursts may hold      15                    3
 W queue (bursts with AW loaded)    16                    4
 completion queue                   4                     4
 descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
@@ -47,12 +48,14 @@ largest burst                      64 beats (4 KiB)      256 beats (2 KiB)
 slot (one H2B or B2H job at most)  19 words, 19 granules 72 words, 9 granules
 ================================== ===================== =====================
 
-The numbers of jobs in flight are ``axi_max_reads`` and ``axi_max_writes`` (at least 2), so
-every outstanding burst may belong to a different job; the front end's completion writer
-keeps at most ``axi_max_writes / 2`` (at least 2) completion writes in flight, so
-completions never take more than half the write IDs (doc/units/frontend.rst, "Completion
-writer"); the reorder buffer holds ``num_rings * desc_prefetch`` descriptors rounded up to a power
-of two, at least 8 (the largest ``count``).
+The numbers of H2B and B2H jobs in flight are ``axi_max_reads`` and ``axi_max_writes`` (at
+least 2, ``idn_cfg_pkg::dma_b2h_jobs``), so every outstanding burst may belong to a
+different job. CPL_WR jobs have job entries of their own, ``axi_max_writes / 2`` (at least
+2, ``idn_cfg_pkg::dma_cpl_jobs``), the most the front end's completion writer keeps in
+flight (doc/units/frontend.rst, "Completion writer"), and B2H bursts leave
+``idn_cfg_pkg::DMA_CPL_IDS`` (1) write IDs to completion bursts ("Completion writes and
+data writes" below); the reorder buffer holds ``num_rings * desc_prefetch`` descriptors
+rounded up to a power of two, at least 8 (the largest ``count``).
 
 Jobs
 ----
@@ -73,8 +76,13 @@ B2H
 CPL_WR
   Writes the 16 bytes of ``data`` at ``addr`` (16-byte aligned). Datacenter: one beat whose
   strobes select the 16 bytes at ``addr[5:4]`` within the 64-byte word (the data is
-  replicated in all four 16-byte lanes); boot: two full 8-byte beats. One ``dma_wr_rsp_t``
-  after its B response.
+  replicated in all four 16-byte lanes), so the entry is written whole by one beat. Boot
+  (8-byte bus): two bursts of one full beat each, the beat of bytes 8 to 15 first and,
+  after its B response, the beat of bytes 0 to 7 (dword 0, with the phase bit) at
+  ``addr``, so firmware polling the phase never sees the new phase beside an old second
+  half. One ``dma_wr_rsp_t`` after the last B response; an error response to the first
+  burst ends the job with that response and the dword-0 burst is not written (the entry
+  keeps its old phase; the completion writer writes the entry again or freezes the ring).
 
 ``resp`` of every response is the worst AXI response seen (DECERR above SLVERR above
 EXOKAY above OKAY): for H2B and B2H over all beats or B responses of the job, for a
@@ -169,7 +177,10 @@ ID allocation and outstanding limits (``idn_dma_id_alloc``)
 -----------------------------------------------------------
 
 Each engine has a busy bit per ID: read bursts use IDs ``0 .. axi_max_reads - 1``, write
-bursts IDs ``0 .. axi_max_writes - 1``. A burst is issued only with a free ID, the lowest one
+bursts IDs ``0 .. axi_max_writes - 1``. The write engine counts the IDs held by B2H bursts
+and issues a B2H burst only while fewer than ``axi_max_writes - DMA_CPL_IDS`` are held, so
+a completion burst finds an ID once the burst ahead of it in the AW stage has one. A burst is
+issued only with a free ID, the lowest one
 (a priority encoder over at most 32 bits); the ID stays busy until the burst's last R beat
 (read) or its B response (write) and can be taken again one cycle after the last beat's
 handshake (two after the B handshake, which is registered first). So each ID is held by one
@@ -189,8 +200,11 @@ bursts (issued minus finished), an all-issued flag set with the job's last burst
 worst response. A job is done when one of its bursts finishes while it is the only one
 outstanding and all were issued. Only one burst finishes per cycle (one R beat or one B per
 cycle), so at most one job finishes per cycle; finished jobs queue in a FIFO as deep as the
-job table (it can never overflow) and leave as responses in finishing order. The entry is
-freed when its response is taken.
+job table (in the write engine one per kind, each as deep as that kind's entries; neither
+can overflow) and leave as responses in finishing order. The entry is freed when its
+response is taken. In the write engine entries ``0 .. dma_b2h_jobs - 1`` take B2H jobs and
+the next ``dma_cpl_jobs`` take CPL_WR jobs; a job waits only for a free entry of its own
+kind.
 
 Read engine (``idn_dma_rd``)
 ----------------------------
@@ -235,8 +249,13 @@ loaded and whose data is not yet issued, as deep as there are write IDs):
   job's set-up cycles overlap the data of the jobs before it and AWs run ahead of the data
   by up to ``axi_max_writes`` bursts. CPL_WR: the AW register is loaded with ``addr`` (AW
   valid two cycles after the job handshake), the completion is queued in the W queue and
-  its 16 bytes in the completion queue (four entries). Completions share the write IDs and
-  queue behind the data already queued; they do not wait for the data to finish.
+  its 16 bytes in the completion queue (four entries). Completions share the write IDs
+  (with ``DMA_CPL_IDS`` of them kept from B2H bursts) and queue behind the data already
+  queued; they do not wait for the data to finish. Boot: the AW carries ``addr + 8`` and
+  one beat (bytes 8 to 15); each CPL_WR job keeps its address and entry, and when the B of
+  that burst is OKAY the job enters a FIFO of dword-0 bursts, which the AW stage serves
+  before taking a new job: the AW at ``addr``, one beat (bytes 0 to 7), queued like any
+  completion burst.
 * Data stage. The head of the W queue is loaded in the cycle the current burst issues its
   last buffer read or completion beat, so bursts follow back to back: a B2H burst issues
   its buffer reads one word per cycle; a completion pushes its beats into the W FIFO once
@@ -275,6 +294,40 @@ writer, which always takes them, so a completion-write response never waits behi
 buffer-to-host response. Likewise an H2B
 response means the buffer port accepted every word; that the words are readable by other
 buffer ports from then on is the buffer manager's ordering.
+
+Completion writes and data writes: no cycle of waits
+----------------------------------------------------
+
+The front end frees a B2H job's entry only by taking its response into the tag table's
+B2H queue, and the tag table takes a B2H response (an event that may finish a command)
+only while the front end's completion queue has room; that queue drains only through
+CPL_WR jobs. Before this rule the two kinds shared the four entries of boot: with four
+reads on one die, erases on the other three and the write responses held about 15,000 host
+cycles, all four entries held finished B2H jobs whose responses waited for the tag table,
+the completion queue waited for an entry, and the block never recovered. The waits are
+now:
+
+1. A CPL_WR job waits for a CPL_WR entry, for the AW stage (the B2H job in it waits for
+   B2H IDs and W queue room, both freed by B responses and the W channel, that is by the
+   host alone) and for an ID (``DMA_CPL_IDS`` kept from B2H bursts; the others are freed by
+   B responses). Its CPL_WR entry is freed when its response is taken by the completion
+   writer, which always takes it. Its dword-0 burst (boot) waits for its first burst's B
+   only. None of these waits for the tag table.
+2. The front end's write-job register ahead of the engine holds a B2H job only while the
+   engine has a B2H entry for it: idn_fe_flow lets a B2H job out only while fewer than
+   ``dma_b2h_jobs`` B2H jobs are between its queue and their response's event in the tag
+   table (a count the engine's own never exceeds, since the engine frees the entry before
+   the event), so a B2H job in the register waits only for the AW stage (the host), never
+   for a response to be taken. A CPL_WR job behind it in the round-robin merge is
+   therefore never held by the tag table.
+3. The completion queue drains through the completion writer, which waits for ring space
+   (firmware's reaping) and for CPL_WR jobs (step 1) only; so the tag table's room for
+   events that may finish a command comes back without the tag table taking any event.
+4. B2H responses wait for that room only; B2H entries come back when they are taken.
+
+No step waits for a later one, so no cycle remains between the write engine, the tag
+table and the completion queue. EVT_INIT, which finishes no command, needs no completion
+queue room at all (doc/units/frontend.rst, "Tag table").
 
 Bandwidth
 ---------
@@ -353,8 +406,11 @@ Assertions
 Each module ends with concurrent assertions: job, response, buffer-port, AR and AW
 handshakes held and stable until ready; AR and AW inside a 4 KiB page, at most 256 beats,
 IDs below the limit; R and B only for busy IDs; no ID allocated twice or freed while free;
-W FIFO, done FIFOs and the read-in-flight FIFO never overflow; a buffer response only for a
-read in flight; completion beats never pushed beside buffer data; W never ahead of its AW;
+W FIFO, done FIFOs, the dword-0 FIFO and the read-in-flight FIFO never overflow; a buffer
+response only for a read in flight; completion beats never pushed beside buffer data; a
+job entry of the job's own kind; B2H bursts within their IDs; a dword-0 beat only after
+every B of its entry's other beats; a wide completion one beat with exactly its 16 byte
+strobes, a narrow one full beats; W never ahead of its AW;
 reorder entries written once and within their size; walker bursts inside the page and the
 segment list; the two engines leave each other's channels zero.
 
@@ -378,11 +434,31 @@ What was run
   never reused while outstanding, W ``last`` and W never before its AW. All runs passed.
 * The bandwidth runs above; 300 random APB transfers through ``idn_apb_cdc`` and 50 pulses
   through ``idn_pulse_sync``, without error.
+* Completion job entries and IDs of their own, the B2H limit of the front end and the
+  dword-0 burst of boot: ``make lint`` (both configurations), ``make elab-boot-top``, the
+  datacenter top elaboration, and the committed top-level tests with the assertions above
+  on: ``make test-top-boot`` (71 of 72 runs pass, the known failure cache_program of
+  ``dv/known_failures.txt`` the other; the 28 fault kinds two rounds each) and, in
+  datacenter, smoke, abort, axi_error, retry_slverr, random on seeds 1, 7, 13, 20, 25 and
+  33, and the figure tests (figures unchanged from the tree before: see doc/test_plan.rst
+  and the README). Throwaway probe tests (boot, not committed), seeds 1 to 4: twelve reads
+  with the AXI model's AW log recorded: each completion's burst at ``addr + 8`` was
+  accepted before its burst at ``addr`` (12 of 12; before the change every completion was
+  one two-beat burst at ``addr``); four reads on one die and nine erases on the other three
+  dies with every B withheld for 12,000 core cycles, and with 15,000 extra host cycles on
+  each write response for 4,000 core cycles: all 13 commands completed. The same probes on
+  the tree before the change did not hang either (24 and 8 seeds): the hang reported for
+  that tree was not reproduced here, so the fix rests on the argument of "Completion
+  writes and data writes" and on its assertions, not on a reproduced failure.
 
 Not built or not done
 ---------------------
 
 * No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst); no formal proof; no synthesis or timing run of this unit.
+* No committed test holds write responses long enough to fill the job entries, and no
+  committed test checks that a completion's dword 0 follows the B of its other beats (an
+  assertion and a throwaway probe do); the absence of a cycle of waits is argued, not
+  proved.
 * The walker of each engine takes one job at a time: its four set-up cycles overlap the
   data of earlier jobs but not the bursts of the job before (the AW stage waits for the
   walker's first burst of the next job).

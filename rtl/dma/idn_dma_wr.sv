@@ -1,21 +1,22 @@
-// idn_dma_wr: write engine of the AXI DMA master. B2H jobs read slot words 0.. through the
-// buffer read port and write them to the scatter list from sg_off for len granules (with
-// meta, the next slot granule then to meta_off); CPL_WR jobs write one 16-byte completion
-// at addr (strobes select its 16 bytes of a wide bus word; a narrow bus takes several
-// beats). One response per job after all its B responses, B2H on rsp and CPL_WR on cpl_rsp
-// (so a completion never waits behind a B2H response), resp = worst response, buf_ecc set
-// when a buffer word of the job had a double-bit error.
-// Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc, and
-// the burst into the W queue -> buffer reads in AW order within the W FIFO's free space
-// (buffer responses cannot be stalled) -> W FIFO -> W channel. The AW stage runs ahead of
-// the data by up to axi_max_writes bursts and takes the next job once the walker has the
-// previous one's last burst, so a job's set-up overlaps the data before it; completions
-// share the IDs and queue behind that data. B responses (any order) find their job
-// through the per-ID job index.
+// idn_dma_wr: write engine of the AXI DMA master. B2H jobs copy slot words 0.. to the
+// scatter list from sg_off for len granules (with meta, the next slot granule then to
+// meta_off); CPL_WR jobs write a 16-byte completion at addr: one beat with its 16 byte
+// strobes on a wide bus; on a narrow bus the beats after dword 0's, then, after their B,
+// the dword-0 beat (phase bit) in a burst of its own, so the phase is never visible
+// before the rest. B2H and CPL_WR jobs have job entries of their own (dma_b2h_jobs,
+// dma_cpl_jobs) and B2H bursts leave DMA_CPL_IDS IDs to completions, so data writes whose
+// responses wait for the front end never hold what a completion needs. One response per
+// job after all its B responses (B2H on rsp, CPL_WR on cpl_rsp), resp = worst, buf_ecc
+// set on a double-bit buffer error; an error on a completion's first burst ends it.
+// Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc, the
+// burst into the W queue -> buffer reads in AW order within the W FIFO's free space ->
+// W FIFO -> W channel. The AW stage runs up to axi_max_writes bursts ahead of the data
+// and takes the next job once the walker has the previous one's last burst. B responses
+// (any order) find their job through the per-ID job index.
 // Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W data
 // follows the buffer read latency. Throughput: one AW and one W beat per cycle.
-// Ordering: W beats of a burst are offered only once its AW is offered or accepted (no
-// write interleaving); no order is kept between jobs.
+// Ordering: W beats follow their AW (no write interleaving); no order between jobs, but
+// a narrow completion's dword-0 burst follows its first burst's B.
 // Handshakes: valid/ready everywhere; b_ready is always high.
 module idn_dma_wr #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
@@ -75,6 +76,9 @@ module idn_dma_wr #(
       ) <= 1) begin : gen_type_check
     $error("idn_dma_wr: every struct type parameter must be overridden");
   end
+  if (CFG.axi_max_writes <= DMA_CPL_IDS) begin : gen_ids_check
+    $error("idn_dma_wr: no write ID left for data bursts");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Sizes
@@ -89,9 +93,13 @@ module idn_dma_wr #(
   localparam int unsigned NUM_IDS = CFG.axi_max_writes;
   localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS);
   localparam int unsigned CNT_BITS = $clog2(NUM_IDS + 1);
-  // B2H and CPL_WR jobs in flight: each holds a job-table entry until its response leaves;
-  // every outstanding burst may belong to a different job.
-  localparam int unsigned NUM_JOBS = (NUM_IDS < 2) ? 2 : NUM_IDS;
+  // IDs that B2H bursts may hold at once; the others are kept for completion bursts.
+  localparam int unsigned B2H_IDS = NUM_IDS - DMA_CPL_IDS;
+  // B2H and CPL_WR jobs in flight: each holds a job-table entry until its response leaves,
+  // entries 0 .. NUM_B2H-1 for B2H jobs, the next NUM_CJ for CPL_WR jobs.
+  localparam int unsigned NUM_B2H = dma_b2h_jobs(CFG);
+  localparam int unsigned NUM_CJ = dma_cpl_jobs(CFG);
+  localparam int unsigned NUM_JOBS = NUM_B2H + NUM_CJ;
   // Bursts whose AW is loaded and whose buffer reads are not all issued: one per ID.
   localparam int unsigned WQ_DEPTH = NUM_IDS;
   // Completions whose AW is loaded and whose beats are not yet in the W FIFO.
@@ -109,6 +117,11 @@ module idn_dma_wr #(
   localparam int unsigned CPL_BEATS = (BEAT_BYTES >= CPL_BYTES) ? 1 : CPL_BYTES / BEAT_BYTES;
   localparam int unsigned CPL_LANES = (BEAT_BYTES >= CPL_BYTES) ? BEAT_BYTES / CPL_BYTES : 1;
   localparam int unsigned CPL_IDX = (CPL_BEATS <= 2) ? 1 : $clog2(CPL_BEATS);
+  // A completion of several beats: dword 0 in a burst of its own after the others' B.
+  localparam bit CPL_SPLIT = (CPL_BEATS > 1);
+  localparam int unsigned CPL_HEAD_BEATS = CPL_SPLIT ? CPL_BEATS - 1 : CPL_BEATS;
+  localparam int unsigned CPL_HEAD_OFF = CPL_SPLIT ? BEAT_BYTES : 0;
+  localparam logic [NUM_JOBS-1:0] CPL_JOBS = {{NUM_CJ{1'b1}}, {NUM_B2H{1'b0}}};
   // AW-ahead-of-W counter: -1 .. NUM_IDS.
   localparam int unsigned DIFF_BITS = $clog2(NUM_IDS + 2) + 1;
   // Walker output widths.
@@ -119,7 +132,7 @@ module idn_dma_wr #(
   localparam logic [2:0] AXI_PROT = 3'b000;
 
   typedef enum logic [1:0] {
-    E_IDLE   = 2'd0,  // take a job
+    E_IDLE   = 2'd0,  // take a job, or load a completion's dword-0 burst
     E_WALK   = 2'd1,  // B2H: take the job's bursts from the walker, load AW, queue them
     E_CPL_AW = 2'd2   // CPL_WR: load AW, queue the completion
   } eng_state_e;
@@ -129,7 +142,7 @@ module idn_dma_wr #(
     logic                 is_cpl;  // a completion (its data in the completion queue)
     logic [JOB_BITS-1:0]  job;     // job-table entry of the burst
     logic [SLOT_BITS-1:0] slot;
-    logic [WORD_BITS-1:0] word;    // first slot word of the burst
+    logic [WORD_BITS-1:0] word;    // first slot word, or first completion beat, of the burst
     logic [BEAT_BITS-1:0] beats;
     logic                 meta;    // a burst of a job that moves host metadata
   } w_burst_t;
@@ -170,6 +183,7 @@ module idn_dma_wr #(
   logic                                 aw_free;
   logic        [          NUM_JOBS-1:0] job_busy_q;
   logic        [          NUM_JOBS-1:0] job_free;
+  logic        [          NUM_JOBS-1:0] job_cand;
   logic        [          NUM_JOBS-1:0] job_lowest;
   logic        [          JOB_BITS-1:0] job_new;
   logic        [          CNT_BITS-1:0] job_cnt_q      [NUM_JOBS];
@@ -182,6 +196,20 @@ module idn_dma_wr #(
   logic        [  $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
   logic        [         SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
   logic        [          NUM_JOBS-1:0] job_ecc_q;
+  // Narrow completions: first burst issued, dword-0 burst not yet.
+  logic        [          NUM_JOBS-1:0] job_head_q;
+  logic                                 head_b_last;
+  logic        [                   1:0] head_resp;
+  logic                                 head_err;
+  logic                                 tail_push;
+  logic                                 tail_in_ready;
+  logic                                 tail_valid;
+  logic        [          JOB_BITS-1:0] tail_job;
+  logic        [  $clog2(NUM_CJ+1)-1:0] tail_count;
+  logic                                 tail_fire;
+  logic        [    HOST_ADDR_BITS-1:0] tail_addr;
+  logic        [          CPL_BITS-1:0] tail_data;
+  logic        [          JOB_BITS-1:0] load_job;
 
   // Job being issued (AW stage).
   logic        [          JOB_BITS-1:0] cur_job_q;
@@ -228,6 +256,9 @@ module idn_dma_wr #(
   logic        [          IDX_BITS-1:0] id_new;
   logic        [           NUM_IDS-1:0] id_busy;
   logic        [          JOB_BITS-1:0] ctx_job_q      [ NUM_IDS];
+  logic        [           NUM_IDS-1:0] ctx_cpl_q;
+  logic        [          CNT_BITS-1:0] b2h_ids_q;
+  logic                                 b2h_id_ok;
 
   // Buffer reads, W FIFO and W channel.
   logic                                 bufr_fire;
@@ -263,17 +294,19 @@ module idn_dma_wr #(
   logic                                 done_in_ready;
   logic                                 done_valid;
   logic        [          JOB_BITS-1:0] done_job;
-  logic        [$clog2(NUM_JOBS+1)-1:0] done_count;
+  logic        [ $clog2(NUM_B2H+1)-1:0] done_count;
   logic                                 rsp_fire;
   logic                                 cdone_in_ready;
   logic                                 cdone_valid;
   logic        [          JOB_BITS-1:0] cdone_job;
-  logic        [$clog2(NUM_JOBS+1)-1:0] cdone_count;
+  logic        [  $clog2(NUM_CJ+1)-1:0] cdone_count;
   logic                                 cpl_rsp_fire;
 
   assign req_is_cpl = (req_i.kind == DMA_CPL_WR);
   assign job_free   = ~job_busy_q;
-  assign job_lowest = job_free & (~job_free + 1'b1);
+  // Free entries of the job's own kind.
+  assign job_cand   = job_free & (req_is_cpl ? CPL_JOBS : ~CPL_JOBS);
+  assign job_lowest = job_cand & (~job_cand + 1'b1);
 
   always_comb begin
     job_new = '0;
@@ -287,11 +320,14 @@ module idn_dma_wr #(
   // ---------------------------------------------------------------------------------------
   // Job acceptance: the AW stage takes the next job as soon as the walker has handed over
   // the previous job's last burst; earlier jobs finish their data and wait for their B
-  // responses in the job table meanwhile.
+  // responses in the job table meanwhile. A waiting dword-0 burst of a completion goes
+  // first. A job waits only for an entry of its own kind.
   // ---------------------------------------------------------------------------------------
-  assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && (job_free != '0) && !req_is_cpl;
-  assign req_ready_o    = (state_q == E_IDLE) && (job_free != '0) && (req_is_cpl || walk_job_ready);
-  assign req_fire       = req_valid_i && req_ready_o;
+  assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && !tail_valid &&
+                          (job_cand != '0) && !req_is_cpl;
+  assign req_ready_o    = (state_q == E_IDLE) && !tail_valid && (job_cand != '0) &&
+                          (req_is_cpl || walk_job_ready);
+  assign req_fire = req_valid_i && req_ready_o;
 
   idn_dma_walk #(
       .CFG(CFG)
@@ -317,12 +353,16 @@ module idn_dma_wr #(
   // AW stage: one AW per burst, each burst also queued for the data stage. A completion
   // needs room in the completion queue as well.
   // ---------------------------------------------------------------------------------------
-  assign aw_fire     = aw_valid_q && aw_ready_i;
-  assign aw_free     = !aw_valid_q || aw_ready_i;
-  assign burst_ready = (state_q == E_WALK) && id_avail && aw_free && wq_in_ready;
-  assign burst_fire  = burst_valid && burst_ready;
+  assign aw_fire = aw_valid_q && aw_ready_i;
+  assign aw_free = !aw_valid_q || aw_ready_i;
+  assign b2h_id_ok = (b2h_ids_q < CNT_BITS'(B2H_IDS));
+  assign burst_ready = (state_q == E_WALK) && id_avail && b2h_id_ok && aw_free && wq_in_ready;
+  assign burst_fire = burst_valid && burst_ready;
   assign cpl_aw_fire = (state_q == E_CPL_AW) && id_avail && aw_free && wq_in_ready && cq_in_ready;
-  assign aw_load     = burst_fire || cpl_aw_fire;
+  assign tail_fire   = (state_q == E_IDLE) && tail_valid && id_avail && aw_free && wq_in_ready &&
+                       cq_in_ready;
+  assign aw_load = burst_fire || cpl_aw_fire || tail_fire;
+  assign load_job = tail_fire ? tail_job : cur_job_q;
 
   always_comb begin
     state_d = state_q;
@@ -372,16 +412,26 @@ module idn_dma_wr #(
   // A metadata granule follows the data in the slot (the walker's next burst).
   assign burst_word = burst_first ? '0 : next_word_q;
 
+  // A completion's first burst: its beats after dword 0's (all of them on a wide bus); the
+  // dword-0 burst: beat 0 alone.
   always_comb begin
     wq_in_valid  = aw_load;
     wq_in        = '0;
-    wq_in.is_cpl = cpl_aw_fire;
-    wq_in.job    = cur_job_q;
+    wq_in.is_cpl = cpl_aw_fire || tail_fire;
+    wq_in.job    = load_job;
     wq_in.slot   = cur_slot_q;
     wq_in.word   = burst_word;
-    wq_in.beats  = cpl_aw_fire ? BEAT_BITS'(CPL_BEATS) : burst_beats;
-    wq_in.meta   = cur_meta_q && !cpl_aw_fire;
+    wq_in.beats  = burst_beats;
+    wq_in.meta   = cur_meta_q && burst_fire;
     cq_in        = '{data: cur_data_q, addr_lsb: cur_addr_q[BEAT_SIZE-1:0]};
+    if (cpl_aw_fire) begin
+      wq_in.word  = WORD_BITS'(CPL_BEATS - CPL_HEAD_BEATS);
+      wq_in.beats = BEAT_BITS'(CPL_HEAD_BEATS);
+    end else if (tail_fire) begin
+      wq_in.word  = '0;
+      wq_in.beats = BEAT_BITS'(1);
+      cq_in       = '{data: tail_data, addr_lsb: tail_addr[BEAT_SIZE-1:0]};
+    end
   end
 
   idn_fifo_sync #(
@@ -407,7 +457,7 @@ module idn_dma_wr #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (cpl_aw_fire),
+      .in_valid_i (cpl_aw_fire || tail_fire),
       .in_ready_o (cq_in_ready),
       .in_data_i  (cq_in),
       .out_valid_o(cq_valid),
@@ -425,7 +475,7 @@ module idn_dma_wr #(
   // The completion beats enter the W FIFO only behind every buffer read in flight, so
   // the W FIFO stays in AW order.
   assign cpl_push = act_q && act_cpl_q && (meta_count == '0) && wf_in_ready;
-  assign cpl_beat_last = (cpl_beat_q == CPL_IDX'(CPL_BEATS - 1));
+  assign cpl_beat_last = (rd_left_q == BEAT_BITS'(1));
   assign act_done      = act_cpl_q ? (cpl_push && cpl_beat_last) :
                                      (bufr_fire && (rd_left_q == BEAT_BITS'(1)));
   assign act_load = wq_valid && (!act_q || act_done);
@@ -449,13 +499,14 @@ module idn_dma_wr #(
       act_meta_q <= wq_head.meta;
       word_q     <= wq_head.word;
       rd_left_q  <= wq_head.beats;
-      cpl_beat_q <= '0;
+      cpl_beat_q <= CPL_IDX'(wq_head.word);
     end else begin
       if (bufr_fire) begin
         rd_left_q <= rd_left_q - 1'b1;
         word_q    <= word_q + 1'b1;
       end
       if (cpl_push) begin
+        rd_left_q  <= rd_left_q - 1'b1;
         cpl_beat_q <= cpl_beat_q + 1'b1;
       end
     end
@@ -494,11 +545,32 @@ module idn_dma_wr #(
       aw_len_q  <= LEN_BITS'(burst_beats - 1'b1);
     end else if (cpl_aw_fire) begin
       aw_id_q   <= ID_BITS'(id_new);
-      aw_addr_q <= ADDR_BITS'(cur_addr_q);
-      aw_len_q  <= LEN_BITS'(CPL_BEATS - 1);
+      aw_addr_q <= ADDR_BITS'(cur_addr_q + HOST_ADDR_BITS'(CPL_HEAD_OFF));
+      aw_len_q  <= LEN_BITS'(CPL_HEAD_BEATS - 1);
+    end else if (tail_fire) begin
+      aw_id_q   <= ID_BITS'(id_new);
+      aw_addr_q <= ADDR_BITS'(tail_addr);
+      aw_len_q  <= '0;
     end
     if (aw_load) begin
-      ctx_job_q[id_new] <= cur_job_q;
+      ctx_job_q[id_new] <= load_job;
+    end
+  end
+
+  // IDs held by B2H bursts, at most B2H_IDS; the kind of each ID's burst.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_cpl_q <= '0;
+      b2h_ids_q <= '0;
+    end else begin
+      if (aw_load) begin
+        ctx_cpl_q[id_new] <= !burst_fire;
+      end
+      if (burst_fire && !(b_valid_q && !ctx_cpl_q[bid])) begin
+        b2h_ids_q <= b2h_ids_q + 1'b1;
+      end else if (!burst_fire && b_valid_q && !ctx_cpl_q[bid]) begin
+        b2h_ids_q <= b2h_ids_q - 1'b1;
+      end
     end
   end
 
@@ -655,16 +727,23 @@ module idn_dma_wr #(
     end
   end
 
-  assign bid      = IDX_BITS'(b_id_q);
-  assign b_job    = ctx_job_q[bid];
-  assign job_done = b_valid_q && job_issued_q[b_job] && (job_cnt_q[b_job] == CNT_BITS'(1));
+  assign bid = IDX_BITS'(b_id_q);
+  assign b_job = ctx_job_q[bid];
+  // The last B of a narrow completion's first burst: its dword-0 burst follows, unless the
+  // response was an error (then the job ends: the entry is not made visible).
+  assign head_b_last = b_valid_q && job_head_q[b_job] && (job_cnt_q[b_job] == CNT_BITS'(1));
+  assign head_resp = worst(job_resp_q[b_job], b_resp_q);
+  assign head_err = (head_resp == AXI_RESP_SLVERR) || (head_resp == AXI_RESP_DECERR);
+  assign tail_push = head_b_last && !head_err;
+  assign job_done    = b_valid_q && (job_cnt_q[b_job] == CNT_BITS'(1)) &&
+                       (job_issued_q[b_job] || (job_head_q[b_job] && head_err));
 
   // Job table: outstanding bursts (AW issued minus B received), all-issued flag, worst
   // response. One B per cycle, so one job finishes per cycle at most.
   always_comb begin
     for (int unsigned j = 0; j < NUM_JOBS; j++) begin
       job_alloc[j] = req_fire && (job_new == JOB_BITS'(j));
-      job_inc[j]   = aw_load && (cur_job_q == JOB_BITS'(j));
+      job_inc[j]   = aw_load && (load_job == JOB_BITS'(j));
       job_dec[j]   = b_valid_q && (b_job == JOB_BITS'(j));
     end
   end
@@ -673,6 +752,7 @@ module idn_dma_wr #(
     if (!rst_ni) begin
       job_busy_q   <= '0;
       job_issued_q <= '0;
+      job_head_q   <= '0;
       for (int unsigned j = 0; j < NUM_JOBS; j++) begin
         job_cnt_q[j]  <= '0;
         job_resp_q[j] <= AXI_RESP_OKAY;
@@ -682,6 +762,7 @@ module idn_dma_wr #(
         if (job_alloc[j]) begin
           job_busy_q[j]   <= 1'b1;
           job_issued_q[j] <= 1'b0;
+          job_head_q[j]   <= 1'b0;
           job_cnt_q[j]    <= '0;
           job_resp_q[j]   <= AXI_RESP_OKAY;
         end else begin
@@ -689,8 +770,14 @@ module idn_dma_wr #(
               (cpl_rsp_fire && (cdone_job == JOB_BITS'(j)))) begin
             job_busy_q[j] <= 1'b0;
           end
-          if (job_inc[j] && (cpl_aw_fire || burst_last)) begin
+          if (job_inc[j] && (tail_fire || (cpl_aw_fire && !CPL_SPLIT) ||
+                             (burst_fire && burst_last))) begin
             job_issued_q[j] <= 1'b1;
+          end
+          if (job_inc[j] && cpl_aw_fire && CPL_SPLIT) begin
+            job_head_q[j] <= 1'b1;
+          end else if (head_b_last && (b_job == JOB_BITS'(j))) begin
+            job_head_q[j] <= 1'b0;
           end
           if (job_inc[j] && !job_dec[j]) begin
             job_cnt_q[j] <= job_cnt_q[j] + 1'b1;
@@ -730,13 +817,70 @@ module idn_dma_wr #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Dword-0 bursts of narrow completions: the address and entry of each completion job,
+  // and the jobs whose first burst has answered OKAY, in answer order.
+  // ---------------------------------------------------------------------------------------
+  if (CPL_SPLIT) begin : gen_cpl_tail
+    localparam int unsigned CJ_BITS = (NUM_CJ <= 2) ? 1 : $clog2(NUM_CJ);
+
+    logic [HOST_ADDR_BITS-1:0] cj_addr_q[NUM_CJ];
+    logic [      CPL_BITS-1:0] cj_data_q[NUM_CJ];
+    logic [       CJ_BITS-1:0] new_cj;
+    logic [       CJ_BITS-1:0] head_cj;
+
+    assign new_cj  = CJ_BITS'(job_new - JOB_BITS'(NUM_B2H));
+    assign head_cj = CJ_BITS'(tail_job - JOB_BITS'(NUM_B2H));
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned c = 0; c < NUM_CJ; c++) begin
+        if (req_fire && req_is_cpl && (new_cj == CJ_BITS'(c))) begin
+          cj_addr_q[c] <= req_i.addr;
+          cj_data_q[c] <= req_i.data;
+        end
+      end
+    end
+
+    // The FIFO holds one entry per completion job at most (asserted at the push).
+    logic unused_tail_count;
+    assign unused_tail_count = ^tail_count;
+
+    assign tail_addr = cj_addr_q[head_cj];
+    assign tail_data = cj_data_q[head_cj];
+
+    idn_fifo_sync #(
+        .T    (logic [JOB_BITS-1:0]),
+        .DEPTH(NUM_CJ)
+    ) u_tail_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (tail_push),
+        .in_ready_o (tail_in_ready),
+        .in_data_i  (b_job),
+        .out_valid_o(tail_valid),
+        .out_ready_i(tail_fire),
+        .out_data_o (tail_job),
+        .count_o    (tail_count)
+    );
+  end else begin : gen_cpl_whole_job
+    assign tail_addr     = '0;
+    assign tail_data     = '0;
+    assign tail_valid    = 1'b0;
+    assign tail_job      = '0;
+    assign tail_in_ready = 1'b1;
+    assign tail_count    = '0;
+    logic unused_tail;
+    assign unused_tail = ^{tail_count, tail_in_ready, job_head_q};
+  end
+
   // Finished jobs, one queue per kind: the front end may hold off B2H responses, never
   // completion responses.
   assign done_is_cpl = (job_kind_q[b_job] == DMA_CPL_WR);
 
   idn_fifo_sync #(
       .T    (logic [JOB_BITS-1:0]),
-      .DEPTH(NUM_JOBS)
+      .DEPTH(NUM_B2H)
   ) u_done_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -752,7 +896,7 @@ module idn_dma_wr #(
 
   idn_fifo_sync #(
       .T    (logic [JOB_BITS-1:0]),
-      .DEPTH(NUM_JOBS)
+      .DEPTH(NUM_CJ)
   ) u_cpl_done_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -870,6 +1014,24 @@ module idn_dma_wr #(
   assert property (@(posedge clk_i) (job_done && !done_is_cpl) |-> done_in_ready);
   assert_cpl_done_fifo_no_overflow :
   assert property (@(posedge clk_i) (job_done && done_is_cpl) |-> cdone_in_ready);
+  assert_b2h_ids_within_limit :
+  assert property (@(posedge clk_i) 32'(b2h_ids_q) <= B2H_IDS);
+  assert_job_entry_of_its_kind :
+  assert property (@(posedge clk_i) req_fire |-> (CPL_JOBS[job_new] == req_is_cpl));
+  assert_tail_fifo_no_overflow :
+  assert property (@(posedge clk_i) tail_push |-> tail_in_ready);
+  // A completion's dword-0 beat is written only after every B of its other beats.
+  assert_dword0_after_other_responses :
+  assert property (@(posedge clk_i)
+    tail_fire |-> (job_head_q[tail_job] == 1'b0 && job_cnt_q[tail_job] == '0 &&
+                   !job_issued_q[tail_job]));
+  // Wide bus: a completion is one beat carrying its 16 bytes whole.
+  assert_wide_cpl_one_whole_beat :
+  assert property (@(posedge clk_i) (cpl_push && !CPL_SPLIT) |-> (cpl_beat.last && ($countones(
+      cpl_beat.strb
+  ) == CPL_BYTES)));
+  assert_narrow_cpl_beats_whole :
+  assert property (@(posedge clk_i) (cpl_push && CPL_SPLIT) |-> (cpl_beat.strb == '1));
   assert_b2h_rsp_is_b2h :
   assert property (@(posedge clk_i) rsp_valid_o |-> (rsp_o.kind == DMA_B2H));
   assert_rsp_held_until_ready :

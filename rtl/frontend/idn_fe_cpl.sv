@@ -4,9 +4,10 @@
 // taken only while the queue has a free slot: the tail stops one entry short of
 // regs_i.cpl_head, so an entry firmware has not consumed is never overwritten.
 // Every entry stays in a copy buffer of MAX_OUT positions (slot mod MAX_OUT, carried in
-// the job's slot field) until its write response; MAX_OUT is half the configuration's
-// AXI write IDs (at least two), so completion writes leave the other half to the read
-// data copies. An error response re-issues the write
+// the job's slot field) until its write response; MAX_OUT is the DMA write engine's
+// completion job entries (idn_cfg_pkg::dma_cpl_jobs, half the write IDs, at least two), so
+// a completion write never waits for an entry held by a read data copy. An error response
+// re-issues the write
 // once, ahead of new entries; a second error freezes the ring: no entry is taken or
 // written again, frozen_o is set, err_slot_o holds the slot and err_cpl_o pulses, so the
 // ring never has a hole that firmware's phase-bit reaping would skip.
@@ -48,8 +49,8 @@ module idn_fe_cpl #(
 
   localparam int unsigned IDX_W = idn_cfg_pkg::RING_IDX_BITS;
   localparam int unsigned SIZE_W = IDX_W + 1;
-  // Completion writes in flight: half the write IDs, at least two.
-  localparam int unsigned MAX_OUT = (CFG.axi_max_writes / 2 < 2) ? 2 : CFG.axi_max_writes / 2;
+  // Completion writes in flight: the DMA write engine's completion job entries.
+  localparam int unsigned MAX_OUT = idn_cfg_pkg::dma_cpl_jobs(CFG);
   localparam int unsigned POS_W = $clog2(MAX_OUT);
   localparam int unsigned CPL_SHIFT = $clog2(idn_cfg_pkg::CPL_BYTES);
   localparam int unsigned ADDR_W = idn_cfg_pkg::HOST_ADDR_BITS;

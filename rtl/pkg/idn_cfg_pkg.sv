@@ -189,6 +189,20 @@ package idn_cfg_pkg;
     return frame_bits(cfg) + sector_bits(cfg);
   endfunction
 
+  // DMA write engine: data writes (DMA_B2H) and completion writes (DMA_CPL_WR) hold job
+  // entries of their own, so neither kind can take every entry; the front end keeps at most
+  // dma_b2h_jobs data writes and dma_cpl_jobs completion writes in the engine. Data bursts
+  // leave DMA_CPL_IDS write IDs to completion bursts.
+  function automatic int unsigned dma_b2h_jobs(input idn_cfg_t cfg);
+    return (cfg.axi_max_writes < 2) ? 2 : cfg.axi_max_writes;
+  endfunction
+
+  function automatic int unsigned dma_cpl_jobs(input idn_cfg_t cfg);
+    return (cfg.axi_max_writes / 2 < 2) ? 2 : cfg.axi_max_writes / 2;
+  endfunction
+
+  localparam int unsigned DMA_CPL_IDS = 1;
+
   // Size in bits of the minimal polynomial of alpha^a, zero when it repeats the minimal
   // polynomial of a smaller odd power (the same cyclotomic coset).
   function automatic int unsigned minpoly_degree(input int unsigned a, input int unsigned m);
