@@ -10,7 +10,11 @@
 // reset: the completion ends it. A stopped command (abort or AXI error) starts no data
 // job and completes when its outstanding jobs drain. Events for a tag not in flight are
 // dropped. room_o[kind] says an event of that kind may be taken in stage 0: every queue
-// it may push has space for it and for what the event in stage 1 may push.
+// it may push has space for it and for what the event in stage 1 may push; EVT_INIT
+// finishes no command and pushes only the scheduler command, so it needs no room.
+// Buffer-to-host jobs leave only while fewer than dma_b2h_jobs of them are between this
+// unit and their EVT_B2H in stage 1, so the DMA write engine always has an entry for the
+// job in its register and the completion writes behind it are never held up by it.
 // Latency: zero from stage 1 into the queues; queue outputs one cycle later.
 // Handshakes: valid/ready on every queue output.
 module idn_fe_flow #(
@@ -77,6 +81,9 @@ module idn_fe_flow #(
   localparam int unsigned Q_WIDE = 2;  // B2H jobs (scatter list) and encode jobs
   localparam int unsigned Q_SMALL_W = $clog2(Q_SMALL + 1);
   localparam int unsigned Q_WIDE_W = $clog2(Q_WIDE + 1);
+  // Buffer-to-host jobs the DMA write engine holds at most (its B2H job entries).
+  localparam int unsigned B2H_OUT = idn_cfg_pkg::dma_b2h_jobs(CFG);
+  localparam int unsigned B2H_OUT_W = $clog2(B2H_OUT + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_flow: invalid configuration");
@@ -152,7 +159,13 @@ module idn_fe_flow #(
   logic        [Q_SMALL_W-1:0] cpl_cnt;
   logic                        s1_codec;
   logic                        s1_h2b;
+  logic                        s1_finish;
   logic                        common_room;
+  logic                        b2h_q_valid;
+  logic                        b2h_credit;
+  logic                        b2h_fire;
+  logic                        b2h_back;
+  logic        [B2H_OUT_W-1:0] b2h_out_q;
   logic                        b2h_room;
   logic                        enc_room;
   logic        [         15:0] corrected_q;
@@ -472,11 +485,29 @@ module idn_fe_flow #(
       .in_valid_i (live && push_b2h),
       .in_ready_o (b2h_in_ready),
       .in_data_i  (b2h_d),
-      .out_valid_o(b2h_valid_o),
-      .out_ready_i(b2h_ready_i),
+      .out_valid_o(b2h_q_valid),
+      .out_ready_i(b2h_ready_i && b2h_credit),
       .out_data_o (b2h_o),
       .count_o    (b2h_cnt)
   );
+
+  // Buffer-to-host jobs out: counted from the handshake to their response's event in stage
+  // 1 (later than the engine frees the entry, so the count never falls below the engine's).
+  // The credit only grows while a job waits, so a valid job stays valid until taken.
+  assign b2h_credit  = (b2h_out_q < B2H_OUT_W'(B2H_OUT));
+  assign b2h_valid_o = b2h_q_valid && b2h_credit;
+  assign b2h_fire    = b2h_valid_o && b2h_ready_i;
+  assign b2h_back    = upd_valid_i && (evt.kind == EVT_B2H);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b2h_out_q <= '0;
+    end else if (b2h_fire && !b2h_back) begin
+      b2h_out_q <= b2h_out_q + 1'b1;
+    end else if (b2h_back && !b2h_fire) begin
+      b2h_out_q <= b2h_out_q - 1'b1;
+    end
+  end
 
   idn_fifo_sync #(
       .T    (codec_job_t),
@@ -526,13 +557,17 @@ module idn_fe_flow #(
       .count_o    (cpl_cnt)
   );
 
-  // Space for the event in stage 0: the frame and completion queues may be pushed by any
-  // event, the B2H queue only by sector results, the encode queue only by
+  // Space for the event in stage 0, by kind. Every kind but EVT_INIT may finish a command
+  // (push a frame release and a completion); EVT_INIT pushes only its scheduler command,
+  // which is never refused, so it needs no room and is never held by a full completion
+  // queue. The B2H queue is pushed only by sector results, the encode queue only by
   // host-to-buffer responses. The event in stage 1 counts by its kind (a registered
   // signal), not by its actual pushes, to keep this path short.
   assign s1_codec = upd_valid_i && (evt.kind == EVT_CODEC);
   assign s1_h2b = upd_valid_i && (evt.kind == EVT_H2B);
-  assign common_room = (32'(free_cnt) + 2 <= Q_SMALL) && (32'(cpl_cnt) + 2 <= Q_SMALL);
+  assign s1_finish = upd_valid_i && (evt.kind != EVT_INIT);
+  assign common_room = (32'(free_cnt) + 32'(s1_finish) + 1 <= Q_SMALL) &&
+                       (32'(cpl_cnt) + 32'(s1_finish) + 1 <= Q_SMALL);
   assign b2h_room = (32'(b2h_cnt) + 32'(s1_codec) + 1 <= Q_WIDE);
   assign enc_room = (32'(enc_cnt) + 32'(s1_h2b) + 1 <= Q_WIDE);
 
@@ -540,6 +575,7 @@ module idn_fe_flow #(
     for (int unsigned k = 0; k < NUM_EVT_KINDS; k++) begin
       room_o[k] = common_room;
     end
+    room_o[EVT_INIT]  = 1'b1;
     room_o[EVT_CODEC] = common_room && b2h_room;
     room_o[EVT_H2B]   = common_room && enc_room;
   end
@@ -556,7 +592,7 @@ module idn_fe_flow #(
   end
 
   assign corrected_bits_o = corrected_q;
-  assign idle_o = !b2h_valid_o && !enc_valid_o && !free_valid_o && !cpl_valid_o;
+  assign idle_o = !b2h_q_valid && !enc_valid_o && !free_valid_o && !cpl_valid_o;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -570,6 +606,13 @@ module idn_fe_flow #(
   assert property (@(posedge clk_i) (live && push_free) |-> free_in_ready);
   assert_cpl_queue_no_overflow :
   assert property (@(posedge clk_i) (live && push_cpl) |-> cpl_in_ready);
+  assert_init_finishes_nothing :
+  assert property (@(posedge clk_i)
+    (live && (evt.kind == EVT_INIT)) |-> !(push_cpl || push_free || push_b2h || push_enc));
+  assert_b2h_jobs_within_engine :
+  assert property (@(posedge clk_i) 32'(b2h_out_q) <= B2H_OUT);
+  assert_b2h_valid_held :
+  assert property (@(posedge clk_i) (b2h_valid_o && !b2h_ready_i) |=> b2h_valid_o);
   assert_no_data_job_after_stop :
   assert property (@(posedge clk_i) (live && stop) |-> !(push_b2h || push_enc));
   assert_sector_result_within_mask :
