@@ -217,15 +217,19 @@ blocks; two lookups)
   The static fields and the progress are opaque to the table, so the wrapper gives them
   two bits and a marker bit (set on every write, so a value from the RAMs' start state is
   told apart). The reference model holds the tags in flight (set by acceptance, cleared by
-  release), the abort and AXI-error bits, and for one watched tag (any constant tag) its
-  last written progress and static fields. Assumed (the rules the table itself asserts on
-  its users): acceptance only of a tag not in flight; release only of a tag in flight and
-  never of the tag accepted in the same cycle; sources keep valid and the event until
-  ready. Proved: ``busy_o`` is exactly the set of tags accepted and not released
+  release), the abort, abort-pending and AXI-error bits, and for one watched tag (any
+  constant tag) its last written progress and static fields. Assumed (the rules the table
+  itself asserts on its users): acceptance only of a tag not in flight and without a
+  pending abort; a pending abort applied (``abort_apply_i``) only to a tag whose abort is
+  pending and not in a cycle of acceptance; release only of a tag in flight and never of
+  the tag accepted in the same cycle; sources keep valid and the event until ready.
+  Proved: ``busy_o`` is exactly the set of tags accepted and not released
   (``assert_busy_is_accepted_not_released``: a tag is given out once and returned once);
-  ``stop_o`` is the abort or AXI-error bit of the tag's current command, cleared at
-  acceptance; an abort of a tag not in flight is answered by ``abort_miss_o`` and marks
-  nothing; the update stage shows the busy and abort bits of its tag, the watched tag's
+  ``stop_o`` is the abort or AXI-error bit of the tag's current command, set at
+  acceptance only by an abort of the tag in that cycle; an abort of a tag neither in
+  flight nor being accepted is held in ``abort_pend_o`` until applied
+  (``assert_pending_is_held_abort``) and ``abort_miss_o`` pulses only for one whose tag's
+  abort is already pending (``assert_abort_miss_only_when_pending``); the update stage shows the busy and abort bits of its tag, the watched tag's
   latest progress (the write-back of the event just before it included:
   ``assert_update_sees_latest_progress``) and the static fields of its acceptance as the
   RAM returns them; events reach the update stage no more often than they are taken, and

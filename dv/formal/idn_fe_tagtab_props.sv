@@ -5,15 +5,18 @@
 // abort and AXI-error stop bits, and of one watched tag's last written static fields and
 // progress, and checks the allocation and release contract of the front end's unit
 // document: busy_o is exactly the set of tags accepted and not yet released, so a tag is
-// given out and returned exactly once; an abort marks only a tag in flight and is
-// answered by abort_miss_o otherwise; stop_o is the abort or AXI-error bit of the tag's
-// current command, cleared at acceptance; every event taken from a source reaches the
+// given out and returned exactly once; an abort marks a tag in flight, or the command
+// accepted with it in the same cycle, and is otherwise held as pending for its tag until
+// applied (abort_pend_o), answered by abort_miss_o only when its tag's abort is already
+// pending; stop_o is the abort or AXI-error bit of the tag's current command, set at
+// acceptance only by an abort in that cycle; every event taken from a source reaches the
 // update stage once, in the cycle after it is taken (none lost, none duplicated); the
 // update stage presents the watched tag's latest progress (the write-back of the event
 // just before included) and the static fields written at its acceptance.
 // Assumed (the rules that idn_fe_tagtab itself asserts on its users): acceptance only of a
-// tag not in flight, release only of a tag in flight and never of the tag accepted in the
-// same cycle; the event sources keep valid and the event until ready.
+// tag not in flight and without a pending abort, a pending abort applied only to its tag
+// and not in a cycle of acceptance, release only of a tag in flight and never of the tag
+// accepted in the same cycle; the event sources keep valid and the event until ready.
 // Under FORMAL the checks are immediate assertions for Yosys read_slang; otherwise the
 // same properties are concurrent SVA for Verilator.
 // The boot configuration with the tag count of the proof.
@@ -45,6 +48,7 @@ module idn_fe_tagtab_props #(
     input  logic [  DATA_W-1:0]             accept_static_i,
     input  logic                            abort_i,
     input  logic [   TAG_W-1:0]             abort_tag_i,
+    input  logic                            abort_apply_i,
     // Update stage
     output logic                            upd_valid_o,
     output logic [   TAG_W-1:0]             upd_tag_o,
@@ -54,6 +58,7 @@ module idn_fe_tagtab_props #(
     // Tag state
     output logic [NUM_TAGS-1:0]             busy_o,
     output logic [NUM_TAGS-1:0]             stop_o,
+    output logic [NUM_TAGS-1:0]             abort_pend_o,
     output logic                            abort_miss_o,
     // The watched tag (any constant in the proof)
     input  logic [   TAG_W-1:0]             watch_i
@@ -111,6 +116,7 @@ module idn_fe_tagtab_props #(
       .accept_static_i(accept_static),
       .abort_i        (abort_i),
       .abort_tag_i    (abort_tag_i),
+      .abort_apply_i  (abort_apply_i),
       .upd_valid_o    (upd_valid_o),
       .upd_evt_o      (upd_evt),
       .upd_static_o   (upd_static),
@@ -122,6 +128,7 @@ module idn_fe_tagtab_props #(
       .upd_axi_err_i  (upd_axi_err_i),
       .busy_o         (busy_o),
       .stop_o         (stop_o),
+      .abort_pend_o   (abort_pend_o),
       .abort_miss_o   (abort_miss_o)
   );
 
@@ -138,7 +145,11 @@ module idn_fe_tagtab_props #(
 
   logic [NUM_TAGS-1:0] busy_q;
   logic [NUM_TAGS-1:0] abort_q;
+  logic [NUM_TAGS-1:0] pend_q;
   logic [NUM_TAGS-1:0] axi_err_q;
+  logic [NUM_TAGS-1:0] apply_onehot;
+  logic                abort_with_accept;
+  logic                abort_held;
   logic [NUM_TAGS-1:0] accept_onehot;
   logic [NUM_TAGS-1:0] release_onehot;
   logic [NUM_TAGS-1:0] abort_onehot;
@@ -163,17 +174,26 @@ module idn_fe_tagtab_props #(
     assign accept_onehot[i]  = accept_i && (accept_tag_i == TAG_W'(i));
     assign release_onehot[i] = tag_release && (upd_evt.tag == TAG_W'(i));
     assign abort_onehot[i]   = abort_i && (abort_tag_i == TAG_W'(i));
+    assign apply_onehot[i]   = abort_apply_i && (accept_tag_i == TAG_W'(i));
     assign axi_err_onehot[i] = upd_valid_o && upd_axi_err_i && (upd_evt.tag == TAG_W'(i));
   end
+
+  // An abort in the cycle its tag is accepted marks the new command; an abort of a tag
+  // neither in flight nor being accepted is held.
+  assign abort_with_accept = abort_i && accept_i && (abort_tag_i == accept_tag_i);
+  assign abort_held = abort_i && !busy_q[abort_tag_i] && !abort_with_accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q    <= '0;
       abort_q   <= '0;
+      pend_q    <= '0;
       axi_err_q <= '0;
     end else begin
-      busy_q    <= (busy_q | accept_onehot) & ~release_onehot;
-      abort_q   <= (abort_q & ~accept_onehot) | (abort_onehot & busy_q & ~accept_onehot);
+      busy_q <= (busy_q | accept_onehot) & ~release_onehot;
+      abort_q   <= (abort_q & ~accept_onehot) | (abort_onehot & busy_q & ~accept_onehot) |
+                   (abort_onehot & accept_onehot);
+      pend_q <= (pend_q | (abort_held ? abort_onehot : '0)) & ~apply_onehot;
       axi_err_q <= (axi_err_q & ~accept_onehot) | axi_err_onehot;
     end
   end
@@ -237,6 +257,7 @@ module idn_fe_tagtab_props #(
   logic busy_ok;
   logic stop_ok;
   logic miss_ok;
+  logic pend_ok;
   logic upd_state_ok;
   logic prog_ok;
   logic static_ok;
@@ -253,7 +274,8 @@ module idn_fe_tagtab_props #(
 
   assign busy_ok = (busy_o == busy_q);
   assign stop_ok = (stop_o == (abort_q | axi_err_q));
-  assign miss_ok = (abort_miss_o == (abort_i && !busy_q[abort_tag_i]));
+  assign miss_ok = (abort_miss_o == (abort_held && pend_q[abort_tag_i]));
+  assign pend_ok = (abort_pend_o == pend_q);
   assign upd_state_ok = !upd_valid_o ||
                         ((upd_busy == busy_q[upd_evt.tag]) &&
                          (upd_abort == abort_q[upd_evt.tag]));
@@ -265,6 +287,7 @@ module idn_fe_tagtab_props #(
 
   logic src_tags_ok;
   logic accept_free;
+  logic apply_pending;
   logic release_busy;
   logic release_not_accepted;
 
@@ -275,7 +298,8 @@ module idn_fe_tagtab_props #(
     end
   end
 
-  assign accept_free = !accept_i || !busy_q[accept_tag_i];
+  assign accept_free = !accept_i || (!busy_q[accept_tag_i] && !pend_q[accept_tag_i]);
+  assign apply_pending = !abort_apply_i || (!accept_i && pend_q[accept_tag_i]);
   assign release_busy = !tag_release || busy_q[upd_evt.tag];
   assign release_not_accepted = !(tag_release && accept_i) || (accept_tag_i != upd_evt.tag);
 
@@ -307,6 +331,7 @@ module idn_fe_tagtab_props #(
     assume_event_tags_are_tags : assume (src_tags_ok);
     if (rst_ni && !init_q) begin
       assume_accept_only_free_tag : assume (accept_free);
+      assume_apply_only_pending_abort : assume (apply_pending);
       assume_release_only_busy_tag : assume (release_busy);
       assume_no_release_of_accepted_tag : assume (release_not_accepted);
       assume_source_held_until_ready : assume (stable_ok);
@@ -317,7 +342,8 @@ module idn_fe_tagtab_props #(
     if (rst_ni && !init_q) begin
       assert_busy_is_accepted_not_released : assert (busy_ok);
       assert_stop_is_abort_or_axi_error : assert (stop_ok);
-      assert_abort_miss_when_not_in_flight : assert (miss_ok);
+      assert_abort_miss_only_when_pending : assert (miss_ok);
+      assert_pending_is_held_abort : assert (pend_ok);
       assert_update_sees_tag_state : assert (upd_state_ok);
       assert_update_sees_latest_progress : assert (prog_ok);
       assert_update_sees_static_fields : assert (static_ok);
@@ -334,6 +360,8 @@ module idn_fe_tagtab_props #(
       cover (upd_valid_o && (upd_evt.tag == watch_i) && prog_known_q && static_known_rd_q);
       cover_all_tags_busy : cover (&busy_q);
       cover_abort_miss : cover (abort_miss_o);
+      cover_abort_applied : cover (abort_apply_i && (accept_tag_i == watch_i));
+      cover_abort_with_accept : cover (abort_with_accept);
       cover_stop_set : cover (stop_o != '0);
     end
   end
@@ -343,6 +371,8 @@ module idn_fe_tagtab_props #(
   // Concurrent form of the properties above, for Verilator.
   assume_accept_only_free_tag :
   assume property (@(posedge clk_i) accept_free);
+  assume_apply_only_pending_abort :
+  assume property (@(posedge clk_i) apply_pending);
   assume_release_only_busy_tag :
   assume property (@(posedge clk_i) release_busy);
   assume_no_release_of_accepted_tag :
@@ -356,8 +386,10 @@ module idn_fe_tagtab_props #(
   assert property (@(posedge clk_i) busy_ok);
   assert_stop_is_abort_or_axi_error :
   assert property (@(posedge clk_i) stop_ok);
-  assert_abort_miss_when_not_in_flight :
+  assert_abort_miss_only_when_pending :
   assert property (@(posedge clk_i) miss_ok);
+  assert_pending_is_held_abort :
+  assert property (@(posedge clk_i) pend_ok);
   assert_update_sees_tag_state :
   assert property (@(posedge clk_i) upd_state_ok);
   assert_update_sees_latest_progress :

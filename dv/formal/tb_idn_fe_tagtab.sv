@@ -2,11 +2,12 @@
 // concurrent SVA under random legal stimulus, in the boot configuration's 16 tags:
 // acceptance of tags not in flight, events from every source (held until taken) mostly
 // for tags in flight, random room per event kind, release of the update stage's tag now
-// and then (never the tag accepted in the same cycle), AXI errors, aborts of any tag, one
-// reset under traffic. The bench keeps its own set of the tags in flight to choose legal
-// stimulus. Fixed seed (SEED), fixed cycle count (CYCLES). A failed assertion stops the
-// run with an error; at the end the bench requires releases, aborts that miss and hit,
-// and every tag in flight at once, and prints "TEST PASSED".
+// and then (never the tag accepted in the same cycle), AXI errors, aborts of any tag, held
+// aborts applied to a descriptor of their tag now and then, one reset under traffic. The
+// bench keeps its own set of the tags in flight and reads the pending aborts to choose
+// legal stimulus. Fixed seed (SEED), fixed cycle count (CYCLES). A failed assertion stops
+// the run with an error; at the end the bench requires releases, aborts that miss and
+// hit, held aborts applied, and every tag in flight at once, and prints "TEST PASSED".
 module tb_idn_fe_tagtab #(
     parameter int unsigned NUM_TAGS = 16,
     parameter int unsigned SEED     = 1,
@@ -21,26 +22,28 @@ module tb_idn_fe_tagtab #(
   localparam int unsigned PHASE_CYCLES = 64;
   localparam int unsigned MIN_EVENTS = 50;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic [  NSRC-1:0]             src_valid;
-  logic [  NSRC-1:0]             src_ready;
-  logic [  NSRC-1:0][       2:0] src_kind;
-  logic [  NSRC-1:0][ TAG_W-1:0] src_tag;
-  logic [  NSRC-1:0][DATA_W-1:0] src_data;
-  logic [ NKIND-1:0]             room;
-  logic                          accept;
-  logic [ TAG_W-1:0]             accept_tag;
-  logic [DATA_W-1:0]             accept_static;
-  logic                          abort;
-  logic [ TAG_W-1:0]             abort_tag;
-  logic                          upd_valid;
-  logic [ TAG_W-1:0]             upd_tag;
-  logic [DATA_W-1:0]             upd_prog;
-  logic                          upd_release;
-  logic                          upd_axi_err;
-  logic                          abort_miss;
-  logic [ TAG_W-1:0]             watch;
+  logic                            clk;
+  logic                            rst_n;
+  logic [    NSRC-1:0]             src_valid;
+  logic [    NSRC-1:0]             src_ready;
+  logic [    NSRC-1:0][       2:0] src_kind;
+  logic [    NSRC-1:0][ TAG_W-1:0] src_tag;
+  logic [    NSRC-1:0][DATA_W-1:0] src_data;
+  logic [   NKIND-1:0]             room;
+  logic                            accept;
+  logic [   TAG_W-1:0]             accept_tag;
+  logic [  DATA_W-1:0]             accept_static;
+  logic                            abort;
+  logic [   TAG_W-1:0]             abort_tag;
+  logic                            abort_apply;
+  logic [NUM_TAGS-1:0]             abort_pend;
+  logic                            upd_valid;
+  logic [   TAG_W-1:0]             upd_tag;
+  logic [  DATA_W-1:0]             upd_prog;
+  logic                            upd_release;
+  logic                            upd_axi_err;
+  logic                            abort_miss;
+  logic [   TAG_W-1:0]             watch;
 
   idn_fe_tagtab_props #(
       .NUM_TAGS(NUM_TAGS)
@@ -58,6 +61,7 @@ module tb_idn_fe_tagtab #(
       .accept_static_i(accept_static),
       .abort_i        (abort),
       .abort_tag_i    (abort_tag),
+      .abort_apply_i  (abort_apply),
       .upd_valid_o    (upd_valid),
       .upd_tag_o      (upd_tag),
       .upd_prog_i     (upd_prog),
@@ -65,6 +69,7 @@ module tb_idn_fe_tagtab #(
       .upd_axi_err_i  (upd_axi_err),
       .busy_o         (),
       .stop_o         (),
+      .abort_pend_o   (abort_pend),
       .abort_miss_o   (abort_miss),
       .watch_i        (watch)
   );
@@ -77,6 +82,7 @@ module tb_idn_fe_tagtab #(
   logic             abort_missed;
   logic             abort_hit;
   logic             released;
+  logic             applied;
   logic [TAG_W-1:0] released_tag;
 
   always @(posedge clk) begin
@@ -85,6 +91,7 @@ module tb_idn_fe_tagtab #(
     released_tag <= upd_tag;
     abort_missed <= abort && abort_miss;
     abort_hit    <= abort && !abort_miss;
+    applied      <= abort_apply;
   end
 
   initial begin
@@ -96,6 +103,7 @@ module tb_idn_fe_tagtab #(
     automatic int unsigned                n_miss = 0;
     automatic int unsigned                n_hit = 0;
     automatic int unsigned                n_full = 0;
+    automatic int unsigned                n_apply = 0;
     void'($urandom(SEED));
     rst_n         = 1'b0;
     src_valid     = '0;
@@ -108,6 +116,7 @@ module tb_idn_fe_tagtab #(
     accept_static = '0;
     abort         = 1'b0;
     abort_tag     = '0;
+    abort_apply   = 1'b0;
     upd_prog      = '0;
     upd_release   = 1'b0;
     upd_axi_err   = 1'b0;
@@ -130,6 +139,7 @@ module tb_idn_fe_tagtab #(
         end
         n_miss += 32'(abort_missed);
         n_hit += 32'(abort_hit);
+        n_apply += 32'(applied);
         // Taken events leave the sources; the others stay as they are.
         src_valid = src_valid & ~taken;
       end
@@ -150,10 +160,14 @@ module tb_idn_fe_tagtab #(
       for (int unsigned k = 0; k < NKIND; k++) begin
         room[k] = ($urandom_range(99) < room_pct);
       end
+      // A descriptor of a free tag: accepted, or, with an abort pending for its tag,
+      // completed aborted (the pending abort applied) in about half of the cases.
       accept = 1'b0;
+      abort_apply = 1'b0;
       if ($urandom_range(99) < accept_pct) begin
         accept_tag = TAG_W'($urandom_range(NUM_TAGS - 1));
-        accept = !in_flight[accept_tag];
+        accept = !in_flight[accept_tag] && !abort_pend[accept_tag];
+        abort_apply = abort_pend[accept_tag] && ($urandom_range(99) < 50);
       end
       accept_static = DATA_W'($urandom);
       abort = ($urandom_range(99) < 10);
@@ -164,10 +178,10 @@ module tb_idn_fe_tagtab #(
                     ($urandom_range(99) < release_pct);
       rst_n = (cyc != RESET_CYCLE);
     end
-    $display("figure: releases %0d aborts missed %0d hit %0d cycles with every tag busy %0d",
-             n_release, n_miss, n_hit, n_full);
+    $display("figure: releases %0d aborts missed %0d hit %0d applied %0d cycles all busy %0d",
+             n_release, n_miss, n_hit, n_apply, n_full);
     if (n_release < MIN_EVENTS || n_miss < MIN_EVENTS || n_hit < MIN_EVENTS ||
-        n_full < MIN_EVENTS) begin
+        n_apply < MIN_EVENTS || n_full < MIN_EVENTS) begin
       $fatal(1, "tb_idn_fe_tagtab: stimulus did not reach releases, aborts and full tags");
     end
     $display("TEST PASSED");

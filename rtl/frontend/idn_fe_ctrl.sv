@@ -2,7 +2,8 @@
 // registered (cycle 1), checked (cycles 2 and 3: opcode, die/block/page range, t range,
 // mask, scatter list) and decided (cycle 4) in the specified order, first failure wins,
 // with the tag-busy check made in the deciding cycle against the live busy vector. A failed
-// descriptor leaves as a completion at once and reaches no other unit. An accepted one
+// descriptor leaves as a completion at once and reaches no other unit, and so does a valid
+// one whose tag has an abort pending (ST_ABORTED; abort_apply_o clears it). An accepted one
 // writes its static fields into the tag table, marks the tag busy and posts EVT_INIT
 // (the tag table schedules reads, erases and resets from there). A program's tag is then
 // parked in the program issue unit (idn_fe_prog) in the cycle its EVT_INIT leaves, so
@@ -27,6 +28,8 @@ module idn_fe_ctrl #(
     input  fe_stage_t                            stage_i,
     // Tag state
     input  logic              [CFG.num_tags-1:0] busy_i,
+    input  logic              [CFG.num_tags-1:0] abort_pend_i,
+    output logic                                 abort_apply_o,
     output logic                                 accept_o,
     output logic              [       TAG_W-1:0] accept_tag_o,
     output fe_static_t                           accept_static_o,
@@ -271,6 +274,9 @@ module idn_fe_ctrl #(
       dec_status = ST_BAD_MASK;
     end else if (sgl_bad_q) begin
       dec_status = ST_BAD_SGL;
+    end else if (abort_pend_i[TAG_W'(desc.tag)]) begin
+      // An abort held for the tag before its descriptor came: never reaches the die.
+      dec_status = ST_ABORTED;
     end
   end
 
@@ -301,6 +307,11 @@ module idn_fe_ctrl #(
     accept_static_o.retry_first = desc.retry_first;
     accept_static_o.ring        = staged_q.ring;
     accept_static_o.desc_index  = staged_q.index;
+  end
+
+  // The pending abort is used up by the descriptor completed ST_ABORTED.
+  always_comb begin : proc_abort_apply
+    abort_apply_o = dec_fire && (dec_status == ST_ABORTED);
   end
 
   // ---------------------------------------------------------------------------------------

@@ -6,11 +6,11 @@
 // and the progress (forwarded from the write of the previous cycle when it was the same
 // tag, since the RAM returns old data on a same-cycle read) to the update logic
 // (idn_fe_flow) and writes its result back.
-// Busy, abort and AXI-error bits per tag are flops (set and cleared by index, never
-// searched). The program issue unit reads a parked program's static fields through a read
-// slot of the static RAM: in a cycle with st_rd_req_i no event is taken (at most one such
-// cycle per program). An event is taken only when room_i for its kind says every action queue it
-// may push has space for it and for the event in stage 1.
+// Busy, abort, abort-pending and AXI-error bits per tag are flops (set and cleared by
+// index, never searched). The program issue unit reads a parked program's static fields
+// through a read slot of the static RAM: in a cycle with st_rd_req_i no event is taken (at
+// most one such cycle per program). An event is taken only when room_i for its kind says
+// every action queue it may push has space for it and for the event in stage 1.
 // Latency: two cycles from a source queue to the write-back. Throughput: one event per
 // cycle. Handshakes: valid/ready per source; the stage-1 write-back has no handshake.
 module idn_fe_tagtab #(
@@ -36,9 +36,11 @@ module idn_fe_tagtab #(
     // Static-field read slot of the program issue unit (data in upd_static_o next cycle)
     input  logic                                       st_rd_req_i = 1'b0,
     input  logic       [                    TAG_W-1:0] st_rd_tag_i = '0,
-    // Abort by tag from the register file
+    // Abort by tag from the register file; a held abort applied by the control unit to
+    // the descriptor of accept_tag_i (completed aborted instead of accepted)
     input  logic                                       abort_i,
     input  logic       [                    TAG_W-1:0] abort_tag_i,
+    input  logic                                       abort_apply_i,
     // Update stage (stage 1)
     output logic                                       upd_valid_o,
     output fe_evt_t                                    upd_evt_o,
@@ -52,6 +54,7 @@ module idn_fe_tagtab #(
     // Tag state vectors
     output logic       [             CFG.num_tags-1:0] busy_o,
     output logic       [             CFG.num_tags-1:0] stop_o,
+    output logic       [             CFG.num_tags-1:0] abort_pend_o,
     output logic                                       abort_miss_o
 );
 
@@ -78,12 +81,12 @@ module idn_fe_tagtab #(
 
   logic     [                         NSRC-1:0] q_valid;
   logic     [                         NSRC-1:0] q_ready;
-  fe_evt_t                                      q_evt         [NSRC];
+  fe_evt_t                                      q_evt          [NSRC];
   fe_evt_t                                      arb_evt;
   logic                                         take;
   logic     [                         NRSP-1:0] rsp_valid;
   logic     [                         NRSP-1:0] rsp_ready;
-  fe_evt_t                                      rsp_evt       [NRSP];
+  fe_evt_t                                      rsp_evt        [NRSP];
   logic                                         rsp_arb_valid;
   logic                                         rsp_arb_ready;
   fe_evt_t                                      rsp_arb_evt;
@@ -101,7 +104,10 @@ module idn_fe_tagtab #(
 
   logic     [                           NT-1:0] busy_q;
   logic     [                           NT-1:0] abort_q;
+  logic     [                           NT-1:0] pend_q;
   logic     [                           NT-1:0] axi_err_q;
+  logic                                         abort_accepted;
+  logic                                         abort_hold;
 
   // ---------------------------------------------------------------------------------------
   // Source queues and the event arbiter (stage 0)
@@ -219,22 +225,30 @@ module idn_fe_tagtab #(
     end
   end
 
-  assign upd_valid_o = s1_valid_q;
-  assign upd_evt_o   = s1_evt_q;
-  assign upd_prog_o  = (wb_valid_q && (wb_tag_q == s1_evt_q.tag)) ? wb_prog_q : prog_rd;
-  assign upd_busy_o  = busy_q[s1_evt_q.tag];
-  assign upd_abort_o = abort_q[s1_evt_q.tag];
+  assign upd_valid_o    = s1_valid_q;
+  assign upd_evt_o      = s1_evt_q;
+  assign upd_prog_o     = (wb_valid_q && (wb_tag_q == s1_evt_q.tag)) ? wb_prog_q : prog_rd;
+  assign upd_busy_o     = busy_q[s1_evt_q.tag];
+  assign upd_abort_o    = abort_q[s1_evt_q.tag];
 
   // ---------------------------------------------------------------------------------------
-  // Tag state bits. Acceptance sets busy and clears the stop bits of the new command. An
-  // abort sets the abort bit only of a tag in flight; an abort of any other tag (also one
-  // being accepted in the same cycle) is answered by abort_miss_o and not kept, so it
-  // never applies to a later command. Release clears busy.
+  // Tag state bits. Acceptance sets busy and the stop bits of the new command: clear, or
+  // the abort bit set by an abort of that tag in the same cycle. An abort of a tag in
+  // flight sets its abort bit. An abort of a tag neither in flight nor being accepted is
+  // held as pending for that tag: the control unit completes the tag's next valid
+  // descriptor as aborted (abort_apply_i, which clears the bit) instead of accepting it,
+  // and a pending bit blocks acceptance, so a held abort and a command in flight never
+  // share a tag. An abort of a tag whose abort is already pending is answered by
+  // abort_miss_o and dropped. Release clears busy.
   // ---------------------------------------------------------------------------------------
+  assign abort_accepted = abort_i && accept_i && (abort_tag_i == accept_tag_i);
+  assign abort_hold     = abort_i && !busy_q[abort_tag_i] && !abort_accepted;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q    <= '0;
       abort_q   <= '0;
+      pend_q    <= '0;
       axi_err_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NT; i++) begin
@@ -244,9 +258,14 @@ module idn_fe_tagtab #(
           busy_q[i] <= 1'b0;
         end
         if (accept_i && (accept_tag_i == TAG_W'(i))) begin
-          abort_q[i] <= 1'b0;
+          abort_q[i] <= abort_accepted;
         end else if (abort_i && (abort_tag_i == TAG_W'(i)) && busy_q[i]) begin
           abort_q[i] <= 1'b1;
+        end
+        if (abort_apply_i && (accept_tag_i == TAG_W'(i))) begin
+          pend_q[i] <= 1'b0;
+        end else if (abort_hold && (abort_tag_i == TAG_W'(i))) begin
+          pend_q[i] <= 1'b1;
         end
         if (upd_valid_o && upd_axi_err_i && (s1_evt_q.tag == TAG_W'(i))) begin
           axi_err_q[i] <= 1'b1;
@@ -257,9 +276,10 @@ module idn_fe_tagtab #(
     end
   end
 
-  assign busy_o = busy_q;
-  assign stop_o = abort_q | axi_err_q;
-  assign abort_miss_o = abort_i && !busy_q[abort_tag_i];
+  assign busy_o       = busy_q;
+  assign stop_o       = abort_q | axi_err_q;
+  assign abort_pend_o = pend_q;
+  assign abort_miss_o = abort_hold && pend_q[abort_tag_i];
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -275,6 +295,12 @@ module idn_fe_tagtab #(
   assert property (@(posedge clk_i) accept_i |-> !busy_q[accept_tag_i]);
   assert_release_only_busy_tag :
   assert property (@(posedge clk_i) (upd_valid_o && upd_release_i) |-> busy_q[s1_evt_q.tag]);
+  assert_pending_never_in_flight :
+  assert property (@(posedge clk_i) ((pend_q & busy_q) == '0));
+  assert_accept_only_without_pending_abort :
+  assert property (@(posedge clk_i) accept_i |-> !pend_q[accept_tag_i]);
+  assert_apply_only_pending_abort :
+  assert property (@(posedge clk_i) abort_apply_i |-> (pend_q[accept_tag_i] && !accept_i));
   assert_no_release_and_accept_same_tag :
   assert property (@(posedge clk_i)
     (upd_valid_o && upd_release_i && accept_i) |-> (accept_tag_i != s1_evt_q.tag));

@@ -178,6 +178,9 @@ module idn_frontend #(
   logic                                         abort_valid;
   logic        [                     TAG_W-1:0] abort_tag;
   logic                                         abort_miss;
+  logic                                         abort_oor;
+  logic        [                        NT-1:0] abort_pend;
+  logic                                         abort_apply;
 
   // Scheduler commands into the per-die lists, and the commands dropped there
   logic                                         sq_push_valid;
@@ -287,6 +290,8 @@ module idn_frontend #(
       .stage_ready_o  (stage_ready),
       .stage_i        (stage),
       .busy_i         (busy),
+      .abort_pend_i   (abort_pend),
+      .abort_apply_o  (abort_apply),
       .accept_o       (accept),
       .accept_tag_o   (accept_tag),
       .accept_static_o(accept_static),
@@ -419,15 +424,17 @@ module idn_frontend #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_valid <= 1'b0;
+      abort_oor   <= 1'b0;
       abort_tag   <= '0;
     end else begin
       abort_valid <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) < NT);
+      abort_oor   <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) >= NT);
       abort_tag   <= TAG_W'(reg_cmd_i.abort_tag);
     end
   end
 
   // Only an abort of a tag in flight reaches the scheduler, held until the scheduler takes
-  // it; the tag table answers the others (abort_miss).
+  // it; the tag table holds the others for the tag's next descriptor (idn_fe_ctrl).
   idn_fe_abortq #(
       .NT(NT)
   ) u_abortq (
@@ -435,6 +442,8 @@ module idn_frontend #(
       .rst_ni       (rst_ni),
       .abort_i      (abort_valid),
       .abort_tag_i  (abort_tag),
+      .accept_i     (accept),
+      .accept_tag_i (accept_tag),
       .busy_i       (busy),
       .sched_valid_o(sched_abort_valid_o),
       .sched_ready_i(sched_abort_ready_i),
@@ -460,6 +469,7 @@ module idn_frontend #(
       .st_rd_tag_i    (pst_rd_tag),
       .abort_i        (abort_valid),
       .abort_tag_i    (abort_tag),
+      .abort_apply_i  (abort_apply),
       .upd_valid_o    (upd_valid),
       .upd_evt_o      (upd_evt),
       .upd_static_o   (upd_static),
@@ -471,6 +481,7 @@ module idn_frontend #(
       .upd_axi_err_i  (upd_axi_err),
       .busy_o         (busy),
       .stop_o         (stop),
+      .abort_pend_o   (abort_pend),
       .abort_miss_o   (abort_miss)
   );
 
@@ -683,7 +694,8 @@ module idn_frontend #(
   // ---------------------------------------------------------------------------------------
   // Status and fault reports
   // ---------------------------------------------------------------------------------------
-  assign abort_miss_o   = abort_miss;
+  // An abort neither applied nor held: its tag's abort already pending, or no such tag.
+  assign abort_miss_o   = abort_miss || abort_oor;
   assign cpl_frozen_o   = cpl_frozen;
   assign cpl_err_slot_o = cpl_err_slot;
 
