@@ -51,8 +51,9 @@ Stop
 
 Read retry
   Asked once per read whose NAND completion, sector results and copies have all drained.
-  ``retry_o`` is set when all hold: ECC read (not raw), not stopped, not aborted, NAND
-  status ``NST_OK``, at least one failed sector (UNCORR, CRC_ERR or BUF_ECC),
+  ``retry_o`` is set when all hold: ECC read (not raw), not stopped, not aborted, no
+  sector with PAIR_ERR, NAND status ``NST_OK`` (so never after ``NST_OFFLINE``), at least
+  one failed sector (UNCORR, CRC_ERR or BUF_ECC),
   ``regs_i.retry_feat_valid``, and ``retries < retry_max`` of the descriptor. The front end
   then releases the frame and sends a ``sched_cmd_t`` for the failed sectors only with
   ``retry_idx = ((retry_first + retries) mod 16) + 1``, so retry ``k`` uses table entry
@@ -68,6 +69,7 @@ Completion status (first match)
   ST_ABORTED          the die never executed it: aborted before its scheduler command was
                       queued, or NST_ABORTED on the first attempt (dropped at the front
                       end's scheduler-command lists or from a die queue)
+  ST_DIE_OFFLINE      NST_OFFLINE: the die is offline, the operation never reached it
   ST_RESET_FAIL       reset command with any status but NST_OK (NST_RST_FAIL, NST_FAIL,
                       NST_TIMEOUT)
   ST_TIMEOUT          NST_TIMEOUT: the die did not answer in time; its channel was reset
@@ -75,8 +77,10 @@ Completion status (first match)
   ST_PROGRAM_FAIL     program with NST_FAIL
   ST_ERASE_FAIL       erase with NST_FAIL
   ST_BUF_ECC          program with NST_BUF_ECC (its data-in met a double-bit buffer error:
-                      the sequencer did not confirm it, so the page is not programmed); or
-                      read: a sector of the last attempt had a double-bit buffer error
+                      the sequencer did not confirm it, so the page is not programmed)
+  ST_PAIR_ERROR       read: a sector's result was PAIR_ERR (its codec records did not pair
+                      with its job; not corrected, not copied to the host)
+  ST_BUF_ECC          read: a sector of the last attempt had a double-bit buffer error
   ST_UNCORRECTABLE    read: a sector of the last attempt failed decoding, or sectors stayed
                       failed because a retry was dropped by an abort
   ST_CRC_ERROR        read: a sector of the last attempt failed its CRC, none uncorrectable
@@ -84,8 +88,9 @@ Completion status (first match)
   ST_SUCCESS          otherwise
   =================== =====================================================================
 
-  ``abort_late_o`` is set when the command was aborted but not reported ST_ABORTED, or
-  when the NAND completion carried ``abort_late``. ``plane_fail_o`` is the NAND
+  ``abort_late_o`` is set when the command was aborted but not reported ST_ABORTED (nor
+  ST_DIE_OFFLINE: an offline die took nothing), or when the NAND completion carried
+  ``abort_late``. ``plane_fail_o`` is the NAND
   completion's ``plane_fail``. A read's NST_FAIL has no code of its own; the sector
   results decide.
 
@@ -104,6 +109,11 @@ Corner cases
   none of them), releases the frame once and completes ST_TIMEOUT or ST_CHAN_RESET; it
   is not retried.
 * A failed sector that reads as erased on a retry counts as erased.
+* Pairing error: no retry. The fault is in the controller's receive path (the codec's
+  records and the adapter's jobs out of step), not in the flash: a retry through the
+  read-retry table would move the die's read levels for nothing, and the codec has already
+  dropped the stale records so the next read pairs again. The read completes
+  ST_PAIR_ERROR and firmware posts it again.
 
 What is not built
 -----------------

@@ -279,6 +279,13 @@ module idn_fe_flow #(
               prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
               prog_evt.crc_err  = 1'b1;
             end
+            SEC_PAIR_ERR: begin
+              // The codec's records of the sector did not pair: its slot holds undecoded
+              // flash data, never copied to the host.
+              prog_evt.failed   = prog_cur.failed | sec_bit;
+              prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
+              prog_evt.pair_err = 1'b1;
+            end
             default: begin
               prog_evt.failed   = prog_cur.failed | sec_bit;
               prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
@@ -386,6 +393,7 @@ module idn_fe_flow #(
       prog_next.uncorr      = 1'b0;
       prog_next.crc_err     = 1'b0;
       prog_next.buf_ecc     = 1'b0;
+      prog_next.pair_err    = 1'b0;
       prog_next.done_seen   = 1'b0;
       prog_next.frame_valid = 1'b0;
       prog_next.nst         = NST_OK;

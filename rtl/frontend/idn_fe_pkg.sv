@@ -27,10 +27,11 @@ package idn_fe_pkg;
   localparam int unsigned NUM_SRC = 5;
 
   // A NAND completion that ends a read before all its sectors came out of the die: the
-  // sector results still to come are the decode jobs the adapter issued (sec_jobs).
+  // sector results still to come are the decode jobs the adapter issued (sec_jobs; none
+  // for a die offline, which the operation never reached).
   function automatic logic nst_ends_read(input logic [2:0] code);
     return (code == 3'(idn_enc_pkg::NST_TIMEOUT)) || (code == 3'(idn_enc_pkg::NST_ABORTED)) ||
-           (code == 3'(idn_enc_pkg::NST_FLUSHED));
+           (code == 3'(idn_enc_pkg::NST_FLUSHED)) || (code == 3'(idn_enc_pkg::NST_OFFLINE));
   endfunction
 
   // Descriptor fetch jobs in flight at most (job id carried in dma_rd_req_t.slot).

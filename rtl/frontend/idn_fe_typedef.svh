@@ -61,6 +61,7 @@
     logic                                      uncorr;                                  \
     logic                                      crc_err;                                 \
     logic                                      buf_ecc;                                 \
+    logic                                      pair_err;                                \
     logic                                      axi_err;                                 \
     logic [1:0]                                plane_fail;                              \
     logic                                      late;                                    \

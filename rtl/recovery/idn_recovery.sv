@@ -4,11 +4,12 @@
 // with failed sectors retries while retries < the descriptor's retry_max and the retry
 // feature is valid, re-reading only the failed sectors through read-retry table entry
 // (retry_first + retries) mod 16 (retry_idx = entry + 1); otherwise the status follows
-// the order of the recovery chapter: AXI error, abort before the die, reset failure,
-// time-out, channel reset, status FAIL, buffer ECC (a read's sector or copy, or a
-// program's data-in, NST_BUF_ECC), sector results. abort_late_o says an abort was asked
-// but the die had taken the command (its NAND result is reported); plane_fail_o copies
-// the NAND completion's per-plane FAIL bits.
+// the order of the recovery chapter: AXI error, abort before the die, die offline, reset
+// failure, time-out, channel reset, status FAIL, a program's data-in buffer ECC
+// (NST_BUF_ECC), a sector whose codec records did not pair, a read's buffer ECC (sector or
+// copy), sector results; no retry after a pairing error or at an offline die.
+// abort_late_o says an abort was asked but the die had taken the command (its NAND result
+// is reported); plane_fail_o copies the NAND completion's per-plane FAIL bits.
 // stop_o says no further data job may start: any AXI error; an abort before the command
 // reached the die scheduler; a read whose NAND completion ended it early.
 // Latency: zero (combinational). No handshakes.
@@ -67,7 +68,11 @@ module idn_recovery #(
   assign stop_o = prog_i.axi_err || (abort_i && !prog_i.sched_sent) || (is_read && ended_early);
 
   // A retry needs a clean NAND completion: a time-out, flush or abort ends the command.
-  assign retry_allowed = is_read && !stat_i.raw && !stop_o && !abort_i &&
+  // A pairing error is a fault of the controller's receive path, not of the flash: a retry
+  // through the read-retry table would change the die's read levels for nothing, so the
+  // read completes with ST_PAIR_ERROR and firmware reads again. An offline die ends with
+  // NST_OFFLINE, which is not NST_OK.
+  assign retry_allowed = is_read && !stat_i.raw && !stop_o && !abort_i && !prog_i.pair_err &&
                          (prog_i.nst == NST_OK) && (prog_i.failed != '0) &&
                          regs_i.retry_feat_valid && (prog_i.retries < stat_i.retry_max);
 
@@ -88,6 +93,9 @@ module idn_recovery #(
       status_o = ST_AXI_ERROR;
     end else if (not_executed) begin
       status_o = ST_ABORTED;
+    end else if (prog_i.nst == NST_OFFLINE) begin
+      // The die is offline: the operation was never sent to it.
+      status_o = ST_DIE_OFFLINE;
     end else if (is_reset && (prog_i.nst != NST_OK)) begin
       status_o = ST_RESET_FAIL;
     end else if (prog_i.nst == NST_TIMEOUT) begin
@@ -100,6 +108,9 @@ module idn_recovery #(
       // A program whose data-in met a double-bit buffer error: not confirmed, the page is
       // left unprogrammed.
       status_o = ST_BUF_ECC;
+    end else if (is_read && prog_i.pair_err) begin
+      // Sectors not decoded and not delivered.
+      status_o = ST_PAIR_ERROR;
     end else if (is_read && prog_i.buf_ecc) begin
       status_o = ST_BUF_ECC;
     end else if (is_read && (prog_i.uncorr || (prog_i.failed != '0 && !prog_i.crc_err))) begin
@@ -112,7 +123,8 @@ module idn_recovery #(
     end
   end
 
-  assign abort_late_o = (abort_i && !not_executed) || prog_i.late;
+  // An offline die took nothing: no abort came too late for it.
+  assign abort_late_o = (abort_i && !not_executed && (prog_i.nst != NST_OFFLINE)) || prog_i.late;
   assign plane_fail_o = prog_i.plane_fail;
 
   // Fields of the register and tag-table structs the decisions do not depend on.
@@ -128,6 +140,12 @@ module idn_recovery #(
   assert_retry_mask_within_command :
   assert property (@(posedge clk_i)
     (decide_i && retry_o) |-> ((retry_mask_o & ~stat_i.mask) == '0));
+  assert_no_retry_of_pairing_error :
+  assert property (@(posedge clk_i) (decide_i && prog_i.pair_err) |-> !retry_o);
+  assert_offline_reported :
+  assert property (@(posedge clk_i)
+    (decide_i && prog_i.done_seen && (prog_i.nst == NST_OFFLINE) && !prog_i.axi_err &&
+     !not_executed) |-> (status_o == ST_DIE_OFFLINE));
   assert_no_retry_after_stop :
   assert property (@(posedge clk_i) (decide_i && stop_o) |-> !retry_o);
   // The die ran a command whose NAND completion is OK, FAIL or BUF_ECC: never reported
@@ -145,7 +163,7 @@ module idn_recovery #(
   assert_abort_reported_once :
   assert property (@(posedge clk_i)
     (decide_i && !retry_o && abort_i) |-> ((status_o == ST_ABORTED) != abort_late_o) ||
-    prog_i.late || prog_i.axi_err);
+    prog_i.late || prog_i.axi_err || (status_o == ST_DIE_OFFLINE));
 `endif
 
 endmodule
