@@ -76,9 +76,11 @@ status               condition
 ==================== ====================================================================
 ST_AXI_ERROR         SLVERR or DECERR on a host copy of the command (H2B of a program,
                      B2H of a read, also during a retry)
-ST_ABORTED           aborted before the die executed it: stopped in the front end before
-                     the die scheduler accepted it, or dropped from a die queue
-                     (``NST_ABORTED``)
+ST_ABORTED           aborted before the die executed it: an abort held for its tag before
+                     its descriptor was accepted, stopped in the front end before the die
+                     scheduler accepted it, or dropped from a die queue (``NST_ABORTED``)
+ST_DIE_OFFLINE       ``NST_OFFLINE``: the die is offline, the operation was not sent to it;
+                     not retried
 ST_RESET_FAIL        a reset command whose die did not become ready (``NST_RST_FAIL``,
                      ``NST_FAIL`` or ``NST_TIMEOUT`` on a reset)
 ST_TIMEOUT           ``NST_TIMEOUT``: this command's die timed out; the channel was reset
@@ -86,8 +88,11 @@ ST_CHAN_RESET        ``NST_FLUSHED``: another die of the channel timed out and t
                      reset ended this operation
 ST_PROGRAM_FAIL      program with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_ERASE_FAIL        erase with ``NST_FAIL`` (``plane_fail`` says which planes)
+ST_BUF_ECC           program: ``NST_BUF_ECC`` (data-in met it; not confirmed)
+ST_PAIR_ERROR        read: a sector's result was ``SEC_PAIR_ERR`` (its codec records did not
+                     pair with its job): that sector was neither corrected nor delivered to
+                     host memory; not retried
 ST_BUF_ECC           read: a sector of the last attempt hit a double-bit buffer error
-                     program: ``NST_BUF_ECC`` (data-in met it; not confirmed)
 ST_UNCORRECTABLE     read: a sector of the last attempt failed decoding
 ST_CRC_ERROR         read: a sector of the last attempt failed its CRC, none uncorrectable
 ST_ERASED            read: every selected sector read as erased
@@ -223,9 +228,16 @@ Abort by tag (``REG_ABORT``)
   ========================== ==============================================================
   state of the command       what happens, completion
   ========================== ==============================================================
-  not in flight              answered, not stored: the front end pulses ``abort_miss_o``
-                             (for the register file), nothing else changes; a later
-                             command with the same tag is not aborted
+  not yet accepted (not      held: the tag's abort-pending bit is set. The tag's next
+  fetched, or not validated) valid descriptor completes ``ST_ABORTED`` at validation (no
+                             DMA job, never sent to the die scheduler) and clears the
+                             bit; an invalid one completes with its error and leaves the
+                             bit set. A second abort while the bit is set, or an abort of
+                             a tag at or above ``num_tags``, can be neither applied nor
+                             held: the front end pulses ``abort_miss_o``, counted in
+                             ``REG_STAT_ABORT_MISS``
+  accepted in the cycle of   the new command's abort bit is set at its acceptance: as
+  the abort                  "in the front end" below
   in the front end (program  stops: no further H2B or encode; the frame is released; the
   copy or encode, or queued  scheduler command is never sent (a command waiting in the
   for the scheduler)         front end's per-die scheduler-command lists is dropped when
@@ -241,9 +253,24 @@ Abort by tag (``REG_ABORT``)
 
   An abort is a request to drop work that has not started on the die; it never cuts a
   die operation short (only a channel reset does). The abort of a tag in flight is held
-  in the front end (one FIFO entry per tag) until the die scheduler's ``abort_ready``
-  takes it, so any number of aborts may be asked for at once; it is withdrawn if the
-  command completes first.
+  in the front end (one pending bit per tag, offered to the die scheduler in round-robin
+  order) until the die scheduler's ``abort_ready`` takes it, so any number of aborts may
+  be asked for at once; it is withdrawn if the command completes first. An abort that
+  arrives after its command's completion was queued finds the tag free and is held for
+  the tag's next descriptor: firmware that aborts a tag reuses it only after it has seen
+  a ``ST_ABORTED`` completion for it, or knows the abort was applied to nothing else.
+
+Pairing error and die offline
+  A sector result ``SEC_PAIR_ERR`` (the codec could not pair the sector's receive records
+  with its job, doc/interfaces.rst) fails that sector: it is not copied to the host and the
+  read completes ``ST_PAIR_ERROR`` (after the NAND statuses above, before buffer ECC and
+  the decode results). It is not retried: the fault is in the controller's receive path,
+  not in the flash, and a retry through the read-retry table would change the die's read
+  levels for nothing; firmware posts the read again. ``NST_OFFLINE`` (the die's recovery
+  reset failed and the sequencer took it offline) completes any command with
+  ``ST_DIE_OFFLINE``; a read expects no sector result (``sec_jobs`` zero) and is not
+  retried; an abort asked for it does not set ``abort_late`` (the die took nothing). A program's frame is returned by the sequencer that took the operation, as for
+  any program it ends.
 
 Reset under traffic
   ``rst_ni`` or ``hrst_ni`` asserted at any time resets both clock domains: each domain's
@@ -260,8 +287,13 @@ Built in the front end and the recovery engine: the status table above (includin
 copied from the NAND completion, ``retry_first``, a read's frame held until the
 ``sec_jobs`` results of an ended read are in, per-die scheduler-command lists with credits
 (a die with a full scheduler queue holds only its own commands) and the drop of a stopped
-command when it is picked from them, aborts of tags not in flight answered
-(``abort_miss_o`` of the front end) and not stored, programs waiting for a frame parked so
+command when it is picked from them, aborts of tags not yet accepted held per tag and
+applied at validation (``ST_ABORTED``), ``abort_miss_o`` only for an abort that can be
+neither applied nor held, the status mapping of ``SEC_PAIR_ERR`` and ``NST_OFFLINE``
+(``ST_PAIR_ERROR``, ``ST_DIE_OFFLINE``), DMA write entries and IDs kept for completion
+writes and the tag table's completion-queue room asked only by events that may finish a
+command (doc/units/dma.rst), completion entries whose phase bit is written last on a
+narrow bus, programs waiting for a frame parked so
 that validation goes on, completion writes retried once and the ring frozen with the
 failing slot (``cpl_frozen_o``, ``cpl_err_slot_o``), the ring and index of each descriptor
 whose fetch failed (``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, one

@@ -110,11 +110,17 @@ ST_BAD_MASK      read or program: mask zero, bits at or above page_sectors, prog
 ST_BAD_SGL       read or program: seg_count 0 or above 8, a used segment crossing 4 KiB
                  (``addr_gran[5:0] + len > 64``, len 0 meaning 64), or the used lengths not
                  summing to ``popcount(mask) * sector_bytes/64`` (``slot_bytes/64`` raw)
+ST_ABORTED       none of the above, and an abort is pending for the tag (held by the tag
+                 table, ``abort_pend_o``): the descriptor is not accepted
 ================ ============================================================================
 
 Erase and reset do not check mask, t or the scatter list. A failed descriptor leaves at
 once as a completion (tag, status, ring, descriptor index, all other fields zero) and
-reaches no other unit; ST_TAG_BUSY does not touch the busy tag's state.
+reaches no other unit; ST_TAG_BUSY does not touch the busy tag's state. A valid
+descriptor whose tag has an abort pending leaves the same way with ST_ABORTED (no DMA job,
+nothing to the die scheduler, ``abort_late`` clear), and ``abort_apply_o`` clears the
+pending bit in that cycle. An invalid descriptor leaves the pending abort in place: it
+applies to the tag's next valid descriptor.
 
 An accepted descriptor writes its static fields (``fe_static_t``: scatter list, user
 metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor index;
@@ -170,15 +176,16 @@ item              contents                  datacenter              boot
 ================= ========================= ======================= ======================
 static RAM        ``fe_static_t`` per tag   256 x 489 (idn_ram_2p)  16 x 470
 progress RAM      ``fe_prog_t`` per tag     256 x 92 (idn_ram_2p)   16 x 59
-busy, abort,      one bit each per tag      3 x 256 flops           3 x 16 flops
+busy, abort,      one bit each per tag      4 x 256 flops           4 x 16 flops
+abort-pending,
 AXI-error bits
 source queues     ``fe_evt_t``, 2 entries   5 x idn_stream_reg      5 x idn_stream_reg
 ================= ========================= ======================= ======================
 
 Progress (``fe_prog_t``): issue phase open, scheduler command sent, NAND completion seen and
 its status, frame and frame valid, sector results still expected, data jobs outstanding
-(signed), failed-sector count, failed and erased masks, uncorrectable and CRC flags, AXI
-error, largest and total corrected bits, retries used.
+(signed), failed-sector count, failed and erased masks, uncorrectable, CRC, buffer-ECC and
+pairing-error flags, AXI error, largest and total corrected bits, retries used.
 
 Events (``fe_evt_t``, ``idn_fe_pkg::fe_evt_e``): ``EVT_INIT`` and ``EVT_ISSUED`` from the
 control unit, ``EVT_CODEC`` (``codec_rsp_t``), ``EVT_H2B`` (``dma_rd_rsp_t`` of an H2B job),
@@ -222,23 +229,42 @@ Hazards and how they are closed:
   unit checks it in its deciding cycle, so a tag is never accepted and released in one
   cycle. Firmware reuses a tag only after reading its completion.
 * Abort bit: set directly from ``reg_cmd_i`` (one cycle later), not through the pipeline,
-  so an abort is never lost behind a full queue, and only for a tag in flight. An abort of
-  a tag not in flight (also one accepted in the same cycle) is answered by a one-cycle
-  ``abort_miss_o`` and not stored: it never applies to a later command with that tag, and
-  it is not forwarded to the scheduler.
-* Abort to the die scheduler (``idn_fe_abortq``): an abort of a tag in flight that has none
-  waiting enters a FIFO of one entry per tag and is offered on ``sched_abort_valid_o``
-  until the scheduler's ``abort_ready`` takes it. The tag's pending bit clears when the
-  scheduler takes the abort or the tag is released; an entry whose tag was released is
-  dropped at the FIFO output (the offer is withdrawn), so a later command with that tag
-  never receives the old abort.
-* Queue space: an event is taken only while every action queue it may push has room for
-  it and for what the event in stage 1 may push (counted by the stage-1 event's kind, a
-  registered signal): the frame and completion queues need two free entries for any
-  event, the B2H queue one more than a stage-1 sector result may take for a sector
-  result, the encode queue likewise for an H2B response. A push never finds a queue full
-  (asserted). Scheduler commands need no space check: the per-die lists hold one command
-  of every tag.
+  so an abort is never lost behind a full queue: for a tag in flight, and for the command
+  accepted in the same cycle as the abort of its tag (acceptance sets the new command's
+  abort bit from that abort instead of clearing it).
+* Aborts before fetch: firmware knows a tag from the moment it posts it, so an abort
+  usually arrives before the descriptor is fetched. An abort of a tag neither in flight
+  nor being accepted sets the tag's pending bit (``abort_pend_o``). The control unit
+  completes the tag's next valid descriptor with ST_ABORTED instead of accepting it
+  (``abort_apply_i`` clears the bit), so a pending bit and a command in flight never share
+  a tag (asserted). An abort of a tag whose bit is already set can be neither applied nor
+  held: it gives a one-cycle ``abort_miss_o``, and so does an abort of a tag at or above
+  ``num_tags`` (``idn_frontend``); the register file counts the pulses in
+  ``REG_STAT_ABORT_MISS``. Hazard for firmware: an abort that arrives after its command's
+  completion was queued (the command finished first) is held for the tag's next
+  descriptor, so firmware that aborts a tag must not reuse it for a new command until it
+  has seen that tag's completion with ST_ABORTED, or a completion of the old command
+  followed by a completion of the next one with ST_ABORTED.
+* Abort to the die scheduler (``idn_fe_abortq``): a pending bit per tag, set by an abort
+  of a tag in flight (or accepted in that cycle); a second abort while the bit is set is
+  already covered. A round-robin arbiter over the pending tags (``idn_rr_arb``, the tag by
+  an AND-OR encoder of the one-hot grant) loads an output register offered on
+  ``sched_abort_valid_o`` until the scheduler's ``abort_ready`` takes it. A tag's bit
+  clears when the scheduler takes its abort or in any cycle the tag is not busy (its
+  release, and the cycle of its next acceptance); an output whose tag was released is
+  withdrawn, so a later command with that tag never receives the old abort. Nothing can
+  overflow: there is one bit per tag.
+* Queue space, by event kind: an event is taken only while every action queue it may push
+  has room for it and for what the event in stage 1 may push (counted by the stage-1
+  event's kind, a registered signal). Every kind but ``EVT_INIT`` may finish a command
+  and so push a frame release and a completion: it needs one free entry in the frame and
+  completion queues, two when the event in stage 1 is also of such a kind. ``EVT_INIT``
+  pushes only its scheduler command, never a frame release or completion (asserted), so
+  it needs no room and a full completion queue (firmware not reaping) never holds up
+  acceptances. The B2H queue needs one more than a stage-1 sector result may take for a
+  sector result, the encode queue likewise for an H2B response. A push never finds a
+  queue full (asserted). Scheduler commands need no space check: the per-die lists hold
+  one command of every tag.
 
 Per-command flows (``idn_fe_flow``)
 -----------------------------------
@@ -250,8 +276,10 @@ Read (ECC or raw)
   sector granules`` with ``k`` the sector's rank in the descriptor mask (slot granules for
   raw), ``len`` one sector (one slot raw); corrected bits update the largest and total
   counts and ``status_o.corrected_bits``. ERASED sets the erased-mask bit; UNCORR and
-  CRC_ERR set the failed-mask bit (and the uncorrectable or CRC flag); none of them is
-  copied. ``EVT_DONE`` with NST_TIMEOUT or NST_ABORTED means no (further) sector results.
+  CRC_ERR set the failed-mask bit (and the uncorrectable or CRC flag); PAIR_ERR (the
+  codec's records of the sector did not pair with its job) sets the failed-mask bit and
+  the pairing-error flag; none of them is copied. ``EVT_DONE`` with NST_TIMEOUT,
+  NST_FLUSHED, NST_ABORTED or NST_OFFLINE means no (further) sector results.
   When the NAND completion, every expected result and every copy response are in, the
   frame is released (``free_valid_o``) if a result named one, then ``idn_recovery``
   decides: a retry queues a new ``sched_cmd_t`` with the failed mask and
@@ -273,7 +301,8 @@ Erase, reset
   ST_ERASE_FAIL; any failure of a reset gives ST_RESET_FAIL).
 
 Read ended early
-  A read whose NAND completion is NST_TIMEOUT, NST_FLUSHED or NST_ABORTED expects
+  A read whose NAND completion is NST_TIMEOUT, NST_FLUSHED, NST_ABORTED or NST_OFFLINE
+  (none: the die was never addressed) expects
   ``nand_done_t.sec_jobs`` sector results in all for the attempt (the ones already taken
   count) and takes the frame from the completion when it carries one; it copies none of
   the later results and releases the frame once all are in, so no frame is released
@@ -312,6 +341,16 @@ Action queues (``idn_fifo_sync``): B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
 doc/units/recovery.rst.
 
+B2H jobs leave the B2H queue only while fewer than ``idn_cfg_pkg::dma_b2h_jobs`` (16
+datacenter, 4 boot) are counted out: from their handshake to the ``EVT_B2H`` of their
+response in stage 1. The DMA write engine frees a B2H entry when its response is taken,
+before that event, so its count never exceeds this one and a B2H job offered to the
+write-job merge always has an entry waiting; it can hold the merge register only for
+as long as the engine's AW stage is busy (the host), never while the tag table holds
+responses back. Completion writes (``DMA_CPL_WR``) have entries and write IDs of their
+own in the engine, so the round-robin merge of B2H and completion jobs always lets a
+completion write in (doc/units/dma.rst, "Completion writes and data writes").
+
 Completion writer (``idn_fe_cpl``)
 ----------------------------------
 
@@ -321,9 +360,15 @@ Completion writer (``idn_fe_cpl``)
   time the tail wraps to 0 (queue size ``1 << cpl_size_log2``).
 * An entry is taken only while ``tail + 1 != cpl_head`` (one slot stays empty), so an entry
   firmware has not consumed is never overwritten; at most ``MAX_OUT`` writes wait for
-  responses: half the configuration's AXI write IDs, at least two (``axi_max_writes / 2``:
-  8 datacenter, 2 boot), so completion writes leave the other half of the IDs to the read
-  data copies.
+  responses: the DMA write engine's completion job entries (``idn_cfg_pkg::dma_cpl_jobs``,
+  ``axi_max_writes / 2``, at least two: 8 datacenter, 2 boot), so a completion write is
+  always taken by the engine once its AW stage is free.
+* Whole entries: no entry's phase bit is visible before the rest of its 16 bytes. On the
+  512-bit bus of datacenter the entry is one beat with its 16 byte strobes; on the 64-bit
+  bus of boot the DMA writes bytes 8 to 15 first and the beat with dword 0 (and the phase
+  bit) in a burst of its own after the first burst's OKAY response (doc/units/dma.rst,
+  "CPL_WR"). An error on the first burst leaves dword 0 unwritten: the old phase stays
+  and the write is retried or the ring frozen as below.
 * Every entry stays in a copy buffer of ``MAX_OUT`` positions (slot mod ``MAX_OUT``, carried
   in the job's ``slot`` field and returned with the response) until its write response; a
   position is reused only after its response, so responses may come in any order.
@@ -419,6 +464,22 @@ elaborated (``make elab-boot``); no bench of the front end's own was run for the
 the completion-write retry that succeeds on its second try, the freeze with writes of
 later slots in flight, and a read ended early with decode jobs outstanding are not
 reached by any committed test.
+
+Aborts before fetch, the pending-bit abort queue, the B2H limit, the room by event kind
+and the mapping of SEC_PAIR_ERR and NST_OFFLINE: ``make lint``, ``make elab-boot-top``,
+the tag-table proof and its bench with the pending bits (``make formal-idn_fe_tagtab
+formal-sim-idn_fe_tagtab``: t4, t16 and cover pass; the t16 proof took 198 to 221 s and
+once ran into its 900 s limit on the loaded machine), ``make test-top-boot`` (71 of 72, the
+known failure cache_program the other) and the datacenter runs listed in
+doc/units/dma.rst. Throwaway probes (boot, not committed, seeds 1 to 4): an abort written
+right after the doorbell completed ST_ABORTED with no die read (SUCCESS with a die read
+before the change); an abort, and a second one, of a tag before its descriptor was posted
+completed that descriptor ST_ABORTED with no die read, and the tag's next read completed
+SUCCESS. The fault kind abort_queued at 200 rounds (boot, seed 1): no error (three reads
+completed without abort_late on the tree before). Not run: a top-level test of
+``abort_miss_o`` (not yet counted by the register file at this tree), of ST_PAIR_ERROR
+and ST_DIE_OFFLINE (no unit produces SEC_PAIR_ERR or NST_OFFLINE at this tree), and of an
+abort in the cycle of its tag's acceptance (the proof covers the tag table's side).
 
 A descriptor fetch without overdraw (an issue never larger than the ring's allowance left,
 a quantum scaled so the heaviest ring fills a job, the turn passed only when a job could
