@@ -434,11 +434,31 @@ What was run
   never reused while outstanding, W ``last`` and W never before its AW. All runs passed.
 * The bandwidth runs above; 300 random APB transfers through ``idn_apb_cdc`` and 50 pulses
   through ``idn_pulse_sync``, without error.
+* Completion job entries and IDs of their own, the B2H limit of the front end and the
+  dword-0 burst of boot: ``make lint`` (both configurations), ``make elab-boot-top``, the
+  datacenter top elaboration, and the committed top-level tests with the assertions above
+  on: ``make test-top-boot`` (71 of 72 runs pass, the known failure cache_program of
+  ``dv/known_failures.txt`` the other; the 28 fault kinds two rounds each) and, in
+  datacenter, smoke, abort, axi_error, retry_slverr, random on seeds 1, 7, 13, 20, 25 and
+  33, and the figure tests (figures unchanged from the tree before: see doc/test_plan.rst
+  and the README). Throwaway probe tests (boot, not committed), seeds 1 to 4: twelve reads
+  with the AXI model's AW log recorded: each completion's burst at ``addr + 8`` was
+  accepted before its burst at ``addr`` (12 of 12; before the change every completion was
+  one two-beat burst at ``addr``); four reads on one die and nine erases on the other three
+  dies with every B withheld for 12,000 core cycles, and with 15,000 extra host cycles on
+  each write response for 4,000 core cycles: all 13 commands completed. The same probes on
+  the tree before the change did not hang either (24 and 8 seeds): the hang reported for
+  that tree was not reproduced here, so the fix rests on the argument of "Completion
+  writes and data writes" and on its assertions, not on a reproduced failure.
 
 Not built or not done
 ---------------------
 
 * No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst); no formal proof; no synthesis or timing run of this unit.
+* No committed test holds write responses long enough to fill the job entries, and no
+  committed test checks that a completion's dword 0 follows the B of its other beats (an
+  assertion and a throwaway probe do); the absence of a cycle of waits is argued, not
+  proved.
 * The walker of each engine takes one job at a time: its four set-up cycles overlap the
   data of earlier jobs but not the bursts of the job before (the AW stage waits for the
   walker's first burst of the next job).

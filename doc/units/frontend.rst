@@ -557,6 +557,22 @@ the completion-write retry that succeeds on its second try, the freeze with writ
 later slots in flight, and a read ended early with decode jobs outstanding are not
 reached by any committed test.
 
+Aborts before fetch, the pending-bit abort queue, the B2H limit, the room by event kind
+and the mapping of SEC_PAIR_ERR and NST_OFFLINE: ``make lint``, ``make elab-boot-top``,
+the tag-table proof and its bench with the pending bits (``make formal-idn_fe_tagtab
+formal-sim-idn_fe_tagtab``: t4, t16 and cover pass; the t16 proof took 198 to 221 s and
+once ran into its 900 s limit on the loaded machine), ``make test-top-boot`` (71 of 72, the
+known failure cache_program the other) and the datacenter runs listed in
+doc/units/dma.rst. Throwaway probes (boot, not committed, seeds 1 to 4): an abort written
+right after the doorbell completed ST_ABORTED with no die read (SUCCESS with a die read
+before the change); an abort, and a second one, of a tag before its descriptor was posted
+completed that descriptor ST_ABORTED with no die read, and the tag's next read completed
+SUCCESS. The fault kind abort_queued at 200 rounds (boot, seed 1): no error (three reads
+completed without abort_late on the tree before). Not run: a top-level test of
+``abort_miss_o`` (not yet counted by the register file at this tree), of ST_PAIR_ERROR
+and ST_DIE_OFFLINE (no unit produces SEC_PAIR_ERR or NST_OFFLINE at this tree), and of an
+abort in the cycle of its tag's acceptance (the proof covers the tag table's side).
+
 A descriptor fetch without overdraw (an issue never larger than the ring's allowance left,
 a quantum scaled so the heaviest ring fills a job, the turn passed only when a job could
 issue and to a ring whose job fits, repayment of turns taken alone) was built and
