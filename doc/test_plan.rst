@@ -563,9 +563,12 @@ bytes left out).
 
 Steady window of the read and program figures: each die is fed by a process of its own,
 in page order (plane 0 then plane 1 of each page), which keeps num_tags / dies commands of
-that die in the block (8 in datacenter, 4 in boot) and posts the next pair when the die's
-older commands have completed, so no die waits for a command while the others run; the
-doorbells of all feeders are rung by one process every 16 host cycles. The window opens
+that die in the block (8 in datacenter, 4 in boot): the first of them go round the dies,
+one pair of every die per host cycle (page-major, as firmware fills the block), the later
+ones as the die's older commands complete, so no die waits for a command while the others
+run; the test fails if a completion inside the window leaves its die with no command
+posted and not completed. The doorbells of all feeders are rung by one process every 16
+host cycles. The window opens
 at the completion with which every die has completed its first command of the workload
 and closes at the completion with which the first die completes its last; at least eight
 pages per die.
@@ -652,16 +655,16 @@ figure                                             measured target  note
 decode_latency_t72_cycles                          322      <= 400  PHY last beat to release,
                                                                     worst of four placements
 decode_latency_clean_cycles                        14       <= 24   same end points
-read_2plane_cache_bytes_per_cycle                  26.51    >= 26   steady window 31,288..292,139
-read_2plane_post_to_completion_bytes_per_cycle     25.65    \-
+read_2plane_cache_bytes_per_cycle                  26.57    >= 26   steady window 25,611..291,443
+read_2plane_post_to_completion_bytes_per_cycle     26.15    \-
 random_4k_dq_busy_percent                          86.48    >= 80   lowest of eight channels
                                                                     (86.48 to 87.47)
 random_4k_dq_data_busy_percent                     86.25    \-      lowest channel
-program_2plane_bytes_per_cycle                     9.49     >= 24   steady window 522,591..671,024
-program_2plane_completed_bytes_per_cycle           9.16     \-
-program_2plane_post_to_completion_bytes_per_cycle  8.16     \-
+program_2plane_bytes_per_cycle                     24.70    >= 24   steady window 82,265..318,827
+program_2plane_completed_bytes_per_cycle           24.86    \-
+program_2plane_post_to_completion_bytes_per_cycle  22.31    \-
 axi_reads_outstanding_peak                         32       >= 32   program workload
-axi_writes_outstanding_peak                        8        >= 16   read workload
+axi_writes_outstanding_peak                        11       >= 16   read workload
 wrr_share_error_percent                            25.00    <= 5
 ================================================== ======== ======= ==============================
 
@@ -672,12 +675,17 @@ random 4 KiB workload every data beat of a sector moves the whole stride, so the
 beats include the stride's unused tail past the 1,112-byte codeword of t = 40; that
 workload saw 176 30h confirms and no 31h, 3Fh or 32h. In the program workload the DQ
 buses moved 1,110.0 data-in bytes per sector (packed at the codeword length of t = 40), a
-data-in ceiling of 29.52 bytes per cycle, and the PHY interfaces saw 229 10h, 218 11h and
-65 15h confirms; the window opened only at cycle 522,591, when the last die completed its
-first program. The feeders fill the block die by die at the start (each feeder posts its
-die's first four pairs at once, in die order); the late window is probably the buffer's
-program frames going in acceptance order to the first dies' later programs ahead of the
-other dies' first ones (not analysed further).
+data-in ceiling of 29.52 bytes per cycle, and the PHY interfaces saw 261 10h, 251 11h and
+no 15h confirms (no cache program formed).
+
+The program figure depends on the order in which the block first receives the programs.
+With the same workload but each feeder posting its die's first four pairs at once, in die
+order (die-major, the previous version of the test), the window opened only at cycle
+522,591, when the last die completed its first program, and the figures were 9.49
+(``program_2plane_bytes_per_cycle``), 9.16 (completed) and 8.16 (first post to last
+completion), with 65 15h confirms; the read figure was 26.51 and 25.65 that way. Probably
+the buffer's program frames going in acceptance order to the first dies' later programs
+ahead of the other dies' first ones (not analysed further).
 
 Boot (the same workloads scaled to the configuration, printed and not gated):
 ``read_2plane_cache_bytes_per_cycle_boot`` 1.74 (first post to last completion 1.64),

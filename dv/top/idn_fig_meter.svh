@@ -314,6 +314,28 @@ class idn_fig_meter;
     end
   endfunction
 
+  // The rings kept fed: at every completion in [lo, hi), the die of the completed command
+  // still has a command in the block (posted before, completed after). An error if not.
+  function void check_fed(longint unsigned lo, longint unsigned hi);
+    int unsigned starved;
+    starved = 0;
+    foreach (cpl_at[i]) begin
+      bit fed;
+      if (cpl_at[i] < lo || cpl_at[i] >= hi) continue;
+      fed = 0;
+      foreach (cpl_at[j]) begin
+        if (cpl_cmd[j].die == cpl_cmd[i].die && cpl_cmd[j].posted_cycle <= cpl_at[i] &&
+            cpl_at[j] > cpl_at[i])
+          fed = 1;
+      end
+      if (!fed) starved++;
+    end
+    if (starved != 0)
+      idn_dv_log::error(
+          $sformatf(
+          "fig_meter: %0d completions in the window left their die without a command", starved));
+  endfunction
+
   // Bytes of the data write responses in (lo, hi].
   function longint unsigned write_bytes(longint unsigned lo, longint unsigned hi);
     longint unsigned n;

@@ -5,7 +5,8 @@
 // cycles (100 core cycles) after its address or last write beat, with no backpressure.
 // Each die is fed by a process of its own, in page order, plane 0 then plane 1 of each
 // page (full masks, die d on ring d % 4), keeping num_tags / dies commands of the die in
-// the block (8 in datacenter), so no die waits for a command while the others run.
+// the block (8 in datacenter), so no die waits for a command while the others run; the
+// first pairs go round the dies (page-major), one pair of every die per host cycle.
 // Counted at the block's ports (idn_fig_meter): the window opens at the write response of
 // the completion with which every die has completed its first read and closes at the
 // one with which the first die completes its last; the figure is the bytes of the data
@@ -45,7 +46,10 @@ class idn_test_fig_read_2plane extends idn_test_base;
     int unsigned waited;
     waited = 0;
     for (int unsigned k = 0; k < 2 * pages; k += 2) begin
-      // At most quota commands of the die in the block: the older ones are done.
+      // The first quota commands go round the dies, a pair of every die per host cycle
+      // (page-major, as firmware fills the block); later ones when the die's older ones
+      // are done, at most quota commands of the die in the block.
+      if (k != 0 && k < quota) @(negedge env.apb_vif.clk);
       while (waited + quota < k + 2) begin
         env.fw.wait_cmd(cmds[d*2*pages+waited], 2000000);
         waited++;
@@ -119,6 +123,7 @@ class idn_test_fig_read_2plane extends idn_test_base;
     env.wait_cycles(1000);
     foreach (per_die[d]) per_die[d] = 2 * pages;
     meter.steady_window(per_die, open_at, close_at);
+    meter.check_fed(open_at, close_at);
     first_post = cmds[0].posted_cycle;
     sectors = 0;
     foreach (cmds[i]) begin
