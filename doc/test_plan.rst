@@ -645,7 +645,9 @@ workloads and the figure gating: 154 of 156 runs passed; the failing runs are in
 not run again on this tree. Run on this tree (seed 1, builds without line coverage): the
 figure tests ``fig_read_2plane``, ``fig_program_2plane``, ``fig_random_4k``,
 ``fig_decode_latency`` and ``fig_wrr`` and ``cache_program`` in both configurations, and
-the codec bench's ``latency`` and ``throughput`` in boot; the summary of those runs passes
+the codec bench's ``latency`` and ``throughput`` in both (datacenter:
+``decode_latency_t72_cycles`` 320, ``decode_latency_clean_cycles`` 11,
+``codec_t40_bytes_per_cycle`` 29.43, each meeting its target); the summary of those runs passes
 with ``cache_program`` (both configurations), ``axi_writes_outstanding_peak`` and
 ``wrr_share_error_percent`` as known failures. Figures (datacenter, this tree):
 
