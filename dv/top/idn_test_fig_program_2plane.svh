@@ -6,6 +6,8 @@
 // own (die d on ring d % 4), keeping num_tags / dies commands of the die in the block, so
 // no die waits for a command while the others run; the first pairs go round the dies
 // (page-major), one pair of every die per host cycle. Counted at the block's ports
+// (idn_fig_meter). +FIG_FILL_DIE_FIRST posts each die's first commands all at once, die
+// after die (die-major acceptance order), instead of round the dies. Counted at the ports
 // (idn_fig_meter): the window opens at the write response of the completion with which
 // every die has completed its first program and closes at the one with which the first
 // die completes its last; the figure is the bytes of the AXI read beats into the data
@@ -26,6 +28,7 @@ class idn_test_fig_program_2plane extends idn_test_base;
   idn_fig_meter meter;
   idn_cmd       cmds   [$];
   int unsigned  posted;
+  bit           die_first;
 
   function new(idn_env env_i);
     super.new(env_i, "fig_program_2plane");
@@ -40,6 +43,7 @@ class idn_test_fig_program_2plane extends idn_test_base;
     drain_cycles = 3000000;
     if ($test$plusargs("FIG_PAGES")) void'($value$plusargs("FIG_PAGES=%d", pages));
     if (pages < 8) pages = 8;
+    die_first = $test$plusargs("FIG_FILL_DIE_FIRST");
   endfunction
 
   // Commands of die d: index (d * pages + page) * 2 + plane in cmds.
@@ -50,7 +54,7 @@ class idn_test_fig_program_2plane extends idn_test_base;
       // The first quota commands go round the dies, a pair of every die per host cycle
       // (page-major, as firmware fills the block); later ones when the die's older ones
       // are done, at most quota commands of the die in the block.
-      if (k != 0 && k < quota) @(negedge env.apb_vif.clk);
+      if (k != 0 && k < quota && !die_first) @(negedge env.apb_vif.clk);
       while (waited + quota < k + 2) begin
         env.fw.wait_cmd(cmds[d*2*pages+waited], 2000000);
         waited++;
