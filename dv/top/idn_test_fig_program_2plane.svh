@@ -5,9 +5,8 @@
 // 125 host cycles (100 core cycles), no backpressure. Each die is fed by a process of its
 // own (die d on ring d % 4), keeping num_tags / dies commands of the die in the block, so
 // no die waits for a command while the others run; the first pairs go round the dies
-// (page-major), one pair of every die per host cycle. Counted at the block's ports
-// (idn_fig_meter). +FIG_FILL_DIE_FIRST posts each die's first commands all at once, die
-// after die (die-major acceptance order), instead of round the dies. Counted at the ports
+// (page-major), one pair of every die per host cycle; +FIG_FILL_DIE_FIRST posts each die's
+// first commands all at once, die after die, instead. Counted at the block's ports
 // (idn_fig_meter): the window opens at the write response of the completion with which
 // every die has completed its first program and closes at the one with which the first
 // die completes its last; the figure is the bytes of the AXI read beats into the data
