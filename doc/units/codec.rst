@@ -428,12 +428,14 @@ tree):
   galois 48/48 at t = 4, 17, 40 and 72 and 7/7 at every other t from 5 to 71;
   ``decode_latency_t72_cycles`` 319 (320 before), ``decode_latency_clean_cycles`` 11 (11
   before), ``codec_t40_bytes_per_cycle`` 29.33 (29.43 before).
-* The datacenter top (through the big-build slot, seed 1 unless named): smoke,
-  fig_decode_latency, prog_read_errors, mixed_t, fig_read_2plane, random on seeds 1, 7, 13,
-  20, 25 and 33, hol, rx_timing, reset_traffic and fig_random_4k pass (15 of 15);
+* The datacenter top, every run of ``test-top-datacenter`` (through the big-build slot,
+  seed 1 unless named; the XOR bench not run): 43 of 44 pass, cache_program fails as its
+  known-failure entry says; among them smoke, fig_decode_latency, prog_read_errors,
+  mixed_t, fig_read_2plane, random on seeds 1, 7, 13, 20, 25 and 33, hol, rx_timing,
+  reset_traffic, abort and fig_random_4k;
   ``decode_latency_t72_cycles`` 322 and ``decode_latency_clean_cycles`` 14 (322 and 14
   before), ``read_2plane_cache_bytes_per_cycle`` 27.38 (27.39), ``random_4k_dq_busy_percent``
-  80.53 (80.85).
+  80.53 (80.85), ``program_2plane_bytes_per_cycle`` 24.68 (24.68).
 * ``make lint`` (both configurations) and ``make elab-boot-*`` and ``make elab-datacenter-*``
   (top, encsyn, chien, kes): clean.
 * Not run: a flush in the stride tail or after close in the codec bench, a clean sector
