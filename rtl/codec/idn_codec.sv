@@ -10,14 +10,13 @@
 // the room of its destination, merge round-robin, one per cycle, take the lowest free
 // context and go straight to a lane's holding register, to release (zero syndromes or
 // erased: check data and the release FIFO) or to the solvers (check data and the syndrome
-// register); no full destination stops another class. Locators go to idn_chien_pool, root
-// masks to idn_corr. idn_codec_rsp answers encode completions, raw jobs and the
-// correction unit in any order; a context is free when its response leaves. A flush
+// register); no full destination stops another class. idn_codec_rsp answers encode
+// completions, raw jobs and idn_corr in any order, freeing the context. A flush
 // (rx_flush_i, level) drops the channel's stream state and unpaired records and raises
-// rx_flush_ack_o one cycle later, until the request falls.
-// Latency (core cycles, no contention): RAW job to rsp_valid_o 3; last stream group to
-// syndromes 5; DEC job (with its syndromes ready) to the solver pool 1, then 5 to
-// rsp_valid_o for a clean sector, 2 t + N/P + ~20 with errors; see doc/units/codec.rst.
+// rx_flush_ack_o one cycle later, until the request falls. Latency (core cycles, no
+// contention): RAW job to rsp_valid_o 3; last stream group to syndromes 5; DEC job (with
+// its syndromes ready) to the solver pool 1, then 5 to rsp_valid_o for a clean sector,
+// 2 t + N/P + ~20 with errors; see doc/units/codec.rst.
 // Handshakes: valid/ready everywhere; buffer read data has no ready.
 module idn_codec #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,

@@ -3,16 +3,13 @@
 // the bytes the DMA wrote at byte sector_bytes of the slot, read after the data) and the
 // CRC-32 of data and metadata, feeds the message to the lane and writes metadata, CRC,
 // parity and zero pad from byte sector_bytes to the slot end. A sector whose reads return a
-// word with a double-bit buffer error completes with enc_done_buf_ecc_o set. The lane's
-// receive banks (the syndromes of the sectors streaming in from its channels) pass through
-// to idn_bch_encsyn; a record queue keeps the bank and sequence number of every sector
-// whose last word the lane took, in the order its syndromes leave (syn_seq_o). A bank's
-// flush (rx_flush_i, level) marks its sectors in the queue, and their syndromes are taken
-// from the lane and dropped instead of offered.
-// Buffer words (axi_data_bits) are split into lane words (lane_bits) by a gearbox, byte 0 of
-// a lane word at byte k * lane_bytes of the buffer word. Reads in flight plus words in the
-// receive FIFO never exceed RX_WORDS (buffer responses cannot be stalled); writes have
-// priority on the port, and the port request is a register (payload stable until ready).
+// word with a double-bit buffer error completes with enc_done_buf_ecc_o set. Receive banks
+// pass through to idn_bch_encsyn; a record queue gives the sequence number of the
+// syndromes at its output (syn_seq_o), and a bank's flush (rx_flush_i) has its sectors'
+// syndromes dropped. Buffer words are split into lane words by a gearbox (byte 0 of lane
+// word k at byte k * lane_bytes). Reads in flight plus words in the receive FIFO never
+// exceed RX_WORDS (buffer responses cannot be stalled); writes have priority on the port,
+// and the port request is a register (payload stable until ready).
 // Latency: first buffer request valid 2 cycles after the job; a lane word reaches the lane
 // one cycle after its buffer word is at the receive FIFO head; metadata from the slot adds
 // one cycle per metadata buffer word; syn_o as idn_bch_encsyn; enc_done when the last

@@ -11,15 +11,12 @@
 // previous one while its bytes are still being received (two receive contexts).
 // Buffer port: reads for POP_DIN, writes and one fence read per sector for POP_DOUT,
 // through a register slice (requests leave from flops); responses in request order.
-// Events: one register, PEV_DOUT_END first, then PEV_TIMEOUT, then the transmit side's
-// events; always accepted by the sequencer.
+// Events: one register (PEV_DOUT_END, then PEV_TIMEOUT, then the transmit side's).
 // Bounded waits (idn_phy_guard): a status byte, the data bytes of a POP_DOUT and transmit
 // credits each wait at most timeout_misc cycles without progress, then PEV_TIMEOUT and
 // the adapter stops until flushed. Flush: flush_i (level) to flush_done_o (level), with a
-// flush request to the codec (strm_flush_o, level) answered by codec_ack_i; every
-// wait of the flush is bounded, and flush_timeout_o pulses when one expired
-// (doc/units/phy_adapter.rst, "Flush"). Decode sectors are numbered on the stream and
-// their jobs (rx_strm_t.seq, codec_job_t.seq).
+// request to the codec (strm_flush_o) answered by codec_ack_i; every wait of the flush is
+// bounded, flush_timeout_o pulses when one expired (doc/units/phy_adapter.rst, "Flush").
 // rb_n_i is synchronized to clk_i by two flops (idn_sync) onto rb_n_sync_o.
 module idn_phy_adapter #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,

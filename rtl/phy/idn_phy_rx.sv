@@ -13,14 +13,11 @@
 // context is free (two: the sector being received and the next one, whose strobes may
 // follow the previous sector's without a gap) and the end-of-sector queue has room for
 // every started sector. The aligner splits a cycle's bytes at a sector boundary.
-// Ordering: events and jobs leave in sector order; port_idle_o says nothing is left to
-// receive, write or report. A kill by a time-out (kill_close_i) in a decode sector whose
-// stream has passed its codeword's last lane word ends that sector (its event and job),
-// since the codec has closed it; a kill by a flush ends it with a CODEC_DISCARD job (no
-// event), which drops its records in the codec.
-// Sequence numbers: the decode sectors on the stream are numbered modulo 2^RX_SEQ_BITS
-// from zero (after reset and after seq_clear_i, the end of a flush); every group and the
-// sector's job carry the number.
+// Ordering: events and jobs leave in sector order; port_idle_o: nothing left to receive,
+// write or report. A kill in a decode sector whose stream has passed its codeword's last
+// lane word (the codec has closed it) ends that sector: with its event and job for a
+// time-out (kill_close_i), with a CODEC_DISCARD job for a flush. Decode sectors are
+// numbered from zero (reset, seq_clear_i) on every group and on the job.
 module idn_phy_rx #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   phy_op_t    = logic,
