@@ -50,7 +50,8 @@ CODEC_VFLAGS := --cc --exe --main --timing --assert $(CODEC_COVERAGE) --timescal
 CODEC_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(CODEC_SEED)
 # pair_mismatch: the codec fires an assertion at each mismatch it is given (interface
 # contract, "Sector sequence numbers"), so that run keeps going past assertion failures
-# and its verdict requires at least one inside the codec and no error of any other kind.
+# and its verdict requires the pairing assertion (assert_pairing_in_sequence) and no error
+# of any other kind, another assertion of the codec included.
 CODEC_ERRLIMIT_TESTS := pair_mismatch
 CODEC_RUN_NAMES = $(foreach c,$(1),$(addprefix codec-$(c)-,$(CODEC_TESTS)))
 
@@ -93,9 +94,10 @@ elif $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) \
      +verilator+coverage+file+$(CODEC_BUILD)/coverage/codec-$(1)-$(2).dat > $$log 2>&1 \
    && grep -q "PASSED" $$log; then verdict=PASS; else verdict=FAIL; fi; \
 $(if $(filter $(2),$(CODEC_ERRLIMIT_TESTS)), \
-if ! grep -q "Assertion failed in tb_codec.u_dut" $$log; then \
+if ! grep -q "Assertion failed in tb_codec.u_dut.*assert_pairing_in_sequence" $$log; then \
   echo "codec: no assertion of the codec fired at the pairing mismatches" >> $$log; verdict=FAIL; \
-elif grep "%Error" $$log | grep -v "Assertion failed in tb_codec.u_dut" \
+elif grep -E "%Error|%Fatal|ERROR" $$log \
+     | grep -v "Assertion failed in tb_codec.u_dut.*assert_pairing_in_sequence" \
      | grep -qv "Verilog .stop"; then \
   echo "codec: errors other than the codec's assertions" >> $$log; verdict=FAIL; fi;) \
 grep -E "^(galois|figure|beyond_t|erased|t_switch|stress|reset|latency|throughput):" $$log \
