@@ -547,7 +547,16 @@ of the eight channels 81.09 and 80.99), ``axi_writes_outstanding_peak`` 11 and 1
 ``axi_reads_outstanding_peak`` 32 and 32; boot prints the same figures with and without it.
 The random 4 KiB workload has no block hazard; the difference is the one cycle the
 registered push adds between a read's ``EVT_INIT`` and its die's list, inside each die's
-loop, which moves the interleaving of the dies' command phases on the bus. Throwaway
+loop, which moves the interleaving of the dies' command phases on the bus: a copy of the
+tree with the push and release taken unregistered (the list link in the push cycle, as
+without the unit) printed 80.85 again (not kept: it adds the unit's select to the flow's
+push path, already the front end's deepest). The boot fault campaign's abort and AXI kinds
+at 100 rounds each (``make faults-<kind> TOP_FAULTS_PER_KIND=100``; ``abort_burst`` 1,200
+aborts): ``abort_in_array``, ``abort_data_out``, ``abort_codec_dma``,
+``abort_program_late``, ``abort_erase_late``, ``abort_burst``, ``axi_data_read_slverr``
+clean; ``abort_queued`` reports one read completed without ``abort_late`` after an abort
+that arrived nine cycles before the read was accepted (answered as a miss, see the weak
+points above), as the tree without the unit does twice in its 100 rounds. Throwaway
 benches (not committed) showed the defect and its absence: a program followed in one
 doorbell by a read of the same page and by an erase of the same block (three rounds on
 two dies) failed 12 of 12 checks without the unit and passed in both configurations with
