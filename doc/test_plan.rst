@@ -398,9 +398,8 @@ AXI outstanding peaks
   finish before, while and after the reads' host writes hold the write entries. Every
   command must complete once within 10,000 host cycles of the release (the firmware's
   time-outs are far longer); the test also fails when no write was issued during the
-  hold. The workload is boot-sized and runs unchanged in datacenter, where it does not
-  fill the write entries the same way. Does not argue the absence of a cycle of waits; it
-  samples six timings on one seed.
+  hold. The workload is boot-sized and runs unchanged in datacenter. Does not argue the
+  absence of a cycle of waits; it samples six timings per seed.
 
 ``cpl_whole``
   Whole completions. With ``cpl_whole_check`` the host memory checks, when a completion's
