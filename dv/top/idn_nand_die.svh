@@ -355,8 +355,11 @@ class idn_nand_die;
     for (int unsigned i = from; i < arr_log.size(); i++) begin
       if (arr_log[i].op != int'(op)) continue;
       for (int unsigned k = 0; k < arr_log[i].nrows && k < 2; k++) begin
-        if (op == ARR_ERASE ? row_block(arr_log[i].rows[k]) == row_block(row) :
-            arr_log[i].rows[k] == row)
+        if (op == ARR_ERASE ? row_block(
+                arr_log[i].rows[k]
+            ) == row_block(
+                row
+            ) : arr_log[i].rows[k] == row)
           n++;
       end
     end

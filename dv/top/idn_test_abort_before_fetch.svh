@@ -106,7 +106,7 @@ class idn_test_abort_before_fetch extends idn_test_base;
         "descriptor in flight",
         "right after the doorbell"
     };
-    env.sb.check_op_count = 1;
+    env.sb.check_op_count  = 1;
     env.sb.check_no_die_op = 1;
     read_miss(miss0);
     if (miss0 != 0)

@@ -4,7 +4,8 @@
 // responses while the erases' completions need a write entry. The erase time differs per
 // round (before, while and after the reads' host writes fill the write entries). After the
 // release every command must complete exactly once, each within release_bound host cycles
-// of the release (far below the firmware's time-outs, so a time-out cannot end the test).
+// of the release, or of the end of the erases where they outlast the hold (far below the
+// firmware's time-outs, so a time-out cannot end the test).
 // Boot-sized (the same workload runs in datacenter).
 class idn_test_cpl_wr_deadlock extends idn_test_base;
   int unsigned hold_cycles = 15000;
@@ -30,6 +31,7 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
     int unsigned n;
     int unsigned rd_die;
     int unsigned aw0;
+    int unsigned bound;
     rd_die = (r * DIES_PER_CH) % NUM_DIES;
     for (int unsigned i = 0; i < 4; i++) env.preload_page(rd_die, 400 + r * 8 + 2 * i, 0, T_MIN);
     for (int unsigned k = 1; k <= 3; k++) begin
@@ -70,11 +72,12 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
                      ));
     if (env.axi.burst_seq == aw0)
       idn_dv_log::error("cpl_wr_deadlock: no write issued while the responses were held");
+    // The bound runs from the release or, when a die's three erases outlast the hold, from
+    // the end of that NAND work (three erase times, host cycles at 5/4 per core cycle).
+    bound = release_bound + ((3 * t_bers[r] * 5 / 4 > hold_cycles) ?
+                             (3 * t_bers[r] * 5 / 4 - hold_cycles) : 0);
     n = 0;
-    while (count_done(
-        cmds
-    ) != cmds.size() && env.axi.cycle - released < release_bound)
-      env.wait_cycles(16);
+    while (count_done(cmds) != cmds.size() && env.axi.cycle - released < bound) env.wait_cycles(16);
     if (count_done(cmds) != cmds.size()) begin
       idn_dv_log::error($sformatf(
                         "cpl_wr_deadlock: round %0d: %0d of %0d commands done %0d host cycles %s",
@@ -83,7 +86,7 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
                             cmds
                         ),
                         cmds.size(),
-                        release_bound,
+                        bound,
                         "after the write responses were released"
                         ));
       foreach (cmds[i])
