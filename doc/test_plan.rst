@@ -426,9 +426,15 @@ in each). ``die_timeout_local`` fails as it should on that RTL: the healthy dies
 and their operations end CHAN_RESET ("healthy die 1 got 1 FFh (channel reset)",
 "status 0a, expected one of 00"). ``die_offline`` fails as it should: REG_DIE_OFFLINE
 answers PSLVERR (not in this tree's register file), a neighbour's erase ends CHAN_RESET,
-and the die whose reset failed stays in service (commands sent to it while busy). The
-datacenter runs of the four are not in this tree's results. None of the four has run
-against RTL with per-die recovery and offline dies.
+and the die whose reset failed stays in service (commands sent to it while busy).
+Datacenter, seed 1, build without coverage, the four tests alone: ``flush_decode_phases``
+passes (40 rounds, 20 with die 1's read cut, 1,280 sectors checked, none wrong),
+``slverr_after_retry`` passes, ``die_timeout_local`` fails as in boot (three healthy dies
+get FFh, their programs end CHAN_RESET) and, with two dies of channel 0 stuck at once,
+the second stuck die's program ends CHAN_RESET instead of TIMEOUT (its time-out event
+lost at the first die's flush); ``die_offline`` fails as in boot (REG_DIE_OFFLINE answers
+PSLVERR, the neighbours' reads end CHAN_RESET, commands reach the busy die). None of the four has run against RTL
+with per-die recovery and offline dies.
 
 Seeds
 -----

@@ -343,12 +343,16 @@ What exists and what does not
   there), and ``stream_overlap``, ``clean_loaded`` and ``t_switch_busy``; datacenter every
   earlier test and those three pass (figures t = 72 latency 320 cycles, clean 11, t = 40
   throughput 29.43 bytes per cycle, ``decode_latency_clean_loaded_cycles`` 11 with 14 to
-  15 loaded sectors in flight). They fail, as they should on that codec: ``flush_phases``
-  passes the header, body and stride-tail phases, and in the phase after the sector's last
-  group (no job) the flush leaves the closed sector's records, so the next sector is
-  delivered with that sector's corrections (boot: "corrected 2, want 4", "data, metadata
-  or CRC after correction: 6 bytes differ") and the port then stops taking its streams
-  (the test ends there); ``pair_mismatch`` ("status
+  15 loaded sectors in flight; with ``+CLEAN_LOADED_AFTER`` 0, 2, 30, 60 and
+  ``+CLEAN_LOADED_LOAD`` 3 or 4: 15, 16, 11 and 11 cycles). The load counts responses still
+  to come; the bench cannot see whether a decode job waited at the codec's dispatch, so
+  these figures do not show that this load reaches the head-of-line case. They fail, as
+  they should on that codec: ``flush_phases`` passes the header and body phases; a flush in
+  the stride tail (datacenter: "corrected 1, want 4", "data, metadata or CRC after
+  correction: 4 bytes differ") or after the sector's last group with no job (boot:
+  "corrected 2, want 4", "6 bytes differ") leaves the closed sector's records, so the next
+  sector is delivered with that sector's corrections, and the port then stops taking its
+  streams (the test ends there); ``pair_mismatch`` ("status
   SEC_CORRECTED, want SEC_PAIR_ERR" and the slot changed) and ``discard`` (the codec takes
   the discard job as an encode job: an assertion of its lane controller fires). None of
   the six has run against a codec with the contract's pairing and flush.
