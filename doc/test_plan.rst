@@ -429,12 +429,12 @@ answers PSLVERR (not in this tree's register file), a neighbour's erase ends CHA
 and the die whose reset failed stays in service (commands sent to it while busy).
 Datacenter, seed 1, build without coverage, the four tests alone: ``flush_decode_phases``
 passes (40 rounds, 20 with die 1's read cut, 1,280 sectors checked, none wrong),
-``slverr_after_retry`` passes, ``die_timeout_local`` fails as in boot (three healthy dies
-get FFh, their programs end CHAN_RESET) and, with two dies of channel 0 stuck at once,
-the second stuck die's program ends CHAN_RESET instead of TIMEOUT (its time-out event
-lost at the first die's flush); ``die_offline`` fails as in boot (REG_DIE_OFFLINE answers
-PSLVERR, the neighbours' reads end CHAN_RESET, commands reach the busy die). None of the four has run against RTL
-with per-die recovery and offline dies.
+``slverr_after_retry`` passes, ``die_timeout_local`` fails as in boot (the three healthy
+dies get FFh, their reads end CHAN_RESET) and, with two dies of channel 0 stuck at once,
+the second stuck die's read ends CHAN_RESET instead of TIMEOUT (its time-out event lost
+at the first die's flush); ``die_offline`` fails as in boot (REG_DIE_OFFLINE answers
+PSLVERR, the neighbours' reads end CHAN_RESET, commands reach the busy die). None of the
+four has run against RTL with per-die recovery and offline dies.
 
 Seeds
 -----
