@@ -251,7 +251,9 @@ bch_encsyn (4)   102,930 16,154  +193.5 WC        ``in_data_i[1]`` -> ``state_q[
 kes_ibm (4)      125,456 15,657  +1,288.0 WC      ``out_ready_i`` -> ``out_o[760]``
                                  +1,356.8 r2r     ``state_q[2]`` -> ``delta_q[12]``
                                  +17.2 BC hold    ``state_q[0]`` -> ``state_q[0]``
-chien (4)        not run
+chien (4)        156,847 24,585  +1,052.2 WC      ``u_root_fifo.rd_ptr_q[0]`` -> ``root_cnt_q[6]``
+                                 +1,052.2 r2r     ``u_root_fifo.rd_ptr_q[0]`` -> ``root_cnt_q[6]``
+                                 +18.2 BC hold    ``group_sent_q`` -> ``group_sent_q``
 corr (1)         87,398  14,973  +503.9 WC        ``fin_clear_ctx[0]`` -> ``cs_ready_o``
                                  +832.1 r2r       ``fin_clear_ctx[0]`` ->
                                                   ``u_chk_ram.u_ram/rd_data_o[19]``
@@ -273,15 +275,16 @@ combinational), crossings +1,273.8 (a handshake payload register to ``s_apb_rsp_
 to the default check.
 
 Summed over the instances of the datacenter top (the counts in parentheses; the XOR unit is
-not in the top): 2,576,012 cells and 556,745 um^2, macros included (their area is most of
-the buffer manager's), the top level's own cells left out. Not in the sum (not run on this
-tree): chien. Wall time and peak memory of each unit's target (synthesis and timing,
-``/usr/bin/time -v``, on the machine shared with other builds): frontend 4:57 (0.7 GB),
-die_sched 14:20 (1.5 GB), phy_adapter 1:56 (0.6 GB), chan_seq 2:03 (0.5 GB), dma 2:05 (0.5
-GB), codec 9:23 (1.0 GB), bufmgr 8:43 (1.1 GB), regfile 1:05 (0.4 GB), bch_encsyn 10:43 (2.2
-GB), kes_ibm 8:36 (0.8 GB), corr 3:03 (0.7 GB), xor 2:25 (0.6 GB).
+not in the top): 3,203,400 cells and 655,084 um^2, macros included (their area is most of
+the buffer manager's), the top level's own cells left out. Wall time and peak memory of each
+unit's target (synthesis and timing, ``/usr/bin/time -v``, on the machine shared with other
+builds): frontend 4:57 (0.7 GB), die_sched 14:20 (1.5 GB), phy_adapter 1:56 (0.6 GB),
+chan_seq 2:03 (0.5 GB), dma 2:05 (0.5 GB), codec 9:23 (1.0 GB), bufmgr 8:43 (1.1 GB),
+regfile 1:05 (0.4 GB), bch_encsyn 10:43 (2.2 GB), kes_ibm 8:36 (0.8 GB), chien 17:20 (1.3
+GB), corr 3:03 (0.7 GB), xor 2:25 (0.6 GB).
 
-Negative figures of this run, by unit:
+Every unit meets setup at WC but the PHY adapter and the XOR unit; hold at BC fails only
+into macro data pins. Negative figures of this run, by unit:
 
 * ``idn_phy_adapter``, setup -1.6 ps at WC, ``flush_i`` -> ``pop_ready_o``: a combinational path
   from an input port to an output port, 21 cells (7 of them buffers) inside the 875 ps that the two
@@ -318,14 +321,15 @@ Negative figures of this run, by unit:
   accumulator address in a register of the engine (advanced with ``acc_q`` and ``issue_q``, so no
   add precedes the RAM) and register ``s0_addr`` per group of macro columns, or split the
   accumulator RAM into banks with their own address registers.
-* BC hold into register-file and RAM macro data pins before the clock tree: ``idn_bufmgr`` -21.3
-  (``acc_req_q[5]`` of bank 0 -> a ``fakeram7_2048x39``), ``idn_dma`` -21.9 (the read engine's R
-  register -> a ``fakeregfile_32x46`` of the reorder buffer), ``idn_corr`` -9.5 (``dec_pos_q[15]``
-  -> an undo-store ``fakeregfile_128x64``), ``idn_xor`` -3.9. The macros' hold requirement exceeds a
-  flop's clock-to-output delay at the fast corner with ideal clocks; the flow's hold repair after
-  the clock tree fixes this kind of path (the boot top's layout of the previous release fixed 1,621
-  such endpoints). No RTL change is called for; the targets fail on them, as they must, until the
-  units are laid out.
+* BC hold into register-file and RAM macro data pins before the clock tree: ``idn_frontend`` -18.3
+  (``u_ctrl.accept_static_o[0]`` -> a ``fakeregfile_128x64`` of the tag table's static RAM),
+  ``idn_bufmgr`` -21.3 (``acc_req_q[5]`` of bank 0 -> a ``fakeram7_2048x39``), ``idn_dma`` -21.9
+  (the read engine's R register -> a ``fakeregfile_32x46`` of the reorder buffer), ``idn_corr``
+  -9.5 (``dec_pos_q[15]`` -> an undo-store ``fakeregfile_128x64``), ``idn_xor`` -3.9. The macros'
+  hold requirement exceeds a flop's clock-to-output delay at the fast corner with ideal clocks;
+  the flow's hold repair after the clock tree fixes this kind of path (the boot top's layout of
+  the previous release fixed 1,621 such endpoints). No RTL change is called for; the targets fail
+  on them, as they must, until the units are laid out.
 
 Post-synthesis, datacenter codec units, an earlier run of ``make synth-units`` (the tree
 before the encoder's parity-phase change below; ``NUM_CORES`` 2, one unit at a time on the
@@ -510,6 +514,11 @@ built, routed parasitics):
   recovery from ``rst_ni`` +1,628.9, removal +627.4, worst BC hold +17.0
   (``u_rx_arb.mask_q[1]``): the unit passes ``make pnr-unit-bch_encsyn`` (28 minutes, 2.6
   GB peak).
+* ``idn_chien``: 6,951 cells after synthesis, 18,703 final instances, 41 % utilization;
+  every net routed, 0 router violations; worst WC setup +1,127.5, register to register
+  (``u_root_fifo.rd_ptr_q[0]`` -> ``root_cnt_q[6]``), recovery +1,568.0, removal +624.8,
+  worst BC hold +19.4 (``group_sent_q``): the unit passes ``make pnr-unit-chien`` (29
+  minutes, 3.7 GB peak).
 
 Layout of the previous release's RTL, boot codec units, ``make pnr`` (whole flow to the
 final report; slack of the final report, worst of WC and BC, clock tree built, routed
