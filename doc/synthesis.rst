@@ -590,14 +590,22 @@ Not run, and why
   logic into a lane's encoder and syndrome unit, a solver, a Chien engine or the correction
   unit end there untimed, and those units' own runs time their ports against the port delays
   instead.
-* ``make pnr`` for the boot units of ``PNR_UNITS`` other than those of the layout table below:
-  not run on this tree. Their boot cells after synthesis (``make synth-boot`` above): Chien
-  engine 6,956, buffer manager 7,851 (plus 18 macros), solver 11,697, register file 12,692
-  (with its APB bridge), channel sequencer 14,800, correction 24,966, PHY adapter 25,447, DMA
-  23,576 with the AXI bridge 10,332, die scheduler 30,828, front end 63,754. The codec's own
-  logic (lane controller 12,518 and the pools) cannot be laid out alone: its black boxes have
-  no LEF view; it needs the units' abstracts (the flow's ``generate_abstract`` of each
-  laid-out unit) first.
+* ``make pnr`` for the other boot units of ``PNR_UNITS`` (the recipes are in place, every unit
+  has its wrapper): not run on this tree; the buffer manager (9,959 cells with its 18 macros
+  after synthesis of this tree, 7,954 um^2 at 41 % utilization after placement) was started
+  last and reached detailed routing: worst setup slack +26.5 ps after the clock tree and +3.5
+  ps after global routing (tight), 3,558 router violations after the first detailed-routing
+  pass at 7.0 GB; it was stopped in the second pass, so its routing and final timing are not
+  known. The other units' boot cells after synthesis (``make synth-boot`` above): solver
+  11,697, register file 12,692 (with its APB bridge), channel sequencer 14,800, correction
+  24,966, PHY adapter 25,447, DMA 23,576 with the AXI bridge 10,332, die scheduler 30,828,
+  front end 63,754; the two layouts above took about 28 minutes and 2.6 to 3.7 GB each for
+  5,000 to 7,000 cells, the previous release's solver layout 41 minutes for 11,780 cells, and
+  no unit past 12,000 cells has been laid out here. The codec's own logic (lane controller
+  12,518 and the pools) cannot be laid out alone: its black boxes have no LEF view; it needs
+  the units' abstracts (the flow's ``generate_abstract`` of each laid-out unit) first. The
+  gate-level checks of the boot netlist (``make gate-boot-reset``, ``make gate-boot-test``)
+  were not run on this tree.
 * ``make pnr-top`` ran in the background through floorplan, placement and the clock tree
   (figures above) and was stopped after 14 minutes in global routing (pin access, 70,000
   groups done); detailed routing and the final report were not reached. Routing 227,664
