@@ -21,11 +21,11 @@
 // data buffer's capacity spread over the window.
 `include "idn_fig_meter.svh"
 class idn_test_fig_program_2plane extends idn_test_base;
-  int unsigned  pages       = 8;
+  int unsigned  pages          = 8;
   int unsigned  quota;
   int unsigned  t;
   idn_fig_meter meter;
-  idn_cmd       cmds   [$];
+  idn_cmd       cmds      [$];
   int unsigned  posted;
   bit           die_first;
 
