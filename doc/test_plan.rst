@@ -109,7 +109,27 @@ Named seeds of the random tests (``TOP_RANDOM_TESTS``, ``random``): each also ru
 7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS`` in ``dv/top.mk``), as ``random-s<seed>``.
 Data comes from ``$urandom``; ``randomize()`` is not used. ``make test-top-datacenter`` and
 ``make test-top-boot`` build under ``build/top_<config>/`` and run the lists of
-``dv/top.mk``.
+``dv/top.mk``. The design is compiled from the configuration's shipped file list
+(``rtl/idn_<config>.f``); ``make lint-tb-<config>`` (part of ``make lint``) lints the bench
+with ``-Wall`` and the waivers of ``lint/tb.vlt``, each with its reason.
+
+Waveforms and verbose runs:
+
+- ``TRACE=1`` on any top-level or codec test target (``top-<config>-<test>``,
+  ``test-top-<config>``, ``codec-<config>-<test>``, ``test-codec-<config>``, ``faults-<kind>``,
+  ``run-boot``) builds a traced model in its own folder (``build/top_<config>_trace/``,
+  ``build/codec_<config>_trace/``) and writes one FST waveform per run there,
+  ``<run>.fst``, of every signal of the bench from time 0; its results go to
+  ``build/results_trace/``, so the normal build and its results are untouched. Example:
+  ``make TRACE=1 top-boot-smoke``, then ``gtkwave build/top_boot_trace/smoke.fst``.
+- ``TOP_ARGS=+IDN_VERBOSE=1`` makes the top-level bench print one ``VERBOSE:`` line per
+  command posted (tag, opcode, die, block, page, ring, core cycle), per NAND array
+  operation a die model starts (die, kind, rows, core cycle, busy cycles) and per
+  completion reaped (tag, status, die, core cycles from post to reap).
+- ``make run-boot`` runs the test ``block_walk`` in the boot configuration with
+  ``+IDN_VERBOSE=1``: an erase of one block, a program of each of its pages in order, then a
+  read of each page, each checked against the reference model; it prints the commands and
+  completions and fails unless the test passes.
 
 Features and corner cases
 -------------------------
@@ -124,6 +144,7 @@ feature or corner case                       test                      cover poi
 reference CRC-32 and BCH against galois      ref_selftest              (none)               exists
 die model commands, ONFI rules and faults    die_selftest              (none)               exists
 program then read, one page, t_min           smoke                     cg_cpl.success       exists
+erase, program and read of a whole block     block_walk (run-boot)     (directed)           exists
 program/read at t = t_min, middle, t_max     prog_read_errors          cg_sector.cp_t       exists
 0, 1, t-1, t errors corrected, counts        prog_read_errors          cg_sector.cp_err     exists
 t+1 errors never delivered as clean          prog_read_errors, random  cg_sector t_plus_1   exists

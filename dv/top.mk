@@ -12,8 +12,17 @@
 # of the figure tests beside them for dv/summarize.py; each run prints its wall time. The
 # builds carry line, branch and covergroup coverage; each run writes
 # build/coverage/top-<config>-<test>.dat for make coverage.
-# Test builds waive Verilator's lint and style warnings (make lint checks the RTL with
-# -Wall); every other warning is printed.
+# The design is the configuration's shipped file list, rtl/idn_<config>.f, given to Verilator
+# with -f; the model is rebuilt when the list, a file it names or a header in one of its
+# include directories changes. Test builds waive Verilator's lint and style warnings: make
+# lint checks the RTL (lint-verilator-<config>) and the bench (lint-tb-<config>, waivers in
+# lint/tb.vlt) with -Wall; every other warning is printed.
+#   TRACE=1      on any top-<config>-<test> or test-top-<config> target: a traced build in
+#                build/top_<config>_trace/ writes <run>.fst there (FST waveform of the whole
+#                bench); its results go to build/results_trace/, the normal build is untouched.
+#   TOP_ARGS=+IDN_VERBOSE=1   prints every command posted, every NAND array operation the
+#                die models start and every completion (dv/top/idn_dv_log.svh).
+#   make run-boot   a boot simulation of the smoke test with +IDN_VERBOSE=1 (see below).
 
 TOP_DV_DIR       := dv/top
 TOP_SEED         ?= 1
@@ -28,15 +37,21 @@ TOP_OPT          ?= -O1
 # function of a coverage build takes minutes to compile.
 TOP_OPT_SLOW     ?= -O0
 
+# Design files of a configuration from its file list: the files (packages first), the
+# include directories, and the make dependencies of the model (list, files, headers).
+top_f_files   = $(shell sed -e '/^+incdir+/d' -e '/^-/d' -e '/^[[:space:]]*$$/d' rtl/idn_$(1).f)
+top_f_incdirs = $(shell sed -n 's/^+incdir+//p' rtl/idn_$(1).f)
+top_f_deps    = rtl/idn_$(1).f $(call top_f_files,$(1)) \
+                $(foreach d,$(call top_f_incdirs,$(1)),$(wildcard $(d)/*.svh))
+# The packages and include directories of the file lists (the same in both configurations),
+# for benches that replace the RTL by a netlist (syn/syn.mk).
 TOP_RTL_PKGS      := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv
-TOP_RTL_UNIT_PKGS := $(filter-out $(TOP_RTL_PKGS),$(sort $(wildcard rtl/common/*_pkg.sv) \
-                       $(wildcard rtl/*/*_pkg.sv)))
-TOP_RTL_SRCS      := $(filter-out $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS), \
-                       $(sort $(wildcard rtl/common/*.sv) $(wildcard rtl/*/*.sv)))
-TOP_RTL_INC_DIRS  := $(sort $(patsubst %/,%,$(dir $(wildcard rtl/*/*.svh))))
-TOP_RTL_INCS      := $(addprefix -I,rtl/include $(TOP_RTL_INC_DIRS))
+TOP_RTL_UNIT_PKGS := $(filter-out $(TOP_RTL_PKGS),$(filter %_pkg.sv,$(call top_f_files,boot)))
+TOP_RTL_INCS      := $(addprefix -I,$(call top_f_incdirs,boot))
 
-TOP_DV_SRCS := $(addprefix $(TOP_DV_DIR)/, \
+# The register map table (generated from rtl/regs/idn_regs.rdl, read by the register test;
+# not part of the design) and the bench.
+TOP_DV_SRCS := rtl/regs/idn_regs_map_pkg.sv $(addprefix $(TOP_DV_DIR)/, \
   idn_dv_cfg_pkg.sv idn_axi_if.sv idn_apb_if.sv idn_phy_if.sv idn_irq_if.sv idn_clkrst_if.sv \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
@@ -54,8 +69,13 @@ TOP_GROUPS       ?= 8
 TOP_VFLAGS := --cc --exe --main --timing --assert --coverage-user $(TOP_COVERAGE) -j $(TOP_JOBS) \
   --output-groups $(TOP_GROUPS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps \
-  -Wno-lint -Wno-style -Wno-fatal --top-module idn_tb_top -I$(TOP_DV_DIR) $(TOP_RTL_INCS)
+  -Wno-lint -Wno-style -Wno-fatal --top-module idn_tb_top -I$(TOP_DV_DIR)
 TOP_EXTRA_VFLAGS ?=
+# TRACE=1: the traced build and its own build, result and coverage folders (suffix _trace).
+TOP_TRACE_SFX    := $(if $(filter-out 0,$(TRACE)),_trace)
+TOP_TRACE_VFLAGS := --trace-fst --trace-structs +define+IDN_DV_TRACE
+TOP_RESULTS      := $(BUILD)/results$(TOP_TRACE_SFX)
+TOP_COV_DIR      := $(BUILD)/coverage$(TOP_TRACE_SFX)
 
 TOP_TESTS_COMMON := ref_selftest die_selftest smoke prog_read_errors mixed_t erase raw bad_desc \
   doorbell_err axi_error retry retry_slverr status_fail suspend abort reset_traffic random \
@@ -84,13 +104,15 @@ TOP_FAULT_KINDS := die_stuck_busy die_silent_status die_stop_data_out program_fa
   abort_erase_late reset_traffic suspend_timeout abort_burst buf_flip_single buf_flip_double
 .PHONY: faults $(addprefix faults-,$(TOP_FAULT_KINDS))
 faults: $(addprefix faults-,$(TOP_FAULT_KINDS))
-$(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(BUILD)/top_$(TOP_FAULTS_CONFIG)/sim
-	@$(BUILD)/top_$(TOP_FAULTS_CONFIG)/sim +TEST=faults +FAULT_KIND=$* \
+TOP_FAULTS_DIR = $(BUILD)/top_$(TOP_FAULTS_CONFIG)$(TOP_TRACE_SFX)
+$(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(TOP_FAULTS_DIR)/sim
+	@$(TOP_FAULTS_DIR)/sim +TEST=faults +FAULT_KIND=$* \
 	  +FAULTS_PER_KIND=$(TOP_FAULTS_PER_KIND) \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS) \
-	  > $(BUILD)/top_$(TOP_FAULTS_CONFIG)/faults_$*.log 2>&1; \
-	  grep '^faults:' $(BUILD)/top_$(TOP_FAULTS_CONFIG)/faults_$*.log; \
-	  grep -q '^TEST PASSED' $(BUILD)/top_$(TOP_FAULTS_CONFIG)/faults_$*.log
+	  $(if $(TOP_TRACE_SFX),+IDN_TRACE_FILE=$(TOP_FAULTS_DIR)/faults_$*.fst) \
+	  > $(TOP_FAULTS_DIR)/faults_$*.log 2>&1; \
+	  grep '^faults:' $(TOP_FAULTS_DIR)/faults_$*.log; \
+	  grep -q '^TEST PASSED' $(TOP_FAULTS_DIR)/faults_$*.log
 
 # Test runs of a configuration: every test on TOP_SEED, the random tests also per seed.
 top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \
@@ -100,15 +122,14 @@ top_run_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
 TOP_RUN_NAMES = $(call top_run_names,$(1)) $(call XOR_RUN_NAMES,$(1))
 
 .PHONY: test-top-datacenter test-top-boot $(call top_run_names,$(CONFIGS))
-.PRECIOUS: $(BUILD)/top_%/sim $(BUILD)/results/%.result
+.PRECIOUS: $(BUILD)/top_%/sim $(TOP_RESULTS)/%.result
 
-# $(1): build folder, $(2): extra Verilator flags. Verilates, then compiles in this make's
-# jobs; prints the wall time of both steps.
+# $(1): build folder, $(2): the design's file list (-f) and extra Verilator flags. Verilates,
+# then compiles in this make's jobs; prints the wall time of both steps.
 define top_build
 @mkdir -p $(1)
 @start=$$(date +%s); \
-$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj \
-  $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_RTL_SRCS) $(TOP_DV_SRCS) \
+$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj $(TOP_DV_SRCS) \
   > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }; \
 echo "time: verilate $(1) $$(( $$(date +%s) - start )) s"
 @start=$$(date +%s); \
@@ -119,28 +140,37 @@ cp $(1)/obj/Vidn_tb_top $(1)/sim; \
 echo "time: compile $(1) $$(( $$(date +%s) - start )) s"
 endef
 
-$(BUILD)/top_%/sim: $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_RTL_SRCS) $(TOP_DV_SRCS) \
-                    $(TOP_DV_INCS) dv/coverage/coverage.vlt
-	$(call top_build,$(BUILD)/top_$*,$(if $(filter boot,$*),+define+IDN_DV_BOOT))
+# $(1): configuration, $(2): build folder suffix ("" or _trace), $(3): its extra flags. The
+# model of a configuration depends on its file list and what it names (top_f_deps).
+define top_build_rule
+$(BUILD)/top_$(1)$(2)/sim: $(call top_f_deps,$(1)) $(TOP_DV_SRCS) $(TOP_DV_INCS) \
+                           dv/coverage/coverage.vlt
+	$$(call top_build,$(BUILD)/top_$(1)$(2),-f rtl/idn_$(1).f \
+	  $(if $(filter boot,$(1)),+define+IDN_DV_BOOT) $(3))
+endef
+$(foreach c,$(CONFIGS),$(eval $(call top_build_rule,$(c),,)))
+$(foreach c,$(CONFIGS),$(eval $(call top_build_rule,$(c),_trace,$(TOP_TRACE_VFLAGS))))
 
 # $(1): configuration, $(2): run name (<test> or <test>-s<seed>), $(3): simulator. Writes
 # the result file; a failing test does not stop make (dv/summarize.py and test-top-<config>
 # judge the results).
 define top_run
-mkdir -p $(BUILD)/results; \
+mkdir -p $(TOP_RESULTS); \
 run=$(2); test=$${run%-s[0-9]*}; seed=$(TOP_SEED); \
 if [ "$$test" != "$$run" ]; then seed=$${run##*-s}; fi; \
-log=$(BUILD)/top_$(1)/$$run.log; res=$(BUILD)/results/top-$(1)-$$run.result; \
-rm -f $$res $(BUILD)/results/top-$(1)-$$run.log; start=$$(date +%s); \
-mkdir -p $(BUILD)/coverage; rm -f $(BUILD)/coverage/top-$(1)-$$run.dat; \
+dir=$(BUILD)/top_$(1)$(TOP_TRACE_SFX); log=$$dir/$$run.log; \
+res=$(TOP_RESULTS)/top-$(1)-$$run.result; \
+rm -f $$res $(TOP_RESULTS)/top-$(1)-$$run.log; start=$$(date +%s); \
+mkdir -p $(TOP_COV_DIR); rm -f $(TOP_COV_DIR)/top-$(1)-$$run.dat; \
 if $(3) +TEST=$$test +verilator+rand+reset+2 +verilator+seed+$$seed $(TOP_ARGS) \
-    +verilator+coverage+file+$(BUILD)/coverage/top-$(1)-$$run.dat \
+    +verilator+coverage+file+$(TOP_COV_DIR)/top-$(1)-$$run.dat \
+    $(if $(TOP_TRACE_SFX),+IDN_TRACE_FILE=$$dir/$$run.fst) \
     > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
 echo "top-$(1)-$$run $$verdict" > $$res; \
 echo "$$verdict top-$(1) $$run (seed $$seed, $$(( $$(date +%s) - start )) s, $$log)"; \
 if [ $$verdict = FAIL ]; then grep -m 5 -E 'ERROR|Error|Assertion' $$log | sed 's/^/    /'; fi; \
 if grep -q '^figure:' $$log; then \
-  grep '^figure:' $$log; cp $$log $(BUILD)/results/top-$(1)-$$run.log; \
+  grep '^figure:' $$log; cp $$log $(TOP_RESULTS)/top-$(1)-$$run.log; \
 fi
 endef
 
@@ -148,14 +178,29 @@ endef
 # is rebuilt or the file is removed, so make coverage after make test runs nothing twice),
 # and the target that checks them all.
 define top_cfg_rules
-$(BUILD)/results/top-$(1)-%.result: $(BUILD)/top_$(1)/sim
-	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)/sim)
+$(TOP_RESULTS)/top-$(1)-%.result: $(BUILD)/top_$(1)$(TOP_TRACE_SFX)/sim
+	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)$(TOP_TRACE_SFX)/sim)
 
-$(call top_run_names,$(1)): top-$(1)-%: $(BUILD)/results/top-$(1)-%.result
+$(call top_run_names,$(1)): top-$(1)-%: $(TOP_RESULTS)/top-$(1)-%.result
 
 test-top-$(1): $(call top_run_names,$(1))
-	@$(PYTHON) dv/summarize.py $(BUILD)/results dv/known_failures.txt $(call top_run_names,$(1))
+	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt $(call top_run_names,$(1))
 endef
 $(foreach c,$(CONFIGS),$(eval $(call top_cfg_rules,$(c))))
+
+# make run-boot: a first run of the block. The boot configuration erases one block of die
+# 0, programs every page of it and reads every page back (the test block_walk), printing
+# every command posted (tag, opcode, die, block, page), every NAND array operation of the
+# die models (die, kind, rows, cycle) and every completion (tag, status, die, cycles from
+# post); fails unless the test passes. Log: build/top_boot/run-boot.log.
+.PHONY: run-boot
+run-boot: $(BUILD)/top_boot$(TOP_TRACE_SFX)/sim
+	@log=$(BUILD)/top_boot$(TOP_TRACE_SFX)/run-boot.log; \
+	$(BUILD)/top_boot$(TOP_TRACE_SFX)/sim +TEST=block_walk +IDN_VERBOSE=1 \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS) \
+	  $(if $(TOP_TRACE_SFX),+IDN_TRACE_FILE=$(BUILD)/top_boot_trace/run-boot.fst) \
+	  +verilator+coverage+file+$(BUILD)/top_boot$(TOP_TRACE_SFX)/run-boot.dat > $$log 2>&1; \
+	grep -E 'VERBOSE: (post|completion)|INFO: block_walk|TEST (PASSED|FAILED)|ERROR' $$log; \
+	echo "log: $$log"; grep -q '^TEST PASSED' $$log
 
 include dv/xor/xor.mk

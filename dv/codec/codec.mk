@@ -24,10 +24,11 @@ CODEC_EXTRA_VFLAGS ?=
 # C++ optimization of the model (Verilator's default is -Os).
 CODEC_OPT       ?= -O1
 
-# Design files: shared packages, common cells and the codec unit. Verilator resolves
-# package order itself.
-CODEC_RTL_FILES ?= $(sort $(wildcard rtl/pkg/*.sv)) $(sort $(wildcard rtl/common/*.sv)) \
-                   $(sort $(wildcard rtl/codec/*.sv))
+# Design files: the codec unit and what it uses, taken from the boot file list (the same
+# files in both configurations): the packages, the common cells and rtl/codec, in the list's
+# order (packages first).
+CODEC_RTL_FILES ?= $(filter rtl/pkg/% rtl/common/% rtl/codec/%,$(shell sed -e '/^+incdir+/d' \
+                     -e '/^-/d' rtl/idn_boot.f))
 CODEC_RTL_TOP   ?= rtl/codec/idn_codec.sv
 CODEC_TB_FILES  := dv/codec/codec_tb_pkg.sv dv/codec/codec_if.sv dv/codec/codec_hs_checker.sv \
                    dv/codec/tb_codec.sv
@@ -46,20 +47,28 @@ CODEC_VFLAGS := --cc --exe --main --timing --assert $(CODEC_COVERAGE) --timescal
                 -j $(CODEC_BUILD_JOBS) --top-module tb_codec -Irtl/include -Idv/codec
 CODEC_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(CODEC_SEED)
 CODEC_RUN_NAMES = $(foreach c,$(1),$(addprefix codec-$(c)-,$(CODEC_TESTS)))
+# TRACE=1: a traced build in $(CODEC_BUILD)/codec_<config>_trace/ writes <test>.fst there; its
+# results go to $(CODEC_BUILD)/results_trace/ (coverage to coverage_trace/).
+CODEC_SFX       := $(if $(filter-out 0,$(TRACE)),_trace)
+CODEC_RESULTS   := $(CODEC_BUILD)/results$(CODEC_SFX)
+CODEC_COV_DIR   := $(CODEC_BUILD)/coverage$(CODEC_SFX)
+CODEC_TRACE_VFLAGS := --trace-fst --trace-structs +define+IDN_DV_TRACE
 
 .PHONY: test-codec-datacenter test-codec-boot gen-codec-vectors \
         $(call CODEC_RUN_NAMES,datacenter boot)
-.PRECIOUS: $(CODEC_BUILD)/results/%.result
+.PRECIOUS: $(CODEC_RESULTS)/%.result
 
 gen-codec-vectors:
 	$(CODEC_PYTHON) dv/codec/gen_codec_vectors.py --out dv/tests/cases
 
-$(CODEC_BUILD)/codec_%/obj/Vtb_codec: $(CODEC_RTL_FILES) $(CODEC_TB_DEPS) dv/coverage/coverage.vlt
+$(CODEC_BUILD)/codec_%/obj/Vtb_codec: rtl/idn_boot.f $(CODEC_RTL_FILES) $(CODEC_TB_DEPS) \
+                                      dv/coverage/coverage.vlt
 	@mkdir -p $(CODEC_BUILD)/codec_$*
 	@test -f $(CODEC_RTL_TOP) || { echo "codec: $(CODEC_RTL_TOP) is missing"; exit 1; }
 	@start=$$(date +%s); \
 	$(CODEC_VERILATOR) $(CODEC_VFLAGS) $(CODEC_EXTRA_VFLAGS) \
-	  $(if $(filter boot,$*),-DCODEC_TB_BOOT) \
+	  $(if $(filter boot boot_trace,$*),-DCODEC_TB_BOOT) \
+	  $(if $(filter %_trace,$*),$(CODEC_TRACE_VFLAGS)) \
 	  --Mdir $(CODEC_BUILD)/codec_$*/obj $(CODEC_RTL_FILES) $(CODEC_TB_FILES) \
 	  > $(CODEC_BUILD)/codec_$*/build.log 2>&1 \
 	  || { tail -40 $(CODEC_BUILD)/codec_$*/build.log; echo "codec: $* build FAILED"; exit 1; }; \
@@ -74,15 +83,17 @@ $(CODEC_BUILD)/codec_%/obj/Vtb_codec: $(CODEC_RTL_FILES) $(CODEC_TB_DEPS) dv/cov
 # $(1): configuration, $(2): test. Keeps the log, writes the result file and the galois and
 # figure lines; a failing test does not stop make (test-codec-<config> judges the results).
 define codec_run
-mkdir -p $(CODEC_BUILD)/results; \
-res=$(CODEC_BUILD)/results/codec-$(1)-$(2).result; sum=$(CODEC_BUILD)/results/codec-$(1)-$(2).log; \
-log=$(CODEC_BUILD)/codec_$(1)/$(2).log; rm -f $$res; : > $$sum; start=$$(date +%s); \
-mkdir -p $(CODEC_BUILD)/coverage; rm -f $(CODEC_BUILD)/coverage/codec-$(1)-$(2).dat; \
+mkdir -p $(CODEC_RESULTS); \
+res=$(CODEC_RESULTS)/codec-$(1)-$(2).result; sum=$(CODEC_RESULTS)/codec-$(1)-$(2).log; \
+log=$(CODEC_BUILD)/codec_$(1)$(CODEC_SFX)/$(2).log; rm -f $$res; : > $$sum; start=$$(date +%s); \
+mkdir -p $(CODEC_COV_DIR); rm -f $(CODEC_COV_DIR)/codec-$(1)-$(2).dat; \
 missing=""; \
 for f in $(CODEC_VECTORS_$(1)); do test -f $$f || missing="$$missing $$f"; done; \
 if [ -n "$$missing" ]; then echo "codec: vector files missing:$$missing" > $$log; verdict=FAIL; \
-elif $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) \
-     +verilator+coverage+file+$(CODEC_BUILD)/coverage/codec-$(1)-$(2).dat > $$log 2>&1 \
+elif $(CODEC_BUILD)/codec_$(1)$(CODEC_SFX)/obj/Vtb_codec $(CODEC_RUN_FLAGS) +TEST=$(2) \
+     +verilator+coverage+file+$(CODEC_COV_DIR)/codec-$(1)-$(2).dat \
+     $(if $(CODEC_SFX),+IDN_TRACE_FILE=$(CODEC_BUILD)/codec_$(1)$(CODEC_SFX)/$(2).fst) \
+     > $$log 2>&1 \
    && grep -q "PASSED" $$log; then verdict=PASS; else verdict=FAIL; fi; \
 grep -E "^(galois|figure|beyond_t|erased|t_switch|stress|reset|latency|throughput):" $$log \
   | tee -a $$sum; \
@@ -95,13 +106,13 @@ endef
 # Per configuration: one target per test (its result file, made again when the simulator
 # is rebuilt or the file is removed), and the target that checks them all.
 define codec_cfg_rules
-$(CODEC_BUILD)/results/codec-$(1)-%.result: $(CODEC_BUILD)/codec_$(1)/obj/Vtb_codec
+$(CODEC_RESULTS)/codec-$(1)-%.result: $(CODEC_BUILD)/codec_$(1)$(CODEC_SFX)/obj/Vtb_codec
 	@$$(call codec_run,$(1),$$*)
 
-$(call CODEC_RUN_NAMES,$(1)): codec-$(1)-%: $(CODEC_BUILD)/results/codec-$(1)-%.result
+$(call CODEC_RUN_NAMES,$(1)): codec-$(1)-%: $(CODEC_RESULTS)/codec-$(1)-%.result
 
 test-codec-$(1): $(call CODEC_RUN_NAMES,$(1))
-	@$(CODEC_PYTHON) dv/summarize.py $(CODEC_BUILD)/results dv/known_failures.txt \
+	@$(CODEC_PYTHON) dv/summarize.py $(CODEC_RESULTS) dv/known_failures.txt \
 	  $(call CODEC_RUN_NAMES,$(1))
 endef
 $(foreach c,datacenter boot,$(eval $(call codec_cfg_rules,$(c))))

@@ -154,6 +154,17 @@ module tb_codec;
   // ---------------------------------------------------------------------------------------
   // Test selection, reset, result.
   // ---------------------------------------------------------------------------------------
+`ifdef IDN_DV_TRACE
+  // Traced builds (make TRACE=1): every signal of the bench to the FST file named by
+  // +IDN_TRACE_FILE=<path> (tb_codec.fst without it), from time 0.
+  initial begin : trace
+    automatic string path = "tb_codec.fst";
+    void'($value$plusargs("IDN_TRACE_FILE=%s", path));
+    $dumpfile(path);
+    $dumpvars(0, tb_codec);
+  end
+`endif
+
   initial begin : main
     automatic codec_env  env;
     automatic codec_test test;

@@ -226,8 +226,6 @@ class idn_fw_driver;
   // Posting.
   // ---------------------------------------------------------------------------------------
   task alloc_tag(idn_cmd c);
-    int unsigned tries;
-    tries = 0;
     forever begin
       int unsigned start;
       start = $urandom % NUM_TAGS;
@@ -263,6 +261,17 @@ class idn_fw_driver;
     c.index = ring_tail[ring];
     c.posted_at = $realtime;
     c.posted_cycle = core_cycle;
+    if (idn_dv_log::verbose())
+      idn_dv_log::note($sformatf(
+                       "post tag %0d op %s die %0d block %0d page %0d ring %0d cycle %0d",
+                       c.tag,
+                       desc_op_e'(c.opcode),
+                       c.die,
+                       c.block,
+                       c.page,
+                       ring,
+                       core_cycle
+                       ));
     model.predict(c);
     // A descriptor that fails validation moves no host data: its buffer is not opened for
     // writes, so the AXI memory reports any write to it.
@@ -305,6 +314,14 @@ class idn_fw_driver;
         for (int unsigned k = 0; k < CPL_BYTES; k++) cp[8*k+:8] = mem.read8(a + k);
         if (cp.phase != cpl_phase) break;
         c = sb.completion(cp, core_cycle);
+        if (idn_dv_log::verbose())
+          idn_dv_log::note($sformatf(
+                           "completion tag %0d status %s die %0d cycles %0d",
+                           cp.tag,
+                           cpl_status_e'(cp.status),
+                           c != null ? int'(c.die) : -1,
+                           c != null ? core_cycle - c.posted_cycle : 0
+                           ));
         if (c != null) begin
           bit validation_fail;
           validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE;

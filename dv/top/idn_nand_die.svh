@@ -284,6 +284,10 @@ class idn_nand_die;
     arr_op = op;
     arr_until = now + duration;
     arr_rows = rows;
+    if (idn_dv_log::verbose())
+      idn_dv_log::note(
+          $sformatf("nand %s %s rows %p cycle %0d busy %0d", name(), op.name(), rows, now, duration
+          ));
     if (stuck_next && op != ARR_RESET) begin
       stuck = 1;
       stuck_next = 0;

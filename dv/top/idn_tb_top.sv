@@ -220,6 +220,17 @@ module idn_tb_top;
     );
   end
 
+`ifdef IDN_DV_TRACE
+  // Traced builds (make TRACE=1): every signal of the bench to the FST file named by
+  // +IDN_TRACE_FILE=<path> (idn_tb_top.fst without it), from time 0.
+  initial begin : trace
+    automatic string path = "idn_tb_top.fst";
+    void'($value$plusargs("IDN_TRACE_FILE=%s", path));
+    $dumpfile(path);
+    $dumpvars(0, idn_tb_top);
+  end
+`endif
+
   // Power-up: a falling edge on both resets before any clock edge (see the header); the
   // environment then holds them low and releases each at a falling edge of its clock.
   initial begin : power_up

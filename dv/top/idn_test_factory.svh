@@ -3,6 +3,7 @@
 `include "idn_test_mut_desc_beat_error.svh"
 `include "idn_test_mut_ring_page_cross.svh"
 `include "idn_test_cov_miscorrect.svh"
+`include "idn_test_block_walk.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -190,6 +191,7 @@ class idn_test_factory;
       "mut_desc_beat_error": return idn_test_mut_desc_beat_error::make(env);
       "mut_ring_page_cross": return idn_test_mut_ring_page_cross::make(env);
       "cov_miscorrect": return idn_test_cov_miscorrect::make(env);
+      "block_walk": return idn_test_block_walk::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
