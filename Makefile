@@ -51,7 +51,27 @@ XOR_UNIT_F   := -f lint/idn_xor_unit.f -f rtl/xor/idn_xor.f
 xor_cfg       = CFG_$(shell echo $(1) | tr a-z A-Z)
 LINT_TARGETS += $(foreach c,$(CONFIGS),lint-verilator-xor-$(c) lint-slang-xor-$(c))
 
+# The top-level bench (dv/top) on each configuration's file list, with the RTL's waivers and
+# the bench's own (lint/tb.vlt).
+LINT_TARGETS += $(foreach c,$(CONFIGS),lint-tb-$(c))
+# Common cells that no configuration's top instantiates (so they are not in its file list):
+# each linted alone with its default parameters.
+LINT_SPARE_CELLS := idn_clk_gate idn_credit_cnt idn_wrr_arb idn_pulse_sync:idn_sync
+LINT_TARGETS += lint-verilator-cells
+
 lint: $(LINT_TARGETS)
+
+lint-tb-%:
+	@$(call timed,$(VERILATOR) --lint-only -Wall --timing --assert lint/verilator.vlt lint/tb.vlt \
+	  -f rtl/idn_$*.f $(TOP_DV_SRCS) -I$(TOP_DV_DIR) $(if $(filter boot,$*),+define+IDN_DV_BOOT) \
+	  --top-module idn_tb_top)
+
+# <cell>[:<cell it instantiates>...]
+lint-verilator-cells:
+	@$(call timed,for c in $(LINT_SPARE_CELLS); do top=$${c%%:*}; \
+	  files=$$(echo $$c | tr ':' ' ' | sed 's#[a-z0-9_]*#rtl/common/&.sv#g'); \
+	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt rtl/pkg/idn_cfg_pkg.sv $$files \
+	    --top-module $$top || exit 1; done)
 
 lint-verilator-%:
 	@$(call timed,$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f rtl/idn_$*.f \
