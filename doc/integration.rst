@@ -6,9 +6,14 @@ Deliverables
 
 * ``rtl/``: the design, a folder per unit, shared packages in ``rtl/pkg``, struct macros in
   ``rtl/include``, common cells in ``rtl/common``. File lists ``rtl/idn_datacenter.f`` and
-  ``rtl/idn_boot.f`` (packages first; include directories ``rtl/include`` and
-  ``rtl/frontend``). ``rtl/common/tech/asap7/`` holds simulation models of the ASAP7 memory
-  macros and is not part of the synthesis file lists.
+  ``rtl/idn_boot.f`` (packages first, then every module after the modules it instantiates;
+  include directories ``rtl/include`` and ``rtl/frontend``). Each holds the files its top
+  elaborates, with the ASAP7 RAM wrappers that macro builds select; the two lists differ
+  only in the top, as the configurations differ only in parameters. The common cells
+  ``idn_clk_gate``, ``idn_credit_cnt``, ``idn_pulse_sync`` and ``idn_wrr_arb`` are used by no
+  top and are in neither list (``make lint`` checks them alone).
+  ``rtl/common/tech/asap7/`` holds simulation models of the ASAP7 memory macros and is not
+  part of the synthesis file lists.
 * Tops: ``idn_top`` (struct ports, types as parameters), ``idn_top_flat`` (flat AXI4, APB4
   and PHY ports, configuration as a parameter), and the configuration tops
   ``idn_top_datacenter`` and ``idn_top_boot`` (no parameters).
