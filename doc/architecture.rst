@@ -19,7 +19,9 @@ Block diagram
                                      |
    AXI4 <--- idn_axi_cdc <-----------+--- idn_dma <--jobs--> idn_frontend
    (master)  (async FIFO per channel)|      |  ^              | fetch, tag table, ctrl,
-                                     |      v  |              | recovery, completions
+                                     |      v  |              | recovery, block order
+                                     |      |  |              | (idn_fe_order), per-die
+                                     |      |  |              | lists, completions
                                      |   idn_bufmgr  <--------+---- frames (alloc/free)
                                      |   banked sector SRAM   |
                                      |   ^    ^    ^          v
@@ -28,8 +30,10 @@ Block diagram
                                      |   |    |    |          | nand_op per channel
                                      |   |    |    |          v
                                      |   |  idn_codec       idn_chan_seq x C
-                                     |   |  lanes, KES pool,  | phy_op
-                                     |   |  Chien, corr       v
+                                     |   |  rx slices, lanes, | phy_op
+                                     |   |  class dispatch,   |
+                                     |   |  KES pool, Chien,  |
+                                     |   |  corr              v
                                      |   +------------- idn_phy_adapter x C
                                      |                 (scrambler, packing, credits)
                                      |                        |
@@ -52,22 +56,32 @@ Data flow of a read
 2. ``idn_fe_fetch`` picks a ring by weighted round-robin and fetches up to
    ``desc_prefetch`` descriptors in one DMA read; ``idn_fe_ctrl`` validates each and enters
    it in the tag table.
-3. The front end sends a ``sched_cmd_t`` to ``idn_die_sched``, which queues it per die,
-   merges two-plane pairs, and dispatches it to the die's channel sequencer when the block
-   CAM shows no earlier operation on the same block.
+3. ``idn_fe_order`` gives the command its place in its die and block's order at
+   acceptance: the command enters its die's scheduler-command list (``idn_fe_schedq``)
+   only after every older accepted read, program or erase of the same die and block has
+   entered it (a program still waiting for its host data holds back only the younger
+   commands of its block). From the list the front end sends a ``sched_cmd_t`` to
+   ``idn_die_sched``, which queues it per die, merges two-plane pairs, and dispatches it
+   to the die's channel sequencer when the block CAM shows no earlier operation on the
+   same block.
 4. ``idn_chan_seq`` issues the read (00h, address, 30h), polls status until the die is
    ready, reserves a frame in the buffer, and streams each selected sector (change read
    column, then data out) through ``idn_phy_adapter``, which descrambles the bytes, counts
    zero bits for erased detection, writes the bytes into the frame's slot and, in the same
    cycles, sends them on its receive stream to the codec.
-5. Cut-through decode. The codec cuts each channel's receive stream into lane words
-   (``idn_codec_rx_chan``) and feeds them to that channel's state bank in a combined
+5. Cut-through decode. Each channel's receive stream enters the codec through a register
+   slice; the codec cuts it into lane words (``idn_codec_rx_chan``) and feeds them to
+   that channel's state bank in a combined
    encoder and syndrome lane, which computes the syndromes while the codeword streams in;
    the same unit computes the CRC of the received data and metadata. When the adapter has
    written the sector's last word and its write fence has returned, it sends the decode
-   job (with the zero count); the codec pairs the job with the sector's syndromes, the
-   solver pool finds the error locator (a zero-syndrome sector bypasses it), a Chien
-   engine finds the error positions, and ``idn_corr`` flips the bits in the buffer,
+   job (with the zero count and the sector's number); the codec pairs the job with the
+   sector's syndromes and check data when their numbers match (a mismatch is answered
+   ``SEC_PAIR_ERR`` and never released as data). Jobs are dispatched by class (raw,
+   encode, paired decode), each gated only by the room of its own destination, so a full
+   destination stops no other class. The solver pool finds the error locator (a
+   zero-syndrome sector, or one found erased, bypasses it), a Chien engine finds the
+   error positions, and ``idn_corr`` flips the bits in the buffer,
    updates the CRC and releases the sector: its ``codec_rsp_t`` goes to the front end with
    the corrected data in the buffer. No sector is read back from the buffer for decoding.
 6. The front end copies each good sector to the host through the scatter list
@@ -89,10 +103,11 @@ What the buffer holds, and when (one sector of a read, datacenter):
   word on the bus only while both its write queue and its stream queue have reserved room
   for it (so neither overflows and a codec that falls behind throttles the bus, not the
   data).
-* When the last word is written, the adapter reads slot word 0 once (write fence: the
-  answer returns after its earlier writes are in the RAM), then reports PEV_DOUT_END to
-  the sequencer and hands the decode job to the codec. From then on the slot holds the
-  whole codeword as read from the flash.
+* With the sector's last word the adapter reports PEV_DOUT_END to the sequencer; after
+  the last word it reads slot word 0 once (write fence: when the fence enters the
+  adapter's buffer-port register, the sector's last write has been accepted by the buffer
+  manager, which makes it visible to every port) and then hands the decode job to the
+  codec. From then on the slot holds the whole codeword as read from the flash.
 * The syndromes were computed on the stream; the codec never reads the codeword. With
   errors, ``idn_corr`` reads and writes back only the buffer words that hold error bits;
   the sector is released after its last such write is accepted (visible to every port).

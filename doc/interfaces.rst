@@ -112,7 +112,9 @@ These shared fields are fixed here so that the units that produce and consume th
   first retry; retry ``k`` uses entry ``(retry_first + k - 1) mod 16`` and carries
   ``sched_cmd_t.retry_idx`` = entry + 1.
 * Front-end fault reports for the register file (``idn_frontend`` outputs, carried by
-  ``idn_top``): ``abort_miss_o`` (pulse: an abort named a tag not in flight),
+  ``idn_top``): ``abort_miss_o`` (pulse: an abort that can be neither applied nor held,
+  because its tag is not in flight and already has an abort pending, or the tag is past
+  ``num_tags``; counted in ``REG_STAT_ABORT_MISS``),
   ``cpl_frozen_o`` (level: the completion ring stopped after a completion write failed
   twice) and ``cpl_err_slot_o`` (that slot, for ``REG_CPL_ERR``); ``desc_err_valid_o``
   (pulse per descriptor whose fetch failed) with ``desc_err_ring_o`` and
@@ -174,14 +176,17 @@ changed, so that each side can be built and reviewed on its own.
   its receive context and waits (bounded by ``timeout_misc``) until the PHY has returned
   every transmit credit; ``flush_done_o`` then says that it is empty with its credits at
   their reset count. It pulses ``strm_flush_o`` once per flush into
-  ``idn_codec.rx_flush_i[c]``, which drops channel ``c``'s partial receive-stream state
-  (the syndrome state bank of a sector whose job was not issued). A sector whose job was
-  issued before the flush completes normally. The sequencer raises ``flush_o`` when a
-  channel reset starts, holds it until ``flush_done_i``, then sends FFh to every die.
-  A sector counts as issued once its ``PEV_DOUT_END`` has been sent, which the adapter does
-  with the sector's last received word, before the buffer write fence: the jobs of sectors
-  reported before the flush (or before a ``PEV_TIMEOUT``) still leave during the flush, and
-  no other sector gets a job, so the ``PEV_DOUT_END`` events of an op are its codec jobs.
+  ``idn_codec.rx_flush_i[c]`` (replaced by the level request and acknowledge of "Flush
+  agreed with the codec" below, which the RTL implements), which drops channel ``c``'s
+  partial receive-stream state (the syndrome state bank of a sector whose job was not
+  issued). A sector whose job was issued before the flush completes normally. The sequencer
+  raises ``flush_o`` when a channel reset starts, holds it until ``flush_done_i``, then
+  sends FFh to every die (in the RTL, every die not offline). A sector counts as issued once
+  its ``PEV_DOUT_END`` has been sent, which the adapter does with the sector's last received
+  word, before the buffer write fence: the jobs of sectors reported before the flush (or
+  before a ``PEV_TIMEOUT``) still leave during the flush, and no other sector gets a decode
+  job (a closed sector cut by the flush gets a ``CODEC_DISCARD``, below), so the
+  ``PEV_DOUT_END`` events of an op are its codec decode jobs.
 * ``PEV_DIN_END``: bit ``idn_enc_pkg::PEV_DATA_BUF_ECC`` of ``phy_evt_t.data`` is set when a
   buffer word of the data sent had ``buf_rsp_t.ecc_err`` (the program data is not to be
   trusted); the other data bits are zero.
@@ -224,12 +229,20 @@ are changed, so that each side can be built and reviewed on its own.
   ``SEC_PAIR_ERR`` (the front end completes the command with ``ST_PAIR_ERROR``), the
   codec pulses ``pair_err_o`` (``ERR_CODEC_PAIR`` in ``REG_ERR_CAUSE``, the error
   interrupt), the stale records are dropped so the channel pairs again from its next
-  sector, and an assertion fires in simulation.
+  sector, and an assertion fires in simulation. In the RTL a raw sector takes no number
+  (its job carries the last decode sector's, which the codec ignores); an unpaired
+  decode job is answered ``SEC_PAIR_ERR`` through the raw response path; the purge drops
+  the channel's records whose number is at or before the job's (modulo ``2^RX_SEQ_BITS``,
+  half the range either way); a ``CODEC_DISCARD`` whose number differs pulses
+  ``pair_err_o`` and is dropped without a response.
 * Every decode sector the codec has closed (its last group taken) gets exactly one of: its
   job, or a ``CODEC_DISCARD`` job (``codec_mode_e`` 3) with the sector's ``seq`` from the
   adapter, which drops that sector's records and returns no response. The adapter sends a
   discard for a sector whose data-out was cut (time-out stop, flush) after the sector's
-  last group reached the codec but before its job was issued.
+  last group reached the codec but before its job was issued. In the RTL only a flush
+  ends such a sector with a discard; a time-out stop ends it with its decode job (its
+  codeword was received whole) and its ``PEV_DOUT_END`` (doc/units/phy_adapter.rst,
+  "Sector numbers and discards").
 * Flush agreed with the codec: ``idn_codec.rx_flush_i[c]`` is a level request from channel
   ``c``'s adapter; the codec drops channel ``c``'s partial receive-stream state and every
   closed, unpaired record of that channel (jobs already taken complete normally), then
@@ -237,6 +250,12 @@ are changed, so that each side can be built and reviewed on its own.
   waits for the acknowledge and the transmit credits within ``timeout_misc`` cycles; if
   either does not come, the flush still ends (``flush_done_o``) and the adapter pulses
   ``flush_timeout_o`` (``ERR_FLUSH`` in ``REG_ERR_CAUSE``); no wait of a flush is unbounded.
+  In the RTL the adapter's flush has a drain step between the credits and the request:
+  the sectors reported before the flush and the stream queue drain into the codec, at
+  most ``timeout_misc`` cycles without progress, and an expired drain also pulses
+  ``flush_timeout_o``; after an expired drain the jobs left in the adapter are dropped
+  and their sectors get no codec response. The codec raises ``rx_flush_ack_o[c]`` one
+  cycle after the request (doc/units/phy_adapter.rst, "Flush").
 * Per-die recovery. An operation whose die stays busy past its time-out (R/B or status
   polling) resets that die alone: FFh under that die's CE, the ``t_rst`` wait and a bounded
   ready poll; the channel's other dies keep working and their operations are not flushed.
@@ -244,7 +263,9 @@ are changed, so that each side can be built and reviewed on its own.
   ``NST_FLUSHED`` for the others) is kept for faults of the bus itself: ``PEV_TIMEOUT``
   (status or data bytes, transmit credits) from the adapter. A pending time-out event of a
   die is never dropped by a flush: the die whose wait expired reports ``NST_TIMEOUT``, not
-  ``NST_FLUSHED``.
+  ``NST_FLUSHED``. In the RTL a channel reset ends each die's operation in progress at its
+  next point off the bus, and an operation past its array phase finishes first
+  (``idn_seq_die_flow``).
 * Dies taken offline. A die whose recovery reset fails (not ready within ``t_rst`` and the
   time-out) is marked offline by its sequencer: ``idn_chan_seq.die_offline_o[d]`` (level),
   gathered by ``idn_top`` into ``idn_regfile.die_offline_i[num_dies]`` (``REG_DIE_OFFLINE``
@@ -253,27 +274,40 @@ are changed, so that each side can be built and reviewed on its own.
   no bus cycle. Firmware writes bit ``d`` of ``REG_DIE_ONLINE``; the register file pulses
   ``die_online_o[d]`` into the die's sequencer (``die_online_i``), which resets the die
   (FFh, ``t_rst``, ready poll): ready returns it to service, otherwise it stays offline.
+  In the RTL a ``REG_DIE_ONLINE`` bit written for a die in service is ignored, and a
+  program that ends ``NST_OFFLINE`` has its frames released by the sequencer.
 * Block order from acceptance. The front end gives every accepted command its place in its
   die's order when the command is accepted: a read, program or erase of a block is handed
   to the die scheduler only after every older accepted command to the same die and block
   has been handed to it (a program waiting for its host data and encoding holds back the
   younger commands of its block, and only those). The die scheduler's block CAM then keeps
-  that order on the die.
+  that order on the die. In the RTL (``idn_fe_order``) "handed to the die scheduler" is
+  the link of the command into its die's scheduler-command list (``idn_fe_schedq``);
+  resets are not ordered; a held command that is stopped is linked at once and dropped by
+  the list unit, so it never reaches the scheduler.
 * Aborts before fetch. An abort of a tag that is not in the tag table is held as pending
   for that tag (one bit per tag) and applied when a descriptor with that tag is accepted:
   the command completes ``ST_ABORTED`` without reaching the die scheduler. A pending abort
   is cleared when it is applied; it stays until that tag's next descriptor is accepted.
   ``abort_miss_o`` pulses only for an abort that can be neither applied nor held (its
   tag's pending bit is already set); the register file counts the pulses in
-  ``REG_STAT_ABORT_MISS``.
+  ``REG_STAT_ABORT_MISS``. In the RTL the pending abort is applied at validation, to the
+  tag's next descriptor that passes every check (one that fails a check completes with
+  its own code and leaves the bit set), and an abort whose tag is past ``num_tags`` also
+  pulses ``abort_miss_o``.
 * DMA write entries for completions. The DMA write engine keeps job entries and AXI IDs
   reserved for completion writes (``DMA_CPL_WR``), so buffer-to-host writes can never hold
   every entry while the completion queue waits for one; the tag table checks completion
-  queue room only for events that finish a command.
+  queue room only for events that finish a command. In the RTL data writes and
+  completion writes have job entries of their own (``idn_cfg_pkg::dma_b2h_jobs``,
+  ``dma_cpl_jobs``), data bursts leave ``DMA_CPL_IDS`` (1) write IDs to completion
+  bursts, and ``EVT_INIT`` is the one event kind that asks no room (``idn_fe_flow``).
 * Whole completions. No completion's phase bit is visible in host memory before the rest of
   its 16 bytes: where an entry takes more than one AXI beat (64-bit AXI), the beat that
   carries dword 0 is written in a later burst, after the response of the burst with the
-  other dwords.
+  other dwords. In the RTL a 128-bit or wider bus writes the entry as one beat with its 16
+  byte strobes, and an AXI error on the first burst ends the write without the dword-0
+  burst (the front end's retry then writes the entry again).
 * ``ST_DIE_OFFLINE`` (0Dh), ``ST_PAIR_ERROR`` (0Eh), ``NST_OFFLINE`` (7),
   ``SEC_PAIR_ERR`` (7), ``CODEC_DISCARD`` (3), error causes ``ERR_DIE_OFFLINE`` (5),
   ``ERR_CODEC_PAIR`` (6), ``ERR_FLUSH`` (7), and the registers ``REG_DIE_OFFLINE``
@@ -335,14 +369,25 @@ PHY adapter ``idn_phy_adapter``
   regs_i                       in    idn_regs_t (scramble enable, key)
   pop_valid_i/ready_o, pop_i   in    phy_op_t from the sequencer, executed in order
   pevt_valid_o, pevt_o         out   phy_evt_t events, always accepted
+  flush_i                      in    level from the sequencer (channel reset), held
+                                     until flush_done_o
+  flush_done_o                 out   level: flush finished, held until flush_i falls
+  flush_timeout_o              out   pulse when flush_done_o rises: a wait of the flush
+                                     expired (credits, drain or codec acknowledge)
   job_valid_o/ready_i, job_o   out   codec_job_t: a decode (or raw) job per finished
-                                     POP_DOUT that has a tag (sector ready in its slot)
+                                     POP_DOUT that has a tag (sector ready in its slot),
+                                     or a CODEC_DISCARD job (a closed sector cut by a
+                                     flush)
   strm_valid_o/ready_i, strm_o out   rx_strm_t: the descrambled bytes of each POP_DOUT
                                      (the same bytes as written), one group of dq_beats
                                      bytes per transfer, in order (first and last group
                                      marked,
                                      the sector's t and dec = not raw on every group);
-                                     a sector's groups come before its job
+                                     a sector's groups come before its job; seq on
+                                     every group
+  strm_flush_o                 out   level: the codec's flush request (rx_flush_i[c]),
+                                     held until codec_ack_i or the time-out
+  codec_ack_i                  in    the codec's acknowledge (rx_flush_ack_o[c])
   buf_req_valid_o/ready_i      out   buffer port (writes for DOUT, reads for DIN)
   buf_req_o                    out
   buf_rsp_valid_i, buf_rsp_i   in
@@ -377,11 +422,21 @@ Channel sequencer ``idn_chan_seq``
   alloc_gnt_i, alloc_frame_i   in
   free_valid_o/ready_i         out   frame release (programs, after data in)
   free_frame_o                 out
+  chan_rst_o                   out   pulse: a channel reset started (a bus fault,
+                                     PEV_TIMEOUT; not a die time-out)
+  die_offline_o [dies_per_ch]  out   level per die: offline (its recovery reset failed)
+  die_online_i [dies_per_ch]   in    pulse per die: reset an offline die and return it to
+                                     service if it becomes ready
+  flush_o                      out   level: flush the adapter (to its flush_i), held
+                                     until flush_done_i
+  flush_done_i                 in    the adapter's flush_done_o
   ============================ ===== ===================================================
 
   Keeps one operation per die in flight (two when a read preempts a program or erase by
   suspend), interleaves dies on the bus, polls status every ``poll_interval`` cycles (or
-  waits on R/B when ``poll_rb``), and times out each operation.
+  waits on R/B when ``poll_rb``), and times out each operation. A busy wait past its
+  time-out resets that die alone; only a ``PEV_TIMEOUT`` of the adapter resets the channel
+  (``chan_rst_o``, ``flush_o``, FFh to every die not offline).
 
 Die scheduler ``idn_die_sched``
   ``#(CFG, sched_cmd_t, nand_op_t, nand_done_t)``
@@ -390,8 +445,9 @@ Die scheduler ``idn_die_sched``
   regs_i                       in    idn_regs_t (suspend enable, read_pass_max,
                                      merge_wait)
   cmd_valid_i/ready_o, cmd_i   in    sched_cmd_t from the front end
-  abort_valid_i, abort_tag_i   in    drop a queued command by tag (done with ABORTED)
-  abort_ready_o                out   room for an abort (four wait at most)
+  abort_valid_i/ready_o        in    drop a queued command by tag (done with ABORTED);
+                                     ready: room for an abort (four wait at most)
+  abort_tag_i                  in
   op_valid_o/ready_i [C]       out   nand_op_t per channel
   op_o [C]                     out
   seq_done_valid_i/ready_o [C] in    nand_done_t from the sequencers
@@ -419,6 +475,9 @@ Codec ``idn_codec``
   dec_job_i [C]                in
   rx_strm_valid_i/ready_o [C]  in    receive streams of the PHY adapters (rx_strm_t)
   rx_strm_i [C]                in
+  rx_flush_i [C]               in    level: adapter c's flush request (strm_flush_o)
+  rx_flush_ack_o [C]           out   level: channel c's stream state and unpaired records
+                                     dropped; one cycle after the request, until it falls
   enc_job_valid_i/ready_o      in    encode jobs from the front end
   enc_job_i                    in
   rsp_valid_o/ready_i, rsp_o   out   codec_rsp_t, one per job, any order
@@ -432,12 +491,19 @@ Codec ``idn_codec``
   corr_buf_req_o               out
   corr_buf_rsp_valid_i         in
   corr_buf_rsp_i               in
+  pair_err_o                   out   pulse: a decode or discard job's seq differed from
+                                     its channel's records (ERR_CODEC_PAIR)
   ============================ ===== ===================================================
 
   The decode syndromes are computed on the receive streams (channel c: lane c / B, bank
-  c % B, B = num_channels / codec_lanes); a decode job is taken once its lane holds the
-  sector's syndromes. The codec's type parameters add ``rx_strm_t`` after
-  ``chien_out_t``.
+  c % B, B = num_channels / codec_lanes), each entering through a register slice
+  (``idn_stream_reg``) before its ``idn_codec_rx_chan``; a decode job is taken once its
+  lane holds the sector's syndromes and check data, and pairs only if its ``seq`` equals
+  theirs. Dispatch is by class: raw jobs (and unpaired decode jobs, answered
+  ``SEC_PAIR_ERR``) merge into the raw response queue; encode jobs and paired decode jobs,
+  each gated by the room of its own destination (a lane, release, or the solvers), merge
+  round-robin, one per cycle, so no full destination stops another class. The codec's
+  type parameters add ``rx_strm_t`` after ``chien_out_t``.
 
   Codec lane controller ``idn_codec_lane_ctrl #(CFG, codec_job_t, syn_t, buf_req_t,
   buf_rsp_t)``, one per lane, wraps one ``idn_bch_encsyn``:
@@ -450,10 +516,14 @@ Codec ``idn_codec``
   buf_rsp_valid_i, buf_rsp_i   in
   rx_valid_i/ready_o [B]       in    receive banks, passed to the lane (below)
   rx_data/first/last/t_i [B]   in
-  syn_valid_o/ready_i, syn_o   out   syn_t of a received sector (ctx zero) and its bank
-  syn_bank_o                   out
+  rx_seq_i [B]                 in    sector number of the bank's words
+  rx_flush_i [B]               in    level: drop the bank's closed sectors' syndromes
+  syn_valid_o/ready_i, syn_o   out   syn_t of a received sector (ctx zero), its bank
+  syn_bank_o, syn_seq_o        out   and its sector number
   enc_done_valid_o/ready_i     out   ENC: metadata, CRC and parity written to the slot
   enc_done_ctx_o               out
+  enc_done_buf_ecc_o           out   a data word read for the encode had a double-bit
+                                     buffer error (the codec answers SEC_BUF_ECC)
   ============================ ===== ===================================================
 
   ENC reads the data words of the slot, inserts the job's metadata, computes the CRC, feeds
@@ -551,9 +621,13 @@ AXI DMA master ``idn_dma``
 
   H2B and B2H move ``len`` granules between slot byte 0 onward and scatter offset
   ``sg_off`` granules onward; with ``meta`` one more granule, at scatter offset
-  ``meta_off``, follows in the slot (the sector's metadata at byte ``sector_bytes``). Bursts are INCR, full width, never cross 4 KiB, at most 256
-  beats; read IDs below ``axi_max_reads`` and write IDs below ``axi_max_writes``, each ID
-  used by one burst at a time.
+  ``meta_off``, follows in the slot (the sector's metadata at byte ``sector_bytes``).
+  Bursts are INCR, full width, never cross 4 KiB, at most 256 beats; read IDs below
+  ``axi_max_reads`` and write IDs below ``axi_max_writes``, each ID used by one burst at a
+  time. B2H bursts hold at most ``axi_max_writes - DMA_CPL_IDS`` write IDs at once (the
+  others stay for completion bursts), and B2H and CPL_WR jobs have job entries of their
+  own. A CPL_WR entry on a bus narrower than 128 bits is written as the beats after
+  dword 0, then, after their B response, the dword-0 beat in a burst of its own.
 
 Front end ``idn_frontend``
   ``#(CFG, dma_rd_req_t, dma_rd_rsp_t, dma_wr_req_t, dma_wr_rsp_t, sched_cmd_t,
@@ -581,7 +655,9 @@ Front end ``idn_frontend``
   alloc_gnt_i, alloc_frame_i   in
   free_valid_o/ready_i         out   frame release (reads, after the host copy)
   free_frame_o                 out
-  abort_miss_o                 out   abort of a tag not in flight (pulse)
+  abort_miss_o                 out   pulse: an abort that can be neither applied nor
+                                     held (its tag's pending abort already set, or a
+                                     tag past num_tags)
   cpl_frozen_o                 out   completion ring frozen after a failed write
   cpl_err_slot_o               out   the completion slot whose write failed
   desc_err_valid_o             out   a descriptor fetch failed (pulse)
@@ -589,24 +665,36 @@ Front end ``idn_frontend``
   ============================ ===== ===================================================
 
   Sub-units: ``idn_fe_fetch`` (weighted round-robin ring fetch with prefetch),
-  ``idn_fe_tagtab`` (tag table), ``idn_fe_ctrl`` (validation and dispatch),
-  ``idn_fe_prog`` (program frame allocation and host copies), ``idn_fe_flow``
-  (per-command flow),
-  ``idn_recovery`` (retry, status failure, time-out and AXI error decisions),
-  ``idn_fe_cpl`` (completion writer with phase bit).
+  ``idn_fe_desc_err`` (reports of failed descriptor fetches), ``idn_fe_ctrl``
+  (validation and dispatch; a descriptor whose tag has an abort pending completes
+  ``ST_ABORTED``), ``idn_fe_prog`` (program frame allocation and host copies),
+  ``idn_fe_abortq`` (scheduler aborts, a pending bit per tag), ``idn_fe_tagtab`` (tag
+  table, with the pending abort bit per tag), ``idn_fe_flow`` (per-command flow, with
+  ``idn_recovery``: retry, status failure, time-out and AXI error decisions),
+  ``idn_fe_order`` (block order from acceptance), ``idn_fe_schedq`` (per-die
+  scheduler-command lists), ``idn_fe_cpl`` (completion writer with phase bit).
 
 Register file ``idn_regfile``
-  ``#(CFG, apb_req_t, apb_rsp_t)``: ``apb_req_i, apb_rsp_o`` (core domain, after
-  ``idn_apb_cdc``), ``regs_o``, ``reg_cmd_o``, ``fe_status_i``, ``irq_cpl_o``, ``irq_err_o``.
-  Fault reports (one-cycle pulses, core domain): ``chan_rst_i [num_channels]`` (channel c
-  starts a channel reset: sets ``ERR_CAUSE.CHAN_RESET`` and bit c of ``REG_ERR_CHAN``),
-  ``desc_err_valid_i`` with ``desc_err_ring_i [1:0]`` and ``desc_err_index_i`` (a
-  descriptor whose fetch ended with an AXI error, into ``REG_DESC_ERR``), ``cpl_err_valid_i``
-  with ``cpl_err_slot_i`` (a completion slot whose write failed, into ``REG_CPL_ERR``),
-  ``buf_ecc_corr_i`` (one corrected single-bit buffer error, counted in
-  ``REG_STAT_BUF_ECC``). The cause bits ``ERR_DESC_AXI``, ``ERR_CPL_AXI`` and ``ERR_BUF_ECC``
-  still come through ``fe_status_i.err_set``. ``idn_top`` holds these inputs inactive until
-  the sequencers, the front end and the buffer manager drive them.
+  ``#(CFG, apb_req_t, apb_rsp_t)``, ports in this order: ``apb_req_i, apb_rsp_o`` (core
+  domain, after ``idn_apb_cdc``), ``regs_o``, ``reg_cmd_o``, ``fe_status_i``; fault reports
+  (core domain): ``chan_rst_i [num_channels]`` (pulse: channel c starts a channel reset;
+  sets ``ERR_CAUSE.CHAN_RESET`` and bit c of ``REG_ERR_CHAN``), ``desc_err_valid_i`` with
+  ``desc_err_ring_i [1:0]`` and ``desc_err_index_i`` (a descriptor whose fetch ended with an
+  AXI error, into ``REG_DESC_ERR``), ``cpl_err_valid_i`` with ``cpl_err_slot_i`` (a
+  completion slot whose write failed, into ``REG_CPL_ERR``; ``idn_top`` drives the valid
+  with the front end's level ``cpl_frozen_o``), ``buf_ecc_corr_i [buf_banks]`` (pulse per
+  bank: a corrected single-bit buffer error, counted in ``REG_STAT_BUF_ECC``),
+  ``buf_ecc_err_i [buf_banks]`` (pulse per bank: a double-bit buffer error, sets
+  ``ERR_BUF_ECC``), ``die_offline_i [num_dies]`` (level per global die
+  ``c * dies_per_channel + d`` from the sequencers' ``die_offline_o``: read in
+  ``REG_DIE_OFFLINE``, a rising edge sets ``ERR_DIE_OFFLINE``), ``die_online_o [num_dies]``
+  (one-cycle pulse of the bits written as 1 to ``REG_DIE_ONLINE``, into the sequencers'
+  ``die_online_i``), ``abort_miss_i`` (pulse, the front end's ``abort_miss_o``, counted in
+  ``REG_STAT_ABORT_MISS``), ``codec_pair_err_i`` (pulse, the codec's ``pair_err_o``, sets
+  ``ERR_CODEC_PAIR``), ``flush_timeout_i [num_channels]`` (pulses, the adapters'
+  ``flush_timeout_o``, set ``ERR_FLUSH``); then ``irq_cpl_o``, ``irq_err_o`` (core domain,
+  level). The cause bits ``ERR_DESC_AXI`` and ``ERR_CPL_AXI`` come through
+  ``fe_status_i.err_set``. ``idn_top`` drives every one of these inputs from its unit.
 
 Clock-domain bridges
   ``idn_apb_cdc #(apb_req_t, apb_rsp_t)``: ``s_clk_i, s_rst_ni, s_req_i, s_rsp_o`` (host),

@@ -33,7 +33,8 @@ Principles
 * The error interrupt is raised for every fault that firmware must act on outside the
   completion of one command: a channel reset, a die taken offline, a descriptor that
   could not be read, a completion that could not be written, a double-bit buffer error, a
-  doorbell error (``REG_ERR_CAUSE``, doc/registers.rst).
+  doorbell error, a codec pairing error, a PHY adapter flush in which a wait expired
+  (``REG_ERR_CAUSE``, doc/registers.rst).
 
 Frame ownership
 ---------------
@@ -116,7 +117,9 @@ What a flushed operation becomes
 
 A channel reset (a fault of the channel's bus) ends every operation of the channel that
 the sequencer holds, other than the one whose bus wait expired and any whose own busy wait
-had already expired (both ``NST_TIMEOUT``), with ``NST_FLUSHED``. A die time-out resets
+had already expired (both ``NST_TIMEOUT``), with ``NST_FLUSHED``; an operation already
+past its array phase (data out, frame release, completions) finishes as it would, and its
+die's FFh follows (doc/units/chan_seq.rst). A die time-out resets
 that die alone and flushes nothing. The front end completes each such command
 with ``ST_CHAN_RESET``; it is not re-issued. Firmware decides: a read may simply be posted
 again; a program or erase may have been partly executed by the die (the reset may have
@@ -146,7 +149,8 @@ Die busy too long (R/B low or status not ready past the time-out)
   the FFh it is taken offline (below).
 
 No status byte (a status read whose byte does not arrive)
-  The PHY adapter's receive wait is bounded by the operation's time-out. The sequencer
+  The PHY adapter's receive wait is bounded by ``timeout_misc`` cycles without a byte
+  (``idn_phy_guard``). The sequencer
   ends the operation with ``NST_TIMEOUT`` and resets the channel; the adapter is flushed
   (its queues emptied, its credits resynchronized with the PHY). Completion: ``ST_TIMEOUT``.
 
@@ -323,46 +327,63 @@ What is built
 -------------
 
 Built in the front end and the recovery engine: the status table above (including
-``ST_RESET_FAIL``, ``ST_CHAN_RESET`` and ``ST_BUF_ECC``), ``abort_late``, ``plane_fail``
-copied from the NAND completion, ``retry_first``, a read's frame held until the
-``sec_jobs`` results of an ended read are in, per-die scheduler-command lists with credits
-(a die with a full scheduler queue holds only its own commands) and the drop of a stopped
-command when it is picked from them, aborts of tags not yet accepted held per tag and
-applied at validation (``ST_ABORTED``), ``abort_miss_o`` only for an abort that can be
-neither applied nor held, the status mapping of ``SEC_PAIR_ERR`` and ``NST_OFFLINE``
-(``ST_PAIR_ERROR``, ``ST_DIE_OFFLINE``), DMA write entries and IDs kept for completion
-writes and the tag table's completion-queue room asked only by events that may finish a
-command (doc/units/dma.rst), completion entries whose phase bit is written last on a
-narrow bus, programs waiting for a frame parked so
-that validation goes on, completion writes retried once and the ring frozen with the
-failing slot (``cpl_frozen_o``, ``cpl_err_slot_o``), the ring and index of each descriptor
-whose fetch failed (``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, one
-pulse per failed descriptor; the register file keeps the first), both-domain reset release
-and registered interrupt lines.
+``ST_RESET_FAIL``, ``ST_CHAN_RESET``, ``ST_BUF_ECC``, ``ST_PAIR_ERROR`` and
+``ST_DIE_OFFLINE``), ``abort_late``, ``plane_fail`` copied from the NAND completion,
+``retry_first``, a read's frame held until the ``sec_jobs`` results of an ended read are
+in, per-die scheduler-command lists with credits (a die with a full scheduler queue holds
+only its own commands) and the drop of a stopped command when it is picked from them,
+block order from acceptance (``idn_fe_order``: a command is linked into its die's list
+only after every older accepted read, program or erase of its die and block; resets are
+not ordered), aborts of tags not yet accepted held as a pending bit per tag and applied at
+validation (``ST_ABORTED``, no DMA, never sent to the die scheduler), the scheduler abort
+queue as a pending bit per tag with a round-robin pick, ``abort_miss_o`` only for an abort
+that can be neither applied nor held, ``SEC_PAIR_ERR`` completing the read
+``ST_PAIR_ERROR`` (not delivered, not retried), ``NST_OFFLINE`` ending a read without
+waiting for sector results (``ST_DIE_OFFLINE``), the tag table's completion-queue room
+asked only by events that may finish a command (``EVT_INIT`` asks none), data writes
+leaving only within the DMA write engine's data entries, programs waiting for a frame
+parked so that validation goes on, completion writes retried once and the ring frozen with
+the failing slot (``cpl_frozen_o``, ``cpl_err_slot_o``), the ring and index of each
+descriptor whose fetch failed (``desc_err_valid_o``, ``desc_err_ring_o``,
+``desc_err_index_o``, one pulse per failed descriptor; the register file keeps the
+first), both-domain reset release and registered interrupt lines.
 
-Not built by the front end (other units' parts of this chapter): the channel watchdog and
-channel reset, ``sec_jobs`` and the frame in the NAND completion, and per-plane 78h status
-(channel sequencer); the registers that show them (``REG_DESC_ERR``, ``REG_CPL_ERR`` and
-the abort miss; ``idn_top`` carries the front end's fault reports, unused until the
-register file takes them);
-the buffer SECDED (buffer manager; the register file's corrected-error count and
-``ERR_BUF_ECC`` inputs are tied off in ``idn_top`` until it has the ports), and the report
-of a double-bit error met by a program's data on its way to the encoder (codec). Until the sequencer fills the new ``nand_done_t``
-fields they read as zero: a read that times out after part of its data came out then
-releases its frame as soon as the results seen so far are in, as before.
+Built in the DMA write engine: job entries of their own for completion writes and data
+writes and write IDs kept for completion bursts (doc/units/dma.rst), and on a bus narrower
+than a completion entry the dword-0 beat (phase bit) written in a burst of its own after
+the B response of the entry's other beats.
 
-Built in the channel sequencer and the register file: the per-die reset of a die whose busy
-wait timed out (no flush, no FFh to the channel's other dies, no ``chan_rst_o``), the
-channel reset for ``PEV_TIMEOUT`` only, the time-out reported with a not-ready status byte
-that comes after the count ran out (so a flush in that cycle does not turn it into
-``NST_FLUSHED``), dies taken offline when a recovery reset fails (``die_offline_o``,
-``NST_OFFLINE`` without a bus cycle, a program's frames released by the sequencer),
-``die_online_i`` resetting an offline die, and the registers ``REG_DIE_OFFLINE``,
-``REG_DIE_ONLINE``, ``REG_STAT_ABORT_MISS`` with the causes ``ERR_DIE_OFFLINE``,
-``ERR_CODEC_PAIR`` and ``ERR_FLUSH`` (the last two fed by inputs tied to zero in
-``idn_top`` until the codec and the PHY adapters drive them). The front end ends a read
-completed ``NST_OFFLINE`` without waiting for sector results and completes it
-``ST_DIE_OFFLINE``. Not built: reads cut by a reset are not re-issued (a read that timed
-out completes ``ST_TIMEOUT``, one flushed by a channel reset ``ST_CHAN_RESET``); the die
-reset is FFh (FAh, reset LUN, is not used); the retry default feature is not rewritten
-after a recovery FFh.
+Built in the channel sequencer: ``sec_jobs`` and the frame in the NAND completion,
+per-plane 78h status, the per-die reset of a die whose busy wait timed out (FFh under its
+own CE, ``t_rst``, a bounded ready poll; no flush, no FFh to the channel's other dies, no
+``chan_rst_o``), the channel reset for ``PEV_TIMEOUT`` only, the time-out reported with a
+not-ready status byte that comes after the count ran out (so a flush in that cycle does
+not turn it into ``NST_FLUSHED``), dies taken offline when a recovery reset fails
+(``die_offline_o``, ``NST_OFFLINE`` without a bus cycle, a program's frames released by
+the sequencer, no FFh from a channel reset), and ``die_online_i`` resetting an offline
+die. A reset command (opcode RESET) that fails ends ``NST_RST_FAIL`` and does not take the
+die offline.
+
+Built in the PHY adapter and the codec: sector numbers on the receive stream and on the
+jobs, ``CODEC_DISCARD`` jobs for closed sectors cut by a flush (a time-out stop ends such a
+sector with its decode job instead), the pairing check (``SEC_PAIR_ERR``, ``pair_err_o``,
+the purge of the channel's stale records), the flush agreed with the codec
+(``strm_flush_o`` / ``rx_flush_i`` and ``rx_flush_ack_o``), every wait of the flush
+bounded by ``timeout_misc`` with ``flush_timeout_o`` when one expired, the buffer SECDED
+reports (``ecc_corr_o``, ``ecc_err_o``, ``SEC_BUF_ECC`` from the codec for a decode or an
+encode that read a double-bit error).
+
+Built in the register file and ``idn_top``: ``REG_DESC_ERR``, ``REG_CPL_ERR``,
+``REG_STAT_BUF_ECC``, ``REG_DIE_OFFLINE``, ``REG_DIE_ONLINE``, ``REG_STAT_ABORT_MISS`` and
+the causes ``ERR_BUF_ECC``, ``ERR_DIE_OFFLINE``, ``ERR_CODEC_PAIR`` and ``ERR_FLUSH``;
+``idn_top`` drives every fault input of the register file from its unit (none is tied
+off).
+
+Not built: reads cut by a reset are not re-issued (a read that timed out completes
+``ST_TIMEOUT``, one flushed by a channel reset ``ST_CHAN_RESET``); the die reset is FFh
+(FAh, reset LUN, is not used); the retry default feature is not rewritten after a recovery
+FFh. After a flush whose drain into the codec expired, the reported sectors whose jobs the
+adapter then dropped get no codec response (doc/units/phy_adapter.rst, "Flush"), while
+their ``PEV_DOUT_END`` events are counted in the read's ``sec_jobs``: the front end waits
+for results that do not come (it releases the read's frame only after them, "Frame
+ownership").

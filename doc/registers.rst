@@ -54,8 +54,7 @@ Conventions
   write failed; ``STAT_BUF_ECC`` counts corrected single-bit errors of the sector buffer (the
   buffer manager's ``ecc_corr_o`` pulses) and ``ERR_CAUSE.BUF_ECC`` is set by each
   double-bit error it reports (``ecc_err_o``); the command whose data saw it completes with
-  BUF_ECC. Both inputs are tied off at the top level until the buffer manager has the
-  ports.
+  BUF_ECC. ``idn_top`` drives both from the buffer manager, one bit per bank.
 * ``DIE_OFFLINE`` bit d (global die d: channel times dies per channel plus the die of the
   channel) reads the sequencers' offline levels: set when a recovery reset of the die (FFh
   after its time-out or after a channel reset) was not ready within ``T_RST`` and
@@ -66,11 +65,16 @@ Conventions
   clears its ``DIE_OFFLINE`` bit, otherwise the bit stays set (no new edge, no new cause).
   A bit written for a die in service is ignored. ``DIE_ONLINE`` reads 0.
 * ``STAT_ABORT_MISS`` counts the front end's ``abort_miss_o`` pulses: aborts that could be
-  neither applied nor held (doc/interfaces.rst, "Aborts before fetch").
-* ``ERR_CAUSE.CODEC_PAIR`` is set by the codec's pairing error pulse (a sector's records
-  did not pair with its job) and ``ERR_CAUSE.FLUSH`` by a PHY adapter's flush that ended by
-  its time-out (``flush_timeout_o`` of any channel). In this tree both inputs are tied to
-  zero in ``idn_top`` (a marked block) until the codec and the adapters drive them.
+  neither applied nor held (an abort of a tag not in flight whose abort is already
+  pending, or of a tag past the configuration's tag count; doc/interfaces.rst, "Aborts
+  before fetch"). The count is 32 bits and wraps.
+* ``ERR_CAUSE.CODEC_PAIR`` is set by the codec's pairing error pulse (``pair_err_o``: a
+  decode or discard job's sector number differed from its channel's records; a decode sector
+  that did not pair is not delivered and its command completes PAIR_ERROR) and
+  ``ERR_CAUSE.FLUSH`` by a PHY adapter's flush in which a wait expired (``flush_timeout_o``
+  of any channel: transmit credits, the drain of reported sectors into the codec, or the
+  codec's acknowledge did not come within ``TIMEOUT_MISC``); the flush still ends.
+  ``idn_top`` wires both from the codec and the adapters.
 * Ring and completion sizes are clamped to 1..12 (log2 entries); base addresses are 64-byte
   aligned (bits 5:0 read 0).
 * A doorbell value past its ring size is ignored and sets ``ERR_CAUSE.DOORBELL``.
