@@ -105,14 +105,14 @@ Properties
   (``assert_gnt_held_until_ack``); a request held high is granted within ``N - 1`` used
   grants to others (``assert_held_request_granted_in_time``, ``assert_wait_within_bound``).
 
-``idn_wrr_arb`` (tasks: ``N`` 3 with 2-bit weights, ``N`` 2 with 3-bit weights, ``N`` 4
-with 3-bit weights; the weights are free constants)
-  Assumed: the weights change only in reset. Proved: the properties of ``idn_rr_arb``
-  above (one-hot, only to requesters, always one, index, held until acknowledged); a
-  requester gets at most its weight (0 counts as 1) consecutive used grants decided while
-  another requester asked (``assert_at_most_weight_grants_in_a_row``; a grant held over a
-  stall counts as decided in the cycle it was first given); a held request waits at most
-  the sum of the other requesters' weights in used grants to others
+``idn_wrr_arb``
+  Tasks: ``N`` 3 with 2-bit weights, ``N`` 2 with 3-bit weights, ``N`` 4 with 3-bit weights;
+  the weights are free constants. Assumed: the weights change only in reset. Proved: the
+  properties of ``idn_rr_arb`` above (one-hot, only to requesters, always one, index, held
+  until acknowledged); a requester gets at most its weight (0 counts as 1) consecutive used
+  grants decided while another requester asked (``assert_at_most_weight_grants_in_a_row``; a
+  grant held over a stall counts as decided in the cycle it was first given); a held request
+  waits at most the sum of the other requesters' weights in used grants to others
   (``assert_wait_within_others_weights``). Fails: ``assert_burst_owner_keeps_gnt``, see
   below.
 
@@ -196,21 +196,21 @@ with 3-bit weights; the weights are free constants)
   correcting data bit 300 fails ``pat``; check bit 0 of the encoder with the AND of two
   data bits added (not linear) fails ``lin_0``.
 
-``idn_sched_cam`` (boot configuration reduced to 4 tags and 8 blocks, and to 8 tags and 4
-blocks; two lookups)
-  The reference model holds the die's commands in flight indexed by tag (in flight, block,
-  preempting read, program or erase), a structure unlike the CAM's four entries. Assumed:
-  an insert goes into a free class (the die's operation, or a preempting read) with tags
-  not in flight and distinct planes; a done comes only for a tag in flight. Proved: a
+``idn_sched_cam``
+  Boot configuration reduced to 4 tags and 8 blocks, and to 8 tags and 4 blocks; two
+  lookups. The reference model holds the die's commands in flight indexed by tag (in flight,
+  block, preempting read, program or erase), a structure unlike the CAM's four entries.
+  Assumed: an insert goes into a free class (the die's operation, or a preempting read) with
+  tags not in flight and distinct planes; a done comes only for a tag in flight. Proved: a
   lookup hits exactly when a command in flight has that block
   (``assert_lookup_hits_block_in_flight``: no missing hit, which would let a later command
   to the block overtake, and no stale hit after the done, which would hold the block back
-  for ever), ``empty_o``, ``pre_busy_o`` and ``main_pe_o`` match the model. Helper
-  invariant for the proof only (``assert_entries_map_to_model``, under ``FORMAL``): every
-  valid CAM entry is a command in flight with its block, class and kind, every command in
-  flight has its entry, and no tag is in two entries; it is proved with the properties and
-  makes them inductive (without it abc pdr left the lookup property undecided after 900 s).
-  Planted fault (a copy, not committed): entries never deleted; the proof fails
+  for ever), ``empty_o``, ``pre_busy_o`` and ``main_pe_o`` match the model. Helper invariant
+  for the proof only (``assert_entries_map_to_model``, under ``FORMAL``): every valid CAM
+  entry is a command in flight with its block, class and kind, every command in flight has
+  its entry, and no tag is in two entries; it is proved with the properties and makes them
+  inductive (without it abc pdr left the lookup property undecided after 900 s). Planted
+  fault (a copy, not committed): entries never deleted; the proof fails
   (``assert_lookup_hits_block_in_flight`` and three more, four cycles deep).
 
 ``idn_fe_tagtab`` (boot configuration reduced to 4 tags, and with its 16 tags)

@@ -183,7 +183,8 @@ cache program 15h, last page 10h, tCBSY      cache_program             cg_nand 1
 two-plane cache program                      cache_program (b)         die n_prog_2plane    exists *
 per-plane status (78h), plane_fail           plane_status              die n_status_enh     exists *
 suspend as tPROG ends keeps its own status   suspend_race              cg_event.suspend     exists *
-suspend after tPROG ended ignored by the die die_selftest, suspend_race (die counter)         exists
+suspend after tPROG ended ignored by the die die_selftest,             (die counter)        exists
+                                             suspend_race
 program data-in with a double-bit buffer     prog_buf_ecc              cg_event.buf_flip_d. exists *
 error: BUF_ECC, page unprogrammed, FFh
 reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
