@@ -81,6 +81,7 @@ rtl/dma/idn_dma_desc_rob.sv
 rtl/dma/idn_dma_id_alloc.sv
 rtl/dma/idn_dma_rd.sv
 rtl/dma/idn_dma_walk.sv
+rtl/dma/idn_dma_wr_data.sv
 rtl/dma/idn_dma_wr.sv
 rtl/frontend/idn_fe_abortq.sv
 rtl/frontend/idn_fe_cpl.sv

@@ -15,7 +15,10 @@ module                      function
 =========================== ===============================================================
 ``idn_dma``                 the two engines side by side; merges their AXI request fields
 ``idn_dma_rd``              read engine: DESC_RD and H2B jobs on AR and R
-``idn_dma_wr``              write engine: B2H and CPL_WR jobs on AW, W and B
+``idn_dma_wr``              write engine: B2H and CPL_WR jobs on AW, W and B; its AW stage,
+                            job table, B path and responses
+``idn_dma_wr_data``         data stage of the write engine: W queue, buffer reads, W FIFO,
+                            W channel
 ``idn_dma_walk``            scatter-list walker and burst splitter (one per engine)
 ``idn_dma_id_alloc``        AXI ID allocator (one per engine)
 ``idn_dma_desc_rob``        descriptor reorder buffer of the read engine
@@ -240,7 +243,16 @@ Write engine (``idn_dma_wr``)
 -----------------------------
 
 The write engine has two stages joined by the W queue (one entry per burst whose AW is
-loaded and whose data is not yet issued, as deep as there are write IDs):
+loaded and whose data is not yet issued, as deep as there are write IDs). ``idn_dma_wr``
+holds the AW stage with the walker, the ID allocator, the job table, the B path and the
+response queues; ``idn_dma_wr_data`` holds the data stage from the W queue and the
+completion queue to the W channel. The two meet at the push into the W queue (a burst
+record and, for a completion, its 16 bytes, pushed in the cycle the AW register is loaded,
+only with room: the queue's ready for a B2H burst, the ready of both queues for a
+completion burst), at the AW register's valid and AWREADY (the W order below, kept in the
+data stage) and at one event per buffer response with a double-bit error in a delivered
+word (the job entry, for ``buf_ecc`` in the job table). Assertions at that boundary check
+that a push always finds room and that the AW valid is held until AWREADY. The stages:
 
 * AW stage. B2H: the walker offers the job's bursts; for each, with a free ID, the AW
   register empty or draining and room in the W queue, the AW register is loaded (AW valid

@@ -9,10 +9,10 @@
 // job after all its B responses (B2H on rsp, CPL_WR on cpl_rsp), resp = worst, buf_ecc
 // set on a double-bit buffer error; an error on a completion's first burst ends it.
 // Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc, the
-// burst into the W queue -> buffer reads in AW order within the W FIFO's free space ->
-// W FIFO -> W channel. The AW stage runs up to axi_max_writes bursts ahead of the data
-// and takes the next job once the walker has the previous one's last burst. B responses
-// (any order) find their job through the per-ID job index.
+// burst into idn_dma_wr_data's W queue (buffer reads in AW order within the W FIFO's free
+// space -> W FIFO -> W channel). The AW stage runs up to axi_max_writes bursts ahead of
+// the data and takes the next job once the walker has the previous one's last burst. B
+// responses (any order) find their job through the per-ID job index in the job table.
 // Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W data
 // follows the buffer read latency. Throughput: one AW and one W beat per cycle.
 // Ordering: W beats follow their AW (no write interleaving); no order between jobs, but
@@ -100,30 +100,19 @@ module idn_dma_wr #(
   localparam int unsigned NUM_B2H = dma_b2h_jobs(CFG);
   localparam int unsigned NUM_CJ = dma_cpl_jobs(CFG);
   localparam int unsigned NUM_JOBS = NUM_B2H + NUM_CJ;
-  // Bursts whose AW is loaded and whose buffer reads are not all issued: one per ID.
-  localparam int unsigned WQ_DEPTH = NUM_IDS;
-  // Completions whose AW is loaded and whose beats are not yet in the W FIFO.
-  localparam int unsigned CQ_DEPTH = (NUM_IDS < 4) ? NUM_IDS : 4;
   localparam int unsigned JOB_BITS = $clog2(NUM_JOBS);
   localparam int unsigned SLOT_BITS = slot_bits(CFG);
   localparam int unsigned WORD_BITS = word_bits(CFG);
   localparam int unsigned SLOT_GRANS = slot_bytes(CFG) / GRANULE_BYTES;
-  // W FIFO: buffer reads in flight plus W beats waiting never exceed its depth.
-  localparam int unsigned WF_DEPTH = 8;
-  localparam int unsigned WF_CNT_BITS = $clog2(WF_DEPTH + 1);
   // Completion write: 16 bytes, at a 16-byte aligned address.
   localparam int unsigned CPL_BITS = 8 * CPL_BYTES;
   localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
   localparam int unsigned CPL_BEATS = (BEAT_BYTES >= CPL_BYTES) ? 1 : CPL_BYTES / BEAT_BYTES;
-  localparam int unsigned CPL_LANES = (BEAT_BYTES >= CPL_BYTES) ? BEAT_BYTES / CPL_BYTES : 1;
-  localparam int unsigned CPL_IDX = (CPL_BEATS <= 2) ? 1 : $clog2(CPL_BEATS);
   // A completion of several beats: dword 0 in a burst of its own after the others' B.
   localparam bit CPL_SPLIT = (CPL_BEATS > 1);
   localparam int unsigned CPL_HEAD_BEATS = CPL_SPLIT ? CPL_BEATS - 1 : CPL_BEATS;
   localparam int unsigned CPL_HEAD_OFF = CPL_SPLIT ? BEAT_BYTES : 0;
   localparam logic [NUM_JOBS-1:0] CPL_JOBS = {{NUM_CJ{1'b1}}, {NUM_B2H{1'b0}}};
-  // AW-ahead-of-W counter: -1 .. NUM_IDS.
-  localparam int unsigned DIFF_BITS = $clog2(NUM_IDS + 2) + 1;
   // Walker output widths.
   localparam int unsigned GADDR_BITS = HOST_ADDR_BITS - GRAN_SHIFT;
   localparam int unsigned BEAT_BITS = 9;
@@ -153,154 +142,114 @@ module idn_dma_wr #(
     logic [BEAT_SIZE-1:0] addr_lsb;
   } w_cpl_t;
 
-  typedef struct packed {
-    logic [DATA_BITS-1:0] data;
-    logic [STRB_BITS-1:0] strb;
-    logic                 last;
-  } w_beat_t;
-
   function automatic logic [1:0] worst(input logic [1:0] a, input logic [1:0] b);
     return (a > b) ? a : b;
   endfunction
 
-  eng_state_e                           state_q;
-  eng_state_e                           state_d;
+  eng_state_e                         state_q;
+  eng_state_e                         state_d;
 
   // Job acceptance and walker.
-  logic                                 req_is_cpl;
-  logic                                 req_fire;
-  logic                                 walk_job_valid;
-  logic                                 walk_job_ready;
-  logic                                 burst_valid;
-  logic                                 burst_ready;
-  logic        [        GADDR_BITS-1:0] burst_gaddr;
-  logic        [         BEAT_BITS-1:0] burst_beats;
-  logic                                 burst_first;
-  logic                                 burst_last;
-  logic                                 burst_fire;
-  logic                                 cpl_aw_fire;
-  logic                                 aw_load;
-  logic                                 aw_free;
-  logic        [          NUM_JOBS-1:0] job_busy_q;
-  logic        [          NUM_JOBS-1:0] job_free;
-  logic        [          NUM_JOBS-1:0] job_cand;
-  logic        [          NUM_JOBS-1:0] job_lowest;
-  logic        [          JOB_BITS-1:0] job_new;
-  logic        [          CNT_BITS-1:0] job_cnt_q      [NUM_JOBS];
-  logic        [          NUM_JOBS-1:0] job_issued_q;
-  logic        [          NUM_JOBS-1:0] job_alloc;
-  logic        [          NUM_JOBS-1:0] job_inc;
-  logic        [          NUM_JOBS-1:0] job_dec;
-  logic        [                   1:0] job_resp_q     [NUM_JOBS];
-  dma_kind_e                            job_kind_q     [NUM_JOBS];
-  logic        [  $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
-  logic        [         SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
-  logic        [          NUM_JOBS-1:0] job_ecc_q;
+  logic                               req_is_cpl;
+  logic                               req_fire;
+  logic                               walk_job_valid;
+  logic                               walk_job_ready;
+  logic                               burst_valid;
+  logic                               burst_ready;
+  logic       [       GADDR_BITS-1:0] burst_gaddr;
+  logic       [        BEAT_BITS-1:0] burst_beats;
+  logic                               burst_first;
+  logic                               burst_last;
+  logic                               burst_fire;
+  logic                               cpl_aw_fire;
+  logic                               aw_load;
+  logic                               aw_free;
+  logic       [         NUM_JOBS-1:0] job_busy_q;
+  logic       [         NUM_JOBS-1:0] job_free;
+  logic       [         NUM_JOBS-1:0] job_cand;
+  logic       [         NUM_JOBS-1:0] job_lowest;
+  logic       [         JOB_BITS-1:0] job_new;
+  logic       [         CNT_BITS-1:0] job_cnt_q      [NUM_JOBS];
+  logic       [         NUM_JOBS-1:0] job_issued_q;
+  logic       [         NUM_JOBS-1:0] job_alloc;
+  logic       [         NUM_JOBS-1:0] job_inc;
+  logic       [         NUM_JOBS-1:0] job_dec;
+  logic       [                  1:0] job_resp_q     [NUM_JOBS];
+  dma_kind_e                          job_kind_q     [NUM_JOBS];
+  logic       [ $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
+  logic       [        SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
+  logic       [         NUM_JOBS-1:0] job_ecc_q;
   // Narrow completions: first burst issued, dword-0 burst not yet.
-  logic        [          NUM_JOBS-1:0] job_head_q;
-  logic                                 head_b_last;
-  logic        [                   1:0] head_resp;
-  logic                                 head_err;
-  logic                                 tail_push;
-  logic                                 tail_in_ready;
-  logic                                 tail_valid;
-  logic        [          JOB_BITS-1:0] tail_job;
-  logic        [  $clog2(NUM_CJ+1)-1:0] tail_count;
-  logic                                 tail_fire;
-  logic        [    HOST_ADDR_BITS-1:0] tail_addr;
-  logic        [          CPL_BITS-1:0] tail_data;
-  logic        [          JOB_BITS-1:0] load_job;
+  logic       [         NUM_JOBS-1:0] job_head_q;
+  logic                               head_b_last;
+  logic       [                  1:0] head_resp;
+  logic                               head_err;
+  logic                               tail_push;
+  logic                               tail_in_ready;
+  logic                               tail_valid;
+  logic       [         JOB_BITS-1:0] tail_job;
+  logic       [ $clog2(NUM_CJ+1)-1:0] tail_count;
+  logic                               tail_fire;
+  logic       [   HOST_ADDR_BITS-1:0] tail_addr;
+  logic       [         CPL_BITS-1:0] tail_data;
+  logic       [         JOB_BITS-1:0] load_job;
 
   // Job being issued (AW stage).
-  logic        [          JOB_BITS-1:0] cur_job_q;
-  logic        [         SLOT_BITS-1:0] cur_slot_q;
-  logic                                 cur_meta_q;
-  logic        [    HOST_ADDR_BITS-1:0] cur_addr_q;
-  logic        [          CPL_BITS-1:0] cur_data_q;
-  logic        [         WORD_BITS-1:0] next_word_q;
-  logic        [         WORD_BITS-1:0] burst_word;
+  logic       [         JOB_BITS-1:0] cur_job_q;
+  logic       [        SLOT_BITS-1:0] cur_slot_q;
+  logic                               cur_meta_q;
+  logic       [   HOST_ADDR_BITS-1:0] cur_addr_q;
+  logic       [         CPL_BITS-1:0] cur_data_q;
+  logic       [        WORD_BITS-1:0] next_word_q;
+  logic       [        WORD_BITS-1:0] burst_word;
 
-  // W queue (AW stage to data stage) and completion queue.
-  logic                                 wq_in_valid;
-  logic                                 wq_in_ready;
-  w_burst_t                             wq_in;
-  logic                                 wq_valid;
-  logic                                 wq_pop;
-  w_burst_t                             wq_head;
-  logic        [$clog2(WQ_DEPTH+1)-1:0] wq_count;
-  logic                                 cq_in_ready;
-  logic                                 cq_valid;
-  w_cpl_t                               cq_in;
-  w_cpl_t                               cq_head;
-  logic        [$clog2(CQ_DEPTH+1)-1:0] cq_count;
-
-  // Data stage: the burst whose buffer reads or completion beats are being issued.
-  logic                                 act_q;
-  logic                                 act_cpl_q;
-  logic        [          JOB_BITS-1:0] act_job_q;
-  logic        [         SLOT_BITS-1:0] act_slot_q;
-  logic                                 act_meta_q;
-  logic        [         WORD_BITS-1:0] word_q;
-  logic        [         BEAT_BITS-1:0] rd_left_q;
-  logic        [           CPL_IDX-1:0] cpl_beat_q;
-  logic                                 act_done;
-  logic                                 act_load;
+  // Bursts to the data stage.
+  logic                               wq_in_valid;
+  logic                               wq_in_ready;
+  logic                               wq_cpl_ready;
+  w_burst_t                           wq_in;
+  w_cpl_t                             cq_in;
 
   // AW register and IDs.
-  logic                                 aw_valid_q;
-  logic        [           ID_BITS-1:0] aw_id_q;
-  logic        [         ADDR_BITS-1:0] aw_addr_q;
-  logic        [          LEN_BITS-1:0] aw_len_q;
-  logic                                 aw_fire;
-  logic                                 id_avail;
-  logic        [          IDX_BITS-1:0] id_new;
-  logic        [           NUM_IDS-1:0] id_busy;
-  logic        [          JOB_BITS-1:0] ctx_job_q      [ NUM_IDS];
-  logic        [           NUM_IDS-1:0] ctx_cpl_q;
-  logic        [          CNT_BITS-1:0] b2h_ids_q;
-  logic                                 b2h_id_ok;
+  logic                               aw_valid_q;
+  logic       [          ID_BITS-1:0] aw_id_q;
+  logic       [        ADDR_BITS-1:0] aw_addr_q;
+  logic       [         LEN_BITS-1:0] aw_len_q;
+  logic                               aw_fire;
+  logic                               id_avail;
+  logic       [         IDX_BITS-1:0] id_new;
+  logic       [          NUM_IDS-1:0] id_busy;
+  logic       [         JOB_BITS-1:0] ctx_job_q      [ NUM_IDS];
+  logic       [          NUM_IDS-1:0] ctx_cpl_q;
+  logic       [         CNT_BITS-1:0] b2h_ids_q;
+  logic                               b2h_id_ok;
 
-  // Buffer reads, W FIFO and W channel.
-  logic                                 bufr_fire;
-  logic                                 credit_ok;
-  logic                                 meta_in_ready;
-  logic                                 meta_valid;
-  logic                                 meta_last;
-  logic        [          JOB_BITS-1:0] meta_job;
-  logic        [       WF_CNT_BITS-1:0] meta_count;
-  logic                                 wf_in_valid;
-  logic                                 wf_in_ready;
-  w_beat_t                              wf_in;
-  logic                                 wf_valid;
-  w_beat_t                              wf_out;
-  logic        [       WF_CNT_BITS-1:0] wf_count;
-  w_beat_t                              cpl_beat;
-  logic                                 cpl_push;
-  logic                                 cpl_beat_last;
-  logic signed [         DIFF_BITS-1:0] aw_ahead_q;
-  logic                                 w_allow;
-  logic                                 w_valid;
-  logic                                 w_fire;
-  logic                                 wlast_fire;
+  // Buffer ECC events and W channel from the data stage.
+  logic                               ecc_err;
+  logic       [         JOB_BITS-1:0] ecc_job;
+  logic                               w_valid;
+  logic       [        DATA_BITS-1:0] w_data;
+  logic       [        STRB_BITS-1:0] w_strb;
+  logic                               w_last;
 
   // B path and responses.
-  logic                                 b_valid_q;
-  logic        [           ID_BITS-1:0] b_id_q;
-  logic        [                   1:0] b_resp_q;
-  logic        [          IDX_BITS-1:0] bid;
-  logic        [          JOB_BITS-1:0] b_job;
-  logic                                 job_done;
-  logic                                 done_is_cpl;
-  logic                                 done_in_ready;
-  logic                                 done_valid;
-  logic        [          JOB_BITS-1:0] done_job;
-  logic        [ $clog2(NUM_B2H+1)-1:0] done_count;
-  logic                                 rsp_fire;
-  logic                                 cdone_in_ready;
-  logic                                 cdone_valid;
-  logic        [          JOB_BITS-1:0] cdone_job;
-  logic        [  $clog2(NUM_CJ+1)-1:0] cdone_count;
-  logic                                 cpl_rsp_fire;
+  logic                               b_valid_q;
+  logic       [          ID_BITS-1:0] b_id_q;
+  logic       [                  1:0] b_resp_q;
+  logic       [         IDX_BITS-1:0] bid;
+  logic       [         JOB_BITS-1:0] b_job;
+  logic                               job_done;
+  logic                               done_is_cpl;
+  logic                               done_in_ready;
+  logic                               done_valid;
+  logic       [         JOB_BITS-1:0] done_job;
+  logic       [$clog2(NUM_B2H+1)-1:0] done_count;
+  logic                               rsp_fire;
+  logic                               cdone_in_ready;
+  logic                               cdone_valid;
+  logic       [         JOB_BITS-1:0] cdone_job;
+  logic       [ $clog2(NUM_CJ+1)-1:0] cdone_count;
+  logic                               cpl_rsp_fire;
 
   assign req_is_cpl = (req_i.kind == DMA_CPL_WR);
   assign job_free   = ~job_busy_q;
@@ -358,9 +307,8 @@ module idn_dma_wr #(
   assign b2h_id_ok = (b2h_ids_q < CNT_BITS'(B2H_IDS));
   assign burst_ready = (state_q == E_WALK) && id_avail && b2h_id_ok && aw_free && wq_in_ready;
   assign burst_fire = burst_valid && burst_ready;
-  assign cpl_aw_fire = (state_q == E_CPL_AW) && id_avail && aw_free && wq_in_ready && cq_in_ready;
-  assign tail_fire   = (state_q == E_IDLE) && tail_valid && id_avail && aw_free && wq_in_ready &&
-                       cq_in_ready;
+  assign cpl_aw_fire = (state_q == E_CPL_AW) && id_avail && aw_free && wq_cpl_ready;
+  assign tail_fire = (state_q == E_IDLE) && tail_valid && id_avail && aw_free && wq_cpl_ready;
   assign aw_load = burst_fire || cpl_aw_fire || tail_fire;
   assign load_job = tail_fire ? tail_job : cur_job_q;
 
@@ -434,83 +382,38 @@ module idn_dma_wr #(
     end
   end
 
-  idn_fifo_sync #(
-      .T    (w_burst_t),
-      .DEPTH(WQ_DEPTH)
-  ) u_w_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wq_in_valid),
-      .in_ready_o (wq_in_ready),
-      .in_data_i  (wq_in),
-      .out_valid_o(wq_valid),
-      .out_ready_i(wq_pop),
-      .out_data_o (wq_head),
-      .count_o    (wq_count)
-  );
-
-  idn_fifo_sync #(
-      .T    (w_cpl_t),
-      .DEPTH(CQ_DEPTH)
-  ) u_cpl_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (cpl_aw_fire || tail_fire),
-      .in_ready_o (cq_in_ready),
-      .in_data_i  (cq_in),
-      .out_valid_o(cq_valid),
-      .out_ready_i(act_done && act_cpl_q),
-      .out_data_o (cq_head),
-      .count_o    (cq_count)
-  );
-
   // ---------------------------------------------------------------------------------------
-  // Data stage: the queued bursts in AW order. The next burst is loaded in the cycle the
-  // current one issues its last buffer read or completion beat, so bursts follow back to
-  // back.
+  // Data stage: buffer reads and completion beats of the queued bursts, W FIFO, W channel.
   // ---------------------------------------------------------------------------------------
-  assign bufr_fire = bufr_req_valid_o && bufr_req_ready_i;
-  // The completion beats enter the W FIFO only behind every buffer read in flight, so
-  // the W FIFO stays in AW order.
-  assign cpl_push = act_q && act_cpl_q && (meta_count == '0) && wf_in_ready;
-  assign cpl_beat_last = (rd_left_q == BEAT_BITS'(1));
-  assign act_done      = act_cpl_q ? (cpl_push && cpl_beat_last) :
-                                     (bufr_fire && (rd_left_q == BEAT_BITS'(1)));
-  assign act_load = wq_valid && (!act_q || act_done);
-  assign wq_pop = act_load;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      act_q <= 1'b0;
-    end else if (act_load) begin
-      act_q <= 1'b1;
-    end else if (act_done) begin
-      act_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (act_load) begin
-      act_cpl_q  <= wq_head.is_cpl;
-      act_job_q  <= wq_head.job;
-      act_slot_q <= wq_head.slot;
-      act_meta_q <= wq_head.meta;
-      word_q     <= wq_head.word;
-      rd_left_q  <= wq_head.beats;
-      cpl_beat_q <= CPL_IDX'(wq_head.word);
-    end else begin
-      if (bufr_fire) begin
-        rd_left_q <= rd_left_q - 1'b1;
-        word_q    <= word_q + 1'b1;
-      end
-      if (cpl_push) begin
-        rd_left_q  <= rd_left_q - 1'b1;
-        cpl_beat_q <= cpl_beat_q + 1'b1;
-      end
-    end
-  end
+  idn_dma_wr_data #(
+      .CFG      (CFG),
+      .buf_req_t(buf_req_t),
+      .buf_rsp_t(buf_rsp_t),
+      .w_burst_t(w_burst_t),
+      .w_cpl_t  (w_cpl_t)
+  ) u_data (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (wq_in_valid),
+      .in_ready_o      (wq_in_ready),
+      .in_cpl_ready_o  (wq_cpl_ready),
+      .in_i            (wq_in),
+      .in_cpl_i        (cq_in),
+      .aw_valid_i      (aw_valid_q),
+      .aw_ready_i      (aw_ready_i),
+      .bufr_req_valid_o(bufr_req_valid_o),
+      .bufr_req_ready_i(bufr_req_ready_i),
+      .bufr_req_o      (bufr_req_o),
+      .bufr_rsp_valid_i(bufr_rsp_valid_i),
+      .bufr_rsp_i      (bufr_rsp_i),
+      .ecc_err_o       (ecc_err),
+      .ecc_job_o       (ecc_job),
+      .w_valid_o       (w_valid),
+      .w_ready_i       (w_ready_i),
+      .w_data_o        (w_data),
+      .w_strb_o        (w_strb),
+      .w_last_o        (w_last)
+  );
 
   // ---------------------------------------------------------------------------------------
   // AW register and IDs.
@@ -571,141 +474,6 @@ module idn_dma_wr #(
       end else if (!burst_fire && b_valid_q && !ctx_cpl_q[bid]) begin
         b2h_ids_q <= b2h_ids_q - 1'b1;
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Buffer reads: issued while the W FIFO has room for every read in flight.
-  // ---------------------------------------------------------------------------------------
-  assign credit_ok        = (WF_CNT_BITS + 1)'(wf_count) + (WF_CNT_BITS + 1)'(meta_count) <
-                            (WF_CNT_BITS + 1)'(WF_DEPTH);
-  assign bufr_req_valid_o = act_q && !act_cpl_q && credit_ok;
-
-  always_comb begin
-    bufr_req_o      = '0;
-    bufr_req_o.we   = 1'b0;
-    bufr_req_o.slot = act_slot_q;
-    bufr_req_o.word = word_q;
-  end
-
-  // Bytes of a slot word that a job with host metadata delivers: the data and metadata
-  // bytes of the slot (below META_END); the rest of the metadata granule is sent as zero,
-  // and its words, past the codeword or never written, are not checked for buffer ECC.
-  localparam int unsigned META_END = CFG.sector_bytes + CFG.meta_bytes;
-
-  function automatic logic [STRB_BITS-1:0] meta_keep(input logic [WORD_BITS-1:0] word);
-    logic [STRB_BITS-1:0] keep;
-    for (int unsigned b = 0; b < STRB_BITS; b++) begin
-      keep[b] = (32'(word) * BEAT_BYTES + b) < META_END;
-    end
-    return keep;
-  endfunction
-
-  // Last-beat flag, job and kept bytes of each read in flight; buffer responses return in
-  // request order.
-  typedef struct packed {
-    logic                 last;
-    logic [JOB_BITS-1:0]  job;
-    logic [STRB_BITS-1:0] keep;
-  } rd_meta_t;
-
-  rd_meta_t                 meta_in;
-  rd_meta_t                 meta_out;
-  logic     [DATA_BITS-1:0] keep_bits;
-
-  assign meta_in = '{
-          last: (rd_left_q == BEAT_BITS'(1)),
-          job: act_job_q,
-          keep: act_meta_q ? meta_keep(word_q) : '1
-      };
-
-  for (genvar b = 0; b < STRB_BITS; b++) begin : gen_keep_bits
-    assign keep_bits[8*b+:8] = {8{meta_out.keep[b]}};
-  end
-  assign meta_last = meta_out.last;
-  assign meta_job  = meta_out.job;
-
-  idn_fifo_sync #(
-      .T    (rd_meta_t),
-      .DEPTH(WF_DEPTH)
-  ) u_meta_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (bufr_fire),
-      .in_ready_o (meta_in_ready),
-      .in_data_i  (meta_in),
-      .out_valid_o(meta_valid),
-      .out_ready_i(bufr_rsp_valid_i),
-      .out_data_o (meta_out),
-      .count_o    (meta_count)
-  );
-
-  // Completion beats: a 16-byte entry split over narrow beats, or placed in its lane of a
-  // wide beat with the matching strobes.
-  if (CPL_BEATS > 1) begin : gen_cpl_split
-    // The completion fills whole beats: its place in the bus word is not needed.
-    logic unused_addr_lsb;
-    assign unused_addr_lsb = ^cq_head.addr_lsb;
-    assign cpl_beat.data   = cq_head.data[cpl_beat_q*DATA_BITS+:DATA_BITS];
-    assign cpl_beat.strb   = '1;
-  end else if (CPL_LANES > 1) begin : gen_cpl_lane
-    logic [BEAT_SIZE-CPL_SHIFT-1:0] lane;
-    assign lane          = cq_head.addr_lsb[BEAT_SIZE-1:CPL_SHIFT];
-    assign cpl_beat.data = {CPL_LANES{cq_head.data}};
-    assign cpl_beat.strb = STRB_BITS'({CPL_BYTES{1'b1}}) << (CPL_BYTES * lane);
-  end else begin : gen_cpl_whole
-    logic unused_addr_lsb;
-    assign unused_addr_lsb = ^cq_head.addr_lsb;
-    assign cpl_beat.data   = cq_head.data;
-    assign cpl_beat.strb   = '1;
-  end
-  assign cpl_beat.last = cpl_beat_last;
-
-  always_comb begin
-    wf_in_valid = bufr_rsp_valid_i || cpl_push;
-    if (bufr_rsp_valid_i) begin
-      wf_in.data = bufr_rsp_i.rdata & keep_bits;
-      wf_in.strb = '1;
-      wf_in.last = meta_last;
-    end else begin
-      wf_in = cpl_beat;
-    end
-  end
-
-  // The W FIFO is over 4,096 bits in the datacenter configuration (eight 577-bit beats),
-  // so it sits in a RAM wrapper.
-  idn_fifo_sync_ram #(
-      .T    (w_beat_t),
-      .DEPTH(WF_DEPTH)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wf_in_valid),
-      .in_ready_o (wf_in_ready),
-      .in_data_i  (wf_in),
-      .out_valid_o(wf_valid),
-      .out_ready_i(w_fire),
-      .out_data_o (wf_out),
-      .count_o    (wf_count)
-  );
-
-  // W order: the next W burst is the (issued AW count - finished W bursts)-th after the
-  // oldest unfinished one; it may start once its AW is offered (in the AW register) or
-  // accepted. aw_ahead_q is -1 when the W burst of the AW still in the register finished.
-  assign w_allow    = (aw_ahead_q > 0) || ((aw_ahead_q == 0) && aw_valid_q);
-  assign w_valid    = wf_valid && w_allow;
-  assign w_fire     = w_valid && w_ready_i;
-  assign wlast_fire = w_fire && wf_out.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_ahead_q <= '0;
-    end else if (aw_fire && !wlast_fire) begin
-      aw_ahead_q <= aw_ahead_q + 1'b1;
-    end else if (wlast_fire && !aw_fire) begin
-      aw_ahead_q <= aw_ahead_q - 1'b1;
     end
   end
 
@@ -801,8 +569,7 @@ module idn_dma_wr #(
       for (int unsigned j = 0; j < NUM_JOBS; j++) begin
         if (job_alloc[j]) begin
           job_ecc_q[j] <= 1'b0;
-        end else if (bufr_rsp_valid_i && bufr_rsp_i.ecc_err && (meta_out.keep != '0) &&
-                     (meta_job == JOB_BITS'(j))) begin
+        end else if (ecc_err && (ecc_job == JOB_BITS'(j))) begin
           job_ecc_q[j] <= 1'b1;
         end
       end
@@ -943,9 +710,9 @@ module idn_dma_wr #(
     axi_req_o.aw.cache = AXI_CACHE;
     axi_req_o.aw.prot  = AXI_PROT;
     axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.w.data   = wf_out.data;
-    axi_req_o.w.strb   = wf_out.strb;
-    axi_req_o.w.last   = wf_out.last;
+    axi_req_o.w.data   = w_data;
+    axi_req_o.w.strb   = w_strb;
+    axi_req_o.w.last   = w_last;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.b_ready  = 1'b1;
   end
@@ -981,29 +748,6 @@ module idn_dma_wr #(
   assert property (@(posedge clk_i)
     aw_valid_q |-> (((32'(aw_addr_q) % PAGE_BYTES) & ~32'(BEAT_BYTES - 1)) +
                     (32'(aw_len_q) + 1) * BEAT_BYTES <= PAGE_BYTES));
-  assert_w_held_until_ready :
-  assert property (@(posedge clk_i) (w_valid && !w_ready_i) |=> (w_valid && $stable(wf_out)));
-  assert_w_never_ahead_of_aw :
-  assert property (@(posedge clk_i) aw_ahead_q >= -1);
-  assert_bufr_held_until_ready :
-  assert property (@(posedge clk_i)
-    (bufr_req_valid_o && !bufr_req_ready_i) |=> (bufr_req_valid_o && $stable(
-      bufr_req_o
-  )));
-  assert_buffer_response_expected :
-  assert property (@(posedge clk_i) bufr_rsp_valid_i |-> meta_valid);
-  assert_w_fifo_no_overflow :
-  assert property (@(posedge clk_i) wf_in_valid |-> wf_in_ready);
-  assert_meta_fifo_no_overflow :
-  assert property (@(posedge clk_i) bufr_fire |-> meta_in_ready);
-  assert_cpl_data_queued :
-  assert property (@(posedge clk_i) (act_q && act_cpl_q) |-> cq_valid);
-  assert_w_queue_no_overflow :
-  assert property (@(posedge clk_i) wq_in_valid |-> wq_in_ready);
-  assert_cpl_queue_within_w_queue :
-  assert property (@(posedge clk_i) 32'(cq_count) <= 32'(wq_count) + 32'(act_q));
-  assert_cpl_behind_buffer_data :
-  assert property (@(posedge clk_i) cpl_push |-> !bufr_rsp_valid_i);
   assert_b_id_outstanding :
   assert property (@(posedge clk_i) b_valid_q |-> ((32'(b_id_q) < NUM_IDS) && id_busy[bid]));
   assert_completions_within_busy_jobs :
@@ -1025,13 +769,6 @@ module idn_dma_wr #(
   assert property (@(posedge clk_i)
     tail_fire |-> (job_head_q[tail_job] == 1'b0 && job_cnt_q[tail_job] == '0 &&
                    !job_issued_q[tail_job]));
-  // Wide bus: a completion is one beat carrying its 16 bytes whole.
-  assert_wide_cpl_one_whole_beat :
-  assert property (@(posedge clk_i) (cpl_push && !CPL_SPLIT) |-> (cpl_beat.last && ($countones(
-      cpl_beat.strb
-  ) == CPL_BYTES)));
-  assert_narrow_cpl_beats_whole :
-  assert property (@(posedge clk_i) (cpl_push && CPL_SPLIT) |-> (cpl_beat.strb == '1));
   assert_b2h_rsp_is_b2h :
   assert property (@(posedge clk_i) rsp_valid_o |-> (rsp_o.kind == DMA_B2H));
   assert_rsp_held_until_ready :
