@@ -76,6 +76,7 @@ rtl/dma/idn_dma_desc_rob.sv
 rtl/dma/idn_dma_id_alloc.sv
 rtl/dma/idn_dma_walk.sv
 rtl/dma/idn_dma_rd.sv
+rtl/dma/idn_dma_wr_data.sv
 rtl/dma/idn_dma_wr.sv
 rtl/dma/idn_dma.sv
 rtl/frontend/idn_fe_abortq.sv
