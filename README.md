@@ -29,15 +29,23 @@ Each item below runs in the top-level tests (`make test`, both configurations) o
 codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known issues.
 
 - Four submission rings in host memory, deficit round-robin fetch by descriptors (a ring's
-  weight sets its descriptors per turn; a fetch never takes more than the allowance left)
-  into a descriptor buffer per ring, handed to validation by the same weights, 64-byte
+  weight sets its descriptors per turn; an issue may overdraw the allowance, repaid in later
+  turns: known issues) into a descriptor buffer per ring, handed to validation by the same weights, 64-byte
   descriptors with an eight-segment scatter list, validation with error completions
-  (opcode, tag in flight, address range, t, sector mask, scatter list), and a doorbell
-  range check with an error cause and interrupt.
+  (opcode, tag in flight, address range, t, sector mask, scatter list, XOR fields: a
+  descriptor with any XOR field set completes `ST_XOR_ERROR`, since XOR parity is not built
+  at the top), and a doorbell range check with an error cause and interrupt.
 - Tag table (256 / 16 entries), 16-byte completions out of order by tag with a phase bit,
   coalesced completion interrupt (count, and a time-out that runs from the first uncounted
-  completion) and error interrupt; abort by tag in every state, answered once, held until
-  the die scheduler takes it.
+  completion) and error interrupt; abort by tag in every state, answered once, held as a
+  pending bit per tag until the die scheduler takes it (a round-robin pick); an abort of a
+  tag not yet in the tag table is held for that tag and applied when its descriptor is
+  accepted (`ST_ABORTED`, nothing reaches the die), and `REG_STAT_ABORT_MISS` counts aborts
+  that could be neither applied nor held.
+- Block order from acceptance (`idn_fe_order`): every accepted command joins the chain of
+  its die and block when it is accepted, and is handed to the die scheduler only after every
+  older command of that block, so a program waiting for its host data holds back the younger
+  reads and erases of its block, and only those.
 - Read, program (ECC or raw), erase and reset; two-plane merging of queued commands (merge
   window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
   chain, one- and two-plane) and one-plane cache program (15h, 10h for the last page;
@@ -58,7 +66,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
 - Bounded waits everywhere on the NAND side: the PHY adapter's waits for status bytes,
   data-out bytes and transmit credits end after `timeout_misc` cycles with a time-out
   event; a channel reset flushes the adapter (queues dropped, credits resynchronized with
-  the PHY, the codec's partial receive-stream state dropped) before FFh goes to every die.
+  the PHY, the codec's receive-stream state and unpaired records of the channel dropped
+  and acknowledged by the codec, every step bounded by `timeout_misc`, an expired one
+  reported as the error cause `ERR_FLUSH`) before FFh goes to every die.
 - Per-sector metadata to and from host memory (`meta_en` in the descriptor): after the
   sectors' data in the scatter space, one 64-byte granule per sector (`doc/units/dma.rst`);
   the encoder takes it from the slot and a read returns it. Without `meta_en` the block
@@ -67,8 +77,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   (ABORTED only before the die executed the command, otherwise the NAND result with an
   abort-too-late flag), read retry through a 16-entry table of feature writes from the
   descriptor's first entry, program and erase failures per plane, a time-out per operation
-  that resets its channel (FFh to every die, `t_rst`, bounded ready poll; the channel's other
-  operations end with a channel-reset status), a reset status of its own, SLVERR or DECERR
+  that resets its die alone (FFh under its CE, `t_rst`, bounded ready poll; the channel's
+  other dies keep working), a channel reset (flush, FFh to every die, the others' operations
+  end with a channel-reset status) only for faults of the bus itself (status or data bytes,
+  transmit credits), a die whose recovery reset fails taken offline (`REG_DIE_OFFLINE`,
+  error cause; its commands complete `ST_DIE_OFFLINE` with no bus cycle; `REG_DIE_ONLINE`
+  resets it and brings it back), a reset status of its own, SLVERR or DECERR
   completing the command with an error, a failed descriptor fetch reported by ring and
   index, a failed completion write retried once and then the completion ring frozen with
   its slot latched, a read's frame held until every decode job has returned; a program
@@ -79,7 +93,13 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   while it waits for a frame, so validation and reads to other dies go on.
 - BCH per command, t from 4 to 72 (datacenter) or 4 to 8 (boot) per 1 KiB / 512 B sector:
   syndromes computed on the receive stream while the codeword is written to the buffer (no
-  sector is read back for decoding), by combined MPCN encoder and syndrome lanes with a
+  sector is read back for decoding), each decode sector numbered per channel on the receive
+  stream and its decode job, the number kept with its syndrome and check records and
+  compared at pairing (a sector cut after the codec closed it gets a discard job; a job
+  that does not pair is answered `SEC_PAIR_ERR`, completed `ST_PAIR_ERROR`, never
+  corrected or delivered, and raises `ERR_CODEC_PAIR`); dispatch by class (raw, encode,
+  release and solver jobs each gated by their destination's room before arbitration) and a
+  register slice on each receive stream; by combined MPCN encoder and syndrome lanes with a
   t-select feedback multiplexer, flattened p-step matrices and a state bank per channel;
   zero-syndrome and erased sectors released without the solver; a pool of t-iteration
   inversionless Berlekamp-Massey solvers; MPCN Chien search over the shortened length with a
@@ -100,10 +120,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   a registered bank grant,
   whole-page reservation before a transfer, and frame credits that keep a reserve for
   reads.
-- AXI4 master: INCR bursts that never cross 4 KiB, job tables for 32 reads and 16 writes
-  outstanding on distinct IDs, a write address stage that runs ahead of the data, and
-  completion-write responses on a port of their own, so they never wait behind
-  buffer-to-host responses.
+- AXI4 master: INCR bursts that never cross 4 KiB, 32 reads and 16 writes outstanding on
+  distinct IDs, a write address stage that runs ahead of the data, job entries and a write
+  ID kept for completion writes (data writes never hold every entry, so a completion always
+  gets out), completion-write responses on a port of their own, and whole completions (on
+  the 64-bit bus the beat with the phase bit is written after the response of the other
+  beat; on the 512-bit bus an entry is one beat).
 - APB4 registers from one SystemRDL description (`rtl/regs/idn_regs.rdl`): the C header,
   the register map of `doc/registers.rst`, an IP-XACT description (`doc/ipxact/`) and the
   register test's table are generated from it (`make regs`); the ONFI opcode table and every
