@@ -329,48 +329,76 @@ Block order from acceptance (``idn_fe_order``)
   block posted behind a program of it would reach the die first. "Same block" is the block
   address with its plane bit: the two blocks of a plane pair are different blocks, so a
   pair of programs or reads is never ordered against itself and the scheduler still merges
-  it. Resets (no block) are not ordered.
+  it.
 
-  State, one entry per tag: pending (accepted, not yet linked or ended), held (an older
-  command of its block is pending), parked (pushed while held), youngest of its block
-  (the chain's tail), a successor flag, successor and predecessor tags, and the command's
-  die and block. The pending commands of one die and block form a chain in acceptance
-  order; only its head is not held.
+  A read stays in its block's order until its final completion, not only until its first
+  link: ``idn_recovery`` decides a retry after the read's NAND completion and the retry is
+  a new scheduler command of the same tag, linked at once, so a younger program or erase
+  of the block linked after the first attempt would otherwise reach the die before the
+  retry and the retry would read a page the younger command changed. A younger program or
+  erase of a block is therefore linked only when every older read of the block has been
+  released (its completion queued, its tag freed: no retry follows). Younger reads of the
+  block are still linked at the older read's link: the die scheduler lets reads of one
+  block pass each other, and sequential and cache reads of a block must not wait for each
+  other's completions.
+
+  State, one entry per tag: pending (in its chain), held (its link waits for an older
+  command), head (oldest of its chain), read, linked (a read linked, still in its chain),
+  parked (pushed while held), youngest of its block (the chain's tail), a successor flag,
+  successor and predecessor tags, and the command's die and block. The pending commands of
+  one die and block form a chain in acceptance order: first the linked reads, then the
+  commands not yet linked. A command is released (not held) when it is the head, or when it
+  is a read that follows a linked read; a program or erase is released only as the head,
+  that is once every older command of its block has left the chain.
 
   * Insert: the acceptance is registered; the next cycle its die and block are compared
     with those of every tag (``num_tags`` equality compares, registered); the cycle after,
     the compare masked with the youngest flags names the block's youngest pending command
-    (at most one, a one-hot AND-OR encode): the new command becomes its successor and is
-    held, or it is the head of a new chain. The insert is done two cycles after the
-    acceptance; the command's first push comes no earlier than three cycles after it
-    (asserted). Acceptances are at least four cycles apart.
-  * Push (registered): a command that is not held (also a retry or a reset, which are never
-    pending) is linked in the next cycle; a held one is parked (its payload waits in the
-    list RAM). A held command that is stopped (abort) is linked at once: the list output
-    drops it, it never reaches the scheduler, and it completes ``ST_ABORTED`` without
-    waiting for the older command.
-  * Chain exit, applied the cycle after the link or the release: a head that leaves (linked,
-    or a program stopped before its push, seen as the release of a pending tag) clears its
-    successor's held flag; a held command that leaves (a stopped program that ends before
-    its push, or a stopped command linked early) is spliced out, its successor following
-    its predecessor (or its predecessor becoming the youngest again). One exit per cycle:
-    the flow gives at most one push or release per cycle (asserted), and the picked links
-    below wait for a cycle without either. An insert and an exit of its tail in the same
-    cycle are merged (the new command is not held if the tail was the head, and follows
-    the tail's predecessor if the tail was spliced out).
+    (at most one, a one-hot AND-OR encode; the same vector ANDed with the linked flags
+    tells whether it is a linked read): the new command becomes its successor, released if
+    it is a read behind a linked read and held otherwise, or it is the head of a new chain.
+    The insert is done two cycles after the acceptance; the command's first push comes no
+    earlier than three cycles after it (asserted). Acceptances are at least four cycles
+    apart.
+  * Push (registered): a command that is not held (also a retry, whose read is linked
+    already, or a reset, which is never pending) is linked in the next cycle; a held one is
+    parked (its payload waits in the list RAM). A held command that is stopped (abort, AXI
+    error) is linked at once: the list output drops it, it never reaches the scheduler, and
+    it completes ``ST_ABORTED`` without waiting for the older command. Only a pending
+    command's first link is a chain event; a retry's link is not.
+  * Chain events, applied the cycle after the link or the release. The first link of a
+    released read marks it linked; it stays in its chain, and a read that follows it is
+    released. Any other first link (a program or erase, which is the head, or a held
+    command that is stopped) and the release of a pending tag (a read's final completion
+    on every path: good, failed, aborted, AXI error, time-out, ``ST_DIE_OFFLINE``; or a
+    command that ended without a link, such as a program stopped before its push) are
+    exits. A head that leaves makes its successor the head and releases it; a command
+    that is not the head is spliced out, its successor following its predecessor (and
+    released if it is a read that now follows a linked read), or its predecessor becoming
+    the youngest again. A tag leaves its chain once: a release finds a tag that has left
+    no longer pending. One event per cycle: the flow gives at most one push or release per
+    cycle (asserted), and the picked links below wait for a cycle without either. An
+    insert and an event of its tail in the same cycle are merged (the new command is the
+    head if the tail was the head and left, follows the tail's predecessor if the tail was
+    spliced out, and counts the tail as linked if it is a read linked in that cycle).
   * Picked links: parked commands that are no longer held (or are stopped) are found by a
     lowest-set-bit search over a registered vector, the pick registered with its die (an
     AND-OR select), checked again and linked in a cycle without a direct link; the tag in
     the pick register is masked from the next pick, so a burst links one per cycle.
 
-  Cost (datacenter, 256 tags, 5 die and 11 block bits): 1,280 control flops, 4,096 flops
-  of successor and predecessor tags, 4,096 address flops (two arrays of 1,280 and 2,816
-  bits), 256 compare-result flops, 512 pick flops; 256 16-bit equality compares (about
-  4,100 XNOR gates and 256 16-input ANDs), single-bit and 8-bit 256:1 selects at the
-  registered push, exit and pick tags, two 256-way one-hot encoders and one 256-bit
-  lowest-set-bit search, each between registers. Boot (16 tags): about 470 flops. Latency:
+  Cost (datacenter, 256 tags, 5 die and 11 block bits): 2,048 control flops (eight flags
+  per tag), 4,096 flops of successor and predecessor tags, 4,096 address flops (two arrays
+  of 1,280 and 2,816 bits), 256 compare-result flops, 512 pick flops; 256 16-bit equality
+  compares (about 4,100 XNOR gates and 256 16-input ANDs), a 256-bit AND-OR of the linked
+  flags, single-bit and 8-bit 256:1 selects at the registered push, event and pick tags
+  (the successor's read flag and the predecessor's linked flag are two selects in series:
+  the tag from the event tag, then the flag), two 256-way one-hot encoders and one 256-bit
+  lowest-set-bit search, each between registers. Boot (16 tags): about 520 flops. Latency:
   one cycle more from push to list than without the unit; a command held behind a
-  program is linked four cycles after the program's link at best.
+  program is linked four cycles after the program's link at best, a read held behind an
+  unlinked read four cycles after that read's link, and a program or erase behind a read
+  four cycles after the read's tag is released, which comes after its sector copies to
+  host memory.
 
   Bounds: the table has one entry per tag, so it cannot fill and never refuses an
   acceptance; a chain is at most ``num_tags`` long. A command waits only for the older
@@ -385,15 +413,43 @@ Block order from acceptance (``idn_fe_order``)
   taken at the list output, read frames by the sequencer at dispatch); a held program holds
   only its own frame. Reads and erases become ready at their ``EVT_INIT``, a program when
   its encode ends, or it ends without a push when stopped, which releases its successors
-  as a chain exit; a stopped held command links at once. Every held command is therefore
-  linked within the time its older commands of the block take to be ready.
+  as a chain exit; a stopped held command links at once. A linked read's retries and
+  completion need no younger command of its block: its retries are linked at once (it is
+  not held), its die credit comes back with each NAND completion, and its sector copies
+  use the B2H queue, which a held command never enters. Every held command is therefore
+  linked within the time its older commands of the block take to be ready, and, behind
+  a read, to complete.
 
-  Checks (assertions): a command is linked, unless stopped, only when no older command of
-  its die and block is still live (a simulation-only reference by acceptance number); a
-  held command links only when stopped; at most one youngest command per block; inserts of
-  free tags only, before the command's first push; one push or release per cycle; a parked
-  command never ends before its link; each link names a payload pushed earlier for that
-  die (``idn_fe_schedq``).
+  Resets are not held in the front end, by decision. A reset is pushed at its
+  ``EVT_INIT``, which the flow takes in acceptance order, so it enters its die's list
+  before every younger command of the die (each is linked at its push or later), and the
+  die scheduler keeps every entry younger than a reset behind it and runs the reset only
+  when the die has nothing in flight: younger commands of the die wait for the reset
+  (asserted, below), and a reset never cuts an operation short. What is not ordered is a
+  reset against the older commands of its die not yet linked: programs still waiting for
+  their host data or encode, and the commands held behind them in their block chains.
+  These run after the reset. Holding the reset for them would put firmware's means of
+  recovering a die behind host-memory traffic, and would need a die-wide barrier in the
+  unit (per-die counts of older commands not yet linked, a per-tag wait for the youngest
+  pending reset of the die, the counts moved at each reset's link) for an order that does
+  not change the flash: a reset changes no page or block, so an older program or erase
+  that runs after it writes the same data. The consequence for firmware: a reset is not a
+  fence for older commands; its completion says nothing about them, and firmware that
+  needs its earlier programs done before a reset waits for their completions before
+  posting it.
+
+  Checks (assertions), against a simulation-only reference by acceptance number that
+  includes resets: a command is linked for the first time, unless stopped, only when no
+  older command of its die and block is still live (accepted, not yet linked or
+  released); a program or erase is so linked only when no older read of its block is
+  still unreleased; no command is so linked while an older reset of its die is live. In
+  the unit: a held command links only when stopped; a program or erase links, unless
+  stopped, only as the head; the linked flags are reads only, and a read linked behind a
+  predecessor follows a linked read; a retry push is a linked read's, never held; head,
+  linked, parked, youngest and held flags only on pending tags, head never held; at most
+  one youngest command per block; inserts of free tags only, before the command's first
+  push; one push or release per cycle; a parked command never ends before its link; each
+  link names a payload pushed earlier for that die (``idn_fe_schedq``).
 
 Action queues (``idn_fifo_sync``): B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
@@ -470,10 +526,13 @@ What is not built, and known weak points
   request waits behind the frame requests of earlier programs, whatever their dies.
 * The per-die credits assume the scheduler frees a die-queue entry no later than the
   die's NAND completion reaches the front end.
-* Block order covers each command from its acceptance to its first link. A read retry is
-  linked directly when its attempt completes, so a younger program or erase of the same
-  block that was accepted and linked after the first attempt may run before the retry.
-  Resets are not ordered against the commands of their die.
+* A program or erase behind a read of its block waits for the read's completion to be
+  queued (its tag release), which comes after the read's sector copies to host memory,
+  not at the NAND completion where ``idn_recovery`` decides that no retry follows; a read
+  followed by an erase of its block therefore takes the read's copy time more than the
+  order needs.
+* A reset is not ordered against the older commands of its die that are not yet linked
+  (see "Block order from acceptance"): it is not a fence for them.
 * The block-order unit's 256 parallel address compares, 256-bit lowest-set-bit search and
   256:1 selects are each between registers, but their timing at 400 MHz is not measured.
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).

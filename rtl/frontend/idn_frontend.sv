@@ -545,6 +545,7 @@ module idn_frontend #(
       .acc_die_i   (accept_static.die),
       .acc_block_i (accept_static.block),
       .acc_track_i (accept_static.op != NOP_RESET),
+      .acc_read_i  (accept_static.op == NOP_READ),
       .push_valid_i(sq_push_valid),
       .push_tag_i  (sq_push.tag),
       .push_die_i  (sq_push.die),
