@@ -626,3 +626,34 @@ completed ``ST_XOR_ERROR`` with ``xor_info`` 2 and a read after them ran (boot).
 the datacenter tests outside this list, the fault campaign at length, a formal proof or a
 bench of ``idn_fe_order`` of its own; no committed test reaches a held command that is
 spliced out (a program stopped before its push while younger commands wait behind it).
+
+The release of programs and erases at the final completion of older reads of their block
+(and the reset assertions) were linted (``make lint-verilator-boot lint-slang-boot
+lint-verilator-datacenter lint-slang-datacenter lint-format``: clean) and elaborated
+(``make elab-boot-top``: no problem found; ``elab-datacenter-top`` not run), and run with
+assertions on, builds without line coverage: ``make test-top-boot`` (seed 1 and the
+random seeds): 71 of 72 pass, the failure the listed ``cache_program``; datacenter
+``smoke``, ``random`` (seed 1 and seeds 7, 13, 20, 25, 33), ``cache_read``,
+``fig_read_2plane`` and ``fig_random_4k`` (seed 1): all pass, with
+``read_2plane_cache_bytes_per_cycle`` 27.38, ``random_4k_dq_busy_percent`` 80.52 and
+``axi_writes_outstanding_peak`` 11, the figures of the tree before the change (above).
+Not run in datacenter: ``hol``, ``fig_program_2plane`` and the other tests. The boot fault
+campaign at 100 rounds per kind (``make faults-<kind> TOP_FAULTS_PER_KIND=100``):
+``retry_corrected``, ``retry_exhausted``, ``slverr_during_retry`` and ``abort_in_array``
+clean; ``abort_queued`` reports one read completed without ``abort_late`` after a late
+abort, and the tree before the change reports the same read at the same cycle (seed 1);
+``abort_data_out``, ``abort_codec_dma``, ``abort_erase_late``, ``die_stuck_busy``,
+``axi_data_read_slverr``, ``axi_data_write_slverr`` and ``reset_traffic``: clean.
+A throwaway probe (not committed; the retry test's body replaced, boot) posts in one
+doorbell a read with ``t + 1`` bit errors in one sector on its first attempt only
+(``retry_max`` 2) and an erase of its block, and on a second die two reads of the block
+(the first retried the same way) and an erase of it: on the tree before the change it
+fails with six scoreboard errors (the retried sectors of both dies come back erased: the
+erase ran between the read's first attempt and its retry); on this tree it passes with no
+assertion. The same probe on a copy with a planted bug (a program or erase released
+behind a linked read, at insert and at the read's link) stops on the assertion that a
+program or erase is released only as the head of its chain, and with that assertion
+taken out on the reference assertion that no program or erase is linked while an older
+read of its block is unreleased. No committed test posts a
+retried read and a younger program or erase of its block; a test of it is not written
+here.
