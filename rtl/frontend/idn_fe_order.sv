@@ -551,7 +551,8 @@ module idn_fe_order #(
     lv_rdl |-> rd_q[lv_tag_q] && !lnk_q[lv_tag_q] && !held_q[lv_tag_q]);
   assert_non_head_has_pending_predecessor :
   assert property (@(posedge clk_i)
-    (lv_valid_q && !lv_head) |-> pend_q[lv_pred] && succ_v_q[lv_pred] && (succ_q[lv_pred] == lv_tag_q));
+    (lv_valid_q && !lv_head)
+      |-> pend_q[lv_pred] && succ_v_q[lv_pred] && (succ_q[lv_pred] == lv_tag_q));
   // Linked commands in a chain are reads, and only behind linked reads: a linked read's
   // predecessor is a linked read, so younger reads are released only behind linked ones.
   assert_linked_is_read :
