@@ -127,26 +127,43 @@ discards"). The number travels with the sector's records:
 
 A channel's records are the syndromes at its lane's output for its bank and the head of
 its check queue; an assertion checks that both carry the same number. A DEC or
-``CODEC_DISCARD`` job of channel c is considered only while the records are there, not
-being purged, and the channel has no flush request. Its number is compared with the
-records':
+``CODEC_DISCARD`` job of channel c is considered only while the records are there and the
+channel has no flush request. The compare of its number with the records' is registered:
+it is taken in the cycle the job and the records first meet at their heads (with the
+job's mode and its release class, zero syndromes or erased) and used from the next cycle,
+as long as neither has left (``assert_pair_flags_current``). Dispatch is therefore
+decided from flops (the pairing flags, the rooms, the arbiter's state), not through the
+adapter's job-queue head and the compare; a paired job waits one cycle more. Then:
 
 * equal: a DEC job is a dispatch candidate and takes the records with it when it
   dispatches. A discard drops them at once (no response).
-* different: the job is not paired. A DEC job goes to the raw response queue through the
-  raw merge, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never
-  corrected or released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle,
-  registered), the assertion ``assert_pairing_in_sequence`` fires in simulation, and the
-  channel purges: it drops its records, as they reach the head, while their number is at or
-  before the job's (modulo 256: the difference from the record's number to the job's is
-  below 128), and stops at the first later one. The job's own records go with the stale
-  ones, so the channel pairs again from its next sector.
+* different, outside a purge or with the job's number not within ``PURGE_WIN`` (8) after
+  the records': the job is not paired. A DEC job goes to the raw response queue through
+  the raw merge, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never corrected or
+  released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle, registered),
+  the assertion ``assert_pairing_in_sequence`` fires in simulation, the records are
+  dropped if their number is before the job's (modulo 256, the difference from the
+  record's number to the job's below 128) and kept if after it (they belong to a later
+  job: the job came without its stream), and the channel starts a purge.
+* different in a purge, the job's number after the records' by less than ``PURGE_WIN``:
+  the records are stale (a later job is at the head and jobs come in order, so no job
+  comes for them) and are dropped without a response or error; the job stays and meets the
+  next records. The purge ends at the channel's next pairing or flush.
+
+So the channel pairs again from its next sector whichever way the numbers went wrong: a
+sector that got no job (the next job meets it, is answered ``SEC_PAIR_ERR``, and the
+following job's purge drops that job's own records), a job without its stream (answered,
+the records kept for their job), or a job with a wrong number (answered, its sector's
+records dropped if the number is after theirs, else dropped by the next job's purge). A
+purge never drops more than ``PURGE_WIN - 1`` records for one job, and a job whose number
+is further ahead is answered at once, so no job waits on records that never come.
 
 Numbers never wrap inside the unpaired records of one channel: at most the check queue
 (two), the hold register and the lane's record queue hold a channel's closed sectors.
 A pairing failure means a closed sector got neither its job nor a discard, or a job came
-without its stream; with the adapter of this tree neither happens, so no test outside the
-codec bench's own injection (not written yet) reaches the path.
+without its stream; with the adapter of this tree neither happens, so only the codec
+bench's injection (``pair_mismatch``: a job whose number is 37 after its sector's) reaches
+the path.
 
 Flush
 -----
@@ -350,7 +367,9 @@ stream slice, unit, select, step     4           4           slice, lane-word re
 basis transformers, squaring         1           1           syndromes valid
 job: last word written, fence, job   (top) 6 +   (top) 6 +   write queue, port register,
 queue, in parallel with the above    read lat.   read lat.   fence read (2 .. 13 loaded)
-pairing and dispatch merge           1           1           job waits for its syndromes
+pairing and dispatch merge           1 + 1       1 + 1       registered compare, then the
+                                                             merge; the job waits for its
+                                                             syndromes
 syndrome register, pool              2 t + 3     1 (bypass)  2 cycles per iteration
                                      = 147
 pool output merge and register       1           1

@@ -208,40 +208,58 @@ module idn_codec #(
   // Pairing. A channel's records (the syndromes at its lane's output, for its bank, and the
   // head of its check queue) are those of its oldest closed sector not yet paired; both
   // carry the sector's sequence number. A DEC or DISCARD job of channel c is considered
-  // only while its records are there, not being purged, and the channel is not flushing;
-  // its number is then compared with the records'. Equal: a DEC job may dispatch (below)
-  // and takes the records with it; a DISCARD drops them. Different: the job is not paired
-  // (a DEC job goes to the raw response path, answered SEC_PAIR_ERR; a DISCARD is
-  // dropped), pair_err_o pulses, and the channel purges: it drops its records while their
-  // number is at or before the job's (modulo 2^SEQ_W, half the range either way), so its
-  // next sector pairs again.
+  // only while its records are there and the channel is not flushing. The compare of its
+  // number with the records' is registered: it is taken in the cycle the job and the
+  // records meet and used from the next, while neither has left, so dispatch is decided
+  // from flops (pair_q, match_q, rel_q), not through the job queue's head and the compare.
+  // Equal: a DEC job may dispatch (below) and takes the records with it; a DISCARD drops
+  // them. Different: the job is not paired (a DEC job goes to the raw response path,
+  // answered SEC_PAIR_ERR; a DISCARD is dropped), pair_err_o pulses, the records are
+  // dropped if their number is before the job's (modulo 2^SEQ_W, half the range either
+  // way) and kept if after it (they belong to a later job), and the channel purges. In a
+  // purge, records whose number is before the head job's by less than PURGE_WIN are
+  // dropped without a response (a later job is at the head and jobs come in order, so no
+  // job comes for them); the purge ends at the next pairing or flush. A job number further
+  // ahead is a mismatch again, so no job waits on a purge for records that never come.
   // ---------------------------------------------------------------------------------------
-  logic [ NLANE-1:0] syn_valid;
-  logic [ NLANE-1:0] syn_ready;
-  syn_t              syn           [NLANE];
-  logic [BANK_W-1:0] syn_bank      [NLANE];
-  logic [ SEQ_W-1:0] syn_seq       [NLANE];
-  logic [   NCH-1:0] rec_valid;
-  logic [   NCH-1:0] rec_ready;
-  logic [   NCH-1:0] rec_drop;
-  logic [   NCH-1:0] seq_match;
-  logic [   NCH-1:0] mismatch_take;
-  logic [   NCH-1:0] disc_take;
-  logic [   NCH-1:0] purge_q;
-  logic [ SEQ_W-1:0] purge_seq_q   [  NCH];
-  logic [   NCH-1:0] purge_drop;
-  logic [   NCH-1:0] purge_end;
-  logic              pair_err_q;
-  logic [   NCH-1:0] is_dec;
-  logic [   NCH-1:0] raw_cand;
-  logic [   NCH-1:0] raw_take;
-  logic [   NCH-1:0] dec_cand;
-  logic [   NCH-1:0] dec_rel;
+  // More than the closed sectors a channel can hold (check queue, hold register, the lane's
+  // record queue), far less than half the number range.
+  localparam int unsigned PURGE_WIN = 8;
+
+  logic [     NLANE-1:0] syn_valid;
+  logic [     NLANE-1:0] syn_ready;
+  syn_t                  syn           [NLANE];
+  logic [    BANK_W-1:0] syn_bank      [NLANE];
+  logic [     SEQ_W-1:0] syn_seq       [NLANE];
+  logic [       NCH-1:0] rec_valid;
+  logic [       NCH-1:0] rec_drop;
+  logic [       NCH-1:0] rec_take;
+  logic [       NCH-1:0] meet;
+  logic [       NCH-1:0] meet_q;
+  logic [       NCH-1:0] pair_ok;
+  logic [       NCH-1:0] match_q;
+  logic [       NCH-1:0] before_q;
+  logic [       NCH-1:0] near_q;
+  logic [       NCH-1:0] rel_q;
+  logic [       NCH-1:0] pdec_q;
+  logic [       NCH-1:0] pdisc_q;
+  logic [       NCH-1:0] mismatch_take;
+  logic [       NCH-1:0] pair_take;
+  logic [       NCH-1:0] disc_take;
+  logic [       NCH-1:0] purge_q;
+  logic [       NCH-1:0] purge_drop;
+  logic                  pair_err_q;
+  logic [       NCH-1:0] is_dec;
+  logic [       NCH-1:0] raw_cand;
+  logic [       NCH-1:0] raw_take;
+  logic [       NCH-1:0] dec_cand;
+  logic [       NCH-1:0] dec_rel;
+  logic [NUM_JOB_IN-1:0] disp_ready;
 
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
     logic             is_raw;
     logic             is_disc;
-    logic [SEQ_W-1:0] purge_dist;
+    logic [SEQ_W-1:0] rec_dist;
 
     assign is_raw = (dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW);
     assign is_dec[c] = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DEC);
@@ -249,39 +267,55 @@ module idn_codec #(
 
     assign rec_valid[c] = syn_valid[c/BANKS] && (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) &&
                           rchk_valid[c] && !rx_flush_i[c];
-    // Records at or before the purge number: the distance from them to it is below half.
-    assign purge_dist = purge_seq_q[c] - rchk_seq[c];
-    assign purge_drop[c] = purge_q[c] && rec_valid[c] && !purge_dist[SEQ_W-1];
-    assign purge_end[c] = purge_q[c] && rec_valid[c] && purge_dist[SEQ_W-1];
-    assign rec_ready[c] = rec_valid[c] && !purge_drop[c];
-    assign seq_match[c] = (dec_job_i[c].seq == rchk_seq[c]);
+    // A pairing job and the records at their heads; the compare is registered.
+    assign meet[c] = dec_job_valid_i[c] && (is_dec[c] || is_disc) && rec_valid[c];
+    // From the records' number to the job's.
+    assign rec_dist = dec_job_i[c].seq - rchk_seq[c];
 
-    // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
-    // (zero syndromes, or erased by its zero-bit count) or to the solvers; discards here.
-    assign raw_cand[c] = dec_job_valid_i[c] &&
-                         (is_raw || (is_dec[c] && rec_ready[c] && !seq_match[c]));
-    assign dec_cand[c] = dec_job_valid_i[c] && is_dec[c] && rec_ready[c] && seq_match[c];
-    assign dec_rel[c] = syn[c/BANKS].zero || (dec_job_i[c].zero_count <= regs_i.erased_thresh);
-    assign disc_take[c] = dec_job_valid_i[c] && is_disc && rec_ready[c];
-    assign mismatch_take[c] = (disc_take[c] && !seq_match[c]) || (raw_take[c] && is_dec[c]);
-    assign rec_drop[c] = purge_drop[c] || (disc_take[c] && seq_match[c]);
-
-    // A flush drops every record, and the adapter numbers from zero again after it.
+    // The flags describe this cycle's heads in the next cycle only if neither leaves now.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        purge_q[c] <= 1'b0;
-      end else if (rx_flush_i[c]) begin
-        purge_q[c] <= 1'b0;
-      end else if (mismatch_take[c]) begin
-        purge_q[c] <= 1'b1;
-      end else if (purge_end[c]) begin
-        purge_q[c] <= 1'b0;
+        meet_q[c] <= 1'b0;
+      end else begin
+        meet_q[c] <= meet[c] && !dec_job_ready_o[c] && !rec_take[c];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (mismatch_take[c]) begin
-        purge_seq_q[c] <= dec_job_i[c].seq;
+      if (meet[c]) begin
+        match_q[c]  <= (rec_dist == '0);
+        before_q[c] <= (rec_dist != '0) && !rec_dist[SEQ_W-1];
+        near_q[c]   <= (rec_dist != '0) && (32'(rec_dist) < PURGE_WIN);
+        rel_q[c]    <= syn[c/BANKS].zero ||
+                       (dec_job_i[c].zero_count <= regs_i.erased_thresh);
+        pdec_q[c]   <= is_dec[c];
+        pdisc_q[c]  <= is_disc;
+      end
+    end
+
+    assign pair_ok[c] = meet[c] && meet_q[c];
+    assign purge_drop[c] = pair_ok[c] && purge_q[c] && near_q[c];
+
+    // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
+    // (zero syndromes, or erased by its zero-bit count) or to the solvers; discards here.
+    assign raw_cand[c] = dec_job_valid_i[c] &&
+                         (is_raw || (pair_ok[c] && pdec_q[c] && !match_q[c] && !purge_drop[c]));
+    assign dec_cand[c] = pair_ok[c] && pdec_q[c] && match_q[c];
+    assign dec_rel[c] = rel_q[c];
+    assign disc_take[c] = pair_ok[c] && pdisc_q[c] && !purge_drop[c];
+    assign mismatch_take[c] = (disc_take[c] && !match_q[c]) || (raw_take[c] && !is_raw);
+    assign pair_take[c] = (disc_take[c] && match_q[c]) || disp_ready[c];
+    assign rec_drop[c] = purge_drop[c] || (disc_take[c] && match_q[c]) ||
+                         (mismatch_take[c] && before_q[c]);
+    assign rec_take[c] = rec_drop[c] || disp_ready[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        purge_q[c] <= 1'b0;
+      end else if (rx_flush_i[c] || pair_take[c]) begin
+        purge_q[c] <= 1'b0;
+      end else if (mismatch_take[c]) begin
+        purge_q[c] <= 1'b1;
       end
     end
   end
@@ -342,7 +376,6 @@ module idn_codec #(
   logic                        enc_q_valid;
   codec_job_t                  enc_q_job;
   logic       [NUM_JOB_IN-1:0] disp_valid;
-  logic       [NUM_JOB_IN-1:0] disp_ready;
   codec_job_t                  disp_job_in     [NUM_JOB_IN];
   codec_job_t                  job;
   logic       [  JOB_IN_W-1:0] disp_idx;
@@ -840,7 +873,17 @@ module idn_codec #(
     // the job was answered SEC_PAIR_ERR and the channel purged.
     assert_pairing_in_sequence :
     assert property (@(posedge clk_i)
-      ((raw_take[c] && is_dec[c]) || disc_take[c]) |-> seq_match[c]);
+      ((raw_take[c] && is_dec[c]) || disc_take[c]) |-> dec_job_i[c].seq == rchk_seq[c]);
+    // The registered compare describes the heads it is used with.
+    assert_pair_flags_current :
+    assert property (@(posedge clk_i)
+      pair_ok[c] |-> match_q[c] == (dec_job_i[c].seq == rchk_seq[c]) &&
+                     pdec_q[c] == is_dec[c] && rel_q[c] == (syn[c/BANKS].zero ||
+                     (dec_job_i[c].zero_count <= regs_i.erased_thresh)));
+    // A purge drops only records before the head job's number.
+    assert_purge_drops_stale :
+    assert property (@(posedge clk_i)
+      purge_drop[c] |-> dec_job_i[c].seq != rchk_seq[c] && !rx_flush_i[c]);
     assert_pairing_at_dispatch :
     assert property (@(posedge clk_i)
       (dispatch_dec && job_chan[c]) |-> job.seq == rchk_seq[c] && job.seq == syn_seq[c/BANKS]);
