@@ -168,10 +168,14 @@ the path.
 Flush
 -----
 
-``rx_flush_i[c]`` is a level request from channel c's adapter (step 3 of its flush). While
-it is high the codec takes no DEC or discard job of channel c (raw jobs go on) and the
-records of c are not offered; a DEC job taken before took its records with it and
-completes normally. With the request high (``flush_go``):
+``rx_flush_i[c]`` is a level request from channel c's adapter (steps 3 and 4 of its
+flush). While it is high the records of c are not offered and no job of c is paired: a DEC
+job of c goes to the raw response queue through the raw merge, answered ``SEC_PAIR_ERR``
+(these are jobs of sectors the adapter reported whose drain expired, so that every
+reported sector gets one response; doc/units/phy_adapter.rst, "Flush"), a discard is
+dropped, raw jobs go on as usual; none of these pulses ``pair_err_o``. A DEC job taken
+before the request took its records with it and completes normally. With the request high
+(``flush_go``):
 
 * the stream's register slice and ``idn_codec_rx_chan`` drop their contents (partial
   sector, check data in work, check queue), and every group of the stream is taken and

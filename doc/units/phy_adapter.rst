@@ -297,28 +297,56 @@ these steps:
    access outstanding; write, end-of-sector, job and stream queues empty) or after
    ``timeout_misc`` cycles without progress (no stream group, job, buffer request or
    buffer response moved).
-3. Codec flush (``FL_REQ``): ``strm_flush_o`` (the codec's ``rx_flush_i[c]``) is high
-   until ``codec_ack_i`` (the codec's ``rx_flush_ack_o[c]``) comes, at most
+3. Codec flush (``FL_REQ``): ``strm_flush_o`` (the codec's ``rx_flush_i[c]``) rises and
+   the guard waits for ``codec_ack_i`` (the codec's ``rx_flush_ack_o[c]``), at most
    ``timeout_misc`` cycles. The codec drops the channel's partial stream state and every
    closed record no job has taken, then acknowledges (doc/units/codec.rst, "Flush").
-4. End (``FL_FIN``): with the request low, whatever step 2 left in the stream and job
-   queues is dropped (only after an expired wait), the sector numbers restart from zero,
-   and the guard waits for the buffer port to be idle (writes and fence reads already
-   accepted, and ``POP_DIN`` reads cut short, whose data is dropped; the buffer manager
-   answers every accepted request). Then ``flush_done_o`` rises and stays high until
-   ``flush_i`` falls; the adapter runs again from its reset state (space reservations
-   restart from zero once the queues are empty).
+   From the request on, the codec answers every job of the channel it takes without
+   pairing it: a decode job ``SEC_PAIR_ERR`` (never corrected or released as data), a
+   raw job as usual, a discard is dropped.
+4. End (``FL_FIN``): with the request still high, whatever step 2 left in the stream queue
+   is dropped (only after an expired wait), the sector numbers restart from zero, and the
+   jobs still in the job and end-of-sector queues (only after an expired drain) go on to
+   the codec, which answers them as in step 3. The guard waits until the buffer port is
+   idle (writes and fence reads already accepted, and ``POP_DIN`` reads cut short, whose
+   data is dropped; the buffer manager answers every accepted request) and the queues are
+   empty. Then the request falls, ``flush_done_o`` rises and stays high until ``flush_i``
+   falls; the adapter runs again from its reset state (space reservations restart from
+   zero once the queues are empty).
 
 A wait of steps 1 to 3 that expires (credits resynchronized, the drain or the acknowledge
 not complete within ``timeout_misc``) does not stop the flush: it goes on to the next step,
 and ``flush_timeout_o`` pulses once in the cycle ``flush_done_o`` rises (``ERR_FLUSH`` in
 ``REG_ERR_CAUSE`` where the top wires it to the register file). No step waits without a
 bound on the codec: the flush takes at most about ``3 x timeout_misc`` cycles plus 64 and the
-buffer port's drain. After a normal flush, every transmit credit is at its reset count,
-every reported sector's job has been issued, and neither the adapter nor the codec holds a
-partial sector or an unpaired record of the channel. After an expired drain, reported
-sectors whose jobs were dropped get no codec response (known issue of the front end's wait
-for them).
+buffer port's drain and the codec's take of the jobs left (step 4). After a normal flush,
+every transmit credit is at its reset count, every reported sector's job has been issued,
+and neither the adapter nor the codec holds a partial sector or an unpaired record of the
+channel.
+
+Every reported sector gets exactly one codec response, whatever the flush does:
+
+* A sector is reported (``PEV_DOUT_END``, counted by the sequencer in
+  ``nand_done_t.sec_jobs``) in the cycle its last word enters the write queue, and its
+  job enters the end-of-sector queue in the same cycle (``idn_phy_rx_wr``). From then the
+  job is in exactly one place: the end-of-sector queue, the job queue, or the codec.
+  Nothing drops either queue (a discard, which is never reported, is the only other entry,
+  and the codec answers it with nothing); a job leaves the end-of-sector queue when its
+  fence has been issued, which the buffer port does for every sector it wrote.
+* The adapter's flush ends only with both queues empty (step 4), so every reported job
+  has been taken by the codec by then, and the adapter's reset state afterwards holds none.
+* The codec answers every job it takes exactly once: a paired decode job through the
+  correction unit, an unpaired one (a mismatch, or a job of a flushing channel) and a raw
+  job through its raw response queue.
+* The take is bounded: with the flush request high, a job of the channel needs no records,
+  context or solver, only a place in the codec's raw response queue (round-robin over the
+  channels), which drains into the codec's response merge. So after the drain of step 2
+  has expired, the flush waits only on the codec's response path to the front end, which
+  every channel shares, not on the die, the bus or the codec's records.
+
+A sector of an expired drain is therefore answered ``SEC_PAIR_ERR`` (the front end
+completes its command ``ST_PAIR_ERROR``; ``flush_timeout_o`` has raised ``ERR_FLUSH``),
+unless it reached the correction unit before the request.
 
 In the codec, the stream's register slice and ``idn_codec_rx_chan`` of channel ``c`` take
 the flush as a level (doc/units/codec.rst, "Flush"). While it is high they drop their

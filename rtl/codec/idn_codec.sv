@@ -246,6 +246,7 @@ module idn_codec #(
   logic [       NCH-1:0] mismatch_take;
   logic [       NCH-1:0] pair_take;
   logic [       NCH-1:0] disc_take;
+  logic [       NCH-1:0] disc_pair;
   logic [       NCH-1:0] purge_q;
   logic [       NCH-1:0] purge_drop;
   logic                  pair_err_q;
@@ -298,14 +299,20 @@ module idn_codec #(
 
     // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
     // (zero syndromes, or erased by its zero-bit count) or to the solvers; discards here.
+    // In a flush the channel's records are gone: a DEC job still queued (the adapter's
+    // drain expired) is answered SEC_PAIR_ERR on the raw path and a discard is dropped,
+    // without pairing, so every sector the adapter reported gets one response.
     assign raw_cand[c] = dec_job_valid_i[c] &&
-                         (is_raw || (pair_ok[c] && pdec_q[c] && !match_q[c] && !purge_drop[c]));
+                         (is_raw || (is_dec[c] && rx_flush_i[c]) ||
+                          (pair_ok[c] && pdec_q[c] && !match_q[c] && !purge_drop[c]));
     assign dec_cand[c] = pair_ok[c] && pdec_q[c] && match_q[c];
     assign dec_rel[c] = rel_q[c];
-    assign disc_take[c] = pair_ok[c] && pdisc_q[c] && !purge_drop[c];
-    assign mismatch_take[c] = (disc_take[c] && !match_q[c]) || (raw_take[c] && !is_raw);
-    assign pair_take[c] = (disc_take[c] && match_q[c]) || disp_ready[c];
-    assign rec_drop[c] = purge_drop[c] || (disc_take[c] && match_q[c]) ||
+    assign disc_pair[c] = pair_ok[c] && pdisc_q[c] && !purge_drop[c];
+    assign disc_take[c] = disc_pair[c] || (dec_job_valid_i[c] && is_disc && rx_flush_i[c]);
+    assign mismatch_take[c] = (disc_pair[c] && !match_q[c]) ||
+                              (raw_take[c] && is_dec[c] && !rx_flush_i[c]);
+    assign pair_take[c] = (disc_pair[c] && match_q[c]) || disp_ready[c];
+    assign rec_drop[c] = purge_drop[c] || (disc_pair[c] && match_q[c]) ||
                          (mismatch_take[c] && before_q[c]);
     assign rec_take[c] = rec_drop[c] || disp_ready[c];
 
@@ -873,7 +880,8 @@ module idn_codec #(
     // the job was answered SEC_PAIR_ERR and the channel purged.
     assert_pairing_in_sequence :
     assert property (@(posedge clk_i)
-      ((raw_take[c] && is_dec[c]) || disc_take[c]) |-> dec_job_i[c].seq == rchk_seq[c]);
+      ((raw_take[c] && is_dec[c] && !rx_flush_i[c]) || disc_pair[c]) |->
+      dec_job_i[c].seq == rchk_seq[c]);
     // The registered compare describes the heads it is used with.
     assert_pair_flags_current :
     assert property (@(posedge clk_i)

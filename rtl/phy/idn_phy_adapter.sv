@@ -343,11 +343,9 @@ module idn_phy_adapter #(
   assert_no_event_while_flushing :
   assert property (@(posedge clk_i) $past(flushing) |-> !pevt_valid_o);
   assert_job_valid_held :
-  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i && !queue_drop) |=> job_valid_o);
+  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> job_valid_o);
   assert_job_stable :
-  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i && !queue_drop) |=> $stable(
-      job_o
-  ));
+  assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> $stable(job_o));
 `endif
 
 endmodule

@@ -10,10 +10,11 @@
 // byte); (2) it lets the receive stream and the reported sectors' jobs drain into the
 // codec, up to timeout_i cycles without progress; (3) it raises the codec's flush request
 // (strm_flush_o, level) and waits up to timeout_i cycles for its acknowledge
-// (codec_ack_i); (4) with the request low it drops what is left in the stream and
-// job queues (queue_drop_o) and waits for the buffer port to be idle, then raises
-// flush_done_o until flush_i falls. A wait of (1) to (3) that expires does not stop the
-// flush: flush_timeout_o pulses once when flush_done_o rises.
+// (codec_ack_i); (4) with the request still high it drops the stream queue (queue_drop_o)
+// and lets the jobs left (only after an expired drain) go to the codec, which answers
+// them without records (SEC_PAIR_ERR; raw jobs as usual), until the buffer port and the
+// queues are idle, then raises flush_done_o until flush_i falls. A wait of (1) to (3)
+// that expires does not stop the flush: flush_timeout_o pulses once at flush_done_o.
 // Latency: expiry to evt_valid_o 1 cycle; the event is held until evt_ack_i.
 module idn_phy_guard #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
@@ -277,7 +278,10 @@ module idn_phy_guard #(
     end
   end
 
-  assign strm_flush_o    = (state_q == FL_REQ);
+  // The request stays high in FL_FIN: the codec answers the jobs still queued (after an
+  // expired drain) without pairing them, so every reported sector gets its response; no
+  // job of a reported sector is ever dropped.
+  assign strm_flush_o    = (state_q inside {FL_REQ, FL_FIN});
   assign queue_drop_o    = (state_q == FL_FIN);
   assign flush_timeout_o = flush_timeout_q;
   assign flush_done_o    = (state_q == FL_DONE);
@@ -297,7 +301,7 @@ module idn_phy_guard #(
       evt_o
   )));
   assert_codec_request_only_in_flush :
-  assert property (@(posedge clk_i) strm_flush_o |-> flushing_o && !queue_drop_o);
+  assert property (@(posedge clk_i) strm_flush_o |-> flushing_o);
   assert_flush_timeout_at_done :
   assert property (@(posedge clk_i) flush_timeout_o |-> flush_done_o);
   assert_drain_bounded :

@@ -38,7 +38,8 @@ module idn_phy_rx #(
     input  logic                       kill_i,
     // Kill by a time-out (not a flush): a decode sector the codec has closed ends here too
     input  logic                       kill_close_i,
-    // Flush: number from zero again; drop the stream queue and the job queue
+    // Flush: number from zero again; drop the stream queue (never the jobs of reported
+    // sectors: the codec answers them)
     input  logic                       seq_clear_i,
     input  logic                       queue_drop_i,
     output logic       [  NB_BITS-1:0] rx_bytes_o,
@@ -661,7 +662,6 @@ module idn_phy_rx #(
       .word_last_i    (g_last_q || close_end),
       .kill_i         (kill_i),
       .discard_i      (close_discard),
-      .job_drop_i     (queue_drop_i),
       .end_job_i      (end_job),
       .end_evt_i      (end_evt),
       .end_count_o    (end_count),

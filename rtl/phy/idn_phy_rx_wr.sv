@@ -13,9 +13,9 @@
 // it. kill_i (the receive context
 // was ended) only resets the space reservations once the write queue is empty: reported
 // sectors still finish. discard_i enters a CODEC_DISCARD job (end_job_i) into the end
-// queue behind the reported sectors; it has no word and no fence. job_drop_i (the end of
-// a flush) drops the job queue. idle_o: no word, fence or job left to send (the job queue
-// may still hold jobs).
+// queue behind the reported sectors; it has no word and no fence. Nothing drops a job:
+// every reported sector's job leaves for the codec. idle_o: no word, fence or job left to
+// send (the job queue may still hold jobs).
 module idn_phy_rx_wr #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter type                   phy_evt_t   = logic,
@@ -32,7 +32,6 @@ module idn_phy_rx_wr #(
     input  logic                                 word_last_i,
     input  logic                                 kill_i,
     input  logic                                 discard_i,
-    input  logic                                 job_drop_i,
     input  codec_job_t                           end_job_i,
     input  phy_evt_t                             end_evt_i,
     output logic       [$clog2(END_DEPTH+1)-1:0] end_count_o,
@@ -262,7 +261,7 @@ module idn_phy_rx_wr #(
   ) u_job_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (job_drop_i),
+      .flush_i    (1'b0),
       .in_valid_i (end_pop),
       .in_ready_o (job_in_ready),
       .in_data_i  (end_head.job),
