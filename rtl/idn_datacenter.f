@@ -65,8 +65,11 @@ rtl/codec/idn_bch_encsyn.sv
 rtl/codec/idn_chien.sv
 rtl/codec/idn_chien_pool.sv
 rtl/codec/idn_codec.sv
+rtl/codec/idn_codec_ctx.sv
+rtl/codec/idn_codec_dec.sv
 rtl/codec/idn_codec_enc_wr.sv
 rtl/codec/idn_codec_lane_ctrl.sv
+rtl/codec/idn_codec_pair.sv
 rtl/codec/idn_codec_rsp.sv
 rtl/codec/idn_codec_rx_chan.sv
 rtl/codec/idn_corr.sv

@@ -1,9 +1,14 @@
 BCH codec
 =========
 
-Files: ``rtl/codec/idn_codec.sv`` (top), ``idn_codec_rsp.sv`` (encode completions, raw
-answers, response merge, context release), ``idn_codec_rx_chan.sv`` (receive stream of a
-channel: lane words, final-word mask, CRC check data), ``idn_codec_lane_ctrl.sv`` and
+Files: ``rtl/codec/idn_codec.sv`` (top: receive banks, dispatch by class, lanes' holding
+registers), ``idn_codec_pair.sv`` (pairing of one channel's jobs with its records, the
+registered compare, purge, flush answers), ``idn_codec_ctx.sv`` (the contexts, lowest
+free), ``idn_codec_dec.sv`` (decoder back half: check and syndrome registers, release
+FIFO, solver and Chien pools, correction unit), ``idn_codec_rsp.sv`` (encode completions,
+raw answers, response merge, context release), ``idn_codec_rx_chan.sv`` (receive stream of
+a channel: register slice, lane words, final-word mask, CRC check data),
+``idn_codec_lane_ctrl.sv`` and
 ``idn_bch_encsyn.sv`` (lanes, own chapter), ``idn_kes_pool.sv`` / ``idn_kes_ibm.sv``
 (doc/units/kes.rst), ``idn_chien_pool.sv`` / ``idn_chien.sv`` (doc/units/chien.rst),
 ``idn_corr.sv`` (doc/units/corr.rst), ``idn_gf_pkg.sv`` (field arithmetic). The
@@ -75,16 +80,16 @@ Top-level structure
 
 ::
 
-  rx stream [C] -> slice -> idn_codec_rx_chan [C] --lane words--> lane c/B, bank c%B ---+
+  rx stream [C] -> idn_codec_rx_chan [C] (slice) --lane words--> lane c/B, bank c%B ---+
                               | chk (CRC calc, CRC field, seq)  (idn_codec_lane_ctrl:   |syn,
                               v                                 idn_bch_encsyn)         |bank,
-  dec jobs [C] --pairing (records of the channel, seq compared) <-----------------------+seq
+  dec jobs [C] --idn_codec_pair [C] (records of the channel, seq compared) <-----------+seq
       |  unpaired DEC, RAW -> raw merge -> raw queue (idn_codec_rsp) ----------------+
       |  DISCARD: records dropped                                                    |
       |  paired DEC, gated by the room of release or solvers --+                     |
   enc job -> enc queue, gated by a free lane ------------------+-> dispatch merge    |
-                                                                  (ctx, 1 per cycle) |
-                                  DEC: syndromes and chk, straight from the records  |
+                                                   (idn_codec_ctx, 1 per cycle)      |
+                    idn_codec_dec DEC: syndromes and chk, straight from the records  |
                                        -> syn reg -> idn_kes_pool -> idn_chien_pool  |
                                        -> chk reg -----------------------> idn_corr  |
                                        (release: rel FIFO -> idn_corr)               |

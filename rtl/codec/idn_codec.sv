@@ -74,17 +74,8 @@ module idn_codec #(
   localparam int unsigned JOB_IN_W = idn_cfg_pkg::clog2_min1(NUM_JOB_IN);
   localparam int unsigned CH_W = idn_cfg_pkg::clog2_min1(NCH);
   localparam int unsigned CTX_W = idn_cfg_pkg::CODEC_CTX_BITS;
-  // Contexts: one per sector in the codec, and every such sector holds a buffer slot, so
-  // the buffer's sector count bounds them below the context field's range.
-  localparam int unsigned NCTX = (CFG.buf_sectors < (1 << CTX_W)) ? CFG.buf_sectors : (1 << CTX_W);
-  localparam int unsigned NCTX_W = idn_cfg_pkg::clog2_min1(NCTX);  // context RAM address
   localparam int unsigned LANE_Q = 2;  // sectors in work per lane at most
   localparam int unsigned LQ_W = $clog2(LANE_Q + 1);
-  localparam int unsigned REL_DEP = 2;  // released sectors waiting for the correction unit
-  localparam int unsigned NCS = 2;  // correction unit inputs
-  localparam int unsigned CS_SEARCH = 0;
-  localparam int unsigned CS_RELEASE = 1;
-  localparam int unsigned CS_W = idn_cfg_pkg::clog2_min1(NCS);
   localparam int unsigned LANE_BITS = CFG.lane_bits;
   localparam int unsigned T_BITS = idn_cfg_pkg::T_BITS;
   localparam int unsigned BANKS = NCH / NLANE;  // channels per lane
@@ -158,36 +149,18 @@ module idn_codec #(
     assign rx_flush_ack_o[c] = flush_ack_q[c];
   end
 
-  // A register slice on each receive stream: the adapter's stream queue pop sees a ready
-  // from a flop, not the chain through the lane's bank grant and the stream unit.
+  // The stream unit of each channel, with a register slice on its input (the adapter's
+  // stream queue pop sees a ready from a flop).
   for (genvar c = 0; c < NCH; c++) begin : gen_rx_chan
-    logic     slice_valid;
-    logic     slice_ready;
-    rx_strm_t slice;
-
-    idn_stream_reg #(
-        .T(rx_strm_t)
-    ) u_strm_slice (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_go[c]),
-        .in_valid_i (rx_strm_valid_i[c]),
-        .in_ready_o (rx_strm_ready_o[c]),
-        .in_data_i  (rx_strm_i[c]),
-        .out_valid_o(slice_valid),
-        .out_ready_i(slice_ready),
-        .out_data_o (slice)
-    );
-
     idn_codec_rx_chan #(
         .CFG      (CFG),
         .rx_strm_t(rx_strm_t)
     ) u_rx_chan (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .strm_valid_i    (slice_valid),
-        .strm_ready_o    (slice_ready),
-        .strm_i          (slice),
+        .strm_valid_i    (rx_strm_valid_i[c]),
+        .strm_ready_o    (rx_strm_ready_o[c]),
+        .strm_i          (rx_strm_i[c]),
         .flush_i         (flush_go[c]),
         .lw_valid_o      (rxw_valid[c]),
         .lw_ready_i      (rxw_ready[c]),
@@ -205,27 +178,14 @@ module idn_codec #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Pairing. A channel's records (the syndromes at its lane's output, for its bank, and the
-  // head of its check queue) are those of its oldest closed sector not yet paired; both
-  // carry the sector's sequence number. A DEC or DISCARD job of channel c is considered
-  // only while its records are there and the channel is not flushing. The compare of its
-  // number with the records' is registered: it is taken in the cycle the job and the
-  // records meet and used from the next, while neither has left, so dispatch is decided
-  // from flops (pair_q, match_q, rel_q), not through the job queue's head and the compare.
-  // Equal: a DEC job may dispatch (below) and takes the records with it; a DISCARD drops
-  // them. Different: the job is not paired (a DEC job goes to the raw response path,
-  // answered SEC_PAIR_ERR; a DISCARD is dropped), pair_err_o pulses, the records are
-  // dropped if their number is before the job's (modulo 2^SEQ_W, half the range either
-  // way) and kept if after it (they belong to a later job), and the channel purges. In a
-  // purge, records whose number is before the head job's by less than PURGE_WIN are
-  // dropped without a response (a later job is at the head and jobs come in order, so no
-  // job comes for them); the purge ends at the next pairing or flush. A job number further
-  // ahead is a mismatch again, so no job waits on a purge for records that never come.
+  // Pairing (idn_codec_pair, one per channel). A channel's records (the syndromes at its
+  // lane's output, for its bank, and the head of its check queue) are those of its oldest
+  // closed sector not yet paired; both carry the sector's sequence number. A DEC or DISCARD
+  // job meets them only outside a flush; the compare of the numbers is registered, so
+  // dispatch below is decided from flops. A mismatch answers the job (DEC: SEC_PAIR_ERR on
+  // the raw path) and pulses pair_err_o; stale records are purged. In a flush DEC jobs are
+  // answered on the raw path without pairing (the adapter's drain expired).
   // ---------------------------------------------------------------------------------------
-  // More than the closed sectors a channel can hold (check queue, hold register, the lane's
-  // record queue), far less than half the number range.
-  localparam int unsigned PURGE_WIN = 8;
-
   logic [     NLANE-1:0] syn_valid;
   logic [     NLANE-1:0] syn_ready;
   syn_t                  syn           [NLANE];
@@ -233,24 +193,8 @@ module idn_codec #(
   logic [     SEQ_W-1:0] syn_seq       [NLANE];
   logic [       NCH-1:0] rec_valid;
   logic [       NCH-1:0] rec_drop;
-  logic [       NCH-1:0] rec_take;
-  logic [       NCH-1:0] meet;
-  logic [       NCH-1:0] meet_q;
-  logic [       NCH-1:0] pair_ok;
-  logic [       NCH-1:0] match_q;
-  logic [       NCH-1:0] before_q;
-  logic [       NCH-1:0] near_q;
-  logic [       NCH-1:0] rel_q;
-  logic [       NCH-1:0] pdec_q;
-  logic [       NCH-1:0] pdisc_q;
   logic [       NCH-1:0] mismatch_take;
-  logic [       NCH-1:0] pair_take;
-  logic [       NCH-1:0] disc_take;
-  logic [       NCH-1:0] disc_pair;
-  logic [       NCH-1:0] purge_q;
-  logic [       NCH-1:0] purge_drop;
   logic                  pair_err_q;
-  logic [       NCH-1:0] is_dec;
   logic [       NCH-1:0] raw_cand;
   logic [       NCH-1:0] raw_take;
   logic [       NCH-1:0] dec_cand;
@@ -258,73 +202,31 @@ module idn_codec #(
   logic [NUM_JOB_IN-1:0] disp_ready;
 
   for (genvar c = 0; c < NCH; c++) begin : gen_dec_in
-    logic             is_raw;
-    logic             is_disc;
-    logic [SEQ_W-1:0] rec_dist;
-
-    assign is_raw = (dec_job_i[c].mode == idn_enc_pkg::CODEC_RAW);
-    assign is_dec[c] = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DEC);
-    assign is_disc = (dec_job_i[c].mode == idn_enc_pkg::CODEC_DISCARD);
-
     assign rec_valid[c] = syn_valid[c/BANKS] && (syn_bank[c/BANKS] == BANK_W'(c % BANKS)) &&
                           rchk_valid[c] && !rx_flush_i[c];
-    // A pairing job and the records at their heads; the compare is registered.
-    assign meet[c] = dec_job_valid_i[c] && (is_dec[c] || is_disc) && rec_valid[c];
-    // From the records' number to the job's.
-    assign rec_dist = dec_job_i[c].seq - rchk_seq[c];
 
-    // The flags describe this cycle's heads in the next cycle only if neither leaves now.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        meet_q[c] <= 1'b0;
-      end else begin
-        meet_q[c] <= meet[c] && !dec_job_ready_o[c] && !rec_take[c];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (meet[c]) begin
-        match_q[c]  <= (rec_dist == '0);
-        before_q[c] <= (rec_dist != '0) && !rec_dist[SEQ_W-1];
-        near_q[c]   <= (rec_dist != '0) && (32'(rec_dist) < PURGE_WIN);
-        rel_q[c]    <= syn[c/BANKS].zero ||
-                       (dec_job_i[c].zero_count <= regs_i.erased_thresh);
-        pdec_q[c]   <= is_dec[c];
-        pdisc_q[c]  <= is_disc;
-      end
-    end
-
-    assign pair_ok[c] = meet[c] && meet_q[c];
-    assign purge_drop[c] = pair_ok[c] && purge_q[c] && near_q[c];
-
-    // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
-    // (zero syndromes, or erased by its zero-bit count) or to the solvers; discards here.
-    // In a flush the channel's records are gone: a DEC job still queued (the adapter's
-    // drain expired) is answered SEC_PAIR_ERR on the raw path and a discard is dropped,
-    // without pairing, so every sector the adapter reported gets one response.
-    assign raw_cand[c] = dec_job_valid_i[c] &&
-                         (is_raw || (is_dec[c] && rx_flush_i[c]) ||
-                          (pair_ok[c] && pdec_q[c] && !match_q[c] && !purge_drop[c]));
-    assign dec_cand[c] = pair_ok[c] && pdec_q[c] && match_q[c];
-    assign dec_rel[c] = rel_q[c];
-    assign disc_pair[c] = pair_ok[c] && pdisc_q[c] && !purge_drop[c];
-    assign disc_take[c] = disc_pair[c] || (dec_job_valid_i[c] && is_disc && rx_flush_i[c]);
-    assign mismatch_take[c] = (disc_pair[c] && !match_q[c]) ||
-                              (raw_take[c] && is_dec[c] && !rx_flush_i[c]);
-    assign pair_take[c] = (disc_pair[c] && match_q[c]) || disp_ready[c];
-    assign rec_drop[c] = purge_drop[c] || (disc_pair[c] && match_q[c]) ||
-                         (mismatch_take[c] && before_q[c]);
-    assign rec_take[c] = rec_drop[c] || disp_ready[c];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        purge_q[c] <= 1'b0;
-      end else if (rx_flush_i[c] || pair_take[c]) begin
-        purge_q[c] <= 1'b0;
-      end else if (mismatch_take[c]) begin
-        purge_q[c] <= 1'b1;
-      end
-    end
+    idn_codec_pair #(
+        .CFG        (CFG),
+        .codec_job_t(codec_job_t)
+    ) u_pair (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .erased_thresh_i(regs_i.erased_thresh),
+        .flush_i        (rx_flush_i[c]),
+        .job_valid_i    (dec_job_valid_i[c]),
+        .job_ready_o    (dec_job_ready_o[c]),
+        .job_i          (dec_job_i[c]),
+        .rec_valid_i    (rec_valid[c]),
+        .rec_seq_i      (rchk_seq[c]),
+        .rec_zero_i     (syn[c/BANKS].zero),
+        .rec_drop_o     (rec_drop[c]),
+        .raw_cand_o     (raw_cand[c]),
+        .raw_take_i     (raw_take[c]),
+        .dec_cand_o     (dec_cand[c]),
+        .dec_rel_o      (dec_rel[c]),
+        .disp_take_i    (disp_ready[c]),
+        .mismatch_o     (mismatch_take[c])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,8 +252,6 @@ module idn_codec #(
   // Encode and DEC jobs take a context; one of them dispatches per cycle (round-robin over
   // the candidates with room), from the queue heads straight into the destinations.
   // ---------------------------------------------------------------------------------------
-  logic       [      NCTX-1:0] ctx_free_q;
-  logic       [      NCTX-1:0] ctx_pick;
   logic       [     CTX_W-1:0] ctx_idx;
   logic                        ctx_release;
   logic       [     CTX_W-1:0] ctx_release_idx;
@@ -369,14 +269,13 @@ module idn_codec #(
   logic       [       NCH-1:0] job_chan;
   logic                        dec_release;
   syn_t                        syn_sel;
-  logic                        rel_in_ready;
   logic                        job_erased;
   logic                        dispatch;
   logic                        dispatch_dec;
   logic                        dispatch_enc;
   logic                        raw_in_ready;
-  logic                        syn_in_ready;
-  logic                        chk_in_ready;
+  logic                        dec_rel_room;
+  logic                        dec_sol_room;
   logic                        ctx_room;
   logic                        rel_room;
   logic                        sol_room;
@@ -391,19 +290,17 @@ module idn_codec #(
   logic       [       NCH-1:0] raw_ready;
   logic       [      CH_W-1:0] raw_idx;
 
-  assign ctx_pick = ctx_free_q & (~ctx_free_q + 1'b1);
-
-  // One-hot to index as an OR per index bit.
-  always_comb begin
-    ctx_idx = '0;
-    for (int unsigned c = 0; c < NCTX; c++) begin
-      for (int unsigned b = 0; b < CTX_W; b++) begin
-        if (c[b]) begin
-          ctx_idx[b] = ctx_idx[b] | ctx_pick[c];
-        end
-      end
-    end
-  end
+  idn_codec_ctx #(
+      .CFG(CFG)
+  ) u_ctx (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .room_o    (ctx_room),
+      .ctx_idx_o (ctx_idx),
+      .alloc_i   (dispatch),
+      .free_i    (ctx_release),
+      .free_idx_i(ctx_release_idx)
+  );
 
   for (genvar l = 0; l < NLANE; l++) begin : gen_lane_sel
     assign lane_empty[l] = !hold_valid_q[l] && (lane_work_q[l] == '0);
@@ -413,9 +310,8 @@ module idn_codec #(
   assign lane_pick = lane_cand & (~lane_cand + 1'b1);
 
   // Room of each destination, from registered state only.
-  assign ctx_room  = (ctx_free_q != '0);
-  assign rel_room  = ctx_room && chk_in_ready && rel_in_ready;
-  assign sol_room  = ctx_room && chk_in_ready && syn_in_ready;
+  assign rel_room  = ctx_room && dec_rel_room;
+  assign sol_room  = ctx_room && dec_sol_room;
 
   idn_stream_reg #(
       .T(codec_job_t)
@@ -435,8 +331,7 @@ module idn_codec #(
     assign disp_valid[c]  = dec_cand[c] && (dec_rel[c] ? rel_room : sol_room);
     assign disp_job_in[c] = dec_job_i[c];
     assign job_chan[c]    = disp_ready[c];
-    assign dec_job_ready_o[c] = disc_take[c] || raw_ready[c] || disp_ready[c];
-    assign raw_take[c] = raw_ready[c];
+    assign raw_take[c]    = raw_ready[c];
   end
   assign disp_valid[NCH]  = enc_q_valid && ctx_room && (lane_pick != '0);
   assign disp_job_in[NCH] = enc_q_job;
@@ -484,30 +379,10 @@ module idn_codec #(
   assign job_erased   = (job.zero_count <= regs_i.erased_thresh);
   assign dec_release  = ((dec_rel & job_chan) != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_free_q <= '1;
-    end else begin
-      for (int unsigned c = 0; c < NCTX; c++) begin
-        if (dispatch && ctx_pick[c]) begin
-          ctx_free_q[c] <= 1'b0;
-        end else if (ctx_release && (32'(ctx_release_idx) == c)) begin
-          ctx_free_q[c] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
   // Syndromes and check data of a dispatched DEC job, under its context.
   // ---------------------------------------------------------------------------------------
   lane_chk_t chk_sel;
-  logic      syn_pool_valid;
-  logic      syn_pool_ready;
-  syn_t      syn_pool;
-  logic      chk_corr_valid;
-  logic      chk_corr_ready;
-  lane_chk_t chk_corr;
 
   always_comb begin
     syn_sel = '0;
@@ -533,34 +408,6 @@ module idn_codec #(
   for (genvar c = 0; c < NCH; c++) begin : gen_chk_take
     assign rchk_ready[c] = (dispatch_dec && job_chan[c]) || rec_drop[c];
   end
-
-  idn_stream_reg #(
-      .T(syn_t)
-  ) u_syn_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (dispatch_dec && !dec_release),
-      .in_ready_o (syn_in_ready),
-      .in_data_i  (syn_sel),
-      .out_valid_o(syn_pool_valid),
-      .out_ready_i(syn_pool_ready),
-      .out_data_o (syn_pool)
-  );
-
-  idn_stream_reg #(
-      .T(lane_chk_t)
-  ) u_chk_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (dispatch_dec),
-      .in_ready_o (chk_in_ready),
-      .in_data_i  (chk_sel),
-      .out_valid_o(chk_corr_valid),
-      .out_ready_i(chk_corr_ready),
-      .out_data_o (chk_corr)
-  );
 
   // ---------------------------------------------------------------------------------------
   // Lanes: encode jobs through the holding registers, receive banks from the channels.
@@ -659,140 +506,45 @@ module idn_codec #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Decoder back half: release path, solver pool, Chien pool, correction and check.
-  // A sector with all-zero syndromes, or one found erased at dispatch, goes straight to
-  // release: its done entry takes a path of its own into the correction unit, so it never
-  // waits behind a sector in a solver or a Chien engine.
+  // Decoder back half (idn_codec_dec): check and syndrome registers, release path, solver
+  // and Chien pools, correction and check.
   // ---------------------------------------------------------------------------------------
-  logic                               rel_valid;
-  logic                               rel_ready;
-  logic       [            CTX_W-1:0] rel_ctx;
-  logic       [$clog2(REL_DEP+1)-1:0] rel_count;
-  chien_out_t                         rel_done;
-  logic                               loc_valid;
-  logic                               loc_ready;
-  loc_t                               loc;
-  logic                               search_valid;
-  logic                               search_ready;
-  chien_out_t                         search_out;
-  logic       [              NCS-1:0] cs_src_valid;
-  logic       [              NCS-1:0] cs_src_ready;
-  chien_out_t                         cs_src         [NCS];
-  logic                               cs_valid;
-  logic                               cs_ready;
-  chien_out_t                         cs;
-  logic       [             CS_W-1:0] cs_idx;
-  logic                               corr_rsp_valid;
-  logic                               corr_rsp_ready;
-  codec_rsp_t                         corr_rsp;
-  logic       [            CTX_W-1:0] corr_rsp_ctx;
+  logic                   corr_rsp_valid;
+  logic                   corr_rsp_ready;
+  codec_rsp_t             corr_rsp;
+  logic       [CTX_W-1:0] corr_rsp_ctx;
 
-  // A released sector's context waits here for the correction unit.
-  idn_fifo_sync #(
-      .T    (logic [CTX_W-1:0]),
-      .DEPTH(REL_DEP)
-  ) u_rel_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (dispatch_dec && dec_release),
-      .in_ready_o (rel_in_ready),
-      .in_data_i  (ctx_idx),
-      .out_valid_o(rel_valid),
-      .out_ready_i(rel_ready),
-      .out_data_o (rel_ctx),
-      .count_o    (rel_count)
-  );
-
-  always_comb begin
-    rel_done      = '0;
-    rel_done.ctx  = rel_ctx;
-    rel_done.done = 1'b1;
-  end
-
-  idn_kes_pool #(
-      .CFG  (CFG),
-      .syn_t(syn_t),
-      .loc_t(loc_t)
-  ) u_kes_pool (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .syn_valid_i(syn_pool_valid),
-      .syn_ready_o(syn_pool_ready),
-      .syn_i      (syn_pool),
-      .loc_valid_o(loc_valid),
-      .loc_ready_i(loc_ready),
-      .loc_o      (loc)
-  );
-
-  idn_chien_pool #(
-      .CFG        (CFG),
-      .loc_t      (loc_t),
-      .chien_out_t(chien_out_t)
-  ) u_chien_pool (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .loc_valid_i(loc_valid),
-      .loc_ready_o(loc_ready),
-      .loc_i      (loc),
-      .out_valid_o(search_valid),
-      .out_ready_i(search_ready),
-      .out_o      (search_out)
-  );
-
-  // Searched sectors and released sectors into the correction unit.
-  assign cs_src_valid[CS_SEARCH]  = search_valid;
-  assign cs_src[CS_SEARCH]        = search_out;
-  assign search_ready             = cs_src_ready[CS_SEARCH];
-  assign cs_src_valid[CS_RELEASE] = rel_valid;
-  assign cs_src[CS_RELEASE]       = rel_done;
-  assign rel_ready                = cs_src_ready[CS_RELEASE];
-
-  idn_stream_arb #(
-      .T(chien_out_t),
-      .N(NCS)
-  ) u_cs_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cs_src_valid),
-      .in_ready_o (cs_src_ready),
-      .in_data_i  (cs_src),
-      .out_valid_o(cs_valid),
-      .out_ready_i(cs_ready),
-      .out_data_o (cs),
-      .out_idx_o  (cs_idx)
-  );
-
-  idn_corr #(
+  idn_codec_dec #(
       .CFG        (CFG),
       .codec_job_t(codec_job_t),
       .codec_rsp_t(codec_rsp_t),
       .buf_req_t  (buf_req_t),
       .buf_rsp_t  (buf_rsp_t),
-      .lane_chk_t (lane_chk_t),
-      .chien_out_t(chien_out_t)
-  ) u_corr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_valid_i    (dispatch_dec),
-      .job_ctx_i      (ctx_idx),
-      .job_i          (job),
-      .job_erased_i   (job_erased),
-      .chk_valid_i    (chk_corr_valid),
-      .chk_ready_o    (chk_corr_ready),
-      .chk_i          (chk_corr),
-      .cs_valid_i     (cs_valid),
-      .cs_ready_o     (cs_ready),
-      .cs_i           (cs),
-      .buf_req_valid_o(corr_buf_req_valid_o),
-      .buf_req_ready_i(corr_buf_req_ready_i),
-      .buf_req_o      (corr_buf_req_o),
-      .buf_rsp_valid_i(corr_buf_rsp_valid_i),
-      .buf_rsp_i      (corr_buf_rsp_i),
-      .rsp_valid_o    (corr_rsp_valid),
-      .rsp_ready_i    (corr_rsp_ready),
-      .rsp_o          (corr_rsp),
-      .rsp_ctx_o      (corr_rsp_ctx)
+      .syn_t      (syn_t),
+      .loc_t      (loc_t),
+      .chien_out_t(chien_out_t),
+      .lane_chk_t (lane_chk_t)
+  ) u_dec (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .disp_valid_i        (dispatch_dec),
+      .disp_release_i      (dec_release),
+      .disp_ctx_i          (ctx_idx),
+      .disp_job_i          (job),
+      .disp_erased_i       (job_erased),
+      .disp_syn_i          (syn_sel),
+      .disp_chk_i          (chk_sel),
+      .rel_room_o          (dec_rel_room),
+      .sol_room_o          (dec_sol_room),
+      .corr_buf_req_valid_o(corr_buf_req_valid_o),
+      .corr_buf_req_ready_i(corr_buf_req_ready_i),
+      .corr_buf_req_o      (corr_buf_req_o),
+      .corr_buf_rsp_valid_i(corr_buf_rsp_valid_i),
+      .corr_buf_rsp_i      (corr_buf_rsp_i),
+      .corr_rsp_valid_o    (corr_rsp_valid),
+      .corr_rsp_ready_i    (corr_rsp_ready),
+      .corr_rsp_o          (corr_rsp),
+      .corr_rsp_ctx_o      (corr_rsp_ctx)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -827,7 +579,7 @@ module idn_codec #(
   );
 
   logic unused_signals;
-  assign unused_signals = ^{disp_idx, raw_idx, rel_count, cs_idx, regs_i};
+  assign unused_signals = ^{disp_idx, raw_idx, regs_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -835,24 +587,14 @@ module idn_codec #(
   // Handshakes, selects and internal invariants
   assert_lane_pick_onehot :
   assert property (@(posedge clk_i) $onehot0(lane_pick));
-  assert_ctx_allocated_was_free :
-  assert property (@(posedge clk_i) dispatch |-> (ctx_pick != '0));
-  assert_released_ctx_was_in_use :
-  assert property (@(posedge clk_i) ctx_release |-> !ctx_free_q[ctx_release_idx[NCTX_W-1:0]]);
-  assert_released_ctx_in_range :
-  assert property (@(posedge clk_i) ctx_release |-> (32'(ctx_release_idx) < NCTX));
   assert_job_valid_held_until_ready :
   assert property (@(posedge clk_i) (enc_job_valid_i && !enc_job_ready_o) |=> enc_job_valid_i);
-  assert_released_sector_is_decoded :
-  assert property (@(posedge clk_i) rel_valid |-> !ctx_free_q[rel_ctx[NCTX_W-1:0]]);
   assert_dec_job_has_its_syndromes :
   assert property (@(posedge clk_i) dispatch_dec |-> (syn_valid & job_lane) != '0);
   assert_dec_job_has_its_check_data :
   assert property (@(posedge clk_i) dispatch_dec |-> (rchk_valid & job_chan) != '0);
   assert_job_lane_onehot :
   assert property (@(posedge clk_i) dispatch_dec |-> $onehot(job_lane));
-  assert_released_sector_is_zero_or_erased :
-  assert property (@(posedge clk_i) (dispatch_dec && dec_release) |-> (syn_sel.zero || job_erased));
   // No destination-full job ahead of a ready one: a dispatched job's destination had room,
   // and whenever some candidate has room, one dispatches.
   assert_dispatch_has_room :
@@ -875,32 +617,11 @@ module idn_codec #(
     // A channel's two records belong to the same sector.
     assert_records_same_sector :
     assert property (@(posedge clk_i) rec_valid[c] |-> syn_seq[c/BANKS] == rchk_seq[c]);
-    // Pairing: a decode or discard job meets the records of its own sector. Firing means
-    // a closed sector got neither its job nor a discard (or a job came without its stream):
-    // the job was answered SEC_PAIR_ERR and the channel purged.
-    assert_pairing_in_sequence :
-    assert property (@(posedge clk_i)
-      ((raw_take[c] && is_dec[c] && !rx_flush_i[c]) || disc_pair[c]) |->
-      dec_job_i[c].seq == rchk_seq[c]);
-    // The registered compare describes the heads it is used with.
-    assert_pair_flags_current :
-    assert property (@(posedge clk_i)
-      pair_ok[c] |-> match_q[c] == (dec_job_i[c].seq == rchk_seq[c]) &&
-                     pdec_q[c] == is_dec[c] && rel_q[c] == (syn[c/BANKS].zero ||
-                     (dec_job_i[c].zero_count <= regs_i.erased_thresh)));
-    // A purge drops only records before the head job's number.
-    assert_purge_drops_stale :
-    assert property (@(posedge clk_i)
-      purge_drop[c] |-> dec_job_i[c].seq != rchk_seq[c] && !rx_flush_i[c]);
     assert_pairing_at_dispatch :
     assert property (@(posedge clk_i)
       (dispatch_dec && job_chan[c]) |-> job.seq == rchk_seq[c] && job.seq == syn_seq[c/BANKS]);
-    assert_one_take_per_job :
-    assert property (@(posedge clk_i) $onehot0({disc_take[c], raw_ready[c], disp_ready[c]}));
     assert_flush_ack_after_go :
     assert property (@(posedge clk_i) flush_go[c] |=> flush_ack_q[c]);
-    assert_no_record_drop_in_flush :
-    assert property (@(posedge clk_i) rx_flush_i[c] |-> !rec_drop[c] && !disp_ready[c]);
   end
 `endif
 

@@ -12,8 +12,8 @@
 // Flush (flush_i, a level): while it is high every group of the stream is taken and
 // dropped, no lane word leaves, and the partial sector (gearbox, lane-word register, check
 // data in work) and every queued check record are dropped.
-// Latency: a group taken in cycle k is in the lane-word register at the next edge (the
-// gearbox is combinational from the stream head).
+// Latency: a register slice on the stream, then a group taken from it in cycle k is in the
+// lane-word register at the next edge (the gearbox is combinational from the slice).
 // Throughput: one group per cycle when a group holds at most one lane word; one lane word
 // per cycle otherwise. A data word of the next sector waits while this sector's check data
 // is pending (it restarts the CRC register).
@@ -76,6 +76,26 @@ module idn_codec_rx_chan #(
   localparam bit IS_M14 = (GF_M == GF_M_M14);
   localparam logic [CRC_BITS-1:0] CRC_INIT = '1;
 
+  // A register slice on the stream: the adapter's stream queue pop sees a ready from a
+  // flop, not the chain through the lane's bank grant and the gearbox. A flush empties it.
+  logic     slc_valid;
+  logic     slc_ready;
+  rx_strm_t slc;
+
+  idn_stream_reg #(
+      .T(rx_strm_t)
+  ) u_strm_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (strm_valid_i),
+      .in_ready_o (strm_ready_o),
+      .in_data_i  (strm_i),
+      .out_valid_o(slc_valid),
+      .out_ready_i(slc_ready),
+      .out_data_o (slc)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Elaboration checks
   // ---------------------------------------------------------------------------------------
@@ -135,13 +155,13 @@ module idn_codec_rx_chan #(
     logic                  acc_take;
 
     // A first group starts a new lane word whatever was gathered before it.
-    assign cnt_eff      = strm_i.first ? '0 : acc_cnt_q;
-    assign completes    = (32'(cnt_eff) == GPW - 1) || strm_i.last;
-    assign gb_valid     = strm_valid_i && completes;
-    assign gb_first     = (cnt_eff == '0) ? strm_i.first : acc_first_q;
-    assign gb_end       = strm_i.last;
-    assign acc_take     = strm_valid_i && !completes && !flush_i;
-    assign strm_ready_o = !completes || gb_take || flush_i;
+    assign cnt_eff   = slc.first ? '0 : acc_cnt_q;
+    assign completes = (32'(cnt_eff) == GPW - 1) || slc.last;
+    assign gb_valid  = slc_valid && completes;
+    assign gb_first  = (cnt_eff == '0) ? slc.first : acc_first_q;
+    assign gb_end    = slc.last;
+    assign acc_take  = slc_valid && !completes && !flush_i;
+    assign slc_ready = !completes || gb_take || flush_i;
 
     always_comb begin
       gb_data = '0;
@@ -149,7 +169,7 @@ module idn_codec_rx_chan #(
         if (k < 32'(cnt_eff)) begin
           gb_data[k*GROUP_BITS+:GROUP_BITS] = acc_q[(k<ACC_N)?k : 0];
         end else if (k == 32'(cnt_eff)) begin
-          gb_data[k*GROUP_BITS+:GROUP_BITS] = strm_i.data;
+          gb_data[k*GROUP_BITS+:GROUP_BITS] = slc.data;
         end
       end
     end
@@ -163,7 +183,7 @@ module idn_codec_rx_chan #(
       end else if (acc_take) begin
         acc_cnt_q <= cnt_eff + 1'b1;
         if (cnt_eff == '0) begin
-          acc_first_q <= strm_i.first;
+          acc_first_q <= slc.first;
         end
       end else if (gb_valid && gb_take) begin
         acc_cnt_q <= '0;
@@ -172,7 +192,7 @@ module idn_codec_rx_chan #(
 
     always_ff @(posedge clk_i) begin
       if (acc_take) begin
-        acc_q[(32'(cnt_eff)<ACC_N)?cnt_eff : 0] <= strm_i.data;
+        acc_q[(32'(cnt_eff)<ACC_N)?cnt_eff : 0] <= slc.data;
       end
     end
   end else begin : gen_split
@@ -180,14 +200,14 @@ module idn_codec_rx_chan #(
     logic                  sub_final;
     logic [GROUP_BITS-1:0] group_bits;
 
-    assign group_bits   = strm_i.data;
+    assign group_bits = slc.data;
 
-    assign sub_final    = (32'(sub_q) == WPG - 1);
-    assign gb_valid     = strm_valid_i;
-    assign gb_data      = group_bits[sub_q*LANE+:LANE];
-    assign gb_first     = strm_i.first && (sub_q == '0);
-    assign gb_end       = strm_i.last && sub_final;
-    assign strm_ready_o = (gb_take && sub_final) || flush_i;
+    assign sub_final  = (32'(sub_q) == WPG - 1);
+    assign gb_valid   = slc_valid;
+    assign gb_data    = group_bits[sub_q*LANE+:LANE];
+    assign gb_first   = slc.first && (sub_q == '0);
+    assign gb_end     = slc.last && sub_final;
+    assign slc_ready  = (gb_take && sub_final) || flush_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -221,7 +241,7 @@ module idn_codec_rx_chan #(
     num_lw    = '0;
     last_bits = '0;
     for (int unsigned t = 0; t <= T_MAX; t++) begin
-      if (strm_i.t == T_BITS'(t)) begin
+      if (slc.t == T_BITS'(t)) begin
         num_lw    = LW_W'(MSG_LW) + LW_W'(WORDS_TAB[t]);
         last_bits = LAST_TAB[t];
       end
@@ -232,7 +252,7 @@ module idn_codec_rx_chan #(
   assign at_end   = (idx == num_lw - 1'b1);
   assign is_final = at_end || gb_end;
   // A raw sector and the words past the codeword are dropped; a first word ends a drop.
-  assign emit     = strm_i.dec && (gb_first || !drop_q);
+  assign emit     = slc.dec && (gb_first || !drop_q);
   assign lw_free  = !lw_valid_q || lw_fire;
   assign gb_take  = gb_valid && (!emit || lw_free) && !flush_i;
 
@@ -305,8 +325,8 @@ module idn_codec_rx_chan #(
       lw_data_q     <= gb_data & mask;
       lw_first_q    <= (idx == '0);
       lw_last_q     <= is_final;
-      lw_t_q        <= strm_i.t;
-      lw_seq_q      <= strm_i.seq;
+      lw_t_q        <= slc.t;
+      lw_seq_q      <= slc.seq;
       lw_is_data_q  <= (idx < LW_W'(DATA_LW));
       lw_is_tail_q  <= (idx >= LW_W'(DATA_LW)) && (idx < LW_W'(MSG_LW));
       lw_meta_end_q <= (idx == LW_W'(MSG_LW - 1));
@@ -463,7 +483,7 @@ module idn_codec_rx_chan #(
   assign chk_crc_stored_o = chk_out[31:0];
   assign chk_seq_o        = chk_out[64+:SEQ_W];
 
-  assign unused_strm      = ^{chk_count, strm_i};
+  assign unused_strm      = ^{chk_count, slc};
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -472,8 +492,7 @@ module idn_codec_rx_chan #(
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); assert_strm_t_in_range :
-  assert property (strm_valid_i && strm_i.dec |->
-                   strm_i.t >= T_BITS'(CFG.t_min) && strm_i.t <= T_BITS'(T_MAX));
+  assert property (slc_valid && slc.dec |-> slc.t >= T_BITS'(CFG.t_min) && slc.t <= T_BITS'(T_MAX));
   // A flush ends an offer (its words are dropped); otherwise it is held until taken.
   assert_lw_held_until_ready :
   assert property (lw_valid_o && !lw_ready_i |=> flush_i || lw_valid_o && $stable(
