@@ -468,6 +468,16 @@ test checks it or measures how often a top-level test reaches a discard (a flush
 stride tail of a decode sector) or a flush time-out; the codec's side of both was driven by
 a throwaway copy of the codec bench (doc/units/codec.rst).
 
+The codec request held to the end of the flush and the jobs of an expired drain answered
+by the codec (no reported job dropped): ``make lint`` (every target but ``lint-format``,
+which lists three files of ``dv/top`` outside this change), ``make elab-boot-top`` and the
+other boot elab parts, ``make test-top-boot`` (79 of 81 pass: cache_program as its
+known-failure entry says, cpl_wr_deadlock on the test side), and on the datacenter top
+smoke, random, fig_decode_latency and flush_decode_phases (doc/units/codec.rst). No test lets a drain expire
+with reported jobs queued, so the answer ``SEC_PAIR_ERR`` to such a job and the wait of
+step 4 for the job queue have not run; the top-level flush tests (flush_decode_phases, the
+fault kinds) run the changed steps 3 and 4 only with empty queues.
+
 ``random_4k_dq_busy_percent`` (``make top-datacenter-fig_random_4k``, seed 1, lowest
 channel): 73.45 before the two receive contexts and the early op accept, 74.84 with them
 (without the PHY-cycle timings).
