@@ -105,7 +105,10 @@ module idn_codec_pair #(
     end
   end
 
-  assign pair_ok = meet && meet_q;
+  // With neither taken last cycle the heads are the ones compared (a job is held until
+  // taken, the records until taken or dropped, and a flush gates rec_valid_i), so only
+  // the valid bits are needed here, not the head's mode.
+  assign pair_ok = meet_q && job_valid_i && rec_valid_i;
   assign purge_drop = pair_ok && purge_q && near_q;
 
   // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
@@ -159,6 +162,8 @@ module idn_codec_pair #(
   // A purge drops only records before the head job's number.
   assert_purge_drops_stale :
   assert property (@(posedge clk_i) purge_drop |-> job_i.seq != rec_seq_i && !flush_i);
+  assert_paired_head_is_the_compared_one :
+  assert property (@(posedge clk_i) pair_ok |-> meet);
   assert_one_take_per_job :
   assert property (@(posedge clk_i) $onehot0({disc_take, raw_take_i, disp_take_i}));
   assert_take_only_offered :
