@@ -438,34 +438,34 @@ Registered pairing compare, the purge by the head job, answers to a flushing cha
 and the split into ``idn_codec_pair``, ``idn_codec_ctx`` and ``idn_codec_dec`` (this tree):
 
 * ``make test-codec-boot`` (``CODEC_COVERAGE=`` empty): 18 of 18 pass after each of the
-  three changes (compare and purge, flush answers, split). ``pair_mismatch``, which hung
+  four changes (compare and purge, flush answers, split, candidates from the flags and
+  valid bits only). ``pair_mismatch``, which hung
   before (the purge took the job's wrong number, 37 ahead, as its bound and dropped the
   next sectors' records), passes: 4 jobs with a wrong number, 16 jobs checked against
   galois, ``assert_pairing_in_sequence`` firing at each mismatch as the test requires.
   Boot figures (no target): clean 14 cycles, t = 8 with 8 errors 319, clean under load 14,
   1.87 bytes per cycle at t = 8.
 * ``make test-codec-datacenter`` (through the big-build slot): 18 of 18 pass on the compare
-  and purge change and again on the split; ``decode_latency_t72_cycles`` 322,
+  and purge change, on the split and on this tree; ``decode_latency_t72_cycles`` 322,
   ``decode_latency_clean_cycles`` 12, ``decode_latency_clean_loaded_cycles`` 12,
-  ``codec_t40_bytes_per_cycle`` 29.23 (both runs).
-* ``make test-top-boot`` (``TOP_COVERAGE=`` empty) after the flush answers and again after
-  the split: 79 of 81 pass; cache_program fails as its known-failure entry says and
+  ``codec_t40_bytes_per_cycle`` 29.23 (all three runs).
+* ``make test-top-boot`` (``TOP_COVERAGE=`` empty) after the flush answers, after the
+  split and on this tree: 79 of 81 pass; cache_program fails as its known-failure entry says and
   cpl_wr_deadlock fails on the test side ("10 of 13 commands done" after the write
   responses are released), outside the codec and the adapter. Boot top figures clean 61
   and t = 8 366 cycles (60 and 365 before: the registered compare's cycle).
-* The datacenter top (through the big-build slot, seed 1) on the tree with the compare,
-  purge and flush answers, before the split: smoke, random, fig_decode_latency and
-  flush_decode_phases (40 rounds, 20 with the neighbour's read cut, 1,280 sectors
-  checked, none wrong) pass; ``decode_latency_t72_cycles`` 323 and
-  ``decode_latency_clean_cycles`` 15 (322 and 14 before).
+* The datacenter top (through the big-build slot, seed 1), on the tree with the compare,
+  purge and flush answers before the split and again on this tree: smoke, random,
+  fig_decode_latency and flush_decode_phases (40 rounds, 20 with the neighbour's read
+  cut, 1,280 sectors checked, none wrong) pass; ``decode_latency_t72_cycles`` 323 and
+  ``decode_latency_clean_cycles`` 15 (322 and 14 before), both runs.
 * ``make lint``: every target clean except ``lint-format``, which lists three files of
   ``dv/top`` outside this change; ``make elab-boot-top elab-boot-encsyn elab-boot-chien
   elab-boot-kes``: clean.
 * Not run: the purge's silent drop (a purge meeting records before the head job's number;
   ``pair_mismatch`` drops its sector's records at the mismatch itself and the next job
   pairs at once), a DEC job answered under ``rx_flush_i`` (no bench lets an adapter's
-  drain expire with reported jobs queued), the datacenter top on the split, the
-  datacenter elab parts, synthesis or timing of the registered compare.
+  drain expire with reported jobs queued), the datacenter elab parts, synthesis or timing of the registered compare.
 
 Pairing by sequence number, the agreed flush, dispatch by class and the stream slices (this
 tree):
