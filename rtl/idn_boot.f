@@ -63,6 +63,7 @@ rtl/codec/idn_chien_pool.sv
 rtl/codec/idn_codec_enc_wr.sv
 rtl/codec/idn_crc32_par.sv
 rtl/codec/idn_codec_lane_ctrl.sv
+rtl/codec/idn_codec_pair.sv
 rtl/codec/idn_codec_rsp.sv
 rtl/codec/idn_codec_rx_chan.sv
 rtl/codec/idn_corr_crc.sv
@@ -70,6 +71,8 @@ rtl/codec/idn_corr_rmw.sv
 rtl/codec/idn_corr.sv
 rtl/codec/idn_kes_ibm.sv
 rtl/codec/idn_kes_pool.sv
+rtl/codec/idn_codec_ctx.sv
+rtl/codec/idn_codec_dec.sv
 rtl/codec/idn_codec.sv
 rtl/dma/idn_axi_cdc.sv
 rtl/dma/idn_dma_desc_rob.sv

@@ -1,9 +1,14 @@
 BCH codec
 =========
 
-Files: ``rtl/codec/idn_codec.sv`` (top), ``idn_codec_rsp.sv`` (encode completions, raw
-answers, response merge, context release), ``idn_codec_rx_chan.sv`` (receive stream of a
-channel: lane words, final-word mask, CRC check data), ``idn_codec_lane_ctrl.sv`` and
+Files: ``rtl/codec/idn_codec.sv`` (top: receive banks, dispatch by class, lanes' holding
+registers), ``idn_codec_pair.sv`` (pairing of one channel's jobs with its records, the
+registered compare, purge, flush answers), ``idn_codec_ctx.sv`` (the contexts, lowest
+free), ``idn_codec_dec.sv`` (decoder back half: check and syndrome registers, release
+FIFO, solver and Chien pools, correction unit), ``idn_codec_rsp.sv`` (encode completions,
+raw answers, response merge, context release), ``idn_codec_rx_chan.sv`` (receive stream of
+a channel: register slice, lane words, final-word mask, CRC check data),
+``idn_codec_lane_ctrl.sv`` and
 ``idn_bch_encsyn.sv`` (lanes, own chapter), ``idn_kes_pool.sv`` / ``idn_kes_ibm.sv``
 (doc/units/kes.rst), ``idn_chien_pool.sv`` / ``idn_chien.sv`` (doc/units/chien.rst),
 ``idn_corr.sv`` (doc/units/corr.rst), ``idn_gf_pkg.sv`` (field arithmetic). The
@@ -75,16 +80,16 @@ Top-level structure
 
 ::
 
-  rx stream [C] -> slice -> idn_codec_rx_chan [C] --lane words--> lane c/B, bank c%B ---+
+  rx stream [C] -> idn_codec_rx_chan [C] (slice) --lane words--> lane c/B, bank c%B ---+
                               | chk (CRC calc, CRC field, seq)  (idn_codec_lane_ctrl:   |syn,
                               v                                 idn_bch_encsyn)         |bank,
-  dec jobs [C] --pairing (records of the channel, seq compared) <-----------------------+seq
+  dec jobs [C] --idn_codec_pair [C] (records of the channel, seq compared) <-----------+seq
       |  unpaired DEC, RAW -> raw merge -> raw queue (idn_codec_rsp) ----------------+
       |  DISCARD: records dropped                                                    |
       |  paired DEC, gated by the room of release or solvers --+                     |
   enc job -> enc queue, gated by a free lane ------------------+-> dispatch merge    |
-                                                                  (ctx, 1 per cycle) |
-                                  DEC: syndromes and chk, straight from the records  |
+                                                   (idn_codec_ctx, 1 per cycle)      |
+                    idn_codec_dec DEC: syndromes and chk, straight from the records  |
                                        -> syn reg -> idn_kes_pool -> idn_chien_pool  |
                                        -> chk reg -----------------------> idn_corr  |
                                        (release: rel FIFO -> idn_corr)               |
@@ -127,34 +132,55 @@ discards"). The number travels with the sector's records:
 
 A channel's records are the syndromes at its lane's output for its bank and the head of
 its check queue; an assertion checks that both carry the same number. A DEC or
-``CODEC_DISCARD`` job of channel c is considered only while the records are there, not
-being purged, and the channel has no flush request. Its number is compared with the
-records':
+``CODEC_DISCARD`` job of channel c is considered only while the records are there and the
+channel has no flush request. The compare of its number with the records' is registered:
+it is taken in the cycle the job and the records first meet at their heads (with the
+job's mode and its release class, zero syndromes or erased) and used from the next cycle,
+as long as neither has left (``assert_pair_flags_current``). Dispatch is therefore
+decided from flops (the pairing flags, the rooms, the arbiter's state), not through the
+adapter's job-queue head and the compare; a paired job waits one cycle more. Then:
 
 * equal: a DEC job is a dispatch candidate and takes the records with it when it
   dispatches. A discard drops them at once (no response).
-* different: the job is not paired. A DEC job goes to the raw response queue through the
-  raw merge, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never
-  corrected or released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle,
-  registered), the assertion ``assert_pairing_in_sequence`` fires in simulation, and the
-  channel purges: it drops its records, as they reach the head, while their number is at or
-  before the job's (modulo 256: the difference from the record's number to the job's is
-  below 128), and stops at the first later one. The job's own records go with the stale
-  ones, so the channel pairs again from its next sector.
+* different, outside a purge or with the job's number not within ``PURGE_WIN`` (8) after
+  the records': the job is not paired. A DEC job goes to the raw response queue through
+  the raw merge, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never corrected or
+  released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle, registered),
+  the assertion ``assert_pairing_in_sequence`` fires in simulation, the records are
+  dropped if their number is before the job's (modulo 256, the difference from the
+  record's number to the job's below 128) and kept if after it (they belong to a later
+  job: the job came without its stream), and the channel starts a purge.
+* different in a purge, the job's number after the records' by less than ``PURGE_WIN``:
+  the records are stale (a later job is at the head and jobs come in order, so no job
+  comes for them) and are dropped without a response or error; the job stays and meets the
+  next records. The purge ends at the channel's next pairing or flush.
+
+So the channel pairs again from its next sector whichever way the numbers went wrong: a
+sector that got no job (the next job meets it, is answered ``SEC_PAIR_ERR``, and the
+following job's purge drops that job's own records), a job without its stream (answered,
+the records kept for their job), or a job with a wrong number (answered, its sector's
+records dropped if the number is after theirs, else dropped by the next job's purge). A
+purge never drops more than ``PURGE_WIN - 1`` records for one job, and a job whose number
+is further ahead is answered at once, so no job waits on records that never come.
 
 Numbers never wrap inside the unpaired records of one channel: at most the check queue
 (two), the hold register and the lane's record queue hold a channel's closed sectors.
 A pairing failure means a closed sector got neither its job nor a discard, or a job came
-without its stream; with the adapter of this tree neither happens, so no test outside the
-codec bench's own injection (not written yet) reaches the path.
+without its stream; with the adapter of this tree neither happens, so only the codec
+bench's injection (``pair_mismatch``: a job whose number is 37 after its sector's) reaches
+the path.
 
 Flush
 -----
 
-``rx_flush_i[c]`` is a level request from channel c's adapter (step 3 of its flush). While
-it is high the codec takes no DEC or discard job of channel c (raw jobs go on) and the
-records of c are not offered; a DEC job taken before took its records with it and
-completes normally. With the request high (``flush_go``):
+``rx_flush_i[c]`` is a level request from channel c's adapter (steps 3 and 4 of its
+flush). While it is high the records of c are not offered and no job of c is paired: a DEC
+job of c goes to the raw response queue through the raw merge, answered ``SEC_PAIR_ERR``
+(these are jobs of sectors the adapter reported whose drain expired, so that every
+reported sector gets one response; doc/units/phy_adapter.rst, "Flush"), a discard is
+dropped, raw jobs go on as usual; none of these pulses ``pair_err_o``. A DEC job taken
+before the request took its records with it and completes normally. With the request high
+(``flush_go``):
 
 * the stream's register slice and ``idn_codec_rx_chan`` drop their contents (partial
   sector, check data in work, check queue), and every group of the stream is taken and
@@ -350,7 +376,9 @@ stream slice, unit, select, step     4           4           slice, lane-word re
 basis transformers, squaring         1           1           syndromes valid
 job: last word written, fence, job   (top) 6 +   (top) 6 +   write queue, port register,
 queue, in parallel with the above    read lat.   read lat.   fence read (2 .. 13 loaded)
-pairing and dispatch merge           1           1           job waits for its syndromes
+pairing and dispatch merge           1 + 1       1 + 1       registered compare, then the
+                                                             merge; the job waits for its
+                                                             syndromes
 syndrome register, pool              2 t + 3     1 (bypass)  2 cycles per iteration
                                      = 147
 pool output merge and register       1           1
@@ -405,6 +433,39 @@ fill: ``decode_latency_t72_cycles`` 320 (target at most 400),
 
 What was run and what was not
 -----------------------------
+
+Registered pairing compare, the purge by the head job, answers to a flushing channel's jobs
+and the split into ``idn_codec_pair``, ``idn_codec_ctx`` and ``idn_codec_dec`` (this tree):
+
+* ``make test-codec-boot`` (``CODEC_COVERAGE=`` empty): 18 of 18 pass after each of the
+  four changes (compare and purge, flush answers, split, candidates from the flags and
+  valid bits only). ``pair_mismatch``, which hung
+  before (the purge took the job's wrong number, 37 ahead, as its bound and dropped the
+  next sectors' records), passes: 4 jobs with a wrong number, 16 jobs checked against
+  galois, ``assert_pairing_in_sequence`` firing at each mismatch as the test requires.
+  Boot figures (no target): clean 14 cycles, t = 8 with 8 errors 319, clean under load 14,
+  1.87 bytes per cycle at t = 8.
+* ``make test-codec-datacenter`` (through the big-build slot): 18 of 18 pass on the compare
+  and purge change, on the split and on this tree; ``decode_latency_t72_cycles`` 322,
+  ``decode_latency_clean_cycles`` 12, ``decode_latency_clean_loaded_cycles`` 12,
+  ``codec_t40_bytes_per_cycle`` 29.23 (all three runs).
+* ``make test-top-boot`` (``TOP_COVERAGE=`` empty) after the flush answers, after the
+  split and on this tree: 79 of 81 pass; cache_program fails as its known-failure entry says and
+  cpl_wr_deadlock fails on the test side ("10 of 13 commands done" after the write
+  responses are released), outside the codec and the adapter. Boot top figures clean 61
+  and t = 8 366 cycles (60 and 365 before: the registered compare's cycle).
+* The datacenter top (through the big-build slot, seed 1), on the tree with the compare,
+  purge and flush answers before the split and again on this tree: smoke, random,
+  fig_decode_latency and flush_decode_phases (40 rounds, 20 with the neighbour's read
+  cut, 1,280 sectors checked, none wrong) pass; ``decode_latency_t72_cycles`` 323 and
+  ``decode_latency_clean_cycles`` 15 (322 and 14 before), both runs.
+* ``make lint``: every target clean except ``lint-format``, which lists three files of
+  ``dv/top`` outside this change; ``make elab-boot-top elab-boot-encsyn elab-boot-chien
+  elab-boot-kes``: clean.
+* Not run: the purge's silent drop (a purge meeting records before the head job's number;
+  ``pair_mismatch`` drops its sector's records at the mismatch itself and the next job
+  pairs at once), a DEC job answered under ``rx_flush_i`` (no bench lets an adapter's
+  drain expire with reported jobs queued), the datacenter elab parts, synthesis or timing of the registered compare.
 
 Pairing by sequence number, the agreed flush, dispatch by class and the stream slices (this
 tree):
