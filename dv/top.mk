@@ -23,7 +23,7 @@
 #                bench); its results go to build/results_trace/, the normal build is untouched.
 #   TOP_ARGS=+IDN_VERBOSE=1   prints every command posted, every NAND array operation the
 #                die models start and every completion (dv/top/idn_dv_log.svh).
-#   make run-boot   a boot simulation of the smoke test with +IDN_VERBOSE=1 (see below).
+#   make run-boot   a boot simulation of block_walk with +IDN_VERBOSE=1 (see below).
 
 TOP_DV_DIR       := dv/top
 TOP_SEED         ?= 1

@@ -151,16 +151,34 @@ Both are `idn_cfg_pkg::CFG_DATACENTER` and `idn_cfg_pkg::CFG_BOOT`; the flat-por
 
 ## Build and test
 
-The test command (what CI runs):
+On a fresh machine with the EDA tools of the list below on PATH, set-up is one command
+(`.ci/run` makes the same installs where a package is missing):
 
 ```
+sudo apt-get update && sudo apt-get install -y make gcc g++ ccache python3 python3-venv
+```
+
+A program and a read through the whole block (boot configuration: an erase, every page of
+a block programmed and read back against the reference model, each command printed with
+its die, cycles and status), and then the tests:
+
+```
+make run-boot
 make -k -j$(nproc) TOP_COVERAGE= CODEC_COVERAGE= lint test elab formal formal-sim
 ```
+
+The second line is the test command (what CI runs, through `.ci/run`). `TRACE=1` on any
+test target writes an FST waveform of that run into a traced build folder of its own
+(`build/top_<config>_trace/`, `build/codec_<config>_trace/`); `TOP_ARGS=+IDN_VERBOSE=1`
+prints every command posted, every NAND array operation and every completion. The
+top-level benches are compiled from the shipped file lists `rtl/idn_<config>.f`.
 
 Every test run is a make target of its own (`top-<config>-<test>`, `codec-<config>-<test>`,
 `xor-<config>-<test>` for the XOR unit's bench), built once per configuration and bench,
 so `make -j` runs them side by side; `make test`
-summarizes them against `dv/known_failures.txt`. The top-level benches simulate the shipped
+summarizes them against `dv/figures.txt` (the figures each test must print, with their
+targets) and `dv/known_failures.txt` (known failures with the error lines they print,
+figures below target with their best values). The top-level benches simulate the shipped
 flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on the named
 seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33).
 
@@ -177,7 +195,8 @@ test runs, `dv/coverage/`; `make coverage-boot`, `make coverage-datacenter` per
 configuration), `make mutants` (the deliberate one-line RTL faults of
 `dv/mutants/mutants.tsv`, each run on a copy), `make faults` (the fault campaign at 1,000
 rounds per kind, boot, or `CONFIG=datacenter`), `make regs`, and the ASAP7 flow
-(`make synth-top`, `make synth-units`, `make synth-boot`, `make gate-boot-reset` (the
+(`make synth` (every datacenter unit once, the top summed over instances), `make
+synth-top`, `make synth-units`, `make synth-boot`, `make gate-boot-reset` (the
 synthesized boot netlist from X in Icarus), `make gate-boot-test` (the boot netlist under the
 top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
