@@ -28,7 +28,6 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
   local task round(int unsigned r);
     idn_cmd cmds[$];
     longint unsigned released;
-    int unsigned n;
     int unsigned rd_die;
     int unsigned aw0;
     int unsigned bound;
@@ -76,7 +75,6 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
     // the end of that NAND work (three erase times, host cycles at 5/4 per core cycle).
     bound = release_bound + ((3 * t_bers[r] * 5 / 4 > hold_cycles) ?
                              (3 * t_bers[r] * 5 / 4 - hold_cycles) : 0);
-    n = 0;
     while (count_done(cmds) != cmds.size() && env.axi.cycle - released < bound) env.wait_cycles(16);
     if (count_done(cmds) != cmds.size()) begin
       idn_dv_log::error($sformatf(
