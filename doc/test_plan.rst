@@ -428,9 +428,13 @@ AXI outstanding peaks
   three other dies are posted with every AXI write response held for 15,000 host cycles
   (``idn_axi_slave::hold_b``); six rounds with tBERS 1,500 to 10,000 cycles, so the erases
   finish before, while and after the reads' host writes hold the write entries. Every
-  command must complete once within 10,000 host cycles of the release (the firmware's
-  time-outs are far longer); the test also fails when no write was issued during the
-  hold. The workload is boot-sized and runs unchanged in datacenter. Does not argue the
+  command must complete once within 10,000 host cycles of the release, plus the erase
+  time that outlasts the hold and the array read and page data out (at ``dq_beats``
+  bytes per core cycle) of each read not done at the release: the held responses stop
+  the read die's data out, and in datacenter four 16 KiB pages take about 24,000 host
+  cycles to leave the die (the firmware's time-outs are far longer); the test also fails
+  when no write was issued during the hold. The workload is boot-sized and runs unchanged
+  in datacenter. Does not argue the
   absence of a cycle of waits; it samples six timings per seed.
 
 ``cpl_whole``

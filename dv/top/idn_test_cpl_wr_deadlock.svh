@@ -4,8 +4,9 @@
 // responses while the erases' completions need a write entry. The erase time differs per
 // round (before, while and after the reads' host writes fill the write entries). After the
 // release every command must complete exactly once, each within release_bound host cycles
-// of the release, or of the end of the erases where they outlast the hold (far below the
-// firmware's time-outs, so a time-out cannot end the test).
+// of the release, or of the end of the erases where they outlast the hold, plus the array
+// read and data out of every read not done at the release (far below the firmware's
+// time-outs, so a time-out cannot end the test).
 // Boot-sized (the same workload runs in datacenter).
 class idn_test_cpl_wr_deadlock extends idn_test_base;
   int unsigned hold_cycles = 15000;
@@ -28,7 +29,6 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
   local task round(int unsigned r);
     idn_cmd cmds[$];
     longint unsigned released;
-    int unsigned n;
     int unsigned rd_die;
     int unsigned aw0;
     int unsigned bound;
@@ -74,9 +74,15 @@ class idn_test_cpl_wr_deadlock extends idn_test_base;
       idn_dv_log::error("cpl_wr_deadlock: no write issued while the responses were held");
     // The bound runs from the release or, when a die's three erases outlast the hold, from
     // the end of that NAND work (three erase times, host cycles at 5/4 per core cycle).
+    // With every write response held, the reads' host writes cannot finish, so the read
+    // die's data out stops behind them: the NAND work of the reads not done at the release
+    // (array read and the page's data out at dq_beats bytes per core cycle, one read after
+    // the other on their die) may all fall after it. A 16 KiB page takes about 4,900 core
+    // cycles to leave the die, so four of them do not fit in release_bound alone.
     bound = release_bound + ((3 * t_bers[r] * 5 / 4 > hold_cycles) ?
                              (3 * t_bers[r] * 5 / 4 - hold_cycles) : 0);
-    n = 0;
+    for (int unsigned i = 0; i < 4; i++)
+      if (!cmds[i].done) bound += (env.dies[rd_die].t_r + PAGE_BYTES / BEATS) * 5 / 4;
     while (count_done(cmds) != cmds.size() && env.axi.cycle - released < bound) env.wait_cycles(16);
     if (count_done(cmds) != cmds.size()) begin
       idn_dv_log::error($sformatf(
