@@ -559,6 +559,17 @@ now adds to register-to-output paths), ``core_clk`` +624.4
 global placement took 24 minutes, the clock tree with hold repair 9 minutes. See "Not run"
 for how far the run got.
 
+Rerun after the block-order, abort, completion-write, pairing and per-die recovery
+merges (the tree before the last codec and sequencing fixes; ``make synth-unit-frontend``,
+``make synth-unit-phy_adapter``): the front end with ``idn_fe_order`` is 167,912 cells,
+30,451 um^2, worst setup +215.8 ps at WC (``regs_i`` -> ``u_fetch.u_fetch_drr.deficit_q``),
+register-to-register +510.2 ps, worst hold -18.3 ps at BC into the tag table's static RAM
+macro before the clock tree; the PHY adapter is 61,715 cells, 8,482 um^2, worst setup
+-27.8 ps at WC on the combinational port path ``regs_i`` -> ``pop_ready_o`` (a register
+field through the transmit side's operation ready, with the port delays of
+``syn/idn.sdc``), register-to-register +817.1 ps, worst hold +10.8 ps at BC. The PHY
+adapter's failing path is not fixed in the RTL. The other units were not rerun.
+
 Not run, and why
 ----------------
 

@@ -241,107 +241,130 @@ Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/forma
 ## Known issues
 
 Each line: what, and why. A failing test stays in the suite, is listed here and in
-`dv/known_failures.txt`, and `make test` reports it without failing on it.
+`dv/known_failures.txt` (with the error lines it is expected to print), and `make test`
+reports it without failing on it; a figure below its target is listed there with its
+best value. `make test` fails on any other error line, on a listed test that passes, on a
+declared figure that is not printed, and on a figure past its target that is not listed
+(`dv/figures.txt`).
+
+What stands between this tree and release 1.0: XOR parity at the top, copyback,
+2 KiB sectors over GF(2^15), per-ring bandwidth regulators and eight beats per cycle at
+the PHY interface (the next release's features, not built except the XOR unit on its
+own bench); the figures and failing tests below; the sign-off runs not made on this tree
+(coverage, mutants, layout, gate level).
 
 Figures below their targets:
-- `wrr_share_error_percent` 25.00 % (datacenter) and 100.00 % (boot) (target 5): the
-  deficit round-robin lets an issue of up to four descriptors overdraw a ring's
-  allowance and repays it in later turns, so over a window of a few turns the shares
-  follow the fetch granularity. A fetch that never overdraws (issues bounded by the
-  allowance left, the turn passed only when a job could issue) was built and met the
-  weights (0.00 % in both configurations), but cost the two-plane cache read figure 2.25
-  bytes per cycle (27.39 to 25.14, `make top-datacenter-fig_read_2plane`) and the program
-  figure 2.86 (24.68 to 21.82, `make top-datacenter-fig_program_2plane`), so it was taken
-  out (doc/units/frontend.rst).
+- `wrr_share_error_percent` 25.00 % (datacenter) and 100.00 % (boot, printed, not gated)
+  (target 5): the deficit round-robin lets an issue of up to four descriptors overdraw a
+  ring's allowance and repays it in later turns, so over a window of a few turns the
+  shares follow the fetch granularity. A fetch that never overdraws was built and met the
+  weights (0.00 %), but cost the two-plane cache read figure 2.25 bytes per cycle and the
+  program figure 2.86 (doc/units/frontend.rst), so it was taken out. The figure is still
+  measured at descriptor fetch over a short window, not in steady state at hand-over.
 - `axi_writes_outstanding_peak` 11 (target 16) under the read figure workload: at that
-  workload's data rate (one 1 KiB burst about every 48 core cycles, each ID held about
-  125 host cycles from AW to B) about three writes are in flight on average; the engine
-  allows 16. No workload that should reach 16 is measured.
+  workload's data rate about three writes are in flight on average; the engine allows 16
+  (15 for data, the last ID kept for completion writes). No workload that should reach 16
+  is measured.
 - `codec_nand2_gates_per_gbps` 43,799 (aim 30,000 or fewer; `make syn-codec-gates` after
-  `make synth-units`, on the tree before this release's last merges): the four Chien
-  engines' grouped basis transformers are 40 % of the figure, the lanes 28 %, the solvers
-  25 %; the XOR matrices map mostly to XNOR2x2 cells. Not restructured.
+  `make synth-units`, on the tree of the previous release): the four Chien engines' grouped
+  basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
+  restructured; the figure counts four codec units only.
+- Program throughput depends on the order in which the block first receives the programs:
+  `program_2plane_bytes_per_cycle` 10.18 bytes per cycle when each die's first commands are
+  posted all at once, die after die (`make top-datacenter-fig_program_2plane
+  TOP_ARGS=+FIG_FILL_DIE_FIRST`), against the figure's 24.81 (target 24) with the first pairs posted
+  round the dies. Program frames are granted in acceptance order from one pool, so a die's
+  later pairs hold frames through its earlier pairs' tPROG while idle dies wait (per-channel
+  program frame credits are not built).
 
 Tests that fail (listed in `dv/known_failures.txt`):
 - `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
   decided when its first pair is dispatched, so a two-plane chain needs four programs
   queued at an idle die: all four of boot's frames, where programs not yet dispatched may
-  hold two. A fix needs a program frame request that may use the read reserve for a chain
-  and a die queue that waits up to `merge_wait` for the next page's pair (not built).
-- `top-datacenter-cache_program`: die 0 (a one-plane chain on a plane-1 block with a FAIL injected
-  on its second page) formed one 15h and no data-in overlapped a running program: the die
-  scheduler sets `cache_next` when an operation is dispatched, so a page that reaches the
-  die's queue later goes alone (seed 1; the other dies chain, and every completion of a
-  chain reports its own status and planes).
+  hold two (not built: a frame request that may use the read reserve for a chain, and a
+  die queue that waits up to `merge_wait` for the next page's pair).
+- `top-datacenter-cache_program`: die 0 (a one-plane chain on a plane-1 block with a FAIL
+  injected on its second page) formed one 15h and no data-in overlapped a running program:
+  the die scheduler sets `cache_next` when an operation is dispatched, so a page that
+  reaches the die's queue later goes alone.
 
-Not built, or built only in part:
-- XOR parity across dies with rebuild: the specification (doc/units/xor.rst, the
-  descriptor and completion fields in `idn_enc_pkg`) and the XOR unit (`rtl/xor`,
-  accumulators in a RAM of the unit, parity read-out, rebuild with per-sector counts) are
-  built and run on the unit's own bench (`make test`: `xor-<config>-<test>`, four tests,
-  seeds 1, 7, 13, both configurations), linted and elaborated; the unit is not
-  instantiated in `idn_top`, the front end, DMA tap and XOR registers are not built, so the
-  opcodes `DESC_OP_REBUILD` and `DESC_OP_XOR_PARITY` complete `ST_BAD_OPCODE`. The
-  accumulator words carry no check bits. XOR jobs run one at a time.
-- `make coverage` and `make mutants` are not in the CI run: datacenter coverage is not
-  measured (its coverage build did not finish in the time it had). Measured on the tree
-  before this release's last merges: `make coverage-boot` line 97.3 %, branch 95.8 %, 75 of
-  75 cover-point bins at goal; `make mutants` 29 of 30 killed (target 28), m20 shown
-  equivalent with eqy and waived, with the test builds made with `-fno-dfg` (with
-  Verilator's default DFG optimisation a mutant's copy recompiles most of the model, and
-  m25 and m30 then survived on their old tests; the table now names the tests that kill
-  them).
-- The fault campaign at 1,000 rounds per kind (`make faults`, boot, seed 1) was run for 19
-  of the 28 kinds, on this release's tree or on the tree before its unit merges
-  (doc/test_plan.rst, "Results"): every command completed once with nothing lost,
-  duplicated, wrong or leaked and no hang, except `abort_queued` (below) and
-  `die_stop_data_out` before the PHY adapter's receive-stop fix (51 reads lost in 1,000
-  rounds; on the tree of this README 1,000 of 1,000 completed once, no hang). Not run at
-  length: seven AXI error kinds (SLVERR and DECERR on descriptor fetch, data read and data
-  write, DECERR on completion write), `buf_flip_single` and `buf_flip_double`. The
-  datacenter campaign was not run at length; CI runs two rounds per kind in boot, and
-  datacenter runs none.
-- The SECDED code at the datacenter width (512 bits) is proved in three parts (the
-  syndrome of every single flip, the decoder through its syndrome, the error patterns of
-  weight 0 to 2; `make formal-idn_secded_wide`); that the parts compose to the whole
-  property is argued in doc/formal.rst, not machine-checked.
+Data integrity, hangs and resources (found by review or by the helpers' probes, no
+failing test unless said):
+- A late abort (written after its command's completion was queued, before firmware reaped
+  it) is held as pending for the tag and aborts that tag's next descriptor. Firmware that
+  sees a completion that is neither `ST_ABORTED` nor flagged `abort_late` for a tag it
+  aborted must treat the abort as pending (doc/units/frontend.rst); there is no register to
+  cancel a pending abort.
+- Block order: a reset is not ordered against older commands of its die that are not yet
+  handed to the die scheduler (programs waiting for host data): a reset is no fence for
+  older commands (doc/units/frontend.rst). A program or erase behind a read of its block
+  waits for the read's tag release (after its host copies), not for its NAND completion.
+- Channel flush: while the adapter's flush request is high the codec answers that
+  channel's decode jobs `SEC_PAIR_ERR` (completed `ST_PAIR_ERROR`, though the cause is the
+  flush), and the flush's last step waits without a time-out for the codec to answer every
+  reported sector (it stalls only if the front end stops taking codec results). Neither
+  path, nor the pairing purge's silent drop of stale records, is reached by any test; a
+  second mismatch inside a purge can drop the records of up to seven good sectors, which
+  then complete as failed.
+- While AXI write responses are held, a data-write job waiting in the DMA's address stage
+  for a data ID keeps a completion write behind it (a wait on the host, not a cycle), and a
+  die's data-out stops behind the read data waiting to be written.
+- A sector waiting for a solver holds its lane's syndrome output, so it blocks the other
+  channel of that lane (a channel's own sectors stay in order).
+- A bus fault that persists makes every recovery poll of its channel fail, so every die of
+  the channel goes offline; they come back only through `REG_DIE_ONLINE`, which gives no
+  completion when the die stays offline (firmware times `t_rst` plus `timeout_misc`).
+- Reads cut by a channel reset are not re-issued (they complete `ST_CHAN_RESET`); FAh
+  (reset LUN) is not used; the retry feature's default is not rewritten after a recovery
+  FFh.
 - Suspend: a program or erase that ends within a few cycles of the suspend command
-  reaching the die (R/B synchronizer and command latency) still gets the command; the
-  die ignores it and the status read that follows completes the operation with its own
-  result, without a resume.
-- Sequencer: the die time-out counters have no shared prescaler; a continuation of a cache
-  read waits for its predecessor's completion.
-- Buffer manager: per-channel program frame credits are not built; a channel with a
-  one-plane read in flight keeps the frame-credit lock while it asks (free of deadlock,
-  less fair) until the sequencers flag second frames of two-plane reads.
-- The Chien evaluation and the lane matrices have no partial-sum registers or replicated
-  state for placed timing; `synth-units` reports a -9.5 ps hold at the BC corner into the
-  correction unit's undo-store macro, and `synth-boot` -21.6 ps into the tag table's
-  register-file macro, both before the clock tree (the flow's hold repair runs after it).
-- Synthesis: `make synth-top` (datacenter) now passes the flow's memory check (every array
-  over 4,096 bits is behind the RAM wrappers; the DMA's W FIFO is in `idn_fifo_sync_ram`),
-  but Yosys's fine synthesis peaked above 15.7 GB while other builds shared the machine's
-  24 GB and was stopped after 35 minutes: the datacenter top is not synthesized or timed.
-  `make pnr` was not run on this tree (it lists the four codec units; the other boot units
-  are not laid out). `make gate-boot-test` (the boot netlist under the top-level bench)
-  was not finished: Verilator was still elaborating the 305,700-cell netlist after 50
-  minutes.
+  reaching the die still gets the command; the die ignores it and the status read that
+  follows completes the operation with its own result, without a resume. Suspend is
+  decided from R/B at `t_wb`, not from the status read after the suspend's busy.
+- The tag table, the scheduler-command payload RAM, the descriptor buffers and the XOR
+  accumulators carry no check bits; there is no AXI response time-out.
+- The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
+  CI runs two rounds per kind in boot, datacenter none. On the previous release's tree 19
+  of 28 kinds were run at 1,000 rounds (doc/test_plan.rst, "Results").
+
+Timing, area and sign-off:
+- Unit synthesis of every datacenter unit (`make synth`, doc/synthesis.rst) was run on
+  the tree before this release's RTL merges: every unit meets WC setup at its clock except
+  the PHY adapter (-1.6 ps, the combinational `flush_i` to `pop_ready_o` port path of
+  `idn_phy_guard`, `idn_phy_rx`, `idn_phy_tx`) and the XOR unit (-1,763.8 ps, not in the
+  top: the accumulator address add drives 88 register-file macros in one cycle); BC hold
+  before the clock tree fails by up to -21.9 ps into macro data pins of the front end,
+  buffer manager, DMA, correction unit and XOR unit (left to the flow's hold repair after
+  the clock tree, not run). Rerun on this release's tree before the codec and
+  sequencing fixes merged last: the front end (with the block-order unit) 167,912 cells,
+  +215.8 ps WC setup, -18.3 ps BC hold into a macro pin; the PHY adapter -27.8 ps WC setup
+  on the combinational port path from a register field (`regs_i`) to `pop_ready_o` (`make
+  synth-unit-frontend`, `make synth-unit-phy_adapter`; not fixed in the RTL).
+  Not timed: the new block-order unit's 256 parallel compares and 256-bit search, the
+  abort queue's 256-bit round robin, the codec's dispatch by class (decided from the
+  adapters' job-queue heads), and paths between units.
+- `make pnr`: two boot codec units laid out clean (`idn_bch_encsyn` +506.4 ps WC setup,
+  +17.0 ps BC hold; `idn_chien` +1,127.5 / +19.4 ps, no router violation), on the tree
+  before this release's RTL merges; the buffer manager was stopped in detailed routing;
+  the other boot units were not laid out. `make gate-boot-test` did not finish on the
+  previous release's tree; `make gate-boot-reset` was not rerun.
+- `make coverage` and `make mutants` are not in the CI run and were not rerun on this
+  tree: on the previous release's tree `make coverage-boot` gave line 97.3 %, branch
+  95.8 %, 75 of 75 cover-point bins; `make mutants` 29 of 30 killed (one waived as
+  equivalent); datacenter coverage was never measured. The mutant table's lines were drawn
+  from three files mostly, and several cover points are sampled after a scenario, not on
+  the design's event.
+- The SECDED code at the datacenter width is proved in three parts; that they compose to
+  the whole property is argued in doc/formal.rst, not machine-checked.
 - Over-built for boot (doc/synthesis.rst): the PHY adapter's queues are sized by fixed
-  latency constants (about 17,300 cells per channel), and the die queues carry per-die
-  select logic (about 6,600 cells each).
-- `make faults` at 1,000 rounds, `abort_queued` (boot, seed 1): 19 reads aborted after
-  their confirm command completed with the NAND result but without the `abort_late` flag
-  (24 on the tree before this release's merges); CI's two rounds do not reach it; the
-  cause is not found.
-- A channel flush (another die's time-out) that cuts a read's data-out in the stride tail
-  of a decode sector leaves that sector closed in the codec but unreported, holding the
-  syndrome lane (in boot, both channels'); found by reading the RTL, no test reaches it.
-  The PHY adapter's flush waits without a bound for the codec to take the jobs it issued.
-- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 627 s on 8 cores with empty
-  compiler caches (816 s with other simulations running beside it), against an aim of
-  ten minutes for lint, test and elab.
-- The top-level test builds waive Verilator's lint and style warnings (`dv/top.mk`); the
-  RTL itself is linted with `-Wall` by `make lint`.
+  latency constants, and the die queues carry per-die select logic; the boot top is about
+  305,700 cells.
+- The DMA's job tables and response queues are the same logic in
+  `idn_dma_rd` and `idn_dma_wr`, not one shared cell.
+- Sequencer: the die time-out counters have no shared prescaler; a continuation of a cache
+  read waits for its predecessor's completion. Read pages move the whole stride sized for
+  t = 72 (the stride tail past a t = 40 codeword included); programs are packed.
+- CI (`.ci/run`) CITIME.
 
 ## Documents
 
