@@ -93,12 +93,13 @@ TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
 TOP_TESTS_COMMON += slverr_after_retry
-TOP_TESTS_COMMON += block_walk
 # The fault campaign runs in boot in make test, each kind in a simulation of its own
 # (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
 # simulation); make faults runs it at length.
 TOP_TESTS_datacenter := $(TOP_TESTS_COMMON)
-TOP_TESTS_boot = $(TOP_TESTS_COMMON) $(addprefix faults_,$(TOP_FAULT_KINDS))
+# block_walk (every page of a block programmed and read back) runs in boot: a datacenter
+# block of 16 KiB pages takes longer than the bench's watchdog allows.
+TOP_TESTS_boot = $(TOP_TESTS_COMMON) block_walk $(addprefix faults_,$(TOP_FAULT_KINDS))
 # make faults: the fault campaign outside CI, TOP_FAULTS_PER_KIND rounds of every fault kind
 # of the test faults, one process per kind (make -j runs them side by side), in the
 # configuration CONFIG (boot unless given: make faults CONFIG=datacenter).
