@@ -202,39 +202,40 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 ## Measured results
 
-Measured by `make test` (Verilator 5.052; top-level tests seed 1, codec bench seed 7) and
-`make formal` in the CI command on the development machine, on the tree of this README,
-unless the line says otherwise. Targets are the requirements' figures.
+Measured by the CI command (`.ci/run`: `make lint test elab formal formal-sim`, Verilator
+5.052; top-level tests seed 1, codec bench seed 7) on the development machine, on the tree
+of this README unless the line says otherwise. Targets are the requirements' figures; the
+figures each test must print and their targets are in `dv/figures.txt`, and `make test`
+fails on a figure past its target unless `dv/known_failures.txt` lists it. The throughput
+windows are steady state as doc/test_plan.rst ("Figures") defines them, counted at the
+block's AXI and PHY ports.
 
 | figure | measured | target | make target |
 |---|---|---|---|
 | galois agreement, parity and corrected data, t = 4, 17, 40, 72 | 48/48 each; 7/7 at each other t from 5 to 71 | all | test-codec-datacenter |
 | galois agreement, t = 4, 8 | 48/48 each; 7/7 at t = 5, 6, 7 | all | test-codec-boot |
-| `decode_latency_t72_cycles` (codec, last codeword beat in to release) | 320 | <= 400 | test-codec-datacenter |
-| `decode_latency_clean_cycles` (codec, same end points) | 11 | <= 24 | test-codec-datacenter |
-| `codec_t40_bytes_per_cycle` | 29.43 | >= 26 | test-codec-datacenter |
-| `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 322 | <= 400 | test-top-datacenter |
-| `decode_latency_clean_cycles` (top, same end points) | 14 | <= 24 | test-top-datacenter |
-| `read_2plane_cache_bytes_per_cycle` (two-plane cache reads) | 27.39 | >= 26 | test-top-datacenter |
-| `random_4k_dq_busy_percent` (lowest channel) | 80.85 | >= 80 | test-top-datacenter |
-| `program_2plane_bytes_per_cycle` | 24.68 | >= 24 | test-top-datacenter |
-| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 11 | >= 32 / >= 16 | test-top-datacenter |
-| `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | test-top-datacenter, test-top-boot |
+| `decode_latency_t72_cycles` (codec, last codeword beat in to release) | 322 | <= 400 | codec-datacenter-latency |
+| `decode_latency_clean_cycles` (codec, same end points) | 12 | <= 24 | codec-datacenter-latency |
+| `decode_latency_clean_loaded_cycles` (a clean sector behind solver-bound t = 72 sectors) | 12 | <= 24 | codec-datacenter-clean_loaded |
+| `codec_t40_bytes_per_cycle` | 29.23 | >= 26 | codec-datacenter-throughput |
+| `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 323 | <= 400 | top-datacenter-fig_decode_latency |
+| `decode_latency_clean_cycles` (top, same end points) | 15 | <= 24 | top-datacenter-fig_decode_latency |
+| `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window) | 26.57 (26.15 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
+| `random_4k_dq_busy_percent` (lowest channel; data beats alone 86.26) | 86.48 | >= 80 | top-datacenter-fig_random_4k |
+| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window; 25.00 completed, 22.45 first post to last completion) | 24.81 | >= 24 | top-datacenter-fig_program_2plane |
+| the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 10.18 | >= 24 | top-datacenter-fig_program_2plane |
+| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 11 | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_read_2plane |
+| `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
 | fault campaign, 28 kinds, two rounds each (boot) | no lost, duplicated, wrong or leaked item and no hang in any kind | all | test-top-boot |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
 | proofs (FIFO, stream register, arbiters, credit counter, free list, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 50 of 50 tasks; 12 of 12 SVA benches | all | formal, formal-sim |
-| `codec_nand2_gates_per_gbps` (area of the codec units over 94.18 Gb/s) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
-| boot top after synthesis: cells / area | 305,700 / 50,300 um^2 | - | synth-boot |
-| boot top, worst setup slack core / host, WC, before placement | +573.8 / +597.0 ps | >= 0 | synth-boot |
-| boot top, worst hold slack core / host, BC, before placement | -21.6 / +10.8 ps | >= 0 | synth-boot |
-| synthesized boot netlist from X in Icarus | 17 of 17 control outputs known after reset | all | gate-boot-reset |
-| coverage, boot: line / branch / cover-point bins at goal | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
-| mutants killed (of 30; one waived as equivalent) | 29 | >= 28 | mutants |
-| test runs passing (known failures listed below) | 154 of 156 runs; 2 known failures | all | test |
-| CI (`.ci/run`, lint, test, elab, formal, formal-sim, 8 cores, empty caches) | 627 s (816 s beside other simulations) | aim 600 s for lint, test, elab | .ci/run |
+| every datacenter unit synthesized, worst WC setup slack (tree before this release's RTL merges) | met in every unit but the PHY adapter (-1.6 ps) and the XOR unit (-1,763.8 ps, not in the top) | >= 0 | synth (doc/synthesis.rst) |
+| `codec_nand2_gates_per_gbps` (four codec units over 94.18 Gb/s, previous release's tree) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
+| coverage, boot: line / branch / cover-point bins at goal (previous release's tree) | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
+| mutants killed (of 30; one waived as equivalent; previous release's tree) | 29 | >= 28 | mutants |
+| test runs passing (known failures listed below) | TESTCOUNT | all | test |
+| CI (`.ci/run`, 8 cores) | CITIMEROW | aim 600 s for lint, test, elab | .ci/run |
 
-The synthesis, coverage and mutant lines were measured on the trees of their own units
-before this release's last merges (`doc/synthesis.rst` and `doc/test_plan.rst` say which).
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
 
