@@ -525,9 +525,9 @@ top-datacenter-<test>``): smoke, random (seeds 1, 7, 13, 20, 25, 33), suspend_ti
 suspend_race, status_fail and reset_traffic pass. No existing test checked the channel-wide
 rule of a die time-out: the tests that posted a read beside a stuck or timed-out die
 accept CHAN_RESET or SUCCESS for it, and with a per-die reset it now completes SUCCESS.
-The committed tests do not take a die offline (the die model's stuck die becomes ready at
-FFh); the top-level tests of per-die recovery and offline dies are written from this
-document and doc/interfaces.rst by another engineer. ``make lint``, ``make elab-boot-top``
+The top-level tests die_timeout_local and die_offline (doc/test_plan.rst), written from
+this document and doc/interfaces.rst, check per-die recovery and offline dies in both
+configurations. ``make lint``, ``make elab-boot-top``
 and ``make elab-datacenter-top`` pass.
 
 Probe runs on a copy of the tree (boot, seed 1, not committed; the die model of the copy

@@ -284,13 +284,14 @@ Tests that fail (listed in `dv/known_failures.txt`):
   queued at an idle die: all four of boot's frames, where programs not yet dispatched may
   hold two (not built: a frame request that may use the read reserve for a chain, and a
   die queue that waits up to `merge_wait` for the next page's pair).
-- `top-datacenter-cache_program`: die 0 (a one-plane chain on a plane-1 block with a FAIL
-  injected on its second page) formed one 15h and no data-in overlapped a running program:
+- `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
+  injected on its second page) and 2 formed no cache program whose data-in overlapped a
+  running program:
   the die scheduler sets `cache_next` when an operation is dispatched, so a page that
   reaches the die's queue later goes alone.
 
-Data integrity, hangs and resources (found by review or by the helpers' probes, no
-failing test unless said):
+Data integrity, hangs and resources (found by reading the RTL or by probe tests,
+no failing test unless said):
 - A late abort (written after its command's completion was queued, before firmware reaped
   it) is held as pending for the tag and aborts that tag's next descriptor. Firmware that
   sees a completion that is neither `ST_ABORTED` nor flagged `abort_late` for a tag it
