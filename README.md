@@ -233,8 +233,8 @@ block's AXI and PHY ports.
 | `codec_nand2_gates_per_gbps` (four codec units over 94.18 Gb/s, previous release's tree) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
 | coverage, boot: line / branch / cover-point bins at goal (previous release's tree) | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
 | mutants killed (of 30; one waived as equivalent; previous release's tree) | 29 | >= 28 | mutants |
-| test runs passing (known failures listed below) | TESTCOUNT | all | test |
-| CI (`.ci/run`, 8 cores) | CITIMEROW | aim 600 s for lint, test, elab | .ci/run |
+| test runs passing (known failures listed below) | 185 of 187 runs; 2 known failures | all | test |
+| CI (`.ci/run`, 8 cores) | 1,251 s (compiler cache warm from earlier builds) | aim 600 s for lint, test, elab | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -366,7 +366,10 @@ Timing, area and sign-off:
 - Sequencer: the die time-out counters have no shared prescaler; a continuation of a cache
   read waits for its predecessor's completion. Read pages move the whole stride sized for
   t = 72 (the stride tail past a t = 40 codeword included); programs are packed.
-- CI (`.ci/run`) CITIME.
+- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 1,251 s on 8 cores with the
+  compiler cache warm from earlier builds (627 s on the previous release's tree), against
+  an aim of ten minutes for lint, test and elab; the datacenter `flush_decode_phases` and
+  figure runs are its longest. It was not measured on two cores.
 
 ## Documents
 
