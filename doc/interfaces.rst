@@ -314,6 +314,81 @@ are changed, so that each side can be built and reviewed on its own.
   (29Ch), ``REG_DIE_ONLINE`` (2A0h), ``REG_STAT_ABORT_MISS`` (2A4h) are in
   ``idn_enc_pkg``.
 
+Late aborts, command-memory checks, host time-outs, read re-issue and frame economy
+--------------------------------------------------------------------------------------
+
+These rules, fields and registers are fixed here before the units that produce and consume
+them are changed. The registers are in ``rtl/regs/idn_regs.rdl`` and ``idn_enc_pkg``; the
+register file drives the new control fields in ``idn_regs_t`` and counts the new statistics
+(``idn_regs_stats``).
+
+* Late aborts. A tag whose completion has been written to the completion ring and not yet
+  consumed by firmware (its slot is in ``[REG_CPL_HEAD, REG_CPL_TAIL)``) is not free: an
+  abort of it is a late abort. It is neither applied nor held; it pulses
+  ``idn_regfile.abort_late_i`` (``REG_STAT_ABORT_LATE``). Only an abort of a tag that is
+  neither in the tag table nor waiting to be consumed is held as pending for the tag's next
+  descriptor. Firmware reuses a tag only after it has consumed the tag's completion and
+  moved ``REG_CPL_HEAD`` past it, so a held abort always belongs to a descriptor posted
+  after the abort's tag was free. An abort that arrives while its command's completion is
+  queued but not yet written answers as an abort after the die executed the command (the
+  NAND result with ``abort_late``), as before.
+* Command-memory check bits. The tag table, the scheduler-command payload memory and the
+  descriptor buffers keep a SECDED code on every word (``idn_secded_enc``,
+  ``idn_secded_dec``). A single-bit error is corrected on the read and pulses
+  ``idn_regfile.ctrl_ecc_fix_i`` (``REG_STAT_CTRL_ECC``). A double-bit error ends the
+  command the word belongs to with ``ST_CTRL_ECC`` (0Fh) and sets ``ERR_CTRL_ECC`` (8);
+  nothing more of that command is sent to the die, and every resource it holds (tag,
+  frames, list entry, credit) is returned once. A descriptor whose tag cannot be trusted
+  (a double-bit error in the word that holds the tag) completes nothing: it is dropped,
+  reported in ``REG_DESC_ERR`` (ring and index) with ``ERR_CTRL_ECC``, and counted in
+  ``REG_STAT_DESC_DROP``. Each protected memory names its storage instance in its unit
+  chapter, so that a test can flip a stored bit.
+* AXI response time-out. The DMA times every AXI transaction from its address handshake to
+  its last read beat or its write response against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``,
+  2A8h, core cycles, at least 256; reset 1,048,576). A transaction past it is ended by the
+  DMA: the job's response goes to its requester with ``resp`` SLVERR and ``timeout`` set
+  (``dma_rd_rsp_t.timeout``, ``dma_wr_rsp_t.timeout``), and the DMA pulses
+  ``idn_regfile.axi_timeout_i`` (``REG_STAT_AXI_TIMEOUT``, ``ERR_AXI_TIMEOUT`` 9). The
+  transaction's AXI ID is not reused until its real response arrives; that late response
+  is dropped. The front end ends a command whose data transfer timed out with
+  ``ST_AXI_TIMEOUT`` (20h), and treats a timed-out descriptor fetch or completion write
+  as it treats an AXI error on them (``ERR_DESC_AXI``, ``ERR_CPL_AXI``).
+* Descriptors dropped by a failed fetch. When a descriptor fetch ends with an AXI error or
+  a time-out, every descriptor of that fetch is dropped; the front end adds their number to
+  ``REG_STAT_DESC_DROP`` (``idn_regfile.desc_drop_i``, a count per cycle) besides the
+  first index in ``REG_DESC_ERR``.
+* Reads re-issued after a channel reset. A read that ends ``NST_FLUSHED`` (a channel reset
+  for a bus fault cut it) is issued again, all its selected sectors, up to
+  ``regs.reissue_max`` times (``REG_RECOV_CTRL[3:0]``, reset 2), each time pulsing
+  ``idn_regfile.reissue_i[c]`` for its channel (``REG_STAT_REISSUE``); a read cut more
+  often completes ``ST_CHAN_RESET``. Programs and erases cut by a channel reset are not
+  re-issued and complete ``ST_CHAN_RESET``. A re-issued read keeps its tag, its frames and
+  its place in its block's order, and its host copies of sectors already delivered are
+  not repeated.
+* Recovery reset command. With ``regs.reset_lun`` (``REG_RECOV_CTRL[8]``) a die's recovery
+  reset after its time-out is RESET LUN (``OPC_RESET_LUN``, FAh, followed by the die's
+  three row-address cycles), otherwise RESET (FFh). After any recovery reset of a die, with
+  ``regs.retry_feat_valid``, the sequencer writes ``regs.retry_default`` to the die's
+  read-retry feature before the die takes its next operation, so a reset never leaves a
+  die at a retry step.
+* Suspend decided by status. A suspend counts as having suspended its program or erase only
+  when the status read after the suspend's busy shows the array idle with the operation
+  unfinished (the die model's suspended bit, ``SR_ARDY`` low with ``SR_RDY`` high); an
+  operation that ended during the suspend latency completes with the status read's result
+  and gets no resume.
+* Read plane-pair merge window. A lone read at an idle die waits up to
+  ``regs.read_merge_wait`` core cycles (``REG_READ_MERGE``, 2BCh, reset 256) for a read of
+  the other plane of its page before it is issued as a one-plane read; a read queued behind
+  it, or any other command to the die, ends the wait at once.
+* ``ST_CTRL_ECC`` (0Fh), ``ST_AXI_TIMEOUT`` (20h), ``OPC_RESET_LUN`` (24, FAh), error causes
+  ``ERR_CTRL_ECC`` (8) and ``ERR_AXI_TIMEOUT`` (9), and the registers ``REG_TIMEOUT_AXI``
+  (2A8h), ``REG_RECOV_CTRL`` (2ACh), ``REG_STAT_ABORT_LATE`` (2B0h), ``REG_STAT_CTRL_ECC``
+  (2B4h), ``REG_STAT_DESC_DROP`` (2B8h), ``REG_READ_MERGE`` (2BCh), ``REG_STAT_REISSUE``
+  (2C0h) and ``REG_STAT_AXI_TIMEOUT`` (2C4h) are in ``idn_enc_pkg``; the register file's
+  new inputs ``abort_late_i``, ``ctrl_ecc_fix_i``, ``desc_drop_i[7:0]``,
+  ``reissue_i[num_channels]`` and ``axi_timeout_i`` are tied to zero at the top until their
+  producers drive them.
+
 Units and port lists
 --------------------
 

@@ -97,6 +97,7 @@ rtl/frontend/idn_fe_tagtab.sv
 rtl/frontend/idn_frontend.sv
 rtl/regs/idn_apb_cdc.sv
 rtl/regs/idn_regs_irq.sv
+rtl/regs/idn_regs_stats.sv
 rtl/regs/idn_regfile.sv
 rtl/top/idn_top.sv
 rtl/top/idn_top_flat.sv

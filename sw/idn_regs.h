@@ -93,6 +93,14 @@ extern "C" {
 #define IDN_REGS__ERR_CAUSE__FLUSH_bp 7
 #define IDN_REGS__ERR_CAUSE__FLUSH_bw 1
 #define IDN_REGS__ERR_CAUSE__FLUSH_reset 0x0
+#define IDN_REGS__ERR_CAUSE__CTRL_ECC_bm 0x100
+#define IDN_REGS__ERR_CAUSE__CTRL_ECC_bp 8
+#define IDN_REGS__ERR_CAUSE__CTRL_ECC_bw 1
+#define IDN_REGS__ERR_CAUSE__CTRL_ECC_reset 0x0
+#define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_bm 0x200
+#define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_bp 9
+#define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_bw 1
+#define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_reset 0x0
 
 // reg - idn_regs::IRQ_STATUS
 #define IDN_REGS__IRQ_STATUS__CPL_bm 0x1
@@ -544,6 +552,16 @@ typedef struct __attribute__ ((__packed__)) {
 #define IDN_REGS__OPCODE_R_OPCODE_8630507F_VALID_0D069CB3_NAME_83747C84__VALID_bw 1
 #define IDN_REGS__OPCODE_R_OPCODE_8630507F_VALID_0D069CB3_NAME_83747C84__VALID_reset 0x1
 
+// reg - idn_regs::opcode_r_opcode_2594369c_valid_0d069cb3_desc_f48903c3_name_051c9e0d
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__OPCODE_bm 0xff
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__OPCODE_bp 0
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__OPCODE_bw 8
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__OPCODE_reset 0xfa
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__VALID_bm 0x100
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__VALID_bp 8
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__VALID_bw 1
+#define IDN_REGS__OPCODE_R_OPCODE_2594369C_VALID_0D069CB3_DESC_F48903C3_NAME_051C9E0D__VALID_reset 0x1
+
 // reg - idn_regs::opcode_r_desc_6eee3f87_name_9e3f7baa
 #define IDN_REGS__OPCODE_R_DESC_6EEE3F87_NAME_9E3F7BAA__OPCODE_bm 0xff
 #define IDN_REGS__OPCODE_R_DESC_6EEE3F87_NAME_9E3F7BAA__OPCODE_bp 0
@@ -750,6 +768,58 @@ typedef struct __attribute__ ((__packed__)) {
 #define IDN_REGS__COUNTER_R_NAME_ED6CF554__COUNT_bw 32
 #define IDN_REGS__COUNTER_R_NAME_ED6CF554__COUNT_reset 0x0
 
+// reg - idn_regs::TIMEOUT_AXI
+#define IDN_REGS__TIMEOUT_AXI__CYCLES_bm 0xffffffff
+#define IDN_REGS__TIMEOUT_AXI__CYCLES_bp 0
+#define IDN_REGS__TIMEOUT_AXI__CYCLES_bw 32
+#define IDN_REGS__TIMEOUT_AXI__CYCLES_reset 0x100000
+
+// reg - idn_regs::RECOV_CTRL
+#define IDN_REGS__RECOV_CTRL__REISSUE_MAX_bm 0xf
+#define IDN_REGS__RECOV_CTRL__REISSUE_MAX_bp 0
+#define IDN_REGS__RECOV_CTRL__REISSUE_MAX_bw 4
+#define IDN_REGS__RECOV_CTRL__REISSUE_MAX_reset 0x2
+#define IDN_REGS__RECOV_CTRL__RESET_LUN_bm 0x100
+#define IDN_REGS__RECOV_CTRL__RESET_LUN_bp 8
+#define IDN_REGS__RECOV_CTRL__RESET_LUN_bw 1
+#define IDN_REGS__RECOV_CTRL__RESET_LUN_reset 0x0
+
+// reg - idn_regs::counter_r_name_a8f193e3
+#define IDN_REGS__COUNTER_R_NAME_A8F193E3__COUNT_bm 0xffffffff
+#define IDN_REGS__COUNTER_R_NAME_A8F193E3__COUNT_bp 0
+#define IDN_REGS__COUNTER_R_NAME_A8F193E3__COUNT_bw 32
+#define IDN_REGS__COUNTER_R_NAME_A8F193E3__COUNT_reset 0x0
+
+// reg - idn_regs::counter_r_name_ca92efa9
+#define IDN_REGS__COUNTER_R_NAME_CA92EFA9__COUNT_bm 0xffffffff
+#define IDN_REGS__COUNTER_R_NAME_CA92EFA9__COUNT_bp 0
+#define IDN_REGS__COUNTER_R_NAME_CA92EFA9__COUNT_bw 32
+#define IDN_REGS__COUNTER_R_NAME_CA92EFA9__COUNT_reset 0x0
+
+// reg - idn_regs::counter_r_name_e0c1a953
+#define IDN_REGS__COUNTER_R_NAME_E0C1A953__COUNT_bm 0xffffffff
+#define IDN_REGS__COUNTER_R_NAME_E0C1A953__COUNT_bp 0
+#define IDN_REGS__COUNTER_R_NAME_E0C1A953__COUNT_bw 32
+#define IDN_REGS__COUNTER_R_NAME_E0C1A953__COUNT_reset 0x0
+
+// reg - idn_regs::READ_MERGE
+#define IDN_REGS__READ_MERGE__CYCLES_bm 0xffff
+#define IDN_REGS__READ_MERGE__CYCLES_bp 0
+#define IDN_REGS__READ_MERGE__CYCLES_bw 16
+#define IDN_REGS__READ_MERGE__CYCLES_reset 0x100
+
+// reg - idn_regs::counter_r_name_cee2b503
+#define IDN_REGS__COUNTER_R_NAME_CEE2B503__COUNT_bm 0xffffffff
+#define IDN_REGS__COUNTER_R_NAME_CEE2B503__COUNT_bp 0
+#define IDN_REGS__COUNTER_R_NAME_CEE2B503__COUNT_bw 32
+#define IDN_REGS__COUNTER_R_NAME_CEE2B503__COUNT_reset 0x0
+
+// reg - idn_regs::counter_r_name_f1d4011e
+#define IDN_REGS__COUNTER_R_NAME_F1D4011E__COUNT_bm 0xffffffff
+#define IDN_REGS__COUNTER_R_NAME_F1D4011E__COUNT_bp 0
+#define IDN_REGS__COUNTER_R_NAME_F1D4011E__COUNT_bw 32
+#define IDN_REGS__COUNTER_R_NAME_F1D4011E__COUNT_reset 0x0
+
 // addrmap - idn_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -811,7 +881,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t OPC_SUSPEND;
     uint32_t OPC_RESUME;
     uint32_t OPC_READ_STATUS_ENH;
-    uint32_t OPC_SPARE[8];
+    uint32_t OPC_RESET_LUN;
+    uint32_t OPC_SPARE[7];
     uint32_t RETRY_FEAT;
     uint32_t RETRY_DEFAULT;
     uint8_t RESERVED_188_1bf[0x38];
@@ -845,10 +916,18 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t DIE_OFFLINE;
     uint32_t DIE_ONLINE;
     uint32_t STAT_ABORT_MISS;
+    uint32_t TIMEOUT_AXI;
+    uint32_t RECOV_CTRL;
+    uint32_t STAT_ABORT_LATE;
+    uint32_t STAT_CTRL_ECC;
+    uint32_t STAT_DESC_DROP;
+    uint32_t READ_MERGE;
+    uint32_t STAT_REISSUE;
+    uint32_t STAT_AXI_TIMEOUT;
 } idn_regs_t;
 
 
-static_assert(sizeof(idn_regs_t) == 0x2a8, "Packing error");
+static_assert(sizeof(idn_regs_t) == 0x2c8, "Packing error");
 
 #ifdef __cplusplus
 }

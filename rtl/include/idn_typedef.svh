@@ -240,6 +240,8 @@
 // DMA jobs from the front end and their results. meta (H2B and B2H jobs): after the len
 // granules from sg_off, one more granule at meta_off of the scatter space moves to or from
 // the slot words that follow the data (the sector's metadata at byte sector_bytes).
+// timeout (responses): no AXI response came within TIMEOUT_AXI; resp then reads SLVERR and
+// the late response, if it ever comes, is dropped by the DMA.
 `define IDN_TYPEDEF_DMA(C)                                                              \
   typedef struct packed {                                                               \
     idn_enc_pkg::dma_kind_e                        kind;                                \
@@ -260,6 +262,7 @@
     logic [1:0]                                    ring;                                \
     logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
     logic [1:0]                                    resp;                                \
+    logic                                          timeout;                             \
     logic                                          last;                                \
     logic [8*idn_cfg_pkg::DESC_BYTES-1:0]          data;                                \
   } dma_rd_rsp_t;                                                                       \
@@ -280,6 +283,7 @@
     logic [`IDN_TAG_W(C)-1:0]                      tag;                                 \
     logic [`IDN_SLOT_W(C)-1:0]                     slot;                                \
     logic [1:0]                                    resp;                                \
+    logic                                          timeout;                             \
     logic                                          buf_ecc;                             \
   } dma_wr_rsp_t;
 

@@ -87,12 +87,16 @@ package idn_enc_pkg;
     ST_XOR_ERROR     = 8'h0C,  // the XOR part failed: cpl_t.xor_info holds the xor_cause_e
     ST_DIE_OFFLINE   = 8'h0D,  // the die is offline (its recovery reset failed): not sent
     ST_PAIR_ERROR    = 8'h0E,  // a sector's codec records did not pair: not delivered
+    ST_CTRL_ECC      = 8'h0F,  // uncorrectable error in the command's own record (tag table,
+                               // descriptor buffer, scheduler payload): ended by the block
     ST_BAD_OPCODE    = 8'h10,
     ST_BAD_ADDRESS   = 8'h11,  // die, block or page out of range
     ST_BAD_T         = 8'h12,  // t outside [t_min, t_max] on an ECC operation
     ST_BAD_MASK      = 8'h13,  // empty mask, bits past the page, or partial program
     ST_BAD_SGL       = 8'h14,  // segment count, length sum or 4 KiB crossing
-    ST_TAG_BUSY      = 8'h15   // the tag is already in flight
+    ST_TAG_BUSY      = 8'h15,  // the tag is already in flight
+    // Execution statuses continue at 20h (10h to 1Fh are validation statuses).
+    ST_AXI_TIMEOUT   = 8'h20   // a host transfer got no AXI response within TIMEOUT_AXI
   } cpl_status_e;
 
   typedef struct packed {
@@ -218,10 +222,11 @@ package idn_enc_pkg;
     OPC_GET_FEAT        = 5'd20,  // EEh
     OPC_SUSPEND         = 5'd21,  // vendor specific, no default
     OPC_RESUME          = 5'd22,  // vendor specific, no default
-    OPC_READ_STATUS_ENH = 5'd23   // 78h  read status enhanced (per plane, row address)
+    OPC_READ_STATUS_ENH = 5'd23,  // 78h  read status enhanced (per plane, row address)
+    OPC_RESET_LUN       = 5'd24   // FAh  reset of one LUN (used with RECOV_CTRL.reset_lun)
   } opc_idx_e;
 
-  localparam int unsigned NUM_OPC_USED = 24;
+  localparam int unsigned NUM_OPC_USED = 25;
 
   function automatic logic [7:0] opcode_reset_value(input logic [4:0] idx);
     case (idx)
@@ -247,6 +252,7 @@ package idn_enc_pkg;
       OPC_SET_FEAT:        return 8'hEF;
       OPC_GET_FEAT:        return 8'hEE;
       OPC_READ_STATUS_ENH: return 8'h78;
+      OPC_RESET_LUN:       return 8'hFA;
       default:             return 8'h00;
     endcase
   endfunction
@@ -326,6 +332,15 @@ package idn_enc_pkg;
   localparam logic [11:0] REG_DIE_OFFLINE = 12'h29C;  // RO bit d: die d is offline
   localparam logic [11:0] REG_DIE_ONLINE = 12'h2A0;  // WO bit d: reset die d, back in service
   localparam logic [11:0] REG_STAT_ABORT_MISS = 12'h2A4;  // RO aborts that matched no tag
+  // Host time-out, recovery and command-memory checks.
+  localparam logic [11:0] REG_TIMEOUT_AXI = 12'h2A8;  // core cycles an AXI response may take
+  localparam logic [11:0] REG_RECOV_CTRL = 12'h2AC;  // [3:0] re-issues [8] FAh for one die
+  localparam logic [11:0] REG_STAT_ABORT_LATE = 12'h2B0;  // RO aborts after the completion
+  localparam logic [11:0] REG_STAT_CTRL_ECC = 12'h2B4;  // RO single-bit command-memory fixes
+  localparam logic [11:0] REG_STAT_DESC_DROP = 12'h2B8;  // RO descriptors failed fetches dropped
+  localparam logic [11:0] REG_READ_MERGE = 12'h2BC;  // [15:0] read plane-pair merge window
+  localparam logic [11:0] REG_STAT_REISSUE = 12'h2C0;  // RO reads re-issued after a reset
+  localparam logic [11:0] REG_STAT_AXI_TIMEOUT = 12'h2C4;  // RO AXI responses timed out
 
   // Reset values of the registers added above (cycles at 400 MHz).
   localparam logic [15:0] RST_T_CS = 16'd8;
@@ -348,6 +363,10 @@ package idn_enc_pkg;
   localparam logic [15:0] RST_RESUME_MIN = 16'd2000;
   localparam logic [7:0] RST_READ_PASS_MAX = 8'd16;
   localparam logic [15:0] RST_MERGE_WAIT = 16'd2048;
+  localparam logic [31:0] RST_TIMEOUT_AXI = 32'd1_048_576;
+  localparam logic [31:0] MIN_TIMEOUT_AXI = 32'd256;  // writes below are clamped to this
+  localparam logic [3:0] RST_REISSUE_MAX = 4'd2;
+  localparam logic [15:0] RST_READ_MERGE_WAIT = 16'd256;
 
   localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
 
@@ -366,7 +385,9 @@ package idn_enc_pkg;
   localparam int unsigned ERR_DIE_OFFLINE = 5;  // a die was taken offline
   localparam int unsigned ERR_CODEC_PAIR = 6;  // a sector's codec records did not pair
   localparam int unsigned ERR_FLUSH = 7;  // a channel flush ended by its time-out
-  localparam int unsigned ERR_BITS = 8;
+  localparam int unsigned ERR_CTRL_ECC = 8;  // uncorrectable error in a command memory
+  localparam int unsigned ERR_AXI_TIMEOUT = 9;  // an AXI response did not come in time
+  localparam int unsigned ERR_BITS = 10;
 
   // IRQ bits.
   localparam int unsigned IRQ_CPL = 0;
@@ -417,6 +438,10 @@ package idn_enc_pkg;
     logic [15:0]                    resume_min;
     logic [7:0]                     read_pass_max;
     logic [15:0]                    merge_wait;
+    logic [15:0]                    read_merge_wait;
+    logic [31:0]                    timeout_axi;
+    logic [3:0]                     reissue_max;
+    logic                           reset_lun;
     logic [3:0][HOST_ADDR_BITS-1:0] ring_base;
     logic [3:0][3:0]                ring_size_log2;
     logic [3:0][7:0]                ring_weight;

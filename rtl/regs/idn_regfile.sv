@@ -44,6 +44,14 @@ module idn_regfile #(
     input  logic                                               abort_miss_i,
     input  logic                                               codec_pair_err_i,
     input  logic                        [CFG.num_channels-1:0] flush_timeout_i,
+    // Statistics (pulses, counts per cycle): a late abort, single-bit errors corrected in
+    // the command memories, descriptors a failed fetch dropped, reads re-issued after a
+    // channel reset, AXI responses that timed out
+    input  logic                                               abort_late_i,
+    input  logic                                               ctrl_ecc_fix_i,
+    input  logic                        [                 7:0] desc_drop_i,
+    input  logic                        [CFG.num_channels-1:0] reissue_i,
+    input  logic                                               axi_timeout_i,
     // Interrupts (core domain, level)
     output logic                                               irq_cpl_o,
     output logic                                               irq_err_o
@@ -149,6 +157,8 @@ module idn_regfile #(
   cpl_size_reg_t                      wval_cpl_size;
   cpl_head_reg_t                      wval_cpl_head;
   rb_wired_reg_t                      wval_rb_wired;
+  recov_ctrl_reg_t                    wval_recov;
+  read_merge_reg_t                    wval_read_merge;
 
   assign wval            = merge(rdata, wdata, wmask);
   assign w1c             = wdata & wmask;
@@ -167,6 +177,8 @@ module idn_regfile #(
   assign wval_cpl_size   = cpl_size_reg_t'(wval);
   assign wval_cpl_head   = cpl_head_reg_t'(wval);
   assign wval_rb_wired   = rb_wired_reg_t'(wval);
+  assign wval_recov      = recov_ctrl_reg_t'(wval);
+  assign wval_read_merge = read_merge_reg_t'(wval);
 
   // The reserved fields of a written value are not stored (they read as zero).
   logic unused_reserved;
@@ -186,7 +198,10 @@ module idn_regfile #(
     wval_poll.zero,
     wval_cpl_size.zero,
     wval_cpl_head.zero,
-    wval_rb_wired.zero
+    wval_rb_wired.zero,
+    wval_recov.zero_hi,
+    wval_recov.zero_lo,
+    wval_read_merge.zero
   };
 
   // Address classes: register arrays of consecutive words.
@@ -258,6 +273,9 @@ module idn_regfile #(
   logic              [     CHAN_BITS-1:0]                     rb_wired_q;
   suspend_ctrl_reg_t                                          suspend_ctrl_q;
   sched_ctrl_reg_t                                            sched_ctrl_q;
+  recov_ctrl_reg_t                                            recov_ctrl_q;
+  logic              [              15:0]                     read_merge_q;
+  logic              [     DATA_BITS-1:0]                     timeout_axi_q;
   logic              [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
   logic              [     NUM_RINGS-1:0][               3:0] ring_log2_q;
   logic              [     NUM_RINGS-1:0][               7:0] ring_weight_q;
@@ -334,6 +352,9 @@ module idn_regfile #(
       rb_wired_q      <= RST_RB_WIRED;
       suspend_ctrl_q  <= '{resume_min: RST_RESUME_MIN, zero: '0, max_suspends: RST_SUSPEND_MAX};
       sched_ctrl_q    <= '{merge_wait: RST_MERGE_WAIT, zero: '0, read_pass_max: RST_READ_PASS_MAX};
+      recov_ctrl_q    <= '{zero_hi: '0, reset_lun: 1'b0, zero_lo: '0, reissue_max: RST_REISSUE_MAX};
+      read_merge_q    <= RST_READ_MERGE_WAIT;
+      timeout_axi_q   <= RST_TIMEOUT_AXI;
     end else if (wr) begin
       unique case (addr)
         REG_CTRL:
@@ -369,6 +390,15 @@ module idn_regfile #(
             zero: '0,
             read_pass_max: wval_sched.read_pass_max
         };
+        REG_RECOV_CTRL:
+        recov_ctrl_q <= '{
+            zero_hi: '0,
+            reset_lun: wval_recov.reset_lun,
+            zero_lo: '0,
+            reissue_max: wval_recov.reissue_max
+        };
+        REG_READ_MERGE: read_merge_q <= wval_read_merge.cycles;
+        REG_TIMEOUT_AXI: timeout_axi_q <= (wval < MIN_TIMEOUT_AXI) ? MIN_TIMEOUT_AXI : wval;
         default: ;
       endcase
     end
@@ -457,6 +487,11 @@ module idn_regfile #(
   logic          [DATA_BITS-1:0] stat_corr;
   logic          [DATA_BITS-1:0] stat_buf_ecc;
   logic          [DATA_BITS-1:0] stat_abort_miss;
+  logic          [DATA_BITS-1:0] stat_abort_late;
+  logic          [DATA_BITS-1:0] stat_ctrl_ecc;
+  logic          [DATA_BITS-1:0] stat_desc_drop;
+  logic          [DATA_BITS-1:0] stat_reissue;
+  logic          [DATA_BITS-1:0] stat_axi_timeout;
   logic          [          1:0] irq_status;
 
   always_comb begin
@@ -510,6 +545,23 @@ module idn_regfile #(
       .irq_err_o        (irq_err_o)
   );
 
+  idn_regs_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .abort_late_i      (abort_late_i),
+      .ctrl_ecc_fix_i    (ctrl_ecc_fix_i),
+      .desc_drop_i       (desc_drop_i),
+      .reissue_i         (reissue_i),
+      .axi_timeout_i     (axi_timeout_i),
+      .stat_abort_late_o (stat_abort_late),
+      .stat_ctrl_ecc_o   (stat_ctrl_ecc),
+      .stat_desc_drop_o  (stat_desc_drop),
+      .stat_reissue_o    (stat_reissue),
+      .stat_axi_timeout_o(stat_axi_timeout)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------------------
@@ -559,38 +611,46 @@ module idn_regfile #(
       rdata = timeout_q[timeout_sel];
     end else begin
       unique case (addr)
-        REG_ID:              rdata = ID_VALUE;
-        REG_CFG_INFO:        rdata = cfg_info;
-        REG_CTRL:            rdata = ctrl_q;
-        REG_STATUS:          rdata = 32'(fe_status_i.idle);
-        REG_ERR_CAUSE:       rdata = 32'(err_cause);
-        REG_IRQ_STATUS:      rdata = 32'(irq_status);
-        REG_IRQ_ENABLE:      rdata = 32'(irq_enable_q);
-        REG_IRQ_COAL:        rdata = coal_q;
-        REG_ABORT:           rdata = '0;
-        REG_ERASED_THRESH:   rdata = 32'(erased_thresh_q);
-        REG_SCRAMBLE_KEY:    rdata = 32'(scramble_key_q);
-        REG_POLL_INTERVAL:   rdata = 32'(poll_interval_q);
-        REG_CPL_BASE_LO:     rdata = cpl_base_q[BASE_LO_BITS-1:0];
-        REG_CPL_BASE_HI:     rdata = 32'(cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS]);
-        REG_CPL_SIZE:        rdata = 32'(cpl_log2_q);
-        REG_CPL_HEAD:        rdata = 32'(cpl_head_q);
-        REG_CPL_TAIL:        rdata = 32'(fe_status_i.cpl_tail);
-        REG_RETRY_FEAT:      rdata = retry_feat_q;
-        REG_RETRY_DEFAULT:   rdata = retry_default_q;
-        REG_STAT_CPL:        rdata = stat_cpl;
-        REG_STAT_CORR:       rdata = stat_corr;
-        REG_RB_WIRED:        rdata = 32'(rb_wired_q);
-        REG_SUSPEND_CTRL:    rdata = suspend_ctrl_q;
-        REG_SCHED_CTRL:      rdata = sched_ctrl_q;
-        REG_ERR_CHAN:        rdata = 32'(err_chan);
-        REG_DESC_ERR:        rdata = desc_err;
-        REG_CPL_ERR:         rdata = 32'(cpl_err_slot);
-        REG_STAT_BUF_ECC:    rdata = stat_buf_ecc;
-        REG_DIE_OFFLINE:     rdata = 32'(die_offline_i);
-        REG_DIE_ONLINE:      rdata = '0;
-        REG_STAT_ABORT_MISS: rdata = stat_abort_miss;
-        default:             mapped = 1'b0;
+        REG_ID:               rdata = ID_VALUE;
+        REG_CFG_INFO:         rdata = cfg_info;
+        REG_CTRL:             rdata = ctrl_q;
+        REG_STATUS:           rdata = 32'(fe_status_i.idle);
+        REG_ERR_CAUSE:        rdata = 32'(err_cause);
+        REG_IRQ_STATUS:       rdata = 32'(irq_status);
+        REG_IRQ_ENABLE:       rdata = 32'(irq_enable_q);
+        REG_IRQ_COAL:         rdata = coal_q;
+        REG_ABORT:            rdata = '0;
+        REG_ERASED_THRESH:    rdata = 32'(erased_thresh_q);
+        REG_SCRAMBLE_KEY:     rdata = 32'(scramble_key_q);
+        REG_POLL_INTERVAL:    rdata = 32'(poll_interval_q);
+        REG_CPL_BASE_LO:      rdata = cpl_base_q[BASE_LO_BITS-1:0];
+        REG_CPL_BASE_HI:      rdata = 32'(cpl_base_q[HOST_ADDR_BITS-1:BASE_LO_BITS]);
+        REG_CPL_SIZE:         rdata = 32'(cpl_log2_q);
+        REG_CPL_HEAD:         rdata = 32'(cpl_head_q);
+        REG_CPL_TAIL:         rdata = 32'(fe_status_i.cpl_tail);
+        REG_RETRY_FEAT:       rdata = retry_feat_q;
+        REG_RETRY_DEFAULT:    rdata = retry_default_q;
+        REG_STAT_CPL:         rdata = stat_cpl;
+        REG_STAT_CORR:        rdata = stat_corr;
+        REG_RB_WIRED:         rdata = 32'(rb_wired_q);
+        REG_SUSPEND_CTRL:     rdata = suspend_ctrl_q;
+        REG_SCHED_CTRL:       rdata = sched_ctrl_q;
+        REG_ERR_CHAN:         rdata = 32'(err_chan);
+        REG_DESC_ERR:         rdata = desc_err;
+        REG_CPL_ERR:          rdata = 32'(cpl_err_slot);
+        REG_STAT_BUF_ECC:     rdata = stat_buf_ecc;
+        REG_DIE_OFFLINE:      rdata = 32'(die_offline_i);
+        REG_DIE_ONLINE:       rdata = '0;
+        REG_STAT_ABORT_MISS:  rdata = stat_abort_miss;
+        REG_TIMEOUT_AXI:      rdata = timeout_axi_q;
+        REG_RECOV_CTRL:       rdata = recov_ctrl_q;
+        REG_STAT_ABORT_LATE:  rdata = stat_abort_late;
+        REG_STAT_CTRL_ECC:    rdata = stat_ctrl_ecc;
+        REG_STAT_DESC_DROP:   rdata = stat_desc_drop;
+        REG_READ_MERGE:       rdata = 32'(read_merge_q);
+        REG_STAT_REISSUE:     rdata = stat_reissue;
+        REG_STAT_AXI_TIMEOUT: rdata = stat_axi_timeout;
+        default:              mapped = 1'b0;
       endcase
     end
   end
@@ -647,6 +707,10 @@ module idn_regfile #(
     regs_o.resume_min       = suspend_ctrl_q.resume_min;
     regs_o.read_pass_max    = sched_ctrl_q.read_pass_max;
     regs_o.merge_wait       = sched_ctrl_q.merge_wait;
+    regs_o.read_merge_wait  = read_merge_q;
+    regs_o.timeout_axi      = timeout_axi_q;
+    regs_o.reissue_max      = recov_ctrl_q.reissue_max;
+    regs_o.reset_lun        = recov_ctrl_q.reset_lun;
     regs_o.ring_base        = ring_base_q;
     regs_o.ring_size_log2   = ring_log2_q;
     regs_o.ring_weight      = ring_weight_q;

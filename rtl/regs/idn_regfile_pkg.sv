@@ -57,6 +57,18 @@ package idn_regfile_pkg;
   } sched_ctrl_reg_t;
 
   typedef struct packed {
+    logic [22:0] zero_hi;
+    logic        reset_lun;    // a die's recovery reset is FAh (OPC_RESET_LUN), not FFh
+    logic [3:0]  zero_lo;
+    logic [3:0]  reissue_max;  // times a read cut by a channel reset is issued again
+  } recov_ctrl_reg_t;
+
+  typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] cycles;  // an idle die's lone read waits this long for its plane partner
+  } read_merge_reg_t;
+
+  typedef struct packed {
     logic [15:0] index;
     logic [13:0] zero;
     logic [1:0]  ring;

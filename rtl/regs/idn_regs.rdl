@@ -121,6 +121,15 @@ addrmap idn_regs {
       codec_pair[6:6] = 0;
     field { desc = "A channel flush ended by its time-out (codec acknowledge or credits)."; }
       flush[7:7] = 0;
+    field {
+      desc = "An uncorrectable error in a command memory (tag table, descriptor buffer,
+              scheduler payload): the command it belongs to completed CTRL_ECC.";
+    } ctrl_ecc[8:8] = 0;
+    field {
+      desc = "An AXI response did not come within TIMEOUT_AXI: the transfer's command
+              completed AXI_TIMEOUT, or the fetch or completion write was reported as an
+              AXI error.";
+    } axi_timeout[9:9] = 0;
   } ERR_CAUSE @ 0x010;
 
   reg {
@@ -392,7 +401,13 @@ addrmap idn_regs {
   OPC_READ_STATUS_ENH -> name = "Opcode: read status enhanced";
   OPC_READ_STATUS_ENH.opcode -> reset = 0x78;
   OPC_READ_STATUS_ENH.valid -> reset = 1;
-  opcode_r OPC_SPARE[8] @ 0x160 += 0x4;
+  opcode_r OPC_RESET_LUN @ 0x160;
+  OPC_RESET_LUN -> name = "Opcode: reset LUN";
+  OPC_RESET_LUN -> desc = "Reset of one LUN, used for a die's recovery reset when
+                           RECOV_CTRL.reset_lun is set.";
+  OPC_RESET_LUN.opcode -> reset = 0xFA;
+  OPC_RESET_LUN.valid -> reset = 1;
+  opcode_r OPC_SPARE[7] @ 0x164 += 0x4;
   OPC_SPARE -> name = "Opcode: spare entry";
   OPC_SPARE -> desc = "Spare opcode table entries, not used by the sequencer.";
 
@@ -537,4 +552,48 @@ addrmap idn_regs {
 
   counter_r STAT_ABORT_MISS @ 0x2A4;
   STAT_ABORT_MISS -> name = "Aborts that matched no command and could not be held";
+
+  reg {
+    name = "AXI response time-out";
+    desc = "Core cycles from an AXI request to its response (the last read beat, or B).
+            A transfer past it ends with an error; its late response is dropped and its ID
+            is not reused until that response comes. Writes below 256 are stored as 256.";
+    field {
+      idn_min = 256;
+      idn_max = 4294967295;
+      desc = "Core cycles, clamped to 256 or more.";
+    } cycles[31:0] = 1048576;
+  } TIMEOUT_AXI @ 0x2A8;
+
+  reg {
+    name = "Recovery control";
+    field {
+      desc = "Times a read cut by a channel reset is issued again before it completes
+              CHAN_RESET.";
+    } reissue_max[3:0] = 2;
+    field {
+      desc = "A die's recovery reset after its time-out is RESET LUN (OPC_RESET_LUN), not
+              RESET.";
+    } reset_lun[8:8] = 0;
+  } RECOV_CTRL @ 0x2AC;
+
+  counter_r STAT_ABORT_LATE @ 0x2B0;
+  STAT_ABORT_LATE -> name = "Aborts of a tag whose completion was written, not yet consumed";
+  counter_r STAT_CTRL_ECC @ 0x2B4;
+  STAT_CTRL_ECC -> name = "Single-bit errors corrected in the command memories";
+  counter_r STAT_DESC_DROP @ 0x2B8;
+  STAT_DESC_DROP -> name = "Descriptors dropped by descriptor fetches that failed";
+
+  reg {
+    name = "Read merge window";
+    field {
+      desc = "Core cycles a lone read at an idle die waits for a read of the other plane
+              of its page before it is issued alone.";
+    } cycles[15:0] = 256;
+  } READ_MERGE @ 0x2BC;
+
+  counter_r STAT_REISSUE @ 0x2C0;
+  STAT_REISSUE -> name = "Reads issued again after a channel reset cut them";
+  counter_r STAT_AXI_TIMEOUT @ 0x2C4;
+  STAT_AXI_TIMEOUT -> name = "AXI responses that did not come within TIMEOUT_AXI";
 };

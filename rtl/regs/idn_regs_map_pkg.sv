@@ -7,7 +7,7 @@ package idn_regs_map_pkg;
 
   localparam int unsigned MAP_ADDR_BITS = 12;
   localparam int unsigned MAP_DATA_BITS = 32;
-  localparam int unsigned NUM_MAP_REGS = 127;
+  localparam int unsigned NUM_MAP_REGS = 135;
 
   typedef struct packed {
     logic [MAP_ADDR_BITS-1:0] addr;
@@ -79,10 +79,10 @@ package idn_regs_map_pkg;
       '{
           12'h010,
           32'h00000000,
-          32'h000000FF,
-          32'h000000FF,
+          32'h000003FF,
+          32'h000003FF,
           32'h00000000,
-          32'h000000FF,
+          32'h000003FF,
           32'h00000000,
           32'h00000000,
           32'h00000000,
@@ -988,7 +988,7 @@ package idn_regs_map_pkg;
       },  // OPC_READ_STATUS_ENH
       '{
           12'h160,
-          32'h00000000,
+          32'h000001FA,
           32'h000001FF,
           32'h000001FF,
           32'h000001FF,
@@ -998,7 +998,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE0
+      },  // OPC_RESET_LUN
       '{
           12'h164,
           32'h00000000,
@@ -1011,7 +1011,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE1
+      },  // OPC_SPARE0
       '{
           12'h168,
           32'h00000000,
@@ -1024,7 +1024,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE2
+      },  // OPC_SPARE1
       '{
           12'h16C,
           32'h00000000,
@@ -1037,7 +1037,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE3
+      },  // OPC_SPARE2
       '{
           12'h170,
           32'h00000000,
@@ -1050,7 +1050,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE4
+      },  // OPC_SPARE3
       '{
           12'h174,
           32'h00000000,
@@ -1063,7 +1063,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE5
+      },  // OPC_SPARE4
       '{
           12'h178,
           32'h00000000,
@@ -1076,7 +1076,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE6
+      },  // OPC_SPARE5
       '{
           12'h17C,
           32'h00000000,
@@ -1089,7 +1089,7 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      },  // OPC_SPARE7
+      },  // OPC_SPARE6
       '{
           12'h180,
           32'h00000000,
@@ -1674,7 +1674,111 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      }  // STAT_ABORT_MISS
+      },  // STAT_ABORT_MISS
+      '{
+          12'h2A8,
+          32'h00100000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000100,
+          32'hFFFFFFFF,
+          1'b0
+      },  // TIMEOUT_AXI
+      '{
+          12'h2AC,
+          32'h00000002,
+          32'h0000010F,
+          32'h0000010F,
+          32'h0000010F,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RECOV_CTRL
+      '{
+          12'h2B0,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // STAT_ABORT_LATE
+      '{
+          12'h2B4,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // STAT_CTRL_ECC
+      '{
+          12'h2B8,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // STAT_DESC_DROP
+      '{
+          12'h2BC,
+          32'h00000100,
+          32'h0000FFFF,
+          32'h0000FFFF,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // READ_MERGE
+      '{
+          12'h2C0,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // STAT_REISSUE
+      '{
+          12'h2C4,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      }  // STAT_AXI_TIMEOUT
   };
 
   localparam string MAP_NAMES[NUM_MAP_REGS] = '{
@@ -1752,6 +1856,7 @@ package idn_regs_map_pkg;
       "OPC_SUSPEND",
       "OPC_RESUME",
       "OPC_READ_STATUS_ENH",
+      "OPC_RESET_LUN",
       "OPC_SPARE0",
       "OPC_SPARE1",
       "OPC_SPARE2",
@@ -1759,7 +1864,6 @@ package idn_regs_map_pkg;
       "OPC_SPARE4",
       "OPC_SPARE5",
       "OPC_SPARE6",
-      "OPC_SPARE7",
       "RETRY_FEAT",
       "RETRY_DEFAULT",
       "RETRY_TABLE0",
@@ -1804,7 +1908,15 @@ package idn_regs_map_pkg;
       "STAT_BUF_ECC",
       "DIE_OFFLINE",
       "DIE_ONLINE",
-      "STAT_ABORT_MISS"
+      "STAT_ABORT_MISS",
+      "TIMEOUT_AXI",
+      "RECOV_CTRL",
+      "STAT_ABORT_LATE",
+      "STAT_CTRL_ECC",
+      "STAT_DESC_DROP",
+      "READ_MERGE",
+      "STAT_REISSUE",
+      "STAT_AXI_TIMEOUT"
   };
 
 endpackage

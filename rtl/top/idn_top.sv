@@ -182,6 +182,11 @@ module idn_top #(
       .abort_miss_i    (fe_abort_miss),
       .codec_pair_err_i(codec_pair_err),
       .flush_timeout_i (phy_flush_timeout),
+      .abort_late_i    (1'b0),
+      .ctrl_ecc_fix_i  (1'b0),
+      .desc_drop_i     ('0),
+      .reissue_i       ('0),
+      .axi_timeout_i   (1'b0),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
   );
