@@ -30,6 +30,18 @@ module idn_unit_regfile
     input  logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_i,
     input  logic                        [             CFG.buf_banks-1:0] buf_ecc_corr_i,
     input  logic                        [             CFG.buf_banks-1:0] buf_ecc_err_i,
+    // Dies offline (levels) and back online (pulses)
+    input  logic                        [idn_cfg_pkg::num_dies(CFG)-1:0] die_offline_i,
+    output logic                        [idn_cfg_pkg::num_dies(CFG)-1:0] die_online_o,
+    // Fault reports and statistics (pulses, counts)
+    input  logic                                                         abort_miss_i,
+    input  logic                                                         codec_pair_err_i,
+    input  logic                        [          CFG.num_channels-1:0] flush_timeout_i,
+    input  logic                                                         abort_late_i,
+    input  logic                                                         ctrl_ecc_fix_i,
+    input  logic                        [                           7:0] desc_drop_i,
+    input  logic                        [          CFG.num_channels-1:0] reissue_i,
+    input  logic                                                         axi_timeout_i,
     // Interrupts (core domain, level)
     output logic                                                         irq_cpl_o,
     output logic                                                         irq_err_o
@@ -73,6 +85,16 @@ module idn_unit_regfile
       .cpl_err_slot_i  (cpl_err_slot_i),
       .buf_ecc_corr_i  (buf_ecc_corr_i),
       .buf_ecc_err_i   (buf_ecc_err_i),
+      .die_offline_i   (die_offline_i),
+      .die_online_o    (die_online_o),
+      .abort_miss_i    (abort_miss_i),
+      .codec_pair_err_i(codec_pair_err_i),
+      .flush_timeout_i (flush_timeout_i),
+      .abort_late_i    (abort_late_i),
+      .ctrl_ecc_fix_i  (ctrl_ecc_fix_i),
+      .desc_drop_i     (desc_drop_i),
+      .reissue_i       (reissue_i),
+      .axi_timeout_i   (axi_timeout_i),
       .irq_cpl_o       (irq_cpl_o),
       .irq_err_o       (irq_err_o)
   );
