@@ -59,7 +59,19 @@ LINT_TARGETS += $(foreach c,$(CONFIGS),lint-tb-$(c))
 LINT_SPARE_CELLS := idn_clk_gate idn_credit_cnt idn_wrr_arb idn_pulse_sync:idn_sync
 LINT_TARGETS += lint-verilator-cells
 
+# The synthesis wrappers of syn/units, each on both configurations' file lists: every port of
+# the wrapped unit connected (an unconnected input would change the logic that is timed).
+LINT_SYN_UNITS := frontend die_sched phy_adapter chan_seq dma codec bufmgr regfile bch_encsyn \
+                  kes_ibm chien corr
+LINT_TARGETS += $(foreach c,$(CONFIGS),lint-syn-units-$(c))
+
 lint: $(LINT_TARGETS)
+
+lint-syn-units-%:
+	@$(call timed,for u in $(LINT_SYN_UNITS); do \
+	  $(SLANG) -D SYNTHESIS -D IDN_UNIT_CFG=CFG_$(shell echo $* | tr a-z A-Z) -f rtl/idn_$*.f \
+	    syn/units/idn_unit_pkg.sv syn/units/idn_unit_$$u.sv --top idn_unit_$$u -Werror \
+	    -Wno-unused-but-set-variable -q || exit 1; done)
 
 lint-tb-%:
 	@$(call timed,$(VERILATOR) --lint-only -Wall --timing --assert lint/verilator.vlt lint/tb.vlt \

@@ -38,7 +38,10 @@ module idn_unit_chan_seq
     output logic chan_rst_o,
     // Adapter flush of a channel reset (level until flush_done_i)
     output logic flush_o,
-    input logic flush_done_i
+    input logic flush_done_i,
+    // Dies offline (levels) and REG_DIE_ONLINE (pulses)
+    output logic [CFG.dies_per_channel-1:0] die_offline_o,
+    input logic [CFG.dies_per_channel-1:0] die_online_i
 );
 
   idn_chan_seq #(
@@ -72,7 +75,9 @@ module idn_unit_chan_seq
       .free_frame_o(free_frame_o),
       .chan_rst_o(chan_rst_o),
       .flush_o(flush_o),
-      .flush_done_i(flush_done_i)
+      .flush_done_i(flush_done_i),
+      .die_offline_o(die_offline_o),
+      .die_online_i(die_online_i)
   );
 
 endmodule

@@ -19,8 +19,9 @@ module idn_unit_codec
     input logic [CFG.num_channels-1:0] rx_strm_valid_i,
     output logic [CFG.num_channels-1:0] rx_strm_ready_o,
     input rx_strm_t [CFG.num_channels-1:0] rx_strm_i,
-    // PHY adapter flush: drop the channel's partial receive-stream state (pulse)
+    // PHY adapter flush: a level request per channel, acknowledged by rx_flush_ack_o
     input logic [CFG.num_channels-1:0] rx_flush_i,
+    output logic [CFG.num_channels-1:0] rx_flush_ack_o,
     // Encode jobs from the front end
     input logic enc_job_valid_i,
     output logic enc_job_ready_o,
@@ -40,7 +41,9 @@ module idn_unit_codec
     input logic corr_buf_req_ready_i,
     output buf_req_t corr_buf_req_o,
     input logic corr_buf_rsp_valid_i,
-    input buf_rsp_t corr_buf_rsp_i
+    input buf_rsp_t corr_buf_rsp_i,
+    // A sector's records did not pair with its job (pulse)
+    output logic pair_err_o
 );
 
   // Unpacked arrays of the unit's ports
@@ -51,6 +54,7 @@ module idn_unit_codec
   logic rx_strm_ready_a[CFG.num_channels];
   rx_strm_t rx_strm_a[CFG.num_channels];
   logic rx_flush_a[CFG.num_channels];
+  logic rx_flush_ack_a[CFG.num_channels];
   logic lane_buf_req_valid_a[CFG.codec_lanes];
   logic lane_buf_req_ready_a[CFG.codec_lanes];
   buf_req_t lane_buf_req_a[CFG.codec_lanes];
@@ -65,6 +69,7 @@ module idn_unit_codec
     assign rx_strm_ready_o[i] = rx_strm_ready_a[i];
     assign rx_strm_a[i] = rx_strm_i[i];
     assign rx_flush_a[i] = rx_flush_i[i];
+    assign rx_flush_ack_o[i] = rx_flush_ack_a[i];
   end
 
   for (genvar i = 0; i < CFG.codec_lanes; i++) begin : gen_unpack1
@@ -96,6 +101,7 @@ module idn_unit_codec
       .rx_strm_ready_o(rx_strm_ready_a),
       .rx_strm_i(rx_strm_a),
       .rx_flush_i(rx_flush_a),
+      .rx_flush_ack_o(rx_flush_ack_a),
       .enc_job_valid_i(enc_job_valid_i),
       .enc_job_ready_o(enc_job_ready_o),
       .enc_job_i(enc_job_i),
@@ -111,7 +117,8 @@ module idn_unit_codec
       .corr_buf_req_ready_i(corr_buf_req_ready_i),
       .corr_buf_req_o(corr_buf_req_o),
       .corr_buf_rsp_valid_i(corr_buf_rsp_valid_i),
-      .corr_buf_rsp_i(corr_buf_rsp_i)
+      .corr_buf_rsp_i(corr_buf_rsp_i),
+      .pair_err_o(pair_err_o)
   );
 
 endmodule

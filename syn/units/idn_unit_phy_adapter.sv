@@ -21,6 +21,7 @@ module idn_unit_phy_adapter
     // Flush from the sequencer (channel reset)
     input logic flush_i,
     output logic flush_done_o,
+    output logic flush_timeout_o,
     // Codec jobs
     output logic job_valid_o,
     input logic job_ready_i,
@@ -30,6 +31,7 @@ module idn_unit_phy_adapter
     input logic strm_ready_i,
     output rx_strm_t strm_o,
     output logic strm_flush_o,
+    input logic codec_ack_i,
     // Buffer port
     output logic buf_req_valid_o,
     input logic buf_req_ready_i,
@@ -67,6 +69,7 @@ module idn_unit_phy_adapter
       .pevt_o(pevt_o),
       .flush_i(flush_i),
       .flush_done_o(flush_done_o),
+      .flush_timeout_o(flush_timeout_o),
       .job_valid_o(job_valid_o),
       .job_ready_i(job_ready_i),
       .job_o(job_o),
@@ -74,6 +77,7 @@ module idn_unit_phy_adapter
       .strm_ready_i(strm_ready_i),
       .strm_o(strm_o),
       .strm_flush_o(strm_flush_o),
+      .codec_ack_i(codec_ack_i),
       .buf_req_valid_o(buf_req_valid_o),
       .buf_req_ready_i(buf_req_ready_i),
       .buf_req_o(buf_req_o),
