@@ -51,8 +51,8 @@ Structure
 ``idn_seq_die_susp`` (in each die context)
   Suspend limits (``suspend_max`` per operation, ``resume_min`` after a resume, only while
   the die is seen busy) and the suspend phase: the suspend command, decided on R/B in the
-  cycle it is committed to the bus, and the status read in the same bus phase that tells
-  whether the die suspended (see Busy wait).
+  cycle it is committed to the bus, and the status read in the same bus phase; the status
+  read after the suspend's busy tells whether the die suspended (see Busy wait).
 
 ``idn_seq_die_din`` (in each die context, between the phase engine and the bus)
   Confirm hold of a program: a confirm (11h, 15h, 10h) goes to the bus only once every
@@ -201,17 +201,26 @@ plane status          per plane, plane 0 first: 78h, row x3 (the plane's row), W
                       ``timeout_misc``
 reset                 FFh, WAIT t_wb, CE_OFF; busy wait, first poll after ``t_rst`` (time-out
                       ``timeout_misc``; not ready in time: NST_RST_FAIL)
+recovery reset        FFh, WAIT t_wb, CE_OFF; with ``reset_lun`` (and ``OPC_RESET_LUN``
+                      valid) the reset after the die's own time-out is RESET LUN instead:
+                      FAh, row x3 (the row of the operation that timed out), WAIT t_wb,
+                      CE_OFF; busy wait as for reset (``t_rst``, ``timeout_misc``); then,
+                      with ``retry_feat_valid``, the set features of ``retry_default``
+                      (as after a retry read) before the dones leave
 read with retry       EFh, feature address ``retry_feat_addr``, WAIT t_adl, FEAT
                       ``retry_table[retry_idx-1]``, WAIT t_feat, CE_OFF; busy wait (tFEAT,
                       ``timeout_misc``); the read; then the same with ``retry_default``;
                       skipped when ``retry_feat_valid`` is clear
 preempting read       OPC_SUSPEND (70h instead when R/B shows the die ready in the cycle the
                       command is committed), WAIT t_wb, 70h, WAIT t_whr, STATUS, WAIT t_rhw,
-                      CE_OFF; status not ready: busy wait (``timeout_misc``), the read (with
-                      its retry feature writes), its dones, OPC_RESUME, WAIT t_wb, CE_OFF,
-                      and the program or erase busy wait continues; status ready: the
-                      program or erase has ended and the byte is its result (no read
-                      first, no resume)
+                      CE_OFF; status ready with SR_ARDY: the program or erase has ended
+                      and the byte is its result (no read first, no resume); otherwise
+                      (suspend sent) the busy wait of the suspend (``timeout_misc``) and
+                      its status byte: SR_ARDY low, suspended: the read (with its retry
+                      feature writes), its dones, OPC_RESUME, WAIT t_wb, CE_OFF, and the
+                      program or erase busy wait continues; SR_ARDY high, the operation
+                      ended in the suspend latency: the byte is its result (78h per plane
+                      for two-plane), no read first, no resume
 ===================== =====================================================================
 
 DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
@@ -268,18 +277,22 @@ bus. Where R/B is wired, the first command of the suspend phase is decided in th
 is committed to the bus (accepted by the channel): ``OPC_SUSPEND`` while R/B is low, 70h
 when R/B shows the die ready (no suspend is sent for an operation that has ended; this is
 the one op whose payload, its opcode, may change while it waits for the bus). In the same
-bus phase the status is read t_wb after the command. Not ready after a suspend sent: the
-die suspends; its busy wait (``timeout_misc``) follows, then the read, its dones and the
-resume. Ready: the operation ended before the suspend took effect; the byte is its result
-(SR_FAIL, and for a two-plane operation the 78h reads per plane follow), the read stays in
-the preempt slot and runs as a normal read after the operation's dones, and no resume is
-sent. So a program or erase keeps its own status, never the read's. The decision reads the
-synchronized R/B, two to three cycles old, and the command reaches the die a few cycles
-after it is committed (register slice, adapter, PHY transmit FIFO): an operation that ends
-inside that window gets a suspend command while ready (ONFI dies ignore it; the status
-byte then reads ready and the operation completes with its result). The status read
-relies on the die's suspend busy time being longer than t_wb + t_whr plus the status
-cycle, as the suspend latency of NAND dies is. While the preempting read runs,
+bus phase the status is read t_wb after the command. Ready with SR_ARDY: the operation
+ended before the suspend took effect. Otherwise, after a suspend sent, the suspend's busy
+wait (``timeout_misc``) follows, and the die is suspended only when the status that ends
+it (the ready poll, or where R/B is wired the status read after R/B high) shows the array
+idle with the operation unfinished: SR_RDY high, SR_ARDY low. Then the read, its dones and
+the resume follow. When that status shows SR_ARDY high, the program or erase ended in the
+suspend latency: as when the first byte shows it ended, the byte is its result (SR_FAIL,
+and for a two-plane operation the 78h reads per plane follow), the read stays in the
+preempt slot and runs as a normal read after the operation's dones, and no resume is sent.
+So a program or erase keeps its own status, never the read's, and a FAIL that ends in the
+suspend latency is reported. A suspend byte that is not ready after a 70h (no suspend
+sent) continues the busy wait. The decision reads the synchronized R/B, two to three
+cycles old, and the command reaches the die a few cycles after it is committed (register
+slice, adapter, PHY transmit FIFO): an operation that ends inside that window gets a
+suspend command while ready (ONFI dies ignore it; the status byte then reads ready with
+SR_ARDY and the operation completes with its result). While the preempting read runs,
 the main operation's time-out count holds; the read has its own, so the operation's
 time-out counts only its own (resumed) time.
 
@@ -296,7 +309,8 @@ sequence's predecessor.
 A busy wait past its time-out (tR, tPROG, tBERS, the suspend, tFEAT, the per-plane status
 reads, the FFh after a dropped program) resets that die alone. The context leaves the busy
 wait for its reset wait and asks for FFh itself: the FFh phase (FFh, WAIT t_wb, CE_OFF
-under the die's CE) waits for the bus like any control phase, so it goes between other
+under the die's CE; with ``reset_lun`` RESET LUN, FAh and the operation's three row
+cycles, see Phase sequences) waits for the bus like any control phase, so it goes between other
 dies' phases (a data phase in progress splits at its next sector boundary for it), then
 ``t_rst`` and a ready poll bounded by ``timeout_misc``, then the dones. Nothing else on the
 channel changes: no flush, no ``chan_rst_o``, no FFh to another die, and their busy waits
@@ -342,16 +356,23 @@ next point off the bus:
 
 The FFh phases wait for the end of the flush. A channel reset that comes while a die waits
 for its recovery FFh (the FFh may still be queued in the adapter, which drops it) sends
-that die FFh again, once the poller is off the bus. Every FFh is followed by ``t_rst`` and
-a ready poll bounded by ``timeout_misc``; then the context sends the dones and takes new work, so
-the scheduler never sends an op to a die that is being reset. A time-out of the recovery
-reset (a die's own or the channel's FFh) ends the wait, the dones leave with the status
-already set, and the die is offline (below). A reset command (from the scheduler) that
+that die FFh again, once the poller is off the bus (a channel reset also turns a pending
+RESET LUN into FFh). Every recovery reset is followed by ``t_rst`` and a ready poll bounded
+by ``timeout_misc``; when it ends ready and ``retry_feat_valid`` is set, the context writes
+``retry_default`` to the die's read-retry feature (the set features phase and its tFEAT
+busy wait, bounded by ``timeout_misc``), since the reset may leave the die's read levels
+away from the default; then the context sends the dones and takes new work, so the
+scheduler never sends an op to a die that is being reset and no operation after a reset
+runs at a retry step. A time-out of the recovery reset (a die's own or the channel's), or
+of the feature write after it, ends the wait, the dones leave with the status already set,
+and the die is offline (below); the feature write's time-out starts no further reset. A
+channel flush that cuts that feature write on the bus sends the die FFh again and the
+write follows that reset; one that comes during its busy wait lets the wait end first. A
+reset command (from the scheduler) that
 does not become ready ends with NST_RST_FAIL, starts no reset of its own and leaves the die
 in service. A time-out and a
 suspend request in the same cycle: the time-out wins; the waiting read stays in the
-preempt slot and runs after the reset as a normal read. After a reset the retry default
-feature is not rewritten.
+preempt slot and runs after the reset as a normal read.
 
 Dies taken offline
 ------------------
@@ -367,7 +388,8 @@ leave, as a program that ran would; then the slot empties and the next op comes.
 scheduler so gets its dones and returns its queue entries and credits as for any done, and
 the ops it still queues for the die end the same way as they are sent. A ``die_online_i``
 pulse is taken only while the die is offline (ignored otherwise) and acted on when the flow
-is idle: FFh, ``t_rst``, ready poll (``timeout_misc``), as a recovery reset with no dones;
+is idle: FFh, ``t_rst``, ready poll (``timeout_misc``) and the retry default feature
+write, as a recovery reset with no dones;
 an op that arrives meanwhile waits in the main slot and runs normally if the die came back,
 or ends NST_OFFLINE if it did not. A channel reset does not reset an offline die.
 
@@ -506,15 +528,35 @@ Not built
 * A bus phase that the flush drops after its context saw it complete (a command phase
   still queued in the adapter) is not sent again: the context ends its operation at its
   next point off the bus as for any channel reset.
-* The die reset of a recovery is FFh; FAh (reset LUN) is not used, which is the same on
-  the configurations' dies (one die per CE). A read ended by a die reset (NST_TIMEOUT) or
-  by a channel reset (NST_FLUSHED) is not re-issued by the sequencer, and the retry default
-  feature is not rewritten after a recovery FFh.
+* RESET LUN is used only for the reset after a die's own time-out; the channel reset and
+  the reset of ``REG_DIE_ONLINE`` stay FFh, and a channel reset that cuts a pending RESET
+  LUN sends FFh. A read cut by a channel reset (NST_FLUSHED) is issued again by the front
+  end (doc/units/recovery.rst); the sequencer runs it as a new operation and allocates new
+  frames for it. A read ended by a die reset (NST_TIMEOUT) is not re-issued.
 * A fault of the bus that persists makes every recovery poll of the channel fail, so every
   die of the channel goes offline; the dies come back only through ``REG_DIE_ONLINE``.
 
 Tests run
 ---------
+
+On this version (RESET LUN after a die's own time-out, the retry default after every
+recovery reset, suspend decided by the status after the suspend's busy; with the front
+end's re-issue of reads a channel reset cut): ``make -j2 JOBS=2 TOP_COVERAGE=
+test-top-boot`` ran 82 runs: 80 pass, among them die_timeout_local, die_offline,
+reset_traffic, the suspend, retry and random tests and every kind of the fault campaign
+(two rounds each); cache_program fails as listed in dv/known_failures.txt, and
+flush_decode_phases fails as listed there: the neighbour read the flush cuts is now
+issued again and completes SUCCESS (seed 1 with ``+IDN_VERBOSE=1``: 15 of die 1's 60
+reads ran a second array read, every sector of both dies matched the reference model),
+so the test's count of CHAN_RESET completions stays 0. ``make lint-verilator-boot
+lint-verilator-datacenter lint-slang-boot lint-slang-datacenter lint-format`` and ``make
+elab-boot-top`` pass. Not reached by any committed test: RESET LUN (``reset_lun`` is off
+in every test, and the die model of this tree takes FAh as an unknown command) and a
+program or erase that ends in the suspend latency (the die model of this tree ends the
+suspend latency suspended); their directed tests and die-model changes are another
+engineer's, written from doc/interfaces.rst. The firmware driver of the bench sets
+``retry_feat_valid``, so every recovery reset in these runs was followed by the default
+feature write; no test checks that write itself.
 
 On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,

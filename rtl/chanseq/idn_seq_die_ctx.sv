@@ -198,6 +198,8 @@ module idn_seq_die_ctx #(
   logic susp_stat_wait;
   logic susp_suspended;
   logic ev_susp_ended;  // the suspend found the program or erase ended (ready)
+  logic ev_susp_late;  // ... after the suspend's busy (the status of the ready)
+  logic susp_ended;  // the suspend phase's byte: ready with the array idle
   logic [7:0] ev_sr;  // the status byte of the ready
   logic [7:0] susp_sr;
   phy_op_t susp_pop;
@@ -327,6 +329,7 @@ module idn_seq_die_ctx #(
       .suspend_o         (suspend_now),
       .done_o            (susp_done),
       .suspended_o       (susp_suspended),
+      .ended_o           (susp_ended),
       .sr_o              (susp_sr),
       .bus_req_o         (susp_bus_req),
       .pop_fire_i        (pop_fire_i && susp_bus_req),
@@ -462,6 +465,7 @@ module idn_seq_die_ctx #(
       .poll_timeout_i    (poll_timeout),
       .poll_can_leave_i  (poll_can_leave),
       .poll_can_abandon_i(poll_can_abandon),
+      .poll_ardy_i       (poll_sr[SR_ARDY]),
       .poll_start_o      (poll_start),
       .poll_load_o       (poll_load),
       .poll_bp_o         (poll_bp),
@@ -483,11 +487,12 @@ module idn_seq_die_ctx #(
       .suspend_now_i     (suspend_now),
       .susp_done_i       (susp_done),
       .susp_suspended_i  (susp_suspended),
-      .susp_rdy_i        (susp_sr[SR_RDY]),
+      .susp_rdy_i        (susp_ended),
       .din_drop_i        (din_drop),
       .pst_again_i       (pst_again),
       .pe_wait_o         (pe_wait),
       .susp_ended_o      (ev_susp_ended),
+      .susp_late_o       (ev_susp_late),
       .state_o           (state),
       .cur_pre_o         (cur_pre),
       .cur_prior_o       (cur_prior),
@@ -528,7 +533,7 @@ module idn_seq_die_ctx #(
       .prior_two_i(prior_op.two_plane),
       .cur_two_i(cur_op.two_plane),
       .prior_valid_i(prior_valid),
-      .cur_pre_i(cur_pre && !ev_susp_ended),
+      .cur_pre_i(cur_pre && !ev_susp_ended && !ev_susp_late),
       .cur_prior_i(cur_prior),
       .ev_rst_fail_i(ev_rst_fail),
       .ev_offline_i(ev_offline),

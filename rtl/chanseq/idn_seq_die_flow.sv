@@ -6,13 +6,14 @@
 // events that end a busy wait (ready, time-out, suspend), and how a channel flush ends the
 // job in progress (cut). The bus jobs and the busy purposes are idn_seq_die_jobs', the cache
 // sequence decisions idn_seq_die_chain's (both inside).
-// A busy wait past its time-out resets this die alone (FFh under its CE, t_rst, ready poll)
-// and ends its operation NST_TIMEOUT. A channel reset (a bus fault: PEV_TIMEOUT) reaches
-// every die once (chan_flush_i); the die's operation in progress ends at its next point off
-// the bus (NST_TIMEOUT for a die whose own time-out came first, NST_FLUSHED for the others)
-// and the die gets FFh; an operation past its array phase finishes first. A recovery reset
-// that does not become ready takes the die offline: its operations then end NST_OFFLINE
-// without a bus cycle until online_i resets it and it becomes ready.
+// A busy wait past its time-out resets this die alone (FFh, or RESET LUN with reset_lun;
+// t_rst, ready poll) and ends its operation NST_TIMEOUT. A channel reset (PEV_TIMEOUT)
+// reaches every die once (chan_flush_i); the operation in progress ends at its next point
+// off the bus (NST_TIMEOUT for a die whose own time-out came first, else NST_FLUSHED) and
+// the die gets FFh; an operation past its array phase finishes first. A recovery reset
+// that ends ready is followed by the retry default feature write (retry_feat_valid); one
+// that does not, or a time-out of that write, takes the die offline: its operations end
+// NST_OFFLINE without a bus cycle until online_i resets it and it becomes ready.
 // Latency: the state and its decisions change the cycle after their event; the job request
 // to the phase engine is combinational from the event.
 // Handshakes: none of its own: one-cycle events to and from the context's units.
@@ -41,6 +42,7 @@ module idn_seq_die_flow #(
     input  logic                         poll_timeout_i,
     input  logic                         poll_can_leave_i,
     input  logic                         poll_can_abandon_i,
+    input  logic                         poll_ardy_i,         // status of the ready: SR_ARDY
     output logic                         poll_start_o,
     output logic                         poll_load_o,
     output idn_seq_pkg::busy_e           poll_bp_o,
@@ -65,11 +67,13 @@ module idn_seq_die_flow #(
     input  logic                         suspend_now_i,
     input  logic                         susp_done_i,
     input  logic                         susp_suspended_i,
-    input  logic                         susp_rdy_i,          // the byte after the suspend: ready
+    input  logic                         susp_rdy_i,          // the byte after the suspend:
+                                                              // ready, the operation ended
     input  logic                         din_drop_i,
     input  logic                         pst_again_i,         // read the planes' status again
     output logic                         pe_wait_o,           // the program or erase waits busy
     output logic                         susp_ended_o,        // the suspend found it ended
+    output logic                         susp_late_o,         // ... after the suspend's busy
     // State and the operation of the jobs
     output idn_seq_pkg::flow_e           state_o,
     output logic                         cur_pre_o,
@@ -137,6 +141,11 @@ module idn_seq_die_flow #(
   logic susp_taken;
   logic ev_susp_ended;  // the suspend found the program or erase ended (ready)
   logic ev_susp_back;  // neither: the busy wait goes on
+  logic ev_susp_late;  // the status after the suspend's busy: the operation ended meanwhile
+  logic rst_lun_q;  // the recovery reset after this die's time-out is RESET LUN
+  logic rcv_feat_q;  // the default feature write after a recovery reset runs
+  logic rcv_feat_go;  // ... starts
+  logic rcv_feat_end;  // ... is over (ready or time-out)
 
   // ---------------------------------------------------------------------------------------
   // Cache sequences (idn_seq_die_chain).
@@ -218,7 +227,7 @@ module idn_seq_die_flow #(
   // A reset command that does not become ready ends with NST_RST_FAIL; a recovery reset
   // that does not become ready ends the wait and takes the die offline. Any other time-out
   // resets this die alone: the channel's other dies go on (no channel reset).
-  assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET);
+  assign ev_tmo_die = ev_timeout && (bp_q != BP_RECOVER) && (bp_q != BP_RESET) && !rcv_feat_q;
   // A suspend that found the program or erase ended is its ready: the byte is its result.
   assign ev_ready = ((state_q == ST_BUSY) && poll_ready_i) || ev_susp_ended;
   assign done_fire = done_fire_i;
@@ -247,6 +256,10 @@ module idn_seq_die_flow #(
                            ev_flush_busy || ev_flush_resume || ev_flush_chain || ev_recover_again;
   assign recover_end = (state_q == ST_BUSY) && (bp_q == BP_RECOVER) &&
                        (poll_ready_i || poll_timeout_i);
+  // The default feature write follows a recovery reset that ended ready. It is part of the
+  // recovery: its time-out starts no further reset, it takes the die offline.
+  assign rcv_feat_go = recover_end && poll_ready_i && regs_i.retry_feat_valid;
+  assign rcv_feat_end = (state_q == ST_BUSY) && rcv_feat_q && (poll_ready_i || poll_timeout_i);
   assign main_prog = (main_op_i.plane[0].op == NOP_PROGRAM);
   assign pg_start_o = ((state_q == ST_START) && (cur_kind_i == NOP_PROGRAM) && !rst_req_q) ||
                       (off_start && main_prog);
@@ -270,6 +283,21 @@ module idn_seq_die_flow #(
       offline_q <= 1'b0;
     end else if (recover_end) begin
       offline_q <= !poll_ready_i;
+    end else if (rcv_feat_end) begin
+      offline_q <= !poll_ready_i;
+    end
+  end
+
+  // RESET LUN: only the recovery reset of a die whose own busy wait timed out; a channel
+  // reset (which may cut it and send the reset again) and a request to bring the die back
+  // use FFh.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_lun_q <= 1'b0;
+    end else if (chan_flush_i || recover_end) begin
+      rst_lun_q <= 1'b0;
+    end else if (ev_tmo_die) begin
+      rst_lun_q <= regs_i.reset_lun && regs_i.opcode_valid[OPC_RESET_LUN];
     end
   end
 
@@ -287,7 +315,8 @@ module idn_seq_die_flow #(
   // Channel flush: the bus job in progress (or starting) when the flush begins is cut; the
   // adapter drops its ops. A cut FFh is sent again; a cut first job of an op or of a reset
   // op runs again after the reset; a cut default feature write after a complete read
-  // leaves the read's completions as they are; any other cut job ends its op.
+  // leaves the read's completions as they are, as does a cut default feature write after
+  // a recovery reset (the die gets FFh again); any other cut job ends its op.
   // ---------------------------------------------------------------------------------------
   logic  abort;
   logic  do_end_go;  // the read's sectors are all reported
@@ -308,7 +337,7 @@ module idn_seq_die_flow #(
                      ((state_q == ST_START) || ((state_q == ST_PHASE) && (bp_q == BP_RESET)));
   assign cut_keep = cut && !cut_ffh && !cut_first &&
                     (((state_q == ST_PHASE) && (bp_q == BP_FEAT) && ft_default_q) ||
-                     (do_end_go && use_retry_i));
+                     (do_end_go && use_retry_i) || rcv_feat_go);
   assign cut_end = cut && !cut_ffh && !cut_first && !cut_keep;
 
   always_comb begin : cut_next_state
@@ -320,8 +349,24 @@ module idn_seq_die_flow #(
       cut_state = ST_START;
     end else if (cut_ffh && (state_q == ST_PHASE) && (done_pend_i == '0)) begin
       cut_state = ST_IDLE;
+    end else if (cut_keep && (done_pend_i == '0)) begin
+      // The default feature write after a recovery reset without dones (a channel reset
+      // of an idle die, a die brought back): the die gets its FFh from idle.
+      cut_state = ST_IDLE;
     end else begin
       cut_state = ST_RST_WAIT;
+    end
+  end
+
+  // The default feature write after a recovery reset: from its start to its ready or
+  // time-out; a channel flush that cuts it ends it (the die gets FFh again).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcv_feat_q <= 1'b0;
+    end else if (cut || rcv_feat_end) begin
+      rcv_feat_q <= 1'b0;
+    end else if (rcv_feat_go) begin
+      rcv_feat_q <= 1'b1;
     end
   end
 
@@ -340,6 +385,11 @@ module idn_seq_die_flow #(
   assign susp_taken = (state_q == ST_SUSP) && susp_done_i && susp_suspended_i;
   assign ev_susp_ended = (state_q == ST_SUSP) && susp_done_i && susp_rdy_i;
   assign ev_susp_back = (state_q == ST_SUSP) && susp_done_i && !susp_suspended_i && !susp_rdy_i;
+  // The busy wait of a taken suspend ends ready: the status byte (polled, or read after R/B
+  // high) decides. SR_ARDY low: the die holds the operation suspended and the read follows.
+  // SR_ARDY high: the operation ended in the suspend latency; the byte carries its result
+  // (SR_FAIL), no read runs under it and no resume is sent.
+  assign ev_susp_late = (state_q == ST_BUSY) && poll_ready_i && (bp_q == BP_SUSPEND) && poll_ardy_i;
 
   assign poll_start_o  = ((state_q == ST_PHASE) && ph_done_i && !ev_flush_phase) ||
                        (state_q == ST_PSTAT) || chain_end_pe || susp_taken || ev_susp_back ||
@@ -376,7 +426,9 @@ module idn_seq_die_flow #(
       // A time-out wins over ready, ready over a channel reset, a channel reset over a
       // suspend.
       ST_BUSY: begin
-        if (recover_end) begin
+        if (rcv_feat_go) begin
+          state_d = ST_PHASE;
+        end else if (recover_end || rcv_feat_end) begin
           state_d = (done_pend_i != '0) ? ST_DONE : ST_IDLE;
         end else if (ev_tmo_die) begin
           state_d = ST_RST_WAIT;
@@ -397,7 +449,13 @@ module idn_seq_die_flow #(
             BP_BUF_ARDY: state_d = main_op_i.two_plane ? ST_PSTAT : ST_ECC;
             BP_BUF_ECC:  state_d = ST_FREE_WAIT;
             BP_FEAT:     state_d = ft_default_q ? ST_DONE : ST_PHASE;
-            BP_SUSPEND:  state_d = ST_PHASE;
+            BP_SUSPEND: begin
+              if (!ev_susp_late) begin
+                state_d = ST_PHASE;
+              end else begin
+                state_d = main_op_i.two_plane ? ST_PSTAT : ST_FREE_WAIT;
+              end
+            end
             default:     state_d = ST_DONE;
           endcase
         end
@@ -459,7 +517,7 @@ module idn_seq_die_flow #(
       timeout_d = 1'b1;
     end else if (poll_leave_o) begin
       cur_pre_d = 1'b1;
-    end else if (ev_susp_ended || ev_susp_back) begin
+    end else if (ev_susp_ended || ev_susp_back || ev_susp_late) begin
       cur_pre_d = 1'b0;
     end else if (done_last && !done_last_prior) begin
       cur_pre_d = 1'b0;
@@ -561,11 +619,14 @@ module idn_seq_die_flow #(
       .rst_ni       (rst_ni),
       .op_start_i   (state_q == ST_START),
       .rst_go_i     (rst_go),
+      .rst_lun_i    (rst_lun_q),
+      .rcv_feat_i   (regs_i.retry_feat_valid),
       .ready_i      (ev_ready),
       .alloc_done_i (alloc_done_i),
       .do_end_i     (do_end_go),
       .resume_i     (ev_resume),
       .susp_taken_i (susp_taken),
+      .susp_end_i   (ev_susp_late),
       .ecc_ardy_i   (ecc_ardy_go),
       .ecc_ffh_i    (ecc_ffh_go),
       .kind_i       (cur_kind_i),
@@ -592,7 +653,8 @@ module idn_seq_die_flow #(
   // Outputs.
   // ---------------------------------------------------------------------------------------
   assign state_o = state_q;
-  assign bp_o = bp_q;
+  // A program or erase that ended in its suspend latency reports as at its own ready.
+  assign bp_o = ev_susp_late ? BP_PE : bp_q;
   assign cur_pre_o = cur_pre_q;
   assign cur_prior_o = cur_prior_q;
   assign main_cont_o = main_cont_q;
@@ -605,6 +667,7 @@ module idn_seq_die_flow #(
   assign poll_flush_o = ev_flush_busy || ev_recover_again;
   assign pe_wait_o = !cur_pre_q && (bp_q == BP_PE);
   assign susp_ended_o = ev_susp_ended;
+  assign susp_late_o = ev_susp_late;
   assign ev_ready_o = ev_ready;
   assign ev_rst_fail_o = ev_timeout && (bp_q == BP_RESET);
   assign ev_end_o = ev_tmo_die || ev_flush_phase || ev_flush_busy || ev_flush_start || cut_end;
@@ -654,6 +717,15 @@ module idn_seq_die_flow #(
     (offline_q && ((state_q == ST_PHASE) || (state_q == ST_BUSY))) |-> (bp_q == BP_RECOVER));
   assert_recovery_end_is_ready_or_timeout :
   assert property (@(posedge clk_i) recover_end |-> (poll_ready_i != poll_timeout_i));
+  assert_recovery_feature_is_the_default :
+  assert property (@(posedge clk_i)
+    (rcv_feat_q && (state_q == ST_PHASE)) |-> (ft_default_q && (bp_q == BP_FEAT)));
+  assert_recovery_feature_starts_no_reset :
+  assert property (@(posedge clk_i) rcv_feat_end |-> !ev_tmo_die);
+  assert_suspend_ended_only_for_program_or_erase :
+  assert property (@(posedge clk_i)
+    ev_susp_late |-> ((main_op_i.plane[0].op == NOP_PROGRAM) ||
+                      (main_op_i.plane[0].op == NOP_ERASE)));
 `endif
 
 endmodule

@@ -1,9 +1,13 @@
 // idn_seq_die_jobs: bus job requests of one die context's operation flow: which job of the
 // phase engine follows what (the first job of an op, the cache read step, 3Fh, the FFh of a
 // dropped program, the read after tFEAT or a suspend, the data out, the default feature
-// write, the resume), what the die is busy with after it (and so what follows its ready),
+// write, the resume, the default feature write after a recovery reset), what the die is
+// busy with after it (and so what follows its ready),
 // whether its busy wait loads a time-out, and the feature write's kind (retry entry or
-// default). It also gives the busy wait's purpose as the poller and the statuses read it:
+// default). A die's recovery reset after its own time-out is RESET LUN (FAh and the row)
+// when asked (rst_lun_i), otherwise FFh. A suspend whose status after its busy shows the
+// program or erase ended (susp_end_i) starts no read: the operation's status follows, as
+// at its own ready. It also gives the busy wait's purpose as the poller and the statuses read it:
 // a dropped program's waits look like the array wait after the last 15h (SR_ARDY) and a
 // reset (t_rst).
 // Latency: job requests are combinational from the flow's events; the busy purpose, the
@@ -15,11 +19,14 @@ module idn_seq_die_jobs (
     // Events and decisions of the operation flow
     input  logic                  op_start_i,     // an op's first job starts
     input  logic                  rst_go_i,       // the recovery reset starts
+    input  logic                  rst_lun_i,      // ... as RESET LUN (FAh)
+    input  logic                  rcv_feat_i,     // write the retry default after it
     input  logic                  ready_i,        // the die is ready
     input  logic                  alloc_done_i,   // the read's frames are granted
     input  logic                  do_end_i,       // the read's sectors reported
     input  logic                  resume_i,       // the preempting read is done
     input  logic                  susp_taken_i,   // the die took the suspend
+    input  logic                  susp_end_i,     // ... its operation ended meanwhile
     input  logic                  ecc_ardy_i,     // dropped program: array wait
     input  logic                  ecc_ffh_i,      // dropped program: FFh
     // The operation and its cache sequence
@@ -73,9 +80,10 @@ module idn_seq_die_jobs (
 
 
   // Program and erase report the status register (a cache program's 15h only when its
-  // predecessor's result is due); read, reset, suspend need only ready.
+  // predecessor's result is due), and so does the suspend's busy (SR_ARDY tells whether the
+  // operation is suspended or ended); read and reset need only ready.
   assign need_sr_o = (bp_poll_o == BP_PE) || (bp_poll_o == BP_CEND) ||
-                        ((bp_poll_o == BP_CPROG) && prior_valid_i);
+                     (bp_poll_o == BP_SUSPEND) || ((bp_poll_o == BP_CPROG) && prior_valid_i);
 
   // ---------------------------------------------------------------------------------------
   // Job requests: which bus job follows what.
@@ -86,7 +94,8 @@ module idn_seq_die_jobs (
     ph_sc_idx_o = OPC_RESET;
     ph_cache_o  = 1'b0;
     if (rst_go_i) begin
-      ph_start_o = 1'b1;
+      ph_start_o  = 1'b1;
+      ph_sc_idx_o = rst_lun_i ? OPC_RESET_LUN : OPC_RESET;
     end else if (op_start_i && chained_i && (kind_i == NOP_READ)) begin
       // The continuation's cache read: 31h alone for the next page, else its address.
       ph_start_o  = 1'b1;
@@ -115,8 +124,14 @@ module idn_seq_die_jobs (
           ph_job_o   = JOB_READ;
         end
         BP_SUSPEND: begin
-          ph_start_o = 1'b1;
+          ph_start_o = !susp_end_i;
           ph_job_o   = retry_i ? JOB_FEAT : JOB_READ;
+        end
+        // The retry feature back to its default after a recovery reset (the reset may
+        // have left the die's read levels at their power-on values or at a retry step).
+        BP_RECOVER: begin
+          ph_start_o = rcv_feat_i;
+          ph_job_o   = JOB_FEAT;
         end
         default: ph_start_o = 1'b0;
       endcase
@@ -139,6 +154,8 @@ module idn_seq_die_jobs (
       ft_default_d = 1'b0;
     end else if (ready_i && (bp_q == BP_SUSPEND)) begin
       ft_default_d = 1'b0;
+    end else if (ready_i && (bp_q == BP_RECOVER)) begin
+      ft_default_d = 1'b1;
     end else if (do_end_i && retry_i) begin
       ft_default_d = 1'b1;
     end
@@ -154,9 +171,12 @@ module idn_seq_die_jobs (
     end
     if (ready_i && two_plane_i &&
         ((bp_q == BP_PE) || (bp_q == BP_CEND) || (bp_q == BP_BUF_ARDY) ||
-         ((bp_q == BP_CPROG) && prior_valid_i))) begin
+         ((bp_q == BP_CPROG) && prior_valid_i) || ((bp_q == BP_SUSPEND) && susp_end_i))) begin
       bp_d       = BP_PSTAT;
       tmo_load_d = 1'b1;
+    end else if (ready_i && (bp_q == BP_SUSPEND) && susp_end_i) begin
+      // The program or erase ended in the suspend latency: its status was read.
+      bp_d = BP_PE;
     end
     if (end_pe_i) begin
       bp_d = BP_CEND;
@@ -221,6 +241,11 @@ module idn_seq_die_jobs (
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_one_first_job :
   assert property (@(posedge clk_i) op_start_i |-> ph_start_o);
+  assert_reset_lun_only_for_recovery :
+  assert property (@(posedge clk_i)
+    (ph_start_o && (ph_sc_idx_o == OPC_RESET_LUN)) |-> (rst_go_i && (ph_job_o == JOB_SINGLE)));
+  assert_suspend_end_only_at_suspend_ready :
+  assert property (@(posedge clk_i) susp_end_i |-> (ready_i && (bp_q == BP_SUSPEND)));
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // idn_seq_die_phase: phase engine of one die context. Runs one bus job of the die's
 // operation as phy ops, one op per accepted cycle: set features, a page read command
 // (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
-// resume), the data out of a read, a program or an erase (both planes in one phase).
+// resume; RESET LUN with the row address of the operation), the data out of a read, a
+// program or an erase (both planes in one phase).
 // With cache_i the last confirm of a page read is 31h (random cache read, 00h-address-31h)
 // and that of a program 15h (cache program). Command jobs end with t_wb and POP_CE_OFF.
 // Data moves in one data phase per plane: one column address, then the sectors back to
@@ -103,7 +104,8 @@ module idn_seq_die_phase #(
     RC_ADDR,      // 2 column (zero) and 3 row cycles
     RC_CMD2,      // 30h, or 32h for plane 0 of a two-plane read
     RC_DBSY,      // t_dbsy after 32h, then plane 1
-    SC_CMD,       // single command: reset, suspend, resume
+    SC_CMD,       // single command: reset, suspend, resume, RESET LUN
+    SC_ADDR,      // RESET LUN: 3 row cycles (the die's LUN address)
     CF_WB,        // t_wb after a confirm command
     CF_CEOFF,     // end of a confirm phase
     DO_RR,        // t_rr: from ready to the first read strobe of the read's data out
@@ -173,6 +175,8 @@ module idn_seq_die_phase #(
   logic                     plane_first;  // first sector of a plane of a two-plane read
   logic                     addr_last;  // last address cycle of the current state
   logic                     fire;
+  logic                     sc_lun;  // the single command is RESET LUN: row cycles follow
+  logic                     start_lun;  // ... for the job that starts
 
   // Lowest set bit of a sector mask.
   function automatic logic [SEC_BITS-1:0] first_set(input logic [SECTORS-1:0] mask);
@@ -203,6 +207,8 @@ module idn_seq_die_phase #(
   assign plane0_last  = two_plane && !p_q;
   assign plane_first  = two_plane && first_q;
   assign fire         = pop_fire_i;
+  assign sc_lun       = (sc_idx_q == OPC_RESET_LUN);
+  assign start_lun    = (job_i == JOB_SINGLE) && (sc_idx_i == OPC_RESET_LUN);
 
   // A column-only address (change column) ends at ADDR_COL1; the 06h data out of the first
   // sector of a plane of a two-plane read carries the row too.
@@ -255,7 +261,8 @@ module idn_seq_die_phase #(
       RC_ADDR: nxt_cmd = addr_last ? RC_CMD2 : RC_ADDR;
       RC_CMD2: nxt_cmd = plane0_last ? RC_DBSY : CF_WB;
       RC_DBSY: nxt_cmd = RC_CMD1;
-      SC_CMD:  nxt_cmd = CF_WB;
+      SC_CMD:  nxt_cmd = sc_lun ? SC_ADDR : CF_WB;
+      SC_ADDR: nxt_cmd = addr_last ? CF_WB : SC_ADDR;
       CF_WB:   nxt_cmd = CF_CEOFF;
       default: nxt_cmd = PH_IDLE;
     endcase
@@ -330,7 +337,7 @@ module idn_seq_die_phase #(
     end else if (fire) begin
       unique case (state_q)
         FT_CMD, FT_ADDR, FT_ADL, FT_DATA, FT_TFEAT, FT_CEOFF: state_d = nxt_feat;
-        RC_CMD1, RC_ADDR, RC_CMD2, RC_DBSY, SC_CMD, CF_WB, CF_CEOFF: state_d = nxt_cmd;
+        RC_CMD1, RC_ADDR, RC_CMD2, RC_DBSY, SC_CMD, SC_ADDR, CF_WB, CF_CEOFF: state_d = nxt_cmd;
         DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
         PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CEOFF, PG_CMD2,
         PG_DBSY:
@@ -353,13 +360,13 @@ module idn_seq_die_phase #(
   always_comb begin : next_address
     a_d = a_q;
     if (start_i) begin
-      a_d = (job_i == JOB_ERASE) ? ADDR_ROW0 : ADDR_COL0;
+      a_d = ((job_i == JOB_ERASE) || start_lun) ? ADDR_ROW0 : ADDR_COL0;
     end else if (fire) begin
       unique case (state_q)
-        RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: a_d = a_q + 1'b1;
-        PG_CHG_CMD, DO_DOUT, DO_CEOFF, PG_DBSY, RC_DBSY: a_d = ADDR_COL0;
-        ER_CMD2:                                         a_d = ADDR_ROW0;
-        default:                                         a_d = a_q;
+        RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR, SC_ADDR: a_d = a_q + 1'b1;
+        PG_CHG_CMD, DO_DOUT, DO_CEOFF, PG_DBSY, RC_DBSY:          a_d = ADDR_COL0;
+        ER_CMD2:                                                  a_d = ADDR_ROW0;
+        default:                                                  a_d = a_q;
       endcase
     end
   end
@@ -550,7 +557,7 @@ module idn_seq_die_phase #(
         pop_o.kind     = POP_CMD;
         pop_o.byte_val = 8'(cmd_idx);
       end
-      RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR: begin
+      RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR, SC_ADDR: begin
         pop_o.kind     = POP_ADDR;
         pop_o.byte_val = addr_byte;
       end

@@ -8,8 +8,9 @@
 // t_rhw, CE off. Where R/B is wired its first command is decided in the cycle it is
 // committed to the bus: OPC_SUSPEND while R/B is low, else 70h (the program or erase has
 // ended, so no suspend is sent). The status byte, read t_wb after the command, tells what
-// the die did: not ready after a suspend sent (suspended_o: the die is suspending), or
-// ready (the operation had ended; the byte carries its result). The byte is awaited within
+// the die did: ready with SR_ARDY (ended_o: the operation had ended; the byte carries its
+// result), or, after a suspend sent, busy or ready with the array idle (suspended_o: the
+// status after the suspend's busy decides, idn_seq_die_flow). The byte is awaited within
 // the adapter's bounded status wait (PEV_TIMEOUT, a channel reset, ends the phase: abort_i).
 // Latency: suspend_o is combinational; the phase's first op is offered the cycle after
 // start_i; done_o is the cycle after the status byte's event.
@@ -42,6 +43,7 @@ module idn_seq_die_susp #(
     // Suspend phase result: the byte is back (pulse); suspended, or the status byte
     output logic done_o,
     output logic suspended_o,
+    output logic ended_o,
     output logic [7:0] sr_o,
     // Bus
     output logic bus_req_o,
@@ -205,8 +207,9 @@ module idn_seq_die_susp #(
     end
   end
 
-  // The result, the cycle after the byte: suspended only when the suspend was sent and the
-  // die answered not ready.
+  // The result, the cycle after the byte. Ended: ready with the array idle, the operation
+  // is over. Suspended: the suspend was sent and the operation is not known to be over
+  // (busy in the suspend latency, or ready with SR_ARDY low: suspended already).
   logic done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,7 +222,8 @@ module idn_seq_die_susp #(
 
   assign done_o      = done_q && !abort_i;
   assign sr_o        = sr_q;
-  assign suspended_o = sent_q && !sr_q[SR_RDY];
+  assign ended_o     = sr_q[SR_RDY] && sr_q[SR_ARDY];
+  assign suspended_o = sent_q && !ended_o;
   assign taken       = done_o && suspended_o;
   assign first_cmd_o = (state_q == SP_CMD);
 
@@ -268,6 +272,8 @@ module idn_seq_die_susp #(
   ));
   assert_one_status_byte_per_phase :
   assert property (@(posedge clk_i) byte_in |-> !got_q);
+  assert_suspended_or_ended_not_both :
+  assert property (@(posedge clk_i) done_o |-> !(suspended_o && ended_o));
 `endif
 
 endmodule
