@@ -120,12 +120,18 @@ the sequencer holds, other than the one whose bus wait expired and any whose own
 had already expired (both ``NST_TIMEOUT``), with ``NST_FLUSHED``; an operation already
 past its array phase (data out, frame release, completions) finishes as it would, and its
 die's FFh follows (doc/units/chan_seq.rst). A die time-out resets
-that die alone and flushes nothing. The front end completes each such command
-with ``ST_CHAN_RESET``; it is not re-issued. Firmware decides: a read may simply be posted
-again; a program or erase may have been partly executed by the die (the reset may have
-cut it short), so firmware treats the block as suspect. Sector data of a flushed read that
-had already reached the host is not defined: the completion's masks describe the attempt
-up to the flush only. Operations still in the die scheduler's queues are not touched by a
+that die alone and flushes nothing. A read that ends ``NST_FLUSHED`` is issued again by
+the front end, for its selected sectors not yet delivered to host memory (nor read
+erased), up to ``regs.reissue_max`` times (``REG_RECOV_CTRL[3:0]``), each re-issue
+pulsing ``idn_regfile.reissue_i[c]`` (``REG_STAT_REISSUE``); it keeps its tag and its place
+in its block's order, runs at the retry step of the cut attempt and counts no retry, and
+the sectors already delivered are neither read nor copied again. A read cut more often
+completes ``ST_CHAN_RESET``, as does every program or erase cut by a channel reset: a
+program or erase may have been partly executed by the die (the reset may have cut it
+short), so firmware treats the block as suspect. For a read that completes
+``ST_CHAN_RESET``, sector data that had already reached the host is not defined: the
+completion's masks describe the attempts up to the last flush only. Operations still in
+the die scheduler's queues are not touched by a
 channel reset; they are dispatched after it, in order.
 
 Faults and actions
@@ -137,7 +143,13 @@ Die busy too long (R/B low or status not ready past the time-out)
   that die alone: once the bus is free (between other dies' bus phases, like any command
   phase), FFh under the die's own CE, ``t_rst``, then a ready poll bounded by
   ``timeout_misc``; the channel's other dies keep working (their programs, erases and
-  reads are not flushed, and they get no FFh). Then it ends the operation with
+  reads are not flushed, and they get no FFh). With ``regs.reset_lun``
+  (``REG_RECOV_CTRL[8]``) that reset is RESET LUN (``OPC_RESET_LUN``, FAh, and the three
+  row-address cycles of the operation) instead of FFh; the channel reset and the reset of
+  ``REG_DIE_ONLINE`` stay FFh. After every recovery reset that ends ready, with
+  ``retry_feat_valid``, the sequencer writes ``retry_default`` to the die's read-retry
+  feature before the dones leave and the die takes its next operation; a time-out of that
+  write takes the die offline like a failed reset. Then it ends the operation with
   ``NST_TIMEOUT`` (a preempting read in progress and a suspended program or erase under it,
   or a cache sequence's predecessor, end with it). Completion: ``ST_TIMEOUT``; a read that
   times out is not retried. Frames: a read timed out before data out has no frame; a
@@ -379,10 +391,21 @@ the causes ``ERR_BUF_ECC``, ``ERR_DIE_OFFLINE``, ``ERR_CODEC_PAIR`` and ``ERR_FL
 ``idn_top`` drives every fault input of the register file from its unit (none is tied
 off).
 
-Not built: reads cut by a reset are not re-issued (a read that timed out completes
-``ST_TIMEOUT``, one flushed by a channel reset ``ST_CHAN_RESET``); the die reset is FFh
-(FAh, reset LUN, is not used); the retry default feature is not rewritten after a recovery
-FFh. After a flush whose drain into the codec expired, the reported sectors whose jobs the
+Built for reads re-issued, the recovery reset command and suspend decided by status
+(doc/interfaces.rst, "Late aborts, command-memory checks, host time-outs, read re-issue
+and frame economy"): the re-issue of a read that ends ``NST_FLUSHED`` (idn_recovery's
+decision, the delivered-sector mask and re-issue count in the tag table's progress,
+``reissue_o`` of the front end to ``idn_regfile.reissue_i``); RESET LUN for the reset after
+a die's own time-out with ``reset_lun``; the retry default written after every recovery
+reset with ``retry_feat_valid``; a suspend counted as suspended only when the status read
+after the suspend's busy shows SR_ARDY low, and an operation that ended in the suspend
+latency completed with that status's result and no resume (doc/units/chan_seq.rst, "Busy
+wait"). Not built: a re-issued read does not keep the cut attempt's frames (they are
+released and the sequencer allocates new ones, as for a retry); a read that timed out is
+not re-issued (``ST_TIMEOUT``). These were built from the contract; their directed tests
+and the die model's RESET LUN and suspend latency are another engineer's and were not run
+here (see doc/units/chan_seq.rst, "Tests run"). After a flush whose drain into the codec
+expired, the reported sectors whose jobs the
 adapter then dropped get no codec response (doc/units/phy_adapter.rst, "Flush"), while
 their ``PEV_DOUT_END`` events are counted in the read's ``sec_jobs``: the front end waits
 for results that do not come (it releases the read's frame only after them, "Frame

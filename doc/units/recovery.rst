@@ -17,17 +17,23 @@ Ports
 port                         dir   meaning
 ============================ ===== ===================================================
 clk_i, rst_ni                in    for the assertions only
-regs_i                       in    idn_regs_t (``retry_feat_valid``)
+regs_i                       in    idn_regs_t (``retry_feat_valid``, ``reissue_max``)
 decide_i                     in    the caller uses the decision this cycle (assertions)
 abort_i                      in    the command's abort bit
 stat_i                       in    fe_static_t: operation, raw, mask, retry_max,
                                    retry_first
-prog_i                       in    fe_prog_t after the current event
+prog_i                       in    fe_prog_t after the current event (also
+                                   ``delivered``, ``reissues``)
 stop_o                       out   no further data job may start
 retry_o                      out   retry the read
 retry_idx_o                  out   for the scheduler: table entry + 1, entry
                                    ``(retry_first + retries) mod 16``
 retry_mask_o                 out   sectors to read again: the failed mask
+reissue_o                    out   issue a read cut by a channel reset again
+reissue_idx_o                out   for the scheduler: the retry_idx of the cut attempt
+                                   (0 on the first attempt)
+reissue_mask_o               out   sectors to read again: the descriptor's mask less
+                                   the sectors already delivered (or erased)
 status_o                     out   completion status when no retry
 abort_late_o                 out   completion flag: abort asked, die had the command
 plane_fail_o                 out   completion field: per-plane FAIL of the NAND done
@@ -63,6 +69,30 @@ Read retry
   the corrected-bit counts carry over. Sectors that succeed on a retry are copied to their
   own scatter offsets (rank in the descriptor's mask).
 
+Read re-issue
+  Asked at the same point as a retry (the attempt's NAND completion, sector results and
+  copies have drained). ``reissue_o`` is set when all hold: read, NAND status
+  ``NST_FLUSHED`` (a channel reset for a bus fault cut it), no AXI error, no abort asked,
+  some sector of the descriptor not yet delivered, and ``reissues < regs_i.reissue_max``.
+  Retry and re-issue exclude each other (a retry needs ``NST_OK``). The front end then
+  releases the cut attempt's frame, counts the re-issue (``fe_prog_t.reissues``, four bits,
+  compared with ``REG_RECOV_CTRL.reissue_max``) and sends a ``sched_cmd_t`` for
+  ``reissue_mask_o`` at the retry step of the cut attempt: ``retry_idx`` 0 after the first
+  attempt, the entry of retry ``retries`` after a retry (so the sequencer writes that
+  entry again: the channel reset's FFh and the default write after it left the die at its
+  default), no retry counted. ``fe_prog_t.delivered`` holds the sectors already copied to
+  host memory (set when a sector's host copy is queued, cleared again when that copy
+  reports a double-bit buffer error) or read erased; a re-issue reads only the others and
+  so copies no sector twice. As for a retry, the failed mask then holds the sectors read
+  again, and each leaves it when a result of the re-issue passes (or reads erased), so a
+  re-issue dropped by an abort completes ST_UNCORRECTABLE for them; the failure flags and
+  ``fail_cnt`` start again. The re-issue pulses ``reissue_o[c]`` of the front end for the
+  channel of the command's die (``REG_STAT_REISSUE``). The command keeps its tag and its
+  place in its block's order (the scheduler command is pushed like a retry of a linked
+  read); it does not keep its frames: the sequencer allocates new ones after tR. A read
+  cut more often than ``reissue_max``, or cut with nothing left to deliver, completes
+  ``ST_CHAN_RESET``.
+
 Completion status (first match)
   =================== =====================================================================
   ST_AXI_ERROR        an AXI error on a data job of the command (also during a retry)
@@ -73,7 +103,8 @@ Completion status (first match)
   ST_RESET_FAIL       reset command with any status but NST_OK (NST_RST_FAIL, NST_FAIL,
                       NST_TIMEOUT)
   ST_TIMEOUT          NST_TIMEOUT: the die did not answer in time; its channel was reset
-  ST_CHAN_RESET       NST_FLUSHED: the channel was reset for another die
+  ST_CHAN_RESET       NST_FLUSHED and not re-issued: the channel was reset for another
+                      die (a program or erase, or a read past its re-issues)
   ST_PROGRAM_FAIL     program with NST_FAIL
   ST_ERASE_FAIL       erase with NST_FAIL
   ST_BUF_ECC          program with NST_BUF_ECC (its data-in met a double-bit buffer error:
@@ -106,8 +137,11 @@ Corner cases
   copied, and it completes with its sector results and ``abort_late``.
 * Time-out or flush of a read: the NAND completion says how many decode jobs were issued
   (``sec_jobs``) and which frame was allocated; the read waits for those results (copying
-  none of them), releases the frame once and completes ST_TIMEOUT or ST_CHAN_RESET; it
-  is not retried.
+  none of them), releases the frame once and completes ST_TIMEOUT, or, for a flush, is
+  re-issued for its sectors not yet delivered (ST_CHAN_RESET once ``reissue_max`` is
+  used up); it is not retried on that completion.
+* SLVERR on a copy of a re-issued read: the command stops and completes ST_AXI_ERROR
+  after its outstanding results and copies, as during a retry.
 * A failed sector that reads as erased on a retry counts as erased.
 * Pairing error: no retry. The fault is in the controller's receive path (the codec's
   records and the adapter's jobs out of step), not in the flash: a retry through the
@@ -122,7 +156,12 @@ What is not built
 * A retry dropped by an abort reports ST_UNCORRECTABLE for the sectors that stayed
   failed, even when the earlier attempt's failure was a CRC error.
 * The channel reset after a time-out and the retry feature writes are the sequencer's;
-  this unit only maps the outcome to a status.
+  this unit only maps the outcome to a status and asks for the re-issue.
+* A re-issued read does not keep the cut attempt's frames (the contract's "keeps its
+  frames"): its frame is released before the re-issue and the sequencer allocates new
+  ones, as for a retry.
+* The re-issue's sector count is a population count of ``reissue_mask_o`` in the tag
+  table's update stage (next to the descriptor mask's count); it has not been timed.
 
 What was run
 ------------

@@ -4,7 +4,8 @@
 // action (buffer-to-host jobs, encode jobs, frame releases, completions). Read: each good
 // sector result queues its host copy, erased and failed sectors (and a host copy that saw
 // a double-bit buffer error) set their mask bits; when the NAND completion, every sector result and
-// every copy are in, the frame is released and idn_recovery decides retry or completion.
+// every copy are in, the frame is released and idn_recovery decides retry, re-issue (of a
+// read a channel reset cut; reissue_o pulses for its channel) or completion.
 // Program: each finished host-to-buffer job queues its encode job; when all are encoded,
 // the scheduler command leaves with the frame; the NAND completion ends it. Erase and
 // reset: the completion ends it. A stopped command (abort or AXI error) starts no data
@@ -63,6 +64,7 @@ module idn_fe_flow #(
     output idn_enc_pkg::cpl_t                                      cpl_o,
     // Status
     output logic                   [                         15:0] corrected_bits_o,
+    output logic                   [         CFG.num_channels-1:0] reissue_o,
     output logic                                                   idle_o
 );
 
@@ -84,6 +86,8 @@ module idn_fe_flow #(
   // Buffer-to-host jobs the DMA write engine holds at most (its B2H job entries).
   localparam int unsigned B2H_OUT = idn_cfg_pkg::dma_b2h_jobs(CFG);
   localparam int unsigned B2H_OUT_W = $clog2(B2H_OUT + 1);
+  localparam int unsigned NUM_CH = CFG.num_channels;
+  localparam int unsigned LDIE_W = idn_cfg_pkg::ldie_bits(CFG);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_flow: invalid configuration");
@@ -135,6 +139,9 @@ module idn_fe_flow #(
   logic                        push_free;
   logic                        push_cpl;
   logic                        sched_retry;
+  logic                        sched_reissue;
+  logic        [    CNT_W-1:0] reissue_cnt;
+  logic        [   NUM_CH-1:0] reissue_q;
   logic                        release_tag;
   logic                        decide;
 
@@ -143,6 +150,9 @@ module idn_fe_flow #(
   logic                        rec_retry;
   logic        [          4:0] rec_retry_idx;
   logic        [       PS-1:0] rec_retry_mask;
+  logic                        rec_reissue;
+  logic        [          4:0] rec_reissue_idx;
+  logic        [       PS-1:0] rec_reissue_mask;
   logic        [          7:0] rec_status;
   logic                        rec_abort_late;
   logic        [          1:0] rec_plane_fail;
@@ -257,8 +267,9 @@ module idn_fe_flow #(
               // The failed mask keeps the sectors a retry reads again until they pass.
               prog_evt.failed = prog_cur.failed & ~sec_bit;
               if (!stop) begin
-                push_b2h          = 1'b1;
-                prog_evt.copy_out = prog_cur.copy_out + 1'b1;
+                push_b2h           = 1'b1;
+                prog_evt.copy_out  = prog_cur.copy_out + 1'b1;
+                prog_evt.delivered = prog_cur.delivered | sec_bit;
               end
               if (evt.corrected > prog_cur.max_corr) begin
                 prog_evt.max_corr = evt.corrected;
@@ -266,8 +277,10 @@ module idn_fe_flow #(
               prog_evt.total_corr = prog_cur.total_corr + 16'(evt.corrected);
             end
             SEC_ERASED: begin
-              prog_evt.erased = prog_cur.erased | sec_bit;
-              prog_evt.failed = prog_cur.failed & ~sec_bit;
+              // Final: an erased sector is not read again by a re-issue.
+              prog_evt.erased    = prog_cur.erased | sec_bit;
+              prog_evt.failed    = prog_cur.failed & ~sec_bit;
+              prog_evt.delivered = prog_cur.delivered | sec_bit;
             end
             SEC_BUF_ECC: begin
               prog_evt.failed   = prog_cur.failed | sec_bit;
@@ -301,9 +314,10 @@ module idn_fe_flow #(
         end
         // A double-bit buffer error in the copy: the host holds bad data for the sector.
         if (evt.buf_ecc) begin
-          prog_evt.failed   = prog_cur.failed | sec_bit;
-          prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
-          prog_evt.buf_ecc  = 1'b1;
+          prog_evt.failed    = prog_cur.failed | sec_bit;
+          prog_evt.fail_cnt  = prog_cur.fail_cnt + 1'b1;
+          prog_evt.buf_ecc   = 1'b1;
+          prog_evt.delivered = prog_cur.delivered & ~sec_bit;
         end
       end
       EVT_DONE: begin
@@ -338,29 +352,41 @@ module idn_fe_flow #(
       .fe_static_t(fe_static_t),
       .fe_prog_t  (fe_prog_t)
   ) u_recovery (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .regs_i      (regs_i),
-      .decide_i    (decide),
-      .abort_i     (upd_abort_i),
-      .stat_i      (cmd_static),
-      .prog_i      (prog_evt),
-      .stop_o      (rec_stop),
-      .retry_o     (rec_retry),
-      .retry_idx_o (rec_retry_idx),
-      .retry_mask_o(rec_retry_mask),
-      .status_o    (rec_status),
-      .abort_late_o(rec_abort_late),
-      .plane_fail_o(rec_plane_fail)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .regs_i        (regs_i),
+      .decide_i      (decide),
+      .abort_i       (upd_abort_i),
+      .stat_i        (cmd_static),
+      .prog_i        (prog_evt),
+      .stop_o        (rec_stop),
+      .retry_o       (rec_retry),
+      .retry_idx_o   (rec_retry_idx),
+      .retry_mask_o  (rec_retry_mask),
+      .reissue_o     (rec_reissue),
+      .reissue_idx_o (rec_reissue_idx),
+      .reissue_mask_o(rec_reissue_mask),
+      .status_o      (rec_status),
+      .abort_late_o  (rec_abort_late),
+      .plane_fail_o  (rec_plane_fail)
   );
 
+  // Sectors a re-issue reads: its result count.
+  always_comb begin : proc_reissue_cnt
+    reissue_cnt = '0;
+    for (int unsigned s = 0; s < PS; s++) begin
+      reissue_cnt = reissue_cnt + CNT_W'(rec_reissue_mask[s]);
+    end
+  end
+
   always_comb begin : proc_drain
-    prog_next   = prog_evt;
-    push_sched  = 1'b0;
-    push_free   = 1'b0;
-    push_cpl    = 1'b0;
-    sched_retry = 1'b0;
-    decide      = 1'b0;
+    prog_next     = prog_evt;
+    push_sched    = 1'b0;
+    push_free     = 1'b0;
+    push_cpl      = 1'b0;
+    sched_retry   = 1'b0;
+    sched_reissue = 1'b0;
+    decide        = 1'b0;
     if (evt.kind == EVT_INIT) begin
       push_sched = !is_prog;
     end else if (is_prog && !prog_evt.sched_sent) begin
@@ -383,12 +409,18 @@ module idn_fe_flow #(
         push_free = prog_evt.frame_valid && (prog_evt.nst == NST_ABORTED);
       end
     end
-    if (decide && rec_retry) begin
+    if (decide && (rec_retry || rec_reissue)) begin
+      // A new attempt. A retry reads the failed sectors through the next table entry; a
+      // re-issue reads the sectors a channel reset kept from host memory, at the same retry
+      // step. As for a retry, the sectors a re-issue reads are in the failed mask until
+      // they pass, so a re-issue dropped by an abort does not complete as if they had been
+      // delivered. The failure flags of the last attempt are cleared: the new results
+      // decide.
       push_sched            = 1'b1;
-      sched_retry           = 1'b1;
-      prog_next.retries     = prog_cur.retries + 1'b1;
-      prog_next.sec_left    = prog_evt.fail_cnt;
-      prog_next.att_cnt     = prog_evt.fail_cnt;
+      sched_retry           = rec_retry;
+      sched_reissue         = !rec_retry;
+      prog_next.sec_left    = rec_retry ? prog_evt.fail_cnt : reissue_cnt;
+      prog_next.att_cnt     = rec_retry ? prog_evt.fail_cnt : reissue_cnt;
       prog_next.fail_cnt    = '0;
       prog_next.uncorr      = 1'b0;
       prog_next.crc_err     = 1'b0;
@@ -397,6 +429,12 @@ module idn_fe_flow #(
       prog_next.done_seen   = 1'b0;
       prog_next.frame_valid = 1'b0;
       prog_next.nst         = NST_OK;
+      if (rec_retry) begin
+        prog_next.retries = prog_cur.retries + 1'b1;
+      end else begin
+        prog_next.failed   = rec_reissue_mask;
+        prog_next.reissues = prog_cur.reissues + 1'b1;
+      end
     end else if (decide) begin
       push_cpl = 1'b1;
     end
@@ -411,17 +449,18 @@ module idn_fe_flow #(
   // Action payloads
   // ---------------------------------------------------------------------------------------
   always_comb begin : proc_sched_payload
-    sched_d           = '0;
-    sched_d.tag       = evt.tag;
-    sched_d.op        = cmd_static.op;
-    sched_d.die       = cmd_static.die;
-    sched_d.block     = cmd_static.block;
-    sched_d.page      = cmd_static.page;
-    sched_d.mask      = sched_retry ? rec_retry_mask : cmd_static.mask;
-    sched_d.t         = cmd_static.t;
-    sched_d.raw       = cmd_static.raw;
-    sched_d.frame     = prog_evt.frame;
-    sched_d.retry_idx = sched_retry ? rec_retry_idx : '0;
+    sched_d = '0;
+    sched_d.tag = evt.tag;
+    sched_d.op = cmd_static.op;
+    sched_d.die = cmd_static.die;
+    sched_d.block = cmd_static.block;
+    sched_d.page = cmd_static.page;
+    sched_d.mask      = sched_retry ? rec_retry_mask :
+                        (sched_reissue ? rec_reissue_mask : cmd_static.mask);
+    sched_d.t = cmd_static.t;
+    sched_d.raw = cmd_static.raw;
+    sched_d.frame = prog_evt.frame;
+    sched_d.retry_idx = sched_retry ? rec_retry_idx : (sched_reissue ? rec_reissue_idx : '0);
   end
 
   always_comb begin : proc_b2h_payload
@@ -600,6 +639,19 @@ module idn_fe_flow #(
   end
 
   assign corrected_bits_o = corrected_q;
+
+  // A re-issue, as a pulse for the channel of the command's die (REG_STAT_REISSUE).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reissue_q <= '0;
+    end else if (live && push_sched && sched_reissue) begin
+      reissue_q <= NUM_CH'(1) << (cmd_static.die >> LDIE_W);
+    end else begin
+      reissue_q <= '0;
+    end
+  end
+
+  assign reissue_o = reissue_q;
   assign idle_o = !b2h_q_valid && !enc_valid_o && !free_valid_o && !cpl_valid_o;
 
 `ifndef SYNTHESIS
@@ -623,6 +675,10 @@ module idn_fe_flow #(
   assert property (@(posedge clk_i) (b2h_valid_o && !b2h_ready_i) |=> b2h_valid_o);
   assert_no_data_job_after_stop :
   assert property (@(posedge clk_i) (live && stop) |-> !(push_b2h || push_enc));
+  assert_reissue_and_retry_exclusive :
+  assert property (@(posedge clk_i) (live && sched_reissue) |-> !sched_retry);
+  assert_reissue_pulse_onehot :
+  assert property (@(posedge clk_i) $onehot0(reissue_q));
   assert_sector_result_within_mask :
   assert property (@(posedge clk_i)
     (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) |->

@@ -77,8 +77,10 @@ module idn_frontend #(
     output logic                                                         free_valid_o,
     input  logic                                                         free_ready_i,
     output logic                        [                   FRAME_W-1:0] free_frame_o,
-    // Fault reports for the register file
+    // Fault reports for the register file; reissue_o: a read issued again after a channel
+    // reset cut it (one-cycle pulse per channel)
     output logic                                                         abort_miss_o,
+    output logic                        [          CFG.num_channels-1:0] reissue_o,
     output logic                                                         cpl_frozen_o,
     output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o,
     output logic                                                         desc_err_valid_o,
@@ -529,6 +531,7 @@ module idn_frontend #(
       .cpl_ready_i     (flow_cpl_ready),
       .cpl_o           (flow_cpl),
       .corrected_bits_o(corrected_bits),
+      .reissue_o       (reissue_o),
       .idle_o          (flow_idle)
   );
 

@@ -3,7 +3,10 @@
 // asks once per drained command). Decides between a read retry and a completion: a read
 // with failed sectors retries while retries < the descriptor's retry_max and the retry
 // feature is valid, re-reading only the failed sectors through read-retry table entry
-// (retry_first + retries) mod 16 (retry_idx = entry + 1); otherwise the status follows
+// (retry_first + retries) mod 16 (retry_idx = entry + 1). A read that a channel reset cut
+// (NST_FLUSHED) is issued again while its re-issues < reissue_max: the sectors not yet
+// delivered, at the retry step of the cut attempt (the same retry_idx), no retry counted.
+// Otherwise the status follows
 // the order of the recovery chapter: AXI error, abort before the die, die offline, reset
 // failure, time-out, channel reset, status FAIL, a program's data-in buffer ECC
 // (NST_BUF_ECC), a sector whose codec records did not pair, a read's buffer ECC (sector or
@@ -32,6 +35,9 @@ module idn_recovery #(
     output logic                                          retry_o,
     output logic                   [                 4:0] retry_idx_o,
     output logic                   [CFG.page_sectors-1:0] retry_mask_o,
+    output logic                                          reissue_o,
+    output logic                   [                 4:0] reissue_idx_o,
+    output logic                   [CFG.page_sectors-1:0] reissue_mask_o,
     output logic                   [                 7:0] status_o,
     output logic                                          abort_late_o,
     output logic                   [                 1:0] plane_fail_o
@@ -56,6 +62,8 @@ module idn_recovery #(
   logic not_executed;
   logic prior_attempt;
   logic [3:0] retry_entry;
+  logic [3:0] step_entry;  // the table entry of the attempt that ended
+  logic reissue_allowed;
 
   assign is_read = (stat_i.op == NOP_READ);
   assign is_reset = (stat_i.op == NOP_RESET);
@@ -81,9 +89,22 @@ module idn_recovery #(
   assign retry_idx_o = {1'b0, retry_entry} + 5'd1;
   assign retry_mask_o = prog_i.failed;
 
+  // Re-issue after a channel reset: the die did not finish the read, the data already in
+  // host memory stays (delivered sectors are not read or copied again). An AXI error or an
+  // abort asked for the command ends it instead; a read with nothing left to deliver
+  // completes.
+  assign step_entry = stat_i.retry_first + prog_i.retries - 4'd1;
+  assign reissue_mask_o = stat_i.mask & ~prog_i.delivered;
+  assign reissue_idx_o = (prog_i.retries == '0) ? 5'd0 : ({1'b0, step_entry} + 5'd1);
+  assign reissue_allowed = is_read && prog_i.done_seen && (prog_i.nst == NST_FLUSHED) &&
+                           !prog_i.axi_err && !abort_i && (reissue_mask_o != '0) &&
+                           (prog_i.reissues < regs_i.reissue_max);
+  assign reissue_o = reissue_allowed;
+
   // The die never executed the command: stopped before the scheduler, or dropped from a
-  // queue on the first attempt (a read dropped on a retry was executed before).
-  assign prior_attempt = is_read && (prog_i.retries != '0);
+  // queue on the first attempt (a read dropped on a retry or a re-issue was executed
+  // before).
+  assign prior_attempt = is_read && ((prog_i.retries != '0) || (prog_i.reissues != '0));
   assign not_executed = (abort_i && !prog_i.sched_sent) ||
                         ((prog_i.nst == NST_ABORTED) && !prior_attempt);
 
@@ -148,6 +169,16 @@ module idn_recovery #(
      !not_executed) |-> (status_o == ST_DIE_OFFLINE));
   assert_no_retry_after_stop :
   assert property (@(posedge clk_i) (decide_i && stop_o) |-> !retry_o);
+  assert_reissue_only_of_flushed_reads :
+  assert property (@(posedge clk_i)
+    (decide_i && reissue_o) |-> (is_read && (prog_i.nst == NST_FLUSHED) && !retry_o));
+  assert_reissue_within_command :
+  assert property (@(posedge clk_i)
+    (decide_i && reissue_o) |->
+    ((reissue_mask_o != '0) && ((reissue_mask_o & ~stat_i.mask) == '0)));
+  assert_reissue_bounded :
+  assert property (@(posedge clk_i)
+    (decide_i && reissue_o) |-> (prog_i.reissues < regs_i.reissue_max));
   // The die ran a command whose NAND completion is OK, FAIL or BUF_ECC: never reported
   // ABORTED.
   assert_executed_never_aborted :

@@ -150,6 +150,8 @@ module idn_top #(
   logic [   num_dies(CFG)-1:0] die_offline;
   logic [   num_dies(CFG)-1:0] die_online;
   logic                        fe_abort_miss;
+  // Reads issued again after a channel reset cut them, a pulse per channel.
+  logic [          NUM_CH-1:0] fe_reissue;
   // Codec pairing errors (idn_codec.pair_err_o: a decode or discard job did not pair with
   // its sector's records) and PHY adapter flushes ended by their time-out (flush_timeout_o
   // per adapter), pulses.
@@ -185,7 +187,7 @@ module idn_top #(
       .abort_late_i    (1'b0),
       .ctrl_ecc_fix_i  (1'b0),
       .desc_drop_i     ('0),
-      .reissue_i       ('0),
+      .reissue_i       (fe_reissue),
       .axi_timeout_i   (1'b0),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
@@ -372,6 +374,7 @@ module idn_top #(
       .free_ready_i       (free_ready[ALLOC_FE]),
       .free_frame_o       (free_frame[ALLOC_FE]),
       .abort_miss_o       (fe_abort_miss),
+      .reissue_o          (fe_reissue),
       .cpl_frozen_o       (fe_cpl_frozen),
       .cpl_err_slot_o     (fe_cpl_err_slot),
       .desc_err_valid_o   (fe_desc_err_valid),
