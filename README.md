@@ -289,6 +289,10 @@ Tests that fail (listed in `dv/known_failures.txt`):
   running program:
   the die scheduler sets `cache_next` when an operation is dispatched, so a page that
   reaches the die's queue later goes alone.
+- `top-boot-flush_decode_phases`: the neighbour's read that the flush cuts is now issued
+  again (doc/recovery.rst, "What a flushed operation becomes") and completes SUCCESS with
+  its data, so no round ends with the CHAN_RESET completion the test counts as a cut; the
+  datacenter run was not made and is expected to fail the same way.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
