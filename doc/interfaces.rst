@@ -737,6 +737,8 @@ Front end ``idn_frontend``
   cpl_err_slot_o               out   the completion slot whose write failed
   desc_err_valid_o             out   a descriptor fetch failed (pulse)
   desc_err_ring_o, _index_o    out   its ring and index
+  reissue_o [num_channels]     out   pulse per channel: a read a channel reset cut was
+                                     issued again (``idn_regfile.reissue_i``)
   ============================ ===== ===================================================
 
   Sub-units: ``idn_fe_fetch`` (weighted round-robin ring fetch with prefetch),

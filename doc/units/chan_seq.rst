@@ -556,7 +556,17 @@ program or erase that ends in the suspend latency (the die model of this tree en
 suspend latency suspended); their directed tests and die-model changes are another
 engineer's, written from doc/interfaces.rst. The firmware driver of the bench sets
 ``retry_feat_valid``, so every recovery reset in these runs was followed by the default
-feature write; no test checks that write itself.
+feature write; no test checks that write itself. In datacenter (``make -j2 JOBS=2
+TOP_COVERAGE= top-datacenter-<test>``, seed 1): smoke, suspend, suspend_race,
+die_timeout_local, retry, random, fig_read_2plane (``read_2plane_cache_bytes_per_cycle``
+26.57, ``axi_writes_outstanding_peak`` 11 as listed in dv/known_failures.txt) and
+fig_random_4k (``random_4k_dq_busy_percent`` 86.48) pass; flush_decode_phases was not run
+in datacenter. A throwaway print in a copy of the tree (boot, seed 1, not committed) showed
+in die_timeout_local, die_offline, suspend and suspend_timeout that every recovery reset
+(FFh: ``reset_lun`` is off) that ended ready was followed by the default feature write,
+which ended ready (4, 2, 1 and 8 of them); in suspend, suspend_race and suspend_timeout
+every suspend sent (3, 9 and 4) was busy at its first byte and read SR_ARDY low after its
+busy, so the read ran; no suspend found its operation ended.
 
 On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,

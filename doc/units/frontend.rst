@@ -6,7 +6,7 @@ host memory, validates them, tracks every command in a tag table of ``num_tags``
 runs the per-command flows (read, program, erase, reset, abort) and writes completions.
 Its port list is the one of doc/interfaces.rst ("Front end"), plus the fault reports for
 the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``,
-``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``). The recovery
+``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, ``reissue_o``). The recovery
 decisions are in ``idn_recovery`` (doc/units/recovery.rst); the behaviour under every
 fault is specified in doc/recovery.rst.
 
@@ -194,7 +194,9 @@ source queues     ``fe_evt_t``, 2 entries   5 x idn_stream_reg      5 x idn_stre
 Progress (``fe_prog_t``): issue phase open, scheduler command sent, NAND completion seen and
 its status, frame and frame valid, sector results still expected, data jobs outstanding
 (signed), failed-sector count, failed and erased masks, uncorrectable, CRC, buffer-ECC and
-pairing-error flags, AXI error, largest and total corrected bits, retries used.
+pairing-error flags, AXI error, largest and total corrected bits, retries used, the
+sectors delivered to host memory or read erased, and re-issues used (doc/units/recovery.rst,
+"Read re-issue").
 
 Events (``fe_evt_t``, ``idn_fe_pkg::fe_evt_e``): ``EVT_INIT`` and ``EVT_ISSUED`` from the
 control unit, ``EVT_CODEC`` (``codec_rsp_t``), ``EVT_H2B`` (``dma_rd_rsp_t`` of an H2B job),
@@ -292,8 +294,9 @@ Read (ECC or raw)
   When the NAND completion, every expected result and every copy response are in, the
   frame is released (``free_valid_o``) if a result named one, then ``idn_recovery``
   decides: a retry queues a new ``sched_cmd_t`` with the failed mask and
-  ``retry_idx = retries + 1`` and clears the failed state; otherwise the completion is
-  queued.
+  ``retry_idx = retries + 1`` and clears the failed state; a re-issue (a read a channel
+  reset cut) queues one with the sectors not yet delivered at the cut attempt's retry step
+  and pulses ``reissue_o`` for the die's channel; otherwise the completion is queued.
 
 Program
   After ``EVT_ISSUED``, each H2B response queues one ``CODEC_ENC`` job (slot of the

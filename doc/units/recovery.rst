@@ -166,6 +166,17 @@ What is not built
 What was run
 ------------
 
+The read re-issue (this version): linted with the front end (``make lint-verilator-boot
+lint-verilator-datacenter lint-slang-boot lint-slang-datacenter lint-format``), ``make
+elab-boot-top``, and run in ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` (the counts
+are in doc/units/chan_seq.rst, "Tests run"). Of those runs only flush_decode_phases cuts
+reads with a channel reset: with a throwaway print in a copy of the tree (not committed),
+seeds 1, 7 and 13 each re-issued 15 reads, all with the whole mask (no sector had been
+delivered before the cut), each completing SUCCESS with data that matched the reference
+model. Not reached by any run: a re-issue of part of a mask (sectors delivered before the
+cut), a re-issue at a retry step, a read cut more often than ``reissue_max``, an abort or
+an AXI error on a re-issued read. No committed test reads ``REG_STAT_REISSUE``.
+
 The mapping of ``NST_BUF_ECC`` to ``ST_BUF_ECC`` (and its two assertions: an executed
 command with NST_OK, NST_FAIL or NST_BUF_ECC is never ABORTED; a program with
 NST_BUF_ECC reports ST_BUF_ECC) was linted (``make lint``) and run in the top-level tests

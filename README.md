@@ -320,13 +320,13 @@ no failing test unless said):
 - A bus fault that persists makes every recovery poll of its channel fail, so every die of
   the channel goes offline; they come back only through `REG_DIE_ONLINE`, which gives no
   completion when the die stays offline (firmware times `t_rst` plus `timeout_misc`).
-- Reads cut by a channel reset are not re-issued (they complete `ST_CHAN_RESET`); FAh
-  (reset LUN) is not used; the retry feature's default is not rewritten after a recovery
-  FFh.
+- A read re-issued after a channel reset does not keep the cut attempt's frames: they are
+  released and the sequencer allocates new ones after tR, as for a retry. The re-issue of
+  part of a mask, RESET LUN (the die model has no FAh) and a program or erase that ends in
+  the suspend latency (the die model has no such case) are built but reached by no test.
 - Suspend: a program or erase that ends within a few cycles of the suspend command
   reaching the die still gets the command; the die ignores it and the status read that
-  follows completes the operation with its own result, without a resume. Suspend is
-  decided from R/B at `t_wb`, not from the status read after the suspend's busy.
+  follows completes the operation with its own result, without a resume.
 - The tag table, the scheduler-command payload RAM, the descriptor buffers and the XOR
   accumulators carry no check bits; there is no AXI response time-out.
 - The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
