@@ -566,7 +566,16 @@ in die_timeout_local, die_offline, suspend and suspend_timeout that every recove
 (FFh: ``reset_lun`` is off) that ended ready was followed by the default feature write,
 which ended ready (4, 2, 1 and 8 of them); in suspend, suspend_race and suspend_timeout
 every suspend sent (3, 9 and 4) was busy at its first byte and read SR_ARDY low after its
-busy, so the read ran; no suspend found its operation ended.
+busy, so the read ran; no suspend found its operation ended. A second throwaway copy
+whose die model let a program that had at most its suspend latency (set to 600 cycles)
+left run to its end in that latency, instead of suspending (busy, then ready with SR_ARDY
+high and the program's FAIL bit), ran suspend_race on seeds 1 and 7 (boot): 9 and 10
+suspends each found the program ended after the suspend's busy; every program completed
+with its own status as the test checks it against the die's log (on seed 1 four
+PROGRAM_FAIL where FAIL was injected), every read SUCCESS with its data, no resume was
+sent; the test's only
+error was its own "no read suspended a program" (that die model suspended none). The
+suspend test passed in that copy (no suspend there lands in the latency).
 
 On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,
