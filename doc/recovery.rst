@@ -404,7 +404,8 @@ wait"). Not built: a re-issued read does not keep the cut attempt's frames (they
 released and the sequencer allocates new ones, as for a retry); a read that timed out is
 not re-issued (``ST_TIMEOUT``). These were built from the contract; their directed tests
 and the die model's RESET LUN and suspend latency are another engineer's and were not run
-here (see doc/units/chan_seq.rst, "Tests run"). After a flush whose drain into the codec
+here; RESET LUN and an operation ending in the suspend latency ran only against
+throwaway die models (doc/units/chan_seq.rst, "Tests run"). After a flush whose drain into the codec
 expired, the reported sectors whose jobs the
 adapter then dropped get no codec response (doc/units/phy_adapter.rst, "Flush"), while
 their ``PEV_DOUT_END`` events are counted in the read's ``sec_jobs``: the front end waits

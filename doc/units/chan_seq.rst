@@ -560,8 +560,8 @@ feature write; no test checks that write itself. In datacenter (``make -j2 JOBS=
 TOP_COVERAGE= top-datacenter-<test>``, seed 1): smoke, suspend, suspend_race,
 die_timeout_local, retry, random, fig_read_2plane (``read_2plane_cache_bytes_per_cycle``
 26.57, ``axi_writes_outstanding_peak`` 11 as listed in dv/known_failures.txt) and
-fig_random_4k (``random_4k_dq_busy_percent`` 86.48) pass; flush_decode_phases was not run
-in datacenter. A throwaway print in a copy of the tree (boot, seed 1, not committed) showed
+fig_random_4k (``random_4k_dq_busy_percent`` 86.48), die_offline and suspend_timeout pass;
+flush_decode_phases was not run in datacenter. A throwaway print in a copy of the tree (boot, seed 1, not committed) showed
 in die_timeout_local, die_offline, suspend and suspend_timeout that every recovery reset
 (FFh: ``reset_lun`` is off) that ended ready was followed by the default feature write,
 which ended ready (4, 2, 1 and 8 of them); in suspend, suspend_race and suspend_timeout
@@ -575,7 +575,14 @@ with its own status as the test checks it against the die's log (on seed 1 four
 PROGRAM_FAIL where FAIL was injected), every read SUCCESS with its data, no resume was
 sent; the test's only
 error was its own "no read suspended a program" (that die model suspended none). The
-suspend test passed in that copy (no suspend there lands in the latency).
+suspend test passed in that copy (no suspend there lands in the latency). A third
+throwaway copy whose die model took FAh followed by three address cycles as its reset, and
+whose firmware driver set ``reset_lun``, ran die_timeout_local, die_offline and four
+rounds of the fault campaign's die_stuck_busy (boot, seed 1): every reset after a die's
+own time-out was FAh with the row of the timed-out operation (4, 2 and 4 of them), the
+resets of ``REG_DIE_ONLINE`` were FFh, each reset was followed by the default feature
+write, and die_offline and die_stuck_busy passed (nothing lost, duplicated, wrong, leaked
+or hung); die_timeout_local reported only its own checks that the stuck die got FFh.
 
 On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,
