@@ -561,7 +561,8 @@ TOP_COVERAGE= top-datacenter-<test>``, seed 1): smoke, suspend, suspend_race,
 die_timeout_local, retry, random, fig_read_2plane (``read_2plane_cache_bytes_per_cycle``
 26.57, ``axi_writes_outstanding_peak`` 11 as listed in dv/known_failures.txt) and
 fig_random_4k (``random_4k_dq_busy_percent`` 86.48), die_offline and suspend_timeout pass;
-flush_decode_phases was not run in datacenter. A throwaway print in a copy of the tree (boot, seed 1, not committed) showed
+flush_decode_phases was not run in datacenter. A throwaway print in a copy of the tree
+(boot, seed 1, not committed) showed
 in die_timeout_local, die_offline, suspend and suspend_timeout that every recovery reset
 (FFh: ``reset_lun`` is off) that ended ready was followed by the default feature write,
 which ended ready (4, 2, 1 and 8 of them); in suspend, suspend_race and suspend_timeout
