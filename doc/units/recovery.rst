@@ -173,9 +173,14 @@ are in doc/units/chan_seq.rst, "Tests run"). Of those runs only flush_decode_pha
 reads with a channel reset: with a throwaway print in a copy of the tree (not committed),
 seeds 1, 7 and 13 each re-issued 15 reads, all with the whole mask (no sector had been
 delivered before the cut), each completing SUCCESS with data that matched the reference
-model. Not reached by any run: a re-issue of part of a mask (sectors delivered before the
-cut), a re-issue at a retry step, a read cut more often than ``reissue_max``, an abort or
-an AXI error on a re-issued read. No committed test reads ``REG_STAT_REISSUE``.
+model. A throwaway change of the fault campaign's die_silent_status kind in that copy
+(the victim an erase, the neighbour read posted so that its data out runs when the
+erase's final status read goes out) ran 30 rounds (boot, seed 5): 23 reads re-issued, 18
+of them for part of the mask (1, 2 or 3 of the 4 sectors delivered before the cut), and
+the campaign found nothing lost, duplicated, wrong, leaked or hung and no wrong status.
+Not reached by any run: a re-issue at a retry step, a read cut more often than
+``reissue_max``, an abort or an AXI error on a re-issued read. No committed test reads
+``REG_STAT_REISSUE``, and no committed test cuts part of a read's mask.
 
 The mapping of ``NST_BUF_ECC`` to ``ST_BUF_ECC`` (and its two assertions: an executed
 command with NST_OK, NST_FAIL or NST_BUF_ECC is never ABORTED; a program with

@@ -324,7 +324,7 @@ no failing test unless said):
   released and the sequencer allocates new ones after tR, as for a retry. The re-issue of
   part of a mask, RESET LUN (the die model has no FAh) and a program or erase that ends in
   the suspend latency (the die model has no such case) are built but reached by no
-  committed test (the last two only by throwaway die models, doc/units/chan_seq.rst).
+  committed test, only by throwaway runs (doc/units/recovery.rst, doc/units/chan_seq.rst).
 - Suspend: a program or erase that ends within a few cycles of the suspend command
   reaching the die still gets the command; the die ignores it and the status read that
   follows completes the operation with its own result, without a resume.
