@@ -22,31 +22,31 @@ module idn_bufmgr #(
     parameter  type                   buf_req_t = logic,
     parameter  type                   buf_rsp_t = logic,
     localparam int unsigned           FRAME_W   = idn_cfg_pkg::frame_bits(CFG),
+    localparam int unsigned           DIE_W     = idn_cfg_pkg::die_bits(CFG),
+    localparam int unsigned           NUM_DIES  = idn_cfg_pkg::num_dies(CFG),
     localparam int unsigned           COUNT_W   = $clog2(idn_cfg_pkg::num_frames(CFG) + 1)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     // Word ports
-    input  logic                                      req_valid_i      [  NUM_PORTS],
-    output logic                                      req_ready_o      [  NUM_PORTS],
-    input  buf_req_t                                  req_i            [  NUM_PORTS],
-    output logic                                      rsp_valid_o      [  NUM_PORTS],
-    output buf_rsp_t                                  rsp_o            [  NUM_PORTS],
-    // Frame allocation
-    input  logic                                      alloc_req_i      [  NUM_ALLOC],
-    output logic                                      alloc_gnt_o      [  NUM_ALLOC],
-    output logic     [      FRAME_W-1:0]              alloc_frame_o,
-    // Channels (alloc port c+1) whose frame requests may not come in pairs
-    input  logic                                      alloc_chain_i    [NUM_ALLOC-1],
+    input  logic                                      req_valid_i  [NUM_PORTS],
+    output logic                                      req_ready_o  [NUM_PORTS],
+    input  buf_req_t                                  req_i        [NUM_PORTS],
+    output logic                                      rsp_valid_o  [NUM_PORTS],
+    output buf_rsp_t                                  rsp_o        [NUM_PORTS],
+    // Frame allocation: one or two frames (alloc_two_i) per request, granted whole; port 0
+    // (the front end) asks for one program frame of die alloc_die_i
+    input  logic                                      alloc_req_i  [NUM_ALLOC],
+    input  logic                                      alloc_two_i  [NUM_ALLOC],
+    input  logic     [        DIE_W-1:0]              alloc_die_i,
+    output logic                                      alloc_gnt_o  [NUM_ALLOC],
+    output logic     [              1:0][FRAME_W-1:0] alloc_frame_o,
     // Frame release
-    input  logic                                      free_valid_i     [  NUM_ALLOC],
-    output logic                                      free_ready_o     [  NUM_ALLOC],
-    input  logic     [      FRAME_W-1:0]              free_frame_i     [  NUM_ALLOC],
-    // Program ops accepted by the channel sequencers (alloc port c+1 is channel c)
-    input  logic                                      prog_disp_valid_i[NUM_ALLOC-1],
-    input  logic                                      prog_disp_two_i  [NUM_ALLOC-1],
-    input  logic     [              1:0][FRAME_W-1:0] prog_disp_frame_i[NUM_ALLOC-1],
-    // Status
+    input  logic                                      free_valid_i [NUM_ALLOC],
+    output logic                                      free_ready_o [NUM_ALLOC],
+    input  logic     [      FRAME_W-1:0]              free_frame_i [NUM_ALLOC],
+    // Status: program credits per die, free frames, frames held by programs
+    output logic     [     NUM_DIES-1:0]              prog_credit_o,
     output logic     [      COUNT_W-1:0]              free_frames_o,
     output logic     [      COUNT_W-1:0]              prog_frames_o,
     // Buffer ECC events, one bit per bank: a corrected word, a double-bit error (pulses)
@@ -234,6 +234,7 @@ module idn_bufmgr #(
   // Frame credits and the free list of frames.
   // ---------------------------------------------------------------------------------------
   logic               credit_req  [NUM_ALLOC];
+  logic               credit_two  [NUM_ALLOC];
   logic               rel_valid   [NUM_ALLOC];
   logic [COUNT_W-1:0] free_frames;
 
@@ -247,20 +248,20 @@ module idn_bufmgr #(
       .CFG      (CFG),
       .NUM_ALLOC(NUM_ALLOC)
   ) u_credit (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_req_i      (alloc_req_i),
-      .alloc_req_o      (credit_req),
-      .alloc_chain_i    (alloc_chain_i),
-      .alloc_gnt_i      (alloc_gnt_o),
-      .alloc_frame_i    (alloc_frame_o),
-      .free_frames_i    (free_frames),
-      .rel_valid_i      (rel_valid),
-      .rel_frame_i      (free_frame_i),
-      .prog_disp_valid_i(prog_disp_valid_i),
-      .prog_disp_two_i  (prog_disp_two_i),
-      .prog_disp_frame_i(prog_disp_frame_i),
-      .prog_frames_o    (prog_frames_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_req_i  (alloc_req_i),
+      .alloc_two_i  (alloc_two_i),
+      .alloc_die_i  (alloc_die_i),
+      .alloc_req_o  (credit_req),
+      .alloc_two_o  (credit_two),
+      .alloc_gnt_i  (alloc_gnt_o),
+      .alloc_frame_i(alloc_frame_o[0]),
+      .free_frames_i(free_frames),
+      .rel_valid_i  (rel_valid),
+      .rel_frame_i  (free_frame_i),
+      .prog_credit_o(prog_credit_o),
+      .prog_frames_o(prog_frames_o)
   );
 
   idn_buf_freelist #(
@@ -270,6 +271,7 @@ module idn_bufmgr #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_req_i  (credit_req),
+      .alloc_two_i  (credit_two),
       .alloc_gnt_o  (alloc_gnt_o),
       .alloc_frame_o(alloc_frame_o),
       .free_valid_i (free_valid_i),
@@ -313,6 +315,31 @@ module idn_bufmgr #(
     assert_req_word_in_range :
     assert property (@(posedge clk_i) req_valid_i[p] |-> (32'(req_i[p].word) < SLOT_WORDS));
   end
+  // A frame request stays, with its frame count, until its grant (no request is withdrawn:
+  // a grant may be on its way).
+  for (genvar a = 0; a < NUM_ALLOC; a++) begin : gen_alloc_assert
+    logic waiting_q;
+    logic two_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q <= 1'b0;
+        two_q     <= 1'b0;
+      end else begin
+        waiting_q <= alloc_req_i[a] && !alloc_gnt_o[a];
+        two_q     <= alloc_two_i[a];
+      end
+    end
+
+    assert_alloc_req_held_until_grant :
+    assert property (@(posedge clk_i) waiting_q |-> alloc_req_i[a]);
+    assert_alloc_two_stable :
+    assert property (@(posedge clk_i) waiting_q |-> (alloc_two_i[a] == two_q));
+  end
+  assert_program_request_one_frame :
+  assert property (@(posedge clk_i) alloc_req_i[0] |-> !alloc_two_i[0]);
+  assert_program_die_in_range :
+  assert property (@(posedge clk_i) alloc_req_i[0] |-> (32'(alloc_die_i) < NUM_DIES));
 `endif
 
 endmodule

@@ -24,43 +24,44 @@ module idn_chan_seq #(
     parameter type                   phy_op_t    = logic,
     parameter type                   phy_evt_t   = logic
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Registers
-    input  idn_enc_pkg::idn_regs_t                                    regs_i,
+    input idn_enc_pkg::idn_regs_t regs_i,
     // Operations from the die scheduler
-    input  logic                                                      op_valid_i,
-    output logic                                                      op_ready_o,
-    input  nand_op_t                                                  op_i,
+    input logic op_valid_i,
+    output logic op_ready_o,
+    input nand_op_t op_i,
     // Completions to the die scheduler
-    output logic                                                      done_valid_o,
-    input  logic                                                      done_ready_i,
-    output nand_done_t                                                done_o,
+    output logic done_valid_o,
+    input logic done_ready_i,
+    output nand_done_t done_o,
     // Phy ops to the PHY adapter
-    output logic                                                      pop_valid_o,
-    input  logic                                                      pop_ready_i,
-    output phy_op_t                                                   pop_o,
+    output logic pop_valid_o,
+    input logic pop_ready_i,
+    output phy_op_t pop_o,
     // Events from the PHY adapter
-    input  logic                                                      pevt_valid_i,
-    input  phy_evt_t                                                  pevt_i,
+    input logic pevt_valid_i,
+    input phy_evt_t pevt_i,
     // Synchronized R/B per die (1: ready)
-    input  logic                   [        CFG.dies_per_channel-1:0] rb_n_i,
-    // Frame allocation (reads, before data out)
-    output logic                                                      alloc_req_o,
-    input  logic                                                      alloc_gnt_i,
-    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input logic [CFG.dies_per_channel-1:0] rb_n_i,
+    // Frame allocation (reads, before data out): the frames of every plane in one request
+    output logic alloc_req_o,
+    output logic alloc_two_o,
+    input logic alloc_gnt_i,
+    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
     // Frame release (programs, after data in)
-    output logic                                                      free_valid_o,
-    input  logic                                                      free_ready_i,
-    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
+    output logic free_valid_o,
+    input logic free_ready_i,
+    output logic [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
     // Channel reset started (one-cycle pulse; a bus fault, not a die time-out)
-    output logic                                                      chan_rst_o,
+    output logic chan_rst_o,
     // Dies offline (level, bit per die of the channel); bring a die back (pulse per die)
-    output logic                   [        CFG.dies_per_channel-1:0] die_offline_o,
-    input  logic                   [        CFG.dies_per_channel-1:0] die_online_i,
+    output logic [CFG.dies_per_channel-1:0] die_offline_o,
+    input logic [CFG.dies_per_channel-1:0] die_online_i,
     // Adapter flush of a channel reset (level until flush_done_i)
-    output logic                                                      flush_o,
-    input  logic                                                      flush_done_i
+    output logic flush_o,
+    input logic flush_done_i
 );
 
   import idn_enc_pkg::*;
@@ -133,6 +134,7 @@ module idn_chan_seq #(
   logic       [DIES-1:0] ctx_fire;
   phy_op_t               ctx_pop        [DIES];
   logic       [DIES-1:0] ctx_alloc_req;
+  logic       [DIES-1:0] ctx_alloc_two;
   logic       [DIES-1:0] ctx_alloc_gnt;
   logic       [DIES-1:0] ctx_free_valid;
   logic       [DIES-1:0] ctx_free_ready;
@@ -184,6 +186,7 @@ module idn_chan_seq #(
         .evt_tag_i         (pevt_i.tag),
         .rb_i              (rb_n_i[d]),
         .alloc_req_o       (ctx_alloc_req[d]),
+        .alloc_two_o       (ctx_alloc_two[d]),
         .alloc_gnt_i       (ctx_alloc_gnt[d]),
         .alloc_frame_i     (alloc_frame_i),
         .free_valid_o      (ctx_free_valid[d]),
@@ -304,23 +307,18 @@ module idn_chan_seq #(
 
   // ---------------------------------------------------------------------------------------
   // Frame allocation: one die owns the request until the grant (a registered pick keeps
-  // alloc_req_o a level that drops the cycle after the grant). A two-plane read keeps the
-  // ownership for its second frame: its context still requests in the cycle after the
-  // grant. Otherwise every die of the channel could hold one frame of a two-plane read and
-  // wait for a second that no one frees; with the hold at most one read per channel holds a
-  // partial allocation.
+  // alloc_req_o a level that drops the cycle after the grant). The request asks for the
+  // frames of every plane of the die's read at once and is granted whole, so no read of
+  // the channel ever holds part of its frames.
   // ---------------------------------------------------------------------------------------
   logic                alloc_owner_valid_q;
   logic [IDX_BITS-1:0] alloc_owner_q;
-  logic                alloc_hold_q;  // the cycle after a grant: the owner may want more
-  logic                alloc_again;
   logic [    DIES-1:0] alloc_pick;
   logic [IDX_BITS-1:0] alloc_pick_idx;
   logic                alloc_pick_valid;
   logic                alloc_take;
 
-  assign alloc_again = alloc_hold_q && ctx_alloc_req[alloc_owner_q];
-  assign alloc_take  = !alloc_owner_valid_q && !alloc_again && alloc_pick_valid;
+  assign alloc_take = !alloc_owner_valid_q && alloc_pick_valid;
 
   idn_rr_arb #(
       .N(DIES)
@@ -338,21 +336,16 @@ module idn_chan_seq #(
     if (!rst_ni) begin
       alloc_owner_valid_q <= 1'b0;
       alloc_owner_q       <= '0;
-      alloc_hold_q        <= 1'b0;
-    end else begin
-      alloc_hold_q <= alloc_gnt_i;
-      if (alloc_again) begin
-        alloc_owner_valid_q <= 1'b1;
-      end else if (alloc_take) begin
-        alloc_owner_valid_q <= 1'b1;
-        alloc_owner_q       <= alloc_pick_idx;
-      end else if (alloc_gnt_i) begin
-        alloc_owner_valid_q <= 1'b0;
-      end
+    end else if (alloc_take) begin
+      alloc_owner_valid_q <= 1'b1;
+      alloc_owner_q       <= alloc_pick_idx;
+    end else if (alloc_gnt_i) begin
+      alloc_owner_valid_q <= 1'b0;
     end
   end
 
   assign alloc_req_o = alloc_owner_valid_q;
+  assign alloc_two_o = ctx_alloc_two[alloc_owner_q];
 
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin

@@ -1,12 +1,12 @@
-// idn_seq_die_frames: frame accounting of one die context. A read allocates one frame per
-// plane (plane 0 first) when the die is ready, and the data out writes its sectors into
+// idn_seq_die_frames: frame accounting of one die context. A read allocates its frames, one
+// per plane, in one request granted whole when the die is ready; the data out writes into
 // them; the PEV_DOUT_END events of each plane (one per sector whose codec job is certain)
 // are counted, so a read ends once every sector is reported, and a read cut by a channel
 // flush reports its frames and job counts. A program counts the PEV_DIN_END events of its
 // sectors and releases plane 0's frame once every plane 0 sector has been sent, then
 // plane 1's; after a channel flush (rel_all_i) the frames still held are released at once
 // (the adapter dropped the data-in that was left).
-// Latency: rd_frame_o holds the granted frame from the cycle after alloc_gnt_i; a frame is
+// Latency: rd_frame_o holds the granted frames from the cycle after alloc_gnt_i; a frame is
 // offered on free_valid_o the cycle after the DIN end that completes its plane.
 // Handshakes: alloc_req_i is the flow's level request (ALLOC state), alloc_gnt_i a pulse;
 // free_valid_o/free_ready_i valid/ready, held until accepted.
@@ -22,11 +22,10 @@ module idn_seq_die_frames #(
     input logic evt_din_end_i,
     input logic rel_all_i,
     output logic free_pend_o,
-    // Read frames: two_plane of the read being allocated
-    input logic rd_two_plane_i,
+    // Read frames: one request for the frames of every plane of the read
     input logic alloc_req_i,
     input logic alloc_gnt_i,
-    input logic [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
     output logic alloc_done_o,
     output logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] rd_frame_o,
     // Read data out: the op of the data out, its sectors reported, the frames it holds
@@ -125,27 +124,19 @@ module idn_seq_die_frames #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Read frame allocation, one frame per plane, plane 0 first.
+  // Read frame allocation: one grant carries the frame of each plane (plane 0 first; the
+  // second is meaningful for a two-plane read only).
   // ---------------------------------------------------------------------------------------
-  logic                       alloc_p_q;
   logic                       alloc_take;
   logic [1:0][FRAME_BITS-1:0] rd_frame_q;
 
   assign alloc_take   = alloc_req_i && alloc_gnt_i;
-  assign alloc_done_o = alloc_take && (!rd_two_plane_i || alloc_p_q);
+  assign alloc_done_o = alloc_take;
   assign rd_frame_o   = rd_frame_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_p_q <= 1'b0;
-    end else if (alloc_take) begin
-      alloc_p_q <= !alloc_done_o;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (alloc_take) begin
-      rd_frame_q[alloc_p_q] <= alloc_frame_i;
+      rd_frame_q <= alloc_frame_i;
     end
   end
 

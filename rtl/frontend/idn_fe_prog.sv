@@ -1,26 +1,30 @@
-// idn_fe_prog: program data issue. Every accepted program is parked by its tag in a FIFO
-// of num_tags entries (pushed by the control unit once the program's EVT_INIT has entered
-// the tag table's queue); a program waiting there holds a busy tag, so the FIFO is never
-// full and the control unit never waits for a program: validation and other rings go on
-// while programs wait for frames. For the program at the head: its scatter list and flags
-// are read from the tag table's static RAM (one read slot, st_rd_req_o), a frame is
-// allocated (alloc_req_o until alloc_gnt_i), one DMA_H2B job per sector k goes into slot
-// {frame, k} at scatter offset k * sector granules (slot granules raw) while the command
-// is not stopped (abort or AXI error), then EVT_ISSUED carries the count issued and the
-// frame. A program already stopped at the head or while it waits for a frame allocates
-// none and posts EVT_ISSUED with no job and no frame. Programs take frames in acceptance
-// order (frames come from one pool, so a later program could not take one sooner).
-// Latency: push to st_rd_req_o three cycles (RAM-backed FIFO), alloc_req_o two cycles
-// later; one H2B job per cycle while the DMA accepts; EVT_ISSUED one cycle after the last
-// job. Handshakes: push_valid_i is a one-cycle event allowed only while push_room_o;
-// st_rd_req_o is served in its cycle (data the next cycle); h2b and evt are valid/ready
-// with output registers; alloc_req_o is a level.
+// idn_fe_prog: program data issue. Accepted programs are parked by tag in a list per die
+// (pushed by the control unit once the EVT_INIT has entered the tag table's queue); the
+// lists share a next-tag table of num_tags entries and a parked program holds a busy tag,
+// so they never fill and the control unit never waits. A program is taken from a die's
+// list head while the buffer manager shows the die's program credit (credit_i): round
+// robin over the dies in channel-interleaved order, and the take after a round-robin take
+// stays with its die while it can (the two programs of a pair stay together). So a die
+// whose programs hold frames never keeps one of an idle die waiting; a die's programs keep
+// their order. For the program taken: its static fields are read from the tag table
+// (st_rd_req_o), a frame of its die is allocated (alloc_req_o, alloc_die_o until
+// alloc_gnt_i), one DMA_H2B job per sector k goes into slot {frame, k} at scatter offset
+// k * sector granules (slot granules raw) while the command is not stopped, then
+// EVT_ISSUED carries the count issued and the frame. A program stopped before its request
+// takes no frame; one stopped while it waits keeps the request until the grant (which may
+// be on its way) and posts the frame with no job.
+// Latency: push to alloc_req_o four cycles at best; one H2B job per cycle while the DMA
+// accepts; EVT_ISSUED one cycle after the last job. Handshakes: push_valid_i a one-cycle
+// event; st_rd_req_o served in its cycle (data the next); h2b and evt valid/ready with
+// output registers; alloc_req_o a level held until the grant.
 module idn_fe_prog #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   dma_rd_req_t = logic,
     parameter  type                   fe_evt_t     = logic,
     parameter  type                   fe_static_t  = logic,
     localparam int unsigned           TAG_W        = idn_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned           DIE_W        = idn_cfg_pkg::die_bits(CFG),
+    localparam int unsigned           ND           = idn_cfg_pkg::num_dies(CFG),
     localparam int unsigned           FRAME_W      = idn_cfg_pkg::frame_bits(CFG)
 ) (
     input  logic                           clk_i,
@@ -28,6 +32,7 @@ module idn_fe_prog #(
     // Accepted programs from the control unit
     input  logic                           push_valid_i,
     input  logic        [       TAG_W-1:0] push_tag_i,
+    input  logic        [       DIE_W-1:0] push_die_i,
     output logic                           push_room_o,
     // Tag state
     input  logic        [CFG.num_tags-1:0] stop_i,
@@ -43,8 +48,10 @@ module idn_fe_prog #(
     output logic                           h2b_valid_o,
     input  logic                           h2b_ready_i,
     output dma_rd_req_t                    h2b_o,
-    // Frame allocation
+    // Frame allocation: the die's program credit, the request with its die
+    input  logic        [          ND-1:0] credit_i,
     output logic                           alloc_req_o,
+    output logic        [       DIE_W-1:0] alloc_die_o,
     input  logic                           alloc_gnt_i,
     input  logic        [     FRAME_W-1:0] alloc_frame_i,
     // Status
@@ -65,6 +72,9 @@ module idn_fe_prog #(
   // One parking entry per tag: every parked program holds a busy tag.
   localparam int unsigned PARK_DEPTH = NT;
   localparam int unsigned PARK_CNT_W = $clog2(PARK_DEPTH + 1);
+  localparam int unsigned NCH = CFG.num_channels;
+  localparam int unsigned DPC = CFG.dies_per_channel;
+  localparam int unsigned DIE_IDX_W = (ND <= 2) ? 1 : $clog2(ND);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_prog: invalid configuration");
@@ -80,7 +90,7 @@ module idn_fe_prog #(
   end
 
   typedef enum logic [2:0] {
-    P_IDLE,   // waiting for a parked program
+    P_IDLE,   // waiting for a parked program of a die with credit
     P_READ,   // static fields read from the tag table
     P_LOAD,   // static fields taken from the RAM's read register
     P_ALLOC,  // waiting for a frame
@@ -99,13 +109,13 @@ module idn_fe_prog #(
   pstate_e                      state_q;
   pstate_e                      state_d;
 
-  // Parked programs (tags); the head register holds the program being issued.
-  logic                         park_valid;
+  // Parked programs (tags, in lists per die); the head register holds the program being
+  // issued.
   logic                         park_pop;
   logic        [     TAG_W-1:0] park_tag;
-  logic                         park_ready;
-  logic        [PARK_CNT_W-1:0] park_count;
+  logic        [PARK_CNT_W-1:0] park_count_q;
   logic        [     TAG_W-1:0] tag_q;
+  logic        [     DIE_W-1:0] die_q;
   head_t                        head_q;
 
   logic                         head_stop;
@@ -125,34 +135,153 @@ module idn_fe_prog #(
   logic                         evt_free;
   logic                         h2b_free;
 
-  idn_fifo_sync_ram #(
-      .T    (logic [TAG_W-1:0]),
-      .DEPTH(PARK_DEPTH)
-  ) u_park_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (push_valid_i),
-      .in_ready_o (park_ready),
-      .in_data_i  (push_tag_i),
-      .out_valid_o(park_valid),
-      .out_ready_i(park_pop),
-      .out_data_o (park_tag),
-      .count_o    (park_count)
+  // ---------------------------------------------------------------------------------------
+  // Parking lists: head, tail and a non-empty flag per die, and the next tag of each parked
+  // tag. Tags are unique, so a list holds one program when its head is its tail. A push
+  // and a pop of one list in one cycle: the pop takes the old head, the push links after
+  // the old tail (or becomes head and tail when the pop empties the list).
+  // ---------------------------------------------------------------------------------------
+  logic        [     TAG_W-1:0] next_q        [NT];
+  logic        [     TAG_W-1:0] list_head_q   [ND];
+  logic        [     TAG_W-1:0] list_tail_q   [ND];
+  logic        [        ND-1:0] list_busy_q;
+
+  // Pick order: position i is die (i mod channels) * dies per channel + i / channels, so
+  // consecutive positions are on different channels.
+  function automatic int unsigned pos_die(input int unsigned pos);
+    return (pos % NCH) * DPC + (pos / NCH);
+  endfunction
+
+  logic [       ND-1:0] pick_req;
+  logic [       ND-1:0] pick_gnt;
+  logic [DIE_IDX_W-1:0] pick_idx;
+  logic                 pick_valid;
+  logic [       ND-1:0] pop_die_vec;  // one-hot die of the pop
+  logic [    DIE_W-1:0] pop_die;
+  logic [    TAG_W-1:0] pop_next;  // the tag behind the popped head
+  // Pairs: the take after a round-robin take goes to the same die while it has a parked
+  // program and credit, so the two programs of a two-plane pair (posted one after the
+  // other) reach the die scheduler together and merge; then the round robin moves on.
+  logic                 pair_q;
+  logic [    DIE_W-1:0] pair_die_q;
+  logic                 pair_take;
+  logic                 rr_take;
+
+  assign pair_take = (state_q == P_IDLE) && pair_q && list_busy_q[pair_die_q] &&
+                     credit_i[pair_die_q];
+
+  always_comb begin
+    for (int unsigned i = 0; i < ND; i++) begin
+      pick_req[i] = list_busy_q[pos_die(i)] && credit_i[pos_die(i)];
+    end
+  end
+
+  idn_rr_arb #(
+      .N(ND)
+  ) u_pick_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (pick_req & {ND{(state_q == P_IDLE) && !pair_take}}),
+      .ack_i  (rr_take),
+      .gnt_o  (pick_gnt),
+      .idx_o  (pick_idx),
+      .valid_o(pick_valid)
   );
 
-  assign push_room_o = park_ready;
+  assign rr_take = pick_valid && !pair_take;
+
+  always_comb begin
+    pop_die_vec = '0;
+    if (pair_take) begin
+      pop_die_vec[pair_die_q] = 1'b1;
+    end else begin
+      for (int unsigned i = 0; i < ND; i++) begin
+        pop_die_vec[pos_die(i)] = pick_gnt[i];
+      end
+    end
+  end
+
+  always_comb begin
+    pop_die  = '0;
+    park_tag = '0;
+    for (int unsigned d = 0; d < ND; d++) begin
+      pop_die  = pop_die | (pop_die_vec[d] ? DIE_W'(d) : '0);
+      park_tag = park_tag | (pop_die_vec[d] ? list_head_q[d] : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q     <= 1'b0;
+      pair_die_q <= '0;
+    end else if (park_pop) begin
+      pair_q     <= !pair_take;
+      pair_die_q <= pop_die;
+    end
+  end
+
+  assign pop_next = next_q[park_tag];
+
+  for (genvar d = 0; d < ND; d++) begin : gen_list
+    logic push_d;
+    logic pop_d;
+    logic last_d;  // the list holds one program
+
+    assign push_d = push_valid_i && (32'(push_die_i) == d);
+    assign pop_d  = park_pop && pop_die_vec[d];
+    assign last_d = (list_head_q[d] == list_tail_q[d]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        list_busy_q[d] <= 1'b0;
+      end else if (push_d) begin
+        list_busy_q[d] <= 1'b1;
+      end else if (pop_d && last_d) begin
+        list_busy_q[d] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push_d && (!list_busy_q[d] || (pop_d && last_d))) begin
+        list_head_q[d] <= push_tag_i;
+      end else if (pop_d) begin
+        list_head_q[d] <= pop_next;
+      end
+      if (push_d) begin
+        list_tail_q[d] <= push_tag_i;
+      end
+    end
+  end
+
+  // Link of a push behind a list's tail (datapath: read only behind a non-last head).
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i && list_busy_q[push_die_i]) begin
+      next_q[list_tail_q[push_die_i]] <= push_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_count_q <= '0;
+    end else if (push_valid_i != park_pop) begin
+      park_count_q <= push_valid_i ? park_count_q + 1'b1 : park_count_q - 1'b1;
+    end
+  end
+
+  // Every parked program holds a busy tag: the lists have room for each one.
+  assign push_room_o = 1'b1;
 
   // ---------------------------------------------------------------------------------------
   // Issue of the head program
   // ---------------------------------------------------------------------------------------
   assign evt_free    = !evt_valid_q || evt_ready_i;
   assign h2b_free    = !h2b_valid_q || h2b_ready_i;
-  assign park_pop    = (state_q == P_IDLE) && park_valid;
+  assign park_pop    = pair_take || ((state_q == P_IDLE) && pick_valid);
   assign head_stop   = stop_i[tag_q];
   assign st_rd_req_o = (state_q == P_READ);
   assign st_rd_tag_o = tag_q;
   assign alloc_req_o = (state_q == P_ALLOC);
+  assign alloc_die_o = die_q;
   assign alloc_fire  = alloc_req_o && alloc_gnt_i;
   assign issue_end   = (sec_q == (SEC_W + 1)'(PS)) || head_stop;
   assign issue_fire  = (state_q == P_ISSUE) && h2b_free && !issue_end;
@@ -162,7 +291,7 @@ module idn_fe_prog #(
     state_d = state_q;
     unique case (state_q)
       P_IDLE: begin
-        if (park_valid) begin
+        if (park_pop) begin
           state_d = P_READ;
         end
       end
@@ -173,12 +302,10 @@ module idn_fe_prog #(
         state_d = head_stop ? P_POST : P_ALLOC;
       end
       P_ALLOC: begin
-        // A program stopped while it waits for a frame gives up the wait (a grant comes
-        // only while the request is high, so none can arrive after it drops).
+        // A program stopped while it waits keeps its request: the buffer manager may have
+        // taken it, and its grant is then on its way. The frame is posted with no job.
         if (alloc_fire) begin
           state_d = P_ISSUE;
-        end else if (head_stop) begin
-          state_d = P_POST;
         end
       end
       P_ISSUE: begin
@@ -208,6 +335,7 @@ module idn_fe_prog #(
   always_ff @(posedge clk_i) begin
     if (park_pop) begin
       tag_q <= park_tag;
+      die_q <= pop_die;
     end
   end
 
@@ -302,19 +430,25 @@ module idn_fe_prog #(
   assign evt_o       = evt_q;
   assign h2b_valid_o = h2b_valid_q;
   assign h2b_o       = h2b_q;
-  assign idle_o      = (state_q == P_IDLE) && !park_valid && !evt_valid_q && !h2b_valid_q;
+  assign idle_o      = (state_q == P_IDLE) && (list_busy_q == '0) && !evt_valid_q && !h2b_valid_q;
 
   // The parking level is only needed by the assertions; the head takes only the fields
   // of the static entry that its data jobs carry.
   logic unused_inputs;
-  assign unused_inputs = ^{park_count, st_rd_data_i};
+  assign unused_inputs = ^{park_count_q, st_rd_data_i, pick_idx};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
-  assert_push_only_with_room :
-  assert property (@(posedge clk_i) push_valid_i |-> park_ready);
+  assert_push_die_in_range :
+  assert property (@(posedge clk_i) push_valid_i |-> (32'(push_die_i) < ND));
+  assert_pop_die_onehot :
+  assert property (@(posedge clk_i) $onehot0(pop_die_vec));
+  assert_pop_with_credit :
+  assert property (@(posedge clk_i) park_pop |-> credit_i[pop_die]);
+  assert_alloc_held_until_grant :
+  assert property (@(posedge clk_i) (alloc_req_o && !alloc_gnt_i) |=> alloc_req_o);
   assert_evt_valid_held :
   assert property (@(posedge clk_i) (evt_valid_o && !evt_ready_i) |=> (evt_valid_o && $stable(
       evt_o
@@ -330,7 +464,7 @@ module idn_fe_prog #(
   assert_jobs_only_with_frame :
   assert property (@(posedge clk_i) issue_fire |-> frame_valid_q);
   assert_parked_programs_bounded :
-  assert property (@(posedge clk_i) 32'(park_count) <= PARK_DEPTH);
+  assert property (@(posedge clk_i) 32'(park_count_q) <= PARK_DEPTH);
   assert_static_read_one_cycle :
   assert property (@(posedge clk_i) st_rd_req_o |=> (state_q == P_LOAD));
 `endif

@@ -70,8 +70,11 @@ module idn_frontend #(
     input  logic                                                         codec_rsp_valid_i,
     output logic                                                         codec_rsp_ready_o,
     input  codec_rsp_t                                                   codec_rsp_i,
-    // Buffer frames: allocation (programs) and release (reads)
+    // Buffer frames: allocation (programs, one frame of die alloc_die_o, taken only while
+    // prog_credit_i shows the die's credit) and release (reads)
     output logic                                                         alloc_req_o,
+    output logic                        [idn_cfg_pkg::die_bits(CFG)-1:0] alloc_die_o,
+    input  logic                        [idn_cfg_pkg::num_dies(CFG)-1:0] prog_credit_i,
     input  logic                                                         alloc_gnt_i,
     input  logic                        [                   FRAME_W-1:0] alloc_frame_i,
     output logic                                                         free_valid_o,
@@ -151,6 +154,7 @@ module idn_frontend #(
   fe_evt_t                                      init_evt;
   logic                                         pjob_valid;
   logic        [                     TAG_W-1:0] pjob_tag;
+  logic        [idn_cfg_pkg::die_bits(CFG)-1:0] pjob_die;
   logic                                         pjob_room;
   logic                                         pst_rd_req;
   logic        [                     TAG_W-1:0] pst_rd_tag;
@@ -307,6 +311,7 @@ module idn_frontend #(
       .cpl_o          (bad_cpl),
       .prog_valid_o   (pjob_valid),
       .prog_tag_o     (pjob_tag),
+      .prog_die_o     (pjob_die),
       .prog_room_i    (pjob_room),
       .idle_o         (ctrl_idle)
   );
@@ -324,6 +329,7 @@ module idn_frontend #(
       .rst_ni       (rst_ni),
       .push_valid_i (pjob_valid),
       .push_tag_i   (pjob_tag),
+      .push_die_i   (pjob_die),
       .push_room_o  (pjob_room),
       .stop_i       (stop),
       .st_rd_req_o  (pst_rd_req),
@@ -336,6 +342,8 @@ module idn_frontend #(
       .h2b_ready_i  (h2b_ready),
       .h2b_o        (h2b_req),
       .alloc_req_o  (alloc_req_o),
+      .alloc_die_o  (alloc_die_o),
+      .credit_i     (prog_credit_i),
       .alloc_gnt_i  (alloc_gnt_i),
       .alloc_frame_i(alloc_frame_i),
       .idle_o       (prog_idle)

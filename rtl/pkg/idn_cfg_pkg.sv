@@ -40,6 +40,7 @@ package idn_cfg_pkg;
     int unsigned dq_beats;          // DQ beats per core cycle at the PHY interface
     int unsigned phy_tx_credits;    // entries of the PHY transmit FIFO
     int unsigned retry_entries;     // read-retry table entries
+    int unsigned prog_die_frames;   // frames a die's programs hold before their data-in
   } idn_cfg_t;
 
   // ---------------------------------------------------------------------------------------
@@ -97,7 +98,8 @@ package idn_cfg_pkg;
       pages_per_block: 512,
       dq_beats: 4,
       phy_tx_credits: 8,
-      retry_entries: 16
+      retry_entries: 16,
+      prog_die_frames: 2
   };
 
   localparam idn_cfg_t CFG_BOOT = '{
@@ -131,7 +133,8 @@ package idn_cfg_pkg;
       pages_per_block: 64,
       dq_beats: 4,
       phy_tx_credits: 8,
-      retry_entries: 16
+      retry_entries: 16,
+      prog_die_frames: 2
   };
 
   // ---------------------------------------------------------------------------------------
@@ -179,6 +182,17 @@ package idn_cfg_pkg;
 
   function automatic int unsigned num_frames(input idn_cfg_t cfg);
     return cfg.buf_sectors / cfg.page_sectors;
+  endfunction
+
+  // Frames that programs never hold (the read share): a two-plane read per four channels,
+  // two at least, so more than one two-plane read can be in data out, decode or DMA.
+  function automatic int unsigned read_frames(input idn_cfg_t cfg);
+    return 2 * ((cfg.num_channels + 3) / 4);
+  endfunction
+
+  // Frames that programs not yet through data-in may hold together (the program pool).
+  function automatic int unsigned prog_pool_frames(input idn_cfg_t cfg);
+    return num_frames(cfg) - read_frames(cfg);
   endfunction
 
   function automatic int unsigned frame_bits(input idn_cfg_t cfg);
@@ -321,6 +335,9 @@ package idn_cfg_pkg;
     ok &= is_pow2(cfg.page_sectors) && cfg.page_sectors <= 16;
     ok &= (cfg.buf_sectors % cfg.page_sectors) == 0;
     ok &= num_frames(cfg) >= 2 * cfg.planes;
+    ok &= num_frames(cfg) >= read_frames(cfg) + cfg.planes;
+    ok &= cfg.prog_die_frames >= cfg.planes && cfg.prog_die_frames <= prog_pool_frames(cfg);
+    ok &= cfg.prog_die_frames <= 3;
     ok &= is_pow2(cfg.buf_banks);
     ok &= cfg.planes == 2;
     ok &= is_pow2(cfg.blocks_per_die) && is_pow2(cfg.pages_per_block);

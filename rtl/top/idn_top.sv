@@ -219,25 +219,27 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Buffer manager ports
   // ---------------------------------------------------------------------------------------
-  logic                                      buf_req_valid  [  BUF_PORTS];
-  logic                                      buf_req_ready  [  BUF_PORTS];
-  buf_req_t                                  buf_req        [  BUF_PORTS];
-  logic                                      buf_rsp_valid  [  BUF_PORTS];
-  buf_rsp_t                                  buf_rsp        [  BUF_PORTS];
-  logic                                      alloc_req      [ALLOC_PORTS];
-  logic                                      alloc_gnt      [ALLOC_PORTS];
-  logic     [FRAME_BITS-1:0]                 alloc_frame;
-  // A one-plane read of the channel is in flight (die scheduler, for the frame credits)
-  logic                                      chan_rd_one    [     NUM_CH];
-  logic                                      free_valid     [ALLOC_PORTS];
-  logic                                      free_ready     [ALLOC_PORTS];
-  logic     [FRAME_BITS-1:0]                 free_frame     [ALLOC_PORTS];
-  logic     [COUNT_BITS-1:0]                 free_frames;
-  logic     [COUNT_BITS-1:0]                 prog_frames;
-  // Program ops accepted by each channel sequencer, with their frames
-  logic                                      prog_disp_valid[     NUM_CH];
-  logic                                      prog_disp_two  [     NUM_CH];
-  logic     [           1:0][FRAME_BITS-1:0] prog_disp_frame[     NUM_CH];
+  logic                                                      buf_req_valid[  BUF_PORTS];
+  logic                                                      buf_req_ready[  BUF_PORTS];
+  buf_req_t                                                  buf_req      [  BUF_PORTS];
+  logic                                                      buf_rsp_valid[  BUF_PORTS];
+  buf_rsp_t                                                  buf_rsp      [  BUF_PORTS];
+  // Frame requests (one or two frames, granted whole) and grants; the front end's
+  // program frame names its die, taken only while the die has program credit
+  logic                                                      alloc_req    [ALLOC_PORTS];
+  logic                                                      alloc_two    [ALLOC_PORTS];
+  logic     [idn_cfg_pkg::die_bits(CFG)-1:0]                 alloc_die;
+  logic     [idn_cfg_pkg::num_dies(CFG)-1:0]                 prog_credit;
+  logic                                                      alloc_gnt    [ALLOC_PORTS];
+  logic     [                           1:0][FRAME_BITS-1:0] alloc_frame;
+  // A one-plane read of the channel is in flight (die scheduler; not used by the frame
+  // credits, whose requests carry their frame count)
+  logic                                                      chan_rd_one  [     NUM_CH];
+  logic                                                      free_valid   [ALLOC_PORTS];
+  logic                                                      free_ready   [ALLOC_PORTS];
+  logic     [                FRAME_BITS-1:0]                 free_frame   [ALLOC_PORTS];
+  logic     [                COUNT_BITS-1:0]                 free_frames;
+  logic     [                COUNT_BITS-1:0]                 prog_frames;
   // Buffer ECC events (a corrected word, a double-bit error), one bit per bank
 
   idn_bufmgr #(
@@ -247,38 +249,44 @@ module idn_top #(
       .buf_req_t(buf_req_t),
       .buf_rsp_t(buf_rsp_t)
   ) u_bufmgr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_core_n),
-      .req_valid_i      (buf_req_valid),
-      .req_ready_o      (buf_req_ready),
-      .req_i            (buf_req),
-      .rsp_valid_o      (buf_rsp_valid),
-      .rsp_o            (buf_rsp),
-      .alloc_req_i      (alloc_req),
-      .alloc_gnt_o      (alloc_gnt),
-      .alloc_frame_o    (alloc_frame),
-      .alloc_chain_i    (chan_rd_one),
-      .free_valid_i     (free_valid),
-      .free_ready_o     (free_ready),
-      .free_frame_i     (free_frame),
-      .prog_disp_valid_i(prog_disp_valid),
-      .prog_disp_two_i  (prog_disp_two),
-      .prog_disp_frame_i(prog_disp_frame),
-      .free_frames_o    (free_frames),
-      .prog_frames_o    (prog_frames),
-      .ecc_corr_o       (bank_ecc_corr),
-      .ecc_err_o        (bank_ecc_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .req_valid_i  (buf_req_valid),
+      .req_ready_o  (buf_req_ready),
+      .req_i        (buf_req),
+      .rsp_valid_o  (buf_rsp_valid),
+      .rsp_o        (buf_rsp),
+      .alloc_req_i  (alloc_req),
+      .alloc_two_i  (alloc_two),
+      .alloc_die_i  (alloc_die),
+      .alloc_gnt_o  (alloc_gnt),
+      .alloc_frame_o(alloc_frame),
+      .free_valid_i (free_valid),
+      .free_ready_o (free_ready),
+      .free_frame_i (free_frame),
+      .prog_credit_o(prog_credit),
+      .free_frames_o(free_frames),
+      .prog_frames_o(prog_frames),
+      .ecc_corr_o   (bank_ecc_corr),
+      .ecc_err_o    (bank_ecc_err)
   );
 
-  // A channel with a one-plane read in flight may ask for frames out of pairs (a one-plane
-  // read's frame, then the first of a two-plane read): the frame credits then keep its lock
-  // while it keeps asking (the sequencers do not say which request is a second frame).
+  // The front end asks for one program frame at a time.
+  assign alloc_two[ALLOC_FE] = 1'b0;
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
+  logic unused_chan_rd_one;
 
   assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^
                              (^free_frames) ^ (^prog_frames);
+
+  always_comb begin
+    unused_chan_rd_one = 1'b0;
+    for (int unsigned c = 0; c < NUM_CH; c++) begin
+      unused_chan_rd_one = unused_chan_rd_one ^ chan_rd_one[c];
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Front end
@@ -366,8 +374,10 @@ module idn_top #(
       .codec_rsp_ready_o  (codec_rsp_ready),
       .codec_rsp_i        (codec_rsp),
       .alloc_req_o        (alloc_req[ALLOC_FE]),
+      .alloc_die_o        (alloc_die),
+      .prog_credit_i      (prog_credit),
       .alloc_gnt_i        (alloc_gnt[ALLOC_FE]),
-      .alloc_frame_i      (alloc_frame),
+      .alloc_frame_i      (alloc_frame[0]),
       .free_valid_o       (free_valid[ALLOC_FE]),
       .free_ready_i       (free_ready[ALLOC_FE]),
       .free_frame_o       (free_frame[ALLOC_FE]),
@@ -491,16 +501,6 @@ module idn_top #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Program ops leaving the scheduler: the buffer manager's program frame credit counts a
-  // program's frame until its op is accepted by the channel sequencer.
-  // ---------------------------------------------------------------------------------------
-  for (genvar c = 0; c < NUM_CH; c++) begin : gen_prog_disp
-    assign prog_disp_valid[c] = op_valid[c] && op_ready[c] && (op[c].plane[0].op == NOP_PROGRAM);
-    assign prog_disp_two[c]   = op[c].two_plane;
-    assign prog_disp_frame[c] = {op[c].plane[1].frame, op[c].plane[0].frame};
-  end
-
-  // ---------------------------------------------------------------------------------------
   // Channels: sequencer and PHY adapter
   // ---------------------------------------------------------------------------------------
   logic       dec_job_valid[NUM_CH];
@@ -547,6 +547,7 @@ module idn_top #(
         .pevt_i       (pevt),
         .rb_n_i       (rb_n_sync),
         .alloc_req_o  (alloc_req[c+1]),
+        .alloc_two_o  (alloc_two[c+1]),
         .alloc_gnt_i  (alloc_gnt[c+1]),
         .alloc_frame_i(alloc_frame),
         .free_valid_o (free_valid[c+1]),

@@ -10,6 +10,8 @@ module idn_unit_bufmgr
     localparam int unsigned NUM_PORTS = CFG.num_channels + CFG.codec_lanes + 3,
     localparam int unsigned NUM_ALLOC = CFG.num_channels + 1,
     localparam int unsigned FRAME_W   = idn_cfg_pkg::frame_bits(CFG),
+    localparam int unsigned DIE_W     = idn_cfg_pkg::die_bits(CFG),
+    localparam int unsigned NUM_DIES  = idn_cfg_pkg::num_dies(CFG),
     localparam int unsigned COUNT_W   = $clog2(idn_cfg_pkg::num_frames(CFG) + 1)
 ) (
     input logic clk_i,
@@ -22,19 +24,16 @@ module idn_unit_bufmgr
     output buf_rsp_t [NUM_PORTS-1:0] rsp_o,
     // Frame allocation
     input logic [NUM_ALLOC-1:0] alloc_req_i,
+    input logic [NUM_ALLOC-1:0] alloc_two_i,
+    input logic [DIE_W-1:0] alloc_die_i,
     output logic [NUM_ALLOC-1:0] alloc_gnt_o,
-    output logic [FRAME_W-1:0] alloc_frame_o,
-    // Channels (alloc port c+1) whose frame requests may not come in pairs
-    input logic [NUM_ALLOC-1-1:0] alloc_chain_i,
+    output logic [1:0][FRAME_W-1:0] alloc_frame_o,
     // Frame release
     input logic [NUM_ALLOC-1:0] free_valid_i,
     output logic [NUM_ALLOC-1:0] free_ready_o,
     input logic [NUM_ALLOC-1:0][FRAME_W-1:0] free_frame_i,
-    // Program ops accepted by the channel sequencers (alloc port c+1 is channel c)
-    input logic [NUM_ALLOC-1-1:0] prog_disp_valid_i,
-    input logic [NUM_ALLOC-1-1:0] prog_disp_two_i,
-    input logic [NUM_ALLOC-1-1:0][1:0][FRAME_W-1:0] prog_disp_frame_i,
-    // Status
+    // Program credit per die
+    output logic [NUM_DIES-1:0] prog_credit_o,
     output logic [COUNT_W-1:0] free_frames_o,
     output logic [COUNT_W-1:0] prog_frames_o,
     // Buffer ECC events, one bit per bank: a corrected word, a double-bit error (pulses)
@@ -49,14 +48,11 @@ module idn_unit_bufmgr
   logic rsp_valid_a[NUM_PORTS];
   buf_rsp_t rsp_a[NUM_PORTS];
   logic alloc_req_a[NUM_ALLOC];
+  logic alloc_two_a[NUM_ALLOC];
   logic alloc_gnt_a[NUM_ALLOC];
-  logic alloc_chain_a[NUM_ALLOC-1];
   logic free_valid_a[NUM_ALLOC];
   logic free_ready_a[NUM_ALLOC];
   logic [FRAME_W-1:0] free_frame_a[NUM_ALLOC];
-  logic prog_disp_valid_a[NUM_ALLOC-1];
-  logic prog_disp_two_a[NUM_ALLOC-1];
-  logic [1:0][FRAME_W-1:0] prog_disp_frame_a[NUM_ALLOC-1];
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : gen_unpack0
     assign req_valid_a[i] = req_valid_i[i];
@@ -68,17 +64,11 @@ module idn_unit_bufmgr
 
   for (genvar i = 0; i < NUM_ALLOC; i++) begin : gen_unpack1
     assign alloc_req_a[i]  = alloc_req_i[i];
+    assign alloc_two_a[i]  = alloc_two_i[i];
     assign alloc_gnt_o[i]  = alloc_gnt_a[i];
     assign free_valid_a[i] = free_valid_i[i];
     assign free_ready_o[i] = free_ready_a[i];
     assign free_frame_a[i] = free_frame_i[i];
-  end
-
-  for (genvar i = 0; i < NUM_ALLOC - 1; i++) begin : gen_unpack2
-    assign alloc_chain_a[i] = alloc_chain_i[i];
-    assign prog_disp_valid_a[i] = prog_disp_valid_i[i];
-    assign prog_disp_two_a[i] = prog_disp_two_i[i];
-    assign prog_disp_frame_a[i] = prog_disp_frame_i[i];
   end
 
   idn_bufmgr #(
@@ -96,15 +86,14 @@ module idn_unit_bufmgr
       .rsp_valid_o(rsp_valid_a),
       .rsp_o(rsp_a),
       .alloc_req_i(alloc_req_a),
+      .alloc_two_i(alloc_two_a),
+      .alloc_die_i(alloc_die_i),
       .alloc_gnt_o(alloc_gnt_a),
       .alloc_frame_o(alloc_frame_o),
-      .alloc_chain_i(alloc_chain_a),
       .free_valid_i(free_valid_a),
       .free_ready_o(free_ready_a),
       .free_frame_i(free_frame_a),
-      .prog_disp_valid_i(prog_disp_valid_a),
-      .prog_disp_two_i(prog_disp_two_a),
-      .prog_disp_frame_i(prog_disp_frame_a),
+      .prog_credit_o(prog_credit_o),
       .free_frames_o(free_frames_o),
       .prog_frames_o(prog_frames_o),
       .ecc_corr_o(ecc_corr_o),

@@ -28,8 +28,9 @@ module idn_unit_chan_seq
     input logic [CFG.dies_per_channel-1:0] rb_n_i,
     // Frame allocation (reads, before data out)
     output logic alloc_req_o,
+    output logic alloc_two_o,
     input logic alloc_gnt_i,
-    input logic [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
     // Frame release (programs, after data in)
     output logic free_valid_o,
     input logic free_ready_i,
@@ -65,6 +66,7 @@ module idn_unit_chan_seq
       .pevt_i(pevt_i),
       .rb_n_i(rb_n_i),
       .alloc_req_o(alloc_req_o),
+      .alloc_two_o(alloc_two_o),
       .alloc_gnt_i(alloc_gnt_i),
       .alloc_frame_i(alloc_frame_i),
       .free_valid_o(free_valid_o),

@@ -52,6 +52,8 @@ module idn_unit_frontend
     input codec_rsp_t codec_rsp_i,
     // Buffer frames: allocation (programs) and release (reads)
     output logic alloc_req_o,
+    output logic [idn_cfg_pkg::die_bits(CFG)-1:0] alloc_die_o,
+    input logic [idn_cfg_pkg::num_dies(CFG)-1:0] prog_credit_i,
     input logic alloc_gnt_i,
     input logic [FRAME_W-1:0] alloc_frame_i,
     output logic free_valid_o,
@@ -113,6 +115,8 @@ module idn_unit_frontend
       .codec_rsp_ready_o(codec_rsp_ready_o),
       .codec_rsp_i(codec_rsp_i),
       .alloc_req_o(alloc_req_o),
+      .alloc_die_o(alloc_die_o),
+      .prog_credit_i(prog_credit_i),
       .alloc_gnt_i(alloc_gnt_i),
       .alloc_frame_i(alloc_frame_i),
       .free_valid_o(free_valid_o),
