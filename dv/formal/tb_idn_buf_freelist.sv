@@ -1,7 +1,8 @@
 // tb_idn_buf_freelist: Verilator bench that runs the properties of idn_buf_freelist_props
 // as concurrent SVA in the boot configuration under random legal stimulus: each port
 // raises its allocation request at random and lowers it after a grant or keeps it (then
-// it gets a frame every other cycle at most), keeps the frames it was granted, and
+// it gets a frame every other cycle at most), asks for one or two frames (the count changes
+// only after three cycles without a request), keeps the frames it was granted, and
 // releases them after a random time, one release at a time per port with valid and frame
 // held until ready; one reset under traffic (every port forgets its frames). Fixed seed
 // (SEED), fixed cycle count (CYCLES). A failed assertion stops the run with an error; at
@@ -24,8 +25,9 @@ module tb_idn_buf_freelist #(
   logic                              clk;
   logic                              rst_n;
   logic [NUM_ALLOC-1:0]              alloc_req;
+  logic [NUM_ALLOC-1:0]              alloc_two;
   logic [NUM_ALLOC-1:0]              alloc_gnt;
-  logic [  FRAME_W-1:0]              alloc_frame;
+  logic [          1:0][FRAME_W-1:0] alloc_frame;
   logic [NUM_ALLOC-1:0]              free_valid;
   logic [NUM_ALLOC-1:0]              free_ready;
   logic [NUM_ALLOC-1:0][FRAME_W-1:0] free_frame;
@@ -38,6 +40,7 @@ module tb_idn_buf_freelist #(
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .alloc_req_i  (alloc_req),
+      .alloc_two_i  (alloc_two),
       .alloc_gnt_o  (alloc_gnt),
       .alloc_frame_o(alloc_frame),
       .free_valid_i (free_valid),
@@ -66,9 +69,14 @@ module tb_idn_buf_freelist #(
     automatic int unsigned n_gnt = 0;
     automatic int unsigned n_free = 0;
     automatic int unsigned n_empty = 0;
+    automatic int unsigned n_two = 0;
+    // Cycles since each port last asked: its frame count changes only after three, so a
+    // grant in flight (two cycles at most) keeps the count of its pick.
+    automatic int unsigned idle[NUM_ALLOC] = '{default: 3};
     void'($urandom(SEED));
     rst_n      = 1'b0;
     alloc_req  = '0;
+    alloc_two  = '0;
     free_valid = '0;
     free_frame = '0;
     repeat (3) @(negedge clk);
@@ -85,6 +93,7 @@ module tb_idn_buf_freelist #(
           held[a].delete();
           free_valid[a] = 1'b0;
           alloc_req[a]  = 1'b0;
+          alloc_two[a]  = 1'b0;
           continue;
         end
         if (freed[a]) begin
@@ -94,12 +103,20 @@ module tb_idn_buf_freelist #(
         end
         // The grant is seen in this cycle; the request may drop from the next cycle on.
         if (alloc_gnt[a]) begin
-          held[a].push_front(alloc_frame);
+          held[a].push_front(alloc_frame[0]);
+          if (alloc_two[a]) begin
+            held[a].push_front(alloc_frame[1]);
+            n_two++;
+          end
           n_gnt++;
           alloc_req[a] = ($urandom_range(99) < 30);
         end else begin
           alloc_req[a] = ($urandom_range(99) < req_pct);
         end
+        if (idle[a] >= 3) begin
+          alloc_two[a] = ($urandom_range(99) < 50);
+        end
+        idle[a] = alloc_req[a] ? 0 : idle[a] + 1;
         if (!free_valid[a] && (held[a].size() > 0) && ($urandom_range(99) < free_pct)) begin
           free_valid[a] = 1'b1;
           free_frame[a] = held[a][held[a].size()-1];
@@ -107,9 +124,10 @@ module tb_idn_buf_freelist #(
       end
       rst_n = (cyc != RESET_CYCLE);
     end
-    $display("figure: grants %0d releases %0d requests while none free %0d", n_gnt, n_free,
-             n_empty);
-    if (n_gnt < MIN_EVENTS || n_free < MIN_EVENTS || n_empty < MIN_EVENTS) begin
+    $display("figure: grants %0d (two-frame %0d) releases %0d requests while none free %0d", n_gnt,
+             n_two, n_free, n_empty);
+    if (n_gnt < MIN_EVENTS || n_two < MIN_EVENTS || n_free < MIN_EVENTS ||
+        n_empty < MIN_EVENTS) begin
       $fatal(1, "tb_idn_buf_freelist: stimulus did not reach grants, releases and waits");
     end
     $display("TEST PASSED");
