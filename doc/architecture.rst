@@ -146,14 +146,13 @@ Data flow of a program
 Frame reservation: a read takes its frames in the sequencer after tR, a program holds its
 frame from the front end until its data is sent, and a program can wait in its die's queue
 behind a read of the same die. If programs held every frame, such a read would never get
-one. ``idn_top`` therefore passes the front end's frame request only while the frames of
-programs not yet dispatched to a sequencer (from the grant to the front end until a program
-op carrying the frame leaves the die scheduler, or any port releases it) number fewer than
-``num_frames - (num_channels + 1)`` (at least one): the reads keep ``num_channels + 1``
-frames, one more than the sequencers can pin with half-allocated two-plane reads (a
-channel keeps its allocation turn for a two-plane read's second frame). That is 15 of 24
-frames datacenter and 1 of 4 boot. A dispatched program sends its data and releases its
-frame without waiting for any read, so it is not counted.
+one. The buffer manager's frame credits (doc/units/bufmgr.rst, "Frame credits") therefore
+keep a read share (``idn_cfg_pkg::read_frames``: 4 of 24 frames datacenter, 2 of 4 boot)
+that programs never hold: programs not yet through data-in hold at most the program pool
+(20 datacenter, 2 boot) and at most ``CFG.prog_die_frames`` (2) per die, so a die whose
+programs hold frames does not keep frames from the programs of idle dies. A read asks for
+all its frames in one request, granted whole, so no read holds part of its frames. A
+program through data-in has released its frame, so it is not counted.
 
 Bandwidth budget (datacenter)
 -----------------------------

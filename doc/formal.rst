@@ -4,13 +4,16 @@ Formal proofs of the control blocks
 SymbiYosys proves a set of small control blocks against their contract, and every proved
 property also runs as concurrent SVA in a Verilator bench under random legal stimulus. The
 properties are written from the blocks' headers, ``doc/units/common.rst`` (the common
-cells), ``doc/units/bufmgr.rst`` (the free list), ``doc/units/frontend.rst`` (the tag
-table), ``doc/units/phy_adapter.rst`` (the transmit credits) and the handshake rules of
+cells), ``doc/units/bufmgr.rst`` (the free list and the frame credits),
+``doc/units/frontend.rst`` (the tag table), ``doc/units/phy_adapter.rst`` (the transmit
+credits) and the handshake rules of
 ``doc/interfaces.rst``, not from the implementation.
 
 Blocks: ``idn_fifo_sync``, ``idn_stream_reg``, ``idn_rr_arb``, ``idn_wrr_arb``,
 ``idn_credit_cnt`` (``rtl/common``), ``idn_buf_freelist`` (``rtl/bufmgr``, with the
-``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it), ``idn_buf_bank`` (the
+``idn_fifo_sync``, ``idn_stream_arb`` and ``idn_rr_arb`` inside it), ``idn_buf_credit``
+(the buffer manager's frame economy: ``idn_buf_credit`` with the free list, connected as in
+``idn_bufmgr``, a reduced model of its allocation path), ``idn_buf_bank`` (the
 buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb``,
 ``idn_ram_1p`` and the SECDED encoder and decoder), ``idn_secded`` (the buffer words'
 SECDED code, ``idn_secded_enc`` and ``idn_secded_dec``, ``rtl/common``, at the boot width)
@@ -124,16 +127,38 @@ Properties
 
 ``idn_buf_freelist`` (boot configuration, 4 frames; tasks: 3 ports as in boot, and 2 ports)
   Assumed: releases keep valid and frame until ready, release only frames they hold (from
-  the grant pulse on) and never one frame on two ports at once. Proved: no grant and no
+  the grant pulse on) and never one frame on two ports at once; a port changes its frame
+  count (one or two) only after three cycles without a request. Proved: no grant and no
   release during the fill after reset, while ``free_frames_o`` counts up to ``num_frames``;
-  afterwards ``free_frames_o`` is ``num_frames`` minus the frames held or being granted; a
-  granted frame is never one that is held (no double allocation; with the count this also
-  means no frame is lost); the first ``num_frames`` grants after reset give frames 0, 1, 2,
-  ... in order; grants are one-hot, registered (only to a port that asked in the cycle
-  before), never to one port in two cycles in a row, and given whenever a port asks (and is
-  not granted in this cycle) while a frame is free; a port that keeps asking waits at most
-  ``NUM_ALLOC - 1`` grants to others; at most one release is accepted per cycle and a
-  pending release is never refused after the fill.
+  afterwards ``free_frames_o`` is ``num_frames`` minus the frames held, being granted, or
+  popped for a two-frame grant of the next cycle; a granted frame is never one that is held
+  and the two frames of a two-frame grant differ (no double allocation; with the count this
+  also means no frame is lost); the first ``num_frames`` frames granted after reset are 0,
+  1, 2, ... in order; grants are one-hot, registered (one frame only to a port that asked
+  for one in the cycle before, two only to a port that asked for two two cycles before),
+  never to one port in two cycles in a row, and some grant follows within two cycles
+  whenever a port asks (and is not granted in this cycle) for no more frames than are
+  free; a port that keeps asking for one frame waits at most ``NUM_ALLOC - 1`` grants to
+  others; at most one release is accepted per cycle and a pending release is never refused
+  after the fill.
+
+``idn_buf_credit`` (boot configuration; tasks: 3 ports as in boot, and 2 ports)
+  Reduced model: 4 frames, 4 dies, read share 2, program pool 2, two program frames per
+  die; the front end and two channel ports, or one; the free list replaced by its
+  contract, proved above. Assumed: requests stay, with their frame count and (front end) die, until their grant;
+  the front end asks for one frame; releases keep valid and frame until ready, release only
+  held frames and never one frame on two ports; every read frame is offered for release
+  within 8 cycles of its grant; program frames may be held for ever; the free list grants
+  frames that are free, whole, one or two cycles after its pick. Proved: grants one-hot,
+  only to a port that asks, whole and never of a held frame; program frames within the
+  program pool and within each die's credit; the credit shown for a die never above what
+  is left; a waiting request (the front end's while its die and the pool have room) passed
+  over by at most ``NUM_ALLOC - 1`` grants. Checked in the bench only (on the RTL free
+  list): no read request waits 96 cycles or more, no program request 96 cycles or more
+  while its die and the pool have room (a prove task on these bounds, with the RTL free
+  list, had not finished after 16 minutes and was stopped).
+  The deadlock argument built on these steps is in doc/units/bufmgr.rst ("Frame
+  credits").
 
 ``idn_buf_bank`` (boot data width, 64 bits; tasks: 3 ports and 2 rows, 2 ports and 4 rows)
   Assumed: rows in range; the tracked row (a free input) is constant. Proved: grants
@@ -260,6 +285,13 @@ Properties
 Results
 -------
 
+With the frame economy (``idn_buf_credit`` added, ``idn_buf_freelist`` granting one or two
+frames): ``make -j2 JOBS=2 formal formal-sim`` on a shared machine (load about 20): 53 of
+53 tasks pass and 13 of 13 benches pass. ``idn_buf_credit`` 162 s wall for the block
+(``boot_a3`` 22 s, ``boot_a2`` 52 s, ``cover`` 53 s of sby time), ``idn_buf_freelist``
+287 s (``boot_a3`` 57 s, ``boot_a2`` 99 s), ``idn_fe_tagtab`` 756 s, ``idn_secded_wide``
+379 s. The paragraphs below are of earlier runs.
+
 ``make formal`` (SymbiYosys 0.68, Yosys 0.69): 39 of 39 tasks pass. The last run was
 ``make -j4 formal formal-sim`` on a shared machine at a load of about 11 to 13 (426 s wall
 for both targets): the longest target ``idn_fe_tagtab``, 351 s wall, its ``t4`` task
@@ -279,6 +311,7 @@ idn_wrr_arb           n3_w2, n2_w3, n4_w3              abc pdr                  
 idn_credit_cnt        max5_init3, max4_init4,          smtbmc yices, k-induction  proved
                       max7_init0
 idn_buf_freelist      boot_a3, boot_a2                 abc pdr                    proved
+idn_buf_credit        boot_a3, boot_a2                 abc pdr                    proved
 idn_buf_bank          p3_r2, p2_r4                     abc pdr                    proved
 idn_secded            d64                              abc pdr (combinational)    proved
 idn_secded_wide       lin_0 .. lin_8, syn, pat         abc pdr (combinational)    proved

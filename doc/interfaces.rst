@@ -405,19 +405,20 @@ Buffer manager ``idn_bufmgr``
   req_i [NUM_PORTS]            in    buf_req_t
   rsp_valid_o [NUM_PORTS]      out   read data, in request order per port, no ready
   rsp_o [NUM_PORTS]            out   buf_rsp_t
-  alloc_req_i [NUM_ALLOC]      in    level: wants one frame
-  alloc_gnt_o [NUM_ALLOC]      out   one-cycle grant, one port per cycle
-  alloc_frame_o                out   frame id, valid with the grant
-  alloc_chain_i [C]            in    level: channel c has a one-plane read in flight, so
-                                     its frame requests may not come in pairs
+  alloc_req_i [NUM_ALLOC]      in    level: wants frames, held until the grant
+  alloc_two_i [NUM_ALLOC]      in    the request is for two frames (a two-plane read;
+                                     0 on port 0), held with it
+  alloc_die_i                  in    die of port 0's program frame, held with it
+  alloc_gnt_o [NUM_ALLOC]      out   one-cycle grant of the whole request, one port per
+                                     cycle
+  alloc_frame_o [2]            out   frame ids, valid with the grant: [0] the first
+                                     (plane 0), [1] the second of a two-frame grant
   free_valid_i [NUM_ALLOC]     in    return a frame
   free_ready_o [NUM_ALLOC]     out
   free_frame_i [NUM_ALLOC]     in
-  prog_disp_valid_i [C]        in    a program op accepted by sequencer c (one cycle)
-  prog_disp_two_i [C]          in    that op is two-plane
-  prog_disp_frame_i [C]        in    its frames, plane 1 and plane 0
+  prog_credit_o [num_dies]     out   level per die: the die may take a program frame
   free_frames_o                out   count of free frames
-  prog_frames_o                out   frames held by programs not yet dispatched
+  prog_frames_o                out   frames held by programs not yet through data-in
   ecc_corr_o [buf_banks]       out   pulse per bank: a read word had a corrected error
   ecc_err_o [buf_banks]        out   pulse per bank: a read word had a double-bit error
   ============================ ===== ===================================================
@@ -425,10 +426,14 @@ Buffer manager ``idn_bufmgr``
   Port map at the top: ports 0..C-1 the PHY adapters, C..C+L-1 the codec lanes, C+L the
   correction unit, C+L+1 the DMA buffer writer (host to buffer), C+L+2 the DMA buffer
   reader. Alloc/free port 0 the front end, 1..C the channel sequencers. Frame credits
-  (doc/units/bufmgr.rst, "Frame credits"): programs not yet dispatched hold at most
-  ``num_frames - 2`` frames; a sequencer that needs a second frame for a two-plane read asks
-  for it within two cycles after the grant of the first. ``alloc_chain_i`` comes from the
-  die scheduler's ``chan_rd_one_o``. A requester keeps
+  (doc/units/bufmgr.rst, "Frame credits"): a request asks for all its frames (one, or two
+  for a two-plane read) and is granted whole; requests are taken one at a time in round
+  robin. The frames of programs not yet through data-in (granted, not released) number at
+  most ``CFG.prog_die_frames`` per die and ``idn_cfg_pkg::prog_pool_frames`` in all; the
+  read share ``idn_cfg_pkg::read_frames`` (two per four channels, two at least) is never
+  held by programs. The front end takes a program for a die only while
+  ``prog_credit_o`` shows the die's credit. Frame requests stay until their grant. A
+  requester keeps
   its outstanding reads within its own receive space: responses cannot be stalled.
   Read latency is at least 4 cycles (port stage, grant register, request register, RAM)
   and bounded by the arbitration; after reset every bank first scrubs its rows (its depth
@@ -493,8 +498,10 @@ Channel sequencer ``idn_chan_seq``
   pop_valid_o/ready_i, pop_o   out   phy_op_t to the adapter
   pevt_valid_i, pevt_i         in    phy_evt_t from the adapter
   rb_n_i [dies_per_channel]    in    synchronized R/B
-  alloc_req_o                  out   frame allocation (reads, before data out)
-  alloc_gnt_i, alloc_frame_i   in
+  alloc_req_o                  out   frame allocation (reads, before data out), held
+                                     until the grant
+  alloc_two_o                  out   the request is for two frames (two-plane read)
+  alloc_gnt_i, alloc_frame_i   in    whole grant; alloc_frame_i [2], [0] plane 0
   free_valid_o/ready_i         out   frame release (programs, after data in)
   free_frame_o                 out
   chan_rst_o                   out   pulse: a channel reset started (a bus fault,
@@ -530,8 +537,8 @@ Die scheduler ``idn_die_sched``
   done_valid_o/ready_i         out   nand_done_t to the front end (all channels merged)
   done_o                       out
   chan_rd_one_o [C]            out   level: a one-plane read of a die of channel c is
-                                     dispatched and has no done (to the buffer manager's
-                                     alloc_chain_i)
+                                     dispatched and has no done (not used at the top:
+                                     frame requests carry their frame count)
   ============================ ===== ===================================================
 
   ``op_o.cache_next`` is set only when the die's queue holds the continuation (a read
@@ -726,7 +733,10 @@ Front end ``idn_frontend``
   enc_job_o                    out
   codec_rsp_valid_i/ready_o    in    codec_rsp_t
   codec_rsp_i                  in
-  alloc_req_o                  out   frame allocation (programs)
+  alloc_req_o                  out   frame allocation (programs), one frame, held until
+                                     the grant
+  alloc_die_o                  out   die of the program, held with the request
+  prog_credit_i [num_dies]     in    the buffer manager's program credit per die
   alloc_gnt_i, alloc_frame_i   in
   free_valid_o/ready_i         out   frame release (reads, after the host copy)
   free_frame_o                 out

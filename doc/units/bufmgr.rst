@@ -221,12 +221,16 @@ Free list
 * Reset: the FIFO starts empty; a counter pushes ids 0 .. ``num_frames - 1``, one per cycle,
   in the ``num_frames`` cycles after reset. No grant and no release happen during the fill;
   ``free_frames_o`` counts up while it runs. Nothing relies on initial values.
-* Allocation: ``alloc_req_i[a]`` is a level. One ``idn_rr_arb`` grant per cycle among the
-  requesting ports while a frame is free; the grant and the frame id are registered:
-  ``alloc_gnt_o[a]`` is a one-cycle pulse with ``alloc_frame_o`` in the same cycle. The port
-  granted in a cycle is masked in the next one, because it has not seen its grant yet; a
-  requester that lowers its level in the cycle after it sees ``alloc_gnt_o`` receives one
-  frame. A requester that keeps its level gets a frame every other cycle at most.
+* Allocation: ``alloc_req_i[a]`` is a level and ``alloc_two_i[a]`` its frame count (one or
+  two, held with the request). One ``idn_rr_arb`` pick per cycle among the requesting ports
+  whose count is in the FIFO (a two-frame request takes part only while two ids are
+  there). A pick pops one id in its cycle and, for two frames, the second in the next
+  cycle, in which no pick happens (releases only add ids, so the second pop always finds
+  one). The grant is registered: ``alloc_gnt_o[a]`` is a one-cycle pulse one cycle after
+  the last pop, with ``alloc_frame_o[0]`` (and ``alloc_frame_o[1]`` for two frames) in the
+  same cycle: a request is granted whole, never in part. The port granted in a cycle is
+  masked in that cycle, because it has not seen its grant before; a requester that lowers
+  its level in the cycle after it sees ``alloc_gnt_o`` receives one grant.
 * Release: ``free_valid_i/free_ready_o`` with ``free_frame_i``, one release accepted per
   cycle (``idn_stream_arb``, round robin). A released frame was allocated, so the FIFO has
   room for it; the ready also requires room.
@@ -236,84 +240,115 @@ Frame credits
 -------------
 
 ``idn_buf_credit`` sits between the frame requests and the free list and decides which
-request the free list sees. Alloc port 0 is the front end, which takes one frame per
-program before the program's data is fetched from the host; alloc port ``c + 1`` is the
-sequencer of channel ``c``, which takes one frame per plane of a read after tR. A program
-frame goes back after the sequencer has sent the data (program) and a read frame after the
-DMA master has written the sectors to the host (the front end releases it).
+request the free list sees. Alloc port 0 is the front end, which asks for one frame per
+program, naming the program's die (``alloc_die_i``), before the program's data is fetched
+from the host; alloc port ``c + 1`` is the sequencer of channel ``c``, which asks for the
+frames of a read after tR in one request, one frame or two (``alloc_two_i``, a two-plane
+read). A program frame goes back once the data-in of its plane has put every sector of it
+on the bus (the sequencer releases it; the die has the data from then on, and a program
+FAIL is reported, never replayed from the buffer), and a read frame once the DMA master
+has written its sectors to the host (the front end releases it).
+
+Shares, from ``idn_cfg_pkg``:
+
+====================================== ===================== =====================
+share                                  datacenter            boot
+====================================== ===================== =====================
+frames (``num_frames``)                24                    4
+read share (``read_frames``)           4                     2
+program pool (``prog_pool_frames``)    20                    2
+per die (``CFG.prog_die_frames``)      2                     2
+====================================== ===================== =====================
+
+The read share is two frames per four channels, two at least; the program pool is the
+frames less the read share.
+
+``cfg_valid`` checks at elaboration that the read share leaves room for a two-plane
+program, and that ``prog_die_frames`` is at least the plane count, at most the pool and at
+most 3 (the per-die counters are two bits).
 
 Rule
-  * Program credit: the frames granted to port 0 whose program op has not yet been accepted
-    by a channel sequencer (``prog_disp_valid_i``, per channel, with the op's frames) and
-    that were not released (a program dropped before its dispatch) number at most
-    ``num_frames - 2`` (22 datacenter, 2 boot). The two frames left are the read reserve:
-    one two-plane read.
-  * Read lock, by pairs: a channel granted a frame outside the lock takes the lock for one
-    more grant (the second frame of a two-plane read, which its sequencer asks for at
-    once). The lock ends with that grant, or when the channel has not asked for two cycles.
-    While the lock is held no other channel is passed.
-  * Chained lock while a channel mixes plane counts: ``alloc_chain_i[c]`` (the die
-    scheduler's ``chan_rd_one_o``: a one-plane read of a die of channel ``c`` is dispatched
-    and has no done) at a grant to ``c`` makes the lock a chain: it then lasts over every
-    grant of ``c`` until ``c`` has not asked for two cycles. A pair of grants can then be a
-    one-plane read's frame and the first frame of a two-plane read, and the sequencers do
-    not say which request is a second frame, so only a channel that stops asking is known
-    to hold no partial allocation.
-  * Outside the lock a channel takes a frame while one is free; a program takes one while
-    one is free, or two during a lock.
-  * One request at a time: a request is chosen (round robin among the eligible ports) and
-    passed alone to the free list until its grant. Nothing else takes a frame meanwhile, so
-    the frame count and the lock the choice used still hold when the free list grants it.
+  * Program credits: the frames granted to port 0 and not yet released (programs not yet
+    through data-in, or dropped before it) number at most ``prog_die_frames`` per die and
+    at most the program pool in all. A frame is counted from its grant, with the die the
+    request named (a table of ``num_frames`` die numbers), until its release; the release
+    is registered first, so a frame counts one cycle longer, which only delays the next
+    program grant. ``prog_credit_o[d]`` shows that die ``d`` may take one more frame; the
+    front end takes a parked program only for a die whose credit it shows (doc/units/
+    frontend.rst), so a program for a die whose programs already hold frames never holds
+    frames ahead of one for an idle die, and never waits in the front end's way.
+  * The read share is never held by programs: reads may take any free frame, programs at
+    most the pool.
+  * Whole grants: a request is for all the frames it needs (one, or two for a two-plane
+    read) and is granted in one pulse once the free list holds that many, never in part.
+    No request depends on another, so there is no lock and no timing rule between
+    requests.
+  * Order: a request is present when it is raised, and for port 0 only while its die's
+    credit and the pool have room. The present requests are taken one at a time in
+    round-robin order (``idn_rr_arb`` over the ports); the taken request is passed to the
+    free list as soon as the free list holds its frame count, and nothing else is taken
+    until its grant. While it waits, the count it waits for can only grow (frames only
+    return), and the credit and pool room of a taken program request can only grow (only
+    program grants use them). A request that stays present is taken after at most
+    ``NUM_ALLOC - 1`` others.
+  * Requests stay, with their frame count and die, until their grant: a taken request's
+    grant may already be on its way. The front end keeps a stopped program's request
+    until the grant and posts the frame with no job (the tag table releases it); the
+    sequencer's allocation state ends only at the grant.
 
-  The lock used to cover all of a channel's requests while it kept asking; under the read
-  figure's load (every frame in use most of the time) one channel then received every
-  returned frame while the other channels' buses idled (21.25 bytes per cycle). By pairs,
-  channels short of frames take turns.
+Why no mix of reads and programs deadlocks. Suppose requests wait and no frame is
+returned any more. A frame is held by (a) a program not yet through data-in, (b) a read.
+(b) returns once its data out, the codec and the DMA master have moved its sectors, which
+needs no other frame; so (b) frames all return, and eventually every frame not held by
+(a) is free. (a) frames number at most the program pool, so at least the read share
+(two or more) is then free. The taken request waits only for its frame count: a read
+asks for two at most and is granted; a program request is only taken with pool room, so
+the frames not held by programs are more than the read share and one is free. So the
+taken request is granted and the round robin takes every present request in turn: every
+read obtains its frames whatever the programs hold. Each read then completes; a program
+queued behind a read in a die queue is dispatched in turn and goes through data-in, which
+needs only the bus (kind (a) returns); the front end's next program waits at most until
+one of them has. The formal proof (below) checks the steps of the first half on a reduced
+model, with program frames held for ever.
 
-The sequencer side of the contract (``idn_chan_seq``): one die of a channel allocates at a
-time and, for a two-plane read, asks for its second frame in the second cycle after the
-grant of its first; so at most one read per channel holds one frame of two, and a channel
-that holds one is the lock holder until it has the second, unless its pair began with a
-one-plane read (then the second grant of the pair went to the next die's first plane, and
-that read's second frame is asked for outside a lock).
+Formal proof (``make formal-idn_buf_credit``, ``dv/formal/idn_buf_credit.sby``, reduced
+model): ``idn_buf_credit`` in the boot configuration (4 frames, 4 dies, read share 2, pool
+2, two program frames per die) with the front end and two channel ports (task
+``boot_a3``) and with one channel port (``boot_a2``); the free list is replaced by its
+contract, which ``formal-idn_buf_freelist`` proves (frames chosen freely among the free
+ones, granted whole one or two cycles after the pick, the granted port not picked again in
+its grant cycle, one release accepted per cycle). The environment is free within its
+contract: requests stay with their count and die until the grant, the front end asks for
+one frame, releases keep valid and frame until ready and release only held frames, every
+read frame is offered for release within 8 cycles of its grant, and program frames may be
+held for ever. Proved with ``abc pdr`` (unbounded): grants one-hot, only to a port that
+asks, whole and never of a held frame; program frames within the pool and within each
+die's credit; the credit shown for a die never above what is left; and a waiting request
+(the front end's while its die and the pool have room) passed over by at most
+``NUM_ALLOC - 1`` grants. With the pool bound, a taken read always finds its frames among
+those programs do not hold, and with the free list's proved grant of a request that fits,
+these are the steps of the argument above. The cycle bounds themselves (no read request
+waits 96 cycles, no program request 96 cycles while it has room) are not proved: a prove
+task on them (with the RTL free list) had not finished after 16 minutes and was stopped;
+they are checked only as concurrent SVA in
+``make formal-sim-idn_buf_credit`` (Verilator, the RTL free list, random legal stimulus,
+phases that hold program frames for ever, one reset under traffic), with every other
+property. The cover task reaches every frame held while a read asks, a two-frame read
+waiting with the program pool full, a two-frame grant and a program grant while reads hold
+frames.
 
-Why no mix of reads and programs deadlocks (proof sketch). Suppose frames stop being
-returned while requests wait. A frame is held by (a) a program not yet dispatched, (b) a
-dispatched program, (c) a read with all its frames, or (d) the first frame of a two-plane
-read waiting for its second. (b) returns once the sequencer has sent the data, which needs
-only the bus; (c) returns once the codec and the DMA master have moved the sectors, which
-needs no frame. So every held frame is of kind (a) or (d). Kind (a) is at most
-``num_frames - 2`` by the credit, so at least two frames are of kind (d) or free. At most
-one read is of kind (d), and it belongs to the lock holder: a channel becomes partial only
-by a grant, grants go only to the lock holder while a lock is held, and a lock ends only
-at the second grant of a pair on a channel whose reads are all two-plane (whose grants
-therefore pair up by read: one die of a channel allocates at a time and keeps the request
-for its second frame) or when the holder has not asked for two cycles (a partial read asks
-at once). So at least one frame is free or of kinds (b) and (c), and the holder's read gets
-the next free frame (nothing else may take it during the lock, a program needs two); it
-completes, kind (c). Before the chained lock, a pair that began with a one-plane read's
-frame could end the lock after the first frame of a two-plane read: two channels then
-each held one frame of the last two while the other frames waited in kind (a), and the
-boot ``random`` test (seed 1) stopped there once the buffer's read latency grew by one
-cycle. A rule that let such a channel alone take the last frame (pending pairs) was
-tried and measured 21.26 bytes per cycle on the read figure: the channel, still asking
-for its other dies, stayed pending and took every returned frame again, so it was taken
-out; the chain is limited to channels with a one-plane read in flight, so the read
-figure's two-plane reads keep the lock by pairs. One case is not covered: a two-plane
-read cut by a flush or an abort between its two grants, whose channel then asks again at
-once with only two-plane reads in flight, shifts the pairing by one until the channel
-stops asking. This is a proof sketch, not a formal proof. Hence reads
-always obtain their frames, every die finishes its in-flight read, and the programs
-queued behind reads in the die queues are dispatched in turn
-(kind (a) becomes (b)); the front end's next program waits at most until one of them is
-dispatched.
+Cost: a grant every three cycles at most (four for two frames); a NAND page takes
+thousands of cycles, so the grant rate does not limit throughput. A taken request that
+waits for frames holds up the requests behind it (the taken one is the oldest in the round
+robin), for as long as a read in progress takes to return a frame.
 
-Cost: a grant every three cycles at most, and a read lock from a channel's first grant to
-its second (or two cycles without a request), or, while the channel has a one-plane read
-in flight, until it stops asking; a NAND page takes thousands of cycles, so the grant rate
-does not limit throughput, but a chained lock can keep returned frames from other
-channels while the holder's dies still ask. Boot has four
-frames: two programs can wait in a die queue at once, so two-plane programs merge there too.
+The program path checked for use of frames after data-in: the sequencer releases a
+program's frame once its plane's ``PEV_DIN_END`` events are all in; the PHY adapter sends
+``PEV_DIN_END`` after the sector's last beat has left it for the PHY (every word of the
+sector read from the buffer before), with the double-bit buffer-ECC flag in the event,
+and the sequencer decides on FFh instead of the confirm from that flag alone; nothing
+reads a program's frame after its data-in (read in ``idn_phy_tx``,
+``idn_seq_die_frames`` and ``idn_seq_die_flow``; no test targets it).
 
 Assertions
 ----------
@@ -324,10 +359,48 @@ answering a port per cycle, bank grants one-hot and only to requesters, bank row
 free list: a bitmap of allocated frames (assertion code only) checks that a frame is never
 freed twice nor allocated while allocated, freed ids in range, release valid held and stable,
 one-hot grants, no allocation from an empty list, no push into a full list, count in range.
-The FIFO and arbiter cells carry their own (overflow, underflow, one-hot).
+The free list also checks that the second pop of a two-frame grant happens alone and for
+one port. Frame credits: one request passed at a time, grants only to the taken request,
+the taken request one-hot and held (with its frame count and, for the front end, its die)
+until its grant, one release per cycle, program frames within the pool, per die within
+``prog_die_frames``, their count equal to the frames marked held, a program frame never
+granted while held and a program grant only with room; at the buffer manager's ports,
+requests held with their frame count until the grant, the front end asking for one frame
+of a die in range. Front end: pops one-hot and only for a die with credit, pushes of a die
+in range, the frame request held until its grant. The FIFO and arbiter cells carry their
+own (overflow, underflow, one-hot).
 
 What was run
 ------------
+
+On the RTL with the per-die program credits, the read share and whole grants (seed 1):
+
+* ``make lint`` (both configurations, Verilator ``-Wall``, slang, the bench lint, Verible's
+  format check) and ``make elab-boot-top``: pass. ``make elab-datacenter-top`` was not run.
+* ``make formal formal-sim``: 53 of 53 tasks and 13 of 13 benches pass, the new
+  ``idn_buf_credit`` proof and bench and the free list's updated ones included (see
+  doc/formal.rst).
+* ``make test-top-boot``: 81 of 82 runs pass; ``top-boot-cache_program`` fails as listed in
+  the known failures (no 15h at dies 2 and 3). Boot figures (no targets):
+  ``program_2plane_bytes_per_cycle_boot`` 1.20 (1.36 on the tree before; 0.55 on this RTL
+  before the front end kept a die's pair together), ``read_2plane_cache_bytes_per_cycle_boot``
+  1.74, ``random_4k_dq_busy_percent_boot`` 17.11.
+* Datacenter (``build/top_datacenter``, no coverage): ``top-datacenter-fig_program_2plane``
+  gives ``program_2plane_bytes_per_cycle`` 25.84 (24.81 before; completed 25.57, first post
+  to last completion 24.12, ``axi_reads_outstanding_peak`` 32); the same with
+  ``TOP_ARGS=+FIG_FILL_DIE_FIRST`` (run as ``build/top_datacenter/sim
+  +TEST=fig_program_2plane +FIG_FILL_DIE_FIRST`` on that build) 25.78 (10.18 before;
+  completed 25.81, first post to last completion 23.97). ``top-datacenter-fig_random_4k``:
+  ``random_4k_dq_busy_percent`` 86.48. ``top-datacenter-fig_read_2plane``:
+  ``read_2plane_cache_bytes_per_cycle`` 26.57 (first post to last completion 26.15) and
+  ``axi_writes_outstanding_peak`` 10, one below the best listed in the known failures (11),
+  which ``dv/summarize.py`` reports as a failed figure. ``top-datacenter-smoke``,
+  ``random``, ``prog_read_errors`` and ``reset_traffic`` pass.
+* Not run on this RTL: ``make elab-datacenter-top``, the other datacenter tests, the
+  random test's other seeds in datacenter, coverage, mutants, synthesis and timing of the
+  changed units.
+
+The entries below are of earlier versions of the unit.
 
 On the RTL with the scrub, the registered grant and the chained lock (seed 1 unless
 named):
@@ -409,10 +482,10 @@ Not built yet, known limits
 * A port issues one word per cycle. A port whose request waits for a busy bank blocks its
   later requests to other banks (in-order issue).
 * Frames are returned whole: a sector slot is not reused before the rest of its frame is
-  free.
-* The program credit is global, not per channel: the front end's frame request does not
-  say which channel the program is for, and the front end takes frames for its programs
-  in acceptance order, so programs of the dies of a few channels can hold most frames
-  while the other channels' buses idle (program figure).
-* The sequencers do not say which frame request is the second frame of a two-plane read;
-  with such a flag the lock could end exactly after each read and need no chain.
+  free, and a program's credit returns with its frame, at the end of its plane's data-in,
+  not sector by sector.
+* A taken request that waits for frames holds up every request behind it in the round
+  robin (reads of other channels included) until a read in progress returns a frame.
+* The program pool bounds every program frame not yet through data-in, dispatched or not
+  (20 datacenter, 2 boot): in boot only one two-plane program holds frames at a time, so
+  the boot program workload moves fewer bytes per cycle (see "What was run").

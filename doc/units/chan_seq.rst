@@ -91,10 +91,10 @@ Channel glue (in ``idn_chan_seq``)
   ``op_ready_o`` is the addressed context's intake ready. Event routing by ``pevt_i.die``.
   A register slice (``idn_stream_reg``) in front of ``pop_o``. Frame allocation: a
   registered owner (round-robin pick) drives ``alloc_req_o`` as a level until
-  ``alloc_gnt_i``; the grant and ``alloc_frame_i`` go to the owner. When the owner still
-  requests in the cycle after its grant (the second frame of a two-plane read) it keeps
-  the turn, so at most one read per channel holds part of its frames (see the frame
-  reservation in doc/architecture.rst). Frame release and
+  ``alloc_gnt_i``, with ``alloc_two_o`` its read's plane count; the buffer manager grants
+  the request whole, and the grant with both ``alloc_frame_i`` (plane 0, plane 1) goes to
+  the owner, so no read ever holds part of its frames (doc/units/bufmgr.rst, "Frame
+  credits"). Frame release and
   completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
   Split requests: a die is asked to end its data out phase at the next sector boundary
   while another die requests the bus for a control phase. Channel reset: a bus fault

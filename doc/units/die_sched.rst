@@ -27,9 +27,9 @@ Structure
   both classes as the CAM does (planes without a done, read or not, from the pick to the
   dones), so it tells whether a one-plane read of the die is in flight (a class holding a
   read whose plane 0 alone has no done; a two-plane read whose plane 1 done came first
-  counts too). ``chan_rd_one_o[c]`` is the OR of that over the dies of channel ``c``: the
-  buffer manager's frame credits chain their read lock for such a channel
-  (doc/units/bufmgr.rst, "Frame credits").
+  counts too). ``chan_rd_one_o[c]`` is the OR of that over the dies of channel ``c``; the top
+  does not use it (the buffer manager's frame requests carry their frame count,
+  doc/units/bufmgr.rst, "Frame credits").
 
 ``idn_sched_chan`` (one per channel)
   Picks one die among the dies of the channel that have a proposal: reads first, then

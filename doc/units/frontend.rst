@@ -145,35 +145,45 @@ waits for a program.
 Program issue (``idn_fe_prog``)
 -------------------------------
 
-Accepted programs are parked by tag in a FIFO of ``num_tags`` entries
-(``idn_fifo_sync_ram``, 256 x 8 bits datacenter, 16 x 4 boot), in acceptance order. Every
-parked program holds a busy tag, so the FIFO is never full and a program never holds up
-the control unit: reads, erases and resets behind any number of programs that wait for
-frames are validated and scheduled meanwhile, and reads to other dies never wait behind
-them. The scatter list and flags are not copied into the FIFO: they are in the tag
-table's static RAM. For the program at the head the unit
+Accepted programs are parked by tag in a list per die: the control unit hands over the
+tag with the descriptor's die (``prog_die_o``). The lists share one next-tag table of
+``num_tags`` entries (flops, 256 x 8 bits datacenter, 16 x 4 boot) and keep a head, a tail
+and a non-empty flag per die; tags are unique, so a list holds one program when its head
+is its tail. Every parked program holds a busy tag, so the lists are never full and a
+program never holds up the control unit: reads, erases and resets behind any number of
+programs that wait for frames are validated and scheduled meanwhile. The scatter list
+and flags are not copied into the lists: they are in the tag table's static RAM.
+
+A program is taken from the head of a die's list only while the buffer manager shows the
+die's program credit (``credit_i``, its ``prog_credit_o``: the die's programs not yet
+through data-in hold fewer than ``CFG.prog_die_frames`` frames), round robin over the dies
+with credit in channel-interleaved order (position ``i`` is die ``(i mod channels) *
+dies_per_channel + i / channels``), so consecutive takes go to different channels and a
+die whose programs already hold frames never keeps a program of an idle die waiting.
+Programs of one die keep their acceptance order. For the program taken the unit
 
 1. reads its static fields through the tag table's read slot (``st_rd_req_o``: the tag
    table takes no event in that cycle, so the static RAM's read port serves the program
    issue unit; one cycle per program) and keeps the scatter list, ring, raw and
    ``meta_en`` in its head register;
-2. raises ``alloc_req_o`` until ``alloc_gnt_i`` and keeps ``alloc_frame_i``; a program that
-   is stopped (abort or AXI error) at the head or while it waits gives up the wait and
-   takes no frame;
+2. raises ``alloc_req_o`` with ``alloc_die_o`` until ``alloc_gnt_i`` and keeps
+   ``alloc_frame_i``; a program stopped (abort or AXI error) before the request takes no
+   frame; one stopped while it waits keeps its request until the grant (the buffer
+   manager may have taken it, its grant then on its way) and issues no job;
 3. issues one ``DMA_H2B`` job per sector ``k`` (slot ``{frame, k}``, ``sg_off = k *
    sector granules``, ``len`` = sector granules, slot granules for raw), one per cycle while
    the DMA accepts, and stops early when the tag's stop bit is set;
 4. posts ``EVT_ISSUED`` with the number of jobs issued, the frame and whether a frame was
-   taken. ``EVT_ISSUED`` and the control unit's ``EVT_INIT`` share the control source
-   queue through a round-robin merge; a program's ``EVT_ISSUED`` always follows its
-   ``EVT_INIT``.
+   taken (a stopped program's frame is released by the tag table's flow). ``EVT_ISSUED``
+   and the control unit's ``EVT_INIT`` share the control source queue through a
+   round-robin merge; a program's ``EVT_ISSUED`` always follows its ``EVT_INIT``.
 
-Programs take frames in acceptance order. Deciding them out of order would gain nothing:
-every program waits for the same pool of frames (the buffer manager's frame credits), and
-a program that waits for a frame holds nothing else. The static read of a parked program
-happens at least three cycles after its acceptance wrote the static RAM (the control
-unit's output register, then the FIFO's two cycles), and the static fields are not written
-again while the tag is busy.
+The credit seen at the take cannot fall before the request: only the front end's program
+grants use it, one program at a time. The wait in step 2 is for a free frame or for room
+in the program pool; both return without any other program (doc/units/bufmgr.rst, "Frame
+credits"). The static read of a program happens at least two cycles after its acceptance
+wrote the static RAM (the control unit's output register, then the list), and the static
+fields are not written again while the tag is busy.
 
 Tag table (``idn_fe_tagtab``)
 -----------------------------
@@ -566,8 +576,8 @@ What is not built, and known weak points
   the deepest random logic. If it fails at 400 MHz the next step is a third stage with a
   same-tag stall.
 * The control unit is one descriptor at a time (one every four cycles).
-* Programs take frames in acceptance order, one program at a time: a program's frame
-  request waits behind the frame requests of earlier programs, whatever their dies.
+* Programs take frames one program at a time: a program waiting for a free frame or for
+  room in the program pool holds up the programs of other dies behind it.
 * The per-die credits assume the scheduler frees a die-queue entry no later than the
   die's NAND completion reaches the front end.
 * A program or erase behind a read of its block waits for the read's completion to be

@@ -89,8 +89,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   whose data-in met a double-bit buffer error is not confirmed (FFh to the die instead,
   completion `ST_BUF_ECC`, the page left unprogrammed).
 - Front end that never stops on one die: scheduler commands wait in per-die lists with
-  per-die credits, and every accepted program is parked by its tag (one entry per tag)
-  while it waits for a frame, so validation and reads to other dies go on.
+  per-die credits, and every accepted program is parked by its tag in a list of its die
+  (one entry per tag) until its die has program frame credit, so validation, reads and
+  programs to other dies go on.
 - BCH per command, t from 4 to 72 (datacenter) or 4 to 8 (boot) per 1 KiB / 512 B sector:
   syndromes computed on the receive stream while the codeword is written to the buffer (no
   sector is read back for decoding), each decode sector numbered per channel on the receive
@@ -118,8 +119,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   errors corrected and counted, double-bit errors reported as `ST_BUF_ECC` or
   `SEC_BUF_ECC` and through the error interrupt), a registered request stage per port and
   a registered bank grant,
-  whole-page reservation before a transfer, and frame credits that keep a reserve for
-  reads.
+  whole-page reservation before a transfer (a read's frames granted whole in one
+  request), and frame credits: programs not yet through data-in hold at most two frames
+  per die and never the read share.
 - AXI4 master: INCR bursts that never cross 4 KiB, 32 reads and 16 writes outstanding on
   distinct IDs, a write address stage that runs ahead of the data, job entries and a write
   ID kept for completion writes (data writes never hold every entry, so a completion always
@@ -222,9 +224,9 @@ block's AXI and PHY ports.
 | `decode_latency_clean_cycles` (top, same end points) | 15 | <= 24 | top-datacenter-fig_decode_latency |
 | `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window) | 26.57 (26.15 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
 | `random_4k_dq_busy_percent` (lowest channel; data beats alone 86.26) | 86.48 | >= 80 | top-datacenter-fig_random_4k |
-| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window; 25.00 completed, 22.45 first post to last completion) | 24.81 | >= 24 | top-datacenter-fig_program_2plane |
-| the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 10.18 | >= 24 | top-datacenter-fig_program_2plane |
-| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 11 | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_read_2plane |
+| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window; 25.57 completed, 24.12 first post to last completion) | 25.84 | >= 24 | top-datacenter-fig_program_2plane |
+| the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 25.78 | >= 24 | top-datacenter-fig_program_2plane |
+| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 10 (listed best 11) | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_read_2plane |
 | `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
 | fault campaign, 28 kinds, two rounds each (boot) | no lost, duplicated, wrong or leaked item and no hang in any kind | all | test-top-boot |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
@@ -262,28 +264,24 @@ Figures below their targets:
   weights (0.00 %), but cost the two-plane cache read figure 2.25 bytes per cycle and the
   program figure 2.86 (doc/units/frontend.rst), so it was taken out. The figure is still
   measured at descriptor fetch over a short window, not in steady state at hand-over.
-- `axi_writes_outstanding_peak` 11 (target 16) under the read figure workload: at that
-  workload's data rate about three writes are in flight on average; the engine allows 16
+- `axi_writes_outstanding_peak` 10 (target 16; below the best of 11 listed in
+  `dv/known_failures.txt`, so `dv/summarize.py` reports the figure as failed) under the read
+  figure workload: at that workload's data rate about three writes are in flight on
+  average; the engine allows 16
   (15 for data, the last ID kept for completion writes). No workload that should reach 16
   is measured.
 - `codec_nand2_gates_per_gbps` 43,799 (aim 30,000 or fewer; `make syn-codec-gates` after
   `make synth-units`, on the tree of the previous release): the four Chien engines' grouped
   basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
   restructured; the figure counts four codec units only.
-- Program throughput depends on the order in which the block first receives the programs:
-  `program_2plane_bytes_per_cycle` 10.18 bytes per cycle when each die's first commands are
-  posted all at once, die after die (`make top-datacenter-fig_program_2plane
-  TOP_ARGS=+FIG_FILL_DIE_FIRST`), against the figure's 24.81 (target 24) with the first pairs posted
-  round the dies. Program frames are granted in acceptance order from one pool, so a die's
-  later pairs hold frames through its earlier pairs' tPROG while idle dies wait (per-channel
-  program frame credits are not built).
 
 Tests that fail (listed in `dv/known_failures.txt`):
 - `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
   decided when its first pair is dispatched, so a two-plane chain needs four programs
-  queued at an idle die: all four of boot's frames, where programs not yet dispatched may
-  hold two (not built: a frame request that may use the read reserve for a chain, and a
-  die queue that waits up to `merge_wait` for the next page's pair).
+  queued at an idle die: all four of boot's frames, where programs not yet through data-in
+  hold at most the program pool of two (not built: a frame request that may use the read
+  reserve for a chain, and a die queue that waits up to `merge_wait` for the next page's
+  pair).
 - `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
   injected on its second page) and 2 formed no cache program whose data-in overlapped a
   running program:
