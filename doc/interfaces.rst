@@ -501,7 +501,8 @@ Channel sequencer ``idn_chan_seq``
   alloc_req_o                  out   frame allocation (reads, before data out), held
                                      until the grant
   alloc_two_o                  out   the request is for two frames (two-plane read)
-  alloc_gnt_i, alloc_frame_i   in    whole grant; alloc_frame_i [2], [0] plane 0
+  alloc_gnt_i, alloc_frame_i   in    whole grant; alloc_frame_i plane 0's frame,
+  alloc_frame_p1_i             in    plane 1's (a two-plane read)
   free_valid_o/ready_i         out   frame release (programs, after data in)
   free_frame_o                 out
   chan_rst_o                   out   pulse: a channel reset started (a bus fault,

@@ -395,7 +395,10 @@ On the RTL with the per-die program credits, the read share and whole grants (se
   ``read_2plane_cache_bytes_per_cycle`` 26.57 (first post to last completion 26.15) and
   ``axi_writes_outstanding_peak`` 10, one below the best listed in the known failures (11),
   which ``dv/summarize.py`` reports as a failed figure. ``top-datacenter-smoke``,
-  ``random``, ``prog_read_errors`` and ``reset_traffic`` pass.
+  ``random``, ``prog_read_errors`` and ``reset_traffic`` pass. These datacenter runs were
+  made before plane 1's frame got its own sequencer port (``alloc_frame_p1_i``) and the
+  top's declarations were put back in their alignment, a change of wiring only; the boot
+  suite and lint were run again after it, with the same results and figures.
 * Not run on this RTL: ``make elab-datacenter-top``, the other datacenter tests, the
   random test's other seeds in datacenter, coverage, mutants, synthesis and timing of the
   changed units.

@@ -92,8 +92,8 @@ Channel glue (in ``idn_chan_seq``)
   A register slice (``idn_stream_reg``) in front of ``pop_o``. Frame allocation: a
   registered owner (round-robin pick) drives ``alloc_req_o`` as a level until
   ``alloc_gnt_i``, with ``alloc_two_o`` its read's plane count; the buffer manager grants
-  the request whole, and the grant with both ``alloc_frame_i`` (plane 0, plane 1) goes to
-  the owner, so no read ever holds part of its frames (doc/units/bufmgr.rst, "Frame
+  the request whole, and the grant with ``alloc_frame_i`` and ``alloc_frame_p1_i`` (plane 0's and
+  plane 1's frame) goes to the owner, so no read ever holds part of its frames (doc/units/bufmgr.rst, "Frame
   credits"). Frame release and
   completions: ``idn_stream_arb`` among the dies, the completions through a register slice.
   Split requests: a die is asked to end its data out phase at the next sector boundary

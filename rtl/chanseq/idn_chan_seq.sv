@@ -24,44 +24,45 @@ module idn_chan_seq #(
     parameter type                   phy_op_t    = logic,
     parameter type                   phy_evt_t   = logic
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // Registers
-    input idn_enc_pkg::idn_regs_t regs_i,
+    input  idn_enc_pkg::idn_regs_t                                    regs_i,
     // Operations from the die scheduler
-    input logic op_valid_i,
-    output logic op_ready_o,
-    input nand_op_t op_i,
+    input  logic                                                      op_valid_i,
+    output logic                                                      op_ready_o,
+    input  nand_op_t                                                  op_i,
     // Completions to the die scheduler
-    output logic done_valid_o,
-    input logic done_ready_i,
-    output nand_done_t done_o,
+    output logic                                                      done_valid_o,
+    input  logic                                                      done_ready_i,
+    output nand_done_t                                                done_o,
     // Phy ops to the PHY adapter
-    output logic pop_valid_o,
-    input logic pop_ready_i,
-    output phy_op_t pop_o,
+    output logic                                                      pop_valid_o,
+    input  logic                                                      pop_ready_i,
+    output phy_op_t                                                   pop_o,
     // Events from the PHY adapter
-    input logic pevt_valid_i,
-    input phy_evt_t pevt_i,
+    input  logic                                                      pevt_valid_i,
+    input  phy_evt_t                                                  pevt_i,
     // Synchronized R/B per die (1: ready)
-    input logic [CFG.dies_per_channel-1:0] rb_n_i,
+    input  logic                   [        CFG.dies_per_channel-1:0] rb_n_i,
     // Frame allocation (reads, before data out): the frames of every plane in one request
-    output logic alloc_req_o,
-    output logic alloc_two_o,
-    input logic alloc_gnt_i,
-    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    output logic                                                      alloc_req_o,
+    output logic                                                      alloc_two_o,
+    input  logic                                                      alloc_gnt_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_p1_i,
     // Frame release (programs, after data in)
-    output logic free_valid_o,
-    input logic free_ready_i,
-    output logic [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
+    output logic                                                      free_valid_o,
+    input  logic                                                      free_ready_i,
+    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
     // Channel reset started (one-cycle pulse; a bus fault, not a die time-out)
-    output logic chan_rst_o,
+    output logic                                                      chan_rst_o,
     // Dies offline (level, bit per die of the channel); bring a die back (pulse per die)
-    output logic [CFG.dies_per_channel-1:0] die_offline_o,
-    input logic [CFG.dies_per_channel-1:0] die_online_i,
+    output logic                   [        CFG.dies_per_channel-1:0] die_offline_o,
+    input  logic                   [        CFG.dies_per_channel-1:0] die_online_i,
     // Adapter flush of a channel reset (level until flush_done_i)
-    output logic flush_o,
-    input logic flush_done_i
+    output logic                                                      flush_o,
+    input  logic                                                      flush_done_i
 );
 
   import idn_enc_pkg::*;
@@ -189,6 +190,7 @@ module idn_chan_seq #(
         .alloc_two_o       (ctx_alloc_two[d]),
         .alloc_gnt_i       (ctx_alloc_gnt[d]),
         .alloc_frame_i     (alloc_frame_i),
+        .alloc_frame_p1_i  (alloc_frame_p1_i),
         .free_valid_o      (ctx_free_valid[d]),
         .free_ready_i      (ctx_free_ready[d]),
         .free_frame_o      (ctx_free_frame[d]),

@@ -25,52 +25,53 @@ module idn_seq_die_ctx #(
     parameter type                   nand_done_t = logic,
     parameter type                   phy_op_t    = logic
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // Registers
-    input idn_enc_pkg::idn_regs_t regs_i,
+    input  idn_enc_pkg::idn_regs_t                                    regs_i,
     // Operation intake (already routed to this die)
-    input logic op_valid_i,
-    output logic op_ready_o,
-    input nand_op_t op_i,
+    input  logic                                                      op_valid_i,
+    output logic                                                      op_ready_o,
+    input  nand_op_t                                                  op_i,
     // Bus: request, data phase (not a control phase), accepted op, op payload
-    output logic bus_req_o,
-    output logic bus_data_o,
-    input logic pop_fire_i,
-    output phy_op_t pop_o,
+    output logic                                                      bus_req_o,
+    output logic                                                      bus_data_o,
+    input  logic                                                      pop_fire_i,
+    output phy_op_t                                                   pop_o,
     // Another die's control phase waits for the bus: end a data out phase early
-    input logic split_i,
+    input  logic                                                      split_i,
     // Adapter events for this die
-    input logic evt_status_valid_i,
-    input logic [7:0] evt_status_i,
-    input logic evt_din_end_i,
-    input logic evt_din_ecc_i,
-    input logic evt_dout_end_i,
-    input logic evt_timeout_i,
-    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
+    input  logic                                                      evt_status_valid_i,
+    input  logic                   [                             7:0] evt_status_i,
+    input  logic                                                      evt_din_end_i,
+    input  logic                                                      evt_din_ecc_i,
+    input  logic                                                      evt_dout_end_i,
+    input  logic                                                      evt_timeout_i,
+    input  logic                   [  idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
     // Synchronized R/B of this die (1: ready)
-    input logic rb_i,
+    input  logic                                                      rb_i,
     // Frame allocation (reads)
-    output logic alloc_req_o,
-    output logic alloc_two_o,
-    input logic alloc_gnt_i,
-    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    output logic                                                      alloc_req_o,
+    output logic                                                      alloc_two_o,
+    input  logic                                                      alloc_gnt_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_p1_i,
     // Frame release (programs)
-    output logic free_valid_o,
-    input logic free_ready_i,
-    output logic [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
+    output logic                                                      free_valid_o,
+    input  logic                                                      free_ready_i,
+    output logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] free_frame_o,
     // Channel reset: a bus fault on this die's op (pulse); a channel reset starts (pulse);
     // the adapter flush has ended (pulse)
-    output logic tmo_o,
-    input logic chan_flush_i,
-    input logic flush_end_i,
+    output logic                                                      tmo_o,
+    input  logic                                                      chan_flush_i,
+    input  logic                                                      flush_end_i,
     // Offline die: reset it and bring it back (pulse); the die is offline (level)
-    input logic online_i,
-    output logic offline_o,
+    input  logic                                                      online_i,
+    output logic                                                      offline_o,
     // Completions
-    output logic done_valid_o,
-    input logic done_ready_i,
-    output nand_done_t done_o
+    output logic                                                      done_valid_o,
+    input  logic                                                      done_ready_i,
+    output nand_done_t                                                done_o
 );
 
   import idn_enc_pkg::*;
@@ -281,7 +282,7 @@ module idn_seq_die_ctx #(
       .free_pend_o   (free_pend),
       .alloc_req_i   (alloc_req_o),
       .alloc_gnt_i   (alloc_gnt_i),
-      .alloc_frame_i (alloc_frame_i),
+      .alloc_frame_i ({alloc_frame_p1_i, alloc_frame_i}),
       .alloc_done_o  (alloc_done),
       .rd_frame_o    (rd_frame),
       .rd_op_i       (cur_op),

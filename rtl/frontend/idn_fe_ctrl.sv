@@ -19,36 +19,37 @@ module idn_fe_ctrl #(
     parameter  type                   fe_stage_t  = logic,
     parameter  type                   fe_evt_t    = logic,
     parameter  type                   fe_static_t = logic,
-    localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG)
+    localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned           DIE_W       = idn_cfg_pkg::die_bits(CFG)
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Staged descriptors from the fetch unit
-    input  logic                                               stage_valid_i,
-    output logic                                               stage_ready_o,
-    input  fe_stage_t                                          stage_i,
+    input  logic                                 stage_valid_i,
+    output logic                                 stage_ready_o,
+    input  fe_stage_t                            stage_i,
     // Tag state
-    input  logic              [              CFG.num_tags-1:0] busy_i,
-    input  logic              [              CFG.num_tags-1:0] abort_pend_i,
-    output logic                                               abort_apply_o,
-    output logic                                               accept_o,
-    output logic              [                     TAG_W-1:0] accept_tag_o,
-    output fe_static_t                                         accept_static_o,
+    input  logic              [CFG.num_tags-1:0] busy_i,
+    input  logic              [CFG.num_tags-1:0] abort_pend_i,
+    output logic                                 abort_apply_o,
+    output logic                                 accept_o,
+    output logic              [       TAG_W-1:0] accept_tag_o,
+    output fe_static_t                           accept_static_o,
     // Events into the tag table (EVT_INIT, EVT_ISSUED)
-    output logic                                               evt_valid_o,
-    input  logic                                               evt_ready_i,
-    output fe_evt_t                                            evt_o,
+    output logic                                 evt_valid_o,
+    input  logic                                 evt_ready_i,
+    output fe_evt_t                              evt_o,
     // Completions of failed descriptors
-    output logic                                               cpl_valid_o,
-    input  logic                                               cpl_ready_i,
-    output idn_enc_pkg::cpl_t                                  cpl_o,
+    output logic                                 cpl_valid_o,
+    input  logic                                 cpl_ready_i,
+    output idn_enc_pkg::cpl_t                    cpl_o,
     // Accepted programs into the program issue unit
-    output logic                                               prog_valid_o,
-    output logic              [                     TAG_W-1:0] prog_tag_o,
-    output logic              [idn_cfg_pkg::die_bits(CFG)-1:0] prog_die_o,
-    input  logic                                               prog_room_i,
+    output logic                                 prog_valid_o,
+    output logic              [       TAG_W-1:0] prog_tag_o,
+    output logic              [       DIE_W-1:0] prog_die_o,
+    input  logic                                 prog_room_i,
     // Status
-    output logic                                               idle_o
+    output logic                                 idle_o
 );
 
   import idn_enc_pkg::*;
@@ -59,7 +60,6 @@ module idn_fe_ctrl #(
   localparam int unsigned NB = CFG.blocks_per_die;
   localparam int unsigned NP = CFG.pages_per_block;
   localparam int unsigned PS = CFG.page_sectors;
-  localparam int unsigned DIE_W = idn_cfg_pkg::die_bits(CFG);
   localparam int unsigned BLK_W = idn_cfg_pkg::block_bits(CFG);
   localparam int unsigned PG_W = idn_cfg_pkg::page_bits(CFG);
   localparam int unsigned CNT_W = idn_cfg_pkg::clog2_min1(PS + 1);

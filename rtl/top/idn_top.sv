@@ -55,6 +55,8 @@ module idn_top #(
   localparam int unsigned ALLOC_PORTS = NUM_CH + 1;
   localparam int unsigned ALLOC_FE = 0;
   localparam int unsigned FRAME_BITS = frame_bits(CFG);
+  localparam int unsigned DIE_BITS = die_bits(CFG);
+  localparam int unsigned NUM_DIES = num_dies(CFG);
   localparam int unsigned COUNT_BITS = $clog2(num_frames(CFG) + 1);
   localparam int unsigned BUF_BANKS = CFG.buf_banks;
 
@@ -219,27 +221,27 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Buffer manager ports
   // ---------------------------------------------------------------------------------------
-  logic                                                      buf_req_valid[  BUF_PORTS];
-  logic                                                      buf_req_ready[  BUF_PORTS];
-  buf_req_t                                                  buf_req      [  BUF_PORTS];
-  logic                                                      buf_rsp_valid[  BUF_PORTS];
-  buf_rsp_t                                                  buf_rsp      [  BUF_PORTS];
-  // Frame requests (one or two frames, granted whole) and grants; the front end's
-  // program frame names its die, taken only while the die has program credit
-  logic                                                      alloc_req    [ALLOC_PORTS];
-  logic                                                      alloc_two    [ALLOC_PORTS];
-  logic     [idn_cfg_pkg::die_bits(CFG)-1:0]                 alloc_die;
-  logic     [idn_cfg_pkg::num_dies(CFG)-1:0]                 prog_credit;
-  logic                                                      alloc_gnt    [ALLOC_PORTS];
-  logic     [                           1:0][FRAME_BITS-1:0] alloc_frame;
-  // A one-plane read of the channel is in flight (die scheduler; not used by the frame
-  // credits, whose requests carry their frame count)
-  logic                                                      chan_rd_one  [     NUM_CH];
-  logic                                                      free_valid   [ALLOC_PORTS];
-  logic                                                      free_ready   [ALLOC_PORTS];
-  logic     [                FRAME_BITS-1:0]                 free_frame   [ALLOC_PORTS];
-  logic     [                COUNT_BITS-1:0]                 free_frames;
-  logic     [                COUNT_BITS-1:0]                 prog_frames;
+  logic                                      buf_req_valid  [  BUF_PORTS];
+  logic                                      buf_req_ready  [  BUF_PORTS];
+  buf_req_t                                  buf_req        [  BUF_PORTS];
+  logic                                      buf_rsp_valid  [  BUF_PORTS];
+  buf_rsp_t                                  buf_rsp        [  BUF_PORTS];
+  // Frame requests (one or two frames, granted whole) and grants; the front end's program
+  // frame names its die, taken only while the die has program credit
+  logic                                      alloc_req      [ALLOC_PORTS];
+  logic                                      alloc_two_plane[ALLOC_PORTS];
+  logic     [  DIE_BITS-1:0]                 alloc_die;
+  logic     [  NUM_DIES-1:0]                 prog_credit;
+  logic     [           1:0][FRAME_BITS-1:0] alloc_frame;
+  logic                                      alloc_gnt      [ALLOC_PORTS];
+  // A one-plane read of the channel is in flight (die scheduler; not used here: frame
+  // requests carry their frame count)
+  logic                                      chan_rd_one    [     NUM_CH];
+  logic                                      free_valid     [ALLOC_PORTS];
+  logic                                      free_ready     [ALLOC_PORTS];
+  logic     [FRAME_BITS-1:0]                 free_frame     [ALLOC_PORTS];
+  logic     [COUNT_BITS-1:0]                 free_frames;
+  logic     [COUNT_BITS-1:0]                 prog_frames;
   // Buffer ECC events (a corrected word, a double-bit error), one bit per bank
 
   idn_bufmgr #(
@@ -257,7 +259,7 @@ module idn_top #(
       .rsp_valid_o  (buf_rsp_valid),
       .rsp_o        (buf_rsp),
       .alloc_req_i  (alloc_req),
-      .alloc_two_i  (alloc_two),
+      .alloc_two_i  (alloc_two_plane),
       .alloc_die_i  (alloc_die),
       .alloc_gnt_o  (alloc_gnt),
       .alloc_frame_o(alloc_frame),
@@ -272,7 +274,7 @@ module idn_top #(
   );
 
   // The front end asks for one program frame at a time.
-  assign alloc_two[ALLOC_FE] = 1'b0;
+  assign alloc_two_plane[ALLOC_FE] = 1'b0;
 
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
@@ -531,33 +533,34 @@ module idn_top #(
         .phy_op_t   (phy_op_t),
         .phy_evt_t  (phy_evt_t)
     ) u_chan_seq (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_core_n),
-        .regs_i       (regs),
-        .op_valid_i   (op_valid[c]),
-        .op_ready_o   (op_ready[c]),
-        .op_i         (op[c]),
-        .done_valid_o (seq_done_valid[c]),
-        .done_ready_i (seq_done_ready[c]),
-        .done_o       (seq_done[c]),
-        .pop_valid_o  (pop_valid),
-        .pop_ready_i  (pop_ready),
-        .pop_o        (pop),
-        .pevt_valid_i (pevt_valid),
-        .pevt_i       (pevt),
-        .rb_n_i       (rb_n_sync),
-        .alloc_req_o  (alloc_req[c+1]),
-        .alloc_two_o  (alloc_two[c+1]),
-        .alloc_gnt_i  (alloc_gnt[c+1]),
-        .alloc_frame_i(alloc_frame),
-        .free_valid_o (free_valid[c+1]),
-        .free_ready_i (free_ready[c+1]),
-        .free_frame_o (free_frame[c+1]),
-        .chan_rst_o   (chan_rst[c]),
-        .die_offline_o(die_offline[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
-        .die_online_i (die_online[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
-        .flush_o      (phy_flush),
-        .flush_done_i (phy_flush_done)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_core_n),
+        .regs_i          (regs),
+        .op_valid_i      (op_valid[c]),
+        .op_ready_o      (op_ready[c]),
+        .op_i            (op[c]),
+        .done_valid_o    (seq_done_valid[c]),
+        .done_ready_i    (seq_done_ready[c]),
+        .done_o          (seq_done[c]),
+        .pop_valid_o     (pop_valid),
+        .pop_ready_i     (pop_ready),
+        .pop_o           (pop),
+        .pevt_valid_i    (pevt_valid),
+        .pevt_i          (pevt),
+        .rb_n_i          (rb_n_sync),
+        .alloc_req_o     (alloc_req[c+1]),
+        .alloc_two_o     (alloc_two_plane[c+1]),
+        .alloc_gnt_i     (alloc_gnt[c+1]),
+        .alloc_frame_i   (alloc_frame[0]),
+        .alloc_frame_p1_i(alloc_frame[1]),
+        .free_valid_o    (free_valid[c+1]),
+        .free_ready_i    (free_ready[c+1]),
+        .free_frame_o    (free_frame[c+1]),
+        .chan_rst_o      (chan_rst[c]),
+        .die_offline_o   (die_offline[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
+        .die_online_i    (die_online[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
+        .flush_o         (phy_flush),
+        .flush_done_i    (phy_flush_done)
     );
 
     idn_phy_adapter #(

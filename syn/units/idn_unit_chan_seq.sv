@@ -30,7 +30,8 @@ module idn_unit_chan_seq
     output logic alloc_req_o,
     output logic alloc_two_o,
     input logic alloc_gnt_i,
-    input logic [1:0][idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input logic [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input logic [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_p1_i,
     // Frame release (programs, after data in)
     output logic free_valid_o,
     input logic free_ready_i,
@@ -69,6 +70,7 @@ module idn_unit_chan_seq
       .alloc_two_o(alloc_two_o),
       .alloc_gnt_i(alloc_gnt_i),
       .alloc_frame_i(alloc_frame_i),
+      .alloc_frame_p1_i(alloc_frame_p1_i),
       .free_valid_o(free_valid_o),
       .free_ready_i(free_ready_i),
       .free_frame_o(free_frame_o),
