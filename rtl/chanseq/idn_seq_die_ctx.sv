@@ -52,8 +52,10 @@ module idn_seq_die_ctx #(
     input  logic                                                      rb_i,
     // Frame allocation (reads)
     output logic                                                      alloc_req_o,
+    output logic                                                      alloc_two_o,
     input  logic                                                      alloc_gnt_i,
     input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_i,
+    input  logic                   [idn_cfg_pkg::frame_bits(CFG)-1:0] alloc_frame_p1_i,
     // Frame release (programs)
     output logic                                                      free_valid_o,
     input  logic                                                      free_ready_i,
@@ -267,6 +269,7 @@ module idn_seq_die_ctx #(
   // Frames: read allocation and program release.
   // ---------------------------------------------------------------------------------------
   assign alloc_req_o = (state == ST_ALLOC);
+  assign alloc_two_o = cur_op.two_plane;
 
   idn_seq_die_frames #(
       .CFG      (CFG),
@@ -279,10 +282,9 @@ module idn_seq_die_ctx #(
       .evt_din_end_i (evt_din_end_i),
       .rel_all_i     (flush_end_i || din_drop || off_rel),
       .free_pend_o   (free_pend),
-      .rd_two_plane_i(cur_op.two_plane),
       .alloc_req_i   (alloc_req_o),
       .alloc_gnt_i   (alloc_gnt_i),
-      .alloc_frame_i (alloc_frame_i),
+      .alloc_frame_i ({alloc_frame_p1_i, alloc_frame_i}),
       .alloc_done_o  (alloc_done),
       .rd_frame_o    (rd_frame),
       .rd_op_i       (cur_op),

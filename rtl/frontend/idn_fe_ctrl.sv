@@ -19,7 +19,8 @@ module idn_fe_ctrl #(
     parameter  type                   fe_stage_t  = logic,
     parameter  type                   fe_evt_t    = logic,
     parameter  type                   fe_static_t = logic,
-    localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG)
+    localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned           DIE_W       = idn_cfg_pkg::die_bits(CFG)
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -45,6 +46,7 @@ module idn_fe_ctrl #(
     // Accepted programs into the program issue unit
     output logic                                 prog_valid_o,
     output logic              [       TAG_W-1:0] prog_tag_o,
+    output logic              [       DIE_W-1:0] prog_die_o,
     input  logic                                 prog_room_i,
     // Status
     output logic                                 idle_o
@@ -58,7 +60,6 @@ module idn_fe_ctrl #(
   localparam int unsigned NB = CFG.blocks_per_die;
   localparam int unsigned NP = CFG.pages_per_block;
   localparam int unsigned PS = CFG.page_sectors;
-  localparam int unsigned DIE_W = idn_cfg_pkg::die_bits(CFG);
   localparam int unsigned BLK_W = idn_cfg_pkg::block_bits(CFG);
   localparam int unsigned PG_W = idn_cfg_pkg::page_bits(CFG);
   localparam int unsigned CNT_W = idn_cfg_pkg::clog2_min1(PS + 1);
@@ -143,6 +144,7 @@ module idn_fe_ctrl #(
   // Program parking
   logic                     prog_pend_q;
   logic      [   TAG_W-1:0] prog_tag_q;
+  logic      [   DIE_W-1:0] prog_die_q;
   logic                     prog_free;
 
   // Output registers
@@ -341,11 +343,13 @@ module idn_fe_ctrl #(
   always_ff @(posedge clk_i) begin
     if (dec_fire && dec_ok && (nop == NOP_PROGRAM)) begin
       prog_tag_q <= TAG_W'(desc.tag);
+      prog_die_q <= DIE_W'(desc.die);
     end
   end
 
   assign prog_valid_o = prog_pend_q && evt_valid_q && evt_ready_i;
   assign prog_tag_o   = prog_tag_q;
+  assign prog_die_o   = prog_die_q;
 
   // ---------------------------------------------------------------------------------------
   // State machine
