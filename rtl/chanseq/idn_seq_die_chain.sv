@@ -1,15 +1,18 @@
-// idn_seq_die_chain: cache sequence decisions of one die context. A read marked cache_next
-// waits after its tR for its continuation (the operation flow's chain wait); a program
-// marked cache_next is confirmed with 15h and waits after tCBSY. A continuation in the
-// next slot of the same kind and plane count (no retry feature write) starts the next
-// step (promote_o): for reads 31h when it is the next page of the predecessor's block on
-// every plane (rd_seq_o), else 00h-address-31h, then the predecessor's data out from the
-// cache register; for programs its own 80h..15h/10h, whose ready gives the predecessor's
-// status. Without a continuation within t_rcbsy / t_cbsy cycles (or with cache_next clear)
-// the sequence ends: 3Fh for a read inside it (end_rd_o), the plain data out for the read
-// at its head (end_plain_o), a wait for the array (SR_ARDY) for a program (end_pe_o). A
-// channel reset ends the sequence at its wait (flush_chain_o; a head read first runs its
-// data out) or before the continuation's first job (flush_start_o).
+// idn_seq_die_chain: cache sequence decisions of one die context, taken from what the next
+// slot holds when the decision is due. A read whose next slot holds a continuation at the
+// end of its tR, or that is marked cache_next, enters the operation flow's chain wait; a
+// program is confirmed with 15h when its next slot holds a continuation as the phase engine
+// reaches the confirm (pg_late_o, sampled there), and then waits after tCBSY. A
+// continuation in the next slot of the same kind and plane count (no retry feature write)
+// starts the next step (promote_o): for reads 31h when it is the next page of the
+// predecessor's block on every plane (rd_seq_o), else 00h-address-31h, then the
+// predecessor's data out from the cache register; for programs its own 80h..15h/10h, whose
+// ready gives the predecessor's status. Without a continuation in the slot the sequence
+// ends at once, or, for an op marked cache_next (the scheduler held its continuation),
+// after t_rcbsy / t_cbsy cycles: 3Fh for a read inside it (end_rd_o), the plain data out
+// for the read at its head (end_plain_o), a wait for the array (SR_ARDY) for a program
+// (end_pe_o). A channel reset ends the sequence at its wait (flush_chain_o; a head read
+// first runs its data out) or before the continuation's first job (flush_start_o).
 // Latency: decisions are combinational from the slots and the flow state; the wait count
 // loads when the flow enters its chain wait.
 // Handshakes: none (one-cycle decisions to the operation flow).
@@ -38,6 +41,7 @@ module idn_seq_die_chain #(
     // Decisions
     output logic                   rd_head_o,      // the read at ready waits
     output logic                   pg_cache_o,     // confirm the program with 15h
+    output logic                   pg_late_o,      // ... decided at the confirm
     output logic                   rd_seq_o,       // 31h alone for the next page
     output logic                   promote_o,
     output logic                   end_rd_o,
@@ -80,10 +84,13 @@ module idn_seq_die_chain #(
   // ---------------------------------------------------------------------------------------
   // Which ops take part: a read or program marked cache_next, not a preempting read.
   // ---------------------------------------------------------------------------------------
-  assign rd_head_o  = !cur_pre_i && (cur_kind_i == NOP_READ) && main_op_i.cache_next &&
-                      !cur_retry_i && cache_rd_ok;
+  assign rd_head_o  = !cur_pre_i && (cur_kind_i == NOP_READ) &&
+                      (main_op_i.cache_next || next_fits) && !cur_retry_i && cache_rd_ok;
   assign pg_cache_o = !cur_pre_i && (cur_kind_i == NOP_PROGRAM) && main_op_i.cache_next &&
                       cache_pg_ok;
+  // The phase engine samples this at the program's confirm: 15h when the continuation is in
+  // the next slot then (it arrived at any time while the program was in flight), else 10h.
+  assign pg_late_o = !cur_pre_i && (cur_kind_i == NOP_PROGRAM) && next_fits && cache_pg_ok;
   assign rd_seq_o   = (main_op_i.plane[0].block == prior_op_i.plane[0].block) &&
                       (32'(main_op_i.plane[0].page) == 32'(prior_op_i.plane[0].page) + 1) &&
                       (!main_op_i.two_plane ||
@@ -95,7 +102,7 @@ module idn_seq_die_chain #(
   // ---------------------------------------------------------------------------------------
   assign stop = !main_op_i.cache_next || (wait_q == '0) || (next_valid_i && !next_fits);
   assign flush_chain_o = wait_i && rst_req_i && (!main_read || chained_q);
-  assign promote_o = wait_i && !rst_req_i && main_op_i.cache_next && next_fits;
+  assign promote_o = wait_i && !rst_req_i && next_fits;
   assign end_rd_o = wait_i && !rst_req_i && !promote_o && stop && main_read && chained_q;
   assign end_plain_o = wait_i && main_read && !chained_q && (rst_req_i || (!promote_o && stop));
   assign end_pe_o = wait_i && !rst_req_i && !promote_o && stop && !main_read;

@@ -143,6 +143,9 @@ module idn_seq_die_ctx #(
   seq_job_e ph_job;
   opc_idx_e ph_sc_idx;
   logic ph_cache;
+  logic pg_late;  // a program confirmed now would chain (its continuation is in the slot)
+  logic ph_cf;  // the phase engine decides a program's confirm
+  logic ph_cf_cache;  // ... 15h
   logic ph_done;
   logic [1:0][FRAME_BITS-1:0] rd_frame;
   logic alloc_done;
@@ -396,6 +399,9 @@ module idn_seq_die_ctx #(
       .sc_idx_i(ph_sc_idx),
       .cache_i (ph_cache),
 
+      .cache_late_i(pg_late),
+      .cf_o        (ph_cf),
+      .cf_cache_o  (ph_cf_cache),
       .ft_default_i(ft_default),
       .split_i     (split_i),
       .abort_i     (abort || din_drop),
@@ -500,6 +506,9 @@ module idn_seq_die_ctx #(
       .ev_flush_resume_o (ev_flush_resume),
       .ev_buf_ecc_o      (ev_buf_ecc),
       .promote_o         (chain_promote),
+      .pg_late_o         (pg_late),
+      .ph_cf_i           (ph_cf),
+      .ph_cf_cache_i     (ph_cf_cache),
       .do_end_o          (do_end),
       .free_end_o        (free_end),
       .main_cont_o       (main_cont),

@@ -84,6 +84,9 @@ module idn_seq_die_flow #(
     output logic                         ev_flush_resume_o,   // reset instead of a resume
     output logic                         ev_buf_ecc_o,        // confirm dropped: buffer error
     output logic                         promote_o,           // a continuation starts
+    output logic                         pg_late_o,           // confirm with 15h now
+    input  logic                         ph_cf_i,             // a program's confirm decided
+    input  logic                         ph_cf_cache_i,       // ... 15h
     output logic                         do_end_o,            // a data out ended
     output logic                         free_end_o,          // program frames released
     output logic                         main_cont_o,         // the main program goes on
@@ -177,6 +180,7 @@ module idn_seq_die_flow #(
       .cur_retry_i  (use_retry_i),
       .rd_head_o    (rd_chain_head),
       .pg_cache_o   (pg_cache),
+      .pg_late_o    (pg_late_o),
       .rd_seq_o     (rd_seq),
       .promote_o    (chain_promote),
       .end_rd_o     (chain_end_rd),
@@ -575,6 +579,8 @@ module idn_seq_die_flow #(
       .chained_i    (main_chained),
       .rd_seq_i     (rd_seq),
       .pg_cache_i   (pg_cache),
+      .cf_i         (ph_cf_i),
+      .cf_cache_i   (ph_cf_cache_i),
       .end_rd_i     (chain_end_rd),
       .end_pe_i     (chain_end_pe),
       .ph_start_o   (ph_start),

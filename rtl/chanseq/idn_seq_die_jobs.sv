@@ -30,6 +30,8 @@ module idn_seq_die_jobs (
     input  logic                  chained_i,      // the main op is a continuation
     input  logic                  rd_seq_i,       // ... of the next page (31h)
     input  logic                  pg_cache_i,     // confirm the program with 15h
+    input  logic                  cf_i,           // the program's confirm is decided
+    input  logic                  cf_cache_i,     // ... 15h
     input  logic                  end_rd_i,       // 3Fh ends the read sequence
     input  logic                  end_pe_i,       // the last 15h's array wait
     // Job to the phase engine
@@ -167,6 +169,10 @@ module idn_seq_die_jobs (
     end
     if (ecc_ardy_i) begin
       bp_d = BP_BUF_ARDY;
+    end
+    // The confirm decides a program's busy purpose (the array program or the cache busy).
+    if (cf_i) begin
+      bp_d = cf_cache_i ? BP_CPROG : BP_PE;
     end
     if (ph_start_o) begin
       unique case (ph_job_o)

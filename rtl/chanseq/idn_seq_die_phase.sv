@@ -2,8 +2,10 @@
 // operation as phy ops, one op per accepted cycle: set features, a page read command
 // (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
 // resume), the data out of a read, a program or an erase (both planes in one phase).
-// With cache_i the last confirm of a page read is 31h (random cache read, 00h-address-31h)
-// and that of a program 15h (cache program). Command jobs end with t_wb and POP_CE_OFF.
+// With cache_i the last confirm of a page read is 31h (random cache read, 00h-address-31h).
+// A program's confirm is 15h (cache program) when cache_late_i is high as the last data-in
+// of the plane is accepted (the confirm is decided there, cf_o with cf_cache_o), else 10h.
+// Command jobs end with t_wb and POP_CE_OFF.
 // Data moves in one data phase per plane: one column address, then the sectors back to
 // back at their stride (a sector followed by the next one moves the whole stride, so the
 // column lands on the next sector); a change column (05h-E0h, 85h) only at a gap of the
@@ -32,6 +34,9 @@ module idn_seq_die_phase #(
     input  idn_seq_pkg::seq_job_e                                          job_i,
     input  idn_enc_pkg::opc_idx_e                                          sc_idx_i,
     input  logic                                                           cache_i,
+    input  logic                                                           cache_late_i,
+    output logic                                                           cf_o,
+    output logic                                                           cf_cache_o,
     input  logic                                                           ft_default_i,
     input  logic                                                           split_i,
     input  logic                                                           abort_i,
@@ -347,6 +352,11 @@ module idn_seq_die_phase #(
                            ((state_q == DO_CEOFF) && pl_end_q && !plane0_last));
   assign idle_o = (state_q == PH_IDLE);
 
+  // A program's confirm is decided as the engine enters it (the confirm op then stays
+  // stable until the bus takes it).
+  assign cf_o = (state_d == PG_CMD2) && (state_q != PG_CMD2);
+  assign cf_cache_o = cache_late_i;
+
   // ---------------------------------------------------------------------------------------
   // Position: address cycle, plane, sector walk.
   // ---------------------------------------------------------------------------------------
@@ -472,6 +482,8 @@ module idn_seq_die_phase #(
       if (start_i) begin
         sc_idx_q <= sc_idx_i;
         cache_q  <= cache_i;
+      end else if (cf_o) begin
+        cache_q <= cache_late_i;
       end
       p_q      <= p_d;
       rem_q    <= rem_d;

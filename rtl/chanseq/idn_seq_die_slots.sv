@@ -1,7 +1,7 @@
 // idn_seq_die_slots: operation slots and completions of one die context. The main slot
 // holds the die's operation; the preempt slot a read that preempts the main program or
 // erase; the next slot the continuation of a cache sequence (an op of the same kind that
-// the scheduler sends while the main op, marked cache_next, is in flight); the prior slot
+// the scheduler sends while the main read or program is in flight); the prior slot
 // the predecessor of a cache sequence whose data out or completion is still due after its
 // successor started (promote_i: prior <- main, main <- next). A read waiting in the
 // preempt slot moves to the main slot when the main slot empties before the read ran; an
@@ -100,11 +100,13 @@ module idn_seq_die_slots #(
 
   assign main_is_pe  = (main_op_q.plane[0].op == NOP_PROGRAM) ||
                        (main_op_q.plane[0].op == NOP_ERASE);
-  // A continuation: the main op announced it (cache_next), same kind, not a preempt read;
-  // not while completions leave (the main op may end: the op then waits for the main
-  // slot).
+  // A continuation: the same kind as a main read or program that is not a preempting read,
+  // not itself a preempting read; not while completions leave (the main op may end: the op
+  // then waits for the main slot). The scheduler may send it at any time while the main op
+  // is in flight; it chains if it is in the slot when the chain decision is due, else it
+  // runs as a plain op once the main op has ended.
   assign main_cache  = ((main_op_q.plane[0].op == NOP_READ) ||
-                        (main_op_q.plane[0].op == NOP_PROGRAM)) && main_op_q.cache_next;
+                        (main_op_q.plane[0].op == NOP_PROGRAM)) && !main_op_q.preempt;
   assign to_next     = main_valid_q && main_cache && !next_valid_q && !op_i.preempt &&
                        (op_i.plane[0].op == main_op_q.plane[0].op) && !done_active_i;
   assign to_main = !main_valid_q && !pre_valid_q && !next_valid_q;
