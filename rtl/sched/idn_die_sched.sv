@@ -199,6 +199,7 @@ module idn_die_sched #(
         .susp_ok_i        (susp_ok),
         .read_pass_max_i  (regs_i.read_pass_max),
         .merge_wait_i     (regs_i.merge_wait),
+        .read_merge_wait_i(regs_i.read_merge_wait),
         .push_valid_i     (push_valid[d]),
         .push_ready_o     (push_ready[d]),
         .push_cmd_i       (cmd_i),

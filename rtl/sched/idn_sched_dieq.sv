@@ -7,12 +7,16 @@
 // two-plane operation. A read proposed while the die runs a program or erase (and suspend
 // is usable) goes as a preempting read. Ageing: each queued program or erase counts the
 // younger reads dispatched before it; at read_pass_max_i no younger read passes it. A
-// program or erase alone at an idle die waits up to merge_wait_i cycles for its partner.
-// Chains: a read (or program) at the head with the next read (or the next page's program)
-// of the same plane count queued behind it, and no other kind between, goes with
-// prop_cache_o (the op's cache_next); the continuation is then the die's next proposal and
-// may go while its predecessor is in flight (a second CAM class), ignoring the CAM's hits
-// on the chain's own operations. No preempting read enters a program chain.
+// program or erase alone at an idle die waits up to merge_wait_i cycles for its partner, a
+// lone read up to read_merge_wait_i cycles.
+// Chains: after a read without retry index (or a program) leaves for an idle die, the die's
+// next proposal is its continuation (the next read, or the next page's program of the
+// block, of the same plane count) whenever it reaches the head while the op is in flight:
+// it goes into the CAM's second class, ignoring the CAM's hits on the chain's own
+// operations, and the sequencer decides at the confirm whether it chains. prop_cache_o
+// (the op's cache_next) says that the continuation was queued when the op left. A queued
+// read closes a program chain that has no continuation yet, so that it may preempt; no
+// preempting read enters a program chain that has one.
 // Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
 // that a pick never uses stale entry positions. A push is seen the next cycle.
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
@@ -30,6 +34,8 @@ module idn_sched_dieq #(
     input logic [7:0] read_pass_max_i,
     // Cycles a lone program or erase at an idle die waits for its other-plane partner
     input logic [15:0] merge_wait_i,
+    // Cycles a lone read at an idle die waits for its other-plane partner
+    input logic [15:0] read_merge_wait_i,
     // Commands in
     input logic push_valid_i,
     output logic push_ready_o,
@@ -187,10 +193,15 @@ module idn_sched_dieq #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Chain state: the last dispatched op chained (cache_next), with its key and plane count.
-  // The CAM has two classes of two entries; a chain puts each op into the free one, so a
-  // continuation goes while at most one op of the die is in flight. main_busy follows the
-  // main class from the dones (the CAM reports the preempting class and emptiness only).
+  // Chain state: the chain is open (chain_q) after a read without retry index or a program
+  // left for an idle die, or after a continuation: its continuation is offered whenever it
+  // reaches the head, with the key and plane count of the last op. seq_q: a continuation
+  // went, or was announced (the last op's cache_next, cache_last_q); the die then runs a
+  // cache sequence that no read preempts. A queued read closes a program chain whose next
+  // page was not announced (the read would wait for the whole chain). The CAM has two
+  // classes of two entries; a chain puts each op into the free one, so a continuation goes
+  // while at most one op of the die is in flight. main_busy follows the main class from the
+  // dones (the CAM reports the preempting class and emptiness only).
   // ---------------------------------------------------------------------------------------
   // The fields of an entry that decide whether it continues a chain.
   typedef struct packed {
@@ -202,10 +213,14 @@ module idn_sched_dieq #(
 
   ord_t                     ord                                                        [DEPTH];
   logic                     chain_q;
+  logic                     seq_q;
+  logic                     cache_last_q;
   logic                     chain_two_q;
   ord_t                     chain_key_q;
   logic                     chain_slot;  // a continuation may go now
   logic                     head_follows;  // entry 0 continues the chain
+  logic                     chain_pg;  // the open chain is a program chain
+  logic                     any_rd;  // a read is queued
   logic [1:0]               main_left_q;  // planes of the main-class op without a done
   logic [1:0][TAG_BITS-1:0] main_tag_q;
   logic                     main_busy;
@@ -213,15 +228,18 @@ module idn_sched_dieq #(
 
   // next continues prev: a read after a read, neither with a retry index (a cache read has
   // no retry feature writes), or a program of the next page of the same block (the same
-  // block pair for two planes).
-  function automatic logic follows(input ord_t prev, input ord_t next, input logic two);
+  // block pair for two planes). seq: a read too must be the next page of the block (a
+  // continuation offered after the op left: see head_key).
+  function automatic logic follows(input ord_t prev, input ord_t next, input logic two,
+                                   input logic seq);
     logic same_blk;
     logic next_pg;
     same_blk = two ? (prev.block[BLK_BITS-1:1] == next.block[BLK_BITS-1:1]) :
                      (prev.block == next.block);
     next_pg = ({1'b0, next.page} == ({1'b0, prev.page} + 1'b1));
     if (prev.op == NOP_READ) begin
-      return (next.op == NOP_READ) && (next.retry == '0) && (prev.retry == '0);
+      return (next.op == NOP_READ) && (next.retry == '0) && (prev.retry == '0) &&
+             (!seq || (same_blk && next_pg));
     end
     return (prev.op == NOP_PROGRAM) && (next.op == NOP_PROGRAM) && same_blk && next_pg;
   endfunction
@@ -237,10 +255,9 @@ module idn_sched_dieq #(
     end
   end
 
-  assign main_busy    = (main_left_q != '0);
-  assign cam_full     = main_busy && cam_pre_busy;
-  assign chain_slot   = chain_q && !cam_empty && !cam_full;
-  assign head_follows = valid[0] && follows(chain_key_q, ord[0], chain_two_q);
+  assign main_busy  = (main_left_q != '0);
+  assign cam_full   = main_busy && cam_pre_busy;
+  assign chain_slot = chain_q && !cam_empty && !cam_full;
 
   // ---------------------------------------------------------------------------------------
   // Ordering conditions per entry (all on registered entries).
@@ -299,6 +316,24 @@ module idn_sched_dieq #(
     end
   end
 
+  // A continuation that the last op announced (cache_next) is any read of the die, or the
+  // next page's program; one offered later only the next page of the block (a read queued
+  // behind a read of another block or page stays in the queue, where an abort still finds
+  // it). A one-plane chain does not take an entry 0 that pairs with entry 1: the pair goes
+  // two-plane once the chain has ended. A program continuation that was not announced does
+  // not pass a queued read.
+  logic head_key;  // entry 0 continues the chain's last op
+
+  assign chain_pg = (chain_key_q.op == NOP_PROGRAM);
+  assign any_rd = (is_rd != '0);
+  assign head_key = cache_last_q ? follows(
+      chain_key_q, ord[0], chain_two_q, 1'b0
+  ) : follows(
+      chain_key_q, ord[0], chain_two_q, 1'b1
+  );
+  assign head_follows = valid[0] && head_key && (chain_two_q || !other_plane[1][0]) &&
+                        (!chain_pg || cache_last_q || !any_rd);
+
   // ---------------------------------------------------------------------------------------
   // Proposal: the read candidate is unique (the oldest read); its partner is the second
   // read. The head candidate's partner is entry 1.
@@ -312,13 +347,16 @@ module idn_sched_dieq #(
   // A read goes to an idle die, beside a program or erase it suspends (not inside a program
   // chain), or as the continuation of a read chain (entry 0, following the chain's last
   // read). While a chain runs, the CAM holds only the chain's own operations, so its hits
-  // do not hold the continuation back (a read may pass a read of its block).
-  assign rd_slot_ok = cam_empty || (cam_main_pe && susp_ok_i && !chain_q) || chain_slot;
+  // do not hold the continuation back (a read may pass a read of its block). A lone read at
+  // an idle die waits for its partner first (read merge window, below).
+  logic             rd_waiting;
+
+  assign rd_slot_ok = cam_empty || (cam_main_pe && susp_ok_i && !chain_q && !seq_q) || chain_slot;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       elig_rd[i] = is_rd[i] && older_rd_none[i] && !older_rst[i] && !older_same_block[i] &&
-                   !older_aged[i] && !(cam_hit[i] && !chain_q) && rd_slot_ok &&
+                   !older_aged[i] && !(cam_hit[i] && !chain_q) && rd_slot_ok && !rd_waiting &&
                    (!chain_slot || ((i == 0) && head_follows));
     end
   end
@@ -347,8 +385,18 @@ module idn_sched_dieq #(
   assign lone_pe = is_pe[0] && (count_q == CNT_BITS'(1)) && cam_empty;
   assign merge_waiting = lone_pe && (merge_wait_q < merge_wait_i);
 
-  assign elig_head     = valid[0] && !is_rd[0] && !merge_waiting &&
-                         (cam_empty || (chain_slot && head_follows && (!chain_two_q || partner_head)));
+  // Read merge window: a read alone in the queue of an idle die waits up to
+  // read_merge_wait_i cycles for a read of the other plane of its page. A read queued behind
+  // it (its partner or not) or any other command ends the wait at once; the entry waits at
+  // most once (the count restarts when the head leaves).
+  logic               lone_rd;
+  logic [MERGE_W-1:0] rd_wait_q;
+
+  assign lone_rd = is_rd[0] && (count_q == CNT_BITS'(1)) && cam_empty;
+  assign rd_waiting = lone_rd && (rd_wait_q < read_merge_wait_i);
+
+  assign elig_head = valid[0] && !is_rd[0] && !merge_waiting &&
+                     (cam_empty || (chain_slot && head_follows && (!chain_two_q || partner_head)));
   assign partner_head = !is_rst[0] && other_plane[1][0];
 
   logic                prop_valid_d;
@@ -381,6 +429,19 @@ module idn_sched_dieq #(
     end
   end
 
+  // Read merge window count of the head entry (rm: the entries leaving, below).
+  logic [DEPTH-1:0] rm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wait_q <= '0;
+    end else if ((count_q == '0) || rm[0]) begin
+      rd_wait_q <= '0;
+    end else if (rd_waiting) begin
+      rd_wait_q <= rd_wait_q + 1'b1;
+    end
+  end
+
   // A continuation keeps the plane count of its chain: a two-plane chain needs the partner,
   // a one-plane chain leaves a partner for later.
   always_comb begin
@@ -403,14 +464,15 @@ module idn_sched_dieq #(
   // chain, and the queue holds its continuation right behind it: entry 1 for one plane,
   // entries 2 and 3 (a pair) for two planes, behind a pair at entries 0 and 1. A one-plane
   // op does not chain to an entry 1 that pairs with entry 2: that pair goes two-plane, at
-  // the head of a sequence of its own. Nothing else sits between, so a chain passes no queued command. A program chain does not grow while
-  // a read is queued (the read would wait for the whole chain: no read preempts a chain).
+  // the head of a sequence of its own. Nothing else sits between, so a chain passes no
+  // queued command. A program chain does not grow while a read is queued (the read would
+  // wait for the whole chain: no read preempts a chain).
   always_comb begin
     logic cont_one;
     logic cont_two;
-    cont_one = valid[1] && follows(ord[0], ord[1], 1'b0) && !other_plane[2][1];
+    cont_one = valid[1] && follows(ord[0], ord[1], 1'b0, 1'b0) && !other_plane[2][1];
     cont_two = valid[2] && valid[3] && other_plane[3][2] && (prop_i1_d == IDX_BITS'(1)) &&
-        follows(ord[0], ord[2], 1'b1);
+        follows(ord[0], ord[2], 1'b1, 1'b0);
     prop_cache_d = prop_valid_d && (prop_i0_d == IDX_BITS'(0)) && (cam_empty || chain_slot) &&
                    (prop_two_d ? cont_two : cont_one) && (prop_read_d || (is_rd == '0));
   end
@@ -418,7 +480,6 @@ module idn_sched_dieq #(
   // ---------------------------------------------------------------------------------------
   // Removal (pick or abort) and the collapsed next queue.
   // ---------------------------------------------------------------------------------------
-  logic [DEPTH-1:0] rm;
   logic [DEPTH-1:0] abort_hit;
   logic             removing;
 
@@ -585,7 +646,7 @@ module idn_sched_dieq #(
   assign prop_valid_o   = prop_valid_q;
   assign prop_read_o    = prop_read_q;
   assign prop_two_o     = prop_two_q;
-  assign prop_preempt_o = prop_read_q && cam_main_pe && !chain_q;
+  assign prop_preempt_o = prop_read_q && cam_main_pe && !chain_q && !seq_q;
   assign prop_cache_o   = prop_cache_q;
   assign prop_cmd_o[0]  = to_cmd(swap ? e1.key : e0.key);
   assign prop_cmd_o[1]  = to_cmd(swap ? e0.key : e1.key);
@@ -596,16 +657,33 @@ module idn_sched_dieq #(
   assign ins_pre        = main_busy;
   assign ins_pe         = (e0.key.op == NOP_PROGRAM) || (e0.key.op == NOP_ERASE);
 
-  // Chain and main-class registers. A pick starts, continues or ends the chain; an empty
-  // CAM without a pick ends it (the continuation then goes as a plain op).
+  // Chain and main-class registers. A pick of a read without retry index or of a program
+  // (not a preempting read) opens the chain, a program only while no read is queued; any
+  // other pick ends it, and so does an empty CAM without a pick (a continuation that comes
+  // later goes as a plain op). A continuation, or an op that announced one, makes the die's
+  // operations a cache sequence until the CAM empties.
+  logic chain_opens;
+
+  assign chain_opens = !prop_preempt_o && (((e0.key.op == NOP_READ) && (e0.key.retry == '0)) ||
+                                           ((e0.key.op == NOP_PROGRAM) && !any_rd));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_q     <= 1'b0;
-      chain_two_q <= 1'b0;
+      chain_q      <= 1'b0;
+      seq_q        <= 1'b0;
+      cache_last_q <= 1'b0;
+      chain_two_q  <= 1'b0;
     end else if (pick_i) begin
-      chain_q     <= prop_cache_q;
-      chain_two_q <= prop_two_q;
+      chain_q      <= chain_opens;
+      // A pick beside an op of the die that is not a preempting read is a continuation.
+      seq_q        <= prop_cache_q || (!cam_empty && !prop_preempt_o);
+      cache_last_q <= prop_cache_q;
+      chain_two_q  <= prop_two_q;
     end else if (cam_empty) begin
+      chain_q      <= 1'b0;
+      seq_q        <= 1'b0;
+      cache_last_q <= 1'b0;
+    end else if (chain_q && chain_pg && !cache_last_q && any_rd) begin
       chain_q <= 1'b0;
     end
   end
@@ -736,7 +814,9 @@ module idn_sched_dieq #(
   assert property (@(posedge clk_i) (pick_i && prop_cache_q) |->
                    (prop_two_q ? (count_q >= CNT_BITS'(4)) : (count_q >= CNT_BITS'(2))));
   assert_no_preempt_in_chain :
-  assert property (@(posedge clk_i) (pick_i && chain_q) |-> !prop_preempt_o);
+  assert property (@(posedge clk_i) (pick_i && (chain_q || seq_q)) |-> !prop_preempt_o);
+  assert_no_read_merge_wait_beside_an_op :
+  assert property (@(posedge clk_i) rd_waiting |-> (cam_empty && (count_q == CNT_BITS'(1))));
 `endif
 
 endmodule
