@@ -100,11 +100,13 @@ class idn_test_die_offline extends idn_test_base;
     env.fw.post(victim, 0);
     neighbours(d, blk, healthy);
     // Commands queued behind the stuck read: they end DIE_OFFLINE once the die is offline
-    // (the die runs one operation at a time, so none reaches it before).
+    // (the die runs one operation at a time, so none reaches it before). The read is not
+    // the other plane of the stuck read's page, which the read merge window would join to
+    // it as one two-plane read.
     begin
       idn_cmd c;
-      env.preload_page(d, blk + 1, 0, T_MIN);
-      c = env.new_read(d, blk + 1, 0, full_mask(), T_MIN);
+      env.preload_page(d, blk + 1, 3, T_MIN);
+      c = env.new_read(d, blk + 1, 3, full_mask(), T_MIN);
       env.fw.post(c, 1);
       queued.push_back(c);
       c = env.new_erase(d, blk + 2);
