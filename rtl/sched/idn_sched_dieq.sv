@@ -388,12 +388,16 @@ module idn_sched_dieq #(
   // Read merge window: a read alone in the queue of an idle die waits up to
   // read_merge_wait_i cycles for a read of the other plane of its page. A read queued behind
   // it (its partner or not) or any other command ends the wait at once; the entry waits at
-  // most once (the count restarts when the head leaves).
+  // most once (the count restarts when the head leaves). The window counts from the cycle
+  // the read is alone in the queue, while the die is busy too: a read that waited that long
+  // behind the die's operation goes as soon as the die is idle.
   logic               lone_rd;
+  logic               rd_win_open;
   logic [MERGE_W-1:0] rd_wait_q;
 
-  assign lone_rd = is_rd[0] && (count_q == CNT_BITS'(1)) && cam_empty;
-  assign rd_waiting = lone_rd && (rd_wait_q < read_merge_wait_i);
+  assign lone_rd = is_rd[0] && (count_q == CNT_BITS'(1));
+  assign rd_win_open = lone_rd && (rd_wait_q < read_merge_wait_i);
+  assign rd_waiting = rd_win_open && cam_empty;
 
   assign elig_head = valid[0] && !is_rd[0] && !merge_waiting &&
                      (cam_empty || (chain_slot && head_follows && (!chain_two_q || partner_head)));
@@ -437,7 +441,7 @@ module idn_sched_dieq #(
       rd_wait_q <= '0;
     end else if ((count_q == '0) || rm[0]) begin
       rd_wait_q <= '0;
-    end else if (rd_waiting) begin
+    end else if (rd_win_open) begin
       rd_wait_q <= rd_wait_q + 1'b1;
     end
   end
