@@ -167,7 +167,12 @@ changed, so that each side can be built and reviewed on its own.
   a chain. Every operation of a chain ends with its own ``nand_done_t``. A continuation that
   has not arrived ``t_rcbsy`` (reads) or ``t_cbsy`` (programs) cycles after the sequencer
   could use it ends the chain as if ``cache_next`` were clear; it then runs as a plain
-  operation. The block-address CAM lets a read pass a read of the same block (reads only;
+  operation. In the RTL the scheduler also sends a continuation without ``cache_next`` (the
+  next page of the same block, same kind and plane count) at any time while a read or
+  program of the die is in flight; the sequencer chains whatever its next slot holds when
+  the decision is due (the end of the read's tR, the program's confirm) and runs a
+  continuation that came later as a plain operation after its predecessor. The
+  block-address CAM lets a read pass a read of the same block (reads only;
   any pair with a program or an erase keeps its order).
 * Flush of a channel: ``idn_chan_seq.flush_o`` (level) drives ``idn_phy_adapter.flush_i``;
   ``idn_phy_adapter.flush_done_o`` (level) drives ``idn_chan_seq.flush_done_i``. While

@@ -40,7 +40,9 @@ Structure
   ``PEV_DIN_END`` count and frame releases.
 
 ``idn_seq_die_chain`` (in each die context)
-  Cache sequence decisions: which ops chain, the wait for a continuation (``t_rcbsy`` /
+  Cache sequence decisions, from what the die's next slot holds when each is due: which
+  ops chain (a read at the end of its tR; a program at its confirm, which the phase engine
+  samples as it enters the confirm), the wait for an announced continuation (``t_rcbsy`` /
   ``t_cbsy``), 31h or 00h-address-31h, and how a sequence ends (3Fh, a plain data out, a
   wait for SR_ARDY) or is cut by a channel reset.
 
@@ -109,10 +111,10 @@ Intake
 A die takes an op into its main slot when the main, preempt and next slots are empty. It
 takes a read marked ``preempt`` into the preempt slot when the main slot holds a program or
 erase. It takes an op of the main op's kind (not marked ``preempt``) into the next slot
-when the main op is a read or program marked ``cache_next`` and no completion of the die
-is leaving. Otherwise ``op_ready_o`` is low for that die (the scheduler never sends such an
-op: it dispatches to a die only after the die's dones, or a continuation after a
-``cache_next`` op). A preempt read that arrives when no program or erase is in its busy
+when the main op is a read or program that is not a preempting read and no completion of
+the die is leaving. Otherwise ``op_ready_o`` is low for that die (the scheduler never
+sends such an op: it dispatches to a die only after the die's dones, or a continuation
+while a read or program of the die is in flight, announced by ``cache_next`` or not). A preempt read that arrives when no program or erase is in its busy
 phase waits; if the program or erase ends first, the read moves to the main slot and runs
 as a normal read. An op in the next slot that does not continue the cache sequence (it
 came too late, or differs in plane count) moves to the main slot when the main op ends
@@ -121,24 +123,35 @@ and runs as the head of a new sequence.
 Cache sequences
 ---------------
 
-A read marked ``cache_next`` (no retry feature write, 31h and 3Fh valid in the opcode
-table) waits after its tR for its continuation, at most ``t_rcbsy`` cycles. When the
-continuation is in the next slot (same kind and plane count, no retry), it starts: the
+The decisions are taken from what the next slot holds when they are due, so a
+continuation that the scheduler sends at any time while its predecessor is in flight
+chains if it is there in time. A read (no retry feature write, 31h and 3Fh valid in the
+opcode table) whose next slot holds its continuation at the end of its tR, or that is
+marked ``cache_next``, waits there for its continuation: at once when it is in the slot,
+else at most ``t_rcbsy`` cycles for a ``cache_next`` read (without ``cache_next`` the wait
+ends at once). When the continuation is in the next slot (same kind and plane count, no
+retry), it starts: the
 slots shift (the main op becomes the *prior* op, the continuation the main op) and the die
 gets 31h alone when the continuation is the next page of the prior op's block on every
 plane, otherwise 00h-address-31h (two-plane: 00h-address-32h, t_dbsy, 00h-address-31h),
 then t_wb and CE off; the busy wait polls first after ``t_rcbsy`` and waits for SR_RDY.
 Then the prior op's frames are allocated and its data out runs from the cache register
 while the array reads the continuation; its dones leave, and the main op waits for its own
-continuation the same way. Without one in time (or with ``cache_next`` clear), a read in
-the sequence gets 3Fh, the same busy wait, and its own data out; the head read, which was
-read with 30h, runs its plain data out.
+continuation the same way. Without one in time (or with ``cache_next`` clear and the slot
+empty), a read in the sequence gets 3Fh, the same busy wait, and its own data out; the
+head read, which was read with 30h, runs its plain data out.
 
-A program marked ``cache_next`` (15h valid) is confirmed with 15h instead of 10h; the busy
+A program (15h valid) is confirmed with 15h instead of 10h when its next slot holds its
+continuation as the phase engine enters the confirm of the last plane (the engine samples
+the decision there and keeps the confirm op stable until the bus takes it; the operation
+flow's busy purpose follows the decision, the cache busy or the array program). The
+decision is taken after the last data-in op of the plane, so a continuation that arrives
+during the whole data-in of its predecessor chains; ``cache_next`` no longer decides the
+confirm. After a 15h the busy
 wait polls first after ``t_cbsy`` for SR_RDY (the cache register is free), the program's
-frames are released after its data in, and the die waits at most ``t_cbsy`` cycles for the
-continuation. The continuation's 80h, address, data and 15h (or 10h when it is not marked
-``cache_next``) follow; its confirm is taken once the prior program's array operation
+frames are released after its data in, and the continuation, already in the next slot,
+starts. The continuation's 80h, address, data and 15h (or 10h when its own next slot is
+empty at its confirm) follow; its confirm is taken once the prior program's array operation
 ended, so the status at its ready gives the prior op's result: SR_FAIL after a 15h,
 SR_FAILC (with SR_FAIL the main op's) after the 10h that ends the sequence, by 78h per
 plane for two-plane programs (FAIL or FAILC of each plane). A status read after a 15h
@@ -147,8 +160,11 @@ a whole page's data-in of another die can take longer than tPROG): the byte then
 SR_ARDY and FAIL is already the main op's, so the prior op takes SR_FAILC; when the last
 78h byte of the per-plane reads shows SR_ARDY (the program may have ended between the
 two reads) both planes are read again and their FAILC taken. The prior op's dones then
-leave. Without a continuation in time the sequence ends: the die is polled for SR_ARDY
-(R/B shows only the cache register), and SR_FAIL is the main op's result. Every op of a
+leave. A sequence ends with a 10h; the chain wait's end for a program (the die polled for
+SR_ARDY, R/B showing only the cache register, SR_FAIL the main op's result) is reached
+only when the continuation that was in the slot at the 15h is no longer there to start;
+nothing takes an op out of the next slot before it starts, and a channel reset at the wait
+ends the sequence first (below). Every op of a
 sequence ends with its own done; a suspend is never sent while a prior op is pending.
 
 A time-out in a sequence ends the main op and the prior op with NST_TIMEOUT; a channel
@@ -492,8 +508,10 @@ up to one sector.
 Not built
 ---------
 
-* Two-plane cache programs were not run at the top level (see Tests run); a throwaway
-  bench ran them (see Checks run).
+* A continuation that reaches the next slot after its predecessor's decision (a read's
+  end of tR, a program's confirm) does not chain; it runs as a plain op once the
+  predecessor has ended. An op marked ``cache_next`` whose continuation is not in the slot
+  at its confirm gets 10h (the program's ``t_cbsy`` wait for a late continuation is gone).
 * The two time-out counters of each die context (operation, preempting read) are 32-bit
   counters of their own; they do not share a prescaler yet.
 * Get features and read ID are not used. ``t_ceh`` (CE high between two bus phases of one
@@ -515,6 +533,15 @@ Not built
 
 Tests run
 ---------
+
+On this version (cache decisions from the next slot, with the die scheduler's late
+continuations and read merge window): ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` ran
+82 runs, all pass, cache_program among them (two-plane cache programs at the top level:
+one 15h on each two-plane die, two on each one-plane die, each with an overlapped data-in
+and a chain ended by 10h); seeds 7, 13 and 20 of cache_program, cache_read,
+fig_read_2plane, fig_program_2plane, suspend, abort and die_offline pass in boot. ``make
+lint`` and ``make elab-boot-top`` pass. The datacenter runs are in the die scheduler
+chapter.
 
 On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,

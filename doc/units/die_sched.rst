@@ -90,31 +90,59 @@ or erase that is alone in the queue of an idle die waits up to ``regs_i.merge_wa
 (the front end sends the two halves of a two-plane write one after the other, each once its
 data is copied from the host and encoded). Any other command ends the wait at once (the
 partner merges; anything else lets the entry go alone, or a read goes first), and an entry
-waits at most once. Reads never wait.
+waits at most once. Read merge window: a read that is alone in the queue of an idle die
+waits up to ``regs_i.read_merge_wait`` cycles (``REG_READ_MERGE``, reset 256; zero: no
+wait) for a read of the other plane of its page; a read queued behind it (its partner or
+not) or any other command ends the wait at once, and an entry waits at most once (the
+count restarts when the head leaves, by pick or abort). The window counts from the cycle
+the read is alone in the queue, while the die is still busy too, and holds the read only
+at an idle die: a read that was queued alone behind the die's operation for the window's
+length goes as soon as the die is idle (a firmware that keeps the next read of a die queued
+behind the running one pays no wait). The wait is a term of the read candidate's
+condition, from a registered count and the registered queue.
 
-Cache sequences: an op chains (``nand_op_t.cache_next``) when it starts at the head of the
-queue of an idle die, or continues a sequence, and the queue holds its continuation right
-behind it: for one plane, entry 1; for a two-plane op at entries 0 and 1, a two-plane pair
-at entries 2 and 3. A read continues a read when neither has a retry index (a cache read
-has no retry feature writes; any block and page of the die, sequential or random); a
-program continues a program of the previous page of the same block (the same block pair
-for two planes); erases and resets never chain. Nothing else sits between, so a sequence
-passes no queued command, and a program sequence does not grow while a read is queued
-(no read preempts a sequence's program, so the read would wait for the whole sequence).
-After the pick the die's next proposal is the continuation only: entry 0 if it continues
-the last op (the same check, against that op's fields), with the same plane count (a
-two-plane sequence needs its pair; a one-plane sequence sends entry 0 alone even if a
-partner has arrived). It is proposed while one CAM class is free and goes into that class,
-ignoring the CAM's hits, which are then the sequence's own operations (a read may pass a
-read of its block; programs of one block go in order to the one sequencer). The
-continuation may itself chain; its successor waits for a free class, that is the done of
-the op before it. The sequence ends when an op goes without ``cache_next``; if the CAM
-empties first (the continuation was aborted, or came late), the die is idle again and the
-next op goes as a plain one. The sequencer ends a sequence whose continuation does not
-come within ``t_rcbsy`` / ``t_cbsy``. A read proposed beside a program sequence is not a
-preempting read.
+Cache sequences: the die scheduler offers a continuation at any time while its predecessor
+is in flight, and the sequencer decides at the confirm whether it chains (31h or 3Fh for
+reads at the end of the predecessor's tR or cache busy, 15h or 10h for programs; see the
+channel sequencer chapter). A pick of a read without retry index or of a program, at an
+idle die or as a continuation, and not a preempting read, opens the die's chain (a
+program only while no read is queued); any other pick closes it, and so does an empty CAM
+without a pick. While the chain is open the die's only candidate is its continuation at
+entry 0, with the plane count of the last op (a two-plane chain needs its pair; a
+one-plane chain does not take an entry 0 that pairs with entry 1: that pair goes two-plane
+once the chain has ended):
 
-Preempt: a read picked while the die's CAM holds a program or erase is dispatched with
+* a continuation offered after the op left (late): the next page of the same block (the
+  same block pair for two planes), of the same kind, a read without retry index;
+* a continuation that the op announced (``nand_op_t.cache_next``, below): any read of the
+  die without retry index (sequential or random), or the next page's program.
+
+It is proposed while one CAM class is free and goes into that class, ignoring the CAM's
+hits, which are then the chain's own operations (a read may pass a read of its block;
+programs of one block go in order to the one sequencer). The continuation may itself
+chain; its successor waits for a free class, that is the done of the op before it.
+
+An op announces its continuation (``cache_next``, early binding) when it starts at the head
+of the queue of an idle die, or continues a chain, and the queue holds its continuation
+right behind it: for one plane, entry 1; for a two-plane op at entries 0 and 1, a two-plane
+pair at entries 2 and 3. Nothing else sits between, so a sequence passes no queued command.
+With ``cache_next`` the sequencer waits up to ``t_rcbsy`` / ``t_cbsy`` for the
+continuation; without it, it decides from what its next slot holds at that moment. A late
+continuation that reaches the sequencer after the decision runs there as a plain op once
+its predecessor has ended. A read queued behind a read of another block, or of another
+page, is offered only when announced: a read that stays in the queue can still be aborted
+there.
+
+Reads beside a program chain: a program chain does not grow while a read is queued (no
+read preempts a sequence's program, so the read would wait for the whole sequence). A
+read that reaches the queue while a program chain is open and no continuation was
+announced or sent closes the chain; the read may then preempt the program (the sequencer
+confirms that program with 10h, its next slot being empty). Once a continuation went, or
+was announced, the die runs a cache sequence until its CAM empties, and no read preempts
+it (a late program continuation picked in the cycle the chain closes counts as sent).
+
+Preempt: a read picked while the die's CAM holds a program or erase outside a cache
+sequence (the chain closed, no continuation announced or sent) is dispatched with
 ``preempt`` set and enters the CAM's preempting-read entries. A proposal made with the die
 busy and picked after the die's done arrived goes as a normal read.
 
@@ -164,13 +192,18 @@ Not built and known limits
 * Ageing bounds the reads that pass a queued program or erase; a program or erase that
   runs can still be suspended by preempting reads, which the sequencer bounds
   (``suspend_max``, ``resume_min``).
-* A program sequence grows only while its next program is already queued when an op is
-  proposed: with few program frames (boot: two) sequences are mostly two programs long,
-  and in datacenter a page whose successor arrives later than the merge window goes alone
-  (``op_o.cache_next`` is fixed at dispatch, while the confirm comes a page's data-in
-  later).
+* A continuation offered late chains only if it reaches the sequencer's next slot before
+  the decision (a program's confirm, the end of a read's tR); the scheduler does not know
+  when that falls, and one that comes after it runs as a plain op behind its predecessor.
+* A late read continuation is the next page of the same block only; a random cache read
+  (another block or page) forms only when the read is queued as its predecessor leaves.
 * The successor of a continuation waits for the done of the op before it (two CAM
-  classes), although the sequencer could take it earlier.
+  classes), although the sequencer could take it earlier. For reads that done comes after
+  the predecessor's data out, after the continuation's own decision point in most cases,
+  so a read chain grows past two reads only where its continuations were announced.
+* The read merge window delays every lone read at an idle die by up to
+  ``read_merge_wait`` cycles when no partner follows (firmware sets the register to zero
+  for a workload of one-plane reads).
 * Merging looks at the two oldest candidates only (the oldest two reads, or entries 0
   and 1 for programs and erases).
 * Aborts have no ready towards the front end yet: more than four aborts requested while
@@ -219,3 +252,23 @@ queued behind the head when the head is proposed; the test's programs reach the 
 one at a time, after their host copy and encoding, and no 15h on die 1 means that none of
 its programs found the next page queued behind it, within the merge window
 (``merge_wait``, 2,048 cycles) of a lone program or otherwise (not traced further).
+
+Late-bound continuations and the read merge window (this version, with the sequencer's
+decisions from its next slot): ``make lint`` (both configurations), ``make elab-boot-top``
+and ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot``: 82 of 82 runs pass, cache_program
+among them (its entry taken off dv/known_failures.txt). In cache_program (boot, seed 1)
+the one-plane dies 1 and 0 give two 15h each of five programs (two overlapped data-ins,
+two chains ended by 10h), the two-plane dies 3 and 2 one 15h each: with four frames the
+third pair of a die is copied and encoded only after the first pair's frames are free,
+too late for the second pair's confirm. Seeds 7, 13 and 20 of cache_program, cache_read,
+fig_read_2plane, fig_program_2plane, suspend, abort and die_offline (boot) pass, 21 of 21.
+Boot figures (seed 1, printed, not gated): ``program_2plane_bytes_per_cycle_boot`` 1.16
+(0.62 on the tree before), ``read_2plane_cache_bytes_per_cycle_boot`` 1.85 (1.74 before;
+confirms 30h 16, 31h 16, 3Fh 16, 32h 16: every read two-plane, every page pair read in a
+cache read), ``random_4k_dq_busy_percent_boot`` 17.11 (17.11 before; 16.20 with a first form
+of the read merge window that counted only at an idle die). die_offline queued a read of
+the other plane of its stuck read's page, which the read merge window joins to the stuck
+read as one two-plane read (both then end TIMEOUT): the test now queues a read of another
+page. No committed test targets the late offer, the chain closed by a read, or the read
+merge window directly.
+

@@ -279,11 +279,6 @@ Figures below their targets:
   program frame credits are not built).
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
-  decided when its first pair is dispatched, so a two-plane chain needs four programs
-  queued at an idle die: all four of boot's frames, where programs not yet dispatched may
-  hold two (not built: a frame request that may use the read reserve for a chain, and a
-  die queue that waits up to `merge_wait` for the next page's pair).
 - `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
   injected on its second page) and 2 formed no cache program whose data-in overlapped a
   running program:
