@@ -2,9 +2,8 @@
 // operation as phy ops, one op per accepted cycle: set features, a page read command
 // (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
 // resume), the data out of a read, a program or an erase (both planes in one phase).
-// With cache_i the last confirm of a page read is 31h (random cache read, 00h-address-31h).
-// A program's confirm is 15h (cache program) when cache_late_i is high as the last data-in
-// of the plane is accepted (the confirm is decided there, cf_o with cf_cache_o), else 10h.
+// With cache_i a page read's last confirm is 31h (00h-address-31h); a program's is 15h with
+// cache_late_i high at its last data-in (decided there: cf_o, cf_cache_o), else 10h.
 // Command jobs end with t_wb and POP_CE_OFF.
 // Data moves in one data phase per plane: one column address, then the sectors back to
 // back at their stride (a sector followed by the next one moves the whole stride, so the

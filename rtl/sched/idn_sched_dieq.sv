@@ -5,18 +5,15 @@
 // it is a program, erase or reset and the die has nothing in flight. A second queued
 // command with the same op and page to the other plane of the block joins it as a
 // two-plane operation. A read proposed while the die runs a program or erase (and suspend
-// is usable) goes as a preempting read. Ageing: each queued program or erase counts the
-// younger reads dispatched before it; at read_pass_max_i no younger read passes it. A
-// program or erase alone at an idle die waits up to merge_wait_i cycles for its partner, a
-// lone read up to read_merge_wait_i cycles.
-// Chains: after a read without retry index (or a program) leaves for an idle die, the die's
-// next proposal is its continuation (the next read, or the next page's program of the
-// block, of the same plane count) whenever it reaches the head while the op is in flight:
-// it goes into the CAM's second class, ignoring the CAM's hits on the chain's own
-// operations, and the sequencer decides at the confirm whether it chains. prop_cache_o
-// (the op's cache_next) says that the continuation was queued when the op left. A queued
-// read closes a program chain that has no continuation yet, so that it may preempt; no
-// preempting read enters a program chain that has one.
+// is usable) goes as a preempting read. Ageing: at read_pass_max_i younger reads no read
+// passes a queued program or erase. An entry alone at an idle die waits for its partner up
+// to merge_wait_i cycles (program, erase) or read_merge_wait_i cycles (read).
+// Chains: after a read without retry index or a program leaves, the die's next proposal is
+// its continuation (same kind and plane count, the next page of the block) whenever it
+// reaches the head while the op is in flight, into the CAM's second class; the sequencer
+// decides at the confirm whether it chains. prop_cache_o (cache_next): the continuation
+// was queued as the op left (then any read). A queued read closes a program chain without
+// a continuation, so that it may preempt; no read preempts a chain that has one.
 // Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
 // that a pick never uses stale entry positions. A push is seen the next cycle.
 // Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
