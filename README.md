@@ -48,9 +48,11 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   reads and erases of its block, and only those.
 - Read, program (ECC or raw), erase and reset; two-plane merging of queued commands (merge
   window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
-  chain, one- and two-plane) and one-plane cache program (15h, 10h for the last page;
-  two-plane: known issues), chained by the die scheduler into a second operation slot of
-  the die; reads ahead of programs with program and erase suspend (opcodes programmable,
+  chain, one- and two-plane) and one- and two-plane cache program (15h, 10h for the last
+  page), the continuation offered by the die scheduler into a second operation slot of the
+  die at any time while its predecessor is in flight and chained when it is there at the
+  confirm; a lone read at an idle die waits up to `read_merge_wait` for its other-plane
+  partner; reads ahead of programs with program and erase suspend (opcodes programmable,
   no default; the suspend is sent only while R/B shows the die busy and is followed by a
   status read that tells a suspended operation from one that had ended, which then keeps
   its own status and gets no resume), at
@@ -278,12 +280,7 @@ Figures below their targets:
   later pairs hold frames through its earlier pairs' tPROG while idle dies wait (per-channel
   program frame credits are not built).
 
-Tests that fail (listed in `dv/known_failures.txt`):
-- `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
-  injected on its second page) and 2 formed no cache program whose data-in overlapped a
-  running program:
-  the die scheduler sets `cache_next` when an operation is dispatched, so a page that
-  reaches the die's queue later goes alone.
+Tests that fail (listed in `dv/known_failures.txt`): none.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
