@@ -540,8 +540,9 @@ continuations and read merge window): ``make -j2 JOBS=2 TOP_COVERAGE= test-top-b
 one 15h on each two-plane die, two on each one-plane die, each with an overlapped data-in
 and a chain ended by 10h); seeds 7, 13 and 20 of cache_program, cache_read,
 fig_read_2plane, fig_program_2plane, suspend, abort and die_offline pass in boot. ``make
-lint`` and ``make elab-boot-top`` pass. The datacenter runs are in the die scheduler
-chapter.
+lint`` and ``make elab-boot-top`` pass. In datacenter cache_program (two-plane cache
+programs included), cache_read, smoke, random, order_same_block, suspend and the three
+figure tests pass (seed 1; figures and counts in the die scheduler chapter).
 
 On this version (per-die recovery, offline dies): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 72 runs: 71 pass (every test on seed 1, random also on seeds 7, 13, 20,

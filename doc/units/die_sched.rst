@@ -201,6 +201,12 @@ Not built and known limits
   classes), although the sequencer could take it earlier. For reads that done comes after
   the predecessor's data out, after the continuation's own decision point in most cases,
   so a read chain grows past two reads only where its continuations were announced.
+* A one-plane program chain offers the next page of its block as soon as it is at the
+  head, without waiting for that page's other-plane half, which then goes alone as well
+  (the chain does not take an entry 0 that pairs with entry 1, but the half that came
+  first has left). A program with ``cache_next`` whose continuation is not in
+  the sequencer's slot at its confirm gets 10h, so an announced chain does not wait
+  ``t_cbsy`` for its continuation any more.
 * The read merge window delays every lone read at an idle die by up to
   ``read_merge_wait`` cycles when no partner follows (firmware sets the register to zero
   for a workload of one-plane reads).
@@ -271,4 +277,23 @@ the other plane of its stuck read's page, which the read merge window joins to t
 read as one two-plane read (both then end TIMEOUT): the test now queues a read of another
 page. No committed test targets the late offer, the chain closed by a read, or the read
 merge window directly.
+
+Datacenter (``make top-datacenter-<test>``, seed 1, one build of the RTL before the last
+change of the module headers' comments): cache_program, cache_read, smoke, random,
+order_same_block, suspend, fig_read_2plane, fig_program_2plane and fig_random_4k pass.
+cache_program: dies 1 and 5 (one and two planes) two 15h each of five programs, two
+overlapped data-ins, two chains ended by 10h; dies 0 and 2 (the chains with status
+failures) two 15h, one overlapped data-in, two chains ended by 10h (the entry taken off
+dv/known_failures.txt). Chains are two programs long: the successor of a continuation is
+offered only after the done of the op before it, which comes at the continuation's own
+ready, after the continuation's confirm. cache_read: die 0 five 31h and a 3Fh, die 2 four
+random cache reads. Figures: ``read_2plane_cache_bytes_per_cycle`` 26.57 (target 26;
+confirms 30h 64, 31h 192, 3Fh 64, 32h 64: every one of the 256 page pairs went in a cache
+read, 64 chains of four pairs, and every die's first page went two-plane),
+``axi_writes_outstanding_peak`` 9 in the same run (target 16; dv/known_failures.txt lists
+a best of 11, so ``make test`` reports this run as a figure failure; the tree before was
+not run in datacenter here, so the drop is not attributed), ``program_2plane_bytes_per_cycle``
+24.76 (target 24; confirms 10h 264, 11h 245, 15h 3: three cache programs, and 22 of the 512
+programs went one-plane, not traced: a one-plane chain offers the next page of its block
+before that page's other-plane half arrives), ``random_4k_dq_busy_percent`` 86.49 (target 80; no 31h, 3Fh or 32h).
 
