@@ -296,4 +296,8 @@ not run in datacenter here, so the drop is not attributed), ``program_2plane_byt
 24.76 (target 24; confirms 10h 264, 11h 245, 15h 3: three cache programs, and 22 of the 512
 programs went one-plane, not traced: a one-plane chain offers the next page of its block
 before that page's other-plane half arrives), ``random_4k_dq_busy_percent`` 86.49 (target 80; no 31h, 3Fh or 32h).
+With the same build abort, die_offline, abort_before_fetch, suspend_race, suspend_aging,
+suspend_timeout, plane_status and status_fail (seed 1) and cache_program and cache_read on
+seed 7 pass in datacenter. Not run in datacenter: the rest of the suite, other seeds of
+the figure tests, coverage.
 
