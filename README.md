@@ -48,9 +48,11 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   reads and erases of its block, and only those.
 - Read, program (ECC or raw), erase and reset; two-plane merging of queued commands (merge
   window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
-  chain, one- and two-plane) and one-plane cache program (15h, 10h for the last page;
-  two-plane: known issues), chained by the die scheduler into a second operation slot of
-  the die; reads ahead of programs with program and erase suspend (opcodes programmable,
+  chain, one- and two-plane) and one- and two-plane cache program (15h, 10h for the last
+  page), the continuation offered by the die scheduler into a second operation slot of the
+  die at any time while its predecessor is in flight and chained when it is there at the
+  confirm; a lone read at an idle die waits up to `read_merge_wait` for its other-plane
+  partner; reads ahead of programs with program and erase suspend (opcodes programmable,
   no default; the suspend is sent only while R/B shows the die busy and is followed by a
   status read that tells a suspended operation from one that had ended, which then keeps
   its own status and gets no resume), at
@@ -276,17 +278,6 @@ Figures below their targets:
   restructured; the figure counts four codec units only.
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
-  decided when its first pair is dispatched, so a two-plane chain needs four programs
-  queued at an idle die: all four of boot's frames, where programs not yet through data-in
-  hold at most the program pool of two (not built: a frame request that may use the read
-  reserve for a chain, and a die queue that waits up to `merge_wait` for the next page's
-  pair).
-- `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
-  injected on its second page) and 2 formed no cache program whose data-in overlapped a
-  running program:
-  the die scheduler sets `cache_next` when an operation is dispatched, so a page that
-  reaches the die's queue later goes alone.
 - `top-boot-flush_decode_phases`: the neighbour's read that the flush cuts is now issued
   again (doc/recovery.rst, "What a flushed operation becomes") and completes SUCCESS with
   its data, so no round ends with the CHAN_RESET completion the test counts as a cut; the
