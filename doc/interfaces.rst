@@ -735,8 +735,17 @@ Front end ``idn_frontend``
                                      tag past num_tags)
   cpl_frozen_o                 out   completion ring frozen after a failed write
   cpl_err_slot_o               out   the completion slot whose write failed
-  desc_err_valid_o             out   a descriptor fetch failed (pulse)
+  desc_err_valid_o             out   a descriptor fetch failed, first failed descriptor
+                                     of its job, or a descriptor dropped for an
+                                     uncorrectable header word (pulse)
   desc_err_ring_o, _index_o    out   its ring and index
+  abort_late_o                 out   pulse: a late abort (its tag's completion queued,
+                                     or written and not yet consumed); neither applied
+                                     nor held
+  ctrl_ecc_fix_o               out   pulse: one corrected command-memory word (a count
+                                     of corrections, one per cycle)
+  desc_drop_o                  out   [7:0] descriptors dropped in this cycle (failed or
+                                     cut fetches, uncorrectable header words)
   ============================ ===== ===================================================
 
   Sub-units: ``idn_fe_fetch`` (weighted round-robin ring fetch with prefetch),

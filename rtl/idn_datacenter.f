@@ -89,6 +89,7 @@ rtl/frontend/idn_fe_desc_err.sv
 rtl/frontend/idn_fe_drr.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/recovery/idn_recovery.sv
+rtl/frontend/idn_fe_late.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv
 rtl/frontend/idn_fe_order.sv

@@ -52,7 +52,8 @@ FORMAL_RTL_idn_fe_tagtab    := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv \
                                rtl/frontend/idn_fe_pkg.sv rtl/common/idn_rr_arb.sv \
                                rtl/common/idn_stream_arb.sv rtl/common/idn_stream_reg.sv \
                                rtl/common/idn_ram_2clk.sv rtl/common/idn_ram_2p.sv \
-                               rtl/frontend/idn_fe_tagtab.sv
+                               rtl/common/idn_secded_pkg.sv rtl/common/idn_secded_enc.sv \
+                               rtl/common/idn_secded_dec.sv rtl/frontend/idn_fe_tagtab.sv
 FORMAL_RTL_idn_phy_tx       := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv \
                                rtl/common/idn_fifo_sync.sv rtl/phy/idn_scrambler.sv \
                                rtl/phy/idn_phy_tx_timing.sv rtl/phy/idn_phy_tx.sv \

@@ -19,9 +19,9 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-t4: read_slang -D FORMAL -G NUM_TAGS=4 idn_cfg_pkg.sv idn_enc_pkg.sv idn_fe_pkg.sv idn_rr_arb.sv idn_stream_arb.sv idn_stream_reg.sv idn_ram_2clk.sv idn_ram_2p.sv idn_fe_tagtab.sv idn_fe_tagtab_props.sv --top idn_fe_tagtab_props
-t16: read_slang -D FORMAL -G NUM_TAGS=16 idn_cfg_pkg.sv idn_enc_pkg.sv idn_fe_pkg.sv idn_rr_arb.sv idn_stream_arb.sv idn_stream_reg.sv idn_ram_2clk.sv idn_ram_2p.sv idn_fe_tagtab.sv idn_fe_tagtab_props.sv --top idn_fe_tagtab_props
-cover: read_slang -D FORMAL -G NUM_TAGS=4 idn_cfg_pkg.sv idn_enc_pkg.sv idn_fe_pkg.sv idn_rr_arb.sv idn_stream_arb.sv idn_stream_reg.sv idn_ram_2clk.sv idn_ram_2p.sv idn_fe_tagtab.sv idn_fe_tagtab_props.sv --top idn_fe_tagtab_props
+t4: read_slang -D FORMAL -G NUM_TAGS=4 idn_cfg_pkg.sv idn_enc_pkg.sv idn_fe_pkg.sv idn_rr_arb.sv idn_stream_arb.sv idn_stream_reg.sv idn_ram_2clk.sv idn_ram_2p.sv idn_secded_pkg.sv idn_secded_enc.sv idn_secded_dec.sv idn_fe_tagtab.sv idn_fe_tagtab_props.sv --top idn_fe_tagtab_props
+t16: read_slang -D FORMAL -G NUM_TAGS=16 idn_cfg_pkg.sv idn_enc_pkg.sv idn_fe_pkg.sv idn_rr_arb.sv idn_stream_arb.sv idn_stream_reg.sv idn_ram_2clk.sv idn_ram_2p.sv idn_secded_pkg.sv idn_secded_enc.sv idn_secded_dec.sv idn_fe_tagtab.sv idn_fe_tagtab_props.sv --top idn_fe_tagtab_props
+cover: read_slang -D FORMAL -G NUM_TAGS=4 idn_cfg_pkg.sv idn_enc_pkg.sv idn_fe_pkg.sv idn_rr_arb.sv idn_stream_arb.sv idn_stream_reg.sv idn_ram_2clk.sv idn_ram_2p.sv idn_secded_pkg.sv idn_secded_enc.sv idn_secded_dec.sv idn_fe_tagtab.sv idn_fe_tagtab_props.sv --top idn_fe_tagtab_props
 prep -top idn_fe_tagtab_props
 
 [files]
@@ -33,5 +33,8 @@ prep -top idn_fe_tagtab_props
 ../../rtl/common/idn_stream_reg.sv
 ../../rtl/common/idn_ram_2clk.sv
 ../../rtl/common/idn_ram_2p.sv
+../../rtl/common/idn_secded_pkg.sv
+../../rtl/common/idn_secded_enc.sv
+../../rtl/common/idn_secded_dec.sv
 ../../rtl/frontend/idn_fe_tagtab.sv
 idn_fe_tagtab_props.sv

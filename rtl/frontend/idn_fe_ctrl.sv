@@ -11,6 +11,9 @@
 // that its data jobs start only after EVT_INIT has entered the tag table's queue; a
 // program is decided only while the issue unit has room to park it (it parks one
 // program per tag, so it always has).
+// A descriptor whose header word (the one with the tag) had an uncorrectable error in the
+// descriptor buffer is dropped (drop_o, with its ring and index); one whose scatter word
+// had one completes ST_CTRL_ECC, ahead of every check.
 // Throughput: one descriptor every four cycles.
 // Handshakes: valid/ready on the output registers; prog_valid_o is a one-cycle event
 // sent only while prog_room_i.
@@ -21,33 +24,42 @@ module idn_fe_ctrl #(
     parameter  type                   fe_static_t = logic,
     localparam int unsigned           TAG_W       = idn_cfg_pkg::tag_bits(CFG)
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Staged descriptors from the fetch unit
-    input  logic                                 stage_valid_i,
-    output logic                                 stage_ready_o,
-    input  fe_stage_t                            stage_i,
+    input logic stage_valid_i,
+    output logic stage_ready_o,
+    input fe_stage_t stage_i,
+    input logic stage_hdr_err_i,  // header word untrusted
+    input logic stage_seg_err_i,  // scatter word untrusted
     // Tag state
-    input  logic              [CFG.num_tags-1:0] busy_i,
-    input  logic              [CFG.num_tags-1:0] abort_pend_i,
-    output logic                                 abort_apply_o,
-    output logic                                 accept_o,
-    output logic              [       TAG_W-1:0] accept_tag_o,
-    output fe_static_t                           accept_static_o,
+    input logic [CFG.num_tags-1:0] busy_i,
+    input logic [CFG.num_tags-1:0] abort_pend_i,
+    output logic abort_apply_o,
+    output logic accept_o,
+    output logic [TAG_W-1:0] accept_tag_o,
+    output fe_static_t accept_static_o,
     // Events into the tag table (EVT_INIT, EVT_ISSUED)
-    output logic                                 evt_valid_o,
-    input  logic                                 evt_ready_i,
-    output fe_evt_t                              evt_o,
+    output logic evt_valid_o,
+    input logic evt_ready_i,
+    output fe_evt_t evt_o,
     // Completions of failed descriptors
-    output logic                                 cpl_valid_o,
-    input  logic                                 cpl_ready_i,
-    output idn_enc_pkg::cpl_t                    cpl_o,
+    output logic cpl_valid_o,
+    input logic cpl_ready_i,
+    output idn_enc_pkg::cpl_t cpl_o,
+    // A failed descriptor's completion queued for a tag not in flight (one-cycle event)
+    output logic cpl_queued_o,
+    output logic [TAG_W-1:0] cpl_queued_tag_o,
+    // Descriptors dropped for an untrusted header word (one-cycle event)
+    output logic drop_o,
+    output logic [1:0] drop_ring_o,
+    output logic [idn_cfg_pkg::RING_IDX_BITS-1:0] drop_index_o,
     // Accepted programs into the program issue unit
-    output logic                                 prog_valid_o,
-    output logic              [       TAG_W-1:0] prog_tag_o,
-    input  logic                                 prog_room_i,
+    output logic prog_valid_o,
+    output logic [TAG_W-1:0] prog_tag_o,
+    input logic prog_room_i,
     // Status
-    output logic                                 idle_o
+    output logic idle_o
 );
 
   import idn_enc_pkg::*;
@@ -102,6 +114,8 @@ module idn_fe_ctrl #(
   state_e                   state_q;
   state_e                   state_d;
   fe_stage_t                staged_q;
+  logic                     hdr_err_q;
+  logic                     seg_err_q;
   desc_t                    desc;
 
   // Check results, registered in S_CHECK
@@ -139,6 +153,7 @@ module idn_fe_ctrl #(
   logic                     tag_busy;
   logic                     dec_fire;
   logic                     dec_ok;
+  logic                     cpl_load;
 
   // Program parking
   logic                     prog_pend_q;
@@ -271,7 +286,10 @@ module idn_fe_ctrl #(
 
   always_comb begin : proc_status
     dec_status = ST_SUCCESS;
-    if (op_bad_q) begin
+    if (seg_err_q) begin
+      // The scatter list cannot be trusted: no check of it means anything.
+      dec_status = ST_CTRL_ECC;
+    end else if (op_bad_q) begin
       dec_status = ST_BAD_OPCODE;
     end else if (tag_busy) begin
       dec_status = ST_TAG_BUSY;
@@ -291,15 +309,16 @@ module idn_fe_ctrl #(
     end
   end
 
-  assign dec_ok       = (dec_status == ST_SUCCESS);
-  assign evt_free     = !evt_valid_q || evt_ready_i;
-  assign cpl_free     = !cpl_valid_q || cpl_ready_i;
+  assign dec_ok = (dec_status == ST_SUCCESS);
+  assign evt_free = !evt_valid_q || evt_ready_i;
+  assign cpl_free = !cpl_valid_q || cpl_ready_i;
   // A program is decided only while the issue unit can park it; until its EVT_INIT
   // leaves, no other descriptor is decided, so that room stays.
-  assign prog_free    = (nop != NOP_PROGRAM) || prog_room_i;
-  assign dec_fire     = (state_q == S_DECIDE) && (dec_ok ? (evt_free && prog_free) : cpl_free);
+  assign prog_free = (nop != NOP_PROGRAM) || prog_room_i;
+  assign dec_fire     = (state_q == S_DECIDE) &&
+                        (hdr_err_q || (dec_ok ? (evt_free && prog_free) : cpl_free));
 
-  assign accept_o     = dec_fire && dec_ok;
+  assign accept_o = dec_fire && dec_ok && !hdr_err_q;
   assign accept_tag_o = TAG_W'(desc.tag);
 
   always_comb begin : proc_static
@@ -322,7 +341,7 @@ module idn_fe_ctrl #(
 
   // The pending abort is used up by the descriptor completed ST_ABORTED.
   always_comb begin : proc_abort_apply
-    abort_apply_o = dec_fire && (dec_status == ST_ABORTED);
+    abort_apply_o = dec_fire && !hdr_err_q && (dec_status == ST_ABORTED);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -331,7 +350,7 @@ module idn_fe_ctrl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prog_pend_q <= 1'b0;
-    end else if (dec_fire && dec_ok) begin
+    end else if (accept_o) begin
       prog_pend_q <= (nop == NOP_PROGRAM);
     end else if (evt_valid_q && evt_ready_i) begin
       prog_pend_q <= 1'b0;
@@ -339,7 +358,7 @@ module idn_fe_ctrl #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (dec_fire && dec_ok && (nop == NOP_PROGRAM)) begin
+    if (accept_o && (nop == NOP_PROGRAM)) begin
       prog_tag_q <= TAG_W'(desc.tag);
     end
   end
@@ -387,7 +406,9 @@ module idn_fe_ctrl #(
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i && stage_ready_o) begin
-      staged_q <= stage_i;
+      staged_q  <= stage_i;
+      hdr_err_q <= stage_hdr_err_i;
+      seg_err_q <= stage_seg_err_i;
     end
   end
 
@@ -399,12 +420,12 @@ module idn_fe_ctrl #(
       evt_valid_q <= 1'b0;
       cpl_valid_q <= 1'b0;
     end else begin
-      if (dec_fire && dec_ok) begin
+      if (accept_o) begin
         evt_valid_q <= 1'b1;
       end else if (evt_ready_i) begin
         evt_valid_q <= 1'b0;
       end
-      if (dec_fire && !dec_ok) begin
+      if (cpl_load) begin
         cpl_valid_q <= 1'b1;
       end else if (cpl_ready_i) begin
         cpl_valid_q <= 1'b0;
@@ -413,17 +434,19 @@ module idn_fe_ctrl #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (dec_fire && dec_ok) begin
+    if (accept_o) begin
       evt_q       <= '0;
       evt_q.kind  <= EVT_INIT;
       evt_q.tag   <= TAG_W'(desc.tag);
+      // The operation, for the flow's own copy in the progress record.
+      evt_q.code  <= 3'(nop);
       // Erase and reset expect no sector result, whatever their descriptor's mask holds.
       evt_q.count <= (nop == NOP_PROGRAM) ? CNT_W'(PS) : (has_data ? nsec_q : '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dec_fire && !dec_ok) begin
+    if (cpl_load) begin
       cpl_q            <= '0;
       cpl_q.tag        <= desc.tag;
       cpl_q.status     <= dec_status;
@@ -433,11 +456,19 @@ module idn_fe_ctrl #(
     end
   end
 
-  assign evt_valid_o = evt_valid_q;
-  assign evt_o       = evt_q;
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o       = cpl_q;
-  assign idle_o      = (state_q == S_IDLE) && !evt_valid_q && !cpl_valid_q;
+  // A failed descriptor completes; a dropped one (untrusted tag) completes nothing.
+  assign cpl_load         = dec_fire && !dec_ok && !hdr_err_q;
+  assign cpl_queued_o     = cpl_load && !tag_busy;
+  assign cpl_queued_tag_o = TAG_W'(desc.tag);
+  assign drop_o           = dec_fire && hdr_err_q;
+  assign drop_ring_o      = staged_q.ring;
+  assign drop_index_o     = staged_q.index;
+
+  assign evt_valid_o      = evt_valid_q;
+  assign evt_o            = evt_q;
+  assign cpl_valid_o      = cpl_valid_q;
+  assign cpl_o            = cpl_q;
+  assign idle_o           = (state_q == S_IDLE) && !evt_valid_q && !cpl_valid_q;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -458,6 +489,8 @@ module idn_fe_ctrl #(
     (cpl_valid_o && (cpl_o.status == ST_XOR_ERROR)) |-> (cpl_o.xor_info == 5'(XE_BAD_FIELDS)));
   assert_accepted_without_xor_fields :
   assert property (@(posedge clk_i) accept_o |-> (desc.rsvd2 == '0));
+  assert_dropped_descriptor_goes_nowhere :
+  assert property (@(posedge clk_i) drop_o |-> !(accept_o || cpl_load || abort_apply_o));
   assert_accepted_tag_was_free :
   assert property (@(posedge clk_i) accept_o |-> !busy_i[accept_tag_o]);
 `endif

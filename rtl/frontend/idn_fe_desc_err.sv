@@ -3,11 +3,15 @@
 // reports where it sits instead. For each descriptor-fetch job issued (job id in the
 // request's slot field) the unit keeps the ring and the ring index of the job's first
 // descriptor (the request address minus the ring base, in descriptors); each descriptor
-// response of the job advances a count. A response with SLVERR or DECERR gives a
-// one-cycle err_valid_o with the ring and index of that descriptor (a job never crosses
-// the ring wrap, so the index is first index plus count). The register file keeps the
-// first one for REG_DESC_ERR.
-// Latency: the report one cycle after the response. No handshakes: both inputs are
+// response of the job advances a count. The first response of a job with SLVERR or DECERR
+// (a time-out comes as SLVERR) gives a one-cycle err_valid_o with the ring and index of
+// that descriptor (a job never crosses the ring wrap, so the index is first index plus
+// count); the descriptors after it in the job are dropped too and counted by the fetch
+// unit, not reported here. A descriptor the control unit drops for an uncorrectable
+// header word (ecc_drop_i, its ring and index) is reported the same way, in a cycle
+// without a fetch report (the fetch report wins a tie). The register file keeps the last
+// report in REG_DESC_ERR.
+// Latency: the report one cycle after the response. No handshakes: the inputs are
 // observed transfers.
 module idn_fe_desc_err #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
@@ -24,6 +28,10 @@ module idn_fe_desc_err #(
     input  dma_rd_req_t                        req_i,
     input  logic                               rsp_fire_i,
     input  dma_rd_rsp_t                        rsp_i,
+    // Descriptor dropped for an untrusted header word
+    input  logic                               ecc_drop_i,
+    input  logic                   [      1:0] ecc_drop_ring_i,
+    input  logic                   [IDX_W-1:0] ecc_drop_index_i,
     // Failed descriptor
     output logic                               err_valid_o,
     output logic                   [      1:0] err_ring_o,
@@ -55,6 +63,8 @@ module idn_fe_desc_err #(
   logic [ JOB_W-1:0] rsp_job;
   logic [ADDR_W-1:0] req_off;
   logic              rsp_err;
+  logic              rsp_report;
+  logic [  NJOB-1:0] job_err_q;
 
   logic [       1:0] job_ring_q  [NJOB];
   logic [ IDX_W-1:0] job_first_q [NJOB];
@@ -83,6 +93,7 @@ module idn_fe_desc_err #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      job_err_q <= '0;
       for (int unsigned j = 0; j < NJOB; j++) begin
         job_cnt_q[j] <= '0;
       end
@@ -90,25 +101,33 @@ module idn_fe_desc_err #(
       for (int unsigned j = 0; j < NJOB; j++) begin
         if (req_fire_i && (req_job == JOB_W'(j))) begin
           job_cnt_q[j] <= '0;
+          job_err_q[j] <= 1'b0;
         end else if (rsp_fire_i && (rsp_job == JOB_W'(j))) begin
           job_cnt_q[j] <= job_cnt_q[j] + 1'b1;
+          job_err_q[j] <= job_err_q[j] || rsp_err;
         end
       end
     end
   end
 
+  // The first failed descriptor of its job.
+  assign rsp_report = rsp_fire_i && rsp_err && !job_err_q[rsp_job];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= rsp_fire_i && rsp_err;
+      err_valid_q <= rsp_report || ecc_drop_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_fire_i && rsp_err) begin
+    if (rsp_report) begin
       err_ring_q  <= job_ring_q[rsp_job];
       err_index_q <= job_first_q[rsp_job] + job_cnt_q[rsp_job];
+    end else if (ecc_drop_i) begin
+      err_ring_q  <= ecc_drop_ring_i;
+      err_index_q <= ecc_drop_index_i;
     end
   end
 

@@ -1,18 +1,18 @@
 // idn_fe_fetch: descriptor fetch from the four submission rings into one descriptor buffer
-// per ring, and the weighted hand-over of buffered descriptors to the control unit. Both
-// choices are deficit round-robin by descriptors (idn_fe_drr): a ring's weight (regs_i, 0
-// counts as 1) is the number of descriptors it may take in its turn. A ring requests a
-// fetch while tail != head and its buffer has room, and the hand-over while the head of
-// its buffer is valid; so with every ring busy each buffer is refilled as the control
-// unit takes from it, both shares follow the weights, and one ring's backlog fills only
-// its own buffer. A job reads up to desc_prefetch consecutive descriptors, never across
-// the ring wrap, into positions of its ring's buffer reserved at issue, so each ring's
-// descriptors leave in ring order whatever the order of responses. The head reported to
-// the register file advances when a descriptor leaves its buffer (or is dropped), so
-// firmware never reuses an entry the block has not read. Up to FETCH_JOBS jobs are in
-// flight, the job id in dma_rd_req_t.slot and dma_rd_rsp_t.slot. A SLVERR/DECERR response
-// drops its descriptor and pulses err_desc_o. The buffers share one idn_ram_2p, a region
-// per ring; its read register is the output register.
+// per ring, and the weighted hand-over of buffered descriptors to the control unit, both
+// deficit round-robin by descriptors (idn_fe_drr, weight from regs_i, 0 counts as 1). A
+// ring requests a fetch while tail != head and its buffer has room, and the hand-over while
+// the head of its buffer is valid, so both shares follow the weights and a backlog fills
+// only its own buffer. A job reads up to desc_prefetch descriptors, never across the wrap,
+// into positions reserved at issue, so a ring's descriptors leave in ring order. The
+// reported head advances when a descriptor leaves (or is dropped). Up to FETCH_JOBS jobs
+// are in flight (job id in the slot field). A SLVERR/DECERR response drops its descriptor
+// (err_desc_o); a response with last before the job's count also drops the job's other
+// positions; drop_cnt_o counts the dropped. The buffers share one idn_ram_2p; each entry
+// has SECDED check bits on two words, the header (dwords 0 to 3, with the tag) and the
+// scatter list, decoded from the read register in the control unit's capture cycle: single
+// errors corrected (fix_cnt_o), double errors flagged per word (stage_*_err_o). The staged
+// ring and index come from flops.
 // Latency: issue one cycle after the grant; a buffered descriptor is offered two cycles
 // after its response. Throughput: one job every second cycle, one descriptor per cycle in
 // and out. Handshakes: valid/ready on the job and staging ports; responses always taken.
@@ -38,9 +38,13 @@ module idn_fe_fetch #(
     output logic                                                            stage_valid_o,
     input  logic                                                            stage_ready_i,
     output fe_stage_t                                                       stage_o,
+    output logic                                                            stage_hdr_err_o,
+    output logic                                                            stage_seg_err_o,
     // Status
     output logic                      [3:0][idn_cfg_pkg::RING_IDX_BITS-1:0] ring_head_o,
     output logic                                                            err_desc_o,
+    output logic                      [2:0]                                 drop_cnt_o,
+    output logic                      [1:0]                                 fix_cnt_o,
     output logic                                                            idle_o
 );
 
@@ -62,6 +66,12 @@ module idn_fe_fetch #(
   localparam int unsigned CNT_W = 3;
   localparam int unsigned DRR_CNT_W = $clog2(PF + 1);
   localparam int unsigned DESC_SHIFT = $clog2(idn_cfg_pkg::DESC_BYTES);
+  // SECDED words of a stored descriptor: the header (every field but the scatter list,
+  // with the tag) and the scatter list.
+  localparam int unsigned SEG_W = idn_cfg_pkg::SG_SEGMENTS * idn_enc_pkg::SEG_BITS;
+  localparam int unsigned HDR_W = $bits(idn_enc_pkg::desc_t) - SEG_W;
+  localparam int unsigned HDR_CHK = idn_secded_pkg::check_bits(HDR_W);
+  localparam int unsigned SEG_CHK = idn_secded_pkg::check_bits(SEG_W);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_fetch: invalid configuration");
@@ -104,7 +114,6 @@ module idn_fe_fetch #(
   logic        [    FETCH_JOBS-1:0]                                  job_busy_q;
   logic        [    FETCH_JOBS-1:0][                     RING_W-1:0] job_ring_q;
   logic        [    FETCH_JOBS-1:0][                       SP_W-1:0] job_pos_q;
-  logic        [    FETCH_JOBS-1:0][                      IDX_W-1:0] job_idx_q;
   logic        [    FETCH_JOBS-1:0]                                  job_lowest;
   logic                                                              job_free_any;
   logic        [FETCH_JOB_BITS-1:0]                                  job_free_id;
@@ -145,7 +154,23 @@ module idn_fe_fetch #(
   logic                                                              rsp_err;
   logic                                                              rsp_take;
   logic        [        RING_W-1:0]                                  rsp_ring;
-  fe_stage_t                                                         wr_entry;
+
+  // A stored descriptor: its two words' check bits and the descriptor.
+  typedef struct packed {
+    logic [HDR_CHK-1:0] hdr_chk;
+    logic [SEG_CHK-1:0] seg_chk;
+    desc_t              desc;
+  } stored_t;
+
+  stored_t                             wr_word;
+  stored_t                             rd_word;
+  logic    [     IDX_W-1:0]            out_index_q;
+  logic    [    RING_W-1:0]            out_sel_q;
+  logic    [FETCH_JOBS-1:0][CNT_W-1:0] job_left_q;
+  logic    [     CNT_W-1:0]            rsp_rest;
+  logic                                rsp_cut;
+  logic                                hdr_corr;
+  logic                                seg_corr;
 
   // Per ring: descriptors posted, the size of the next job and its address, registered.
   // They lag the pointers by one cycle, which is safe: after an issue the job register
@@ -295,15 +320,32 @@ module idn_fe_fetch #(
     end
   end
 
+  // Descriptors of each job still to come; a response with last before the count ends the
+  // job early, and the positions left (rsp_rest) are dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_left_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < FETCH_JOBS; j++) begin
+        if (issue && (job_free_id == FETCH_JOB_BITS'(j))) begin
+          job_left_q[j] <= issue_cnt;
+        end else if (rsp_take && (rsp_job == FETCH_JOB_BITS'(j))) begin
+          job_left_q[j] <= rsp_i.last ? '0 : job_left_q[j] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rsp_rest = job_left_q[rsp_job] - CNT_W'(1);
+  assign rsp_cut  = rsp_take && rsp_i.last && (rsp_rest != '0);
+
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < FETCH_JOBS; j++) begin
       if (issue && (job_free_id == FETCH_JOB_BITS'(j))) begin
         job_ring_q[j] <= fetch_ring;
         job_pos_q[j]  <= {fetch_ring, wp_q[fetch_ring]};
-        job_idx_q[j]  <= head_q[fetch_ring];
       end else if (rsp_take && (rsp_job == FETCH_JOB_BITS'(j))) begin
         job_pos_q[j] <= {job_pos_q[j][SP_W-1:RD_W], job_pos_q[j][RD_W-1:0] + RD_W'(1)};
-        job_idx_q[j] <= job_idx_q[j] + IDX_W'(1);
       end
     end
   end
@@ -314,6 +356,15 @@ module idn_fe_fetch #(
       ring_in_flight[job_ring_q[j]] |= job_busy_q[j];
     end
   end
+
+  // A position after a job's response at pos, within the rest of the job (1 .. rest places
+  // on, in the same ring's region; a job never wraps its ring's region past its start).
+  function automatic logic cut_pos(input logic [SP_W-1:0] pos, input logic [CNT_W-1:0] rest,
+                                   input logic [SP_W-1:0] p);
+    logic [RD_W-1:0] ahead;
+    ahead = p[RD_W-1:0] - pos[RD_W-1:0];
+    return (p[SP_W-1:RD_W] == pos[SP_W-1:RD_W]) && (ahead != '0) && (32'(ahead) <= 32'(rest));
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Ring buffers: positions reserved at issue, filled by responses, read in ring order.
@@ -379,6 +430,9 @@ module idn_fe_fetch #(
         if (rsp_take && (job_pos_q[rsp_job] == SP_W'(p))) begin
           filled_q[p] <= 1'b1;
           drop_q[p]   <= rsp_err;
+        end else if (rsp_cut && cut_pos(job_pos_q[rsp_job], rsp_rest, SP_W'(p))) begin
+          filled_q[p] <= 1'b1;
+          drop_q[p]   <= 1'b1;
         end else if (ring_pop[p>>RD_W] && (head_pos[p>>RD_W] == SP_W'(p))) begin
           filled_q[p] <= 1'b0;
         end
@@ -404,25 +458,74 @@ module idn_fe_fetch #(
     end
   end
 
-  always_comb begin : proc_wr_entry
-    wr_entry       = '0;
-    wr_entry.index = job_idx_q[rsp_job];
-    wr_entry.ring  = rsp_ring;
-    wr_entry.desc  = desc_t'(rsp_i.data);
-  end
+  // Check bits of the two words, written with the descriptor.
+  assign wr_word.desc = desc_t'(rsp_i.data);
+
+  idn_secded_enc #(
+      .DATA_BITS(HDR_W)
+  ) u_hdr_enc (
+      .data_i (wr_word.desc[HDR_W-1:0]),
+      .check_o(wr_word.hdr_chk)
+  );
+
+  idn_secded_enc #(
+      .DATA_BITS(SEG_W)
+  ) u_seg_enc (
+      .data_i (wr_word.desc[HDR_W+:SEG_W]),
+      .check_o(wr_word.seg_chk)
+  );
 
   idn_ram_2p #(
       .DEPTH(SD),
-      .WIDTH($bits(fe_stage_t))
+      .WIDTH($bits(stored_t))
   ) u_stage_ram (
       .clk_i    (clk_i),
       .wr_en_i  (rsp_take && !rsp_err),
       .wr_addr_i(job_pos_q[rsp_job]),
-      .wr_data_i(wr_entry),
+      .wr_data_i(wr_word),
       .rd_en_i  (rd_issue),
       .rd_addr_i(head_pos[take_ring]),
-      .rd_data_o(stage_o)
+      .rd_data_o(rd_word)
   );
+
+  // Ring and index of the descriptor in the read register: the ring granted and its
+  // reported head (the descriptors of a ring leave in ring order).
+  always_ff @(posedge clk_i) begin
+    if (rd_issue) begin
+      out_sel_q   <= take_ring;
+      out_index_q <= rhead_q[take_ring];
+    end
+  end
+
+  // Decode of the read register, in the control unit's capture cycle.
+  idn_secded_dec #(
+      .DATA_BITS(HDR_W)
+  ) u_hdr_dec (
+      .data_i (rd_word.desc[HDR_W-1:0]),
+      .check_i(rd_word.hdr_chk),
+      .data_o (stage_o.desc[HDR_W-1:0]),
+      .corr_o (hdr_corr),
+      .err_o  (stage_hdr_err_o)
+  );
+
+  idn_secded_dec #(
+      .DATA_BITS(SEG_W)
+  ) u_seg_dec (
+      .data_i (rd_word.desc[HDR_W+:SEG_W]),
+      .check_i(rd_word.seg_chk),
+      .data_o (stage_o.desc[HDR_W+:SEG_W]),
+      .corr_o (seg_corr),
+      .err_o  (stage_seg_err_o)
+  );
+
+  assign stage_o.ring  = out_sel_q;
+  assign stage_o.index = out_index_q;
+
+  // Corrected words, counted once per descriptor handed over.
+  assign fix_cnt_o     = stage_pop ? (2'(hdr_corr) + 2'(seg_corr)) : 2'd0;
+
+  // Descriptors dropped: each failed response, and the rest of a job ended early.
+  assign drop_cnt_o    = 3'(rsp_take && rsp_err) + (rsp_cut ? 3'(rsp_rest) : 3'd0);
 
   assign stage_valid_o = out_valid_q;
   assign ring_head_o   = rhead_q;

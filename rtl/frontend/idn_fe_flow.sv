@@ -1,20 +1,19 @@
 // idn_fe_flow: the per-command flows, evaluated in stage 1 of the tag table for one event
-// per cycle: the next progress of the tag and the actions the event causes: a scheduler
-// command (to the per-die lists of idn_fe_schedq, never refused) and one queue per other
-// action (buffer-to-host jobs, encode jobs, frame releases, completions). Read: each good
-// sector result queues its host copy, erased and failed sectors (and a host copy that saw
-// a double-bit buffer error) set their mask bits; when the NAND completion, every sector result and
-// every copy are in, the frame is released and idn_recovery decides retry or completion.
-// Program: each finished host-to-buffer job queues its encode job; when all are encoded,
-// the scheduler command leaves with the frame; the NAND completion ends it. Erase and
-// reset: the completion ends it. A stopped command (abort or AXI error) starts no data
-// job and completes when its outstanding jobs drain. Events for a tag not in flight are
-// dropped. room_o[kind] says an event of that kind may be taken in stage 0: every queue
-// it may push has space for it and for what the event in stage 1 may push; EVT_INIT
-// finishes no command and pushes only the scheduler command, so it needs no room.
-// Buffer-to-host jobs leave only while fewer than dma_b2h_jobs of them are between this
-// unit and their EVT_B2H in stage 1, so the DMA write engine always has an entry for the
-// job in its register and the completion writes behind it are never held up by it.
+// per cycle: the tag's next progress and the actions of the event: a scheduler command (to
+// idn_fe_schedq, never refused) and one queue per other action (buffer-to-host jobs, encode
+// jobs, frame releases, completions). Read: each good sector result queues its host copy,
+// erased and failed sectors set mask bits; when the NAND completion, every result and every
+// copy are in, the frame is released and idn_recovery decides retry or completion.
+// Program: each host-to-buffer job done queues its encode job; when all are encoded the
+// scheduler command leaves; the NAND completion ends it. Erase, reset: the completion ends
+// it. A stopped command (abort, AXI error, uncorrectable record: upd_ecc_i) starts no data
+// job and completes when its jobs drain; an untrusted record is never retried and completes
+// ST_CTRL_ECC; a first AXI error that was a time-out gives ST_AXI_TIMEOUT. The operation
+// comes from EVT_INIT and the progress, not the static word. Events of a tag not in flight
+// are dropped. room_o[kind]: an event of that kind may be taken in stage 0 (space for it and
+// for the event in stage 1; EVT_INIT pushes only its scheduler command and needs none).
+// B2H jobs leave only while fewer than dma_b2h_jobs are between this unit and their EVT_B2H
+// in stage 1, so the DMA write engine always has an entry for the job in its register.
 // Latency: zero from stage 1 into the queues; queue outputs one cycle later.
 // Handshakes: valid/ready on every queue output.
 module idn_fe_flow #(
@@ -38,6 +37,7 @@ module idn_fe_flow #(
     input  fe_prog_t                                               upd_prog_i,
     input  logic                                                   upd_busy_i,
     input  logic                                                   upd_abort_i,
+    input  logic                                                   upd_ecc_i,
     output fe_prog_t                                               upd_prog_o,
     output logic                                                   upd_release_o,
     output logic                                                   upd_axi_err_o,
@@ -111,7 +111,9 @@ module idn_fe_flow #(
   end
 
   fe_evt_t                     evt;
-  fe_static_t                  cmd_static;  // the command's static fields
+  fe_static_t                  stat_rd;  // the static fields as read from the tag table
+  fe_static_t                  cmd_static;  // the same, with the trusted operation
+  nand_op_e                    cmd_op;  // the command's operation
   fe_prog_t                    prog_cur;  // its progress before the event
   fe_prog_t                    prog_next;  // its progress written back
   fe_prog_t                    prog_evt;  // its progress after the event alone
@@ -144,6 +146,7 @@ module idn_fe_flow #(
   logic        [          4:0] rec_retry_idx;
   logic        [       PS-1:0] rec_retry_mask;
   logic        [          7:0] rec_status;
+  logic        [          7:0] cpl_status;
   logic                        rec_abort_late;
   logic        [          1:0] rec_plane_fail;
 
@@ -175,13 +178,25 @@ module idn_fe_flow #(
   logic                        cpl_in_ready;
 
   assign evt = upd_evt_i;
-  assign cmd_static = upd_static_i;
+  assign stat_rd = upd_static_i;
   assign prog_cur = upd_prog_i;
+
+  // The operation decides the flow and the resources the command holds, so it comes from a
+  // copy the flow can trust even when the static word is not: EVT_INIT carries it from the
+  // control unit (in its code field) and the progress keeps it.
+  assign cmd_op = (evt.kind == EVT_INIT) ? nand_op_e'(evt.code[1:0]) : prog_cur.op;
+
+  always_comb begin : proc_cmd_static
+    cmd_static    = stat_rd;
+    cmd_static.op = cmd_op;
+  end
+
   assign sector = SEC_W'(evt.slot);
   assign sec_bit = PS'(1) << sector;
   assign live = upd_valid_i && (upd_busy_i || (evt.kind == EVT_INIT));
-  // Same rule as idn_recovery's stop, on the progress before the event.
-  assign stop     = prog_cur.axi_err || (upd_abort_i && !prog_cur.sched_sent) ||
+  // Same rule as idn_recovery's stop, on the progress before the event, and a command whose
+  // record in a command memory had an uncorrectable error (upd_ecc_i) starts no data job.
+  assign stop     = upd_ecc_i || prog_cur.axi_err || (upd_abort_i && !prog_cur.sched_sent) ||
                     (is_read && prog_cur.done_seen && nst_ends_read(
       3'(prog_cur.nst)
   ));
@@ -220,6 +235,7 @@ module idn_fe_flow #(
     unique case (evt.kind)
       EVT_INIT: begin
         prog_evt            = '0;
+        prog_evt.op         = cmd_op;
         prog_evt.sec_left   = evt.count;
         prog_evt.att_cnt    = evt.count;
         prog_evt.issue_open = is_prog;
@@ -238,6 +254,10 @@ module idn_fe_flow #(
         prog_evt.copy_out = prog_cur.copy_out - 1'b1;
         if (resp_err) begin
           prog_evt.axi_err = 1'b1;
+        end
+        // The first AXI error of the command names the status: a time-out or an error.
+        if (resp_err && !prog_cur.axi_err) begin
+          prog_evt.axi_timeout = evt.timeout;
         end
         if (resp_err || stop || cmd_static.raw) begin
           prog_evt.sec_left = prog_cur.sec_left - 1'b1;
@@ -298,6 +318,9 @@ module idn_fe_flow #(
         prog_evt.copy_out = prog_cur.copy_out - 1'b1;
         if (resp_err) begin
           prog_evt.axi_err = 1'b1;
+        end
+        if (resp_err && !prog_cur.axi_err) begin
+          prog_evt.axi_timeout = evt.timeout;
         end
         // A double-bit buffer error in the copy: the host holds bad data for the sector.
         if (evt.buf_ecc) begin
@@ -366,7 +389,7 @@ module idn_fe_flow #(
     end else if (is_prog && !prog_evt.sched_sent) begin
       // Program before the scheduler: all sectors encoded, or stopped and drained.
       if (data_drained && (evt.kind != EVT_DONE)) begin
-        if (rec_stop) begin
+        if (rec_stop || upd_ecc_i) begin
           push_free = prog_evt.frame_valid;
           decide    = 1'b1;
         end else begin
@@ -383,7 +406,8 @@ module idn_fe_flow #(
         push_free = prog_evt.frame_valid && (prog_evt.nst == NST_ABORTED);
       end
     end
-    if (decide && rec_retry) begin
+    // A command whose record cannot be trusted is never retried.
+    if (decide && rec_retry && !upd_ecc_i) begin
       push_sched            = 1'b1;
       sched_retry           = 1'b1;
       prog_next.retries     = prog_cur.retries + 1'b1;
@@ -461,7 +485,7 @@ module idn_fe_flow #(
   always_comb begin : proc_cpl_payload
     cpl_d                 = '0;
     cpl_d.tag             = 8'(evt.tag);
-    cpl_d.status          = rec_status;
+    cpl_d.status          = cpl_status;
     cpl_d.ring            = cmd_static.ring;
     cpl_d.retries         = prog_evt.retries;
     cpl_d.abort_late      = rec_abort_late;
@@ -473,7 +497,19 @@ module idn_fe_flow #(
     cpl_d.desc_index      = cmd_static.desc_index;
   end
 
-  assign free_d        = prog_evt.frame;
+  assign free_d = prog_evt.frame;
+
+  // Completion status: an uncorrectable error in the command's record overrides the
+  // recovery's status; a data transfer whose first AXI error was the DMA's response
+  // time-out completes ST_AXI_TIMEOUT instead of ST_AXI_ERROR.
+  always_comb begin : proc_cpl_status
+    cpl_status = rec_status;
+    if (upd_ecc_i) begin
+      cpl_status = ST_CTRL_ECC;
+    end else if ((rec_status == ST_AXI_ERROR) && prog_evt.axi_timeout) begin
+      cpl_status = ST_AXI_TIMEOUT;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Action queues
@@ -625,8 +661,13 @@ module idn_fe_flow #(
   assert property (@(posedge clk_i) (live && stop) |-> !(push_b2h || push_enc));
   assert_sector_result_within_mask :
   assert property (@(posedge clk_i)
-    (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) |->
+    (live && !upd_ecc_i && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) |->
     ((sec_bit & ~cmd_static.mask) == '0));
+  assert_time_out_is_an_axi_error :
+  assert property (@(posedge clk_i)
+    (live && ((evt.kind == EVT_H2B) || (evt.kind == EVT_B2H)) && evt.timeout) |-> resp_err);
+  assert_untrusted_record_never_retried :
+  assert property (@(posedge clk_i) (live && upd_ecc_i) |-> !sched_retry);
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ module idn_fe_prog #(
     output logic                           st_rd_req_o,
     output logic        [       TAG_W-1:0] st_rd_tag_o,
     input  fe_static_t                     st_rd_data_i,
+    input  logic                           st_rd_err_i,    // the static word uncorrectable
     // EVT_ISSUED into the tag table
     output logic                           evt_valid_o,
     input  logic                           evt_ready_i,
@@ -170,7 +171,9 @@ module idn_fe_prog #(
         state_d = P_LOAD;
       end
       P_LOAD: begin
-        state_d = head_stop ? P_POST : P_ALLOC;
+        // A static word with an uncorrectable error: no frame, no data job (the tag table
+        // sets the tag's stop bit in the next cycle).
+        state_d = (head_stop || st_rd_err_i) ? P_POST : P_ALLOC;
       end
       P_ALLOC: begin
         // A program stopped while it waits for a frame gives up the wait (a grant comes

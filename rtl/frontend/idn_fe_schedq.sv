@@ -1,17 +1,17 @@
-// idn_fe_schedq: scheduler commands waiting in the front end, one list per die, so that a
-// die whose scheduler queue is full never holds the commands of other dies. A push writes
-// the command's payload into a RAM at its tag; a link (from idn_fe_order, in block order)
-// appends the tag to its die's list, at the earliest the cycle after its push. A tag has
-// at most one command waiting (a retry is queued only after the previous attempt's NAND
-// completion), so the lists are linked through a next-tag table indexed by tag and never
-// overflow: each die has a head, a tail and a non-empty flag. Each die has
-// die_queue_depth credits, one per scheduler queue entry: a command leaves only with a
-// credit, which returns with the command's NAND completion (done_valid_i, die) or when the
-// command is dropped. A round-robin arbiter picks among the dies with a command and a
-// credit; lists are first in, first out, so commands of one die keep their link order. The
-// picked command's payload is read from the RAM into the output stage; a command whose tag
-// is stopped (abort or AXI error) by then is dropped there (drop_valid_o, tag) instead of
-// being sent.
+// idn_fe_schedq: scheduler commands waiting in the front end, one list per die, so a die
+// with a full scheduler queue never holds other dies' commands. A push writes the payload
+// into a RAM at its tag; a link (idn_fe_order, in block order) appends the tag to its die's
+// list, at the earliest the cycle after the push. A tag has at most one command waiting, so
+// the lists, linked through a next-tag table, never overflow. Each die has die_queue_depth
+// credits: a command leaves only with one; it returns with the die's NAND completion or a
+// drop. A round-robin arbiter picks among dies with a command and a credit; lists are first
+// in, first out. The picked payload is read into the output stage; a command whose tag is
+// stopped (abort, AXI error, command-memory error) is dropped there (drop_valid_o, tag).
+// The payload has SECDED check bits (the push registered, then encoded into the RAM one
+// cycle later: its pop comes two cycles after the push at the earliest) and is decoded in
+// the output stage: a single error is corrected (fix_o), a double error drops the command
+// as stopped and names its tag (ecc_err_o). The picked tag and die come from the list and
+// the grant, never from the payload, so a drop returns the right credit.
 // Latency: link to out_valid_o two cycles at best. Throughput: one command per cycle.
 // Handshakes: push_valid_i and link_valid_i are one-cycle events (always taken); out and
 // drop are valid/ready from the output stage; done_valid_i is a one-cycle event.
@@ -40,6 +40,10 @@ module idn_fe_schedq #(
     output logic                          drop_valid_o,
     input  logic                          drop_ready_i,
     output logic       [       TAG_W-1:0] drop_tag_o,
+    // Command-memory check: a corrected payload, an uncorrectable one (its tag)
+    output logic                          fix_o,
+    output logic                          ecc_err_o,
+    output logic       [       TAG_W-1:0] ecc_err_tag_o,
     // NAND completions taken from the scheduler: the die's credit returns
     input  logic                          done_valid_i,
     input  logic       [       DIE_W-1:0] done_die_i,
@@ -52,6 +56,8 @@ module idn_fe_schedq #(
   localparam int unsigned CRED = CFG.die_queue_depth;
   localparam int unsigned CRED_W = $clog2(CRED + 1);
   localparam int unsigned DIDX_W = (ND <= 2) ? 1 : $clog2(ND);
+  localparam int unsigned CMD_W = $bits(sched_cmd_t);
+  localparam int unsigned CHK_W = idn_secded_pkg::check_bits(CMD_W);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_schedq: invalid configuration");
@@ -61,6 +67,9 @@ module idn_fe_schedq #(
   end
   if ((1 << DIE_W) < ND) begin : gen_die_check
     $error("idn_fe_schedq: the die field cannot name every die");
+  end
+  if (DIDX_W != DIE_W) begin : gen_didx_check
+    $error("idn_fe_schedq: the grant index must be a die number");
   end
   if (CRED < 1) begin : gen_cred_check
     $error("idn_fe_schedq: a die needs at least one scheduler queue entry");
@@ -97,6 +106,21 @@ module idn_fe_schedq #(
   logic                    pass_ready;
   logic                    drop_fire;
   logic       [ DIE_W-1:0] drop_die;
+
+  // Stored payloads: check bits and command; the push registered before the write.
+  typedef struct packed {
+    logic [CHK_W-1:0] chk;
+    sched_cmd_t       cmd;
+  } stored_t;
+
+  logic                   wr_valid_q;
+  sched_cmd_t             wr_cmd_q;
+  stored_t                wr_word;
+  stored_t                rd_word;
+  logic       [TAG_W-1:0] s1_tag_q;
+  logic       [DIE_W-1:0] s1_die_q;
+  logic                   s1_corr;
+  logic                   s1_err;
 
   // ---------------------------------------------------------------------------------------
   // Pick: a die with a command and a credit, when the output stage is free next cycle.
@@ -186,7 +210,7 @@ module idn_fe_schedq #(
 
   // Credits: one per scheduler queue entry of the die.
   assign drop_fire = s1_valid_q && s1_drop && drop_ready_i;
-  assign drop_die  = s1_cmd.die;
+  assign drop_die  = s1_die_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,17 +229,53 @@ module idn_fe_schedq #(
   // ---------------------------------------------------------------------------------------
   // Payload RAM and output stage
   // ---------------------------------------------------------------------------------------
+  // The push is registered, then encoded into the RAM: the encoder stays off the update
+  // stage's path into the lists.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= push_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i) begin
+      wr_cmd_q <= push_i;
+    end
+  end
+
+  assign wr_word.cmd = wr_cmd_q;
+
+  idn_secded_enc #(
+      .DATA_BITS(CMD_W)
+  ) u_enc (
+      .data_i (wr_cmd_q),
+      .check_o(wr_word.chk)
+  );
+
   idn_ram_2p #(
       .DEPTH(NT),
-      .WIDTH($bits(sched_cmd_t))
+      .WIDTH($bits(stored_t))
   ) u_cmd_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (push_valid_i),
-      .wr_addr_i(push_i.tag),
-      .wr_data_i(push_i),
+      .wr_en_i  (wr_valid_q),
+      .wr_addr_i(wr_cmd_q.tag),
+      .wr_data_i(wr_word),
       .rd_en_i  (pop),
       .rd_addr_i(pop_tag),
-      .rd_data_o(s1_cmd)
+      .rd_data_o(rd_word)
+  );
+
+  // Decode in the output stage; a corrected word goes on, an uncorrectable one is dropped.
+  idn_secded_dec #(
+      .DATA_BITS(CMD_W)
+  ) u_dec (
+      .data_i (rd_word.cmd),
+      .check_i(rd_word.chk),
+      .data_o (s1_cmd),
+      .corr_o (s1_corr),
+      .err_o  (s1_err)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,7 +288,16 @@ module idn_fe_schedq #(
     end
   end
 
-  assign s1_drop    = stop_i[s1_cmd.tag];
+  // The picked command's tag (the list head) and die (the grant), kept apart from the
+  // payload.
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      s1_tag_q <= pop_tag;
+      s1_die_q <= DIE_W'(pop_idx);
+    end
+  end
+
+  assign s1_drop    = stop_i[s1_tag_q] || s1_err;
   assign pass_valid = s1_valid_q && !s1_drop;
 
   // Register slice to the scheduler: the payload holds while valid.
@@ -246,13 +315,13 @@ module idn_fe_schedq #(
       .out_data_o (out_o)
   );
 
-  assign drop_valid_o = s1_valid_q && s1_drop;
-  assign drop_tag_o   = s1_cmd.tag;
-  assign idle_o       = (nonempty_q == '0) && !s1_valid_q && !out_valid_o;
+  assign drop_valid_o  = s1_valid_q && s1_drop;
+  assign drop_tag_o    = s1_tag_q;
+  assign fix_o         = s1_leave && s1_corr;
+  assign ecc_err_o     = drop_fire && s1_err;
+  assign ecc_err_tag_o = s1_tag_q;
+  assign idle_o        = (nonempty_q == '0) && !s1_valid_q && !out_valid_o && !wr_valid_q;
 
-  // The index output of the arbiter is not needed: the grant is one-hot.
-  logic unused_idx;
-  assign unused_idx = ^pop_idx;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -298,6 +367,9 @@ module idn_fe_schedq #(
   assert_credit_never_above_depth :
   assert property (@(posedge clk_i)
     done_valid_i |-> (32'(credit_q[done_die_i]) < CRED) || pop_sel[done_die_i]);
+  assert_picked_payload_of_its_tag :
+  assert property (@(posedge clk_i) (s1_valid_q && !s1_err) |->
+    ((s1_cmd.tag == s1_tag_q) && (s1_cmd.die == s1_die_q)));
   assert_out_held :
   assert property (@(posedge clk_i) (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(
       out_o

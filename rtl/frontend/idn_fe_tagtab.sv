@@ -1,18 +1,20 @@
 // idn_fe_tagtab: the tag table. Static fields of each tag (scatter list, address, mask, t,
-// user metadata, ring and descriptor index) sit in one idn_ram_2p written at acceptance;
-// per-tag progress sits in a second idn_ram_2p updated by a two-stage read-modify-write:
-// stage 0 takes one event per cycle from the source queues (control unit first, then
-// round-robin) and reads both RAMs by tag; stage 1 presents the event, the static fields
-// and the progress (forwarded from the write of the previous cycle when it was the same
-// tag, since the RAM returns old data on a same-cycle read) to the update logic
-// (idn_fe_flow) and writes its result back.
-// Busy, abort, abort-pending and AXI-error bits per tag are flops (set and cleared by
-// index, never searched). The program issue unit reads a parked program's static fields
-// through a read slot of the static RAM: in a cycle with st_rd_req_i no event is taken (at
-// most one such cycle per program). An event is taken only when room_i for its kind says
+// user metadata, ring, descriptor index) sit in one idn_ram_2p written at acceptance; the
+// progress of each tag in a second, updated by a read-modify-write: stage 0 takes one event
+// per cycle from the source queues (control unit first, then round-robin) and reads both
+// RAMs by tag; stage 1 decodes them (SECDED on every word, idn_secded_dec: single errors
+// corrected and counted on fix_cnt_o, a double error sets the tag's command-memory error
+// bit and upd_ecc_o) and presents event, static fields and progress to idn_fe_flow. The
+// result is written back from the write-back register one cycle later (the encoder off the
+// update path); stage 1 forwards the two write-backs its RAM read missed.
+// Busy, abort, abort-pending, AXI-error and command-memory error bits per tag are flops,
+// set and cleared by index, never searched. The program issue unit reads a parked
+// program's static fields through a read slot of the static RAM: in a cycle with
+// st_rd_req_i no event is taken. An event is taken only when room_i for its kind says
 // every action queue it may push has space for it and for the event in stage 1.
-// Latency: two cycles from a source queue to the write-back. Throughput: one event per
-// cycle. Handshakes: valid/ready per source; the stage-1 write-back has no handshake.
+// Latency: two cycles from a source queue to stage 1; the RAM is written a cycle later.
+// Throughput: one event per cycle. Handshakes: valid/ready per source; the stage-1
+// write-back has no handshake.
 module idn_fe_tagtab #(
     parameter idn_cfg_pkg::idn_cfg_t CFG = idn_cfg_pkg::CFG_DATACENTER,
     parameter type fe_evt_t    = logic,
@@ -41,6 +43,9 @@ module idn_fe_tagtab #(
     input  logic                                       abort_i,
     input  logic       [                    TAG_W-1:0] abort_tag_i,
     input  logic                                       abort_apply_i,
+    // Uncorrectable scheduler-command payload of a tag (idn_fe_schedq)
+    input  logic                                       ecc_set_i = 1'b0,
+    input  logic       [                    TAG_W-1:0] ecc_set_tag_i = '0,
     // Update stage (stage 1)
     output logic                                       upd_valid_o,
     output fe_evt_t                                    upd_evt_o,
@@ -48,6 +53,7 @@ module idn_fe_tagtab #(
     output fe_prog_t                                   upd_prog_o,
     output logic                                       upd_busy_o,
     output logic                                       upd_abort_o,
+    output logic                                       upd_ecc_o,
     input  fe_prog_t                                   upd_prog_i,
     input  logic                                       upd_release_i,
     input  logic                                       upd_axi_err_i,
@@ -55,13 +61,25 @@ module idn_fe_tagtab #(
     output logic       [             CFG.num_tags-1:0] busy_o,
     output logic       [             CFG.num_tags-1:0] stop_o,
     output logic       [             CFG.num_tags-1:0] abort_pend_o,
-    output logic                                       abort_miss_o
+    output logic                                       abort_miss_o,
+    // Command-memory check: the read slot's static word uncorrectable (with upd_static_o),
+    // corrected words of this cycle, an uncorrectable word of this cycle
+    output logic                                       st_rd_err_o,
+    output logic       [                          1:0] fix_cnt_o,
+    output logic                                       ecc_err_o
 );
 
   import idn_fe_pkg::*;
 
   localparam int unsigned NT = CFG.num_tags;
   localparam int unsigned NRSP = NSRC - 1;  // sources after the control unit
+  // SECDED data words: the structs, widened to the code's four-bit minimum if smaller.
+  localparam int unsigned ST_W = $bits(fe_static_t);
+  localparam int unsigned PR_W = $bits(fe_prog_t);
+  localparam int unsigned ST_DW = (ST_W < 4) ? 4 : ST_W;
+  localparam int unsigned PR_DW = (PR_W < 4) ? 4 : PR_W;
+  localparam int unsigned ST_CHK = idn_secded_pkg::check_bits(ST_DW);
+  localparam int unsigned PR_CHK = idn_secded_pkg::check_bits(PR_DW);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_tagtab: invalid configuration");
@@ -101,6 +119,33 @@ module idn_fe_tagtab #(
   logic                                         wb_valid_q;
   logic     [                        TAG_W-1:0] wb_tag_q;
   fe_prog_t                                     wb_prog_q;
+  logic                                         wb2_valid_q;
+  logic     [                        TAG_W-1:0] wb2_tag_q;
+  fe_prog_t                                     wb2_prog_q;
+
+  // Stored words and their decode
+  logic     [                        ST_DW-1:0] st_wr_data;
+  logic     [                       ST_CHK-1:0] st_wr_chk;
+  logic     [                 ST_CHK+ST_DW-1:0] st_rd_word;
+  logic     [                        ST_DW-1:0] st_rd_data;
+  logic                                         st_corr;
+  logic                                         st_err;
+  logic     [                        PR_DW-1:0] pr_wr_data;
+  logic     [                       PR_CHK-1:0] pr_wr_chk;
+  logic     [                 PR_CHK+PR_DW-1:0] pr_rd_word;
+  logic     [                        PR_DW-1:0] pr_rd_data;
+  logic                                         pr_corr;
+  logic                                         pr_err;
+  logic                                         fwd_wb;
+  logic                                         fwd_wb2;
+  logic                                         live;
+  logic                                         st_used;
+  logic                                         pr_used;
+  logic                                         st_rd_q;
+  logic     [                        TAG_W-1:0] st_rd_tag_q;
+  logic                                         s1_ecc_set;
+  logic                                         slot_ecc_set;
+  logic     [                           NT-1:0] ecc_q;
 
   logic     [                           NT-1:0] busy_q;
   logic     [                           NT-1:0] abort_q;
@@ -175,43 +220,91 @@ module idn_fe_tagtab #(
   // ---------------------------------------------------------------------------------------
   // RAMs: static fields (written at acceptance) and progress (read-modify-write)
   // ---------------------------------------------------------------------------------------
+  assign st_wr_data = ST_DW'(accept_static_i);
+
+  idn_secded_enc #(
+      .DATA_BITS(ST_DW)
+  ) u_static_enc (
+      .data_i (st_wr_data),
+      .check_o(st_wr_chk)
+  );
+
   idn_ram_2p #(
       .DEPTH(NT),
-      .WIDTH($bits(fe_static_t))
+      .WIDTH(ST_CHK + ST_DW)
   ) u_static_ram (
       .clk_i    (clk_i),
       .wr_en_i  (accept_i),
       .wr_addr_i(accept_tag_i),
-      .wr_data_i(accept_static_i),
+      .wr_data_i({st_wr_chk, st_wr_data}),
       .rd_en_i  (take || st_rd_req_i),
       .rd_addr_i(st_rd_req_i ? st_rd_tag_i : arb_evt.tag),
-      .rd_data_o(upd_static_o)
+      .rd_data_o(st_rd_word)
+  );
+
+  idn_secded_dec #(
+      .DATA_BITS(ST_DW)
+  ) u_static_dec (
+      .data_i (st_rd_word[ST_DW-1:0]),
+      .check_i(st_rd_word[ST_CHK+ST_DW-1:ST_DW]),
+      .data_o (st_rd_data),
+      .corr_o (st_corr),
+      .err_o  (st_err)
+  );
+
+  assign upd_static_o = fe_static_t'(st_rd_data[ST_W-1:0]);
+
+  // The progress RAM is written from the write-back register.
+  assign pr_wr_data   = PR_DW'(wb_prog_q);
+
+  idn_secded_enc #(
+      .DATA_BITS(PR_DW)
+  ) u_prog_enc (
+      .data_i (pr_wr_data),
+      .check_o(pr_wr_chk)
   );
 
   idn_ram_2p #(
       .DEPTH(NT),
-      .WIDTH($bits(fe_prog_t))
+      .WIDTH(PR_CHK + PR_DW)
   ) u_prog_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (s1_valid_q),
-      .wr_addr_i(s1_evt_q.tag),
-      .wr_data_i(upd_prog_i),
+      .wr_en_i  (wb_valid_q),
+      .wr_addr_i(wb_tag_q),
+      .wr_data_i({pr_wr_chk, pr_wr_data}),
       .rd_en_i  (take),
       .rd_addr_i(arb_evt.tag),
-      .rd_data_o(prog_rd)
+      .rd_data_o(pr_rd_word)
   );
 
+  idn_secded_dec #(
+      .DATA_BITS(PR_DW)
+  ) u_prog_dec (
+      .data_i (pr_rd_word[PR_DW-1:0]),
+      .check_i(pr_rd_word[PR_CHK+PR_DW-1:PR_DW]),
+      .data_o (pr_rd_data),
+      .corr_o (pr_corr),
+      .err_o  (pr_err)
+  );
+
+  assign prog_rd = fe_prog_t'(pr_rd_data[PR_W-1:0]);
+
   // ---------------------------------------------------------------------------------------
-  // Stage 1 and forwarding. The event in stage 1 was read in the cycle its predecessor
-  // wrote back; a same-tag predecessor's result is taken from the write-back register.
+  // Stage 1 and forwarding. The progress of a stage-1 event is written to the RAM from the
+  // write-back register in the next cycle, so the RAM read of the event in stage 1 missed
+  // the results of its two predecessors in stage 1: the one just before is in the
+  // write-back register, the one before that in the second write-back register (being
+  // written to the RAM in this cycle). The later one wins.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      wb_valid_q <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      wb_valid_q  <= 1'b0;
+      wb2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= take;
-      wb_valid_q <= s1_valid_q;
+      s1_valid_q  <= take;
+      wb_valid_q  <= s1_valid_q;
+      wb2_valid_q <= wb_valid_q;
     end
   end
 
@@ -223,13 +316,51 @@ module idn_fe_tagtab #(
       wb_tag_q  <= s1_evt_q.tag;
       wb_prog_q <= upd_prog_i;
     end
+    if (wb_valid_q) begin
+      wb2_tag_q  <= wb_tag_q;
+      wb2_prog_q <= wb_prog_q;
+    end
   end
 
-  assign upd_valid_o    = s1_valid_q;
-  assign upd_evt_o      = s1_evt_q;
-  assign upd_prog_o     = (wb_valid_q && (wb_tag_q == s1_evt_q.tag)) ? wb_prog_q : prog_rd;
-  assign upd_busy_o     = busy_q[s1_evt_q.tag];
-  assign upd_abort_o    = abort_q[s1_evt_q.tag];
+  assign fwd_wb      = wb_valid_q && (wb_tag_q == s1_evt_q.tag);
+  assign fwd_wb2     = wb2_valid_q && (wb2_tag_q == s1_evt_q.tag);
+
+  assign upd_valid_o = s1_valid_q;
+  assign upd_evt_o   = s1_evt_q;
+  assign upd_prog_o  = fwd_wb ? wb_prog_q : (fwd_wb2 ? wb2_prog_q : prog_rd);
+  assign upd_busy_o  = busy_q[s1_evt_q.tag];
+  assign upd_abort_o = abort_q[s1_evt_q.tag];
+
+  // ---------------------------------------------------------------------------------------
+  // Command-memory check. A word counts only where it is used: the static word of an event
+  // of a tag in flight (or of its EVT_INIT), the progress word of such an event unless it
+  // was forwarded (EVT_INIT does not read it), the static word of the read slot one cycle
+  // after its request. Words of tags not in flight may never have been written.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_rd_q <= 1'b0;
+    end else begin
+      st_rd_q <= st_rd_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_rd_req_i) begin
+      st_rd_tag_q <= st_rd_tag_i;
+    end
+  end
+
+  assign live           = s1_valid_q && (busy_q[s1_evt_q.tag] || (s1_evt_q.kind == EVT_INIT));
+  assign st_used        = live || st_rd_q;
+  assign pr_used        = live && (s1_evt_q.kind != EVT_INIT) && !fwd_wb && !fwd_wb2;
+  assign s1_ecc_set     = live && (st_err || (pr_used && pr_err));
+  assign slot_ecc_set   = st_rd_q && st_err;
+
+  assign upd_ecc_o      = ecc_q[s1_evt_q.tag] || s1_ecc_set;
+  assign st_rd_err_o    = slot_ecc_set;
+  assign fix_cnt_o      = 2'(st_used && st_corr) + 2'(pr_used && pr_corr);
+  assign ecc_err_o      = s1_ecc_set || slot_ecc_set;
 
   // ---------------------------------------------------------------------------------------
   // Tag state bits. Acceptance sets busy and the stop bits of the new command: clear, or
@@ -250,6 +381,7 @@ module idn_fe_tagtab #(
       abort_q   <= '0;
       pend_q    <= '0;
       axi_err_q <= '0;
+      ecc_q     <= '0;
     end else begin
       for (int unsigned i = 0; i < NT; i++) begin
         if (accept_i && (accept_tag_i == TAG_W'(i))) begin
@@ -272,12 +404,21 @@ module idn_fe_tagtab #(
         end else if (accept_i && (accept_tag_i == TAG_W'(i))) begin
           axi_err_q[i] <= 1'b0;
         end
+        // Set by an uncorrectable word of the tag's current command: its stage-1 event,
+        // its read slot, its scheduler-command payload; cleared at acceptance.
+        if ((s1_ecc_set && (s1_evt_q.tag == TAG_W'(i))) ||
+            (slot_ecc_set && (st_rd_tag_q == TAG_W'(i))) ||
+            (ecc_set_i && (ecc_set_tag_i == TAG_W'(i)))) begin
+          ecc_q[i] <= 1'b1;
+        end else if (accept_i && (accept_tag_i == TAG_W'(i))) begin
+          ecc_q[i] <= 1'b0;
+        end
       end
     end
   end
 
   assign busy_o       = busy_q;
-  assign stop_o       = abort_q | axi_err_q;
+  assign stop_o       = abort_q | axi_err_q | ecc_q;
   assign abort_pend_o = pend_q;
   assign abort_miss_o = abort_hold && pend_q[abort_tag_i];
 
@@ -301,6 +442,10 @@ module idn_fe_tagtab #(
   assert property (@(posedge clk_i) accept_i |-> !pend_q[accept_tag_i]);
   assert_apply_only_pending_abort :
   assert property (@(posedge clk_i) abort_apply_i |-> (pend_q[accept_tag_i] && !accept_i));
+  assert_ecc_set_of_busy_tag :
+  assert property (@(posedge clk_i) ecc_set_i |-> busy_q[ecc_set_tag_i]);
+  assert_slot_read_not_beside_event :
+  assert property (@(posedge clk_i) st_rd_q |-> !s1_valid_q);
   assert_no_release_and_accept_same_tag :
   assert property (@(posedge clk_i)
     (upd_valid_o && upd_release_i && accept_i) |-> (accept_tag_i != s1_evt_q.tag));

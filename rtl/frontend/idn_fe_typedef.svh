@@ -20,6 +20,7 @@
     idn_enc_pkg::codec_mode_e                  mode;                                    \
     logic [2:0]                                code;                                    \
     logic [1:0]                                resp;                                    \
+    logic                                      timeout;                                 \
     logic                                      buf_ecc;                                 \
     logic [7:0]                                corrected;                               \
     logic [`IDN_FE_CNT_W(C)-1:0]               count;                                   \
@@ -46,6 +47,7 @@
   } fe_static_t;                                                                        \
   typedef struct packed {                                                               \
     logic                                      active;                                  \
+    idn_enc_pkg::nand_op_e                     op;                                      \
     logic                                      issue_open;                              \
     logic                                      sched_sent;                              \
     logic                                      done_seen;                               \
@@ -63,6 +65,7 @@
     logic                                      buf_ecc;                                 \
     logic                                      pair_err;                                \
     logic                                      axi_err;                                 \
+    logic                                      axi_timeout;                             \
     logic [1:0]                                plane_fail;                              \
     logic                                      late;                                    \
     logic [7:0]                                max_corr;                                \

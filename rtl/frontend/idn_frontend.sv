@@ -7,8 +7,9 @@
 // Here: the routing of the shared ports. DMA read jobs (descriptor fetch, program data)
 // and DMA write jobs (read data, completions) are merged by round-robin arbiters, each
 // followed by a register slice so the payload holds while valid. Descriptor responses and
-// completion-write responses (a port of their own) are always accepted; data responses,
-// codec results and NAND completions enter the tag table through their own queues.
+// completion-write responses are always accepted; data responses, codec results and NAND
+// completions enter the tag table through their own queues. Command-memory corrections are
+// counted out on ctrl_ecc_fix_o; aborts of tags not yet free are late (idn_fe_late).
 // Latency: a descriptor response to its scheduler command takes about thirteen cycles.
 // Handshakes: valid/ready as in doc/interfaces.rst (an abort is held until the scheduler
 // takes it); the fault reports are one-cycle events or levels, alloc_req_o a level.
@@ -83,7 +84,10 @@ module idn_frontend #(
     output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o,
     output logic                                                         desc_err_valid_o,
     output logic                        [                           1:0] desc_err_ring_o,
-    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o
+    output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o,
+    output logic                                                         abort_late_o,
+    output logic                                                         ctrl_ecc_fix_o,
+    output logic                        [                           7:0] desc_drop_o
 );
 
   import idn_enc_pkg::*;
@@ -131,6 +135,10 @@ module idn_frontend #(
   fe_stage_t                                    stage;
   logic                                         fetch_err;
   logic                                         fetch_idle;
+  logic                                         stage_hdr_err;
+  logic                                         stage_seg_err;
+  logic        [                           2:0] fetch_drop_cnt;
+  logic        [                           1:0] fetch_fix_cnt;
 
   // Control
   logic                                         accept;
@@ -146,6 +154,11 @@ module idn_frontend #(
   logic                                         h2b_ready;
   dma_rd_req_t                                  h2b_req;
   logic                                         ctrl_idle;
+  logic                                         bad_cpl_queued;
+  logic        [                     TAG_W-1:0] bad_cpl_queued_tag;
+  logic                                         ecc_drop;
+  logic        [                           1:0] ecc_drop_ring;
+  logic        [idn_cfg_pkg::RING_IDX_BITS-1:0] ecc_drop_index;
   logic                                         init_evt_valid;
   logic                                         init_evt_ready;
   fe_evt_t                                      init_evt;
@@ -162,7 +175,7 @@ module idn_frontend #(
   // Tag table
   logic        [                      NSRC-1:0] src_valid;
   logic        [                      NSRC-1:0] src_ready;
-  fe_evt_t                                      src_evt          [NSRC];
+  fe_evt_t                                      src_evt            [NSRC];
   logic        [             NUM_EVT_KINDS-1:0] room;
   logic                                         upd_valid;
   fe_evt_t                                      upd_evt;
@@ -175,8 +188,15 @@ module idn_frontend #(
   logic                                         upd_axi_err;
   logic        [                        NT-1:0] busy;
   logic        [                        NT-1:0] stop;
+  logic                                         abort_req_q;
+  logic        [                     TAG_W-1:0] abort_req_tag_q;
   logic                                         abort_valid;
   logic        [                     TAG_W-1:0] abort_tag;
+  logic                                         abort_late;
+  logic                                         upd_ecc;
+  logic                                         st_rd_err;
+  logic        [                           1:0] tt_fix_cnt;
+  logic                                         tt_ecc_err;
   logic                                         abort_miss;
   logic                                         abort_oor;
   logic        [                        NT-1:0] abort_pend;
@@ -193,6 +213,9 @@ module idn_frontend #(
   logic        [                     TAG_W-1:0] sq_link_tag;
   logic        [idn_cfg_pkg::die_bits(CFG)-1:0] sq_link_die;
   logic                                         ord_idle;
+  logic                                         sq_fix;
+  logic                                         sq_ecc_err;
+  logic        [                     TAG_W-1:0] sq_ecc_err_tag;
 
   // Flow
   logic                                         b2h_valid;
@@ -244,21 +267,25 @@ module idn_frontend #(
       .dma_rd_rsp_t(dma_rd_rsp_t),
       .fe_stage_t  (fe_stage_t)
   ) u_fetch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .regs_i       (regs_i),
-      .reg_cmd_i    (reg_cmd_i),
-      .req_valid_o  (fetch_req_valid),
-      .req_ready_i  (fetch_req_ready),
-      .req_o        (fetch_req),
-      .rsp_valid_i  (dma_rd_rsp_valid_i && rd_rsp_is_desc),
-      .rsp_i        (dma_rd_rsp_i),
-      .stage_valid_o(stage_valid),
-      .stage_ready_i(stage_ready),
-      .stage_o      (stage),
-      .ring_head_o  (status_o.ring_head),
-      .err_desc_o   (fetch_err),
-      .idle_o       (fetch_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .regs_i         (regs_i),
+      .reg_cmd_i      (reg_cmd_i),
+      .req_valid_o    (fetch_req_valid),
+      .req_ready_i    (fetch_req_ready),
+      .req_o          (fetch_req),
+      .rsp_valid_i    (dma_rd_rsp_valid_i && rd_rsp_is_desc),
+      .rsp_i          (dma_rd_rsp_i),
+      .stage_valid_o  (stage_valid),
+      .stage_ready_i  (stage_ready),
+      .stage_o        (stage),
+      .stage_hdr_err_o(stage_hdr_err),
+      .stage_seg_err_o(stage_seg_err),
+      .ring_head_o    (status_o.ring_head),
+      .err_desc_o     (fetch_err),
+      .drop_cnt_o     (fetch_drop_cnt),
+      .fix_cnt_o      (fetch_fix_cnt),
+      .idle_o         (fetch_idle)
   );
 
   // Ring and index of a descriptor whose fetch failed (its tag is not known).
@@ -267,16 +294,19 @@ module idn_frontend #(
       .dma_rd_req_t(dma_rd_req_t),
       .dma_rd_rsp_t(dma_rd_rsp_t)
   ) u_desc_err (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .regs_i     (regs_i),
-      .req_fire_i (fetch_req_valid && fetch_req_ready),
-      .req_i      (fetch_req),
-      .rsp_fire_i (dma_rd_rsp_valid_i && rd_rsp_is_desc),
-      .rsp_i      (dma_rd_rsp_i),
-      .err_valid_o(desc_err_valid_o),
-      .err_ring_o (desc_err_ring_o),
-      .err_index_o(desc_err_index_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .regs_i          (regs_i),
+      .req_fire_i      (fetch_req_valid && fetch_req_ready),
+      .req_i           (fetch_req),
+      .rsp_fire_i      (dma_rd_rsp_valid_i && rd_rsp_is_desc),
+      .rsp_i           (dma_rd_rsp_i),
+      .ecc_drop_i      (ecc_drop),
+      .ecc_drop_ring_i (ecc_drop_ring),
+      .ecc_drop_index_i(ecc_drop_index),
+      .err_valid_o     (desc_err_valid_o),
+      .err_ring_o      (desc_err_ring_o),
+      .err_index_o     (desc_err_index_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -288,27 +318,34 @@ module idn_frontend #(
       .fe_evt_t   (fe_evt_t),
       .fe_static_t(fe_static_t)
   ) u_ctrl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .stage_valid_i  (stage_valid),
-      .stage_ready_o  (stage_ready),
-      .stage_i        (stage),
-      .busy_i         (busy),
-      .abort_pend_i   (abort_pend),
-      .abort_apply_o  (abort_apply),
-      .accept_o       (accept),
-      .accept_tag_o   (accept_tag),
-      .accept_static_o(accept_static),
-      .evt_valid_o    (init_evt_valid),
-      .evt_ready_i    (init_evt_ready),
-      .evt_o          (init_evt),
-      .cpl_valid_o    (bad_cpl_valid),
-      .cpl_ready_i    (bad_cpl_ready),
-      .cpl_o          (bad_cpl),
-      .prog_valid_o   (pjob_valid),
-      .prog_tag_o     (pjob_tag),
-      .prog_room_i    (pjob_room),
-      .idle_o         (ctrl_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .stage_valid_i   (stage_valid),
+      .stage_ready_o   (stage_ready),
+      .stage_i         (stage),
+      .stage_hdr_err_i (stage_hdr_err),
+      .stage_seg_err_i (stage_seg_err),
+      .busy_i          (busy),
+      .abort_pend_i    (abort_pend),
+      .abort_apply_o   (abort_apply),
+      .accept_o        (accept),
+      .accept_tag_o    (accept_tag),
+      .accept_static_o (accept_static),
+      .evt_valid_o     (init_evt_valid),
+      .evt_ready_i     (init_evt_ready),
+      .evt_o           (init_evt),
+      .cpl_valid_o     (bad_cpl_valid),
+      .cpl_ready_i     (bad_cpl_ready),
+      .cpl_o           (bad_cpl),
+      .cpl_queued_o    (bad_cpl_queued),
+      .cpl_queued_tag_o(bad_cpl_queued_tag),
+      .drop_o          (ecc_drop),
+      .drop_ring_o     (ecc_drop_ring),
+      .drop_index_o    (ecc_drop_index),
+      .prog_valid_o    (pjob_valid),
+      .prog_tag_o      (pjob_tag),
+      .prog_room_i     (pjob_room),
+      .idle_o          (ctrl_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -329,6 +366,7 @@ module idn_frontend #(
       .st_rd_req_o  (pst_rd_req),
       .st_rd_tag_o  (pst_rd_tag),
       .st_rd_data_i (upd_static),
+      .st_rd_err_i  (st_rd_err),
       .evt_valid_o  (issued_evt_valid),
       .evt_ready_i  (issued_evt_ready),
       .evt_o        (issued_evt),
@@ -389,10 +427,12 @@ module idn_frontend #(
     src_evt[SRC_H2B].tag         = dma_rd_rsp_i.tag;
     src_evt[SRC_H2B].slot        = dma_rd_rsp_i.slot;
     src_evt[SRC_H2B].resp        = dma_rd_rsp_i.resp;
+    src_evt[SRC_H2B].timeout     = dma_rd_rsp_i.timeout;
     src_evt[SRC_B2H].kind        = EVT_B2H;
     src_evt[SRC_B2H].tag         = dma_wr_rsp_i.tag;
     src_evt[SRC_B2H].slot        = dma_wr_rsp_i.slot;
     src_evt[SRC_B2H].resp        = dma_wr_rsp_i.resp;
+    src_evt[SRC_B2H].timeout     = dma_wr_rsp_i.timeout;
     src_evt[SRC_B2H].buf_ecc     = dma_wr_rsp_i.buf_ecc;
     // A command dropped at the scheduler-queue output ends like a command the scheduler
     // dropped from a die queue: an NST_ABORTED completion with no sector results.
@@ -424,18 +464,43 @@ module idn_frontend #(
   assign dma_cpl_rsp_ready_o  = 1'b1;
   assign nand_done_ready_o    = src_ready[SRC_DONE] && !sq_drop;
 
-  // Abort by tag: into the scheduler and the tag table one cycle after the request.
+  // Abort by tag: registered, then through the late-abort filter (one cycle) into the
+  // scheduler abort queue and the tag table.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_valid <= 1'b0;
-      abort_oor   <= 1'b0;
-      abort_tag   <= '0;
+      abort_req_q     <= 1'b0;
+      abort_oor       <= 1'b0;
+      abort_req_tag_q <= '0;
     end else begin
-      abort_valid <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) < NT);
-      abort_oor   <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) >= NT);
-      abort_tag   <= TAG_W'(reg_cmd_i.abort_tag);
+      abort_req_q     <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) < NT);
+      abort_oor       <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) >= NT);
+      abort_req_tag_q <= TAG_W'(reg_cmd_i.abort_tag);
     end
   end
+
+  // A tag whose completion is queued, or written and not yet consumed, is not free: an
+  // abort of it is late, neither applied nor held. Completions of failed descriptors with
+  // a tag past num_tags name no tag here.
+  idn_fe_late #(
+      .CFG(CFG)
+  ) u_late (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .regs_i        (regs_i),
+      .cpl_tail_i    (cpl_tail),
+      .abort_i       (abort_req_q),
+      .abort_tag_i   (abort_req_tag_q),
+      .busy_i        (busy),
+      .flow_cpl_i    (upd_valid && upd_release),
+      .flow_cpl_tag_i(upd_evt.tag),
+      .bad_cpl_i     (bad_cpl_queued),
+      .bad_cpl_tag_i (bad_cpl_queued_tag),
+      .take_i        (cpl_in_valid && cpl_in_ready && (32'(cpl_in.tag) < NT)),
+      .take_tag_i    (TAG_W'(cpl_in.tag)),
+      .abort_o       (abort_valid),
+      .abort_tag_o   (abort_tag),
+      .late_o        (abort_late)
+  );
 
   // Only an abort of a tag in flight reaches the scheduler, held until the scheduler takes
   // it; the tag table holds the others for the tag's next descriptor (idn_fe_ctrl).
@@ -474,19 +539,25 @@ module idn_frontend #(
       .abort_i        (abort_valid),
       .abort_tag_i    (abort_tag),
       .abort_apply_i  (abort_apply),
+      .ecc_set_i      (sq_ecc_err),
+      .ecc_set_tag_i  (sq_ecc_err_tag),
       .upd_valid_o    (upd_valid),
       .upd_evt_o      (upd_evt),
       .upd_static_o   (upd_static),
       .upd_prog_o     (upd_prog_rd),
       .upd_busy_o     (upd_busy),
       .upd_abort_o    (upd_abort),
+      .upd_ecc_o      (upd_ecc),
       .upd_prog_i     (upd_prog_wr),
       .upd_release_i  (upd_release),
       .upd_axi_err_i  (upd_axi_err),
       .busy_o         (busy),
       .stop_o         (stop),
       .abort_pend_o   (abort_pend),
-      .abort_miss_o   (abort_miss)
+      .abort_miss_o   (abort_miss),
+      .st_rd_err_o    (st_rd_err),
+      .fix_cnt_o      (tt_fix_cnt),
+      .ecc_err_o      (tt_ecc_err)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -510,6 +581,7 @@ module idn_frontend #(
       .upd_prog_i      (upd_prog_rd),
       .upd_busy_i      (upd_busy),
       .upd_abort_i     (upd_abort),
+      .upd_ecc_i       (upd_ecc),
       .upd_prog_o      (upd_prog_wr),
       .upd_release_o   (upd_release),
       .upd_axi_err_o   (upd_axi_err),
@@ -573,23 +645,26 @@ module idn_frontend #(
       .CFG        (CFG),
       .sched_cmd_t(sched_cmd_t)
   ) u_schedq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(sq_push_valid),
-      .push_i      (sq_push),
-      .link_valid_i(sq_link_valid),
-      .link_tag_i  (sq_link_tag),
-      .link_die_i  (sq_link_die),
-      .stop_i      (stop),
-      .out_valid_o (sched_cmd_valid_o),
-      .out_ready_i (sched_cmd_ready_i),
-      .out_o       (sched_cmd_o),
-      .drop_valid_o(sq_drop),
-      .drop_ready_i(sq_drop_ready),
-      .drop_tag_o  (sq_drop_tag),
-      .done_valid_i(nand_done_valid_i && nand_done_ready_o),
-      .done_die_i  (nand_done_i.die),
-      .idle_o      (sq_idle)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (sq_push_valid),
+      .push_i       (sq_push),
+      .link_valid_i (sq_link_valid),
+      .link_tag_i   (sq_link_tag),
+      .link_die_i   (sq_link_die),
+      .stop_i       (stop),
+      .out_valid_o  (sched_cmd_valid_o),
+      .out_ready_i  (sched_cmd_ready_i),
+      .out_o        (sched_cmd_o),
+      .drop_valid_o (sq_drop),
+      .drop_ready_i (sq_drop_ready),
+      .drop_tag_o   (sq_drop_tag),
+      .fix_o        (sq_fix),
+      .ecc_err_o    (sq_ecc_err),
+      .ecc_err_tag_o(sq_ecc_err_tag),
+      .done_valid_i (nand_done_valid_i && nand_done_ready_o),
+      .done_die_i   (nand_done_i.die),
+      .idle_o       (sq_idle)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -731,6 +806,40 @@ module idn_frontend #(
   assign abort_miss_o   = abort_miss || abort_oor;
   assign cpl_frozen_o   = cpl_frozen;
   assign cpl_err_slot_o = cpl_err_slot;
+  assign abort_late_o   = abort_late;
+
+  // Descriptors dropped in this cycle: by failed or cut fetches, and for an untrusted tag.
+  assign desc_drop_o    = 8'(fetch_drop_cnt) + 8'(ecc_drop);
+
+  // Corrected command-memory words: up to five in a cycle (two descriptor words, two
+  // tag-table words, one payload), counted out on ctrl_ecc_fix_o one per cycle. Corrections
+  // are rare; the count saturates at FIX_MAX waiting, so a burst beyond it is undercounted.
+  localparam int unsigned FIX_W = 4;
+  localparam logic [FIX_W-1:0] FIX_MAX = '1;
+
+  logic [FIX_W-1:0] fix_pend_q;
+  logic [FIX_W-1:0] fix_new;
+  logic [  FIX_W:0] fix_sum;
+
+  assign fix_new = FIX_W'(fetch_fix_cnt) + FIX_W'(tt_fix_cnt) + FIX_W'(sq_fix);
+  assign fix_sum = (FIX_W + 1)'(fix_pend_q) + (FIX_W + 1)'(fix_new) -
+                   (FIX_W + 1)'(fix_pend_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_pend_q <= '0;
+    end else begin
+      fix_pend_q <= (fix_sum > (FIX_W + 1)'(FIX_MAX)) ? FIX_MAX : FIX_W'(fix_sum);
+    end
+  end
+
+  assign ctrl_ecc_fix_o = (fix_pend_q != '0);
+
+  // An uncorrectable command-memory word: a descriptor's (at its hand-over), a tag-table
+  // word of a command, a scheduler-command payload.
+  logic ctrl_ecc_err;
+  assign ctrl_ecc_err = (stage_valid && stage_ready && (stage_hdr_err || stage_seg_err)) ||
+                        tt_ecc_err || sq_ecc_err;
 
   logic idle_q;
 
@@ -750,6 +859,7 @@ module idn_frontend #(
     status_o.err_set               = '0;
     status_o.err_set[ERR_DESC_AXI] = fetch_err;
     status_o.err_set[ERR_CPL_AXI]  = cpl_err;
+    status_o.err_set[ERR_CTRL_ECC] = ctrl_ecc_err;
     status_o.idle                  = idle_q;
   end
 

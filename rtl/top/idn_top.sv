@@ -150,6 +150,11 @@ module idn_top #(
   logic [   num_dies(CFG)-1:0] die_offline;
   logic [   num_dies(CFG)-1:0] die_online;
   logic                        fe_abort_miss;
+  // Late aborts, corrected command-memory words and dropped descriptors of the front end
+  // (idn_frontend.abort_late_o, ctrl_ecc_fix_o, desc_drop_o), counted by the register file.
+  logic                        fe_abort_late;
+  logic                        fe_ctrl_ecc_fix;
+  logic [                 7:0] fe_desc_drop;
   // Codec pairing errors (idn_codec.pair_err_o: a decode or discard job did not pair with
   // its sector's records) and PHY adapter flushes ended by their time-out (flush_timeout_o
   // per adapter), pulses.
@@ -182,9 +187,9 @@ module idn_top #(
       .abort_miss_i    (fe_abort_miss),
       .codec_pair_err_i(codec_pair_err),
       .flush_timeout_i (phy_flush_timeout),
-      .abort_late_i    (1'b0),
-      .ctrl_ecc_fix_i  (1'b0),
-      .desc_drop_i     ('0),
+      .abort_late_i    (fe_abort_late),
+      .ctrl_ecc_fix_i  (fe_ctrl_ecc_fix),
+      .desc_drop_i     (fe_desc_drop),
       .reissue_i       ('0),
       .axi_timeout_i   (1'b0),
       .irq_cpl_o       (irq_cpl_core),
@@ -376,7 +381,10 @@ module idn_top #(
       .cpl_err_slot_o     (fe_cpl_err_slot),
       .desc_err_valid_o   (fe_desc_err_valid),
       .desc_err_ring_o    (fe_desc_err_ring),
-      .desc_err_index_o   (fe_desc_err_index)
+      .desc_err_index_o   (fe_desc_err_index),
+      .abort_late_o       (fe_abort_late),
+      .ctrl_ecc_fix_o     (fe_ctrl_ecc_fix),
+      .desc_drop_o        (fe_desc_drop)
   );
 
   // The failed descriptor (ring, index) and the frozen completion slot of the front end go

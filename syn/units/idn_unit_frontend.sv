@@ -63,7 +63,10 @@ module idn_unit_frontend
     output logic [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot_o,
     output logic desc_err_valid_o,
     output logic [1:0] desc_err_ring_o,
-    output logic [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o
+    output logic [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o,
+    output logic abort_late_o,
+    output logic ctrl_ecc_fix_o,
+    output logic [7:0] desc_drop_o
 );
 
   idn_frontend #(
@@ -123,7 +126,10 @@ module idn_unit_frontend
       .cpl_err_slot_o(cpl_err_slot_o),
       .desc_err_valid_o(desc_err_valid_o),
       .desc_err_ring_o(desc_err_ring_o),
-      .desc_err_index_o(desc_err_index_o)
+      .desc_err_index_o(desc_err_index_o),
+      .abort_late_o(abort_late_o),
+      .ctrl_ecc_fix_o(ctrl_ecc_fix_o),
+      .desc_drop_o(desc_drop_o)
   );
 
 endmodule
