@@ -86,6 +86,7 @@ module idn_fe_tagtab_props #(
   prog_t   upd_prog;
   logic    upd_busy;
   logic    upd_abort;
+  logic    upd_ecc;
 
   for (genvar s = 0; s < NSRC; s++) begin : gen_src
     assign src_evt[s] = '{
@@ -123,16 +124,30 @@ module idn_fe_tagtab_props #(
       .upd_prog_o     (upd_prog),
       .upd_busy_o     (upd_busy),
       .upd_abort_o    (upd_abort),
+      .upd_ecc_o      (upd_ecc),
       .upd_prog_i     (upd_prog_wr),
       .upd_release_i  (upd_release_i),
       .upd_axi_err_i  (upd_axi_err_i),
       .busy_o         (busy_o),
       .stop_o         (stop_o),
       .abort_pend_o   (abort_pend_o),
-      .abort_miss_o   (abort_miss_o)
+      .ecc_stop_o     (ecc_stop),
+      .abort_miss_o   (abort_miss_o),
+      .st_rd_err_o    (st_rd_err),
+      .fix_cnt_o      (fix_cnt),
+      .ecc_err_o      (ecc_err)
   );
 
   assign upd_tag_o = upd_evt.tag;
+
+  // The command-memory check outputs are not part of this proof (the stored words are
+  // never corrupted here).
+  logic [NUM_TAGS-1:0] ecc_stop;
+  logic                st_rd_err;
+  logic [         1:0] fix_cnt;
+  logic                ecc_err;
+  logic                unused_ecc;
+  assign unused_ecc = ^{ecc_stop, st_rd_err, fix_cnt, ecc_err, upd_ecc};
 
   // The table passes the event's kind and payload through; the model needs only its tag.
   logic unused_upd_evt;

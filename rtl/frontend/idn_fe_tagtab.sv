@@ -61,6 +61,7 @@ module idn_fe_tagtab #(
     output logic       [             CFG.num_tags-1:0] busy_o,
     output logic       [             CFG.num_tags-1:0] stop_o,
     output logic       [             CFG.num_tags-1:0] abort_pend_o,
+    output logic       [             CFG.num_tags-1:0] ecc_stop_o,
     output logic                                       abort_miss_o,
     // Command-memory check: the read slot's static word uncorrectable (with upd_static_o),
     // corrected words of this cycle, an uncorrectable word of this cycle
@@ -125,6 +126,10 @@ module idn_fe_tagtab #(
 
   // Stored words and their decode
   logic     [                        ST_DW-1:0] st_wr_data;
+  logic                                         st_scrub;
+  logic                                         acc_q;
+  logic     [                        TAG_W-1:0] acc_tag_q;
+  logic     [                        TAG_W-1:0] st_scrub_tag;
   logic     [                       ST_CHK-1:0] st_wr_chk;
   logic     [                 ST_CHK+ST_DW-1:0] st_rd_word;
   logic     [                        ST_DW-1:0] st_rd_data;
@@ -220,7 +225,16 @@ module idn_fe_tagtab #(
   // ---------------------------------------------------------------------------------------
   // RAMs: static fields (written at acceptance) and progress (read-modify-write)
   // ---------------------------------------------------------------------------------------
-  assign st_wr_data = ST_DW'(accept_static_i);
+  // Written at acceptance; a corrected static word is written back (scrubbed) in a cycle
+  // without an acceptance, so a stored single-bit error is counted once and cannot grow
+  // into a double one. A scrub that meets an acceptance is skipped (the next read corrects
+  // and scrubs again).
+  // The word read must still be the tag's: not rewritten by an acceptance in the read's
+  // cycle (the RAM then returned the old word).
+  assign st_scrub = st_used && st_corr && !st_err && !accept_i &&
+                    !(acc_q && (acc_tag_q == st_scrub_tag));
+  assign st_scrub_tag = st_rd_q ? st_rd_tag_q : s1_evt_q.tag;
+  assign st_wr_data = accept_i ? ST_DW'(accept_static_i) : st_rd_data;
 
   idn_secded_enc #(
       .DATA_BITS(ST_DW)
@@ -234,8 +248,8 @@ module idn_fe_tagtab #(
       .WIDTH(ST_CHK + ST_DW)
   ) u_static_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (accept_i),
-      .wr_addr_i(accept_tag_i),
+      .wr_en_i  (accept_i || st_scrub),
+      .wr_addr_i(accept_i ? accept_tag_i : st_scrub_tag),
       .wr_data_i({st_wr_chk, st_wr_data}),
       .rd_en_i  (take || st_rd_req_i),
       .rd_addr_i(st_rd_req_i ? st_rd_tag_i : arb_evt.tag),
@@ -288,6 +302,10 @@ module idn_fe_tagtab #(
   );
 
   assign prog_rd = fe_prog_t'(pr_rd_data[PR_W-1:0]);
+
+  // Padding bits of words narrower than the code's minimum (never set).
+  logic unused_pad;
+  assign unused_pad = ^{st_rd_data, pr_rd_data};
 
   // ---------------------------------------------------------------------------------------
   // Stage 1 and forwarding. The progress of a stage-1 event is written to the RAM from the
@@ -348,6 +366,17 @@ module idn_fe_tagtab #(
   always_ff @(posedge clk_i) begin
     if (st_rd_req_i) begin
       st_rd_tag_q <= st_rd_tag_i;
+    end
+    if (accept_i) begin
+      acc_tag_q <= accept_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= 1'b0;
+    end else begin
+      acc_q <= accept_i;
     end
   end
 
@@ -418,7 +447,8 @@ module idn_fe_tagtab #(
   end
 
   assign busy_o       = busy_q;
-  assign stop_o       = abort_q | axi_err_q | ecc_q;
+  assign stop_o       = abort_q | axi_err_q;
+  assign ecc_stop_o   = ecc_q;
   assign abort_pend_o = pend_q;
   assign abort_miss_o = abort_hold && pend_q[abort_tag_i];
 
@@ -444,6 +474,8 @@ module idn_fe_tagtab #(
   assert property (@(posedge clk_i) abort_apply_i |-> (pend_q[accept_tag_i] && !accept_i));
   assert_ecc_set_of_busy_tag :
   assert property (@(posedge clk_i) ecc_set_i |-> busy_q[ecc_set_tag_i]);
+  assert_scrub_of_busy_tag :
+  assert property (@(posedge clk_i) st_scrub |-> busy_q[st_scrub_tag]);
   assert_slot_read_not_beside_event :
   assert property (@(posedge clk_i) st_rd_q |-> !s1_valid_q);
   assert_no_release_and_accept_same_tag :

@@ -188,6 +188,8 @@ module idn_frontend #(
   logic                                         upd_axi_err;
   logic        [                        NT-1:0] busy;
   logic        [                        NT-1:0] stop;
+  logic        [                        NT-1:0] tt_stop;
+  logic        [                        NT-1:0] ecc_stop;
   logic                                         abort_req_q;
   logic        [                     TAG_W-1:0] abort_req_tag_q;
   logic                                         abort_valid;
@@ -552,13 +554,18 @@ module idn_frontend #(
       .upd_release_i  (upd_release),
       .upd_axi_err_i  (upd_axi_err),
       .busy_o         (busy),
-      .stop_o         (stop),
+      .stop_o         (tt_stop),
       .abort_pend_o   (abort_pend),
+      .ecc_stop_o     (ecc_stop),
       .abort_miss_o   (abort_miss),
       .st_rd_err_o    (st_rd_err),
       .fix_cnt_o      (tt_fix_cnt),
       .ecc_err_o      (tt_ecc_err)
   );
+
+  // A command stops (no further data job, nothing more to the die) on an abort, an AXI
+  // error or an uncorrectable word of its record in a command memory.
+  assign stop = tt_stop | ecc_stop;
 
   // ---------------------------------------------------------------------------------------
   // Per-command flows and action queues
