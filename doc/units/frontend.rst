@@ -6,7 +6,8 @@ host memory, validates them, tracks every command in a tag table of ``num_tags``
 runs the per-command flows (read, program, erase, reset, abort) and writes completions.
 Its port list is the one of doc/interfaces.rst ("Front end"), plus the fault reports for
 the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``,
-``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``). The recovery
+``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, ``abort_late_o``,
+``ctrl_ecc_fix_o``, ``desc_drop_o``). The recovery
 decisions are in ``idn_recovery`` (doc/units/recovery.rst); the behaviour under every
 fault is specified in doc/recovery.rst.
 
@@ -16,10 +17,11 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
 ``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
-``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
+``idn_fe_late.sv``, ``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
 ``idn_fe_cpl.sv``,
 ``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``,
-``idn_stream_reg``, ``idn_fifo_sync``, ``idn_fifo_sync_ram``, ``idn_ram_2p``.
+``idn_stream_reg``, ``idn_fifo_sync``, ``idn_fifo_sync_ram``, ``idn_ram_2p``,
+``idn_secded_enc``, ``idn_secded_dec``.
 
 Block diagram
 -------------
@@ -58,8 +60,10 @@ Descriptor fetch (``idn_fe_fetch``)
   leaves its turn with allowance left keeps it only while it still has descriptors on the
   way (posted, in flight or buffered), so an idle ring saves no credit.
 * Descriptor buffer per ring: ``2 * desc_prefetch`` entries rounded up to a power of two
-  (8 datacenter, 4 boot; 32 and 16 in all), regions of one ``idn_ram_2p`` of ``fe_stage_t``
-  (descriptor, ring, index; 530 bits). A ring is ready to fetch when descriptors are
+  (8 datacenter, 4 boot; 32 and 16 in all), regions of one ``idn_ram_2p`` of 531 bits: the
+  descriptor and the SECDED check bits of its two words (see "Command-memory check
+  bits"). The ring and index of the descriptor in the read register are not stored: they
+  are the granted ring and its reported head, registered with the read. A ring is ready to fetch when descriptors are
   posted and its buffer has room; a fetch job waits for a free job id and the job
   register. A ring is ready for the hand-over when the descriptor at the head of its
   buffer has arrived. With every ring busy the buffers stay full and each is refilled as
@@ -79,15 +83,27 @@ Descriptor fetch (``idn_fe_fetch``)
   so a ring's descriptors leave in ring order whatever the response order between jobs.
   The RAM read register is the output register: one descriptor per cycle, offered two
   cycles after its response.
-* A response with SLVERR or DECERR marks its position dropped and pulses
-  ``err_set[ERR_DESC_AXI]``; the head of its ring's buffer skips it in the cycle it is seen. ``idn_dma_rd`` reports the worst response
-  of the job so far, so the descriptors after a failed one in the same job are dropped too.
+* A response with SLVERR or DECERR (a DMA time-out comes as SLVERR with ``timeout``)
+  marks its position dropped and pulses ``err_set[ERR_DESC_AXI]``; the head of its ring's
+  buffer skips it in the cycle it is seen. ``idn_dma_rd`` reports the worst response of
+  the job so far, so the descriptors after a failed one in the same job are dropped too.
+  A response with ``last`` that comes before the job's count (a fetch the DMA ended
+  early) also marks the job's remaining positions filled and dropped, so no reserved
+  position waits for a response that never comes. The dropped descriptors of each cycle
+  (one per failed response, plus the positions cut) go to ``desc_drop_o``
+  (``REG_STAT_DESC_DROP``), with the descriptors dropped by the control unit for an
+  uncorrectable header word. The descriptors of a failed fetch before the failed one
+  were fetched whole and are not dropped: they may have left for the control unit before
+  the failure was known.
 * Failed descriptors (``idn_fe_desc_err``): for each fetch job issued, the ring and the
   index of its first descriptor (request address minus ring base, in descriptors) are
-  kept by job id; each descriptor response counts. A SLVERR or DECERR response pulses
-  ``desc_err_valid_o`` one cycle later with the ring and index of that descriptor (first
-  index plus count; a job never crosses the wrap). The descriptor's tag is not trusted,
-  so it gets no completion.
+  kept by job id; each descriptor response counts. The first SLVERR or DECERR response of
+  a job pulses ``desc_err_valid_o`` one cycle later with the ring and index of that
+  descriptor (first index plus count; a job never crosses the wrap), so
+  ``REG_DESC_ERR`` holds the first failed index of the last failed fetch. The
+  descriptor's tag is not trusted, so it gets no completion. A descriptor dropped by the
+  control unit for an uncorrectable header word is reported the same way (in a cycle in
+  which a fetch failure is also reported, the fetch failure is the one kept).
 * Reported head (``status_o.ring_head``): the entry after the last descriptor of the ring
   that left its buffer or was dropped. It trails the fetch pointer, so firmware never overwrites a
   ring entry the block has not finished reading (the DMA reads host memory after the job
@@ -103,6 +119,11 @@ checks follow doc/interfaces.rst ("Descriptor and completion"), first failure wi
 ================ ============================================================================
 status           condition
 ================ ============================================================================
+(dropped)        an uncorrectable error in the descriptor's header word (the word with the
+                 tag) in the descriptor buffer: no completion, ``desc_err_valid_o`` with its
+                 ring and index, one descriptor on ``desc_drop_o``, ``ERR_CTRL_ECC``
+ST_CTRL_ECC      an uncorrectable error in the descriptor's scatter-list word (the header is
+                 good): completes at once, ``ERR_CTRL_ECC``; a pending abort stays
 ST_BAD_OPCODE    opcode not READ, PROGRAM, ERASE or RESET
 ST_TAG_BUSY      tag in flight (live busy vector in the deciding cycle), or tag >= num_tags
 ST_BAD_ADDRESS   die >= dies; for read, program, erase also block or page out of range
@@ -133,7 +154,7 @@ leaves the pending abort in place: it applies to the tag's next valid descriptor
 
 An accepted descriptor writes its static fields (``fe_static_t``: scatter list, user
 metadata, die, block, page, mask, t, raw, operation, retry_max, ring, descriptor index;
-489 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
+494 bits datacenter) into the tag table, sets the tag's busy bit (clearing its abort and
 AXI-error bits) and posts ``EVT_INIT`` with the number of sector results to expect
 (the mask's sectors for a read, ``page_sectors`` for a program, zero for erase and reset,
 whose descriptor mask is ignored). A program's tag is handed to the program issue unit
@@ -183,18 +204,24 @@ Storage:
 ================= ========================= ======================= ======================
 item              contents                  datacenter              boot
 ================= ========================= ======================= ======================
-static RAM        ``fe_static_t`` per tag   256 x 489 (idn_ram_2p)  16 x 470
-progress RAM      ``fe_prog_t`` per tag     256 x 92 (idn_ram_2p)   16 x 59
-busy, abort,      one bit each per tag      4 x 256 flops           4 x 16 flops
+static RAM        ``fe_static_t`` per tag   256 x (494 + 10)        16 x (475 + 10)
+                  and check bits            (idn_ram_2p)
+progress RAM      ``fe_prog_t`` per tag     256 x (105 + 8)         16 x (70 + 8)
+                  and check bits            (idn_ram_2p)
+busy, abort,      one bit each per tag      5 x 256 flops           5 x 16 flops
 abort-pending,
-AXI-error bits
+AXI-error,
+command-memory
+error bits
 source queues     ``fe_evt_t``, 2 entries   5 x idn_stream_reg      5 x idn_stream_reg
 ================= ========================= ======================= ======================
 
-Progress (``fe_prog_t``): issue phase open, scheduler command sent, NAND completion seen and
+Progress (``fe_prog_t``): the command's operation (a copy the flow uses instead of the
+static word's, taken from ``EVT_INIT``), issue phase open, scheduler command sent, NAND completion seen and
 its status, frame and frame valid, sector results still expected, data jobs outstanding
 (signed), failed-sector count, failed and erased masks, uncorrectable, CRC, buffer-ECC and
-pairing-error flags, AXI error, largest and total corrected bits, retries used.
+pairing-error flags, AXI error and whether it was a time-out, largest and total corrected
+bits, retries used.
 
 Events (``fe_evt_t``, ``idn_fe_pkg::fe_evt_e``): ``EVT_INIT`` and ``EVT_ISSUED`` from the
 control unit, ``EVT_CODEC`` (``codec_rsp_t``), ``EVT_H2B`` (``dma_rd_rsp_t`` of an H2B job),
@@ -213,16 +240,21 @@ Pipeline, one event per cycle:
   arbiter only while its head can be taken (room for its kind, and the rule above): the
   arbiter holds a grant while the request stays high, and an H2B response held without
   encode-queue room would block the codec responses that free the codec for those encodes.
-* Stage 1: the event, the static fields and the progress go to ``idn_fe_flow``, whose
-  result is written back into the progress RAM in the same cycle; the actions go into the
-  action queues.
+* Stage 1: the static word and the progress word are decoded (``idn_secded_dec``), then
+  the event, the static fields and the progress go to ``idn_fe_flow``; its result is
+  loaded into the write-back register and written into the progress RAM from there in the
+  next cycle (with its check bits from ``idn_secded_enc`` on the register, so the encoder
+  is not behind the flow); the actions go into the action queues.
 
 Hazards and how they are closed:
 
 * Read after write of one tag: the RAM returns old data for a read in the cycle of a write
-  to the same address. An event in stage 1 was read in the cycle its predecessor wrote
-  back, so the write-back is also kept in a register for one cycle and replaces the RAM
-  data when the tags match. Two stages deep, one forwarding register covers every case.
+  to the same address, and a stage-1 result reaches the RAM from the write-back register
+  one cycle later. An event in stage 1 was read in the cycle its predecessor was in stage
+  1, so it missed the results of the two events before it: the write-back register (the
+  event just before) and a second write-back register (the one before that, being written
+  to the RAM in this cycle) replace the RAM data when their tag matches, the later first.
+  A forwarded progress is not checked (it comes from flops).
 * ``EVT_INIT`` before any response of its command: reads, erases and resets are scheduled
   by the tag table itself from ``EVT_INIT``. A program's first data job starts only after
   its ``EVT_INIT`` has entered the control unit's queue, and that queue has strict
@@ -237,8 +269,9 @@ Hazards and how they are closed:
 * Busy bit: set at acceptance, cleared in the cycle the completion is queued. The control
   unit checks it in its deciding cycle, so a tag is never accepted and released in one
   cycle. Firmware reuses a tag only after reading its completion.
-* Abort bit: set directly from ``reg_cmd_i`` (one cycle later), not through the pipeline,
-  so an abort is never lost behind a full queue: for a tag in flight, and for the command
+* Abort bit: set directly from ``reg_cmd_i`` (two cycles later: the abort register, then
+  the late-abort check), not through the pipeline, so an abort is never lost behind a
+  full queue: for a tag in flight, and for the command
   accepted in the same cycle as the abort of its tag (acceptance sets the new command's
   abort bit from that abort instead of clearing it).
 * Aborts before fetch: firmware knows a tag from the moment it posts it, so an abort
@@ -249,11 +282,29 @@ Hazards and how they are closed:
   a tag (asserted). An abort of a tag whose bit is already set can be neither applied nor
   held: it gives a one-cycle ``abort_miss_o``, and so does an abort of a tag at or above
   ``num_tags`` (``idn_frontend``); the register file counts the pulses in
-  ``REG_STAT_ABORT_MISS``. Hazard for firmware: an abort that arrives after its command's
-  completion was queued (the command finished first) is held for the tag's next
-  descriptor, so firmware that aborts a tag must not reuse it for a new command until it
-  has seen that tag's completion with ST_ABORTED, or a completion of the old command
-  followed by a completion of the next one with ST_ABORTED.
+  ``REG_STAT_ABORT_MISS``.
+* Late aborts (``idn_fe_late``, between the abort register and the tag table): a tag that is
+  not in flight but whose completion is queued for the writer, or written to the
+  completion ring and not yet consumed (its slot in ``[REG_CPL_HEAD, cpl_tail)``), is not
+  free. An abort of it is late: ``abort_late_o`` pulses (``REG_STAT_ABORT_LATE``) and the
+  abort is neither applied nor held, so a held abort never kills a later command of a tag
+  that was aborted too late. Per tag: a queued bit (set when the flow queues the tag's
+  completion at its release, or the control unit queues a failed descriptor's completion
+  for a tag not in flight; cleared when the completion writer takes a completion of the
+  tag), a taken bit, and in an ``idn_ram_2p`` (32 bits per tag, 8,192 bits datacenter)
+  the sequence number of the tag's last completion taken by the writer, from a 32-bit
+  count of completions taken. The entries in ``[REG_CPL_HEAD, cpl_tail)`` are the last
+  ``(cpl_tail - REG_CPL_HEAD) mod ring size`` completions taken, so the abort reads the
+  tag's number once (in the cycle after the abort register) and compares the count minus
+  the number with that length once, in the next cycle; no search. A take of the tag in
+  the read cycle (the RAM returns the old number) is remembered beside the read. Every
+  abort therefore reaches the tag table and the scheduler abort queue one cycle later
+  than before. The compare is exact while the tag's last completion is fewer than 2^32
+  completions old. An abort that arrives while the command is still in flight is applied
+  as before (``abort_late`` in the completion when the die executed the command); one
+  that arrives after the command's completion was queued, but before it was written, is
+  answered as late: the queued completion is not changed (its ``abort_late`` bit stays as
+  the command's own result set it).
 * Abort to the die scheduler (``idn_fe_abortq``): a pending bit per tag, set by an abort
   of a tag in flight (or accepted in that cycle); a second abort while the bit is set is
   already covered. A round-robin arbiter over the pending tags (``idn_rr_arb``, the tag by
@@ -320,7 +371,12 @@ Read ended early
 Abort and AXI errors
   ``reg_cmd_i.abort_req`` (tag below ``num_tags``, tag in flight) gives a one-cycle
   ``sched_abort_valid_o`` and sets the tag's abort bit. A SLVERR/DECERR response to an H2B
-  or B2H job sets the command's AXI-error flag and bit. An AXI error stops the command: no
+  or B2H job sets the command's AXI-error flag and bit; when the command's first AXI error
+  is a response with ``timeout`` set (the DMA ended the transfer after ``REG_TIMEOUT_AXI``),
+  the progress records it and the command completes ``ST_AXI_TIMEOUT`` instead of
+  ``ST_AXI_ERROR`` (``ERR_AXI_TIMEOUT`` is set by the DMA's report, not here). A time-out
+  on a descriptor fetch or a completion write comes as SLVERR and is handled as their AXI
+  errors (``ERR_DESC_AXI``, ``ERR_CPL_AXI``). An AXI error stops the command: no
   further B2H, H2B or encode job starts; results still arrive and are counted; the command
   completes once its outstanding jobs and results drain. An abort stops a program still
   in its data copy or encode (its frame is released, ST_ABORTED). A command whose tag is
@@ -346,7 +402,14 @@ Scheduler-command lists (``idn_fe_schedq``)
   is dropped. A round-robin arbiter (``idn_rr_arb``) picks among the dies with a command and
   a credit; the picked payload is read into the output stage (one command per cycle), where
   a stopped tag is dropped and the others go through the register slice to the scheduler. A
-  die whose scheduler queue is full therefore holds only its own commands.
+  die whose scheduler queue is full therefore holds only its own commands. The payload
+  carries SECDED check bits: a push is registered and written with its check bits one cycle
+  later (a link follows its push by a cycle at least and the pick its link, so the RAM
+  holds the word before it is read), and the output stage decodes it. A payload with an
+  uncorrectable error is dropped like a stopped command (its NST_ABORTED event), and its
+  tag's command-memory error bit is set in the tag table, so it completes ``ST_CTRL_ECC``.
+  The output stage takes the tag from the list head and the die from the grant, never from
+  the payload, so the drop's event and credit name the right tag and die.
 
 Block order from acceptance (``idn_fe_order``)
   Every accepted read, program and erase takes its place in its die and block's order at
@@ -479,6 +542,69 @@ Block order from acceptance (``idn_fe_order``)
   push; one push or release per cycle; a parked command never ends before its link; each
   link names a payload pushed earlier for that die (``idn_fe_schedq``).
 
+Command-memory check bits
+  The descriptor buffers, the tag table's static and progress RAMs and the
+  scheduler-command payload RAM keep a SECDED code (``idn_secded_enc``, ``idn_secded_dec``,
+  the extended Hamming code of doc/units/common.rst) on every word, stored beside the data
+  in the same RAM word. Each word is decoded where it is read, in its consumer's first
+  stage: the descriptor in the control unit's capture cycle, the tag-table words in stage
+  1 before ``idn_fe_flow``, the read slot's static word in the program issue unit's load
+  cycle, the payload in the list output stage. Written words are encoded from registers
+  (the accepted static fields, the write-back register, the registered push, the DMA
+  response), never behind the flow.
+
+  A single-bit error is corrected in the data used. Corrected words are counted: up to
+  five in a cycle (two descriptor words, the static and progress words, a payload) are
+  added to a four-bit count of corrections waiting, which ``ctrl_ecc_fix_o`` pulses out one
+  per cycle (``REG_STAT_CTRL_ECC``); the count saturates at 15 waiting, so only a burst of
+  more than 15 corrections in a few cycles is undercounted. A word is counted each time it
+  is read, used and corrected. Descriptor and payload words are read once. The progress
+  word is rewritten, corrected, at every event. A corrected static word is written back
+  (scrubbed) in the cycle after its read when no acceptance takes the write port (and
+  not when an acceptance of its tag rewrote it in the read's cycle), so it is counted
+  once, or twice when the tag's next event was read in the cycle of the scrub. A word
+  counts only where it belongs to a command in flight: events of tags not in flight, an
+  ``EVT_INIT``'s progress read and forwarded progress are not checked, so RAM words never
+  written after reset raise nothing.
+
+  A double-bit error: a descriptor's header word drops the descriptor (above), its
+  scatter-list word completes it ``ST_CTRL_ECC``. A tag-table word or a payload sets the
+  tag's command-memory error bit (a stop bit beside the abort and AXI-error bits; cleared
+  at acceptance) and pulses ``err_set[ERR_CTRL_ECC]``; a static word read by the program
+  issue unit does the same, and the unit posts its ``EVT_ISSUED`` at once with no frame
+  and no data job. The stopped command sends nothing more to the die (the list output
+  drops it, the program issue unit issues no data job, the flow starts no copy or encode),
+  is never retried, drains with the resources its progress records (frames released as
+  for an abort, the list entry and die credit returned by the drop or its NAND completion,
+  the tag at its completion) and completes ``ST_CTRL_ECC``. The flow takes the command's
+  operation from its own copy in the progress (from ``EVT_INIT``), so an untrusted static
+  word does not change which flow runs or which resources are returned. An error in an
+  event's static word at its ``EVT_INIT`` still lets the flow push its scheduler command,
+  which the list output drops (its fields, die included, are not trusted; the drop uses
+  the die the list was linked for).
+
+  Storage of each protected array (instance paths below ``idn_top``, the behavioural
+  array of ``idn_ram_2clk`` in simulation; in a testbench add the path of ``idn_top``,
+  e.g. ``idn_tb_top.gen_boot.u_dut.u_top_flat.u_top``). A word is ``{check bits, data}``
+  with the data in the low bits; the check bits of a word of ``n`` data bits are
+  ``idn_secded_pkg::check_bits(n)`` (``idn_secded_enc``'s ``check_o``):
+
+  * Descriptor buffers: ``u_frontend.u_fetch.u_stage_ram.u_ram.gen_array.mem_q``, 32
+    entries (16 boot), entry ``ring * buffer entries + position``; word
+    ``{hdr_chk[8:0], seg_chk[9:0], desc_t}``, 531 bits in both configurations; the header
+    word is ``desc_t`` bits [127:0], the scatter-list word bits [511:128].
+  * Tag-table static fields: ``u_frontend.u_tagtab.u_static_ram.u_ram.gen_array.mem_q``,
+    entry = tag; word ``{chk[9:0], fe_static_t}``, 504 bits (485 boot).
+  * Tag-table progress: ``u_frontend.u_tagtab.u_prog_ram.u_ram.gen_array.mem_q``, entry =
+    tag; word ``{chk[7:0], fe_prog_t}``, 113 bits (78 boot).
+  * Scheduler-command payloads: ``u_frontend.u_schedq.u_cmd_ram.u_ram.gen_array.mem_q``,
+    entry = tag; word ``{chk[7:0], sched_cmd_t}``, 77 bits (``{chk[6:0], sched_cmd_t}``,
+    50 bits boot).
+
+  With the ASAP7 macro models in simulation (``IDN_ASAP7_MACROS_SIM``) the arrays over
+  4,096 bits are macro tiles instead (``gen_macros``). The late-abort unit's sequence RAM
+  and the flops (tag state bits, list links, queues) carry no check bits.
+
 Action queues (``idn_fifo_sync``): B2H jobs 2, encode jobs 2, frame
 releases 4, completions 4 entries. Completion status and the retry decision: see
 doc/units/recovery.rst.
@@ -528,7 +654,7 @@ Status
 
 ``ring_head`` (see fetch), ``cpl_tail``, ``cpl_written``, ``corrected_bits`` (bits
 corrected in a sector result of the previous cycle), ``err_set`` (ERR_DESC_AXI,
-ERR_CPL_AXI), ``idle`` (registered: no tag busy, nothing fetched or staged, no action or
+ERR_CPL_AXI, ERR_CTRL_ECC), ``idle`` (registered: no tag busy, nothing fetched or staged, no action or
 completion queued or waiting for its write response).
 
 Latency and throughput
@@ -565,6 +691,12 @@ What is not built, and known weak points
   (forwarding multiplexer, ``idn_fe_flow``, ``idn_recovery``, queue and busy-bit write) is
   the deepest random logic. If it fails at 400 MHz the next step is a third stage with a
   same-tag stall.
+* The tag table's static and progress decoders sit in stage 1, in front of
+  ``idn_fe_flow``: the update path starts with the static word's syndrome (an XOR tree of
+  about 250 inputs, a 9-bit compare per data bit, one XOR; 504-bit words datacenter) or
+  the progress word's (113 bits), so it is longer than before by that depth. The
+  alternative, a decode register between the RAM and the flow, would add a pipeline stage
+  with a third forwarding level and a room count for two events ahead; it is not built.
 * The control unit is one descriptor at a time (one every four cycles).
 * Programs take frames in acceptance order, one program at a time: a program's frame
   request waits behind the frame requests of earlier programs, whatever their dies.
@@ -582,8 +714,23 @@ What is not built, and known weak points
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.
-* An abort that arrives before its descriptor is accepted (including in the same cycle)
-  is answered as a miss and forgotten.
+* An uncorrectable progress word leaves the command stopped with counts (sector results
+  and copies outstanding, frame) that cannot be trusted: it completes ``ST_CTRL_ECC`` when
+  those counts drain. A corrupted count can keep the tag busy (never drains) or complete
+  it before its last responses, which are then dropped while the tag is free or, after
+  the tag is reused, counted to the new command. A probe with a double-bit error in one of
+  every twenty progress writes left 16 of 72 commands incomplete in boot (all 16 tags
+  held): repeated errors take the block out of service until reset. An uncorrectable static word leaves the
+  completion's ring and descriptor index untrusted. Only the operation is kept apart.
+* A corrected static word whose scrub meets an acceptance is not written back; it is
+  corrected and counted again at its command's next event.
+* Late aborts: a tag whose last completion is 2^32 or more completions old can alias
+  into the window and an abort of it be answered late; an abort whose command's
+  completion is queued but not yet written is late, and that completion's ``abort_late``
+  bit is not set by it.
+* The descriptors of a failed fetch before the failing one are delivered (they may have
+  left before the failure came); only the failing one and the rest of its job are dropped
+  and counted.
 * After the completion ring freezes, commands keep their tags until the block is reset.
 * No check that a ring's tail moves only forward; posted counts come from ``tail - head``.
 
@@ -717,3 +864,39 @@ taken out on the reference assertion that no program or erase is linked while an
 read of its block is unreleased. No committed test posts a
 retried read and a younger program or erase of its block; a test of it is not written
 here.
+
+Late aborts, the command-memory check bits, the dropped-descriptor count and the AXI
+time-out statuses were linted (``make lint-verilator-boot lint-slang-boot
+lint-verilator-datacenter lint-slang-datacenter lint-format``: clean) and elaborated
+(``make elab-boot-top``: no problem found; ``elab-datacenter-top`` not run), the tag table
+proved again (``make formal-idn_fe_tagtab``: t4, t16 and cover pass, t16 in 233 s;
+``make formal-sim-idn_fe_tagtab`` passes; the proof wrapper only connects the new
+outputs, and the tag-table proof does not corrupt stored words), and run with assertions
+on, builds without line coverage: ``make test-top-boot`` (seed 1 and the random seeds):
+81 of 82 pass, the failure the listed ``cache_program``; datacenter ``smoke``, ``abort``,
+``random``, ``order_same_block`` and ``fig_read_2plane`` (seed 1): all pass, with
+``read_2plane_cache_bytes_per_cycle`` 26.57 (26.15 from first post to last completion)
+and ``axi_writes_outstanding_peak`` 11, the figures of the tree before the change. The
+datacenter runs used a build of the first of these changes, before the static-word
+scrub and the separate command-memory stop output; the boot runs used the final tree.
+No committed test corrupts a stored word, times out an AXI transfer (the DMA's time-out
+is being built beside this change) or sends a late abort.
+
+A throwaway probe (not committed; boot, ``random``, seed 1) flipped stored bits of one
+array at a time, one cycle after every fifth write of a row (one bit) or every twentieth
+(two bits), through the storage variables above. One bit: the test passed in each of the
+four arrays; ``ctrl_ecc_fix_o`` pulsed 31 times for 31 flips of descriptor words, 30 for
+30 payload flips, 202 for 242 progress flips (the others were overwritten by the next
+event's write or bypassed by forwarding before a read), and 39 for 39 static flips
+(217 for 31 on a build before the static-word scrub, when every event of the command
+counted the same error again). Two bits (the final tree and the build before the scrub
+alike): commands completed ``ST_CTRL_ECC`` (3 of 159 with descriptor words, 7
+of 151 with payloads, 5 of 120 with static words), every posted descriptor completed, and
+no assertion fired; the test failed on those statuses and on their effects on later reads
+(a page whose program ended ``ST_CTRL_ECC`` read erased), and with static words also on a
+completion whose ring and index came from the corrupted word (the test then waited for the
+original descriptor until its watchdog). With progress words, 16 of 72 posted commands
+never completed: a corrupted count keeps its tag busy, and with 16 tags the block stopped
+taking commands (see the weak points). Not run: ``make synth-unit-frontend`` (see
+doc/synthesis.rst for the last figures), the datacenter tests outside the list above, the
+boot fault campaign at length, and a probe of the late-abort window or of a cut fetch.

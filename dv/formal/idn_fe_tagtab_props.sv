@@ -78,15 +78,20 @@ module idn_fe_tagtab_props #(
     logic              marker;
   } prog_t;
 
-  evt_t    src_evt       [NSRC];
-  static_t accept_static;
-  prog_t   upd_prog_wr;
-  evt_t    upd_evt;
-  static_t upd_static;
-  prog_t   upd_prog;
-  logic    upd_busy;
-  logic    upd_abort;
-  logic    upd_ecc;
+  evt_t                   src_evt       [NSRC];
+  static_t                accept_static;
+  prog_t                  upd_prog_wr;
+  evt_t                   upd_evt;
+  static_t                upd_static;
+  prog_t                  upd_prog;
+  logic                   upd_busy;
+  logic                   upd_abort;
+  logic                   upd_ecc;
+  logic    [NUM_TAGS-1:0] ecc_stop;
+  logic                   st_rd_err;
+  logic    [         1:0] fix_cnt;
+  logic                   ecc_err;
+  logic                   unused_ecc;
 
   for (genvar s = 0; s < NSRC; s++) begin : gen_src
     assign src_evt[s] = '{
@@ -138,15 +143,10 @@ module idn_fe_tagtab_props #(
       .ecc_err_o      (ecc_err)
   );
 
-  assign upd_tag_o = upd_evt.tag;
+  assign upd_tag_o  = upd_evt.tag;
 
   // The command-memory check outputs are not part of this proof (the stored words are
   // never corrupted here).
-  logic [NUM_TAGS-1:0] ecc_stop;
-  logic                st_rd_err;
-  logic [         1:0] fix_cnt;
-  logic                ecc_err;
-  logic                unused_ecc;
   assign unused_ecc = ^{ecc_stop, st_rd_err, fix_cnt, ecc_err, upd_ecc};
 
   // The table passes the event's kind and payload through; the model needs only its tag.

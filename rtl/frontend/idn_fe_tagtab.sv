@@ -351,9 +351,10 @@ module idn_fe_tagtab #(
 
   // ---------------------------------------------------------------------------------------
   // Command-memory check. A word counts only where it is used: the static word of an event
-  // of a tag in flight (or of its EVT_INIT), the progress word of such an event unless it
-  // was forwarded (EVT_INIT does not read it), the static word of the read slot one cycle
-  // after its request. Words of tags not in flight may never have been written.
+  // of a tag in flight (its EVT_INIT included: the tag is busy from its acceptance, two
+  // cycles before), the progress word of such an event unless it was forwarded (EVT_INIT
+  // does not read it), the static word of the read slot one cycle after its request.
+  // Words of tags not in flight may never have been written.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +381,7 @@ module idn_fe_tagtab #(
     end
   end
 
-  assign live           = s1_valid_q && (busy_q[s1_evt_q.tag] || (s1_evt_q.kind == EVT_INIT));
+  assign live           = s1_valid_q && busy_q[s1_evt_q.tag];
   assign st_used        = live || st_rd_q;
   assign pr_used        = live && (s1_evt_q.kind != EVT_INIT) && !fwd_wb && !fwd_wb2;
   assign s1_ecc_set     = live && (st_err || (pr_used && pr_err));
