@@ -878,7 +878,8 @@ on, builds without line coverage: ``make test-top-boot`` (seed 1 and the random 
 ``read_2plane_cache_bytes_per_cycle`` 26.57 (26.15 from first post to last completion)
 and ``axi_writes_outstanding_peak`` 11, the figures of the tree before the change. The
 datacenter runs used a build of the first of these changes, before the static-word
-scrub and the separate command-memory stop output; the boot runs used the final tree.
+scrub and the separate command-memory stop output; ``smoke`` passed again on a build with
+them (before the abort outputs were registered); the boot runs used the final tree.
 No committed test corrupts a stored word, times out an AXI transfer (the DMA's time-out
 is being built beside this change) or sends a late abort.
 
@@ -897,6 +898,19 @@ no assertion fired; the test failed on those statuses and on their effects on la
 completion whose ring and index came from the corrupted word (the test then waited for the
 original descriptor until its watchdog). With progress words, 16 of 72 posted commands
 never completed: a corrupted count keeps its tag busy, and with 16 tags the block stopped
-taking commands (see the weak points). Not run: ``make synth-unit-frontend`` (see
-doc/synthesis.rst for the last figures), the datacenter tests outside the list above, the
-boot fault campaign at length, and a probe of the late-abort window or of a cut fetch.
+taking commands (see the weak points).
+
+``make synth-unit-frontend`` (datacenter, through the machine's build slots, on the tree
+with the scrub, before the abort outputs were registered): 191,107 cells, 34,170 um^2
+(167,912 cells and 30,451 um^2 before this change, doc/synthesis.rst); WC setup -52.3 ps
+on ``regs_i`` (``REG_CPL_HEAD``) through the late check's subtract and compare, the tag
+table's abort decision and ``abort_miss_o`` to the output port, so the target failed;
+WC register to register +213.3 ps (the static RAM macro of the tag table through the
+static decode and ``idn_fe_flow`` into the list unit's registered push; +510.2 ps
+before the change); BC hold -18.1 ps into a register-file macro of the list unit before
+the clock tree (the kind the flow's hold repair fixes). After that run the late check
+takes the ring occupancy and the count registered, and ``abort_miss_o`` and
+``abort_late_o`` are registered (one cycle later than before): linted and run in
+``make test-top-boot`` as above, not synthesized again. Not run: the datacenter tests
+outside the list above, the boot fault campaign at length, and a probe of the late-abort
+window or of a cut fetch.

@@ -58,6 +58,8 @@ module idn_fe_late #(
   logic             chk_q;
   logic [TAG_W-1:0] chk_tag_q;
   logic             chk_taken_q;
+  logic [SEQ_W-1:0] chk_seq_q;
+  logic [IDX_W-1:0] unconsumed_q;
   logic [IDX_W-1:0] ring_mask;
   logic [IDX_W-1:0] unconsumed;
   logic [SEQ_W-1:0] age;
@@ -114,17 +116,24 @@ module idn_fe_late #(
   // ---------------------------------------------------------------------------------------
   // Check, one cycle after the abort. The RAM returns the old number when the tag's
   // completion is taken in the abort's cycle: that take is remembered instead. A take in
-  // the check cycle finds the queued bit still set.
+  // the check cycle finds the queued bit still set. The count and the ring occupancy are
+  // registered in the read cycle, so the check compares values of one cycle and no
+  // register input reaches it combinationally; a head moved by firmware in the check
+  // cycle counts from the next abort on.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_q       <= 1'b0;
-      chk_tag_q   <= '0;
-      chk_taken_q <= 1'b0;
+      chk_q        <= 1'b0;
+      chk_tag_q    <= '0;
+      chk_taken_q  <= 1'b0;
+      chk_seq_q    <= '0;
+      unconsumed_q <= '0;
     end else begin
-      chk_q       <= abort_i;
-      chk_tag_q   <= abort_tag_i;
-      chk_taken_q <= abort_i && take_i && (take_tag_i == abort_tag_i);
+      chk_q        <= abort_i;
+      chk_tag_q    <= abort_tag_i;
+      chk_taken_q  <= abort_i && take_i && (take_tag_i == abort_tag_i);
+      chk_seq_q    <= seq_q;
+      unconsumed_q <= unconsumed;
     end
   end
 
@@ -132,8 +141,8 @@ module idn_fe_late #(
   // completion is the age-th most recent one (age 1: the last taken).
   assign ring_mask   = IDX_W'((32'(1) << regs_i.cpl_size_log2) - 1);
   assign unconsumed  = (cpl_tail_i - regs_i.cpl_head) & ring_mask;
-  assign age         = seq_q - seq_rd;
-  assign in_ring     = taken_q[chk_tag_q] && (age <= SEQ_W'(unconsumed));
+  assign age         = chk_seq_q - seq_rd;
+  assign in_ring     = taken_q[chk_tag_q] && (age <= SEQ_W'(unconsumed_q));
   assign late        = !busy_i[chk_tag_q] && (queued_q[chk_tag_q] || chk_taken_q || in_ring);
 
   assign abort_o     = chk_q && !late;

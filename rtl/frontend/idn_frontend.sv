@@ -809,11 +809,26 @@ module idn_frontend #(
   // ---------------------------------------------------------------------------------------
   // Status and fault reports
   // ---------------------------------------------------------------------------------------
-  // An abort neither applied nor held: its tag's abort already pending, or no such tag.
-  assign abort_miss_o   = abort_miss || abort_oor;
+  // An abort neither applied nor held (its tag's abort already pending, or no such tag),
+  // and a late abort: registered, since both decisions are deep (a tag select, the late
+  // check's compare) and only feed the register file's counters.
+  logic abort_miss_q;
+  logic abort_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_miss_q <= 1'b0;
+      abort_late_q <= 1'b0;
+    end else begin
+      abort_miss_q <= abort_miss || abort_oor;
+      abort_late_q <= abort_late;
+    end
+  end
+
+  assign abort_miss_o   = abort_miss_q;
   assign cpl_frozen_o   = cpl_frozen;
   assign cpl_err_slot_o = cpl_err_slot;
-  assign abort_late_o   = abort_late;
+  assign abort_late_o   = abort_late_q;
 
   // Descriptors dropped in this cycle: by failed or cut fetches, and for an untrusted tag.
   assign desc_drop_o    = 8'(fetch_drop_cnt) + 8'(ecc_drop);
