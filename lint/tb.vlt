@@ -50,6 +50,7 @@ lint_off -rule WIDTHEXPAND -file "*dv/top/*" -match "*Operator * expects * bits*
 // A multi-bit value used as a truth value ($urandom % 2, a bit mask test, $fgets's count).
 lint_off -rule WIDTHTRUNC -file "*dv/top/*" -match "*Logical operator * expects 1 bit*"
 lint_off -rule WIDTHTRUNC -file "*dv/top/idn_test_random.svh" -match "*expects 1 bits on the Assign RHS, but Assign RHS's MODDIV*"
+lint_off -rule WIDTHTRUNC -file "*dv/top/idn_test_random_full.svh" -match "*expects 1 bits on the * MODDIV generates 32 bits*"
 // AXI IDs are kept as int in the slave's transaction records; an ID is at most
 // axi_id_bits wide when it is recorded, so the assignment back to the port loses nothing.
 lint_off -rule WIDTHTRUNC -file "*dv/top/idn_axi_slave.svh" -match "*Assign RHS's STRUCTSEL 'id'*"
@@ -62,6 +63,7 @@ lint_off -rule WIDTHTRUNC -file "*dv/top/idn_nand_die.svh" -match "*'susp_remain
 lint_off -rule BLKSEQ -file "*dv/top/idn_dv_res_probe.sv" -match "*Blocking assignment*"
 lint_off -rule BLKSEQ -file "*dv/top/idn_dv_rel_probe.sv" -match "*Blocking assignment*"
 lint_off -rule BLKSEQ -file "*dv/top/idn_dv_buf_flip.sv" -match "*Blocking assignment*"
+lint_off -rule BLKSEQ -file "*dv/top/idn_dv_cov_probe.sv" -match "*Blocking assignment*"
 // idn_dv_buf_flip is bound into every RAM; only the instance of the requested bank pops
 // the shared request queue, so the queue has one writer per request.
 lint_off -rule MULTIDRIVENPROC -file "*dv/top/idn_dv_buf_flip.sv" -match "*'flip_q'*"

@@ -7,6 +7,7 @@ class idn_cmd;
   bit raw;
   int unsigned t;
   int unsigned retry_max;
+  int unsigned retry_first;  // read-retry table entry of the first retry
   int unsigned tag;
   bit auto_tag = 1;
   int unsigned die;
@@ -105,6 +106,7 @@ class idn_cmd;
     d.raw = raw;
     d.t = t[6:0];
     d.retry_max = retry_max[3:0];
+    d.retry_first = retry_first[3:0];
     d.tag = tag[7:0];
     d.die = die[7:0];
     d.block = block[15:0];

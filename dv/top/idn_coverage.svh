@@ -1,7 +1,8 @@
 // idn_coverage: the test plan's functional cover points (doc/test_plan.rst). Sampled by
-// the scoreboard per completion and per read sector, and by the environment from the die
-// models' command counters and the event flags at the end of a test. Reported with
-// get_inst_coverage().
+// the scoreboard per completion and per read sector, by the environment in the cycle a
+// PHY model decodes a command cycle on its bus and in the cycle a bound RTL probe counts
+// an event (idn_dv_cov_probe), and by the tests at the events they cause (abort, reset,
+// AXI error). Reported with get_inst_coverage().
 class idn_coverage;
   byte unsigned cv_status;
   int unsigned  cv_op;
@@ -26,6 +27,13 @@ class idn_coverage;
   localparam int unsigned EV_BUF_FLIP_1 = 10;  // one bit of a buffer word flipped
   localparam int unsigned EV_BUF_FLIP_2 = 11;  // two bits of a buffer word flipped
   localparam int unsigned EV_ABORT_BURST = 12;  // more aborts at once than the abort queue
+  // Events the RTL shows, counted by the bound probes (idn_dv_cov_probe) and sampled in
+  // the cycle they happen: EV_PROBE + idn_dv_cfg_pkg::COV_*.
+  localparam int unsigned EV_PROBE = 13;
+  localparam int unsigned EV_T_CHANGE_BUSY = EV_PROBE + idn_dv_cfg_pkg::COV_T_CHANGE_BUSY;
+  localparam int unsigned EV_SUSP_TIMEOUT = EV_PROBE + idn_dv_cfg_pkg::COV_SUSP_TIMEOUT;
+  localparam int unsigned EV_AXI_ERR_RETRY = EV_PROBE + idn_dv_cfg_pkg::COV_AXI_ERR_RETRY;
+  localparam int unsigned EV_ABORT_DOUT = EV_PROBE + idn_dv_cfg_pkg::COV_ABORT_DOUT;
 
   covergroup cg_cpl;
     cp_status: coverpoint cv_status {
@@ -81,10 +89,12 @@ class idn_coverage;
       bins page_program = {8'h10};
       bins two_plane_program = {8'h11};
       bins change_write_column = {8'h85};
+      bins cache_program = {8'h15};
       bins erase = {8'hD0};
       bins two_plane_erase = {8'hD1};
       bins reset = {8'hFF};
       bins status = {8'h70};
+      bins status_enhanced = {8'h78};
       bins set_features = {8'hEF};
     }
   endgroup
@@ -104,6 +114,10 @@ class idn_coverage;
       bins buf_flip_single = {EV_BUF_FLIP_1};
       bins buf_flip_double = {EV_BUF_FLIP_2};
       bins abort_burst = {EV_ABORT_BURST};
+      bins t_change_solver_busy = {EV_T_CHANGE_BUSY};
+      bins suspend_near_timeout = {EV_SUSP_TIMEOUT};
+      bins axi_error_in_retry = {EV_AXI_ERR_RETRY};
+      bins abort_in_data_out = {EV_ABORT_DOUT};
     }
   endgroup
 

@@ -1,7 +1,8 @@
 // idn_dv_binds: binds the protocol checkers to every instance of the environment's
 // interfaces, the resource probe to the buffer manager (free frames) and the tag table
-// (busy tags), the release probe to the codec response port of idn_top, and the buffer
-// bit-flip injector to every single-port RAM (it acts only in the sector buffer's banks).
+// (busy tags), the release probe to the codec response port of idn_top, the cover-point
+// probes to the solver pool, the die contexts and the tag table, and the buffer bit-flip
+// injector to every single-port RAM (it acts only in the sector buffer's banks).
 module idn_dv_binds;
 endmodule
 
@@ -57,6 +58,57 @@ bind idn_top idn_dv_rel_probe u_dv_rel_probe (
     .sector_i(32'(codec_rsp.sector)),
     .slot_i  (32'(codec_rsp.slot)),
     .dec_i   (codec_rsp.mode == idn_enc_pkg::CODEC_DEC)
+);
+
+// Cover-point events where the RTL shows them (idn_dv_cov_probe): the solver pool takes a
+// sector whose t differs from the last one taken while a solver is busy; in a die context,
+// a read waiting to suspend the die's program or erase (which waits busy) within 32 cycles
+// of that die's operation time-out; at the tag table, an AXI error on a command that has
+// retried and a decoded sector of an aborted read still arriving.
+bind idn_kes_pool idn_dv_cov_probe #(
+    .ID  (idn_dv_cfg_pkg::COV_T_CHANGE_BUSY),
+    .KIND(1)
+) u_dv_cov_t_change (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .a_i   (syn_valid_i && syn_ready_o),
+    .b_i   (~sol_free != '0),
+    .val_i (32'(syn_i.t))
+);
+
+bind idn_seq_die_ctx idn_dv_cov_probe #(
+    .ID    (idn_dv_cfg_pkg::COV_SUSP_TIMEOUT),
+    .KIND  (2),
+    .WINDOW(32)
+) u_dv_cov_susp_tmo (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .a_i   (pre_valid && pe_wait),
+    .b_i   (poll_timeout),
+    .val_i ('0)
+);
+
+bind idn_fe_tagtab idn_dv_cov_probe #(
+    .ID  (idn_dv_cfg_pkg::COV_AXI_ERR_RETRY),
+    .KIND(0)
+) u_dv_cov_axi_retry (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .a_i   (upd_valid_o && upd_axi_err_i && (upd_prog_o.retries != '0)),
+    .b_i   (1'b0),
+    .val_i ('0)
+);
+
+bind idn_fe_tagtab idn_dv_cov_probe #(
+    .ID  (idn_dv_cfg_pkg::COV_ABORT_DOUT),
+    .KIND(0)
+) u_dv_cov_abort_dout (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .a_i   (upd_valid_o && upd_busy_o && upd_abort_o &&
+            (upd_evt_o.kind == idn_fe_pkg::EVT_CODEC)),
+    .b_i   (1'b0),
+    .val_i ('0)
 );
 
 bind idn_ram_1p idn_dv_buf_flip #(

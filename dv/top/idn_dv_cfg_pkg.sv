@@ -46,6 +46,14 @@ package idn_dv_cfg_pkg;
   bit probe_free_seen;
   logic [255:0] probe_tags_busy;
   bit probe_tags_seen;
+  // Events of the test plan's cover points counted by idn_dv_cov_probe where the RTL shows
+  // them (index: COV_* below).
+  localparam int unsigned COV_T_CHANGE_BUSY = 0;  // t changes while another solver is busy
+  localparam int unsigned COV_SUSP_TIMEOUT = 1;  // suspend and time-out close on one die
+  localparam int unsigned COV_AXI_ERR_RETRY = 2;  // AXI error of a command that retried
+  localparam int unsigned COV_ABORT_DOUT = 3;  // sector of an aborted read still coming
+  localparam int unsigned COV_EVENTS = 4;
+  int unsigned cov_hits[COV_EVENTS];
 
   // Codec response handshakes in idn_top (sectors released to the front end), logged by
   // idn_dv_rel_probe while rel_record is set: the time of the completing rising edge, tag,

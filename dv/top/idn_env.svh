@@ -242,6 +242,33 @@ class idn_env;
     repeat (10) @(negedge cr_vif.clk);
   endtask
 
+  // One of the block's two resets asserted alone (core: rst_ni, else hrst_ni); by the
+  // contract either resets both clock domains of the block. The bench's agents and
+  // checkers see both pins combined (idn_tb_top), as the AXI interconnect and the PHY of
+  // the block would be reset with it: the AXI memory drops its bursts in flight, each PHY
+  // model its transmit FIFO, owed credits and receive queue. The dies are not reset (the
+  // firmware resets them by descriptor).
+  task reset_domain(bit core, int unsigned core_cycles = 20);
+    if (core) cr_vif.rst_n <= 1'b0;
+    else cr_vif.hrst_n <= 1'b0;
+    repeat (core_cycles) @(negedge cr_vif.clk);
+    if (core) cr_vif.rst_n <= 1'b1;
+    else begin
+      @(negedge cr_vif.hclk);
+      cr_vif.hrst_n <= 1'b1;
+    end
+    repeat (10) @(negedge cr_vif.clk);
+  endtask
+
+  // Transmit-credit delay of every PHY model (percent of played entries, at most max_delay
+  // cycles).
+  function void set_tx_credit_delay(int unsigned pct, int unsigned max_delay = 8);
+    foreach (phy[c]) begin
+      phy[c].tx_credit_delay_pct = pct;
+      phy[c].tx_credit_delay_max = (max_delay == 0) ? 1 : max_delay;
+    end
+  endfunction
+
   task start();
     apb.idle();
     axi_vif.rsp <= '0;
@@ -350,8 +377,30 @@ class idn_env;
         NUM_FRAMES - idn_dv_cfg_pkg::probe_free_frames;
   endfunction
 
+  // Cover points sampled in the cycle of their event: the command cycles the PHY models
+  // decoded (a suspend command among them) and the events the bound RTL probes counted.
+  int unsigned cov_seen[idn_dv_cfg_pkg::COV_EVENTS];
+
+  function void sample_cycle_coverage();
+    foreach (phy[c]) begin
+      foreach (phy[c].cmd_seen[i]) begin
+        cov.sample_cmd(phy[c].cmd_seen[i]);
+        if (fw.suspend_defined && phy[c].cmd_seen[i] == fw.suspend_opc)
+          cov.sample_event(idn_coverage::EV_SUSPEND);
+      end
+      phy[c].cmd_seen.delete();
+    end
+    for (int unsigned i = 0; i < idn_dv_cfg_pkg::COV_EVENTS; i++) begin
+      if (idn_dv_cfg_pkg::cov_hits[i] != cov_seen[i]) begin
+        cov_seen[i] = idn_dv_cfg_pkg::cov_hits[i];
+        cov.sample_event(idn_coverage::EV_PROBE + i);
+      end
+    end
+  endfunction
+
   // The core cycle count and the watchdog, once per core cycle.
   function void count_cycle();
+    sample_cycle_coverage();
     cycle++;
     fw.core_cycle = cycle;
     if (cycle == max_cycles && !watchdog_fired) begin
@@ -365,17 +414,10 @@ class idn_env;
     repeat (n) @(negedge cr_vif.clk);
   endtask
 
-  function void sample_nand_coverage();
-    foreach (phy[c]) begin
-      foreach (phy[c].cmd_count[op]) cov.sample_cmd(op);
-    end
-    foreach (dies[i]) if (dies[i].n_suspend != 0) cov.sample_event(idn_coverage::EV_SUSPEND);
-  endfunction
-
   function void report();
     longint unsigned busy;
     string s;
-    sample_nand_coverage();
+    sample_cycle_coverage();
     s = "";
     foreach (sb.n_status[st]) s = {s, $sformatf(" %h:%0d", st, sb.n_status[st])};
     $display("summary: %0d posted, %0d completions, statuses%s, %0d bytes checked", fw.n_posted,

@@ -7,7 +7,9 @@
 // splits the bytes due in a cycle over two or more cycles, rx_pause_pct inserts pauses of
 // 1..rx_pause_max cycles inside a data phase, and the environment's pair mode holds the
 // bytes of one channel (bounded) until its partner channel delivers in the same cycle;
-// bytes held back drain at up to four per cycle, in order. A byte a silent die does not
+// bytes held back drain at up to four per cycle, in order. Transmit-credit knob:
+// tx_credit_delay_pct delays the credit of a played entry by 1..tx_credit_delay_max cycles
+// (credits stay in order, at most one per cycle). A byte a silent die does not
 // drive is never returned. Checks every timing register as a minimum, in played cycles:
 // t_wc between command/address cycles, t_adl from the last address to data in, t_whr from
 // a command to its first read strobe, t_rhw from the last read strobe to the next command,
@@ -74,6 +76,12 @@ class idn_phy_model;
   longint unsigned rx_bytes_dropped;
   bit rx_delivered;  // bytes on phy_rx this cycle
 
+  // Transmit-credit knob: cycles at which the credits of played entries are due, in order.
+  int unsigned tx_credit_delay_pct;
+  int unsigned tx_credit_delay_max = 8;
+  longint unsigned credit_due[$];
+  longint unsigned tx_credits_delayed;
+
   // Statistics.
   longint unsigned busy_entries;
   longint unsigned played_entries;
@@ -81,6 +89,7 @@ class idn_phy_model;
   longint unsigned win_busy;
   longint unsigned win_cycles;
   longint unsigned cmd_count[byte unsigned];
+  byte unsigned cmd_seen[$];  // command cycles of this core cycle, for the cover points
   bit watch_on;
   int unsigned watch_col;
   watch_rec_t watch_log[$];
@@ -175,6 +184,7 @@ class idn_phy_model;
     din_armed[d] = 0;
     if (cmd_count.exists(c)) cmd_count[c]++;
     else cmd_count[c] = 1;
+    cmd_seen.push_back(c);
     dies[d].cmd(c);
   endfunction
 
@@ -368,13 +378,22 @@ class idn_phy_model;
     credit = 0;
     rx = '0;
     if (!vif.rst_n) begin
-      fifo.delete();
-      rxq.delete();
-      clear_timing();
-      s_valid = 0;
+      bus_reset();
     end else begin
       if (fifo.size() != 0) begin
+        longint unsigned due;
         play(fifo.pop_front());
+        due = cycle;
+        if (tx_credit_delay_pct != 0 && ($urandom % 100) < tx_credit_delay_pct) begin
+          due += 1 + $urandom % tx_credit_delay_max;
+          tx_credits_delayed++;
+        end
+        if (credit_due.size() != 0 && due < credit_due[credit_due.size()-1])
+          due = credit_due[credit_due.size()-1];
+        credit_due.push_back(due);
+      end
+      if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+        void'(credit_due.pop_front());
         credit = 1;
       end
       if (s_valid) begin
@@ -389,6 +408,16 @@ class idn_phy_model;
     vif.credit <= credit;
     vif.rx <= rx;
     vif.rb_n <= rb;
+  endfunction
+
+  // The PHY's state at a reset of the block: transmit FIFO, owed credits and receive queue
+  // dropped (also used when the block is reset through its host-domain reset alone).
+  function void bus_reset();
+    fifo.delete();
+    rxq.delete();
+    credit_due.delete();
+    clear_timing();
+    s_valid = 0;
   endfunction
 
   // Just after the falling edge: the entry the block pushes at the next rising edge.

@@ -41,24 +41,29 @@ module idn_tb_top;
       .hclk(hclk)
   );
 
+  // Either reset resets both clock domains of the block (the interface contract), so the
+  // agents and checkers on every interface see the reset of the block: both pins combined.
+  logic blk_rst_n;
+  assign blk_rst_n = cr_if.rst_n && cr_if.hrst_n;
+
   idn_axi_if axi_if (
       .clk  (hclk),
-      .rst_n(cr_if.hrst_n)
+      .rst_n(blk_rst_n)
   );
 
   idn_apb_if apb_if (
       .clk  (hclk),
-      .rst_n(cr_if.hrst_n)
+      .rst_n(blk_rst_n)
   );
 
   idn_irq_if irq_if (
       .clk  (hclk),
-      .rst_n(cr_if.hrst_n)
+      .rst_n(blk_rst_n)
   );
 
   idn_phy_if phy_if[NUM_CH] (
       .clk  (clk),
-      .rst_n(cr_if.rst_n)
+      .rst_n(blk_rst_n)
   );
 
   virtual idn_phy_if                          phy_vifs        [NUM_CH];
