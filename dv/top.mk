@@ -1,6 +1,7 @@
 # dv/top.mk: the class-based top-level environment of Idaho-NFC on Verilator.
 #   make test-top-datacenter   build and run the top-level tests in CFG_DATACENTER
 #   make test-top-boot         the same in CFG_BOOT
+#   make random-20             random_full on its 20 named seeds, both configurations
 #   make top-<config>-<test>   one test (one make target per test, so make -j runs them side
 #                              by side on the one build of the configuration)
 # Builds go to build/top_<config>/: Verilator writes the C++ model, then a sub-make compiles
@@ -29,6 +30,12 @@ TOP_DV_DIR       := dv/top
 TOP_SEED         ?= 1
 TOP_RANDOM_TESTS ?= random
 TOP_RANDOM_SEEDS ?= 7 13 20 25 33
+# The broadened random test (random_full, dv/top/idn_test_random_full.svh) runs only on
+# named seeds, as random_full-s<seed>: make test runs the first TOP_FULL_CI_<config> of
+# TOP_FULL_SEEDS in each configuration, make random-20 every one of them in both.
+TOP_FULL_SEEDS   ?= 1 2 3 5 8 13 21 34 55 89 101 211 307 401 503 601 701 809 907 997
+TOP_FULL_CI_boot       ?= 4
+TOP_FULL_CI_datacenter ?= 2
 TOP_JOBS         ?= $(if $(JOBS),$(JOBS),4)
 TOP_ARGS         ?=
 # C++ optimization of the model (Verilator's default is -Os).
@@ -56,10 +63,11 @@ TOP_DV_SRCS := rtl/regs/idn_regs_map_pkg.sv $(addprefix $(TOP_DV_DIR)/, \
   idn_dv_cfg_pkg.sv idn_axi_if.sv idn_apb_if.sv idn_phy_if.sv idn_irq_if.sv idn_clkrst_if.sv \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
-# The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv) are found
-# through -I (bound, not listed): dependencies only.
+# The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv,
+# idn_dv_cov_probe.sv) are found through -I (bound, not listed): dependencies only.
 TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv \
-  $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv
+  $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv \
+  $(TOP_DV_DIR)/idn_dv_cov_probe.sv
 
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
@@ -123,14 +131,19 @@ $(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(TOP_FAULTS_DIR)/sim
 	  grep '^faults:' $(TOP_FAULTS_DIR)/faults_$*.log; \
 	  grep -q '^TEST PASSED' $(TOP_FAULTS_DIR)/faults_$*.log
 
-# Test runs of a configuration: every test on TOP_SEED, the random tests also per seed.
+# Test runs of a configuration: every test on TOP_SEED, the random tests also per seed,
+# random_full on the first TOP_FULL_CI_<config> named seeds.
+TOP_FULL_RUNS_ALL := $(addprefix random_full-s,$(TOP_FULL_SEEDS))
 top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \
-             $(addprefix $(t)-s,$(TOP_RANDOM_SEEDS)))
+             $(addprefix $(t)-s,$(TOP_RANDOM_SEEDS))) \
+           $(wordlist 1,$(TOP_FULL_CI_$(1)),$(TOP_FULL_RUNS_ALL))
 top_run_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
+top_full_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(TOP_FULL_RUNS_ALL)))
 # What make test judges: the top-level runs and the XOR unit bench's (dv/xor/xor.mk).
 TOP_RUN_NAMES = $(call top_run_names,$(1)) $(call XOR_RUN_NAMES,$(1))
 
-.PHONY: test-top-datacenter test-top-boot $(call top_run_names,$(CONFIGS))
+.PHONY: test-top-datacenter test-top-boot $(call top_run_names,$(CONFIGS)) random-20 \
+        $(call top_full_names,$(CONFIGS))
 .PRECIOUS: $(BUILD)/top_%/sim $(TOP_RESULTS)/%.result
 
 # $(1): build folder, $(2): the design's file list (-f) and extra Verilator flags. Verilates,
@@ -192,11 +205,17 @@ $(TOP_RESULTS)/top-$(1)-%.result: $(BUILD)/top_$(1)$(TOP_TRACE_SFX)/sim
 	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)$(TOP_TRACE_SFX)/sim)
 
 $(call top_run_names,$(1)): top-$(1)-%: $(TOP_RESULTS)/top-$(1)-%.result
+$(filter-out $(call top_run_names,$(1)),$(call top_full_names,$(1))): top-$(1)-%: \
+  $(TOP_RESULTS)/top-$(1)-%.result
 
 test-top-$(1): $(call top_run_names,$(1))
 	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt $(call top_run_names,$(1))
 endef
 $(foreach c,$(CONFIGS),$(eval $(call top_cfg_rules,$(c))))
+
+# make random-20: random_full on all TOP_FULL_SEEDS in both configurations (outside CI).
+random-20: $(call top_full_names,$(CONFIGS))
+	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt $(call top_full_names,$(CONFIGS))
 
 # make run-boot: a first run of the block. The boot configuration erases one block of die
 # 0, programs every page of it and reads every page back (the test block_walk), printing
