@@ -14,9 +14,10 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_IDS   := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(MUTANT_TABLE))
-MUTANT_BENCHES := $(BUILD)/top_boot/sim $(BUILD)/codec_boot/obj/Vtb_codec
+MUTANT_BENCHES := $(BUILD)/top_boot/sim $(BUILD)/codec_boot/obj/Vtb_codec \
+                  $(BUILD)/xor_boot/built
 
-.PHONY: mutants mutants-check print-runs-top_boot print-runs-codec_boot
+.PHONY: mutants mutants-check print-runs-top_boot print-runs-codec_boot print-runs-xor_boot
 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@$(PYTHON) dv/mutants/mutate.py summary $(MUTANT_TABLE) $(MUTANT_BUILD)
@@ -34,3 +35,6 @@ print-runs-top_boot:
 
 print-runs-codec_boot:
 	@echo $(CODEC_TESTS)
+
+print-runs-xor_boot:
+	@echo $(XOR_TESTS)

@@ -39,7 +39,9 @@ KILL_TARGET = 28
 MAX_WAIVED = 2
 TEST_TIMEOUT = 900
 # Bench: (model to build first or None, make target prefix of a test, its result file), the
-# paths inside the build folder {b} of the calling make (its BUILD).
+# paths inside the build folder {b} of the calling make (its BUILD). xor_boot is the XOR
+# unit's bench (dv/xor), whose build target is made even when the build fails (the
+# simulator is then missing: a build error).
 # formal_sim runs the Verilator SVA bench of a block of dv/formal (the test is the block),
 # formal its SymbiYosys proof (a counterexample kills; a time-out or an undecided task
 # does not).
@@ -51,6 +53,7 @@ BENCH = {
                        "{b}/results/top-datacenter-{}.result"),
     "codec_datacenter": ("{b}/codec_datacenter/obj/Vtb_codec", "codec-datacenter-",
                          "{b}/results/codec-datacenter-{}.result"),
+    "xor_boot": ("{b}/xor_boot/built", "xor-boot-", "{b}/results/xor-boot-{}.result"),
     "formal_sim": (None, "formal-sim-", "{b}/formal_sim/{}.result"),
     "formal": (None, "formal-", "{b}/formal/{}.result"),
     "eqy": (None, "", ""),
@@ -261,6 +264,8 @@ def run(table, mid, out, bdir="build"):
         build = subprocess.run(["make", "--no-print-directory", "-C", str(tree), target],
                                stdout=log, stderr=subprocess.STDOUT)
         if build.returncode != 0:
+            return finish("ERROR", "build error")
+        if row["bench"] == "xor_boot" and not (tree / bdir / "xor_boot" / "sim").exists():
             return finish("ERROR", "build error")
     if row["bench"] == "eqy":
         if eqy_proof(tree, row, log):
