@@ -99,14 +99,29 @@ types in ``idn_dv_cfg_pkg``):
   t_max), ``cg_nand`` (NAND commands seen on the buses), ``cg_event`` (suspend, time-out,
   abort, AXI error, doorbell error, retry feature write, reset under traffic, completion ring
   wrap, completion and error interrupts, a single- and a double-bit buffer flip applied, an
-  abort burst past the scheduler's abort queue). ``cg_cpl`` has a bin for ``ST_BUF_ECC``.
-  Each point is sampled only when its event happens. Reported with ``get_inst_coverage()``
-  at the end of every test.
+  abort burst past the scheduler's abort queue). ``cg_cpl`` has a bin for ``ST_BUF_ECC``;
+  ``cg_nand`` has bins for 15h (cache program) and 78h (read status enhanced). Each point is
+  sampled only when its event happens: a NAND command in the cycle the PHY model decodes
+  it on the bus (the suspend bin on the suspend opcode there), and four ``cg_event`` bins
+  where the RTL shows the event, counted by ``idn_dv_cov_probe`` bound into the unit
+  (``dv/top/idn_dv_binds.sv``) and sampled in that cycle: ``t_change_solver_busy`` (the
+  solver pool ``idn_kes_pool`` takes a sector whose t differs from the last one taken while
+  a solver is busy), ``suspend_near_timeout`` (in a die context ``idn_seq_die_ctx``,
+  a read waiting to suspend the die's program or erase, which waits busy, and the
+  operation time-out rise within 32 cycles of each other),
+  ``axi_error_in_retry`` and ``abort_in_data_out`` (at the tag table's update stage: an
+  event that sets the AXI error of a command with retries, a decoded sector of a busy tag
+  whose abort bit is set). Reported with ``get_inst_coverage()`` at the end of every test;
+  every bin has a goal in ``dv/coverage/cover_goals.txt``.
 
 Every test runs from random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) on a fixed seed (``TOP_SEED``, default 1), with assertions on.
 Named seeds of the random tests (``TOP_RANDOM_TESTS``, ``random``): each also runs on seeds
 7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS`` in ``dv/top.mk``), as ``random-s<seed>``.
+``random_full`` runs only on named seeds, as ``random_full-s<seed>``: the 20 of
+``TOP_FULL_SEEDS`` (1 2 3 5 8 13 21 34 55 89 101 211 307 401 503 601 701 809 907 997) in
+``make random-20`` (both configurations), the first ``TOP_FULL_CI_boot`` (4) and
+``TOP_FULL_CI_datacenter`` (2) of them in ``make test``.
 Data comes from ``$urandom``; ``randomize()`` is not used. ``make test-top-datacenter`` and
 ``make test-top-boot`` build under ``build/top_<config>/`` and run the lists of
 ``dv/top.mk``. The design is compiled from the configuration's shipped file list
@@ -174,6 +189,10 @@ abort mid data-out                           abort (b)                 cg_event.
 abort during tR, tPROG, tBERS                abort (c), (d), (e)       cg_event.abort       exists
 reset under traffic                          reset_traffic             cg_event.reset       exists
 four rings, weights, random mix, backpress.  random                    cg_cpl, cg_nand      exists
+random stream with aborts, suspends, AXI     random_full               cg_event.*           exists
+errors, PHY jitter, credit delay, retries
+from a wrapping first entry, shared blocks
+one reset pin alone under traffic            random_full               cg_event.reset       exists
 random NAND timing registers, R/B polling    random                    (knobs)              exists
 two-plane read/program merge                 fig_read_2plane, fig_pr.. cg_nand 2-plane      exists
 cache read (31h/3Fh)                         cache_read (a), (b)       cg_nand 31h, 3Fh     exists *
@@ -515,6 +534,42 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
   0's sector; die 1's data phases interleave with it sector by sector).
 
+``random_full``
+  The random stream of ``random`` widened to the faults and controls of the interface
+  contract, on the seed of the run (``dv/top/idn_test_random_full.svh``). Per seed:
+  suspend on (CTRL.suspend, opcodes 61h/D2h) on three seeds of four; PHY receive jitter
+  (split groups up to 30 %, pauses up to 20 % of cycles, pair mode on half the seeds) and
+  transmit credits delayed by 1..12 cycles on up to 40 % of the played entries (the credit
+  knob of ``idn_phy_model``); random AXI latency and backpressure; random NAND timing
+  registers; R/B or status polling; rings of 8 to 64 slots and a completion ring of 16 with
+  a fast or a slow reaper. 160 commands in four epochs: reads of preloaded pages at mixed t
+  with 0..t+1 errors per sector (36 %); erase, programs of the next page and reads of
+  programmed pages of one shared block per die, all through ring ``die % 4`` so that
+  acceptance order is posting order, the order the model predicts in (22 %); reads of a
+  fresh page with t+1 errors in one sector on its first one to three reads, retry_max from
+  one below to one above that, ``retry_first`` drawn from 0..15 with half the draws in
+  13..15 so that the entries wrap to 0 (8 %; a quarter of them with SLVERR or DECERR on the
+  read data); raw reads; SLVERR or DECERR on the read data of reads and on the host data
+  of programs (some on the shared block, which is then erased before its next use); aborts
+  before the fetch (written before the descriptor is posted: ABORTED, nothing on the die),
+  soon after posting (ABORTED, or the NAND result with ``abort_late``), and while the die
+  sends the victim's page (a row with no other command in flight; only the NAND result
+  with ``abort_late`` is allowed). Each epoch ends at a checkpoint: the block drains (every
+  frame free, no tag busy), or, after epoch 1 always and after epoch 0 or 2 on half the
+  seeds, one reset pin is asserted alone under traffic (``rst_ni`` or ``hrst_ni``, drawn;
+  by the contract either resets both domains, and the bench's agents and checkers see both
+  pins combined). At a reset every command posted before it has completed and been checked
+  or is dropped: a completion after the reset for a dropped command is an unexpected
+  completion; right after the reset every frame must be free and no tag busy; the model
+  forgets the pages of dropped programs, the shared blocks of dies with a dropped program
+  or erase are erased before their next use, and every injected error is cleared in the
+  dies and the model. Then the firmware programs the registers again and resets every die
+  by descriptor. At each checkpoint the read-retry feature writes of every die since the
+  last one must be exactly the table entries ``(retry_first + k) mod 16`` of the retries
+  the model predicted (a prefix of them for a read that ended in an AXI error or was
+  dropped; the default is not counted). At the end every known page of the shared blocks
+  is read back. Prints the counts per kind and the resets.
+
 ``slverr_after_retry``
   Six full-page reads (t_min and t_max, the errored sector first, last or in the middle of
   the page) with t+1 errors on the first read of one sector and retry_max 3. The model
@@ -546,7 +601,9 @@ Seeds
 -----
 
 Every top-level test runs on ``TOP_SEED`` (1); ``random`` also on 7, 13, 20, 25 and 33
-(``TOP_RANDOM_SEEDS``). The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
+(``TOP_RANDOM_SEEDS``); ``random_full`` on the 20 named seeds of ``TOP_FULL_SEEDS`` in
+``make random-20`` and on the first four of them (1, 2, 3, 5) in boot and the first two in
+datacenter in ``make test``. The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
 bench runs every test on ``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and
 13 (``XOR_RANDOM_SEEDS``), as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on
 seed 1 (``FORMAL_SEED``).
@@ -825,6 +882,25 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
 Results
 -------
 
+``random_full``, ``make test-top-boot`` and the cover points, on this tree (boot, builds
+without coverage): ``make test-top-boot`` 83 of 86 runs pass, the failures listed in
+``dv/known_failures.txt`` (``cache_program``, ``random_full-s1``, ``random_full-s2``).
+``random_full`` on its 20 seeds in boot: 17 pass; seeds 1, 2 and 307 fail with the block
+sending a program or erase to a die whose suspended program or erase it never resumed
+("program while suspended", "erase while suspended" from the die model; on seed 2 of an
+earlier build also the read-back of the shared block ERASED and its flash bytes wrong).
+The same failure came with the PHY's credit delay forced to zero (seeds 2 and, on an
+earlier build, others); which seeds fail moves with the model build (an earlier build of
+the same test failed seeds 2, 21, 89, 601, 701 and 907). In datacenter ``random_full`` was
+started on seeds 1 and 2 and had not finished an epoch after 20 minutes: not measured. In
+a boot run of ``random_full`` (seed 3) every abort, reset, retry-feature, ring-wrap and
+suspend bin and the 15h bin were hit, and ``abort_in_data_out`` 27 times; in
+``suspend_timeout`` (seed 1) the suspend and time-out bins. The four probe bins were not
+measured after their last change (``t_change_solver_busy`` now counts at the pool's input,
+``suspend_near_timeout`` on the waiting read): ``make coverage`` was not run on this
+tree, in either configuration; line and branch figures and the cover-point goals are
+unmeasured, and so is the cost of adding ``make coverage`` to CI.
+
 ``make test`` of the CI command (Verilator 5.052, builds without line coverage, top-level
 tests seed 1 and the random test also on seeds 7, 13, 20, 25 and 33, codec bench seed 7,
 the XOR unit bench on seeds 1, 7 and 13), on the tree before the steady-state figure
@@ -936,6 +1012,75 @@ be in flight (now ring, index and tag); ``random`` posted reads of one page on d
 rings while the model assumed posting order (the block keeps the order of commands to a
 block only in its own fetch order); an empty segment made the AXI model's write-permission
 set loop over the whole address space.
+
+Mutants (``make mutants``)
+--------------------------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults drawn once with ``shuf`` (its header
+gives the commands and the random source) from every line of every RTL file but the two
+generated constant tables that a fault rule of ``dv/mutants/mutate.py`` changes: first the
+first line of each of the 13 unit folders of ``rtl/`` in shuf order, then the next lines
+until 15 control and 15 datapath lines, each line classed by reading it (the class column).
+Elaboration-time parameter checks are passed over. ``make mutants`` applies each fault to
+a copy of the tree, builds the smallest bench that has the line (a common cell's formal
+bench, the codec bench, the XOR unit bench or the top-level bench, all in boot) and runs
+the named test; a build error or a wall-clock time-out is not a kill. It is part of the
+CI command.
+
+Run on this tree (``make -k -j2 mutants`` with builds without coverage and with
+``-fno-dfg``, then every test of the bench, in order, on each survivor with
+``mutate.py run`` and the test ``-``): 25 killed, 5 survived, 2 of them waived.
+
+=== ============================== ======== ========================= =========================
+id  file                           class    killed by                 note
+=== ============================== ======== ========================= =========================
+m01 xor/idn_xor_ctrl.sv            control  xor errors                stripes passed
+m02 codec/idn_codec_pair.sv        control  codec galois
+m03 regs/idn_regs_irq.sv           control  doorbell_err
+m04 frontend/idn_fe_ctrl.sv        control  bad_desc
+m05 dma/idn_dma_wr.sv              datapath smoke
+m06 common/idn_rr_arb.sv           control  formal-sim idn_rr_arb
+m07 sched/idn_sched_dieq.sv        control  survived                  every boot test passes
+m08 phy/idn_phy_guard.sv           control  survived                  every boot test passes
+m09 chanseq/idn_seq_die_slots.sv   control  smoke
+m10 bufmgr/idn_buf_port.sv         control  smoke
+m11 recovery/idn_recovery.sv       control  abort
+m12 top/idn_top.sv                 control  smoke
+m13 pkg/idn_cfg_pkg.sv             control  survived, waived          equivalent for both
+                                                                      configurations
+m14 frontend/idn_fe_flow.sv        control  smoke
+m15 codec/idn_codec_lane_ctrl.sv   control  codec galois
+m16 codec/idn_bch_encsyn.sv        control  survived, waived          reset value never read
+m17 codec/idn_codec_lane_ctrl.sv   datapath codec galois
+m18 dma/idn_dma_walk.sv            datapath smoke
+m19 codec/idn_bch_encsyn.sv        datapath codec galois
+m20 frontend/idn_fe_order.sv       datapath order_same_block
+m21 frontend/idn_fe_order.sv       datapath order_same_block
+m22 codec/idn_corr.sv              datapath erase
+m23 frontend/idn_fe_order.sv       datapath survived                  every boot test passes
+m24 xor/idn_xor_engine.sv          datapath xor rebuild
+m25 xor/idn_xor_tap.sv             datapath xor stripes
+m26 dma/idn_dma_walk.sv            datapath mut_ring_page_cross       smoke passed
+m27 codec/idn_codec_rx_chan.sv     datapath codec galois
+m28 dma/idn_dma_walk.sv            datapath smoke
+m29 dma/idn_dma_rd.sv              datapath smoke
+m30 frontend/idn_fe_flow.sv        datapath retry                     prog_read_errors passed
+=== ============================== ======== ========================= =========================
+
+The figure ``mutants_killed`` is 25 against its target of 28: ``make mutants`` fails. The
+survivors: m13 (``minpoly_degree``, a constant function: evaluated over every t of both
+configurations, the mutated and the original function return the same degrees, so the
+design is the same) and m16 (the reset value of ``par_last_q``, which is written with
+``par_valid_q`` at every step and read only by an assertion under ``par_valid_i``) are
+waived with these reasons in the table. m07 (the saturation of a program's pass count in
+the die queue set to zero instead of all ones) is unreachable as far as reading the queue
+shows: a single read is refused at ``passed >= read_pass_max`` and a pair at
+``passed + 1 >= read_pass_max`` (8-bit registers), so the count never exceeds 255; no eqy or
+mcy proof was made. m08 (``stop_o = stop_q && flushing_o`` in the PHY guard: the adapter is
+not held stopped during a flush that its own time-out did not start) and m23 (the block-order
+unit's predecessor taken from the live-chain entry when only one of hit and exit holds) were
+not analysed; each needs a new test. ``random_full`` on seeds 1 and 3 did not kill m23 (seed
+1 ended with the suspend failure of the known issues, which is not a kill).
 
 Deliberate test bugs
 --------------------

@@ -164,7 +164,7 @@ its die, cycles and status), and then the tests:
 
 ```
 make run-boot
-make -k -j$(nproc) TOP_COVERAGE= CODEC_COVERAGE= lint test elab formal formal-sim
+make -k -j$(nproc) TOP_COVERAGE= CODEC_COVERAGE= lint test elab formal formal-sim mutants
 ```
 
 The second line is the test command (what CI runs, through `.ci/run`). `TRACE=1` on any
@@ -180,7 +180,13 @@ summarizes them against `dv/figures.txt` (the figures each test must print, with
 targets) and `dv/known_failures.txt` (known failures with the error lines they print,
 figures below target with their best values). The top-level benches simulate the shipped
 flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on the named
-seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33).
+seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33). The broadened random test `random_full`
+(aborts, suspends, AXI errors, PHY jitter and credit delay, retries from a wrapping first
+entry, shared blocks, one reset pin alone under traffic) runs on the first 4 (boot) and 2
+(datacenter) of the 20 named seeds of `TOP_FULL_SEEDS` in `make test`, on all 20 in both
+configurations in `make random-20`. `make mutants` (the one-line RTL faults of
+`dv/mutants/mutants.tsv`, each applied to a copy and run against its test) is part of the
+test command.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys 0.68, Verible,
 Python 3 (for the test summary), ccache (Debian; the Verilator model builds go through it,
@@ -192,8 +198,8 @@ package from PyPI; the register outputs are committed with `rtl/regs/gen_regs.py
 
 Targets outside CI: `make coverage` (line, branch and cover-point coverage merged over the
 test runs, `dv/coverage/`; `make coverage-boot`, `make coverage-datacenter` per
-configuration), `make mutants` (the deliberate one-line RTL faults of
-`dv/mutants/mutants.tsv`, each run on a copy), `make faults` (the fault campaign at 1,000
+configuration), `make random-20` (`random_full` on its 20 named seeds, both
+configurations), `make faults` (the fault campaign at 1,000
 rounds per kind, boot, or `CONFIG=datacenter`), `make regs`, and the ASAP7 flow
 (`make synth` (every datacenter unit once, the top summed over instances), `make
 synth-top`, `make synth-units`, `make synth-boot`, `make gate-boot-reset` (the
@@ -350,12 +356,21 @@ Timing, area and sign-off:
   before this release's RTL merges; the buffer manager was stopped in detailed routing;
   the other boot units were not laid out. `make gate-boot-test` did not finish on the
   previous release's tree; `make gate-boot-reset` was not rerun.
-- `make coverage` and `make mutants` are not in the CI run and were not rerun on this
-  tree: on the previous release's tree `make coverage-boot` gave line 97.3 %, branch
-  95.8 %, 75 of 75 cover-point bins; `make mutants` 29 of 30 killed (one waived as
-  equivalent); datacenter coverage was never measured. The mutant table's lines were drawn
-  from three files mostly, and several cover points are sampled after a scenario, not on
-  the design's event.
+- `make mutants` (in the CI command) fails its figure: 25 of 30 mutants of the new draw
+  killed against a target of 28; m13 and m16 are waived (equivalent, reasons in the
+  table), m07 (die-queue pass-count saturation) is unreachable by reading but has no
+  proof, m08 (PHY guard stop during a flush) and m23 (block-order predecessor select)
+  survive every boot test and need tests (doc/test_plan.rst, "Mutants"). The CI time it
+  adds was not measured.
+- `make coverage` is not in the CI run and was not run on this tree: line and branch
+  coverage of both configurations and the new cover points (four bins counted by probes
+  bound into the solver pool, the die contexts and the tag table, 15h and 78h) are
+  unmeasured, and so is its cost in CI.
+- `random_full` fails on some seeds in boot (listed in dv/known_failures.txt): the block
+  sends a program or erase to a die whose suspended program or erase it never resumed,
+  and the suspended operation is lost (reads of its block find it erased); seen with and
+  without the PHY's transmit-credit delay. Which seeds fail moves with the model build.
+  Datacenter runs of `random_full` did not finish on this tree.
 - The SECDED code at the datacenter width is proved in three parts; that they compose to
   the whole property is argued in doc/formal.rst, not machine-checked.
 - Over-built for boot (doc/synthesis.rst): the PHY adapter's queues are sized by fixed
