@@ -893,11 +893,14 @@ The same failure came with the PHY's credit delay forced to zero (seeds 2 and, o
 earlier build, others); which seeds fail moves with the model build (an earlier build of
 the same test failed seeds 2, 21, 89, 601, 701 and 907). In datacenter ``random_full`` was
 started on seeds 1 and 2 and had not finished an epoch after 20 minutes: not measured. In
-a boot run of ``random_full`` (seed 3) every abort, reset, retry-feature, ring-wrap and
-suspend bin and the 15h bin were hit, and ``abort_in_data_out`` 27 times; in
-``suspend_timeout`` (seed 1) the suspend and time-out bins. The four probe bins were not
-measured after their last change (``t_change_solver_busy`` now counts at the pool's input,
-``suspend_near_timeout`` on the waiting read): ``make coverage`` was not run on this
+single boot runs of the final build (seed 3 for ``random_full``, seed 1 otherwise) the
+probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
+``random_full`` (with 15h twice), ``axi_error_in_retry`` 6 in ``slverr_after_retry``, 78h
+10 times in ``plane_status``; ``suspend_near_timeout`` 0 in ``suspend_timeout``,
+``faults_suspend_timeout`` and ``random_full``: no run showed a read waiting to suspend
+within 32 cycles of its die's time-out, so that bin is a hole (the tests time the suspend
+against the time-out where it reaches the die, a fetch latency after the read arrives).
+``make coverage`` was not run on this
 tree, in either configuration; line and branch figures and the cover-point goals are
 unmeasured, and so is the cost of adding ``make coverage`` to CI.
 
