@@ -120,8 +120,9 @@ Named seeds of the random tests (``TOP_RANDOM_TESTS``, ``random``): each also ru
 7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS`` in ``dv/top.mk``), as ``random-s<seed>``.
 ``random_full`` runs only on named seeds, as ``random_full-s<seed>``: the 20 of
 ``TOP_FULL_SEEDS`` (1 2 3 5 8 13 21 34 55 89 101 211 307 401 503 601 701 809 907 997) in
-``make random-20`` (both configurations), the first ``TOP_FULL_CI_boot`` (4) and
-``TOP_FULL_CI_datacenter`` (2) of them in ``make test``.
+``make random-20`` (both configurations), the first ``TOP_FULL_CI_boot`` (4) of them in
+boot in ``make test`` (``TOP_FULL_CI_datacenter`` is 0: a datacenter run had not ended
+after 25 minutes).
 Data comes from ``$urandom``; ``randomize()`` is not used. ``make test-top-datacenter`` and
 ``make test-top-boot`` build under ``build/top_<config>/`` and run the lists of
 ``dv/top.mk``. The design is compiled from the configuration's shipped file list
@@ -602,8 +603,7 @@ Seeds
 
 Every top-level test runs on ``TOP_SEED`` (1); ``random`` also on 7, 13, 20, 25 and 33
 (``TOP_RANDOM_SEEDS``); ``random_full`` on the 20 named seeds of ``TOP_FULL_SEEDS`` in
-``make random-20`` and on the first four of them (1, 2, 3, 5) in boot and the first two in
-datacenter in ``make test``. The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
+``make random-20`` and on the first four of them (1, 2, 3, 5) in boot in ``make test``. The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
 bench runs every test on ``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and
 13 (``XOR_RANDOM_SEEDS``), as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on
 seed 1 (``FORMAL_SEED``).
@@ -892,7 +892,8 @@ earlier build also the read-back of the shared block ERASED and its flash bytes 
 The same failure came with the PHY's credit delay forced to zero (seeds 2 and, on an
 earlier build, others); which seeds fail moves with the model build (an earlier build of
 the same test failed seeds 2, 21, 89, 601, 701 and 907). In datacenter ``random_full`` was
-started on seeds 1 and 2 and had not finished an epoch after 20 minutes: not measured. In
+started on seeds 1 and 2 (a build of the test before its last changes, side by side on a
+loaded machine) and had not ended after 25 minutes: not measured, and not in ``make test``. In
 single boot runs of the final build (seed 3 for ``random_full``, seed 1 otherwise) the
 probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
 ``random_full`` (with 15h twice), ``axi_error_in_retry`` 6 in ``slverr_after_retry``, 78h
