@@ -893,7 +893,7 @@ The same failure came with the PHY's credit delay forced to zero (seeds 2 and, o
 earlier build, others); which seeds fail moves with the model build (an earlier build of
 the same test failed seeds 2, 21, 89, 601, 701 and 907). In datacenter ``random_full`` was
 started on seeds 1 and 2 (a build of the test before its last changes, side by side on a
-loaded machine) and had not ended after 25 minutes: not measured, and not in ``make test``. In
+loaded machine) and was stopped after 35 minutes without ending: not measured, and not in ``make test``. In
 single boot runs of the final build (seed 3 for ``random_full``, seed 1 otherwise) the
 probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
 ``random_full`` (with 15h twice), ``axi_error_in_retry`` 6 in ``slverr_after_retry``, 78h
