@@ -889,11 +889,12 @@ without coverage): ``make test-top-boot`` 83 of 86 runs pass, the failures liste
 sending a program or erase to a die whose suspended program or erase it never resumed
 ("program while suspended", "erase while suspended" from the die model; on seed 2 of an
 earlier build also the read-back of the shared block ERASED and its flash bytes wrong).
-The same failure came with the PHY's credit delay forced to zero (seeds 2 and, on an
-earlier build, others); which seeds fail moves with the model build (an earlier build of
+On an earlier build seed 2 failed the same way with the credit delay forced to zero
+(seeds 701 and 907 then passed); which seeds fail moves with the model build (an earlier build of
 the same test failed seeds 2, 21, 89, 601, 701 and 907). In datacenter ``random_full`` was
 started on seeds 1 and 2 (a build of the test before its last changes, side by side on a
-loaded machine) and was stopped after 35 minutes without ending: not measured, and not in ``make test``. In
+loaded machine) and was stopped after 35 minutes without ending: not measured, and not in
+``make test``. In
 single boot runs of the final build (seed 3 for ``random_full``, seed 1 otherwise) the
 probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
 ``random_full`` (with 15h twice), ``axi_error_in_retry`` 6 in ``slverr_after_retry``, 78h

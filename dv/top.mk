@@ -33,7 +33,8 @@ TOP_RANDOM_SEEDS ?= 7 13 20 25 33
 # The broadened random test (random_full, dv/top/idn_test_random_full.svh) runs only on
 # named seeds, as random_full-s<seed>: make test runs the first TOP_FULL_CI_<config> of
 # TOP_FULL_SEEDS in each configuration, make random-20 every one of them in both. None in
-# datacenter in make test: a datacenter run (seed 1 or 2) was stopped after 35 minutes without ending.
+# datacenter in make test: a datacenter run (seed 1 or 2) was stopped after 35 minutes
+# without ending.
 TOP_FULL_SEEDS   ?= 1 2 3 5 8 13 21 34 55 89 101 211 307 401 503 601 701 809 907 997
 TOP_FULL_CI_boot       ?= 4
 TOP_FULL_CI_datacenter ?= 0

@@ -182,11 +182,11 @@ figures below target with their best values). The top-level benches simulate the
 flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on the named
 seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33). The broadened random test `random_full`
 (aborts, suspends, AXI errors, PHY jitter and credit delay, retries from a wrapping first
-entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20 named seeds of `TOP_FULL_SEEDS` in boot in `make test`
-(none in datacenter: a datacenter run was stopped after 35 minutes without ending), on all 20 in both
-configurations in `make random-20`. `make mutants` (the one-line RTL faults of
-`dv/mutants/mutants.tsv`, each applied to a copy and run against its test) is part of the
-test command.
+entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20
+named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a datacenter
+run was stopped after 35 minutes without ending), on all 20 in both configurations in
+`make random-20`. `make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
+each applied to a copy and run against its test) is part of the test command.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys 0.68, Verible,
 Python 3 (for the test summary), ccache (Debian; the Verilator model builds go through it,
