@@ -324,7 +324,10 @@ class idn_fw_driver;
                            ));
         if (c != null) begin
           bit validation_fail;
-          validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE;
+          // Validation codes are 10h..15h; a completion above them (ST_AXI_TIMEOUT) ends
+          // an accepted command, whose tag the model must release.
+          validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE &&
+              c.st_allowed[0] <= ST_TAG_BUSY;
           if (c.auto_tag) tag_used.delete(c.tag);
           if (!validation_fail) model.release_tag(c.tag);
           if (ring_out[c.ring] > 0) ring_out[c.ring]--;

@@ -18,16 +18,23 @@
 // ST_SUCCESS, REG_STAT_BUF_ECC counts it); a double-bit error completes the read
 // ST_BUF_ECC with ERR_BUF_ECC in REG_ERR_CAUSE (the faults and recovery chapter, "Double-bit
 // buffer error"). After each round a read of the faulted die
-// must succeed, every frame must be free and no tag busy. Per kind the test prints one line
+// must succeed, every frame must be free and no tag busy. Every abort is checked against
+// the die model's array log: a command of the round that completed ABORTED ran no array
+// operation on its row since it was posted, and one whose abort came before its completion
+// entry was written and that did not complete ABORTED (the die executed it) carries
+// abort_late. Per kind the test prints one line
 //   faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n> wrong_bytes <n>
-//   frames_leaked <n> hangs <n>
+//   frames_leaked <n> hangs <n> wrong_status <n> errors <n>
 // (injected: faults injected, one per round, each abort of a burst counted;
 // completed_once: injected commands that completed exactly once or were reported as the
 // contract allows; lost: commands of the round never completed; hangs: rounds after which
-// the block needed a reset to serve the faulted die), followed by wrong_status <n>
-// (completions whose status or plane_fail the model does not allow), and fails on any
-// non-zero loss. The test name faults_<kind> runs one kind (its own simulation, so that
-// one kind's failure cannot hide the next); an unknown kind fails.
+// the block needed a reset to serve the faulted die; wrong_status: completions whose
+// status or plane_fail the model does not allow, and the results each kind checks itself;
+// errors: every error line the kind's rounds logged, whichever check wrote it), and fails
+// on any non-zero count but the first two, or completed_once below injected. The kinds of
+// this class are listed in fault_kinds(); idn_test_faults_load and idn_test_faults_bus add
+// theirs. The test name faults_<kind> runs one kind (its own simulation, so that one kind's
+// failure cannot hide the next); an unknown kind fails.
 class idn_test_faults extends idn_test_base;
   typedef struct {
     int unsigned injected;
@@ -38,13 +45,30 @@ class idn_test_faults extends idn_test_base;
     int unsigned frames_leaked;
     int unsigned hangs;
     int unsigned wrong_status;
+    int unsigned errors;
   } tally_t;
+
+  // An abort written through REG_ABORT: the command and the host cycles (AXI model) around
+  // the register write.
+  typedef struct {
+    idn_cmd          c;
+    longint unsigned t0;
+    longint unsigned t1;
+  } abort_rec_t;
+
+  // Host cycles after the abort's register write by which the abort has reached the front
+  // end (APB transfer, the register file's clock-domain crossing, the abort queue): a
+  // completion entry first addressed later than this was not yet written when the abort
+  // came, so the command completes ABORTED or with abort_late.
+  localparam int unsigned ABORT_SETTLE = 200;
 
   int unsigned per_kind = 2;
   string only_kind = "";
   int unsigned round_bound = 120000;
   int unsigned blk_next = 100;
   idn_cmd round_cmds[$];
+  int unsigned round_marks[$];  // die array-log length of each command when it was posted
+  abort_rec_t round_aborts[$];
   idn_cmd victims[$];
   int unsigned reported;  // victims reported through a register instead of a completion
   bit need_reset;  // the round left the block in a state only a reset clears
@@ -53,9 +77,11 @@ class idn_test_faults extends idn_test_base;
   int unsigned snap_bad_status;
   int unsigned round_wrong;  // wrong results of the round found by the kind itself
   int unsigned round_injected;  // faults injected in the round (aborts of a burst)
+  int unsigned snap_errors;  // error lines logged before the round
   idn_cmd silent_victim;  // die_silent_status: the command on the silenced die
   int unsigned silenced0;  // the die's silenced count before it
   int unsigned n_round;
+  int unsigned reset_which;  // reset_pins: 0 both resets, 1 rst_ni alone, 2 hrst_ni alone
 
   function new(idn_env env_i);
     super.new(env_i, "faults");
@@ -63,6 +89,8 @@ class idn_test_faults extends idn_test_base;
 
   virtual function void setup();
     super.setup();
+    // One round per kind in datacenter (CI), where a round takes about a minute.
+    if (CFG_NAME == "datacenter") per_kind = 1;
     void'($value$plusargs("FAULTS_PER_KIND=%d", per_kind));
     void'($value$plusargs("FAULT_KIND=%s", only_kind));
     env.fw.suspend_en = 1;
@@ -92,11 +120,71 @@ class idn_test_faults extends idn_test_base;
     return (n_round * 3 + $urandom % NUM_DIES) % NUM_DIES;
   endfunction
 
-  task post(idn_cmd c, int unsigned ring, bit victim = 0);
-    env.fw.post(c, ring);
+  task post(idn_cmd c, int unsigned ring, bit victim = 0, bit doorbell = 1);
+    round_marks.push_back((c.die < NUM_DIES) ? env.dies[c.die].arr_log.size() : 0);
+    env.fw.post(c, ring, doorbell);
     round_cmds.push_back(c);
     if (victim) victims.push_back(c);
   endtask
+
+  // Abort of c by tag, with the host cycles of the register write for the abort checks.
+  task abort_cmd(idn_cmd c);
+    abort_rec_t r;
+    r.c = c;
+    r.t0 = env.axi.cycle;
+    c.abort_asked = 1;
+    env.apb.write(REG_ABORT, c.tag);
+    r.t1 = env.axi.cycle;
+    round_aborts.push_back(r);
+  endtask
+
+  // A round's command that completed ABORTED ran no array operation on its row of its die
+  // since it was posted (the die model's array log); a command whose abort came before its
+  // completion entry was written, and that did not complete ABORTED, was executed by its
+  // die: it carries its NAND result with abort_late (faults and recovery chapter, "Abort by
+  // tag"). A die taken offline executes nothing: ST_DIE_OFFLINE carries no abort_late.
+  function void check_aborts();
+    foreach (round_cmds[i]) begin
+      idn_cmd c;
+      c = round_cmds[i];
+      if (!c.done || c.die >= NUM_DIES || c.exp_rejected) continue;
+      if (c.cpl.status == ST_ABORTED && env.dies[c.die].touched(
+              idn_ref_model::row_of(c.block, c.page), round_marks[i]
+          )) begin
+        round_wrong++;
+        idn_dv_log::error($sformatf(
+                          "faults: %s: completed ABORTED, but its die ran %s on it",
+                          c.describe(),
+                          env.dies[c.die].block_ops(
+                              c.block, round_marks[i]
+                          )
+                          ));
+      end
+    end
+    foreach (round_aborts[i]) begin
+      idn_cmd c;
+      longint unsigned at;
+      bit found;
+      c = round_aborts[i].c;
+      if (!c.done || c.exp_rejected) continue;
+      if (c.cpl.status == ST_ABORTED || c.cpl.status == ST_DIE_OFFLINE) continue;
+      at = env.mem.cpl_issue_cycle(c.ring, c.index, c.tag, found);
+      if (!found || at <= round_aborts[i].t1 + ABORT_SETTLE) continue;
+      if (c.cpl.abort_late !== 1'b1) begin
+        round_wrong++;
+        idn_dv_log::error($sformatf(
+                          "faults: %s: status %h without abort_late (%s %0d..%0d, %s %0d)",
+                          c.describe(),
+                          c.cpl.status,
+                          "abort at host cycles",
+                          round_aborts[i].t0,
+                          round_aborts[i].t1,
+                          "completion written from",
+                          at
+                          ));
+      end
+    end
+  endfunction
 
   // A read on another die of the victim's channel (may be ended by a channel reset) and one
   // on another channel.
@@ -152,11 +240,33 @@ class idn_test_faults extends idn_test_base;
     end
   endtask
 
+  // The block's reset pins: both (reset_which 0), or the core reset rst_ni (1) or the host
+  // reset hrst_ni (2) alone, each of which resets both of the block's clock domains (faults
+  // and recovery chapter, "Reset under traffic"); the bench resets the AXI and PHY models
+  // with either (idn_tb_top).
+  task reset_pins();
+    int unsigned hold;
+    if (reset_which == 0) begin
+      env.reset_block(30);
+      return;
+    end
+    hold = 1 + $urandom % 40;
+    if (reset_which == 1) env.cr_vif.rst_n <= 1'b0;
+    else env.cr_vif.hrst_n <= 1'b0;
+    repeat (hold) @(negedge env.cr_vif.clk);
+    if (reset_which == 1) env.cr_vif.rst_n <= 1'b1;
+    else begin
+      @(negedge env.cr_vif.hclk);
+      env.cr_vif.hrst_n <= 1'b1;
+    end
+    repeat (10) @(negedge env.cr_vif.clk);
+  endtask
+
   // Reset of the block and the dies, as after reset under traffic: the firmware forgets
   // what was in flight, programs the registers again and resets every die by descriptor.
   task reset_all();
     env.fw.reaper_on = 0;
-    env.reset_block(30);
+    reset_pins();
     foreach (env.dies[i]) env.dies[i].hard_reset();
     env.model.stuck.delete();
     foreach (round_cmds[i]) begin
@@ -165,6 +275,7 @@ class idn_test_faults extends idn_test_base;
                               round_cmds[i].block, round_cmds[i].page));
     end
     env.axi.clear_error_ranges();
+    env.axi.r_hold = 0;
     env.fw.reset_state();
     env.fw.configure();
     for (int unsigned d = 0; d < NUM_DIES; d++) env.fw.post(env.new_reset(d), d % 4);
@@ -193,16 +304,8 @@ class idn_test_faults extends idn_test_base;
       env.dies[silent_victim.die].silent_status_next = 0;
       silent_victim = null;
     end
-    foreach (victims[i]) begin
-      if (!victims[i].done) continue;
-      t.completed_once++;
-      // The die took the confirm before the abort: the NAND result, flagged late.
-      if (victims[i].note == "late abort" && victims[i].cpl.status != ST_ABORTED &&
-          victims[i].cpl.abort_late != 1'b1)
-        idn_dv_log::error(
-            $sformatf(
-            "faults: %s: abort after the confirm without abort_late", victims[i].describe()));
-    end
+    foreach (victims[i]) if (victims[i].done) t.completed_once++;
+    check_aborts();
     // A victim reported through a register (descriptor fetch, frozen completion ring) is
     // marked done by its kind: counted once above.
     t.lost += lost;
@@ -240,9 +343,13 @@ class idn_test_faults extends idn_test_base;
     end
     if (hang || need_reset) reset_all();
     round_cmds.delete();
+    round_marks.delete();
+    round_aborts.delete();
     victims.delete();
     reported   = 0;
     need_reset = 0;
+    // Every error line of the round, whichever check logged it, in the kind's tally.
+    t.errors += idn_dv_log::errors - snap_errors;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -447,8 +554,7 @@ class idn_test_faults extends idn_test_base;
           d, (kind == "abort_program_late") ? idn_nand_die::ARR_PROG : idn_nand_die::ARR_ERASE,
           round_bound);
       env.wait_cycles($urandom % 1000);
-      c.abort_asked = 1;
-      env.apb.write(REG_ABORT, c.tag);
+      abort_cmd(c);
       return;
     end
     env.dies[d].t_r = 4000;
@@ -490,8 +596,7 @@ class idn_test_faults extends idn_test_base;
         env.wait_cycles($urandom % 300);
       end
     endcase
-    c.abort_asked = 1;
-    env.apb.write(REG_ABORT, c.tag);
+    abort_cmd(c);
     env.cov.sample_event(idn_coverage::EV_ABORT);
     env.wait_cycles(100);
     env.dies[d].t_r = t_r_save;
@@ -584,10 +689,7 @@ class idn_test_faults extends idn_test_base;
     env.fw.ring_owed_doorbells();
     env.wait_cycles(200 + $urandom % 400);
     cmds.shuffle();
-    foreach (cmds[i]) begin
-      cmds[i].abort_asked = 1;
-      env.apb.write(REG_ABORT, cmds[i].tag);
-    end
+    foreach (cmds[i]) abort_cmd(cmds[i]);
     env.cov.sample_event(idn_coverage::EV_ABORT);
     env.cov.sample_event(idn_coverage::EV_ABORT_BURST);
     wait_round(round_bound);
@@ -655,8 +757,8 @@ class idn_test_faults extends idn_test_base;
   endtask
 
   // ---------------------------------------------------------------------------------------
-  virtual task body();
-    string kinds[$];
+  // The kinds of this class, in campaign order; a derived class appends its own.
+  virtual function void fault_kinds(ref string kinds[$]);
     kinds = '{
         "die_stuck_busy",
         "die_silent_status",
@@ -687,6 +789,26 @@ class idn_test_faults extends idn_test_base;
         "buf_flip_single",
         "buf_flip_double"
     };
+  endfunction
+
+  // One round of kind (round k of the kind); d: the die whose recovery is checked.
+  virtual task run_kind(string kind, int unsigned k, output int unsigned d);
+    if (kind.substr(0, 3) == "die_") k_die(kind, k, d);
+    else if (kind.substr(0, 7) == "program_" || kind == "erase_fail") k_status_fail(kind, k, d);
+    else if (kind.substr(0, 5) == "retry_" || kind == "slverr_during_retry") k_retry(kind, k, d);
+    else if (kind.substr(0, 8) == "axi_data_") k_axi_data(kind, d);
+    else if (kind.substr(0, 8) == "axi_desc_") k_axi_desc(kind, d);
+    else if (kind.substr(0, 7) == "axi_cpl_") k_axi_cpl(kind, k, d);
+    else if (kind == "abort_burst") k_abort_burst(d);
+    else if (kind.substr(0, 5) == "abort_") k_abort(kind, d);
+    else if (kind.substr(0, 8) == "buf_flip_") k_buf_flip(kind, d);
+    else if (kind == "reset_traffic") k_reset_traffic(d);
+    else k_suspend_timeout(d);
+  endtask
+
+  virtual task body();
+    string kinds[$];
+    fault_kinds(kinds);
     if (only_kind.len() != 0) begin
       bit known;
       known = 0;
@@ -699,35 +821,28 @@ class idn_test_faults extends idn_test_base;
       t = '{default: 0};
       for (int unsigned k = 0; k < per_kind; k++) begin
         int unsigned d;
-        string kind;
-        kind = kinds[ki];
         snap_unexpected = env.sb.n_unexpected;
         snap_bad_bytes = env.sb.n_bad_bytes;
         snap_bad_status = env.sb.n_bad_status;
+        snap_errors = idn_dv_log::errors;
         n_round++;
         round_injected = 1;
-        if (kind.substr(0, 3) == "die_") k_die(kind, k, d);
-        else if (kind.substr(0, 7) == "program_" || kind == "erase_fail") k_status_fail(kind, k, d);
-        else if (kind.substr(0, 5) == "retry_" || kind == "slverr_during_retry")
-          k_retry(kind, k, d);
-        else if (kind.substr(0, 8) == "axi_data_") k_axi_data(kind, d);
-        else if (kind.substr(0, 8) == "axi_desc_") k_axi_desc(kind, d);
-        else if (kind.substr(0, 7) == "axi_cpl_") k_axi_cpl(kind, k, d);
-        else if (kind == "abort_burst") k_abort_burst(d);
-        else if (kind.substr(0, 5) == "abort_") k_abort(kind, d);
-        else if (kind.substr(0, 8) == "buf_flip_") k_buf_flip(kind, d);
-        else if (kind == "reset_traffic") k_reset_traffic(d);
-        else k_suspend_timeout(d);
+        run_kind(kinds[ki], k, d);
         t.injected += round_injected;
         finish_round(d, t);
+        if ((k + 1) % 100 == 0 && k + 1 < per_kind)
+          idn_dv_log::info(
+              $sformatf("faults: %s: %0d rounds, %0d errors so far", kinds[ki], k + 1, t.errors));
       end
       $display("%s", $sformatf(
                          {"faults: %s injected %0d completed_once %0d lost %0d duplicated %0d",
-                          " wrong_bytes %0d frames_leaked %0d hangs %0d wrong_status %0d"},
-                           kinds[ki], t.injected, t.completed_once, t.lost, t.duplicated,
-                           t.wrong_bytes, t.frames_leaked, t.hangs, t.wrong_status));
+                          " wrong_bytes %0d frames_leaked %0d hangs %0d wrong_status %0d",
+                          " errors %0d"}, kinds[ki], t.injected, t.completed_once, t.lost,
+                           t.duplicated, t.wrong_bytes, t.frames_leaked, t.hangs, t.wrong_status,
+                           t.errors));
       if (t.completed_once != t.injected || t.lost != 0 || t.duplicated != 0 ||
-          t.wrong_bytes != 0 || t.frames_leaked != 0 || t.hangs != 0 || t.wrong_status != 0)
+          t.wrong_bytes != 0 || t.frames_leaked != 0 || t.hangs != 0 || t.wrong_status != 0 ||
+          t.errors != 0)
         idn_dv_log::error($sformatf("faults: %s: a fault was not contained", kinds[ki]));
     end
   endtask
