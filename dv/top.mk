@@ -93,10 +93,11 @@ TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
 TOP_TESTS_COMMON += slverr_after_retry
-# The fault campaign runs in boot in make test, each kind in a simulation of its own
-# (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
-# simulation); make faults runs it at length.
-TOP_TESTS_datacenter := $(TOP_TESTS_COMMON)
+# The fault campaign runs in make test in both configurations, each kind in a simulation of
+# its own (faults_<kind>, so make -j runs the kinds side by side): two rounds per kind in
+# boot, one in datacenter (a datacenter round takes about a minute of simulation); make
+# faults runs it at length.
+TOP_TESTS_datacenter = $(TOP_TESTS_COMMON) $(addprefix faults_,$(TOP_FAULT_KINDS))
 # block_walk (every page of a block programmed and read back) runs in boot: a datacenter
 # block of 16 KiB pages takes longer than the bench's watchdog allows.
 TOP_TESTS_boot = $(TOP_TESTS_COMMON) block_walk $(addprefix faults_,$(TOP_FAULT_KINDS))
@@ -111,6 +112,11 @@ TOP_FAULT_KINDS := die_stuck_busy die_silent_status die_stop_data_out program_fa
   axi_data_write_decerr axi_cpl_write_slverr axi_cpl_write_decerr slverr_during_retry \
   abort_queued abort_in_array abort_data_out abort_codec_dma abort_program_late \
   abort_erase_late reset_traffic suspend_timeout abort_burst buf_flip_single buf_flip_double
+# The kinds of idn_test_faults_load (host side) and idn_test_faults_bus (NAND side).
+TOP_FAULT_KINDS += core_reset_traffic host_reset_traffic doorbell_storm sq_full cq_full \
+  desc_corrupt_load abort_program_early slverr_after_retry_start axi_no_response_read
+TOP_FAULT_KINDS += rb_stuck_low rb_stuck_high phy_credit_loss timeout_retry_feat \
+  timeout_two_dies timeout_two_channels flush_decode_phase
 .PHONY: faults $(addprefix faults-,$(TOP_FAULT_KINDS))
 faults: $(addprefix faults-,$(TOP_FAULT_KINDS))
 TOP_FAULTS_DIR = $(BUILD)/top_$(TOP_FAULTS_CONFIG)$(TOP_TRACE_SFX)

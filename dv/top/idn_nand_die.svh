@@ -649,6 +649,7 @@ class idn_nand_die;
         plane_failc = '{0, 0};
         out_mode = OUT_NONE;
         arr_op = ARR_NONE;
+        io_until = now;  // a reset also ends a feature, cache or suspend busy time
         start_array(ARR_RESET, t_rst, none);
         io_wait_array = 1;
         rdy_q = 0;

@@ -3,7 +3,8 @@
 // keep the bus idle with the last CE), returns one credit per played entry, decodes each
 // entry into command, address and data cycles for the die selected by CE, returns read
 // bytes rx_latency cycles after the entry is played (packed from beat 0, valid per byte,
-// in request order), and drives R/B. Receive-timing knobs the tests set: rx_split_pct
+// in request order), and drives R/B (as faults, a die's R/B held low or high, and the
+// credits of played entries withheld). Receive-timing knobs the tests set: rx_split_pct
 // splits the bytes due in a cycle over two or more cycles, rx_pause_pct inserts pauses of
 // 1..rx_pause_max cycles inside a data phase, and the environment's pair mode holds the
 // bytes of one channel (bounded) until its partner channel delivers in the same cycle;
@@ -73,6 +74,17 @@ class idn_phy_model;
   longint unsigned rx_pause_cycles;
   longint unsigned rx_bytes_dropped;
   bit rx_delivered;  // bytes on phy_rx this cycle
+
+  // Fault knobs: R/B of a die held low (busy) or high (ready) whatever the die does, and
+  // transmit credits not returned (the next drop_credits played entries return none).
+  typedef enum int {
+    RB_DIE,
+    RB_STUCK_LOW,
+    RB_STUCK_HIGH
+  } rb_force_e;
+  rb_force_e rb_force[DIES_PER_CH];
+  int unsigned drop_credits;
+  int unsigned n_credits_dropped;
 
   // Statistics.
   longint unsigned busy_entries;
@@ -368,14 +380,17 @@ class idn_phy_model;
     credit = 0;
     rx = '0;
     if (!vif.rst_n) begin
-      fifo.delete();
-      rxq.delete();
-      clear_timing();
-      s_valid = 0;
+      drop_in_flight();
     end else begin
       if (fifo.size() != 0) begin
         play(fifo.pop_front());
         credit = 1;
+        // Credit loss (a fault knob): the entry is played, its credit never returned.
+        if (drop_credits != 0) begin
+          credit = 0;
+          drop_credits--;
+          n_credits_dropped++;
+        end
       end
       if (s_valid) begin
         fifo.push_back(s_tx);
@@ -385,10 +400,24 @@ class idn_phy_model;
       end
       rx = next_rx();
     end
-    for (int unsigned d = 0; d < DIES_PER_CH; d++) rb[d] = dies[d].rdy();
+    for (int unsigned d = 0; d < DIES_PER_CH; d++) begin
+      case (rb_force[d])
+        RB_STUCK_LOW: rb[d] = 1'b0;
+        RB_STUCK_HIGH: rb[d] = 1'b1;
+        default: rb[d] = dies[d].rdy();
+      endcase
+    end
     vif.credit <= credit;
     vif.rx <= rx;
     vif.rb_n <= rb;
+  endfunction
+
+  // Transmit entries not yet played and read bytes not yet delivered are dropped (reset).
+  function void drop_in_flight();
+    fifo.delete();
+    rxq.delete();
+    clear_timing();
+    s_valid = 0;
   endfunction
 
   // Just after the falling edge: the entry the block pushes at the next rising edge.

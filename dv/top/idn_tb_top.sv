@@ -41,9 +41,12 @@ module idn_tb_top;
       .hclk(hclk)
   );
 
+  // Either of the block's resets resets both of its clock domains (faults and recovery
+  // chapter, "Reset under traffic"): the AXI and PHY interfaces, their models and checkers
+  // (the system's interconnect and PHY), are reset with the block by either reset.
   idn_axi_if axi_if (
       .clk  (hclk),
-      .rst_n(cr_if.hrst_n)
+      .rst_n(cr_if.hrst_n & cr_if.rst_n)
   );
 
   idn_apb_if apb_if (
@@ -58,7 +61,7 @@ module idn_tb_top;
 
   idn_phy_if phy_if[NUM_CH] (
       .clk  (clk),
-      .rst_n(cr_if.rst_n)
+      .rst_n(cr_if.rst_n & cr_if.hrst_n)
   );
 
   virtual idn_phy_if                          phy_vifs        [NUM_CH];

@@ -13,6 +13,8 @@
 `include "idn_test_flush_decode_phases.svh"
 `include "idn_test_slverr_after_retry.svh"
 `include "idn_test_block_walk.svh"
+`include "idn_test_faults_load.svh"
+`include "idn_test_faults_bus.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -43,7 +45,7 @@ class idn_test_factory;
     idn_test_suspend_race       t_suspend_race;
     idn_test_suspend_aging      t_suspend_aging;
     idn_test_suspend_timeout    t_suspend_timeout;
-    idn_test_faults             t_faults;
+    idn_test_faults_bus         t_faults_all;  // every kind (idn_test_faults and its subclasses)
     idn_test_rx_timing          t_rx_timing;
     idn_test_fig_wrr            t_fig_wrr;
     idn_test_regs               t_regs;
@@ -169,8 +171,8 @@ class idn_test_factory;
         return t_hol;
       end
       "faults": begin
-        t_faults = new(env);
-        return t_faults;
+        t_faults_all = new(env);
+        return t_faults_all;
       end
       "rx_timing": begin
         t_rx_timing = new(env);
@@ -213,9 +215,9 @@ class idn_test_factory;
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
-          t_faults = new(env);
-          t_faults.only_kind = name.substr(7, name.len() - 1);
-          return t_faults;
+          t_faults_all = new(env);
+          t_faults_all.only_kind = name.substr(7, name.len() - 1);
+          return t_faults_all;
         end
         return null;
       end

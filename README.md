@@ -289,6 +289,12 @@ Tests that fail (listed in `dv/known_failures.txt`):
   running program:
   the die scheduler sets `cache_next` when an operation is dispatched, so a page that
   reaches the die's queue later goes alone.
+- `top-boot-faults_axi_no_response_read`: there is no AXI response time-out, so a program
+  whose host data reads are never answered waits until the bench releases them and
+  completes `ST_SUCCESS`, not `ST_AXI_TIMEOUT`.
+- `top-boot-faults_rb_stuck_high`: with R/B polling, a read whose die's R/B is stuck high
+  is read while the die is still busy (no status read before the data-out) and completes
+  `ST_UNCORRECTABLE`; the faults and recovery chapter gives no outcome for this fault.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
