@@ -42,8 +42,9 @@ module idn_tb_top;
   );
 
   // Either of the block's resets resets both of its clock domains (faults and recovery
-  // chapter, "Reset under traffic"): the AXI and PHY interfaces, their models and checkers
-  // (the system's interconnect and PHY), are reset with the block by either reset.
+  // chapter, "Reset under traffic"), its ports included: the interfaces, their checkers
+  // and the AXI and PHY models (the system's interconnect and PHY) are reset with the
+  // block by either reset. An APB transfer that a reset cuts ends unchecked.
   idn_axi_if axi_if (
       .clk  (hclk),
       .rst_n(cr_if.hrst_n & cr_if.rst_n)
@@ -51,12 +52,12 @@ module idn_tb_top;
 
   idn_apb_if apb_if (
       .clk  (hclk),
-      .rst_n(cr_if.hrst_n)
+      .rst_n(cr_if.hrst_n & cr_if.rst_n)
   );
 
   idn_irq_if irq_if (
       .clk  (hclk),
-      .rst_n(cr_if.hrst_n)
+      .rst_n(cr_if.hrst_n & cr_if.rst_n)
   );
 
   idn_phy_if phy_if[NUM_CH] (
