@@ -91,7 +91,7 @@ class idn_test_faults_load extends idn_test_faults;
     int unsigned writes;
     d   = pick_die();
     blk = next_block();
-    n   = NUM_TAGS / 2;
+    n   = (NUM_TAGS / 2 < 16) ? NUM_TAGS / 2 : 16;  // 8 in boot, 16 in datacenter
     for (int unsigned r = 0; r < 4; r++) last[r] = env.fw.ring_tail[r];
     for (int unsigned i = 0; i < n; i++)
       post_read((d + i) % NUM_DIES, blk, i / NUM_DIES, i % 4, 1, 0);

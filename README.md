@@ -289,10 +289,12 @@ Tests that fail (listed in `dv/known_failures.txt`):
   running program:
   the die scheduler sets `cache_next` when an operation is dispatched, so a page that
   reaches the die's queue later goes alone.
-- `top-boot-faults_axi_no_response_read`: there is no AXI response time-out, so a program
+- `top-boot-faults_axi_no_response_read`, `top-datacenter-faults_axi_no_response_read`:
+  there is no AXI response time-out, so a program
   whose host data reads are never answered waits until the bench releases them and
   completes `ST_SUCCESS`, not `ST_AXI_TIMEOUT`.
-- `top-boot-faults_rb_stuck_high`: with R/B polling, a read whose die's R/B is stuck high
+- `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
+  polling, a read whose die's R/B is stuck high
   is read while the die is still busy (no status read before the data-out) and completes
   `ST_UNCORRECTABLE`; the faults and recovery chapter gives no outcome for this fault.
 
@@ -330,7 +332,9 @@ no failing test unless said):
   follows completes the operation with its own result, without a resume. Suspend is
   decided from R/B at `t_wb`, not from the status read after the suspend's busy.
 - The tag table, the scheduler-command payload RAM, the descriptor buffers and the XOR
-  accumulators carry no check bits; there is no AXI response time-out.
+  accumulators carry no check bits; there is no AXI response time-out. The fault campaign
+  has no kind for bit errors in the tag table or descriptor buffers, nor for an AXI write
+  that is never answered.
 - The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
   CI runs two rounds per kind in boot, datacenter none. On the previous release's tree 19
   of 28 kinds were run at 1,000 rounds (doc/test_plan.rst, "Results").
