@@ -20,11 +20,12 @@ bind idn_apb_if idn_apb_checker u_apb_checker (
 );
 
 bind idn_phy_if idn_phy_checker u_phy_checker (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .tx_valid_i(tx_valid),
-    .tx_i      (tx),
-    .credit_i  (credit)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .tx_valid_i   (tx_valid),
+    .tx_i         (tx),
+    .credit_i     (credit),
+    .credit_lost_i(credit_lost)
 );
 
 // The binds below reach into RTL modules that a synthesized netlist does not keep by

@@ -1,5 +1,6 @@
 // idn_phy_checker: concurrent checks of one channel's PHY transmit stream, bound to
-// idn_phy_if: entries are pushed only with a credit (at most phy_tx_credits outstanding),
+// idn_phy_if: entries are pushed only with a credit (at most phy_tx_credits outstanding,
+// an entry whose credit the PHY model withheld counted as returned),
 // write and read strobes never share an entry, CLE and ALE never both set, command and
 // address cycles use beat 0 only and read nothing, read entries open the DQS gate, write
 // entries drive DQ.
@@ -8,7 +9,9 @@ module idn_phy_checker (
     input logic                    rst_ni,
     input logic                    tx_valid_i,
     input idn_dv_cfg_pkg::phy_tx_t tx_i,
-    input logic                    credit_i
+    input logic                    credit_i,
+    // A played entry whose credit the PHY model withheld (fault): no longer in flight.
+    input logic                    credit_lost_i
 );
   import idn_dv_cfg_pkg::*;
 
@@ -20,7 +23,8 @@ module idn_phy_checker (
     if (!rst_ni) begin
       in_flight_q <= 0;
     end else begin
-      in_flight_q <= in_flight_q + (tx_valid_i ? 1 : 0) - (credit_i ? 1 : 0);
+      in_flight_q <= in_flight_q + (tx_valid_i ? 1 : 0) - (credit_i ? 1 : 0) -
+          (credit_lost_i ? 1 : 0);
     end
   end
 

@@ -372,12 +372,14 @@ class idn_phy_model;
   // credit, drive the read bytes due now and the R/B pins.
   function void drive_cycle();
     bit credit;
+    bit lost;
     phy_rx_t rx;
     logic [DIES_PER_CH-1:0] rb;
     cycle++;
     if (in_window) win_cycles++;
     for (int unsigned d = 0; d < DIES_PER_CH; d++) dies[d].tick(cycle);
     credit = 0;
+    lost = 0;
     rx = '0;
     if (!vif.rst_n) begin
       drop_in_flight();
@@ -388,6 +390,7 @@ class idn_phy_model;
         // Credit loss (a fault knob): the entry is played, its credit never returned.
         if (drop_credits != 0) begin
           credit = 0;
+          lost   = 1;
           drop_credits--;
           n_credits_dropped++;
         end
@@ -408,6 +411,7 @@ class idn_phy_model;
       endcase
     end
     vif.credit <= credit;
+    vif.credit_lost <= lost;
     vif.rx <= rx;
     vif.rb_n <= rb;
   endfunction
@@ -428,6 +432,7 @@ class idn_phy_model;
 
   function void init_pins();
     vif.credit <= 1'b0;
+    vif.credit_lost <= 1'b0;
     vif.rx <= '0;
     vif.rb_n <= '1;
   endfunction
