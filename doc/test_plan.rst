@@ -617,12 +617,16 @@ tree without ``rtl/xor/idn_xor.sv``, gives FAIL for every run of the configurati
 Fault campaign
 --------------
 
-``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in the test lists);
-``+FAULT_KIND=<kind>`` selects one kind, and the test name ``faults_<kind>`` runs that kind
-alone. ``make test`` runs every kind as its own simulation (``faults_<kind>`` in
-``TOP_TESTS_boot``), in boot only, so that a kind that hangs a channel cannot hide the
-kinds after it: in datacenter one round of every kind takes over 25 minutes of simulation.
-``make faults`` runs 1,000 rounds per kind (``TOP_FAULTS_PER_KIND``) outside CI, one
+``faults`` runs ``+FAULTS_PER_KIND`` rounds per kind (default 2 in boot, 1 in
+datacenter); ``+FAULT_KIND=<kind>`` selects one kind, and the test name ``faults_<kind>``
+runs that kind alone. ``make test`` runs every kind as its own simulation
+(``faults_<kind>`` in ``TOP_TESTS_boot`` and ``TOP_TESTS_datacenter``), so that a kind
+that hangs a channel cannot hide the kinds after it and ``make -j`` runs the kinds side by
+side: two rounds per kind in boot, one in datacenter (a datacenter round takes about a
+minute of simulation). The kinds are in three classes, one file each:
+``idn_test_faults`` (the rounds, the tally and the kinds up to ``buf_flip_double``),
+``idn_test_faults_load`` (host-side kinds under load) and ``idn_test_faults_bus`` (NAND-side
+kinds). ``make faults`` runs 1,000 rounds per kind (``TOP_FAULTS_PER_KIND``) outside CI, one
 process per kind, in boot or, with ``make faults CONFIG=datacenter``, in datacenter; the
 logs are ``build/top_<config>/faults_<kind>.log``. An unknown kind fails.
 Each round uses a fresh block, a die and a cycle drawn from the seed, and (for the die,
@@ -679,18 +683,83 @@ buf_flip_single           one bit of one data word of a read's sector flipped in
 buf_flip_double           two bits of one word flipped the same way: ST_BUF_ECC and
                           ERR_BUF_ECC in REG_ERR_CAUSE (faults and recovery chapter,
                           "Double-bit buffer error")
+core_reset_traffic        ``rst_ni`` alone (``hrst_ni`` alone), asserted for 1..40
+host_reset_traffic        cycles under reads and programs as in reset_traffic: both
+                          domains reset, the reads posted afterwards succeed; the AXI
+                          and PHY models are reset by either reset (the system's
+                          interconnect and PHY reset with the block)
+doorbell_storm            reads on every ring posted without doorbells, then 20..59
+                          doorbell writes in random ring order, each a tail between the
+                          last one written and the ring's tail (repeats included): each
+                          read once, no ERR_DOORBELL
+sq_full                   twelve reads through ring 1 of four entries (three usable),
+                          the firmware waiting on the full ring: each once
+cq_full                   the firmware stops reaping while twelve reads complete into a
+                          completion ring of eight entries, then reaps: each once, none
+                          overwritten (the small rings only with ``+FAULT_KIND`` of the
+                          kind, as in ``faults_<kind>``)
+desc_corrupt_load         four corrupted descriptors (opcode 0 or 9, die or block past
+                          the range, t above t_max, empty mask) among eight reads on
+                          every ring: each the code the model predicts
+abort_program_early       a program whose host data reads the AXI model holds, aborted
+                          while held: ST_ABORTED, no array operation on its die
+slverr_after_retry_start  SLVERR armed on a read's buffer once its die took the retry's
+                          feature write: AXI_ERROR with ``retries`` >= 1
+axi_no_response_read      the AXI model never answers a program's host data reads
+                          (REG_TIMEOUT_AXI 2,000; released after the round's bound):
+                          ST_AXI_TIMEOUT
+rb_stuck_low              R/B of the die held low once its array read runs (R/B
+                          polling): TIMEOUT; the die is brought back by REG_DIE_ONLINE
+                          if its recovery reset took it offline
+rb_stuck_high             R/B of the die held high through a read or program (R/B
+                          polling): SUCCESS, TIMEOUT or CHAN_RESET, no wrong bytes and
+                          no command to the die while it is busy. The faults and
+                          recovery chapter gives no outcome for this fault: this is
+                          the test's reading of "statuses tell what happened"
+phy_credit_loss           the PHY returns no credit for 1..3 played entries of a read:
+                          the channel's reads SUCCESS, TIMEOUT or CHAN_RESET, and
+                          ERR_CHAN_RESET within three ``timeout_misc`` (the credit wait)
+timeout_retry_feat        tFEAT of the die four times ``timeout_misc`` for the retry's
+                          set features (restored at the die's FFh): TIMEOUT
+timeout_two_dies          two dies of one channel stuck busy at once (read, program or
+                          erase each): both TIMEOUT; the second die then serves a read
+timeout_two_channels      the same with one die on each of two channels
+flush_decode_phase        the read's data-out stops in the header, body, closing lane
+                          word, stride tail or stride end of a sector (round k: phase
+                          k mod 5; sectors 0..page_sectors-2) beside a read of the
+                          channel's other die: TIMEOUT, the other SUCCESS or
+                          CHAN_RESET, every sector in host memory its data or the fill
 ========================= ===========================================================
 
+Not built as campaign kinds: bit errors in the tag table and the descriptor buffers (the
+check bits of the interface contract, "Command-memory checks", and the storage instances
+their unit chapters are to name are not in this tree), and an AXI write that is never
+answered (the AXI model can hold every write response, not those of one address range).
+``axi_no_response_read`` and ``rb_stuck_high`` fail on this tree (``dv/known_failures.txt``).
+
 Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
-wrong_bytes <n> frames_leaked <n> hangs <n>``: completed_once counts injected commands
+wrong_bytes <n> frames_leaked <n> hangs <n> wrong_status <n> errors <n>``: completed_once counts injected commands
 that completed exactly once (or were reported as the contract allows); lost, commands of
 the round with no completion within 120,000 cycles; duplicated, completions for nothing
 pending; wrong_bytes, delivered or programmed bytes that differ from the model;
 frames_leaked, frames missing from the free list after the round; hangs, rounds after
 which the block had to be reset to serve the faulted die (the test then resets it and goes
-on); then ``wrong_status <n>``, completions whose status or plane_fail the model does not
-allow, and results the kind checks itself (a flip that found no bank RAM, a missing
-ERR_BUF_ECC or REG_STAT_BUF_ECC count). Any non-zero loss or wrong status fails the test.
+on); wrong_status, completions whose status or plane_fail the model does not allow, and
+results the kind checks itself (a flip that found no bank RAM, a missing ERR_BUF_ECC or
+REG_STAT_BUF_ECC count, an abort checked against the die below); errors, every error line
+the kind's rounds logged, whichever check wrote it (scoreboard, models, resource check,
+the kind), so a line with errors 0 belongs to a kind whose rounds logged no error. Any
+non-zero count among lost, duplicated, wrong_bytes, frames_leaked, hangs, wrong_status
+and errors, or completed_once below injected, fails the test.
+
+Aborts are checked against the die model's array log (every kind, every command of the
+round): a command that completed ABORTED ran no array operation on its row (its block for
+an erase) since it was posted; a command whose completion entry was first addressed more
+than 200 host cycles after the abort's register write (the abort had reached the front end
+before the entry was written) and that did not complete ABORTED or DIE_OFFLINE was taken
+by its die and must carry abort_late. Before this check the campaign required abort_late
+of every read aborted after its confirm whatever the time of its completion, and did not
+count that error in the tally.
 
 Notes on the checks:
 
@@ -907,6 +976,60 @@ this release's unit merges: ``program_fail_plane0``, ``program_fail_plane1``,
 AXI error kinds (SLVERR and DECERR on descriptor fetch, data read and data write, DECERR on
 completion write), ``buf_flip_single`` and ``buf_flip_double`` (their runs did not finish
 in the time), and the datacenter campaign.
+
+Fault campaign on the tree of the campaign's tally, abort check and new kinds (44 kinds,
+seed 1, Verilator builds without line coverage). ``make -j2 JOBS=2 TOP_COVERAGE=
+test-top-boot`` on commits a8c7e5b and c60f33a (every boot test, two rounds per fault
+kind; ``make test`` as a whole was not run): 95 of 98 runs passed each time; the
+three failures are the known ones (``cache_program``, ``faults_axi_no_response_read``,
+``faults_rb_stuck_high``). Every other kind printed lost, duplicated, wrong_bytes,
+frames_leaked, hangs, wrong_status and errors 0. Datacenter, one round per kind (the
+``faults_<kind>`` runs of ``make test``, run alone, not the whole datacenter suite):
+44 runs, 42 passed and the two known failures (``faults_axi_no_response_read``:
+wrong_status 1, errors 1; ``faults_rb_stuck_high``: wrong_status 1, errors 5); every
+other kind printed lost, duplicated, wrong_bytes, frames_leaked, hangs, wrong_status and
+errors 0. These datacenter runs used the model of commit 1f5cd6d, before two later
+changes: the APB and interrupt interfaces reset by either reset (bench top), and
+``doorbell_storm`` capped at 16 reads (it posted 128 then: 316 s). Simulation time per
+run 19 to 168 s, ``axi_no_response_read`` 457 s (its command waits out the round's
+bound), 3,349 s in all.
+
+``make faults`` (1,000 rounds per kind, boot, seed 1) on this tree; kinds not listed were
+not run at length on it (their runs would not have finished in the time: a boot kind takes
+15 to 35 minutes at 1,000 rounds on a loaded machine):
+
+* ``abort_queued``, boot, 1,000 rounds, tree A (commit 1f5cd6d):
+  ``faults: abort_queued injected 1000 completed_once 1000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``abort_program_early``, boot, 1,000 rounds, tree A (commit 1f5cd6d):
+  ``faults: abort_program_early injected 1000 completed_once 1000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``slverr_after_retry_start``, boot, 1,000 rounds, tree A (commit 1f5cd6d):
+  ``faults: slverr_after_retry_start injected 1000 completed_once 1000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``host_reset_traffic``, boot, 1,000 rounds, tree A (commit 1f5cd6d):
+  ``faults: host_reset_traffic injected 1000 completed_once 1000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``desc_corrupt_load``, boot, 1,000 rounds, tree A (commit 1f5cd6d):
+  ``faults: desc_corrupt_load injected 4000 completed_once 4000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``doorbell_storm``, boot, 1,000 rounds, tree A (commit 1f5cd6d):
+  ``faults: doorbell_storm injected 8000 completed_once 8000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``cq_full``, boot, 1,000 rounds, commit a8c7e5b (the boot simulation of tree A but
+  for the doorbell cap, which does not change boot):
+  ``faults: cq_full injected 12000 completed_once 12000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+* ``core_reset_traffic``, boot, 1,000 rounds, tree B (commit 22d5b5b):
+  ``faults: core_reset_traffic injected 1000 completed_once 1000 lost 0 duplicated 0 wrong_bytes 0 frames_leaked 0 hangs 0 wrong_status 0 errors 0``
+
+Tree A (1f5cd6d) is the campaign's tree before the bench top's APB and interrupt resets
+(the commit that adds the new kinds); tree B (22d5b5b) has that change. On tree A
+``core_reset_traffic`` stopped at round 737 on the APB checker's ``request_stable_until_ready``: the core reset
+alone cut an APB transfer of the firmware while the APB checker, reset by ``hrst_ni``
+only, kept checking it (a bench fault, fixed on tree B by resetting the APB and interrupt
+interfaces with either reset); tree B's run above is after the fix. The doorbell cap
+(a8c7e5b: 16 reads, 8 in boot either way) leaves the boot simulation as it was; the PHY
+checker change (c60f33a) changes only what is checked while credits are withheld. Not run at length on this tree: the other 36 kinds, and the
+datacenter campaign (one round per kind above). ``phy_credit_loss`` at 1,000 rounds on
+commit a8c7e5b stopped at round 5 on the PHY checker's ``entries_within_credits``: the
+checker counted the entries whose credits the PHY model withheld as still in flight after
+the adapter's flush had taken the PHY as empty (a bench fault; the PHY model now reports
+each withheld credit to the checker, ``credit_lost``); after the fix 20 rounds ran clean,
+1,000 were not run.
 
 History: earlier RTL failed ``erase``, ``status_fail``, ``suspend``, ``reset_traffic``,
 ``random``, ``retry`` and ``prog_read_errors``; the causes (below) are fixed in the RTL.

@@ -335,9 +335,9 @@ no failing test unless said):
   accumulators carry no check bits; there is no AXI response time-out. The fault campaign
   has no kind for bit errors in the tag table or descriptor buffers, nor for an AXI write
   that is never answered.
-- The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
-  CI runs two rounds per kind in boot, datacenter none. On the previous release's tree 19
-  of 28 kinds were run at 1,000 rounds (doc/test_plan.rst, "Results").
+- The fault campaign at 1,000 rounds per kind (`make faults`) was run on this tree for 8
+  of its 44 kinds in boot (each clean), none in datacenter; CI runs two rounds per kind in
+  boot and one in datacenter (doc/test_plan.rst, "Results").
 
 Timing, area and sign-off:
 - Unit synthesis of every datacenter unit (`make synth`, doc/synthesis.rst) was run on
