@@ -3,7 +3,8 @@
 // keep the bus idle with the last CE), returns one credit per played entry, decodes each
 // entry into command, address and data cycles for the die selected by CE, returns read
 // bytes rx_latency cycles after the entry is played (packed from beat 0, valid per byte,
-// in request order), and drives R/B. Receive-timing knobs the tests set: rx_split_pct
+// in request order), and drives R/B (as faults, a die's R/B held low or high, and the
+// credits of played entries withheld). Receive-timing knobs the tests set: rx_split_pct
 // splits the bytes due in a cycle over two or more cycles, rx_pause_pct inserts pauses of
 // 1..rx_pause_max cycles inside a data phase, and the environment's pair mode holds the
 // bytes of one channel (bounded) until its partner channel delivers in the same cycle;
@@ -81,6 +82,16 @@ class idn_phy_model;
   int unsigned tx_credit_delay_max = 8;
   longint unsigned credit_due[$];
   longint unsigned tx_credits_delayed;
+  // Fault knobs: R/B of a die held low (busy) or high (ready) whatever the die does, and
+  // transmit credits not returned (the next drop_credits played entries return none).
+  typedef enum int {
+    RB_DIE,
+    RB_STUCK_LOW,
+    RB_STUCK_HIGH
+  } rb_force_e;
+  rb_force_e rb_force[DIES_PER_CH];
+  int unsigned drop_credits;
+  int unsigned n_credits_dropped;
 
   // Statistics.
   longint unsigned busy_entries;
@@ -370,12 +381,14 @@ class idn_phy_model;
   // credit, drive the read bytes due now and the R/B pins.
   function void drive_cycle();
     bit credit;
+    bit lost;
     phy_rx_t rx;
     logic [DIES_PER_CH-1:0] rb;
     cycle++;
     if (in_window) win_cycles++;
     for (int unsigned d = 0; d < DIES_PER_CH; d++) dies[d].tick(cycle);
     credit = 0;
+    lost = 0;
     rx = '0;
     if (!vif.rst_n) begin
       bus_reset();
@@ -395,6 +408,13 @@ class idn_phy_model;
       if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
         void'(credit_due.pop_front());
         credit = 1;
+        // Credit loss (a fault knob): the entry is played, its credit never returned.
+        if (drop_credits != 0) begin
+          credit = 0;
+          lost   = 1;
+          drop_credits--;
+          n_credits_dropped++;
+        end
       end
       if (s_valid) begin
         fifo.push_back(s_tx);
@@ -404,8 +424,15 @@ class idn_phy_model;
       end
       rx = next_rx();
     end
-    for (int unsigned d = 0; d < DIES_PER_CH; d++) rb[d] = dies[d].rdy();
+    for (int unsigned d = 0; d < DIES_PER_CH; d++) begin
+      case (rb_force[d])
+        RB_STUCK_LOW: rb[d] = 1'b0;
+        RB_STUCK_HIGH: rb[d] = 1'b1;
+        default: rb[d] = dies[d].rdy();
+      endcase
+    end
     vif.credit <= credit;
+    vif.credit_lost <= lost;
     vif.rx <= rx;
     vif.rb_n <= rb;
   endfunction
@@ -428,6 +455,7 @@ class idn_phy_model;
 
   function void init_pins();
     vif.credit <= 1'b0;
+    vif.credit_lost <= 1'b0;
     vif.rx <= '0;
     vif.rb_n <= '1;
   endfunction

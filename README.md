@@ -288,6 +288,24 @@ Tests that fail (listed in `dv/known_failures.txt`):
   again (doc/recovery.rst, "What a flushed operation becomes") and completes SUCCESS with
   its data, so no round ends with the CHAN_RESET completion the test counts as a cut; the
   datacenter run was not made and is expected to fail the same way.
+- `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
+  decided when its first pair is dispatched, so a two-plane chain needs four programs
+  queued at an idle die: all four of boot's frames, where programs not yet dispatched may
+  hold two (not built: a frame request that may use the read reserve for a chain, and a
+  die queue that waits up to `merge_wait` for the next page's pair).
+- `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
+  injected on its second page) and 2 formed no cache program whose data-in overlapped a
+  running program:
+  the die scheduler sets `cache_next` when an operation is dispatched, so a page that
+  reaches the die's queue later goes alone.
+- `top-boot-faults_axi_no_response_read`, `top-datacenter-faults_axi_no_response_read`:
+  there is no AXI response time-out, so a program
+  whose host data reads are never answered waits until the bench releases them and
+  completes `ST_SUCCESS`, not `ST_AXI_TIMEOUT`.
+- `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
+  polling, a read whose die's R/B is stuck high
+  is read while the die is still busy (no status read before the data-out) and completes
+  `ST_UNCORRECTABLE`; the faults and recovery chapter gives no outcome for this fault.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
@@ -324,10 +342,12 @@ no failing test unless said):
   reaching the die still gets the command; the die ignores it and the status read that
   follows completes the operation with its own result, without a resume.
 - The tag table, the scheduler-command payload RAM, the descriptor buffers and the XOR
-  accumulators carry no check bits; there is no AXI response time-out.
-- The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
-  CI runs two rounds per kind in boot, datacenter none. On the previous release's tree 19
-  of 28 kinds were run at 1,000 rounds (doc/test_plan.rst, "Results").
+  accumulators carry no check bits; there is no AXI response time-out. The fault campaign
+  has no kind for bit errors in the tag table or descriptor buffers, nor for an AXI write
+  that is never answered.
+- The fault campaign at 1,000 rounds per kind (`make faults`) was run on this tree for 8
+  of its 44 kinds in boot (each clean), none in datacenter; CI runs two rounds per kind in
+  boot and one in datacenter (doc/test_plan.rst, "Results").
 
 Timing, area and sign-off:
 - Unit synthesis of every datacenter unit (`make synth`, doc/synthesis.rst) was run on
