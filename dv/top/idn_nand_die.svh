@@ -8,14 +8,25 @@
 // 06h-E0h, program 80h-10h, two-plane 80h-11h / 80h-10h, cache program 80h-15h (the last page
 // 10h), change write column 85h, erase 60h-D0h and 60h-D1h-60h-D0h, reset FFh, read ID 90h,
 // status 70h, read status enhanced 78h with a three-cycle row address, set and get features
-// EFh/EEh (every feature write is logged), suspend and resume with opcodes the test chooses.
+// EFh/EEh (every feature write is logged), suspend and resume with opcodes the test chooses,
+// RESET LUN FAh with three row-address cycles (counted in n_reset_lun, rows in
+// lun_reset_rows): the same reset as FFh of this die's one LUN, busy t_rst from the third
+// address cycle; features are kept, as this model's FFh keeps them. FAh is taken while
+// busy; a command other than a status read between FAh and its third address cycle, and
+// any command but status, FFh or FAh while the reset runs, is an error.
 // Reset (FFh) after a program's data-in without its confirm clears the page register: the
 // page stays as it was (counted in n_din_reset). Suspend: taken only while a program or
 // erase runs in the array (busy for t_susp, then RDY high with ARDY low while suspended); a
 // suspend that finds no program or erase running (its tPROG or tBERS already ended) is
 // ignored, as a real die does, and the status then reads ready with ARDY high and the
 // operation's own FAIL bits (counted in n_suspend_idle). Resume with nothing suspended is
-// an error.
+// an error. Suspend latency (t_susp_lat, 0 by default: the operation stops at the suspend
+// command and the die is busy t_susp): with t_susp_lat set, the program or erase goes on in
+// the array for t_susp_lat cycles after the suspend command; if it ends within them, the
+// die is not suspended and reads ready with ARDY high and the operation's own result
+// (FAIL included) as soon as it ends (counted in n_suspend_late); otherwise the die is
+// suspended at the end of the latency (RDY high, ARDY low) with the rest of the operation
+// kept for the resume. +DIE_SUSP_LAT=<cycles> sets it for every die of a run.
 // ONFI rules checked: a command other than status, reset or suspend while the die is busy;
 // while a cache read runs in the array only status, column changes, the next cache read,
 // 3Fh, a random cache read and reset; while a cache program runs only status, the next 80h
@@ -110,6 +121,7 @@ class idn_nand_die;
   int unsigned t_dbsy = 8;
   int unsigned t_feat = 12;
   int unsigned t_susp = 30;
+  int unsigned t_susp_lat = 0;  // suspend latency during which the operation may still end
   byte unsigned suspend_opc;
   byte unsigned resume_opc;
   bit suspend_defined;
@@ -147,6 +159,7 @@ class idn_nand_die;
   longint unsigned last_resume_at;
   longint unsigned min_resume_gap = 64'hFFFF_FFFF_FFFF_FFFF;
   int unsigned n_suspend_idle;
+  int unsigned n_suspend_late;  // suspends whose operation ended during the suspend latency
   bit suspended;
   arr_op_e susp_op;
   longint unsigned susp_remaining;
@@ -193,10 +206,15 @@ class idn_nand_die;
   int unsigned n_din_reset;
   bit din_reset_rows[int unsigned];
   int unsigned n_reset_abort;
+  // RESET LUN (FAh): taken, waiting for its three row-address cycles; resets started.
+  bit lun_reset_open;
+  int unsigned n_reset_lun;
+  int unsigned lun_reset_rows[$];
 
   function new(int unsigned gid_i);
     gid   = gid_i;
     rdy_q = 1;
+    void'($value$plusargs("DIE_SUSP_LAT=%d", t_susp_lat));
     for (int p = 0; p < 2; p++) begin
       preg[p] = new[PAGE_BYTES];
       creg[p] = new[PAGE_BYTES];
@@ -561,7 +579,7 @@ class idn_nand_die;
   endfunction
 
   function bit allowed_while_busy(byte unsigned c);
-    if (c == 8'h70 || c == 8'h78 || c == 8'hFF) return 1;
+    if (c == 8'h70 || c == 8'h78 || c == 8'hFF || c == 8'hFA) return 1;
     if (suspend_defined && c == suspend_opc) return 1;
     return 0;
   endfunction
@@ -598,21 +616,49 @@ class idn_nand_die;
   // Commands a ready die accepts while its array still runs a cache operation.
   function bit array_cmd_ok(byte unsigned c);
     if (arr_op == ARR_READ) begin
-      if (c inside {8'h70, 8'h78, 8'h00, 8'h05, 8'h06, 8'hE0, 8'h31, 8'h3F, 8'h32, 8'hFF}) return 1;
+      if (c inside {8'h70, 8'h78, 8'h00, 8'h05, 8'h06, 8'hE0, 8'h31, 8'h3F, 8'h32, 8'hFF, 8'hFA})
+        return 1;
       rule_error($sformatf("command %h while a cache read runs in the array", c));
       return 0;
     end
     if (arr_op == ARR_PROG) begin
-      if (!arr_cache_prog && !(c inside {8'h70, 8'h78, 8'hFF})) begin
+      if (!arr_cache_prog && !(c inside {8'h70, 8'h78, 8'hFF, 8'hFA})) begin
         rule_error($sformatf("command %h while a program runs in the array", c));
         return 0;
       end
-      if (c inside {8'h70, 8'h78, 8'h80, 8'h85, 8'h10, 8'h11, 8'h15, 8'hFF}) return 1;
+      if (c inside {8'h70, 8'h78, 8'h80, 8'h85, 8'h10, 8'h11, 8'h15, 8'hFF, 8'hFA}) return 1;
       if (suspend_defined && c == suspend_opc) return 1;
       rule_error($sformatf("command %h while a cache program runs in the array", c));
       return 0;
     end
     return 1;
+  endfunction
+
+  // Reset of the die's LUN (FFh, or FAh after its row address): ends whatever runs, busy
+  // t_rst.
+  function void reset_lun_state();
+    int unsigned none[$];
+    note_reset();
+    prog_chain_open = 0;
+    n_reset++;
+    stuck = reset_fails;
+    suspended = 0;
+    cache_pending = 0;
+    cprog_pending = 0;
+    arr_cache_prog = 0;
+    silent = 0;
+    queued_rows.delete();
+    prog_data.delete();
+    prog_open = '{0, 0};
+    fail_bit = 0;
+    failc_bit = 0;
+    plane_fail = '{0, 0};
+    plane_failc = '{0, 0};
+    out_mode = OUT_NONE;
+    arr_op = ARR_NONE;
+    start_array(ARR_RESET, t_rst, none);
+    io_wait_array = 1;
+    rdy_q = 0;
   endfunction
 
   function void cmd(byte unsigned c);
@@ -626,32 +672,20 @@ class idn_nand_die;
       return;
     end
     if (c != 8'h70 && c != 8'h78) feat_last_param = 0;
+    if (lun_reset_open && c != 8'h70 && c != 8'h78) begin
+      rule_error($sformatf("command %h after FAh with %0d of its 3 address cycles", c, addr.size()
+                 ));
+      lun_reset_open = 0;
+    end
+    if (!rdy_q && arr_op == ARR_RESET && !(c inside {8'h70, 8'h78, 8'hFF, 8'hFA}))
+      rule_error($sformatf("command %h while the LUN resets", c));
     if (c != 8'h78) enh_addr_open = 0;
     if (rdy_q && !array_cmd_ok(c)) return;
     case (c)
-      8'hFF: begin
-        int unsigned none[$];
-        note_reset();
-        prog_chain_open = 0;
-        n_reset++;
-        stuck = reset_fails;
-        suspended = 0;
-        cache_pending = 0;
-        cprog_pending = 0;
-        arr_cache_prog = 0;
-        silent = 0;
-        queued_rows.delete();
-        prog_data.delete();
-        prog_open = '{0, 0};
-        fail_bit = 0;
-        failc_bit = 0;
-        plane_fail = '{0, 0};
-        plane_failc = '{0, 0};
-        out_mode = OUT_NONE;
-        arr_op = ARR_NONE;
-        start_array(ARR_RESET, t_rst, none);
-        io_wait_array = 1;
-        rdy_q = 0;
+      8'hFF: reset_lun_state();
+      8'hFA: begin
+        // RESET LUN: the reset starts with the third row-address cycle (address()).
+        lun_reset_open = 1;
       end
       8'h70: begin
         out_mode = OUT_STATUS;
@@ -831,7 +865,14 @@ class idn_nand_die;
       end
       default: begin
         if (suspend_defined && c == suspend_opc) begin
-          if ((arr_op == ARR_PROG || arr_op == ARR_ERASE) && !suspended) begin
+          if ((arr_op == ARR_PROG || arr_op == ARR_ERASE) && !suspended && t_susp_lat != 0 &&
+              arr_until <= now + t_susp_lat) begin
+            // The operation ends within the suspend latency: not suspended; the die reads
+            // ready with the operation's result when it ends.
+            n_suspend_late++;
+            io_until = (arr_until > now + t_susp) ? arr_until : now + t_susp;
+            rdy_q = 0;
+          end else if ((arr_op == ARR_PROG || arr_op == ARR_ERASE) && !suspended) begin
             n_suspend++;
             op_suspends++;
             if (op_resumed && now - last_resume_at < min_resume_gap)
@@ -840,10 +881,12 @@ class idn_nand_die;
             susp_op = arr_op;
             susp_rows = arr_rows;
             susp_remaining = (arr_until > now) ? arr_until - now : 0;
+            // With a suspend latency the operation goes on until the latency ends.
+            if (t_susp_lat != 0) susp_remaining -= t_susp_lat;
             arr_op = ARR_NONE;
             arr_rows.delete();
             io_wait_array = 0;
-            io_until = now + t_susp;
+            io_until = now + ((t_susp_lat != 0) ? t_susp_lat : t_susp);
             rdy_q = 0;
           end else begin
             // Nothing to suspend (the program or erase ended, or is suspended already): a
@@ -885,6 +928,21 @@ class idn_nand_die;
         void'(row_ok(row));
         enh_plane = row_plane(row);
         out_mode  = OUT_STATUS_ENH;
+      end
+      return;
+    end
+    if (lun_reset_open) begin
+      addr.push_back(a);
+      if (addr.size() == 3) begin
+        int unsigned row;
+        row = addr_row(0);
+        lun_reset_open = 0;
+        if ((row >> (PAGE_BITS + BLOCK_BITS)) != 0)
+          rule_error($sformatf("RESET LUN row address %h names another LUN", row));
+        n_reset_lun++;
+        lun_reset_rows.push_back(row);
+        reset_lun_state();
+        addr.delete();
       end
       return;
     end
@@ -1080,6 +1138,7 @@ class idn_nand_die;
     cprog_pending = 0;
     arr_cache_prog = 0;
     enh_addr_open = 0;
+    lun_reset_open = 0;
     io_wait_array = 0;
     io_until = 0;
     rdy_q = 1;
