@@ -9,7 +9,14 @@
 // the address and response cycles the scoreboard's ordering check needs. Knobs for the
 // ordering tests: B responses held until a cycle (hold_b), read bursts of an address range
 // held while r_hold is set (counted in r_hold_seen when their address arrives), and
-// ar_stall (no read address accepted). Class checks of the master: W beat count and
+// ar_stall (no read address accepted). Response stalls for the time-out tests
+// (add_stall): chosen transactions, by address range, by count (the next n matching
+// transactions) or every one on one ID, get their response (the R beats of a read, the B
+// of a write) never, or late (a given number of host cycles after the address handshake
+// for a read, after the last W beat for a write); each stalled transaction is logged
+// (stall_log: read or write, ID, address, cycle, late or never, delivered) and counted
+// (n_stalled, n_late_delivered). A late write's bytes become visible at its late B, as for
+// any write. Class checks of the master: W beat count and
 // WLAST, bursts not crossing 4 KiB, outstanding bursts within axi_max_reads/writes, IDs
 // distinct. Drives at the falling edge and samples handshakes just after it, so every
 // sampled handshake is the one the next rising edge completes.
@@ -24,7 +31,34 @@ class idn_axi_slave;
     logic [1:0]      resp;
     int unsigned     seq;
     longint unsigned aw_cycle;
+    int              stall;     // index in stall_log, -1: not stalled
   } burst_t;
+
+  // A response stall rule: transactions of the direction that overlap [lo, hi) (any
+  // address with any_addr) and carry the ID (any ID with any_id); count: how many more it
+  // takes (0: every one); delay 0: no response ever, else the host cycles until it comes.
+  typedef struct {
+    bit              on_read;
+    bit              any_addr;
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              any_id;
+    int unsigned     id;
+    int unsigned     count;
+    longint unsigned delay;
+  } stall_rule_t;
+
+  typedef struct {
+    bit              is_read;
+    int unsigned     id;
+    longint unsigned addr;
+    longint unsigned at;
+    longint unsigned delay;
+    bit              delivered;
+    longint unsigned delivered_at;
+  } stall_rec_t;
+
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   typedef struct {
     longint unsigned lo;
@@ -63,6 +97,10 @@ class idn_axi_slave;
   longint unsigned r_hold_hi;
   int unsigned r_hold_seen;  // read addresses accepted inside the held range
   bit ar_stall;  // AR ready low while set
+  stall_rule_t stall_rules[$];
+  stall_rec_t stall_log[$];
+  int unsigned n_stalled;
+  int unsigned n_late_delivered;
 
   // Statistics.
   longint unsigned cycle;
@@ -133,6 +171,74 @@ class idn_axi_slave;
 
   function void clear_error_ranges();
     err_ranges.delete();
+  endfunction
+
+  // Response stall of the transactions that match (see stall_rule_t); delay 0: never.
+  function void add_stall(bit on_read, longint unsigned lo, longint unsigned hi, int unsigned count,
+                          longint unsigned delay, bit any_addr = 0, bit any_id = 1,
+                          int unsigned id = 0);
+    stall_rule_t r;
+    r.on_read = on_read;
+    r.any_addr = any_addr;
+    r.lo = lo;
+    r.hi = hi;
+    r.any_id = any_id;
+    r.id = id;
+    r.count = count;
+    r.delay = delay;
+    stall_rules.push_back(r);
+  endfunction
+
+  function void clear_stalls();
+    stall_rules.delete();
+  endfunction
+
+  // The stall of a transaction at its address handshake: its stall_log index, or -1. A
+  // rule with a count is used up by the transactions it takes.
+  function int take_stall(bit is_read, int unsigned id, longint unsigned lo, longint unsigned hi);
+    foreach (stall_rules[i]) begin
+      stall_rec_t rec;
+      if (stall_rules[i].on_read != is_read) continue;
+      if (!stall_rules[i].any_addr && !(lo < stall_rules[i].hi && hi > stall_rules[i].lo)) continue;
+      if (!stall_rules[i].any_id && stall_rules[i].id != id) continue;
+      rec.is_read = is_read;
+      rec.id = id;
+      rec.addr = lo;
+      rec.at = cycle;
+      rec.delay = stall_rules[i].delay;
+      rec.delivered = 0;
+      rec.delivered_at = 0;
+      stall_log.push_back(rec);
+      n_stalled++;
+      if (stall_rules[i].count != 0) begin
+        stall_rules[i].count--;
+        if (stall_rules[i].count == 0) stall_rules.delete(i);
+      end
+      return stall_log.size() - 1;
+    end
+    return -1;
+  endfunction
+
+  // When a stalled transaction's response is due (from ref, its address handshake for a
+  // read, its last W beat for a write).
+  function longint unsigned stall_due(int k, longint unsigned ref_cycle);
+    if (stall_log[k].delay == 0) return NEVER;
+    return ref_cycle + stall_log[k].delay;
+  endfunction
+
+  function void note_delivered(int k);
+    if (k < 0) return;
+    stall_log[k].delivered = 1;
+    stall_log[k].delivered_at = cycle;
+    n_late_delivered++;
+  endfunction
+
+  // Stalled transactions whose response has not come yet.
+  function int unsigned stalls_open();
+    int unsigned n;
+    n = 0;
+    foreach (stall_log[i]) if (!stall_log[i].delivered) n++;
+    return n;
   endfunction
 
   function logic [1:0] resp_for(longint unsigned lo, longint unsigned hi, bit is_read);
@@ -212,6 +318,8 @@ class idn_axi_slave;
     wr_out = 0;
     rd_id_busy.delete();
     wr_id_busy.delete();
+    stall_rules.delete();
+    foreach (stall_log[i]) stall_log[i].delivered = 1;
     s_ar = 0;
     s_aw = 0;
     s_w  = 0;
@@ -241,12 +349,14 @@ class idn_axi_slave;
       if (rd_out > rd_out_peak) rd_out_peak = rd_out;
       if (rd_out > CFG.axi_max_reads)
         idn_dv_log::error($sformatf("axi: %0d reads outstanding", rd_out));
-      b.id   = s_ar_pl.id;
+      b.id = s_ar_pl.id;
       b.addr = s_ar_pl.addr;
-      b.len  = s_ar_pl.len;
+      b.len = s_ar_pl.len;
       b.beat = 0;
-      b.due  = cycle + latency();
+      b.due = cycle + latency();
       b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b1);
+      b.stall = take_stall(1'b1, b.id, b.addr, burst_end(b));
+      if (b.stall >= 0) b.due = stall_due(b.stall, cycle);
       if (read_held(b)) r_hold_seen++;
       rq.push_back(b);
     end
@@ -259,6 +369,7 @@ class idn_axi_slave;
       r_presenting = 0;
       if (rcur.beat == rcur.len) begin
         rcur_valid = 0;
+        note_delivered(rcur.stall);
         rd_id_busy.delete(rcur.id);
         rd_out--;
       end else begin
@@ -285,6 +396,7 @@ class idn_axi_slave;
       b.resp = resp_for(b.addr, b.addr + (b.len + 1) * BUS_BYTES, 1'b0);
       b.seq = burst_seq++;
       b.aw_cycle = cycle;
+      b.stall = take_stall(1'b0, b.id, b.addr, burst_end(b));
       mem.note_aw(b.addr, burst_end(b), cycle);
       if (record_aw) begin
         aw_rec_t r;
@@ -297,6 +409,7 @@ class idn_axi_slave;
     if (s_w) wbeats.push_back(s_w_pl);
     if (s_b) begin
       b_presenting = 0;
+      note_delivered(bcur.stall);
       wr_id_busy.delete(bcur.id);
       wr_out--;
       // The burst's bytes become visible with its response.
@@ -362,7 +475,7 @@ class idn_axi_slave;
       if (wq[0].beat == wq[0].len) begin
         burst_t b;
         b = wq.pop_front();
-        b.due = cycle + latency();
+        b.due = (b.stall >= 0) ? stall_due(b.stall, cycle) : cycle + latency();
         bq.push_back(b);
       end else begin
         wq[0].beat++;
