@@ -1,7 +1,9 @@
 // idn_dv_binds: binds the protocol checkers to every instance of the environment's
 // interfaces, the resource probe to the buffer manager (free frames) and the tag table
 // (busy tags), the release probe to the codec response port of idn_top, and the buffer
-// bit-flip injector to every single-port RAM (it acts only in the sector buffer's banks).
+// bit-flip injector to every single-port RAM (it acts only in the sector buffer's banks),
+// and the command-memory bit-flip injector to every two-port RAM model (it acts only in the
+// instance a test's request names).
 module idn_dv_binds;
 endmodule
 
@@ -63,4 +65,13 @@ bind idn_ram_1p idn_dv_buf_flip #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_dv_buf_flip (.clk_i(clk_i));
+
+bind idn_ram_2clk idn_dv_cmem_flip #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_dv_cmem_flip (
+    .clk_i    (wr_clk_i),
+    .wr_en_i  (wr_en_i),
+    .wr_addr_i(32'(wr_addr_i))
+);
 `endif

@@ -80,6 +80,39 @@ package idn_dv_cfg_pkg;
   flip_req_t flip_q[$];
   int unsigned flips_done;  // requests applied to a bank RAM
 
+  // Bit flips in the command memories (tag table, scheduler-command payload, descriptor
+  // buffers). A test queues a request naming a two-port RAM wrapper instance by the end of
+  // its instance path (for example "u_frontend.u_tagtab.u_static_ram.u_ram"); the
+  // idn_dv_cmem_flip bound into every idn_ram_2clk whose path ends so serves the request at
+  // the head of cmem_flip_q: it flips nbits (1 or 2) distinct bits of one stored word, at
+  // bit positions bit0 and bit1 (-1: random, distinct), of row (the stored word now) or,
+  // with at_write, of that row (any row when row is -1) right after its next write. Each
+  // applied flip is logged in cmem_flip_log with the row, the bits and the time.
+  typedef struct {
+    string       path;
+    int          row;
+    bit          at_write;
+    int unsigned nbits;
+    int          bit0;
+    int          bit1;
+  } cmem_flip_req_t;
+  typedef struct {
+    string       path;
+    int unsigned row;
+    int unsigned bit0;
+    int unsigned bit1;
+    int unsigned nbits;
+    int unsigned width;
+    realtime     at;
+  } cmem_flip_rec_t;
+  cmem_flip_req_t cmem_flip_q[$];
+  cmem_flip_rec_t cmem_flip_log[$];
+
+  function automatic bit path_ends_with(input string path, input string suffix);
+    if (suffix.len() == 0 || suffix.len() > path.len()) return 0;
+    return path.substr(path.len() - suffix.len(), path.len() - 1) == suffix;
+  endfunction
+
   // The bank index of a buffer bank RAM from its instance path (".gen_bank[<b>].u_bank.u_ram."),
   // -1 for any other RAM.
   function automatic int bank_of_path(input string path);
