@@ -21,6 +21,11 @@ class idn_cmd;
   bit corrupt_desc;  // send raw_desc as it is (bad descriptor tests)
   bit expect_axi_error;  // the test made an AXI response fail for it
   bit expect_timeout_or_ok;  // a time-out may land on it (suspend test)
+  bit expect_axi_timeout;  // the test withheld an AXI response of its data transfer
+  // A double-bit error the test put in one of its command-memory words (tag table or
+  // scheduler payload): ST_CTRL_ECC, the die may or may not have run it.
+  bit expect_ctrl_ecc;
+  int unsigned exp_cuts;  // channel resets the test arranges to cut its NAND operation
   // A program whose buffer sector gets a double-bit error after its DMA-in and before its
   // data-in (the test arms the flip): not confirmed, ST_BUF_ECC, the page left as it was.
   bit buf_ecc_din;

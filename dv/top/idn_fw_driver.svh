@@ -324,7 +324,9 @@ class idn_fw_driver;
                            ));
         if (c != null) begin
           bit validation_fail;
-          validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE;
+          // Validation statuses are 10h to 1Fh; execution statuses go on from 20h.
+          validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE &&
+              c.st_allowed[0] < ST_AXI_TIMEOUT;
           if (c.auto_tag) tag_used.delete(c.tag);
           if (!validation_fail) model.release_tag(c.tag);
           if (ring_out[c.ring] > 0) ring_out[c.ring]--;

@@ -21,6 +21,16 @@
 // time-out ends its own operation TIMEOUT and leaves the other dies of its channel alone;
 // a command to a die the test has seen taken offline (its recovery reset failed) ends
 // DIE_OFFLINE without reaching the die, until the test brings the die back.
+// Late aborts (abort_late_written): an abort of a tag whose completion is written and not
+// yet consumed is neither applied nor held; it is counted (exp_abort_late,
+// REG_STAT_ABORT_LATE) and the tag's next descriptor runs normally. A command whose data
+// transfer got no AXI response in time (expect_axi_timeout) completes ST_AXI_TIMEOUT; one
+// with a double-bit error in its command-memory word (expect_ctrl_ecc) ST_CTRL_ECC; a
+// program's page is then unknown. Channel resets that cut a command's NAND operation
+// (exp_cuts, set by the test before posting): a read cut at most reissue_max times
+// (REG_RECOV_CTRL) is issued again and completes as an uncut read (one more array read per
+// cut); a read cut more often, and a program or erase cut once, completes ST_CHAN_RESET
+// (a program's or erase's block contents are then unknown).
 class idn_ref_model;
   localparam int SHADOW_ERASED = -1;
   localparam int SHADOW_UNKNOWN = -2;
@@ -52,6 +62,9 @@ class idn_ref_model;
   bit                  tag_busy[int unsigned];
   bit                  abort_pending[int unsigned];
   int unsigned         exp_abort_miss;
+  int unsigned         exp_abort_late;
+  // Times a read cut by a channel reset is issued again (REG_RECOV_CTRL[3:0]).
+  int unsigned         reissue_max                           = 2;
   string               exp_block_ops[longint unsigned];
   // Dies offline (REG_DIE_OFFLINE): set and cleared by the test as the register shows.
   bit                  offline[int unsigned];
@@ -230,6 +243,11 @@ class idn_ref_model;
     else abort_pending[tag] = 1;
   endfunction
 
+  // An abort of a tag whose completion was written and not yet consumed: not held.
+  function void abort_late_written(int unsigned tag);
+    exp_abort_late++;
+  endfunction
+
   static function longint unsigned block_key(int unsigned die, int unsigned block);
     return (longint'(die) << 32) | block;
   endfunction
@@ -274,6 +292,33 @@ class idn_ref_model;
     // An offline die: the command ends at once, no array operation, no host data moved.
     if (offline.exists(c.die)) begin
       c.st_allowed.push_back(ST_DIE_OFFLINE);
+      return;
+    end
+    if (c.expect_axi_timeout || c.expect_ctrl_ecc) begin
+      if (c.opcode == DESC_OP_READ) consume_first_reads(c);
+      if (c.opcode == DESC_OP_PROGRAM) forget_page(c.die, row_of(c.block, c.page));
+      c.st_allowed.push_back(c.expect_ctrl_ecc ? ST_CTRL_ECC : ST_AXI_TIMEOUT);
+      c.data_sector_bytes = c.raw ? SLOT_BYTES : SECTOR_BYTES;
+      return;
+    end
+    if (c.exp_cuts != 0) begin
+      if (c.opcode == DESC_OP_READ && c.exp_cuts <= reissue_max) begin
+        // Every cut attempt read the page once more in the array.
+        for (int unsigned i = 0; i < c.exp_cuts; i++)
+        add_block_op(c.die, c.block, $sformatf("R%0d", c.page));
+        predict_read(c);
+        return;
+      end
+      if (c.opcode == DESC_OP_READ) begin
+        consume_first_reads(c);
+      end else if (c.opcode == DESC_OP_PROGRAM) begin
+        forget_page(c.die, row_of(c.block, c.page));
+      end else if (c.opcode == DESC_OP_ERASE) begin
+        for (int unsigned pg = 0; pg < CFG.pages_per_block; pg++)
+        forget_page(c.die, row_of(c.block, pg));
+      end
+      c.st_allowed.push_back(ST_CHAN_RESET);
+      c.data_sector_bytes = c.raw ? SLOT_BYTES : SECTOR_BYTES;
       return;
     end
     if (c.expect_axi_error || c.expect_timeout_or_ok) begin

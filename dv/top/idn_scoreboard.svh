@@ -18,7 +18,8 @@
 // model predicts ABORTED alone (an abort that applied before the die). Every completion is
 // checked against the write ordering the host memory recorded: the entry's first write
 // address comes after every B response of the writes to its command's host buffer (no
-// completion before its data is visible). With check_no_die_op, a command rejected at
+// completion before its data is visible), except for a command the test made an AXI
+// response time out for (its write's response comes late or never). With check_no_die_op, a command rejected at
 // validation or predicted ABORTED alone must not appear in its die's array log. With
 // check_op_count (tests whose rows see one command at a time), every command's array
 // operations on its die between posting and completion are counted against the model: a
@@ -192,7 +193,8 @@ class idn_scoreboard;
     end
     c = pending[k];
     pending.delete(k);
-    check_cpl_order(c);
+    // A write whose response timed out has no response to order the completion after.
+    if (!c.expect_axi_timeout) check_cpl_order(c);
     c.done = 1;
     c.cpl = cpl;
     c.completed_cycle = cycle;
