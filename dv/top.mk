@@ -56,10 +56,11 @@ TOP_DV_SRCS := rtl/regs/idn_regs_map_pkg.sv $(addprefix $(TOP_DV_DIR)/, \
   idn_dv_cfg_pkg.sv idn_axi_if.sv idn_apb_if.sv idn_phy_if.sv idn_irq_if.sv idn_clkrst_if.sv \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
-# The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv) are found
-# through -I (bound, not listed): dependencies only.
+# The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv,
+# idn_dv_cmem_flip.sv) are found through -I (bound, not listed): dependencies only.
 TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv \
-  $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv
+  $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv \
+  $(TOP_DV_DIR)/idn_dv_cmem_flip.sv
 
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
@@ -93,6 +94,12 @@ TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
 TOP_TESTS_COMMON += slverr_after_retry
+# Late aborts, command-memory check bits, AXI time-outs, read re-issue, the recovery reset
+# command and its retry default, suspend decided by status; the ones whose outcome rests
+# on timing also run on every seed of TOP_RANDOM_SEEDS.
+TOP_TESTS_COMMON += late_abort ctrl_ecc axi_timeout reissue reset_lun retry_default_after_reset \
+  suspend_latency
+TOP_RANDOM_TESTS += axi_timeout reissue suspend_latency
 # The fault campaign runs in boot in make test, each kind in a simulation of its own
 # (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
 # simulation); make faults runs it at length.

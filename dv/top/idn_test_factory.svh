@@ -13,6 +13,14 @@
 `include "idn_test_flush_decode_phases.svh"
 `include "idn_test_slverr_after_retry.svh"
 `include "idn_test_block_walk.svh"
+`include "idn_test_recov_base.svh"
+`include "idn_test_late_abort.svh"
+`include "idn_test_ctrl_ecc.svh"
+`include "idn_test_axi_timeout.svh"
+`include "idn_test_reissue.svh"
+`include "idn_test_reset_lun.svh"
+`include "idn_test_retry_default_after_reset.svh"
+`include "idn_test_suspend_latency.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -210,6 +218,13 @@ class idn_test_factory;
       "flush_decode_phases": return idn_test_flush_decode_phases::make(env);
       "slverr_after_retry": return idn_test_slverr_after_retry::make(env);
       "block_walk": return idn_test_block_walk::make(env);
+      "late_abort": return idn_test_late_abort::make(env);
+      "ctrl_ecc": return idn_test_ctrl_ecc::make(env);
+      "axi_timeout": return idn_test_axi_timeout::make(env);
+      "reissue": return idn_test_reissue::make(env);
+      "reset_lun": return idn_test_reset_lun::make(env);
+      "retry_default_after_reset": return idn_test_retry_default_after_reset::make(env);
+      "suspend_latency": return idn_test_suspend_latency::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
