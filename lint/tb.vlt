@@ -65,6 +65,10 @@ lint_off -rule BLKSEQ -file "*dv/top/idn_dv_buf_flip.sv" -match "*Blocking assig
 // idn_dv_buf_flip is bound into every RAM; only the instance of the requested bank pops
 // the shared request queue, so the queue has one writer per request.
 lint_off -rule MULTIDRIVENPROC -file "*dv/top/idn_dv_buf_flip.sv" -match "*'flip_q'*"
+// idn_dv_cmem_flip likewise: bench state written at once, and only the instance the request
+// names pops the shared queue and writes the shared log.
+lint_off -rule BLKSEQ -file "*dv/top/idn_dv_cmem_flip.sv" -match "*Blocking assignment*"
+lint_off -rule MULTIDRIVENPROC -file "*dv/top/idn_dv_cmem_flip.sv" -match "*'cmem_flip_*'*"
 
 // mut_ring_page_cross works on the 4 KiB host page of the AXI rule, not the flash page of
 // idn_dv_cfg_pkg; inside the test its local name is the one meant.

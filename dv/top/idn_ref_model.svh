@@ -46,14 +46,14 @@ class idn_ref_model;
   idn_host_mem         mem;
 
   // Register settings the firmware programmed.
-  bit                  scramble_en                           = 1;
-  logic         [15:0] scramble_key                          = 16'h5A3C;
-  int unsigned         erased_thresh                         = 64;
+  bit                  scramble_en                               = 1;
+  logic         [15:0] scramble_key                              = 16'h5A3C;
+  int unsigned         erased_thresh                             = 64;
 
   // Shadow flash: key {die, row}.
-  byte unsigned        shadow[longint unsigned]        [];
-  int                  sec_state[longint unsigned]     [];
-  flip_t               flips[longint unsigned]         [$ ];
+  byte unsigned        shadow[longint unsigned]            [];
+  int                  sec_state[longint unsigned]         [];
+  flip_t               flips[longint unsigned]             [$ ];
   bit                  prog_fail[longint unsigned];
   bit                  erase_fail[longint unsigned];
   bit                  stuck[int unsigned];
@@ -63,8 +63,9 @@ class idn_ref_model;
   bit                  abort_pending[int unsigned];
   int unsigned         exp_abort_miss;
   int unsigned         exp_abort_late;
+  int unsigned         late_abort_tags                 [$];
   // Times a read cut by a channel reset is issued again (REG_RECOV_CTRL[3:0]).
-  int unsigned         reissue_max                           = 2;
+  int unsigned         reissue_max                               = 2;
   string               exp_block_ops[longint unsigned];
   // Dies offline (REG_DIE_OFFLINE): set and cleared by the test as the register shows.
   bit                  offline[int unsigned];
@@ -246,6 +247,7 @@ class idn_ref_model;
   // An abort of a tag whose completion was written and not yet consumed: not held.
   function void abort_late_written(int unsigned tag);
     exp_abort_late++;
+    late_abort_tags.push_back(tag);
   endfunction
 
   static function longint unsigned block_key(int unsigned die, int unsigned block);

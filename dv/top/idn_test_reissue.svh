@@ -53,7 +53,7 @@ class idn_test_reissue extends idn_test_recov_base;
   endtask
 
   // A read of die A that stops in its data-out: the channel reset.
-  task fault_a(string what);
+  task fault_a();
     int unsigned b;
     idn_cmd c;
     b = next_block();
@@ -119,7 +119,7 @@ class idn_test_reissue extends idn_test_recov_base;
     for (int unsigned i = 0; i < cuts; i++) begin
       wait_die_op(die_b, op == 0 ? idn_nand_die::ARR_READ : idn_nand_die::ARR_PROG, 200000,
                   $sformatf("%s, cut %0d", what, i));
-      fault_a(what);
+      fault_a();
       wait_resets(t0, i + 1, 200000, what);
     end
     env.fw.wait_idle(800000, what);
