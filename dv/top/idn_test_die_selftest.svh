@@ -12,7 +12,13 @@
 // the page erased, and 10h after it or 85h with no data-in open is a rule error; a suspend
 // to an idle die is ignored; a suspend during tPROG gives RDY high with ARDY low until the
 // resume, which finishes the program; a suspend after a failed program ended is ignored
-// (FAIL and ARDY high), and a resume then is a rule error. The rule errors that are
+// (FAIL and ARDY high), and a resume then is a rule error. RESET LUN and the suspend
+// latency: FAh with three row-address cycles resets a stuck die (busy, then ready, the
+// feature values kept, counted once), and a command before its third address cycle is a
+// rule error; with t_susp_lat set, a program that ends within the latency after its
+// suspend is not suspended (ready with ARDY high and its FAIL, counted in n_suspend_late,
+// a resume then a rule error), and one that does not is suspended once the latency has
+// passed (RDY high, ARDY low) and finishes after the resume. The rule errors that are
 // expected are taken back out of the error count; any other error fails the test.
 class idn_test_die_selftest extends idn_test_base;
   idn_nand_die     die;
@@ -316,6 +322,93 @@ class idn_test_die_selftest extends idn_test_base;
     run_to_ready();
   endfunction
 
+  function void lun_latency_sequences();
+    int unsigned row;
+    int unsigned n;
+    int unsigned e;
+    int unsigned late0;
+    byte unsigned sr;
+    byte unsigned got[];
+    longint unsigned t0;
+    // RESET LUN of a die stuck busy.
+    die.features[8'h89] = 32'h0000_0413;
+    die.stuck_next = 1;
+    row = idn_ref_model::row_of(18, 0);
+    die.cmd(8'h60);
+    addr3(row);
+    die.cmd(8'hD0);
+    for (int unsigned i = 0; i < 1000; i++) begin
+      now++;
+      die.tick(now);
+    end
+    if (die.rdy()) idn_dv_log::error("die_selftest: a stuck die became ready");
+    n = die.n_reset_lun;
+    die.cmd(8'hFA);
+    addr3(idn_ref_model::row_of(0, 0));
+    if (die.rdy() || die.n_reset_lun != n + 1)
+      idn_dv_log::error("die_selftest: RESET LUN did not start a reset");
+    run_to_ready(1000);
+    if (die.features[8'h89] !== 32'h0000_0413)
+      idn_dv_log::error("die_selftest: RESET LUN changed a feature value");
+    // A command before the third address cycle of FAh.
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    die.cmd(8'hFA);
+    die.address(0);
+    idn_dv_log::expecting = 1;
+    die.cmd(8'h00);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "00h after FAh with one address cycle");
+    die.cmd(8'hFF);
+    run_to_ready();
+    // Suspend latency: a program that ends within it (FAIL injected) is not suspended.
+    die.t_susp_lat = 100;
+    row = idn_ref_model::row_of(18, 2);
+    die.prog_fail_rows[row] = 1;
+    program_page(row, 8'h10, 8'h71);
+    t0 = now;
+    while (now < t0 + die.t_prog - 50) begin
+      now++;
+      die.tick(now);
+    end
+    late0 = die.n_suspend_late;
+    die.cmd(8'h61);
+    run_to_ready();
+    sr = die.status();
+    if (die.suspended || die.n_suspend_late != late0 + 1 || !sr[SR_ARDY] || !sr[SR_FAIL])
+      idn_dv_log::error(
+          $sformatf("die_selftest: status %h after a program that ended in the suspend latency", sr
+          ));
+    n = die.n_rule_errors;
+    e = idn_dv_log::errors;
+    idn_dv_log::expecting = 1;
+    die.cmd(8'hD2);
+    idn_dv_log::expecting = 0;
+    expect_rule(n, e, "resume after a program that ended in the suspend latency");
+    // A program that outlasts the latency: suspended when it has passed, finished by the
+    // resume.
+    row = idn_ref_model::row_of(18, 3);
+    program_page(row, 8'h10, 8'h72);
+    for (int unsigned i = 0; i < 20; i++) begin
+      now++;
+      die.tick(now);
+    end
+    t0 = now;
+    die.cmd(8'h61);
+    run_to_ready();
+    sr = die.status();
+    if (!die.suspended || !sr[SR_RDY] || sr[SR_ARDY] || now < t0 + die.t_susp_lat)
+      idn_dv_log::error(
+          $sformatf(
+          "die_selftest: status %h %0d cycles after a suspend with a latency", sr, now - t0));
+    die.cmd(8'hD2);
+    run_to_ready();
+    die.peek_page(row, got);
+    if (die.suspended || got[3] != 8'h75)
+      idn_dv_log::error($sformatf("die_selftest: page byte %h after the resume", got[3]));
+    die.t_susp_lat = 0;
+  endfunction
+
   virtual task run();
     die = new(0);
     die.t_r = 50;
@@ -328,6 +421,7 @@ class idn_test_die_selftest extends idn_test_base;
     illegal_sequences();
     fault_sequences();
     reset_suspend_sequences();
+    lun_latency_sequences();
     idn_dv_log::info($sformatf("die_selftest: %0d rule errors raised as expected", die.n_rule_errors
                      ));
   endtask
