@@ -6,10 +6,11 @@
 //   predicts (data exact, page programmed as posted) and REG_STAT_CTRL_ECC grows (by at
 //   least one per flip of the static fields, the payload and the descriptor buffer; the
 //   progress word may be written again before it is read);
-// * two bits in a command's static tag-table word and in its scheduler payload word: that
-//   command completes ST_CTRL_ECC with ERR_CTRL_ECC in REG_ERR_CAUSE; after a payload
-//   error its die ran nothing for it; the reads of other dies posted beside it complete
-//   exact; every frame is free and no tag busy afterwards;
+// * two adjacent bits among the lowest eight of a command's static tag-table word and of
+//   its scheduler payload word (so that both fall in one check word however a row is split
+//   into check words): that command completes ST_CTRL_ECC with ERR_CTRL_ECC in
+//   REG_ERR_CAUSE; after a payload error its die ran nothing for it; the reads of other
+//   dies posted beside it complete exact; every frame is free and no tag busy afterwards;
 // * two bits in the tag field of a descriptor in the descriptor buffer: the descriptor is
 //   dropped, no completion, REG_DESC_ERR names its ring and index, ERR_CTRL_ECC is set and
 //   REG_STAT_DESC_DROP grows by one.
@@ -145,6 +146,7 @@ class idn_test_ctrl_ecc extends idn_test_recov_base;
     idn_cmd c;
     int unsigned log0;
     int unsigned mark;
+    int b0;
     bit seen;
     c = make_cmd(d, k);
     env.fw.alloc_tag(c);
@@ -153,7 +155,8 @@ class idn_test_ctrl_ecc extends idn_test_recov_base;
     tags_used[c.tag] = 1;
     log0 = idn_dv_cfg_pkg::cmem_flip_log.size();
     mark = env.dies[d].arr_log.size();
-    arm_flip(path, int'(c.tag), 2);
+    b0 = int'($urandom % 7);
+    arm_flip(path, int'(c.tag), 2, b0, b0 + 1);
     env.fw.post(c, k);
     background(d);
     wait_flip(log0, 200000, what);

@@ -97,9 +97,10 @@ class idn_test_suspend_latency extends idn_test_recov_base;
     d = 3 % NUM_DIES;
     measure(d, to_suspend);
     idn_dv_log::info($sformatf(
-                     "suspend_latency: die %0d: latency %0d, a read's suspend arrives %0d cycles after its post",
+                     "suspend_latency: die %0d: latency %0d, %s %0d cycles after its post",
                      d,
                      lat,
+                     "a read's suspend arrives",
                      to_suspend
                      ));
     for (int unsigned i = 0; i < rounds; i++) begin
@@ -138,10 +139,11 @@ class idn_test_suspend_latency extends idn_test_recov_base;
                         env.dies[d].n_resume
                         ));
     idn_dv_log::info($sformatf(
-                     "suspend_latency: %0d rounds: %0d passing and %0d failing programs ended in the latency, %0d real suspends",
+                     "suspend_latency: %0d rounds: %0d passing, %0d failing %s, %0d suspends",
                      rounds,
                      hit_pass,
                      hit_fail,
+                     "programs ended in the latency",
                      env.dies[d].n_suspend
                      ));
     if (hit_pass == 0 || hit_fail == 0)
