@@ -4,7 +4,10 @@
 // byte of a delivered sector is compared in host memory; a program's page is compared on
 // the die (after ST_BUF_ECC: the page as it was before the program). A completion for
 // nothing posted, a second completion, or a command still pending at the end of the test
-// is an error. With check_plane_fail, the plane_fail field
+// is an error. An ST_CTRL_ECC completion of a command whose command-memory word the test
+// corrupted (expect_ctrl_ecc) is matched by its tag when its ring and index match nothing
+// (they may come from the corrupted word) and counted in n_ctrl_ecc_by_tag. With
+// check_plane_fail, the plane_fail field
 // of every program and erase completion is checked against the operation the die ran:
 // both tags of a two-plane operation report the pair's failed planes (also the tag whose
 // own plane passed), a failed one-plane operation bit 0, a passed one-plane operation 0.
@@ -48,6 +51,8 @@ class idn_scoreboard;
   int unsigned     n_op_count_checked;
   int unsigned     n_cpl_order_errors;
   int unsigned     n_cpl_order_checked;
+  // ST_CTRL_ECC completions matched by their tag alone.
+  int unsigned     n_ctrl_ecc_by_tag;
   // Length of each pending command's die log when it was posted.
   int unsigned     die_mark[longint unsigned];
 
@@ -174,11 +179,29 @@ class idn_scoreboard;
     end
   endfunction
 
+  // A pending command with this tag whose command-memory word the test corrupted (two
+  // bits): its ST_CTRL_ECC completion may carry a ring and index read from that word.
+  function bit find_ctrl_ecc(int unsigned tag, output longint unsigned k);
+    foreach (pending[j]) begin
+      if (pending[j].tag == tag && pending[j].expect_ctrl_ecc) begin
+        k = j;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function idn_cmd completion(cpl_t cpl, longint unsigned cycle);
     longint unsigned k;
+    bit by_tag;
     idn_cmd c;
     k = key(cpl.ring, cpl.desc_index, cpl.tag);
     n_completions++;
+    by_tag = 0;
+    if (!pending.exists(k) && cpl.status == ST_CTRL_ECC) begin
+      by_tag = find_ctrl_ecc(cpl.tag, k);
+      if (by_tag) n_ctrl_ecc_by_tag++;
+    end
     if (!pending.exists(k)) begin
       n_unexpected++;
       idn_dv_log::error($sformatf(
@@ -193,8 +216,9 @@ class idn_scoreboard;
     end
     c = pending[k];
     pending.delete(k);
-    // A write whose response timed out has no response to order the completion after.
-    if (!c.expect_axi_timeout) check_cpl_order(c);
+    // A write whose response timed out has no response to order the completion after; a
+    // completion matched by its tag alone is not found under the command's ring and index.
+    if (!c.expect_axi_timeout && !by_tag) check_cpl_order(c);
     c.done = 1;
     c.cpl = cpl;
     c.completed_cycle = cycle;

@@ -9,8 +9,10 @@
 // * two adjacent bits among the lowest eight of a command's static tag-table word and of
 //   its scheduler payload word (so that both fall in one check word however a row is split
 //   into check words): that command completes ST_CTRL_ECC with ERR_CTRL_ECC in
-//   REG_ERR_CAUSE; after a payload error its die ran nothing for it; the reads of other
-//   dies posted beside it complete exact; every frame is free and no tag busy afterwards;
+//   REG_ERR_CAUSE (after a static-word error the completion's ring and index may come
+//   from the corrupted word: it is matched by its tag); after a payload error its die ran
+//   nothing for it; the reads of other dies posted beside it complete exact; every frame
+//   is free and no tag busy afterwards;
 // * two bits in the tag field of a descriptor in the descriptor buffer: the descriptor is
 //   dropped, no completion, REG_DESC_ERR names its ring and index, ERR_CTRL_ECC is set and
 //   REG_STAT_DESC_DROP grows by one.
