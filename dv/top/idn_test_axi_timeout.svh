@@ -9,8 +9,9 @@
 // * a descriptor fetch (R beats late): the descriptor is dropped, REG_DESC_ERR names its
 //   ring and index, ERR_DESC_AXI and ERR_AXI_TIMEOUT are set, REG_STAT_DESC_DROP grows by
 //   one;
-// * a completion write (B late): handled as an AXI error on it: the entry is written again
-//   and arrives with the command's own status, ERR_CPL_AXI is set;
+// * a completion write (B late): handled as one AXI error on it: the entry is written again
+//   and arrives with the command's own status; ERR_CPL_AXI stays clear (it is set only when
+//   the second write fails too and the ring freezes);
 // * a program's host read that never gets its response (its read ID stays taken).
 // In every case ERR_AXI_TIMEOUT is set and REG_STAT_AXI_TIMEOUT grows by one, reads of
 // other dies posted beside it complete exact, the late response comes (the block takes
@@ -186,6 +187,7 @@ class idn_test_axi_timeout extends idn_test_recov_base;
     int unsigned k;
     logic [31:0] tmo0;
     longint unsigned a;
+    logic [31:0] v;
     string what;
     what = "a completion write answered late";
     env.fw.wait_idle(400000, {what, ": before"});
@@ -198,7 +200,11 @@ class idn_test_axi_timeout extends idn_test_recov_base;
     env.fw.post(c, 2);
     env.fw.wait_idle(400000, what);
     wait_late(k, 40000, what);
-    check_after(tmo0, ERR_CPL_AXI, what);
+    check_after(tmo0, ERR_BITS, what);
+    read_reg(REG_ERR_CAUSE, v);
+    if (v[ERR_CPL_AXI])
+      idn_dv_log::error($sformatf("axi_timeout: %s: ERR_CPL_AXI set, the second write passed", what
+                        ));
   endtask
 
   virtual task body();
