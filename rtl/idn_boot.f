@@ -77,6 +77,7 @@ rtl/codec/idn_codec.sv
 rtl/dma/idn_axi_cdc.sv
 rtl/dma/idn_dma_desc_rob.sv
 rtl/dma/idn_dma_id_alloc.sv
+rtl/dma/idn_dma_tmo.sv
 rtl/dma/idn_dma_walk.sv
 rtl/dma/idn_dma_rd.sv
 rtl/dma/idn_dma_wr_data.sv
