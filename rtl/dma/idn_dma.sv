@@ -4,7 +4,11 @@
 // and idn_dma_wr (B2H and CPL_WR jobs on AW/W/B, up to axi_max_writes bursts on IDs
 // 0..axi_max_writes-1). Bursts are INCR, full width, at most 256 beats and never cross a
 // 4 KiB boundary. An AXI error response does not stop an engine: the job completes with
-// the worst response after all its bursts.
+// the worst response after all its bursts. Every transaction is timed from its address
+// handshake to its last R beat or its B against regs_i.timeout_axi: one prescaler here
+// ticks every floor(timeout_axi / 8) + 1 cycles for both engines, whose per-ID counters
+// (idn_dma_tmo) end a transaction after 9 ticks, between timeout_axi + 1 and about
+// 1.125 * timeout_axi + 9 cycles; axi_timeout_o pulses once per timed-out transaction.
 // Latency: AR or AW valid five cycles after the job handshake (CPL_WR: two cycles).
 // Handshakes: valid/ready on every job, response and buffer port; AXI4 on the bus.
 module idn_dma #(
@@ -18,38 +22,42 @@ module idn_dma #(
     parameter type                   buf_req_t    = logic,
     parameter type                   buf_rsp_t    = logic
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Registers (timeout_axi) and the time-out report (REG_STAT_AXI_TIMEOUT,
+    // ERR_AXI_TIMEOUT), one pulse per transaction that timed out
+    input  idn_enc_pkg::idn_regs_t regs_i,
+    output logic                   axi_timeout_o,
     // Read jobs (DESC_RD, H2B) and their responses
-    input  logic        rd_req_valid_i,
-    output logic        rd_req_ready_o,
-    input  dma_rd_req_t rd_req_i,
-    output logic        rd_rsp_valid_o,
-    input  logic        rd_rsp_ready_i,
-    output dma_rd_rsp_t rd_rsp_o,
+    input  logic                   rd_req_valid_i,
+    output logic                   rd_req_ready_o,
+    input  dma_rd_req_t            rd_req_i,
+    output logic                   rd_rsp_valid_o,
+    input  logic                   rd_rsp_ready_i,
+    output dma_rd_rsp_t            rd_rsp_o,
     // Write jobs (B2H, CPL_WR) and their responses: B2H on wr_rsp, CPL_WR on cpl_rsp
-    input  logic        wr_req_valid_i,
-    output logic        wr_req_ready_o,
-    input  dma_wr_req_t wr_req_i,
-    output logic        wr_rsp_valid_o,
-    input  logic        wr_rsp_ready_i,
-    output dma_wr_rsp_t wr_rsp_o,
-    output logic        cpl_rsp_valid_o,
-    input  logic        cpl_rsp_ready_i,
-    output dma_wr_rsp_t cpl_rsp_o,
+    input  logic                   wr_req_valid_i,
+    output logic                   wr_req_ready_o,
+    input  dma_wr_req_t            wr_req_i,
+    output logic                   wr_rsp_valid_o,
+    input  logic                   wr_rsp_ready_i,
+    output dma_wr_rsp_t            wr_rsp_o,
+    output logic                   cpl_rsp_valid_o,
+    input  logic                   cpl_rsp_ready_i,
+    output dma_wr_rsp_t            cpl_rsp_o,
     // Buffer write port (H2B)
-    output logic        bufw_req_valid_o,
-    input  logic        bufw_req_ready_i,
-    output buf_req_t    bufw_req_o,
+    output logic                   bufw_req_valid_o,
+    input  logic                   bufw_req_ready_i,
+    output buf_req_t               bufw_req_o,
     // Buffer read port (B2H)
-    output logic        bufr_req_valid_o,
-    input  logic        bufr_req_ready_i,
-    output buf_req_t    bufr_req_o,
-    input  logic        bufr_rsp_valid_i,
-    input  buf_rsp_t    bufr_rsp_i,
+    output logic                   bufr_req_valid_o,
+    input  logic                   bufr_req_ready_i,
+    output buf_req_t               bufr_req_o,
+    input  logic                   bufr_rsp_valid_i,
+    input  buf_rsp_t               bufr_rsp_i,
     // AXI4 master, core domain
-    output axi_req_t    axi_req_o,
-    input  axi_rsp_t    axi_rsp_i
+    output axi_req_t               axi_req_o,
+    input  axi_rsp_t               axi_rsp_i
 );
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -75,18 +83,71 @@ module idn_dma #(
     $error("idn_dma: every struct type parameter must be overridden");
   end
 
-  axi_req_t rd_axi_req;
-  axi_req_t wr_axi_req;
+  // Prescaler ticks per time-out: the per-ID counters need four bits.
+  localparam int unsigned TMO_TICKS = 8;
+  localparam int unsigned TMO_SHIFT = $clog2(TMO_TICKS);
+  localparam int unsigned PRE_BITS = $bits(regs_i.timeout_axi) - TMO_SHIFT;
+  // Time-out pulses of both engines not yet reported (every ID of both engines at most).
+  localparam int unsigned PEND_BITS = $clog2(CFG.axi_max_reads + CFG.axi_max_writes + 1);
+
+  axi_req_t                 rd_axi_req;
+  axi_req_t                 wr_axi_req;
+  logic     [ PRE_BITS-1:0] pre_q;
+  logic     [ PRE_BITS-1:0] pre_load;
+  logic                     tick_q;
+  logic                     rd_tmo;
+  logic                     wr_tmo;
+  logic     [PEND_BITS-1:0] tmo_pend_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Time-out prescaler, shared by the two engines: one tick every
+  // floor(timeout_axi / TMO_TICKS) + 1 cycles. A shorter timeout_axi takes effect at once
+  // (the count is cut to the new period), a longer one at the next tick.
+  // ---------------------------------------------------------------------------------------
+  assign pre_load = PRE_BITS'(regs_i.timeout_axi >> TMO_SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_q  <= '0;
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= (pre_q == '0);
+      if ((pre_q == '0) || (pre_q > pre_load)) begin
+        pre_q <= pre_load;
+      end else begin
+        pre_q <= pre_q - 1'b1;
+      end
+    end
+  end
+
+  // Both engines may time out a transaction in the same cycle: the second pulse follows.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmo_pend_q <= '0;
+    end else begin
+      tmo_pend_q <= tmo_pend_q + PEND_BITS'(rd_tmo) + PEND_BITS'(wr_tmo) -
+                    PEND_BITS'(axi_timeout_o);
+    end
+  end
+
+  assign axi_timeout_o = rd_tmo || wr_tmo || (tmo_pend_q != '0);
+
+  // Only timeout_axi is read here.
+  logic unused_regs;
+  assign unused_regs = ^regs_i;
 
   idn_dma_rd #(
       .CFG         (CFG),
       .axi_req_t   (axi_req_t),
       .dma_rd_req_t(dma_rd_req_t),
       .dma_rd_rsp_t(dma_rd_rsp_t),
-      .buf_req_t   (buf_req_t)
+      .buf_req_t   (buf_req_t),
+      .TMO_TICKS   (TMO_TICKS)
   ) u_rd (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .tmo_tick_i      (tick_q),
+      .tmo_o           (rd_tmo),
       .req_valid_i     (rd_req_valid_i),
       .req_ready_o     (rd_req_ready_o),
       .req_i           (rd_req_i),
@@ -111,10 +172,13 @@ module idn_dma #(
       .dma_wr_req_t(dma_wr_req_t),
       .dma_wr_rsp_t(dma_wr_rsp_t),
       .buf_req_t   (buf_req_t),
-      .buf_rsp_t   (buf_rsp_t)
+      .buf_rsp_t   (buf_rsp_t),
+      .TMO_TICKS   (TMO_TICKS)
   ) u_wr (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .tmo_tick_i      (tick_q),
+      .tmo_o           (wr_tmo),
       .req_valid_i     (wr_req_valid_i),
       .req_ready_o     (wr_req_ready_o),
       .req_i           (wr_req_i),
@@ -146,6 +210,8 @@ module idn_dma #(
     !rd_axi_req.aw_valid && !rd_axi_req.w_valid && !rd_axi_req.b_ready);
   assert_write_engine_leaves_read_channels_zero :
   assert property (@(posedge clk_i) !wr_axi_req.ar_valid && !wr_axi_req.r_ready);
+  assert_timeout_pulses_within_ids :
+  assert property (@(posedge clk_i) 32'(tmo_pend_q) < CFG.axi_max_reads + CFG.axi_max_writes);
 `endif
 
 endmodule

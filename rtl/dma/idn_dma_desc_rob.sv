@@ -5,6 +5,9 @@
 // spans two bursts: bursts split on 64-byte multiples). Complete entries are read out in
 // order, word by word, into the output register and leave as one dma_rd_rsp_t per
 // descriptor, last on the job's final one, resp = worst response of the job so far.
+// A burst that timed out marks its descriptors not yet complete (tmo_*, a range of
+// entries) complete and timed out: they leave with SLVERR, timeout set and zero data, and
+// so does every later descriptor of the job (the time-out is accumulated like resp).
 // Storage: idn_ram_2p of DESCS * (64 bytes / bus word) words plus the response code.
 // Latency: a descriptor leaves two cycles after its entry is complete (plus one cycle per
 // further bus word). Throughput: one descriptor per two cycles (wide bus).
@@ -17,6 +20,7 @@ module idn_dma_desc_rob #(
     localparam int unsigned DATA_BITS = CFG.axi_data_bits,
     localparam int unsigned WORDS = DESCS * idn_cfg_pkg::DESC_BYTES * 8 / DATA_BITS,
     localparam int unsigned ABITS = $clog2(WORDS),
+    localparam int unsigned DBITS = $clog2(DESCS),
     localparam int unsigned COUNT_BITS = 3,
     localparam int unsigned TAG_BITS = idn_cfg_pkg::tag_bits(CFG),
     localparam int unsigned SLOT_BITS = idn_cfg_pkg::slot_bits(CFG)
@@ -36,6 +40,10 @@ module idn_dma_desc_rob #(
     input  logic        [     ABITS-1:0] wr_addr_i,
     input  logic        [ DATA_BITS-1:0] wr_data_i,
     input  logic        [           1:0] wr_resp_i,
+    // A burst that timed out: its descriptors from tmo_first_i to tmo_last_i (mod DESCS)
+    input  logic                         tmo_valid_i,
+    input  logic        [     DBITS-1:0] tmo_first_i,
+    input  logic        [     DBITS-1:0] tmo_last_i,
     // Descriptor responses
     output logic                         rsp_valid_o,
     input  logic                         rsp_ready_i,
@@ -58,7 +66,6 @@ module idn_dma_desc_rob #(
   localparam int unsigned DESC_WORDS = DESC_BYTES * 8 / DATA_BITS;
   localparam int unsigned DESC_SHIFT = $clog2(DESC_WORDS);
   localparam int unsigned WIDX_BITS = (DESC_WORDS <= 2) ? 1 : $clog2(DESC_WORDS);
-  localparam int unsigned DBITS = $clog2(DESCS);
   localparam int unsigned RAM_WIDTH = 2 + DATA_BITS;
 
   // A reserved job, in job order, for the tag, ring, slot and the last flag.
@@ -83,6 +90,8 @@ module idn_dma_desc_rob #(
   logic      [            DBITS:0]                used_q;
   logic      [            DBITS:0]                free_cnt;
   logic      [          DESCS-1:0]                full_q;
+  logic      [          DESCS-1:0]                tmo_q;
+  logic      [          DESCS-1:0]                tmo_mark;
   logic      [          DBITS-1:0]                rd_q;
   logic                                           fill;
   logic      [          DBITS-1:0]                fill_desc;
@@ -99,6 +108,10 @@ module idn_dma_desc_rob #(
   logic                                           out_valid_q;
   logic      [     DESC_WORDS-1:0][DATA_BITS-1:0] out_data_q;
   logic      [                1:0]                out_resp_q;
+  logic                                           out_tmo_q;
+  logic      [                1:0]                out_resp;
+  logic                                           acc_tmo_q;
+  logic                                           rsp_tmo;
   logic      [     COUNT_BITS-1:0]                num_q;
   logic      [                1:0]                acc_q;
   logic                                           rsp_fire;
@@ -142,6 +155,13 @@ module idn_dma_desc_rob #(
   assign fill      = wr_valid_i && ((wr_addr_i & ABITS'(DESC_WORDS - 1)) == ABITS'(DESC_WORDS - 1));
   assign fill_desc = DBITS'(wr_addr_i >> DESC_SHIFT);
 
+  // Entries of a timed-out burst: d with (d - first) mod DESCS <= (last - first) mod DESCS.
+  always_comb begin
+    for (int unsigned d = 0; d < DESCS; d++) begin
+      tmo_mark[d] = tmo_valid_i && ((DBITS'(d) - tmo_first_i) <= (tmo_last_i - tmo_first_i));
+    end
+  end
+
   idn_ram_2p #(
       .DEPTH(WORDS),
       .WIDTH(RAM_WIDTH)
@@ -166,6 +186,7 @@ module idn_dma_desc_rob #(
       alloc_q      <= '0;
       used_q       <= '0;
       full_q       <= '0;
+      tmo_q        <= '0;
       rd_q         <= '0;
       issuing_q    <= 1'b0;
       issue_word_q <= '0;
@@ -183,10 +204,15 @@ module idn_dma_desc_rob #(
         used_q <= used_q - 1'b1;
       end
       for (int unsigned d = 0; d < DESCS; d++) begin
-        if (fill && (fill_desc == DBITS'(d))) begin
+        if ((fill && (fill_desc == DBITS'(d))) || tmo_mark[d]) begin
           full_q[d] <= 1'b1;
         end else if (land_last && (rd_q == DBITS'(d))) begin
           full_q[d] <= 1'b0;
+        end
+        if (tmo_mark[d]) begin
+          tmo_q[d] <= 1'b1;
+        end else if (land_last && (rd_q == DBITS'(d))) begin
+          tmo_q[d] <= 1'b0;
         end
       end
       if (land_last) begin
@@ -219,6 +245,7 @@ module idn_dma_desc_rob #(
       out_data_q[pend_word_q] <= ram_rd_data[DATA_BITS-1:0];
       if (pend_word_q == '0) begin
         out_resp_q <= ram_rd_data[DATA_BITS+:2];
+        out_tmo_q  <= tmo_q[rd_q];
       end else begin
         out_resp_q <= worst(out_resp_q, ram_rd_data[DATA_BITS+:2]);
       end
@@ -234,28 +261,37 @@ module idn_dma_desc_rob #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      num_q <= '0;
-      acc_q <= AXI_RESP_OKAY;
+      num_q     <= '0;
+      acc_q     <= AXI_RESP_OKAY;
+      acc_tmo_q <= 1'b0;
     end else if (rsp_fire) begin
       if (rsp_last) begin
-        num_q <= '0;
-        acc_q <= AXI_RESP_OKAY;
+        num_q     <= '0;
+        acc_q     <= AXI_RESP_OKAY;
+        acc_tmo_q <= 1'b0;
       end else begin
-        num_q <= num_q + 1'b1;
-        acc_q <= worst(acc_q, out_resp_q);
+        num_q     <= num_q + 1'b1;
+        acc_q     <= worst(acc_q, out_resp);
+        acc_tmo_q <= rsp_tmo;
       end
     end
   end
 
+  // A timed-out descriptor's words were never all written: its data and the codes of its
+  // words are not delivered.
+  assign rsp_tmo  = acc_tmo_q || out_tmo_q;
+  assign out_resp = out_tmo_q ? AXI_RESP_SLVERR : out_resp_q;
+
   always_comb begin
-    rsp_o      = '0;
-    rsp_o.kind = DMA_DESC_RD;
-    rsp_o.tag  = job.tag;
-    rsp_o.ring = job.ring;
-    rsp_o.slot = job.slot;
-    rsp_o.resp = worst(acc_q, out_resp_q);
-    rsp_o.last = rsp_last;
-    rsp_o.data = out_data_q;
+    rsp_o         = '0;
+    rsp_o.kind    = DMA_DESC_RD;
+    rsp_o.tag     = job.tag;
+    rsp_o.ring    = job.ring;
+    rsp_o.slot    = job.slot;
+    rsp_o.resp    = worst(acc_q, out_resp);
+    rsp_o.timeout = rsp_tmo;
+    rsp_o.last    = rsp_last;
+    rsp_o.data    = out_tmo_q ? '0 : out_data_q;
   end
 
 `ifndef SYNTHESIS
@@ -265,6 +301,10 @@ module idn_dma_desc_rob #(
   assert property (@(posedge clk_i) (alloc_valid_i && !alloc_ready_o) |=> alloc_valid_i);
   assert_entry_written_once :
   assert property (@(posedge clk_i) fill |-> !full_q[fill_desc]);
+  assert_timed_out_entries_not_complete :
+  assert property (@(posedge clk_i) (tmo_mark & full_q) == '0);
+  assert_timed_out_entries_not_filled_now :
+  assert property (@(posedge clk_i) fill |-> !tmo_mark[fill_desc]);
   assert_entries_within_size :
   assert property (@(posedge clk_i) 32'(used_q) <= DESCS);
   // Every reserved job holds entries, except the one whose last descriptor waits in the

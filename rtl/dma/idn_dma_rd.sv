@@ -13,6 +13,11 @@
 // Ordering: H2B responses leave in completion order (any order between jobs); descriptor
 // responses leave in job order through the reorder buffer. resp = worst AXI response seen
 // (descriptors: worst of the job so far, so the last one carries the job's worst).
+// Time-out: each burst is timed from its AR handshake to its last R beat (idn_dma_tmo).
+// An H2B burst past the time-out ends its job (one response, SLVERR, timeout set) and
+// quarantines the job's outstanding IDs, whose late beats are dropped; the job's bursts
+// not yet issued are dropped without an AR. A descriptor burst past it marks its
+// descriptors not yet written as timed out in the reorder buffer.
 // Handshakes: valid/ready everywhere; r_ready follows the buffer port for H2B beats.
 module idn_dma_rd #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
@@ -20,11 +25,16 @@ module idn_dma_rd #(
     parameter  type                   dma_rd_req_t = logic,
     parameter  type                   dma_rd_rsp_t = logic,
     parameter  type                   buf_req_t    = logic,
+    // Prescaler ticks per time-out (idn_dma_tmo)
+    parameter  int unsigned           TMO_TICKS    = 8,
     localparam int unsigned           ID_BITS      = CFG.axi_id_bits,
     localparam int unsigned           DATA_BITS    = CFG.axi_data_bits
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    // Time-out prescaler tick (idn_dma) and a pulse per transaction that timed out
+    input  logic                        tmo_tick_i,
+    output logic                        tmo_o,
     // Jobs from the front end
     input  logic                        req_valid_i,
     output logic                        req_ready_o,
@@ -95,6 +105,8 @@ module idn_dma_rd #(
   localparam int unsigned ROB_WORDS = ROB_DESCS * DESC_WORDS;
   localparam int unsigned ROB_ABITS = $clog2(ROB_WORDS);
   localparam int unsigned DST_BITS = (WORD_BITS > ROB_ABITS) ? WORD_BITS : ROB_ABITS;
+  localparam int unsigned DESC_SHIFT = $clog2(DESC_WORDS);
+  localparam int unsigned DBITS = $clog2(ROB_DESCS);
   // Walker output widths.
   localparam int unsigned GADDR_BITS = HOST_ADDR_BITS - GRAN_SHIFT;
   localparam int unsigned BEAT_BITS = 9;
@@ -148,6 +160,7 @@ module idn_dma_rd #(
   logic        [          NUM_JOBS-1:0] job_inc;
   logic        [          NUM_JOBS-1:0] job_dec;
   logic        [                   1:0] job_resp_q      [NUM_JOBS];
+  logic        [          NUM_JOBS-1:0] job_tmo_q;
   logic        [  $bits(req_i.tag)-1:0] job_tag_q       [NUM_JOBS];
   logic        [                   1:0] job_ring_q      [NUM_JOBS];
   logic        [         SLOT_BITS-1:0] job_slot_q      [NUM_JOBS];
@@ -159,6 +172,9 @@ module idn_dma_rd #(
   logic        [          DST_BITS-1:0] cur_base_q;
   logic        [          DST_BITS-1:0] dst_q;
   logic        [          DST_BITS-1:0] dst_start;
+  logic        [          DST_BITS-1:0] dst_end;
+  logic                                 cur_dead_q;
+  logic                                 burst_take;
 
   // AR register and IDs.
   logic                                 ar_valid_q;
@@ -175,6 +191,18 @@ module idn_dma_rd #(
   logic        [          JOB_BITS-1:0] ctx_job_q       [ NUM_IDS];
   logic        [         SLOT_BITS-1:0] ctx_slot_q      [ NUM_IDS];
   logic        [          DST_BITS-1:0] ctx_dst_q       [ NUM_IDS];
+  logic        [             DBITS-1:0] ctx_end_q       [ NUM_IDS];
+
+  // Time-outs and quarantined IDs.
+  logic                                 exp_valid;
+  logic        [          IDX_BITS-1:0] exp_id;
+  logic        [           NUM_IDS-1:0] quar;
+  logic        [           NUM_IDS-1:0] quar_set;
+  logic                                 tmo_take;
+  logic                                 tmo_h2b;
+  logic                                 tmo_desc;
+  logic        [          JOB_BITS-1:0] tmo_job;
+  logic                                 r_quar;
 
   // R path.
   logic                                 r_in_ready;
@@ -201,6 +229,7 @@ module idn_dma_rd #(
   logic                                 rob_alloc_ready;
   logic        [         ROB_ABITS-1:0] rob_base;
   logic                                 rob_wr_en;
+  logic                                 rob_tmo;
   logic                                 desc_valid;
   logic                                 desc_ready;
 
@@ -290,10 +319,13 @@ module idn_dma_rd #(
   // ---------------------------------------------------------------------------------------
   // Burst issue: one ID per burst; the AR register takes a burst when empty or draining.
   // ---------------------------------------------------------------------------------------
+  // The bursts of a job that timed out are taken from the walker without an AR.
   assign ar_fire     = ar_valid_q && ar_ready_i;
-  assign burst_ready = id_avail && (!ar_valid_q || ar_ready_i);
-  assign burst_fire  = burst_valid && burst_ready;
+  assign burst_ready = cur_dead_q || (id_avail && (!ar_valid_q || ar_ready_i));
+  assign burst_take  = burst_valid && burst_ready;
+  assign burst_fire  = burst_take && !cur_dead_q;
   assign dst_start   = burst_first ? cur_base_q : dst_q;
+  assign dst_end     = dst_start + DST_BITS'(burst_beats - 1'b1);
 
   idn_dma_id_alloc #(
       .NUM_IDS(NUM_IDS)
@@ -335,6 +367,7 @@ module idn_dma_rd #(
       ctx_job_q[id_new]  <= cur_job_q;
       ctx_slot_q[id_new] <= cur_slot_q;
       ctx_dst_q[id_new]  <= dst_start;
+      ctx_end_q[id_new]  <= DBITS'(dst_end >> DESC_SHIFT);
     end
     if (r_fire) begin
       ctx_dst_q[rid] <= r_dst + 1'b1;
@@ -369,14 +402,17 @@ module idn_dma_rd #(
   assign r_is_desc = ctx_desc_q[rid];
   assign r_job = ctx_job_q[rid];
   assign r_dst = ctx_dst_q[rid];
+  assign r_quar = quar[rid];
   // Descriptor beats always go into the reorder RAM; H2B beats wait for the buffer port.
-  assign r_beat_ready = r_is_desc || bufw_req_ready_i;
+  // Late beats of a quarantined ID are dropped: they reach neither the buffer, nor the
+  // reorder buffer, nor the job table.
+  assign r_beat_ready = r_quar || r_is_desc || bufw_req_ready_i;
   assign r_fire = r_beat_valid && r_beat_ready;
   assign r_done = r_fire && r_beat.last;
-  assign job_done  = r_done && !r_is_desc && job_issued_q[r_job] &&
+  assign job_done  = r_done && !r_quar && !r_is_desc && job_issued_q[r_job] &&
                      (job_cnt_q[r_job] == CNT_BITS'(1));
 
-  assign bufw_req_valid_o = r_beat_valid && !r_is_desc;
+  assign bufw_req_valid_o = r_beat_valid && !r_is_desc && !r_quar;
 
   always_comb begin
     bufw_req_o       = '0;
@@ -384,6 +420,57 @@ module idn_dma_rd #(
     bufw_req_o.slot  = ctx_slot_q[rid];
     bufw_req_o.word  = WORD_BITS'(r_dst);
     bufw_req_o.wdata = r_beat.data;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Time-out: the lowest expired ID is taken unless its own beat is in the R register (the
+  // beat goes first; a last beat frees the ID) or, for an H2B burst, another job finishes
+  // in this cycle (one entry into the done FIFO per cycle). An H2B time-out ends the job:
+  // the job's outstanding IDs, the ID loaded into the AR register now included, are
+  // quarantined. A descriptor time-out ends its own burst only.
+  // ---------------------------------------------------------------------------------------
+  idn_dma_tmo #(
+      .NUM_IDS(NUM_IDS),
+      .TICKS  (TMO_TICKS)
+  ) u_tmo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tick_i     (tmo_tick_i),
+      .start_i    (ar_fire),
+      .start_id_i (IDX_BITS'(ar_id_q)),
+      .end_i      (r_done),
+      .end_id_i   (rid),
+      .quar_i     (quar_set),
+      .exp_valid_o(exp_valid),
+      .exp_id_o   (exp_id),
+      .quar_o     (quar)
+  );
+
+  assign tmo_desc = ctx_desc_q[exp_id];
+  assign tmo_job  = ctx_job_q[exp_id];
+  assign tmo_take = exp_valid && !(r_beat_valid && (rid == exp_id)) && !(job_done && !tmo_desc);
+  assign tmo_h2b  = tmo_take && !tmo_desc;
+  assign rob_tmo  = tmo_take && tmo_desc;
+  assign tmo_o    = tmo_take;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IDS; i++) begin
+      quar_set[i] = (tmo_take && (exp_id == IDX_BITS'(i))) ||
+                    (tmo_h2b && id_busy[i] && !ctx_desc_q[i] && (ctx_job_q[i] == tmo_job)) ||
+                    (tmo_h2b && burst_fire && !cur_desc_q && (cur_job_q == tmo_job) &&
+                     (id_new == IDX_BITS'(i)));
+    end
+  end
+
+  // The job being walked timed out: its remaining bursts are dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_dead_q <= 1'b0;
+    end else if (req_fire) begin
+      cur_dead_q <= 1'b0;
+    end else if (tmo_h2b && !cur_desc_q && (cur_job_q == tmo_job)) begin
+      cur_dead_q <= 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -395,7 +482,7 @@ module idn_dma_rd #(
     for (int unsigned j = 0; j < NUM_JOBS; j++) begin
       job_alloc[j] = req_fire && !req_is_desc && (job_new == JOB_BITS'(j));
       job_inc[j]   = burst_fire && !cur_desc_q && (cur_job_q == JOB_BITS'(j));
-      job_dec[j]   = r_done && !r_is_desc && (r_job == JOB_BITS'(j));
+      job_dec[j]   = r_done && !r_quar && !r_is_desc && (r_job == JOB_BITS'(j));
     end
   end
 
@@ -426,9 +513,24 @@ module idn_dma_rd #(
           end else if (job_dec[j] && !job_inc[j]) begin
             job_cnt_q[j] <= job_cnt_q[j] - 1'b1;
           end
-          if (r_fire && !r_is_desc && (r_job == JOB_BITS'(j))) begin
+          if (r_fire && !r_quar && !r_is_desc && (r_job == JOB_BITS'(j))) begin
             job_resp_q[j] <= worst(job_resp_q[j], r_beat.resp);
           end
+        end
+      end
+    end
+  end
+
+  // A job that timed out: its response carries the time-out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_tmo_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+        if (job_alloc[j]) begin
+          job_tmo_q[j] <= 1'b0;
+        end else if (tmo_h2b && (tmo_job == JOB_BITS'(j))) begin
+          job_tmo_q[j] <= 1'b1;
         end
       end
     end
@@ -442,7 +544,7 @@ module idn_dma_rd #(
     end
   end
 
-  // Finished H2B jobs, one entry per job: never full.
+  // Finished H2B jobs, by their last burst or by a time-out, one entry per job: never full.
   idn_fifo_sync #(
       .T    (logic [JOB_BITS-1:0]),
       .DEPTH(NUM_JOBS)
@@ -450,9 +552,9 @@ module idn_dma_rd #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_done),
+      .in_valid_i (job_done || tmo_h2b),
       .in_ready_o (done_in_ready),
-      .in_data_i  (r_job),
+      .in_data_i  (job_done ? r_job : tmo_job),
       .out_valid_o(done_valid),
       .out_ready_i(done_ready),
       .out_data_o (done_job),
@@ -460,19 +562,21 @@ module idn_dma_rd #(
   );
 
   always_comb begin
-    h2b_rsp      = '0;
+    h2b_rsp = '0;
     h2b_rsp.kind = DMA_H2B;
-    h2b_rsp.tag  = job_tag_q[done_job];
+    h2b_rsp.tag = job_tag_q[done_job];
     h2b_rsp.ring = job_ring_q[done_job];
     h2b_rsp.slot = job_slot_q[done_job];
-    h2b_rsp.resp = job_resp_q[done_job];
+    h2b_rsp.resp = job_tmo_q[done_job] ? worst(job_resp_q[done_job], AXI_RESP_SLVERR) :
+        job_resp_q[done_job];
+    h2b_rsp.timeout = job_tmo_q[done_job];
     h2b_rsp.last = 1'b1;
   end
 
   // ---------------------------------------------------------------------------------------
   // Descriptor reorder buffer: descriptors leave in job order whatever the R order.
   // ---------------------------------------------------------------------------------------
-  assign rob_wr_en = r_fire && r_is_desc;
+  assign rob_wr_en = r_fire && r_is_desc && !r_quar;
 
   idn_dma_desc_rob #(
       .CFG         (CFG),
@@ -492,6 +596,9 @@ module idn_dma_rd #(
       .wr_addr_i    (ROB_ABITS'(r_dst)),
       .wr_data_i    (r_beat.data),
       .wr_resp_i    (r_beat.resp),
+      .tmo_valid_i  (rob_tmo),
+      .tmo_first_i  (DBITS'(ctx_dst_q[exp_id] >> DESC_SHIFT)),
+      .tmo_last_i   (ctx_end_q[exp_id]),
       .rsp_valid_o  (desc_valid),
       .rsp_ready_i  (desc_ready),
       .rsp_o        (desc_rsp)
@@ -588,7 +695,15 @@ module idn_dma_rd #(
   assert_completions_within_busy_jobs :
   assert property (@(posedge clk_i) 32'(done_count) <= 32'($countones(job_busy_q)));
   assert_done_fifo_no_overflow :
-  assert property (@(posedge clk_i) job_done |-> done_in_ready);
+  assert property (@(posedge clk_i) (job_done || tmo_h2b) |-> done_in_ready);
+  assert_job_done_once :
+  assert property (@(posedge clk_i) !(job_done && tmo_h2b));
+  assert_timed_out_job_live_and_once :
+  assert property (@(posedge clk_i) tmo_h2b |-> (job_busy_q[tmo_job] && !job_tmo_q[tmo_job]));
+  assert_finished_job_not_timed_out :
+  assert property (@(posedge clk_i) job_done |-> !job_tmo_q[r_job]);
+  assert_late_beat_never_written :
+  assert property (@(posedge clk_i) (bufw_req_valid_o || rob_wr_en) |-> !r_quar);
   assert_rsp_select_held :
   assert property (@(posedge clk_i) hold_q |-> (rsp_valid_o && (rsp_sel == hold_sel_q)));
   assert_rsp_held_until_ready :

@@ -8,11 +8,17 @@
 // responses wait for the front end never hold what a completion needs. One response per
 // job after all its B responses (B2H on rsp, CPL_WR on cpl_rsp), resp = worst, buf_ecc
 // set on a double-bit buffer error; an error on a completion's first burst ends it.
-// Flow: job -> idn_dma_walk (bursts) -> AW register with an ID from idn_dma_id_alloc, the
-// burst into idn_dma_wr_data's W queue (buffer reads in AW order within the W FIFO's free
-// space -> W FIFO -> W channel). The AW stage runs up to axi_max_writes bursts ahead of
-// the data and takes the next job once the walker has the previous one's last burst. B
+// Flow: B2H job -> idn_dma_walk (bursts), CPL_WR job -> completion job queue; either ->
+// AW register with an ID from idn_dma_id_alloc, the burst into idn_dma_wr_data's W queue
+// (buffer reads in AW order within the W FIFO's free space -> W FIFO -> W channel). The
+// AW register serves dword-0 bursts, then completions, then B2H bursts, so a completion
+// never waits behind a B2H burst waiting for a data ID; completion jobs are taken while a
+// B2H job is walked. The AW stage runs up to axi_max_writes bursts ahead of the data. B
 // responses (any order) find their job through the per-ID job index in the job table.
+// Time-out: each burst is timed from its AW handshake to its B (idn_dma_tmo); past it the
+// job ends (one response, SLVERR, timeout set), its outstanding IDs are quarantined (late
+// B dropped, their W beats not yet sent go out with no strobe and no buffer read) and its
+// bursts not yet issued are dropped.
 // Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W data
 // follows the buffer read latency. Throughput: one AW and one W beat per cycle.
 // Ordering: W beats follow their AW (no write interleaving); no order between jobs, but
@@ -25,10 +31,15 @@ module idn_dma_wr #(
     parameter  type                   dma_wr_rsp_t = logic,
     parameter  type                   buf_req_t    = logic,
     parameter  type                   buf_rsp_t    = logic,
+    // Prescaler ticks per time-out (idn_dma_tmo)
+    parameter  int unsigned           TMO_TICKS    = 8,
     localparam int unsigned           ID_BITS      = CFG.axi_id_bits
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    // Time-out prescaler tick (idn_dma) and a pulse per transaction that timed out
+    input  logic                      tmo_tick_i,
+    output logic                      tmo_o,
     // Jobs from the front end
     input  logic                      req_valid_i,
     output logic                      req_ready_o,
@@ -120,15 +131,15 @@ module idn_dma_wr #(
   localparam logic [3:0] AXI_CACHE = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [2:0] AXI_PROT = 3'b000;
 
-  typedef enum logic [1:0] {
-    E_IDLE   = 2'd0,  // take a job, or load a completion's dword-0 burst
-    E_WALK   = 2'd1,  // B2H: take the job's bursts from the walker, load AW, queue them
-    E_CPL_AW = 2'd2   // CPL_WR: load AW, queue the completion
+  typedef enum logic {
+    E_IDLE = 1'b0,  // take a B2H job
+    E_WALK = 1'b1   // take the job's bursts from the walker, load AW, queue them
   } eng_state_e;
 
   // A burst whose AW is loaded, for the data stage.
   typedef struct packed {
     logic                 is_cpl;  // a completion (its data in the completion queue)
+    logic [IDX_BITS-1:0]  id;      // AXI ID of the burst (quarantined: no data)
     logic [JOB_BITS-1:0]  job;     // job-table entry of the burst
     logic [SLOT_BITS-1:0] slot;
     logic [WORD_BITS-1:0] word;    // first slot word, or first completion beat, of the burst
@@ -141,6 +152,13 @@ module idn_dma_wr #(
     logic [CPL_BITS-1:0]  data;
     logic [BEAT_SIZE-1:0] addr_lsb;
   } w_cpl_t;
+
+  // A completion job waiting for the AW register.
+  typedef struct packed {
+    logic [JOB_BITS-1:0]       job;
+    logic [HOST_ADDR_BITS-1:0] addr;
+    logic [CPL_BITS-1:0]       data;
+  } cpl_job_t;
 
   function automatic logic [1:0] worst(input logic [1:0] a, input logic [1:0] b);
     return (a > b) ? a : b;
@@ -161,7 +179,14 @@ module idn_dma_wr #(
   logic                               burst_first;
   logic                               burst_last;
   logic                               burst_fire;
+  logic                               burst_take;
+  logic                               cur_dead_q;
   logic                               cpl_aw_fire;
+  logic                               cjq_in_ready;
+  logic                               cjq_valid;
+  cpl_job_t                           cjq_in;
+  cpl_job_t                           cjq_head;
+  logic       [                  1:0] cjq_count;
   logic                               aw_load;
   logic                               aw_free;
   logic       [         NUM_JOBS-1:0] job_busy_q;
@@ -179,6 +204,7 @@ module idn_dma_wr #(
   logic       [ $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
   logic       [        SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
   logic       [         NUM_JOBS-1:0] job_ecc_q;
+  logic       [         NUM_JOBS-1:0] job_tmo_q;
   // Narrow completions: first burst issued, dword-0 burst not yet.
   logic       [         NUM_JOBS-1:0] job_head_q;
   logic                               head_b_last;
@@ -198,8 +224,6 @@ module idn_dma_wr #(
   logic       [         JOB_BITS-1:0] cur_job_q;
   logic       [        SLOT_BITS-1:0] cur_slot_q;
   logic                               cur_meta_q;
-  logic       [   HOST_ADDR_BITS-1:0] cur_addr_q;
-  logic       [         CPL_BITS-1:0] cur_data_q;
   logic       [        WORD_BITS-1:0] next_word_q;
   logic       [        WORD_BITS-1:0] burst_word;
 
@@ -223,6 +247,16 @@ module idn_dma_wr #(
   logic       [          NUM_IDS-1:0] ctx_cpl_q;
   logic       [         CNT_BITS-1:0] b2h_ids_q;
   logic                               b2h_id_ok;
+
+  // Time-outs and quarantined IDs.
+  logic                               exp_valid;
+  logic       [         IDX_BITS-1:0] exp_id;
+  logic       [          NUM_IDS-1:0] quar;
+  logic       [          NUM_IDS-1:0] quar_set;
+  logic                               tmo_take;
+  logic       [         JOB_BITS-1:0] tmo_job;
+  logic                               tmo_is_cpl;
+  logic                               b_drop;
 
   // Buffer ECC events and W channel from the data stage.
   logic                               ecc_err;
@@ -267,16 +301,35 @@ module idn_dma_wr #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Job acceptance: the AW stage takes the next job as soon as the walker has handed over
-  // the previous job's last burst; earlier jobs finish their data and wait for their B
-  // responses in the job table meanwhile. A waiting dword-0 burst of a completion goes
-  // first. A job waits only for an entry of its own kind.
+  // Job acceptance: a B2H job is taken as soon as the walker has handed over the previous
+  // B2H job's last burst; earlier jobs finish their data and wait for their B responses in
+  // the job table meanwhile. A CPL_WR job is taken into the completion job queue whatever
+  // the B2H side does. A job waits only for an entry of its own kind.
   // ---------------------------------------------------------------------------------------
-  assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && !tail_valid &&
-                          (job_cand != '0) && !req_is_cpl;
-  assign req_ready_o    = (state_q == E_IDLE) && !tail_valid && (job_cand != '0) &&
-                          (req_is_cpl || walk_job_ready);
+  assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && (job_cand != '0) && !req_is_cpl;
+  assign req_ready_o    = (job_cand != '0) &&
+                          (req_is_cpl ? cjq_in_ready : ((state_q == E_IDLE) && walk_job_ready));
   assign req_fire = req_valid_i && req_ready_o;
+
+  // Completion jobs in acceptance order; two places, so one is taken while the other
+  // waits for the AW register.
+  assign cjq_in = '{job: job_new, addr: req_i.addr, data: req_i.data};
+
+  idn_fifo_sync #(
+      .T    (cpl_job_t),
+      .DEPTH(2)
+  ) u_cpl_job_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_fire && req_is_cpl),
+      .in_ready_o (cjq_in_ready),
+      .in_data_i  (cjq_in),
+      .out_valid_o(cjq_valid),
+      .out_ready_i(cpl_aw_fire),
+      .out_data_o (cjq_head),
+      .count_o    (cjq_count)
+  );
 
   idn_dma_walk #(
       .CFG(CFG)
@@ -300,33 +353,45 @@ module idn_dma_wr #(
 
   // ---------------------------------------------------------------------------------------
   // AW stage: one AW per burst, each burst also queued for the data stage. A completion
-  // needs room in the completion queue as well.
+  // needs room in the completion queue as well. Order of service: a dword-0 burst, a
+  // completion's first burst, a B2H burst; the first two need only an ID (DMA_CPL_IDS are
+  // kept from B2H bursts) and the AW register, so a B2H burst waiting for a data ID or W
+  // queue room never holds them. Completions are few (one per command), so B2H bursts
+  // get the AW register in the other cycles. The bursts of a B2H job that timed out are
+  // taken from the walker without an AW.
   // ---------------------------------------------------------------------------------------
   assign aw_fire = aw_valid_q && aw_ready_i;
   assign aw_free = !aw_valid_q || aw_ready_i;
   assign b2h_id_ok = (b2h_ids_q < CNT_BITS'(B2H_IDS));
-  assign burst_ready = (state_q == E_WALK) && id_avail && b2h_id_ok && aw_free && wq_in_ready;
-  assign burst_fire = burst_valid && burst_ready;
-  assign cpl_aw_fire = (state_q == E_CPL_AW) && id_avail && aw_free && wq_cpl_ready;
-  assign tail_fire = (state_q == E_IDLE) && tail_valid && id_avail && aw_free && wq_cpl_ready;
+  assign tail_fire = tail_valid && id_avail && aw_free && wq_cpl_ready;
+  assign cpl_aw_fire = cjq_valid && !tail_valid && id_avail && aw_free && wq_cpl_ready;
+  assign burst_ready = (state_q == E_WALK) &&
+                       (cur_dead_q || (id_avail && b2h_id_ok && aw_free && wq_in_ready &&
+                                       !tail_fire && !cpl_aw_fire));
+  assign burst_take = burst_valid && burst_ready;
+  assign burst_fire = burst_take && !cur_dead_q;
   assign aw_load = burst_fire || cpl_aw_fire || tail_fire;
-  assign load_job = tail_fire ? tail_job : cur_job_q;
+
+  always_comb begin
+    if (tail_fire) begin
+      load_job = tail_job;
+    end else if (cpl_aw_fire) begin
+      load_job = cjq_head.job;
+    end else begin
+      load_job = cur_job_q;
+    end
+  end
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       E_IDLE: begin
-        if (req_fire) begin
-          state_d = req_is_cpl ? E_CPL_AW : E_WALK;
+        if (req_fire && !req_is_cpl) begin
+          state_d = E_WALK;
         end
       end
       E_WALK: begin
-        if (burst_fire && burst_last) begin
-          state_d = E_IDLE;
-        end
-      end
-      E_CPL_AW: begin
-        if (cpl_aw_fire) begin
+        if (burst_take && burst_last) begin
           state_d = E_IDLE;
         end
       end
@@ -343,14 +408,12 @@ module idn_dma_wr #(
     end
   end
 
-  // Current-job registers; the slot word of the next burst of the job.
+  // Current-job registers of the B2H job being walked; the slot word of its next burst.
   always_ff @(posedge clk_i) begin
-    if (req_fire) begin
+    if (req_fire && !req_is_cpl) begin
       cur_job_q  <= job_new;
       cur_slot_q <= req_i.slot;
       cur_meta_q <= req_i.meta;
-      cur_addr_q <= req_i.addr;
-      cur_data_q <= req_i.data;
     end
     if (burst_fire) begin
       next_word_q <= burst_word + WORD_BITS'(burst_beats);
@@ -366,12 +429,13 @@ module idn_dma_wr #(
     wq_in_valid  = aw_load;
     wq_in        = '0;
     wq_in.is_cpl = cpl_aw_fire || tail_fire;
+    wq_in.id     = id_new;
     wq_in.job    = load_job;
     wq_in.slot   = cur_slot_q;
     wq_in.word   = burst_word;
     wq_in.beats  = burst_beats;
     wq_in.meta   = cur_meta_q && burst_fire;
-    cq_in        = '{data: cur_data_q, addr_lsb: cur_addr_q[BEAT_SIZE-1:0]};
+    cq_in        = '{data: cjq_head.data, addr_lsb: cjq_head.addr[BEAT_SIZE-1:0]};
     if (cpl_aw_fire) begin
       wq_in.word  = WORD_BITS'(CPL_BEATS - CPL_HEAD_BEATS);
       wq_in.beats = BEAT_BITS'(CPL_HEAD_BEATS);
@@ -399,6 +463,7 @@ module idn_dma_wr #(
       .in_cpl_ready_o  (wq_cpl_ready),
       .in_i            (wq_in),
       .in_cpl_i        (cq_in),
+      .quar_i          (quar),
       .aw_valid_i      (aw_valid_q),
       .aw_ready_i      (aw_ready_i),
       .bufr_req_valid_o(bufr_req_valid_o),
@@ -448,7 +513,7 @@ module idn_dma_wr #(
       aw_len_q  <= LEN_BITS'(burst_beats - 1'b1);
     end else if (cpl_aw_fire) begin
       aw_id_q   <= ID_BITS'(id_new);
-      aw_addr_q <= ADDR_BITS'(cur_addr_q + HOST_ADDR_BITS'(CPL_HEAD_OFF));
+      aw_addr_q <= ADDR_BITS'(cjq_head.addr + HOST_ADDR_BITS'(CPL_HEAD_OFF));
       aw_len_q  <= LEN_BITS'(CPL_HEAD_BEATS - 1);
     end else if (tail_fire) begin
       aw_id_q   <= ID_BITS'(id_new);
@@ -497,14 +562,63 @@ module idn_dma_wr #(
 
   assign bid = IDX_BITS'(b_id_q);
   assign b_job = ctx_job_q[bid];
+  // The late B of a quarantined ID frees the ID only.
+  assign b_drop = b_valid_q && quar[bid];
   // The last B of a narrow completion's first burst: its dword-0 burst follows, unless the
   // response was an error (then the job ends: the entry is not made visible).
-  assign head_b_last = b_valid_q && job_head_q[b_job] && (job_cnt_q[b_job] == CNT_BITS'(1));
+  assign head_b_last = b_valid_q && !b_drop && job_head_q[b_job] &&
+                       (job_cnt_q[b_job] == CNT_BITS'(1));
   assign head_resp = worst(job_resp_q[b_job], b_resp_q);
   assign head_err = (head_resp == AXI_RESP_SLVERR) || (head_resp == AXI_RESP_DECERR);
   assign tail_push = head_b_last && !head_err;
-  assign job_done    = b_valid_q && (job_cnt_q[b_job] == CNT_BITS'(1)) &&
+  assign job_done    = b_valid_q && !b_drop && (job_cnt_q[b_job] == CNT_BITS'(1)) &&
                        (job_issued_q[b_job] || (job_head_q[b_job] && head_err));
+
+  // ---------------------------------------------------------------------------------------
+  // Time-out: the lowest expired ID is taken unless its own B is in the B register (the B
+  // goes first and frees the ID) or another job finishes in this cycle (one entry into the
+  // done FIFOs per cycle). The job ends: its outstanding IDs, the ID loaded into the AW
+  // register now included, are quarantined.
+  // ---------------------------------------------------------------------------------------
+  idn_dma_tmo #(
+      .NUM_IDS(NUM_IDS),
+      .TICKS  (TMO_TICKS)
+  ) u_tmo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tick_i     (tmo_tick_i),
+      .start_i    (aw_fire),
+      .start_id_i (IDX_BITS'(aw_id_q)),
+      .end_i      (b_valid_q),
+      .end_id_i   (bid),
+      .quar_i     (quar_set),
+      .exp_valid_o(exp_valid),
+      .exp_id_o   (exp_id),
+      .quar_o     (quar)
+  );
+
+  assign tmo_job    = ctx_job_q[exp_id];
+  assign tmo_is_cpl = CPL_JOBS[tmo_job];
+  assign tmo_take   = exp_valid && !(b_valid_q && (bid == exp_id)) && !job_done;
+  assign tmo_o      = tmo_take;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_IDS; i++) begin
+      quar_set[i] = tmo_take && ((id_busy[i] && (ctx_job_q[i] == tmo_job)) ||
+                                 (aw_load && (load_job == tmo_job) && (id_new == IDX_BITS'(i))));
+    end
+  end
+
+  // The B2H job being walked timed out: its remaining bursts are dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_dead_q <= 1'b0;
+    end else if (req_fire && !req_is_cpl) begin
+      cur_dead_q <= 1'b0;
+    end else if (tmo_take && (state_q == E_WALK) && (cur_job_q == tmo_job)) begin
+      cur_dead_q <= 1'b1;
+    end
+  end
 
   // Job table: outstanding bursts (AW issued minus B received), all-issued flag, worst
   // response. One B per cycle, so one job finishes per cycle at most.
@@ -512,7 +626,7 @@ module idn_dma_wr #(
     for (int unsigned j = 0; j < NUM_JOBS; j++) begin
       job_alloc[j] = req_fire && (job_new == JOB_BITS'(j));
       job_inc[j]   = aw_load && (load_job == JOB_BITS'(j));
-      job_dec[j]   = b_valid_q && (b_job == JOB_BITS'(j));
+      job_dec[j]   = b_valid_q && !b_drop && (b_job == JOB_BITS'(j));
     end
   end
 
@@ -561,16 +675,25 @@ module idn_dma_wr #(
   end
 
   // Buffer ECC: a double-bit error in any word the job read marks the job; its response
-  // leaves after all of its B responses, so after all of its buffer responses.
+  // leaves after all of its B responses, so after all of its buffer responses (a job that
+  // timed out reads no more words once its IDs are quarantined). Time-out: the job's
+  // response carries it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_ecc_q <= '0;
+      job_tmo_q <= '0;
     end else begin
       for (int unsigned j = 0; j < NUM_JOBS; j++) begin
         if (job_alloc[j]) begin
           job_ecc_q[j] <= 1'b0;
-        end else if (ecc_err && (ecc_job == JOB_BITS'(j))) begin
-          job_ecc_q[j] <= 1'b1;
+          job_tmo_q[j] <= 1'b0;
+        end else begin
+          if (ecc_err && (ecc_job == JOB_BITS'(j))) begin
+            job_ecc_q[j] <= 1'b1;
+          end
+          if (tmo_take && (tmo_job == JOB_BITS'(j))) begin
+            job_tmo_q[j] <= 1'b1;
+          end
         end
       end
     end
@@ -652,9 +775,9 @@ module idn_dma_wr #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_done && !done_is_cpl),
+      .in_valid_i ((job_done && !done_is_cpl) || (tmo_take && !tmo_is_cpl)),
       .in_ready_o (done_in_ready),
-      .in_data_i  (b_job),
+      .in_data_i  (job_done ? b_job : tmo_job),
       .out_valid_o(done_valid),
       .out_ready_i(rsp_ready_i),
       .out_data_o (done_job),
@@ -668,35 +791,43 @@ module idn_dma_wr #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (job_done && done_is_cpl),
+      .in_valid_i ((job_done && done_is_cpl) || (tmo_take && tmo_is_cpl)),
       .in_ready_o (cdone_in_ready),
-      .in_data_i  (b_job),
+      .in_data_i  (job_done ? b_job : tmo_job),
       .out_valid_o(cdone_valid),
       .out_ready_i(cpl_rsp_ready_i),
       .out_data_o (cdone_job),
       .count_o    (cdone_count)
   );
 
-  assign rsp_valid_o     = done_valid;
-  assign rsp_fire        = done_valid && rsp_ready_i;
-  assign cpl_rsp_valid_o = cdone_valid;
-  assign cpl_rsp_fire    = cdone_valid && cpl_rsp_ready_i;
+  // The completion job queue is read through its valid only.
+  logic unused_cjq_count;
+  assign unused_cjq_count = ^cjq_count;
+
+  assign rsp_valid_o      = done_valid;
+  assign rsp_fire         = done_valid && rsp_ready_i;
+  assign cpl_rsp_valid_o  = cdone_valid;
+  assign cpl_rsp_fire     = cdone_valid && cpl_rsp_ready_i;
 
   always_comb begin
-    rsp_o         = '0;
-    rsp_o.kind    = job_kind_q[done_job];
-    rsp_o.tag     = job_tag_q[done_job];
-    rsp_o.slot    = job_slot_q[done_job];
-    rsp_o.resp    = job_resp_q[done_job];
+    rsp_o = '0;
+    rsp_o.kind = job_kind_q[done_job];
+    rsp_o.tag = job_tag_q[done_job];
+    rsp_o.slot = job_slot_q[done_job];
+    rsp_o.resp = job_tmo_q[done_job] ? worst(job_resp_q[done_job], AXI_RESP_SLVERR) :
+        job_resp_q[done_job];
+    rsp_o.timeout = job_tmo_q[done_job];
     rsp_o.buf_ecc = job_ecc_q[done_job];
   end
 
   always_comb begin
-    cpl_rsp_o      = '0;
+    cpl_rsp_o = '0;
     cpl_rsp_o.kind = DMA_CPL_WR;
-    cpl_rsp_o.tag  = job_tag_q[cdone_job];
+    cpl_rsp_o.tag = job_tag_q[cdone_job];
     cpl_rsp_o.slot = job_slot_q[cdone_job];
-    cpl_rsp_o.resp = job_resp_q[cdone_job];
+    cpl_rsp_o.resp = job_tmo_q[cdone_job] ? worst(job_resp_q[cdone_job], AXI_RESP_SLVERR) :
+        job_resp_q[cdone_job];
+    cpl_rsp_o.timeout = job_tmo_q[cdone_job];
   end
 
   // The read-channel fields stay zero; idn_dma merges the two engines' requests by OR.
@@ -755,9 +886,21 @@ module idn_dma_wr #(
       job_busy_q
   )));
   assert_done_fifo_no_overflow :
-  assert property (@(posedge clk_i) (job_done && !done_is_cpl) |-> done_in_ready);
+  assert property (@(posedge clk_i)
+    ((job_done && !done_is_cpl) || (tmo_take && !tmo_is_cpl)) |-> done_in_ready);
   assert_cpl_done_fifo_no_overflow :
-  assert property (@(posedge clk_i) (job_done && done_is_cpl) |-> cdone_in_ready);
+  assert property (@(posedge clk_i)
+    ((job_done && done_is_cpl) || (tmo_take && tmo_is_cpl)) |-> cdone_in_ready);
+  assert_job_done_once :
+  assert property (@(posedge clk_i) !(job_done && tmo_take));
+  assert_timed_out_job_live_and_once :
+  assert property (@(posedge clk_i) tmo_take |-> (job_busy_q[tmo_job] && !job_tmo_q[tmo_job]));
+  assert_finished_job_not_timed_out :
+  assert property (@(posedge clk_i) job_done |-> !job_tmo_q[b_job]);
+  assert_cpl_job_queue_no_overflow :
+  assert property (@(posedge clk_i) (req_fire && req_is_cpl) |-> cjq_in_ready);
+  assert_cpl_job_of_cpl_entry :
+  assert property (@(posedge clk_i) cjq_valid |-> CPL_JOBS[cjq_head.job]);
   assert_b2h_ids_within_limit :
   assert property (@(posedge clk_i) 32'(b2h_ids_q) <= B2H_IDS);
   assert_job_entry_of_its_kind :

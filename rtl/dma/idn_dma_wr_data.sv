@@ -5,6 +5,9 @@
 // completion's beats into the W FIFO once no buffer read is in flight, so the W FIFO holds
 // beats in AW order. The next burst is loaded in the cycle the current one issues its last
 // read or beat. W beats are offered only for a burst whose AW is accepted or offered.
+// A burst whose ID is quarantined (its job timed out) reads no more buffer words: its
+// remaining beats enter the W FIFO behind the reads in flight with no strobe set (AXI
+// needs every beat of an accepted AW; none of them writes host memory).
 // Latency: buffer reads start the cycle after a burst is queued; a W beat leaves the cycle
 // after its buffer response or completion push (W FIFO). Throughput: one buffer read and
 // one W beat per cycle.
@@ -21,7 +24,9 @@ module idn_dma_wr_data #(
         idn_cfg_pkg::dma_b2h_jobs(CFG) + idn_cfg_pkg::dma_cpl_jobs(CFG)
     ),
     localparam int unsigned DATA_BITS = CFG.axi_data_bits,
-    localparam int unsigned STRB_BITS = DATA_BITS / 8
+    localparam int unsigned STRB_BITS = DATA_BITS / 8,
+    localparam int unsigned NUM_IDS = CFG.axi_max_writes,
+    localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS)
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -31,6 +36,8 @@ module idn_dma_wr_data #(
     output logic                     in_cpl_ready_o,
     input  w_burst_t                 in_i,
     input  w_cpl_t                   in_cpl_i,
+    // Quarantined write IDs (the AW stage's time-out)
+    input  logic     [  NUM_IDS-1:0] quar_i,
     // AW register of the AW stage (the W order)
     input  logic                     aw_valid_i,
     input  logic                     aw_ready_i,
@@ -73,7 +80,6 @@ module idn_dma_wr_data #(
   // ---------------------------------------------------------------------------------------
   localparam int unsigned BEAT_BYTES = DATA_BITS / 8;
   localparam int unsigned BEAT_SIZE = $clog2(BEAT_BYTES);
-  localparam int unsigned NUM_IDS = CFG.axi_max_writes;
   // Bursts whose AW is loaded and whose buffer reads are not all issued: one per ID.
   localparam int unsigned WQ_DEPTH = NUM_IDS;
   // Completions whose AW is loaded and whose beats are not yet in the W FIFO.
@@ -100,7 +106,7 @@ module idn_dma_wr_data #(
 
   if ($bits(
           w_burst_t
-      ) != 2 + JOB_BITS + SLOT_BITS + WORD_BITS + BEAT_BITS || $bits(
+      ) != 2 + IDX_BITS + JOB_BITS + SLOT_BITS + WORD_BITS + BEAT_BITS || $bits(
           w_cpl_t
       ) != CPL_BITS + BEAT_SIZE) begin : gen_burst_type_check
     $error("idn_dma_wr_data: burst or completion type of the wrong width");
@@ -116,6 +122,7 @@ module idn_dma_wr_data #(
   // request order.
   typedef struct packed {
     logic                 last;
+    logic [IDX_BITS-1:0]  id;
     logic [JOB_BITS-1:0]  job;
     logic [STRB_BITS-1:0] keep;
   } rd_meta_t;
@@ -143,6 +150,10 @@ module idn_dma_wr_data #(
   // The burst whose buffer reads or completion beats are being issued.
   logic                                 act_q;
   logic                                 act_cpl_q;
+  logic        [          IDX_BITS-1:0] act_id_q;
+  logic                                 act_kill;
+  logic                                 act_kill_q;
+  logic                                 act_fill;
   logic        [          JOB_BITS-1:0] act_job_q;
   logic        [         SLOT_BITS-1:0] act_slot_q;
   logic                                 act_meta_q;
@@ -169,6 +180,7 @@ module idn_dma_wr_data #(
   w_beat_t                              wf_out;
   logic        [       WF_CNT_BITS-1:0] wf_count;
   w_beat_t                              cpl_beat;
+  w_beat_t                              fill_beat;
   logic                                 cpl_push;
   logic                                 cpl_beat_last;
   logic                                 aw_fire;
@@ -222,12 +234,16 @@ module idn_dma_wr_data #(
   // back.
   // ---------------------------------------------------------------------------------------
   assign bufr_fire = bufr_req_valid_o && bufr_req_ready_i;
-  // The completion beats enter the W FIFO only behind every buffer read in flight, so
-  // the W FIFO stays in AW order.
-  assign cpl_push = act_q && act_cpl_q && (meta_count == '0) && wf_in_ready;
+  // A quarantined burst's beats and the completion beats enter the W FIFO only behind
+  // every buffer read in flight, so the W FIFO stays in AW order. The quarantine can begin
+  // in the middle of a burst: its beats from the next cycle on are filled, once no buffer
+  // read request is waiting for its ready (a request is held until accepted).
+  assign act_kill = act_kill_q;
+  assign act_fill = act_cpl_q || act_kill;
+  assign cpl_push = act_q && act_fill && (meta_count == '0) && wf_in_ready;
   assign cpl_beat_last = (rd_left_q == BEAT_BITS'(1));
-  assign act_done      = act_cpl_q ? (cpl_push && cpl_beat_last) :
-                                     (bufr_fire && (rd_left_q == BEAT_BITS'(1)));
+  assign act_done      = act_fill ? (cpl_push && cpl_beat_last) :
+                                    (bufr_fire && (rd_left_q == BEAT_BITS'(1)));
   assign act_load = wq_valid && (!act_q || act_done);
   assign wq_pop = act_load;
 
@@ -241,9 +257,20 @@ module idn_dma_wr_data #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_kill_q <= 1'b0;
+    end else if (act_load) begin
+      act_kill_q <= quar_i[wq_head.id];
+    end else if (act_q && quar_i[act_id_q] && !(bufr_req_valid_o && !bufr_req_ready_i)) begin
+      act_kill_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (act_load) begin
       act_cpl_q  <= wq_head.is_cpl;
+      act_id_q   <= wq_head.id;
       act_job_q  <= wq_head.job;
       act_slot_q <= wq_head.slot;
       act_meta_q <= wq_head.meta;
@@ -267,7 +294,7 @@ module idn_dma_wr_data #(
   // ---------------------------------------------------------------------------------------
   assign credit_ok        = (WF_CNT_BITS + 1)'(wf_count) + (WF_CNT_BITS + 1)'(meta_count) <
                             (WF_CNT_BITS + 1)'(WF_DEPTH);
-  assign bufr_req_valid_o = act_q && !act_cpl_q && credit_ok;
+  assign bufr_req_valid_o = act_q && !act_fill && credit_ok;
 
   always_comb begin
     bufr_req_o      = '0;
@@ -278,6 +305,7 @@ module idn_dma_wr_data #(
 
   assign meta_in = '{
           last: (rd_left_q == BEAT_BITS'(1)),
+          id: act_id_q,
           job: act_job_q,
           keep: act_meta_q ? meta_keep(word_q) : '1
       };
@@ -303,8 +331,10 @@ module idn_dma_wr_data #(
       .count_o    (meta_count)
   );
 
-  // Buffer ECC: a double-bit error in a word that the job delivers marks the job.
-  assign ecc_err_o = bufr_rsp_valid_i && bufr_rsp_i.ecc_err && (meta_out.keep != '0);
+  // Buffer ECC: a double-bit error in a word that the job delivers marks the job; not once
+  // the read's ID is quarantined (the job ended, its entry may be taken again).
+  assign ecc_err_o = bufr_rsp_valid_i && bufr_rsp_i.ecc_err && (meta_out.keep != '0) &&
+                     !quar_i[meta_out.id];
   assign ecc_job_o = meta_out.job;
 
   // ---------------------------------------------------------------------------------------
@@ -330,6 +360,14 @@ module idn_dma_wr_data #(
   end
   assign cpl_beat.last = cpl_beat_last;
 
+  // A beat of a quarantined burst: no strobe.
+  always_comb begin
+    fill_beat = '{data: '0, strb: '0, last: cpl_beat_last};
+    if (!act_kill) begin
+      fill_beat = cpl_beat;
+    end
+  end
+
   always_comb begin
     wf_in_valid = bufr_rsp_valid_i || cpl_push;
     if (bufr_rsp_valid_i) begin
@@ -337,7 +375,7 @@ module idn_dma_wr_data #(
       wf_in.strb = '1;
       wf_in.last = meta_last;
     end else begin
-      wf_in = cpl_beat;
+      wf_in = fill_beat;
     end
   end
 
@@ -421,11 +459,17 @@ module idn_dma_wr_data #(
   assert property (@(posedge clk_i) cpl_push |-> !bufr_rsp_valid_i);
   // Wide bus: a completion is one beat carrying its 16 bytes whole.
   assert_wide_cpl_one_whole_beat :
-  assert property (@(posedge clk_i) (cpl_push && !CPL_SPLIT) |-> (cpl_beat.last && ($countones(
+  assert property (@(posedge clk_i)
+    (cpl_push && act_cpl_q && !act_kill && !CPL_SPLIT) |-> (cpl_beat.last && ($countones(
       cpl_beat.strb
   ) == CPL_BYTES)));
   assert_narrow_cpl_beats_whole :
-  assert property (@(posedge clk_i) (cpl_push && CPL_SPLIT) |-> (cpl_beat.strb == '1));
+  assert property (@(posedge clk_i)
+    (cpl_push && act_cpl_q && !act_kill && CPL_SPLIT) |-> (cpl_beat.strb == '1));
+  assert_quarantined_burst_reads_nothing :
+  assert property (@(posedge clk_i) bufr_req_valid_o |-> !act_kill);
+  assert_quarantined_beat_writes_nothing :
+  assert property (@(posedge clk_i) (cpl_push && act_kill) |-> (wf_in.strb == '0));
 `endif
 
 endmodule

@@ -114,6 +114,8 @@ module idn_top #(
   idn_regs_t      regs;
   idn_reg_cmd_t   reg_cmd;
   idn_fe_status_t fe_status;
+  idn_fe_status_t rf_status;
+  logic           dma_axi_timeout;
   logic           irq_cpl_core;
   logic           irq_err_core;
 
@@ -157,6 +159,12 @@ module idn_top #(
   logic [          NUM_CH-1:0] phy_flush_timeout;
 
 
+  // A DMA transaction past its time-out is an error cause beside the front end's.
+  always_comb begin
+    rf_status                          = fe_status;
+    rf_status.err_set[ERR_AXI_TIMEOUT] = fe_status.err_set[ERR_AXI_TIMEOUT] || dma_axi_timeout;
+  end
+
   idn_regfile #(
       .CFG      (CFG),
       .apb_req_t(apb_req_t),
@@ -168,7 +176,7 @@ module idn_top #(
       .apb_rsp_o       (apb_core_rsp),
       .regs_o          (regs),
       .reg_cmd_o       (reg_cmd),
-      .fe_status_i     (fe_status),
+      .fe_status_i     (rf_status),
       .chan_rst_i      (chan_rst),
       .desc_err_valid_i(desc_err_valid),
       .desc_err_ring_i (desc_err_ring),
@@ -186,7 +194,7 @@ module idn_top #(
       .ctrl_ecc_fix_i  (1'b0),
       .desc_drop_i     ('0),
       .reissue_i       ('0),
-      .axi_timeout_i   (1'b0),
+      .axi_timeout_i   (dma_axi_timeout),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
   );
@@ -407,6 +415,8 @@ module idn_top #(
   ) u_dma (
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
+      .regs_i          (regs),
+      .axi_timeout_o   (dma_axi_timeout),
       .rd_req_valid_i  (dma_rd_req_valid),
       .rd_req_ready_o  (dma_rd_req_ready),
       .rd_req_i        (dma_rd_req),
