@@ -203,6 +203,8 @@ module idn_dma_rd #(
   logic                                 tmo_desc;
   logic        [          JOB_BITS-1:0] tmo_job;
   logic                                 r_quar;
+  logic                                 r_drop;
+  logic                                 bufw_wait_q;
 
   // R path.
   logic                                 r_in_ready;
@@ -405,14 +407,25 @@ module idn_dma_rd #(
   assign r_quar = quar[rid];
   // Descriptor beats always go into the reorder RAM; H2B beats wait for the buffer port.
   // Late beats of a quarantined ID are dropped: they reach neither the buffer, nor the
-  // reorder buffer, nor the job table.
-  assign r_beat_ready = r_quar || r_is_desc || bufw_req_ready_i;
+  // reorder buffer, nor the job table. A beat already offered to the buffer port when its
+  // ID is quarantined is still written (a request is held until accepted), without
+  // touching the job table.
+  assign r_drop = r_quar && !bufw_wait_q;
+  assign r_beat_ready = r_drop || r_is_desc || bufw_req_ready_i;
   assign r_fire = r_beat_valid && r_beat_ready;
   assign r_done = r_fire && r_beat.last;
   assign job_done  = r_done && !r_quar && !r_is_desc && job_issued_q[r_job] &&
                      (job_cnt_q[r_job] == CNT_BITS'(1));
 
-  assign bufw_req_valid_o = r_beat_valid && !r_is_desc && !r_quar;
+  assign bufw_req_valid_o = r_beat_valid && !r_is_desc && !r_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bufw_wait_q <= 1'b0;
+    end else begin
+      bufw_wait_q <= bufw_req_valid_o && !bufw_req_ready_i;
+    end
+  end
 
   always_comb begin
     bufw_req_o       = '0;
@@ -703,7 +716,7 @@ module idn_dma_rd #(
   assert_finished_job_not_timed_out :
   assert property (@(posedge clk_i) job_done |-> !job_tmo_q[r_job]);
   assert_late_beat_never_written :
-  assert property (@(posedge clk_i) (bufw_req_valid_o || rob_wr_en) |-> !r_quar);
+  assert property (@(posedge clk_i) ((bufw_req_valid_o && !bufw_wait_q) || rob_wr_en) |-> !r_quar);
   assert_rsp_select_held :
   assert property (@(posedge clk_i) hold_q |-> (rsp_valid_o && (rsp_sel == hold_sel_q)));
   assert_rsp_held_until_ready :
