@@ -675,6 +675,10 @@ AXI DMA master ``idn_dma``
   buf_req_t, buf_rsp_t)``
 
   ============================ ===== ===================================================
+  regs_i                       in    idn_regs_t (timeout_axi)
+  axi_timeout_o                out   pulse per AXI transaction past its time-out (to
+                                     idn_regfile.axi_timeout_i and, at the top, OR-ed
+                                     into err_set[ERR_AXI_TIMEOUT])
   rd_req_valid_i/ready_o       in    dma_rd_req_t: DESC_RD (addr, count) or H2B
   rd_req_i                     in
   rd_rsp_valid_o/ready_i       out   dma_rd_rsp_t: one per descriptor (DESC_RD, last on
@@ -703,6 +707,11 @@ AXI DMA master ``idn_dma``
   others stay for completion bursts), and B2H and CPL_WR jobs have job entries of their
   own. A CPL_WR entry on a bus narrower than 128 bits is written as the beats after
   dword 0, then, after their B response, the dword-0 beat in a burst of its own.
+  Completion bursts take the AW register before B2H bursts, so a B2H burst waiting for a
+  data ID never holds one. A transaction past ``timeout_axi`` ends its job (``resp``
+  SLVERR, ``timeout`` set; for DESC_RD the burst's descriptors) and its ID stays reserved
+  until its late response, which is dropped (doc/units/dma.rst, "AXI response time-out
+  and ID quarantine").
 
 Front end ``idn_frontend``
   ``#(CFG, dma_rd_req_t, dma_rd_rsp_t, dma_wr_req_t, dma_wr_rsp_t, sched_cmd_t,

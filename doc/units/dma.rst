@@ -21,6 +21,7 @@ module                      function
                             W channel
 ``idn_dma_walk``            scatter-list walker and burst splitter (one per engine)
 ``idn_dma_id_alloc``        AXI ID allocator (one per engine)
+``idn_dma_tmo``             response timers and ID quarantine (one per engine)
 ``idn_dma_desc_rob``        descriptor reorder buffer of the read engine
 ``idn_axi_cdc``             AXI4 clock-domain bridge, one ``idn_fifo_async`` per channel
 ``idn_apb_cdc``             APB4 clock-domain bridge (``rtl/regs``), two ``idn_hs_sync``
@@ -45,6 +46,8 @@ CPL_WR jobs in flight              8                     2
 write IDs B2H bursts may hold      15                    3
 W queue (bursts with AW loaded)    16                    4
 completion queue                   4                     4
+completion job queue               2                     2
+time-out counters (per ID)         48 x 4 bits           12 x 4 bits
 descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
 W FIFO (write engine)              8 beats               8 beats
 largest burst                      64 beats (4 KiB)      256 beats (2 KiB)
@@ -202,9 +205,11 @@ Per job the engine keeps a job-table entry: tag, ring, slot, kind, the count of 
 bursts (issued minus finished), an all-issued flag set with the job's last burst, and the
 worst response. A job is done when one of its bursts finishes while it is the only one
 outstanding and all were issued. Only one burst finishes per cycle (one R beat or one B per
-cycle), so at most one job finishes per cycle; finished jobs queue in a FIFO as deep as the
-job table (in the write engine one per kind, each as deep as that kind's entries; neither
-can overflow) and leave as responses in finishing order. The entry is freed when its
+cycle), so at most one job finishes per cycle (a job ended by a time-out is entered only in
+a cycle in which no burst finishes a job, "AXI response time-out" below); finished jobs
+queue in a FIFO as deep as the job table (in the write engine one per kind, each as deep
+as that kind's entries; neither can overflow, since a job enters it once) and leave as
+responses in finishing order. The entry is freed when its
 response is taken. In the write engine entries ``0 .. dma_b2h_jobs - 1`` take B2H jobs and
 the next ``dma_cpl_jobs`` take CPL_WR jobs; a job waits only for a free entry of its own
 kind.
@@ -257,17 +262,26 @@ that a push always finds room and that the AW valid is held until AWREADY. The s
 * AW stage. B2H: the walker offers the job's bursts; for each, with a free ID, the AW
   register empty or draining and room in the W queue, the AW register is loaded (AW valid
   five cycles after the job handshake) and the burst (slot, first word, beats) is queued.
-  Once the walker has handed over the job's last burst the stage takes the next job, so a
-  job's set-up cycles overlap the data of the jobs before it and AWs run ahead of the data
-  by up to ``axi_max_writes`` bursts. CPL_WR: the AW register is loaded with ``addr`` (AW
-  valid two cycles after the job handshake), the completion is queued in the W queue and
-  its 16 bytes in the completion queue (four entries). Completions share the write IDs
-  (with ``DMA_CPL_IDS`` of them kept from B2H bursts) and queue behind the data already
-  queued; they do not wait for the data to finish. Boot: the AW carries ``addr + 8`` and
-  one beat (bytes 8 to 15); each CPL_WR job keeps its address and entry, and when the B of
-  that burst is OKAY the job enters a FIFO of dword-0 bursts, which the AW stage serves
-  before taking a new job: the AW at ``addr``, one beat (bytes 0 to 7), queued like any
-  completion burst.
+  Once the walker has handed over the job's last burst the stage takes the next B2H job,
+  so a job's set-up cycles overlap the data of the jobs before it and AWs run ahead of the
+  data by up to ``axi_max_writes`` bursts. CPL_WR: the job is taken into the completion
+  job queue (two entries of entry index, ``addr`` and data) whenever it has a CPL_WR entry
+  and queue room, whatever the B2H side is doing; from the queue head the AW register is
+  loaded with ``addr`` (AW valid two cycles after the job handshake), the completion is
+  queued in the W queue and its 16 bytes in the completion queue (four entries).
+  Completions share the write IDs (with ``DMA_CPL_IDS`` of them kept from B2H bursts) and
+  queue behind the data already queued; they do not wait for the data to finish. Boot:
+  the AW carries ``addr + 8`` and one beat (bytes 8 to 15); each CPL_WR job keeps its
+  address and entry, and when the B of that burst is OKAY the job enters a FIFO of dword-0
+  bursts: the AW at ``addr``, one beat (bytes 0 to 7), queued like any completion burst.
+  The AW register serves, in each cycle, a dword-0 burst if one waits, else the head of
+  the completion job queue, else a B2H burst. The first two need a free ID, the AW
+  register and room in the W and completion queues; a B2H burst needs in addition an ID
+  below the B2H limit and is not served in a cycle a completion burst takes the register.
+  So a B2H burst that waits for a data ID (the host holding B responses) or for W queue
+  room keeps no completion behind it. Completion bursts are few (one or two per command)
+  and each needs a B round trip before its entry is used again, so B2H bursts get the
+  register in the other cycles.
 * Data stage. The head of the W queue is loaded in the cycle the current burst issues its
   last buffer read or completion beat, so bursts follow back to back: a B2H burst issues
   its buffer reads one word per cycle; a completion pushes its beats into the W FIFO once
@@ -319,12 +333,15 @@ cycles, all four entries held finished B2H jobs whose responses waited for the t
 the completion queue waited for an entry, and the block never recovered. The waits are
 now:
 
-1. A CPL_WR job waits for a CPL_WR entry, for the AW stage (the B2H job in it waits for
-   B2H IDs and W queue room, both freed by B responses and the W channel, that is by the
-   host alone) and for an ID (``DMA_CPL_IDS`` kept from B2H bursts; the others are freed by
-   B responses). Its CPL_WR entry is freed when its response is taken by the completion
+1. A CPL_WR job waits for a CPL_WR entry and a place in the completion job queue, then for
+   an ID (``DMA_CPL_IDS`` kept from B2H bursts; the others are freed by B responses,
+   including the late responses of timed-out bursts), the AW register (AWREADY) and room
+   in the W queue and the completion queue (freed by the data stage, that is by the W
+   channel). It does not wait for a B2H burst in the AW stage: completion bursts are
+   served first. Its CPL_WR entry is freed when its response is taken by the completion
    writer, which always takes it. Its dword-0 burst (boot) waits for its first burst's B
-   only. None of these waits for the tag table.
+   only. None of these waits for the tag table, and a wait for a B is bounded by the
+   time-out.
 2. The front end's write-job register ahead of the engine holds a B2H job only while the
    engine has a B2H entry for it: idn_fe_flow lets a B2H job out only while fewer than
    ``dma_b2h_jobs`` B2H jobs are between its queue and their response's event in the tag
@@ -340,6 +357,78 @@ now:
 No step waits for a later one, so no cycle remains between the write engine, the tag
 table and the completion queue. EVT_INIT, which finishes no command, needs no completion
 queue room at all (doc/units/frontend.rst, "Tag table").
+
+What remains in front of the engine: the front end merges B2H and CPL_WR jobs round-robin
+into one job register (``idn_frontend``), and the engine takes a B2H job only once the
+walker has handed over the previous B2H job's last burst. A B2H job in that register while
+the AW stage waits for a data ID therefore still keeps a CPL_WR job behind it in the
+merge (a wait on the host's B responses, bounded by their time-out, not a cycle); a
+CPL_WR job that reaches the register first passes the waiting B2H burst.
+
+AXI response time-out and ID quarantine (``idn_dma_tmo``)
+----------------------------------------------------------
+
+Every AXI transaction is timed from its address handshake (AR or AW accepted) to its last
+R beat or its B against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``, core cycles, at least
+256 as the register file clamps it; reset 1,048,576). A wait for AR or AW ready is not
+timed: the contract starts at the handshake.
+
+Counters. One prescaler in ``idn_dma``, shared by both engines, ticks every
+``P = floor(timeout_axi / 8) + 1`` core cycles (a 29-bit down-counter reloaded from
+``timeout_axi >> 3``). Each engine keeps per ID a run bit and a 4-bit counter of ticks,
+cleared at the address handshake; a transaction expires at its ninth tick, between
+``8P + 1`` and ``9P`` cycles after the handshake, that is after more than ``timeout_axi``
+cycles and at most about ``1.125 * timeout_axi + 9`` (resolution one eighth of the
+time-out). That is 48 x 5 flops in datacenter (12 x 5 in boot) instead of a 32-bit counter
+per ID. A shorter ``timeout_axi`` takes effect at once (the prescaler count is cut to the
+new period), a longer one at the prescaler's next tick.
+
+Taking a time-out. The lowest expired ID (a priority encoder over the engine's IDs) is
+taken in a cycle in which its own response is not in the engine's R or B register (that
+response goes first, and a last beat or a B ends the transaction) and no burst finishes a
+job (so a job enters the done FIFO once per cycle at most); neither can last, so the wait
+is a few cycles. Each take pulses ``axi_timeout_o`` once (a take of both engines in one
+cycle is reported over two cycles), which the top connects to
+``idn_regfile.axi_timeout_i`` (``REG_STAT_AXI_TIMEOUT``) and ORs into the front end's
+``err_set[ERR_AXI_TIMEOUT]`` ahead of the register file.
+
+* H2B, B2H and CPL_WR. The job ends: it enters its done FIFO, and its response carries
+  ``timeout`` set and ``resp`` the worst of SLVERR and the responses seen before (so SLVERR
+  unless a DECERR came first), for consumers that only look at ``resp``. Every ID of the job
+  that is outstanding, or loaded into the AR/AW register in that cycle, is quarantined; a
+  burst still in the AR/AW register is sent (an address valid is not withdrawn) but its
+  timer does not start. The job's bursts that the walker has not handed over yet are taken
+  from it without an address or an ID. The job entry is freed when its response is taken,
+  as always, and may then take a new job while the quarantined IDs are still out.
+* DESC_RD. The burst alone ends: the descriptors of the burst not yet complete, from the
+  one holding the next word through the burst's last one (an end index per ID, 4 bits in
+  datacenter, 3 in boot), are marked complete and timed out in the reorder buffer. They
+  leave in order with ``timeout`` set, SLVERR and zero data, and the job's later
+  descriptors carry the time-out as they carry the worst response; the front end drops
+  every descriptor of the fetch. Another burst of the same fetch is timed and ended on its
+  own.
+
+Quarantine. A quarantined ID stays busy in the ID allocator (and counted among the B2H IDs
+for a B2H burst) until its real last response arrives; that response frees the ID and ends
+the quarantine, and is otherwise dropped: late R beats are accepted at once and reach
+neither the buffer, nor the reorder buffer, nor a job entry (a beat already offered to the
+buffer port when the quarantine begins is still written, since a request is held until
+accepted, but changes no job entry); a late B changes no job entry and queues no dword-0
+burst. So each job entry, ID, reorder entry and done-FIFO place is
+returned once: the entry and the reorder entries when the time-out's response is taken,
+the ID when the late response comes. If the late response never comes, the ID stays
+reserved; with every ID so held the engine waits (the host is then broken).
+
+Write data of a quarantined burst. AXI needs all W beats of an accepted AW. The data stage
+reads no more buffer words for a burst whose ID is quarantined: from the cycle after the
+quarantine (once no buffer read request waits for its ready) its remaining beats enter the
+W FIFO behind the reads in flight with no strobe set, so they write nothing to host
+memory. A completion burst quarantined before its beat is sent is likewise sent without
+strobes, so a timed-out completion entry is not written later. Buffer ECC events of reads
+of a quarantined ID are not counted (its job entry may have been taken again). At most the
+reads already requested reach the buffer after the time-out's response; the front end
+frees the frame after that response, and a frame is written again only after a NAND read
+or an H2B AXI read into it, which take far longer than the buffer read latency.
 
 Bandwidth
 ---------
@@ -405,7 +494,11 @@ The crossing cells are described in doc/units/common.rst ("Clock-domain crossing
 Timing
 ------
 
-Not synthesized yet. The paths expected to be longest at 400 MHz: in the walker, the
+The time-out adds the expired-ID priority encoder (32 bits in the read engine) followed by
+the per-ID job compare that forms the quarantine mask, and the 29-bit prescaler compare;
+the quarantine reaches the data stage through a register. This tree was not synthesized
+(doc/synthesis.rst gives the unit's figures before the time-out). The paths expected to
+be longest at 400 MHz: in the walker, the
 minimum of four 7- to 10-bit values followed by the 6-bit address add (the 36-bit page
 increment runs in parallel); the 32-bit lowest-free-ID priority encoder feeding the AR
 register and the context write; the R path from the register slice through the 32-to-1
@@ -418,7 +511,12 @@ Assertions
 Each module ends with concurrent assertions: job, response, buffer-port, AR and AW
 handshakes held and stable until ready; AR and AW inside a 4 KiB page, at most 256 beats,
 IDs below the limit; R and B only for busy IDs; no ID allocated twice or freed while free;
-W FIFO, done FIFOs, the dword-0 FIFO and the read-in-flight FIFO never overflow; a buffer
+W FIFO, done FIFOs, the dword-0 FIFO, the completion job queue and the read-in-flight FIFO
+never overflow; a job finishes once (never both by its bursts and by a time-out, never
+twice by a time-out, only while its entry is busy); late R beats never reach the buffer or
+the reorder buffer; a quarantined burst reads no buffer word and its beats carry no
+strobe; the timers start only on idle IDs and an expired ID is never quarantined; a
+time-out marks only reorder entries not yet complete; a buffer
 response only for a read in flight; completion beats never pushed beside buffer data; a
 job entry of the job's own kind; B2H bursts within their IDs; a dword-0 beat only after
 every B of its entry's other beats; a wide completion one beat with exactly its 16 byte
@@ -463,10 +561,58 @@ What was run
   that tree was not reproduced here, so the fix rests on the argument of "Completion
   writes and data writes" and on its assertions, not on a reproduced failure.
 
+Runs of the time-out and the completion path
+--------------------------------------------
+
+Runs on this tree (assertions on, Verilator 5.052, coverage off):
+
+* ``make lint`` (Verilator ``-Wall`` and slang in both configurations, the common cells,
+  the XOR unit, ``verible-verilog-format --verify``, the C driver) and
+  ``make elab-boot-top`` (Yosys ``read_slang``, ``check -assert``): no warning, no error.
+* ``make test-top-boot``: 81 of 82 runs pass; the other is the known failure
+  cache_program of ``dv/known_failures.txt`` (its listed signature); 12 boot figures
+  printed. Run three times on successive versions of this change, the last on the
+  committed RTL.
+* Datacenter top-level tests (smoke, axi_error, cpl_wr_deadlock, cpl_whole,
+  slverr_after_retry, fig_read_2plane, fig_program_2plane): not run on this tree (the
+  datacenter build did not get a build slot in time); the datacenter configuration was
+  linted only.
+* Throwaway probe test in boot (not committed; ``REG_TIMEOUT_AXI`` = 256), seeds 1 to 4,
+  with event prints in a copy of the RTL: (A) the host reads of a program's data held for
+  3,000 cycles: all four sector jobs ended by the time-out, the program completed once
+  with an AXI error (264 late R beats dropped in phases A and C together); (B) B responses
+  held 700 host cycles after the first data write of a read: one or two write time-outs,
+  the late B responses dropped, the read completed once with an AXI error; (C) a
+  descriptor's read held: one reorder entry marked, the descriptor left with ``timeout``
+  set and was reported in ``REG_DESC_ERR`` with ``ERR_DESC_AXI``; (D) the W channel slowed
+  to 2 % ready during a read: the time-out came with data not yet sent, 38 to 86 beats
+  went out with no strobe, the late B responses were dropped and the read completed once
+  with an AXI error. In every phase ``REG_STAT_AXI_TIMEOUT`` counted the time-outs and
+  ``ERR_AXI_TIMEOUT`` was set; two reads (one of phase B's page) and a program afterwards
+  completed normally with their data checked. Not reached by the probe: a B2H or H2B job
+  with bursts still in the walker at its time-out (every probe job was one burst), a
+  time-out in the same cycle as a job's finish or its own response, an H2B beat waiting
+  for the buffer port when its ID is quarantined.
+* The committed boot test cpl_wr_deadlock (seed 1) on the same instrumented copy: 23
+  completion bursts took the AW register in a cycle in which a B2H burst of the job being
+  walked was offered and waiting; it passed, as did cpl_whole.
+
 Not built or not done
 ---------------------
 
 * No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst); no formal proof; no synthesis or timing run of this unit.
+* No committed test reaches the AXI response time-out or the quarantine: the committed
+  tests keep ``REG_TIMEOUT_AXI`` at its reset value; the time-out was checked by the
+  throwaway probes of "Runs of the time-out and the completion path" only. No test holds a
+  B2H burst in the AW stage for a data ID while a completion passes it; that path rests on
+  the argument above and the committed tests that run completions beside held responses.
+* The waits for AWREADY, ARREADY and WREADY are not timed (the contract times from the
+  address handshake to the response): a host that stops accepting W beats stops the write
+  engine, and a timed-out burst's remaining (strobe-less) beats still need the W channel.
+* An ID whose late response never comes stays reserved; with all of an engine's IDs so
+  held the engine issues nothing more.
+* The job tables, done FIFOs and now the time-out glue (quarantine mask, job end, walk
+  drop) are written out in both engines, not one shared cell.
 * No committed test holds write responses long enough to fill the job entries, and no
   committed test checks that a completion's dword 0 follows the B of its other beats (an
   assertion and a throwaway probe do); the absence of a cycle of waits is argued, not

@@ -125,7 +125,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   ID kept for completion writes (data writes never hold every entry, so a completion always
   gets out), completion-write responses on a port of their own, and whole completions (on
   the 64-bit bus the beat with the phase bit is written after the response of the other
-  beat; on the 512-bit bus an entry is one beat).
+  beat; on the 512-bit bus an entry is one beat), completion writes served ahead of data
+  writes in the address stage, and a response time-out per transaction (`REG_TIMEOUT_AXI`)
+  whose late response is dropped while its ID stays reserved.
 - APB4 registers from one SystemRDL description (`rtl/regs/idn_regs.rdl`): the C header,
   the register map of `doc/registers.rst`, an IP-XACT description (`doc/ipxact/`) and the
   register test's table are generated from it (`make regs`); the ONFI opcode table and every
@@ -308,9 +310,11 @@ no failing test unless said):
   path, nor the pairing purge's silent drop of stale records, is reached by any test; a
   second mismatch inside a purge can drop the records of up to seven good sectors, which
   then complete as failed.
-- While AXI write responses are held, a data-write job waiting in the DMA's address stage
-  for a data ID keeps a completion write behind it (a wait on the host, not a cycle), and a
-  die's data-out stops behind the read data waiting to be written.
+- While AXI write responses are held, a data-write job in the front end's DMA job register,
+  behind one waiting in the DMA's address stage for a data ID, keeps a completion write
+  behind it in the front end's merge (a wait on the host bounded by the AXI time-out, not a
+  cycle; a completion inside the DMA passes the waiting data write), and a die's data-out
+  stops behind the read data waiting to be written.
 - A sector waiting for a solver holds its lane's syndrome output, so it blocks the other
   channel of that lane (a channel's own sectors stay in order).
 - A bus fault that persists makes every recovery poll of its channel fail, so every die of
@@ -324,7 +328,7 @@ no failing test unless said):
   follows completes the operation with its own result, without a resume. Suspend is
   decided from R/B at `t_wb`, not from the status read after the suspend's busy.
 - The tag table, the scheduler-command payload RAM, the descriptor buffers and the XOR
-  accumulators carry no check bits; there is no AXI response time-out.
+  accumulators carry no check bits.
 - The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
   CI runs two rounds per kind in boot, datacenter none. On the previous release's tree 19
   of 28 kinds were run at 1,000 rounds (doc/test_plan.rst, "Results").
