@@ -574,9 +574,12 @@ Runs on this tree (assertions on, Verilator 5.052, coverage off):
   printed. Run three times on successive versions of this change, the last on the
   committed RTL.
 * Datacenter top-level tests (smoke, axi_error, cpl_wr_deadlock, cpl_whole,
-  slverr_after_retry, fig_read_2plane, fig_program_2plane): not run on this tree (the
-  datacenter build did not get a build slot in time); the datacenter configuration was
-  linted only.
+  slverr_after_retry, fig_read_2plane, fig_program_2plane), seed 1: 7 of 7 pass.
+  ``read_2plane_cache_bytes_per_cycle`` 26.57 (target 26; the README's figure of the tree
+  before, 26.57), ``program_2plane_bytes_per_cycle`` 24.36 (target 24; 24.81 in the
+  README, 24.29 completed against 25.00; the cause of the difference was not looked
+  into), ``axi_writes_outstanding_peak`` 11 (its known miss, best 11) and
+  ``axi_reads_outstanding_peak`` 32. The other datacenter tests and seeds were not run.
 * Throwaway probe test in boot (not committed; ``REG_TIMEOUT_AXI`` = 256), seeds 1 to 4,
   with event prints in a copy of the RTL: (A) the host reads of a program's data held for
   3,000 cycles: all four sector jobs ended by the time-out, the program completed once
