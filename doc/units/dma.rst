@@ -496,8 +496,14 @@ Timing
 
 The time-out adds the expired-ID priority encoder (32 bits in the read engine) followed by
 the per-ID job compare that forms the quarantine mask, and the 29-bit prescaler compare;
-the quarantine reaches the data stage through a register. This tree was not synthesized
-(doc/synthesis.rst gives the unit's figures before the time-out). The paths expected to
+the quarantine reaches the data stage through a register. ``make synth-unit-dma``
+(datacenter, synthesis and OpenSTA only) on this change before ``axi_timeout_o`` was
+registered: WC setup slack core clock +448.4 ps (an input-to-output path,
+``bufw_req_ready_i`` -> ``axi_timeout_o``, which the output register then removed),
+host clock +752.8 ps; worst core register-to-register path +1,000.9 ps
+(``u_rd/u_tmo/cnt_q`` -> ``u_rd/u_rob/full_q``); BC hold -21.9 ps on the path
+doc/synthesis.rst already lists (R slice -> reorder RAM macro), so the run ends FAIL as
+before. Not synthesized again after the output register. The paths expected to
 be longest at 400 MHz: in the walker, the
 minimum of four 7- to 10-bit values followed by the 6-bit address add (the 36-bit page
 increment runs in parallel); the 32-bit lowest-free-ID priority encoder feeding the AR
@@ -571,10 +577,11 @@ Runs on this tree (assertions on, Verilator 5.052, coverage off):
   ``make elab-boot-top`` (Yosys ``read_slang``, ``check -assert``): no warning, no error.
 * ``make test-top-boot``: 81 of 82 runs pass; the other is the known failure
   cache_program of ``dv/known_failures.txt`` (its listed signature); 12 boot figures
-  printed. Run three times on successive versions of this change, the last on the
-  committed RTL.
+  printed. Run four times on successive versions of this change, the last on the
+  committed RTL (with ``axi_timeout_o`` registered).
 * Datacenter top-level tests (smoke, axi_error, cpl_wr_deadlock, cpl_whole,
-  slverr_after_retry, fig_read_2plane, fig_program_2plane), seed 1: 7 of 7 pass.
+  slverr_after_retry, fig_read_2plane, fig_program_2plane), seed 1: 7 of 7 pass, on the
+  RTL before ``axi_timeout_o`` was registered (one flop on that output).
   ``read_2plane_cache_bytes_per_cycle`` 26.57 (target 26; the README's figure of the tree
   before, 26.57), ``program_2plane_bytes_per_cycle`` 24.36 (target 24; 24.81 in the
   README, 24.29 completed against 25.00; the cause of the difference was not looked

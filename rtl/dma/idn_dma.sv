@@ -97,6 +97,7 @@ module idn_dma #(
   logic                     tick_q;
   logic                     rd_tmo;
   logic                     wr_tmo;
+  logic                     tmo_out;
   logic     [PEND_BITS-1:0] tmo_pend_q;
 
   // ---------------------------------------------------------------------------------------
@@ -121,16 +122,19 @@ module idn_dma #(
   end
 
   // Both engines may time out a transaction in the same cycle: the second pulse follows.
+  // The pulse is registered, so that no path runs from a port through the engines'
+  // time-out decision to axi_timeout_o.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tmo_pend_q <= '0;
+      tmo_pend_q    <= '0;
+      axi_timeout_o <= 1'b0;
     end else begin
-      tmo_pend_q <= tmo_pend_q + PEND_BITS'(rd_tmo) + PEND_BITS'(wr_tmo) -
-                    PEND_BITS'(axi_timeout_o);
+      tmo_pend_q    <= tmo_pend_q + PEND_BITS'(rd_tmo) + PEND_BITS'(wr_tmo) - PEND_BITS'(tmo_out);
+      axi_timeout_o <= tmo_out;
     end
   end
 
-  assign axi_timeout_o = rd_tmo || wr_tmo || (tmo_pend_q != '0);
+  assign tmo_out = rd_tmo || wr_tmo || (tmo_pend_q != '0);
 
   // Only timeout_axi is read here.
   logic unused_regs;
