@@ -68,7 +68,9 @@ module idn_unit_frontend
     output logic [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o,
     output logic abort_late_o,
     output logic ctrl_ecc_fix_o,
-    output logic [7:0] desc_drop_o
+    output logic [7:0] desc_drop_o,
+    // Reads issued again after a channel reset (pulse per channel)
+    output logic [CFG.num_channels-1:0] reissue_o
 );
 
   idn_frontend #(
@@ -133,7 +135,8 @@ module idn_unit_frontend
       .desc_err_index_o(desc_err_index_o),
       .abort_late_o(abort_late_o),
       .ctrl_ecc_fix_o(ctrl_ecc_fix_o),
-      .desc_drop_o(desc_drop_o)
+      .desc_drop_o(desc_drop_o),
+      .reissue_o(reissue_o)
   );
 
 endmodule
