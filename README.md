@@ -41,7 +41,15 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   pending bit per tag until the die scheduler takes it (a round-robin pick); an abort of a
   tag not yet in the tag table is held for that tag and applied when its descriptor is
   accepted (`ST_ABORTED`, nothing reaches the die), and `REG_STAT_ABORT_MISS` counts aborts
-  that could be neither applied nor held.
+  that could be neither applied nor held; an abort of a tag whose completion is queued or
+  written and not yet consumed (its slot between `REG_CPL_HEAD` and the tail) is late: it
+  is neither applied nor held (`REG_STAT_ABORT_LATE`), so it never aborts the tag's next
+  command.
+- SECDED check bits on every word of the tag table, the scheduler-command payload memory
+  and the descriptor buffers: single-bit errors corrected and counted
+  (`REG_STAT_CTRL_ECC`); a double-bit error ends its command `ST_CTRL_ECC` with
+  `ERR_CTRL_ECC`, and a descriptor whose tag word is uncorrectable is dropped and reported
+  (`REG_DESC_ERR`, `REG_STAT_DESC_DROP`).
 - Block order from acceptance (`idn_fe_order`): every accepted command joins the chain of
   its die and block when it is accepted, and is handed to the die scheduler only after every
   older command of that block, so a program waiting for its host data holds back the younger
@@ -53,9 +61,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   die at any time while its predecessor is in flight and chained when it is there at the
   confirm; a lone read at an idle die waits up to `read_merge_wait` for its other-plane
   partner; reads ahead of programs with program and erase suspend (opcodes programmable,
-  no default; the suspend is sent only while R/B shows the die busy and is followed by a
-  status read that tells a suspended operation from one that had ended, which then keeps
-  its own status and gets no resume), at
+  no default; the suspend is sent only while R/B shows the die busy, and the status read
+  after the suspend's busy decides: `SR_ARDY` low, suspended; otherwise the operation had
+  ended and completes with that status (a FAIL kept) and gets no resume), at
   most `suspend_max` suspends per operation and `resume_min` cycles between them, and an
   ageing bound (`read_pass_max` younger reads may pass a program or erase); a block-address
   CAM that keeps operations to one block in order; completion by R/B where a channel's R/B
@@ -84,8 +92,14 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   end with a channel-reset status) only for faults of the bus itself (status or data bytes,
   transmit credits), a die whose recovery reset fails taken offline (`REG_DIE_OFFLINE`,
   error cause; its commands complete `ST_DIE_OFFLINE` with no bus cycle; `REG_DIE_ONLINE`
-  resets it and brings it back), a reset status of its own, SLVERR or DECERR
-  completing the command with an error, a failed descriptor fetch reported by ring and
+  resets it and brings it back), with `REG_RECOV_CTRL.reset_lun` RESET LUN (FAh and the
+  row) instead of FFh for a die's own time-out, the retry feature's default written after
+  every recovery reset, a read cut by a channel reset issued again for its sectors not yet
+  delivered up to `REG_RECOV_CTRL.reissue_max` times (`REG_STAT_REISSUE`; programs and
+  erases cut by it complete `ST_CHAN_RESET`), a reset status of its own, SLVERR or DECERR
+  completing the command with an error, an AXI response time-out (`REG_TIMEOUT_AXI`: the
+  transfer's command completes `ST_AXI_TIMEOUT`, `ERR_AXI_TIMEOUT`, the ID kept out of use
+  until its late response comes and is dropped), a failed descriptor fetch reported by ring and
   index, a failed completion write retried once and then the completion ring frozen with
   its slot latched, a read's frame held until every decode job has returned; a program
   whose data-in met a double-bit buffer error is not confirmed (FFh to the die instead,
@@ -93,7 +107,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
 - Front end that never stops on one die: scheduler commands wait in per-die lists with
   per-die credits, and every accepted program is parked by its tag in a list of its die
   (one entry per tag) until its die has program frame credit, so validation, reads and
-  programs to other dies go on.
+  programs to other dies go on. Buffer frames by credit (`doc/units/bufmgr.rst`): program
+  frames per die (`prog_die_frames`) within a program pool, a read share that programs
+  never hold, one request for one or two frames granted whole, no lock between requests.
 - BCH per command, t from 4 to 72 (datacenter) or 4 to 8 (boot) per 1 KiB / 512 B sector:
   syndromes computed on the receive stream while the codeword is written to the buffer (no
   sector is read back for decoding), each decode sector numbered per channel on the receive
