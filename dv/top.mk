@@ -98,6 +98,7 @@ TOP_TESTS_COMMON += mut_desc_beat_error
 TOP_TESTS_COMMON += mut_ring_page_cross
 TOP_TESTS_COMMON += cov_miscorrect
 TOP_TESTS_COMMON += order_same_block abort_before_fetch cpl_wr_deadlock cpl_whole
+TOP_TESTS_COMMON += order_chain_collide
 TOP_TESTS_COMMON += xor_fields_refused
 TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline

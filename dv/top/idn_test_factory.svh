@@ -4,6 +4,7 @@
 `include "idn_test_mut_ring_page_cross.svh"
 `include "idn_test_cov_miscorrect.svh"
 `include "idn_test_order_same_block.svh"
+`include "idn_test_order_chain_collide.svh"
 `include "idn_test_abort_before_fetch.svh"
 `include "idn_test_cpl_wr_deadlock.svh"
 `include "idn_test_cpl_whole.svh"
@@ -202,6 +203,7 @@ class idn_test_factory;
       "mut_ring_page_cross": return idn_test_mut_ring_page_cross::make(env);
       "cov_miscorrect": return idn_test_cov_miscorrect::make(env);
       "order_same_block": return idn_test_order_same_block::make(env);
+      "order_chain_collide": return idn_test_order_chain_collide::make(env);
       "abort_before_fetch": return idn_test_abort_before_fetch::make(env);
       "cpl_wr_deadlock": return idn_test_cpl_wr_deadlock::make(env);
       "cpl_whole": return idn_test_cpl_whole::make(env);
