@@ -242,6 +242,7 @@ STAT_CORR (corrected bits total)             none                      none     
 STAT_CPL, CFG_INFO, STATUS.IDLE              irq_coal                  (directed)           exists
 erase suspend                                suspend (c)               cg_event.suspend     exists
 block order from acceptance, one doorbell    order_same_block          (die log)            exists *
+block-order insert during a chain event      order_chain_collide       (die log)            exists *
 abort before the descriptor is fetched       abort_before_fetch        cg_event.abort       exists *
 completion writes never starved by B2H       cpl_wr_deadlock           (directed)           exists *
 phase bit never before the rest of an entry  cpl_whole                 (host memory check)  exists *
@@ -428,6 +429,20 @@ AXI outstanding peaks
   e.g. ``P0 R0 R0``) or a page was programmed without being erased. Does not cover
   commands of one block posted on different rings (their order is the fetch's), two-plane
   pairs, or order across a reset or a time-out.
+
+``order_chain_collide``
+  Block-order chains built while other chains change. Every die gets two fresh blocks and
+  each block the chain program page 0, read page 0, program page 1, read page 1, read page
+  2 (erased), erase, read page 3 (every operation kind on a row of its own, so the
+  per-command count of array operations applies), posted step by step across all blocks
+  with one doorbell per step, so that commands are inserted behind the pending youngest
+  command of their block in cycles in which a command of another block leaves its chain
+  or a read of the same block is linked. Three rounds, with AXI latency 4 to 60, 104 to
+  260 and 204 to 460 cycles. Fails when a command is not completed (wait for idle), on any
+  scoreboard mismatch of data, status or array-operation count, when a block's log of
+  array operations differs from the model's acceptance order or a page was programmed
+  without being erased. Passes on seeds 1, 7 and 13 in boot. Written for mutant m23 (see
+  Mutants), which it does not kill.
 
 ``abort_before_fetch``
   Aborts before fetch. A read, a program and an erase, each aborted (a) before the
@@ -1032,60 +1047,93 @@ bench, the codec bench, the XOR unit bench or the top-level bench, all in boot) 
 the named test; a build error or a wall-clock time-out is not a kill. It is part of the
 CI command.
 
-Run on this tree (``make -k -j2 mutants`` with builds without coverage and with
-``-fno-dfg``, then every test of the bench, in order, on each survivor with
-``mutate.py run`` and the test ``-``): 25 killed, 5 survived, 2 of them waived.
+Run on this tree, after the front-end, sequencer, buffer-manager and scheduler changes of
+the frame economy, late aborts and read re-issue: first ``mutate.py check`` (every old text
+once in its file), then ``make -k -j3 JOBS=2 TOP_COVERAGE= CODEC_COVERAGE= -o
+mutants-check mutants`` on prebuilt benches (``-o mutants-check`` skips the table check,
+which fails on m12 and would stop every mutant; builds without ``-fno-dfg``): 24 killed, 5
+survived (2 of them waived), 1 error (m12, no old text). The run took 13 min 17 s of wall
+clock at ``-j3`` on a machine shared with other builds (load 10 to 14 on 8 cores), not
+counting the unmutated bench builds it waits for (2 min 14 s, then 1 min 51 s for the top
+bench again); it was not timed at ``-j$(nproc)`` as CI runs it.
+
+29 old texts are found once each, unchanged. m12's line (in ``idn_top.sv``, a program op
+accepted by a channel sequencer counted for the program frame credits) is gone with its
+logic: program frame credits are now returned at the frame's release inside
+``idn_buf_credit.sv``, and ``idn_top.sv`` has no line of that logic. No line was drawn in
+its place; ``make mutants`` reports m12 as an error until the table is settled.
 
 === ============================== ======== ========================= =========================
-id  file                           class    killed by                 note
+id  file                           class    result, test              note
 === ============================== ======== ========================= =========================
-m01 xor/idn_xor_ctrl.sv            control  xor errors                stripes passed
-m02 codec/idn_codec_pair.sv        control  codec galois
-m03 regs/idn_regs_irq.sv           control  doorbell_err
-m04 frontend/idn_fe_ctrl.sv        control  bad_desc
-m05 dma/idn_dma_wr.sv              datapath smoke
-m06 common/idn_rr_arb.sv           control  formal-sim idn_rr_arb
-m07 sched/idn_sched_dieq.sv        control  survived                  every boot test passes
-m08 phy/idn_phy_guard.sv           control  survived                  every boot test passes
-m09 chanseq/idn_seq_die_slots.sv   control  smoke
-m10 bufmgr/idn_buf_port.sv         control  smoke
-m11 recovery/idn_recovery.sv       control  abort
-m12 top/idn_top.sv                 control  smoke
-m13 pkg/idn_cfg_pkg.sv             control  survived, waived          equivalent for both
-                                                                      configurations
-m14 frontend/idn_fe_flow.sv        control  smoke
-m15 codec/idn_codec_lane_ctrl.sv   control  codec galois
-m16 codec/idn_bch_encsyn.sv        control  survived, waived          reset value never read
-m17 codec/idn_codec_lane_ctrl.sv   datapath codec galois
-m18 dma/idn_dma_walk.sv            datapath smoke
-m19 codec/idn_bch_encsyn.sv        datapath codec galois
-m20 frontend/idn_fe_order.sv       datapath order_same_block
-m21 frontend/idn_fe_order.sv       datapath order_same_block
-m22 codec/idn_corr.sv              datapath erase
-m23 frontend/idn_fe_order.sv       datapath survived                  every boot test passes
-m24 xor/idn_xor_engine.sv          datapath xor rebuild
-m25 xor/idn_xor_tap.sv             datapath xor stripes
-m26 dma/idn_dma_walk.sv            datapath mut_ring_page_cross       smoke passed
-m27 codec/idn_codec_rx_chan.sv     datapath codec galois
-m28 dma/idn_dma_walk.sv            datapath smoke
-m29 dma/idn_dma_rd.sv              datapath smoke
-m30 frontend/idn_fe_flow.sv        datapath retry                     prog_read_errors passed
+m01 xor/idn_xor_ctrl.sv            control  killed, xor errors
+m02 codec/idn_codec_pair.sv        control  killed, codec galois
+m03 regs/idn_regs_irq.sv           control  killed, doorbell_err
+m04 frontend/idn_fe_ctrl.sv        control  killed, bad_desc
+m05 dma/idn_dma_wr.sv              datapath killed, smoke
+m06 common/idn_rr_arb.sv           control  killed, formal-sim
+m07 sched/idn_sched_dieq.sv        control  survived, suspend_aging   unreachable by reading;
+                                                                      no proof
+m08 phy/idn_phy_guard.sv           control  survived,                 no test yet
+                                            faults_die_stop_data_out
+m09 chanseq/idn_seq_die_slots.sv   control  killed, smoke
+m10 bufmgr/idn_buf_port.sv         control  killed, smoke
+m11 recovery/idn_recovery.sv       control  killed, abort
+m12 top/idn_top.sv                 control  error: no old text        line and logic removed
+m13 pkg/idn_cfg_pkg.sv             control  survived, galois          waived: equivalent for
+                                                                      both configurations
+m14 frontend/idn_fe_flow.sv        control  killed, smoke
+m15 codec/idn_codec_lane_ctrl.sv   control  killed, codec galois
+m16 codec/idn_bch_encsyn.sv        control  survived, galois          waived: reset value
+                                                                      never read
+m17 codec/idn_codec_lane_ctrl.sv   datapath killed, codec galois
+m18 dma/idn_dma_walk.sv            datapath killed, smoke
+m19 codec/idn_bch_encsyn.sv        datapath killed, codec galois
+m20 frontend/idn_fe_order.sv       datapath killed, order_same_block
+m21 frontend/idn_fe_order.sv       datapath killed, order_same_block
+m22 codec/idn_corr.sv              datapath killed, erase
+m23 frontend/idn_fe_order.sv       datapath survived,                 order_same_block passed
+                                            order_chain_collide       too (earlier draw run)
+m24 xor/idn_xor_engine.sv          datapath killed, xor rebuild
+m25 xor/idn_xor_tap.sv             datapath killed, xor stripes
+m26 dma/idn_dma_walk.sv            datapath killed,
+                                            mut_ring_page_cross
+m27 codec/idn_codec_rx_chan.sv     datapath killed, codec galois
+m28 dma/idn_dma_walk.sv            datapath killed, smoke
+m29 dma/idn_dma_rd.sv              datapath killed, smoke
+m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
-The figure ``mutants_killed`` is 25 against its target of 28: ``make mutants`` fails. The
-survivors: m13 (``minpoly_degree``, a constant function: evaluated over every t of both
-configurations, the mutated and the original function return the same degrees, so the
-design is the same) and m16 (the reset value of ``par_last_q``, which is written with
-``par_valid_q`` at every step and read only by an assertion under ``par_valid_i``) are
-waived with these reasons in the table. m07 (the saturation of a program's pass count in
-the die queue set to zero instead of all ones) is unreachable as far as reading the queue
-shows: a single read is refused at ``passed >= read_pass_max`` and a pair at
-``passed + 1 >= read_pass_max`` (8-bit registers), so the count never exceeds 255; no eqy or
-mcy proof was made. m08 (``stop_o = stop_q && flushing_o`` in the PHY guard: the adapter is
-not held stopped during a flush that its own time-out did not start) and m23 (the block-order
-unit's predecessor taken from the live-chain entry when only one of hit and exit holds) were
-not analysed; each needs a new test. ``random_full`` on seeds 1 and 3 did not kill m23 (seed
-1 ended with the suspend failure of the known issues, which is not a kill).
+The figure ``mutants_killed`` is 24 against its target of 28: ``make mutants`` fails (and
+fails earlier, at its table check, on m12). The waived survivors m13 and m16 keep their
+reasons in the table. The others:
+
+* m07 (the saturation of a program's pass count in the die queue set to zero instead of
+  all ones): unreachable as far as reading the queue shows. The proposal is registered and
+  withdrawn for a cycle after any removal, so a pick uses pass counts unchanged since the
+  proposal was made; a single read is proposed past an entry only while ``passed <
+  read_pass_max`` and a pair only while ``passed + 1 < read_pass_max`` (8-bit values), so a
+  pick never brings a count past 255 and the saturating branch is not taken. A
+  SymbiYosys k-induction proof of that (the die queue alone, boot configuration, every
+  input free but a pick only with a proposal and a push only when ready) was tried: the
+  base case passes to depth 6, the induction step fails in unreachable states (an entry
+  count above the queue depth, reachable only through payload-slot releases that the
+  bench does not constrain). It needs the die scheduler's slot discipline as assumptions
+  or invariants; it is not part of the tree.
+* m08 (``stop_o = stop_q && flushing_o`` in the PHY guard): only the guard raises
+  ``PEV_TIMEOUT``, and a channel flush starts only from it, so ``stop_q`` is high through
+  every flush and the mutant differs only between the guard's expiry and the flush's start
+  (a few cycles, longer while a ``PEV_DOUT_END`` holds the adapter's event register). In
+  that window the real adapter is stopped (no strobe, no new op, receive side killed with
+  ``kill_close_i``, so a decode sector whose codeword the codec has closed ends with its
+  event and job); the mutant ends such a sector with a discard at the flush instead, and
+  its read is re-issued for that sector too. No test tells these apart yet: every result
+  the model predicts (data, status) is the same after the re-issue.
+* m23 (the block-order unit's predecessor taken from the chain event's entry when only one
+  of hit and exit holds): ``order_chain_collide`` was written for it (step-by-step chains
+  on every die's blocks while other chains link and leave, boot, seeds 1, 7 and 13 pass
+  on the real RTL) and does not kill it. Whether its runs ever insert a command in the
+  cycle of a chain event of another tag was not measured (no probe of that coincidence).
 
 Deliberate test bugs
 --------------------
