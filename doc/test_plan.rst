@@ -1132,8 +1132,16 @@ reasons in the table. The others:
 * m23 (the block-order unit's predecessor taken from the chain event's entry when only one
   of hit and exit holds): ``order_chain_collide`` was written for it (step-by-step chains
   on every die's blocks while other chains link and leave, boot, seeds 1, 7 and 13 pass
-  on the real RTL) and does not kill it. Whether its runs ever insert a command in the
-  cycle of a chain event of another tag was not measured (no probe of that coincidence).
+  on the real RTL) and does not kill it. The mutated choice is made only when an insert
+  behind a pending command and a chain event fall in the same cycle. Counted on seed 1 in
+  boot with a throwaway copy of the unit that printed these events (not part of the
+  tree): 168 inserts (108 behind a pending command) and 264 chain events (96 releases, 74
+  links of parked commands, the rest direct links) in about 154,000 cycles, none of them
+  in one cycle, and no acceptance in a cycle with a push or a release. The test's command
+  rate is bound by the NAND times and the 16 tags of boot, so such a coincidence is rare
+  by chance; a test that kills m23 needs a far denser mix of inserts and chain events (or
+  a bench of the unit alone), and it is not known whether the control unit's timing lets
+  them coincide at all (if not, the mutant is equivalent in the integrated design).
 
 Deliberate test bugs
 --------------------
