@@ -441,8 +441,9 @@ AXI outstanding peaks
   260 and 204 to 460 cycles. Fails when a command is not completed (wait for idle), on any
   scoreboard mismatch of data, status or array-operation count, when a block's log of
   array operations differs from the model's acceptance order or a page was programmed
-  without being erased. Passes on seeds 1, 7 and 13 in boot. Written for mutant m23 (see
-  Mutants), which it does not kill.
+  without being erased. Passes on seeds 1, 7 and 13 in boot. In datacenter (seeds 1 and
+  7) it outlasts the bench's 600,000-cycle watchdog, a known failure: it is sized for
+  boot. Written for mutant m23 (see Mutants), which it does not kill.
 
 ``abort_before_fetch``
   Aborts before fetch. A read, a program and an erase, each aborted (a) before the

@@ -288,6 +288,9 @@ Tests that fail (listed in `dv/known_failures.txt`):
   again (doc/recovery.rst, "What a flushed operation becomes") and completes SUCCESS with
   its data, so no round ends with the CHAN_RESET completion the test counts as a cut; the
   datacenter run was not made and is expected to fail the same way.
+- `top-datacenter-order_chain_collide`: sized for boot; in datacenter (32 dies, 64 blocks,
+  1,344 commands of 16 KiB pages in three rounds) it outlasts the bench's 600,000-cycle
+  watchdog (seeds 1 and 7, no other error), so it checks nothing there yet.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
