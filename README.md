@@ -324,6 +324,9 @@ Tests that fail (listed in `dv/known_failures.txt`):
   polling, a read whose die's R/B is stuck high
   is read while the die is still busy (no status read before the data-out) and completes
   `ST_UNCORRECTABLE`; the faults and recovery chapter gives no outcome for this fault.
+- `top-datacenter-order_chain_collide`: sized for boot; in datacenter (32 dies, 64 blocks,
+  1,344 commands of 16 KiB pages in three rounds) it outlasts the bench's 600,000-cycle
+  watchdog (seeds 1 and 7, no other error), so it checks nothing there yet.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
