@@ -1,8 +1,9 @@
 // idn_axi_slave: AXI4 slave memory model on the block's master port (host clock). Sparse
 // host memory; per-burst latency random in [lat_min, lat_max] or fixed (lat_fixed) host
-// cycles from AR to the first R beat and from the last W beat to B; random ready and valid
-// gaps for backpressure; SLVERR or DECERR by address range or at random. Read bursts are
-// returned in any order between IDs, and with r_interleave_pct their beats interleave
+// cycles from AR to the first R beat and from the last W beat to B (or a write-response
+// latency of its own, b_lat_min..b_lat_max); random ready and valid gaps for backpressure;
+// SLVERR or DECERR by address range or at random. Read bursts are returned in any order
+// between IDs, and with r_interleave_pct their beats interleave
 // across IDs (at each beat, that chance of switching to another due burst). A write
 // burst's bytes become visible in host memory at its B response, not at WLAST, so a
 // completion written before its data's responses reads stale data; the host memory keeps
@@ -49,6 +50,10 @@ class idn_axi_slave;
   int unsigned lat_max = 40;
   bit fixed_lat = 1'b0;
   int unsigned lat_fixed = 125;
+  // Write responses only: with b_lat_max != 0, B comes a random [b_lat_min, b_lat_max] host
+  // cycles after the last W beat, whatever the read latency.
+  int unsigned b_lat_min = 0;
+  int unsigned b_lat_max = 0;
   int unsigned ar_ready_pct = 100;
   int unsigned aw_ready_pct = 100;
   int unsigned w_ready_pct = 100;
@@ -160,6 +165,11 @@ class idn_axi_slave;
   function int unsigned latency();
     if (fixed_lat) return lat_fixed;
     return lat_min + ($urandom % (lat_max - lat_min + 1));
+  endfunction
+
+  function int unsigned b_latency();
+    if (b_lat_max == 0) return latency();
+    return b_lat_min + ($urandom % (b_lat_max - b_lat_min + 1));
   endfunction
 
   static function bit pct(int unsigned p);
@@ -362,7 +372,7 @@ class idn_axi_slave;
       if (wq[0].beat == wq[0].len) begin
         burst_t b;
         b = wq.pop_front();
-        b.due = cycle + latency();
+        b.due = cycle + b_latency();
         bq.push_back(b);
       end else begin
         wq[0].beat++;

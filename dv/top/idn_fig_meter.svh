@@ -8,6 +8,10 @@
 // - every completion entry: its tag is byte 0 of the 16-byte entry in the W beats to the
 //   completion ring, the command is the one the test registered for that tag when the
 //   entry's beat is taken, and the completion time is the write response of that burst;
+// - the write transactions outstanding at the port (every write ID, data and completion
+//   bursts alike): one from its AW handshake to its B handshake, a B taken before an AW
+//   of the same edge; the peak, and each change with its cycle for the average over a
+//   window (wr_out_avg);
 // - per channel, the DQ beats of every entry the block pushes to the PHY (command or
 //   address: one beat; data: each WE or RE beat), split into page-data beats and the
 //   beats of status and feature bytes (after a 70h, 78h, EEh, EFh, D4h, D5h, 90h or ECh
@@ -46,6 +50,11 @@ class idn_fig_meter;
   int unsigned die_cpls[NUM_DIES];
   longint unsigned all_dies_at;  // first cycle at which every die has a completion (0: not yet)
   int unsigned unknown_tags;
+  // Writes outstanding (AW handshake to B handshake) and the cycles at which the count changed.
+  int unsigned wr_out;
+  int unsigned wr_out_peak;
+  longint unsigned wr_out_at[$];
+  int unsigned wr_out_val[$];
   // Reads: data beats at their R.
   longint unsigned rd_at[$];
   int unsigned rd_bytes[$];
@@ -165,6 +174,7 @@ class idn_fig_meter;
         wdone.delete();
         rd_addr.delete();
         rd_beat.delete();
+        if (wr_out != 0) wr_out_step(0);
         continue;
       end
       axi_sample(env.axi_vif.req, env.axi_vif.rsp);
@@ -172,6 +182,12 @@ class idn_fig_meter;
   endtask
 
   function void axi_sample(axi_req_t req, axi_rsp_t rsp);
+    // The count after this edge: a B leaves before an AW of the same edge enters.
+    if (rsp.b_valid && req.b_ready) begin
+      if (wr_out == 0) idn_dv_log::error("fig_meter: write response with no write outstanding");
+      else wr_out_step(wr_out - 1);
+    end
+    if (req.aw_valid && rsp.aw_ready) wr_out_step(wr_out + 1);
     if (req.ar_valid && rsp.ar_ready) begin
       rd_addr[req.ar.id] = req.ar.addr;
       rd_beat[req.ar.id] = 0;
@@ -214,6 +230,13 @@ class idn_fig_meter;
         wr_bytes.push_back(b.bytes);
       end
     end
+  endfunction
+
+  function void wr_out_step(int unsigned n);
+    wr_out = n;
+    if (n > wr_out_peak) wr_out_peak = n;
+    wr_out_at.push_back(cycle);
+    wr_out_val.push_back(n);
   endfunction
 
   // W beats go to the oldest burst whose data is incomplete, in AW order; beats that
@@ -334,6 +357,28 @@ class idn_fig_meter;
       idn_dv_log::error(
           $sformatf(
           "fig_meter: %0d completions in the window left their die without a command", starved));
+  endfunction
+
+  // Time average of the writes outstanding over the core cycles [lo, hi): the count is a
+  // step function of the recorded changes (zero before the first).
+  function real wr_out_avg(longint unsigned lo, longint unsigned hi);
+    real area;
+    int unsigned n;
+    longint unsigned at;
+    if (hi <= lo) return 0.0;
+    area = 0.0;
+    n = 0;
+    at = lo;
+    foreach (wr_out_at[i]) begin
+      if (wr_out_at[i] >= hi) break;
+      if (wr_out_at[i] > at) begin
+        area += real'(n) * real'(wr_out_at[i] - at);
+        at = wr_out_at[i];
+      end
+      n = wr_out_val[i];
+    end
+    area += real'(n) * real'(hi - at);
+    return area / real'(hi - lo);
   endfunction
 
   // Bytes of the data write responses in (lo, hi].
