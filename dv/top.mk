@@ -93,6 +93,7 @@ TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
 TOP_TESTS_COMMON += slverr_after_retry
+TOP_TESTS_COMMON += fig_axi_writes
 # The fault campaign runs in boot in make test, each kind in a simulation of its own
 # (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of
 # simulation); make faults runs it at length.

@@ -13,6 +13,7 @@
 `include "idn_test_flush_decode_phases.svh"
 `include "idn_test_slverr_after_retry.svh"
 `include "idn_test_block_walk.svh"
+`include "idn_test_fig_axi_writes.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -210,6 +211,7 @@ class idn_test_factory;
       "flush_decode_phases": return idn_test_flush_decode_phases::make(env);
       "slverr_after_retry": return idn_test_slverr_after_retry::make(env);
       "block_walk": return idn_test_block_walk::make(env);
+      "fig_axi_writes": return idn_test_fig_axi_writes::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
