@@ -373,9 +373,11 @@ resource check.
 AXI outstanding peaks
   The AXI model records the most read and write bursts outstanding at once;
   ``fig_program_2plane`` prints ``figure: axi_reads_outstanding_peak <n> target >= 32``
-  (host data of programs are AXI reads) and ``fig_read_2plane`` prints ``figure:
-  axi_writes_outstanding_peak <n> target >= 16`` (read data to the host are AXI writes),
-  with the targets of the configuration (``axi_max_reads``, ``axi_max_writes``).
+  (host data of programs are AXI reads), with the target of the configuration
+  (``axi_max_reads``). The write peak is the figure of its own workload,
+  ``fig_axi_writes`` (see "Figures"); ``fig_read_2plane`` still prints the model's write
+  peak of the read workload, not gated (it shows that workload's demand, about three writes
+  in flight on average, not what the block can keep outstanding).
 
 ``meta``
   Host metadata (``desc_t.meta_en``, layout of the DMA chapter, "Host metadata": the
@@ -822,6 +824,31 @@ decode_latency_t72_cycles (target <= 400) and decode_latency_clean_cycles (targe
   (``decode_to_host_write_t72_cycles``, ``decode_to_host_write_clean_cycles``), which adds
   the front end's DMA start and the AXI clock-domain crossing.
 
+axi_writes_outstanding_peak (target >= 16), test ``fig_axi_writes``
+  Host-write saturation. Every die holds pages 0..3 of blocks 0 and 1 at t_min, no injected
+  errors; tR 2,000 cycles. Each die reads one sector at a time (``+FIG_READS`` reads per
+  die, at least 4, by default 32; the sector and page change from read to read), die d on
+  ring d % 4, fed as above (num_tags / dies reads of the die in the block). Each read's
+  sector (1,024 bytes; 512 in boot) is scattered over eight equal segments (128 bytes; 64
+  in boot), each in a 4 KiB page of its own at a random granule offset, so every sector
+  leaves as eight short write bursts (two beats each in datacenter, eight in boot) and one
+  completion burst. The AXI memory
+  answers reads 125 host cycles after AR, with no backpressure, and holds every write
+  response a random 300 to 500 host cycles (``$urandom``, so the seed sets it) after the
+  burst's last W beat, so the write IDs stay held and the DMA's new bursts wait for one.
+  Counted by ``idn_fig_meter`` at the block's AXI port over every write ID, data and
+  completion bursts alike: a write transaction is outstanding from its AW handshake to its
+  B handshake (a B taken at the same edge as an AW leaves first). Value: the peak of that
+  count over the run, target the configuration's ``axi_max_writes``. The DMA issues data
+  bursts only while fewer than ``axi_max_writes - DMA_CPL_IDS`` (15 of 16) write IDs are
+  held by data bursts; the sixteenth is reached only when a completion burst is issued while
+  fifteen data bursts are outstanding, and the figure counts it. Printed beside it:
+  ``axi_writes_outstanding_avg``, the time average of the same count over the steady window
+  (from the completion with which every die has completed its first read to the one with
+  which the first die completes its last). The test fails if a read does not succeed, if
+  the data bytes written with OKAY are not the sectors read, or if the count exceeds
+  ``axi_max_writes`` or is not zero at the end; the scoreboard checks every read's data.
+
 Results
 -------
 
@@ -857,6 +884,17 @@ axi_reads_outstanding_peak                         32       >= 32   program work
 axi_writes_outstanding_peak                        11       >= 16   read workload
 wrr_share_error_percent                            25.00    <= 5
 ================================================== ======== ======= ==============================
+
+The ``axi_writes_outstanding_peak`` row above is the read workload's, measured before the
+figure had a workload of its own; it is no longer gated. The write-saturation workload
+(``fig_axi_writes``), run on a later tree (builds without line coverage): datacenter seed 1
+and seed 7 (the latter run directly, outside make), ``axi_writes_outstanding_peak`` 16
+(target 16, met) with a window average of 15.56 in both (windows 15,556..183,865 and
+16,460..183,731), 1,024 one-sector reads of which every one succeeded with its data checked;
+boot seeds 1, 7 and 13, ``axi_writes_outstanding_peak_boot`` 4 (``axi_max_writes`` 4),
+average 3.30, 3.29 and 3.30. The read workload on that tree printed a write peak of 9
+(``read_2plane_cache_bytes_per_cycle`` 26.56). Not run: other seeds in datacenter, the
+workload with other write-response latencies.
 
 In the read workload the DQ buses moved 1,209.4 page-data bytes per 1 KiB sector (about
 the 1,216-byte stride sized for t = 72), a data ceiling of 27.09 bytes

@@ -228,7 +228,7 @@ block's AXI and PHY ports.
 | `random_4k_dq_busy_percent` (lowest channel; data beats alone 86.26) | 86.48 | >= 80 | top-datacenter-fig_random_4k |
 | `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window; 25.57 completed, 24.12 first post to last completion) | 25.84 | >= 24 | top-datacenter-fig_program_2plane |
 | the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 25.78 | >= 24 | top-datacenter-fig_program_2plane |
-| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` | 32 / 10 (listed best 11) | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_read_2plane |
+| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` (writes: host-write saturation, every write ID counted; 15.56 on average over the steady window) | 32 / 16 | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_axi_writes |
 | `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
 | fault campaign, 28 kinds, two rounds each (boot) | no lost, duplicated, wrong or leaked item and no hang in any kind | all | test-top-boot |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
@@ -266,12 +266,6 @@ Figures below their targets:
   weights (0.00 %), but cost the two-plane cache read figure 2.25 bytes per cycle and the
   program figure 2.86 (doc/units/frontend.rst), so it was taken out. The figure is still
   measured at descriptor fetch over a short window, not in steady state at hand-over.
-- `axi_writes_outstanding_peak` 10 (target 16; below the best of 11 listed in
-  `dv/known_failures.txt`, so `dv/summarize.py` reports the figure as failed) under the read
-  figure workload: at that workload's data rate about three writes are in flight on
-  average; the engine allows 16
-  (15 for data, the last ID kept for completion writes). No workload that should reach 16
-  is measured.
 - `codec_nand2_gates_per_gbps` 43,799 (aim 30,000 or fewer; `make syn-codec-gates` after
   `make synth-units`, on the tree of the previous release): the four Chien engines' grouped
   basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
