@@ -375,9 +375,10 @@ AXI outstanding peaks
   ``fig_program_2plane`` prints ``figure: axi_reads_outstanding_peak <n> target >= 32``
   (host data of programs are AXI reads), with the target of the configuration
   (``axi_max_reads``). The write peak is the figure of its own workload,
-  ``fig_axi_writes`` (see "Figures"); ``fig_read_2plane`` still prints the model's write
-  peak of the read workload, not gated (it shows that workload's demand, about three writes
-  in flight on average, not what the block can keep outstanding).
+  ``fig_axi_writes`` (see "Figures"); ``fig_read_2plane`` prints the model's write peak of
+  the read workload as ``read_2plane_writes_peak``, without a target (it shows that
+  workload's demand, about three writes in flight on average, not what the block can keep
+  outstanding).
 
 ``meta``
   Host metadata (``desc_t.meta_en``, layout of the DMA chapter, "Host metadata": the
@@ -771,8 +772,8 @@ read_2plane_cache_bytes_per_cycle (target >= 26), test ``fig_read_2plane``
   (the die scheduler chains them into cache reads). Value: the data bytes of the write
   responses inside the steady window over its cycles. Printed beside it:
   ``read_2plane_post_to_completion_bytes_per_cycle``, all data bytes over the cycles from
-  the first post to the last completion, and ``axi_writes_outstanding_peak`` (target the
-  configuration's ``axi_max_writes``). The test checks that every read succeeds and that
+  the first post to the last completion, and ``read_2plane_writes_peak``, the AXI model's
+  peak of write bursts outstanding under this workload (no target). The test checks that every read succeeds and that
   the bytes written with OKAY equal the bytes read, and prints the window, the bytes and
   the 30h, 31h, 3Fh and 32h confirms seen on the PHY interfaces.
 
@@ -892,8 +893,8 @@ and seed 7 (the latter run directly, outside make), ``axi_writes_outstanding_pea
 (target 16, met) with a window average of 15.56 in both (windows 15,556..183,865 and
 16,460..183,731), 1,024 one-sector reads of which every one succeeded with its data checked;
 boot seeds 1, 7 and 13, ``axi_writes_outstanding_peak_boot`` 4 (``axi_max_writes`` 4),
-average 3.30, 3.29 and 3.30. The read workload on that tree printed a write peak of 9
-(``read_2plane_cache_bytes_per_cycle`` 26.56). Not run: other seeds in datacenter, the
+average 3.30, 3.29 and 3.30. The read workload on that tree printed ``read_2plane_writes_peak`` 9 (boot 3) with
+``read_2plane_cache_bytes_per_cycle`` 26.56. Not run: other seeds in datacenter, the
 workload with other write-response latencies.
 
 In the read workload the DQ buses moved 1,209.4 page-data bytes per 1 KiB sector (about

@@ -12,10 +12,10 @@
 // one with which the first die completes its last; the figure is the bytes of the data
 // write responses inside the window over its core cycles. Also printed: all data bytes
 // over first post to last completion (read_2plane_post_to_completion_bytes_per_cycle), and
-// the peak of AXI write bursts outstanding (axi_writes_outstanding_peak, target the
-// configuration's axi_max_writes). Fails if a figure is above the ceiling of the DQ buses
-// (four bytes per cycle per channel scaled by the sector's bytes per codeword bytes moved)
-// or of the AXI write data path.
+// the peak of AXI write bursts outstanding under this workload (read_2plane_writes_peak, no
+// target: the block's write peak is fig_axi_writes' figure). Fails if a figure is above the
+// ceiling of the DQ buses (four bytes per cycle per channel scaled by the sector's bytes per
+// codeword bytes moved) or of the AXI write data path.
 `include "idn_fig_meter.svh"
 class idn_test_fig_read_2plane extends idn_test_base;
   int unsigned  pages       = 8;
@@ -189,7 +189,7 @@ class idn_test_fig_read_2plane extends idn_test_base;
     figure(cfg_fig("read_2plane_cache_bytes_per_cycle"), fig, "bytes/cycle", ">=", 26.0);
     $display("figure: %s %0.2f bytes/cycle (no target)", cfg_fig(
              "read_2plane_post_to_completion_bytes_per_cycle"), fig_all);
-    $display("figure: axi_writes_outstanding_peak%s %0d target >= %0d",
-             (CFG_NAME == "boot") ? "_boot" : "", env.axi.wr_out_peak, CFG.axi_max_writes);
+    $display("figure: %s %0d writes (no target)", cfg_fig("read_2plane_writes_peak"),
+             env.axi.wr_out_peak);
   endtask
 endclass
