@@ -105,6 +105,7 @@ TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
 TOP_TESTS_COMMON += slverr_after_retry
+TOP_TESTS_COMMON += fig_axi_writes
 # Late aborts, command-memory check bits, AXI time-outs, read re-issue, the recovery reset
 # command and its retry default, suspend decided by status; the ones whose outcome rests
 # on timing also run on every seed of TOP_RANDOM_SEEDS.
