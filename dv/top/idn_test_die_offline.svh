@@ -8,7 +8,12 @@
 // programs, erases and reads throughout and complete SUCCESS with no FFh. Then the die
 // model is healed and firmware writes bit d of REG_DIE_ONLINE (2A0h): the die gets FFh, its
 // REG_DIE_OFFLINE bit clears, and reads and a program to it succeed again. Runs on die 1
-// and on the last die of the block.
+// and on the last die of the block, then once more on die 1 with the stuck read's plane
+// partner (the other plane's block, same page) posted in the same doorbell: the read merge
+// window ("Read plane-pair merge window") joins the two into one two-plane read (the die
+// model logs one array read of both rows), which sticks, so both complete TIMEOUT with no
+// host data moved. The queued read of the other cases is page 3 of another block, which
+// the window cannot join to the stuck read.
 class idn_test_die_offline extends idn_test_base;
   int unsigned blk_next = 300;
 
@@ -74,8 +79,10 @@ class idn_test_die_offline extends idn_test_base;
     end
   endtask
 
-  task run_die(int unsigned d);
+  task run_die(int unsigned d, bit pair = 0);
     idn_cmd victim;
+    idn_cmd partner;
+    int unsigned log0;
     idn_cmd queued[$];
     idn_cmd later[$];
     idn_cmd healthy[$];
@@ -86,7 +93,8 @@ class idn_test_die_offline extends idn_test_base;
     int unsigned resets0[int unsigned];
     string what;
     what = $sformatf("die_offline: die %0d", d);
-    blk  = next_block();
+    if (pair) what = {what, " (plane pair)"};
+    blk = next_block();
     for (int unsigned k = 0; k < DIES_PER_CH; k++) begin
       int unsigned n;
       n = (d / DIES_PER_CH) * DIES_PER_CH + k;
@@ -97,7 +105,19 @@ class idn_test_die_offline extends idn_test_base;
     env.dies[d].reset_fails = 1;
     env.inject_stuck(d);
     victim = env.new_read(d, blk, 0, full_mask(), T_MIN);
-    env.fw.post(victim, 0);
+    log0   = env.dies[d].arr_log.size();
+    env.fw.post(victim, 0, !pair);
+    if (pair) begin
+      // The other plane's half of the same page, in the victim's doorbell.
+      env.preload_page(d, blk + 1, 0, T_MIN);
+      partner = env.new_read(d, blk + 1, 0, full_mask(), T_MIN);
+      env.fw.post(partner, 0);
+      partner.st_allowed.delete();
+      partner.st_allowed.push_back(ST_TIMEOUT);
+      partner.check_masks   = 0;
+      partner.check_counts  = 0;
+      partner.check_retries = 0;
+    end
     neighbours(d, blk, healthy);
     // Commands queued behind the stuck read: they end DIE_OFFLINE once the die is offline
     // (the die runs one operation at a time, so none reaches it before). The read is not
@@ -107,6 +127,7 @@ class idn_test_die_offline extends idn_test_base;
       idn_cmd c;
       env.preload_page(d, blk + 1, 3, T_MIN);
       c = env.new_read(d, blk + 1, 3, full_mask(), T_MIN);
+      // (blk + 1, page 3: neither page 0 nor its plane pair.)
       env.fw.post(c, 1);
       queued.push_back(c);
       c = env.new_erase(d, blk + 2);
@@ -145,6 +166,44 @@ class idn_test_die_offline extends idn_test_base;
       idn_dv_log::error($sformatf(
                         "%s: the stuck read completed %h, not TIMEOUT", what, victim.cpl.status));
     foreach (queued[i]) env.fw.wait_cmd(queued[i], 100000);
+    if (pair) begin
+      bit joined;
+      env.fw.wait_cmd(partner, 100000);
+      if (partner.done && partner.cpl.status != ST_TIMEOUT)
+        idn_dv_log::error(
+            $sformatf(
+            "%s: the stuck read's plane partner completed %h, not TIMEOUT", what, partner.cpl.status
+            ));
+      joined = 0;
+      for (int unsigned i = log0; i < env.dies[d].arr_log.size(); i++) begin
+        int unsigned r0;
+        int unsigned r1;
+        r0 = env.dies[d].arr_log[i].rows[0];
+        r1 = env.dies[d].arr_log[i].rows[1];
+        if (env.dies[d].arr_log[i].op == int'(idn_nand_die::ARR_READ) &&
+            env.dies[d].arr_log[i].nrows == 2 &&
+            (r0 ^ r1) == (idn_ref_model::row_of(
+                blk, 0
+            ) ^ idn_ref_model::row_of(
+                blk + 1, 0
+            )) && (r0 == idn_ref_model::row_of(
+                blk, 0
+            ) || r1 == idn_ref_model::row_of(
+                blk, 0
+            )))
+          joined = 1;
+      end
+      if (!joined)
+        idn_dv_log::error($sformatf(
+                          "%s: no two-plane array read of blocks %0d and %0d page 0: %s",
+                          what,
+                          blk,
+                          blk + 1,
+                          "the merge window did not join the plane pair"
+                          ));
+      if (partner.done) env.sb.check_untouched(partner, partner.mask, "stuck plane partner");
+      if (victim.done) env.sb.check_untouched(victim, victim.mask, "stuck read");
+    end
     // New commands to the offline die: DIE_OFFLINE at once, no bus cycle to it.
     bus0 = env.dies[d].n_bus;
     begin
@@ -205,5 +264,6 @@ class idn_test_die_offline extends idn_test_base;
   virtual task body();
     run_die(1 % NUM_DIES);
     run_die(NUM_DIES - 1);
+    run_die(1 % NUM_DIES, 1);
   endtask
 endclass
