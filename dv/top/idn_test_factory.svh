@@ -11,6 +11,7 @@
 `include "idn_test_die_timeout_local.svh"
 `include "idn_test_die_offline.svh"
 `include "idn_test_flush_decode_phases.svh"
+`include "idn_test_read_merge.svh"
 `include "idn_test_slverr_after_retry.svh"
 `include "idn_test_block_walk.svh"
 class idn_test_factory;
@@ -208,6 +209,7 @@ class idn_test_factory;
       "die_timeout_local": return idn_test_die_timeout_local::make(env);
       "die_offline": return idn_test_die_offline::make(env);
       "flush_decode_phases": return idn_test_flush_decode_phases::make(env);
+      "read_merge": return idn_test_read_merge::make(env);
       "slverr_after_retry": return idn_test_slverr_after_retry::make(env);
       "block_walk": return idn_test_block_walk::make(env);
       default: begin
