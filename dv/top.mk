@@ -92,10 +92,10 @@ TOP_TESTS_COMMON += xor_fields_refused
 TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
-# The merge window depends on the timing of the host path: it also runs on every seed of
-# TOP_RANDOM_SEEDS.
-TOP_TESTS_COMMON += read_merge
-TOP_RANDOM_TESTS += read_merge
+# The merge window and late-bound cache operations depend on the timing of the host path:
+# they also run on every seed of TOP_RANDOM_SEEDS.
+TOP_TESTS_COMMON += read_merge cache_late
+TOP_RANDOM_TESTS += read_merge cache_late
 TOP_TESTS_COMMON += slverr_after_retry
 # The fault campaign runs in boot in make test, each kind in a simulation of its own
 # (faults_<kind>; in datacenter one round of every kind takes over 25 minutes of

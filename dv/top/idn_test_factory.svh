@@ -12,6 +12,7 @@
 `include "idn_test_die_offline.svh"
 `include "idn_test_flush_decode_phases.svh"
 `include "idn_test_read_merge.svh"
+`include "idn_test_cache_late.svh"
 `include "idn_test_slverr_after_retry.svh"
 `include "idn_test_block_walk.svh"
 class idn_test_factory;
@@ -210,6 +211,7 @@ class idn_test_factory;
       "die_offline": return idn_test_die_offline::make(env);
       "flush_decode_phases": return idn_test_flush_decode_phases::make(env);
       "read_merge": return idn_test_read_merge::make(env);
+      "cache_late": return idn_test_cache_late::make(env);
       "slverr_after_retry": return idn_test_slverr_after_retry::make(env);
       "block_walk": return idn_test_block_walk::make(env);
       default: begin
