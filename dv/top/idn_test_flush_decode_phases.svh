@@ -7,11 +7,17 @@
 // header (2 bytes in), its body (half the codeword), right after the lane word that closes
 // its codeword, in its stride tail (half way), or at its stride's end. Die B (die 1) runs
 // a full-page read of its own at the same time (posted before or after A's), so its data
-// phases interleave with A's. Expected (the contract and the reference model): A's read
-// completes TIMEOUT (its wait expired), B's completes SUCCESS with its data, or
-// CHAN_RESET if the flush cut it; no sector of either read reaches host memory with wrong
-// data: each sector's host bytes are either the reference model's data or still the fill
-// pattern. Both dies then serve a read. Fails when no round had B's read cut by the flush.
+// phases interleave with A's. Expected (the contract, "Reads re-issued after a channel
+// reset", and the reference model): A's read completes TIMEOUT (its wait expired) and is
+// not issued again (one array read of its page); every round resets die B (FFh); B's read,
+// if the flush cut it, is issued again up to REG_RECOV_CTRL.reissue_max times (reset 2),
+// each counted in REG_STAT_REISSUE, and completes SUCCESS with all its data, or
+// CHAN_RESET with exactly reissue_max re-issues; B's array reads of its page are at most
+// one more than its re-issues. A round counts B's read as cut when REG_STAT_REISSUE
+// advanced or B completed CHAN_RESET. No sector of either read reaches host memory with
+// wrong data: each sector's host bytes are the reference model's data or, for a read that
+// did not succeed, still the fill pattern. Both dies then serve a read. Fails when no
+// round had B's read cut by the flush, or no round of some phase.
 class idn_test_flush_decode_phases extends idn_test_base;
   localparam int unsigned DIE_A = 0;
   localparam int unsigned DIE_B = 1;
@@ -25,6 +31,9 @@ class idn_test_flush_decode_phases extends idn_test_base;
   };
   int unsigned blk_next = 400;
   int unsigned cut_b;
+  int unsigned cut_b_phase[NUM_PHASES];
+  int unsigned reissues_b;
+  int unsigned reissue_max;
   int unsigned bad_sectors;
   int unsigned checked_sectors;
 
@@ -65,8 +74,9 @@ class idn_test_flush_decode_phases extends idn_test_base;
     endcase
   endfunction
 
-  // Every sector of c in host memory: the expected data of the page, or untouched.
-  function void check_sectors(idn_cmd c, string what);
+  // Every sector of c in host memory: the expected data of the page, or untouched (only
+  // where want_data is clear).
+  function void check_sectors(idn_cmd c, string what, bit want_data);
     idn_cmd e;
     e = new();
     e.opcode = DESC_OP_READ;
@@ -83,6 +93,7 @@ class idn_test_flush_decode_phases extends idn_test_base;
       int unsigned off;
       bit same;
       bit fill;
+      string how;
       off  = s * SECTOR_BYTES;
       same = 1;
       fill = 1;
@@ -93,14 +104,16 @@ class idn_test_flush_decode_phases extends idn_test_base;
         if (b != byte'(c.fill_value)) fill = 0;
       end
       checked_sectors++;
-      if (!same && !fill) begin
+      if (!same && (want_data || !fill)) begin
         bad_sectors++;
+        how = "neither its data nor the fill";
+        if (want_data) how = "not its data";
         idn_dv_log::error($sformatf(
                           "flush_decode_phases: %s: %s: sector %0d in host memory is %s",
                           what,
                           c.describe(),
                           s,
-                          "neither its data nor the fill"
+                          how
                           ));
       end
     end
@@ -112,8 +125,19 @@ class idn_test_flush_decode_phases extends idn_test_base;
     t_list(tl);
     rounds = 0;
     cut_b = 0;
+    reissues_b = 0;
     bad_sectors = 0;
     checked_sectors = 0;
+    foreach (cut_b_phase[i]) cut_b_phase[i] = 0;
+    begin
+      logic [31:0] v;
+      env.apb.read(REG_RECOV_CTRL, v);
+      reissue_max = v[3:0];
+      if (reissue_max != 2)
+        idn_dv_log::error(
+            $sformatf(
+            "flush_decode_phases: REG_RECOV_CTRL.reissue_max reads %0d, reset is 2", reissue_max));
+    end
     for (int ph = 0; ph < NUM_PHASES; ph++) begin
       foreach (tl[ti]) begin
         for (int unsigned order = 0; order < 2; order++) begin
@@ -123,6 +147,14 @@ class idn_test_flush_decode_phases extends idn_test_base;
           int unsigned k;
           int unsigned blk;
           string what;
+          logic [31:0] ri0;
+          logic [31:0] ri1;
+          int unsigned from_a;
+          int unsigned from_b;
+          int unsigned rst_b0;
+          int unsigned reads_a;
+          int unsigned reads_b;
+          int unsigned ri;
           t   = tl[ti];
           k   = (ti + order) % (PAGE_SECTORS - 1);
           blk = blk_next;
@@ -134,6 +166,10 @@ class idn_test_flush_decode_phases extends idn_test_base;
           a = env.new_read(DIE_A, blk, 0, full_mask(), t);
           b = env.new_read(DIE_B, blk, 0, full_mask(), t);
           env.inject_stop_dout(DIE_A, stop_at(ph, k, t));
+          env.apb.read(REG_STAT_REISSUE, ri0);
+          from_a = env.dies[DIE_A].arr_log.size();
+          from_b = env.dies[DIE_B].arr_log.size();
+          rst_b0 = env.dies[DIE_B].n_reset;
           if (order) env.fw.post(a, 0);
           env.fw.post(b, 1);
           if (!order) env.fw.post(a, 0);
@@ -149,26 +185,92 @@ class idn_test_flush_decode_phases extends idn_test_base;
                               a.cpl.status,
                               "not TIMEOUT"
                               ));
-          if (b.done && b.cpl.status == ST_CHAN_RESET) cut_b++;
-          if (a.done) check_sectors(a, what);
-          if (b.done) check_sectors(b, what);
+          env.apb.read(REG_STAT_REISSUE, ri1);
+          ri = ri1 - ri0;
+          reads_a = env.dies[DIE_A].count_ops(idn_nand_die::ARR_READ, idn_ref_model::row_of(blk, 0),
+                                              from_a);
+          reads_b = env.dies[DIE_B].count_ops(idn_nand_die::ARR_READ, idn_ref_model::row_of(blk, 0),
+                                              from_b);
+          // The flush landed: the channel reset sent FFh to the neighbour.
+          if (env.dies[DIE_B].n_reset == rst_b0)
+            idn_dv_log::error(
+                $sformatf(
+                "flush_decode_phases: %s: no channel reset (no FFh to die %0d)", what, DIE_B));
+          if (reads_a != 1)
+            idn_dv_log::error(
+                $sformatf(
+                "flush_decode_phases: %s: %0d array reads of the stopped die's page", what, reads_a
+                ));
+          if (b.done) begin
+            if (b.cpl.status == ST_CHAN_RESET && ri != reissue_max)
+              idn_dv_log::error($sformatf(
+                                "flush_decode_phases: %s: B CHAN_RESET after %0d re-issues, %s %0d",
+                                what,
+                                ri,
+                                "not",
+                                reissue_max
+                                ));
+            if (b.cpl.status == ST_SUCCESS && ri > reissue_max)
+              idn_dv_log::error($sformatf(
+                                "flush_decode_phases: %s: B SUCCESS after %0d re-issues, %s %0d",
+                                what,
+                                ri,
+                                "over",
+                                reissue_max
+                                ));
+            if (reads_b > ri + 1)
+              idn_dv_log::error($sformatf(
+                                "flush_decode_phases: %s: %0d array reads of B's page, %0d %s",
+                                what,
+                                reads_b,
+                                ri,
+                                "re-issues"
+                                ));
+            if (ri != 0 || b.cpl.status == ST_CHAN_RESET) begin
+              cut_b++;
+              cut_b_phase[ph]++;
+            end
+            reissues_b += ri;
+          end
+          if (a.done) check_sectors(a, what, 0);
+          if (b.done) check_sectors(b, what, b.cpl.status == ST_SUCCESS);
           // Both dies were reset by the channel reset and serve a read.
           env.fw.post(env.new_read(DIE_A, blk, 0, full_mask(), t), 2);
           env.fw.post(env.new_read(DIE_B, blk, 0, full_mask(), t), 3);
           env.fw.wait_idle(200000, {what, ": reads after the flush"});
-          idn_dv_log::info(
-              $sformatf("flush_decode_phases: %s: A %h, B %h", what, a.cpl.status, b.cpl.status));
+          idn_dv_log::info($sformatf(
+                           "flush_decode_phases: %s: A %h, B %h, %0d re-issues, B read %0d times",
+                           what,
+                           a.cpl.status,
+                           b.cpl.status,
+                           ri,
+                           reads_b
+                           ));
           rounds++;
         end
       end
     end
+    foreach (cut_b_phase[i]) begin
+      idn_dv_log::info($sformatf(
+                       "flush_decode_phases: phase %s: %0d rounds with the neighbour's read cut",
+                       PHASE_NAME[i],
+                       cut_b_phase[i]
+                       ));
+      if (cut_b_phase[i] == 0 && cut_b != 0)
+        idn_dv_log::error(
+            $sformatf(
+            "flush_decode_phases: phase %s: no flush cut the neighbour's read", PHASE_NAME[i]));
+    end
     idn_dv_log::info($sformatf(
-                     "flush_decode_phases: %0d rounds, %0d %s, %0d sectors checked, %0d wrong",
+                     "flush_decode_phases: %0d rounds, %0d %s (%0d re-issues), %0d %s, %0d %s",
                      rounds,
                      cut_b,
                      "with the neighbour's read cut",
+                     reissues_b,
                      checked_sectors,
-                     bad_sectors
+                     "sectors checked",
+                     bad_sectors,
+                     "wrong"
                      ));
     if (cut_b == 0)
       idn_dv_log::error("flush_decode_phases: no flush cut the neighbour's read: case not reached");

@@ -277,11 +277,7 @@ Figures below their targets:
   basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
   restructured; the figure counts four codec units only.
 
-Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-flush_decode_phases`: the neighbour's read that the flush cuts is now issued
-  again (doc/recovery.rst, "What a flushed operation becomes") and completes SUCCESS with
-  its data, so no round ends with the CHAN_RESET completion the test counts as a cut; the
-  datacenter run was not made and is expected to fail the same way.
+Tests that fail (listed in `dv/known_failures.txt`): none.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
