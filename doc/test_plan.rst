@@ -231,6 +231,11 @@ die time-out resets that die alone           die_timeout_local         (directed
 time-outs on two dies, on two channels       die_timeout_local         (directed)           exists +
 die offline after a failed reset, back       die_offline               (directed)           exists +
 flush in each phase of a decode sector       flush_decode_phases       (directed)           exists +
+read re-issued after a flush, SUCCESS        flush_decode_phases       (directed)           exists #
+read plane-pair merge window                 read_merge                (directed)           exists #
+stuck read's plane partner joined, offline   die_offline               (directed)           exists #
+late-bound cache read and cache program      cache_late                (directed)           exists #
+read closes an open program chain            cache_late                (directed)           exists #
 SLVERR armed after a retry has started       slverr_after_retry        cg_event.retry_feat  exists +
 ============================================ ========================= ==================== =========
 
@@ -250,6 +255,12 @@ without those rules and are not listed in ``dv/known_failures.txt``.
 order and completion integrity" for the per-die recovery, offline dies and the flush
 agreed with the codec, while the RTL of those features was being changed; see "Recovery
 tests" below for what was run on which RTL. They are not in ``dv/known_failures.txt``.
+
+\# Written from the interface contract's section "Late aborts, command-memory checks, host
+time-outs, read re-issue and frame economy" (reads re-issued after a channel reset, the
+read plane-pair merge window), its section "Cache operations, flush, buffer ECC and host
+metadata" (continuations bound late) and the die scheduler chapter ("Reads beside a program
+chain"); see "Re-issue, merge window and late-bound cache tests" below for what was run.
 
 New directed tests
 ------------------
@@ -500,7 +511,11 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   the channel's other dies run a program, a read and an erase each, complete SUCCESS and
   get no FFh. Then ``reset_fails`` is cleared and bit d written to REG_DIE_ONLINE: the die
   gets FFh, its REG_DIE_OFFLINE bit clears, a t_max read, a program and a read of the
-  programmed page succeed.
+  programmed page succeed. The read queued behind the stuck read is page 3 of another
+  block, which the read merge window cannot join to it. A third round on die 1 posts the
+  stuck read's plane partner (the other plane's block, same page) in the same doorbell:
+  the die model must log one two-plane array read of both rows, and both reads complete
+  TIMEOUT with no host bytes written; the rest of the round is as above.
 
 ``flush_decode_phases``
   Die 0 stops driving part way through its full-page read's data-out (``timeout_misc``
@@ -509,9 +524,16 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   read). The stop lands in sector k of die 0's data-out: 2 bytes in (header), half the
   codeword (body), right after the lane word that closes the codeword, half way through the
   stride tail, at the stride's end; at t_min, the middle t and t_max, both posting orders.
-  Die 0's read must complete TIMEOUT, die 1's SUCCESS (data checked) or CHAN_RESET; for
-  both reads every sector's host bytes must be either the model's data or the untouched
-  fill pattern. Both dies then serve a read. Fails when no round cut die 1's read. Not
+  Die 0's read must complete TIMEOUT with one array read of its page; every round must
+  send FFh to die 1 (the flush landed). A read the flush cuts is issued again up to
+  REG_RECOV_CTRL.reissue_max times (must read 2, its reset value), so die 1's read must
+  complete SUCCESS with every sector's data in host memory and at most reissue_max
+  re-issues (REG_STAT_REISSUE over the round), or CHAN_RESET after exactly reissue_max;
+  its array reads of the page are at most one more than its re-issues. A round counts die
+  1's read as cut when REG_STAT_REISSUE advanced or it completed CHAN_RESET. For die 0's
+  read every sector's host bytes must be either the model's data or the untouched fill
+  pattern. Both dies then serve a read. Fails when no round cut die 1's read, or no round
+  of some phase. Not
   controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
   0's sector; die 1's data phases interleave with it sector by sector).
 
@@ -542,11 +564,55 @@ at the first die's flush); ``die_offline`` fails as in boot (REG_DIE_OFFLINE ans
 PSLVERR, the neighbours' reads end CHAN_RESET, commands reach the busy die). None of the
 four has run against RTL with per-die recovery and offline dies.
 
+``read_merge``
+  On one idle die, each case after every earlier command completed. REG_READ_MERGE must
+  read 256 after reset. (a) The two planes of one page (blocks 2k and 2k + 1) posted in
+  one doorbell: one two-plane array read of both rows and a 32h on the die, no other
+  array read of either row. (b) Window 0: three lone reads give the base time from post
+  to the die's 00h (must be under 800 cycles). (c) Window 3,000: a lone read's post to
+  00h must lie between 3,000 and 3,000 plus the base time plus 400. (d) A lone read, then
+  a read of another page 1,200 cycles later: the first read's 00h must come after the
+  second post, within the base time plus 400 of it and before the window's end. (e) A
+  lone read, then its plane partner 1,200 cycles later: one two-plane read (32h), its 00h
+  after the partner's post.
+
+``cache_late``
+  tR 5,000 cycles, tADL 12,000 cycles (so a program's confirm comes well after the next
+  page's host copy and encoding could reach the sequencer), tCBSY 40, tRCBSY 30. (a) On
+  dies 1 and 0: page 0 of a block alone; once its 30h is on the die, page 1 is posted: a
+  31h and then a 3Fh must follow page 0's 30h, no further 30h, one array read of each
+  page, page 1 posted before page 0's tR ended. (b) On die dies_per_channel + 1 and on
+  die 1: page 0 of a fresh block alone; once its 80h is on the die, page 1: page 0
+  confirmed 15h, page 1 10h, page 0's confirm after page 1's post, no chain left open.
+  (c) On die 0 and die dies_per_channel + 1: as (b), with a read of another block posted
+  first in page 1's doorbell: no 15h, both pages confirmed 10h, the read's array read
+  before page 1's program, no suspend (suspend disabled). The programmed pages are read
+  back; the scoreboard checks every byte against the reference model.
+
+Re-issue, merge window and late-bound cache tests
+  Run on the integration tree with the sequencer's read re-issue, the read merge window
+  and the late-bound continuations, builds without coverage. Boot, ``make
+  top-boot-<run>``: ``read_merge`` and ``cache_late`` pass on seeds 1, 7, 13, 20, 25 and
+  33; ``flush_decode_phases`` and ``die_offline`` pass on seeds 1, 7 and 13
+  (``flush_decode_phases`` seed 1: 30 rounds, 15 with die 1's read cut, each re-issued
+  once and completed SUCCESS, three cut rounds in every phase, 240 sectors checked, none
+  wrong). In ``read_merge`` (boot) the base time from post to 00h was 108 to 127 cycles,
+  a lone read at a 3,000-cycle window reached 00h 3,085 to 3,128 cycles after its post,
+  and the read that waited ended its wait 91 to 130 cycles after the second read's post.
+  Datacenter, seed 1: ``read_merge`` (also seeds 7, 13, 20, 25, 33), ``cache_late`` and
+  ``die_offline`` pass, and ``flush_decode_phases`` passes (40 rounds, 20 with die 1's
+  read cut, each re-issued once and completed SUCCESS, four in every phase, 1,280 sectors
+  checked, none wrong). Not run: ``cache_late`` on seeds 7, 13, 20, 25 and 33 in
+  datacenter (started, not finished at the time of writing), ``flush_decode_phases`` and
+  ``die_offline`` on further datacenter seeds, the suspend-enabled variant of a read
+  closing a program chain, ``make test``. No planted bug was applied to check that the new
+  checks fail.
+
 Seeds
 -----
 
-Every top-level test runs on ``TOP_SEED`` (1); ``random`` also on 7, 13, 20, 25 and 33
-(``TOP_RANDOM_SEEDS``). The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
+Every top-level test runs on ``TOP_SEED`` (1); ``random``, ``read_merge`` and
+``cache_late`` also on 7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS``). The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
 bench runs every test on ``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and
 13 (``XOR_RANDOM_SEEDS``), as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on
 seed 1 (``FORMAL_SEED``).
