@@ -602,8 +602,8 @@ Re-issue, merge window and late-bound cache tests
   Datacenter, seed 1: ``read_merge`` (also seeds 7, 13, 20, 25, 33), ``cache_late`` and
   ``die_offline`` pass, and ``flush_decode_phases`` passes (40 rounds, 20 with die 1's
   read cut, each re-issued once and completed SUCCESS, four in every phase, 1,280 sectors
-  checked, none wrong). Not run: ``cache_late`` on seeds 7, 13, 20, 25 and 33 in
-  datacenter (started, not finished at the time of writing), ``flush_decode_phases`` and
+  checked, none wrong); ``cache_late`` also passes on seeds 7 and 13. Not run:
+  ``cache_late`` on seeds 20, 25 and 33 in datacenter (started, stopped unfinished), ``flush_decode_phases`` and
   ``die_offline`` on further datacenter seeds, the suspend-enabled variant of a read
   closing a program chain, ``make test``. No planted bug was applied to check that the new
   checks fail.
