@@ -104,6 +104,10 @@ TOP_TESTS_COMMON += xor_fields_refused
 TOP_TESTS_COMMON += die_timeout_local
 TOP_TESTS_COMMON += die_offline
 TOP_TESTS_COMMON += flush_decode_phases
+# The merge window and late-bound cache operations depend on the timing of the host path:
+# they also run on every seed of TOP_RANDOM_SEEDS.
+TOP_TESTS_COMMON += read_merge cache_late
+TOP_RANDOM_TESTS += read_merge cache_late
 TOP_TESTS_COMMON += slverr_after_retry
 TOP_TESTS_COMMON += fig_axi_writes
 # Late aborts, command-memory check bits, AXI time-outs, read re-issue, the recovery reset

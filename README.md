@@ -322,6 +322,7 @@ Tests that fail (listed in `dv/known_failures.txt`):
 - `top-datacenter-order_chain_collide`: sized for boot; in datacenter (32 dies, 64 blocks,
   1,344 commands of 16 KiB pages in three rounds) it outlasts the bench's 600,000-cycle
   watchdog (seeds 1 and 7, no other error), so it checks nothing there yet.
+Tests that fail (listed in `dv/known_failures.txt`): none.
 
 Data integrity, hangs and resources (found by reading the RTL or by probe tests,
 no failing test unless said):
