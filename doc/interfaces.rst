@@ -334,9 +334,9 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   neither in the tag table nor waiting to be consumed is held as pending for the tag's next
   descriptor. Firmware reuses a tag only after it has consumed the tag's completion and
   moved ``REG_CPL_HEAD`` past it, so a held abort always belongs to a descriptor posted
-  after the abort's tag was free. An abort that arrives while its command's completion is
-  queued but not yet written answers as an abort after the die executed the command (the
-  NAND result with ``abort_late``), as before.
+  after the abort's tag was free. In the RTL (``idn_fe_late``) an abort that arrives while
+  its command's completion is queued but not yet written is late too: counted in
+  ``REG_STAT_ABORT_LATE``, and that completion's ``abort_late`` bit is not set.
 * Command-memory check bits. The tag table, the scheduler-command payload memory and the
   descriptor buffers keep a SECDED code on every word (``idn_secded_enc``,
   ``idn_secded_dec``). A single-bit error is corrected on the read and pulses
@@ -347,7 +347,10 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   (a double-bit error in the word that holds the tag) completes nothing: it is dropped,
   reported in ``REG_DESC_ERR`` (ring and index) with ``ERR_CTRL_ECC``, and counted in
   ``REG_STAT_DESC_DROP``. Each protected memory names its storage instance in its unit
-  chapter, so that a test can flip a stored bit.
+  chapter, so that a test can flip a stored bit. In the RTL a double-bit error in a tag's
+  progress word can leave the tag busy for good (its job counts are lost), and one in its
+  static word gives a completion whose ring and index are not trusted (README, known
+  issues).
 * AXI response time-out. The DMA times every AXI transaction from its address handshake to
   its last read beat or its write response against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``,
   2A8h, core cycles, at least 256; reset 1,048,576). A transaction past it is ended by the
@@ -367,9 +370,11 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   ``regs.reissue_max`` times (``REG_RECOV_CTRL[3:0]``, reset 2), each time pulsing
   ``idn_regfile.reissue_i[c]`` for its channel (``REG_STAT_REISSUE``); a read cut more
   often completes ``ST_CHAN_RESET``. Programs and erases cut by a channel reset are not
-  re-issued and complete ``ST_CHAN_RESET``. A re-issued read keeps its tag, its frames and
-  its place in its block's order, and its host copies of sectors already delivered are
-  not repeated.
+  re-issued and complete ``ST_CHAN_RESET``. A re-issued read keeps its tag and its place in
+  its block's order, and its host copies of sectors already delivered are not repeated. In
+  the RTL the re-issue is decided by ``idn_recovery`` like a retry (same retry step, no
+  retry counted) and, like a retry, releases the cut attempt's frames and allocates new
+  ones.
 * Recovery reset command. With ``regs.reset_lun`` (``REG_RECOV_CTRL[8]``) a die's recovery
   reset after its time-out is RESET LUN (``OPC_RESET_LUN``, FAh, followed by the die's
   three row-address cycles), otherwise RESET (FFh). After any recovery reset of a die, with
