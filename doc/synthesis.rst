@@ -195,8 +195,22 @@ most 4, one run per target on one copy of the RTL tree; rerun the targets after 
 changes. Slack in picoseconds (core period 2,500 ps, host period 2,000 ps); paths from an
 input or to an output include the port delays of ``syn/idn.sdc``.
 
+On the tree of this README (the release with the late aborts, command-memory check bits,
+AXI response time-out, read re-issue, per-die frame credits and late-bound cache
+operations), two units were synthesized again, each by its own ``make
+synth-unit-<unit>`` (datacenter, ``NUM_CORES`` 4): the front end, 199,295 cells,
+35,641.5 um2, WC setup -222.8 ps from ``prog_credit_i[4]`` (the buffer manager's per-die
+program credit) into ``u_prog/list_head_q`` (the program park's die pick), WC
+register-to-register +72.2 ps (a tag-table macro into ``u_schedq/wr_cmd_q``), BC hold
+-18.1 ps into a scheduler-command macro pin; the PHY adapter, WC setup -27.8 ps on the
+port path ``regs_i[1362]`` to ``pop_ready_o``, register-to-register +780.7 ps, BC hold
++10.8 ps. Both fail; neither is fixed in the RTL. The DMA with the response time-out
+(before its time-out pulse was registered): WC setup +448.4 ps core, +752.8 ps host,
+register-to-register +1,000.9 ps, BC hold -21.9 ps into a macro pin. The other units
+were not rerun on this tree.
+
 Post-synthesis, datacenter configuration unit by unit, ``make synth`` (each unit by its
-own ``make synth-unit-<unit>``; measured on the tree of this change before this round's
+own ``make synth-unit-<unit>``; measured on an earlier tree before that tree's
 RTL merges, so rerun after them; ``NUM_CORES`` 2; ideal clocks, no wire parasitics, no
 buffering of high-fanout nets; the figures are those ``make syn-dc-table`` prints). Per
 unit: the worst setup slack at WC over its clock groups, the worst register-to-register

@@ -249,19 +249,19 @@ block's AXI and PHY ports.
 | `codec_t40_bytes_per_cycle` | 29.23 | >= 26 | codec-datacenter-throughput |
 | `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 323 | <= 400 | top-datacenter-fig_decode_latency |
 | `decode_latency_clean_cycles` (top, same end points) | 15 | <= 24 | top-datacenter-fig_decode_latency |
-| `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window) | 26.57 (26.15 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
-| `random_4k_dq_busy_percent` (lowest channel; data beats alone 86.26) | 86.48 | >= 80 | top-datacenter-fig_random_4k |
+| `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window) | 26.56 (26.08 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
+| `random_4k_dq_busy_percent` (lowest channel; data beats alone 86.27) | 86.49 | >= 80 | top-datacenter-fig_random_4k |
 | `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window; 25.57 completed, 24.12 first post to last completion) | 25.84 | >= 24 | top-datacenter-fig_program_2plane |
 | the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 25.78 | >= 24 | top-datacenter-fig_program_2plane |
 | `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` (writes: host-write saturation, every write ID counted; 15.56 on average over the steady window) | 32 / 16 | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_axi_writes |
 | `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
-| fault campaign, 28 kinds, two rounds each (boot) | no lost, duplicated, wrong or leaked item and no hang in any kind | all | test-top-boot |
+| fault campaign, 44 kinds, two rounds each (boot) and one (datacenter) | no lost, duplicated, wrong or leaked item and no hang in any kind but `rb_stuck_high` (both configurations, known issues) | all | test-top-boot, test-top-datacenter |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
-| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 50 of 50 tasks; 12 of 12 SVA benches | all | formal, formal-sim |
-| every datacenter unit synthesized, worst WC setup slack (tree before this release's RTL merges) | met in every unit but the PHY adapter (-1.6 ps) and the XOR unit (-1,763.8 ps, not in the top) | >= 0 | synth (doc/synthesis.rst) |
+| proofs (FIFO, stream register, arbiters, credit counter, free list with two-frame grants, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 53 of 53 tasks; 13 of 13 SVA benches | all | formal, formal-sim |
+| unit synthesis, worst WC setup slack (front end and PHY adapter on this tree; the other units on earlier trees) | front end -222.8 ps, PHY adapter -27.8 ps; on earlier trees every other unit met but the XOR unit (-1,763.8 ps, not in the top) | >= 0 | synth-unit-frontend, synth-unit-phy_adapter, synth (doc/synthesis.rst) |
 | `codec_nand2_gates_per_gbps` (four codec units over 94.18 Gb/s, previous release's tree) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
-| coverage, boot: line / branch / cover-point bins at goal (previous release's tree) | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
-| mutants killed (of 30; one waived as equivalent; previous release's tree) | 29 | >= 28 | mutants |
+| coverage, boot: line / branch / cover-point bins at goal (an earlier tree; not run on this one) | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
+| mutants killed (of 30, the draw of this release; two waived as equivalent) | 24 | >= 28 | mutants (`-o mutants-check`) |
 | test runs passing (known failures listed below) | 185 of 187 runs; 2 known failures | all | test |
 | CI (`.ci/run`, 8 cores) | 1,251 s (compiler cache warm from earlier builds) | aim 600 s for lint, test, elab | .ci/run |
 
@@ -280,8 +280,8 @@ declared figure that is not printed, and on a figure past its target that is not
 What stands between this tree and release 1.0: XOR parity at the top, copyback,
 2 KiB sectors over GF(2^15), per-ring bandwidth regulators and eight beats per cycle at
 the PHY interface (the next release's features, not built except the XOR unit on its
-own bench); the figures and failing tests below; the sign-off runs not made on this tree
-(coverage, mutants, layout, gate level).
+own bench); the figures, failing tests and hangs below; the sign-off runs not made on this
+tree (coverage, mutants at target, layout, gate level).
 
 Figures below their targets:
 - `wrr_share_error_percent` 25.00 % (datacenter) and 100.00 % (boot, printed, not gated)
@@ -295,42 +295,51 @@ Figures below their targets:
   `make synth-units`, on the tree of the previous release): the four Chien engines' grouped
   basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
   restructured; the figure counts four codec units only.
+- `make mutants`: 24 of 30 killed on this tree (target 28), so it is not in the CI
+  command; m13 and m16 are waived (equivalent, reasons in the table); m07 (die-queue
+  pass-count saturation) is unreachable by reading, its induction proof unfinished; m08
+  (PHY guard stop during a flush) changes only which sectors a re-issue reads again; m23
+  (block-order predecessor select) needs an insert and a chain event in one cycle, which
+  `order_chain_collide` does not produce; m12's line went with the top's program-credit
+  logic (it stays in the table, unmatched, so the table check fails) (doc/test_plan.rst,
+  "Mutants"; `make -k -j3 -o mutants-check mutants`, 13 min).
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-flush_decode_phases`: the neighbour's read that the flush cuts is now issued
-  again (doc/recovery.rst, "What a flushed operation becomes") and completes SUCCESS with
-  its data, so no round ends with the CHAN_RESET completion the test counts as a cut; the
-  datacenter run was not made and is expected to fail the same way.
-- `top-boot-cache_program`: a two-plane cache program does not run in boot. A chain is
-  decided when its first pair is dispatched, so a two-plane chain needs four programs
-  queued at an idle die: all four of boot's frames, where programs not yet dispatched may
-  hold two (not built: a frame request that may use the read reserve for a chain, and a
-  die queue that waits up to `merge_wait` for the next page's pair).
-- `top-datacenter-cache_program`: dies 0 (a one-plane chain on a plane-1 block with a FAIL
-  injected on its second page) and 2 formed no cache program whose data-in overlapped a
-  running program:
-  the die scheduler sets `cache_next` when an operation is dispatched, so a page that
-  reaches the die's queue later goes alone.
-- `top-boot-faults_axi_no_response_read`, `top-datacenter-faults_axi_no_response_read`:
-  there is no AXI response time-out, so a program
-  whose host data reads are never answered waits until the bench releases them and
-  completes `ST_SUCCESS`, not `ST_AXI_TIMEOUT`.
+- `top-boot-cache_program` and `top-datacenter-cache_program`: the two-plane dies of the
+  test form no cache program (the one-plane dies do). A two-plane chain needs the next
+  pair's data in the buffer, encoded, before the running pair's confirm: four program
+  frames of one die at once, where a die's programs not yet through data-in hold at most
+  `prog_die_frames` (2) frames (in boot also the program pool of two, the other two
+  frames being the read share, never borrowed). Program frames are returned per plane at
+  the end of data-in, not sector by sector. On the die scheduler's change alone, before
+  the per-die frame credits merged, both passed.
 - `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
-  polling, a read whose die's R/B is stuck high
-  is read while the die is still busy (no status read before the data-out) and completes
-  `ST_UNCORRECTABLE`; the faults and recovery chapter gives no outcome for this fault.
+  polling, a read whose die's R/B is stuck high is read while the die is still busy (no
+  status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
+  flash; the faults and recovery chapter gives no outcome for this fault.
 - `top-datacenter-order_chain_collide`: sized for boot; in datacenter (32 dies, 64 blocks,
   1,344 commands of 16 KiB pages in three rounds) it outlasts the bench's 600,000-cycle
   watchdog (seeds 1 and 7, no other error), so it checks nothing there yet.
-Tests that fail (listed in `dv/known_failures.txt`): none.
+- `top-boot-random_full-s307` (not in `make test`; `make random-20`): on the tree before
+  this release's suspend change the block sent a program or erase to a die whose suspended
+  program or erase it never resumed (the suspended operation lost); seeds 1 and 2, which
+  failed the same way there, pass on this tree; the 20 seeds were not rerun here.
 
-Data integrity, hangs and resources (found by reading the RTL or by probe tests,
-no failing test unless said):
-- A late abort (written after its command's completion was queued, before firmware reaped
-  it) is held as pending for the tag and aborts that tag's next descriptor. Firmware that
-  sees a completion that is neither `ST_ABORTED` nor flagged `abort_late` for a tag it
-  aborted must treat the abort as pending (doc/units/frontend.rst); there is no register to
-  cancel a pending abort.
+Data integrity, hangs and resources (found by reading the RTL, by probe tests or by the
+engineers' hand-back runs; no failing test unless said):
+- A double-bit error in a tag's progress word (tag table) can keep that tag busy for good:
+  the command's outstanding-job counts are lost, so it never drains (a throwaway probe in
+  boot left all 16 tags stuck). Firmware sees `ERR_CTRL_ECC` and must reset the block;
+  the contract's "every resource returned once" is not met for this word.
+- A double-bit error in a tag's static word gives an `ST_CTRL_ECC` completion whose ring
+  and descriptor index come from the corrupted word (only the tag is trusted); an
+  `EVT_INIT` with such a word still pushes its scheduler command, which the list unit
+  drops.
+- An AXI ID whose late response never comes stays reserved; an engine whose IDs are all
+  held that way issues nothing more. The address and W-channel ready waits (AWREADY,
+  ARREADY, WREADY) are not timed: a host that stops taking W beats stops the write engine.
+- An abort that arrives after its command's completion is queued, before it is written,
+  counts as late (`REG_STAT_ABORT_LATE`); that completion's `abort_late` bit is not set.
 - Block order: a reset is not ordered against older commands of its die that are not yet
   handed to the die scheduler (programs waiting for host data): a reset is no fence for
   older commands (doc/units/frontend.rst). A program or erase behind a read of its block
@@ -345,86 +354,78 @@ no failing test unless said):
 - While AXI write responses are held, a data-write job in the front end's DMA job register,
   behind one waiting in the DMA's address stage for a data ID, keeps a completion write
   behind it in the front end's merge (a wait on the host bounded by the AXI time-out, not a
-  cycle; a completion inside the DMA passes the waiting data write), and a die's data-out
+  cycle; inside the DMA a completion passes the waiting data write), and a die's data-out
   stops behind the read data waiting to be written.
+- Frame credits: a request the credit unit has taken and that waits for frames holds up
+  every request behind it until a frame returns; the front end takes one program at a
+  time, so one waiting for pool room or a free frame holds up programs of other dies.
 - A sector waiting for a solver holds its lane's syndrome output, so it blocks the other
   channel of that lane (a channel's own sectors stay in order).
 - A bus fault that persists makes every recovery poll of its channel fail, so every die of
   the channel goes offline; they come back only through `REG_DIE_ONLINE`, which gives no
   completion when the die stays offline (firmware times `t_rst` plus `timeout_misc`).
 - A read re-issued after a channel reset does not keep the cut attempt's frames: they are
-  released and the sequencer allocates new ones after tR, as for a retry. The re-issue of
-  part of a mask, RESET LUN (the die model has no FAh) and a program or erase that ends in
-  the suspend latency (the die model has no such case) are built but reached by no
-  committed test, only by throwaway runs (doc/units/recovery.rst, doc/units/chan_seq.rst).
-- Suspend: a program or erase that ends within a few cycles of the suspend command
-  reaching the die still gets the command; the die ignores it and the status read that
-  follows completes the operation with its own result, without a resume.
-- The tag table, the scheduler-command payload RAM, the descriptor buffers and the XOR
-  accumulators carry no check bits; there is no AXI response time-out. The fault campaign
-  has no kind for bit errors in the tag table or descriptor buffers, nor for an AXI write
-  that is never answered.
-- The fault campaign at 1,000 rounds per kind (`make faults`) was run on this tree for 8
-  of its 44 kinds in boot (each clean), none in datacenter; CI runs two rounds per kind in
-  boot and one in datacenter (doc/test_plan.rst, "Results").
-  accumulators carry no check bits.
-- The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
-  CI runs two rounds per kind in boot, datacenter none. On the previous release's tree 19
-  of 28 kinds were run at 1,000 rounds (doc/test_plan.rst, "Results").
+  released and new ones allocated after tR, as for a retry. No test reaches a read cut
+  more often than `reissue_max` (every cut read in `flush_decode_phases` succeeded on its
+  first re-issue), nor a re-issue cut during its data-out.
+- Cache programs are at most two pages long: a continuation's successor waits for the done
+  of the op before it, which comes after that continuation's confirm. A late continuation
+  that reaches the sequencer after the decision point runs as a plain operation.
+- Suspend: when the first status byte after a suspend already shows `SR_RDY` high and
+  `SR_ARDY` low, the read waits one more poll interval.
+- The XOR accumulators carry no check bits (the XOR unit is not in the top).
+- The fault campaign at 1,000 rounds per kind (`make faults`) was run on the campaign's
+  own branch for 8 of its 44 kinds in boot (each clean), none in datacenter, and not on the
+  merged tree; CI runs two rounds per kind in boot and one in datacenter
+  (doc/test_plan.rst, "Results"). No kind injects bit errors in the tag table or
+  descriptor buffers (the directed test `ctrl_ecc` does), nor an AXI write that is never
+  answered (the directed test `axi_timeout` does).
 
 Timing, area and sign-off:
-- Unit synthesis of every datacenter unit (`make synth`, doc/synthesis.rst) was run on
-  the tree before this release's RTL merges: every unit meets WC setup at its clock except
-  the PHY adapter (-1.6 ps, the combinational `flush_i` to `pop_ready_o` port path of
-  `idn_phy_guard`, `idn_phy_rx`, `idn_phy_tx`) and the XOR unit (-1,763.8 ps, not in the
-  top: the accumulator address add drives 88 register-file macros in one cycle); BC hold
-  before the clock tree fails by up to -21.9 ps into macro data pins of the front end,
-  buffer manager, DMA, correction unit and XOR unit (left to the flow's hold repair after
-  the clock tree, not run). Rerun on this release's tree before the codec and
-  sequencing fixes merged last: the front end (with the block-order unit) 167,912 cells,
-  +215.8 ps WC setup, -18.3 ps BC hold into a macro pin; the PHY adapter -27.8 ps WC setup
-  on the combinational port path from a register field (`regs_i`) to `pop_ready_o` (`make
-  synth-unit-frontend`, `make synth-unit-phy_adapter`; not fixed in the RTL).
-  Not timed: the new block-order unit's 256 parallel compares and 256-bit search, the
-  abort queue's 256-bit round robin, the codec's dispatch by class (decided from the
-  adapters' job-queue heads), and paths between units.
+- Unit synthesis (`make synth`, doc/synthesis.rst): on this tree the PHY adapter misses WC
+  setup by -27.8 ps on the combinational port path from a register field (`regs_i`) to
+  `pop_ready_o` (`make synth-unit-phy_adapter`; register-to-register +780.7 ps, BC hold
+  +10.8 ps); not fixed in the RTL. The front end (199,295 cells, 35,642 um2) misses WC setup by
+  -222.8 ps on the path from the buffer manager's per-die program credit (`prog_credit_i`)
+  through the program park's die pick into its list-head registers (`make
+  synth-unit-frontend`; register-to-register +72.2 ps, the worst from a tag-table macro
+  into the scheduler-command write register; BC hold -18.1 ps into a macro pin before the
+  clock tree); not fixed in the RTL. The other units were synthesized on
+  earlier trees only: the DMA with the time-out (before its output register) +448.4 ps
+  core, +752.8 ps host WC setup, BC hold -21.9 ps into a macro pin; before this release's
+  merges every other unit met WC setup except the XOR unit (-1,763.8 ps, not in the top);
+  BC hold before the clock tree fails by up to -21.9 ps into macro data pins (left to the
+  flow's hold repair after the clock tree, not run). Not timed: the die scheduler with the
+  late cache offers and read merge window, the sequencer with this release's recovery
+  changes, the buffer manager's credit unit, the front end's re-issue population count,
+  and paths between units.
 - `make pnr`: two boot codec units laid out clean (`idn_bch_encsyn` +506.4 ps WC setup,
-  +17.0 ps BC hold; `idn_chien` +1,127.5 / +19.4 ps, no router violation), on the tree
-  before this release's RTL merges; the buffer manager was stopped in detailed routing;
-  the other boot units were not laid out. `make gate-boot-test` did not finish on the
-  previous release's tree; `make gate-boot-reset` was not rerun.
-- `make mutants` misses its target and is therefore not in the CI command: on the
-  integrated tree 24 of the 30 mutants of the new draw are killed (target 28); m13 and m16
-  are waived (equivalent, reasons in the table); m07 (die-queue pass-count saturation) is
-  unreachable by reading, its induction proof unfinished; m08 (PHY guard stop during a
-  flush) changes only which sectors a re-issue reads again; m23 (block-order predecessor
-  select) needs an insert and a chain event in one cycle, which `order_chain_collide` does
-  not produce; m12's line went with the program-credit logic of the top (the mutant stays
-  in the table, unmatched, so the table check fails) (doc/test_plan.rst, "Mutants";
-  `make -k -j3 -o mutants-check mutants`, 13 min).
+  +17.0 ps BC hold; `idn_chien` +1,127.5 / +19.4 ps, no router violation), on an earlier
+  tree; the other boot units were not laid out. `make gate-boot-test` did not finish on an
+  earlier tree; `make gate-boot-reset` was not rerun.
 - `make coverage` is not in the CI run and was not run on this tree: line and branch
   coverage of both configurations and the new cover points (four bins counted by probes
   bound into the solver pool, the die contexts and the tag table, 15h and 78h) are
-  unmeasured, and so is its cost in CI.
-- `random_full` fails on some seeds in boot (listed in dv/known_failures.txt): the block
-  sends a program or erase to a die whose suspended program or erase it never resumed,
-  and the suspended operation is lost (reads of its block find it erased); seen with and
-  without the PHY's transmit-credit delay. Which seeds fail moves with the model build.
-  Datacenter runs of `random_full` did not finish on this tree.
+  unmeasured, and so is their cost in CI; single boot runs hit every new bin but
+  `suspend_near_timeout`.
+- `random_full` (`make random-20`) did not finish in datacenter (a run was stopped after
+  35 minutes on a loaded machine), so `make test` runs it in boot only (4 seeds).
+- Style: `idn_frontend.sv` (982 lines), `idn_dma_wr.sv` (928), `idn_sched_dieq.sv` (823),
+  `idn_seq_die_flow.sv` (737), `idn_dma_rd.sv` (728), `idn_fe_flow.sv` (728) are past the
+  coding standard's split guideline of about 600 lines of logic; the DMA's job tables,
+  response queues and time-out handling are the same logic in `idn_dma_rd` and
+  `idn_dma_wr`, not one shared cell; `idn_test_faults.svh` is about 800 lines.
 - The SECDED code at the datacenter width is proved in three parts; that they compose to
-  the whole property is argued in doc/formal.rst, not machine-checked.
+  the whole property is argued in doc/formal.rst, not machine-checked. The frame-credit
+  proof covers grants, credits and bounded passing on a reduced model with the free
+  list's proved contract; cycle bounds on waits are checked in the bench only.
 - Over-built for boot (doc/synthesis.rst): the PHY adapter's queues are sized by fixed
-  latency constants, and the die queues carry per-die select logic; the boot top is about
-  305,700 cells.
-- The DMA's job tables and response queues are the same logic in
-  `idn_dma_rd` and `idn_dma_wr`, not one shared cell.
-- Sequencer: the die time-out counters have no shared prescaler; a continuation of a cache
-  read waits for its predecessor's completion. Read pages move the whole stride sized for
-  t = 72 (the stride tail past a t = 40 codeword included); programs are packed.
-- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 1,251 s on 8 cores with the
-  compiler cache warm from earlier builds (627 s on the previous release's tree), against
-  an aim of ten minutes for lint, test and elab; the datacenter `flush_decode_phases` and
-  figure runs are its longest. It was not measured on two cores.
+  latency constants, and the die queues carry per-die select logic; the boot top was about
+  305,700 cells on an earlier tree.
+- Sequencer: the die time-out counters have no shared prescaler. Read pages move the whole
+  stride sized for t = 72 (the stride tail past a t = 40 codeword included); programs are
+  packed.
+- CI_TIME_NOTE
 
 ## Documents
 
