@@ -207,7 +207,9 @@ seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33). The broadened random test `rand
 entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20
 named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a datacenter
 run was stopped after 35 minutes without ending), on all 20 in both configurations in
-`make random-20`. `make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
+`make random-20`. The fault campaign (44 kinds, `doc/test_plan.rst`) runs in `make test`,
+each kind in a simulation of its own: two rounds per kind in boot, one in datacenter.
+`make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
 each applied to a copy and run against its test) is a target of its own, not in the test
 command while it misses its target (known issues).
 
@@ -233,7 +235,10 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 Measured by the CI command (`.ci/run`: `make lint test elab formal formal-sim`, Verilator
 5.052; top-level tests seed 1, codec bench seed 7) on the development machine, on the tree
-of this README unless the line says otherwise. Targets are the requirements' figures; the
+of this README unless the line says otherwise (the CI run was made on this tree before its
+last documentation commits and before one known-failure line, for a test that passes, was
+removed; the test summary was recomputed from that run's results with this tree's list).
+Targets are the requirements' figures; the
 figures each test must print and their targets are in `dv/figures.txt`, and `make test`
 fails on a figure past its target unless `dv/known_failures.txt` lists it. The throughput
 windows are steady state as doc/test_plan.rst ("Figures") defines them, counted at the
@@ -262,8 +267,8 @@ block's AXI and PHY ports.
 | `codec_nand2_gates_per_gbps` (four codec units over 94.18 Gb/s, previous release's tree) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
 | coverage, boot: line / branch / cover-point bins at goal (an earlier tree; not run on this one) | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
 | mutants killed (of 30, the draw of this release; two waived as equivalent) | 24 | >= 28 | mutants (`-o mutants-check`) |
-| test runs passing (known failures listed below) | 185 of 187 runs; 2 known failures | all | test |
-| CI (`.ci/run`, 8 cores) | 1,251 s (compiler cache warm from earlier builds) | aim 600 s for lint, test, elab | .ci/run |
+| test runs passing (known failures listed below) | 318 of 323 runs; 5 known failures | all | test |
+| CI (`.ci/run`, 8 cores) | 3,185 s (compiler cache warm from earlier builds) | aim 1,800 s for lint, test, elab, coverage, formal, mutants | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -425,7 +430,12 @@ Timing, area and sign-off:
 - Sequencer: the die time-out counters have no shared prescaler. Read pages move the whole
   stride sized for t = 72 (the stride tail past a t = 40 codeword included); programs are
   packed.
-- CI_TIME_NOTE
+- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 3,185 s on 8 cores with the
+  compiler cache warm from earlier builds (1,251 s on the previous release's tree), against
+  an aim of half an hour with coverage and mutants added; the datacenter runs dominate
+  (127 of them, the fault campaign's 44 kinds and the seeds of the timing-dependent tests
+  among them; `order_chain_collide`, `flush_decode_phases`, `cache_program` and the figure
+  runs are the longest). It was not measured on two cores.
 
 ## Documents
 
