@@ -643,8 +643,7 @@ Not run, and why
 * ``make gate-boot-test`` (the boot netlist of the run above under the top-level bench,
   ``smoke``): not finished. Its one run spent over 50 minutes in Verilator's elaboration
   of the netlist (305,700 cell instances, 3.2 GB, about 40 CPU minutes on the loaded
-  machine) without reaching the C++ compile, and was stopped at the end of the working
-  session; whether the netlist passes a top-level test is not known. The binds and the
+  machine) without reaching the C++ compile, and was stopped unfinished; whether the netlist passes a top-level test is not known. The binds and the
   bench under ``IDN_DV_GATE`` were not compiled against the netlist either. The tests
   that need the release probe or the buffer bit-flip injector cannot run at gate level.
 * At floorplan the boot top reports four unconstrained endpoints: the first flops of the

@@ -322,7 +322,7 @@ What exists and what does not
   ``failed_slot`` fails: after t+1 and t+2 errors, CRC-caught miscorrections and decoded
   erased-looking sectors above the threshold the slot holds flipped bits (1 to 4 bytes
   differ from the flash data), listed in ``dv/known_failures.txt``. The datacenter codec
-  tests were not run for this release (no datacenter build finished in the session).
+  tests were not run for this release (no datacenter build of it finished).
 * Seed 7, the ``rtl/codec`` that keeps the flash data in the slot of a failed sector, with
   the scoreboard comparing a failed sector's codeword with the received codeword: every
   test of both configurations passes (``make test-codec-boot``, ``make
