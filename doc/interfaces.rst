@@ -399,6 +399,71 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   ``reissue_i[num_channels]`` and ``axi_timeout_i`` are tied to zero at the top until their
   producers drive them.
 
+R/B cross-check, AXI stalls, command-memory copies, flush results and cache-program waits
+-------------------------------------------------------------------------------------------
+
+These rules, fields, ports and registers are fixed here before the units that produce and
+consume them are changed. The registers are in ``rtl/regs/idn_regs.rdl`` and
+``idn_enc_pkg``; the register file holds them and drives ``regs.cache_wait`` and
+``regs.rb_fault``.
+
+* R/B cross-check. R/B is trusted only where it agrees with the die's status register.
+  With R/B wired for the channel (``regs.rb_wired``) the sequencer reads the status once
+  when an operation's R/B shows ready at the first sample after ``t_wb`` (an array
+  operation is never that short, so this costs a status read only on a fault or a very
+  short cache busy), and once more before a time-out ends a busy wait on R/B. A status
+  showing the die busy while R/B shows ready (R/B stuck high), or showing it ready while
+  R/B still shows busy at the time-out (R/B stuck low), is an R/B fault: the sequencer
+  pulses ``rb_fault_o[d]`` (``idn_chan_seq``, one bit per die of its channel; the top
+  concatenates them per global die into ``idn_regfile.rb_fault_i``), which sets the die's
+  bit of ``REG_RB_FAULT`` (2C8h, write 1 to clear) and ``ERR_RB_FAULT`` (10). The
+  operation is then waited on by status polling and completes with the status it reads
+  (never ``ST_UNCORRECTABLE`` for data read while the die was busy, never a time-out for a
+  die that answered ready). While the die's bit of ``regs.rb_fault`` is set every
+  operation of that die is waited on by status polling, as if R/B were not wired.
+* AXI stalls. The DMA times each ready wait on the address and write-data channels
+  (``ARVALID`` without ``ARREADY``, ``AWVALID`` without ``AWREADY``, ``WVALID`` without
+  ``WREADY``) against ``regs.timeout_axi``. AXI forbids withdrawing a valid, so a wait past
+  it is not abandoned: it is reported, a pulse on ``idn_dma.axi_stall_o`` (bits
+  ``AXI_STALL_AR``, ``AXI_STALL_AW``, ``AXI_STALL_W``) that sets ``REG_AXI_STALL`` (2CCh,
+  write 1 to clear) and ``ERR_AXI_STALL`` (11). A job's wait for a free AXI ID (every ID
+  of its engine held, for instance by transfers whose late responses never came) is
+  bounded by the same register: a job that waited past it ends with ``resp`` SLVERR and
+  ``timeout`` set, like a transfer that timed out, and pulses ``AXI_STALL_RID`` or
+  ``AXI_STALL_WID``. So a host that never answers stops only the transfers it holds;
+  every other command ends, with ``ST_AXI_TIMEOUT``, and returns its resources.
+* Command-memory words that stay trusted. The tag table keeps every word that a command's
+  progress and identity depend on (its progress word: outstanding-job counts and state;
+  its static word: ring, descriptor index and command fields) so that a double-bit error
+  in one stored copy never leaves a tag busy for good and never gives a completion an
+  untrusted ring or index: a second copy in a memory of its own, each copy with its
+  SECDED code, the copy without an uncorrectable error used (a corrected or replaced word
+  pulses ``ctrl_ecc_fix_i``). Only an uncorrectable error in both copies ends the command
+  ``ST_CTRL_ECC``; its resources are then returned as for any command end.
+* Flush results. A decode sector of a read attempt that ends ``NST_FLUSHED`` is never that
+  read's result: whatever the codec answers for it (``SEC_PAIR_ERR`` while the adapter's
+  flush is in progress, or a discard) counts as not delivered, the re-issue reads it again,
+  and only a read cut more than ``reissue_max`` times completes ``ST_CHAN_RESET``.
+  ``ST_PAIR_ERROR`` and ``ERR_CODEC_PAIR`` are reserved for a pairing mismatch outside a
+  flush. Every step of a flush, the codec's answer to every reported sector included, is
+  bounded by ``timeout_misc`` and ends, past it, with ``ERR_FLUSH``.
+* Cache-program confirm wait. ``REG_CACHE_WAIT`` (2D0h, ``[15:0]`` core cycles, reset
+  4,096; 0 turns it off). The front end reports per global die a level ``prog_pend_o[d]``
+  (``idn_frontend``): the die has a program accepted and not yet handed to the die
+  scheduler (waiting for frame credit, host data or encoding); the die scheduler passes it
+  per channel to its sequencer (``idn_die_sched.prog_pend_o``, one bit per die of the
+  channel; ``idn_chan_seq.prog_pend_i``). A program (15h valid) whose next slot is empty
+  when its last plane's confirm is due, while its die's ``prog_pend`` is set, may wait up
+  to ``regs.cache_wait`` cycles for its continuation before the confirm is decided (15h if
+  it came, 10h otherwise); the wait holds the die, not the bus, and any other command to
+  the die, an abort or a flush ends it at once. With it a two-plane cache program forms in
+  both configurations without four program frames of one die at once.
+* ``ERR_RB_FAULT`` (10), ``ERR_AXI_STALL`` (11), ``ERR_BITS`` 12, the ``AXI_STALL_*`` bit
+  numbers and ``AXI_STALL_BITS``, the registers ``REG_RB_FAULT`` (2C8h), ``REG_AXI_STALL``
+  (2CCh) and ``REG_CACHE_WAIT`` (2D0h) and ``RST_CACHE_WAIT`` are in ``idn_enc_pkg``; the
+  register file's new inputs ``rb_fault_i[num_dies]`` and ``axi_stall_i[AXI_STALL_BITS]``
+  are tied to zero at the top until their producers drive them.
+
 Units and port lists
 --------------------
 

@@ -101,6 +101,14 @@ extern "C" {
 #define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_bp 9
 #define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_bw 1
 #define IDN_REGS__ERR_CAUSE__AXI_TIMEOUT_reset 0x0
+#define IDN_REGS__ERR_CAUSE__RB_FAULT_bm 0x400
+#define IDN_REGS__ERR_CAUSE__RB_FAULT_bp 10
+#define IDN_REGS__ERR_CAUSE__RB_FAULT_bw 1
+#define IDN_REGS__ERR_CAUSE__RB_FAULT_reset 0x0
+#define IDN_REGS__ERR_CAUSE__AXI_STALL_bm 0x800
+#define IDN_REGS__ERR_CAUSE__AXI_STALL_bp 11
+#define IDN_REGS__ERR_CAUSE__AXI_STALL_bw 1
+#define IDN_REGS__ERR_CAUSE__AXI_STALL_reset 0x0
 
 // reg - idn_regs::IRQ_STATUS
 #define IDN_REGS__IRQ_STATUS__CPL_bm 0x1
@@ -820,6 +828,40 @@ typedef struct __attribute__ ((__packed__)) {
 #define IDN_REGS__COUNTER_R_NAME_F1D4011E__COUNT_bw 32
 #define IDN_REGS__COUNTER_R_NAME_F1D4011E__COUNT_reset 0x0
 
+// reg - idn_regs::RB_FAULT
+#define IDN_REGS__RB_FAULT__DIES_bm 0xffffffff
+#define IDN_REGS__RB_FAULT__DIES_bp 0
+#define IDN_REGS__RB_FAULT__DIES_bw 32
+#define IDN_REGS__RB_FAULT__DIES_reset 0x0
+
+// reg - idn_regs::AXI_STALL
+#define IDN_REGS__AXI_STALL__AR_WAIT_bm 0x1
+#define IDN_REGS__AXI_STALL__AR_WAIT_bp 0
+#define IDN_REGS__AXI_STALL__AR_WAIT_bw 1
+#define IDN_REGS__AXI_STALL__AR_WAIT_reset 0x0
+#define IDN_REGS__AXI_STALL__AW_WAIT_bm 0x2
+#define IDN_REGS__AXI_STALL__AW_WAIT_bp 1
+#define IDN_REGS__AXI_STALL__AW_WAIT_bw 1
+#define IDN_REGS__AXI_STALL__AW_WAIT_reset 0x0
+#define IDN_REGS__AXI_STALL__W_WAIT_bm 0x4
+#define IDN_REGS__AXI_STALL__W_WAIT_bp 2
+#define IDN_REGS__AXI_STALL__W_WAIT_bw 1
+#define IDN_REGS__AXI_STALL__W_WAIT_reset 0x0
+#define IDN_REGS__AXI_STALL__RID_WAIT_bm 0x8
+#define IDN_REGS__AXI_STALL__RID_WAIT_bp 3
+#define IDN_REGS__AXI_STALL__RID_WAIT_bw 1
+#define IDN_REGS__AXI_STALL__RID_WAIT_reset 0x0
+#define IDN_REGS__AXI_STALL__WID_WAIT_bm 0x10
+#define IDN_REGS__AXI_STALL__WID_WAIT_bp 4
+#define IDN_REGS__AXI_STALL__WID_WAIT_bw 1
+#define IDN_REGS__AXI_STALL__WID_WAIT_reset 0x0
+
+// reg - idn_regs::CACHE_WAIT
+#define IDN_REGS__CACHE_WAIT__CYCLES_bm 0xffff
+#define IDN_REGS__CACHE_WAIT__CYCLES_bp 0
+#define IDN_REGS__CACHE_WAIT__CYCLES_bw 16
+#define IDN_REGS__CACHE_WAIT__CYCLES_reset 0x1000
+
 // addrmap - idn_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -924,10 +966,13 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t READ_MERGE;
     uint32_t STAT_REISSUE;
     uint32_t STAT_AXI_TIMEOUT;
+    uint32_t RB_FAULT;
+    uint32_t AXI_STALL;
+    uint32_t CACHE_WAIT;
 } idn_regs_t;
 
 
-static_assert(sizeof(idn_regs_t) == 0x2c8, "Packing error");
+static_assert(sizeof(idn_regs_t) == 0x2d4, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -341,6 +341,10 @@ package idn_enc_pkg;
   localparam logic [11:0] REG_READ_MERGE = 12'h2BC;  // [15:0] read plane-pair merge window
   localparam logic [11:0] REG_STAT_REISSUE = 12'h2C0;  // RO reads re-issued after a reset
   localparam logic [11:0] REG_STAT_AXI_TIMEOUT = 12'h2C4;  // RO AXI responses timed out
+  // R/B cross-check, host-bus stalls and the cache-program confirm wait.
+  localparam logic [11:0] REG_RB_FAULT = 12'h2C8;  // W1C bit d: die d's R/B disagreed with SR
+  localparam logic [11:0] REG_AXI_STALL = 12'h2CC;  // W1C AXI ready waits and IDs held too long
+  localparam logic [11:0] REG_CACHE_WAIT = 12'h2D0;  // [15:0] confirm wait for a continuation
 
   // Reset values of the registers added above (cycles at 400 MHz).
   localparam logic [15:0] RST_T_CS = 16'd8;
@@ -367,6 +371,7 @@ package idn_enc_pkg;
   localparam logic [31:0] MIN_TIMEOUT_AXI = 32'd256;  // writes below are clamped to this
   localparam logic [3:0] RST_REISSUE_MAX = 4'd2;
   localparam logic [15:0] RST_READ_MERGE_WAIT = 16'd256;
+  localparam logic [15:0] RST_CACHE_WAIT = 16'd4096;
 
   localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
 
@@ -387,7 +392,17 @@ package idn_enc_pkg;
   localparam int unsigned ERR_FLUSH = 7;  // a channel flush ended by its time-out
   localparam int unsigned ERR_CTRL_ECC = 8;  // uncorrectable error in a command memory
   localparam int unsigned ERR_AXI_TIMEOUT = 9;  // an AXI response did not come in time
-  localparam int unsigned ERR_BITS = 10;
+  localparam int unsigned ERR_RB_FAULT = 10;  // a die's R/B disagreed with its status register
+  localparam int unsigned ERR_AXI_STALL = 11;  // an AXI ready wait or ID wait past TIMEOUT_AXI
+  localparam int unsigned ERR_BITS = 12;
+
+  // AXI_STALL bits (sticky, write 1 to clear).
+  localparam int unsigned AXI_STALL_AR = 0;  // ARVALID held past TIMEOUT_AXI without ARREADY
+  localparam int unsigned AXI_STALL_AW = 1;  // AWVALID held past TIMEOUT_AXI without AWREADY
+  localparam int unsigned AXI_STALL_W = 2;  // WVALID held past TIMEOUT_AXI without WREADY
+  localparam int unsigned AXI_STALL_RID = 3;  // a read job waited past TIMEOUT_AXI for an ID
+  localparam int unsigned AXI_STALL_WID = 4;  // a write job waited past TIMEOUT_AXI for an ID
+  localparam int unsigned AXI_STALL_BITS = 5;
 
   // IRQ bits.
   localparam int unsigned IRQ_CPL = 0;
@@ -398,64 +413,66 @@ package idn_enc_pkg;
   // block is enabled; firmware changes timings and tables only while idle.
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                           enable;
-    logic                           scramble_en;
-    logic                           suspend_en;
-    logic                           poll_rb;
-    logic [15:0]                    erased_thresh;
-    logic [15:0]                    scramble_key;
-    logic [15:0]                    poll_interval;
-    logic [31:0]                    timeout_read;
-    logic [31:0]                    timeout_prog;
-    logic [31:0]                    timeout_erase;
-    logic [31:0]                    timeout_misc;
-    logic [15:0]                    t_wc;
-    logic [15:0]                    t_adl;
-    logic [15:0]                    t_whr;
-    logic [15:0]                    t_rhw;
-    logic [15:0]                    t_wb;
-    logic [15:0]                    t_ccs;
-    logic [15:0]                    t_rr;
-    logic [15:0]                    t_feat;
-    logic [15:0]                    t_dbsy;
-    logic [15:0]                    t_cs;
-    logic [15:0]                    t_ch;
-    logic [15:0]                    t_cals;
-    logic [15:0]                    t_calh;
-    logic [15:0]                    t_clr;
-    logic [15:0]                    t_ar;
-    logic [15:0]                    t_rpre;
-    logic [15:0]                    t_rpst;
-    logic [15:0]                    t_wpre;
-    logic [15:0]                    t_wpst;
-    logic [15:0]                    t_ceh;
-    logic [15:0]                    t_ww;
-    logic [15:0]                    t_rst;
-    logic [15:0]                    t_cbsy;
-    logic [15:0]                    t_rcbsy;
-    logic [7:0]                     rb_wired;
-    logic [3:0]                     suspend_max;
-    logic [15:0]                    resume_min;
-    logic [7:0]                     read_pass_max;
-    logic [15:0]                    merge_wait;
-    logic [15:0]                    read_merge_wait;
-    logic [31:0]                    timeout_axi;
-    logic [3:0]                     reissue_max;
-    logic                           reset_lun;
+    logic enable;
+    logic scramble_en;
+    logic suspend_en;
+    logic poll_rb;
+    logic [15:0] erased_thresh;
+    logic [15:0] scramble_key;
+    logic [15:0] poll_interval;
+    logic [31:0] timeout_read;
+    logic [31:0] timeout_prog;
+    logic [31:0] timeout_erase;
+    logic [31:0] timeout_misc;
+    logic [15:0] t_wc;
+    logic [15:0] t_adl;
+    logic [15:0] t_whr;
+    logic [15:0] t_rhw;
+    logic [15:0] t_wb;
+    logic [15:0] t_ccs;
+    logic [15:0] t_rr;
+    logic [15:0] t_feat;
+    logic [15:0] t_dbsy;
+    logic [15:0] t_cs;
+    logic [15:0] t_ch;
+    logic [15:0] t_cals;
+    logic [15:0] t_calh;
+    logic [15:0] t_clr;
+    logic [15:0] t_ar;
+    logic [15:0] t_rpre;
+    logic [15:0] t_rpst;
+    logic [15:0] t_wpre;
+    logic [15:0] t_wpst;
+    logic [15:0] t_ceh;
+    logic [15:0] t_ww;
+    logic [15:0] t_rst;
+    logic [15:0] t_cbsy;
+    logic [15:0] t_rcbsy;
+    logic [7:0] rb_wired;
+    logic [3:0] suspend_max;
+    logic [15:0] resume_min;
+    logic [7:0] read_pass_max;
+    logic [15:0] merge_wait;
+    logic [15:0] read_merge_wait;
+    logic [31:0] timeout_axi;
+    logic [3:0] reissue_max;
+    logic reset_lun;
+    logic [15:0] cache_wait;
+    logic [31:0] rb_fault;  // bit d: die d's R/B is not trusted (RB_FAULT)
     logic [3:0][HOST_ADDR_BITS-1:0] ring_base;
-    logic [3:0][3:0]                ring_size_log2;
-    logic [3:0][7:0]                ring_weight;
-    logic [HOST_ADDR_BITS-1:0]      cpl_base;
-    logic [3:0]                     cpl_size_log2;
-    logic [RING_IDX_BITS-1:0]       cpl_head;
-    logic [7:0]                     irq_coal_count;
-    logic [23:0]                    irq_coal_timeout;
-    logic [NUM_OPCODES-1:0][7:0]    opcode;
-    logic [NUM_OPCODES-1:0]         opcode_valid;
-    logic [7:0]                     retry_feat_addr;
-    logic                           retry_feat_valid;
-    logic [31:0]                    retry_default;
-    logic [15:0][31:0]              retry_table;
+    logic [3:0][3:0] ring_size_log2;
+    logic [3:0][7:0] ring_weight;
+    logic [HOST_ADDR_BITS-1:0] cpl_base;
+    logic [3:0] cpl_size_log2;
+    logic [RING_IDX_BITS-1:0] cpl_head;
+    logic [7:0] irq_coal_count;
+    logic [23:0] irq_coal_timeout;
+    logic [NUM_OPCODES-1:0][7:0] opcode;
+    logic [NUM_OPCODES-1:0] opcode_valid;
+    logic [7:0] retry_feat_addr;
+    logic retry_feat_valid;
+    logic [31:0] retry_default;
+    logic [15:0][31:0] retry_table;
   } idn_regs_t;
 
   // Pulses from the register file into the front end.

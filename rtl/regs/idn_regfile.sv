@@ -9,11 +9,12 @@
 // APB: zero wait states (PREADY high in every access phase); PSLVERR on an unmapped address.
 // Latency: a write takes effect the cycle after its access phase; reads are combinational.
 module idn_regfile #(
-    parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
-    parameter  type                   apb_req_t = logic,
-    parameter  type                   apb_rsp_t = logic,
-    localparam int unsigned           IDX_BITS  = idn_cfg_pkg::RING_IDX_BITS,
-    localparam int unsigned           NUM_DIES  = idn_cfg_pkg::num_dies(CFG)
+    parameter  idn_cfg_pkg::idn_cfg_t CFG            = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   apb_req_t      = logic,
+    parameter  type                   apb_rsp_t      = logic,
+    localparam int unsigned           IDX_BITS       = idn_cfg_pkg::RING_IDX_BITS,
+    localparam int unsigned           NUM_DIES       = idn_cfg_pkg::num_dies(CFG),
+    localparam int unsigned           AXI_STALL_BITS = idn_enc_pkg::AXI_STALL_BITS
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
@@ -52,6 +53,11 @@ module idn_regfile #(
     input  logic                        [                 7:0] desc_drop_i,
     input  logic                        [CFG.num_channels-1:0] reissue_i,
     input  logic                                               axi_timeout_i,
+    // Fault reports (pulses): a die whose R/B disagreed with its status register (per global
+    // die, from the sequencers); AXI ready waits and ID waits past TIMEOUT_AXI (the DMA,
+    // AXI_STALL bit order)
+    input  logic                        [        NUM_DIES-1:0] rb_fault_i,
+    input  logic                        [  AXI_STALL_BITS-1:0] axi_stall_i,
     // Interrupts (core domain, level)
     output logic                                               irq_cpl_o,
     output logic                                               irq_err_o
@@ -159,6 +165,7 @@ module idn_regfile #(
   rb_wired_reg_t                      wval_rb_wired;
   recov_ctrl_reg_t                    wval_recov;
   read_merge_reg_t                    wval_read_merge;
+  read_merge_reg_t                    wval_cache_wait;
 
   assign wval            = merge(rdata, wdata, wmask);
   assign w1c             = wdata & wmask;
@@ -179,6 +186,7 @@ module idn_regfile #(
   assign wval_rb_wired   = rb_wired_reg_t'(wval);
   assign wval_recov      = recov_ctrl_reg_t'(wval);
   assign wval_read_merge = read_merge_reg_t'(wval);
+  assign wval_cache_wait = read_merge_reg_t'(wval);
 
   // The reserved fields of a written value are not stored (they read as zero).
   logic unused_reserved;
@@ -201,7 +209,8 @@ module idn_regfile #(
     wval_rb_wired.zero,
     wval_recov.zero_hi,
     wval_recov.zero_lo,
-    wval_read_merge.zero
+    wval_read_merge.zero,
+    wval_cache_wait.zero
   };
 
   // Address classes: register arrays of consecutive words.
@@ -275,6 +284,7 @@ module idn_regfile #(
   sched_ctrl_reg_t                                            sched_ctrl_q;
   recov_ctrl_reg_t                                            recov_ctrl_q;
   logic              [              15:0]                     read_merge_q;
+  logic              [              15:0]                     cache_wait_q;
   logic              [     DATA_BITS-1:0]                     timeout_axi_q;
   logic              [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
   logic              [     NUM_RINGS-1:0][               3:0] ring_log2_q;
@@ -304,6 +314,8 @@ module idn_regfile #(
   logic                                                       wr_bus_timing;
   logic                                                       wr_timeout;
   logic                                                       wr_die_online;
+  logic                                                       wr_rb_fault;
+  logic                                                       wr_axi_stall;
 
   assign wr_err_cause    = wr && (addr == REG_ERR_CAUSE);
   assign wr_irq_status   = wr && (addr == REG_IRQ_STATUS);
@@ -319,6 +331,8 @@ module idn_regfile #(
   assign wr_bus_timing   = wr && in_bus_timing;
   assign wr_timeout      = wr && in_timeout;
   assign wr_die_online   = wr && (addr == REG_DIE_ONLINE);
+  assign wr_rb_fault     = wr && (addr == REG_RB_FAULT);
+  assign wr_axi_stall    = wr && (addr == REG_AXI_STALL);
 
   // A doorbell is accepted only with an index inside its ring.
   doorbell_reg_t                wdata_doorbell;
@@ -354,6 +368,7 @@ module idn_regfile #(
       sched_ctrl_q    <= '{merge_wait: RST_MERGE_WAIT, zero: '0, read_pass_max: RST_READ_PASS_MAX};
       recov_ctrl_q    <= '{zero_hi: '0, reset_lun: 1'b0, zero_lo: '0, reissue_max: RST_REISSUE_MAX};
       read_merge_q    <= RST_READ_MERGE_WAIT;
+      cache_wait_q    <= RST_CACHE_WAIT;
       timeout_axi_q   <= RST_TIMEOUT_AXI;
     end else if (wr) begin
       unique case (addr)
@@ -398,6 +413,7 @@ module idn_regfile #(
             reissue_max: wval_recov.reissue_max
         };
         REG_READ_MERGE: read_merge_q <= wval_read_merge.cycles;
+        REG_CACHE_WAIT: cache_wait_q <= wval_cache_wait.cycles;
         REG_TIMEOUT_AXI: timeout_axi_q <= (wval < MIN_TIMEOUT_AXI) ? MIN_TIMEOUT_AXI : wval;
         default: ;
       endcase
@@ -501,6 +517,27 @@ module idn_regfile #(
     end
     if (buf_ecc_err_i != '0) begin
       err_set[ERR_BUF_ECC] = 1'b1;
+    end
+    if (rb_fault_i != '0) begin
+      err_set[ERR_RB_FAULT] = 1'b1;
+    end
+    if (axi_stall_i != '0) begin
+      err_set[ERR_AXI_STALL] = 1'b1;
+    end
+  end
+
+  // RB_FAULT and AXI_STALL: sticky bits set by their pulses, cleared by writing 1 (a bit set
+  // in the cycle of its clear stays set).
+  logic [      NUM_DIES-1:0] rb_fault_q;
+  logic [AXI_STALL_BITS-1:0] axi_stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_fault_q  <= '0;
+      axi_stall_q <= '0;
+    end else begin
+      rb_fault_q  <= (rb_fault_q & ~(wr_rb_fault ? w1c[NUM_DIES-1:0] : '0)) | rb_fault_i;
+      axi_stall_q <= (axi_stall_q & ~(wr_axi_stall ? w1c[AXI_STALL_BITS-1:0] : '0)) | axi_stall_i;
     end
   end
 
@@ -650,6 +687,9 @@ module idn_regfile #(
         REG_READ_MERGE:       rdata = 32'(read_merge_q);
         REG_STAT_REISSUE:     rdata = stat_reissue;
         REG_STAT_AXI_TIMEOUT: rdata = stat_axi_timeout;
+        REG_RB_FAULT:         rdata = 32'(rb_fault_q);
+        REG_AXI_STALL:        rdata = 32'(axi_stall_q);
+        REG_CACHE_WAIT:       rdata = 32'(cache_wait_q);
         default:              mapped = 1'b0;
       endcase
     end
@@ -711,6 +751,8 @@ module idn_regfile #(
     regs_o.timeout_axi      = timeout_axi_q;
     regs_o.reissue_max      = recov_ctrl_q.reissue_max;
     regs_o.reset_lun        = recov_ctrl_q.reset_lun;
+    regs_o.cache_wait       = cache_wait_q;
+    regs_o.rb_fault         = 32'(rb_fault_q);
     regs_o.ring_base        = ring_base_q;
     regs_o.ring_size_log2   = ring_log2_q;
     regs_o.ring_weight      = ring_weight_q;

@@ -130,6 +130,14 @@ addrmap idn_regs {
               completed AXI_TIMEOUT, or the fetch or completion write was reported as an
               AXI error.";
     } axi_timeout[9:9] = 0;
+    field {
+      desc = "A die's R/B disagreed with its status register (RB_FAULT holds the dies): its
+              operations are waited on by status polling until the bit is cleared.";
+    } rb_fault[10:10] = 0;
+    field {
+      desc = "An AXI address or write-data ready wait, or a job's wait for a free AXI ID,
+              lasted past TIMEOUT_AXI (AXI_STALL holds which).";
+    } axi_stall[11:11] = 0;
   } ERR_CAUSE @ 0x010;
 
   reg {
@@ -596,4 +604,39 @@ addrmap idn_regs {
   STAT_REISSUE -> name = "Reads issued again after a channel reset cut them";
   counter_r STAT_AXI_TIMEOUT @ 0x2C4;
   STAT_AXI_TIMEOUT -> name = "AXI responses that did not come within TIMEOUT_AXI";
+
+  reg {
+    name = "R/B faults";
+    field {
+      onwrite = woclr;
+      hwset;
+      desc = "Bit d: die d's R/B disagreed with its status register (R/B ready while the
+              status showed the die busy, or R/B busy at a time-out while the status showed
+              it ready). While the bit is set the die's operations are waited on by status
+              polling; cleared by writing 1.";
+    } dies[31:0] = 0;
+  } RB_FAULT @ 0x2C8;
+
+  reg {
+    name = "AXI stalls";
+    desc = "Each bit is set by its event and cleared by writing 1. A ready wait is never
+            abandoned (AXI keeps VALID until the handshake); jobs that waited past
+            TIMEOUT_AXI for an ID end with a time-out.";
+    default onwrite = woclr;
+    default hwset;
+    field { desc = "ARVALID held past TIMEOUT_AXI without ARREADY."; } ar_wait[0:0] = 0;
+    field { desc = "AWVALID held past TIMEOUT_AXI without AWREADY."; } aw_wait[1:1] = 0;
+    field { desc = "WVALID held past TIMEOUT_AXI without WREADY."; } w_wait[2:2] = 0;
+    field { desc = "A read job waited past TIMEOUT_AXI for a free read ID."; } rid_wait[3:3] = 0;
+    field { desc = "A write job waited past TIMEOUT_AXI for a free write ID."; } wid_wait[4:4] = 0;
+  } AXI_STALL @ 0x2CC;
+
+  reg {
+    name = "Cache program wait";
+    field {
+      desc = "Core cycles the last plane's confirm of a program may wait for its cache
+              continuation while the die has a younger program accepted and not yet handed
+              to the die scheduler (0: no wait).";
+    } cycles[15:0] = 4096;
+  } CACHE_WAIT @ 0x2D0;
 };

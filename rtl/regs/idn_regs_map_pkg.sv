@@ -7,7 +7,7 @@ package idn_regs_map_pkg;
 
   localparam int unsigned MAP_ADDR_BITS = 12;
   localparam int unsigned MAP_DATA_BITS = 32;
-  localparam int unsigned NUM_MAP_REGS = 135;
+  localparam int unsigned NUM_MAP_REGS = 138;
 
   typedef struct packed {
     logic [MAP_ADDR_BITS-1:0] addr;
@@ -79,10 +79,10 @@ package idn_regs_map_pkg;
       '{
           12'h010,
           32'h00000000,
-          32'h000003FF,
-          32'h000003FF,
+          32'h00000FFF,
+          32'h00000FFF,
           32'h00000000,
-          32'h000003FF,
+          32'h00000FFF,
           32'h00000000,
           32'h00000000,
           32'h00000000,
@@ -1778,7 +1778,46 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      }  // STAT_AXI_TIMEOUT
+      },  // STAT_AXI_TIMEOUT
+      '{
+          12'h2C8,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'hFFFFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RB_FAULT
+      '{
+          12'h2CC,
+          32'h00000000,
+          32'h0000001F,
+          32'h0000001F,
+          32'h00000000,
+          32'h0000001F,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // AXI_STALL
+      '{
+          12'h2D0,
+          32'h00001000,
+          32'h0000FFFF,
+          32'h0000FFFF,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      }  // CACHE_WAIT
   };
 
   localparam string MAP_NAMES[NUM_MAP_REGS] = '{
@@ -1916,7 +1955,10 @@ package idn_regs_map_pkg;
       "STAT_DESC_DROP",
       "READ_MERGE",
       "STAT_REISSUE",
-      "STAT_AXI_TIMEOUT"
+      "STAT_AXI_TIMEOUT",
+      "RB_FAULT",
+      "AXI_STALL",
+      "CACHE_WAIT"
   };
 
 endpackage

@@ -166,7 +166,15 @@ module idn_top #(
   // per adapter), pulses.
   logic                        codec_pair_err;
   logic [          NUM_CH-1:0] phy_flush_timeout;
+  // Dies whose R/B disagreed with their status register (a pulse per global die, from the
+  // sequencers' rb_fault_o) and the DMA's AXI ready and ID waits past TIMEOUT_AXI
+  // (idn_dma.axi_stall_o, AXI_STALL bit order). Tied to zero until their producers drive
+  // them.
+  logic [   num_dies(CFG)-1:0] seq_rb_fault;
+  logic [  AXI_STALL_BITS-1:0] dma_axi_stall;
 
+  assign seq_rb_fault  = '0;
+  assign dma_axi_stall = '0;
 
   // A DMA transaction past its time-out is an error cause beside the front end's.
   always_comb begin
@@ -204,6 +212,8 @@ module idn_top #(
       .desc_drop_i     (fe_desc_drop),
       .reissue_i       (fe_reissue),
       .axi_timeout_i   (dma_axi_timeout),
+      .rb_fault_i      (seq_rb_fault),
+      .axi_stall_i     (dma_axi_stall),
       .irq_cpl_o       (irq_cpl_core),
       .irq_err_o       (irq_err_core)
   );
