@@ -432,14 +432,17 @@ consume them are changed. The registers are in ``rtl/regs/idn_regs.rdl`` and
   ``timeout`` set, like a transfer that timed out, and pulses ``AXI_STALL_RID`` or
   ``AXI_STALL_WID``. So a host that never answers stops only the transfers it holds;
   every other command ends, with ``ST_AXI_TIMEOUT``, and returns its resources.
-* Command-memory words that stay trusted. The tag table keeps every word that a command's
-  progress and identity depend on (its progress word: outstanding-job counts and state;
-  its static word: ring, descriptor index and command fields) so that a double-bit error
-  in one stored copy never leaves a tag busy for good and never gives a completion an
-  untrusted ring or index: a second copy in a memory of its own, each copy with its
-  SECDED code, the copy without an uncorrectable error used (a corrected or replaced word
-  pulses ``ctrl_ecc_fix_i``). Only an uncorrectable error in both copies ends the command
-  ``ST_CTRL_ECC``; its resources are then returned as for any command end.
+* Command-memory words that stay trusted. A double-bit error in one stored word of the tag
+  table never leaves a tag busy for good and never gives a completion an untrusted ring or
+  index. The tag table keeps a second copy, in a memory of its own and each copy with its
+  SECDED code, of every tag's progress word (outstanding-job counts and state) whole, and
+  of the fields of its static word that its completion carries (ring and descriptor
+  index); where one copy is uncorrectable the other is used and written back (a corrected
+  or replaced word pulses ``ctrl_ecc_fix_i``). A double-bit error in the rest of the
+  static word (address, scatter list, mask, metadata) ends the command ``ST_CTRL_ECC``
+  with the trusted ring and index, as does an uncorrectable error in both copies of a
+  word; every resource the command holds is then returned as for any command end, and an
+  event that arrives for the tag after that end is dropped.
 * Flush results. A decode sector of a read attempt that ends ``NST_FLUSHED`` is never that
   read's result: whatever the codec answers for it (``SEC_PAIR_ERR`` while the adapter's
   flush is in progress, or a discard) counts as not delivered, the re-issue reads it again,
