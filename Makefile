@@ -107,8 +107,20 @@ lint-format:
 	@$(call timed,$(VERIBLE_FMT) --flagfile=lint/verible.flags --verify --inplace \
 	  $(SV_SOURCES))
 
+# The driver builds as C99 and as C11, on the host and, freestanding, for the three
+# architectures whose barriers idn_driver.h gives (clang's targets; a missing clang fails).
+SW_CLANG   ?= $(firstword $(shell command -v clang-14 clang 2>/dev/null))
+SW_TARGETS := aarch64-linux-gnu riscv64-linux-gnu x86_64-linux-gnu
+SW_WARN    := -pedantic -Wall -Wextra -Werror
 lint-sw:
-	@$(call timed,gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/idn_driver.c)
+	@$(call timed,for std in c99 c11; do \
+	  gcc -std=$$std $(SW_WARN) -fsyntax-only sw/idn_driver.c || exit 1; \
+	  test -n "$(SW_CLANG)" || { echo "lint-sw: clang not found"; exit 1; }; \
+	  for t in $(SW_TARGETS); do \
+	    $(SW_CLANG) --target=$$t -ffreestanding -std=$$std $(SW_WARN) -fsyntax-only \
+	      sw/idn_driver.c || exit 1; \
+	  done; \
+	done)
 
 # --------------------------------------------------------------------------------------
 # regs: rtl/regs/gen_regs.py writes the C header, the register chapter's map, the IP-XACT

@@ -19,6 +19,19 @@ Deliverables
   ``idn_top_datacenter`` and ``idn_top_boot`` (no parameters).
 * ``sw/idn_regs.h`` (register map, descriptor and completion layouts) and
   ``sw/idn_driver.[ch]`` (a polled driver: ring set-up, submission, completion reaping).
+  The driver builds as C99 and C11 (``make lint-sw`` checks both, on the host and for
+  Arm A64, RISC-V and x86-64). Its two ordering points have defaults per architecture:
+  ``IDN_WMB`` (descriptor stores before the doorbell's register store: ``DSB ST``,
+  ``FENCE W,O``, ``SFENCE``) and ``IDN_RMB`` (a completion's phase-bit load before the
+  rest of it: ``DMB OSHLD``, ``FENCE R,R``, a compiler barrier on x86-64); another
+  architecture, or ring memory that is not coherent with the block's DMA, defines both
+  (with its cache maintenance). ``IDN_REG_WR32`` and ``IDN_REG_RD32`` give the register
+  accesses (volatile word accesses by default). The top-level test ``driver`` runs the
+  driver against the RTL: the bench's platform (``dv/top/idn_drv_plat.h``,
+  ``dv/top/idn_drv_dpi.cpp``) routes its register accesses to the APB agent and serves its
+  memory to the block's DMA, and a firmware program (``dv/top/idn_drv_prog.c``) brings the
+  block up with ``idn_init``, posts on the four rings with ``idn_submit``, reaps with
+  ``idn_poll`` past a wrap of the completion ring, and checks the data read back.
 
 Clocks and resets
 -----------------

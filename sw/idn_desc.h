@@ -26,12 +26,17 @@
 #define IDN_ST_RESET_FAIL       0x09u
 #define IDN_ST_CHAN_RESET       0x0Au
 #define IDN_ST_BUF_ECC          0x0Bu
+#define IDN_ST_XOR_ERROR        0x0Cu
+#define IDN_ST_DIE_OFFLINE      0x0Du
+#define IDN_ST_PAIR_ERROR       0x0Eu
+#define IDN_ST_CTRL_ECC         0x0Fu
 #define IDN_ST_BAD_OPCODE       0x10u
 #define IDN_ST_BAD_ADDRESS      0x11u
 #define IDN_ST_BAD_T            0x12u
 #define IDN_ST_BAD_MASK         0x13u
 #define IDN_ST_BAD_SGL          0x14u
 #define IDN_ST_TAG_BUSY         0x15u
+#define IDN_ST_AXI_TIMEOUT      0x20u
 
 #define IDN_SG_SEGMENTS         8u
 #define IDN_GRANULE_BYTES       64u
@@ -70,7 +75,13 @@ struct idn_cpl {
   uint32_t dw3;         /* [15:0] descriptor index in its ring */
 };
 
+/* Layout checks at compile time, in C11 and in C99 (a negative array size fails). */
+#if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L
 _Static_assert(sizeof(struct idn_desc) == 64, "descriptor is 64 bytes");
 _Static_assert(sizeof(struct idn_cpl) == 16, "completion is 16 bytes");
+#else
+typedef char idn_desc_is_64_bytes[(sizeof(struct idn_desc) == 64) ? 1 : -1];
+typedef char idn_cpl_is_16_bytes[(sizeof(struct idn_cpl) == 16) ? 1 : -1];
+#endif
 
 #endif /* IDN_DESC_H */

@@ -1,6 +1,7 @@
 /*
  * idn_driver.c: polled driver for Idaho-NFC (see idn_driver.h). No locking: one caller.
- * Registers are accessed as whole 32-bit words at the offsets of idn_regs_t.
+ * Registers are accessed as whole 32-bit words at the offsets of idn_regs_t, through
+ * IDN_REG_WR32 and IDN_REG_RD32 (idn_driver.h). Builds as C99 and as C11.
  */
 #include "idn_driver.h"
 
@@ -21,12 +22,12 @@
 
 static inline void wr32(struct idn_dev *dev, uint32_t off, uint32_t v)
 {
-  dev->regs[off / IDN_WORD_BYTES] = v;
+  IDN_REG_WR32(dev, off, v);
 }
 
 static inline uint32_t rd32(struct idn_dev *dev, uint32_t off)
 {
-  return dev->regs[off / IDN_WORD_BYTES];
+  return IDN_REG_RD32(dev, off);
 }
 
 static int log2_in_range(uint16_t log2_entries)

@@ -13,19 +13,49 @@
 #include "idn_regs.h"
 
 /*
- * Ordering between ring memory and the register window. IDN_WMB: descriptor stores before
- * the doorbell write that publishes them. IDN_RMB: the phase-bit load before the loads of
- * the rest of the completion. The defaults are C11 fences, which order normal memory only;
- * a platform whose device writes are posted or whose DMA is not coherent defines them as
- * its I/O barriers (for example a DSB or FENCE instruction) before including this header.
+ * Ordering between ring memory and the register window. IDN_WMB: the descriptor stores
+ * before the doorbell write (a device register store) that publishes them. IDN_RMB: the
+ * phase-bit load of a completion before the loads of the rest of it (all in DMA-coherent
+ * memory). A C11 fence orders normal memory only, not a store to a device register, so the
+ * defaults are the architectures' own barriers for these two cases:
+ *   Arm A64  WMB: DSB ST (stores complete before the device store); RMB: DMB OSHLD
+ *   RISC-V   WMB: FENCE W,O (memory stores before device output); RMB: FENCE R,R
+ *   x86-64   WMB: SFENCE; RMB: a compiler barrier (x86 keeps loads in program order)
+ * A platform whose ring memory is not coherent with the block's DMA, or another
+ * architecture, defines both (with its cache maintenance) before including this header;
+ * an architecture without a default and without a definition does not build.
  */
+#if !defined(IDN_WMB) || !defined(IDN_RMB)
+#if defined(__aarch64__)
+#define IDN_WMB_DEFAULT() __asm__ __volatile__("dsb st" ::: "memory")
+#define IDN_RMB_DEFAULT() __asm__ __volatile__("dmb oshld" ::: "memory")
+#elif defined(__riscv)
+#define IDN_WMB_DEFAULT() __asm__ __volatile__("fence w,o" ::: "memory")
+#define IDN_RMB_DEFAULT() __asm__ __volatile__("fence r,r" ::: "memory")
+#elif defined(__x86_64__) || defined(__i386__)
+#define IDN_WMB_DEFAULT() __asm__ __volatile__("sfence" ::: "memory")
+#define IDN_RMB_DEFAULT() __asm__ __volatile__("" ::: "memory")
+#else
+#error "idn_driver.h: define IDN_WMB and IDN_RMB for this architecture"
+#endif
+#endif
 #ifndef IDN_WMB
-#include <stdatomic.h>
-#define IDN_WMB() atomic_thread_fence(memory_order_release)
+#define IDN_WMB() IDN_WMB_DEFAULT()
 #endif
 #ifndef IDN_RMB
-#include <stdatomic.h>
-#define IDN_RMB() atomic_thread_fence(memory_order_acquire)
+#define IDN_RMB() IDN_RMB_DEFAULT()
+#endif
+
+/*
+ * Register access: whole 32-bit words at byte offset `off` of the register window. The
+ * defaults are volatile accesses through dev->regs; a platform that reaches the registers
+ * another way (a bus bridge, a simulator) defines both before including this header.
+ */
+#ifndef IDN_REG_WR32
+#define IDN_REG_WR32(dev, off, v) ((dev)->regs[(off) / 4u] = (v))
+#endif
+#ifndef IDN_REG_RD32
+#define IDN_REG_RD32(dev, off) ((dev)->regs[(off) / 4u])
 #endif
 
 /* Error codes (negative returns). */

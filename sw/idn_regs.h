@@ -9,7 +9,6 @@
 extern "C" {
 #endif
 #include <stdint.h>
-#include <assert.h>
 
 // reg - idn_regs::ID
 #define IDN_REGS__ID__VALUE_bm 0xffffffff
@@ -972,10 +971,12 @@ typedef struct __attribute__ ((__packed__)) {
 } idn_regs_t;
 
 
-static_assert(sizeof(idn_regs_t) == 0x2d4, "Packing error");
 
 #ifdef __cplusplus
 }
 #endif
+
+/* Layout check: the register struct spans the register map. */
+typedef char idn_regs_size_check[(sizeof(idn_regs_t) == 0x2d4) ? 1 : -1];
 
 #endif /* IDN_REGS_H */

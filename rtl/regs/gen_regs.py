@@ -240,12 +240,27 @@ def gen_map_rst(top):
         f.write("\n".join(out).rstrip("\n") + "\n")
 
 
+def add_size_check(rel, size):
+    """Insert a C99 compile-time check of sizeof(idn_regs_t) before the header's #endif."""
+    path = os.path.join(ROOT, rel)
+    with open(path, encoding="utf-8") as f:
+        text = f.read()
+    head, sep, tail = text.rpartition("#endif")
+    check = ("/* Layout check: the register struct spans the register map. */\n"
+             f"typedef char idn_regs_size_check[(sizeof(idn_regs_t) == {size:#x}) ? 1 : -1];\n\n")
+    with open(path, "w", encoding="utf-8") as f:
+        f.write(head + check + sep + tail)
+
+
 def main():
     rdlc = RDLCompiler()
     rdlc.compile_file(os.path.join(ROOT, RDL))
     top = rdlc.elaborate().top
     gen_pkg(top)
-    peakrdl("c-header", RDL, "-o", "sw/idn_regs.h", "--std", "gnu11")
+    # C99 output (the driver builds as C99 and C11); its layout check is a typedef that
+    # C99 accepts, in place of C11's static_assert.
+    peakrdl("c-header", RDL, "-o", "sw/idn_regs.h", "--std", "gnu99")
+    add_size_check("sw/idn_regs.h", top.size)
     prepend("sw/idn_regs.h", "/* {} */\n", NOTICE)
     gen_map_rst(top)
     os.makedirs(os.path.join(ROOT, os.path.dirname(IPXACT)), exist_ok=True)
