@@ -258,6 +258,8 @@ stuck read's plane partner joined, offline   die_offline               (directed
 late-bound cache read and cache program      cache_late                (directed)           exists #
 read closes an open program chain            cache_late                (directed)           exists #
 SLVERR armed after a retry has started       slverr_after_retry        cg_event.retry_feat  exists +
+the C driver brings the block up, posts,     driver                    (directed)           exists
+reaps by phase bit (DPI-C, APB agent)
 ============================================ ========================= ==================== =========
 
 \* Written from the specification for features that the RTL of this release does not

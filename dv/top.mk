@@ -72,6 +72,27 @@ TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv
   $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv \
   $(TOP_DV_DIR)/idn_dv_cov_probe.sv $(TOP_DV_DIR)/idn_dv_cmem_flip.sv
 
+# The C driver against the RTL (the test "driver", dv/top/idn_test_driver.svh): the driver
+# sw/idn_driver.c and the firmware program dv/top/idn_drv_prog.c, compiled as C99 with the
+# bench's platform header (register accesses to the APB agent), linked into every model
+# with the DPI-C bridge dv/top/idn_drv_dpi.cpp. TOP_DV_CSRCS is what a Verilator build of
+# the bench adds to its command line; TOP_DRV_OBJS its dependencies (Verilator's own
+# makefile does not relink for a changed object, so top_build removes the executable first).
+TOP_DRV_DIR    := $(BUILD)/top_drv
+TOP_DRV_CFLAGS := -std=c99 -pedantic -Wall -Wextra -Werror -O1 -I$(CURDIR)/sw \
+  -I$(CURDIR)/$(TOP_DV_DIR) -include $(CURDIR)/$(TOP_DV_DIR)/idn_drv_plat.h
+TOP_DRV_OBJS   := $(TOP_DRV_DIR)/idn_driver.o $(TOP_DRV_DIR)/idn_drv_prog.o
+TOP_DV_CSRCS    = $(abspath $(TOP_DRV_OBJS)) $(CURDIR)/$(TOP_DV_DIR)/idn_drv_dpi.cpp \
+  -CFLAGS -I$(CURDIR)/$(TOP_DV_DIR) -LDFLAGS -pthread
+
+$(TOP_DRV_DIR)/idn_driver.o: sw/idn_driver.c $(wildcard sw/*.h) $(TOP_DV_DIR)/idn_drv_plat.h
+	@mkdir -p $(@D)
+	$(CC) $(TOP_DRV_CFLAGS) -c -o $@ $<
+$(TOP_DRV_DIR)/idn_drv_prog.o: $(TOP_DV_DIR)/idn_drv_prog.c $(wildcard sw/*.h) \
+                               $(TOP_DV_DIR)/idn_drv_plat.h
+	@mkdir -p $(@D)
+	$(CC) $(TOP_DRV_CFLAGS) -c -o $@ $<
+
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
 # C++ files of the model: Verilator concatenates its output into this many compile units
@@ -110,6 +131,8 @@ TOP_TESTS_COMMON += read_merge cache_late
 TOP_RANDOM_TESTS += read_merge cache_late
 TOP_TESTS_COMMON += slverr_after_retry
 TOP_TESTS_COMMON += fig_axi_writes
+# The C driver (sw/) against the RTL through DPI-C.
+TOP_TESTS_COMMON += driver
 # Late aborts, command-memory check bits, AXI time-outs, read re-issue, the recovery reset
 # command and its retry default, suspend decided by status; the ones whose outcome rests
 # on timing also run on every seed of TOP_RANDOM_SEEDS.
@@ -172,10 +195,11 @@ TOP_RUN_NAMES = $(call top_run_names,$(1)) $(call XOR_RUN_NAMES,$(1))
 define top_build
 @mkdir -p $(1)
 @start=$$(date +%s); \
-$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj $(TOP_DV_SRCS) \
+$(VERILATOR) $(TOP_VFLAGS) $(TOP_EXTRA_VFLAGS) $(2) --Mdir $(1)/obj $(TOP_DV_SRCS) $(TOP_DV_CSRCS) \
   > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }; \
 echo "time: verilate $(1) $$(( $$(date +%s) - start )) s"
 @start=$$(date +%s); \
+rm -f $(1)/obj/Vidn_tb_top; \
 $(MAKE) --no-print-directory -C $(1)/obj -f Vidn_tb_top.mk OPT_FAST="$(TOP_OPT)" \
   OPT_SLOW="$(TOP_OPT_SLOW)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) >> $(1)/build.log 2>&1 \
   || { tail -40 $(1)/build.log; exit 1; }; \
@@ -187,7 +211,7 @@ endef
 # model of a configuration depends on its file list and what it names (top_f_deps).
 define top_build_rule
 $(BUILD)/top_$(1)$(2)/sim: $(call top_f_deps,$(1)) $(TOP_DV_SRCS) $(TOP_DV_INCS) \
-                           dv/coverage/coverage.vlt
+                           dv/coverage/coverage.vlt $(TOP_DRV_OBJS) $(TOP_DV_DIR)/idn_drv_dpi.cpp
 	$$(call top_build,$(BUILD)/top_$(1)$(2),-f rtl/idn_$(1).f \
 	  $(if $(filter boot,$(1)),+define+IDN_DV_BOOT) $(3))
 endef

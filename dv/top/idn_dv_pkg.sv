@@ -11,6 +11,7 @@ package idn_dv_pkg;
   `include "idn_crc32_ref.svh"
   `include "idn_scrambler_ref.svh"
   `include "idn_bch_ref.svh"
+  `include "idn_drv_dpi.svh"
   `include "idn_host_mem.svh"
   `include "idn_nand_timing.svh"
   `include "idn_cmd.svh"

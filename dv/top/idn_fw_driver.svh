@@ -91,15 +91,10 @@ class idn_fw_driver;
   // ---------------------------------------------------------------------------------------
   // Register programming.
   // ---------------------------------------------------------------------------------------
-  task configure();
-    logic [31:0] id;
-    reaper_on = 0;
-    model.scramble_en = scramble_en;
-    model.scramble_key = scramble_key;
-    model.erased_thresh = erased_thresh;
-    apb.read(REG_ID, id);
-    if (id != ID_VALUE)
-      idn_dv_log::error($sformatf("fw: REG_ID reads %h, expected %h", id, ID_VALUE));
+  // The board's part of the set-up (the flash's timings and time-outs, the erased
+  // threshold, the scrambler key, the poll interval), with the block disabled; the C
+  // driver's test runs it before the driver brings the block up.
+  task board_init();
     apb.write(REG_CTRL, 32'h0);
     apb.write(REG_ERASED_THRESH, erased_thresh);
     apb.write(REG_SCRAMBLE_KEY, 32'(scramble_key));
@@ -117,6 +112,18 @@ class idn_fw_driver;
     apb.write(REG_T_RR, tm.t_rr);
     apb.write(REG_T_FEAT, tm.t_feat);
     apb.write(REG_T_DBSY, tm.t_dbsy);
+  endtask
+
+  task configure();
+    logic [31:0] id;
+    reaper_on = 0;
+    model.scramble_en = scramble_en;
+    model.scramble_key = scramble_key;
+    model.erased_thresh = erased_thresh;
+    apb.read(REG_ID, id);
+    if (id != ID_VALUE)
+      idn_dv_log::error($sformatf("fw: REG_ID reads %h, expected %h", id, ID_VALUE));
+    board_init();
     for (int unsigned r = 0; r < 4; r++) begin
       mem.fill(ring_base(r), ring_size(r) * DESC_BYTES, 8'h00);
       apb.write(REG_RING_BASE + 12'(16 * r), ring_base(r) [31:0]);

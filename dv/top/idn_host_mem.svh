@@ -11,6 +11,9 @@
 // - with cpl_whole_check, that a completion's phase bit never becomes visible before the
 //   rest of its entry: bytes 4 to 15 must be visible already (from an earlier burst, written
 //   since the slot's previous phase change) or arrive in the same beat as the phase.
+// With ext_on, the bytes of [ext_lo, ext_hi) live in the C driver's memory (the DPI-C
+// platform of the driver test, idn_drv_dpi.cpp), so that the block's DMA and the C driver
+// see one memory; every other address stays here.
 class idn_host_mem;
   localparam int unsigned SLOT = 16;  // completion entry bytes
   localparam int unsigned PHASE_BYTE = 3;  // dword 0 bit 31
@@ -35,17 +38,27 @@ class idn_host_mem;
   longint unsigned cpl_lo = 0;  // completion writes: below cpl_hi (the data region)
   longint unsigned cpl_hi = 0;
 
+  bit ext_on;
+  longint unsigned ext_lo;
+  longint unsigned ext_hi;
+
+  function bit in_ext(longint unsigned addr);
+    return ext_on && addr >= ext_lo && addr < ext_hi;
+  endfunction
+
   function byte unsigned read8(longint unsigned addr);
+    if (in_ext(addr)) return idn_drv_mem_rd8(addr);
     if (mem.exists(addr)) return mem[addr];
     return 8'h00;
   endfunction
 
   function void write8(longint unsigned addr, byte unsigned value);
-    mem[addr] = value;
+    if (in_ext(addr)) idn_drv_mem_wr8(addr, value);
+    else mem[addr] = value;
   endfunction
 
   function void write_bytes(longint unsigned addr, const ref byte unsigned data[]);
-    foreach (data[i]) mem[addr+i] = data[i];
+    foreach (data[i]) write8(addr + i, data[i]);
   endfunction
 
   function void read_bytes(longint unsigned addr, int unsigned count, ref byte unsigned data[]);
@@ -58,7 +71,7 @@ class idn_host_mem;
   endfunction
 
   function void fill(longint unsigned addr, int unsigned count, byte unsigned value);
-    for (int unsigned i = 0; i < count; i++) mem[addr+i] = value;
+    for (int unsigned i = 0; i < count; i++) write8(addr + i, value);
   endfunction
 
   static function longint unsigned entry_key(int unsigned ring, int unsigned index,
@@ -117,7 +130,7 @@ class idn_host_mem;
         byte_seq[a]  = commit_seq;
         byte_beat[a] = beat[i];
       end
-      mem[a] = data[i];
+      write8(a, data[i]);
     end
     foreach (phase_beat[s]) phase_visible(s, phase_beat[s], cycle);
   endfunction
