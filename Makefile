@@ -182,7 +182,8 @@ include dv/formal/formal.mk
 # build in this order once the build is done: the longest runs (datacenter, 8 to 10 minutes
 # each at seed 1) come first, so that the short ones run beside them, not after them.
 TEST_RUNS_LONG := $(addprefix top-datacenter-,hol cache_program suspend_race)
-TEST_RUNS_ALL  := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS))
+TEST_RUNS_ALL  := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS)) \
+                  $(call top_macro_names,$(CONFIGS))
 TEST_RUNS := $(filter $(TEST_RUNS_LONG),$(TEST_RUNS_ALL)) \
              $(filter-out $(TEST_RUNS_LONG),$(TEST_RUNS_ALL))
 

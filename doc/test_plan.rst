@@ -260,6 +260,8 @@ read closes an open program chain            cache_late                (directed
 SLVERR armed after a retry has started       slverr_after_retry        cg_event.retry_feat  exists +
 the C driver brings the block up, posts,     driver                    (directed)           exists
 reaps by phase bit (DPI-C, APB agent)
+RAMs as taped out (ASAP7 macro tiling of     smoke, random,            (build _macro)       exists
+the RAM wrappers, macro models)              prog_read_errors
 ============================================ ========================= ==================== =========
 
 \* Written from the specification for features that the RTL of this release does not

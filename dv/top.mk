@@ -217,6 +217,17 @@ $(BUILD)/top_$(1)$(2)/sim: $(call top_f_deps,$(1)) $(TOP_DV_SRCS) $(TOP_DV_INCS)
 endef
 $(foreach c,$(CONFIGS),$(eval $(call top_build_rule,$(c),,)))
 $(foreach c,$(CONFIGS),$(eval $(call top_build_rule,$(c),_trace,$(TOP_TRACE_VFLAGS))))
+# The RAM configuration that is taped out: the same bench and file list with the RAM
+# wrappers' ASAP7 macro tiling (IDN_ASAP7_MACROS_SIM: arrays over 4,096 bits built from
+# the platform macros by idn_ram_1p_asap7 and idn_ram_2p_asap7) and the macro models of
+# rtl/common/tech/asap7, in build/top_<config>_macro/. make test runs TOP_MACRO_TESTS on it
+# in both configurations, as top-<config>_macro-<test> (not merged into make coverage).
+TOP_MACRO_TESTS  ?= smoke random prog_read_errors
+TOP_MACRO_MODELS := $(sort $(wildcard rtl/common/tech/asap7/*.sv))
+TOP_MACRO_VFLAGS := +define+IDN_ASAP7_MACROS_SIM $(TOP_MACRO_MODELS)
+$(foreach c,$(CONFIGS),$(eval $(call top_build_rule,$(c),_macro,$(TOP_MACRO_VFLAGS))))
+$(foreach c,$(CONFIGS),$(eval $(BUILD)/top_$(c)_macro/sim: $(TOP_MACRO_MODELS)))
+top_macro_names = $(foreach c,$(1),$(addprefix top-$(c)_macro-,$(TOP_MACRO_TESTS)))
 
 # $(1): configuration, $(2): run name (<test> or <test>-s<seed>), $(3): simulator. Writes
 # the result file; a failing test does not stop make (dv/summarize.py and test-top-<config>
@@ -257,6 +268,16 @@ test-top-$(1): $(call top_run_names,$(1))
 	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt $(call top_run_names,$(1))
 endef
 $(foreach c,$(CONFIGS),$(eval $(call top_cfg_rules,$(c))))
+
+# The macro-RAM runs of a configuration (the build above).
+define top_macro_rules
+$(TOP_RESULTS)/top-$(1)_macro-%.result: $(BUILD)/top_$(1)_macro/sim
+	@$$(call top_run,$(1)_macro,$$*,$(BUILD)/top_$(1)_macro/sim)
+
+$(call top_macro_names,$(1)): top-$(1)_macro-%: $(TOP_RESULTS)/top-$(1)_macro-%.result
+endef
+$(foreach c,$(CONFIGS),$(eval $(call top_macro_rules,$(c))))
+.PHONY: $(call top_macro_names,$(CONFIGS))
 
 # make random-20: random_full on all TOP_FULL_SEEDS in both configurations (outside CI).
 random-20: $(call top_full_names,$(CONFIGS))

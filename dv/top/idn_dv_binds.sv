@@ -114,6 +114,9 @@ bind idn_fe_tagtab idn_dv_cov_probe #(
     .val_i ('0)
 );
 
+// The bit-flip injectors reach into the RAM wrappers' behavioural arrays; a build with the
+// ASAP7 macro tiling (IDN_ASAP7_MACROS_SIM) has none, and its tests inject no flips.
+`ifndef IDN_ASAP7_MACROS_SIM
 bind idn_ram_1p idn_dv_buf_flip #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
@@ -127,4 +130,5 @@ bind idn_ram_2clk idn_dv_cmem_flip #(
     .wr_en_i  (wr_en_i),
     .wr_addr_i(32'(wr_addr_i))
 );
+`endif
 `endif
