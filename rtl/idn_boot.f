@@ -94,6 +94,7 @@ rtl/frontend/idn_fe_late.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv
 rtl/frontend/idn_fe_order.sv
+rtl/frontend/idn_fe_ppend.sv
 rtl/frontend/idn_fe_schedq.sv
 rtl/frontend/idn_fe_tagtab.sv
 rtl/frontend/idn_frontend.sv

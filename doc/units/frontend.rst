@@ -7,7 +7,8 @@ runs the per-command flows (read, program, erase, reset, abort) and writes compl
 Its port list is the one of doc/interfaces.rst ("Front end"), plus the fault reports for
 the register file (``abort_miss_o``, ``cpl_frozen_o``, ``cpl_err_slot_o``,
 ``desc_err_valid_o``, ``desc_err_ring_o``, ``desc_err_index_o``, ``abort_late_o``,
-``ctrl_ecc_fix_o``, ``desc_drop_o``, ``reissue_o``). The recovery
+``ctrl_ecc_fix_o``, ``desc_drop_o``, ``reissue_o``) and the program-pending hint
+``prog_pend_o``. The recovery
 decisions are in ``idn_recovery`` (doc/units/recovery.rst); the behaviour under every
 fault is specified in doc/recovery.rst.
 
@@ -17,7 +18,8 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
 ``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
-``idn_fe_late.sv``, ``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
+``idn_fe_late.sv``, ``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_ppend.sv``,
+``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
 ``idn_fe_cpl.sv``,
 ``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``,
 ``idn_stream_reg``, ``idn_fifo_sync``, ``idn_fifo_sync_ram``, ``idn_ram_2p``,
@@ -205,6 +207,25 @@ in the program pool; both return without any other program (doc/units/bufmgr.rst
 credits"). The static read of a program happens at least two cycles after its acceptance
 wrote the static RAM (the control unit's output register, then the list), and the static
 fields are not written again while the tag is busy.
+
+Program-pending hint (``idn_fe_ppend``)
+---------------------------------------
+
+``prog_pend_o[d]`` (one flop per global die) is set while die ``d`` has a program accepted
+and not yet handed to the die scheduler: parked for frame credit, waiting for host data
+or encoding, or held in its block order or in its die's scheduler-command list. It is a
+hint for the sequencer's cache-program confirm wait (doc/interfaces.rst, "Cache-program
+confirm wait"). Per tag the unit keeps a pending flag and the program's die (written at
+acceptance, 256 x 5 flops datacenter, 16 x 2 boot); per die, a count of pending programs
+(``$clog2(num_tags + 1)`` bits). A program leaves at the first of: its scheduler command
+taken by the scheduler (``sched_cmd_valid_o`` and ``sched_cmd_ready_i``), dropped at the
+list output (its tag stopped), or its tag released without a scheduler command (stopped
+before its push). The four events are registered first; in the next cycle each leave reads
+the flag and die of its tag (a read by index, no search), each count is updated by a
+compare per event and one add, and the hint flop takes ``count != 0``. So the hint follows
+an acceptance or a leave by two cycles. The flag makes a second leave of a tag a no-op, so
+a count never drops below the programs of its die that are pending (asserted: no count
+wraps, the hint equals ``count != 0``, no tag leaves twice in a cycle).
 
 Tag table (``idn_fe_tagtab``)
 -----------------------------

@@ -92,7 +92,9 @@ module idn_frontend #(
     output logic                        [idn_cfg_pkg::RING_IDX_BITS-1:0] desc_err_index_o,
     output logic                                                         abort_late_o,
     output logic                                                         ctrl_ecc_fix_o,
-    output logic                        [                           7:0] desc_drop_o
+    output logic                        [                           7:0] desc_drop_o,
+    // Per global die: a program accepted and not yet handed to the die scheduler (a level)
+    output logic                        [idn_cfg_pkg::num_dies(CFG)-1:0] prog_pend_o
 );
 
   import idn_enc_pkg::*;
@@ -683,6 +685,26 @@ module idn_frontend #(
       .done_valid_i (nand_done_valid_i && nand_done_ready_o),
       .done_die_i   (nand_done_i.die),
       .idle_o       (sq_idle)
+  );
+
+  // Program-pending hint per die, for the sequencer's cache-program confirm wait: from a
+  // program's acceptance until its scheduler command is taken or dropped, or its tag is
+  // released without one.
+  idn_fe_ppend #(
+      .CFG(CFG)
+  ) u_ppend (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .acc_valid_i (accept && (accept_static.op == NOP_PROGRAM)),
+      .acc_tag_i   (accept_tag),
+      .acc_die_i   (accept_static.die),
+      .sent_valid_i(sched_cmd_valid_o && sched_cmd_ready_i),
+      .sent_tag_i  (sched_cmd_o.tag),
+      .drop_valid_i(sq_drop && sq_drop_ready),
+      .drop_tag_i  (sq_drop_tag),
+      .rel_valid_i (upd_valid && upd_release),
+      .rel_tag_i   (upd_evt.tag),
+      .pend_o      (prog_pend_o)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -161,6 +161,8 @@ module idn_top #(
   logic                        fe_abort_late;
   logic                        fe_ctrl_ecc_fix;
   logic [                 7:0] fe_desc_drop;
+  // Per global die: a program accepted by the front end, not yet sent to the die scheduler.
+  logic [   num_dies(CFG)-1:0] fe_prog_pend;
   // Codec pairing errors (idn_codec.pair_err_o: a decode or discard job did not pair with
   // its sector's records) and PHY adapter flushes ended by their time-out (flush_timeout_o
   // per adapter), pulses.
@@ -304,9 +306,12 @@ module idn_top #(
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
   logic unused_chan_rd_one;
+  // The front end's program-pending hint has no consumer yet.
+  logic unused_fe_prog_pend;
 
   assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^
                              (^free_frames) ^ (^prog_frames);
+  assign unused_fe_prog_pend = ^fe_prog_pend;
 
   always_comb begin
     unused_chan_rd_one = 1'b0;
@@ -417,7 +422,8 @@ module idn_top #(
       .desc_err_index_o   (fe_desc_err_index),
       .abort_late_o       (fe_abort_late),
       .ctrl_ecc_fix_o     (fe_ctrl_ecc_fix),
-      .desc_drop_o        (fe_desc_drop)
+      .desc_drop_o        (fe_desc_drop),
+      .prog_pend_o        (fe_prog_pend)
   );
 
   // The failed descriptor (ring, index) and the frozen completion slot of the front end go

@@ -69,6 +69,8 @@ module idn_unit_frontend
     output logic abort_late_o,
     output logic ctrl_ecc_fix_o,
     output logic [7:0] desc_drop_o,
+    // Program-pending hint per global die
+    output logic [idn_cfg_pkg::num_dies(CFG)-1:0] prog_pend_o,
     // Reads issued again after a channel reset (pulse per channel)
     output logic [CFG.num_channels-1:0] reissue_o
 );
@@ -136,6 +138,7 @@ module idn_unit_frontend
       .abort_late_o(abort_late_o),
       .ctrl_ecc_fix_o(ctrl_ecc_fix_o),
       .desc_drop_o(desc_drop_o),
+      .prog_pend_o(prog_pend_o),
       .reissue_o(reissue_o)
   );
 
