@@ -13,6 +13,7 @@
 // EVT_ISSUED carries the count issued and the frame. A program stopped before its request
 // takes no frame; one stopped while it waits keeps the request until the grant (which may
 // be on its way) and posts the frame with no job.
+// The credit is registered before the pick (a take sees it one cycle late).
 // Latency: push to alloc_req_o four cycles at best; one H2B job per cycle while the DMA
 // accepts; EVT_ISSUED one cycle after the last job. Handshakes: push_valid_i a one-cycle
 // event; st_rd_req_o served in its cycle (data the next); h2b and evt valid/ready with
@@ -168,12 +169,28 @@ module idn_fe_prog #(
   logic                 pair_take;
   logic                 rr_take;
 
+  // The buffer manager's credit, registered: its port path (the buffer manager's frame
+  // counts and compares) and the pick, the head-tag select and the next-tag read behind it
+  // do not fit in one cycle. A credit one cycle old is safe: it falls only by a grant of
+  // this unit, and a take is at least three cycles after the previous grant (P_ISSUE,
+  // P_POST, then P_IDLE), so the registered credit has caught up by then; a credit that
+  // rises is seen one cycle later.
+  logic [       ND-1:0] credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_i;
+    end
+  end
+
   assign pair_take = (state_q == P_IDLE) && pair_q && list_busy_q[pair_die_q] &&
-                     credit_i[pair_die_q];
+                     credit_q[pair_die_q];
 
   always_comb begin
     for (int unsigned i = 0; i < ND; i++) begin
-      pick_req[i] = list_busy_q[pos_die(i)] && credit_i[pos_die(i)];
+      pick_req[i] = list_busy_q[pos_die(i)] && credit_q[pos_die(i)];
     end
   end
 
@@ -448,8 +465,9 @@ module idn_fe_prog #(
   assert property (@(posedge clk_i) push_valid_i |-> (32'(push_die_i) < ND));
   assert_pop_die_onehot :
   assert property (@(posedge clk_i) $onehot0(pop_die_vec));
+  // The registered credit is still the buffer manager's at a take (see credit_q).
   assert_pop_with_credit :
-  assert property (@(posedge clk_i) park_pop |-> credit_i[pop_die]);
+  assert property (@(posedge clk_i) park_pop |-> credit_i[pop_die] && credit_q[pop_die]);
   assert_alloc_held_until_grant :
   assert property (@(posedge clk_i) (alloc_req_o && !alloc_gnt_i) |=> alloc_req_o);
   assert_evt_valid_held :
