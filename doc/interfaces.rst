@@ -347,10 +347,8 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   (a double-bit error in the word that holds the tag) completes nothing: it is dropped,
   reported in ``REG_DESC_ERR`` (ring and index) with ``ERR_CTRL_ECC``, and counted in
   ``REG_STAT_DESC_DROP``. Each protected memory names its storage instance in its unit
-  chapter, so that a test can flip a stored bit. In the RTL a double-bit error in a tag's
-  progress word can leave the tag busy for good (its job counts are lost), and one in its
-  static word gives a completion whose ring and index are not trusted (README, known
-  issues).
+  chapter, so that a test can flip a stored bit. The tag table keeps second copies of
+  the words a command cannot lose (below, "Command-memory words that stay trusted").
 * AXI response time-out. The DMA times every AXI transaction from its address handshake to
   its last read beat or its write response against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``,
   2A8h, core cycles, at least 256; reset 1,048,576). A transaction past it is ended by the

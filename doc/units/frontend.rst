@@ -239,6 +239,11 @@ static RAM        ``fe_static_t`` per tag   256 x (494 + 10)        16 x (475 + 
                   and check bits            (idn_ram_2p)
 progress RAM      ``fe_prog_t`` per tag     256 x (105 + 8)         16 x (70 + 8)
                   and check bits            (idn_ram_2p)
+progress copy     the same, second copy     256 x (105 + 8)         16 x (70 + 8)
+RAM               with its own check bits   (idn_ram_2p)
+completion-field  ring and descriptor       256 x (18 + 6)          16 x (18 + 6)
+copy RAM          index of the static word  (idn_ram_2p)
+                  and their check bits
 busy, abort,      one bit each per tag      5 x 256 flops           5 x 16 flops
 abort-pending,
 AXI-error,
@@ -272,7 +277,10 @@ Pipeline, one event per cycle:
   arbiter only while its head can be taken (room for its kind, and the rule above): the
   arbiter holds a grant while the request stays high, and an H2B response held without
   encode-queue room would block the codec responses that free the codec for those encodes.
-* Stage 1: the static word and the progress word are decoded (``idn_secded_dec``), then
+* Stage 1: the static word and the progress word are decoded (``idn_secded_dec``), each
+  beside its second copy (the progress copy whole, the completion-field copy of the
+  static word's ring and descriptor index; see "Command-memory words that stay trusted"),
+  then
   the event, the static fields and the progress go to ``idn_fe_flow``; its result is
   loaded into the write-back register and written into the progress RAM from there in the
   next cycle (with its check bits from ``idn_secded_enc`` on the register, so the encoder
@@ -587,7 +595,9 @@ Command-memory check bits
   response), never behind the flow.
 
   A single-bit error is corrected in the data used. Corrected words are counted: up to
-  five in a cycle (two descriptor words, the static and progress words, a payload) are
+  seven in a cycle (two descriptor words, the four tag-table words: static word, its
+  completion-field copy and the two progress copies, each counted when corrected or
+  replaced by its other copy; a payload) are
   added to a four-bit count of corrections waiting, which ``ctrl_ecc_fix_o`` pulses out one
   per cycle (``REG_STAT_CTRL_ECC``); the count saturates at 15 waiting, so only a burst of
   more than 15 corrections in a few cycles is undercounted. A word is counted each time it
@@ -616,6 +626,31 @@ Command-memory check bits
   which the list output drops (its fields, die included, are not trusted; the drop uses
   the die the list was linked for).
 
+  Command-memory words that stay trusted (doc/interfaces.rst). The progress word is
+  kept whole in two RAMs (``u_prog_ram``, ``u_prog_copy_ram``), written together from the
+  write-back register with the same check bits and read together at the event's tag;
+  the ring and descriptor index, the low 18 bits of ``fe_static_t``, are kept a second
+  time in ``u_cpl_copy_ram`` with their own check bits, written with the static word at
+  acceptance and read with it (the read slot included). In stage 1:
+
+  * progress: copy 1 unless it is uncorrectable, then copy 2 (the select is one 2:1
+    mux per bit behind the decoders, the forwarding mux after it unchanged). The
+    event's write-back rewrites both copies, so a copy that was uncorrectable (counted
+    as replaced) or corrected is repaired at the tag's next event. Both uncorrectable:
+    the progress is lost (``upd_lost_o``): the tag's command-memory error bit is set and
+    the flow completes the command at once, ``ST_CTRL_ECC`` with only its tag, ring and
+    index (no frame release, no scheduler command, no data job, its result fields zero);
+    the tag is released, so later events of the command find it not in flight and are
+    dropped. So no order of events leaves a tag busy for good;
+  * completion fields: where the static word is uncorrectable they come from the copy
+    (the rest of the word cannot be restored, so the command is stopped and completes
+    ``ST_CTRL_ECC`` when its trusted progress drains, with the trusted ring and index);
+    a copy that is corrected, or uncorrectable while the static word is trusted, is
+    rewritten under the static word's scrub rules (from the static word where that one
+    is trusted). Only the completion fields pass through this select; the fields the
+    actions use come straight from the static decoder, so the path into the scheduler
+    push is unchanged.
+
   Storage of each protected array (instance paths below ``idn_top``, the behavioural
   array of ``idn_ram_2clk`` in simulation; in a testbench add the path of ``idn_top``,
   e.g. ``idn_tb_top.gen_boot.u_dut.u_top_flat.u_top``). A word is ``{check bits, data}``
@@ -630,6 +665,12 @@ Command-memory check bits
     entry = tag; word ``{chk[9:0], fe_static_t}``, 504 bits (485 boot).
   * Tag-table progress: ``u_frontend.u_tagtab.u_prog_ram.u_ram.gen_array.mem_q``, entry =
     tag; word ``{chk[7:0], fe_prog_t}``, 113 bits (78 boot).
+  * Its second copy: ``u_frontend.u_tagtab.u_prog_copy_ram.u_ram.gen_array.mem_q``, the
+    same layout, written with the same word in the same cycle.
+  * Completion-field copy of the static word:
+    ``u_frontend.u_tagtab.u_cpl_copy_ram.u_ram.gen_array.mem_q``, entry = tag; word
+    ``{chk[5:0], ring[1:0], desc_index[15:0]}``, 24 bits in both configurations (the low
+    18 bits of ``fe_static_t``, written with the static word at acceptance).
   * Scheduler-command payloads: ``u_frontend.u_schedq.u_cmd_ram.u_ram.gen_array.mem_q``,
     entry = tag; word ``{chk[7:0], sched_cmd_t}``, 77 bits (``{chk[6:0], sched_cmd_t}``,
     50 bits boot).
@@ -747,14 +788,15 @@ What is not built, and known weak points
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.
-* An uncorrectable progress word leaves the command stopped with counts (sector results
-  and copies outstanding, frame) that cannot be trusted: it completes ``ST_CTRL_ECC`` when
-  those counts drain. A corrupted count can keep the tag busy (never drains) or complete
-  it before its last responses, which are then dropped while the tag is free or, after
-  the tag is reused, counted to the new command. A probe with a double-bit error in one of
-  every twenty progress writes left 16 of 72 commands incomplete in boot (all 16 tags
-  held): repeated errors take the block out of service until reset. An uncorrectable static word leaves the
-  completion's ring and descriptor index untrusted. Only the operation is kept apart.
+* A progress word uncorrectable in both copies at one read (two double-bit errors of one
+  tag between two of its events) ends the command at once: the frame it holds (a read's,
+  or a program's before its scheduler command) is not returned, its responses still on
+  their way are dropped while the tag is free but, after firmware reuses the tag, are
+  counted to the new command; a scheduler command of it still in the per-die lists is
+  dropped for a tag no longer busy, which ``assert_dropped_cmd_of_busy_tag`` and the
+  block-order unit's ``assert_parked_command_not_released`` report. A static word and its
+  completion-field copy both uncorrectable give a completion whose ring and index are
+  not trusted. None of these cases is exercised by a test.
 * A corrected static word whose scrub meets an acceptance is not written back; it is
   corrected and counted again at its command's next event.
 * Late aborts: a tag whose last completion is 2^32 or more completions old can alias

@@ -89,7 +89,8 @@ module idn_fe_tagtab_props #(
   logic                   upd_ecc;
   logic    [NUM_TAGS-1:0] ecc_stop;
   logic                   st_rd_err;
-  logic    [         1:0] fix_cnt;
+  logic    [         2:0] fix_cnt;
+  logic                   upd_lost;
   logic                   ecc_err;
   logic                   unused_ecc;
 
@@ -109,7 +110,8 @@ module idn_fe_tagtab_props #(
       .CFG        (CFG),
       .fe_evt_t   (evt_t),
       .fe_static_t(static_t),
-      .fe_prog_t  (prog_t)
+      .fe_prog_t  (prog_t),
+      .CPL_W      (1)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -130,6 +132,7 @@ module idn_fe_tagtab_props #(
       .upd_busy_o     (upd_busy),
       .upd_abort_o    (upd_abort),
       .upd_ecc_o      (upd_ecc),
+      .upd_lost_o     (upd_lost),
       .upd_prog_i     (upd_prog_wr),
       .upd_release_i  (upd_release_i),
       .upd_axi_err_i  (upd_axi_err_i),
@@ -146,8 +149,9 @@ module idn_fe_tagtab_props #(
   assign upd_tag_o  = upd_evt.tag;
 
   // The command-memory check outputs are not part of this proof (the stored words are
-  // never corrupted here).
-  assign unused_ecc = ^{ecc_stop, st_rd_err, fix_cnt, ecc_err, upd_ecc};
+  // never corrupted here), and the second copies are checked only through the values the
+  // update stage presents.
+  assign unused_ecc = ^{ecc_stop, st_rd_err, fix_cnt, ecc_err, upd_ecc, upd_lost};
 
   // The table passes the event's kind and payload through; the model needs only its tag.
   logic unused_upd_evt;

@@ -9,7 +9,9 @@
 // scheduler command leaves; the NAND completion ends it. Erase, reset: the completion ends
 // it. A stopped command (abort, AXI error, uncorrectable record: upd_ecc_i) starts no data
 // job and completes when its jobs drain; an untrusted record is never retried or re-issued
-// and completes ST_CTRL_ECC; a first AXI error that was a time-out gives ST_AXI_TIMEOUT.
+// and completes ST_CTRL_ECC; a first AXI error that was a time-out gives ST_AXI_TIMEOUT. A
+// command whose progress is lost (upd_lost_i: both copies uncorrectable) completes
+// ST_CTRL_ECC at once, with nothing else (its counts and frame are not known).
 // The operation comes from EVT_INIT and the progress, not the static word. Events of a tag
 // not in flight are dropped. room_o[kind]: an event of that kind may be taken in stage 0
 // (space for it and for the event in stage 1; EVT_INIT needs none). B2H jobs leave only
@@ -39,6 +41,7 @@ module idn_fe_flow #(
     input  logic                                                   upd_busy_i,
     input  logic                                                   upd_abort_i,
     input  logic                                                   upd_ecc_i,
+    input  logic                                                   upd_lost_i,
     output fe_prog_t                                               upd_prog_o,
     output logic                                                   upd_release_o,
     output logic                                                   upd_axi_err_o,
@@ -461,11 +464,22 @@ module idn_fe_flow #(
     end else if (decide) begin
       push_cpl = 1'b1;
     end
+    // Progress lost: nothing of it can be trusted but the event's tag; the command ends
+    // here (upd_ecc_i is set with upd_lost_i, so the event starts no data job), and later
+    // events of the tag are dropped (it is no longer busy).
+    if (upd_lost_i) begin
+      prog_next     = '0;
+      push_sched    = 1'b0;
+      push_free     = 1'b0;
+      sched_retry   = 1'b0;
+      sched_reissue = 1'b0;
+      push_cpl      = 1'b1;
+    end
   end
 
   assign release_tag   = live && push_cpl;
   assign upd_release_o = release_tag;
-  assign upd_axi_err_o = live && prog_evt.axi_err && !prog_cur.axi_err;
+  assign upd_axi_err_o = live && !upd_lost_i && prog_evt.axi_err && !prog_cur.axi_err;
   assign upd_prog_o    = live ? prog_next : prog_cur;
 
   // ---------------------------------------------------------------------------------------
@@ -533,6 +547,16 @@ module idn_fe_flow #(
     cpl_d.max_corrected   = prog_evt.max_corr;
     cpl_d.total_corrected = prog_evt.total_corr;
     cpl_d.desc_index      = cmd_static.desc_index;
+    // A lost progress reports no results: only the tag, status, ring and index.
+    if (upd_lost_i) begin
+      cpl_d.retries         = '0;
+      cpl_d.abort_late      = 1'b0;
+      cpl_d.plane_fail      = '0;
+      cpl_d.failed_mask     = '0;
+      cpl_d.erased_mask     = '0;
+      cpl_d.max_corrected   = '0;
+      cpl_d.total_corrected = '0;
+    end
   end
 
   assign free_d = prog_evt.frame;
@@ -721,6 +745,10 @@ module idn_fe_flow #(
   assert_time_out_is_an_axi_error :
   assert property (@(posedge clk_i)
     (live && ((evt.kind == EVT_H2B) || (evt.kind == EVT_B2H)) && evt.timeout) |-> resp_err);
+  assert_lost_progress_ends_command :
+  assert property (@(posedge clk_i)
+    (live && upd_lost_i) |-> (upd_ecc_i && push_cpl && !push_sched && !push_free && !push_b2h &&
+                              !push_enc && (evt.kind != EVT_INIT)));
   assert_untrusted_record_never_retried :
   assert property (@(posedge clk_i) (live && upd_ecc_i) |-> !(sched_retry || sched_reissue));
 `endif

@@ -1,17 +1,19 @@
 // idn_fe_tagtab: the tag table. Static fields of each tag (scatter list, address, mask, t,
-// user metadata, ring, descriptor index) sit in one idn_ram_2p written at acceptance; the
-// progress of each tag in a second, updated by a read-modify-write: stage 0 takes one event
-// per cycle from the source queues (control unit first, then round-robin) and reads both
-// RAMs by tag; stage 1 decodes them (SECDED on every word, idn_secded_dec: single errors
-// corrected and counted on fix_cnt_o, a double error sets the tag's command-memory error
-// bit and upd_ecc_o) and presents event, static fields and progress to idn_fe_flow. The
-// result is written back from the write-back register one cycle later (the encoder off the
-// update path); stage 1 forwards the two write-backs its RAM read missed.
+// user metadata, ring, descriptor index) sit in an idn_ram_2p written at acceptance, the
+// progress in a second, updated by a read-modify-write: stage 0 takes one event per cycle
+// from the source queues (control unit first, then round-robin) and reads the RAMs by tag;
+// stage 1 decodes them (SECDED, idn_secded_dec) and presents event, static fields and
+// progress to idn_fe_flow. Two more RAMs hold second copies with their own check bits, of
+// the progress and of the completion fields (the low CPL_W static bits): where one copy is
+// uncorrectable the other is used and rewritten. An uncorrectable static word, or a
+// progress uncorrectable in both copies (upd_lost_o), sets the tag's command-memory error
+// bit and upd_ecc_o; corrected and replaced words are counted on fix_cnt_o. The result is
+// written to both progress copies from the write-back register a cycle later (the encoder
+// off the update path); stage 1 forwards the two write-backs its RAM reads missed.
 // Busy, abort, abort-pending, AXI-error and command-memory error bits per tag are flops,
-// set and cleared by index, never searched. The program issue unit reads a parked
-// program's static fields through a read slot of the static RAM: in a cycle with
-// st_rd_req_i no event is taken. An event is taken only when room_i for its kind says
-// every action queue it may push has space for it and for the event in stage 1.
+// set and cleared by index, never searched. The program issue unit reads a parked program's
+// static fields through a read slot (no event taken in a cycle with st_rd_req_i). An event
+// is taken only when room_i for its kind says its action queues have space.
 // Latency: two cycles from a source queue to stage 1; the RAM is written a cycle later.
 // Throughput: one event per cycle. Handshakes: valid/ready per source; the stage-1
 // write-back has no handshake.
@@ -20,54 +22,57 @@ module idn_fe_tagtab #(
     parameter type fe_evt_t    = logic,
     parameter type fe_static_t = logic,
     parameter type fe_prog_t   = logic,
+    // The low CPL_W bits of fe_static_t: the fields a completion carries (second copy)
+    parameter int unsigned CPL_W = 1,
     localparam int unsigned NSRC  = idn_fe_pkg::NUM_SRC,
     localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Event sources
-    input  logic       [                     NSRC-1:0] src_valid_i,
-    output logic       [                     NSRC-1:0] src_ready_o,
-    input  fe_evt_t                                    src_evt_i         [NSRC],
+    input logic [NSRC-1:0] src_valid_i,
+    output logic [NSRC-1:0] src_ready_o,
+    input fe_evt_t src_evt_i[NSRC],
     // Space behind the update stage
-    input  logic       [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_i,
+    input logic [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_i,
     // Acceptance of a command (static write, busy set, stop bits cleared)
-    input  logic                                       accept_i,
-    input  logic       [                    TAG_W-1:0] accept_tag_i,
-    input  fe_static_t                                 accept_static_i,
+    input logic accept_i,
+    input logic [TAG_W-1:0] accept_tag_i,
+    input fe_static_t accept_static_i,
     // Static-field read slot of the program issue unit (data in upd_static_o next cycle)
-    input  logic                                       st_rd_req_i = 1'b0,
-    input  logic       [                    TAG_W-1:0] st_rd_tag_i = '0,
+    input logic st_rd_req_i = 1'b0,
+    input logic [TAG_W-1:0] st_rd_tag_i = '0,
     // Abort by tag from the register file; a held abort applied by the control unit to
     // the descriptor of accept_tag_i (completed aborted instead of accepted)
-    input  logic                                       abort_i,
-    input  logic       [                    TAG_W-1:0] abort_tag_i,
-    input  logic                                       abort_apply_i,
+    input logic abort_i,
+    input logic [TAG_W-1:0] abort_tag_i,
+    input logic abort_apply_i,
     // Uncorrectable scheduler-command payload of a tag (idn_fe_schedq)
-    input  logic                                       ecc_set_i = 1'b0,
-    input  logic       [                    TAG_W-1:0] ecc_set_tag_i = '0,
+    input logic ecc_set_i = 1'b0,
+    input logic [TAG_W-1:0] ecc_set_tag_i = '0,
     // Update stage (stage 1)
-    output logic                                       upd_valid_o,
-    output fe_evt_t                                    upd_evt_o,
-    output fe_static_t                                 upd_static_o,
-    output fe_prog_t                                   upd_prog_o,
-    output logic                                       upd_busy_o,
-    output logic                                       upd_abort_o,
-    output logic                                       upd_ecc_o,
-    input  fe_prog_t                                   upd_prog_i,
-    input  logic                                       upd_release_i,
-    input  logic                                       upd_axi_err_i,
+    output logic upd_valid_o,
+    output fe_evt_t upd_evt_o,
+    output fe_static_t upd_static_o,
+    output fe_prog_t upd_prog_o,
+    output logic upd_busy_o,
+    output logic upd_abort_o,
+    output logic upd_ecc_o,
+    output logic upd_lost_o,  // progress not trusted
+    input fe_prog_t upd_prog_i,
+    input logic upd_release_i,
+    input logic upd_axi_err_i,
     // Tag state vectors
-    output logic       [             CFG.num_tags-1:0] busy_o,
-    output logic       [             CFG.num_tags-1:0] stop_o,
-    output logic       [             CFG.num_tags-1:0] abort_pend_o,
-    output logic       [             CFG.num_tags-1:0] ecc_stop_o,
-    output logic                                       abort_miss_o,
+    output logic [CFG.num_tags-1:0] busy_o,
+    output logic [CFG.num_tags-1:0] stop_o,
+    output logic [CFG.num_tags-1:0] abort_pend_o,
+    output logic [CFG.num_tags-1:0] ecc_stop_o,
+    output logic abort_miss_o,
     // Command-memory check: the read slot's static word uncorrectable (with upd_static_o),
     // corrected words of this cycle, an uncorrectable word of this cycle
-    output logic                                       st_rd_err_o,
-    output logic       [                          1:0] fix_cnt_o,
-    output logic                                       ecc_err_o
+    output logic st_rd_err_o,
+    output logic [2:0] fix_cnt_o,
+    output logic ecc_err_o
 );
 
   import idn_fe_pkg::*;
@@ -81,6 +86,8 @@ module idn_fe_tagtab #(
   localparam int unsigned PR_DW = (PR_W < 4) ? 4 : PR_W;
   localparam int unsigned ST_CHK = idn_secded_pkg::check_bits(ST_DW);
   localparam int unsigned PR_CHK = idn_secded_pkg::check_bits(PR_DW);
+  localparam int unsigned CC_DW = (CPL_W < 4) ? 4 : CPL_W;
+  localparam int unsigned CC_CHK = idn_secded_pkg::check_bits(CC_DW);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_tagtab: invalid configuration");
@@ -96,6 +103,9 @@ module idn_fe_tagtab #(
   end
   if ($bits(fe_prog_t) <= 1) begin : gen_prog_check
     $error("idn_fe_tagtab: fe_prog_t not overridden");
+  end
+  if ((CPL_W < 1) || (CPL_W > ST_W)) begin : gen_cpl_check
+    $error("idn_fe_tagtab: the completion fields must be part of the static word");
   end
 
   logic     [                         NSRC-1:0] q_valid;
@@ -141,6 +151,24 @@ module idn_fe_tagtab #(
   logic     [                        PR_DW-1:0] pr_rd_data;
   logic                                         pr_corr;
   logic                                         pr_err;
+  // Second copies: completion fields (cc_) and progress (pc_)
+  logic     [                        ST_DW-1:0] st_out;
+  logic     [                        CC_DW-1:0] cc_wr_data;
+  logic     [                       CC_CHK-1:0] cc_wr_chk;
+  logic     [                 CC_CHK+CC_DW-1:0] cc_rd_word;
+  logic     [                        CC_DW-1:0] cc_rd_data;
+  logic                                         cc_corr;
+  logic                                         cc_err;
+  logic                                         cc_scrub;
+  logic     [                 PR_CHK+PR_DW-1:0] pc_rd_word;
+  logic     [                        PR_DW-1:0] pc_rd_data;
+  logic                                         pc_corr;
+  logic                                         pc_err;
+  logic                                         st_fix;
+  logic                                         cc_fix;
+  logic                                         pr_fix;
+  logic                                         pc_fix;
+  logic                                         pr_lost;
   logic                                         fwd_wb;
   logic                                         fwd_wb2;
   logic                                         live;
@@ -266,7 +294,56 @@ module idn_fe_tagtab #(
       .err_o  (st_err)
   );
 
-  assign upd_static_o = fe_static_t'(st_rd_data[ST_W-1:0]);
+  // Second copy of the completion fields, written with the static word at acceptance. A
+  // copy found corrected, or uncorrectable while the static word is not, is rewritten (from
+  // the static word where that one is trusted), with the static word's scrub rules. Where
+  // the static word is uncorrectable its completion fields come from this copy; the rest
+  // of that word cannot be restored (the command ends ST_CTRL_ECC), so it is not rewritten.
+  assign cc_scrub = st_used && (cc_corr || (cc_err && !st_err)) && !accept_i &&
+                    !(acc_q && (acc_tag_q == st_scrub_tag));
+  assign cc_wr_data = accept_i ? CC_DW'(ST_DW'(accept_static_i) & ST_DW'((1 << CPL_W) - 1)) :
+                      (st_err ? cc_rd_data : CC_DW'(st_rd_data[CPL_W-1:0]));
+
+  idn_secded_enc #(
+      .DATA_BITS(CC_DW)
+  ) u_cpl_copy_enc (
+      .data_i (cc_wr_data),
+      .check_o(cc_wr_chk)
+  );
+
+  idn_ram_2p #(
+      .DEPTH(NT),
+      .WIDTH(CC_CHK + CC_DW)
+  ) u_cpl_copy_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (accept_i || cc_scrub),
+      .wr_addr_i(accept_i ? accept_tag_i : st_scrub_tag),
+      .wr_data_i({cc_wr_chk, cc_wr_data}),
+      .rd_en_i  (take || st_rd_req_i),
+      .rd_addr_i(st_rd_req_i ? st_rd_tag_i : arb_evt.tag),
+      .rd_data_o(cc_rd_word)
+  );
+
+  idn_secded_dec #(
+      .DATA_BITS(CC_DW)
+  ) u_cpl_copy_dec (
+      .data_i (cc_rd_word[CC_DW-1:0]),
+      .check_i(cc_rd_word[CC_CHK+CC_DW-1:CC_DW]),
+      .data_o (cc_rd_data),
+      .corr_o (cc_corr),
+      .err_o  (cc_err)
+  );
+
+  // Only the completion fields pass through the copy select; the fields the flow's actions
+  // use come straight from the decoder.
+  always_comb begin : proc_static_out
+    st_out = st_rd_data;
+    if (st_err) begin
+      st_out[CPL_W-1:0] = cc_rd_data[CPL_W-1:0];
+    end
+  end
+
+  assign upd_static_o = fe_static_t'(st_out[ST_W-1:0]);
 
   // The progress RAM is written from the write-back register.
   assign pr_wr_data   = PR_DW'(wb_prog_q);
@@ -301,11 +378,37 @@ module idn_fe_tagtab #(
       .err_o  (pr_err)
   );
 
-  assign prog_rd = fe_prog_t'(pr_rd_data[PR_W-1:0]);
+  // Second copy of the progress: written with the first from the write-back register (the
+  // same word and check bits), read with it; a copy that is uncorrectable gives way to the
+  // other, and the event's write-back rewrites both.
+  idn_ram_2p #(
+      .DEPTH(NT),
+      .WIDTH(PR_CHK + PR_DW)
+  ) u_prog_copy_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (wb_valid_q),
+      .wr_addr_i(wb_tag_q),
+      .wr_data_i({pr_wr_chk, pr_wr_data}),
+      .rd_en_i  (take),
+      .rd_addr_i(arb_evt.tag),
+      .rd_data_o(pc_rd_word)
+  );
+
+  idn_secded_dec #(
+      .DATA_BITS(PR_DW)
+  ) u_prog_copy_dec (
+      .data_i (pc_rd_word[PR_DW-1:0]),
+      .check_i(pc_rd_word[PR_CHK+PR_DW-1:PR_DW]),
+      .data_o (pc_rd_data),
+      .corr_o (pc_corr),
+      .err_o  (pc_err)
+  );
+
+  assign prog_rd = fe_prog_t'(pr_err ? pc_rd_data[PR_W-1:0] : pr_rd_data[PR_W-1:0]);
 
   // Padding bits of words narrower than the code's minimum (never set).
   logic unused_pad;
-  assign unused_pad = ^{st_rd_data, pr_rd_data};
+  assign unused_pad = ^{st_out, pr_rd_data, pc_rd_data, cc_rd_data};
 
   // ---------------------------------------------------------------------------------------
   // Stage 1 and forwarding. The progress of a stage-1 event is written to the RAM from the
@@ -384,12 +487,21 @@ module idn_fe_tagtab #(
   assign live           = s1_valid_q && busy_q[s1_evt_q.tag];
   assign st_used        = live || st_rd_q;
   assign pr_used        = live && (s1_evt_q.kind != EVT_INIT) && !fwd_wb && !fwd_wb2;
-  assign s1_ecc_set     = live && (st_err || (pr_used && pr_err));
+  // A progress uncorrectable in both copies cannot be trusted: the command ends at once.
+  assign pr_lost        = pr_used && pr_err && pc_err;
+  assign s1_ecc_set     = live && (st_err || pr_lost);
   assign slot_ecc_set   = st_rd_q && st_err;
 
+  // Words corrected, or replaced by their other copy, in this cycle.
+  assign st_fix         = st_used && st_corr;
+  assign cc_fix         = st_used && (cc_corr || (cc_err && !st_err));
+  assign pr_fix         = pr_used && (pr_corr || (pr_err && !pc_err));
+  assign pc_fix         = pr_used && (pc_corr || (pc_err && !pr_err));
+
   assign upd_ecc_o      = ecc_q[s1_evt_q.tag] || s1_ecc_set;
+  assign upd_lost_o     = pr_lost;
   assign st_rd_err_o    = slot_ecc_set;
-  assign fix_cnt_o      = 2'(st_used && st_corr) + 2'(pr_used && pr_corr);
+  assign fix_cnt_o      = 3'(st_fix) + 3'(cc_fix) + 3'(pr_fix) + 3'(pc_fix);
   assign ecc_err_o      = s1_ecc_set || slot_ecc_set;
 
   // ---------------------------------------------------------------------------------------
@@ -477,6 +589,13 @@ module idn_fe_tagtab #(
   assert property (@(posedge clk_i) ecc_set_i |-> busy_q[ecc_set_tag_i]);
   assert_scrub_of_busy_tag :
   assert property (@(posedge clk_i) st_scrub |-> busy_q[st_scrub_tag]);
+  assert_copy_scrub_of_busy_tag :
+  assert property (@(posedge clk_i) cc_scrub |-> busy_q[st_scrub_tag]);
+  // The static word of a tag and its copy of the completion fields are written together.
+  assert_copy_written_with_static_word :
+  assert property (@(posedge clk_i) accept_i |-> u_cpl_copy_ram.wr_en_i);
+  assert_lost_progress_is_used :
+  assert property (@(posedge clk_i) upd_lost_o |-> (live && upd_ecc_o));
   assert_slot_read_not_beside_event :
   assert property (@(posedge clk_i) st_rd_q |-> !s1_valid_q);
   assert_no_release_and_accept_same_tag :

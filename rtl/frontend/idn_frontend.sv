@@ -204,8 +204,9 @@ module idn_frontend #(
   logic        [                     TAG_W-1:0] abort_tag;
   logic                                         abort_late;
   logic                                         upd_ecc;
+  logic                                         upd_lost;
   logic                                         st_rd_err;
-  logic        [                           1:0] tt_fix_cnt;
+  logic        [                           2:0] tt_fix_cnt;
   logic                                         tt_ecc_err;
   logic                                         abort_miss;
   logic                                         abort_oor;
@@ -533,11 +534,29 @@ module idn_frontend #(
       .sched_tag_o  (sched_abort_tag_o)
   );
 
+  // The completion fields (ring, descriptor index) are the low bits of fe_static_t: the
+  // tag table keeps them in a second copy.
+  localparam int unsigned CPL_FIELDS_W = 2 + idn_cfg_pkg::RING_IDX_BITS;
+  function automatic fe_static_t cpl_fields_probe();
+    cpl_fields_probe            = '0;
+    cpl_fields_probe.ring       = '1;
+    cpl_fields_probe.desc_index = '1;
+  endfunction
+  localparam fe_static_t CPL_FIELDS_PROBE = cpl_fields_probe();
+
+  localparam int unsigned ST_BITS = $bits(fe_static_t);
+  localparam logic [ST_BITS-1:0] CPL_FIELDS_MASK = ST_BITS'((1 << CPL_FIELDS_W) - 1);
+
+  if (ST_BITS'(CPL_FIELDS_PROBE) != CPL_FIELDS_MASK) begin : gen_cpl_fields_check
+    $error("idn_frontend: ring and desc_index must be the low bits of fe_static_t");
+  end
+
   idn_fe_tagtab #(
       .CFG        (CFG),
       .fe_evt_t   (fe_evt_t),
       .fe_static_t(fe_static_t),
-      .fe_prog_t  (fe_prog_t)
+      .fe_prog_t  (fe_prog_t),
+      .CPL_W      (CPL_FIELDS_W)
   ) u_tagtab (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -562,6 +581,7 @@ module idn_frontend #(
       .upd_busy_o     (upd_busy),
       .upd_abort_o    (upd_abort),
       .upd_ecc_o      (upd_ecc),
+      .upd_lost_o     (upd_lost),
       .upd_prog_i     (upd_prog_wr),
       .upd_release_i  (upd_release),
       .upd_axi_err_i  (upd_axi_err),
@@ -601,6 +621,7 @@ module idn_frontend #(
       .upd_busy_i      (upd_busy),
       .upd_abort_i     (upd_abort),
       .upd_ecc_i       (upd_ecc),
+      .upd_lost_i      (upd_lost),
       .upd_prog_o      (upd_prog_wr),
       .upd_release_o   (upd_release),
       .upd_axi_err_o   (upd_axi_err),
@@ -866,9 +887,10 @@ module idn_frontend #(
   // Descriptors dropped in this cycle: by failed or cut fetches, and for an untrusted tag.
   assign desc_drop_o    = 8'(fetch_drop_cnt) + 8'(ecc_drop);
 
-  // Corrected command-memory words: up to five in a cycle (two descriptor words, two
-  // tag-table words, one payload), counted out on ctrl_ecc_fix_o one per cycle. Corrections
-  // are rare; the count saturates at FIX_MAX waiting, so a burst beyond it is undercounted.
+  // Corrected command-memory words: up to seven in a cycle (two descriptor words, four
+  // tag-table words: each copy corrected or replaced, one payload), counted out on
+  // ctrl_ecc_fix_o one per cycle. Corrections are rare; the count saturates at FIX_MAX
+  // waiting, so a burst beyond it is undercounted.
   localparam int unsigned FIX_W = 4;
   localparam logic [FIX_W-1:0] FIX_MAX = '1;
 
