@@ -336,7 +336,7 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   moved ``REG_CPL_HEAD`` past it, so a held abort always belongs to a descriptor posted
   after the abort's tag was free. In the RTL (``idn_fe_late``) an abort that arrives while
   its command's completion is queued but not yet written is late too: counted in
-  ``REG_STAT_ABORT_LATE``, and that completion's ``abort_late`` bit is not set.
+  ``REG_STAT_ABORT_LATE``, and that completion is written with its ``abort_late`` bit set.
 * Command-memory check bits. The tag table, the scheduler-command payload memory and the
   descriptor buffers keep a SECDED code on every word (``idn_secded_enc``,
   ``idn_secded_dec``). A single-bit error is corrected on the read and pulses

@@ -343,8 +343,11 @@ Hazards and how they are closed:
   completions old. An abort that arrives while the command is still in flight is applied
   as before (``abort_late`` in the completion when the die executed the command); one
   that arrives after the command's completion was queued, but before it was written, is
-  answered as late: the queued completion is not changed (its ``abort_late`` bit stays as
-  the command's own result set it).
+  answered as late and marks the tag (a bit per tag, set only while the tag's completion
+  is queued): when the completion writer takes that completion, ``take_late_o`` sets its
+  ``abort_late`` bit (in the take's cycle, also for a take in the check cycle itself) and
+  the mark clears. The mark uses only the queued part of the late check, so the take path
+  is a read of the mark by the taken tag and an OR.
 * Abort to the die scheduler (``idn_fe_abortq``): a pending bit per tag, set by an abort
   of a tag in flight (or accepted in that cycle); a second abort while the bit is set is
   already covered. A round-robin arbiter over the pending tags (``idn_rr_arb``, the tag by

@@ -8,9 +8,11 @@
 // the tag's last completion taken by the writer. The entries in [cpl_head, cpl_tail) are
 // the last (cpl_tail - cpl_head) taken, so on an abort one read of the tag's sequence
 // number and one compare with the writer's count decide; no search. The compare is exact
-// while a tag's last completion is fewer than 2^SEQ_W completions old.
+// while a tag's last completion is fewer than 2^SEQ_W completions old. A late abort of a
+// tag whose completion is still queued marks the tag; the writer's take of that completion
+// sets its abort_late bit (take_late_o, in the take's cycle) and clears the mark.
 // Latency: one cycle from abort_i to abort_o or late_o. No handshakes: every input is an
-// observed event; outputs are one-cycle pulses.
+// observed event; outputs are one-cycle pulses, take_late_o a level beside take_i.
 module idn_fe_late #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG   = idn_cfg_pkg::CFG_DATACENTER,
     localparam int unsigned           TAG_W = idn_cfg_pkg::tag_bits(CFG),
@@ -34,6 +36,8 @@ module idn_fe_late #(
     // Completion taken by the writer (its slot is cpl_tail_i in that cycle)
     input  logic                                      take_i,
     input  logic                   [       TAG_W-1:0] take_tag_i,
+    // The completion taken in this cycle gets its abort_late bit set
+    output logic                                      take_late_o,
     // Aborts that are not late, and the late ones
     output logic                                      abort_o,
     output logic                   [       TAG_W-1:0] abort_tag_o,
@@ -65,6 +69,9 @@ module idn_fe_late #(
   logic [SEQ_W-1:0] age;
   logic             in_ring;
   logic             late;
+  logic             mark_now;
+  logic             mark_take;
+  logic [   NT-1:0] mark_q;
 
   // ---------------------------------------------------------------------------------------
   // Per-tag state. A completion is queued at most once per tag at a time (a tag completes
@@ -139,11 +146,35 @@ module idn_fe_late #(
 
   // Entries written and not consumed: the last `unconsumed` completions taken. The tag's
   // completion is the age-th most recent one (age 1: the last taken).
-  assign ring_mask   = IDX_W'((32'(1) << regs_i.cpl_size_log2) - 1);
-  assign unconsumed  = (cpl_tail_i - regs_i.cpl_head) & ring_mask;
-  assign age         = chk_seq_q - seq_rd;
-  assign in_ring     = taken_q[chk_tag_q] && (age <= SEQ_W'(unconsumed_q));
-  assign late        = !busy_i[chk_tag_q] && (queued_q[chk_tag_q] || chk_taken_q || in_ring);
+  assign ring_mask  = IDX_W'((32'(1) << regs_i.cpl_size_log2) - 1);
+  assign unconsumed = (cpl_tail_i - regs_i.cpl_head) & ring_mask;
+  assign age        = chk_seq_q - seq_rd;
+  assign in_ring    = taken_q[chk_tag_q] && (age <= SEQ_W'(unconsumed_q));
+  assign late       = !busy_i[chk_tag_q] && (queued_q[chk_tag_q] || chk_taken_q || in_ring);
+
+  // A late abort of a tag whose completion is queued: that completion, not yet taken by the
+  // writer (a take in this cycle finds the queued bit still set), carries abort_late. The
+  // mark is the queued part of the check only, not the ring compare, so the take path stays
+  // short. A mark is cleared by the take of the tag's completion (and is set only while
+  // one is queued, so it never reaches a later command of the tag).
+  assign mark_now   = chk_q && !busy_i[chk_tag_q] && queued_q[chk_tag_q];
+  assign mark_take  = mark_now && take_i && (take_tag_i == chk_tag_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NT; i++) begin
+        if (take_i && (take_tag_i == TAG_W'(i))) begin
+          mark_q[i] <= 1'b0;
+        end else if (mark_now && (chk_tag_q == TAG_W'(i))) begin
+          mark_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign take_late_o = take_i && (mark_q[take_tag_i] || mark_take);
 
   assign abort_o     = chk_q && !late;
   assign abort_tag_o = chk_tag_q;
@@ -158,6 +189,10 @@ module idn_fe_late #(
   assert property (@(posedge clk_i) !(abort_o && late_o));
   assert_abort_passes_next_cycle :
   assert property (@(posedge clk_i) abort_i |=> (abort_o || late_o));
+  assert_mark_only_while_queued :
+  assert property (@(posedge clk_i) ((mark_q & ~queued_q) == '0));
+  assert_marked_abort_counted_late :
+  assert property (@(posedge clk_i) mark_now |-> late_o);
   assert_no_completion_of_tag_in_flight :
   assert property (@(posedge clk_i) flow_cpl_i |-> busy_i[flow_cpl_tag_i]);
 `endif

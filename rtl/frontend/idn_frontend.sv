@@ -242,6 +242,8 @@ module idn_frontend #(
   logic                                         cpl_in_valid;
   logic                                         cpl_in_ready;
   cpl_t                                         cpl_in;
+  cpl_t                                         cpl_take;
+  logic                                         cpl_take_late;
   logic                                         cpl_wr_valid;
   logic                                         cpl_wr_ready;
   dma_wr_req_t                                  cpl_wr;
@@ -512,6 +514,7 @@ module idn_frontend #(
       .bad_cpl_tag_i (bad_cpl_queued_tag),
       .take_i        (cpl_in_valid && cpl_in_ready && (32'(cpl_in.tag) < NT)),
       .take_tag_i    (TAG_W'(cpl_in.tag)),
+      .take_late_o   (cpl_take_late),
       .abort_o       (abort_valid),
       .abort_tag_o   (abort_tag),
       .late_o        (abort_late)
@@ -756,6 +759,12 @@ module idn_frontend #(
       .out_idx_o  (cpl_arb_idx)
   );
 
+  // A completion taken while a late abort of its tag is recorded carries abort_late.
+  always_comb begin : proc_cpl_take
+    cpl_take            = cpl_in;
+    cpl_take.abort_late = cpl_in.abort_late || cpl_take_late;
+  end
+
   idn_fe_cpl #(
       .CFG         (CFG),
       .dma_wr_req_t(dma_wr_req_t),
@@ -766,7 +775,7 @@ module idn_frontend #(
       .regs_i       (regs_i),
       .in_valid_i   (cpl_in_valid),
       .in_ready_o   (cpl_in_ready),
-      .in_i         (cpl_in),
+      .in_i         (cpl_take),
       .wr_valid_o   (cpl_wr_valid),
       .wr_ready_i   (cpl_wr_ready),
       .wr_o         (cpl_wr),
