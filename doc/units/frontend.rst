@@ -179,7 +179,10 @@ and flags are not copied into the lists: they are in the tag table's static RAM.
 
 A program is taken from the head of a die's list only while the buffer manager shows the
 die's program credit (``credit_i``, its ``prog_credit_o``: the die's programs not yet
-through data-in hold fewer than ``CFG.prog_die_frames`` frames), round robin over the dies
+through data-in hold fewer than ``CFG.prog_die_frames`` frames; registered in this unit
+before the pick, so a take sees the credit one cycle late: it falls only by this unit's
+own grant, at least three cycles before its next take, and a credit that rises is seen a
+cycle later; asserted at every take), round robin over the dies
 with credit in channel-interleaved order (position ``i`` is die ``(i mod channels) *
 dies_per_channel + i / channels``), so consecutive takes go to different channels and a
 die whose programs already hold frames never keeps a program of an idle die waiting.
