@@ -91,6 +91,10 @@ rtl/frontend/idn_fe_drr.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/recovery/idn_recovery.sv
 rtl/frontend/idn_fe_late.sv
+rtl/frontend/idn_fe_abort.sv
+rtl/frontend/idn_fe_merge.sv
+rtl/frontend/idn_fe_evtsrc.sv
+rtl/frontend/idn_fe_actq.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv
 rtl/frontend/idn_fe_order.sv

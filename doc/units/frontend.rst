@@ -18,7 +18,11 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
 ``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
 ``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
-``idn_fe_late.sv``, ``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_ppend.sv``,
+``idn_fe_late.sv``, ``idn_fe_abort.sv`` (the abort register, ``idn_fe_late`` and
+``idn_fe_abortq``), ``idn_fe_merge.sv`` (a round-robin merge of two job streams with its
+register slice, for the DMA read and write jobs), ``idn_fe_evtsrc.sv`` (the events into
+the tag table's source queues), ``idn_fe_actq.sv`` (the flow's action queues and the
+space check), ``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_ppend.sv``,
 ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
 ``idn_fe_cpl.sv``,
 ``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``,
@@ -240,9 +244,9 @@ item              contents                  datacenter              boot
 ================= ========================= ======================= ======================
 static RAM        ``fe_static_t`` per tag   256 x (494 + 10)        16 x (475 + 10)
                   and check bits            (idn_ram_2p)
-progress RAM      ``fe_prog_t`` per tag     256 x (105 + 8)         16 x (70 + 8)
+progress RAM      ``fe_prog_t`` per tag     256 x (105 + 8)         16 x (78 + 8)
                   and check bits            (idn_ram_2p)
-progress copy     the same, second copy     256 x (105 + 8)         16 x (70 + 8)
+progress copy     the same, second copy     256 x (105 + 8)         16 x (78 + 8)
 RAM               with its own check bits   (idn_ram_2p)
 completion-field  ring and descriptor       256 x (18 + 6)          16 x (18 + 6)
 copy RAM          index of the static word  (idn_ram_2p)
@@ -670,7 +674,7 @@ Command-memory check bits
   * Tag-table static fields: ``u_frontend.u_tagtab.u_static_ram.u_ram.gen_array.mem_q``,
     entry = tag; word ``{chk[9:0], fe_static_t}``, 504 bits (485 boot).
   * Tag-table progress: ``u_frontend.u_tagtab.u_prog_ram.u_ram.gen_array.mem_q``, entry =
-    tag; word ``{chk[7:0], fe_prog_t}``, 113 bits (78 boot).
+    tag; word ``{chk[7:0], fe_prog_t}``, 113 bits (86 boot).
   * Its second copy: ``u_frontend.u_tagtab.u_prog_copy_ram.u_ram.gen_array.mem_q``, the
     same layout, written with the same word in the same cycle.
   * Completion-field copy of the static word:

@@ -1,7 +1,7 @@
 // idn_fe_flow: the per-command flows, evaluated in stage 1 of the tag table for one event
 // per cycle: the tag's next progress and the actions of the event: a scheduler command (to
 // idn_fe_schedq, never refused) and one queue per other action (buffer-to-host jobs, encode
-// jobs, frame releases, completions). Read: each good sector result queues its host copy,
+// jobs, frame releases, completions: idn_fe_actq, which also gives room_o). Read: each good sector result queues its host copy,
 // erased and failed sectors set mask bits; when the NAND completion, every result and every
 // copy are in, the frame is released and idn_recovery decides retry, re-issue (of a read a
 // channel reset cut; reissue_o pulses for its channel) or completion.
@@ -13,10 +13,7 @@
 // command whose progress is lost (upd_lost_i: both copies uncorrectable) completes
 // ST_CTRL_ECC at once, with nothing else (its counts and frame are not known).
 // The operation comes from EVT_INIT and the progress, not the static word. Events of a tag
-// not in flight are dropped. room_o[kind]: an event of that kind may be taken in stage 0
-// (space for it and for the event in stage 1; EVT_INIT needs none). B2H jobs leave only
-// while fewer than dma_b2h_jobs are between this unit and their EVT_B2H in stage 1, so the
-// DMA write engine always has an entry for the job in its register.
+// not in flight are dropped. room_o[kind]: an event of that kind may be taken in stage 0.
 // Latency: zero from stage 1 into the queues; queue outputs one cycle later.
 // Handshakes: valid/ready on every queue output.
 module idn_fe_flow #(
@@ -82,13 +79,6 @@ module idn_fe_flow #(
   localparam int unsigned SLOT_GRAN = idn_cfg_pkg::slot_bytes(CFG) / idn_cfg_pkg::GRANULE_BYTES;
   localparam int unsigned MASK_BITS = 16;  // completion mask fields
   localparam int unsigned META_BITS = 8 * CFG.meta_bytes;
-  localparam int unsigned Q_SMALL = 4;  // frames, completions
-  localparam int unsigned Q_WIDE = 2;  // B2H jobs (scatter list) and encode jobs
-  localparam int unsigned Q_SMALL_W = $clog2(Q_SMALL + 1);
-  localparam int unsigned Q_WIDE_W = $clog2(Q_WIDE + 1);
-  // Buffer-to-host jobs the DMA write engine holds at most (its B2H job entries).
-  localparam int unsigned B2H_OUT = idn_cfg_pkg::dma_b2h_jobs(CFG);
-  localparam int unsigned B2H_OUT_W = $clog2(B2H_OUT + 1);
   localparam int unsigned NUM_CH = CFG.num_channels;
   localparam int unsigned LDIE_W = idn_cfg_pkg::ldie_bits(CFG);
 
@@ -117,78 +107,60 @@ module idn_fe_flow #(
     $error("idn_fe_flow: metadata layout needs 12 bytes");
   end
 
-  fe_evt_t                     evt;
-  fe_static_t                  stat_rd;  // the static fields as read from the tag table
-  fe_static_t                  cmd_static;  // the same, with the trusted operation
-  nand_op_e                    cmd_op;  // the command's operation
-  fe_prog_t                    prog_cur;  // its progress before the event
-  fe_prog_t                    prog_next;  // its progress written back
-  fe_prog_t                    prog_evt;  // its progress after the event alone
+  fe_evt_t                   evt;
+  fe_static_t                stat_rd;  // the static fields as read from the tag table
+  fe_static_t                cmd_static;  // the same, with the trusted operation
+  nand_op_e                  cmd_op;  // the command's operation
+  fe_prog_t                  prog_cur;  // its progress before the event
+  fe_prog_t                  prog_next;  // its progress written back
+  fe_prog_t                  prog_evt;  // its progress after the event alone
 
-  logic        [    SEC_W-1:0] sector;
-  logic        [       PS-1:0] sec_bit;
-  logic        [    CNT_W-1:0] rank;
-  logic        [    CNT_W-1:0] nsec;
-  logic                        live;
-  logic                        stop;
-  logic                        resp_err;
-  logic                        is_read;
-  logic                        is_prog;
-  logic                        data_drained;
-  logic        [    CNT_W-1:0] done_got;
+  logic        [  SEC_W-1:0] sector;
+  logic        [     PS-1:0] sec_bit;
+  logic        [  CNT_W-1:0] rank;
+  logic        [  CNT_W-1:0] nsec;
+  logic                      live;
+  logic                      stop;
+  logic                      resp_err;
+  logic                      is_read;
+  logic                      is_prog;
+  logic                      data_drained;
+  logic        [  CNT_W-1:0] done_got;
 
   // Actions of the current event
-  logic                        push_b2h;
-  logic                        push_enc;
-  logic                        push_sched;
-  logic                        push_free;
-  logic                        push_cpl;
-  logic                        sched_retry;
-  logic                        sched_reissue;
-  logic        [    CNT_W-1:0] reissue_cnt;
-  logic        [   NUM_CH-1:0] reissue_q;
-  logic                        release_tag;
-  logic                        decide;
+  logic                      push_b2h;
+  logic                      push_enc;
+  logic                      push_sched;
+  logic                      push_free;
+  logic                      push_cpl;
+  logic                      sched_retry;
+  logic                      sched_reissue;
+  logic        [  CNT_W-1:0] reissue_cnt;
+  logic        [ NUM_CH-1:0] reissue_q;
+  logic                      release_tag;
+  logic                      decide;
 
   // Recovery decisions
-  logic                        rec_stop;
-  logic                        rec_retry;
-  logic        [          4:0] rec_retry_idx;
-  logic        [       PS-1:0] rec_retry_mask;
-  logic                        rec_reissue;
-  logic        [          4:0] rec_reissue_idx;
-  logic        [       PS-1:0] rec_reissue_mask;
-  logic        [          7:0] rec_status;
-  logic        [          7:0] cpl_status;
-  logic                        rec_abort_late;
-  logic        [          1:0] rec_plane_fail;
+  logic                      rec_stop;
+  logic                      rec_retry;
+  logic        [        4:0] rec_retry_idx;
+  logic        [     PS-1:0] rec_retry_mask;
+  logic                      rec_reissue;
+  logic        [        4:0] rec_reissue_idx;
+  logic        [     PS-1:0] rec_reissue_mask;
+  logic        [        7:0] rec_status;
+  logic        [        7:0] cpl_status;
+  logic                      rec_abort_late;
+  logic        [        1:0] rec_plane_fail;
 
   // Queue payloads and levels
-  sched_cmd_t                  sched_d;
-  dma_wr_req_t                 b2h_d;
-  codec_job_t                  enc_d;
-  cpl_t                        cpl_d;
-  logic        [  FRAME_W-1:0] free_d;
-  logic        [ Q_WIDE_W-1:0] b2h_cnt;
-  logic        [ Q_WIDE_W-1:0] enc_cnt;
-  logic        [Q_SMALL_W-1:0] free_cnt;
-  logic        [Q_SMALL_W-1:0] cpl_cnt;
-  logic                        s1_codec;
-  logic                        s1_h2b;
-  logic                        s1_finish;
-  logic                        common_room;
-  logic                        b2h_q_valid;
-  logic                        b2h_credit;
-  logic                        b2h_fire;
-  logic                        b2h_back;
-  logic        [B2H_OUT_W-1:0] b2h_out_q;
-  logic                        b2h_room;
-  logic                        enc_room;
-  logic        [         15:0] corrected_q;
-  logic                        b2h_in_ready;
-  logic                        enc_in_ready;
-  logic                        free_in_ready;
-  logic                        cpl_in_ready;
+  sched_cmd_t                sched_d;
+  dma_wr_req_t               b2h_d;
+  codec_job_t                enc_d;
+  cpl_t                      cpl_d;
+  logic        [FRAME_W-1:0] free_d;
+  logic        [       15:0] corrected_q;
+  logic                      actq_idle;
 
   assign evt = upd_evt_i;
   assign stat_rd = upd_static_i;
@@ -581,110 +553,40 @@ module idn_fe_flow #(
   assign sched_valid_o = live && push_sched;
   assign sched_o       = sched_d;
 
-  idn_fifo_sync #(
-      .T    (dma_wr_req_t),
-      .DEPTH(Q_WIDE)
-  ) u_b2h_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (live && push_b2h),
-      .in_ready_o (b2h_in_ready),
-      .in_data_i  (b2h_d),
-      .out_valid_o(b2h_q_valid),
-      .out_ready_i(b2h_ready_i && b2h_credit),
-      .out_data_o (b2h_o),
-      .count_o    (b2h_cnt)
+  // Buffer-to-host jobs, encode jobs, frame releases and completions, and the space check
+  // for the next event.
+  idn_fe_actq #(
+      .CFG         (CFG),
+      .dma_wr_req_t(dma_wr_req_t),
+      .codec_job_t (codec_job_t)
+  ) u_actq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .s1_valid_i  (upd_valid_i),
+      .s1_kind_i   (evt.kind),
+      .b2h_push_i  (live && push_b2h),
+      .b2h_i       (b2h_d),
+      .enc_push_i  (live && push_enc),
+      .enc_i       (enc_d),
+      .free_push_i (live && push_free),
+      .free_i      (free_d),
+      .cpl_push_i  (live && push_cpl),
+      .cpl_i       (cpl_d),
+      .room_o      (room_o),
+      .b2h_valid_o (b2h_valid_o),
+      .b2h_ready_i (b2h_ready_i),
+      .b2h_o       (b2h_o),
+      .enc_valid_o (enc_valid_o),
+      .enc_ready_i (enc_ready_i),
+      .enc_o       (enc_o),
+      .free_valid_o(free_valid_o),
+      .free_ready_i(free_ready_i),
+      .free_frame_o(free_frame_o),
+      .cpl_valid_o (cpl_valid_o),
+      .cpl_ready_i (cpl_ready_i),
+      .cpl_o       (cpl_o),
+      .idle_o      (actq_idle)
   );
-
-  // Buffer-to-host jobs out: counted from the handshake to their response's event in stage
-  // 1 (later than the engine frees the entry, so the count never falls below the engine's).
-  // The credit only grows while a job waits, so a valid job stays valid until taken.
-  assign b2h_credit  = (b2h_out_q < B2H_OUT_W'(B2H_OUT));
-  assign b2h_valid_o = b2h_q_valid && b2h_credit;
-  assign b2h_fire    = b2h_valid_o && b2h_ready_i;
-  assign b2h_back    = upd_valid_i && (evt.kind == EVT_B2H);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b2h_out_q <= '0;
-    end else if (b2h_fire && !b2h_back) begin
-      b2h_out_q <= b2h_out_q + 1'b1;
-    end else if (b2h_back && !b2h_fire) begin
-      b2h_out_q <= b2h_out_q - 1'b1;
-    end
-  end
-
-  idn_fifo_sync #(
-      .T    (codec_job_t),
-      .DEPTH(Q_WIDE)
-  ) u_enc_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (live && push_enc),
-      .in_ready_o (enc_in_ready),
-      .in_data_i  (enc_d),
-      .out_valid_o(enc_valid_o),
-      .out_ready_i(enc_ready_i),
-      .out_data_o (enc_o),
-      .count_o    (enc_cnt)
-  );
-
-  idn_fifo_sync #(
-      .T    (logic [FRAME_W-1:0]),
-      .DEPTH(Q_SMALL)
-  ) u_free_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (live && push_free),
-      .in_ready_o (free_in_ready),
-      .in_data_i  (free_d),
-      .out_valid_o(free_valid_o),
-      .out_ready_i(free_ready_i),
-      .out_data_o (free_frame_o),
-      .count_o    (free_cnt)
-  );
-
-  idn_fifo_sync #(
-      .T    (cpl_t),
-      .DEPTH(Q_SMALL)
-  ) u_cpl_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (live && push_cpl),
-      .in_ready_o (cpl_in_ready),
-      .in_data_i  (cpl_d),
-      .out_valid_o(cpl_valid_o),
-      .out_ready_i(cpl_ready_i),
-      .out_data_o (cpl_o),
-      .count_o    (cpl_cnt)
-  );
-
-  // Space for the event in stage 0, by kind. Every kind but EVT_INIT may finish a command
-  // (push a frame release and a completion); EVT_INIT pushes only its scheduler command,
-  // which is never refused, so it needs no room and is never held by a full completion
-  // queue. The B2H queue is pushed only by sector results, the encode queue only by
-  // host-to-buffer responses. The event in stage 1 counts by its kind (a registered
-  // signal), not by its actual pushes, to keep this path short.
-  assign s1_codec = upd_valid_i && (evt.kind == EVT_CODEC);
-  assign s1_h2b = upd_valid_i && (evt.kind == EVT_H2B);
-  assign s1_finish = upd_valid_i && (evt.kind != EVT_INIT);
-  assign common_room = (32'(free_cnt) + 32'(s1_finish) + 1 <= Q_SMALL) &&
-                       (32'(cpl_cnt) + 32'(s1_finish) + 1 <= Q_SMALL);
-  assign b2h_room = (32'(b2h_cnt) + 32'(s1_codec) + 1 <= Q_WIDE);
-  assign enc_room = (32'(enc_cnt) + 32'(s1_h2b) + 1 <= Q_WIDE);
-
-  always_comb begin : proc_room
-    for (int unsigned k = 0; k < NUM_EVT_KINDS; k++) begin
-      room_o[k] = common_room;
-    end
-    room_o[EVT_INIT]  = 1'b1;
-    room_o[EVT_CODEC] = common_room && b2h_room;
-    room_o[EVT_H2B]   = common_room && enc_room;
-  end
 
   // Corrected bits of this cycle's sector result, registered for the status port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -711,27 +613,15 @@ module idn_fe_flow #(
   end
 
   assign reissue_o = reissue_q;
-  assign idle_o = !b2h_q_valid && !enc_valid_o && !free_valid_o && !cpl_valid_o;
+  assign idle_o = actq_idle;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
   // Handshakes, queue bounds and invariants
-  assert_b2h_queue_no_overflow :
-  assert property (@(posedge clk_i) (live && push_b2h) |-> b2h_in_ready);
-  assert_enc_queue_no_overflow :
-  assert property (@(posedge clk_i) (live && push_enc) |-> enc_in_ready);
-  assert_free_queue_no_overflow :
-  assert property (@(posedge clk_i) (live && push_free) |-> free_in_ready);
-  assert_cpl_queue_no_overflow :
-  assert property (@(posedge clk_i) (live && push_cpl) |-> cpl_in_ready);
   assert_init_finishes_nothing :
   assert property (@(posedge clk_i)
     (live && (evt.kind == EVT_INIT)) |-> !(push_cpl || push_free || push_b2h || push_enc));
-  assert_b2h_jobs_within_engine :
-  assert property (@(posedge clk_i) 32'(b2h_out_q) <= B2H_OUT);
-  assert_b2h_valid_held :
-  assert property (@(posedge clk_i) (b2h_valid_o && !b2h_ready_i) |=> b2h_valid_o);
   assert_no_data_job_after_stop :
   assert property (@(posedge clk_i) (live && stop) |-> !(push_b2h || push_enc));
   assert_reissue_and_retry_exclusive :

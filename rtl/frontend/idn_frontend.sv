@@ -151,9 +151,6 @@ module idn_frontend #(
   logic                                         accept;
   logic        [                     TAG_W-1:0] accept_tag;
   fe_static_t                                   accept_static;
-  logic                                         ctrl_evt_valid;
-  logic                                         ctrl_evt_ready;
-  fe_evt_t                                      ctrl_evt;
   logic                                         bad_cpl_valid;
   logic                                         bad_cpl_ready;
   cpl_t                                         bad_cpl;
@@ -198,18 +195,14 @@ module idn_frontend #(
   logic        [                        NT-1:0] stop;
   logic        [                        NT-1:0] tt_stop;
   logic        [                        NT-1:0] ecc_stop;
-  logic                                         abort_req_q;
-  logic        [                     TAG_W-1:0] abort_req_tag_q;
   logic                                         abort_valid;
   logic        [                     TAG_W-1:0] abort_tag;
-  logic                                         abort_late;
   logic                                         upd_ecc;
   logic                                         upd_lost;
   logic                                         st_rd_err;
   logic        [                           2:0] tt_fix_cnt;
   logic                                         tt_ecc_err;
   logic                                         abort_miss;
-  logic                                         abort_oor;
   logic        [                        NT-1:0] abort_pend;
   logic                                         abort_apply;
 
@@ -254,17 +247,8 @@ module idn_frontend #(
   logic                                         cpl_frozen;
   logic        [idn_cfg_pkg::RING_IDX_BITS-1:0] cpl_err_slot;
 
-  // Merged DMA jobs
-  logic                                         rd_arb_valid;
-  logic                                         rd_arb_ready;
-  dma_rd_req_t                                  rd_arb;
-  logic                                         wr_arb_valid;
-  logic                                         wr_arb_ready;
-  dma_wr_req_t                                  wr_arb;
-
+  // Completion merge
   logic                                         cpl_arb_idx;
-  logic                                         rd_arb_idx;
-  logic                                         wr_arb_idx;
 
   // Response routing
   logic                                         rd_rsp_is_desc;
@@ -396,145 +380,74 @@ module idn_frontend #(
       .idle_o       (prog_idle)
   );
 
-  // Control events into the tag table: EVT_INIT of the control unit and EVT_ISSUED of
-  // the program issue unit share the control source queue. A program's EVT_ISSUED follows
-  // its EVT_INIT, which had entered that queue before the program was parked.
-  logic    [1:0] cev_valid;
-  logic    [1:0] cev_ready;
-  fe_evt_t       cev       [2];
-  logic          cev_idx;
-
-  assign cev_valid        = {issued_evt_valid, init_evt_valid};
-  assign cev[0]           = init_evt;
-  assign cev[1]           = issued_evt;
-  assign init_evt_ready   = cev_ready[0];
-  assign issued_evt_ready = cev_ready[1];
-
-  idn_stream_arb #(
-      .T(fe_evt_t),
-      .N(2)
-  ) u_cev_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cev_valid),
-      .in_ready_o (cev_ready),
-      .in_data_i  (cev),
-      .out_valid_o(ctrl_evt_valid),
-      .out_ready_i(ctrl_evt_ready),
-      .out_data_o (ctrl_evt),
-      .out_idx_o  (cev_idx)
+  // Events into the tag table, one source queue each.
+  idn_fe_evtsrc #(
+      .CFG         (CFG),
+      .fe_evt_t    (fe_evt_t),
+      .dma_rd_rsp_t(dma_rd_rsp_t),
+      .dma_wr_rsp_t(dma_wr_rsp_t),
+      .nand_done_t (nand_done_t),
+      .codec_rsp_t (codec_rsp_t)
+  ) u_evtsrc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_evt_valid_i(init_evt_valid),
+      .init_evt_ready_o(init_evt_ready),
+      .init_evt_i(init_evt),
+      .issued_evt_valid_i(issued_evt_valid),
+      .issued_evt_ready_o(issued_evt_ready),
+      .issued_evt_i(issued_evt),
+      .codec_rsp_valid_i(codec_rsp_valid_i),
+      .codec_rsp_ready_o(codec_rsp_ready_o),
+      .codec_rsp_i(codec_rsp_i),
+      .dma_rd_rsp_valid_i(dma_rd_rsp_valid_i),
+      .dma_rd_rsp_ready_o(dma_rd_rsp_ready_o),
+      .dma_rd_rsp_i(dma_rd_rsp_i),
+      .rd_rsp_is_desc_i(rd_rsp_is_desc),
+      .dma_wr_rsp_valid_i(dma_wr_rsp_valid_i),
+      .dma_wr_rsp_ready_o(dma_wr_rsp_ready_o),
+      .dma_wr_rsp_i(dma_wr_rsp_i),
+      .dma_cpl_rsp_ready_o(dma_cpl_rsp_ready_o),
+      .nand_done_valid_i(nand_done_valid_i),
+      .nand_done_ready_o(nand_done_ready_o),
+      .nand_done_i(nand_done_i),
+      .sq_drop_i(sq_drop),
+      .sq_drop_ready_o(sq_drop_ready),
+      .sq_drop_tag_i(sq_drop_tag),
+      .src_valid_o(src_valid),
+      .src_ready_i(src_ready),
+      .src_evt_o(src_evt)
   );
 
-  // ---------------------------------------------------------------------------------------
-  // Events into the tag table, one source queue each
-  // ---------------------------------------------------------------------------------------
-
-  always_comb begin : proc_src_evt
-    for (int unsigned s = 0; s < NSRC; s++) begin
-      src_evt[s] = '0;
-    end
-    src_evt[SRC_CTRL]            = ctrl_evt;
-    src_evt[SRC_CODEC].kind      = EVT_CODEC;
-    src_evt[SRC_CODEC].tag       = codec_rsp_i.tag;
-    src_evt[SRC_CODEC].slot      = codec_rsp_i.slot;
-    src_evt[SRC_CODEC].mode      = codec_rsp_i.mode;
-    src_evt[SRC_CODEC].code      = 3'(codec_rsp_i.status);
-    src_evt[SRC_CODEC].corrected = codec_rsp_i.corrected;
-    src_evt[SRC_H2B].kind        = EVT_H2B;
-    src_evt[SRC_H2B].tag         = dma_rd_rsp_i.tag;
-    src_evt[SRC_H2B].slot        = dma_rd_rsp_i.slot;
-    src_evt[SRC_H2B].resp        = dma_rd_rsp_i.resp;
-    src_evt[SRC_H2B].timeout     = dma_rd_rsp_i.timeout;
-    src_evt[SRC_B2H].kind        = EVT_B2H;
-    src_evt[SRC_B2H].tag         = dma_wr_rsp_i.tag;
-    src_evt[SRC_B2H].slot        = dma_wr_rsp_i.slot;
-    src_evt[SRC_B2H].resp        = dma_wr_rsp_i.resp;
-    src_evt[SRC_B2H].timeout     = dma_wr_rsp_i.timeout;
-    src_evt[SRC_B2H].buf_ecc     = dma_wr_rsp_i.buf_ecc;
-    // A command dropped at the scheduler-queue output ends like a command the scheduler
-    // dropped from a die queue: an NST_ABORTED completion with no sector results.
-    src_evt[SRC_DONE].kind       = EVT_DONE;
-    if (sq_drop) begin
-      src_evt[SRC_DONE].tag  = sq_drop_tag;
-      src_evt[SRC_DONE].code = 3'(NST_ABORTED);
-    end else begin
-      src_evt[SRC_DONE].tag         = nand_done_i.tag;
-      src_evt[SRC_DONE].code        = 3'(nand_done_i.status);
-      src_evt[SRC_DONE].count       = nand_done_i.sec_jobs;
-      src_evt[SRC_DONE].frame       = nand_done_i.frame;
-      src_evt[SRC_DONE].frame_valid = nand_done_i.frame_valid;
-      src_evt[SRC_DONE].plane_fail  = nand_done_i.plane_fail;
-      src_evt[SRC_DONE].late        = nand_done_i.abort_late;
-    end
-  end
-
-  assign src_valid[SRC_CTRL]  = ctrl_evt_valid;
-  assign src_valid[SRC_CODEC] = codec_rsp_valid_i;
-  assign src_valid[SRC_H2B]   = dma_rd_rsp_valid_i && !rd_rsp_is_desc;
-  assign src_valid[SRC_B2H]   = dma_wr_rsp_valid_i;
-  assign src_valid[SRC_DONE]  = nand_done_valid_i || sq_drop;
-
-  assign ctrl_evt_ready       = src_ready[SRC_CTRL];
-  assign codec_rsp_ready_o    = src_ready[SRC_CODEC];
-  assign dma_rd_rsp_ready_o   = rd_rsp_is_desc || src_ready[SRC_H2B];
-  assign dma_wr_rsp_ready_o   = src_ready[SRC_B2H];
-  assign dma_cpl_rsp_ready_o  = 1'b1;
-  assign nand_done_ready_o    = src_ready[SRC_DONE] && !sq_drop;
-
-  // Abort by tag: registered, then through the late-abort filter (one cycle) into the
-  // scheduler abort queue and the tag table.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_req_q     <= 1'b0;
-      abort_oor       <= 1'b0;
-      abort_req_tag_q <= '0;
-    end else begin
-      abort_req_q     <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) < NT);
-      abort_oor       <= reg_cmd_i.abort_req && (32'(reg_cmd_i.abort_tag) >= NT);
-      abort_req_tag_q <= TAG_W'(reg_cmd_i.abort_tag);
-    end
-  end
-
-  // A tag whose completion is queued, or written and not yet consumed, is not free: an
-  // abort of it is late, neither applied nor held. Completions of failed descriptors with
-  // a tag past num_tags name no tag here.
-  idn_fe_late #(
+  // Abort by tag: registered, checked for late aborts, then to the tag table and to the
+  // scheduler abort queue.
+  idn_fe_abort #(
       .CFG(CFG)
-  ) u_late (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .regs_i        (regs_i),
-      .cpl_tail_i    (cpl_tail),
-      .abort_i       (abort_req_q),
-      .abort_tag_i   (abort_req_tag_q),
-      .busy_i        (busy),
-      .flow_cpl_i    (upd_valid && upd_release),
-      .flow_cpl_tag_i(upd_evt.tag),
-      .bad_cpl_i     (bad_cpl_queued),
-      .bad_cpl_tag_i (bad_cpl_queued_tag),
-      .take_i        (cpl_in_valid && cpl_in_ready && (32'(cpl_in.tag) < NT)),
-      .take_tag_i    (TAG_W'(cpl_in.tag)),
-      .take_late_o   (cpl_take_late),
-      .abort_o       (abort_valid),
-      .abort_tag_o   (abort_tag),
-      .late_o        (abort_late)
-  );
-
-  // Only an abort of a tag in flight reaches the scheduler, held until the scheduler takes
-  // it; the tag table holds the others for the tag's next descriptor (idn_fe_ctrl).
-  idn_fe_abortq #(
-      .NT(NT)
-  ) u_abortq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .abort_i      (abort_valid),
-      .abort_tag_i  (abort_tag),
-      .accept_i     (accept),
-      .accept_tag_i (accept_tag),
-      .busy_i       (busy),
-      .sched_valid_o(sched_abort_valid_o),
-      .sched_ready_i(sched_abort_ready_i),
-      .sched_tag_o  (sched_abort_tag_o)
+  ) u_abort (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .regs_i         (regs_i),
+      .abort_req_i    (reg_cmd_i.abort_req),
+      .abort_req_tag_i(reg_cmd_i.abort_tag),
+      .cpl_tail_i     (cpl_tail),
+      .busy_i         (busy),
+      .accept_i       (accept),
+      .accept_tag_i   (accept_tag),
+      .flow_cpl_i     (upd_valid && upd_release),
+      .flow_cpl_tag_i (upd_evt.tag),
+      .bad_cpl_i      (bad_cpl_queued),
+      .bad_cpl_tag_i  (bad_cpl_queued_tag),
+      .take_i         (cpl_in_valid && cpl_in_ready && (32'(cpl_in.tag) < NT)),
+      .take_tag_i     (TAG_W'(cpl_in.tag)),
+      .take_late_o    (cpl_take_late),
+      .abort_o        (abort_valid),
+      .abort_tag_o    (abort_tag),
+      .abort_miss_i   (abort_miss),
+      .sched_valid_o  (sched_abort_valid_o),
+      .sched_ready_i  (sched_abort_ready_i),
+      .sched_tag_o    (sched_abort_tag_o),
+      .abort_miss_o   (abort_miss_o),
+      .abort_late_o   (abort_late_o)
   );
 
   // The completion fields (ring, descriptor index) are the low bits of fe_static_t: the
@@ -657,7 +570,6 @@ module idn_frontend #(
   // command already in the output register is sent; the scheduler's own abort search
   // covers it. A die's credit returns with each NAND completion of that die.
   // ---------------------------------------------------------------------------------------
-  assign sq_drop_ready = src_ready[SRC_DONE];
 
   // Block order from acceptance: a read, program or erase is linked into its die's list
   // only after every older accepted command of its die and block (a program waiting for
@@ -805,30 +717,14 @@ module idn_frontend #(
   assign fetch_req_ready = rd_src_ready[0];
   assign h2b_ready       = rd_src_ready[1];
 
-  idn_stream_arb #(
-      .T(dma_rd_req_t),
-      .N(2)
-  ) u_rd_arb (
+  idn_fe_merge #(
+      .T(dma_rd_req_t)
+  ) u_rd_merge (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (rd_src_valid),
       .in_ready_o (rd_src_ready),
       .in_data_i  (rd_src),
-      .out_valid_o(rd_arb_valid),
-      .out_ready_i(rd_arb_ready),
-      .out_data_o (rd_arb),
-      .out_idx_o  (rd_arb_idx)
-  );
-
-  idn_stream_reg #(
-      .T(dma_rd_req_t)
-  ) u_rd_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rd_arb_valid),
-      .in_ready_o (rd_arb_ready),
-      .in_data_i  (rd_arb),
       .out_valid_o(dma_rd_req_valid_o),
       .out_ready_i(dma_rd_req_ready_i),
       .out_data_o (dma_rd_req_o)
@@ -840,30 +736,14 @@ module idn_frontend #(
   assign b2h_ready    = wr_src_ready[0];
   assign cpl_wr_ready = wr_src_ready[1];
 
-  idn_stream_arb #(
-      .T(dma_wr_req_t),
-      .N(2)
-  ) u_wr_arb (
+  idn_fe_merge #(
+      .T(dma_wr_req_t)
+  ) u_wr_merge (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (wr_src_valid),
       .in_ready_o (wr_src_ready),
       .in_data_i  (wr_src),
-      .out_valid_o(wr_arb_valid),
-      .out_ready_i(wr_arb_ready),
-      .out_data_o (wr_arb),
-      .out_idx_o  (wr_arb_idx)
-  );
-
-  idn_stream_reg #(
-      .T(dma_wr_req_t)
-  ) u_wr_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_arb_valid),
-      .in_ready_o (wr_arb_ready),
-      .in_data_i  (wr_arb),
       .out_valid_o(dma_wr_req_valid_o),
       .out_ready_i(dma_wr_req_ready_i),
       .out_data_o (dma_wr_req_o)
@@ -872,26 +752,8 @@ module idn_frontend #(
   // ---------------------------------------------------------------------------------------
   // Status and fault reports
   // ---------------------------------------------------------------------------------------
-  // An abort neither applied nor held (its tag's abort already pending, or no such tag),
-  // and a late abort: registered, since both decisions are deep (a tag select, the late
-  // check's compare) and only feed the register file's counters.
-  logic abort_miss_q;
-  logic abort_late_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_miss_q <= 1'b0;
-      abort_late_q <= 1'b0;
-    end else begin
-      abort_miss_q <= abort_miss || abort_oor;
-      abort_late_q <= abort_late;
-    end
-  end
-
-  assign abort_miss_o   = abort_miss_q;
   assign cpl_frozen_o   = cpl_frozen;
   assign cpl_err_slot_o = cpl_err_slot;
-  assign abort_late_o   = abort_late_q;
 
   // Descriptors dropped in this cycle: by failed or cut fetches, and for an untrusted tag.
   assign desc_drop_o    = 8'(fetch_drop_cnt) + 8'(ecc_drop);
@@ -949,12 +811,6 @@ module idn_frontend #(
     status_o.idle                  = idle_q;
   end
 
-  // NAND completion and codec result fields the front end does not need (the tag table
-  // holds die and operation; the sector is the low part of the slot).
-  logic unused_inputs;
-  assign unused_inputs = ^{nand_done_i.op, nand_done_i.sr,
-                           nand_done_i.retry_idx, codec_rsp_i.sector};
-
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
 
@@ -987,14 +843,8 @@ module idn_frontend #(
   assert property (@(posedge clk_i) (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable(
       free_frame_o
   )));
-  assert_cev_merge_from_valid_source :
-  assert property (@(posedge clk_i) ctrl_evt_valid |-> cev_valid[cev_idx]);
   assert_cpl_merge_from_valid_source :
   assert property (@(posedge clk_i) cpl_in_valid |-> cpl_src_valid[cpl_arb_idx]);
-  assert_rd_merge_from_valid_source :
-  assert property (@(posedge clk_i) rd_arb_valid |-> rd_src_valid[rd_arb_idx]);
-  assert_wr_merge_from_valid_source :
-  assert property (@(posedge clk_i) wr_arb_valid |-> wr_src_valid[wr_arb_idx]);
   // Inputs from the other units keep the valid/ready rules.
   assert_nand_done_held :
   assert property (@(posedge clk_i)
