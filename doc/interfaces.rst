@@ -336,7 +336,7 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   moved ``REG_CPL_HEAD`` past it, so a held abort always belongs to a descriptor posted
   after the abort's tag was free. In the RTL (``idn_fe_late``) an abort that arrives while
   its command's completion is queued but not yet written is late too: counted in
-  ``REG_STAT_ABORT_LATE``, and that completion's ``abort_late`` bit is not set.
+  ``REG_STAT_ABORT_LATE``, and that completion is written with its ``abort_late`` bit set.
 * Command-memory check bits. The tag table, the scheduler-command payload memory and the
   descriptor buffers keep a SECDED code on every word (``idn_secded_enc``,
   ``idn_secded_dec``). A single-bit error is corrected on the read and pulses
@@ -347,10 +347,8 @@ register file drives the new control fields in ``idn_regs_t`` and counts the new
   (a double-bit error in the word that holds the tag) completes nothing: it is dropped,
   reported in ``REG_DESC_ERR`` (ring and index) with ``ERR_CTRL_ECC``, and counted in
   ``REG_STAT_DESC_DROP``. Each protected memory names its storage instance in its unit
-  chapter, so that a test can flip a stored bit. In the RTL a double-bit error in a tag's
-  progress word can leave the tag busy for good (its job counts are lost), and one in its
-  static word gives a completion whose ring and index are not trusted (README, known
-  issues).
+  chapter, so that a test can flip a stored bit. The tag table keeps second copies of
+  the words a command cannot lose (below, "Command-memory words that stay trusted").
 * AXI response time-out. The DMA times every AXI transaction from its address handshake to
   its last read beat or its write response against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``,
   2A8h, core cycles, at least 256; reset 1,048,576). A transaction past it is ended by the
