@@ -8,9 +8,10 @@ Reads, where they exist:
   datacenter/logs/asap7/idn_datacenter/base/idn_sta_synth.log     (make synth-top)
   units/.../idn_unit_<u>_datacenter/...                          (make synth-units)
   boot/.../idn_boot/... synth_stat.txt, idn_sta_synth.log         (make synth-boot)
-  pnr/.../idn_unit_<u>_boot/... 5_2_route.log, 6_finish.rpt       (make pnr)
+  pnr/.../idn_unit_<u>_boot/... 5_2_route.log, idn_sta_final.log  (make pnr)
 Each line is one table row: | figure | measured | target | make target |. A design whose
-report is missing or cannot be parsed prints a "not run" row, and the script exits 1.
+report is missing or cannot be parsed prints a "not run" row (a layout: the last flow
+stage it reached), and the script exits 1.
 """
 import re
 import sys
@@ -91,27 +92,39 @@ def synth_rows(work, nickname, label, make_target):
             f"{value:+.1f}", ">= 0", make_target)
 
 
+# Flow stages of make pnr in order, by the log each leaves (the last one present tells where
+# a run that has no final report stopped).
+STAGES = [("1_2_yosys", "synthesis"), ("2_1_floorplan", "floorplan"),
+          ("3_3_place_gp", "global placement"), ("3_5_place_dp", "detailed placement"),
+          ("4_1_cts", "clock tree"), ("5_1_grt", "global routing"),
+          ("5_2_route", "detailed routing"), ("6_report", "final report")]
+
+
 def pnr_rows(nickname, label):
+    """Router violations of the last detailed-routing iteration, then the worst routed setup
+    and hold slack per corner and clock (syn/sta_final.tcl); or the stage a run stopped in."""
     global failed
-    route = base("pnr", "logs", nickname) / "5_2_route.log"
-    final = base("pnr", "reports", nickname) / "6_finish.rpt"
+    logs = base("pnr", "logs", nickname)
+    route = logs / "5_2_route.log"
+    final = logs / "idn_sta_final.log"
     if not route.is_file() or not final.is_file():
-        row(f"{label}: layout", "not run", "-", "pnr")
+        reached = [name for stem, name in STAGES if (logs / f"{stem}.log").is_file()]
+        row(f"{label}: layout", f"stopped in {reached[-1]}" if reached else "not run", "-",
+            "pnr")
         failed = True
         return
     viol = re.findall(r"Number of violations = *(\d+)", route.read_text())
-    found = slacks(final)
+    found = {k: v for k, v in slacks(final).items() if "per clock" in k[1]}
     if not viol or not found:
         row(f"{label}: layout", "reports not parsed", "-", "pnr")
         failed = True
         return
     row(f"{label}: router violations", viol[-1], "0", "pnr")
-    worst = {}
-    for (_, _, _, kind), value in found.items():
-        worst[kind] = min(value, worst.get(kind, value))
-    for kind, value in sorted(worst.items()):
+    for (corner, _, group, kind), value in sorted(found.items()):
         check = "setup" if kind == "max" else "hold"
-        row(f"{label}: worst {check} slack, WC and BC (ps, routed)", f"{value:+.1f}",
+        clock = {"path": "clock crossings", "asynchronous": "reset recovery/removal"}.get(
+            group, group)
+        row(f"{label}: worst {check} slack {clock} {corner} (ps, routed)", f"{value:+.1f}",
             ">= 0", "pnr")
 
 

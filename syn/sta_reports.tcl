@@ -3,8 +3,11 @@
 # clock at the slow (WC) and the fast (BC) corner, the worst register-to-register setup path
 # at WC, worst slacks and total negative slack, the 20 worst WC setup endpoints. Without
 # wire parasitics; only data pins are timed (recovery and removal wait for the placed
-# design, whose reset nets are buffered).
-set sta_recovery_removal_checks_enabled 0
+# design, whose reset nets are buffered). syn/sta_final.tcl sets idn_time_resets to time
+# them on the routed design.
+if {![info exists idn_time_resets]} {
+  set sta_recovery_removal_checks_enabled 0
+}
 
 foreach corner {WC BC} {
   puts "IDN corner $corner: worst setup path per clock"

@@ -7,7 +7,8 @@
 #                     when one fails
 #   make synth-unit-U one unit of SYN_UNITS (wrapper syn/units/idn_unit_U.sv)
 #   make synth-top    the whole datacenter top (not run here, see doc/synthesis.rst)
-#   make synth-units  the four codec units alone in the datacenter configuration
+#   make synth-units  the codec alone in the datacenter configuration: its own logic and
+#                     its four datapath units, then syn-codec-gates
 #   make pnr          boot configuration, unit by unit (PNR_UNITS) through the whole flow
 #                     (the boot top is past 40,000 cells); outside CI
 #   make pnr-top      the whole boot top through the whole flow
@@ -75,7 +76,7 @@ synth-top: syn-check-flow
 	  SYN_LOG=$(call SYN_DIR,$(SYN_BUILD)/datacenter,logs,idn_datacenter)/idn_sta_synth.log \
 	  SYN_STAT=$(call SYN_DIR,$(SYN_BUILD)/datacenter,reports,idn_datacenter)/synth_stat.txt
 
-SYN_CODEC_SYN_UNITS ?= bch_encsyn kes_ibm chien corr
+SYN_CODEC_SYN_UNITS ?= codec bch_encsyn kes_ibm chien corr
 synth-units: $(foreach u,$(SYN_CODEC_SYN_UNITS),synth-unit-$(u))
 	@$(MAKE) --no-print-directory -f $(SYN_MK) syn-codec-gates
 
@@ -200,8 +201,11 @@ pnr: $(foreach u,$(PNR_UNITS),pnr-unit-$(u))
 PNR_UNIT = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config_unit.mk IDN_UNIT=$(1) \
            IDN_CFG=boot WORK_HOME=$(SYN_BUILD)/pnr
 
+# After the flow's final report, routed timing per clock at WC and BC (syn/sta_final.tcl,
+# idn_sta_final.log, read by syn/flow_results.py).
 pnr-unit-%: syn-check-flow
 	$(call PNR_UNIT,$*) finish
+	$(call PNR_UNIT,$*) run RUN_SCRIPT=$(CURDIR)/syn/sta_final.tcl RUN_LOG_NAME_STEM=idn_sta_final
 	@$(MAKE) --no-print-directory -f $(SYN_MK) pnr-check \
 	  PNR_LOGS=$(call SYN_DIR,$(SYN_BUILD)/pnr,logs,idn_unit_$*_boot) \
 	  PNR_RPTS=$(call SYN_DIR,$(SYN_BUILD)/pnr,reports,idn_unit_$*_boot)
@@ -225,13 +229,18 @@ pnr-check:
 	  $(PNR_RPTS)/6_finish.rpt
 
 # --------------------------------------------------------------------------------------
-# Codec area per throughput: the unit areas of synth-units times their instances in the
-# datacenter codec (lanes, solvers, Chien engines, one correction unit), in NAND2xp33
+# Codec area per throughput: the whole idn_codec of the datacenter top, the unit areas of
+# synth-units times their instances there: the codec's own logic once (lane controllers,
+# receive stream units, encode writer, solver and Chien pools with their skid registers,
+# response unit; its datapath units are black boxes in that run), the lanes' encoder and
+# syndrome units, the solvers, the Chien engines and the correction unit. In NAND2xp33
 # equivalents (0.05832 um^2 in ASAP7), per Gb/s of corrected data at the core clock; the
 # corrected data rate is the codec bench's codec_t40_bytes_per_cycle
-# (make codec-datacenter-throughput). Fails when a report or the figure is missing.
+# (make codec-datacenter-throughput). The four datapath units alone are printed too (the
+# figure's count before the codec's own logic was added). Fails when a report or the
+# figure is missing.
 # --------------------------------------------------------------------------------------
-SYN_CODEC_UNITS  ?= bch_encsyn:4 kes_ibm:4 chien:4 corr:1
+SYN_CODEC_UNITS  ?= codec:1 bch_encsyn:4 kes_ibm:4 chien:4 corr:1
 SYN_NAND2_UM2    ?= 0.05832
 SYN_CORE_GHZ     ?= 0.4
 SYN_CODEC_BPC_LOG ?= $(CURDIR)/build/results/codec-datacenter-throughput.log
@@ -248,9 +257,13 @@ syn-codec-gates:
 	  test -n "$$a" || { echo "FAIL: no area in $$f"; exit 1; }; \
 	  echo "codec unit $$u: $$a um^2 x $$n"; \
 	  total=$$(awk -v t=$$total -v a=$$a -v n=$$n 'BEGIN {printf "%.3f", t + a * n}'); \
+	  test $$u = codec || \
+	    dpath=$$(awk -v t=$${dpath:-0} -v a=$$a -v n=$$n 'BEGIN {printf "%.3f", t + a * n}'); \
 	done; \
-	awk -v a=$$total -v g=$(SYN_NAND2_UM2) -v b=$$bpc -v f=$(SYN_CORE_GHZ) 'BEGIN { \
+	awk -v a=$$total -v d=$$dpath -v g=$(SYN_NAND2_UM2) -v b=$$bpc -v f=$(SYN_CORE_GHZ) 'BEGIN { \
 	  gates = a / g; gbps = b * 8 * f; \
 	  printf "codec area %.0f um^2 = %.0f NAND2 equivalents; %.2f bytes/cycle = %.2f Gb/s\n", \
 	    a, gates, b, gbps; \
+	  printf "datapath units alone %.0f um^2 = %.0f NAND2 equivalents per Gb/s\n", \
+	    d, d / g / gbps; \
 	  printf "figure: codec_nand2_gates_per_gbps %.0f target <= 30000\n", gates / gbps}'
