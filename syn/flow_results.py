@@ -6,7 +6,7 @@ Usage: syn/flow_results.py [SYN_BUILD]   (default build/syn, the folder of syn/s
 Reads, where they exist:
   datacenter/reports/asap7/idn_datacenter/base/synth_stat.txt and
   datacenter/logs/asap7/idn_datacenter/base/idn_sta_synth.log     (make synth-top)
-  units/.../idn_unit_<u>_datacenter/...                          (make synth-units)
+  units/.../idn_unit_<u>_datacenter/...                 (make synth, make synth-units)
   boot/.../idn_boot/... synth_stat.txt, idn_sta_synth.log         (make synth-boot)
   pnr/.../idn_unit_<u>_boot/... 5_2_route.log, idn_sta_final.log  (make pnr)
 Each line is one table row: | figure | measured | target | make target |. A design whose
@@ -128,7 +128,27 @@ def pnr_rows(nickname, label):
             ">= 0", "pnr")
 
 
+def unit_row(unit):
+    """One row per datacenter unit of make synth: cells, worst WC setup and BC hold slack."""
+    global failed
+    nickname = f"idn_unit_{unit}_datacenter"
+    stat = base("units", "reports", nickname) / "synth_stat.txt"
+    log = base("units", "logs", nickname) / "idn_sta_synth.log"
+    found = slacks(log) if stat.is_file() and log.is_file() else {}
+    setup = [v for k, v in found.items() if k[0] == "WC" and k[3] == "max" and "per clock" in k[1]]
+    hold = [v for k, v in found.items() if k[0] == "BC" and k[3] == "min" and "per clock" in k[1]]
+    ca = cells_area(stat) if stat.is_file() else None
+    if ca is None or not setup or not hold:
+        row(f"{unit} (datacenter): synthesis and timing", "not run", "-", f"synth-unit-{unit}")
+        failed = True
+        return
+    row(f"{unit} (datacenter): cells, worst WC setup / BC hold slack (ps, before placement)",
+        f"{ca[0]:,}, {min(setup):+.1f} / {min(hold):+.1f}", ">= 0", f"synth-unit-{unit}")
+
+
 synth_rows("datacenter", "idn_datacenter", "datacenter top", "synth-top")
+for unit_dir in sorted((BUILD / "units" / "logs" / "asap7").glob("idn_unit_*_datacenter")):
+    unit_row(unit_dir.name[len("idn_unit_"):-len("_datacenter")])
 synth_rows("boot", "idn_boot", "boot top", "synth-boot")
 for unit_dir in sorted((BUILD / "pnr" / "logs" / "asap7").glob("idn_unit_*_boot")):
     pnr_rows(unit_dir.name, unit_dir.name[len("idn_unit_"):-len("_boot")] + " (boot)")

@@ -151,30 +151,42 @@ gate-boot-reset: syn-check-flow
 	@grep -q '^GATE RESET PASSED' $(GATE_BUILD)/run.log
 
 # The top-level bench on the synthesized boot netlist in Verilator: the bench's packages,
-# interfaces and environment (dv/top.mk) with the netlist, the platform's cell models and
-# the macro models in place of the RTL, under IDN_DV_GATE (dv/top/idn_dv_binds.sv leaves
-# out its binds into RTL internals; syn/gate/idn_gate_binds.sv binds the resource probe to
-# the netlist's buffer manager and tag table ports instead). Runs GATE_TEST (smoke) on
-# TOP_SEED from random initial state; fails without the netlist or without "TEST PASSED".
+# interfaces and environment (dv/top.mk) with the netlist and the macro models in place of
+# the RTL, under IDN_DV_GATE (dv/top/idn_dv_binds.sv leaves out its binds into RTL
+# internals; syn/gate/idn_gate_binds.sv binds the resource probe to the netlist's buffer
+# manager and tag table ports instead). The netlist's cell instances are first replaced by
+# the cells' liberty functions in Yosys (syn/gate/idn_gate_flat.tcl, GATE_FLAT): Verilator
+# does not finish on the cell instances themselves. Runs GATE_TEST (smoke) on TOP_SEED from
+# random initial state; fails without the netlist or without "TEST PASSED".
 GATE_TEST   ?= smoke
 GATE_TB_BUILD = $(SYN_BUILD)/gate_boot_tb
+GATE_FLAT   = $(GATE_TB_BUILD)/netlist_flat.v
+GATE_LIBS   = $(foreach k,AO OA SIMPLE INVBUF SEQ,$(firstword $(wildcard \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(k)_RVT_TT_nldm_*.lib*)))
+GATE_MACROS = $(wildcard $(CURDIR)/rtl/common/tech/asap7/*.sv)
 GATE_VFLAGS = --cc --exe --main --timing --assert --coverage-user -j $(TOP_JOBS) \
   --output-groups $(TOP_GROUPS) --x-assign unique --x-initial unique --timescale 1ps/1ps \
   -Wno-lint -Wno-style -Wno-fatal -Wno-SPECIFYIGN --top-module idn_tb_top -I$(TOP_DV_DIR) \
   $(TOP_RTL_INCS) +define+IDN_DV_BOOT +define+IDN_DV_GATE
 
-$(GATE_TB_BUILD)/sim: $(BOOT_NETLIST) $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_DV_SRCS) \
+$(GATE_FLAT): $(BOOT_NETLIST) $(CURDIR)/syn/gate/idn_gate_flat.tcl
+	@mkdir -p $(GATE_TB_BUILD)
+	IDN_GATE_LIBS="$(GATE_LIBS)" IDN_GATE_MACROS="$(GATE_MACROS)" IDN_NETLIST=$(BOOT_NETLIST) \
+	IDN_GATE_OUT=$@ yosys -q -c $(CURDIR)/syn/gate/idn_gate_flat.tcl \
+	  > $(GATE_TB_BUILD)/flat.log 2>&1 || { tail -20 $(GATE_TB_BUILD)/flat.log; rm -f $@; exit 1; }
+
+$(GATE_TB_BUILD)/sim: $(GATE_FLAT) $(TOP_RTL_PKGS) $(TOP_RTL_UNIT_PKGS) $(TOP_DV_SRCS) \
                       $(TOP_DV_INCS) $(CURDIR)/syn/gate/idn_gate_binds.sv
 	@mkdir -p $(GATE_TB_BUILD)
 	@start=$$(date +%s); \
 	$(VERILATOR) $(GATE_VFLAGS) --Mdir $(GATE_TB_BUILD)/obj $(TOP_RTL_PKGS) \
-	  $(TOP_RTL_UNIT_PKGS) $(GATE_CELLS) $(wildcard $(CURDIR)/rtl/common/tech/asap7/*.sv) \
-	  $(BOOT_NETLIST) $(TOP_DV_SRCS) $(CURDIR)/syn/gate/idn_gate_binds.sv \
+	  $(TOP_RTL_UNIT_PKGS) $(GATE_MACROS) $(GATE_FLAT) $(TOP_DV_SRCS) \
+	  $(CURDIR)/syn/gate/idn_gate_binds.sv \
 	  > $(GATE_TB_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TB_BUILD)/build.log; exit 1; }; \
 	echo "time: verilate $(GATE_TB_BUILD) $$(( $$(date +%s) - start )) s"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -C $(GATE_TB_BUILD)/obj -f Vidn_tb_top.mk OPT_FAST="$(TOP_OPT)" \
-	  OPT_SLOW="$(TOP_OPT)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) \
+	  OPT_SLOW="$(TOP_OPT_SLOW)" OPT_GLOBAL="$(TOP_OPT)" $(CCACHE_VARS) \
 	  >> $(GATE_TB_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TB_BUILD)/build.log; exit 1; }; \
 	cp $(GATE_TB_BUILD)/obj/Vidn_tb_top $@; \
 	echo "time: compile $(GATE_TB_BUILD) $$(( $$(date +%s) - start )) s"
