@@ -106,24 +106,39 @@ Files
   no reset. It prints each unknown output and ``GATE RESET PASSED`` or
   ``GATE RESET FAILED``.
 
-``syn/gate/idn_gate_binds.sv``
+``syn/gate/idn_gate_binds.sv``, ``syn/gate/idn_gate_flat.tcl``
   The top-level bench on the synthesized boot netlist (``make gate-boot-test``, Verilator):
-  the bench's packages, interfaces and environment with the netlist in place of the RTL,
-  the platform's RVT cell models and ``empty.v``, and the macro models of
-  ``rtl/common/tech/asap7``, under the define ``IDN_DV_GATE``. With it the bench's binds
-  into RTL internals (``dv/top/idn_dv_binds.sv``: the resource probes, the release probe,
-  the buffer bit-flip injector) are left out; this file binds the resource probe to the
-  netlist's buffer manager and tag table instead, which hierarchical synthesis keeps as
-  modules with their RTL ports (``free_frames_o``, ``busy_o``), so the end-of-test check
-  that every frame and tag is returned still runs. Tests that need the release probe or
-  the flip injector (the decode latency figure, the buffer flip faults) do not run at gate
-  level. Verilator ignores the cells' ``specify`` blocks (no timing; a functional check).
+  the bench's packages, interfaces and environment with the netlist in place of the RTL and
+  the macro models of ``rtl/common/tech/asap7``, under the define ``IDN_DV_GATE``. With it
+  the bench's binds into RTL internals (``dv/top/idn_dv_binds.sv``: the resource probes, the
+  release probe, the buffer bit-flip injector) are left out; ``idn_gate_binds.sv`` binds the
+  resource probe to the netlist's buffer manager and tag table instead, which hierarchical
+  synthesis keeps as modules with their RTL ports (``free_frames_o``, ``busy_o``), so the
+  end-of-test check that every frame and tag is returned still runs. Tests that need the
+  release probe or the flip injector (the decode latency figure, the buffer flip faults) do
+  not run at gate level.
+
+  Before Verilator reads it, ``idn_gate_flat.tcl`` (Yosys) replaces each standard-cell
+  instance of the netlist by the cell's logic function from the platform's liberty files
+  (typical-corner RVT libraries; the function is the same at every corner), inside the
+  module that instantiates it: the netlist's modules and ports stay as synthesized, the
+  macros stay instances of their models. Verilator does not get through the cell instances
+  themselves: its module-inlining pass grows much faster than the instance count (0.8 s of
+  a 23 s run on the 15,635-cell register file, 295 s of a 680 s run on the 87,398-cell
+  correction unit, both with the platform's cell models), and the earlier attempt on the
+  boot netlist spent over 50 minutes without reaching the C++ compile. The platform's
+  Verilog cell models remain the ones of ``make gate-boot-reset`` (Icarus). Neither run
+  has timing (no ``specify`` delays, no SDF): both are functional checks.
 
 ``syn/flow_results.py``
-  Reads the flow's reports under ``build/syn`` (synthesis statistics, the post-synthesis
-  timing log, the router log and the final report) and prints the README's results-table
-  lines, each with the make target that measured it; a design whose reports are missing or
-  cannot be parsed gives a "not run" line and a non-zero exit (``make syn-results``).
+  Reads the flow's reports under ``build/syn`` and prints the README's results-table lines,
+  each with the make target that measured it (``make syn-results``): the whole tops'
+  synthesis statistics and post-synthesis timing, one line per datacenter unit of ``make
+  synth`` (cells, worst WC setup and BC hold slack before placement), and per laid-out boot
+  unit of ``make pnr`` the router violations of the last detailed-routing iteration and the
+  worst routed setup and hold slack per corner and clock (``syn/sta_final.tcl``). A design
+  whose reports are missing or cannot be parsed gives a "not run" line (a layout: the last
+  flow stage whose log exists, where it stopped) and a non-zero exit.
 
 ``syn/sta_synth.tcl``, ``syn/sta_netlist.tcl``, ``syn/sta_reports.tcl``
   Post-synthesis timing. ``sta_synth.tcl`` runs through the flow's ``run`` target on the
@@ -135,6 +150,14 @@ Files
   WC, worst slacks, and the 20 worst WC endpoints; ``sta_synth.tcl`` adds cells and area.
   Nothing is placed, so there are no wire parasitics and the high-fanout nets are not yet
   buffered; only data pins are timed (recovery and removal wait for the placed design).
+
+``syn/sta_final.tcl``
+  Routed timing of a laid-out unit (``make pnr-unit-<unit>``, after the flow's final
+  report), through the flow's ``run`` target: the final database with propagated clocks and
+  the parasitics the final report extracted (``6_final.spef``), the reports of
+  ``sta_reports.tcl`` per clock at WC and BC, with recovery and removal from the buffered
+  reset nets timed as well (path group ``asynchronous``). The flow's own final report gives
+  only the one worst path over both corners.
 
 ``syn/codec_blackbox.tcl``
   The flow's ``SYNTH_CANONICALIZE_TCL`` for the codec's own logic: after elaboration each
@@ -159,8 +182,20 @@ Targets
   ``make synth-top`` synthesizes the whole datacenter top; it is not run here (see below).
 
 ``make synth-units``
-  The four codec units of ``make synth`` alone (``bch_encsyn``, ``kes_ibm``, ``chien``,
-  ``corr``), then ``make syn-codec-gates``.
+  The codec of ``make synth`` alone: its own logic (``codec``) and its four datapath units
+  (``bch_encsyn``, ``kes_ibm``, ``chien``, ``corr``), then ``make syn-codec-gates``.
+
+``make syn-codec-gates``
+  The figure ``codec_nand2_gates_per_gbps``: the area of the whole ``idn_codec`` of the
+  datacenter top (each unit's area from its ``synth_stat.txt`` times its instances there:
+  the codec's own logic once, with the lane controllers, receive stream units, encode
+  writer, the solver and Chien pools with their skid registers and the response unit; four
+  encoder and syndrome units, four solvers, four Chien engines, one correction unit) in
+  NAND2xp33 equivalents (0.05832 um^2), over the corrected data rate at the core clock
+  (``codec_t40_bytes_per_cycle`` of ``make codec-datacenter-throughput`` times 8 bits times
+  0.4 GHz). It also prints the four datapath units alone, the count the figure had before
+  the codec's own logic was added. It fails when a report or the throughput figure is
+  missing.
 
 ``make synth-boot``
   The whole boot top (``syn/config_boot.mk``): synthesis and post-synthesis timing as
@@ -184,30 +219,243 @@ Targets
   The boot configuration through the whole flow (floorplan, placement, clock tree, routing,
   final report), unit by unit, each unit once, because the boot top is past 40,000 cells:
   ``PNR_UNITS`` lists the units. It fails on a router violation or a negative setup or hold
-  slack in the final report (worst of WC and BC). ``make pnr-top`` runs the whole boot top.
-  Both run outside CI.
+  slack in the final report (worst of WC and BC). After the final report each unit is
+  timed again per corner and clock (``syn/sta_final.tcl``, ``idn_sta_final.log``). ``make
+  pnr-top`` runs the whole boot top. Both run outside CI.
 
 Results
 -------
 
-Measured on this machine (8 cores, 24 GiB, shared with other jobs) with ``NUM_CORES`` at
-most 4, one run per target on one copy of the RTL tree; rerun the targets after RTL
-changes. Slack in picoseconds (core period 2,500 ps, host period 2,000 ps); paths from an
-input or to an output include the port delays of ``syn/idn.sdc``.
+Measured on this machine (8 cores, 24 GiB, shared with other jobs; the load average stayed
+between 19 and 24 during these runs, so the wall times below are two to three times those
+of an idle machine) with ``NUM_CORES`` 2, at most two flow runs at once, the large ones
+each holding one of the machine's slots for large builds. Slack in picoseconds (core period
+2,500 ps, host period 2,000 ps); paths from an input or to an output include the port
+delays of ``syn/idn.sdc``. "Levels" counts the cells of the data path after its start
+point.
 
-On the tree of this README (the release with the late aborts, command-memory check bits,
-AXI response time-out, read re-issue, per-die frame credits and late-bound cache
-operations), two units were synthesized again, each by its own ``make
-synth-unit-<unit>`` (datacenter, ``NUM_CORES`` 4): the front end, 199,295 cells,
-35,641.5 um2, WC setup -222.8 ps from ``prog_credit_i[4]`` (the buffer manager's per-die
-program credit) into ``u_prog/list_head_q`` (the program park's die pick), WC
-register-to-register +72.2 ps (a tag-table macro into ``u_schedq/wr_cmd_q``), BC hold
--18.1 ps into a scheduler-command macro pin; the PHY adapter, WC setup -27.8 ps on the
-port path ``regs_i[1362]`` to ``pop_ready_o``, register-to-register +780.7 ps, BC hold
-+10.8 ps. Both fail; neither is fixed in the RTL. The DMA with the response time-out
-(before its time-out pulse was registered): WC setup +448.4 ps core, +752.8 ps host,
-register-to-register +1,000.9 ps, BC hold -21.9 ps into a macro pin. The other units
-were not rerun on this tree.
+This tree
+~~~~~~~~~
+
+Every figure in this section was measured on the RTL of commit ``4f5ca3a``. The flow
+changes committed with this chapter (commits ``6a5c990`` and ``3ba402d``: the codec
+figure's count, the routed timing script, the gate-level bench's cell step) leave the
+recipes of ``make synth``, ``make synth-boot`` and ``make gate-boot-reset`` as they were;
+``make syn-codec-gates`` and ``make gate-boot-test`` ran with them.
+
+Post-synthesis, datacenter configuration unit by unit (``make synth-unit-<unit>``, the
+recipes of ``make synth``; ``make syn-dc-table`` prints the table; ideal clocks, no wire
+parasitics, high-fanout nets not yet buffered). Per unit: the worst WC setup slack over its
+clock groups, the worst WC register-to-register ("r2r") slack and the worst BC hold slack,
+each with its path; instance paths are below the unit's own instance:
+
+================ ======= ======= ================ ================================================
+unit (inst.)     cells   um^2    slack ps         worst path (start -> end, levels)
+================ ======= ======= ================ ================================================
+phy_adapter (8)  61,630  8,409   -27.8 WC         ``regs_i[1410]`` -> ``pop_ready_o``, 19
+                                 +780.7 r2r       ``u_tx/rx_op_o[96]`` -> ``u_guard/obytes_q[11]``
+                                 +10.8 BC hold    ``u_rb_sync.stage_q[4]`` -> ``u_rb_sync.q_o[0]``
+chan_seq (8)     38,250  4,668   +301.8 WC        ``regs_i[1322]`` ->
+                                                  ``gen_die[0].u_ctx/u_flow/u_jobs.bp_o[1]``, 33
+                                 +467.4 r2r       ``gen_die[3].u_ctx/u_flow/cur_pre_o`` ->
+                                                  ``gen_die[3].u_ctx/u_susp.resume_wait_q[14]``
+                                 +16.0 BC hold    ``gen_die[1].u_ctx/u_poll/wait_q[15]`` (itself)
+dma (1)          55,749  11,653  +557.8 WC        ``wr_req_i[605]`` -> ``wr_req_ready_o``, 7
+                                 +1,000.9 r2r     ``u_dma/u_rd/u_tmo/cnt_q[81]`` ->
+                                                  ``u_dma/u_rd/u_rob/full_q[1]``
+                                 -21.9 BC hold    ``u_dma/u_rd/u_r_reg/out_data_o[3]`` ->
+                                                  a ``fakeregfile_32x46`` of ``u_rd/u_rob``
+regfile (1)      15,635  2,089   +605.1 WC        ``s_apb_req_i[37]`` -> ``s_apb_rsp_o[0]``, 2
+                                 +1,573.3 r2r     ``u_apb_cdc.m_req_o[51]`` ->
+                                                  ``u_regfile/timeout_axi_q[1]``
+                                 +10.8 BC hold    ``u_apb_cdc.u_req_sync.u_req_sync.stage_q[1]``
+                                                  -> ``...u_req_sync.q_o``
+kes_ibm (4)      125,456 15,657  +1,288.0 WC      ``out_ready_i`` -> ``out_o[760]``, 8
+                                 +1,356.8 r2r     ``state_q[2]`` -> ``delta_q[12]``
+                                 +17.2 BC hold    ``state_q[0]`` (itself)
+corr (1)         87,398  14,973  +503.9 WC        ``fin_clear_ctx[0]`` -> ``cs_ready_o``, 22
+                                 +832.1 r2r       ``fin_clear_ctx[0]`` ->
+                                                  ``u_chk_ram.u_ram/rd_data_o[19]``
+                                 -9.5 BC hold     ``dec_pos_q[15]`` -> a ``fakeregfile_128x64``
+                                                  of ``u_undo_ram``
+xor (0)          66,734  33,409  -1,763.8 WC      ``u_engine/state_q[5]`` -> ``u_acc/s1_addr_q[5]``,
+                                                  10 (register to register)
+                                 -3.9 BC hold     ``u_meta/s2_value_q[95]`` -> a
+                                                  ``fakeregfile_64x64`` of ``u_meta/u_ram``
+frontend (1)     199,297 35,642  -222.8 WC        ``prog_credit_i[4]`` ->
+                                                  ``u_prog/list_head_q[0][103]``, 42
+                                 +72.2 r2r        a ``fakeregfile_128x64`` of
+                                                  ``u_tagtab/u_static_ram`` ->
+                                                  ``u_schedq/wr_cmd_q[61]``
+                                 -18.1 BC hold    ``u_schedq/wr_cmd_q[45]`` -> a
+                                                  ``fakeregfile_128x64`` of ``u_schedq``
+chien (4)        156,847 24,585  +1,052.2 WC      ``u_root_fifo.rd_ptr_q[0]`` -> ``root_cnt_q[6]``,
+                                                  24 (register to register)
+                                 +18.2 BC hold    ``group_sent_q`` (itself)
+================ ======= ======= ================ ================================================
+
+The two-clock units by clock group (WC setup; BC hold): ``dma`` ``core_clk`` +557.8,
+``host_clk`` +752.8 (``m_axi_rsp_i[532]`` into the write port of the W FIFO's
+register-file macro, 3 levels), crossings +1,764.8 (an AW FIFO entry into its read
+register), hold ``host_clk`` +10.8; ``regfile`` ``core_clk`` +942.3 (``fe_status_i[29]``
+into the completion interrupt status ``u_regfile/u_irq/stat_cpl_o[31]``, 10 levels),
+``host_clk`` +605.1 (the APB request through the slave to ``s_apb_rsp_o``, combinational),
+crossings +1,273.8 (a handshake payload register to ``s_apb_rsp_o``), hold ``host_clk``
++10.8. Every path between the clocks falls in the crossing group: none is left to the
+default check. The register file, with this tree's ``RB_FAULT``, ``AXI_STALL`` and
+``CACHE_WAIT`` registers, is 2,272 cells larger than on the earlier tree (13,363) and meets
+every figure, so its RTL needs no timing change.
+
+Wall time and peak memory of each unit's target (synthesis and timing, ``/usr/bin/time
+-v``, on the loaded machine): regfile 0:55 (0.4 GB), corr 5:19 (0.7 GB), phy_adapter 3:59
+(0.6 GB), chan_seq 4:13 (0.5 GB), dma 4:20 (0.6 GB), xor 4:11 (0.6 GB), kes_ibm 18:10 (0.8
+GB), chien 38:37 (1.4 GB), frontend 13:21 (1.2 GB).
+
+Negative WC setup on this tree, by unit (the owners of these units fix them in the RTL):
+
+* ``idn_phy_adapter``, -27.8 ps, ``regs_i[1410]`` -> ``pop_ready_o``, 19 levels: a
+  combinational path from an input port to an output port inside the 875 ps that the two
+  750 ps port delays and the 125 ps uncertainty leave. A timing field of the register
+  interface enters the transmit side's timing unit (``u_tx/u_timing``,
+  ``rtl/phy/idn_phy_tx_timing.sv``: the field against the entry counters into ``fit_o``,
+  combinational from ``entry_i`` and the fields, 10 levels with two buffers), whose
+  ``fit_o`` decides the op's last entry and so ``op_done``, ``op_free`` and ``op_ready_o =
+  flush_i || op_free`` (``rtl/phy/idn_phy_tx.sv`` lines 193-194, 9 levels with three
+  buffers). Register to register the unit meets with +780.7. Fix in the RTL, either of:
+  compare the timing fields with the counters one entry ahead into flops (the fields are
+  static while the channel runs), or take the op's completion out of ``op_ready_o`` (the op
+  frees in the cycle after its last entry, one cycle per operation). The earlier tree's run
+  failed on the same end point from ``flush_i`` (-1.6 ps, the same ``op_ready_o``). In the
+  top the field comes from the register file's flops and the ready ends in the sequencer's
+  stream register, so there the path does not carry the two port delays (not timed: no run
+  of the whole datacenter top); the unit rule (30 % of the period on every port) fails it.
+* ``idn_xor`` (not in the top), -1,763.8 ps register to register, ``u_engine.state_q[5]``
+  -> ``u_acc.s1_addr_q[5]``, 10 levels, one ``AO21x1`` driving the accumulator's read
+  address bit into all 88 ``fakeregfile_128x64`` macros and ``s1_addr_q`` (fanout 89): the
+  same figure and path as on the earlier tree, analysed there (below, earlier trees); not
+  fixed.
+* ``idn_frontend``, -222.8 ps, ``prog_credit_i[4]`` -> ``u_prog/list_head_q[0][103]``
+  (``rtl/frontend/idn_fe_prog.sv``), 42 levels: the same figure and path as on the tree
+  before this one's interface changes. The buffer manager's per-die program credit enters
+  at the port (750 ps input delay) and makes the park's pick request (``pick_req =
+  list_busy_q && credit_i``, lines 172-177, 12 levels), goes through the 32-way round-robin
+  pick ``u_pick_arb`` (11 levels) into the popped die's list head (``park_tag``, an AND-OR
+  over the heads), whose next pointer is read from the flop array (``pop_next =
+  next_q[park_tag]``) into ``list_head_q`` (19 levels). Register to register the unit meets
+  with only +72.2 (a tag-table static RAM macro into ``u_schedq/wr_cmd_q[61]``, 46 levels).
+  Fix in the RTL, either of: register the pick (grant and ``park_tag`` in flops, the pop and
+  the next-pointer read a cycle later; one program is taken at a time, so the cycle is
+  paid once per parked program), or take the credit from a register of the front end (the
+  credit is a level that changes only when frames come and go). In the top the credit is a
+  compare of the buffer manager's per-die count register with a constant
+  (``rtl/bufmgr/idn_buf_credit.sv`` line 160), a few levels after a flop instead of the
+  750 ps port delay; the path there is not timed (no run of the whole top), and the unit
+  rule fails it.
+
+BC hold fails only into register-file macro data pins before the clock tree (``idn_dma``
+-21.9, ``idn_corr`` -9.5, ``idn_xor`` -3.9, ``idn_frontend`` -18.1): the macros' hold requirement
+exceeds a flop's clock-to-output delay at the fast corner with ideal clocks; the flow's hold
+repair after the clock tree fixes this kind of path (the previous release's boot top layout
+fixed 1,621 such endpoints). No RTL change is called for; the targets fail on them, as they
+must, until the units are laid out.
+
+Not synthesized on this tree (no slot for large builds came free in time; see "Not
+run"): the die scheduler, the codec's own logic, the buffer manager and the encoder and
+syndrome unit. Their figures are those of the earlier trees below, so the datacenter top's
+cells and area summed over instances are not given for this tree (``make syn-dc-table``
+fails on the missing reports). The units rerun here whose RTL did not change (solver,
+Chien engine, correction unit, XOR unit) gave the same cells, area and slacks as before.
+
+Codec area figure, ``codec_nand2_gates_per_gbps`` (``make syn-codec-gates``): the target
+now counts the whole ``idn_codec``, its own logic (lane controllers, receive stream units,
+encode writer, solver and Chien pools with their skid registers, response unit) besides the
+four datapath units. It needs the reports of the codec's own logic and of the encoder and
+syndrome unit, which were not synthesized on this tree, so it fails here (``FAIL: no area
+in ...``) and prints no figure. From the reports that exist the figure would be, by
+arithmetic only (not a make target's output): the four datapath units alone 44,098
+(``idn_bch_encsyn`` 16,154 um^2 of the earlier tree, the solver, Chien engine and
+correction unit of this tree, over this tree's ``codec_t40_bytes_per_cycle`` of 29.23 from
+``make codec-datacenter-throughput``, 93.54 Gb/s; 43,799 before at 29.43 bytes per cycle),
+and with the codec's own logic of the earlier tree (26,695 um^2) 48,992. The aim stays
+30,000 or fewer.
+
+Post-synthesis, boot top, ``make synth-boot`` (25 minutes, 1.8 GB peak, on the loaded
+machine): 336,712 cells, 54,942 um^2 (45 macros: 18 ``fakeram7_256x32`` in the two buffer
+banks, 27 ``fakeregfile_32x46`` in the front end's staging and static tag RAMs and the DMA
+read reorder buffer). Ideal clocks, no wire parasitics:
+
+=============== ========= ========= ========= ========= ==========================================
+clock           WC setup  WC hold   BC setup  BC hold   worst path (WC setup; BC hold)
+=============== ========= ========= ========= ========= ==========================================
+``core_clk``    +323.8    +35.4     +1,282.8  -18.2     a ``fakeregfile_32x46`` of
+                                                        ``u_frontend.u_tagtab.u_static_ram`` ->
+                                                        ``u_frontend.u_schedq.wr_cmd_q[40]`` (37
+                                                        levels, register to register); hold:
+                                                        ``u_dma.u_rd.u_r_reg.out_data_o[3]`` -> a
+                                                        ``fakeregfile_32x46`` of ``u_rd.u_rob``
+``host_clk``    +597.0    +47.2     +648.9    +10.8     ``s_apb_penable`` -> ``s_apb_pslverr`` (2
+                                                        levels through the APB slave)
+crossings       +1,273.8  -         +1,341.5  -         ``u_apb_cdc.u_rsp_sync`` payload ->
+                                                        ``s_apb_pslverr``
+=============== ========= ========= ========= ========= ==========================================
+
+The one negative figure is the BC hold into a register-file macro's data pin before the
+clock tree, the kind of path the flow's hold repair after the clock tree fixes; the target
+fails on it, as it must. Register to register at WC: ``core_clk`` +323.8 (the path above),
+``host_clk`` +1,482.3 (``u_axi_cdc.u_w_fifo`` read pointer into the FIFO's read register),
+crossings +1,743.6 (an AXI W FIFO entry into its read register). Against the earlier run of
+this release (305,700 cells, 50,300 um^2, ``core_clk`` +573.8 from the PHY adapter's
+transmit register) the top is 31,012 cells larger, and its worst core path is now the tag
+table's static RAM into the scheduler-command write register (the front end's change since;
+the datacenter front end's own run is listed above).
+
+Boot cells unit by unit (the same run's ``synth_stat.txt``, each unit with everything below
+it), the order of ``make pnr`` (smallest first): ``idn_bch_encsyn`` 5,219, ``idn_chien``
+6,993, ``idn_bufmgr`` 9,743 (with its 18 macros), ``idn_kes_ibm`` 11,860, ``idn_regfile``
+14,640, ``idn_chan_seq`` 16,159 and 16,166, ``idn_corr`` 24,938, PHY adapter per
+channel: receive 19,960, transmit 8,356, guard 1,025, ``idn_die_sched`` 28,137, DMA
+29,044 (read 12,184, write 16,860) with the AXI bridge 10,332, ``idn_codec`` 74,221 (the
+four datapath units above included), ``idn_frontend`` 76,296, top level 3,178.
+
+Gate level, on the netlist of that run:
+
+* ``make gate-boot-reset`` (Icarus 13, the platform's RVT cell models with their UDPs, the
+  project's macro models; 5:24, 3.6 GB): every one of the 17 control outputs is known at
+  each of the 393 checked core edges after the reset release: ``GATE RESET PASSED``.
+* ``make gate-boot-test`` (``smoke``, the bench of ``syn/gate`` in Verilator on the same
+  netlist after ``syn/gate/idn_gate_flat.tcl``): Yosys 5:27 (3.5 GB), Verilator 11:12 and
+  the C++ compile 15:02 (two compile jobs) on the loaded machine; the test itself ran in 4 s
+  (15,059 core cycles, about 4,500 cycles per second): 4 commands posted and completed,
+  8,704 bytes checked against the reference model, 2,272 PHY strobe entries with no timing
+  violation, every frame and tag returned at the end: ``TEST PASSED``, on seeds 1, 7 and 13.
+  The same build also passed ``prog_read_errors`` (54 commands, 13 s), ``random`` (149
+  commands, 36 s) and ``reset_traffic`` (6 s) on seed 1 (``make gate-boot-test
+  GATE_TEST=<test>``). No shorter workload was needed: the earlier attempt never reached
+  the simulation because Verilator did not get through the netlist's cell instances (see
+  ``syn/gate/idn_gate_flat.tcl`` above), not because the netlist simulates slowly or hangs.
+  As a check of the cell-function step, the reset check of ``make gate-boot-reset`` was also
+  run once by hand in Icarus on the converted netlist instead of the platform's cell models:
+  ``GATE RESET PASSED`` there too. The conversion is not proved equivalent to the
+  platform's models (no equivalence run).
+
+Earlier trees
+~~~~~~~~~~~~~
+
+Not rerun on this tree; kept for comparison and for the units and runs this tree has no figure of.
+
+On the tree before this one's register and interface changes (commit ``8ae0349``: the
+release with the late aborts, command-memory check bits, AXI response time-out, read
+re-issue, per-die frame credits and late-bound cache operations), two units were synthesized
+again, each by its own ``make synth-unit-<unit>`` (datacenter, ``NUM_CORES`` 4): the front
+end, 199,295 cells, 35,641.5 um2, WC setup -222.8 ps from ``prog_credit_i[4]`` (the buffer
+manager's per-die program credit) into ``u_prog/list_head_q`` (the program park's die pick),
+WC register-to-register +72.2 ps (a tag-table macro into ``u_schedq/wr_cmd_q``), BC hold
+-18.1 ps into a scheduler-command macro pin; the PHY adapter, WC setup -27.8 ps on the port
+path ``regs_i[1362]`` to ``pop_ready_o``, register-to-register +780.7 ps, BC hold +10.8 ps.
+Both fail; neither is fixed in the RTL. The DMA with the response time-out (before its
+time-out pulse was registered): WC setup +448.4 ps core, +752.8 ps host,
+register-to-register +1,000.9 ps, BC hold -21.9 ps into a macro pin. The other units were
+not rerun on that tree.
 
 Post-synthesis, datacenter configuration unit by unit, ``make synth`` (each unit by its
 own ``make synth-unit-<unit>``; measured on an earlier tree before that tree's
@@ -401,88 +649,8 @@ Chien engine (the flow's ``place`` stages on the config and SDC of ``make synth-
 a make target of its own) kept +523.3 ps at WC after repair and detailed placement, against
 more than half the period before placement: the path to watch in a full layout.
 
-Post-synthesis, boot top, ``make synth-boot`` (this tree: codec contexts sized by the
-buffer, before the encoder's parity-phase change; one run, ``NUM_CORES`` 2, 27 minutes on the
-loaded machine): 305,700 cells, 50,300 um^2 (45 macros: 18 ``fakeram7_256x32`` in the two
-buffer banks, 27 ``fakeregfile_32x46`` in the front end's staging and static tag RAMs and
-the DMA read reorder buffer). Slack in ps, ideal clocks, no wire parasitics, with the
-constraints of ``syn/idn.sdc`` as committed (the run's own timing step used an earlier form
-of the crossing exceptions whose handshake payload pattern matched no register, so
-``s_apb_pslverr`` was timed against the clock relation and failed at -326.2; the netlist
-was timed again with the committed file by the target's timing step, the flow's ``run``
-target with ``syn/sta_synth.tcl``):
-
-=============== ========= ========= ========= ========= ==========================================
-clock           WC setup  WC hold   BC setup  BC hold   worst path (WC setup; BC hold)
-=============== ========= ========= ========= ========= ==========================================
-``core_clk``    +573.8    +28.5     +1,516.4  -21.6     ``u_phy_adapter.u_tx`` operation register
-                                                        -> ``u_guard.obytes_q[14]`` (register to
-                                                        register); hold:
-                                                        ``u_frontend.u_ctrl.accept_static_o[0]``
-                                                        -> a ``fakeregfile_32x46`` data pin of
-                                                        ``u_tagtab.u_static_ram``
-``host_clk``    +597.0    +47.2     +648.9    +10.8     ``s_apb_penable`` -> ``s_apb_pslverr``
-                                                        (combinational through the APB slave)
-crossings       +1,273.8  -         +1,341.5  -         ``u_apb_cdc.u_rsp_sync`` payload ->
-                                                        ``s_apb_pslverr``
-=============== ========= ========= ========= ========= ==========================================
-
-The one negative figure is the BC hold of a register into a register-file macro's data pin
-before the clock tree (the macro's hold requirement against an ideal clock; the previous
-run had -18.2 on a like path into the DMA's reorder buffer): the target fails on it, as it
-must, and it is the kind of path the flow's hold repair after the clock tree fixes
-(``make pnr-top`` on the previous release fixed 1,621 such endpoints); no RTL change is
-called for. Register to register at WC: ``core_clk`` +573.8 (the path above), ``host_clk``
-+1,482.3 (``u_axi_cdc.u_w_fifo`` read pointer into the FIFO's read register), crossings
-+1,743.6 (an AXI W FIFO entry into its read register). Every path between the clocks is
-in the exceptions' group: none is left to the default check.
-
-Boot cells unit by unit (the same run's ``synth_stat.txt``, each unit with everything below
-it; flops are flip-flops):
-
-=============================== ========= ========== =======================================
-unit (instances)                cells     area um^2  largest parts (cells)
-=============================== ========= ========== =======================================
-``idn_codec``                   73,074    10,371     ``u_corr`` 24,966 (check-record RAM
-                                                     5,666, 1,088 flops; ``u_rmw`` 8,286),
-                                                     ``u_kes_pool`` 14,877 (one solver
-                                                     11,697), lane controller 12,518 (lane
-                                                     6,596), Chien pool 8,662 (one engine
-                                                     6,956), receive stream units 2 x 2,620
-``idn_frontend``                63,754    10,746     ``u_tagtab`` 9,101 (program RAM in
-                                                     flops 5,852), ``u_flow`` 8,231
-                                                     (host-to-buffer queue 5,137, 1,182
-                                                     flops), ``u_fetch`` 8,043, ``u_cpl``
-                                                     6,823 (1,390 flops), write and read
-                                                     register slices 5,187 and 4,109
-PHY adapters (2)                50,894    7,010      per channel: receive 16,660 (stream
-                                                     queue 6,497, 1,219 flops; write queue
-                                                     5,871, 1,090 flops), transmit 8,070
-                                                     (data-in FIFO 4,891, 908 flops), guard
-                                                     716
-``idn_die_sched``               30,828    3,861      die queues (4) 6,626 to 6,757 each (432
-                                                     flops each)
-channel sequencers (2)          29,601    3,641      14,800 per channel: die contexts (2)
-                                                     about 5,720 each, operation encoder
-                                                     1,443
-``idn_dma``                     23,576    3,554      write 12,773 (1,691 flops), read 10,803
-                                                     (reorder buffer 2,722, address walk
-                                                     3,890 in each engine)
-``idn_regfile``                 12,692    1,671      register file 11,747 (1,846 flops),
-                                                     interrupts 945
-``idn_axi_cdc``                 10,332    1,610      five asynchronous FIFOs
-``idn_bufmgr``                  7,851     7,399      two banks 1,826 with SECDED decoders
-                                                     (macros 6,192 um^2)
-top level (resets, APB bridge)  3,098     436
-total                           305,700   50,300
-=============================== ========= ========== =======================================
-
-Against the previous run of this release (293,374 cells): the codec is 4,792 cells smaller
-(the check-record RAM holds 16 records instead of 32: 5,666 cells against 10,725), the
-channel sequencers 5,909 larger, the PHY adapters 3,081, the front end 2,006 and the die
-scheduler 1,259 (those units' changes since, not measured apart).
-
-Over-built for boot (what the run shows, and what should size it):
+Over-built for boot (the earlier run of this release's boot top, 305,700 cells; what the
+run shows, and what should size it):
 
 * The codec's contexts (fixed at ``2^CODEC_CTX_BITS`` = 32 before) are now
   ``min(32, buf_sectors)``, 16 in boot: every sector in the codec holds a buffer slot. The
@@ -505,20 +673,7 @@ Over-built for boot (what the run shows, and what should size it):
 * The register file (11,747 cells) and the key equation solver (11,697) are the same size
   in both configurations by design (every register exists in both; one solver at t = 8).
 
-Gate level, ``make gate-boot-reset`` on the netlist of that run (Icarus 13, the platform's
-RVT cell models, the project's macro models; about 7 minutes on the loaded machine): every
-one of the 17 control outputs is known at each of the 393 checked core edges after the
-reset release: ``GATE RESET PASSED``. A throwaway copy of the bench that also checked the AXI write
-data (a datapath output without reset) reported it unknown, so the check does see unknown
-values in such a netlist (run on the previous netlist of this release).
-
-The previous release's run of the boot top had 232,212 cells (37,539 um^2); the growth is
-this release's units (syndromes on the receive stream, the correction unit's undo store,
-the die scheduler's and the front end's changes) and, from this change set, the buffer
-ECC (8 check bits per 64-bit word: 18 macros instead of 10) and an output stage per
-asynchronous FIFO.
-
-Layout on this tree (before this round's RTL merges), boot units, ``make pnr-unit-<unit>``
+Layout of an earlier tree of this release, boot units, ``make pnr-unit-<unit>``
 (the recipes of ``make pnr``, smallest units first; slack of the final report, clock tree
 built, routed parasitics):
 
@@ -573,79 +728,57 @@ now adds to register-to-output paths), ``core_clk`` +624.4
 global placement took 24 minutes, the clock tree with hold repair 9 minutes. See "Not run"
 for how far the run got.
 
-Rerun after the block-order, abort, completion-write, pairing and per-die recovery
-merges (the tree before the last codec and sequencing fixes; ``make synth-unit-frontend``,
-``make synth-unit-phy_adapter``): the front end with ``idn_fe_order`` is 167,912 cells,
-30,451 um^2, worst setup +215.8 ps at WC (``regs_i`` -> ``u_fetch.u_fetch_drr.deficit_q``),
-register-to-register +510.2 ps, worst hold -18.3 ps at BC into the tag table's static RAM
-macro before the clock tree; the PHY adapter is 61,715 cells, 8,482 um^2, worst setup
--27.8 ps at WC on the combinational port path ``regs_i`` -> ``pop_ready_o`` (a register
-field through the transmit side's operation ready, with the port delays of
-``syn/idn.sdc``), register-to-register +817.1 ps, worst hold +10.8 ps at BC. The PHY
-adapter's failing path is not fixed in the RTL. The other units were not rerun.
-
 Not run, and why
 ----------------
 
-* ``make synth-top`` (whole datacenter top): the datacenter top is not yet synthesized or
-  timed. The previous release's runs stopped at the flow's memory check, first on the AXI
-  write-channel FIFO of ``idn_axi_cdc``, then on the DMA write engine's W FIFO (8 entries
-  of 577 bits in flops); that FIFO now sits in ``idn_fifo_sync_ram``. The run on a copy of
-  the tree with that change (``NUM_CORES`` 2) passed the memory check after 24 minutes
-  (every inferred memory at or below 4,096 bits) and was stopped on purpose after 35
-  minutes, in the optimization passes of the fine synthesis, at a peak of 15.7 GB with the
-  machine out of memory; it did not reach timing. Each codec instance is its own module
-  (the front end elaborates every instance apart), so the four Chien engines, four lanes
-  and four solvers (about 1.6 million cells from the unit figures) are all in memory as
-  fine-grained gates at once. ``make synth`` now times the datacenter unit by unit
-  instead (above); bringing the units' netlists into one top netlist (the flow's
-  ``SYNTH_NETLIST_FILES``) is not built, so no path between two units is timed.
-* ``make synth`` as one make call: each unit was run by its own ``make synth-unit-<unit>``
-  (the same recipes), one after another on the loaded machine, and the table read by ``make
-  syn-dc-table``; the units fail their targets where the table shows a negative figure. The
-  machine's slots for large runs were held by other builds while these runs were made (the
-  front end waited 55 minutes for one and got none); every unit peaked at 2.2 GB or less
-  (above), so the units ran beside those builds, each under a memory limit of 4 GB.
+* ``make synth`` on this tree, for the units that could not get one of the machine's
+  slots for large builds in time: ``die_sched``, ``codec``, ``bufmgr``
+  and ``bch_encsyn`` (queued for a slot while the other units ran; the slots were held by
+  other builds). Their figures are those of the earlier
+  trees above; the datacenter top's sum over instances is therefore not given
+  for this tree. ``make synth`` as one make call was not used: each unit ran by its own
+  ``make synth-unit-<unit>`` (the same recipes), two at a time, and ``make syn-dc-table``
+  read the reports; it fails on the units not run and on the negative figures above.
+* ``make synth-top`` (whole datacenter top): the datacenter top is not synthesized or timed
+  as one design. The previous release's runs stopped at the flow's memory check (first on
+  the AXI write-channel FIFO of ``idn_axi_cdc``, then on the DMA write engine's W FIFO, now
+  in ``idn_fifo_sync_ram``); a run with that change passed the memory check after 24
+  minutes and was stopped on purpose after 35 minutes at 15.7 GB, with the machine out of
+  memory, before timing. Each codec instance is its own module, so the four Chien engines,
+  four lanes and four solvers (about 1.6 million cells from the unit figures) are in memory
+  as fine-grained gates at once. ``make synth`` times the datacenter unit by unit instead;
+  bringing the units' netlists into one top netlist (the flow's ``SYNTH_NETLIST_FILES``) is
+  not built, so no path between two units is timed.
 * Paths between units: none is timed. Each unit is timed against the port delays of
-  ``syn/idn.sdc`` (30 % of the period on every port, so with the 5 % setup uncertainty 35 % of
-  the period is left for a path through a unit from port to port); the top's own registers and
-  glue (reset synchronizers, interrupt registers and synchronizers) are in no unit and are
-  left out of the sum.
-* The codec's black boxes have no timing model in the codec's run: paths from the codec's own
-  logic into a lane's encoder and syndrome unit, a solver, a Chien engine or the correction
-  unit end there untimed, and those units' own runs time their ports against the port delays
-  instead.
-* ``make pnr`` for the other boot units of ``PNR_UNITS`` (the recipes are in place, every unit
-  has its wrapper): not run on this tree; the buffer manager (9,959 cells with its 18 macros
-  after synthesis of this tree, 7,954 um^2 at 41 % utilization after placement) was started
-  last and reached detailed routing: worst setup slack +26.5 ps after the clock tree and +3.5
-  ps after global routing (tight), 3,558 router violations after the first detailed-routing
-  pass at 7.0 GB; it was stopped in the second pass, so its routing and final timing are not
-  known. The other units' boot cells after synthesis (``make synth-boot`` above): solver
-  11,697, register file 12,692 (with its APB bridge), channel sequencer 14,800, correction
-  24,966, PHY adapter 25,447, DMA 23,576 with the AXI bridge 10,332, die scheduler 30,828,
-  front end 63,754; the two layouts above took about 28 minutes and 2.6 to 3.7 GB each for
-  5,000 to 7,000 cells, the previous release's solver layout 41 minutes for 11,780 cells, and
-  no unit past 12,000 cells has been laid out here. The codec's own logic (lane controller
-  12,518 and the pools) cannot be laid out alone: its black boxes have no LEF view; it needs
-  the units' abstracts (the flow's ``generate_abstract`` of each laid-out unit) first. The
-  gate-level checks of the boot netlist (``make gate-boot-reset``, ``make gate-boot-test``)
-  were not run on this tree.
-* ``make pnr-top`` ran in the background through floorplan, placement and the clock tree
-  (figures above) and was stopped after 14 minutes in global routing (pin access, 70,000
-  groups done); detailed routing and the final report were not reached. Routing 227,664
+  ``syn/idn.sdc`` (30 % of the period on every port, so with the 5 % setup uncertainty 35 %
+  of the period is left for a path through a unit from port to port); the top's own
+  registers and glue (reset synchronizers, interrupt registers and synchronizers) are in no
+  unit and are left out of the sum.
+* The codec's black boxes have no timing model in the codec's run: paths from the codec's
+  own logic into a lane's encoder and syndrome unit, a solver, a Chien engine or the
+  correction unit end there untimed, and those units' own runs time their ports against the
+  port delays instead.
+* ``make pnr`` on this tree: no unit was laid out. The next unit in the order of cells, the
+  buffer manager (9,743 cells with its 18 macros), was started once and stopped by hand in
+  its synthesis step after 2 minutes, so that the unit syntheses of ``make synth`` (the
+  baseline of this tree) could have both flow runs at once; at the machine's load
+  (load average 19 to 24 on 8 cores) and with the earlier tree's buffer manager layout
+  still in detailed routing after the clock tree (3,558 router violations after the first
+  pass at 7.0 GB, on the earlier tree), a layout started after the syntheses could not have finished
+  in the time of this run, so none was started. The layouts of ``idn_bch_encsyn`` and
+  ``idn_chien`` above are of an earlier tree. The codec's own logic cannot be laid out
+  alone: its black boxes have no LEF view; it needs the units' abstracts (the flow's
+  ``generate_abstract`` of each laid-out unit) first. The routed timing per corner and
+  clock that ``make pnr`` now prints (``syn/sta_final.tcl``) has not yet run on any layout.
+* ``make pnr-top`` on an earlier tree ran through floorplan, placement and the clock tree
+  (figures above) and was stopped after 14 minutes in global routing; routing 227,664
   instances would need far more than this machine's memory at the flow's rate of about
   18 GB per 60,000 cells.
 * Placed timing of the datacenter encoder and solver: not run.
 * The flow's area mapping script (``ABC_AREA = 1``) was tried on the datacenter encoder and
   Chien engine and stopped at 8.4 GB and 6.9 GB of memory in ABC; the default speed script
   (used for every figure above) stays under 0.5 GB in ABC.
-* ``make gate-boot-test`` (the boot netlist of the run above under the top-level bench,
-  ``smoke``): not finished. Its one run spent over 50 minutes in Verilator's elaboration
-  of the netlist (305,700 cell instances, 3.2 GB, about 40 CPU minutes on the loaded
-  machine) without reaching the C++ compile, and was stopped unfinished; whether the netlist passes a top-level test is not known. The binds and the
-  bench under ``IDN_DV_GATE`` were not compiled against the netlist either. The tests
-  that need the release probe or the buffer bit-flip injector cannot run at gate level.
+
 * At floorplan the boot top reports four unconstrained endpoints: the first flops of the
   R/B synchronizers (``u_phy_adapter.u_rb_sync``), behind the ``phy_rb_n_i`` false path.
   Intended.
