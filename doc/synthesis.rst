@@ -282,6 +282,11 @@ xor (0)          66,734  33,409  -1,763.8 WC      ``u_engine/state_q[5]`` -> ``u
                                                   10 (register to register)
                                  -3.9 BC hold     ``u_meta/s2_value_q[95]`` -> a
                                                   ``fakeregfile_64x64`` of ``u_meta/u_ram``
+die_sched (1)    265,282 36,465  +516.2 WC        ``seq_done_valid_i[3]`` ->
+                                                  ``seq_done_ready_o[4]``, 10
+                                 +819.7 r2r       ``abort_q`` -> ``gen_die[0].u_dieq/ent_aged[313]``
+                                 +15.2 BC hold    ``gen_chan[0].u_chan/state_q[3]`` ->
+                                                  ``gen_chan[0].u_chan/state_q[2]``
 frontend (1)     199,297 35,642  -222.8 WC        ``prog_credit_i[4]`` ->
                                                   ``u_prog/list_head_q[0][103]``, 42
                                  +72.2 r2r        a ``fakeregfile_128x64`` of
@@ -309,7 +314,8 @@ every figure, so its RTL needs no timing change.
 Wall time and peak memory of each unit's target (synthesis and timing, ``/usr/bin/time
 -v``, on the loaded machine): regfile 0:55 (0.4 GB), corr 5:19 (0.7 GB), phy_adapter 3:59
 (0.6 GB), chan_seq 4:13 (0.5 GB), dma 4:20 (0.6 GB), xor 4:11 (0.6 GB), kes_ibm 18:10 (0.8
-GB), chien 38:37 (1.4 GB), frontend 13:21 (1.2 GB).
+GB), chien 38:37 (1.4 GB), frontend 13:21 (1.2 GB), die_sched 16:36 (1.6
+GB).
 
 Negative WC setup on this tree, by unit (the owners of these units fix them in the RTL):
 
@@ -360,11 +366,12 @@ fixed 1,621 such endpoints). No RTL change is called for; the targets fail on th
 must, until the units are laid out.
 
 Not synthesized on this tree (no slot for large builds came free in time; see "Not
-run"): the die scheduler, the codec's own logic, the buffer manager and the encoder and
-syndrome unit. Their figures are those of the earlier trees below, so the datacenter top's
-cells and area summed over instances are not given for this tree (``make syn-dc-table``
-fails on the missing reports). The units rerun here whose RTL did not change (solver,
-Chien engine, correction unit, XOR unit) gave the same cells, area and slacks as before.
+run"): the codec's own logic, the buffer manager and the encoder and syndrome unit. Their
+figures are those of the earlier trees below, so the datacenter top's cells and area
+summed over instances are not given for this tree (``make syn-dc-table`` fails on the
+missing reports). The solver, the Chien engine, the correction unit and the XOR unit gave
+the same cells, area and slacks as on the earlier trees; the die scheduler is 997 cells
+smaller than there (266,279), with the same worst WC setup path and slack.
 
 Codec area figure, ``codec_nand2_gates_per_gbps`` (``make syn-codec-gates``): the target
 now counts the whole ``idn_codec``, its own logic (lane controllers, receive stream units,
@@ -732,8 +739,8 @@ Not run, and why
 ----------------
 
 * ``make synth`` on this tree, for the units that could not get one of the machine's
-  slots for large builds in time: ``die_sched``, ``codec``, ``bufmgr``
-  and ``bch_encsyn`` (queued for a slot while the other units ran; the slots were held by
+  slots for large builds in time: ``codec``, ``bufmgr`` and
+  ``bch_encsyn`` (queued for a slot while the other units ran; the slots were held by
   other builds). Their figures are those of the earlier
   trees above; the datacenter top's sum over instances is therefore not given
   for this tree. ``make synth`` as one make call was not used: each unit ran by its own
