@@ -294,6 +294,9 @@ frontend (1)     199,297 35,642  -222.8 WC        ``prog_credit_i[4]`` ->
                                                   ``u_schedq/wr_cmd_q[61]``
                                  -18.1 BC hold    ``u_schedq/wr_cmd_q[45]`` -> a
                                                   ``fakeregfile_128x64`` of ``u_schedq``
+bch_encsyn (4)   102,930 16,154  +193.5 WC        ``in_data_i[1]`` -> ``state_q[878]``, 23
+                                 +334.8 r2r       ``state_q[582]`` -> ``state_q[878]``
+                                 +16.9 BC hold    ``u_rx_arb.mask_q[1]`` (itself)
 chien (4)        156,847 24,585  +1,052.2 WC      ``u_root_fifo.rd_ptr_q[0]`` -> ``root_cnt_q[6]``,
                                                   24 (register to register)
                                  +18.2 BC hold    ``group_sent_q`` (itself)
@@ -315,7 +318,7 @@ Wall time and peak memory of each unit's target (synthesis and timing, ``/usr/bi
 -v``, on the loaded machine): regfile 0:55 (0.4 GB), corr 5:19 (0.7 GB), phy_adapter 3:59
 (0.6 GB), chan_seq 4:13 (0.5 GB), dma 4:20 (0.6 GB), xor 4:11 (0.6 GB), kes_ibm 18:10 (0.8
 GB), chien 38:37 (1.4 GB), frontend 13:21 (1.2 GB), die_sched 16:36 (1.6
-GB).
+GB), bch_encsyn 14:44 (2.3 GB).
 
 Negative WC setup on this tree, by unit (the owners of these units fix them in the RTL):
 
@@ -366,25 +369,25 @@ fixed 1,621 such endpoints). No RTL change is called for; the targets fail on th
 must, until the units are laid out.
 
 Not synthesized on this tree (no slot for large builds came free in time; see "Not
-run"): the codec's own logic, the buffer manager and the encoder and syndrome unit. Their
-figures are those of the earlier trees below, so the datacenter top's cells and area
+run"): the codec's own logic and the buffer manager. Their figures are those of the
+earlier trees below, so the datacenter top's cells and area
 summed over instances are not given for this tree (``make syn-dc-table`` fails on the
-missing reports). The solver, the Chien engine, the correction unit and the XOR unit gave
+missing reports). The encoder and syndrome unit, the solver, the Chien engine, the
+correction unit and the XOR unit gave
 the same cells, area and slacks as on the earlier trees; the die scheduler is 997 cells
 smaller than there (266,279), with the same worst WC setup path and slack.
 
 Codec area figure, ``codec_nand2_gates_per_gbps`` (``make syn-codec-gates``): the target
 now counts the whole ``idn_codec``, its own logic (lane controllers, receive stream units,
 encode writer, solver and Chien pools with their skid registers, response unit) besides the
-four datapath units. It needs the reports of the codec's own logic and of the encoder and
-syndrome unit, which were not synthesized on this tree, so it fails here (``FAIL: no area
-in ...``) and prints no figure. From the reports that exist the figure would be, by
-arithmetic only (not a make target's output): the four datapath units alone 44,098
-(``idn_bch_encsyn`` 16,154 um^2 of the earlier tree, the solver, Chien engine and
-correction unit of this tree, over this tree's ``codec_t40_bytes_per_cycle`` of 29.23 from
-``make codec-datacenter-throughput``, 93.54 Gb/s; 43,799 before at 29.43 bytes per cycle),
-and with the codec's own logic of the earlier tree (26,695 um^2) 48,992. The aim stays
-30,000 or fewer.
+four datapath units. It needs the report of the codec's own logic, which was not
+synthesized on this tree, so it fails here (``FAIL: no area in ...``) and prints no figure.
+The four datapath units alone, all of this tree, over this tree's
+``codec_t40_bytes_per_cycle`` of 29.23 (``make codec-datacenter-throughput``, 93.54 Gb/s):
+``make syn-codec-gates SYN_CODEC_UNITS="bch_encsyn:4 kes_ibm:4 chien:4 corr:1"`` prints
+44,098 (240,557 um^2; the previous release's tree gave 43,799 at 29.43 bytes per cycle).
+With the codec's own logic of the earlier tree (26,695 um^2, not rerun) the whole codec
+would be 48,992, by arithmetic only. The aim stays 30,000 or fewer.
 
 Post-synthesis, boot top, ``make synth-boot`` (25 minutes, 1.8 GB peak, on the loaded
 machine): 336,712 cells, 54,942 um^2 (45 macros: 18 ``fakeram7_256x32`` in the two buffer
