@@ -287,6 +287,12 @@ die_sched (1)    265,282 36,465  +516.2 WC        ``seq_done_valid_i[3]`` ->
                                  +819.7 r2r       ``abort_q`` -> ``gen_die[0].u_dieq/ent_aged[313]``
                                  +15.2 BC hold    ``gen_chan[0].u_chan/state_q[3]`` ->
                                                   ``gen_chan[0].u_chan/state_q[2]``
+bufmgr (1)       169,893 213,231 +234.3 WC        a ``fakeram7_2048x39`` of ``gen_bank[3].u_bank``
+                                                  -> ``rsp_o[2565]``, 27
+                                 +1,009.4 r2r     ``gen_port[11].u_port/fence_q[16]`` ->
+                                                  ``gen_port[12].u_port/fence_q[24]``
+                                 -21.3 BC hold    ``gen_bank[0].u_bank/acc_req_q[5]`` -> a
+                                                  ``fakeram7_2048x39`` of that bank
 frontend (1)     199,297 35,642  -222.8 WC        ``prog_credit_i[4]`` ->
                                                   ``u_prog/list_head_q[0][103]``, 42
                                  +72.2 r2r        a ``fakeregfile_128x64`` of
@@ -318,7 +324,7 @@ Wall time and peak memory of each unit's target (synthesis and timing, ``/usr/bi
 -v``, on the loaded machine): regfile 0:55 (0.4 GB), corr 5:19 (0.7 GB), phy_adapter 3:59
 (0.6 GB), chan_seq 4:13 (0.5 GB), dma 4:20 (0.6 GB), xor 4:11 (0.6 GB), kes_ibm 18:10 (0.8
 GB), chien 38:37 (1.4 GB), frontend 13:21 (1.2 GB), die_sched 16:36 (1.6
-GB), bch_encsyn 14:44 (2.3 GB).
+GB), bch_encsyn 14:44 (2.3 GB), bufmgr 8:45 (1.2 GB).
 
 Negative WC setup on this tree, by unit (the owners of these units fix them in the RTL):
 
@@ -361,21 +367,22 @@ Negative WC setup on this tree, by unit (the owners of these units fix them in t
   750 ps port delay; the path there is not timed (no run of the whole top), and the unit
   rule fails it.
 
-BC hold fails only into register-file macro data pins before the clock tree (``idn_dma``
--21.9, ``idn_corr`` -9.5, ``idn_xor`` -3.9, ``idn_frontend`` -18.1): the macros' hold requirement
-exceeds a flop's clock-to-output delay at the fast corner with ideal clocks; the flow's hold
-repair after the clock tree fixes this kind of path (the previous release's boot top layout
-fixed 1,621 such endpoints). No RTL change is called for; the targets fail on them, as they
-must, until the units are laid out.
+BC hold fails only into RAM and register-file macro data pins before the clock tree
+(``idn_dma`` -21.9, ``idn_corr`` -9.5, ``idn_xor`` -3.9, ``idn_frontend`` -18.1,
+``idn_bufmgr`` -21.3): the macros' hold requirement exceeds a flop's clock-to-output delay
+at the fast corner with ideal clocks; the flow's hold repair after the clock tree fixes this
+kind of path (the previous release's boot top layout fixed 1,621 such endpoints). No RTL
+change is called for; the targets fail on them, as they must, until the units are laid out.
 
-Not synthesized on this tree (no slot for large builds came free in time; see "Not
-run"): the codec's own logic and the buffer manager. Their figures are those of the
-earlier trees below, so the datacenter top's cells and area
-summed over instances are not given for this tree (``make syn-dc-table`` fails on the
-missing reports). The encoder and syndrome unit, the solver, the Chien engine, the
-correction unit and the XOR unit gave
-the same cells, area and slacks as on the earlier trees; the die scheduler is 997 cells
-smaller than there (266,279), with the same worst WC setup path and slack.
+Not synthesized on this tree (no slot for large builds came free in time; see "Not run"):
+the codec's own logic (180,496 cells, 26,695 um^2 on the earlier tree below). ``make
+syn-dc-table`` therefore fails on its missing report and sums the other units only:
+3,133,226 cells and 644,254 um^2 over the instances of the datacenter top, macros included
+(most of the buffer manager's area), the codec's own logic and the top level's own cells
+left out; with the codec's earlier figure about 3.31 million cells and 671,000 um^2. The
+encoder and syndrome unit, the solver, the Chien engine, the correction unit and the XOR
+unit gave the same cells, area and slacks as on the earlier trees; the die scheduler is 997
+cells smaller than there (266,279), with the same worst WC setup path and slack.
 
 Codec area figure, ``codec_nand2_gates_per_gbps`` (``make syn-codec-gates``): the target
 now counts the whole ``idn_codec``, its own logic (lane controllers, receive stream units,
@@ -741,12 +748,11 @@ for how far the run got.
 Not run, and why
 ----------------
 
-* ``make synth`` on this tree, for the units that could not get one of the machine's
-  slots for large builds in time: ``codec``, ``bufmgr`` and
-  ``bch_encsyn`` (queued for a slot while the other units ran; the slots were held by
-  other builds). Their figures are those of the earlier
-  trees above; the datacenter top's sum over instances is therefore not given
-  for this tree. ``make synth`` as one make call was not used: each unit ran by its own
+* ``make synth`` on this tree, for the units that could not get one of the machine's slots
+  for large builds in time: ``codec`` (it waited 28 minutes for a slot, held by other
+  builds, and was taken out of the queue when a run could no longer finish in time). Their
+  figures are those of the earlier trees above; the datacenter top's sum over instances is
+  given without it. ``make synth`` as one make call was not used: each unit ran by its own
   ``make synth-unit-<unit>`` (the same recipes), two at a time, and ``make syn-dc-table``
   read the reports; it fails on the units not run and on the negative figures above.
 * ``make synth-top`` (whole datacenter top): the datacenter top is not synthesized or timed
