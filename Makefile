@@ -39,7 +39,11 @@ timed = t0=$$(date +%s); $(1); rc=$$?; \
 
 .PHONY: all lint test elab ci clean regs
 all: lint test elab
-ci: lint test elab coverage formal formal-sim mutants
+# The CI command (.ci/run). The datacenter top-level model, the longest build, comes first,
+# then the boot one (the mutants' bench), so make -j starts them before the short targets.
+# The coverage targets merge the coverage data of the runs of make test (coverage builds).
+ci: $(BUILD)/top_datacenter/sim $(BUILD)/top_boot/sim lint test elab formal formal-sim \
+    coverage-boot coverage-datacenter coverage mutants
 
 # --------------------------------------------------------------------------------------
 # lint
@@ -167,11 +171,14 @@ include dv/top.mk
 include dv/formal/formal.mk
 # Every test run is its own make target (see dv/codec/codec.mk and dv/top.mk), so make -j
 # runs them side by side; make test judges exactly these runs. make -j starts the runs of a
-# build in this order once the build is done: the longest runs (datacenter, 8 to 10 minutes
-# each at seed 1) come first, so that the short ones run beside them, not after them.
-TEST_RUNS_LONG := $(addprefix top-datacenter-,hol cache_program suspend_race)
+# build in this order once the build is done: the longest runs (datacenter, longest first
+# as measured in CI: flush_decode_phases about 1,000 s, the figure runs about 550 s each)
+# come first, so that the short ones run beside them, not after them.
+TEST_RUNS_LONG := $(addprefix top-datacenter-,flush_decode_phases fig_read_2plane \
+  fig_program_2plane faults_axi_no_response_read cache_late cache_program axi_timeout \
+  suspend_latency order_chain_collide random hol suspend_race)
 TEST_RUNS_ALL  := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS))
-TEST_RUNS := $(filter $(TEST_RUNS_LONG),$(TEST_RUNS_ALL)) \
+TEST_RUNS := $(filter-out $(filter-out $(TEST_RUNS_ALL),$(TEST_RUNS_LONG)),$(TEST_RUNS_LONG)) \
              $(filter-out $(TEST_RUNS_LONG),$(TEST_RUNS_ALL))
 
 test: $(TEST_RUNS)

@@ -116,8 +116,9 @@ types in ``idn_dv_cfg_pkg``):
 
 Every test runs from random initial state (``--x-assign unique --x-initial unique``,
 ``+verilator+rand+reset+2``) on a fixed seed (``TOP_SEED``, default 1), with assertions on.
-Named seeds of the random tests (``TOP_RANDOM_TESTS``, ``random``): each also runs on seeds
-7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS`` in ``dv/top.mk``), as ``random-s<seed>``.
+Named seeds of the timing-dependent tests (``TOP_RANDOM_TESTS``): each also runs on seeds
+7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS`` in ``dv/top.mk``), as ``<test>-s<seed>``, in
+boot in ``make test`` and in datacenter in ``make seeds`` (section "Seeds").
 ``random_full`` runs only on named seeds, as ``random_full-s<seed>``: the 20 of
 ``TOP_FULL_SEEDS`` (1 2 3 5 8 13 21 34 55 89 101 211 307 401 503 601 701 809 907 997) in
 ``make random-20`` (both configurations), the first ``TOP_FULL_CI_boot`` (4) of them in
@@ -445,8 +446,8 @@ AXI outstanding peaks
   pairs, or order across a reset or a time-out.
 
 ``order_chain_collide``
-  Block-order chains built while other chains change. Every die gets two fresh blocks and
-  each block the chain program page 0, read page 0, program page 1, read page 1, read page
+  Block-order chains built while other chains change. Every die of a round gets two fresh
+  blocks and each block the chain program page 0, read page 0, program page 1, read page 1, read page
   2 (erased), erase, read page 3 (every operation kind on a row of its own, so the
   per-command count of array operations applies), posted step by step across all blocks
   with one doorbell per step, so that commands are inserted behind the pending youngest
@@ -455,9 +456,16 @@ AXI outstanding peaks
   260 and 204 to 460 cycles. Fails when a command is not completed (wait for idle), on any
   scoreboard mismatch of data, status or array-operation count, when a block's log of
   array operations differs from the model's acceptance order or a page was programmed
-  without being erased. Passes on seeds 1, 7 and 13 in boot. In datacenter (seeds 1 and
-  7) it outlasts the bench's 600,000-cycle watchdog, a known failure: it is sized for
-  boot. Written for mutant m23 (see Mutants), which it does not kill.
+  without being erased. Sized by configuration (the test's ``CH_DIES``): a round uses as
+  many dies of each channel as keep one step's pages on a channel within 16 sectors, at
+  least one: every die in boot (two per channel, 4-sector pages: 8 blocks a round, 168
+  commands in all), one die per channel in datacenter (16-sector pages: 16 blocks a round,
+  336 commands), at channel position ``r`` modulo the channel's dies in round ``r``, so the
+  three rounds use three positions. Each die of a round gets the same two chains in both
+  configurations; the datacenter workload per channel is bound by the data phases on the
+  channel's bus, which made the earlier form (every die, 1,344 commands of 16 KiB pages)
+  outlast the bench's 600,000-cycle watchdog. Boot is unchanged by the sizing. Written for
+  mutant m23 (see Mutants), which it does not kill.
 
 ``abort_before_fetch``
   Aborts before fetch. A read, a program and an erase, each aborted (a) before the
@@ -686,14 +694,23 @@ Re-issue, merge window and late-bound cache tests
 Seeds
 -----
 
-Every top-level test runs on ``TOP_SEED`` (1); ``random`` also on 7, 13, 20, 25 and 33
-(``TOP_RANDOM_SEEDS``); ``random_full`` on the 20 named seeds of ``TOP_FULL_SEEDS`` in
-``make random-20`` and on the first four of them (1, 2, 3, 5) in boot in ``make test``. The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
-Every top-level test runs on ``TOP_SEED`` (1); ``random``, ``read_merge`` and
-``cache_late`` also on 7, 13, 20, 25 and 33 (``TOP_RANDOM_SEEDS``). The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit
-bench runs every test on ``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and
-13 (``XOR_RANDOM_SEEDS``), as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on
-seed 1 (``FORMAL_SEED``).
+Every top-level test runs on ``TOP_SEED`` (1). The tests whose outcome rests on timing
+(``TOP_RANDOM_TESTS`` in ``dv/top.mk``: ``random``, ``read_merge``, ``cache_late``,
+``axi_timeout``, ``reissue`` and ``suspend_latency``) also run on the named seeds 7, 13,
+20, 25 and 33 (``TOP_RANDOM_SEEDS``), as ``<test>-s<seed>``: in ``make test`` in boot
+(``TOP_SEEDS_CI_boot``), and in datacenter in ``make seeds``, outside CI
+(``TOP_SEEDS_CI_datacenter`` is empty). Reason: those 30 datacenter runs took about 7,000 s
+of the 18,512 s of datacenter simulation of the last CI run before the change (``cache_late``
+alone about 440 s a seed), more than a third of it, and CI has a time aim of half an hour;
+the same seeds still vary the host-path timing in boot in ``make test``, every one of
+these tests still runs in datacenter in ``make test`` on ``TOP_SEED``, and ``make seeds``
+keeps the datacenter seeds runnable and judged (``dv/summarize.py``, the same known-failure
+list).
+``random_full`` runs on the 20 named seeds of ``TOP_FULL_SEEDS`` in ``make random-20``
+(both configurations) and on the first four of them (1, 2, 3, 5) in boot in ``make test``.
+The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit bench runs every test on
+``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and 13 (``XOR_RANDOM_SEEDS``),
+as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on seed 1 (``FORMAL_SEED``).
 
 XOR unit bench
 --------------

@@ -2,6 +2,7 @@
 #   make test-top-datacenter   build and run the top-level tests in CFG_DATACENTER
 #   make test-top-boot         the same in CFG_BOOT
 #   make random-20             random_full on its 20 named seeds, both configurations
+#   make seeds                 the random tests on every TOP_RANDOM_SEEDS in datacenter
 #   make top-<config>-<test>   one test (one make target per test, so make -j runs them side
 #                              by side on the one build of the configuration)
 # Builds go to build/top_<config>/: Verilator writes the C++ model, then a sub-make compiles
@@ -30,6 +31,12 @@ TOP_DV_DIR       := dv/top
 TOP_SEED         ?= 1
 TOP_RANDOM_TESTS ?= random
 TOP_RANDOM_SEEDS ?= 7 13 20 25 33
+# The named seeds of TOP_RANDOM_TESTS that make test runs per configuration: all of them in
+# boot; none in datacenter, where those runs (about 7,000 s of simulation, over a third of
+# the datacenter suite) go to make seeds (outside CI, every TOP_RANDOM_SEEDS in
+# datacenter). Every such test runs in datacenter on TOP_SEED in make test.
+TOP_SEEDS_CI_boot       ?= $(TOP_RANDOM_SEEDS)
+TOP_SEEDS_CI_datacenter ?=
 # The broadened random test (random_full, dv/top/idn_test_random_full.svh) runs only on
 # named seeds, as random_full-s<seed>: make test runs the first TOP_FULL_CI_<config> of
 # TOP_FULL_SEEDS in each configuration, make random-20 every one of them in both. None in
@@ -152,19 +159,26 @@ $(addprefix faults-,$(TOP_FAULT_KINDS)): faults-%: $(TOP_FAULTS_DIR)/sim
 	  grep '^faults:' $(TOP_FAULTS_DIR)/faults_$*.log; \
 	  grep -q '^TEST PASSED' $(TOP_FAULTS_DIR)/faults_$*.log
 
-# Test runs of a configuration: every test on TOP_SEED, the random tests also per seed,
-# random_full on the first TOP_FULL_CI_<config> named seeds.
+# Test runs of a configuration: every test on TOP_SEED, the random tests also on the seeds
+# of TOP_SEEDS_CI_<config>, random_full on the first TOP_FULL_CI_<config> named seeds.
 TOP_FULL_RUNS_ALL := $(addprefix random_full-s,$(TOP_FULL_SEEDS))
-top_runs = $(TOP_TESTS_$(1)) $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \
-             $(addprefix $(t)-s,$(TOP_RANDOM_SEEDS))) \
+top_seed_runs = $(foreach t,$(filter $(TOP_RANDOM_TESTS),$(TOP_TESTS_$(1))), \
+                  $(addprefix $(t)-s,$(2)))
+top_runs = $(TOP_TESTS_$(1)) $(call top_seed_runs,$(1),$(TOP_SEEDS_CI_$(1))) \
            $(wordlist 1,$(TOP_FULL_CI_$(1)),$(TOP_FULL_RUNS_ALL))
 top_run_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_runs,$(c))))
 top_full_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(TOP_FULL_RUNS_ALL)))
+# make seeds: the random tests on every seed of TOP_RANDOM_SEEDS in datacenter.
+top_seed_names = $(foreach c,$(1),$(addprefix top-$(c)-,$(call top_seed_runs,$(c), \
+                   $(TOP_RANDOM_SEEDS))))
+# Runs with a target of their own that make test may leave out (make random-20, make seeds).
+top_extra_names = $(filter-out $(call top_run_names,$(1)), \
+                    $(call top_full_names,$(1)) $(call top_seed_names,$(1)))
 # What make test judges: the top-level runs and the XOR unit bench's (dv/xor/xor.mk).
 TOP_RUN_NAMES = $(call top_run_names,$(1)) $(call XOR_RUN_NAMES,$(1))
 
-.PHONY: test-top-datacenter test-top-boot $(call top_run_names,$(CONFIGS)) random-20 \
-        $(call top_full_names,$(CONFIGS))
+.PHONY: test-top-datacenter test-top-boot $(call top_run_names,$(CONFIGS)) random-20 seeds \
+        $(call top_full_names,$(CONFIGS)) $(call top_seed_names,$(CONFIGS))
 .PRECIOUS: $(BUILD)/top_%/sim $(TOP_RESULTS)/%.result
 
 # $(1): build folder, $(2): the design's file list (-f) and extra Verilator flags. Verilates,
@@ -226,8 +240,7 @@ $(TOP_RESULTS)/top-$(1)-%.result: $(BUILD)/top_$(1)$(TOP_TRACE_SFX)/sim
 	@$$(call top_run,$(1),$$*,$(BUILD)/top_$(1)$(TOP_TRACE_SFX)/sim)
 
 $(call top_run_names,$(1)): top-$(1)-%: $(TOP_RESULTS)/top-$(1)-%.result
-$(filter-out $(call top_run_names,$(1)),$(call top_full_names,$(1))): top-$(1)-%: \
-  $(TOP_RESULTS)/top-$(1)-%.result
+$(call top_extra_names,$(1)): top-$(1)-%: $(TOP_RESULTS)/top-$(1)-%.result
 
 test-top-$(1): $(call top_run_names,$(1))
 	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt $(call top_run_names,$(1))
@@ -237,6 +250,12 @@ $(foreach c,$(CONFIGS),$(eval $(call top_cfg_rules,$(c))))
 # make random-20: random_full on all TOP_FULL_SEEDS in both configurations (outside CI).
 random-20: $(call top_full_names,$(CONFIGS))
 	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt $(call top_full_names,$(CONFIGS))
+
+# make seeds: the random tests on every TOP_RANDOM_SEEDS in datacenter (outside CI; make test
+# runs them there on TOP_SEED only, and on every seed in boot).
+seeds: $(call top_seed_names,datacenter)
+	@$(PYTHON) dv/summarize.py $(TOP_RESULTS) dv/known_failures.txt \
+	  $(call top_seed_names,datacenter)
 
 # make run-boot: a first run of the block. The boot configuration erases one block of die
 # 0, programs every page of it and reads every page back (the test block_walk), printing

@@ -1,19 +1,23 @@
 // idn_test_order_chain_collide: block-order chains of many blocks built while other chains
-// change. Every die gets two fresh blocks; each block gets the chain "program page 0, read
-// page 0, program page 1, read page 1, read page 2 (erased), erase, read page 3", every
-// operation kind on a row of its own (the scoreboard counts each command's array
-// operations on its row between posting and completion), posted step by
-// step across all blocks (step s of every block before step s + 1 of any), one doorbell per
-// step, so that the front end accepts a command behind the pending youngest command of its
-// block in the same cycles in which a command of another block leaves its chain (a program
-// or erase at its link, a read at its release) or a read of the same block is linked. The
-// predecessor a new command is queued behind must be the youngest pending command of its
-// own block in every such cycle; a wrong one either never releases it (the wait for idle
-// times out) or releases it out of acceptance order. The reference model predicts every
-// command in acceptance order: the scoreboard checks each read's data and status, and the
-// die model's log of array operations on each block must equal the model's acceptance
-// order. Three rounds with growing AXI latency (the programs' data fetch slows, so links
-// and releases spread over more of the acceptances).
+// change. Every die of a round gets two fresh blocks; each block gets the chain "program
+// page 0, read page 0, program page 1, read page 1, read page 2 (erased), erase, read page
+// 3", every operation kind on a row of its own (the scoreboard counts each command's array
+// operations on its row between posting and completion), posted step by step across all
+// blocks (step s of every block before step s + 1 of any), one doorbell per step, so that
+// the front end accepts a command behind the pending youngest command of its block in the
+// same cycles in which a command of another block leaves its chain (a program or erase at
+// its link, a read at its release) or a read of the same block is linked. The predecessor
+// a new command is queued behind must be the youngest pending command of its own block in
+// every such cycle; a wrong one either never releases it (the wait for idle times out) or
+// releases it out of acceptance order. The reference model predicts every command in
+// acceptance order: the scoreboard checks each read's data and status, and the die model's
+// log of array operations on each block must equal the model's acceptance order. Three
+// rounds with growing AXI latency (the programs' data fetch slows, so links and releases
+// spread over more of the acceptances). Sized by configuration: a round uses CH_DIES dies
+// of every channel, so one step's pages on a channel stay within CH_STEP_SECTORS sectors:
+// every die in boot (2 x 2 dies, 4-sector pages: 8 blocks a round), one die per channel in
+// datacenter (8 x 1 dies, 16-sector pages: 16 blocks a round; the position in the channel
+// moves by one each round); each die of a round gets the same chains in both.
 class idn_test_order_chain_collide extends idn_test_base;
   typedef struct {
     int unsigned die;
@@ -21,6 +25,12 @@ class idn_test_order_chain_collide extends idn_test_base;
   } blk_t;
 
   localparam int unsigned STEPS = 7;
+  // Blocks per die and round, and the sectors of one step's pages a channel may carry.
+  localparam int unsigned DIE_BLOCKS = 2;
+  localparam int unsigned CH_STEP_SECTORS = 16;
+  localparam int unsigned CH_DIES_FIT = CH_STEP_SECTORS / (DIE_BLOCKS * PAGE_SECTORS);
+  localparam int unsigned CH_DIES = (CH_DIES_FIT == 0) ? 1 :
+      (CH_DIES_FIT > DIES_PER_CH) ? DIES_PER_CH : CH_DIES_FIT;
 
   blk_t used[$];
 
@@ -49,7 +59,9 @@ class idn_test_order_chain_collide extends idn_test_base;
   local task round(int unsigned r);
     blk_t blks[$];
     for (int unsigned d = 0; d < NUM_DIES; d++) begin
-      for (int unsigned k = 0; k < 2; k++) begin
+      // Die positions r .. r + CH_DIES - 1 (modulo the channel's dies) of every channel.
+      if ((d % DIES_PER_CH + DIES_PER_CH - r % DIES_PER_CH) % DIES_PER_CH >= CH_DIES) continue;
+      for (int unsigned k = 0; k < DIE_BLOCKS; k++) begin
         blk_t x;
         x.die   = d;
         x.block = 300 + 8 * r + 2 * k;
