@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
-"""Coverage report of make coverage: cov_report.py <merged coverage.dat> <goals file>.
+"""Coverage report of make coverage: cov_report.py [--one-config] <merged coverage.dat> <goals
+file>.
 
 Reads the coverage database that verilator_coverage merged from every test run of both
-configurations. Excluded, with the reason: the bodies of functions that the RTL calls only
+configurations (make coverage) or of one (make coverage-<config>, --one-config: the goals
+of the cover points are set over both configurations, so there the bins below their goal
+are printed and do not fail the report; line and branch coverage do). Excluded, with the reason: the bodies of functions that the RTL calls only
 to compute parameters (every call in a localparam or parameter line, or in another such
 function); they run during elaboration, never in the simulated hardware, so no test can
 reach them. They are listed in the report.
@@ -98,8 +101,11 @@ def elaboration_functions(root="rtl"):
 
 
 def main() -> int:
-    points = parse(sys.argv[1])
-    goals = read_goals(sys.argv[2])
+    args = sys.argv[1:]
+    one_config = "--one-config" in args
+    args = [a for a in args if a != "--one-config"]
+    points = parse(args[0])
+    goals = read_goals(args[1])
     excluded = elaboration_functions()
     print("coverage: excluded (functions that only compute parameters, run at elaboration):")
     for path, first, last in excluded:
@@ -155,11 +161,16 @@ def main() -> int:
         print(f"  unhit: {name} {hits} hits, goal {goal}")
     print(f"figure: coverage_line_percent {line_pct:.1f} percent target >= {TARGET:g}")
     print(f"figure: coverage_branch_percent {branch_pct:.1f} percent target >= {TARGET:g}")
-    print(f"figure: cover_bins_at_goal {len(bins) - len(below)} bins target >= {len(bins)}")
+    if one_config:
+        print(f"coverage: {len(bins) - len(below)} of {len(bins)} bins at goal in this "
+              "configuration (the goals apply to both configurations merged: make coverage)")
+    else:
+        print(f"figure: cover_bins_at_goal {len(bins) - len(below)} bins target >= {len(bins)}")
     if not bins:
         print("coverage: no cover-point bins in the database")
         return 1
-    return 0 if (line_pct >= TARGET and branch_pct >= TARGET and not below) else 1
+    bins_ok = one_config or not below
+    return 0 if (line_pct >= TARGET and branch_pct >= TARGET and bins_ok) else 1
 
 
 if __name__ == "__main__":
