@@ -464,8 +464,11 @@ AXI outstanding peaks
   three rounds use three positions. Each die of a round gets the same two chains in both
   configurations; the datacenter workload per channel is bound by the data phases on the
   channel's bus, which made the earlier form (every die, 1,344 commands of 16 KiB pages)
-  outlast the bench's 600,000-cycle watchdog. Boot is unchanged by the sizing. Written for
-  mutant m23 (see Mutants), which it does not kill.
+  outlast the bench's 600,000-cycle watchdog. Boot is unchanged by the sizing. Run on this
+  tree (coverage builds): boot seeds 1, 7 and 13 pass (24 of 24 blocks in acceptance order,
+  153,372 to 154,834 cycles); datacenter seeds 1 and 7 pass (48 of 48 blocks in acceptance
+  order, 229,494 and 229,636 cycles, 340 and 345 s of CPU time each). Written for mutant
+  m23 (see Mutants), which it does not kill.
 
 ``abort_before_fetch``
   Aborts before fetch. A read, a program and an erase, each aborted (a) before the
@@ -711,6 +714,65 @@ list).
 The codec bench runs on seed 7 (``CODEC_SEED``). The XOR unit bench runs every test on
 ``XOR_SEED`` (1), and ``stripes`` and ``rebuild`` also on 7 and 13 (``XOR_RANDOM_SEEDS``),
 as ``<test>-s<seed>``. ``make formal-sim`` runs its benches on seed 1 (``FORMAL_SEED``).
+
+Coverage and the CI command
+---------------------------
+
+The test builds carry Verilator line, branch and covergroup coverage (``TOP_COVERAGE``,
+``CODEC_COVERAGE``, ``XOR_COVERAGE``; ``--coverage-line`` with the exclusions of
+``dv/coverage/coverage.vlt``, ``--coverage-user`` for the covergroups), and every run of
+``make test`` writes its database (``build/coverage/<run>.dat``). ``make coverage-boot``
+and ``make coverage-datacenter`` merge the databases of one configuration's runs (codec,
+XOR unit and top-level benches) and fail below 90 % of the RTL's lines or branches;
+``make coverage`` merges both configurations and also fails on a cover-point bin below its
+goal (``dv/coverage/cover_goals.txt``; the goals are set over both configurations, so the
+per-configuration targets print their bins below goal without failing on them). The
+coverage targets depend on the same run targets as ``make test``: after ``make test`` they
+run nothing again, so in CI coverage costs the instrumentation of the builds and the
+merges, not a second set of runs. A run that failed and wrote no database is named and
+left out; a passing run without one fails the target. Exclusions, each with its reason:
+the benches (``coverage.vlt``: every file under ``dv/``), branches that end in ``$stop`` or
+``$fatal`` (left out by Verilator), and the bodies of functions called only to compute
+parameters (``dv/coverage/cov_report.py``, listed in every report: they run at
+elaboration, never in simulated hardware).
+
+The CI command (``.ci/run``, ``make -k -j<cores> ci``) runs ``lint``, ``test``, ``elab``,
+``formal``, ``formal-sim``, ``coverage-boot``, ``coverage-datacenter``, ``coverage`` and
+``mutants`` in one make, so one job pool serves every build and run. The datacenter
+top-level model is its first prerequisite and the longest datacenter runs are the first
+runs of ``make test`` (``TEST_RUNS_LONG`` in the ``Makefile``), so that the short runs fill
+the cores beside them instead of the long ones starting last. ``make mutants`` builds its
+copies with the flags of the test builds (coverage included).
+
+Measured on this tree, on the shared development machine (other engineers' syntheses,
+layouts and builds beside it, load 10 to 24 on 8 cores), so wall times are those of a
+loaded machine; CPU times are given where they were taken.
+
+* The whole CI command (``CI_JOBS=6 .ci/run``, compiler cache warm) was stopped at
+  hand-back after about 4,100 s, with 47 of the 103 datacenter top-level runs done. The
+  datacenter model was ready at about 1,300 s (verilate 622 s, compile 473 s: only the
+  bench's class group was compiled again); its first run started about 700 s later, behind
+  the elaboration, proof and SVA-bench jobs that make had queued while the model was
+  built (make's job queue is first come, whatever the order of ``ci``'s prerequisites).
+  ``flush_decode_phases`` took 1,827 s there, ``fig_read_2plane`` 1,029 s,
+  ``fig_program_2plane`` 1,041 s, ``cache_program`` 880 s, ``cache_late`` 775 s. The jobs
+  that had ended by the stop had used 11,333 CPU-s. ``mutants`` failed at its table check
+  (m12), so no mutant ran.
+* Two cores: ``taskset -c 0,1 make -k -j2 coverage-boot`` (the boot half: the codec, XOR
+  and top-level boot builds with a warm cache and their 164 runs, and the merge) took
+  2,405 s of wall time and 978 s of CPU time (the two cores were shared with the other
+  jobs). A two-core machine of its own needs at least half the CPU time of a run: 489 s for
+  the boot half, more than 5,600 s for the whole command (the 11,333 CPU-s above and the
+  runs not done).
+* C++ optimization of the model, boot top-level coverage build: ``-O2`` took 274 CPU-s to
+  build against 226 CPU-s at ``-O1`` (``-O1`` with the compiler cache off, ``-O2`` the first
+  ``-O2`` build of this tree through it), and four runs
+  (``random``, ``reissue``, ``read_merge``, ``order_chain_collide``, seed 1, run at the same
+  time) took 3 to 7 % more CPU time at ``-O2``; so ``TOP_OPT`` stays ``-O1``. The
+  datacenter ``-O2`` build was stopped unfinished after 29 minutes on the loaded machine:
+  not measured in datacenter.
+* Coverage instrumentation, the same four boot runs at the same time: 42 to 47 % more CPU
+  time than a build without coverage (``TOP_COVERAGE=``); the boot merge took 65 s.
 
 XOR unit bench
 --------------
@@ -1100,9 +1162,20 @@ probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
 ``faults_suspend_timeout`` and ``random_full``: no run showed a read waiting to suspend
 within 32 cycles of its die's time-out, so that bin is a hole (the tests time the suspend
 against the time-out where it reaches the die, a fetch latency after the read arrives).
-``make coverage`` was not run on this
-tree, in either configuration; line and branch figures and the cover-point goals are
-unmeasured, and so is the cost of adding ``make coverage`` to CI.
+Coverage on this tree (coverage builds, section "Coverage and the CI command"): boot,
+``make coverage-boot`` under ``taskset -c 0,1`` (every boot run of ``make test``: 18 codec,
+8 XOR unit and 138 top-level runs; ``cache_program`` and ``faults_rb_stuck_high`` failed
+as listed and wrote no database): 97.4 % of 3,819 line points and 96.3 % of 2,178 branch
+points, 80 of 81 cover-point bins at goal (``suspend_near_timeout`` 0 hits).
+Datacenter, from the CI run below (stopped at hand-back): the 64 databases written by then
+(46 of the 103 top-level runs, all 18 codec runs, none of the 8 XOR unit runs) merge to
+96.1 % of 3,577 line points and 94.7 % of 2,040 branch points, 77 of 81 bins at goal
+(``abort_burst``, ``axi_error_in_retry``, ``buf_flip_single`` and ``suspend_near_timeout``
+0 hits: the runs that hit the first three in boot had not run yet). Least covered there:
+``idn_recovery`` (18 of 26 lines), ``idn_fe_tagtab`` (17 of 22), ``idn_fifo_sync_ram`` (21
+of 27), ``idn_seq_die_status`` (67 of 83), ``idn_seq_die_flow`` (120 of 142); most of the
+fault campaign's kinds had not run. ``make coverage`` (both configurations) was not run to
+its end; ``suspend_near_timeout`` had no hit in either configuration, so it fails there.
 
 ``make test`` of the CI command (Verilator 5.052, builds without line coverage, top-level
 tests seed 1 and the random test also on seeds 7, 13, 20, 25 and 33, codec bench seed 7,

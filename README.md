@@ -186,10 +186,14 @@ its die, cycles and status), and then the tests:
 
 ```
 make run-boot
-make -k -j$(nproc) TOP_COVERAGE= CODEC_COVERAGE= lint test elab formal formal-sim
+make -k -j$(nproc) ci
 ```
 
-The second line is the test command (what CI runs, through `.ci/run`). `TRACE=1` on any
+The second line is the test command (what CI runs, through `.ci/run`): `lint`, `test`,
+`elab`, `formal`, `formal-sim`, `coverage-boot`, `coverage-datacenter`, `coverage` and
+`mutants`. The test builds carry line, branch and cover-point coverage, and the coverage
+targets merge the data the test runs wrote, so coverage costs no second set of runs;
+`TOP_COVERAGE= CODEC_COVERAGE= XOR_COVERAGE=` builds without it while iterating. `TRACE=1` on any
 test target writes an FST waveform of that run into a traced build folder of its own
 (`build/top_<config>_trace/`, `build/codec_<config>_trace/`); `TOP_ARGS=+IDN_VERBOSE=1`
 prints every command posted, every NAND array operation and every completion. The
@@ -201,8 +205,12 @@ so `make -j` runs them side by side; `make test`
 summarizes them against `dv/figures.txt` (the figures each test must print, with their
 targets) and `dv/known_failures.txt` (known failures with the error lines they print,
 figures below target with their best values). The top-level benches simulate the shipped
-flat tops `idn_top_boot` and `idn_top_datacenter`; the random test also runs on the named
-seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33). The broadened random test `random_full`
+flat tops `idn_top_boot` and `idn_top_datacenter`; the tests whose outcome rests on timing
+(`TOP_RANDOM_TESTS`: `random`, `read_merge`, `cache_late`, `axi_timeout`, `reissue`,
+`suspend_latency`) also run on the named seeds of `TOP_RANDOM_SEEDS` (7, 13, 20, 25, 33):
+in boot in `make test`, in datacenter in `make seeds` (outside CI; those 30 datacenter runs
+were more than a third of the datacenter simulation time of CI, and each of the tests runs
+in datacenter in `make test` on seed 1; doc/test_plan.rst, "Seeds"). The broadened random test `random_full`
 (aborts, suspends, AXI errors, PHY jitter and credit delay, retries from a wrapping first
 entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20
 named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a datacenter
@@ -210,8 +218,8 @@ run was stopped after 35 minutes without ending), on all 20 in both configuratio
 `make random-20`. The fault campaign (44 kinds, `doc/test_plan.rst`) runs in `make test`,
 each kind in a simulation of its own: two rounds per kind in boot, one in datacenter.
 `make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
-each applied to a copy and run against its test) is a target of its own, not in the test
-command while it misses its target (known issues).
+each applied to a copy and run against its test) is part of the test command and fails it
+while it misses its target (known issues).
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys 0.68, Verible,
 Python 3 (for the test summary), ccache (Debian; the Verilator model builds go through it,
@@ -221,9 +229,8 @@ in `rtl/codec/idn_bch_tables_pkg.sv` are committed with their generators
 package from PyPI; the register outputs are committed with `rtl/regs/gen_regs.py`
 (`make regs`, PeakRDL from PyPI). CI regenerates neither.
 
-Targets outside CI: `make coverage` (line, branch and cover-point coverage merged over the
-test runs, `dv/coverage/`; `make coverage-boot`, `make coverage-datacenter` per
-configuration), `make random-20` (`random_full` on its 20 named seeds, both
+Targets outside CI: `make seeds` (the timing-dependent tests on every `TOP_RANDOM_SEEDS`
+in datacenter), `make random-20` (`random_full` on its 20 named seeds, both
 configurations), `make faults` (the fault campaign at 1,000
 rounds per kind, boot, or `CONFIG=datacenter`), `make regs`, and the ASAP7 flow
 (`make synth` (every datacenter unit once, the top summed over instances), `make
@@ -233,9 +240,11 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 ## Measured results
 
-Measured by the CI command (`.ci/run`: `make lint test elab formal formal-sim`, Verilator
-5.052; top-level tests seed 1, codec bench seed 7) on the development machine, on the tree
-of this README unless the line says otherwise (the CI run was made on this tree before its
+Measured by the CI command of the earlier tree (`.ci/run`: `make lint test elab formal
+formal-sim`, Verilator 5.052; top-level tests seed 1, codec bench seed 7) on the development
+machine, on the tree of this README unless the line says otherwise (the CI command of this
+tree, with coverage and mutants, was run once and stopped unfinished: the coverage and CI
+rows and the known issues) (the CI run was made on this tree before its
 last documentation commits and before one known-failure line, for a test that passes, was
 removed; the test summary was recomputed from that run's results with this tree's list).
 Targets are the requirements' figures; the
@@ -265,10 +274,11 @@ block's AXI and PHY ports.
 | proofs (FIFO, stream register, arbiters, credit counter, free list with two-frame grants, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 53 of 53 tasks; 13 of 13 SVA benches | all | formal, formal-sim |
 | unit synthesis, worst WC setup slack (front end and PHY adapter on this tree; the other units on earlier trees) | front end -222.8 ps, PHY adapter -27.8 ps; on earlier trees every other unit met but the XOR unit (-1,763.8 ps, not in the top) | >= 0 | synth-unit-frontend, synth-unit-phy_adapter, synth (doc/synthesis.rst) |
 | `codec_nand2_gates_per_gbps` (four codec units over 94.18 Gb/s, previous release's tree) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
-| coverage, boot: line / branch / cover-point bins at goal (an earlier tree; not run on this one) | 97.3 % / 95.8 % / 75 of 75 | >= 90 % / >= 90 % / all | coverage-boot |
+| coverage, boot: line / branch (every boot run of `make test`; coverage builds) / cover-point bins at goal in boot alone | 97.4 % / 96.3 % / 80 of 81 (`suspend_near_timeout` 0) | >= 90 % / >= 90 % / (goals over both configurations) | coverage-boot |
+| coverage, datacenter: line / branch / cover-point bins at goal in datacenter alone | 96.1 % / 94.7 % / 77 of 81 over the 64 runs the CI run had ended at hand-back (46 of 103 top-level, 18 of 18 codec, 0 of 8 XOR unit runs; partial, not the whole suite) | >= 90 % / >= 90 % / (goals over both configurations) | coverage-datacenter |
 | mutants killed (of 30, the draw of this release; two waived as equivalent) | 24 | >= 28 | mutants (`-o mutants-check`) |
 | test runs passing (known failures listed below) | 318 of 323 runs; 5 known failures | all | test |
-| CI (`.ci/run`, 8 cores) | 3,185 s (compiler cache warm from earlier builds) | aim 1,800 s for lint, test, elab, coverage, formal, mutants | .ci/run |
+| CI (`.ci/run` with `CI_JOBS=6`, coverage builds, compiler cache warm; machine shared, load 10 to 24 on 8 cores) | not finished: stopped at hand-back after 4,100 s with 47 of 103 datacenter top-level runs done (11,333 CPU-s in ended jobs by then); the datacenter model was ready at 1,300 s, its first run started at 2,000 s | aim 1,800 s for lint, test, elab, coverage, formal, mutants | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -300,8 +310,8 @@ Figures below their targets:
   `make synth-units`, on the tree of the previous release): the four Chien engines' grouped
   basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
   restructured; the figure counts four codec units only.
-- `make mutants`: 24 of 30 killed on this tree (target 28), so it is not in the CI
-  command; m13 and m16 are waived (equivalent, reasons in the table); m07 (die-queue
+- `make mutants`: 24 of 30 killed on this tree (target 28); it is in the CI command and
+  fails it, at its table check (m12, below) before any mutant runs; m13 and m16 are waived (equivalent, reasons in the table); m07 (die-queue
   pass-count saturation) is unreachable by reading, its induction proof unfinished; m08
   (PHY guard stop during a flush) changes only which sectors a re-issue reads again; m23
   (block-order predecessor select) needs an insert and a chain event in one cycle, which
@@ -322,9 +332,6 @@ Tests that fail (listed in `dv/known_failures.txt`):
   polling, a read whose die's R/B is stuck high is read while the die is still busy (no
   status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
   flash; the faults and recovery chapter gives no outcome for this fault.
-- `top-datacenter-order_chain_collide`: sized for boot; in datacenter (32 dies, 64 blocks,
-  1,344 commands of 16 KiB pages in three rounds) it outlasts the bench's 600,000-cycle
-  watchdog (seeds 1 and 7, no other error), so it checks nothing there yet.
 - `top-boot-random_full-s307` (not in `make test`; `make random-20`): on the tree before
   this release's suspend change the block sent a program or erase to a die whose suspended
   program or erase it never resumed (the suspended operation lost); seeds 1 and 2, which
@@ -408,11 +415,11 @@ Timing, area and sign-off:
   +17.0 ps BC hold; `idn_chien` +1,127.5 / +19.4 ps, no router violation), on an earlier
   tree; the other boot units were not laid out. `make gate-boot-test` did not finish on an
   earlier tree; `make gate-boot-reset` was not rerun.
-- `make coverage` is not in the CI run and was not run on this tree: line and branch
-  coverage of both configurations and the new cover points (four bins counted by probes
-  bound into the solver pool, the die contexts and the tag table, 15h and 78h) are
-  unmeasured, and so is their cost in CI; single boot runs hit every new bin but
-  `suspend_near_timeout`.
+- Coverage: the cover-point bin `suspend_near_timeout` (a read waiting to suspend and the
+  operation time-out within 32 cycles on one die) is hit by no run of boot (0 hits; goal 1),
+  so `make coverage` fails on it; the partial datacenter merge (64 runs) did not hit it either. The tests time the
+  suspend against the time-out where it reaches the die, a fetch latency after the read
+  arrives; no test aims at the bin.
 - `random_full` (`make random-20`) did not finish in datacenter (a run was stopped after
   35 minutes on a loaded machine), so `make test` runs it in boot only (4 seeds).
 - Style: `idn_frontend.sv` (982 lines), `idn_dma_wr.sv` (928), `idn_sched_dieq.sv` (823),
@@ -430,12 +437,23 @@ Timing, area and sign-off:
 - Sequencer: the die time-out counters have no shared prescaler. Read pages move the whole
   stride sized for t = 72 (the stride tail past a t = 40 codeword included); programs are
   packed.
-- CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 3,185 s on 8 cores with the
-  compiler cache warm from earlier builds (1,251 s on the previous release's tree), against
-  an aim of half an hour with coverage and mutants added; the datacenter runs dominate
-  (127 of them, the fault campaign's 44 kinds and the seeds of the timing-dependent tests
-  among them; `order_chain_collide`, `flush_decode_phases`, `cache_program` and the figure
-  runs are the longest). It was not measured on two cores.
+- CI (`.ci/run`, now with coverage builds, `coverage-boot`, `coverage-datacenter`,
+  `coverage` and `mutants`) is not measured to its end on this tree. One run (`CI_JOBS=6`,
+  compiler cache warm, on the shared machine at load 10 to 24 on 8 cores) was stopped at
+  hand-back after 4,100 s with 47 of 103 datacenter top-level runs done; the datacenter
+  model (verilate 622 s, compile 473 s) was ready at about 1,300 s, and its first run
+  started about 700 s later: make's job queue is first come, and the elaboration, proof and
+  SVA-bench jobs that were ready before the model went first (the `ci` prerequisite order
+  does not reorder it; not fixed). `flush_decode_phases` alone took 1,827 s of wall time
+  there (about half a core), so an idle 8-core machine needs at least the datacenter build
+  plus that run (about 1,300 s) and the half-hour aim is not shown. Two cores: the boot half
+  (`taskset -c 0,1 make -k -j2 coverage-boot`, builds with a warm cache and 164 runs) took
+  2,405 s of wall time beside the other jobs and 978 s of CPU time (at least 489 s on two
+  free cores); the full run's ended jobs had used 11,333 CPU-s when it was stopped, with
+  56 datacenter runs and the XOR datacenter runs left, so a two-core CI needs more than
+  5,600 s and is not shown to stay well inside two hours.
+- `make mutants` in CI stops at its table check on this tree (m12), so no mutant ran in the
+  CI run and its cost in CI is not measured here.
 
 ## Documents
 
