@@ -749,20 +749,20 @@ layouts and builds beside it, load 10 to 24 on 8 cores), so wall times are those
 loaded machine; CPU times are given where they were taken.
 
 * The whole CI command (``CI_JOBS=6 .ci/run``, compiler cache warm) was stopped at
-  hand-back after about 4,100 s, with 47 of the 103 datacenter top-level runs done. The
+  hand-back after about 4,100 s, with 48 of the 103 datacenter top-level runs done. The
   datacenter model was ready at about 1,300 s (verilate 622 s, compile 473 s: only the
   bench's class group was compiled again); its first run started about 700 s later, behind
   the elaboration, proof and SVA-bench jobs that make had queued while the model was
   built (make's job queue is first come, whatever the order of ``ci``'s prerequisites).
   ``flush_decode_phases`` took 1,827 s there, ``fig_read_2plane`` 1,029 s,
   ``fig_program_2plane`` 1,041 s, ``cache_program`` 880 s, ``cache_late`` 775 s. The jobs
-  that had ended by the stop had used 11,333 CPU-s. ``mutants`` failed at its table check
+  that had ended by the stop had used 11,444 CPU-s. ``mutants`` failed at its table check
   (m12), so no mutant ran.
 * Two cores: ``taskset -c 0,1 make -k -j2 coverage-boot`` (the boot half: the codec, XOR
   and top-level boot builds with a warm cache and their 164 runs, and the merge) took
   2,405 s of wall time and 978 s of CPU time (the two cores were shared with the other
   jobs). A two-core machine of its own needs at least half the CPU time of a run: 489 s for
-  the boot half, more than 5,600 s for the whole command (the 11,333 CPU-s above and the
+  the boot half, more than 5,700 s for the whole command (the 11,444 CPU-s above and the
   runs not done).
 * C++ optimization of the model, boot top-level coverage build: ``-O2`` took 274 CPU-s to
   build against 226 CPU-s at ``-O1`` (``-O1`` with the compiler cache off, ``-O2`` the first

@@ -278,7 +278,7 @@ block's AXI and PHY ports.
 | coverage, datacenter: line / branch / cover-point bins at goal in datacenter alone | 96.1 % / 94.7 % / 77 of 81 over the 64 runs the CI run had ended at hand-back (46 of 103 top-level, 18 of 18 codec, 0 of 8 XOR unit runs; partial, not the whole suite) | >= 90 % / >= 90 % / (goals over both configurations) | coverage-datacenter |
 | mutants killed (of 30, the draw of this release; two waived as equivalent) | 24 | >= 28 | mutants (`-o mutants-check`) |
 | test runs passing (known failures listed below) | 318 of 323 runs; 5 known failures | all | test |
-| CI (`.ci/run` with `CI_JOBS=6`, coverage builds, compiler cache warm; machine shared, load 10 to 24 on 8 cores) | not finished: stopped at hand-back after 4,100 s with 47 of 103 datacenter top-level runs done (11,333 CPU-s in ended jobs by then); the datacenter model was ready at 1,300 s, its first run started at 2,000 s | aim 1,800 s for lint, test, elab, coverage, formal, mutants | .ci/run |
+| CI (`.ci/run` with `CI_JOBS=6`, coverage builds, compiler cache warm; machine shared, load 10 to 24 on 8 cores) | not finished: stopped at hand-back after 4,100 s with 48 of 103 datacenter top-level runs done (11,444 CPU-s in ended jobs by then); the datacenter model was ready at 1,300 s, its first run started at 2,000 s | aim 1,800 s for lint, test, elab, coverage, formal, mutants | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -440,7 +440,7 @@ Timing, area and sign-off:
 - CI (`.ci/run`, now with coverage builds, `coverage-boot`, `coverage-datacenter`,
   `coverage` and `mutants`) is not measured to its end on this tree. One run (`CI_JOBS=6`,
   compiler cache warm, on the shared machine at load 10 to 24 on 8 cores) was stopped at
-  hand-back after 4,100 s with 47 of 103 datacenter top-level runs done; the datacenter
+  hand-back after 4,100 s with 48 of 103 datacenter top-level runs done; the datacenter
   model (verilate 622 s, compile 473 s) was ready at about 1,300 s, and its first run
   started about 700 s later: make's job queue is first come, and the elaboration, proof and
   SVA-bench jobs that were ready before the model went first (the `ci` prerequisite order
@@ -449,9 +449,9 @@ Timing, area and sign-off:
   plus that run (about 1,300 s) and the half-hour aim is not shown. Two cores: the boot half
   (`taskset -c 0,1 make -k -j2 coverage-boot`, builds with a warm cache and 164 runs) took
   2,405 s of wall time beside the other jobs and 978 s of CPU time (at least 489 s on two
-  free cores); the full run's ended jobs had used 11,333 CPU-s when it was stopped, with
-  56 datacenter runs and the XOR datacenter runs left, so a two-core CI needs more than
-  5,600 s and is not shown to stay well inside two hours.
+  free cores); the full run's ended jobs had used 11,444 CPU-s when it was stopped, with
+  55 datacenter top-level runs and the XOR unit runs left, so a two-core CI needs more than
+  5,700 s and is not shown to stay well inside two hours.
 - `make mutants` in CI stops at its table check on this tree (m12), so no mutant ran in the
   CI run and its cost in CI is not measured here.
 
