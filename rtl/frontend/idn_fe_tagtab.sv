@@ -27,52 +27,53 @@ module idn_fe_tagtab #(
     localparam int unsigned NSRC  = idn_fe_pkg::NUM_SRC,
     localparam int unsigned TAG_W = idn_cfg_pkg::tag_bits(CFG)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Event sources
-    input logic [NSRC-1:0] src_valid_i,
-    output logic [NSRC-1:0] src_ready_o,
-    input fe_evt_t src_evt_i[NSRC],
+    input  logic       [                     NSRC-1:0] src_valid_i,
+    output logic       [                     NSRC-1:0] src_ready_o,
+    input  fe_evt_t                                    src_evt_i         [NSRC],
     // Space behind the update stage
-    input logic [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_i,
+    input  logic       [idn_fe_pkg::NUM_EVT_KINDS-1:0] room_i,
     // Acceptance of a command (static write, busy set, stop bits cleared)
-    input logic accept_i,
-    input logic [TAG_W-1:0] accept_tag_i,
-    input fe_static_t accept_static_i,
+    input  logic                                       accept_i,
+    input  logic       [                    TAG_W-1:0] accept_tag_i,
+    input  fe_static_t                                 accept_static_i,
     // Static-field read slot of the program issue unit (data in upd_static_o next cycle)
-    input logic st_rd_req_i = 1'b0,
-    input logic [TAG_W-1:0] st_rd_tag_i = '0,
+    input  logic                                       st_rd_req_i = 1'b0,
+    input  logic       [                    TAG_W-1:0] st_rd_tag_i = '0,
     // Abort by tag from the register file; a held abort applied by the control unit to
     // the descriptor of accept_tag_i (completed aborted instead of accepted)
-    input logic abort_i,
-    input logic [TAG_W-1:0] abort_tag_i,
-    input logic abort_apply_i,
+    input  logic                                       abort_i,
+    input  logic       [                    TAG_W-1:0] abort_tag_i,
+    input  logic                                       abort_apply_i,
     // Uncorrectable scheduler-command payload of a tag (idn_fe_schedq)
-    input logic ecc_set_i = 1'b0,
-    input logic [TAG_W-1:0] ecc_set_tag_i = '0,
+    input  logic                                       ecc_set_i = 1'b0,
+    input  logic       [                    TAG_W-1:0] ecc_set_tag_i = '0,
     // Update stage (stage 1)
-    output logic upd_valid_o,
-    output fe_evt_t upd_evt_o,
-    output fe_static_t upd_static_o,
-    output fe_prog_t upd_prog_o,
-    output logic upd_busy_o,
-    output logic upd_abort_o,
-    output logic upd_ecc_o,
-    output logic upd_lost_o,  // progress not trusted
-    input fe_prog_t upd_prog_i,
-    input logic upd_release_i,
-    input logic upd_axi_err_i,
+    output logic                                       upd_valid_o,
+    output fe_evt_t                                    upd_evt_o,
+    output fe_static_t                                 upd_static_o,
+    output fe_prog_t                                   upd_prog_o,
+    output logic                                       upd_busy_o,
+    output logic                                       upd_abort_o,
+    output logic                                       upd_ecc_o,
+    // Progress not trusted (both copies uncorrectable)
+    output logic                                       upd_lost_o,
+    input  fe_prog_t                                   upd_prog_i,
+    input  logic                                       upd_release_i,
+    input  logic                                       upd_axi_err_i,
     // Tag state vectors
-    output logic [CFG.num_tags-1:0] busy_o,
-    output logic [CFG.num_tags-1:0] stop_o,
-    output logic [CFG.num_tags-1:0] abort_pend_o,
-    output logic [CFG.num_tags-1:0] ecc_stop_o,
-    output logic abort_miss_o,
+    output logic       [             CFG.num_tags-1:0] busy_o,
+    output logic       [             CFG.num_tags-1:0] stop_o,
+    output logic       [             CFG.num_tags-1:0] abort_pend_o,
+    output logic       [             CFG.num_tags-1:0] ecc_stop_o,
+    output logic                                       abort_miss_o,
     // Command-memory check: the read slot's static word uncorrectable (with upd_static_o),
     // corrected words of this cycle, an uncorrectable word of this cycle
-    output logic st_rd_err_o,
-    output logic [2:0] fix_cnt_o,
-    output logic ecc_err_o
+    output logic                                       st_rd_err_o,
+    output logic       [                          2:0] fix_cnt_o,
+    output logic                                       ecc_err_o
 );
 
   import idn_fe_pkg::*;
