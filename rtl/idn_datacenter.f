@@ -77,10 +77,16 @@ rtl/codec/idn_codec.sv
 rtl/dma/idn_axi_cdc.sv
 rtl/dma/idn_dma_desc_rob.sv
 rtl/dma/idn_dma_id_alloc.sv
+rtl/dma/idn_dma_wait.sv
 rtl/dma/idn_dma_tmo.sv
+rtl/dma/idn_dma_jobs.sv
 rtl/dma/idn_dma_walk.sv
+rtl/dma/idn_dma_ax_reg.sv
+rtl/dma/idn_dma_rd_r.sv
 rtl/dma/idn_dma_rd.sv
 rtl/dma/idn_dma_wr_data.sv
+rtl/dma/idn_dma_wr_cpl.sv
+rtl/dma/idn_dma_wr_aw.sv
 rtl/dma/idn_dma_wr.sv
 rtl/dma/idn_dma.sv
 rtl/frontend/idn_fe_abortq.sv

@@ -9,6 +9,9 @@
 // ticks every floor(timeout_axi / 8) + 1 cycles for both engines, whose per-ID counters
 // (idn_dma_tmo) end a transaction after 9 ticks, between timeout_axi + 1 and about
 // 1.125 * timeout_axi + 9 cycles; axi_timeout_o pulses once per timed-out transaction.
+// Ready waits on AR, AW and W (valid without ready) are timed on the same ticks and
+// reported once each past the bound (axi_stall_o, AXI_STALL bit order), never abandoned;
+// a job that waits for a free ID past it ends as timed out (AXI_STALL_RID, _WID).
 // Latency: AR or AW valid five cycles after the job handshake (CPL_WR: two cycles).
 // Handshakes: valid/ready on every job, response and buffer port; AXI4 on the bus.
 module idn_dma #(
@@ -22,42 +25,45 @@ module idn_dma #(
     parameter type                   buf_req_t    = logic,
     parameter type                   buf_rsp_t    = logic
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
     // Registers (timeout_axi) and the time-out report (REG_STAT_AXI_TIMEOUT,
     // ERR_AXI_TIMEOUT), one pulse per transaction that timed out
-    input  idn_enc_pkg::idn_regs_t regs_i,
-    output logic                   axi_timeout_o,
+    input  idn_enc_pkg::idn_regs_t                                   regs_i,
+    output logic                                                     axi_timeout_o,
+    // Ready waits and ID waits past timeout_axi (REG_AXI_STALL, ERR_AXI_STALL), one pulse per
+    // wait, AXI_STALL bit order
+    output logic                   [idn_enc_pkg::AXI_STALL_BITS-1:0] axi_stall_o,
     // Read jobs (DESC_RD, H2B) and their responses
-    input  logic                   rd_req_valid_i,
-    output logic                   rd_req_ready_o,
-    input  dma_rd_req_t            rd_req_i,
-    output logic                   rd_rsp_valid_o,
-    input  logic                   rd_rsp_ready_i,
-    output dma_rd_rsp_t            rd_rsp_o,
+    input  logic                                                     rd_req_valid_i,
+    output logic                                                     rd_req_ready_o,
+    input  dma_rd_req_t                                              rd_req_i,
+    output logic                                                     rd_rsp_valid_o,
+    input  logic                                                     rd_rsp_ready_i,
+    output dma_rd_rsp_t                                              rd_rsp_o,
     // Write jobs (B2H, CPL_WR) and their responses: B2H on wr_rsp, CPL_WR on cpl_rsp
-    input  logic                   wr_req_valid_i,
-    output logic                   wr_req_ready_o,
-    input  dma_wr_req_t            wr_req_i,
-    output logic                   wr_rsp_valid_o,
-    input  logic                   wr_rsp_ready_i,
-    output dma_wr_rsp_t            wr_rsp_o,
-    output logic                   cpl_rsp_valid_o,
-    input  logic                   cpl_rsp_ready_i,
-    output dma_wr_rsp_t            cpl_rsp_o,
+    input  logic                                                     wr_req_valid_i,
+    output logic                                                     wr_req_ready_o,
+    input  dma_wr_req_t                                              wr_req_i,
+    output logic                                                     wr_rsp_valid_o,
+    input  logic                                                     wr_rsp_ready_i,
+    output dma_wr_rsp_t                                              wr_rsp_o,
+    output logic                                                     cpl_rsp_valid_o,
+    input  logic                                                     cpl_rsp_ready_i,
+    output dma_wr_rsp_t                                              cpl_rsp_o,
     // Buffer write port (H2B)
-    output logic                   bufw_req_valid_o,
-    input  logic                   bufw_req_ready_i,
-    output buf_req_t               bufw_req_o,
+    output logic                                                     bufw_req_valid_o,
+    input  logic                                                     bufw_req_ready_i,
+    output buf_req_t                                                 bufw_req_o,
     // Buffer read port (B2H)
-    output logic                   bufr_req_valid_o,
-    input  logic                   bufr_req_ready_i,
-    output buf_req_t               bufr_req_o,
-    input  logic                   bufr_rsp_valid_i,
-    input  buf_rsp_t               bufr_rsp_i,
+    output logic                                                     bufr_req_valid_o,
+    input  logic                                                     bufr_req_ready_i,
+    output buf_req_t                                                 bufr_req_o,
+    input  logic                                                     bufr_rsp_valid_i,
+    input  buf_rsp_t                                                 bufr_rsp_i,
     // AXI4 master, core domain
-    output axi_req_t               axi_req_o,
-    input  axi_rsp_t               axi_rsp_i
+    output axi_req_t                                                 axi_req_o,
+    input  axi_rsp_t                                                 axi_rsp_i
 );
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -99,6 +105,11 @@ module idn_dma #(
   logic                     wr_tmo;
   logic                     tmo_out;
   logic     [PEND_BITS-1:0] tmo_pend_q;
+  logic                     rd_id_stall;
+  logic                     wr_id_stall;
+  logic     [          2:0] ready_wait;
+  logic     [          2:0] ready_stall;
+  logic     [          2:0] ready_expired;
 
   // ---------------------------------------------------------------------------------------
   // Time-out prescaler, shared by the two engines: one tick every
@@ -136,9 +147,44 @@ module idn_dma #(
 
   assign tmo_out = rd_tmo || wr_tmo || (tmo_pend_q != '0);
 
-  // Only timeout_axi is read here.
+  // ---------------------------------------------------------------------------------------
+  // Ready waits: AXI keeps a valid until its handshake, so a wait past the bound is only
+  // reported (once per wait: the timer saturates until the handshake clears it). A W wait
+  // is per beat. The report is registered, like the ID-wait pulses of the engines.
+  // ---------------------------------------------------------------------------------------
+  assign ready_wait[0] = axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
+  assign ready_wait[1] = axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
+  assign ready_wait[2] = axi_req_o.w_valid && !axi_rsp_i.w_ready;
+
+  idn_dma_wait #(
+      .NUM  (3),
+      .TICKS(TMO_TICKS)
+  ) u_ready_waits (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tick_i     (tick_q),
+      .wait_i     (ready_wait),
+      .clr_i      ('0),
+      .exp_o      (ready_expired),
+      .exp_pulse_o(ready_stall)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axi_stall_o <= '0;
+    end else begin
+      axi_stall_o                             <= '0;
+      axi_stall_o[idn_enc_pkg::AXI_STALL_AR]  <= ready_stall[0];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_AW]  <= ready_stall[1];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_W]   <= ready_stall[2];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_RID] <= rd_id_stall;
+      axi_stall_o[idn_enc_pkg::AXI_STALL_WID] <= wr_id_stall;
+    end
+  end
+
+  // Only timeout_axi is read here; a ready wait is reported by its pulse.
   logic unused_regs;
-  assign unused_regs = ^regs_i;
+  assign unused_regs = ^{regs_i, ready_expired};
 
   idn_dma_rd #(
       .CFG         (CFG),
@@ -152,6 +198,7 @@ module idn_dma #(
       .rst_ni          (rst_ni),
       .tmo_tick_i      (tick_q),
       .tmo_o           (rd_tmo),
+      .id_stall_o      (rd_id_stall),
       .req_valid_i     (rd_req_valid_i),
       .req_ready_o     (rd_req_ready_o),
       .req_i           (rd_req_i),
@@ -183,6 +230,7 @@ module idn_dma #(
       .rst_ni          (rst_ni),
       .tmo_tick_i      (tick_q),
       .tmo_o           (wr_tmo),
+      .id_stall_o      (wr_id_stall),
       .req_valid_i     (wr_req_valid_i),
       .req_ready_o     (wr_req_ready_o),
       .req_i           (wr_req_i),

@@ -17,7 +17,10 @@
 // An H2B burst past the time-out ends its job (one response, SLVERR, timeout set) and
 // quarantines the job's outstanding IDs, whose late beats are dropped; the job's bursts
 // not yet issued are dropped without an AR. A descriptor burst past it marks its
-// descriptors not yet written as timed out in the reorder buffer.
+// descriptors not yet written as timed out in the reorder buffer. A burst that waits for a
+// free ID past the same bound (every ID held) ends its job in the same way (tmo_o not
+// pulsed; id_stall_o instead), a descriptor fetch with its descriptors from that burst on.
+// Job entries, IDs, timers and done FIFO: idn_dma_jobs.
 // Handshakes: valid/ready everywhere; r_ready follows the buffer port for H2B beats.
 module idn_dma_rd #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
@@ -32,9 +35,11 @@ module idn_dma_rd #(
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // Time-out prescaler tick (idn_dma) and a pulse per transaction that timed out
+    // Time-out prescaler tick (idn_dma), a pulse per transaction that timed out and one per
+    // job ended by its wait for an ID (AXI_STALL_RID)
     input  logic                        tmo_tick_i,
     output logic                        tmo_o,
+    output logic                        id_stall_o,
     // Jobs from the front end
     input  logic                        req_valid_i,
     output logic                        req_ready_o,
@@ -64,15 +69,11 @@ module idn_dma_rd #(
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_dma_rd: invalid configuration");
   end
-  if ($bits(
-          axi_req_t
-      ) <= 1 || $bits(
-          dma_rd_req_t
-      ) <= 1 || $bits(
-          dma_rd_rsp_t
-      ) <= 1 || $bits(
-          buf_req_t
-      ) <= 1) begin : gen_type_check
+  // verilog_format: off (the formatter breaks $bits of a type onto several lines)
+  localparam bit TYPES_SET = ($bits(axi_req_t) > 1) && ($bits(dma_rd_req_t) > 1) &&
+                             ($bits(dma_rd_rsp_t) > 1) && ($bits(buf_req_t) > 1);
+  // verilog_format: on
+  if (!TYPES_SET) begin : gen_type_check
     $error("idn_dma_rd: every struct type parameter must be overridden");
   end
 
@@ -82,11 +83,9 @@ module idn_dma_rd #(
   localparam int unsigned ADDR_BITS = CFG.axi_addr_bits;
   localparam int unsigned BEAT_BYTES = DATA_BITS / 8;
   localparam int unsigned BEAT_SIZE = $clog2(BEAT_BYTES);
-  localparam int unsigned PAGE_BYTES = 4096;  // AXI bursts never cross this boundary
   localparam int unsigned GRAN_SHIFT = $clog2(GRANULE_BYTES);
   localparam int unsigned NUM_IDS = CFG.axi_max_reads;
   localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS);
-  localparam int unsigned CNT_BITS = $clog2(NUM_IDS + 1);
   // H2B jobs in flight: each holds a job-table entry until its response leaves; every
   // outstanding burst may belong to a different job.
   localparam int unsigned NUM_JOBS = (NUM_IDS < 2) ? 2 : NUM_IDS;
@@ -118,145 +117,123 @@ module idn_dma_rd #(
     $error("idn_dma_rd: descriptor count width differs from dma_rd_req_t");
   end
 
+  // What an H2B response carries from its job.
   typedef struct packed {
-    logic [ID_BITS-1:0]   id;
-    logic [DATA_BITS-1:0] data;
-    logic [1:0]           resp;
-    logic                 last;
-  } r_beat_t;
-
-  function automatic logic [1:0] worst(input logic [1:0] a, input logic [1:0] b);
-    return (a > b) ? a : b;
-  endfunction
+    logic [$bits(req_i.tag)-1:0] tag;
+    logic [1:0]                  ring;
+    logic [SLOT_BITS-1:0]        slot;
+  } job_info_t;
 
   // ---------------------------------------------------------------------------------------
   // Job acceptance and walker
   // ---------------------------------------------------------------------------------------
-  logic                                 req_is_desc;
-  logic                                 res_ok;
-  logic                                 req_fire;
-  sg_seg_t     [       SG_SEGMENTS-1:0] walk_sg;
-  logic        [          OFF_BITS-1:0] walk_off;
-  logic        [          OFF_BITS-1:0] walk_len;
-  logic                                 walk_job_valid;
-  logic                                 walk_job_ready;
-  logic                                 burst_valid;
-  logic                                 burst_ready;
-  logic        [        GADDR_BITS-1:0] burst_gaddr;
-  logic        [         BEAT_BITS-1:0] burst_beats;
-  logic                                 burst_first;
-  logic                                 burst_last;
-  logic                                 burst_fire;
-  logic                                 walk_meta;
+  logic                          req_is_desc;
+  logic                          res_ok;
+  logic                          req_fire;
+  sg_seg_t     [SG_SEGMENTS-1:0] walk_sg;
+  logic        [   OFF_BITS-1:0] walk_off;
+  logic        [   OFF_BITS-1:0] walk_len;
+  logic                          walk_job_valid;
+  logic                          walk_job_ready;
+  logic                          burst_valid;
+  logic                          burst_ready;
+  logic        [ GADDR_BITS-1:0] burst_gaddr;
+  logic        [  BEAT_BITS-1:0] burst_beats;
+  logic                          burst_first;
+  logic                          burst_last;
+  logic                          burst_fire;
+  logic                          walk_meta;
 
   // Job table (H2B).
-  logic        [          NUM_JOBS-1:0] job_busy_q;
-  logic        [          NUM_JOBS-1:0] job_free;
-  logic        [          NUM_JOBS-1:0] job_lowest;
-  logic        [          JOB_BITS-1:0] job_new;
-  logic        [          CNT_BITS-1:0] job_cnt_q       [NUM_JOBS];
-  logic        [          NUM_JOBS-1:0] job_issued_q;
-  logic        [          NUM_JOBS-1:0] job_alloc;
-  logic        [          NUM_JOBS-1:0] job_inc;
-  logic        [          NUM_JOBS-1:0] job_dec;
-  logic        [                   1:0] job_resp_q      [NUM_JOBS];
-  logic        [          NUM_JOBS-1:0] job_tmo_q;
-  logic        [  $bits(req_i.tag)-1:0] job_tag_q       [NUM_JOBS];
-  logic        [                   1:0] job_ring_q      [NUM_JOBS];
-  logic        [         SLOT_BITS-1:0] job_slot_q      [NUM_JOBS];
+  logic                          job_avail;
+  logic        [   JOB_BITS-1:0] job_new;
+  job_info_t                     job_info;
+  job_info_t                     done_info;
+  logic        [            1:0] done_resp;
+  logic                          done_tmo;
+  logic                          done_flag;
+  logic                          id_wait;
+  logic                          id_wait_end;
+  logic                          kill;
+  logic        [   JOB_BITS-1:0] kill_job;
+  logic        [   NUM_JOBS-1:0] job_idle;
+  // The cell's per-waiter and per-kind arrays (one of each here).
+  logic        [   JOB_BITS-1:0] wait_jobs       [1];
+  logic        [   JOB_BITS-1:0] done_jobs       [1];
+  job_info_t                     done_infos      [1];
+  logic        [            1:0] done_resps      [1];
 
   // Job being walked.
-  logic                                 cur_desc_q;
-  logic        [          JOB_BITS-1:0] cur_job_q;
-  logic        [         SLOT_BITS-1:0] cur_slot_q;
-  logic        [          DST_BITS-1:0] cur_base_q;
-  logic        [          DST_BITS-1:0] dst_q;
-  logic        [          DST_BITS-1:0] dst_start;
-  logic        [          DST_BITS-1:0] dst_end;
-  logic                                 cur_dead_q;
-  logic                                 burst_take;
+  logic                          cur_desc_q;
+  logic        [   JOB_BITS-1:0] cur_job_q;
+  logic        [  SLOT_BITS-1:0] cur_slot_q;
+  logic        [   DST_BITS-1:0] cur_base_q;
+  logic        [   DST_BITS-1:0] dst_q;
+  logic        [   DST_BITS-1:0] dst_start;
+  logic        [   DST_BITS-1:0] dst_end;
+  logic        [      DBITS-1:0] cur_last_q;
+  logic                          cur_dead_q;
+  logic                          burst_take;
 
   // AR register and IDs.
-  logic                                 ar_valid_q;
-  logic        [           ID_BITS-1:0] ar_id_q;
-  logic        [         ADDR_BITS-1:0] ar_addr_q;
-  logic        [          LEN_BITS-1:0] ar_len_q;
-  logic                                 ar_fire;
-  logic                                 id_avail;
-  logic        [          IDX_BITS-1:0] id_new;
-  logic        [           NUM_IDS-1:0] id_busy;
-
-  // Per-ID context, written when the burst is issued.
-  logic                                 ctx_desc_q      [ NUM_IDS];
-  logic        [          JOB_BITS-1:0] ctx_job_q       [ NUM_IDS];
-  logic        [         SLOT_BITS-1:0] ctx_slot_q      [ NUM_IDS];
-  logic        [          DST_BITS-1:0] ctx_dst_q       [ NUM_IDS];
-  logic        [             DBITS-1:0] ctx_end_q       [ NUM_IDS];
+  logic                          ar_valid;
+  logic                          ar_free;
+  logic        [    ID_BITS-1:0] ar_id;
+  logic        [  ADDR_BITS-1:0] ar_addr;
+  logic        [   LEN_BITS-1:0] ar_len;
+  logic                          ar_fire;
+  logic                          id_avail;
+  logic        [   IDX_BITS-1:0] id_new;
+  logic        [    NUM_IDS-1:0] id_busy;
 
   // Time-outs and quarantined IDs.
-  logic                                 exp_valid;
-  logic        [          IDX_BITS-1:0] exp_id;
-  logic        [           NUM_IDS-1:0] quar;
-  logic        [           NUM_IDS-1:0] quar_set;
-  logic                                 tmo_take;
-  logic                                 tmo_h2b;
-  logic                                 tmo_desc;
-  logic        [          JOB_BITS-1:0] tmo_job;
-  logic                                 r_quar;
-  logic                                 r_drop;
-  logic                                 bufw_wait_q;
+  logic        [   IDX_BITS-1:0] exp_id;
+  logic        [    NUM_IDS-1:0] quar;
+  logic                          tmo_take;
+  logic                          tmo_has_job;
+  logic                          r_quar;
+  logic        [      DBITS-1:0] exp_first;
+  logic        [      DBITS-1:0] exp_last;
 
   // R path.
-  logic                                 r_in_ready;
-  r_beat_t                              r_in;
-  logic                                 r_beat_valid;
-  logic                                 r_beat_ready;
-  r_beat_t                              r_beat;
-  logic        [          IDX_BITS-1:0] rid;
-  logic                                 r_is_desc;
-  logic        [          JOB_BITS-1:0] r_job;
-  logic        [          DST_BITS-1:0] r_dst;
-  logic                                 r_fire;
-  logic                                 r_done;
-  logic                                 job_done;
+  logic                          r_in_ready;
+  logic                          r_beat_valid;
+  logic        [   IDX_BITS-1:0] rid;
+  logic        [  DATA_BITS-1:0] r_data;
+  logic        [            1:0] r_resp;
+  logic                          r_last;
+  logic                          r_is_desc;
+  logic                          r_has_job;
+  logic                          r_only;
+  logic        [            1:0] r_worst;
+  logic        [   JOB_BITS-1:0] r_job;
+  logic        [   DST_BITS-1:0] r_dst;
+  logic                          r_fire;
+  logic                          job_done;
 
   // H2B completions.
-  logic                                 done_in_ready;
-  logic                                 done_valid;
-  logic                                 done_ready;
-  logic        [          JOB_BITS-1:0] done_job;
-  logic        [$clog2(NUM_JOBS+1)-1:0] done_count;
+  logic                          done_valid;
+  logic                          done_ready;
+  logic        [   JOB_BITS-1:0] done_job;
 
   // Descriptor reorder buffer.
-  logic                                 rob_alloc_ready;
-  logic        [         ROB_ABITS-1:0] rob_base;
-  logic                                 rob_wr_en;
-  logic                                 rob_tmo;
-  logic                                 desc_valid;
-  logic                                 desc_ready;
+  logic                          rob_alloc_ready;
+  logic        [  ROB_ABITS-1:0] rob_base;
+  logic                          rob_wr_en;
+  logic                          rob_tmo;
+  logic        [      DBITS-1:0] rob_tmo_first;
+  logic        [      DBITS-1:0] rob_tmo_last;
+  logic                          desc_valid;
+  logic                          desc_ready;
 
-  // Response merge.
-  logic                                 rsp_sel;
-  logic                                 rsp_fire;
-  logic                                 hold_q;
-  logic                                 hold_sel_q;
-  logic                                 prio_h2b_q;
-  dma_rd_rsp_t                          desc_rsp;
-  dma_rd_rsp_t                          h2b_rsp;
-  logic                                 h2b_rsp_fire;
+  // Response merge (0: descriptors, 1: H2B).
+  logic        [            1:0] rsp_in_valid;
+  logic        [            1:0] rsp_in_ready;
+  dma_rd_rsp_t                   rsp_in          [2];
+  logic                          rsp_idx;
+  dma_rd_rsp_t                   h2b_rsp;
 
   assign req_is_desc = (req_i.kind == DMA_DESC_RD);
-  assign job_free    = ~job_busy_q;
-  assign job_lowest  = job_free & (~job_free + 1'b1);
-
-  always_comb begin
-    job_new = '0;
-    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-      if (job_lowest[j]) begin
-        job_new = JOB_BITS'(j);
-      end
-    end
-  end
 
   // A descriptor fetch needs reorder space for all its descriptors; an H2B job needs a
   // job-table entry. The walker takes one job at a time.
@@ -264,7 +241,7 @@ module idn_dma_rd #(
     if (req_is_desc) begin
       res_ok = rob_alloc_ready;
     end else begin
-      res_ok = (job_free != '0);
+      res_ok = job_avail;
     end
   end
 
@@ -315,6 +292,7 @@ module idn_dma_rd #(
       cur_job_q  <= job_new;
       cur_slot_q <= req_i.slot;
       cur_base_q <= req_is_desc ? DST_BITS'(rob_base) : '0;
+      cur_last_q <= DBITS'((rob_base >> DESC_SHIFT) + ROB_ABITS'(req_i.count) - 1'b1);
     end
   end
 
@@ -322,274 +300,210 @@ module idn_dma_rd #(
   // Burst issue: one ID per burst; the AR register takes a burst when empty or draining.
   // ---------------------------------------------------------------------------------------
   // The bursts of a job that timed out are taken from the walker without an AR.
-  assign ar_fire     = ar_valid_q && ar_ready_i;
-  assign burst_ready = cur_dead_q || (id_avail && (!ar_valid_q || ar_ready_i));
+  assign burst_ready = cur_dead_q || (id_avail && ar_free);
   assign burst_take  = burst_valid && burst_ready;
   assign burst_fire  = burst_take && !cur_dead_q;
   assign dst_start   = burst_first ? cur_base_q : dst_q;
   assign dst_end     = dst_start + DST_BITS'(burst_beats - 1'b1);
 
-  idn_dma_id_alloc #(
-      .NUM_IDS(NUM_IDS)
-  ) u_ids (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_valid_o(id_avail),
-      .alloc_id_o   (id_new),
-      .alloc_i      (burst_fire),
-      .free_i       (r_done),
-      .free_id_i    (rid),
-      .busy_o       (id_busy)
+  idn_dma_ax_reg #(
+      .ID_BITS   (ID_BITS),
+      .ADDR_BITS (ADDR_BITS),
+      .LEN_BITS  (LEN_BITS),
+      .NUM_IDS   (NUM_IDS),
+      .BEAT_BYTES(BEAT_BYTES)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .free_o     (ar_free),
+      .load_i     (burst_fire),
+      .load_id_i  (ID_BITS'(id_new)),
+      .load_addr_i(ADDR_BITS'({burst_gaddr, GRAN_SHIFT'(0)})),
+      .load_len_i (LEN_BITS'(burst_beats - 1'b1)),
+      .valid_o    (ar_valid),
+      .ready_i    (ar_ready_i),
+      .id_o       (ar_id),
+      .addr_o     (ar_addr),
+      .len_o      (ar_len),
+      .fire_o     (ar_fire)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (burst_fire) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_fire) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (burst_fire) begin
-      ar_id_q   <= ID_BITS'(id_new);
-      ar_addr_q <= ADDR_BITS'({burst_gaddr, GRAN_SHIFT'(0)});
-      ar_len_q  <= LEN_BITS'(burst_beats - 1'b1);
-      dst_q     <= dst_start + DST_BITS'(burst_beats);
-    end
-  end
-
-  // Per-ID context: written for the new ID at issue; the next word advances per R beat
-  // (the R beat's ID is busy, so it is never the ID being issued).
-  always_ff @(posedge clk_i) begin
-    if (burst_fire) begin
-      ctx_desc_q[id_new] <= cur_desc_q;
-      ctx_job_q[id_new]  <= cur_job_q;
-      ctx_slot_q[id_new] <= cur_slot_q;
-      ctx_dst_q[id_new]  <= dst_start;
-      ctx_end_q[id_new]  <= DBITS'(dst_end >> DESC_SHIFT);
-    end
-    if (r_fire) begin
-      ctx_dst_q[rid] <= r_dst + 1'b1;
+      dst_q <= dst_start + DST_BITS'(burst_beats);
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // R path: a register slice, then the per-ID context selects the destination.
+  // R path: a register slice, then the per-ID context selects the destination. Descriptor
+  // beats always go into the reorder RAM; H2B beats wait for the buffer port. Late beats of
+  // a quarantined ID reach neither the buffer, nor the reorder buffer, nor the job table.
   // ---------------------------------------------------------------------------------------
-  always_comb begin
-    r_in.id   = r_id_i;
-    r_in.data = r_data_i;
-    r_in.resp = r_resp_i;
-    r_in.last = r_last_i;
-  end
+  assign r_is_desc = !r_has_job;
 
-  idn_stream_reg #(
-      .T(r_beat_t)
-  ) u_r_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (r_valid_i),
-      .in_ready_o (r_in_ready),
-      .in_data_i  (r_in),
-      .out_valid_o(r_beat_valid),
-      .out_ready_i(r_beat_ready),
-      .out_data_o (r_beat)
+  idn_dma_rd_r #(
+      .buf_req_t (buf_req_t),
+      .NUM_IDS   (NUM_IDS),
+      .ID_BITS   (ID_BITS),
+      .DATA_BITS (DATA_BITS),
+      .SLOT_BITS (SLOT_BITS),
+      .WORD_BITS (WORD_BITS),
+      .DST_BITS  (DST_BITS),
+      .DBITS     (DBITS),
+      .DESC_SHIFT(DESC_SHIFT)
+  ) u_r (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .issue_i         (burst_fire),
+      .issue_id_i      (id_new),
+      .issue_slot_i    (cur_slot_q),
+      .issue_dst_i     (dst_start),
+      .issue_end_i     (DBITS'(dst_end >> DESC_SHIFT)),
+      .r_valid_i       (r_valid_i),
+      .r_ready_o       (r_in_ready),
+      .r_id_i          (r_id_i),
+      .r_data_i        (r_data_i),
+      .r_resp_i        (r_resp_i),
+      .r_last_i        (r_last_i),
+      .beat_valid_o    (r_beat_valid),
+      .beat_id_o       (rid),
+      .beat_data_o     (r_data),
+      .beat_resp_o     (r_resp),
+      .beat_last_o     (r_last),
+      .beat_dst_o      (r_dst),
+      .beat_desc_i     (r_is_desc),
+      .beat_quar_i     (r_quar),
+      .beat_fire_o     (r_fire),
+      .tmo_id_i        (exp_id),
+      .tmo_first_o     (exp_first),
+      .tmo_last_o      (exp_last),
+      .bufw_req_valid_o(bufw_req_valid_o),
+      .bufw_req_ready_i(bufw_req_ready_i),
+      .bufw_req_o      (bufw_req_o)
   );
 
-  assign rid = IDX_BITS'(r_beat.id);
-  assign r_is_desc = ctx_desc_q[rid];
-  assign r_job = ctx_job_q[rid];
-  assign r_dst = ctx_dst_q[rid];
-  assign r_quar = quar[rid];
-  // Descriptor beats always go into the reorder RAM; H2B beats wait for the buffer port.
-  // Late beats of a quarantined ID are dropped: they reach neither the buffer, nor the
-  // reorder buffer, nor the job table. A beat already offered to the buffer port when its
-  // ID is quarantined is still written (a request is held until accepted), without
-  // touching the job table.
-  assign r_drop = r_quar && !bufw_wait_q;
-  assign r_beat_ready = r_drop || r_is_desc || bufw_req_ready_i;
-  assign r_fire = r_beat_valid && r_beat_ready;
-  assign r_done = r_fire && r_beat.last;
-  assign job_done  = r_done && !r_quar && !r_is_desc && job_issued_q[r_job] &&
-                     (job_cnt_q[r_job] == CNT_BITS'(1));
-
-  assign bufw_req_valid_o = r_beat_valid && !r_is_desc && !r_drop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bufw_wait_q <= 1'b0;
-    end else begin
-      bufw_wait_q <= bufw_req_valid_o && !bufw_req_ready_i;
-    end
-  end
-
-  always_comb begin
-    bufw_req_o       = '0;
-    bufw_req_o.we    = 1'b1;
-    bufw_req_o.slot  = ctx_slot_q[rid];
-    bufw_req_o.word  = WORD_BITS'(r_dst);
-    bufw_req_o.wdata = r_beat.data;
-  end
-
   // ---------------------------------------------------------------------------------------
-  // Time-out: the lowest expired ID is taken unless its own beat is in the R register (the
-  // beat goes first; a last beat frees the ID) or, for an H2B burst, another job finishes
-  // in this cycle (one entry into the done FIFO per cycle). An H2B time-out ends the job:
-  // the job's outstanding IDs, the ID loaded into the AR register now included, are
-  // quarantined. A descriptor time-out ends its own burst only.
+  // Job table, IDs, timers and the done FIFO (idn_dma_jobs). A time-out is taken unless the
+  // expired ID's own beat is in the R register (the beat goes first; a last beat frees the
+  // ID) or, for an H2B burst, another job finishes in this cycle. An H2B time-out ends the
+  // job and quarantines its outstanding IDs, the one loaded into the AR register now
+  // included; a descriptor time-out ends its own burst. The walker's burst waits for an ID
+  // while every ID is held: past the bound the job ends like a time-out.
   // ---------------------------------------------------------------------------------------
-  idn_dma_tmo #(
-      .NUM_IDS(NUM_IDS),
-      .TICKS  (TMO_TICKS)
-  ) u_tmo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .tick_i     (tmo_tick_i),
-      .start_i    (ar_fire),
-      .start_id_i (IDX_BITS'(ar_id_q)),
-      .end_i      (r_done),
-      .end_id_i   (rid),
-      .quar_i     (quar_set),
-      .exp_valid_o(exp_valid),
-      .exp_id_o   (exp_id),
-      .quar_o     (quar)
+  assign job_info     = '{tag: req_i.tag, ring: req_i.ring, slot: req_i.slot};
+  assign id_wait      = burst_valid && !cur_dead_q && !id_avail;
+  assign wait_jobs[0] = cur_job_q;
+  assign done_job     = done_jobs[0];
+  assign done_info    = done_infos[0];
+  assign done_resp    = done_resps[0];
+
+  idn_dma_jobs #(
+      .NUM_IDS  (NUM_IDS),
+      .NUM_K0   (NUM_JOBS),
+      .NUM_K1   (0),
+      .NUM_WAITS(1),
+      .TICKS    (TMO_TICKS),
+      .info_t   (job_info_t)
+  ) u_jobs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tick_i         (tmo_tick_i),
+      .alloc_kind_i   (1'b0),
+      .alloc_valid_o  (job_avail),
+      .alloc_job_o    (job_new),
+      .alloc_i        (req_fire && !req_is_desc),
+      .alloc_info_i   (job_info),
+      .id_valid_o     (id_avail),
+      .id_o           (id_new),
+      .id_busy_o      (id_busy),
+      .issue_i        (burst_fire),
+      .issue_has_job_i(!cur_desc_q),
+      .issue_job_i    (cur_job_q),
+      .issue_last_i   (burst_last),
+      .start_i        (ar_fire),
+      .start_id_i     (IDX_BITS'(ar_id)),
+      .rsp_valid_i    (r_beat_valid),
+      .rsp_id_i       (rid),
+      .rsp_quar_o     (r_quar),
+      .rsp_has_job_o  (r_has_job),
+      .rsp_job_o      (r_job),
+      .rsp_only_o     (r_only),
+      .rsp_worst_o    (r_worst),
+      .beat_i         (r_fire),
+      .beat_resp_i    (r_resp),
+      .beat_last_i    (r_last),
+      .end_i          (1'b0),
+      .job_done_o     (job_done),
+      .flag_i         (1'b0),
+      .flag_job_i     ('0),
+      .wait_i         (id_wait),
+      .wait_has_job_i (!cur_desc_q),
+      .wait_job_i     (wait_jobs),
+      .wait_end_o     (id_wait_end),
+      .tmo_o          (tmo_take),
+      .tmo_id_o       (exp_id),
+      .tmo_has_job_o  (tmo_has_job),
+      .kill_o         (kill),
+      .kill_job_o     (kill_job),
+      .quar_o         (quar),
+      .job_idle_o     (job_idle),
+      .done_valid_o   (done_valid),
+      .done_ready_i   (done_ready),
+      .done_job_o     (done_jobs),
+      .done_info_o    (done_infos),
+      .done_resp_o    (done_resps),
+      .done_tmo_o     (done_tmo),
+      .done_flag_o    (done_flag)
   );
 
-  assign tmo_desc = ctx_desc_q[exp_id];
-  assign tmo_job  = ctx_job_q[exp_id];
-  assign tmo_take = exp_valid && !(r_beat_valid && (rid == exp_id)) && !(job_done && !tmo_desc);
-  assign tmo_h2b  = tmo_take && !tmo_desc;
-  assign rob_tmo  = tmo_take && tmo_desc;
-  assign tmo_o    = tmo_take;
+  // Read only by the write engine's users of the cell; the reorder buffer takes the low
+  // bits of the destination.
+  logic unused_jobs;
+  assign unused_jobs = ^{r_dst, r_only, r_worst, done_flag, job_idle, quar, r_job, job_done, done_job};
 
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IDS; i++) begin
-      quar_set[i] = (tmo_take && (exp_id == IDX_BITS'(i))) ||
-                    (tmo_h2b && id_busy[i] && !ctx_desc_q[i] && (ctx_job_q[i] == tmo_job)) ||
-                    (tmo_h2b && burst_fire && !cur_desc_q && (cur_job_q == tmo_job) &&
-                     (id_new == IDX_BITS'(i)));
-    end
-  end
+  assign tmo_o = tmo_take;
+  assign id_stall_o = id_wait_end;
 
-  // The job being walked timed out: its remaining bursts are dropped.
+  // The job being walked ended: its remaining bursts are dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_dead_q <= 1'b0;
     end else if (req_fire) begin
       cur_dead_q <= 1'b0;
-    end else if (tmo_h2b && !cur_desc_q && (cur_job_q == tmo_job)) begin
+    end else if (id_wait_end || (kill && !cur_desc_q && (cur_job_q == kill_job))) begin
       cur_dead_q <= 1'b1;
     end
   end
 
-  // ---------------------------------------------------------------------------------------
-  // Job table: outstanding bursts per job (issued minus finished), all-issued flag and the
-  // worst response. A job is done when its last outstanding burst finishes after all its
-  // bursts were issued; only one burst finishes per cycle, so one job at most.
-  // ---------------------------------------------------------------------------------------
   always_comb begin
-    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-      job_alloc[j] = req_fire && !req_is_desc && (job_new == JOB_BITS'(j));
-      job_inc[j]   = burst_fire && !cur_desc_q && (cur_job_q == JOB_BITS'(j));
-      job_dec[j]   = r_done && !r_quar && !r_is_desc && (r_job == JOB_BITS'(j));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_busy_q   <= '0;
-      job_issued_q <= '0;
-      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-        job_cnt_q[j]  <= '0;
-        job_resp_q[j] <= AXI_RESP_OKAY;
-      end
-    end else begin
-      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-        if (job_alloc[j]) begin
-          job_busy_q[j]   <= 1'b1;
-          job_issued_q[j] <= 1'b0;
-          job_cnt_q[j]    <= '0;
-          job_resp_q[j]   <= AXI_RESP_OKAY;
-        end else begin
-          if (h2b_rsp_fire && (done_job == JOB_BITS'(j))) begin
-            job_busy_q[j] <= 1'b0;
-          end
-          if (job_inc[j] && burst_last) begin
-            job_issued_q[j] <= 1'b1;
-          end
-          if (job_inc[j] && !job_dec[j]) begin
-            job_cnt_q[j] <= job_cnt_q[j] + 1'b1;
-          end else if (job_dec[j] && !job_inc[j]) begin
-            job_cnt_q[j] <= job_cnt_q[j] - 1'b1;
-          end
-          if (r_fire && !r_quar && !r_is_desc && (r_job == JOB_BITS'(j))) begin
-            job_resp_q[j] <= worst(job_resp_q[j], r_beat.resp);
-          end
-        end
-      end
-    end
-  end
-
-  // A job that timed out: its response carries the time-out.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_tmo_q <= '0;
-    end else begin
-      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-        if (job_alloc[j]) begin
-          job_tmo_q[j] <= 1'b0;
-        end else if (tmo_h2b && (tmo_job == JOB_BITS'(j))) begin
-          job_tmo_q[j] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_fire && !req_is_desc) begin
-      job_tag_q[job_new]  <= req_i.tag;
-      job_ring_q[job_new] <= req_i.ring;
-      job_slot_q[job_new] <= req_i.slot;
-    end
-  end
-
-  // Finished H2B jobs, by their last burst or by a time-out, one entry per job: never full.
-  idn_fifo_sync #(
-      .T    (logic [JOB_BITS-1:0]),
-      .DEPTH(NUM_JOBS)
-  ) u_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (job_done || tmo_h2b),
-      .in_ready_o (done_in_ready),
-      .in_data_i  (job_done ? r_job : tmo_job),
-      .out_valid_o(done_valid),
-      .out_ready_i(done_ready),
-      .out_data_o (done_job),
-      .count_o    (done_count)
-  );
-
-  always_comb begin
-    h2b_rsp = '0;
-    h2b_rsp.kind = DMA_H2B;
-    h2b_rsp.tag = job_tag_q[done_job];
-    h2b_rsp.ring = job_ring_q[done_job];
-    h2b_rsp.slot = job_slot_q[done_job];
-    h2b_rsp.resp = job_tmo_q[done_job] ? worst(job_resp_q[done_job], AXI_RESP_SLVERR) :
-        job_resp_q[done_job];
-    h2b_rsp.timeout = job_tmo_q[done_job];
-    h2b_rsp.last = 1'b1;
+    h2b_rsp         = '0;
+    h2b_rsp.kind    = DMA_H2B;
+    h2b_rsp.tag     = done_info.tag;
+    h2b_rsp.ring    = done_info.ring;
+    h2b_rsp.slot    = done_info.slot;
+    h2b_rsp.resp    = done_resp;
+    h2b_rsp.timeout = done_tmo;
+    h2b_rsp.last    = 1'b1;
   end
 
   // ---------------------------------------------------------------------------------------
   // Descriptor reorder buffer: descriptors leave in job order whatever the R order.
   // ---------------------------------------------------------------------------------------
   assign rob_wr_en = r_fire && r_is_desc && !r_quar;
+  // A descriptor burst that timed out: from its next word's descriptor to its last one. A
+  // fetch whose burst waited too long for an ID: from that burst's first descriptor to the
+  // fetch's last (its later bursts are dropped).
+  assign rob_tmo   = (tmo_take && !tmo_has_job) || (id_wait_end && cur_desc_q);
+
+  always_comb begin
+    if (tmo_take) begin
+      rob_tmo_first = exp_first;
+      rob_tmo_last  = exp_last;
+    end else begin
+      rob_tmo_first = DBITS'(dst_start >> DESC_SHIFT);
+      rob_tmo_last  = cur_last_q;
+    end
+  end
 
   idn_dma_desc_rob #(
       .CFG         (CFG),
@@ -607,62 +521,55 @@ module idn_dma_rd #(
       .alloc_base_o (rob_base),
       .wr_valid_i   (rob_wr_en),
       .wr_addr_i    (ROB_ABITS'(r_dst)),
-      .wr_data_i    (r_beat.data),
-      .wr_resp_i    (r_beat.resp),
+      .wr_data_i    (r_data),
+      .wr_resp_i    (r_resp),
       .tmo_valid_i  (rob_tmo),
-      .tmo_first_i  (DBITS'(ctx_dst_q[exp_id] >> DESC_SHIFT)),
-      .tmo_last_i   (ctx_end_q[exp_id]),
+      .tmo_first_i  (rob_tmo_first),
+      .tmo_last_i   (rob_tmo_last),
       .rsp_valid_o  (desc_valid),
       .rsp_ready_i  (desc_ready),
-      .rsp_o        (desc_rsp)
+      .rsp_o        (rsp_in[0])
   );
 
   // ---------------------------------------------------------------------------------------
-  // Response merge: alternate when both wait; an offered response stays selected until it
-  // is taken, so the output is stable while valid.
+  // Response merge, round-robin: alternate when both wait; an offered response keeps its
+  // grant until it is taken, so the output is stable while valid.
   // ---------------------------------------------------------------------------------------
-  always_comb begin
-    if (hold_q) begin
-      rsp_sel = hold_sel_q;
-    end else if (desc_valid && done_valid) begin
-      rsp_sel = prio_h2b_q;
-    end else begin
-      rsp_sel = done_valid;
-    end
-  end
+  assign rsp_in_valid = {done_valid, desc_valid};
+  assign rsp_in[1]    = h2b_rsp;
+  assign desc_ready   = rsp_in_ready[0];
+  assign done_ready   = rsp_in_ready[1];
 
-  assign rsp_valid_o  = desc_valid || done_valid;
-  assign rsp_o        = rsp_sel ? h2b_rsp : desc_rsp;
-  assign rsp_fire     = rsp_valid_o && rsp_ready_i;
-  assign desc_ready   = rsp_ready_i && !rsp_sel;
-  assign h2b_rsp_fire = rsp_fire && rsp_sel;
-  assign done_ready   = h2b_rsp_fire;
+  idn_stream_arb #(
+      .T(dma_rd_rsp_t),
+      .N(2)
+  ) u_rsp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_in_valid),
+      .in_ready_o (rsp_in_ready),
+      .in_data_i  (rsp_in),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_o),
+      .out_idx_o  (rsp_idx)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q     <= 1'b0;
-      hold_sel_q <= 1'b0;
-      prio_h2b_q <= 1'b0;
-    end else begin
-      hold_q     <= rsp_valid_o && !rsp_ready_i;
-      hold_sel_q <= rsp_sel;
-      if (rsp_fire) begin
-        prio_h2b_q <= !rsp_sel;
-      end
-    end
-  end
+  // The merge's grant is read through the readies only.
+  logic unused_rsp_idx;
+  assign unused_rsp_idx = rsp_idx;
 
   // The write-channel fields stay zero; idn_dma merges the two engines' requests by OR.
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar.id    = ar_id_q;
-    axi_req_o.ar.addr  = ar_addr_q;
-    axi_req_o.ar.len   = ar_len_q;
+    axi_req_o.ar.id    = ar_id;
+    axi_req_o.ar.addr  = ar_addr;
+    axi_req_o.ar.len   = ar_len;
     axi_req_o.ar.size  = 3'(BEAT_SIZE);
     axi_req_o.ar.burst = AXI_BURST_INCR;
     axi_req_o.ar.cache = AXI_CACHE;
     axi_req_o.ar.prot  = AXI_PROT;
-    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.ar_valid = ar_valid;
     axi_req_o.r_ready  = r_in_ready;
   end
 
@@ -684,41 +591,12 @@ module idn_dma_rd #(
   assert_h2b_meta_fits_slot :
   assert property (@(posedge clk_i)
     (req_valid_i && !req_is_desc && req_i.meta) |-> (32'(req_i.len) < SLOT_GRANS));
-  assert_ar_held_until_ready :
-  assert property (@(posedge clk_i) (ar_valid_q && !ar_ready_i) |=> (ar_valid_q && $stable(
-      ar_id_q
-  ) && $stable(
-      ar_addr_q
-  ) && $stable(
-      ar_len_q
-  )));
-  assert_ar_id_below_limit :
-  assert property (@(posedge clk_i) ar_valid_q |-> (32'(ar_id_q) < NUM_IDS));
-  assert_ar_inside_4k_page :
-  assert property (@(posedge clk_i)
-    ar_valid_q |->
-    ((32'(ar_addr_q) % PAGE_BYTES) + (32'(ar_len_q) + 1) * BEAT_BYTES <= PAGE_BYTES));
   assert_r_id_outstanding :
-  assert property (@(posedge clk_i) r_beat_valid |-> ((32'(r_beat.id) < NUM_IDS) && id_busy[rid]));
-  assert_bufw_held_until_ready :
-  assert property (@(posedge clk_i)
-    (bufw_req_valid_o && !bufw_req_ready_i) |=> (bufw_req_valid_o && $stable(
-      bufw_req_o
-  )));
-  assert_completions_within_busy_jobs :
-  assert property (@(posedge clk_i) 32'(done_count) <= 32'($countones(job_busy_q)));
-  assert_done_fifo_no_overflow :
-  assert property (@(posedge clk_i) (job_done || tmo_h2b) |-> done_in_ready);
-  assert_job_done_once :
-  assert property (@(posedge clk_i) !(job_done && tmo_h2b));
-  assert_timed_out_job_live_and_once :
-  assert property (@(posedge clk_i) tmo_h2b |-> (job_busy_q[tmo_job] && !job_tmo_q[tmo_job]));
-  assert_finished_job_not_timed_out :
-  assert property (@(posedge clk_i) job_done |-> !job_tmo_q[r_job]);
+  assert property (@(posedge clk_i) r_beat_valid |-> id_busy[rid]);
+  assert_id_wait_end_only_while_waiting :
+  assert property (@(posedge clk_i) id_wait_end |-> id_wait);
   assert_late_beat_never_written :
-  assert property (@(posedge clk_i) ((bufw_req_valid_o && !bufw_wait_q) || rob_wr_en) |-> !r_quar);
-  assert_rsp_select_held :
-  assert property (@(posedge clk_i) hold_q |-> (rsp_valid_o && (rsp_sel == hold_sel_q)));
+  assert property (@(posedge clk_i) rob_wr_en |-> (!r_quar && r_is_desc));
   assert_rsp_held_until_ready :
   assert property (@(posedge clk_i) (rsp_valid_o && !rsp_ready_i) |=> (rsp_valid_o && $stable(
       rsp_o

@@ -33,26 +33,22 @@ module idn_dma_tmo #(
     output logic [ NUM_IDS-1:0] quar_o
 );
 
-  localparam int unsigned CNT_BITS = $clog2(TICKS + 2);
-  localparam logic [CNT_BITS-1:0] CNT_EXPIRED = CNT_BITS'(TICKS + 1);
-
   if (NUM_IDS < 1 || TICKS < 1) begin : gen_param_check
     $error("idn_dma_tmo: NUM_IDS and TICKS must be at least 1");
   end
 
-  logic [ NUM_IDS-1:0] run_q;
-  logic [CNT_BITS-1:0] cnt_q   [NUM_IDS];
-  logic [ NUM_IDS-1:0] quar_q;
-  logic [ NUM_IDS-1:0] start_m;
-  logic [ NUM_IDS-1:0] end_m;
-  logic [ NUM_IDS-1:0] expired;
-  logic [ NUM_IDS-1:0] exp_lowest;
+  logic [NUM_IDS-1:0] run_q;
+  logic [NUM_IDS-1:0] quar_q;
+  logic [NUM_IDS-1:0] start_m;
+  logic [NUM_IDS-1:0] end_m;
+  logic [NUM_IDS-1:0] expired;
+  logic [NUM_IDS-1:0] exp_pulse;
+  logic [NUM_IDS-1:0] exp_lowest;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_IDS; i++) begin
       start_m[i] = start_i && (start_id_i == IDX_BITS'(i));
       end_m[i]   = end_i && (end_id_i == IDX_BITS'(i));
-      expired[i] = run_q[i] && (cnt_q[i] == CNT_EXPIRED);
     end
   end
 
@@ -69,13 +65,10 @@ module idn_dma_tmo #(
   end
 
   // A timer runs from the address handshake of a transaction that is not quarantined; the
-  // last response or a quarantine stops it.
+  // last response or a quarantine stops it. Its tick counter is cleared while it is stopped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= '0;
-      for (int unsigned i = 0; i < NUM_IDS; i++) begin
-        cnt_q[i] <= '0;
-      end
     end else begin
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
         if (end_m[i] || quar_i[i]) begin
@@ -83,14 +76,26 @@ module idn_dma_tmo #(
         end else if (start_m[i] && !quar_q[i]) begin
           run_q[i] <= 1'b1;
         end
-        if (start_m[i]) begin
-          cnt_q[i] <= '0;
-        end else if (tick_i && run_q[i] && (cnt_q[i] != CNT_EXPIRED)) begin
-          cnt_q[i] <= cnt_q[i] + 1'b1;
-        end
       end
     end
   end
+
+  idn_dma_wait #(
+      .NUM  (NUM_IDS),
+      .TICKS(TICKS)
+  ) u_timers (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tick_i     (tick_i),
+      .wait_i     (run_q),
+      .clr_i      ('0),
+      .exp_o      (expired),
+      .exp_pulse_o(exp_pulse)
+  );
+
+  // Expiry is taken from the level; the pulse is not needed here.
+  logic unused_exp_pulse;
+  assign unused_exp_pulse = ^exp_pulse;
 
   // Quarantine: set when the ID's job ends before its response, cleared by that response.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,7 +18,10 @@
 // Time-out: each burst is timed from its AW handshake to its B (idn_dma_tmo); past it the
 // job ends (one response, SLVERR, timeout set), its outstanding IDs are quarantined (late
 // B dropped, their W beats not yet sent go out with no strobe and no buffer read) and its
-// bursts not yet issued are dropped.
+// bursts not yet issued are dropped. A burst or completion that waits for a free ID past
+// the same bound (every ID held) ends its job in the same way (tmo_o not pulsed; id_stall_o
+// instead). Job entries, IDs, timers and done FIFOs: idn_dma_jobs; completion job queue
+// and dword-0 bursts: idn_dma_wr_cpl.
 // Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W data
 // follows the buffer read latency. Throughput: one AW and one W beat per cycle.
 // Ordering: W beats follow their AW (no write interleaving); no order between jobs, but
@@ -37,9 +40,11 @@ module idn_dma_wr #(
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    // Time-out prescaler tick (idn_dma) and a pulse per transaction that timed out
+    // Time-out prescaler tick (idn_dma), a pulse per transaction that timed out and one per
+    // job ended by its wait for an ID (AXI_STALL_WID)
     input  logic                      tmo_tick_i,
     output logic                      tmo_o,
+    output logic                      id_stall_o,
     // Jobs from the front end
     input  logic                      req_valid_i,
     output logic                      req_ready_o,
@@ -74,17 +79,12 @@ module idn_dma_wr #(
   if (!cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_dma_wr: invalid configuration");
   end
-  if ($bits(
-          axi_req_t
-      ) <= 1 || $bits(
-          dma_wr_req_t
-      ) <= 1 || $bits(
-          dma_wr_rsp_t
-      ) <= 1 || $bits(
-          buf_req_t
-      ) <= 1 || $bits(
-          buf_rsp_t
-      ) <= 1) begin : gen_type_check
+  // verilog_format: off (the formatter breaks $bits of a type onto several lines)
+  localparam bit TYPES_SET = ($bits(axi_req_t) > 1) && ($bits(dma_wr_req_t) > 1) &&
+                             ($bits(dma_wr_rsp_t) > 1) && ($bits(buf_req_t) > 1) &&
+                             ($bits(buf_rsp_t) > 1);
+  // verilog_format: on
+  if (!TYPES_SET) begin : gen_type_check
     $error("idn_dma_wr: every struct type parameter must be overridden");
   end
   if (CFG.axi_max_writes <= DMA_CPL_IDS) begin : gen_ids_check
@@ -99,13 +99,14 @@ module idn_dma_wr #(
   localparam int unsigned ADDR_BITS = CFG.axi_addr_bits;
   localparam int unsigned BEAT_BYTES = DATA_BITS / 8;
   localparam int unsigned BEAT_SIZE = $clog2(BEAT_BYTES);
-  localparam int unsigned PAGE_BYTES = 4096;  // AXI bursts never cross this boundary
   localparam int unsigned GRAN_SHIFT = $clog2(GRANULE_BYTES);
   localparam int unsigned NUM_IDS = CFG.axi_max_writes;
   localparam int unsigned IDX_BITS = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS);
-  localparam int unsigned CNT_BITS = $clog2(NUM_IDS + 1);
-  // IDs that B2H bursts may hold at once; the others are kept for completion bursts.
-  localparam int unsigned B2H_IDS = NUM_IDS - DMA_CPL_IDS;
+  // Waiters for an ID, in order of service: a dword-0 burst, a completion, a B2H burst.
+  localparam int unsigned W_TAIL = 0;
+  localparam int unsigned W_CPL = 1;
+  localparam int unsigned W_B2H = 2;
+  localparam int unsigned NUM_WAITS = 3;
   // B2H and CPL_WR jobs in flight: each holds a job-table entry until its response leaves,
   // entries 0 .. NUM_B2H-1 for B2H jobs, the next NUM_CJ for CPL_WR jobs.
   localparam int unsigned NUM_B2H = dma_b2h_jobs(CFG);
@@ -118,11 +119,6 @@ module idn_dma_wr #(
   // Completion write: 16 bytes, at a 16-byte aligned address.
   localparam int unsigned CPL_BITS = 8 * CPL_BYTES;
   localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
-  localparam int unsigned CPL_BEATS = (BEAT_BYTES >= CPL_BYTES) ? 1 : CPL_BYTES / BEAT_BYTES;
-  // A completion of several beats: dword 0 in a burst of its own after the others' B.
-  localparam bit CPL_SPLIT = (CPL_BEATS > 1);
-  localparam int unsigned CPL_HEAD_BEATS = CPL_SPLIT ? CPL_BEATS - 1 : CPL_BEATS;
-  localparam int unsigned CPL_HEAD_OFF = CPL_SPLIT ? BEAT_BYTES : 0;
   localparam logic [NUM_JOBS-1:0] CPL_JOBS = {{NUM_CJ{1'b1}}, {NUM_B2H{1'b0}}};
   // Walker output widths.
   localparam int unsigned GADDR_BITS = HOST_ADDR_BITS - GRAN_SHIFT;
@@ -130,11 +126,6 @@ module idn_dma_wr #(
   localparam int unsigned LEN_BITS = 8;
   localparam logic [3:0] AXI_CACHE = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [2:0] AXI_PROT = 3'b000;
-
-  typedef enum logic {
-    E_IDLE = 1'b0,  // take a B2H job
-    E_WALK = 1'b1   // take the job's bursts from the walker, load AW, queue them
-  } eng_state_e;
 
   // A burst whose AW is loaded, for the data stage.
   typedef struct packed {
@@ -160,145 +151,105 @@ module idn_dma_wr #(
     logic [CPL_BITS-1:0]       data;
   } cpl_job_t;
 
-  function automatic logic [1:0] worst(input logic [1:0] a, input logic [1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  eng_state_e                         state_q;
-  eng_state_e                         state_d;
+  // What a job's response carries from its request.
+  typedef struct packed {
+    dma_kind_e                   kind;
+    logic [$bits(req_i.tag)-1:0] tag;
+    logic [SLOT_BITS-1:0]        slot;
+  } job_info_t;
 
   // Job acceptance and walker.
-  logic                               req_is_cpl;
-  logic                               req_fire;
-  logic                               walk_job_valid;
-  logic                               walk_job_ready;
-  logic                               burst_valid;
-  logic                               burst_ready;
-  logic       [       GADDR_BITS-1:0] burst_gaddr;
-  logic       [        BEAT_BITS-1:0] burst_beats;
-  logic                               burst_first;
-  logic                               burst_last;
-  logic                               burst_fire;
-  logic                               burst_take;
-  logic                               cur_dead_q;
-  logic                               cpl_aw_fire;
-  logic                               cjq_in_ready;
-  logic                               cjq_valid;
-  cpl_job_t                           cjq_in;
-  cpl_job_t                           cjq_head;
-  logic       [                  1:0] cjq_count;
-  logic                               aw_load;
-  logic                               aw_free;
-  logic       [         NUM_JOBS-1:0] job_busy_q;
-  logic       [         NUM_JOBS-1:0] job_free;
-  logic       [         NUM_JOBS-1:0] job_cand;
-  logic       [         NUM_JOBS-1:0] job_lowest;
-  logic       [         JOB_BITS-1:0] job_new;
-  logic       [         CNT_BITS-1:0] job_cnt_q      [NUM_JOBS];
-  logic       [         NUM_JOBS-1:0] job_issued_q;
-  logic       [         NUM_JOBS-1:0] job_alloc;
-  logic       [         NUM_JOBS-1:0] job_inc;
-  logic       [         NUM_JOBS-1:0] job_dec;
-  logic       [                  1:0] job_resp_q     [NUM_JOBS];
-  dma_kind_e                          job_kind_q     [NUM_JOBS];
-  logic       [ $bits(req_i.tag)-1:0] job_tag_q      [NUM_JOBS];
-  logic       [        SLOT_BITS-1:0] job_slot_q     [NUM_JOBS];
-  logic       [         NUM_JOBS-1:0] job_ecc_q;
-  logic       [         NUM_JOBS-1:0] job_tmo_q;
+  logic                       req_is_cpl;
+  logic                       req_fire;
+  logic                       walk_job_valid;
+  logic                       walk_job_ready;
+  logic                       burst_valid;
+  logic                       burst_ready;
+  logic      [GADDR_BITS-1:0] burst_gaddr;
+  logic      [ BEAT_BITS-1:0] burst_beats;
+  logic                       burst_first;
+  logic                       burst_last;
+  logic                       cpl_aw_fire;
+  logic                       cjq_in_ready;
+  logic                       cjq_valid;
+  cpl_job_t                   cjq_in;
+  cpl_job_t                   cjq_head;
+  logic                       aw_load;
+  logic                       job_avail;
+  logic      [  JOB_BITS-1:0] job_new;
+  job_info_t                  job_info;
+  logic      [  NUM_JOBS-1:0] job_idle;
+  logic                       issue_last;
   // Narrow completions: first burst issued, dword-0 burst not yet.
-  logic       [         NUM_JOBS-1:0] job_head_q;
-  logic                               head_b_last;
-  logic       [                  1:0] head_resp;
-  logic                               head_err;
-  logic                               tail_push;
-  logic                               tail_in_ready;
-  logic                               tail_valid;
-  logic       [         JOB_BITS-1:0] tail_job;
-  logic       [ $clog2(NUM_CJ+1)-1:0] tail_count;
-  logic                               tail_fire;
-  logic       [   HOST_ADDR_BITS-1:0] tail_addr;
-  logic       [         CPL_BITS-1:0] tail_data;
-  logic       [         JOB_BITS-1:0] load_job;
+  logic      [  NUM_JOBS-1:0] job_head;
+  logic                       cpl_end;
+  logic                       tail_valid;
+  cpl_job_t                   tail;
+  logic                       tail_fire;
+  logic      [  JOB_BITS-1:0] load_job;
 
-  // Job being issued (AW stage).
-  logic       [         JOB_BITS-1:0] cur_job_q;
-  logic       [        SLOT_BITS-1:0] cur_slot_q;
-  logic                               cur_meta_q;
-  logic       [        WORD_BITS-1:0] next_word_q;
-  logic       [        WORD_BITS-1:0] burst_word;
+  // AW stage.
+  logic                       aw_idle;
+  logic                       aw_valid;
+  logic                       b2h_wait;
+  logic      [  JOB_BITS-1:0] cur_job;
 
   // Bursts to the data stage.
-  logic                               wq_in_valid;
-  logic                               wq_in_ready;
-  logic                               wq_cpl_ready;
-  w_burst_t                           wq_in;
-  w_cpl_t                             cq_in;
+  logic                       wq_in_valid;
+  logic                       wq_in_ready;
+  logic                       wq_cpl_ready;
+  w_burst_t                   wq_in;
+  w_cpl_t                     cq_in;
 
   // AW register and IDs.
-  logic                               aw_valid_q;
-  logic       [          ID_BITS-1:0] aw_id_q;
-  logic       [        ADDR_BITS-1:0] aw_addr_q;
-  logic       [         LEN_BITS-1:0] aw_len_q;
-  logic                               aw_fire;
-  logic                               id_avail;
-  logic       [         IDX_BITS-1:0] id_new;
-  logic       [          NUM_IDS-1:0] id_busy;
-  logic       [         JOB_BITS-1:0] ctx_job_q      [ NUM_IDS];
-  logic       [          NUM_IDS-1:0] ctx_cpl_q;
-  logic       [         CNT_BITS-1:0] b2h_ids_q;
-  logic                               b2h_id_ok;
+  logic      [   ID_BITS-1:0] aw_id;
+  logic      [ ADDR_BITS-1:0] aw_addr;
+  logic      [  LEN_BITS-1:0] aw_len;
+  logic                       aw_fire;
+  logic                       id_avail;
+  logic      [  IDX_BITS-1:0] id_new;
+  logic      [   NUM_IDS-1:0] id_busy;
 
-  // Time-outs and quarantined IDs.
-  logic                               exp_valid;
-  logic       [         IDX_BITS-1:0] exp_id;
-  logic       [          NUM_IDS-1:0] quar;
-  logic       [          NUM_IDS-1:0] quar_set;
-  logic                               tmo_take;
-  logic       [         JOB_BITS-1:0] tmo_job;
-  logic                               tmo_is_cpl;
-  logic                               b_drop;
+  // Time-outs, ID waits and quarantined IDs.
+  logic      [   NUM_IDS-1:0] quar;
+  logic                       tmo_take;
+  logic      [  IDX_BITS-1:0] tmo_id;
+  logic                       tmo_has_job;
+  logic      [ NUM_WAITS-1:0] id_wait;
+  logic      [  JOB_BITS-1:0] wait_job       [NUM_WAITS];
+  logic      [ NUM_WAITS-1:0] id_wait_end;
+  logic                       kill;
+  logic      [  JOB_BITS-1:0] kill_job;
 
   // Buffer ECC events and W channel from the data stage.
-  logic                               ecc_err;
-  logic       [         JOB_BITS-1:0] ecc_job;
-  logic                               w_valid;
-  logic       [        DATA_BITS-1:0] w_data;
-  logic       [        STRB_BITS-1:0] w_strb;
-  logic                               w_last;
+  logic                       ecc_err;
+  logic      [  JOB_BITS-1:0] ecc_job;
+  logic                       w_valid;
+  logic      [ DATA_BITS-1:0] w_data;
+  logic      [ STRB_BITS-1:0] w_strb;
+  logic                       w_last;
 
   // B path and responses.
-  logic                               b_valid_q;
-  logic       [          ID_BITS-1:0] b_id_q;
-  logic       [                  1:0] b_resp_q;
-  logic       [         IDX_BITS-1:0] bid;
-  logic       [         JOB_BITS-1:0] b_job;
-  logic                               job_done;
-  logic                               done_is_cpl;
-  logic                               done_in_ready;
-  logic                               done_valid;
-  logic       [         JOB_BITS-1:0] done_job;
-  logic       [$clog2(NUM_B2H+1)-1:0] done_count;
-  logic                               rsp_fire;
-  logic                               cdone_in_ready;
-  logic                               cdone_valid;
-  logic       [         JOB_BITS-1:0] cdone_job;
-  logic       [ $clog2(NUM_CJ+1)-1:0] cdone_count;
-  logic                               cpl_rsp_fire;
+  logic                       b_valid_q;
+  logic      [   ID_BITS-1:0] b_id_q;
+  logic      [           1:0] b_resp_q;
+  logic      [  IDX_BITS-1:0] bid;
+  logic                       b_quar;
+  logic                       b_has_job;
+  logic      [  JOB_BITS-1:0] b_job;
+  logic                       b_only;
+  logic      [           1:0] b_worst;
+  logic                       job_done;
+  logic      [           1:0] done_valid;
+  logic      [           1:0] done_ready;
+  logic      [  JOB_BITS-1:0] done_job       [        2];
+  job_info_t                  done_info      [        2];
+  logic      [           1:0] done_resp      [        2];
+  logic      [           1:0] done_tmo;
+  logic      [           1:0] done_flag;
 
   assign req_is_cpl = (req_i.kind == DMA_CPL_WR);
-  assign job_free   = ~job_busy_q;
-  // Free entries of the job's own kind.
-  assign job_cand   = job_free & (req_is_cpl ? CPL_JOBS : ~CPL_JOBS);
-  assign job_lowest = job_cand & (~job_cand + 1'b1);
-
-  always_comb begin
-    job_new = '0;
-    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-      if (job_lowest[j]) begin
-        job_new = JOB_BITS'(j);
-      end
-    end
-  end
+  assign job_info = '{kind: req_i.kind, tag: req_i.tag, slot: req_i.slot};
 
   // ---------------------------------------------------------------------------------------
   // Job acceptance: a B2H job is taken as soon as the walker has handed over the previous
@@ -306,29 +257,35 @@ module idn_dma_wr #(
   // the job table meanwhile. A CPL_WR job is taken into the completion job queue whatever
   // the B2H side does. A job waits only for an entry of its own kind.
   // ---------------------------------------------------------------------------------------
-  assign walk_job_valid = req_valid_i && (state_q == E_IDLE) && (job_cand != '0) && !req_is_cpl;
-  assign req_ready_o    = (job_cand != '0) &&
-                          (req_is_cpl ? cjq_in_ready : ((state_q == E_IDLE) && walk_job_ready));
+  assign walk_job_valid = req_valid_i && aw_idle && job_avail && !req_is_cpl;
+  assign req_ready_o    = job_avail && (req_is_cpl ? cjq_in_ready : (aw_idle && walk_job_ready));
   assign req_fire = req_valid_i && req_ready_o;
 
-  // Completion jobs in acceptance order; two places, so one is taken while the other
-  // waits for the AW register.
+  // Completion jobs in acceptance order and the dword-0 bursts of narrow completions.
   assign cjq_in = '{job: job_new, addr: req_i.addr, data: req_i.data};
 
-  idn_fifo_sync #(
-      .T    (cpl_job_t),
-      .DEPTH(2)
-  ) u_cpl_job_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (req_fire && req_is_cpl),
-      .in_ready_o (cjq_in_ready),
-      .in_data_i  (cjq_in),
-      .out_valid_o(cjq_valid),
-      .out_ready_i(cpl_aw_fire),
-      .out_data_o (cjq_head),
-      .count_o    (cjq_count)
+  idn_dma_wr_cpl #(
+      .CFG      (CFG),
+      .cpl_job_t(cpl_job_t)
+  ) u_cpl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_valid_i (req_fire && req_is_cpl),
+      .job_ready_o (cjq_in_ready),
+      .job_i       (cjq_in),
+      .head_valid_o(cjq_valid),
+      .head_o      (cjq_head),
+      .pop_i       (cpl_aw_fire),
+      .drop_i      (id_wait_end[W_CPL]),
+      .b_last_i    (b_valid_q && !b_quar && b_only),
+      .b_job_i     (b_job),
+      .b_worst_i   (b_worst),
+      .end_o       (cpl_end),
+      .tail_valid_o(tail_valid),
+      .tail_o      (tail),
+      .tail_pop_i  (tail_fire),
+      .tail_drop_i (id_wait_end[W_TAIL]),
+      .job_head_o  (job_head)
   );
 
   idn_dma_walk #(
@@ -352,99 +309,57 @@ module idn_dma_wr #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // AW stage: one AW per burst, each burst also queued for the data stage. A completion
-  // needs room in the completion queue as well. Order of service: a dword-0 burst, a
-  // completion's first burst, a B2H burst; the first two need only an ID (DMA_CPL_IDS are
-  // kept from B2H bursts) and the AW register, so a B2H burst waiting for a data ID or W
-  // queue room never holds them. Completions are few (one per command), so B2H bursts
-  // get the AW register in the other cycles. The bursts of a B2H job that timed out are
-  // taken from the walker without an AW.
+  // AW stage: one AW per burst, each burst also queued for the data stage; dword-0 bursts
+  // first, then completions, then B2H bursts (idn_dma_wr_aw).
   // ---------------------------------------------------------------------------------------
-  assign aw_fire = aw_valid_q && aw_ready_i;
-  assign aw_free = !aw_valid_q || aw_ready_i;
-  assign b2h_id_ok = (b2h_ids_q < CNT_BITS'(B2H_IDS));
-  assign tail_fire = tail_valid && id_avail && aw_free && wq_cpl_ready;
-  assign cpl_aw_fire = cjq_valid && !tail_valid && id_avail && aw_free && wq_cpl_ready;
-  assign burst_ready = (state_q == E_WALK) &&
-                       (cur_dead_q || (id_avail && b2h_id_ok && aw_free && wq_in_ready &&
-                                       !tail_fire && !cpl_aw_fire));
-  assign burst_take = burst_valid && burst_ready;
-  assign burst_fire = burst_take && !cur_dead_q;
-  assign aw_load = burst_fire || cpl_aw_fire || tail_fire;
-
-  always_comb begin
-    if (tail_fire) begin
-      load_job = tail_job;
-    end else if (cpl_aw_fire) begin
-      load_job = cjq_head.job;
-    end else begin
-      load_job = cur_job_q;
-    end
-  end
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      E_IDLE: begin
-        if (req_fire && !req_is_cpl) begin
-          state_d = E_WALK;
-        end
-      end
-      E_WALK: begin
-        if (burst_take && burst_last) begin
-          state_d = E_IDLE;
-        end
-      end
-      default: state_d = E_IDLE;
-    endcase
-  end
-
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= E_IDLE;
-    end else begin
-      state_q <= state_d;
-    end
-  end
-
-  // Current-job registers of the B2H job being walked; the slot word of its next burst.
-  always_ff @(posedge clk_i) begin
-    if (req_fire && !req_is_cpl) begin
-      cur_job_q  <= job_new;
-      cur_slot_q <= req_i.slot;
-      cur_meta_q <= req_i.meta;
-    end
-    if (burst_fire) begin
-      next_word_q <= burst_word + WORD_BITS'(burst_beats);
-    end
-  end
-
-  // A metadata granule follows the data in the slot (the walker's next burst).
-  assign burst_word = burst_first ? '0 : next_word_q;
-
-  // A completion's first burst: its beats after dword 0's (all of them on a wide bus); the
-  // dword-0 burst: beat 0 alone.
-  always_comb begin
-    wq_in_valid  = aw_load;
-    wq_in        = '0;
-    wq_in.is_cpl = cpl_aw_fire || tail_fire;
-    wq_in.id     = id_new;
-    wq_in.job    = load_job;
-    wq_in.slot   = cur_slot_q;
-    wq_in.word   = burst_word;
-    wq_in.beats  = burst_beats;
-    wq_in.meta   = cur_meta_q && burst_fire;
-    cq_in        = '{data: cjq_head.data, addr_lsb: cjq_head.addr[BEAT_SIZE-1:0]};
-    if (cpl_aw_fire) begin
-      wq_in.word  = WORD_BITS'(CPL_BEATS - CPL_HEAD_BEATS);
-      wq_in.beats = BEAT_BITS'(CPL_HEAD_BEATS);
-    end else if (tail_fire) begin
-      wq_in.word  = '0;
-      wq_in.beats = BEAT_BITS'(1);
-      cq_in       = '{data: tail_data, addr_lsb: tail_addr[BEAT_SIZE-1:0]};
-    end
-  end
+  idn_dma_wr_aw #(
+      .CFG      (CFG),
+      .w_burst_t(w_burst_t),
+      .w_cpl_t  (w_cpl_t),
+      .cpl_job_t(cpl_job_t)
+  ) u_aw (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .idle_o        (aw_idle),
+      .job_start_i   (req_fire && !req_is_cpl),
+      .job_i         (job_new),
+      .job_slot_i    (req_i.slot),
+      .job_meta_i    (req_i.meta),
+      .burst_valid_i (burst_valid),
+      .burst_ready_o (burst_ready),
+      .burst_gaddr_i (burst_gaddr),
+      .burst_beats_i (burst_beats),
+      .burst_first_i (burst_first),
+      .burst_last_i  (burst_last),
+      .cpl_valid_i   (cjq_valid),
+      .cpl_i         (cjq_head),
+      .cpl_fire_o    (cpl_aw_fire),
+      .tail_valid_i  (tail_valid),
+      .tail_i        (tail),
+      .tail_fire_o   (tail_fire),
+      .id_avail_i    (id_avail),
+      .id_i          (id_new),
+      .b_valid_i     (b_valid_q),
+      .b_id_i        (bid),
+      .kill_i        (kill),
+      .kill_job_i    (kill_job),
+      .load_o        (aw_load),
+      .load_job_o    (load_job),
+      .load_last_o   (issue_last),
+      .b2h_wait_o    (b2h_wait),
+      .cur_job_o     (cur_job),
+      .wq_valid_o    (wq_in_valid),
+      .wq_ready_i    (wq_in_ready),
+      .wq_cpl_ready_i(wq_cpl_ready),
+      .wq_o          (wq_in),
+      .cq_o          (cq_in),
+      .aw_valid_o    (aw_valid),
+      .aw_ready_i    (aw_ready_i),
+      .aw_id_o       (aw_id),
+      .aw_addr_o     (aw_addr),
+      .aw_len_o      (aw_len),
+      .aw_fire_o     (aw_fire)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Data stage: buffer reads and completion beats of the queued bursts, W FIFO, W channel.
@@ -464,7 +379,7 @@ module idn_dma_wr #(
       .in_i            (wq_in),
       .in_cpl_i        (cq_in),
       .quar_i          (quar),
-      .aw_valid_i      (aw_valid_q),
+      .aw_valid_i      (aw_valid),
       .aw_ready_i      (aw_ready_i),
       .bufr_req_valid_o(bufr_req_valid_o),
       .bufr_req_ready_i(bufr_req_ready_i),
@@ -479,68 +394,6 @@ module idn_dma_wr #(
       .w_strb_o        (w_strb),
       .w_last_o        (w_last)
   );
-
-  // ---------------------------------------------------------------------------------------
-  // AW register and IDs.
-  // ---------------------------------------------------------------------------------------
-  idn_dma_id_alloc #(
-      .NUM_IDS(NUM_IDS)
-  ) u_ids (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_valid_o(id_avail),
-      .alloc_id_o   (id_new),
-      .alloc_i      (aw_load),
-      .free_i       (b_valid_q),
-      .free_id_i    (bid),
-      .busy_o       (id_busy)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_load) begin
-      aw_valid_q <= 1'b1;
-    end else if (aw_fire) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (burst_fire) begin
-      aw_id_q   <= ID_BITS'(id_new);
-      aw_addr_q <= ADDR_BITS'({burst_gaddr, GRAN_SHIFT'(0)});
-      aw_len_q  <= LEN_BITS'(burst_beats - 1'b1);
-    end else if (cpl_aw_fire) begin
-      aw_id_q   <= ID_BITS'(id_new);
-      aw_addr_q <= ADDR_BITS'(cjq_head.addr + HOST_ADDR_BITS'(CPL_HEAD_OFF));
-      aw_len_q  <= LEN_BITS'(CPL_HEAD_BEATS - 1);
-    end else if (tail_fire) begin
-      aw_id_q   <= ID_BITS'(id_new);
-      aw_addr_q <= ADDR_BITS'(tail_addr);
-      aw_len_q  <= '0;
-    end
-    if (aw_load) begin
-      ctx_job_q[id_new] <= load_job;
-    end
-  end
-
-  // IDs held by B2H bursts, at most B2H_IDS; the kind of each ID's burst.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_cpl_q <= '0;
-      b2h_ids_q <= '0;
-    end else begin
-      if (aw_load) begin
-        ctx_cpl_q[id_new] <= !burst_fire;
-      end
-      if (burst_fire && !(b_valid_q && !ctx_cpl_q[bid])) begin
-        b2h_ids_q <= b2h_ids_q + 1'b1;
-      end else if (!burst_fire && b_valid_q && !ctx_cpl_q[bid]) begin
-        b2h_ids_q <= b2h_ids_q - 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // B path: registered (b_ready is always high: the done FIFO holds every job).
@@ -561,286 +414,125 @@ module idn_dma_wr #(
   end
 
   assign bid = IDX_BITS'(b_id_q);
-  assign b_job = ctx_job_q[bid];
-  // The late B of a quarantined ID frees the ID only.
-  assign b_drop = b_valid_q && quar[bid];
-  // The last B of a narrow completion's first burst: its dword-0 burst follows, unless the
-  // response was an error (then the job ends: the entry is not made visible).
-  assign head_b_last = b_valid_q && !b_drop && job_head_q[b_job] &&
-                       (job_cnt_q[b_job] == CNT_BITS'(1));
-  assign head_resp = worst(job_resp_q[b_job], b_resp_q);
-  assign head_err = (head_resp == AXI_RESP_SLVERR) || (head_resp == AXI_RESP_DECERR);
-  assign tail_push = head_b_last && !head_err;
-  assign job_done    = b_valid_q && !b_drop && (job_cnt_q[b_job] == CNT_BITS'(1)) &&
-                       (job_issued_q[b_job] || (job_head_q[b_job] && head_err));
 
   // ---------------------------------------------------------------------------------------
-  // Time-out: the lowest expired ID is taken unless its own B is in the B register (the B
-  // goes first and frees the ID) or another job finishes in this cycle (one entry into the
-  // done FIFOs per cycle). The job ends: its outstanding IDs, the ID loaded into the AW
-  // register now included, are quarantined.
+  // Job table, IDs, timers and done FIFOs (idn_dma_jobs). A time-out is taken unless the
+  // expired ID's own B is in the B register (the B goes first and frees the ID) or another
+  // job finishes in this cycle. The job ends: its outstanding IDs, the ID loaded into the
+  // AW register now included, are quarantined; a late B frees its ID only. A dword-0
+  // burst, a completion or a B2H burst that waits for an ID while none it may take is
+  // free ends its job in the same way past the bound.
   // ---------------------------------------------------------------------------------------
-  idn_dma_tmo #(
-      .NUM_IDS(NUM_IDS),
-      .TICKS  (TMO_TICKS)
-  ) u_tmo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .tick_i     (tmo_tick_i),
-      .start_i    (aw_fire),
-      .start_id_i (IDX_BITS'(aw_id_q)),
-      .end_i      (b_valid_q),
-      .end_id_i   (bid),
-      .quar_i     (quar_set),
-      .exp_valid_o(exp_valid),
-      .exp_id_o   (exp_id),
-      .quar_o     (quar)
+  assign id_wait[W_TAIL] = tail_valid && !id_avail;
+  assign id_wait[W_CPL] = cjq_valid && !id_avail;
+  assign id_wait[W_B2H] = b2h_wait;
+  assign wait_job[W_TAIL] = tail.job;
+  assign wait_job[W_CPL] = cjq_head.job;
+  assign wait_job[W_B2H] = cur_job;
+
+  idn_dma_jobs #(
+      .NUM_IDS  (NUM_IDS),
+      .NUM_K0   (NUM_B2H),
+      .NUM_K1   (NUM_CJ),
+      .NUM_WAITS(NUM_WAITS),
+      .TICKS    (TMO_TICKS),
+      .info_t   (job_info_t)
+  ) u_jobs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tick_i         (tmo_tick_i),
+      .alloc_kind_i   (req_is_cpl),
+      .alloc_valid_o  (job_avail),
+      .alloc_job_o    (job_new),
+      .alloc_i        (req_fire),
+      .alloc_info_i   (job_info),
+      .id_valid_o     (id_avail),
+      .id_o           (id_new),
+      .id_busy_o      (id_busy),
+      .issue_i        (aw_load),
+      .issue_has_job_i(1'b1),
+      .issue_job_i    (load_job),
+      .issue_last_i   (issue_last),
+      .start_i        (aw_fire),
+      .start_id_i     (IDX_BITS'(aw_id)),
+      .rsp_valid_i    (b_valid_q),
+      .rsp_id_i       (bid),
+      .rsp_quar_o     (b_quar),
+      .rsp_has_job_o  (b_has_job),
+      .rsp_job_o      (b_job),
+      .rsp_only_o     (b_only),
+      .rsp_worst_o    (b_worst),
+      .beat_i         (b_valid_q),
+      .beat_resp_i    (b_resp_q),
+      .beat_last_i    (1'b1),
+      .end_i          (cpl_end),
+      .job_done_o     (job_done),
+      .flag_i         (ecc_err),
+      .flag_job_i     (ecc_job),
+      .wait_i         (id_wait),
+      .wait_has_job_i ('1),
+      .wait_job_i     (wait_job),
+      .wait_end_o     (id_wait_end),
+      .tmo_o          (tmo_take),
+      .tmo_id_o       (tmo_id),
+      .tmo_has_job_o  (tmo_has_job),
+      .kill_o         (kill),
+      .kill_job_o     (kill_job),
+      .quar_o         (quar),
+      .job_idle_o     (job_idle),
+      .done_valid_o   (done_valid),
+      .done_ready_i   (done_ready),
+      .done_job_o     (done_job),
+      .done_info_o    (done_info),
+      .done_resp_o    (done_resp),
+      .done_tmo_o     (done_tmo),
+      .done_flag_o    (done_flag)
   );
 
-  assign tmo_job    = ctx_job_q[exp_id];
-  assign tmo_is_cpl = CPL_JOBS[tmo_job];
-  assign tmo_take   = exp_valid && !(b_valid_q && (bid == exp_id)) && !job_done;
-  assign tmo_o      = tmo_take;
+  // Every write ID has a job; a completion response carries no buffer ECC.
+  logic unused_jobs;
+  assign unused_jobs = ^{b_has_job, tmo_id, tmo_has_job, job_done, done_flag[1], done_job[0], done_job[1]};
 
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_IDS; i++) begin
-      quar_set[i] = tmo_take && ((id_busy[i] && (ctx_job_q[i] == tmo_job)) ||
-                                 (aw_load && (load_job == tmo_job) && (id_new == IDX_BITS'(i))));
-    end
-  end
-
-  // The B2H job being walked timed out: its remaining bursts are dropped.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_dead_q <= 1'b0;
-    end else if (req_fire && !req_is_cpl) begin
-      cur_dead_q <= 1'b0;
-    end else if (tmo_take && (state_q == E_WALK) && (cur_job_q == tmo_job)) begin
-      cur_dead_q <= 1'b1;
-    end
-  end
-
-  // Job table: outstanding bursts (AW issued minus B received), all-issued flag, worst
-  // response. One B per cycle, so one job finishes per cycle at most.
-  always_comb begin
-    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-      job_alloc[j] = req_fire && (job_new == JOB_BITS'(j));
-      job_inc[j]   = aw_load && (load_job == JOB_BITS'(j));
-      job_dec[j]   = b_valid_q && !b_drop && (b_job == JOB_BITS'(j));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_busy_q   <= '0;
-      job_issued_q <= '0;
-      job_head_q   <= '0;
-      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-        job_cnt_q[j]  <= '0;
-        job_resp_q[j] <= AXI_RESP_OKAY;
-      end
-    end else begin
-      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-        if (job_alloc[j]) begin
-          job_busy_q[j]   <= 1'b1;
-          job_issued_q[j] <= 1'b0;
-          job_head_q[j]   <= 1'b0;
-          job_cnt_q[j]    <= '0;
-          job_resp_q[j]   <= AXI_RESP_OKAY;
-        end else begin
-          if ((rsp_fire && (done_job == JOB_BITS'(j))) ||
-              (cpl_rsp_fire && (cdone_job == JOB_BITS'(j)))) begin
-            job_busy_q[j] <= 1'b0;
-          end
-          if (job_inc[j] && (tail_fire || (cpl_aw_fire && !CPL_SPLIT) ||
-                             (burst_fire && burst_last))) begin
-            job_issued_q[j] <= 1'b1;
-          end
-          if (job_inc[j] && cpl_aw_fire && CPL_SPLIT) begin
-            job_head_q[j] <= 1'b1;
-          end else if (head_b_last && (b_job == JOB_BITS'(j))) begin
-            job_head_q[j] <= 1'b0;
-          end
-          if (job_inc[j] && !job_dec[j]) begin
-            job_cnt_q[j] <= job_cnt_q[j] + 1'b1;
-          end else if (job_dec[j] && !job_inc[j]) begin
-            job_cnt_q[j] <= job_cnt_q[j] - 1'b1;
-          end
-          if (job_dec[j]) begin
-            job_resp_q[j] <= worst(job_resp_q[j], b_resp_q);
-          end
-        end
-      end
-    end
-  end
-
-  // Buffer ECC: a double-bit error in any word the job read marks the job; its response
-  // leaves after all of its B responses, so after all of its buffer responses (a job that
-  // timed out reads no more words once its IDs are quarantined). Time-out: the job's
-  // response carries it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_ecc_q <= '0;
-      job_tmo_q <= '0;
-    end else begin
-      for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-        if (job_alloc[j]) begin
-          job_ecc_q[j] <= 1'b0;
-          job_tmo_q[j] <= 1'b0;
-        end else begin
-          if (ecc_err && (ecc_job == JOB_BITS'(j))) begin
-            job_ecc_q[j] <= 1'b1;
-          end
-          if (tmo_take && (tmo_job == JOB_BITS'(j))) begin
-            job_tmo_q[j] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_fire) begin
-      job_kind_q[job_new] <= req_i.kind;
-      job_tag_q[job_new]  <= req_i.tag;
-      job_slot_q[job_new] <= req_i.slot;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Dword-0 bursts of narrow completions: the address and entry of each completion job,
-  // and the jobs whose first burst has answered OKAY, in answer order.
-  // ---------------------------------------------------------------------------------------
-  if (CPL_SPLIT) begin : gen_cpl_tail
-    localparam int unsigned CJ_BITS = (NUM_CJ <= 2) ? 1 : $clog2(NUM_CJ);
-
-    logic [HOST_ADDR_BITS-1:0] cj_addr_q[NUM_CJ];
-    logic [      CPL_BITS-1:0] cj_data_q[NUM_CJ];
-    logic [       CJ_BITS-1:0] new_cj;
-    logic [       CJ_BITS-1:0] head_cj;
-
-    assign new_cj  = CJ_BITS'(job_new - JOB_BITS'(NUM_B2H));
-    assign head_cj = CJ_BITS'(tail_job - JOB_BITS'(NUM_B2H));
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned c = 0; c < NUM_CJ; c++) begin
-        if (req_fire && req_is_cpl && (new_cj == CJ_BITS'(c))) begin
-          cj_addr_q[c] <= req_i.addr;
-          cj_data_q[c] <= req_i.data;
-        end
-      end
-    end
-
-    // The FIFO holds one entry per completion job at most (asserted at the push).
-    logic unused_tail_count;
-    assign unused_tail_count = ^tail_count;
-
-    assign tail_addr = cj_addr_q[head_cj];
-    assign tail_data = cj_data_q[head_cj];
-
-    idn_fifo_sync #(
-        .T    (logic [JOB_BITS-1:0]),
-        .DEPTH(NUM_CJ)
-    ) u_tail_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (tail_push),
-        .in_ready_o (tail_in_ready),
-        .in_data_i  (b_job),
-        .out_valid_o(tail_valid),
-        .out_ready_i(tail_fire),
-        .out_data_o (tail_job),
-        .count_o    (tail_count)
-    );
-  end else begin : gen_cpl_whole_job
-    assign tail_addr     = '0;
-    assign tail_data     = '0;
-    assign tail_valid    = 1'b0;
-    assign tail_job      = '0;
-    assign tail_in_ready = 1'b1;
-    assign tail_count    = '0;
-    logic unused_tail;
-    assign unused_tail = ^{tail_count, tail_in_ready, job_head_q};
-  end
+  assign tmo_o = tmo_take;
+  assign id_stall_o = (id_wait_end != '0);
 
   // Finished jobs, one queue per kind: the front end may hold off B2H responses, never
   // completion responses.
-  assign done_is_cpl = (job_kind_q[b_job] == DMA_CPL_WR);
-
-  idn_fifo_sync #(
-      .T    (logic [JOB_BITS-1:0]),
-      .DEPTH(NUM_B2H)
-  ) u_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i ((job_done && !done_is_cpl) || (tmo_take && !tmo_is_cpl)),
-      .in_ready_o (done_in_ready),
-      .in_data_i  (job_done ? b_job : tmo_job),
-      .out_valid_o(done_valid),
-      .out_ready_i(rsp_ready_i),
-      .out_data_o (done_job),
-      .count_o    (done_count)
-  );
-
-  idn_fifo_sync #(
-      .T    (logic [JOB_BITS-1:0]),
-      .DEPTH(NUM_CJ)
-  ) u_cpl_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i ((job_done && done_is_cpl) || (tmo_take && tmo_is_cpl)),
-      .in_ready_o (cdone_in_ready),
-      .in_data_i  (job_done ? b_job : tmo_job),
-      .out_valid_o(cdone_valid),
-      .out_ready_i(cpl_rsp_ready_i),
-      .out_data_o (cdone_job),
-      .count_o    (cdone_count)
-  );
-
-  // The completion job queue is read through its valid only.
-  logic unused_cjq_count;
-  assign unused_cjq_count = ^cjq_count;
-
-  assign rsp_valid_o      = done_valid;
-  assign rsp_fire         = done_valid && rsp_ready_i;
-  assign cpl_rsp_valid_o  = cdone_valid;
-  assign cpl_rsp_fire     = cdone_valid && cpl_rsp_ready_i;
+  assign rsp_valid_o = done_valid[0];
+  assign done_ready[0] = rsp_ready_i;
+  assign cpl_rsp_valid_o = done_valid[1];
+  assign done_ready[1] = cpl_rsp_ready_i;
 
   always_comb begin
-    rsp_o = '0;
-    rsp_o.kind = job_kind_q[done_job];
-    rsp_o.tag = job_tag_q[done_job];
-    rsp_o.slot = job_slot_q[done_job];
-    rsp_o.resp = job_tmo_q[done_job] ? worst(job_resp_q[done_job], AXI_RESP_SLVERR) :
-        job_resp_q[done_job];
-    rsp_o.timeout = job_tmo_q[done_job];
-    rsp_o.buf_ecc = job_ecc_q[done_job];
+    rsp_o         = '0;
+    rsp_o.kind    = done_info[0].kind;
+    rsp_o.tag     = done_info[0].tag;
+    rsp_o.slot    = done_info[0].slot;
+    rsp_o.resp    = done_resp[0];
+    rsp_o.timeout = done_tmo[0];
+    rsp_o.buf_ecc = done_flag[0];
   end
 
   always_comb begin
-    cpl_rsp_o = '0;
-    cpl_rsp_o.kind = DMA_CPL_WR;
-    cpl_rsp_o.tag = job_tag_q[cdone_job];
-    cpl_rsp_o.slot = job_slot_q[cdone_job];
-    cpl_rsp_o.resp = job_tmo_q[cdone_job] ? worst(job_resp_q[cdone_job], AXI_RESP_SLVERR) :
-        job_resp_q[cdone_job];
-    cpl_rsp_o.timeout = job_tmo_q[cdone_job];
+    cpl_rsp_o         = '0;
+    cpl_rsp_o.kind    = DMA_CPL_WR;
+    cpl_rsp_o.tag     = done_info[1].tag;
+    cpl_rsp_o.slot    = done_info[1].slot;
+    cpl_rsp_o.resp    = done_resp[1];
+    cpl_rsp_o.timeout = done_tmo[1];
   end
 
   // The read-channel fields stay zero; idn_dma merges the two engines' requests by OR.
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.aw.id    = aw_id_q;
-    axi_req_o.aw.addr  = aw_addr_q;
-    axi_req_o.aw.len   = aw_len_q;
+    axi_req_o.aw.id    = aw_id;
+    axi_req_o.aw.addr  = aw_addr;
+    axi_req_o.aw.len   = aw_len;
     axi_req_o.aw.size  = 3'(BEAT_SIZE);
     axi_req_o.aw.burst = AXI_BURST_INCR;
     axi_req_o.aw.cache = AXI_CACHE;
     axi_req_o.aw.prot  = AXI_PROT;
-    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.aw_valid = aw_valid;
     axi_req_o.w.data   = w_data;
     axi_req_o.w.strb   = w_strb;
     axi_req_o.w.last   = w_last;
@@ -865,53 +557,17 @@ module idn_dma_wr #(
   assert_cpl_addr_aligned :
   assert property (@(posedge clk_i)
     (req_valid_i && req_is_cpl) |-> (req_i.addr[CPL_SHIFT-1:0] == '0));
-  assert_aw_held_until_ready :
-  assert property (@(posedge clk_i) (aw_valid_q && !aw_ready_i) |=> (aw_valid_q && $stable(
-      aw_id_q
-  ) && $stable(
-      aw_addr_q
-  ) && $stable(
-      aw_len_q
-  )));
-  assert_aw_id_below_limit :
-  assert property (@(posedge clk_i) aw_valid_q |-> (32'(aw_id_q) < NUM_IDS));
-  assert_aw_inside_4k_page :
-  assert property (@(posedge clk_i)
-    aw_valid_q |-> (((32'(aw_addr_q) % PAGE_BYTES) & ~32'(BEAT_BYTES - 1)) +
-                    (32'(aw_len_q) + 1) * BEAT_BYTES <= PAGE_BYTES));
   assert_b_id_outstanding :
   assert property (@(posedge clk_i) b_valid_q |-> ((32'(b_id_q) < NUM_IDS) && id_busy[bid]));
-  assert_completions_within_busy_jobs :
-  assert property (@(posedge clk_i) 32'(done_count) + 32'(cdone_count) <= 32'($countones(
-      job_busy_q
-  )));
-  assert_done_fifo_no_overflow :
-  assert property (@(posedge clk_i)
-    ((job_done && !done_is_cpl) || (tmo_take && !tmo_is_cpl)) |-> done_in_ready);
-  assert_cpl_done_fifo_no_overflow :
-  assert property (@(posedge clk_i)
-    ((job_done && done_is_cpl) || (tmo_take && tmo_is_cpl)) |-> cdone_in_ready);
-  assert_job_done_once :
-  assert property (@(posedge clk_i) !(job_done && tmo_take));
-  assert_timed_out_job_live_and_once :
-  assert property (@(posedge clk_i) tmo_take |-> (job_busy_q[tmo_job] && !job_tmo_q[tmo_job]));
-  assert_finished_job_not_timed_out :
-  assert property (@(posedge clk_i) job_done |-> !job_tmo_q[b_job]);
-  assert_cpl_job_queue_no_overflow :
-  assert property (@(posedge clk_i) (req_fire && req_is_cpl) |-> cjq_in_ready);
   assert_cpl_job_of_cpl_entry :
   assert property (@(posedge clk_i) cjq_valid |-> CPL_JOBS[cjq_head.job]);
-  assert_b2h_ids_within_limit :
-  assert property (@(posedge clk_i) 32'(b2h_ids_q) <= B2H_IDS);
   assert_job_entry_of_its_kind :
   assert property (@(posedge clk_i) req_fire |-> (CPL_JOBS[job_new] == req_is_cpl));
-  assert_tail_fifo_no_overflow :
-  assert property (@(posedge clk_i) tail_push |-> tail_in_ready);
   // A completion's dword-0 beat is written only after every B of its other beats.
   assert_dword0_after_other_responses :
-  assert property (@(posedge clk_i)
-    tail_fire |-> (job_head_q[tail_job] == 1'b0 && job_cnt_q[tail_job] == '0 &&
-                   !job_issued_q[tail_job]));
+  assert property (@(posedge clk_i) tail_fire |-> (!job_head[tail.job] && job_idle[tail.job]));
+  assert_id_wait_end_only_while_waiting :
+  assert property (@(posedge clk_i) (id_wait_end & ~id_wait) == '0);
   assert_b2h_rsp_is_b2h :
   assert property (@(posedge clk_i) rsp_valid_o |-> (rsp_o.kind == DMA_B2H));
   assert_rsp_held_until_ready :

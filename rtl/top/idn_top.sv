@@ -167,14 +167,12 @@ module idn_top #(
   logic                        codec_pair_err;
   logic [          NUM_CH-1:0] phy_flush_timeout;
   // Dies whose R/B disagreed with their status register (a pulse per global die, from the
-  // sequencers' rb_fault_o) and the DMA's AXI ready and ID waits past TIMEOUT_AXI
-  // (idn_dma.axi_stall_o, AXI_STALL bit order). Tied to zero until their producers drive
-  // them.
+  // sequencers' rb_fault_o; tied to zero until its producer drives it) and the DMA's AXI
+  // ready and ID waits past TIMEOUT_AXI (idn_dma.axi_stall_o, AXI_STALL bit order).
   logic [   num_dies(CFG)-1:0] seq_rb_fault;
   logic [  AXI_STALL_BITS-1:0] dma_axi_stall;
 
-  assign seq_rb_fault  = '0;
-  assign dma_axi_stall = '0;
+  assign seq_rb_fault = '0;
 
   // A DMA transaction past its time-out is an error cause beside the front end's.
   always_comb begin
@@ -450,6 +448,7 @@ module idn_top #(
       .rst_ni          (rst_core_n),
       .regs_i          (regs),
       .axi_timeout_o   (dma_axi_timeout),
+      .axi_stall_o     (dma_axi_stall),
       .rd_req_valid_i  (dma_rd_req_valid),
       .rd_req_ready_o  (dma_rd_req_ready),
       .rd_req_i        (dma_rd_req),

@@ -7,44 +7,45 @@ module idn_unit_dma
   import idn_unit_pkg::*;
 (
     // Core clock and reset
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
     // Host clock and reset
-    input  logic                   hclk_i,
-    input  logic                   hrst_ni,
+    input  logic                                                     hclk_i,
+    input  logic                                                     hrst_ni,
     // Registers (timeout_axi) and the time-out report
-    input  idn_enc_pkg::idn_regs_t regs_i,
-    output logic                   axi_timeout_o,
+    input  idn_enc_pkg::idn_regs_t                                   regs_i,
+    output logic                                                     axi_timeout_o,
+    output logic                   [idn_enc_pkg::AXI_STALL_BITS-1:0] axi_stall_o,
     // Read jobs (DESC_RD, H2B) and their responses
-    input  logic                   rd_req_valid_i,
-    output logic                   rd_req_ready_o,
-    input  dma_rd_req_t            rd_req_i,
-    output logic                   rd_rsp_valid_o,
-    input  logic                   rd_rsp_ready_i,
-    output dma_rd_rsp_t            rd_rsp_o,
+    input  logic                                                     rd_req_valid_i,
+    output logic                                                     rd_req_ready_o,
+    input  dma_rd_req_t                                              rd_req_i,
+    output logic                                                     rd_rsp_valid_o,
+    input  logic                                                     rd_rsp_ready_i,
+    output dma_rd_rsp_t                                              rd_rsp_o,
     // Write jobs (B2H, CPL_WR) and their responses
-    input  logic                   wr_req_valid_i,
-    output logic                   wr_req_ready_o,
-    input  dma_wr_req_t            wr_req_i,
-    output logic                   wr_rsp_valid_o,
-    input  logic                   wr_rsp_ready_i,
-    output dma_wr_rsp_t            wr_rsp_o,
-    output logic                   cpl_rsp_valid_o,
-    input  logic                   cpl_rsp_ready_i,
-    output dma_wr_rsp_t            cpl_rsp_o,
+    input  logic                                                     wr_req_valid_i,
+    output logic                                                     wr_req_ready_o,
+    input  dma_wr_req_t                                              wr_req_i,
+    output logic                                                     wr_rsp_valid_o,
+    input  logic                                                     wr_rsp_ready_i,
+    output dma_wr_rsp_t                                              wr_rsp_o,
+    output logic                                                     cpl_rsp_valid_o,
+    input  logic                                                     cpl_rsp_ready_i,
+    output dma_wr_rsp_t                                              cpl_rsp_o,
     // Buffer write port (H2B)
-    output logic                   bufw_req_valid_o,
-    input  logic                   bufw_req_ready_i,
-    output buf_req_t               bufw_req_o,
+    output logic                                                     bufw_req_valid_o,
+    input  logic                                                     bufw_req_ready_i,
+    output buf_req_t                                                 bufw_req_o,
     // Buffer read port (B2H)
-    output logic                   bufr_req_valid_o,
-    input  logic                   bufr_req_ready_i,
-    output buf_req_t               bufr_req_o,
-    input  logic                   bufr_rsp_valid_i,
-    input  buf_rsp_t               bufr_rsp_i,
+    output logic                                                     bufr_req_valid_o,
+    input  logic                                                     bufr_req_ready_i,
+    output buf_req_t                                                 bufr_req_o,
+    input  logic                                                     bufr_rsp_valid_i,
+    input  buf_rsp_t                                                 bufr_rsp_i,
     // AXI4 master, host domain
-    output axi_req_t               m_axi_req_o,
-    input  axi_rsp_t               m_axi_rsp_i
+    output axi_req_t                                                 m_axi_req_o,
+    input  axi_rsp_t                                                 m_axi_rsp_i
 );
 
   // AXI4 between the DMA master and the bridge, core domain
@@ -66,6 +67,7 @@ module idn_unit_dma
       .rst_ni          (rst_ni),
       .regs_i          (regs_i),
       .axi_timeout_o   (axi_timeout_o),
+      .axi_stall_o     (axi_stall_o),
       .rd_req_valid_i  (rd_req_valid_i),
       .rd_req_ready_o  (rd_req_ready_o),
       .rd_req_i        (rd_req_i),
