@@ -9,9 +9,10 @@
 // ticks every floor(timeout_axi / 8) + 1 cycles for both engines, whose per-ID counters
 // (idn_dma_tmo) end a transaction after 9 ticks, between timeout_axi + 1 and about
 // 1.125 * timeout_axi + 9 cycles; axi_timeout_o pulses once per timed-out transaction.
-// Ready waits on AR, AW and W (valid without ready) are timed on the same ticks and
-// reported once each past the bound (axi_stall_o, AXI_STALL bit order), never abandoned;
-// a job that waits for a free ID past it ends as timed out (AXI_STALL_RID, _WID).
+// Ready waits on AR, AW and W (valid without ready at this port, the core side of
+// idn_axi_cdc) are timed on the same ticks and reported once each past the bound
+// (axi_stall_o, AXI_STALL bit order), never abandoned; a job that waits for a free ID past
+// it ends as timed out (AXI_STALL_RID, _WID).
 // Latency: AR or AW valid five cycles after the job handshake (CPL_WR: two cycles).
 // Handshakes: valid/ready on every job, response and buffer port; AXI4 on the bus.
 module idn_dma #(
@@ -93,6 +94,11 @@ module idn_dma #(
   localparam int unsigned TMO_TICKS = 8;
   localparam int unsigned TMO_SHIFT = $clog2(TMO_TICKS);
   localparam int unsigned PRE_BITS = $bits(regs_i.timeout_axi) - TMO_SHIFT;
+  // Ready waits timed here, in this order.
+  localparam int unsigned RW_AR = 0;
+  localparam int unsigned RW_AW = 1;
+  localparam int unsigned RW_W = 2;
+  localparam int unsigned NUM_RW = 3;
   // Time-out pulses of both engines not yet reported (every ID of both engines at most).
   localparam int unsigned PEND_BITS = $clog2(CFG.axi_max_reads + CFG.axi_max_writes + 1);
 
@@ -107,9 +113,9 @@ module idn_dma #(
   logic     [PEND_BITS-1:0] tmo_pend_q;
   logic                     rd_id_stall;
   logic                     wr_id_stall;
-  logic     [          2:0] ready_wait;
-  logic     [          2:0] ready_stall;
-  logic     [          2:0] ready_expired;
+  logic     [   NUM_RW-1:0] ready_wait;
+  logic     [   NUM_RW-1:0] ready_stall;
+  logic     [   NUM_RW-1:0] ready_expired;
 
   // ---------------------------------------------------------------------------------------
   // Time-out prescaler, shared by the two engines: one tick every
@@ -152,12 +158,12 @@ module idn_dma #(
   // reported (once per wait: the timer saturates until the handshake clears it). A W wait
   // is per beat. The report is registered, like the ID-wait pulses of the engines.
   // ---------------------------------------------------------------------------------------
-  assign ready_wait[0] = axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
-  assign ready_wait[1] = axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
-  assign ready_wait[2] = axi_req_o.w_valid && !axi_rsp_i.w_ready;
+  assign ready_wait[RW_AR] = axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
+  assign ready_wait[RW_AW] = axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
+  assign ready_wait[RW_W] = axi_req_o.w_valid && !axi_rsp_i.w_ready;
 
   idn_dma_wait #(
-      .NUM  (3),
+      .NUM  (NUM_RW),
       .TICKS(TMO_TICKS)
   ) u_ready_waits (
       .clk_i      (clk_i),
@@ -174,9 +180,9 @@ module idn_dma #(
       axi_stall_o <= '0;
     end else begin
       axi_stall_o                             <= '0;
-      axi_stall_o[idn_enc_pkg::AXI_STALL_AR]  <= ready_stall[0];
-      axi_stall_o[idn_enc_pkg::AXI_STALL_AW]  <= ready_stall[1];
-      axi_stall_o[idn_enc_pkg::AXI_STALL_W]   <= ready_stall[2];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_AR]  <= ready_stall[RW_AR];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_AW]  <= ready_stall[RW_AW];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_W]   <= ready_stall[RW_W];
       axi_stall_o[idn_enc_pkg::AXI_STALL_RID] <= rd_id_stall;
       axi_stall_o[idn_enc_pkg::AXI_STALL_WID] <= wr_id_stall;
     end
