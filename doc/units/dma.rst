@@ -13,15 +13,28 @@ Sub-modules, one file each:
 =========================== ===============================================================
 module                      function
 =========================== ===============================================================
-``idn_dma``                 the two engines side by side; merges their AXI request fields
+``idn_dma``                 the two engines side by side; merges their AXI request fields;
+                            the time-out prescaler and the ready-wait timers of AR, AW, W
 ``idn_dma_rd``              read engine: DESC_RD and H2B jobs on AR and R
-``idn_dma_wr``              write engine: B2H and CPL_WR jobs on AW, W and B; its AW stage,
-                            job table, B path and responses
+``idn_dma_rd_r``            R path of the read engine: R slice, per-ID destination context,
+                            buffer write port, late-beat drop
+``idn_dma_wr``              write engine: B2H and CPL_WR jobs on AW, W and B; job
+                            acceptance, B path and responses
+``idn_dma_wr_aw``           AW stage of the write engine: service order, B2H job being
+                            walked, B2H ID limit, AW register, push into the W queue
+``idn_dma_wr_cpl``          completion path of the write engine: completion job queue,
+                            dword-0 bursts of narrow completions
 ``idn_dma_wr_data``         data stage of the write engine: W queue, buffer reads, W FIFO,
                             W channel
+``idn_dma_jobs``            job bookkeeping, the same cell in both engines: ID allocator,
+                            per-ID job index, response timers, job table, ID-wait bounds,
+                            done FIFOs
+``idn_dma_ax_reg``          AR or AW register (one per engine)
 ``idn_dma_walk``            scatter-list walker and burst splitter (one per engine)
-``idn_dma_id_alloc``        AXI ID allocator (one per engine)
-``idn_dma_tmo``             response timers and ID quarantine (one per engine)
+``idn_dma_id_alloc``        AXI ID allocator (in ``idn_dma_jobs``)
+``idn_dma_tmo``             response timers and ID quarantine (in ``idn_dma_jobs``)
+``idn_dma_wait``            bounded-wait timers on the prescaler ticks (response timers,
+                            ID waits, ready waits)
 ``idn_dma_desc_rob``        descriptor reorder buffer of the read engine
 ``idn_axi_cdc``             AXI4 clock-domain bridge, one ``idn_fifo_async`` per channel
 ``idn_apb_cdc``             APB4 clock-domain bridge (``rtl/regs``), two ``idn_hs_sync``
@@ -48,6 +61,8 @@ W queue (bursts with AW loaded)    16                    4
 completion queue                   4                     4
 completion job queue               2                     2
 time-out counters (per ID)         48 x 4 bits           12 x 4 bits
+ID-wait counters (per waiter)      4 x 4 bits            4 x 4 bits
+ready-wait counters (AR, AW, W)    3 x 4 bits            3 x 4 bits
 descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
 W FIFO (write engine)              8 beats               8 beats
 largest burst                      64 beats (4 KiB)      256 beats (2 KiB)
@@ -370,8 +385,9 @@ AXI response time-out and ID quarantine (``idn_dma_tmo``)
 
 Every AXI transaction is timed from its address handshake (AR or AW accepted) to its last
 R beat or its B against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``, core cycles, at least
-256 as the register file clamps it; reset 1,048,576). A wait for AR or AW ready is not
-timed: the contract starts at the handshake.
+256 as the register file clamps it; reset 1,048,576). The waits before the handshake (for
+AR or AW ready, for W ready, and for a free ID) are bounded by the same register, "AXI
+ready waits and ID waits" below.
 
 Counters. One prescaler in ``idn_dma``, shared by both engines, ticks every
 ``P = floor(timeout_axi / 8) + 1`` core cycles (a 29-bit down-counter reloaded from
@@ -417,7 +433,8 @@ accepted, but changes no job entry); a late B changes no job entry and queues no
 burst. So each job entry, ID, reorder entry and done-FIFO place is
 returned once: the entry and the reorder entries when the time-out's response is taken,
 the ID when the late response comes. If the late response never comes, the ID stays
-reserved; with every ID so held the engine waits (the host is then broken).
+reserved; a job that then waits for an ID ends by the ID-wait bound below, so with every ID
+so held each later job of that engine ends as timed out instead of waiting.
 
 Write data of a quarantined burst. AXI needs all W beats of an accepted AW. The data stage
 reads no more buffer words for a burst whose ID is quarantined: from the cycle after the
@@ -429,6 +446,65 @@ of a quarantined ID are not counted (its job entry may have been taken again). A
 reads already requested reach the buffer after the time-out's response; the front end
 frees the frame after that response, and a frame is written again only after a NAND read
 or an H2B AXI read into it, which take far longer than the buffer read latency.
+
+AXI ready waits and ID waits (``idn_dma_wait``)
+-----------------------------------------------
+
+The waits before an address handshake and the W beats are bounded by ``regs.timeout_axi``
+on the ticks of the same prescaler: ``idn_dma_wait`` keeps per waiter a 4-bit count of
+ticks, cleared in any cycle the waiter is not waiting, and a wait expires at its ninth
+tick, between ``8P + 1`` and ``9P`` cycles after it began (``P`` the prescaler period), as
+for the response timers (``idn_dma_tmo`` uses the same cell).
+
+* Ready waits. ``idn_dma`` times ``ARVALID`` without ``ARREADY``, ``AWVALID`` without
+  ``AWREADY`` and ``WVALID`` without ``WREADY`` on its own AXI port (the core side of
+  ``idn_axi_cdc``); a W wait is per beat. AXI forbids withdrawing a valid, so a wait past
+  the bound is only reported: one registered pulse on ``axi_stall_o`` (``AXI_STALL_AR``,
+  ``AXI_STALL_AW``, ``AXI_STALL_W``) per wait, however long it lasts (the count saturates
+  until the handshake clears it). The top connects ``axi_stall_o`` to
+  ``idn_regfile.axi_stall_i`` (``REG_AXI_STALL``, ``ERR_AXI_STALL``). Since the bridge
+  queues up to 4 AR and 4 AW (8 W beats) in its FIFOs, a host that withholds a ready is seen
+  here once those are full; the transactions queued in the bridge are timed by the response
+  time-out, which starts at the handshake with the bridge. A W beat withheld past the bound
+  normally also ends its burst's job by the response time-out (its AW was accepted).
+* ID waits. A burst that waits while none of the IDs it may take is free (every ID held,
+  for instance by transfers whose late responses never came) is bounded too. Waiters: in
+  the read engine the walker's burst; in the write engine a dword-0 burst, the head of the
+  completion job queue, and the walker's B2H burst (a data ID: fewer than
+  ``axi_max_writes - DMA_CPL_IDS`` held by B2H bursts). A wait for the AR or AW register,
+  for W queue room or behind a completion is not an ID wait. A waiter past the bound ends
+  its job as a time-out does (``idn_dma_jobs`` takes it in a cycle with no burst end and no
+  response time-out, lowest waiter first): an H2B, B2H or CPL_WR job enters its done FIFO
+  with ``timeout`` set and ``resp`` at least SLVERR, its outstanding IDs are quarantined and
+  its bursts not yet issued are taken from the walker without an address; a descriptor
+  fetch marks its descriptors from the waiting burst's first to the fetch's last as timed
+  out in the reorder buffer (they leave as a timed-out fetch, which the front end drops);
+  a completion job leaves the completion job queue (or a dword-0 burst its FIFO) without an
+  address and its response reports the failed completion write, which the completion
+  writer writes again once and then freezes the ring. Each such end pulses
+  ``AXI_STALL_RID`` (read engine) or ``AXI_STALL_WID`` (write engine), registered in
+  ``idn_dma``; ``axi_timeout_o`` is not pulsed for it.
+
+So a host that never answers, or never accepts, holds only the transfers it holds: every
+other job ends, and the commands complete ``ST_AXI_TIMEOUT`` and return their resources.
+What is not bounded: an address or W valid that the host never accepts stays valid (the
+engine's channel then stays blocked, reported once), and an ID whose late response never
+comes stays reserved until reset.
+
+Shared job cell (``idn_dma_jobs``)
+----------------------------------
+
+The read and write engines use one parameterized cell for what they had written out
+twice: the ID allocator, the per-ID job index (and whether the ID's burst has a job: a
+descriptor burst has none), the response timers, the job table (entries of kind 0, then of
+kind 1: H2B only in the read engine, B2H then CPL_WR in the write engine; per entry the
+outstanding count, the all-issued flag, the worst response, the time-out bit, a flag bit
+for the buffer ECC of B2H jobs and the job's info, a type parameter), the ID-wait timers
+and one done FIFO per kind. The cell decides each job end: by the last response of the
+job's last outstanding burst (or with ``end_i``, the error on a narrow completion's first
+burst), by a response time-out, or by a wait end, one per cycle in that priority, and
+quarantines the ended job's outstanding IDs. The engines keep their own destination
+context (read engine) and completion path (write engine).
 
 Bandwidth
 ---------
@@ -511,6 +587,14 @@ register and the context write; the R path from the register slice through the 3
 context multiplexer to the buffer port and to the job-table decrement; the LOCATE
 comparison and the 42-bit LOAD add each have their own cycle.
 
+The bounded waits add, in ``idn_dma_jobs``, the wait end behind the time-out take (the
+lowest expired waiter, gated by the time-out take and the burst's job end) and a 2-to-1
+multiplexer on the killed job ahead of the quarantine compare; in the read engine a 2-to-1
+multiplexer on the reorder buffer's time-out range; in the write engine the completion
+queue pop on a wait end. The ready-wait reports and the ID-wait pulses are registered in
+``idn_dma``. Not synthesized on this tree ("Runs of the stall bounds and the shared job
+cell").
+
 Assertions
 ----------
 
@@ -528,7 +612,15 @@ job entry of the job's own kind; B2H bursts within their IDs; a dword-0 beat onl
 every B of its entry's other beats; a wide completion one beat with exactly its 16 byte
 strobes, a narrow one full beats; W never ahead of its AW;
 reorder entries written once and within their size; walker bursts inside the page and the
-segment list; the two engines leave each other's channels zero.
+segment list; the two engines leave each other's channels zero. For the bounded waits and
+the shared cell: wait counters within their expiry and one pulse per wait; at most one wait
+end per cycle, only while its waiter waits, for a live job; a job ends once (never by its
+bursts and by a kill in one cycle) and a killed job is live and not yet timed out; an
+issue only with a free ID and for a live job not all issued; the job count never
+underflows; done FIFOs within their kind's depth, their jobs busy and of their kind;
+the flag bit only of a busy job; the completion job queue and the dword-0 FIFO taken
+(loaded or dropped) once and only while valid; one load source of the AW register per
+cycle and the W queue push with room; an AR or AW load only with the register free.
 
 What was run
 ------------
@@ -607,22 +699,74 @@ Runs on this tree (assertions on, Verilator 5.052, coverage off):
   completion bursts took the AW register in a cycle in which a B2H burst of the job being
   walked was offered and waiting; it passed, as did cpl_whole.
 
+Runs of the stall bounds and the shared job cell
+------------------------------------------------
+
+Runs on this tree (assertions on, Verilator 5.052, coverage off):
+
+* ``make lint`` (Verilator ``-Wall`` and slang in both configurations, the bench, the
+  synthesis wrappers, the cells, ``verible-verilog-format --verify``, the C driver),
+  ``make elab-boot-top elab-datacenter-top`` (Yosys ``read_slang``, ``check -assert``): no
+  warning, no error, no problem found by ``check``.
+* ``make test-top-boot``: 136 of 138 runs pass; the other two are the known failures
+  cache_program and faults_rb_stuck_high of ``dv/known_failures.txt`` (their listed
+  signatures); 14 boot figures met or printed. Run three times on successive versions of
+  this change, the last on the committed RTL before the ready-wait channels of ``idn_dma``
+  were named (no logic change).
+* Datacenter top-level tests, seed 1, on the committed RTL: smoke, axi_timeout,
+  faults_axi_no_response_read, axi_error, cpl_wr_deadlock, fig_axi_writes,
+  fig_read_2plane, fig_program_2plane: 8 of 8 pass. ``axi_writes_outstanding_peak`` 16
+  (average 15.56), ``read_2plane_cache_bytes_per_cycle`` 26.56 (26.08 first post to last
+  completion), ``program_2plane_bytes_per_cycle`` 25.84 (25.57 completed, 24.12 first
+  post to last completion) and ``axi_reads_outstanding_peak`` 32, as in the README. The
+  other datacenter tests and seeds were not run.
+* Throwaway probe test in boot (not committed; ``REG_TIMEOUT_AXI`` = 256, seed 1; on the
+  RTL before the dword-0 head became one struct port and the ready-wait channels were
+  named, no logic change), reading ``REG_AXI_STALL`` and ``REG_ERR_CAUSE``: (A) eight host reads of two programs never
+  answered, so every read ID is held: a read posted after them set ``AXI_STALL_RID`` and
+  ``ERR_AXI_STALL``, its descriptor fetch ended by its ID wait and was dropped
+  (``ERR_DESC_AXI``); (B) four host writes never answered, so every write ID is held: a
+  read posted after them set ``AXI_STALL_WID``; (C) WREADY withheld 20,000 cycles during a
+  read: ``AXI_STALL_W`` set, the read's writes ended by the response time-out; (D) AWREADY
+  withheld at the host during two reads: ``AXI_STALL_AW`` was not set, since with 4 write
+  IDs and a 4-entry AW FIFO in the bridge no AW waits at the DMA (the writes ended by the
+  response time-out and the ID waits, ``AXI_STALL_WID``); (E) ARREADY withheld with four
+  descriptor fetches: not set either (four ARs fit the bridge FIFO; no H2B read was
+  issued). No assertion fired in any phase. Not reached: ``AXI_STALL_AR`` and
+  ``AXI_STALL_AW`` (no committed or throwaway run withheld a ready long enough with more
+  transactions than the bridge FIFO holds), a wait end in the same cycle as a burst end or
+  a response time-out, a dword-0 burst ended by its ID wait, a B2H job ended by its ID wait
+  with bursts of it outstanding. The commands of phases A to D whose completions could no
+  longer be written (the ring frozen) were reported by the bench as never completed, as
+  the probe expected.
+* ``make synth-unit-dma`` was not run on this tree (it waited for a slot of the machine's
+  large-build limit until the end of the working time): the timing of the bounded waits
+  and of the shared cell is not measured.
+
 Not built or not done
 ---------------------
 
-* No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst); no formal proof; no synthesis or timing run of this unit.
-* No committed test reaches the AXI response time-out or the quarantine: the committed
-  tests keep ``REG_TIMEOUT_AXI`` at its reset value; the time-out was checked by the
-  throwaway probes of "Runs of the time-out and the completion path" only. No test holds a
+* No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst);
+  no formal proof; no synthesis or timing run of this tree (the last one is that of
+  "Timing").
+* The committed tests axi_timeout and faults_axi_no_response_read reach the response
+  time-out and the quarantine; no committed test reaches a ready-wait or ID-wait bound
+  (the throwaway probe above did, in boot only). No test holds a
   B2H burst in the AW stage for a data ID while a completion passes it; that path rests on
   the argument above and the committed tests that run completions beside held responses.
-* The waits for AWREADY, ARREADY and WREADY are not timed (the contract times from the
-  address handshake to the response): a host that stops accepting W beats stops the write
-  engine, and a timed-out burst's remaining (strobe-less) beats still need the W channel.
-* An ID whose late response never comes stays reserved; with all of an engine's IDs so
-  held the engine issues nothing more.
-* The job tables, done FIFOs and now the time-out glue (quarantine mask, job end, walk
-  drop) are written out in both engines, not one shared cell.
+* The waits for ARREADY, AWREADY and WREADY are timed and reported, not ended: a host that
+  never accepts an address or a W beat keeps that channel of the engine blocked (reported
+  once per wait), and a timed-out burst's remaining (strobe-less) beats still need the W
+  channel. They are timed at the DMA's side of ``idn_axi_cdc``: a host-side stall shows
+  only once the bridge FIFO of the channel is full (4 AR or AW, 8 W beats); in boot, with
+  4 write IDs, an AW can never wait at the DMA behind a full AW FIFO.
+* An ID whose late response never comes stays reserved until reset; with all of an
+  engine's IDs so held every later job of that engine ends as timed out after its ID wait
+  (descriptor fetches dropped, completion writes failing and the ring frozen), so the
+  engine completes nothing more, but holds no command for good.
+* The destination context of the read engine and the completion path of the write engine
+  are each in their engine only; the per-beat job-response update of the read engine and
+  the per-B update of the write engine are the same cell input.
 * No committed test holds write responses long enough to fill the job entries, and no
   committed test checks that a completion's dword 0 follows the B of its other beats (an
   assertion and a throwaway probe do); the absence of a cycle of waits is argued, not
