@@ -722,8 +722,8 @@ Runs on this tree (assertions on, Verilator 5.052, coverage off):
   other datacenter tests and seeds were not run.
 * Throwaway probe test in boot (not committed; ``REG_TIMEOUT_AXI`` = 256, seed 1; on the
   RTL before the dword-0 head became one struct port and the ready-wait channels were
-  named, no logic change), reading ``REG_AXI_STALL`` and ``REG_ERR_CAUSE``: (A) eight host reads of two programs never
-  answered, so every read ID is held: a read posted after them set ``AXI_STALL_RID`` and
+  named, no logic change), reading ``REG_AXI_STALL`` and ``REG_ERR_CAUSE``: (A) eight
+  host reads of two programs never answered, so every read ID is held: a read posted after them set ``AXI_STALL_RID`` and
   ``ERR_AXI_STALL``, its descriptor fetch ended by its ID wait and was dropped
   (``ERR_DESC_AXI``); (B) four host writes never answered, so every write ID is held: a
   read posted after them set ``AXI_STALL_WID``; (C) WREADY withheld 20,000 cycles during a
