@@ -592,8 +592,13 @@ lowest expired waiter, gated by the time-out take and the burst's job end) and a
 multiplexer on the killed job ahead of the quarantine compare; in the read engine a 2-to-1
 multiplexer on the reorder buffer's time-out range; in the write engine the completion
 queue pop on a wait end. The ready-wait reports and the ID-wait pulses are registered in
-``idn_dma``. Not synthesized on this tree ("Runs of the stall bounds and the shared job
-cell").
+``idn_dma``. ``make synth-unit-dma`` on this tree (datacenter, synthesis and OpenSTA
+only): WC setup slack core clock +472.3 ps (the input-to-output path ``wr_req_i`` ->
+``wr_req_ready_o``), host clock +752.7 ps; worst core register-to-register path +714.5 ps
+(``u_rd/u_jobs/u_tmo/u_timers/cnt_q`` -> ``u_rd/u_rob/tmo_q``, the time-out take through
+the reorder buffer's time-out range; +1,000.9 ps before); BC hold core clock -21.9 ps on
+the path doc/synthesis.rst lists (R slice -> reorder RAM macro), host clock +10.8 ps, so
+the run ends FAIL as before, on that hold path only.
 
 Assertions
 ----------
@@ -739,16 +744,14 @@ Runs on this tree (assertions on, Verilator 5.052, coverage off):
   with bursts of it outstanding. The commands of phases A to D whose completions could no
   longer be written (the ring frozen) were reported by the bench as never completed, as
   the probe expected.
-* ``make synth-unit-dma`` was not run on this tree (it waited for a slot of the machine's
-  large-build limit until the end of the working time): the timing of the bounded waits
-  and of the shared cell is not measured.
+* ``make synth-unit-dma`` on the committed RTL: no negative setup slack in either corner;
+  the one negative slack is the listed BC hold path (figures in "Timing").
 
 Not built or not done
 ---------------------
 
 * No unit-level committed test (the DMA runs in every top-level test, doc/test_plan.rst);
-  no formal proof; no synthesis or timing run of this tree (the last one is that of
-  "Timing").
+  no formal proof; synthesis and OpenSTA only, no layout.
 * The committed tests axi_timeout and faults_axi_no_response_read reach the response
   time-out and the quarantine; no committed test reaches a ready-wait or ID-wait bound
   (the throwaway probe above did, in boot only). No test holds a
