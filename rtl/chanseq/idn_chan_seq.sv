@@ -15,7 +15,9 @@
 // the bus sends nothing meanwhile and the bus phases in progress end, their ops dropped by
 // the adapter), and every die context ends its operation in progress and issues FFh once
 // the flush is done (see idn_seq_die_ctx). A die whose recovery reset fails is offline
-// (die_offline_o, level) until a die_online_i pulse resets it and it is ready.
+// (die_offline_o, level) until a die_online_i pulse resets it and it is ready. A die whose
+// R/B disagrees with its status register pulses rb_fault_o[d] and is waited on by polling.
+// The die time-outs count ticks of one prescaler (every 2^TMO_TICK_LOG2 cycles).
 module idn_chan_seq #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           CHANNEL     = 0,
@@ -60,6 +62,8 @@ module idn_chan_seq #(
     // Dies offline (level, bit per die of the channel); bring a die back (pulse per die)
     output logic                   [        CFG.dies_per_channel-1:0] die_offline_o,
     input  logic                   [        CFG.dies_per_channel-1:0] die_online_i,
+    // R/B fault (pulse per die of the channel): the die's R/B disagreed with its status
+    output logic                   [        CFG.dies_per_channel-1:0] rb_fault_o,
     // Adapter flush of a channel reset (level until flush_done_i)
     output logic                                                      flush_o,
     input  logic                                                      flush_done_i
@@ -158,6 +162,23 @@ module idn_chan_seq #(
     end
   end
 
+  // Time-out prescaler: one tick every 2^TMO_TICK_LOG2 cycles for every die context's
+  // time-out counters (registered, so the tick's fan-out starts at a flop).
+  localparam int unsigned TICK_LOG2 = idn_seq_pkg::TMO_TICK_LOG2;
+
+  logic [TICK_LOG2-1:0] tick_cnt_q;
+  logic                 tmo_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_cnt_q <= '0;
+      tmo_tick_q <= 1'b0;
+    end else begin
+      tick_cnt_q <= tick_cnt_q + 1'b1;
+      tmo_tick_q <= (tick_cnt_q == '1);
+    end
+  end
+
   for (genvar d = 0; d < DIES; d++) begin : gen_die
     idn_seq_die_ctx #(
         .CFG        (CFG),
@@ -186,6 +207,8 @@ module idn_chan_seq #(
         .evt_timeout_i     (evt_timeout[d]),
         .evt_tag_i         (pevt_i.tag),
         .rb_i              (rb_n_i[d]),
+        .rb_fault_o        (rb_fault_o[d]),
+        .tmo_tick_i        (tmo_tick_q),
         .alloc_req_o       (ctx_alloc_req[d]),
         .alloc_two_o       (ctx_alloc_two[d]),
         .alloc_gnt_i       (ctx_alloc_gnt[d]),
@@ -429,6 +452,8 @@ module idn_chan_seq #(
   assert property (@(posedge clk_i) alloc_gnt_i |-> alloc_req_o);
   assert_bus_grant_onehot :
   assert property (@(posedge clk_i) $onehot0(bus_gnt));
+  assert_tick_every_prescaler_period :
+  assert property (@(posedge clk_i) tmo_tick_q |-> (tick_cnt_q == '0));
   assert_die_width_covers_channel :
   assert property (@(posedge clk_i) DIE_BITS >= LDIE_BITS);
 `endif

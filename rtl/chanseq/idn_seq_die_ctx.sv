@@ -8,7 +8,8 @@
 // t_rst, a bounded ready poll). In a channel reset (PEV_TIMEOUT from the adapter, a bus
 // fault) the die's operation in progress ends at its next point off the bus and the die
 // gets FFh the same way. A die whose recovery reset fails is offline: its ops end
-// NST_OFFLINE at once, with no bus cycle, until online_i resets it and it is ready.
+// NST_OFFLINE at once, with no bus cycle, until online_i resets it and it is ready. R/B
+// that disagrees with the status pulses rb_fault_o; the wait goes on by polling.
 // Latency: a job starts the cycle after its cause (op taken, ready, frames granted); the
 // phase engine offers its first op the cycle after; status results come from PEV_STATUS.
 // Handshakes: op_valid_i/op_ready_o (ready when the die can take the op), bus_req_o with
@@ -48,8 +49,11 @@ module idn_seq_die_ctx #(
     input  logic                                                      evt_dout_end_i,
     input  logic                                                      evt_timeout_i,
     input  logic                   [  idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
-    // Synchronized R/B of this die (1: ready)
+    // Synchronized R/B of this die (1: ready); R/B disagreed with the status (pulse)
     input  logic                                                      rb_i,
+    output logic                                                      rb_fault_o,
+    // Time-out prescaler tick of the channel
+    input  logic                                                      tmo_tick_i,
     // Frame allocation (reads)
     output logic                                                      alloc_req_o,
     output logic                                                      alloc_two_o,
@@ -310,6 +314,10 @@ module idn_seq_die_ctx #(
   logic    ph_bus_req;
   phy_op_t ph_pop;
   logic    suspend_now;
+  logic    rb_use;  // R/B is wired and trusted for this die
+  logic    susp_held;  // the suspend's byte shows the die suspended already (RDY, not ARDY)
+
+  assign susp_held = susp_done && susp_suspended && susp_sr[SR_RDY];
 
   // Suspend limits and the suspend phase (idn_seq_die_susp).
   idn_seq_die_susp #(
@@ -322,6 +330,7 @@ module idn_seq_die_ctx #(
       .rst_ni            (rst_ni),
       .regs_i            (regs_i),
       .rb_i              (rb_i),
+      .rb_use_i          (rb_use),
       .op_start_i        (state == ST_START),
       .pe_wait_i         (pe_wait),
       .pre_valid_i       (pre_valid),
@@ -365,6 +374,9 @@ module idn_seq_die_ctx #(
       }),
       .pre_i(cur_pre),
       .need_sr_i(poll_need_sr),
+      .start_rdy_i(susp_held),
+      .start_sr_i(susp_sr),
+      .tick_i(tmo_tick_i),
       .leave_i(poll_leave),
       .flush_i(poll_flush),
       .abort_i(abort),
@@ -376,6 +388,8 @@ module idn_seq_die_ctx #(
       .busy_seen_o(poll_busy_seen),
       .pf_o(poll_pf),
       .pfc_o(poll_pfc),
+      .rb_fault_o(rb_fault_o),
+      .rb_use_o(rb_use),
       .bus_req_o(poll_bus_req),
       .pop_fire_i(pop_fire_i && poll_bus_req),
       .pop_o(poll_pop),

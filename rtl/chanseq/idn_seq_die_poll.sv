@@ -1,23 +1,22 @@
-// idn_seq_die_poll: busy wait of one die: status polling, R/B and the operation time-out.
-// Started when a confirm phase (30h, 10h, D0h, FFh, suspend, resume, set features) has been
+// idn_seq_die_poll: busy wait of one die: status polling, R/B, its cross-check with the
+// status register, and the operation time-out. Started when a confirm phase has been
 // accepted, it polls status (70h, t_whr, status byte, t_rhw, CE_OFF) every poll_interval
-// cycles until SR_RDY (the first poll a wait after the confirm: t_rst after FFh,
-// t_rcbsy after a cache read command, t_cbsy after a cache program confirm). Started with
-// bp_i BP_CEND (the end of a cache program chain) it waits for SR_ARDY, by polling only: R/B
-// shows the cache register, not the array. Where R/B is wired (rb_wired of the
-// channel, or poll_rb), R/B low or a not-ready status proves that the confirm ran in the
-// adapter; then it waits for R/B high instead of polling, and reads the status once more
-// when the caller needs SR_FAIL. R/B high alone proves nothing (the adapter may not have run
-// the confirm yet), so a die busy too briefly to be seen low is found by the first poll.
-// Two time-out counters: one for the die's operation, one for a preempting read; the
-// operation's count holds while the read runs. Every wait is bounded by the running count
-// (ready, R/B, the status byte of a poll); a byte that comes after its poll timed out is
-// dropped. Started with enh_i, it reads the status of each plane of a two-plane program or
-// erase with 78h and the plane's row (read status enhanced) instead, and reports the FAIL
-// and FAILC bits of each plane with ready_o.
+// cycles until SR_RDY (first poll: t_rst after FFh, t_rcbsy / t_cbsy after a cache
+// command); with bp_i BP_CEND it waits for SR_ARDY by polling only. Where R/B is wired and
+// trusted (rb_wired or poll_rb, the die's rb_fault bit clear), R/B low or a not-ready poll
+// proves the confirm ran; then it waits for R/B high, reading the status once more when
+// SR_FAIL is needed. The first poll is the status read of a die whose R/B showed ready at
+// its first sample; a busy answer while R/B never showed busy (or after R/B high) is an R/B
+// fault, and so is a ready answer to the status read made, while R/B still shows busy,
+// before a time-out ends a wait on R/B: rb_fault_o pulses and the wait goes on by polling.
+// Two time-out counters (the operation, a preempting read) count ticks of the channel's
+// prescaler (tick_i, idn_seq_pkg::TMO_TICK_LOG2); the operation's holds while the read
+// runs. A byte that comes after its poll timed out is dropped. With enh_i it reads each
+// plane's status with 78h and reports FAIL and FAILC per plane with ready_o. With
+// start_rdy_i the byte already read (start_sr_i) is the result: ready_o the cycle after.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
-// Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o one-cycle
-// results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
+// Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o, rb_fault_o
+// one-cycle results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
 module idn_seq_die_poll #(
     parameter idn_cfg_pkg::idn_cfg_t CFG      = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           CHANNEL  = 0,
@@ -37,6 +36,9 @@ module idn_seq_die_poll #(
     input logic [1:0][23:0] row_i,  // row address of each plane, for 78h
     input logic pre_i,  // the wait belongs to the preempting read
     input logic need_sr_i,  // a final status byte is needed (SR_FAIL)
+    input logic start_rdy_i,  // with start_i: start_sr_i, already read, shows ready
+    input logic [7:0] start_sr_i,
+    input logic tick_i,  // time-out prescaler tick of the channel
     input logic leave_i,  // stop waiting (suspend); with can_leave_o
     input logic flush_i,  // channel reset: abandon the wait; with can_abandon_o
     input logic abort_i,  // channel flush: a poll phase on the bus or its byte is dropped
@@ -49,6 +51,9 @@ module idn_seq_die_poll #(
     output logic busy_seen_o,  // the die is first seen busy in this wait (the confirm ran)
     output logic [1:0] pf_o,  // with ready_o after enh_i: FAIL of plane 0, plane 1
     output logic [1:0] pfc_o,  // with ready_o after enh_i: FAILC of plane 0, plane 1
+    // R/B cross-check: R/B disagreed with the status (pulse); R/B is trusted (level)
+    output logic rb_fault_o,
+    output logic rb_use_o,
     // Bus
     output logic bus_req_o,
     input logic pop_fire_i,
@@ -62,8 +67,16 @@ module idn_seq_die_poll #(
   import idn_enc_pkg::*;
 
   localparam int unsigned WAIT_BITS = 16;
-  localparam int unsigned TMO_BITS = 32;
+  localparam int unsigned TICK_LOG2 = idn_seq_pkg::TMO_TICK_LOG2;
+  localparam int unsigned TICK_BITS = idn_seq_pkg::TMO_TICK_BITS;
+  localparam int unsigned EXTRA_BITS = idn_seq_pkg::TMO_EXTRA_BITS;
+  localparam int unsigned TMO_BITS = idn_seq_pkg::TMO_REG_BITS;
   localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
+  localparam int unsigned GDIE = CHANNEL * CFG.dies_per_channel + LDIE;
+  // Extra ticks after the whole ticks of a time-out: the first tick may come one cycle
+  // after the load, and a remainder rounds up.
+  localparam logic [EXTRA_BITS-1:0] EXTRA_EVEN = EXTRA_BITS'(1);
+  localparam logic [EXTRA_BITS-1:0] EXTRA_REM = EXTRA_BITS'(2);
   // After a not-ready status in R/B mode, R/B is trusted after this many cycles (the
   // two-flop synchronizer and the event path are shorter).
   localparam logic [WAIT_BITS-1:0] RB_GUARD = WAIT_BITS'(4);
@@ -76,6 +89,12 @@ module idn_seq_die_poll #(
   end
   if ($bits(phy_op_t) <= 1) begin : gen_type_check
     $error("idn_seq_die_poll: phy_op_t must be overridden");
+  end
+  if (LDIE >= CFG.dies_per_channel || GDIE >= $bits(regs_i.rb_fault)) begin : gen_die_check
+    $error("idn_seq_die_poll: LDIE out of range");
+  end
+  if (TICK_LOG2 == 0 || TICK_LOG2 >= TMO_BITS) begin : gen_tick_check
+    $error("idn_seq_die_poll: TMO_TICK_LOG2 out of range");
   end
 
   typedef enum logic [3:0] {
@@ -90,40 +109,64 @@ module idn_seq_die_poll #(
     PL_RESULT  // status byte back from the adapter
   } poll_e;
 
-  poll_e                 state_q;
-  poll_e                 state_d;
-  logic  [WAIT_BITS-1:0] wait_q;
-  logic  [WAIT_BITS-1:0] wait_d;
-  logic                  rb_armed_q;  // a not-ready status proved the confirm executed
-  logic                  rb_armed_d;
-  logic                  stat_pend_q;
-  logic                  stat_owed_q;  // a status byte of a timed-out poll is still to come
-  logic                  stat_drop;
-  logic  [          7:0] stat_byte_q;
-  logic  [ TMO_BITS-1:0] tmo_main_q;
-  logic  [ TMO_BITS-1:0] tmo_pre_q;
-  logic                  tmo_expired;
-  logic                  stat_take;
-  logic                  rb_wait;
-  logic                  rb_mode;  // completion by R/B on this channel
-  logic                  enh_q;  // per-plane status reads with 78h
-  logic                  enh_d;
-  logic                  enh_p_q;  // plane of the 78h read
-  logic                  enh_p_d;
-  logic                  pf0_q;  // FAIL of plane 0 from its 78h read
-  logic                  pfc0_q;  // FAILC of plane 0 from its 78h read
-  logic                  ardy_q;  // ready is SR_ARDY (the array), not SR_RDY
-  logic                  ardy_d;
-  logic                  rdy_bit;  // the ready bit of the status byte for this wait
-  logic  [          1:0] ra_q;  // row address cycle of 78h
-  logic  [          1:0] ra_d;
+  poll_e                  state_q;
+  poll_e                  state_d;
+  logic  [ WAIT_BITS-1:0] wait_q;
+  logic  [ WAIT_BITS-1:0] wait_d;
+  logic                   rb_armed_q;  // a not-ready status proved the confirm executed
+  logic                   rb_armed_d;
+  logic                   stat_pend_q;
+  logic                   stat_owed_q;  // a status byte of a timed-out poll is still to come
+  logic                   stat_drop;
+  logic  [           7:0] stat_byte_q;
+  // Time-out counts in ticks: whole ticks, then the extra ticks (counted first).
+  logic  [ TICK_BITS-1:0] tmo_main_q;
+  logic  [EXTRA_BITS-1:0] tmo_main_x_q;
+  logic  [ TICK_BITS-1:0] tmo_pre_q;
+  logic  [EXTRA_BITS-1:0] tmo_pre_x_q;
+  logic                   tmo_expired;
+  logic                   tmo_count;  // the running count takes a tick
+  logic  [ TICK_BITS-1:0] tmo_run;  // the running count
+  logic  [EXTRA_BITS-1:0] tmo_run_x;
+  logic  [ TICK_BITS-1:0] tmo_run_d;
+  logic  [EXTRA_BITS-1:0] tmo_run_x_d;
+  logic                   tmo_reload;  // the status read before a time-out: timeout_misc
+  logic  [  TMO_BITS-1:0] tmo_load_val;
+  logic  [ TICK_BITS-1:0] tmo_load_ticks;
+  logic  [EXTRA_BITS-1:0] tmo_load_x;
+  // R/B cross-check.
+  logic                   rb_use;  // R/B wired for the channel and trusted for this die
+  logic                   rb_bad_q;  // an R/B fault of this die, until the register shows it
+  logic                   rb_low_q;  // R/B seen low (busy) in this wait
+  logic                   rb_low_now;
+  logic                   rb_chk_q;  // this status read follows R/B high
+  logic                   rb_chk_d;
+  logic                   tmo_chk_q;  // this status read comes before a time-out on R/B
+  logic                   tmo_chk_d;
+  logic                   fault_high;  // status busy while R/B shows ready
+  logic                   fault_low;  // status ready while R/B shows busy at the time-out
+  logic                   rb_fault_q;
+  logic                   stat_take;
+  logic                   rb_wait;
+  logic                   rb_mode;  // completion by R/B on this channel
+  logic                   enh_q;  // per-plane status reads with 78h
+  logic                   enh_d;
+  logic                   enh_p_q;  // plane of the 78h read
+  logic                   enh_p_d;
+  logic                   pf0_q;  // FAIL of plane 0 from its 78h read
+  logic                   pfc0_q;  // FAILC of plane 0 from its 78h read
+  logic                   ardy_q;  // ready is SR_ARDY (the array), not SR_RDY
+  logic                   ardy_d;
+  logic                   rdy_bit;  // the ready bit of the status byte for this wait
+  logic  [           1:0] ra_q;  // row address cycle of 78h
+  logic  [           1:0] ra_d;
 
   // The time-out of the wait and the cycles from the confirm to the first poll: t_rst
   // after FFh, the cache busy times after a cache command, the poll interval otherwise. A
   // wait for the array (SR_ARDY) follows the last 15h of a cache program sequence.
-  logic  [ TMO_BITS-1:0] tmo_value;
-  logic  [WAIT_BITS-1:0] first_wait;
-  logic                  ardy_start;
+  logic  [  TMO_BITS-1:0] tmo_value;
+  logic  [ WAIT_BITS-1:0] first_wait;
+  logic                   ardy_start;
 
   assign ardy_start = (bp_i == idn_seq_pkg::BP_CEND);
 
@@ -145,20 +188,26 @@ module idn_seq_die_poll #(
     endcase
   end
 
-  assign tmo_expired   = pre_i ? (tmo_pre_q == '0) : (tmo_main_q == '0);
-  assign can_leave_o   = (state_q == PL_WAIT) && !tmo_expired;
+  assign tmo_run = pre_i ? tmo_pre_q : tmo_main_q;
+  assign tmo_run_x = pre_i ? tmo_pre_x_q : tmo_main_x_q;
+  assign tmo_expired = (tmo_run == '0) && (tmo_run_x == '0);
+  assign can_leave_o = (state_q == PL_WAIT) && !tmo_expired;
   // Off the bus: in the wait, or after the poll phase (its byte is then dropped).
   assign can_abandon_o = (state_q == PL_WAIT) || (state_q == PL_RESULT);
-  assign stat_take     = (state_q == PL_RESULT) && stat_pend_q;
-  assign stat_drop     = evt_status_valid_i && stat_owed_q;
-  assign rb_mode       = (regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) && !ardy_q;
-  assign rdy_bit       = ardy_q ? stat_byte_q[SR_ARDY] : stat_byte_q[SR_RDY];
-  assign busy_seen_o   = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
-  assign rb_wait       = rb_mode && rb_armed_q && (wait_q == '0);
-  assign sr_o          = stat_byte_q;
+  assign stat_take = (state_q == PL_RESULT) && stat_pend_q;
+  assign stat_drop = evt_status_valid_i && stat_owed_q;
+  assign rb_use        = (regs_i.poll_rb || regs_i.rb_wired[CHANNEL]) &&
+                         !regs_i.rb_fault[GDIE] && !rb_bad_q;
+  assign rb_mode = rb_use && !ardy_q;
+  assign rdy_bit = ardy_q ? stat_byte_q[SR_ARDY] : stat_byte_q[SR_RDY];
+  assign busy_seen_o = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
+  assign rb_wait = rb_mode && rb_armed_q && (wait_q == '0);
+  assign sr_o = stat_byte_q;
+  assign rb_use_o = rb_use;
 
   // Status byte latched until the poll result is taken; the byte of a timed-out poll is
-  // dropped when it comes (the adapter returns status bytes in poll order).
+  // dropped when it comes (the adapter returns status bytes in poll order). A wait started
+  // with a byte already read (a suspend that found the die suspended) takes that byte.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_pend_q <= 1'b0;
@@ -166,6 +215,9 @@ module idn_seq_die_poll #(
     end else if (evt_status_valid_i && !stat_drop) begin
       stat_pend_q <= 1'b1;
       stat_byte_q <= evt_status_i;
+    end else if (start_i && start_rdy_i) begin
+      stat_pend_q <= 1'b1;
+      stat_byte_q <= start_sr_i;
     end else if (stat_take) begin
       stat_pend_q <= 1'b0;
     end
@@ -181,31 +233,100 @@ module idn_seq_die_poll #(
     end
   end
 
-  // Time-out counters: the running wait counts down; the other holds.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmo_main_q <= '0;
-      tmo_pre_q  <= '0;
-    end else if (start_i && load_i) begin
-      if (pre_i) begin
-        tmo_pre_q <= tmo_value;
-      end else begin
-        tmo_main_q <= tmo_value;
-      end
-    end else if ((state_q != PL_IDLE) && !tmo_expired) begin
-      if (pre_i) begin
-        tmo_pre_q <= tmo_pre_q - 1'b1;
-      end else begin
-        tmo_main_q <= tmo_main_q - 1'b1;
-      end
+  // ---------------------------------------------------------------------------------------
+  // Time-out counters, in prescaler ticks. A load takes the register's whole ticks and one
+  // extra tick, two with a remainder, and a wait that goes on with a held count takes one
+  // more (no wait ends before its register's cycles of its own); the running wait counts
+  // the extra ticks first, then the whole ticks; the other holds.
+  // ---------------------------------------------------------------------------------------
+  assign tmo_reload = (state_q == PL_WAIT) && tmo_expired && rb_mode && rb_armed_q && !tmo_chk_q;
+  assign tmo_load_val = tmo_reload ? regs_i.timeout_misc : tmo_value;
+  assign tmo_load_ticks = tmo_load_val[TMO_BITS-1:TICK_LOG2];
+  assign tmo_load_x = (tmo_load_val[TICK_LOG2-1:0] != '0) ? EXTRA_REM : EXTRA_EVEN;
+  assign tmo_count = tick_i && (state_q != PL_IDLE) && !tmo_expired;
+
+  always_comb begin : timeout_count
+    tmo_run_d   = tmo_run;
+    tmo_run_x_d = tmo_run_x;
+    if ((start_i && load_i) || tmo_reload) begin
+      tmo_run_d   = tmo_load_ticks;
+      tmo_run_x_d = tmo_load_x;
+    end else if (start_i && (tmo_run_x != '1)) begin
+      // A held count goes on: one more tick, the next one may come at once.
+      tmo_run_x_d = tmo_run_x + 1'b1;
+    end else if (tmo_count && (tmo_run_x != '0)) begin
+      tmo_run_x_d = tmo_run_x - 1'b1;
+    end else if (tmo_count) begin
+      tmo_run_d = tmo_run - 1'b1;
     end
   end
 
-  // Next state. In PL_WAIT: time-out first, then leave (suspend), then R/B, then the poll.
-  always_comb begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmo_main_q   <= '0;
+      tmo_main_x_q <= '0;
+      tmo_pre_q    <= '0;
+      tmo_pre_x_q  <= '0;
+    end else if (pre_i) begin
+      tmo_pre_q   <= tmo_run_d;
+      tmo_pre_x_q <= tmo_run_x_d;
+    end else begin
+      tmo_main_q   <= tmo_run_d;
+      tmo_main_x_q <= tmo_run_x_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // R/B cross-check. A status byte that shows the die busy while R/B has not shown it busy
+  // in this wait, or that was read because R/B showed ready, means R/B stuck high; a ready
+  // byte read before a time-out while R/B still shows busy means R/B stuck low. Either is
+  // an R/B fault: the wait goes on by polling, and the die's R/B is not used again while
+  // its rb_fault bit is set (rb_bad_q covers the cycles until the register shows it).
+  // ---------------------------------------------------------------------------------------
+  assign rb_low_now = rb_low_q || !rb_i;
+  assign fault_high = stat_take && !enh_q && !rdy_bit && rb_mode && (rb_chk_q || !rb_low_now);
+  assign fault_low  = stat_take && !enh_q && rdy_bit && rb_mode && tmo_chk_q && !rb_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_low_q <= 1'b0;
+    end else if (start_i) begin
+      rb_low_q <= 1'b0;
+    end else if ((state_q != PL_IDLE) && !rb_i) begin
+      rb_low_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_bad_q <= 1'b0;
+    end else if (fault_high || fault_low) begin
+      rb_bad_q <= 1'b1;
+    end else if (regs_i.rb_fault[GDIE]) begin
+      rb_bad_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_fault_q <= 1'b0;
+    end else begin
+      rb_fault_q <= fault_high || fault_low;
+    end
+  end
+
+  assign rb_fault_o = rb_fault_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Next state. In PL_WAIT: time-out first (on R/B: the status read before it), then leave
+  // (suspend), then R/B, then the poll.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : next_state
     state_d    = state_q;
     wait_d     = wait_q;
     rb_armed_d = rb_armed_q;
+    rb_chk_d   = rb_chk_q;
+    tmo_chk_d  = tmo_chk_q;
     enh_d      = enh_q;
     enh_p_d    = enh_p_q;
     ra_d       = ra_q;
@@ -214,7 +335,13 @@ module idn_seq_die_poll #(
     timeout_o  = 1'b0;
     unique case (state_q)
       PL_IDLE: begin
-        if (start_i && enh_i) begin
+        rb_chk_d  = 1'b0;
+        tmo_chk_d = 1'b0;
+        if (start_i && start_rdy_i) begin
+          state_d = PL_RESULT;
+          enh_d   = 1'b0;
+          ardy_d  = 1'b0;
+        end else if (start_i && enh_i) begin
           state_d = PL_CMD;
           enh_d   = 1'b1;
           enh_p_d = 1'b0;
@@ -228,14 +355,21 @@ module idn_seq_die_poll #(
         end
       end
       PL_WAIT: begin
-        if (tmo_expired) begin
+        if (tmo_reload) begin
+          // A wait on R/B times out only when the status says busy too; that status read
+          // is bounded by timeout_misc.
+          state_d   = PL_CMD;
+          rb_chk_d  = 1'b0;
+          tmo_chk_d = 1'b1;
+        end else if (tmo_expired) begin
           state_d   = PL_IDLE;
           timeout_o = 1'b1;
         end else if (leave_i) begin
           state_d = PL_IDLE;
         end else if (rb_wait) begin
           if (rb_i && need_sr_i) begin
-            state_d = PL_CMD;
+            state_d  = PL_CMD;
+            rb_chk_d = 1'b1;
           end else if (rb_i) begin
             state_d = PL_IDLE;
             ready_o = 1'b1;
@@ -245,7 +379,8 @@ module idn_seq_die_poll #(
           rb_armed_d = 1'b1;
           wait_d     = RB_GUARD;
         end else if (wait_q == '0) begin
-          state_d = PL_CMD;
+          state_d  = PL_CMD;
+          rb_chk_d = 1'b0;
         end else begin
           wait_d = wait_q - 1'b1;
         end
@@ -281,11 +416,17 @@ module idn_seq_die_poll #(
         end else if (stat_pend_q && rdy_bit) begin
           state_d = PL_IDLE;
           ready_o = 1'b1;
-        end else if (stat_pend_q && tmo_expired) begin
-          // Not ready after the count ran out: the time-out is reported with this byte, so
-          // a channel reset that asks to abandon the wait in this cycle does not hide it.
+        end else if (stat_pend_q && (tmo_expired || tmo_chk_q)) begin
+          // Not ready after the count ran out (or at the status read before a time-out on
+          // R/B): the time-out is reported with this byte, so a channel reset that asks to
+          // abandon the wait in this cycle does not hide it.
           state_d   = PL_IDLE;
           timeout_o = 1'b1;
+        end else if (fault_high) begin
+          // R/B showed ready while the die is busy: poll from now on.
+          state_d    = PL_WAIT;
+          rb_armed_d = 1'b1;
+          wait_d     = regs_i.poll_interval;
         end else if (stat_pend_q) begin
           state_d    = PL_WAIT;
           rb_armed_d = 1'b1;
@@ -311,6 +452,8 @@ module idn_seq_die_poll #(
       state_q    <= PL_IDLE;
       wait_q     <= '0;
       rb_armed_q <= 1'b0;
+      rb_chk_q   <= 1'b0;
+      tmo_chk_q  <= 1'b0;
       enh_q      <= 1'b0;
       enh_p_q    <= 1'b0;
       ra_q       <= '0;
@@ -319,6 +462,8 @@ module idn_seq_die_poll #(
       state_q    <= state_d;
       wait_q     <= wait_d;
       rb_armed_q <= rb_armed_d;
+      rb_chk_q   <= rb_chk_d;
+      tmo_chk_q  <= tmo_chk_d;
       enh_q      <= enh_d;
       enh_p_q    <= enh_p_d;
       ra_q       <= ra_d;
@@ -404,6 +549,38 @@ module idn_seq_die_poll #(
     (bus_req_o && !pop_fire_i && !abort_i) |=> (bus_req_o && $stable(
       pop_o
   )));
+  assert_start_with_a_ready_byte_only :
+  assert property (@(posedge clk_i) start_rdy_i |-> (start_i && start_sr_i[SR_RDY] && !enh_i));
+  assert_ready_on_rb_only_while_trusted :
+  assert property (@(posedge clk_i) (ready_o && (state_q == PL_WAIT)) |-> rb_mode);
+  assert_wait_on_rb_times_out_after_a_status_read :
+  assert property (@(posedge clk_i)
+    (timeout_o && (state_q == PL_WAIT) && rb_mode && rb_armed_q) |-> tmo_chk_q);
+  assert_rb_fault_only_where_rb_is_used :
+  assert property (@(posedge clk_i) (fault_high || fault_low) |-> (rb_use && !enh_q));
+  assert_rb_fault_is_a_pulse :
+  assert property (@(posedge clk_i) rb_fault_o |=> !rb_fault_o);
+
+  // No wait times out before its register's cycles: the cycles each count has run (busy
+  // wait cycles, as the count runs) since its load, against the value loaded.
+  logic [  TMO_BITS:0] sim_cyc_q[2];
+  logic [TMO_BITS-1:0] sim_val_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_cyc_q <= '{default: '0};
+      sim_val_q <= '{default: '0};
+    end else if ((start_i && load_i) || tmo_reload) begin
+      sim_cyc_q[pre_i] <= '0;
+      sim_val_q[pre_i] <= tmo_load_val;
+    end else if ((state_q != PL_IDLE) && !sim_cyc_q[pre_i][TMO_BITS]) begin
+      sim_cyc_q[pre_i] <= sim_cyc_q[pre_i] + 1'b1;
+    end
+  end
+
+  assert_no_timeout_before_its_cycles :
+  assert property (@(posedge clk_i)
+    (timeout_o && tmo_expired) |-> (sim_cyc_q[pre_i] >= (TMO_BITS + 1)'(sim_val_q[pre_i])));
 `endif
 
 endmodule

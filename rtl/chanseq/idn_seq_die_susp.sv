@@ -1,7 +1,7 @@
 // idn_seq_die_susp: suspend of one die context: the limits that decide a suspend, and the
 // suspend phase with its status read. A suspend is due when a preempting read waits and
-// the die's program or erase is in its busy wait, still busy (where R/B is wired: R/B
-// low; otherwise the last poll said not ready), no cache program predecessor is pending,
+// the die's program or erase is in its busy wait, still busy (where R/B is wired and
+// trusted, rb_use_i: R/B low; otherwise the last poll said not ready), no cache program predecessor is pending,
 // the operation has been suspended fewer than suspend_max times, and it has run at least
 // resume_min cycles since its last resume (counted from the die seen busy after the resume).
 // The suspend phase (start_i) is one bus phase: OPC_SUSPEND, t_wb, 70h, t_whr, status byte,
@@ -26,8 +26,9 @@ module idn_seq_die_susp #(
     input logic rst_ni,
     // Registers
     input idn_enc_pkg::idn_regs_t regs_i,
-    // Synchronized R/B of the die (1: ready)
+    // Synchronized R/B of the die (1: ready); R/B is wired and trusted (no R/B fault)
     input logic rb_i,
+    input logic rb_use_i,
     // Operation flow
     input logic op_start_i,  // an op's first job starts
     input logic pe_wait_i,  // the main program or erase waits busy
@@ -86,7 +87,7 @@ module idn_seq_die_susp #(
   logic                   die_busy;
   logic                   taken;  // the die took a suspend
 
-  assign rb_mode = regs_i.poll_rb || regs_i.rb_wired[CHANNEL];
+  assign rb_mode = rb_use_i;
   assign die_busy = !rb_mode || !rb_i;
   assign suspend_o = pe_wait_i && pre_valid_i && susp_ok_i && die_busy && !prior_valid_i &&
                      (susp_cnt_q < regs_i.suspend_max) && (resume_wait_q == '0) &&

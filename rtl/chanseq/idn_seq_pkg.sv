@@ -67,6 +67,19 @@ package idn_seq_pkg;
   // POP_DIN of one ECC codeword carries len LEN_CODEWORD (codeword_bytes(t) follows), a
   // POP_FEAT carries the retry table entry plus one in feat_data (FEAT_DEFAULT: the default).
   localparam int unsigned OPC_IDX_BITS = 5;
+
+  // Die time-outs count ticks of one prescaler per channel (idn_chan_seq): a tick every
+  // 2^TMO_TICK_LOG2 core cycles. A time-out register of T cycles (32 bits) loads
+  // floor(T / 2^TMO_TICK_LOG2) whole ticks and extra ticks: two when T has a remainder,
+  // else one (the first tick after the load may come the next cycle), and one more each
+  // time a held count goes on (after a suspend), since the first tick after it may come
+  // the next cycle too. So a wait never times out before T cycles of its own, and an
+  // uninterrupted one before T + 2^(TMO_TICK_LOG2+1). The extra count holds the load's two
+  // and a resume for each of up to 15 suspends (suspend_max is four bits).
+  localparam int unsigned TMO_REG_BITS = 32;
+  localparam int unsigned TMO_TICK_LOG2 = 8;
+  localparam int unsigned TMO_TICK_BITS = TMO_REG_BITS - TMO_TICK_LOG2;
+  localparam int unsigned TMO_EXTRA_BITS = 5;
   localparam logic [15:0] LEN_CODEWORD = 16'd0;
   localparam logic [4:0] FEAT_DEFAULT = 5'd0;
 

@@ -168,12 +168,11 @@ module idn_top #(
   logic [          NUM_CH-1:0] phy_flush_timeout;
   // Dies whose R/B disagreed with their status register (a pulse per global die, from the
   // sequencers' rb_fault_o) and the DMA's AXI ready and ID waits past TIMEOUT_AXI
-  // (idn_dma.axi_stall_o, AXI_STALL bit order). Tied to zero until their producers drive
-  // them.
+  // (idn_dma.axi_stall_o, AXI_STALL bit order). The AXI stalls are tied to zero until
+  // their producer drives them.
   logic [   num_dies(CFG)-1:0] seq_rb_fault;
   logic [  AXI_STALL_BITS-1:0] dma_axi_stall;
 
-  assign seq_rb_fault  = '0;
   assign dma_axi_stall = '0;
 
   // A DMA transaction past its time-out is an error cause beside the front end's.
@@ -590,6 +589,7 @@ module idn_top #(
         .chan_rst_o      (chan_rst[c]),
         .die_offline_o   (die_offline[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
         .die_online_i    (die_online[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
+        .rb_fault_o      (seq_rb_fault[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
         .flush_o         (phy_flush),
         .flush_done_i    (phy_flush_done)
     );
