@@ -160,6 +160,27 @@ Die busy too long (R/B low or status not ready past the time-out)
   ``REG_ERR_CHAN`` is set (``chan_rst_o`` does not pulse). If the die is not ready after
   the FFh it is taken offline (below).
 
+R/B disagrees with the status register (R/B stuck high or stuck low)
+  Where R/B is wired (``regs.rb_wired`` of the channel, or ``poll_rb``) the sequencer
+  trusts R/B only where the status register agrees (doc/interfaces.rst, "R/B
+  cross-check"; doc/units/chan_seq.rst, "R/B cross-check"): it reads the status once when
+  R/B still shows ready at the first sample of a busy wait (when the first poll is due),
+  and once more before a time-out ends a wait on R/B. A busy status while R/B has not
+  shown the die busy (R/B stuck high), or a ready status while R/B still shows busy at the
+  time-out (R/B stuck low), is an R/B fault: the sequencer pulses ``rb_fault_o[d]``, which
+  sets the die's bit of ``REG_RB_FAULT`` (2C8h, write 1 to clear) and ``ERR_RB_FAULT``
+  (10) in ``REG_ERR_CAUSE`` and raises the error interrupt. The operation is then waited on
+  by status polling and completes with the status it reads: a read with R/B stuck high is
+  read only once its status shows ready (``ST_SUCCESS`` with its data, never
+  ``ST_UNCORRECTABLE`` for data read during tR), and a die with R/B stuck low that answers
+  ready completes with that status instead of ``ST_TIMEOUT`` (no die reset). A die with
+  R/B stuck low whose status is still busy at the check times out as in "Die busy too
+  long". While the die's bit of ``REG_RB_FAULT`` is set, all its busy waits use status
+  polling (and the suspend decision takes the die as busy; the status after the suspend
+  decides), so the die costs poll bus time but no wrong result; firmware clears the bit
+  once the R/B line is repaired. Resources: none beyond the operation's own, returned as
+  for any completion.
+
 No status byte (a status read whose byte does not arrive)
   The PHY adapter's receive wait is bounded by ``timeout_misc`` cycles without a byte
   (``idn_phy_guard``). The sequencer
@@ -374,7 +395,14 @@ not turn it into ``NST_FLUSHED``), dies taken offline when a recovery reset fail
 (``die_offline_o``, ``NST_OFFLINE`` without a bus cycle, a program's frames released by
 the sequencer, no FFh from a channel reset), and ``die_online_i`` resetting an offline
 die. A reset command (opcode RESET) that fails ends ``NST_RST_FAIL`` and does not take the
-die offline.
+die offline. The R/B cross-check (doc/interfaces.rst, "R/B cross-check"): the status read
+at the first sample and before a time-out of a wait on R/B, ``rb_fault_o`` per die into
+``REG_RB_FAULT`` and ``ERR_RB_FAULT`` through ``idn_top``, the operation completed by
+polling with the status it reads, and polling for every wait of a die while its
+``REG_RB_FAULT`` bit is set. The die time-outs count ticks of one prescaler per channel
+(256 cycles a tick), rounded up: a time-out ends more than its register's cycles and
+fewer than 512 cycles more after its wait began, up to 256 more for each suspend of a
+program or erase (doc/units/chan_seq.rst, "Time-outs").
 
 Built in the PHY adapter and the codec: sector numbers on the receive stream and on the
 jobs, ``CODEC_DISCARD`` jobs for closed sectors cut by a flush (a time-out stop ends such a

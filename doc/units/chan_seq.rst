@@ -69,9 +69,11 @@ Structure
   slots and the statuses.
 
 ``idn_seq_die_poll`` (in each die context)
-  The busy wait: status polling every ``poll_interval`` cycles, R/B, and the two time-out
-  counters (the die's operation, a preempting read). It emits the poll phase ops itself
-  while the operation flow waits in its busy state.
+  The busy wait: status polling every ``poll_interval`` cycles, R/B and its cross-check
+  with the status register (``rb_fault_o``, see R/B cross-check), and the two time-out
+  counters (the die's operation, a preempting read), which count the ticks of the
+  channel's prescaler (see Time-outs). It emits the poll phase ops itself while the
+  operation flow waits in its busy state.
 
 ``idn_seq_bus_arb``
   Grants the bus to one die for a whole bus phase (from its first op to its ``POP_CE_OFF``),
@@ -103,7 +105,10 @@ Channel glue (in ``idn_chan_seq``)
   (``PEV_TIMEOUT`` of any die) pulses ``chan_rst_o`` and reaches every die context; a die
   time-out stays in its context (see Time-outs). Offline dies: each context's offline level
   goes out on ``die_offline_o[d]``, ``die_online_i[d]`` goes to context ``d`` (see Dies
-  taken offline).
+  taken offline). R/B faults: context ``d``'s pulse goes out on ``rb_fault_o[d]`` (the top
+  connects it to bit ``c * dies_per_channel + d`` of ``idn_regfile.rb_fault_i``). The
+  time-out prescaler: one counter of ``idn_seq_pkg::TMO_TICK_LOG2`` bits and a registered
+  tick, shared by every die context of the channel.
 
 Intake
 ------
@@ -265,13 +270,56 @@ not come when the count runs out times out; the byte, if it comes later, is drop
 first status poll comes ``poll_interval`` cycles after the confirm phase (``t_rst`` after
 FFh), then every
 ``poll_interval`` cycles until ``SR_RDY``. Where R/B is wired (``rb_wired`` bit of the
-channel, or ``poll_rb``), completion is by R/B: R/B low, or a not-ready answer to a poll,
+channel, or ``poll_rb``) and trusted (no R/B fault of the die, see R/B cross-check),
+completion is by R/B: R/B low, or a not-ready answer to a poll,
 proves that the confirm command has run in the adapter (the adapter may still execute
 older ops of other dies when the phase is queued, so R/B high alone could show the old
 ready); from then on the context waits for R/B high (four guard cycles for the
 synchronizer) and, for program and erase, reads the status once more for SR_FAIL. A die
 that has not been seen busy by the time the first poll is due is polled, so a busy time
 too short to be seen on R/B still completes.
+
+R/B cross-check
+---------------
+
+R/B is trusted only where it agrees with the die's status register (doc/interfaces.rst,
+"R/B cross-check"). With R/B wired and trusted for the die (``rb_wired`` bit of the
+channel or ``poll_rb``, and the die's global bit of ``regs_i.rb_fault`` clear) the busy
+wait reads the status at two points, and compares:
+
+* At the first sample. R/B high before the first poll is due proves nothing (the confirm
+  may still wait in the adapter), so the first R/B sample that counts is the one taken
+  when the first poll is due (``poll_interval``, ``t_rcbsy`` or ``t_cbsy`` after the
+  confirm phase, so always after ``t_wb``). A die whose R/B has shown busy by then is
+  waited on by R/B and gets no status read; one whose R/B still shows ready gets the
+  first poll, the one status read. Ready: the busy time was too short to be seen on R/B
+  (a cache busy) and the wait ends, as before. Busy, while R/B has not shown the die busy
+  at any cycle of the wait up to that byte: R/B stuck high. The same holds for the status
+  read that follows R/B high for SR_FAIL (program, erase, suspend): busy there is R/B
+  stuck high too. An array operation lasts longer than R/B's synchronizer and the status
+  byte's return path, so a die busy at the status strobe has shown R/B low before its
+  byte comes back; an operation that ends in that window has shown R/B low as well.
+* Before a time-out. A wait on R/B (the die was seen busy, R/B is awaited high) whose
+  time-out count runs out reads the status once more, with its own bound of
+  ``timeout_misc`` (the count is loaded again for that read). Busy: the time-out stands
+  (the die is reset alone, see Time-outs). Ready while R/B still shows busy: R/B stuck
+  low; the wait ends ready with that byte (SR_FAIL of a program or erase included), so a
+  die that answered ready never ends ``NST_TIMEOUT``. A ready byte while R/B has just gone
+  high ends the wait without a fault. A busy wait by status polling alone times out as
+  before, without the extra read.
+
+A disagreement pulses ``rb_fault_o[d]`` (registered, one cycle), which sets the die's bit
+of ``REG_RB_FAULT`` and the error cause ``ERR_RB_FAULT``. The wait in progress goes on by
+status polling every ``poll_interval`` cycles and completes with the status it reads: a
+read whose R/B is stuck high is read only after a poll shows ``SR_RDY``, never while the
+die is in tR. While the die's bit of ``regs_i.rb_fault`` is set, each busy wait of the die
+is a polled one and the suspend decision takes the die as busy (as where R/B is not
+wired; the status after the suspend decides); the context keeps the fault itself until the
+register shows the bit, so no wait in between uses R/B. Writing 1 to the bit puts R/B back
+in use for the die's next busy wait. The cross-check costs no bus time where R/B works:
+no status read is added to a wait whose R/B shows busy at its first sample and ready
+before its time-out, and a cache busy shorter than the first sample ends at the first
+poll as it did before the check.
 
 Every time that separates two bus cycles of one die is a ``POP_WAIT`` inside the phase
 (t_feat too): the adapter may still be executing older ops of other dies when a phase is
@@ -289,7 +337,7 @@ Otherwise the read waits in the preempt slot and runs as a normal read after the
 or erase.
 
 The end of tPROG or tBERS can overtake the decision, so the die is asked again at the
-bus. Where R/B is wired, the first command of the suspend phase is decided in the cycle it
+bus. Where R/B is wired (and trusted), the first command of the suspend phase is decided in the cycle it
 is committed to the bus (accepted by the channel): ``OPC_SUSPEND`` while R/B is low, 70h
 when R/B shows the die ready (no suspend is sent for an operation that has ended; this is
 the one op whose payload, its opcode, may change while it waits for the bus). In the same
@@ -298,7 +346,10 @@ ended before the suspend took effect. Otherwise, after a suspend sent, the suspe
 wait (``timeout_misc``) follows, and the die is suspended only when the status that ends
 it (the ready poll, or where R/B is wired the status read after R/B high) shows the array
 idle with the operation unfinished: SR_RDY high, SR_ARDY low. Then the read, its dones and
-the resume follow. When that status shows SR_ARDY high, the program or erase ended in the
+the resume follow. When the status byte of the suspend phase itself already shows SR_RDY
+high and SR_ARDY low (the suspend latency was over when the byte was read), that byte is
+the suspend's ready: the poller takes it as its result the cycle after its start (no poll
+interval, no further status read), and the read starts at once. When that status shows SR_ARDY high, the program or erase ended in the
 suspend latency: as when the first byte shows it ended, the byte is its result (SR_FAIL,
 and for a two-plane operation the 78h reads per plane follow), the read stays in the
 preempt slot and runs as a normal read after the operation's dones, and no resume is sent.
@@ -321,6 +372,27 @@ NST_TIMEOUT for the main operation's tags and, when the preempting read is in pr
 (from its suspend phase on, the status byte of the suspend phase included), for the
 read's tags too (the reset ends the suspended program or erase), and for a cache
 sequence's predecessor.
+
+Time-out granularity. The time-out counters count ticks of one prescaler per channel in
+``idn_chan_seq``: a free-running counter of ``idn_seq_pkg::TMO_TICK_LOG2`` (8) bits whose
+wrap gives a registered tick every 256 core cycles, shared by every die context of the
+channel. Each context's two counters (the operation, a preempting read) hold
+``TMO_TICK_BITS`` (24) bits of whole ticks and ``TMO_EXTRA_BITS`` (5) bits of extra
+ticks instead of 32-bit cycle counts. A load of a time-out of ``T`` cycles (a 32-bit
+register, ``timeout_read``, ``timeout_prog``, ``timeout_erase`` or ``timeout_misc``)
+takes ``floor(T / 256)`` whole ticks and one extra tick, two when ``T`` is not a multiple
+of 256 (the count is rounded up, and the first tick after the load may come the next
+cycle); the count runs down one per tick while the wait runs, the extra ticks first. So a
+busy wait times out after more than ``T`` and fewer than ``T + 512`` of its own cycles:
+never earlier than its register says, at most 511 cycles (1.28 us at 400 MHz) later. A
+program or erase whose count was held while a preempting read ran takes one more extra
+tick when its wait goes on (the resume, or a suspend that was not taken), since its next
+tick may come at once: each suspend can make its time-out up to 256 cycles later, never
+earlier. The registers keep their meaning in core cycles (doc/registers.rst); a time-out
+below 256 cycles ends after one or two ticks, between 2 and 512 cycles. The wait's own
+intervals (``poll_interval``, ``t_rst``, ``t_rcbsy``, ``t_cbsy``, the R/B guard) stay
+exact cycle counts. An assertion in ``idn_seq_die_poll`` checks, in every simulation,
+that no count runs out before the cycles it was loaded with have passed in its wait.
 
 A busy wait past its time-out (tR, tPROG, tBERS, the suspend, tFEAT, the per-plane status
 reads, the FFh after a dropped program) resets that die alone. The context leaves the busy
@@ -534,8 +606,11 @@ Not built
   end of tR, a program's confirm) does not chain; it runs as a plain op once the
   predecessor has ended. An op marked ``cache_next`` whose continuation is not in the slot
   at its confirm gets 10h (the program's ``t_cbsy`` wait for a late continuation is gone).
-* The two time-out counters of each die context (operation, preempting read) are 32-bit
-  counters of their own; they do not share a prescaler yet.
+* The R/B cross-check reads the status at the first sample and before a time-out only
+  (the contract's two points). An R/B that goes high too early after it has shown the die
+  busy (a fault that starts in the middle of tR) ends a read's wait without a status read,
+  so that read's data out runs while the die may still be busy; a program's or erase's
+  status read after R/B high does catch it (R/B stuck high, polled from then on).
 * Get features and read ID are not used. ``t_ceh`` (CE high between two bus phases of one
   die) is not applied: the adapter plays the phases back to back.
 * The suspend decision reads R/B once more when the command is committed to the bus, but
@@ -557,7 +632,31 @@ Not built
 Tests run
 ---------
 
-On this version (RESET LUN after a die's own time-out, the retry default after every
+On this version (the R/B cross-check, the time-outs in prescaler ticks, the suspend's own
+status byte taken at once): ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` ran 138 runs:
+135 pass, among them die_timeout_local, die_offline, reset_lun, reset_traffic, the
+suspend, retry, random and random_full tests and every kind of the fault campaign (two
+rounds each) but one; ``faults_rb_stuck_high`` passes (it was a known failure: both reads
+and programs with R/B stuck high now complete with the status the polls read, nothing
+lost, duplicated, wrong or leaked); cache_program fails as listed in
+dv/known_failures.txt; ``faults_rb_stuck_low`` fails as listed there: the test expects
+ST_TIMEOUT, while the status read before the time-out finds the die ready, so the read
+completes SUCCESS with its data, the contract's outcome. A throwaway copy of the tree
+(boot, seed 1, not committed) that printed the cross-check's events showed in
+faults_rb_stuck_high two R/B faults at the first poll (byte 80h: busy while R/B never
+showed busy), in faults_rb_stuck_low two status reads before a time-out that each found
+the die ready (byte E0h) with R/B still low and reported the fault, and in
+die_timeout_local (4), suspend_timeout (8) and suspend (1) a status read before each time-out
+of a wait on R/B that found the die busy, so each of those time-outs stood; the
+assertion that no count runs out before its loaded cycles held in every run. No test
+reaches a suspend whose own status byte already shows the die suspended (suspend,
+suspend_race, suspend_latency, suspend_timeout and suspend_aging: none in that copy; the
+die model's suspend busy outlasts the suspend phase's status read), so the path that
+takes that byte at once ran in no test. ``make lint`` and ``make elab-boot-top
+elab-datacenter-top`` pass. The datacenter runs and the unit synthesis of this version
+are not recorded here.
+
+On the version before it (RESET LUN after a die's own time-out, the retry default after every
 recovery reset, suspend decided by the status after the suspend's busy; with the front
 end's re-issue of reads a channel reset cut): ``make -j2 JOBS=2 TOP_COVERAGE=
 test-top-boot`` ran 82 runs: 80 pass, among them die_timeout_local, die_offline,

@@ -260,7 +260,7 @@ block's AXI and PHY ports.
 | the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 25.78 | >= 24 | top-datacenter-fig_program_2plane |
 | `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` (writes: host-write saturation, every write ID counted; 15.56 on average over the steady window) | 32 / 16 | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_axi_writes |
 | `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
-| fault campaign, 44 kinds, two rounds each (boot) and one (datacenter) | no lost, duplicated, wrong or leaked item and no hang in any kind but `rb_stuck_high` (both configurations, known issues) | all | test-top-boot, test-top-datacenter |
+| fault campaign, 44 kinds, two rounds each (boot) and one (datacenter) | no lost, duplicated, wrong or leaked item and no hang in any kind but `rb_stuck_high` (both configurations, known issues); with the R/B cross-check (boot, `make test-top-boot` after it) `rb_stuck_high` is clean and `rb_stuck_low` reports the contract's SUCCESS where the test expects TIMEOUT (known issues) | all | test-top-boot, test-top-datacenter |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
 | proofs (FIFO, stream register, arbiters, credit counter, free list with two-frame grants, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 53 of 53 tasks; 13 of 13 SVA benches | all | formal, formal-sim |
 | unit synthesis, worst WC setup slack (front end and PHY adapter on this tree; the other units on earlier trees) | front end -222.8 ps, PHY adapter -27.8 ps; on earlier trees every other unit met but the XOR unit (-1,763.8 ps, not in the top) | >= 0 | synth-unit-frontend, synth-unit-phy_adapter, synth (doc/synthesis.rst) |
@@ -318,10 +318,11 @@ Tests that fail (listed in `dv/known_failures.txt`):
   frames being the read share, never borrowed). Program frames are returned per plane at
   the end of data-in, not sector by sector. On the die scheduler's change alone, before
   the per-die frame credits merged, both passed.
-- `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
-  polling, a read whose die's R/B is stuck high is read while the die is still busy (no
-  status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
-  flash; the faults and recovery chapter gives no outcome for this fault.
+- `top-boot-faults_rb_stuck_low`: the test expects `ST_TIMEOUT` for a read whose R/B is
+  stuck low, an expectation older than the R/B cross-check of doc/interfaces.rst. The
+  sequencer now reads the status before the time-out, finds the die ready, reports the
+  R/B fault (`REG_RB_FAULT`, `ERR_RB_FAULT`) and completes the read `ST_SUCCESS` with its
+  data, the contract's outcome; the test's expected status is still to be updated.
 - `top-datacenter-order_chain_collide`: sized for boot; in datacenter (32 dies, 64 blocks,
   1,344 commands of 16 KiB pages in three rounds) it outlasts the bench's 600,000-cycle
   watchdog (seeds 1 and 7, no other error), so it checks nothing there yet.
@@ -376,8 +377,6 @@ engineers' hand-back runs; no failing test unless said):
 - Cache programs are at most two pages long: a continuation's successor waits for the done
   of the op before it, which comes after that continuation's confirm. A late continuation
   that reaches the sequencer after the decision point runs as a plain operation.
-- Suspend: when the first status byte after a suspend already shows `SR_RDY` high and
-  `SR_ARDY` low, the read waits one more poll interval.
 - The XOR accumulators carry no check bits (the XOR unit is not in the top).
 - The fault campaign at 1,000 rounds per kind (`make faults`) was run on the campaign's
   own branch for 8 of its 44 kinds in boot (each clean), none in datacenter, and not on the
@@ -427,7 +426,10 @@ Timing, area and sign-off:
 - Over-built for boot (doc/synthesis.rst): the PHY adapter's queues are sized by fixed
   latency constants, and the die queues carry per-die select logic; the boot top was about
   305,700 cells on an earlier tree.
-- Sequencer: the die time-out counters have no shared prescaler. Read pages move the whole
+- Sequencer: the die time-outs count 256-cycle ticks of a prescaler per channel, so a
+  time-out ends up to 511 cycles after its register's count, 256 more per suspend (never
+  before it). Read pages
+  move the whole
   stride sized for t = 72 (the stride tail past a t = 40 codeword included); programs are
   packed.
 - CI (`.ci/run`: lint, test, elab, formal, formal-sim) took 3,185 s on 8 cores with the
