@@ -67,7 +67,10 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   most `suspend_max` suspends per operation and `resume_min` cycles between them, and an
   ageing bound (`read_pass_max` younger reads may pass a program or erase); a block-address
   CAM that keeps operations to one block in order; completion by R/B where a channel's R/B
-  is wired, status polling at a programmable interval otherwise; read status enhanced
+  is wired, status polling at a programmable interval otherwise, R/B cross-checked with the
+  status register (a status read when R/B shows ready at the first poll and before a
+  time-out on R/B; a die whose R/B disagrees is reported in `REG_RB_FAULT` and polled);
+  read status enhanced
   (78h) per plane after two-plane programs and erases, reported per plane in the completion.
 - One data phase per plane for a read: one column address and the sectors back to back,
   with a change of column only at gaps in the sector mask. Data phases of reads and
