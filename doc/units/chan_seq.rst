@@ -653,8 +653,15 @@ reaches a suspend whose own status byte already shows the die suspended (suspend
 suspend_race, suspend_latency, suspend_timeout and suspend_aging: none in that copy; the
 die model's suspend busy outlasts the suspend phase's status read), so the path that
 takes that byte at once ran in no test. ``make lint`` and ``make elab-boot-top
-elab-datacenter-top`` pass. The datacenter runs and the unit synthesis of this version
-are not recorded here.
+elab-datacenter-top`` pass. ``make synth-unit-chan_seq`` (one datacenter sequencer,
+ASAP7, before placement): 38,709 cells, 4,734 um2; worst WC setup slack +255.2 ps on the
+port path from a register field (``regs_i``) into a die's busy-purpose register
+(``u_flow/u_jobs.bp_o``), register to register +488.7 ps (``u_flow.cur_pre_o`` to
+``u_susp.resume_wait_q``); BC hold +16.5 ps (WC +58.0 ps), on the time-out extra-tick
+counter of a die's preempting read. The datacenter top-level runs of this version
+(smoke, suspend, suspend_latency, die_timeout_local, the two R/B fault kinds,
+fig_read_2plane, fig_random_4k) were not run on this version, so the two-plane cache read
+figure with the cross-check is not measured.
 
 On the version before it (RESET LUN after a die's own time-out, the retry default after every
 recovery reset, suspend decided by the status after the suspend's busy; with the front
