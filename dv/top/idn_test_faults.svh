@@ -244,22 +244,38 @@ class idn_test_faults extends idn_test_base;
   // reset hrst_ni (2) alone, each of which resets both of the block's clock domains (faults
   // and recovery chapter, "Reset under traffic"); the bench resets the AXI and PHY models
   // with either (idn_tb_top).
+  // A reset clears every error cause, and nothing sets one in the ten core cycles after
+  // its release, so the error interrupt line must not rise from the reset's assertion to
+  // the end of those cycles (the interrupt register of the core domain and the host
+  // domain's synchronizer leave reset at different clock edges: a register that left
+  // reset high would show as a pulse on the line).
   task reset_pins();
     int unsigned hold;
+    int unsigned err_edges0;
+    err_edges0 = env.fw.irq_err_edges;
     if (reset_which == 0) begin
       env.reset_block(30);
-      return;
+    end else begin
+      hold = 1 + $urandom % 40;
+      if (reset_which == 1) env.cr_vif.rst_n <= 1'b0;
+      else env.cr_vif.hrst_n <= 1'b0;
+      repeat (hold) @(negedge env.cr_vif.clk);
+      if (reset_which == 1) env.cr_vif.rst_n <= 1'b1;
+      else begin
+        @(negedge env.cr_vif.hclk);
+        env.cr_vif.hrst_n <= 1'b1;
+      end
+      repeat (10) @(negedge env.cr_vif.clk);
     end
-    hold = 1 + $urandom % 40;
-    if (reset_which == 1) env.cr_vif.rst_n <= 1'b0;
-    else env.cr_vif.hrst_n <= 1'b0;
-    repeat (hold) @(negedge env.cr_vif.clk);
-    if (reset_which == 1) env.cr_vif.rst_n <= 1'b1;
-    else begin
-      @(negedge env.cr_vif.hclk);
-      env.cr_vif.hrst_n <= 1'b1;
+    if (env.fw.irq_err_edges != err_edges0) begin
+      round_wrong++;
+      idn_dv_log::error($sformatf(
+                        "faults: reset (pins %0d): the error interrupt rose %0d times %s",
+                        reset_which,
+                        env.fw.irq_err_edges - err_edges0,
+                        "during the reset or in the ten cycles after its release"
+                        ));
     end
-    repeat (10) @(negedge env.cr_vif.clk);
   endtask
 
   // Reset of the block and the dies, as after reset under traffic: the firmware forgets
