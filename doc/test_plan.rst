@@ -683,6 +683,92 @@ Re-issue, merge window and late-bound cache tests
   closing a program chain, ``make test``. No planted bug was applied to check that the new
   checks fail.
 
+R/B faults, AXI stalls, trusted tag-table words, flush results and cache-program waits
+--------------------------------------------------------------------------------------
+
+Each runs in both configurations (``TOP_TESTS_COMMON``); the behaviour checked is the
+interface contract's section "R/B cross-check, AXI stalls, command-memory copies, flush
+results and cache-program waits", with every command checked by the scoreboard against
+the reference model.
+
+``rb_fault``
+  R/B polling on (``CTRL_POLL_RB``), ``REG_TIMEOUT_READ`` 8,000. R/B of die 0 forced high
+  from the start, R/B of the first die of the last channel forced low once its first array
+  read runs; per round a read, a program, an erase and a read-back of the program on every
+  die. Every command must complete with the model's status and data (on the stuck-high
+  die the status read at the first ready sample finds the die busy; on the stuck-low die
+  the status read before the time-out finds it ready; never TIMEOUT or UNCORRECTABLE).
+  Then REG_RB_FAULT must hold exactly those two bits, ERR_RB_FAULT must be set and the
+  error interrupt must have risen; a second round with R/B still forced and the bits set
+  (status polling) must complete exact; R/B released and the bits written (write 1 to
+  clear), REG_RB_FAULT must read zero and a last round must complete exact without
+  setting a bit or ERR_RB_FAULT again.
+
+``axi_stall``
+  ``REG_TIMEOUT_AXI`` 2,000 core cycles. The AXI model withholds ARREADY, AWREADY, then
+  WREADY from the next valid of its channel for 7,500 host cycles (about three time-outs)
+  while a read and a program run: both complete exact, the channel's bit of REG_AXI_STALL
+  (``AXI_STALL_AR``, ``_AW``, ``_W``) alone and ERR_AXI_STALL are set, and the bit reads
+  zero after its write 1 to clear; holds of 1,200 host cycles (half a time-out) on AR and W
+  set no bit and no ERR_AXI_STALL. Then the model never answers the next
+  ``axi_max_writes - DMA_CPL_IDS`` data writes, so every data-write ID stays taken: the
+  reads posted then (that many and three more) complete ``ST_AXI_TIMEOUT``, a program and
+  an erase beside them complete normally, AXI_STALL_WID and ERR_AXI_STALL are set,
+  REG_STAT_AXI_TIMEOUT grows, and the test goes on by completions (every tag and frame
+  back, no wait on the watchdog). The withheld responses are then given: the block must
+  take them (dropped as late) and reads must complete exact again. The AXI model flags a
+  valid withdrawn while its ready is held.
+
+``ctrl_ecc_copies``
+  Through ``idn_dv_cmem_flip``, right after a write of the command's word: two adjacent
+  bits of the tag's progress word in its first copy (``u_prog_ram``): the command must
+  complete with the model's status and data, REG_STAT_CTRL_ECC must grow, no tag busy and
+  every frame free; two adjacent bits of the static word outside its completion fields
+  (the retry fields above ring and desc_index in ``fe_static_t``): ST_CTRL_ECC with
+  ERR_CTRL_ECC and the completion's own ring and index (a completion the scoreboard can
+  match only by its tag is an error). Reads and programs, two rounds on two dies, beside
+  reads of other dies. Not built: flips of the second copies and of one copy of the
+  completion fields, whose storage instances and layout the tag table's chapter names once
+  the copies are built.
+
+``flush_results``
+  ``flush_decode_phases`` with the flush-result checks: in every round neither read may
+  complete ST_PAIR_ERROR and ERR_CODEC_PAIR must stay clear (reserved for a pairing
+  mismatch outside a flush); the neighbour's read cut by the flush must complete SUCCESS
+  with every sector's data (host memory compared with the model) or CHAN_RESET after
+  exactly reissue_max re-issues, as in ``flush_decode_phases``.
+
+``cache_wait``
+  Two-plane programs of pages 0..3 of blocks 40 and 41 of die 1 posted together, tPROG
+  12,000, tCBSY 40; the AXI model answers every read burst of the host data of pages 1..3
+  600 host cycles late (200 in datacenter). REG_CACHE_WAIT must read 4,096 at reset; with
+  it the die must see at least one 15h and a chain ended by 10h; the same on blocks 44 and
+  45 with REG_CACHE_WAIT = 0 must use no 15h. Every program's completion is checked and
+  every page is read back against the model.
+
+``order_insert_event``
+  Block-order inserts in the cycle of another block's chain exit (the case of mutant
+  m23). A descriptor burst is accepted at least nine cycles apart and a command that
+  waits for nothing links five cycles after its acceptance, so the commands of one burst
+  never meet that way; the test makes a cascade of chain exits instead: a program of die
+  dy's block Y whose host data the AXI model holds (fixed AXI latency of 8 host cycles),
+  with six erases of Y parked behind it, and on die dz (tR 5,000 for its first read) a
+  long-pending read of block Z followed by a burst of six reads and a program of Z, each
+  inserted behind Z's pending youngest command. When the data is let go the program links
+  and every parked erase follows, one exit every four cycles. A probe bound into
+  ``idn_fe_order`` (``idn_dv_order_probe``) records the cycles of inserts and chain events:
+  round 0 measures the cascade's and the inserts' offsets, and rounds 1 to 24 place the
+  burst's doorbell so that its first inserts fall on the cascade, one cycle later per
+  round. Fails when no insert fell in a chain exit's cycle, when a command is not
+  completed, on any scoreboard mismatch of data or status, or when a block's log of array
+  operations differs from the model's acceptance order (the per-command count of array
+  operations is off: the erases of Y share a row).
+
+The reset kinds of the fault campaign check the error interrupt line through every reset
+(the campaign's table), and the campaign has the kinds ``axi_no_response_write``,
+``cmem_flip_single`` and ``cmem_flip_double``; ``rb_stuck_low`` and ``rb_stuck_high``
+expect the R/B cross-check's outcome.
+
 Seeds
 -----
 
@@ -853,13 +939,16 @@ axi_no_response_read      the AXI model never answers a program's host data read
                           (REG_TIMEOUT_AXI 2,000; released after the round's bound):
                           ST_AXI_TIMEOUT
 rb_stuck_low              R/B of the die held low once its array read runs (R/B
-                          polling): TIMEOUT; the die is brought back by REG_DIE_ONLINE
-                          if its recovery reset took it offline
+                          polling): the status read before the time-out finds the die
+                          ready, an R/B fault: the model's status (SUCCESS, data
+                          checked), never TIMEOUT; the die's bit of REG_RB_FAULT (and
+                          no other) and ERR_RB_FAULT set, then cleared by the test
+                          (interface contract, "R/B cross-check")
 rb_stuck_high             R/B of the die held high through a read or program (R/B
-                          polling): SUCCESS, TIMEOUT or CHAN_RESET, no wrong bytes and
-                          no command to the die while it is busy. The faults and
-                          recovery chapter gives no outcome for this fault: this is
-                          the test's reading of "statuses tell what happened"
+                          polling): the status read at the first ready sample finds the
+                          die busy, an R/B fault: the model's status (SUCCESS, a read's
+                          data checked), never UNCORRECTABLE; REG_RB_FAULT and
+                          ERR_RB_FAULT as for rb_stuck_low
 phy_credit_loss           the PHY returns no credit for 1..3 played entries of a read:
                           the channel's reads SUCCESS, TIMEOUT or CHAN_RESET, and
                           ERR_CHAN_RESET within three ``timeout_misc`` (the credit wait)
@@ -873,13 +962,35 @@ flush_decode_phase        the read's data-out stops in the header, body, closing
                           k mod 5; sectors 0..page_sectors-2) beside a read of the
                           channel's other die: TIMEOUT, the other SUCCESS or
                           CHAN_RESET, every sector in host memory its data or the fill
+axi_no_response_write     the AXI model never answers the writes of a read's data to
+                          its host buffer (REG_TIMEOUT_AXI 2,000): ST_AXI_TIMEOUT; the
+                          withheld responses are given at the end of the round and must
+                          be taken (their write IDs come back)
+cmem_flip_single          one bit of a command's word flipped right after its write
+                          (``idn_dv_cmem_flip``), round k: the tag table's static word,
+                          the first copy of its progress word, or the descriptor
+                          buffer (k mod 3), a read or a program: the model's status and
+                          data; REG_STAT_CTRL_ECC counts it (not required for the
+                          progress word, which may be written again before it is read)
+cmem_flip_double          two adjacent bits, round k: the first copy of the progress
+                          word (the model's status and data, REG_STAT_CTRL_ECC counts:
+                          the second copy is used), the descriptor's scatter-list word
+                          (ST_CTRL_ECC, ERR_CTRL_ECC), or the descriptor's tag field
+                          (dropped: no completion, REG_DESC_ERR names ring and index,
+                          ERR_CTRL_ECC)
 ========================= ===========================================================
 
-Not built as campaign kinds: bit errors in the tag table and the descriptor buffers (the
-check bits of the interface contract, "Command-memory checks", and the storage instances
-their unit chapters are to name are not in this tree), and an AXI write that is never
-answered (the AXI model can hold every write response, not those of one address range).
-``axi_no_response_read`` and ``rb_stuck_high`` fail on this tree (``dv/known_failures.txt``).
+The reset kinds (``reset_traffic``, ``core_reset_traffic``, ``host_reset_traffic``) also
+check that the error interrupt line does not rise from the reset's assertion to ten core
+cycles after its release: a reset clears every error cause, and nothing sets one in those
+cycles.
+
+Not built as campaign kinds: bit errors in the second copies of the tag table's words and
+in the static word's completion fields (their storage instances and word layout are named
+by the tag table's unit chapter once the copies are built). On this tree, before the
+R/B cross-check, the AXI stall reports, the tag-table copies and the flush results are
+built, ``rb_stuck_low``, ``rb_stuck_high``, ``cmem_flip_double`` (its progress-word
+rounds) and ``axi_no_response_read`` are expected to fail (``dv/known_failures.txt``).
 
 Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
 wrong_bytes <n> frames_leaked <n> hangs <n> wrong_status <n> errors <n>``: completed_once counts injected commands

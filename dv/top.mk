@@ -66,11 +66,12 @@ TOP_DV_SRCS := rtl/regs/idn_regs_map_pkg.sv $(addprefix $(TOP_DV_DIR)/, \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
 # The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv,
-# idn_dv_cov_probe.sv, idn_dv_cmem_flip.sv) are found through -I (bound, not listed):
-# dependencies only.
+# idn_dv_cov_probe.sv, idn_dv_cmem_flip.sv, idn_dv_order_probe.sv) are found through -I
+# (bound, not listed): dependencies only.
 TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv \
   $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv \
-  $(TOP_DV_DIR)/idn_dv_cov_probe.sv $(TOP_DV_DIR)/idn_dv_cmem_flip.sv
+  $(TOP_DV_DIR)/idn_dv_cov_probe.sv $(TOP_DV_DIR)/idn_dv_cmem_flip.sv \
+  $(TOP_DV_DIR)/idn_dv_order_probe.sv
 
 # Line and branch coverage of the RTL for make coverage (dv/coverage/coverage.vlt).
 TOP_COVERAGE     ?= --coverage-line dv/coverage/coverage.vlt
@@ -116,6 +117,10 @@ TOP_TESTS_COMMON += fig_axi_writes
 TOP_TESTS_COMMON += late_abort ctrl_ecc axi_timeout reissue reset_lun retry_default_after_reset \
   suspend_latency
 TOP_RANDOM_TESTS += axi_timeout reissue suspend_latency
+# The R/B cross-check, AXI stalls, trusted tag-table words, flush results, the
+# cache-program confirm wait, and block-order inserts in a chain exit's cycle.
+TOP_TESTS_COMMON += rb_fault axi_stall ctrl_ecc_copies flush_results cache_wait
+TOP_TESTS_COMMON += order_insert_event
 # The fault campaign runs in make test in both configurations, each kind in a simulation of
 # its own (faults_<kind>, so make -j runs the kinds side by side): two rounds per kind in
 # boot, one in datacenter (a datacenter round takes about a minute of simulation); make
@@ -134,10 +139,12 @@ TOP_FAULT_KINDS := die_stuck_busy die_silent_status die_stop_data_out program_fa
   axi_desc_decerr axi_data_read_slverr axi_data_read_decerr axi_data_write_slverr \
   axi_data_write_decerr axi_cpl_write_slverr axi_cpl_write_decerr slverr_during_retry \
   abort_queued abort_in_array abort_data_out abort_codec_dma abort_program_late \
-  abort_erase_late reset_traffic suspend_timeout abort_burst buf_flip_single buf_flip_double
+  abort_erase_late reset_traffic suspend_timeout abort_burst buf_flip_single buf_flip_double \
+  cmem_flip_single cmem_flip_double
 # The kinds of idn_test_faults_load (host side) and idn_test_faults_bus (NAND side).
 TOP_FAULT_KINDS += core_reset_traffic host_reset_traffic doorbell_storm sq_full cq_full \
-  desc_corrupt_load abort_program_early slverr_after_retry_start axi_no_response_read
+  desc_corrupt_load abort_program_early slverr_after_retry_start axi_no_response_read \
+  axi_no_response_write
 TOP_FAULT_KINDS += rb_stuck_low rb_stuck_high phy_credit_loss timeout_retry_feat \
   timeout_two_dies timeout_two_channels flush_decode_phase
 .PHONY: faults $(addprefix faults-,$(TOP_FAULT_KINDS))

@@ -17,10 +17,13 @@
 // for a read, after the last W beat for a write); each stalled transaction is logged
 // (stall_log: read or write, ID, address, cycle, late or never, delivered) and counted
 // (n_stalled, n_late_delivered). A late write's bytes become visible at its late B, as for
-// any write. Class checks of the master: W beat count and
-// WLAST, bursts not crossing 4 KiB, outstanding bursts within axi_max_reads/writes, IDs
-// distinct. Drives at the falling edge and samples handshakes just after it, so every
-// sampled handshake is the one the next rising edge completes.
+// any write. Ready withholding for the stall tests (hold_ready): the next valid presented
+// on AR, AW or W sees its ready low for a given number of host cycles from the first cycle
+// it is presented (then the channel's normal ready); each hold that ran its length with the
+// valid presented throughout is counted (n_ready_held). Class checks of the master: W beat
+// count and WLAST, bursts not crossing 4 KiB, outstanding bursts within
+// axi_max_reads/writes, IDs distinct. Drives at the falling edge and samples handshakes
+// just after it, so every sampled handshake is the one the next rising edge completes.
 class idn_axi_slave;
 
   typedef struct {
@@ -106,6 +109,15 @@ class idn_axi_slave;
   stall_rec_t stall_log[$];
   int unsigned n_stalled;
   int unsigned n_late_delivered;
+  // Ready holds, per channel (RH_AR, RH_AW, RH_W): the armed length (0: none), the cycle a
+  // running hold ends (0: none running), and the holds that ran their length.
+  localparam int unsigned RH_AR = 0;
+  localparam int unsigned RH_AW = 1;
+  localparam int unsigned RH_W = 2;
+  longint unsigned rh_len[3];
+  longint unsigned rh_until[3];
+  bit rh_broken[3];  // the valid fell during the hold (an AXI rule broken by the master)
+  int unsigned n_ready_held[3];
 
   // Statistics.
   longint unsigned cycle;
@@ -196,6 +208,39 @@ class idn_axi_slave;
 
   function void clear_stalls();
     stall_rules.delete();
+  endfunction
+
+  // Every response withheld for good (a stall without delay) is given now, as a late
+  // response; the stall rules are dropped.
+  function void release_never();
+    stall_rules.delete();
+    foreach (stall_log[k]) if (stall_log[k].delay == 0) stall_log[k].delay = 1;
+    foreach (rq[i]) if (rq[i].due == NEVER) rq[i].due = cycle;
+    foreach (bq[i]) if (bq[i].due == NEVER) bq[i].due = cycle;
+  endfunction
+
+  // The next valid of channel ch (RH_AR, RH_AW, RH_W) waits cycles host cycles for its ready.
+  function void hold_ready(int unsigned ch, longint unsigned cycles);
+    rh_len[ch] = cycles;
+  endfunction
+
+  // Ready of channel ch this cycle (valid: the master's valid before this edge): low through
+  // a running hold; a hold armed starts at the first cycle the valid is presented.
+  function bit ready_held(int unsigned ch, bit valid);
+    if (rh_until[ch] == 0 && rh_len[ch] != 0 && valid) begin
+      rh_until[ch] = cycle + rh_len[ch];
+      rh_len[ch] = 0;
+      rh_broken[ch] = 0;
+    end
+    if (rh_until[ch] == 0) return 0;
+    if (!valid) rh_broken[ch] = 1;
+    if (cycle < rh_until[ch]) return 1;
+    if (!rh_broken[ch]) n_ready_held[ch]++;
+    else
+      idn_dv_log::error($sformatf("axi: valid of channel %0d withdrawn while its ready was held", ch
+                        ));
+    rh_until[ch] = 0;
+    return 0;
   endfunction
 
   // The stall of a transaction at its address handshake: its stall_log index, or -1. A
@@ -330,6 +375,10 @@ class idn_axi_slave;
     wr_id_busy.delete();
     stall_rules.delete();
     foreach (stall_log[i]) stall_log[i].delivered = 1;
+    foreach (rh_len[i]) begin
+      rh_len[i]   = 0;
+      rh_until[i] = 0;
+    end
     s_ar = 0;
     s_aw = 0;
     s_w  = 0;
@@ -574,9 +623,9 @@ class idn_axi_slave;
       rsp.b.id = bcur.id;
       rsp.b.resp = bcur.resp;
     end
-    rsp.ar_ready = !ar_stall && pct(ar_ready_pct);
-    rsp.aw_ready = pct(aw_ready_pct);
-    rsp.w_ready  = pct(w_ready_pct);
+    rsp.ar_ready = !ready_held(RH_AR, vif.req.ar_valid) && !ar_stall && pct(ar_ready_pct);
+    rsp.aw_ready = !ready_held(RH_AW, vif.req.aw_valid) && pct(aw_ready_pct);
+    rsp.w_ready  = !ready_held(RH_W, vif.req.w_valid) && pct(w_ready_pct);
     vif.rsp <= rsp;
   endfunction
 

@@ -1,10 +1,10 @@
 // idn_dv_binds: binds the protocol checkers to every instance of the environment's
 // interfaces, the resource probe to the buffer manager (free frames) and the tag table
-// (busy tags), the release probe to the codec response port of idn_top, the cover-point
-// probes to the solver pool, the die contexts and the tag table, the buffer bit-flip
-// injector to every single-port RAM (it acts only in the sector buffer's banks), and the
-// command-memory bit-flip injector to every two-port RAM model (it acts only in the
-// instance a test's request names).
+// (busy tags), the block-order probe to the block-order unit, the release probe to the
+// codec response port of idn_top, the cover-point probes to the solver pool, the die
+// contexts and the tag table, the buffer bit-flip injector to every single-port RAM (it
+// acts only in the sector buffer's banks), and the command-memory bit-flip injector to
+// every two-port RAM model (it acts only in the instance a test's request names).
 module idn_dv_binds;
 endmodule
 
@@ -112,6 +112,16 @@ bind idn_fe_tagtab idn_dv_cov_probe #(
             (upd_evt_o.kind == idn_fe_pkg::EVT_CODEC)),
     .b_i   (1'b0),
     .val_i ('0)
+);
+
+// The block-order unit's inserts behind a pending command and its chain events
+// (idn_dv_order_probe), for the test of inserts in a chain exit's cycle.
+bind idn_fe_order idn_dv_order_probe u_dv_order_probe (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .ins_i (a2_valid_q && hit_any),
+    .evt_i (lv_valid_q),
+    .exit_i(lv_exit)
 );
 
 bind idn_ram_1p idn_dv_buf_flip #(

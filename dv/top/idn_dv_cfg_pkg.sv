@@ -45,6 +45,13 @@ package idn_dv_cfg_pkg;
   int unsigned probe_free_frames;
   bit probe_free_seen;
   logic [255:0] probe_tags_busy;
+  // Block-order probe (idn_dv_order_probe, bound into idn_fe_order): core cycles counted
+  // since reset, the cycles of the inserts behind a pending command and of the chain
+  // events (tests clear the queues), and the inserts that fell in a chain exit's cycle.
+  longint unsigned order_cycle;
+  longint unsigned order_ins_at[$];
+  longint unsigned order_evt_at[$];
+  int unsigned order_ins_on_exit;
   bit probe_tags_seen;
   // Events of the test plan's cover points counted by idn_dv_cov_probe where the RTL shows
   // them (index: COV_* below).

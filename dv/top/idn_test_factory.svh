@@ -5,6 +5,7 @@
 `include "idn_test_cov_miscorrect.svh"
 `include "idn_test_order_same_block.svh"
 `include "idn_test_order_chain_collide.svh"
+`include "idn_test_order_insert_event.svh"
 `include "idn_test_abort_before_fetch.svh"
 `include "idn_test_cpl_wr_deadlock.svh"
 `include "idn_test_cpl_whole.svh"
@@ -12,6 +13,7 @@
 `include "idn_test_die_timeout_local.svh"
 `include "idn_test_die_offline.svh"
 `include "idn_test_flush_decode_phases.svh"
+`include "idn_test_flush_results.svh"
 `include "idn_test_read_merge.svh"
 `include "idn_test_cache_late.svh"
 `include "idn_test_slverr_after_retry.svh"
@@ -23,6 +25,10 @@
 `include "idn_test_late_abort.svh"
 `include "idn_test_ctrl_ecc.svh"
 `include "idn_test_axi_timeout.svh"
+`include "idn_test_axi_stall.svh"
+`include "idn_test_rb_fault.svh"
+`include "idn_test_cache_wait.svh"
+`include "idn_test_ctrl_ecc_copies.svh"
 `include "idn_test_reissue.svh"
 `include "idn_test_reset_lun.svh"
 `include "idn_test_retry_default_after_reset.svh"
@@ -217,6 +223,12 @@ class idn_test_factory;
       "cov_miscorrect": return idn_test_cov_miscorrect::make(env);
       "order_same_block": return idn_test_order_same_block::make(env);
       "order_chain_collide": return idn_test_order_chain_collide::make(env);
+      "order_insert_event": return idn_test_order_insert_event::make(env);
+      "axi_stall": return idn_test_axi_stall::make(env);
+      "rb_fault": return idn_test_rb_fault::make(env);
+      "flush_results": return idn_test_flush_results::make(env);
+      "cache_wait": return idn_test_cache_wait::make(env);
+      "ctrl_ecc_copies": return idn_test_ctrl_ecc_copies::make(env);
       "abort_before_fetch": return idn_test_abort_before_fetch::make(env);
       "cpl_wr_deadlock": return idn_test_cpl_wr_deadlock::make(env);
       "cpl_whole": return idn_test_cpl_whole::make(env);

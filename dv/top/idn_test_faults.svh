@@ -17,7 +17,15 @@
 // release, before the copy to the host: a single-bit error is corrected (bytes exact,
 // ST_SUCCESS, REG_STAT_BUF_ECC counts it); a double-bit error completes the read
 // ST_BUF_ECC with ERR_BUF_ECC in REG_ERR_CAUSE (the faults and recovery chapter, "Double-bit
-// buffer error"). After each round a read of the faulted die
+// buffer error"). Command-memory bit flips (cmem_flip_single, cmem_flip_double) flip one or
+// two bits of a command's word, right after its write, in the tag table (static word or
+// first copy of the progress word) or the descriptor buffer (idn_dv_cmem_flip): a single
+// bit is corrected (the command as the model predicts, REG_STAT_CTRL_ECC counts it); two
+// bits of the progress word leave the command as predicted (the second copy is used, the
+// interface contract's "Command-memory words that stay trusted"), two of a descriptor's
+// scatter-list word end it ST_CTRL_ECC with ERR_CTRL_ECC, and two of its tag field drop
+// the descriptor, reported in REG_DESC_ERR with ERR_CTRL_ECC ("Command-memory check
+// bits"). After each round a read of the faulted die
 // must succeed, every frame must be free and no tag busy. Every abort is checked against
 // the die model's array log: a command of the round that completed ABORTED ran no array
 // operation on its row since it was posted, and one whose abort came before its completion
@@ -772,6 +780,149 @@ class idn_test_faults extends idn_test_base;
     end
   endtask
 
+  // Storage instances of the command memories (doc/units/frontend.rst), the descriptor
+  // buffer's tag field and the first bit of its scatter-list word.
+  localparam string CMEM_STATIC = "u_frontend.u_tagtab.u_static_ram.u_ram";
+  localparam string CMEM_PROG = "u_frontend.u_tagtab.u_prog_ram.u_ram";
+  localparam string CMEM_STAGE = "u_frontend.u_fetch.u_stage_ram.u_ram";
+  localparam int CMEM_STAGE_TAG_LO = 16;
+  localparam int CMEM_STAGE_SEG_LO = 128;
+
+  function void arm_cmem_flip(string path, int row, int unsigned nbits, int bit0 = -1,
+                              int bit1 = -1);
+    idn_dv_cfg_pkg::cmem_flip_req_t r;
+    r.path = path;
+    r.row = row;
+    r.at_write = 1;
+    r.nbits = nbits;
+    r.bit0 = bit0;
+    r.bit1 = bit1;
+    idn_dv_cfg_pkg::cmem_flip_q.push_back(r);
+  endfunction
+
+  // Round k: target k mod 3 (single: static word, progress word, descriptor word; double:
+  // progress word, descriptor scatter-list word, descriptor tag field), on a read or a
+  // program by k.
+  task k_cmem_flip(string kind, int unsigned k, output int unsigned d);
+    int unsigned blk;
+    int unsigned target;
+    int unsigned log0;
+    int unsigned n;
+    bit two;
+    bit seen;
+    logic [31:0] fix0;
+    logic [31:0] v;
+    idn_cmd c;
+    d = pick_die();
+    blk = next_block();
+    two = (kind == "cmem_flip_double");
+    target = k % 3;
+    env.apb.read(REG_STAT_CTRL_ECC, fix0);
+    env.apb.write(REG_ERR_CAUSE, 1 << ERR_CTRL_ECC);
+    if ((k / 3) % 2 == 0) begin
+      env.preload_page(d, blk, 0, T_MIN);
+      c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    end else begin
+      c = env.new_program(d, blk, 1, T_MIN);
+    end
+    env.fw.alloc_tag(c);
+    c.auto_tag = 0;
+    log0 = idn_dv_cfg_pkg::cmem_flip_log.size();
+    if (!two) begin
+      case (target)
+        0: arm_cmem_flip(CMEM_STATIC, int'(c.tag), 1);
+        1: arm_cmem_flip(CMEM_PROG, int'(c.tag), 1);
+        default: arm_cmem_flip(CMEM_STAGE, -1, 1);
+      endcase
+    end else begin
+      int b0;
+      case (target)
+        0: begin
+          b0 = int'($urandom % 7);
+          arm_cmem_flip(CMEM_PROG, int'(c.tag), 2, b0, b0 + 1);
+        end
+        1: begin
+          b0 = CMEM_STAGE_SEG_LO + int'($urandom % 200);
+          arm_cmem_flip(CMEM_STAGE, -1, 2, b0, b0 + 1);
+          c.expect_ctrl_ecc = 1;
+        end
+        default: begin
+          b0 = CMEM_STAGE_TAG_LO + int'($urandom % 7);
+          arm_cmem_flip(CMEM_STAGE, -1, 2, b0, b0 + 1);
+        end
+      endcase
+    end
+    post(c, 0, 1);
+    // A flip of the next descriptor-buffer write must meet this descriptor alone: the
+    // reads beside it are posted once it is applied.
+    n = 0;
+    while (idn_dv_cfg_pkg::cmem_flip_log.size() == log0 && n < 200000) begin
+      env.wait_cycles(1);
+      n++;
+    end
+    if (idn_dv_cfg_pkg::cmem_flip_log.size() == log0) begin
+      round_wrong++;
+      idn_dv_log::error($sformatf(
+                        "faults: %s: %s: no bit was flipped (path %s not found or never written)",
+                        kind,
+                        c.describe(),
+                        idn_dv_cfg_pkg::cmem_flip_q.size() != 0 ?
+                            idn_dv_cfg_pkg::cmem_flip_q[0].path : "?"
+                        ));
+      idn_dv_cfg_pkg::cmem_flip_q.delete();
+    end
+    background(d);
+    if (two && target == 2) begin
+      // The descriptor is dropped: no completion may come for it.
+      only_status(c, ST_CTRL_ECC);
+      c.st_allowed.delete();
+      wait_round(round_bound / 2);
+      if (!c.done) begin
+        wait_cause(ERR_CTRL_ECC, 4000, seen);
+        env.apb.read(REG_DESC_ERR, v);
+        if (seen && v[1:0] == 2'(c.ring) && v[31:16] == 16'(c.index)) begin
+          reported++;
+          env.sb.pending.delete(idn_scoreboard::key(c.ring, c.index, c.tag));
+          env.fw.tag_used.delete(c.tag);
+          env.model.release_tag(c.tag);
+          if (env.fw.ring_out[c.ring] > 0) env.fw.ring_out[c.ring]--;
+          c.done = 1;  // dropped and reported; the ring head moved past it
+        end else begin
+          round_wrong++;
+          idn_dv_log::error($sformatf(
+                            "faults: %s: %s: dropped without its report (%s, REG_DESC_ERR %h)",
+                            kind,
+                            c.describe(),
+                            seen ? "ERR_CTRL_ECC set" : "no ERR_CTRL_ECC",
+                            v
+                            ));
+        end
+      end
+      return;
+    end
+    wait_round(round_bound);
+    env.fw.tag_used.delete(c.tag);
+    if (!c.done) return;
+    if (two && target == 1) begin
+      wait_cause(ERR_CTRL_ECC, 4000, seen);
+      if (!seen) begin
+        round_wrong++;
+        idn_dv_log::error($sformatf("faults: %s: %s: ERR_CTRL_ECC not set", kind, c.describe()));
+      end
+    end else if (target != 1 || two) begin
+      // A corrected (or replaced) word is counted; a single-bit flip of the progress word
+      // may be overwritten before it is read, so it is not required to count.
+      env.apb.read(REG_STAT_CTRL_ECC, v);
+      if (v == fix0) begin
+        round_wrong++;
+        idn_dv_log::error(
+            $sformatf(
+            "faults: %s: %s: REG_STAT_CTRL_ECC did not count the flipped word", kind, c.describe()
+            ));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // The kinds of this class, in campaign order; a derived class appends its own.
   virtual function void fault_kinds(ref string kinds[$]);
@@ -803,7 +954,9 @@ class idn_test_faults extends idn_test_base;
         "suspend_timeout",
         "abort_burst",
         "buf_flip_single",
-        "buf_flip_double"
+        "buf_flip_double",
+        "cmem_flip_single",
+        "cmem_flip_double"
     };
   endfunction
 
@@ -818,6 +971,7 @@ class idn_test_faults extends idn_test_base;
     else if (kind == "abort_burst") k_abort_burst(d);
     else if (kind.substr(0, 5) == "abort_") k_abort(kind, d);
     else if (kind.substr(0, 8) == "buf_flip_") k_buf_flip(kind, d);
+    else if (kind.substr(0, 9) == "cmem_flip_") k_cmem_flip(kind, k, d);
     else if (kind == "reset_traffic") k_reset_traffic(d);
     else k_suspend_timeout(d);
   endtask

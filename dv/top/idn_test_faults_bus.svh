@@ -2,12 +2,17 @@
 // rounds and its tally are in idn_test_faults). Expected outcomes from the faults and
 // recovery chapter and the interface contract ("Per-die recovery"):
 //   rb_stuck_low     R/B of the victim's die held low once its array read runs (R/B
-//       polling on): the read times out, ST_TIMEOUT; the die's recovery reset cannot see it
-//       ready, so it may go offline: the test releases R/B and brings it back through
-//       REG_DIE_ONLINE; the neighbour die's read on the channel succeeds
+//       polling on): at the read's time-out the sequencer reads the status once more, finds
+//       the die ready and takes it as an R/B fault: the read completes with the status it
+//       reads (the model's: SUCCESS with the page's data), never ST_TIMEOUT; the die's bit
+//       of REG_RB_FAULT and ERR_RB_FAULT are set (the interface contract, "R/B
+//       cross-check"); the test then releases R/B and clears the bit
 //   rb_stuck_high    R/B of the victim's die held high (ready) through the round (R/B
-//       polling on): each command completes once and no data is wrong; a read the block
-//       ends early completes ST_TIMEOUT or CHAN_RESET, never SUCCESS with wrong bytes
+//       polling on): the status read at the first ready sample shows the die busy, an R/B
+//       fault: the command is waited on by status polling and completes with the status it
+//       reads (the model's: SUCCESS, a read with the page's data, never UNCORRECTABLE), and
+//       the die's bit of REG_RB_FAULT and ERR_RB_FAULT are set; the bit is cleared after
+//       the round
 //   phy_credit_loss  the PHY returns no credit for 1..3 played entries during a read: the
 //       adapter's credit wait expires (timeout_misc), the channel is reset (ERR_CHAN_RESET
 //       within three time-outs) and its credits resynchronized; the channel's reads
@@ -87,21 +92,47 @@ class idn_test_faults_bus extends idn_test_faults_load;
     env.apb.write(REG_ERR_CAUSE, 1 << ERR_DIE_OFFLINE);
   endtask
 
+  // After an R/B fault round: die di's bit of REG_RB_FAULT set (and no other die's),
+  // ERR_RB_FAULT set; both cleared by firmware (write 1 to clear), the bit read back clear.
+  task expect_rb_fault(int unsigned di, string kind);
+    logic [31:0] v;
+    bit seen;
+    env.apb.read(REG_RB_FAULT, v);
+    if (v != (32'h1 << di)) begin
+      round_wrong++;
+      idn_dv_log::error($sformatf(
+                        "faults: %s: REG_RB_FAULT %h, expected only die %0d's bit", kind, v, di));
+    end
+    wait_cause(ERR_RB_FAULT, 4000, seen);
+    if (!seen) begin
+      round_wrong++;
+      idn_dv_log::error($sformatf("faults: %s: ERR_RB_FAULT not set", kind));
+    end
+    env.apb.write(REG_RB_FAULT, v);
+    env.apb.read(REG_RB_FAULT, v);
+    if (v != 0) begin
+      round_wrong++;
+      idn_dv_log::error($sformatf("faults: %s: REG_RB_FAULT %h after its write 1 to clear", kind, v
+                        ));
+    end
+  endtask
+
   task k_rb_low(output int unsigned d);
     int unsigned blk;
     idn_cmd c;
     d   = pick_die();
     blk = next_block();
+    env.apb.write(REG_RB_FAULT, 32'hFFFF_FFFF);
     env.preload_page(d, blk, 0, T_MIN);
     background(d);
     c = env.new_read(d, blk, 0, full_mask(), T_MIN);
     c.note = "R/B stuck low";
     post(c, 0, 1);
-    only_status(c, ST_TIMEOUT);
     wait_until_die(d, idn_nand_die::ARR_READ, round_bound);
     env.phy[ch_of(d)].rb_force[in_ch(d)] = idn_phy_model::RB_STUCK_LOW;
     wait_round(round_bound);
     env.phy[ch_of(d)].rb_force[in_ch(d)] = idn_phy_model::RB_DIE;
+    if (c.done) expect_rb_fault(d, "rb_stuck_low");
     die_online(d);
   endtask
 
@@ -110,6 +141,7 @@ class idn_test_faults_bus extends idn_test_faults_load;
     idn_cmd c;
     d   = pick_die();
     blk = next_block();
+    env.apb.write(REG_RB_FAULT, 32'hFFFF_FFFF);
     env.preload_page(d, blk, 0, T_MIN);
     background(d);
     env.phy[ch_of(d)].rb_force[in_ch(d)] = idn_phy_model::RB_STUCK_HIGH;
@@ -117,14 +149,12 @@ class idn_test_faults_bus extends idn_test_faults_load;
       c = env.new_read(d, blk, 0, full_mask(), T_MIN);
     end else begin
       c = env.new_program(d, blk, 1, T_MIN);
-      env.model.forget_page(d, idn_ref_model::row_of(blk, 1));
     end
     c.note = "R/B stuck high";
     post(c, 0, 1);
-    c.st_allowed.push_back(ST_TIMEOUT);
-    c.st_allowed.push_back(ST_CHAN_RESET);
     wait_round(round_bound);
     env.phy[ch_of(d)].rb_force[in_ch(d)] = idn_phy_model::RB_DIE;
+    if (c.done) expect_rb_fault(d, "rb_stuck_high");
     die_online(d);
   endtask
 

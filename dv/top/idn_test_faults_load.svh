@@ -21,6 +21,10 @@
 //       the retry's feature write: ST_AXI_ERROR with retries >= 1 in the completion
 //   axi_no_response_read  the AXI model never answers the reads of a program's host data
 //       (REG_TIMEOUT_AXI 2,000): ST_AXI_TIMEOUT, the late data dropped when it is released
+//   axi_no_response_write  the AXI model never answers the writes of a read's data to its
+//       host buffer (REG_TIMEOUT_AXI 2,000): ST_AXI_TIMEOUT, the reads beside it exact; the
+//       withheld responses are given at the end of the round (the block drops them as late
+//       and their write IDs come back for the next rounds)
 class idn_test_faults_load extends idn_test_faults;
   localparam int unsigned SQ_FULL_LOG2 = 2;
   localparam int unsigned CQ_FULL_LOG2 = 3;
@@ -47,6 +51,7 @@ class idn_test_faults_load extends idn_test_faults;
     kinds.push_back("abort_program_early");
     kinds.push_back("slverr_after_retry_start");
     kinds.push_back("axi_no_response_read");
+    kinds.push_back("axi_no_response_write");
   endfunction
 
   virtual task run_kind(string kind, int unsigned k, output int unsigned d);
@@ -63,6 +68,7 @@ class idn_test_faults_load extends idn_test_faults;
       "abort_program_early": k_abort_program_early(d);
       "slverr_after_retry_start": k_slverr_after_retry(k, d);
       "axi_no_response_read": k_axi_no_response(d);
+      "axi_no_response_write": k_axi_no_response_write(d);
       default: super.run_kind(kind, k, d);
     endcase
   endtask
@@ -290,6 +296,42 @@ class idn_test_faults_load extends idn_test_faults;
     // bound has passed.
     wait_round(round_bound);
     env.axi.r_hold = 0;
+    env.apb.write(REG_TIMEOUT_AXI, 32'd1048576);
+  endtask
+
+  task k_axi_no_response_write(output int unsigned d);
+    int unsigned blk;
+    int unsigned k;
+    idn_cmd c;
+    d   = pick_die();
+    blk = next_block();
+    env.apb.write(REG_TIMEOUT_AXI, AXI_TIMEOUT_CYCLES);
+    background(d);
+    env.preload_page(d, blk, 0, T_MIN);
+    c = env.new_read(d, blk, 0, full_mask(), T_MIN);
+    c.note = "host writes never answered";
+    c.expect_axi_timeout = 1;
+    k = env.axi.stall_log.size();
+    for (int unsigned i = 0; i < c.seg_count; i++)
+      env.axi.add_stall(0, c.seg_addr[i], c.seg_addr[i] + c.seg_len[i], 0, 0);
+    post(c, 0, 1);
+    only_status(c, ST_AXI_TIMEOUT);
+    wait_round(round_bound);
+    if (env.axi.stall_log.size() == k) begin
+      round_wrong++;
+      idn_dv_log::error($sformatf(
+                        "faults: axi_no_response_write: %s: no write was withheld", c.describe()));
+    end
+    // The withheld responses come now; the block takes them as late and frees their IDs.
+    env.axi.release_never();
+    env.wait_cycles(2000);
+    if (env.axi.stalls_open() != 0) begin
+      round_wrong++;
+      idn_dv_log::error(
+          $sformatf(
+          "faults: axi_no_response_write: %0d late write responses not taken", env.axi.stalls_open()
+          ));
+    end
     env.apb.write(REG_TIMEOUT_AXI, 32'd1048576);
   endtask
 endclass

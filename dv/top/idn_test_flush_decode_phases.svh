@@ -17,7 +17,12 @@
 // advanced or B completed CHAN_RESET. No sector of either read reaches host memory with
 // wrong data: each sector's host bytes are the reference model's data or, for a read that
 // did not succeed, still the fill pattern. Both dies then serve a read. Fails when no
-// round had B's read cut by the flush, or no round of some phase.
+// round had B's read cut by the flush, or no round of some phase. With check_results
+// (the test flush_results) each round also checks the flush results of the interface
+// contract ("Flush results"): neither read completes ST_PAIR_ERROR, ERR_CODEC_PAIR stays
+// clear (both are reserved for a pairing mismatch outside a flush), and B's read, cut by
+// the flush, completes ST_CHAN_RESET only after reissue_max re-issues (the sectors the
+// codec answered during the flush count as not delivered and are read again).
 class idn_test_flush_decode_phases extends idn_test_base;
   localparam int unsigned DIE_A = 0;
   localparam int unsigned DIE_B = 1;
@@ -36,6 +41,8 @@ class idn_test_flush_decode_phases extends idn_test_base;
   int unsigned reissue_max;
   int unsigned bad_sectors;
   int unsigned checked_sectors;
+  bit check_results;
+  int unsigned pair_results;
 
   static function idn_test_base make(idn_env env_i);
     idn_test_flush_decode_phases t;
@@ -43,9 +50,30 @@ class idn_test_flush_decode_phases extends idn_test_base;
     return t;
   endfunction
 
-  function new(idn_env env_i);
-    super.new(env_i, "flush_decode_phases");
+  function new(idn_env env_i, string name_i = "flush_decode_phases");
+    super.new(env_i, name_i);
   endfunction
+
+  // The flush results of a round (check_results): no ST_PAIR_ERROR, no ERR_CODEC_PAIR.
+  task check_flush_results(idn_cmd a, idn_cmd b, string what);
+    logic [31:0] v;
+    if (a.done && a.cpl.status == ST_PAIR_ERROR) begin
+      pair_results++;
+      idn_dv_log::error($sformatf(
+                        "flush_results: %s: the stopped die's read completed ST_PAIR_ERROR", what));
+    end
+    if (b.done && b.cpl.status == ST_PAIR_ERROR) begin
+      pair_results++;
+      idn_dv_log::error(
+          $sformatf("flush_results: %s: the read cut by the flush completed ST_PAIR_ERROR", what));
+    end
+    env.apb.read(REG_ERR_CAUSE, v);
+    if (v[ERR_CODEC_PAIR]) begin
+      pair_results++;
+      idn_dv_log::error($sformatf("flush_results: %s: ERR_CODEC_PAIR set by a flush", what));
+      env.apb.write(REG_ERR_CAUSE, 1 << ERR_CODEC_PAIR);
+    end
+  endtask
 
   virtual function void setup();
     super.setup();
@@ -234,6 +262,7 @@ class idn_test_flush_decode_phases extends idn_test_base;
           end
           if (a.done) check_sectors(a, what, 0);
           if (b.done) check_sectors(b, what, b.cpl.status == ST_SUCCESS);
+          if (check_results) check_flush_results(a, b, what);
           // Both dies were reset by the channel reset and serve a read.
           env.fw.post(env.new_read(DIE_A, blk, 0, full_mask(), t), 2);
           env.fw.post(env.new_read(DIE_B, blk, 0, full_mask(), t), 3);
@@ -274,5 +303,9 @@ class idn_test_flush_decode_phases extends idn_test_base;
                      ));
     if (cut_b == 0)
       idn_dv_log::error("flush_decode_phases: no flush cut the neighbour's read: case not reached");
+    if (check_results)
+      idn_dv_log::info(
+          $sformatf(
+          "flush_results: %0d rounds, %0d pairing results of a flush", rounds, pair_results));
   endtask
 endclass
