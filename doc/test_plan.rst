@@ -720,16 +720,17 @@ the reference model.
   valid withdrawn while its ready is held.
 
 ``ctrl_ecc_copies``
-  Through ``idn_dv_cmem_flip``, right after a write of the command's word: two adjacent
-  bits of the tag's progress word in its first copy (``u_prog_ram``): the command must
-  complete with the model's status and data, REG_STAT_CTRL_ECC must grow, no tag busy and
-  every frame free; two adjacent bits of the static word outside its completion fields
-  (the retry fields above ring and desc_index in ``fe_static_t``): ST_CTRL_ECC with
-  ERR_CTRL_ECC and the completion's own ring and index (a completion the scoreboard can
-  match only by its tag is an error). Reads and programs, two rounds on two dies, beside
-  reads of other dies. Not built: flips of the second copies and of one copy of the
-  completion fields, whose storage instances and layout the tag table's chapter names once
-  the copies are built.
+  Through ``idn_dv_cmem_flip``, right after a write of the command's word, with the
+  storage instances and layouts of the front end chapter (``u_prog_ram`` and
+  ``u_prog_copy_ram`` for the progress word, ``u_cpl_copy_ram`` for the second copy of the
+  completion fields): two adjacent bits of the progress word in either copy, or of the
+  completion-field copy: the command must complete with the model's status and data,
+  REG_STAT_CTRL_ECC must grow, no tag busy and every frame free; two adjacent bits of the
+  static word outside its completion fields (the retry fields above ring and desc_index
+  in ``fe_static_t``): ST_CTRL_ECC with ERR_CTRL_ECC and the completion's own ring and
+  index (a completion the scoreboard can match only by its tag is an error). Reads and
+  programs, two rounds on two dies, beside reads of other dies. Not built: both copies of
+  one word uncorrectable at once.
 
 ``flush_results``
   ``flush_decode_phases`` with the flush-result checks: in every round neither read may
@@ -768,6 +769,32 @@ The reset kinds of the fault campaign check the error interrupt line through eve
 (the campaign's table), and the campaign has the kinds ``axi_no_response_write``,
 ``cmem_flip_single`` and ``cmem_flip_double``; ``rb_stuck_low`` and ``rb_stuck_high``
 expect the R/B cross-check's outcome.
+
+Run in boot only, seed 1 unless named, builds without coverage. On this tree alone (the
+R/B cross-check, the AXI stall reports, the tag-table copies, the flush results and the
+cache-program wait not in it): ``flush_results``, ``order_insert_event`` (27 inserts in a
+chain exit's cycle, in 19 of its 25 rounds), ``faults_axi_no_response_write``,
+``faults_cmem_flip_single``, the three reset kinds, and ``flush_decode_phases``,
+``ctrl_ecc``, ``axi_timeout``, ``faults_axi_no_response_read`` and ``smoke`` (after the
+bench changes) pass; ``rb_fault``, ``faults_rb_stuck_high`` (commands to the busy die,
+status 01h), ``faults_rb_stuck_low`` (status 06h, no REG_RB_FAULT bit), ``ctrl_ecc_copies``
+and ``faults_cmem_flip_double`` (a progress word uncorrectable in its one copy completes
+ST_CTRL_ECC), ``axi_stall`` and ``cache_wait`` fail. On a merge of this tree with the
+sequencer's R/B cross-check, the tag table's copies and the flush results (without the AXI
+stall reports and the cache-program wait): ``rb_fault`` (seeds 1 and 7),
+``faults_rb_stuck_high``, ``faults_rb_stuck_low``, ``ctrl_ecc_copies``,
+``faults_cmem_flip_single``, ``faults_cmem_flip_double``, ``flush_results``,
+``order_insert_event`` (seeds 1, 7 and 13: 27, 35 and 28 inserts in a chain exit's
+cycle), ``faults_axi_no_response_write``, the three reset kinds, ``flush_decode_phases``,
+``faults_flush_decode_phase``, ``reissue``, ``ctrl_ecc`` and ``smoke`` pass; ``axi_stall``
+fails (its first case: the descriptor fetch whose ARREADY is held 7,500 host cycles is
+ended as an AXI time-out, REG_ERR_CAUSE 202h, and its descriptors dropped, so the
+commands never complete, where the contract keeps the wait and reports it) and
+``cache_wait`` fails (no 15h with REG_CACHE_WAIT at 4,096). The positive paths of
+``axi_stall`` and ``cache_wait`` (the wait reported, the cache program formed) have not
+been seen, so their timing (hold lengths, the late host data of ``cache_wait``) is not
+checked against an implementation. Not run: any of these tests in datacenter, seeds other
+than those named, ``make test``.
 
 Seeds
 -----
@@ -985,12 +1012,13 @@ check that the error interrupt line does not rise from the reset's assertion to 
 cycles after its release: a reset clears every error cause, and nothing sets one in those
 cycles.
 
-Not built as campaign kinds: bit errors in the second copies of the tag table's words and
-in the static word's completion fields (their storage instances and word layout are named
-by the tag table's unit chapter once the copies are built). On this tree, before the
-R/B cross-check, the AXI stall reports, the tag-table copies and the flush results are
-built, ``rb_stuck_low``, ``rb_stuck_high``, ``cmem_flip_double`` (its progress-word
-rounds) and ``axi_no_response_read`` are expected to fail (``dv/known_failures.txt``).
+Not built as campaign kinds: bit errors in the second copies of the tag table's words
+(``ctrl_ecc_copies`` flips them). Run on this tree in boot, seed 1, before the R/B
+cross-check and the tag-table copies are in it: ``rb_stuck_low`` (status 06h, no
+REG_RB_FAULT bit), ``rb_stuck_high`` (commands to the busy die, status 01h) and
+``cmem_flip_double`` (its progress-word round completes ST_CTRL_ECC) fail;
+``axi_no_response_write``, ``cmem_flip_single``, ``axi_no_response_read`` and the three
+reset kinds pass.
 
 Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
 wrong_bytes <n> frames_leaked <n> hangs <n> wrong_status <n> errors <n>``: completed_once counts injected commands

@@ -1,23 +1,28 @@
 // idn_test_ctrl_ecc_copies: tag-table words that stay trusted (interface contract,
 // "Command-memory words that stay trusted"), through idn_dv_cmem_flip, each flip made
-// right after a write of the word of the command under test, while it is in flight:
-// * two adjacent bits of the tag's progress word in its first copy (the tag table's
-//   u_prog_ram): the progress word is kept whole in a second copy, which is used and
-//   written back, so the command completes with the status and data the reference model
-//   predicts, REG_STAT_CTRL_ECC grows, no tag stays busy and every frame is free;
+// right after a write of the word of the command under test, while it is in flight. The
+// storage instances and word layouts are those of doc/units/frontend.rst: the progress
+// word in u_prog_ram and, whole, in u_prog_copy_ram; the completion fields (ring and
+// desc_index, the low 18 bits of fe_static_t) in the static word of u_static_ram and again
+// in u_cpl_copy_ram ({chk[5:0], ring, desc_index}).
+// * two adjacent bits of the tag's progress word in either copy, or of its completion
+//   fields in u_cpl_copy_ram: the other copy is used and the bad one written back, so the
+//   command completes with the status and data the reference model predicts,
+//   REG_STAT_CTRL_ECC grows, no tag stays busy and every frame is free;
 // * two adjacent bits of the static word outside its completion fields (the retry fields
-//   just above ring and desc_index in fe_static_t, so both fall in the word's check word):
-//   the command ends ST_CTRL_ECC with ERR_CTRL_ECC, and its completion carries the trusted
-//   ring and index (the scoreboard matches it by ring, index and tag: a completion it can
-//   match only by its tag is an error here), every resource returned.
+//   just above ring and desc_index, so both fall in the word's check word): the command
+//   ends ST_CTRL_ECC with ERR_CTRL_ECC, and its completion carries the trusted ring and
+//   index (the scoreboard matches it by ring, index and tag: a completion it can match only
+//   by its tag is an error here), every resource returned.
 // Reads and programs, on two dies, beside reads of other dies that must complete exact.
-// Not covered: two bits in one copy of the static word's completion fields, and flips in
-// the second copies, whose storage instances and word layout are named in the tag table's
-// unit chapter once the copies are built; this test must add them then.
+// Not covered: both copies of one word uncorrectable at once.
 class idn_test_ctrl_ecc_copies extends idn_test_ctrl_ecc;
   // fe_static_t from its low end: desc_index, ring, then retry_first and retry_max.
   localparam int STATIC_REST_LO = idn_cfg_pkg::RING_IDX_BITS + 2;
   localparam int STATIC_REST_BITS = 8;
+  localparam string PATH_PROG_COPY = "u_frontend.u_tagtab.u_prog_copy_ram.u_ram";
+  localparam string PATH_CPL_COPY = "u_frontend.u_tagtab.u_cpl_copy_ram.u_ram";
+  localparam int CPL_COPY_DATA_BITS = idn_cfg_pkg::RING_IDX_BITS + 2;
 
   function new(idn_env env_i);
     super.new(env_i);
@@ -30,7 +35,8 @@ class idn_test_ctrl_ecc_copies extends idn_test_ctrl_ecc;
     return t;
   endfunction
 
-  task prog_double(int unsigned d, int unsigned k, string what);
+  // Two adjacent bits among the low nbits of the command's word in one copy (path).
+  task copy_double(string path, int nbits, int unsigned d, int unsigned k, string what);
     idn_cmd c;
     int unsigned log0;
     int b0;
@@ -41,8 +47,8 @@ class idn_test_ctrl_ecc_copies extends idn_test_ctrl_ecc;
     c.auto_tag = 0;
     tags_used[c.tag] = 1;
     log0 = idn_dv_cfg_pkg::cmem_flip_log.size();
-    b0 = int'($urandom % 7);
-    arm_flip(PATH_PROG, int'(c.tag), 2, b0, b0 + 1);
+    b0 = int'($urandom % (nbits - 1));
+    arm_flip(path, int'(c.tag), 2, b0, b0 + 1);
     env.fw.post(c, k);
     background(d);
     wait_flip(log0, 200000, what);
@@ -87,8 +93,14 @@ class idn_test_ctrl_ecc_copies extends idn_test_ctrl_ecc;
     for (int unsigned r = 0; r < 2; r++) begin
       int unsigned d;
       d = r % NUM_DIES;
-      prog_double(d, 0, "two bits of a read's progress word, first copy");
-      prog_double(d, 1, "two bits of a program's progress word, first copy");
+      copy_double(PATH_PROG, 8, d, 0, "two bits of a read's progress word, first copy");
+      copy_double(PATH_PROG, 8, d, 1, "two bits of a program's progress word, first copy");
+      copy_double(PATH_PROG_COPY, 8, d, 0, "two bits of a read's progress word, second copy");
+      copy_double(PATH_PROG_COPY, 8, d, 1, "two bits of a program's progress word, second copy");
+      copy_double(PATH_CPL_COPY, CPL_COPY_DATA_BITS, d, 0,
+                  "two bits of a read's completion-field copy");
+      copy_double(PATH_CPL_COPY, CPL_COPY_DATA_BITS, d, 1,
+                  "two bits of a program's completion-field copy");
       static_rest_double(d, 0, "two bits of a read's static word outside its completion fields");
       static_rest_double(d, 1, "two bits of a program's static word outside its completion fields");
     end
