@@ -1417,21 +1417,43 @@ bench, the codec bench, the XOR unit bench or the top-level bench, all in boot) 
 the named test; a build error or a wall-clock time-out is not a kill. It is part of the
 CI command.
 
-Run on this tree, after the front-end, sequencer, buffer-manager and scheduler changes of
-the frame economy, late aborts and read re-issue: first ``mutate.py check`` (every old text
-once in its file), then ``make -k -j3 JOBS=2 TOP_COVERAGE= CODEC_COVERAGE= -o
-mutants-check mutants`` on prebuilt benches (``-o mutants-check`` skips the table check,
-which fails on m12 and would stop every mutant; builds without ``-fno-dfg``): 24 killed, 5
-survived (2 of them waived), 1 error (m12, no old text). The run took 13 min 17 s of wall
-clock at ``-j3`` on a machine shared with other builds (load 10 to 14 on 8 cores), not
-counting the unmutated bench builds it waits for (2 min 14 s, then 1 min 51 s for the top
-bench again); it was not timed at ``-j$(nproc)`` as CI runs it.
+Run on this tree (the tests above written for m12 and m23): first ``mutate.py check``
+(every old text once in its file, 0 problems), then ``make -k -j2 JOBS=2 TOP_COVERAGE=
+CODEC_COVERAGE= -o mutants-check mutants``, which built the three unmutated benches first
+(top bench 41 s verilate and 32 s compile from the compiler cache, codec bench 85 s, XOR
+bench 2 s) and then every mutant, on a machine shared with other builds (load 18 to 22 on
+8 cores): 26 killed, 4 survived (m13 and m16 waived, m07 and m08 not), no error, in 1,555 s
+of wall clock for the whole command. It was not timed at ``-j$(nproc)`` as CI runs it. The
+old texts were also checked (``mutate.py check``, 0 problems) on a merge of this tree with
+the work on the sequencer's R/B cross-check, the tag table's copies, the flush results and
+the DMA's stall reports as they stood then; those changes touch the files of m02
+(``idn_codec_pair.sv``), m05 (``idn_dma_wr.sv``), m08 (``idn_phy_guard.sv``), m11
+(``idn_recovery.sv``), m12 (``idn_top.sv``), m14 and m30 (``idn_fe_flow.sv``) and m29
+(``idn_dma_rd.sv``), whose lines are to be checked again once they are in this tree.
 
-29 old texts are found once each, unchanged. m12's line (in ``idn_top.sv``, a program op
-accepted by a channel sequencer counted for the program frame credits) is gone with its
-logic: program frame credits are now returned at the frame's release inside
-``idn_buf_credit.sv``, and ``idn_top.sv`` has no line of that logic. No line was drawn in
-its place; ``make mutants`` reports m12 as an error until the table is settled.
+m12's first line (shuf line 468: a program op accepted by a channel sequencer, counted for
+the program frame credits in ``idn_top.sv``) is gone with its logic (program frame credits
+are returned at the frame's release inside ``idn_buf_credit.sv``). By the draw's rule its
+replacement is the next line of its folder in the recorded shuf order: the draw's tree
+(the commit that drew the table) gives the same 2,260 candidates and the same shuf order
+again (its lines 1 to 5, 12, 16, 19, 27, 52, 347, 468 and 717 are the table's), and the
+next ``rtl/top`` line after 468 is line 1,091, the reset value of the error-interrupt
+register in ``idn_top.sv`` (``irq_err_q <= 1'b0``, control). The mutant leaves that
+register high through a reset, so the host synchronizer passes a pulse on the error
+interrupt once the host domain leaves reset before the core domain's first edge: the reset
+kinds of the fault campaign now check that the error interrupt line does not rise from a
+reset's assertion to ten cycles after its release, and ``faults_core_reset_traffic`` kills
+it with that check ("the error interrupt rose 1 times during the reset or in the ten
+cycles after its release", both rounds).
+
+m23's test is now ``order_insert_event``, which makes the case the mutant needs (an insert
+behind a pending command in the cycle of another block's chain exit; 27 such inserts on
+seed 1). The mutant's first visible effect is the block-order unit's own assertions
+(``assert_linked_read_follows_linked_read`` first); with assertion failures not stopping
+the simulation (``+verilator+error+limit`` raised), commands are never linked and the
+test's wait for idle fails after round 2 ("1 commands still pending"), then the bench
+watchdog: the mutant's real effect is a command held for good, which the test's checks
+report.
 
 === ============================== ======== ========================= =========================
 id  file                           class    result, test              note
@@ -1449,7 +1471,8 @@ m08 phy/idn_phy_guard.sv           control  survived,                 no test ye
 m09 chanseq/idn_seq_die_slots.sv   control  killed, smoke
 m10 bufmgr/idn_buf_port.sv         control  killed, smoke
 m11 recovery/idn_recovery.sv       control  killed, abort
-m12 top/idn_top.sv                 control  error: no old text        line and logic removed
+m12 top/idn_top.sv                 control  killed,                   redrawn: error-interrupt
+                                            faults_core_reset_traffic reset value
 m13 pkg/idn_cfg_pkg.sv             control  survived, galois          waived: equivalent for
                                                                       both configurations
 m14 frontend/idn_fe_flow.sv        control  killed, smoke
@@ -1462,8 +1485,8 @@ m19 codec/idn_bch_encsyn.sv        datapath killed, codec galois
 m20 frontend/idn_fe_order.sv       datapath killed, order_same_block
 m21 frontend/idn_fe_order.sv       datapath killed, order_same_block
 m22 codec/idn_corr.sv              datapath killed, erase
-m23 frontend/idn_fe_order.sv       datapath survived,                 order_same_block passed
-                                            order_chain_collide       too (earlier draw run)
+m23 frontend/idn_fe_order.sv       datapath killed,
+                                            order_insert_event
 m24 xor/idn_xor_engine.sv          datapath killed, xor rebuild
 m25 xor/idn_xor_tap.sv             datapath killed, xor stripes
 m26 dma/idn_dma_walk.sv            datapath killed,
@@ -1474,9 +1497,8 @@ m29 dma/idn_dma_rd.sv              datapath killed, smoke
 m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
-The figure ``mutants_killed`` is 24 against its target of 28: ``make mutants`` fails (and
-fails earlier, at its table check, on m12). The waived survivors m13 and m16 keep their
-reasons in the table. The others:
+The figure ``mutants_killed`` is 26 against its target of 28: ``make mutants`` fails. The
+waived survivors m13 and m16 keep their reasons in the table. The others:
 
 * m07 (the saturation of a program's pass count in the die queue set to zero instead of
   all ones): unreachable as far as reading the queue shows. The proposal is registered and
@@ -1489,7 +1511,8 @@ reasons in the table. The others:
   base case passes to depth 6, the induction step fails in unreachable states (an entry
   count above the queue depth, reachable only through payload-slot releases that the
   bench does not constrain). It needs the die scheduler's slot discipline as assumptions
-  or invariants; it is not part of the tree.
+  or invariants; it is not part of the tree. Neither a proof nor a test reaching the
+  saturation was attempted on this tree.
 * m08 (``stop_o = stop_q && flushing_o`` in the PHY guard): only the guard raises
   ``PEV_TIMEOUT``, and a channel flush starts only from it, so ``stop_q`` is high through
   every flush and the mutant differs only between the guard's expiry and the flush's start
@@ -1498,20 +1521,16 @@ reasons in the table. The others:
   ``kill_close_i``, so a decode sector whose codeword the codec has closed ends with its
   event and job); the mutant ends such a sector with a discard at the flush instead, and
   its read is re-issued for that sector too. No test tells these apart yet: every result
-  the model predicts (data, status) is the same after the re-issue.
-* m23 (the block-order unit's predecessor taken from the chain event's entry when only one
-  of hit and exit holds): ``order_chain_collide`` was written for it (step-by-step chains
-  on every die's blocks while other chains link and leave, boot, seeds 1, 7 and 13 pass
-  on the real RTL) and does not kill it. The mutated choice is made only when an insert
-  behind a pending command and a chain event fall in the same cycle. Counted on seed 1 in
-  boot with a throwaway copy of the unit that printed these events (not part of the
-  tree): 168 inserts (108 behind a pending command) and 264 chain events (96 releases, 74
-  links of parked commands, the rest direct links) in about 154,000 cycles, none of them
-  in one cycle, and no acceptance in a cycle with a push or a release. The test's command
-  rate is bound by the NAND times and the 16 tags of boot, so such a coincidence is rare
-  by chance; a test that kills m23 needs a far denser mix of inserts and chain events (or
-  a bench of the unit alone), and it is not known whether the control unit's timing lets
-  them coincide at all (if not, the mutant is equivalent in the integrated design).
+  the model predicts (data, status) is the same after the re-issue. A wait for data bytes
+  expires only after ``timeout_misc`` cycles without a received byte, so after that
+  expiry no sector can close in the window; only a transmit-credit expiry while strobed
+  bytes still arrive could show the mutant (a re-issue that reads a sector the real design
+  delivered), and no test makes that case.
+* m23 is killed by ``order_insert_event`` (above). ``order_chain_collide``, written for it
+  first, never produced its case: counted on seed 1 in boot, 168 inserts and 264 chain
+  events in about 154,000 cycles, none in one cycle, since a burst's acceptances are at
+  least nine cycles apart and a command that waits for nothing links five cycles after its
+  acceptance.
 
 Deliberate test bugs
 --------------------
