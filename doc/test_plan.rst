@@ -786,11 +786,16 @@ stall reports and the cache-program wait): ``rb_fault`` (seeds 1 and 7),
 ``faults_cmem_flip_single``, ``faults_cmem_flip_double``, ``flush_results``,
 ``order_insert_event`` (seeds 1, 7 and 13: 27, 35 and 28 inserts in a chain exit's
 cycle), ``faults_axi_no_response_write``, the three reset kinds, ``flush_decode_phases``,
-``faults_flush_decode_phase``, ``reissue``, ``ctrl_ecc`` and ``smoke`` pass; ``axi_stall``
-fails (its first case: the descriptor fetch whose ARREADY is held 7,500 host cycles is
-ended as an AXI time-out, REG_ERR_CAUSE 202h, and its descriptors dropped, so the
-commands never complete, where the contract keeps the wait and reports it) and
-``cache_wait`` fails (no 15h with REG_CACHE_WAIT at 4,096). The positive paths of
+``faults_flush_decode_phase``, ``reissue``, ``ctrl_ecc`` and ``smoke`` pass
+(``ctrl_ecc_copies`` with its flips of both progress copies and of the completion-field
+copy applied); ``cache_wait`` fails (no 15h with REG_CACHE_WAIT at 4,096). With the DMA's
+ready and ID wait reports merged too, ``smoke``, ``axi_timeout``,
+``faults_axi_no_response_read`` and ``faults_axi_no_response_write`` pass and
+``axi_stall`` fails in its first case, as without them: the descriptor fetch whose
+ARREADY is held 7,500 host cycles is ended as an AXI time-out (REG_ERR_CAUSE 202h,
+REG_DESC_ERR naming ring 1 index 0) and its descriptors dropped, so the commands never
+complete and REG_AXI_STALL stays zero, where the contract keeps the wait and reports it.
+On this tree alone ``ctrl_ecc_copies`` also finds no second-copy RAM to flip. The positive paths of
 ``axi_stall`` and ``cache_wait`` (the wait reported, the cache program formed) have not
 been seen, so their timing (hold lengths, the late host data of ``cache_wait``) is not
 checked against an implementation. Not run: any of these tests in datacenter, seeds other
