@@ -698,6 +698,124 @@ Re-issue, merge window and late-bound cache tests
   closing a program chain, ``make test``. No planted bug was applied to check that the new
   checks fail.
 
+R/B faults, AXI stalls, trusted tag-table words, flush results and cache-program waits
+--------------------------------------------------------------------------------------
+
+Each runs in both configurations (``TOP_TESTS_COMMON``); the behaviour checked is the
+interface contract's section "R/B cross-check, AXI stalls, command-memory copies, flush
+results and cache-program waits", with every command checked by the scoreboard against
+the reference model.
+
+``rb_fault``
+  R/B polling on (``CTRL_POLL_RB``), ``REG_TIMEOUT_READ`` 8,000. R/B of die 0 forced high
+  from the start, R/B of the first die of the last channel forced low once its first array
+  read runs; per round a read, a program, an erase and a read-back of the program on every
+  die. Every command must complete with the model's status and data (on the stuck-high
+  die the status read at the first ready sample finds the die busy; on the stuck-low die
+  the status read before the time-out finds it ready; never TIMEOUT or UNCORRECTABLE).
+  Then REG_RB_FAULT must hold exactly those two bits, ERR_RB_FAULT must be set and the
+  error interrupt must have risen; a second round with R/B still forced and the bits set
+  (status polling) must complete exact; R/B released and the bits written (write 1 to
+  clear), REG_RB_FAULT must read zero and a last round must complete exact without
+  setting a bit or ERR_RB_FAULT again.
+
+``axi_stall``
+  ``REG_TIMEOUT_AXI`` 2,000 core cycles. The AXI model withholds ARREADY, AWREADY, then
+  WREADY from the next valid of its channel for 7,500 host cycles (about three time-outs)
+  while a read and a program run: both complete exact, the channel's bit of REG_AXI_STALL
+  (``AXI_STALL_AR``, ``_AW``, ``_W``) alone and ERR_AXI_STALL are set, and the bit reads
+  zero after its write 1 to clear; holds of 1,200 host cycles (half a time-out) on AR and W
+  set no bit and no ERR_AXI_STALL. Then the model never answers the next
+  ``axi_max_writes - DMA_CPL_IDS`` data writes, so every data-write ID stays taken: the
+  reads posted then (that many and three more) complete ``ST_AXI_TIMEOUT``, a program and
+  an erase beside them complete normally, AXI_STALL_WID and ERR_AXI_STALL are set,
+  REG_STAT_AXI_TIMEOUT grows, and the test goes on by completions (every tag and frame
+  back, no wait on the watchdog). The withheld responses are then given: the block must
+  take them (dropped as late) and reads must complete exact again. The AXI model flags a
+  valid withdrawn while its ready is held.
+
+``ctrl_ecc_copies``
+  Through ``idn_dv_cmem_flip``, right after a write of the command's word, with the
+  storage instances and layouts of the front end chapter (``u_prog_ram`` and
+  ``u_prog_copy_ram`` for the progress word, ``u_cpl_copy_ram`` for the second copy of the
+  completion fields): two adjacent bits of the progress word in either copy, or of the
+  completion-field copy: the command must complete with the model's status and data,
+  REG_STAT_CTRL_ECC must grow, no tag busy and every frame free; two adjacent bits of the
+  static word outside its completion fields (the retry fields above ring and desc_index
+  in ``fe_static_t``): ST_CTRL_ECC with ERR_CTRL_ECC and the completion's own ring and
+  index (a completion the scoreboard can match only by its tag is an error). Reads and
+  programs, two rounds on two dies, beside reads of other dies. Not built: both copies of
+  one word uncorrectable at once.
+
+``flush_results``
+  ``flush_decode_phases`` with the flush-result checks: in every round neither read may
+  complete ST_PAIR_ERROR and ERR_CODEC_PAIR must stay clear (reserved for a pairing
+  mismatch outside a flush); the neighbour's read cut by the flush must complete SUCCESS
+  with every sector's data (host memory compared with the model) or CHAN_RESET after
+  exactly reissue_max re-issues, as in ``flush_decode_phases``.
+
+``cache_wait``
+  Two-plane programs of pages 0..3 of blocks 40 and 41 of die 1 posted together, tPROG
+  12,000, tCBSY 40; the AXI model answers every read burst of the host data of pages 1..3
+  600 host cycles late (200 in datacenter). REG_CACHE_WAIT must read 4,096 at reset; with
+  it the die must see at least one 15h and a chain ended by 10h; the same on blocks 44 and
+  45 with REG_CACHE_WAIT = 0 must use no 15h. Every program's completion is checked and
+  every page is read back against the model.
+
+``order_insert_event``
+  Block-order inserts in the cycle of another block's chain exit (the case of mutant
+  m23). A descriptor burst is accepted at least nine cycles apart and a command that
+  waits for nothing links five cycles after its acceptance, so the commands of one burst
+  never meet that way; the test makes a cascade of chain exits instead: a program of die
+  dy's block Y whose host data the AXI model holds (fixed AXI latency of 8 host cycles),
+  with six erases of Y parked behind it, and on die dz (tR 5,000 for its first read) a
+  long-pending read of block Z followed by a burst of six reads and a program of Z, each
+  inserted behind Z's pending youngest command. When the data is let go the program links
+  and every parked erase follows, one exit every four cycles. A probe bound into
+  ``idn_fe_order`` (``idn_dv_order_probe``) records the cycles of inserts and chain events:
+  round 0 measures the cascade's and the inserts' offsets, and rounds 1 to 24 place the
+  burst's doorbell so that its first inserts fall on the cascade, one cycle later per
+  round. Fails when no insert fell in a chain exit's cycle, when a command is not
+  completed, on any scoreboard mismatch of data or status, or when a block's log of array
+  operations differs from the model's acceptance order (the per-command count of array
+  operations is off: the erases of Y share a row).
+
+The reset kinds of the fault campaign check the error interrupt line through every reset
+(the campaign's table), and the campaign has the kinds ``axi_no_response_write``,
+``cmem_flip_single`` and ``cmem_flip_double``; ``rb_stuck_low`` and ``rb_stuck_high``
+expect the R/B cross-check's outcome.
+
+Run in boot only, seed 1 unless named, builds without coverage. On this tree alone (the
+R/B cross-check, the AXI stall reports, the tag-table copies, the flush results and the
+cache-program wait not in it): ``flush_results``, ``order_insert_event`` (27 inserts in a
+chain exit's cycle, in 19 of its 25 rounds), ``faults_axi_no_response_write``,
+``faults_cmem_flip_single``, the three reset kinds, and ``flush_decode_phases``,
+``ctrl_ecc``, ``axi_timeout``, ``faults_axi_no_response_read`` and ``smoke`` (after the
+bench changes) pass; ``rb_fault``, ``faults_rb_stuck_high`` (commands to the busy die,
+status 01h), ``faults_rb_stuck_low`` (status 06h, no REG_RB_FAULT bit), ``ctrl_ecc_copies``
+and ``faults_cmem_flip_double`` (a progress word uncorrectable in its one copy completes
+ST_CTRL_ECC), ``axi_stall`` and ``cache_wait`` fail. On a merge of this tree with the
+sequencer's R/B cross-check, the tag table's copies and the flush results (without the AXI
+stall reports and the cache-program wait): ``rb_fault`` (seeds 1 and 7),
+``faults_rb_stuck_high``, ``faults_rb_stuck_low``, ``ctrl_ecc_copies``,
+``faults_cmem_flip_single``, ``faults_cmem_flip_double``, ``flush_results``,
+``order_insert_event`` (seeds 1, 7 and 13: 27, 35 and 28 inserts in a chain exit's
+cycle), ``faults_axi_no_response_write``, the three reset kinds, ``flush_decode_phases``,
+``faults_flush_decode_phase``, ``reissue``, ``ctrl_ecc`` and ``smoke`` pass
+(``ctrl_ecc_copies`` with its flips of both progress copies and of the completion-field
+copy applied); ``cache_wait`` fails (no 15h with REG_CACHE_WAIT at 4,096). With the DMA's
+ready and ID wait reports merged too, ``smoke``, ``axi_timeout``,
+``faults_axi_no_response_read`` and ``faults_axi_no_response_write`` pass and
+``axi_stall`` fails in its first case, as without them: the descriptor fetch whose
+ARREADY is held 7,500 host cycles is ended as an AXI time-out (REG_ERR_CAUSE 202h,
+REG_DESC_ERR naming ring 1 index 0) and its descriptors dropped, so the commands never
+complete and REG_AXI_STALL stays zero, where the contract keeps the wait and reports it.
+On this tree alone ``ctrl_ecc_copies`` also finds no second-copy RAM to flip. The positive paths of
+``axi_stall`` and ``cache_wait`` (the wait reported, the cache program formed) have not
+been seen, so their timing (hold lengths, the late host data of ``cache_wait``) is not
+checked against an implementation. Not run: any of these tests in datacenter, seeds other
+than those named, ``make test``.
+
 Seeds
 -----
 
@@ -936,13 +1054,16 @@ axi_no_response_read      the AXI model never answers a program's host data read
                           (REG_TIMEOUT_AXI 2,000; released after the round's bound):
                           ST_AXI_TIMEOUT
 rb_stuck_low              R/B of the die held low once its array read runs (R/B
-                          polling): TIMEOUT; the die is brought back by REG_DIE_ONLINE
-                          if its recovery reset took it offline
+                          polling): the status read before the time-out finds the die
+                          ready, an R/B fault: the model's status (SUCCESS, data
+                          checked), never TIMEOUT; the die's bit of REG_RB_FAULT (and
+                          no other) and ERR_RB_FAULT set, then cleared by the test
+                          (interface contract, "R/B cross-check")
 rb_stuck_high             R/B of the die held high through a read or program (R/B
-                          polling): SUCCESS, TIMEOUT or CHAN_RESET, no wrong bytes and
-                          no command to the die while it is busy. The faults and
-                          recovery chapter gives no outcome for this fault: this is
-                          the test's reading of "statuses tell what happened"
+                          polling): the status read at the first ready sample finds the
+                          die busy, an R/B fault: the model's status (SUCCESS, a read's
+                          data checked), never UNCORRECTABLE; REG_RB_FAULT and
+                          ERR_RB_FAULT as for rb_stuck_low
 phy_credit_loss           the PHY returns no credit for 1..3 played entries of a read:
                           the channel's reads SUCCESS, TIMEOUT or CHAN_RESET, and
                           ERR_CHAN_RESET within three ``timeout_misc`` (the credit wait)
@@ -956,13 +1077,36 @@ flush_decode_phase        the read's data-out stops in the header, body, closing
                           k mod 5; sectors 0..page_sectors-2) beside a read of the
                           channel's other die: TIMEOUT, the other SUCCESS or
                           CHAN_RESET, every sector in host memory its data or the fill
+axi_no_response_write     the AXI model never answers the writes of a read's data to
+                          its host buffer (REG_TIMEOUT_AXI 2,000): ST_AXI_TIMEOUT; the
+                          withheld responses are given at the end of the round and must
+                          be taken (their write IDs come back)
+cmem_flip_single          one bit of a command's word flipped right after its write
+                          (``idn_dv_cmem_flip``), round k: the tag table's static word,
+                          the first copy of its progress word, or the descriptor
+                          buffer (k mod 3), a read or a program: the model's status and
+                          data; REG_STAT_CTRL_ECC counts it (not required for the
+                          progress word, which may be written again before it is read)
+cmem_flip_double          two adjacent bits, round k: the first copy of the progress
+                          word (the model's status and data, REG_STAT_CTRL_ECC counts:
+                          the second copy is used), the descriptor's scatter-list word
+                          (ST_CTRL_ECC, ERR_CTRL_ECC), or the descriptor's tag field
+                          (dropped: no completion, REG_DESC_ERR names ring and index,
+                          ERR_CTRL_ECC)
 ========================= ===========================================================
 
-Not built as campaign kinds: bit errors in the tag table and the descriptor buffers (the
-check bits of the interface contract, "Command-memory checks", and the storage instances
-their unit chapters are to name are not in this tree), and an AXI write that is never
-answered (the AXI model can hold every write response, not those of one address range).
-``axi_no_response_read`` and ``rb_stuck_high`` fail on this tree (``dv/known_failures.txt``).
+The reset kinds (``reset_traffic``, ``core_reset_traffic``, ``host_reset_traffic``) also
+check that the error interrupt line does not rise from the reset's assertion to ten core
+cycles after its release: a reset clears every error cause, and nothing sets one in those
+cycles.
+
+Not built as campaign kinds: bit errors in the second copies of the tag table's words
+(``ctrl_ecc_copies`` flips them). Run on this tree in boot, seed 1, before the R/B
+cross-check and the tag-table copies are in it: ``rb_stuck_low`` (status 06h, no
+REG_RB_FAULT bit), ``rb_stuck_high`` (commands to the busy die, status 01h) and
+``cmem_flip_double`` (its progress-word round completes ST_CTRL_ECC) fail;
+``axi_no_response_write``, ``cmem_flip_single``, ``axi_no_response_read`` and the three
+reset kinds pass.
 
 Per kind it prints ``faults: <kind> injected <n> completed_once <n> lost <n> duplicated <n>
 wrong_bytes <n> frames_leaked <n> hangs <n> wrong_status <n> errors <n>``: completed_once counts injected commands
@@ -1372,21 +1516,43 @@ bench, the codec bench, the XOR unit bench or the top-level bench, all in boot) 
 the named test; a build error or a wall-clock time-out is not a kill. It is part of the
 CI command.
 
-Run on this tree, after the front-end, sequencer, buffer-manager and scheduler changes of
-the frame economy, late aborts and read re-issue: first ``mutate.py check`` (every old text
-once in its file), then ``make -k -j3 JOBS=2 TOP_COVERAGE= CODEC_COVERAGE= -o
-mutants-check mutants`` on prebuilt benches (``-o mutants-check`` skips the table check,
-which fails on m12 and would stop every mutant; builds without ``-fno-dfg``): 24 killed, 5
-survived (2 of them waived), 1 error (m12, no old text). The run took 13 min 17 s of wall
-clock at ``-j3`` on a machine shared with other builds (load 10 to 14 on 8 cores), not
-counting the unmutated bench builds it waits for (2 min 14 s, then 1 min 51 s for the top
-bench again); it was not timed at ``-j$(nproc)`` as CI runs it.
+Run on this tree (the tests above written for m12 and m23): first ``mutate.py check``
+(every old text once in its file, 0 problems), then ``make -k -j2 JOBS=2 TOP_COVERAGE=
+CODEC_COVERAGE= -o mutants-check mutants``, which built the three unmutated benches first
+(top bench 41 s verilate and 32 s compile from the compiler cache, codec bench 85 s, XOR
+bench 2 s) and then every mutant, on a machine shared with other builds (load 18 to 22 on
+8 cores): 26 killed, 4 survived (m13 and m16 waived, m07 and m08 not), no error, in 1,555 s
+of wall clock for the whole command. It was not timed at ``-j$(nproc)`` as CI runs it. The
+old texts were also checked (``mutate.py check``, 0 problems) on a merge of this tree with
+the work on the sequencer's R/B cross-check, the tag table's copies, the flush results and
+the DMA's stall reports as they stood then; those changes touch the files of m02
+(``idn_codec_pair.sv``), m05 (``idn_dma_wr.sv``), m08 (``idn_phy_guard.sv``), m11
+(``idn_recovery.sv``), m12 (``idn_top.sv``), m14 and m30 (``idn_fe_flow.sv``) and m29
+(``idn_dma_rd.sv``), whose lines are to be checked again once they are in this tree.
 
-29 old texts are found once each, unchanged. m12's line (in ``idn_top.sv``, a program op
-accepted by a channel sequencer counted for the program frame credits) is gone with its
-logic: program frame credits are now returned at the frame's release inside
-``idn_buf_credit.sv``, and ``idn_top.sv`` has no line of that logic. No line was drawn in
-its place; ``make mutants`` reports m12 as an error until the table is settled.
+m12's first line (shuf line 468: a program op accepted by a channel sequencer, counted for
+the program frame credits in ``idn_top.sv``) is gone with its logic (program frame credits
+are returned at the frame's release inside ``idn_buf_credit.sv``). By the draw's rule its
+replacement is the next line of its folder in the recorded shuf order: the draw's tree
+(the commit that drew the table) gives the same 2,260 candidates and the same shuf order
+again (its lines 1 to 5, 12, 16, 19, 27, 52, 347, 468 and 717 are the table's), and the
+next ``rtl/top`` line after 468 is line 1,091, the reset value of the error-interrupt
+register in ``idn_top.sv`` (``irq_err_q <= 1'b0``, control). The mutant leaves that
+register high through a reset, so the host synchronizer passes a pulse on the error
+interrupt once the host domain leaves reset before the core domain's first edge: the reset
+kinds of the fault campaign now check that the error interrupt line does not rise from a
+reset's assertion to ten cycles after its release, and ``faults_core_reset_traffic`` kills
+it with that check ("the error interrupt rose 1 times during the reset or in the ten
+cycles after its release", both rounds).
+
+m23's test is now ``order_insert_event``, which makes the case the mutant needs (an insert
+behind a pending command in the cycle of another block's chain exit; 27 such inserts on
+seed 1). The mutant's first visible effect is the block-order unit's own assertions
+(``assert_linked_read_follows_linked_read`` first); with assertion failures not stopping
+the simulation (``+verilator+error+limit`` raised), commands are never linked and the
+test's wait for idle fails after round 2 ("1 commands still pending"), then the bench
+watchdog: the mutant's real effect is a command held for good, which the test's checks
+report.
 
 === ============================== ======== ========================= =========================
 id  file                           class    result, test              note
@@ -1404,7 +1570,8 @@ m08 phy/idn_phy_guard.sv           control  survived,                 no test ye
 m09 chanseq/idn_seq_die_slots.sv   control  killed, smoke
 m10 bufmgr/idn_buf_port.sv         control  killed, smoke
 m11 recovery/idn_recovery.sv       control  killed, abort
-m12 top/idn_top.sv                 control  error: no old text        line and logic removed
+m12 top/idn_top.sv                 control  killed,                   redrawn: error-interrupt
+                                            faults_core_reset_traffic reset value
 m13 pkg/idn_cfg_pkg.sv             control  survived, galois          waived: equivalent for
                                                                       both configurations
 m14 frontend/idn_fe_flow.sv        control  killed, smoke
@@ -1417,8 +1584,8 @@ m19 codec/idn_bch_encsyn.sv        datapath killed, codec galois
 m20 frontend/idn_fe_order.sv       datapath killed, order_same_block
 m21 frontend/idn_fe_order.sv       datapath killed, order_same_block
 m22 codec/idn_corr.sv              datapath killed, erase
-m23 frontend/idn_fe_order.sv       datapath survived,                 order_same_block passed
-                                            order_chain_collide       too (earlier draw run)
+m23 frontend/idn_fe_order.sv       datapath killed,
+                                            order_insert_event
 m24 xor/idn_xor_engine.sv          datapath killed, xor rebuild
 m25 xor/idn_xor_tap.sv             datapath killed, xor stripes
 m26 dma/idn_dma_walk.sv            datapath killed,
@@ -1429,9 +1596,8 @@ m29 dma/idn_dma_rd.sv              datapath killed, smoke
 m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
-The figure ``mutants_killed`` is 24 against its target of 28: ``make mutants`` fails (and
-fails earlier, at its table check, on m12). The waived survivors m13 and m16 keep their
-reasons in the table. The others:
+The figure ``mutants_killed`` is 26 against its target of 28: ``make mutants`` fails. The
+waived survivors m13 and m16 keep their reasons in the table. The others:
 
 * m07 (the saturation of a program's pass count in the die queue set to zero instead of
   all ones): unreachable as far as reading the queue shows. The proposal is registered and
@@ -1444,7 +1610,8 @@ reasons in the table. The others:
   base case passes to depth 6, the induction step fails in unreachable states (an entry
   count above the queue depth, reachable only through payload-slot releases that the
   bench does not constrain). It needs the die scheduler's slot discipline as assumptions
-  or invariants; it is not part of the tree.
+  or invariants; it is not part of the tree. Neither a proof nor a test reaching the
+  saturation was attempted on this tree.
 * m08 (``stop_o = stop_q && flushing_o`` in the PHY guard): only the guard raises
   ``PEV_TIMEOUT``, and a channel flush starts only from it, so ``stop_q`` is high through
   every flush and the mutant differs only between the guard's expiry and the flush's start
@@ -1453,20 +1620,16 @@ reasons in the table. The others:
   ``kill_close_i``, so a decode sector whose codeword the codec has closed ends with its
   event and job); the mutant ends such a sector with a discard at the flush instead, and
   its read is re-issued for that sector too. No test tells these apart yet: every result
-  the model predicts (data, status) is the same after the re-issue.
-* m23 (the block-order unit's predecessor taken from the chain event's entry when only one
-  of hit and exit holds): ``order_chain_collide`` was written for it (step-by-step chains
-  on every die's blocks while other chains link and leave, boot, seeds 1, 7 and 13 pass
-  on the real RTL) and does not kill it. The mutated choice is made only when an insert
-  behind a pending command and a chain event fall in the same cycle. Counted on seed 1 in
-  boot with a throwaway copy of the unit that printed these events (not part of the
-  tree): 168 inserts (108 behind a pending command) and 264 chain events (96 releases, 74
-  links of parked commands, the rest direct links) in about 154,000 cycles, none of them
-  in one cycle, and no acceptance in a cycle with a push or a release. The test's command
-  rate is bound by the NAND times and the 16 tags of boot, so such a coincidence is rare
-  by chance; a test that kills m23 needs a far denser mix of inserts and chain events (or
-  a bench of the unit alone), and it is not known whether the control unit's timing lets
-  them coincide at all (if not, the mutant is equivalent in the integrated design).
+  the model predicts (data, status) is the same after the re-issue. A wait for data bytes
+  expires only after ``timeout_misc`` cycles without a received byte, so after that
+  expiry no sector can close in the window; only a transmit-credit expiry while strobed
+  bytes still arrive could show the mutant (a re-issue that reads a sector the real design
+  delivered), and no test makes that case.
+* m23 is killed by ``order_insert_event`` (above). ``order_chain_collide``, written for it
+  first, never produced its case: counted on seed 1 in boot, 168 inserts and 264 chain
+  events in about 154,000 cycles, none in one cycle, since a burst's acceptances are at
+  least nine cycles apart and a command that waits for nothing links five cycles after its
+  acceptance.
 
 Deliberate test bugs
 --------------------
