@@ -49,6 +49,21 @@ module idn_phy_tx_timing #(
   typedef logic [AGE_BITS-1:0] age_t;
   typedef logic [1:0] cle_ale_t;  // {cle, ale}
 
+  // The timing registers the rules compare with (entries).
+  typedef struct packed {
+    logic [15:0] t_cs;
+    logic [15:0] t_ch;
+    logic [15:0] t_cals;
+    logic [15:0] t_calh;
+    logic [15:0] t_rpre;
+    logic [15:0] t_rpst;
+    logic [15:0] t_wpre;
+    logic [15:0] t_wpst;
+    logic [15:0] t_ceh;
+  } tim_t;
+
+  tim_t                tim_q;
+
   // Last entry written and the ages the rules compare.
   logic     [DIES-1:0] last_ce_n_q;
   cle_ale_t            last_cle_ale_q;
@@ -111,6 +126,30 @@ module idn_phy_tx_timing #(
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // Registered copy of the timing registers. Firmware may change them only while the block
+  // is idle (doc/registers.rst), when no op is in execution, so the cycle of delay never
+  // meets a rule in use; a write against that rule is applied one entry later than without
+  // the copy, and either value is one firmware chose. The copy resets to zero (every rule
+  // off) and holds the register file's values from the first cycle after reset, before the
+  // first op's first entry (two cycles after its accept at the earliest).
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tim_q <= '0;
+    end else begin
+      tim_q.t_cs   <= regs_i.t_cs;
+      tim_q.t_ch   <= regs_i.t_ch;
+      tim_q.t_cals <= regs_i.t_cals;
+      tim_q.t_calh <= regs_i.t_calh;
+      tim_q.t_rpre <= regs_i.t_rpre;
+      tim_q.t_rpst <= regs_i.t_rpst;
+      tim_q.t_wpre <= regs_i.t_wpre;
+      tim_q.t_wpst <= regs_i.t_wpst;
+      tim_q.t_ceh  <= regs_i.t_ceh;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // The wanted entry and the holds still running.
   // ---------------------------------------------------------------------------------------
   assign e_strobe = (entry_i.we != '0) || (entry_i.re != '0);
@@ -124,9 +163,9 @@ module idn_phy_tx_timing #(
   assign a_rd = ahead_valid_i && (ahead_i.re != '0);
   assign a_wd = ahead_valid_i && (ahead_i.we != '0) && !ahead_i.cle && !ahead_i.ale;
 
-  assign in_calh = (since_ca_q < regs_i.t_calh);
-  assign in_rpst = (since_rd_q < regs_i.t_rpst);
-  assign in_wpst = (since_wd_q < regs_i.t_wpst);
+  assign in_calh = (since_ca_q < tim_q.t_calh);
+  assign in_rpst = (since_rd_q < tim_q.t_rpst);
+  assign in_wpst = (since_wd_q < tim_q.t_wpst);
 
   // ---------------------------------------------------------------------------------------
   // Rules for a strobe entry and for a CE release.
@@ -137,14 +176,14 @@ module idn_phy_tx_timing #(
   assign rpre_age = last_dqs_q ? dqs_age_q : '0;
   assign wpre_age = last_oe_q ? oe_age_q : '0;
 
-  assign cs_ok = !e_strobe || (cs_age >= regs_i.t_cs);
-  assign cals_ok = !e_ca || (cals_age >= regs_i.t_cals);
+  assign cs_ok = !e_strobe || (cs_age >= tim_q.t_cs);
+  assign cals_ok = !e_ca || (cals_age >= tim_q.t_cals);
   assign calh_ok = !(e_strobe || e_ce_off) || !in_calh || (e_ca && e_cle_ale == ca_cle_ale_q);
-  assign rpre_ok = !e_rd || (rpre_age >= regs_i.t_rpre);
+  assign rpre_ok = !e_rd || (rpre_age >= tim_q.t_rpre);
   assign rpst_ok = !(e_strobe || e_ce_off) || e_rd || !in_rpst;
-  assign wpre_ok = !e_wd || (wpre_age >= regs_i.t_wpre);
+  assign wpre_ok = !e_wd || (wpre_age >= tim_q.t_wpre);
   assign wpst_ok = !(e_strobe || e_ce_off) || e_wd || !in_wpst;
-  assign ch_ok = !e_ce_off || (since_strobe_q >= regs_i.t_ch);
+  assign ch_ok = !e_ce_off || (since_strobe_q >= tim_q.t_ch);
   assign rules_ok = cs_ok && cals_ok && calh_ok && rpre_ok && rpst_ok && wpre_ok && wpst_ok &&
                     ch_ok && ceh_ok;
   assign fit_o = rules_ok && !block_i;
@@ -155,7 +194,7 @@ module idn_phy_tx_timing #(
   // own release, counted apart).
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      ceh_short[d] = last_ce_n_q[d] && (ceh_age_q[d] < regs_i.t_ceh);
+      ceh_short[d] = last_ce_n_q[d] && (ceh_age_q[d] < tim_q.t_ceh);
       ce_fall[d]   = !entry_i.ce_n[d] && ceh_short[d];
     end
   end
