@@ -132,6 +132,15 @@ Fillers count as entries for the ``t_wc`` spacing and for the time-outs, and all
 sequencer's own waits (``t_whr``, ``t_rhw``, ``t_adl``, ``t_ccs``, ...) only lengthen by them.
 A register of zero disables its rule.
 
+The rules compare with a registered copy of the nine registers above (``tim_q``, one cycle
+after ``regs_i``), so the op handshake (``pop_ready_o``, which the rules decide through the
+current op's last entry) starts from flops, not from the register file's outputs. The
+delay is harmless: timings may be changed only while the block is idle (doc/registers.rst),
+with no op in execution, and a write against that rule would only be applied one entry
+later, between two values firmware chose. The copy resets to zero (rules off) and holds the
+registers' values from the first cycle after reset, before any op's first entry (two cycles
+after its accept).
+
 Data in (program)
 -----------------
 
@@ -302,27 +311,48 @@ these steps:
    ``timeout_misc`` cycles. The codec drops the channel's partial stream state and every
    closed record no job has taken, then acknowledges (doc/units/codec.rst, "Flush").
    From the request on, the codec answers every job of the channel it takes without
-   pairing it: a decode job ``SEC_PAIR_ERR`` (never corrected or released as data), a
-   raw job as usual, a discard is dropped.
+   pairing it: a decode job ``SEC_PAIR_ERR`` with ``corrected`` = ``PAIR_FLUSHED`` (never
+   corrected or released as data, no ``ERR_CODEC_PAIR``; the front end reads the sector
+   again, doc/recovery.rst, "What a flushed operation becomes"), a raw job as usual, a
+   discard is dropped.
 4. End (``FL_FIN``): with the request still high, whatever step 2 left in the stream queue
    is dropped (only after an expired wait), the sector numbers restart from zero, and the
    jobs still in the job and end-of-sector queues (only after an expired drain) go on to
    the codec, which answers them as in step 3. The guard waits until the buffer port is
    idle (writes and fence reads already accepted, and ``POP_DIN`` reads cut short, whose
    data is dropped; the buffer manager answers every accepted request) and the queues are
-   empty. Then the request falls, ``flush_done_o`` rises and stays high until ``flush_i``
-   falls; the adapter runs again from its reset state (space reservations restart from
-   zero once the queues are empty).
+   empty, at most ``timeout_misc`` cycles without progress (no stream group, job, buffer
+   request or buffer response moved). Then the request falls (unless the step expired,
+   below), ``flush_done_o`` rises and stays high until ``flush_i`` falls; the adapter runs
+   again from its reset state (space reservations restart from zero once the queues are
+   empty).
 
-A wait of steps 1 to 3 that expires (credits resynchronized, the drain or the acknowledge
-not complete within ``timeout_misc``) does not stop the flush: it goes on to the next step,
-and ``flush_timeout_o`` pulses once in the cycle ``flush_done_o`` rises (``ERR_FLUSH`` in
-``REG_ERR_CAUSE`` where the top wires it to the register file). No step waits without a
-bound on the codec: the flush takes at most about ``3 x timeout_misc`` cycles plus 64 and the
-buffer port's drain and the codec's take of the jobs left (step 4). After a normal flush,
-every transmit credit is at its reset count, every reported sector's job has been issued,
-and neither the adapter nor the codec holds a partial sector or an unpaired record of the
-channel.
+A wait of steps 1 to 4 that expires (credits resynchronized, the drain, the acknowledge or
+the end not complete within ``timeout_misc``) does not stop the flush: it goes on to the
+next step, and ``flush_timeout_o`` pulses once in the cycle ``flush_done_o`` rises
+(``ERR_FLUSH`` in ``REG_ERR_CAUSE`` where the top wires it to the register file). Every
+step is bounded: the flush takes at most about ``4 x timeout_misc`` cycles plus 64 while
+nothing moves (each wait restarts with progress, and what can move is bounded by the work
+queued: the end-of-sector queue's two sectors, two jobs and the stream queue). After a
+normal flush, every transmit credit is at its reset count, every reported sector's job has
+been issued, and neither the adapter nor the codec holds a partial sector or an unpaired
+record of the channel.
+
+Tail of an expired end (step 4 past ``timeout_misc``, which needs the codec's response path
+to the front end stopped that long, for instance by a host that holds the read data's AXI
+writes): the flush ends, but the jobs still queued are not dropped. The guard keeps the
+codec's request high (``tail_q``, with the stream queue held empty and the sector numbers
+at zero) until the job and end-of-sector queues are empty and the buffer port is idle, so
+each of those jobs still reaches the codec and is answered ``PAIR_FLUSHED``: every
+reported sector's result comes, and the front end's read waits for no result that never
+comes. While the tail lasts the adapter runs the ops it is given (FFh, status, data-in),
+except that no ``POP_DOUT`` takes a receive context (``hold_dout_o`` gates
+``rx_dout_space``): a new sector's records, numbered from zero, would otherwise reach the
+codec while jobs of the old numbering are still queued. The tail is bounded by the codec's
+take of the jobs left (at most the two jobs and two end-of-sector entries), that is by the
+front end's intake of codec results (itself bounded by the AXI time-outs), not by
+``timeout_misc``; a ``POP_DOUT`` waits for it. A new flush during the tail runs as usual
+(the request is already high, so the acknowledge comes at once).
 
 Every reported sector gets exactly one codec response, whatever the flush does:
 
@@ -333,8 +363,9 @@ Every reported sector gets exactly one codec response, whatever the flush does:
   Nothing drops either queue (a discard, which is never reported, is the only other entry,
   and the codec answers it with nothing); a job leaves the end-of-sector queue when its
   fence has been issued, which the buffer port does for every sector it wrote.
-* The adapter's flush ends only with both queues empty (step 4), so every reported job
-  has been taken by the codec by then, and the adapter's reset state afterwards holds none.
+* The adapter's codec request falls only with both queues empty (step 4, or the tail
+  after it), so every reported job has been taken by the codec by then, and the adapter's
+  reset state afterwards holds none.
 * The codec answers every job it takes exactly once: a paired decode job through the
   correction unit, an unpaired one (a mismatch, or a job of a flushing channel) and a raw
   job through its raw response queue.
@@ -342,11 +373,13 @@ Every reported sector gets exactly one codec response, whatever the flush does:
   context or solver, only a place in the codec's raw response queue (round-robin over the
   channels), which drains into the codec's response merge. So after the drain of step 2
   has expired, the flush waits only on the codec's response path to the front end, which
-  every channel shares, not on the die, the bus or the codec's records.
+  every channel shares, not on the die, the bus or the codec's records; step 4 waits for
+  it at most ``timeout_misc`` cycles without progress, and the tail takes the rest.
 
-A sector of an expired drain is therefore answered ``SEC_PAIR_ERR`` (the front end
-completes its command ``ST_PAIR_ERROR``; ``flush_timeout_o`` has raised ``ERR_FLUSH``),
-unless it reached the correction unit before the request.
+A sector of an expired drain is therefore answered ``SEC_PAIR_ERR`` marked
+``PAIR_FLUSHED`` (``flush_timeout_o`` has raised ``ERR_FLUSH``), unless it reached the
+correction unit before the request; the front end does not complete its read
+``ST_PAIR_ERROR`` but reads the sector again (doc/recovery.rst).
 
 In the codec, the stream's register slice and ``idn_codec_rx_chan`` of channel ``c`` take
 the flush as a level (doc/units/codec.rst, "Flush"). While it is high they drop their

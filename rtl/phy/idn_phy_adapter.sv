@@ -16,8 +16,8 @@
 // credits each wait at most timeout_misc cycles without progress, then PEV_TIMEOUT and
 // the adapter stops until flushed. Flush: flush_i (level) to flush_done_o (level), with a
 // request to the codec (strm_flush_o) answered by codec_ack_i; every wait of the flush is
-// bounded, flush_timeout_o pulses when one expired (doc/units/phy_adapter.rst, "Flush").
-// rb_n_i is synchronized to clk_i by two flops (idn_sync) onto rb_n_sync_o.
+// bounded, flush_timeout_o pulses when one expired; jobs an expired flush left go to the
+// codec before the next data-out (doc/units/phy_adapter.rst, "Flush"). rb_n_i: idn_sync.
 module idn_phy_adapter #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter  type                   phy_op_t    = logic,
@@ -137,6 +137,7 @@ module idn_phy_adapter #(
   logic                   buf_side_idle;
   logic                   drain_progress;
   logic                   queue_drop;
+  logic                   hold_dout;
   logic                   tmo_evt_valid;
   logic                   tmo_evt_ack;
   phy_evt_t               tmo_evt;
@@ -173,7 +174,7 @@ module idn_phy_adapter #(
       .rx_start_dout_o  (rx_start_dout),
       .rx_start_status_o(rx_start_status),
       .rx_op_o          (rx_op),
-      .rx_dout_space_i  (rx_dout_space),
+      .rx_dout_space_i  (rx_dout_space && !hold_dout),
       .rx_port_idle_i   (rx_port_idle),
       .rx_reserve_o     (rx_reserve),
       .rx_reserve_ok_i  (rx_reserve_ok),
@@ -280,6 +281,7 @@ module idn_phy_adapter #(
       .strm_flush_o   (strm_flush_o),
       .codec_ack_i    (codec_ack_i),
       .queue_drop_o   (queue_drop),
+      .hold_dout_o    (hold_dout),
       .stop_o         (stop),
       .flushing_o     (flushing),
       .credit_resync_o(credit_resync),

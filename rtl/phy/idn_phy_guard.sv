@@ -1,20 +1,19 @@
 // idn_phy_guard: bounded waits and flush control of the PHY adapter. Two progress watchdogs
 // run on the adapter's waits: read bytes strobed but not yet received (a status byte or
 // the data bytes of a POP_DOUT), and transmit credits held by the PHY. Each counts the
-// cycles without progress (no byte received, no credit returned) and expires at
-// timeout_i (timeout_misc) cycles: the guard then raises PEV_TIMEOUT with the waiting
-// op's die and tag and holds stop_o until a flush. A flush (flush_i, a level held until
-// flush_done_o) stops the adapter and runs four steps: (1) it waits up to timeout_i cycles
-// without progress for every transmit credit (then resynchronizes the count) and for the
-// strobed bytes (a die that no longer drives them is left after RX_QUIET cycles without a
-// byte); (2) it lets the receive stream and the reported sectors' jobs drain into the
-// codec, up to timeout_i cycles without progress; (3) it raises the codec's flush request
-// (strm_flush_o, level) and waits up to timeout_i cycles for its acknowledge
-// (codec_ack_i); (4) with the request still high it drops the stream queue (queue_drop_o)
-// and lets the jobs left (only after an expired drain) go to the codec, which answers
-// them without records (SEC_PAIR_ERR; raw jobs as usual), until the buffer port and the
-// queues are idle, then raises flush_done_o until flush_i falls. A wait of (1) to (3)
-// that expires does not stop the flush: flush_timeout_o pulses once at flush_done_o.
+// cycles without progress and expires at timeout_i (timeout_misc) cycles: the guard then
+// raises PEV_TIMEOUT with the waiting op's die and tag and holds stop_o until a flush. A
+// flush (flush_i, a level held until flush_done_o) stops the adapter and runs four steps,
+// each bounded by timeout_i cycles without progress: (1) every transmit credit back (then
+// the count is resynchronized) and the strobed bytes (given up after RX_QUIET cycles
+// without a byte); (2) the receive stream and the reported sectors' jobs drain into the
+// codec; (3) the codec's flush request (strm_flush_o, level) until its acknowledge
+// (codec_ack_i); (4) with the request still high the stream queue is dropped
+// (queue_drop_o) and the jobs left go to the codec, answered without records, until the
+// buffer port and the queues are idle; then flush_done_o until flush_i falls. An expired
+// wait does not stop the flush: flush_timeout_o pulses once at flush_done_o. After an
+// expired step (4) the request stays high and the jobs left go on to the codec (the tail,
+// hold_dout_o: no data-out starts meanwhile), so no reported sector's job is dropped.
 // Latency: expiry to evt_valid_o 1 cycle; the event is held until evt_ack_i.
 module idn_phy_guard #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
@@ -35,6 +34,7 @@ module idn_phy_guard #(
     output logic                   strm_flush_o,
     input  logic                   codec_ack_i,
     output logic                   queue_drop_o,
+    output logic                   hold_dout_o,
     // Adapter control
     output logic                   stop_o,
     output logic                   flushing_o,
@@ -101,6 +101,8 @@ module idn_phy_guard #(
   logic                        fl_tmo_set;
   logic                        flush_timeout_q;
   logic                        fl_step;
+  logic                        fin_idle;
+  logic                        tail_q;
   logic                        evt_valid_q;
   phy_evt_t                    evt_q;
   phy_evt_t                    evt_d;
@@ -198,26 +200,31 @@ module idn_phy_guard #(
   assign bytes_settled = (obytes_q == '0);
   assign credit_resync_o = (state_q == FL_DRAIN) && credit_expired;
 
-  // Cycles without progress in the drain and without the acknowledge in the request.
+  // Cycles without progress in the drain and in the end, and without the acknowledge in
+  // the request.
+  assign fin_idle = buf_idle_i && strm_empty_i && idle_i;
   assign fl_expired = (fl_wait_q >= timeout_i);
   assign fl_step = ((state_q == FL_DRAIN) && credits_settled && bytes_settled) ||
                    ((state_q == FL_CODEC) && ((strm_empty_i && idle_i) || fl_expired)) ||
-                   ((state_q == FL_REQ) && (codec_ack_i || fl_expired));
+                   ((state_q == FL_REQ) && (codec_ack_i || fl_expired)) ||
+                   ((state_q == FL_FIN) && (fin_idle || fl_expired));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fl_wait_q <= '0;
-    end else if (fl_step || progress_i || !(state_q inside {FL_CODEC, FL_REQ})) begin
+    end else if (fl_step || progress_i || !(state_q inside {FL_CODEC, FL_REQ, FL_FIN})) begin
       fl_wait_q <= '0;
     end else if (fl_wait_q != '1) begin
       fl_wait_q <= fl_wait_q + 1'b1;
     end
   end
 
-  // A wait given up: the credits resynchronized, the drain or the acknowledge expired.
+  // A wait given up: the credits resynchronized, the drain, the acknowledge or the end
+  // expired.
   assign fl_tmo_set = credit_resync_o ||
                       ((state_q == FL_CODEC) && !(strm_empty_i && idle_i) && fl_expired) ||
-                      ((state_q == FL_REQ) && !codec_ack_i && fl_expired);
+                      ((state_q == FL_REQ) && !codec_ack_i && fl_expired) ||
+                      ((state_q == FL_FIN) && !fin_idle && fl_expired);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,7 +252,7 @@ module idn_phy_guard #(
           end
         end
         FL_FIN: begin
-          if (buf_idle_i && strm_empty_i && idle_i) begin
+          if (fl_step) begin
             state_q <= FL_DONE;
           end
         end
@@ -272,17 +279,33 @@ module idn_phy_guard #(
       end else if (fl_tmo_set) begin
         fl_tmo_q <= 1'b1;
       end
-      if ((state_q == FL_FIN) && buf_idle_i && strm_empty_i && idle_i) begin
-        flush_timeout_q <= fl_tmo_q;
+      if ((state_q == FL_FIN) && fl_step) begin
+        flush_timeout_q <= fl_tmo_q || fl_tmo_set;
       end
     end
   end
 
-  // The request stays high in FL_FIN: the codec answers the jobs still queued (after an
-  // expired drain) without pairing them, so every reported sector gets its response; no
-  // job of a reported sector is ever dropped.
-  assign strm_flush_o    = (state_q inside {FL_REQ, FL_FIN});
-  assign queue_drop_o    = (state_q == FL_FIN);
+  // Tail of an expired end step: the jobs still queued (the codec's response path did not
+  // take them within timeout_i) go on to the codec after flush_done_o, with the request
+  // still high, so each is answered as a flush answer and none is dropped. The receive
+  // side starts no data-out until they have gone: a new sector's records would otherwise
+  // meet a job of the old numbering.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= 1'b0;
+    end else if (fin_idle) begin
+      tail_q <= 1'b0;
+    end else if ((state_q == FL_FIN) && fl_expired) begin
+      tail_q <= 1'b1;
+    end
+  end
+
+  // The request stays high in FL_FIN (and in the tail): the codec answers the jobs still
+  // queued (after an expired drain) without pairing them, so every reported sector gets
+  // its response; no job of a reported sector is ever dropped.
+  assign strm_flush_o    = (state_q inside {FL_REQ, FL_FIN}) || tail_q;
+  assign queue_drop_o    = (state_q == FL_FIN) || tail_q;
+  assign hold_dout_o     = tail_q;
   assign flush_timeout_o = flush_timeout_q;
   assign flush_done_o    = (state_q == FL_DONE);
   assign flushing_o      = flush_i || (state_q != FL_RUN);
@@ -301,11 +324,15 @@ module idn_phy_guard #(
       evt_o
   )));
   assert_codec_request_only_in_flush :
-  assert property (@(posedge clk_i) strm_flush_o |-> flushing_o);
+  assert property (@(posedge clk_i) strm_flush_o |-> (flushing_o || tail_q));
+  // The tail holds only jobs and buffer accesses of the flush: no new data-out meanwhile.
+  assert_tail_only_after_expired_end :
+  assert property (@(posedge clk_i) $rose(tail_q) |-> $past(state_q == FL_FIN && fl_expired));
   assert_flush_timeout_at_done :
   assert property (@(posedge clk_i) flush_timeout_o |-> flush_done_o);
   assert_drain_bounded :
-  assert property (@(posedge clk_i) (state_q inside {FL_CODEC, FL_REQ}) |-> fl_wait_q <= timeout_i);
+  assert property (@(posedge clk_i)
+    (state_q inside {FL_CODEC, FL_REQ, FL_FIN}) |-> fl_wait_q <= timeout_i);
 `endif
 
 endmodule
