@@ -142,26 +142,43 @@ adapter's job-queue head and the compare; a paired job waits one cycle more. The
 
 * equal: a DEC job is a dispatch candidate and takes the records with it when it
   dispatches. A discard drops them at once (no response).
-* different, outside a purge or with the job's number not within ``PURGE_WIN`` (8) after
-  the records': the job is not paired. A DEC job goes to the raw response queue through
+* different, outside a purge, or in a purge with records that are not stale (below): the
+  job is not paired. A DEC job goes to the raw response queue through
   the raw merge, answered ``SEC_PAIR_ERR`` (mode ``CODEC_DEC``), never corrected or
   released as data; a discard is dropped. ``pair_err_o`` pulses (one cycle, registered),
   the assertion ``assert_pairing_in_sequence`` fires in simulation, the records are
   dropped if their number is before the job's (modulo 256, the difference from the
   record's number to the job's below 128) and kept if after it (they belong to a later
-  job: the job came without its stream), and the channel starts a purge.
-* different in a purge, the job's number after the records' by less than ``PURGE_WIN``:
-  the records are stale (a later job is at the head and jobs come in order, so no job
-  comes for them) and are dropped without a response or error; the job stays and meets the
-  next records. The purge ends at the channel's next pairing or flush.
+  job: the job came without its stream), and the channel starts a purge whose number P is
+  the job's (a mismatch inside a purge moves P to its job's number).
+* different in a purge, records stale: their number at or before P by less than
+  ``PURGE_WIN`` (8), and the head job's number after P. The job that set P was answered
+  without these records and jobs come in sector order, so two jobs' numbers are past the
+  records' and no job comes for them: they are dropped without a response or error; the
+  job stays and meets the next records. The purge ends at the channel's next pairing or
+  flush.
+
+A purge never drops records on the word of one job alone: with the old rule (records
+before the head job's number by less than ``PURGE_WIN``) a job with a wrong number inside
+a purge dropped the records of up to seven good sectors after it, which then completed as
+failed, and could meet records of a later sector that carried its wrong number. Now such a
+job meets its own sector's records first: they are after P, so it is answered
+``SEC_PAIR_ERR`` (mismatch), those records are dropped, and P moves to its number, which
+the following jobs (with their own, lower numbers) are not after: they pair with their
+records as usual. The cost is on the other side: a job whose number is too low (before its
+records) is answered, its records kept; the next job then meets them (they are after P)
+and is answered too, so a single low number fails two sectors where the old rule failed
+one; no sector's records are ever dropped silently while its job is still to come, as long
+as at most one job number is wrong.
 
 So the channel pairs again from its next sector whichever way the numbers went wrong: a
 sector that got no job (the next job meets it, is answered ``SEC_PAIR_ERR``, and the
 following job's purge drops that job's own records), a job without its stream (answered,
-the records kept for their job), or a job with a wrong number (answered, its sector's
-records dropped if the number is after theirs, else dropped by the next job's purge). A
-purge never drops more than ``PURGE_WIN - 1`` records for one job, and a job whose number
-is further ahead is answered at once, so no job waits on records that never come.
+the records kept for their job), or a job with a wrong number (answered; its sector's
+records dropped with it if the number is after theirs, else by the next job, which is
+answered too). A purge drops at most ``PURGE_WIN`` records at or before P, and a job that
+meets records that are not stale is answered at once, so no job waits on records that
+never come.
 
 Numbers never wrap inside the unpaired records of one channel: at most the check queue
 (two), the hold register and the lane's record queue hold a channel's closed sectors.
@@ -176,11 +193,14 @@ Flush
 ``rx_flush_i[c]`` is a level request from channel c's adapter (steps 3 and 4 of its
 flush). While it is high the records of c are not offered and no job of c is paired: a DEC
 job of c goes to the raw response queue through the raw merge, answered ``SEC_PAIR_ERR``
-(these are jobs of sectors the adapter reported whose drain expired, so that every
-reported sector gets one response; doc/units/phy_adapter.rst, "Flush"), a discard is
-dropped, raw jobs go on as usual; none of these pulses ``pair_err_o``. A DEC job taken
-before the request took its records with it and completes normally. With the request high
-(``flush_go``):
+with ``corrected`` = ``PAIR_FLUSHED`` (``idn_enc_pkg``; a mismatch outside a flush carries
+``PAIR_MISMATCH``, zero), taken from the channel's request in the cycle the raw merge
+takes the job (these are jobs of sectors the adapter reported whose drain expired, so that
+every reported sector gets one response; doc/units/phy_adapter.rst, "Flush"; the front end
+reads such a sector again, doc/recovery.rst), a discard is dropped, raw jobs go on as
+usual; none of these pulses ``pair_err_o``, so a flush never raises ``ERR_CODEC_PAIR``. A
+DEC job taken before the request took its records with it and completes normally. With the
+request high (``flush_go``):
 
 * the stream's register slice and ``idn_codec_rx_chan`` drop their contents (partial
   sector, check data in work, check queue), and every group of the stream is taken and

@@ -563,6 +563,7 @@ module idn_codec #(
       .raw_valid_i      (raw_valid),
       .raw_ready_o      (raw_in_ready),
       .raw_job_i        (raw_job),
+      .raw_flush_i      (rx_flush_i[raw_idx]),
       .encd_valid_i     (encd_valid),
       .encd_ready_o     (encd_ready),
       .encd_ctx_i       (encd_ctx),
@@ -579,7 +580,7 @@ module idn_codec #(
   );
 
   logic unused_signals;
-  assign unused_signals = ^{disp_idx, raw_idx, regs_i};
+  assign unused_signals = ^{disp_idx, regs_i};
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

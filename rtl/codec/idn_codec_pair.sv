@@ -6,11 +6,11 @@
 // from flops and the queue heads' valid bits. Equal: a DEC job is a dispatch candidate,
 // a discard drops the records. Different: the job goes unpaired (DEC to the raw path,
 // answered SEC_PAIR_ERR; a discard dropped), mismatch_o pulses, the records are dropped if
-// their number is before the job's, and a purge starts: records before the head job's
-// number by less than PURGE_WIN are dropped without response until the next pairing or
-// flush. In a flush (flush_i) no job pairs: DEC jobs go to the raw path, discards are
-// dropped, raw jobs as always. Latency: a paired job is a candidate one cycle after it
-// meets its records; raw jobs at once.
+// their number is before the job's, and a purge starts from the job's number P: records
+// at or before P (by less than PURGE_WIN) met by a head job whose number is after P are
+// dropped without response until the next pairing or flush. In a flush (flush_i) no job
+// pairs: DEC jobs go to the raw path, discards are dropped, raw jobs as always. Latency: a
+// paired job is a candidate one cycle after it meets its records; raw jobs at once.
 // Handshakes: the job is taken by raw_take_i (raw merge), disp_take_i (dispatch merge) or
 // here (a discard); job_ready_o is their OR. rec_drop_o drops the records (one cycle).
 module idn_codec_pair #(
@@ -65,7 +65,10 @@ module idn_codec_pair #(
   logic             meet_q;
   logic             match_q;
   logic             before_q;
-  logic             near_q;
+  logic             stale_q;
+  logic [SEQ_W-1:0] purge_seq_q;
+  logic [SEQ_W-1:0] rec_to_purge;
+  logic [SEQ_W-1:0] purge_to_job;
   logic             rel_q;
   logic             pdec_q;
   logic             pdisc_q;
@@ -77,13 +80,21 @@ module idn_codec_pair #(
   logic             pair_take;
   logic             rec_take;
 
-  assign is_raw   = (job_i.mode == idn_enc_pkg::CODEC_RAW);
-  assign is_dec   = (job_i.mode == idn_enc_pkg::CODEC_DEC);
-  assign is_disc  = (job_i.mode == idn_enc_pkg::CODEC_DISCARD);
+  assign is_raw       = (job_i.mode == idn_enc_pkg::CODEC_RAW);
+  assign is_dec       = (job_i.mode == idn_enc_pkg::CODEC_DEC);
+  assign is_disc      = (job_i.mode == idn_enc_pkg::CODEC_DISCARD);
 
   // A pairing job and the records at their heads; from the records' number to the job's.
-  assign meet     = job_valid_i && (is_dec || is_disc) && rec_valid_i;
-  assign rec_dist = job_i.seq - rec_seq_i;
+  assign meet         = job_valid_i && (is_dec || is_disc) && rec_valid_i;
+  assign rec_dist     = job_i.seq - rec_seq_i;
+
+  // Stale records in a purge: at or before the number of the job that started (or last
+  // extended) the purge, which was answered without them, while the head job's number is
+  // after it. Jobs come in sector order, so two jobs whose numbers are past a record's say
+  // that no job of that record is still to come; one job's number alone (it may be the
+  // wrong one) never drops the records of the sectors after it.
+  assign rec_to_purge = purge_seq_q - rec_seq_i;
+  assign purge_to_job = job_i.seq - purge_seq_q;
 
   // The flags describe this cycle's heads in the next cycle only if neither leaves now.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,7 +109,8 @@ module idn_codec_pair #(
     if (meet) begin
       match_q  <= (rec_dist == '0);
       before_q <= (rec_dist != '0) && !rec_dist[SEQ_W-1];
-      near_q   <= (rec_dist != '0) && (32'(rec_dist) < PURGE_WIN);
+      stale_q  <= (32'(rec_to_purge) < PURGE_WIN) && (purge_to_job != '0) &&
+                  !purge_to_job[SEQ_W-1];
       rel_q    <= rec_zero_i || (job_i.zero_count <= erased_thresh_i);
       pdec_q   <= is_dec;
       pdisc_q  <= is_disc;
@@ -109,7 +121,7 @@ module idn_codec_pair #(
   // taken, the records until taken or dropped, and a flush gates rec_valid_i), so only
   // the valid bits are needed here, not the head's mode.
   assign pair_ok = meet_q && job_valid_i && rec_valid_i;
-  assign purge_drop = pair_ok && purge_q && near_q;
+  assign purge_drop = pair_ok && purge_q && stale_q;
 
   // Job classes: raw (and unpaired DEC) to the raw response queue; paired DEC to release
   // (zero syndromes, or erased by its zero-bit count) or to the solvers; discards here.
@@ -130,14 +142,17 @@ module idn_codec_pair #(
 
   assign job_ready_o = disc_take || raw_take_i || disp_take_i;
 
-  // A purge lasts from a mismatch to the channel's next pairing or flush.
+  // A purge lasts from a mismatch to the channel's next pairing or flush; each mismatch
+  // inside it moves its number to the job answered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      purge_q <= 1'b0;
+      purge_q     <= 1'b0;
+      purge_seq_q <= '0;
     end else if (flush_i || pair_take) begin
       purge_q <= 1'b0;
     end else if (mismatch_o) begin
-      purge_q <= 1'b1;
+      purge_q     <= 1'b1;
+      purge_seq_q <= job_i.seq;
     end
   end
 
@@ -159,9 +174,12 @@ module idn_codec_pair #(
   assert property (@(posedge clk_i)
     pair_ok |-> match_q == (job_i.seq == rec_seq_i) && pdec_q == is_dec &&
                 rel_q == (rec_zero_i || (job_i.zero_count <= erased_thresh_i)));
-  // A purge drops only records before the head job's number.
+  // A purge drops only records at or before the purge's number, for a head job after it.
   assert_purge_drops_stale :
-  assert property (@(posedge clk_i) purge_drop |-> job_i.seq != rec_seq_i && !flush_i);
+  assert property (@(posedge clk_i)
+    purge_drop |-> job_i.seq != rec_seq_i && !flush_i &&
+                   (32'(SEQ_W'(purge_seq_q - rec_seq_i)) < PURGE_WIN) &&
+                   (job_i.seq != purge_seq_q));
   assert_paired_head_is_the_compared_one :
   assert property (@(posedge clk_i) pair_ok |-> meet);
   assert_one_take_per_job :

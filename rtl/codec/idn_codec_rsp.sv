@@ -1,7 +1,8 @@
 // idn_codec_rsp: response side of the codec. Encode completions of the lanes merge
 // round-robin and read their context's record (tag, slot, sector, written at dispatch);
 // raw jobs answer at once through a short FIFO (SEC_DONE), and so do decode jobs whose
-// sequence number did not pair with their records (SEC_PAIR_ERR); the correction unit's
+// sequence number did not pair with their records, or came in their channel's flush
+// (SEC_PAIR_ERR, corrected PAIR_MISMATCH or PAIR_FLUSHED); the correction unit's
 // responses, the encode responses and the raw responses merge round-robin into the
 // output register. A context is released (ctx_release_o) when its response enters the
 // output register: every unit has finished with it by then.
@@ -22,6 +23,7 @@ module idn_codec_rsp #(
     input  logic                                         raw_valid_i,
     output logic                                         raw_ready_o,
     input  codec_job_t                                   raw_job_i,
+    input  logic                                         raw_flush_i,
     // Encode completions of the lanes
     input  logic       [            CFG.codec_lanes-1:0] encd_valid_i,
     output logic       [            CFG.codec_lanes-1:0] encd_ready_o,
@@ -184,7 +186,10 @@ module idn_codec_rsp #(
     raw_rsp_in.sector = raw_job_i.sector;
     raw_rsp_in.status    = (raw_job_i.mode == idn_enc_pkg::CODEC_DEC) ?
         idn_enc_pkg::SEC_PAIR_ERR : idn_enc_pkg::SEC_DONE;
-    raw_rsp_in.corrected = '0;
+    // A decode job answered here during its channel's flush is no pairing mismatch: the
+    // answer says so, and the front end reads the sector again.
+    raw_rsp_in.corrected = (raw_job_i.mode == idn_enc_pkg::CODEC_DEC && raw_flush_i) ?
+        idn_enc_pkg::PAIR_FLUSHED : idn_enc_pkg::PAIR_MISMATCH;
   end
 
   idn_fifo_sync #(

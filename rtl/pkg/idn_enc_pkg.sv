@@ -514,6 +514,13 @@ package idn_enc_pkg;
     SEC_PAIR_ERR  = 3'd7   // the job's sequence did not match its records: not corrected
   } sec_status_e;
 
+  // codec_rsp_t.corrected of a SEC_PAIR_ERR response (no bit was corrected): PAIR_FLUSHED
+  // when the codec answered the job without pairing because its channel's flush request was
+  // high (a sector of a flushed attempt, read again by the re-issue), PAIR_MISMATCH for a
+  // pairing mismatch outside a flush (ST_PAIR_ERROR, ERR_CODEC_PAIR).
+  localparam logic [7:0] PAIR_MISMATCH = 8'd0;
+  localparam logic [7:0] PAIR_FLUSHED = 8'd1;
+
   // ---------------------------------------------------------------------------------------
   // PHY adapter operations (sequencer to adapter) and events (adapter to sequencer).
   // ---------------------------------------------------------------------------------------
