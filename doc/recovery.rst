@@ -92,13 +92,16 @@ ST_TIMEOUT           ``NST_TIMEOUT``: this command's die stayed busy past its ti
                      was reset alone, or its operation met a fault of the bus (the channel
                      was reset)
 ST_CHAN_RESET        ``NST_FLUSHED``: another die's operation met a fault of the channel's
-                     bus and the channel reset ended this operation
+                     bus and the channel reset ended this operation (for a read: cut more
+                     often than ``reissue_max``; a read whose sector the codec answered
+                     during the channel's flush counts as cut, below)
 ST_PROGRAM_FAIL      program with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_ERASE_FAIL        erase with ``NST_FAIL`` (``plane_fail`` says which planes)
 ST_BUF_ECC           program: ``NST_BUF_ECC`` (data-in met it; not confirmed)
-ST_PAIR_ERROR        read: a sector's result was ``SEC_PAIR_ERR`` (its codec records did not
-                     pair with its job): that sector was neither corrected nor delivered to
-                     host memory; not retried
+ST_PAIR_ERROR        read: a sector's result was ``SEC_PAIR_ERR`` for a pairing mismatch
+                     outside a flush (its codec records did not pair with its job): that
+                     sector was neither corrected nor delivered to host memory; not
+                     retried
 ST_BUF_ECC           read: a sector of the last attempt hit a double-bit buffer error
 ST_UNCORRECTABLE     read: a sector of the last attempt failed decoding
 ST_CRC_ERROR         read: a sector of the last attempt failed its CRC, none uncorrectable
@@ -133,6 +136,24 @@ short), so firmware treats the block as suspect. For a read that completes
 completion's masks describe the attempts up to the last flush only. Operations still in
 the die scheduler's queues are not touched by a
 channel reset; they are dispatched after it, in order.
+
+Flush results. A decode sector of a read attempt that a channel reset cut is never that
+read's result: whatever the codec answers for it counts as not delivered, and the re-issue
+reads it again. An attempt counts as cut when its NAND completion is ``NST_FLUSHED``, or
+when the codec answered one of its sectors during the channel's flush (the sector's job
+was still in the PHY adapter when the flush came, its drain into the codec having
+expired, while the die finished the read with ``NST_OK`` or ``NST_FAIL``). The codec
+answers such a job ``SEC_PAIR_ERR`` with ``corrected`` = ``PAIR_FLUSHED``
+(``idn_enc_pkg``), raises no ``ERR_CODEC_PAIR`` for it, and the front end records it in
+the command's progress (``fe_prog_t.flush_cut``) instead of a pairing error; a flushed
+sector's slot is never copied to the host. ``idn_recovery`` then decides as for
+``NST_FLUSHED``: a re-issue of the sectors not yet delivered while ``reissues <
+reissue_max``, else ``ST_CHAN_RESET``; never a retry and never ``ST_PAIR_ERROR``.
+``ST_PAIR_ERROR`` and ``ERR_CODEC_PAIR`` are left to a pairing mismatch outside a flush
+(``corrected`` = ``PAIR_MISMATCH``). A sector result that came in before a cut, decoded
+from a whole codeword (a job the codec took before its channel's flush request), is
+delivered as usual and not read again. A read whose own die timed out keeps
+``ST_TIMEOUT``; an abort or an AXI error ends the command as before.
 
 Faults and actions
 ------------------
@@ -317,16 +338,17 @@ Abort by tag (``REG_ABORT``)
   a ``ST_ABORTED`` completion for it, or knows the abort was applied to nothing else.
 
 Pairing error and die offline
-  A sector result ``SEC_PAIR_ERR`` (the codec could not pair the sector's receive records
-  with its job, doc/interfaces.rst) fails that sector: it is not copied to the host and the
-  read completes ``ST_PAIR_ERROR`` (after the NAND statuses above, before buffer ECC and
-  the decode results). It is not retried: the fault is in the controller's receive path,
-  not in the flash, and a retry through the read-retry table would change the die's read
-  levels for nothing; firmware posts the read again. ``NST_OFFLINE`` (the die's recovery
-  reset failed and the sequencer took it offline) completes any command with
-  ``ST_DIE_OFFLINE``; a read expects no sector result (``sec_jobs`` zero) and is not
-  retried; an abort asked for it does not set ``abort_late`` (the die took nothing). A program's frame is returned by the sequencer that took the operation, as for
-  any program it ends.
+  A sector result ``SEC_PAIR_ERR`` for a mismatch (the codec could not pair the sector's
+  receive records with its job outside a flush, doc/interfaces.rst) fails that sector: it
+  is not copied to the host and the read completes ``ST_PAIR_ERROR`` (after the NAND
+  statuses above, before buffer ECC and the decode results). It is not retried: the fault
+  is in the controller's receive path, not in the flash, and a retry through the
+  read-retry table would change the die's read levels for nothing; firmware posts the read
+  again. ``NST_OFFLINE`` (the die's recovery reset failed and the sequencer took it
+  offline) completes any command with ``ST_DIE_OFFLINE``; a read expects no sector result
+  (``sec_jobs`` zero) and is not retried; an abort asked for it does not set
+  ``abort_late`` (the die took nothing). A program's frame is returned by the sequencer
+  that took the operation, as for any program it ends.
 
 Reset under traffic
   ``rst_ni`` or ``hrst_ni`` asserted at any time resets both clock domains: each domain's
@@ -406,8 +428,9 @@ not re-issued (``ST_TIMEOUT``). These were built from the contract; their direct
 and the die model's RESET LUN and suspend latency are another engineer's and were not run
 here; RESET LUN and an operation ending in the suspend latency ran only against
 throwaway die models (doc/units/chan_seq.rst, "Tests run"). After a flush whose drain into the codec
-expired, the reported sectors whose jobs the
-adapter then dropped get no codec response (doc/units/phy_adapter.rst, "Flush"), while
-their ``PEV_DOUT_END`` events are counted in the read's ``sec_jobs``: the front end waits
-for results that do not come (it releases the read's frame only after them, "Frame
-ownership").
+expired, every reported sector still gets its codec response: the adapter's jobs left go
+to the codec with the flush request high and are answered ``PAIR_FLUSHED``, also after
+the flush when its last step expired (doc/units/phy_adapter.rst, "Flush"). No committed
+test lets a drain expire with jobs queued, so the flush answer, ``flush_cut`` and the
+re-issue it starts have run in no top-level or codec bench test (doc/units/recovery.rst,
+"What was run").

@@ -23,7 +23,7 @@ abort_i                      in    the command's abort bit
 stat_i                       in    fe_static_t: operation, raw, mask, retry_max,
                                    retry_first
 prog_i                       in    fe_prog_t after the current event (also
-                                   ``delivered``, ``reissues``)
+                                   ``delivered``, ``reissues``, ``flush_cut``)
 stop_o                       out   no further data job may start
 retry_o                      out   retry the read
 retry_idx_o                  out   for the scheduler: table entry + 1, entry
@@ -58,7 +58,8 @@ Stop
 Read retry
   Asked once per read whose NAND completion, sector results and copies have all drained.
   ``retry_o`` is set when all hold: ECC read (not raw), not stopped, not aborted, no
-  sector with PAIR_ERR, NAND status ``NST_OK`` (so never after ``NST_OFFLINE``), at least
+  sector with PAIR_ERR, no sector answered during a flush (``flush_cut``), NAND status
+  ``NST_OK`` (so never after ``NST_OFFLINE``), at least
   one failed sector (UNCORR, CRC_ERR or BUF_ECC),
   ``regs_i.retry_feat_valid``, and ``retries < retry_max`` of the descriptor. The front end
   then releases the frame and sends a ``sched_cmd_t`` for the failed sectors only with
@@ -69,10 +70,22 @@ Read retry
   the corrected-bit counts carry over. Sectors that succeed on a retry are copied to their
   own scatter offsets (rank in the descriptor's mask).
 
+Flushed attempt
+  ``flushed`` = NAND status ``NST_FLUSHED`` (a channel reset for a bus fault cut the
+  read), or ``prog_i.flush_cut`` with NAND status ``NST_OK`` or ``NST_FAIL``: the codec
+  answered a sector of the attempt during its channel's flush (``SEC_PAIR_ERR`` with
+  ``corrected`` = ``PAIR_FLUSHED``; the front end sets ``flush_cut`` for it instead of
+  ``pair_err``), which happens when the PHY adapter's drain into the codec expired with
+  the sector's job still queued, after the die had finished the read. The sector results
+  of a flushed attempt are never the read's result (doc/recovery.rst, "What a flushed
+  operation becomes"): its sectors not delivered are re-issued, and a read past its
+  re-issues completes ``ST_CHAN_RESET``, never ``ST_PAIR_ERROR``. A ``flush_cut`` with
+  ``NST_TIMEOUT``, ``NST_ABORTED`` or ``NST_OFFLINE`` keeps that status's outcome.
+
 Read re-issue
   Asked at the same point as a retry (the attempt's NAND completion, sector results and
-  copies have drained). ``reissue_o`` is set when all hold: read, NAND status
-  ``NST_FLUSHED`` (a channel reset for a bus fault cut it), no AXI error, no abort asked,
+  copies have drained). ``reissue_o`` is set when all hold: read, a flushed attempt
+  (above), no AXI error, no abort asked,
   some sector of the descriptor not yet delivered, and ``reissues < regs_i.reissue_max``.
   Retry and re-issue exclude each other (a retry needs ``NST_OK``). The front end then
   releases the cut attempt's frame, counts the re-issue (``fe_prog_t.reissues``, four bits,
@@ -104,13 +117,15 @@ Completion status (first match)
                       NST_TIMEOUT)
   ST_TIMEOUT          NST_TIMEOUT: the die did not answer in time; its channel was reset
   ST_CHAN_RESET       NST_FLUSHED and not re-issued: the channel was reset for another
-                      die (a program or erase, or a read past its re-issues)
+                      die (a program or erase, or a read past its re-issues); for a read
+                      also a flushed attempt by ``flush_cut``
   ST_PROGRAM_FAIL     program with NST_FAIL
   ST_ERASE_FAIL       erase with NST_FAIL
   ST_BUF_ECC          program with NST_BUF_ECC (its data-in met a double-bit buffer error:
                       the sequencer did not confirm it, so the page is not programmed)
-  ST_PAIR_ERROR       read: a sector's result was PAIR_ERR (its codec records did not pair
-                      with its job; not corrected, not copied to the host)
+  ST_PAIR_ERROR       read, not a flushed attempt: a sector's result was PAIR_ERR for a
+                      pairing mismatch (its codec records did not pair with its job; not
+                      corrected, not copied to the host)
   ST_BUF_ECC          read: a sector of the last attempt had a double-bit buffer error
   ST_UNCORRECTABLE    read: a sector of the last attempt failed decoding, or sectors stayed
                       failed because a retry was dropped by an abort

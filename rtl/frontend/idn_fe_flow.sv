@@ -313,11 +313,16 @@ module idn_fe_flow #(
               prog_evt.crc_err  = 1'b1;
             end
             SEC_PAIR_ERR: begin
-              // The codec's records of the sector did not pair: its slot holds undecoded
-              // flash data, never copied to the host.
+              // The codec's records of the sector did not pair, or its channel was being
+              // flushed (the attempt is then read again like one a channel reset cut): its
+              // slot holds undecoded flash data, never copied to the host.
               prog_evt.failed   = prog_cur.failed | sec_bit;
               prog_evt.fail_cnt = prog_cur.fail_cnt + 1'b1;
-              prog_evt.pair_err = 1'b1;
+              if (evt.corrected == PAIR_FLUSHED) begin
+                prog_evt.flush_cut = 1'b1;
+              end else begin
+                prog_evt.pair_err = 1'b1;
+              end
             end
             default: begin
               prog_evt.failed   = prog_cur.failed | sec_bit;
@@ -449,6 +454,7 @@ module idn_fe_flow #(
       prog_next.crc_err     = 1'b0;
       prog_next.buf_ecc     = 1'b0;
       prog_next.pair_err    = 1'b0;
+      prog_next.flush_cut   = 1'b0;
       prog_next.done_seen   = 1'b0;
       prog_next.frame_valid = 1'b0;
       prog_next.nst         = NST_OK;
@@ -666,7 +672,8 @@ module idn_fe_flow #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corrected_q <= '0;
-    end else if (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC)) begin
+    end else if (live && (evt.kind == EVT_CODEC) && (evt.mode != CODEC_ENC) &&
+                 (sec_status_e'(evt.code) != SEC_PAIR_ERR)) begin
       corrected_q <= 16'(evt.corrected);
     end else begin
       corrected_q <= '0;

@@ -64,6 +64,7 @@
     logic                                      crc_err;                                 \
     logic                                      buf_ecc;                                 \
     logic                                      pair_err;                                \
+    logic                                      flush_cut;                               \
     logic                                      axi_err;                                 \
     logic                                      axi_timeout;                             \
     logic [1:0]                                plane_fail;                              \

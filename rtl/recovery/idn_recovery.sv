@@ -4,8 +4,9 @@
 // with failed sectors retries while retries < the descriptor's retry_max and the retry
 // feature is valid, re-reading only the failed sectors through read-retry table entry
 // (retry_first + retries) mod 16 (retry_idx = entry + 1). A read that a channel reset cut
-// (NST_FLUSHED) is issued again while its re-issues < reissue_max: the sectors not yet
-// delivered, at the retry step of the cut attempt (the same retry_idx), no retry counted.
+// (NST_FLUSHED, or a sector answered during its channel's flush) is issued again while its
+// re-issues < reissue_max: the sectors not yet delivered, at the retry step of the cut
+// attempt (the same retry_idx), no retry counted; its sector results are not its result.
 // Otherwise the status follows
 // the order of the recovery chapter: AXI error, abort before the die, die offline, reset
 // failure, time-out, channel reset, status FAIL, a program's data-in buffer ECC
@@ -64,6 +65,7 @@ module idn_recovery #(
   logic [3:0] retry_entry;
   logic [3:0] step_entry;  // the table entry of the attempt that ended
   logic reissue_allowed;
+  logic flushed;
 
   assign is_read = (stat_i.op == NOP_READ);
   assign is_reset = (stat_i.op == NOP_RESET);
@@ -80,8 +82,17 @@ module idn_recovery #(
   // through the read-retry table would change the die's read levels for nothing, so the
   // read completes with ST_PAIR_ERROR and firmware reads again. An offline die ends with
   // NST_OFFLINE, which is not NST_OK.
+  // An attempt a channel reset cut: its NAND completion says so, or the codec answered one
+  // of its sectors during the channel's flush (SEC_PAIR_ERR marked PAIR_FLUSHED: the job
+  // was still in the adapter when the flush came, its drain having expired), while the
+  // die itself finished the read. Either way the sectors it did not deliver are read again
+  // by the re-issue; their results (SEC_PAIR_ERR of the flush, or any other) are not the
+  // read's result, so a flush never completes a read ST_PAIR_ERROR.
+  assign flushed = (prog_i.nst == NST_FLUSHED) ||
+                   (prog_i.flush_cut && ((prog_i.nst == NST_OK) || (prog_i.nst == NST_FAIL)));
+
   assign retry_allowed = is_read && !stat_i.raw && !stop_o && !abort_i && !prog_i.pair_err &&
-                         (prog_i.nst == NST_OK) && (prog_i.failed != '0) &&
+                         !prog_i.flush_cut && (prog_i.nst == NST_OK) && (prog_i.failed != '0) &&
                          regs_i.retry_feat_valid && (prog_i.retries < stat_i.retry_max);
 
   assign retry_entry = stat_i.retry_first + prog_i.retries;
@@ -96,7 +107,7 @@ module idn_recovery #(
   assign step_entry = stat_i.retry_first + prog_i.retries - 4'd1;
   assign reissue_mask_o = stat_i.mask & ~prog_i.delivered;
   assign reissue_idx_o = (prog_i.retries == '0) ? 5'd0 : ({1'b0, step_entry} + 5'd1);
-  assign reissue_allowed = is_read && prog_i.done_seen && (prog_i.nst == NST_FLUSHED) &&
+  assign reissue_allowed = is_read && prog_i.done_seen && flushed &&
                            !prog_i.axi_err && !abort_i && (reissue_mask_o != '0) &&
                            (prog_i.reissues < regs_i.reissue_max);
   assign reissue_o = reissue_allowed;
@@ -121,7 +132,7 @@ module idn_recovery #(
       status_o = ST_RESET_FAIL;
     end else if (prog_i.nst == NST_TIMEOUT) begin
       status_o = ST_TIMEOUT;
-    end else if (prog_i.nst == NST_FLUSHED) begin
+    end else if (is_read ? flushed : (prog_i.nst == NST_FLUSHED)) begin
       status_o = ST_CHAN_RESET;
     end else if (!is_read && (prog_i.nst == NST_FAIL)) begin
       status_o = (stat_i.op == NOP_PROGRAM) ? ST_PROGRAM_FAIL : ST_ERASE_FAIL;
@@ -170,8 +181,13 @@ module idn_recovery #(
   assert_no_retry_after_stop :
   assert property (@(posedge clk_i) (decide_i && stop_o) |-> !retry_o);
   assert_reissue_only_of_flushed_reads :
+  assert property (@(posedge clk_i) (decide_i && reissue_o) |-> (is_read && flushed && !retry_o));
+  // A read a flush cut never completes ST_PAIR_ERROR and is never retried.
+  assert_flushed_read_no_pair_error :
   assert property (@(posedge clk_i)
-    (decide_i && reissue_o) |-> (is_read && (prog_i.nst == NST_FLUSHED) && !retry_o));
+    (decide_i && is_read && flushed) |-> (status_o != ST_PAIR_ERROR));
+  assert_no_retry_of_flushed_read :
+  assert property (@(posedge clk_i) (decide_i && prog_i.flush_cut) |-> !retry_o);
   assert_reissue_within_command :
   assert property (@(posedge clk_i)
     (decide_i && reissue_o) |->
