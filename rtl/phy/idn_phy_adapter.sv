@@ -348,6 +348,10 @@ module idn_phy_adapter #(
   assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> job_valid_o);
   assert_job_stable :
   assert property (@(posedge clk_i) (job_valid_o && !job_ready_i) |=> $stable(job_o));
+  // No sector streams to the codec while its flush request is high (the flush or its tail):
+  // its records would be dropped, or meet a job of the numbering before the flush.
+  assert_no_dout_during_codec_flush :
+  assert property (@(posedge clk_i) rx_start_dout |-> !strm_flush_o);
 `endif
 
 endmodule
