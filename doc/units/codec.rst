@@ -454,6 +454,32 @@ fill: ``decode_latency_t72_cycles`` 320 (target at most 400),
 What was run and what was not
 -----------------------------
 
+Flush answers marked ``PAIR_FLUSHED`` and the purge bounded by the number of the job that
+started it (this tree): ``make -j2 test-codec-boot`` (``CODEC_COVERAGE=`` empty): 18 of 18
+pass, pair_mismatch, discard and flush_phases among them; boot figures clean 14 cycles, t
+= 8 with 8 errors 319, clean under load 14, 1.87 bytes per cycle at t = 8 (unchanged).
+``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot``: 136 of 138 pass (the two known failures,
+cache_program and faults_rb_stuck_high). Not run on this tree: ``test-codec-datacenter``,
+the datacenter top tests, ``make synth-unit-phy_adapter`` and ``make elab-datacenter-top``
+(queued on the big-build slot, which no run of this change reached before it was handed
+back).
+A throwaway bench of ``idn_codec_pair`` alone (not committed; jobs and records as queues
+of numbers, the takes given at once) against the old and the new form, seven cases: all
+in order, a sector without job, a job without stream and a job numbered 5 ahead outside a
+purge behave the same in both (one job answered, one record dropped with the mismatch and,
+for the missing job, one stale record dropped silently). A sector without job followed,
+inside the purge, by a job numbered 5 ahead: the old form dropped the records of five good
+sectors silently, answered five jobs ``SEC_PAIR_ERR`` and paired the wrong-numbered job
+with another sector's records; the new form answers only the wrong-numbered job besides
+the one that met the stale record (as the old) and pairs every other job with its own
+records. A job numbered 3 behind its records outside a purge, or 2 behind inside one: the
+new form answers it and the next job (the old, only it). With the
+channel's flush request high every DEC job is answered unpaired with no mismatch pulse.
+No committed test drives a second mismatch inside a purge, a wrong number behind its
+records, or a DEC job in a flush (an expired drain), so the new purge rule and the
+``PAIR_FLUSHED`` answer have run in no committed bench.
+
+
 Registered pairing compare, the purge by the head job, answers to a flushing channel's jobs
 and the split into ``idn_codec_pair``, ``idn_codec_ctx`` and ``idn_codec_dec`` (this tree):
 

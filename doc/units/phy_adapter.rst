@@ -515,6 +515,27 @@ fault kinds) run the changed steps 3 and 4 only with empty queues.
 channel): 73.45 before the two receive contexts and the early op accept, 74.84 with them
 (without the PHY-cycle timings).
 
+The end step bounded by ``timeout_misc``, its tail, and the registered copy of the timing
+registers (this tree): ``make lint`` (every target, both configurations, clean), ``make
+elab-boot-top``, ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` (136 of 138 runs pass;
+cache_program and faults_rb_stuck_high fail as their known-failure entries say; among the
+passes flush_decode_phases, reissue and its seeds, faults_flush_decode_phase,
+faults_timeout_*, faults_phy_credit_loss, die_timeout_local, reset_traffic, random and its
+seeds and random_full on its four seeds; the same counts again with
+``assert_no_dout_during_codec_flush`` added), ``make -j2 test-codec-boot`` (18 of 18).
+Not run on this tree: ``test-codec-datacenter``, the datacenter top tests,
+``make synth-unit-phy_adapter`` and ``make elab-datacenter-top`` (queued on the big-build
+slot, which no run of this change reached before it was handed back).
+A throwaway bench of ``idn_phy_guard`` alone (not committed; ``timeout_misc`` 50, the
+codec's acknowledge one cycle after the request): an idle flush ends in 9 cycles with no
+``flush_timeout_o``; with ``idle_i`` held low and no progress (a job the codec never
+takes) the drain and the end each expire after 50 cycles, ``flush_done_o`` rises with the
+``flush_timeout_o`` pulse in the same cycle, and the request, ``queue_drop_o`` and
+``hold_dout_o`` stay high after the flush until ``idle_i`` rises, then fall together; a
+job taken 30 cycles into the end step ends it without a tail. No committed test lets the
+end step expire or reaches the tail, and none has a timing register written while the
+block runs; the tail's hold of a ``POP_DOUT`` has run in no top-level simulation.
+
 Bus time
 --------
 
