@@ -523,9 +523,14 @@ passes flush_decode_phases, reissue and its seeds, faults_flush_decode_phase,
 faults_timeout_*, faults_phy_credit_loss, die_timeout_local, reset_traffic, random and its
 seeds and random_full on its four seeds; the same counts again with
 ``assert_no_dout_during_codec_flush`` added), ``make -j2 test-codec-boot`` (18 of 18).
-Not run on this tree: ``test-codec-datacenter``, the datacenter top tests,
-``make synth-unit-phy_adapter`` and ``make elab-datacenter-top`` (queued on the big-build
-slot, which no run of this change reached before it was handed back).
+``make synth-unit-phy_adapter`` (through the big-build slot): 61,947 cells, 8,484.6 um^2;
+WC setup +88.8 ps (worst the port path ``flush_i`` to ``pop_ready_o``; -27.8 ps before,
+from ``regs_i`` to ``pop_ready_o``), register to register +581.9 ps (the timing copy
+through the rules into the guard's strobed-byte count, a path that started at the
+``regs_i`` port before), WC hold +47.2 ps, BC setup +496.3 ps, BC hold +10.8 ps (the R/B
+synchronizer, before the clock tree). Not run on this tree: ``test-codec-datacenter``, the
+datacenter top tests and ``make elab-datacenter-top`` (queued on the big-build slot, not
+reached before the hand-back).
 A throwaway bench of ``idn_phy_guard`` alone (not committed; ``timeout_misc`` 50, the
 codec's acknowledge one cycle after the request): an idle flush ends in 9 cycles with no
 ``flush_timeout_o``; with ``idle_i`` held low and no progress (a job the codec never
