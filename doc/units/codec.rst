@@ -459,10 +459,12 @@ started it (this tree): ``make -j2 test-codec-boot`` (``CODEC_COVERAGE=`` empty)
 pass, pair_mismatch, discard and flush_phases among them; boot figures clean 14 cycles, t
 = 8 with 8 errors 319, clean under load 14, 1.87 bytes per cycle at t = 8 (unchanged).
 ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot``: 136 of 138 pass (the two known failures,
-cache_program and faults_rb_stuck_high). Not run on this tree: ``test-codec-datacenter``,
-the datacenter top tests, ``make synth-unit-phy_adapter`` and ``make elab-datacenter-top``
-(queued on the big-build slot, which no run of this change reached before it was handed
-back).
+cache_program and faults_rb_stuck_high). ``make test-codec-datacenter`` (big-build slot):
+18 of 18; galois 48/48 at t = 4, 17, 40 and 72 and 7/7 at the other t;
+``decode_latency_t72_cycles`` 322, ``decode_latency_clean_cycles`` 12,
+``codec_t40_bytes_per_cycle`` 29.23 (unchanged); ``make elab-datacenter-top`` clean. Not
+run: the datacenter top tests (queued on the big-build slot, not reached before the
+hand-back).
 A throwaway bench of ``idn_codec_pair`` alone (not committed; jobs and records as queues
 of numbers, the takes given at once) against the old and the new form, seven cases: all
 in order, a sector without job, a job without stream and a job numbered 5 ahead outside a

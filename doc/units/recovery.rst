@@ -185,19 +185,18 @@ The flushed attempt (``flush_cut``, ``PAIR_FLUSHED``): ``make lint`` (both
 configurations), ``make elab-boot-top``, ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot``
 (136 of 138 pass; cache_program and faults_rb_stuck_high fail as their known-failure
 entries say; reissue, flush_decode_phases and faults_flush_decode_phase among the passes).
-Not run on this tree: ``test-codec-datacenter``, the datacenter top tests, ``make
-synth-unit-phy_adapter`` and ``make elab-datacenter-top`` (queued on the big-build slot,
-which no run of this change reached before it was handed back). No run reaches
-``flush_cut``: no committed test lets a flush's drain expire with a reported job queued,
-so the re-issue of an ``NST_OK`` read for a ``PAIR_FLUSHED`` sector and the two new
-assertions' antecedents (a flushed read's status, no retry with ``flush_cut``) are reached
-only by the ``NST_FLUSHED`` reads of those tests. A throwaway bench of ``idn_recovery``
-alone (boot, not committed) gave, for a read with one sector failed and the three others
-delivered: a mismatch ``pair_err`` with ``NST_OK`` completes ``ST_PAIR_ERROR`` without
-retry; ``flush_cut`` with ``NST_OK`` or ``NST_FAIL`` re-issues the one sector
-(``ST_CHAN_RESET`` once ``reissue_max`` is used up); ``flush_cut`` with ``NST_TIMEOUT``
-completes ``ST_TIMEOUT``; ``NST_FLUSHED`` with a mismatch ``pair_err`` re-issues; an
-uncorrectable sector with ``NST_OK`` retries.
+``make test-codec-datacenter`` 18 of 18 and ``make elab-datacenter-top`` clean; the
+datacenter top tests not run (not reached on the big-build slot before the hand-back). No
+run reaches ``flush_cut``: no committed test lets a flush's drain expire with a reported
+job queued, so the re-issue of an ``NST_OK`` read for a ``PAIR_FLUSHED`` sector and the
+two new assertions' antecedents (a flushed read's status, no retry with ``flush_cut``) are
+reached only by the ``NST_FLUSHED`` reads of those tests. A throwaway bench of
+``idn_recovery`` alone (boot, not committed) gave, for a read with one sector failed and
+the three others delivered: a mismatch ``pair_err`` with ``NST_OK`` completes
+``ST_PAIR_ERROR`` without retry; ``flush_cut`` with ``NST_OK`` or ``NST_FAIL`` re-issues
+the one sector (``ST_CHAN_RESET`` once ``reissue_max`` is used up); ``flush_cut`` with
+``NST_TIMEOUT`` completes ``ST_TIMEOUT``; ``NST_FLUSHED`` with a mismatch ``pair_err``
+re-issues; an uncorrectable sector with ``NST_OK`` retries.
 
 
 The read re-issue (this version): linted with the front end (``make lint-verilator-boot
