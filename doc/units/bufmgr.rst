@@ -489,6 +489,15 @@ Not built yet, known limits
   not sector by sector.
 * A taken request that waits for frames holds up every request behind it in the round
   robin (reads of other channels included) until a read in progress returns a frame.
+  Letting requests of other dies pass it was not built. Only one case gains: a two-frame
+  read taken while one frame is free, which a one-frame request (a program of another die,
+  a one-plane read) could take; a taken one-frame request waits only while no frame is
+  free, when nothing else fits either. Such a pass needs a bound of its own (a taken
+  request passed at most a fixed number of times, then nothing passes, so the count it
+  waits for only grows again), and it breaks a proved property as stated: that a waiting
+  request sees at most ``NUM_ALLOC - 1`` grants before its own (``formal-idn_buf_credit``,
+  ``gwait``), which would become ``NUM_ALLOC - 1`` times one plus that bound. The proof
+  and its bench would need that property restated first.
 * The program pool bounds every program frame not yet through data-in, dispatched or not
   (20 datacenter, 2 boot): in boot only one two-plane program holds frames at a time, so
   the boot program workload moves fewer bytes per cycle (see "What was run").

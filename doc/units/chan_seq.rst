@@ -167,6 +167,29 @@ nothing takes an op out of the next slot before it starts, and a channel reset a
 ends the sequence first (below). Every op of a
 sequence ends with its own done; a suspend is never sent while a prior op is pending.
 
+Confirm wait (doc/interfaces.rst, "Cache-program confirm wait"). When the last data-in of
+a program's last plane has been sent, its next slot is empty and the wait is allowed
+(``idn_seq_die_chain.pg_wait_o``: the op of the jobs is a program, not a preempting read,
+15h valid, ``regs_i.cache_wait`` not zero, no channel reset waiting, and the die
+scheduler's program-pending hint ``prog_pend_i[d]``, registered once in the context, set),
+the phase engine ends the data phase with CE off in place of the confirm (state
+``PG_CW_CEOFF``) and waits off the bus (``PG_CW_WAIT``, no bus request; the bus goes to
+the other dies, whose phases go on). The die keeps its data-in open across CE high, as it
+does for a split data phase. The wait ends when the continuation is in the next slot
+(the confirm is 15h), when the wait is no longer allowed (the hint fell: another command
+to the die or an abort in the scheduler; an op that does not fit in the next slot; a
+channel reset waiting) or when ``cache_wait`` cycles have passed since the last data-in
+(10h). The confirm then goes with t_wb and CE off as a control phase of its own (a
+one-command phase, ahead of data phases at the bus arbiter); the operation flow's busy
+purpose follows it as for a confirm in the data phase, and the confirm hold
+(``idn_seq_die_din``) still checks its data-in's buffer errors. A channel flush during
+the wait ends the job at once, as during the data-in (the program ends NST_FLUSHED, its
+frames released). The decision and the count are registers of the phase engine; the
+wait adds no path beyond the existing confirm decision (the registered hint gates it).
+The program's frames go back during its data-in (per plane, above), so while it waits
+the front end can take, copy and encode the continuation in the frames it freed: a
+two-plane cache program forms without four program frames of one die at once.
+
 A time-out in a sequence ends the main op and the prior op with NST_TIMEOUT; a channel
 reset ends them with NST_FLUSHED at the next point off the bus (the wait for the
 continuation included: a head read that has not started its successor runs its data out
@@ -602,6 +625,16 @@ own time-out was FAh with the row of the timed-out operation (4, 2 and 4 of them
 resets of ``REG_DIE_ONLINE`` were FFh, each reset was followed by the default feature
 write, and die_offline and die_stuck_busy passed (nothing lost, duplicated, wrong, leaked
 or hung); die_timeout_local reported only its own checks that the stuck die got FFh.
+On this version (the confirm wait of Cache sequences, under the die scheduler's
+program-pending hint): ``make lint``; ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` (137 of
+138 runs pass, faults_rb_stuck_high as listed); boot cache_program on seeds 1, 7 and 13 and
+datacenter fig_program_2plane, fig_read_2plane and cache_program (seed 1): results and
+figures in the die scheduler chapter ("Checks run"). The new assertions (the wait off the
+bus, only for the last plane, ending in the confirm; no wait with a continuation in the
+slot) ran in every one of these runs without a failure. No test targets the wait's
+end by a channel flush, by an abort or by a buffer error in the waiting program's
+data-in; ``make elab-*``, synthesis and timing of the changed units were not run.
+
 On this version (cache decisions from the next slot, with the die scheduler's late
 continuations and read merge window): ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` ran
 82 runs, all pass, cache_program among them (two-plane cache programs at the top level:

@@ -141,6 +141,28 @@ confirms that program with 10h, its next slot being empty). Once a continuation 
 was announced, the die runs a cache sequence until its CAM empties, and no read preempts
 it (a late program continuation picked in the cycle the chain closes counts as sent).
 
+Program-pending hint (the cache-program confirm wait, doc/interfaces.rst): the front end's
+level ``prog_pend_i[d]`` per global die (a program of the die accepted and not yet handed
+here) is registered once at the input. Per die the scheduler drives
+``prog_pend_o[c][k]`` (channel ``c``, die ``k`` of the channel), a register, high when the
+running program's continuation may still come:
+
+* a program picked for the die and not yet taken by its sequencer (from the pick to the
+  channel's op handshake, so the hint does not fall while the continuation is on its way
+  from the queue to the sequencer's next slot), or
+* the die's program chain open with a free CAM class (``chain_slot``: a continuation may
+  go now), nothing but programs queued for the die, entry 0 (if any) continuing the chain
+  (the next page of its block, or block pair), and a program queued or pending in the
+  front end.
+
+A read, erase or reset queued for the die, a pick of anything else (the chain closes),
+a full CAM (the continuation's successor waits for the done of the op before it, which
+comes after the continuation's confirm, so it cannot come in time), and an abort whose
+search hits a command of the die (the hint is low the cycle after) end it; the sequencer
+ends its wait when the hint falls. The hint is built from registered queue entries, chain
+state and the registered input, and registered again before it leaves for the eight
+sequencers, so it adds no path through the scheduler.
+
 Preempt: a read picked while the die's CAM holds a program or erase outside a cache
 sequence (the chain closed, no continuation announced or sent) is dispatched with
 ``preempt`` set and enters the CAM's preempting-read entries. A proposal made with the die
@@ -204,9 +226,13 @@ Not built and known limits
 * A one-plane program chain offers the next page of its block as soon as it is at the
   head, without waiting for that page's other-plane half, which then goes alone as well
   (the chain does not take an entry 0 that pairs with entry 1, but the half that came
-  first has left). A program with ``cache_next`` whose continuation is not in
-  the sequencer's slot at its confirm gets 10h, so an announced chain does not wait
-  ``t_cbsy`` for its continuation any more.
+  first has left). A program whose continuation is not in the sequencer's slot at its
+  confirm waits there only under the program-pending hint (above); without the hint
+  it gets 10h at once.
+* The hint cannot tell whether the program pending in the front end is the running
+  program's continuation (the next page of its block): a pending program of another
+  block of the die makes the confirm wait up to ``cache_wait`` cycles for nothing
+  (10h then). Cache programs stay at most two pages long (the full-CAM rule above).
 * The read merge window delays every lone read at an idle die by up to
   ``read_merge_wait`` cycles when no partner follows (firmware sets the register to zero
   for a workload of one-plane reads).
@@ -258,6 +284,31 @@ queued behind the head when the head is proposed; the test's programs reach the 
 one at a time, after their host copy and encoding, and no 15h on die 1 means that none of
 its programs found the next page queued behind it, within the merge window
 (``merge_wait``, 2,048 cycles) of a lone program or otherwise (not traced further).
+
+Program-pending hint and the sequencer's confirm wait (this version, with the front end's
+``prog_pend_o`` merged, seed 1 unless named): ``make lint`` passes; ``make -j2 JOBS=2
+TOP_COVERAGE= test-top-boot``: 137 of 138 runs pass, faults_rb_stuck_high failing as
+listed in dv/known_failures.txt; cache_program passes in boot on seeds 1, 7 and 13 (its
+entry taken off the list): the one-plane dies 1 and 0 two 15h each of five programs (two
+overlapped data-ins, two chains ended by 10h), the two-plane dies 3 and 2 one 15h each
+(one overlapped data-in, one chain ended by 10h). Boot figures (printed, not gated):
+``program_2plane_bytes_per_cycle_boot`` 0.96 (1.21 on the tree before, measured in another
+worktree of the same base; not traced: with a program pool of two frames the continuation
+of a waiting die often cannot get frames within ``cache_wait``, and the die's array is
+idle meanwhile), ``read_2plane_cache_bytes_per_cycle_boot`` 1.86,
+``random_4k_dq_busy_percent_boot`` 17.11. A first run with the hint tied high at the top (a
+scratch edit, not committed) passed the same suite but block_walk, whose lone programs
+each waited ``cache_wait`` cycles for nothing and outlasted the watchdog; with the front
+end's hint block_walk passes. Datacenter (one build of this RTL before the synthesis
+wrappers got the new ports): ``fig_program_2plane`` ``program_2plane_bytes_per_cycle``
+25.77 (target 24; 25.84 before; confirms 10h 256, 11h 256, 15h 0: no cache program forms
+in that workload), ``fig_read_2plane`` ``read_2plane_cache_bytes_per_cycle`` 26.56
+(target 26; 26.56 before). ``cache_program`` fails as listed in dv/known_failures.txt:
+every die forms cache programs (dies 1 and 5, one and two planes, two 15h each with two
+overlapped data-ins; dies 0 and 2 two 15h each) but dies 0 and 2, on one channel, overlap
+no data-in with a running program: die 2's second pair confirmed 14,343 cycles after its
+first pair's 15h (tPROG 12,000), its data-in having waited for die 0's data phase, and die
+0's second page 15,237 cycles after its first.
 
 Late-bound continuations and the read merge window (this version, with the sequencer's
 decisions from its next slot): ``make lint`` (both configurations), ``make elab-boot-top``

@@ -60,6 +60,9 @@ module idn_chan_seq #(
     // Dies offline (level, bit per die of the channel); bring a die back (pulse per die)
     output logic                   [        CFG.dies_per_channel-1:0] die_offline_o,
     input  logic                   [        CFG.dies_per_channel-1:0] die_online_i,
+    // Program-pending hint per die of the channel from the die scheduler: a program's
+    // confirm may wait for its continuation (level)
+    input  logic                   [        CFG.dies_per_channel-1:0] prog_pend_i,
     // Adapter flush of a channel reset (level until flush_done_i)
     output logic                                                      flush_o,
     input  logic                                                      flush_done_i
@@ -199,6 +202,7 @@ module idn_chan_seq #(
         .flush_end_i       (flush_end),
         .online_i          (die_online_i[d]),
         .offline_o         (die_offline_o[d]),
+        .prog_pend_i       (prog_pend_i[d]),
         .done_valid_o      (ctx_done_valid[d]),
         .done_ready_i      (ctx_done_ready[d]),
         .done_o            (ctx_done[d])

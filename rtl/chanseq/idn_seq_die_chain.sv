@@ -2,7 +2,8 @@
 // slot holds when the decision is due. A read whose next slot holds a continuation at the
 // end of its tR, or that is marked cache_next, enters the operation flow's chain wait; a
 // program is confirmed with 15h when its next slot holds a continuation as the phase engine
-// reaches the confirm (pg_late_o, sampled there), and then waits after tCBSY. A
+// reaches the confirm (pg_late_o, sampled there), and then waits after tCBSY; with the slot
+// empty and the scheduler's hint (prog_pend_i) set it may first wait (pg_wait_o). A
 // continuation in the next slot of the same kind and plane count (no retry feature write)
 // starts the next step (promote_o): for reads 31h when it is the next page of the
 // predecessor's block on every plane (rd_seq_o), else 00h-address-31h, then the
@@ -38,10 +39,12 @@ module idn_seq_die_chain #(
     input  logic                   cur_pre_i,      // the preempting read runs
     input  idn_enc_pkg::nand_op_e  cur_kind_i,
     input  logic                   cur_retry_i,    // the op uses retry features
+    input  logic                   prog_pend_i,    // the die scheduler's program-pending hint
     // Decisions
     output logic                   rd_head_o,      // the read at ready waits
     output logic                   pg_cache_o,     // confirm the program with 15h
     output logic                   pg_late_o,      // ... decided at the confirm
+    output logic                   pg_wait_o,      // the confirm may wait for it
     output logic                   rd_seq_o,       // 31h alone for the next page
     output logic                   promote_o,
     output logic                   end_rd_o,
@@ -91,6 +94,22 @@ module idn_seq_die_chain #(
   // The phase engine samples this at the program's confirm: 15h when the continuation is in
   // the next slot then (it arrived at any time while the program was in flight), else 10h.
   assign pg_late_o = !cur_pre_i && (cur_kind_i == NOP_PROGRAM) && next_fits && cache_pg_ok;
+  // The confirm wait: with no continuation in the slot, the confirm of the last plane may
+  // wait (up to cache_wait cycles, counted by the phase engine) while the die scheduler
+  // shows that one may still come. A non-fitting op in the next slot, a channel reset that
+  // waits, or the hint falling (another command to the die, an abort) ends it.
+  logic prog_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_pend_q <= 1'b0;
+    end else begin
+      prog_pend_q <= prog_pend_i;
+    end
+  end
+
+  assign pg_wait_o = !cur_pre_i && (cur_kind_i == NOP_PROGRAM) && cache_pg_ok && prog_pend_q &&
+                     (regs_i.cache_wait != '0) && !next_valid_i && !rst_req_i;
   assign rd_seq_o   = (main_op_i.plane[0].block == prior_op_i.plane[0].block) &&
                       (32'(main_op_i.plane[0].page) == 32'(prior_op_i.plane[0].page) + 1) &&
                       (!main_op_i.two_plane ||
@@ -140,6 +159,8 @@ module idn_seq_die_chain #(
   ));
   assert_promote_only_with_a_continuation :
   assert property (@(posedge clk_i) promote_o |-> next_valid_i);
+  assert_no_confirm_wait_with_a_continuation :
+  assert property (@(posedge clk_i) pg_wait_o |-> !pg_late_o);
   assert_decisions_only_in_the_wait :
   assert property (@(posedge clk_i)
     (promote_o || end_rd_o || end_plain_o || end_pe_o || flush_chain_o) |-> wait_i);

@@ -68,6 +68,8 @@ module idn_seq_die_ctx #(
     // Offline die: reset it and bring it back (pulse); the die is offline (level)
     input  logic                                                      online_i,
     output logic                                                      offline_o,
+    // The die scheduler's program-pending hint (cache-program confirm wait)
+    input  logic                                                      prog_pend_i,
     // Completions
     output logic                                                      done_valid_o,
     input  logic                                                      done_ready_i,
@@ -146,6 +148,7 @@ module idn_seq_die_ctx #(
   opc_idx_e ph_sc_idx;
   logic ph_cache;
   logic pg_late;  // a program confirmed now would chain (its continuation is in the slot)
+  logic pg_wait;  // ... or, with the slot empty, may wait for it
   logic ph_cf;  // the phase engine decides a program's confirm
   logic ph_cf_cache;  // ... 15h
   logic ph_done;
@@ -405,6 +408,7 @@ module idn_seq_die_ctx #(
       .cache_i (ph_cache),
 
       .cache_late_i(pg_late),
+      .cw_ok_i     (pg_wait),
       .cf_o        (ph_cf),
       .cf_cache_o  (ph_cf_cache),
       .ft_default_i(ft_default),
@@ -514,6 +518,8 @@ module idn_seq_die_ctx #(
       .ev_buf_ecc_o      (ev_buf_ecc),
       .promote_o         (chain_promote),
       .pg_late_o         (pg_late),
+      .pg_wait_o         (pg_wait),
+      .prog_pend_i       (prog_pend_i),
       .ph_cf_i           (ph_cf),
       .ph_cf_cache_i     (ph_cf_cache),
       .do_end_o          (do_end),

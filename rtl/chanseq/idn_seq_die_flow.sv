@@ -89,6 +89,8 @@ module idn_seq_die_flow #(
     output logic                         ev_buf_ecc_o,        // confirm dropped: buffer error
     output logic                         promote_o,           // a continuation starts
     output logic                         pg_late_o,           // confirm with 15h now
+    output logic                         pg_wait_o,           // ... or wait for it
+    input  logic                         prog_pend_i,         // program-pending hint
     input  logic                         ph_cf_i,             // a program's confirm decided
     input  logic                         ph_cf_cache_i,       // ... 15h
     output logic                         do_end_o,            // a data out ended
@@ -187,9 +189,11 @@ module idn_seq_die_flow #(
       .cur_pre_i    (cur_pre_q),
       .cur_kind_i   (cur_kind_i),
       .cur_retry_i  (use_retry_i),
+      .prog_pend_i  (prog_pend_i),
       .rd_head_o    (rd_chain_head),
       .pg_cache_o   (pg_cache),
       .pg_late_o    (pg_late_o),
+      .pg_wait_o    (pg_wait_o),
       .rd_seq_o     (rd_seq),
       .promote_o    (chain_promote),
       .end_rd_o     (chain_end_rd),

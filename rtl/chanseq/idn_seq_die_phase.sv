@@ -1,18 +1,16 @@
 // idn_seq_die_phase: phase engine of one die context. Runs one bus job of the die's
 // operation as phy ops, one op per accepted cycle: set features, a page read command
 // (two-plane: 32h, t_dbsy, plane 1 in the same phase), a single command (reset, suspend,
-// resume; RESET LUN with the row address of the operation), the data out of a read, a
-// program or an erase (both planes in one phase).
-// With cache_i a page read's last confirm is 31h (00h-address-31h); a program's is 15h with
-// cache_late_i high at its last data-in (decided there: cf_o, cf_cache_o), else 10h.
-// Command jobs end with t_wb and POP_CE_OFF.
+// resume; RESET LUN with its row), the data out of a read, a program or an erase.
+// With cache_i a read's last confirm is 31h; a program's is 15h with cache_late_i high at
+// its last data-in (decided there: cf_o, cf_cache_o), else 10h; with cw_ok_i instead the
+// phase ends with CE off and the confirm waits off the bus, up to cache_wait cycles, for
+// cache_late_i, then goes alone in a control phase. Command jobs end with t_wb, CE off.
 // Data moves in one data phase per plane: one column address, then the sectors back to
-// back at their stride (a sector followed by the next one moves the whole stride, so the
-// column lands on the next sector); a change column (05h-E0h, 85h) only at a gap of the
-// mask. A data phase (read or program) ends early at a sector boundary when another die's
-// control phase waits (split_i) and resumes with a change column. Each sector's op is
-// offered only shortly before the previous one ends on the bus (pacing), since the ops
-// queued towards the adapter are committed: a waiting command waits one sector at most.
+// back at their stride; a change column (05h-E0h, 85h) only at a gap of the mask. A data
+// phase ends early at a sector boundary when another die's control phase waits (split_i)
+// and resumes with a change column. Each sector's op is offered only shortly before the
+// previous one ends on the bus (pacing): a waiting command waits one sector at most.
 // Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
 // while granted, a data phase's next sector paced after the previous one. done_o is
 // high with the accepted last op of the job.
@@ -35,6 +33,7 @@ module idn_seq_die_phase #(
     input  idn_enc_pkg::opc_idx_e                                          sc_idx_i,
     input  logic                                                           cache_i,
     input  logic                                                           cache_late_i,
+    input  logic                                                           cw_ok_i,
     output logic                                                           cf_o,
     output logic                                                           cf_cache_o,
     input  logic                                                           ft_default_i,
@@ -84,6 +83,7 @@ module idn_seq_die_phase #(
   localparam int unsigned PACE_MIN = (MIN_ENTRIES > 2 * PACE_MARGIN) ?
                                      MIN_ENTRIES - PACE_MARGIN : PACE_MARGIN;
   localparam int unsigned PACE_BITS = $clog2(PACE_STRIDE + 1);
+  localparam int unsigned CW_BITS = 16;  // regs_i.cache_wait
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_seq_die_phase: invalid configuration");
@@ -130,6 +130,8 @@ module idn_seq_die_phase #(
     PG_DIN,       // sector data in from its slot
     PG_PACE,      // no op: the next sector waits until the current one is nearly sent
     PG_CEOFF,     // split of the program's data phase; it resumes with 85h
+    PG_CW_CEOFF,  // end of the data phase: the confirm waits for the continuation
+    PG_CW_WAIT,   // no op, off the bus: the die waits for its continuation
     PG_CMD2,      // 10h, or 11h after plane 0 of a two-plane program
     PG_DBSY,      // t_dbsy after 11h, then plane 1
     ER_CMD1,      // 60h
@@ -161,6 +163,10 @@ module idn_seq_die_phase #(
   logic     [PACE_BITS-1:0] pace_q;  // cycles until the next sector's op is offered
   logic     [PACE_BITS-1:0] pace_d;
   logic                     pace_end;
+  logic     [  CW_BITS-1:0] cw_cnt_q;  // cycles left of the confirm wait
+  logic                     cw_go;  // the last data-in ends: the confirm waits off the bus
+  logic                     cw_end;  // the confirm wait ends: the confirm is decided
+  logic                     cw_own_q;  // the confirm runs in a control phase of its own
 
   // ---------------------------------------------------------------------------------------
   // Decoded fields of the operation at the current position
@@ -313,8 +319,9 @@ module idn_seq_die_phase #(
       PG_CHG_CMD:  nxt_prog = PG_CHG_ADDR;
       PG_CHG_ADDR: nxt_prog = addr_last ? PG_CHG_CCS : PG_CHG_ADDR;
       PG_CHG_CCS:  nxt_prog = PG_DIN;
-      PG_DIN:      nxt_prog = rem_last ? PG_CMD2 : PG_PACE;
+      PG_DIN:      nxt_prog = !rem_last ? PG_PACE : (cw_go ? PG_CW_CEOFF : PG_CMD2);
       PG_CEOFF:    nxt_prog = PG_CHG_CMD;
+      PG_CW_CEOFF: nxt_prog = PG_CW_WAIT;
       PG_CMD2:     nxt_prog = plane0_last ? PG_DBSY : CF_WB;
       default:     nxt_prog = PG_CMD1;
     endcase
@@ -338,13 +345,15 @@ module idn_seq_die_phase #(
       state_d = first_state;
     end else if (pace_end) begin
       state_d = nxt_pace;
+    end else if (cw_end) begin
+      state_d = PG_CMD2;
     end else if (fire) begin
       unique case (state_q)
         FT_CMD, FT_ADDR, FT_ADL, FT_DATA, FT_TFEAT, FT_CEOFF: state_d = nxt_feat;
         RC_CMD1, RC_ADDR, RC_CMD2, RC_DBSY, SC_CMD, SC_ADDR, CF_WB, CF_CEOFF: state_d = nxt_cmd;
         DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_RHW, DO_CEOFF: state_d = nxt_dout;
         PG_CMD1, PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_CEOFF, PG_CMD2,
-        PG_DBSY:
+        PG_DBSY, PG_CW_CEOFF:
         state_d = nxt_prog;
         ER_CMD1, ER_ADDR, ER_CMD2, ER_DBSY: state_d = nxt_erase;
         default: state_d = PH_IDLE;
@@ -362,6 +371,36 @@ module idn_seq_die_phase #(
   // stable until the bus takes it).
   assign cf_o = (state_d == PG_CMD2) && (state_q != PG_CMD2);
   assign cf_cache_o = cache_late_i;
+
+  // Confirm wait: at the last data-in of the last plane, with no continuation in the slot
+  // and the wait allowed (cw_ok_i, registered control of idn_seq_die_chain), the data
+  // phase ends with CE off (the bus goes to other dies; the die keeps its data-in open
+  // across CE high, as for a split) and the engine waits. It ends when the continuation is
+  // in the slot (15h), when the wait is no longer allowed or cache_wait cycles have passed
+  // (10h); the confirm then goes in a control phase of its own. A channel flush (abort_i)
+  // ends it at once like any job.
+  assign cw_go = cw_ok_i && !cache_late_i && !plane0_last;
+  assign cw_end = (state_q == PG_CW_WAIT) && (cache_late_i || !cw_ok_i || (cw_cnt_q == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cw_cnt_q <= '0;
+    end else if (fire && (state_q == PG_DIN) && (state_d == PG_CW_CEOFF)) begin
+      cw_cnt_q <= regs_i.cache_wait;
+    end else if (((state_q == PG_CW_CEOFF) || (state_q == PG_CW_WAIT)) && (cw_cnt_q != '0)) begin
+      cw_cnt_q <= cw_cnt_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cw_own_q <= 1'b0;
+    end else if (start_i || abort_i) begin
+      cw_own_q <= 1'b0;
+    end else if (cw_end) begin
+      cw_own_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Position: address cycle, plane, sector walk.
@@ -576,15 +615,15 @@ module idn_seq_die_phase #(
         pop_o.kind     = POP_ADDR;
         pop_o.byte_val = regs_i.retry_feat_addr;
       end
-      FT_ADL, PG_ADL:                         pop_o.wait_cycles = regs_i.t_adl;
-      DO_RHW:                                 pop_o.wait_cycles = regs_i.t_rhw;
-      DO_RR:                                  pop_o.wait_cycles = regs_i.t_rr;
-      DO_CCS:                                 pop_o.wait_cycles = t_ccs_clr;
-      PG_CHG_CCS:                             pop_o.wait_cycles = regs_i.t_ccs;
-      PG_DBSY, ER_DBSY, RC_DBSY:              pop_o.wait_cycles = regs_i.t_dbsy;
-      CF_WB:                                  pop_o.wait_cycles = regs_i.t_wb;
-      FT_TFEAT:                               pop_o.wait_cycles = regs_i.t_feat;
-      FT_DATA:                                pop_o.kind = POP_FEAT;
+      FT_ADL, PG_ADL:                                      pop_o.wait_cycles = regs_i.t_adl;
+      DO_RHW:                                              pop_o.wait_cycles = regs_i.t_rhw;
+      DO_RR:                                               pop_o.wait_cycles = regs_i.t_rr;
+      DO_CCS:                                              pop_o.wait_cycles = t_ccs_clr;
+      PG_CHG_CCS:                                          pop_o.wait_cycles = regs_i.t_ccs;
+      PG_DBSY, ER_DBSY, RC_DBSY:                           pop_o.wait_cycles = regs_i.t_dbsy;
+      CF_WB:                                               pop_o.wait_cycles = regs_i.t_wb;
+      FT_TFEAT:                                            pop_o.wait_cycles = regs_i.t_feat;
+      FT_DATA:                                             pop_o.kind = POP_FEAT;
       DO_DOUT: begin
         pop_o.kind = POP_DOUT;
         pop_o.len  = (sec_raw || dout_follows) ? LEN_BITS'(SLOT_BYTES) : LEN_CODEWORD;
@@ -594,18 +633,20 @@ module idn_seq_die_phase #(
         pop_o.kind = POP_DIN;
         pop_o.slot = {op_i.plane[p_q].frame, s_q};
       end
-      FT_CEOFF, CF_CEOFF, DO_CEOFF, PG_CEOFF: pop_o.kind = POP_CE_OFF;
-      default:                                bus_req_o = 1'b0;
+      FT_CEOFF, CF_CEOFF, DO_CEOFF, PG_CEOFF, PG_CW_CEOFF: pop_o.kind = POP_CE_OFF;
+      default:                                             bus_req_o = 1'b0;
     endcase
   end
 
-  // Data phases: the data out phases of a read and the program phase.
+  // Data phases: the data out phases of a read and the program phase (a confirm sent after
+  // the confirm wait is a control phase).
   always_comb begin : data_phase
     unique case (state_q)
       DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_PACE, DO_RHW, DO_CEOFF, PG_CMD1,
-      PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_PACE, PG_CEOFF, PG_CMD2,
-      PG_DBSY:
+      PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_PACE, PG_CEOFF, PG_DBSY,
+      PG_CW_CEOFF:
       bus_data_o = 1'b1;
+      PG_CMD2: bus_data_o = !cw_own_q;
       default: bus_data_o = 1'b0;
     endcase
   end
@@ -624,6 +665,12 @@ module idn_seq_die_phase #(
   )));
   assert_fire_only_when_requested :
   assert property (@(posedge clk_i) pop_fire_i |-> bus_req_o);
+  assert_confirm_wait_off_the_bus :
+  assert property (@(posedge clk_i) (state_q == PG_CW_WAIT) |-> !bus_req_o);
+  assert_confirm_wait_only_for_the_last_plane :
+  assert property (@(posedge clk_i) (state_q == PG_CW_CEOFF) |-> (p_q == two_plane));
+  assert_confirm_wait_ends_in_the_confirm :
+  assert property (@(posedge clk_i) (cw_end && !abort_i) |=> (state_q == PG_CMD2));
 `endif
 
 endmodule

@@ -5,7 +5,9 @@
 // Ordering: per die, commands leave in order except that a read goes before programs and
 // erases to other blocks; no command leaves while an older command to its block is queued
 // or in flight. Two queued commands with the same op and page to the two planes of a
-// block pair leave as one two-plane op.
+// block pair leave as one two-plane op. The front end's program-pending hint, registered,
+// goes per channel to the sequencers (prog_pend_o, registered) while a die's running
+// program may still get its continuation (cache-program confirm wait).
 // Latency: command accepted to op_valid_o at best 5 cycles; a sequencer done to done_o
 // 1 cycle; an abort to its done 3 cycles when the abort-done FIFO has room.
 // Handshakes: cmd, op, seq_done and done are valid/ready; abort_valid_i/abort_ready_o: an
@@ -43,7 +45,12 @@ module idn_die_sched #(
     input logic done_ready_i,
     output nand_done_t done_o,
     // Per channel: a one-plane read of one of its dies is in flight (frame credits)
-    output logic chan_rd_one_o[CFG.num_channels]
+    output logic chan_rd_one_o[CFG.num_channels],
+    // Program-pending hint per global die from the front end (a program accepted, not yet
+    // handed here), and per channel, one bit per die of the channel, to the sequencers: the
+    // running program's continuation may still come (cache-program confirm wait)
+    input logic [idn_cfg_pkg::num_dies(CFG)-1:0] prog_pend_i,
+    output logic [CFG.dies_per_channel-1:0] prog_pend_o[CFG.num_channels]
 );
 
   import idn_enc_pkg::*;
@@ -178,6 +185,12 @@ module idn_die_sched #(
   sched_cmd_t                                 abort_cmd       [      DIES];
   logic       [      DIES-1:0]                die_done;
   logic       [      DIES-1:0]                die_rd_one;
+  logic       [      DIES-1:0]                pg_chain;
+  logic       [      DIES-1:0]                pg_queued;
+  logic       [      DIES-1:0]                pg_sent_q;
+  logic       [      DIES-1:0]                pg_pend_d;
+  logic       [      DIES-1:0]                fe_pend_q;
+  logic       [      DIES-1:0]                pg_pend_q;
   logic       [DONE_PORTS-1:0]                arb_in_valid;
   logic       [DONE_PORTS-1:0]                arb_in_ready;
   nand_done_t                                 arb_in          [DONE_PORTS];
@@ -220,8 +233,40 @@ module idn_die_sched #(
         .abort_cmd_o      (abort_cmd[d]),
         .done_valid_i     (die_done[d]),
         .done_tag_i       (seq_done_i[CH].tag),
-        .rd_one_o         (die_rd_one[d])
+        .rd_one_o         (die_rd_one[d]),
+        .pg_chain_o       (pg_chain[d]),
+        .pg_queued_o      (pg_queued[d])
     );
+
+    // A program picked for this die and not yet taken by its sequencer (one op in work per
+    // channel: the pick and the channel's op handshake never fall in one cycle).
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pg_sent_q[d] <= 1'b0;
+      end else if (pick[d]) begin
+        pg_sent_q[d] <= (prop_cmd[d][0].op == NOP_PROGRAM);
+      end else if (op_valid_o[CH] && op_ready_i[CH]) begin
+        pg_sent_q[d] <= 1'b0;
+      end
+    end
+
+    // The hint to the sequencer: a continuation is on its way, or the die's open program
+    // chain can take one and one is queued here or pending in the front end. A read,
+    // erase or reset queued for the die, a pick of anything else and an abort that finds a
+    // command of the die end it (the sequencer ends its wait when the hint falls).
+    assign pg_pend_d[d] = !abort_hit[d] &&
+                          (pg_sent_q[d] || (pg_chain[d] && (fe_pend_q[d] || pg_queued[d])));
+  end
+
+  // Registered once at the input, and once towards the sequencers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_pend_q <= '0;
+      pg_pend_q <= '0;
+    end else begin
+      fe_pend_q <= prog_pend_i;
+      pg_pend_q <= pg_pend_d;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -270,6 +315,7 @@ module idn_die_sched #(
     );
 
     assign chan_rd_one_o[c]    = (die_rd_one[BASE+:DIES_CH] != '0);
+    assign prog_pend_o[c]      = pg_pend_q[BASE+:DIES_CH];
     assign arb_in_valid[c]     = seq_done_valid_i[c];
     assign seq_done_ready_o[c] = arb_in_ready[c];
     assign arb_in[c]           = seq_done_i[c];
@@ -379,6 +425,13 @@ module idn_die_sched #(
   assert property (@(posedge clk_i) cmd_valid_i |-> $onehot(cmd_die_sel));
   assert_cmd_die_in_range :
   assert property (@(posedge clk_i) cmd_valid_i |-> (32'(cmd_i.die) < DIES));
+  // The hint of a program on its way lasts only while its channel has an op in work.
+  for (genvar d = 0; d < DIES; d++) begin : gen_pend_assert
+    assert_program_sent_only_with_a_pick :
+    assert property (@(posedge clk_i) $rose(pg_sent_q[d]) |-> $past(pick[d]));
+    assert_no_hint_on_abort_hit :
+    assert property (@(posedge clk_i) abort_hit[d] |=> !pg_pend_q[d]);
+  end
 `endif
 
 endmodule

@@ -14,10 +14,10 @@
 // decides at the confirm whether it chains. prop_cache_o (cache_next): the continuation
 // was queued as the op left (then any read). A queued read closes a program chain without
 // a continuation, so that it may preempt; no read preempts a chain that has one.
-// Latency: the proposal is registered; it is withdrawn for one cycle after any removal so
-// that a pick never uses stale entry positions. A push is seen the next cycle.
-// Handshakes: push valid/ready (ready when a payload slot is free); pick_i, abort and done
-// are one-cycle events.
+// pg_chain_o: an open program chain may still take a continuation (confirm wait hint).
+// Latency: the proposal is registered, withdrawn for one cycle after any removal (a pick
+// never uses stale entry positions); a push is seen the next cycle.
+// Handshakes: push valid/ready (ready with a free payload slot); pick, abort, done pulses.
 module idn_sched_dieq #(
     parameter idn_cfg_pkg::idn_cfg_t CFG         = idn_cfg_pkg::CFG_DATACENTER,
     parameter int unsigned           DIE         = 0,
@@ -59,7 +59,12 @@ module idn_sched_dieq #(
     input logic done_valid_i,
     input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] done_tag_i,
     // A one-plane read of this die is in flight
-    output logic rd_one_o
+    output logic rd_one_o,
+    // Cache-program confirm wait: the die's open program chain can still take a
+    // continuation (a free CAM class, nothing but programs queued, the head, if any, its
+    // next page); a program is queued
+    output logic pg_chain_o,
+    output logic pg_queued_o
 );
 
   import idn_enc_pkg::*;
@@ -688,6 +693,23 @@ module idn_sched_dieq #(
       chain_q <= 1'b0;
     end
   end
+
+  // Confirm wait of the sequencer (doc/units/die_sched.rst, "Cache sequences"): a program
+  // chain that a queued read, erase or reset, or a head that does not continue it, has
+  // stopped gives no continuation, so its program's confirm need not wait. Registered
+  // entries and chain state only.
+  logic [DEPTH-1:0] is_pg;
+  logic             other_queued;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      is_pg[i] = valid[i] && (ent_q[i].key.op == NOP_PROGRAM);
+    end
+  end
+
+  assign other_queued = (valid & ~is_pg) != '0;
+  assign pg_chain_o   = chain_slot && chain_pg && !other_queued && (!valid[0] || head_follows);
+  assign pg_queued_o  = (is_pg != '0);
 
   always_ff @(posedge clk_i) begin
     if (pick_i) begin

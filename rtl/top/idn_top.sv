@@ -306,12 +306,9 @@ module idn_top #(
   // The buffer writer of the DMA master issues writes only: its read data is unused.
   logic unused_dma_wr_rsp;
   logic unused_chan_rd_one;
-  // The front end's program-pending hint has no consumer yet.
-  logic unused_fe_prog_pend;
 
   assign unused_dma_wr_rsp = buf_rsp_valid[PORT_DMA_WR] ^ (^buf_rsp[PORT_DMA_WR]) ^
                              (^free_frames) ^ (^prog_frames);
-  assign unused_fe_prog_pend = ^fe_prog_pend;
 
   always_comb begin
     unused_chan_rd_one = 1'b0;
@@ -511,6 +508,9 @@ module idn_top #(
   logic       [NUM_CH-1:0] seq_done_valid;
   logic       [NUM_CH-1:0] seq_done_ready;
   nand_done_t              seq_done       [NUM_CH];
+  // Program-pending hint per die of each channel, to the sequencers
+  typedef logic [CFG.dies_per_channel-1:0] ch_dies_t;
+  ch_dies_t chan_prog_pend[NUM_CH];
 
   idn_die_sched #(
       .CFG        (CFG),
@@ -536,7 +536,9 @@ module idn_top #(
       .done_valid_o    (nand_done_valid),
       .done_ready_i    (nand_done_ready),
       .done_o          (nand_done),
-      .chan_rd_one_o   (chan_rd_one)
+      .chan_rd_one_o   (chan_rd_one),
+      .prog_pend_i     (fe_prog_pend),
+      .prog_pend_o     (chan_prog_pend)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -596,6 +598,7 @@ module idn_top #(
         .chan_rst_o      (chan_rst[c]),
         .die_offline_o   (die_offline[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
         .die_online_i    (die_online[c*CFG.dies_per_channel+:CFG.dies_per_channel]),
+        .prog_pend_i     (chan_prog_pend[c]),
         .flush_o         (phy_flush),
         .flush_done_i    (phy_flush_done)
     );

@@ -43,7 +43,9 @@ module idn_unit_chan_seq
     input logic flush_done_i,
     // Dies offline (levels) and REG_DIE_ONLINE (pulses)
     output logic [CFG.dies_per_channel-1:0] die_offline_o,
-    input logic [CFG.dies_per_channel-1:0] die_online_i
+    input logic [CFG.dies_per_channel-1:0] die_online_i,
+    // Program-pending hint per die of the channel (die scheduler)
+    input logic [CFG.dies_per_channel-1:0] prog_pend_i
 );
 
   idn_chan_seq #(
@@ -81,7 +83,8 @@ module idn_unit_chan_seq
       .flush_o(flush_o),
       .flush_done_i(flush_done_i),
       .die_offline_o(die_offline_o),
-      .die_online_i(die_online_i)
+      .die_online_i(die_online_i),
+      .prog_pend_i(prog_pend_i)
   );
 
 endmodule

@@ -30,18 +30,23 @@ module idn_unit_die_sched
     input logic done_ready_i,
     output nand_done_t done_o,
     // Per channel: a one-plane read of one of its dies is in flight (frame credits)
-    output logic [CFG.num_channels-1:0] chan_rd_one_o
+    output logic [CFG.num_channels-1:0] chan_rd_one_o,
+    // Program-pending hint: per global die in, per channel (dies of the channel) out
+    input logic [idn_cfg_pkg::num_dies(CFG)-1:0] prog_pend_i,
+    output logic [CFG.num_channels-1:0][CFG.dies_per_channel-1:0] prog_pend_o
 );
 
   // Unpacked arrays of the unit's ports
   nand_op_t op_a[CFG.num_channels];
   nand_done_t seq_done_a[CFG.num_channels];
   logic chan_rd_one_a[CFG.num_channels];
+  logic [CFG.dies_per_channel-1:0] prog_pend_a[CFG.num_channels];
 
   for (genvar i = 0; i < CFG.num_channels; i++) begin : gen_unpack0
     assign op_o[i] = op_a[i];
     assign seq_done_a[i] = seq_done_i[i];
     assign chan_rd_one_o[i] = chan_rd_one_a[i];
+    assign prog_pend_o[i] = prog_pend_a[i];
   end
 
   idn_die_sched #(
@@ -68,7 +73,9 @@ module idn_unit_die_sched
       .done_valid_o(done_valid_o),
       .done_ready_i(done_ready_i),
       .done_o(done_o),
-      .chan_rd_one_o(chan_rd_one_a)
+      .chan_rd_one_o(chan_rd_one_a),
+      .prog_pend_i(prog_pend_i),
+      .prog_pend_o(prog_pend_a)
   );
 
 endmodule

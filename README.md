@@ -310,14 +310,10 @@ Figures below their targets:
   "Mutants"; `make -k -j3 -o mutants-check mutants`, 13 min).
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-cache_program` and `top-datacenter-cache_program`: the two-plane dies of the
-  test form no cache program (the one-plane dies do). A two-plane chain needs the next
-  pair's data in the buffer, encoded, before the running pair's confirm: four program
-  frames of one die at once, where a die's programs not yet through data-in hold at most
-  `prog_die_frames` (2) frames (in boot also the program pool of two, the other two
-  frames being the read share, never borrowed). Program frames are returned per plane at
-  the end of data-in, not sector by sector. On the die scheduler's change alone, before
-  the per-die frame credits merged, both passed.
+- `top-datacenter-cache_program`: cache programs form on every die of the test (two 15h
+  each, the two-plane dies included), but on dies 0 and 2 (parts c and d, one channel) no
+  data-in overlaps a running program: each continuation's data-in waits on the bus for
+  the other die's whole data phase, so its confirm comes after its predecessor's tPROG.
 - `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
   polling, a read whose die's R/B is stuck high is read while the die is still busy (no
   status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
@@ -375,7 +371,10 @@ engineers' hand-back runs; no failing test unless said):
   first re-issue), nor a re-issue cut during its data-out.
 - Cache programs are at most two pages long: a continuation's successor waits for the done
   of the op before it, which comes after that continuation's confirm. A late continuation
-  that reaches the sequencer after the decision point runs as a plain operation.
+  that reaches the sequencer after the decision point runs as a plain operation. The
+  confirm wait (`REG_CACHE_WAIT`) waits for any program pending in the front end for the
+  die, which may be of another block: that program's confirm then waits up to
+  `cache_wait` cycles for nothing and gets 10h (doc/units/die_sched.rst).
 - Suspend: when the first status byte after a suspend already shows `SR_RDY` high and
   `SR_ARDY` low, the read waits one more poll interval.
 - The XOR accumulators carry no check bits (the XOR unit is not in the top).
