@@ -190,6 +190,17 @@ The program's frames go back during its data-in (per plane, above), so while it 
 the front end can take, copy and encode the continuation in the frames it freed: a
 two-plane cache program forms without four program frames of one die at once.
 
+Bus priority of a continuation: a program that continues a cache sequence (started by the
+chain's promote, its predecessor in the array after a 15h) asks for the bus with its first
+op (80h) as a control phase (``bus_data_o`` low), so another die's data phase is split at
+its next sector boundary and the control-first arbitration gives the bus to it; from its
+address on it is a data phase like any other (split by control phases, not by other data
+phases). Without it the continuation's data-in waits for the whole data phase of another
+die of the channel (up to a two-plane page at t_max, over 9,000 cycles in datacenter) and
+its confirm comes after the predecessor's tPROG, so the cache register hides nothing. The
+split data phase resumes with 85h after the continuation's phase; plain programs and reads
+keep their order.
+
 A time-out in a sequence ends the main op and the prior op with NST_TIMEOUT; a channel
 reset ends them with NST_FLUSHED at the next point off the bus (the wait for the
 continuation included: a head read that has not started its successor runs its data out
@@ -625,6 +636,16 @@ own time-out was FAh with the row of the timed-out operation (4, 2 and 4 of them
 resets of ``REG_DIE_ONLINE`` were FFh, each reset was followed by the default feature
 write, and die_offline and die_stuck_busy passed (nothing lost, duplicated, wrong, leaked
 or hung); die_timeout_local reported only its own checks that the stuck die got FFh.
+With the continuation's bus priority (above): boot ``make -j1 JOBS=1 TOP_COVERAGE=
+test-top-boot`` 137 of 138 runs pass (faults_rb_stuck_high as listed); boot cache_program
+on seeds 1, 7 and 13 as before; a throwaway run with the test's one- and two-plane chains
+put on one channel (a scratch edit of the test, not committed) passed in boot; ``make
+lint`` passes. Datacenter ``cache_program`` passes on seeds 1 and 7 (dies 1, 5, 0 and 2:
+two 15h, two overlapped data-ins and two chains ended by 10h each; its entry taken off
+dv/known_failures.txt); seed 13 and every other datacenter test were not run on this
+version (the figure workloads form no 15h, so the priority does not act there; not
+measured).
+
 On this version (the confirm wait of Cache sequences, under the die scheduler's
 program-pending hint): ``make lint``; ``make -j2 JOBS=2 TOP_COVERAGE= test-top-boot`` (137 of
 138 runs pass, faults_rb_stuck_high as listed); boot cache_program on seeds 1, 7 and 13 and

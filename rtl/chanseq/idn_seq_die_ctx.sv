@@ -149,6 +149,7 @@ module idn_seq_die_ctx #(
   logic ph_cache;
   logic pg_late;  // a program confirmed now would chain (its continuation is in the slot)
   logic pg_wait;  // ... or, with the slot empty, may wait for it
+  logic pg_cont;  // the main op continues a cache sequence (its predecessor in the array)
   logic ph_cf;  // the phase engine decides a program's confirm
   logic ph_cf_cache;  // ... 15h
   logic ph_done;
@@ -409,6 +410,7 @@ module idn_seq_die_ctx #(
 
       .cache_late_i(pg_late),
       .cw_ok_i     (pg_wait),
+      .cont_i      (pg_cont),
       .cf_o        (ph_cf),
       .cf_cache_o  (ph_cf_cache),
       .ft_default_i(ft_default),
@@ -519,6 +521,7 @@ module idn_seq_die_ctx #(
       .promote_o         (chain_promote),
       .pg_late_o         (pg_late),
       .pg_wait_o         (pg_wait),
+      .pg_cont_o         (pg_cont),
       .prog_pend_i       (prog_pend_i),
       .ph_cf_i           (ph_cf),
       .ph_cf_cache_i     (ph_cf_cache),

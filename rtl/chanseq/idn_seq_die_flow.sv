@@ -91,6 +91,7 @@ module idn_seq_die_flow #(
     output logic                         pg_late_o,           // confirm with 15h now
     output logic                         pg_wait_o,           // ... or wait for it
     input  logic                         prog_pend_i,         // program-pending hint
+    output logic                         pg_cont_o,           // the main op continues a chain
     input  logic                         ph_cf_i,             // a program's confirm decided
     input  logic                         ph_cf_cache_i,       // ... 15h
     output logic                         do_end_o,            // a data out ended
@@ -686,6 +687,7 @@ module idn_seq_die_flow #(
   assign ev_flush_resume_o = ev_flush_resume;
   assign ev_buf_ecc_o = din_drop_i && !cut;
   assign promote_o = chain_promote;
+  assign pg_cont_o = main_chained;
   assign do_end_o = do_end_go && !cut_end;
   assign free_end_o = (state_q == ST_FREE_WAIT) && !free_pend_i;
   assign ev_release_o = ev_release;

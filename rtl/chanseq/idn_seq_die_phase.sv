@@ -34,6 +34,7 @@ module idn_seq_die_phase #(
     input  logic                                                           cache_i,
     input  logic                                                           cache_late_i,
     input  logic                                                           cw_ok_i,
+    input  logic                                                           cont_i,
     output logic                                                           cf_o,
     output logic                                                           cf_cache_o,
     input  logic                                                           ft_default_i,
@@ -167,6 +168,7 @@ module idn_seq_die_phase #(
   logic                     cw_go;  // the last data-in ends: the confirm waits off the bus
   logic                     cw_end;  // the confirm wait ends: the confirm is decided
   logic                     cw_own_q;  // the confirm runs in a control phase of its own
+  logic                     cont_q;  // the program continues a cache sequence
 
   // ---------------------------------------------------------------------------------------
   // Decoded fields of the operation at the current position
@@ -389,6 +391,20 @@ module idn_seq_die_phase #(
       cw_cnt_q <= regs_i.cache_wait;
     end else if (((state_q == PG_CW_CEOFF) || (state_q == PG_CW_WAIT)) && (cw_cnt_q != '0)) begin
       cw_cnt_q <= cw_cnt_q - 1'b1;
+    end
+  end
+
+  // A program that continues a cache sequence asks for the bus as a control phase would
+  // (its first op, 80h): the data phase of another die is split at its next sector
+  // boundary and the bus goes to it first. Its predecessor is in the array, and its data-in
+  // must end before that program does for the cache register to hide tPROG; a plain data
+  // phase of another die (up to a two-plane page) would take longer. Once granted, the
+  // phase is a data phase like any other (split by control phases, not by data phases).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cont_q <= 1'b0;
+    end else if (start_i) begin
+      cont_q <= cont_i && (job_i == JOB_PROG);
     end
   end
 
@@ -639,13 +655,14 @@ module idn_seq_die_phase #(
   end
 
   // Data phases: the data out phases of a read and the program phase (a confirm sent after
-  // the confirm wait is a control phase).
+  // the confirm wait is a control phase, and so is a cache continuation's first request).
   always_comb begin : data_phase
     unique case (state_q)
-      DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_PACE, DO_RHW, DO_CEOFF, PG_CMD1,
-      PG_ADDR, PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_PACE, PG_CEOFF, PG_DBSY,
+      DO_RR, DO_CMD1, DO_ADDR, DO_CMD2, DO_CCS, DO_DOUT, DO_PACE, DO_RHW, DO_CEOFF, PG_ADDR,
+      PG_ADL, PG_CHG_CMD, PG_CHG_ADDR, PG_CHG_CCS, PG_DIN, PG_PACE, PG_CEOFF, PG_DBSY,
       PG_CW_CEOFF:
       bus_data_o = 1'b1;
+      PG_CMD1: bus_data_o = !cont_q;
       PG_CMD2: bus_data_o = !cw_own_q;
       default: bus_data_o = 1'b0;
     endcase

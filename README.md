@@ -310,10 +310,6 @@ Figures below their targets:
   "Mutants"; `make -k -j3 -o mutants-check mutants`, 13 min).
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-datacenter-cache_program`: cache programs form on every die of the test (two 15h
-  each, the two-plane dies included), but on dies 0 and 2 (parts c and d, one channel) no
-  data-in overlaps a running program: each continuation's data-in waits on the bus for
-  the other die's whole data phase, so its confirm comes after its predecessor's tPROG.
 - `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
   polling, a read whose die's R/B is stuck high is read while the die is still busy (no
   status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
