@@ -45,7 +45,9 @@ module idn_unit_chan_seq
     output logic [CFG.dies_per_channel-1:0] die_offline_o,
     input logic [CFG.dies_per_channel-1:0] die_online_i,
     // R/B faults (pulses)
-    output logic [CFG.dies_per_channel-1:0] rb_fault_o
+    output logic [CFG.dies_per_channel-1:0] rb_fault_o,
+    // Program-pending hint per die of the channel (die scheduler)
+    input logic [CFG.dies_per_channel-1:0] prog_pend_i
 );
 
   idn_chan_seq #(
@@ -84,7 +86,8 @@ module idn_unit_chan_seq
       .flush_done_i(flush_done_i),
       .die_offline_o(die_offline_o),
       .die_online_i(die_online_i),
-      .rb_fault_o(rb_fault_o)
+      .rb_fault_o(rb_fault_o),
+      .prog_pend_i(prog_pend_i)
   );
 
 endmodule

@@ -323,14 +323,6 @@ Figures below their targets:
   "Mutants"; `make -k -j3 -o mutants-check mutants`, 13 min).
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-cache_program` and `top-datacenter-cache_program`: the two-plane dies of the
-  test form no cache program (the one-plane dies do). A two-plane chain needs the next
-  pair's data in the buffer, encoded, before the running pair's confirm: four program
-  frames of one die at once, where a die's programs not yet through data-in hold at most
-  `prog_die_frames` (2) frames (in boot also the program pool of two, the other two
-  frames being the read share, never borrowed). Program frames are returned per plane at
-  the end of data-in, not sector by sector. On the die scheduler's change alone, before
-  the per-die frame credits merged, both passed.
 - `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
   polling, a read whose die's R/B is stuck high is read while the die is still busy (no
   status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
