@@ -258,9 +258,12 @@ are changed, so that each side can be built and reviewed on its own.
   In the RTL the adapter's flush has a drain step between the credits and the request:
   the sectors reported before the flush and the stream queue drain into the codec, at
   most ``timeout_misc`` cycles without progress, and an expired drain also pulses
-  ``flush_timeout_o``; after an expired drain the jobs left in the adapter are dropped
-  and their sectors get no codec response. The codec raises ``rx_flush_ack_o[c]`` one
-  cycle after the request (doc/units/phy_adapter.rst, "Flush").
+  ``flush_timeout_o``; the end step is bounded the same way. Jobs an expired drain or end
+  step leaves in the adapter are not dropped: the codec request stays high after
+  ``flush_done_o`` until they have reached the codec, which answers each with
+  ``SEC_PAIR_ERR`` marked ``PAIR_FLUSHED`` (``codec_rsp_t.corrected``), and no data-out of
+  the channel starts meanwhile. The codec raises ``rx_flush_ack_o[c]`` one cycle after the
+  request (doc/units/phy_adapter.rst, "Flush").
 * Per-die recovery. An operation whose die stays busy past its time-out (R/B or status
   polling) resets that die alone: FFh under that die's CE, the ``t_rst`` wait and a bounded
   ready poll; the channel's other dies keep working and their operations are not flushed.
