@@ -209,6 +209,7 @@ program data-in with a double-bit buffer     prog_buf_ecc              cg_event.
 error: BUF_ECC, page unprogrammed, FFh
 reads cannot livelock a program (limits)     suspend_aging             cg_event.suspend     exists *
 time-out in the same cycle as a suspend      suspend_timeout           cg_event.timeout     exists
+read waiting to suspend at a time-out       suspend_near_timeout      cg_event.susp_near.. exists
 head of line: programs of one die, reads     hol                       (directed)           exists *
 fault campaign, per fault kind               faults_<kind>             cg_event.*           exists *
 single-bit buffer error corrected, counted   faults_buf_flip_single    cg_event.buf_flip_s. exists *
@@ -372,6 +373,27 @@ resource check.
   that its suspend reaches the die from 150 cycles before to 150 cycles after the
   time-out. The program must complete TIMEOUT (or CHAN_RESET), the read SUCCESS, TIMEOUT
   or CHAN_RESET, exactly once each; the die must be reset and serve the next read.
+
+``suspend_near_timeout``
+  tPROG 30,000 cycles against a program time-out of 3,000, so every program of die
+  ``DIES_PER_CH + 1`` times out; host latency fixed. With R/B wired the poll waits off the
+  bus and a read that arrives in the preempt slot suspends the program at once, unless a
+  resume came less than ``resume_min`` (2,000) cycles before. Each round posts a first read
+  that suspends the program (it runs under it and the program resumes); a first round
+  without a second read measures the delay from the program's expected time-out (the busy
+  time left at the suspend, counted from the resume) to the die's reset; in the next 26
+  rounds a second read is posted X cycles from the expected reset less the read's measured
+  latency, X from -80 to +20 in steps of 4, so some second reads wait in the preempt slot
+  within the probe's window before the time-out. Each round: the program completes TIMEOUT, both reads SUCCESS with
+  the reference model's data (``doc/recovery.rst``: a read waiting at the time-out runs
+  after the reset as a normal read), one reset of the die. Then, with tPROG 1,000, a
+  program and a read of it on that die succeed; no tag or frame is left. The cover point
+  ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo`` in the die
+  context, not by the test; the test fails when the probe counted no event.
+  Run in boot on seeds 1 and 7 (not in datacenter): every round's commands completed as
+  expected (program TIMEOUT, reads SUCCESS, one reset; 27 suspends, one per round), the
+  reset reached the die 18 cycles after the expected time-out, and the probe counted no
+  event, so the test fails and is listed in ``dv/known_failures.txt``.
 
 ``hol``
   Die 0 gets ``min(2 * die_queue_depth, num_tags - 4)`` programs (tPROG 12,000); every

@@ -121,6 +121,8 @@ TOP_RANDOM_TESTS += axi_timeout reissue suspend_latency
 # cache-program confirm wait, and block-order inserts in a chain exit's cycle.
 TOP_TESTS_COMMON += rb_fault axi_stall ctrl_ecc_copies flush_results cache_wait
 TOP_TESTS_COMMON += order_insert_event
+# A read reaching the preempt slot within a few cycles of the program time-out.
+TOP_TESTS_COMMON += suspend_near_timeout
 # The fault campaign runs in make test in both configurations, each kind in a simulation of
 # its own (faults_<kind>, so make -j runs the kinds side by side): two rounds per kind in
 # boot, one in datacenter (a datacenter round takes about a minute of simulation); make

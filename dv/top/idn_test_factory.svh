@@ -34,6 +34,7 @@
 `include "idn_test_retry_default_after_reset.svh"
 `include "idn_test_suspend_latency.svh"
 `include "idn_test_fig_axi_writes.svh"
+`include "idn_test_suspend_near_timeout.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -249,6 +250,7 @@ class idn_test_factory;
       "retry_default_after_reset": return idn_test_retry_default_after_reset::make(env);
       "suspend_latency": return idn_test_suspend_latency::make(env);
       "fig_axi_writes": return idn_test_fig_axi_writes::make(env);
+      "suspend_near_timeout": return idn_test_suspend_near_timeout::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin

@@ -310,6 +310,10 @@ Figures below their targets:
   "Mutants"; `make -k -j3 -o mutants-check mutants`, 13 min).
 
 Tests that fail (listed in `dv/known_failures.txt`):
+- `top-boot-suspend_near_timeout`: the probe of the cover point `suspend_near_timeout`
+  counts no event: reads posted around the program time-out while the previous resume's
+  `resume_min` holds suspends off complete as the recovery chapter says, but none shows a
+  read waiting in the preempt slot within 32 cycles of the time-out; not isolated.
 - `top-boot-cache_program` and `top-datacenter-cache_program`: the two-plane dies of the
   test form no cache program (the one-plane dies do). A two-plane chain needs the next
   pair's data in the buffer, encoded, before the running pair's confirm: four program
