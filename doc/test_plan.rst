@@ -381,17 +381,19 @@ resource check.
   resume came less than ``resume_min`` (2,000) cycles before. Each round posts a first read
   that suspends the program (it runs under it and the program resumes); a first round
   without a second read measures the delay from the program's expected time-out (the busy
-  time left at the suspend, counted from the resume) to the die's reset; in the next 26
+  time left at the suspend, counted from the resume) to the die's reset; in the next 31
   rounds a second read is posted X cycles from the expected reset less the read's measured
-  latency, X from -80 to +20 in steps of 4, so some second reads wait in the preempt slot
-  within the probe's window before the time-out. Each round: the program completes TIMEOUT, both reads SUCCESS with
+  latency, X from -40 to +200 in steps of 8 (the post from 397 to 157 cycles before the
+  expected time-out, so its arrival in the preempt slot, a part of the 375-cycle latency
+  after the post, sweeps the time-out), so some second reads should wait in the preempt
+  slot within the probe's window before the time-out. Each round: the program completes TIMEOUT, both reads SUCCESS with
   the reference model's data (``doc/recovery.rst``: a read waiting at the time-out runs
   after the reset as a normal read), one reset of the die. Then, with tPROG 1,000, a
   program and a read of it on that die succeed; no tag or frame is left. The cover point
   ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo`` in the die
   context, not by the test; the test fails when the probe counted no event.
   Run in boot on seeds 1 and 7 (not in datacenter): every round's commands completed as
-  expected (program TIMEOUT, reads SUCCESS, one reset; 27 suspends, one per round), the
+  expected (program TIMEOUT, reads SUCCESS, one reset; one suspend per round), the
   reset reached the die 18 cycles after the expected time-out, and the probe counted no
   event, so the test fails and is listed in ``dv/known_failures.txt``.
 

@@ -18,9 +18,9 @@
 class idn_test_suspend_near_timeout extends idn_test_base;
   int unsigned tmo = 3000;
   int unsigned n_round;  // rounds run: the program's page
-  int x_lo = -80;
-  int x_hi = 20;
-  int unsigned x_step = 4;
+  int x_lo = -40;
+  int x_hi = 200;
+  int unsigned x_step = 8;
   int unsigned first_at = 1500;  // cycles from the program's start to the first read's post
   longint rst_delay;  // cycles from the expected time-out to the die's reset
 
