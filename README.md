@@ -43,13 +43,17 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   accepted (`ST_ABORTED`, nothing reaches the die), and `REG_STAT_ABORT_MISS` counts aborts
   that could be neither applied nor held; an abort of a tag whose completion is queued or
   written and not yet consumed (its slot between `REG_CPL_HEAD` and the tail) is late: it
-  is neither applied nor held (`REG_STAT_ABORT_LATE`), so it never aborts the tag's next
-  command.
+  is neither applied nor held (`REG_STAT_ABORT_LATE`; a late abort of a queued completion
+  sets that completion's `abort_late` bit), so it never aborts the tag's next command.
 - SECDED check bits on every word of the tag table, the scheduler-command payload memory
   and the descriptor buffers: single-bit errors corrected and counted
   (`REG_STAT_CTRL_ECC`); a double-bit error ends its command `ST_CTRL_ECC` with
   `ERR_CTRL_ECC`, and a descriptor whose tag word is uncorrectable is dropped and reported
-  (`REG_DESC_ERR`, `REG_STAT_DESC_DROP`).
+  (`REG_DESC_ERR`, `REG_STAT_DESC_DROP`). The tag table keeps second copies, each with its
+  own check bits, of every tag's progress word and of the ring and descriptor index its
+  completion carries: a double-bit error in one copy is taken from the other and
+  rewritten, so it never leaves a tag busy and never gives a completion an untrusted ring
+  or index (a progress word lost in both copies ends the command `ST_CTRL_ECC`).
 - Block order from acceptance (`idn_fe_order`): every accepted command joins the chain of
   its die and block when it is accepted, and is handed to the die scheduler only after every
   older command of that block, so a program waiting for its host data holds back the younger
@@ -59,7 +63,8 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   chain, one- and two-plane) and one- and two-plane cache program (15h, 10h for the last
   page), the continuation offered by the die scheduler into a second operation slot of the
   die at any time while its predecessor is in flight and chained when it is there at the
-  confirm; a lone read at an idle die waits up to `read_merge_wait` for its other-plane
+  confirm (a program's last confirm waits off the bus up to `REG_CACHE_WAIT` cycles for
+  its continuation while the front end holds a younger program of the die); a lone read at an idle die waits up to `read_merge_wait` for its other-plane
   partner; reads ahead of programs with program and erase suspend (opcodes programmable,
   no default; the suspend is sent only while R/B shows the die busy, and the status read
   after the suspend's busy decides: `SR_ARDY` low, suspended; otherwise the operation had
@@ -102,8 +107,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   erases cut by it complete `ST_CHAN_RESET`), a reset status of its own, SLVERR or DECERR
   completing the command with an error, an AXI response time-out (`REG_TIMEOUT_AXI`: the
   transfer's command completes `ST_AXI_TIMEOUT`, `ERR_AXI_TIMEOUT`, the ID kept out of use
-  until its late response comes and is dropped), a failed descriptor fetch reported by ring and
-  index, a failed completion write retried once and then the completion ring frozen with
+  until its late response comes and is dropped), bounded AXI waits besides (the DMA's
+  address and write-data ready waits timed against the same register and reported in
+  `REG_AXI_STALL` with `ERR_AXI_STALL`, never abandoned since AXI keeps a valid until its
+  handshake; a job that waits past it for a free AXI ID ends as timed out, so a host that
+  never answers stops only the transfers it holds), a failed descriptor fetch reported by
+  ring and index, a failed completion write retried once and then the completion ring frozen with
   its slot latched, a read's frame held until every decode job has returned; a program
   whose data-in met a double-bit buffer error is not confirmed (FFh to the die instead,
   completion `ST_BUF_ECC`, the page left unprogrammed).
@@ -119,7 +128,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   stream and its decode job, the number kept with its syndrome and check records and
   compared at pairing (a sector cut after the codec closed it gets a discard job; a job
   that does not pair is answered `SEC_PAIR_ERR`, completed `ST_PAIR_ERROR`, never
-  corrected or delivered, and raises `ERR_CODEC_PAIR`); dispatch by class (raw, encode,
+  corrected or delivered, and raises `ERR_CODEC_PAIR`; a job answered during its
+  channel's flush is marked flushed instead, and its read is issued again like any read a
+  channel reset cut, never completed `ST_PAIR_ERROR`); dispatch by class (raw, encode,
   release and solver jobs each gated by their destination's room before arbitration) and a
   register slice on each receive stream; by combined MPCN encoder and syndrome lanes with a
   t-select feedback multiplexer, flattened p-step matrices and a state bank per channel;
@@ -456,4 +467,5 @@ Timing, area and sign-off:
 `doc/`: architecture, interfaces, faults and recovery, registers (with the generated
 register map and `doc/ipxact/`), integration, each unit's microarchitecture (`doc/units/`),
 test plan, formal proofs, synthesis. `sw/`: register header, descriptor layouts and a small
-driver.
+polled driver (C99 and C11; barriers for Arm A64, RISC-V and x86-64, `make lint-sw`), run
+against the RTL by the top-level test `driver` through DPI-C (doc/integration.rst).
