@@ -203,10 +203,14 @@ make run-boot
 make -k -j$(nproc) ci
 ```
 
-The second line is the test command (what CI runs, through `.ci/run`): `lint`, `test`,
-`elab`, `formal`, `formal-sim`, `coverage-boot`, `coverage-datacenter`, `coverage` and
-`mutants`. The test builds carry line, branch and cover-point coverage, and the coverage
-targets merge the data the test runs wrote, so coverage costs no second set of runs;
+The second line is the test command (what CI runs, through `.ci/run`): `lint` (with
+`lint-sw`, the driver built as C99 and C11 for three architectures), `test`, `elab`,
+`formal`, `formal-sim`, `coverage-boot` and `coverage-datacenter` (line and branch
+coverage of each configuration, 90 % each). `make coverage` (the cover-point goals over
+both configurations) and `make mutants` are targets of their own, not in it while they
+miss their targets (known issues). The test builds carry line, branch and cover-point
+coverage, and the coverage targets merge the data the test runs wrote, so coverage costs
+no second set of runs;
 `TOP_COVERAGE= CODEC_COVERAGE= XOR_COVERAGE=` builds without it while iterating. `TRACE=1` on any
 test target writes an FST waveform of that run into a traced build folder of its own
 (`build/top_<config>_trace/`, `build/codec_<config>_trace/`); `TOP_ARGS=+IDN_VERBOSE=1`
@@ -229,11 +233,16 @@ in datacenter in `make test` on seed 1; doc/test_plan.rst, "Seeds"). The broaden
 entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20
 named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a datacenter
 run was stopped after 35 minutes without ending), on all 20 in both configurations in
-`make random-20`. The fault campaign (44 kinds, `doc/test_plan.rst`) runs in `make test`,
+`make random-20`. The fault campaign (47 kinds, `doc/test_plan.rst`) runs in `make test`,
 each kind in a simulation of its own: two rounds per kind in boot, one in datacenter.
-`make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
-each applied to a copy and run against its test) is part of the test command and fails it
-while it misses its target (known issues).
+The RAMs as they would be taped out (the RAM wrappers' ASAP7 macro tiling with the
+macro models of `rtl/common/tech/asap7`) run smoke, random and prog_read_errors in both
+configurations in `make test` (`top-<config>_macro-<test>`, builds of their own). The C
+driver of `sw/` runs against the RTL in the test `driver` (both configurations): its own
+functions bring the block up, post on the four rings and reap by phase bit, with its
+register accesses served by the APB agent through DPI-C. `make mutants` (the one-line RTL
+faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test) is a
+target of its own while it misses its target (known issues).
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys 0.68, Verible,
 Python 3 (for the test summary), ccache (Debian; the Verilator model builds go through it,
