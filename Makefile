@@ -187,11 +187,13 @@ include dv/formal/formal.mk
 # Every test run is its own make target (see dv/codec/codec.mk and dv/top.mk), so make -j
 # runs them side by side; make test judges exactly these runs. make -j starts the runs of a
 # build in this order once the build is done: the longest runs (datacenter, longest first
-# as measured in CI: flush_decode_phases about 1,000 s, the figure runs about 550 s each)
-# come first, so that the short ones run beside them, not after them.
-TEST_RUNS_LONG := $(addprefix top-datacenter-,flush_decode_phases fig_read_2plane \
-  fig_program_2plane faults_axi_no_response_read cache_late cache_program axi_timeout \
-  suspend_latency order_chain_collide random hol suspend_race)
+# as measured on a loaded machine: order_insert_event about 2,500 s, flush_results and
+# flush_decode_phases about 1,700 s each) come first, so that the short ones run beside
+# them, not after them.
+TEST_RUNS_LONG := $(addprefix top-datacenter-,order_insert_event flush_results \
+  flush_decode_phases suspend_near_timeout cache_program fig_program_2plane ctrl_ecc_copies \
+  ctrl_ecc fig_read_2plane cache_wait rb_fault faults_axi_no_response_read cache_late \
+  axi_timeout suspend_latency order_chain_collide random hol suspend_race)
 TEST_RUNS_ALL  := $(call CODEC_RUN_NAMES,$(CONFIGS)) $(call TOP_RUN_NAMES,$(CONFIGS)) \
                   $(call top_macro_names,$(CONFIGS))
 TEST_RUNS := $(filter-out $(filter-out $(TEST_RUNS_ALL),$(TEST_RUNS_LONG)),$(TEST_RUNS_LONG)) \
