@@ -263,14 +263,14 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 ## Measured results
 
-Measured by the CI command of the earlier tree (`.ci/run`: `make lint test elab formal
-formal-sim`, Verilator 5.052; top-level tests seed 1, codec bench seed 7) on the development
-machine, on the tree of this README unless the line says otherwise (the CI command of this
-tree, with coverage and mutants, was run once and stopped unfinished: the coverage and CI
-rows and the known issues) (the CI run was made on this tree before its
-last documentation commits and before one known-failure line, for a test that passes, was
-removed; the test summary was recomputed from that run's results with this tree's list).
-Targets are the requirements' figures; the
+Measured on the development machine (8 cores, shared with other builds) by a run of the CI
+command of this tree (`.ci/run`: `make ci`, Verilator 5.052, coverage builds; top-level
+tests seed 1, codec bench seed 7) on a clean clone, unless the line says otherwise; the
+run was made before this README's last documentation commits, before the longest new
+datacenter runs were moved to the front of make test's start order and before one
+known-failure line (a datacenter test that failed) was added, and the test summary was
+recomputed from that run's results with this tree's list (316 passed, 5 known failures,
+no other failure). Targets are the requirements' figures; the
 figures each test must print and their targets are in `dv/figures.txt`, and `make test`
 fails on a figure past its target unless `dv/known_failures.txt` lists it. The throughput
 windows are steady state as doc/test_plan.rst ("Figures") defines them, counted at the
@@ -287,21 +287,27 @@ block's AXI and PHY ports.
 | `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 323 | <= 400 | top-datacenter-fig_decode_latency |
 | `decode_latency_clean_cycles` (top, same end points) | 15 | <= 24 | top-datacenter-fig_decode_latency |
 | `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window) | 26.56 (26.08 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
-| `random_4k_dq_busy_percent` (lowest channel; data beats alone 86.27) | 86.49 | >= 80 | top-datacenter-fig_random_4k |
-| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window; 25.57 completed, 24.12 first post to last completion) | 25.84 | >= 24 | top-datacenter-fig_program_2plane |
-| the same, each die's first commands posted die after die (`TOP_ARGS=+FIG_FILL_DIE_FIRST`) | 25.78 | >= 24 | top-datacenter-fig_program_2plane |
-| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` (writes: host-write saturation, every write ID counted; 15.56 on average over the steady window) | 32 / 16 | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_axi_writes |
+| `random_4k_dq_busy_percent` (lowest channel) | 86.49 (data beats alone 86.27) | >= 80 | top-datacenter-fig_random_4k |
+| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window) | 25.77 (25.84 completed, 24.10 first post to last completion) | >= 24 | top-datacenter-fig_program_2plane |
+| `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` (writes: host-write saturation, every write ID counted) | 32 / 16 (15.56 on average over the steady window) | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_axi_writes |
 | `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
-| fault campaign, 44 kinds, two rounds each (boot) and one (datacenter) | no lost, duplicated, wrong or leaked item and no hang in any kind but `rb_stuck_high` (both configurations, known issues); with the R/B cross-check (boot, `make test-top-boot` after it) `rb_stuck_high` is clean and `rb_stuck_low` reports the contract's SUCCESS where the test expects TIMEOUT (known issues) | all | test-top-boot, test-top-datacenter |
+| two-plane cache program (15h) in both configurations | forms on every die of `cache_program` (datacenter: two 15h and two overlapped data-ins per die; boot seeds 1, 7, 13) | all | top-datacenter-cache_program, top-boot-cache_program |
+| fault campaign, 47 kinds, two rounds each (boot) and one (datacenter) | no lost, duplicated, wrong or leaked item, no hang and no wrong status in any of the 94 `faults:` lines | all | test |
+| the C driver against the RTL (bring-up, four rings, 36 commands past a completion-ring wrap, data compared) | passes in both configurations | all | top-boot-driver, top-datacenter-driver |
+| RAMs as taped out (ASAP7 macro tiling and models): smoke, random, prog_read_errors | 6 of 6 runs pass | all | top-<config>_macro-* |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
-| proofs (FIFO, stream register, arbiters, credit counter, free list with two-frame grants, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 53 of 53 tasks; 13 of 13 SVA benches | all | formal, formal-sim |
-| unit synthesis, worst WC setup slack (front end and PHY adapter on this tree; the other units on earlier trees) | front end -222.8 ps, PHY adapter -27.8 ps; on earlier trees every other unit met but the XOR unit (-1,763.8 ps, not in the top) | >= 0 | synth-unit-frontend, synth-unit-phy_adapter, synth (doc/synthesis.rst) |
-| `codec_nand2_gates_per_gbps` (four codec units over 94.18 Gb/s, previous release's tree) | 43,799 | aim <= 30,000 | synth-units, syn-codec-gates |
-| coverage, boot: line / branch (every boot run of `make test`; coverage builds) / cover-point bins at goal in boot alone | 97.4 % / 96.3 % / 80 of 81 (`suspend_near_timeout` 0) | >= 90 % / >= 90 % / (goals over both configurations) | coverage-boot |
-| coverage, datacenter: line / branch / cover-point bins at goal in datacenter alone | 96.1 % / 94.7 % / 77 of 81 over the 64 runs the CI run had ended at hand-back (46 of 103 top-level, 18 of 18 codec, 0 of 8 XOR unit runs; partial, not the whole suite) | >= 90 % / >= 90 % / (goals over both configurations) | coverage-datacenter |
-| mutants killed (of 30, the draw of this release; two waived as equivalent) | 24 | >= 28 | mutants (`-o mutants-check`) |
-| test runs passing (known failures listed below) | 318 of 323 runs; 5 known failures | all | test |
-| CI (`.ci/run` with `CI_JOBS=6`, coverage builds, compiler cache warm; machine shared, load 10 to 24 on 8 cores) | not finished: stopped at hand-back after 4,100 s with 48 of 103 datacenter top-level runs done (11,444 CPU-s in ended jobs by then); the datacenter model was ready at 1,300 s, its first run started at 2,000 s | aim 1,800 s for lint, test, elab, coverage, formal, mutants | .ci/run |
+| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 53 of 53 tasks; 13 of 13 SVA benches | all | formal, formal-sim |
+| coverage, line / branch, boot | 97.5 % / 96.5 % (80 of 81 cover-point bins at goal in boot alone) | >= 90 % / >= 90 % | coverage-boot |
+| coverage, line / branch, datacenter | 96.7 % / 95.9 % (80 of 81 cover-point bins at goal in datacenter alone) | >= 90 % / >= 90 % | coverage-datacenter |
+| cover-point bins at goal (both configurations) | 80 of 81 in each configuration alone, `suspend_near_timeout` 0 in both (`make coverage`, which gates the goals over both, not run; not in CI) | all | coverage |
+| mutants killed (of 30; two waived as equivalent) | 26 (boot, on the test branch before the merge) | >= 28 | mutants (`-o mutants-check`) |
+| unit synthesis, worst WC setup slack (tree before this release's RTL merges, every unit but the codec's own logic) | front end -222.8 ps, PHY adapter -27.8 ps, XOR unit -1,763.8 ps (not in the top); die scheduler +516.2, sequencer +301.8, DMA +557.8, buffer manager +234.3, register file +605.1, encoder +193.5, solver +1,288.0, Chien +1,052.2, correction +503.9 | >= 0 | synth-unit-<unit> (synth) |
+| unit synthesis on this release's RTL (each unit's own branch) | PHY adapter +88.8 ps (BC hold +10.8); DMA +472.3 core / +752.7 host; sequencer +255.2 (before the confirm wait) | >= 0 | synth-unit-phy_adapter, synth-unit-dma, synth-unit-chan_seq |
+| boot top after synthesis (tree before the merges) | 336,712 cells, 54,942 um2; WC setup core +323.8 ps, host +597.0 ps; BC hold -18.2 ps (a macro pin before the clock tree) | >= 0 | synth-boot |
+| gate level, boot netlist (tree before the merges) | from X through reset: every control output known; smoke on seeds 1, 7, 13 and prog_read_errors, random, reset_traffic on seed 1 pass | all | gate-boot-reset, gate-boot-test |
+| `codec_nand2_gates_per_gbps` | four datapath units 44,098 (whole codec not measured) | aim <= 30,000 | synth-units, syn-codec-gates |
+| test runs passing (known failures listed below) | 316 of 321 runs; 5 known failures | all | test |
+| CI (`.ci/run`, 8 cores, compiler cache warm from earlier builds, beside other jobs) | 4,345 s (`make -j8 ci`; lint, test, elab, formal, formal-sim, coverage-boot, coverage-datacenter; other datacenter runs beside it for its first 45 minutes) | aim 1,800 s with coverage and mutants | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -318,10 +324,11 @@ declared figure that is not printed, and on a figure past its target that is not
 What stands between this tree and release 1.0: XOR parity at the top, copyback,
 2 KiB sectors over GF(2^15), per-ring bandwidth regulators and eight beats per cycle at
 the PHY interface (the next release's features, not built except the XOR unit on its
-own bench); the figures, failing tests and hangs below; the sign-off runs not made on this
-tree (coverage, mutants at target, layout, gate level).
+own bench); the figures, failing tests and open hazards below; the sign-off items not met
+(mutants at target, the cover-point goals, layout of the boot units, timing of the whole
+codec, the fault campaign at length).
 
-Figures below their targets:
+Figures and sign-off targets missed:
 - `wrr_share_error_percent` 25.00 % (datacenter) and 100.00 % (boot, printed, not gated)
   (target 5): the deficit round-robin lets an issue of up to four descriptors overdraw a
   ring's allowance and repays it in later turns, so over a window of a few turns the
@@ -329,147 +336,144 @@ Figures below their targets:
   weights (0.00 %), but cost the two-plane cache read figure 2.25 bytes per cycle and the
   program figure 2.86 (doc/units/frontend.rst), so it was taken out. The figure is still
   measured at descriptor fetch over a short window, not in steady state at hand-over.
-- `codec_nand2_gates_per_gbps` 43,799 (aim 30,000 or fewer; `make syn-codec-gates` after
-  `make synth-units`, on the tree of the previous release): the four Chien engines' grouped
-  basis transformers are 40 % of the figure, the lanes 28 %, the solvers 25 %. Not
-  restructured; the figure counts four codec units only.
-- `make mutants`: 24 of 30 killed on this tree (target 28); it is in the CI command and
-  fails it, at its table check (m12, below) before any mutant runs; m13 and m16 are waived (equivalent, reasons in the table); m07 (die-queue
-  pass-count saturation) is unreachable by reading, its induction proof unfinished; m08
-  (PHY guard stop during a flush) changes only which sectors a re-issue reads again; m23
-  (block-order predecessor select) needs an insert and a chain event in one cycle, which
-  `order_chain_collide` does not produce; m12's line went with the top's program-credit
-  logic (it stays in the table, unmatched, so the table check fails) (doc/test_plan.rst,
-  "Mutants"; `make -k -j3 -o mutants-check mutants`, 13 min).
+- `codec_nand2_gates_per_gbps` (aim 30,000 or fewer): the four codec datapath units
+  (lanes, solvers, Chien, correction) give 44,098 on this tree (`make syn-codec-gates`
+  with `SYN_CODEC_UNITS="bch_encsyn:4 kes_ibm:4 chien:4 corr:1"`); the figure with the
+  whole codec (lane controllers, stream units, pools) is not measured, since the codec's
+  own logic was not synthesized on this tree, and `make syn-codec-gates` fails for that.
+  The Chien engines' grouped basis transformers are the largest part; not restructured.
+- `make mutants`: 26 of 30 killed (target 28; boot, `make -k -j2 -o mutants-check
+  mutants`, on the test branch before the merge); m13 and m16 are waived (equivalent,
+  reasons in the table); m07 (die-queue pass-count saturation) is unreachable by reading
+  (a pick needs `passed < read_pass_max`, an 8-bit count never passes 255) and a plain
+  equivalence check cannot show it (it needs the scheduler's invariants); m08 (PHY guard
+  stop during a flush) differs only when a sector closes between a transmit-credit expiry
+  and the flush's start, which no bench timing produces. `make mutants` is not in the CI
+  command while it misses its target.
+- Cover points: `cg_event.suspend_near_timeout` (a read waiting to suspend and its die's
+  operation time-out within 32 cycles) has no hit in either configuration, so `make
+  coverage` (the goals over both configurations) fails and is not in the CI command;
+  `coverage-boot` and `coverage-datacenter` (line and branch, 90 %) are. The directed test
+  `suspend_near_timeout` aims at it and fails (below).
+- CI time: the aim of half an hour on 8 cores with coverage and mutants is not met (figures
+  in the results above); a two-core run was not measured in full (the boot half under
+  `taskset -c 0,1` used 978 CPU-s).
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- `top-boot-faults_rb_stuck_high`, `top-datacenter-faults_rb_stuck_high`: with R/B
-  polling, a read whose die's R/B is stuck high is read while the die is still busy (no
-  status read before the data-out) and completes `ST_UNCORRECTABLE`, which blames the
-  flash; the faults and recovery chapter gives no outcome for this fault.
-- `top-boot-random_full-s307` (not in `make test`; `make random-20`): on the tree before
-  this release's suspend change the block sent a program or erase to a die whose suspended
-  program or erase it never resumed (the suspended operation lost); seeds 1 and 2, which
-  failed the same way there, pass on this tree; the 20 seeds were not rerun here.
+- `top-boot-axi_stall`, `top-datacenter-axi_stall`: the DMA times the AXI ready waits at
+  its side of the host-clock bridge (`idn_axi_cdc`), whose address FIFO takes the address
+  at once; a host that holds ARREADY is therefore seen as a response time-out, the
+  descriptor fetch ends as an AXI time-out (`ERR_DESC_AXI`, `ERR_AXI_TIMEOUT`, its
+  descriptors dropped) and `AXI_STALL_AR` is never set; the test's later cases (AWREADY,
+  WREADY, IDs held) do not run. In boot (four write IDs, a four-entry AW FIFO)
+  `AXI_STALL_AW` cannot be set at all.
+- `top-boot-suspend_near_timeout`, `top-datacenter-suspend_near_timeout`: the probe of
+  the cover point counts no read waiting to suspend within 32 cycles of its die's program
+  time-out: with R/B wired a read in the preempt slot suspends the program at once, and a
+  second read posted while the first suspend's `resume_min` holds suspends off never
+  showed the event (every command completes as the recovery chapter says); where that read
+  waits is not isolated.
+- `top-datacenter-order_insert_event`: the test sets its post times from the timing it
+  measures in its first round (a fixed AXI latency of 8 host cycles); in boot this puts
+  inserts in the cycle of another block's chain exit (27 on seed 1; the boot run kills
+  mutant m23), in datacenter no insert fell in such a cycle on seed 1, so it checks nothing
+  there yet and fails on that.
+- `top-boot-random_full-s307` (not in `make test`; `make random-20`): on an earlier tree
+  the block sent a program or erase to a die whose suspended program or erase it never
+  resumed; the 20 seeds were not rerun on this tree.
 
 Data integrity, hangs and resources (found by reading the RTL, by probe tests or by the
 engineers' hand-back runs; no failing test unless said):
-- A double-bit error in a tag's progress word (tag table) can keep that tag busy for good:
-  the command's outstanding-job counts are lost, so it never drains (a throwaway probe in
-  boot left all 16 tags stuck). Firmware sees `ERR_CTRL_ECC` and must reset the block;
-  the contract's "every resource returned once" is not met for this word.
-- A double-bit error in a tag's static word gives an `ST_CTRL_ECC` completion whose ring
-  and descriptor index come from the corrupted word (only the tag is trusted); an
-  `EVT_INIT` with such a word still pushes its scheduler command, which the list unit
-  drops.
-- An AXI ID whose late response never comes stays reserved; an engine whose IDs are all
-  held that way issues nothing more. The address and W-channel ready waits (AWREADY,
-  ARREADY, WREADY) are not timed: a host that stops taking W beats stops the write engine.
-- An abort that arrives after its command's completion is queued, before it is written,
-  counts as late (`REG_STAT_ABORT_LATE`); that completion's `abort_late` bit is not set.
+- Tag table: a progress word uncorrectable in both copies ends its command `ST_CTRL_ECC`
+  at once without returning the frames it holds (a probe in boot leaked 1 of 4 frames),
+  and responses still in flight can reach a reuse of the tag; with its scheduler command
+  still in a per-die list the drop would fire two assertions (not exercised). A static
+  word and its ring-and-index copy both uncorrectable still give an untrusted ring and
+  index; an uncorrectable static word is not rewritten, so each later event of its command
+  reports it again.
+- AXI: an ID whose late response never comes stays reserved until reset; with every ID of
+  an engine held that way every later job of that engine ends timed out (descriptor
+  fetches dropped, completions failed and the completion ring frozen). A valid the host
+  never accepts keeps that channel blocked for good (reported once in `REG_AXI_STALL`).
+  Host-side ready stalls show only once the bridge FIFO is full (4 AR, 4 AW, 8 W entries);
+  until then the queued transactions end by the response time-out.
+- Channel flush: the tail of a flush whose drain or end step expired (jobs still reaching
+  the codec after `flush_done`) is bounded by the front end taking codec results (in turn
+  bounded by the AXI time-outs), not by `timeout_misc`, and a data-out on that channel
+  waits for it; no committed test lets a drain or end step expire with jobs queued, so
+  `PAIR_FLUSHED`, the re-issue of a read whose die finished and the tail ran only in unit
+  probes. A decode job whose number is too low now fails the next sector as well
+  (answered `SEC_PAIR_ERR`, never dropped silently).
+- R/B: R/B that goes high too early after showing busy ends a read's wait with no status
+  read (the cross-check reads status at the first poll and before a time-out only).
+- Cache program: the program-pending hint cannot tell whether the pending program is the
+  running program's next page, so a confirm can wait up to `REG_CACHE_WAIT` cycles for
+  nothing; the boot program figure fell from 1.21 to 0.96 bytes per cycle with the wait
+  (printed, no target; not traced). Cache programs are at most two pages long. No test
+  ends a confirm wait by a flush, an abort or a buffer error. A continuation's program
+  phase asks for the bus as a control phase and splits other dies' data phases; its effect
+  on mixed datacenter traffic was not measured.
 - Block order: a reset is not ordered against older commands of its die that are not yet
-  handed to the die scheduler (programs waiting for host data): a reset is no fence for
-  older commands (doc/units/frontend.rst). A program or erase behind a read of its block
-  waits for the read's tag release (after its host copies), not for its NAND completion.
-- Channel flush: while the adapter's flush request is high the codec answers that
-  channel's decode jobs `SEC_PAIR_ERR` (completed `ST_PAIR_ERROR`, though the cause is the
-  flush), and the flush's last step waits without a time-out for the codec to answer every
-  reported sector (it stalls only if the front end stops taking codec results). Neither
-  path, nor the pairing purge's silent drop of stale records, is reached by any test; a
-  second mismatch inside a purge can drop the records of up to seven good sectors, which
-  then complete as failed.
-- While AXI write responses are held, a data-write job in the front end's DMA job register,
-  behind one waiting in the DMA's address stage for a data ID, keeps a completion write
-  behind it in the front end's merge (a wait on the host bounded by the AXI time-out, not a
-  cycle; inside the DMA a completion passes the waiting data write), and a die's data-out
-  stops behind the read data waiting to be written.
+  handed to the die scheduler (doc/units/frontend.rst). A program or erase behind a read of
+  its block waits for the read's tag release, not for its NAND completion.
+- While AXI write responses are held, a data-write job in the front end's DMA job register
+  keeps a completion write behind it in the front end's merge (bounded by the AXI time-out),
+  and a die's data-out stops behind the read data waiting to be written.
 - Frame credits: a request the credit unit has taken and that waits for frames holds up
   every request behind it until a frame returns; the front end takes one program at a
-  time, so one waiting for pool room or a free frame holds up programs of other dies.
+  time.
 - A sector waiting for a solver holds its lane's syndrome output, so it blocks the other
-  channel of that lane (a channel's own sectors stay in order).
+  channel of that lane.
 - A bus fault that persists makes every recovery poll of its channel fail, so every die of
-  the channel goes offline; they come back only through `REG_DIE_ONLINE`, which gives no
-  completion when the die stays offline (firmware times `t_rst` plus `timeout_misc`).
-- A read re-issued after a channel reset does not keep the cut attempt's frames: they are
-  released and new ones allocated after tR, as for a retry. No test reaches a read cut
-  more often than `reissue_max` (every cut read in `flush_decode_phases` succeeded on its
-  first re-issue), nor a re-issue cut during its data-out.
-- Cache programs are at most two pages long: a continuation's successor waits for the done
-  of the op before it, which comes after that continuation's confirm. A late continuation
-  that reaches the sequencer after the decision point runs as a plain operation.
+  the channel goes offline; they come back only through `REG_DIE_ONLINE`.
+- A read re-issued after a channel reset does not keep the cut attempt's frames. No test
+  reaches a read cut more often than `reissue_max`, nor a re-issue cut during its
+  data-out.
 - The XOR accumulators carry no check bits (the XOR unit is not in the top).
-- The fault campaign at 1,000 rounds per kind (`make faults`) was run on the campaign's
-  own branch for 8 of its 44 kinds in boot (each clean), none in datacenter, and not on the
-  merged tree; CI runs two rounds per kind in boot and one in datacenter
-  (doc/test_plan.rst, "Results"). No kind injects bit errors in the tag table or
-  descriptor buffers (the directed test `ctrl_ecc` does), nor an AXI write that is never
-  answered (the directed test `axi_timeout` does).
+- The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
+  CI runs two rounds per kind in boot and one in datacenter (47 kinds).
 
 Timing, area and sign-off:
-- Unit synthesis (`make synth`, doc/synthesis.rst): on this tree the PHY adapter misses WC
-  setup by -27.8 ps on the combinational port path from a register field (`regs_i`) to
-  `pop_ready_o` (`make synth-unit-phy_adapter`; register-to-register +780.7 ps, BC hold
-  +10.8 ps); not fixed in the RTL. The front end (199,295 cells, 35,642 um2) misses WC setup by
-  -222.8 ps on the path from the buffer manager's per-die program credit (`prog_credit_i`)
-  through the program park's die pick into its list-head registers (`make
-  synth-unit-frontend`; register-to-register +72.2 ps, the worst from a tag-table macro
-  into the scheduler-command write register; BC hold -18.1 ps into a macro pin before the
-  clock tree); not fixed in the RTL. The other units were synthesized on
-  earlier trees only: the DMA with the time-out (before its output register) +448.4 ps
-  core, +752.8 ps host WC setup, BC hold -21.9 ps into a macro pin; before this release's
-  merges every other unit met WC setup except the XOR unit (-1,763.8 ps, not in the top);
-  BC hold before the clock tree fails by up to -21.9 ps into macro data pins (left to the
-  flow's hold repair after the clock tree, not run). Not timed: the die scheduler with the
-  late cache offers and read merge window, the sequencer with this release's recovery
-  changes, the buffer manager's credit unit, the front end's re-issue population count,
-  and paths between units.
-- `make pnr`: two boot codec units laid out clean (`idn_bch_encsyn` +506.4 ps WC setup,
-  +17.0 ps BC hold; `idn_chien` +1,127.5 / +19.4 ps, no router violation), on an earlier
-  tree; the other boot units were not laid out. `make gate-boot-test` did not finish on an
-  earlier tree; `make gate-boot-reset` was not rerun.
-- Coverage: the cover-point bin `suspend_near_timeout` (a read waiting to suspend and the
-  operation time-out within 32 cycles on one die) is hit by no run of boot (0 hits; goal 1),
-  so `make coverage` fails on it; the partial datacenter merge (64 runs) did not hit it either. The tests time the
-  suspend against the time-out where it reaches the die, a fetch latency after the read
-  arrives; no test aims at the bin.
-- `random_full` (`make random-20`) did not finish in datacenter (a run was stopped after
-  35 minutes on a loaded machine), so `make test` runs it in boot only (4 seeds).
-- Style: `idn_frontend.sv` (982 lines), `idn_dma_wr.sv` (928), `idn_sched_dieq.sv` (823),
-  `idn_seq_die_flow.sv` (737), `idn_dma_rd.sv` (728), `idn_fe_flow.sv` (728) are past the
-  coding standard's split guideline of about 600 lines of logic; the DMA's job tables,
-  response queues and time-out handling are the same logic in `idn_dma_rd` and
-  `idn_dma_wr`, not one shared cell; `idn_test_faults.svh` is about 800 lines.
+- Unit synthesis (`make synth-unit-<unit>`, doc/synthesis.rst), worst WC setup slack on
+  the tree before this release's RTL merges: every datacenter unit meets it but the front
+  end (-222.8 ps, `prog_credit_i` through the program park's die pick into its list-head
+  registers, 42 levels) and the PHY adapter (-27.8 ps, `regs_i` to `pop_ready_o`); the XOR
+  unit (not in the top) misses by -1,763.8 ps. Both misses are fixed in the RTL of this
+  tree: the PHY adapter meets +88.8 ps WC (BC hold +10.8 ps) after its timing registers
+  were registered; the front end's credit is registered before the pick, but the front
+  end was not synthesized again (its new second-copy select on the progress RAM path, where
+  register-to-register slack was +72.2 ps, is not timed). Measured on this release's RTL:
+  the DMA +472.3 ps core, +752.7 ps host; the sequencer +255.2 ps before the cache-program
+  confirm wait was merged. Not synthesized on the merged tree: the front end, the die
+  scheduler and sequencer with the confirm wait, and the codec's own logic. BC hold before
+  the clock tree fails by up to -21.9 ps into macro data pins (left to the flow's hold
+  repair after the clock tree, not run). Paths between units are not timed.
+- `make pnr`: not run on this tree; two boot codec units were laid out clean on an earlier
+  tree (`idn_bch_encsyn` +506.4 ps WC setup, `idn_chien` +1,127.5 ps).
+- Gate level: `make gate-boot-reset` and `make gate-boot-test` (smoke on seeds 1, 7, 13;
+  prog_read_errors, random and reset_traffic on seed 1) pass on the tree before this
+  release's RTL merges, with the netlist's cells replaced by their liberty functions for
+  Verilator (not proved equivalent to the platform's cell models; the Icarus reset run
+  cross-checks it); functional only, no timing annotation.
+- Boot sized by its configuration: the boot top is 336,712 cells after synthesis (aim
+  150,000 or fewer); the PHY adapter's queues are sized by fixed latency constants and the
+  die queues carry per-die select logic.
+- The encoder step is still a chain of four flattened matrices in one cycle (+193.5 ps WC
+  on the unit alone); a skewed message phase was built and matched the old encoder on 563
+  parity words but is not in this tree (not run through the datacenter benches).
+- Style: `idn_frontend.sv` (885 lines), `idn_sched_dieq.sv` (845), `idn_seq_die_flow.sv`
+  (743), `idn_seq_die_phase.sv` (693), `idn_fe_flow.sv` (646), `idn_seq_die_ctx.sv` (627)
+  and `idn_dma_rd.sv` (606) are past the coding standard's split guideline of about 600
+  lines of logic; `duplicates` still lists port-list and declaration shapes repeated
+  inside rtl/dma; the tag table repeats its RAM, encoder and decoder block four times.
 - The SECDED code at the datacenter width is proved in three parts; that they compose to
-  the whole property is argued in doc/formal.rst, not machine-checked. The frame-credit
-  proof covers grants, credits and bounded passing on a reduced model with the free
-  list's proved contract; cycle bounds on waits are checked in the bench only.
-- Over-built for boot (doc/synthesis.rst): the PHY adapter's queues are sized by fixed
-  latency constants, and the die queues carry per-die select logic; the boot top was about
-  305,700 cells on an earlier tree.
+  the whole property is argued in doc/formal.rst, not machine-checked. Cycle bounds on
+  waits are checked in the bench only.
 - Sequencer: the die time-outs count 256-cycle ticks of a prescaler per channel, so a
   time-out ends up to 511 cycles after its register's count, 256 more per suspend (never
-  before it). Read pages
-  move the whole
-  stride sized for t = 72 (the stride tail past a t = 40 codeword included); programs are
-  packed.
-- CI (`.ci/run`, now with coverage builds, `coverage-boot`, `coverage-datacenter`,
-  `coverage` and `mutants`) is not measured to its end on this tree. One run (`CI_JOBS=6`,
-  compiler cache warm, on the shared machine at load 10 to 24 on 8 cores) was stopped at
-  hand-back after 4,100 s with 48 of 103 datacenter top-level runs done; the datacenter
-  model (verilate 622 s, compile 473 s) was ready at about 1,300 s, and its first run
-  started about 700 s later: make's job queue is first come, and the elaboration, proof and
-  SVA-bench jobs that were ready before the model went first (the `ci` prerequisite order
-  does not reorder it; not fixed). `flush_decode_phases` alone took 1,827 s of wall time
-  there (about half a core), so an idle 8-core machine needs at least the datacenter build
-  plus that run (about 1,300 s) and the half-hour aim is not shown. Two cores: the boot half
-  (`taskset -c 0,1 make -k -j2 coverage-boot`, builds with a warm cache and 164 runs) took
-  2,405 s of wall time beside the other jobs and 978 s of CPU time (at least 489 s on two
-  free cores); the full run's ended jobs had used 11,444 CPU-s when it was stopped, with
-  55 datacenter top-level runs and the XOR unit runs left, so a two-core CI needs more than
-  5,700 s and is not shown to stay well inside two hours.
-- `make mutants` in CI stops at its table check on this tree (m12), so no mutant ran in the
-  CI run and its cost in CI is not measured here.
+  before it). Read pages move the whole stride sized for t = 72; programs are packed.
+- `random_full` (`make random-20`) did not finish in datacenter on an earlier tree, so
+  `make test` runs it in boot only (4 seeds).
 
 ## Documents
 
