@@ -453,8 +453,8 @@ latency completed with that status's result and no resume (doc/units/chan_seq.rs
 wait"). Not built: a re-issued read does not keep the cut attempt's frames (they are
 released and the sequencer allocates new ones, as for a retry); a read that timed out is
 not re-issued (``ST_TIMEOUT``). These were built from the contract; their directed tests
-and the die model's RESET LUN and suspend latency are another engineer's and were not run
-here; RESET LUN and an operation ending in the suspend latency ran only against
+and the die model's RESET LUN and suspend latency were written separately and were not run
+with this change; RESET LUN and an operation ending in the suspend latency ran only against
 throwaway die models (doc/units/chan_seq.rst, "Tests run"). After a flush whose drain into the codec
 expired, every reported sector still gets its codec response: the adapter's jobs left go
 to the codec with the flush request high and are answered ``PAIR_FLUSHED``, also after

@@ -890,12 +890,12 @@ runs of ``make test`` (``TEST_RUNS_LONG`` in the ``Makefile``), so that the shor
 the cores beside them instead of the long ones starting last. ``make mutants`` builds its
 copies with the flags of the test builds (coverage included).
 
-Measured on this tree, on the shared development machine (other engineers' syntheses,
-layouts and builds beside it, load 10 to 24 on 8 cores), so wall times are those of a
+Measured on this tree, on the shared development machine (other syntheses, layouts
+and builds beside it, load 10 to 24 on 8 cores), so wall times are those of a
 loaded machine; CPU times are given where they were taken.
 
-* The whole CI command (``CI_JOBS=6 .ci/run``, compiler cache warm) was stopped at
-  hand-back after about 4,100 s, with 48 of the 103 datacenter top-level runs done. The
+* The whole CI command (``CI_JOBS=6 .ci/run``, compiler cache warm) was stopped
+  unfinished after about 4,100 s, with 48 of the 103 datacenter top-level runs done. The
   datacenter model was ready at about 1,300 s (verilate 622 s, compile 473 s: only the
   bench's class group was compiled again); its first run started about 700 s later, behind
   the elaboration, proof and SVA-bench jobs that make had queued while the model was
@@ -1354,7 +1354,7 @@ Coverage on this tree (coverage builds, section "Coverage and the CI command"): 
 8 XOR unit and 138 top-level runs; ``cache_program`` and ``faults_rb_stuck_high`` failed
 as listed and wrote no database): 97.4 % of 3,819 line points and 96.3 % of 2,178 branch
 points, 80 of 81 cover-point bins at goal (``suspend_near_timeout`` 0 hits).
-Datacenter, from the CI run below (stopped at hand-back): the 64 databases written by then
+Datacenter, from the CI run below (stopped unfinished): the 64 databases written by then
 (46 of the 103 top-level runs, all 18 codec runs, none of the 8 XOR unit runs) merge to
 96.1 % of 3,577 line points and 94.7 % of 2,040 branch points, 77 of 81 bins at goal
 (``abort_burst``, ``axi_error_in_retry``, ``buf_flip_single`` and ``suspend_near_timeout``

@@ -711,8 +711,8 @@ lint-verilator-datacenter lint-slang-boot lint-slang-datacenter lint-format`` an
 elab-boot-top`` pass. Not reached by any committed test: RESET LUN (``reset_lun`` is off
 in every test, and the die model of this tree takes FAh as an unknown command) and a
 program or erase that ends in the suspend latency (the die model of this tree ends the
-suspend latency suspended); their directed tests and die-model changes are another
-engineer's, written from doc/interfaces.rst. The firmware driver of the bench sets
+suspend latency suspended); their directed tests and die-model changes were written
+separately, from doc/interfaces.rst. The firmware driver of the bench sets
 ``retry_feat_valid``, so every recovery reset in these runs was followed by the default
 feature write; no test checks that write itself. In datacenter (``make -j2 JOBS=2
 TOP_COVERAGE= top-datacenter-<test>``, seed 1): smoke, suspend, suspend_race,

@@ -463,8 +463,8 @@ cache_program and faults_rb_stuck_high). ``make test-codec-datacenter`` (big-bui
 18 of 18; galois 48/48 at t = 4, 17, 40 and 72 and 7/7 at the other t;
 ``decode_latency_t72_cycles`` 322, ``decode_latency_clean_cycles`` 12,
 ``codec_t40_bytes_per_cycle`` 29.23 (unchanged); ``make elab-datacenter-top`` clean. Not
-run: the datacenter top tests (queued on the big-build slot, not reached before the
-hand-back).
+run: the datacenter top tests (queued behind other large builds and not reached in the time of
+this change).
 A throwaway bench of ``idn_codec_pair`` alone (not committed; jobs and records as queues
 of numbers, the takes given at once) against the old and the new form, seven cases: all
 in order, a sector without job, a job without stream and a job numbered 5 ahead outside a

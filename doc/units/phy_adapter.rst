@@ -530,7 +530,7 @@ through the rules into the guard's strobed-byte count, a path that started at th
 ``regs_i`` port before), WC hold +47.2 ps, BC setup +496.3 ps, BC hold +10.8 ps (the R/B
 synchronizer, before the clock tree). ``make test-codec-datacenter`` (big-build slot): 18
 of 18; ``make elab-datacenter-top``: clean. Not run on this tree: the datacenter top tests
-(queued on the big-build slot, not reached before the hand-back).
+(queued behind other large builds and not reached in the time of this change).
 A throwaway bench of ``idn_phy_guard`` alone (not committed; ``timeout_misc`` 50, the
 codec's acknowledge one cycle after the request): an idle flush ends in 9 cycles with no
 ``flush_timeout_o``; with ``idle_i`` held low and no progress (a job the codec never

@@ -186,7 +186,7 @@ configurations), ``make elab-boot-top``, ``make -j2 JOBS=2 TOP_COVERAGE= test-to
 (136 of 138 pass; cache_program and faults_rb_stuck_high fail as their known-failure
 entries say; reissue, flush_decode_phases and faults_flush_decode_phase among the passes).
 ``make test-codec-datacenter`` 18 of 18 and ``make elab-datacenter-top`` clean; the
-datacenter top tests not run (not reached on the big-build slot before the hand-back). No
+datacenter top tests not run (queued behind other large builds and not reached in the time of this change). No
 run reaches ``flush_cut``: no committed test lets a flush's drain expire with a reported
 job queued, so the re-issue of an ``NST_OK`` read for a ``PAIR_FLUSHED`` sector and the
 two new assertions' antecedents (a flushed read's status, no retry with ``flush_cut``) are

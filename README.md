@@ -383,7 +383,7 @@ Tests that fail (listed in `dv/known_failures.txt`):
   resumed; the 20 seeds were not rerun on this tree.
 
 Data integrity, hangs and resources (found by reading the RTL, by probe tests or by the
-engineers' hand-back runs; no failing test unless said):
+development runs; no failing test unless said):
 - Tag table: a progress word uncorrectable in both copies ends its command `ST_CTRL_ECC`
   at once without returning the frames it holds (a probe in boot leaked 1 of 4 frames),
   and responses still in flight can reach a reuse of the tag; with its scheduler command
