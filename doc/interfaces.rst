@@ -468,6 +468,80 @@ consume them are changed. The registers are in ``rtl/regs/idn_regs.rdl`` and
   register file's new inputs ``rb_fault_i[num_dies]`` and ``axi_stall_i[AXI_STALL_BITS]``
   are tied to zero at the top until their producers drive them.
 
+Host-side AXI ready timing, fail-stop, packed pages and ring regulators
+-----------------------------------------------------------------------
+
+These rules, fields, ports and registers are fixed here before the units that produce and
+consume them are changed. The registers are in ``rtl/regs/idn_regs.rdl`` (with the
+generated header, map and IP-XACT) and ``idn_enc_pkg``; the register file holds them and
+drives them in ``idn_regs_t``.
+
+* AXI ready waits timed where they happen. A host that holds ``ARREADY``, ``AWREADY`` or
+  ``WREADY`` low is seen at the host side of the clock bridge, not at the DMA: the bridge's
+  FIFOs accept the DMA's address and data at once, so a wait timed at the DMA side ends
+  only when a FIFO is full, and a transaction still queued in the bridge must never be
+  timed as a missing response. ``idn_axi_cdc`` times each of its host-side valids held
+  without ready (AR, AW, W) in host cycles against ``regs.timeout_axi`` (carried into the
+  host domain by an ``idn_hs_sync`` that re-sends the value whenever it changes; the
+  register is static while the block is enabled) and reports a wait past it once per wait
+  as a pulse in the core domain (``idn_pulse_sync``). It also counts the host-side address
+  handshakes of AR and AW, modulo ``2**AXI_ACC_BITS``, and gives both counts to the core
+  domain Gray-coded through ``idn_sync``. The DMA starts a transaction's response
+  time-out only once the count shows its address accepted by the host (the bridge keeps
+  each channel in order, so the n-th address the DMA issued is accepted when the count
+  has passed n); a response that then does not come within ``regs.timeout_axi`` ends as
+  before (``ST_AXI_TIMEOUT``, ``ERR_AXI_TIMEOUT``, the ID kept until its late response).
+  ``AXI_STALL_AR``, ``AXI_STALL_AW`` and ``AXI_STALL_W`` come from the bridge; the DMA's
+  own ready-wait timers (between the DMA and the bridge) are removed, its ID-wait bounds
+  (``AXI_STALL_RID``, ``AXI_STALL_WID``) stay. New ports of ``idn_axi_cdc`` (core domain
+  unless noted):
+
+  ============================ ===== ===================================================
+  port                         dir   meaning
+  ============================ ===== ===================================================
+  s_timeout_axi_i [32]         in    ``regs.timeout_axi`` (core domain, static)
+  s_stall_o [3]                out   pulse: a host-side AR, AW or W valid waited past
+                                     the time-out (bit order ``AXI_STALL_AR``, ``_AW``,
+                                     ``_W``), once per wait
+  s_ar_acc_o [AXI_ACC_BITS]    out   host-side AR handshakes modulo 2**AXI_ACC_BITS,
+                                     Gray-coded, synchronized
+  s_aw_acc_o [AXI_ACC_BITS]    out   the same for AW
+  ============================ ===== ===================================================
+
+  ``AXI_ACC_BITS`` (a localparam of the DMA, wider than log2 of the outstanding
+  transactions of an engine plus the bridge's address FIFO depth) is the DMA's choice.
+* Fail-stop on a lost progress word. A tag's progress word uncorrectable in both of its
+  copies leaves the front end unable to tell which of the tag's jobs are still out and
+  which frames it holds. The tag is then held out of use until reset (so no late response
+  can reach a new command on it), its command completes ``ST_CTRL_ECC``, and the block
+  fail-stops: ``ERR_CTRL_FATAL`` (12, ``ERR_BITS`` 13) is raised, ``STATUS.fatal`` (bit
+  ``STATUS_FATAL`` = 1, a level from ``idn_fe_status_t.fatal``) is set until reset, and
+  no descriptor is fetched after it; the commands already in flight run to their ends as
+  far as their resources allow, every bounded wait still ends, and firmware resets the
+  block to return the held tag and frames. This is the one path on which a resource is
+  returned by reset alone, and the only one that stops the block.
+* Packed flash pages. ``CFG.page_bytes`` is the flash page of one plane, data and spare
+  area (datacenter 18,688, boot 2,176), checked at elaboration to hold ``page_sectors``
+  codewords at ``t_max``; ``idn_cfg_pkg::flash_page_bytes(cfg)`` returns it. On flash the
+  sectors of a page lie back to back at the codeword length of the command's t
+  (``codeword_bytes(cfg, t)``): sector s of a page starts at column ``s * codeword_bytes``,
+  reads and programs alike, and a data phase moves exactly the codeword bytes of its
+  sectors, no stride tail. The column of a sector comes from an accumulation (or a table),
+  never from a multiplier on the bus path. The buffer keeps its slot layout (one slot of
+  ``slot_bytes`` per sector). The scrambler's seed is per page and its position runs over
+  the page's bytes as they lie on flash.
+* Ring arbitration burst and bandwidth regulators. ``REG_ARB_BURST`` (2D4h, four 4-bit
+  fields, reset 1 each; 0 counts as 1): the descriptors a ring may hand over to validation
+  in one turn of the weighted round-robin. ``REG_RING_RATE[r]`` (2E0h + 4r): ``[15:0]``
+  bytes added to ring r's token bucket every ``RING_RATE_PERIOD`` (256) core cycles, 0 (the
+  reset value) for a ring that is not regulated, ``[16]`` work conserving. ``REG_RING_BURST[r]``
+  (2F0h + 4r, ``[23:0]``, reset 64 KiB): the bucket's depth. A command is charged at its
+  hand-over to validation by its data bytes (sectors in its mask times ``sector_bytes``;
+  erase and reset 0); a regulated ring whose bucket is not positive is passed over, unless
+  its ``work_conserving`` bit is set and no other ring has a descriptor ready to hand over.
+  The bucket may go negative by one command's charge. ``idn_regs_t`` carries
+  ``arb_burst``, ``ring_rate``, ``ring_rate_wc`` and ``ring_burst``.
+
 Units and port lists
 --------------------
 

@@ -58,6 +58,10 @@ extern "C" {
 #define IDN_REGS__STATUS__IDLE_bm 0x1
 #define IDN_REGS__STATUS__IDLE_bp 0
 #define IDN_REGS__STATUS__IDLE_bw 1
+#define IDN_REGS__STATUS__FATAL_bm 0x2
+#define IDN_REGS__STATUS__FATAL_bp 1
+#define IDN_REGS__STATUS__FATAL_bw 1
+#define IDN_REGS__STATUS__FATAL_reset 0x0
 
 // reg - idn_regs::ERR_CAUSE
 #define IDN_REGS__ERR_CAUSE__DOORBELL_bm 0x1
@@ -108,6 +112,10 @@ extern "C" {
 #define IDN_REGS__ERR_CAUSE__AXI_STALL_bp 11
 #define IDN_REGS__ERR_CAUSE__AXI_STALL_bw 1
 #define IDN_REGS__ERR_CAUSE__AXI_STALL_reset 0x0
+#define IDN_REGS__ERR_CAUSE__CTRL_FATAL_bm 0x1000
+#define IDN_REGS__ERR_CAUSE__CTRL_FATAL_bp 12
+#define IDN_REGS__ERR_CAUSE__CTRL_FATAL_bw 1
+#define IDN_REGS__ERR_CAUSE__CTRL_FATAL_reset 0x0
 
 // reg - idn_regs::IRQ_STATUS
 #define IDN_REGS__IRQ_STATUS__CPL_bm 0x1
@@ -861,6 +869,40 @@ typedef struct __attribute__ ((__packed__)) {
 #define IDN_REGS__CACHE_WAIT__CYCLES_bw 16
 #define IDN_REGS__CACHE_WAIT__CYCLES_reset 0x1000
 
+// reg - idn_regs::ARB_BURST
+#define IDN_REGS__ARB_BURST__RING0_bm 0xf
+#define IDN_REGS__ARB_BURST__RING0_bp 0
+#define IDN_REGS__ARB_BURST__RING0_bw 4
+#define IDN_REGS__ARB_BURST__RING0_reset 0x1
+#define IDN_REGS__ARB_BURST__RING1_bm 0xf0
+#define IDN_REGS__ARB_BURST__RING1_bp 4
+#define IDN_REGS__ARB_BURST__RING1_bw 4
+#define IDN_REGS__ARB_BURST__RING1_reset 0x1
+#define IDN_REGS__ARB_BURST__RING2_bm 0xf00
+#define IDN_REGS__ARB_BURST__RING2_bp 8
+#define IDN_REGS__ARB_BURST__RING2_bw 4
+#define IDN_REGS__ARB_BURST__RING2_reset 0x1
+#define IDN_REGS__ARB_BURST__RING3_bm 0xf000
+#define IDN_REGS__ARB_BURST__RING3_bp 12
+#define IDN_REGS__ARB_BURST__RING3_bw 4
+#define IDN_REGS__ARB_BURST__RING3_reset 0x1
+
+// reg - idn_regs::RING_RATE
+#define IDN_REGS__RING_RATE__BYTES_bm 0xffff
+#define IDN_REGS__RING_RATE__BYTES_bp 0
+#define IDN_REGS__RING_RATE__BYTES_bw 16
+#define IDN_REGS__RING_RATE__BYTES_reset 0x0
+#define IDN_REGS__RING_RATE__WORK_CONSERVING_bm 0x10000
+#define IDN_REGS__RING_RATE__WORK_CONSERVING_bp 16
+#define IDN_REGS__RING_RATE__WORK_CONSERVING_bw 1
+#define IDN_REGS__RING_RATE__WORK_CONSERVING_reset 0x0
+
+// reg - idn_regs::RING_BURST
+#define IDN_REGS__RING_BURST__BYTES_bm 0xffffff
+#define IDN_REGS__RING_BURST__BYTES_bp 0
+#define IDN_REGS__RING_BURST__BYTES_bw 24
+#define IDN_REGS__RING_BURST__BYTES_reset 0x10000
+
 // addrmap - idn_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -968,6 +1010,10 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t RB_FAULT;
     uint32_t AXI_STALL;
     uint32_t CACHE_WAIT;
+    uint32_t ARB_BURST;
+    uint8_t RESERVED_2d8_2df[0x8];
+    uint32_t RING_RATE[4];
+    uint32_t RING_BURST[4];
 } idn_regs_t;
 
 
@@ -977,6 +1023,6 @@ typedef struct __attribute__ ((__packed__)) {
 #endif
 
 /* Layout check: the register struct spans the register map. */
-typedef char idn_regs_size_check[(sizeof(idn_regs_t) == 0x2d4) ? 1 : -1];
+typedef char idn_regs_size_check[(sizeof(idn_regs_t) == 0x300) ? 1 : -1];
 
 #endif /* IDN_REGS_H */

@@ -809,6 +809,7 @@ module idn_frontend #(
     status_o.err_set[ERR_CPL_AXI]  = cpl_err;
     status_o.err_set[ERR_CTRL_ECC] = ctrl_ecc_err;
     status_o.idle                  = idle_q;
+    status_o.fatal                 = 1'b0;
   end
 
 `ifndef SYNTHESIS

@@ -41,6 +41,7 @@ package idn_cfg_pkg;
     int unsigned phy_tx_credits;    // entries of the PHY transmit FIFO
     int unsigned retry_entries;     // read-retry table entries
     int unsigned prog_die_frames;   // frames a die's programs hold before their data-in
+    int unsigned page_bytes;        // flash page bytes per plane, data and spare area
   } idn_cfg_t;
 
   // ---------------------------------------------------------------------------------------
@@ -99,7 +100,8 @@ package idn_cfg_pkg;
       dq_beats: 4,
       phy_tx_credits: 8,
       retry_entries: 16,
-      prog_die_frames: 2
+      prog_die_frames: 2,
+      page_bytes: 18688  // 16 KiB + 2,304 spare: 16 codewords at t = 72 (18,656)
   };
 
   localparam idn_cfg_t CFG_BOOT = '{
@@ -134,7 +136,8 @@ package idn_cfg_pkg;
       dq_beats: 4,
       phy_tx_credits: 8,
       retry_entries: 16,
-      prog_die_frames: 2
+      prog_die_frames: 2,
+      page_bytes: 2176  // 2 KiB + 128 spare: 4 codewords at t = 8 (2,164)
   };
 
   // ---------------------------------------------------------------------------------------
@@ -346,6 +349,9 @@ package idn_cfg_pkg;
     ok &= cfg.phy_tx_credits >= 2;
     ok &= cfg.retry_entries == 16;
     ok &= (slot_bytes(cfg) % buf_word_bytes(cfg)) == 0;
+    // The flash page holds every sector of a page at the largest codeword, packed.
+    ok &= cfg.page_bytes >= cfg.page_sectors * codeword_bytes(cfg, cfg.t_max);
+    ok &= cfg.page_bytes < 65536;  // a column address is 16 bits
     return ok;
   endfunction
 

@@ -345,6 +345,10 @@ package idn_enc_pkg;
   localparam logic [11:0] REG_RB_FAULT = 12'h2C8;  // W1C bit d: die d's R/B disagreed with SR
   localparam logic [11:0] REG_AXI_STALL = 12'h2CC;  // W1C AXI ready waits and IDs held too long
   localparam logic [11:0] REG_CACHE_WAIT = 12'h2D0;  // [15:0] confirm wait for a continuation
+  // Ring arbitration burst and per-ring bandwidth regulators.
+  localparam logic [11:0] REG_ARB_BURST = 12'h2D4;  // [4r+3:4r] descriptors per turn of ring r
+  localparam logic [11:0] REG_RING_RATE = 12'h2E0;  // + 4r: [15:0] bytes per 256 cycles, [16] WC
+  localparam logic [11:0] REG_RING_BURST = 12'h2F0;  // + 4r: [23:0] bucket depth in bytes
 
   // Reset values of the registers added above (cycles at 400 MHz).
   localparam logic [15:0] RST_T_CS = 16'd8;
@@ -372,12 +376,18 @@ package idn_enc_pkg;
   localparam logic [3:0] RST_REISSUE_MAX = 4'd2;
   localparam logic [15:0] RST_READ_MERGE_WAIT = 16'd256;
   localparam logic [15:0] RST_CACHE_WAIT = 16'd4096;
+  localparam logic [3:0] RST_ARB_BURST = 4'd1;
+  localparam logic [23:0] RST_RING_BURST = 24'h01_0000;
+  localparam int unsigned RING_RATE_PERIOD = 256;  // core cycles per token refill
 
   localparam logic [31:0] ID_VALUE = 32'h464E_4449;  // "IDNF" little-endian
 
   // CTRL bits.
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_SCRAMBLE = 1;
+  // STATUS bits.
+  localparam int unsigned STATUS_IDLE = 0;
+  localparam int unsigned STATUS_FATAL = 1;
   localparam int unsigned CTRL_SUSPEND = 2;
   localparam int unsigned CTRL_POLL_RB = 3;  // 1: wait on R/B, 0: poll status
 
@@ -394,7 +404,8 @@ package idn_enc_pkg;
   localparam int unsigned ERR_AXI_TIMEOUT = 9;  // an AXI response did not come in time
   localparam int unsigned ERR_RB_FAULT = 10;  // a die's R/B disagreed with its status register
   localparam int unsigned ERR_AXI_STALL = 11;  // an AXI ready wait or ID wait past TIMEOUT_AXI
-  localparam int unsigned ERR_BITS = 12;
+  localparam int unsigned ERR_CTRL_FATAL = 12;  // a progress word lost in both copies: fail-stop
+  localparam int unsigned ERR_BITS = 13;
 
   // AXI_STALL bits (sticky, write 1 to clear).
   localparam int unsigned AXI_STALL_AR = 0;  // ARVALID held past TIMEOUT_AXI without ARREADY
@@ -459,6 +470,10 @@ package idn_enc_pkg;
     logic reset_lun;
     logic [15:0] cache_wait;
     logic [31:0] rb_fault;  // bit d: die d's R/B is not trusted (RB_FAULT)
+    logic [3:0][3:0] arb_burst;  // descriptors per turn of ring r (0 counts as 1)
+    logic [3:0][15:0] ring_rate;  // bytes per RING_RATE_PERIOD; 0: not regulated
+    logic [3:0] ring_rate_wc;  // ring r may exceed its cap while the others are idle
+    logic [3:0][23:0] ring_burst;  // bucket depth in bytes
     logic [3:0][HOST_ADDR_BITS-1:0] ring_base;
     logic [3:0][3:0] ring_size_log2;
     logic [3:0][7:0] ring_weight;
@@ -491,6 +506,7 @@ package idn_enc_pkg;
     logic [15:0]                   corrected_bits;  // added this cycle
     logic [ERR_BITS-1:0]           err_set;         // error causes (pulses)
     logic                          idle;            // nothing in flight
+    logic                          fatal;           // fail-stopped (STATUS.fatal), level
   } idn_fe_status_t;
 
   // ---------------------------------------------------------------------------------------

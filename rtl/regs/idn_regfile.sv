@@ -89,6 +89,8 @@ module idn_regfile #(
   localparam int unsigned MAX_LOG2_SIZE = 12;  // 4,096 entries per ring at most
   localparam int unsigned MIN_LOG2_SIZE = 1;
   localparam int unsigned CHAN_BITS = 8;
+  localparam int unsigned RING_BURST_BITS = 24;
+  localparam int unsigned RING_RATE_WC_BIT = 16;
 
   localparam logic [15:0] RST_POLL_INTERVAL = 16'd64;
   localparam logic [15:0] RST_ERASED_THRESH = 16'd64;
@@ -242,6 +244,10 @@ module idn_regfile #(
   logic [              3:0] bus_timing_sel;
   logic                     in_timeout;
   logic [              1:0] timeout_sel;
+  logic                     in_ring_rate;
+  logic [              1:0] ring_rate_sel;
+  logic                     in_ring_burst;
+  logic [              1:0] ring_burst_sel;
 
   // The word index of an address inside its array.
   function automatic logic [ADDR_BITS-1:0] word_index(input logic [ADDR_BITS-1:0] a,
@@ -266,56 +272,64 @@ module idn_regfile #(
   assign bus_timing_sel = 4'(word_index(addr, REG_T_CS));
   assign in_timeout     = in_range(addr, REG_TIMEOUT_READ, NUM_TIMEOUTS);
   assign timeout_sel    = 2'(word_index(addr, REG_TIMEOUT_READ));
+  assign in_ring_rate   = in_range(addr, REG_RING_RATE, NUM_RINGS);
+  assign ring_rate_sel  = 2'(word_index(addr, REG_RING_RATE));
+  assign in_ring_burst  = in_range(addr, REG_RING_BURST, NUM_RINGS);
+  assign ring_burst_sel = 2'(word_index(addr, REG_RING_BURST));
 
   // ---------------------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------------------
-  ctrl_reg_t                                                  ctrl_q;
-  logic              [               1:0]                     irq_enable_q;
-  irq_coal_reg_t                                              coal_q;
-  logic              [              15:0]                     erased_thresh_q;
-  logic              [              15:0]                     scramble_key_q;
-  logic              [              15:0]                     poll_interval_q;
-  logic              [  TIMEOUT_BITS-1:0]                     timeout_q       [   NUM_TIMEOUTS];
-  logic              [   TIMING_BITS-1:0]                     phy_timing_q    [NUM_PHY_TIMINGS];
-  logic              [   TIMING_BITS-1:0]                     bus_timing_q    [NUM_BUS_TIMINGS];
-  logic              [     CHAN_BITS-1:0]                     rb_wired_q;
-  suspend_ctrl_reg_t                                          suspend_ctrl_q;
-  sched_ctrl_reg_t                                            sched_ctrl_q;
-  recov_ctrl_reg_t                                            recov_ctrl_q;
-  logic              [              15:0]                     read_merge_q;
-  logic              [              15:0]                     cache_wait_q;
-  logic              [     DATA_BITS-1:0]                     timeout_axi_q;
-  logic              [     NUM_RINGS-1:0][HOST_ADDR_BITS-1:0] ring_base_q;
-  logic              [     NUM_RINGS-1:0][               3:0] ring_log2_q;
-  logic              [     NUM_RINGS-1:0][               7:0] ring_weight_q;
-  logic              [     NUM_RINGS-1:0][      IDX_BITS-1:0] ring_tail_q;
-  logic              [HOST_ADDR_BITS-1:0]                     cpl_base_q;
-  logic              [               3:0]                     cpl_log2_q;
-  logic              [      IDX_BITS-1:0]                     cpl_head_q;
-  logic              [   NUM_OPCODES-1:0][               7:0] opcode_q;
-  logic              [   NUM_OPCODES-1:0]                     opcode_valid_q;
-  retry_feat_reg_t                                            retry_feat_q;
-  logic              [     DATA_BITS-1:0]                     retry_default_q;
-  logic              [ RETRY_ENTRIES-1:0][     DATA_BITS-1:0] retry_table_q;
+  ctrl_reg_t                                                   ctrl_q;
+  logic              [               1:0]                      irq_enable_q;
+  irq_coal_reg_t                                               coal_q;
+  logic              [              15:0]                      erased_thresh_q;
+  logic              [              15:0]                      scramble_key_q;
+  logic              [              15:0]                      poll_interval_q;
+  logic              [  TIMEOUT_BITS-1:0]                      timeout_q       [   NUM_TIMEOUTS];
+  logic              [   TIMING_BITS-1:0]                      phy_timing_q    [NUM_PHY_TIMINGS];
+  logic              [   TIMING_BITS-1:0]                      bus_timing_q    [NUM_BUS_TIMINGS];
+  logic              [     CHAN_BITS-1:0]                      rb_wired_q;
+  suspend_ctrl_reg_t                                           suspend_ctrl_q;
+  sched_ctrl_reg_t                                             sched_ctrl_q;
+  recov_ctrl_reg_t                                             recov_ctrl_q;
+  logic              [              15:0]                      read_merge_q;
+  logic              [              15:0]                      cache_wait_q;
+  logic              [     NUM_RINGS-1:0][                3:0] arb_burst_q;
+  logic              [     NUM_RINGS-1:0][               15:0] ring_rate_q;
+  logic              [     NUM_RINGS-1:0]                      ring_rate_wc_q;
+  logic              [     NUM_RINGS-1:0][RING_BURST_BITS-1:0] ring_burst_q;
+  logic              [     DATA_BITS-1:0]                      timeout_axi_q;
+  logic              [     NUM_RINGS-1:0][ HOST_ADDR_BITS-1:0] ring_base_q;
+  logic              [     NUM_RINGS-1:0][                3:0] ring_log2_q;
+  logic              [     NUM_RINGS-1:0][                7:0] ring_weight_q;
+  logic              [     NUM_RINGS-1:0][       IDX_BITS-1:0] ring_tail_q;
+  logic              [HOST_ADDR_BITS-1:0]                      cpl_base_q;
+  logic              [               3:0]                      cpl_log2_q;
+  logic              [      IDX_BITS-1:0]                      cpl_head_q;
+  logic              [   NUM_OPCODES-1:0][                7:0] opcode_q;
+  logic              [   NUM_OPCODES-1:0]                      opcode_valid_q;
+  retry_feat_reg_t                                             retry_feat_q;
+  logic              [     DATA_BITS-1:0]                      retry_default_q;
+  logic              [ RETRY_ENTRIES-1:0][      DATA_BITS-1:0] retry_table_q;
 
   // Write strobes per register or array.
-  logic                                                       wr_err_cause;
-  logic                                                       wr_irq_status;
-  logic                                                       wr_err_chan;
-  logic                                                       wr_abort;
-  logic                                                       wr_ring_base_lo;
-  logic                                                       wr_ring_base_hi;
-  logic                                                       wr_ring_size;
-  logic                                                       wr_doorbell;
-  logic                                                       wr_opcode;
-  logic                                                       wr_retry_table;
-  logic                                                       wr_phy_timing;
-  logic                                                       wr_bus_timing;
-  logic                                                       wr_timeout;
-  logic                                                       wr_die_online;
-  logic                                                       wr_rb_fault;
-  logic                                                       wr_axi_stall;
+  logic                                                        wr_err_cause;
+  logic                                                        wr_irq_status;
+  logic                                                        wr_err_chan;
+  logic                                                        wr_abort;
+  logic                                                        wr_ring_base_lo;
+  logic                                                        wr_ring_base_hi;
+  logic                                                        wr_ring_size;
+  logic                                                        wr_doorbell;
+  logic                                                        wr_opcode;
+  logic                                                        wr_retry_table;
+  logic                                                        wr_phy_timing;
+  logic                                                        wr_bus_timing;
+  logic                                                        wr_timeout;
+  logic                                                        wr_die_online;
+  logic                                                        wr_rb_fault;
+  logic                                                        wr_axi_stall;
 
   assign wr_err_cause    = wr && (addr == REG_ERR_CAUSE);
   assign wr_irq_status   = wr && (addr == REG_IRQ_STATUS);
@@ -491,6 +505,27 @@ module idn_regfile #(
     end
   end
 
+  // Ring arbitration burst and bandwidth regulators.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arb_burst_q    <= {NUM_RINGS{RST_ARB_BURST}};
+      ring_rate_q    <= '0;
+      ring_rate_wc_q <= '0;
+      ring_burst_q   <= {NUM_RINGS{RST_RING_BURST}};
+    end else begin
+      if (wr && (addr == REG_ARB_BURST)) begin
+        arb_burst_q <= wval[4*NUM_RINGS-1:0];
+      end
+      if (wr && in_ring_rate) begin
+        ring_rate_q[ring_rate_sel]    <= wval[15:0];
+        ring_rate_wc_q[ring_rate_sel] <= wval[RING_RATE_WC_BIT];
+      end
+      if (wr && in_ring_burst) begin
+        ring_burst_q[ring_burst_sel] <= wval[RING_BURST_BITS-1:0];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Error causes, fault reports, statistics and interrupts
   // ---------------------------------------------------------------------------------------
@@ -646,12 +681,16 @@ module idn_regfile #(
       rdata = 32'(bus_timing_q[bus_timing_sel]);
     end else if (in_timeout) begin
       rdata = timeout_q[timeout_sel];
+    end else if (in_ring_rate) begin
+      rdata = {15'd0, ring_rate_wc_q[ring_rate_sel], ring_rate_q[ring_rate_sel]};
+    end else if (in_ring_burst) begin
+      rdata = 32'(ring_burst_q[ring_burst_sel]);
     end else begin
       unique case (addr)
         REG_ID:               rdata = ID_VALUE;
         REG_CFG_INFO:         rdata = cfg_info;
         REG_CTRL:             rdata = ctrl_q;
-        REG_STATUS:           rdata = 32'(fe_status_i.idle);
+        REG_STATUS:           rdata = 32'({fe_status_i.fatal, fe_status_i.idle});
         REG_ERR_CAUSE:        rdata = 32'(err_cause);
         REG_IRQ_STATUS:       rdata = 32'(irq_status);
         REG_IRQ_ENABLE:       rdata = 32'(irq_enable_q);
@@ -690,6 +729,7 @@ module idn_regfile #(
         REG_RB_FAULT:         rdata = 32'(rb_fault_q);
         REG_AXI_STALL:        rdata = 32'(axi_stall_q);
         REG_CACHE_WAIT:       rdata = 32'(cache_wait_q);
+        REG_ARB_BURST:        rdata = 32'(arb_burst_q);
         default:              mapped = 1'b0;
       endcase
     end
@@ -753,6 +793,10 @@ module idn_regfile #(
     regs_o.reset_lun        = recov_ctrl_q.reset_lun;
     regs_o.cache_wait       = cache_wait_q;
     regs_o.rb_fault         = 32'(rb_fault_q);
+    regs_o.arb_burst        = arb_burst_q;
+    regs_o.ring_rate        = ring_rate_q;
+    regs_o.ring_rate_wc     = ring_rate_wc_q;
+    regs_o.ring_burst       = ring_burst_q;
     regs_o.ring_base        = ring_base_q;
     regs_o.ring_size_log2   = ring_log2_q;
     regs_o.ring_weight      = ring_weight_q;

@@ -95,6 +95,13 @@ addrmap idn_regs {
   reg {
     name = "Status";
     field { sw = r; hw = w; idn_hw_value = true; desc = "Nothing in flight."; } idle[0:0];
+    field {
+      sw = r;
+      hw = w;
+      desc = "Fail-stop: a tag's progress word was uncorrectable in both copies
+              (ERR_CAUSE.ctrl_fatal). No descriptor is fetched until the block is reset;
+              the commands in flight run to their ends as far as their resources allow.";
+    } fatal[1:1] = 0;
   } STATUS @ 0x00C;
 
   reg {
@@ -138,6 +145,11 @@ addrmap idn_regs {
       desc = "An AXI address or write-data ready wait, or a job's wait for a free AXI ID,
               lasted past TIMEOUT_AXI (AXI_STALL holds which).";
     } axi_stall[11:11] = 0;
+    field {
+      desc = "A tag's progress word was uncorrectable in both of its copies: its command
+              completed CTRL_ECC, the tag is held out of use and the block is fail-stopped
+              (STATUS.fatal) until it is reset.";
+    } ctrl_fatal[12:12] = 0;
   } ERR_CAUSE @ 0x010;
 
   reg {
@@ -639,4 +651,34 @@ addrmap idn_regs {
               to the die scheduler (0: no wait).";
     } cycles[15:0] = 4096;
   } CACHE_WAIT @ 0x2D0;
+
+  reg {
+    name = "Ring arbitration burst";
+    desc = "Per ring r, bits [4r+3:4r]: descriptors the ring may hand over to validation in
+            one turn of the weighted round-robin, at most (0 counts as 1). A ring's
+            weight sets its turns; the burst sets how many consecutive descriptors one
+            turn may take.";
+    field { desc = "Ring 0."; } ring0[3:0] = 1;
+    field { desc = "Ring 1."; } ring1[7:4] = 1;
+    field { desc = "Ring 2."; } ring2[11:8] = 1;
+    field { desc = "Ring 3."; } ring3[15:12] = 1;
+  } ARB_BURST @ 0x2D4;
+
+  reg {
+    name = "Ring bandwidth regulator rate";
+    desc = "Token bucket of ring r: the bucket gains bytes every 256 core cycles up to
+            RING_BURST[r]; each command the ring hands over to validation is charged its
+            data bytes (sectors in its mask times the sector size; erase and reset: 0). A
+            ring whose bucket is empty or below zero is passed over, unless work_conserving
+            is set and no other ring has a descriptor to hand over.";
+    field { desc = "Bytes added every 256 core cycles; 0: the ring is not regulated."; }
+      bytes[15:0] = 0;
+    field { desc = "1: the cap may be exceeded while every other ring is idle."; }
+      work_conserving[16:16] = 0;
+  } RING_RATE[4] @ 0x2E0 += 0x4;
+
+  reg {
+    name = "Ring bandwidth regulator burst";
+    field { desc = "Bucket depth in bytes (tokens kept at most)."; } bytes[23:0] = 0x10000;
+  } RING_BURST[4] @ 0x2F0 += 0x4;
 };

@@ -73,7 +73,8 @@ module idn_regs_irq #(
       ERR_BITS'((1 << ERR_DOORBELL) | (1 << ERR_DESC_AXI) | (1 << ERR_CPL_AXI) |
                 (1 << ERR_CHAN_RESET) | (1 << ERR_BUF_ECC) | (1 << ERR_DIE_OFFLINE) |
                 (1 << ERR_CODEC_PAIR) | (1 << ERR_FLUSH) | (1 << ERR_CTRL_ECC) |
-                (1 << ERR_AXI_TIMEOUT) | (1 << ERR_RB_FAULT) | (1 << ERR_AXI_STALL));
+                (1 << ERR_AXI_TIMEOUT) | (1 << ERR_RB_FAULT) | (1 << ERR_AXI_STALL) |
+                (1 << ERR_CTRL_FATAL));
 
   // ---------------------------------------------------------------------------------------
   // Error causes and channel resets

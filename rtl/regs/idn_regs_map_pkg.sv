@@ -7,7 +7,7 @@ package idn_regs_map_pkg;
 
   localparam int unsigned MAP_ADDR_BITS = 12;
   localparam int unsigned MAP_DATA_BITS = 32;
-  localparam int unsigned NUM_MAP_REGS = 138;
+  localparam int unsigned NUM_MAP_REGS = 147;
 
   typedef struct packed {
     logic [MAP_ADDR_BITS-1:0] addr;
@@ -66,8 +66,8 @@ package idn_regs_map_pkg;
       '{
           12'h00C,
           32'h00000000,
-          32'h00000000,
-          32'h00000001,
+          32'h00000002,
+          32'h00000003,
           32'h00000000,
           32'h00000000,
           32'h00000000,
@@ -79,10 +79,10 @@ package idn_regs_map_pkg;
       '{
           12'h010,
           32'h00000000,
-          32'h00000FFF,
-          32'h00000FFF,
+          32'h00001FFF,
+          32'h00001FFF,
           32'h00000000,
-          32'h00000FFF,
+          32'h00001FFF,
           32'h00000000,
           32'h00000000,
           32'h00000000,
@@ -1817,7 +1817,124 @@ package idn_regs_map_pkg;
           32'h00000000,
           32'h00000000,
           1'b0
-      }  // CACHE_WAIT
+      },  // CACHE_WAIT
+      '{
+          12'h2D4,
+          32'h00001111,
+          32'h0000FFFF,
+          32'h0000FFFF,
+          32'h0000FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // ARB_BURST
+      '{
+          12'h2E0,
+          32'h00000000,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_RATE0
+      '{
+          12'h2E4,
+          32'h00000000,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_RATE1
+      '{
+          12'h2E8,
+          32'h00000000,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_RATE2
+      '{
+          12'h2EC,
+          32'h00000000,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h0001FFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_RATE3
+      '{
+          12'h2F0,
+          32'h00010000,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_BURST0
+      '{
+          12'h2F4,
+          32'h00010000,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_BURST1
+      '{
+          12'h2F8,
+          32'h00010000,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      },  // RING_BURST2
+      '{
+          12'h2FC,
+          32'h00010000,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00FFFFFF,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          32'h00000000,
+          1'b0
+      }  // RING_BURST3
   };
 
   localparam string MAP_NAMES[NUM_MAP_REGS] = '{
@@ -1958,7 +2075,16 @@ package idn_regs_map_pkg;
       "STAT_AXI_TIMEOUT",
       "RB_FAULT",
       "AXI_STALL",
-      "CACHE_WAIT"
+      "CACHE_WAIT",
+      "ARB_BURST",
+      "RING_RATE0",
+      "RING_RATE1",
+      "RING_RATE2",
+      "RING_RATE3",
+      "RING_BURST0",
+      "RING_BURST1",
+      "RING_BURST2",
+      "RING_BURST3"
   };
 
 endpackage
