@@ -522,11 +522,18 @@ drives them in ``idn_regs_t``.
   returned by reset alone, and the only one that stops the block.
 * Packed flash pages. ``CFG.page_bytes`` is the flash page of one plane, data and spare
   area (datacenter 18,688, boot 2,176), checked at elaboration to hold ``page_sectors``
-  codewords at ``t_max``; ``idn_cfg_pkg::flash_page_bytes(cfg)`` returns it. On flash the
-  sectors of a page lie back to back at the codeword length of the command's t
-  (``codeword_bytes(cfg, t)``): sector s of a page starts at column ``s * codeword_bytes``,
-  reads and programs alike, and a data phase moves exactly the codeword bytes of its
-  sectors, no stride tail. The column of a sector comes from an accumulation (or a table),
+  sectors at the pitch of ``t_max``; ``idn_cfg_pkg::flash_page_bytes(cfg)`` returns it. On
+  flash the sectors of a page lie back to back at the pitch of the command's t,
+  ``idn_cfg_pkg::sector_pitch(cfg, t)``: ``codeword_bytes(cfg, t)`` rounded up to the
+  packing unit ``pack_bytes(cfg)`` (the larger of a codec lane word and the DQ bytes of one
+  core cycle: 8 bytes datacenter, 4 boot), so that each sector starts on a bus entry and
+  a lane word. Sector s of a page starts at column ``s * sector_pitch``, reads and programs
+  alike; a data phase moves the pitch of each of its sectors and nothing else (the at most
+  ``pack_bytes - 1`` pad bytes after a codeword are written FFh and ignored on read; at
+  t = 40 datacenter the pitch is the codeword, 1,112 bytes). A raw command uses the pitch
+  of its descriptor's t: sector s of a raw transfer is the pitch's bytes at column
+  ``s * sector_pitch(t)``, held in host memory in a slot of ``slot_bytes`` whose bytes past
+  the pitch are ignored on a raw program and undefined after a raw read (not compared). The column of a sector comes from an accumulation (or a table),
   never from a multiplier on the bus path. The buffer keeps its slot layout (one slot of
   ``slot_bytes`` per sector). The scrambler's seed is per page and its position runs over
   the page's bytes as they lie on flash.

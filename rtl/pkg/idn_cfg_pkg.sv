@@ -267,6 +267,18 @@ package idn_cfg_pkg;
     return cfg.sector_bytes + cfg.meta_bytes + CRC_BYTES + parity_bytes(cfg, t);
   endfunction
 
+  // Packing unit of a flash page: the larger of a codec lane word and the DQ bytes of one
+  // core cycle, so that every sector starts on a bus entry and a lane word.
+  function automatic int unsigned pack_bytes(input idn_cfg_t cfg);
+    return (cfg.lane_bits / 8 > cfg.dq_beats) ? cfg.lane_bits / 8 : cfg.dq_beats;
+  endfunction
+
+  // Sector pitch of a packed page at capability t: the codeword rounded up to the packing
+  // unit (sector s of a page starts at column s * sector_pitch).
+  function automatic int unsigned sector_pitch(input idn_cfg_t cfg, input int unsigned t);
+    return (codeword_bytes(cfg, t) + pack_bytes(cfg) - 1) / pack_bytes(cfg) * pack_bytes(cfg);
+  endfunction
+
   // Bytes of one buffer slot and of one sector stride on flash: the largest codeword,
   // rounded up to a whole scatter granule. Raw transfers move exactly this many bytes.
   function automatic int unsigned slot_bytes(input idn_cfg_t cfg);
@@ -350,7 +362,7 @@ package idn_cfg_pkg;
     ok &= cfg.retry_entries == 16;
     ok &= (slot_bytes(cfg) % buf_word_bytes(cfg)) == 0;
     // The flash page holds every sector of a page at the largest codeword, packed.
-    ok &= cfg.page_bytes >= cfg.page_sectors * codeword_bytes(cfg, cfg.t_max);
+    ok &= cfg.page_bytes >= cfg.page_sectors * sector_pitch(cfg, cfg.t_max);
     ok &= cfg.page_bytes < 65536;  // a column address is 16 bits
     return ok;
   endfunction
