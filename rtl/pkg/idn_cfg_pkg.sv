@@ -279,8 +279,8 @@ package idn_cfg_pkg;
     return (codeword_bytes(cfg, t) + pack_bytes(cfg) - 1) / pack_bytes(cfg) * pack_bytes(cfg);
   endfunction
 
-  // Bytes of one buffer slot and of one sector stride on flash: the largest codeword,
-  // rounded up to a whole scatter granule. Raw transfers move exactly this many bytes.
+  // Bytes of one buffer slot: the largest codeword, rounded up to a whole scatter granule.
+  // A raw sector is held in host memory in a slot of this size (its pitch's bytes first).
   function automatic int unsigned slot_bytes(input idn_cfg_t cfg);
     int unsigned cw;
     cw = codeword_bytes(cfg, cfg.t_max);
@@ -299,14 +299,15 @@ package idn_cfg_pkg;
     return clog2_min1(slot_words(cfg));
   endfunction
 
-  // Flash page bytes including the spare area: one slot stride per sector.
+  // Flash page bytes of one plane including the spare area (the sectors lie packed at the
+  // pitch of the command's t).
   function automatic int unsigned flash_page_bytes(input idn_cfg_t cfg);
-    return cfg.page_sectors * slot_bytes(cfg);
+    return cfg.page_bytes;
   endfunction
 
-  // Granules of a command's host data at most (one page of raw sectors).
+  // Granules of a command's host data at most (one page of raw sectors, a slot each).
   function automatic int unsigned sg_off_bits(input idn_cfg_t cfg);
-    return clog2_min1(flash_page_bytes(cfg) / GRANULE_BYTES + 1);
+    return clog2_min1(cfg.page_sectors * slot_bytes(cfg) / GRANULE_BYTES + 1);
   endfunction
 
   // Shortened codeword length in bits at capability t.
