@@ -86,9 +86,18 @@ Structure
 
 ``idn_seq_op_enc`` (once per channel, after the bus multiplexer)
   Puts in the opcode of a command (the die contexts send its opcode table index), the
-  length ``codeword_bytes(t)`` of an ECC transfer of one codeword (sent as length zero)
-  and the feature parameters of a set features (sent as the retry table entry plus one,
-  zero for ``retry_default``), so these lookups exist once per channel.
+  length ``sector_pitch(t)`` of a sector's data transfer (sent as ``LEN_PITCH``, length
+  zero), the column bytes of a sector's column address (an address op sent with
+  ``LEN_COL_LO`` or ``LEN_COL_HI`` in its length field gets byte 0 or 1 of
+  ``sector * sector_pitch(t)`` from a constant table indexed by ``{t, sector}``, 2,048
+  entries of 16 bits datacenter, 512 boot; no multiplier), the scrambler state at the
+  sector's first column (the die sends the page's seed; the encoder advances it by
+  ``M^(8 col)`` as the sum of ``c_k M^k seed``, k < 16, with ``c`` from a constant table
+  of the same index: ``x^(8 col) mod x^16 + x^12 + x^3 + x + 1``, the characteristic
+  polynomial of the LFSR's step matrix, so the jump is an AND-XOR of 16 shifted copies of
+  the seed), and the feature parameters of a set features (sent as the retry table entry
+  plus one, zero for ``retry_default``), so these lookups exist once per channel. A t
+  above t_max (a raw command's t is not checked) takes t_max's pitch.
 
 Channel glue (in ``idn_chan_seq``)
   Op routing by the die on the channel (low ``ldie_bits`` of ``plane[0].die``),
@@ -216,8 +225,8 @@ Phase sequences
 
 Opcodes come from ``regs_i.opcode[]`` indexed by ``idn_enc_pkg::opc_idx_e`` (ONFI reset
 values shown). Row address ``{block, page}`` is three address cycles, least significant
-byte first; column ``s * slot_bytes`` for sector ``s`` is two cycles, least significant
-first. ``POP_WAIT`` values are the timing registers in core cycles; t_wc between command
+byte first; column ``s * sector_pitch(t)`` for sector ``s`` (the packed page, the table of
+``idn_seq_op_enc``) is two cycles, least significant first. ``POP_WAIT`` values are the timing registers in core cycles; t_wc between command
 and address cycles is the adapter's. Every bus phase ends with ``POP_CE_OFF``. The wait
 from a command (70h, E0h) to the first read strobe is at least ``t_clr``, from the last
 address cycle of 78h at least ``t_ar``; a read's data out starts with WAIT ``t_rr`` (ready
@@ -240,9 +249,9 @@ two-plane read        00h, addr(p0), 32h, WAIT t_dbsy, 00h, addr(p1), 30h, WAIT 
                       frames; one data phase per
                       plane as for a page read, its first column address with 06h, col x2,
                       row x3 (the plane's row), E0h; later ones with 05h
-program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of the first
-                      sector; before each further ECC sector, and a raw sector after a
-                      gap of the mask: 85h, col x2, WAIT t_ccs; DIN; then (once every
+program               80h, col(first sector) x2, row x3, WAIT t_adl, DIN of each sector
+                      of the mask back to back; at a gap of the mask and after a split:
+                      85h, col x2, WAIT t_ccs; DIN; then (once every
                       DIN has ended, one-cycle WAITs until then) 10h, WAIT t_wb, CE_OFF;
                       busy
                       wait, status, SR_FAIL decides NST_FAIL or NST_OK. Two-plane: after
@@ -278,19 +287,20 @@ preempting read       OPC_SUSPEND (70h instead when R/B shows the die ready in t
                       for two-plane), no read first, no resume
 ===================== =====================================================================
 
-DOUT moves ``codeword_bytes(t)`` bytes (a constant table indexed by t), raw ``slot_bytes``,
-into slot ``{frame, sector}`` with tag, sector, t, raw, ``scramble = scramble_en && !raw``
-and ``seed = scramble_seed({block, page}, sector, scramble_key)``. DIN carries the same
-fields from the command's frame. In a read, a sector followed by the next sector of the
-mask moves the whole stride, ``slot_bytes``: the data out receives the stride's unused
-tail into the slot past the codeword, where the codec does not read it (the tail's zero
-bits add to the sector's zero count; an erased page has an erased tail), so the die's
-column is at the next sector's start and no change column is needed. Only a gap in the
-mask costs a change column. A program's ECC sector moves ``codeword_bytes(t)`` and the
-tail of the stride stays erased on the flash, so each further ECC sector of a program
-gets 85h; a raw program's next sector follows on the column. A data out phase ends early only at a sector boundary and only while
-another die's control phase (command, address or status poll) waits for the bus, so that
-command waits at most one sector's transfer.
+DOUT moves ``sector_pitch(t)`` bytes, ECC and raw alike (the encoder's table indexed by
+t), into slot ``{frame, sector}`` with tag, sector, t, raw, ``scramble = scramble_en &&
+!raw`` and the seed of the sector's column (the die sends the page's seed
+``scramble_seed({block, page}, 0, scramble_key)``; the encoder advances it). DIN carries
+the same fields from the command's frame; the adapter sends the pad of an ECC sector (the
+pitch's bytes past ``codeword_bytes(t)``) as FFh. Pages are packed (doc/interfaces.rst,
+"Sector layout, buffer and flash"): since every data transfer moves its sector's pitch,
+the die's column is at the next sector's start after it, so the sectors of a run of the
+mask follow each other in one data phase, reads and programs alike, and only a gap in the
+mask (05h-E0h or 85h) or a split costs a change column. A data phase ends early only at a
+sector boundary and only while another die's control phase (command, address or status
+poll) waits for the bus, so that command waits at most one sector's transfer. Pacing
+offers each next sector ``sector_pitch(t_min) / 4 - 8`` cycles after the previous one was
+taken (254 datacenter, 126 boot), before the previous one ends on the bus at any t.
 
 Busy wait
 ---------

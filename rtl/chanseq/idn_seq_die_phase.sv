@@ -7,10 +7,10 @@
 // phase ends with CE off and the confirm waits off the bus, up to cache_wait cycles, for
 // cache_late_i, then goes alone in a control phase. Command jobs end with t_wb, CE off.
 // Data moves in one data phase per plane: one column address, then the sectors back to
-// back at their stride; a change column (05h-E0h, 85h) only at a gap of the mask. A data
-// phase ends early at a sector boundary when another die's control phase waits (split_i)
-// and resumes with a change column. Each sector's op is offered only shortly before the
-// previous one ends on the bus (pacing): a waiting command waits one sector at most.
+// back, each its pitch on the packed page; a change column (05h-E0h, 85h) only at a gap of
+// the mask. A data phase ends early at a sector boundary when another die's control phase
+// waits (split_i) and resumes with a change column. Each sector's op is offered only
+// shortly before the previous one ends on the bus (pacing): a command waits one sector.
 // Latency: the first op of a job is offered the cycle after start_i; then one op per cycle
 // while granted, a data phase's next sector paced after the previous one. done_o is
 // high with the accepted last op of the job.
@@ -62,9 +62,6 @@ module idn_seq_die_phase #(
   localparam int unsigned SEC_BITS = idn_cfg_pkg::sector_bits(CFG);
   localparam int unsigned LDIE_BITS = idn_cfg_pkg::ldie_bits(CFG);
   localparam int unsigned ROW_BITS = 24;
-  localparam int unsigned COL_BITS = 16;
-  localparam int unsigned SLOT_BYTES = idn_cfg_pkg::slot_bytes(CFG);
-  localparam int unsigned LEN_BITS = 16;
   localparam logic [2:0] ADDR_COL0 = 3'd0;  // address cycle index: column byte 0
   localparam logic [2:0] ADDR_COL1 = 3'd1;  // column byte 1, last of a column-only address
   localparam logic [2:0] ADDR_ROW0 = 3'd2;  // first row cycle (erase starts here)
@@ -74,16 +71,12 @@ module idn_seq_die_phase #(
   // current one was accepted, a little less than the current one's entries on the bus (one
   // byte group per entry), so that it reaches the adapter before the current one ends and a
   // split can still be decided at that sector boundary (ops in the bus register slice are
-  // committed). A sector followed by the next one moves the whole stride; any other moves
-  // at least the codeword at t_min.
+  // committed). Every sector moves its pitch, at least the pitch at t_min.
   localparam int unsigned PACE_MARGIN = 8;
-  localparam int unsigned STRIDE_ENTRIES = SLOT_BYTES / CFG.dq_beats;
-  localparam int unsigned MIN_ENTRIES = idn_cfg_pkg::codeword_bytes(CFG, CFG.t_min) / CFG.dq_beats;
-  localparam int unsigned PACE_STRIDE = (STRIDE_ENTRIES > 2 * PACE_MARGIN) ?
-                                        STRIDE_ENTRIES - PACE_MARGIN : PACE_MARGIN;
+  localparam int unsigned MIN_ENTRIES = idn_cfg_pkg::sector_pitch(CFG, CFG.t_min) / CFG.dq_beats;
   localparam int unsigned PACE_MIN = (MIN_ENTRIES > 2 * PACE_MARGIN) ?
                                      MIN_ENTRIES - PACE_MARGIN : PACE_MARGIN;
-  localparam int unsigned PACE_BITS = $clog2(PACE_STRIDE + 1);
+  localparam int unsigned PACE_BITS = $clog2(PACE_MIN + 1);
   localparam int unsigned CW_BITS = 16;  // regs_i.cache_wait
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -175,13 +168,10 @@ module idn_seq_die_phase #(
   // ---------------------------------------------------------------------------------------
   logic                     two_plane;
   logic     [ ROW_BITS-1:0] row;
-  logic     [ COL_BITS-1:0] col;
   logic     [ SEC_BITS-1:0] rem_next;
   logic     [  SECTORS-1:0] rem_after;
   logic                     rem_last;
   logic                     contiguous;  // the next sector of the mask is the next one
-  logic                     dout_follows;  // the next data out follows on the column
-  logic                     din_follows;  // the next data in follows on the column
 
   logic                     plane0_last;  // plane 0 of a two-plane job ends
   logic                     plane_first;  // first sector of a plane of a two-plane read
@@ -202,25 +192,20 @@ module idn_seq_die_phase #(
     return idx;
   endfunction
 
-  assign two_plane    = op_i.two_plane;
-  assign row          = ROW_BITS'({op_i.plane[p_q].block, op_i.plane[p_q].page});
-  assign col          = COL_BITS'(32'(s_q) * SLOT_BYTES);
-  assign rem_after    = rem_q & ~(SECTORS'(1) << s_q);
-  assign rem_next     = first_set(rem_after);
-  assign rem_last     = (rem_after == '0);
-  // A data out of a sector followed by the next one reads the whole stride (the ECC
-  // codeword and the stride's unused tail, which lands in the slot past the codeword), so
-  // the column lands on the next sector's start. A data in sends the whole stride only in
-  // a raw program: the tail of an ECC sector stays erased on the flash, so an ECC data in
-  // moves codeword_bytes(t) and the next sector needs a change column (85h).
-  assign contiguous   = !rem_last && (32'(rem_next) == 32'(s_q) + 1);
-  assign dout_follows = contiguous;
-  assign din_follows  = contiguous && op_i.plane[p_q].raw;
-  assign plane0_last  = two_plane && !p_q;
-  assign plane_first  = two_plane && first_q;
-  assign fire         = pop_fire_i;
-  assign sc_lun       = (sc_idx_q == OPC_RESET_LUN);
-  assign start_lun    = (job_i == JOB_SINGLE) && (sc_idx_i == OPC_RESET_LUN);
+  assign two_plane   = op_i.two_plane;
+  assign row         = ROW_BITS'({op_i.plane[p_q].block, op_i.plane[p_q].page});
+  assign rem_after   = rem_q & ~(SECTORS'(1) << s_q);
+  assign rem_next    = first_set(rem_after);
+  assign rem_last    = (rem_after == '0);
+  // Every data out and data in moves the sector's pitch (the codeword and its pad on the
+  // packed page), so the die's column lands on the next sector's start: contiguous
+  // sectors follow in the data phase, and only a gap of the mask needs a change column.
+  assign contiguous  = !rem_last && (32'(rem_next) == 32'(s_q) + 1);
+  assign plane0_last = two_plane && !p_q;
+  assign plane_first = two_plane && first_q;
+  assign fire        = pop_fire_i;
+  assign sc_lun      = (sc_idx_q == OPC_RESET_LUN);
+  assign start_lun   = (job_i == JOB_SINGLE) && (sc_idx_i == OPC_RESET_LUN);
 
   // A column-only address (change column) ends at ADDR_COL1; the 06h data out of the first
   // sector of a plane of a two-plane read carries the row too.
@@ -501,9 +486,9 @@ module idn_seq_die_phase #(
     end else if (fire && (state_q == DO_DOUT)) begin
       pl_end_d = rem_last;
       split_d  = 1'b0;
-      follow_d = dout_follows;
+      follow_d = contiguous;
     end else if (fire && (state_q == PG_DIN)) begin
-      follow_d = din_follows;
+      follow_d = contiguous;
     end else if (pace_end) begin
       split_d = split_i;
     end
@@ -512,10 +497,8 @@ module idn_seq_die_phase #(
   // Pacing count: loaded with each data out or data in (the plane's last is not paced).
   always_comb begin : next_pace
     pace_d = pace_q;
-    if (fire && (state_q == DO_DOUT)) begin
-      pace_d = dout_follows ? PACE_BITS'(PACE_STRIDE) : PACE_BITS'(PACE_MIN);
-    end else if (fire && (state_q == PG_DIN)) begin
-      pace_d = din_follows ? PACE_BITS'(PACE_STRIDE) : PACE_BITS'(PACE_MIN);
+    if (fire && ((state_q == DO_DOUT) || (state_q == PG_DIN))) begin
+      pace_d = PACE_BITS'(PACE_MIN);
     end else if (((state_q == DO_PACE) || (state_q == PG_PACE)) && (pace_q != '0)) begin
       pace_d = pace_q - 1'b1;
     end
@@ -562,20 +545,33 @@ module idn_seq_die_phase #(
   // Bus op of the current state.
   // ---------------------------------------------------------------------------------------
   logic     [                    7:0] addr_byte;
+  logic     [                   15:0] col_mark;
   opc_idx_e                           cmd_idx;
   opc_idx_e                           read_cf_idx;  // confirm of the last plane of a read
   opc_idx_e                           prog_cf_idx;  // confirm of the last plane of a program
   logic                               sec_raw;
   logic     [idn_cfg_pkg::T_BITS-1:0] sec_t;
 
+  // The column of the current sector (s_q * sector_pitch(t)) is put in by the channel's
+  // encoder from the op's sector and t (col_mark); a page read's column is zero.
   always_comb begin : address_byte
     unique case (a_q)
-      ADDR_COL0: addr_byte = (state_q == RC_ADDR) ? 8'h00 : col[7:0];
-      ADDR_COL1: addr_byte = (state_q == RC_ADDR) ? 8'h00 : col[15:8];
       ADDR_ROW0: addr_byte = row[7:0];
       ADDR_ROW1: addr_byte = row[15:8];
-      default:   addr_byte = row[23:16];
+      ADDR_LAST: addr_byte = row[23:16];
+      default:   addr_byte = 8'h00;
     endcase
+  end
+
+  always_comb begin : column_mark
+    col_mark = LEN_PITCH;
+    if (state_q != RC_ADDR) begin
+      if (a_q == ADDR_COL0) begin
+        col_mark = LEN_COL_LO;
+      end else if (a_q == ADDR_COL1) begin
+        col_mark = LEN_COL_HI;
+      end
+    end
   end
 
   assign read_cf_idx = cache_q ? OPC_READ_CACHE_SEQ : OPC_READ_2;
@@ -613,8 +609,9 @@ module idn_seq_die_phase #(
     pop_o.t = sec_t;
     pop_o.raw = sec_raw;
     pop_o.scramble = regs_i.scramble_en && !sec_raw;
-    pop_o.seed = scramble_seed(row, 4'(s_q), regs_i.scramble_key);
-    pop_o.len = sec_raw ? LEN_BITS'(SLOT_BYTES) : LEN_CODEWORD;
+    // The page's seed (sector index 0): the encoder advances it to the sector's column.
+    pop_o.seed = scramble_seed(row, 4'h0, regs_i.scramble_key);
+    pop_o.len = LEN_PITCH;
     pop_o.feat_data = 32'(ft_default_i ? FEAT_DEFAULT : op_i.plane[0].retry_idx);
     bus_req_o = 1'b1;
     unique case (state_q)
@@ -626,6 +623,7 @@ module idn_seq_die_phase #(
       RC_ADDR, DO_ADDR, PG_ADDR, PG_CHG_ADDR, ER_ADDR, SC_ADDR: begin
         pop_o.kind     = POP_ADDR;
         pop_o.byte_val = addr_byte;
+        pop_o.len      = col_mark;
       end
       FT_ADDR: begin
         pop_o.kind     = POP_ADDR;
@@ -642,7 +640,6 @@ module idn_seq_die_phase #(
       FT_DATA:                                             pop_o.kind = POP_FEAT;
       DO_DOUT: begin
         pop_o.kind = POP_DOUT;
-        pop_o.len  = (sec_raw || dout_follows) ? LEN_BITS'(SLOT_BYTES) : LEN_CODEWORD;
         pop_o.slot = {rd_frame_i[p_q], s_q};
       end
       PG_DIN: begin

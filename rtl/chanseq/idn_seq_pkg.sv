@@ -64,8 +64,11 @@ package idn_seq_pkg;
 
   // Fields of a die context's phy op that the channel's encoder (idn_seq_op_enc) fills in
   // once per channel: a POP_CMD carries its opcode table index in byte_val, a POP_DOUT or
-  // POP_DIN of one ECC codeword carries len LEN_CODEWORD (codeword_bytes(t) follows), a
-  // POP_FEAT carries the retry table entry plus one in feat_data (FEAT_DEFAULT: the default).
+  // POP_DIN of one sector carries len LEN_PITCH (sector_pitch(t) follows: the bytes of the
+  // sector on a packed page), a POP_ADDR of a column cycle carries len LEN_COL_LO or
+  // LEN_COL_HI (byte 0 or 1 of the column of the op's sector at the pitch of its t
+  // follows), a POP_FEAT carries the retry table entry plus one in feat_data (FEAT_DEFAULT:
+  // the default).
   localparam int unsigned OPC_IDX_BITS = 5;
 
   // Die time-outs count ticks of one prescaler per channel (idn_chan_seq): a tick every
@@ -80,7 +83,9 @@ package idn_seq_pkg;
   localparam int unsigned TMO_TICK_LOG2 = 8;
   localparam int unsigned TMO_TICK_BITS = TMO_REG_BITS - TMO_TICK_LOG2;
   localparam int unsigned TMO_EXTRA_BITS = 5;
-  localparam logic [15:0] LEN_CODEWORD = 16'd0;
+  localparam logic [15:0] LEN_PITCH = 16'd0;
+  localparam logic [15:0] LEN_COL_LO = 16'd1;
+  localparam logic [15:0] LEN_COL_HI = 16'd2;
   localparam logic [4:0] FEAT_DEFAULT = 5'd0;
 
 endpackage
