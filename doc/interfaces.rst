@@ -54,13 +54,26 @@ Bit and byte order
 Sector layout, buffer and flash
 -------------------------------
 
-* A buffer slot and a flash sector stride are ``slot_bytes`` = the largest codeword rounded
-  up to 64 bytes: 1,216 bytes (19 words of 64 bytes) datacenter, 576 bytes (72 words of
-  8 bytes) boot. The buffer word is ``axi_data_bits`` wide.
-* Sector ``s`` of a page sits at column ``s * slot_bytes`` on flash. A flash page holds
-  ``page_sectors * slot_bytes`` bytes (19,456 datacenter, 2,304 boot) including spare.
-  An ECC transfer moves ``codeword_bytes(t)`` bytes of the stride; a raw transfer moves the
-  whole stride (``slot_bytes``), unscrambled and uncoded.
+* A buffer slot is ``slot_bytes`` = the largest codeword rounded up to 64 bytes: 1,216
+  bytes (19 words of 64 bytes) datacenter, 576 bytes (72 words of 8 bytes) boot. The
+  buffer word is ``axi_data_bits`` wide. A raw sector is held in host memory in a slot of
+  ``slot_bytes`` too.
+* Pages are packed on flash. A flash page of one plane is ``CFG.page_bytes`` bytes
+  including spare (18,688 datacenter, 2,176 boot; ``idn_cfg_pkg::flash_page_bytes``).
+  Sector ``s`` of a page sits at column ``s * sector_pitch(t)``, where t is the command's
+  (the descriptor's t for a raw command, t_max's pitch above t_max) and
+  ``sector_pitch(t)`` is ``codeword_bytes(t)`` rounded up to ``pack_bytes`` (8 datacenter,
+  4 boot): at t = 40 datacenter 1,112 bytes, at t = 72 1,168; at t = 8 boot 544. Every
+  data transfer of a sector moves its pitch: an ECC transfer its codeword and then the
+  pad (at most ``pack_bytes - 1`` bytes, sent FFh unscrambled, ignored on read); a raw
+  transfer the pitch's bytes, unscrambled and uncoded, from or to the start of the slot.
+  Contiguous sectors of the mask follow each other in one data phase; a gap in the mask
+  (or a split of the data phase) costs a change column. The sequencer's encoder takes the
+  column ``s * sector_pitch(t)`` from a constant table indexed by t and s (no multiplier).
+  On read, the codec closes a decode sector at the lane word that holds its codeword's
+  last byte (datacenter: the pitch's last byte; boot: up to 2 pad bytes follow, dropped by
+  the codec); the pad bytes land in the slot past the codeword and are not counted in the
+  zero count.
 * The buffer has ``buf_sectors`` slots grouped in frames of ``page_sectors`` slots. The frame
   is the unit of allocation: a page is reserved whole before any data transfer.
   Slot number = ``{frame, sector}``. Two-plane operations hold two frames.
@@ -68,9 +81,14 @@ Sector layout, buffer and flash
   (little-endian), byte 4 the die, byte 5 the sector index, bytes 6-7 the block, bytes 8-9
   the page (little-endian), bytes 10-11 zero. Built by the front end into
   ``codec_job_t.meta`` with byte k in bits ``[8k+7:8k]``.
-* The scrambler (``idn_enc_pkg::scramble_seed``) runs on every byte of an ECC transfer, seeded
-  with the row address ``{block, page}``, the sector index and the key register; raw
-  transfers bypass it. Erased detection counts zero bits before descrambling.
+* The scrambler runs on every codeword byte of an ECC transfer. Its seed is the page's,
+  ``idn_enc_pkg::scramble_seed({block, page}, 0, key)``, and its position is the byte's
+  column on flash: the keystream byte of column c comes from the LFSR started at the seed
+  and advanced 8 c steps. Each sector's op carries the LFSR state at the sector's first
+  column, computed by the sequencer's encoder (the seed times ``M^(8 s pitch)``, with the
+  coefficients of ``x^(8 s pitch) mod x^16 + x^12 + x^3 + x + 1`` from a constant table
+  indexed by t and s). The pad bytes and raw transfers bypass it. Erased detection counts
+  zero bits of the codeword bytes before descrambling.
 
 Descriptor and completion
 -------------------------
@@ -645,7 +663,9 @@ PHY adapter ``idn_phy_adapter``
   ``POP_DOUT`` or ``POP_STATUS`` is expected. ``POP_DOUT`` and ``POP_DIN`` move ``len`` bytes
   from or to slot byte 0 onward; the last buffer word of a DOUT is written whole (bytes
   past ``len`` are don't-care). ``zero_count`` of the job is the number of zero bits in the
-  first ``len`` received bytes before descrambling.
+  codeword bytes (the first ``codeword_bytes(t)`` of the ``len`` received bytes; a raw
+  sector's ``len``) before descrambling. A ``POP_DIN`` of an ECC sector sends the bytes of
+  ``len`` past ``codeword_bytes(t)`` (the pitch's pad) as FFh, unscrambled.
 
 Channel sequencer ``idn_chan_seq``
   ``#(CFG, CHANNEL, nand_op_t, nand_done_t, phy_op_t, phy_evt_t)``, one per channel.

@@ -66,6 +66,10 @@ POP_DIN      waits until the receive side has nothing left to write, then reads 
              words 0 .. ceil(len / word bytes) - 1 and sends ``len`` bytes, four per entry
              (the last entry has ``we`` only for its bytes), scrambled when the op's
              ``scramble`` flag and ``regs_i.scramble_en`` are set and ``raw`` is clear.
+             ``len`` is the sector's pitch on the packed page; in an ECC sector the bytes
+             from ``codeword_bytes(t)`` on (the pad, at most ``pack_bytes - 1``, from a
+             constant table indexed by t) are sent as FFh, unscrambled, whatever the slot
+             holds there; a raw sector sends its ``len`` slot bytes.
              Sends ``PEV_DIN_END`` after the last entry.
 POP_DOUT     takes a receive context (two: the sector being received and the next one)
              and writes read-strobe entries with ``dqs_gate`` for ``len`` bytes, four per
@@ -176,10 +180,14 @@ Data out (read)
   head and, at a sector boundary, the bytes that arrived with or before the head's short
   last group). The sector fields of the group register are taken from the head with the
   sector's first group, and the descrambler is seeded then.
-* Zero count: the zero bits of the first ``len`` received bytes, before descrambling, summed
-  over the sector (16 bits).
+* Zero count: the zero bits of the sector's codeword bytes, before descrambling, summed
+  over the sector (16 bits): in a decode sector the first ``codeword_bytes(t)`` of the
+  ``len`` (pitch) bytes (a constant table), so the pad bytes are not counted; in a raw
+  sector all ``len``.
 * The descrambler is reseeded with the op's ``seed`` at the start of the sector and advances
-  by 32 steps per group.
+  by 32 steps per group. The seed is the LFSR state at the sector's column (the page's
+  seed advanced by the sequencer's encoder), so the keystream position is the column on
+  flash.
 * Packing: groups fill the word from byte 0; a full word, or the sector's last word (written
   whole, the bytes past ``len`` are left from the previous word and are don't-care), goes
   into the write queue as a write of slot word 0, 1, ...
@@ -245,12 +253,14 @@ reported before it still finish (buffer writes, fence, codec job, receive stream
 count of ``PEV_DOUT_END`` events up to the time-out is the count of codec jobs of the op.
 
 One sector is reported in the stop's first cycle itself: a decode sector whose receive
-stream has already passed the lane word that holds its codeword's last byte. A read of a
-sector followed by the next one moves the whole stride (the chapter of the channel
-sequencer), so its data-out goes on past the codeword into the stride's tail, while the
-codec closes a decode sector at its codeword's last lane word: its syndromes and check
+stream has already passed the lane word that holds its codeword's last byte. A sector's
+data-out moves its pitch on the packed page (the chapter of the channel sequencer), which
+in boot (2-byte lane words, 4-byte packing unit) can go on up to two pad bytes past that
+lane word (in datacenter the lane word and the packing unit are both 8 bytes, so the
+pitch ends with it), while the codec closes a decode sector at its codeword's last lane
+word: its syndromes and check
 data are then ready and wait for the sector's job, and they hold the syndrome lane (which
-in boot serves both channels) until a job takes them. When a die stops in that tail,
+in boot serves both channels) until a job takes them. When a die stops in that pad,
 ``idn_phy_rx`` (input ``kill_close_i``, the stop not being a flush) ends the sector at the
 stop: its word in progress, or its last whole word again, goes to the write queue as the
 sector's last word (its space is reserved, since a byte of it was strobed), followed by
@@ -570,7 +580,7 @@ Not built yet, known limits
 * ``phy_op_t`` has no flag saying whether a ``POP_DOUT`` carries a tag: every ``POP_DOUT``
   produces a codec job. A data-out without a job (for example a read-ID string) needs such a
   flag in the shared struct.
-* The scramble key register is not used here: the sequencer passes the seed
-  (``scramble_seed`` of row, sector and key) in the op.
+* The scramble key register is not used here: the sequencer passes the seed (the state
+  at the sector's column, from ``scramble_seed`` of row and key) in the op.
 * ``t_wc`` spacing is counted in entries, not in cycles: a command after a long idle time
   may still write up to ``t_wc - 1`` idle entries first.

@@ -1,11 +1,12 @@
 // idn_phy_rx: receive side of the PHY adapter. Takes the read beats of a POP_DOUT or
 // POP_STATUS from phy_rx_t (valid per beat, the valid beats carry consecutive bytes, beat
-// 0 first), aligns them into groups of DQ_BEATS bytes, counts the zero bits of the first
-// len bytes, descrambles, and packs the groups into buffer words for slot words 0.. (the
-// last word whole). idn_phy_rx_wr writes the words, fences them and then sends
-// PEV_DOUT_END and the codec job (CODEC_RAW or CODEC_DEC) of the sector. The same
-// descrambled groups leave on the receive stream to the codec's syndrome lanes (strm_o,
-// first and last group of each sector marked, with the sector's t and decode flag).
+// 0 first), aligns them into groups of DQ_BEATS bytes, counts the zero bits of the
+// codeword bytes (len is the sector's pitch on the packed page; the pad past
+// codeword_bytes(t) is not counted, a raw sector counts all), descrambles, and packs the
+// groups into buffer words for slot words 0.. (the last word whole). idn_phy_rx_wr writes
+// the words, fences them, then sends PEV_DOUT_END and the sector's codec job (CODEC_RAW or
+// CODEC_DEC). The same descrambled groups leave on the receive stream to the codec's
+// syndrome lanes (strm_o, first and last group of each sector marked, with t and decode flag).
 // Pipeline: input register, aligner, group register (descramble, zero count, packer),
 // then the write side and the stream queue. The receive path never stalls: the transmit
 // side issues read strobes for a new word only while reserve_ok_o (space in the write
@@ -143,6 +144,16 @@ module idn_phy_rx #(
   end
 
   typedef logic [BYTE_BITS-1:0] byte_t;
+
+  // Codeword bytes of a decode sector at capability t.
+  function automatic logic [T_MAX:0][LEN_BITS-1:0] cw_table();
+    logic [T_MAX:0][LEN_BITS-1:0] tab;
+    for (int unsigned t = 0; t <= T_MAX; t++) begin
+      tab[t] = LEN_BITS'(idn_cfg_pkg::codeword_bytes(CFG, t));
+    end
+    return tab;
+  endfunction
+  localparam logic [T_MAX:0][LEN_BITS-1:0] CW_BYTES = cw_table();
 
   // A sector being received, from the start of its strobes to its last group.
   typedef struct packed {
@@ -434,10 +445,20 @@ module idn_phy_rx #(
       .keystream_o(keystream)
   );
 
-  // Zero bits of the received bytes of the group, before descrambling.
+  // Zero bits of the received codeword bytes of the group, before descrambling (g_pos:
+  // the group's first byte in the sector; zc_end: the codeword's end, from a table).
+  logic [LEN_BITS-1:0] g_bytes_q;  // bytes of the open sector sent (see the close below)
+  logic [LEN_BITS-1:0] g_pos;
+  logic [LEN_BITS-1:0] zc_end;
+
+  assign g_pos = g_first_q ? '0 : g_bytes_q;
+  assign zc_end = g_ctx_q.raw ? g_ctx_q.len :
+                  CW_BYTES[(32'(g_ctx_q.t)<=T_MAX)?g_ctx_q.t : T_W'(T_MAX)];
+
   always_comb begin
     for (int unsigned k = 0; k < BEATS; k++) begin
-      g_mask[k*BYTE_BITS+:BYTE_BITS] = (k < 32'(g_cnt_q)) ? '1 : '0;
+      g_mask[k*BYTE_BITS+:BYTE_BITS] =
+          ((k < 32'(g_cnt_q)) && ((32'(g_pos) + k) < 32'(zc_end))) ? '1 : '0;
     end
   end
 
@@ -481,9 +502,10 @@ module idn_phy_rx #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Close at a time-out. A stride read goes on past the codeword into the stride's tail,
-  // but the codec closes a decode sector at the lane word that holds the codeword's last
-  // byte; a die that stops after it leaves the sector's syndromes and check data in the
+  // Close at a time-out. A sector's read goes on past the codeword into the pitch's pad
+  // (in boot, where a lane word is shorter than the packing unit), but the codec closes a
+  // decode sector at the lane word that holds the codeword's last byte; a die that stops
+  // after it leaves the sector's syndromes and check data in the
   // codec, waiting for a job. The kill of a time-out then ends the sector here as well:
   // its word in progress (or its last whole word again) is written as its last word, with
   // the sector's event and job, in the kill's first cycle (before the flush, which lets no
@@ -502,7 +524,6 @@ module idn_phy_rx #(
 
   logic                kill_q;
   logic                g_open_q;
-  logic [LEN_BITS-1:0] g_bytes_q;
   logic [LEN_BITS-1:0] close_at;
   logic                closed_in_codec;
   logic                close_end;
@@ -683,7 +704,7 @@ module idn_phy_rx #(
 
   // Context fields that only the aligner and the descrambler seed use.
   logic unused_g_ctx;
-  assign unused_g_ctx = ^{g_ctx_q.len, g_ctx_q.seed};
+  assign unused_g_ctx = ^{g_ctx_q.seed};
 
   // Op fields that only the transmit side uses.
   logic unused_fields;

@@ -7,9 +7,11 @@
 // CE of the op's die is low in every entry of every op up to POP_CE_OFF, whose entry has
 // all CE high. POP_DIN reads the slot's words through the buffer port into a prefetch FIFO
 // (reads only for FIFO space, so responses are never refused), scrambles and sends
-// DQ_BEATS bytes per entry. POP_DOUT writes read-strobe entries with dqs_gate, a new word
-// only while idn_phy_rx has reserved space for it; the op ends with its last strobe and
-// the receive side finishes the sector. POP_STATUS strobes one byte and waits for it.
+// DQ_BEATS bytes per entry; len is the sector's pitch on the packed page, and the bytes of
+// an ECC sector past its codeword (codeword_bytes(t), the pad) go out as FFh, unscrambled.
+// POP_DOUT writes read-strobe entries with dqs_gate, a new word only while idn_phy_rx has
+// reserved space for it; the op ends with its last strobe and the receive side finishes
+// the sector. POP_STATUS strobes one byte and waits for it.
 // Latency: an op accepted in cycle k has its first entry on phy_tx_valid_o in k+2; the
 // next op is accepted in the cycle of the current op's last entry, so entries of
 // consecutive ops are back to back at full credit. A POP_DOUT writes its first strobe in
@@ -91,6 +93,9 @@ module idn_phy_tx #(
   localparam int unsigned DIN_CALC = (DIN_LAT_BUDGET + GROUPS - 1) / GROUPS + 2;
   localparam int unsigned DIN_DEPTH = (DIN_CALC < 4) ? 4 : DIN_CALC;
   localparam int unsigned DIN_CNT_BITS = $clog2(DIN_DEPTH + 1);
+  localparam int unsigned T_MAX = CFG.t_max;
+  localparam int unsigned T_ENTRIES = 1 << idn_cfg_pkg::T_BITS;
+  localparam logic [BYTE_BITS-1:0] PAD_BYTE = 8'hFF;
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_phy_tx: invalid configuration");
@@ -169,6 +174,9 @@ module idn_phy_tx #(
   logic      [  GROUP_BITS-1:0] din_group;
   logic      [  GROUP_BITS-1:0] keystream;
   logic                         scr_on_q;
+  logic      [    LEN_BITS-1:0] cw_end_q;  // bytes of the data in before its pad
+  logic      [  GROUP_BITS-1:0] din_plain;
+  logic      [  GROUP_BITS-1:0] din_out;
   logic                         rd_issue;
   logic                         din_load;
   logic                         din_emit;
@@ -338,7 +346,7 @@ module idn_phy_tx #(
       end
       ST_DIN: begin
         entry.we    = byte_mask;
-        entry.dq    = scr_on_q ? (din_group ^ keystream) : din_group;
+        entry.dq    = din_out;
         entry.dq_oe = 1'b1;
       end
       ST_DOUT_START, ST_DOUT: begin
@@ -484,17 +492,29 @@ module idn_phy_tx #(
   // ---------------------------------------------------------------------------------------
   // POP_DIN: reads for prefetch FIFO space, unpack, scramble.
   // ---------------------------------------------------------------------------------------
+  // Codeword bytes of an ECC sector at capability t (t above t_max takes t_max's).
+  function automatic logic [T_ENTRIES-1:0][LEN_BITS-1:0] cw_table();
+    logic [T_ENTRIES-1:0][LEN_BITS-1:0] tab;
+    for (int unsigned t = 0; t < T_ENTRIES; t++) begin
+      tab[t] = LEN_BITS'(idn_cfg_pkg::codeword_bytes(CFG, (t <= T_MAX) ? t : T_MAX));
+    end
+    return tab;
+  endfunction
+  localparam logic [T_ENTRIES-1:0][LEN_BITS-1:0] CW_BYTES = cw_table();
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_word_q   <= '0;
       din_words_q <= '0;
       rd_out_q    <= '0;
       scr_on_q    <= 1'b0;
+      cw_end_q    <= '0;
     end else begin
       if (din_load) begin
         rd_word_q   <= '0;
         din_words_q <= (WORD_W+1)'((32'(op_q.len) + WORD_BYTES - 1) >> WORD_SHIFT);
         scr_on_q    <= op_q.scramble && regs_i.scramble_en && !op_q.raw;
+        cw_end_q    <= op_q.raw ? op_q.len : CW_BYTES[op_q.t];
       end else if (rd_issue) begin
         rd_word_q <= rd_word_q + 1'b1;
       end
@@ -537,6 +557,16 @@ module idn_phy_tx #(
   assign din_gidx  = GIDX_BITS'(ptr_q[WORD_SHIFT-1:BEAT_SHIFT]);
   assign din_group = din_word[din_gidx*GROUP_BITS+:GROUP_BITS];
   assign din_pop   = din_emit && ((32'(din_gidx) == GROUPS - 1) || last_entry);
+
+  // Bytes of the entry at or past the codeword's end are the pitch's pad: FFh on the bus.
+  assign din_plain = scr_on_q ? (din_group ^ keystream) : din_group;
+
+  always_comb begin : din_pad
+    for (int unsigned k = 0; k < BEATS; k++) begin
+      din_out[k*BYTE_BITS+:BYTE_BITS] = ((32'(ptr_q) + k) >= 32'(cw_end_q)) ?
+                                        PAD_BYTE : din_plain[k*BYTE_BITS+:BYTE_BITS];
+    end
+  end
 
   idn_scrambler #(
       .STEPS(GROUP_BITS)
