@@ -53,23 +53,27 @@ module idn_seq_op_enc #(
     $error("idn_seq_op_enc: the column table needs page_sectors = 2^sector_bits");
   end
 
+  typedef logic [T_ENTRIES-1:0][LEN_BITS-1:0] pitch_table_t;
+
   // Bytes of a sector on a packed page at capability t: sector_pitch(t), a constant table.
-  function automatic logic [T_ENTRIES-1:0][LEN_BITS-1:0] pitch_table();
-    logic [T_ENTRIES-1:0][LEN_BITS-1:0] table_v;
+  function automatic pitch_table_t pitch_table();
+    pitch_table_t table_v;
     for (int unsigned t = 0; t < T_ENTRIES; t++) begin
       table_v[t] = LEN_BITS'(idn_cfg_pkg::sector_pitch(CFG, (t <= T_MAX) ? t : T_MAX));
     end
     return table_v;
   endfunction
 
+  localparam pitch_table_t PITCH = pitch_table();
+
   // Column of sector s at capability t: s * sector_pitch(t), a constant table indexed by
-  // {t, s}.
-  function automatic logic [T_ENTRIES*SECTORS-1:0][COL_BITS-1:0] column_table();
+  // {t, s} (built from the pitch table, so each pitch is computed once at elaboration).
+  function automatic logic [T_ENTRIES*SECTORS-1:0][COL_BITS-1:0] column_table(
+      input pitch_table_t pitch);
     logic [T_ENTRIES*SECTORS-1:0][COL_BITS-1:0] table_v;
     for (int unsigned t = 0; t < T_ENTRIES; t++) begin
       for (int unsigned s = 0; s < SECTORS; s++) begin
-        table_v[t*SECTORS+s] =
-            COL_BITS'(s * idn_cfg_pkg::sector_pitch(CFG, (t <= T_MAX) ? t : T_MAX));
+        table_v[t*SECTORS+s] = COL_BITS'(s * 32'(pitch[t]));
       end
     end
     return table_v;
@@ -114,12 +118,13 @@ module idn_seq_op_enc #(
 
   // Coefficients c of the jump over the column of sector s at capability t: M^n with
   // n = 8 * s * sector_pitch(t) LFSR steps, indexed by {t, s} like the column table.
-  function automatic logic [T_ENTRIES*SECTORS-1:0][LFSR_BITS-1:0] jump_table();
+  function automatic logic [T_ENTRIES*SECTORS-1:0][LFSR_BITS-1:0] jump_table(
+      input pitch_table_t pitch);
     logic [T_ENTRIES*SECTORS-1:0][LFSR_BITS-1:0] table_v;
     lfsr_t sector_jump;
     lfsr_t acc;
     for (int unsigned t = 0; t < T_ENTRIES; t++) begin
-      sector_jump = poly_xpow(BYTE_BITS * idn_cfg_pkg::sector_pitch(CFG, (t <= T_MAX) ? t : T_MAX));
+      sector_jump = poly_xpow(BYTE_BITS * 32'(pitch[t]));
       acc = lfsr_t'(1);
       for (int unsigned s = 0; s < SECTORS; s++) begin
         table_v[t*SECTORS+s] = acc;
@@ -129,9 +134,8 @@ module idn_seq_op_enc #(
     return table_v;
   endfunction
 
-  localparam logic [T_ENTRIES-1:0][LEN_BITS-1:0] PITCH = pitch_table();
-  localparam logic [T_ENTRIES*SECTORS-1:0][COL_BITS-1:0] COLUMN = column_table();
-  localparam logic [T_ENTRIES*SECTORS-1:0][LFSR_BITS-1:0] JUMP = jump_table();
+  localparam logic [T_ENTRIES*SECTORS-1:0][COL_BITS-1:0] COLUMN = column_table(PITCH);
+  localparam logic [T_ENTRIES*SECTORS-1:0][LFSR_BITS-1:0] JUMP = jump_table(PITCH);
 
   // Scrambler state at the op's sector: sum of c_k M^k seed (M^k seed: k LFSR steps).
   lfsr_t jump_c;
