@@ -598,6 +598,12 @@ split of a data out   44      4       t_rhw 6, CE release, and the resume: t_cs 
                                       3, 8, E0h, t_ccs 8
 ===================== ======= ======= ===================================================
 
+The table is of the stride layout that preceded packed pages. On packed pages the data
+out of this workload moves 4 x 278 = 1,112 read strobes at t = 40 (each sector its pitch
+of 1,112 bytes), 78 fewer than above, so a read's strobes and its loop both shrink by about
+78 cycles (counted from the layout, not measured with the probe); the analysis below is of
+the stride layout.
+
 A read takes 1,278 bus cycles, 1,201 of them strobes (94 %); the bus itself could be 94 %
 busy. Per die the loop is: read command (44), tR (4,000), ready to the first data strobe
 (R/B synchronizer, guard, frame allocation: about 20), data out (1,234, plus 44 for each
