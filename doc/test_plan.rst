@@ -26,7 +26,9 @@ types in ``idn_dv_cfg_pkg``):
   decodes command, address and data cycles for the die selected by CE and checks every
   timing register as a minimum (``t_wc``, ``t_adl``, ``t_whr``, ``t_rhw``, ``t_wb``,
   ``t_ccs``, ``t_rr``, ``t_feat``; ``t_dbsy`` as the dies' dummy busy). ``idn_nand_die``:
-  sparse page array (``page_sectors * slot_bytes`` bytes, erased 0xFF), page and cache
+  sparse page array (``CFG.page_bytes`` bytes, erased 0xFF; every column address of a read,
+  program or column change must be a sector start of a packed page, a multiple of
+  ``pack_bytes``, inside the page), page and cache
   registers per plane, busy timers (tR, tPROG, tBERS per die, set per test), R/B, status
   register (RDY bit 6, ARDY bit 5, FAILC bit 1, FAIL bit 0, and per plane for read status
   enhanced 78h with its three-cycle row address), the ONFI commands of the opcode table,
@@ -600,8 +602,9 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   1,000 cycles), so the adapter's data-byte wait times out and the channel is flushed and
   reset, while die 1 of the same channel reads a full page (posted before or after die 0's
   read). The stop lands in sector k of die 0's data-out: 2 bytes in (header), half the
-  codeword (body), right after the lane word that closes the codeword, half way through the
-  stride tail, at the stride's end; at t_min, the middle t and t_max, both posting orders.
+  codeword (body), at the codeword's end (its pad not yet), right after the lane word that
+  closes the codeword (the whole pitch), two bytes into the next sector
+  (``idn_dv_cfg_pkg::dout_stop_at``); at t_min, the middle t and t_max, both posting orders.
   Die 0's read must complete TIMEOUT with one array read of its page; every round must
   send FFh to die 1 (the flush landed). A read the flush cuts is issued again up to
   REG_RECOV_CTRL.reissue_max times (must read 2, its reset value), so die 1's read must
@@ -1096,8 +1099,8 @@ timeout_retry_feat        tFEAT of the die four times ``timeout_misc`` for the r
 timeout_two_dies          two dies of one channel stuck busy at once (read, program or
                           erase each): both TIMEOUT; the second die then serves a read
 timeout_two_channels      the same with one die on each of two channels
-flush_decode_phase        the read's data-out stops in the header, body, closing lane
-                          word, stride tail or stride end of a sector (round k: phase
+flush_decode_phase        the read's data-out stops in the header, body, codeword end,
+                          closing lane word or the next sector's header (round k: phase
                           k mod 5; sectors 0..page_sectors-2) beside a read of the
                           channel's other die: TIMEOUT, the other SUCCESS or
                           CHAN_RESET, every sector in host memory its data or the fill
@@ -1168,9 +1171,15 @@ Notes on the checks:
 * Every delivered sector is compared in full under those four statuses; the host bytes of
   failed and erased sectors must still hold the firmware's fill pattern, since the front
   end copies neither (front end chapter, read flow).
-* A program's page on the die must equal the model's page: for each sector, the scrambled
-  codeword (data, metadata, CRC, parity of the descriptor's t) at ``s * slot_bytes``, and
-  0xFF in the rest of the stride (80h starts each plane's page register at 0xFF).
+* A program's page on the die must equal the model's page, every byte of
+  ``CFG.page_bytes``: the packed layout of the interface contract ("Packed flash pages"),
+  sector s's scrambled codeword (data, metadata, CRC, parity of the descriptor's t) at
+  column ``s * sector_pitch(t)``, its pad up to the pitch 0xFF, and 0xFF past the last
+  sector (80h starts each plane's page register at 0xFF). The scrambler's keystream is the
+  page's (seed of the row with sector index 0) at the byte's column. A raw program stores
+  the first ``sector_pitch(t)`` bytes of each host slot of ``slot_bytes`` at the same
+  columns (the rest of the slot is not programmed); a raw read is compared over those
+  bytes of each slot only (the rest is undefined).
 * An abort completes ABORTED (abort_late 0) only for a command the die did not execute; a
   command the die executed (in its array operation, in data out, in the codec or the DMA)
   completes with its NAND result and abort_late 1 (faults and recovery chapter, "Abort by

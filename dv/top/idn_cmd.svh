@@ -60,6 +60,9 @@ class idn_cmd;
   int unsigned exp_retries;
   byte unsigned exp_data[];  // expected bytes in scatter order
   int unsigned data_sector_bytes;  // bytes per sector in the scatter space
+  // Bytes compared at the start of each checked sector's scatter space (0: all of them): a
+  // raw read compares the pitch of its t, the rest of its host slot is undefined.
+  int unsigned cmp_sector_bytes;
   int unsigned check_sectors;  // mask of sectors whose bytes are checked
   bit check_flash;
   bit exp_rejected;  // validation fails: no NAND operation and no host data transfer

@@ -27,8 +27,12 @@ package idn_dv_cfg_pkg;
   localparam int unsigned SECTOR_BYTES = CFG.sector_bytes;
   localparam int unsigned META_BYTES = CFG.meta_bytes;
   localparam int unsigned PAGE_SECTORS = CFG.page_sectors;
+  // Host slot of a raw sector and buffer slot of any sector (not the layout on flash).
   localparam int unsigned SLOT_BYTES = idn_cfg_pkg::slot_bytes(CFG);
-  localparam int unsigned PAGE_BYTES = idn_cfg_pkg::flash_page_bytes(CFG);
+  // Flash page of one plane, data and spare area: the configuration's field, so that the
+  // bench does not depend on how the design derives its page size.
+  localparam int unsigned PAGE_BYTES = CFG.page_bytes;
+  localparam int unsigned PACK_BYTES = idn_cfg_pkg::pack_bytes(CFG);
   localparam int unsigned MSG_BITS = idn_cfg_pkg::msg_bits(CFG);
   localparam int unsigned PAGE_BITS = idn_cfg_pkg::page_bits(CFG);
   localparam int unsigned BLOCK_BITS = idn_cfg_pkg::block_bits(CFG);
@@ -153,6 +157,42 @@ package idn_dv_cfg_pkg;
 
   function automatic int unsigned cw_bytes(input int unsigned t);
     return idn_cfg_pkg::codeword_bytes(CFG, t);
+  endfunction
+
+  // Packed page layout: sector s of a page at capability t starts at column s * pitch(t);
+  // the pitch is the codeword rounded up to the packing unit, its pad bytes are FFh.
+  function automatic int unsigned pitch(input int unsigned t);
+    return idn_cfg_pkg::sector_pitch(CFG, t);
+  endfunction
+
+  function automatic int unsigned sector_col(input int unsigned s, input int unsigned t);
+    return s * pitch(t);
+  endfunction
+
+  // Phases of a decode sector in a data-out that tests stop the die in: the byte count of a
+  // full-page data-out from column 0 after which the die stops, for phase ph of sector s
+  // at capability t. Header (2 bytes in), body (half the codeword), the codeword's end (its
+  // last byte, the pad not yet), after the lane word that closes it (the whole pitch), and
+  // two bytes into the next sector.
+  localparam int DOUT_PHASES = 5;
+  localparam string DOUT_PHASE_NAME[DOUT_PHASES] = '{
+      "header",
+      "body",
+      "codeword_end",
+      "after_close",
+      "next_header"
+  };
+  function automatic int unsigned dout_stop_at(input int unsigned ph, input int unsigned s,
+                                               input int unsigned t);
+    int unsigned base;
+    base = s * idn_cfg_pkg::sector_pitch(CFG, t);
+    case (ph)
+      0: return base + 2;
+      1: return base + idn_cfg_pkg::codeword_bytes(CFG, t) / 2;
+      2: return base + idn_cfg_pkg::codeword_bytes(CFG, t);
+      3: return base + idn_cfg_pkg::sector_pitch(CFG, t);
+      default: return base + idn_cfg_pkg::sector_pitch(CFG, t) + 2;
+    endcase
   endfunction
 
   function automatic int unsigned par_bits(input int unsigned t);

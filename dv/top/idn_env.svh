@@ -84,12 +84,21 @@ class idn_env;
     end
   endfunction
 
-  // Flip the bit of codeword bit index idx of sector s (byte idx/8, bit 7 - idx%8).
+  // Flip the bit of codeword bit index idx of sector s (byte idx/8, bit 7 - idx%8) of a
+  // packed page: the sector starts at column s * pitch(t), t the page's as the model holds
+  // it when t is -1 (an error when the model holds no ECC sector there).
   function void inject_flip(int unsigned die, int unsigned row, int unsigned s, int unsigned idx,
-                            bit first_only = 0, int unsigned reads = 0);
+                            bit first_only = 0, int unsigned reads = 0, int t = -1);
     int unsigned col;
     int unsigned bitn;
-    col  = s * SLOT_BYTES + idx / 8;
+    if (t < 0) t = model.stored_t(die, row, s);
+    if (t <= 0) begin
+      idn_dv_log::error(
+          $sformatf(
+          "env: flip in sector %0d of die %0d row %h: the page's t is unknown", s, die, row));
+      return;
+    end
+    col  = sector_col(s, t) + idx / 8;
     bitn = 7 - (idx % 8);
     dies[die].add_flip(row, col, bitn, first_only, reads);
     model.add_flip(die, row, col, bitn, first_only, reads);
@@ -106,7 +115,7 @@ class idn_env;
       idx = $urandom % n;
       if (used.exists(idx)) continue;
       used[idx] = 1;
-      inject_flip(die, row, s, idx, first_only, reads);
+      inject_flip(die, row, s, idx, first_only, reads, t);
     end
   endfunction
 

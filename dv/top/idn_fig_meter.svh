@@ -424,6 +424,34 @@ class idn_fig_meter;
     return n;
   endfunction
 
+  // Ceiling of the sector data the DQ buses of every channel move per core cycle at
+  // capability t: BEATS bytes per cycle per channel, of which each sector's pitch on the
+  // packed page carries its sector_bytes of data (command and address cycles not counted,
+  // so the real rate is below it).
+  static function real dq_data_ceiling(int unsigned t);
+    return real'(BEATS * NUM_CH) * real'(SECTOR_BYTES) / real'(pitch(t));
+  endfunction
+
+  // A data phase moves the pitch of each of its sectors and nothing else: the page-data DQ
+  // beats per sector measured at the PHY interface must be the pitch at t.
+  static function void check_pitch(string fname, real beats_per_sector, int unsigned t);
+    real d;
+    d = beats_per_sector - real'(pitch(t));
+    if (d > 0.5 || d < -0.5)
+      idn_dv_log::error($sformatf(
+                        {
+                          "fig_meter: %s: %0.2f page-data bytes per sector on the DQ buses, ",
+                          "the pitch at t = %0d is %0d"
+                        },
+                        fname,
+                        beats_per_sector,
+                        t,
+                        pitch(
+                            t
+                        )
+                        ));
+  endfunction
+
   // A figure above the physical ceiling of its path is a measurement bug: the test fails.
   static function void check_ceiling(string fname, real value, real ceiling, string path);
     idn_dv_log::info($sformatf(

@@ -1,5 +1,5 @@
 // idn_nand_die: behavioural model of one NAND die behind the PHY model. Sparse page array
-// (a page is page_sectors * slot_bytes bytes, erased bytes read 0xFF), page and cache
+// (a page is CFG.page_bytes bytes, erased bytes read 0xFF), page and cache
 // registers per plane, busy timers for tR, tPROG, tBERS, reset, cache read and cache program
 // busy, dummy busy, feature busy and suspend, R/B, and the ONFI status register (RDY bit 6,
 // ARDY bit 5, FAILC bit 1, FAIL bit 0), kept per plane for read status enhanced.
@@ -33,6 +33,9 @@
 // and reset; a sequential cache read past the block's last page; 31h or 3Fh with no page
 // read open; 78h read without its three address cycles; a program confirm or a two-cycle
 // change write column with no data-in open (after a reset cleared it, or without 80h).
+// Columns: every column address of a read, program or column change is a sector start of
+// a packed page, so a multiple of the packing unit (pack_bytes); data past the page
+// (CFG.page_bytes) is an error.
 // Faults: bit flips per page applied to the stored bytes as the array reads them
 // (optionally on the first read only), program and erase status failures per row (so per
 // plane), a stuck-busy die that stays busy until reset, a die that goes silent at its next
@@ -549,8 +552,23 @@ class idn_nand_die;
     return 1;
   endfunction
 
+  // The column address of the command; a column that is not a sector start of a packed
+  // page (a multiple of the packing unit) or lies past the page is an error.
   function int unsigned addr_col();
-    return addr[0] | (int'(addr[1]) << 8);
+    int unsigned col_a;
+    col_a = addr[0] | (int'(addr[1]) << 8);
+    if (col_a % PACK_BYTES != 0 || col_a >= PAGE_BYTES)
+      idn_dv_log::error($sformatf(
+                        {
+                          "%s: column %0d is not a sector start of a packed page ",
+                          "(unit %0d, page %0d)"
+                        },
+                        name(),
+                        col_a,
+                        PACK_BYTES,
+                        PAGE_BYTES
+                        ));
+    return col_a;
   endfunction
 
   function int unsigned addr_row(int unsigned first);

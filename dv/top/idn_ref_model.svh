@@ -5,6 +5,11 @@
 // program stores on flash (or, for a program whose data-in met a double-bit buffer error,
 // the page it leaves unchanged). Flash contents come from its own BCH encoder (idn_bch_ref),
 // CRC-32 (idn_crc32_ref) and scrambler (idn_scrambler_ref), never from the design.
+// Pages are packed (doc/interfaces.rst): sector s of a page at capability t starts at
+// column s * sector_pitch(t), the pad after each codeword and the columns past the last
+// sector are FFh, the page is CFG.page_bytes long; the scrambler's seed is the page's and
+// its keystream position is the column. A raw command moves the pitch of its descriptor's
+// t per sector, from or to the start of a host slot of slot_bytes.
 // Commands are predicted in posting order, which is the order the block accepts them in
 // (block order from acceptance: every command of a block runs on the die after every older
 // accepted command of that block), and tests do not race commands to one page across
@@ -116,10 +121,22 @@ class idn_ref_model;
     meta[9] = c.page[15:8];
   endfunction
 
-  // Stored bytes of one sector: scramble(data | metadata | CRC | parity(t)).
+  // The scrambler's keystream of a page, one byte per column (all zero when scrambling
+  // is off): the seed is the page's and the position is the column on flash.
+  function void page_keystream(int unsigned row, ref byte unsigned ks[]);
+    if (scramble_en) begin
+      idn_scrambler_ref::page_keystream(24'(row), scramble_key, PAGE_BYTES, ks);
+    end else begin
+      ks = new[PAGE_BYTES];
+      foreach (ks[i]) ks[i] = 0;
+    end
+  endfunction
+
+  // Stored bytes of one sector at column col of its page: data | metadata | CRC |
+  // parity(t), XORed with the page keystream ks from that column.
   function void encode_sector(const ref byte unsigned data[], input int unsigned data_off,
                               const ref byte unsigned meta[], input int unsigned t,
-                              input int unsigned die, input int unsigned row, input int unsigned s,
+                              input int unsigned col, const ref byte unsigned ks[],
                               ref byte unsigned cw[]);
     byte unsigned par[];
     logic [31:0] crc;
@@ -137,26 +154,38 @@ class idn_ref_model;
     cw[k+3] = crc[7:0];
     bch.encode(cw, 0, msg, t, par);
     foreach (par[i]) cw[msg+i] = par[i];
-    if (scramble_en) begin
-      idn_scrambler_ref::apply(cw, 0, cw.size(), idn_scrambler_ref::seed(
-                               24'(row), 4'(s), scramble_key));
-    end
+    foreach (cw[i]) cw[i] ^= ks[col+i];
   endfunction
 
   // Builds a whole expected page from sector data (the backdoor preload of read tests uses
-  // the same path as a program, so both are the model's own encoding).
+  // the same path as a program, so both are the model's own encoding). Packed layout:
+  // sector s at column s * pitch(t); the pad after each codeword and the columns past the
+  // last sector stay FFh. A raw sector is the first pitch(t) bytes of its host slot of
+  // slot_bytes (the rest of the slot is not programmed).
   function void build_page(idn_cmd c, const ref byte unsigned data[], ref byte unsigned page[],
                            ref int state[]);
-    int unsigned k;
+    int unsigned  k;
+    int unsigned  p;
+    byte unsigned ks[];
     page = new[PAGE_BYTES];
     foreach (page[i]) page[i] = 8'hFF;
     state = new[PAGE_SECTORS];
+    p = pitch(c.t);
+    if (PAGE_SECTORS * p > PAGE_BYTES)
+      idn_dv_log::error($sformatf(
+                        "model: %s: %0d sectors at pitch %0d do not fit the page of %0d bytes",
+                        c.describe(),
+                        PAGE_SECTORS,
+                        p,
+                        PAGE_BYTES
+                        ));
+    if (!c.raw) page_keystream(row_of(c.block, c.page), ks);
     k = 0;
     for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
       state[s] = SHADOW_ERASED;
       if (!c.mask[s]) continue;
       if (c.raw) begin
-        for (int unsigned i = 0; i < SLOT_BYTES; i++) page[s*SLOT_BYTES+i] = data[k+i];
+        for (int unsigned i = 0; i < p && s * p + i < PAGE_BYTES; i++) page[s*p+i] = data[k+i];
         k += SLOT_BYTES;
         state[s] = SHADOW_RAW;
       end else begin
@@ -169,8 +198,8 @@ class idn_ref_model;
           for (int unsigned i = 0; i < META_BYTES; i++)
           meta[i] = data[c.meta_off(k/SECTOR_BYTES)+i];
         end
-        encode_sector(data, k, meta, c.t, c.die, row_of(c.block, c.page), s, cw);
-        foreach (cw[i]) page[s*SLOT_BYTES+i] = cw[i];
+        encode_sector(data, k, meta, c.t, s * p, ks, cw);
+        foreach (cw[i]) page[s*p+i] = cw[i];
         k += SECTOR_BYTES;
         state[s] = c.t;
       end
@@ -181,6 +210,15 @@ class idn_ref_model;
                          const ref int state[]);
     shadow[key(die, row)] = page;
     sec_state[key(die, row)] = state;
+  endfunction
+
+  // t of sector s of a stored page: its capability when it holds an ECC codeword, else
+  // one of the SHADOW_* codes (erased, unknown, raw).
+  function int stored_t(int unsigned die, int unsigned row, int unsigned s);
+    longint unsigned k;
+    k = key(die, row);
+    if (!sec_state.exists(k) || s >= sec_state[k].size()) return SHADOW_ERASED;
+    return sec_state[k][s];
   endfunction
 
   function void add_flip(int unsigned die, int unsigned row, int unsigned col, int unsigned bitn,
@@ -417,7 +455,7 @@ class idn_ref_model;
     if (!flips.exists(k)) return 0;
     foreach (flips[k][i]) begin
       int unsigned c0;
-      c0 = s * SLOT_BYTES;
+      c0 = sector_col(s, t);
       if (flips[k][i].col >= c0 && flips[k][i].col < c0 + cw_bytes(t)) begin
         int unsigned idx;
         idx = (flips[k][i].col - c0) * 8 + (7 - flips[k][i].bitn);
@@ -430,6 +468,7 @@ class idn_ref_model;
   function void predict_read(idn_cmd c);
     int unsigned row;
     byte unsigned raw[];
+    byte unsigned ks[];
     int state[];
     int unsigned k;
     row = row_of(c.block, c.page);
@@ -438,13 +477,20 @@ class idn_ref_model;
       read_raw(c.die, row, raw, state);
       consume_first_reads(c);
       add_block_op(c.die, c.block, $sformatf("R%0d", c.page));
+      // Each sector's pitch(t) bytes at its column, at the start of its host slot; the
+      // slot's bytes past the pitch are undefined after a raw read and not compared.
       k = 0;
       for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
         if (!c.mask[s]) continue;
-        for (int unsigned i = 0; i < SLOT_BYTES; i++) c.exp_data[k+i] = raw[s*SLOT_BYTES+i];
+        for (int unsigned i = 0; i < pitch(c.t); i++) begin
+          int unsigned col;
+          col = sector_col(s, c.t) + i;
+          c.exp_data[k+i] = (col < PAGE_BYTES) ? raw[col] : 8'hFF;
+        end
         k += SLOT_BYTES;
       end
       c.data_sector_bytes = SLOT_BYTES;
+      c.cmp_sector_bytes = pitch(c.t);
       c.check_sectors = c.mask;
       c.st_allowed.push_back(ST_SUCCESS);
       c.check_masks = 1;
@@ -474,7 +520,7 @@ class idn_ref_model;
           if (!failed[s]) continue;
           zeros = 0;
           for (int unsigned i = 0; i < cw_bytes(c.t); i++)
-          zeros += 8 - $countones(raw[s*SLOT_BYTES+i]);
+          zeros += 8 - $countones(raw[sector_col(s, c.t)+i]);
           e = errors_in_codeword(c.die, row, s, c.t);
           if (attempts == 0) c.err_count[s] = e;
           if (zeros <= erased_thresh) begin
@@ -493,18 +539,18 @@ class idn_ref_model;
         if (failed == 0 || attempts >= c.retry_max) break;
         attempts++;
       end
-      // Expected data of delivered sectors: the codeword as stored, descrambled.
+      // Expected data of delivered sectors: the codeword as stored, descrambled with the
+      // page keystream at the sector's column.
       page_of(c.die, row, raw, state);
+      page_keystream(row, ks);
       k = 0;
       for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
         if (!c.mask[s]) continue;
         if (!failed[s] && !erased[s]) begin
           byte unsigned cw[];
           cw = new[SECTOR_BYTES + META_BYTES];
-          for (int unsigned i = 0; i < SECTOR_BYTES + META_BYTES; i++) cw[i] = raw[s*SLOT_BYTES+i];
-          if (scramble_en)
-            idn_scrambler_ref::apply(cw, 0, SECTOR_BYTES + META_BYTES, idn_scrambler_ref::seed(
-                                     24'(row), 4'(s), scramble_key));
+          for (int unsigned i = 0; i < SECTOR_BYTES + META_BYTES; i++)
+          cw[i] = raw[sector_col(s, c.t)+i] ^ ks[sector_col(s, c.t)+i];
           for (int unsigned i = 0; i < SECTOR_BYTES; i++) c.exp_data[k+i] = cw[i];
           // Host metadata: the sector's metadata bytes as stored (corrected).
           if (c.has_meta()) begin
@@ -516,6 +562,7 @@ class idn_ref_model;
         k += SECTOR_BYTES;
       end
       c.data_sector_bytes = SECTOR_BYTES;
+      c.cmp_sector_bytes  = SECTOR_BYTES;
       if (failed != 0) begin
         c.st_allowed.push_back(ST_UNCORRECTABLE);
         c.st_allowed.push_back(ST_CRC_ERROR);

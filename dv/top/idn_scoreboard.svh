@@ -1,8 +1,10 @@
 // idn_scoreboard: end-to-end checks. Every completion is matched to its posted command by
 // ring and descriptor index and checked against the reference model's prediction: tag,
 // status, failed and erased masks, corrected counts and retries where determined; every
-// byte of a delivered sector is compared in host memory; a program's page is compared on
-// the die (after ST_BUF_ECC: the page as it was before the program). A completion for
+// byte of a delivered sector is compared in host memory (of a raw sector the pitch of its
+// t at the start of its host slot, the rest of the slot is undefined); a program's page is
+// compared on the die, every byte of the packed page (pads and the columns past the last
+// sector FFh; after ST_BUF_ECC: the page as it was before the program). A completion for
 // nothing posted, a second completion, or a command still pending at the end of the test
 // is an error. An ST_CTRL_ECC completion of a command whose command-memory word the test
 // corrupted (expect_ctrl_ecc) is matched by its tag when its ring and index match nothing
@@ -424,16 +426,19 @@ class idn_scoreboard;
   endfunction
 
   function void check_data(idn_cmd c);
+    int unsigned cmp;
     int unsigned k;
     int unsigned bad;
     int unsigned first_bad;
     k = 0;
     bad = 0;
     first_bad = 0;
+    cmp = c.cmp_sector_bytes;
+    if (cmp == 0 || cmp > c.data_sector_bytes) cmp = c.data_sector_bytes;
     for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
       if (!c.mask[s]) continue;
       if (c.check_sectors[s]) begin
-        for (int unsigned i = 0; i < c.data_sector_bytes; i++) begin
+        for (int unsigned i = 0; i < cmp; i++) begin
           byte unsigned got;
           got = mem.read8(c.sg_addr(k + i));
           if (got != c.exp_data[k+i]) begin
@@ -454,7 +459,7 @@ class idn_scoreboard;
             bad++;
           end
         end
-        checked_bytes += c.data_sector_bytes;
+        checked_bytes += cmp;
         delivered_bytes += c.data_sector_bytes;
       end
       k += c.data_sector_bytes;
@@ -515,8 +520,12 @@ class idn_scoreboard;
                             "sb: %s: flash byte %0d (sector %0d offset %0d) is %h, expected %h",
                             c.describe(),
                             i,
-                            i / SLOT_BYTES,
-                            i % SLOT_BYTES,
+                            i / pitch(
+                                c.t
+                            ),
+                            i % pitch(
+                                c.t
+                            ),
                             got[i],
                             c.exp_page[i]
                             ));

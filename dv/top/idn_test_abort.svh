@@ -88,7 +88,9 @@ class idn_test_abort extends idn_test_base;
     begin
       int unsigned n;
       n = 0;
-      while (env.dies[d].col < 3 * SLOT_BYTES && n < 100000) begin
+      while (env.dies[d].col < sector_col(
+          3, T_MIN
+      ) && n < 100000) begin
         env.wait_cycles(1);
         n++;
       end

@@ -599,7 +599,7 @@ class idn_test_faults extends idn_test_base;
       "abort_data_out": begin
         int unsigned col;
         int unsigned n;
-        col = 1 + $urandom % (PAGE_BYTES - SLOT_BYTES);
+        col = 1 + $urandom % sector_col(PAGE_SECTORS - 1, T_MIN);
         wait_until_die(d, idn_nand_die::ARR_READ, round_bound);
         n = 0;
         while ((env.dies[d].arr_op == idn_nand_die::ARR_READ || env.dies[d].col < col) &&
@@ -612,8 +612,9 @@ class idn_test_faults extends idn_test_base;
         int unsigned n;
         wait_until_die(d, idn_nand_die::ARR_READ, round_bound);
         n = 0;
-        while ((env.dies[d].arr_op == idn_nand_die::ARR_READ ||
-                env.dies[d].col < (PAGE_SECTORS - 1) * SLOT_BYTES + 8) && n < round_bound) begin
+        while ((env.dies[d].arr_op == idn_nand_die::ARR_READ || env.dies[d].col < sector_col(
+            PAGE_SECTORS - 1, T_MIN
+        ) + 8) && n < round_bound) begin
           env.wait_cycles(1);
           n++;
         end

@@ -22,14 +22,15 @@
 //   timeout_two_dies, timeout_two_channels  two dies stuck busy at once, on one channel
 //       or one on each of two channels: both operations ST_TIMEOUT, each die reset alone
 //   flush_decode_phase  the victim's data-out stops in one of five phases of a sector
-//       (header, body, the lane word that closes it, stride tail, stride end; round k
+//       (header, body, codeword end, the lane word that closes it, the next sector's
+//       header, idn_dv_cfg_pkg::dout_stop_at; round k
 //       takes phase k mod 5) beside a read of the channel's other die: the victim
 //       ST_TIMEOUT, the neighbour SUCCESS or CHAN_RESET; every sector of both in host
 //       memory is the model's data or still the fill pattern
 // R/B polling is switched on for the R/B kinds only with +FAULT_KIND=rb_stuck_low or
 // rb_stuck_high (otherwise the block polls status and the fault has no effect).
 class idn_test_faults_bus extends idn_test_faults_load;
-  localparam int NUM_PHASES = 5;
+  localparam int NUM_PHASES = DOUT_PHASES;
   int unsigned bad_sectors;
 
   function new(idn_env env_i);
@@ -283,24 +284,8 @@ class idn_test_faults_bus extends idn_test_faults_load;
     round_injected = 2;
   endtask
 
-  // Bytes at which the codec closes a decode sector: the codeword rounded up to
-  // max(lane bytes, dq_beats).
-  function int unsigned close_bytes(int unsigned t);
-    int unsigned unit;
-    unit = (CFG.lane_bits / 8 > CFG.dq_beats) ? CFG.lane_bits / 8 : CFG.dq_beats;
-    return ((cw_bytes(t) + unit - 1) / unit) * unit;
-  endfunction
-
   function int unsigned stop_at(int unsigned ph, int unsigned s, int unsigned t);
-    int unsigned base;
-    base = s * SLOT_BYTES;
-    case (ph)
-      0: return base + 2;
-      1: return base + cw_bytes(t) / 2;
-      2: return base + close_bytes(t);
-      3: return base + close_bytes(t) + (SLOT_BYTES - close_bytes(t)) / 2;
-      default: return base + SLOT_BYTES;
-    endcase
+    return dout_stop_at(ph, s, t);
   endfunction
 
   // Every sector of c in host memory: the model's data of the page, or the fill pattern.

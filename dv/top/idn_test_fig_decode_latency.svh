@@ -73,7 +73,7 @@ class idn_test_fig_decode_latency extends idn_test_base;
       end
       c = env.new_read(d, 130 + k, errs != 0, 1 << s, T_MAX, 0, 0, 1);
       env.phy[ch].watch_log.delete();
-      env.phy[ch].watch_col = s * SLOT_BYTES + cw_bytes(T_MAX) - 1;
+      env.phy[ch].watch_col = sector_col(s, T_MAX) + cw_bytes(T_MAX) - 1;
       env.phy[ch].watch_on  = 1;
       env.axi.aw_log.delete();
       env.axi.record_aw = 1;

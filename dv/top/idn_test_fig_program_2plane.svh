@@ -17,8 +17,9 @@
 // bursts outstanding (axi_reads_outstanding_peak, target the configuration's
 // axi_max_reads). Fails if a figure is above its path's ceiling: the AXI read data path;
 // for completed bytes the DQ buses' data-in (four bytes per cycle per channel scaled by
-// the sector's bytes per codeword bytes moved); for the AXI bytes that ceiling plus the
-// data buffer's capacity spread over the window.
+// the sector's bytes per pitch of the packed page at t); for the AXI bytes that ceiling
+// plus the data buffer's capacity spread over the window; and if the page-data bytes per
+// sector on the DQ buses are not that pitch.
 `include "idn_fig_meter.svh"
 class idn_test_fig_program_2plane extends idn_test_base;
   int unsigned  pages          = 8;
@@ -138,9 +139,10 @@ class idn_test_fig_program_2plane extends idn_test_base;
     fig_done = real'(done_bytes) / cycles;
     fig_all = real'(all_bytes) / real'(meter.last_completion() - first_post);
     stride = real'(meter.all_data_beats()) / real'(sectors);
-    dq_ceiling = real'(BEATS * NUM_CH) * real'(SECTOR_BYTES) / stride;
+    dq_ceiling = idn_fig_meter::dq_data_ceiling(t);
+    idn_fig_meter::check_pitch("fig_program_2plane", stride, t);
     axi_ceiling = real'(BUS_BYTES) * 2500.0 / 2000.0;
-    buf_share = real'(CFG.buf_sectors * SECTOR_BYTES) / cycles;
+    buf_share   = real'(CFG.buf_sectors * SECTOR_BYTES) / cycles;
     idn_dv_log::info($sformatf(
                      {
                        "fig_program_2plane: %0d programs; window %0d..%0d (%0d cycles), %0d ",

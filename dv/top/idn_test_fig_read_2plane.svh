@@ -15,7 +15,8 @@
 // the peak of AXI write bursts outstanding under this workload (read_2plane_writes_peak, no
 // target: the block's write peak is fig_axi_writes' figure). Fails if a figure is above the
 // ceiling of the DQ buses (four bytes per cycle per channel scaled by the sector's bytes per
-// codeword bytes moved) or of the AXI write data path.
+// pitch of the packed page at t) or of the AXI write data path, or if the page-data bytes
+// per sector on the DQ buses are not that pitch.
 `include "idn_fig_meter.svh"
 class idn_test_fig_read_2plane extends idn_test_base;
   int unsigned  pages       = 8;
@@ -143,7 +144,8 @@ class idn_test_fig_read_2plane extends idn_test_base;
     fig = real'(win_bytes) / real'(close_at - open_at);
     fig_all = real'(all_bytes) / real'(meter.last_completion() - first_post);
     stride = real'(meter.all_data_beats()) / real'(sectors);
-    dq_ceiling = real'(BEATS * NUM_CH) * real'(SECTOR_BYTES) / stride;
+    dq_ceiling = idn_fig_meter::dq_data_ceiling(t);
+    idn_fig_meter::check_pitch("fig_read_2plane", stride, t);
     axi_ceiling = real'(BUS_BYTES) * 2500.0 / 2000.0;
     idn_dv_log::info($sformatf(
                      {

@@ -4,8 +4,9 @@
 // stop knob), so the PHY adapter's wait for data bytes times out (timeout_misc) and the
 // channel is flushed and reset (interface contract, "Per-die recovery": the channel-wide
 // reset is kept for faults of the bus). The stop lands in sector k of A's data-out: in its
-// header (2 bytes in), its body (half the codeword), right after the lane word that closes
-// its codeword, in its stride tail (half way), or at its stride's end. Die B (die 1) runs
+// header (2 bytes in), its body (half the codeword), at the codeword's end (the pad not
+// yet), right after the lane word that closes its codeword (its whole pitch on the packed
+// page), or two bytes into the next sector. Die B (die 1) runs
 // a full-page read of its own at the same time (posted before or after A's), so its data
 // phases interleave with A's. Expected (the contract, "Reads re-issued after a channel
 // reset", and the reference model): A's read completes TIMEOUT (its wait expired) and is
@@ -26,14 +27,7 @@
 class idn_test_flush_decode_phases extends idn_test_base;
   localparam int unsigned DIE_A = 0;
   localparam int unsigned DIE_B = 1;
-  localparam int NUM_PHASES = 5;
-  localparam string PHASE_NAME[NUM_PHASES] = '{
-      "header",
-      "body",
-      "after_close",
-      "tail",
-      "stride_end"
-  };
+  localparam int NUM_PHASES = DOUT_PHASES;
   int unsigned blk_next = 400;
   int unsigned cut_b;
   int unsigned cut_b_phase[NUM_PHASES];
@@ -82,24 +76,8 @@ class idn_test_flush_decode_phases extends idn_test_base;
     env.max_cycles = 4000000;
   endfunction
 
-  // Bytes at which the codec closes a decode sector: the codeword rounded up to
-  // max(lane bytes, dq_beats).
-  function int unsigned close_bytes(int unsigned t);
-    int unsigned unit;
-    unit = (CFG.lane_bits / 8 > CFG.dq_beats) ? CFG.lane_bits / 8 : CFG.dq_beats;
-    return ((cw_bytes(t) + unit - 1) / unit) * unit;
-  endfunction
-
   function int unsigned stop_at(int unsigned ph, int unsigned k, int unsigned t);
-    int unsigned base;
-    base = k * SLOT_BYTES;
-    case (ph)
-      0: return base + 2;
-      1: return base + cw_bytes(t) / 2;
-      2: return base + close_bytes(t);
-      3: return base + close_bytes(t) + (SLOT_BYTES - close_bytes(t)) / 2;
-      default: return base + SLOT_BYTES;
-    endcase
+    return dout_stop_at(ph, k, t);
   endfunction
 
   // Every sector of c in host memory: the expected data of the page, or untouched (only
@@ -187,8 +165,13 @@ class idn_test_flush_decode_phases extends idn_test_base;
           k   = (ti + order) % (PAGE_SECTORS - 1);
           blk = blk_next;
           blk_next += 2;
-          what = $sformatf("phase %s t=%0d sector %0d %s", PHASE_NAME[ph], t, k,
-                           order ? "A first" : "B first");
+          what = $sformatf(
+              "phase %s t=%0d sector %0d %s",
+              DOUT_PHASE_NAME[ph],
+              t,
+              k,
+              order ? "A first" : "B first"
+          );
           env.preload_page(DIE_A, blk, 0, t);
           env.preload_page(DIE_B, blk, 0, t);
           a = env.new_read(DIE_A, blk, 0, full_mask(), t);
@@ -282,13 +265,14 @@ class idn_test_flush_decode_phases extends idn_test_base;
     foreach (cut_b_phase[i]) begin
       idn_dv_log::info($sformatf(
                        "flush_decode_phases: phase %s: %0d rounds with the neighbour's read cut",
-                       PHASE_NAME[i],
+                       DOUT_PHASE_NAME[i],
                        cut_b_phase[i]
                        ));
       if (cut_b_phase[i] == 0 && cut_b != 0)
         idn_dv_log::error(
             $sformatf(
-            "flush_decode_phases: phase %s: no flush cut the neighbour's read", PHASE_NAME[i]));
+            "flush_decode_phases: phase %s: no flush cut the neighbour's read", DOUT_PHASE_NAME[i]
+            ));
     end
     idn_dv_log::info($sformatf(
                      "flush_decode_phases: %0d rounds, %0d %s (%0d re-issues), %0d %s, %0d %s",

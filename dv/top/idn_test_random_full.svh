@@ -337,7 +337,7 @@ class idn_test_random_full extends idn_test_base;
         env.fw.ring_doorbell(d % 4);
         watchers++;
         fork
-          watch_dout(c, 1 + $urandom % (PAGE_BYTES - 2));
+          watch_dout(c, 1 + $urandom % (sector_col(PAGE_SECTORS, c.t) - 2));
         join_none
         count("abort_data_out");
       end

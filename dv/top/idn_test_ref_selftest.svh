@@ -4,8 +4,8 @@
 // configuration (dv/tests/cases/codec_<config>_t<t>.hex, "base" lines: data | metadata |
 // CRC | parity), whose CRC and parity the model must reproduce bit for bit, at every t of
 // the configuration (the main files and the short-plan files of the other t values; a
-// missing file fails). Also checks that the model's parity sizes match idn_cfg_pkg. Needs
-// no block activity.
+// missing file fails). Also checks that the model's parity sizes match idn_cfg_pkg, and
+// the model's packed page layout (check_packed). Needs no block activity.
 class idn_test_ref_selftest extends idn_test_base;
   function new(idn_env env_i);
     super.new(env_i, "ref_selftest");
@@ -79,6 +79,89 @@ class idn_test_ref_selftest extends idn_test_base;
     return nbase;
   endfunction
 
+  // The packed page layout of the model against the specification (doc/interfaces.rst,
+  // "Packed flash pages"): the page sizes and packing units it states, the pitch from the
+  // model's own parity size, and pages built by the model at several t: sector s's
+  // data at column s * pitch (descrambled with the page keystream from that column), the
+  // pad after each codeword and the columns past the last sector FFh; a raw page holds the
+  // first pitch bytes of each host slot and nothing of the rest.
+  function void check_packed();
+    int unsigned want_page;
+    int unsigned want_pack;
+    int unsigned ts[$];
+    want_page = (CFG_NAME == "boot") ? 2176 : 18688;
+    want_pack = (CFG_NAME == "boot") ? 4 : 8;
+    if (PAGE_BYTES != want_page || PACK_BYTES != want_pack)
+      idn_dv_log::error($sformatf(
+                        "ref_selftest: page %0d bytes, packing unit %0d; specified %0d, %0d",
+                        PAGE_BYTES,
+                        PACK_BYTES,
+                        want_page,
+                        want_pack
+                        ));
+    if (CFG_NAME != "boot" && pitch(40) != 1112)
+      idn_dv_log::error($sformatf("ref_selftest: pitch at t = 40 is %0d, specified 1112", pitch(40)
+                        ));
+    for (int unsigned t = T_MIN; t <= T_MAX; t++) begin
+      int unsigned cw;
+      cw = SECTOR_BYTES + META_BYTES + 4 + (env.model.bch.parity_bits(t) + 7) / 8;
+      if (pitch(t) != (cw + PACK_BYTES - 1) / PACK_BYTES * PACK_BYTES || pitch(t) < cw)
+        idn_dv_log::error($sformatf(
+                          "ref_selftest: pitch %0d at t %0d, codeword %0d", pitch(t), t, cw));
+    end
+    if (PAGE_SECTORS * pitch(T_MAX) > PAGE_BYTES)
+      idn_dv_log::error("ref_selftest: the sectors at the pitch of t_max do not fit the page");
+    ts = '{T_MIN, (T_MIN + T_MAX) / 2, T_MAX};
+    foreach (ts[ti]) begin
+      for (int raw = 0; raw < 2; raw++) begin
+        idn_cmd c;
+        byte unsigned data[];
+        byte unsigned pg[];
+        byte unsigned ks[];
+        int state[];
+        int unsigned bad;
+        c = new();
+        c.opcode = DESC_OP_PROGRAM;
+        c.block = 6;
+        c.page = 3;
+        c.t = ts[ti];
+        c.raw = raw;
+        c.mask = full_mask();
+        data = new[PAGE_SECTORS * (raw ? SLOT_BYTES : SECTOR_BYTES)];
+        foreach (data[i]) data[i] = 8'($urandom);
+        env.model.build_page(c, data, pg, state);
+        env.model.page_keystream(idn_ref_model::row_of(6, 3), ks);
+        bad = 0;
+        if (pg.size() != PAGE_BYTES) bad++;
+        for (int unsigned col = 0; col < PAGE_BYTES && pg.size() == PAGE_BYTES; col++) begin
+          int unsigned  s;
+          int unsigned  off;
+          byte unsigned want;
+          s   = col / pitch(c.t);
+          off = col % pitch(c.t);
+          if (s >= PAGE_SECTORS) begin
+            if (pg[col] != 8'hFF) bad++;
+          end else if (raw) begin
+            if (pg[col] != data[s*SLOT_BYTES+off]) bad++;
+          end else if (off >= cw_bytes(c.t)) begin
+            if (pg[col] != 8'hFF) bad++;
+          end else if (off < SECTOR_BYTES) begin
+            want = data[s*SECTOR_BYTES+off];
+            if ((pg[col] ^ ks[col]) != want) bad++;
+          end
+        end
+        if (bad != 0)
+          idn_dv_log::error($sformatf(
+                            "ref_selftest: %s page at t %0d: %0d bytes off the packed layout",
+                            raw ? "raw" : "ECC",
+                            c.t,
+                            bad
+                            ));
+      end
+    end
+    idn_dv_log::info("ref_selftest: packed page layout checked");
+  endfunction
+
   // No block activity: only the model is exercised.
   virtual task run();
     body();
@@ -101,6 +184,7 @@ class idn_test_ref_selftest extends idn_test_base;
                           )
                           ));
     end
+    check_packed();
     dir = "dv/tests/cases";
     void'($value$plusargs("CASES_DIR=%s", dir));
     for (int unsigned t = T_MIN; t <= T_MAX; t++) ts.push_back(t);
