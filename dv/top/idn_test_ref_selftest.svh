@@ -125,7 +125,7 @@ class idn_test_ref_selftest extends idn_test_base;
         c.block = 6;
         c.page = 3;
         c.t = ts[ti];
-        c.raw = raw;
+        c.raw = (raw != 0);
         c.mask = full_mask();
         data = new[PAGE_SECTORS * (raw ? SLOT_BYTES : SECTOR_BYTES)];
         foreach (data[i]) data[i] = 8'($urandom);
