@@ -73,12 +73,12 @@ TOP_DV_SRCS := rtl/regs/idn_regs_map_pkg.sv $(addprefix $(TOP_DV_DIR)/, \
   idn_axi_checker.sv idn_apb_checker.sv idn_phy_checker.sv idn_dv_binds.sv idn_dv_pkg.sv) \
   $(TOP_DV_DIR)/idn_tb_top.sv
 # The bound probes (idn_dv_res_probe.sv, idn_dv_rel_probe.sv, idn_dv_buf_flip.sv,
-# idn_dv_cov_probe.sv, idn_dv_cmem_flip.sv, idn_dv_order_probe.sv) are found through -I
-# (bound, not listed): dependencies only.
+# idn_dv_cov_probe.sv, idn_dv_cmem_flip.sv, idn_dv_order_probe.sv, idn_dv_hand_probe.sv) are
+# found through -I (bound, not listed): dependencies only.
 TOP_DV_INCS := $(wildcard $(TOP_DV_DIR)/*.svh) $(TOP_DV_DIR)/idn_dv_res_probe.sv \
   $(TOP_DV_DIR)/idn_dv_rel_probe.sv $(TOP_DV_DIR)/idn_dv_buf_flip.sv \
   $(TOP_DV_DIR)/idn_dv_cov_probe.sv $(TOP_DV_DIR)/idn_dv_cmem_flip.sv \
-  $(TOP_DV_DIR)/idn_dv_order_probe.sv
+  $(TOP_DV_DIR)/idn_dv_order_probe.sv $(TOP_DV_DIR)/idn_dv_hand_probe.sv
 
 # The C driver against the RTL (the test "driver", dv/top/idn_test_driver.svh): the driver
 # sw/idn_driver.c and the firmware program dv/top/idn_drv_prog.c, compiled as C99 with the
@@ -153,6 +153,9 @@ TOP_TESTS_COMMON += rb_fault axi_stall ctrl_ecc_copies flush_results cache_wait
 TOP_TESTS_COMMON += order_insert_event
 # A read reaching the preempt slot within a few cycles of the program time-out.
 TOP_TESTS_COMMON += suspend_near_timeout
+# Fail-stop on a progress word lost in both copies, and the per-ring bandwidth regulators
+# (fig_wrr, above, measures the ring shares at the same hand-over).
+TOP_TESTS_COMMON += ctrl_fatal ring_regulators
 # The fault campaign runs in make test in both configurations, each kind in a simulation of
 # its own (faults_<kind>, so make -j runs the kinds side by side): two rounds per kind in
 # boot, one in datacenter (a datacenter round takes about a minute of simulation); make

@@ -124,6 +124,17 @@ bind idn_fe_order idn_dv_order_probe u_dv_order_probe (
     .exit_i(lv_exit)
 );
 
+// The descriptors handed over from the fetch unit to validation (idn_dv_hand_probe), for
+// the ring-share and ring-regulator measurements.
+bind idn_frontend idn_dv_hand_probe u_dv_hand_probe (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .fire_i(stage_valid && stage_ready),
+    .ring_i(stage.ring),
+    .opcode_i(stage.desc.opcode),
+    .mask_i(stage.desc.sector_mask)
+);
+
 // The bit-flip injectors reach into the RAM wrappers' behavioural arrays; a build with the
 // ASAP7 macro tiling (IDN_ASAP7_MACROS_SIM) has none, and its tests inject no flips.
 `ifndef IDN_ASAP7_MACROS_SIM

@@ -56,6 +56,17 @@ package idn_dv_cfg_pkg;
   longint unsigned order_ins_at[$];
   longint unsigned order_evt_at[$];
   int unsigned order_ins_on_exit;
+  // Hand-over probe (idn_dv_hand_probe, bound into idn_frontend): core cycles counted since
+  // reset, and while hand_record is set every descriptor handed over to validation.
+  typedef struct {
+    longint unsigned at;
+    int unsigned     ring;
+    int unsigned     opcode;
+    int unsigned     mask;
+  } hand_rec_t;
+  longint unsigned hand_cycle;
+  bit hand_record;
+  hand_rec_t hand_log[$];
   bit probe_tags_seen;
   // Events of the test plan's cover points counted by idn_dv_cov_probe where the RTL shows
   // them (index: COV_* below).
@@ -125,6 +136,11 @@ package idn_dv_cfg_pkg;
     realtime     at;
   } cmem_flip_rec_t;
   cmem_flip_req_t cmem_flip_q[$];
+  // Requests served out of order: each idn_dv_cmem_flip takes the first request of
+  // cmem_flip_any_q whose path names it, whatever stands before it, so requests for
+  // different RAMs armed together flip their words at the same write (both copies of a
+  // word written in one cycle).
+  cmem_flip_req_t cmem_flip_any_q[$];
   cmem_flip_rec_t cmem_flip_log[$];
 
   function automatic bit path_ends_with(input string path, input string suffix);

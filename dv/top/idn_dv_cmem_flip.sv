@@ -4,7 +4,9 @@
 // distinct bits of the row at the next rising edge; one with at_write waits for the next
 // write of the row (of any row when row is -1) and flips the word at the falling edge after
 // that write, so the first read of the word after its write sees the flip. Bit positions
-// are the request's, or random and distinct. Each flip is logged in cmem_flip_log. It
+// are the request's, or random and distinct. Requests of cmem_flip_any_q are taken in the
+// same way but by the first that names this instance, wherever it stands in that queue,
+// so that several RAMs can be armed for one write. Each flip is logged in cmem_flip_log. It
 // reads and writes the array through the RAM model's generate block (simulation model
 // without macros).
 module idn_dv_cmem_flip #(
@@ -65,6 +67,16 @@ module idn_dv_cmem_flip #(
       req = idn_dv_cfg_pkg::cmem_flip_q.pop_front();
       if (req.at_write) armed = 1;
       else if (req.row >= 0) flip_row(req.row);
+    end else begin
+      foreach (idn_dv_cfg_pkg::cmem_flip_any_q[i]) begin
+        if (idn_dv_cfg_pkg::path_ends_with(my_path, idn_dv_cfg_pkg::cmem_flip_any_q[i].path)) begin
+          req = idn_dv_cfg_pkg::cmem_flip_any_q[i];
+          idn_dv_cfg_pkg::cmem_flip_any_q.delete(i);
+          if (req.at_write) armed = 1;
+          else if (req.row >= 0) flip_row(req.row);
+          break;
+        end
+      end
     end
   end
 endmodule

@@ -56,6 +56,7 @@ package idn_dv_pkg;
   `include "idn_test_hol.svh"
   `include "idn_test_faults.svh"
   `include "idn_test_rx_timing.svh"
+  `include "idn_test_ring_base.svh"
   `include "idn_test_fig_wrr.svh"
   `include "idn_test_regs.svh"
   `include "idn_test_die_selftest.svh"
