@@ -121,6 +121,12 @@ class idn_ref_model;
     meta[9] = c.page[15:8];
   endfunction
 
+  // The t whose pitch lays out the command's sectors on the page: the descriptor's (a raw
+  // command's too, validated or not), t_max's above t_max.
+  static function int unsigned layout_t(idn_cmd c);
+    return (c.t > T_MAX) ? T_MAX : c.t;
+  endfunction
+
   // The scrambler's keystream of a page, one byte per column (all zero when scrambling
   // is off): the seed is the page's and the position is the column on flash.
   function void page_keystream(int unsigned row, ref byte unsigned ks[]);
@@ -170,7 +176,7 @@ class idn_ref_model;
     page = new[PAGE_BYTES];
     foreach (page[i]) page[i] = 8'hFF;
     state = new[PAGE_SECTORS];
-    p = pitch(c.t);
+    p = pitch(layout_t(c));
     if (PAGE_SECTORS * p > PAGE_BYTES)
       idn_dv_log::error($sformatf(
                         "model: %s: %0d sectors at pitch %0d do not fit the page of %0d bytes",
@@ -482,15 +488,15 @@ class idn_ref_model;
       k = 0;
       for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
         if (!c.mask[s]) continue;
-        for (int unsigned i = 0; i < pitch(c.t); i++) begin
+        for (int unsigned i = 0; i < pitch(layout_t(c)); i++) begin
           int unsigned col;
-          col = sector_col(s, c.t) + i;
+          col = sector_col(s, layout_t(c)) + i;
           c.exp_data[k+i] = (col < PAGE_BYTES) ? raw[col] : 8'hFF;
         end
         k += SLOT_BYTES;
       end
       c.data_sector_bytes = SLOT_BYTES;
-      c.cmp_sector_bytes = pitch(c.t);
+      c.cmp_sector_bytes = pitch(layout_t(c));
       c.check_sectors = c.mask;
       c.st_allowed.push_back(ST_SUCCESS);
       c.check_masks = 1;
@@ -542,12 +548,13 @@ class idn_ref_model;
       // Expected data of delivered sectors: the codeword as stored, descrambled with the
       // page keystream at the sector's column.
       page_of(c.die, row, raw, state);
-      page_keystream(row, ks);
       k = 0;
       for (int unsigned s = 0; s < PAGE_SECTORS; s++) begin
         if (!c.mask[s]) continue;
         if (!failed[s] && !erased[s]) begin
           byte unsigned cw[];
+          // The keystream only for a page with a sector delivered (erased reads need none).
+          if (ks.size() == 0) page_keystream(row, ks);
           cw = new[SECTOR_BYTES + META_BYTES];
           for (int unsigned i = 0; i < SECTOR_BYTES + META_BYTES; i++)
           cw[i] = raw[sector_col(s, c.t)+i] ^ ks[sector_col(s, c.t)+i];
