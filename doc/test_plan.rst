@@ -240,6 +240,9 @@ AXI error on completion write (ERR_CAUSE 2)  axi_meta_error (a)        cg_event.
 completion ring full (block must wait)       random (slow reaper)      (seed dependent)     exists
 interrupt coalescing count and time-out      irq_coal                  cg_event.irq_cpl     exists
 weighted round-robin shares between rings    fig_wrr                   (figure)             exists
+per-ring bandwidth regulators                ring_regulators           (figure)             exists
+fail-stop on a progress word lost twice      ctrl_fatal                (directed)           exists
+packed flash pages (pitch, pads, raw at t)   ref_selftest, raw, all    (directed)           exists
 register reset values, access, PSLVERR       regs                      (map table)          exists
 AXI outstanding peaks (read, program loads)  fig_read_2plane, fig_pr.. (figure)             exists
 STAT_CORR (corrected bits total)             none                      none                 not yet
@@ -412,16 +415,66 @@ resource check.
   pending at the end, or the test did not block anything.
 
 ``fig_wrr``
-  Weights 4, 3, 2, 1 on rings of 256 entries; a quarter of the tags per ring (64
-  datacenter, 4 boot) of one-sector reads of erased pages (random die, block, page; they
-  complete ERASED) posted into every ring before the four doorbells, so that no post waits
-  for a tag (a firmware that posts one descriptor per freed tag in ring order sets the
-  shares itself, whatever the block's weights). The AXI model logs the ring of each
-  descriptor fetched (reads inside the ring areas, one entry per 64 bytes). Window: the
-  first (per ring / 4) whole turns of the weights (160 fetches datacenter, 10 boot), in
-  which every ring still has descriptors posted. Figure ``wrr_share_error_percent`` (``_boot``
-  in boot): the largest relative deviation of a ring's share of the window's fetches from
-  its weight's share, in percent, target at most 5.
+  Ring shares where service is decided: every descriptor the fetch unit hands over to
+  validation, logged by ``idn_dv_hand_probe`` (bound into ``idn_frontend`` on the stage
+  handshake between ``idn_fe_fetch`` and ``idn_fe_ctrl``), counted per ring. Weights 4, 3,
+  2, 1; ``REG_ARB_BURST`` 2 for every ring (written, not the reset value); rings of 256
+  entries; AXI without latency or backpressure. Every ring is kept topped up from a tag pool
+  of its own (the tags t with t mod 4 = r: 64 datacenter, 4 boot; a feeder per ring posts a
+  descriptor on every free tag of its pool and rings the doorbell once per pass), so no
+  ring waits for a tag that another ring's commands hold. Workload: one-sector reads with
+  t = 0, which validation refuses (ST_BAD_T, no data moved, each checked by the
+  scoreboard): their tags come back within a few hundred cycles, so the rings stay topped up
+  while the hand-over runs at the rate of validation. With commands that run on the dies
+  every tag is in flight, the rings are empty and each ring is served as soon as a tag of
+  its pool returns, so the shares would follow the pools and never the weights. Window:
+  2,000 hand-overs datacenter (200 whole turns of the weights), 400 boot, after the first
+  ``2 * num_tags``. Figure ``wrr_share_error_percent`` (``_boot`` in boot): the largest
+  relative deviation of a ring's share of the window's hand-overs from its weight's share,
+  in percent, target at most 5. Also printed per ring: the fewest of its commands posted
+  and not yet completed during the window (0: the ring ran dry and the window does not
+  show the arbiter alone).
+
+``ring_regulators``
+  The per-ring bandwidth regulators of the interface contract ("Ring arbitration burst and
+  bandwidth regulators"), measured at the same hand-over (``idn_dv_hand_probe``) in charged
+  bytes: the sectors of the descriptor's mask times ``sector_bytes`` (erase and reset 0),
+  computed by the bench from the descriptor. Workload: reads of one or two sectors of
+  erased pages (random die, block, page; they complete ERASED), every ring topped up from
+  its own tag pool as in ``fig_wrr``, weights 1, ``REG_ARB_BURST`` at its reset value.
+  (1) The data rate R: charged bytes per core cycle handed over with no ring regulated,
+  over 1,000 hand-overs datacenter (400 boot) after ``2 * num_tags``. (2) Caps of 10 %,
+  20 % and 30 % of R on rings 0, 1, 2 (``REG_RING_RATE``: the cap times R times
+  ``RING_RATE_PERIOD`` bytes, rounded; ``REG_RING_BURST`` four sectors' bytes), ring 3 not
+  regulated; window of 1,000 hand-overs datacenter (400 boot) from the hand-over by which
+  every ring has had eight since the caps were written (and at least ``num_tags``). A
+  capped ring's share is its charged bytes per cycle over R; its error is the share's
+  relative deviation from its programmed cap (the rounded rate over ``R *
+  RING_RATE_PERIOD``). (3) Ring 0 alone with its cap, the other rings idle: without work
+  conserving its share must stay within the tolerance of the cap (counted in the figure);
+  with ``REG_RING_RATE[16]`` set it must exceed the cap by more than 5 %. Between steps
+  the feeders stop, the rates are written to 0 and every command completes. Figure
+  ``ring_cap_error_percent`` (``_boot`` in boot): the largest error of steps 2 and 3, in
+  percent, target at most 5. Also printed: each ring's share of the window's bytes
+  (ring 3 takes what the capped rings leave).
+
+``ctrl_fatal``
+  Fail-stop on a progress word lost in both copies (interface contract, "Fail-stop on a
+  lost progress word"). After a smoke round, two reads of other dies with tR 30,000 are
+  accepted and left in their array reads (the commands in flight); then two adjacent bits
+  of the victim tag's progress word in both copies (``u_prog_ram`` and
+  ``u_prog_copy_ram``) are flipped right after the same write (``idn_dv_cmem_flip``, armed
+  for both RAMs through ``cmem_flip_any_q``). Expected: the victim completes ST_CTRL_ECC,
+  ``ERR_CAUSE.ctrl_fatal`` is set and the error interrupt rises, ``STATUS.fatal`` is set
+  and reads set after every later step until the reset; descriptors then posted into every
+  ring (two each, with doorbells) are not fetched (the AXI model's fetch log does not grow)
+  and no ring's ``REG_RING_HEAD`` moves over 30,000 cycles; the reads in flight complete
+  with the model's data; after a reset of the block ``STATUS.fatal`` and ``ERR_CAUSE`` are
+  clear and, with the registers programmed again and every die reset, a smoke round (a
+  read on every die, a program and its read-back on two dies) completes exact with every
+  tag and frame free. A victim whose progress word is written again before it is read
+  completes normally (the flips healed, allowed by the contract); the test then arms the
+  next command, up to four, and fails if none stops the block.
 
 ``regs``
   Against ``idn_regs_map_pkg`` (the constant table generated from the SystemRDL
