@@ -245,21 +245,27 @@ class idn_test_random_full extends idn_test_base;
 
   // Abort while the die reads out the victim's page: the row is the victim's alone (no
   // other command of it in flight), so the die's data-out of that row is the victim's and
-  // the victim has not completed when the abort is written.
+  // the victim has not completed when the abort is written. The die's page register may
+  // still hold the row from an earlier read of it, with its column past col: the data-out
+  // counts only after an array read of the row that started since the victim was posted.
   task watch_dout(idn_cmd c, int unsigned col);
     int unsigned n;
+    int unsigned mark;
     idn_nand_die die;
     int unsigned row;
     bit hit;
-    die = env.dies[c.die];
-    row = idn_ref_model::row_of(c.block, c.page);
-    n   = 0;
-    hit = 0;
+    die  = env.dies[c.die];
+    row  = idn_ref_model::row_of(c.block, c.page);
+    mark = die.arr_log.size();
+    n    = 0;
+    hit  = 0;
     while (!c.done && n < WATCH_BOUND) begin
       if (die.arr_op == idn_nand_die::ARR_NONE && die.out_mode == idn_nand_die::OUT_DATA &&
           die.preg_valid && has_row(
               die.preg_rows, row
-          ) && die.col >= col) begin
+          ) && die.col >= col && die.touched(
+              row, mark
+          )) begin
         hit = 1;
         break;
       end
