@@ -476,6 +476,50 @@ resource check.
   completes normally (the flips healed, allowed by the contract); the test then arms the
   next command, up to four, and fails if none stops the block.
 
+Runs of the packed-page bench and of the three tests above, boot only, seed 1 unless
+named, builds without line coverage, on merges of this tree with the other branches of
+the same round (their RTL as it stood at the time):
+
+* With the packed-page RTL (channel sequencer and PHY adapter at the pitch): the whole
+  boot list of ``make test-top-boot`` (149 runs, the bench before the random_full fix
+  below): 146 pass, ``axi_stall`` and ``suspend_near_timeout`` fail as their
+  known-failure lines say, and ``random_full-s2`` failed with ``status 08, expected one of
+  00`` on a read aborted in data-out (the watcher fault below, fixed since). Against the
+  RTL of this tree alone (slot strides) every test that moves page data fails, as it
+  must: the die model reports data past the page of ``CFG.page_bytes``.
+* With the ring-service RTL as well: ``ring_regulators`` passes, R 1.894 bytes per
+  cycle, capped shares 9.98, 20.12 and 30.10 % of R against programmed caps of 10.10,
+  20.00 and 30.10 % (ring 3, not regulated, 38.42 %), ring 0 alone 10.11 % without and
+  81.12 % with work conserving, ``ring_cap_error_percent_boot`` 1.24; ``fig_wrr`` prints
+  ``wrr_share_error_percent_boot`` 43.75 (shares 28.0, 29.0, 28.75, 14.25 % for weights
+  4:3:2:1): boot's 16 tags leave four per ring, too few to keep a ring topped up against
+  the round trip of a refused descriptor (the window ran at one hand-over per 16.7 cycles,
+  validation takes one per four), so the boot window shows the pools more than the
+  weights.
+* With the fail-stop RTL as well: ``ctrl_fatal``, ``ctrl_ecc``, ``ctrl_ecc_copies``,
+  ``smoke`` pass. Without it ``ctrl_fatal`` fails (the victim completes ST_CTRL_ECC with
+  ERR_CTRL_ECC alone, STATUS.fatal stays clear and the rings' heads move on).
+* ``random_full`` on its 20 named seeds on this tree's RTL and the bench before the
+  packed layout (``make random-20``'s boot half): 18 pass, seed 307 among them (listed
+  as a known failure until now). Seed 211 failed with ``(late abort): status 08, expected
+  one of 00``: the abort-in-data-out watcher took the die's page register, still holding
+  the victim's row from an earlier read with its column past the target, for the
+  victim's data-out and wrote the abort before the victim reached the die, so ABORTED was
+  right; the watcher now waits for an array read of the row since the victim's post, and
+  seed 211 passes with it. Seed 601 failed with ``status 00, expected one of 08`` on a read
+  whose abort was written before its descriptor was posted (the abort-before-fetch case).
+  With ``+IDN_VERBOSE=1`` the tag's previous command (an ABORTED read) was reaped 32 ns
+  before the new post. The likely cause (the order of the two register writes was not
+  traced): the firmware model frees an automatic tag in its reap loop, before its
+  REG_CPL_HEAD write, so the abort written for the tag's next command can reach the block
+  while the previous completion is not yet consumed, which the contract makes a late abort
+  (neither applied nor held), and the read then runs. Not fixed (a change of the
+  firmware model's order moves the timing of every test): the tag should be freed after
+  the REG_CPL_HEAD write.
+
+Not run: any of these in datacenter (no big-build slot came free in time), the fault
+campaign at length (``make faults``), seeds other than those named.
+
 ``regs``
   Against ``idn_regs_map_pkg`` (the constant table generated from the SystemRDL
   description): right after reset every readable register reads without PSLVERR and its
