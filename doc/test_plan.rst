@@ -516,6 +516,9 @@ the same round (their RTL as it stood at the time):
   (neither applied nor held), and the read then runs. Not fixed (a change of the
   firmware model's order moves the timing of every test): the tag should be freed after
   the REG_CPL_HEAD write.
+* On the merge with all three RTL branches and the bench with the watcher fix:
+  ``random_full`` seeds 1, 2, 3, 5, 211 and 601 pass (601's timing differs there; the
+  tag-reuse race above is still in the firmware model).
 
 Not run: any of these in datacenter (no big-build slot came free in time), the fault
 campaign at length (``make faults``), seeds other than those named.
