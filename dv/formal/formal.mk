@@ -26,7 +26,7 @@ FORMAL_JOBS      ?= $(if $(JOBS),$(JOBS),2)
 
 FORMAL_BLOCKS := idn_fifo_sync idn_stream_reg idn_rr_arb idn_wrr_arb idn_credit_cnt \
                  idn_buf_freelist idn_buf_credit idn_sched_cam idn_buf_bank idn_secded \
-                 idn_secded_wide idn_fe_tagtab idn_phy_tx
+                 idn_secded_wide idn_fe_tagtab idn_phy_tx idn_sched_dieq
 
 # Design files of each block (its .sby file names the same ones), and a package of its
 # proof where it has one.
@@ -40,6 +40,8 @@ FORMAL_RTL_idn_buf_freelist := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_fifo_sync.s
                                rtl/bufmgr/idn_buf_freelist.sv
 FORMAL_RTL_idn_buf_credit   := $(FORMAL_RTL_idn_buf_freelist) rtl/bufmgr/idn_buf_credit.sv
 FORMAL_RTL_idn_sched_cam    := rtl/pkg/idn_cfg_pkg.sv rtl/sched/idn_sched_cam.sv
+FORMAL_RTL_idn_sched_dieq   := rtl/pkg/idn_cfg_pkg.sv rtl/pkg/idn_enc_pkg.sv \
+                               rtl/sched/idn_sched_cam.sv rtl/sched/idn_sched_dieq.sv
 FORMAL_RTL_idn_buf_bank     := rtl/pkg/idn_cfg_pkg.sv rtl/common/idn_rr_arb.sv \
                                rtl/common/idn_ram_1p.sv rtl/common/idn_secded_pkg.sv \
                                rtl/common/idn_secded_enc.sv rtl/common/idn_secded_dec.sv \

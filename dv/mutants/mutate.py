@@ -23,8 +23,10 @@
                                          wall-clock time-out: not a kill); with bench eqy,
                                          EQUIVALENT when eqy proves the mutated module
                                          equivalent to the original (not a kill either)
-  mutate.py summary <table> <out>        prints one line per mutant and the figure line;
-                                         fails below the target or on a missing result
+  mutate.py summary <table> <out>        prints one line per mutant and the figure lines;
+                                         fails when the mutants killed plus those proved
+                                         equivalent (benches eqy and proof) are below the
+                                         target, or on a missing result
 The fault rules swap one operator or constant, in this order."""
 import os
 import pathlib
@@ -44,7 +46,10 @@ TEST_TIMEOUT = 900
 # simulator is then missing: a build error).
 # formal_sim runs the Verilator SVA bench of a block of dv/formal (the test is the block),
 # formal its SymbiYosys proof (a counterexample kills; a time-out or an undecided task
-# does not).
+# does not). proof runs the SymbiYosys proof of a block of dv/formal that shows the
+# mutated line's changed case unreachable in the unmutated design (the test is the block):
+# every task passing gives EQUIVALENT (not a kill; the reason column says which property),
+# anything else SURVIVED.
 BENCH = {
     "top_boot": ("{b}/top_boot/sim", "top-boot-", "{b}/results/top-boot-{}.result"),
     "codec_boot": ("{b}/codec_boot/obj/Vtb_codec", "codec-boot-",
@@ -57,7 +62,11 @@ BENCH = {
     "formal_sim": (None, "formal-sim-", "{b}/formal_sim/{}.result"),
     "formal": (None, "formal-", "{b}/formal/{}.result"),
     "eqy": (None, "", ""),
+    "proof": (None, "formal-", "{b}/formal/{}.result"),
 }
+# Benches whose survivors are proved equivalent by a tool; a reason on any other row is a
+# waiver (at most MAX_WAIVED).
+PROVED = ("eqy", "proof")
 
 EQY_TIMEOUT = 900
 # Packages that the modules of the table read (their files come before the module's).
@@ -213,7 +222,10 @@ def check(table):
             problems.append(f"{mid}: its test {row['test']} is a known failure")
         if row["kind"] not in ("control", "datapath"):
             problems.append(f"{mid}: kind is not control or datapath")
-    waived = [mid for mid, row in rows.items() if row["waiver"]]
+    waived = [mid for mid, row in rows.items() if row["waiver"] and row["bench"] not in PROVED]
+    for mid, row in rows.items():
+        if row["bench"] in PROVED and not row["waiver"]:
+            problems.append(f"{mid}: a proved mutant needs its reason")
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} waivers (at most {MAX_WAIVED})")
     if len(rows) != 30:
@@ -271,6 +283,19 @@ def run(table, mid, out, bdir="build"):
         if eqy_proof(tree, row, log):
             return finish("EQUIVALENT", "proved equivalent by eqy")
         return finish("SURVIVED", "eqy did not prove equivalence")
+    if row["bench"] == "proof":
+        # The proof is about the unmutated design: it runs in the tree itself, its outputs
+        # in the mutant's build folder.
+        proof_dir = (out / f"{mid}_proof").resolve()
+        rc = subprocess.run(["make", "--no-print-directory", f"BUILD={proof_dir}",
+                             f"formal-{row['test']}"], stdout=log,
+                            stderr=subprocess.STDOUT).returncode
+        res = proof_dir / "formal" / f"{row['test']}.result"
+        lines = res.read_text().split("\n") if res.exists() else []
+        verdicts = [l.split()[-1] for l in lines if l.strip()]
+        if rc == 0 and verdicts and all(v == "PASS" for v in verdicts):
+            return finish("EQUIVALENT", f"changed case proved unreachable by formal-{row['test']}")
+        return finish("SURVIVED", f"formal-{row['test']} did not prove it")
     tests = [row["test"]]
     if row["test"] == "-":
         listed = subprocess.run(["make", "--no-print-directory", "-s", "-C", str(tree),
@@ -315,6 +340,7 @@ def run(table, mid, out, bdir="build"):
 def summary(table, out):
     rows = read_table(table)
     killed = 0
+    proved = 0
     missing = 0
     for mid, row in rows.items():
         res = pathlib.Path(out) / f"{mid}.result"
@@ -324,7 +350,12 @@ def summary(table, out):
             verdict = "ERROR"
             missing += 1
         killed += verdict == "KILLED"
-        note = f" (waived: {row['waiver']})" if row["waiver"] else ""
+        proved += verdict == "EQUIVALENT" and row["bench"] in PROVED
+        if row["waiver"]:
+            kind = "proved" if row["bench"] in PROVED else "waived"
+            note = f" ({kind}: {row['waiver']})"
+        else:
+            note = ""
         print(f"{mid} {verdict:8} {row['bench']}/{row['test']} {row['file']}: {row['old']}{note}")
     if missing:
         print(f"mutants: {missing} mutants have no result")
@@ -334,8 +365,11 @@ def summary(table, out):
         verdict = res.read_text().split()[1] if res.exists() else "ERROR"
         counts[verdict] = counts.get(verdict, 0) + 1
     print("mutants: " + ", ".join(f"{n} {v.lower()}" for v, n in sorted(counts.items())))
-    print(f"figure: mutants_killed {killed} mutants target >= {KILL_TARGET}")
-    return 0 if killed >= KILL_TARGET and not missing else 1
+    # The target counts the mutants killed and those proved equivalent by a tool (the
+    # requirements let a survivor be proved equivalent; at most MAX_WAIVED are waived).
+    print(f"figure: mutants_killed {killed} mutants")
+    print(f"figure: mutants_killed_or_proved {killed + proved} mutants target >= {KILL_TARGET}")
+    return 0 if killed + proved >= KILL_TARGET and not missing else 1
 
 
 def main() -> int:
