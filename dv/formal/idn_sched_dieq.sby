@@ -1,4 +1,4 @@
-# Proof of idn_sched_dieq through dv/formal/idn_sched_dieq_props.sv (see doc/formal.rst):
+# Proof of idn_sched_dieq through dv/formal/idn_sched_dieq_props.sv (argument in its header):
 # the ageing counts never saturate, so the count's saturating branch is unreachable.
 # Unbounded proof by k-induction (smtbmc yices, depth 3) in the boot configuration (eight
 # entries, 16 tags, 1,024 blocks). The cover task (smtbmc, bounded) shows that a pair is

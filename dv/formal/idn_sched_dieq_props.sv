@@ -11,8 +11,10 @@
 // queue's registers (entries and the registered proposal); they are proved with the
 // property, which makes it inductive.
 // The environment follows the unit's contract: a pick only of a valid proposal and never
-// with an abort, a slot released only while in use by no queued entry, no push of a queued tag; everything else (pushes, aborts,
-// dones, register values, which may change at any time) is free.
+// with an abort, a slot released only while in use by no queued entry, no push of a queued
+// tag; everything else (pushes, aborts, dones, register values, which may change at any
+// time) is free. The queue's count, distinct tags and distinct payload slots in use are
+// invariants proved with the others.
 // Under FORMAL the checks are immediate assertions for Yosys read_slang; otherwise the
 // same properties are concurrent SVA for Verilator.
 `include "idn_typedef.svh"
@@ -119,7 +121,20 @@ module idn_sched_dieq_props #(
       .pg_queued_o      (o_pg_queued)
   );
 
-  assign unused_outputs = ^{o_push_slot, o_prop_read, o_prop_two, o_prop_preempt, o_prop_cache, o_prop_cmd, o_prop_slot, o_abort_hit, o_abort_cmd, o_rd_one, o_pg_chain, o_pg_queued};
+  assign unused_outputs = ^{
+      o_push_slot,
+      o_prop_read,
+      o_prop_two,
+      o_prop_preempt,
+      o_prop_cache,
+      o_prop_cmd,
+      o_prop_slot,
+      o_abort_hit,
+      o_abort_cmd,
+      o_rd_one,
+      o_pg_chain,
+      o_pg_queued
+  };
 
   // ------------------------------------------------------------------------------------
   // The queue's entries as the properties read them.
