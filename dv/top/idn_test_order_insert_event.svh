@@ -16,6 +16,11 @@
 // every command in acceptance order: the scoreboard checks every read's data and status
 // and each command's array operations on its row, and the die model's log of array
 // operations on Y and Z must equal the model's acceptance order.
+// Round 0 measures the offsets with its doorbell after the cascade: CAL_W cycles after the
+// release, or later if the cascade has not come by then (a datacenter page takes longer to
+// fetch and encode than CAL_W). The sweep ends once HITS_DONE inserts have fallen in a
+// chain exit's cycle (each such round is checked like every other); every round after the
+// first adds one cycle of offset, so the rounds run do not repeat an alignment.
 class idn_test_order_insert_event extends idn_test_base;
   typedef struct {
     int unsigned die;
@@ -25,6 +30,8 @@ class idn_test_order_insert_event extends idn_test_base;
   localparam int unsigned SWEEP = 24;  // rounds after the first, one cycle of offset each
   localparam int unsigned ROUNDS = 1 + SWEEP;
   localparam int CAL_W = 1600;  // round 0: doorbell after the cascade
+  localparam int unsigned CAL_MAX = 40000;  // round 0: longest wait for the cascade
+  localparam int unsigned HITS_DONE = 3;  // inserts in an exit's cycle that end the sweep
   localparam int unsigned Z_TR = 5000;
   localparam int unsigned Y_ERASES = 6;
   localparam int unsigned Z_BURST = 7;
@@ -64,20 +71,25 @@ class idn_test_order_insert_event extends idn_test_base;
 
   // Round 0's offsets: the cascade is the first run of three chain events four cycles
   // apart after the release; the inserts are those after the doorbell.
-  local function void measure(longint unsigned t_rel, longint unsigned t_db, output int m_cas,
-                              ref int m_ins[$]);
+  // Core cycles from t_rel to the cascade (the first run of three chain events four cycles
+  // apart after t_rel), or -1.
+  local function int cascade_at(longint unsigned t_rel);
     longint unsigned ev[$];
-    string ins_s;
-    m_ins.delete();
-    m_cas = -1;
     foreach (idn_dv_cfg_pkg::order_evt_at[i])
     if (idn_dv_cfg_pkg::order_evt_at[i] > t_rel) ev.push_back(idn_dv_cfg_pkg::order_evt_at[i]);
     for (int i = 0; i + 2 < ev.size(); i++) begin
-      if (ev[i+1] == ev[i] + 4 && ev[i+2] == ev[i] + 8) begin
-        m_cas = int'(ev[i] - t_rel);
-        break;
-      end
+      if (ev[i+1] == ev[i] + 4 && ev[i+2] == ev[i] + 8) return int'(ev[i] - t_rel);
     end
+    return -1;
+  endfunction
+
+  // Round 0's offsets: the cascade is the first run of three chain events four cycles
+  // apart after the release; the inserts are those after the doorbell.
+  local function void measure(longint unsigned t_rel, longint unsigned t_db, output int m_cas,
+                              ref int m_ins[$]);
+    string ins_s;
+    m_ins.delete();
+    m_cas = cascade_at(t_rel);
     foreach (idn_dv_cfg_pkg::order_ins_at[i])
     if (idn_dv_cfg_pkg::order_ins_at[i] > t_db)
       m_ins.push_back(int'(idn_dv_cfg_pkg::order_ins_at[i] - t_db));
@@ -164,6 +176,19 @@ class idn_test_order_insert_event extends idn_test_base;
       env.axi.r_hold = 0;
       t_rel = idn_dv_cfg_pkg::order_cycle;
       env.wait_cycles(w);
+      // Round 0: the doorbell only after the cascade.
+      if (r == 0) begin
+        int unsigned n;
+        n = 0;
+        while (cascade_at(
+            t_rel
+        ) < 0 && n < CAL_MAX) begin
+          env.wait_cycles(1);
+          n++;
+        end
+        if (n != 0) env.wait_cycles(CAL_W / 4);
+        w = int'(idn_dv_cfg_pkg::order_cycle - t_rel);
+      end
       t_db = idn_dv_cfg_pkg::order_cycle;
       env.fw.ring_doorbell(2);
     end else begin
@@ -226,7 +251,10 @@ class idn_test_order_insert_event extends idn_test_base;
     // The erases of Y run on one row, so the count of each command's array operations on
     // its row would count the others': the block-order log below checks them instead.
     env.sb.check_op_count = 0;
-    for (int unsigned r = 0; r < ROUNDS; r++) round(r);
+    for (int unsigned r = 0; r < ROUNDS; r++) begin
+      round(r);
+      if (idn_dv_cfg_pkg::order_ins_on_exit >= HITS_DONE) break;
+    end
     check_order();
     // The test is void unless its case happened.
     if (idn_dv_cfg_pkg::order_ins_on_exit == 0)
