@@ -16,8 +16,13 @@
 // one more than its re-issues. A round counts B's read as cut when REG_STAT_REISSUE
 // advanced or B completed CHAN_RESET. No sector of either read reaches host memory with
 // wrong data: each sector's host bytes are the reference model's data or, for a read that
-// did not succeed, still the fill pattern. Both dies then serve a read. Fails when no
-// round had B's read cut by the flush, or no round of some phase. With check_results
+// did not succeed, still the fill pattern; A's sectors before sector k, and sector k too
+// where A stopped past its codeword's closing lane word (after close, tail, stride end),
+// must hold their data (they were reported before the time-out, and a time-out stop ends
+// a closed sector with its decode job, contract "PEV_DOUT_END" and the discard rule). Both dies then serve a one-sector read. Fails
+// when no round had B's read cut by the flush, or no round of some phase. The rounds: every
+// phase at every t of t_list, both orders, in flush_results; t_min and t_max alone here
+// (flush_results checks each of this test's rounds too, with more checks). With check_results
 // (the test flush_results) each round also checks the flush results of the interface
 // contract ("Flush results"): neither read completes ST_PAIR_ERROR, ERR_CODEC_PAIR stays
 // clear (both are reserved for a pairing mismatch outside a flush), and B's read, cut by
@@ -103,8 +108,8 @@ class idn_test_flush_decode_phases extends idn_test_base;
   endfunction
 
   // Every sector of c in host memory: the expected data of the page, or untouched (only
-  // where want_data is clear).
-  function void check_sectors(idn_cmd c, string what, bit want_data);
+  // where want_data is clear and the sector is want_upto or later).
+  function void check_sectors(idn_cmd c, string what, bit want_data, int unsigned want_upto = 0);
     idn_cmd e;
     e = new();
     e.opcode = DESC_OP_READ;
@@ -132,10 +137,10 @@ class idn_test_flush_decode_phases extends idn_test_base;
         if (b != byte'(c.fill_value)) fill = 0;
       end
       checked_sectors++;
-      if (!same && (want_data || !fill)) begin
+      if (!same && (want_data || s < want_upto || !fill)) begin
         bad_sectors++;
         how = "neither its data nor the fill";
-        if (want_data) how = "not its data";
+        if (want_data || s < want_upto) how = "not its data";
         idn_dv_log::error($sformatf(
                           "flush_decode_phases: %s: %s: sector %0d in host memory is %s",
                           what,
@@ -151,6 +156,10 @@ class idn_test_flush_decode_phases extends idn_test_base;
     int unsigned rounds;
     int unsigned tl[$];
     t_list(tl);
+    // flush_results runs every round of this test with its flush-result checks on top, so
+    // this test runs t_min and t_max alone (every phase, both orders) and leaves the t
+    // values between them to flush_results.
+    if (!check_results && tl.size() > 2) tl = '{tl[0], tl[$]};
     rounds = 0;
     cut_b = 0;
     reissues_b = 0;
@@ -260,12 +269,19 @@ class idn_test_flush_decode_phases extends idn_test_base;
             end
             reissues_b += ri;
           end
-          if (a.done) check_sectors(a, what, 0);
+          // A's sectors before the stop's sector were reported before the time-out, and so
+          // was the stop's sector where the die stopped past its codeword's closing lane
+          // word (after close, tail, stride end): the adapter ends that sector at the stop
+          // with its decode job (interface contract, "PEV_DOUT_END" and the discard rule:
+          // only a flush ends such a sector with a discard). Their jobs complete normally
+          // in the flush, so their data reach host memory although A's read times out.
+          if (a.done) check_sectors(a, what, 0, (ph >= 2) ? k + 1 : k);
           if (b.done) check_sectors(b, what, b.cpl.status == ST_SUCCESS);
           if (check_results) check_flush_results(a, b, what);
-          // Both dies were reset by the channel reset and serve a read.
-          env.fw.post(env.new_read(DIE_A, blk, 0, full_mask(), t), 2);
-          env.fw.post(env.new_read(DIE_B, blk, 0, full_mask(), t), 3);
+          // Both dies were reset by the channel reset and serve a read (one sector each:
+          // the data of every sector was checked on B's read above).
+          env.fw.post(env.new_read(DIE_A, blk, 0, 1, t), 2);
+          env.fw.post(env.new_read(DIE_B, blk, 0, 1, t), 3);
           env.fw.wait_idle(200000, {what, ": reads after the flush"});
           idn_dv_log::info($sformatf(
                            "flush_decode_phases: %s: A %h, B %h, %0d re-issues, B read %0d times",
