@@ -1,28 +1,42 @@
 // idn_test_suspend_near_timeout: a read that suspends a long program, and a second read of
-// the same die that reaches the die context's preempt slot a few cycles before the
-// program's poll time-out while the suspend limits hold it off. tPROG is 30,000 cycles and
-// REG_TIMEOUT_PROG 3,000, so every program times out. With R/B wired the poll waits off
-// the bus and a suspend is taken as soon as a read arrives, unless a resume came less than
-// resume_min (2,000) cycles ago: so each round posts a first read that suspends the
-// program (it runs under it, then the program resumes). A first round without a second
-// read measures the delay from the expected time-out (the busy time left at the suspend,
-// counted from the resume) to the die's reset; later rounds post a second read X cycles
-// from the expected reset less the read's measured latency, X from x_lo to x_hi by x_step,
-// one per round, so some land inside the cover probe's window (32 cycles). Each round: the
-// program completes TIMEOUT, both reads SUCCESS with the reference model's data (a read
-// that meets the time-out stays in the preempt slot and runs after the die's reset as a
-// normal read), one reset of the die. Then, with tPROG a third of the time-out, the die
-// programs and reads back a page; the base checks that no tag or frame is left. The cover
-// point is counted by the probe bound into the die context (never sampled here); the test
-// fails when the probe counted no event over its rounds.
+// the same die that reaches the die context's preempt slot while the program's poll
+// time-out is being decided, with the suspend limits holding it off. tPROG is 30,000
+// cycles and REG_TIMEOUT_PROG 3,000, so every program times out. With R/B wired the poll
+// waits off the bus and a read that arrives suspends the program at once, unless a resume
+// came less than resume_min cycles ago: each round posts a first read that suspends the
+// program (it runs under it, then the program resumes), and SUSPEND_CTRL.resume_min is
+// 3,000 cycles, past the busy time left after the resume, so the second read waits in the
+// preempt slot until the time-out. On R/B the time-out is decided by one status read (70h)
+// when the count runs out: the cover probe's window (32 cycles before the time-out) is
+// that status read. Each round's program is posted on the same phase of the channel's
+// 256-cycle time-out prescaler (a multiple of 256 cycles after the first round's), so the
+// time-out falls on the same cycle of every round. A first round without a second read
+// measures the cycles from the first read's post to its suspend at the die (the latency
+// to the preempt slot: a read that waits at an idle die adds the read merge window) and
+// from the expected time-out (the busy time left at the suspend, counted from the resume)
+// to that status read at the die; later rounds post the second read so that it arrives X
+// cycles after the status read starts, X from x_lo to x_hi by x_step, one per round. Each
+// round: the program completes TIMEOUT, both reads SUCCESS with the reference model's
+// data (a read that meets the time-out stays in the preempt slot and runs after the die's
+// reset as a normal read), one suspend and one reset of the die, the reset within a tick
+// and a half of the first round's (the second read must not move the time-out). Then,
+// with tPROG a third of the time-out, the die programs and reads back a page; the base
+// checks that no tag or frame is left. The cover point is counted by the probe bound into
+// the die context (never sampled here); the test fails when the probe counted no event.
 class idn_test_suspend_near_timeout extends idn_test_base;
   int unsigned tmo = 3000;
   int unsigned n_round;  // rounds run: the program's page
-  int x_lo = -40;
-  int x_hi = 200;
+  int x_lo = -8;
+  int x_hi = 40;
   int unsigned x_step = 8;
+  int unsigned resume_min = 3000;  // SUSPEND_CTRL.resume_min of the rounds
+  localparam int unsigned TICK = 256;  // cycles of the time-out prescaler
+  longint unsigned phase_ref;  // cycle of the first round's program post
   int unsigned first_at = 1500;  // cycles from the program's start to the first read's post
   longint rst_delay;  // cycles from the expected time-out to the die's reset
+  longint stat_delay;  // cycles from the expected time-out to the status read before it
+  longint susp_lat;  // cycles from a read's post to its suspend at the die
+  bit phase_set;
 
   function new(idn_env env_i);
     super.new(env_i, "suspend_near_timeout");
@@ -36,6 +50,9 @@ class idn_test_suspend_near_timeout extends idn_test_base;
 
   virtual function void setup();
     super.setup();
+    // The sweep's range can be narrowed for a traced look at a few rounds.
+    void'($value$plusargs("SNT_X_LO=%d", x_lo));
+    void'($value$plusargs("SNT_X_HI=%d", x_hi));
     env.fw.suspend_en = 1;
     env.set_suspend_opcodes(8'h61, 8'hD2);
     env.set_die_times(300, 30000, 40000);
@@ -90,12 +107,25 @@ class idn_test_suspend_near_timeout extends idn_test_base;
     longint signed t_post;
     longint signed t_est;
     longint unsigned t_rst;
+    longint unsigned t_stat;
+    longint unsigned t_post1;
+    int unsigned polls;
+    int unsigned susp0;
+    longint signed tol;  // a tick and a half
+    tol = longint'(3 * TICK / 2);
     i = n_round++;
+    r2 = null;
     resets = env.dies[d].n_reset;
     env.preload_page(d, 57, 1 + i % 4, T_MIN);
     env.preload_page(d, 58, i % 4, T_MIN);
     p = env.new_program(d, 40 + i / 64, i % 64, T_MIN);
     p.expect_timeout_or_ok = 1;
+    // The program goes on the first round's phase of the time-out prescaler.
+    if (!phase_set) begin
+      phase_ref = env.cycle;
+      phase_set = 1;
+    end
+    while ((env.cycle - phase_ref) % TICK != 0) env.wait_cycles(1);
     env.fw.post(p, 1);
     // tPROG is ten times the time-out: the recovery chapter's outcome is TIMEOUT only.
     p.st_allowed.delete();
@@ -107,32 +137,58 @@ class idn_test_suspend_near_timeout extends idn_test_base;
     end
     start = env.cycle;
     while (env.cycle < start + first_at - lat) env.wait_cycles(1);
-    n0 = env.dies[d].n_suspend;
+    susp0 = env.dies[d].n_suspend;
+    n0 = susp0;
     r1 = env.new_read(d, 58, i % 4, full_mask(), T_MIN);
+    t_post1 = env.cycle;
     env.fw.post(r1, 2);
     wait_die(d, 0, n0, i);
     t_susp = env.cycle;
+    if (calib) susp_lat = longint'(t_susp) - longint'(t_post1);
     n0 = env.dies[d].n_resume;
     wait_die(d, 1, n0, i);
     t_res  = env.cycle;
+    polls  = env.dies[d].n_status_polls;
     // The busy time left when the suspend was taken runs from the resume; the die sees the
-    // reset rst_delay cycles after that (measured in the first round, without a second read).
+    // status read before the time-out stat_delay cycles after that and the reset rst_delay
+    // cycles after it (measured in the first round, without a second read).
     t_est  = longint'(t_res) + longint'(tmo) - (longint'(t_susp) - longint'(start));
-    t_post = t_est + rst_delay + longint'(x) - longint'(lat);
+    t_post = t_est + stat_delay + longint'(x) - susp_lat;
     t_rst  = 0;
-    while (!calib && longint'(env.cycle) < t_post) begin
-      if (t_rst == 0 && env.dies[d].n_reset != resets) t_rst = env.cycle;
+    t_stat = 0;
+    while (t_rst == 0 && env.cycle < t_res + 100000) begin
+      if (t_stat == 0 && env.dies[d].n_status_polls != polls) t_stat = env.cycle;
+      if (env.dies[d].n_reset != resets) t_rst = env.cycle;
+      if (!calib && r2 == null && longint'(env.cycle) >= t_post) begin
+        r2 = env.new_read(d, 57, 1 + i % 4, full_mask(), T_MIN);
+        env.fw.post(r2, 3);
+      end
       env.wait_cycles(1);
     end
-    if (!calib) begin
+    if (!calib && r2 == null) begin
+      // Not posted before the reset (a later round's timing): it runs after the reset.
       r2 = env.new_read(d, 57, 1 + i % 4, full_mask(), T_MIN);
       env.fw.post(r2, 3);
     end
-    while (t_rst == 0 && env.cycle < t_res + 100000) begin
-      if (env.dies[d].n_reset != resets) t_rst = env.cycle;
-      env.wait_cycles(1);
+    if (calib) begin
+      rst_delay  = longint'(t_rst) - t_est;
+      stat_delay = longint'(t_stat) - t_est;
     end
-    if (calib) rst_delay = longint'(t_rst) - t_est;
+    // The second read waits: one suspend in the round, and the time-out where it was.
+    if (env.dies[d].n_suspend != susp0 + 1)
+      idn_dv_log::error($sformatf(
+                        "suspend_near_timeout: round %0d: %0d suspends, expected one",
+                        i,
+                        env.dies[d].n_suspend - susp0
+                        ));
+    if (!calib && (longint'(t_rst) - t_est > rst_delay + tol ||
+                   longint'(t_rst) - t_est < rst_delay - tol))
+      idn_dv_log::error($sformatf(
+                        "suspend_near_timeout: round %0d: reset at %0d, first round %0d",
+                        i,
+                        longint'(t_rst) - t_est,
+                        rst_delay
+                        ));
     env.fw.wait_idle(300000, $sformatf("after round %0d (offset %0d)", i, x));
     if (!p.done || p.cpl.status != ST_TIMEOUT)
       idn_dv_log::error($sformatf(
@@ -156,11 +212,16 @@ class idn_test_suspend_near_timeout extends idn_test_base;
                         env.dies[d].n_reset - resets
                         ));
     idn_dv_log::info($sformatf(
-                     "suspend_near_timeout: round %0d offset %0d: reset at %0d, %s %0d, %s %0d",
+                     {
+                       "suspend_near_timeout: round %0d offset %0d: reset at %0d,",
+                       " %s %0d, %s %0d, %s %0d"
+                     },
                      i,
                      x,
                      longint'(t_rst) - t_est,
-                     "post at",
+                     "status read at",
+                     longint'(t_stat) - t_est,
+                     "second read posted at",
                      t_post - t_est,
                      "probe count",
                      idn_dv_cfg_pkg::cov_hits[idn_dv_cfg_pkg::COV_SUSP_TIMEOUT]
@@ -174,6 +235,8 @@ class idn_test_suspend_near_timeout extends idn_test_base;
     int unsigned hits;
     int unsigned susp0;
     d = (DIES_PER_CH + 1) % NUM_DIES;
+    // Suspend limits: four suspends (reset value), resume_min past the time-out.
+    env.apb.write(REG_SUSPEND_CTRL, (resume_min << 16) | 4);
     measure_latency(d, lat);
     hits0 = idn_dv_cfg_pkg::cov_hits[idn_dv_cfg_pkg::COV_SUSP_TIMEOUT];
     susp0 = env.dies[d].n_suspend;
@@ -181,6 +244,7 @@ class idn_test_suspend_near_timeout extends idn_test_base;
     for (int x = x_lo; x <= x_hi; x += int'(x_step)) round(d, x, lat, 0);
     hits = idn_dv_cfg_pkg::cov_hits[idn_dv_cfg_pkg::COV_SUSP_TIMEOUT] - hits0;
     // The die serves a program and a read of it once the programs no longer time out.
+    env.apb.write(REG_SUSPEND_CTRL, (32'd2000 << 16) | 4);
     env.set_die_times(300, tmo / 3, 40000);
     begin
       idn_cmd w;
@@ -191,9 +255,13 @@ class idn_test_suspend_near_timeout extends idn_test_base;
       env.fw.wait_idle(100000, "after the read past the rounds");
     end
     idn_dv_log::info($sformatf(
-                     "suspend_near_timeout: %0d rounds, latency %0d, %0d suspends, %0d %s",
+                     {
+                       "suspend_near_timeout: %0d rounds, latency %0d (%0d to a suspend),",
+                       " %0d suspends, %0d %s"
+                     },
                      n_round,
                      lat,
+                     susp_lat,
                      env.dies[d].n_suspend - susp0,
                      hits,
                      "suspend_near_timeout probe events"
