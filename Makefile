@@ -42,11 +42,12 @@ all: lint test elab
 # The CI command (.ci/run). The datacenter top-level model, the longest build, comes first,
 # then the boot one, so make -j starts them before the short targets. The coverage targets
 # merge the coverage data of the runs of make test (coverage builds): coverage-<config>
-# gates line and branch coverage of each configuration. Not in it while they miss their
-# targets (README, known issues): make coverage (a cover-point bin of the goals has no hit)
-# and make mutants (26 of 30 killed, target 28).
+# gates line and branch coverage of each configuration, coverage the cover-point goals over
+# both. make mutants builds its mutated copies from the boot benches of make test (through
+# the compiler cache) and runs each against its test; it fails below 28 of 30 killed or
+# proved equivalent.
 ci: $(BUILD)/top_datacenter/sim $(BUILD)/top_boot/sim lint test elab formal formal-sim \
-    coverage-boot coverage-datacenter
+    coverage-boot coverage-datacenter coverage mutants
 
 # --------------------------------------------------------------------------------------
 # lint
