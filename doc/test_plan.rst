@@ -383,217 +383,32 @@ resource check.
   tPROG 30,000 cycles against a program time-out of 3,000, so every program of die
   ``DIES_PER_CH + 1`` times out; host latency fixed. With R/B wired the poll waits off the
   bus and a read that arrives in the preempt slot suspends the program at once, unless a
-  resume came less than ``resume_min`` (2,000) cycles before. Each round posts a first read
-  that suspends the program (it runs under it and the program resumes); a first round
-  without a second read measures the delay from the program's expected time-out (the busy
-  time left at the suspend, counted from the resume) to the die's reset; in the next 31
-  rounds a second read is posted X cycles from the expected reset less the read's measured
-  latency, X from -40 to +200 in steps of 8 (the post from 397 to 157 cycles before the
-  expected time-out, so its arrival in the preempt slot, a part of the 375-cycle latency
-  after the post, sweeps the time-out), so some second reads should wait in the preempt
-  slot within the probe's window before the time-out. Each round: the program completes TIMEOUT, both reads SUCCESS with
-  the reference model's data (``doc/recovery.rst``: a read waiting at the time-out runs
-  after the reset as a normal read), one reset of the die. Then, with tPROG 1,000, a
-  program and a read of it on that die succeed; no tag or frame is left. The cover point
-  ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo`` in the die
-  context, not by the test; the test fails when the probe counted no event.
-  Run in boot on seeds 1 and 7 (not in datacenter): every round's commands completed as
-  expected (program TIMEOUT, reads SUCCESS, one reset; one suspend per round), the
-  reset reached the die 18 cycles after the expected time-out, and the probe counted no
-  event, so the test fails and is listed in ``dv/known_failures.txt``.
-
-``hol``
-  Die 0 gets ``min(2 * die_queue_depth, num_tags - 4)`` programs (tPROG 12,000); every
-  other die then gets reads one at a time (two rounds in boot, one in datacenter). Each
-  read must complete within twice the idle-block read latency plus 500 cycles (plus one
-  page data-in for dies on die 0's channel); some of die 0's programs must still be
-  pending at the end, or the test did not block anything.
-
-``fig_wrr``
-  Weights 4, 3, 2, 1 on rings of 256 entries; a quarter of the tags per ring (64
-  datacenter, 4 boot) of one-sector reads of erased pages (random die, block, page; they
-  complete ERASED) posted into every ring before the four doorbells, so that no post waits
-  for a tag (a firmware that posts one descriptor per freed tag in ring order sets the
-  shares itself, whatever the block's weights). The AXI model logs the ring of each
-  descriptor fetched (reads inside the ring areas, one entry per 64 bytes). Window: the
-  first (per ring / 4) whole turns of the weights (160 fetches datacenter, 10 boot), in
-  which every ring still has descriptors posted. Figure ``wrr_share_error_percent`` (``_boot``
-  in boot): the largest relative deviation of a ring's share of the window's fetches from
-  its weight's share, in percent, target at most 5.
-
-``regs``
-  Against ``idn_regs_map_pkg`` (the constant table generated from the SystemRDL
-  description): right after reset every readable register reads without PSLVERR and its
-  defined reset bits (``reset_mask``) hold the reset value; every register without a write
-  side effect gets alternating-bit and random patterns over its read-write bits (clamped
-  fields inside their range, once above it, read back as the maximum): read-write bits
-  read back, read-only bits with a defined value unchanged, write-1-to-clear bits not set
-  by a write; the reset value is written back; every word address outside the map answers
-  a read with PSLVERR, every fourth one a write; then one read through the block.
-
-AXI outstanding peaks
-  The AXI model records the most read and write bursts outstanding at once;
-  ``fig_program_2plane`` prints ``figure: axi_reads_outstanding_peak <n> target >= 32``
-  (host data of programs are AXI reads), with the target of the configuration
-  (``axi_max_reads``). The write peak is the figure of its own workload,
-  ``fig_axi_writes`` (see "Figures"); ``fig_read_2plane`` prints the model's write peak of
-  the read workload as ``read_2plane_writes_peak``, without a target (it shows that
-  workload's demand, about three writes in flight on average, not what the block can keep
-  outstanding).
-
-``meta``
-  Host metadata (``desc_t.meta_en``, layout of the DMA chapter, "Host metadata": the
-  sectors' data, then one 64-byte granule per sector in mask order, metadata bytes first).
-  Every command has an eight-segment scatter list whose segments each end on a 4 KiB
-  boundary. Per t (t_min, middle, t_max), on one die: (a) a program with random data and
-  metadata from the host, then a read of the page with metadata: data and metadata byte
-  exact, the metadata the host's; (b) a read of three sectors with metadata, with t/2 - 1
-  data errors and one metadata error per sector: the corrected metadata delivered; (c) the
-  page read without metadata (the CRC covers the host's metadata); (d) a page written
-  without metadata read with it: the front end's address record comes back. The model
-  encodes the host's metadata into the codeword and predicts the stored metadata of every
-  delivered sector; the scoreboard compares the metadata bytes of each delivered sector
-  (the padding after them is not compared) and every programmed page on the die.
-
-``rx_timing``
-  Full-page reads on every die with t errors per sector (t_min and t_max alternating) with
-  split groups (40 %), then pauses (4 %), then the pair mode, then all three. Fails when a
-  knob never took effect.
-
-``order_same_block``
-  Block order from acceptance. Per round, in one doorbell, on fresh blocks of dies spread
-  over the channels: a program then a read of the same page, a program then an erase of
-  the same block, a read of an erased page then a program of it; each page is read back in
-  a later doorbell. Round 2 slows the program's host data (AXI latency 200 to 400 cycles).
-  The model predicts in acceptance order, so the later command must see the earlier one's
-  effect (the read returns the programmed data; the page reads ERASED after the erase; the
-  read before the program completes ERASED). Fails also when the die's log of array
-  operations on a block differs from the model's acceptance order (``exp_block_ops``,
-  e.g. ``P0 R0 R0``) or a page was programmed without being erased. Does not cover
-  commands of one block posted on different rings (their order is the fetch's), two-plane
-  pairs, or order across a reset or a time-out.
-
-``order_chain_collide``
-  Block-order chains built while other chains change. Every die of a round gets two fresh
-  blocks and each block the chain program page 0, read page 0, program page 1, read page 1, read page
-  2 (erased), erase, read page 3 (every operation kind on a row of its own, so the
-  per-command count of array operations applies), posted step by step across all blocks
-  with one doorbell per step, so that commands are inserted behind the pending youngest
-  command of their block in cycles in which a command of another block leaves its chain
-  or a read of the same block is linked. Three rounds, with AXI latency 4 to 60, 104 to
-  260 and 204 to 460 cycles. Fails when a command is not completed (wait for idle), on any
-  scoreboard mismatch of data, status or array-operation count, when a block's log of
-  array operations differs from the model's acceptance order or a page was programmed
-  without being erased. Sized by configuration (the test's ``CH_DIES``): a round uses as
-  many dies of each channel as keep one step's pages on a channel within 16 sectors, at
-  least one: every die in boot (two per channel, 4-sector pages: 8 blocks a round, 168
-  commands in all), one die per channel in datacenter (16-sector pages: 16 blocks a round,
-  336 commands), at channel position ``r`` modulo the channel's dies in round ``r``, so the
-  three rounds use three positions. Each die of a round gets the same two chains in both
-  configurations; the datacenter workload per channel is bound by the data phases on the
-  channel's bus, which made the earlier form (every die, 1,344 commands of 16 KiB pages)
-  outlast the bench's 600,000-cycle watchdog. Boot is unchanged by the sizing. Run on this
-  tree (coverage builds): boot seeds 1, 7 and 13 pass (24 of 24 blocks in acceptance order,
-  153,372 to 154,834 cycles); datacenter seeds 1 and 7 pass (48 of 48 blocks in acceptance
-  order, 229,494 and 229,636 cycles, 340 and 345 s of CPU time each). Written for mutant
-  m23 (see Mutants), which it does not kill.
-
-``abort_before_fetch``
-  Aborts before fetch. A read, a program and an erase, each aborted (a) before the
-  doorbell, (b) after it with every read address refused (before the fetch), (c) with the
-  descriptor's read burst accepted and held (in flight), (d) right after it with a
-  300-cycle AXI latency: each must complete ``ST_ABORTED`` without abort_late, with no
-  array operation on its row or block since it was posted and, for a read, its host
-  buffer untouched. A tag aborted three times before its descriptor, then posted: one
-  ``ST_ABORTED``, two misses; an abort of a read queued behind a slow read is applied, not a
-  miss; ``REG_STAT_ABORT_MISS`` must be 0 after reset and count exactly the model's
-  misses. Afterwards every tag used runs a plain read (no pending abort left), the aborted
-  program's page reads ERASED and the aborted erase's block still holds its data. Does
-  not cover a pending abort across a block reset, a pending abort whose descriptor fails
-  validation, or an abort racing the descriptor's acceptance cycle.
-
-``cpl_wr_deadlock``
-  DMA write entries for completions. Four reads on one die and three erases on each of
-  three other dies are posted with every AXI write response held for 15,000 host cycles
-  (``idn_axi_slave::hold_b``); six rounds with tBERS 1,500 to 10,000 cycles, so the erases
-  finish before, while and after the reads' host writes hold the write entries. Every
-  command must complete once within 10,000 host cycles of the release, plus the erase
-  time that outlasts the hold and the array read and page data out (at ``dq_beats``
-  bytes per core cycle) of each read not done at the release: the held responses stop
-  the read die's data out, and in datacenter four 16 KiB pages take about 24,000 host
-  cycles to leave the die (the firmware's time-outs are far longer); the test also fails
-  when no write was issued during the hold. The workload is boot-sized and runs unchanged
-  in datacenter. Does not argue the
-  absence of a cycle of waits; it samples six timings per seed.
-
-``cpl_whole``
-  Whole completions. With ``cpl_whole_check`` the host memory checks, when a completion's
-  phase bit becomes visible (at the B response of the burst carrying dword 0), that bytes
-  4 to 15 of the entry were made visible by an earlier burst since the slot's previous
-  phase change, or are in the same beat as the phase (one beat per entry at 512 bits, two
-  at 64 bits). A 16-entry ring wraps at least five times under reads, programs and erases
-  on every die with B latency 1 to 300 cycles, B valid 50 % and read beats interleaved
-  across IDs (30 %). Fails also when fewer phase changes than completions were checked,
-  the ring did not wrap or no read burst was interleaved. Checks bytes 0 to 2 of dword 0
-  only through the scoreboard; does not check entries written by a narrow-strobe burst
-  that rewrites the phase byte alone.
-
-``xor_fields_refused``
-  XOR fields refused until the XOR commands are built: a program with ``XOR_ARG_ADD``
-  (dword 2 bit 27), a program with a reserved arg bit, a read and a raw read with
-  ``XOR_ARG_AUTO`` complete ``ST_XOR_ERROR`` with ``xor_info`` ``XE_BAD_FIELDS``; opcodes
-  5 (rebuild) and 6 (parity program) ``ST_BAD_OPCODE``. None may run an array operation
-  (``check_no_die_op``) or write a read's host buffer; the refused programs' pages then
-  read ERASED and the reads' pages read back their data. The model checks the XOR arg
-  after the other validation codes and ignores ``idx`` when the arg is zero; neither
-  order is exercised, nor erase or reset with XOR fields.
-
-Models that see replays and ordering (every test): ``idn_axi_slave`` makes a write burst's
-bytes visible at its B response (not at WLAST), and interleaves read beats across IDs with
-``r_interleave_pct`` (0 by default; ``+AXI_R_INTERLEAVE=<percent>`` for any test); the
-scoreboard checks that every completion's first write address comes after every B response
-of the writes to its command's host buffer (records kept by ``idn_host_mem``); the die model
-flags a program of a page that is not erased (``n_prog_not_erased``) and logs every array
-read, program and erase when it starts (``arr_log``). With ``check_op_count`` (set by the
-five tests above) the scoreboard counts each command's array operations on its row (its
-block for an erase) between posting and completion against the model: one read per
-attempt (the predicted retries), one program, one erase; the other tests leave it off,
-since their rows can see several commands at once.
-Recovery tests
---------------
-
-Each runs in both configurations (``TOP_TESTS_COMMON``), written from the interface
-contract (``doc/interfaces.rst``, "Per-die recovery", "Dies taken offline") and checked by
-the reference model (which predicts TIMEOUT for the stuck die's operation, the normal
-result for the other dies, and DIE_OFFLINE for every command to a die while the test has
-seen it offline). The die model's fault knobs: ``stuck_next`` (the next array operation
-never ends until FFh), ``reset_fails`` (FFh leaves the die busy while set), the data-out
-stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) and
-``n_bus`` (command, address, data-in cycles and read strobes to the die).
-
-``die_timeout_local``
-  One die of channel 0 stuck busy under a read (time-out 3,000 cycles), a program or an
-  erase (12,000), in turn for each die position, while every other die of the channel runs
-  a program (tPROG 7,000), an erase (tBERS 9,000) and a t_max read, so they are busy when
-  the stuck die's wait expires; then two dies of channel 0 at once (datacenter) and one die
-  on each of channels 0 and 1 at once. The stuck die's operation completes TIMEOUT and the
-  die gets FFh (its command log); the others complete SUCCESS with the model's data, never
-  CHAN_RESET, and get no FFh from the round's start on. Each stuck die then serves a read.
-
-``die_offline``
-  Die 1, then the last die: stuck busy under a read with ``reset_fails`` set. Checks:
-  REG_DIE_OFFLINE shows bit d alone (polled, bounded), ERR_DIE_OFFLINE in REG_ERR_CAUSE
-  with the error interrupt high; the stuck read completes TIMEOUT; a read and an erase
-  queued behind it, and a read, a program and an erase posted afterwards, complete
-  DIE_OFFLINE with no bus cycle to the die after it went offline and no host bytes written;
-  the channel's other dies run a program, a read and an erase each, complete SUCCESS and
-  get no FFh. Then ``reset_fails`` is cleared and bit d written to REG_DIE_ONLINE: the die
-  gets FFh, its REG_DIE_OFFLINE bit clears, a t_max read, a program and a read of the
-  programmed page succeed. The read queued behind the stuck read is page 3 of another
-  block, which the read merge window cannot join to it. A third round on die 1 posts the
-  stuck read's plane partner (the other plane's block, same page) in the same doorbell:
-  the die model must log one two-plane array read of both rows, and both reads complete
-  TIMEOUT with no host bytes written; the rest of the round is as above.
+  resume came less than ``resume_min`` cycles before; on R/B the time-out is decided by
+  one status read (70h) when the count runs out, and the read arriving during that status
+  read is the cover point's event (a read waiting to suspend and the time-out within 32
+  cycles). SUSPEND_CTRL.resume_min is 3,000 in the rounds (past the busy time left after
+  the resume; at its reset value, 2,000, the time-out, which ends on a tick of the
+  channel's 256-cycle prescaler and holds its count while the first read runs, came later
+  and the second read suspended the program again, which is why the earlier form of the
+  test never showed the event). Each round's program is posted on the same phase of that
+  prescaler as the first round's, and each round posts a first read that suspends the
+  program (it runs under it and the program resumes). The first round, without a second
+  read, measures the cycles from the first read's post to its suspend at the die (99 in
+  boot: the latency to the preempt slot; a read at an idle die, 374 cycles from post to
+  its array read, also waits the read merge window) and from the expected time-out (the
+  busy time left at the suspend, counted from the resume) to the status read before the
+  time-out at the die (316 in boot) and to the die's reset (354). In the next 7 rounds a
+  second read is posted so that it arrives X cycles after that status read starts, X from
+  -8 to +40 in steps of 8. Each round: the program completes TIMEOUT, both reads SUCCESS
+  with the reference model's data (``doc/recovery.rst``: a read waiting at the time-out
+  runs after the reset as a normal read), one suspend and one reset of the die, the reset
+  within a tick and a half of the first round's. Then, with tPROG 1,000 and resume_min
+  back at 2,000, a program and a read of it on that die succeed; no tag or frame is left.
+  The cover point ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo``
+  in the die context, not by the test; the test fails when the probe counted no event.
+  Boot, seed 1: 8 rounds, 95,920 cycles (32 rounds and 360,230 cycles before), 4 probe
+  events (X = 8, 16, 24 and 32), every reset 356 cycles after the expected time-out. Not
+  run in datacenter.
 
 ``flush_decode_phases``
   Die 0 stops driving part way through its full-page read's data-out (``timeout_misc``
@@ -601,7 +416,9 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   reset, while die 1 of the same channel reads a full page (posted before or after die 0's
   read). The stop lands in sector k of die 0's data-out: 2 bytes in (header), half the
   codeword (body), right after the lane word that closes the codeword, half way through the
-  stride tail, at the stride's end; at t_min, the middle t and t_max, both posting orders.
+  stride tail, at the stride's end; at t_min and t_max, both posting orders (the t values
+  between them run in ``flush_results``, which runs every round of this test with more
+  checks).
   Die 0's read must complete TIMEOUT with one array read of its page; every round must
   send FFh to die 1 (the flush landed). A read the flush cuts is issued again up to
   REG_RECOV_CTRL.reissue_max times (must read 2, its reset value), so die 1's read must
@@ -610,8 +427,14 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   its array reads of the page are at most one more than its re-issues. A round counts die
   1's read as cut when REG_STAT_REISSUE advanced or it completed CHAN_RESET. For die 0's
   read every sector's host bytes must be either the model's data or the untouched fill
-  pattern. Both dies then serve a read. Fails when no round cut die 1's read, or no round
-  of some phase. Not
+  pattern, and the sectors reported before the time-out must hold their data: every
+  sector before sector k, and sector k itself where die 0 stopped past the lane word that
+  closes its codeword (after close, tail, stride end), since a time-out stop ends such a
+  sector with its decode job and ``PEV_DOUT_END`` (interface contract, the discard rule:
+  only a flush ends it with a discard). That check kills mutant m08. Both dies then serve
+  a one-sector read. Fails when no round cut die 1's read, or no round of some phase. In
+  boot, seed 1: 20 rounds, 110,025 cycles (30 rounds and 216,888 cycles before; full-page
+  reads after the flush); ``flush_results`` 30 rounds, 164,904 cycles. Not
   controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
   0's sector; die 1's data phases interleave with it sector by sector).
 
@@ -797,9 +620,16 @@ the reference model.
   inserted behind Z's pending youngest command. When the data is let go the program links
   and every parked erase follows, one exit every four cycles. A probe bound into
   ``idn_fe_order`` (``idn_dv_order_probe``) records the cycles of inserts and chain events:
-  round 0 measures the cascade's and the inserts' offsets, and rounds 1 to 24 place the
-  burst's doorbell so that its first inserts fall on the cascade, one cycle later per
-  round. Fails when no insert fell in a chain exit's cycle, when a command is not
+  round 0 measures the cascade's and the inserts' offsets (its doorbell 1,600 cycles after
+  the release, or once the cascade has come where it comes later, as a datacenter page's
+  fetch and encoding may take longer), and rounds 1 to 24 place the burst's doorbell so
+  that its first inserts fall on the cascade, one cycle later per round; the sweep ends
+  once three inserts have fallen in a chain exit's cycle (every round run is checked in
+  full; the rounds left would only repeat the case at other alignments). In boot, seed 1:
+  round 0's doorbell stays at 1,600 cycles (the cascade at 1,184), inserts fell in an
+  exit's cycle in rounds 2, 3 and 5, so six rounds run (100,362 cycles, against 25 rounds
+  and 416,627 cycles before). Fails when no insert fell in a chain exit's cycle, when a
+  command is not
   completed, on any scoreboard mismatch of data or status, or when a block's log of array
   operations differs from the model's acceptance order (the per-command count of array
   operations is off: the erases of Y share a row).
@@ -919,6 +749,35 @@ loaded machine; CPU times are given where they were taken.
   not measured in datacenter.
 * Coverage instrumentation, the same four boot runs at the same time: 42 to 47 % more CPU
   time than a build without coverage (``TOP_COVERAGE=``); the boot merge took 65 s.
+* Test lengths. The four longest datacenter runs of the last CI run (20 to 40 minutes
+  each: ``order_insert_event``, ``flush_results``, ``suspend_near_timeout``,
+  ``flush_decode_phases``) were shortened where a round repeated a case, each still
+  checking what it checked; simulated core cycles, boot, seed 1, coverage build, before and
+  after (the datacenter runs scale with them; not all measured in datacenter):
+
+  * ``order_insert_event``: 416,627 to 100,362 cycles. The sweep ends once three inserts
+    have fallen in a chain exit's cycle (6 of 25 rounds in boot); every round run is
+    checked in full (data, status, block order of every command), and the rounds left only
+    repeat the same case at other alignments. It still kills m23.
+  * ``suspend_near_timeout``: 360,230 to 95,920 cycles. 8 rounds instead of 32: the second
+    read is timed from the latencies the first round measures (the suspend latency, the
+    status read before the time-out), so 7 rounds at 8-cycle steps cover the 32-cycle
+    window with margin (4 of them hit the cover point on seed 1, 2 on seed 7), where the
+    earlier form swept 240 cycles blind.
+  * ``flush_decode_phases``: 216,888 to 110,025 cycles. t_min and t_max only (20 rounds in
+    boot, 20 instead of 40 in datacenter; ``flush_results`` runs every t with the same
+    checks and more); the reads after each flush, which show that both dies serve a read
+    after the channel reset, read one sector instead of the whole page (the data of every
+    sector is checked on the reads the flush cut).
+  * ``flush_results``: about 216,800 to 164,904 cycles, the same one-sector reads after
+    each flush; all its rounds kept.
+
+  ``make ci`` was not run on this tree: its cost with ``coverage`` and ``mutants`` added is
+  not measured. ``make mutants`` adds 22 boot top-level mutant builds (each recompiles the
+  model files its line changes through the compiler cache; 230 to 280 s of wall time a
+  mutant at ``-j3`` on the loaded machine, build and test), the codec and XOR mutants, and
+  the proof; ``coverage`` adds one merge. The two-core run of the boot half was not
+  measured again.
 
 XOR unit bench
 --------------
@@ -1347,8 +1206,12 @@ probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
 ``random_full`` (with 15h twice), ``axi_error_in_retry`` 6 in ``slverr_after_retry``, 78h
 10 times in ``plane_status``; ``suspend_near_timeout`` 0 in ``suspend_timeout``,
 ``faults_suspend_timeout`` and ``random_full``: no run showed a read waiting to suspend
-within 32 cycles of its die's time-out, so that bin is a hole (the tests time the suspend
+within 32 cycles of its die's time-out, so that bin was a hole (the tests time the suspend
 against the time-out where it reaches the die, a fetch latency after the read arrives).
+Since the rework of ``suspend_near_timeout`` (above) the bin is hit in boot (seed 1: 4
+probe events; seed 7: 2), so its goal (1, ``dv/coverage/cover_goals.txt``, over both
+configurations) is met by the boot run alone; in datacenter the reworked test was not run
+on this tree. The goals themselves are unchanged.
 Coverage on this tree (coverage builds, section "Coverage and the CI command"): boot,
 ``make coverage-boot`` under ``taskset -c 0,1`` (every boot run of ``make test``: 18 codec,
 8 XOR unit and 138 top-level runs; ``cache_program`` and ``faults_rb_stuck_high`` failed
@@ -1552,8 +1415,13 @@ until 15 control and 15 datapath lines, each line classed by reading it (the cla
 Elaboration-time parameter checks are passed over. ``make mutants`` applies each fault to
 a copy of the tree, builds the smallest bench that has the line (a common cell's formal
 bench, the codec bench, the XOR unit bench or the top-level bench, all in boot) and runs
-the named test; a build error or a wall-clock time-out is not a kill. It is part of the
-CI command.
+the named test; a build error or a wall-clock time-out is not a kill. A survivor is
+either killed by a new test or proved equivalent by a tool (bench ``eqy``: eqy on the
+mutated module; bench ``proof``: a SymbiYosys proof of ``dv/formal`` that the case the
+line changes is unreachable in the unmutated design); at most two are waived, each with
+its reason. The figures are ``mutants_killed`` and ``mutants_killed_or_proved``, the
+second against the target of 28 (30 less the two waivers allowed). It is part of the CI
+command.
 
 Run on this tree (the tests above written for m12 and m23): first ``mutate.py check``
 (every old text once in its file, 0 problems), then ``make -k -j2 JOBS=2 TOP_COVERAGE=
@@ -1602,10 +1470,10 @@ m03 regs/idn_regs_irq.sv           control  killed, doorbell_err
 m04 frontend/idn_fe_ctrl.sv        control  killed, bad_desc
 m05 dma/idn_dma_wr.sv              datapath killed, smoke
 m06 common/idn_rr_arb.sv           control  killed, formal-sim
-m07 sched/idn_sched_dieq.sv        control  survived, suspend_aging   unreachable by reading;
-                                                                      no proof
-m08 phy/idn_phy_guard.sv           control  survived,                 no test yet
-                                            faults_die_stop_data_out
+m07 sched/idn_sched_dieq.sv        control  proved equivalent,        branch unreachable
+                                            formal idn_sched_dieq     (k-induction)
+m08 phy/idn_phy_guard.sv           control  killed,                   closed sector of a stop
+                                            flush_decode_phases       must reach the host
 m09 chanseq/idn_seq_die_slots.sv   control  killed, smoke
 m10 bufmgr/idn_buf_port.sv         control  killed, smoke
 m11 recovery/idn_recovery.sv       control  killed, abort
@@ -1635,35 +1503,54 @@ m29 dma/idn_dma_rd.sv              datapath killed, smoke
 m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
-The figure ``mutants_killed`` is 26 against its target of 28: ``make mutants`` fails. The
-waived survivors m13 and m16 keep their reasons in the table. The others:
+On this tree (coverage builds, the flags of CI, ``make -j3 mutant-m07 mutant-m08
+mutant-m23`` on a machine at load 30 to 36 on 8 cores, after the unmutated benches were
+built): m07 EQUIVALENT (its proof, 230 s), m08 KILLED by ``flush_decode_phases`` (279 s),
+m23 KILLED by ``order_insert_event`` with its shortened sweep (244 s). The other 27 were
+not run again on this tree: their lines and tests are unchanged by it, and their verdicts
+are those of the run above (25 killed, m13 and m16 waived). With them the figures are
+``mutants_killed`` 27 and ``mutants_killed_or_proved`` 28 (target 28); a whole ``make
+mutants`` run on this tree, which the summary needs (a mutant without a result fails it),
+was not made. The waived survivors m13 and m16 keep their reasons in the table. The
+others:
 
 * m07 (the saturation of a program's pass count in the die queue set to zero instead of
-  all ones): unreachable as far as reading the queue shows. The proposal is registered and
-  withdrawn for a cycle after any removal, so a pick uses pass counts unchanged since the
-  proposal was made; a single read is proposed past an entry only while ``passed <
-  read_pass_max`` and a pair only while ``passed + 1 < read_pass_max`` (8-bit values), so a
-  pick never brings a count past 255 and the saturating branch is not taken. A
-  SymbiYosys k-induction proof of that (the die queue alone, boot configuration, every
-  input free but a pick only with a proposal and a push only when ready) was tried: the
-  base case passes to depth 6, the induction step fails in unreachable states (an entry
-  count above the queue depth, reachable only through payload-slot releases that the
-  bench does not constrain). It needs the die scheduler's slot discipline as assumptions
-  or invariants; it is not part of the tree. Neither a proof nor a test reaching the
-  saturation was attempted on this tree.
+  all ones): proved equivalent. ``dv/formal/idn_sched_dieq.sby`` (bench ``proof`` of the
+  table, run by ``make mutants`` on the unmutated tree and by ``make formal``) proves by
+  k-induction (smtbmc yices, depth 3, boot configuration: eight entries, 16 tags) that no
+  pick adds passes past 255 to a queued program or erase, so the saturating branch, the
+  only line the mutant changes, is never taken. The property is made inductive by helper
+  invariants proved with it: the entry count is within the depth, queued tags and payload
+  slots are distinct and the slots in use; a program or erase with a count above zero has
+  no older queued read (reads leave oldest first); a valid read proposal names the oldest
+  queued read at its one-hot position and every program or erase older than it has a count
+  below 255; a pair proposal's second read is the only other read before its position, and
+  every program or erase older than the first read has a count below 254. The environment
+  keeps the unit's contract (a pick only of a valid proposal, never with an abort; a slot
+  released only while in use by no queued entry; no push of a queued tag); pushes, aborts,
+  dones and the register fields (``read_pass_max_i`` included) are free. Proved in 63 s of
+  process time (cover task: a pair picked past a program and a count of two reached, 8 s).
+  The same properties run as concurrent SVA in ``tb_idn_sched_dieq`` (``make formal-sim``,
+  100,000 cycles of random legal stimulus, seed 1: 6,105 picks, 28 pairs picked past a
+  program or erase, 13,935 entry-cycles at the pass limit). That bench changes
+  ``read_pass_max_i`` only while the queue is empty: the unit's own assertion
+  ``assert_no_read_passes_an_aged_program_or_erase`` compares a pick with the register's
+  value at the pick, so lowering the register between a proposal and its pick fires it (an
+  assertion finding, not a saturation: the pass counts stay within 8 bits, as proved).
 * m08 (``stop_o = stop_q && flushing_o`` in the PHY guard): only the guard raises
   ``PEV_TIMEOUT``, and a channel flush starts only from it, so ``stop_q`` is high through
   every flush and the mutant differs only between the guard's expiry and the flush's start
   (a few cycles, longer while a ``PEV_DOUT_END`` holds the adapter's event register). In
   that window the real adapter is stopped (no strobe, no new op, receive side killed with
-  ``kill_close_i``, so a decode sector whose codeword the codec has closed ends with its
-  event and job); the mutant ends such a sector with a discard at the flush instead, and
-  its read is re-issued for that sector too. No test tells these apart yet: every result
-  the model predicts (data, status) is the same after the re-issue. A wait for data bytes
-  expires only after ``timeout_misc`` cycles without a received byte, so after that
-  expiry no sector can close in the window; only a transmit-credit expiry while strobed
-  bytes still arrive could show the mutant (a re-issue that reads a sector the real design
-  delivered), and no test makes that case.
+  ``kill_close_i``), so a decode sector whose codeword the codec has closed (the die
+  stopped in the sector's stride tail) ends at the stop with its decode job and
+  ``PEV_DOUT_END``; the mutant keeps the receive side alive until the flush, which ends
+  that sector with a discard. The stopped read ends TIMEOUT either way, so an earlier
+  reading took the difference as invisible; but the sector's job completes in the flush
+  and its data reach host memory in the real design only. ``flush_decode_phases`` now
+  requires them (phases after close and tail, boot, seed 1: the unmutated design passes,
+  the mutant fails 8 rounds with "sector k in host memory is not its data"), and m08's
+  test is ``flush_decode_phases``.
 * m23 is killed by ``order_insert_event`` (above). ``order_chain_collide``, written for it
   first, never produced its case: counted on seed 1 in boot, 168 inserts and 264 chain
   events in about 154,000 cycles, none in one cycle, since a burst's acceptances are at
