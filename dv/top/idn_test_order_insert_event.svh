@@ -18,9 +18,11 @@
 // operations on Y and Z must equal the model's acceptance order.
 // Round 0 measures the offsets with its doorbell after the cascade: CAL_W cycles after the
 // release, or later if the cascade has not come by then (a datacenter page takes longer to
-// fetch and encode than CAL_W). The sweep ends once HITS_DONE inserts have fallen in a
-// chain exit's cycle (each such round is checked like every other); every round after the
-// first adds one cycle of offset, so the rounds run do not repeat an alignment.
+// fetch and encode than CAL_W); a later round whose cascade moved by more than four times
+// the sweep's span sets the offsets of the rounds after it. The sweep ends once HITS_DONE
+// inserts have fallen in a chain exit's cycle (each such round is checked like every
+// other); every round after the first adds one cycle of offset, so the rounds run do not
+// repeat an alignment.
 class idn_test_order_insert_event extends idn_test_base;
   typedef struct {
     int unsigned die;
@@ -209,6 +211,17 @@ class idn_test_order_insert_event extends idn_test_base;
       if (c < 0)
         idn_dv_log::error($sformatf("order_insert_event: round %0d had no cascade of chain exits", r
                           ));
+      // A cascade far from round 0's (datacenter, seed 1: 1,264 cycles after the release in
+      // round 0, 640 to 644 in the next rounds) sets the offsets of the rounds after it; a
+      // run found past 2 * CAL_W is a later group of chain events, not the cascade.
+      if (c >= 0 && c < 2 * CAL_W && o.size() != 0 &&
+          (c > cas_off + 4 * int'(SWEEP) || c + 4 * int'(SWEEP) < cas_off)) begin
+        idn_dv_log::info(
+            $sformatf(
+            "order_insert_event: cascade moved from %0d to %0d cycles: offsets reset", cas_off, c));
+        cas_off = c;
+        ins_off = o;
+      end
     end
     idn_dv_log::info($sformatf(
                      {
