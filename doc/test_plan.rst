@@ -623,7 +623,14 @@ the reference model.
   round 0 measures the cascade's and the inserts' offsets (its doorbell 1,600 cycles after
   the release, or once the cascade has come where it comes later, as a datacenter page's
   fetch and encoding may take longer), and rounds 1 to 24 place the burst's doorbell so
-  that its first inserts fall on the cascade, one cycle later per round; the sweep ends
+  that its first inserts fall on the cascade, one cycle later per round; a round whose
+  cascade comes more than 96 cycles from the calibrated one (and within 3,200 cycles of
+  the release: a run found later is another group of chain events) sets the offsets of
+  the rounds after it. Datacenter, seed 1, the earlier form of the test (the offsets of
+  round 0 only): the burst's inserts came 4 cycles apart (43, 47, ... 67 cycles after the
+  doorbell), the cascade 1,264 cycles after the release in round 0 but 644 and 640 in
+  rounds 1 and 2, so every insert fell some 600 cycles after the cascade and none in an
+  exit's cycle; the reworked test was not run in datacenter on this tree. The sweep ends
   once three inserts have fallen in a chain exit's cycle (every round run is checked in
   full; the rounds left would only repeat the case at other alignments). In boot, seed 1:
   round 0's doorbell stays at 1,600 cycles (the cascade at 1,184), inserts fell in an
