@@ -434,7 +434,10 @@ resource check.
   only a flush ends it with a discard). That check kills mutant m08. Both dies then serve
   a one-sector read. Fails when no round cut die 1's read, or no round of some phase. In
   boot, seed 1: 20 rounds, 110,025 cycles (30 rounds and 216,888 cycles before; full-page
-  reads after the flush); ``flush_results`` 30 rounds, 164,904 cycles. Not
+  reads after the flush); ``flush_results`` 30 rounds, 164,904 cycles. Datacenter, seed 1,
+  coverage build: 20 rounds (10 with die 1's read cut, 10 re-issues, 640 sectors checked),
+  184,883 cycles, 433 s of wall time and 400 CPU-s at load 30 on 8 cores (40 rounds and
+  1,827 s of wall time in the last CI run). Not
   controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
   0's sector; die 1's data phases interleave with it sector by sector).
 
@@ -771,13 +774,16 @@ loaded machine; CPU times are given where they were taken.
     status read before the time-out), so 7 rounds at 8-cycle steps cover the 32-cycle
     window with margin (4 of them hit the cover point on seed 1, 2 on seed 7), where the
     earlier form swept 240 cycles blind.
-  * ``flush_decode_phases``: 216,888 to 110,025 cycles. t_min and t_max only (20 rounds in
-    boot, 20 instead of 40 in datacenter; ``flush_results`` runs every t with the same
+  * ``flush_decode_phases``: 216,888 to 110,025 cycles; datacenter 184,883 cycles, 433 s
+    of wall time (1,827 s in the last CI run). t_min and t_max only (20 rounds in boot, 20
+    instead of 40 in datacenter; ``flush_results`` runs every t with the same
     checks and more); the reads after each flush, which show that both dies serve a read
     after the channel reset, read one sector instead of the whole page (the data of every
     sector is checked on the reads the flush cut).
   * ``flush_results``: about 216,800 to 164,904 cycles, the same one-sector reads after
-    each flush; all its rounds kept.
+    each flush; all its rounds kept. Datacenter: 40 rounds (20 with die 1's read cut),
+    380,949 cycles, 873 s of wall time and 835 CPU-s at load 30 (about 1,700 s in the last
+    CI run); passes.
 
   ``make ci`` was not run on this tree: its cost with ``coverage`` and ``mutants`` added is
   not measured. ``make mutants`` adds 22 boot top-level mutant builds (each recompiles the
