@@ -8,8 +8,9 @@
 # mutant recompiles the model files its line changes. Verilator's DFG optimizer numbers
 # its temporaries across the whole model, so a line that changes its graph changes most
 # files (all of them recompile); builds made with -fno-dfg keep the change to the files of
-# the line. Prints
-# "figure: mutants_killed <n> mutants target >= 28" and fails below the target.
+# the line. A mutant of bench proof runs its dv/formal proof on the unmutated tree. Prints
+# "figure: mutants_killed <n> mutants" and "figure: mutants_killed_or_proved <n> mutants
+# target >= 28" (killed plus proved equivalent) and fails below the target.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_BUILD := $(BUILD)/mutants
