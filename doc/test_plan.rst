@@ -388,24 +388,32 @@ resource check.
   tPROG 30,000 cycles against a program time-out of 3,000, so every program of die
   ``DIES_PER_CH + 1`` times out; host latency fixed. With R/B wired the poll waits off the
   bus and a read that arrives in the preempt slot suspends the program at once, unless a
-  resume came less than ``resume_min`` (2,000) cycles before. Each round posts a first read
-  that suspends the program (it runs under it and the program resumes); a first round
-  without a second read measures the delay from the program's expected time-out (the busy
-  time left at the suspend, counted from the resume) to the die's reset; in the next 31
-  rounds a second read is posted X cycles from the expected reset less the read's measured
-  latency, X from -40 to +200 in steps of 8 (the post from 397 to 157 cycles before the
-  expected time-out, so its arrival in the preempt slot, a part of the 375-cycle latency
-  after the post, sweeps the time-out), so some second reads should wait in the preempt
-  slot within the probe's window before the time-out. Each round: the program completes TIMEOUT, both reads SUCCESS with
-  the reference model's data (``doc/recovery.rst``: a read waiting at the time-out runs
-  after the reset as a normal read), one reset of the die. Then, with tPROG 1,000, a
-  program and a read of it on that die succeed; no tag or frame is left. The cover point
-  ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo`` in the die
-  context, not by the test; the test fails when the probe counted no event.
-  Run in boot on seeds 1 and 7 (not in datacenter): every round's commands completed as
-  expected (program TIMEOUT, reads SUCCESS, one reset; one suspend per round), the
-  reset reached the die 18 cycles after the expected time-out, and the probe counted no
-  event, so the test fails and is listed in ``dv/known_failures.txt``.
+  resume came less than ``resume_min`` cycles before; on R/B the time-out is decided by
+  one status read (70h) when the count runs out, and the read arriving during that status
+  read is the cover point's event (a read waiting to suspend and the time-out within 32
+  cycles). SUSPEND_CTRL.resume_min is 3,000 in the rounds (past the busy time left after
+  the resume; at its reset value, 2,000, the time-out, which ends on a tick of the
+  channel's 256-cycle prescaler and holds its count while the first read runs, came later
+  and the second read suspended the program again, which is why the earlier form of the
+  test never showed the event). Each round's program is posted on the same phase of that
+  prescaler as the first round's, and each round posts a first read that suspends the
+  program (it runs under it and the program resumes). The first round, without a second
+  read, measures the cycles from the first read's post to its suspend at the die (99 in
+  boot: the latency to the preempt slot; a read at an idle die, 374 cycles from post to
+  its array read, also waits the read merge window) and from the expected time-out (the
+  busy time left at the suspend, counted from the resume) to the status read before the
+  time-out at the die (316 in boot) and to the die's reset (354). In the next 7 rounds a
+  second read is posted so that it arrives X cycles after that status read starts, X from
+  -8 to +40 in steps of 8. Each round: the program completes TIMEOUT, both reads SUCCESS
+  with the reference model's data (``doc/recovery.rst``: a read waiting at the time-out
+  runs after the reset as a normal read), one suspend and one reset of the die, the reset
+  within a tick and a half of the first round's. Then, with tPROG 1,000 and resume_min
+  back at 2,000, a program and a read of it on that die succeed; no tag or frame is left.
+  The cover point ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo``
+  in the die context, not by the test; the test fails when the probe counted no event.
+  Boot, seed 1: 8 rounds, 95,920 cycles (32 rounds and 360,230 cycles before), 4 probe
+  events (X = 8, 16, 24 and 32), every reset 356 cycles after the expected time-out. Not
+  run in datacenter.
 
 ``hol``
   Die 0 gets ``min(2 * die_queue_depth, num_tags - 4)`` programs (tPROG 12,000); every
@@ -704,7 +712,9 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   read). The stop lands in sector k of die 0's data-out: 2 bytes in (header), half the
   codeword (body), at the codeword's end (its pad not yet), right after the lane word that
   closes the codeword (the whole pitch), two bytes into the next sector
-  (``idn_dv_cfg_pkg::dout_stop_at``); at t_min, the middle t and t_max, both posting orders.
+  (``idn_dv_cfg_pkg::dout_stop_at``); at t_min and t_max, both posting orders (the t
+  values between them run in ``flush_results``, which runs every round of this test with
+  more checks).
   Die 0's read must complete TIMEOUT with one array read of its page; every round must
   send FFh to die 1 (the flush landed). A read the flush cuts is issued again up to
   REG_RECOV_CTRL.reissue_max times (must read 2, its reset value), so die 1's read must
@@ -713,8 +723,17 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   its array reads of the page are at most one more than its re-issues. A round counts die
   1's read as cut when REG_STAT_REISSUE advanced or it completed CHAN_RESET. For die 0's
   read every sector's host bytes must be either the model's data or the untouched fill
-  pattern. Both dies then serve a read. Fails when no round cut die 1's read, or no round
-  of some phase. Not
+  pattern, and the sectors reported before the time-out must hold their data: every
+  sector before sector k, and sector k itself where die 0 stopped past the lane word that
+  closes its codeword (after close, tail, stride end), since a time-out stop ends such a
+  sector with its decode job and ``PEV_DOUT_END`` (interface contract, the discard rule:
+  only a flush ends it with a discard). That check kills mutant m08. Both dies then serve
+  a one-sector read. Fails when no round cut die 1's read, or no round of some phase. In
+  boot, seed 1: 20 rounds, 110,025 cycles (30 rounds and 216,888 cycles before; full-page
+  reads after the flush); ``flush_results`` 30 rounds, 164,904 cycles. Datacenter, seed 1,
+  coverage build: 20 rounds (10 with die 1's read cut, 10 re-issues, 640 sectors checked),
+  184,883 cycles, 433 s of wall time and 400 CPU-s at load 30 on 8 cores (40 rounds and
+  1,827 s of wall time in the last CI run). Not
   controlled: which phase of die 1's own sector the flush meets (the stop is placed in die
   0's sector; die 1's data phases interleave with it sector by sector).
 
@@ -900,9 +919,23 @@ the reference model.
   inserted behind Z's pending youngest command. When the data is let go the program links
   and every parked erase follows, one exit every four cycles. A probe bound into
   ``idn_fe_order`` (``idn_dv_order_probe``) records the cycles of inserts and chain events:
-  round 0 measures the cascade's and the inserts' offsets, and rounds 1 to 24 place the
-  burst's doorbell so that its first inserts fall on the cascade, one cycle later per
-  round. Fails when no insert fell in a chain exit's cycle, when a command is not
+  round 0 measures the cascade's and the inserts' offsets (its doorbell 1,600 cycles after
+  the release, or once the cascade has come where it comes later, as a datacenter page's
+  fetch and encoding may take longer), and rounds 1 to 24 place the burst's doorbell so
+  that its first inserts fall on the cascade, one cycle later per round; a round whose
+  cascade comes more than 96 cycles from the calibrated one (and within 3,200 cycles of
+  the release: a run found later is another group of chain events) sets the offsets of
+  the rounds after it. Datacenter, seed 1, the earlier form of the test (the offsets of
+  round 0 only): the burst's inserts came 4 cycles apart (43, 47, ... 67 cycles after the
+  doorbell), the cascade 1,264 cycles after the release in round 0 but 644 and 640 in
+  rounds 1 and 2, so every insert fell some 600 cycles after the cascade and none in an
+  exit's cycle; the reworked test was not run in datacenter on this tree. The sweep ends
+  once three inserts have fallen in a chain exit's cycle (every round run is checked in
+  full; the rounds left would only repeat the case at other alignments). In boot, seed 1:
+  round 0's doorbell stays at 1,600 cycles (the cascade at 1,184), inserts fell in an
+  exit's cycle in rounds 2, 3 and 5, so six rounds run (100,362 cycles, against 25 rounds
+  and 416,627 cycles before). Fails when no insert fell in a chain exit's cycle, when a
+  command is not
   completed, on any scoreboard mismatch of data or status, or when a block's log of array
   operations differs from the model's acceptance order (the per-command count of array
   operations is off: the erases of Y share a row).
@@ -1022,6 +1055,38 @@ loaded machine; CPU times are given where they were taken.
   not measured in datacenter.
 * Coverage instrumentation, the same four boot runs at the same time: 42 to 47 % more CPU
   time than a build without coverage (``TOP_COVERAGE=``); the boot merge took 65 s.
+* Test lengths. The four longest datacenter runs of the last CI run (20 to 40 minutes
+  each: ``order_insert_event``, ``flush_results``, ``suspend_near_timeout``,
+  ``flush_decode_phases``) were shortened where a round repeated a case, each still
+  checking what it checked; simulated core cycles, boot, seed 1, coverage build, before and
+  after (the datacenter runs scale with them; not all measured in datacenter):
+
+  * ``order_insert_event``: 416,627 to 100,362 cycles. The sweep ends once three inserts
+    have fallen in a chain exit's cycle (6 of 25 rounds in boot); every round run is
+    checked in full (data, status, block order of every command), and the rounds left only
+    repeat the same case at other alignments. It still kills m23.
+  * ``suspend_near_timeout``: 360,230 to 95,920 cycles. 8 rounds instead of 32: the second
+    read is timed from the latencies the first round measures (the suspend latency, the
+    status read before the time-out), so 7 rounds at 8-cycle steps cover the 32-cycle
+    window with margin (4 of them hit the cover point on seed 1, 2 on seed 7), where the
+    earlier form swept 240 cycles blind.
+  * ``flush_decode_phases``: 216,888 to 110,025 cycles; datacenter 184,883 cycles, 433 s
+    of wall time (1,827 s in the last CI run). t_min and t_max only (20 rounds in boot, 20
+    instead of 40 in datacenter; ``flush_results`` runs every t with the same
+    checks and more); the reads after each flush, which show that both dies serve a read
+    after the channel reset, read one sector instead of the whole page (the data of every
+    sector is checked on the reads the flush cut).
+  * ``flush_results``: about 216,800 to 164,904 cycles, the same one-sector reads after
+    each flush; all its rounds kept. Datacenter: 40 rounds (20 with die 1's read cut),
+    380,949 cycles, 873 s of wall time and 835 CPU-s at load 30 (about 1,700 s in the last
+    CI run); passes.
+
+  ``make ci`` was not run on this tree: its cost with ``coverage`` and ``mutants`` added is
+  not measured. ``make mutants`` adds 22 boot top-level mutant builds (each recompiles the
+  model files its line changes through the compiler cache; 230 to 280 s of wall time a
+  mutant at ``-j3`` on the loaded machine, build and test), the codec and XOR mutants, and
+  the proof; ``coverage`` adds one merge. The two-core run of the boot half was not
+  measured again.
 
 XOR unit bench
 --------------
@@ -1456,8 +1521,12 @@ probe bins counted: ``t_change_solver_busy`` 3 and ``abort_in_data_out`` 27 in
 ``random_full`` (with 15h twice), ``axi_error_in_retry`` 6 in ``slverr_after_retry``, 78h
 10 times in ``plane_status``; ``suspend_near_timeout`` 0 in ``suspend_timeout``,
 ``faults_suspend_timeout`` and ``random_full``: no run showed a read waiting to suspend
-within 32 cycles of its die's time-out, so that bin is a hole (the tests time the suspend
+within 32 cycles of its die's time-out, so that bin was a hole (the tests time the suspend
 against the time-out where it reaches the die, a fetch latency after the read arrives).
+Since the rework of ``suspend_near_timeout`` (above) the bin is hit in boot (seed 1: 4
+probe events; seed 7: 2), so its goal (1, ``dv/coverage/cover_goals.txt``, over both
+configurations) is met by the boot run alone; in datacenter the reworked test was not run
+on this tree. The goals themselves are unchanged.
 Coverage on this tree (coverage builds, section "Coverage and the CI command"): boot,
 ``make coverage-boot`` under ``taskset -c 0,1`` (every boot run of ``make test``: 18 codec,
 8 XOR unit and 138 top-level runs; ``cache_program`` and ``faults_rb_stuck_high`` failed
@@ -1661,8 +1730,13 @@ until 15 control and 15 datapath lines, each line classed by reading it (the cla
 Elaboration-time parameter checks are passed over. ``make mutants`` applies each fault to
 a copy of the tree, builds the smallest bench that has the line (a common cell's formal
 bench, the codec bench, the XOR unit bench or the top-level bench, all in boot) and runs
-the named test; a build error or a wall-clock time-out is not a kill. It is part of the
-CI command.
+the named test; a build error or a wall-clock time-out is not a kill. A survivor is
+either killed by a new test or proved equivalent by a tool (bench ``eqy``: eqy on the
+mutated module; bench ``proof``: a SymbiYosys proof of ``dv/formal`` that the case the
+line changes is unreachable in the unmutated design); at most two are waived, each with
+its reason. The figures are ``mutants_killed`` and ``mutants_killed_or_proved``, the
+second against the target of 28 (30 less the two waivers allowed). It is part of the CI
+command.
 
 Run on this tree (the tests above written for m12 and m23): first ``mutate.py check``
 (every old text once in its file, 0 problems), then ``make -k -j2 JOBS=2 TOP_COVERAGE=
@@ -1711,10 +1785,10 @@ m03 regs/idn_regs_irq.sv           control  killed, doorbell_err
 m04 frontend/idn_fe_ctrl.sv        control  killed, bad_desc
 m05 dma/idn_dma_wr.sv              datapath killed, smoke
 m06 common/idn_rr_arb.sv           control  killed, formal-sim
-m07 sched/idn_sched_dieq.sv        control  survived, suspend_aging   unreachable by reading;
-                                                                      no proof
-m08 phy/idn_phy_guard.sv           control  survived,                 no test yet
-                                            faults_die_stop_data_out
+m07 sched/idn_sched_dieq.sv        control  proved equivalent,        branch unreachable
+                                            formal idn_sched_dieq     (k-induction)
+m08 phy/idn_phy_guard.sv           control  killed,                   closed sector of a stop
+                                            flush_decode_phases       must reach the host
 m09 chanseq/idn_seq_die_slots.sv   control  killed, smoke
 m10 bufmgr/idn_buf_port.sv         control  killed, smoke
 m11 recovery/idn_recovery.sv       control  killed, abort
@@ -1744,35 +1818,54 @@ m29 dma/idn_dma_rd.sv              datapath killed, smoke
 m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
-The figure ``mutants_killed`` is 26 against its target of 28: ``make mutants`` fails. The
-waived survivors m13 and m16 keep their reasons in the table. The others:
+On this tree (coverage builds, the flags of CI, ``make -j3 mutant-m07 mutant-m08
+mutant-m23`` on a machine at load 30 to 36 on 8 cores, after the unmutated benches were
+built): m07 EQUIVALENT (its proof, 230 s), m08 KILLED by ``flush_decode_phases`` (279 s),
+m23 KILLED by ``order_insert_event`` with its shortened sweep (244 s). The other 27 were
+not run again on this tree: their lines and tests are unchanged by it, and their verdicts
+are those of the run above (25 killed, m13 and m16 waived). With them the figures are
+``mutants_killed`` 27 and ``mutants_killed_or_proved`` 28 (target 28); a whole ``make
+mutants`` run on this tree, which the summary needs (a mutant without a result fails it),
+was not made. The waived survivors m13 and m16 keep their reasons in the table. The
+others:
 
 * m07 (the saturation of a program's pass count in the die queue set to zero instead of
-  all ones): unreachable as far as reading the queue shows. The proposal is registered and
-  withdrawn for a cycle after any removal, so a pick uses pass counts unchanged since the
-  proposal was made; a single read is proposed past an entry only while ``passed <
-  read_pass_max`` and a pair only while ``passed + 1 < read_pass_max`` (8-bit values), so a
-  pick never brings a count past 255 and the saturating branch is not taken. A
-  SymbiYosys k-induction proof of that (the die queue alone, boot configuration, every
-  input free but a pick only with a proposal and a push only when ready) was tried: the
-  base case passes to depth 6, the induction step fails in unreachable states (an entry
-  count above the queue depth, reachable only through payload-slot releases that the
-  bench does not constrain). It needs the die scheduler's slot discipline as assumptions
-  or invariants; it is not part of the tree. Neither a proof nor a test reaching the
-  saturation was attempted on this tree.
+  all ones): proved equivalent. ``dv/formal/idn_sched_dieq.sby`` (bench ``proof`` of the
+  table, run by ``make mutants`` on the unmutated tree and by ``make formal``) proves by
+  k-induction (smtbmc yices, depth 3, boot configuration: eight entries, 16 tags) that no
+  pick adds passes past 255 to a queued program or erase, so the saturating branch, the
+  only line the mutant changes, is never taken. The property is made inductive by helper
+  invariants proved with it: the entry count is within the depth, queued tags and payload
+  slots are distinct and the slots in use; a program or erase with a count above zero has
+  no older queued read (reads leave oldest first); a valid read proposal names the oldest
+  queued read at its one-hot position and every program or erase older than it has a count
+  below 255; a pair proposal's second read is the only other read before its position, and
+  every program or erase older than the first read has a count below 254. The environment
+  keeps the unit's contract (a pick only of a valid proposal, never with an abort; a slot
+  released only while in use by no queued entry; no push of a queued tag); pushes, aborts,
+  dones and the register fields (``read_pass_max_i`` included) are free. Proved in 63 s of
+  process time (cover task: a pair picked past a program and a count of two reached, 8 s).
+  The same properties run as concurrent SVA in ``tb_idn_sched_dieq`` (``make formal-sim``,
+  100,000 cycles of random legal stimulus, seed 1: 6,105 picks, 28 pairs picked past a
+  program or erase, 13,935 entry-cycles at the pass limit). That bench changes
+  ``read_pass_max_i`` only while the queue is empty: the unit's own assertion
+  ``assert_no_read_passes_an_aged_program_or_erase`` compares a pick with the register's
+  value at the pick, so lowering the register between a proposal and its pick fires it (an
+  assertion finding, not a saturation: the pass counts stay within 8 bits, as proved).
 * m08 (``stop_o = stop_q && flushing_o`` in the PHY guard): only the guard raises
   ``PEV_TIMEOUT``, and a channel flush starts only from it, so ``stop_q`` is high through
   every flush and the mutant differs only between the guard's expiry and the flush's start
   (a few cycles, longer while a ``PEV_DOUT_END`` holds the adapter's event register). In
   that window the real adapter is stopped (no strobe, no new op, receive side killed with
-  ``kill_close_i``, so a decode sector whose codeword the codec has closed ends with its
-  event and job); the mutant ends such a sector with a discard at the flush instead, and
-  its read is re-issued for that sector too. No test tells these apart yet: every result
-  the model predicts (data, status) is the same after the re-issue. A wait for data bytes
-  expires only after ``timeout_misc`` cycles without a received byte, so after that
-  expiry no sector can close in the window; only a transmit-credit expiry while strobed
-  bytes still arrive could show the mutant (a re-issue that reads a sector the real design
-  delivered), and no test makes that case.
+  ``kill_close_i``), so a decode sector whose codeword the codec has closed (the die
+  stopped in the sector's stride tail) ends at the stop with its decode job and
+  ``PEV_DOUT_END``; the mutant keeps the receive side alive until the flush, which ends
+  that sector with a discard. The stopped read ends TIMEOUT either way, so an earlier
+  reading took the difference as invisible; but the sector's job completes in the flush
+  and its data reach host memory in the real design only. ``flush_decode_phases`` now
+  requires them (phases after close and tail, boot, seed 1: the unmutated design passes,
+  the mutant fails 8 rounds with "sector k in host memory is not its data"), and m08's
+  test is ``flush_decode_phases``.
 * m23 is killed by ``order_insert_event`` (above). ``order_chain_collide``, written for it
   first, never produced its case: counted on seed 1 in boot, 168 inserts and 264 chain
   events in about 154,000 cycles, none in one cycle, since a burst's acceptances are at
