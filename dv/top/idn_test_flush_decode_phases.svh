@@ -18,7 +18,7 @@
 // advanced or B completed CHAN_RESET. No sector of either read reaches host memory with
 // wrong data: each sector's host bytes are the reference model's data or, for a read that
 // did not succeed, still the fill pattern; A's sectors before sector k, and sector k too
-// where A stopped past its codeword's closing lane word (codeword end, after close, next header),
+// where A stopped at or past its codeword's last byte (codeword end, after close, next header),
 // must hold their data (they were reported before the time-out, and a time-out stop ends
 // a closed sector with its decode job, contract "PEV_DOUT_END" and the discard rule). Both dies then serve a one-sector read. Fails
 // when no round had B's read cut by the flush, or no round of some phase. The rounds: every
@@ -253,8 +253,8 @@ class idn_test_flush_decode_phases extends idn_test_base;
             reissues_b += ri;
           end
           // A's sectors before the stop's sector were reported before the time-out, and so
-          // was the stop's sector where the die stopped past its codeword's closing lane
-          // word (codeword end, after close, next header): the adapter ends that sector at the stop
+          // was the stop's sector where the die stopped at or past its codeword's last byte
+          // (codeword end, after close, next header): the adapter ends that sector at the stop
           // with its decode job (interface contract, "PEV_DOUT_END" and the discard rule:
           // only a flush ends such a sector with a discard). Their jobs complete normally
           // in the flush, so their data reach host memory although A's read times out.
