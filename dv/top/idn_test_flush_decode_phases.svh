@@ -18,10 +18,10 @@
 // advanced or B completed CHAN_RESET. No sector of either read reaches host memory with
 // wrong data: each sector's host bytes are the reference model's data or, for a read that
 // did not succeed, still the fill pattern; A's sectors before sector k, and sector k too
-// where A stopped at or past its codeword's last byte (codeword end, after close, next header),
-// must hold their data (they were reported before the time-out, and a time-out stop ends
-// a closed sector with its decode job, contract "PEV_DOUT_END" and the discard rule). Both dies then serve a one-sector read. Fails
-// when no round had B's read cut by the flush, or no round of some phase. The rounds: every
+// where A stopped at or past its codeword's last byte (codeword end, after close, next
+// header), must hold their data (they were reported before the time-out, and a time-out
+// stop ends a closed sector with its decode job, contract "PEV_DOUT_END" and the discard
+// rule). Both dies then serve a one-sector read. Fails when no round had B's read cut by the flush, or no round of some phase. The rounds: every
 // phase at every t of t_list, both orders, in flush_results; t_min and t_max alone here
 // (flush_results checks each of this test's rounds too, with more checks). With check_results
 // (the test flush_results) each round also checks the flush results of the interface
