@@ -21,11 +21,11 @@
 // where A stopped at or past its codeword's last byte (codeword end, after close, next
 // header), must hold their data (they were reported before the time-out, and a time-out
 // stop ends a closed sector with its decode job, contract "PEV_DOUT_END" and the discard
-// rule). Both dies then serve a one-sector read. Fails when no round had B's read cut by the flush, or no round of some phase. The rounds: every
-// phase at every t of t_list, both orders, in flush_results; t_min and t_max alone here
-// (flush_results checks each of this test's rounds too, with more checks). With check_results
-// (the test flush_results) each round also checks the flush results of the interface
-// contract ("Flush results"): neither read completes ST_PAIR_ERROR, ERR_CODEC_PAIR stays
+// rule). Both dies then serve a one-sector read. Fails when no round had B's read cut by
+// the flush, or no round of some phase. The rounds: every phase at every t of t_list, both
+// orders, in flush_results; t_min and t_max alone here (flush_results checks each of this
+// test's rounds too, with more checks). With check_results (the test flush_results) each
+// round also checks the flush results of the interface contract ("Flush results"): neither read completes ST_PAIR_ERROR, ERR_CODEC_PAIR stays
 // clear (both are reserved for a pairing mismatch outside a flush), and B's read, cut by
 // the flush, completes ST_CHAN_RESET only after reissue_max re-issues (the sectors the
 // codec answered during the flush count as not delivered and are read again).
