@@ -94,6 +94,7 @@ rtl/frontend/idn_fe_cpl.sv
 rtl/frontend/idn_fe_ctrl.sv
 rtl/frontend/idn_fe_desc_err.sv
 rtl/frontend/idn_fe_drr.sv
+rtl/frontend/idn_fe_regul.sv
 rtl/frontend/idn_fe_fetch.sv
 rtl/recovery/idn_recovery.sv
 rtl/frontend/idn_fe_late.sv

@@ -57,25 +57,36 @@ Descriptor fetch (``idn_fe_fetch``)
 * Per ring: tail (taken from ``reg_cmd_i.ring_tail`` on ``doorbell``; the register file has
   range-checked it), fetch pointer, reported head. Ring size ``1 << ring_size_log2``,
   weight ``ring_weight`` (a weight of 0 counts as 1).
-* Two deficit round-robin turns by descriptors (``idn_fe_drr``, one for the fetch, one for
-  the hand-over to ``idn_fe_ctrl``): the ring that takes a turn adds its weight to its
-  allowance (capped at twice the weight) and is served while the allowance is positive and
-  it is ready; each issue takes its descriptor count off the allowance (a fetch job may
-  overdraw it by less than ``desc_prefetch``, repaid in later turns). The turn passes to
-  the next ready ring when the allowance is used or the ring is not ready. A ring that
-  leaves its turn with allowance left keeps it only while it still has descriptors on the
-  way (posted, in flight or buffered), so an idle ring saves no credit.
-* Descriptor buffer per ring: ``2 * desc_prefetch`` entries rounded up to a power of two
-  (8 datacenter, 4 boot; 32 and 16 in all), regions of one ``idn_ram_2p`` of 531 bits: the
+* The fetch keeps every ring's buffer topped up, whatever the weights; the rings' shares
+  are decided where descriptors are handed over to ``idn_fe_ctrl`` (see "Hand-over to
+  validation" below). A ring is ready to fetch when descriptors are posted, the block is
+  enabled and its buffer has room for the whole next job (its size: ``desc_prefetch``, or
+  what is posted up to the wrap, if less); the ready rings are served round robin
+  (``idn_rr_arb``, the grant held while the job waits for a free job id and the job
+  register). So each job is as large as the ring allows, several rings' jobs are in flight
+  at once, and a ring whose descriptors wait (a program waiting for room, a backlog) fills
+  only its own buffer.
+* Descriptor buffer per ring: ``4 * desc_prefetch`` entries rounded up to a power of two
+  (16 datacenter, 8 boot; 64 and 32 in all), regions of one ``idn_ram_2p`` of 531 bits: the
   descriptor and the SECDED check bits of its two words (see "Command-memory check
-  bits"). The ring and index of the descriptor in the read register are not stored: they
-  are the granted ring and its reported head, registered with the read. A ring is ready to fetch when descriptors are
-  posted and its buffer has room; a fetch job waits for a free job id and the job
-  register. A ring is ready for the hand-over when the descriptor at the head of its
-  buffer has arrived. With every ring busy the buffers stay full and each is refilled as
-  the control unit takes from it, so the fetched and the accepted shares both follow the
-  weights, and a ring whose descriptors wait (a program waiting for room, a backlog)
-  fills only its own buffer.
+  bits"), and beside each position, in flops, the number of sectors its descriptor's
+  mask selects (a read or program; 0 for any other opcode) for the regulators' charge.
+  The ring and index of the descriptor in the read register are not stored: they are the
+  granted ring and its reported head, registered with the read.
+* Prefetch depth. A fetch's round trip is the AXI latency (100 host cycles in the
+  figure workloads, 80 core cycles) plus about 25 core cycles of bridge, DMA and buffer
+  pipeline; the control unit takes at most one descriptor every four cycles, so about 26
+  descriptors are handed over during one round trip at its full rate. The DMA's
+  descriptor reorder buffer holds ``num_rings * desc_prefetch`` (16) descriptors in
+  flight, as many as ``FETCH_JOBS`` (4) full jobs; the four buffers hold 64. A ring's
+  buffer takes a new job whenever a job's worth of it is free, so with every ring busy it
+  still holds twelve (datacenter) descriptors when its refill is issued, 48 cycles of the
+  control unit's full rate for one ring alone and four times that with the four rings
+  sharing it. The commands of the figure workloads take far longer than that each (a
+  two-plane 16 KiB cache read delivers a command's data in hundreds of cycles), so in
+  steady state hand-over does not wait for a fetch; a single ring at the control unit's
+  full rate is bounded by the reorder buffer (16 descriptors per round trip, about one
+  every 6.5 cycles), not by the buffers here.
 * One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room in
   the ring's buffer)`` descriptors from the fetch pointer; it never crosses the ring wrap.
   The per-ring job size and address (``ring_base + 64 * pointer``) are registered one cycle
@@ -114,6 +125,54 @@ Descriptor fetch (``idn_fe_fetch``)
   that left its buffer or was dropped. It trails the fetch pointer, so firmware never overwrites a
   ring entry the block has not finished reading (the DMA reads host memory after the job
   is issued, with any latency).
+
+Hand-over to validation (``idn_fe_drr``, ``idn_fe_regul``)
+-----------------------------------------------------------
+
+The rings' shares are decided where the descriptor buffers' output hands a descriptor to
+``idn_fe_ctrl`` (one read of the buffer RAM into its read register, the output register,
+when that register is empty or being taken). A ring is ready for the hand-over when the
+descriptor at the head of its buffer has arrived (a dropped one is skipped) and its
+regulator passes it.
+
+* Deficit round-robin by descriptors (``idn_fe_drr``). A round gives every ring with
+  descriptors on the way (posted, in flight or buffered) its weight ``ring_weight`` (0
+  counts as 1) on top of what it has left, capped at twice the weight; the round ends when
+  no ready ring has allowance left (the next round starts in the following cycle, without
+  a hand-over in it). Within a round the turn visits the ready rings with allowance in
+  ring order; a turn hands over up to ``arb_burst`` (``REG_ARB_BURST``, 0 counts as 1)
+  consecutive descriptors of its ring and ends early when the ring's allowance is used or
+  the ring is not ready. Each descriptor takes one off its ring's allowance and a
+  descriptor is handed over only with allowance left, so a ring never overdraws: each
+  ring that stays ready hands over exactly its weight per round, in turns of up to its
+  burst. A ring that is not ready when the round ends keeps what it has left (up to the
+  cap) while it has descriptors on the way, and drops it otherwise, so an idle ring saves
+  no credit. Asserted: a hand-over only with the grant and allowance left, none in the
+  cycle a round starts, none while the ring is held.
+* Bandwidth regulators (``idn_fe_regul``, one token bucket per ring, doc/interfaces.rst,
+  "Host-side AXI ready timing, fail-stop, packed pages and ring regulators"). Ring ``r``
+  is regulated while ``ring_rate[r]`` is not zero; every ``RING_RATE_PERIOD`` (256) core
+  cycles its bucket gains ``ring_rate[r]`` bytes, up to ``ring_burst[r]``. A hand-over of
+  the ring is charged its command's data bytes: the sectors of the descriptor's mask (kept
+  beside its buffer position from the fetch response, a read or program; 0 for an erase,
+  a reset or any other opcode) shifted by ``log2(sector_bytes)`` (``sector_bytes`` is
+  checked at elaboration to be a power of two). A regulated ring whose bucket is not
+  positive is passed over (not ready for the round-robin), unless its ``ring_rate_wc`` bit
+  is set and no other ring is ready with a positive bucket or unregulated; a hand-over
+  under that work-conserving rule is not charged, so a bucket goes below zero by at most
+  one command's charge (the charge of a hand-over made with a positive bucket). The bucket
+  is kept as its distance below the depth (the deficit), clamped at zero (a full bucket)
+  at a refill; an unregulated ring's bucket is held full, so a ring starts regulated with
+  a full bucket. Timing: the hand-over is registered, the charge less the tick's refill
+  is registered per ring, the deficit takes it in the next cycle and the bucket's sign
+  (deficit below the depth) is registered once more: three cycles from a hand-over to its
+  charge in the pass decision. For those three cycles the regulated ring's turn is held
+  (``hold``: its grant low without ending its turn), so its next hand-over sees the
+  charge. The control unit takes a descriptor at most every four cycles, so the hold
+  costs no throughput. No divide or modulo: the charge is a shift, the period a free-running
+  8-bit counter. Asserted per ring: the deficit never wraps below zero (the bucket never
+  above its depth), the deficit at most the depth plus the largest charge, an
+  unregulated bucket full, no hand-over of a ring passed over or held.
 
 Validation and dispatch (``idn_fe_ctrl``)
 -----------------------------------------
@@ -864,14 +923,16 @@ completed without abort_late on the tree before). Not run: a top-level test of
 and ST_DIE_OFFLINE (no unit produces SEC_PAIR_ERR or NST_OFFLINE at this tree), and of an
 abort in the cycle of its tag's acceptance (the proof covers the tag table's side).
 
-A descriptor fetch without overdraw (an issue never larger than the ring's allowance left,
-a quantum scaled so the heaviest ring fills a job, the turn passed only when a job could
-issue and to a ring whose job fits, repayment of turns taken alone) was built and
-measured: ``wrr_share_error_percent`` 0.00 in both configurations (``make
-top-datacenter-fig_wrr``, ``make top-boot-fig_wrr``, seed 1), but
+Why the weights act at the hand-over and not at the fetch: a fetch that followed the
+weights exactly (an issue never larger than the ring's allowance left, a quantum scaled
+so the heaviest ring fills a job, the turn passed only when a job could issue) was built
+and measured: ``wrr_share_error_percent`` 0.00 in both configurations, but
 ``read_2plane_cache_bytes_per_cycle`` fell from 27.39 to 25.14 (``make
-top-datacenter-fig_read_2plane``, seed 1, on the same tree with and without it), so it
-was taken out again; the fetch above is the one that overdraws.
+top-datacenter-fig_read_2plane``, seed 1): holding a ring's fetch for its turn starves its
+buffer. A fetch by weights that lets a job overdraw the allowance keeps the buffers full
+but gives shares that follow the job size over a few turns (25.00 %). So the fetch only
+keeps the buffers topped up and the round-robin at the buffers' output, one descriptor
+at a time, sets the shares.
 
 Program parking by tag, the completion writer sized by ``axi_max_writes`` and the
 NST_BUF_ECC status were linted

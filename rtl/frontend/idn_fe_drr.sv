@@ -1,106 +1,139 @@
-// idn_fe_drr: deficit round-robin turn over the four submission rings, counted in
-// descriptors. The ring that takes the turn adds its weight (0 counts as 1) to its
-// allowance, capped at twice the weight; while the allowance is positive and the ring is
-// ready, grant_o is high and each issue takes its descriptor count off the allowance (an
-// issue may overdraw it by less than MAX_CNT, repaid in later turns). The turn passes to
-// the next ready ring when the allowance is used up or the ring is not ready. A ring that
-// leaves its turn with allowance left keeps it only while backlog_i says it still has
-// descriptors on the way; otherwise the rest is dropped, so an idle ring saves no credit.
-// With no ring ready the turn and the allowances hold.
-// Latency: grant_o is combinational from ready_i and the registered turn; the turn changes
-// in the cycle the last issue of the turn is made. Handshake: issue_i only with grant_o.
+// idn_fe_drr: deficit round-robin over the four submission rings at the hand-over of
+// descriptors to validation, counted in descriptors. A round gives every ring with
+// descriptors on the way (backlog_i) its weight (0 counts as 1) on top of what it has left,
+// capped at twice the weight; a round ends when no ready ring has allowance left. Within a
+// round the turn visits the ready rings with allowance in ring order; a turn hands over up
+// to burst_i consecutive descriptors of its ring (0 counts as 1) and ends early when the
+// allowance is used or the ring is not ready. Each descriptor takes one off the allowance,
+// so no ring ever overdraws it and each ring's share of a round is its weight. A ring
+// without backlog drops what it has left, so an idle ring saves no credit. hold_i keeps the
+// turn's grant low for a cycle without ending the turn (a regulator charge on its way).
+// Latency: grant_o is combinational from ready_i, hold_i and the registered turn and
+// allowances; a new round takes one cycle without a grant. Handshake: issue_i only with
+// grant_o.
 module idn_fe_drr #(
     parameter  int unsigned NR       = 4,
-    parameter  int unsigned MAX_CNT  = 4,
     localparam int unsigned RING_W   = (NR <= 2) ? 1 : $clog2(NR),
-    localparam int unsigned CNT_W    = $clog2(MAX_CNT + 1),
-    localparam int unsigned WEIGHT_W = 8
+    localparam int unsigned WEIGHT_W = 8,
+    localparam int unsigned BURST_W  = 4
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     // Rings
     input  logic [    NR-1:0]               ready_i,
+    input  logic [    NR-1:0]               hold_i,
     input  logic [    NR-1:0]               backlog_i,
     input  logic [    NR-1:0][WEIGHT_W-1:0] weight_i,
+    input  logic [    NR-1:0][ BURST_W-1:0] burst_i,
     // Turn
     output logic [RING_W-1:0]               turn_o,
     output logic                            grant_o,
-    input  logic                            issue_i,
-    input  logic [ CNT_W-1:0]               issue_cnt_i
+    input  logic                            issue_i
 );
 
-  // Allowance: from -(MAX_CNT - 1) to twice the largest weight, signed.
-  localparam int unsigned DEF_W = WEIGHT_W + 3;
+  // Allowance: from 0 to twice the largest weight, and the weight added before the cap.
+  localparam int unsigned ALW_W = WEIGHT_W + 2;
 
   if (NR != (1 << RING_W)) begin : gen_ring_check
     $error("idn_fe_drr: the turn wraps over a power-of-two number of rings");
   end
-  if (MAX_CNT < 1) begin : gen_cnt_check
-    $error("idn_fe_drr: MAX_CNT must be at least 1");
-  end
 
-  logic        [RING_W-1:0] turn_q;
-  logic        [RING_W-1:0] next_turn;
-  logic signed [ DEF_W-1:0] deficit_q [NR];
-  logic signed [ DEF_W-1:0] deficit_d [NR];
-  logic signed [ DEF_W-1:0] allowance;
-  logic                     turn_end;
-  logic                     any_ready;
+  logic [ RING_W-1:0]            turn_q;
+  logic [ RING_W-1:0]            next_turn;
+  logic [BURST_W-1:0]            count_q;
+  logic [BURST_W-1:0]            count_d;
+  logic [     NR-1:0][ALW_W-1:0] allow_q;
+  logic [     NR-1:0][ALW_W-1:0] allow_d;
+  logic [     NR-1:0]            cand;
+  logic [     NR-1:0]            cand_after;
+  logic                          new_round;
+  logic                          burst_end;
+  logic                          allow_end;
+  logic                          turn_move;
 
-  // A weight of 0 counts as 1.
-  function automatic logic signed [DEF_W-1:0] weight_of(input logic [WEIGHT_W-1:0] weight);
-    return (weight == '0) ? DEF_W'(1) : DEF_W'(weight);
+  // A weight or burst of 0 counts as 1.
+  function automatic logic [ALW_W-1:0] weight_of(input logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? ALW_W'(1) : ALW_W'(weight);
   endfunction
 
-  // The next ready ring after the current one (the current one last).
+  function automatic logic [BURST_W-1:0] burst_of(input logic [BURST_W-1:0] burst);
+    return (burst == '0) ? BURST_W'(1) : burst;
+  endfunction
+
+  // Candidates: ready rings with allowance. A round starts when there is none but a ring is
+  // ready; the turn then moves in the cycle after the weights are added.
+  always_comb begin : proc_cand
+    for (int unsigned r = 0; r < NR; r++) begin
+      cand[r] = ready_i[r] && (allow_q[r] != '0);
+    end
+  end
+
+  assign new_round = (cand == '0) && (ready_i != '0);
+  assign grant_o   = cand[turn_q] && !hold_i[turn_q];
+
+  // End of a turn: its burst or its allowance used by this issue, or its ring no longer a
+  // candidate (while another is). A turn that ends on its burst may come back to its ring
+  // when no other ring is a candidate.
+  assign burst_end = issue_i && (count_q + BURST_W'(1) >= burst_of(burst_i[turn_q]));
+  assign allow_end = issue_i && (allow_q[turn_q] == ALW_W'(1));
+
+  always_comb begin : proc_cand_after
+    cand_after = cand;
+    if (allow_end) begin
+      cand_after[turn_q] = 1'b0;
+    end
+  end
+
+  // The next candidate after the current ring (the current one last).
   always_comb begin : proc_next_turn
     next_turn = turn_q;
     for (int unsigned k = NR; k >= 1; k--) begin
-      if (ready_i[RING_W'(turn_q+RING_W'(k))]) begin
+      if (cand_after[RING_W'(turn_q+RING_W'(k))]) begin
         next_turn = RING_W'(turn_q + RING_W'(k));
       end
     end
   end
 
-  assign any_ready = (ready_i != '0);
-  assign allowance = deficit_q[turn_q];
-  assign grant_o = ready_i[turn_q] && (allowance > 0);
-  assign turn_end  = any_ready && (!ready_i[turn_q] || (allowance <= 0) ||
-                     (issue_i && (allowance <= $signed(
-      DEF_W'(issue_cnt_i)
-  ))));
+  assign turn_move = (burst_end || allow_end || !cand[turn_q]) && (cand_after != '0);
 
-  // Allowances: the issue comes off the ring in its turn; a ring that leaves its turn with
-  // nothing on the way drops what is left; the ring that takes the turn adds its weight.
-  always_comb begin : proc_deficit
+  always_comb begin : proc_count
+    count_d = count_q;
+    if (turn_move || burst_end) begin
+      count_d = '0;
+    end else if (issue_i) begin
+      count_d = count_q + BURST_W'(1);
+    end
+  end
+
+  // Allowances: an issue takes one off the turn's ring; a ring without backlog drops its
+  // rest; a new round adds each weight to the rings with backlog, capped at twice it.
+  always_comb begin : proc_allow
     for (int unsigned r = 0; r < NR; r++) begin
-      logic signed [DEF_W-1:0] cap;
-      cap          = weight_of(weight_i[r]) <<< 1;
-      deficit_d[r] = deficit_q[r];
+      logic [ALW_W-1:0] cap;
+      logic [ALW_W-1:0] sum;
+      cap        = weight_of(weight_i[r]) << 1;
+      sum        = allow_q[r] + weight_of(weight_i[r]);
+      allow_d[r] = allow_q[r];
       if (issue_i && (turn_q == RING_W'(r))) begin
-        deficit_d[r] = deficit_d[r] - $signed(DEF_W'(issue_cnt_i));
+        allow_d[r] = allow_q[r] - ALW_W'(1);
       end
-      if (turn_end && (turn_q == RING_W'(r)) && !backlog_i[r] && (deficit_d[r] > 0)) begin
-        deficit_d[r] = '0;
-      end
-      if (turn_end && (next_turn == RING_W'(r))) begin
-        deficit_d[r] = deficit_d[r] + weight_of(weight_i[r]);
-        if (deficit_d[r] > cap) begin
-          deficit_d[r] = cap;
-        end
+      if (!backlog_i[r]) begin
+        allow_d[r] = '0;
+      end else if (new_round) begin
+        allow_d[r] = (sum > cap) ? cap : sum;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q <= '0;
-      for (int unsigned r = 0; r < NR; r++) begin
-        deficit_q[r] <= '0;
-      end
+      turn_q  <= '0;
+      count_q <= '0;
+      allow_q <= '0;
     end else begin
-      deficit_q <= deficit_d;
-      if (turn_end) begin
+      allow_q <= allow_d;
+      count_q <= count_d;
+      if (turn_move) begin
         turn_q <= next_turn;
       end
     end
@@ -111,10 +144,14 @@ module idn_fe_drr #(
 `ifndef SYNTHESIS
   default disable iff (!rst_ni); assert_issue_with_grant :
   assert property (@(posedge clk_i) issue_i |-> grant_o);
-  assert_issue_count_nonzero :
-  assert property (@(posedge clk_i) issue_i |-> (issue_cnt_i != '0));
-  assert_overdraw_below_max_count :
-  assert property (@(posedge clk_i) allowance > -$signed(DEF_W'(MAX_CNT)));
+  assert_issue_never_overdraws :
+  assert property (@(posedge clk_i) issue_i |-> (allow_q[turn_q] != '0));
+  assert_issue_by_a_candidate :
+  assert property (@(posedge clk_i) issue_i |-> (cand[turn_q] && ready_i[turn_q]));
+  assert_no_grant_in_new_round :
+  assert property (@(posedge clk_i) new_round |-> !grant_o);
+  assert_no_grant_on_hold :
+  assert property (@(posedge clk_i) hold_i[turn_q] |-> !grant_o);
 `endif
 
 endmodule

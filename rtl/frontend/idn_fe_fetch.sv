@@ -1,18 +1,18 @@
 // idn_fe_fetch: descriptor fetch from the four submission rings into one descriptor buffer
-// per ring, and the weighted hand-over of buffered descriptors to the control unit, both
-// deficit round-robin by descriptors (idn_fe_drr, weight from regs_i, 0 counts as 1). A
-// ring requests a fetch while tail != head and its buffer has room, and the hand-over while
-// the head of its buffer is valid, so both shares follow the weights and a backlog fills
-// only its own buffer. A job reads up to desc_prefetch descriptors, never across the wrap,
-// into positions reserved at issue, so a ring's descriptors leave in ring order. The
-// reported head advances when a descriptor leaves (or is dropped). Up to FETCH_JOBS jobs
-// are in flight (job id in the slot field). A SLVERR/DECERR response drops its descriptor
-// (err_desc_o); a response with last before the job's count also drops the job's other
-// positions; drop_cnt_o counts the dropped. The buffers share one idn_ram_2p; each entry
-// has SECDED check bits on two words, the header (dwords 0 to 3, with the tag) and the
-// scatter list, decoded from the read register in the control unit's capture cycle: single
-// errors corrected (fix_cnt_o), double errors flagged per word (stage_*_err_o). The staged
-// ring and index come from flops.
+// per ring, and the hand-over of buffered descriptors to the control unit. The fetch keeps
+// every ring's buffer topped up, round robin over the rings with descriptors posted and
+// room for a whole job, whatever the weights. The hand-over is where the rings' shares are
+// decided: deficit round-robin by descriptors (idn_fe_drr; weights and arbitration bursts
+// from regs_i), gated by the per-ring bandwidth regulators (idn_fe_regul). A job reads up
+// to desc_prefetch descriptors, never across the wrap, into positions reserved at issue, so
+// a ring's descriptors leave in ring order. The reported head advances when a descriptor
+// leaves (or is dropped). Up to FETCH_JOBS jobs are in flight (job id in the slot field).
+// A SLVERR/DECERR response drops its descriptor (err_desc_o); a response with last before
+// the job's count also drops the job's other positions; drop_cnt_o counts the dropped. The
+// buffers share one idn_ram_2p; each entry has SECDED check bits on two words, the header
+// (dwords 0 to 3, with the tag) and the scatter list, decoded from the read register in the
+// control unit's capture cycle: single errors corrected (fix_cnt_o), double errors flagged
+// per word (stage_*_err_o). The staged ring and index come from flops.
 // Latency: issue one cycle after the grant; a buffered descriptor is offered two cycles
 // after its response. Throughput: one job every second cycle, one descriptor per cycle in
 // and out. Handshakes: valid/ready on the job and staging ports; responses always taken.
@@ -53,9 +53,9 @@ module idn_fe_fetch #(
 
   localparam int unsigned NR = CFG.num_rings;
   localparam int unsigned PF = CFG.desc_prefetch;
-  // Descriptors buffered per ring: two fetch jobs, so one can be in flight while the
-  // control unit takes from the other.
-  localparam int unsigned RD_W = idn_cfg_pkg::clog2_min1(PF) + 1;
+  // Descriptors buffered per ring: four fetch jobs, so that jobs are in flight while the
+  // control unit takes from the rest (doc/units/frontend.rst, "Descriptor fetch").
+  localparam int unsigned RD_W = idn_cfg_pkg::clog2_min1(PF) + 2;
   localparam int unsigned RD = 1 << RD_W;
   localparam int unsigned RING_W = 2;
   localparam int unsigned SP_W = RING_W + RD_W;
@@ -64,7 +64,6 @@ module idn_fe_fetch #(
   localparam int unsigned IDX_W = idn_cfg_pkg::RING_IDX_BITS;
   localparam int unsigned SIZE_W = IDX_W + 1;
   localparam int unsigned CNT_W = 3;
-  localparam int unsigned DRR_CNT_W = $clog2(PF + 1);
   localparam int unsigned DESC_SHIFT = $clog2(idn_cfg_pkg::DESC_BYTES);
   // SECDED words of a stored descriptor: the header (every field but the scatter list,
   // with the tag) and the scatter list.
@@ -72,6 +71,9 @@ module idn_fe_fetch #(
   localparam int unsigned HDR_W = $bits(idn_enc_pkg::desc_t) - SEG_W;
   localparam int unsigned HDR_CHK = idn_secded_pkg::check_bits(HDR_W);
   localparam int unsigned SEG_CHK = idn_secded_pkg::check_bits(SEG_W);
+  // Sectors of a descriptor's mask, kept per buffer position for the regulators' charge.
+  localparam int unsigned MASK_BITS = 16;
+  localparam int unsigned SECT_W = $clog2(MASK_BITS + 1);
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_fetch: invalid configuration");
@@ -88,8 +90,8 @@ module idn_fe_fetch #(
   if (NR != (1 << RING_W)) begin : gen_ring_check
     $error("idn_fe_fetch: the turn wraps over four rings");
   end
-  if (PF >= (1 << CNT_W) || RD < 2 * PF) begin : gen_prefetch_check
-    $error("idn_fe_fetch: a ring buffer holds two fetch jobs");
+  if (PF >= (1 << CNT_W) || RD < 4 * PF) begin : gen_prefetch_check
+    $error("idn_fe_fetch: a ring buffer holds four fetch jobs");
   end
   if (idn_cfg_pkg::slot_bits(CFG) < FETCH_JOB_BITS) begin : gen_job_check
     $error("idn_fe_fetch: dma_rd_req_t.slot too narrow for the fetch job id");
@@ -134,6 +136,7 @@ module idn_fe_fetch #(
 
   // Fetch turn and issue
   logic        [            NR-1:0]                                  fetch_ready;
+  logic        [            NR-1:0]                                  fetch_gnt;
   logic        [        RING_W-1:0]                                  fetch_ring;
   logic                                                              fetch_grant;
   logic                                                              can_issue;
@@ -142,14 +145,20 @@ module idn_fe_fetch #(
   logic                                                              req_valid_q;
   dma_rd_req_t                                                       req_q;
 
-  // Hand-over turn and buffer reads
+  // Hand-over turn, regulators and buffer reads
   logic        [            NR-1:0]                                  take_backlog;
+  logic        [            NR-1:0]                                  take_pass;
+  logic        [            NR-1:0]                                  take_hold;
+  logic        [            SD-1:0][                     SECT_W-1:0] sect_q;
+  logic        [            NR-1:0][                     SECT_W-1:0] head_sect;
   logic        [        RING_W-1:0]                                  take_ring;
   logic                                                              take_grant;
   logic                                                              rd_issue;
   logic                                                              stage_pop;
 
   // Responses
+  desc_t                                                             rsp_desc;
+  logic        [        SECT_W-1:0]                                  rsp_sect;
   logic        [FETCH_JOB_BITS-1:0]                                  rsp_job;
   logic                                                              rsp_err;
   logic                                                              rsp_take;
@@ -208,29 +217,29 @@ module idn_fe_fetch #(
 
   // ---------------------------------------------------------------------------------------
   // Fetch: a ring is ready while descriptors are posted, the block is enabled and its
-  // buffer has room; the ready does not drop while a job waits for the DMA, so the ring
-  // keeps its turn. A ring whose buffer is full keeps its allowance while it has work.
+  // buffer has room for the whole next job (its size: the prefetch depth, or what is posted
+  // up to the wrap), so every job is as large as the ring allows. The fetch ignores the
+  // weights: each ring with work keeps its buffer topped up, and the shares are decided at
+  // the hand-over. Round robin over the ready rings (idn_rr_arb); a grant waiting for a job
+  // id or the job register is held while its ring stays ready.
   // ---------------------------------------------------------------------------------------
   always_comb begin : proc_fetch_ready
     for (int unsigned r = 0; r < NR; r++) begin
       posted[r]      = regs_i.enable && (next_cnt_q[r] != '0);
-      fetch_ready[r] = posted[r] && (room[r] != '0);
+      fetch_ready[r] = posted[r] && (room[r] >= RES_W'(next_cnt_q[r]));
     end
   end
 
-  idn_fe_drr #(
-      .NR     (NR),
-      .MAX_CNT(PF)
-  ) u_fetch_drr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_i    (fetch_ready),
-      .backlog_i  (posted),
-      .weight_i   (regs_i.ring_weight),
-      .turn_o     (fetch_ring),
-      .grant_o    (fetch_grant),
-      .issue_i    (issue),
-      .issue_cnt_i(DRR_CNT_W'(issue_cnt))
+  idn_rr_arb #(
+      .N(NR)
+  ) u_fetch_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (fetch_ready),
+      .ack_i  (issue),
+      .gnt_o  (fetch_gnt),
+      .idx_o  (fetch_ring),
+      .valid_o(fetch_grant)
   );
 
   assign can_issue = job_free_any && !req_valid_q;
@@ -375,24 +384,47 @@ module idn_fe_fetch #(
       head_pos[r]     = {RING_W'(r), rp_q[r]};
       head_ok[r]      = filled_q[head_pos[r]] && !drop_q[head_pos[r]];
       head_drop[r]    = filled_q[head_pos[r]] && drop_q[head_pos[r]];
+      head_sect[r]    = sect_q[head_pos[r]];
       room[r]         = RES_W'(RD) - res_q[r];
       take_backlog[r] = posted[r] || ring_in_flight[r] || (res_q[r] != '0);
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Hand-over: the regulators pass over a ring whose bucket is spent; the deficit
+  // round-robin shares the hand-overs by the weights among the rings passed, a turn taking
+  // up to the ring's arbitration burst.
+  // ---------------------------------------------------------------------------------------
+  idn_fe_regul #(
+      .CFG   (CFG),
+      .SECT_W(SECT_W)
+  ) u_regul (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rate_i        (regs_i.ring_rate),
+      .wc_i          (regs_i.ring_rate_wc),
+      .depth_i       (regs_i.ring_burst),
+      .ready_i       (head_ok),
+      .take_i        (rd_issue),
+      .take_ring_i   (take_ring),
+      .take_sectors_i(head_sect[take_ring]),
+      .pass_o        (take_pass),
+      .hold_o        (take_hold)
+  );
+
   idn_fe_drr #(
-      .NR     (NR),
-      .MAX_CNT(1)
+      .NR(NR)
   ) u_take_drr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_i    (head_ok),
-      .backlog_i  (take_backlog),
-      .weight_i   (regs_i.ring_weight),
-      .turn_o     (take_ring),
-      .grant_o    (take_grant),
-      .issue_i    (rd_issue),
-      .issue_cnt_i(1'b1)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .ready_i  (take_pass),
+      .hold_i   (take_hold),
+      .backlog_i(take_backlog),
+      .weight_i (regs_i.ring_weight),
+      .burst_i  (regs_i.arb_burst),
+      .turn_o   (take_ring),
+      .grant_o  (take_grant),
+      .issue_i  (rd_issue)
   );
 
   assign stage_pop = out_valid_q && stage_ready_i;
@@ -458,8 +490,30 @@ module idn_fe_fetch #(
     end
   end
 
+  // Sectors charged by the regulators: the mask's for a read or program, none otherwise.
+  assign rsp_desc = desc_t'(rsp_i.data);
+
+  if ($bits(rsp_desc.sector_mask) != MASK_BITS) begin : gen_mask_check
+    $error("idn_fe_fetch: MASK_BITS differs from the descriptor's sector mask");
+  end
+
+  always_comb begin : proc_rsp_sect
+    rsp_sect = '0;
+    if ((rsp_desc.opcode == DESC_OP_READ) || (rsp_desc.opcode == DESC_OP_PROGRAM)) begin
+      rsp_sect = SECT_W'($countones(rsp_desc.sector_mask));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < SD; p++) begin
+      if (rsp_take && (job_pos_q[rsp_job] == SP_W'(p))) begin
+        sect_q[p] <= rsp_sect;
+      end
+    end
+  end
+
   // Check bits of the two words, written with the descriptor.
-  assign wr_word.desc = desc_t'(rsp_i.data);
+  assign wr_word.desc = rsp_desc;
 
   idn_secded_enc #(
       .DATA_BITS(HDR_W)
@@ -558,6 +612,14 @@ module idn_fe_fetch #(
   assert property (@(posedge clk_i) rsp_take |-> (job_pos_q[rsp_job][SP_W-1:RD_W] == rsp_ring));
   assert_read_of_valid_head :
   assert property (@(posedge clk_i) rd_issue |-> head_ok[take_ring]);
+  assert_handover_of_a_passed_ring :
+  assert property (@(posedge clk_i) rd_issue |-> take_pass[take_ring]);
+  assert_fetch_grant_one_hot :
+  assert property (@(posedge clk_i) fetch_grant |-> $onehot(fetch_gnt));
+  assert_fetch_grant_matches_ring :
+  assert property (@(posedge clk_i) fetch_grant |-> fetch_gnt[fetch_ring]);
+  assert_fetch_job_whole :
+  assert property (@(posedge clk_i) issue |-> (issue_cnt == next_cnt_q[fetch_ring]));
   assert_stage_valid_held :
   assert property (@(posedge clk_i) (stage_valid_o && !stage_ready_i) |=> stage_valid_o);
 `endif
