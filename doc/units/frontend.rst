@@ -16,7 +16,8 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_typedef.svh`` (the macro ``IDN_FE_TYPEDEF(CFG)`` that builds the internal structs
 ``fe_stage_t``, ``fe_evt_t``, ``fe_static_t``, ``fe_prog_t``; included by
 ``idn_frontend.sv``, which passes the types to its sub-units as type parameters),
-``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_fetch.sv``,
+``rtl/recovery/idn_recovery.sv``, ``idn_fe_drr.sv``, ``idn_fe_regul.sv``,
+``idn_fe_fetch.sv``,
 ``idn_fe_ctrl.sv``, ``idn_fe_desc_err.sv``, ``idn_fe_prog.sv``, ``idn_fe_tagtab.sv``,
 ``idn_fe_late.sv``, ``idn_fe_abort.sv`` (the abort register, ``idn_fe_late`` and
 ``idn_fe_abortq``), ``idn_fe_merge.sv`` (a round-robin merge of two job streams with its
@@ -35,8 +36,9 @@ Block diagram
 ::
 
    regs/doorbells --> idn_fe_fetch --DESC_RD--+                      +--> dma_rd_req (reg slice)
-                       (DRR, jobs, ring       +--> rd arbiter -------+
-                        buffers, DRR)  H2B ---+
+                       (RR fetch, jobs,       +--> rd arbiter -------+
+                        buffers, DRR,  H2B ---+
+                        regulators)
                            | staged descriptor
                            v
                       idn_fe_ctrl --static, busy set--> idn_fe_tagtab
@@ -73,20 +75,21 @@ Descriptor fetch (``idn_fe_fetch``)
   mask selects (a read or program; 0 for any other opcode) for the regulators' charge.
   The ring and index of the descriptor in the read register are not stored: they are the
   granted ring and its reported head, registered with the read.
-* Prefetch depth. A fetch's round trip is the AXI latency (100 host cycles in the
-  figure workloads, 80 core cycles) plus about 25 core cycles of bridge, DMA and buffer
-  pipeline; the control unit takes at most one descriptor every four cycles, so about 26
-  descriptors are handed over during one round trip at its full rate. The DMA's
-  descriptor reorder buffer holds ``num_rings * desc_prefetch`` (16) descriptors in
-  flight, as many as ``FETCH_JOBS`` (4) full jobs; the four buffers hold 64. A ring's
-  buffer takes a new job whenever a job's worth of it is free, so with every ring busy it
-  still holds twelve (datacenter) descriptors when its refill is issued, 48 cycles of the
-  control unit's full rate for one ring alone and four times that with the four rings
-  sharing it. The commands of the figure workloads take far longer than that each (a
-  two-plane 16 KiB cache read delivers a command's data in hundreds of cycles), so in
-  steady state hand-over does not wait for a fetch; a single ring at the control unit's
-  full rate is bounded by the reorder buffer (16 descriptors per round trip, about one
-  every 6.5 cycles), not by the buffers here.
+* Prefetch depth: the AXI latency times the command rate. A fetch's round trip is the
+  AXI latency (100 cycles in the acceptance workloads) plus the clock bridge, the DMA and
+  this unit's pipeline (a few tens of cycles, not measured separately); the control unit
+  takes at most one descriptor every four cycles, so 25 or more descriptors are handed
+  over during one round trip at its full rate. The DMA's descriptor reorder buffer holds
+  ``num_rings * desc_prefetch`` (16 datacenter) descriptors in flight, as many as
+  ``FETCH_JOBS`` (4) full jobs; the four buffers here hold 64. A ring's buffer takes a
+  new job whenever a job's worth of it is free, so a busy ring still holds twelve
+  descriptors (datacenter; six boot) when its refill is issued: 48 cycles of the control
+  unit's full rate for one ring alone, four times that for each of four rings sharing
+  it. The commands of the figure workloads each take far longer than that to be served
+  (a 16 KiB page read delivers its data in hundreds of cycles), so in steady state the
+  hand-over does not wait for a fetch. What bounds a ring alone at the control unit's
+  full rate is the reorder buffer (16 descriptors per round trip), and in boot the 64-bit
+  bus (a descriptor is eight beats), not the buffers here.
 * One ``DMA_DESC_RD`` job fetches ``min(desc_prefetch, posted, entries to the wrap, room in
   the ring's buffer)`` descriptors from the fetch pointer; it never crosses the ring wrap.
   The per-ring job size and address (``ring_base + 64 * pointer``) are registered one cycle
@@ -726,8 +729,8 @@ Command-memory check bits
   with the data in the low bits; the check bits of a word of ``n`` data bits are
   ``idn_secded_pkg::check_bits(n)`` (``idn_secded_enc``'s ``check_o``):
 
-  * Descriptor buffers: ``u_frontend.u_fetch.u_stage_ram.u_ram.gen_array.mem_q``, 32
-    entries (16 boot), entry ``ring * buffer entries + position``; word
+  * Descriptor buffers: ``u_frontend.u_fetch.u_stage_ram.u_ram.gen_array.mem_q``, 64
+    entries (32 boot), entry ``ring * buffer entries + position``; word
     ``{hdr_chk[8:0], seg_chk[9:0], desc_t}``, 531 bits in both configurations; the header
     word is ``desc_t`` bits [127:0], the scatter-list word bits [511:128].
   * Tag-table static fields: ``u_frontend.u_tagtab.u_static_ram.u_ram.gen_array.mem_q``,
