@@ -166,7 +166,9 @@ regulator passes it.
   one command's charge (the charge of a hand-over made with a positive bucket). The bucket
   is kept as its distance below the depth (the deficit), clamped at zero (a full bucket)
   at a refill; an unregulated ring's bucket is held full, so a ring starts regulated with
-  a full bucket. Timing: the hand-over is registered, the charge less the tick's refill
+  a full bucket. A depth of 0 keeps a regulated ring's bucket at zero: the ring is then
+  served only under the work-conserving rule (or not at all without it) until firmware
+  changes its rate or depth. Timing: the hand-over is registered, the charge less the tick's refill
   is registered per ring, the deficit takes it in the next cycle and the bucket's sign
   (deficit below the depth) is registered once more: three cycles from a hand-over to its
   charge in the pass decision. For those three cycles the regulated ring's turn is held
