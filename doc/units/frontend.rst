@@ -145,7 +145,8 @@ regulator passes it.
   a hand-over in it). Within a round the turn visits the ready rings with allowance in
   ring order; a turn hands over up to ``arb_burst`` (``REG_ARB_BURST``, 0 counts as 1)
   consecutive descriptors of its ring and ends early when the ring's allowance is used or
-  the ring is not ready. Each descriptor takes one off its ring's allowance and a
+  the ring is not ready; a turn that ends the round passes the turn to the next ring, so
+  the next round does not start with the ring just served. Each descriptor takes one off its ring's allowance and a
   descriptor is handed over only with allowance left, so a ring never overdraws: each
   ring that stays ready hands over exactly its weight per round, in turns of up to its
   burst. A ring that is not ready when the round ends keeps what it has left (up to the

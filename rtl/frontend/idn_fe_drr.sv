@@ -4,10 +4,12 @@
 // capped at twice the weight; a round ends when no ready ring has allowance left. Within a
 // round the turn visits the ready rings with allowance in ring order; a turn hands over up
 // to burst_i consecutive descriptors of its ring (0 counts as 1) and ends early when the
-// allowance is used or the ring is not ready. Each descriptor takes one off the allowance,
-// so no ring ever overdraws it and each ring's share of a round is its weight. A ring
-// without backlog drops what it has left, so an idle ring saves no credit. hold_i keeps the
-// turn's grant low for a cycle without ending the turn (a regulator charge on its way).
+// allowance is used or the ring is not ready; a turn that ends the round passes the turn on,
+// so no ring takes two turns in a row while another ring is a candidate. Each descriptor
+// takes one off the allowance, so no ring ever overdraws it and each ring's share of a
+// round is its weight. A ring without backlog drops what it has left, so an idle ring
+// saves no credit. hold_i keeps the turn's grant low for a cycle without ending the turn
+// (a regulator charge on its way).
 // Latency: grant_o is combinational from ready_i, hold_i and the registered turn and
 // allowances; a new round takes one cycle without a grant. Handshake: issue_i only with
 // grant_o.
@@ -49,7 +51,9 @@ module idn_fe_drr #(
   logic                          new_round;
   logic                          burst_end;
   logic                          allow_end;
+  logic                          turn_end;
   logic                          turn_move;
+  logic                          turn_skip;
 
   // A weight or burst of 0 counts as 1.
   function automatic logic [ALW_W-1:0] weight_of(input logic [WEIGHT_W-1:0] weight);
@@ -94,11 +98,15 @@ module idn_fe_drr #(
     end
   end
 
-  assign turn_move = (burst_end || allow_end || !cand[turn_q]) && (cand_after != '0);
+  // A turn that ends with no other candidate left (the round ends) passes the turn to the
+  // next ring, so the next round does not start with the ring just served.
+  assign turn_end  = burst_end || allow_end;
+  assign turn_move = (turn_end || !cand[turn_q]) && (cand_after != '0);
+  assign turn_skip = turn_end && (cand_after == '0);
 
   always_comb begin : proc_count
     count_d = count_q;
-    if (turn_move || burst_end) begin
+    if (turn_move || turn_end) begin
       count_d = '0;
     end else if (issue_i) begin
       count_d = count_q + BURST_W'(1);
@@ -135,6 +143,8 @@ module idn_fe_drr #(
       count_q <= count_d;
       if (turn_move) begin
         turn_q <= next_turn;
+      end else if (turn_skip) begin
+        turn_q <= turn_q + RING_W'(1);
       end
     end
   end
