@@ -1,22 +1,21 @@
 // idn_bch_encsyn: combined BCH encoder and syndrome lane. One sub-LFSR per distinct minimal
 // polynomial M1, M3, .., M(2 t_max - 1); each p-step update is made of flattened XOR
-// matrices (idn_bch_tables_pkg): the encode step as a short chain of blocks of stages (a
-// block's matrix gives its stages' next state and the p-bit cascade feedback word for the
-// next block), the residue step one block-diagonal matrix. Stages at or beyond the sector's
-// t are held at zero (t-select), so the cascade feedback is that of g_t(x) and the logic
-// depth does not depend on t.
+// matrices (idn_bch_tables_pkg): the encode step as blocks of stages (a block's matrix gives
+// its stages' next state and the p-bit cascade feedback word for the next block), pipelined
+// one block per cycle in the message phase; the residue step one block-diagonal matrix.
+// Stages at or beyond the sector's t are held at zero (t-select), so the cascade feedback is
+// that of g_t(x) and the logic depth does not depend on t.
 // Encode (in_*): message words in; the parity of x^P m(x) mod g_t(x) out in PAR_WORDS(t)
 // words, first parity bit in bit 7 of byte 0, final word zero past P(t). Syndromes
-// (rx_*): the receive streams of the lane's channels, one state bank per channel; a
-// round-robin select picks one bank's word per cycle into the replicated input register,
-// the residue step r(x) mod M_i(x) runs on that bank, and at a sector's last word the
-// basis transformers and squaring give syn_t (syn_bank_o names the bank). The encode and
-// the syndrome matrices are separate XOR arrays, so both work in the same cycle.
+// (rx_*): one state bank per channel; a round-robin select picks one bank's word per cycle
+// into the replicated input register, the residue step r(x) mod M_i(x) runs on that bank,
+// and at a sector's last word the basis transformers and squaring give syn_t (syn_bank_o
+// names the bank). Encode and syndrome matrices are separate, so both work in one cycle.
 // Latency: syndromes valid 3 cycles after the cycle that takes the last word; the first
-// parity word 2 cycles after the last message word, then one word per cycle, so the last
-// parity word is valid PAR_WORDS(t) + 1 cycles after it (t = 72 datacenter: 17).
+// parity word ENC_BLOCKS + 1 cycles after the last message word, then one word every 2
+// cycles (last: ENC_BLOCKS + 2 PAR_WORDS(t) - 1 cycles after it; datacenter t = 72: 35).
 // Throughput: one encode word and one receive word per cycle; an encode sector holds the
-// input for PAR_WORDS(t) cycles after its last word (parity phase).
+// input for ENC_BLOCKS + 2 PAR_WORDS(t) - 2 cycles after its last word (drain, parity).
 // Handshakes: valid/ready on start, in, par, rx (ready is the bank's grant) and syn; a
 // sector's start is accepted before its first word (two starts are queued).
 module idn_bch_encsyn #(
@@ -116,6 +115,9 @@ module idn_bch_encsyn #(
   if (T_MAX != TAB_TMAX) begin : gen_blk_check
     $error("idn_bch_encsyn: the encode blocks of the table set are built for its t_max only");
   end
+  if (ENC_BLOCKS < 2) begin : gen_blk_count_check
+    $error("idn_bch_encsyn: the encode pipeline needs at least two blocks");
+  end
 
   // Serial position (0 = first, highest degree) of lane-word bit b: byte b/8, bit 7 - b%8.
   function automatic int unsigned serial_pos(input int unsigned b);
@@ -156,10 +158,13 @@ module idn_bch_encsyn #(
   // ---------------------------------------------------------------------------------------
   typedef struct packed {logic [T_BITS-1:0] t;} sector_t;
 
+  // The parity phase alternates two steps per parity word: PH_PAR_A forms the word from
+  // the whole state and steps block 0 with it; PH_PAR_B steps blocks 1 .. ENC_BLOCKS - 1
+  // as one chain from block 0's feedback word.
   typedef enum logic [1:0] {
-    PH_MSG  = 2'd0,  // accepting words of the head sector
-    PH_PAR0 = 2'd1,  // first parity word from the state after the message
-    PH_PAR  = 2'd2   // further parity words, one matrix step each
+    PH_MSG   = 2'd0,  // accepting words of the head sector
+    PH_PAR_A = 2'd1,  // waiting for the block pipeline to drain, then parity word and block 0
+    PH_PAR_B = 2'd2   // blocks 1 .. ENC_BLOCKS - 1 driven by block 0's feedback word
   } phase_e;
 
   sector_t                 sec_in;
@@ -176,7 +181,9 @@ module idn_bch_encsyn #(
   logic    [   WCNT_W-1:0] sec_words;
   logic    [   LBIT_W-1:0] sec_last_bits;
   logic                    in_fire;
-  logic                    par_step;
+  logic                    drained;
+  logic                    par_a_step;
+  logic                    par_b_step;
   logic                    par_final;
 
   assign sec_in.t = start_t_i;
@@ -210,7 +217,9 @@ module idn_bch_encsyn #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // t-select: stage j runs only when j < t; the others are held at zero.
+  // t-select: stage j runs only when j < t; the others are held at zero. Every word in the
+  // block pipeline belongs to the head sector (the next sector's words enter only after the
+  // head's parity phase), so one mask serves every block.
   // ---------------------------------------------------------------------------------------
   logic [P_MAX-1:0] state_mask;
 
@@ -219,23 +228,26 @@ module idn_bch_encsyn #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // p-step matrices. The state input is zero on the first word of a sector; in the parity
-  // phase the lane input is the previous parity word (the cascade driven by its own output).
+  // p-step matrices and the block pipeline. In the message phase block i steps on word
+  // w one cycle after block i - 1 did, from the registered feedback word of block i - 1
+  // (one block matrix per cycle). A block's state is zero at the first word of a sector.
+  // In the parity phase the lane input of block 0 is the parity word of the registered
+  // state (the cascade driven by its own output), after the pipeline has drained.
   // ---------------------------------------------------------------------------------------
-  logic [P_MAX-1:0] state_q;
-  logic [P_MAX-1:0] vec_state;
-  logic [ LANE-1:0] vec_lane;
-  logic [P_MAX-1:0] step_enc;
-  logic [P_MAX-1:0] state_next;
-  logic [ LANE-1:0] par_q;
-  logic [ LANE-1:0] par_from_state;
-  logic [ LANE-1:0] par_word;
-  logic [ LANE-1:0] final_mask;
-
-  assign vec_state = first_q ? '0 : state_q;
-  // In the parity phase the step is driven by the parity word of the registered state, so
-  // the parity register depends on the state register only, never on in_data_i.
-  assign vec_lane  = (phase_q == PH_MSG) ? in_data_i : par_from_state;
+  logic [     P_MAX-1:0]           state_q;
+  logic [     P_MAX-1:0]           step_enc;
+  logic [ENC_BLOCKS-1:0]           blk_step;
+  logic [ENC_BLOCKS-1:0]           blk_first;
+  // Message word waiting for block i (i >= 1) and its first-word flag.
+  logic [ENC_BLOCKS-1:1]           msg_valid_q;
+  logic [ENC_BLOCKS-1:1]           msg_first_q;
+  // Feedback word of block i for block i + 1, registered; the last block's is not built.
+  logic [ENC_BLOCKS-2:0][LANE-1:0] fb_q;
+  logic [ENC_BLOCKS-2:0][LANE-1:0] fb_out;
+  logic [      LANE-1:0]           par_q;
+  logic [      LANE-1:0]           par_from_state;
+  logic [      LANE-1:0]           par_word;
+  logic [      LANE-1:0]           final_mask;
 
   typedef int unsigned off_tab_t[T_MAX];
 
@@ -324,40 +336,85 @@ module idn_bch_encsyn #(
   localparam state_rows_t SYN_STEP_ROWS = syn_step_rows();
   localparam par0_rows_t ENC_PAR0_ROWS = enc_par0_rows();
 
-  // Encode step: block i takes the feedback word of block i - 1 (the lane word for block 0)
-  // and the state of its stages; its rows give its stages' next state and its own feedback
-  // word. The chain is ENC_BLOCKS matrices deep instead of one matrix of all stages, which
-  // keeps each row's support to the stages of one block. One XOR tree per row.
+  // Block control: block 0 steps on a message word or in a PH_PAR_A step; block i >= 1 on
+  // the message word waiting for it, or in a PH_PAR_B step. The pipeline holds message
+  // words only; it is empty in both parity steps.
+  assign blk_step[0]  = in_fire || par_a_step;
+  assign blk_first[0] = first_q && (phase_q == PH_MSG);
+  for (genvar i = 1; i < ENC_BLOCKS; i++) begin : gen_blk_ctrl
+    assign blk_step[i]  = msg_valid_q[i] || par_b_step;
+    assign blk_first[i] = msg_valid_q[i] && msg_first_q[i];
+  end
+
+  assign drained = (msg_valid_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_q <= '0;
+      msg_first_q <= '0;
+    end else begin
+      msg_valid_q[1] <= in_fire;
+      msg_first_q[1] <= blk_first[0];
+      for (int unsigned i = 2; i < ENC_BLOCKS; i++) begin
+        msg_valid_q[i] <= msg_valid_q[i-1];
+        msg_first_q[i] <= blk_first[i-1];
+      end
+    end
+  end
+
+  // Block i's matrix over {its stages' state, feedback word in}: its stages' next state and
+  // its own feedback word. Feedback word in: block 0 the lane word (message) or the parity
+  // word of the state (PH_PAR_A); block 1 the registered word of block 0; a later block the
+  // registered word of the block before it (message) or that block's word of this cycle
+  // (PH_PAR_B, the chain of blocks 1 .. ENC_BLOCKS - 1). One XOR tree per row.
   for (genvar i = 0; i < ENC_BLOCKS; i++) begin : gen_enc_blk
     localparam int unsigned OFF = BLK_OFF[i];
     localparam int unsigned BITS = BLK_BITS[i];
     logic [ LANE-1:0] fb_in;
     logic [BLK_W-1:0] blk_vec;
+    logic [ BITS-1:0] st_q;
 
     if (i == 0) begin : gen_first
-      assign fb_in = vec_lane;
+      assign fb_in = (phase_q == PH_MSG) ? in_data_i : par_from_state;
+    end else if (i == 1) begin : gen_second
+      assign fb_in = fb_q[0];
     end else begin : gen_next
-      assign fb_in = gen_enc_blk[i-1].gen_fb_out.fb_out;
+      assign fb_in = par_b_step ? fb_out[i-1] : fb_q[i-1];
     end
 
-    assign blk_vec = {BLK_ST'(vec_state[OFF+:BITS]), fb_in};
+    assign blk_vec = {BLK_ST'(blk_first[i] ? '0 : st_q), fb_in};
 
-    // The last block's feedback word is not needed (its rows are in the table, unused).
     if (i + 1 < ENC_BLOCKS) begin : gen_fb_out
-      logic [LANE-1:0] fb_out;
       for (genvar r = 0; r < LANE; r++) begin : gen_fb
-        assign fb_out[r] = ^(blk_vec & ENC_BLK_ROWS[i*BLK_W+r]);
+        assign fb_out[i][r] = ^(blk_vec & ENC_BLK_ROWS[i*BLK_W+r]);
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (blk_step[i]) begin
+          fb_q[i] <= fb_out[i];
+        end
       end
     end
+
     for (genvar r = 0; r < BITS; r++) begin : gen_state
       assign step_enc[OFF+r] = ^(blk_vec & ENC_BLK_ROWS[i*BLK_W+LANE+r]);
     end
+
+    // State register of the block's stages, t-masked.
+    always_ff @(posedge clk_i) begin
+      if (blk_step[i]) begin
+        st_q <= state_mask[OFF+:BITS] & step_enc[OFF+:BITS];
+      end
+    end
+
+    assign state_q[OFF+:BITS] = st_q;
   end
 
   // Parity word k is the parity matrix of the registered state S_k: S_0 is the state after
-  // the message, and each parity step both outputs word k and moves the state to
-  // S_(k+1) = step(S_k, word k) (t-masked). Stages at or beyond t never feed stages below
-  // t in the cascade, so reading the masked state gives the words of the unmasked step.
+  // the message (all blocks drained), and each parity word both leaves as word k and drives
+  // the step S_(k+1) = step(S_k, word k) (t-masked) over PH_PAR_A and PH_PAR_B. Stages at
+  // or beyond t never feed stages below t in the cascade, so reading the masked state gives
+  // the words of the unmasked step output.
   always_comb begin
     for (int unsigned b = 0; b < LANE; b++) begin
       par_from_state[b] = ^(state_q & ENC_PAR0_ROWS[b]);
@@ -368,8 +425,7 @@ module idn_bch_encsyn #(
     assign final_mask[b] = !par_final || (sec_last_bits > LBIT_W'(serial_pos(b)));
   end
 
-  assign state_next = state_mask & step_enc;
-  assign par_word   = final_mask & par_from_state;
+  assign par_word = final_mask & par_from_state;
 
   // ---------------------------------------------------------------------------------------
   // Sector control
@@ -382,29 +438,34 @@ module idn_bch_encsyn #(
   logic syn_valid_q;
   logic syn_free;
 
-  assign par_free  = !par_valid_q || par_ready_i;
-  assign syn_free  = !syn_valid_q || syn_ready_i;
-  assign res_adv   = res_valid_q && syn_free;
-  assign par_step  = (phase_q != PH_MSG) && par_free;
-  assign par_final = (pcnt_q == sec_words - 1'b1);
+  assign par_free   = !par_valid_q || par_ready_i;
+  assign syn_free   = !syn_valid_q || syn_ready_i;
+  assign res_adv    = res_valid_q && syn_free;
+  assign par_a_step = (phase_q == PH_PAR_A) && drained && par_free;
+  assign par_b_step = (phase_q == PH_PAR_B);
+  assign par_final  = (pcnt_q == sec_words - 1'b1);
 
   assign in_ready_o = sec_valid && (phase_q == PH_MSG);
   assign in_fire    = in_valid_i && in_ready_o;
-  assign sec_pop    = par_step && par_final;
+  assign sec_pop    = par_a_step && par_final;
 
   always_comb begin
     phase_d = phase_q;
-    pcnt_d  = pcnt_q;
     if (in_fire && in_last_i) begin
-      phase_d = PH_PAR0;
-      pcnt_d  = '0;
-    end else if (par_step) begin
+      phase_d = PH_PAR_A;
+    end else if (par_a_step) begin
+      phase_d = par_final ? PH_MSG : PH_PAR_B;
+    end else if (par_b_step) begin
+      phase_d = PH_PAR_A;
+    end
+  end
+
+  always_comb begin
+    pcnt_d = pcnt_q;
+    if (in_fire && in_last_i) begin
+      pcnt_d = '0;
+    end else if (par_a_step) begin
       pcnt_d = pcnt_q + 1'b1;
-      if (par_final) begin
-        phase_d = PH_MSG;
-      end else begin
-        phase_d = PH_PAR;
-      end
     end
   end
 
@@ -412,7 +473,7 @@ module idn_bch_encsyn #(
     first_d = first_q;
     if (in_fire) begin
       first_d = 1'b0;
-    end else if (par_step && par_final) begin
+    end else if (sec_pop) begin
       first_d = 1'b1;
     end
   end
@@ -429,13 +490,6 @@ module idn_bch_encsyn #(
     end
   end
 
-  // State register: message words, and every parity step (PH_PAR0 and PH_PAR).
-  always_ff @(posedge clk_i) begin
-    if (in_fire || par_step) begin
-      state_q <= state_next;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
   // Parity output register
   // ---------------------------------------------------------------------------------------
@@ -443,7 +497,7 @@ module idn_bch_encsyn #(
     if (!rst_ni) begin
       par_valid_q <= 1'b0;
       par_last_q  <= 1'b0;
-    end else if (par_step) begin
+    end else if (par_a_step) begin
       par_valid_q <= 1'b1;
       par_last_q  <= par_final;
     end else if (par_ready_i) begin
@@ -452,7 +506,7 @@ module idn_bch_encsyn #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (par_step) begin
+    if (par_a_step) begin
       par_q <= par_word;
     end
   end
@@ -460,7 +514,6 @@ module idn_bch_encsyn #(
   assign par_valid_o = par_valid_q;
   assign par_data_o  = par_q;
   assign par_last_o  = par_last_q;
-
   // ---------------------------------------------------------------------------------------
   // Receive banks. The round-robin select loads the granted bank's word into the input
   // register (replicated, each copy feeding a slice of the matrix rows) and the select
@@ -730,6 +783,13 @@ module idn_bch_encsyn #(
   assert property (sec_valid |-> sec.t >= T_BITS'(CFG.t_min) && sec.t <= T_BITS'(T_MAX));
   assert_parity_count_in_range :
   assert property (phase_q != PH_MSG |-> pcnt_q < sec_words);
+  // Both parity steps need the block pipeline empty (every block holds S_k).
+  assert_parity_b_only_drained :
+  assert property (phase_q == PH_PAR_B |-> drained);
+  assert_block_pipeline_only_in_message :
+  assert property (phase_q == PH_PAR_B |=> phase_q == PH_PAR_A);
+  assert_message_block_only_with_a_sector :
+  assert property (!drained |-> sec_valid);
   assert_residue_not_overwritten :
   assert property (res_load |-> !res_valid_q || res_adv);
   assert_rx_select_onehot :
