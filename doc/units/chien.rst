@@ -135,3 +135,38 @@ What was run
 * With the group-mask output and idle-first dispatch: the committed codec bench in both
   configurations and the boot top-level tests (see the correction and check chapter for
   the results); no test yet measures the dispatch order itself.
+
+Area restructuring: designed, not built
+---------------------------------------
+
+The grouped basis transformers scale with the coefficients an engine holds times the
+positions it evaluates, and every engine holds all ``t_max`` coefficients although the
+acceptance load (t = 40) uses 40 of them. The restructuring below keeps the engine of
+"An MPCN-Based BCH Codec Architecture With Arbitrary Error Correcting Capability",
+Section V (equations (27) to (33)); it was worked out but not built, so the figures of
+this chapter are those of the engine above.
+
+* Each engine holds ``H = 40`` coefficient slots (``sigma~_1 .. sigma~_40``) at 64
+  positions per cycle; a locator of degree up to 40 uses one engine, so four engines
+  still give 256 positions per cycle at t = 40.
+* A locator of larger degree uses two engines that start in the same cycle: the low
+  engine holds ``sigma~_0 .. sigma~_40`` as now; the high engine loads
+  ``sigma~_(40+j')`` into its slot ``j'`` (j' = 1 .. 32) through the same ``IBT_j'``.
+  Then ``sigma~_(40+j') alpha^((40+j') i) = alpha^(40 i) (sigma~_(40+j') alpha^(j' i))``.
+  The factor is split as ``alpha^(40 P c)`` per cycle c and ``alpha^(40 q)`` per
+  position q: in pair mode the high engine's slot update is the constant map "x^P mod
+  M_j', then times alpha^(40 P)" (a second m x m matrix per slot, ``IBT_j' . mul . BT_j'``,
+  behind a 2-input select), and its grouped sum for position q is multiplied by the
+  constant ``alpha^(40 q)`` (an m x m matrix per position) before it is added to the low
+  engine's sum. The zero detect and the root register stay in the low engine; the high
+  engine's sums reach it through a register in both engines, so both stay aligned.
+* The pool dispatches a large-degree locator only to a free pair (engines 0 and 1, or 2
+  and 3), so two such locators are searched at once; the t = 72 search time per locator
+  (146 cycles) and so the t = 72 latency do not change; t = 72 throughput halves.
+* Expected area (XOR2 before sharing, from the same constants): the grouped basis
+  transformers fall from 441,872 to about 245,500 per engine (40 of 72 coefficients);
+  the pair-mode slot matrices (40 of m x m), the position scaling (64 of m x m), the
+  pair sum and the selects add about 13,000; flops fall from 2,686 to about 1,800. Scaled
+  from the synthesized engine (24,585 um^2), about 14,300 um^2 per engine, about 57,000
+  um^2 for four instead of 98,300, which would bring ``codec_nand2_gates_per_gbps`` of the
+  four datapath units from 44,098 to about 36,600 at the same throughput.
