@@ -16,8 +16,8 @@
 // REG_STAT_REISSUE advanced or B completed CHAN_RESET. No sector of either read reaches host memory
 // with wrong data: each sector's host bytes are the reference model's data or, for a read that did
 // not succeed, still the fill pattern; A's sectors before sector k, and sector k too where A
-// stopped at or past its codeword's last byte (codeword end, after close, next header), must hold
-// their data (they were reported before the time-out, and a time-out stop ends a closed sector with
+// stopped past the lane word that closes its codeword, its whole pitch (after close, next
+// header), must hold their data (they were reported before the time-out, and a time-out stop ends a closed sector with
 // its decode job, contract "PEV_DOUT_END" and the discard rule). Both dies then serve a one-sector
 // read. Fails when no round had B's read cut by the flush, or no round of some phase. The rounds:
 // every phase at every t of t_list, both orders, in flush_results; t_min and t_max alone here
@@ -251,12 +251,14 @@ class idn_test_flush_decode_phases extends idn_test_base;
             reissues_b += ri;
           end
           // A's sectors before the stop's sector were reported before the time-out, and so
-          // was the stop's sector where the die stopped at or past its codeword's last byte
-          // (codeword end, after close, next header): the adapter ends that sector at the stop
+          // was the stop's sector where the die stopped past the lane word that closes its
+          // codeword, which on the packed page is its whole pitch (after close, next
+          // header; at the codeword's end the closing word still waits for the pad where
+          // the pitch is longer than the codeword): the adapter ends that sector at the stop
           // with its decode job (interface contract, "PEV_DOUT_END" and the discard rule:
           // only a flush ends such a sector with a discard). Their jobs complete normally
           // in the flush, so their data reach host memory although A's read times out.
-          if (a.done) check_sectors(a, what, 0, (ph >= 2) ? k + 1 : k);
+          if (a.done) check_sectors(a, what, 0, (ph >= 3) ? k + 1 : k);
           if (b.done) check_sectors(b, what, b.cpl.status == ST_SUCCESS);
           if (check_results) check_flush_results(a, b, what);
           // Both dies were reset by the channel reset and serve a read (one sector each:
