@@ -1,32 +1,33 @@
-// idn_test_flush_decode_phases: a channel flush from a bus fault landing in each phase of a decode
-// sector while a neighbour die of the same channel reads. Die A (die 0) stops driving after a
-// chosen number of bytes of its full-page read's data-out (the die model's stop knob), so the PHY
-// adapter's wait for data bytes times out (timeout_misc) and the channel is flushed and reset
-// (interface contract, "Per-die recovery": the channel-wide reset is kept for faults of the bus).
-// The stop lands in sector k of A's data-out: in its header (2 bytes in), its body (half the
-// codeword), at the codeword's end (the pad not yet), right after the lane word that closes its
-// codeword (its whole pitch on the packed page), or two bytes into the next sector. Die B (die 1)
-// runs a full-page read of its own at the same time (posted before or after A's), so its data
-// phases interleave with A's. Expected (the contract, "Reads re-issued after a channel reset", and
-// the reference model): A's read completes TIMEOUT (its wait expired) and is not issued again (one
-// array read of its page); every round resets die B (FFh); B's read, if the flush cut it, is issued
-// again up to REG_RECOV_CTRL.reissue_max times (reset 2), each counted in REG_STAT_REISSUE, and
-// completes SUCCESS with all its data, or CHAN_RESET with exactly reissue_max re-issues; B's array
-// reads of its page are at most one more than its re-issues. A round counts B's read as cut when
-// REG_STAT_REISSUE advanced or B completed CHAN_RESET. No sector of either read reaches host memory
-// with wrong data: each sector's host bytes are the reference model's data or, for a read that did
-// not succeed, still the fill pattern; A's sectors before sector k, and sector k too where A
-// stopped past the lane word that closes its codeword, its whole pitch (after close, next
-// header), must hold their data (they were reported before the time-out, and a time-out stop ends a closed sector with
-// its decode job, contract "PEV_DOUT_END" and the discard rule). Both dies then serve a one-sector
-// read. Fails when no round had B's read cut by the flush, or no round of some phase. The rounds:
-// every phase at every t of t_list, both orders, in flush_results; t_min and t_max alone here
-// (flush_results checks each of this test's rounds too, with more checks). With check_results (the
-// test flush_results) each round also checks the flush results of the interface contract ("Flush
-// results"): neither read completes ST_PAIR_ERROR, ERR_CODEC_PAIR stays clear (both are reserved
-// for a pairing mismatch outside a flush), and B's read, cut by the flush, completes ST_CHAN_RESET
-// only after reissue_max re-issues (the sectors the codec answered during the flush count as not
-// delivered and are read again).
+// idn_test_flush_decode_phases: a channel flush from a bus fault landing in each phase of a
+// decode sector while a neighbour die of the same channel reads. Die A (die 0) stops driving
+// after a chosen number of bytes of its full-page read's data-out (the die model's stop knob), so
+// the PHY adapter's wait for data bytes times out (timeout_misc) and the channel is flushed and
+// reset (interface contract, "Per-die recovery": the channel-wide reset is kept for faults of the
+// bus). The stop lands in sector k of A's data-out: in its header (2 bytes in), its body (half
+// the codeword), at the codeword's end (the pad not yet), right after the lane word that closes
+// its codeword (its whole pitch on the packed page), or two bytes into the next sector. Die B
+// (die 1) runs a full-page read of its own at the same time (posted before or after A's), so its
+// data phases interleave with A's. Expected (the contract, "Reads re-issued after a channel
+// reset", and the reference model): A's read completes TIMEOUT (its wait expired) and is not
+// issued again (one array read of its page); every round resets die B (FFh); B's read, if the
+// flush cut it, is issued again up to REG_RECOV_CTRL.reissue_max times (reset 2), each counted in
+// REG_STAT_REISSUE, and completes SUCCESS with all its data, or CHAN_RESET with exactly
+// reissue_max re-issues; B's array reads of its page are at most one more than its re-issues. A
+// round counts B's read as cut when REG_STAT_REISSUE advanced or B completed CHAN_RESET. No
+// sector of either read reaches host memory with wrong data: each sector's host bytes are the
+// reference model's data or, for a read that did not succeed, still the fill pattern; A's sectors
+// before sector k, and sector k too where A stopped past the lane word that closes its codeword,
+// its whole pitch (after close, next header), must hold their data (they were reported before the
+// time-out, and a time-out stop ends a closed sector with its decode job, contract "PEV_DOUT_END"
+// and the discard rule). Both dies then serve a one-sector read. Fails when no round had B's read
+// cut by the flush, or no round of some phase. The rounds: every phase at every t of t_list, both
+// orders, in flush_results; t_min and t_max alone here (flush_results checks each of this test's
+// rounds too, with more checks). With check_results (the test flush_results) each round also
+// checks the flush results of the interface contract ("Flush results"): neither read completes
+// ST_PAIR_ERROR, ERR_CODEC_PAIR stays clear (both are reserved for a pairing mismatch outside a
+// flush), and B's read, cut by the flush, completes ST_CHAN_RESET only after reissue_max
+// re-issues (the sectors the codec answered during the flush count as not delivered and are read
+// again).
 class idn_test_flush_decode_phases extends idn_test_base;
   localparam int unsigned DIE_A = 0;
   localparam int unsigned DIE_B = 1;
