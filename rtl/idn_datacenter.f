@@ -13,6 +13,7 @@ rtl/common/idn_ram_2p_asap7_macro.sv
 rtl/common/idn_ram_2p_asap7.sv
 rtl/common/idn_ram_2clk.sv
 rtl/common/idn_sync.sv
+rtl/common/idn_pulse_sync.sv
 rtl/common/idn_fifo_async.sv
 rtl/common/idn_fifo_sync.sv
 rtl/common/idn_ram_2p.sv
@@ -77,6 +78,7 @@ rtl/codec/idn_codec.sv
 rtl/dma/idn_axi_cdc.sv
 rtl/dma/idn_dma_desc_rob.sv
 rtl/dma/idn_dma_id_alloc.sv
+rtl/dma/idn_dma_presc.sv
 rtl/dma/idn_dma_wait.sv
 rtl/dma/idn_dma_tmo.sv
 rtl/dma/idn_dma_jobs.sv

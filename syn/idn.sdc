@@ -56,7 +56,8 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
   #   after that pointer has passed the two synchronizer flops of the read side, at least
   #   one full read period later, so a path shorter than one period has settled when it is
   #   read.
-  # - From a handshake payload register of idn_apb_cdc's idn_hs_sync cells (data_q;
+  # - From a handshake payload register of the idn_hs_sync cells of idn_apb_cdc and
+  #   idn_axi_cdc (the time-out register sent to the host side) (data_q;
   #   synthesis names it after the output it drives, dst_data_o): held stable from the
   #   request until the acknowledge returns; captured two destination cycles after the
   #   request at the earliest.
@@ -67,6 +68,7 @@ if {[llength [get_ports -quiet hclk_i]] == 0} {
   set cdc_sources {
     {*u_axi_cdc*u_ram*mem_q* "asynchronous FIFO entry"}
     {*u_apb_cdc*_sync*data*  "handshake payload"}
+    {*u_axi_cdc*_sync*data*  "handshake payload"}
   }
   # Registers of clock clk whose full instance name matches pattern.
   proc idn_clock_regs {clk pattern} {

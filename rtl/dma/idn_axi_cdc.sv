@@ -7,26 +7,42 @@
 // Ordering: each channel stays in order; AW and W cross in separate FIFOs, so a W beat may
 // reach the host side before its AW, which AXI4 permits (the DMA never presents W data
 // whose AW it has not presented).
+// Host-side waits: each valid held without ready (AR, AW, W) is timed in host cycles
+// against the time-out register (sent to the host domain through idn_hs_sync whenever it
+// changes) and reported once per wait into the core domain (s_stall_o, idn_pulse_sync).
+// The host-side AR and AW handshakes are counted modulo 2**ACC_BITS and given to the core
+// domain Gray-coded through idn_sync (s_ar_acc_o, s_aw_acc_o), three to four core edges
+// behind the host, so the DMA can tell which of its addresses the host has accepted.
 // Handshakes: AXI4 valid/ready on every channel of both sides.
 module idn_axi_cdc #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG       = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   axi_req_t = logic,
-    parameter type                   axi_rsp_t = logic,
-    parameter type                   axi_ax_t  = logic,
-    parameter type                   axi_w_t   = logic,
-    parameter type                   axi_b_t   = logic,
-    parameter type                   axi_r_t   = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG        = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   axi_req_t  = logic,
+    parameter  type                   axi_rsp_t  = logic,
+    parameter  type                   axi_ax_t   = logic,
+    parameter  type                   axi_w_t    = logic,
+    parameter  type                   axi_b_t    = logic,
+    parameter  type                   axi_r_t    = logic,
+    // Width of the handshake counts (the DMA's choice) and of the ready-wait reports
+    localparam int unsigned           ACC_BITS   = idn_cfg_pkg::dma_acc_bits(CFG),
+    localparam int unsigned           STALL_BITS = 3
 ) (
     // Core domain: AXI4 slave side
-    input  logic     s_clk_i,
-    input  logic     s_rst_ni,
-    input  axi_req_t s_req_i,
-    output axi_rsp_t s_rsp_o,
+    input  logic                      s_clk_i,
+    input  logic                      s_rst_ni,
+    input  axi_req_t                  s_req_i,
+    output axi_rsp_t                  s_rsp_o,
+    // Core domain: the time-out register (regs.timeout_axi, static while the block is
+    // enabled), host-side ready waits past it (one pulse per wait, bit order AXI_STALL_AR,
+    // _AW, _W), host-side AR and AW handshakes (Gray-coded count, synchronized)
+    input  logic     [          31:0] s_timeout_axi_i,
+    output logic     [STALL_BITS-1:0] s_stall_o,
+    output logic     [  ACC_BITS-1:0] s_ar_acc_o,
+    output logic     [  ACC_BITS-1:0] s_aw_acc_o,
     // Host domain: AXI4 master side
-    input  logic     m_clk_i,
-    input  logic     m_rst_ni,
-    output axi_req_t m_req_o,
-    input  axi_rsp_t m_rsp_i
+    input  logic                      m_clk_i,
+    input  logic                      m_rst_ni,
+    output axi_req_t                  m_req_o,
+    input  axi_rsp_t                  m_rsp_i
 );
 
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
@@ -139,6 +155,170 @@ module idn_axi_cdc #(
       .out_data_o (s_rsp_o.r)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // Time-out register into the host domain. The value to send is held while a transfer
+  // waits for the handshake cell and sent again whenever it differs from the last one sent;
+  // both sides start from the register's reset value.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned TMO_BITS = 32;
+  localparam int unsigned TMO_TICKS = 8;
+  localparam int unsigned HW_AR = idn_enc_pkg::AXI_STALL_AR;
+  localparam int unsigned HW_AW = idn_enc_pkg::AXI_STALL_AW;
+  localparam int unsigned HW_W = idn_enc_pkg::AXI_STALL_W;
+
+  logic [  TMO_BITS-1:0] tmo_next_q;
+  logic [  TMO_BITS-1:0] tmo_sent_q;
+  logic                  tmo_send_valid;
+  logic                  tmo_send_ready;
+  logic                  tmo_host_valid;
+  logic [  TMO_BITS-1:0] tmo_host;
+  logic [  TMO_BITS-1:0] tmo_host_q;
+  logic                  host_tick;
+  logic [STALL_BITS-1:0] host_wait;
+  logic [STALL_BITS-1:0] host_expired;
+  logic [STALL_BITS-1:0] host_stall;
+  logic                  ar_acc;
+  logic                  aw_acc;
+  logic [  ACC_BITS-1:0] ar_cnt_q;
+  logic [  ACC_BITS-1:0] aw_cnt_q;
+  logic [  ACC_BITS-1:0] ar_gray_q;
+  logic [  ACC_BITS-1:0] aw_gray_q;
+
+  assign tmo_send_valid = (tmo_next_q != tmo_sent_q);
+
+  always_ff @(posedge s_clk_i or negedge s_rst_ni) begin
+    if (!s_rst_ni) begin
+      tmo_next_q <= idn_enc_pkg::RST_TIMEOUT_AXI;
+      tmo_sent_q <= idn_enc_pkg::RST_TIMEOUT_AXI;
+    end else begin
+      if (!tmo_send_valid || tmo_send_ready) begin
+        tmo_next_q <= s_timeout_axi_i;
+      end
+      if (tmo_send_valid && tmo_send_ready) begin
+        tmo_sent_q <= tmo_next_q;
+      end
+    end
+  end
+
+  idn_hs_sync #(
+      .T(logic [TMO_BITS-1:0])
+  ) u_tmo_sync (
+      .src_clk_i  (s_clk_i),
+      .src_rst_ni (s_rst_ni),
+      .src_valid_i(tmo_send_valid),
+      .src_ready_o(tmo_send_ready),
+      .src_data_i (tmo_next_q),
+      .dst_clk_i  (m_clk_i),
+      .dst_rst_ni (m_rst_ni),
+      .dst_valid_o(tmo_host_valid),
+      .dst_ready_i(1'b1),
+      .dst_data_o (tmo_host)
+  );
+
+  always_ff @(posedge m_clk_i or negedge m_rst_ni) begin
+    if (!m_rst_ni) begin
+      tmo_host_q <= idn_enc_pkg::RST_TIMEOUT_AXI;
+    end else if (tmo_host_valid) begin
+      tmo_host_q <= tmo_host;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Host-side ready waits, in host cycles: one prescaler and a tick counter per channel
+  // (the cells of the DMA's own bounded waits). A wait is reported once however long it
+  // lasts (the counter saturates until the handshake clears it); a W wait is per beat.
+  // Reports of one channel are a time-out apart at least, far more than the pulse
+  // synchronizer needs between two pulses.
+  // ---------------------------------------------------------------------------------------
+  idn_dma_presc #(
+      .TMO_BITS(TMO_BITS),
+      .TICKS   (TMO_TICKS)
+  ) u_host_presc (
+      .clk_i    (m_clk_i),
+      .rst_ni   (m_rst_ni),
+      .timeout_i(tmo_host_q),
+      .tick_o   (host_tick)
+  );
+
+  assign host_wait[HW_AR] = m_req_o.ar_valid && !m_rsp_i.ar_ready;
+  assign host_wait[HW_AW] = m_req_o.aw_valid && !m_rsp_i.aw_ready;
+  assign host_wait[HW_W]  = m_req_o.w_valid && !m_rsp_i.w_ready;
+
+  idn_dma_wait #(
+      .NUM  (STALL_BITS),
+      .TICKS(TMO_TICKS)
+  ) u_host_waits (
+      .clk_i      (m_clk_i),
+      .rst_ni     (m_rst_ni),
+      .tick_i     (host_tick),
+      .wait_i     (host_wait),
+      .clr_i      ('0),
+      .exp_o      (host_expired),
+      .exp_pulse_o(host_stall)
+  );
+
+  // A wait is reported by its pulse; the level is not needed.
+  logic unused_host_expired;
+  assign unused_host_expired = ^host_expired;
+
+  for (genvar c = 0; c < STALL_BITS; c++) begin : gen_stall_sync
+    idn_pulse_sync u_stall_sync (
+        .src_clk_i  (m_clk_i),
+        .src_rst_ni (m_rst_ni),
+        .src_pulse_i(host_stall[c]),
+        .dst_clk_i  (s_clk_i),
+        .dst_rst_ni (s_rst_ni),
+        .dst_pulse_o(s_stall_o[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Host-side address handshakes, counted and Gray-coded in registers (one bit changes per
+  // handshake, at most one handshake per host cycle), synchronized into the core domain.
+  // ---------------------------------------------------------------------------------------
+  assign ar_acc = m_req_o.ar_valid && m_rsp_i.ar_ready;
+  assign aw_acc = m_req_o.aw_valid && m_rsp_i.aw_ready;
+
+  function automatic logic [ACC_BITS-1:0] bin_to_gray(input logic [ACC_BITS-1:0] b);
+    return b ^ (b >> 1);
+  endfunction
+
+  always_ff @(posedge m_clk_i or negedge m_rst_ni) begin
+    if (!m_rst_ni) begin
+      ar_cnt_q  <= '0;
+      aw_cnt_q  <= '0;
+      ar_gray_q <= '0;
+      aw_gray_q <= '0;
+    end else begin
+      if (ar_acc) begin
+        ar_cnt_q  <= ar_cnt_q + 1'b1;
+        ar_gray_q <= bin_to_gray(ar_cnt_q + 1'b1);
+      end
+      if (aw_acc) begin
+        aw_cnt_q  <= aw_cnt_q + 1'b1;
+        aw_gray_q <= bin_to_gray(aw_cnt_q + 1'b1);
+      end
+    end
+  end
+
+  idn_sync #(
+      .WIDTH(ACC_BITS)
+  ) u_ar_acc_sync (
+      .clk_i (s_clk_i),
+      .rst_ni(s_rst_ni),
+      .d_i   (ar_gray_q),
+      .q_o   (s_ar_acc_o)
+  );
+
+  idn_sync #(
+      .WIDTH(ACC_BITS)
+  ) u_aw_acc_sync (
+      .clk_i (s_clk_i),
+      .rst_ni(s_rst_ni),
+      .d_i   (aw_gray_q),
+      .q_o   (s_aw_acc_o)
+  );
+
 `ifndef SYNTHESIS
   default disable iff (!s_rst_ni); assert_core_aw_held_until_ready :
   assert property (@(posedge s_clk_i)
@@ -164,6 +344,29 @@ module idn_axi_cdc #(
   assert property (@(posedge m_clk_i) disable iff (!m_rst_ni)
     (m_rsp_i.r_valid && !m_req_o.r_ready) |=> (m_rsp_i.r_valid && $stable(
       m_rsp_i.r
+  )));
+  assert_host_ar_count_gray_one_bit :
+  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) $onehot0(
+      ar_gray_q ^ $past(ar_gray_q)
+  ));
+  assert_host_aw_count_gray_one_bit :
+  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) $onehot0(
+      aw_gray_q ^ $past(aw_gray_q)
+  ));
+  assert_host_count_gray_of_binary :
+  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) (ar_gray_q == bin_to_gray(
+      ar_cnt_q
+  )) && (aw_gray_q == bin_to_gray(
+      aw_cnt_q
+  )));
+  assert_host_stall_only_after_a_wait :
+  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) (host_stall & ~$past(
+      host_wait
+  )) == '0);
+  assert_timeout_send_held_until_ready :
+  assert property (@(posedge s_clk_i)
+    (tmo_send_valid && !tmo_send_ready) |=> (tmo_send_valid && $stable(
+      tmo_next_q
   )));
 `endif
 

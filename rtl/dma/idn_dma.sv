@@ -5,26 +5,29 @@
 // 0..axi_max_writes-1). Bursts are INCR, full width, at most 256 beats and never cross a
 // 4 KiB boundary. An AXI error response does not stop an engine: the job completes with
 // the worst response after all its bursts. Every transaction is timed from its address
-// handshake to its last R beat or its B against regs_i.timeout_axi: one prescaler here
-// ticks every floor(timeout_axi / 8) + 1 cycles for both engines, whose per-ID counters
+// acceptance by the host (the host-side AR and AW handshake counts of idn_axi_cdc) to its
+// last R beat or its B against regs_i.timeout_axi: one prescaler (idn_dma_presc) ticks
+// every floor(timeout_axi / 8) + 1 cycles for both engines, whose per-ID counters
 // (idn_dma_tmo) end a transaction after 9 ticks, between timeout_axi + 1 and about
 // 1.125 * timeout_axi + 9 cycles; axi_timeout_o pulses once per timed-out transaction.
-// Ready waits on AR, AW and W (valid without ready at this port, the core side of
-// idn_axi_cdc) are timed on the same ticks and reported once each past the bound
-// (axi_stall_o, AXI_STALL bit order), never abandoned; a job that waits for a free ID past
-// it ends as timed out (AXI_STALL_RID, _WID).
+// Ready waits are timed by idn_axi_cdc at the host side; their reports pass through to
+// axi_stall_o (AXI_STALL_AR, _AW, _W); a job that waits for a free ID past the bound ends
+// as timed out (AXI_STALL_RID, _WID).
 // Latency: AR or AW valid five cycles after the job handshake (CPL_WR: two cycles).
 // Handshakes: valid/ready on every job, response and buffer port; AXI4 on the bus.
 module idn_dma #(
-    parameter idn_cfg_pkg::idn_cfg_t CFG          = idn_cfg_pkg::CFG_DATACENTER,
-    parameter type                   axi_req_t    = logic,
-    parameter type                   axi_rsp_t    = logic,
-    parameter type                   dma_rd_req_t = logic,
-    parameter type                   dma_rd_rsp_t = logic,
-    parameter type                   dma_wr_req_t = logic,
-    parameter type                   dma_wr_rsp_t = logic,
-    parameter type                   buf_req_t    = logic,
-    parameter type                   buf_rsp_t    = logic
+    parameter  idn_cfg_pkg::idn_cfg_t CFG                = idn_cfg_pkg::CFG_DATACENTER,
+    parameter  type                   axi_req_t          = logic,
+    parameter  type                   axi_rsp_t          = logic,
+    parameter  type                   dma_rd_req_t       = logic,
+    parameter  type                   dma_rd_rsp_t       = logic,
+    parameter  type                   dma_wr_req_t       = logic,
+    parameter  type                   dma_wr_rsp_t       = logic,
+    parameter  type                   buf_req_t          = logic,
+    parameter  type                   buf_rsp_t          = logic,
+    // Host-side handshake count width and host-side ready waits of idn_axi_cdc
+    localparam int unsigned           AXI_ACC_BITS       = idn_cfg_pkg::dma_acc_bits(CFG),
+    localparam int unsigned           AXI_CDC_STALL_BITS = 3
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
@@ -35,6 +38,11 @@ module idn_dma #(
     // Ready waits and ID waits past timeout_axi (REG_AXI_STALL, ERR_AXI_STALL), one pulse per
     // wait, AXI_STALL bit order
     output logic                   [idn_enc_pkg::AXI_STALL_BITS-1:0] axi_stall_o,
+    // From idn_axi_cdc (core domain): host-side ready waits past timeout_axi (pulses, bit
+    // order AXI_STALL_AR, _AW, _W), host-side AR and AW handshake counts (Gray, synchronized)
+    input  logic                   [         AXI_CDC_STALL_BITS-1:0] cdc_stall_i,
+    input  logic                   [               AXI_ACC_BITS-1:0] cdc_ar_acc_i,
+    input  logic                   [               AXI_ACC_BITS-1:0] cdc_aw_acc_i,
     // Read jobs (DESC_RD, H2B) and their responses
     input  logic                                                     rd_req_valid_i,
     output logic                                                     rd_req_ready_o,
@@ -70,6 +78,10 @@ module idn_dma #(
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_dma: invalid configuration");
   end
+  if (AXI_CDC_STALL_BITS != idn_enc_pkg::AXI_STALL_W + 1 || idn_enc_pkg::AXI_STALL_AR != 0 ||
+      idn_enc_pkg::AXI_STALL_AW != 1) begin : gen_stall_bits_check
+    $error("idn_dma: the bridge's ready waits must be AXI_STALL bits 0 (AR), 1 (AW), 2 (W)");
+  end
   if ($bits(
           axi_req_t
       ) <= 1 || $bits(
@@ -92,49 +104,58 @@ module idn_dma #(
 
   // Prescaler ticks per time-out: the per-ID counters need four bits.
   localparam int unsigned TMO_TICKS = 8;
-  localparam int unsigned TMO_SHIFT = $clog2(TMO_TICKS);
-  localparam int unsigned PRE_BITS = $bits(regs_i.timeout_axi) - TMO_SHIFT;
-  // Ready waits timed here, in this order.
-  localparam int unsigned RW_AR = 0;
-  localparam int unsigned RW_AW = 1;
-  localparam int unsigned RW_W = 2;
-  localparam int unsigned NUM_RW = 3;
+  localparam int unsigned TMO_BITS = $bits(regs_i.timeout_axi);
   // Time-out pulses of both engines not yet reported (every ID of both engines at most).
   localparam int unsigned PEND_BITS = $clog2(CFG.axi_max_reads + CFG.axi_max_writes + 1);
 
-  axi_req_t                 rd_axi_req;
-  axi_req_t                 wr_axi_req;
-  logic     [ PRE_BITS-1:0] pre_q;
-  logic     [ PRE_BITS-1:0] pre_load;
-  logic                     tick_q;
-  logic                     rd_tmo;
-  logic                     wr_tmo;
-  logic                     tmo_out;
-  logic     [PEND_BITS-1:0] tmo_pend_q;
-  logic                     rd_id_stall;
-  logic                     wr_id_stall;
-  logic     [   NUM_RW-1:0] ready_wait;
-  logic     [   NUM_RW-1:0] ready_stall;
-  logic     [   NUM_RW-1:0] ready_expired;
+  axi_req_t                    rd_axi_req;
+  axi_req_t                    wr_axi_req;
+  logic                        tick_q;
+  logic     [AXI_ACC_BITS-1:0] ar_acc_q;
+  logic     [AXI_ACC_BITS-1:0] aw_acc_q;
+  logic                        rd_tmo;
+  logic                        wr_tmo;
+  logic                        tmo_out;
+  logic     [   PEND_BITS-1:0] tmo_pend_q;
+  logic                        rd_id_stall;
+  logic                        wr_id_stall;
 
   // ---------------------------------------------------------------------------------------
   // Time-out prescaler, shared by the two engines: one tick every
-  // floor(timeout_axi / TMO_TICKS) + 1 cycles. A shorter timeout_axi takes effect at once
-  // (the count is cut to the new period), a longer one at the next tick.
+  // floor(timeout_axi / TMO_TICKS) + 1 cycles.
   // ---------------------------------------------------------------------------------------
-  assign pre_load = PRE_BITS'(regs_i.timeout_axi >> TMO_SHIFT);
+  idn_dma_presc #(
+      .TMO_BITS(TMO_BITS),
+      .TICKS   (TMO_TICKS)
+  ) u_presc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .timeout_i(regs_i.timeout_axi),
+      .tick_o   (tick_q)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Host-side handshake counts: Gray to binary, registered. The synchronized Gray value is
+  // one the host-side count held (one bit changes per handshake), so the binary count
+  // never runs ahead of the host's handshakes; it lags them by the synchronizer and this
+  // register, which only delays the start of a response time-out.
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [AXI_ACC_BITS-1:0] gray_to_bin(input logic [AXI_ACC_BITS-1:0] g);
+    logic [AXI_ACC_BITS-1:0] b;
+    b[AXI_ACC_BITS-1] = g[AXI_ACC_BITS-1];
+    for (int i = AXI_ACC_BITS - 2; i >= 0; i--) begin
+      b[i] = b[i+1] ^ g[i];
+    end
+    return b;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pre_q  <= '0;
-      tick_q <= 1'b0;
+      ar_acc_q <= '0;
+      aw_acc_q <= '0;
     end else begin
-      tick_q <= (pre_q == '0);
-      if ((pre_q == '0) || (pre_q > pre_load)) begin
-        pre_q <= pre_load;
-      end else begin
-        pre_q <= pre_q - 1'b1;
-      end
+      ar_acc_q <= gray_to_bin(cdc_ar_acc_i);
+      aw_acc_q <= gray_to_bin(cdc_aw_acc_i);
     end
   end
 
@@ -154,43 +175,26 @@ module idn_dma #(
   assign tmo_out = rd_tmo || wr_tmo || (tmo_pend_q != '0);
 
   // ---------------------------------------------------------------------------------------
-  // Ready waits: AXI keeps a valid until its handshake, so a wait past the bound is only
-  // reported (once per wait: the timer saturates until the handshake clears it). A W wait
-  // is per beat. The report is registered, like the ID-wait pulses of the engines.
+  // Stall reports: the bridge's host-side ready waits (AXI keeps a valid until its
+  // handshake, so a wait past the bound is only reported, once per wait) and the engines'
+  // ID waits, registered.
   // ---------------------------------------------------------------------------------------
-  assign ready_wait[RW_AR] = axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
-  assign ready_wait[RW_AW] = axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
-  assign ready_wait[RW_W] = axi_req_o.w_valid && !axi_rsp_i.w_ready;
-
-  idn_dma_wait #(
-      .NUM  (NUM_RW),
-      .TICKS(TMO_TICKS)
-  ) u_ready_waits (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .tick_i     (tick_q),
-      .wait_i     (ready_wait),
-      .clr_i      ('0),
-      .exp_o      (ready_expired),
-      .exp_pulse_o(ready_stall)
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       axi_stall_o <= '0;
     end else begin
       axi_stall_o                             <= '0;
-      axi_stall_o[idn_enc_pkg::AXI_STALL_AR]  <= ready_stall[RW_AR];
-      axi_stall_o[idn_enc_pkg::AXI_STALL_AW]  <= ready_stall[RW_AW];
-      axi_stall_o[idn_enc_pkg::AXI_STALL_W]   <= ready_stall[RW_W];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_AR]  <= cdc_stall_i[idn_enc_pkg::AXI_STALL_AR];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_AW]  <= cdc_stall_i[idn_enc_pkg::AXI_STALL_AW];
+      axi_stall_o[idn_enc_pkg::AXI_STALL_W]   <= cdc_stall_i[idn_enc_pkg::AXI_STALL_W];
       axi_stall_o[idn_enc_pkg::AXI_STALL_RID] <= rd_id_stall;
       axi_stall_o[idn_enc_pkg::AXI_STALL_WID] <= wr_id_stall;
     end
   end
 
-  // Only timeout_axi is read here; a ready wait is reported by its pulse.
+  // Only timeout_axi is read here.
   logic unused_regs;
-  assign unused_regs = ^{regs_i, ready_expired};
+  assign unused_regs = ^regs_i;
 
   idn_dma_rd #(
       .CFG         (CFG),
@@ -198,12 +202,14 @@ module idn_dma #(
       .dma_rd_req_t(dma_rd_req_t),
       .dma_rd_rsp_t(dma_rd_rsp_t),
       .buf_req_t   (buf_req_t),
-      .TMO_TICKS   (TMO_TICKS)
+      .TMO_TICKS   (TMO_TICKS),
+      .ACC_BITS    (AXI_ACC_BITS)
   ) u_rd (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tmo_tick_i      (tick_q),
       .tmo_o           (rd_tmo),
+      .ar_acc_i        (ar_acc_q),
       .id_stall_o      (rd_id_stall),
       .req_valid_i     (rd_req_valid_i),
       .req_ready_o     (rd_req_ready_o),
@@ -230,12 +236,14 @@ module idn_dma #(
       .dma_wr_rsp_t(dma_wr_rsp_t),
       .buf_req_t   (buf_req_t),
       .buf_rsp_t   (buf_rsp_t),
-      .TMO_TICKS   (TMO_TICKS)
+      .TMO_TICKS   (TMO_TICKS),
+      .ACC_BITS    (AXI_ACC_BITS)
   ) u_wr (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tmo_tick_i      (tick_q),
       .tmo_o           (wr_tmo),
+      .aw_acc_i        (aw_acc_q),
       .id_stall_o      (wr_id_stall),
       .req_valid_i     (wr_req_valid_i),
       .req_ready_o     (wr_req_ready_o),

@@ -11,6 +11,10 @@
 // the done FIFOs per cycle: a burst's end goes first, then a time-out, then a wait end.
 // An ID without a job (issue_has_job_i low, a descriptor burst) times out on its own:
 // tmo_o with tmo_has_job_o low; a waiter without a job likewise ends with wait_end_o.
+// Response timers start at the host's acceptance of the address (acc_i, idn_dma_tmo). An
+// ID wait is timed only while no address of the engine waits for that acceptance: until
+// then the IDs are held by addresses queued towards the host, a ready wait that the bridge
+// times and reports, which frees them once the host accepts.
 // Latency: an entry is free the cycle after its response is taken; done_valid_o the cycle
 // after the job ends. Handshakes: done_valid_o/done_ready_i per kind; the rest are events.
 module idn_dma_jobs #(
@@ -19,6 +23,8 @@ module idn_dma_jobs #(
     parameter  int unsigned NUM_K1    = 0,
     parameter  int unsigned NUM_WAITS = 1,
     parameter  int unsigned TICKS     = 8,
+    // Width of the host-side address handshake count
+    parameter  int unsigned ACC_BITS  = 7,
     // What a job's response carries from its request (tag, slot, ...)
     parameter  type         info_t    = logic,
     localparam int unsigned IDX_BITS  = (NUM_IDS <= 2) ? 1 : $clog2(NUM_IDS),
@@ -44,9 +50,11 @@ module idn_dma_jobs #(
     input  logic                  issue_has_job_i,
     input  logic  [ JOB_BITS-1:0] issue_job_i,
     input  logic                  issue_last_i,
-    // Address handshake: the burst's timer starts
-    input  logic                  start_i,
-    input  logic  [ IDX_BITS-1:0] start_id_i,
+    // Address handshake with the bridge, and the host-side handshakes of the channel
+    // (binary): the burst's timer starts once the host has accepted its address
+    input  logic                  addr_i,
+    input  logic  [ IDX_BITS-1:0] addr_id_i,
+    input  logic  [ ACC_BITS-1:0] acc_i,
     // The response in the engine's R or B register, and its lookups
     input  logic                  rsp_valid_i,
     input  logic  [ IDX_BITS-1:0] rsp_id_i,
@@ -128,6 +136,8 @@ module idn_dma_jobs #(
   logic  [ IDX_BITS-1:0] exp_id;
   logic                  exp_has_job;
   logic  [ JOB_BITS-1:0] exp_job;
+  logic                  await_any;
+  logic  [NUM_WAITS-1:0] wait_timed;
   logic  [NUM_WAITS-1:0] wait_exp;
   logic  [NUM_WAITS-1:0] wait_lowest;
   logic  [NUM_WAITS-1:0] wait_pulse;
@@ -178,20 +188,23 @@ module idn_dma_jobs #(
   end
 
   idn_dma_tmo #(
-      .NUM_IDS(NUM_IDS),
-      .TICKS  (TICKS)
+      .NUM_IDS (NUM_IDS),
+      .TICKS   (TICKS),
+      .ACC_BITS(ACC_BITS)
   ) u_tmo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .tick_i     (tick_i),
-      .start_i    (start_i),
-      .start_id_i (start_id_i),
+      .addr_i     (addr_i),
+      .addr_id_i  (addr_id_i),
+      .acc_i      (acc_i),
       .end_i      (rsp_end),
       .end_id_i   (rsp_id_i),
       .quar_i     (quar_set),
       .exp_valid_o(exp_valid),
       .exp_id_o   (exp_id),
-      .quar_o     (quar_o)
+      .quar_o     (quar_o),
+      .await_any_o(await_any)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -218,6 +231,9 @@ module idn_dma_jobs #(
   assign tmo_id_o = exp_id;
   assign tmo_has_job_o = exp_has_job;
 
+  // An ID wait restarts once every address of the engine has been accepted by the host.
+  assign wait_timed = await_any ? '0 : wait_i;
+
   idn_dma_wait #(
       .NUM  (NUM_WAITS),
       .TICKS(TICKS)
@@ -225,7 +241,7 @@ module idn_dma_jobs #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .tick_i     (tick_i),
-      .wait_i     (wait_i),
+      .wait_i     (wait_timed),
       .clr_i      (wait_end_o),
       .exp_o      (wait_exp),
       .exp_pulse_o(wait_pulse)

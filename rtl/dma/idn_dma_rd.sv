@@ -13,7 +13,7 @@
 // Ordering: H2B responses leave in completion order (any order between jobs); descriptor
 // responses leave in job order through the reorder buffer. resp = worst AXI response seen
 // (descriptors: worst of the job so far, so the last one carries the job's worst).
-// Time-out: each burst is timed from its AR handshake to its last R beat (idn_dma_tmo).
+// Time-out: each burst is timed from the host's AR handshake to its last R beat (idn_dma_tmo).
 // An H2B burst past the time-out ends its job (one response, SLVERR, timeout set) and
 // quarantines the job's outstanding IDs, whose late beats are dropped; the job's bursts
 // not yet issued are dropped without an AR. A descriptor burst past it marks its
@@ -28,8 +28,9 @@ module idn_dma_rd #(
     parameter  type                   dma_rd_req_t = logic,
     parameter  type                   dma_rd_rsp_t = logic,
     parameter  type                   buf_req_t    = logic,
-    // Prescaler ticks per time-out (idn_dma_tmo)
+    // Prescaler ticks per time-out (idn_dma_tmo); width of the host-side handshake count
     parameter  int unsigned           TMO_TICKS    = 8,
+    parameter  int unsigned           ACC_BITS     = 7,
     localparam int unsigned           ID_BITS      = CFG.axi_id_bits,
     localparam int unsigned           DATA_BITS    = CFG.axi_data_bits
 ) (
@@ -39,6 +40,9 @@ module idn_dma_rd #(
     // job ended by its wait for an ID (AXI_STALL_RID)
     input  logic                        tmo_tick_i,
     output logic                        tmo_o,
+    // AR handshakes at the host side of idn_axi_cdc (binary, core domain): a burst's
+    // response time-out starts once its address is counted there
+    input  logic        [ ACC_BITS-1:0] ar_acc_i,
     output logic                        id_stall_o,
     // Jobs from the front end
     input  logic                        req_valid_i,
@@ -403,6 +407,7 @@ module idn_dma_rd #(
       .NUM_K1   (0),
       .NUM_WAITS(1),
       .TICKS    (TMO_TICKS),
+      .ACC_BITS (ACC_BITS),
       .info_t   (job_info_t)
   ) u_jobs (
       .clk_i          (clk_i),
@@ -420,8 +425,9 @@ module idn_dma_rd #(
       .issue_has_job_i(!cur_desc_q),
       .issue_job_i    (cur_job_q),
       .issue_last_i   (burst_last),
-      .start_i        (ar_fire),
-      .start_id_i     (IDX_BITS'(ar_id)),
+      .addr_i         (ar_fire),
+      .addr_id_i      (IDX_BITS'(ar_id)),
+      .acc_i          (ar_acc_i),
       .rsp_valid_i    (r_beat_valid),
       .rsp_id_i       (rid),
       .rsp_quar_o     (r_quar),

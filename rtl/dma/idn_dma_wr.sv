@@ -15,13 +15,13 @@
 // never waits behind a B2H burst waiting for a data ID; completion jobs are taken while a
 // B2H job is walked. The AW stage runs up to axi_max_writes bursts ahead of the data. B
 // responses (any order) find their job through the per-ID job index in the job table.
-// Time-out: each burst is timed from its AW handshake to its B (idn_dma_tmo); past it the
-// job ends (one response, SLVERR, timeout set), its outstanding IDs are quarantined (late
-// B dropped, their W beats not yet sent go out with no strobe and no buffer read) and its
-// bursts not yet issued are dropped. A burst or completion that waits for a free ID past
-// the same bound (every ID held) ends its job in the same way (tmo_o not pulsed; id_stall_o
-// instead). Job entries, IDs, timers and done FIFOs: idn_dma_jobs; completion job queue
-// and dword-0 bursts: idn_dma_wr_cpl.
+// Time-out: each burst is timed from the host's AW handshake to its B (idn_dma_tmo); past
+// it the job ends (one response, SLVERR, timeout set), its outstanding IDs are
+// quarantined (late B dropped, their W beats not yet sent go out with no strobe and no
+// buffer read) and its bursts not yet issued are dropped. A burst or completion that
+// waits for a free ID past the same bound (every ID held by addresses the host accepted)
+// ends its job in the same way (tmo_o not pulsed; id_stall_o instead). Job entries, IDs,
+// timers and done FIFOs: idn_dma_jobs; completion job queue and dword-0: idn_dma_wr_cpl.
 // Latency: AW valid five cycles after a B2H job handshake, two after a CPL_WR one; W data
 // follows the buffer read latency. Throughput: one AW and one W beat per cycle.
 // Ordering: W beats follow their AW (no write interleaving); no order between jobs, but
@@ -34,43 +34,47 @@ module idn_dma_wr #(
     parameter  type                   dma_wr_rsp_t = logic,
     parameter  type                   buf_req_t    = logic,
     parameter  type                   buf_rsp_t    = logic,
-    // Prescaler ticks per time-out (idn_dma_tmo)
+    // Prescaler ticks per time-out (idn_dma_tmo); width of the host-side handshake count
     parameter  int unsigned           TMO_TICKS    = 8,
+    parameter  int unsigned           ACC_BITS     = 7,
     localparam int unsigned           ID_BITS      = CFG.axi_id_bits
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // Time-out prescaler tick (idn_dma), a pulse per transaction that timed out and one per
     // job ended by its wait for an ID (AXI_STALL_WID)
-    input  logic                      tmo_tick_i,
-    output logic                      tmo_o,
-    output logic                      id_stall_o,
+    input  logic                       tmo_tick_i,
+    output logic                       tmo_o,
+    // AW handshakes at the host side of idn_axi_cdc (binary, core domain): a burst's
+    // response time-out starts once its address is counted there
+    input  logic        [ACC_BITS-1:0] aw_acc_i,
+    output logic                       id_stall_o,
     // Jobs from the front end
-    input  logic                      req_valid_i,
-    output logic                      req_ready_o,
-    input  dma_wr_req_t               req_i,
+    input  logic                       req_valid_i,
+    output logic                       req_ready_o,
+    input  dma_wr_req_t                req_i,
     // B2H job responses
-    output logic                      rsp_valid_o,
-    input  logic                      rsp_ready_i,
-    output dma_wr_rsp_t               rsp_o,
+    output logic                       rsp_valid_o,
+    input  logic                       rsp_ready_i,
+    output dma_wr_rsp_t                rsp_o,
     // CPL_WR job responses, apart from the B2H ones so that they never wait behind them
-    output logic                      cpl_rsp_valid_o,
-    input  logic                      cpl_rsp_ready_i,
-    output dma_wr_rsp_t               cpl_rsp_o,
+    output logic                       cpl_rsp_valid_o,
+    input  logic                       cpl_rsp_ready_i,
+    output dma_wr_rsp_t                cpl_rsp_o,
     // Buffer read port (B2H data)
-    output logic                      bufr_req_valid_o,
-    input  logic                      bufr_req_ready_i,
-    output buf_req_t                  bufr_req_o,
-    input  logic                      bufr_rsp_valid_i,
-    input  buf_rsp_t                  bufr_rsp_i,
+    output logic                       bufr_req_valid_o,
+    input  logic                       bufr_req_ready_i,
+    output buf_req_t                   bufr_req_o,
+    input  logic                       bufr_rsp_valid_i,
+    input  buf_rsp_t                   bufr_rsp_i,
     // AXI4 write channels: AW, W and b_ready in axi_req_o (its read-channel fields are
     // zero), AW and W ready and B from the bus
-    output axi_req_t                  axi_req_o,
-    input  logic                      aw_ready_i,
-    input  logic                      w_ready_i,
-    input  logic                      b_valid_i,
-    input  logic        [ID_BITS-1:0] b_id_i,
-    input  logic        [        1:0] b_resp_i
+    output axi_req_t                   axi_req_o,
+    input  logic                       aw_ready_i,
+    input  logic                       w_ready_i,
+    input  logic                       b_valid_i,
+    input  logic        [ ID_BITS-1:0] b_id_i,
+    input  logic        [         1:0] b_resp_i
 );
 
   import idn_cfg_pkg::*;
@@ -436,6 +440,7 @@ module idn_dma_wr #(
       .NUM_K1   (NUM_CJ),
       .NUM_WAITS(NUM_WAITS),
       .TICKS    (TMO_TICKS),
+      .ACC_BITS (ACC_BITS),
       .info_t   (job_info_t)
   ) u_jobs (
       .clk_i          (clk_i),
@@ -453,8 +458,9 @@ module idn_dma_wr #(
       .issue_has_job_i(1'b1),
       .issue_job_i    (load_job),
       .issue_last_i   (issue_last),
-      .start_i        (aw_fire),
-      .start_id_i     (IDX_BITS'(aw_id)),
+      .addr_i         (aw_fire),
+      .addr_id_i      (IDX_BITS'(aw_id)),
+      .acc_i          (aw_acc_i),
       .rsp_valid_i    (b_valid_q),
       .rsp_id_i       (bid),
       .rsp_quar_o     (b_quar),

@@ -220,6 +220,16 @@ package idn_cfg_pkg;
 
   localparam int unsigned DMA_CPL_IDS = 1;
 
+  // DMA: idn_axi_cdc counts the host-side AR and AW handshakes modulo 2**dma_acc_bits for
+  // the DMA, which starts a response time-out once its address is counted. The addresses
+  // issued to the bridge and not yet seen accepted each hold an ID of their engine, so a
+  // count whose half range is twice the IDs tells an accepted address from a pending one.
+  function automatic int unsigned dma_acc_bits(input idn_cfg_t cfg);
+    int unsigned ids;
+    ids = (cfg.axi_max_reads > cfg.axi_max_writes) ? cfg.axi_max_reads : cfg.axi_max_writes;
+    return clog2_min1(ids) + 2;
+  endfunction
+
   // Size in bits of the minimal polynomial of alpha^a, zero when it repeats the minimal
   // polynomial of a smaller odd power (the same cyclotomic coset).
   function automatic int unsigned minpoly_degree(input int unsigned a, input int unsigned m);

@@ -431,8 +431,13 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // AXI DMA master and the AXI bridge into the host domain
   // ---------------------------------------------------------------------------------------
-  axi_req_t axi_core_req;
-  axi_rsp_t axi_core_rsp;
+  axi_req_t                                      axi_core_req;
+  axi_rsp_t                                      axi_core_rsp;
+  // From the bridge to the DMA, core domain: host-side ready waits past the time-out, and
+  // host-side AR and AW handshake counts (Gray)
+  logic     [        idn_enc_pkg::AXI_STALL_W:0] cdc_stall;
+  logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_ar_acc;
+  logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_aw_acc;
 
   idn_dma #(
       .CFG         (CFG),
@@ -450,6 +455,9 @@ module idn_top #(
       .regs_i          (regs),
       .axi_timeout_o   (dma_axi_timeout),
       .axi_stall_o     (dma_axi_stall),
+      .cdc_stall_i     (cdc_stall),
+      .cdc_ar_acc_i    (cdc_ar_acc),
+      .cdc_aw_acc_i    (cdc_aw_acc),
       .rd_req_valid_i  (dma_rd_req_valid),
       .rd_req_ready_o  (dma_rd_req_ready),
       .rd_req_i        (dma_rd_req),
@@ -486,14 +494,18 @@ module idn_top #(
       .axi_b_t  (axi_b_t),
       .axi_r_t  (axi_r_t)
   ) u_axi_cdc (
-      .s_clk_i (clk_i),
-      .s_rst_ni(rst_core_n),
-      .s_req_i (axi_core_req),
-      .s_rsp_o (axi_core_rsp),
-      .m_clk_i (hclk_i),
-      .m_rst_ni(rst_host_n),
-      .m_req_o (axi_req_o),
-      .m_rsp_i (axi_rsp_i)
+      .s_clk_i        (clk_i),
+      .s_rst_ni       (rst_core_n),
+      .s_req_i        (axi_core_req),
+      .s_rsp_o        (axi_core_rsp),
+      .s_timeout_axi_i(regs.timeout_axi),
+      .s_stall_o      (cdc_stall),
+      .s_ar_acc_o     (cdc_ar_acc),
+      .s_aw_acc_o     (cdc_aw_acc),
+      .m_clk_i        (hclk_i),
+      .m_rst_ni       (rst_host_n),
+      .m_req_o        (axi_req_o),
+      .m_rsp_i        (axi_rsp_i)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -49,8 +49,13 @@ module idn_unit_dma
 );
 
   // AXI4 between the DMA master and the bridge, core domain
-  axi_req_t axi_core_req;
-  axi_rsp_t axi_core_rsp;
+  axi_req_t                                      axi_core_req;
+  axi_rsp_t                                      axi_core_rsp;
+  // From the bridge to the DMA, core domain: host-side ready waits past the time-out, and
+  // host-side AR and AW handshake counts (Gray)
+  logic     [        idn_enc_pkg::AXI_STALL_W:0] cdc_stall;
+  logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_ar_acc;
+  logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_aw_acc;
 
   idn_dma #(
       .CFG         (CFG),
@@ -68,6 +73,9 @@ module idn_unit_dma
       .regs_i          (regs_i),
       .axi_timeout_o   (axi_timeout_o),
       .axi_stall_o     (axi_stall_o),
+      .cdc_stall_i     (cdc_stall),
+      .cdc_ar_acc_i    (cdc_ar_acc),
+      .cdc_aw_acc_i    (cdc_aw_acc),
       .rd_req_valid_i  (rd_req_valid_i),
       .rd_req_ready_o  (rd_req_ready_o),
       .rd_req_i        (rd_req_i),
@@ -104,14 +112,18 @@ module idn_unit_dma
       .axi_b_t  (axi_b_t),
       .axi_r_t  (axi_r_t)
   ) u_axi_cdc (
-      .s_clk_i (clk_i),
-      .s_rst_ni(rst_ni),
-      .s_req_i (axi_core_req),
-      .s_rsp_o (axi_core_rsp),
-      .m_clk_i (hclk_i),
-      .m_rst_ni(hrst_ni),
-      .m_req_o (m_axi_req_o),
-      .m_rsp_i (m_axi_rsp_i)
+      .s_clk_i        (clk_i),
+      .s_rst_ni       (rst_ni),
+      .s_req_i        (axi_core_req),
+      .s_rsp_o        (axi_core_rsp),
+      .s_timeout_axi_i(regs_i.timeout_axi),
+      .s_stall_o      (cdc_stall),
+      .s_ar_acc_o     (cdc_ar_acc),
+      .s_aw_acc_o     (cdc_aw_acc),
+      .m_clk_i        (hclk_i),
+      .m_rst_ni       (hrst_ni),
+      .m_req_o        (m_axi_req_o),
+      .m_rsp_i        (m_axi_rsp_i)
   );
 
 endmodule
