@@ -10,9 +10,10 @@
 // Host-side waits: each valid held without ready (AR, AW, W) is timed in host cycles
 // against the time-out register (sent to the host domain through idn_hs_sync whenever it
 // changes) and reported once per wait into the core domain (s_stall_o, idn_pulse_sync).
-// The host-side AR and AW handshakes are counted modulo 2**ACC_BITS and given to the core
-// domain Gray-coded through idn_sync (s_ar_acc_o, s_aw_acc_o), three to four core edges
-// behind the host, so the DMA can tell which of its addresses the host has accepted.
+// The host-side AR, AW and last-W handshakes are counted modulo 2**ACC_BITS and given to
+// the core domain Gray-coded through idn_sync (s_ar_acc_o, s_aw_acc_o, s_w_acc_o), three
+// to four core edges behind the host, so the DMA can tell which of its transactions the
+// host has taken whole.
 // Handshakes: AXI4 valid/ready on every channel of both sides.
 module idn_axi_cdc #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG        = idn_cfg_pkg::CFG_DATACENTER,
@@ -22,9 +23,11 @@ module idn_axi_cdc #(
     parameter  type                   axi_w_t    = logic,
     parameter  type                   axi_b_t    = logic,
     parameter  type                   axi_r_t    = logic,
-    // Width of the handshake counts (the DMA's choice) and of the ready-wait reports
+    // Width of the handshake counts (the DMA's choice), of the ready-wait reports and of
+    // the time-out register
     localparam int unsigned           ACC_BITS   = idn_cfg_pkg::dma_acc_bits(CFG),
-    localparam int unsigned           STALL_BITS = 3
+    localparam int unsigned           STALL_BITS = 3,
+    localparam int unsigned           TMO_BITS   = 32
 ) (
     // Core domain: AXI4 slave side
     input  logic                      s_clk_i,
@@ -33,11 +36,12 @@ module idn_axi_cdc #(
     output axi_rsp_t                  s_rsp_o,
     // Core domain: the time-out register (regs.timeout_axi, static while the block is
     // enabled), host-side ready waits past it (one pulse per wait, bit order AXI_STALL_AR,
-    // _AW, _W), host-side AR and AW handshakes (Gray-coded count, synchronized)
-    input  logic     [          31:0] s_timeout_axi_i,
+    // _AW, _W), host-side AR, AW and last-W handshakes (Gray-coded counts, synchronized)
+    input  logic     [  TMO_BITS-1:0] s_timeout_axi_i,
     output logic     [STALL_BITS-1:0] s_stall_o,
     output logic     [  ACC_BITS-1:0] s_ar_acc_o,
     output logic     [  ACC_BITS-1:0] s_aw_acc_o,
+    output logic     [  ACC_BITS-1:0] s_w_acc_o,
     // Host domain: AXI4 master side
     input  logic                      m_clk_i,
     input  logic                      m_rst_ni,
@@ -160,29 +164,31 @@ module idn_axi_cdc #(
   // waits for the handshake cell and sent again whenever it differs from the last one sent;
   // both sides start from the register's reset value.
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned TMO_BITS = 32;
   localparam int unsigned TMO_TICKS = 8;
   localparam int unsigned HW_AR = idn_enc_pkg::AXI_STALL_AR;
   localparam int unsigned HW_AW = idn_enc_pkg::AXI_STALL_AW;
   localparam int unsigned HW_W = idn_enc_pkg::AXI_STALL_W;
+  // Host-side handshakes counted for the DMA, in this order.
+  localparam int unsigned ACC_AR = 0;
+  localparam int unsigned ACC_AW = 1;
+  localparam int unsigned ACC_W = 2;
+  localparam int unsigned NUM_ACC = 3;
 
-  logic [  TMO_BITS-1:0] tmo_next_q;
-  logic [  TMO_BITS-1:0] tmo_sent_q;
-  logic                  tmo_send_valid;
-  logic                  tmo_send_ready;
-  logic                  tmo_host_valid;
-  logic [  TMO_BITS-1:0] tmo_host;
-  logic [  TMO_BITS-1:0] tmo_host_q;
-  logic                  host_tick;
-  logic [STALL_BITS-1:0] host_wait;
-  logic [STALL_BITS-1:0] host_expired;
-  logic [STALL_BITS-1:0] host_stall;
-  logic                  ar_acc;
-  logic                  aw_acc;
-  logic [  ACC_BITS-1:0] ar_cnt_q;
-  logic [  ACC_BITS-1:0] aw_cnt_q;
-  logic [  ACC_BITS-1:0] ar_gray_q;
-  logic [  ACC_BITS-1:0] aw_gray_q;
+  logic [  TMO_BITS-1:0]               tmo_next_q;
+  logic [  TMO_BITS-1:0]               tmo_sent_q;
+  logic                                tmo_send_valid;
+  logic                                tmo_send_ready;
+  logic                                tmo_host_valid;
+  logic [  TMO_BITS-1:0]               tmo_host;
+  logic [  TMO_BITS-1:0]               tmo_host_q;
+  logic                                host_tick;
+  logic [STALL_BITS-1:0]               host_wait;
+  logic [STALL_BITS-1:0]               host_expired;
+  logic [STALL_BITS-1:0]               host_stall;
+  logic [   NUM_ACC-1:0]               acc_event;
+  logic [   NUM_ACC-1:0][ACC_BITS-1:0] acc_cnt_q;
+  logic [   NUM_ACC-1:0][ACC_BITS-1:0] acc_gray_q;
+  logic [   NUM_ACC-1:0][ACC_BITS-1:0] acc_core;
 
   assign tmo_send_valid = (tmo_next_q != tmo_sent_q);
 
@@ -273,51 +279,54 @@ module idn_axi_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Host-side address handshakes, counted and Gray-coded in registers (one bit changes per
-  // handshake, at most one handshake per host cycle), synchronized into the core domain.
+  // Host-side handshakes, counted and Gray-coded in registers (one bit changes per
+  // handshake, at most one handshake per host cycle), synchronized into the core domain:
+  // AR and AW addresses, and the last W beats (the write bursts whose data the host has
+  // taken; W bursts leave in AW order, so the n-th one is the n-th AW's).
   // ---------------------------------------------------------------------------------------
-  assign ar_acc = m_req_o.ar_valid && m_rsp_i.ar_ready;
-  assign aw_acc = m_req_o.aw_valid && m_rsp_i.aw_ready;
+  assign acc_event[ACC_AR] = m_req_o.ar_valid && m_rsp_i.ar_ready;
+  assign acc_event[ACC_AW] = m_req_o.aw_valid && m_rsp_i.aw_ready;
+  assign acc_event[ACC_W]  = m_req_o.w_valid && m_rsp_i.w_ready && m_req_o.w.last;
 
   function automatic logic [ACC_BITS-1:0] bin_to_gray(input logic [ACC_BITS-1:0] b);
     return b ^ (b >> 1);
   endfunction
 
-  always_ff @(posedge m_clk_i or negedge m_rst_ni) begin
-    if (!m_rst_ni) begin
-      ar_cnt_q  <= '0;
-      aw_cnt_q  <= '0;
-      ar_gray_q <= '0;
-      aw_gray_q <= '0;
-    end else begin
-      if (ar_acc) begin
-        ar_cnt_q  <= ar_cnt_q + 1'b1;
-        ar_gray_q <= bin_to_gray(ar_cnt_q + 1'b1);
-      end
-      if (aw_acc) begin
-        aw_cnt_q  <= aw_cnt_q + 1'b1;
-        aw_gray_q <= bin_to_gray(aw_cnt_q + 1'b1);
+  for (genvar c = 0; c < NUM_ACC; c++) begin : gen_acc
+    always_ff @(posedge m_clk_i or negedge m_rst_ni) begin
+      if (!m_rst_ni) begin
+        acc_cnt_q[c]  <= '0;
+        acc_gray_q[c] <= '0;
+      end else if (acc_event[c]) begin
+        acc_cnt_q[c]  <= acc_cnt_q[c] + 1'b1;
+        acc_gray_q[c] <= bin_to_gray(acc_cnt_q[c] + 1'b1);
       end
     end
+
+    idn_sync #(
+        .WIDTH(ACC_BITS)
+    ) u_acc_sync (
+        .clk_i (s_clk_i),
+        .rst_ni(s_rst_ni),
+        .d_i   (acc_gray_q[c]),
+        .q_o   (acc_core[c])
+    );
+
+`ifndef SYNTHESIS
+    assert_host_count_gray_one_bit :
+    assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) $onehot0(
+        acc_gray_q[c] ^ $past(acc_gray_q[c])
+    ));
+    assert_host_count_gray_of_binary :
+    assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) acc_gray_q[c] == bin_to_gray(
+        acc_cnt_q[c]
+    ));
+`endif
   end
 
-  idn_sync #(
-      .WIDTH(ACC_BITS)
-  ) u_ar_acc_sync (
-      .clk_i (s_clk_i),
-      .rst_ni(s_rst_ni),
-      .d_i   (ar_gray_q),
-      .q_o   (s_ar_acc_o)
-  );
-
-  idn_sync #(
-      .WIDTH(ACC_BITS)
-  ) u_aw_acc_sync (
-      .clk_i (s_clk_i),
-      .rst_ni(s_rst_ni),
-      .d_i   (aw_gray_q),
-      .q_o   (s_aw_acc_o)
-  );
+  assign s_ar_acc_o = acc_core[ACC_AR];
+  assign s_aw_acc_o = acc_core[ACC_AW];
+  assign s_w_acc_o  = acc_core[ACC_W];
 
 `ifndef SYNTHESIS
   default disable iff (!s_rst_ni); assert_core_aw_held_until_ready :
@@ -344,20 +353,6 @@ module idn_axi_cdc #(
   assert property (@(posedge m_clk_i) disable iff (!m_rst_ni)
     (m_rsp_i.r_valid && !m_req_o.r_ready) |=> (m_rsp_i.r_valid && $stable(
       m_rsp_i.r
-  )));
-  assert_host_ar_count_gray_one_bit :
-  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) $onehot0(
-      ar_gray_q ^ $past(ar_gray_q)
-  ));
-  assert_host_aw_count_gray_one_bit :
-  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) $onehot0(
-      aw_gray_q ^ $past(aw_gray_q)
-  ));
-  assert_host_count_gray_of_binary :
-  assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) (ar_gray_q == bin_to_gray(
-      ar_cnt_q
-  )) && (aw_gray_q == bin_to_gray(
-      aw_cnt_q
   )));
   assert_host_stall_only_after_a_wait :
   assert property (@(posedge m_clk_i) disable iff (!m_rst_ni) (host_stall & ~$past(

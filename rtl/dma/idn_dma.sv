@@ -39,10 +39,12 @@ module idn_dma #(
     // wait, AXI_STALL bit order
     output logic                   [idn_enc_pkg::AXI_STALL_BITS-1:0] axi_stall_o,
     // From idn_axi_cdc (core domain): host-side ready waits past timeout_axi (pulses, bit
-    // order AXI_STALL_AR, _AW, _W), host-side AR and AW handshake counts (Gray, synchronized)
+    // order AXI_STALL_AR, _AW, _W), host-side AR, AW and last-W handshake counts (Gray,
+    // synchronized)
     input  logic                   [         AXI_CDC_STALL_BITS-1:0] cdc_stall_i,
     input  logic                   [               AXI_ACC_BITS-1:0] cdc_ar_acc_i,
     input  logic                   [               AXI_ACC_BITS-1:0] cdc_aw_acc_i,
+    input  logic                   [               AXI_ACC_BITS-1:0] cdc_w_acc_i,
     // Read jobs (DESC_RD, H2B) and their responses
     input  logic                                                     rd_req_valid_i,
     output logic                                                     rd_req_ready_o,
@@ -138,7 +140,10 @@ module idn_dma #(
   // Host-side handshake counts: Gray to binary, registered. The synchronized Gray value is
   // one the host-side count held (one bit changes per handshake), so the binary count
   // never runs ahead of the host's handshakes; it lags them by the synchronizer and this
-  // register, which only delays the start of a response time-out.
+  // register, which only delays the start of a response time-out. A write is taken whole
+  // once the host has its AW and its last W beat: W bursts follow AW order, so the writes
+  // taken whole are counted by the one of the two counts that is behind (their difference
+  // is within the write IDs, far less than half the count's range).
   // ---------------------------------------------------------------------------------------
   function automatic logic [AXI_ACC_BITS-1:0] gray_to_bin(input logic [AXI_ACC_BITS-1:0] g);
     logic [AXI_ACC_BITS-1:0] b;
@@ -149,13 +154,20 @@ module idn_dma #(
     return b;
   endfunction
 
+  function automatic logic [AXI_ACC_BITS-1:0] count_behind(input logic [AXI_ACC_BITS-1:0] a,
+                                                           input logic [AXI_ACC_BITS-1:0] b);
+    logic [AXI_ACC_BITS-1:0] lead;
+    lead = a - b;
+    return lead[AXI_ACC_BITS-1] ? a : b;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_acc_q <= '0;
       aw_acc_q <= '0;
     end else begin
       ar_acc_q <= gray_to_bin(cdc_ar_acc_i);
-      aw_acc_q <= gray_to_bin(cdc_aw_acc_i);
+      aw_acc_q <= count_behind(gray_to_bin(cdc_aw_acc_i), gray_to_bin(cdc_w_acc_i));
     end
   end
 

@@ -11,10 +11,10 @@
 // the done FIFOs per cycle: a burst's end goes first, then a time-out, then a wait end.
 // An ID without a job (issue_has_job_i low, a descriptor burst) times out on its own:
 // tmo_o with tmo_has_job_o low; a waiter without a job likewise ends with wait_end_o.
-// Response timers start at the host's acceptance of the address (acc_i, idn_dma_tmo). An
-// ID wait is timed only while no address of the engine waits for that acceptance: until
-// then the IDs are held by addresses queued towards the host, a ready wait that the bridge
-// times and reports, which frees them once the host accepts.
+// Response timers start once the host has taken the transaction (acc_i, idn_dma_tmo). An
+// ID wait is timed only while no transaction of the engine waits for that: until then the
+// IDs are held by transactions queued towards the host, a ready wait that the bridge
+// times and reports, which frees them once the host takes them.
 // Latency: an entry is free the cycle after its response is taken; done_valid_o the cycle
 // after the job ends. Handshakes: done_valid_o/done_ready_i per kind; the rest are events.
 module idn_dma_jobs #(
@@ -231,7 +231,7 @@ module idn_dma_jobs #(
   assign tmo_id_o = exp_id;
   assign tmo_has_job_o = exp_has_job;
 
-  // An ID wait restarts once every address of the engine has been accepted by the host.
+  // An ID wait restarts once every transaction of the engine has been taken by the host.
   assign wait_timed = await_any ? '0 : wait_i;
 
   idn_dma_wait #(

@@ -1,12 +1,12 @@
 // idn_dma_tmo: response timers and ID quarantine of one DMA engine. Per AXI ID a counter
-// of prescaler ticks runs from the host's acceptance of the transaction's address to its
-// last response (end_i); an ID whose counter reaches TICKS + 1 ticks is offered as expired
+// of prescaler ticks runs from the host's acceptance of the transaction to its last
+// response (end_i); an ID whose counter reaches TICKS + 1 ticks is offered as expired
 // (the lowest such ID). The address handshake with the bridge (addr_i) records the
-// address's place in the channel's order; the bridge keeps that order and counts the
-// host-side handshakes (acc_i, modulo 2**ACC_BITS), so the n-th address is accepted by the
-// host once the count has passed n, and its timer starts then (a response that arrives
-// first ends the wait for the acceptance). An address still queued in the bridge is never
-// timed as a missing response. The engine ends the expired transaction's job and
+// transaction's place in the channel's order; the bridge keeps that order and counts the
+// transactions the host has taken (acc_i, modulo 2**ACC_BITS: AR handshakes, or for
+// writes both the AW and the last W beat), so the n-th is taken once the count has passed
+// n, and its timer starts then (a response that arrives first ends the wait). A
+// transaction still queued in the bridge is never timed as a missing response. The engine ends the expired transaction's job and
 // quarantines the ID (quar_i) together with the job's other outstanding IDs: a quarantined
 // ID's timer is stopped, and its bit stays set until its real last response arrives
 // (end_i), so that response is recognised as late and dropped by the engine.

@@ -15,7 +15,7 @@
 // never waits behind a B2H burst waiting for a data ID; completion jobs are taken while a
 // B2H job is walked. The AW stage runs up to axi_max_writes bursts ahead of the data. B
 // responses (any order) find their job through the per-ID job index in the job table.
-// Time-out: each burst is timed from the host's AW handshake to its B (idn_dma_tmo); past
+// Time-out: each burst is timed from the host's taking its AW and data to its B; past
 // it the job ends (one response, SLVERR, timeout set), its outstanding IDs are
 // quarantined (late B dropped, their W beats not yet sent go out with no strobe and no
 // buffer read) and its bursts not yet issued are dropped. A burst or completion that
@@ -45,8 +45,8 @@ module idn_dma_wr #(
     // job ended by its wait for an ID (AXI_STALL_WID)
     input  logic                       tmo_tick_i,
     output logic                       tmo_o,
-    // AW handshakes at the host side of idn_axi_cdc (binary, core domain): a burst's
-    // response time-out starts once its address is counted there
+    // Writes taken whole (AW and last W beat) at the host side of idn_axi_cdc (binary,
+    // core domain): a burst's response time-out starts once it is counted there
     input  logic        [ACC_BITS-1:0] aw_acc_i,
     output logic                       id_stall_o,
     // Jobs from the front end

@@ -52,10 +52,11 @@ module idn_unit_dma
   axi_req_t                                      axi_core_req;
   axi_rsp_t                                      axi_core_rsp;
   // From the bridge to the DMA, core domain: host-side ready waits past the time-out, and
-  // host-side AR and AW handshake counts (Gray)
+  // host-side AR, AW and last-W handshake counts (Gray)
   logic     [        idn_enc_pkg::AXI_STALL_W:0] cdc_stall;
   logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_ar_acc;
   logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_aw_acc;
+  logic     [idn_cfg_pkg::dma_acc_bits(CFG)-1:0] cdc_w_acc;
 
   idn_dma #(
       .CFG         (CFG),
@@ -76,6 +77,7 @@ module idn_unit_dma
       .cdc_stall_i     (cdc_stall),
       .cdc_ar_acc_i    (cdc_ar_acc),
       .cdc_aw_acc_i    (cdc_aw_acc),
+      .cdc_w_acc_i     (cdc_w_acc),
       .rd_req_valid_i  (rd_req_valid_i),
       .rd_req_ready_o  (rd_req_ready_o),
       .rd_req_i        (rd_req_i),
@@ -120,6 +122,7 @@ module idn_unit_dma
       .s_stall_o      (cdc_stall),
       .s_ar_acc_o     (cdc_ar_acc),
       .s_aw_acc_o     (cdc_aw_acc),
+      .s_w_acc_o      (cdc_w_acc),
       .m_clk_i        (hclk_i),
       .m_rst_ni       (hrst_ni),
       .m_req_o        (m_axi_req_o),
