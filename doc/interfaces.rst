@@ -847,6 +847,18 @@ AXI DMA master ``idn_dma``
   axi_timeout_o                out   pulse per AXI transaction past its time-out (to
                                      idn_regfile.axi_timeout_i and, at the top, OR-ed
                                      into err_set[ERR_AXI_TIMEOUT])
+  axi_stall_o [AXI_STALL_BITS] out   pulses (registered) to idn_regfile.axi_stall_i:
+                                     AXI_STALL_AR, _AW, _W from cdc_stall_i, AXI_STALL_RID
+                                     and _WID from the engines' ID waits
+  cdc_stall_i [3]              in    idn_axi_cdc.s_stall_o
+  cdc_ar_acc_i [AXI_ACC_BITS]  in    idn_axi_cdc.s_ar_acc_o (Gray); the read engine
+                                     starts a burst's response time-out once this count
+                                     has passed the burst's place in the AR order
+  cdc_aw_acc_i [AXI_ACC_BITS]  in    idn_axi_cdc.s_aw_acc_o, the same for AW
+  cdc_w_acc_i [AXI_ACC_BITS]   in    idn_axi_cdc.s_w_acc_o (Gray): the write engine
+                                     starts a burst's response time-out once this count
+                                     and cdc_aw_acc_i have both passed its place (its AW
+                                     and its last W beat taken by the host)
   rd_req_valid_i/ready_o       in    dma_rd_req_t: DESC_RD (addr, count) or H2B
   rd_req_i                     in
   rd_rsp_valid_o/ready_i       out   dma_rd_rsp_t: one per descriptor (DESC_RD, last on
@@ -876,10 +888,17 @@ AXI DMA master ``idn_dma``
   own. A CPL_WR entry on a bus narrower than 128 bits is written as the beats after
   dword 0, then, after their B response, the dword-0 beat in a burst of its own.
   Completion bursts take the AW register before B2H bursts, so a B2H burst waiting for a
-  data ID never holds one. A transaction past ``timeout_axi`` ends its job (``resp``
+  data ID never holds one. A read is timed from the host's acceptance of its address, a
+  write from the host's acceptance of both its address and its last W beat (the bridge's
+  handshake counts); a transaction past ``timeout_axi`` ends its job (``resp``
   SLVERR, ``timeout`` set; for DESC_RD the burst's descriptors) and its ID stays reserved
   until its late response, which is dropped (doc/units/dma.rst, "AXI response time-out
-  and ID quarantine").
+  and ID quarantine"). ``AXI_ACC_BITS`` is ``idn_cfg_pkg::dma_acc_bits(CFG)`` (7
+  datacenter, 5 boot). A job's wait for a free ID is timed only while every transaction
+  of its engine has been taken by the host: IDs held by addresses or write data still
+  queued towards the host are a ready wait, which the bridge reports (``AXI_STALL_AR``,
+  ``_AW``, ``_W``), and come back once the host takes them; so ``AXI_STALL_RID`` and ``_WID`` mean IDs held by transfers
+  whose responses do not come.
 
 Front end ``idn_frontend``
   ``#(CFG, dma_rd_req_t, dma_rd_rsp_t, dma_wr_req_t, dma_wr_rsp_t, sched_cmd_t,
@@ -966,7 +985,27 @@ Clock-domain bridges
   ``idn_apb_cdc #(apb_req_t, apb_rsp_t)``: ``s_clk_i, s_rst_ni, s_req_i, s_rsp_o`` (host),
   ``m_clk_i, m_rst_ni, m_req_o, m_rsp_i`` (core). ``idn_axi_cdc #(CFG, axi_req_t, axi_rsp_t,
   axi_ax_t, axi_w_t, axi_b_t, axi_r_t)``: ``s_clk_i, s_rst_ni, s_req_i, s_rsp_o`` (core),
+  ``s_timeout_axi_i``, ``s_stall_o``, ``s_ar_acc_o``, ``s_aw_acc_o``, ``s_w_acc_o`` (core,
+  below),
   ``m_clk_i, m_rst_ni, m_req_o, m_rsp_i`` (host), one asynchronous FIFO per channel.
+
+  ============================ ===== ===================================================
+  s_timeout_axi_i [32]         in    ``regs.timeout_axi``, sent to the host domain by an
+                                     ``idn_hs_sync`` whenever it changes
+  s_stall_o [3]                out   pulse (``idn_pulse_sync``): a host-side AR, AW or W
+                                     valid waited past the time-out in host cycles, once
+                                     per wait, bits ``AXI_STALL_AR``, ``_AW``, ``_W``; to
+                                     ``idn_dma.cdc_stall_i``
+  s_ar_acc_o [AXI_ACC_BITS]    out   host-side AR handshakes modulo 2**AXI_ACC_BITS,
+                                     Gray-coded in a host register, through ``idn_sync``;
+                                     to ``idn_dma.cdc_ar_acc_i``
+  s_aw_acc_o [AXI_ACC_BITS]    out   the same for AW, to ``idn_dma.cdc_aw_acc_i``
+  s_w_acc_o [AXI_ACC_BITS]     out   the same for the last W beat of each burst (W
+                                     bursts follow AW order), to ``idn_dma.cdc_w_acc_i``;
+                                     a port beyond the table of "Host-side AXI ready
+                                     timing", so that a write whose data is still queued
+                                     in the bridge is not timed as a missing response
+  ============================ ===== ===================================================
 
 Top ``idn_top``
   ``#(CFG, axi_req_t, axi_rsp_t, apb_req_t, apb_rsp_t, phy_tx_t, phy_rx_t)``

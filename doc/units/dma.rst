@@ -14,7 +14,8 @@ Sub-modules, one file each:
 module                      function
 =========================== ===============================================================
 ``idn_dma``                 the two engines side by side; merges their AXI request fields;
-                            the time-out prescaler and the ready-wait timers of AR, AW, W
+                            the time-out prescaler, the bridge's handshake counts decoded
+                            from Gray, the stall reports
 ``idn_dma_rd``              read engine: DESC_RD and H2B jobs on AR and R
 ``idn_dma_rd_r``            R path of the read engine: R slice, per-ID destination context,
                             buffer write port, late-beat drop
@@ -32,11 +33,15 @@ module                      function
 ``idn_dma_ax_reg``          AR or AW register (one per engine)
 ``idn_dma_walk``            scatter-list walker and burst splitter (one per engine)
 ``idn_dma_id_alloc``        AXI ID allocator (in ``idn_dma_jobs``)
-``idn_dma_tmo``             response timers and ID quarantine (in ``idn_dma_jobs``)
+``idn_dma_tmo``             response timers started at the host's acceptance of the
+                            address, and ID quarantine (in ``idn_dma_jobs``)
+``idn_dma_presc``           time-out prescaler (one in ``idn_dma``, one in the host
+                            domain of ``idn_axi_cdc``)
 ``idn_dma_wait``            bounded-wait timers on the prescaler ticks (response timers,
-                            ID waits, ready waits)
+                            ID waits, the bridge's host-side ready waits)
 ``idn_dma_desc_rob``        descriptor reorder buffer of the read engine
-``idn_axi_cdc``             AXI4 clock-domain bridge, one ``idn_fifo_async`` per channel
+``idn_axi_cdc``             AXI4 clock-domain bridge, one ``idn_fifo_async`` per channel;
+                            host-side ready-wait timers and AR and AW handshake counts
 ``idn_apb_cdc``             APB4 clock-domain bridge (``rtl/regs``), two ``idn_hs_sync``
 =========================== ===============================================================
 
@@ -61,8 +66,12 @@ W queue (bursts with AW loaded)    16                    4
 completion queue                   4                     4
 completion job queue               2                     2
 time-out counters (per ID)         48 x 4 bits           12 x 4 bits
+host acceptance (per ID: place in  48 x 8 bits           12 x 6 bits
+the AR or AW order, waiting bit)
+host handshake counts (AR, AW)     2 x 7 bits            2 x 5 bits
 ID-wait counters (per waiter)      4 x 4 bits            4 x 4 bits
-ready-wait counters (AR, AW, W)    3 x 4 bits            3 x 4 bits
+ready-wait counters (AR, AW, W;    3 x 4 bits            3 x 4 bits
+host domain, in the bridge)
 descriptor reorder entries         16 (16 x 514 bits)    8 (64 x 66 bits)
 W FIFO (write engine)              8 beats               8 beats
 largest burst                      64 beats (4 KiB)      256 beats (2 KiB)
@@ -383,20 +392,45 @@ CPL_WR job that reaches the register first passes the waiting B2H burst.
 AXI response time-out and ID quarantine (``idn_dma_tmo``)
 ----------------------------------------------------------
 
-Every AXI transaction is timed from its address handshake (AR or AW accepted) to its last
-R beat or its B against ``regs.timeout_axi`` (``REG_TIMEOUT_AXI``, core cycles, at least
-256 as the register file clamps it; reset 1,048,576). The waits before the handshake (for
-AR or AW ready, for W ready, and for a free ID) are bounded by the same register, "AXI
-ready waits and ID waits" below.
+Every AXI read is timed from the host's acceptance of its address (AR handshake at the
+host side of ``idn_axi_cdc``) to its last R beat, every write from the host's acceptance of
+both its address and its last W beat (AW and last-W handshakes there) to its B, against
+``regs.timeout_axi`` (``REG_TIMEOUT_AXI``, core cycles, at least 256 as the register file
+clamps it; reset 1,048,576). A transaction still queued in the bridge, address or write
+data, is never timed as a missing response (a slave answers a write only after its last W
+beat). The waits before the handshake (for AR or AW ready and for W ready, at
+the host side, and for a free ID) are bounded by the same register, "AXI ready waits and
+ID waits" below.
 
-Counters. One prescaler in ``idn_dma``, shared by both engines, ticks every
-``P = floor(timeout_axi / 8) + 1`` core cycles (a 29-bit down-counter reloaded from
+Host acceptance. The bridge's FIFOs take the DMA's addresses and data at once, so the
+DMA's own handshake says nothing about the host. The bridge counts the AR, AW and last-W
+handshakes at its host side, modulo ``2**AXI_ACC_BITS`` (``idn_cfg_pkg::dma_acc_bits``: 7
+bits datacenter, 5 boot), and hands each count to the core domain Gray-coded (a host
+register, then ``idn_sync``); ``idn_dma`` turns them back into binary in a register, for
+the write engine the one of the AW and last-W counts that is behind (W bursts follow AW
+order, so that is the number of writes the host has taken whole; the two differ by less
+than the write IDs). Each channel of the bridge keeps its order, so the n-th address the
+engine gave the bridge is the n-th the host accepts. Per ID ``idn_dma_tmo`` records, at the engine's handshake with the bridge,
+the address's place ``n`` in its channel's order (a count of those handshakes) and a
+waiting bit; the ID's timer starts in the cycle after the count has passed ``n``. The
+addresses not yet seen accepted each hold an ID, so while an address waits the count is
+behind its place by less than the engine's IDs, and once past it leads by a few (at most
+two host handshakes per core cycle): modulo ``2**AXI_ACC_BITS``, whose half range is twice
+the IDs, a difference in the lower half (not zero) means accepted. The count reaches the
+core domain three to four core cycles after the host's handshake, and the response
+crosses the R or B FIFO in about as many, so a response can come first; it then ends the
+wait (the timer never starts, and the ID is free as usual). With the register the timer
+starts four to five core cycles after the host's handshake: the time-out ends a
+transaction later than before by that much, never earlier.
+
+Counters. One prescaler (``idn_dma_presc``) in ``idn_dma``, shared by both engines, ticks
+every ``P = floor(timeout_axi / 8) + 1`` core cycles (a 29-bit down-counter reloaded from
 ``timeout_axi >> 3``). Each engine keeps per ID a run bit and a 4-bit counter of ticks,
-cleared at the address handshake; a transaction expires at its ninth tick, between
-``8P + 1`` and ``9P`` cycles after the handshake, that is after more than ``timeout_axi``
-cycles and at most about ``1.125 * timeout_axi + 9`` (resolution one eighth of the
-time-out). That is 48 x 5 flops in datacenter (12 x 5 in boot) instead of a 32-bit counter
-per ID. A shorter ``timeout_axi`` takes effect at once (the prescaler count is cut to the
+cleared when the host's acceptance is seen; a transaction expires at its ninth tick,
+between ``8P + 1`` and ``9P`` cycles after that, so after more than ``timeout_axi`` cycles
+and at most about ``1.125 * timeout_axi + 9`` (resolution one eighth of the time-out).
+That is 48 x 5 flops in datacenter (12 x 5 in boot) instead of a 32-bit counter per ID,
+plus the acceptance state above (48 x 8 and 12 x 6 flops). A shorter ``timeout_axi`` takes effect at once (the prescaler count is cut to the
 new period), a longer one at the prescaler's next tick.
 
 Taking a time-out. The lowest expired ID (a priority encoder over the engine's IDs) is
@@ -451,28 +485,42 @@ AXI ready waits and ID waits (``idn_dma_wait``)
 -----------------------------------------------
 
 The waits before an address handshake and the W beats are bounded by ``regs.timeout_axi``
-on the ticks of the same prescaler: ``idn_dma_wait`` keeps per waiter a 4-bit count of
-ticks, cleared in any cycle the waiter is not waiting, and a wait expires at its ninth
-tick, between ``8P + 1`` and ``9P`` cycles after it began (``P`` the prescaler period), as
-for the response timers (``idn_dma_tmo`` uses the same cell).
+on the ticks of a prescaler: ``idn_dma_wait`` keeps per waiter a 4-bit count of ticks,
+cleared in any cycle the waiter is not waiting, and a wait expires at its ninth tick,
+between ``8P + 1`` and ``9P`` cycles after it began (``P`` the prescaler period), as for the
+response timers (``idn_dma_tmo`` uses the same cell).
 
-* Ready waits. ``idn_dma`` times ``ARVALID`` without ``ARREADY``, ``AWVALID`` without
-  ``AWREADY`` and ``WVALID`` without ``WREADY`` on its own AXI port (the core side of
-  ``idn_axi_cdc``); a W wait is per beat. AXI forbids withdrawing a valid, so a wait past
-  the bound is only reported: one registered pulse on ``axi_stall_o`` (``AXI_STALL_AR``,
-  ``AXI_STALL_AW``, ``AXI_STALL_W``) per wait, however long it lasts (the count saturates
-  until the handshake clears it). The top connects ``axi_stall_o`` to
-  ``idn_regfile.axi_stall_i`` (``REG_AXI_STALL``, ``ERR_AXI_STALL``). Since the bridge
-  queues up to 4 AR and 4 AW (8 W beats) in its FIFOs, a host that withholds a ready is seen
-  here once those are full; the transactions queued in the bridge are timed by the response
-  time-out, which starts at the handshake with the bridge. A W beat withheld past the bound
-  normally also ends its burst's job by the response time-out (its AW was accepted).
+* Ready waits, timed where they happen. ``idn_axi_cdc`` times ``ARVALID`` without
+  ``ARREADY``, ``AWVALID`` without ``AWREADY`` and ``WVALID`` without ``WREADY`` at its host
+  side, in host cycles, with a prescaler of its own (``idn_dma_presc``) on a copy of
+  ``timeout_axi`` in the host domain; a W wait is per beat. The copy comes through an
+  ``idn_hs_sync``: the core side sends the register's value whenever it differs from the
+  last value sent (both sides start from the reset value, 1,048,576), holding the value
+  while a transfer waits. AXI forbids withdrawing a valid, so a wait past the bound is only
+  reported: one pulse per wait, however long it lasts (the count saturates until the
+  handshake clears it), into the core domain through an ``idn_pulse_sync`` per channel
+  (``s_stall_o``; two reports of one channel are a time-out apart at least, far more than
+  the pulse synchronizer needs). ``idn_dma`` registers them into ``axi_stall_o``
+  (``AXI_STALL_AR``, ``AXI_STALL_AW``, ``AXI_STALL_W``), which the top connects to
+  ``idn_regfile.axi_stall_i`` (``REG_AXI_STALL``, ``ERR_AXI_STALL``). The bound is in host
+  cycles (2 ns) against a register in core cycles (2.5 ns): a host-side wait is reported
+  after 0.8 of the time the same count means in the core domain. The DMA's side of the
+  bridge has no ready-wait timer: a wait there ends only when a bridge FIFO is full, that
+  is behind a host-side wait that is reported already.
+  A W beat withheld past the bound does not end its burst by the response time-out: the
+  write's timer starts only once its last W beat is taken.
 * ID waits. A burst that waits while none of the IDs it may take is free (every ID held,
   for instance by transfers whose late responses never came) is bounded too. Waiters: in
   the read engine the walker's burst; in the write engine a dword-0 burst, the head of the
   completion job queue, and the walker's B2H burst (a data ID: fewer than
   ``axi_max_writes - DMA_CPL_IDS`` held by B2H bursts). A wait for the AR or AW register,
-  for W queue room or behind a completion is not an ID wait. A waiter past the bound ends
+  for W queue room or behind a completion is not an ID wait. Nor is a wait while a
+  transaction of the engine waits for the host to take it: the IDs are then held by
+  addresses or write data queued towards a host that is not taking them (boot: four write
+  IDs, a four-entry AW FIFO), a ready wait the bridge reports, and the IDs come back once
+  the host takes them and answers. So an ID wait is timed only while every transaction of
+  the engine has been taken by the host (``idn_dma_tmo``'s waiting bits all clear), from
+  the last such acceptance: a wait for responses that do not come. A waiter past the bound ends
   its job as a time-out does (``idn_dma_jobs`` takes it in a cycle with no burst end and no
   response time-out, lowest waiter first): an H2B, B2H or CPL_WR job enters its done FIFO
   with ``timeout`` set and ``resp`` at least SLVERR, its outstanding IDs are quarantined and
@@ -554,7 +602,12 @@ AXI. One ``idn_fifo_async`` per channel: AW, W and AR from core to host, B and R
 core; 8 entries on W and R (one beat per cycle across the pointer round trip), 4 on AW, AR
 and B. Each channel keeps its order; three to four edges of the receiving clock per channel.
 AW and W cross in separate FIFOs, so a W beat may reach the host side before its AW, which
-AXI4 permits.
+AXI4 permits. Beside the FIFOs, for the DMA's time-outs: the host-side ready-wait timers of
+AR, AW and W and the host-side AR and AW handshake counts ("AXI response time-out and ID
+quarantine" and "AXI ready waits and ID waits" above; ports in doc/interfaces.rst,
+"Clock-domain bridges"). The Gray counts are registers of the host clock read only by the
+two flops of an ``idn_sync`` and the time-out copy is the payload register of an
+``idn_hs_sync``, the two kinds of crossing ``syn/idn.sdc`` constrains.
 
 ``idn_apb_cdc #(apb_req_t, apb_rsp_t)``: the host-domain APB4 slave (``s_*``) and the
 core-domain APB4 master (``m_*``) to the register file. One transfer at a time: a selected
@@ -600,6 +653,25 @@ the reorder buffer's time-out range; +1,000.9 ps before); BC hold core clock -21
 the path doc/synthesis.rst lists (R slice -> reorder RAM macro), host clock +10.8 ps, so
 the run ends FAIL as before, on that hold path only.
 
+The host-side ready timing adds, in the core domain, per ID of each engine a 7-bit
+(boot 5-bit) subtract and compare of the handshake count against the recorded place (in
+parallel, into the run bit), and in ``idn_dma`` a Gray-to-binary chain of 7 bits per
+count and the 7-bit compare that picks the AW or last-W count, each ending in a register;
+in the host domain three 4-bit wait counters, a 29-bit prescaler and three 7-bit counters
+with their Gray registers, each behind at most the AXI ready inputs. ``make synth-unit-dma``
+(datacenter, synthesis and OpenSTA only) on the RTL before the last-W count (the AR and
+AW counts only): 63,299 cells, 12,595.6 um2; WC setup slack core clock +471.4 ps (the
+input-to-output path ``wr_req_i`` -> ``wr_req_ready_o``, as before), host clock +638.8 ps
+(``m_axi_rsp_i`` into ``u_axi_cdc/u_w_fifo.rptr_bin_q``; +752.7 ps before, the W ready
+now also drives the host-side wait timer); worst core register-to-register path
++700.7 ps (``u_rd/u_jobs/u_tmo/u_timers/cnt_q`` -> ``u_rd/u_rob/full_q``), host
++1,052.9 ps; WC hold core +27.9 ps, host +47.2 ps; BC hold host +10.8 ps and core
+-21.9 ps, the path doc/synthesis.rst lists (R slice ``u_rd/u_r.u_r_reg/out_data_o`` into
+a data pin of the reorder buffer's register-file macro, before the clock tree), so the run
+ends FAIL on that hold path only, as before. The hold path is a flop driving a macro pin
+directly, unchanged by this work and not changed in the RTL (no delay is added by hand;
+it is left to the flow's hold repair after the clock tree).
+
 Assertions
 ----------
 
@@ -625,7 +697,15 @@ issue only with a free ID and for a live job not all issued; the job count never
 underflows; done FIFOs within their kind's depth, their jobs busy and of their kind;
 the flag bit only of a busy job; the completion job queue and the dword-0 FIFO taken
 (loaded or dropped) once and only while valid; one load source of the AW register per
-cycle and the W queue push with room; an AR or AW load only with the register free.
+cycle and the W queue push with room; an AR or AW load only with the register free. For
+the host-side ready timing: each host-side count changes one bit of its Gray register per
+host cycle and equals the Gray code of its binary count; a stall report only after a
+cycle of waiting; the time-out value sent to the host held while its handshake waits;
+the prescaler count within its period and reloaded at each tick; an address handed to
+the bridge only on an ID that neither waits for the host nor runs its timer; a timer
+started only on an idle one; and, while an ID waits for the host, the count behind its
+place by less than half the count's range or just past it (the assumption that tells a
+taken transaction from a pending one).
 
 What was run
 ------------
@@ -747,6 +827,43 @@ Runs on this tree (assertions on, Verilator 5.052, coverage off):
 * ``make synth-unit-dma`` on the committed RTL: no negative setup slack in either corner;
   the one negative slack is the listed BC hold path (figures in "Timing").
 
+Runs of the host-side ready timing
+----------------------------------
+
+Runs on this tree (assertions on, Verilator 5.052, top-level benches built without line
+coverage, ``TOP_COVERAGE= CODEC_COVERAGE=``):
+
+* ``make lint-verilator-boot lint-verilator-datacenter lint-slang-boot
+  lint-slang-datacenter lint-syn-units-boot lint-syn-units-datacenter lint-format``: no
+  warning, no error.
+* Boot top-level tests (seed 1 unless named): ``axi_stall`` (every case: long and short
+  ARREADY holds, long AWREADY hold, long and short WREADY holds, every data-write ID
+  held), ``axi_timeout`` (seeds 1, 7, 13, 20, 25, 33), ``random`` (the same seeds),
+  ``smoke``, ``fig_axi_writes``, ``axi_error``, ``axi_meta_error``, ``cpl_whole``,
+  ``cpl_wr_deadlock`` and the fault kinds ``axi_desc_slverr``, ``axi_desc_decerr``,
+  ``axi_data_read_slverr``, ``axi_data_read_decerr``, ``axi_data_write_slverr``,
+  ``axi_data_write_decerr``, ``axi_cpl_write_slverr``, ``axi_cpl_write_decerr``,
+  ``axi_no_response_read``, ``axi_no_response_write``, ``slverr_during_retry``,
+  ``slverr_after_retry_start``, ``host_reset_traffic``, ``core_reset_traffic``: 33 of 33
+  pass. ``AXI_STALL_AW`` is now set in boot. Before the last-W count was added (the AR
+  and AW counts of the interface contract alone) the same 33 runs passed but for
+  ``axi_stall``'s long WREADY hold: the host took the AW and held WREADY, the write ended
+  by its response time-out (the read completed ``ST_AXI_TIMEOUT``, its completion written
+  before the late B) and ``AXI_STALL_WID`` was set beside ``AXI_STALL_W``. ``axi_stall``
+  also passes on seeds 7 and 13. With the default build flags (line coverage on):
+  ``axi_stall``, ``axi_timeout``, ``smoke``, ``random`` and ``fig_axi_writes`` pass.
+* Datacenter: not run on this change. A datacenter build of the bench (without line
+  coverage) was started for ``axi_stall`` but had not finished compiling when this was
+  written (the machine's build slots were taken for an hour before it); no datacenter
+  test result of this change exists, and ``top-datacenter-axi_stall`` keeps its entry in
+  ``dv/known_failures.txt`` until one does. ``axi_timeout``, ``smoke`` and
+  ``fig_axi_writes`` were not run in datacenter either.
+* ``make synth-unit-dma`` on the RTL before the last-W count: figures in "Timing" (no
+  negative setup slack in either corner or clock; BC hold -21.9 ps on the listed macro
+  data-pin path). The RTL with the last-W count (one more host-side counter, Gray
+  register and synchronizer, and a 7-bit compare and multiplexer before a core register)
+  was not synthesized.
+
 Not built or not done
 ---------------------
 
@@ -757,12 +874,15 @@ Not built or not done
   (the throwaway probe above did, in boot only). No test holds a
   B2H burst in the AW stage for a data ID while a completion passes it; that path rests on
   the argument above and the committed tests that run completions beside held responses.
-* The waits for ARREADY, AWREADY and WREADY are timed and reported, not ended: a host that
-  never accepts an address or a W beat keeps that channel of the engine blocked (reported
-  once per wait), and a timed-out burst's remaining (strobe-less) beats still need the W
-  channel. They are timed at the DMA's side of ``idn_axi_cdc``: a host-side stall shows
-  only once the bridge FIFO of the channel is full (4 AR or AW, 8 W beats); in boot, with
-  4 write IDs, an AW can never wait at the DMA behind a full AW FIFO.
+* The waits for ARREADY, AWREADY and WREADY are timed at the host side of ``idn_axi_cdc``
+  and reported, not ended: a host that never accepts an address or a W beat keeps that
+  channel blocked (reported once per wait), and a timed-out burst's remaining
+  (strobe-less) beats still need the W channel. While an address waits for the host, no
+  ID wait of its engine is timed, so a host that never accepts an address also holds the
+  jobs waiting for an ID behind it (they are not ended as timed out).
+* The last-W count (``s_w_acc_o``) is a port beyond the table of the interface contract
+  ("Host-side AXI ready timing"), which counts AR and AW only; without it a write whose
+  AW the host accepted while it held WREADY past the time-out ended as timed out.
 * An ID whose late response never comes stays reserved until reset; with all of an
   engine's IDs so held every later job of that engine ends as timed out after its ID wait
   (descriptor fetches dropped, completion writes failing and the ring frozen), so the
