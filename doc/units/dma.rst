@@ -852,12 +852,10 @@ coverage, ``TOP_COVERAGE= CODEC_COVERAGE=``):
   before the late B) and ``AXI_STALL_WID`` was set beside ``AXI_STALL_W``. ``axi_stall``
   also passes on seeds 7 and 13. With the default build flags (line coverage on):
   ``axi_stall``, ``axi_timeout``, ``smoke``, ``random`` and ``fig_axi_writes`` pass.
-* Datacenter: not run on this change. A datacenter build of the bench (without line
-  coverage) was started for ``axi_stall`` but had not finished compiling when this was
-  written (the machine's build slots were taken for an hour before it); no datacenter
-  test result of this change exists, and ``top-datacenter-axi_stall`` keeps its entry in
-  ``dv/known_failures.txt`` until one does. ``axi_timeout``, ``smoke`` and
-  ``fig_axi_writes`` were not run in datacenter either.
+* Datacenter (bench built without line coverage), seed 1: ``axi_stall`` (every case, 24 of
+  24 frames free and no tag busy after each), ``axi_timeout``, ``smoke`` and
+  ``fig_axi_writes`` (``axi_writes_outstanding_peak`` 16, average 15.56, as before): 4 of
+  4 pass. The other datacenter tests and seeds were not run on this change.
 * ``make synth-unit-dma`` on the RTL before the last-W count: figures in "Timing" (no
   negative setup slack in either corner or clock; BC hold -21.9 ps on the listed macro
   data-pin path). The RTL with the last-W count (one more host-side counter, Gray
