@@ -659,18 +659,19 @@ parallel, into the run bit), and in ``idn_dma`` a Gray-to-binary chain of 7 bits
 count and the 7-bit compare that picks the AW or last-W count, each ending in a register;
 in the host domain three 4-bit wait counters, a 29-bit prescaler and three 7-bit counters
 with their Gray registers, each behind at most the AXI ready inputs. ``make synth-unit-dma``
-(datacenter, synthesis and OpenSTA only) on the RTL before the last-W count (the AR and
-AW counts only): 63,299 cells, 12,595.6 um2; WC setup slack core clock +471.4 ps (the
-input-to-output path ``wr_req_i`` -> ``wr_req_ready_o``, as before), host clock +638.8 ps
-(``m_axi_rsp_i`` into ``u_axi_cdc/u_w_fifo.rptr_bin_q``; +752.7 ps before, the W ready
-now also drives the host-side wait timer); worst core register-to-register path
-+700.7 ps (``u_rd/u_jobs/u_tmo/u_timers/cnt_q`` -> ``u_rd/u_rob/full_q``), host
-+1,052.9 ps; WC hold core +27.9 ps, host +47.2 ps; BC hold host +10.8 ps and core
+(datacenter, synthesis and OpenSTA only) on this tree: 63,205 cells, 12,594.5 um2; WC
+setup slack core clock +444.8 ps (the input-to-output path ``wr_req_i`` ->
+``wr_req_ready_o``, +472.3 ps before), host clock +638.8 ps (``m_axi_rsp_i`` into
+``u_axi_cdc/u_w_fifo.rptr_bin_q``; +752.7 ps before, the W ready now also drives the
+host-side wait timer and the last-W count); worst core register-to-register path
++636.8 ps (``u_rd/u_jobs/u_tmo/u_timers/cnt_q`` -> ``u_rd/u_rob/full_q``), host
++1,053.1 ps; WC hold core +27.9 ps, host +47.2 ps; BC hold host +10.8 ps and core
 -21.9 ps, the path doc/synthesis.rst lists (R slice ``u_rd/u_r.u_r_reg/out_data_o`` into
 a data pin of the reorder buffer's register-file macro, before the clock tree), so the run
 ends FAIL on that hold path only, as before. The hold path is a flop driving a macro pin
 directly, unchanged by this work and not changed in the RTL (no delay is added by hand;
-it is left to the flow's hold repair after the clock tree).
+it is left to the flow's hold repair after the clock tree). The run before the last-W
+count gave 63,299 cells, core +471.4 ps, host +638.8 ps and the same hold figures.
 
 Assertions
 ----------
@@ -856,11 +857,9 @@ coverage, ``TOP_COVERAGE= CODEC_COVERAGE=``):
   24 frames free and no tag busy after each), ``axi_timeout``, ``smoke`` and
   ``fig_axi_writes`` (``axi_writes_outstanding_peak`` 16, average 15.56, as before): 4 of
   4 pass. The other datacenter tests and seeds were not run on this change.
-* ``make synth-unit-dma`` on the RTL before the last-W count: figures in "Timing" (no
-  negative setup slack in either corner or clock; BC hold -21.9 ps on the listed macro
-  data-pin path). The RTL with the last-W count (one more host-side counter, Gray
-  register and synchronizer, and a 7-bit compare and multiplexer before a core register)
-  was not synthesized.
+* ``make synth-unit-dma`` on this tree and on the RTL before the last-W count: figures in
+  "Timing" (no negative setup slack in either corner or clock; BC hold -21.9 ps on the
+  listed macro data-pin path, the run's one failure).
 
 Not built or not done
 ---------------------
