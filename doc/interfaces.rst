@@ -440,9 +440,11 @@ consume them are changed. The registers are in ``rtl/regs/idn_regs.rdl`` and
   (never ``ST_UNCORRECTABLE`` for data read while the die was busy, never a time-out for a
   die that answered ready). While the die's bit of ``regs.rb_fault`` is set every
   operation of that die is waited on by status polling, as if R/B were not wired.
-* AXI stalls. The DMA times each ready wait on the address and write-data channels
-  (``ARVALID`` without ``ARREADY``, ``AWVALID`` without ``AWREADY``, ``WVALID`` without
-  ``WREADY``) against ``regs.timeout_axi``. AXI forbids withdrawing a valid, so a wait past
+* AXI stalls. Each ready wait on the address and write-data channels (``ARVALID``
+  without ``ARREADY``, ``AWVALID`` without ``AWREADY``, ``WVALID`` without ``WREADY``) is
+  timed against ``regs.timeout_axi`` at the host side of the clock bridge (the next
+  section, "AXI ready waits timed where they happen", replaces the DMA-side timing first
+  fixed here). AXI forbids withdrawing a valid, so a wait past
   it is not abandoned: it is reported, a pulse on ``idn_dma.axi_stall_o`` (bits
   ``AXI_STALL_AR``, ``AXI_STALL_AW``, ``AXI_STALL_W``) that sets ``REG_AXI_STALL`` (2CCh,
   write 1 to clear) and ``ERR_AXI_STALL`` (11). A job's wait for a free AXI ID (every ID
@@ -503,11 +505,12 @@ drives them in ``idn_regs_t``.
   host domain by an ``idn_hs_sync`` that re-sends the value whenever it changes; the
   register is static while the block is enabled) and reports a wait past it once per wait
   as a pulse in the core domain (``idn_pulse_sync``). It also counts the host-side address
-  handshakes of AR and AW, modulo ``2**AXI_ACC_BITS``, and gives both counts to the core
-  domain Gray-coded through ``idn_sync``. The DMA starts a transaction's response
-  time-out only once the count shows its address accepted by the host (the bridge keeps
-  each channel in order, so the n-th address the DMA issued is accepted when the count
-  has passed n); a response that then does not come within ``regs.timeout_axi`` ends as
+  handshakes of AR and AW and the last W beat of each write burst, modulo
+  ``2**AXI_ACC_BITS``, and gives the counts to the core domain Gray-coded through
+  ``idn_sync``. The DMA starts a transaction's response time-out only once the counts show
+  it taken whole by the host: a read's address, a write's address and its last data beat
+  (the bridge keeps each channel in order, so the n-th address the DMA issued is accepted
+  when the count has passed n; W bursts leave in AW order); a response that then does not come within ``regs.timeout_axi`` ends as
   before (``ST_AXI_TIMEOUT``, ``ERR_AXI_TIMEOUT``, the ID kept until its late response).
   ``AXI_STALL_AR``, ``AXI_STALL_AW`` and ``AXI_STALL_W`` come from the bridge; the DMA's
   own ready-wait timers (between the DMA and the bridge) are removed, its ID-wait bounds
@@ -524,6 +527,7 @@ drives them in ``idn_regs_t``.
   s_ar_acc_o [AXI_ACC_BITS]    out   host-side AR handshakes modulo 2**AXI_ACC_BITS,
                                      Gray-coded, synchronized
   s_aw_acc_o [AXI_ACC_BITS]    out   the same for AW
+  s_w_acc_o [AXI_ACC_BITS]     out   the same for the last W beat of each burst
   ============================ ===== ===================================================
 
   ``AXI_ACC_BITS`` (a localparam of the DMA, wider than log2 of the outstanding
