@@ -53,8 +53,11 @@ Data flow of a read
 -------------------
 
 1. Firmware writes descriptors into a ring and the tail into its doorbell register.
-2. ``idn_fe_fetch`` picks a ring by weighted round-robin and fetches up to
-   ``desc_prefetch`` descriptors in one DMA read; ``idn_fe_ctrl`` validates each and enters
+2. ``idn_fe_fetch`` keeps every ring's descriptor buffer topped up (round robin over the
+   rings with posted descriptors, up to ``desc_prefetch`` descriptors in one DMA read);
+   ``idn_fe_drr`` hands descriptors over to validation by deficit round-robin on the ring
+   weights, in turns of up to ``REG_ARB_BURST`` descriptors, past the rings that their
+   bandwidth regulators (``idn_fe_regul``) hold; ``idn_fe_ctrl`` validates each and enters
    it in the tag table.
 3. ``idn_fe_order`` gives the command its place in its die and block's order at
    acceptance: the command enters its die's scheduler-command list (``idn_fe_schedq``)

@@ -362,9 +362,11 @@ Findings:
   to 95,347 state-row ones plus 27,146 feedback-row ones, and the parity phase needs no
   parity-after-step matrix (``ENC_PAR0`` on the step's output instead): the encoder goes
   from 348,937 to 153,497 ones (-56 %), the lane's matrices from 381,925 to 186,485
-  (-51 %). Each block is a flattened matrix; the chain is four matrices deep (about 32
-  XOR2 levels to the state register, 42 to the parity register), where one matrix of
-  all stages is 10 levels with four times the inputs per row. More blocks save little
+  (-51 %). Each block is a flattened matrix; in the message phase the blocks are
+  pipelined, one block per cycle (``doc/units/bch_encsyn.rst``), so a cycle holds one
+  block matrix and one feedback word (about 10 XOR2 levels), and each parity word takes
+  two steps (about 20 and 27 levels), where one matrix of all stages is 10 levels with
+  four times the inputs per row. More blocks save little
   more (105,131 at eight blocks) and lengthen the chain, so the lane uses four.
 * The encoder is built in this form (``idn_bch_encsyn``, "ENC_BLK"); the generator checks
   it against the single flattened matrix and against galois.
@@ -637,5 +639,5 @@ hold repair after the clock tree handles.
 Placement-ready timing: the Chien evaluation (rows of about 500 inputs over the search
 state, fan-out near 450 per state bit) has no partial-sum registers or replicated state;
 the placed run above kept +523.3 ps at WC. The encoder's rows are now at most 169 inputs,
-but its step is a chain of four matrices (about 32 XOR2 levels, 42 to the parity
-register), which has not been timed after placement.
+its message phase pipelined one block per cycle and its parity words taken in two steps
+(about 27 XOR2 levels in the longer one); it has not been timed after placement.
