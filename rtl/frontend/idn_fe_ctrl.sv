@@ -14,7 +14,7 @@
 // A descriptor whose header word (the one with the tag) had an uncorrectable error in the
 // descriptor buffer is dropped (drop_o, with its ring and index); one whose scatter word
 // had one completes ST_CTRL_ECC, ahead of every check.
-// Throughput: one descriptor every four cycles.
+// Throughput: one descriptor every four cycles; none is taken while halt_i (fail-stop).
 // Handshakes: valid/ready on the output registers; prog_valid_o is a one-cycle event
 // sent only while prog_room_i.
 module idn_fe_ctrl #(
@@ -33,6 +33,8 @@ module idn_fe_ctrl #(
     input fe_stage_t stage_i,
     input logic stage_hdr_err_i,  // header word untrusted
     input logic stage_seg_err_i,  // scatter word untrusted
+    // Fail-stop: no staged descriptor is taken (the one being decided still is)
+    input logic halt_i,
     // Tag state
     input logic [CFG.num_tags-1:0] busy_i,
     input logic [CFG.num_tags-1:0] abort_pend_i,
@@ -377,7 +379,7 @@ module idn_fe_ctrl #(
     state_d = state_q;
     unique case (state_q)
       S_IDLE: begin
-        if (stage_valid_i) begin
+        if (stage_valid_i && !halt_i) begin
           state_d = S_CHECK;
         end
       end
@@ -406,7 +408,7 @@ module idn_fe_ctrl #(
     end
   end
 
-  assign stage_ready_o = (state_q == S_IDLE);
+  assign stage_ready_o = (state_q == S_IDLE) && !halt_i;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i && stage_ready_o) begin

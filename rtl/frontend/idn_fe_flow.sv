@@ -10,8 +10,8 @@
 // it. A stopped command (abort, AXI error, uncorrectable record: upd_ecc_i) starts no data
 // job and completes when its jobs drain; an untrusted record is never retried or re-issued
 // and completes ST_CTRL_ECC; a first AXI error that was a time-out gives ST_AXI_TIMEOUT. A
-// command whose progress is lost (upd_lost_i: both copies uncorrectable) completes
-// ST_CTRL_ECC at once, with nothing else (its counts and frame are not known).
+// command whose record is lost (upd_lost_i: progress, or ring and index, uncorrectable in
+// both copies) completes ST_CTRL_ECC at once with nothing else; the tag table holds its tag.
 // The operation comes from EVT_INIT and the progress, not the static word. Events of a tag
 // not in flight are dropped. room_o[kind]: an event of that kind may be taken in stage 0.
 // Latency: zero from stage 1 into the queues; queue outputs one cycle later.
@@ -442,9 +442,10 @@ module idn_fe_flow #(
     end else if (decide) begin
       push_cpl = 1'b1;
     end
-    // Progress lost: nothing of it can be trusted but the event's tag; the command ends
-    // here (upd_ecc_i is set with upd_lost_i, so the event starts no data job), and later
-    // events of the tag are dropped (it is no longer busy).
+    // Record lost: nothing of the progress is trusted but the event's tag; the command ends
+    // here (upd_ecc_i is set with upd_lost_i, so the event starts no data job). Its
+    // completion is queued (upd_release_o), but the tag table holds the tag busy until
+    // reset and drops its later events, so no response still on its way reaches a reuse.
     if (upd_lost_i) begin
       prog_next     = '0;
       push_sched    = 1'b0;

@@ -234,8 +234,11 @@ module idn_fe_order #(
   assign direct  = p_valid_q && (!p_held || p_stop);
   assign park    = p_valid_q && p_held && !p_stop;
   // A pending command released: a read at its final completion, or a command that ended
-  // without a link (a program stopped before its push).
-  assign r_leave = r_valid_q && pend_q[r_tag_q];
+  // without a link (a program stopped before its push). A parked command is released only
+  // when its record was lost (its tag stopped and held): its payload is still parked, so it
+  // leaves at its link instead, which the stop makes immediate, and the list unit drops it
+  // with its NST_ABORTED event; a release here would leave the payload behind unlinked.
+  assign r_leave = r_valid_q && pend_q[r_tag_q] && !ready_q[r_tag_q];
 
   // ---------------------------------------------------------------------------------------
   // Parked commands whose hold ended (or that were stopped): lowest tag first, picked from
@@ -540,8 +543,8 @@ module idn_fe_order #(
     p_valid_q |-> !(a2_valid_q && (a2_tag_q == p_tag_q)) && !(a1_valid_q && (a1_tag_q == p_tag_q)));
   assert_push_and_release_apart :
   assert property (@(posedge clk_i) !(p_valid_q && r_valid_q));
-  assert_parked_command_not_released :
-  assert property (@(posedge clk_i) r_leave |-> !ready_q[r_tag_q]);
+  assert_parked_command_released_only_stopped :
+  assert property (@(posedge clk_i) (r_valid_q && ready_q[r_tag_q]) |-> stop_i[r_tag_q]);
   assert_park_of_pending_command :
   assert property (@(posedge clk_i) park |-> p_pend && !ready_q[p_tag_q]);
   assert_exit_of_pending_command :

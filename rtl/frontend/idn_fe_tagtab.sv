@@ -2,18 +2,19 @@
 // user metadata, ring, descriptor index) sit in an idn_ram_2p written at acceptance, the
 // progress in a second, updated by a read-modify-write: stage 0 takes one event per cycle
 // from the source queues (control unit first, then round-robin) and reads the RAMs by tag;
-// stage 1 decodes them (SECDED, idn_secded_dec) and presents event, static fields and
-// progress to idn_fe_flow. Two more RAMs hold second copies with their own check bits, of
-// the progress and of the completion fields (the low CPL_W static bits): where one copy is
-// uncorrectable the other is used and rewritten. An uncorrectable static word, or a
-// progress uncorrectable in both copies (upd_lost_o), sets the tag's command-memory error
-// bit and upd_ecc_o; corrected and replaced words are counted on fix_cnt_o. The result is
-// written to both progress copies from the write-back register a cycle later (the encoder
-// off the update path); stage 1 forwards the two write-backs its RAM reads missed.
-// Busy, abort, abort-pending, AXI-error and command-memory error bits per tag are flops,
-// set and cleared by index, never searched. The program issue unit reads a parked program's
-// static fields through a read slot (no event taken in a cycle with st_rd_req_i). An event
-// is taken only when room_i for its kind says its action queues have space.
+// stage 1 decodes them (SECDED) and presents event, static fields and progress to
+// idn_fe_flow. Two more RAMs hold second copies, of the progress and of the completion
+// fields (the low CPL_W static bits): where one copy is uncorrectable the other is used and
+// rewritten. An uncorrectable static word sets the tag's command-memory error bit and
+// upd_ecc_o (reported once per command). A progress, or a ring and index, uncorrectable in
+// both copies is lost (upd_lost_o): the command completes, its tag is held busy until
+// reset and its later events are dropped. Corrected words are counted on fix_cnt_o. The
+// result is written to both progress copies from the write-back register a cycle later;
+// stage 1 forwards the two write-backs its RAM reads missed. Busy, abort, abort-pending,
+// AXI-error, command-memory error and hold bits per tag are flops, set and cleared by
+// index, never searched. The program issue unit reads a parked program's static fields
+// through a read slot (no event taken in a cycle with st_rd_req_i). An event is taken only
+// when room_i for its kind says its action queues have space.
 // Latency: two cycles from a source queue to stage 1; the RAM is written a cycle later.
 // Throughput: one event per cycle. Handshakes: valid/ready per source; the stage-1
 // write-back has no handshake.
@@ -58,7 +59,7 @@ module idn_fe_tagtab #(
     output logic                                       upd_busy_o,
     output logic                                       upd_abort_o,
     output logic                                       upd_ecc_o,
-    // Progress not trusted (both copies uncorrectable)
+    // Record lost: progress, or ring and index, uncorrectable in both copies
     output logic                                       upd_lost_o,
     input  fe_prog_t                                   upd_prog_i,
     input  logic                                       upd_release_i,
@@ -170,6 +171,11 @@ module idn_fe_tagtab #(
   logic                                         pr_fix;
   logic                                         pc_fix;
   logic                                         pr_lost;
+  logic                                         st_lost;
+  logic                                         rec_lost;
+  logic                                         s1_ecc_new;
+  logic                                         slot_ecc_new;
+  logic     [                           NT-1:0] hold_q;
   logic                                         fwd_wb;
   logic                                         fwd_wb2;
   logic                                         live;
@@ -337,10 +343,12 @@ module idn_fe_tagtab #(
 
   // Only the completion fields pass through the copy select; the fields the flow's actions
   // use come straight from the decoder.
+  // Both uncorrectable: no trusted ring and index exist, and the completion carries zeros
+  // there (the command is lost, rec_lost).
   always_comb begin : proc_static_out
     st_out = st_rd_data;
     if (st_err) begin
-      st_out[CPL_W-1:0] = cc_rd_data[CPL_W-1:0];
+      st_out[CPL_W-1:0] = cc_err ? '0 : cc_rd_data[CPL_W-1:0];
     end
   end
 
@@ -450,7 +458,8 @@ module idn_fe_tagtab #(
   assign upd_valid_o = s1_valid_q;
   assign upd_evt_o   = s1_evt_q;
   assign upd_prog_o  = fwd_wb ? wb_prog_q : (fwd_wb2 ? wb2_prog_q : prog_rd);
-  assign upd_busy_o  = busy_q[s1_evt_q.tag];
+  // A held tag is not in flight for the flow: its events are dropped.
+  assign upd_busy_o  = busy_q[s1_evt_q.tag] && !hold_q[s1_evt_q.tag];
   assign upd_abort_o = abort_q[s1_evt_q.tag];
 
   // ---------------------------------------------------------------------------------------
@@ -458,7 +467,8 @@ module idn_fe_tagtab #(
   // of a tag in flight (its EVT_INIT included: the tag is busy from its acceptance, two
   // cycles before), the progress word of such an event unless it was forwarded (EVT_INIT
   // does not read it), the static word of the read slot one cycle after its request.
-  // Words of tags not in flight may never have been written.
+  // Words of tags not in flight may never have been written; those of a held tag are no
+  // longer checked (its record is lost).
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -485,13 +495,22 @@ module idn_fe_tagtab #(
     end
   end
 
-  assign live           = s1_valid_q && busy_q[s1_evt_q.tag];
+  assign live           = s1_valid_q && busy_q[s1_evt_q.tag] && !hold_q[s1_evt_q.tag];
   assign st_used        = live || st_rd_q;
   assign pr_used        = live && (s1_evt_q.kind != EVT_INIT) && !fwd_wb && !fwd_wb2;
-  // A progress uncorrectable in both copies cannot be trusted: the command ends at once.
+  // A progress uncorrectable in both copies cannot be trusted, nor a ring and index
+  // uncorrectable in both the static word and its copy: the command ends at once and its
+  // tag is held. Not at EVT_INIT, which may push no completion (the error bit stops the
+  // command, and its next event finds the static word lost again: it is not rewritten).
   assign pr_lost        = pr_used && pr_err && pc_err;
+  assign st_lost        = live && (s1_evt_q.kind != EVT_INIT) && st_err && cc_err;
+  assign rec_lost       = pr_lost || st_lost;
   assign s1_ecc_set     = live && (st_err || pr_lost);
   assign slot_ecc_set   = st_rd_q && st_err;
+  // An uncorrectable word is reported once per command: the static word is not rewritten
+  // (its data is lost), so later events of the command read it uncorrectable again.
+  assign s1_ecc_new     = s1_ecc_set && !ecc_q[s1_evt_q.tag];
+  assign slot_ecc_new   = slot_ecc_set && !ecc_q[st_rd_tag_q];
 
   // Words corrected, or replaced by their other copy, in this cycle.
   assign st_fix         = st_used && st_corr;
@@ -500,10 +519,10 @@ module idn_fe_tagtab #(
   assign pc_fix         = pr_used && (pc_corr || (pc_err && !pr_err));
 
   assign upd_ecc_o      = ecc_q[s1_evt_q.tag] || s1_ecc_set;
-  assign upd_lost_o     = pr_lost;
+  assign upd_lost_o     = rec_lost;
   assign st_rd_err_o    = slot_ecc_set;
   assign fix_cnt_o      = 3'(st_fix) + 3'(cc_fix) + 3'(pr_fix) + 3'(pc_fix);
-  assign ecc_err_o      = s1_ecc_set || slot_ecc_set;
+  assign ecc_err_o      = s1_ecc_new || slot_ecc_new;
 
   // ---------------------------------------------------------------------------------------
   // Tag state bits. Acceptance sets busy and the stop bits of the new command: clear, or
@@ -513,7 +532,9 @@ module idn_fe_tagtab #(
   // descriptor as aborted (abort_apply_i, which clears the bit) instead of accepting it,
   // and a pending bit blocks acceptance, so a held abort and a command in flight never
   // share a tag. An abort of a tag whose abort is already pending is answered by
-  // abort_miss_o and dropped. Release clears busy.
+  // abort_miss_o and dropped. Release clears busy, except for a lost record: that tag is
+  // held busy until reset (hold_q), so no response still on its way can reach a later
+  // command of the tag, and no descriptor is accepted on it (ST_TAG_BUSY).
   // ---------------------------------------------------------------------------------------
   assign abort_accepted = abort_i && accept_i && (abort_tag_i == accept_tag_i);
   assign abort_hold     = abort_i && !busy_q[abort_tag_i] && !abort_accepted;
@@ -525,12 +546,17 @@ module idn_fe_tagtab #(
       pend_q    <= '0;
       axi_err_q <= '0;
       ecc_q     <= '0;
+      hold_q    <= '0;
     end else begin
       for (int unsigned i = 0; i < NT; i++) begin
         if (accept_i && (accept_tag_i == TAG_W'(i))) begin
           busy_q[i] <= 1'b1;
-        end else if (upd_valid_o && upd_release_i && (s1_evt_q.tag == TAG_W'(i))) begin
+        end else if (upd_valid_o && upd_release_i && !rec_lost &&
+                     (s1_evt_q.tag == TAG_W'(i))) begin
           busy_q[i] <= 1'b0;
+        end
+        if (rec_lost && (s1_evt_q.tag == TAG_W'(i))) begin
+          hold_q[i] <= 1'b1;
         end
         if (accept_i && (accept_tag_i == TAG_W'(i))) begin
           abort_q[i] <= abort_accepted;
@@ -599,6 +625,12 @@ module idn_fe_tagtab #(
   assert property (@(posedge clk_i) upd_lost_o |-> (live && upd_ecc_o));
   assert_slot_read_not_beside_event :
   assert property (@(posedge clk_i) st_rd_q |-> !s1_valid_q);
+  assert_held_tag_stays_busy :
+  assert property (@(posedge clk_i) ((hold_q & ~busy_q) == '0));
+  assert_held_tag_stopped :
+  assert property (@(posedge clk_i) ((hold_q & ~ecc_q) == '0));
+  assert_lost_record_completes :
+  assert property (@(posedge clk_i) rec_lost |-> upd_release_i);
   assert_no_release_and_accept_same_tag :
   assert property (@(posedge clk_i)
     (upd_valid_o && upd_release_i && accept_i) |-> (accept_tag_i != s1_evt_q.tag));

@@ -253,6 +253,10 @@ module idn_frontend #(
   // Response routing
   logic                                         rd_rsp_is_desc;
 
+  // Fail-stop: a command's record was lost (its tag is held until reset)
+  logic                                         fatal_q;
+  logic                                         fatal_set_q;
+
   // ---------------------------------------------------------------------------------------
   // Descriptor fetch
   // ---------------------------------------------------------------------------------------
@@ -322,6 +326,7 @@ module idn_frontend #(
       .stage_i         (stage),
       .stage_hdr_err_i (stage_hdr_err),
       .stage_seg_err_i (stage_seg_err),
+      .halt_i          (fatal_q),
       .busy_i          (busy),
       .abort_pend_i    (abort_pend),
       .abort_apply_o   (abort_apply),
@@ -711,10 +716,11 @@ module idn_frontend #(
   logic [1:0] wr_src_ready;
   dma_wr_req_t wr_src[2];
 
-  assign rd_src_valid    = {h2b_valid, fetch_req_valid};
+  // Fail-stop: no descriptor fetch job is issued (the fetch holds its job register).
+  assign rd_src_valid    = {h2b_valid, fetch_req_valid && !fatal_q};
   assign rd_src[0]       = fetch_req;
   assign rd_src[1]       = h2b_req;
-  assign fetch_req_ready = rd_src_ready[0];
+  assign fetch_req_ready = rd_src_ready[0] && !fatal_q;
   assign h2b_ready       = rd_src_ready[1];
 
   idn_fe_merge #(
@@ -789,6 +795,18 @@ module idn_frontend #(
   assign ctrl_ecc_err = (stage_valid && stage_ready && (stage_hdr_err || stage_seg_err)) ||
                         tt_ecc_err || sq_ecc_err;
 
+  // Fail-stop: set by a lost record (upd_lost, with the command's completion queued) and
+  // held until reset; ERR_CTRL_FATAL pulses a cycle after each loss.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q     <= 1'b0;
+      fatal_set_q <= 1'b0;
+    end else begin
+      fatal_q     <= fatal_q || upd_lost;
+      fatal_set_q <= upd_lost;
+    end
+  end
+
   logic idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -808,8 +826,9 @@ module idn_frontend #(
     status_o.err_set[ERR_DESC_AXI] = fetch_err;
     status_o.err_set[ERR_CPL_AXI]  = cpl_err;
     status_o.err_set[ERR_CTRL_ECC] = ctrl_ecc_err;
+    status_o.err_set[ERR_CTRL_FATAL] = fatal_set_q;
     status_o.idle                  = idle_q;
-    status_o.fatal                 = 1'b0;
+    status_o.fatal                 = fatal_q;
   end
 
 `ifndef SYNTHESIS
