@@ -103,6 +103,7 @@ rtl/frontend/idn_fe_evtsrc.sv
 rtl/frontend/idn_fe_actq.sv
 rtl/frontend/idn_fe_flow.sv
 rtl/frontend/idn_fe_prog.sv
+rtl/frontend/idn_fe_rstord.sv
 rtl/frontend/idn_fe_order.sv
 rtl/frontend/idn_fe_ppend.sv
 rtl/frontend/idn_fe_schedq.sv

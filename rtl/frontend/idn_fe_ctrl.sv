@@ -9,11 +9,11 @@
 // (the tag table schedules reads, erases and resets from there). A program's tag is then
 // parked in the program issue unit (idn_fe_prog) in the cycle its EVT_INIT leaves, so
 // that its data jobs start only after EVT_INIT has entered the tag table's queue; a
-// program is decided only while the issue unit has room to park it (it parks one
-// program per tag, so it always has).
-// A descriptor whose header word (the one with the tag) had an uncorrectable error in the
-// descriptor buffer is dropped (drop_o, with its ring and index); one whose scatter word
-// had one completes ST_CTRL_ECC, ahead of every check.
+// program is decided only while the issue unit has room to park it (one per tag), a reset
+// only while no other reset of its die is pending (rst_pend_i). A descriptor whose header
+// word (the one with the tag) had an uncorrectable error in the descriptor buffer is
+// dropped (drop_o, with its ring and index); one whose scatter word had one completes
+// ST_CTRL_ECC, ahead of every check.
 // Throughput: one descriptor every four cycles; none is taken while halt_i (fail-stop).
 // Handshakes: valid/ready on the output registers; prog_valid_o is a one-cycle event
 // sent only while prog_room_i.
@@ -38,6 +38,8 @@ module idn_fe_ctrl #(
     // Tag state
     input logic [CFG.num_tags-1:0] busy_i,
     input logic [CFG.num_tags-1:0] abort_pend_i,
+    // Per die: a reset accepted and not yet linked (idn_fe_order); a second one waits
+    input logic [idn_cfg_pkg::num_dies(CFG)-1:0] rst_pend_i,
     output logic abort_apply_o,
     output logic accept_o,
     output logic [TAG_W-1:0] accept_tag_o,
@@ -163,6 +165,7 @@ module idn_fe_ctrl #(
   logic      [   TAG_W-1:0] prog_tag_q;
   logic      [   DIE_W-1:0] prog_die_q;
   logic                     prog_free;
+  logic                     rst_free;
 
   // Output registers
   logic                     evt_valid_q;
@@ -319,8 +322,12 @@ module idn_fe_ctrl #(
   // A program is decided only while the issue unit can park it; until its EVT_INIT
   // leaves, no other descriptor is decided, so that room stays.
   assign prog_free = (nop != NOP_PROGRAM) || prog_room_i;
+  // A reset is accepted only while no other reset of its die waits for its link: the
+  // block order keeps one pending reset per die. The wait ends when the older commands of
+  // the die are linked, which needs nothing from this unit.
+  assign rst_free = (nop != NOP_RESET) || !rst_pend_i[DIE_W'(desc.die)];
   assign dec_fire     = (state_q == S_DECIDE) &&
-                        (hdr_err_q || (dec_ok ? (evt_free && prog_free) : cpl_free));
+                        (hdr_err_q || (dec_ok ? (evt_free && prog_free && rst_free) : cpl_free));
 
   assign accept_o = dec_fire && dec_ok && !hdr_err_q;
   assign accept_tag_o = TAG_W'(desc.tag);

@@ -12,14 +12,16 @@
 // registered), chain insert (cycle 3, before the command's first push can arrive); pushes
 // and releases registered, decided the next cycle; a chain event is applied the cycle after.
 // Parked commands whose hold ended are picked by a lowest-tag find over a registered
-// vector (two cycles) and linked in cycles without a direct link.
+// vector (two cycles) and linked in cycles without a direct link. Resets are ordered
+// against the other commands of their die by idn_fe_rstord (rst_pend_o: a reset pending).
 // Handshakes: every input is a one-cycle event; link_valid_o is a one-cycle event (the list
 // unit always takes it).
 module idn_fe_order #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG   = idn_cfg_pkg::CFG_DATACENTER,
     localparam int unsigned           TAG_W = idn_cfg_pkg::tag_bits(CFG),
     localparam int unsigned           DIE_W = idn_cfg_pkg::die_bits(CFG),
-    localparam int unsigned           BLK_W = idn_cfg_pkg::block_bits(CFG)
+    localparam int unsigned           BLK_W = idn_cfg_pkg::block_bits(CFG),
+    localparam int unsigned           ND    = idn_cfg_pkg::num_dies(CFG)
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -43,6 +45,8 @@ module idn_fe_order #(
     output logic                    link_valid_o,
     output logic [       TAG_W-1:0] link_tag_o,
     output logic [       DIE_W-1:0] link_die_o,
+    // Per die: a reset accepted and not yet linked (no second reset of the die is accepted)
+    output logic [          ND-1:0] rst_pend_o,
     // Status
     output logic                    idle_o
 );
@@ -106,6 +110,16 @@ module idn_fe_order #(
   logic             direct;
   logic             park;
   logic             r_leave;
+
+  // Die order of resets (idn_fe_rstord)
+  logic [   NT-1:0] rw;
+  logic             p_rw;
+  logic             r_hold;
+  logic             rl_req;
+  logic [TAG_W-1:0] rl_tag;
+  logic [DIE_W-1:0] rl_die;
+  logic             rl_fire;
+  logic             rs_idle;
 
   // Pick of parked commands whose hold ended
   logic [   NT-1:0] sc_vec;
@@ -231,8 +245,11 @@ module idn_fe_order #(
   assign p_pend  = pend_q[p_tag_q];
   assign p_first = p_pend && !lnk_q[p_tag_q];
   assign p_stop  = stop_i[p_tag_q];
-  assign direct  = p_valid_q && (!p_held || p_stop);
-  assign park    = p_valid_q && p_held && !p_stop;
+  // Held also while younger than a pending reset of its die (rw); a reset's own push is
+  // parked in idn_fe_rstord while older commands of its die are not yet linked (r_hold).
+  assign p_rw    = rw[p_tag_q];
+  assign direct  = p_valid_q && (!(p_held || p_rw || r_hold) || p_stop);
+  assign park    = p_valid_q && (p_held || p_rw) && !p_stop;
   // A pending command released: a read at its final completion, or a command that ended
   // without a link (a program stopped before its push). A parked command is released only
   // when its record was lost (its tag stopped and held): its payload is still parked, so it
@@ -245,7 +262,7 @@ module idn_fe_order #(
   // a registered vector and checked again in the cycle they link. The tag in the pick
   // register is masked from the next pick, so a burst links one command per cycle.
   // ---------------------------------------------------------------------------------------
-  assign sc_vec    = ready_q & (~held_q | stop_i);
+  assign sc_vec    = ready_q & (~(held_q | rw) | stop_i);
   assign sv_masked = sv_q & ~pk_oh_q;
   assign pick_oh   = sv_masked & (~sv_masked + 1'b1);
 
@@ -279,12 +296,50 @@ module idn_fe_order #(
 
   // A picked command links only in a cycle without a direct link (one link per cycle)
   // and without a release of a pending command (one chain exit per cycle).
-  assign pk_ok        = pk_valid_q && ready_q[pk_tag_q] && (!held_q[pk_tag_q] || stop_i[pk_tag_q]);
-  assign sc_fire      = pk_ok && !direct && !r_leave;
+  assign pk_ok        = pk_valid_q && ready_q[pk_tag_q] &&
+                        (!(held_q[pk_tag_q] || rw[pk_tag_q]) || stop_i[pk_tag_q]);
+  assign sc_fire = pk_ok && !direct && !r_leave;
+  // A parked reset links in a cycle without another link (it is no chain event).
+  assign rl_fire = rl_req && !direct && !sc_fire;
 
-  assign link_valid_o = direct || sc_fire;
-  assign link_tag_o   = direct ? p_tag_q : pk_tag_q;
-  assign link_die_o   = direct ? p_die_q : pk_die_q;
+  assign link_valid_o = direct || sc_fire || rl_fire;
+  assign link_tag_o = direct ? p_tag_q : (sc_fire ? pk_tag_q : rl_tag);
+  assign link_die_o = direct ? p_die_q : (sc_fire ? pk_die_q : rl_die);
+
+  // ---------------------------------------------------------------------------------------
+  // Die order of resets: a reset waits for the older commands of its die to be linked (or
+  // to leave their chains), the younger ones wait for the reset's link.
+  // ---------------------------------------------------------------------------------------
+  idn_fe_rstord #(
+      .CFG(CFG)
+  ) u_rstord (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_valid_i (acc_valid_i && !acc_track_i),
+      .rst_tag_i   (acc_tag_i),
+      .rst_die_i   (acc_die_i),
+      .trk_valid_i (a2_valid_q),
+      .trk_tag_i   (a2_tag_q),
+      .trk_die_i   (a2_die_q),
+      .ev_valid_i  (lv_valid_q),
+      .ev_tag_i    (lv_tag_q),
+      .ev_die_i    (adie_q[lv_tag_q]),
+      .push_valid_i(p_valid_q && !p_pend),
+      .push_tag_i  (p_tag_q),
+      .push_die_i  (p_die_q),
+      .push_hold_o (r_hold),
+      .link_valid_i(link_valid_o),
+      .link_tag_i  (link_tag_o),
+      .tag_die_i   (adie_q),
+      .stop_i      (stop_i),
+      .link_req_o  (rl_req),
+      .link_tag_o  (rl_tag),
+      .link_die_o  (rl_die),
+      .link_gnt_i  (rl_fire),
+      .wait_o      (rw),
+      .rst_pend_o  (rst_pend_o),
+      .idle_o      (rs_idle)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Chain event of the command linked or released in this cycle, applied the next cycle:
@@ -421,7 +476,7 @@ module idn_fe_order #(
   end
 
   assign idle_o = (pend_q == '0) && !a1_valid_q && !a2_valid_q && !p_valid_q && !r_valid_q &&
-                  !lv_valid_q;
+                  !lv_valid_q && rs_idle;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -432,18 +487,19 @@ module idn_fe_order #(
   // has no older read of its block that is not yet released (a retry may still follow);
   // and no command is linked, unless stopped, while an older reset of its die is live.
   logic [     31:0] sh_cnt_q;
-  logic [     31:0] sh_seq_q      [NT];
+  logic [     31:0] sh_seq_q          [NT];
   logic [   NT-1:0] sh_live_q;
   logic [   NT-1:0] sh_rdnf_q;
   logic [   NT-1:0] sh_rst_q;
   logic [   NT-1:0] sh_pe_q;
-  logic [DIE_W-1:0] sh_die_q      [NT];
+  logic [DIE_W-1:0] sh_die_q          [NT];
   logic             sh_r_valid_q;
   logic [TAG_W-1:0] sh_r_tag_q;
   logic [DIE_W-1:0] sh_r_die_q;
   logic             sh_older_live;
   logic             sh_older_rdnf;
   logic             sh_older_rst;
+  logic             sh_older_die_live;
 
   // Resets enter the reference at the same stage as the tracked commands.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,9 +559,12 @@ module idn_fe_order #(
   always_comb begin : proc_sh_older
     sh_older_live = 1'b0;
     sh_older_rdnf = 1'b0;
-    sh_older_rst  = 1'b0;
+    sh_older_rst = 1'b0;
+    sh_older_die_live = 1'b0;
     for (int unsigned t = 0; t < NT; t++) begin
       if ((TAG_W'(t) != link_tag_o) && (sh_seq_q[t] < sh_seq_q[link_tag_o])) begin
+        sh_older_die_live = sh_older_die_live ||
+                            (sh_live_q[t] && (sh_die_q[t] == sh_die_q[link_tag_o]));
         if ((adie_q[t] == adie_q[link_tag_o]) && (ablk_q[t] == ablk_q[link_tag_o])) begin
           sh_older_live = sh_older_live || sh_live_q[t];
           sh_older_rdnf = sh_older_rdnf || sh_rdnf_q[t];
@@ -527,11 +586,17 @@ module idn_fe_order #(
   assert_no_link_past_older_reset_of_die :
   assert property (@(posedge clk_i)
     (link_valid_o && sh_live_q[link_tag_o] && !stop_i[link_tag_o]) |-> !sh_older_rst);
+  assert_no_reset_link_past_older_command_of_die :
+  assert property (@(posedge clk_i)
+    (link_valid_o && sh_rst_q[link_tag_o] && !stop_i[link_tag_o]) |-> !sh_older_die_live);
 
   // Chain bookkeeping
   assert_held_command_links_only_when_stopped :
   assert property (@(posedge clk_i)
-    (link_valid_o && pend_q[link_tag_o] && held_q[link_tag_o]) |-> stop_i[link_tag_o]);
+    (link_valid_o && pend_q[link_tag_o] && (held_q[link_tag_o] || rw[link_tag_o]))
+      |-> stop_i[link_tag_o]);
+  assert_reset_wait_only_on_pending :
+  assert property (@(posedge clk_i) (rw & ~pend_q) == '0);
   assert_one_tail_per_block :
   assert property (@(posedge clk_i) a2_valid_q |-> $onehot0(hit_vec));
   assert_insert_of_free_tag :

@@ -551,8 +551,7 @@ module idn_fe_tagtab #(
       for (int unsigned i = 0; i < NT; i++) begin
         if (accept_i && (accept_tag_i == TAG_W'(i))) begin
           busy_q[i] <= 1'b1;
-        end else if (upd_valid_o && upd_release_i && !rec_lost &&
-                     (s1_evt_q.tag == TAG_W'(i))) begin
+        end else if (upd_valid_o && upd_release_i && !rec_lost && (s1_evt_q.tag == TAG_W'(i))) begin
           busy_q[i] <= 1'b0;
         end
         if (rec_lost && (s1_evt_q.tag == TAG_W'(i))) begin

@@ -217,6 +217,7 @@ module idn_frontend #(
   logic        [                     TAG_W-1:0] sq_link_tag;
   logic        [idn_cfg_pkg::die_bits(CFG)-1:0] sq_link_die;
   logic                                         ord_idle;
+  logic        [idn_cfg_pkg::num_dies(CFG)-1:0] rst_pend;
   logic                                         sq_fix;
   logic                                         sq_ecc_err;
   logic        [                     TAG_W-1:0] sq_ecc_err_tag;
@@ -329,6 +330,7 @@ module idn_frontend #(
       .halt_i          (fatal_q),
       .busy_i          (busy),
       .abort_pend_i    (abort_pend),
+      .rst_pend_i      (rst_pend),
       .abort_apply_o   (abort_apply),
       .accept_o        (accept),
       .accept_tag_o    (accept_tag),
@@ -599,6 +601,7 @@ module idn_frontend #(
       .link_valid_o(sq_link_valid),
       .link_tag_o  (sq_link_tag),
       .link_die_o  (sq_link_die),
+      .rst_pend_o  (rst_pend),
       .idle_o      (ord_idle)
   );
 
@@ -819,16 +822,16 @@ module idn_frontend #(
   end
 
   always_comb begin : proc_status
-    status_o.cpl_tail              = cpl_tail;
-    status_o.cpl_written           = cpl_written;
-    status_o.corrected_bits        = corrected_bits;
-    status_o.err_set               = '0;
-    status_o.err_set[ERR_DESC_AXI] = fetch_err;
-    status_o.err_set[ERR_CPL_AXI]  = cpl_err;
-    status_o.err_set[ERR_CTRL_ECC] = ctrl_ecc_err;
+    status_o.cpl_tail                = cpl_tail;
+    status_o.cpl_written             = cpl_written;
+    status_o.corrected_bits          = corrected_bits;
+    status_o.err_set                 = '0;
+    status_o.err_set[ERR_DESC_AXI]   = fetch_err;
+    status_o.err_set[ERR_CPL_AXI]    = cpl_err;
+    status_o.err_set[ERR_CTRL_ECC]   = ctrl_ecc_err;
     status_o.err_set[ERR_CTRL_FATAL] = fatal_set_q;
-    status_o.idle                  = idle_q;
-    status_o.fatal                 = fatal_q;
+    status_o.idle                    = idle_q;
+    status_o.fatal                   = fatal_q;
   end
 
 `ifndef SYNTHESIS
