@@ -1,8 +1,9 @@
 // idn_secded_dec: decoder of the buffer words' SECDED code (idn_secded_pkg) for DATA_BITS
 // data bits and their CHECK_BITS check bits (idn_secded_enc). The syndrome is the
 // recomputed Hamming bits XOR the stored ones; the parity error is the parity of the whole
-// stored word (from the encoder's parity tree). Odd parity with a syndrome of a codeword position: a single-bit error, in
-// a data bit (corrected in data_o) or in a check bit (data_o is the data); corr_o is set.
+// stored word (one XOR tree beside the syndrome's). Odd parity with a syndrome of a
+// codeword position: a single-bit error, in a data bit (corrected in data_o) or in a check
+// bit (data_o is the data); corr_o is set.
 // Even parity with a nonzero syndrome, or odd parity with a syndrome past the last
 // position: an uncorrectable (double-bit) error; err_o is set and data_o is the stored
 // data. Three or more flipped bits can alias to either case (a limit of the code).
@@ -38,11 +39,15 @@ module idn_secded_dec #(
   );
 
   assign syndrome   = check_calc[HAMMING_BITS-1:0] ^ check_i[HAMMING_BITS-1:0];
-  // Parity of the whole stored word, from the encoder's parity of the data and the
-  // recomputed Hamming bits: the XOR with the stored parity bit and the syndrome bits
-  // turns it into the parity of data, stored Hamming bits and stored parity bit.
-  assign parity_err = check_calc[HAMMING_BITS] ^ check_i[HAMMING_BITS] ^ (^syndrome);
-  assign pos_valid  = (32'(syndrome) <= LAST_POS);
+  // Parity of the whole stored word: data, stored Hamming bits and stored parity bit, one
+  // XOR tree of the stored bits in parallel with the syndrome's trees (the same value as
+  // the encoder's parity XOR the stored parity bit XOR the syndrome bits, whose
+  // recomputed Hamming bits cancel, but not behind the syndrome: this sets the depth of
+  // the correction and of err_o). The encoder's parity output is not used.
+  assign parity_err = ^{data_i, check_i};
+  logic unused_calc_parity;
+  assign unused_calc_parity = check_calc[HAMMING_BITS];
+  assign pos_valid = (32'(syndrome) <= LAST_POS);
 
   // Codeword position of every data bit, computed at elaboration.
   typedef logic [DATA_BITS-1:0][HAMMING_BITS-1:0] positions_t;
