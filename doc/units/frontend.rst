@@ -22,7 +22,7 @@ Files, in compile order: ``idn_fe_pkg.sv`` (event kinds and source numbers),
 ``idn_fe_abortq``), ``idn_fe_merge.sv`` (a round-robin merge of two job streams with its
 register slice, for the DMA read and write jobs), ``idn_fe_evtsrc.sv`` (the events into
 the tag table's source queues), ``idn_fe_actq.sv`` (the flow's action queues and the
-space check), ``idn_fe_flow.sv``, ``idn_fe_order.sv``, ``idn_fe_ppend.sv``,
+space check), ``idn_fe_flow.sv``, ``idn_fe_rstord.sv``, ``idn_fe_order.sv``, ``idn_fe_ppend.sv``,
 ``idn_fe_schedq.sv``, ``idn_fe_abortq.sv``,
 ``idn_fe_cpl.sv``,
 ``idn_frontend.sv``. Common cells used: ``idn_rr_arb``, ``idn_stream_arb``,
@@ -562,36 +562,59 @@ Block order from acceptance (``idn_fe_order``)
   linked within the time its older commands of the block take to be ready, and, behind
   a read, to complete.
 
-  Resets are not held in the front end, by decision. A reset is pushed at its
-  ``EVT_INIT``, which the flow takes in acceptance order, so it enters its die's list
-  before every younger command of the die (each is linked at its push or later), and the
-  die scheduler keeps every entry younger than a reset behind it and runs the reset only
-  when the die has nothing in flight: younger commands of the die wait for the reset
-  (asserted, below), and a reset never cuts an operation short. What is not ordered is a
-  reset against the older commands of its die not yet linked: programs still waiting for
-  their host data or encode, and the commands held behind them in their block chains.
-  These run after the reset. Holding the reset for them would put firmware's means of
-  recovering a die behind host-memory traffic, and would need a die-wide barrier in the
-  unit (per-die counts of older commands not yet linked, a per-tag wait for the youngest
-  pending reset of the die, the counts moved at each reset's link) for an order that does
-  not change the flash: a reset changes no page or block, so an older program or erase
-  that runs after it writes the same data. The consequence for firmware: a reset is not a
-  fence for older commands; its completion says nothing about them, and firmware that
-  needs its earlier programs done before a reset waits for their completions before
-  posting it.
+  Die order of resets (``idn_fe_rstord``, inside ``idn_fe_order``). A reset is linked
+  into its die's list only once every older read, program and erase of its die has been
+  linked for the first time or has left its chain without a link (ended before its push),
+  and no younger command of the die is linked before the reset. So a reset is a fence on
+  its die for the commands not yet handed to the die scheduler, as it already was for
+  those handed to it (the die scheduler keeps every entry younger than a reset behind it
+  and runs the reset only when the die has nothing in flight). Retries and re-issues of an
+  older read are not held: they belong to a command the die has already started, and they
+  may enter the list before or after the reset.
+
+  State per die: a pending-reset flag with the reset's tag (one pending reset per die), a
+  parked flag (the reset's push waits here), and two counts of tracked commands of the
+  die not yet linked: the ones older than the pending reset and the younger ones
+  (``$clog2(num_tags + 1)`` bits each; datacenter 32 dies: 32 x (2 + 8 + 2 x 9) flops).
+  Per tag: counted, and younger than its die's pending reset (the hold). A tracked
+  command is counted at its chain insert (as older, or as younger while a reset of its
+  die is pending) and uncounted at its first chain event (its first link, or its exit
+  without one), one of each per cycle; no search. The reset's push (at its ``EVT_INIT``)
+  links at once when the older count is zero or the reset is stopped; otherwise it is
+  parked, and a registered vector of parked resets whose count has reached zero (or that
+  are stopped) is picked lowest die first into a request register, linked in a cycle
+  without another link. The link, registered, moves the younger count into the older one
+  and clears the holds of the die's tags (one compare of the die per tag, registered, so
+  the holds end two cycles after the reset's link); a held command's push is parked like
+  one held in its block chain and picked by the same search. A stopped held command is
+  linked at once as before (the list unit drops it).
+
+  One pending reset per die: the control unit decides a reset only while no other reset
+  of its die is pending (``rst_pend_o``), so a second reset of a die waits in the control
+  unit (and the descriptors behind it with it) until the first is linked. The wait is
+  bounded: the first reset waits only for older commands of its die, whose links need
+  nothing from the control unit (programs take frames and host data through
+  ``idn_fe_prog``, held reads and erases wait for older commands of their block). Before
+  this unit a reset was not held: it entered its die's list at its ``EVT_INIT``, before
+  older programs still waiting for host data, so a reset did not fence them.
+
 
   Checks (assertions), against a simulation-only reference by acceptance number that
   includes resets: a command is linked for the first time, unless stopped, only when no
   older command of its die and block is still live (accepted, not yet linked or
   released); a program or erase is so linked only when no older read of its block is
-  still unreleased; no command is so linked while an older reset of its die is live. In
-  the unit: a held command links only when stopped; a program or erase links, unless
+  still unreleased; no command is so linked while an older reset of its die is live; a
+  reset is linked, unless stopped, only when no older read, program or erase of its die is
+  live. In the unit: a held command (in its block chain or behind a reset) links only
+  when stopped; one pending reset per die; the counts never wrap, and a younger count only
+  beside a pending reset; reset holds only on counted, pending tags; a program or erase links, unless
   stopped, only as the head; the linked flags are reads only, and a read linked behind a
   predecessor follows a linked read; a retry push is a linked read's, never held; head,
   linked, parked, youngest and held flags only on pending tags, head never held; at most
   one youngest command per block; inserts of free tags only, before the command's first
-  push; one push or release per cycle; a parked command never ends before its link; each
-  link names a payload pushed earlier for that die (``idn_fe_schedq``).
+  push; one push or release per cycle; a parked command is released only when stopped
+  (a lost record; it then leaves at its link); each link names a payload pushed earlier
+  for that die (``idn_fe_schedq``).
 
 Command-memory check bits
   The descriptor buffers, the tag table's static and progress RAMs and the
@@ -623,7 +646,8 @@ Command-memory check bits
   A double-bit error: a descriptor's header word drops the descriptor (above), its
   scatter-list word completes it ``ST_CTRL_ECC``. A tag-table word or a payload sets the
   tag's command-memory error bit (a stop bit beside the abort and AXI-error bits; cleared
-  at acceptance) and pulses ``err_set[ERR_CTRL_ECC]``; a static word read by the program
+  at acceptance) and pulses ``err_set[ERR_CTRL_ECC]`` (a tag-table word once per
+  command: not while the bit is already set); a static word read by the program
   issue unit does the same, and the unit posts its ``EVT_ISSUED`` at once with no frame
   and no data job. The stopped command sends nothing more to the die (the list output
   drops it, the program issue unit issues no data job, the flow starts no copy or encode),
@@ -647,11 +671,7 @@ Command-memory check bits
     mux per bit behind the decoders, the forwarding mux after it unchanged). The
     event's write-back rewrites both copies, so a copy that was uncorrectable (counted
     as replaced) or corrected is repaired at the tag's next event. Both uncorrectable:
-    the progress is lost (``upd_lost_o``): the tag's command-memory error bit is set and
-    the flow completes the command at once, ``ST_CTRL_ECC`` with only its tag, ring and
-    index (no frame release, no scheduler command, no data job, its result fields zero);
-    the tag is released, so later events of the command find it not in flight and are
-    dropped. So no order of events leaves a tag busy for good;
+    the progress is lost (``upd_lost_o``, see "Fail-stop on a lost record" below);
   * completion fields: where the static word is uncorrectable they come from the copy
     (the rest of the word cannot be restored, so the command is stopped and completes
     ``ST_CTRL_ECC`` when its trusted progress drains, with the trusted ring and index);
@@ -659,7 +679,57 @@ Command-memory check bits
     rewritten under the static word's scrub rules (from the static word where that one
     is trusted). Only the completion fields pass through this select; the fields the
     actions use come straight from the static decoder, so the path into the scheduler
-    push is unchanged.
+    push is unchanged. The static word and its copy both uncorrectable at an event other
+    than ``EVT_INIT``: no trusted ring and index exist, and the record is lost as for
+    the progress (below); the completion carries zeros in its ring and index fields,
+    never the untrusted ones. At ``EVT_INIT`` (which may push no completion) the error
+    bit stops the command; the words are not rewritten, so its next event (the list
+    output's drop, or the program issue unit's ``EVT_ISSUED``) finds them lost again.
+  * An uncorrectable static word is not rewritten: its data is lost, and a rewrite with
+    new check bits would make it read as trusted. It is reported once per command: the
+    tag table pulses ``err_set[ERR_CTRL_ECC]`` for an uncorrectable tag-table word only
+    while the tag's command-memory error bit is still clear, so the later events of the
+    command, which read the same word uncorrectable again, do not report it again.
+
+  Fail-stop on a lost record (doc/interfaces.rst, "Fail-stop on a lost progress word").
+  A record is lost when, at an event of a command in flight, its progress is
+  uncorrectable in both copies, or its ring and index in both the static word and the
+  completion-field copy. In that event:
+
+  * the flow completes the command at once, ``ST_CTRL_ECC`` with only its tag, ring and
+    index (zero when those are the lost part), no frame release, no scheduler command, no
+    data job, its result fields zero (``upd_release_o``: the completion is queued, so the
+    late-abort unit, the block-order unit and the program-pending hint see the command's
+    end as for any completion);
+  * the tag table sets the tag's command-memory error bit (a stop bit) and its hold bit
+    (one flop per tag) and does not clear its busy bit. A held tag stays busy until
+    reset: no descriptor is accepted on it (``ST_TAG_BUSY``), so no response still on
+    its way can reach a later command of the tag. Every later event of the tag is dropped
+    in stage 1 (the flow sees it not in flight) and its words are no longer checked, so
+    the loss is reported once. The frames and jobs its progress recorded are not known:
+    they are returned by reset alone;
+  * ``idn_frontend`` sets ``status_o.fatal`` (``STATUS.fatal``) and holds it until reset,
+    and pulses ``err_set[ERR_CTRL_FATAL]`` a cycle after each loss (beside
+    ``ERR_CTRL_ECC``). While fatal no descriptor fetch job is issued (the fetch keeps its
+    job register; jobs already issued are answered and fill the ring buffers) and the
+    control unit takes no staged descriptor (one it was already deciding is decided).
+    Every command already in flight runs on as far as its resources allow.
+
+  A scheduler command of the held tag may still be in a per-die list (linked, or parked
+  in the block-order unit). It is removed with its credit returned, not run: the held tag
+  is stopped, so the list output drops it like an aborted command (the die credit taken
+  at the pick comes back with the drop, its ``NST_ABORTED`` event enters the
+  NAND-completion queue and the tag table drops it), and a parked command is linked at once because it is stopped and then
+  dropped the same way. Running it instead would send a die operation whose results can
+  never be used (the tag's events are dropped) and would, for a read, hold a frame of the
+  sequencer for the operation. A parked command whose tag is released by the loss stays
+  in its block chain until that stopped link (``idn_fe_order`` ignores the release of a
+  parked tag, asserted to happen only for a stopped tag): the link is its chain exit, so
+  its payload is never left behind unlinked. A command already with the die scheduler
+  runs to its end or is dropped by the scheduler's abort search, and its results are
+  dropped for the held tag. So no wait of another command depends on the held tag: die
+  credits return with every NAND completion and at every drop, the B2H count at every
+  ``EVT_B2H`` in stage 1 (dropped events included), block chains at the release.
 
   Storage of each protected array (instance paths below ``idn_top``, the behavioural
   array of ``idn_ram_2clk`` in simulation; in a testbench add the path of ``idn_top``,
@@ -738,8 +808,9 @@ Status
 
 ``ring_head`` (see fetch), ``cpl_tail``, ``cpl_written``, ``corrected_bits`` (bits
 corrected in a sector result of the previous cycle), ``err_set`` (ERR_DESC_AXI,
-ERR_CPL_AXI, ERR_CTRL_ECC), ``idle`` (registered: no tag busy, nothing fetched or staged, no action or
-completion queued or waiting for its write response).
+ERR_CPL_AXI, ERR_CTRL_ECC, ERR_CTRL_FATAL), ``idle`` (registered: no tag busy, nothing
+fetched or staged, no action or completion queued or waiting for its write response),
+``fatal`` (registered: a record was lost; set until reset).
 
 Latency and throughput
 ----------------------
@@ -779,8 +850,12 @@ What is not built, and known weak points
   ``idn_fe_flow``: the update path starts with the static word's syndrome (an XOR tree of
   about 250 inputs, a 9-bit compare per data bit, one XOR; 504-bit words datacenter) or
   the progress word's (113 bits), so it is longer than before by that depth. The
-  alternative, a decode register between the RAM and the flow, would add a pipeline stage
-  with a third forwarding level and a room count for two events ahead; it is not built.
+  decoder (``idn_secded_dec``) takes the word's parity from one XOR tree of the stored
+  bits, beside the syndrome trees rather than behind them, so the correction and the
+  uncorrectable flag (the second-copy select of the progress) are each about one
+  syndrome tree, a compare and a gate deep. The alternative, a decode register between
+  the RAM and the flow, would add a pipeline stage with a third forwarding level and a
+  room count for two events ahead; it is not built.
 * The control unit is one descriptor at a time (one every four cycles).
 * Programs take frames one program at a time: a program waiting for a free frame or for
   room in the program pool holds up the programs of other dies behind it.
@@ -791,22 +866,24 @@ What is not built, and known weak points
   not at the NAND completion where ``idn_recovery`` decides that no retry follows; a read
   followed by an erase of its block therefore takes the read's copy time more than the
   order needs.
-* A reset is not ordered against the older commands of its die that are not yet linked
-  (see "Block order from acceptance"): it is not a fence for them.
+* A second reset of a die posted while the first still waits for older commands of the
+  die holds up the control unit, and every ring behind it, until the first is linked
+  (see "Die order of resets"). A reset waits behind older programs still fetching their
+  host data, so firmware's reset of a die comes after that host traffic.
 * The block-order unit's 256 parallel address compares, 256-bit lowest-set-bit search and
   256:1 selects are each between registers, but their timing at 400 MHz is not measured.
 * The B2H and encode queues are 2-entry flop FIFOs (about 520 bits per B2H entry).
 * Ring and completion pointers reset only with ``rst_ni``; reprogramming a ring while the
   block runs is not handled.
-* A progress word uncorrectable in both copies at one read (two double-bit errors of one
-  tag between two of its events) ends the command at once: the frame it holds (a read's,
-  or a program's before its scheduler command) is not returned, its responses still on
-  their way are dropped while the tag is free but, after firmware reuses the tag, are
-  counted to the new command; a scheduler command of it still in the per-die lists is
-  dropped for a tag no longer busy, which ``assert_dropped_cmd_of_busy_tag`` and the
-  block-order unit's ``assert_parked_command_not_released`` report. A static word and its
-  completion-field copy both uncorrectable give a completion whose ring and index are
-  not trusted. None of these cases is exercised by a test.
+* A lost record (a progress, or a ring and index, uncorrectable in both copies at one
+  read: two double-bit errors of one tag between two of its events) fail-stops the block
+  (see "Fail-stop on a lost record"): the held tag and the frames its command held come
+  back only with reset, and programs of a die whose frame credit the lost command held
+  may wait for it until then. A reset is the only way out. No committed test of this tree
+  loses a record (the fail-stop test is written beside this change); the paths were run
+  in throwaway probes only (see "What was run").
+* An uncorrectable static word is not rewritten; its later events read it uncorrectable
+  again (they no longer report it).
 * A corrected static word whose scrub meets an acceptance is not written back; it is
   corrected and counted again at its command's next event.
 * Late aborts: a tag whose last completion is 2^32 or more completions old can alias
