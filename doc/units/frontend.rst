@@ -251,11 +251,11 @@ RAM               with its own check bits   (idn_ram_2p)
 completion-field  ring and descriptor       256 x (18 + 6)          16 x (18 + 6)
 copy RAM          index of the static word  (idn_ram_2p)
                   and their check bits
-busy, abort,      one bit each per tag      5 x 256 flops           5 x 16 flops
+busy, abort,      one bit each per tag      6 x 256 flops           6 x 16 flops
 abort-pending,
 AXI-error,
 command-memory
-error bits
+error, hold bits
 source queues     ``fe_evt_t``, 2 entries   5 x idn_stream_reg      5 x idn_stream_reg
 ================= ========================= ======================= ======================
 
@@ -1076,3 +1076,38 @@ takes the ring occupancy and the count registered, and ``abort_miss_o`` and
 ``make test-top-boot`` as above, not synthesized again. Not run: the datacenter tests
 outside the list above, the boot fault campaign at length, and a probe of the late-abort
 window or of a cut fetch.
+
+The fail-stop on a lost record, the static word reported once, the die order of resets and
+the decoder's parity tree were linted (``make lint-verilator-boot lint-slang-boot
+lint-verilator-datacenter lint-slang-datacenter lint-format``: clean), the decoder proved
+equal to the one before it at 18, 78, 105 and 494 data bits (a throwaway Yosys ``sat``
+miter, not committed; a planted difference failed it) and ``make formal-idn_secded``
+passed. The tag-table proof and its bench were adapted to the held tag (a lost record's
+release keeps its tag busy; the proof's progress RAM starts arbitrary, so its first read
+of a row can be lost): ``make formal-sim-idn_fe_tagtab`` passes; ``make
+formal-idn_fe_tagtab`` ran into its 900 s limit on the loaded machine with no
+counterexample (t4: 7 of 8 assertions proved, the abort-miss one open; t16: 5 of 8;
+cover passes). Boot, builds without line coverage, assertions on, seed 1 unless named:
+``ctrl_ecc``, ``ctrl_ecc_copies``, ``smoke``, ``random`` (and seeds 7, 13, 20, 25, 33),
+``abort``, ``abort_before_fetch``, ``late_abort``, ``order_same_block``,
+``order_chain_collide``, ``order_insert_event``, ``cpl_whole``, ``cpl_wr_deadlock``,
+``reset_traffic``, ``reset_lun``, ``prog_buf_ecc``, ``faults_buf_flip_single``,
+``faults_buf_flip_double`` pass on the final tree; ``random_full`` (seed 1) and
+``faults_reset_traffic`` passed on the tree before the decoder change. Throwaway probes
+(boot, not committed): both progress copies of a read, both of a program, and the static
+word's completion fields with their copy, each flipped two bits after the command's first
+write: the command completed ``ST_CTRL_ECC``, ``STATUS.fatal`` read 1,
+``ERR_CTRL_FATAL`` was set, the reads of two other dies posted before completed exact, a
+read posted afterwards was not taken in 100,000 cycles, and no assertion fired. A program
+with slow host data (AXI latency 1,500 to 2,500 host cycles), a reset, a read and a
+program of the same die posted in one doorbell, three rounds: the die model ran the
+program, then the reset, then the read and the second program, in every round. No
+committed test reaches a lost record, a reset held behind an older command or a second
+reset of a die waiting in the control unit; the probe was not run on the tree before the
+change. ``make synth-unit-frontend`` (datacenter) was started on the tree before the
+change and stopped after 55 minutes of the loaded machine inside its ``abc`` run of the
+block-order unit; the final tree waited for a build slot (see the hand-over). The same
+flow in the boot configuration (``IDN_CFG=boot``, not a make target) on the final tree:
+93,168 cells, 15,216 um^2, WC setup +184.9 ps (``regs_i`` into the late-abort unit's
+sequence count), WC register to register +365.2 ps (the static RAM macro through the
+decoder and ``idn_fe_flow`` into the completion queue's write pointer), BC hold +0.2 ps.

@@ -5,7 +5,8 @@
 // abort and AXI-error stop bits, and of one watched tag's last written static fields and
 // progress, and checks the allocation and release contract of the front end's unit
 // document: busy_o is exactly the set of tags accepted and not yet released, so a tag is
-// given out and returned exactly once; an abort marks a tag in flight, or the command
+// given out and returned exactly once, except a tag whose record was lost (upd_lost_o at
+// its event), which stays busy and held until reset, its events no longer live; an abort marks a tag in flight, or the command
 // accepted with it in the same cycle, and is otherwise held as pending for its tag until
 // applied (abort_pend_o), answered by abort_miss_o only when its tag's abort is already
 // pending; stop_o is the abort or AXI-error bit of the tag's current command, set at
@@ -151,7 +152,7 @@ module idn_fe_tagtab_props #(
   // The command-memory check outputs are not part of this proof (the stored words are
   // never corrupted here), and the second copies are checked only through the values the
   // update stage presents.
-  assign unused_ecc = ^{ecc_stop, st_rd_err, fix_cnt, ecc_err, upd_ecc, upd_lost};
+  assign unused_ecc = ^{ecc_stop, st_rd_err, fix_cnt, ecc_err, upd_ecc};
 
   // The table passes the event's kind and payload through; the model needs only its tag.
   logic unused_upd_evt;
@@ -171,6 +172,8 @@ module idn_fe_tagtab_props #(
   logic                abort_held;
   logic [NUM_TAGS-1:0] accept_onehot;
   logic [NUM_TAGS-1:0] release_onehot;
+  logic [NUM_TAGS-1:0] lost_onehot;
+  logic [NUM_TAGS-1:0] hold_q;
   logic [NUM_TAGS-1:0] abort_onehot;
   logic [NUM_TAGS-1:0] axi_err_onehot;
   logic                tag_release;
@@ -192,6 +195,7 @@ module idn_fe_tagtab_props #(
   for (genvar i = 0; i < NUM_TAGS; i++) begin : gen_onehot
     assign accept_onehot[i]  = accept_i && (accept_tag_i == TAG_W'(i));
     assign release_onehot[i] = tag_release && (upd_evt.tag == TAG_W'(i));
+    assign lost_onehot[i]    = upd_valid_o && upd_lost && (upd_evt.tag == TAG_W'(i));
     assign abort_onehot[i]   = abort_i && (abort_tag_i == TAG_W'(i));
     assign apply_onehot[i]   = abort_apply_i && (accept_tag_i == TAG_W'(i));
     assign axi_err_onehot[i] = upd_valid_o && upd_axi_err_i && (upd_evt.tag == TAG_W'(i));
@@ -208,8 +212,11 @@ module idn_fe_tagtab_props #(
       abort_q   <= '0;
       pend_q    <= '0;
       axi_err_q <= '0;
+      hold_q    <= '0;
     end else begin
-      busy_q <= (busy_q | accept_onehot) & ~release_onehot;
+      // A lost record's release keeps its tag busy, held until reset.
+      busy_q <= (busy_q | accept_onehot) & ~(release_onehot & ~lost_onehot);
+      hold_q <= hold_q | lost_onehot;
       abort_q   <= (abort_q & ~accept_onehot) | (abort_onehot & busy_q & ~accept_onehot) |
                    (abort_onehot & accept_onehot);
       pend_q <= (pend_q | (abort_held ? abort_onehot : '0)) & ~apply_onehot;
@@ -296,7 +303,7 @@ module idn_fe_tagtab_props #(
   assign miss_ok = (abort_miss_o == (abort_held && pend_q[abort_tag_i]));
   assign pend_ok = (abort_pend_o == pend_q);
   assign upd_state_ok = !upd_valid_o ||
-                        ((upd_busy == busy_q[upd_evt.tag]) &&
+                        ((upd_busy == (busy_q[upd_evt.tag] && !hold_q[upd_evt.tag])) &&
                          (upd_abort == abort_q[upd_evt.tag]));
   assign prog_ok = !(upd_valid_o && (upd_evt.tag == watch_i) && prog_known_q) ||
                    ((upd_prog.progress == prog_last_q) && upd_prog.marker);
@@ -319,7 +326,8 @@ module idn_fe_tagtab_props #(
 
   assign accept_free = !accept_i || (!busy_q[accept_tag_i] && !pend_q[accept_tag_i]);
   assign apply_pending = !abort_apply_i || (!accept_i && pend_q[accept_tag_i]);
-  assign release_busy = !tag_release || busy_q[upd_evt.tag];
+  // The flow releases only a tag in flight for it: busy and not held.
+  assign release_busy = !tag_release || (busy_q[upd_evt.tag] && !hold_q[upd_evt.tag]);
   assign release_not_accepted = !(tag_release && accept_i) || (accept_tag_i != upd_evt.tag);
 
   // ------------------------------------------------------------------------------------

@@ -82,20 +82,25 @@ module tb_idn_fe_tagtab #(
   logic             abort_missed;
   logic             abort_hit;
   logic             released;
+  logic             released_lost;
   logic             applied;
   logic [TAG_W-1:0] released_tag;
 
   always @(posedge clk) begin
-    taken        <= src_valid & src_ready;
-    released     <= upd_release;
-    released_tag <= upd_tag;
-    abort_missed <= abort && abort_miss;
-    abort_hit    <= abort && !abort_miss;
-    applied      <= abort_apply;
+    taken         <= src_valid & src_ready;
+    released      <= upd_release;
+    released_tag  <= upd_tag;
+    // A release of a lost record (both progress copies uncorrectable, as a row never written
+    // reads in this bench) keeps its tag busy and held until reset.
+    released_lost <= upd_valid && u_props.upd_lost;
+    abort_missed  <= abort && abort_miss;
+    abort_hit     <= abort && !abort_miss;
+    applied       <= abort_apply;
   end
 
   initial begin
     automatic logic        [NUM_TAGS-1:0] in_flight = '0;
+    automatic logic        [NUM_TAGS-1:0] held = '0;
     automatic int unsigned                accept_pct = 30;
     automatic int unsigned                release_pct = 30;
     automatic int unsigned                room_pct = 80;
@@ -128,12 +133,15 @@ module tb_idn_fe_tagtab #(
       // Bookkeeping of the last rising edge.
       if (!rst_n) begin
         in_flight = '0;
+        held      = '0;
         src_valid = '0;
       end else begin
         if (accept) begin
           in_flight[accept_tag] = 1'b1;
         end
-        if (released) begin
+        if (released_lost) begin
+          held[released_tag] = 1'b1;
+        end else if (released) begin
           in_flight[released_tag] = 1'b0;
           n_release++;
         end
@@ -174,8 +182,8 @@ module tb_idn_fe_tagtab #(
       abort_tag = TAG_W'($urandom_range(NUM_TAGS - 1));
       upd_prog = DATA_W'($urandom);
       upd_axi_err = ($urandom_range(99) < 5);
-      upd_release = upd_valid && in_flight[upd_tag] && !(accept && (accept_tag == upd_tag)) &&
-                    ($urandom_range(99) < release_pct);
+      upd_release = upd_valid && in_flight[upd_tag] && !held[upd_tag] &&
+                    !(accept && (accept_tag == upd_tag)) && ($urandom_range(99) < release_pct);
       rst_n = (cyc != RESET_CYCLE);
     end
     $display("figure: releases %0d aborts missed %0d hit %0d applied %0d cycles all busy %0d",

@@ -628,8 +628,6 @@ module idn_fe_tagtab #(
   assert property (@(posedge clk_i) ((hold_q & ~busy_q) == '0));
   assert_held_tag_stopped :
   assert property (@(posedge clk_i) ((hold_q & ~ecc_q) == '0));
-  assert_lost_record_completes :
-  assert property (@(posedge clk_i) rec_lost |-> upd_release_i);
   assert_no_release_and_accept_same_tag :
   assert property (@(posedge clk_i)
     (upd_valid_o && upd_release_i && accept_i) |-> (accept_tag_i != s1_evt_q.tag));
