@@ -1086,7 +1086,7 @@ passed. The tag-table proof and its bench were adapted to the held tag (a lost r
 release keeps its tag busy; the proof's progress RAM starts arbitrary, so its first read
 of a row can be lost): ``make formal-sim-idn_fe_tagtab`` passes; ``make
 formal-idn_fe_tagtab`` ran into its 900 s limit on the loaded machine with no
-counterexample (t4: 7 of 8 assertions proved, the abort-miss one open; t16: 5 of 8;
+counterexample (t4: 7 of its 8 proof outputs proved, one open; t16: 5 of 8;
 cover passes). Boot, builds without line coverage, assertions on, seed 1 unless named:
 ``ctrl_ecc``, ``ctrl_ecc_copies``, ``smoke``, ``random`` (and seeds 7, 13, 20, 25, 33),
 ``abort``, ``abort_before_fetch``, ``late_abort``, ``order_same_block``,
