@@ -1106,7 +1106,9 @@ committed test reaches a lost record, a reset held behind an older command or a 
 reset of a die waiting in the control unit; the probe was not run on the tree before the
 change. ``make synth-unit-frontend`` (datacenter) was started on the tree before the
 change and stopped after 55 minutes of the loaded machine inside its ``abc`` run of the
-block-order unit; the final tree waited for a build slot (see the hand-over). The same
+block-order unit; on the final tree neither the datacenter synthesis nor a datacenter
+Verilator build ran (no build slot of the machine came free in the 45 minutes they
+waited), so no datacenter test was run on this change. The same
 flow in the boot configuration (``IDN_CFG=boot``, not a make target) on the final tree:
 93,168 cells, 15,216 um^2, WC setup +184.9 ps (``regs_i`` into the late-abort unit's
 sequence count), WC register to register +365.2 ps (the static RAM macro through the
