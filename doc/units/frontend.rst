@@ -1103,8 +1103,9 @@ with slow host data (AXI latency 1,500 to 2,500 host cycles), a reset, a read an
 program of the same die posted in one doorbell, three rounds: the die model ran the
 program, then the reset, then the read and the second program, in every round. No
 committed test reaches a lost record, a reset held behind an older command or a second
-reset of a die waiting in the control unit; the probe was not run on the tree before the
-change. ``make synth-unit-frontend`` (datacenter) was started on the tree before the
+reset of a die waiting in the control unit. The same probe on the tree before the die
+order of resets: the die ran the reset first in every round, then the read, then both
+programs (the probe reports the reset completing before the older program). ``make synth-unit-frontend`` (datacenter) was started on the tree before the
 change and stopped after 55 minutes of the loaded machine inside its ``abc`` run of the
 block-order unit; on the final tree neither the datacenter synthesis nor a datacenter
 Verilator build ran (no build slot of the machine came free in the 45 minutes they
