@@ -309,8 +309,11 @@ are changed, so that each side can be built and reviewed on its own.
   younger commands of its block, and only those). The die scheduler's block CAM then keeps
   that order on the die. In the RTL (``idn_fe_order``) "handed to the die scheduler" is
   the link of the command into its die's scheduler-command list (``idn_fe_schedq``);
-  resets are not ordered; a held command that is stopped is linked at once and dropped by
-  the list unit, so it never reaches the scheduler.
+  a reset of a die is linked only after every older read, program and erase of that die
+  has been linked or has left its chain, and the younger commands of the die wait for the
+  reset's link (``idn_fe_rstord``; one reset per die pending at a time, a second waits in
+  validation); a held command that is stopped is linked at once and dropped by the list
+  unit, so it never reaches the scheduler.
 * Aborts before fetch. An abort of a tag that is not in the tag table is held as pending
   for that tag (one bit per tag) and applied when a descriptor with that tag is accepted:
   the command completes ``ST_ABORTED`` without reaching the die scheduler. A pending abort
