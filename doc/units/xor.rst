@@ -386,17 +386,18 @@ Latency and handshakes
 * XRSP_ADD: ``rsp_valid_o`` one cycle after the command's handshake at the earliest.
 * Tap and encode tap: a word taken in cycle t is in the accumulator for every read-out or
   absorb whose command is accepted in cycle t + 1 or later.
-* Accumulate pipeline (``idn_xor_rmw``): an operation enters in cycle t (RAM read), its
-  new value is formed in t + 1 (the RAM data, or the value being written by one of the two
-  operations before it to the same address, forwarded) and written in t + 2; the old value
-  of a read-out leaves in t + 2. One operation per cycle; the tap has priority, absorbs and
+* Accumulate pipeline (``idn_xor_rmw``): an operation is taken in cycle t into the stage
+  registers and its bank's read address register, reads the RAM in t + 1, its new value is
+  formed in t + 2 (the RAM data, or the value being written by one of the two operations
+  before it to the same address, forwarded) and written in t + 3; the old value of a
+  read-out leaves in t + 3. One operation per cycle; the tap has priority, absorbs and
   read-outs take the cycles it leaves (at the program figure, 0.625 of them).
 * Jobs run one at a time in command order: an absorb issues its ``XW`` buffer reads at up
   to one per cycle (at most 6 outstanding, the space of its receive queue) and answers
   XRSP_TAKEN when its last word has entered the accumulate pipeline; a read-out issues its
   words at up to one per cycle and answers when its last buffer write is accepted. An
-  absorb of a sector takes ``XW`` + about 5 cycles (buffer read latency), a parity read-out
-  ``page_sectors x XW`` + about 4, with an idle buffer port and no tap.
+  absorb of a sector takes ``XW`` + about 5 cycles (buffer read latency), a sector's read-out
+  ``XW + 3`` (``XW + 4`` with its address record), with an idle buffer port and no tap.
 * After reset: ``init_done_o`` rises ``S + R`` entries x ``page_sectors x XW`` cycles
   after reset (1,360 datacenter, 528 boot); the address-record RAM is cleared in the same
   cycles.
@@ -417,8 +418,12 @@ Structure
 * ``idn_xor_tap``: the frame binding of the tap's slot (one-hot select over the frames),
   the accumulator address ``(stripe x page_sectors + sector) x XW + word`` (constant
   multiplies) and the byte mask of word ``XW - 1``, registered.
-* ``idn_xor_rmw`` (two instances): the RAM (``idn_ram_2p``), the three-stage
-  read-modify-write pipeline with two forwarding registers, and the clear after reset.
+* ``idn_xor_rmw`` (two instances): the RAM in banks of 128 words (one ``idn_ram_2p``
+  each, with its own registered read and write address and enable, so that no address net
+  drives more than one bank's macros; 11 banks in datacenter, 5 in boot, one for the
+  address records), the four-stage read-modify-write pipeline with two forwarding
+  registers (the forwarding decided a cycle ahead and registered), and the clear after
+  reset.
 * ``idn_xor_ctrl``: per stripe its state (free, open, ready, busy), die bitmap, pages
   added and bound, close (count, parity die, tag), drop and broken flags; the frame
   bindings; the job queue (4), the immediate response queue (4) and the job-response
@@ -427,7 +432,8 @@ Structure
   member count, a count per sector, the failed and read-out sectors and the first failed
   die.
 * ``idn_xor_engine``: one job at a time; the absorb receive queue (6 words) and the
-  read-out queue (4 words) towards the buffer port.
+  read-out queue (5 words: three read-outs in the accumulate pipeline and one queued word
+  at one word per cycle) towards the buffer port.
 
 Assertions (at the end of each module): every handshake (valid held, payload stable), no
 tap before the clear after reset, addresses in range, no page counted twice in a stripe

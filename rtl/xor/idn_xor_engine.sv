@@ -12,7 +12,7 @@
 // A sector that failed (skip_failed) is cleared without writing. Ends with the job's
 // response kind once the last buffer write is accepted.
 // Latency: a job starts the cycle after the previous one's end is taken; a sector read-out
-// costs XW cycles plus 2 (plus 3 for the address record) without port contention.
+// costs XW cycles plus 3 (plus 4 for the address record) without port contention.
 // Handshakes: job valid/ready; done valid/ready (payload stable while valid); the RAM
 // ports valid/ready; buffer port valid/ready, read responses without ready.
 module idn_xor_engine #(
@@ -77,7 +77,11 @@ module idn_xor_engine #(
   localparam int unsigned SLOT_BITS = slot_bits(CFG);
   localparam int unsigned XW_BITS = $clog2(XW + 1);
   localparam int unsigned AB_DEPTH = 6;  // absorb receive queue: reads outstanding at most
-  localparam int unsigned OUT_DEPTH = 4;  // read-out words towards the buffer at most
+  // Read-out words between the RAM and the buffer port at most (issued and not returned,
+  // plus queued): at one word per cycle three are in the accumulate pipeline (its read-out
+  // latency) and one is queued, so a read-out issues every cycle while the buffer port
+  // takes a word per cycle.
+  localparam int unsigned OUT_DEPTH = 5;
   localparam int unsigned AB_CNT_BITS = $clog2(AB_DEPTH + 1);
   localparam int unsigned OUT_CNT_BITS = $clog2(OUT_DEPTH + 1);
   localparam int unsigned RB_BITS = clog2_min1(REBUILDS);

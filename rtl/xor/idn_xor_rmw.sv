@@ -1,11 +1,12 @@
 // idn_xor_rmw: accumulator RAM of the XOR unit with its read-modify-write pipeline. Each
 // operation reads a word, forms the new value (old XOR operand, or zero for a read-out)
 // and writes it back; a read-out also returns the old value.
-// Pipeline: stage 0 (cycle t) the operation is taken and the RAM read issued; stage 1
-// (t+1) the old value is the RAM data, or the new value of one of the two operations
+// Pipeline: stage 0 (cycle t) the operation is taken into the stage registers and into
+// the read address register of its RAM bank; stage R (t+1) the bank is read; stage 1
+// (t+2) the old value is the RAM data, or the new value of one of the two operations
 // before it when it has the same address (forwarded: the one of t-1 is being written in
-// t+1, the one of t-2 was written in t, after this read), and the new value is formed;
-// stage 2 (t+2) the RAM write, and the old value of a read-out on rd_valid_o/rd_data_o.
+// t+2, the one of t-2 was written in t+1, after this read), and the new value is formed;
+// stage 2 (t+3) the RAM write, and the old value of a read-out on rd_valid_o/rd_data_o.
 // One operation per cycle. Port A (accumulate only) has no ready and priority; port B
 // (accumulate or read-out) is taken only in a cycle without a port-A operation.
 // After reset every word is written with zero, one per cycle (DEPTH cycles); init_done_o
@@ -13,9 +14,11 @@
 // Handshakes: a_valid_i (no ready); b_valid_i/b_ready_o, b_ready_o = init done and no
 // port-A operation in the cycle; rd_valid_o without ready.
 module idn_xor_rmw #(
-    parameter  int unsigned DEPTH     = 64,
-    parameter  int unsigned WIDTH     = 32,
-    localparam int unsigned ADDR_BITS = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned WIDTH      = 32,
+    // Words per RAM bank (a power of two): each bank has its own address registers.
+    parameter  int unsigned BANK_DEPTH = 128,
+    localparam int unsigned ADDR_BITS  = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -29,16 +32,38 @@ module idn_xor_rmw #(
     input  logic                 b_clear_i,
     input  logic [ADDR_BITS-1:0] b_addr_i,
     input  logic [    WIDTH-1:0] b_data_i,
-    // Old value of a read-out, two cycles after its port-B handshake
+    // Old value of a read-out, three cycles after its port-B handshake
     output logic                 rd_valid_o,
     output logic [    WIDTH-1:0] rd_data_o,
     // Every word cleared after reset
     output logic                 init_done_o
 );
 
+  // The RAM is split into banks of BANK_DEPTH words (the last one holds the rest). Every
+  // address bit reaches the RAM from a register of its own bank, so no net drives the
+  // address pins of more than one bank's macros: one address net over all the macros of a
+  // wide accumulator (88 in datacenter) is too slow for one cycle before the clock tree
+  // and the layout buffer it.
+  localparam int unsigned BANKS = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
+  localparam int unsigned LOW_BITS = (BANKS > 1) ? $clog2(BANK_DEPTH) : ADDR_BITS;
+  localparam int unsigned BANK_BITS = (BANKS > 1) ? ADDR_BITS - LOW_BITS : 1;
+
   if (DEPTH < 2 || WIDTH < 1) begin : gen_size_check
     $error("idn_xor_rmw: DEPTH must be at least 2 and WIDTH at least 1");
   end
+  if (BANK_DEPTH < 2 || (BANK_DEPTH & (BANK_DEPTH - 1)) != 0) begin : gen_bank_check
+    $error("idn_xor_rmw: BANK_DEPTH must be a power of two of at least 2");
+  end
+
+  typedef logic [LOW_BITS-1:0] low_addr_t;
+
+  // Bank of an address (0 with one bank).
+  function automatic logic [BANK_BITS-1:0] bank_of(input logic [ADDR_BITS-1:0] addr);
+    if (BANKS > 1) begin
+      return BANK_BITS'(addr >> LOW_BITS);
+    end
+    return '0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Clear after reset: a counter writes zero to every word.
@@ -61,46 +86,47 @@ module idn_xor_rmw #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 0: operation select (port A first) and RAM read.
+  // Stage 0: operation select (port A first) into the stage registers.
   // ---------------------------------------------------------------------------------------
-  logic                 s0_valid;
-  logic                 s0_clear;
-  logic                 s0_out;
-  logic [ADDR_BITS-1:0] s0_addr;
-  logic [    WIDTH-1:0] s0_data;
+  logic                 sel_valid;
+  logic                 sel_clear;
+  logic [ADDR_BITS-1:0] sel_addr;
+  logic [    WIDTH-1:0] sel_data;
   logic                 b_fire;
 
   assign b_ready_o = !init_q && !a_valid_i;
   assign b_fire    = b_valid_i && b_ready_o;
-  assign s0_valid  = a_valid_i || b_fire;
+  assign sel_valid = a_valid_i || b_fire;
 
   always_comb begin
     if (a_valid_i) begin
-      s0_clear = 1'b0;
-      s0_out   = 1'b0;
-      s0_addr  = a_addr_i;
-      s0_data  = a_data_i;
+      sel_clear = 1'b0;
+      sel_addr  = a_addr_i;
+      sel_data  = a_data_i;
     end else begin
-      s0_clear = b_clear_i;
-      s0_out   = b_clear_i;
-      s0_addr  = b_addr_i;
-      s0_data  = b_data_i;
+      sel_clear = b_clear_i;
+      sel_addr  = b_addr_i;
+      sel_data  = b_data_i;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage registers. Valid bits are control (reset); addresses and values are datapath.
+  // Stage registers. Valid bits, bank enables and selects are control (reset); addresses
+  // and values are datapath.
   // ---------------------------------------------------------------------------------------
+  logic                 s0_valid_q;
+  logic                 s0_clear_q;
+  logic [ADDR_BITS-1:0] s0_addr_q;
+  logic [    WIDTH-1:0] s0_data_q;
   logic                 s1_valid_q;
   logic                 s1_clear_q;
-  logic                 s1_out_q;
   logic [ADDR_BITS-1:0] s1_addr_q;
   logic [    WIDTH-1:0] s1_data_q;
+  logic                 s1_fwd_s2_q;
+  logic                 s1_fwd_s3_q;
   logic                 s2_valid_q;
   logic [ADDR_BITS-1:0] s2_addr_q;
   logic [    WIDTH-1:0] s2_value_q;
-  logic                 s3_valid_q;
-  logic [ADDR_BITS-1:0] s3_addr_q;
   logic [    WIDTH-1:0] s3_value_q;
   logic                 rd_valid_q;
   logic [    WIDTH-1:0] rd_data_q;
@@ -108,57 +134,65 @@ module idn_xor_rmw #(
   logic [    WIDTH-1:0] ram_rdata;
   logic [    WIDTH-1:0] s1_old;
   logic [    WIDTH-1:0] s1_new;
+  logic                 fwd_s2_d;
+  logic                 fwd_s3_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_clear_q <= 1'b0;
-      s1_out_q   <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      rd_valid_q <= 1'b0;
+      s0_valid_q  <= 1'b0;
+      s0_clear_q  <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      s1_clear_q  <= 1'b0;
+      s1_fwd_s2_q <= 1'b0;
+      s1_fwd_s3_q <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      rd_valid_q  <= 1'b0;
     end else begin
-      s1_valid_q <= s0_valid;
-      s1_clear_q <= s0_clear;
-      s1_out_q   <= s0_valid && s0_out;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      rd_valid_q <= s1_valid_q && s1_out_q;
+      s0_valid_q  <= sel_valid;
+      s0_clear_q  <= sel_valid && sel_clear;
+      s1_valid_q  <= s0_valid_q;
+      s1_clear_q  <= s0_clear_q;
+      s1_fwd_s2_q <= fwd_s2_d;
+      s1_fwd_s3_q <= fwd_s3_d;
+      s2_valid_q  <= s1_valid_q;
+      rd_valid_q  <= s1_valid_q && s1_clear_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s0_valid) begin
-      s1_addr_q <= s0_addr;
-      s1_data_q <= s0_data;
+    if (sel_valid) begin
+      s0_addr_q <= sel_addr;
+      s0_data_q <= sel_data;
     end
-    if (s1_valid_q) begin
+    if (s0_valid_q) begin
+      s1_addr_q <= s0_addr_q;
+      s1_data_q <= s0_data_q;
+    end
+    if (s1_valid_q || init_q) begin
       s2_addr_q  <= s1_addr_q;
-      s2_value_q <= s1_new;
+      s2_value_q <= init_q ? '0 : s1_new;
     end
     if (s2_valid_q) begin
-      s3_addr_q  <= s2_addr_q;
       s3_value_q <= s2_value_q;
     end
-    if (s1_valid_q && s1_out_q) begin
+    if (s1_valid_q && s1_clear_q) begin
       rd_data_q <= s1_old;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 1: forwarding and the new value. The operation of the previous cycle (stage 2)
-  // is newer than the one before it (the last write), so it is tested first.
+  // Forwarding, decided in stage R for stage 1: the operation one ahead (in stage 1 now,
+  // written in stage 2 after this read) and the one two ahead (in stage 2 now, written in
+  // the cycle of this read, which returns the old data). The one ahead is newer, so it
+  // wins. Registered, so that the compares do not sit before the WIDTH-wide select.
   // ---------------------------------------------------------------------------------------
-  logic fwd_s2;
-  logic fwd_s3;
-
-  assign fwd_s2 = s2_valid_q && (s2_addr_q == s1_addr_q);
-  assign fwd_s3 = s3_valid_q && (s3_addr_q == s1_addr_q);
+  assign fwd_s2_d = s0_valid_q && s1_valid_q && (s1_addr_q == s0_addr_q);
+  assign fwd_s3_d = s0_valid_q && s2_valid_q && (s2_addr_q == s0_addr_q);
 
   always_comb begin
-    if (fwd_s2) begin
+    if (s1_fwd_s2_q) begin
       s1_old = s2_value_q;
-    end else if (fwd_s3) begin
+    end else if (s1_fwd_s3_q) begin
       s1_old = s3_value_q;
     end else begin
       s1_old = ram_rdata;
@@ -168,28 +202,79 @@ module idn_xor_rmw #(
   assign s1_new = s1_clear_q ? '0 : (s1_old ^ s1_data_q);
 
   // ---------------------------------------------------------------------------------------
-  // RAM: read in stage 0, write in stage 2 (or the clear after reset).
+  // RAM banks: read address and enable registered in stage 0 (the bank of the selected
+  // operation only), write address and enable registered in stage 1 (or from the clear
+  // counter), so each bank's address pins are driven by its own registers. The read data
+  // is an AND-OR over the banks by the one-hot bank read in stage R.
   // ---------------------------------------------------------------------------------------
-  logic                 ram_wr_en;
-  logic [ADDR_BITS-1:0] ram_wr_addr;
-  logic [    WIDTH-1:0] ram_wr_data;
+  logic      [    BANKS-1:0] rd_en_q;
+  low_addr_t                 rd_addr_q [BANKS];
+  logic      [    BANKS-1:0] rd_sel_q;
+  logic      [    BANKS-1:0] wr_en_d;
+  logic      [    BANKS-1:0] wr_en_q;
+  low_addr_t                 wr_addr_q [BANKS];
+  logic      [    WIDTH-1:0] bank_rdata[BANKS];
+  logic      [BANK_BITS-1:0] sel_bank;
+  logic      [BANK_BITS-1:0] s1_bank;
+  logic      [BANK_BITS-1:0] init_bank;
 
-  assign ram_wr_en   = init_q || s2_valid_q;
-  assign ram_wr_addr = init_q ? init_addr_q : s2_addr_q;
-  assign ram_wr_data = init_q ? '0 : s2_value_q;
+  assign sel_bank  = bank_of(sel_addr);
+  assign s1_bank   = bank_of(s1_addr_q);
+  assign init_bank = bank_of(init_addr_q);
 
-  idn_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (ram_wr_en),
-      .wr_addr_i(ram_wr_addr),
-      .wr_data_i(ram_wr_data),
-      .rd_en_i  (s0_valid),
-      .rd_addr_i(s0_addr),
-      .rd_data_o(ram_rdata)
-  );
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      wr_en_d[b] = (init_q && (32'(init_bank) == b)) || (s1_valid_q && (32'(s1_bank) == b));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_en_q  <= '0;
+      rd_sel_q <= '0;
+      wr_en_q  <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        rd_en_q[b] <= sel_valid && (32'(sel_bank) == b);
+      end
+      rd_sel_q <= rd_en_q;
+      wr_en_q  <= wr_en_d;
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    localparam int unsigned B_DEPTH = (b < BANKS - 1) ? BANK_DEPTH : DEPTH - b * BANK_DEPTH;
+    localparam int unsigned B_ADDR_BITS = (B_DEPTH <= 2) ? 1 : $clog2(B_DEPTH);
+
+    always_ff @(posedge clk_i) begin
+      if (sel_valid && (32'(sel_bank) == b)) begin
+        rd_addr_q[b] <= LOW_BITS'(sel_addr);
+      end
+      if (wr_en_d[b]) begin
+        wr_addr_q[b] <= init_q ? LOW_BITS'(init_addr_q) : LOW_BITS'(s1_addr_q);
+      end
+    end
+
+    idn_ram_2p #(
+        .DEPTH(B_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en_q[b]),
+        .wr_addr_i(B_ADDR_BITS'(wr_addr_q[b])),
+        .wr_data_i(s2_value_q),
+        .rd_en_i  (rd_en_q[b]),
+        .rd_addr_i(B_ADDR_BITS'(rd_addr_q[b])),
+        .rd_data_o(bank_rdata[b])
+    );
+  end
+
+  always_comb begin
+    ram_rdata = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      ram_rdata |= bank_rdata[b] & {WIDTH{rd_sel_q[b]}};
+    end
+  end
 
   assign rd_valid_o = rd_valid_q;
   assign rd_data_o  = rd_data_q;
@@ -212,7 +297,11 @@ module idn_xor_rmw #(
       b_data_i
   )));
   assert_no_write_during_init :
-  assert property (@(posedge clk_i) init_q |-> !s2_valid_q);
+  assert property (@(posedge clk_i) init_q |-> !s1_valid_q && !s2_valid_q);
+  assert_bank_read_onehot :
+  assert property (@(posedge clk_i) $onehot0(rd_en_q) && $onehot0(rd_sel_q));
+  assert_bank_write_onehot :
+  assert property (@(posedge clk_i) $onehot0(wr_en_q));
 `endif
 
 endmodule
