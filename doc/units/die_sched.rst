@@ -199,7 +199,11 @@ Abort
 top level asserts that the front end's abort events always find room). The head starts a
 search only when the abort-done FIFO has room and no other search runs; in the search
 cycle every queue compares the tag, the command being accepted in that cycle is compared
-too, and no channel picks. A queued hit is
+too, and no channel picks. Each die queue and each channel's dispatch holds its own copy of
+the search register (the search flag, and the tag in the die queues), loaded from the
+launch: one flag register read by all of them was a single net into 32 queues and 8
+channels, too slow for the core clock (``make synth-unit-die_sched``, doc/synthesis.rst).
+A queued hit is
 removed and its slot freed; an accepted command with the tag is taken and dropped. Either
 way a done with NST_ABORTED (tag, die, op, retry index of the command, ``sr`` zero) goes
 into the four-entry abort-done FIFO that feeds the done merge. A front end that holds off

@@ -14,8 +14,9 @@ module idn_sched_chan #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // No pick this cycle (an abort is searching the queues)
-    input logic hold_i,
+    // No pick in the next cycle (an abort launched now searches the queues then; registered
+    // here, a copy of the scheduler's abort register)
+    input logic hold_next_i,
     // Proposals of the dies of the channel
     input logic [CFG.dies_per_channel-1:0] prop_valid_i,
     input logic [CFG.dies_per_channel-1:0] prop_read_i,
@@ -87,8 +88,18 @@ module idn_sched_chan #(
   logic                                   gnt_valid;
   logic                                   pick;
 
+  logic                                   hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_next_i;
+    end
+  end
+
   assign req_rd = prop_valid_i & prop_read_i;
-  assign req    = (state_q == CH_IDLE && !hold_i) ?
+  assign req    = (state_q == CH_IDLE && !hold_q) ?
                   ((req_rd != '0) ? req_rd : prop_valid_i) : '0;
   assign pick   = gnt_valid;
   assign pick_o = gnt;

@@ -50,9 +50,9 @@ module idn_sched_dieq #(
     // Payload slot released after the dispatch read it
     input logic slot_free_valid_i,
     input logic [$clog2(CFG.die_queue_depth)-1:0] slot_free_i,
-    // Abort by tag
-    input logic abort_valid_i,
-    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] abort_tag_i,
+    // Abort by tag: a search launched now runs in the next cycle (registered here)
+    input logic abort_launch_i,
+    input logic [idn_cfg_pkg::tag_bits(CFG)-1:0] abort_launch_tag_i,
     output logic abort_hit_o,
     output sched_cmd_t abort_cmd_o,
     // Done of a dispatched command of this die
@@ -484,6 +484,25 @@ module idn_sched_dieq #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // The abort search, one cycle after its launch: this queue's own copy of the scheduler's
+  // abort register, so that the search of every queue is not one net from one flop.
+  logic                abort_q;
+  logic [TAG_BITS-1:0] abort_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort_launch_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (abort_launch_i) begin
+      abort_tag_q <= abort_launch_tag_i;
+    end
+  end
+
   // Removal (pick or abort) and the collapsed next queue.
   // ---------------------------------------------------------------------------------------
   logic [DEPTH-1:0] abort_hit;
@@ -491,7 +510,7 @@ module idn_sched_dieq #(
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      abort_hit[i] = abort_valid_i && valid[i] && (ent_q[i].key.tag == abort_tag_i);
+      abort_hit[i] = abort_q && valid[i] && (ent_q[i].key.tag == abort_tag_q);
     end
   end
 
@@ -800,7 +819,7 @@ module idn_sched_dieq #(
   default disable iff (!rst_ni); assert_pick_only_on_proposal :
   assert property (@(posedge clk_i) pick_i |-> prop_valid_o);
   assert_no_pick_with_abort :
-  assert property (@(posedge clk_i) pick_i |-> !abort_valid_i);
+  assert property (@(posedge clk_i) pick_i |-> !abort_q);
   assert_abort_hits_one_entry :
   assert property (@(posedge clk_i) $onehot0(abort_hit));
   assert_free_slot_onehot :
