@@ -237,6 +237,141 @@ point.
 This tree
 ~~~~~~~~~
 
+Measured on this tree's RTL (the die scheduler and XOR unit as changed below; every other
+unit as merged) with ``SYN_CORES`` 3 (the flow's ``NUM_CORES``), one flow run at a time,
+each holding one of the machine's slots for large builds; the load average stayed between
+27 and 37 on the 8 cores during these runs, so the wall times are several times those of
+an idle machine. Each unit ran by its own ``make synth-unit-<unit>`` (the recipes of ``make
+synth``), datacenter configuration; ideal clocks, no wire parasitics.
+
+Post-synthesis, datacenter, the units run on this tree (``make synth-unit-<unit>``; levels
+count the cells of the data path after its start point):
+
+================ ======= ======= ================ ================================================
+unit (inst.)     cells   um^2    slack ps         worst path (start -> end, levels)
+================ ======= ======= ================ ================================================
+die_sched (1)    265,698 36,744  +484.9 WC        ``cmd_i[54]`` -> ``cmd_ready_o``, 8
+                                 +1,121.9 r2r     ``gen_die[13].u_dieq/prop_read_o`` ->
+                                                  ``gen_die[13].u_dieq/ent_aged[241]``, 26
+                                 +15.2 BC hold    ``gen_chan[0].u_chan/state_q[3]`` ->
+                                                  ``gen_chan[0].u_chan/state_q[2]``
+regfile (1)      16,766  2,236   +605.1 WC        ``s_apb_req_i[37]`` -> ``s_apb_rsp_o[0]``, 2
+                                 +1,539.5 r2r     ``u_regfile/u_stats/stat_abort_late_o[2]`` ->
+                                                  ``u_regfile/u_stats/stat_abort_late_o[10]``, 13
+                                 +10.8 BC hold    ``u_apb_cdc.u_req_sync.u_req_sync.stage_q[1]``
+                                                  -> ``...u_req_sync.q_o``
+xor (0)          59,908  33,183  +880.2 WC        ``cmd_i[52]`` ->
+                                                  ``u_ctrl/u_imm_fifo.mem_q[2][11]``, 16
+                                 +1,489.3 r2r     ``u_meta/init_q`` -> ``u_ctrl/u_job_fifo.mem_q[0][5]``,
+                                                  17
+                                 -21.4 BC hold    ``u_meta/s2_value_q[95]`` -> a
+                                                  ``fakeregfile_64x64`` of ``u_meta``
+codec (1)        189,774 27,965  +132.5 WC        ``dec_job_valid_i[0]`` -> ``dec_job_ready_o[7]``,
+                                                  18
+                                 +887.2 r2r       ``u_ctx/free_q[11]`` ->
+                                                  ``u_dec/u_syn_reg/out_data_o[1400]``, 30
+                                 +15.6 BC hold    ``u_dec/u_cs_arb.u_arb.mask_q[0]`` (itself)
+chan_seq (8)     39,073  4,793   +291.9 WC        ``regs_i[2074]`` ->
+                                                  ``gen_die[1].u_ctx/u_flow/u_chain.wait_q[11]``,
+                                                  33
+                                 +347.2 r2r       ``gen_die[0].u_ctx/u_flow/cur_pre_o`` ->
+                                                  ``gen_die[0].u_ctx/u_susp.resume_wait_q[13]``,
+                                                  47
+                                 +16.5 BC hold    ``gen_die[1].u_ctx/u_poll/tmo_pre_x_q[3]``
+                                                  (itself)
+phy_adapter (8)  61,947  8,485   +88.8 WC         ``flush_i`` -> ``pop_ready_o``, 18
+                                 +581.9 r2r       ``u_tx/rx_op_o[96]`` -> ``u_guard/obytes_q[4]``,
+                                                  36
+                                 +10.8 BC hold    ``u_rb_sync.stage_q[4]`` -> ``u_rb_sync.q_o[0]``
+corr (1)         87,398  14,973  +503.9 WC        ``fin_clear_ctx[0]`` -> ``cs_ready_o``, 23
+                                 +832.1 r2r       ``fin_clear_ctx[0]`` ->
+                                                  ``u_chk_ram.u_ram/rd_data_o[19]``, 32
+                                 -9.5 BC hold     ``dec_pos_q[15]`` -> a ``fakeregfile_128x64``
+                                                  of ``u_undo_ram``
+bufmgr (1)       169,893 213,231 +234.3 WC        a ``fakeram7_2048x39`` of ``gen_bank[3].u_bank``
+                                                  -> ``rsp_o[2565]``, 27
+                                 +1,009.4 r2r     ``gen_port[11].u_port/fence_q[16]`` ->
+                                                  ``gen_port[12].u_port/fence_q[24]``, 25
+                                 -21.3 BC hold    ``gen_bank[0].u_bank/acc_req_q[5]`` -> a
+                                                  ``fakeram7_2048x39`` of that bank
+================ ======= ======= ================ ================================================
+
+The register file by clock group: ``core_clk`` +943.6 (``abort_late_i`` into the late-abort
+counter ``u_regfile/u_stats/stat_abort_late_o[10]``, 12 levels), ``host_clk`` +605.1 (the
+APB request through the slave to ``s_apb_rsp_o``, combinational), crossings +1,273.8 (a
+handshake payload register to ``s_apb_rsp_o``), BC hold +10.8 on both clocks. It is 1,131
+cells larger than on the tree before the merges (15,635) with this tree's ring arbitration
+and regulator registers, and needs no timing change.
+
+Fixed in the RTL on this tree:
+
+* ``idn_die_sched``: the first run of this tree failed by -337.6 ps WC (total negative slack
+  -2,604,335 ps), register to register, ``abort_q`` -> ``gen_die[19].u_dieq/ent_q[140]``, 23
+  levels. The abort search register drove, as one net, the hold of all 8 channel dispatches
+  and the search of all 32 die queues (231 pins across the module boundaries, which ABC,
+  mapping each kept module apart, does not see): one ``INVx1`` took 1,048.6 ps, and the
+  held pick then went through the channel's arbiter into the die queue's entry update.
+  Each die queue now registers its own copy of the search flag and tag, and each channel
+  its own copy of the hold, all loaded from the launch (``abort_launch``), so the search
+  runs in the same cycle as before. 265,698 cells (3,860 fewer), +484.9 WC, the worst path
+  now an input port to ``cmd_ready_o``; register to register +1,121.9.
+* ``idn_xor`` (not in the top): -1,763.8 ps on the RTL before this tree (unchanged here
+  until the fix; the first run of this tree was the fixed RTL), one address net into all
+  88 ``fakeregfile_128x64`` macros of the accumulator (see the analysis under "Earlier
+  trees"). ``idn_xor_rmw`` now splits its RAM into banks of 128 words, each an
+  ``idn_ram_2p`` with its own read and write address and enable registers (loaded in the
+  stage before the read and before the write), so an address net drives one bank's 8
+  macros; the forwarding compares are made a cycle ahead and registered; the pipeline is
+  one cycle longer (read-out data 3 cycles after the handshake) and the engine's read-out
+  queue limit is 5 (was 4) so read-outs still issue every cycle. +880.2 WC (an input port
+  into the immediate response queue), +1,489.3 register to register, 6,826 fewer cells.
+  The BC hold into the address-record macro's data pin is now -21.4 (was -3.9): the stage
+  register drives the macro directly, no longer through the clear select; the same kind
+  as the other macro-pin hold figures below.
+
+The codec's own logic (lane controllers, receive stream units, encode writer, solver and
+Chien pools with their skid registers, response unit; its datapath units black boxes) is
+9,278 cells and 1,270 um^2 larger than on the earlier tree (180,496 cells, 26,695 um^2,
++330.1 WC) with this tree's pairing and response changes; its worst path is still a port
+path from a decode job's valid to a ready (18 levels), which meets, and register to
+register it meets with +887.2. No change was needed.
+
+Codec area figure: ``make syn-codec-gates`` still fails on this tree (``FAIL: no area
+in ...``): the four datapath units (``bch_encsyn``, ``kes_ibm``, ``chien``, ``corr``) were
+not synthesized on this tree in the time (see "Not run"), and the codec bench's
+``codec_t40_bytes_per_cycle`` was not rerun here either. Their RTL is unchanged since the
+tree before the merges, where they summed to 240,557 um^2. By arithmetic only, with that
+sum, this tree's codec own logic (27,965 um^2) and the throughput of this tree's CI run
+(29.23 bytes per cycle, 93.54 Gb/s, ``make codec-datacenter-throughput``): 268,522 um^2 =
+4,604,293 NAND2 equivalents, ``codec_nand2_gates_per_gbps`` 49,225 (aim 30,000 or fewer,
+missed), of which the codec's own logic is 5,127 and the datapath units 44,098. The own
+logic alone cannot bring the figure to the aim: the datapath units alone are past it.
+
+Wall time of each unit's target (synthesis and timing) on the loaded machine: die_sched
+31 minutes (the failing run) and 40:16 (the fixed one), xor 12:40, regfile 1:55, codec
+13:34, chan_seq 3:16, phy_adapter 2:37, corr 4:10, bufmgr 14:08. Functional checks of the changes: the
+XOR bench, ``make test-xor-boot`` and ``make test-xor-datacenter``, 8 of 8 runs each; the
+die scheduler, boot top-level tests (``make top-boot-<test>``, seed 1, built without
+coverage): smoke, random, hol, abort, abort_before_fetch, late_abort,
+faults_abort_queued, faults_abort_burst, fig_read_2plane, fig_program_2plane,
+order_same_block, order_chain_collide, order_insert_event, cache_program, cache_late,
+cache_wait, read_merge, suspend, suspend_race and reset_traffic, 20 of 20 pass; ``make
+lint-verilator-<config>`` and ``lint-slang-<config>`` clean in both configurations.
+
+Not failing on this tree's runs and so not changed: the register file, the codec's own
+logic, the buffer manager, the channel sequencer (now with the cache-program confirm
+wait), the PHY adapter and the correction unit (the buffer manager and the correction
+unit with the same figures as on the tree before the merges). BC hold fails only into macro data pins (the XOR unit's address-record RAM,
+-21.4, the correction unit's undo store -9.5, the same figure and path as on the earlier tree, the buffer manager's bank RAM -21.3, likewise), the kind the layout's hold repair fixes (below).
+
+``make syn-dc-table`` on these reports fails on the units not run here (front end, DMA,
+``bch_encsyn``, ``kes_ibm``, ``chien``) and sums the others over their instances: 1,537,689
+cells and 401,369 um^2 (incomplete: without those five units and the top level's own
+cells).
+
+The tree before this release's RTL merges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Every figure in this section was measured on the RTL of commit ``4f5ca3a``. The flow
 changes committed with this chapter (commits ``6a5c990`` and ``3ba402d``: the codec
 figure's count, the routed timing script, the gate-level bench's cell step) leave the
@@ -316,7 +451,7 @@ into the completion interrupt status ``u_regfile/u_irq/stat_cpl_o[31]``, 10 leve
 ``host_clk`` +605.1 (the APB request through the slave to ``s_apb_rsp_o``, combinational),
 crossings +1,273.8 (a handshake payload register to ``s_apb_rsp_o``), hold ``host_clk``
 +10.8. Every path between the clocks falls in the crossing group: none is left to the
-default check. The register file, with this tree's ``RB_FAULT``, ``AXI_STALL`` and
+default check. The register file, with that tree's ``RB_FAULT``, ``AXI_STALL`` and
 ``CACHE_WAIT`` registers, is 2,272 cells larger than on the earlier tree (13,363) and meets
 every figure, so its RTL needs no timing change.
 
@@ -326,7 +461,7 @@ Wall time and peak memory of each unit's target (synthesis and timing, ``/usr/bi
 GB), chien 38:37 (1.4 GB), frontend 13:21 (1.2 GB), die_sched 16:36 (1.6
 GB), bch_encsyn 14:44 (2.3 GB), bufmgr 8:45 (1.2 GB).
 
-Negative WC setup on this tree, by unit (the owners of these units fix them in the RTL):
+Negative WC setup on that tree, by unit (the owners of these units fix them in the RTL):
 
 * ``idn_phy_adapter``, -27.8 ps, ``regs_i[1410]`` -> ``pop_ready_o``, 19 levels: a
   combinational path from an input port to an output port inside the 875 ps that the two
@@ -374,7 +509,7 @@ at the fast corner with ideal clocks; the flow's hold repair after the clock tre
 kind of path (the previous release's boot top layout fixed 1,621 such endpoints). No RTL
 change is called for; the targets fail on them, as they must, until the units are laid out.
 
-Not synthesized on this tree (no slot for large builds came free in time; see "Not run"):
+Not synthesized on that tree (no slot for large builds came free in time; see "Not run"):
 the codec's own logic (180,496 cells, 26,695 um^2 on the earlier tree below). ``make
 syn-dc-table`` therefore fails on its missing report and sums the other units only:
 3,133,226 cells and 644,254 um^2 over the instances of the datacenter top, macros included
@@ -388,8 +523,8 @@ Codec area figure, ``codec_nand2_gates_per_gbps`` (``make syn-codec-gates``): th
 now counts the whole ``idn_codec``, its own logic (lane controllers, receive stream units,
 encode writer, solver and Chien pools with their skid registers, response unit) besides the
 four datapath units. It needs the report of the codec's own logic, which was not
-synthesized on this tree, so it fails here (``FAIL: no area in ...``) and prints no figure.
-The four datapath units alone, all of this tree, over this tree's
+synthesized on that tree, so it fails here (``FAIL: no area in ...``) and prints no figure.
+The four datapath units alone, all of this tree, over that tree's
 ``codec_t40_bytes_per_cycle`` of 29.23 (``make codec-datacenter-throughput``, 93.54 Gb/s):
 ``make syn-codec-gates SYN_CODEC_UNITS="bch_encsyn:4 kes_ibm:4 chien:4 corr:1"`` prints
 44,098 (240,557 um^2; the previous release's tree gave 43,799 at 29.43 bytes per cycle).
@@ -748,13 +883,20 @@ for how far the run got.
 Not run, and why
 ----------------
 
-* ``make synth`` on this tree, for the units that could not get one of the machine's slots
-  for large builds in time: ``codec`` (it waited 28 minutes for a slot, held by other
-  builds, and was taken out of the queue when a run could no longer finish in time). Their
-  figures are those of the earlier trees above; the datacenter top's sum over instances is
-  given without it. ``make synth`` as one make call was not used: each unit ran by its own
-  ``make synth-unit-<unit>`` (the same recipes), two at a time, and ``make syn-dc-table``
-  read the reports; it fails on the units not run and on the negative figures above.
+* ``make synth`` on this tree, for the units that did not get a turn: one flow run at a
+  time on a machine at a load average of 27 to 37, the die scheduler alone took 40
+  minutes per run. Not synthesized on this tree: the encoder and syndrome unit
+  (``bch_encsyn``), the solver (``kes_ibm``) and the Chien engine (``chien``), whose RTL is
+  unchanged since the tree before the merges (but the encoder and Chien engine are being
+  changed on other branches); the front end and
+  the DMA are synthesized on their own branches (not here). Their figures are those of the
+  earlier trees below. ``make syn-dc-table`` therefore fails on the missing reports and
+  sums the units run here only; ``make syn-codec-gates`` fails on the datapath units'
+  missing reports (the figure by arithmetic is above). ``make synth`` as one make call
+  was not used: each unit ran by its own ``make synth-unit-<unit>`` (the same recipes).
+* Datacenter top-level tests of the die scheduler change (smoke, random, hol,
+  fig_read_2plane): not run (no slot for a datacenter top build in the time); the boot
+  top-level tests listed above ran instead.
 * ``make synth-top`` (whole datacenter top): the datacenter top is not synthesized or timed
   as one design. The previous release's runs stopped at the flow's memory check (first on
   the AXI write-channel FIFO of ``idn_axi_cdc``, then on the DMA write engine's W FIFO, now

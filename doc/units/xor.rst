@@ -472,10 +472,13 @@ Known limits
   cycle at most in datacenter; the accumulate pipeline is shared with the taps.
 * A close waits for its data pages without a time-out (firmware's count; an abort of the
   parity program ends it).
-* Not synthesized or timed. The longest paths expected: the tap's frame lookup and address
-  (a 24-to-1 select and two small constant multiplies) before its register, the 512-bit
-  forwarding select and XOR after the RAM read in the accumulate pipeline, and the
-  command decode of ``idn_xor_ctrl`` (stripe select, counts, decision) into the queues.
+* Synthesized and timed alone only (``make synth-unit-xor``, datacenter, before placement;
+  doc/synthesis.rst): 59,908 cells, 33,183 um^2, WC setup +880.2 ps (an input port into
+  the immediate response queue), register to register +1,489.3 ps, BC hold -21.4 ps into
+  a data pin of the address-record RAM's macro (before the clock tree, left to the
+  layout's hold repair). Before the RAM was banked, one address net drove all 88 macros
+  of the accumulator and the unit missed by -1,763.8 ps. Not laid out; not timed inside a
+  top.
 * Not instantiated in ``idn_top``; the registers are not built; the front end, DMA and
   buffer manager sides of the integration (above) are not built.
 
@@ -509,5 +512,9 @@ What was run
   smoke, bad_desc, random, ref_selftest, prog_read_errors, abort, axi_error,
   axi_meta_error, mixed_t, raw, erase, meta, regs, retry, status_fail, irq_coal and
   doorbell_err pass (seed 1). The datacenter top-level tests were not run on this change.
-* Not run: any top-level test with the unit (it is not in the top), coverage, formal,
-  synthesis.
+* The banked accumulator RAM (registered per-bank addresses, forwarding decided a cycle
+  ahead, read-out queue limit 5): ``make test-xor-boot`` and ``make test-xor-datacenter``
+  (every run, seeds 1, 7, 13) pass, 8 of 8 in each configuration; ``make
+  lint-verilator-xor-<config>``, ``lint-slang-xor-<config>`` and ``elab-<config>-xor``
+  clean in both; ``make synth-unit-xor`` above.
+* Not run: any top-level test with the unit (it is not in the top), coverage, formal.
