@@ -1,7 +1,8 @@
 # Proof of idn_fe_tagtab through dv/formal/idn_fe_tagtab_props.sv (see doc/formal.rst).
 # Unbounded proofs with abc pdr in the boot configuration reduced to 4 tags (t4) and with
 # its 16 tags (t16). The cover task (smtbmc, bounded) shows that the checked situations
-# are reachable.
+# are reachable. The t16 proof takes about 830 s on an unloaded core and more under a
+# parallel CI run: its time limit is 2,400 s (a proof that reaches it fails the target).
 [tasks]
 t4 prove
 t16 prove
@@ -9,7 +10,7 @@ cover
 
 [options]
 prove: mode prove
-prove: timeout 900
+prove: timeout 2400
 cover: mode cover
 cover: depth 16
 cover: timeout 900

@@ -28,10 +28,13 @@ sector, recovers what it can and writes completions.
 Each item below runs in the top-level tests (`make test`, both configurations) or the
 codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known issues.
 
-- Four submission rings in host memory, deficit round-robin fetch by descriptors (a ring's
-  weight sets its descriptors per turn; an issue may overdraw the allowance, repaid in later
-  turns: known issues) into a descriptor buffer per ring, handed to validation by the same weights, 64-byte
-  descriptors with an eight-segment scatter list, validation with error completions
+- Four submission rings in host memory: a fetch that keeps every ring's descriptor buffer
+  topped up (round robin over the rings with posted descriptors, whole jobs of up to
+  `desc_prefetch` descriptors, 16 buffered per ring in datacenter), hand-over to
+  validation by deficit round-robin on the ring weights in turns of up to `REG_ARB_BURST`
+  descriptors, never overdrawn, and per-ring token-bucket bandwidth regulators
+  (`REG_RING_RATE`, `REG_RING_BURST`, hard cap or work conserving, charged at hand-over by
+  each command's data bytes); 64-byte descriptors with an eight-segment scatter list, validation with error completions
   (opcode, tag in flight, address range, t, sector mask, scatter list, XOR fields: a
   descriptor with any XOR field set completes `ST_XOR_ERROR`, since XOR parity is not built
   at the top), and a doorbell range check with an error cause and interrupt.
@@ -53,11 +56,15 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   own check bits, of every tag's progress word and of the ring and descriptor index its
   completion carries: a double-bit error in one copy is taken from the other and
   rewritten, so it never leaves a tag busy and never gives a completion an untrusted ring
-  or index (a progress word lost in both copies ends the command `ST_CTRL_ECC`).
+  or index. A record lost in both copies fail-stops the block: the command completes
+  `ST_CTRL_ECC` with only its trusted fields, its tag is held busy until reset (no late
+  response can reach a reuse of it), `STATUS.fatal` and `ERR_CTRL_FATAL` are raised and
+  no descriptor is fetched until the block is reset; the commands in flight run on.
 - Block order from acceptance (`idn_fe_order`): every accepted command joins the chain of
   its die and block when it is accepted, and is handed to the die scheduler only after every
   older command of that block, so a program waiting for its host data holds back the younger
-  reads and erases of its block, and only those.
+  reads and erases of its block, and only those; a reset of a die is handed over only after
+  every older command of that die, and the die's younger commands wait for it.
 - Read, program (ECC or raw), erase and reset; two-plane merging of queued commands (merge
   window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
   chain, one- and two-plane) and one- and two-plane cache program (15h, 10h for the last
@@ -77,7 +84,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   time-out on R/B; a die whose R/B disagrees is reported in `REG_RB_FAULT` and polled);
   read status enhanced
   (78h) per plane after two-plane programs and erases, reported per plane in the completion.
-- One data phase per plane for a read: one column address and the sectors back to back,
+- Packed flash pages (`CFG.page_bytes`: 18,688 bytes per plane datacenter, 2,176 boot):
+  sector s of a page at column s x `sector_pitch(t)`, the codeword at the command's t
+  rounded up to 8 bytes (datacenter) or 4 (boot), so 1,112 bytes at t = 40; the pad
+  bytes are FFh; the column and the scrambler's position on the page come from constant
+  tables in the channel's op encoder, not a multiplier. One data phase per plane for a
+  read or a program: one column address and the sectors back to back, each its pitch,
   with a change of column only at gaps in the sector mask. Data phases of reads and
   programs are paced a sector at a time and split at a sector boundary when another die's
   command phase waits (a program resumes with 85h), so dies interleave on the bus.
@@ -107,10 +119,10 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   erases cut by it complete `ST_CHAN_RESET`), a reset status of its own, SLVERR or DECERR
   completing the command with an error, an AXI response time-out (`REG_TIMEOUT_AXI`: the
   transfer's command completes `ST_AXI_TIMEOUT`, `ERR_AXI_TIMEOUT`, the ID kept out of use
-  until its late response comes and is dropped), bounded AXI waits besides (the DMA's
-  address and write-data ready waits timed against the same register and reported in
-  `REG_AXI_STALL` with `ERR_AXI_STALL`, never abandoned since AXI keeps a valid until its
-  handshake; a job that waits past it for a free AXI ID ends as timed out, so a host that
+  until its late response comes and is dropped), bounded AXI waits besides (the
+  address and write-data ready waits timed at the host side of the clock bridge against
+  the same register and reported in `REG_AXI_STALL` with `ERR_AXI_STALL`, never abandoned
+  since AXI keeps a valid until its handshake; a job that waits past it for a free AXI ID ends as timed out, so a host that
   never answers stops only the transfers it holds), a failed descriptor fetch reported by
   ring and index, a failed completion write retried once and then the completion ring frozen with
   its slot latched, a read's frame held until every decode job has returned; a program
@@ -139,7 +151,9 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   grouped basis transformer, idle-first dispatch and a root mask per 64-bit group;
   correction of a whole mask per buffer word with a linear CRC-32 update; a failed sector
   leaves the flash data in the buffer; erased-sector detection by a zero-bit threshold, an
-  erased sector's codeword bytes set to FFh before release; the encode step as a chain of
+  erased sector's codeword bytes set to FFh before release; the encode blocks pipelined one
+  block per cycle in the message phase and each parity word in two steps; the encode step
+  as a chain of
   blocks of stages, each a flattened matrix (doc/units/bch_encsyn.rst).
   Parity and corrected data match galois bit for bit.
 - Page-seeded scrambler, credited PHY FIFOs with four DQ beats per core cycle, the next
@@ -161,7 +175,12 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   the 64-bit bus the beat with the phase bit is written after the response of the other
   beat; on the 512-bit bus an entry is one beat), completion writes served ahead of data
   writes in the address stage, and a response time-out per transaction (`REG_TIMEOUT_AXI`)
-  whose late response is dropped while its ID stays reserved.
+  whose late response is dropped while its ID stays reserved. The AXI ready waits
+  (ARREADY, AWREADY, WREADY) are timed at the host side of the clock bridge in host
+  cycles and reported in `REG_AXI_STALL` (`ERR_AXI_STALL`), never abandoned; a
+  transaction's response time-out starts only once the host has taken it (a read's
+  address; a write's address and last data beat), counted at the host side and crossed
+  Gray-coded, so nothing still queued in the bridge is timed as a missing response.
 - APB4 registers from one SystemRDL description (`rtl/regs/idn_regs.rdl`): the C header,
   the register map of `doc/registers.rst`, an IP-XACT description (`doc/ipxact/`) and the
   register test's table are generated from it (`make regs`); the ONFI opcode table and every
