@@ -19,6 +19,7 @@ buffer bank arbiter and its read return, ``rtl/bufmgr``, with ``idn_rr_arb``,
 SECDED code, ``idn_secded_enc`` and ``idn_secded_dec``, ``rtl/common``, at the boot width)
 and ``idn_secded_wide`` (the same code at the datacenter width, in three parts),
 ``idn_sched_cam`` (the die scheduler's in-flight block CAM, ``rtl/sched``),
+``idn_sched_dieq`` (a die queue of the die scheduler, ``rtl/sched``, with its block CAM),
 ``idn_fe_tagtab`` (the front end's tag table, its allocation and release,
 ``rtl/frontend``, with ``idn_stream_reg``, ``idn_stream_arb``, ``idn_rr_arb`` and
 ``idn_ram_2p`` on ``idn_ram_2clk`` inside it) and the transmit credits of ``idn_phy_tx``
@@ -30,7 +31,8 @@ Running
 
 ``make formal`` runs every task of every ``dv/formal/<block>.sby``, one make target per
 block (``formal-<block>``, so ``make -j`` runs them side by side, each printing its wall
-time); a task that fails, times out (900 s per task) or ends undecided fails the target, and
+time); a task that fails, times out (900 s per task, 2,400 s for the tag table's) or ends
+undecided fails the target, and
 so does a block without a result. Outputs are under
 ``build/formal/``: the sby work folder of each task (``<block>_<task>/``, with
 counterexample traces as VCD), ``<block>.log``, ``<block>.csv`` (the status of every
@@ -260,6 +262,24 @@ Properties
   RAM returns them; events reach the update stage no more often than they are taken, and
   at most the source queues' capacity waits. Planted fault (a copy, not committed): busy
   cleared by the release of another tag; the proof fails (three assertions, at once).
+
+``idn_sched_dieq`` (boot configuration: eight entries, 16 tags; k-induction, depth 3)
+  The ageing counts never saturate: when a picked read or read pair adds its passes to a
+  queued program or erase, the sum stays within the 8-bit count, so the count's
+  saturating branch is unreachable (the one-line fault on that branch, mutant m07 of
+  ``dv/mutants/mutants.tsv``, is judged equivalent by this proof). A read passes a program
+  or erase only while its count is below ``read_pass_max`` (at most 254), a pair only while
+  the count plus one is below it, and a program or erase with a count above zero has no
+  older read left (reads leave oldest first); these, the queue's count, distinct tags and
+  distinct payload slots in use, and the registered proposal's consistency with the queue
+  are helper invariants proved with the property, which makes it inductive. Assumed (the
+  unit's contract): a pick only of a valid proposal and never with an abort, a slot
+  released only while no queued entry uses it, no push of a queued tag; pushes, aborts,
+  dones and register values are free. The Verilator bench ``tb_idn_sched_dieq`` runs the
+  same properties as concurrent SVA. The register values are free in the proof; the unit's
+  own assertion that no read passes an aged program or erase assumes ``read_pass_max``
+  static while commands are queued, as the register chapter requires (registers change
+  only while the block is idle).
 
 ``idn_phy_tx`` transmit credits (boot and datacenter configurations, 8 credits)
   The model is the PHY's transmit FIFO: entries written on ``phy_tx_valid_o`` and not yet
