@@ -90,35 +90,35 @@ module idn_sched_dieq_props #(
       .DIE        (0),
       .sched_cmd_t(sched_cmd_t)
   ) u_dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .susp_ok_i        (susp_ok_i),
-      .read_pass_max_i  (read_pass_max_i),
-      .merge_wait_i     (merge_wait_i),
-      .read_merge_wait_i(read_merge_wait_i),
-      .push_valid_i     (push_valid_i),
-      .push_ready_o     (push_ready),
-      .push_cmd_i       (push_cmd),
-      .push_slot_o      (o_push_slot),
-      .prop_valid_o     (prop_valid),
-      .prop_read_o      (o_prop_read),
-      .prop_two_o       (o_prop_two),
-      .prop_preempt_o   (o_prop_preempt),
-      .prop_cache_o     (o_prop_cache),
-      .prop_cmd_o       (o_prop_cmd),
-      .prop_slot_o      (o_prop_slot),
-      .pick_i           (pick_i),
-      .slot_free_valid_i(slot_free_valid_i),
-      .slot_free_i      (slot_free_i),
-      .abort_valid_i    (abort_valid_i),
-      .abort_tag_i      (abort_tag_i),
-      .abort_hit_o      (o_abort_hit),
-      .abort_cmd_o      (o_abort_cmd),
-      .done_valid_i     (done_valid_i),
-      .done_tag_i       (done_tag_i),
-      .rd_one_o         (o_rd_one),
-      .pg_chain_o       (o_pg_chain),
-      .pg_queued_o      (o_pg_queued)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .susp_ok_i         (susp_ok_i),
+      .read_pass_max_i   (read_pass_max_i),
+      .merge_wait_i      (merge_wait_i),
+      .read_merge_wait_i (read_merge_wait_i),
+      .push_valid_i      (push_valid_i),
+      .push_ready_o      (push_ready),
+      .push_cmd_i        (push_cmd),
+      .push_slot_o       (o_push_slot),
+      .prop_valid_o      (prop_valid),
+      .prop_read_o       (o_prop_read),
+      .prop_two_o        (o_prop_two),
+      .prop_preempt_o    (o_prop_preempt),
+      .prop_cache_o      (o_prop_cache),
+      .prop_cmd_o        (o_prop_cmd),
+      .prop_slot_o       (o_prop_slot),
+      .pick_i            (pick_i),
+      .slot_free_valid_i (slot_free_valid_i),
+      .slot_free_i       (slot_free_i),
+      .abort_launch_i    (abort_valid_i),
+      .abort_launch_tag_i(abort_tag_i),
+      .abort_hit_o       (o_abort_hit),
+      .abort_cmd_o       (o_abort_cmd),
+      .done_valid_i      (done_valid_i),
+      .done_tag_i        (done_tag_i),
+      .rd_one_o          (o_rd_one),
+      .pg_chain_o        (o_pg_chain),
+      .pg_queued_o       (o_pg_queued)
   );
 
   assign unused_outputs = ^{
@@ -250,7 +250,9 @@ module idn_sched_dieq_props #(
     end
   end
 
-  assign env_ok = (!pick_i || (prop_valid && !abort_valid_i)) &&
+  // The queue searches an abort in the cycle after its launch (its own register of it);
+  // the contract's "never a pick with an abort" is about that cycle.
+  assign env_ok = (!pick_i || (prop_valid && !u_dut.abort_q)) &&
                   (!slot_free_valid_i || (u_dut.slot_used_q[slot_free_i] && slot_left)) &&
                   (!push_valid_i || tag_new);
 

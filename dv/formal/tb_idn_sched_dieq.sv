@@ -40,6 +40,8 @@ module tb_idn_sched_dieq #(
   logic [IDX_BITS-1:0] slot_free;
   logic                abort_valid;
   logic [TAG_BITS-1:0] abort_tag;
+  logic                abort_valid_d;  // the abort launched in the cycle before
+  logic [TAG_BITS-1:0] abort_tag_d;
   logic                done_valid;
   logic [TAG_BITS-1:0] done_tag;
 
@@ -93,6 +95,8 @@ module tb_idn_sched_dieq #(
     slot_free_valid = 1'b0;
     slot_free       = '0;
     abort_valid     = 1'b0;
+    abort_valid_d   = 1'b0;
+    abort_tag_d     = '0;
     abort_tag       = '0;
     done_valid      = 1'b0;
     done_tag        = '0;
@@ -100,15 +104,21 @@ module tb_idn_sched_dieq #(
     rst_n = 1'b1;
     for (int unsigned cyc = 0; cyc < CYCLES; cyc++) begin
       automatic bit [NUM_TAGS-1:0] busy;
+      automatic bit [NUM_TAGS-1:0] abort_cand;
       @(negedge clk);
       // Bookkeeping of the last rising edge.
       if (!rst_n) begin
-        queued    = '0;
-        in_flight = '0;
-        left_slot = '0;
+        queued        = '0;
+        in_flight     = '0;
+        left_slot     = '0;
+        abort_valid_d = 1'b0;
       end else begin
         if (push_valid && push_took) queued[push_tag] = 1'b1;
-        if (abort_valid) queued[abort_tag] = 1'b0;
+        // The queue searches an abort in the cycle after its launch: the tag leaves the
+        // queue at the edge after that.
+        if (abort_valid_d) queued[abort_tag_d] = 1'b0;
+        abort_valid_d = abort_valid;
+        abort_tag_d   = abort_tag;
         if (done_valid) in_flight[done_tag] = 1'b0;
         if (slot_free_valid) left_slot[slot_free] = 1'b0;
         if (pick) begin
@@ -127,16 +137,19 @@ module tb_idn_sched_dieq #(
       end
       busy = queued | in_flight;
       // A pick of the proposal into a free class, never with an abort.
-      pick = u_props.prop_valid && !u_props.u_dut.cam_full && ($urandom_range(99) < 30);
+      pick = u_props.prop_valid && !u_props.u_dut.cam_full && !u_props.u_dut.abort_q &&
+             ($urandom_range(99) < 30);
       pick_two = u_props.u_dut.prop_two_q;
       for (int unsigned p = 0; p < 2; p++) begin
         pick_tag[p]  = u_props.u_dut.prop_cmd_o[p].tag;
         pick_slot[p] = u_props.u_dut.prop_slot_o[p];
       end
       if (pick && u_props.p_two && u_props.q_pe[0] && (u_props.i0 != '0)) n_pair_pass++;
-      abort_valid = !pick && (queued != '0) && ($urandom_range(99) < 3);
+      // Not the tag whose abort was launched in the cycle before (its search runs now).
+      abort_cand  = queued & ~(abort_valid_d ? (NUM_TAGS'(1) << abort_tag_d) : '0);
+      abort_valid = !pick && (abort_cand != '0) && ($urandom_range(99) < 3);
       if (abort_valid) begin
-        do abort_tag = TAG_BITS'($urandom_range(NUM_TAGS - 1)); while (!queued[abort_tag]);
+        do abort_tag = TAG_BITS'($urandom_range(NUM_TAGS - 1)); while (!abort_cand[abort_tag]);
       end
       // A done of a tag in flight; the slot of a command that has left.
       done_valid = (in_flight != '0) && ($urandom_range(99) < 8);
