@@ -242,8 +242,11 @@ module idn_bch_encsyn #(
   logic [ENC_BLOCKS-1:1]           msg_valid_q;
   logic [ENC_BLOCKS-1:1]           msg_first_q;
   // Feedback word of block i for block i + 1, registered; the last block's is not built.
+  // In the parity step B block i's word feeds block i + 1 in the same cycle, a chain
+  // through the blocks with no loop; fb_out is split per block for the simulator, which
+  // would otherwise see the array feeding itself.
   logic [ENC_BLOCKS-2:0][LANE-1:0] fb_q;
-  logic [ENC_BLOCKS-2:0][LANE-1:0] fb_out;
+  logic [ENC_BLOCKS-2:0][LANE-1:0] fb_out  /* verilator split_var */;
   logic [      LANE-1:0]           par_q;
   logic [      LANE-1:0]           par_from_state;
   logic [      LANE-1:0]           par_word;
