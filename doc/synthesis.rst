@@ -296,6 +296,16 @@ bufmgr (1)       169,893 213,231 +234.3 WC        a ``fakeram7_2048x39`` of ``ge
                                                   ``fakeram7_2048x39`` of that bank
 ================ ======= ======= ================ ================================================
 
+After the last merges (packed pages, host-side AXI timing, fail-stop, ring service, the
+encoder's pipeline, these fixes), ``make synth-unit-kes_ibm`` on the merged tree (load about
+10): 125,456 cells, 15,657 um^2, WC setup +1,288.0 ps (``out_ready_i`` ->
+``u_unit/out_o[760]``), register to register +1,356.8 ps (``state_q[2]`` -> ``delta_q[12]``),
+BC hold +17.2 ps. ``make synth-unit-frontend`` and ``make synth-unit-chien`` were started on
+the merged tree and stopped unfinished (the front end after 81 minutes in ABC's mapping of
+the block-order unit ``idn_fe_order``); the front end, the encoder with its pipeline and
+the Chien engine have no datacenter figure on this tree, and the sequencer and PHY adapter
+rows above are of the tree before the packed pages.
+
 The register file by clock group: ``core_clk`` +943.6 (``abort_late_i`` into the late-abort
 counter ``u_regfile/u_stats/stat_abort_late_o[10]``, 12 levels), ``host_clk`` +605.1 (the
 APB request through the slave to ``s_apb_rsp_o``, combinational), crossings +1,273.8 (a

@@ -284,14 +284,10 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 ## Measured results
 
-Measured on the development machine (8 cores, shared with other builds) by a run of the CI
-command of this tree (`.ci/run`: `make ci`, Verilator 5.052, coverage builds; top-level
-tests seed 1, codec bench seed 7) on a clean clone, unless the line says otherwise; the
-run was made before this README's last documentation commits, before the longest new
-datacenter runs were moved to the front of make test's start order and before one
-known-failure line (a datacenter test that failed) was added, and the test summary was
-recomputed from that run's results with this tree's list (316 passed, 5 known failures,
-no other failure). Targets are the requirements' figures; the
+Measured on the development machine (8 cores) by runs of the CI command (`.ci/run`: `make
+ci`, Verilator 5.052, coverage builds; top-level tests seed 1, codec bench seed 7) on clean
+clones, unless the line says otherwise. The last full run (XXRUN) was of this tree; the
+figures and test results below come from it. Targets are the requirements' figures; the
 figures each test must print and their targets are in `dv/figures.txt`, and `make test`
 fails on a figure past its target unless `dv/known_failures.txt` lists it. The throughput
 windows are steady state as doc/test_plan.rst ("Figures") defines them, counted at the
@@ -299,36 +295,36 @@ block's AXI and PHY ports.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| galois agreement, parity and corrected data, t = 4, 17, 40, 72 | 48/48 each; 7/7 at each other t from 5 to 71 | all | test-codec-datacenter |
+| galois agreement, parity and corrected data, t = 4, 17, 40, 72 | XXGALDC | all | test-codec-datacenter |
 | galois agreement, t = 4, 8 | 48/48 each; 7/7 at t = 5, 6, 7 | all | test-codec-boot |
-| `decode_latency_t72_cycles` (codec, last codeword beat in to release) | 322 | <= 400 | codec-datacenter-latency |
-| `decode_latency_clean_cycles` (codec, same end points) | 12 | <= 24 | codec-datacenter-latency |
-| `decode_latency_clean_loaded_cycles` (a clean sector behind solver-bound t = 72 sectors) | 12 | <= 24 | codec-datacenter-clean_loaded |
-| `codec_t40_bytes_per_cycle` | 29.23 | >= 26 | codec-datacenter-throughput |
+| `decode_latency_t72_cycles` (codec, last codeword beat in to release) | XXLAT72 | <= 400 | codec-datacenter-latency |
+| `decode_latency_clean_cycles` (codec, same end points) | XXLATCL | <= 24 | codec-datacenter-latency |
+| `decode_latency_clean_loaded_cycles` (a clean sector behind solver-bound t = 72 sectors) | XXLATLD | <= 24 | codec-datacenter-clean_loaded |
+| `codec_t40_bytes_per_cycle` | XXT40 | >= 26 | codec-datacenter-throughput |
 | `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 323 | <= 400 | top-datacenter-fig_decode_latency |
 | `decode_latency_clean_cycles` (top, same end points) | 15 | <= 24 | top-datacenter-fig_decode_latency |
-| `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window) | 26.56 (26.08 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
-| `random_4k_dq_busy_percent` (lowest channel) | 86.49 (data beats alone 86.27) | >= 80 | top-datacenter-fig_random_4k |
-| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window) | 25.77 (25.84 completed, 24.10 first post to last completion) | >= 24 | top-datacenter-fig_program_2plane |
+| `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window; DQ data ceiling at the t = 40 pitch 29.47) | 28.88 (28.39 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
+| `random_4k_dq_busy_percent` (lowest channel) | 81.15 (data beats alone 80.93) | >= 80 | top-datacenter-fig_random_4k |
+| `program_2plane_bytes_per_cycle` (AXI bytes into the buffers, steady window) | 27.30 (27.44 completed, 25.39 first post to last completion) | >= 24 | top-datacenter-fig_program_2plane |
 | `axi_reads_outstanding_peak` / `axi_writes_outstanding_peak` (writes: host-write saturation, every write ID counted) | 32 / 16 (15.56 on average over the steady window) | >= 32 / >= 16 | top-datacenter-fig_program_2plane, top-datacenter-fig_axi_writes |
-| `wrr_share_error_percent` (datacenter / boot) | 25.00 / 100.00 | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
-| two-plane cache program (15h) in both configurations | forms on every die of `cache_program` (datacenter: two 15h and two overlapped data-ins per die; boot seeds 1, 7, 13) | all | top-datacenter-cache_program, top-boot-cache_program |
+| `wrr_share_error_percent` (shares at the hand-over to validation, weights 4:3:2:1, bursts of 2, 2,000 hand-overs; boot printed) | 0.00 (boot 25.00) | <= 5 | top-datacenter-fig_wrr, top-boot-fig_wrr |
+| `ring_cap_error_percent` (caps of 10, 20 and 30 % of the data rate, and a capped ring alone; boot printed) | 0.44 (boot 3.21) | <= 5 | top-datacenter-ring_regulators, top-boot-ring_regulators |
+| two-plane cache program (15h) in both configurations | forms on every die of `cache_program` | all | top-datacenter-cache_program, top-boot-cache_program |
 | fault campaign, 47 kinds, two rounds each (boot) and one (datacenter) | no lost, duplicated, wrong or leaked item, no hang and no wrong status in any of the 94 `faults:` lines | all | test |
+| fail-stop on a progress word lost in both copies | `ctrl_fatal` passes in both configurations | all | top-<config>-ctrl_fatal |
+| AXI ready holds (ARREADY, AWREADY, WREADY) and IDs held | `axi_stall` passes every case in both configurations | all | top-<config>-axi_stall |
 | the C driver against the RTL (bring-up, four rings, 36 commands past a completion-ring wrap, data compared) | passes in both configurations | all | top-boot-driver, top-datacenter-driver |
 | RAMs as taped out (ASAP7 macro tiling and models): smoke, random, prog_read_errors | 6 of 6 runs pass | all | top-<config>_macro-* |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
-| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, PHY transmit credits) | 53 of 53 tasks; 13 of 13 SVA benches | all | formal, formal-sim |
-| coverage, line / branch, boot | 97.5 % / 96.5 % (80 of 81 cover-point bins at goal in boot alone) | >= 90 % / >= 90 % | coverage-boot |
-| coverage, line / branch, datacenter | 96.7 % / 95.9 % (80 of 81 cover-point bins at goal in datacenter alone) | >= 90 % / >= 90 % | coverage-datacenter |
-| cover-point bins at goal (both configurations) | 80 of 81 in each configuration alone, `suspend_near_timeout` 0 in both (`make coverage`, which gates the goals over both, not run; not in CI) | all | coverage |
-| mutants killed (of 30; two waived as equivalent) | 26 (boot, on the test branch before the merge) | >= 28 | mutants (`-o mutants-check`) |
-| unit synthesis, worst WC setup slack (tree before this release's RTL merges, every unit but the codec's own logic) | front end -222.8 ps, PHY adapter -27.8 ps, XOR unit -1,763.8 ps (not in the top); die scheduler +516.2, sequencer +301.8, DMA +557.8, buffer manager +234.3, register file +605.1, encoder +193.5, solver +1,288.0, Chien +1,052.2, correction +503.9 | >= 0 | synth-unit-<unit> (synth) |
-| unit synthesis on this release's RTL (each unit's own branch) | PHY adapter +88.8 ps (BC hold +10.8); DMA +472.3 core / +752.7 host; sequencer +255.2 (before the confirm wait) | >= 0 | synth-unit-phy_adapter, synth-unit-dma, synth-unit-chan_seq |
-| boot top after synthesis (tree before the merges) | 336,712 cells, 54,942 um2; WC setup core +323.8 ps, host +597.0 ps; BC hold -18.2 ps (a macro pin before the clock tree) | >= 0 | synth-boot |
-| gate level, boot netlist (tree before the merges) | from X through reset: every control output known; smoke on seeds 1, 7, 13 and prog_read_errors, random, reset_traffic on seed 1 pass | all | gate-boot-reset, gate-boot-test |
-| `codec_nand2_gates_per_gbps` | four datapath units 44,098 (whole codec not measured) | aim <= 30,000 | synth-units, syn-codec-gates |
-| test runs passing (known failures listed below) | 316 of 321 runs; 5 known failures | all | test |
-| CI (`.ci/run`, 8 cores, compiler cache warm from earlier builds, beside other jobs) | 4,345 s (`make -j8 ci`; lint, test, elab, formal, formal-sim, coverage-boot, coverage-datacenter; other datacenter runs beside it for its first 45 minutes) | aim 1,800 s with coverage and mutants | .ci/run |
+| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, die queue ageing counts, PHY transmit credits) | XXFORMAL | all | formal, formal-sim |
+| coverage, line / branch, boot | 97.0 % / 96.4 % (81 of 81 cover-point bins at goal in boot alone) | >= 90 % / >= 90 % | coverage-boot |
+| coverage, line / branch, datacenter | XXCOVDC | >= 90 % / >= 90 % | coverage-datacenter |
+| cover-point bins at goal (both configurations) | XXCOVALL | all | coverage |
+| mutants killed or proved (of 30; two waived as equivalent) | 27: 26 killed, m07 proved unreachable; m08 survives (boot) | >= 28 | mutants |
+| unit synthesis, worst WC setup slack, datacenter (this tree's units before the last merges unless said) | die scheduler +484.9 ps, XOR unit +880.2 (not in the top), codec's own logic +132.5, register file +605.1 host / +943.6 core, buffer manager +234.3, correction +503.9, solver +1,288.0 (final tree), DMA +444.8 core / +638.8 host (its final RTL); sequencer +291.9 and PHY adapter +88.8 before the packed pages; front end, encoder and Chien engine not synthesized on this tree | >= 0 | synth-unit-<unit> (synth) |
+| `codec_nand2_gates_per_gbps` | 49,225 by arithmetic from the unit reports with every codec unit counted (own logic of this tree, datapath units of an earlier tree) | aim <= 30,000 | syn-codec-gates |
+| test runs passing (known failures listed below) | XXTESTS | all | test |
+| CI (`.ci/run`, 8 cores, compiler cache warm from earlier builds) | XXCI | aim 1,800 s | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -350,12 +346,12 @@ of the encoder, solver and Chien units on this tree, the codec area aim, the fau
 at length, boot sizing).
 
 Figures and sign-off targets missed:
-XXFIGMISS
 - `codec_nand2_gates_per_gbps` (aim 30,000 or fewer): the four codec datapath units
   (lanes, solvers, Chien, correction) give 44,098 (earlier tree; their logic is unchanged
   but for the encoder's pipeline); with the codec's own logic, synthesized on this tree
   (27,965 um2, `synth-unit-codec`), the sum is 49,225 by arithmetic from the unit reports
-  (`make syn-codec-gates` itself needs every unit's report of this tree, XXCODECGATES).
+  (`make syn-codec-gates` itself needs every unit's report of this tree and fails
+  without them: the encoder and Chien engine were not synthesized on this tree).
   The Chien engines' grouped basis transformers are the largest part: engines of 40
   coefficient slots paired for t above 40 are designed (doc/units/chien.rst, about 36,600
   expected) but not built.
@@ -368,10 +364,10 @@ XXFIGMISS
   page the next sector follows at once and the run with the fault passes (boot, seed 1,
   the CI run of this tree). So `make mutants` is not in the CI command.
 - CI time: the aim of half an hour on 8 cores with coverage and mutants is not met
-  (XXCITIME); a two-core run was not measured.
+  (figure in the results above); a two-core run was not measured.
 
 Tests that fail (listed in `dv/known_failures.txt`):
-XXFAILS
+- None in `make test` on this tree (`dv/known_failures.txt` lists no entry).
 - `top-boot-random_full-s601` (not in `make test`; `make random-20`): a read completes
   SUCCESS where the test expects ABORTED; suspected cause (not traced to the end): the
   bench's firmware model frees a tag in its reaping loop before it writes `REG_CPL_HEAD`,
@@ -444,7 +440,11 @@ Timing, area and sign-off:
   +132.5 ps, the register file +605.1 ps host / +943.6 ps core, the buffer manager
   +234.3 ps, the correction unit +503.9 ps; the DMA +444.8 ps core / +638.8 ps host on its
   final RTL; the sequencer (+291.9 ps) and the PHY adapter (+88.8 ps) on the tree before
-  the packed pages, not again after them. XXFESYN BC hold before the clock tree fails by
+  the packed pages, not again after them. The front end was not synthesized on this tree (a
+  run in datacenter stayed in ABC's mapping of the block-order unit for over an hour and
+  was stopped; a boot-configuration run of the same flow met +184.9 ps); its last
+  datacenter figure, -222.8 ps on an earlier tree, was fixed in the RTL and never timed
+  again. BC hold before the clock tree fails by
   up to -21.9 ps into macro data pins (DMA, buffer manager, XOR, correction; left to the
   flow's hold repair after the clock tree, not run). Paths between units are not timed.
 - The encoder after its pipelining, the solver and the Chien engine were not synthesized
