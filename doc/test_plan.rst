@@ -412,8 +412,9 @@ resource check.
   The cover point ``suspend_near_timeout`` is counted by the probe ``u_dv_cov_susp_tmo``
   in the die context, not by the test; the test fails when the probe counted no event.
   Boot, seed 1: 8 rounds, 95,920 cycles (32 rounds and 360,230 cycles before), 4 probe
-  events (X = 8, 16, 24 and 32), every reset 356 cycles after the expected time-out. Not
-  run in datacenter.
+  events (X = 8, 16, 24 and 32), every reset 356 cycles after the expected time-out.
+  Datacenter, seed 1 (the CI run of the merged tree): 8 rounds, 8 suspends, 4 probe
+  events; passes.
 
 ``hol``
   Die 0 gets ``min(2 * die_queue_depth, num_tags - 4)`` programs (tPROG 12,000); every
@@ -929,7 +930,9 @@ the reference model.
   round 0 only): the burst's inserts came 4 cycles apart (43, 47, ... 67 cycles after the
   doorbell), the cascade 1,264 cycles after the release in round 0 but 644 and 640 in
   rounds 1 and 2, so every insert fell some 600 cycles after the cascade and none in an
-  exit's cycle; the reworked test was not run in datacenter on this tree. The sweep ends
+  exit's cycle. The reworked test in datacenter, seed 1 (the CI run of the merged tree):
+  inserts fell in a chain exit's cycle in round 6 (7 of them), every block in acceptance
+  order; passes. The sweep ends
   once three inserts have fallen in a chain exit's cycle (every round run is checked in
   full; the rounds left would only repeat the case at other alignments). In boot, seed 1:
   round 0's doorbell stays at 1,600 cycles (the cascade at 1,184), inserts fell in an
