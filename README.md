@@ -286,8 +286,13 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 Measured on the development machine (8 cores) by runs of the CI command (`.ci/run`: `make
 ci`, Verilator 5.052, coverage builds; top-level tests seed 1, codec bench seed 7) on clean
-clones, unless the line says otherwise. The last full run (XXRUN) was of this tree; the
-figures and test results below come from it. Targets are the requirements' figures; the
+clones, unless the line says otherwise. Two runs: the first (4,064 s, with make mutants,
+beside other builds) on this tree before its last fixes, which differed only in the
+encoder's simulator split of its feedback words (without it the datacenter codec bench
+did not build), the die-queue proof and its bench (which did not elaborate), the
+known-failure list and the CI command; every figure below but the codec bench's comes from
+it. The second on this tree before its last documentation commits: still running when this tree was submitted, with 265 runs passed and 0 failed by then (formal 55 tasks and formal-sim 14 benches passed, lint and elab passed). The codec
+bench's datacenter figures come from its runs on this tree alone. Targets are the requirements' figures; the
 figures each test must print and their targets are in `dv/figures.txt`, and `make test`
 fails on a figure past its target unless `dv/known_failures.txt` lists it. The throughput
 windows are steady state as doc/test_plan.rst ("Figures") defines them, counted at the
@@ -295,12 +300,12 @@ block's AXI and PHY ports.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| galois agreement, parity and corrected data, t = 4, 17, 40, 72 | XXGALDC | all | test-codec-datacenter |
+| galois agreement, parity and corrected data, t = 4, 17, 40, 72 | 48/48 each; 7/7 at each other t from 5 to 71 | all | test-codec-datacenter |
 | galois agreement, t = 4, 8 | 48/48 each; 7/7 at t = 5, 6, 7 | all | test-codec-boot |
-| `decode_latency_t72_cycles` (codec, last codeword beat in to release) | XXLAT72 | <= 400 | codec-datacenter-latency |
-| `decode_latency_clean_cycles` (codec, same end points) | XXLATCL | <= 24 | codec-datacenter-latency |
-| `decode_latency_clean_loaded_cycles` (a clean sector behind solver-bound t = 72 sectors) | XXLATLD | <= 24 | codec-datacenter-clean_loaded |
-| `codec_t40_bytes_per_cycle` | XXT40 | >= 26 | codec-datacenter-throughput |
+| `decode_latency_t72_cycles` (codec, last codeword beat in to release) | 322 | <= 400 | codec-datacenter-latency |
+| `decode_latency_clean_cycles` (codec, same end points) | 12 | <= 24 | codec-datacenter-latency |
+| `decode_latency_clean_loaded_cycles` (a clean sector behind solver-bound t = 72 sectors) | 12 | <= 24 | codec-datacenter-clean_loaded |
+| `codec_t40_bytes_per_cycle` | 29.23 | >= 26 | codec-datacenter-throughput |
 | `decode_latency_t72_cycles` (top, last codeword beat at the PHY to the sector's release) | 323 | <= 400 | top-datacenter-fig_decode_latency |
 | `decode_latency_clean_cycles` (top, same end points) | 15 | <= 24 | top-datacenter-fig_decode_latency |
 | `read_2plane_cache_bytes_per_cycle` (corrected data at the AXI write responses, steady window; DQ data ceiling at the t = 40 pitch 29.47) | 28.88 (28.39 first post to last completion) | >= 26 | top-datacenter-fig_read_2plane |
@@ -316,15 +321,15 @@ block's AXI and PHY ports.
 | the C driver against the RTL (bring-up, four rings, 36 commands past a completion-ring wrap, data compared) | passes in both configurations | all | top-boot-driver, top-datacenter-driver |
 | RAMs as taped out (ASAP7 macro tiling and models): smoke, random, prog_read_errors | 6 of 6 runs pass | all | top-<config>_macro-* |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
-| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, die queue ageing counts, PHY transmit credits) | XXFORMAL | all | formal, formal-sim |
+| proofs (FIFO, stream register, arbiters, credit counter, free list, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, die queue ageing counts, PHY transmit credits) | 55 of 55 tasks; 14 of 14 SVA benches | all | formal, formal-sim |
 | coverage, line / branch, boot | 97.0 % / 96.4 % (81 of 81 cover-point bins at goal in boot alone) | >= 90 % / >= 90 % | coverage-boot |
-| coverage, line / branch, datacenter | XXCOVDC | >= 90 % / >= 90 % | coverage-datacenter |
-| cover-point bins at goal (both configurations) | XXCOVALL | all | coverage |
+| coverage, line / branch, datacenter | not measured on this tree (the run did not reach it) | >= 90 % / >= 90 % | coverage-datacenter |
+| cover-point bins at goal (both configurations) | 81 of 81 in boot alone; the merged goals not measured on this tree (the run did not reach them) | all | coverage |
 | mutants killed or proved (of 30; two waived as equivalent) | 27: 26 killed, m07 proved unreachable; m08 survives (boot) | >= 28 | mutants |
 | unit synthesis, worst WC setup slack, datacenter (this tree's units before the last merges unless said) | die scheduler +484.9 ps, XOR unit +880.2 (not in the top), codec's own logic +132.5, register file +605.1 host / +943.6 core, buffer manager +234.3, correction +503.9, solver +1,288.0 (final tree), DMA +444.8 core / +638.8 host (its final RTL); sequencer +291.9 and PHY adapter +88.8 before the packed pages; front end, encoder and Chien engine not synthesized on this tree | >= 0 | synth-unit-<unit> (synth) |
 | `codec_nand2_gates_per_gbps` | 49,225 by arithmetic from the unit reports with every codec unit counted (own logic of this tree, datapath units of an earlier tree) | aim <= 30,000 | syn-codec-gates |
-| test runs passing (known failures listed below) | XXTESTS | all | test |
-| CI (`.ci/run`, 8 cores, compiler cache warm from earlier builds) | XXCI | aim 1,800 s | .ci/run |
+| test runs passing (known failures listed below) | 307 of 325 runs passed in the run before the last, none failed (its 18 datacenter codec-bench runs did not build; they pass alone on this tree: galois, galois_other_t, latency, clean_loaded, throughput run) | all | test |
+| CI (`.ci/run`, 8 cores, compiler cache warm from earlier builds) | 4,064 s for the run before the last (`make -j8 ci` with mutants, beside other builds); the last run did not end before this tree was submitted | aim 1,800 s | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
