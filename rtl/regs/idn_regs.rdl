@@ -536,7 +536,8 @@ addrmap idn_regs {
 
   reg {
     name = "Descriptor fetch error";
-    desc = "The last descriptor whose fetch ended with an AXI error.";
+    desc = "The last report: the first failed descriptor of the last failed descriptor
+            fetch, or the last descriptor dropped for an uncorrectable header word.";
     field { sw = r; hw = w; desc = "Ring."; } ring[1:0] = 0;
     field { sw = r; hw = w; desc = "Descriptor index in its ring."; } index[31:16] = 0;
   } DESC_ERR @ 0x290;
