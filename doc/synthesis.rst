@@ -504,11 +504,78 @@ at 0.2 GB), bch_encsyn 18:28 (``/usr/bin/time -v``, 2.3 GB; Yosys 16:50). The en
 register-to-register slack (+900.4 at 28 levels) is that of its RTL on this tree, after the
 pipelining of its parity step (+334.8 on the tree before it, below).
 
-``make synth-unit-chien`` ran after them under the same 40-minute limit and was stopped by
-hand after 23 minutes 44 s, before the limit, for want of time: it was 21 minutes into
-ABC's mapping of the Chien engine's flattened logic (``yosys-abc`` at 0.5 GB; the last
-complete run of the unit spent 902 s in that call, below). It gives no figures; the Chien
-engine's figures in this chapter are of the earlier constraints.
+Then the solver, the Chien engine and the front end were run with the constraints as they
+now are, the solver first, each by its own make target with ``SYN_CORES`` 3 under a
+60-minute limit, one flow run at a time holding one of the machine's slots for large builds
+(load average 11 to 15 on the 8 cores). All three ran to the end. Ideal clocks, no wire
+parasitics; "levels" counts the cells of the data path after its start point:
+
+=============== ======= ======= ===================== ==========================================
+unit            cells   um^2    slack ps              worst path (start -> end, levels)
+=============== ======= ======= ===================== ==========================================
+kes_ibm         125,456 15,657  +1,279.7 WC setup     ``out_ready_i`` -> ``out_o[760]``, 8
+                                +1,460.2 BC setup     the same path
+                                +1,356.8 WC r2r       ``state_q[2]`` -> ``delta_q[12]``, 19
+                                -4.5 WC pre-CTS hold  ``load_syn_i[2002]`` -> ``syn_win_q[0]``
+                                -13.0 BC pre-CTS hold ``load_syn_i[2017]`` -> ``t_q[0]``
+chien           156,847 24,585  +1,052.2 WC setup     ``u_root_fifo.rd_ptr_q[0]`` ->
+                                                      ``root_cnt_q[6]``, 24 (register to
+                                                      register)
+                                +1,459.9 BC setup     ``load_i`` -> ``stage_d_q[1002]``, 7
+                                +17.5 WC pre-CTS hold ``out_ready_i`` -> ``out_valid_o``
+                                -3.7 BC pre-CTS hold  the same path
+frontend        260,972 46,143  -9.1 WC setup         a ``fakeregfile_128x64`` of
+                                                      ``u_tagtab/u_static_ram`` ->
+                                                      ``u_abort.u_late/queued_q[82]``, 46
+                                                      (register to register)
+                                +669.5 BC setup       ``dma_cpl_rsp_i[5]`` -> ``status_o[4]``,
+                                                      10
+                                -53.1 WC pre-CTS hold ``dma_rd_rsp_i[12]`` -> a
+                                                      ``fakeregfile_64x64`` of
+                                                      ``u_fetch/u_stage_ram``
+                                -61.7 BC pre-CTS hold the same path
+=============== ======= ======= ===================== ==========================================
+
+Targets: ``make synth-unit-kes_ibm``, ``make synth-unit-chien`` and ``make
+synth-unit-frontend``. The solver and the Chien engine pass their targets: setup met at
+both corners, every report present and parsed. Their cells and area are the same as with
+the earlier constraints (synthesis does not read the SDC); the solver's WC setup path is
+the same port path as then (+1,288.0 with the earlier constraints; the port drive and load
+cost it 8.3 ps), the Chien engine's the same register-to-register path (+1,052.2 then too).
+Their negative pre-CTS hold is from input ports through one or two cells into flops. The
+front end fails its target: WC setup -9.1 ps, total negative slack -87.3 ps, each of the 20
+worst endpoints a bit of ``u_abort.u_late/queued_q`` (the target prints ``FAIL: negative
+setup slack, a missing path or an unparsed line``); at BC it meets with +669.5. Its failing
+path, from the netlist: the tag table's static word leaves its register-file macro at 218
+ps, goes through the macros' column select (2 cells) and its SECDED decoder
+``u_static_dec`` (``idn_secded_dec``: syndrome and error flag, 16 cells, at 1,060 ps), out
+of the tag table as ``upd_ecc_o`` (6 cells, at 1,318 ps), through the flow's completion
+decision (``idn_fe_flow``: ``upd_ecc_i`` into ``decide`` and ``push_cpl``,
+``upd_release_o`` (``live && push_cpl``), 16 cells, at 2,011 ps), the front end's
+``upd_valid && upd_release`` (fanout 21, the late-abort filter's ``flow_cpl_i``), and the
+late-abort filter's per-tag update (``idn_fe_late``: ``queued_q[i]`` set when
+``flow_cpl_tag_i`` is ``i``, 5 cells) into the flop at 2,348.4 ps against 2,339.3 ps
+required. The fix belongs in the RTL (not made here). Its pre-CTS hold is from the DMA read
+response port straight into the write data pin of the fetch stage's register-file macro (no
+cell between; the macro's hold time is 50 ps), the kind that the flow's hold repair after
+the clock tree fixes. The memory check finds no inferred RAM over 4,096 bits in any of the
+three. The front end's area is ``synth_stat.txt``'s (46,142.8 um^2, 45 macros); OpenROAD's
+report of the same netlist gives 46,391 um^2.
+
+Wall time of each target (from the log times) and Yosys' own time and peak memory: kes_ibm
+about 7 minutes (Yosys 6:19, 0.46 GB; ABC 327 s), chien about 18 minutes (Yosys 16:47,
+1.37 GB; ABC 874 s on the engine's network of 154,189 nodes), frontend about 16 minutes
+(Yosys 14:04, 0.87 GB; ABC 669 s). In the front end's run ABC spent 327 s on the
+block-order unit ``idn_fe_order``, 60 s on ``idn_fe_rstord`` and under 50 s on every other
+module. ``idn_fe_order`` reaches ABC as a network of 62,510 nodes (11,693 inputs, 11,130
+outputs), up to 262 levels deep: its AND-OR selects are written as loops that OR one term
+per tag into the result, and they reach ABC as linear chains of OR gates, 255 long for the
+picked command's die (``pick_die``, over the 256 tags) and about 128 long for each bit of
+the tag found and the tag picked (``hit_tag``, ``pick_tag``); 5,133 of the outputs (next
+states of its registers) lie 100 to 200 levels deep. ABC's time per node was about
+the same as on the Chien engine (5.2 ms against 5.7 ms): the unit is large, not a
+pathological case for the mapper. The earlier front-end run that stayed 81 minutes in
+ABC's mapping of ``idn_fe_order`` (on the merged tree, below) did not recur.
 
 This tree
 ~~~~~~~~~
@@ -578,9 +645,10 @@ encoder's pipeline, these fixes), ``make synth-unit-kes_ibm`` on the merged tree
 ``u_unit/out_o[760]``), register to register +1,356.8 ps (``state_q[2]`` -> ``delta_q[12]``),
 BC hold +17.2 ps. ``make synth-unit-frontend`` and ``make synth-unit-chien`` were started on
 the merged tree and stopped unfinished (the front end after 81 minutes in ABC's mapping of
-the block-order unit ``idn_fe_order``); the front end, the encoder with its pipeline and
-the Chien engine have no datacenter figure on this tree, and the sequencer and PHY adapter
-rows above are of the tree before the packed pages.
+the block-order unit ``idn_fe_order``); both have since run to the end with the
+constraints as they now are, as have the solver and the encoder with its pipeline (see
+"With the constraints as they now are" above). The sequencer and PHY adapter rows above are
+of the tree before the packed pages.
 
 The register file by clock group: ``core_clk`` +943.6 (``abort_late_i`` into the late-abort
 counter ``u_regfile/u_stats/stat_abort_late_o[10]``, 12 levels), ``host_clk`` +605.1 (the
@@ -622,11 +690,14 @@ Chien pools with their skid registers, response unit; its datapath units black b
 path from a decode job's valid to a ready (18 levels), which meets, and register to
 register it meets with +887.2. No change was needed.
 
-Codec area figure: ``make syn-codec-gates`` still fails on this tree (``FAIL: no area
-in ...``): the four datapath units (``bch_encsyn``, ``kes_ibm``, ``chien``, ``corr``) were
-not synthesized on this tree in the time (see "Not run"), and the codec bench's
-``codec_t40_bytes_per_cycle`` was not rerun here either. Their RTL is unchanged since the
-tree before the merges, where they summed to 240,557 um^2. By arithmetic only, with that
+Codec area figure: ``make syn-codec-gates`` still fails on this tree. Run after the solver,
+Chien engine and front-end runs above, in the same build, it stops at its first check,
+``FAIL: no codec_t40_bytes_per_cycle in build/results/codec-datacenter-throughput.log``
+(the codec bench's ``make codec-datacenter-throughput`` was not run there), and that build
+holds no report of the codec's own logic, the encoder or the correction unit either. The
+solver and the Chien engine give the same area as on the tree before the merges
+(15,657 and 24,585 um^2, above), where the four datapath units summed to 240,557 um^2;
+the encoder is 16,163 um^2 against 16,154 then. By arithmetic only, with that
 sum, this tree's codec own logic (27,965 um^2) and the throughput of this tree's CI run
 (29.23 bytes per cycle, 93.54 Gb/s, ``make codec-datacenter-throughput``): 268,522 um^2 =
 4,604,293 NAND2 equivalents, ``codec_nand2_gates_per_gbps`` 49,225 (aim 30,000 or fewer,
@@ -1170,23 +1241,24 @@ Not run, and why
 ----------------
 
 * With the constraints as they now are, only the DMA, the channel sequencer, the register
-  file, the PHY adapter and the encoder and syndrome unit were run (above). Not run with
-  them: the front end, the die scheduler, the codec's own logic, the buffer manager, the XOR
-  unit, the solver, the Chien engine (started and stopped in ABC, above) and the correction
-  unit (``make synth-unit-<unit>``), ``make synth-boot``, ``make gate-boot-reset``, ``make
-  gate-boot-test`` and ``make pnr-top``. Their figures in this chapter are of the earlier
-  constraints; with the new ones each unit's hold before the clock tree will show the paths
-  from its input ports (as in the units above), and its port-to-port setup paths the port
-  drive and load.
+  file, the PHY adapter, the encoder and syndrome unit, the solver, the Chien engine and
+  the front end were run (above; the front end fails WC setup by -9.1 ps). Not run with
+  them: the die scheduler, the codec's own logic, the buffer manager, the XOR unit and the
+  correction unit (``make synth-unit-<unit>``), ``make synth-boot``, ``make
+  gate-boot-reset``, ``make gate-boot-test`` and ``make pnr-top``. Their figures in this
+  chapter are of the earlier constraints; with the new ones each unit's hold before the
+  clock tree will show the paths from its input ports (as in the units above), and its
+  port-to-port setup paths the port drive and load.
 * ``make synth`` on this tree, for the units that did not get a turn: one flow run at a
   time on a machine at a load average of 27 to 37, the die scheduler alone took 40
   minutes per run. Not synthesized in those runs: the encoder and syndrome unit
-  (``bch_encsyn``; since run with the constraints as they now are, above), the solver
-  (``kes_ibm``) and the Chien engine (``chien``); the front end and the DMA are synthesized
-  on their own branches (not here). Their figures are those of the
-  earlier trees below. ``make syn-dc-table`` therefore fails on the missing reports and
-  sums the units run here only; ``make syn-codec-gates`` fails on the datapath units'
-  missing reports (the figure by arithmetic is above). ``make synth`` as one make call
+  (``bch_encsyn``), the solver (``kes_ibm``), the Chien engine (``chien``), the front end
+  and the DMA, all since run with the constraints as they now are (above). ``make
+  syn-dc-table`` fails on the reports missing from any one build: in the build of the
+  solver, Chien engine and front-end runs it prints those three, names the other ten units
+  as not run, sums 1,390,184 cells and 207,109 um^2 (incomplete) and fails. ``make
+  syn-codec-gates`` fails there on the missing throughput figure (the figure by arithmetic
+  is above). ``make synth`` as one make call
   was not used: each unit ran by its own ``make synth-unit-<unit>`` (the same recipes).
 * Datacenter top-level tests of the die scheduler change (smoke, random, hol,
   fig_read_2plane): not run (no slot for a datacenter top build in the time); the boot
