@@ -149,7 +149,7 @@ opcode table) whose next slot holds its continuation at the end of its tR, or th
 marked ``cache_next``, waits there for its continuation: at once when it is in the slot,
 else at most ``t_rcbsy`` cycles for a ``cache_next`` read (without ``cache_next`` the wait
 ends at once). When the continuation is in the next slot (same kind and plane count, no
-retry), it starts: the
+retry; without 06h in the prior op's plane, below), it starts: the
 slots shift (the main op becomes the *prior* op, the continuation the main op) and the die
 gets 31h alone when the continuation is the next page of the prior op's block on every
 plane, otherwise 00h-address-31h (two-plane: 00h-address-32h, t_dbsy, 00h-address-31h),
@@ -161,15 +161,16 @@ empty), a read in the sequence gets 3Fh, the same busy wait, and its own data ou
 head read, which was read with 30h, runs its plain data out.
 
 The prior op's data out is the data out job run on the prior op (``idn_seq_die_phase``,
-``DO_CMD1``): the first sector of each plane, one-plane and two-plane alike, starts with
-Change Read Column Enhanced, 06h, the two column cycles of that sector, the three cycles of
-the prior op's row of that plane and E0h; a later column change within the plane (at a gap
-of the mask, or where a split data phase resumes) is Change Read Column, 05h, the two
-column cycles and E0h, in the plane the 06h selected. The die outputs it from its cache
-register. The row names the plane and the page whatever page the die was given last:
-after 31h the continuation is the next page of the prior op's block, in the same plane;
-after a one-plane 00h-address-31h it may name a page in the other plane (block bit 0
-differs), and the 06h selects the prior op's plane all the same. The row is the prior
+``DO_CMD1``). While Change Read Column Enhanced (06h) is valid in the opcode table, the
+first sector of each plane, one-plane and two-plane alike, starts with 06h, the two column
+cycles of that sector, the three cycles of the prior op's row of that plane and E0h; a
+later column change within the plane (at a gap of the mask, or where a split data phase
+resumes) is Change Read Column, 05h, the two column cycles and E0h, in the plane the 06h
+selected. The die outputs it from its cache register. The row names the plane and the
+page whatever page the die was given last: after 31h the continuation is the next page of
+the prior op's block, in the same plane; after a one-plane 00h-address-31h it may name a
+page in the other plane (block bit 0 differs), and the 06h selects the prior op's plane
+all the same. The row is the prior
 op's: the die context gives the phase engine the prior op for the whole job
 (``cur_prior``, set at the ready of the cache busy wait, before the prior op's frames are
 allocated), the same op that gives the sectors' tags and the scrambler seed, and an
@@ -178,6 +179,18 @@ data out job. Every data out of a read starts each plane the same way: the main 
 after 3Fh and a plain read's after 30h, where the die was last given the op's own page,
 take the same 06h (three address cycles more per one-plane data out than a 05h start).
 The bench's die model outputs the cache register of the plane that the 06h row names.
+
+While 06h is not valid no 06h is issued: every data out, of each plane and each column
+change, starts with 05h, the two column cycles and E0h, and the die outputs the cache
+register of the plane it was last given a row in. That is the op's own plane, because no
+operation is formed whose data out would need 06h to name its plane: the die scheduler
+forms no two-plane read and neither announces nor offers a read continuation whose block
+differs from its predecessor's in bit 0 (die scheduler chapter), and a read continuation
+of the other plane that reaches the next slot all the same does not fit
+(``idn_seq_die_chain``): the sequence ends (3Fh, or the head read's plain data out) and the
+op runs as its own read after 30h. So a one-plane sequence stays in one plane; the prior
+op's data out follows a 31h or a 00h-address-31h of a page in the prior op's plane, and the
+main op's after 3Fh and a plain read's after 30h follow the op's own row.
 
 A program (15h valid) is confirmed with 15h instead of 10h when its next slot holds its
 continuation as the phase engine enters the confirm of the last plane (the engine samples
@@ -272,7 +285,8 @@ operation             phases
 status poll           70h, WAIT t_whr, STATUS, WAIT t_rhw, CE_OFF; the byte returns as
                       ``PEV_STATUS``
 page read             00h, col 0, col 0, row x3, 30h, WAIT t_wb, CE_OFF; busy wait; frame
-                      allocation; one data phase: 06h, col(first sector) x2, row x3, E0h,
+                      allocation; one data phase: 06h, col(first sector) x2, row x3, E0h
+                      (06h not valid: 05h, col x2, E0h),
                       WAIT t_ccs, DOUT of each sector of the mask back to back; at a gap
                       of the mask WAIT t_rhw, 05h, col x2, E0h, WAIT t_ccs in the same
                       phase; at the end WAIT t_rhw, CE_OFF. Split (WAIT t_rhw, CE_OFF)
@@ -644,7 +658,8 @@ out of this workload moves 4 x 278 = 1,112 read strobes at t = 40 (each sector i
 of 1,112 bytes), 78 fewer than above, so a read's strobes and its loop both shrink by about
 78 cycles (counted from the layout, not measured with the probe); the analysis below is of
 the stride layout. The table's data out also starts with 05h and two address cycles; as
-built it starts with 06h and five (the row too, Cache sequences), 6 entries and 3 strobes
+built it starts with 06h and five (the row too, Cache sequences; 06h valid, as after
+reset), 6 entries and 3 strobes
 more per read (counted, not measured with the probe).
 
 A read takes 1,278 bus cycles, 1,201 of them strobes (94 %); the bus itself could be 94 %

@@ -79,7 +79,13 @@ pass left (the pair would pass it twice). Reads older than the program or erase 
 first; when they have left, the program or erase reaches entry 0 and goes as soon as the
 die is idle.
 
-Two-plane merge: the read candidate merges with the second-oldest read when that read has
+Two-plane merge: commands of a kind merge only while the opcode table has the opcodes
+that the kind's two-plane operation needs valid. For reads that is Two-Plane Read (32h)
+and Change Read Column Enhanced (06h), with which the sequencer's data out names each
+plane's page; with either not valid no two-plane read forms and no read waits in the read
+merge window (below). The scheduler takes the valid bits (static registers) into one
+register each and gives them to every die queue (``rd_two_ok_i``, ``rd_plane_ok_i``).
+The read candidate merges with the second-oldest read when that read has
 the same page and retry index, its block differs only in bit 0, nothing else older blocks
 it and its block is not in the CAM. The program or erase candidate (entry 0) merges with
 entry 1 when it has the same op and page and its block differs only in bit 0. The merged
@@ -116,6 +122,13 @@ once the chain has ended):
   same block pair for two planes), of the same kind, a read without retry index;
 * a continuation that the op announced (``nand_op_t.cache_next``, below): any read of the
   die without retry index (sequential or random), or the next page's program.
+
+While 06h is not valid a read continuation, late or announced, is in its predecessor's
+plane (block bit 0 the same): the predecessor's data out after the cache read step could
+not name the other plane (channel sequencer chapter, "Cache sequences"). A read of the
+other plane then waits in the queue until the chain has ended and goes as a plain read.
+The sequencer applies the same rule (it does not chain such a read), so no continuation is
+announced or offered that it would refuse, and no read waits ``t_rcbsy`` for one.
 
 It is proposed while one CAM class is free and goes into that class, ignoring the CAM's
 hits, which are then the chain's own operations (a read may pass a read of its block;

@@ -35,6 +35,8 @@ module idn_sched_dieq_props #(
     input logic [         7:0] read_pass_max_i,
     input logic [        15:0] merge_wait_i,
     input logic [        15:0] read_merge_wait_i,
+    input logic                rd_two_ok_i,
+    input logic                rd_plane_ok_i,
     // Pushed command (the fields the queue keeps)
     input logic                push_valid_i,
     input logic [TAG_BITS-1:0] push_tag_i,
@@ -96,6 +98,8 @@ module idn_sched_dieq_props #(
       .read_pass_max_i   (read_pass_max_i),
       .merge_wait_i      (merge_wait_i),
       .read_merge_wait_i (read_merge_wait_i),
+      .rd_two_ok_i       (rd_two_ok_i),
+      .rd_plane_ok_i     (rd_plane_ok_i),
       .push_valid_i      (push_valid_i),
       .push_ready_o      (push_ready),
       .push_cmd_i        (push_cmd),

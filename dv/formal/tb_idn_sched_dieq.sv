@@ -52,6 +52,8 @@ module tb_idn_sched_dieq #(
       .read_pass_max_i  (pass_max),
       .merge_wait_i     (16'd4),
       .read_merge_wait_i(16'd2),
+      .rd_two_ok_i      (1'b1),
+      .rd_plane_ok_i    (1'b1),
       .push_valid_i     (push_valid),
       .push_tag_i       (push_tag),
       .push_op_i        (push_op),

@@ -5,15 +5,16 @@
 // reaches the confirm (pg_late_o, sampled there), and then waits after tCBSY; with the slot
 // empty and the scheduler's hint (prog_pend_i) set it may first wait (pg_wait_o). A
 // continuation in the next slot of the same kind and plane count (no retry feature write)
-// starts the next step (promote_o): for reads 31h when it is the next page of the
-// predecessor's block on every plane (rd_seq_o), else 00h-address-31h, then the
-// predecessor's data out from the cache register; for programs its own 80h..15h/10h, whose
-// ready gives the predecessor's status. Without a continuation in the slot the sequence
-// ends at once, or, for an op marked cache_next (the scheduler held its continuation),
-// after t_rcbsy / t_cbsy cycles: 3Fh for a read inside it (end_rd_o), the plain data out
-// for the read at its head (end_plain_o), a wait for the array (SR_ARDY) for a program
-// (end_pe_o). A channel reset ends the sequence at its wait (flush_chain_o; a head read
-// first runs its data out) or before the continuation's first job (flush_start_o).
+// starts the next step (promote_o; a read in the other plane only while 06h is valid): for
+// reads 31h when it is the next page of the predecessor's block on every plane (rd_seq_o),
+// else 00h-address-31h, then the predecessor's data out from the cache register; for
+// programs its own 80h..15h/10h, whose ready gives the predecessor's status. Without a
+// continuation in the slot the sequence ends at once, or, for an op marked cache_next (the
+// scheduler held its continuation), after t_rcbsy / t_cbsy cycles: 3Fh for a read inside
+// it (end_rd_o), the plain data out for the read at its head (end_plain_o), a wait for the
+// array (SR_ARDY) for a program (end_pe_o). A channel reset ends the sequence at its wait
+// (flush_chain_o; a head read first runs its data out) or before the continuation's first
+// job (flush_start_o).
 // Latency: decisions are combinational from the slots and the flow state; the wait count
 // loads when the flow enters its chain wait.
 // Handshakes: none (one-cycle decisions to the operation flow).
@@ -72,6 +73,7 @@ module idn_seq_die_chain #(
   logic                     main_read;
   logic                     cache_rd_ok;
   logic                     cache_pg_ok;
+  logic                     plane_ok;
   logic                     next_fits;
   logic                     stop;
 
@@ -80,9 +82,15 @@ module idn_seq_die_chain #(
   assign cache_rd_ok = regs_i.opcode_valid[OPC_READ_CACHE_SEQ] &&
                        regs_i.opcode_valid[OPC_READ_CACHE_END];
   assign cache_pg_ok = regs_i.opcode_valid[OPC_PROG_CACHE];
+  // The prior op's data out after a cache read step names its plane with 06h; without 06h
+  // (05h: the plane the die was given last) the step stays in the prior op's plane (block
+  // bit 0), and a read of the other plane runs as its own read after the sequence ends.
+  assign plane_ok    = !main_read || regs_i.opcode_valid[OPC_CHG_RCOL_ENH] ||
+                       (next_op_i.plane[0].block[0] == main_op_i.plane[0].block[0]);
   assign next_fits   = next_valid_i && (next_op_i.plane[0].op == main_kind) &&
                        (next_op_i.two_plane == main_op_i.two_plane) &&
-                       !((next_op_i.plane[0].retry_idx != '0) && regs_i.retry_feat_valid);
+                       !((next_op_i.plane[0].retry_idx != '0) && regs_i.retry_feat_valid) &&
+                       plane_ok;
 
   // ---------------------------------------------------------------------------------------
   // Which ops take part: a read or program marked cache_next, not a preempting read.
@@ -161,6 +169,10 @@ module idn_seq_die_chain #(
   assert property (@(posedge clk_i) promote_o |-> next_valid_i);
   assert_no_confirm_wait_with_a_continuation :
   assert property (@(posedge clk_i) pg_wait_o |-> !pg_late_o);
+  assert_no_read_step_into_the_other_plane_without_chg_rcol_enh :
+  assert property (@(posedge clk_i)
+    (promote_o && main_read && !regs_i.opcode_valid[OPC_CHG_RCOL_ENH]) |->
+    (next_op_i.plane[0].block[0] == main_op_i.plane[0].block[0]));
   assert_decisions_only_in_the_wait :
   assert property (@(posedge clk_i)
     (promote_o || end_rd_o || end_plain_o || end_pe_o || flush_chain_o) |-> wait_i);

@@ -107,7 +107,7 @@ module idn_seq_die_phase #(
     CF_WB,        // t_wb after a confirm command
     CF_CEOFF,     // end of a confirm phase
     DO_RR,        // t_rr: from ready to the first read strobe of the read's data out
-    DO_CMD1,      // 06h for the first column of each plane of a read, else 05h
+    DO_CMD1,      // 06h (if valid) for the first column of each plane of a read, else 05h
     DO_ADDR,      // 2 column cycles (06h: and 3 row cycles)
     DO_CMD2,      // E0h
     DO_CCS,       // t_ccs
@@ -174,7 +174,8 @@ module idn_seq_die_phase #(
   logic                     contiguous;  // the next sector of the mask is the next one
 
   logic                     plane0_last;  // plane 0 of a two-plane job ends
-  logic                     plane_first;  // first column address of a plane of a read
+  logic                     plane_first;  // first column address of a plane of a read, 06h
+  logic                     enh_ok;  // Change Read Column Enhanced (06h) is valid
   logic                     addr_last;  // last address cycle of the current state
   logic                     fire;
   logic                     sc_lun;  // the single command is RESET LUN: row cycles follow
@@ -202,7 +203,8 @@ module idn_seq_die_phase #(
   // sectors follow in the data phase, and only a gap of the mask needs a change column.
   assign contiguous  = !rem_last && (32'(rem_next) == 32'(s_q) + 1);
   assign plane0_last = two_plane && !p_q;
-  assign plane_first = first_q;
+  assign enh_ok      = regs_i.opcode_valid[OPC_CHG_RCOL_ENH];
+  assign plane_first = first_q && enh_ok;
   assign fire        = pop_fire_i;
   assign sc_lun      = (sc_idx_q == OPC_RESET_LUN);
   assign start_lun   = (job_i == JOB_SINGLE) && (sc_idx_i == OPC_RESET_LUN);
@@ -210,7 +212,11 @@ module idn_seq_die_phase #(
   // A column-only address (change column) ends at ADDR_COL1; the 06h that starts the data
   // out of each plane of a read (one- or two-plane, after 30h or a cache read step) carries
   // the row of the job's op too, so the die outputs that plane's register whatever page it
-  // was given last (a cache continuation's, the other plane of a two-plane read).
+  // was given last (a cache continuation's, the other plane of a two-plane read). With 06h
+  // not valid every data out starts with 05h, column-only: the die outputs the plane it was
+  // given last, which is the op's own, since no op is formed that would need 06h to name
+  // its plane (no two-plane read, no cache read step into the other plane; die scheduler
+  // and idn_seq_die_chain).
   always_comb begin
     unique case (state_q)
       DO_ADDR:     addr_last = (a_q == ADDR_LAST) || ((a_q == ADDR_COL1) && !plane_first);
@@ -700,6 +706,13 @@ module idn_seq_die_phase #(
         op_i.plane[1].tag
       }
   ));
+  // No 06h while its opcode-table entry is not valid; no two-plane data out then either
+  // (its plane 1 would need 06h to leave plane 0).
+  assert_no_chg_rcol_enh_while_not_valid :
+  assert property (@(posedge clk_i)
+    (bus_req_o && (state_q == DO_CMD1) && (cmd_idx == OPC_CHG_RCOL_ENH)) |-> enh_ok);
+  assert_no_two_plane_data_out_without_chg_rcol_enh :
+  assert property (@(posedge clk_i) ((state_q == DO_CMD1) && two_plane) |-> enh_ok);
 `endif
 
 endmodule

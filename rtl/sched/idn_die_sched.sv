@@ -5,9 +5,11 @@
 // Ordering: per die, commands leave in order except that a read goes before programs and
 // erases to other blocks; no command leaves while an older command to its block is queued
 // or in flight. Two queued commands with the same op and page to the two planes of a
-// block pair leave as one two-plane op. The front end's program-pending hint, registered,
-// goes per channel to the sequencers (prog_pend_o, registered) while a die's running
-// program may still get its continuation (cache-program confirm wait).
+// block pair leave as one two-plane op where the opcode table has the opcodes it needs
+// valid (reads: 32h and 06h, which also lets a cache read step change plane). The front
+// end's program-pending hint, registered, goes per channel to the sequencers (prog_pend_o,
+// registered) while a die's running program may still get its continuation (cache-program
+// confirm wait).
 // Latency: command accepted to op_valid_o at best 5 cycles; a sequencer done to done_o
 // 1 cycle; an abort to its done 3 cycles when the abort-done FIFO has room.
 // Handshakes: cmd, op, seq_done and done are valid/ready; abort_valid_i/abort_ready_o: an
@@ -88,6 +90,30 @@ module idn_die_sched #(
 
   assign susp_ok = regs_i.suspend_en && regs_i.opcode_valid[OPC_SUSPEND] &&
                    regs_i.opcode_valid[OPC_RESUME];
+
+  // Which operations the opcode table lets the die queues form, from its valid bits (static
+  // registers), registered once for every queue. Two-plane reads and cache read steps into
+  // the other plane need Change Read Column Enhanced (06h) for their data out (the
+  // sequencer names each plane's page with it), a two-plane read 32h too.
+  typedef struct packed {
+    logic rd_two;    // reads pair into two-plane reads
+    logic rd_plane;  // a read continuation may be in the other plane
+  } form_ok_t;
+
+  form_ok_t form_ok_d;
+  form_ok_t form_ok_q;
+
+  assign form_ok_d.rd_two   = regs_i.opcode_valid[OPC_READ_2PLANE] &&
+                              regs_i.opcode_valid[OPC_CHG_RCOL_ENH];
+  assign form_ok_d.rd_plane = regs_i.opcode_valid[OPC_CHG_RCOL_ENH];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_ok_q <= '0;
+    end else begin
+      form_ok_q <= form_ok_d;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Abort: queued, then searched in every queue and against the command being accepted in
@@ -213,6 +239,8 @@ module idn_die_sched #(
         .read_pass_max_i   (regs_i.read_pass_max),
         .merge_wait_i      (regs_i.merge_wait),
         .read_merge_wait_i (regs_i.read_merge_wait),
+        .rd_two_ok_i       (form_ok_q.rd_two),
+        .rd_plane_ok_i     (form_ok_q.rd_plane),
         .push_valid_i      (push_valid[d]),
         .push_ready_o      (push_ready[d]),
         .push_cmd_i        (cmd_i),
@@ -425,6 +453,14 @@ module idn_die_sched #(
   assert property (@(posedge clk_i) cmd_valid_i |-> $onehot(cmd_die_sel));
   assert_cmd_die_in_range :
   assert property (@(posedge clk_i) cmd_valid_i |-> (32'(cmd_i.die) < DIES));
+  // A two-plane read leaves only while reads pair (the opcode table is static while
+  // operations run).
+  for (genvar c = 0; c < CHANNELS; c++) begin : gen_two_assert
+    assert_no_two_plane_read_while_pairing_off :
+    assert property (@(posedge clk_i)
+      (op_valid_o[c] && op_o[c].two_plane && (op_o[c].plane[0].op == NOP_READ)) |->
+      form_ok_q.rd_two);
+  end
   // The hint of a program on its way lasts only while its channel has an op in work.
   for (genvar d = 0; d < DIES; d++) begin : gen_pend_assert
     assert_program_sent_only_with_a_pick :

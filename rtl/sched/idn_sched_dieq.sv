@@ -4,17 +4,17 @@
 // or reset, no older command or in-flight command to its block), else the oldest entry if
 // it is a program, erase or reset and the die has nothing in flight. A second queued
 // command with the same op and page to the other plane of the block joins it as a
-// two-plane operation. A read proposed while the die runs a program or erase (and suspend
-// is usable) goes as a preempting read. Ageing: at read_pass_max_i younger reads no read
-// passes a queued program or erase. An entry alone at an idle die waits for its partner up
-// to merge_wait_i cycles (program, erase) or read_merge_wait_i cycles (read).
+// two-plane operation while its kind pairs (*_two_ok_i). A read proposed while the die runs
+// a program or erase (and suspend is usable) goes as a preempting read. Ageing: at
+// read_pass_max_i younger reads no read passes a queued program or erase. An entry alone at
+// an idle die waits for its partner up to merge_wait_i or read_merge_wait_i cycles.
 // Chains: after a read without retry index or a program leaves, the die's next proposal is
 // its continuation (same kind and plane count, the next page of the block) whenever it
 // reaches the head while the op is in flight, into the CAM's second class; the sequencer
 // decides at the confirm whether it chains. prop_cache_o (cache_next): the continuation
-// was queued as the op left (then any read). A queued read closes a program chain without
-// a continuation, so that it may preempt; no read preempts a chain that has one.
-// pg_chain_o: an open program chain may still take a continuation (confirm wait hint).
+// was queued as the op left (then any read, of its plane without rd_plane_ok_i). A queued
+// read closes a program chain without a continuation, so that it may preempt; no read
+// preempts a chain that has one. pg_chain_o: an open program chain may still take one.
 // Latency: the proposal is registered, withdrawn for one cycle after any removal (a pick
 // never uses stale entry positions); a push is seen the next cycle.
 // Handshakes: push valid/ready (ready with a free payload slot); pick, abort, done pulses.
@@ -33,6 +33,10 @@ module idn_sched_dieq #(
     input logic [15:0] merge_wait_i,
     // Cycles a lone read at an idle die waits for its other-plane partner
     input logic [15:0] read_merge_wait_i,
+    // Reads pair into two-plane reads (32h and 06h valid)
+    input logic rd_two_ok_i,
+    // A read continuation may be in the other plane than its predecessor (06h valid)
+    input logic rd_plane_ok_i,
     // Commands in
     input logic push_valid_i,
     output logic push_ready_o,
@@ -229,11 +233,12 @@ module idn_sched_dieq #(
   logic                     cam_full;
 
   // next continues prev: a read after a read, neither with a retry index (a cache read has
-  // no retry feature writes), or a program of the next page of the same block (the same
-  // block pair for two planes). seq: a read too must be the next page of the block (a
-  // continuation offered after the op left: see head_key).
+  // no retry feature writes), in the same plane (block bit 0) unless plane_ok (the prior
+  // op's data out names its plane with 06h), or a program of the next page of the same
+  // block (the same block pair for two planes). seq: a read too must be the next page of the
+  // block (a continuation offered after the op left: see head_key).
   function automatic logic follows(input ord_t prev, input ord_t next, input logic two,
-                                   input logic seq);
+                                   input logic seq, input logic plane_ok);
     logic same_blk;
     logic next_pg;
     same_blk = two ? (prev.block[BLK_BITS-1:1] == next.block[BLK_BITS-1:1]) :
@@ -241,6 +246,7 @@ module idn_sched_dieq #(
     next_pg = ({1'b0, next.page} == ({1'b0, prev.page} + 1'b1));
     if (prev.op == NOP_READ) begin
       return (next.op == NOP_READ) && (next.retry == '0) && (prev.retry == '0) &&
+             (plane_ok || (next.block[0] == prev.block[0])) &&
              (!seq || (same_blk && next_pg));
     end
     return (prev.op == NOP_PROGRAM) && (next.op == NOP_PROGRAM) && same_blk && next_pg;
@@ -276,6 +282,7 @@ module idn_sched_dieq #(
   logic [DEPTH-1:0] older_aged;
   logic [DEPTH-1:0] older_aged2;
   logic [DEPTH-1:0][DEPTH-1:0] other_plane;  // [i][j]: i pairs with j as the other plane
+  logic [DEPTH-1:0] pair_ok;  // entry i's kind may pair into a two-plane op
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -307,13 +314,22 @@ module idn_sched_dieq #(
     end
   end
 
+  // Pairing per kind follows the opcode table (static registers, registered once in the
+  // scheduler): a term of the pair match that arrives early, so no longer path.
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      pair_ok[i] = (ent_q[i].key.op != NOP_READ) || rd_two_ok_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       for (int unsigned j = 0; j < DEPTH; j++) begin
         other_plane[i][j] = valid[i] && valid[j] && (ent_q[i].key.op == ent_q[j].key.op) &&
                             (ent_q[i].key.page == ent_q[j].key.page) &&
                             (ent_q[i].key.retry == ent_q[j].key.retry) &&
-                            (ent_q[i].key.block == (ent_q[j].key.block ^ BLK_BITS'(1)));
+                            (ent_q[i].key.block == (ent_q[j].key.block ^ BLK_BITS'(1))) &&
+                            pair_ok[i];
       end
     end
   end
@@ -329,9 +345,9 @@ module idn_sched_dieq #(
   assign chain_pg = (chain_key_q.op == NOP_PROGRAM);
   assign any_rd = (is_rd != '0);
   assign head_key = cache_last_q ? follows(
-      chain_key_q, ord[0], chain_two_q, 1'b0
+      chain_key_q, ord[0], chain_two_q, 1'b0, rd_plane_ok_i
   ) : follows(
-      chain_key_q, ord[0], chain_two_q, 1'b1
+      chain_key_q, ord[0], chain_two_q, 1'b1, rd_plane_ok_i
   );
   assign head_follows = valid[0] && head_key && (chain_two_q || !other_plane[1][0]) &&
                         (!chain_pg || cache_last_q || !any_rd);
@@ -388,17 +404,18 @@ module idn_sched_dieq #(
   assign merge_waiting = lone_pe && (merge_wait_q < merge_wait_i);
 
   // Read merge window: a read alone in the queue of an idle die waits up to
-  // read_merge_wait_i cycles for a read of the other plane of its page. A read queued behind
-  // it (its partner or not) or any other command ends the wait at once; the entry waits at
-  // most once (the count restarts when the head leaves). The window counts from the cycle
-  // the read is alone in the queue, while the die is busy too: a read that waited that long
-  // behind the die's operation goes as soon as the die is idle.
+  // read_merge_wait_i cycles for a read of the other plane of its page, while reads pair
+  // (rd_two_ok_i). A read queued behind it (its partner or not) or any other command ends
+  // the wait at once; the entry waits at most once (the count restarts when the head
+  // leaves). The window counts from the cycle the read is alone in the queue, while the die
+  // is busy too: a read that waited that long behind the die's operation goes as soon as
+  // the die is idle.
   logic               lone_rd;
   logic               rd_win_open;
   logic [MERGE_W-1:0] rd_wait_q;
 
   assign lone_rd = is_rd[0] && (count_q == CNT_BITS'(1));
-  assign rd_win_open = lone_rd && (rd_wait_q < read_merge_wait_i);
+  assign rd_win_open = lone_rd && rd_two_ok_i && (rd_wait_q < read_merge_wait_i);
   assign rd_waiting = rd_win_open && cam_empty;
 
   assign elig_head = valid[0] && !is_rd[0] && !merge_waiting &&
@@ -476,9 +493,9 @@ module idn_sched_dieq #(
   always_comb begin
     logic cont_one;
     logic cont_two;
-    cont_one = valid[1] && follows(ord[0], ord[1], 1'b0, 1'b0) && !other_plane[2][1];
+    cont_one = valid[1] && follows(ord[0], ord[1], 1'b0, 1'b0, rd_plane_ok_i) && !other_plane[2][1];
     cont_two = valid[2] && valid[3] && other_plane[3][2] && (prop_i1_d == IDX_BITS'(1)) &&
-        follows(ord[0], ord[2], 1'b1, 1'b0);
+        follows(ord[0], ord[2], 1'b1, 1'b0, rd_plane_ok_i);
     prop_cache_d = prop_valid_d && (prop_i0_d == IDX_BITS'(0)) && (cam_empty || chain_slot) &&
                    (prop_two_d ? cont_two : cont_one) && (prop_read_d || (is_rd == '0));
   end
@@ -857,6 +874,19 @@ module idn_sched_dieq #(
                    (prop_two_q ? (count_q >= CNT_BITS'(4)) : (count_q >= CNT_BITS'(2))));
   assert_no_preempt_in_chain :
   assert property (@(posedge clk_i) (pick_i && (chain_q || seq_q)) |-> !prop_preempt_o);
+  // Pairing and cache read steps follow the opcode table: no two-plane read while reads do
+  // not pair; without 06h no read continuation announced or offered in another plane than
+  // its predecessor's (block bit 0), whose data out would need 06h to name its plane.
+  assert_no_two_plane_read_while_pairing_off :
+  assert property (@(posedge clk_i) (prop_read_d && prop_two_d) |-> rd_two_ok_i);
+  assert_no_announced_read_step_into_the_other_plane :
+  assert property (@(posedge clk_i)
+    (prop_read_d && prop_cache_d && !prop_two_d && !rd_plane_ok_i) |->
+    (ent_q[0].key.block[0] == ent_q[1].key.block[0]));
+  assert_no_offered_read_step_into_the_other_plane :
+  assert property (@(posedge clk_i)
+    (prop_read_d && chain_slot && !rd_plane_ok_i) |->
+    (ent_q[0].key.block[0] == chain_key_q.block[0]));
   assert_no_read_merge_wait_beside_an_op :
   assert property (@(posedge clk_i) rd_waiting |-> (cam_empty && (count_q == CNT_BITS'(1))));
 `endif
