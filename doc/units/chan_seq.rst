@@ -310,7 +310,8 @@ erase                 60h, row x3, D0h, WAIT t_wb, CE_OFF; busy wait. Two-plane:
                       busy wait; each plane's status (below)
 plane status          per plane, plane 0 first: 78h, row x3 (the plane's row), WAIT t_whr,
                       STATUS, WAIT t_rhw, CE_OFF (read status enhanced), bounded by
-                      ``timeout_misc``
+                      ``timeout_misc``; the die scheduler forms two-plane programs and
+                      erases only while 78h is valid
 reset                 FFh, WAIT t_wb, CE_OFF; busy wait, first poll after ``t_rst`` (time-out
                       ``timeout_misc``; not ready in time: NST_RST_FAIL)
 recovery reset        FFh, WAIT t_wb, CE_OFF; with ``reset_lun`` (and ``OPC_RESET_LUN``

@@ -83,8 +83,13 @@ Two-plane merge: commands of a kind merge only while the opcode table has the op
 that the kind's two-plane operation needs valid. For reads that is Two-Plane Read (32h)
 and Change Read Column Enhanced (06h), with which the sequencer's data out names each
 plane's page; with either not valid no two-plane read forms and no read waits in the read
-merge window (below). The scheduler takes the valid bits (static registers) into one
-register each and gives them to every die queue (``rd_two_ok_i``, ``rd_plane_ok_i``).
+merge window (below). For programs it is Two-Plane Program (11h) and for erases Two-Plane
+Erase (D1h), each with Read Status Enhanced (78h), by which the sequencer reads each
+plane's status after the busy wait (channel sequencer chapter, plane status); with one of
+them not valid no two-plane program (erase) forms and no program (erase) waits in the
+merge window. The scheduler takes the valid bits (static registers) into one register per
+rule and gives them to every die queue (``rd_two_ok_i``, ``rd_plane_ok_i``,
+``pg_two_ok_i``, ``er_two_ok_i``).
 The read candidate merges with the second-oldest read when that read has
 the same page and retry index, its block differs only in bit 0, nothing else older blocks
 it and its block is not in the CAM. The program or erase candidate (entry 0) merges with

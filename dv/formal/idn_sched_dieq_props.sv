@@ -37,6 +37,8 @@ module idn_sched_dieq_props #(
     input logic [        15:0] read_merge_wait_i,
     input logic                rd_two_ok_i,
     input logic                rd_plane_ok_i,
+    input logic                pg_two_ok_i,
+    input logic                er_two_ok_i,
     // Pushed command (the fields the queue keeps)
     input logic                push_valid_i,
     input logic [TAG_BITS-1:0] push_tag_i,
@@ -100,6 +102,8 @@ module idn_sched_dieq_props #(
       .read_merge_wait_i (read_merge_wait_i),
       .rd_two_ok_i       (rd_two_ok_i),
       .rd_plane_ok_i     (rd_plane_ok_i),
+      .pg_two_ok_i       (pg_two_ok_i),
+      .er_two_ok_i       (er_two_ok_i),
       .push_valid_i      (push_valid_i),
       .push_ready_o      (push_ready),
       .push_cmd_i        (push_cmd),

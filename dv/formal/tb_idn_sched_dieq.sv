@@ -54,6 +54,8 @@ module tb_idn_sched_dieq #(
       .read_merge_wait_i(16'd2),
       .rd_two_ok_i      (1'b1),
       .rd_plane_ok_i    (1'b1),
+      .pg_two_ok_i      (1'b1),
+      .er_two_ok_i      (1'b1),
       .push_valid_i     (push_valid),
       .push_tag_i       (push_tag),
       .push_op_i        (push_op),

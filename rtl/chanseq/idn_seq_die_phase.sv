@@ -713,6 +713,16 @@ module idn_seq_die_phase #(
     (bus_req_o && (state_q == DO_CMD1) && (cmd_idx == OPC_CHG_RCOL_ENH)) |-> enh_ok);
   assert_no_two_plane_data_out_without_chg_rcol_enh :
   assert property (@(posedge clk_i) ((state_q == DO_CMD1) && two_plane) |-> enh_ok);
+  // A two-plane program or erase runs only with its first plane's confirm valid and Read
+  // Status Enhanced (78h) for the status of each plane after it.
+  assert_two_plane_program_with_its_opcodes :
+  assert property (@(posedge clk_i)
+    ((state_q == PG_CMD2) && plane0_last) |->
+    (regs_i.opcode_valid[OPC_PROG_2PLANE] && regs_i.opcode_valid[OPC_READ_STATUS_ENH]));
+  assert_two_plane_erase_with_its_opcodes :
+  assert property (@(posedge clk_i)
+    ((state_q == ER_CMD2) && plane0_last) |->
+    (regs_i.opcode_valid[OPC_ERASE_2PLANE] && regs_i.opcode_valid[OPC_READ_STATUS_ENH]));
 `endif
 
 endmodule

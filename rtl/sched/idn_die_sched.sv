@@ -6,10 +6,10 @@
 // erases to other blocks; no command leaves while an older command to its block is queued
 // or in flight. Two queued commands with the same op and page to the two planes of a
 // block pair leave as one two-plane op where the opcode table has the opcodes it needs
-// valid (reads: 32h and 06h, which also lets a cache read step change plane). The front
-// end's program-pending hint, registered, goes per channel to the sequencers (prog_pend_o,
-// registered) while a die's running program may still get its continuation (cache-program
-// confirm wait).
+// valid (reads: 32h and 06h, which also lets a cache read step change plane; programs 11h,
+// erases D1h, both with 78h for the per-plane status). The front end's program-pending
+// hint, registered, goes per channel to the sequencers (prog_pend_o, registered) while a
+// die's running program may still get its continuation (cache-program confirm wait).
 // Latency: command accepted to op_valid_o at best 5 cycles; a sequencer done to done_o
 // 1 cycle; an abort to its done 3 cycles when the abort-done FIFO has room.
 // Handshakes: cmd, op, seq_done and done are valid/ready; abort_valid_i/abort_ready_o: an
@@ -94,10 +94,14 @@ module idn_die_sched #(
   // Which operations the opcode table lets the die queues form, from its valid bits (static
   // registers), registered once for every queue. Two-plane reads and cache read steps into
   // the other plane need Change Read Column Enhanced (06h) for their data out (the
-  // sequencer names each plane's page with it), a two-plane read 32h too.
+  // sequencer names each plane's page with it), a two-plane read 32h too. A two-plane
+  // program needs 11h, a two-plane erase D1h, and both Read Status Enhanced (78h): the
+  // sequencer reads each plane's status with it after their busy wait.
   typedef struct packed {
     logic rd_two;    // reads pair into two-plane reads
     logic rd_plane;  // a read continuation may be in the other plane
+    logic pg_two;    // programs pair into two-plane programs
+    logic er_two;    // erases pair into two-plane erases
   } form_ok_t;
 
   form_ok_t form_ok_d;
@@ -106,6 +110,10 @@ module idn_die_sched #(
   assign form_ok_d.rd_two   = regs_i.opcode_valid[OPC_READ_2PLANE] &&
                               regs_i.opcode_valid[OPC_CHG_RCOL_ENH];
   assign form_ok_d.rd_plane = regs_i.opcode_valid[OPC_CHG_RCOL_ENH];
+  assign form_ok_d.pg_two   = regs_i.opcode_valid[OPC_PROG_2PLANE] &&
+                              regs_i.opcode_valid[OPC_READ_STATUS_ENH];
+  assign form_ok_d.er_two   = regs_i.opcode_valid[OPC_ERASE_2PLANE] &&
+                              regs_i.opcode_valid[OPC_READ_STATUS_ENH];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,6 +249,8 @@ module idn_die_sched #(
         .read_merge_wait_i (regs_i.read_merge_wait),
         .rd_two_ok_i       (form_ok_q.rd_two),
         .rd_plane_ok_i     (form_ok_q.rd_plane),
+        .pg_two_ok_i       (form_ok_q.pg_two),
+        .er_two_ok_i       (form_ok_q.er_two),
         .push_valid_i      (push_valid[d]),
         .push_ready_o      (push_ready[d]),
         .push_cmd_i        (cmd_i),
@@ -453,13 +463,15 @@ module idn_die_sched #(
   assert property (@(posedge clk_i) cmd_valid_i |-> $onehot(cmd_die_sel));
   assert_cmd_die_in_range :
   assert property (@(posedge clk_i) cmd_valid_i |-> (32'(cmd_i.die) < DIES));
-  // A two-plane read leaves only while reads pair (the opcode table is static while
+  // A two-plane op leaves only while its kind pairs (the opcode table is static while
   // operations run).
   for (genvar c = 0; c < CHANNELS; c++) begin : gen_two_assert
-    assert_no_two_plane_read_while_pairing_off :
+    assert_no_two_plane_op_while_pairing_off :
     assert property (@(posedge clk_i)
-      (op_valid_o[c] && op_o[c].two_plane && (op_o[c].plane[0].op == NOP_READ)) |->
-      form_ok_q.rd_two);
+      (op_valid_o[c] && op_o[c].two_plane) |->
+      (((op_o[c].plane[0].op == NOP_READ) && form_ok_q.rd_two) ||
+       ((op_o[c].plane[0].op == NOP_PROGRAM) && form_ok_q.pg_two) ||
+       ((op_o[c].plane[0].op == NOP_ERASE) && form_ok_q.er_two)));
   end
   // The hint of a program on its way lasts only while its channel has an op in work.
   for (genvar d = 0; d < DIES; d++) begin : gen_pend_assert

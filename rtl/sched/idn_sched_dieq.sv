@@ -37,6 +37,10 @@ module idn_sched_dieq #(
     input logic rd_two_ok_i,
     // A read continuation may be in the other plane than its predecessor (06h valid)
     input logic rd_plane_ok_i,
+    // Programs pair into two-plane programs (11h and 78h valid)
+    input logic pg_two_ok_i,
+    // Erases pair into two-plane erases (D1h and 78h valid)
+    input logic er_two_ok_i,
     // Commands in
     input logic push_valid_i,
     output logic push_ready_o,
@@ -318,7 +322,12 @@ module idn_sched_dieq #(
   // scheduler): a term of the pair match that arrives early, so no longer path.
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      pair_ok[i] = (ent_q[i].key.op != NOP_READ) || rd_two_ok_i;
+      unique case (ent_q[i].key.op)
+        NOP_READ:    pair_ok[i] = rd_two_ok_i;
+        NOP_PROGRAM: pair_ok[i] = pg_two_ok_i;
+        NOP_ERASE:   pair_ok[i] = er_two_ok_i;
+        default:     pair_ok[i] = 1'b0;
+      endcase
     end
   end
 
@@ -393,15 +402,16 @@ module idn_sched_dieq #(
   end
 
   // Merge window: a program or erase alone in the queue of an idle die waits up to
-  // merge_wait_i cycles for a command to the other plane of its page (the front end sends the
-  // two halves of a two-plane write one after the other, each after its host copy and
-  // encoding). Any other command ends the wait: it is merged or the entry goes alone.
+  // merge_wait_i cycles for a command to the other plane of its page, while its kind pairs
+  // (the front end sends the two halves of a two-plane write one after the other, each after
+  // its host copy and encoding). Any other command ends the wait: it is merged or the entry
+  // goes alone.
   logic               lone_pe;
   logic [MERGE_W-1:0] merge_wait_q;
   logic               merge_waiting;
 
   assign lone_pe = is_pe[0] && (count_q == CNT_BITS'(1)) && cam_empty;
-  assign merge_waiting = lone_pe && (merge_wait_q < merge_wait_i);
+  assign merge_waiting = lone_pe && pair_ok[0] && (merge_wait_q < merge_wait_i);
 
   // Read merge window: a read alone in the queue of an idle die waits up to
   // read_merge_wait_i cycles for a read of the other plane of its page, while reads pair
@@ -879,6 +889,11 @@ module idn_sched_dieq #(
   // its predecessor's (block bit 0), whose data out would need 06h to name its plane.
   assert_no_two_plane_read_while_pairing_off :
   assert property (@(posedge clk_i) (prop_read_d && prop_two_d) |-> rd_two_ok_i);
+  assert_no_two_plane_program_or_erase_while_pairing_off :
+  assert property (@(posedge clk_i)
+    (prop_valid_d && !prop_read_d && prop_two_d) |->
+    (((ent_q[0].key.op == NOP_PROGRAM) && pg_two_ok_i) ||
+     ((ent_q[0].key.op == NOP_ERASE) && er_two_ok_i)));
   assert_no_announced_read_step_into_the_other_plane :
   assert property (@(posedge clk_i)
     (prop_read_d && prop_cache_d && !prop_two_d && !rd_plane_ok_i) |->
