@@ -1,9 +1,10 @@
 // idn_seq_die_susp: suspend of one die context: the limits that decide a suspend, and the
 // suspend phase with its status read. A suspend is due when a preempting read waits and
 // the die's program or erase is in its busy wait, still busy (where R/B is wired and
-// trusted, rb_use_i: R/B low; otherwise the last poll said not ready), no cache program predecessor is pending,
-// the operation has been suspended fewer than suspend_max times, and it has run at least
-// resume_min cycles since its last resume (counted from the die seen busy after the resume).
+// trusted, rb_use_i: R/B low; otherwise the last poll said not ready), no cache program
+// predecessor is pending, the operation has been suspended fewer than suspend_max times,
+// and it has run at least resume_min cycles since its last resume (counted from the die
+// seen busy after the resume).
 // The suspend phase (start_i) is one bus phase: OPC_SUSPEND, t_wb, 70h, t_whr, status byte,
 // t_rhw, CE off. Where R/B is wired its first command is decided in the cycle it is
 // committed to the bus: OPC_SUSPEND while R/B is low, else 70h (the program or erase has
