@@ -319,6 +319,9 @@ within the flush's wait: no FIFO overflow,
 every credit back, no ERR_FLUSH, recovery
 credits lost: the flush resynchronizes       credit_lost_flush         cg_event.credits_re. exists
 (ERR_FLUSH), the channel recovers
+credits back at the time-out, before the     credit_at_timeout         cg_event.credits_ba. exists
+flush: no entry from the time-out to the
+flush's end (the flush probe, every test)
 the C driver brings the block up, posts,     driver                    (directed)           exists
 reaps by phase bit (DPI-C, APB agent)
 RAMs as taped out (ASAP7 macro tiling of     smoke, random,            (build _macro)       exists
@@ -988,6 +991,26 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   ERR_FLUSH set, the PHY holding no slot at the flush's end; the other checks as in
   ``credit_late_flush`` (no credit lost fails the run). Cover point:
   ``cg_event.credits_resync_in_flush``. In ``TOP_RANDOM_TESTS``.
+
+``credit_at_timeout``
+  ``credit_late_flush`` with the stall ended by the time-out itself (``hold_to_timeout``
+  of the PHY model): from t0 the FIFO stalls until the PHY cycle after the channel's
+  ``PEV_TIMEOUT`` leaves the adapter (the flush probe's count), then the held entries play
+  one per cycle, each with its credit. Their credits reach the adapter while the time-out
+  stops it and before the flush reaches its units (``flush_i`` rises a cycle after the
+  event reaches the sequencer's channel reset, ``flushing_o`` a cycle later), with the
+  data-in's next entries waiting for credits. Checks (the PHY adapter chapter, "Bounded
+  waits": stopped until a flush, no entry written, no op taken; "Flush": no entry): no
+  entry reaches the PHY from the cycle after the ``PEV_TIMEOUT`` through the first cycle
+  after ``flush_done_o`` (``idn_dv_flush_probe``: its assertion
+  ``no_entry_from_timeout_to_flush_end`` in every test, and its count, which
+  ``credit_late_flush`` and ``credit_lost_flush`` check per round too); the other checks
+  as in ``credit_late_flush`` (every credit back at the flush's end, no expired wait, no
+  ERR_FLUSH). Fails when a round's stall did not end after the ``PEV_TIMEOUT`` and before
+  the flush's start with entries owed (case not reached). The end is keyed to the event, not
+  to the seed, so it runs on ``TOP_SEED`` only. It kills mutant m08 (the guard's stop held
+  only during a flush): the adapter sends the data-in's next entries in the two cycles
+  before the flush reaches it.
 
   The flush starts inside the stall in ``credit_late_flush`` by construction: the only
   ``PEV_TIMEOUT`` of the round needs ``timeout_misc`` cycles without a credit, which only

@@ -167,6 +167,10 @@ TOP_TESTS_COMMON += programmed_ff stat_corr
 # outcome rests on timing, so both also run on every seed of TOP_RANDOM_SEEDS.
 TOP_TESTS_COMMON += credit_late_flush credit_lost_flush
 TOP_RANDOM_TESTS += credit_late_flush credit_lost_flush
+# The same stall ended in the cycle after the time-out event, so its credits come back
+# while the adapter is stopped by the time-out and not yet flushing (the end is keyed to
+# the event, not to the seed's timing).
+TOP_TESTS_COMMON += credit_at_timeout
 # tCLR and tAR past the other waits before a read strobe; the retries of a read aborted
 # between its attempts (its outcome rests on timing: also on every seed of
 # TOP_RANDOM_SEEDS).

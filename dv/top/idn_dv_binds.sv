@@ -126,14 +126,16 @@ bind idn_fe_order idn_dv_order_probe u_dv_order_probe (
 );
 
 // The flushes of each PHY adapter, its PEV_TIMEOUT events and expired flush waits
-// (idn_dv_flush_probe), for the tests of transmit credits around a channel reset.
+// (idn_dv_flush_probe), for the tests of transmit credits around a channel reset, and its
+// check that no entry reaches the PHY from a time-out to the end of its flush.
 bind idn_phy_adapter idn_dv_flush_probe u_dv_flush_probe (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .pev_timeout_i  (pevt_valid_o && (pevt_o.kind == idn_enc_pkg::PEV_TIMEOUT)),
     .flush_i        (flush_i),
     .flush_done_i   (flush_done_o),
-    .flush_timeout_i(flush_timeout_o)
+    .flush_timeout_i(flush_timeout_o),
+    .tx_valid_i     (phy_tx_valid_o)
 );
 
 // The descriptors handed over from the fetch unit to validation (idn_dv_hand_probe), for

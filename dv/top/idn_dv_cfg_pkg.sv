@@ -146,8 +146,10 @@ package idn_dv_cfg_pkg;
   // Flush probe (idn_dv_flush_probe, bound into every idn_phy_adapter, its channel from the
   // instance path): per channel the PEV_TIMEOUT events, the flushes started (flush_i rises)
   // and ended (flush_done_o rises), and the flushes with an expired wait (flush_timeout_o);
-  // at each flush end a record with the transmit FIFO slots the channel's PHY model held
-  // then (phy_tx_held, written by the PHY model every cycle) and the PHY cycle.
+  // the PHY cycles of the last PEV_TIMEOUT and of the last flush start; the entries sent to
+  // the PHY between a PEV_TIMEOUT and its flush's end (none expected); at each flush end a
+  // record with the transmit FIFO slots the channel's PHY model held then (phy_tx_held,
+  // written by the PHY model every cycle) and the PHY cycle.
   typedef struct {
     int unsigned     ch;
     int unsigned     held;
@@ -157,6 +159,9 @@ package idn_dv_cfg_pkg;
   int unsigned flush_starts[NUM_CH];
   int unsigned flush_ends[NUM_CH];
   int unsigned flush_expired[NUM_CH];
+  longint unsigned flush_pev_at[NUM_CH];
+  longint unsigned flush_start_at[NUM_CH];
+  int unsigned flush_stopped_entries[NUM_CH];
   bit flush_probe_seen[NUM_CH];
   flush_end_rec_t flush_end_log[$];
   int unsigned phy_tx_held[NUM_CH];

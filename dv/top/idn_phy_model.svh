@@ -13,7 +13,10 @@
 // hold_from to hold_until either the FIFO stalls (no entry played, no credit returned;
 // afterwards the held entries play one per cycle, each with its credit, so every owed credit
 // comes back late) or the credits of the entries played are lost (hold_lose: played, credit
-// never returned, shown on credit_lost). An entry holds its FIFO slot from its push until its
+// never returned, shown on credit_lost); hold_to_timeout stalls the FIFO from a cycle until
+// the cycle after the channel's next PEV_TIMEOUT (as the flush probe counts it), so the
+// owed credits come back while the adapter is stopped by that time-out and not yet
+// flushing. An entry holds its FIFO slot from its push until its
 // credit is returned or lost; a push while phy_tx_credits entries are held (a push without a
 // credit: the PHY FIFO overflows) is an error in every test. A byte a silent die does not
 // drive is never returned. Checks every timing register as a minimum, in played cycles:
@@ -131,6 +134,11 @@ class idn_phy_model;
   int unsigned n_hold_lost;
   int unsigned hold_owed_at_end;
   bit hold_ended;
+  longint unsigned hold_end_at;  // the PHY cycle the stall ended in
+  // hold_to_timeout: the stall ends at the channel's next PEV_TIMEOUT (the flush probe's
+  // count past hold_pev0).
+  bit hold_to_tmo;
+  int unsigned hold_pev0;
   int unsigned n_tx_overflows;
 
   // Statistics.
@@ -461,13 +469,25 @@ class idn_phy_model;
     hold_lose = lose;
     hold_ended = 0;
     hold_owed_at_end = 0;
+    hold_end_at = 0;
+    hold_to_tmo = 0;
     n_hold_cycles = 0;
     n_hold_lost = 0;
   endfunction
 
+  // The stall of hold_tx from cycle from_cycle until the cycle after the flush probe has
+  // counted the channel's next PEV_TIMEOUT: the first held entry plays, and its credit comes
+  // back, in that cycle.
+  function void hold_to_timeout(longint unsigned from_cycle);
+    hold_tx(from_cycle, 64'hFFFF_FFFF_FFFF_FFFF, 0);
+    hold_to_tmo = 1;
+    hold_pev0   = idn_dv_cfg_pkg::flush_pev_timeouts[ch];
+  endfunction
+
   function void hold_off();
-    hold_from  = 0;
-    hold_until = 0;
+    hold_from   = 0;
+    hold_until  = 0;
+    hold_to_tmo = 0;
   endfunction
 
   function bit in_hold();
@@ -498,10 +518,15 @@ class idn_phy_model;
     // driven up to the last falling edge: the slots held before this cycle's entry and
     // credit.
     held = tx_held();
+    if (hold_to_tmo && idn_dv_cfg_pkg::flush_pev_timeouts[ch] != hold_pev0) begin
+      hold_to_tmo = 0;
+      hold_until  = cycle;
+    end
     stall = in_hold() && !hold_lose;
     if (hold_until > hold_from && cycle == hold_until && !hold_ended) begin
       hold_ended = 1;
       hold_owed_at_end = held;
+      hold_end_at = cycle;
     end
     if (!vif.rst_n) begin
       bus_reset();

@@ -18,13 +18,20 @@
 // sequencer held it when the reset came, else SUCCESS with its page on flash as the
 // reference model predicts (dispatched after the reset). Then a program and a read of a
 // fresh block on each die of the channel pass, data compared by the scoreboard.
+// Every round also checks the stop of the time-out (the PHY adapter chapter, "Bounded waits"
+// and "Flush"): no entry reaches the PHY from the cycle after the PEV_TIMEOUT through the
+// end of its flush (the flush probe's count; its assertion checks the same in every test).
 // The subclass credit_lost_flush loses those credits instead (hold_lose): the flush's
 // credit wait expires and resynchronizes the count (flush_timeout_o, ERR_FLUSH), and the
-// channel recovers the same way.
+// channel recovers the same way. The subclass credit_at_timeout ends the stall in the cycle
+// after the PEV_TIMEOUT (hold_to_timeout), so the held entries play and their credits come
+// back while the adapter is stopped by the time-out but not yet flushing, the case in which
+// only the stop keeps the data-in's next entries off the bus.
 class idn_test_credit_late_flush extends idn_test_recov_base;
   localparam int unsigned TMISC_MIN = 800;
   localparam int unsigned TMISC_MAX = 1500;
   bit lose;  // credits lost in the window (credit_lost_flush), else returned late
+  bit to_timeout;  // the stall ends at the PEV_TIMEOUT (credit_at_timeout)
   int unsigned late_d = 400;
   int unsigned tmisc;
   int unsigned blk_next = 40;
@@ -98,6 +105,7 @@ class idn_test_credit_late_flush extends idn_test_recov_base;
     int unsigned ends0;
     int unsigned expired0;
     int unsigned over0;
+    int unsigned stopped0;
     int unsigned n_end;
     longint unsigned t0;
     longint unsigned t1;
@@ -119,6 +127,7 @@ class idn_test_credit_late_flush extends idn_test_recov_base;
     ends0 = idn_dv_cfg_pkg::flush_ends[ch];
     expired0 = idn_dv_cfg_pkg::flush_expired[ch];
     over0 = phy.n_tx_overflows;
+    stopped0 = idn_dv_cfg_pkg::flush_stopped_entries[ch];
 
     p1 = env.new_program(d, blk, 0, T_MIN);
     p1.exp_bus_timeout = 1;
@@ -141,9 +150,11 @@ class idn_test_credit_late_flush extends idn_test_recov_base;
     end
     t0 = phy.cycle + 1;
     t1 = lose ? t0 + tmisc : t0 + tmisc + late_d;
-    phy.hold_tx(t0, t1, lose);
+    if (to_timeout) phy.hold_to_timeout(t0);
+    else phy.hold_tx(t0, t1, lose);
     env.fw.wait_idle(400000, {what, ": the two programs"});
     phy.hold_off();
+    if (to_timeout) t1 = phy.hold_end_at;
     if (p2.done && p2.cpl.status == ST_CHAN_RESET) begin
       env.model.forget_page(d, idn_ref_model::row_of(blk, 1));
       n_p2_cut++;
@@ -168,6 +179,34 @@ class idn_test_credit_late_flush extends idn_test_recov_base;
           $sformatf(
           "%s: %s: %0d pushes into a full PHY transmit FIFO", name, what, phy.n_tx_overflows - over0
           ));
+
+    // The stall ended as arranged: in the cycle after the PEV_TIMEOUT, before the flush
+    // started, with entries owed.
+    if (to_timeout && !(phy.hold_ended && phy.hold_owed_at_end != 0 &&
+                        phy.hold_end_at > idn_dv_cfg_pkg::flush_pev_at[ch] &&
+                        phy.hold_end_at < idn_dv_cfg_pkg::flush_start_at[ch]))
+      idn_dv_log::error($sformatf(
+                        "%s: %s: case not reached: stall ended at cycle %0d with %0d %s %0d, %s %0d",
+                        name,
+                        what,
+                        phy.hold_end_at,
+                        phy.hold_owed_at_end,
+                        "entries held, PEV_TIMEOUT at",
+                        idn_dv_cfg_pkg::flush_pev_at[ch],
+                        "flush start at",
+                        idn_dv_cfg_pkg::flush_start_at[ch]
+                        ));
+
+    // The time-out stops the adapter until its flush: no entry from the cycle after the
+    // PEV_TIMEOUT through the flush's end.
+    if (idn_dv_cfg_pkg::flush_stopped_entries[ch] != stopped0)
+      idn_dv_log::error($sformatf(
+                        "%s: %s: %0d entries sent to the PHY between the PEV_TIMEOUT and %s",
+                        name,
+                        what,
+                        idn_dv_cfg_pkg::flush_stopped_entries[ch] - stopped0,
+                        "the flush's end"
+                        ));
 
     // One time-out event, one channel reset, one flush.
     if (idn_dv_cfg_pkg::flush_pev_timeouts[ch] - pev0 != 1)
@@ -265,8 +304,10 @@ class idn_test_credit_late_flush extends idn_test_recov_base;
                      t1,
                      phy.hold_owed_at_end,
                      $sformatf(
-                         "%0d credits lost, programs %h %h",
+                         "%0d credits lost, PEV_TIMEOUT at %0d, flush from %0d, programs %h %h",
                          phy.n_hold_lost,
+                         idn_dv_cfg_pkg::flush_pev_at[ch],
+                         idn_dv_cfg_pkg::flush_start_at[ch],
                          p1.cpl.status,
                          p2.cpl.status
                      )
@@ -275,7 +316,7 @@ class idn_test_credit_late_flush extends idn_test_recov_base;
   endtask
 
   virtual task body();
-    if (!lose && late_d + 2 * CFG.phy_tx_credits + 100 >= tmisc)
+    if (!lose && !to_timeout && late_d + 2 * CFG.phy_tx_credits + 100 >= tmisc)
       idn_dv_log::error(
           $sformatf(
           "%s: D = %0d does not fall inside the flush's wait of %0d cycles", name, late_d, tmisc));

@@ -43,6 +43,7 @@
 `include "idn_test_stat_corr.svh"
 `include "idn_test_credit_late_flush.svh"
 `include "idn_test_credit_lost_flush.svh"
+`include "idn_test_credit_at_timeout.svh"
 `include "idn_test_t_clr_ar.svh"
 `include "idn_test_abort_retry_count.svh"
 class idn_test_factory;
@@ -269,6 +270,7 @@ class idn_test_factory;
       "stat_corr": return idn_test_stat_corr::make(env);
       "credit_late_flush": return idn_test_credit_late_flush::make(env);
       "credit_lost_flush": return idn_test_credit_lost_flush::make(env);
+      "credit_at_timeout": return idn_test_credit_at_timeout::make(env);
       "t_clr_ar": return idn_test_t_clr_ar::make(env);
       "abort_retry_count": return idn_test_abort_retry_count::make(env);
       default: begin
