@@ -948,7 +948,10 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   sector before sector k, and sector k itself where die 0 stopped past the lane word that
   closes its codeword (after close, tail, stride end), since a time-out stop ends such a
   sector with its decode job and ``PEV_DOUT_END`` (interface contract, the discard rule:
-  only a flush ends it with a discard). That check kills mutant m08. Both dies then serve
+  only a flush ends it with a discard). That check killed mutant m08 on the slot-stride
+  layout; on the packed page it passes with the mutant in boot (the test then fails only on
+  the PHY guard's own assertion of the mutated output), and m08's test is
+  ``credit_at_timeout``. Both dies then serve
   a one-sector read. Fails when no round cut die 1's read, or no round of some phase. In
   boot, seed 1: 20 rounds, 110,025 cycles (30 rounds and 216,888 cycles before; full-page
   reads after the flush); ``flush_results`` 30 rounds, 164,904 cycles. Datacenter, seed 1,
@@ -2090,8 +2093,8 @@ m05 dma/idn_dma_wr.sv              datapath killed, smoke
 m06 common/idn_rr_arb.sv           control  killed, formal-sim
 m07 sched/idn_sched_dieq.sv        control  proved equivalent,        branch unreachable
                                             formal idn_sched_dieq     (k-induction)
-m08 phy/idn_phy_guard.sv           control  killed,                   closed sector of a stop
-                                            flush_decode_phases       must reach the host
+m08 phy/idn_phy_guard.sv           control  killed,                   no entry from a time-out
+                                            credit_at_timeout         to its flush's end
 m09 chanseq/idn_seq_die_slots.sv   control  killed, smoke
 m10 bufmgr/idn_buf_port.sv         control  killed, smoke
 m11 recovery/idn_recovery.sv       control  killed, abort
