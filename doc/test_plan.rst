@@ -2120,7 +2120,7 @@ m26 dma/idn_dma_walk.sv            datapath killed,
                                             mut_ring_page_cross
 m27 codec/idn_codec_rx_chan.sv     datapath killed, codec galois
 m28 dma/idn_dma_walk.sv            datapath killed, smoke
-m29 dma/idn_dma_rd.sv              datapath killed, smoke
+m29 dma/idn_dma_rd.sv              datapath killed, prog_read_errors
 m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
