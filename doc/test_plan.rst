@@ -1012,8 +1012,21 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   ERR_FLUSH). Fails when a round's stall did not end after the ``PEV_TIMEOUT`` and before
   the flush's start with entries owed (case not reached). The end is keyed to the event, not
   to the seed, so it runs on ``TOP_SEED`` only. It kills mutant m08 (the guard's stop held
-  only during a flush): the adapter sends the data-in's next entries in the two cycles
-  before the flush reaches it.
+  only during a flush): the adapter sends the data-in's next entry before the flush
+  reaches it. Run (coverage builds): boot, seeds 1, 7, 13, 20, 25 and 33, all passing, 8 s
+  each (seed 1: ``timeout_misc`` 810, both rounds with 8 entries held at the stall's end,
+  the stall ended one cycle after the ``PEV_TIMEOUT`` and one before the flush's start);
+  datacenter, seed 1, passing in 209 s (channels 0 and 7, 8 entries held each). With the
+  probe's check and count added, ``credit_late_flush`` (boot seeds 1, 7 and 13,
+  datacenter seed 1) and ``credit_lost_flush`` (boot seeds 1 and 7, datacenter seed 1)
+  pass, and so do the boot tests with a channel flush (seed 1: ``flush_decode_phases``,
+  ``flush_results``, ``die_timeout_local``, ``die_offline``, ``reissue``, ``rb_fault``,
+  ``reset_traffic``, ``random``, ``reset_lun``, ``retry_default_after_reset``,
+  ``suspend_near_timeout``, ``suspend_timeout`` and the fault kinds ``phy_credit_loss``,
+  ``die_silent_status``, ``die_stop_data_out``, ``flush_decode_phase``,
+  ``timeout_retry_feat``, ``timeout_two_dies``, ``timeout_two_channels``, ``rb_stuck_low``,
+  ``rb_stuck_high``, ``die_stuck_busy``, ``reset_traffic``, ``core_reset_traffic`` and
+  ``suspend_timeout``); the rest of ``make test`` was not run with it.
 
   The flush starts inside the stall in ``credit_late_flush`` by construction: the only
   ``PEV_TIMEOUT`` of the round needs ``timeout_misc`` cycles without a credit, which only
@@ -2124,15 +2137,15 @@ m29 dma/idn_dma_rd.sv              datapath killed, prog_read_errors
 m30 frontend/idn_fe_flow.sv        datapath killed, retry
 === ============================== ======== ========================= =========================
 
-On this tree (coverage builds, the flags of CI, ``make -j3 mutant-m07 mutant-m08
-mutant-m23`` on a machine at load 30 to 36 on 8 cores, after the unmutated benches were
-built): m07 EQUIVALENT (its proof, 230 s), m08 KILLED by ``flush_decode_phases`` (279 s),
-m23 KILLED by ``order_insert_event`` with its shortened sweep (244 s). The other 27 were
-not run again on this tree: their lines and tests are unchanged by it, and their verdicts
-are those of the run above (25 killed, m13 and m16 waived). With them the figures are
-``mutants_killed`` 27 and ``mutants_killed_or_proved`` 28 (target 28); a whole ``make
-mutants`` run on this tree, which the summary needs (a mutant without a result fails it),
-was not made. The waived survivors m13 and m16 keep their reasons in the table. The
+On this tree (coverage builds, the flags of CI): ``make mutants-check`` (30 mutants, 0
+problems), then one whole ``make -j3 JOBS=3 mutants`` after the unmutated benches were
+built, on a machine shared with other builds (load 10 to 17 on 8 cores): 27 killed, m07
+proved equivalent, m13 and m16 survived (waived), no error; ``figure: mutants_killed 27
+mutants`` and ``figure: mutants_killed_or_proved 28 mutants target >= 28``, passing, in
+3,006 s of wall clock for the whole command (a top-level boot mutant 280 to 633 s, a codec
+mutant 91 to 180 s). It was not timed at ``-j$(nproc)`` as CI runs it, nor on an idle
+machine.
+The waived survivors m13 and m16 keep their reasons in the table. The
 others:
 
 * m07 (the saturation of a program's pass count in the die queue set to zero instead of
@@ -2160,18 +2173,31 @@ others:
   assertion finding, not a saturation: the pass counts stay within 8 bits, as proved).
 * m08 (``stop_o = stop_q && flushing_o`` in the PHY guard): only the guard raises
   ``PEV_TIMEOUT``, and a channel flush starts only from it, so ``stop_q`` is high through
-  every flush and the mutant differs only between the guard's expiry and the flush's start
-  (a few cycles, longer while a ``PEV_DOUT_END`` holds the adapter's event register). In
-  that window the real adapter is stopped (no strobe, no new op, receive side killed with
-  ``kill_close_i``), so a decode sector whose codeword the codec has closed (the die
-  stopped in the sector's stride tail) ends at the stop with its decode job and
-  ``PEV_DOUT_END``; the mutant keeps the receive side alive until the flush, which ends
-  that sector with a discard. The stopped read ends TIMEOUT either way, so an earlier
-  reading took the difference as invisible; but the sector's job completes in the flush
-  and its data reach host memory in the real design only. ``flush_decode_phases`` now
-  requires them (phases after close and tail, boot, seed 1: the unmutated design passes,
-  the mutant fails 8 rounds with "sector k in host memory is not its data"), and m08's
-  test is ``flush_decode_phases``.
+  every flush and the mutant differs only between the guard's expiry and the flush reaching
+  the adapter's units (``flushing_o``, a cycle after ``flush_i``): the real adapter is
+  stopped there (no entry, no op taken, receive side killed with ``kill_close_i``), the
+  mutant is not. ``flush_decode_phases`` saw that through a decode sector closed in the
+  slot stride's tail (ended with its decode job at a time-out stop, with a discard at a
+  flush); on the packed page its checks pass with the mutant in boot (seed 1, with
+  assertion failures not stopping the simulation, ``+verilator+error+limit+100000``:
+  ``TEST PASSED``), and it fails only on the PHY guard's and adapter's own assertions of
+  the stop in the flush's first cycle (``assert_flush_starts_stopped``,
+  ``assert_flush_first_cycle_stopped``, 20 each), which read the mutated output itself.
+  m08's test is now ``credit_at_timeout``: the PHY's stall ends in the cycle after the
+  ``PEV_TIMEOUT``, so credits come back while the data-in waits for them and the mutant's
+  adapter sends the next entry before the flush reaches it. With assertion failures not
+  stopping the simulation (boot, seed 1) the bench's own checks fail the run: the flush
+  probe's ``no_entry_from_timeout_to_flush_end`` (2 failures) and the test's count, "1
+  entries sent to the PHY between the PEV_TIMEOUT and the flush's end" in both rounds
+  (``TEST FAILED``, 2 errors; the guard's and adapter's assertions of the stop fire too,
+  and run as the table's ``make mutant-m08`` runs, the guard's ``assert_flush_starts_stopped``
+  stops it first). The unmutated design passes it on seeds 1, 7, 13, 20, 25 and 33.
+* m29 (the DMA read engine's next burst destination ``dst_start - burst_beats``): its
+  table text follows the formatted line. On this tree ``smoke`` passes with it (boot, seed
+  1), so its test is ``prog_read_errors``, whose scoreboard finds a program's page on flash
+  unlike the reference model's (598 bytes of page 1 differ, the first at sector 1 offset
+  320, seed 1, with assertion failures not stopping the simulation; run as the table runs
+  it, the buffer manager's ``assert_req_word_in_range`` stops it first).
 * m23 is killed by ``order_insert_event`` (above). ``order_chain_collide``, written for it
   first, never produced its case: counted on seed 1 in boot, 168 inserts and 264 chain
   events in about 154,000 cycles, none in one cycle, since a burst's acceptances are at
