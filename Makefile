@@ -43,10 +43,10 @@ all: lint test elab
 # then the boot one, so make -j starts them before the short targets. The coverage targets
 # merge the coverage data of the runs of make test (coverage builds): coverage-<config>
 # gates line and branch coverage of each configuration, coverage the cover-point goals over
-# both. Not in it while it misses its target (README, known issues): make mutants (27 of 30
-# killed or proved equivalent on this tree, target 28: m08 survives the packed page layout).
+# both; make mutants applies each one-line fault of dv/mutants/mutants.tsv to its own copy
+# and fails below its target.
 ci: $(BUILD)/top_datacenter/sim $(BUILD)/top_boot/sim lint test elab formal formal-sim \
-    coverage-boot coverage-datacenter coverage
+    coverage-boot coverage-datacenter coverage mutants
 
 # --------------------------------------------------------------------------------------
 # lint

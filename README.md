@@ -66,15 +66,18 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
   reads and erases of its block, and only those; a reset of a die is handed over only after
   every older command of that die, and the die's younger commands wait for it.
 - Read, program (ECC or raw), erase and reset; two-plane merging of queued commands (merge
-  window `merge_wait`, a register); cache read (31h, 00h-address-31h, 3Fh at the end of a
+  window `merge_wait`, a register) while the opcode table has the commands it needs valid
+  (reads 32h and 06h, programs 11h, erases D1h, both with 78h); cache read (31h, 00h-address-31h, 3Fh at the end of a
   chain, one- and two-plane) and one- and two-plane cache program (15h, 10h for the last
   page), the continuation offered by the die scheduler into a second operation slot of the
   die at any time while its predecessor is in flight and chained when it is there at the
   confirm (a program's last confirm waits off the bus up to `REG_CACHE_WAIT` cycles for
-  its continuation while the front end holds a younger program of the die); every read's
-  data out starts each plane with Change Read Column Enhanced (06h, column, the op's row,
-  E0h), so the plane and page are named whatever page a cache read step gave the die
-  last, and 05h-E0h only changes the column within that plane; a lone read at an idle die
+  its continuation while the front end holds a younger program of the die); while Change Read Column Enhanced (06h) is valid in the opcode table, every read's data
+  out starts each plane with 06h, column, the op's row and E0h, so the plane and page are
+  named whatever page a cache read step gave the die last, and 05h-E0h only changes the
+  column within that plane; with 06h not valid every data out starts with 05h-E0h, and no
+  two-plane read nor cache read step into the other plane is formed, so the die was last
+  given a page of the op's own plane; a lone read at an idle die
   waits up to `read_merge_wait` for its other-plane partner; reads ahead of programs with program and erase suspend (opcodes programmable,
   no default; the suspend is sent only while R/B shows the die busy, and the status read
   after the suspend's busy decides: `SR_ARDY` low, suspended; otherwise the operation had
