@@ -11,8 +11,10 @@
 // while a tag's last completion is fewer than 2^SEQ_W completions old. A late abort of a
 // tag whose completion is still queued marks the tag; the writer's take of that completion
 // sets its abort_late bit (take_late_o, in the take's cycle) and clears the mark.
-// Latency: one cycle from abort_i to abort_o or late_o. No handshakes: every input is an
-// observed event; outputs are one-cycle pulses, take_late_o a level beside take_i.
+// Latency: one cycle from abort_i to abort_o or late_o; flow_cpl_i is registered (the
+// queued bit is set a cycle later, the registered event counts as queued meanwhile).
+// No handshakes: every input is an observed event; outputs are one-cycle pulses,
+// take_late_o a level beside take_i.
 module idn_fe_late #(
     parameter  idn_cfg_pkg::idn_cfg_t CFG   = idn_cfg_pkg::CFG_DATACENTER,
     localparam int unsigned           TAG_W = idn_cfg_pkg::tag_bits(CFG),
@@ -55,7 +57,11 @@ module idn_fe_late #(
     $error("idn_fe_late: the sequence count must outrun the largest completion ring");
   end
 
+  logic             flow_cpl_q;
+  logic [TAG_W-1:0] flow_cpl_tag_q;
+  logic [   NT-1:0] flow_cpl_vec;
   logic [   NT-1:0] queued_q;
+  logic [   NT-1:0] queued;
   logic [   NT-1:0] taken_q;
   logic [SEQ_W-1:0] seq_q;
   logic [SEQ_W-1:0] seq_rd;
@@ -74,9 +80,45 @@ module idn_fe_late #(
   logic [   NT-1:0] mark_q;
 
   // ---------------------------------------------------------------------------------------
+  // Completion event register. The flow's completion (valid and tag) comes at the end of
+  // the tag table's update path, so it is registered here before it reaches the per-tag
+  // bits. While it sits in the register (the cycle after the completion was queued), the
+  // completion counts as queued: `queued` is the queued bit or the registered event.
+  // Orderings, for a completion of tag T queued in cycle N:
+  // - An abort checked in N or before finds T busy: applied (a completion is only queued
+  //   for a tag in flight, asserted).
+  // - Checked in N+1: the registered event matches, the abort is late (T not busy), and a
+  //   take of T in N+1 gets take_late_o (mark_take).
+  // - The writer takes the completion in N+1 at the earliest (the flow's completion queue
+  //   has a registered output). A take of T in N+1 wins over the registered event, so the
+  //   bit stays clear; from N+2 on, the take (chk_taken_q) and the ring compare decide.
+  // - No take in N+1: the bit is set at the end of N+1 and counts from N+2 on.
+  // - A reuse of T needs its completion consumed first; a later completion of T enters
+  //   the same register, and a failed descriptor's completion still sets the bit at once.
+  // So `queued` equals, in every cycle, the bit as set by flow_cpl_i in its own cycle.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flow_cpl_q     <= 1'b0;
+      flow_cpl_tag_q <= '0;
+    end else begin
+      flow_cpl_q     <= flow_cpl_i;
+      flow_cpl_tag_q <= flow_cpl_tag_i;
+    end
+  end
+
+  always_comb begin : proc_flow_cpl_vec
+    flow_cpl_vec = '0;
+    flow_cpl_vec[flow_cpl_tag_q] = flow_cpl_q;
+  end
+
+  assign queued = queued_q | flow_cpl_vec;
+
+  // ---------------------------------------------------------------------------------------
   // Per-tag state. A completion is queued at most once per tag at a time (a tag completes
   // once per command, and a failed descriptor of a tag in flight gives ST_TAG_BUSY, whose
-  // tag the abort path treats as in flight); the writer's take clears the bit.
+  // tag the abort path treats as in flight); the writer's take clears the bit, also when
+  // the completion is still in the event register.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,11 +126,12 @@ module idn_fe_late #(
       taken_q  <= '0;
     end else begin
       for (int unsigned i = 0; i < NT; i++) begin
-        if ((flow_cpl_i && (flow_cpl_tag_i == TAG_W'(i))) ||
-            (bad_cpl_i && (bad_cpl_tag_i == TAG_W'(i)))) begin
+        if (bad_cpl_i && (bad_cpl_tag_i == TAG_W'(i))) begin
           queued_q[i] <= 1'b1;
         end else if (take_i && (take_tag_i == TAG_W'(i))) begin
           queued_q[i] <= 1'b0;
+        end else if (flow_cpl_vec[i]) begin
+          queued_q[i] <= 1'b1;
         end
         if (take_i && (take_tag_i == TAG_W'(i))) begin
           taken_q[i] <= 1'b1;
@@ -150,14 +193,14 @@ module idn_fe_late #(
   assign unconsumed = (cpl_tail_i - regs_i.cpl_head) & ring_mask;
   assign age        = chk_seq_q - seq_rd;
   assign in_ring    = taken_q[chk_tag_q] && (age <= SEQ_W'(unconsumed_q));
-  assign late       = !busy_i[chk_tag_q] && (queued_q[chk_tag_q] || chk_taken_q || in_ring);
+  assign late       = !busy_i[chk_tag_q] && (queued[chk_tag_q] || chk_taken_q || in_ring);
 
   // A late abort of a tag whose completion is queued: that completion, not yet taken by the
   // writer (a take in this cycle finds the queued bit still set), carries abort_late. The
   // mark is the queued part of the check only, not the ring compare, so the take path stays
   // short. A mark is cleared by the take of the tag's completion (and is set only while
   // one is queued, so it never reaches a later command of the tag).
-  assign mark_now   = chk_q && !busy_i[chk_tag_q] && queued_q[chk_tag_q];
+  assign mark_now   = chk_q && !busy_i[chk_tag_q] && queued[chk_tag_q];
   assign mark_take  = mark_now && take_i && (take_tag_i == chk_tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,7 +233,24 @@ module idn_fe_late #(
   assert_abort_passes_next_cycle :
   assert property (@(posedge clk_i) abort_i |=> (abort_o || late_o));
   assert_mark_only_while_queued :
-  assert property (@(posedge clk_i) ((mark_q & ~queued_q) == '0));
+  assert property (@(posedge clk_i) ((mark_q & ~queued) == '0));
+  assert_abort_after_completion_late :
+  assert property (@(posedge clk_i)
+    (chk_q && flow_cpl_q && (flow_cpl_tag_q == chk_tag_q) && !busy_i[chk_tag_q]) |-> late_o);
+
+  // The queued bits as set in the completion's own cycle (a shadow for the check only):
+  // a completion sets its tag's bit, a take clears it, a set wins. `queued` must equal it.
+  logic [NT-1:0] queued_ref_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_ref_q <= '0;
+    end else begin
+      queued_ref_q <= (queued_ref_q & ~(NT'(take_i) << take_tag_i)) |
+                      (NT'(flow_cpl_i) << flow_cpl_tag_i) | (NT'(bad_cpl_i) << bad_cpl_tag_i);
+    end
+  end
+  assert_queued_as_in_completion_cycle :
+  assert property (@(posedge clk_i) (queued == queued_ref_q));
   assert_marked_abort_counted_late :
   assert property (@(posedge clk_i) mark_now |-> late_o);
   assert_no_completion_of_tag_in_flight :
