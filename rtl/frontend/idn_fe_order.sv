@@ -53,6 +53,15 @@ module idn_fe_order #(
 
   localparam int unsigned NT = CFG.num_tags;
 
+  // Bit b of every tag number, as a vector over the tags (the constants of the encoders).
+  typedef logic [NT-1:0] tag_vec_t;
+  function automatic tag_vec_t tag_bit_set(int unsigned b);
+    tag_bit_set = '0;
+    for (int unsigned t = 0; t < NT; t++) begin
+      tag_bit_set[t] = ((t >> b) & 1) == 1;
+    end
+  endfunction
+
   if (!idn_cfg_pkg::cfg_valid(CFG)) begin : gen_cfg_check
     $error("idn_fe_order: invalid configuration");
   end
@@ -198,11 +207,11 @@ module idn_fe_order #(
   assign hit_any = (hit_vec != '0);
   assign hit_lnk = ((hit_vec & lnk_q) != '0);
 
-  always_comb begin : proc_hit_tag
-    hit_tag = '0;
-    for (int unsigned t = 0; t < NT; t++) begin
-      hit_tag = hit_tag | ({TAG_W{hit_vec[t]}} & TAG_W'(t));
-    end
+  // AND-OR encoder: each tag bit is one OR reduction of the one-hot bits of the tags that
+  // have it set, a balanced tree rather than a chain through every tag.
+  for (genvar b = 0; b < TAG_W; b++) begin : gen_hit_tag
+    localparam tag_vec_t BIT_SET = tag_bit_set(b);
+    assign hit_tag[b] = |(hit_vec & BIT_SET);
   end
 
   // An insert behind a tail with a chain event in the same cycle: a tail that was the head
@@ -266,13 +275,24 @@ module idn_fe_order #(
   assign sv_masked = sv_q & ~pk_oh_q;
   assign pick_oh   = sv_masked & (~sv_masked + 1'b1);
 
-  always_comb begin : proc_pick
-    pick_tag = '0;
-    pick_die = '0;
-    for (int unsigned t = 0; t < NT; t++) begin
-      pick_tag = pick_tag | ({TAG_W{pick_oh[t]}} & TAG_W'(t));
-      pick_die = pick_die | ({DIE_W{pick_oh[t]}} & adie_q[t]);
+  // AND-OR selects of the picked tag and its die, one OR reduction per output bit.
+  logic [DIE_W-1:0][NT-1:0] adie_bits;  // adie_q by die bit, a vector over the tags
+
+  always_comb begin : proc_adie_bits
+    for (int unsigned d = 0; d < DIE_W; d++) begin
+      for (int unsigned t = 0; t < NT; t++) begin
+        adie_bits[d][t] = adie_q[t][d];
+      end
     end
+  end
+
+  for (genvar b = 0; b < TAG_W; b++) begin : gen_pick_tag
+    localparam tag_vec_t BIT_SET = tag_bit_set(b);
+    assign pick_tag[b] = |(pick_oh & BIT_SET);
+  end
+
+  for (genvar d = 0; d < DIE_W; d++) begin : gen_pick_die
+    assign pick_die[d] = |(pick_oh & adie_bits[d]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
