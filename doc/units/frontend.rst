@@ -420,7 +420,17 @@ Hazards and how they are closed:
   is queued): when the completion writer takes that completion, ``take_late_o`` sets its
   ``abort_late`` bit (in the take's cycle, also for a take in the check cycle itself) and
   the mark clears. The mark uses only the queued part of the late check, so the take path
-  is a read of the mark by the taken tag and an OR.
+  is a read of the mark by the taken tag and an OR. The flow's completion (its release,
+  valid and tag) is registered in the unit before it reaches the per-tag bits, so the
+  tag table's update path (static-word decode, flow decision) ends at that register: the
+  queued bit is set one cycle after the completion is queued, and in that cycle the
+  registered completion counts as queued for the late check and the mark. A take of the
+  tag in that cycle (the earliest, the completion queue's output being registered) wins
+  over it, so the bit stays clear as when the take follows the set. A failed
+  descriptor's completion sets its bit in its own cycle. The queued state thus equals in
+  every cycle the bit set in the completion's own cycle (asserted against a shadow), and
+  an abort checked in the cycle after a completion of its tag not in flight is late
+  (asserted).
 * Abort to the die scheduler (``idn_fe_abortq``): a pending bit per tag, set by an abort
   of a tag in flight (or accepted in that cycle); a second abort while the bit is set is
   already covered. A round-robin arbiter over the pending tags (``idn_rr_arb``, the tag by
@@ -603,8 +613,9 @@ Block order from acceptance (``idn_fe_order``)
   compares (about 4,100 XNOR gates and 256 16-input ANDs), a 256-bit AND-OR of the linked
   flags, single-bit and 8-bit 256:1 selects at the registered push, event and pick tags
   (the successor's read flag and the predecessor's linked flag are two selects in series:
-  the tag from the event tag, then the flag), two 256-way one-hot encoders and one 256-bit
-  lowest-set-bit search, each between registers. Boot (16 tags): about 520 flops. Latency:
+  the tag from the event tag, then the flag), two 256-way one-hot encoders and the
+  picked die's AND-OR select (each output bit one OR reduction over the tags, a balanced
+  tree) and one 256-bit lowest-set-bit search, each between registers. Boot (16 tags): about 520 flops. Latency:
   one cycle more from push to list than without the unit; a command held behind a
   program is linked four cycles after the program's link at best, a read held behind an
   unlinked read four cycles after that read's link, and a program or erase behind a read
