@@ -51,6 +51,9 @@ class idn_coverage;
   localparam int unsigned EV_AR_STATUS_ENH = EV_BENCH + 1;
   localparam int unsigned EV_ABORT_RETRY_DROPPED = EV_BENCH + 2;
   localparam int unsigned EV_ABORT_RETRY_READ = EV_BENCH + 3;
+  // A Change Read Column (05h-E0h) a die model took while the opcode table's
+  // OPC_CHG_RCOL_ENH entry is not valid (n_chg_rcol_enh_off).
+  localparam int unsigned EV_RCOL_ENH_OFF = EV_BENCH + 4;
 
   covergroup cg_cpl;
     cp_status: coverpoint cv_status {
@@ -142,6 +145,7 @@ class idn_coverage;
       bins ar_status_enhanced = {EV_AR_STATUS_ENH};
       bins abort_retry_dropped = {EV_ABORT_RETRY_DROPPED};
       bins abort_retry_read = {EV_ABORT_RETRY_READ};
+      bins chg_rcol_enh_off = {EV_RCOL_ENH_OFF};
     }
   endgroup
 

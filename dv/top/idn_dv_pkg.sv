@@ -18,6 +18,7 @@ package idn_dv_pkg;
   `include "idn_coverage.svh"
   `include "idn_axi_slave.svh"
   `include "idn_apb_driver.svh"
+  `include "idn_opc_table.svh"
   `include "idn_nand_die.svh"
   `include "idn_phy_model.svh"
   `include "idn_ref_model.svh"

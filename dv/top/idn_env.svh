@@ -6,6 +6,9 @@
 // Sets the PHY receive-timing knobs (split groups, pauses, the pair mode that makes two
 // channels deliver data-out in the same cycles) and checks at the end of every test that
 // every buffer frame is back in the free list and no tag is busy in the tag table.
+// Keeps the bench's copy of the block's opcode table (opc, shared by every die model): an
+// APB monitor applies every write the block completes on its register port, whoever made
+// it, and the reset values while the block's reset is asserted.
 class idn_env;
   virtual idn_clkrst_if cr_vif;
   virtual idn_axi_if    axi_vif;
@@ -23,6 +26,7 @@ class idn_env;
   idn_coverage          cov;
   idn_scoreboard        sb;
   idn_fw_driver         fw;
+  idn_opc_table         opc;
 
   longint unsigned      cycle;
   longint unsigned      max_cycles                      = 200000;
@@ -50,10 +54,12 @@ class idn_env;
     cov = new();
     model = new(mem);
     sb = new(mem, cov);
+    opc = new();
     for (int unsigned c = 0; c < NUM_CH; c++) begin
       phy[c] = new(c, phy_vif[c], tm);
       for (int unsigned d = 0; d < DIES_PER_CH; d++) begin
         dies[c*DIES_PER_CH+d] = phy[c].dies[d];
+        dies[c*DIES_PER_CH+d].opc = opc;
         sb.dies[c*DIES_PER_CH+d] = phy[c].dies[d];
       end
     end
@@ -285,10 +291,29 @@ class idn_env;
       axi.run();
       fw.reaper();
       fw.irq_monitor();
+      apb_monitor();
     join_none
     fork
       run_phys();
     join_none
+  endtask
+
+  // The opcode table copy: reset values while the block's reset is asserted (the APB
+  // interface's reset is both of the block's resets combined), and every write the block
+  // completes on its register port. Sampled as the APB driver samples pready, 1 ps after
+  // the host clock's falling edge: an access phase with pready high there completes at the
+  // next rising edge (the checker keeps the request stable through the access).
+  task apb_monitor();
+    forever begin
+      @(negedge apb_vif.clk);
+      #1;
+      if (apb_vif.rst_n !== 1'b1) begin
+        opc.reset();
+      end else if (apb_vif.req.psel && apb_vif.req.penable && apb_vif.req.pwrite &&
+                   apb_vif.rsp.pready === 1'b1 && apb_vif.rsp.pslverr !== 1'b1) begin
+        opc.write({apb_vif.req.paddr[11:2], 2'b00}, apb_vif.req.pwdata, apb_vif.req.pstrb);
+      end
+    end
   endtask
 
   // All PHY models in one process: one wake-up per edge for every channel.
@@ -392,6 +417,7 @@ class idn_env;
   // probes counted.
   int unsigned cov_seen[idn_dv_cfg_pkg::COV_EVENTS];
   int unsigned cov_plane_switch_seen[NUM_DIES];
+  int unsigned cov_rcol_enh_off_seen[NUM_DIES];
   longint unsigned clr_binding_seen[NUM_CH];
   longint unsigned ar_status_enh_seen[NUM_CH];
 
@@ -422,6 +448,10 @@ class idn_env;
       if (dies[d].n_cache_plane_switch != cov_plane_switch_seen[d]) begin
         cov_plane_switch_seen[d] = dies[d].n_cache_plane_switch;
         cov.sample_event(idn_coverage::EV_CACHE_PLANE_SWITCH);
+      end
+      if (dies[d].n_chg_rcol_enh_off != cov_rcol_enh_off_seen[d]) begin
+        cov_rcol_enh_off_seen[d] = dies[d].n_chg_rcol_enh_off;
+        cov.sample_event(idn_coverage::EV_RCOL_ENH_OFF);
       end
     end
   endfunction

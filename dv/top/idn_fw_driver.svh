@@ -42,6 +42,10 @@ class idn_fw_driver;
   byte unsigned             retry_feat_addr                                 = 8'h89;
   logic              [31:0] retry_default                                   = 32'h0000_0000;
   logic              [31:0] retry_table                               [16];
+  // Opcode table entries of the attached parts that differ from the reset values (index:
+  // opc_idx_e, value: the register's word), written in the bring-up with the suspend and
+  // resume opcodes.
+  logic              [31:0] opc_entries[int unsigned];
 
   // State.
   int unsigned              ring_tail                                 [ 4];
@@ -149,6 +153,7 @@ class idn_fw_driver;
       apb.write(REG_OPCODE + 12'(4 * OPC_SUSPEND), 32'(suspend_opc) | (1 << 8));
       apb.write(REG_OPCODE + 12'(4 * OPC_RESUME), 32'(resume_opc) | (1 << 8));
     end
+    foreach (opc_entries[i]) apb.write(REG_OPCODE + 12'(4 * i), opc_entries[i]);
     if (retry_defined) begin
       apb.write(REG_RETRY_FEAT, 32'(retry_feat_addr) | (1 << 8));
       apb.write(REG_RETRY_DEFAULT, retry_default);

@@ -60,6 +60,14 @@
 // the plane of its row; a row that is not the page in that plane's cache register is an
 // ONFI rule error. A random cache read step whose one row lies in the other plane than the
 // prior op's one page is counted in n_cache_plane_switch.
+// Opcode table: the die knows the block's opcode table (opc, the environment's copy of
+// it, idn_opc_table; a die made alone has one at the register map's reset values). A
+// command byte that is the opcode of a not-valid entry and of no valid entry is an ONFI
+// rule error and is not executed (counted in n_opc_refused): the address and data-in
+// cycles after it are ignored, and so is a second cycle that would confirm it (E0h, 30h,
+// 31h after its address, 32h, 10h, 11h, 15h, D0h, D1h); status commands leave that state
+// as they leave any command sequence. Change Read Column 05h-E0h taken while the table's
+// OPC_CHG_RCOL_ENH entry is not valid is counted in n_chg_rcol_enh_off.
 class idn_nand_die;
   typedef struct {
     int unsigned col;
@@ -222,6 +230,13 @@ class idn_nand_die;
   // (n_prog_cache_end counts those) or a reset.
   bit prog_chain_open;
   int unsigned n_prog_cache_end;
+  // Opcode table of the block, refused command bytes, whether the cycles on the bus still
+  // belong to a refused command, and the 05h-E0h taken with OPC_CHG_RCOL_ENH not valid.
+  idn_opc_table opc;
+  int unsigned n_opc_refused;
+  bit cmd_refused;
+  byte unsigned refused_opc;
+  int unsigned n_chg_rcol_enh_off;
   // Resets that found a program's data-in open without its confirm (the page register is
   // cleared, the page is not programmed; rows in din_reset_rows), and resets that ended a
   // program or erase running in the array (n_reset_abort).
@@ -236,6 +251,7 @@ class idn_nand_die;
   function new(int unsigned gid_i);
     gid   = gid_i;
     rdy_q = 1;
+    opc   = new();
     void'($value$plusargs("DIE_SUSP_LAT=%d", t_susp_lat));
     for (int p = 0; p < 2; p++) begin
       preg[p] = new[PAGE_BYTES];
@@ -705,12 +721,51 @@ class idn_nand_die;
     rdy_q = 0;
   endfunction
 
+  // Command cycles with byte c in the command log from index from on.
+  function int unsigned count_cmd(byte unsigned c, int unsigned from = 0);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = from; i < cmd_log.size(); i++) if (cmd_log[i].opc == c) n++;
+    return n;
+  endfunction
+
+  // The opcode table check of a command byte: refused (a rule error, not executed) when c
+  // is the opcode of a not-valid entry and of no valid entry; the confirm of a refused
+  // command is not executed either. Returns 1 when the command is not to be executed.
+  function bit opc_refuse(byte unsigned c);
+    string entries;
+    if (opc.refused(c, entries)) begin
+      n_opc_refused++;
+      rule_error(
+          $sformatf(
+          "command %h is the opcode of %s, not valid in the opcode table: not executed", c, entries
+          ));
+      cmd_refused = 1;
+      refused_opc = c;
+      addr.delete();
+      return 1;
+    end
+    if (!cmd_refused || c == 8'h70 || c == 8'h78) return 0;
+    cmd_refused = 0;
+    if (c inside {8'hE0, 8'h30, 8'h32, 8'h10, 8'h11, 8'h15, 8'hD0, 8'hD1} ||
+        (c == 8'h31 && addr.size() != 0)) begin
+      if (idn_dv_log::verbose())
+        idn_dv_log::note($sformatf(
+                         "nand %s: %h after the refused %h not executed", name(), c, refused_opc));
+      cur_cmd = c;
+      addr.delete();
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function void cmd(byte unsigned c);
     cmd_rec_t rec;
     rec.opc = c;
     rec.at  = now;
     cmd_log.push_back(rec);
     n_bus++;
+    if (opc_refuse(c)) return;
     if (!rdy_q && !allowed_while_busy(c)) begin
       idn_dv_log::error($sformatf("%s: command %h while busy", name(), c));
       return;
@@ -832,6 +887,7 @@ class idn_nand_die;
         if (cur_cmd == 8'h05) begin
           if (!addr_count_ok(2, "change read column")) return;
           col = addr_col();
+          if (!opc.valid(OPC_CHG_RCOL_ENH)) n_chg_rcol_enh_off++;
           if (plane_sel != addr_plane) begin
             // 05h-E0h names no plane: the data comes from the last addressed plane.
             n_chg_rcol_wrong_plane++;
@@ -1009,6 +1065,7 @@ class idn_nand_die;
 
   function void address(byte unsigned a);
     n_bus++;
+    if (cmd_refused) return;  // an address cycle of a refused command
     if (enh_addr_open) begin
       enh_addr.push_back(a);
       if (enh_addr.size() == 3) begin
@@ -1106,6 +1163,7 @@ class idn_nand_die;
 
   function void data_in(byte unsigned d);
     n_bus++;
+    if (cmd_refused) return;  // data in of a refused command
     if (!rdy_q) begin
       idn_dv_log::error($sformatf("%s: data in while busy", name()));
       return;
@@ -1222,6 +1280,7 @@ class idn_nand_die;
 
   function void hard_reset();
     arr_op = ARR_NONE;
+    cmd_refused = 0;
     prog_chain_open = 0;
     stuck = 0;
     silent = 0;
