@@ -69,6 +69,14 @@ types in ``idn_dv_cfg_pkg``):
   last addressed plane's cache register (so the scoreboard sees the wrong data too;
   ``n_chg_rcol_wrong_plane``); Change Read Column Enhanced 06h-E0h selects the plane of its
   row, and a row that is not the page in that plane's cache register is a rule error.
+  Opcode table: the die models know the block's opcode table through
+  ``idn_opc_table``, the environment's copy of it, at the register map's reset values
+  (suspend and resume without a default) and updated by an APB monitor on every write the
+  block completes on its register port, whoever makes it (the firmware driver, a test, the
+  C driver over DPI-C), back to the reset values while the block's reset is asserted; a
+  command byte that is the opcode of a not-valid entry and of no valid entry is a rule
+  error and is not executed (its address, data-in and confirm cycles are ignored;
+  ``n_opc_refused``).
   Reset (FFh) after a program's
   data-in without its confirm clears the page register and leaves the page as it was
   (counted per row, ``n_din_reset``, ``din_reset_rows``; a reset that ends a program or
@@ -134,7 +142,10 @@ types in ``idn_dv_cfg_pkg``):
   read status enhanced byte checked against ``t_ar``, both sampled in the cycle after the
   PHY model counted them; ``abort_retry_dropped`` and ``abort_retry_read``: an abort of a
   read written after its first attempt's array read, the die then reading no retry, or one,
-  sampled by ``abort_retry_count``). ``cg_cpl`` has a bin for ``ST_BUF_ECC``;
+  sampled by ``abort_retry_count``; ``chg_rcol_enh_off``: a Change Read Column 05h-E0h a
+  die model took while the opcode table's ``OPC_CHG_RCOL_ENH`` entry is not valid, sampled
+  by the environment in the cycle the die counts it in ``n_chg_rcol_enh_off``). ``cg_cpl``
+  has a bin for ``ST_BUF_ECC``;
   ``cg_nand`` has bins for 15h (cache program) and 78h (read status enhanced). Each point is
   sampled only when its event happens: a NAND command in the cycle the PHY model decodes
   it on the bus (the suspend bin on the suspend opcode there), and four ``cg_event`` bins
@@ -279,6 +290,11 @@ tCLR and tAR past t_whr and t_ccs (T_CALH    t_clr_ar                  cg_event.
 2-6, T_CLR, T_AR 20-40), cache and 2-plane                             cg_event.ar_status..
 read retries counted as the die read them    abort_retry_count         cg_event.abort_ret.. exists
 after an abort between attempts
+one-plane reads with 06h and 32h (31h and    opc_rcol_enh_off          cg_event.chg_rcol_e. exists
+3Fh in a phase) not valid: SUCCESS, no 06h
+or 32h on the bus
+programs and erases of both planes with      opc_two_plane_off         cg_cpl.*_fail        exists
+11h, D1h, 78h not valid: one-plane results
 scrambler on (key) and data layout           every ECC test            (always on)          exists
 completion ring wrap and phase               random (ring of 16)       cg_event.cpl_wrap    exists
 scrambler disabled (CTRL bit 1 clear)        smoke (second part)       (directed)           exists
@@ -886,6 +902,44 @@ coverage:
   ``fig_read_2plane`` pass. Datacenter, seed 1: ``abort_retry_count`` (10 retries
   dropped, 15 read) and ``smoke`` pass; ``t_clr_ar`` was started there and had not ended
   when this record was written (about 22 minutes on this tree): not measured.
+
+Opcode-table valid bits
+-----------------------
+
+Written from the register map (the opcode table, each entry's valid bit "Valid: the
+operation may be issued") and the channel sequencer and die scheduler chapters. The die
+models refuse every opcode whose entry is not valid (section "Environment"). Both run in
+both configurations (``TOP_TESTS_COMMON``).
+
+``opc_rcol_enh_off``
+  A one-plane part without Change Read Column Enhanced: the bring-up writes
+  ``OPC_CHG_RCOL_ENH`` = 006h, ``OPC_READ_2PLANE`` = 032h, ``OPC_READ_CACHE_SEQ`` = 031h
+  and ``OPC_READ_CACHE_END`` = 03Fh (valid clear) with the other opcode entries; tR 2,000
+  cycles, tRCBSY 30; pages programmed through the block. Phase 1: eight reads posted alone,
+  each waited for (dies 0 to 7 modulo the die count, both planes, t from t_min to t_max,
+  masks full, halves, alternate sectors, one sector, the middle sectors), then both planes
+  of four pages of one die posted together (the pairs a two-plane read would take). Phase
+  2, the cache read entries written valid again with the block idle (06h and 32h still not
+  valid): six sequential pages of one block, six pages of one block in random order, six
+  pages alternating planes (block 74 + (p & 1)) and both planes of four pages, each on a
+  die of its own, posted together. Every sector of a read carries 0 to t random bit errors
+  (the first sector of its mask exactly t). Fails unless every read completes SUCCESS (the
+  model predicts it, the scoreboard checks every byte), when the die models saw a 06h or a
+  32h command cycle in the test or a 31h or 3Fh in phase 1 (each also refused by the die
+  models), or when the registers of the opcode table read otherwise than the bench's copy.
+  Cover point ``cg_event.chg_rcol_enh_off``.
+
+``opc_two_plane_off``
+  A one-plane part: the bring-up writes ``OPC_PROG_2PLANE`` = 011h, ``OPC_ERASE_2PLANE`` =
+  0D1h and ``OPC_READ_STATUS_ENH`` = 078h (valid clear); ``check_plane_fail`` on. On die
+  1 and die ``DIES_PER_CH + 1``: erases of blocks 40 and 41 and of blocks 42 and 43 (an
+  erase FAIL on block 43) posted together, then programs of blocks 40 and 41 at pages 0, 1
+  (a program FAIL on block 41) and 2 (a program FAIL on block 40) posted together, then
+  reads of the four pages that passed. Fails unless each program and erase completes with
+  its own result, SUCCESS with ``plane_fail`` 0 or PROGRAM_FAIL / ERASE_FAIL with
+  ``plane_fail`` bit 0 as for any one-plane operation (the interface contract; also the
+  scoreboard's check against the operation each die ran), unless the reads complete
+  SUCCESS, or when the die models saw an 11h, D1h or 78h command cycle.
 
 Recovery tests
 --------------

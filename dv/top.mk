@@ -172,6 +172,11 @@ TOP_RANDOM_TESTS += credit_late_flush credit_lost_flush
 # TOP_RANDOM_SEEDS).
 TOP_TESTS_COMMON += t_clr_ar abort_retry_count
 TOP_RANDOM_TESTS += abort_retry_count
+# Reads with Change Read Column Enhanced, two-plane read and (for a phase) cache read not
+# valid in the opcode table; programs and erases of both planes with the two-plane confirms
+# and read status enhanced not valid (the die models refuse an opcode whose entry is not
+# valid).
+TOP_TESTS_COMMON += opc_rcol_enh_off opc_two_plane_off
 # The fault campaign runs in make test in both configurations, each kind in a simulation of
 # its own (faults_<kind>, so make -j runs the kinds side by side): two rounds per kind in
 # boot, one in datacenter (a datacenter round takes about a minute of simulation); make

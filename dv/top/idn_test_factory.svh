@@ -45,6 +45,9 @@
 `include "idn_test_credit_lost_flush.svh"
 `include "idn_test_t_clr_ar.svh"
 `include "idn_test_abort_retry_count.svh"
+`include "idn_test_opc_base.svh"
+`include "idn_test_opc_rcol_enh_off.svh"
+`include "idn_test_opc_two_plane_off.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -271,6 +274,8 @@ class idn_test_factory;
       "credit_lost_flush": return idn_test_credit_lost_flush::make(env);
       "t_clr_ar": return idn_test_t_clr_ar::make(env);
       "abort_retry_count": return idn_test_abort_retry_count::make(env);
+      "opc_rcol_enh_off": return idn_test_opc_rcol_enh_off::make(env);
+      "opc_two_plane_off": return idn_test_opc_two_plane_off::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
