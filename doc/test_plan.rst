@@ -926,7 +926,10 @@ both configurations (``TOP_TESTS_COMMON``).
   (the first sector of its mask exactly t). Fails unless every read completes SUCCESS (the
   model predicts it, the scoreboard checks every byte), when the die models saw a 06h or a
   32h command cycle in the test or a 31h or 3Fh in phase 1 (each also refused by the die
-  models), or when the registers of the opcode table read otherwise than the bench's copy.
+  models), when in phase 2 the die of the sequential pages saw no 31h or no 3Fh or the die
+  of the random order no random cache read (the one-plane sequences chain: channel
+  sequencer chapter, "Cache sequences"), or when the registers of the opcode table read
+  otherwise than the bench's copy.
   Cover point ``cg_event.chg_rcol_enh_off``.
 
 ``opc_two_plane_off``

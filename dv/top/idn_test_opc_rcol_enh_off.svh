@@ -13,6 +13,8 @@
 // SUCCESS (the model predicts it; the scoreboard checks every byte), and the die models
 // must see no 06h and no 32h command cycle in the whole test, nor 31h or 3Fh in phase 1:
 // the die models refuse each of them as an ONFI rule error while its entry is not valid.
+// In phase 2 the one-plane sequences must chain: the die of the sequential pages sees 31h
+// and 3Fh, the die of the random order a random cache read (00h-address-31h).
 class idn_test_opc_rcol_enh_off extends idn_test_opc_base;
   localparam int unsigned PAGES = 6;
 
@@ -68,6 +70,8 @@ class idn_test_opc_rcol_enh_off extends idn_test_opc_base;
     int unsigned alt_die;
     int unsigned two_die;
     int unsigned t_of[NUM_DIES];
+    int unsigned n_seq;
+    int unsigned n_end;
     idn_cmd c;
     t_list(ts);
     mask_list(masks);
@@ -132,6 +136,8 @@ class idn_test_opc_rcol_enh_off extends idn_test_opc_base;
     expect_reads_success("with OPC_CHG_RCOL_ENH not valid");
     expect_no_cmd(8'h06, "with OPC_CHG_RCOL_ENH not valid");
     expect_no_cmd(8'h32, "with OPC_READ_2PLANE not valid");
+    n_seq = env.dies[seq_die].count_cmd(8'h31, cmd_mark[seq_die]);
+    n_end = env.dies[seq_die].count_cmd(8'h3F, cmd_mark[seq_die]);
     idn_dv_log::info($sformatf(
                      {
                        "%s: phase 2: die %0d %0d 31h %0d 3Fh; die %0d %0d random cache reads; ",
@@ -139,12 +145,8 @@ class idn_test_opc_rcol_enh_off extends idn_test_opc_base;
                      },
                      name,
                      seq_die,
-                     env.dies[seq_die].count_cmd(
-                         8'h31, cmd_mark[seq_die]
-                     ),
-                     env.dies[seq_die].count_cmd(
-                         8'h3F, cmd_mark[seq_die]
-                     ),
+                     n_seq,
+                     n_end,
                      rnd_die,
                      env.dies[rnd_die].n_cache_random,
                      alt_die,
@@ -152,6 +154,20 @@ class idn_test_opc_rcol_enh_off extends idn_test_opc_base;
                      two_die,
                      env.dies[two_die].n_read_2plane
                      ));
+    // The one-plane sequences of phase 2 chain as cache reads (channel sequencer, "Cache
+    // sequences": 31h and 3Fh valid, each continuation in its predecessor's plane).
+    if (n_seq == 0 || n_end == 0)
+      idn_dv_log::error($sformatf(
+                        "%s: die %0d saw %0d 31h and %0d 3Fh for its sequential pages",
+                        name,
+                        seq_die,
+                        n_seq,
+                        n_end
+                        ));
+    if (env.dies[rnd_die].n_cache_random == 0)
+      idn_dv_log::error(
+          $sformatf(
+          "%s: die %0d saw no random cache read (00h-address-31h) in one plane", name, rnd_die));
     check_opc_copy();
   endtask
 endclass
