@@ -944,6 +944,35 @@ both configurations (``TOP_TESTS_COMMON``).
   scoreboard's check against the operation each die ran), unless the reads complete
   SUCCESS, or when the die models saw an 11h, D1h or 78h command cycle.
 
+Runs (seed 1):
+
+* This tree, boot: ``make top-boot-opc_rcol_enh_off`` fails (12,966 errors): the die
+  models refuse a 06h in every read (42 of 42, the first ``die 0: ONFI rule: command 06 is
+  the opcode of OPC_CHG_RCOL_ENH, not valid in the opcode table: not executed``) and six
+  32h (plane pairs read as two-plane reads); 17 of 42 reads complete SUCCESS, the others
+  UNCORRECTABLE or ERASED, with the die's reads past the page where the refused 06h left
+  its column. ``make top-boot-opc_two_plane_off`` fails (65 errors): six 11h, four D1h and
+  20 78h refused (the first ``die 1: ONFI rule: command d1 is the opcode of
+  OPC_ERASE_2PLANE, not valid in the opcode table: not executed``), erase and program
+  statuses and ``plane_fail`` other than the one-plane results, 4 of 8 reads SUCCESS. With
+  the die models' opcode check, ``smoke``, ``die_selftest``, ``cache_read``,
+  ``cache_read_plane_switch``, ``suspend``, ``suspend_race``, ``suspend_aging``,
+  ``suspend_timeout``, ``suspend_latency``, ``suspend_near_timeout``, ``random`` (seeds 1
+  and 7), ``random_full-s1``, ``driver``, ``regs``, ``fig_random_4k``, ``fig_read_2plane``,
+  ``plane_status``, ``reset_traffic``, ``reset_lun``, ``cache_program``, ``cache_late``,
+  ``read_merge``, ``faults_suspend_timeout``, ``faults_reset_traffic``,
+  ``faults_core_reset_traffic`` and ``faults_host_reset_traffic`` pass.
+* The same tree merged with the channel sequencer and die scheduler that issue 06h only
+  while its entry is valid and merge two-plane operations only while their opcodes are
+  valid, boot: both tests pass (``opc_rcol_enh_off``: 42 of 42 reads SUCCESS, no 06h, 32h,
+  nor 31h or 3Fh in phase 1; in phase 2 four 31h and two 3Fh on die 0, four random cache
+  reads on die 2, no plane-switching cache read on die 3; 55 hits of
+  ``chg_rcol_enh_off``; ``opc_two_plane_off``: no 11h, D1h or 78h, statuses 22 SUCCESS, 4
+  PROGRAM_FAIL, 2 ERASE_FAIL, as the model predicts), and so do all the boot tests listed
+  above. Datacenter: ``opc_two_plane_off`` passes (79 s), ``opc_rcol_enh_off`` passes
+  (422 s; 42 of 42 reads SUCCESS, no 06h or 32h, the same cache read counts as in boot).
+  Neither test was run in datacenter on this tree without that merge.
+
 Recovery tests
 --------------
 
