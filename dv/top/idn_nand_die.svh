@@ -65,8 +65,8 @@
 // command byte that is the opcode of a not-valid entry and of no valid entry is an ONFI
 // rule error and is not executed (counted in n_opc_refused): the address and data-in
 // cycles after it are ignored, and so is a second cycle that would confirm it (E0h, 30h,
-// 31h after its address, 32h, 10h, 11h, 15h, D0h, D1h); status commands leave that state
-// as they leave any command sequence. Change Read Column 05h-E0h taken while the table's
+// 32h, 10h, 11h, 15h, D0h, D1h); status commands leave that state as they leave any
+// command sequence. Change Read Column 05h-E0h taken while the table's
 // OPC_CHG_RCOL_ENH entry is not valid is counted in n_chg_rcol_enh_off.
 class idn_nand_die;
   typedef struct {
@@ -747,8 +747,7 @@ class idn_nand_die;
     end
     if (!cmd_refused || c == 8'h70 || c == 8'h78) return 0;
     cmd_refused = 0;
-    if (c inside {8'hE0, 8'h30, 8'h32, 8'h10, 8'h11, 8'h15, 8'hD0, 8'hD1} ||
-        (c == 8'h31 && addr.size() != 0)) begin
+    if (c inside {8'hE0, 8'h30, 8'h32, 8'h10, 8'h11, 8'h15, 8'hD0, 8'hD1}) begin
       if (idn_dv_log::verbose())
         idn_dv_log::note($sformatf(
                          "nand %s: %h after the refused %h not executed", name(), c, refused_opc));
