@@ -2,7 +2,9 @@
 // 64-byte descriptors and scatter lists in host memory, posts them into the four
 // submission rings and rings the doorbells, reaps 16-byte completions by phase bit and
 // writes the consumed index back to REG_CPL_HEAD. Tags and ring slots are allocated here;
-// every posted command goes through the reference model and the scoreboard first.
+// every posted command goes through the reference model and the scoreboard first. A tag
+// the firmware allocated is free again only once REG_CPL_HEAD has moved past its
+// completion (the interface contract's firmware rule for late aborts).
 class idn_fw_driver;
   localparam longint unsigned RING_BASE = 64'h0000_1000_0000;
   localparam longint unsigned RING_STEP = 64'h0000_0010_0000;
@@ -57,6 +59,8 @@ class idn_fw_driver;
   int unsigned              irq_cpl_edges;
   int unsigned              irq_err_edges;
   bit                       reaper_on;
+  // reset_state calls, so that the reaper frees no tag across a reset of the block
+  int unsigned              resets_seen;
   int unsigned              reap_interval                                   = 8;
   longint unsigned          core_cycle;  // updated by the environment
 
@@ -162,6 +166,7 @@ class idn_fw_driver;
 
   // Forget ring and tag state after a reset of the block.
   function void reset_state();
+    resets_seen++;
     tag_used.delete();
     model.tag_busy.delete();
     foreach (ring_tail[r]) begin
@@ -311,11 +316,15 @@ class idn_fw_driver;
   task reaper();
     forever begin
       int unsigned got;
+      int unsigned freed[$];
+      int unsigned resets0;
       // One wake-up per poll: reap_interval host cycles.
       @(negedge apb.vif.clk);
       if (reap_interval > 1) #(HOST_PERIOD * (reap_interval - 1));
       if (!reaper_on) continue;
       got = 0;
+      freed.delete();
+      resets0 = resets_seen;
       forever begin
         cpl_t cp;
         longint unsigned a;
@@ -337,7 +346,7 @@ class idn_fw_driver;
           // Validation statuses are 10h to 1Fh; execution statuses go on from 20h.
           validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE &&
               c.st_allowed[0] < ST_AXI_TIMEOUT;
-          if (c.auto_tag) tag_used.delete(c.tag);
+          if (c.auto_tag) freed.push_back(c.tag);
           if (!validation_fail) model.release_tag(c.tag);
           if (ring_out[c.ring] > 0) ring_out[c.ring]--;
         end
@@ -351,6 +360,12 @@ class idn_fw_driver;
         end
       end
       if (got != 0) apb.write(REG_CPL_HEAD, cpl_head);
+      // The tags are handed out again only after the head write: until the block has
+      // taken it, each completion sits in [REG_CPL_HEAD, tail), where an abort of its tag
+      // (one written for the tag's next command) is late, neither applied nor held. The
+      // APB driver serializes callers, so another process's REG_ABORT can win the bus
+      // while this write waits. A reset during the write has forgotten every tag already.
+      if (resets_seen == resets0) foreach (freed[i]) tag_used.delete(freed[i]);
     end
   endtask
 
