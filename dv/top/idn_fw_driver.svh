@@ -52,6 +52,9 @@ class idn_fw_driver;
   int unsigned              cpl_head;
   bit                       cpl_phase;
   bit                       tag_used[int unsigned];
+  // Tags of the completions the reaper has taken before its REG_CPL_HEAD write: alloc_tag
+  // hands none of them out, not even one that a test has freed itself
+  bit                       tag_unwritten[int unsigned];
   longint unsigned          data_next;
   int unsigned              n_posted;
   int unsigned              n_reaped;
@@ -168,6 +171,7 @@ class idn_fw_driver;
   function void reset_state();
     resets_seen++;
     tag_used.delete();
+    tag_unwritten.delete();
     model.tag_busy.delete();
     foreach (ring_tail[r]) begin
       ring_tail[r] = 0;
@@ -247,7 +251,7 @@ class idn_fw_driver;
       for (int unsigned i = 0; i < NUM_TAGS; i++) begin
         int unsigned t;
         t = (start + i) % NUM_TAGS;
-        if (!tag_used.exists(t)) begin
+        if (!tag_used.exists(t) && !tag_unwritten.exists(t)) begin
           tag_used[t] = 1;
           c.tag = t;
           return;
@@ -332,6 +336,7 @@ class idn_fw_driver;
         a = CPL_BASE + CPL_BYTES * cpl_head;
         for (int unsigned k = 0; k < CPL_BYTES; k++) cp[8*k+:8] = mem.read8(a + k);
         if (cp.phase != cpl_phase) break;
+        tag_unwritten[int'(cp.tag)] = 1;
         c = sb.completion(cp, core_cycle);
         if (idn_dv_log::verbose())
           idn_dv_log::note($sformatf(
@@ -366,6 +371,7 @@ class idn_fw_driver;
       // APB driver serializes callers, so another process's REG_ABORT can win the bus
       // while this write waits. A reset during the write has forgotten every tag already.
       if (resets_seen == resets0) foreach (freed[i]) tag_used.delete(freed[i]);
+      tag_unwritten.delete();
     end
   endtask
 
