@@ -2,7 +2,9 @@
 // 64-byte descriptors and scatter lists in host memory, posts them into the four
 // submission rings and rings the doorbells, reaps 16-byte completions by phase bit and
 // writes the consumed index back to REG_CPL_HEAD. Tags and ring slots are allocated here;
-// every posted command goes through the reference model and the scoreboard first.
+// every posted command goes through the reference model and the scoreboard first. A tag
+// the firmware allocated is free again only once REG_CPL_HEAD has moved past its
+// completion (the interface contract's firmware rule for late aborts).
 class idn_fw_driver;
   localparam longint unsigned RING_BASE = 64'h0000_1000_0000;
   localparam longint unsigned RING_STEP = 64'h0000_0010_0000;
@@ -54,6 +56,9 @@ class idn_fw_driver;
   int unsigned              cpl_head;
   bit                       cpl_phase;
   bit                       tag_used[int unsigned];
+  // Tags of the completions the reaper has taken before its REG_CPL_HEAD write: alloc_tag
+  // hands none of them out, not even one that a test has freed itself
+  bit                       tag_unwritten[int unsigned];
   longint unsigned          data_next;
   int unsigned              n_posted;
   int unsigned              n_reaped;
@@ -61,6 +66,8 @@ class idn_fw_driver;
   int unsigned              irq_cpl_edges;
   int unsigned              irq_err_edges;
   bit                       reaper_on;
+  // reset_state calls, so that the reaper frees no tag across a reset of the block
+  int unsigned              resets_seen;
   int unsigned              reap_interval                                   = 8;
   longint unsigned          core_cycle;  // updated by the environment
 
@@ -167,7 +174,9 @@ class idn_fw_driver;
 
   // Forget ring and tag state after a reset of the block.
   function void reset_state();
+    resets_seen++;
     tag_used.delete();
+    tag_unwritten.delete();
     model.tag_busy.delete();
     foreach (ring_tail[r]) begin
       ring_tail[r] = 0;
@@ -247,7 +256,7 @@ class idn_fw_driver;
       for (int unsigned i = 0; i < NUM_TAGS; i++) begin
         int unsigned t;
         t = (start + i) % NUM_TAGS;
-        if (!tag_used.exists(t)) begin
+        if (!tag_used.exists(t) && !tag_unwritten.exists(t)) begin
           tag_used[t] = 1;
           c.tag = t;
           return;
@@ -316,11 +325,15 @@ class idn_fw_driver;
   task reaper();
     forever begin
       int unsigned got;
+      int unsigned freed[$];
+      int unsigned resets0;
       // One wake-up per poll: reap_interval host cycles.
       @(negedge apb.vif.clk);
       if (reap_interval > 1) #(HOST_PERIOD * (reap_interval - 1));
       if (!reaper_on) continue;
       got = 0;
+      freed.delete();
+      resets0 = resets_seen;
       forever begin
         cpl_t cp;
         longint unsigned a;
@@ -328,6 +341,7 @@ class idn_fw_driver;
         a = CPL_BASE + CPL_BYTES * cpl_head;
         for (int unsigned k = 0; k < CPL_BYTES; k++) cp[8*k+:8] = mem.read8(a + k);
         if (cp.phase != cpl_phase) break;
+        tag_unwritten[int'(cp.tag)] = 1;
         c = sb.completion(cp, core_cycle);
         if (idn_dv_log::verbose())
           idn_dv_log::note($sformatf(
@@ -342,7 +356,7 @@ class idn_fw_driver;
           // Validation statuses are 10h to 1Fh; execution statuses go on from 20h.
           validation_fail = c.st_allowed.size() == 1 && c.st_allowed[0] >= ST_BAD_OPCODE &&
               c.st_allowed[0] < ST_AXI_TIMEOUT;
-          if (c.auto_tag) tag_used.delete(c.tag);
+          if (c.auto_tag) freed.push_back(c.tag);
           if (!validation_fail) model.release_tag(c.tag);
           if (ring_out[c.ring] > 0) ring_out[c.ring]--;
         end
@@ -356,6 +370,13 @@ class idn_fw_driver;
         end
       end
       if (got != 0) apb.write(REG_CPL_HEAD, cpl_head);
+      // The tags are handed out again only after the head write: until the block has
+      // taken it, each completion sits in [REG_CPL_HEAD, tail), where an abort of its tag
+      // (one written for the tag's next command) is late, neither applied nor held. The
+      // APB driver serializes callers, so another process's REG_ABORT can win the bus
+      // while this write waits. A reset during the write has forgotten every tag already.
+      if (resets_seen == resets0) foreach (freed[i]) tag_used.delete(freed[i]);
+      tag_unwritten.delete();
     end
   endtask
 
