@@ -245,9 +245,8 @@ The second line is the test command (what CI runs, through `.ci/run`): `lint` (w
 `lint-sw`, the driver built as C99 and C11 for three architectures), `test`, `elab`,
 `formal`, `formal-sim`, `coverage-boot` and `coverage-datacenter` (line and branch
 coverage of each configuration, 90 % each), `coverage` (the cover-point goals over both
-configurations); `make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
-at least 28 of 30 killed or proved equivalent) is a target of its own, not in it while it
-misses its target (known issues). The test builds carry line, branch and cover-point
+configurations) and `make mutants` (the one-line RTL faults of `dv/mutants/mutants.tsv`,
+at least 28 of 30 killed or proved equivalent). The test builds carry line, branch and cover-point
 coverage, and the coverage targets merge the data the test runs wrote, so coverage costs
 no second set of runs;
 `TOP_COVERAGE= CODEC_COVERAGE= XOR_COVERAGE=` builds without it while iterating. `TRACE=1` on any
@@ -384,16 +383,9 @@ Figures and sign-off targets missed:
   The Chien engines' grouped basis transformers are the largest part: engines of 40
   coefficient slots paired for t above 40 are designed (doc/units/chien.rst, about 36,600
   expected) but not built.
-- `make mutants`: 26 of 30 killed and one (m07, the die queue's pass-count saturation)
-  proved unreachable by a k-induction proof of the die queue (`formal-idn_sched_dieq`),
-  27 against the target of 28; m13 and m16 are waived as equivalent (reasons in the
-  table). m08 (the PHY guard's stop during a flush) survives on this tree:
-  `flush_decode_phases` killed it on the slot-stride layout, where a die stopped right
-  after the lane word that closed its sector still owed the stride's tail; on the packed
-  page the next sector follows at once and the run with the fault passes (boot, seed 1,
-  the CI run of this tree). So `make mutants` is not in the CI command.
 - CI time: the aim of half an hour on 8 cores with coverage and mutants is not met
-  (figure in the results above); a two-core run was not measured.
+  (figure in the results above; `make mutants` alone took 3,006 s at `-j3` beside other
+  builds); a two-core run was not measured.
 - `make pnr` gives no release pass: its closing check (`make pnr-release`) names every
   part of the boot top and fails while any is not laid out: the codec's own logic (about
   25,000 cells in boot; its datapath units are black boxes without a LEF view, no
@@ -402,14 +394,10 @@ Figures and sign-off targets missed:
   are not laid out by the flow, and no unit was laid out with the current constraints.
 
 Tests that fail (listed in `dv/known_failures.txt`):
-- None in `make test` on this tree (`dv/known_failures.txt` lists no entry).
-- `top-boot-random_full-s601` (not in `make test`; `make random-20`): a read completes
-  SUCCESS where the test expects ABORTED; suspected cause (not traced to the end): the
-  bench's firmware model frees a tag in its reaping loop before it writes `REG_CPL_HEAD`,
-  so an abort of the tag's next command can reach the block as a late abort of the old
-  completion, which the block correctly neither applies nor holds. The other 19 seeds pass
-  in boot on this tree's bench (18 before a watcher fix of the bench, seeds 211 and 601
-  failing; seed 211 passes with the fix); datacenter `random_full` was not run.
+- None in `make test` on this tree (`dv/known_failures.txt` lists no entry). `random_full`
+  passes on its 20 named seeds in boot (`make random-20`'s boot runs); the firmware model
+  hands a reaped tag out again only after its `REG_CPL_HEAD` write, so a test's abort of
+  the tag's next command is never a late abort of the old completion.
 
 Data integrity, hangs and resources (found by reading the RTL, by probe tests or by the
 development runs; no failing test unless said):
@@ -479,11 +467,16 @@ development runs; no failing test unless said):
   cause would need the request taken at once. In `credit_late_flush` the second program of
   each round was always still queued at the reset, so a program ended `ST_CHAN_RESET` by it
   was not reached there.
-- Data out: every read's data out starts with 06h (Change Read Column Enhanced) whatever
-  the opcode table's valid bit for it says. The die model checks the plane of a 05h-E0h
-  and of a 06h-E0h data out; data read straight after 31h or 3Fh, or by 00h after a status
-  read, is not checked against the last addressed plane, 78h does not count as addressing a
-  plane, and 81h is not modelled.
+- Opcode table: the valid bits are taken as static while operations run (the scheduler
+  registers what they allow; assertions check it); a bit changed with operations in flight
+  is not handled. With 06h not valid, reads that alternate planes neither pair nor chain
+  (boot `fig_read_2plane` workload with 06h cleared: 1.36 against 1.88 bytes per cycle, a
+  probe, not a committed test); with 78h not valid no program or erase pairs. The die
+  model decodes the fixed ONFI opcode bytes: a valid entry rewritten with another byte is
+  an unknown command to it. The die model checks the plane of a 05h-E0h and of a 06h-E0h
+  data out; data read straight after 31h or 3Fh, or by 00h after a status read, is not
+  checked against the last addressed plane, 78h does not count as addressing a plane, and
+  81h is not modelled.
 - The fault campaign at 1,000 rounds per kind (`make faults`) was not run on this tree;
   CI runs two rounds per kind in boot and one in datacenter (47 kinds).
 - Ring service: `fig_wrr` measures the shares on one-sector reads that validation refuses
