@@ -88,7 +88,8 @@ types in ``idn_dv_cfg_pkg``):
   writes only into posted read buffers and the completion ring).
 * Drivers. ``idn_apb_driver`` (APB4, host clock) and ``idn_fw_driver`` (register
   programming, descriptors and scatter lists in host memory, four rings and doorbells,
-  completion reaping by phase bit with REG_CPL_HEAD write-back, interrupt edge counting).
+  completion reaping by phase bit with REG_CPL_HEAD write-back, a reaped tag handed out
+  again only after that write, interrupt edge counting).
 * Reference. ``idn_ref_model`` predicts every completion (tag, status, failed and erased
   masks, corrected counts and retries where determined), every delivered byte and every
   programmed page, from its own BCH encoder (``idn_bch_ref``: GF(2^m) from the
@@ -593,18 +594,21 @@ the same round (their RTL as it stood at the time):
   victim's data-out and wrote the abort before the victim reached the die, so ABORTED was
   right; the watcher now waits for an array read of the row since the victim's post, and
   seed 211 passes with it. Seed 601 failed with ``status 00, expected one of 08`` on a read
-  whose abort was written before its descriptor was posted (the abort-before-fetch case).
-  With ``+IDN_VERBOSE=1`` the tag's previous command (an ABORTED read) was reaped 32 ns
-  before the new post. The likely cause (the order of the two register writes was not
-  traced): the firmware model frees an automatic tag in its reap loop, before its
-  REG_CPL_HEAD write, so the abort written for the tag's next command can reach the block
-  while the previous completion is not yet consumed, which the contract makes a late abort
-  (neither applied nor held), and the read then runs. Not fixed (a change of the
-  firmware model's order moves the timing of every test): the tag should be freed after
-  the REG_CPL_HEAD write.
+  whose abort was written before its descriptor was posted (the abort-before-fetch case),
+  a fault of the bench: the firmware model freed an automatic tag in its reap loop,
+  before its REG_CPL_HEAD write. Traced (``TRACE=1``, on the tree where it failed): the
+  reaper took tag 9's ABORTED completion in slot 13 and waited for the APB bus behind a
+  doorbell write; the test took tag 9 for its next read, and its REG_ABORT write and the
+  read's doorbell both won the bus before the head write; ``idn_fe_late`` judged that abort
+  with the head at 13 and the tail wrapped to 0 in the ring of 16 (three entries
+  unconsumed, tag 9's among them), so it was late, neither applied nor held, as the
+  contract of late aborts says; the head write of 14 reached it 42.5 ns later and the read
+  ran to ``SUCCESS``. The block was right. The firmware model now hands a reaped tag out
+  again only after the REG_CPL_HEAD write that moves the head past its completion (the
+  contract's rule for reusing a tag); with that change seed 601 passes on the same tree
+  (its timing then differs).
 * On the merge with all three RTL branches and the bench with the watcher fix:
-  ``random_full`` seeds 1, 2, 3, 5, 211 and 601 pass (601's timing differs there; the
-  tag-reuse race above is still in the firmware model).
+  ``random_full`` seeds 1, 2, 3, 5, 211 and 601 pass (601's timing differs there).
 
 Not run: any of these in datacenter (no big-build slot came free in time), the fault
 campaign at length (``make faults``), seeds other than those named.
@@ -1048,6 +1052,14 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   the model predicted (a prefix of them for a read that ended in an AXI error or was
   dropped; the default is not counted). At the end every known page of the shared blocks
   is read back. Prints the counts per kind and the resets.
+  Run on this tree with the firmware model that frees a tag only after its REG_CPL_HEAD
+  write (builds with coverage): all 20 named seeds pass in boot (``make random-20``'s
+  boot half, each seed its own target), and so do the 173 top-level runs of ``make
+  test-top-boot`` (its XOR unit bench runs not run); the same 20 seeds pass in boot on the
+  tree before that change.
+  In datacenter seed 13 passes (``make top-datacenter-random_full-s13``, 111 s of wall
+  time after a build of 16 minutes); no other datacenter seed and no other datacenter
+  test was run with the change.
 
 ``slverr_after_retry``
   Six full-page reads (t_min and t_max, the errored sector first, last or in the middle of
