@@ -269,8 +269,8 @@ were more than a third of the datacenter simulation time of CI, and each of the 
 in datacenter in `make test` on seed 1; doc/test_plan.rst, "Seeds"). The broadened random test `random_full`
 (aborts, suspends, AXI errors, PHY jitter and credit delay, retries from a wrapping first
 entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20
-named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a datacenter
-run was stopped after 35 minutes without ending), on all 20 in both configurations in
+named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a
+datacenter run takes minutes of simulation after a build of its own), on all 20 in both configurations in
 `make random-20`. The fault campaign (47 kinds, `doc/test_plan.rst`) runs in `make test`,
 each kind in a simulation of its own: two rounds per kind in boot, one in datacenter.
 The RAMs as they would be taped out (the RAM wrappers' ASAP7 macro tiling with the
@@ -536,8 +536,9 @@ Timing, area and sign-off:
 - Sequencer: the die time-outs count 256-cycle ticks of a prescaler per channel, so a
   time-out ends up to 511 cycles after its register's count, 256 more per suspend (never
   before it).
-- `random_full` runs in boot only in `make test` (4 seeds); in datacenter it did not end
-  within 35 minutes on an earlier tree and was not run on this one.
+- `random_full` runs in boot only in `make test` (4 seeds); in datacenter seed 13 was run
+  once outside it (`make top-datacenter-random_full-s13`, passed, 111 s of simulation
+  after the build) and no other seed.
 
 ## Documents
 
