@@ -269,8 +269,8 @@ were more than a third of the datacenter simulation time of CI, and each of the 
 in datacenter in `make test` on seed 1; doc/test_plan.rst, "Seeds"). The broadened random test `random_full`
 (aborts, suspends, AXI errors, PHY jitter and credit delay, retries from a wrapping first
 entry, shared blocks, one reset pin alone under traffic) runs on the first 4 of the 20
-named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter: a
-datacenter run takes minutes of simulation after a build of its own), on all 20 in both configurations in
+named seeds of `TOP_FULL_SEEDS` in boot in `make test` (none in datacenter, for
+CI time), on all 20 in both configurations in
 `make random-20`. The fault campaign (47 kinds, `doc/test_plan.rst`) runs in `make test`,
 each kind in a simulation of its own: two rounds per kind in boot, one in datacenter.
 The RAMs as they would be taped out (the RAM wrappers' ASAP7 macro tiling with the
