@@ -577,6 +577,135 @@ the same as on the Chien engine (5.2 ms against 5.7 ms): the unit is large, not 
 pathological case for the mapper. The earlier front-end run that stayed 81 minutes in
 ABC's mapping of ``idn_fe_order`` (on the merged tree, below) did not recur.
 
+Then the die scheduler and the channel sequencer, both changed on this tree (the scheduler
+pairs two-plane programs and erases only while their opcodes and Read Status Enhanced
+(78h) are valid, and both use Change Read Column Enhanced (06h) only while its
+opcode-table entry is valid), the buffer manager, the correction unit, the codec's own
+logic and the XOR unit were run with the constraints as they now are, in that order, on
+this tree's RTL, each by its own make target with ``SYN_CORES`` 3, one flow run at a time
+holding one of the machine's slots for large builds (load average 8 to 14 on the 8 cores).
+Ideal clocks, no wire parasitics; "levels" counts the cells of the data path after its
+start point:
+
+=============== ======= ======= ===================== ==========================================
+unit            cells   um^2    slack ps              worst path (start -> end, levels)
+=============== ======= ======= ===================== ==========================================
+die_sched       273,854 37,300  +113.3 WC setup       ``cmd_i[63]`` -> ``cmd_ready_o``, 4
+                                +533.8 BC setup       the same path
+                                +769.1 WC r2r         ``form_ok_q[3]`` ->
+                                                      ``gen_die[10].u_dieq/rd_wait_q[13]``, 12
+                                -34.7 WC pre-CTS hold ``prog_pend_i[0]`` -> ``fe_pend_q[0]``, 0
+                                -28.6 BC pre-CTS hold the same path
+chan_seq        40,579  4,929   +203.1 WC setup       ``regs_i[2074]`` ->
+                                                      ``gen_die[0].u_ctx/u_flow/u_jobs.bp_o[0]``,
+                                                      32
+                                +651.8 BC setup       ``op_i[60]`` -> ``op_ready_o``, 11
+                                +459.4 WC r2r         ``gen_die[2].u_ctx/u_phase/state_q[0]`` ->
+                                                      ``u_pop_reg.out_data_o[62]``, 45
+                                -34.7 WC pre-CTS hold ``prog_pend_i[0]`` ->
+                                                      ``gen_die[0].u_ctx/u_flow/u_chain.prog_pend_q``,
+                                                      0
+                                -28.6 BC pre-CTS hold the same path
+bufmgr          171,563 213,547 +440.6 WC setup       a ``fakeram7_2048x39`` of
+                                                      ``gen_bank[3].u_bank`` -> ``rsp_o[3115]``,
+                                                      21
+                                +672.9 BC setup       ``free_valid_i[0]`` -> ``free_ready_o[7]``,
+                                                      9
+                                +1,009.4 WC r2r       ``gen_port[11].u_port/fence_q[16]`` ->
+                                                      ``gen_port[12].u_port/fence_q[24]``, 24
+                                0.0 WC pre-CTS hold   ``alloc_two_i[7]`` -> ``u_credit/cur_two_q``,
+                                                      1
+                                -21.3 BC pre-CTS hold ``gen_bank[0].u_bank/acc_req_q[5]`` -> a
+                                                      ``fakeram7_2048x39`` of that bank, 0
+corr            87,993  15,012  +436.8 WC setup       ``fin_clear_ctx[1]`` -> ``cs_ready_o``, 25
+                                +693.5 BC setup       ``cs_i[90]`` -> ``cs_ready_o``, 9
+                                +720.1 WC r2r         ``fin_clear_ctx[1]`` ->
+                                                      ``u_chk_ram.u_ram/rd_data_o[19]``, 34
+                                -6.4 WC pre-CTS hold  ``rsp_ready_i`` ->
+                                                      ``u_rmw/u_rsp_arb.u_arb.mask_q[0]``, 1
+                                -14.8 BC pre-CTS hold the same path
+codec           190,024 27,975  +71.3 WC setup        ``rx_flush_i[1]`` -> ``dec_job_ready_o[5]``,
+                                                      19
+                                +491.6 BC setup       the same path
+                                +806.4 WC r2r         ``u_ctx/free_q[4]`` ->
+                                                      ``u_dec/u_syn_reg/out_data_o[1400]``, 34
+                                -26.3 WC pre-CTS hold ``rx_flush_i[0]`` -> ``rx_flush_ack_o[7]``, 0
+                                -24.4 BC pre-CTS hold the same path
+xor             59,908  33,183  +855.8 WC setup       ``cmd_i[50]`` -> ``u_ctrl/st_pages_q[3]``, 16
+                                +1,254.1 BC setup     ``cmd_i[50]`` ->
+                                                      ``u_ctrl/u_job_fifo.mem_q[0][46]``, 16
+                                +1,479.3 WC r2r       ``u_meta/init_q`` ->
+                                                      ``u_ctrl/u_job_fifo.mem_q[0][5]``, 16
+                                -3.5 WC pre-CTS hold  ``cmd_i[2]`` -> ``u_ctrl/u_rbctx/count_q[1]``,
+                                                      1
+                                -21.4 BC pre-CTS hold ``u_meta/s2_value_q[95]`` -> a
+                                                      ``fakeregfile_64x64`` of ``u_meta``, 0
+=============== ======= ======= ===================== ==========================================
+
+Targets: ``make synth-unit-die_sched``, ``make synth-unit-chan_seq``, ``make
+synth-unit-bufmgr``, ``make synth-unit-corr``, ``make synth-unit-codec`` and ``make
+synth-unit-xor``. All six pass their targets: setup met at WC and BC, register to register
+included, every report present and parsed; their negative pre-CTS hold is printed and does
+not gate (see "Gating" under "Targets"). The memory check finds no inferred RAM over 4,096
+bits in any of them (the sequencer's three constant tables are listed as ROMs, as above).
+Cells and area are those of ``synth_stat.txt``; "earlier constraints" below means the
+figures under "This tree".
+
+* Die scheduler: its worst WC path is the port path of the earlier runs (``cmd_i[54]`` ->
+  ``cmd_ready_o``, +484.9 with the earlier constraints on the RTL before the opcode
+  checks), now through 4 cells, of which the input itself takes 440.7 ps: ``cmd_i[63]``
+  drives 258 pins from the port's ``BUFx2_ASAP7_75t_R``, a net that is not buffered before
+  placement. Register to register it meets with +769.1: the two-plane read enable
+  ``form_ok_q[3]`` (``rd_two``) goes through one ``INVx1`` at a fanout of 195 (673.7 ps)
+  into every die queue, again a net that placement buffers. The unit is 8,156 cells
+  larger than the 265,698 of the RTL before the opcode checks.
+* Channel sequencer: the rows above with 42,362 cells and +101.2 ps WC are of its RTL
+  before the opcode check of Change Read Column Enhanced; on this tree the worst WC path is
+  the same kind, a register field into the job register's backpressure flag (``bp_o[0]``,
+  32 cells), with +203.1, and the unit is 1,783 cells smaller. From ``rb_n_i`` (read
+  from the same netlist in OpenSTA with the flow's libraries and ``idn.sdc``,
+  ``report_checks -from rb_n_i*``): +325.7 WC, ``rb_n_i[0]`` into the same ``bp_o[0]``
+  (29 cells), and BC pre-CTS hold -1.7 into ``gen_die[0].u_ctx/u_susp.sent_q``.
+* Buffer manager: its worst WC path is the earlier kind, a bank macro's read data through
+  the response select to a response port bit; its WC pre-CTS hold is printed as 0.0 and
+  reported as violated by OpenSTA (below zero by less than the 0.05 ps printed): the port
+  ``alloc_two_i[7]`` through one ``AO211x2`` arrives with the flop's hold time and the
+  20 ps uncertainty exactly. Its BC hold is the register-to-macro kind of the earlier runs
+  (-21.3, as then).
+* Correction unit: the worst WC path is the one of the earlier runs (``fin_clear_ctx`` ->
+  ``cs_ready_o``, +503.9 with the earlier constraints); its pre-CTS hold is from the
+  response ready port through one cell into its arbiter's mask flop.
+* Codec's own logic (timed on the flow's netlist, ``syn/sta_netlist.tcl``; paths into and
+  out of its black boxes are not timed): the worst WC path is a port path of 19 cells, a
+  lane's receive flush ``rx_flush_i[1]`` through the raw-stream arbiter ``u_raw_arb`` to
+  a decode job's ready, +71.3 inside the 875 ps that the two port delays and the
+  uncertainty leave (+132.5 with the earlier constraints, from ``dec_job_valid_i[0]``, 18
+  levels). Its pre-CTS hold is the flush port straight into a
+  flush acknowledge flop.
+* XOR unit (not in the top): the same cells and area as the earlier run; the worst WC path
+  is a port path, ``cmd_i[50]`` into the control's page count (+880.2 with the earlier
+  constraints, into the immediate response queue); the BC hold into the address-record
+  macro's data pin is the -21.4 of then.
+
+After these six, the register file, the PHY adapter, the DMA and the encoder and syndrome
+unit were run on this tree the same way (``make synth-unit-regfile``, ``make
+synth-unit-phy_adapter``, ``make synth-unit-dma``, ``make synth-unit-bch_encsyn``): each
+passes and gives the cells, area and every slack of its row in the first two tables of
+this section (the DMA's WC pre-CTS hold, not in its row, is -14.5 core and -54.9 host, on
+the paths of its BC rows).
+
+``make syn-dc-table``, run in this build with the solver's, the Chien engine's and the
+front end's reports of their runs above (the same RTL: no file of the three changed since)
+copied in, finds every unit's reports and sums the datacenter top over the instances of
+``SYN_DC_UNITS`` to 3,442,921 cells and 689,537 um^2 (the top level's own cells left out);
+it fails on the front end's -9.1 ps WC setup, its only negative setup slack.
+
+Wall time of each target (from the log times) and Yosys' own time and peak memory:
+die_sched 15:00 (Yosys 13:27, 1.56 GB; ABC 536 s), chan_seq 2:19 (1:44, 0.23 GB), bufmgr
+7:15 (5:24, 0.56 GB), corr 2:19 (1:46, 0.25 GB), codec 8:03 (5:03, 0.71 GB, and 2:08 at
+0.83 GB before it in the flow's canonicalize step), xor 1:51 (1:17, 0.23 GB), regfile 0:54,
+phy_adapter 1:40, dma 2:22, bch_encsyn 9:51 (8:57, 2.30 GB).
+
 This tree
 ~~~~~~~~~
 
@@ -1240,26 +1369,17 @@ for how far the run got.
 Not run, and why
 ----------------
 
-* With the constraints as they now are, only the DMA, the channel sequencer, the register
-  file, the PHY adapter, the encoder and syndrome unit, the solver, the Chien engine and
-  the front end were run (above; the front end fails WC setup by -9.1 ps). Not run with
-  them: the die scheduler, the codec's own logic, the buffer manager, the XOR unit and the
-  correction unit (``make synth-unit-<unit>``), ``make synth-boot``, ``make
-  gate-boot-reset``, ``make gate-boot-test`` and ``make pnr-top``. Their figures in this
-  chapter are of the earlier constraints; with the new ones each unit's hold before the
-  clock tree will show the paths from its input ports (as in the units above), and its
-  port-to-port setup paths the port drive and load.
+* With the constraints as they now are every unit of ``SYN_DC_UNITS`` was run (above):
+  the front end fails WC setup by -9.1 ps, every other unit passes. Not run with them:
+  ``make synth-boot``, ``make gate-boot-reset``, ``make gate-boot-test`` and ``make
+  pnr-top``.
 * ``make synth`` on this tree, for the units that did not get a turn: one flow run at a
   time on a machine at a load average of 27 to 37, the die scheduler alone took 40
-  minutes per run. Not synthesized in those runs: the encoder and syndrome unit
-  (``bch_encsyn``), the solver (``kes_ibm``), the Chien engine (``chien``), the front end
-  and the DMA, all since run with the constraints as they now are (above). ``make
-  syn-dc-table`` fails on the reports missing from any one build: in the build of the
-  solver, Chien engine and front-end runs it prints those three, names the other ten units
-  as not run, sums 1,390,184 cells and 207,109 um^2 (incomplete) and fails. ``make
-  syn-codec-gates`` fails there on the missing throughput figure (the figure by arithmetic
-  is above). ``make synth`` as one make call
-  was not used: each unit ran by its own ``make synth-unit-<unit>`` (the same recipes).
+  minutes per run. Every unit has since been run with the constraints as they now are
+  (above), and ``make syn-dc-table`` finds every report and fails only on the front end's
+  setup. ``make syn-codec-gates`` was not run again (the throughput figure is not in this
+  build; the figure by arithmetic is above). ``make synth`` as one make call was not used:
+  each unit ran by its own ``make synth-unit-<unit>`` (the same recipes).
 * Datacenter top-level tests of the die scheduler change (smoke, random, hol,
   fig_read_2plane): not run (no slot for a datacenter top build in the time); the boot
   top-level tests listed above ran instead.
