@@ -524,10 +524,10 @@ chien           156,847 24,585  +1,052.2 WC setup     ``u_root_fifo.rd_ptr_q[0]`
                                 +1,459.9 BC setup     ``load_i`` -> ``stage_d_q[1002]``, 7
                                 +17.5 WC pre-CTS hold ``out_ready_i`` -> ``out_valid_o``
                                 -3.7 BC pre-CTS hold  the same path
-frontend        260,972 46,143  -9.1 WC setup         a ``fakeregfile_128x64`` of
-                                                      ``u_tagtab/u_static_ram`` ->
-                                                      ``u_abort.u_late/queued_q[82]``, 46
-                                                      (register to register)
+frontend        260,210 46,075  +128.8 WC setup       ``regs_i[1297]`` ->
+                                                      ``u_fetch/u_take_drr/allow_q[29]``
+                                +138.2 WC r2r         ``u_tagtab/upd_evt_o[47]`` ->
+                                                      ``u_flow/u_actq/u_cpl_q.mem_q[0][107]``
                                 +669.5 BC setup       ``dma_cpl_rsp_i[5]`` -> ``status_o[4]``,
                                                       10
                                 -53.1 WC pre-CTS hold ``dma_rd_rsp_i[12]`` -> a
@@ -543,24 +543,19 @@ the earlier constraints (synthesis does not read the SDC); the solver's WC setup
 the same port path as then (+1,288.0 with the earlier constraints; the port drive and load
 cost it 8.3 ps), the Chien engine's the same register-to-register path (+1,052.2 then too).
 Their negative pre-CTS hold is from input ports through one or two cells into flops. The
-front end fails its target: WC setup -9.1 ps, total negative slack -87.3 ps, each of the 20
-worst endpoints a bit of ``u_abort.u_late/queued_q`` (the target prints ``FAIL: negative
-setup slack, a missing path or an unparsed line``); at BC it meets with +669.5. Its failing
-path, from the netlist: the tag table's static word leaves its register-file macro at 218
-ps, goes through the macros' column select (2 cells) and its SECDED decoder
-``u_static_dec`` (``idn_secded_dec``: syndrome and error flag, 16 cells, at 1,060 ps), out
-of the tag table as ``upd_ecc_o`` (6 cells, at 1,318 ps), through the flow's completion
-decision (``idn_fe_flow``: ``upd_ecc_i`` into ``decide`` and ``push_cpl``,
-``upd_release_o`` (``live && push_cpl``), 16 cells, at 2,011 ps), the front end's
-``upd_valid && upd_release`` (fanout 21, the late-abort filter's ``flow_cpl_i``), and the
-late-abort filter's per-tag update (``idn_fe_late``: ``queued_q[i]`` set when
-``flow_cpl_tag_i`` is ``i``, 5 cells) into the flop at 2,348.4 ps against 2,339.3 ps
-required. The fix belongs in the RTL (not made here). Its pre-CTS hold is from the DMA read
+front end passes its target: WC setup +128.8 ps, total negative slack 0, BC setup +669.5.
+The late-abort filter (``idn_fe_late``) takes the flow's completion event through a
+register before its per-tag queued bits (doc/units/frontend.rst, "Late aborts"): the path
+from the tag table's static word (register-file macro, column select, the SECDED decoder
+``u_static_dec``, ``upd_ecc_o``), through the flow's completion decision (``decide``,
+``push_cpl``, ``upd_release_o``) ends at that register with +284.3 ps, and every
+``queued_q`` bit has +605.0 ps (an OpenSTA report of the target's netlist at WC, outside
+the target); the worst path through ``u_static_dec`` ends in the flow's completion queue
+with +144.4. Its pre-CTS hold is from the DMA read
 response port straight into the write data pin of the fetch stage's register-file macro (no
 cell between; the macro's hold time is 50 ps), the kind that the flow's hold repair after
 the clock tree fixes. The memory check finds no inferred RAM over 4,096 bits in any of the
-three. The front end's area is ``synth_stat.txt``'s (46,142.8 um^2, 45 macros); OpenROAD's
-report of the same netlist gives 46,391 um^2.
+three. The front end's area is ``synth_stat.txt``'s (46,075 um^2, 45 macros).
 
 Wall time of each target (from the log times) and Yosys' own time and peak memory: kes_ibm
 about 7 minutes (Yosys 6:19, 0.46 GB; ABC 327 s), chien about 18 minutes (Yosys 16:47,
@@ -695,10 +690,10 @@ this section (the DMA's WC pre-CTS hold, not in its row, is -14.5 core and -54.9
 the paths of its BC rows).
 
 ``make syn-dc-table``, run in this build with the solver's, the Chien engine's and the
-front end's reports of their runs above (the same RTL: no file of the three changed since)
-copied in, finds every unit's reports and sums the datacenter top over the instances of
-``SYN_DC_UNITS`` to 3,442,921 cells and 689,537 um^2 (the top level's own cells left out);
-it fails on the front end's -9.1 ps WC setup, its only negative setup slack.
+front end's reports of their runs above copied in (the same RTL: no file of the three
+changed since), finds every unit's reports, sums the datacenter top over the instances of
+``SYN_DC_UNITS`` to 3,442,159 cells and 689,469 um^2 (the top level's own cells left out)
+and passes: no negative setup slack at WC or BC in any unit.
 
 Wall time of each target (from the log times) and Yosys' own time and peak memory:
 die_sched 15:00 (Yosys 13:27, 1.56 GB; ABC 536 s), chan_seq 2:19 (1:44, 0.23 GB), bufmgr
@@ -1370,14 +1365,13 @@ Not run, and why
 ----------------
 
 * With the constraints as they now are every unit of ``SYN_DC_UNITS`` was run (above):
-  the front end fails WC setup by -9.1 ps, every other unit passes. Not run with them:
+  every unit passes. Not run with them:
   ``make synth-boot``, ``make gate-boot-reset``, ``make gate-boot-test`` and ``make
   pnr-top``.
 * ``make synth`` on this tree, for the units that did not get a turn: one flow run at a
   time on a machine at a load average of 27 to 37, the die scheduler alone took 40
   minutes per run. Every unit has since been run with the constraints as they now are
-  (above), and ``make syn-dc-table`` finds every report and fails only on the front end's
-  setup. ``make syn-codec-gates`` was not run again (the throughput figure is not in this
+  (above), and ``make syn-dc-table`` finds every report and passes. ``make syn-codec-gates`` was not run again (the throughput figure is not in this
   build; the figure by arithmetic is above). ``make synth`` as one make call was not used:
   each unit ran by its own ``make synth-unit-<unit>`` (the same recipes).
 * Datacenter top-level tests of the die scheduler change (smoke, random, hol,
