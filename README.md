@@ -346,7 +346,7 @@ block's AXI and PHY ports.
 | coverage, line / branch, datacenter | 96.6 % / 95.7 % (the same) | >= 90 % / >= 90 % | coverage-datacenter |
 | cover-point bins at goal (both configurations merged) | 88 of 88 | all | coverage |
 | mutants killed or proved (of 30; two waived as equivalent) | 27: 26 killed, m07 proved unreachable; m08 survives (boot) | >= 28 | mutants |
-| unit synthesis, worst WC setup slack, datacenter | with the current constraints on this tree: DMA +407.6 ps core / +617.4 host, register file +922.6 core / +579.1 host, channel sequencer +101.2, PHY adapter +297.3, encoder and syndrome lane +540.9; with the earlier constraints on this tree's units before the last merges: die scheduler +484.9, XOR unit +880.2 (not in the top), codec's own logic +132.5, buffer manager +234.3, correction +503.9, solver +1,288.0; front end and Chien engine not synthesized on this tree | >= 0 | synth-unit-<unit> (synth) |
+| unit synthesis, worst WC setup slack, datacenter, every unit with the current constraints | codec's own logic +71.3 ps, die scheduler +113.3, front end +128.8, channel sequencer +203.1, PHY adapter +297.3, DMA +407.6 core / +617.4 host, correction +436.8, buffer manager +440.6, encoder and syndrome lane +540.9, XOR unit +855.8 (not in the top), register file +922.6 core / +579.1 host, Chien engine +1,052.2, solver +1,279.7; 3,442,159 cells summed | >= 0 | synth-unit-<unit>, syn-dc-table |
 | `codec_nand2_gates_per_gbps` | 49,225 by arithmetic from the unit reports with every codec unit counted (own logic of this tree, datapath units of an earlier tree) | aim <= 30,000 | syn-codec-gates |
 | test runs passing (known failures listed below) | 340 of 354 in the CI run (the 14 codec runs of the scoreboard above failed there and pass on this tree, 36 of 36 codec runs) | all | test |
 | defects mended on this tree, each with a test that fails on the RTL before it: a programmed sector with few zero bits read ERASED; late transmit credits after a flush's resynchronization; STAT_CORR counting failed sectors; tCLR and tAR counted from the strobe; a dropped retry counted; a one-plane cache read's data out by 05h-E0h after 00h-address-31h to the other plane | `programmed_ff`, `stat_corr`, `credit_late_flush`, `credit_lost_flush`, `t_clr_ar`, `abort_retry_count`, `cache_read_plane_switch` pass in both configurations (the timing-dependent ones on the five boot seeds too) | all | top-<config>-<test> |
@@ -487,21 +487,18 @@ development runs; no failing test unless said):
   work-conserving rule is not charged to the ring's bucket (the contract is silent).
 
 Timing, area and sign-off:
-- Unit synthesis (`make synth-unit-<unit>`, doc/synthesis.rst), worst WC setup slack,
-  with the current constraints (port minimum delay 0, BUFx2 drive, 3.898 fF load,
-  2,000 ps bound into every synchronizer): the DMA +407.6 ps core / +617.4 ps host, the
-  register file +922.6 core / +579.1 host, the channel sequencer +101.2 (its R/B input,
-  now timed, +204.3), the PHY adapter +297.3 (no path from an input port to an output
-  port), the encoder and syndrome lane +540.9 (register to register +900.4). With the
-  earlier constraints, on this tree's units before the last merges: the die scheduler
-  +484.9 ps, the XOR unit +880.2 ps (not in the top), the codec's own logic +132.5 ps, the
-  buffer manager +234.3 ps, the correction unit +503.9 ps. The solver and the Chien
-  engine were not synthesized on this tree (a Chien run was stopped 21 minutes into ABC's
-  mapping). The front end was not synthesized on this tree (a run in datacenter stayed in
-  ABC's mapping of the block-order unit for over an hour and was stopped; a
-  boot-configuration run of the same flow met +184.9 ps); its last datacenter figure,
-  -222.8 ps on an earlier tree, was fixed in the RTL and never timed again. Paths between
-  units are not timed.
+- Unit synthesis (`make synth-unit-<unit>`, doc/synthesis.rst): every datacenter unit
+  passes with the current constraints (port minimum delay 0, BUFx2 drive, 3.898 fF load,
+  2,000 ps bound into every synchronizer), worst WC setup slack: the codec's own logic
+  +71.3 ps (a port-to-port path, the least margin), the die scheduler +113.3, the front end
+  +128.8, the channel sequencer +203.1 (its R/B input +325.7), the PHY adapter +297.3, the
+  DMA +407.6 core / +617.4 host, the correction unit +436.8, the buffer manager +440.6, the
+  encoder and syndrome lane +540.9, the XOR unit +855.8 (not in the top), the register
+  file +922.6 core / +579.1 host, the Chien engine +1,052.2, the solver +1,279.7; `make
+  syn-dc-table` finds every report and sums the datacenter top to 3,442,159 cells and
+  689,469 um^2 (the top level's own cells left out). Before placement two high-fanout nets
+  set the die scheduler's figures (an input at fanout 258, the registered two-plane read
+  enable at fanout 195). Paths between units are not timed.
 - Hold: the synthesis targets gate on setup at WC and BC and print hold before the clock
   tree as pre-CTS hold without gating on it (layout gates on routed hold). With the ports'
   minimum delay of 0 it is negative from input ports by up to -34.7 ps into flops and
