@@ -368,8 +368,7 @@ What stands between this tree and release 1.0: XOR parity at the top, copyback,
 2 KiB sectors over GF(2^15) and eight beats per cycle at the PHY interface (the next
 release's features, not built except the XOR unit on its own bench); the figures, failing
 tests and open hazards below; the sign-off items not met (layout of the boot units, of the
-codec's own logic and of the top's glue, routed hold at the ports, timing of the solver
-and Chien units on this tree, the codec area aim, the fault campaign at length, boot
+codec's own logic and of the top's glue, routed hold at the ports, the codec area aim, the fault campaign at length, boot
 sizing).
 
 Figures and sign-off targets missed:
