@@ -341,15 +341,16 @@ point.
 With the constraints as they now are
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every other figure of this chapter was measured with the earlier form of ``syn/idn.sdc``:
-port minimum delay equal to the maximum (30 % of the period), no driving cell or load on
-the ports, paths into a synchronizer bounded by the capturing period (2,500 ps from host to
-core), and ``rb_n_i`` a false path on every one-clock wrapper that has it (the channel
-sequencer's too). The four units below were run again with the constraints described
-under "Files", on this tree's RTL (the tree of this chapter's "This tree" section with the
-merges since), datacenter configuration, each by its own make target with ``SYN_CORES`` 3,
-one flow run at a time holding one of the machine's slots for large builds (load average
-8 to 20 on the 8 cores). Ideal clocks, no wire parasitics; hold at WC and BC.
+Every figure of this chapter outside this section and the next ("Layout with the constraints
+as they now are") was measured with the earlier form of ``syn/idn.sdc``: port minimum delay
+equal to the maximum (30 % of the period), no driving cell or load on the ports, paths into
+a synchronizer bounded by the capturing period (2,500 ps from host to core), and ``rb_n_i``
+a false path on every one-clock wrapper that has it (the channel sequencer's too). The four
+units below were run again with the constraints described under "Files", on this tree's RTL
+(the tree of this chapter's "This tree" section with the merges since), datacenter
+configuration, each by its own make target with ``SYN_CORES`` 3, one flow run at a time
+holding one of the machine's slots for large builds (load average 8 to 20 on the 8 cores).
+Ideal clocks, no wire parasitics; hold at WC and BC.
 
 =============== ======= ======= ===================== ==========================================
 unit            cells   um^2    slack ps              worst path (start -> end)
@@ -509,6 +510,113 @@ hand after 23 minutes 44 s, before the limit, for want of time: it was 21 minute
 ABC's mapping of the Chien engine's flattened logic (``yosys-abc`` at 0.5 GB; the last
 complete run of the unit spent 902 s in that call, below). It gives no figures; the Chien
 engine's figures in this chapter are of the earlier constraints.
+
+Layout with the constraints as they now are
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The boot units of ``make pnr`` in its order (smallest first), each by its own ``make
+pnr-unit-<unit>`` with ``SYN_CORES`` 3, one layout at a time holding one of the machine's
+slots for large builds (load average 8 to 16 on the 8 cores), on this tree's RTL with the
+constraints described under "Files". Slack after routing from ``syn/sta_final.tcl``
+(``idn_sta_final.log``: the final database with propagated clocks and the routed parasitics,
+per clock at WC and BC; the same figures as ``make syn-results`` prints); recovery and
+removal are the setup and hold checks from ``rst_ni`` at the flops' reset pins (path group
+``asynchronous``); "r2r" is register to register at WC. Router violations are those of the
+last detailed-routing iteration (``5_2_route.log``), cells and area those of synthesis
+(``synth_stat.txt``), final instances and utilization those of the final report (tap, tie,
+fill and the flow's buffers included).
+
+=============== ======= ======= ===================== ==========================================
+unit            cells   um^2    slack ps (routed)     worst path (start -> end)
+=============== ======= ======= ===================== ==========================================
+bch_encsyn      5,298   850.3   +247.7 WC setup       ``syn_ready_i`` -> ``rx_ready_o[1]``
+                                +593.0 BC setup       the same path
+                                +1,449.0 WC r2r       ``rx_step_q`` -> ``rx_word_q[0][4]``
+                                +69.9 WC hold         ``u_rx_arb.mask_q[0]`` -> itself
+                                +18.4 BC hold         ``rx_data_i[3]`` -> ``rx_word_q[0][3]``
+                                +1,389.2 / +1,521.3   ``rst_ni`` -> ``u_rx_arb.mask_q[0]``
+                                WC / BC recovery
+                                +115.6 / +35.4        ``rst_ni`` -> ``u_sector_fifo.rd_ptr_q``
+                                WC / BC removal
+chien           6,951   1,076.2 +1,076.4 WC setup     ``out_ready_i`` -> ``root_cnt_q[0]``
+                                +1,384.6 BC setup     ``load_i`` -> ``stage_deg_q[2]``
+                                +1,098.1 WC r2r       ``u_root_fifo.rd_ptr_q[0]`` ->
+                                                      ``root_cnt_q[7]``
+                                +67.8 WC hold         ``group_sent_q`` -> itself
+                                +17.3 BC hold         ``load_loc_i[8]`` -> ``stage_s0_q[8]``
+                                +1,446.3 / +1,551.3   ``rst_ni`` -> ``act_group_q[13]``
+                                WC / BC recovery
+                                +105.1 / +28.0        ``rst_ni`` -> ``root_valid_q``
+                                WC / BC removal
+kes_ibm         11,780  1,488.7 +847.3 WC setup       ``load_i`` -> ``syn_win_q[12]``
+                                +1,286.0 BC setup     the same path
+                                +994.4 WC r2r         ``state_q[2]`` -> ``delta_q[5]``
+                                +81.5 WC hold         ``out_o[34]`` -> itself
+                                +26.4 BC hold         ``load_syn_i[165]`` -> ``syn_win_q[48]``
+                                +1,400.5 / +1,528.5   ``rst_ni`` -> ``state_q[0]``
+                                WC / BC recovery
+                                +145.5 / +44.9        ``rst_ni`` -> ``state_q[3]``
+                                WC / BC removal
+bufmgr          10,347  7,726.7 no routed figure      stopped in the clock-tree step (below)
+regfile         16,395  2,177.3 no routed figure      stopped in detailed routing (below)
+=============== ======= ======= ===================== ==========================================
+
+* ``make pnr-unit-bch_encsyn`` passes: every net routed, 0 router violations (1,003 after
+  the first iteration, then 59, 24, 0), no negative slack at WC or BC. 14,767 final
+  instances, 920 um^2 of cells, 44 % utilization. The hold repair after the clock tree found
+  225 endpoints failing (worst -138.7 ps, removal at ``u_sector_fifo.count_o[0]``; the
+  others named in its log are ``rx_word_q``, ``rx_t_q``, the sector FIFO's entries,
+  ``u_rx_arb.mask_q`` and an encoder state bit) and inserted 510 hold buffers; the repair
+  after global routing found none. The worst routed BC hold of the unit is from an input
+  port (+18.4), so hold from the input ports is repaired. 18 minutes end to end (the flow's
+  977 s), 2.8 GB peak (detailed routing).
+* ``make pnr-unit-chien`` passes: every net routed, 0 router violations (1,258 after the
+  first iteration, then 147, 104, 2, 0), no negative slack. 19,742 final instances, 1,177
+  um^2, 44 %. The repair after the clock tree: 198 endpoints (worst -130.1 ps, removal at
+  ``u_root_fifo.rd_ptr_q[0]``; the others named are the input stage registers
+  ``stage_*_q``), 961 hold buffers; none after global routing. The worst routed BC hold is
+  again from an input port (+17.3). 24 minutes (the flow's 1,316 s), 3.6 GB peak.
+* ``make pnr-unit-kes_ibm`` passes: every net routed, 0 router violations (3,210 after the
+  first iteration, then 575, 485, 75, 1, 1, 0), no negative slack. 30,060 final instances,
+  1,649 um^2, 45 %. The repair after the clock tree: 455 endpoints (worst -188.5 ps, removal
+  at ``state_q[3]``; the others named in its log are ``syn_win_q``, ``ctx_q`` and ``t_q``,
+  loaded from ``load_syn_i``), 2,187 hold buffers (+10.7 % of the cell area); none after
+  global routing. The worst routed BC hold is from an input port (+26.4). 35 minutes (the
+  flow's 1,985 s), 4.5 GB peak.
+* ``make pnr-unit-bufmgr`` fails in the clock-tree step (``4_1_cts.log``): after the clock
+  tree 1,624 endpoints failed hold (worst -317.8 ps, removal from ``rst_ni`` at bank 0's
+  ``acc_valid_q``; total -297,760 ps), and the repair stopped with ``[ERROR RSZ-0060] Max
+  buffer count reached`` after 2,652 hold buffers (the default limit of ``repair_timing``,
+  ``-max_buffer_percent``, which the flow does not set), with hold still at -248.5 ps into
+  ``u_credit.cur_two_q`` (total -181,338 ps): 2,652 buffers gained 69.3 ps on the worst
+  path. No layout, no routed figure; 5 minutes, 0.7 GB. Setup after the clock tree was met
+  by sizing (15 endpoints into ``rsp_o`` at up to -38.4 ps, +0.1 after).
+
+  The same clock tree built again on the unit's placed database (``3_place.odb``, placement
+  parasitics; an analysis run through the flow's ``run`` target, not a make target of the
+  project) shows the failing paths. The clock reaches the register sinks 176.8 to 336.2 ps
+  after the clock port (its clock-latency report; 159.4 ps of skew; the 18 macro clock pins
+  have a tree of their own, 241 um of wire per sink on average), and with the ports' minimum
+  delay of 0 an input arrives at the clock port's edge, so each input that reaches a flop
+  through one or two cells needs about the whole insertion delay in added cells:
+  ``req_i[330]`` -> ``gen_port[4]``'s ``req_q[0][26]`` (through an ``AO21x1``, arriving at
+  61.6 ps) -300.2 WC and -217.7 BC, ``alloc_two_i[2]`` -> ``u_credit.cur_two_q`` -275.7 WC
+  and -202.6 BC, ``rst_ni`` -> ``acc_valid_q`` -317.5 WC (removal). The request registers of
+  the six ports (``req_q[0]``, loaded from ``req_i`` through one cell) are 50 of the 54
+  endpoints that the repair's log names. The worst register-to-register hold path ends at a
+  ``fakeram7_256x32`` data pin (from ``acc_req_q[6]`` of bank 0, -58.6 BC). The unit's flow
+  settings (``syn/config_unit.mk``: utilization 40 %, placement density 0.60, the flow's
+  clock-tree defaults) are those of the units that pass; the failure is the constraint's:
+  the input minimum of 0 against a propagated clock counts none of the insertion delay that
+  the launching register outside would have, on a unit whose port request registers are
+  loaded from its inputs through one cell. It stays failing.
+* ``make pnr-unit-regfile`` was stopped by hand at 13:09 UTC, 25 minutes in, in detailed
+  routing (5,037 violations after the first iteration, 3,689 half-way through the second,
+  6.7 GB): no routed figure. Before that the repair after the clock tree (both clocks) found
+  1,985 endpoints failing hold (worst -228.4 ps, removal at ``regs_o[1854]``; 193 of the
+  213 endpoints its log names are ``u_irq.die_offline_q``, loaded from ``die_offline_i``)
+  and cleared them with 1,487 hold buffers (+4.3 % of the cell area, 49 % utilization after
+  it); the repair after global routing found no setup or hold violation.
 
 This tree
 ~~~~~~~~~
@@ -1211,28 +1319,17 @@ Not run, and why
   own logic into a lane's encoder and syndrome unit, a solver, a Chien engine or the
   correction unit end there untimed, and those units' own runs time their ports against the
   port delays instead.
-* ``make pnr`` with the constraints as they now are: no unit was laid out. The smallest
-  unit's layout (``make pnr-unit-bch_encsyn``, 28 minutes on an earlier tree) waited 50
-  minutes for one of the machine's slots for large builds and was withdrawn before it
-  started. Not known therefore: whether the flow's hold repair after the clock tree
-  clears the hold from the input ports, and how the removal checks from ``rst_ni`` come
-  out with its minimum of 0 (the earlier layouts met removal by +612.9 to +636.6 ps with
-  the minimum then equal to the 750 ps maximum, which is -137.1 to -113.4 ps with 0
-  before any repair). ``make pnr-release`` was run on the empty layout tree: it names the
-  codec's own logic and the top's cells as not laid out, every unit as failing or not
-  run, and fails.
-* ``make pnr`` on the tree before these constraints: no unit was laid out. The next unit in the order of cells, the
-  buffer manager (9,743 cells with its 18 macros), was started once and stopped by hand in
-  its synthesis step after 2 minutes, so that the unit syntheses of ``make synth`` (the
-  baseline of this tree) could have both flow runs at once; at the machine's load
-  (load average 19 to 24 on 8 cores) and with the earlier tree's buffer manager layout
-  still in detailed routing after the clock tree (3,558 router violations after the first
-  pass at 7.0 GB, on the earlier tree), a layout started after the syntheses could not have finished
-  in the time of this run, so none was started. The layouts of ``idn_bch_encsyn`` and
-  ``idn_chien`` above are of an earlier tree. The codec's own logic cannot be laid out
-  alone: its black boxes have no LEF view; it needs the units' abstracts (the flow's
-  ``generate_abstract`` of each laid-out unit) first. The routed timing per corner and
-  clock that ``make pnr`` now prints (``syn/sta_final.tcl``) has not yet run on any layout.
+* ``make pnr`` with the constraints as they now are: the first five units of ``PNR_UNITS``
+  were run, each by its own ``make pnr-unit-<unit>`` (the recipes of ``make pnr``; figures
+  under "Layout with the constraints as they now are"): ``bch_encsyn``, ``chien`` and
+  ``kes_ibm`` pass, ``bufmgr`` fails in the clock-tree step (hold repair out of buffers).
+  ``regfile`` was stopped in detailed routing. Not run, for want of time: ``chan_seq``,
+  ``corr``, ``phy_adapter``, ``dma``, ``die_sched`` and ``frontend``. ``make pnr`` as one
+  make call was not used. ``make pnr-release`` on these layouts fails, as it must: it names
+  the codec's own logic and the top's cells as not laid out and eight units as failing or
+  not run (``bufmgr``, ``regfile`` and the six not run). The codec's own logic cannot be
+  laid out alone: its black boxes have no LEF view; it needs the units' abstracts (the
+  flow's ``generate_abstract`` of each laid-out unit) first.
 * ``make pnr-top`` on an earlier tree ran through floorplan, placement and the clock tree
   (figures above) and was stopped after 14 minutes in global routing; routing 227,664
   instances would need far more than this machine's memory at the flow's rate of about
