@@ -390,7 +390,10 @@ Figures and sign-off targets missed:
   25,000 cells in boot; its datapath units are black boxes without a LEF view, no
   abstracts are built) and the top's own cells (3,178 in boot: reset and interrupt
   synchronizers inside `idn_top` itself, which no unit wrapper holds without an RTL split)
-  are not laid out by the flow, and no unit was laid out with the current constraints.
+  are not laid out by the flow. Of the units, with the current constraints: three pass,
+  `make pnr-unit-bufmgr` fails in the clock tree (below), `regfile` was stopped in
+  detailed routing, and `chan_seq`, `corr`, `phy_adapter`, `dma`, `die_sched` and
+  `frontend` were not run.
 
 Tests that fail (listed in `dv/known_failures.txt`):
 - None in `make test` on this tree (`dv/known_failures.txt` lists no entry). `random_full`
@@ -508,9 +511,16 @@ Timing, area and sign-off:
   for the designs that hold them, and every synthesis target fails on an inferred RAM
   over 4,096 bits (`syn/ram_check.py`). `make synth-boot`, `make synth-top` and `make
   pnr-unit-chan_seq` were not run with that setting.
-- `make pnr`: not run on this tree; two boot codec units were laid out clean on an earlier
-  tree with the earlier constraints (`idn_bch_encsyn` +506.4 ps WC setup, `idn_chien`
-  +1,127.5 ps).
+- Layout, boot units on this tree (doc/synthesis.rst): `make pnr-unit-bch_encsyn`,
+  `pnr-unit-chien` and `pnr-unit-kes_ibm` pass (0 router violations; routed WC setup /
+  BC hold +247.7 / +18.4 ps, +1,076.4 / +17.3, +847.3 / +26.4; input-port hold repaired).
+  `make pnr-unit-bufmgr` fails: hold repair after the clock tree stops at the flow's
+  buffer limit with -248.5 ps left. Its input ports carry a minimum delay of 0 while the
+  clock reaches its registers 177 to 336 ps late, so every flop loaded from a port through
+  one cell must absorb the whole insertion delay (1,624 endpoints); a minimum input delay
+  that counts the launching register's own clock latency would be the constraint change,
+  not made. `make pnr-unit-regfile` was stopped in detailed routing (3,689 violations left
+  in its second iteration), the other six units were not run.
 - Gate level: `make gate-boot-reset` and `make gate-boot-test` passed on an earlier tree,
   with the netlist's cells replaced by their liberty functions for Verilator (not proved
   equivalent to the platform's cell models; the Icarus reset run cross-checks it); not run
