@@ -30,7 +30,11 @@ Files
   that reaches a flop or macro data pin through few cells fails hold by up to that pin's
   hold time plus the 20 ps uncertainty (up to -34.7 ps into flops and -62.8 ps into macro
   pins in the runs below) until the flow's hold repair after the clock tree adds the
-  delay, as for the hold from registers into macro data pins.
+  delay, as for the hold from registers into macro data pins. With a propagated clock the
+  minimum of 0 also leaves the whole clock insertion delay to the capturing unit's
+  register (the launching register outside is taken as clocked without latency): in the
+  buffer manager's layout (177 to 336 ps of insertion delay) the hold repair stops at the
+  flow's buffer limit ("Layout with the constraints as they now are").
 
   Timing exceptions, each with its reason in the file:
 
@@ -951,7 +955,9 @@ Not failing on this tree's runs and so not changed: the register file, the codec
 logic, the buffer manager, the channel sequencer (now with the cache-program confirm
 wait), the PHY adapter and the correction unit (the buffer manager and the correction
 unit with the same figures as on the tree before the merges). BC hold fails only into macro data pins (the XOR unit's address-record RAM,
--21.4, the correction unit's undo store -9.5, the same figure and path as on the earlier tree, the buffer manager's bank RAM -21.3, likewise), the kind the layout's hold repair fixes (below).
+-21.4, the correction unit's undo store -9.5, the same figure and path as on the earlier tree, the buffer manager's bank RAM -21.3,
+likewise), the kind the layout's hold repair fixes (below; the buffer manager's own layout
+fails its hold repair on its input ports).
 
 ``make syn-dc-table`` on these reports fails on the units not run here (front end, DMA,
 ``bch_encsyn``, ``kes_ibm``, ``chien``) and sums the others over their instances: 1,537,689
