@@ -953,7 +953,9 @@ both configurations (``TOP_TESTS_COMMON``).
 
 Runs (seed 1):
 
-* This tree, boot: ``make top-boot-opc_rcol_enh_off`` fails (12,966 errors): the die
+* The bench of this tree on the RTL before the sequencer and die scheduler kept these
+  valid bits (every read's data out started with 06h; pairs formed whatever the table
+  said), boot: ``make top-boot-opc_rcol_enh_off`` fails (12,966 errors): the die
   models refuse a 06h in every read (42 of 42, the first ``die 0: ONFI rule: command 06 is
   the opcode of OPC_CHG_RCOL_ENH, not valid in the opcode table: not executed``) and six
   32h (plane pairs read as two-plane reads); 17 of 42 reads complete SUCCESS, the others
@@ -969,16 +971,15 @@ Runs (seed 1):
   ``plane_status``, ``reset_traffic``, ``reset_lun``, ``cache_program``, ``cache_late``,
   ``read_merge``, ``faults_suspend_timeout``, ``faults_reset_traffic``,
   ``faults_core_reset_traffic`` and ``faults_host_reset_traffic`` pass.
-* The same tree merged with the channel sequencer and die scheduler that issue 06h only
-  while its entry is valid and merge two-plane operations only while their opcodes are
-  valid, boot: both tests pass (``opc_rcol_enh_off``: 42 of 42 reads SUCCESS, no 06h, 32h,
+* This tree (06h only while its entry is valid, two-plane operations merged only while
+  their opcodes are valid), boot: both tests pass (``opc_rcol_enh_off``: 42 of 42 reads SUCCESS, no 06h, 32h,
   nor 31h or 3Fh in phase 1; in phase 2 four 31h and two 3Fh on die 0, four random cache
   reads on die 2, no plane-switching cache read on die 3; 55 hits of
   ``chg_rcol_enh_off``; ``opc_two_plane_off``: no 11h, D1h or 78h, statuses 22 SUCCESS, 4
   PROGRAM_FAIL, 2 ERASE_FAIL, as the model predicts), and so do all the boot tests listed
   above. Datacenter: ``opc_two_plane_off`` passes (79 s), ``opc_rcol_enh_off`` passes
   (422 s; 42 of 42 reads SUCCESS, no 06h or 32h, the same cache read counts as in boot).
-  Neither test was run in datacenter on this tree without that merge.
+  Neither test was run in datacenter on the RTL before the change.
 
 Recovery tests
 --------------
