@@ -304,14 +304,9 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 Measured on the development machine (8 cores) by one run of the CI command (`.ci/run`:
 `make ci`, Verilator 5.052, coverage builds; top-level tests seed 1, codec bench seed 7) on
-a clean clone of this tree before its last commits (4,197 s beside other builds). That run
-differs from this tree in the codec bench's scoreboard, which then still expected the
-locator's root count from a sector that fails its CRC: its 14 codec runs that check such
-vectors failed on that alone (`corrected 0, want N`); with the scoreboard as it is now all
-36 codec runs pass (`make test-codec-boot test-codec-datacenter` on this tree), and the
-codec figures and galois counts below come from those runs. Every other run of that CI
-run passed: 326 top-level, XOR and macro runs, lint, elab, formal and formal-sim, and the
-coverage targets (computed without the 14 codec runs' data). Targets are the requirements'
+a clean clone of this tree before its last commits, which change only documents (3,456 s,
+cold compiler cache). Every check of that run passed: 360 of 360 test runs, lint, elab,
+formal and formal-sim, the coverage targets and make mutants. Targets are the requirements'
 figures; the
 figures each test must print and their targets are in `dv/figures.txt`, and `make test`
 fails on a figure past its target unless `dv/known_failures.txt` lists it. The throughput
@@ -342,15 +337,15 @@ block's AXI and PHY ports.
 | RAMs as taped out (ASAP7 macro tiling and models): smoke, random, prog_read_errors | 6 of 6 runs pass | all | top-<config>_macro-* |
 | XOR unit bench (stripes, rebuild, errors, reset; seeds 1, 7, 13) | 16 of 16 runs pass | all | test (xor-datacenter-*, xor-boot-*) |
 | proofs (FIFO, stream register, arbiters, credit counter, free list, buffer frame credits, buffer bank, SECDED code at 64 and 512 bits, block CAM, tag table, die queue ageing counts, PHY transmit credits) | 55 of 55 tasks; 14 of 14 SVA benches | all | formal, formal-sim |
-| coverage, line / branch, boot | 97.2 % / 96.4 % (without the 14 codec runs' data, above) | >= 90 % / >= 90 % | coverage-boot |
-| coverage, line / branch, datacenter | 96.6 % / 95.7 % (the same) | >= 90 % / >= 90 % | coverage-datacenter |
-| cover-point bins at goal (both configurations merged) | 88 of 88 | all | coverage |
-| mutants killed or proved (of 30; two waived as equivalent) | 27: 26 killed, m07 proved unreachable; m08 survives (boot) | >= 28 | mutants |
+| coverage, line / branch, boot | 97.2 % / 96.4 % | >= 90 % / >= 90 % | coverage-boot |
+| coverage, line / branch, datacenter | 96.6 % / 95.8 % | >= 90 % / >= 90 % | coverage-datacenter |
+| cover-point bins at goal (both configurations merged) | 89 of 89 | all | coverage |
+| mutants killed or proved (of 30; two waived as equivalent) | 28: 27 killed, m07 proved unreachable | >= 28 | mutants |
 | unit synthesis, worst WC setup slack, datacenter, every unit with the current constraints | codec's own logic +71.3 ps, die scheduler +113.3, front end +128.8, channel sequencer +203.1, PHY adapter +297.3, DMA +407.6 core / +617.4 host, correction +436.8, buffer manager +440.6, encoder and syndrome lane +540.9, XOR unit +855.8 (not in the top), register file +922.6 core / +579.1 host, Chien engine +1,052.2, solver +1,279.7; 3,442,159 cells summed | >= 0 | synth-unit-<unit>, syn-dc-table |
-| `codec_nand2_gates_per_gbps` | 49,225 by arithmetic from the unit reports with every codec unit counted (own logic of this tree, datapath units of an earlier tree) | aim <= 30,000 | syn-codec-gates |
-| test runs passing (known failures listed below) | 340 of 354 in the CI run (the 14 codec runs of the scoreboard above failed there and pass on this tree, 36 of 36 codec runs) | all | test |
-| defects mended on this tree, each with a test that fails on the RTL before it: a programmed sector with few zero bits read ERASED; late transmit credits after a flush's resynchronization; STAT_CORR counting failed sectors; tCLR and tAR counted from the strobe; a dropped retry counted; a one-plane cache read's data out by 05h-E0h after 00h-address-31h to the other plane | `programmed_ff`, `stat_corr`, `credit_late_flush`, `credit_lost_flush`, `t_clr_ar`, `abort_retry_count`, `cache_read_plane_switch` pass in both configurations (the timing-dependent ones on the five boot seeds too) | all | top-<config>-<test> |
-| CI (`.ci/run`, 8 cores, cold compiler cache, beside other builds) | 4,197 s | aim 1,800 s | .ci/run |
+| `codec_nand2_gates_per_gbps` | 49,240 (every codec unit's report of this tree, the CI run's `codec_t40_bytes_per_cycle`; datapath units alone 44,112) | aim <= 30,000 | syn-codec-gates |
+| test runs passing (known failures listed below) | 360 of 360 in the CI run | all | test |
+| defects mended on this tree, each with a test that fails on the RTL before it: 06h sent while its opcode-table entry is not valid (and two-plane reads formed that need it); two-plane programs and erases formed while 11h, D1h or 78h is not valid | `opc_rcol_enh_off`, `opc_two_plane_off` pass in both configurations | all | top-<config>-<test> |
+| CI (`.ci/run`, 8 cores, cold compiler cache, make mutants included) | 3,456 s | aim 1,800 s | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
@@ -373,12 +368,9 @@ sizing).
 
 Figures and sign-off targets missed:
 - `codec_nand2_gates_per_gbps` (aim 30,000 or fewer): the four codec datapath units
-  (lanes, solvers, Chien, correction) give 44,098 (earlier tree; their logic is unchanged
-  but for the encoder's pipeline); with the codec's own logic, synthesized on this tree
-  (27,965 um2, `synth-unit-codec`), the sum is 49,225 by arithmetic from the unit reports
-  (`make syn-codec-gates` itself needs every unit's report of this tree and fails
-  without them: the Chien engine and the solver were not synthesized on this tree; the
-  encoder lane was, 103,499 cells and 16,163 um2, `make synth-unit-bch_encsyn`).
+  (lanes, solvers, Chien, correction) give 44,112 and with the codec's own logic 49,240
+  (`make syn-codec-gates` on every codec unit's synthesis report of this tree and the
+  CI run's `codec_t40_bytes_per_cycle` of 29.23).
   The Chien engines' grouped basis transformers are the largest part: engines of 40
   coefficient slots paired for t above 40 are designed (doc/units/chien.rst, about 36,600
   expected) but not built.
