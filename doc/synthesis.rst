@@ -926,18 +926,12 @@ Chien pools with their skid registers, response unit; its datapath units black b
 path from a decode job's valid to a ready (18 levels), which meets, and register to
 register it meets with +887.2. No change was needed.
 
-Codec area figure: ``make syn-codec-gates`` still fails on this tree. Run after the solver,
-Chien engine and front-end runs above, in the same build, it stops at its first check,
-``FAIL: no codec_t40_bytes_per_cycle in build/results/codec-datacenter-throughput.log``
-(the codec bench's ``make codec-datacenter-throughput`` was not run there), and that build
-holds no report of the codec's own logic, the encoder or the correction unit either. The
-solver and the Chien engine give the same area as on the tree before the merges
-(15,657 and 24,585 um^2, above), where the four datapath units summed to 240,557 um^2;
-the encoder is 16,163 um^2 against 16,154 then. By arithmetic only, with that
-sum, this tree's codec own logic (27,965 um^2) and the throughput of this tree's CI run
-(29.23 bytes per cycle, 93.54 Gb/s, ``make codec-datacenter-throughput``): 268,522 um^2 =
-4,604,293 NAND2 equivalents, ``codec_nand2_gates_per_gbps`` 49,225 (aim 30,000 or fewer,
-missed), of which the codec's own logic is 5,127 and the datapath units 44,098. The own
+Codec area figure: ``make syn-codec-gates``, run in the build that holds every unit's
+report of this tree (the solver's, the Chien engine's and the front end's copied in, as for
+``make syn-dc-table``) with ``SYN_CODEC_BPC_LOG`` naming the codec bench's throughput log
+of this tree's CI run (``codec_t40_bytes_per_cycle`` 29.23, 93.54 Gb/s): 268,606 um^2 =
+4,605,720 NAND2 equivalents, ``codec_nand2_gates_per_gbps`` 49,240 (aim 30,000 or fewer,
+missed), the datapath units alone 44,112. The own
 logic alone cannot bring the figure to the aim: the datapath units alone are past it.
 
 Wall time of each unit's target (synthesis and timing) on the loaded machine: die_sched
@@ -1485,8 +1479,8 @@ Not run, and why
 * ``make synth`` on this tree, for the units that did not get a turn: one flow run at a
   time on a machine at a load average of 27 to 37, the die scheduler alone took 40
   minutes per run. Every unit has since been run with the constraints as they now are
-  (above), and ``make syn-dc-table`` finds every report and passes. ``make syn-codec-gates`` was not run again (the throughput figure is not in this
-  build; the figure by arithmetic is above). ``make synth`` as one make call was not used:
+  (above), and ``make syn-dc-table`` finds every report and passes. ``make syn-codec-gates`` ran
+  with the CI run's throughput log (above). ``make synth`` as one make call was not used:
   each unit ran by its own ``make synth-unit-<unit>`` (the same recipes).
 * Datacenter top-level tests of the die scheduler change (smoke, random, hol,
   fig_read_2plane): not run (no slot for a datacenter top build in the time); the boot
