@@ -448,6 +448,12 @@ development runs; no failing test unless said):
   last lane read to response 202 to 362 cycles in datacenter for t = 4 to 72 (54 to 66
   under the earlier rule that released them without the solver), 464 to 487 in boot; a
   scan of erased pages occupies the solvers like a corrected read.
+- Late aborts: the late-abort filter takes a completion through a register and counts it
+  as queued in that cycle (asserted equal to the per-tag view without the register in
+  every cycle); no committed test is known to place an abort in that cycle. Bench: tests
+  that pick a tag themselves instead of through the firmware model's `alloc_tag`
+  (`ring_base`, `ctrl_ecc`) can still reuse a tag before the reaper's `REG_CPL_HEAD`
+  write, which would make their abort a late one by the contract.
 - Retries and statistics: a retry ended by a time-out or a channel reset counts in the
   completion's `retries` even when its read never reached the die (the NAND completion
   does not say whether the read was sent); `REG_STAT_CORR` keeps the corrected bits of a
