@@ -134,6 +134,16 @@ These shared fields are fixed here so that the units that produce and consume th
   status enhanced (78h) reported FAIL; bit 0 for a one-plane operation that failed.
   ``nand_done_t.abort_late``: the front end asked to abort this tag after the die had taken
   the operation's confirm command; the status is the NAND result.
+* ``nand_done_t.read_sent``: set on the done of a read whose array read reached the die:
+  the sequencer saw proof that the command starting that page's array read (30h, after 32h
+  for plane 0 of a two-plane read; 31h or 00h-address-31h for a cache continuation) ran on
+  the bus, namely an event of the busy wait that follows it (a status byte, R/B low, or an
+  adapter time-out of that wait's status read), whatever ends the operation afterwards (data
+  out, a time-out of the array read, a channel reset). Clear when the read ended before
+  that proof (a time-out of its retry feature write, a channel reset, ``NST_ABORTED``,
+  ``NST_OFFLINE``) and on every done of a program, erase or reset. The front end counts a
+  read's retry in ``cpl_t.retries`` only from a done with it set (doc/recovery.rst,
+  "Completion fields").
 * ``nand_done_t.sec_jobs``, ``frame_valid``, ``frame``: for a read that ends with a status
   other than ``NST_OK``, the number of decode jobs the PHY adapter issued for the tag in
   this attempt and the frame the sequencer allocated for it (``frame_valid`` clear when

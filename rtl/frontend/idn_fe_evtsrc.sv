@@ -170,6 +170,7 @@ module idn_fe_evtsrc #(
       src_evt[SRC_DONE].frame_valid = nand_done_i.frame_valid;
       src_evt[SRC_DONE].plane_fail  = nand_done_i.plane_fail;
       src_evt[SRC_DONE].late        = nand_done_i.abort_late;
+      src_evt[SRC_DONE].read_sent   = nand_done_i.read_sent;
     end
   end
 

@@ -127,7 +127,7 @@ module idn_fe_flow #(
   logic                      data_drained;
   logic        [  CNT_W-1:0] done_got;
   logic                      sec_corr;
-  logic                      die_took;
+  logic                      read_took;
 
   // Actions of the current event
   logic                      push_b2h;
@@ -201,10 +201,11 @@ module idn_fe_flow #(
                     ((sec_status_e'(evt.code) == SEC_CLEAN) ||
                      (sec_status_e'(evt.code) == SEC_CORRECTED));
 
-  // The NAND completion of an attempt the die took: every status but a drop from a queue
-  // (NST_ABORTED) and an offline die (NST_OFFLINE), where the die never saw the attempt.
-  assign die_took = (evt.kind == EVT_DONE) && (nand_status_e'(evt.code) != NST_ABORTED) &&
-                    (nand_status_e'(evt.code) != NST_OFFLINE);
+  // The NAND completion of a read attempt whose array read reached the die
+  // (nand_done_t.read_sent), whatever ended the attempt afterwards. An attempt that ended
+  // before (a time-out of its retry feature write, a channel reset, a drop from a queue,
+  // an offline die) has it clear.
+  assign read_took = (evt.kind == EVT_DONE) && evt.read_sent;
 
   // Sectors of the command: the metadata granules follow their data.
   always_comb begin : proc_nsec
@@ -344,8 +345,8 @@ module idn_fe_flow #(
         prog_evt.nst        = nand_status_e'(evt.code);
         prog_evt.plane_fail = evt.plane_fail;
         prog_evt.late       = prog_cur.late || evt.late;
-        // A retry counts once the die has taken it (its retry step read).
-        if (die_took) begin
+        // A retry counts once its array read has reached the die.
+        if (read_took) begin
           prog_evt.retry_open = 1'b0;
         end
         // A read ended early returns one result per decode job the adapter issued
@@ -539,7 +540,7 @@ module idn_fe_flow #(
     cpl_d.tag             = 8'(evt.tag);
     cpl_d.status          = cpl_status;
     cpl_d.ring            = cmd_static.ring;
-    // Retries the die took: a retry still open was dropped or not sent (abort, offline).
+    // Retries the die read: a retry still open ended before its array read was sent.
     cpl_d.retries         = prog_evt.retries - 4'(prog_evt.retry_open);
     cpl_d.abort_late      = rec_abort_late;
     cpl_d.plane_fail      = rec_plane_fail;
@@ -670,6 +671,8 @@ module idn_fe_flow #(
                               !push_enc && (evt.kind != EVT_INIT)));
   assert_open_retry_is_counted :
   assert property (@(posedge clk_i) (live && prog_evt.retry_open) |-> (prog_evt.retries != '0));
+  assert_read_sent_only_for_a_read :
+  assert property (@(posedge clk_i) (live && read_took) |-> is_read);
   assert_untrusted_record_never_retried :
   assert property (@(posedge clk_i) (live && upd_ecc_i) |-> !(sched_retry || sched_reissue));
 `endif

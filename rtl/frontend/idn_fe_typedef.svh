@@ -28,6 +28,7 @@
     logic                                      frame_valid;                             \
     logic [1:0]                                plane_fail;                              \
     logic                                      late;                                    \
+    logic                                      read_sent;                               \
   } fe_evt_t;                                                                           \
   typedef struct packed {                                                               \
     idn_enc_pkg::sg_seg_t [idn_cfg_pkg::SG_SEGMENTS-1:0] sg;                            \

@@ -130,6 +130,7 @@
     logic [4:0]                  retry_idx;                                             \
     logic [1:0]                  plane_fail;                                            \
     logic                        abort_late;                                            \
+    logic                        read_sent;                                             \
     logic [`IDN_SEC_W(C):0]      sec_jobs;                                              \
     logic                        frame_valid;                                           \
     logic [`IDN_FRAME_W(C)-1:0]  frame;                                                 \
