@@ -70,9 +70,19 @@ released while the codec's correction unit may still write it. A read that compl
 Completion fields
 -----------------
 
-``cpl_t`` (doc/interfaces.rst and ``idn_enc_pkg``): ``status``, ``retries`` (retries
-used), ``abort_late``, ``plane_fail``, ``failed_mask``, ``erased_mask``, corrected-bit
-counts, ring and descriptor index.
+``cpl_t`` (doc/interfaces.rst and ``idn_enc_pkg``): ``status``, ``retries``,
+``abort_late``, ``plane_fail``, ``failed_mask``, ``erased_mask``, corrected-bit counts,
+ring and descriptor index.
+
+``retries`` counts the read retries whose array read reached the die: a retry counts once
+the NAND completion of its attempt has ``nand_done_t.read_sent`` (doc/interfaces.rst,
+"Fault, recovery and scheduling fields"), whatever ended the attempt afterwards (its data
+out, a time-out of its array read, a channel reset, a fault). A retry whose attempt ended
+before its read command was sent is not counted: a time-out of its feature write, a
+channel reset before its read, a drop by an abort (``NST_ABORTED``), an offline die
+(``NST_OFFLINE``). A re-issue after a channel reset reads at the same retry step and adds
+no retry; a retry cut before its read and then re-issued counts once, when the re-issue's
+read reaches the die.
 
 Status of a command, first match wins:
 
@@ -362,8 +372,8 @@ Abort by tag (``REG_ABORT``)
   die)                       attempts the die executed and ``abort_late = 1`` (after a
                              retry dropped from a list or queue, the sectors it was to
                              read stay failed: ``ST_UNCORRECTABLE``,
-                             doc/units/recovery.rst, "Completion status"); ``retries``
-                             counts the retries the die read, not the dropped one
+                             doc/units/recovery.rst, "Completion status"); the dropped
+                             retry is not in ``retries`` ("Completion fields")
   ========================== ==============================================================
 
   An abort is a request to drop work that has not started on the die; it never cuts a

@@ -117,8 +117,10 @@ codec tests, as listed in `doc/test_plan.rst`; what is not built is in the known
 - Faults and recovery (`doc/recovery.rst`): completion statuses that say what the die did
   (ABORTED only before the die executed the command, otherwise the NAND result with an
   abort-too-late flag), read retry through a 16-entry table of feature writes from the
-  descriptor's first entry (the completion's `retries` count the retries the die read: a
-  retry an abort drops before the die reads again is not counted), program and erase
+  descriptor's first entry (the completion's `retries` count the retries whose array read
+  reached the die, whatever ended them afterwards; a retry ended before its read was sent,
+  by a feature-write time-out, a channel reset, an abort or an offline die, is not
+  counted), program and erase
   failures per plane, a time-out per operation
   that resets its die alone (FFh under its CE, `t_rst`, bounded ready poll; the channel's
   other dies keep working), a channel reset (flush, FFh to every die, the others' operations
@@ -454,10 +456,8 @@ development runs; no failing test unless said):
   that pick a tag themselves instead of through the firmware model's `alloc_tag`
   (`ring_base`, `ctrl_ecc`) can still reuse a tag before the reaper's `REG_CPL_HEAD`
   write, which would make their abort a late one by the contract.
-- Retries and statistics: a retry ended by a time-out or a channel reset counts in the
-  completion's `retries` even when its read never reached the die (the NAND completion
-  does not say whether the read was sent); `REG_STAT_CORR` keeps the corrected bits of a
-  command whose record was lost in both copies, whose completion reports none.
+- Statistics: `REG_STAT_CORR` keeps the corrected bits of a command whose record was lost
+  in both copies, whose completion reports none.
 - PHY credits: a PHY that holds its transmit credits longer than the time-out plus the
   flush's own wait is taken as empty while it still holds entries, so the count can run
   ahead of the PHY FIFO's free space (the PHY interface has no flush); a credit returned at
