@@ -598,6 +598,22 @@ never during tR. A program releases plane 0's frame when as many ``PEV_DIN_END``
 plane 0 has sectors have arrived, then plane 1's; the program's dones wait for the
 releases.
 
+``read_sent`` is set on the dones of a read whose array read was seen to start on the die:
+an event of the busy wait that follows the command starting its page read (30h, after 32h
+for plane 0 of a two-plane read; 31h or 00h-address-31h of a cache read step), namely a
+status byte of that wait's poll, R/B low where R/B is trusted, or a ``PEV_TIMEOUT`` for the
+die while the byte of that wait's status read is owed. The adapter runs a die's ops in
+order, so each of these comes after the command. The bit is kept per slot (main, preempting
+read, prior op), cleared when an op enters the slot and moved with the op, so a cache
+step's predecessor and its continuation each report their own; once set it stays set
+whatever ends the read afterwards (data out, a time-out of the array read, a channel
+reset). It is clear on the dones of a read that ended before such an event (a time-out of
+its retry feature write, a channel reset, an offline die) and on every done of a program,
+erase or reset. A channel reset that comes after the command was handed to the adapter and
+before such an event leaves it clear although the die may have run the command; the die
+then gets FFh, which ends an array read in progress, and no data of that read is
+transferred.
+
 Program data-in with a double-bit buffer error (``PEV_DIN_END`` with
 ``data[PEV_DATA_BUF_ECC]``): each confirm (11h, 15h, 10h) waits until every data-in of the
 program sent before it has ended, so the error is known before the die is told to

@@ -174,6 +174,8 @@ module idn_seq_die_ctx #(
   logic poll_can_leave;
   logic poll_can_abandon;
   logic poll_busy_seen;
+  logic poll_confirm_seen;
+  logic rd_started;  // the array read of the op of the jobs is seen started on the die
   logic poll_leave;
   logic poll_start;
   logic poll_load;
@@ -238,6 +240,11 @@ module idn_seq_die_ctx #(
   // offered meanwhile waits until the engine is idle.
   // ---------------------------------------------------------------------------------------
   assign intake_hold = !main_valid && !ph_idle;
+  // The read's array read has reached the die: an event of the busy wait after the command
+  // that starts its page read (30h; 31h or 00h-address-31h of a cache step; in the wait
+  // after 3Fh the op's bit is set already, from its 31h). The op's slot keeps it.
+  assign rd_started  = poll_confirm_seen && (state == ST_BUSY) && (cur_kind == NOP_READ) &&
+                       ((bp_stat == BP_READ) || (bp_stat == BP_CACHE));
   assign op_ready_o = slots_ready && !intake_hold;
 
   idn_seq_die_slots #(
@@ -262,6 +269,7 @@ module idn_seq_die_ctx #(
       .main_release_i  (ev_release),
       .pre_release_i   (ev_pre_release),
       .cur_pre_i       (cur_pre),
+      .rd_started_i    (rd_started),
       .promote_i       (chain_promote),
       .prior_release_i (ev_prior_release),
       .done_active_i   (state == ST_DONE),
@@ -400,6 +408,7 @@ module idn_seq_die_ctx #(
       .sr_o(poll_sr),
       .timeout_o(poll_timeout),
       .busy_seen_o(poll_busy_seen),
+      .confirm_seen_o(poll_confirm_seen),
       .pf_o(poll_pf),
       .pfc_o(poll_pfc),
       .rb_fault_o(rb_fault_o),
@@ -409,6 +418,7 @@ module idn_seq_die_ctx #(
       .pop_o(poll_pop),
       .evt_status_valid_i(evt_status_valid_i && !susp_stat_wait),
       .evt_status_i(evt_status_i),
+      .evt_timeout_i(evt_timeout_i),
       .rb_i(rb_i)
   );
 

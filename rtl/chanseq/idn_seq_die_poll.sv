@@ -14,6 +14,7 @@
 // runs. A byte that comes after its poll timed out is dropped. With enh_i it reads each
 // plane's status with 78h and reports FAIL and FAILC per plane with ready_o. With
 // start_rdy_i the byte already read (start_sr_i) is the result: ready_o the cycle after.
+// confirm_seen_o: a status byte, R/B low (trusted) or a PEV_TIMEOUT while a byte is owed.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
 // Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o, rb_fault_o
 // one-cycle results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
@@ -49,6 +50,7 @@ module idn_seq_die_poll #(
     output logic [7:0] sr_o,
     output logic timeout_o,
     output logic busy_seen_o,  // the die is first seen busy in this wait (the confirm ran)
+    output logic confirm_seen_o,  // an event of this wait proves its confirm ran (pulse)
     output logic [1:0] pf_o,  // with ready_o after enh_i: FAIL of plane 0, plane 1
     output logic [1:0] pfc_o,  // with ready_o after enh_i: FAILC of plane 0, plane 1
     // R/B cross-check: R/B disagreed with the status (pulse); R/B is trusted (level)
@@ -61,6 +63,7 @@ module idn_seq_die_poll #(
     // Status events and R/B of this die
     input logic evt_status_valid_i,
     input logic [7:0] evt_status_i,
+    input logic evt_timeout_i,  // the adapter's time-out (PEV_TIMEOUT) on this die's op
     input logic rb_i
 );
 
@@ -118,6 +121,7 @@ module idn_seq_die_poll #(
   logic                   stat_pend_q;
   logic                   stat_owed_q;  // a status byte of a timed-out poll is still to come
   logic                   stat_drop;
+  logic                   stat_await;  // the poll's status read is handed over, its byte owed
   logic  [           7:0] stat_byte_q;
   // Time-out counts in ticks: whole ticks, then the extra ticks (counted first).
   logic  [ TICK_BITS-1:0] tmo_main_q;
@@ -201,6 +205,13 @@ module idn_seq_die_poll #(
   assign rb_mode = rb_use && !ardy_q;
   assign rdy_bit = ardy_q ? stat_byte_q[SR_ARDY] : stat_byte_q[SR_RDY];
   assign busy_seen_o = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
+  // The adapter executes a die's ops in order, so each of these follows the confirm on the
+  // bus: a status byte of this wait's poll, R/B low where trusted, or the adapter's
+  // time-out while the byte of this wait's status read (POP_STATUS handed over) is owed.
+  assign stat_await = (state_q == PL_RHW) || (state_q == PL_CEOFF) ||
+                      ((state_q == PL_RESULT) && !stat_pend_q);
+  assign confirm_seen_o = (state_q != PL_IDLE) &&
+                          (stat_take || (rb_mode && !rb_i) || (evt_timeout_i && stat_await));
   assign rb_wait = rb_mode && rb_armed_q && (wait_q == '0);
   assign sr_o = stat_byte_q;
   assign rb_use_o = rb_use;
@@ -555,6 +566,23 @@ module idn_seq_die_poll #(
   assert property (@(posedge clk_i) (fault_high || fault_low) |-> (rb_use && !enh_q));
   assert_rb_fault_is_a_pulse :
   assert property (@(posedge clk_i) rb_fault_o |=> !rb_fault_o);
+
+  // A wait (other than the per-plane status reads) ends ready only after an event that
+  // proves its confirm ran.
+  logic sim_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_seen_q <= 1'b0;
+    end else if (start_i) begin
+      sim_seen_q <= 1'b0;
+    end else if (confirm_seen_o) begin
+      sim_seen_q <= 1'b1;
+    end
+  end
+
+  assert_ready_after_confirm_seen :
+  assert property (@(posedge clk_i) (ready_o && !enh_q) |-> (sim_seen_q || confirm_seen_o));
 
   // No wait times out before its register's cycles: the cycles each count has run (busy
   // wait cycles, as the count runs) since its load, against the value loaded.

@@ -9,7 +9,10 @@
 // from the slots and the statuses the operation flow set: prior first, then lowest pending
 // (main plane 0, main plane 1, pre plane 0, pre plane 1). After a program or erase whose
 // planes reported their own status (pf_valid), each plane's done has the status of its
-// plane and both dones carry the plane failures.
+// plane and both dones carry the plane failures. Each slot keeps whether its read's array
+// read reached the die (rd_started_i for the main op, or the preempting read while it
+// runs), cleared when an op enters the slot, moved with the op; its dones carry it
+// (read_sent).
 // Latency: an accepted op is in its slot the next cycle.
 // Handshakes: op_valid_i/op_ready_o (ready depends on the offered op); done valid/ready
 // (done_valid_o while done_active_i and a completion is pending).
@@ -38,6 +41,7 @@ module idn_seq_die_slots #(
     input logic main_release_i,  // the main operation ended
     input logic pre_release_i,  // the preempting read ended
     input logic cur_pre_i,  // the preempting read runs
+    input logic rd_started_i,  // the array read of the op of the jobs reached the die
     input logic promote_i,  // the continuation starts
     input logic prior_release_i,  // the predecessor ended
     // Completions
@@ -179,6 +183,38 @@ module idn_seq_die_slots #(
   assign prior_valid_o = prior_valid_q;
 
   // ---------------------------------------------------------------------------------------
+  // The array read of each slot's op reached the die. Only the main op or a running
+  // preempting read is in a busy wait; the predecessor's was over before it moved.
+  // ---------------------------------------------------------------------------------------
+  logic main_sent_q;
+  logic pre_sent_q;
+  logic prior_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_sent_q  <= 1'b0;
+      pre_sent_q   <= 1'b0;
+      prior_sent_q <= 1'b0;
+    end else begin
+      if (take_main || promote_i || next_to_main) begin
+        main_sent_q <= 1'b0;
+      end else if (pre_to_main) begin
+        main_sent_q <= pre_sent_q;
+      end else if (rd_started_i && !cur_pre_i) begin
+        main_sent_q <= 1'b1;
+      end
+      if (take_pre) begin
+        pre_sent_q <= 1'b0;
+      end else if (rd_started_i && cur_pre_i) begin
+        pre_sent_q <= 1'b1;
+      end
+      if (promote_i) begin
+        prior_sent_q <= main_sent_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Completions: the predecessor's first, then the lowest pending.
   // ---------------------------------------------------------------------------------------
   logic     [3:0] rest_sel;
@@ -187,6 +223,7 @@ module idn_seq_die_slots #(
   logic           done_prior;
   logic           done_p1;
   nand_op_t       src_op;
+  logic           src_sent;
 
   assign prior_sel    = done_pend_i[5:4] & (~done_pend_i[5:4] + 1'b1);
   assign rest_sel     = done_pend_i[3:0] & (~done_pend_i[3:0] + 1'b1);
@@ -200,9 +237,18 @@ module idn_seq_die_slots #(
     unique case ({
       done_prior, done_pre
     })
-      2'b10:   src_op = prior_op_q;
-      2'b01:   src_op = pre_op_q;
-      default: src_op = main_op_q;
+      2'b10: begin
+        src_op   = prior_op_q;
+        src_sent = prior_sent_q;
+      end
+      2'b01: begin
+        src_op   = pre_op_q;
+        src_sent = pre_sent_q;
+      end
+      default: begin
+        src_op   = main_op_q;
+        src_sent = main_sent_q;
+      end
     endcase
   end
 
@@ -251,6 +297,7 @@ module idn_seq_die_slots #(
     done_o.die       = src_op.plane[done_p1].die;
     done_o.op        = src_op.plane[done_p1].op;
     done_o.retry_idx = src_op.plane[done_p1].retry_idx;
+    done_o.read_sent = src_sent;
     // A read that ends early reports the frame it holds and the decode jobs issued, so the
     // front end releases the frame once, after that many sector results.
     if (rd_own && (src_st != NST_OK)) begin
@@ -286,6 +333,23 @@ module idn_seq_die_slots #(
   assert property (@(posedge clk_i)
     (done_valid_o && (done_o.status == NST_OFFLINE)) |->
       (!done_o.frame_valid && (done_o.sec_jobs == '0) && (done_o.plane_fail == '0)));
+  // read_sent: only a read's array read reaches the die; a read that ends NST_OK had its
+  // ready seen; an op to an offline die was not sent.
+  assert_read_sent_only_for_a_read :
+  assert property (@(posedge clk_i) (done_valid_o && done_o.read_sent) |-> (done_o.op == NOP_READ));
+  assert_read_ok_has_read_sent :
+  assert property (@(posedge clk_i)
+    (done_valid_o && (done_o.op == NOP_READ) && (done_o.status == NST_OK)) |->
+      done_o.read_sent);
+  assert_offline_done_without_read_sent :
+  assert property (@(posedge clk_i)
+    (done_valid_o && (done_o.status == NST_OFFLINE)) |-> !done_o.read_sent);
+  assert_read_started_only_in_an_occupied_slot :
+  assert property (@(posedge clk_i) rd_started_i |-> (cur_pre_i ? pre_valid_q : main_valid_q));
+  assert_read_started_not_at_a_slot_move :
+  assert property (@(posedge clk_i)
+    rd_started_i |->
+      (cur_pre_i ? !take_pre : !(take_main || promote_i || next_to_main || pre_to_main)));
 `endif
 
 endmodule
