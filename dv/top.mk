@@ -176,6 +176,9 @@ TOP_TESTS_COMMON += credit_at_timeout
 # TOP_RANDOM_SEEDS).
 TOP_TESTS_COMMON += t_clr_ar abort_retry_count
 TOP_RANDOM_TESTS += abort_retry_count
+# A read retry cut by a channel reset in its feature busy wait or its tR: the retries
+# counted are those whose array read reached the die.
+TOP_TESTS_COMMON += retry_cut_reset
 # Reads with Change Read Column Enhanced, two-plane read and (for a phase) cache read not
 # valid in the opcode table; programs and erases of both planes with the two-plane confirms
 # and read status enhanced not valid (the die models refuse an opcode whose entry is not

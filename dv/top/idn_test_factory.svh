@@ -46,6 +46,7 @@
 `include "idn_test_credit_at_timeout.svh"
 `include "idn_test_t_clr_ar.svh"
 `include "idn_test_abort_retry_count.svh"
+`include "idn_test_retry_cut_reset.svh"
 `include "idn_test_opc_base.svh"
 `include "idn_test_opc_rcol_enh_off.svh"
 `include "idn_test_opc_two_plane_off.svh"
@@ -276,6 +277,7 @@ class idn_test_factory;
       "credit_at_timeout": return idn_test_credit_at_timeout::make(env);
       "t_clr_ar": return idn_test_t_clr_ar::make(env);
       "abort_retry_count": return idn_test_abort_retry_count::make(env);
+      "retry_cut_reset": return idn_test_retry_cut_reset::make(env);
       "opc_rcol_enh_off": return idn_test_opc_rcol_enh_off::make(env);
       "opc_two_plane_off": return idn_test_opc_two_plane_off::make(env);
       default: begin
