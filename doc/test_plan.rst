@@ -291,6 +291,8 @@ tCLR and tAR past t_whr and t_ccs (T_CALH    t_clr_ar                  cg_event.
 2-6, T_CLR, T_AR 20-40), cache and 2-plane                             cg_event.ar_status..
 read retries counted as the die read them    abort_retry_count         cg_event.abort_ret.. exists
 after an abort between attempts
+a retry cut by a channel reset: retries      retry_cut_reset           (die log)            exists
+count only retry reads that reached the die
 one-plane reads with 06h and 32h (31h and    opc_rcol_enh_off          cg_event.chg_rcol_e. exists
 3Fh in a phase) not valid: SUCCESS, no 06h
 or 32h on the bus
@@ -1142,6 +1144,52 @@ stop (``arm_stop_dout``); its log: ``cmd_log`` (every command with its cycle) an
   end; about 1,150 s of wall time each at a load of about 20 on 8 cores), and
   ``faults_phy_credit_loss`` fails on seed 1 the same way (channel 3). Not run: these
   tests in datacenter on this tree, datacenter seeds 13 to 33, ``make test``.
+
+``retry_cut_reset``
+  Completion fields of a read whose retry a channel reset cuts (the faults and recovery
+  chapter, "Completion fields", "What a flushed operation becomes", "Channel reset"; the
+  interface contract, "Fault, recovery and scheduling fields", ``nand_done_t.read_sent``):
+  ``retries`` counts the retries whose array read reached the die, a re-issue counts none. Read retry on (retry feature 89h,
+  the firmware's default and 16 table entries), R/B not used (REG_RB_WIRED 0, busy waits
+  by status polling every 32 cycles), ``timeout_misc`` 4,097 (the PHY adapter's status
+  wait expires before a busy wait loaded with it, which counts whole ticks of 256 cycles).
+  Die 0 (V) reads a page at t_min + 1 whose sector s has t + 2 errors that only the first
+  array read sees, ``retry_max`` 2: the first attempt fails, retry 1 (table entry 0)
+  corrects. Die 1 (A, same channel) reads under a tR of 60,000 cycles. The fault is a die
+  model that goes silent at its next status read (``silent_status_next``), armed at a
+  point the die logs show: (a) on A once V's retry feature write reached V (V's tFEAT 400
+  cycles, so V is in its feature busy wait), ``reissue_max`` 2: V's read ends NST_FLUSHED,
+  is re-issued at the same retry step and completes SUCCESS with ``retries`` 1
+  (REG_STAT_REISSUE + 1); (b) the same with ``reissue_max`` 0: CHAN_RESET, ``retries`` 0;
+  (c) on V itself, so its tFEAT poll is the status read whose wait expires: TIMEOUT,
+  ``retries`` 0; (d) on A once V's retry array read has started (retry tR 20,000 cycles)
+  and a second status poll of that tR shows the first one answered: SUCCESS with
+  ``retries`` 1 after one re-issue (``reissue_max`` 2), CHAN_RESET with ``retries`` 1
+  (``reissue_max`` 0). A's read completes TIMEOUT (model: ``exp_bus_timeout``). The
+  statuses, the data and, where the model predicts them (SUCCESS), the retries are the
+  model's (``exp_cuts``, ``exp_bus_timeout``); the retries of CHAN_RESET and TIMEOUT are
+  the rule's. A round fails unless the die logs show its scenario: the retry's feature
+  write of entry 0, the silent status read after it, FFh on V and on A after the fault and
+  ERR_CHAN_RESET (a channel reset, not a die reset), no array read of the page between the
+  feature write and the FFh in (a) to (c) and exactly one in (d), with the FFh inside that
+  read's tR; after a re-issue a feature write of entry 0 again followed by an array read,
+  none without one; array reads of the page 1 + cut reads + re-issues; no feature write
+  but entry 0 and the default, the default last. Every wait is bounded in cycles; in
+  ``TOP_TESTS_COMMON``, seed 1 only (the fault points are keyed to the die logs).
+  Runs, seed 1, builds with coverage (``make top-<config>-retry_cut_reset``): on the tree
+  whose front end counts a retry from every NAND completion but NST_ABORTED and
+  NST_OFFLINE, boot: (a), (d1), (d2) pass, (b) and (c) fail with ``retries`` 1 ("V's read
+  completed with retries 1, expected 0 (the retry's array read never reached the die)").
+  On the tree whose front end counts from ``read_sent`` while the sequencer leaves it
+  clear, boot and datacenter: (b) and (c) pass, (a), (d1) and (d2) fail with ``retries``
+  0 ("expected 1 (the retry's array read reached the die once)", and the scoreboard's "0
+  retries used, expected 1" in (a) and (d1)). With the sequencer that sets ``read_sent``
+  from an event of the read's own busy wait, boot and datacenter: every round passes (5 s
+  and 131 s of wall time; boot also on seeds 7, 13, 20, 25 and 33, the simulator run
+  alone). Boot, seed 1: in (a) the retry's feature write reaches V at cycle 3,035, A's
+  status read goes silent at 3,064 and V gets the channel reset's FFh at 7,248; in (c) V's
+  tFEAT poll goes silent 58 cycles after its feature write; in (d) A goes silent 266
+  cycles after V's retry feature write, inside the retry's tR.
 
 ``random_full``
   The random stream of ``random`` widened to the faults and controls of the interface
