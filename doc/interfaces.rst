@@ -138,7 +138,8 @@ These shared fields are fixed here so that the units that produce and consume th
   the sequencer saw proof that the command starting that page's array read (30h, after 32h
   for plane 0 of a two-plane read; 31h or 00h-address-31h for a cache continuation) ran on
   the bus, namely an event of the busy wait that follows it (a status byte, R/B low, or an
-  adapter time-out of that wait's status read), whatever ends the operation afterwards (data
+  adapter time-out of that wait's status byte, ``PEV_TIMEOUT`` with
+  ``PEV_DATA_BYTES_OWED``), whatever ends the operation afterwards (data
   out, a time-out of the array read, a channel reset). Clear when the read ended before
   that proof (a time-out of its retry feature write, a channel reset, ``NST_ABORTED``,
   ``NST_OFFLINE``) and on every done of a program, erase or reset. The front end counts a
@@ -244,7 +245,11 @@ changed, so that each side can be built and reviewed on its own.
   ``POP_STATUS``, the data bytes of ``POP_DOUT`` or a transmit credit did not arrive within
   ``timeout_misc`` cycles. The event carries the die and tag of the operation; the adapter
   stops issuing until it is flushed. The sequencer ends that operation with
-  ``NST_TIMEOUT`` and resets the channel.
+  ``NST_TIMEOUT`` and resets the channel. Bit ``idn_enc_pkg::PEV_DATA_BYTES_OWED`` of
+  ``phy_evt_t.data`` is set when read bytes strobed on the PHY interface (a status byte,
+  data-out bytes) did not arrive, clear when only a transmit credit did not: with it set,
+  every op before the strobing one had been taken by the PHY, which plays every entry it
+  takes; the other data bits are zero.
 * Buffer ECC: ``buf_rsp_t.ecc_err`` is set on a read response whose word had a double-bit
   error (``rdata`` is then not to be trusted); single-bit errors are corrected in
   ``rdata``. ``idn_bufmgr`` reports each corrected word (``ecc_corr_o``, pulse) and each

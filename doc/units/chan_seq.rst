@@ -602,8 +602,11 @@ releases.
 an event of the busy wait that follows the command starting its page read (30h, after 32h
 for plane 0 of a two-plane read; 31h or 00h-address-31h of a cache read step), namely a
 status byte of that wait's poll, R/B low where R/B is trusted, or a ``PEV_TIMEOUT`` for the
-die while the byte of that wait's status read is owed. The adapter runs a die's ops in
-order, so each of these comes after the command. The bit is kept per slot (main, preempting
+die with ``PEV_DATA_BYTES_OWED`` (read bytes strobed on the PHY interface did not come)
+while the byte of that wait's status read is owed. The adapter runs a die's ops in order
+and the PHY plays every entry it takes, so each of these comes after the command; a
+time-out of transmit credits alone is no proof (the command may still be in the adapter,
+which the flush drops). The bit is kept per slot (main, preempting
 read, prior op), cleared when an op enters the slot and moved with the op, so a cache
 step's predecessor and its continuation each report their own; once set it stays set
 whatever ends the read afterwards (data out, a time-out of the array read, a channel

@@ -255,7 +255,9 @@ progress:
   credit returned; at ``timeout_misc`` the wait has expired. The event names the op in
   execution.
 
-On expiry the guard sends ``PEV_TIMEOUT`` (die, tag) and stops the adapter until a flush:
+On expiry the guard sends ``PEV_TIMEOUT`` (die, tag; ``data[PEV_DATA_BYTES_OWED]`` set when
+the byte watchdog expired, clear when only the credit watchdog did) and stops the adapter
+until a flush:
 no entry is written, no op is taken (``pop_ready_o`` low), the receive context is ended
 and received bytes are dropped, so no sector is reported after the time-out. Sectors
 reported before it still finish (buffer writes, fence, codec job, receive stream), so the

@@ -123,13 +123,15 @@ module idn_chan_seq #(
   logic [DIES-1:0] evt_din_end;
   logic [DIES-1:0] evt_dout_end;
   logic [DIES-1:0] evt_timeout;
+  logic [DIES-1:0] evt_tmo_bytes;  // ... of read bytes strobed on the PHY interface
 
   always_comb begin
     for (int unsigned d = 0; d < DIES; d++) begin
-      evt_status[d]   = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_STATUS);
-      evt_din_end[d]  = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DIN_END);
+      evt_status[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_STATUS);
+      evt_din_end[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DIN_END);
       evt_dout_end[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_DOUT_END);
-      evt_timeout[d]  = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_TIMEOUT);
+      evt_timeout[d] = pevt_valid_i && (32'(pevt_i.die) == d) && (pevt_i.kind == PEV_TIMEOUT);
+      evt_tmo_bytes[d] = evt_timeout[d] && pevt_i.data[PEV_DATA_BYTES_OWED];
     end
   end
 
@@ -208,6 +210,7 @@ module idn_chan_seq #(
         .evt_din_ecc_i     (pevt_i.data[PEV_DATA_BUF_ECC]),
         .evt_dout_end_i    (evt_dout_end[d]),
         .evt_timeout_i     (evt_timeout[d]),
+        .evt_tmo_bytes_i   (evt_tmo_bytes[d]),
         .evt_tag_i         (pevt_i.tag),
         .rb_i              (rb_n_i[d]),
         .rb_fault_o        (rb_fault_o[d]),

@@ -48,6 +48,8 @@ module idn_seq_die_ctx #(
     input  logic                                                      evt_din_ecc_i,
     input  logic                                                      evt_dout_end_i,
     input  logic                                                      evt_timeout_i,
+    // ... with read bytes owed (PEV_DATA_BYTES_OWED): the ops before them reached the PHY
+    input  logic                                                      evt_tmo_bytes_i,
     input  logic                   [  idn_cfg_pkg::tag_bits(CFG)-1:0] evt_tag_i,
     // Synchronized R/B of this die (1: ready); R/B disagreed with the status (pulse)
     input  logic                                                      rb_i,
@@ -418,7 +420,7 @@ module idn_seq_die_ctx #(
       .pop_o(poll_pop),
       .evt_status_valid_i(evt_status_valid_i && !susp_stat_wait),
       .evt_status_i(evt_status_i),
-      .evt_timeout_i(evt_timeout_i),
+      .evt_tmo_bytes_i(evt_tmo_bytes_i),
       .rb_i(rb_i)
   );
 

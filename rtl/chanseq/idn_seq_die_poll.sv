@@ -14,7 +14,8 @@
 // runs. A byte that comes after its poll timed out is dropped. With enh_i it reads each
 // plane's status with 78h and reports FAIL and FAILC per plane with ready_o. With
 // start_rdy_i the byte already read (start_sr_i) is the result: ready_o the cycle after.
-// confirm_seen_o: a status byte, R/B low (trusted) or a PEV_TIMEOUT while a byte is owed.
+// confirm_seen_o: a status byte, R/B low (trusted) or a PEV_TIMEOUT of read bytes owed
+// (PEV_DATA_BYTES_OWED) while this wait's status byte is owed.
 // Latency: ready_o one cycle after the ready status byte (or R/B) is seen.
 // Handshakes: start_i, leave_i, flush_i one-cycle requests; ready_o, timeout_o, rb_fault_o
 // one-cycle results; bus_req_o with pop_fire_i as in idn_seq_die_ctx.
@@ -63,7 +64,7 @@ module idn_seq_die_poll #(
     // Status events and R/B of this die
     input logic evt_status_valid_i,
     input logic [7:0] evt_status_i,
-    input logic evt_timeout_i,  // the adapter's time-out (PEV_TIMEOUT) on this die's op
+    input logic evt_tmo_bytes_i,  // PEV_TIMEOUT on this die's op with read bytes owed
     input logic rb_i
 );
 
@@ -207,11 +208,14 @@ module idn_seq_die_poll #(
   assign busy_seen_o = rb_armed_d && !rb_armed_q && !flush_i && (state_q != PL_IDLE);
   // The adapter executes a die's ops in order, so each of these follows the confirm on the
   // bus: a status byte of this wait's poll, R/B low where trusted, or the adapter's
-  // time-out while the byte of this wait's status read (POP_STATUS handed over) is owed.
+  // time-out of read bytes strobed on the PHY interface while the byte of this wait's
+  // status read (POP_STATUS handed over) is owed: the PHY had taken the confirm before the
+  // status read's strobe, and it plays every entry it takes. A time-out of transmit
+  // credits proves nothing: the confirm may still be in the adapter, which the flush drops.
   assign stat_await = (state_q == PL_RHW) || (state_q == PL_CEOFF) ||
                       ((state_q == PL_RESULT) && !stat_pend_q);
   assign confirm_seen_o = (state_q != PL_IDLE) &&
-                          (stat_take || (rb_mode && !rb_i) || (evt_timeout_i && stat_await));
+                          (stat_take || (rb_mode && !rb_i) || (evt_tmo_bytes_i && stat_await));
   assign rb_wait = rb_mode && rb_armed_q && (wait_q == '0);
   assign sr_o = stat_byte_q;
   assign rb_use_o = rb_use;

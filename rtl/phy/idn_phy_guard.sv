@@ -167,8 +167,9 @@ module idn_phy_guard #(
   // op still in execution) or, for credits, the op in execution.
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    evt_d      = '0;
-    evt_d.kind = idn_enc_pkg::PEV_TIMEOUT;
+    evt_d                                        = '0;
+    evt_d.kind                                   = idn_enc_pkg::PEV_TIMEOUT;
+    evt_d.data[idn_enc_pkg::PEV_DATA_BYTES_OWED] = byte_expired;
     if (byte_expired && rx_dout_i) begin
       evt_d.die = rx_die_i;
       evt_d.tag = rx_tag_i;

@@ -562,6 +562,11 @@ package idn_enc_pkg;
   // Bit of phy_evt_t.data set on PEV_DIN_END when a buffer word of the data sent had a
   // double-bit error (buf_rsp_t.ecc_err); the other data bits of PEV_DIN_END are zero.
   localparam int unsigned PEV_DATA_BUF_ECC = 0;
+  // Bit of phy_evt_t.data set on PEV_TIMEOUT when read bytes strobed on the PHY interface
+  // (a status byte, data-out bytes) did not arrive; clear when only a transmit credit did
+  // not. With it set, every op of the channel before the strobing one had been taken by the
+  // PHY, which plays every entry it takes.
+  localparam int unsigned PEV_DATA_BYTES_OWED = 0;
 
   // ---------------------------------------------------------------------------------------
   // DMA job kinds.
