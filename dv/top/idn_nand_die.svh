@@ -40,7 +40,9 @@
 // (optionally on the first read only), program and erase status failures per row (so per
 // plane), a stuck-busy die that stays busy until reset, a die that goes silent at its next
 // status read, and a die that stops after a given number of bytes of its next data-out;
-// a silent die drives no byte on any read strobe until reset.
+// a silent die drives no byte on any read strobe until reset. A set features of a chosen
+// value that stays busy until reset, or whose next array read does (feat_hang_armed,
+// read_hang_armed: a read retry's feature write or its array read hanging).
 // Every array read, program and erase is logged when it starts (arr_log: kind, rows,
 // cycle), so tests can check the order of operations per block; a resumed operation is
 // not logged again. A program of a page that is not erased (programmed since its block's
@@ -247,6 +249,36 @@ class idn_nand_die;
   bit lun_reset_open;
   int unsigned n_reset_lun;
   int unsigned lun_reset_rows[$];
+  // Hangs of a read retry's steps, for the tests of the retries count. feat_hang_armed:
+  // the set features that writes feat_hang_value stays busy (R/B low, status not ready)
+  // until a reset (FFh or FAh end a feature busy time). read_hang_armed: the set features
+  // that writes read_hang_value arms stuck_next, so the array read after it never ends
+  // until a reset. Each knob disarms itself when it fires and keeps the cycle of that
+  // feature write (feat_hang_at, read_hang_at) and its count (n_feat_hang, n_read_hang).
+  bit feat_hang_armed;
+  logic [31:0] feat_hang_value;
+  longint unsigned feat_hang_at;
+  int unsigned n_feat_hang;
+  bit read_hang_armed;
+  logic [31:0] read_hang_value;
+  longint unsigned read_hang_at;
+  int unsigned n_read_hang;
+
+  // Called at the last parameter of a set features (its busy time already started).
+  function void retry_hang_at_feature(logic [31:0] value);
+    if (feat_hang_armed && value == feat_hang_value) begin
+      feat_hang_armed = 0;
+      feat_hang_at = now;
+      n_feat_hang++;
+      io_until = 64'hFFFF_FFFF_FFFF_FFFF;
+    end
+    if (read_hang_armed && value == read_hang_value) begin
+      read_hang_armed = 0;
+      read_hang_at = now;
+      n_read_hang++;
+      stuck_next = 1;
+    end
+  endfunction
 
   function new(int unsigned gid_i);
     gid   = gid_i;
@@ -1187,6 +1219,7 @@ class idn_nand_die;
         io_until = now + t_feat;
         rdy_q = 0;
         feat_last_param = 1;
+        retry_hang_at_feature(r.value);
       end else if (feat_params.size() > 4) begin
         idn_dv_log::error($sformatf("%s: more than four feature parameters", name()));
       end
