@@ -181,6 +181,9 @@ TOP_RANDOM_TESTS += abort_retry_count
 # and read status enhanced not valid (the die models refuse an opcode whose entry is not
 # valid).
 TOP_TESTS_COMMON += opc_rcol_enh_off opc_two_plane_off
+# A read retry that hangs in its feature write (not counted in retries) or in its array
+# read (counted): ST_TIMEOUT, the die reset alone, the retry default written back.
+TOP_TESTS_COMMON += retry_feat_hang retry_read_hang
 # The fault campaign runs in make test in both configurations, each kind in a simulation of
 # its own (faults_<kind>, so make -j runs the kinds side by side): two rounds per kind in
 # boot, one in datacenter (a datacenter round takes about a minute of simulation); make

@@ -49,6 +49,9 @@
 `include "idn_test_opc_base.svh"
 `include "idn_test_opc_rcol_enh_off.svh"
 `include "idn_test_opc_two_plane_off.svh"
+`include "idn_test_retry_hang_base.svh"
+`include "idn_test_retry_feat_hang.svh"
+`include "idn_test_retry_read_hang.svh"
 class idn_test_factory;
   static function idn_test_base create(string name, idn_env env);
     idn_test_ref_selftest       t_ref;
@@ -278,6 +281,8 @@ class idn_test_factory;
       "abort_retry_count": return idn_test_abort_retry_count::make(env);
       "opc_rcol_enh_off": return idn_test_opc_rcol_enh_off::make(env);
       "opc_two_plane_off": return idn_test_opc_two_plane_off::make(env);
+      "retry_feat_hang": return idn_test_retry_feat_hang::make(env);
+      "retry_read_hang": return idn_test_retry_read_hang::make(env);
       default: begin
         // faults_<kind>: the fault campaign on one kind, in a simulation of its own.
         if (name.len() > 7 && name.substr(0, 6) == "faults_") begin
