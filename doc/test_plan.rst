@@ -50,8 +50,11 @@ types in ``idn_dv_cfg_pkg``):
   applied to the stored bytes as the array reads them (on every read, or on the first k
   reads only), program and erase status failures per row (so per plane), and die faults:
   stuck busy until reset, silent from its next status read until reset (drives no byte),
-  and stopping after a given number of bytes of its next data-out. ONFI rules checked: a
-  command other than status, reset or suspend to a busy die; while a cache read runs in
+  stopping after a given number of bytes of its next data-out, and a hang of a read
+  retry's step: the set features that writes a chosen value stays busy until reset
+  (``feat_hang_armed``), or the array read after it does (``read_hang_armed``). ONFI
+  rules checked: a command other than status, reset or suspend to a busy die; while a
+  cache read runs in
   the array (RDY high, ARDY low) only status, column changes, 31h, 3Fh, a random cache read
   (00h-address-31h, or 00h-address-32h first for two planes) and reset; while a cache
   program runs in the array only status, the next 80h-data-15h/10h and reset (a plain
@@ -291,6 +294,9 @@ tCLR and tAR past t_whr and t_ccs (T_CALH    t_clr_ar                  cg_event.
 2-6, T_CLR, T_AR 20-40), cache and 2-plane                             cg_event.ar_status..
 read retries counted as the die read them    abort_retry_count         cg_event.abort_ret.. exists
 after an abort between attempts
+retry whose feature write times out: not     retry_feat_hang           (directed)           exists
+counted, TIMEOUT, die reset alone, default
+retry whose array read times out: counted    retry_read_hang           (directed)           exists
 one-plane reads with 06h and 32h (31h and    opc_rcol_enh_off          cg_event.chg_rcol_e. exists
 3Fh in a phase) not valid: SUCCESS, no 06h
 or 32h on the bus
@@ -909,6 +915,81 @@ coverage:
   ``fig_read_2plane`` pass. Datacenter, seed 1: ``abort_retry_count`` (10 retries
   dropped, 15 read) and ``smoke`` pass; ``t_clr_ar`` was started there and had not ended
   when this record was written (about 22 minutes on this tree): not measured.
+
+Retries counted when a retry's step hangs
+-----------------------------------------
+
+Written from the faults and recovery chapter ("Completion fields", "Abort by tag", "Die busy
+too long") and the interface contract ("Fault, recovery and scheduling fields",
+``nand_done_t.read_sent``): ``retries`` counts the read retries whose array read reached
+the die, whatever ends them afterwards; a retry whose attempt ended before its read command
+was sent is not counted. Both tests share ``idn_test_retry_hang_base`` and run in both
+configurations (``TOP_TESTS_COMMON``). Read retry on: ``REG_RETRY_FEAT`` 189h (valid,
+feature address 89h), ``REG_RETRY_DEFAULT`` 01020304h, the firmware's 16 table entries;
+tR 300. Each round reads a fresh page of one die (the whole page in boot, four sectors in
+datacenter), ECC at t_min or (t_min + t_max) / 2, with ``retry_max`` r and ``retry_first``
+f; one sector has t + 2 errors, 0 to t of them on every read and the rest on the first h
+array reads only, so the reference model predicts h failed attempts and a correcting
+retry h (checked; the round fails otherwise). The die model hangs retry h, the set
+features that writes table entry ``(f + h - 1) mod 16`` (``feat_hang_armed``,
+``read_hang_armed``). While it hangs, a read of the channel's other die is posted. Checks
+of every round: the status and ``retries`` of the completion (below); the die's feature
+writes before its FFh are the entries of retries 1 to h in order at feature 89h (the
+default between them allowed); the die read the page h times before retry h's feature
+write; exactly one reset (FFh or FAh) in the round, to that die, none to any other die;
+``ERR_CAUSE.CHAN_RESET`` not set; the die not offline; after the FFh the default
+01020304h written to feature 89h before the die's next array read, and held; the
+neighbour's read and a read of the die after the round complete SUCCESS with the model's
+data; the scoreboard counts each command's array reads against its retries
+(``check_op_count``). Dies ``k * (DIES_PER_CH + 1) mod NUM_DIES`` for round k (every
+position of a channel, several channels).
+
+``retry_feat_hang``
+  The die stays busy after retry h's set features (R/B low, status not ready) until its
+  FFh, so that retry's 00h-address-30h is never sent; the set features' time-out
+  (``timeout_misc``) resets the die alone. Seven rounds (r, h, f, ``timeout_misc``): 3, 1,
+  0, 2,505; 1, 1, 5, 1,500; 2, 1, 15, 3,000; 3, 2, 14, 2,505; 2, 2, 9, 1,500; 3, 3, 15,
+  3,000; 3, 1, 3, 1,500. Expected: ``ST_TIMEOUT`` with ``retries`` h - 1, no array read
+  and no 30h between the hung feature write and the FFh.
+
+``retry_read_hang``
+  Retry h's set features completes and its 00h-address-30h goes out, then the die stays
+  busy in that array read until its FFh (the read's time-out, ``timeout_read``, resets the
+  die alone). Six rounds (r, h, f, ``timeout_misc``, ``timeout_read``): 1, 1, 0, 2,505,
+  3,000; 3, 2, 6, 2,505, 3,000; 3, 1, 15, 1,500, 2,000; 2, 2, 14, 3,000, 2,500; 3, 3, 15,
+  1,500, 3,000; 2, 1, 8, 3,000, 2,000. Expected: ``ST_TIMEOUT`` with ``retries`` h,
+  exactly one array read of the page (with its 30h) between retry h's feature write and
+  the FFh, h + 1 array reads of the page in all.
+
+Runs, seed 1, builds with line coverage (``make top-<config>-<test>``):
+
+* The tree before the front end counted retries from ``nand_done_t.read_sent`` (it counted
+  every retry whose attempt ended other than ``NST_ABORTED`` or ``NST_OFFLINE``), boot:
+  ``retry_feat_hang`` fails in all seven rounds, each with the hung retry counted
+  (``completed status 06 retries 1, expected 06 (TIMEOUT) 0`` for h = 1, 2 for 1 at h = 2,
+  3 for 2 at h = 3; 14 errors, also on seeds 7 and 13); every other check of the rounds
+  passes (ST_TIMEOUT, the die's FFh 1,815 to 3,264 cycles after the hung feature write,
+  ``timeout_misc`` plus 123 to 353, to that die alone, the default written back).
+  ``retry_read_hang`` passes. With the die model's new knobs, ``retry``,
+  ``abort_retry_count``, ``die_timeout_local``, ``retry_default_after_reset``,
+  ``die_selftest``, ``retry_slverr``, ``slverr_after_retry`` and all 47 fault kinds
+  (``faults_<kind>``) pass there in boot. Datacenter: the same, ``retry_feat_hang`` fails
+  in all seven rounds (14 errors), ``retry_read_hang`` passes.
+* The front end counting from ``nand_done_t.read_sent`` with a sequencer that leaves it
+  clear, boot and datacenter: ``retry_read_hang`` fails in all six rounds, one retry short
+  (``completed status 06 retries 0, expected 06 (TIMEOUT) 1``; 12 errors);
+  ``retry_feat_hang`` passes. On that tree ``retry`` and ``abort_retry_count`` fail too in
+  boot (``0 retries used, expected 1``).
+* The same with the channel sequencer setting ``read_sent`` from an event of the busy wait
+  after the read's 30h: both pass in boot (also on seeds 7, 13 and 20) and datacenter
+  (85 s and 81 s of wall time); ``retry``, ``abort_retry_count``, ``die_timeout_local``,
+  ``retry_default_after_reset``, ``retry_slverr``, ``slverr_after_retry`` and the fault
+  kinds ``timeout_retry_feat``, ``retry_corrected``, ``retry_exhausted`` and
+  ``die_stuck_busy`` pass in boot, ``retry`` and ``die_timeout_local`` in datacenter.
+* The checks were each seen to fail once, in a boot run of ``retry_feat_hang`` with the
+  test's expected values changed on purpose (another default value, one array read expected
+  after the hung feature write, two resets expected, the entries one step off,
+  ``ERR_CAUSE.CHAN_RESET`` and the offline bit expected set).
 
 Opcode-table valid bits
 -----------------------
