@@ -111,8 +111,14 @@ types in ``idn_dv_cfg_pkg``):
   descriptor's buffer unchanged from the firmware's fill pattern, each programmed page on
   the die, exactly one completion per posted descriptor, nothing pending at the end; with
   ``check_plane_fail``, ``cpl_t.plane_fail`` of program and erase completions against the
-  die's operation log; a descriptor the model rejects gets no write permission in the AXI
-  model, so any DMA write into its buffer is an error),
+  die's operation log; on every read completion of every test, ``cpl_t.retries`` against
+  the highest retry step of the die's array reads of the command's row in its life, each
+  at the step of the read-retry feature value in force (a re-issue reads again at its
+  step), skipped and counted by reason where the die's logs cannot tell (another read of
+  the row in the window, a value of no step or of two, a last step's read met by a reset
+  before any other command), with one ``sb: retries checked`` line per run; a descriptor
+  the model rejects gets no write permission in the AXI model, so any DMA write into its
+  buffer is an error),
   the end-of-test resource check of ``idn_env`` (every test that runs the block: after the
   last completion, within 4,000 cycles, the buffer manager's free-frame count equals the
   number of frames and no tag is busy in the tag table; read through ``idn_dv_res_probe``,

@@ -31,39 +31,71 @@
 // read one per attempt (its retries as predicted), a program or erase one, so a replayed
 // operation fails. sum_total_corr adds the total corrected count of every completion
 // reaped, for the tests that check REG_STAT_CORR against it (idn_test_base).
+// Retries from the die: on every read completion, cpl_t.retries is compared with the retry
+// steps whose array read the die ran (faults and recovery chapter, "Completion fields"):
+// the die's array reads of the command's row from its posting to its completion, each at
+// the step of the read-retry feature value in force (the last write of the retry feature
+// address before it: retry_default or none is step 0, table entry
+// (retry_first + k - 1) mod 16 is step k); a re-issue reads again at its step, so the
+// count is the highest step read (none for a die past the configuration's). Where other
+// reads of the row share the window, a window whose reads were all at step 0 decides 0 for
+// each of them. The check is skipped, and the skip counted by its reason, where the count
+// cannot be told from the die: another read of the row in the window with a read at a
+// retry step, a value that is not one of the command's steps or names two of them, steps
+// out of order, a record lost (ST_CTRL_ECC), or a highest step whose every read met a
+// reset before any other command of the die (the block may have had no proof that the
+// read reached the die). retry_report prints the tally at the end of the test.
 class idn_scoreboard;
-  idn_host_mem     mem;
-  idn_nand_die     dies                       [NUM_DIES];
-  idn_coverage     cov;
-  idn_cmd          pending[longint unsigned];
-  idn_cmd          completed                  [       $];
-  int unsigned     n_completions;
-  int unsigned     n_status[byte unsigned];
-  longint unsigned delivered_bytes;
-  longint unsigned checked_bytes;
-  bit              stop_on_unexpected                     = 0;
-  bit              check_plane_fail                       = 0;
+  idn_host_mem            mem;
+  idn_nand_die            dies                            [NUM_DIES];
+  idn_coverage            cov;
+  idn_cmd                 pending[longint unsigned];
+  idn_cmd                 completed                       [       $];
+  int unsigned            n_completions;
+  int unsigned            n_status[byte unsigned];
+  longint unsigned        delivered_bytes;
+  longint unsigned        checked_bytes;
+  bit                     stop_on_unexpected                          = 0;
+  bit                     check_plane_fail                            = 0;
   // Fault tallies: completions for nothing pending, bytes that differ from the model,
   // completions whose status or plane_fail the prediction does not allow.
-  int unsigned     n_unexpected;
-  longint unsigned n_bad_bytes;
-  int unsigned     n_bad_status;
-  int unsigned     n_plane_fail_checked;
-  bit              check_no_die_op                        = 0;
-  bit              check_op_count                         = 0;
-  int unsigned     n_op_count_checked;
-  int unsigned     n_cpl_order_errors;
-  int unsigned     n_cpl_order_checked;
+  int unsigned            n_unexpected;
+  longint unsigned        n_bad_bytes;
+  int unsigned            n_bad_status;
+  int unsigned            n_plane_fail_checked;
+  bit                     check_no_die_op                             = 0;
+  bit                     check_op_count                              = 0;
+  int unsigned            n_op_count_checked;
+  int unsigned            n_cpl_order_errors;
+  int unsigned            n_cpl_order_checked;
   // ST_CTRL_ECC completions matched by their tag alone.
-  int unsigned     n_ctrl_ecc_by_tag;
+  int unsigned            n_ctrl_ecc_by_tag;
   // Sum of the total corrected counts of every completion reaped.
-  longint unsigned sum_total_corr;
+  longint unsigned        sum_total_corr;
   // Length of each pending command's die log when it was posted.
-  int unsigned     die_mark[longint unsigned];
+  int unsigned            die_mark[longint unsigned];
+  // Read-retry settings of the bring-up (the firmware model's REG_RETRY_FEAT,
+  // REG_RETRY_DEFAULT and REG_RETRY_TABLE); a feature value the die got that is neither
+  // the default nor one of the command's entries skips the retry check of that command.
+  byte unsigned           retry_feat_addr                             = 8'h89;
+  logic            [31:0] retry_default                               = 32'h0000_0000;
+  logic            [31:0] retry_table                     [      16];
+  // Retry check tallies: completions checked (with a retry step read among them),
+  // skipped by reason, mismatches; read completions that had a retry by the die, the
+  // model or the completion, and how many of those were checked.
+  int unsigned            n_retry_checked;
+  int unsigned            n_retry_checked_stepped;
+  int unsigned            n_retry_skipped[string];
+  int unsigned            n_retry_bad;
+  int unsigned            n_retry_seen;
+  int unsigned            n_retry_seen_checked;
+  // Reaping cycle of the last read completion of each {die, row}.
+  longint unsigned        row_read_done[longint unsigned];
 
   function new(idn_host_mem mem_i, idn_coverage cov_i);
     mem = mem_i;
     cov = cov_i;
+    foreach (retry_table[i]) retry_table[i] = {8'h00, 8'h00, 8'(i + 1), 8'(8'h10 + i)};
   endfunction
 
   // A ring slot is reused once the block has fetched it, while its command may still be
@@ -234,8 +266,20 @@ class idn_scoreboard;
     check(c);
     if (die_mark.exists(k)) begin
       check_die_ops(c, die_mark[k]);
+      if (c.opcode == DESC_OP_READ) check_retry_count(c, die_mark[k], by_tag);
       die_mark.delete(k);
+    end else if (c.opcode == DESC_OP_READ && 32'(c.cpl.retries) != 0) begin
+      // No die model (a die number past the configuration's): no die read anything.
+      n_retry_bad++;
+      idn_dv_log::error(
+          $sformatf(
+          "sb: %s: %0d retries in the completion of a read of no die", c.describe(), c.cpl.retries
+          ));
+    end else if (c.opcode == DESC_OP_READ) begin
+      n_retry_checked++;
     end
+    if (c.opcode == DESC_OP_READ && c.die < NUM_DIES)
+      row_read_done[row_key(c.die, row_of_cmd(c))] = cycle;
     if (cov != null) cov.sample_cpl(c);
     completed.push_back(c);
     return c;
@@ -546,5 +590,185 @@ class idn_scoreboard;
     foreach (pending[k]) begin
       idn_dv_log::error($sformatf("sb: %s: never completed", pending[k].describe()));
     end
+    retry_report();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Retries from the die
+  // ---------------------------------------------------------------------------------------
+  static function longint unsigned row_key(int unsigned die, int unsigned row);
+    return (longint'(die) << 32) | row;
+  endfunction
+
+  function void retry_skip(idn_cmd c, string why);
+    if (n_retry_skipped.exists(why)) n_retry_skipped[why]++;
+    else n_retry_skipped[why] = 1;
+    if (idn_dv_log::verbose())
+      idn_dv_log::note($sformatf("sb: %s: retries not checked: %s", c.describe(), why));
+  endfunction
+
+  // Index of the last entry of the die's feature log written at or before cycle at that
+  // set the retry feature address; -1 if none.
+  function int retry_feat_at(idn_nand_die d, longint unsigned at);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = d.feat_log.size();
+    while (lo < hi) begin  // first entry written after at
+      int mid;
+      mid = (lo + hi) / 2;
+      if (d.feat_log[mid].at <= at) lo = mid + 1;
+      else hi = mid;
+    end
+    for (int i = lo - 1; i >= 0; i--) if (d.feat_log[i].addr == retry_feat_addr) return i;
+    return -1;
+  endfunction
+
+  // Whether the die took a command other than a reset (FFh, FAh) first after cycle at: a
+  // status read, a data out or the next operation, so the block had its proof that the
+  // read started at at ran; a reset first (or nothing) leaves that open.
+  function bit cmd_after_read(idn_nand_die d, longint unsigned at);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = d.cmd_log.size();
+    while (lo < hi) begin  // first command after at
+      int mid;
+      mid = (lo + hi) / 2;
+      if (d.cmd_log[mid].at <= at) lo = mid + 1;
+      else hi = mid;
+    end
+    if (lo >= d.cmd_log.size()) return 0;
+    return !(d.cmd_log[lo].opc inside {8'hFF, 8'hFA});
+  endfunction
+
+  // Retry step of a read at feature value v for command c: 0 for the default, k for the
+  // entry of retry k; -1 for a value of no step, -2 for one that names two steps.
+  function int retry_step_of(idn_cmd c, logic [31:0] v);
+    int step;
+    step = (v == retry_default) ? 0 : -1;
+    for (int unsigned k = 1; k <= c.retry_max && k <= 15; k++) begin
+      if (retry_table[(c.retry_first+k-1)%16] != v) continue;
+      if (step != -1) return -2;
+      step = int'(k);
+    end
+    return step;
+  endfunction
+
+  // cpl_t.retries against the retry steps the die read for the command (see the header).
+  function void check_retry_count(idn_cmd c, int unsigned mark, bit by_tag);
+    idn_nand_die d;
+    int unsigned row;
+    longint unsigned rk;
+    int steps[$];
+    longint unsigned at[$];
+    int top;
+    bit proof;
+    string ev;
+    string shared;
+    bit seen;
+    d   = dies[c.die];
+    row = row_of_cmd(c);
+    rk  = row_key(c.die, row);
+    // The die's reads of the row in the command's life.
+    for (int unsigned i = mark; i < d.arr_log.size(); i++) begin
+      bit hit;
+      int f;
+      int st;
+      if (d.arr_log[i].op != int'(idn_nand_die::ARR_READ)) continue;
+      hit = 0;
+      for (int unsigned k = 0; k < d.arr_log[i].nrows && k < 2; k++)
+      if (d.arr_log[i].rows[k] == row) hit = 1;
+      if (!hit) continue;
+      f  = retry_feat_at(d, d.arr_log[i].at);
+      st = (f < 0) ? 0 : retry_step_of(c, d.feat_log[f].value);
+      steps.push_back(st);
+      at.push_back(d.arr_log[i].at);
+      ev = {ev, $sformatf(" R@%0d:%0d", d.arr_log[i].at, st)};
+    end
+    top = 0;
+    foreach (steps[i]) if (steps[i] > top) top = steps[i];
+    seen = top > 0 || c.cpl.retries != 0 || (c.check_retries && c.exp_retries != 0);
+    if (seen) n_retry_seen++;
+    if (by_tag || c.cpl.status == ST_CTRL_ECC) begin
+      retry_skip(c, "record lost (ST_CTRL_ECC)");
+      return;
+    end
+    // Another read of the row in the window: its reads cannot be told from this one's, but
+    // if every read of the row was at step 0, so were this command's.
+    shared = "";
+    foreach (pending[j]) begin
+      if (pending[j].opcode == DESC_OP_READ && pending[j].die == c.die && row_of_cmd(
+              pending[j]
+          ) == row)
+        shared = "another read of the row in flight";
+    end
+    if (row_read_done.exists(rk) && row_read_done[rk] > c.posted_cycle)
+      shared = "another read of the row in its window";
+    if (shared.len() != 0) begin
+      foreach (steps[i]) begin
+        if (steps[i] != 0) begin
+          retry_skip(c, shared);
+          return;
+        end
+      end
+    end
+    foreach (steps[i]) begin
+      if (steps[i] == -1) begin
+        retry_skip(c, "feature value of no retry step");
+        return;
+      end
+      if (steps[i] == -2) begin
+        retry_skip(c, "feature value of two retry steps");
+        return;
+      end
+      if ((i == 0 && steps[i] != 0) || (i > 0 && steps[i] != steps[i-1] &&
+                                        steps[i] != steps[i-1] + 1)) begin
+        retry_skip(c, "retry steps out of order");
+        return;
+      end
+    end
+    if (top > 0) begin
+      proof = 0;
+      foreach (steps[i]) if (steps[i] == top && cmd_after_read(d, at[i])) proof = 1;
+      if (!proof) begin
+        retry_skip(c, "last step's read met a reset first");
+        return;
+      end
+    end
+    n_retry_checked++;
+    if (top > 0) n_retry_checked_stepped++;
+    if (seen) n_retry_seen_checked++;
+    if (32'(c.cpl.retries) != 32'(top)) begin
+      n_retry_bad++;
+      idn_dv_log::error($sformatf(
+                        "sb: %s: status %h, %0d retries in the completion, the die read %0d %s%s",
+                        c.describe(),
+                        c.cpl.status,
+                        c.cpl.retries,
+                        top,
+                        "retry steps (reads at cycle:step):",
+                        ev
+                        ));
+    end
+  endfunction
+
+  // One line per test run, with the read completions that had a retry (by the die's log,
+  // the model or the completion) and how many of them were checked. A run whose retried
+  // reads were all skipped is not failed for it: every skip reason can arise with a
+  // correct block (reads sharing a row, a test's own retry settings, channel resets).
+  function void retry_report();
+    string s;
+    int unsigned m;
+    s = "";
+    m = 0;
+    foreach (n_retry_skipped[r]) begin
+      s = {s, (s.len() == 0) ? "" : ", ", $sformatf("%s: %0d", r, n_retry_skipped[r])};
+      m += n_retry_skipped[r];
+    end
+    $display("sb: retries checked %0d (%0d with a retry step), skipped %0d (%s), %0d wrong; %s",
+             n_retry_checked, n_retry_checked_stepped, m, s, n_retry_bad,
+             $sformatf("%0d retried reads, %0d of them checked", n_retry_seen,
+                       n_retry_seen_checked));
   endfunction
 endclass
