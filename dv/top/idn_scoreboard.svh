@@ -43,8 +43,9 @@
 // cannot be told from the die: another read of the row in the window with a read at a
 // retry step, a value that is not one of the command's steps or names two of them, steps
 // out of order, a record lost (ST_CTRL_ECC), or a highest step whose every read met a
-// reset before any other command of the die (the block may have had no proof that the
-// read reached the die). retry_report prints the tally at the end of the test.
+// reset of the die before a data out, the next operation or a second status read (the
+// block may have had no proof that the read reached the die). retry_report prints the
+// tally at the end of the test.
 class idn_scoreboard;
   idn_host_mem            mem;
   idn_nand_die            dies                            [NUM_DIES];
@@ -624,10 +625,12 @@ class idn_scoreboard;
     return -1;
   endfunction
 
-  // Whether the die took a command other than a reset (FFh, FAh) first after cycle at: a
-  // status read, a data out or the next operation, so the block had its proof that the
-  // read started at at ran; a reset first (or nothing) leaves that open.
+  // Whether the block had its proof that the read started at cycle at ran: after it the die
+  // took a data out or the next operation before any reset (FFh, FAh), or two status reads
+  // before the reset (the second poll follows the first one's byte). A reset first, one
+  // status read and then a reset (its byte may have been cut), or nothing leave that open.
   function bit cmd_after_read(idn_nand_die d, longint unsigned at);
+    int unsigned polls;
     int lo;
     int hi;
     lo = 0;
@@ -638,8 +641,13 @@ class idn_scoreboard;
       if (d.cmd_log[mid].at <= at) lo = mid + 1;
       else hi = mid;
     end
-    if (lo >= d.cmd_log.size()) return 0;
-    return !(d.cmd_log[lo].opc inside {8'hFF, 8'hFA});
+    polls = 0;
+    for (int i = lo; i < d.cmd_log.size(); i++) begin
+      if (d.cmd_log[i].opc inside {8'hFF, 8'hFA}) return polls >= 2;
+      if (!(d.cmd_log[i].opc inside {8'h70, 8'h78})) return 1;
+      polls++;
+    end
+    return polls >= 2;
   endfunction
 
   // Retry step of a read at feature value v for command c: 0 for the default, k for the
@@ -732,7 +740,7 @@ class idn_scoreboard;
       proof = 0;
       foreach (steps[i]) if (steps[i] == top && cmd_after_read(d, at[i])) proof = 1;
       if (!proof) begin
-        retry_skip(c, "last step's read met a reset first");
+        retry_skip(c, "last step's read cut by a reset before its proof");
         return;
       end
     end
