@@ -116,8 +116,8 @@ types in ``idn_dv_cfg_pkg``):
   at the step of the read-retry feature value in force (a re-issue reads again at its
   step), skipped and counted by reason where the die's logs cannot tell (another read of
   the row at a retry step in the window, a value of no step or of two, a last step's read
-  met by a reset before a data out or a second status read), with one ``sb: retries
-  checked`` line per run; a descriptor
+  met by a channel reset before a data out or a second status read), with one ``sb:
+  retries checked`` line per run; a descriptor
   the model rejects gets no write permission in the AXI model, so any DMA write into its
   buffer is an error),
   the end-of-test resource check of ``idn_env`` (every test that runs the block: after the

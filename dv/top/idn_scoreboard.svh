@@ -43,10 +43,13 @@
 // cannot be told from the die: another read of the row in the window with a read at a
 // retry step, a value that is not one of the command's steps or names two of them, steps
 // out of order, a record lost (ST_CTRL_ECC), or a highest step whose every read met a
-// reset of the die before a data out, the next operation or a second status read (the
-// block may have had no proof that the read reached the die). retry_report prints the
-// tally at the end of the test.
+// reset of the die before a data out, the next operation or a second status read, other
+// than its own reset after one status read (the block may have had no proof that the read
+// reached the die). retry_report prints the tally at the end of the test.
 class idn_scoreboard;
+  // Cycles around a die's reset within which a reset of another die of its channel makes
+  // it a channel reset (a channel reset sends FFh to each die in turn).
+  localparam longint unsigned RESET_NEAR = 2000;
   idn_host_mem            mem;
   idn_nand_die            dies                            [NUM_DIES];
   idn_coverage            cov;
@@ -625,29 +628,59 @@ class idn_scoreboard;
     return -1;
   endfunction
 
-  // Whether the block had its proof that the read started at cycle at ran: after it the die
-  // took a data out or the next operation before any reset (FFh, FAh), or two status reads
-  // before the reset (the second poll follows the first one's byte). A reset first, one
-  // status read and then a reset (its byte may have been cut), or nothing leave that open.
-  function bit cmd_after_read(idn_nand_die d, longint unsigned at);
+  // Whether the block had its proof that the read started at cycle at ran on die di: after
+  // it the die took a data out or the next operation before any reset (FFh, FAh), two
+  // status reads before the reset (the second poll follows the first one's byte), or one
+  // status read and then a reset of this die alone (its own time-out: the busy wait
+  // expired; a channel reset resets every die of the channel). A reset first, one status
+  // read and then a channel's reset (its byte may have been cut), or nothing leave that
+  // open.
+  function bit cmd_after_read(int unsigned di, longint unsigned at);
+    idn_nand_die d;
     int unsigned polls;
+    int lo;
+    d = dies[di];
+    lo = first_cmd_after(d, at);
+    polls = 0;
+    for (int i = lo; i < d.cmd_log.size(); i++) begin
+      if (d.cmd_log[i].opc inside {8'hFF, 8'hFA})
+        return polls >= 2 || (polls == 1 && !chan_reset_near(di, d.cmd_log[i].at));
+      if (!(d.cmd_log[i].opc inside {8'h70, 8'h78})) return 1;
+      polls++;
+    end
+    return polls >= 2;
+  endfunction
+
+  // Index of the die's first logged command after cycle at.
+  function int first_cmd_after(idn_nand_die d, longint unsigned at);
     int lo;
     int hi;
     lo = 0;
     hi = d.cmd_log.size();
-    while (lo < hi) begin  // first command after at
+    while (lo < hi) begin
       int mid;
       mid = (lo + hi) / 2;
       if (d.cmd_log[mid].at <= at) lo = mid + 1;
       else hi = mid;
     end
-    polls = 0;
-    for (int i = lo; i < d.cmd_log.size(); i++) begin
-      if (d.cmd_log[i].opc inside {8'hFF, 8'hFA}) return polls >= 2;
-      if (!(d.cmd_log[i].opc inside {8'h70, 8'h78})) return 1;
-      polls++;
+    return lo;
+  endfunction
+
+  // Whether another die of die di's channel took a reset within RESET_NEAR cycles of cycle
+  // at (a channel reset, not a reset of die di alone).
+  function bit chan_reset_near(int unsigned di, longint unsigned at);
+    int unsigned base;
+    base = (di / DIES_PER_CH) * DIES_PER_CH;
+    for (int unsigned o = base; o < base + DIES_PER_CH; o++) begin
+      longint unsigned from;
+      if (o == di || dies[o] == null) continue;
+      from = (at > RESET_NEAR) ? at - RESET_NEAR : 0;
+      for (int i = first_cmd_after(dies[o], from); i < dies[o].cmd_log.size(); i++) begin
+        if (dies[o].cmd_log[i].at > at + RESET_NEAR) break;
+        if (dies[o].cmd_log[i].opc inside {8'hFF, 8'hFA}) return 1;
+      end
     end
-    return polls >= 2;
+    return 0;
   endfunction
 
   // Retry step of a read at feature value v for command c: 0 for the default, k for the
@@ -738,7 +771,7 @@ class idn_scoreboard;
     end
     if (top > 0) begin
       proof = 0;
-      foreach (steps[i]) if (steps[i] == top && cmd_after_read(d, at[i])) proof = 1;
+      foreach (steps[i]) if (steps[i] == top && cmd_after_read(c.die, at[i])) proof = 1;
       if (!proof) begin
         retry_skip(c, "last step's read cut by a reset before its proof");
         return;
