@@ -165,6 +165,10 @@ class idn_fw_driver;
       apb.write(REG_RETRY_FEAT, 32'(retry_feat_addr) | (1 << 8));
       apb.write(REG_RETRY_DEFAULT, retry_default);
       for (int unsigned i = 0; i < 16; i++) apb.write(REG_RETRY_TABLE + 12'(4 * i), retry_table[i]);
+      // The scoreboard's retry-step check reads the same settings.
+      sb.retry_feat_addr = retry_feat_addr;
+      sb.retry_default   = retry_default;
+      sb.retry_table     = retry_table;
     end
     apb.write(REG_CTRL,
               (1 << CTRL_ENABLE) | (32'(scramble_en) << CTRL_SCRAMBLE) |
