@@ -706,6 +706,61 @@ die_sched 15:00 (Yosys 13:27, 1.56 GB; ABC 536 s), chan_seq 2:19 (1:44, 0.23 GB)
 0.83 GB before it in the flow's canonicalize step), xor 1:51 (1:17, 0.23 GB), regfile 0:54,
 phy_adapter 1:40, dma 2:22, bch_encsyn 9:51 (8:57, 2.30 GB).
 
+Then the four units whose RTL changed with the read's NAND completion saying whether its
+array read reached the die (``nand_done_t.read_sent``, one more bit in the completions the
+die scheduler queues and the front end takes; three flags per die context in the channel
+sequencer) and the PHY adapter's time-out event saying whether read bytes were owed
+(``PEV_DATA_BYTES_OWED``) were run again with the constraints as they now are, each by its
+own make target (``make synth-unit-frontend``, ``-die_sched``, ``-chan_seq``,
+``-phy_adapter``, ``SYN_CORES`` 2, one flow run per slot for large builds). Each passes;
+these rows replace the four units' rows above:
+
+=============== ======= ======= ===================== ==========================================
+unit            cells   um^2    slack ps              worst path (start -> end)
+=============== ======= ======= ===================== ==========================================
+frontend        259,268 46,069  +128.8 WC setup       ``regs_i[1297]`` ->
+                                                      ``u_fetch/u_take_drr/allow_q[29]``
+                                +259.7 WC r2r         ``u_tagtab/upd_evt_o[48]`` ->
+                                                      ``u_flow/u_actq/u_cpl_q.mem_q[0][72]``
+                                +669.5 BC setup       ``dma_cpl_rsp_i[5]`` -> ``status_o[4]``
+                                -53.1 WC pre-CTS hold ``dma_rd_rsp_i[12]`` -> a
+                                                      ``fakeregfile_64x64`` of
+                                                      ``u_fetch/u_stage_ram``
+                                -61.7 BC pre-CTS hold the same path
+die_sched       273,811 37,283  +124.0 WC setup       ``cmd_i[66]`` -> ``cmd_ready_o``
+                                +532.7 BC setup       the same path
+                                +769.1 WC r2r         ``form_ok_q[3]`` ->
+                                                      ``gen_die[10].u_dieq/rd_wait_q[13]``
+                                -34.7 WC pre-CTS hold ``prog_pend_i[0]`` -> ``fe_pend_q[0]``
+                                -28.6 BC pre-CTS hold the same path
+chan_seq        41,152  5,026   +244.2 WC setup       ``regs_i[1506]`` ->
+                                                      ``gen_die[2].u_ctx/u_flow/u_chain.wait_q[11]``
+                                                      (34 cells, through the busy-wait unit)
+                                +651.9 BC setup       ``op_i[60]`` -> ``op_ready_o``
+                                +347.4 WC r2r         ``gen_die[1].u_ctx/u_phase/state_q[1]`` ->
+                                                      ``u_pop_reg.out_data_o[66]``
+                                +323.9 WC from        ``rb_n_i[2]`` -> the same ``wait_q[11]``
+                                ``rb_n_i``
+                                -34.7 WC pre-CTS hold ``prog_pend_i[0]`` ->
+                                                      ``gen_die[0].u_ctx/u_flow/u_chain.prog_pend_q``
+                                -28.6 BC pre-CTS hold the same path
+phy_adapter     63,815  8,707   +297.3 WC setup       ``u_tx/rx_op_o[107]`` -> ``pop_ready_o``
+                                +726.0 WC r2r         ``u_tx/rx_op_o[107]`` ->
+                                                      ``u_guard/obytes_q[10]``
+                                +1,001.3 BC setup     the WC setup path
+                                -34.7 WC pre-CTS hold ``regs_i[1578]`` -> ``u_tx/u_timing/tim_q[0]``
+                                -28.6 BC pre-CTS hold the same path
+=============== ======= ======= ===================== ==========================================
+
+The ``rb_n_i`` row is an OpenSTA report of the target's netlist with the flow's libraries
+and ``idn.sdc`` (``report_checks -from rb_n_i*`` at WC and BC, outside the target); its BC
+hold before the clock tree is printed as 0.0 and reported violated (below zero by less than
+the 0.05 ps printed) into ``gen_die[1].u_ctx/u_poll/rb_low_q``. ``make syn-dc-table`` was
+not run on this tree: its build folder holds these four units' reports only. With these
+four rows in place of their predecessors, the sum over the instances of ``SYN_DC_UNITS``
+is 3,445,574 cells (3,415 more than the 3,442,159 that ``make syn-dc-table`` gave above)
+and about 690,200 um^2, by addition of the rows, not by the target.
+
 Layout with the constraints as they now are
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -343,7 +343,7 @@ block's AXI and PHY ports.
 | coverage, line / branch, datacenter | 96.6 % / 95.8 % | >= 90 % / >= 90 % | coverage-datacenter |
 | cover-point bins at goal (both configurations merged) | 89 of 89 | all | coverage |
 | mutants killed or proved (of 30; two waived as equivalent) | 28: 27 killed, m07 proved unreachable | >= 28 | mutants |
-| unit synthesis, worst WC setup slack, datacenter, every unit with the current constraints | codec's own logic +71.3 ps, die scheduler +113.3, front end +128.8, channel sequencer +203.1, PHY adapter +297.3, DMA +407.6 core / +617.4 host, correction +436.8, buffer manager +440.6, encoder and syndrome lane +540.9, XOR unit +855.8 (not in the top), register file +922.6 core / +579.1 host, Chien engine +1,052.2, solver +1,279.7; 3,442,159 cells summed | >= 0 | synth-unit-<unit>, syn-dc-table |
+| unit synthesis, worst WC setup slack, datacenter, every unit with the current constraints | codec's own logic +71.3 ps, die scheduler +124.0, front end +128.8, channel sequencer +244.2, PHY adapter +297.3, DMA +407.6 core / +617.4 host, correction +436.8, buffer manager +440.6, encoder and syndrome lane +540.9, XOR unit +855.8 (not in the top), register file +922.6 core / +579.1 host, Chien engine +1,052.2, solver +1,279.7 (the first four run again on this tree); 3,442,159 cells summed by syn-dc-table before that, 3,445,574 by addition of the four new rows | >= 0 | synth-unit-<unit>, syn-dc-table |
 | `codec_nand2_gates_per_gbps` | 49,240 (every codec unit's report of this tree, the CI run's `codec_t40_bytes_per_cycle`; datapath units alone 44,112) | aim <= 30,000 | syn-codec-gates |
 | test runs passing (known failures listed below) | 360 of 360 in the CI run | all | test |
 | defects mended on this tree, each with a test that fails on the RTL before it: 06h sent while its opcode-table entry is not valid (and two-plane reads formed that need it); two-plane programs and erases formed while 11h, D1h or 78h is not valid | `opc_rcol_enh_off`, `opc_two_plane_off` pass in both configurations | all | top-<config>-<test> |
@@ -458,6 +458,23 @@ development runs; no failing test unless said):
   write, which would make their abort a late one by the contract.
 - Statistics: `REG_STAT_CORR` keeps the corrected bits of a command whose record was lost
   in both copies, whose completion reports none.
+- Retry count: a retry counts once the sequencer has proof that its array read reached the
+  die (a status byte or R/B low in the busy wait after its confirm, or an adapter time-out
+  with read bytes owed). A channel reset that lands after the confirm was handed to the
+  PHY adapter and before that proof leaves the retry uncounted although the PHY may still
+  play the confirm (the die then gets FFh, which ends the array read, and no data of it is
+  transferred). On a two-plane read, R/B low in tDBSY after 32h would be taken as the
+  proof should the `t_dbsy` register be shorter than the die's tDBSY (not checked).
+- Bench, retries: the reference model predicts no retries for a read that ends TIMEOUT or
+  CHAN_RESET and takes every cut attempt as one array read, so `retry_feat_hang`,
+  `retry_read_hang` and `retry_cut_reset` carry those expectations from the specification;
+  the scoreboard's retry-step check (every read completion, from the die models' logs)
+  skips what it cannot decide (another retried read of the row in the window, a feature
+  value of none or two of the command's steps, the last step's reads cut by a channel
+  reset before a proof) and prints its count per run. `retry_slverr` and the fault kind
+  `slverr_during_retry` end on their first attempt (the SLVERR stops the command before a
+  retry reaches the die); SLVERR during a retry is run by `slverr_after_retry` and
+  `faults_slverr_after_retry_start`.
 - PHY credits: a PHY that holds its transmit credits longer than the time-out plus the
   flush's own wait is taken as empty while it still holds entries, so the count can run
   ahead of the PHY FIFO's free space (the PHY interface has no flush); a credit returned at
@@ -490,13 +507,16 @@ Timing, area and sign-off:
 - Unit synthesis (`make synth-unit-<unit>`, doc/synthesis.rst): every datacenter unit
   passes with the current constraints (port minimum delay 0, BUFx2 drive, 3.898 fF load,
   2,000 ps bound into every synchronizer), worst WC setup slack: the codec's own logic
-  +71.3 ps (a port-to-port path, the least margin), the die scheduler +113.3, the front end
-  +128.8, the channel sequencer +203.1 (its R/B input +325.7), the PHY adapter +297.3, the
+  +71.3 ps (a port-to-port path, the least margin), the die scheduler +124.0, the front end
+  +128.8, the channel sequencer +244.2 (its R/B input +323.9), the PHY adapter +297.3, the
   DMA +407.6 core / +617.4 host, the correction unit +436.8, the buffer manager +440.6, the
   encoder and syndrome lane +540.9, the XOR unit +855.8 (not in the top), the register
-  file +922.6 core / +579.1 host, the Chien engine +1,052.2, the solver +1,279.7; `make
-  syn-dc-table` finds every report and sums the datacenter top to 3,442,159 cells and
-  689,469 um^2 (the top level's own cells left out). Before placement two high-fanout nets
+  file +922.6 core / +579.1 host, the Chien engine +1,052.2, the solver +1,279.7 (the die
+  scheduler, front end, channel sequencer and PHY adapter run again on this tree, the
+  others on an earlier tree with the same RTL); `make syn-dc-table` summed the datacenter
+  top to 3,442,159 cells and 689,469 um^2 (the top level's own cells left out) before the
+  four were run again and was not run since (its build folder held only their reports):
+  by addition of their new rows the sum is 3,445,574 cells. Before placement two high-fanout nets
   set the die scheduler's figures (an input at fanout 258, the registered two-plane read
   enable at fanout 195). Paths between units are not timed.
 - Hold: the synthesis targets gate on setup at WC and BC and print hold before the clock
