@@ -306,8 +306,8 @@ top-level bench), `make pnr`, `make syn-results`; `syn/syn.mk`).
 
 Measured on the development machine (8 cores) by one run of the CI command (`.ci/run`:
 `make ci`, Verilator 5.052, coverage builds; top-level tests seed 1, codec bench seed 7) on
-a clean clone of this tree before its last commits, which change only documents (3,456 s,
-cold compiler cache). Every check of that run passed: 360 of 360 test runs, lint, elab,
+a clean clone of this tree before its last commits, which change only documents (2,899 s,
+cold compiler cache). Every check of that run passed: 366 of 366 test runs, lint, elab,
 formal and formal-sim, the coverage targets and make mutants. Targets are the requirements'
 figures; the
 figures each test must print and their targets are in `dv/figures.txt`, and `make test`
@@ -345,9 +345,9 @@ block's AXI and PHY ports.
 | mutants killed or proved (of 30; two waived as equivalent) | 28: 27 killed, m07 proved unreachable | >= 28 | mutants |
 | unit synthesis, worst WC setup slack, datacenter, every unit with the current constraints | codec's own logic +71.3 ps, die scheduler +124.0, front end +128.8, channel sequencer +244.2, PHY adapter +297.3, DMA +407.6 core / +617.4 host, correction +436.8, buffer manager +440.6, encoder and syndrome lane +540.9, XOR unit +855.8 (not in the top), register file +922.6 core / +579.1 host, Chien engine +1,052.2, solver +1,279.7 (the first four run again on this tree); 3,442,159 cells summed by syn-dc-table before that, 3,445,574 by addition of the four new rows | >= 0 | synth-unit-<unit>, syn-dc-table |
 | `codec_nand2_gates_per_gbps` | 49,240 (every codec unit's report of this tree, the CI run's `codec_t40_bytes_per_cycle`; datapath units alone 44,112) | aim <= 30,000 | syn-codec-gates |
-| test runs passing (known failures listed below) | 360 of 360 in the CI run | all | test |
-| defects mended on this tree, each with a test that fails on the RTL before it: 06h sent while its opcode-table entry is not valid (and two-plane reads formed that need it); two-plane programs and erases formed while 11h, D1h or 78h is not valid | `opc_rcol_enh_off`, `opc_two_plane_off` pass in both configurations | all | top-<config>-<test> |
-| CI (`.ci/run`, 8 cores, cold compiler cache, make mutants included) | 3,456 s | aim 1,800 s | .ci/run |
+| test runs passing (known failures listed below) | 366 of 366 in the CI run | all | test |
+| defect mended on this tree, with tests that fail on the RTL before it: a read retry counted in `retries` when its attempt ended before its array read reached the die (its feature write timed out, a channel reset cut it); a retry whose own array read timed out still counts | `retry_feat_hang` (fails before: retries 1 for 0), `retry_cut_reset` (rounds b, c fail before), `retry_read_hang` pass in both configurations; the scoreboard's retry-step check decided 15,519 read completions of the CI run (140 with a retry step), none wrong | all | top-<config>-<test> |
+| CI (`.ci/run`, 8 cores, cold compiler cache, make mutants included) | 2,899 s | aim 1,800 s | .ci/run |
 
 Details and workloads: `doc/test_plan.rst`, `doc/units/codec_tb.rst`, `doc/formal.rst`,
 `doc/synthesis.rst`.
